@@ -1,0 +1,136 @@
+==========================
+Dulnain-RNIC Design Review
+==========================
+
+1. Scope
+========
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked only from the requirements and the plan. They traced concrete
+cases through it (operations meeting on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. A second review of the plan
+added the cases R2-1 to R2-6. Every finding below was fixed in the architecture
+and the specification, except where the table says otherwise.
+
+2. Findings
+===========
+
+The findings are listed in the following table. A test named in the last column
+is a top-level test in ``dv/tests`` unless it is marked as a unit test. A name
+marked "planned" is in the test plan but not yet in the test list, and the
+known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-01
+     - A WRITE to buffer X then a READ of X on one QP. The READ's host reads overtake the WRITE's queued placement writes and return old data. Two FETCH_ADDs to one address both read the old value.
+     - High
+     - Host writes are numbered in issue order. A READ or atomic job issues its host reads only after the response of the last write issued before it became ready.
+     - ``top_write_then_read``, ``top_atomic_same_addr`` (planned)
+   * - DR-02
+     - A READ into L, then a fenced WRITE that sends L. The READ retires while its placement writes queue, and the WRITE sends stale L.
+     - High
+     - A READ or atomic completes (retirement, fence, credit) only after its placement writes' responses return.
+     - ``top_fence_read`` (planned)
+   * - DR-03
+     - A dirty context line is evicted and the next packet of the QP refills it from host memory before the write-back lands.
+     - High
+     - An evicted line stays in a write-back buffer until its write response returns, and a matching miss is served from it.
+     - ``qpc`` unit test, ``top_ctx_thrash`` (planned)
+   * - DR-04
+     - Software changes a connection segment in host memory and an unrelated eviction overwrites it.
+     - High
+     - The engine writes back only bytes 64 to 127 with strobes. The connection segment changes only by ``QP_MODIFY``, which reloads it.
+     - ``qpc`` unit test, ``top_modify_active`` (planned)
+   * - DR-05
+     - SRQ WQEs held per QP are stranded when the QP goes idle or is evicted.
+     - High
+     - SRQ WQEs are taken by index in SRQ order at the commit stage and fetched on demand.
+     - ``top_srq_order`` (planned)
+   * - DR-06
+     - The expected PSN advances before the responder finds no receive WQE, so the retried SEND is a duplicate and is never delivered.
+     - High
+     - One commit stage classifies and commits. RNR is decided there from the queue indices and leaves the expected PSN unchanged. After commit a packet only waits.
+     - ``rxp`` unit test, ``top_rnr_retry`` (planned)
+   * - DR-07
+     - Atomic results in a shared pool are freed before a duplicate arrives, or never freed.
+     - High
+     - Each QP has a 16-entry responder resource ring in host memory holding the result; the on-chip pool is a cache.
+     - ``top_atomic_dup`` (planned)
+   * - DR-08
+     - One lost READ response makes every later response rewind again. A lost last READ response before a SEND's ACK is never requested again.
+     - High
+     - Rewind once per loss and ignore out-of-sequence responses until the expected one or the timer. An ACK beyond an unfinished READ is an implied NAK.
+     - ``top_read_loss`` (planned)
+   * - DR-09
+     - Two engines long-pin three ways of a set with READs outstanding, and each side's READ job is refused a pin.
+     - High
+     - Responses hold no long pin. Response state is in the responder segment with a response-pending bitmap, and staged responses pin briefly.
+     - ``top_set_collide`` (planned)
+   * - DR-10
+     - A QP in ERROR has WQEs not yet fetched, so the flush cannot reach them and later posts are lost.
+     - High path runs
+     - CQEs name WQEs by index. In ERROR the prefetch to the producer index, later doorbells included, passing WQEs marked flushed.
+     - ``top_error_flush`` (planned)
+   * - DR-11
+     - 15 big QPs and one small QP in one class. A queue of 16-cell requests sits ahead of the small request, giving about 2.3 times idle.
+     - High
+     - Per-class staging limit (default 192 cells) and round-robin admission in which a fitting request may pass a bounded number of times.
+     - ``top_isolation_within`` (planned)
+   * - DR-12
+     - Two packets staged per QP caps one QP at about 20 bytes a cycle, so one QP per class cannot hold the 4:2:1:1 shares.
+     - High
+     - Stage ahead by bytes up to the per-QP cap (default 144 cells).
+     - ``top_shares`` (planned)
+   * - DR-13
+     - The single-port payload and RX buffers need 1.24 accesses a cycle at line rate.
+     - High
+     - Even and odd rows in separate banks with a one-beat writer skid.
+     - ``pbuf`` unit test, ``top_line_rate`` (planned)
+   * - DR-14
+     - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
+     - High
+     - A 16-entry fully associative overflow takes long pins that a full set refuses.
+     - ``qpc`` unit test, ``top_isolation_across`` in one set (planned)
+   * - DR-15
+     - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
+     - Medium
+     - The responder resource ring of DR-07 holds 16 per QP, and the on-chip pool is a cache.
+     - ``top_read_depth`` (planned)
+   * - R2-1
+     - A late ACK during a retransmission retires a WQE whose slot is then refilled by another QP while the scheduler still sends from it.
+     - High
+     - An ACK that passes the send point moves it to the first unacknowledged PSN (``ACK_ADVANCE``). A slot is freed only when the scheduler reports that no staged packet or read still uses it.
+     - ``sched`` unit test, ``top_late_ack`` (planned)
+   * - R2-2
+     - Two atomics from two QPs to one address. The second records its write number before the first has issued its result write, so both read the old value.
+     - High
+     - A table of atomics in flight by 8-byte address holds an atomic's read until every older atomic to those bytes has its write response.
+     - ``resp`` unit test, ``top_atomic_same_addr`` (planned)
+   * - R2-3
+     - A budget-full clear of the active bit lands after the slots it counted have all retired, and no later event sets the bit again.
+     - High
+     - Slot frees and clears travel on one ordered channel, and a free for a QP cleared on budget sends a set after the clear.
+     - ``wqe`` unit test, ``top_budget_wakeup`` (planned)
+   * - R2-4
+     - A short RNR or rate-limiter wake queued behind a 200-tick retransmit deadline in a one-link wheel is served 100 times late.
+     - Medium
+     - A second timer wheel with its own link per QP holds RNR and rate-limiter wakes. Retransmit deadlines only move later and stay in the first.
+     - ``top_rate_wake`` (planned)
+   * - R2-5
+     - 512 QPs waiting on a dead peer each hold one WQE slot for half a second, so healthy QPs of that class cannot fetch WQEs.
+     - High
+     - Not fixed. Per-class slot budgets keep other classes running. Releasing the slots of QPs that wait on their peer is listed as a known issue.
+     - ``top_dead_peer`` (planned)
+   * - R2-6
+     - One QP's cold receive path fills the RX buffer with committed packets and stalls every other QP's ACKs and READ responses.
+     - High
+     - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
+     - ``rxp`` unit test, ``top_rx_cold_qp`` (planned)

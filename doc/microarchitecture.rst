@@ -1,0 +1,229 @@
+=====================================
+Dulnain-RNIC Microarchitecture
+=====================================
+
+1. Structure
+============
+
+The engine is thirteen units under the top level ``dn_rnic``, one clock ``clk``
+and one synchronous reset ``rst``. Every unit is a ``dn_`` module in its own
+folder of ``rtl/``. The shared modules (RAM wrappers, FIFOs, arbiters, the
+two-level bitmap search, the park list, the cell allocator and the ICRC) are in
+``rtl/common``. Widths, field ranges, opcodes and encodings are defined once in
+``rtl/include/dn_defs.vh``. Every payload below is a flat vector whose fields are
+the ``DN_<CHANNEL>_<FIELD>`` ranges of that file.
+
+The units and their folders are listed in the following table.
+
+============  ==============  ====================================================
+Unit          Folder          Job
+============  ==============  ====================================================
+``dn_csr``    ``rtl/csr``     AXI4-Lite slave, configuration, counters, commands,
+                              doorbell decode, interrupt vector table
+``dn_db``     ``rtl/db``      SQ, RQ and SRQ producer indices, active-QP bitmap
+``dn_qpc``    ``rtl/qpc``     QP context cache, pins, fill and write-back
+``dn_wqe``    ``rtl/wqe``     WQE prefetch, WQE buffer, per-QP slot lists
+``dn_key``    ``rtl/key``     Memory key and translation cache
+``dn_sched``  ``rtl/sched``   Readiness, staging, ready lists, class arbitration
+``dn_pbuf``   ``rtl/pbuf``    Payload buffer, cell allocation and admission
+``dn_dma``    ``rtl/dma``     AXI4 master, tags, read steering, write ordering
+``dn_build``  ``rtl/build``   Frame headers, payload packing, checksums, ICRC
+``dn_rxp``    ``rtl/rxp``     Receive parse, ICRC check, RX buffer, commit stage
+``dn_resp``   ``rtl/resp``    Placement, receive queues, READ and atomic jobs
+``dn_rel``    ``rtl/rel``     ACK and READ response handling, timers, go-back-N
+``dn_cqe``    ``rtl/cqe``     CQEs, moderation, interrupts, events, QP errors
+============  ==============  ====================================================
+
+2. Channel conventions
+======================
+
+Units talk only through the channels of section 3. Each channel has one of four
+forms, and its port names follow from the channel name ``ch`` as listed below.
+
+===========  ==================================  ==================================
+Form         Producer or client ports            Consumer or server ports
+===========  ==================================  ==================================
+Stream       ``m_ch_valid``, ``m_ch_ready``,     ``s_ch_valid``, ``s_ch_ready``,
+             ``m_ch_data``                       ``s_ch_data``
+Lookup       request as a stream on ``m_ch_*``,  request on ``s_ch_*``, response
+             response on ``s_ch_rsp_valid``,     on ``m_ch_rsp_valid``,
+             ``s_ch_rsp_data``                   ``m_ch_rsp_data``
+Notice       ``m_ch_valid``, ``m_ch_data``       ``s_ch_valid``, ``s_ch_data``
+Broadcast    ``m_ch_valid``, ``m_ch_data``       ``s_ch_valid``, ``s_ch_data`` on
+                                                 every listed consumer
+===========  ==================================  ==================================
+
+A stream moves one payload when valid and ready are both high at a rising edge.
+Valid never waits for ready, and valid and data hold until the transfer. A
+lookup response and a notice have no ready, so their receiver takes one every
+cycle. A lookup answers in request order unless its row says out of order, in
+which case the response carries the request's tag. A fixed-latency lookup has
+its request ready tied high and answers exactly the stated number of cycles
+later.
+
+Configuration reaches every unit as the ``cfg`` bundle (``DN_CFG_*``), which
+changes only by register write. Each unit drives ``init_done`` high once its
+RAM-resident tables are cleared after reset. Counter events are single-cycle
+pulses on ``cnt_event`` (``DN_NUM_CNT`` bits), and each counter index has
+exactly one driving unit.
+
+3. Channels
+===========
+
+The channels are listed in the following table. Ordering is per channel unless
+stated.
+
+==================  =========  ==========  ==============  ======================  ==============================================
+Channel             Form       From        To              Payload                 Notes
+==================  =========  ==========  ==============  ======================  ==============================================
+``dbell``           Stream     csr         db              ``DN_DBELL``            SQ, RQ and SRQ doorbells in write order
+``cqdb``            Stream     csr         cqe             ``DN_CQDB``             CQ consumer index and arm
+``cmd``             Broadcast  csr         db, qpc, key,   ``DN_CMD``              Each target pulses ``cmd_done`` with
+                                           cqe, resp                               ``cmd_status``; csr waits for every target
+``vec``             Lookup     cqe         csr             6-bit index, 96-bit     Interrupt vector, fixed latency 2
+                                                           address and data
+``act``             Stream     db          wqe             ``DN_ACT``              Active QPs in round-robin order
+``actreq``          Stream     wqe         db              ``DN_ACTREQ``           Compare-and-clear and set, one ordered channel
+``rqpi``            Lookup     rxp         db              ``DN_PIREQ``,           Take the next RQ or SRQ index, or empty,
+                                                           ``DN_PIRSP``            fixed latency 2
+``rqflush``         Notice     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR
+``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
+                                                           ``DN_CTXRSP``
+``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, out of order
+``rctx``            Lookup     rxp         qpc             as ``wctx``             Short pin per received packet, out of order
+``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
+``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
+``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
+``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet
+``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
+``cunpin``          Notice     cqe         qpc             ``DN_UNPIN``            Short pin after error handling
+``bconn``           Lookup     build       qpc             slot, 512 bits          Connection segment, fixed latency 2
+``rconn``           Lookup     resp        qpc             slot, 512 bits          Connection segment, fixed latency 2
+``dynfill``         Broadcast  qpc         wqe, sched,     slot, 512 bits          Dynamic half of a filled line
+                                           rel, rxp
+``dyngather``       Broadcast  qpc         wqe, sched,     slot                    Each owner returns its fields on
+                                           rel, rxp                                ``m_gather_data`` after
+                                                                                   ``DN_DYN_GATHER_LAT`` cycles, other bits zero
+``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
+``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work
+                                           sched, rxp,
+                                           resp, rel
+``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
+``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
+                                                           ``DN_WQE_W``
+``lwrd``            Lookup     rel         wqe             9-bit slot,             WQE body, in order
+                                                           ``DN_WQE_W``
+``wfree``           Stream     sched       wqe             ``DN_WFREE``            Slot free once nothing staged uses it
+``skey``            Lookup     sched       key             ``DN_KREQ``,            lkey and rkey checks, out of order by tag
+                                                           ``DN_KRSP``
+``pkey``            Lookup     resp        key             as ``skey``             rkey and lkey checks for placement
+``lkey``            Lookup     rel         key             as ``skey``             lkey checks for READ response placement
+``keyrd``           Lookup     key         dma             ``DN_RDREQ``,           MPT and MTT fills, control tags
+                                                           ``DN_RDDAT``
+``ctxrd``           Lookup     qpc         dma             as ``keyrd``            Context fills, control tags
+``wqerd``           Lookup     wqe         dma             as ``keyrd``            WQE fetches, control tags
+``rsprd``           Lookup     resp        dma             as ``keyrd``            Receive WQE, RRE and atomic reads
+``prd``             Stream     sched       dma             ``DN_PRDREQ``           Payload reads by class, data to pbuf rows
+``prddone``         Notice     dma         sched           ``DN_PRDDONE``          Payload read landed
+``prow``            Notice     dma         pbuf            ``DN_PROW``             Payload row write
+``ctxwr``           Lookup     qpc         dma             ``DN_WRBEAT``,          Context write-back, done in issue order
+                                                           ``DN_WRDONE``
+``rspwr``           Lookup     resp        dma             as ``ctxwr``            Placement, RRE and atomic writes
+``relwr``           Lookup     rel         dma             as ``ctxwr``            READ response placement
+``cqewr``           Lookup     cqe         dma             as ``ctxwr``            CQE, EQE and interrupt writes
+``pkt``             Stream     sched       build           ``DN_PKT``              Packet descriptors
+``pbrd``            Lookup     build       pbuf            ``DN_PBRD``,            Payload row read, fixed latency 2
+                                                           ``DN_DATA_W``
+``pbfree``          Notice     build       pbuf            ``DN_CELL_W``           Cell returned after its last row is read
+``rxreq``           Stream     rxp         resp            ``DN_RXPKT``            Committed request packets, arrival order
+``rxrsp``           Stream     rxp         rel             ``DN_RXPKT``            Response packets, arrival order
+``rspev``           Stream     rxp         resp            ``DN_RSPEV``            ACK, NAK and job events, PSN order per QP
+``rxrd_resp``       Lookup     resp        rxp             ``DN_RXRD``,            RX buffer row read, in order
+                                                           ``DN_DATA_W``
+``rxrd_rel``        Lookup     rel         rxp             as ``rxrd_resp``        RX buffer row read, in order
+``rxdone_resp``     Notice     resp        rxp             8-bit packet            Packet's cells released
+``rxdone_rel``      Notice     rel         rxp             8-bit packet            Packet's cells released
+``rjob``            Stream     resp        sched           ``DN_RJOB``             Response jobs, PSN order per QP
+``rjdone``          Notice     sched       resp            ``DN_RJDONE``           Response job handed to the builder
+``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
+``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit
+``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
+``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
+``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
+``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
+``dmaerr``          Notice     dma         cqe             ``DN_WRDONE``           Error response on a transfer of a client
+==================  =========  ==========  ==============  ======================  ==============================================
+
+The DMA engine also exports two write number counters, ``wr_issued`` and
+``wr_done`` (``DN_WRNUM_W`` bits, compared as signed differences). A write is
+numbered when its address is issued, and ``wr_done`` passes it when its
+response has returned. A READ or atomic job records ``wr_issued`` when it
+becomes ready and issues its host read only once ``wr_done`` has reached it.
+
+4. Cache slots and dynamic state
+================================
+
+A QP that is on chip is named by its cache slot (``DN_CSLOT_W`` bits, 1,024 set
+slots and 16 overflow slots). Each unit that owns part of the dynamic half of
+the context keeps it in its own per-slot RAM. On a fill the context cache
+broadcasts the dynamic half on ``dynfill``, and each owner writes its fields. On
+an eviction it broadcasts the slot on ``dyngather``, each owner returns its
+fields, and the context cache ORs the returns into the write-back line. A slot
+is evicted only when its pin count is zero, so no owner is working on it.
+The RQ and SRQ consumer indices are not in the line. The doorbell manager
+keeps them beside the producer indices for every queue, so the commit stage
+takes receive WQEs in queue order and a QP in ERROR can be flushed without
+its context. The
+owners are listed in the following table.
+
+=================================  ==========
+Fields                             Owner
+=================================  ==========
+SQ fetch index                     wqe
+SQ send PSN, send index, tokens    sched
+UNA PSN, retry and RNR counters,   rel
+SQ retire index, READ response
+PSN, READ and atomic count,
+requester flags
+Expected PSN, MSN, RRE ring        rxp
+indices, receive WQE index of the
+message in progress, ACK state
+QP state                           qpc
+=================================  ==========
+
+5. Counter owners
+=================
+
+Each counter index is driven by one unit, as listed in the following table.
+
+====================================================  ==========
+Counters                                              Unit
+====================================================  ==========
+TX frames                                             build
+RX frames, all RX drops, duplicates, sequence NAKs,   rxp
+RNR NAKs sent
+Retransmissions, timeouts                             rel
+CQ overflow, CQEs, interrupts                         cqe
+DMA errors                                            dma
+====================================================  ==========
+
+6. Payloads without a channel macro
+===================================
+
+The payloads that the table gives as a slot, a number or a width use the
+macros listed in the following table.
+
+=========================  ===============================================
+Channel                    Payload
+=========================  ===============================================
+``dynfill``                ``DN_DYNFILL`` (slot and dynamic half)
+``dyngather``, ``bconn``,  ``DN_SLOTREQ_W`` bits of cache slot; the
+``rconn`` requests         connection read answers ``DN_QPC_CONN_W`` bits
+``vec``                    6-bit vector number, answer ``DN_VECRSP``
+``swrd``, ``lwrd``         ``DN_WRDREQ_W`` bits of WQE slot, answer
+                           ``DN_WQE_W`` bits
+``rxdone_*``, ``pbfree``   ``DN_RXDONE_W`` packet id, ``DN_PBFREE_W`` cell
+``cmd`` completion         ``cmd_done`` pulse and 8-bit ``cmd_status`` per
+                           target; the register file takes them as
+                           ``DN_CMD_UNITS``-bit vectors in ``DN_CMDU_*`` order
+=========================  ===============================================
