@@ -1,0 +1,218 @@
+// ----------------------------------------------------------------------------
+// dn_link_channel.sv
+// One link direction with delay, loss, reordering and corruption
+// ----------------------------------------------------------------------------
+module dn_link_channel
+  import dn_tb_pkg::*;
+#(
+  parameter int              DATA_BYTES = 128,
+  parameter longint unsigned SEED       = 1
+) (
+  input  wire                     clk,
+  input  wire                     rst,
+
+  input  wire                     s_axis_tvalid,
+  output wire                     s_axis_tready,
+  input  wire [DATA_BYTES*8-1:0]  s_axis_tdata,
+  input  wire [  DATA_BYTES-1:0]  s_axis_tkeep,
+  input  wire                     s_axis_tlast,
+
+  output wire                     m_axis_tvalid,
+  input  wire                     m_axis_tready,
+  output wire [DATA_BYTES*8-1:0]  m_axis_tdata,
+  output wire [  DATA_BYTES-1:0]  m_axis_tkeep,
+  output wire                     m_axis_tlast,
+  output wire                     m_axis_tuser
+);
+
+  typedef struct {
+    dn_frame         frame;
+    longint unsigned due;
+  } delayed_t;
+
+  // --------------------------------------------------------------------------
+  // Settings and counters
+  // --------------------------------------------------------------------------
+  dn_rand          random            = new(SEED);
+  int unsigned     latency           = 0;
+  int unsigned     drop_permille     = 0;
+  int unsigned     reorder_permille  = 0;
+  int unsigned     duplicate_permille = 0;
+  int unsigned     corrupt_permille  = 0;
+  int unsigned     reorder_timeout   = 2000;
+  bit              drop_numbers[int unsigned];
+
+  longint unsigned cycle             = 0;
+  longint unsigned frames_in         = 0;
+  longint unsigned dropped           = 0;
+  longint unsigned reordered         = 0;
+  longint unsigned duplicated        = 0;
+  longint unsigned corrupted         = 0;
+  longint unsigned released_held     = 0;
+
+  delayed_t        delay_queue[$];
+  dn_frame         held;
+  longint unsigned held_since        = 0;
+  longint unsigned held_due          = 0;
+
+  // --------------------------------------------------------------------------
+  // Ends
+  // --------------------------------------------------------------------------
+  dn_mac_tx_sink #(
+    .DATA_BYTES (DATA_BYTES),
+    .SEED       (SEED + 1)
+  ) sink (
+    .clk           (clk),
+    .rst           (rst),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tkeep  (s_axis_tkeep),
+    .s_axis_tlast  (s_axis_tlast)
+  );
+
+  dn_mac_rx_source #(
+    .DATA_BYTES (DATA_BYTES),
+    .SEED       (SEED + 2)
+  ) source (
+    .clk           (clk),
+    .rst           (rst),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tkeep  (m_axis_tkeep),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser)
+  );
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  function automatic void set_lossless();
+    drop_permille      = 0;
+    reorder_permille   = 0;
+    duplicate_permille = 0;
+    corrupt_permille   = 0;
+    drop_numbers.delete();
+  endfunction
+
+  function automatic void set_impairments(int unsigned drop, int unsigned reorder,
+                                          int unsigned duplicate, int unsigned corrupt);
+    drop_permille      = drop;
+    reorder_permille   = reorder;
+    duplicate_permille = duplicate;
+    corrupt_permille   = corrupt;
+  endfunction
+
+  function automatic void set_latency(int unsigned cycles);
+    latency = cycles;
+  endfunction
+
+  function automatic void drop_frame(int unsigned number);
+    drop_numbers[number] = 1'b1;
+  endfunction
+
+  function automatic void reseed(longint unsigned seed);
+    random.reseed(seed);
+  endfunction
+
+  function automatic longint unsigned frames_out();
+    return source.frames_sent;
+  endfunction
+
+  function automatic bit idle();
+    return (sink.frames.size() == 0) && (delay_queue.size() == 0) && (held == null) &&
+           source.idle();
+  endfunction
+
+  task automatic wait_idle();
+    while (!idle()) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic void report(string name);
+    $display("%m %s: in %0d out %0d dropped %0d reordered %0d duplicated %0d corrupted %0d",
+             name, frames_in, source.frames_sent, dropped, reordered, duplicated, corrupted);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Impairment
+  // --------------------------------------------------------------------------
+  function automatic void push_delayed(dn_frame frame, longint unsigned due);
+    delayed_t item;
+    item.frame = frame;
+    item.due   = due;
+    delay_queue.push_back(item);
+  endfunction
+
+  function automatic void corrupt(dn_frame frame);
+    int unsigned position;
+    position = random.below(frame.data.size() * 8);
+    frame.data[position / 8] = frame.data[position / 8] ^ byte'(1 << (position % 8));
+  endfunction
+
+  function automatic void impair(dn_frame arrived);
+    dn_frame     frame;
+    int unsigned number;
+    bit          lose;
+    bit          twice;
+
+    number = int'(frames_in);
+    frames_in++;
+    lose = drop_numbers.exists(number);
+    lose = random.permille(drop_permille) || lose;
+    if (lose) begin
+      dropped++;
+      return;
+    end
+
+    frame = arrived.copy();
+    frame.number = number;
+    if (random.permille(corrupt_permille)) begin
+      corrupt(frame);
+      corrupted++;
+    end
+    twice = random.permille(duplicate_permille);
+
+    // A held frame goes out right behind the first frame that passes it.
+    if (held == null && !twice && random.permille(reorder_permille)) begin
+      held       = frame;
+      held_since = cycle;
+      held_due   = cycle + latency;
+      return;
+    end
+
+    push_delayed(frame, cycle + latency);
+    if (twice) begin
+      push_delayed(frame.copy(), cycle + latency);
+      duplicated++;
+    end
+    if (held != null) begin
+      push_delayed(held, held_due);
+      held = null;
+      reordered++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      delay_queue = {};
+      held        = null;
+    end else begin
+      while (sink.frames.size() > 0) begin
+        impair(sink.frames.pop_front());
+      end
+      if (held != null && cycle - held_since >= reorder_timeout) begin
+        push_delayed(held, held_due);
+        held = null;
+        released_held++;
+      end
+      while (delay_queue.size() > 0 && delay_queue[0].due <= cycle) begin
+        source.send_frame(delay_queue.pop_front().frame);
+      end
+    end
+    cycle++;
+  end
+
+endmodule
