@@ -94,7 +94,8 @@ Channel             Form       From        To              Payload              
 ``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
 ``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
-``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet
+``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, or of a
+                                                                                   response packet once rel is done
 ``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
 ``cunpin``          Notice     cqe         qpc             ``DN_UNPIN``            Short pin after error handling
 ``bconn``           Lookup     build       qpc             slot, 512 bits          Connection segment, fixed latency 2
@@ -137,7 +138,8 @@ Channel             Form       From        To              Payload              
 ``pbfree``          Notice     build       pbuf            ``DN_CELL_W``           Cell returned after its last row is read
 ``rxreq``           Stream     rxp         resp            ``DN_RXPKT``            Committed request packets, arrival order
 ``rxrsp``           Stream     rxp         rel             ``DN_RXPKT``            Response packets, arrival order
-``rspev``           Stream     rxp         resp            ``DN_RSPEV``            ACK, NAK and job events, PSN order per QP
+``rspev``           Stream     rxp         resp            ``DN_RSPEV``            ACK, NAK and job events, PSN order per
+                                                                                   QP, each after the request it covers
 ``rxrd_resp``       Lookup     resp        rxp             ``DN_RXRD``,            RX buffer row read, in order
                                                            ``DN_DATA_W``
 ``rxrd_rel``        Lookup     rel         rxp             as ``rxrd_resp``        RX buffer row read, in order
@@ -151,13 +153,17 @@ Channel             Form       From        To              Payload              
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
-``dmaerr``          Notice     dma         cqe             ``DN_WRDONE``           Error response on a transfer of a client
+``dmaerr``          Notice     dma         cqe             ``DN_DMAERR``           Error response on a transfer of a client
+``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
 ``wr_done`` (``DN_WRNUM_W`` bits, compared as signed differences). A write is
-numbered when its address is issued, and ``wr_done`` passes it when its
-response has returned. A READ or atomic job records ``wr_issued`` when it
+numbered when the DMA engine accepts its first beat, and ``wr_done`` passes it
+when its response has returned. ``prd_room`` is a level per class, high while
+that class's payload read queue can take a request, and the scheduler presents
+a payload read only for a class whose bit is high, so a full class queue never
+holds up another class at the channel. A READ or atomic job records ``wr_issued`` when it
 becomes ready and issues its host read only once ``wr_done`` has reached it.
 
 4. Cache slots and dynamic state

@@ -682,6 +682,21 @@
 `define DN_WRDONE_USER          19:0
 `define DN_WRDONE_ERR           20
 
+// host memory error notice, DMA to completion engine: client and user field
+`define DN_DMAERR_W             28
+`define DN_DMAERR_CLIENT        2:0
+`define DN_DMAERR_WRITE         3
+`define DN_DMAERR_USER          27:4
+`define DN_DMAC_KEYRD           3'd0
+`define DN_DMAC_CTXRD           3'd1
+`define DN_DMAC_WQERD           3'd2
+`define DN_DMAC_RSPRD           3'd3
+`define DN_DMAC_PRD             3'd4
+`define DN_DMAC_CTXWR           3'd0
+`define DN_DMAC_RSPWR           3'd1
+`define DN_DMAC_RELWR           3'd2
+`define DN_DMAC_CQEWR           3'd3
+
 // write number counters, 16 bits, wrap compared as signed differences
 `define DN_WRNUM_W              16
 
@@ -725,22 +740,25 @@
 `define DN_PKT_ATOMIC_SWAP      363:300
 `define DN_PKT_AETH             395:364
 `define DN_PKT_NUM_PIECES       398:396
-`define DN_PKT_PIECES           495:400
-`define DN_PKT_PIECE_W          24
-`define DN_PKT_CELLS            657:496
-`define DN_PKT_NUM_CELLS        662:658
-`define DN_PKT_GEN              670:663
+`define DN_PKT_PIECES           503:400
+`define DN_PKT_PIECE_W          26
+`define DN_PKT_CELLS            665:504
+`define DN_PKT_NUM_CELLS        670:666
+`define DN_PKT_GEN              678:671
+
+// An atomic acknowledge carries the original remote data in the swap field.
 
 // payload piece inside a packet: first row, start byte within it, length
 `define DN_PIECE_ROW            5:0
 `define DN_PIECE_OFFSET         12:6
-`define DN_PIECE_LEN            23:13
+`define DN_PIECE_LEN            25:13
 
 // payload buffer row read, builder to payload buffer
 `define DN_PBRD_W               10
 `define DN_PBRD_ROW             9:0
 
-// RX packet handoff, receive parser to responder and requester reliability
+// RX packet handoff, receive parser to responder and requester reliability;
+// an atomic acknowledge carries the original remote data in the swap field
 `define DN_RXPKT_W              512
 `define DN_RXPKT_PID            7:0
 `define DN_RXPKT_CSLOT          18:8
@@ -791,7 +809,7 @@
 `define DN_RSPK_ATOMIC          3'd4
 
 // response job, responder to scheduler
-`define DN_RJOB_W               256
+`define DN_RJOB_W               280
 `define DN_RJOB_QPN             13:0
 `define DN_RJOB_CSLOT           24:14
 `define DN_RJOB_KIND            27:25
@@ -801,7 +819,7 @@
 `define DN_RJOB_RKEY            179:148
 `define DN_RJOB_LEN             211:180
 `define DN_RJOB_RRE_INDEX       215:212
-`define DN_RJOB_RESULT          255:216
+`define DN_RJOB_RESULT          279:216
 
 // response job done, scheduler to responder
 `define DN_RJDONE_W             20
