@@ -1,0 +1,132 @@
+// ----------------------------------------------------------------------------
+// dn_rxp_chk.sv
+// Bound assertions of the receive parser
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rxp_chk (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    init_done,
+    input logic                    s_axis_rx_tvalid,
+    input logic                    s_axis_rx_tready,
+    input logic                    m_rqpi_valid,
+    input logic                    s_rqpi_rsp_valid,
+    input logic                    m_rctx_valid,
+    input logic                    m_rctx_ready,
+    input logic [`DN_CTXREQ_W-1:0] m_rctx_data,
+    input logic                    m_rxreq_valid,
+    input logic                    m_rxreq_ready,
+    input logic [ `DN_RXPKT_W-1:0] m_rxreq_data,
+    input logic                    m_rxrsp_valid,
+    input logic                    m_rxrsp_ready,
+    input logic [ `DN_RXPKT_W-1:0] m_rxrsp_data,
+    input logic                    m_rspev_valid,
+    input logic                    m_rspev_ready,
+    input logic [ `DN_RSPEV_W-1:0] m_rspev_data,
+    input logic                    s_rxrd_resp_valid,
+    input logic                    s_rxrd_resp_ready,
+    input logic                    m_rxrd_resp_rsp_valid,
+    input logic                    s_rxrd_rel_valid,
+    input logic                    s_rxrd_rel_ready,
+    input logic                    m_rxrd_rel_rsp_valid,
+    input logic                    m_xunpin_valid
+);
+
+  // ==========================================================================
+  // Handshakes: valid holds, data stable until the transfer
+  // ==========================================================================
+  property stream_holds(valid, ready, data);
+    @(posedge clk) disable iff (rst) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  assert property (stream_holds(m_rctx_valid, m_rctx_ready, m_rctx_data))
+  else $error("rctx request changed before it was taken");
+  assert property (stream_holds(m_rxreq_valid, m_rxreq_ready, m_rxreq_data))
+  else $error("rxreq changed before it was taken");
+  assert property (stream_holds(m_rxrsp_valid, m_rxrsp_ready, m_rxrsp_data))
+  else $error("rxrsp changed before it was taken");
+  assert property (stream_holds(m_rspev_valid, m_rspev_ready, m_rspev_data))
+  else $error("rspev changed before it was taken");
+
+  // nothing moves during reset or before the tables are cleared
+  assert property (@(posedge clk) rst && $past(
+      rst
+  ) |-> !s_axis_rx_tready && !m_rxreq_valid && !m_rxrsp_valid && !m_rspev_valid && !m_rctx_valid &&
+      !m_rqpi_valid && !m_xunpin_valid)
+  else $error("output active during reset");
+  assert property (@(posedge clk) !init_done |-> !s_axis_rx_tready && !s_rxrd_resp_ready &&
+                                                 !s_rxrd_rel_ready)
+  else $error("input accepted before init_done");
+
+  // fixed-latency lookup and row reads answer on time
+  assert property (@(posedge clk) disable iff (rst) m_rqpi_valid |-> ##2 s_rqpi_rsp_valid)
+  else $error("receive WQE take not answered two cycles later");
+  assert property (@(posedge clk) disable iff (rst)
+                   s_rxrd_resp_valid && s_rxrd_resp_ready |-> ##3 m_rxrd_resp_rsp_valid)
+  else $error("responder row read not answered");
+  assert property (@(posedge clk) disable iff (rst)
+                   s_rxrd_rel_valid && s_rxrd_rel_ready |-> ##3 m_rxrd_rel_rsp_valid)
+  else $error("reliability row read not answered");
+
+  // ==========================================================================
+  // RX cell conservation: a cell is handed out once and returned once
+  // ==========================================================================
+  logic [ `DN_RX_CELLS-1:0] in_use;
+  logic                     take;
+  logic                     give;
+  logic [`DN_RX_CELL_W-1:0] take_cell;
+  logic [`DN_RX_CELL_W-1:0] give_cell;
+
+  assign take      = u_cell_alloc.alloc_valid && u_cell_alloc.alloc_ready;
+  assign take_cell = u_cell_alloc.alloc_cell;
+  assign give      = u_cell_alloc.free_valid;
+  assign give_cell = u_cell_alloc.free_cell;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_use <= '0;
+    end else begin
+      if (take) in_use[take_cell] <= 1'b1;
+      if (give) in_use[give_cell] <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) take |-> !in_use[take_cell])
+  else $error("cell handed out twice");
+  assert property (@(posedge clk) disable iff (rst) give |-> in_use[give_cell])
+  else $error("cell returned that was not in use");
+  assert property (@(posedge clk) disable iff (rst)
+                   init_done |-> u_cell_alloc.free_count + $countones(
+      in_use
+  ) == `DN_RX_CELLS)
+  else $error("cells lost or made up");
+
+  // ==========================================================================
+  // Commit: the expected PSN never moves backward
+  // ==========================================================================
+  logic [`DN_PSN_W-1:0] old_epsn;
+  logic [`DN_PSN_W-1:0] new_epsn;
+  logic [`DN_PSN_W-1:0] step;
+
+  assign old_epsn = u_commit.d_dyn[`DN_DYN_EPSN];
+  assign new_epsn = u_commit.next_dyn[`DN_DYN_EPSN];
+  assign step     = new_epsn - old_epsn;
+
+  assert property (@(posedge clk) disable iff (rst) u_commit.decide_write |-> !step[`DN_PSN_W-1])
+  else $error("expected PSN moved backward");
+  assert property (@(posedge clk) disable iff (rst)
+                   u_commit.decide_valid && u_commit.is_duplicate |-> step == 0)
+  else $error("duplicate moved the expected PSN");
+  assert property (@(posedge clk) disable iff (rst)
+                   u_commit.decide_valid && u_commit.queue_empty |-> !u_commit.decide_write)
+  else $error("RNR changed the QP state");
+
+  // one dynamic-state write per cycle at most, and none lost
+  assert property (@(posedge clk) disable iff (rst)
+                   u_commit.write_pending_reg |-> !u_commit.decide_write)
+  else $error("second commit write while one is pending");
+
+endmodule

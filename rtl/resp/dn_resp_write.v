@@ -1,0 +1,233 @@
+// ----------------------------------------------------------------------------
+// dn_resp_write.v
+// Placement write beats from RX buffer rows
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_resp_write (
+    input wire clk,
+    input wire rst,
+
+    // one piece: frame bytes to a physical address
+    input  wire                    s_piece_valid,
+    output wire                    s_piece_ready,
+    input  wire [`DN_RX_PID_W-1:0] s_piece_pid,
+    input  wire [            12:0] s_piece_source,
+    input  wire [ `DN_HADDR_W-1:0] s_piece_address,
+    input  wire [            12:0] s_piece_length,
+
+    // RX buffer row reads
+    output wire                  m_rxrd_resp_valid,
+    input  wire                  m_rxrd_resp_ready,
+    output wire [`DN_RXRD_W-1:0] m_rxrd_resp_data,
+    input  wire                  s_rxrd_resp_rsp_valid,
+    input  wire [`DN_DATA_W-1:0] s_rxrd_resp_rsp_data,
+
+    // write beats
+    output wire                    m_beat_valid,
+    input  wire                    m_beat_ready,
+    output wire [`DN_WRBEAT_W-1:0] m_beat_data,
+    output wire                    piece_done
+);
+
+  // ==========================================================================
+  // Piece geometry
+  // ==========================================================================
+  localparam ROWS_AHEAD = 6;
+
+  reg busy_reg;
+  reg [`DN_RX_PID_W-1:0] pid_reg;
+  reg [`DN_HADDR_W-1:0] address_reg;
+  reg [12:0] length_reg;
+  reg signed [7:0] first_row_reg;
+  reg [6:0] shift_reg;
+  reg [5:0] last_row_reg;
+  reg [6:0] beats_reg;
+
+  wire [13:0] base = {1'b0, s_piece_source} - {7'd0, s_piece_address[6:0]};
+  wire [13:0] end_byte = {1'b0, s_piece_source} + {1'b0, s_piece_length} - 14'd1;
+  wire [13:0] span = {7'd0, s_piece_address[6:0]} + {1'b0, s_piece_length} + 14'd127;
+
+  assign s_piece_ready = ~busy_reg;
+
+  wire load = s_piece_valid & ~busy_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      pid_reg       <= s_piece_pid;
+      address_reg   <= s_piece_address;
+      length_reg    <= s_piece_length;
+      first_row_reg <= base[13] ? -8'sd1 : {2'b00, base[12:7]};
+      shift_reg     <= base[6:0];
+      last_row_reg  <= end_byte[12:7];
+      beats_reg     <= span[13:7];
+    end
+  end
+
+  // ==========================================================================
+  // Row reads, issued ahead within the row queue's room
+  // ==========================================================================
+  reg  [5:0] read_row_reg;
+  reg        reading_reg;
+  reg  [3:0] credit_reg;
+  wire       read_fire = m_rxrd_resp_valid & m_rxrd_resp_ready;
+  wire       row_pop;
+
+  assign m_rxrd_resp_valid = reading_reg & (credit_reg != 4'd0);
+  assign m_rxrd_resp_data  = {read_row_reg, pid_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reading_reg <= 1'b0;
+      credit_reg  <= ROWS_AHEAD;
+    end else begin
+      credit_reg <= credit_reg - {3'd0, read_fire} + {3'd0, row_pop};
+      if (load) begin
+        reading_reg <= 1'b1;
+      end else if (read_fire && read_row_reg == last_row_reg) begin
+        reading_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      read_row_reg <= base[13] ? 6'd0 : base[12:7];
+    end else if (read_fire) begin
+      read_row_reg <= read_row_reg + 1'b1;
+    end
+  end
+
+  wire                  row_valid;
+  wire [`DN_DATA_W-1:0] row_data;
+
+  dn_fifo #(
+      .WIDTH(`DN_DATA_W),
+      .DEPTH(8)
+  ) u_row_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rxrd_resp_rsp_valid),
+      .s_ready(),
+      .s_data (s_rxrd_resp_rsp_data),
+      .m_valid(row_valid),
+      .m_ready(row_pop),
+      .m_data (row_data),
+      .count  ()
+  );
+
+  // ==========================================================================
+  // Beat assembly over a two-row window
+  // ==========================================================================
+  // Rows before the first and after the last of the piece are zeros, so the
+  // window slides over a fixed sequence whatever the alignment.
+  reg [6:0] beat_reg;
+  reg signed [7:0] window_row_reg;
+  reg [`DN_DATA_W-1:0] low_row_reg;
+  reg low_valid_reg;
+
+  wire signed [7:0] high_row = window_row_reg + 8'sd1;
+  wire low_in_range = (window_row_reg >= 0) & (window_row_reg <= $signed({2'b00, last_row_reg}));
+  wire low_needs_pop = ~low_valid_reg & low_in_range;
+  wire high_in_range = (high_row >= 0) & (high_row <= $signed({2'b00, last_row_reg}));
+  wire high_needed = (shift_reg != 7'd0);
+
+  // the low row is taken first; the high row is looked at in place
+  wire low_ready = low_valid_reg | ~low_needs_pop;
+  wire [`DN_DATA_W-1:0] low_row = low_valid_reg ? low_row_reg : {`DN_DATA_W{1'b0}};
+  wire high_ready = ~high_needed | ~high_in_range | ((low_valid_reg | ~low_in_range) & row_valid);
+  wire [`DN_DATA_W-1:0] high_row_data = (high_needed & high_in_range) ? row_data
+                                                                       : {`DN_DATA_W{1'b0}};
+
+  wire beat_ready_inputs = busy_reg & low_ready & high_ready & ~(low_needs_pop & ~low_valid_reg);
+  wire [2*`DN_DATA_W-1:0] pair = {high_row_data, low_row};
+  wire [`DN_DATA_W-1:0] shifted = pair[{shift_reg, 3'd0}+:`DN_DATA_W];
+
+  // strobes
+  wire [6:0] first_lane = (beat_reg == 7'd0) ? address_reg[6:0] : 7'd0;
+  wire [12:0] end_offset = {6'd0, address_reg[6:0]} + length_reg - 13'd1;
+  wire [6:0] last_lane = (beat_reg == beats_reg - 7'd1) ? end_offset[6:0] : 7'd127;
+  reg [`DN_KEEP_W-1:0] strobe;
+  integer lane;
+
+  always @* begin
+    for (lane = 0; lane < `DN_KEEP_W; lane = lane + 1) begin
+      strobe[lane] = (lane >= first_lane) && (lane <= last_lane);
+    end
+  end
+
+  // bursts stop at 512-byte boundaries and at four beats
+  wire [ `DN_HADDR_W-1:0] beat_address = {address_reg[`DN_HADDR_W-1:7], 7'd0} + {beat_reg, 7'd0};
+  reg  [             2:0] burst_left_reg;
+  wire [             6:0] beats_left = beats_reg - beat_reg;
+  wire [             2:0] to_boundary = 3'd4 - {1'b0, beat_address[8:7]};
+  wire [             2:0] burst_beats = (beats_left < to_boundary) ? beats_left[2:0] : to_boundary;
+  wire                    burst_first = (burst_left_reg == 3'd0);
+
+  reg  [`DN_WRBEAT_W-1:0] beat_data;
+
+  always @* begin
+    beat_data                   = {`DN_WRBEAT_W{1'b0}};
+    beat_data[`DN_WRBEAT_DATA]  = (shift_reg == 7'd0) ? low_row : shifted;
+    beat_data[`DN_WRBEAT_STRB]  = strobe;
+    beat_data[`DN_WRBEAT_ADDR]  = beat_address;
+    beat_data[`DN_WRBEAT_BEATS] = burst_first ? burst_beats : burst_left_reg;
+    beat_data[`DN_WRBEAT_LAST]  = burst_first ? (burst_beats == 3'd1) : (burst_left_reg == 3'd1);
+  end
+
+  assign m_beat_valid = beat_ready_inputs;
+  assign m_beat_data  = beat_data;
+
+  wire beat_fire = m_beat_valid & m_beat_ready;
+  wire last_beat = beat_fire & (beat_reg == beats_reg - 7'd1);
+
+  assign piece_done = last_beat;
+
+  // the low row pops when it is loaded, the high row when it moves down
+  wire low_load = busy_reg & low_needs_pop & ~low_valid_reg & row_valid;
+  wire high_move = beat_fire & high_needed & high_in_range;
+
+  assign row_pop = low_load | high_move;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg       <= 1'b0;
+      low_valid_reg  <= 1'b0;
+      burst_left_reg <= 3'd0;
+    end else begin
+      if (load) begin
+        busy_reg <= 1'b1;
+      end else if (last_beat) begin
+        busy_reg <= 1'b0;
+      end
+      if (load | last_beat) begin
+        low_valid_reg <= 1'b0;
+      end else if (low_load) begin
+        low_valid_reg <= 1'b1;
+      end else if (beat_fire) begin
+        low_valid_reg <= high_move;
+      end
+      if (load) begin
+        burst_left_reg <= 3'd0;
+      end else if (beat_fire) begin
+        burst_left_reg <= (burst_first ? burst_beats : burst_left_reg) - 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      beat_reg       <= 7'd0;
+      window_row_reg <= base[13] ? -8'sd1 : {2'b00, base[12:7]};
+    end else if (beat_fire) begin
+      beat_reg       <= beat_reg + 7'd1;
+      window_row_reg <= window_row_reg + 8'sd1;
+    end
+    if (low_load) begin
+      low_row_reg <= row_data;
+    end else if (high_move) begin
+      low_row_reg <= row_data;
+    end
+  end
+
+endmodule

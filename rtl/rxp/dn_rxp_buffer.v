@@ -1,0 +1,198 @@
+// ----------------------------------------------------------------------------
+// dn_rxp_buffer.v
+// RX packet buffer banks, cell lists and row readers
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rxp_buffer (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+
+    // row write from intake
+    input  wire                     s_row_valid,
+    output wire                     s_row_ready,
+    input  wire [`DN_RX_CELL_W-1:0] s_row_cell,
+    input  wire                     s_row_bank,
+    input  wire [   `DN_DATA_W-1:0] s_row_data,
+
+    // cell list of a stored frame
+    input wire                                       s_list_valid,
+    input wire [                   `DN_RX_PID_W-1:0] s_list_pid,
+    input wire [`DN_PKT_MAX_CELLS*`DN_RX_CELL_W-1:0] s_list_cells,
+
+    // responder row reads
+    input  wire                  s_rxrd_resp_valid,
+    output wire                  s_rxrd_resp_ready,
+    input  wire [`DN_RXRD_W-1:0] s_rxrd_resp_data,
+    output reg                   m_rxrd_resp_rsp_valid,
+    output reg  [`DN_DATA_W-1:0] m_rxrd_resp_rsp_data,
+
+    // reliability row reads
+    input  wire                  s_rxrd_rel_valid,
+    output wire                  s_rxrd_rel_ready,
+    input  wire [`DN_RXRD_W-1:0] s_rxrd_rel_data,
+    output reg                   m_rxrd_rel_rsp_valid,
+    output reg  [`DN_DATA_W-1:0] m_rxrd_rel_rsp_data
+);
+
+  localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
+
+  // ==========================================================================
+  // Read arbitration
+  // ==========================================================================
+  // One row is read a cycle. The two readers alternate when both ask, so
+  // neither can hold the port.
+  reg  prefer_rel_reg;
+
+  wire grant_resp = enable & s_rxrd_resp_valid & (~s_rxrd_rel_valid | ~prefer_rel_reg);
+  wire grant_rel = enable & s_rxrd_rel_valid & (~s_rxrd_resp_valid | prefer_rel_reg);
+
+  assign s_rxrd_resp_ready = grant_resp;
+  assign s_rxrd_rel_ready  = grant_rel;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prefer_rel_reg <= 1'b0;
+    end else if (grant_resp | grant_rel) begin
+      prefer_rel_reg <= grant_resp;
+    end
+  end
+
+  wire [`DN_RXRD_W-1:0] read_request = grant_rel ? s_rxrd_rel_data : s_rxrd_resp_data;
+
+  // ==========================================================================
+  // Stage 1: cell list
+  // ==========================================================================
+  wire [LIST_W-1:0] list_data;
+
+  dn_ram_1r1w #(
+      .DEPTH(`DN_RX_CELLS),
+      .WIDTH(LIST_W)
+  ) u_list_ram (
+      .clk    (clk),
+      .wr_en  (s_list_valid),
+      .wr_addr(s_list_pid),
+      .wr_data(s_list_cells),
+      .rd_en  (grant_resp | grant_rel),
+      .rd_addr(read_request[`DN_RXRD_PID]),
+      .rd_data(list_data)
+  );
+
+  reg       list_valid_reg;
+  reg       list_rel_reg;
+  reg [5:0] list_row_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      list_valid_reg <= 1'b0;
+    end else begin
+      list_valid_reg <= grant_resp | grant_rel;
+    end
+  end
+
+  always @(posedge clk) begin
+    list_rel_reg <= grant_rel;
+    list_row_reg <= read_request[`DN_RXRD_ROW];
+  end
+
+  // ==========================================================================
+  // Stage 2: bank read, writer kept off the reader's bank
+  // ==========================================================================
+  wire [`DN_RX_CELL_W-1:0] read_cell = list_data[list_row_reg[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W];
+  wire read_bank = list_row_reg[0];
+
+  reg hold_valid_reg;
+  reg [`DN_RX_CELL_W-1:0] hold_cell_reg;
+  reg hold_bank_reg;
+  reg [`DN_DATA_W-1:0] hold_data_reg;
+
+  wire hold_write = hold_valid_reg & ~(list_valid_reg & (read_bank == hold_bank_reg));
+
+  assign s_row_ready = ~hold_valid_reg | hold_write;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+    end else if (s_row_ready) begin
+      hold_valid_reg <= s_row_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_row_ready & s_row_valid) begin
+      hold_cell_reg <= s_row_cell;
+      hold_bank_reg <= s_row_bank;
+      hold_data_reg <= s_row_data;
+    end
+  end
+
+  wire [`DN_DATA_W-1:0] even_rdata;
+  wire [`DN_DATA_W-1:0] odd_rdata;
+  wire                  even_read = list_valid_reg & ~read_bank;
+  wire                  odd_read = list_valid_reg & read_bank;
+  wire                  even_write = hold_write & ~hold_bank_reg;
+  wire                  odd_write = hold_write & hold_bank_reg;
+
+  dn_ram_sp #(
+      .DEPTH(`DN_RX_CELLS),
+      .WIDTH(`DN_DATA_W)
+  ) u_even_ram (
+      .clk  (clk),
+      .en   (even_read | even_write),
+      .we   (even_write),
+      .addr (even_write ? hold_cell_reg : read_cell),
+      .wdata(hold_data_reg),
+      .rdata(even_rdata)
+  );
+
+  dn_ram_sp #(
+      .DEPTH(`DN_RX_CELLS),
+      .WIDTH(`DN_DATA_W)
+  ) u_odd_ram (
+      .clk  (clk),
+      .en   (odd_read | odd_write),
+      .we   (odd_write),
+      .addr (odd_write ? hold_cell_reg : read_cell),
+      .wdata(hold_data_reg),
+      .rdata(odd_rdata)
+  );
+
+  // ==========================================================================
+  // Stage 3: response
+  // ==========================================================================
+  reg data_valid_reg;
+  reg data_rel_reg;
+  reg data_bank_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_valid_reg <= 1'b0;
+    end else begin
+      data_valid_reg <= list_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    data_rel_reg  <= list_rel_reg;
+    data_bank_reg <= read_bank;
+  end
+
+  wire [`DN_DATA_W-1:0] read_data = data_bank_reg ? odd_rdata : even_rdata;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rxrd_resp_rsp_valid <= 1'b0;
+      m_rxrd_rel_rsp_valid  <= 1'b0;
+    end else begin
+      m_rxrd_resp_rsp_valid <= data_valid_reg & ~data_rel_reg;
+      m_rxrd_rel_rsp_valid  <= data_valid_reg & data_rel_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_rxrd_resp_rsp_data <= read_data;
+    m_rxrd_rel_rsp_data  <= read_data;
+  end
+
+endmodule

@@ -1,0 +1,759 @@
+// ----------------------------------------------------------------------------
+// dn_rxp_commit.v
+// PSN classification and commit of received packets
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rxp_commit #(
+    parameter SRQ_EN      = 1,
+    parameter QP_CELL_CAP = 64
+) (
+    input  wire                 clk,
+    input  wire                 rst,
+    input  wire [`DN_CFG_W-1:0] cfg,
+    output reg                  init_done,
+
+    // descriptor write from intake
+    input wire                    s_desc_valid,
+    input wire [`DN_RX_PID_W-1:0] s_desc_pid,
+    input wire [ `DN_RXPKT_W-1:0] s_desc_data,
+
+    // packet from the park list
+    input  wire                    s_pick_valid,
+    output wire                    s_pick_ready,
+    input  wire [`DN_RX_PID_W-1:0] s_pick_pid,
+    input  wire [   `DN_QPN_W-1:0] s_pick_qpn,
+    input  wire                    s_pick_response,
+    input  wire [             4:0] s_pick_cells,
+    input  wire [             1:0] s_pick_status,
+    input  wire [   `DN_QPS_W-1:0] s_pick_state,
+    input  wire [ `DN_CSLOT_W-1:0] s_pick_cslot,
+    input  wire [             2:0] s_pick_pmtu,
+    input  wire [             7:0] s_pick_flags,
+    input  wire [  `DN_SRQN_W-1:0] s_pick_srqn,
+    input  wire [             4:0] s_pick_min_rnr,
+
+    // receive queue producer index
+    output wire                   m_rqpi_valid,
+    input  wire                   m_rqpi_ready,
+    output wire [`DN_PIREQ_W-1:0] m_rqpi_data,
+    input  wire                   s_rqpi_rsp_valid,
+    input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
+
+    // dynamic context half
+    input  wire                     s_dynfill_valid,
+    input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
+    input  wire                     s_dyngather_valid,
+    input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
+    output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
+
+    // committed requests and response events
+    output wire                   m_rxreq_valid,
+    input  wire                   m_rxreq_ready,
+    output wire [`DN_RXPKT_W-1:0] m_rxreq_data,
+    output wire                   m_rspev_valid,
+    input  wire                   m_rspev_ready,
+    output wire [`DN_RSPEV_W-1:0] m_rspev_data,
+
+    // response packets
+    output wire                   m_rxrsp_valid,
+    input  wire                   m_rxrsp_ready,
+    output wire [`DN_RXPKT_W-1:0] m_rxrsp_data,
+
+    // packet record for the free engine
+    output reg                    m_note_valid,
+    output reg [`DN_RX_PID_W-1:0] m_note_pid,
+    output reg                    m_note_drop,
+    output reg                    m_note_unpin,
+    output reg                    m_note_charged,
+    output reg [ `DN_CSLOT_W-1:0] m_note_cslot,
+
+    // cell refund of a freed packet
+    input  wire                   s_refund_valid,
+    output wire                   s_refund_ready,
+    input  wire [`DN_CSLOT_W-1:0] s_refund_cslot,
+    input  wire [            4:0] s_refund_cells,
+
+    // counter pulses
+    output reg qp_drop_event,
+    output reg cap_drop_event,
+    output reg dup_event,
+    output reg seq_nak_event,
+    output reg rnr_event
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam RSEG_LOW = 256;
+  localparam RSEG_W = `DN_QPC_DYN_W - RSEG_LOW;
+  localparam COUNT_W = 8;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_LIMIT = OUT_DEPTH - 3;
+  localparam PAIR_W = 1 + `DN_RXPKT_W + 1 + `DN_RSPEV_W;
+
+  // ==========================================================================
+  // Initialization: clear the cell counters
+  // ==========================================================================
+  reg [`DN_CSLOT_W-1:0] clear_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_done      <= 1'b0;
+      clear_slot_reg <= {`DN_CSLOT_W{1'b0}};
+    end else if (!init_done) begin
+      clear_slot_reg <= clear_slot_reg + 1'b1;
+      if (clear_slot_reg == `DN_CSLOTS - 1) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue, one packet every two cycles
+  // ==========================================================================
+  reg                    s1_valid_reg;
+  reg                    s2_valid_reg;
+  reg                    s2_take_reg;
+  reg                    s3_valid_reg;
+  reg  [`DN_CSLOT_W-1:0] s2_cslot_reg;
+  reg                    write_pending_reg;
+  wire                   decide_write;
+  wire                   pair_space;
+  wire                   rsp_space;
+
+  // A packet behind a receive WQE take of its own QP waits one cycle, because
+  // its state is only known once the take has been answered.
+  wire                   take_hazard = s2_valid_reg & s2_take_reg & (s2_cslot_reg == s_pick_cslot);
+  wire                   write_blocked = decide_write & s_dynfill_valid;
+
+  assign s_pick_ready = init_done & ~s1_valid_reg & ~s_dyngather_valid & ~write_pending_reg &
+                        ~write_blocked & ~take_hazard & pair_space & rsp_space & m_rqpi_ready;
+
+  wire issue = s_pick_valid & s_pick_ready;
+  wire pick_srq = (SRQ_EN != 0) & s_pick_flags[`DN_QPCF_SRQ];
+
+  // ==========================================================================
+  // Descriptor, dynamic state and cell counter RAMs
+  // ==========================================================================
+  wire [`DN_RXPKT_W-1:0] desc_rdata;
+
+  dn_ram_1r1w #(
+      .DEPTH(`DN_RX_CELLS),
+      .WIDTH(`DN_RXPKT_W)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (s_desc_valid),
+      .wr_addr(s_desc_pid),
+      .wr_data(s_desc_data),
+      .rd_en  (issue),
+      .rd_addr(s_pick_pid),
+      .rd_data(desc_rdata)
+  );
+
+  wire [  `DN_CSLOT_W-1:0] fill_slot = s_dynfill_data[`DN_DYNFILL_CSLOT];
+  wire [`DN_QPC_DYN_W-1:0] fill_dyn = s_dynfill_data[`DN_DYNFILL_DATA];
+  reg  [`DN_QPC_DYN_W-1:0] fill_masked;
+  wire [       RSEG_W-1:0] fill_segment = fill_masked[`DN_QPC_DYN_W-1:RSEG_LOW];
+
+  always @* begin
+    fill_masked                = fill_dyn;
+    fill_masked[`DN_DYN_STATE] = {`DN_QPS_W{1'b0}};
+  end
+
+  reg  [     RSEG_W-1:0] write_data_reg;
+  reg  [`DN_CSLOT_W-1:0] write_slot_reg;
+  wire [     RSEG_W-1:0] s2_segment;
+  wire [`DN_CSLOT_W-1:0] s2_slot;
+  wire                   s2_write;
+  wire                   pending_write = write_pending_reg & ~s_dynfill_valid;
+  wire                   direct_write = s2_write & ~s_dynfill_valid & ~write_pending_reg;
+  wire [     RSEG_W-1:0] dyn_rdata;
+
+  dn_ram_1r1w #(
+      .DEPTH(`DN_CSLOTS),
+      .WIDTH(RSEG_W)
+  ) u_dyn_ram (
+      .clk    (clk),
+      .wr_en  (s_dynfill_valid | pending_write | direct_write),
+      .wr_addr(s_dynfill_valid ? fill_slot : (pending_write ? write_slot_reg : s2_slot)),
+      .wr_data(s_dynfill_valid ? fill_segment : (pending_write ? write_data_reg : s2_segment)),
+      .rd_en  (s_dyngather_valid | issue),
+      .rd_addr(s_dyngather_valid ? s_dyngather_data : s_pick_cslot),
+      .rd_data(dyn_rdata)
+  );
+
+  // a commit write that meets a fill waits one entry deep
+  always @(posedge clk) begin
+    if (rst) begin
+      write_pending_reg <= 1'b0;
+    end else if (s2_write & s_dynfill_valid) begin
+      write_pending_reg <= 1'b1;
+    end else if (pending_write) begin
+      write_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_write) begin
+      write_slot_reg <= s2_slot;
+      write_data_reg <= s2_segment;
+    end
+  end
+
+  // newest committed state, read around the RAM
+  reg                   bypass_valid_reg;
+  reg [`DN_CSLOT_W-1:0] bypass_slot_reg;
+  reg [     RSEG_W-1:0] bypass_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bypass_valid_reg <= 1'b0;
+    end else if (s2_write) begin
+      bypass_valid_reg <= 1'b1;
+    end else if (s_dynfill_valid && fill_slot == bypass_slot_reg) begin
+      bypass_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_write) begin
+      bypass_slot_reg <= s2_slot;
+      bypass_data_reg <= s2_segment;
+    end
+  end
+
+  // gather, answered three cycles after the request
+  reg gather_1_reg;
+  reg gather_2_reg;
+  reg [RSEG_W-1:0] gather_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gather_1_reg  <= 1'b0;
+      gather_2_reg  <= 1'b0;
+      m_gather_data <= {`DN_QPC_DYN_W{1'b0}};
+    end else begin
+      gather_1_reg  <= s_dyngather_valid;
+      gather_2_reg  <= gather_1_reg;
+      m_gather_data <= gather_2_reg ? {gather_data_reg, {RSEG_LOW{1'b0}}} : {`DN_QPC_DYN_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gather_1_reg) begin
+      gather_data_reg <= dyn_rdata;
+    end
+  end
+
+  // cell counters per cache slot
+  reg                    refund_busy_reg;
+  reg  [`DN_CSLOT_W-1:0] refund_slot_reg;
+  reg  [            4:0] refund_cells_reg;
+  wire                   refund_issue = s_refund_valid & init_done & ~issue;
+  wire [    COUNT_W-1:0] count_rdata;
+  reg                    count_write;
+  reg  [`DN_CSLOT_W-1:0] count_write_slot;
+  reg  [    COUNT_W-1:0] count_write_data;
+  reg                    count_last_valid_reg;
+  reg  [`DN_CSLOT_W-1:0] count_last_slot_reg;
+  reg  [    COUNT_W-1:0] count_last_data_reg;
+
+  assign s_refund_ready = refund_issue;
+
+  dn_ram_1r1w #(
+      .DEPTH(`DN_CSLOTS),
+      .WIDTH(COUNT_W)
+  ) u_count_ram (
+      .clk    (clk),
+      .wr_en  (~init_done | count_write),
+      .wr_addr(init_done ? count_write_slot : clear_slot_reg),
+      .wr_data(init_done ? count_write_data : {COUNT_W{1'b0}}),
+      .rd_en  (issue | refund_issue),
+      .rd_addr(issue ? s_pick_cslot : s_refund_cslot),
+      .rd_data(count_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refund_busy_reg      <= 1'b0;
+      count_last_valid_reg <= 1'b0;
+    end else begin
+      refund_busy_reg      <= refund_issue;
+      count_last_valid_reg <= count_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refund_issue) begin
+      refund_slot_reg  <= s_refund_cslot;
+      refund_cells_reg <= s_refund_cells;
+    end
+    count_last_slot_reg <= count_write_slot;
+    count_last_data_reg <= count_write_data;
+  end
+
+  // ==========================================================================
+  // Stage 1: state read, classification, receive WQE take
+  // ==========================================================================
+  reg [`DN_RX_PID_W-1:0] s1_pid_reg;
+  reg [   `DN_QPN_W-1:0] s1_qpn_reg;
+  reg                    s1_response_reg;
+  reg [             4:0] s1_cells_reg;
+  reg [             1:0] s1_status_reg;
+  reg [   `DN_QPS_W-1:0] s1_state_reg;
+  reg [ `DN_CSLOT_W-1:0] s1_cslot_reg;
+  reg [             2:0] s1_pmtu_reg;
+  reg                    s1_srq_reg;
+  reg [  `DN_SRQN_W-1:0] s1_srqn_reg;
+  reg [             4:0] s1_min_rnr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      s1_pid_reg      <= s_pick_pid;
+      s1_qpn_reg      <= s_pick_qpn;
+      s1_response_reg <= s_pick_response;
+      s1_cells_reg    <= s_pick_cells;
+      s1_status_reg   <= s_pick_status;
+      s1_state_reg    <= s_pick_state;
+      s1_cslot_reg    <= s_pick_cslot;
+      s1_pmtu_reg     <= s_pick_pmtu;
+      s1_srq_reg      <= pick_srq;
+      s1_srqn_reg     <= s_pick_srqn;
+      s1_min_rnr_reg  <= s_pick_min_rnr;
+    end
+  end
+
+  wire bypass_hit = bypass_valid_reg & (bypass_slot_reg == s1_cslot_reg);
+  wire [RSEG_W-1:0] s1_segment = bypass_hit ? bypass_data_reg : dyn_rdata;
+  wire [`DN_QPC_DYN_W-1:0] s1_dyn = {s1_segment, {RSEG_LOW{1'b0}}};
+  wire [`DN_PSN_W-1:0] s1_psn = desc_rdata[`DN_RXPKT_PSN];
+  wire [`DN_PSN_W-1:0] s1_difference = s1_psn - s1_dyn[`DN_DYN_EPSN];
+  wire [7:0] s1_flags = s1_dyn[`DN_DYN_RESP_FLAGS];
+
+  wire                     s1_qp_ok = (s1_status_reg == `DN_CTXS_OK) &
+                                      ((s1_state_reg == `DN_QPS_RTR) | (s1_state_reg == `DN_QPS_RTS));
+
+  // opcode groups
+  wire [7:0] s1_op = desc_rdata[`DN_RXPKT_OPCODE];
+  wire s1_send_first = (s1_op == `DN_OP_SEND_FIRST) | (s1_op == `DN_OP_SEND_ONLY) |
+                       (s1_op == `DN_OP_SEND_ONLY_IMM);
+  wire s1_send_next = (s1_op == `DN_OP_SEND_MIDDLE) | (s1_op == `DN_OP_SEND_LAST) |
+                      (s1_op == `DN_OP_SEND_LAST_IMM);
+  wire s1_write_first = (s1_op == `DN_OP_WRITE_FIRST) | (s1_op == `DN_OP_WRITE_ONLY) |
+                        (s1_op == `DN_OP_WRITE_ONLY_IMM);
+  wire s1_write_next = (s1_op == `DN_OP_WRITE_MIDDLE) | (s1_op == `DN_OP_WRITE_LAST) |
+                       (s1_op == `DN_OP_WRITE_LAST_IMM);
+  wire s1_last = (s1_op == `DN_OP_SEND_LAST) | (s1_op == `DN_OP_SEND_LAST_IMM) |
+                 (s1_op == `DN_OP_SEND_ONLY) | (s1_op == `DN_OP_SEND_ONLY_IMM) |
+                 (s1_op == `DN_OP_WRITE_LAST) | (s1_op == `DN_OP_WRITE_LAST_IMM) |
+                 (s1_op == `DN_OP_WRITE_ONLY) | (s1_op == `DN_OP_WRITE_ONLY_IMM);
+  wire s1_read = (s1_op == `DN_OP_READ_REQ);
+  wire s1_atomic = (s1_op == `DN_OP_CMP_SWAP) | (s1_op == `DN_OP_FETCH_ADD);
+  wire s1_write_imm = (s1_op == `DN_OP_WRITE_LAST_IMM) | (s1_op == `DN_OP_WRITE_ONLY_IMM);
+
+  wire s1_new = (s1_difference == {`DN_PSN_W{1'b0}});
+  wire s1_bad_sequence = (s1_send_next & ~s1_flags[`DN_RSPF_IN_SEND]) |
+                         (s1_write_next & ~s1_flags[`DN_RSPF_IN_WRITE]) |
+                         ((s1_send_first | s1_write_first | s1_read | s1_atomic) &
+                          (s1_flags[`DN_RSPF_IN_SEND] | s1_flags[`DN_RSPF_IN_WRITE]));
+
+  // counter read-modify-write, commit charge or refund
+  wire [`DN_CSLOT_W-1:0] count_slot = s1_valid_reg ? s1_cslot_reg : refund_slot_reg;
+  wire count_bypass = count_last_valid_reg & (count_last_slot_reg == count_slot);
+  wire [COUNT_W-1:0] count_now = count_bypass ? count_last_data_reg : count_rdata;
+  wire [COUNT_W:0] count_charged = count_now + s1_cells_reg;
+  wire s1_over_cap = count_charged > QP_CELL_CAP;
+  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap;
+
+  always @* begin
+    count_write      = s1_charge | refund_busy_reg;
+    count_write_slot = count_slot;
+    count_write_data = s1_charge ? count_charged[COUNT_W-1:0] : count_now - refund_cells_reg;
+  end
+
+  // receive WQE take
+  wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap & s1_new &
+                 ~s1_bad_sequence & (s1_send_first | s1_write_imm);
+
+  assign m_rqpi_valid = s1_take;
+  assign m_rqpi_data = {
+    1'b1,
+    s1_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ,
+    s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} : s1_qpn_reg
+  };
+
+  // READ response packet count
+  wire [3:0] mtu_shift = {1'b0, s1_pmtu_reg} + 4'd7;
+  wire [31:0] read_length = desc_rdata[`DN_RXPKT_DMALEN];
+  wire [32:0] read_round = {1'b0, read_length} + ((33'd1 << mtu_shift) - 33'd1);
+  wire [32:0] read_packets_wide = read_round >> mtu_shift;
+  wire [`DN_PSN_W-1:0] s1_read_packets = (read_length == 32'd0) ? 24'd1
+                                                               : read_packets_wide[`DN_PSN_W-1:0];
+
+  // ==========================================================================
+  // Stages 2 and 3: a take waits one more cycle for its answer
+  // ==========================================================================
+  localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 + 1 +
+                       `DN_RXPKT_W + `DN_QPC_DYN_W + `DN_PSN_W + `DN_PSN_W + 1;
+
+  wire [STAGE_W-1:0] s1_stage = {
+    s1_pid_reg,
+    s1_qpn_reg,
+    s1_response_reg,
+    s1_status_reg,
+    s1_cslot_reg,
+    s1_srq_reg,
+    s1_min_rnr_reg,
+    s1_qp_ok,
+    s1_over_cap,
+    s1_charge,
+    desc_rdata,
+    s1_dyn,
+    s1_difference,
+    s1_read_packets,
+    s1_bad_sequence
+  };
+  reg [STAGE_W-1:0] s2_stage_reg;
+  reg [STAGE_W-1:0] s3_stage_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg & s2_take_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_stage_reg <= s1_stage;
+      s2_take_reg  <= s1_take;
+      s2_cslot_reg <= s1_cslot_reg;
+    end
+    if (s2_valid_reg & s2_take_reg) begin
+      s3_stage_reg <= s2_stage_reg;
+    end
+  end
+
+  // decision inputs, from stage 3 after a take, else from stage 2
+  wire                     decide_valid = s3_valid_reg | (s2_valid_reg & ~s2_take_reg);
+  wire                     decide_took = s3_valid_reg;
+
+  wire [ `DN_RX_PID_W-1:0] d_pid;
+  wire [    `DN_QPN_W-1:0] d_qpn;
+  wire                     d_response;
+  wire [              1:0] d_status;
+  wire [  `DN_CSLOT_W-1:0] d_cslot;
+  wire                     d_srq;
+  wire [              4:0] d_min_rnr;
+  wire                     d_qp_ok;
+  wire                     d_over;
+  wire                     d_charged;
+  wire [  `DN_RXPKT_W-1:0] d_desc;
+  wire [`DN_QPC_DYN_W-1:0] d_dyn;
+  wire [    `DN_PSN_W-1:0] d_difference;
+  wire [    `DN_PSN_W-1:0] d_read_packets;
+  wire                     d_bad_sequence;
+
+  assign {d_pid, d_qpn, d_response, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_charged,
+          d_desc, d_dyn, d_difference, d_read_packets, d_bad_sequence} =
+         s3_valid_reg ? s3_stage_reg : s2_stage_reg;
+
+  // opcode groups
+  wire [7:0] op = d_desc[`DN_RXPKT_OPCODE];
+  wire op_send_first = (op == `DN_OP_SEND_FIRST) | (op == `DN_OP_SEND_ONLY) |
+                       (op == `DN_OP_SEND_ONLY_IMM);
+  wire op_send_next = (op == `DN_OP_SEND_MIDDLE) | (op == `DN_OP_SEND_LAST) |
+                      (op == `DN_OP_SEND_LAST_IMM);
+  wire op_write_first = (op == `DN_OP_WRITE_FIRST) | (op == `DN_OP_WRITE_ONLY) |
+                        (op == `DN_OP_WRITE_ONLY_IMM);
+  wire op_write_next = (op == `DN_OP_WRITE_MIDDLE) | (op == `DN_OP_WRITE_LAST) |
+                       (op == `DN_OP_WRITE_LAST_IMM);
+  wire op_last = (op == `DN_OP_SEND_LAST) | (op == `DN_OP_SEND_LAST_IMM) |
+                 (op == `DN_OP_SEND_ONLY) | (op == `DN_OP_SEND_ONLY_IMM) |
+                 (op == `DN_OP_WRITE_LAST) | (op == `DN_OP_WRITE_LAST_IMM) |
+                 (op == `DN_OP_WRITE_ONLY) | (op == `DN_OP_WRITE_ONLY_IMM);
+  wire op_read = (op == `DN_OP_READ_REQ);
+  wire op_atomic = (op == `DN_OP_CMP_SWAP) | (op == `DN_OP_FETCH_ADD);
+
+  // current state
+  wire [`DN_PSN_W-1:0] epsn = d_dyn[`DN_DYN_EPSN];
+  wire [`DN_MSN_W-1:0] msn = d_dyn[`DN_DYN_MSN];
+  wire [7:0] flags = d_dyn[`DN_DYN_RESP_FLAGS];
+  wire [7:0] ack_count = d_dyn[`DN_DYN_ACK_CNT];
+  wire [`DN_RRE_IDX_W-1:0] rre_tail = d_dyn[`DN_DYN_RRE_TAIL];
+  wire [`DN_IDX_W-1:0] saved_index = d_dyn[`DN_DYN_RCV_WQE];
+  wire [31:0] offset = d_dyn[`DN_DYN_RCV_OFFSET];
+  wire [12:0] payload = d_desc[`DN_RXPKT_PAYLOAD_LEN];
+  wire [`DN_IDX_W-1:0] taken_index = s_rqpi_rsp_data[`DN_PIRSP_INDEX];
+
+  wire is_new = (d_difference == {`DN_PSN_W{1'b0}});
+  wire is_duplicate = d_difference[`DN_PSN_W-1];
+  wire queue_empty = decide_took & s_rqpi_rsp_data[`DN_PIRSP_EMPTY];
+  wire coalesce_limit = ({1'b0, ack_count} + 9'd1) >= {1'b0, cfg[`DN_CFG_ACK_COALESCE]};
+
+  wire request = decide_valid & ~d_response;
+  wire usable = request & d_qp_ok & ~d_over;
+  wire accept_new = usable & is_new & ~d_bad_sequence & ~queue_empty;
+  wire accept_dup_job = usable & is_duplicate & (op_read | op_atomic);
+  wire to_responder = decide_valid & d_response & d_qp_ok;
+
+  // next state and outputs
+  reg [`DN_QPC_DYN_W-1:0] next_dyn;
+  reg event_valid;
+  reg [`DN_RSPEV_W-1:0] event_data;
+  reg [`DN_RXPKT_W-1:0] request_data;
+  reg write_state;
+  reg [7:0] next_flags;
+
+  always @* begin
+    next_dyn                      = d_dyn;
+    next_flags                    = flags;
+    event_valid                   = 1'b0;
+    event_data                    = {`DN_RSPEV_W{1'b0}};
+    request_data                  = d_desc;
+    write_state                   = 1'b0;
+
+    event_data[`DN_RSPEV_QPN]     = d_qpn;
+    event_data[`DN_RSPEV_CSLOT]   = d_cslot;
+    event_data[`DN_RSPEV_MSN]     = msn;
+
+    request_data[`DN_RXPKT_PID]   = d_pid;
+    request_data[`DN_RXPKT_CSLOT] = d_cslot;
+    request_data[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
+    request_data[`DN_RXPKT_SRQ]   = d_srq;
+
+    if (usable) begin
+      if (is_new) begin
+        if (d_bad_sequence) begin
+          event_valid                    = 1'b1;
+          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_NAK;
+          event_data[`DN_RSPEV_PSN]      = epsn;
+          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_INV_REQ};
+        end else if (queue_empty) begin
+          event_valid                    = 1'b1;
+          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
+          event_data[`DN_RSPEV_PSN]      = epsn;
+          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_RNR, d_min_rnr};
+        end else begin
+          write_state                   = 1'b1;
+          next_dyn[`DN_DYN_EPSN]        = epsn + (op_read ? d_read_packets : 24'd1);
+          next_flags[`DN_RSPF_NAK_SENT] = 1'b0;
+
+          // receive WQE of the message
+          if (decide_took) begin
+            request_data[`DN_RXPKT_RQ_INDEX] = taken_index;
+            next_dyn[`DN_DYN_RCV_WQE]        = taken_index;
+          end else if (op_send_next) begin
+            request_data[`DN_RXPKT_RQ_INDEX] = saved_index;
+          end
+
+          // message position and running offset
+          request_data[`DN_RXPKT_MSG_FIRST] = op_send_first | op_write_first | op_read | op_atomic;
+          request_data[`DN_RXPKT_MSG_LAST]  = op_last | op_read | op_atomic;
+          if (op_send_first | op_write_first) begin
+            request_data[`DN_RXPKT_MSG_OFFSET] = 32'd0;
+            next_dyn[`DN_DYN_RCV_OFFSET]       = {19'd0, payload};
+          end else if (op_send_next | op_write_next) begin
+            request_data[`DN_RXPKT_MSG_OFFSET] = offset;
+            next_dyn[`DN_DYN_RCV_OFFSET]       = offset + {19'd0, payload};
+          end
+          if (op_write_first) begin
+            next_dyn[`DN_DYN_WR_VA]   = d_desc[`DN_RXPKT_RADDR];
+            next_dyn[`DN_DYN_WR_RKEY] = d_desc[`DN_RXPKT_RKEY];
+          end else if (op_write_next) begin
+            request_data[`DN_RXPKT_RADDR] = d_dyn[`DN_DYN_WR_VA];
+            request_data[`DN_RXPKT_RKEY]  = d_dyn[`DN_DYN_WR_RKEY];
+          end
+          next_flags[`DN_RSPF_IN_SEND]  = (op_send_first | op_send_next) & ~op_last;
+          next_flags[`DN_RSPF_IN_WRITE] = (op_write_first | op_write_next) & ~op_last;
+
+          // message sequence number
+          if (op_last | op_read | op_atomic) begin
+            next_dyn[`DN_DYN_MSN] = msn + 1'b1;
+          end
+          event_data[`DN_RSPEV_MSN] = next_dyn[`DN_DYN_MSN];
+          event_data[`DN_RSPEV_PSN] = d_desc[`DN_RXPKT_PSN];
+
+          // responder resource ring or coalesced ACK
+          if (op_read | op_atomic) begin
+            request_data[`DN_RXPKT_RRE_INDEX] = rre_tail;
+            next_dyn[`DN_DYN_RRE_TAIL]        = rre_tail + 1'b1;
+            event_valid                       = 1'b1;
+            event_data[`DN_RSPEV_KIND]        = op_read ? `DN_RSPK_READ : `DN_RSPK_ATOMIC;
+            event_data[`DN_RSPEV_RRE_INDEX]   = rre_tail;
+            event_data[`DN_RSPEV_SYNDROME]    = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
+            next_dyn[`DN_DYN_ACK_CNT]         = 8'd0;
+            next_flags[`DN_RSPF_ACK_PEND]     = 1'b0;
+          end else if (d_desc[`DN_RXPKT_ACKREQ] | op_last | coalesce_limit) begin
+            event_valid                    = 1'b1;
+            event_data[`DN_RSPEV_KIND]     = `DN_RSPK_ACK;
+            event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
+            next_dyn[`DN_DYN_ACK_CNT]      = 8'd0;
+            next_dyn[`DN_DYN_ACK_PSN]      = d_desc[`DN_RXPKT_PSN];
+            next_flags[`DN_RSPF_ACK_PEND]  = 1'b0;
+          end else begin
+            next_dyn[`DN_DYN_ACK_CNT]     = ack_count + 1'b1;
+            next_flags[`DN_RSPF_ACK_PEND] = 1'b1;
+          end
+        end
+      end else if (is_duplicate) begin
+        // duplicates are answered again; a READ runs again from its own RETH
+        request_data[`DN_RXPKT_CLASS]     = `DN_RXC_DUP;
+        request_data[`DN_RXPKT_MSG_FIRST] = 1'b1;
+        request_data[`DN_RXPKT_MSG_LAST]  = 1'b1;
+        if (op_read) begin
+          write_state                       = 1'b1;
+          request_data[`DN_RXPKT_RRE_INDEX] = rre_tail;
+          next_dyn[`DN_DYN_RRE_TAIL]        = rre_tail + 1'b1;
+          event_valid                       = 1'b1;
+          event_data[`DN_RSPEV_KIND]        = `DN_RSPK_READ;
+          event_data[`DN_RSPEV_PSN]         = d_desc[`DN_RXPKT_PSN];
+          event_data[`DN_RSPEV_RRE_INDEX]   = rre_tail;
+          event_data[`DN_RSPEV_SYNDROME]    = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
+        end else if (!op_atomic) begin
+          event_valid                    = 1'b1;
+          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_ACK;
+          event_data[`DN_RSPEV_PSN]      = epsn - 1'b1;
+          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
+        end
+      end else if (!flags[`DN_RSPF_NAK_SENT]) begin
+        write_state                    = 1'b1;
+        next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
+        event_valid                    = 1'b1;
+        event_data[`DN_RSPEV_KIND]     = `DN_RSPK_NAK;
+        event_data[`DN_RSPEV_PSN]      = epsn;
+        event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_PSN_SEQ};
+      end
+    end
+    next_dyn[`DN_DYN_RESP_FLAGS] = next_flags;
+  end
+
+  assign decide_write = decide_valid & write_state;
+  assign s2_write     = decide_write;
+  assign s2_slot      = d_cslot;
+  assign s2_segment   = next_dyn[`DN_QPC_DYN_W-1:RSEG_LOW];
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  // A request and its event leave through one queue, the request first, so the
+  // responder has counted a packet before any ACK that covers it.
+  wire pair_push = decide_valid & (accept_new | accept_dup_job | event_valid);
+  wire [PAIR_W-1:0] pair_in = {accept_new | accept_dup_job, request_data, event_valid, event_data};
+  wire pair_valid;
+  wire [PAIR_W-1:0] pair_out;
+  wire [3:0] pair_count;
+  reg pair_sent_reg;
+
+  wire pair_has_request = pair_out[PAIR_W-1];
+  wire [`DN_RXPKT_W-1:0] pair_request = pair_out[PAIR_W-2-:`DN_RXPKT_W];
+  wire pair_has_event = pair_out[`DN_RSPEV_W];
+  wire [`DN_RSPEV_W-1:0] pair_event = pair_out[`DN_RSPEV_W-1:0];
+
+  assign m_rxreq_valid = pair_valid & pair_has_request & ~pair_sent_reg;
+  assign m_rxreq_data  = pair_request;
+  assign m_rspev_valid = pair_valid & pair_has_event & (~pair_has_request | pair_sent_reg);
+  assign m_rspev_data  = pair_event;
+
+  wire request_done = ~pair_has_request | pair_sent_reg | m_rxreq_ready;
+  wire pair_pop = pair_valid & (pair_has_event ? (m_rspev_valid & m_rspev_ready) : request_done);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pair_sent_reg <= 1'b0;
+    end else if (pair_pop) begin
+      pair_sent_reg <= 1'b0;
+    end else if (m_rxreq_valid & m_rxreq_ready) begin
+      pair_sent_reg <= 1'b1;
+    end
+  end
+
+  dn_fifo #(
+      .WIDTH(PAIR_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_pair_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(pair_push),
+      .s_ready(),
+      .s_data (pair_in),
+      .m_valid(pair_valid),
+      .m_ready(pair_pop),
+      .m_data (pair_out),
+      .count  (pair_count)
+  );
+
+  reg [`DN_RXPKT_W-1:0] response_data;
+
+  always @* begin
+    response_data                  = d_desc;
+    response_data[`DN_RXPKT_PID]   = d_pid;
+    response_data[`DN_RXPKT_CSLOT] = d_cslot;
+  end
+
+  wire [3:0] rsp_count;
+
+  dn_fifo #(
+      .WIDTH(`DN_RXPKT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_rsp_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(to_responder),
+      .s_ready(),
+      .s_data (response_data),
+      .m_valid(m_rxrsp_valid),
+      .m_ready(m_rxrsp_ready),
+      .m_data (m_rxrsp_data),
+      .count  (rsp_count)
+  );
+
+  assign pair_space = pair_count <= OUT_LIMIT;
+  assign rsp_space  = rsp_count <= OUT_LIMIT;
+
+  // ==========================================================================
+  // Packet record and counters
+  // ==========================================================================
+  wire pinned = d_status == `DN_CTXS_OK;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_note_valid   <= 1'b0;
+      qp_drop_event  <= 1'b0;
+      cap_drop_event <= 1'b0;
+      dup_event      <= 1'b0;
+      seq_nak_event  <= 1'b0;
+      rnr_event      <= 1'b0;
+    end else begin
+      m_note_valid   <= decide_valid;
+      qp_drop_event  <= decide_valid & ~d_qp_ok;
+      cap_drop_event <= request & d_qp_ok & d_over;
+      dup_event      <= usable & is_duplicate;
+      seq_nak_event  <= usable & ~is_new & ~is_duplicate & ~flags[`DN_RSPF_NAK_SENT];
+      rnr_event      <= usable & is_new & ~d_bad_sequence & queue_empty;
+    end
+  end
+
+  // Requests handed to the responder are unpinned there; everything else that
+  // holds a pin is unpinned here when its cells are freed.
+  always @(posedge clk) begin
+    m_note_pid     <= d_pid;
+    m_note_drop    <= ~(accept_new | accept_dup_job | to_responder);
+    m_note_unpin   <= pinned & ~(accept_new | accept_dup_job);
+    m_note_charged <= d_charged;
+    m_note_cslot   <= d_cslot;
+  end
+
+endmodule

@@ -1,0 +1,173 @@
+// ----------------------------------------------------------------------------
+// dn_rxp_free.v
+// RX packet release, cell chain walk and unpin
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rxp_free (
+    input wire clk,
+    input wire rst,
+
+    // cell chain and count of a stored frame
+    input wire                     s_link_valid,
+    input wire [`DN_RX_CELL_W-1:0] s_link_cell,
+    input wire [`DN_RX_CELL_W-1:0] s_link_next,
+    input wire                     s_list_valid,
+    input wire [ `DN_RX_PID_W-1:0] s_list_pid,
+    input wire [              4:0] s_list_count,
+
+    // frame dropped before commit
+    input wire                    s_drop_valid,
+    input wire [`DN_RX_PID_W-1:0] s_drop_pid,
+
+    // packet record from the commit stage
+    input wire                    s_note_valid,
+    input wire [`DN_RX_PID_W-1:0] s_note_pid,
+    input wire                    s_note_drop,
+    input wire                    s_note_unpin,
+    input wire                    s_note_charged,
+    input wire [ `DN_CSLOT_W-1:0] s_note_cslot,
+
+    // packets released by their consumers
+    input wire                    s_rxdone_resp_valid,
+    input wire [`DN_RX_PID_W-1:0] s_rxdone_resp_data,
+    input wire                    s_rxdone_rel_valid,
+    input wire [`DN_RX_PID_W-1:0] s_rxdone_rel_data,
+
+    // cell return
+    output reg                     free_valid,
+    output reg [`DN_RX_CELL_W-1:0] free_cell,
+
+    // cell refund toward the cap counters
+    output reg                    m_refund_valid,
+    input  wire                   m_refund_ready,
+    output reg  [`DN_CSLOT_W-1:0] m_refund_cslot,
+    output reg  [            4:0] m_refund_cells,
+
+    // short pin release
+    output reg                   m_xunpin_valid,
+    output reg [`DN_UNPIN_W-1:0] m_xunpin_data,
+
+    // packets held, for the checker
+    output wire [`DN_RX_CELLS-1:0] pending
+);
+
+  // ==========================================================================
+  // Per-packet and per-cell tables
+  // ==========================================================================
+  reg [`DN_RX_CELL_W-1:0] next_reg    [0:`DN_RX_CELLS-1];
+  reg [              4:0] count_reg   [0:`DN_RX_CELLS-1];
+  reg [  `DN_CSLOT_W-1:0] cslot_reg   [0:`DN_RX_CELLS-1];
+  reg [ `DN_RX_CELLS-1:0] unpin_reg;
+  reg [ `DN_RX_CELLS-1:0] charged_reg;
+  reg [ `DN_RX_CELLS-1:0] pending_reg;
+
+  assign pending = pending_reg;
+
+  always @(posedge clk) begin
+    if (s_link_valid) begin
+      next_reg[s_link_cell] <= s_link_next;
+    end
+    if (s_list_valid) begin
+      count_reg[s_list_pid] <= s_list_count;
+    end
+    if (s_note_valid) begin
+      cslot_reg[s_note_pid] <= s_note_cslot;
+    end
+  end
+
+  // ==========================================================================
+  // Release walk
+  // ==========================================================================
+  reg                         busy_reg;
+  reg     [`DN_RX_CELL_W-1:0] cell_reg;
+  reg     [              4:0] left_reg;
+
+  reg                         found;
+  reg     [ `DN_RX_PID_W-1:0] found_pid;
+  integer                     i;
+
+  always @* begin
+    found     = 1'b0;
+    found_pid = {`DN_RX_PID_W{1'b0}};
+    for (i = `DN_RX_CELLS - 1; i >= 0; i = i - 1) begin
+      if (pending_reg[i]) begin
+        found     = 1'b1;
+        found_pid = i[`DN_RX_PID_W-1:0];
+      end
+    end
+  end
+
+  wire refund_blocked = m_refund_valid & ~m_refund_ready;
+  wire start = ~busy_reg & found & ~refund_blocked;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unpin_reg   <= {`DN_RX_CELLS{1'b0}};
+      charged_reg <= {`DN_RX_CELLS{1'b0}};
+      pending_reg <= {`DN_RX_CELLS{1'b0}};
+    end else begin
+      if (start) begin
+        pending_reg[found_pid] <= 1'b0;
+      end
+      if (s_drop_valid) begin
+        pending_reg[s_drop_pid] <= 1'b1;
+        unpin_reg[s_drop_pid]   <= 1'b0;
+        charged_reg[s_drop_pid] <= 1'b0;
+      end
+      if (s_note_valid) begin
+        pending_reg[s_note_pid] <= s_note_drop;
+        unpin_reg[s_note_pid]   <= s_note_unpin;
+        charged_reg[s_note_pid] <= s_note_charged;
+      end
+      if (s_rxdone_resp_valid) begin
+        pending_reg[s_rxdone_resp_data] <= 1'b1;
+      end
+      if (s_rxdone_rel_valid) begin
+        pending_reg[s_rxdone_rel_data] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg       <= 1'b0;
+      free_valid     <= 1'b0;
+      m_refund_valid <= 1'b0;
+      m_xunpin_valid <= 1'b0;
+    end else begin
+      free_valid     <= start | busy_reg;
+      m_xunpin_valid <= start & unpin_reg[found_pid];
+      if (start) begin
+        busy_reg <= count_reg[found_pid] > 5'd1;
+      end else if (busy_reg) begin
+        busy_reg <= left_reg > 5'd1;
+      end
+      if (start & charged_reg[found_pid]) begin
+        m_refund_valid <= 1'b1;
+      end else if (m_refund_ready) begin
+        m_refund_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      free_cell <= found_pid;
+      cell_reg  <= next_reg[found_pid];
+      left_reg  <= count_reg[found_pid] - 5'd1;
+    end else if (busy_reg) begin
+      free_cell <= cell_reg;
+      cell_reg  <= next_reg[cell_reg];
+      left_reg  <= left_reg - 5'd1;
+    end
+    if (start) begin
+      m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[found_pid]};
+    end
+    if (start & charged_reg[found_pid]) begin
+      m_refund_cslot <= cslot_reg[found_pid];
+      m_refund_cells <= count_reg[found_pid];
+    end
+  end
+
+endmodule
