@@ -177,6 +177,74 @@ module dn_axil_master
   endtask
 
   // --------------------------------------------------------------------------
+  // Immediate access
+  // --------------------------------------------------------------------------
+  // Called at a clock edge, these drive address, data and the response ready
+  // at once and hold them, so an access can be presented in the very cycle a
+  // reset ends. cycles returns the edges until the address was accepted.
+  task automatic write32_immediate(input  logic [ADDR_WIDTH-1:0] addr,
+                                   input  logic [31:0]           data,
+                                   output logic [1:0]            resp,
+                                   output int unsigned           cycles);
+    bit address_done;
+    bit data_done;
+
+    write_busy     = 1'b1;
+    m_axil_awvalid <= 1'b1;
+    m_axil_awaddr  <= addr;
+    m_axil_wvalid  <= 1'b1;
+    m_axil_wdata   <= data;
+    m_axil_wstrb   <= 4'hf;
+    m_axil_bready  <= 1'b1;
+    address_done   = 1'b0;
+    data_done      = 1'b0;
+    cycles         = 0;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (!address_done) begin
+        cycles++;
+      end
+      if (!rst && m_axil_awvalid && m_axil_awready === 1'b1) begin
+        address_done = 1'b1;
+        m_axil_awvalid <= 1'b0;
+      end
+      if (!rst && m_axil_wvalid && m_axil_wready === 1'b1) begin
+        data_done = 1'b1;
+        m_axil_wvalid <= 1'b0;
+      end
+    end
+    do @(posedge clk); while (m_axil_bvalid !== 1'b1);
+    resp = m_axil_bresp;
+    m_axil_bready <= 1'b0;
+    write_count++;
+    write_busy = 1'b0;
+  endtask
+
+  task automatic read32_immediate(input  logic [ADDR_WIDTH-1:0] addr,
+                                  output logic [31:0]           data,
+                                  output logic [1:0]            resp,
+                                  output int unsigned           cycles);
+    read_busy      = 1'b1;
+    m_axil_arvalid <= 1'b1;
+    m_axil_araddr  <= addr;
+    m_axil_rready  <= 1'b1;
+    cycles         = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (rst || m_axil_arready !== 1'b1);
+    m_axil_arvalid <= 1'b0;
+    while (m_axil_rvalid !== 1'b1) begin
+      @(posedge clk);
+    end
+    data = m_axil_rdata;
+    resp = m_axil_rresp;
+    m_axil_rready <= 1'b0;
+    read_count++;
+    read_busy = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Slave rules
   // --------------------------------------------------------------------------
   a_outputs_known :

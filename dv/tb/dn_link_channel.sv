@@ -41,6 +41,8 @@ module dn_link_channel
   int unsigned     corrupt_permille  = 0;
   int unsigned     reorder_timeout   = 2000;
   bit              drop_numbers[int unsigned];
+  bit              keep_observed     = 0;
+  dn_frame         observed[$];
 
   longint unsigned cycle             = 0;
   longint unsigned frames_in         = 0;
@@ -160,6 +162,9 @@ module dn_link_channel
 
     number = int'(frames_in);
     frames_in++;
+    if (keep_observed) begin
+      observed.push_back(arrived);
+    end
     lose = drop_numbers.exists(number);
     lose = random.permille(drop_permille) || lose;
     if (lose) begin
@@ -199,6 +204,7 @@ module dn_link_channel
     if (rst) begin
       delay_queue = {};
       held        = null;
+      observed    = {};
     end else begin
       while (sink.frames.size() > 0) begin
         impair(sink.frames.pop_front());

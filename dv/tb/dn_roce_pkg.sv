@@ -145,13 +145,29 @@ package dn_roce_pkg;
   // --------------------------------------------------------------------------
   // Checksums
   // --------------------------------------------------------------------------
-  // Reflected CRC-32 one bit at a time, as in the Ethernet FCS.
-  function automatic bit [31:0] crc32_update(bit [31:0] crc, byte unsigned value);
-    crc = crc ^ 32'(value);
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      crc = crc[0] ? ((crc >> 1) ^ CRC32_POLY_REFLECTED) : (crc >> 1);
+  // Reflected CRC-32 a byte at a time from a table, as in the Ethernet FCS.
+  // The table is built on first use, because 4 KB frames make the bitwise
+  // loop dominate a long run.
+  bit [31:0] crc32_table[256];
+  bit        crc32_table_ready = 1'b0;
+
+  function automatic void crc32_build_table();
+    bit [31:0] crc;
+    for (int value = 0; value < 256; value++) begin
+      crc = 32'(value);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        crc = crc[0] ? ((crc >> 1) ^ CRC32_POLY_REFLECTED) : (crc >> 1);
+      end
+      crc32_table[value] = crc;
     end
-    return crc;
+    crc32_table_ready = 1'b1;
+  endfunction
+
+  function automatic bit [31:0] crc32_update(bit [31:0] crc, byte unsigned value);
+    if (!crc32_table_ready) begin
+      crc32_build_table();
+    end
+    return (crc >> 8) ^ crc32_table[(crc[7:0] ^ value)];
   endfunction
 
   function automatic bit [31:0] crc32(const ref dn_bytes_t data);

@@ -1,0 +1,1411 @@
+// ----------------------------------------------------------------------------
+// dn_model_pkg.sv
+// Transport reference model of one engine
+// ----------------------------------------------------------------------------
+package dn_model_pkg;
+
+  import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
+
+  // ==========================================================================
+  // Host structure sizes and codes
+  // ==========================================================================
+  localparam int unsigned QPC_BYTES       = 128;
+  localparam int unsigned SEND_WQE_BYTES  = 128;
+  localparam int unsigned RECV_WQE_BYTES  = 64;
+  localparam int unsigned CQE_BYTES       = 64;
+  localparam int unsigned MPT_BYTES       = 32;
+  localparam int unsigned MTT_BYTES       = 8;
+  localparam int unsigned EQE_BYTES       = 16;
+  localparam int unsigned RRE_QP_BYTES    = 512;
+  localparam int unsigned MAX_SGE         = 4;
+
+  // work request opcodes
+  localparam bit [7:0] WOP_SEND           = 8'd0;
+  localparam bit [7:0] WOP_SEND_IMM       = 8'd1;
+  localparam bit [7:0] WOP_WRITE          = 8'd2;
+  localparam bit [7:0] WOP_WRITE_IMM      = 8'd3;
+  localparam bit [7:0] WOP_READ           = 8'd4;
+  localparam bit [7:0] WOP_CMP_SWAP       = 8'd5;
+  localparam bit [7:0] WOP_FETCH_ADD      = 8'd6;
+
+  // send WQE flags
+  localparam int unsigned WQEF_SIGNALED   = 0;
+  localparam int unsigned WQEF_FENCE      = 1;
+  localparam int unsigned WQEF_SOLICITED  = 2;
+
+  // CQE opcodes and flags
+  localparam bit [7:0] CQE_OP_RECV        = 8'h80;
+  localparam bit [7:0] CQE_OP_RECV_IMM    = 8'h81;
+  localparam bit [7:0] CQE_OP_WRITE_IMM   = 8'h82;
+  localparam int unsigned CQEF_SEND       = 0;
+  localparam int unsigned CQEF_IMM        = 1;
+  localparam int unsigned CQEF_SRQ        = 2;
+
+  // QP connection flags
+  localparam int unsigned QPF_IPV6        = 0;
+  localparam int unsigned QPF_REM_WRITE   = 1;
+  localparam int unsigned QPF_REM_READ    = 2;
+  localparam int unsigned QPF_REM_ATOMIC  = 3;
+  localparam int unsigned QPF_SRQ         = 4;
+  localparam int unsigned QPF_RATE_LIMIT  = 5;
+
+  // memory key access
+  localparam int unsigned ACC_LOCAL_WRITE = 0;
+  localparam int unsigned ACC_REM_READ    = 1;
+  localparam int unsigned ACC_REM_WRITE   = 2;
+  localparam int unsigned ACC_REM_ATOMIC  = 3;
+  localparam int unsigned ACC_VALID       = 7;
+
+  // path MTU codes
+  localparam bit [2:0] PMTU_1024          = 3'd3;
+  localparam bit [2:0] PMTU_2048          = 3'd4;
+  localparam bit [2:0] PMTU_4096          = 3'd5;
+
+  // QP states
+  localparam bit [2:0] QPS_RESET          = 3'd0;
+  localparam bit [2:0] QPS_INIT           = 3'd1;
+  localparam bit [2:0] QPS_RTR            = 3'd2;
+  localparam bit [2:0] QPS_RTS            = 3'd3;
+  localparam bit [2:0] QPS_ERROR          = 3'd6;
+
+  // AETH
+  localparam bit [7:0] AETH_ACK_NO_CREDIT = 8'h1f;
+
+  localparam longint unsigned PAGE_4K     = 64'h1000;
+  localparam longint unsigned PAGE_2M     = 64'h20_0000;
+
+  // ==========================================================================
+  // Host structures
+  // ==========================================================================
+  typedef struct packed {
+    bit [31:0] lkey;
+    bit [31:0] length;
+    bit [63:0] addr;
+  } dn_sge_t;
+
+  typedef struct {
+    bit [7:0]  op;
+    bit [7:0]  flags;
+    bit [7:0]  num_sge;
+    bit [31:0] imm;
+    bit [63:0] raddr;
+    bit [31:0] rkey;
+    bit [63:0] compare;
+    bit [63:0] swap_add;
+    dn_sge_t   sge0;
+    dn_sge_t   sge1;
+    dn_sge_t   sge2;
+    dn_sge_t   sge3;
+  } dn_send_wqe_t;
+
+  typedef struct {
+    dn_sge_t sge0;
+    dn_sge_t sge1;
+    dn_sge_t sge2;
+    dn_sge_t sge3;
+  } dn_recv_wqe_t;
+
+  typedef struct {
+    bit [23:0] qpn;
+    bit [7:0]  opcode;
+    bit [7:0]  status;
+    bit [15:0] wqe_index;
+    bit [7:0]  flags;
+    bit [31:0] byte_len;
+    bit        check_byte_len;
+    bit [31:0] imm;
+    bit [7:0]  srqn;
+    bit        phase;
+  } dn_cqe_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     length;
+  } dn_chunk_t;
+
+  // ==========================================================================
+  // Byte and field helpers
+  // ==========================================================================
+  function automatic dn_bytes_t line_to_bytes(bit [1023:0] line, int unsigned count);
+    dn_bytes_t data;
+    for (int unsigned i = 0; i < count; i++) begin
+      data.push_back(line[8*i+:8]);
+    end
+    return data;
+  endfunction
+
+  function automatic bit [1023:0] bytes_to_line(dn_bytes_t data);
+    bit [1023:0] line;
+    line = '0;
+    foreach (data[i]) begin
+      if (i < 128) begin
+        line[8*i+:8] = data[i];
+      end
+    end
+    return line;
+  endfunction
+
+  function automatic dn_sge_t wqe_sge(dn_send_wqe_t wqe, int unsigned n);
+    case (n)
+      0:       return wqe.sge0;
+      1:       return wqe.sge1;
+      2:       return wqe.sge2;
+      default: return wqe.sge3;
+    endcase
+  endfunction
+
+  function automatic dn_sge_t recv_sge(dn_recv_wqe_t wqe, int unsigned n);
+    case (n)
+      0:       return wqe.sge0;
+      1:       return wqe.sge1;
+      2:       return wqe.sge2;
+      default: return wqe.sge3;
+    endcase
+  endfunction
+
+  function automatic dn_bytes_t pack_send_wqe(dn_send_wqe_t wqe);
+    bit [1023:0] line;
+    line            = '0;
+    line[7:0]       = wqe.op;
+    line[15:8]      = wqe.flags;
+    line[23:16]     = wqe.num_sge;
+    line[63:32]     = wqe.imm;
+    line[127:64]    = wqe.raddr;
+    line[159:128]   = wqe.rkey;
+    line[255:192]   = wqe.compare;
+    line[319:256]   = wqe.swap_add;
+    line[639:512]   = wqe.sge0;
+    line[767:640]   = wqe.sge1;
+    line[895:768]   = wqe.sge2;
+    line[1023:896]  = wqe.sge3;
+    return line_to_bytes(line, SEND_WQE_BYTES);
+  endfunction
+
+  function automatic dn_bytes_t pack_recv_wqe(dn_recv_wqe_t wqe);
+    bit [1023:0] line;
+    line            = '0;
+    line[127:0]     = wqe.sge0;
+    line[255:128]   = wqe.sge1;
+    line[383:256]   = wqe.sge2;
+    line[511:384]   = wqe.sge3;
+    return line_to_bytes(line, RECV_WQE_BYTES);
+  endfunction
+
+  function automatic dn_bytes_t pack_cqe(dn_cqe_t cqe);
+    bit [1023:0] line;
+    line            = '0;
+    line[23:0]      = cqe.qpn;
+    line[39:32]     = cqe.opcode;
+    line[47:40]     = cqe.status;
+    line[63:48]     = cqe.wqe_index;
+    line[71:64]     = cqe.flags;
+    line[127:96]    = cqe.byte_len;
+    line[159:128]   = cqe.imm;
+    line[199:192]   = cqe.srqn;
+    line[511]       = cqe.phase;
+    return line_to_bytes(line, CQE_BYTES);
+  endfunction
+
+  // Returns the CQE and, in reserved, every bit outside the defined fields.
+  function automatic dn_cqe_t unpack_cqe(dn_bytes_t data, output bit [511:0] reserved);
+    bit [1023:0] line;
+    dn_cqe_t     cqe;
+    line               = bytes_to_line(data);
+    cqe.qpn            = line[23:0];
+    cqe.opcode         = line[39:32];
+    cqe.status         = line[47:40];
+    cqe.wqe_index      = line[63:48];
+    cqe.flags          = line[71:64];
+    cqe.byte_len       = line[127:96];
+    cqe.check_byte_len = 1'b1;
+    cqe.imm            = line[159:128];
+    cqe.srqn           = line[199:192];
+    cqe.phase          = line[511];
+    reserved           = line[511:0];
+    reserved[23:0]     = '0;
+    reserved[71:32]    = '0;
+    reserved[159:96]   = '0;
+    reserved[199:192]  = '0;
+    reserved[511]      = 1'b0;
+    return cqe;
+  endfunction
+
+  function automatic string describe_cqe(dn_cqe_t cqe);
+    return $sformatf("qp %0d op %02x status %0d index %0d flags %02x len %0d imm %08x",
+                     cqe.qpn, cqe.opcode, cqe.status, cqe.wqe_index, cqe.flags,
+                     cqe.byte_len, cqe.imm);
+  endfunction
+
+  function automatic int psn_diff(bit [23:0] a, bit [23:0] b);
+    bit [23:0] difference;
+    difference = a - b;
+    return int'(signed'(difference));
+  endfunction
+
+  function automatic int unsigned pmtu_bytes(bit [2:0] code);
+    case (code)
+      PMTU_1024: return 1024;
+      PMTU_2048: return 2048;
+      PMTU_4096: return 4096;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned packet_count(longint unsigned length, int unsigned mtu);
+    if (length == 0) begin
+      return 1;
+    end
+    return int'((length + mtu - 1) / mtu);
+  endfunction
+
+  // ==========================================================================
+  // Engine configuration
+  // ==========================================================================
+  class dn_engine_config;
+    bit [47:0]   mac          = 48'h02_00_00_00_00_01;
+    bit [31:0]   ipv4         = 32'h0a00_0001;
+    bit [127:0]  ipv6         = 128'hfd00_0000_0000_0000_0000_0000_0000_0001;
+    int unsigned ack_req_intv = 16;
+    int unsigned ack_coalesce = 8;
+    int unsigned timer_tick   = 1024;
+  endclass
+
+  // ==========================================================================
+  // QP connection segment
+  // ==========================================================================
+  class dn_qp_config;
+    bit [63:0]  sq_base     = 0;
+    bit [3:0]   sq_log      = 6;
+    bit [63:0]  rq_base     = 0;
+    bit [3:0]   rq_log      = 6;
+    bit [127:0] dip         = 0;
+    bit [47:0]  dmac        = 0;
+    bit [15:0]  udp_sport   = 16'hc000;
+    bit [23:0]  dqpn        = 0;
+    bit [7:0]   flags       = 8'h0e;
+    bit [2:0]   pmtu        = PMTU_4096;
+    bit [2:0]   class_id    = 0;
+    bit [3:0]   prefetch    = 4;
+    bit [7:0]   tclass      = 0;
+    bit [7:0]   hop_limit   = 8'd64;
+    bit [15:0]  pkey        = 16'hffff;
+    bit [9:0]   scqn        = 0;
+    bit [9:0]   rcqn        = 0;
+    bit [7:0]   srqn        = 0;
+    bit [2:0]   retry_cnt   = 7;
+    bit [2:0]   rnr_retry   = 7;
+    bit [4:0]   timeout     = 14;
+    bit [4:0]   min_rnr     = 1;
+    bit [3:0]   max_rd_atom = 15;
+    bit [7:0]   slot_budget = 16;
+    bit [15:0]  pd          = 1;
+    bit [15:0]  rate        = 0;
+
+    // initial PSNs, written in the engine segments and by the modify commands
+    bit [23:0]  sq_psn      = 0;
+    bit [23:0]  epsn        = 0;
+
+    function dn_qp_config copy();
+      dn_qp_config other;
+      other = new();
+      other.sq_base     = sq_base;
+      other.sq_log      = sq_log;
+      other.rq_base     = rq_base;
+      other.rq_log      = rq_log;
+      other.dip         = dip;
+      other.dmac        = dmac;
+      other.udp_sport   = udp_sport;
+      other.dqpn        = dqpn;
+      other.flags       = flags;
+      other.pmtu        = pmtu;
+      other.class_id    = class_id;
+      other.prefetch    = prefetch;
+      other.tclass      = tclass;
+      other.hop_limit   = hop_limit;
+      other.pkey        = pkey;
+      other.scqn        = scqn;
+      other.rcqn        = rcqn;
+      other.srqn        = srqn;
+      other.retry_cnt   = retry_cnt;
+      other.rnr_retry   = rnr_retry;
+      other.timeout     = timeout;
+      other.min_rnr     = min_rnr;
+      other.max_rd_atom = max_rd_atom;
+      other.slot_budget = slot_budget;
+      other.pd          = pd;
+      other.rate        = rate;
+      other.sq_psn      = sq_psn;
+      other.epsn        = epsn;
+      return other;
+    endfunction
+
+    function bit ipv6();
+      return flags[QPF_IPV6];
+    endfunction
+
+    // Whole 128-byte line as software writes it before QP_CREATE.
+    function dn_bytes_t context_bytes();
+      bit [1023:0] line;
+      line = '0;
+
+      // connection segment
+      line[63:0]    = {sq_base[63:4], sq_log};
+      line[127:64]  = {rq_base[63:4], rq_log};
+      for (int i = 0; i < 16; i++) begin
+        line[128+8*i+:8] = dip[127-8*i-:8];
+      end
+      for (int i = 0; i < 6; i++) begin
+        line[256+8*i+:8] = dmac[47-8*i-:8];
+      end
+      line[319:304] = udp_sport;
+      line[343:320] = dqpn;
+      line[351:344] = flags;
+      line[354:352] = pmtu;
+      line[362:360] = class_id;
+      line[367:364] = prefetch;
+      line[375:368] = tclass;
+      line[383:376] = hop_limit;
+      line[399:384] = pkey;
+      line[409:400] = scqn;
+      line[425:416] = rcqn;
+      line[439:432] = srqn;
+      line[442:440] = retry_cnt;
+      line[446:444] = rnr_retry;
+      line[452:448] = timeout;
+      line[460:456] = min_rnr;
+      line[467:464] = max_rd_atom;
+      line[479:472] = slot_budget;
+      line[495:480] = pd;
+      line[511:496] = rate;
+
+      // requester segment
+      line[512+23:512]  = sq_psn;
+      line[512+26:512+24] = retry_cnt;
+      line[512+30:512+28] = rnr_retry;
+      line[512+55:512+32] = sq_psn;
+      line[512+119:512+96] = sq_psn;
+
+      // responder segment, state RESET
+      line[512+279:512+256] = epsn;
+      line[512+282:512+280] = QPS_RESET;
+      line[512+375:512+352] = epsn - 24'd1;
+      return line_to_bytes(line, QPC_BYTES);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Memory region
+  // ==========================================================================
+  class dn_model_region;
+    int unsigned     index;
+    bit [7:0]        tag;
+    bit [63:0]       base_va;
+    bit [63:0]       length;
+    bit [7:0]        access;
+    bit              page_2m;
+    bit [15:0]       pd;
+    bit [31:0]       mtt_base;
+    longint unsigned pages[$];
+
+    function bit [31:0] key();
+      return {index[23:0], tag};
+    endfunction
+
+    function longint unsigned page_bytes();
+      return page_2m ? PAGE_2M : PAGE_4K;
+    endfunction
+
+    function dn_bytes_t mpt_bytes();
+      bit [1023:0] line;
+      line            = '0;
+      line[63:0]      = base_va;
+      line[127:64]    = length;
+      line[135:128]   = tag;
+      line[143:136]   = access;
+      line[144]       = page_2m;
+      line[175:160]   = pd;
+      line[223:192]   = mtt_base;
+      return line_to_bytes(line, MPT_BYTES);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Memory image
+  // ==========================================================================
+  class dn_model_memory;
+    bit [1023:0] lines[longint unsigned];
+
+    function byte unsigned peek(longint unsigned addr);
+      longint unsigned line;
+      line = addr >> 7;
+      if (!lines.exists(line)) begin
+        return 8'h00;
+      end
+      return lines[line][8*(addr%128)+:8];
+    endfunction
+
+    function void poke(longint unsigned addr, byte unsigned value);
+      longint unsigned line;
+      line = addr >> 7;
+      if (!lines.exists(line)) begin
+        lines[line] = '0;
+      end
+      lines[line][8*(addr%128)+:8] = value;
+    endfunction
+
+    function void write_bytes(longint unsigned addr, dn_bytes_t data);
+      foreach (data[i]) begin
+        poke(addr + i, data[i]);
+      end
+    endfunction
+
+    function dn_bytes_t read_bytes(longint unsigned addr, int unsigned length);
+      dn_bytes_t data;
+      for (int unsigned i = 0; i < length; i++) begin
+        data.push_back(peek(addr + i));
+      end
+      return data;
+    endfunction
+
+    function bit [63:0] read64(longint unsigned addr);
+      bit [63:0] value;
+      for (int i = 0; i < 8; i++) begin
+        value[8*i+:8] = peek(addr + i);
+      end
+      return value;
+    endfunction
+
+    function void write64(longint unsigned addr, bit [63:0] value);
+      for (int i = 0; i < 8; i++) begin
+        poke(addr + i, value[8*i+:8]);
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Send WQE in flight
+  // ==========================================================================
+  class dn_model_work;
+    int unsigned     index;
+    dn_send_wqe_t    wqe;
+    longint unsigned length;
+    bit [23:0]       first_psn;
+    bit [23:0]       last_psn;
+    bit              done;
+  endclass
+
+  // ==========================================================================
+  // QP
+  // ==========================================================================
+  class dn_model_qp;
+    int unsigned     qpn;
+    dn_qp_config     cfg;
+    bit [2:0]        state;
+
+    // requester
+    dn_send_wqe_t    sq[int unsigned];
+    int unsigned     sq_doorbell;
+    int unsigned     sq_built;
+    bit [23:0]       next_psn;
+    int unsigned     since_ackreq;
+    dn_model_work    pending[$];
+
+    // responder
+    dn_recv_wqe_t    rq[int unsigned];
+    int unsigned     rq_doorbell;
+    int unsigned     rq_taken;
+    bit [23:0]       epsn;
+    bit [23:0]       msn;
+    int unsigned     ack_count;
+    bit              in_send;
+    bit              in_write;
+    bit              write_imm_wqe;
+    int unsigned     recv_index;
+    longint unsigned recv_offset;
+    bit [63:0]       write_va;
+    bit [31:0]       write_rkey;
+    longint unsigned write_length;
+    bit [23:0]       msn_at[int unsigned];
+    bit [23:0]       last_ack_psn;
+    bit              any_ack;
+
+    // predictions not yet matched
+    dn_roce_packet   expected_requests[$];
+    dn_roce_packet   expected_responses[$];
+    dn_cqe_t         expected_send_cqes[$];
+    dn_cqe_t         expected_recv_cqes[$];
+
+    // statistics
+    longint unsigned request_frames;
+    longint unsigned response_frames;
+    longint unsigned send_completions;
+    longint unsigned recv_completions;
+  endclass
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+  class dn_model_engine;
+    string             name;
+    dn_engine_config   cfg;
+    dn_model_memory    mem;
+    dn_model_region    regions[int unsigned];
+    dn_model_qp        qps[int unsigned];
+    int unsigned       by_dqpn[int unsigned];
+    int unsigned       errors;
+
+    function new(string engine_name);
+      name = engine_name;
+      cfg  = new();
+      mem  = new();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $error("model %s: %s", name, message);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Objects
+    // ------------------------------------------------------------------------
+    function void add_region(dn_model_region region);
+      regions[region.index] = region;
+    endfunction
+
+    function dn_model_qp add_qp(int unsigned qpn, dn_qp_config qp_cfg);
+      dn_model_qp qp;
+      if (qps.exists(qpn)) begin
+        fail($sformatf("QP %0d created twice", qpn));
+      end
+      if (by_dqpn.exists(qp_cfg.dqpn)) begin
+        fail($sformatf("QPs %0d and %0d share destination QP %0d, so frames cannot be routed",
+                       by_dqpn[qp_cfg.dqpn], qpn, qp_cfg.dqpn));
+      end
+      if (pmtu_bytes(qp_cfg.pmtu) == 0) begin
+        fail($sformatf("QP %0d has path MTU code %0d", qpn, qp_cfg.pmtu));
+      end
+      qp              = new();
+      qp.qpn          = qpn;
+      qp.cfg          = qp_cfg.copy();
+      qp.state        = QPS_RESET;
+      qp.next_psn     = qp_cfg.sq_psn;
+      qp.epsn         = qp_cfg.epsn;
+      qp.msn          = 0;
+      qp.last_ack_psn = qp_cfg.epsn - 24'd1;
+      qps[qpn]        = qp;
+      by_dqpn[qp_cfg.dqpn] = qpn;
+      return qp;
+    endfunction
+
+    function dn_model_qp qp_of(int unsigned qpn);
+      if (!qps.exists(qpn)) begin
+        fail($sformatf("QP %0d is not known", qpn));
+        return null;
+      end
+      return qps[qpn];
+    endfunction
+
+    // Connection segment reloaded by QP_MODIFY. Packets built later use it.
+    function void modify_connection(int unsigned qpn, dn_qp_config qp_cfg);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp == null) begin
+        return;
+      end
+      if (qp_cfg.dqpn != qp.cfg.dqpn) begin
+        fail($sformatf("QP %0d changes its destination QP, which the model does not follow", qpn));
+      end
+      qp.cfg = qp_cfg.copy();
+    endfunction
+
+    function void set_state(int unsigned qpn, bit [2:0] state);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.state = state;
+      end
+    endfunction
+
+    function void post_send(int unsigned qpn, int unsigned index, dn_send_wqe_t wqe);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.sq[index % 65536] = wqe;
+      end
+    endfunction
+
+    function void post_recv(int unsigned qpn, int unsigned index, dn_recv_wqe_t wqe);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.rq[index % 65536] = wqe;
+      end
+    endfunction
+
+    function void doorbell_sq(int unsigned qpn, int unsigned index);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.sq_doorbell = index % 65536;
+      end
+    endfunction
+
+    function void doorbell_rq(int unsigned qpn, int unsigned index);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.rq_doorbell = index % 65536;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Address translation
+    // ------------------------------------------------------------------------
+    // Splits a key access into physical chunks, or returns 0 with a reason.
+    function bit translate(bit [31:0] key, bit [63:0] va, longint unsigned length,
+                           int unsigned access_bit, bit check_access, bit [15:0] pd,
+                           output dn_chunk_t chunks[$], output string why);
+      dn_model_region  region;
+      longint unsigned page;
+      longint unsigned offset;
+      longint unsigned page_index;
+      longint unsigned take;
+      longint unsigned done;
+      dn_chunk_t       chunk;
+
+      chunks = {};
+      why    = "";
+      if (length == 0) begin
+        return 1'b1;
+      end
+      if (!regions.exists(int'(key[31:8]))) begin
+        why = $sformatf("key %08x has no region", key);
+        return 1'b0;
+      end
+      region = regions[int'(key[31:8])];
+      if (region.tag != key[7:0] || !region.access[ACC_VALID]) begin
+        why = $sformatf("key %08x tag or valid bit", key);
+        return 1'b0;
+      end
+      if (region.pd != pd) begin
+        why = $sformatf("key %08x PD %0d, QP PD %0d", key, region.pd, pd);
+        return 1'b0;
+      end
+      if (check_access && !region.access[access_bit]) begin
+        why = $sformatf("key %08x lacks access bit %0d", key, access_bit);
+        return 1'b0;
+      end
+      if (va < region.base_va || va + length > region.base_va + region.length) begin
+        why = $sformatf("key %08x range %h+%0d outside the region", key, va, length);
+        return 1'b0;
+      end
+
+      page = region.page_bytes();
+      done = 0;
+      while (done < length) begin
+        offset     = (va + done) % page;
+        page_index = (va + done) / page - region.base_va / page;
+        take       = page - offset;
+        if (take > length - done) begin
+          take = length - done;
+        end
+        if (page_index >= region.pages.size()) begin
+          why = $sformatf("key %08x page %0d has no translation", key, page_index);
+          return 1'b0;
+        end
+        chunk.addr   = region.pages[page_index] + offset;
+        chunk.length = int'(take);
+        chunks.push_back(chunk);
+        done += take;
+      end
+      return 1'b1;
+    endfunction
+
+    function dn_bytes_t read_virtual(bit [31:0] key, bit [63:0] va, longint unsigned length,
+                                     int unsigned access_bit, bit check_access, bit [15:0] pd);
+      dn_chunk_t chunks[$];
+      string     why;
+      dn_bytes_t data;
+      dn_bytes_t piece;
+      if (!translate(key, va, length, access_bit, check_access, pd, chunks, why)) begin
+        fail($sformatf("read: %s", why));
+        return data;
+      end
+      foreach (chunks[i]) begin
+        piece = mem.read_bytes(chunks[i].addr, chunks[i].length);
+        foreach (piece[j]) begin
+          data.push_back(piece[j]);
+        end
+      end
+      return data;
+    endfunction
+
+    function void write_virtual(bit [31:0] key, bit [63:0] va, dn_bytes_t data,
+                                int unsigned access_bit, bit check_access, bit [15:0] pd);
+      dn_chunk_t   chunks[$];
+      string       why;
+      int unsigned position;
+      if (!translate(key, va, data.size(), access_bit, check_access, pd, chunks, why)) begin
+        fail($sformatf("write: %s", why));
+        return;
+      end
+      position = 0;
+      foreach (chunks[i]) begin
+        for (int unsigned j = 0; j < chunks[i].length; j++) begin
+          mem.poke(chunks[i].addr + j, data[position]);
+          position++;
+        end
+      end
+    endfunction
+
+    // Message bytes gathered from a send WQE's SGEs.
+    function dn_bytes_t gather(dn_model_qp qp, dn_send_wqe_t wqe);
+      dn_bytes_t data;
+      dn_bytes_t piece;
+      dn_sge_t   sge;
+      for (int unsigned n = 0; n < wqe.num_sge && n < MAX_SGE; n++) begin
+        sge   = wqe_sge(wqe, n);
+        piece = read_virtual(sge.lkey, sge.addr, sge.length, 0, 1'b0, qp.cfg.pd);
+        foreach (piece[i]) begin
+          data.push_back(piece[i]);
+        end
+      end
+      return data;
+    endfunction
+
+    // Places data at a byte offset of a message scattered over SGEs.
+    function void scatter(dn_model_qp qp, dn_sge_t sges[$], longint unsigned offset,
+                          dn_bytes_t data);
+      longint unsigned start;
+      longint unsigned skip;
+      longint unsigned take;
+      int unsigned     position;
+      dn_bytes_t       piece;
+
+      start    = 0;
+      position = 0;
+      foreach (sges[n]) begin
+        if (position >= data.size()) begin
+          break;
+        end
+        if (offset + position < start + sges[n].length) begin
+          skip = offset + position - start;
+          take = sges[n].length - skip;
+          if (take > data.size() - position) begin
+            take = data.size() - position;
+          end
+          piece = {};
+          for (longint unsigned i = 0; i < take; i++) begin
+            piece.push_back(data[position + i]);
+          end
+          write_virtual(sges[n].lkey, sges[n].addr + skip, piece, ACC_LOCAL_WRITE, 1'b1,
+                        qp.cfg.pd);
+          position += int'(take);
+        end
+        start += sges[n].length;
+      end
+      if (position < data.size()) begin
+        fail($sformatf("QP %0d: %0d bytes do not fit the SGEs at offset %0d", qp.qpn,
+                       data.size() - position, offset));
+      end
+    endfunction
+
+    function void send_sges(dn_send_wqe_t wqe, output dn_sge_t sges[$]);
+      sges = {};
+      for (int unsigned n = 0; n < wqe.num_sge && n < MAX_SGE; n++) begin
+        sges.push_back(wqe_sge(wqe, n));
+      end
+    endfunction
+
+    function void recv_sges(dn_recv_wqe_t wqe, output dn_sge_t sges[$]);
+      dn_sge_t sge;
+      sges = {};
+      for (int unsigned n = 0; n < MAX_SGE; n++) begin
+        sge = recv_sge(wqe, n);
+        if (sge.length == 0) begin
+          break;
+        end
+        sges.push_back(sge);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Frame skeleton of a QP
+    // ------------------------------------------------------------------------
+    function dn_roce_packet skeleton(dn_model_qp qp);
+      dn_roce_packet packet;
+      packet                     = new();
+      packet.eth_dst             = qp.cfg.dmac;
+      packet.eth_src             = cfg.mac;
+      packet.vlan_present        = 1'b0;
+      packet.ipv6                = qp.cfg.ipv6();
+      packet.ip_tos              = qp.cfg.tclass;
+      packet.ip_ttl              = qp.cfg.hop_limit;
+      packet.ipv4_id             = 16'h0000;
+      packet.ipv4_flags_fragment = 16'h4000;
+      packet.ipv4_src            = cfg.ipv4;
+      packet.ipv4_dst            = qp.cfg.dip[127:96];
+      packet.ipv6_flow_label     = 20'h0;
+      packet.ipv6_src            = cfg.ipv6;
+      packet.ipv6_dst            = qp.cfg.dip;
+      packet.udp_sport           = qp.cfg.udp_sport;
+      packet.udp_dport           = ROCE_UDP_PORT;
+      packet.udp_checksum        = 16'h0000;
+      packet.solicited           = 1'b0;
+      packet.migreq              = 1'b1;
+      packet.tver                = 4'd0;
+      packet.pkey                = qp.cfg.pkey;
+      packet.fecn                = 1'b0;
+      packet.becn                = 1'b0;
+      packet.resv6               = 6'd0;
+      packet.dqpn                = qp.cfg.dqpn;
+      packet.ackreq              = 1'b0;
+      packet.resv7               = 7'd0;
+      return packet;
+    endfunction
+
+    function dn_roce_packet make_ack(dn_model_qp qp, bit [23:0] psn, bit [23:0] msn);
+      dn_roce_packet packet;
+      packet               = skeleton(qp);
+      packet.opcode        = OP_ACKNOWLEDGE;
+      packet.psn           = psn;
+      packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
+      packet.aeth_msn      = msn;
+      return packet;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Requester: frames of the next doorbelled WQE
+    // ------------------------------------------------------------------------
+    function bit take_ackreq(dn_model_qp qp, bit last);
+      qp.since_ackreq++;
+      if (last || (cfg.ack_req_intv != 0 && qp.since_ackreq >= cfg.ack_req_intv)) begin
+        qp.since_ackreq = 0;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Returns the number of frames appended to the QP's expected requests.
+    function int unsigned build_next(int unsigned qpn);
+      dn_model_qp      qp;
+      dn_model_work    work;
+      dn_send_wqe_t    wqe;
+      dn_bytes_t       message;
+      dn_roce_packet   packet;
+      int unsigned     mtu;
+      int unsigned     count;
+      bit              first;
+      bit              last;
+      longint unsigned length;
+      bit              is_send;
+
+      qp = qp_of(qpn);
+      if (qp == null || qp.sq_built == qp.sq_doorbell) begin
+        return 0;
+      end
+      if (!qp.sq.exists(qp.sq_built)) begin
+        fail($sformatf("QP %0d: doorbell covers index %0d, which was never posted", qpn,
+                       qp.sq_built));
+        qp.sq_built = (qp.sq_built + 1) % 65536;
+        return 0;
+      end
+      wqe  = qp.sq[qp.sq_built];
+      mtu  = pmtu_bytes(qp.cfg.pmtu);
+      work = new();
+      work.index     = qp.sq_built;
+      work.wqe       = wqe;
+      work.first_psn = qp.next_psn;
+      work.length    = 0;
+      for (int unsigned n = 0; n < wqe.num_sge && n < MAX_SGE; n++) begin
+        work.length += wqe_sge(wqe, n).length;
+      end
+      qp.sq_built = (qp.sq_built + 1) % 65536;
+
+      case (wqe.op)
+        WOP_SEND, WOP_SEND_IMM, WOP_WRITE, WOP_WRITE_IMM: begin
+          message = gather(qp, wqe);
+          length  = message.size();
+          count   = packet_count(length, mtu);
+          is_send = (wqe.op == WOP_SEND || wqe.op == WOP_SEND_IMM);
+          for (int unsigned i = 0; i < count; i++) begin
+            first  = (i == 0);
+            last   = (i == count - 1);
+            packet = skeleton(qp);
+            if (is_send) begin
+              if (first && last) begin
+                packet.opcode = (wqe.op == WOP_SEND_IMM) ? OP_SEND_ONLY_IMM : OP_SEND_ONLY;
+              end else if (first) begin
+                packet.opcode = OP_SEND_FIRST;
+              end else if (last) begin
+                packet.opcode = (wqe.op == WOP_SEND_IMM) ? OP_SEND_LAST_IMM : OP_SEND_LAST;
+              end else begin
+                packet.opcode = OP_SEND_MIDDLE;
+              end
+              packet.solicited = last && wqe.flags[WQEF_SOLICITED];
+            end else begin
+              if (first && last) begin
+                packet.opcode = (wqe.op == WOP_WRITE_IMM) ? OP_WRITE_ONLY_IMM : OP_WRITE_ONLY;
+              end else if (first) begin
+                packet.opcode = OP_WRITE_FIRST;
+              end else if (last) begin
+                packet.opcode = (wqe.op == WOP_WRITE_IMM) ? OP_WRITE_LAST_IMM : OP_WRITE_LAST;
+              end else begin
+                packet.opcode = OP_WRITE_MIDDLE;
+              end
+            end
+            if (has_reth(packet.opcode)) begin
+              packet.reth_va     = wqe.raddr;
+              packet.reth_rkey   = wqe.rkey;
+              packet.reth_dmalen = 32'(length);
+            end
+            if (has_immdt(packet.opcode)) begin
+              packet.immdt = wqe.imm;
+            end
+            for (longint unsigned j = longint'(i) * mtu; j < length && j < longint'(i + 1) * mtu;
+                 j++) begin
+              packet.payload.push_back(message[j]);
+            end
+            packet.psn    = qp.next_psn;
+            packet.ackreq = take_ackreq(qp, last);
+            qp.next_psn   = qp.next_psn + 24'd1;
+            qp.expected_requests.push_back(packet);
+          end
+        end
+
+        WOP_READ: begin
+          count              = packet_count(work.length, mtu);
+          packet             = skeleton(qp);
+          packet.opcode      = OP_READ_REQUEST;
+          packet.reth_va     = wqe.raddr;
+          packet.reth_rkey   = wqe.rkey;
+          packet.reth_dmalen = 32'(work.length);
+          packet.psn         = qp.next_psn;
+          packet.ackreq      = take_ackreq(qp, 1'b1);
+          qp.next_psn        = qp.next_psn + 24'(count);
+          qp.expected_requests.push_back(packet);
+        end
+
+        WOP_CMP_SWAP, WOP_FETCH_ADD: begin
+          count                  = 1;
+          packet                 = skeleton(qp);
+          packet.opcode          = (wqe.op == WOP_CMP_SWAP) ? OP_COMPARE_SWAP : OP_FETCH_ADD;
+          packet.atomic_va       = wqe.raddr;
+          packet.atomic_rkey     = wqe.rkey;
+          packet.atomic_swap_add = wqe.swap_add;
+          packet.atomic_compare  = wqe.compare;
+          packet.psn             = qp.next_psn;
+          packet.ackreq          = take_ackreq(qp, 1'b1);
+          qp.next_psn            = qp.next_psn + 24'd1;
+          qp.expected_requests.push_back(packet);
+        end
+
+        default: begin
+          fail($sformatf("QP %0d: WQE %0d has opcode %0d, which the model does not predict",
+                         qpn, work.index, wqe.op));
+          return 0;
+        end
+      endcase
+
+      work.last_psn = qp.next_psn - 24'd1;
+      qp.pending.push_back(work);
+      qp.request_frames += count;
+      return count;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Requester: completions
+    // ------------------------------------------------------------------------
+    function void retire(dn_model_qp qp);
+      dn_model_work work;
+      dn_cqe_t      cqe;
+      while (qp.pending.size() > 0 && qp.pending[0].done) begin
+        work = qp.pending.pop_front();
+        qp.send_completions++;
+        if (work.wqe.flags[WQEF_SIGNALED]) begin
+          cqe                = '{default: 0};
+          cqe.qpn            = 24'(qp.qpn);
+          cqe.opcode         = work.wqe.op;
+          cqe.status         = 8'd0;
+          cqe.wqe_index      = 16'(work.index);
+          cqe.flags          = 8'h01;
+          cqe.byte_len       = 32'(work.length);
+          cqe.check_byte_len = (work.wqe.op == WOP_READ);
+          qp.expected_send_cqes.push_back(cqe);
+        end
+      end
+    endfunction
+
+    // An acknowledgement of psn completes every SEND and WRITE up to it, but
+    // never passes an unfinished READ or atomic.
+    function void acknowledge(dn_model_qp qp, bit [23:0] psn);
+      foreach (qp.pending[i]) begin
+        if (qp.pending[i].done) begin
+          continue;
+        end
+        if (psn_diff(qp.pending[i].last_psn, psn) > 0) begin
+          break;
+        end
+        if (qp.pending[i].wqe.op inside {WOP_READ, WOP_CMP_SWAP, WOP_FETCH_ADD}) begin
+          break;
+        end
+        qp.pending[i].done = 1'b1;
+      end
+      retire(qp);
+    endfunction
+
+    function dn_model_work find_work(dn_model_qp qp, bit [23:0] psn);
+      foreach (qp.pending[i]) begin
+        if (psn_diff(psn, qp.pending[i].first_psn) >= 0 &&
+            psn_diff(qp.pending[i].last_psn, psn) >= 0) begin
+          return qp.pending[i];
+        end
+      end
+      return null;
+    endfunction
+
+    function void requester_receive(dn_model_qp qp, dn_roce_packet packet);
+      dn_model_work work;
+      dn_sge_t      sges[$];
+      dn_bytes_t    orig;
+      int unsigned  mtu;
+
+      if (packet.aeth_syndrome[7:5] != 3'b000 && has_aeth(packet.opcode)) begin
+        fail($sformatf("QP %0d: NAK or RNR syndrome %02x at PSN %06x, which a lossless test never expects", qp.qpn, packet.aeth_syndrome, packet.psn));
+        return;
+      end
+
+      case (packet.opcode)
+        OP_ACKNOWLEDGE: begin
+          acknowledge(qp, packet.psn);
+        end
+
+        OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE, OP_READ_RESPONSE_LAST,
+        OP_READ_RESPONSE_ONLY: begin
+          work = find_work(qp, packet.psn);
+          if (work == null || work.wqe.op != WOP_READ) begin
+            fail($sformatf("QP %0d: READ response PSN %06x matches no READ", qp.qpn,
+                           packet.psn));
+            return;
+          end
+          if (packet.opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_ONLY}) begin
+            acknowledge(qp, packet.psn - 24'd1);
+          end
+          mtu = pmtu_bytes(qp.cfg.pmtu);
+          send_sges(work.wqe, sges);
+          scatter(qp, sges, longint'(psn_diff(packet.psn, work.first_psn)) * mtu,
+                  packet.payload);
+          if (packet.opcode inside {OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) begin
+            work.done = 1'b1;
+            acknowledge(qp, packet.psn);
+          end
+        end
+
+        OP_ATOMIC_ACKNOWLEDGE: begin
+          work = find_work(qp, packet.psn);
+          if (work == null || !(work.wqe.op inside {WOP_CMP_SWAP, WOP_FETCH_ADD})) begin
+            fail($sformatf("QP %0d: atomic ACK PSN %06x matches no atomic", qp.qpn,
+                           packet.psn));
+            return;
+          end
+          acknowledge(qp, packet.psn - 24'd1);
+          orig = {};
+          for (int i = 0; i < 8; i++) begin
+            orig.push_back(packet.atomic_orig[8*i+:8]);
+          end
+          send_sges(work.wqe, sges);
+          scatter(qp, sges, 0, orig);
+          work.done = 1'b1;
+          acknowledge(qp, packet.psn);
+        end
+
+        default: begin
+          fail($sformatf("QP %0d: opcode %02x is not a response", qp.qpn, packet.opcode));
+        end
+      endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Responder
+    // ------------------------------------------------------------------------
+    function void count_new_packet(dn_model_qp qp, dn_roce_packet packet);
+      qp.msn_at[packet.psn] = qp.msn;
+      qp.ack_count++;
+      if (packet.ackreq || qp.ack_count >= cfg.ack_coalesce) begin
+        qp.expected_responses.push_back(make_ack(qp, packet.psn, qp.msn));
+        qp.ack_count = 0;
+      end
+    endfunction
+
+    function bit take_recv_wqe(dn_model_qp qp, output int unsigned index);
+      index = qp.rq_taken;
+      if (qp.rq_taken == qp.rq_doorbell) begin
+        fail($sformatf("QP %0d: receive queue empty at PSN %06x; the model does not predict RNR", qp.qpn, qp.epsn));
+        return 1'b0;
+      end
+      if (!qp.rq.exists(index)) begin
+        fail($sformatf("QP %0d: receive index %0d was never posted", qp.qpn, index));
+        return 1'b0;
+      end
+      qp.rq_taken = (qp.rq_taken + 1) % 65536;
+      return 1'b1;
+    endfunction
+
+    function void recv_completion(dn_model_qp qp, bit [7:0] opcode, longint unsigned length,
+                                  bit immediate, bit [31:0] imm);
+      dn_cqe_t cqe;
+      cqe                = '{default: 0};
+      cqe.qpn            = 24'(qp.qpn);
+      cqe.opcode         = opcode;
+      cqe.status         = 8'd0;
+      cqe.wqe_index      = 16'(qp.recv_index);
+      cqe.flags          = immediate ? 8'h02 : 8'h00;
+      cqe.byte_len       = 32'(length);
+      cqe.check_byte_len = 1'b1;
+      cqe.imm            = immediate ? imm : 32'h0;
+      qp.expected_recv_cqes.push_back(cqe);
+      qp.recv_completions++;
+    endfunction
+
+    function void respond_read(dn_model_qp qp, dn_roce_packet request);
+      dn_bytes_t       data;
+      dn_roce_packet   packet;
+      int unsigned     mtu;
+      int unsigned     count;
+      longint unsigned length;
+
+      mtu    = pmtu_bytes(qp.cfg.pmtu);
+      length = request.reth_dmalen;
+      count  = packet_count(length, mtu);
+      if (!qp.cfg.flags[QPF_REM_READ]) begin
+        fail($sformatf("QP %0d: READ without remote read right", qp.qpn));
+      end
+      data = read_virtual(request.reth_rkey, request.reth_va, length, ACC_REM_READ, 1'b1,
+                          qp.cfg.pd);
+      qp.msn = qp.msn + 24'd1;
+      for (int unsigned i = 0; i < count; i++) begin
+        packet = skeleton(qp);
+        if (count == 1) begin
+          packet.opcode = OP_READ_RESPONSE_ONLY;
+        end else if (i == 0) begin
+          packet.opcode = OP_READ_RESPONSE_FIRST;
+        end else if (i == count - 1) begin
+          packet.opcode = OP_READ_RESPONSE_LAST;
+        end else begin
+          packet.opcode = OP_READ_RESPONSE_MIDDLE;
+        end
+        packet.psn           = request.psn + 24'(i);
+        packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
+        packet.aeth_msn      = qp.msn;
+        for (longint unsigned j = longint'(i) * mtu; j < length && j < longint'(i + 1) * mtu;
+             j++) begin
+          packet.payload.push_back(data[j]);
+        end
+        qp.msn_at[packet.psn] = qp.msn;
+        qp.expected_responses.push_back(packet);
+      end
+      qp.epsn      = request.psn + 24'(count);
+      qp.ack_count = 0;
+    endfunction
+
+    function void respond_atomic(dn_model_qp qp, dn_roce_packet request);
+      dn_chunk_t     chunks[$];
+      string         why;
+      bit [63:0]     original;
+      bit [63:0]     result;
+      dn_roce_packet packet;
+
+      if (!qp.cfg.flags[QPF_REM_ATOMIC]) begin
+        fail($sformatf("QP %0d: atomic without remote atomic right", qp.qpn));
+      end
+      if (!translate(request.atomic_rkey, request.atomic_va, 8, ACC_REM_ATOMIC, 1'b1, qp.cfg.pd,
+                     chunks, why) || chunks.size() != 1) begin
+        fail($sformatf("QP %0d: atomic target: %s", qp.qpn, why));
+        return;
+      end
+      original = mem.read64(chunks[0].addr);
+      if (request.opcode == OP_COMPARE_SWAP) begin
+        result = (original == request.atomic_compare) ? request.atomic_swap_add : original;
+      end else begin
+        result = original + request.atomic_swap_add;
+      end
+      mem.write64(chunks[0].addr, result);
+      qp.msn               = qp.msn + 24'd1;
+      packet               = skeleton(qp);
+      packet.opcode        = OP_ATOMIC_ACKNOWLEDGE;
+      packet.psn           = request.psn;
+      packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
+      packet.aeth_msn      = qp.msn;
+      packet.atomic_orig   = original;
+      qp.msn_at[packet.psn] = qp.msn;
+      qp.expected_responses.push_back(packet);
+      qp.epsn      = request.psn + 24'd1;
+      qp.ack_count = 0;
+    endfunction
+
+    function void responder_receive(dn_model_qp qp, dn_roce_packet packet);
+      dn_recv_wqe_t rwqe;
+      dn_sge_t      sges[$];
+      bit           first;
+      bit           last;
+      bit           is_send;
+      int unsigned  index;
+
+      if (!(qp.state inside {QPS_RTR, QPS_RTS})) begin
+        fail($sformatf("QP %0d: request in state %0d", qp.qpn, qp.state));
+        return;
+      end
+      if (packet.psn != qp.epsn) begin
+        fail($sformatf("QP %0d: request PSN %06x, expected %06x; the model does not predict duplicates or sequence errors", qp.qpn, packet.psn, qp.epsn));
+        return;
+      end
+
+      case (packet.opcode)
+        OP_READ_REQUEST: begin
+          respond_read(qp, packet);
+          return;
+        end
+        OP_COMPARE_SWAP, OP_FETCH_ADD: begin
+          respond_atomic(qp, packet);
+          return;
+        end
+        default: ;
+      endcase
+
+      is_send = packet.opcode inside {OP_SEND_FIRST, OP_SEND_MIDDLE, OP_SEND_LAST,
+                                      OP_SEND_LAST_IMM, OP_SEND_ONLY, OP_SEND_ONLY_IMM};
+      first   = packet.opcode inside {OP_SEND_FIRST, OP_SEND_ONLY, OP_SEND_ONLY_IMM,
+                                      OP_WRITE_FIRST, OP_WRITE_ONLY, OP_WRITE_ONLY_IMM};
+      last    = packet.opcode inside {OP_SEND_LAST, OP_SEND_LAST_IMM, OP_SEND_ONLY,
+                                      OP_SEND_ONLY_IMM, OP_WRITE_LAST, OP_WRITE_LAST_IMM,
+                                      OP_WRITE_ONLY, OP_WRITE_ONLY_IMM};
+
+      // opcode order
+      if ((is_send && qp.in_write) || (!is_send && qp.in_send) ||
+          (first && (qp.in_send || qp.in_write)) ||
+          (!first && !(qp.in_send || qp.in_write))) begin
+        fail($sformatf("QP %0d: opcode %s out of order at PSN %06x", qp.qpn,
+                       opcode_name(packet.opcode), packet.psn));
+        return;
+      end
+
+      if (is_send) begin
+        if (first) begin
+          if (!take_recv_wqe(qp, index)) begin
+            return;
+          end
+          qp.in_send     = 1'b1;
+          qp.recv_index  = index;
+          qp.recv_offset = 0;
+        end
+        recv_sges(qp.rq[qp.recv_index], sges);
+        scatter(qp, sges, qp.recv_offset, packet.payload);
+        qp.recv_offset += packet.payload.size();
+        if (last) begin
+          qp.in_send = 1'b0;
+          qp.msn     = qp.msn + 24'd1;
+          recv_completion(qp, has_immdt(packet.opcode) ? CQE_OP_RECV_IMM : CQE_OP_RECV,
+                          qp.recv_offset, has_immdt(packet.opcode), packet.immdt);
+        end
+      end else begin
+        if (first) begin
+          if (!qp.cfg.flags[QPF_REM_WRITE]) begin
+            fail($sformatf("QP %0d: WRITE without remote write right", qp.qpn));
+          end
+          qp.in_write      = 1'b1;
+          qp.write_va      = packet.reth_va;
+          qp.write_rkey    = packet.reth_rkey;
+          qp.write_length  = 0;
+          qp.write_imm_wqe = 1'b0;
+        end
+        write_virtual(qp.write_rkey, qp.write_va, packet.payload, ACC_REM_WRITE, 1'b1,
+                      qp.cfg.pd);
+        qp.write_va     += packet.payload.size();
+        qp.write_length += packet.payload.size();
+        if (last) begin
+          qp.in_write = 1'b0;
+          qp.msn      = qp.msn + 24'd1;
+          if (has_immdt(packet.opcode)) begin
+            if (!take_recv_wqe(qp, index)) begin
+              return;
+            end
+            qp.recv_index = index;
+            recv_completion(qp, CQE_OP_WRITE_IMM, qp.write_length, 1'b1, packet.immdt);
+          end
+        end
+      end
+      qp.epsn = qp.epsn + 24'd1;
+      count_new_packet(qp, packet);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Frame arriving from the peer
+    // ------------------------------------------------------------------------
+    function void receive(dn_roce_packet packet);
+      dn_model_qp qp;
+      if (!qps.exists(int'(packet.dqpn))) begin
+        fail($sformatf("frame %s for a QP the model does not know", packet.describe()));
+        return;
+      end
+      qp = qps[int'(packet.dqpn)];
+      if (packet.opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE,
+                                OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY,
+                                OP_ACKNOWLEDGE, OP_ATOMIC_ACKNOWLEDGE}) begin
+        requester_receive(qp, packet);
+      end else begin
+        responder_receive(qp, packet);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Quiescence
+    // ------------------------------------------------------------------------
+    function bit idle();
+      foreach (qps[q]) begin
+        if (qps[q].sq_built != qps[q].sq_doorbell || qps[q].pending.size() != 0 ||
+            qps[q].expected_requests.size() != 0 || qps[q].expected_responses.size() != 0 ||
+            qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function string busy_reason();
+      foreach (qps[q]) begin
+        if (qps[q].sq_built != qps[q].sq_doorbell) begin
+          return $sformatf("QP %0d: WQEs %0d to %0d not sent", q, qps[q].sq_built,
+                           qps[q].sq_doorbell);
+        end
+        if (qps[q].pending.size() != 0) begin
+          return $sformatf("QP %0d: %0d WQEs not completed, oldest %0d (PSN %06x to %06x)", q,
+                           qps[q].pending.size(), qps[q].pending[0].index,
+                           qps[q].pending[0].first_psn, qps[q].pending[0].last_psn);
+        end
+        if (qps[q].expected_requests.size() != 0) begin
+          return $sformatf("QP %0d: %0d request frames not seen, next %s", q,
+                           qps[q].expected_requests.size(),
+                           qps[q].expected_requests[0].describe());
+        end
+        if (qps[q].expected_responses.size() != 0) begin
+          return $sformatf("QP %0d: %0d response frames not seen, next %s", q,
+                           qps[q].expected_responses.size(),
+                           qps[q].expected_responses[0].describe());
+        end
+        if (qps[q].expected_send_cqes.size() != 0) begin
+          return $sformatf("QP %0d: %0d send CQEs not seen, next %s", q,
+                           qps[q].expected_send_cqes.size(),
+                           describe_cqe(qps[q].expected_send_cqes[0]));
+        end
+        if (qps[q].expected_recv_cqes.size() != 0) begin
+          return $sformatf("QP %0d: %0d receive CQEs not seen, next %s", q,
+                           qps[q].expected_recv_cqes.size(),
+                           describe_cqe(qps[q].expected_recv_cqes[0]));
+        end
+      end
+      return "idle";
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,536 @@
+// ----------------------------------------------------------------------------
+// dn_harness.sv
+// Two engines, their hosts, a link and the scoreboard
+// ----------------------------------------------------------------------------
+module dn_harness
+  import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
+  import dn_model_pkg::*;
+  import dn_board_pkg::*;
+#(
+  parameter longint unsigned SEED = 1
+) ();
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+  logic            clk;
+  logic            rst;
+  longint unsigned cycle          = 0;
+  longint unsigned watchdog_limit = 2_000_000;
+  string           test_name      = "top";
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    rst = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $fatal(1, "%s: watchdog expired after %0d cycles", test_name, cycle);
+    end
+  end
+
+  // ==========================================================================
+  // Engines and link
+  // ==========================================================================
+  wire          a_tx_tvalid;
+  wire          a_tx_tready;
+  wire [1023:0] a_tx_tdata;
+  wire [127:0]  a_tx_tkeep;
+  wire          a_tx_tlast;
+  wire          a_rx_tvalid;
+  wire          a_rx_tready;
+  wire [1023:0] a_rx_tdata;
+  wire [127:0]  a_rx_tkeep;
+  wire          a_rx_tlast;
+  wire          a_rx_tuser;
+  wire          b_tx_tvalid;
+  wire          b_tx_tready;
+  wire [1023:0] b_tx_tdata;
+  wire [127:0]  b_tx_tkeep;
+  wire          b_tx_tlast;
+  wire          b_rx_tvalid;
+  wire          b_rx_tready;
+  wire [1023:0] b_rx_tdata;
+  wire [127:0]  b_rx_tkeep;
+  wire          b_rx_tlast;
+  wire          b_rx_tuser;
+
+  dn_side #(
+    .SEED (SEED),
+    .SIDE (0)
+  ) a (
+    .clk              (clk),
+    .rst              (rst),
+    .m_axis_tx_tvalid (a_tx_tvalid),
+    .m_axis_tx_tready (a_tx_tready),
+    .m_axis_tx_tdata  (a_tx_tdata),
+    .m_axis_tx_tkeep  (a_tx_tkeep),
+    .m_axis_tx_tlast  (a_tx_tlast),
+    .s_axis_rx_tvalid (a_rx_tvalid),
+    .s_axis_rx_tready (a_rx_tready),
+    .s_axis_rx_tdata  (a_rx_tdata),
+    .s_axis_rx_tkeep  (a_rx_tkeep),
+    .s_axis_rx_tlast  (a_rx_tlast),
+    .s_axis_rx_tuser  (a_rx_tuser)
+  );
+
+  dn_side #(
+    .SEED (SEED + 1000),
+    .SIDE (1)
+  ) b (
+    .clk              (clk),
+    .rst              (rst),
+    .m_axis_tx_tvalid (b_tx_tvalid),
+    .m_axis_tx_tready (b_tx_tready),
+    .m_axis_tx_tdata  (b_tx_tdata),
+    .m_axis_tx_tkeep  (b_tx_tkeep),
+    .m_axis_tx_tlast  (b_tx_tlast),
+    .s_axis_rx_tvalid (b_rx_tvalid),
+    .s_axis_rx_tready (b_rx_tready),
+    .s_axis_rx_tdata  (b_rx_tdata),
+    .s_axis_rx_tkeep  (b_rx_tkeep),
+    .s_axis_rx_tlast  (b_rx_tlast),
+    .s_axis_rx_tuser  (b_rx_tuser)
+  );
+
+  dn_link #(
+    .SEED (SEED + 2000)
+  ) link (
+    .clk             (clk),
+    .rst             (rst),
+    .s_axis_a_tvalid (a_tx_tvalid),
+    .s_axis_a_tready (a_tx_tready),
+    .s_axis_a_tdata  (a_tx_tdata),
+    .s_axis_a_tkeep  (a_tx_tkeep),
+    .s_axis_a_tlast  (a_tx_tlast),
+    .m_axis_b_tvalid (b_rx_tvalid),
+    .m_axis_b_tready (b_rx_tready),
+    .m_axis_b_tdata  (b_rx_tdata),
+    .m_axis_b_tkeep  (b_rx_tkeep),
+    .m_axis_b_tlast  (b_rx_tlast),
+    .m_axis_b_tuser  (b_rx_tuser),
+    .s_axis_b_tvalid (b_tx_tvalid),
+    .s_axis_b_tready (b_tx_tready),
+    .s_axis_b_tdata  (b_tx_tdata),
+    .s_axis_b_tkeep  (b_tx_tkeep),
+    .s_axis_b_tlast  (b_tx_tlast),
+    .m_axis_a_tvalid (a_rx_tvalid),
+    .m_axis_a_tready (a_rx_tready),
+    .m_axis_a_tdata  (a_rx_tdata),
+    .m_axis_a_tkeep  (a_rx_tkeep),
+    .m_axis_a_tlast  (a_rx_tlast),
+    .m_axis_a_tuser  (a_rx_tuser)
+  );
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  dn_board board;
+
+  function automatic void new_board();
+    board = new(a.model, b.model);
+  endfunction
+
+  initial begin
+    link.a_to_b.keep_observed = 1'b1;
+    link.b_to_a.keep_observed = 1'b1;
+  end
+
+  // Every frame each engine sends is matched as it leaves the engine.
+  always @(posedge clk) begin
+    dn_frame frame;
+    while (link.a_to_b.observed.size() > 0 || link.b_to_a.observed.size() > 0) begin
+      if (link.a_to_b.observed.size() > 0) begin
+        frame = link.a_to_b.observed.pop_front();
+        if (board == null) begin
+          $error("%s: A sent a frame before the models were set up", test_name);
+        end else begin
+          board.observe(0, frame.data);
+        end
+      end
+      if (link.b_to_a.observed.size() > 0) begin
+        frame = link.b_to_a.observed.pop_front();
+        if (board == null) begin
+          $error("%s: B sent a frame before the models were set up", test_name);
+        end else begin
+          board.observe(1, frame.data);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Seeds
+  // ==========================================================================
+  dn_rand          random    = new(SEED + 5);
+  longint unsigned seed_used = SEED;
+
+  // Draws the run's seed from the simulator's seed and reseeds every model.
+  function automatic void seed_from_simulator();
+    longint unsigned seed;
+    seed      = {32'($urandom), 32'($urandom)};
+    seed_used = seed;
+    random.reseed(seed);
+    a.reseed(seed + 100);
+    b.reseed(seed + 200);
+    link.a_to_b.reseed(seed + 300);
+    link.b_to_a.reseed(seed + 400);
+    link.a_to_b.sink.reseed(seed + 500);
+    link.b_to_a.sink.reseed(seed + 600);
+    link.a_to_b.source.reseed(seed + 700);
+    link.b_to_a.source.reseed(seed + 800);
+    $display("%s: seed %0d", test_name, seed);
+  endfunction
+
+  // ==========================================================================
+  // Work on either side
+  // ==========================================================================
+  function automatic dn_model_region region_on(int side, longint unsigned length,
+                                               longint unsigned offset, bit page_2m);
+    return side ? b.create_region(length, offset, page_2m) : a.create_region(length, offset,
+                                                                             page_2m);
+  endfunction
+
+  function automatic void fill_region(int side, dn_model_region region);
+    dn_bytes_t data;
+    data = side ? b.random_bytes(region.length) : a.random_bytes(region.length);
+    if (side) begin
+      b.write_virtual(region.key(), region.base_va, data);
+    end else begin
+      a.write_virtual(region.key(), region.base_va, data);
+    end
+  endfunction
+
+  function automatic void post_send_on(int side, int unsigned qpn, dn_send_wqe_t wqe);
+    if (side) begin
+      b.post_send(qpn, wqe);
+    end else begin
+      a.post_send(qpn, wqe);
+    end
+  endfunction
+
+  function automatic void post_recv_on(int side, int unsigned qpn, dn_recv_wqe_t wqe);
+    if (side) begin
+      b.post_recv(qpn, wqe);
+    end else begin
+      a.post_recv(qpn, wqe);
+    end
+  endfunction
+
+  task automatic ring_sq_on(int side, int unsigned qpn);
+    if (side) begin
+      b.ring_sq(qpn);
+    end else begin
+      a.ring_sq(qpn);
+    end
+  endtask
+
+  task automatic ring_rq_on(int side, int unsigned qpn);
+    if (side) begin
+      b.ring_rq(qpn);
+    end else begin
+      a.ring_rq(qpn);
+    end
+  endtask
+
+  function automatic dn_sge_t sge_of(dn_model_region region, longint unsigned offset,
+                                     longint unsigned length);
+    dn_sge_t sge;
+    sge.addr   = region.base_va + offset;
+    sge.length = 32'(length);
+    sge.lkey   = region.key();
+    return sge;
+  endfunction
+
+  // One WQE from side's qpn to the peer's peer_qpn with fresh buffers on both
+  // sides, and the receive WQE it needs posted and rung on the peer. The
+  // send doorbell is left to the caller. offset places the buffers that many
+  // bytes into their first page, so a value just below the page size makes
+  // them cross a page.
+  task automatic post_transfer(int side, int unsigned qpn, int unsigned peer_qpn, bit [7:0] op,
+                               longint unsigned length, int unsigned sges,
+                               longint unsigned offset = 0, bit page_2m = 1'b0,
+                               bit signaled = 1'b1, bit solicited = 1'b0);
+    dn_send_wqe_t    wqe;
+    dn_recv_wqe_t    rwqe;
+    dn_model_region  local_region;
+    dn_model_region  remote_region;
+    longint unsigned pieces[4];
+    bit              atomic;
+
+    atomic = op inside {WOP_CMP_SWAP, WOP_FETCH_ADD};
+    if (atomic) begin
+      length = 8;
+      sges   = 1;
+    end
+    if (length == 0) begin
+      sges = 0;
+    end
+    local_region  = region_on(side, length + 64, offset, page_2m);
+    remote_region = region_on(1 - side, length + 64, atomic ? 0 : offset, page_2m);
+    fill_region(side, local_region);
+    fill_region(1 - side, remote_region);
+
+    pieces = '{0, 0, 0, 0};
+    for (int unsigned n = 0; n < sges; n++) begin
+      pieces[n] = (n == sges - 1) ? length - (pieces[0] + pieces[1] + pieces[2])
+                                  : random.range(0, int'(length / sges));
+    end
+    wqe          = '{default: 0};
+    wqe.op       = op;
+    wqe.flags    = {5'h0, solicited, 1'b0, signaled};
+    wqe.num_sge  = 8'(sges);
+    wqe.imm      = 32'(random.next64());
+    wqe.sge0     = sge_of(local_region, 0, pieces[0]);
+    wqe.sge1     = sge_of(local_region, pieces[0], pieces[1]);
+    wqe.sge2     = sge_of(local_region, pieces[0] + pieces[1], pieces[2]);
+    wqe.sge3     = sge_of(local_region, pieces[0] + pieces[1] + pieces[2], pieces[3]);
+    wqe.raddr    = remote_region.base_va + (atomic ? 8 : 0);
+    wqe.rkey     = remote_region.key();
+    wqe.swap_add = atomic ? random.next64() : 64'h0;
+    if (op == WOP_CMP_SWAP && random.percent(50)) begin
+      wqe.compare = side ? a.model.mem.read64(a.model.regions[int'(wqe.rkey[31:8])].pages[0] + 8)
+                         : b.model.mem.read64(b.model.regions[int'(wqe.rkey[31:8])].pages[0] + 8);
+    end
+    for (int unsigned n = sges; n < 4; n++) begin
+      case (n)
+        0: wqe.sge0 = '0;
+        1: wqe.sge1 = '0;
+        2: wqe.sge2 = '0;
+        default: wqe.sge3 = '0;
+      endcase
+    end
+
+    if (op inside {WOP_SEND, WOP_SEND_IMM, WOP_WRITE_IMM}) begin
+      rwqe      = '{default: 0};
+      rwqe.sge0 = sge_of(remote_region, 0, length / 2 + 1);
+      rwqe.sge1 = sge_of(remote_region, length / 2 + 1, length - length / 2 + 63);
+      post_recv_on(1 - side, peer_qpn, rwqe);
+      ring_rq_on(1 - side, peer_qpn);
+    end
+    post_send_on(side, qpn, wqe);
+  endtask
+
+  // A random SEND, WRITE or READ, sometimes an atomic, at random lengths,
+  // SGE counts and page crossings.
+  task automatic post_random(int side, int unsigned qpn, int unsigned peer_qpn,
+                             bit atomics = 1'b0, longint unsigned longest = 9000);
+    bit [7:0]        op;
+    int unsigned     kind;
+    longint unsigned length;
+    longint unsigned offset;
+    bit              page_2m;
+    kind    = random.below(100);
+    length  = random.percent(8) ? 0 : random.range(1, int'(longest));
+    page_2m = random.percent(15);
+    offset  = 0;
+    if (random.percent(40)) begin
+      offset = (page_2m ? PAGE_2M : PAGE_4K) - random.range(1, 200);
+    end
+    if (atomics && kind < 8) begin
+      op = random.percent(50) ? WOP_FETCH_ADD : WOP_CMP_SWAP;
+    end else if (kind < 35) begin
+      op = random.percent(50) ? WOP_SEND : WOP_SEND_IMM;
+    end else if (kind < 70) begin
+      op = random.percent(50) ? WOP_WRITE : WOP_WRITE_IMM;
+    end else begin
+      op = WOP_READ;
+    end
+    post_transfer(side, qpn, peer_qpn, op, length, random.range(1, 4), offset, page_2m,
+                  random.percent(85), random.percent(20));
+  endtask
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+  task automatic reset_for(int unsigned cycles);
+    @(posedge clk);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    rst <= 1'b0;
+  endtask
+
+  // Reset with the models started afresh, so work in flight is forgotten.
+  task automatic reset_all(int unsigned cycles);
+    reset_for(cycles);
+    forget_all();
+  endtask
+
+  function automatic void forget_all();
+    a.forget_objects();
+    b.forget_objects();
+    new_board();
+    mark_counters();
+  endfunction
+
+  function automatic void open_captures(string prefix);
+    link.a_to_b.sink.open_pcap({prefix, "_a.pcap"});
+    link.b_to_a.sink.open_pcap({prefix, "_b.pcap"});
+  endfunction
+
+  // Both engines initialized, configured and enabled.
+  task automatic bring_up();
+    b.model.cfg.mac  = 48'h02_00_00_00_00_02;
+    b.model.cfg.ipv4 = 32'h0a00_0002;
+    b.model.cfg.ipv6 = 128'hfd00_0000_0000_0000_0000_0000_0000_0002;
+    new_board();
+    fork
+      a.wait_init();
+      b.wait_init();
+    join
+    fork
+      a.configure();
+      b.configure();
+    join
+  endtask
+
+  // A connected pair: QP qpn_a on A and qpn_b on B, with their CQs.
+  task automatic connect(int unsigned qpn_a, int unsigned qpn_b, dn_qp_config cfg_a,
+                         dn_qp_config cfg_b, bit [2:0] final_state = QPS_RTS);
+    cfg_a.dqpn = qpn_b;
+    cfg_b.dqpn = qpn_a;
+    cfg_a.dmac = b.model.cfg.mac;
+    cfg_b.dmac = a.model.cfg.mac;
+    cfg_a.dip  = cfg_a.ipv6() ? b.model.cfg.ipv6 : {b.model.cfg.ipv4, 96'h0};
+    cfg_b.dip  = cfg_b.ipv6() ? a.model.cfg.ipv6 : {a.model.cfg.ipv4, 96'h0};
+    fork
+      a.create_qp(qpn_a, cfg_a, final_state);
+      b.create_qp(qpn_b, cfg_b, final_state);
+    join
+  endtask
+
+  function automatic dn_qp_config pair_config(bit [2:0] pmtu, bit ipv6, bit [23:0] sq_psn,
+                                              bit [23:0] epsn, int unsigned cqn);
+    dn_qp_config cfg;
+    cfg           = new();
+    cfg.pmtu      = pmtu;
+    cfg.flags     = 8'h0e | (ipv6 ? 8'h01 : 8'h00);
+    cfg.sq_psn    = sq_psn;
+    cfg.epsn      = epsn;
+    cfg.scqn      = 10'(cqn);
+    cfg.rcqn      = 10'(cqn);
+    cfg.sq_log    = 8;
+    cfg.rq_log    = 8;
+    cfg.tclass    = 8'h68;
+    cfg.hop_limit = 8'd63;
+    cfg.udp_sport = 16'hc000 | 16'(sq_psn[11:0]);
+    return cfg;
+  endfunction
+
+  // Takes every new CQE of both engines and checks it against the model.
+  task automatic drain_cqs();
+    dn_bytes_t   data;
+    int unsigned keys[$];
+    foreach (a.cqs[c]) keys.push_back(c);
+    foreach (keys[i]) begin
+      while (a.take_cqe(keys[i], data)) begin
+        board.check_cqe(0, keys[i], data);
+      end
+      a.return_cqes(keys[i]);
+    end
+    keys = {};
+    foreach (b.cqs[c]) keys.push_back(c);
+    foreach (keys[i]) begin
+      while (b.take_cqe(keys[i], data)) begin
+        board.check_cqe(1, keys[i], data);
+      end
+      b.return_cqes(keys[i]);
+    end
+  endtask
+
+  // Polls until the models have nothing outstanding, or fails at the limit.
+  task automatic wait_quiet(longint unsigned limit_cycles);
+    longint unsigned start;
+    start = cycle;
+    while (!board.idle()) begin
+      repeat (64) @(posedge clk);
+      drain_cqs();
+      if (cycle - start > limit_cycles) begin
+        $error("%s: not quiet after %0d cycles: %s", test_name, limit_cycles,
+               board.busy_reason());
+        return;
+      end
+    end
+    // Anything sent after the models went idle is an extra frame or CQE.
+    repeat (2000) @(posedge clk);
+    drain_cqs();
+  endtask
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  localparam int unsigned CNT_TX_FRAMES = 0;
+  localparam int unsigned CNT_RX_FRAMES = 1;
+  localparam int unsigned CNT_CQE       = 13;
+
+  longint unsigned a_frames_base = 0;
+  longint unsigned b_frames_base = 0;
+
+  function automatic void mark_counters();
+    a_frames_base = link.a_to_b.sink.frame_count;
+    b_frames_base = link.b_to_a.sink.frame_count;
+  endfunction
+
+  // Lossless traffic leaves every error counter at zero; frame and CQE
+  // counters match what the link and the scoreboard saw since the last reset.
+  task automatic check_counters();
+    bit [31:0]       value;
+    longint unsigned expected;
+    for (int side = 0; side < 2; side++) begin
+      for (int unsigned n = 0; n < 16; n++) begin
+        if (side) begin
+          b.read_counter(n, value);
+        end else begin
+          a.read_counter(n, value);
+        end
+        case (n)
+          CNT_TX_FRAMES: expected = side ? link.b_to_a.sink.frame_count - b_frames_base
+                                         : link.a_to_b.sink.frame_count - a_frames_base;
+          CNT_RX_FRAMES: expected = side ? link.a_to_b.sink.frame_count - a_frames_base
+                                         : link.b_to_a.sink.frame_count - b_frames_base;
+          CNT_CQE:       expected = board.cqes_checked[side];
+          default:       expected = 0;
+        endcase
+        if (value != 32'(expected)) begin
+          $error("%s: %s counter %0d reads %0d, expected %0d", test_name, side ? "B" : "A", n,
+                 value, expected);
+        end
+      end
+    end
+  endtask
+
+  // Final checks and the verdict line.
+  task automatic finish();
+    longint unsigned differ;
+    drain_cqs();
+    if (!board.idle()) begin
+      $error("%s: work left at the end: %s", test_name, board.busy_reason());
+    end
+    differ = a.compare_memory() + b.compare_memory() + a.check_connections() +
+             b.check_connections();
+    if (differ != 0) begin
+      $error("%s: %0d host memory bytes differ from the model", test_name, differ);
+    end
+    board.report();
+    link.report();
+    a.mem.report();
+    b.mem.report();
+    link.a_to_b.sink.close_pcap();
+    link.b_to_a.sink.close_pcap();
+    if (board.mismatches == 0 && differ == 0 && a.model.errors == 0 &&
+        b.model.errors == 0 && board.idle()) begin
+      $display("PASS");
+    end else begin
+      $error("%s: %0d mismatches", test_name, board.mismatches);
+    end
+    $finish;
+  endtask
+
+endmodule
