@@ -1,0 +1,169 @@
+// ----------------------------------------------------------------------------
+// dn_ram_sp_tile.v
+// One single-port ASAP7 macro picked by its geometry
+// ----------------------------------------------------------------------------
+module dn_ram_sp_tile #(
+    parameter  DEPTH = 128,
+    parameter  WIDTH = 64,
+    localparam AW    = tile_clog2(DEPTH)
+) (
+    input  wire             clk,
+    input  wire             en,
+    input  wire             we,
+    input  wire [   AW-1:0] addr,
+    input  wire [WIDTH-1:0] wdata,
+    output wire [WIDTH-1:0] rdata
+);
+
+  function integer tile_clog2;
+    input integer value;
+    begin
+      tile_clog2 = 1;
+      while ((1 << tile_clog2) < value) begin
+        tile_clog2 = tile_clog2 + 1;
+      end
+    end
+  endfunction
+
+  // A geometry that no macro has leaves rdata undriven, which lint and
+  // synthesis report.
+  generate
+    if (DEPTH == 128 && WIDTH == 64) begin : g_fakeram7_128x64
+      fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 2048 && WIDTH == 39) begin : g_fakeram7_2048x39
+      fakeram7_2048x39 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 256) begin : g_fakeram7_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 32) begin : g_fakeram7_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 34) begin : g_fakeram7_256x34
+      fakeram7_256x34 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 21) begin : g_fakeram7_64x21
+      fakeram7_64x21 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 25) begin : g_fakeram7_64x25
+      fakeram7_64x25 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 256) begin : g_fakeram7_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 28) begin : g_fakeram7_64x28
+      fakeram7_64x28 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 128) begin : g_fakeram_256x128
+      fakeram_256x128 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 64) begin : g_fakeram_256x64
+      fakeram_256x64 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 32 && WIDTH == 46) begin : g_fakeram_32x46
+      fakeram_32x46 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 512 && WIDTH == 8) begin : g_fakeram_512x8
+      fakeram_512x8 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 20) begin : g_fakeram_64x20
+      fakeram_64x20 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 22) begin : g_fakeram_64x22
+      fakeram_64x22 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,32 @@
+// ----------------------------------------------------------------------------
+// fakeram_64x20.v
+// Simulation model of the 64 x 20 single-port macro
+// ----------------------------------------------------------------------------
+module fakeram_64x20 (
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [5:0] addr_in,
+    input wire [19:0] wd_in,
+    output wire [19:0] rd_out
+);
+
+  localparam DEPTH = 64;
+
+  reg [19:0] mem      [0:DEPTH-1];
+  reg [19:0] read_reg;
+
+  // Read data holds through a write
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        read_reg <= mem[addr_in];
+      end
+    end
+  end
+
+  assign rd_out = read_reg;
+
+endmodule
