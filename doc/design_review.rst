@@ -9,7 +9,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They traced concrete
 cases through it (operations meeting on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the plan
-added the cases R2-1 to R2-6. Every finding below was fixed in the architecture
+added the cases R2-1 to R2-6, and the model check of the protocol and the
+requester pipeline added CE-1 to CE-3. Every finding below was fixed in the architecture
 and the specification, except where the table says otherwise.
 
 2. Findings
@@ -134,3 +135,18 @@ known-issues list carries it.
      - High
      - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
      - ``rxp`` unit test, ``top_rx_cold_qp`` (planned)
+   * - CE-1
+     - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
+     - High
+     - Recovery lasts until una reaches the highest PSN sent at the rewind (rule R5 of the interface specification).
+     - ``top_read_loss`` (planned)
+   * - CE-2
+     - Model check of the requester pipeline. A late ACK restarts the QP a second time and brings a one-bit generation back to the value of a payload read still in flight, which then lands as current.
+     - High
+     - A restart waits while any payload read of the previous generation is in flight (rule R18 of the microarchitecture).
+     - ``top_late_ack`` (planned)
+   * - CE-3
+     - Model check of the requester pipeline. A timer expiry in the cycle in which the last outstanding PSN is acknowledged rewinds a QP with nothing outstanding.
+     - Medium
+     - A response that moves una in the same cycle as an expiry cancels the expiry (rule R11).
+     - ``rel`` unit test (planned)

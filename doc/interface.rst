@@ -717,8 +717,9 @@ A sequence-error NAK, a retransmit timeout, or a READ response beyond the
 expected PSN restarts sending at the NAKed PSN, or at the older of the oldest
 unacknowledged PSN and the expected READ response PSN. Sending resumes mid
 message at that PSN without refetching earlier payload. A QP restarts once per
-loss, and then ignores out-of-sequence responses and repeated NAKs until the
-expected response arrives or the timer fires. An ACK that arrives during a
+loss, and then ignores out-of-sequence responses and NAKs until ``UNA_PSN``
+reaches the highest PSN sent before the restart (rule R5), while its timer
+stays armed. An ACK that arrives during a
 restart and acknowledges PSNs the restart has not yet resent moves the send
 point past them.
 
@@ -756,6 +757,82 @@ engine writes the error CQE of the WQE that failed, if any, then a flush CQE
 producer index, and for every posted receive WQE up to the RQ producer index,
 including WQEs posted after the error. It then writes a QP error event. Other
 QPs keep running at full rate.
+
+8.6 Protocol rules
+------------------
+
+The following rules complete sections 8.2 and 8.3. They were decided while the
+protocol was model-checked, and the protocol model document gives the cases
+behind them.
+
+Requester rules
+~~~~~~~~~~~~~~~
+
+R1. PSNs are compared as signed differences modulo 2^24. The span from the
+oldest PSN that any packet in flight may carry to the highest PSN sent must
+stay below 2^23. 
+
+R2. The cumulative part of a sequence NAK, an RNR NAK or an implied NAK is
+applied first (it retires what it covers), and the rewind then goes to the
+oldest unacknowledged PSN. This is always the NAKed PSN or the expected
+READ-response PSN, whichever is older.
+
+R3. An ACK, NAK or response whose PSN is older than una is a duplicate and is
+ignored. One for a PSN at or beyond the highest PSN sent is an error.
+
+R4. An ACK whose PSN is at or beyond the send pointer moves the send pointer
+to ack+1 (the new una), so acknowledged packets are not sent again.
+
+R5. A rewind records the highest PSN sent. Until una reaches that PSN,
+out-of-sequence responses, sequence NAKs (repeated or not) and implied NAKs
+are ignored. The timer stays armed and a timeout rewinds again.
+
+R6. A rewind (sequence NAK, implied NAK, out-of-sequence response or timeout)
+costs one retry. The retry and RNR retry counts are reloaded whenever una
+advances. Exhausting either moves the QP to ERROR, and the remaining WQEs are
+flushed in post order.
+
+R7. An RNR NAK is acted on unless the QP is already paused for RNR, and the
+filter of R5 does not apply to it. Otherwise an RNR repeated after the pause
+would be ignored and turned into timeouts. An RNR NAK whose cumulative part
+stops at an unfinished READ or atomic is handled as an implied NAK only. The
+pause also starts recovery as in R5.
+
+R8. A READ response or atomic acknowledge is in sequence when its PSN is una,
+or when it is the first response of a READ or atomic and every PSN between una
+and it belongs to a SEND or WRITE, which it then acknowledges. Any other
+response beyond una is out of sequence.
+
+R9. A READ rewound in its middle is re-requested with the PSN of the first
+missing response and the remaining length.
+
+R10. A new READ or atomic is sent only while fewer unretired READ and atomic
+WQEs precede it than the responder has ring entries. Resending a READ or
+atomic already sent needs no further credit.
+
+R11. The retransmit timer restarts with every packet sent. A response that
+moves una in the same cycle as a timer expiry cancels that expiry.
+
+Responder rules
+~~~~~~~~~~~~~~~
+
+R12. The responder sends one sequence NAK per sequence error. The flag is
+cleared by the expected PSN. An RNR NAK sets the same flag, so the packets
+behind the refused SEND are dropped without a second NAK.
+
+R13. RNR is decided on the first packet of a SEND and leaves the expected PSN
+unchanged. Middle and last packets use the receive WQE that the first took.
+
+R14. The coalesced ACK or NAK is sent only when no READ or atomic response of
+the QP is pending. An ACK carries the expected PSN minus one at the time it is
+sent, a NAK the expected PSN. A pending NAK becomes an ACK when the expected
+PSN arrives, and an in-order READ or atomic clears it.
+
+R15. A duplicate SEND or WRITE is answered with an ACK unless a NAK is
+pending. A duplicate READ or atomic is answered from the ring entry holding
+its PSN, from that PSN to the end of the entry. A duplicate that matches no
+entry (the entry was reused) is dropped silently, since R10 guarantees that
+the requester has already retired it.
 
 9. Errors
 =========

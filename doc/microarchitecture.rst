@@ -233,3 +233,33 @@ Channel                    Payload
                            target; the register file takes them as
                            ``DN_CMD_UNITS``-bit vectors in ``DN_CMDU_*`` order
 =========================  ===============================================
+
+7. Requester pipeline rules
+===========================
+
+The scheduler and requester reliability follow the rules below, which were
+decided while the requester pipeline was model-checked. The numbers continue
+those of the interface specification, section 8.6.
+
+R16. Reliability sends the new una to the scheduler as an ``ACK_ADVANCE``
+command on ``rcmd`` whenever una moves. When the send pointer is behind it,
+the scheduler restarts at una exactly as for a rewind. It discards the QP's
+staged packets, frees their cells and moves to the next generation.
+
+R17. A rewind command stays pending until the scheduler takes it, and a later
+rewind replaces its target.
+
+R18. A restart waits while any payload read of the QP's previous generation is
+still in flight. With that rule a one-bit generation is enough. Without it a
+restart can bring the generation of an old read round again.
+
+R19. The scheduler frees a WQE slot when reliability has retired its WQE and
+no staged packet, packet in the builder or payload read refers to it. A slot
+freed in a cycle is fetched into from the next cycle.
+
+R20. A packet already in the builder at a restart is sent. Staged packets
+below una that a restart did not discard (the send pointer was not behind)
+are sent as duplicates, which the responder acknowledges.
+
+R21. After ERROR, returning payload reads are dropped and staged packets are
+discarded.
