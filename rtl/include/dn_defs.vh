@@ -828,7 +828,7 @@
 `define DN_RJDONE_LAST          18
 
 // WQE PSN range, scheduler to requester reliability, in post order per QP
-`define DN_WPSN_W               128
+`define DN_WPSN_W               176
 `define DN_WPSN_QPN             13:0
 `define DN_WPSN_CSLOT           24:14
 `define DN_WPSN_WSLOT           33:25
@@ -839,6 +839,12 @@
 `define DN_WPSN_SIGNALED        102
 `define DN_WPSN_FLUSHED         103
 `define DN_WPSN_ERROR           111:104
+`define DN_WPSN_RETRY_CNT       114:112
+`define DN_WPSN_RNR_RETRY       118:116
+`define DN_WPSN_TIMEOUT         124:120
+`define DN_WPSN_SCQN            137:128
+`define DN_WPSN_PMTU            142:140
+`define DN_WPSN_MSG_LEN         175:144
 
 // reliability command, requester reliability to scheduler
 `define DN_RCMD_W               96

@@ -1,0 +1,208 @@
+// ----------------------------------------------------------------------------
+// dn_key_chk.sv
+// Key cache handshake, answer and command checks
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_key_chk (
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   init_done,
+    input wire                   s_skey_valid,
+    input wire                   s_skey_ready,
+    input wire [ `DN_KREQ_W-1:0] s_skey_data,
+    input wire                   m_skey_rsp_valid,
+    input wire [ `DN_KRSP_W-1:0] m_skey_rsp_data,
+    input wire                   s_pkey_valid,
+    input wire                   s_pkey_ready,
+    input wire [ `DN_KREQ_W-1:0] s_pkey_data,
+    input wire                   m_pkey_rsp_valid,
+    input wire [ `DN_KRSP_W-1:0] m_pkey_rsp_data,
+    input wire                   s_lkey_valid,
+    input wire                   s_lkey_ready,
+    input wire [ `DN_KREQ_W-1:0] s_lkey_data,
+    input wire                   m_lkey_rsp_valid,
+    input wire [ `DN_KRSP_W-1:0] m_lkey_rsp_data,
+    input wire                   m_keyrd_valid,
+    input wire                   m_keyrd_ready,
+    input wire [`DN_RDREQ_W-1:0] m_keyrd_data,
+    input wire                   s_keyrd_rsp_valid,
+    input wire [`DN_RDDAT_W-1:0] s_keyrd_rsp_data,
+    input wire                   s_cmd_valid,
+    input wire                   cmd_done,
+    input wire [            1:0] inv_state_reg,
+    input wire                   mtt_hold_valid_reg,
+    input wire                   e_read,
+    input wire                   mpt_install_valid,
+    input wire                   a_take
+);
+
+  // ==========================================================================
+  // Handshakes hold until taken
+  // ==========================================================================
+  property hold(valid, ready, data);
+    @(posedge clk) disable iff (rst) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_skey_hold :
+  assert property (hold(s_skey_valid, s_skey_ready, s_skey_data));
+  a_pkey_hold :
+  assert property (hold(s_pkey_valid, s_pkey_ready, s_pkey_data));
+  a_lkey_hold :
+  assert property (hold(s_lkey_valid, s_lkey_ready, s_lkey_data));
+  a_keyrd_hold :
+  assert property (hold(m_keyrd_valid, m_keyrd_ready, m_keyrd_data));
+
+  // nothing is taken or answered in reset or before the caches are cleared
+  a_reset_ready :
+  assert property (@(posedge clk)
+    (rst || !init_done) |-> !s_skey_ready && !s_pkey_ready && !s_lkey_ready);
+  bit reset_edge_reg = 1'b0;
+
+  always @(posedge clk) reset_edge_reg <= rst;
+
+  a_reset_valid :
+  assert property (@(posedge clk)
+    rst && reset_edge_reg |-> !m_skey_rsp_valid && !m_pkey_rsp_valid && !m_lkey_rsp_valid &&
+      !m_keyrd_valid && !cmd_done);
+
+  // a ready is only given to a port that asks
+  a_ready_valid :
+  assert property (@(posedge clk) disable iff (rst)
+    (!s_skey_ready || s_skey_valid) && (!s_pkey_ready || s_pkey_valid) &&
+    (!s_lkey_ready || s_lkey_valid));
+
+  // one lookup a cycle in all, and one answer
+  a_one_take :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {s_skey_ready, s_pkey_ready, s_lkey_ready}
+  ));
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {m_skey_rsp_valid, m_pkey_rsp_valid, m_lkey_rsp_valid}
+  ));
+
+  // fills are one beat
+  a_fill_beats :
+  assert property (@(posedge clk) disable iff (rst)
+    m_keyrd_valid |-> m_keyrd_data[`DN_RDREQ_BEATS] == 3'd1 &&
+      m_keyrd_data[6:0] == 7'd0);
+
+  // ==========================================================================
+  // Internal ordering
+  // ==========================================================================
+  // the key RAM port and the line RAM port are never asked twice
+  a_mpt_port :
+  assert property (@(posedge clk) disable iff (rst) !(a_take && mpt_install_valid));
+  a_line_port :
+  assert property (@(posedge clk) disable iff (rst)
+    mtt_hold_valid_reg && !e_read |=> !mtt_hold_valid_reg);
+
+  // no lookup starts while an invalidate updates its generation
+  a_inv_quiet :
+  assert property (@(posedge clk) disable iff (rst) inv_state_reg != 2'd0 |-> !a_take);
+
+  // ==========================================================================
+  // Answers only for open requests, commands answered once
+  // ==========================================================================
+  bit         open_reg  [3] [int];
+  wire        take      [3];
+  wire [15:0] take_tag  [3];
+  wire        answer    [3];
+  wire [15:0] answer_tag[3];
+
+  assign take[0]       = s_skey_valid && s_skey_ready;
+  assign take[1]       = s_pkey_valid && s_pkey_ready;
+  assign take[2]       = s_lkey_valid && s_lkey_ready;
+  assign take_tag[0]   = s_skey_data[`DN_KREQ_TAG];
+  assign take_tag[1]   = s_pkey_data[`DN_KREQ_TAG];
+  assign take_tag[2]   = s_lkey_data[`DN_KREQ_TAG];
+  assign answer[0]     = m_skey_rsp_valid;
+  assign answer[1]     = m_pkey_rsp_valid;
+  assign answer[2]     = m_lkey_rsp_valid;
+  assign answer_tag[0] = m_skey_rsp_data[`DN_KRSP_TAG];
+  assign answer_tag[1] = m_pkey_rsp_data[`DN_KRSP_TAG];
+  assign answer_tag[2] = m_lkey_rsp_data[`DN_KRSP_TAG];
+
+  bit answer_open[3];
+  bit take_fresh [3];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 3; c++) begin
+      if (rst) begin
+        open_reg[c].delete();
+      end else begin
+        if (answer[c]) open_reg[c].delete(int'(answer_tag[c]));
+        if (take[c]) open_reg[c][int'(take_tag[c])] = 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    for (int c = 0; c < 3; c++) begin
+      answer_open[c] = open_reg[c].exists(int'(answer_tag[c]));
+      take_fresh[c]  = !open_reg[c].exists(int'(take_tag[c]));
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 3; g = g + 1) begin : g_port
+      a_answer_open :
+      assert property (@(posedge clk) disable iff (rst) answer[g] |-> answer_open[g]);
+      a_take_new :
+      assert property (@(posedge clk) disable iff (rst) take[g] |-> take_fresh[g]);
+    end
+  endgenerate
+
+  reg cmd_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_busy_reg <= 1'b0;
+    end else if (s_cmd_valid) begin
+      cmd_busy_reg <= 1'b1;
+    end else if (cmd_done) begin
+      cmd_busy_reg <= 1'b0;
+    end
+  end
+
+  a_cmd_answer :
+  assert property (@(posedge clk) disable iff (rst) cmd_done |-> cmd_busy_reg);
+
+endmodule
+
+bind dn_key dn_key_chk chk (
+    .clk               (clk),
+    .rst               (rst),
+    .init_done         (init_done),
+    .s_skey_valid      (s_skey_valid),
+    .s_skey_ready      (s_skey_ready),
+    .s_skey_data       (s_skey_data),
+    .m_skey_rsp_valid  (m_skey_rsp_valid),
+    .m_skey_rsp_data   (m_skey_rsp_data),
+    .s_pkey_valid      (s_pkey_valid),
+    .s_pkey_ready      (s_pkey_ready),
+    .s_pkey_data       (s_pkey_data),
+    .m_pkey_rsp_valid  (m_pkey_rsp_valid),
+    .m_pkey_rsp_data   (m_pkey_rsp_data),
+    .s_lkey_valid      (s_lkey_valid),
+    .s_lkey_ready      (s_lkey_ready),
+    .s_lkey_data       (s_lkey_data),
+    .m_lkey_rsp_valid  (m_lkey_rsp_valid),
+    .m_lkey_rsp_data   (m_lkey_rsp_data),
+    .m_keyrd_valid     (m_keyrd_valid),
+    .m_keyrd_ready     (m_keyrd_ready),
+    .m_keyrd_data      (m_keyrd_data),
+    .s_keyrd_rsp_valid (s_keyrd_rsp_valid),
+    .s_keyrd_rsp_data  (s_keyrd_rsp_data),
+    .s_cmd_valid       (s_cmd_valid),
+    .cmd_done          (cmd_done),
+    .inv_state_reg     (inv_state_reg),
+    .mtt_hold_valid_reg(mtt_hold_valid_reg),
+    .e_read            (e_read),
+    .mpt_install_valid (mpt_install_valid),
+    .a_take            (a_take)
+);

@@ -1,0 +1,711 @@
+// ----------------------------------------------------------------------------
+// tb.sv
+// Key cache unit test against a key table model
+// ----------------------------------------------------------------------------
+`timescale 1ns / 1ps
+`include "dn_defs.vh"
+
+module tb;
+  import dn_tb_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam logic [63:0] MPT_BASE = 64'h0000_0010_0000_0060;
+  localparam logic [63:0] MTT_BASE = 64'h0000_0020_0000_0000;
+  localparam int PORTS = 3;
+  localparam int TIMEOUT = 400000;
+
+  // ==========================================================================
+  // Clock, reset and design
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.5625 clk = ~clk;
+
+  logic [  `DN_CFG_W-1:0] cfg;
+  wire                    init_done;
+
+  logic                   req_valid       [PORTS];
+  logic [ `DN_KREQ_W-1:0] req_data        [PORTS];
+  wire                    req_ready       [PORTS];
+  wire                    rsp_valid       [PORTS];
+  wire  [ `DN_KRSP_W-1:0] rsp_data        [PORTS];
+
+  wire                    keyrd_valid;
+  logic                   keyrd_ready;
+  wire  [`DN_RDREQ_W-1:0] keyrd_data;
+  logic                   keyrd_rsp_valid;
+  logic [`DN_RDDAT_W-1:0] keyrd_rsp_data;
+
+  logic                   cmd_valid;
+  logic [  `DN_CMD_W-1:0] cmd_data;
+  wire                    cmd_done;
+  wire  [            7:0] cmd_status;
+
+  dn_key dut (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg              (cfg),
+      .init_done        (init_done),
+      .s_skey_valid     (req_valid[0]),
+      .s_skey_ready     (req_ready[0]),
+      .s_skey_data      (req_data[0]),
+      .m_skey_rsp_valid (rsp_valid[0]),
+      .m_skey_rsp_data  (rsp_data[0]),
+      .s_pkey_valid     (req_valid[1]),
+      .s_pkey_ready     (req_ready[1]),
+      .s_pkey_data      (req_data[1]),
+      .m_pkey_rsp_valid (rsp_valid[1]),
+      .m_pkey_rsp_data  (rsp_data[1]),
+      .s_lkey_valid     (req_valid[2]),
+      .s_lkey_ready     (req_ready[2]),
+      .s_lkey_data      (req_data[2]),
+      .m_lkey_rsp_valid (rsp_valid[2]),
+      .m_lkey_rsp_data  (rsp_data[2]),
+      .m_keyrd_valid    (keyrd_valid),
+      .m_keyrd_ready    (keyrd_ready),
+      .m_keyrd_data     (keyrd_data),
+      .s_keyrd_rsp_valid(keyrd_rsp_valid),
+      .s_keyrd_rsp_data (keyrd_rsp_data),
+      .s_cmd_valid      (cmd_valid),
+      .s_cmd_data       (cmd_data),
+      .cmd_done         (cmd_done),
+      .cmd_status       (cmd_status)
+  );
+
+  initial begin
+    cfg                   = '0;
+    cfg[`DN_CFG_MPT_BASE] = MPT_BASE;
+    cfg[`DN_CFG_MTT_BASE] = MTT_BASE;
+    cfg[`DN_CFG_ENABLE]   = 1'b1;
+  end
+
+  // ==========================================================================
+  // Host key tables
+  // ==========================================================================
+  typedef struct {
+    logic [63:0]        base;
+    logic [63:0]        length;
+    logic [7:0]         tag;
+    logic [7:0] access;
+    logic               page_2m;
+    logic [15:0]        pd;
+    logic [31:0]        mtt_first;
+  } mpt_t;
+
+  mpt_t        host_mpt  [int];
+  logic [63:0] host_mtt  [longint];
+  bit          host_error[longint];
+
+  function automatic logic [255:0] mpt_bits(mpt_t m);
+    logic [255:0] bits = '0;
+    bits[`DN_MPT_BASE_VA]  = m.base;
+    bits[`DN_MPT_LENGTH]   = m.length;
+    bits[`DN_MPT_KEY_TAG]  = m.tag;
+    bits[`DN_MPT_ACCESS]   = m.access;
+    bits[`DN_MPT_PAGE_2M]  = m.page_2m;
+    bits[`DN_MPT_PD]       = m.pd;
+    bits[`DN_MPT_MTT_BASE] = m.mtt_first;
+    return bits;
+  endfunction
+
+  function automatic logic [1023:0] host_beat(logic [63:0] addr);
+    logic [1023:0] beat = '0;
+    for (int b = 0; b < 16; b++) begin
+      longint unsigned a = addr + 64'(8 * b);
+      if (a >= MPT_BASE && a < MPT_BASE + 64'h2000_0000) begin
+        int index = int'((a - MPT_BASE) >> 5);
+        int part = int'(((a - MPT_BASE) >> 3) & 3);
+        logic [255:0] bits = '0;
+        if (host_mpt.exists(index)) bits = mpt_bits(host_mpt[index]);
+        beat[64*b+:64] = bits[64*part+:64];
+      end else if (a >= MTT_BASE) begin
+        longint entry = longint'((a - MTT_BASE) >> 3);
+        beat[64*b+:64] = host_mtt.exists(entry) ? host_mtt[entry] : 64'd0;
+      end
+    end
+    return beat;
+  endfunction
+
+  // ==========================================================================
+  // Reference check, from the specification
+  // ==========================================================================
+  typedef struct {
+    logic [2:0]  status;
+    logic [63:0] pa;
+    logic [21:0] left;
+  } answer_t;
+
+  function automatic answer_t predict(logic [`DN_KREQ_W-1:0] r);
+    answer_t                a;
+    logic            [31:0] key = r[`DN_KREQ_KEY];
+    int                     index = int'(key[31:8]);
+    logic            [63:0] va = r[`DN_KREQ_VA];
+    logic            [63:0] len = 64'(r[`DN_KREQ_LEN]);
+    logic            [ 3:0] want = r[`DN_KREQ_ACCESS];
+    logic            [ 3:0] need;
+    mpt_t                   m;
+    logic            [64:0] end_offset;
+    longint unsigned        page_bytes;
+    logic            [31:0] entry;
+    logic            [63:0] mtt_line;
+    logic            [63:0] word;
+    longint unsigned        mpt_line;
+    a = '{status: `DN_KS_OK, pa: 64'd0, left: 22'd0};
+    mpt_line = (MPT_BASE + 64'(index) * 32) & ~64'd127;
+    if (host_error.exists(mpt_line)) begin
+      a.status = `DN_KS_HOST_ERR;
+      return a;
+    end
+    m = '{default: '0};
+    if (host_mpt.exists(index)) m = host_mpt[index];
+    need = r[`DN_KREQ_REMOTE] ? want : {3'b000, want[0]};
+    end_offset = {1'b0, va} - {1'b0, m.base} + {1'b0, len};
+    if (!m.access[7] || m.tag != key[7:0]) begin
+      a.status = `DN_KS_BAD_KEY;
+    end else if (m.pd != r[`DN_KREQ_PD]) begin
+      a.status = `DN_KS_BAD_PD;
+    end else if ((need & ~m.access[3:0]) != 0) begin
+      a.status = `DN_KS_BAD_ACCESS;
+    end else if (va < m.base || end_offset > {1'b0, m.length}) begin
+      a.status = `DN_KS_BOUNDS;
+    end else begin
+      page_bytes = m.page_2m ? 64'd2097152 : 64'd4096;
+      entry = m.mtt_first + 32'((va / page_bytes) - (m.base / page_bytes));
+      mtt_line = MTT_BASE + {28'd0, entry[31:4], 7'd0};
+      if (host_error.exists(mtt_line)) begin
+        a.status = `DN_KS_HOST_ERR;
+        return a;
+      end
+      word = host_mtt.exists(longint'(entry)) ? host_mtt[longint'(entry)] : 64'd0;
+      if (!word[0]) begin
+        a.status = `DN_KS_BAD_KEY;
+      end else begin
+        a.pa   = (word & ~(page_bytes - 1)) | (va & (page_bytes - 1));
+        a.left = 22'(page_bytes - (va & (page_bytes - 1)));
+      end
+    end
+    return a;
+  endfunction
+
+  // ==========================================================================
+  // Host read responder with latency, reordering and slow lines
+  // ==========================================================================
+  typedef struct {
+    logic [63:0] addr;
+    logic [23:0] user;
+    longint      due;
+  } fill_t;
+
+  fill_t  fills               [$];
+  longint cycle = 0;
+  dn_rand host_rand = new(11);
+  int     ready_chance = 80;
+  int     latency_low = 4;
+  int     latency_high = 40;
+  longint slow_line = -1;
+  int     fill_count = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    keyrd_rsp_valid <= 1'b0;
+    if (rst) begin
+      fills.delete();
+      keyrd_ready <= 1'b0;
+    end else begin
+      keyrd_ready <= host_rand.percent(ready_chance);
+      if (keyrd_valid && keyrd_ready) begin
+        automatic fill_t f;
+        f.addr = keyrd_data[`DN_RDREQ_ADDR];
+        f.user = keyrd_data[`DN_RDREQ_USER];
+        f.due  = cycle + host_rand.range(latency_low, latency_high);
+        if (longint'(f.addr) == slow_line) f.due = cycle + 600;
+        fills.push_back(f);
+        fill_count++;
+      end
+      begin
+        automatic int due_list[$];
+        for (int i = 0; i < fills.size(); i++) begin
+          if (fills[i].due <= cycle) due_list.push_back(i);
+        end
+        if (due_list.size() != 0) begin
+          automatic int pick = due_list[host_rand.below(due_list.size())];
+          automatic logic [`DN_RDDAT_W-1:0] d = '0;
+          d[`DN_RDDAT_DATA] = host_beat(fills[pick].addr);
+          d[`DN_RDDAT_LAST] = 1'b1;
+          d[`DN_RDDAT_ERR]  = host_error.exists(longint'(fills[pick].addr));
+          d[`DN_RDDAT_USER] = fills[pick].user;
+          keyrd_rsp_valid <= 1'b1;
+          keyrd_rsp_data  <= d;
+          fills.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup ports
+  // ==========================================================================
+  typedef struct {
+    logic [`DN_KREQ_W-1:0] req;
+    answer_t               want;
+    longint                sent;
+  } open_t;
+
+  logic   [`DN_KREQ_W-1:0] send_queue             [PORTS] [$];
+  open_t                   open_list              [PORTS] [int];
+  int                      next_tag               [PORTS];
+  int                      gap_chance = 30;
+  dn_rand                  port_rand = new(5);
+  int                      answers = 0;
+  int                      retries = 0;
+  int                      errors = 0;
+  int                      status_seen            [    8];
+  longint                  answer_cycle           [PORTS] [int];
+  bit                      keep_answer_cycles = 0;
+
+  task automatic fail(string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  function automatic logic [`DN_KREQ_W-1:0] make_req(logic [31:0] key, logic [63:0] va,
+                                                     logic [31:0] len, logic [3:0] access,
+                                                     logic [15:0] pd, bit remote);
+    logic [`DN_KREQ_W-1:0] r = '0;
+    r[`DN_KREQ_KEY]    = key;
+    r[`DN_KREQ_VA]     = va;
+    r[`DN_KREQ_LEN]    = len;
+    r[`DN_KREQ_ACCESS] = access;
+    r[`DN_KREQ_PD]     = pd;
+    r[`DN_KREQ_REMOTE] = remote;
+    return r;
+  endfunction
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    always @(posedge clk) begin
+      if (rst) begin
+        req_valid[p] <= 1'b0;
+        send_queue[p].delete();
+        open_list[p].delete();
+      end else begin
+        if (req_valid[p] && req_ready[p]) begin
+          automatic open_t o;
+          o.req = req_data[p];
+          o.want = predict(req_data[p]);
+          o.sent = cycle;
+          open_list[p][int'(req_data[p][`DN_KREQ_TAG])] = o;
+          req_valid[p] <= 1'b0;
+        end
+        if ((!req_valid[p] || req_ready[p]) && send_queue[p].size() != 0 && !port_rand.percent(
+                gap_chance
+            )) begin
+          automatic logic [`DN_KREQ_W-1:0] r = send_queue[p].pop_front();
+          r[`DN_KREQ_TAG] = 16'(next_tag[p]);
+          next_tag[p] = (next_tag[p] + 1) % 65536;
+          req_valid[p] <= 1'b1;
+          req_data[p]  <= r;
+        end
+
+        if (rsp_valid[p]) begin
+          automatic int tag = int'(rsp_data[p][`DN_KRSP_TAG]);
+          if (!open_list[p].exists(tag)) begin
+            fail($sformatf("port %0d answer for tag %0d that is not open", p, tag));
+          end else begin
+            automatic open_t o = open_list[p][tag];
+            automatic logic [2:0] got = rsp_data[p][`DN_KRSP_STATUS];
+            answers++;
+            status_seen[got]++;
+            if (keep_answer_cycles) answer_cycle[p][tag] = cycle;
+            if (got == `DN_KS_RETRY) begin
+              retries++;
+              send_queue[p].push_back(o.req);
+            end else if (got != o.want.status) begin
+              fail($sformatf(
+                   "port %0d tag %0d key %h va %h: status %0d, model %0d",
+                   p,
+                   tag,
+                   o.req[`DN_KREQ_KEY],
+                   o.req[`DN_KREQ_VA],
+                   got,
+                   o.want.status
+                   ));
+            end else if (got == `DN_KS_OK &&
+                         (rsp_data[p][`DN_KRSP_PA] != o.want.pa ||
+                          rsp_data[p][`DN_KRSP_PAGE_LEFT] != o.want.left)) begin
+              fail($sformatf(
+                   "port %0d tag %0d: pa %h left %0d, model pa %h left %0d",
+                   p,
+                   tag,
+                   rsp_data[p][`DN_KRSP_PA],
+                   rsp_data[p][`DN_KRSP_PAGE_LEFT],
+                   o.want.pa,
+                   o.want.left
+                   ));
+            end
+            open_list[p].delete(tag);
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int open_total();
+    int total = 0;
+    for (int p = 0; p < PORTS; p++)
+    total += open_list[p].size() + send_queue[p].size() + int'(req_valid[p]);
+    return total;
+  endfunction
+
+  task automatic drain();
+    int waited = 0;
+    while (open_total() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf("drain timed out with %0d open", open_total()));
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic command(logic [3:0] op, logic [31:0] arg0, logic [7:0] want);
+    int waited = 0;
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_data <= '0;
+    cmd_data[`DN_CMD_OP] <= op;
+    cmd_data[`DN_CMD_ARG0] <= arg0;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    while (!cmd_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100) begin
+        fail("command not answered");
+        return;
+      end
+    end
+    if (cmd_status != want)
+      fail($sformatf("command %0d status %0d, want %0d", op, cmd_status, want));
+  endtask
+
+  // ==========================================================================
+  // Key set
+  // ==========================================================================
+  localparam logic [15:0] PD_A = 16'h0005;
+
+  // key index and tag of the keys the random test draws from
+  int         key_index[$];
+  logic [7:0] key_tag  [$];
+
+  function automatic logic [31:0] key_of(int k);
+    return {key_index[k][23:0], key_tag[k]};
+  endfunction
+
+  task automatic make_region(int index, logic [7:0] tag, logic [7:0] access, bit big,
+                             logic [63:0] base, logic [63:0] length, logic [31:0] first,
+                             logic [15:0] pd);
+    mpt_t m;
+    longint unsigned page = big ? 64'd2097152 : 64'd4096;
+    longint unsigned pages = ((base + length + page - 1) / page) - (base / page);
+    m.base = base;
+    m.length = length;
+    m.tag = tag;
+    m.access = access;
+    m.page_2m = big;
+    m.pd = pd;
+    m.mtt_first = first;
+    host_mpt[index] = m;
+    for (longint unsigned i = 0; i < pages; i++) begin
+      host_mtt[longint'(first) + longint'(i)] = (64'h0000_0080_0000_0000 +
+                                                 64'(i * page * 3) + 64'(index) * page) |
+                                                64'd1;
+    end
+    key_index.push_back(index);
+    key_tag.push_back(tag);
+  endtask
+
+  task automatic setup_keys();
+    // 4 KB region with every right
+    make_region(100, 8'h11, 8'h8f, 0, 64'h0000_7000_0000_1800, 64'h0000_0000_0003_0000, 32'd1000,
+                PD_A);
+    // 2 MB region, remote read only
+    make_region(2148, 8'h22, 8'h82, 1, 64'h0000_0400_0010_0000, 64'h0000_0000_0100_0000, 32'd5000,
+                PD_A);
+    // a third key in the same slot as keys 100 and 2,148
+    make_region(4196, 8'h33, 8'h83, 0, 64'h0000_1000_0000_0000, 64'h0000_0000_0001_0000, 32'd1010,
+                PD_A);
+    // invalid entry
+    make_region(300, 8'h44, 8'h0f, 0, 64'h0000_2000_0000_0000, 64'h1000, 32'd2000, PD_A);
+    // other PD, local write only
+    make_region(301, 8'h55, 8'h81, 0, 64'h0000_3000_0000_0000, 64'h8000, 32'd2010, 16'h0009);
+    // translation entry left invalid in its middle
+    make_region(302, 8'h66, 8'h8f, 0, 64'h0000_4000_0000_0000, 64'h4000, 32'd2100, PD_A);
+    host_mtt[2102] = 64'h0000_0099_0000_0000;
+    // translation line that answers with a host error
+    make_region(303, 8'h77, 8'h8f, 0, 64'h0000_5000_0000_0000, 64'h4000, 32'd2400, PD_A);
+    host_error[longint'(MTT_BASE+64'(2400/16)*128)] = 1'b1;
+    // key entry that answers with a host error
+    make_region(304, 8'h88, 8'h8f, 0, 64'h0000_6000_0000_0000, 64'h4000, 32'd2500, PD_A);
+    host_error[longint'((MPT_BASE+64'd304*32)&~64'd127)] = 1'b1;
+    // keys sharing translation lines and key slots
+    for (int i = 0; i < 24; i++) begin
+      make_region(1000 + i * 2048 * (i % 3) + i, 8'(i * 7 + 1), 8'h8f, i % 4 == 3,
+                  64'h0000_0800_0000_0000 + 64'(i) * 64'h0000_0001_0000_0000 + 64'(i * 520),
+                  (i % 4 == 3) ? 64'h0000_0000_0080_0000 : 64'h0000_0000_0002_0000,
+                  32'(3000 + i * 12), PD_A);
+    end
+  endtask
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+  task automatic push(int p, logic [`DN_KREQ_W-1:0] r);
+    send_queue[p].push_back(r);
+  endtask
+
+  task automatic directed_checks();
+    logic [31:0] k100 = {24'd100, 8'h11};
+    logic [31:0] k2148 = {24'd2148, 8'h22};
+    logic [63:0] b100 = 64'h0000_7000_0000_1800;
+    logic [63:0] b2148 = 64'h0000_0400_0010_0000;
+    // hits after a first miss, page ends
+    push(0, make_req(k100, b100, 32'd64, 4'h1, PD_A, 0));
+    push(0, make_req(k100, b100 + 64'h7ff, 32'd1, 4'h1, PD_A, 0));
+    push(1, make_req(k100, b100 + 64'h800, 32'd4096, 4'h6, PD_A, 1));
+    push(2, make_req(k100, b100 + 64'hfff, 32'd100, 4'h0, PD_A, 0));
+    push(1, make_req(k100, b100 + 64'h2_e7ff, 32'd1, 4'h8, PD_A, 1));
+    push(1, make_req(k100, b100 + 64'h2_e800, 32'd0, 4'h8, PD_A, 1));
+    // bounds: below, past the end, straddling the end, length zero at the end
+    push(0, make_req(k100, b100 - 1, 32'd1, 4'h0, PD_A, 0));
+    push(0, make_req(k100, b100 + 64'h3_0000, 32'd1, 4'h0, PD_A, 0));
+    push(0, make_req(k100, b100 + 64'h2_fff0, 32'd17, 4'h0, PD_A, 0));
+    push(0, make_req(k100, b100 + 64'h3_0000, 32'd0, 4'h0, PD_A, 0));
+    // 2 MB pages, remote read only
+    push(2, make_req(k2148, b2148, 32'd4096, 4'h2, PD_A, 1));
+    push(2, make_req(k2148, b2148 + 64'h000f_ffff, 32'd1, 4'h2, PD_A, 1));
+    push(2, make_req(k2148, b2148 + 64'h0010_0000, 32'd1, 4'h2, PD_A, 1));
+    push(2, make_req(k2148, b2148 + 64'h00ef_ffff, 32'd1, 4'h0, PD_A, 0));
+    push(2, make_req(k2148, b2148, 32'd8, 4'h4, PD_A, 1));
+    push(2, make_req(k2148, b2148, 32'd8, 4'h1, PD_A, 0));
+    // every check failure
+    push(0, make_req({24'd100, 8'h12}, b100, 32'd1, 4'h0, PD_A, 0));
+    push(0, make_req({24'd300, 8'h44}, 64'h0000_2000_0000_0000, 32'd1, 4'h0, PD_A, 0));
+    push(0, make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0000, 32'd1, 4'h1, PD_A, 0));
+    push(0, make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0000, 32'd1, 4'h1, 16'h0009, 0));
+    push(0, make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0000, 32'd1, 4'h2, 16'h0009, 1));
+    push(0, make_req({24'd302, 8'h66}, 64'h0000_4000_0000_2010, 32'd1, 4'h1, PD_A, 0));
+    push(0, make_req({24'd302, 8'h66}, 64'h0000_4000_0000_1010, 32'd1, 4'h1, PD_A, 0));
+    push(1, make_req({24'd303, 8'h77}, 64'h0000_5000_0000_0010, 32'd1, 4'h1, PD_A, 0));
+    push(1, make_req({24'd304, 8'h88}, 64'h0000_6000_0000_0010, 32'd1, 4'h1, PD_A, 0));
+    push(1, make_req({24'd777, 8'h00}, 64'h0, 32'd1, 4'h0, 16'h0, 0));
+    drain();
+  endtask
+
+  // A miss whose fill is held for 600 cycles must not hold up hits on other
+  // ports and keys.
+  task automatic miss_does_not_block();
+    logic   [31:0] slow_key = {24'd1003, 8'(3 * 7 + 1)};
+    longint        start;
+    int            hits_first = 0;
+    drain();
+    slow_line = longint'((MPT_BASE + 64'd1003 * 32) & ~64'd127);
+    keep_answer_cycles = 1;
+    answer_cycle[0].delete();
+    answer_cycle[1].delete();
+    push(0, make_req(slow_key, 64'h0000_0803_0000_0000 + 64'd1560, 32'd8, 4'h1, PD_A, 0));
+    repeat (20) @(posedge clk);
+    start = cycle;
+    for (int i = 0; i < 40; i++) begin
+      push(1, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 64), 32'd8, 4'h1, PD_A, 0
+           ));
+    end
+    drain();
+    begin
+      longint hit_cycles [int] = answer_cycle[1];
+      longint miss_cycles[int] = answer_cycle[0];
+      foreach (hit_cycles[t]) begin
+        foreach (miss_cycles[s]) begin
+          if (hit_cycles[t] < miss_cycles[s]) hits_first++;
+        end
+      end
+    end
+    if (answer_cycle[0].size() != 1 || hits_first != answer_cycle[1].size() || hits_first < 40) begin
+      fail($sformatf("%0d of %0d answers passed the held miss", hits_first, answer_cycle[1].size()
+           ));
+    end
+    $display("miss_does_not_block: %0d hits answered ahead of the held miss", hits_first);
+    keep_answer_cycles = 0;
+    slow_line = -1;
+  endtask
+
+  // More misses than table entries: some are told to retry, and all finish.
+  task automatic full_table();
+    int retries_then = retries;
+    drain();
+    latency_low  = 200;
+    latency_high = 260;
+    for (int i = 0; i < 20; i++) begin
+      push(i % 3, make_req({24'(5000 + i * 37), 8'h00}, 64'h0, 32'd1, 4'h0, 16'h0, 0));
+    end
+    drain();
+    latency_low  = 4;
+    latency_high = 40;
+    if (retries == retries_then) fail("a full miss table gave no retry");
+    $display("full_table: %0d retries", retries - retries_then);
+  endtask
+
+  // An entry changed in the host is seen only after its invalidate.
+  task automatic invalidate_checks();
+    logic [31:0] k100 = {24'd100, 8'h11};
+    logic [63:0] b100 = 64'h0000_7000_0000_1800;
+    drain();
+    push(0, make_req(k100, b100 + 64'h1000, 32'd8, 4'h1, PD_A, 0));
+    drain();
+    host_mpt[100].pd = 16'h0007;
+    host_mtt[1001]   = 64'h0000_00aa_bbbb_c001;
+    command(`DN_CMD_KEY_INVALIDATE, 32'd100, `DN_CMDS_OK);
+    push(0, make_req(k100, b100 + 64'h1000, 32'd8, 4'h1, PD_A, 0));
+    push(1, make_req(k100, b100 + 64'h1000, 32'd8, 4'h1, 16'h0007, 0));
+    drain();
+    command(`DN_CMD_KEY_INVALIDATE, 32'h0100_0000, `DN_CMDS_BAD_ARG);
+    command(`DN_CMD_CQ_CREATE, 32'd1, `DN_CMDS_OK);
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+  dn_rand draw = new(1);
+
+  function automatic logic [`DN_KREQ_W-1:0] random_req();
+    int          k = draw.below(key_index.size());
+    int          index = key_index[k];
+    mpt_t        m = host_mpt[index];
+    logic [63:0] va;
+    logic [31:0] len;
+    int          shape = draw.below(100);
+    if (shape < 70) begin
+      va = m.base + 64'(draw.below(int'(m.length[31:0])));
+    end else if (shape < 80) begin
+      va = m.base + m.length - 64'(draw.below(64));
+    end else if (shape < 90) begin
+      va = m.base - 64'(draw.below(64));
+    end else begin
+      va = m.base + (64'(draw.below(64)) << 12) - 64'(draw.below(2));
+    end
+    len = 32'(draw.below(9000));
+    return make_req(
+        {
+          index[23:0], draw.percent(95) ? key_tag[k] : key_tag[k] ^ 8'h01
+        },
+        va,
+        len,
+        4'(draw.below(
+            16
+        )),
+        draw.percent(
+            95
+        ) ? m.pd : m.pd ^ 16'h1,
+        draw.percent(
+            50)
+    );
+  endfunction
+
+  task automatic random_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      push(draw.below(PORTS), random_req());
+      if (draw.percent(40)) @(posedge clk);
+      while (send_queue[0].size() + send_queue[1].size() + send_queue[2].size() > 12) begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset and first access
+  // ==========================================================================
+  // A request is held on the scheduler port through initialization and must
+  // be taken in the first cycle that init_done is high.
+  task automatic reset_with_early_request();
+    longint first_ready = -1;
+    rst = 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    req_valid[0] <= 1'b1;
+    req_data[0]  <= make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800, 32'd8, 4'h1, PD_A, 0);
+    next_tag[0] = 1;
+    while (!(req_valid[0] && req_ready[0])) begin
+      if (req_ready[0] && !init_done) fail("ready before init_done");
+      @(negedge clk);
+      if (init_done && first_ready < 0) first_ready = cycle;
+      if (req_ready[0]) begin
+        if (cycle != first_ready) fail("early request not taken in the first cycle");
+        break;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw.reseed(longint'(seed));
+    host_rand.reseed(longint'(seed) * 3 + 1);
+    port_rand.reseed(longint'(seed) * 7 + 2);
+    for (int p = 0; p < PORTS; p++) begin
+      req_valid[p] = 1'b0;
+      req_data[p]  = '0;
+      next_tag[p]  = 0;
+    end
+    cmd_valid = 1'b0;
+    cmd_data = '0;
+    keyrd_ready = 1'b0;
+    keyrd_rsp_valid = 1'b0;
+    keyrd_rsp_data = '0;
+    setup_keys();
+
+    reset_with_early_request();
+    directed_checks();
+    miss_does_not_block();
+    full_table();
+    invalidate_checks();
+
+    ready_chance = 50;
+    gap_chance   = 50;
+    random_phase(1500);
+
+    // reset in the middle of traffic, then run again
+    repeat (30) @(posedge clk);
+    reset_with_early_request();
+    ready_chance = 90;
+    gap_chance   = 5;
+    random_phase(1500);
+    drain();
+
+    $display("answers %0d retries %0d fills %0d", answers, retries, fill_count);
+    for (int s = 0; s < 8; s++) $display("  status %0d: %0d", s, status_seen[s]);
+    if (status_seen[`DN_KS_OK] == 0 || status_seen[`DN_KS_BAD_KEY] == 0 ||
+        status_seen[`DN_KS_BAD_PD] == 0 || status_seen[`DN_KS_BAD_ACCESS] == 0 ||
+        status_seen[`DN_KS_BOUNDS] == 0 || status_seen[`DN_KS_HOST_ERR] == 0) begin
+      fail("a status was never answered");
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(TIMEOUT * 3.125);
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

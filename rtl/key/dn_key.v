@@ -1,0 +1,825 @@
+// ----------------------------------------------------------------------------
+// dn_key.v
+// Memory key and translation cache
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_key (
+    input  wire                 clk,
+    input  wire                 rst,
+    // only the table bases are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 init_done,
+
+    // scheduler lookups
+    input  wire                  s_skey_valid,
+    output wire                  s_skey_ready,
+    input  wire [`DN_KREQ_W-1:0] s_skey_data,
+    output wire                  m_skey_rsp_valid,
+    output wire [`DN_KRSP_W-1:0] m_skey_rsp_data,
+
+    // responder lookups
+    input  wire                  s_pkey_valid,
+    output wire                  s_pkey_ready,
+    input  wire [`DN_KREQ_W-1:0] s_pkey_data,
+    output wire                  m_pkey_rsp_valid,
+    output wire [`DN_KRSP_W-1:0] m_pkey_rsp_data,
+
+    // reliability lookups
+    input  wire                  s_lkey_valid,
+    output wire                  s_lkey_ready,
+    input  wire [`DN_KREQ_W-1:0] s_lkey_data,
+    output wire                  m_lkey_rsp_valid,
+    output wire [`DN_KRSP_W-1:0] m_lkey_rsp_data,
+
+    // key and translation fills
+    output wire                   m_keyrd_valid,
+    input  wire                   m_keyrd_ready,
+    output wire [`DN_RDREQ_W-1:0] m_keyrd_data,
+    input  wire                   s_keyrd_rsp_valid,
+    input  wire [`DN_RDDAT_W-1:0] s_keyrd_rsp_data,
+
+    // commands
+    input  wire                 s_cmd_valid,
+    // the key command takes one argument
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_CMD_W-1:0] s_cmd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg                  cmd_done,
+    output reg  [          7:0] cmd_status
+);
+
+  // ==========================================================================
+  // Sizes and encodings
+  // ==========================================================================
+  localparam ENTRIES = 8;
+  localparam EW = 3;
+  localparam SLOTS = `DN_KEY_ENTRIES;
+  localparam SLOT_W = 11;
+  localparam MPT_TAG_W = 13;
+  localparam MPT_RAM_W = `DN_MPT_W + MPT_TAG_W;
+  localparam LINES = `DN_MTT_ENTRIES / 16;
+  localparam SET_W = 8;
+  localparam LINE_TAG_W = 20;
+  localparam GEN_W = 8;
+  localparam LINE_KEY_W = LINE_TAG_W + SLOT_W + GEN_W;
+  localparam GEN_WORDS = SLOTS / 2;
+  localparam GEN_AW = SLOT_W - 1;
+
+  localparam [1:0] PORT_S = 2'd0;
+  localparam [1:0] PORT_P = 2'd1;
+  localparam [1:0] PORT_L = 2'd2;
+
+  localparam [1:0] INV_IDLE = 2'd0;
+  localparam [1:0] INV_READ = 2'd1;
+  localparam [1:0] INV_WRITE = 2'd2;
+
+  localparam [21:0] PAGE_4K = 22'd4096;
+  localparam [21:0] PAGE_2M = 22'd2097152;
+
+  // pipeline control bundle
+  localparam CTL_PORT = `DN_KREQ_W;
+  localparam CTL_REPLAY = `DN_KREQ_W + 2;
+  localparam CTL_INDEX = `DN_KREQ_W + 3;
+  localparam CTL_HAS_MPT = `DN_KREQ_W + 3 + EW;
+  localparam CTL_HAS_MTT = CTL_HAS_MPT + 1;
+  localparam CTL_ERR = CTL_HAS_MPT + 2;
+  localparam CTL_W = CTL_ERR + 1;
+
+  wire [      63:0] mpt_base = cfg[`DN_CFG_MPT_BASE];
+  wire [      63:0] mtt_base = cfg[`DN_CFG_MTT_BASE];
+
+  // ==========================================================================
+  // Initialization
+  // ==========================================================================
+  // The generation RAM is cleared once after reset; the valid bits of both
+  // caches are flops and clear with the reset itself.
+  reg  [GEN_AW-1:0] init_count_reg;
+  reg               init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_count_reg <= {GEN_AW{1'b0}};
+      init_done_reg  <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_count_reg <= init_count_reg + {{(GEN_AW - 1) {1'b0}}, 1'b1};
+      if (init_count_reg == {GEN_AW{1'b1}}) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ==========================================================================
+  // Miss table
+  // ==========================================================================
+  wire replay_valid;
+  wire replay_take;
+  wire [EW-1:0] replay_index;
+  wire [`DN_KREQ_W-1:0] replay_req;
+  wire [1:0] replay_port;
+  wire replay_has_mpt;
+  wire replay_has_mtt;
+  wire replay_err;
+  wire [EW-1:0] fwd_mpt_index;
+  wire [`DN_MPT_W-1:0] fwd_mpt_data;
+  wire [EW-1:0] fwd_mtt_index;
+  wire [63:0] fwd_mtt_data;
+  wire miss_room;
+  reg miss_valid;
+  reg [63:0] miss_addr;
+  reg [3:0] miss_word;
+  reg [19:0] miss_tag;
+  reg [SET_W-1:0] miss_set;
+  reg release_valid;
+  wire inv_mark;
+  wire mpt_install_valid;
+  wire [SLOT_W-1:0] mpt_install_slot;
+  wire [MPT_TAG_W-1:0] mpt_install_tag;
+  wire [`DN_MPT_W-1:0] mpt_install_data;
+  wire mtt_install_valid;
+  wire [SET_W-1:0] mtt_install_set;
+  wire [LINE_TAG_W-1:0] mtt_install_tag;
+  wire [SLOT_W-1:0] mtt_install_slot;
+  wire [GEN_W-1:0] mtt_install_gen;
+  wire [`DN_DATA_W-1:0] mtt_install_data;
+  reg [23:0] inv_key_reg;
+
+  // ==========================================================================
+  // Stage A: arbitration and key reads
+  // ==========================================================================
+  reg [1:0] inv_state_reg;
+  reg mtt_hold_valid_reg;
+  wire               accept_enable = init_done_reg & (inv_state_reg == INV_IDLE) &
+                                     ~mpt_install_valid & ~mtt_hold_valid_reg;
+
+  wire        [ 3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid} &
+                                   {4{accept_enable}};
+  wire [3:0] arb_grant;
+  wire [1:0] arb_index;
+  wire a_take;
+
+  dn_rr_arb #(
+      .N(4)
+  ) u_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (arb_request),
+      .advance    (a_take),
+      .grant      (arb_grant),
+      .grant_index(arb_index),
+      .grant_valid(a_take)
+  );
+
+  assign replay_take  = arb_grant[0];
+  assign s_skey_ready = arb_grant[1];
+  assign s_pkey_ready = arb_grant[2];
+  assign s_lkey_ready = arb_grant[3];
+
+  reg [CTL_W-1:0] a_ctl;
+
+  always @* begin
+    a_ctl = {CTL_W{1'b0}};
+    case (arb_index)
+      2'd0: begin
+        a_ctl[`DN_KREQ_W-1:0] = replay_req;
+        a_ctl[CTL_PORT+:2]    = replay_port;
+        a_ctl[CTL_REPLAY]     = 1'b1;
+        a_ctl[CTL_INDEX+:EW]  = replay_index;
+        a_ctl[CTL_HAS_MPT]    = replay_has_mpt;
+        a_ctl[CTL_HAS_MTT]    = replay_has_mtt;
+        a_ctl[CTL_ERR]        = replay_err;
+      end
+      2'd1: begin
+        a_ctl[`DN_KREQ_W-1:0] = s_skey_data;
+        a_ctl[CTL_PORT+:2]    = PORT_S;
+      end
+      2'd2: begin
+        a_ctl[`DN_KREQ_W-1:0] = s_pkey_data;
+        a_ctl[CTL_PORT+:2]    = PORT_P;
+      end
+      default: begin
+        a_ctl[`DN_KREQ_W-1:0] = s_lkey_data;
+        a_ctl[CTL_PORT+:2]    = PORT_L;
+      end
+    endcase
+  end
+
+  // the slot is the low index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         31:0] a_key = a_ctl[`DN_KREQ_KEY];
+  wire [         23:0] a_key_index = a_key[`DN_KEY_INDEX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   SLOT_W-1:0] a_slot = a_key_index[SLOT_W-1:0];
+
+  // key entries, tag above the entry
+  reg  [    SLOTS-1:0] mpt_valid_reg;
+  wire [MPT_RAM_W-1:0] mpt_rdata;
+  wire [   SLOT_W-1:0] inv_slot = inv_key_reg[SLOT_W-1:0];
+  wire                 inv_write = (inv_state_reg == INV_WRITE);
+
+  dn_ram_sp #(
+      .DEPTH(SLOTS),
+      .WIDTH(MPT_RAM_W)
+  ) u_mpt_ram (
+      .clk  (clk),
+      .en   ((a_take | mpt_install_valid) & ~rst),
+      .we   (mpt_install_valid),
+      .addr (mpt_install_valid ? mpt_install_slot : a_slot),
+      .wdata({mpt_install_tag, mpt_install_data}),
+      .rdata(mpt_rdata)
+  );
+
+  // A clear by an invalidate wins over an install in the same cycle, since
+  // that install may carry the entry as it stood before the command.
+  always @(posedge clk) begin
+    if (rst) begin
+      mpt_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (mpt_install_valid) begin
+        mpt_valid_reg[mpt_install_slot] <= 1'b1;
+      end
+      if (inv_write) begin
+        mpt_valid_reg[inv_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // generations, two slots a word
+  wire [2*GEN_W-1:0] gen_rdata;
+  wire               inv_read = (inv_state_reg == INV_READ);
+  wire               init_write = ~init_done_reg & ~rst;
+  reg  [2*GEN_W-1:0] gen_wdata;
+  reg  [ GEN_AW-1:0] gen_addr;
+
+  always @* begin
+    gen_wdata = {2 * GEN_W{1'b0}};
+    gen_addr  = a_slot[SLOT_W-1:1];
+    if (!init_done_reg) begin
+      gen_addr = init_count_reg;
+    end else if (inv_read | inv_write) begin
+      gen_addr  = inv_slot[SLOT_W-1:1];
+      gen_wdata = gen_rdata;
+      if (inv_slot[0]) begin
+        gen_wdata[2*GEN_W-1:GEN_W] = gen_rdata[2*GEN_W-1:GEN_W] + {{(GEN_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        gen_wdata[GEN_W-1:0] = gen_rdata[GEN_W-1:0] + {{(GEN_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  dn_ram_sp #(
+      .DEPTH(GEN_WORDS),
+      .WIDTH(2 * GEN_W)
+  ) u_gen_ram (
+      .clk  (clk),
+      .en   ((a_take | init_write | inv_read | inv_write) & ~rst),
+      .we   (init_write | inv_write),
+      .addr (gen_addr),
+      .wdata(gen_wdata),
+      .rdata(gen_rdata)
+  );
+
+  // ==========================================================================
+  // Stage B: key entry and generation
+  // ==========================================================================
+  reg             b_valid_reg;
+  reg [CTL_W-1:0] b_ctl_reg;
+  reg             b_slot_valid_reg;
+  reg             b_odd_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_ctl_reg        <= a_ctl;
+    b_slot_valid_reg <= mpt_valid_reg[a_slot];
+    b_odd_reg        <= a_slot[0];
+  end
+
+  // the cache tag is the high index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] b_key = b_ctl_reg[`DN_KREQ_KEY];
+  wire [23:0] b_key_index = b_key[`DN_KEY_INDEX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire b_has_mpt = b_ctl_reg[CTL_HAS_MPT];
+  wire b_tag_match = (mpt_rdata[MPT_RAM_W-1:`DN_MPT_W] == b_key_index[23:SLOT_W]);
+  wire b_hit = b_has_mpt | (b_slot_valid_reg & b_tag_match);
+
+  assign fwd_mpt_index = b_ctl_reg[CTL_INDEX+:EW];
+
+  wire [`DN_MPT_W-1:0] b_mpt = b_has_mpt ? fwd_mpt_data : mpt_rdata[`DN_MPT_W-1:0];
+  wire [    GEN_W-1:0] b_gen = b_odd_reg ? gen_rdata[2*GEN_W-1:GEN_W] : gen_rdata[GEN_W-1:0];
+
+  // ==========================================================================
+  // Stage C: key, PD and access checks, offsets
+  // ==========================================================================
+  reg                  c_valid_reg;
+  reg  [    CTL_W-1:0] c_ctl_reg;
+  // reserved entry bits ride along unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`DN_MPT_W-1:0] c_mpt_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                  c_hit_reg;
+  reg  [    GEN_W-1:0] c_gen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    c_ctl_reg <= b_ctl_reg;
+    c_mpt_reg <= b_mpt;
+    c_hit_reg <= b_hit;
+    c_gen_reg <= b_gen;
+  end
+
+  wire [63:0] c_va = c_ctl_reg[`DN_KREQ_VA];
+  wire [63:0] c_base = c_mpt_reg[`DN_MPT_BASE_VA];
+  // access bits 6 to 4 are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 7:0] c_access = c_mpt_reg[`DN_MPT_ACCESS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 3:0] c_want = c_ctl_reg[`DN_KREQ_ACCESS];
+  // the key tag is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] c_key = c_ctl_reg[`DN_KREQ_KEY];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 7:0] c_key_tag = c_key[`DN_KEY_TAG];
+  wire        c_remote = c_ctl_reg[`DN_KREQ_REMOTE];
+  wire        c_page_2m = c_mpt_reg[`DN_MPT_PAGE_2M];
+
+  // A local request asks for local write only; remote rights count only
+  // for a remote request.
+  wire [ 3:0] c_need = c_remote ? c_want : {3'b000, c_want[`DN_ACC_LOCAL_WRITE]};
+  wire        c_bad_key = ~c_access[`DN_ACC_VALID] | (c_mpt_reg[`DN_MPT_KEY_TAG] != c_key_tag);
+  wire        c_bad_pd = (c_mpt_reg[`DN_MPT_PD] != c_ctl_reg[`DN_KREQ_PD]);
+  wire        c_bad_access = |(c_need & ~c_access[3:0]);
+
+  reg  [ 2:0] c_status;
+
+  always @* begin
+    if (c_bad_key) begin
+      c_status = `DN_KS_BAD_KEY;
+    end else if (c_bad_pd) begin
+      c_status = `DN_KS_BAD_PD;
+    end else if (c_bad_access) begin
+      c_status = `DN_KS_BAD_ACCESS;
+    end else begin
+      c_status = `DN_KS_OK;
+    end
+  end
+
+  wire [     64:0] c_offset = {1'b0, c_va} - {1'b0, c_base};
+  wire [     31:0] c_page_4k = c_va[43:12] - c_base[43:12];
+  wire [     31:0] c_page_big = c_va[52:21] - c_base[52:21];
+
+  // ==========================================================================
+  // Stage D: room left in the region, translation entry index
+  // ==========================================================================
+  reg              d_valid_reg;
+  reg  [CTL_W-1:0] d_ctl_reg;
+  reg              d_hit_reg;
+  reg  [GEN_W-1:0] d_gen_reg;
+  reg  [      2:0] d_status_reg;
+  reg              d_below_reg;
+  reg  [     63:0] d_offset_reg;
+  reg  [     31:0] d_page_reg;
+  reg  [     63:0] d_length_reg;
+  reg  [     31:0] d_mtt_first_reg;
+  reg              d_page_2m_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_ctl_reg       <= c_ctl_reg;
+    d_hit_reg       <= c_hit_reg;
+    d_gen_reg       <= c_gen_reg;
+    d_status_reg    <= c_status;
+    d_below_reg     <= c_offset[64];
+    d_offset_reg    <= c_offset[63:0];
+    d_page_reg      <= c_page_2m ? c_page_big : c_page_4k;
+    d_length_reg    <= c_mpt_reg[`DN_MPT_LENGTH];
+    d_mtt_first_reg <= c_mpt_reg[`DN_MPT_MTT_BASE];
+    d_page_2m_reg   <= c_page_2m;
+  end
+
+  wire [     64:0] d_remaining = {1'b0, d_length_reg} - {1'b0, d_offset_reg};
+  wire [     31:0] d_entry = d_mtt_first_reg + d_page_reg;
+
+  // ==========================================================================
+  // Stage E: translation line read
+  // ==========================================================================
+  reg              e_valid_reg;
+  reg  [CTL_W-1:0] e_ctl_reg;
+  reg              e_hit_reg;
+  reg  [GEN_W-1:0] e_gen_reg;
+  reg  [      2:0] e_status_reg;
+  reg              e_outside_reg;
+  reg  [     63:0] e_remaining_reg;
+  reg  [     31:0] e_entry_reg;
+  reg              e_page_2m_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e_valid_reg <= 1'b0;
+    end else begin
+      e_valid_reg <= d_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e_ctl_reg       <= d_ctl_reg;
+    e_hit_reg       <= d_hit_reg;
+    e_gen_reg       <= d_gen_reg;
+    e_status_reg    <= d_status_reg;
+    e_outside_reg   <= d_below_reg | d_remaining[64];
+    e_remaining_reg <= d_remaining[63:0];
+    e_entry_reg     <= d_entry;
+    e_page_2m_reg   <= d_page_2m_reg;
+  end
+
+  wire [SET_W-1:0] e_set = e_entry_reg[4+:SET_W];
+  wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
+                ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR];
+
+  // Fills wait in one holding line until the read port is idle. A fill that
+  // finds the holder busy is not installed, which only costs a later miss.
+  reg [SET_W-1:0] hold_set_reg;
+  reg [LINE_KEY_W-1:0] hold_key_reg;
+  reg [`DN_DATA_W-1:0] hold_data_reg;
+  reg [LINES-1:0] line_valid_reg;
+  wire hold_write = mtt_hold_valid_reg & ~e_read;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mtt_hold_valid_reg <= 1'b0;
+      line_valid_reg     <= {LINES{1'b0}};
+    end else begin
+      if (hold_write) begin
+        mtt_hold_valid_reg           <= 1'b0;
+        line_valid_reg[hold_set_reg] <= 1'b1;
+      end else if (mtt_install_valid && !mtt_hold_valid_reg) begin
+        mtt_hold_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mtt_install_valid && !mtt_hold_valid_reg) begin
+      hold_set_reg  <= mtt_install_set;
+      hold_key_reg  <= {mtt_install_tag, mtt_install_slot, mtt_install_gen};
+      hold_data_reg <= mtt_install_data;
+    end
+  end
+
+  wire [`DN_DATA_W-1:0] line_rdata;
+  wire [LINE_KEY_W-1:0] line_key_rdata;
+
+  dn_ram_sp #(
+      .DEPTH(LINES),
+      .WIDTH(`DN_DATA_W)
+  ) u_line_ram (
+      .clk  (clk),
+      .en   ((e_read | hold_write) & ~rst),
+      .we   (hold_write),
+      .addr (hold_write ? hold_set_reg : e_set),
+      .wdata(hold_data_reg),
+      .rdata(line_rdata)
+  );
+
+  dn_ram_sp #(
+      .DEPTH(LINES),
+      .WIDTH(LINE_KEY_W)
+  ) u_line_key_ram (
+      .clk  (clk),
+      .en   ((e_read | hold_write) & ~rst),
+      .we   (hold_write),
+      .addr (hold_write ? hold_set_reg : e_set),
+      .wdata(hold_key_reg),
+      .rdata(line_key_rdata)
+  );
+
+  // ==========================================================================
+  // Stage F: line hit, word select, length check, fill addresses
+  // ==========================================================================
+  reg             f_valid_reg;
+  reg [CTL_W-1:0] f_ctl_reg;
+  reg             f_hit_reg;
+  reg [GEN_W-1:0] f_gen_reg;
+  reg [      2:0] f_status_reg;
+  reg             f_outside_reg;
+  reg [     63:0] f_remaining_reg;
+  reg [     31:0] f_entry_reg;
+  reg             f_page_2m_reg;
+  reg             f_line_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f_valid_reg <= 1'b0;
+    end else begin
+      f_valid_reg <= e_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    f_ctl_reg        <= e_ctl_reg;
+    f_hit_reg        <= e_hit_reg;
+    f_gen_reg        <= e_gen_reg;
+    f_status_reg     <= e_status_reg;
+    f_outside_reg    <= e_outside_reg;
+    f_remaining_reg  <= e_remaining_reg;
+    f_entry_reg      <= e_entry_reg;
+    f_page_2m_reg    <= e_page_2m_reg;
+    f_line_valid_reg <= line_valid_reg[e_set];
+  end
+
+  // the slot and index are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] f_key = f_ctl_reg[`DN_KREQ_KEY];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [23:0] f_key_index = f_key[`DN_KEY_INDEX];
+  wire [LINE_KEY_W-1:0] f_line_key = {f_entry_reg[31:12], f_key_index[SLOT_W-1:0], f_gen_reg};
+  wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] | (f_line_valid_reg & (line_key_rdata == f_line_key));
+
+  assign fwd_mtt_index = f_ctl_reg[CTL_INDEX+:EW];
+
+  wire [63:0] f_word = f_ctl_reg[CTL_HAS_MTT] ? fwd_mtt_data : line_rdata[f_entry_reg[3:0]*64+:64];
+  wire [63:0] f_length = {32'd0, f_ctl_reg[`DN_KREQ_LEN]};
+  wire f_outside = f_outside_reg | (f_length > f_remaining_reg);
+
+  // key entry at MPT base + 32 index, translation line at MTT base + 8 entry,
+  // both read as the 128-byte beat that holds them
+  wire [63:0] f_mpt_addr = mpt_base + {35'd0, f_key_index, 5'd0};
+  wire [63:0] f_mtt_addr = mtt_base + {29'd0, f_entry_reg[31:4], 7'd0};
+
+  // ==========================================================================
+  // Stage G: answer or miss
+  // ==========================================================================
+  reg g_valid_reg;
+  reg [CTL_W-1:0] g_ctl_reg;
+  reg g_hit_reg;
+  reg [GEN_W-1:0] g_gen_reg;
+  reg [2:0] g_status_reg;
+  reg g_outside_reg;
+  reg g_line_hit_reg;
+  // the page offset bits of a translation entry are flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] g_word_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [31:0] g_entry_reg;
+  reg g_page_2m_reg;
+  // the key entry is found inside its beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] g_mpt_addr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [63:0] g_mtt_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      g_valid_reg <= 1'b0;
+    end else begin
+      g_valid_reg <= f_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    g_ctl_reg      <= f_ctl_reg;
+    g_hit_reg      <= f_hit_reg;
+    g_gen_reg      <= f_gen_reg;
+    g_status_reg   <= f_status_reg;
+    g_outside_reg  <= f_outside;
+    g_line_hit_reg <= f_line_hit;
+    g_word_reg     <= f_word;
+    g_entry_reg    <= f_entry_reg;
+    g_page_2m_reg  <= f_page_2m_reg;
+    g_mpt_addr_reg <= f_mpt_addr;
+    g_mtt_addr_reg <= f_mtt_addr;
+  end
+
+  // only the in-page address bits reach the answer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] g_key = g_ctl_reg[`DN_KREQ_KEY];
+  wire [23:0] g_key_index = g_key[`DN_KEY_INDEX];
+  wire [63:0] g_va = g_ctl_reg[`DN_KREQ_VA];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        g_replay = g_ctl_reg[CTL_REPLAY];
+  wire [ 1:0] g_port = g_ctl_reg[CTL_PORT+:2];
+
+  reg         g_respond;
+  reg         g_miss;
+  reg         g_miss_mtt;
+  reg  [ 2:0] g_status;
+
+  always @* begin
+    g_respond  = 1'b0;
+    g_miss     = 1'b0;
+    g_miss_mtt = 1'b0;
+    g_status   = `DN_KS_OK;
+    if (g_valid_reg) begin
+      if (g_ctl_reg[CTL_ERR]) begin
+        g_respond = 1'b1;
+        g_status  = `DN_KS_HOST_ERR;
+      end else if (!g_hit_reg) begin
+        g_miss = 1'b1;
+      end else if (g_status_reg != `DN_KS_OK) begin
+        g_respond = 1'b1;
+        g_status  = g_status_reg;
+      end else if (g_outside_reg) begin
+        g_respond = 1'b1;
+        g_status  = `DN_KS_BOUNDS;
+      end else if (!g_line_hit_reg) begin
+        g_miss     = 1'b1;
+        g_miss_mtt = 1'b1;
+      end else if (!g_word_reg[`DN_MTT_VALID]) begin
+        g_respond = 1'b1;
+        g_status  = `DN_KS_BAD_KEY;
+      end else begin
+        g_respond = 1'b1;
+      end
+    end
+
+    // a new request that finds the table full is answered with a retry
+    if (g_miss && !g_replay && !miss_room) begin
+      g_miss    = 1'b0;
+      g_respond = 1'b1;
+      g_status  = `DN_KS_RETRY;
+    end
+  end
+
+  always @* begin
+    miss_valid    = g_miss;
+    release_valid = g_respond & g_replay;
+    if (g_miss_mtt) begin
+      miss_addr = g_mtt_addr_reg;
+      miss_word = g_entry_reg[3:0];
+      miss_tag  = g_entry_reg[31:12];
+      miss_set  = g_entry_reg[4+:SET_W];
+    end else begin
+      miss_addr = {g_mpt_addr_reg[63:7], 7'd0};
+      miss_word = {2'b00, g_mpt_addr_reg[6:5]};
+      miss_tag  = {7'd0, g_key_index[23:SLOT_W]};
+      miss_set  = {SET_W{1'b0}};
+    end
+  end
+
+  // physical address and bytes to the end of the page
+  wire [63:0] g_pa = g_page_2m_reg ? {g_word_reg[63:21], g_va[20:0]} :
+                                     {g_word_reg[63:12], g_va[11:0]};
+  wire [21:0] g_page_left = g_page_2m_reg ? (PAGE_2M - {1'b0, g_va[20:0]}) :
+                                            (PAGE_4K - {10'd0, g_va[11:0]});
+
+  reg rsp_valid_reg[0:2];
+  reg [`DN_KRSP_W-1:0] rsp_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg[0] <= 1'b0;
+      rsp_valid_reg[1] <= 1'b0;
+      rsp_valid_reg[2] <= 1'b0;
+    end else begin
+      rsp_valid_reg[0] <= g_respond & (g_port == PORT_S);
+      rsp_valid_reg[1] <= g_respond & (g_port == PORT_P);
+      rsp_valid_reg[2] <= g_respond & (g_port == PORT_L);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (g_respond) begin
+      rsp_data_reg                  <= {`DN_KRSP_W{1'b0}};
+      rsp_data_reg[`DN_KRSP_STATUS] <= g_status;
+      rsp_data_reg[`DN_KRSP_TAG]    <= g_ctl_reg[`DN_KREQ_TAG];
+      if (g_status == `DN_KS_OK) begin
+        rsp_data_reg[`DN_KRSP_PA]        <= g_pa;
+        rsp_data_reg[`DN_KRSP_PAGE_LEFT] <= g_page_left;
+      end
+    end
+  end
+
+  assign m_skey_rsp_valid = rsp_valid_reg[0];
+  assign m_pkey_rsp_valid = rsp_valid_reg[1];
+  assign m_lkey_rsp_valid = rsp_valid_reg[2];
+  assign m_skey_rsp_data  = rsp_data_reg;
+  assign m_pkey_rsp_data  = rsp_data_reg;
+  assign m_lkey_rsp_data  = rsp_data_reg;
+
+  dn_key_miss #(
+      .ENTRIES(ENTRIES)
+  ) u_miss (
+      .clk              (clk),
+      .rst              (rst),
+      .replay_valid     (replay_valid),
+      .replay_take      (replay_take),
+      .replay_index     (replay_index),
+      .replay_req       (replay_req),
+      .replay_port      (replay_port),
+      .replay_has_mpt   (replay_has_mpt),
+      .replay_has_mtt   (replay_has_mtt),
+      .replay_err       (replay_err),
+      .fwd_mpt_index    (fwd_mpt_index),
+      .fwd_mpt_data     (fwd_mpt_data),
+      .fwd_mtt_index    (fwd_mtt_index),
+      .fwd_mtt_data     (fwd_mtt_data),
+      .miss_room        (miss_room),
+      .miss_valid       (miss_valid),
+      .miss_replay      (g_replay),
+      .miss_index       (g_ctl_reg[CTL_INDEX+:EW]),
+      .miss_req         (g_ctl_reg[`DN_KREQ_W-1:0]),
+      .miss_port        (g_port),
+      .miss_mtt         (g_miss_mtt),
+      .miss_addr        (miss_addr),
+      .miss_word        (miss_word),
+      .miss_slot        (g_key_index[SLOT_W-1:0]),
+      .miss_tag         (miss_tag),
+      .miss_set         (miss_set),
+      .miss_gen         (g_gen_reg),
+      .release_valid    (release_valid),
+      .release_index    (g_ctl_reg[CTL_INDEX+:EW]),
+      .inv_valid        (inv_mark),
+      .inv_key_index    (inv_key_reg),
+      .m_keyrd_valid    (m_keyrd_valid),
+      .m_keyrd_ready    (m_keyrd_ready),
+      .m_keyrd_data     (m_keyrd_data),
+      .s_keyrd_rsp_valid(s_keyrd_rsp_valid),
+      .s_keyrd_rsp_data (s_keyrd_rsp_data),
+      .mpt_install_valid(mpt_install_valid),
+      .mpt_install_slot (mpt_install_slot),
+      .mpt_install_tag  (mpt_install_tag),
+      .mpt_install_data (mpt_install_data),
+      .mtt_install_valid(mtt_install_valid),
+      .mtt_install_set  (mtt_install_set),
+      .mtt_install_tag  (mtt_install_tag),
+      .mtt_install_slot (mtt_install_slot),
+      .mtt_install_gen  (mtt_install_gen),
+      .mtt_install_data (mtt_install_data)
+  );
+
+  // ==========================================================================
+  // Key invalidate command
+  // ==========================================================================
+  // New lookups are held for the two cycles of the generation update, so
+  // every lookup accepted after the command completes misses the old entry
+  // and every translation line filled under the old generation.
+  wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
+  wire [            31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
+
+  assign inv_mark = inv_read;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_state_reg <= INV_IDLE;
+      cmd_done      <= 1'b0;
+      cmd_status    <= `DN_CMDS_OK;
+    end else begin
+      cmd_done <= 1'b0;
+      case (inv_state_reg)
+        INV_IDLE: begin
+          if (s_cmd_valid) begin
+            if (cmd_op != `DN_CMD_KEY_INVALIDATE) begin
+              cmd_done   <= 1'b1;
+              cmd_status <= `DN_CMDS_OK;
+            end else if (cmd_arg0[31:24] != 8'd0) begin
+              cmd_done   <= 1'b1;
+              cmd_status <= `DN_CMDS_BAD_ARG;
+            end else begin
+              inv_state_reg <= INV_READ;
+            end
+          end
+        end
+        INV_READ: begin
+          inv_state_reg <= INV_WRITE;
+        end
+        default: begin
+          inv_state_reg <= INV_IDLE;
+          cmd_done      <= 1'b1;
+          cmd_status    <= `DN_CMDS_OK;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_cmd_valid && inv_state_reg == INV_IDLE) begin
+      inv_key_reg <= cmd_arg0[23:0];
+    end
+  end
+
+endmodule

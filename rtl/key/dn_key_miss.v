@@ -1,0 +1,294 @@
+// ----------------------------------------------------------------------------
+// dn_key_miss.v
+// Key cache miss table, fills and replays
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_key_miss #(
+    parameter  ENTRIES = 8,
+    localparam EW      = clog2(ENTRIES)
+) (
+    input wire clk,
+    input wire rst,
+
+    // replay toward the arbiter
+    output wire                  replay_valid,
+    input  wire                  replay_take,
+    output wire [        EW-1:0] replay_index,
+    output wire [`DN_KREQ_W-1:0] replay_req,
+    output wire [           1:0] replay_port,
+    output wire                  replay_has_mpt,
+    output wire                  replay_has_mtt,
+    output wire                  replay_err,
+
+    // forwarded fill data
+    input  wire [       EW-1:0] fwd_mpt_index,
+    output wire [`DN_MPT_W-1:0] fwd_mpt_data,
+    input  wire [       EW-1:0] fwd_mtt_index,
+    output wire [         63:0] fwd_mtt_data,
+
+    // miss from the last stage: a new request or a replay that missed again
+    output wire                  miss_room,
+    input  wire                  miss_valid,
+    input  wire                  miss_replay,
+    input  wire [        EW-1:0] miss_index,
+    input  wire [`DN_KREQ_W-1:0] miss_req,
+    input  wire [           1:0] miss_port,
+    input  wire                  miss_mtt,
+    input  wire [          63:0] miss_addr,
+    input  wire [           3:0] miss_word,
+    input  wire [          10:0] miss_slot,
+    input  wire [          19:0] miss_tag,
+    input  wire [           7:0] miss_set,
+    input  wire [           7:0] miss_gen,
+
+    // request answered
+    input wire          release_valid,
+    input wire [EW-1:0] release_index,
+
+    // key invalidated
+    input wire        inv_valid,
+    input wire [23:0] inv_key_index,
+
+    // host reads
+    output wire                   m_keyrd_valid,
+    input  wire                   m_keyrd_ready,
+    output wire [`DN_RDREQ_W-1:0] m_keyrd_data,
+    input  wire                   s_keyrd_rsp_valid,
+    // fills are single beats
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_RDDAT_W-1:0] s_keyrd_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // cache installs, one cycle after the fill
+    output reg                  mpt_install_valid,
+    output reg [          10:0] mpt_install_slot,
+    output reg [          12:0] mpt_install_tag,
+    output reg [ `DN_MPT_W-1:0] mpt_install_data,
+    output reg                  mtt_install_valid,
+    output reg [           7:0] mtt_install_set,
+    output reg [          19:0] mtt_install_tag,
+    output reg [          10:0] mtt_install_slot,
+    output reg [           7:0] mtt_install_gen,
+    output reg [`DN_DATA_W-1:0] mtt_install_data
+);
+
+  function integer clog2;
+    input integer value;
+    begin
+      clog2 = 1;
+      while ((1 << clog2) < value) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Entry states
+  // ==========================================================================
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_READY = 2'd2;
+  localparam [1:0] ST_PIPE = 2'd3;
+
+  localparam [2:0] ONE_BEAT = 3'd1;
+
+  reg     [           1:0] state_reg     [0:ENTRIES-1];
+  reg     [`DN_KREQ_W-1:0] req_reg       [0:ENTRIES-1];
+  reg     [           1:0] port_reg      [0:ENTRIES-1];
+  reg                      has_mpt_reg   [0:ENTRIES-1];
+  reg                      has_mtt_reg   [0:ENTRIES-1];
+  reg                      err_reg       [0:ENTRIES-1];
+  reg                      no_install_reg[0:ENTRIES-1];
+  reg                      kind_mtt_reg  [0:ENTRIES-1];
+  reg     [           3:0] word_reg      [0:ENTRIES-1];
+  reg     [          10:0] slot_reg      [0:ENTRIES-1];
+  reg     [          19:0] tag_reg       [0:ENTRIES-1];
+  reg     [           7:0] set_reg       [0:ENTRIES-1];
+  reg     [           7:0] gen_reg       [0:ENTRIES-1];
+  reg     [ `DN_MPT_W-1:0] mpt_data_reg  [0:ENTRIES-1];
+  reg     [          63:0] mtt_data_reg  [0:ENTRIES-1];
+
+  // ==========================================================================
+  // Free entry and replay selection
+  // ==========================================================================
+  reg                      free_found;
+  reg     [        EW-1:0] free_index;
+  reg                      ready_found;
+  reg     [        EW-1:0] ready_index;
+  integer                  i;
+
+  always @* begin
+    free_found  = 1'b0;
+    free_index  = {EW{1'b0}};
+    ready_found = 1'b0;
+    ready_index = {EW{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (state_reg[i] == ST_FREE) begin
+        free_found = 1'b1;
+        free_index = i[EW-1:0];
+      end
+      if (state_reg[i] == ST_READY) begin
+        ready_found = 1'b1;
+        ready_index = i[EW-1:0];
+      end
+    end
+  end
+
+  assign miss_room      = free_found;
+  assign replay_valid   = ready_found;
+  assign replay_index   = ready_index;
+  assign replay_req     = req_reg[ready_index];
+  assign replay_port    = port_reg[ready_index];
+  assign replay_has_mpt = has_mpt_reg[ready_index];
+  assign replay_has_mtt = has_mtt_reg[ready_index];
+  assign replay_err     = err_reg[ready_index];
+
+  assign fwd_mpt_data   = mpt_data_reg[fwd_mpt_index];
+  assign fwd_mtt_data   = mtt_data_reg[fwd_mtt_index];
+
+  // ==========================================================================
+  // Fill decode
+  // ==========================================================================
+  // the user field holds the entry number
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          23:0] fill_user = s_keyrd_rsp_data[`DN_RDDAT_USER];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        EW-1:0] fill_index = fill_user[EW-1:0];
+  wire                  fill_err = s_keyrd_rsp_data[`DN_RDDAT_ERR];
+  wire [`DN_DATA_W-1:0] fill_beat = s_keyrd_rsp_data[`DN_RDDAT_DATA];
+  wire                  fill_mtt = kind_mtt_reg[fill_index];
+  wire [           3:0] fill_word = word_reg[fill_index];
+  wire [ `DN_MPT_W-1:0] fill_mpt = fill_beat[fill_word[1:0]*`DN_MPT_W+:`DN_MPT_W];
+  wire [          63:0] fill_mtt_word = fill_beat[fill_word*64+:64];
+  wire                  fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
+
+  wire [        EW-1:0] alloc_index = miss_replay ? miss_index : free_index;
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        state_reg[i] <= ST_FREE;
+      end
+    end else begin
+      if (miss_valid) begin
+        state_reg[alloc_index] <= ST_WAIT;
+      end
+      if (replay_take) begin
+        state_reg[ready_index] <= ST_PIPE;
+      end
+      if (release_valid) begin
+        state_reg[release_index] <= ST_FREE;
+      end
+      if (s_keyrd_rsp_valid) begin
+        state_reg[fill_index] <= ST_READY;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (miss_valid) begin
+      req_reg[alloc_index]      <= miss_req;
+      port_reg[alloc_index]     <= miss_port;
+      kind_mtt_reg[alloc_index] <= miss_mtt;
+      word_reg[alloc_index]     <= miss_word;
+      slot_reg[alloc_index]     <= miss_slot;
+      tag_reg[alloc_index]      <= miss_tag;
+      set_reg[alloc_index]      <= miss_set;
+      gen_reg[alloc_index]      <= miss_gen;
+      err_reg[alloc_index]      <= 1'b0;
+      if (!miss_replay) begin
+        has_mpt_reg[alloc_index]    <= 1'b0;
+        has_mtt_reg[alloc_index]    <= 1'b0;
+        no_install_reg[alloc_index] <= 1'b0;
+      end
+    end
+
+    // An invalidate marks the entries of its key, so a fill that was read
+    // before it is answered to its own request but never installed.
+    if (inv_valid) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (state_reg[i] != ST_FREE && req_reg[i][`DN_KEY_INDEX] == inv_key_index) begin
+          no_install_reg[i] <= 1'b1;
+        end
+      end
+    end
+
+    if (s_keyrd_rsp_valid) begin
+      if (fill_err) begin
+        err_reg[fill_index] <= 1'b1;
+      end else if (fill_mtt) begin
+        has_mtt_reg[fill_index]  <= 1'b1;
+        mtt_data_reg[fill_index] <= fill_mtt_word;
+      end else begin
+        has_mpt_reg[fill_index]  <= 1'b1;
+        mpt_data_reg[fill_index] <= fill_mpt;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cache installs
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      mpt_install_valid <= 1'b0;
+      mtt_install_valid <= 1'b0;
+    end else begin
+      mpt_install_valid <= fill_install & ~fill_mtt;
+      mtt_install_valid <= fill_install & fill_mtt;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_keyrd_rsp_valid) begin
+      mpt_install_slot <= slot_reg[fill_index];
+      mpt_install_tag  <= tag_reg[fill_index][12:0];
+      mpt_install_data <= fill_mpt;
+      mtt_install_set  <= set_reg[fill_index];
+      mtt_install_tag  <= tag_reg[fill_index];
+      mtt_install_slot <= slot_reg[fill_index];
+      mtt_install_gen  <= gen_reg[fill_index];
+      mtt_install_data <= fill_beat;
+    end
+  end
+
+  // ==========================================================================
+  // Host read queue
+  // ==========================================================================
+  // Each entry has at most one read queued or in flight, so the queue never
+  // fills and needs no back-pressure toward the pipeline.
+  reg [`DN_RDREQ_W-1:0] read_request;
+  wire [23:0] read_user = {{(24 - EW) {1'b0}}, alloc_index};
+
+  always @* begin
+    read_request                  = {`DN_RDREQ_W{1'b0}};
+    read_request[`DN_RDREQ_ADDR]  = miss_addr;
+    read_request[`DN_RDREQ_BEATS] = ONE_BEAT;
+    read_request[`DN_RDREQ_USER]  = read_user;
+  end
+
+  dn_fifo #(
+      .WIDTH(`DN_RDREQ_W),
+      .DEPTH(ENTRIES)
+  ) u_read_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(miss_valid),
+      // room is implied by the entry count
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_data (read_request),
+      .m_valid(m_keyrd_valid),
+      .m_ready(m_keyrd_ready),
+      .m_data (m_keyrd_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+endmodule
