@@ -510,6 +510,7 @@
 `define DN_CFG_RRE_BASE         319:256
 `define DN_CFG_EQ_BASE          383:320
 `define DN_CFG_EQ_LOG           387:384
+`define DN_CFG_EQ_ENABLE        388
 `define DN_CFG_EQ_VECTOR        397:392
 `define DN_CFG_EQ_CI            415:400
 `define DN_CFG_MAC              463:416
@@ -861,7 +862,7 @@
 `define DN_RCMDK_CREDIT         3'd5
 
 // completion, requester reliability or responder to completion engine
-`define DN_CPL_W                128
+`define DN_CPL_W                136
 `define DN_CPL_QPN              13:0
 `define DN_CPL_CQN              23:14
 `define DN_CPL_OPCODE           31:24
@@ -870,6 +871,9 @@
 `define DN_CPL_FLAGS            63:56
 `define DN_CPL_BYTE_LEN         95:64
 `define DN_CPL_IMM              127:96
+`define DN_CPL_SRQN             135:128
+// completion flags are the CQE flags, plus a solicited event bit
+`define DN_CPLF_SOLICITED       7
 
 // dynamic segment field masks travel as whole 512-bit halves
 `define DN_DYN_GATHER_LAT       3

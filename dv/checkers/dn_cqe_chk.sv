@@ -1,0 +1,157 @@
+// ----------------------------------------------------------------------------
+// dn_cqe_chk.sv
+// Bound assertions of the completion engine
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_cqe_chk (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    init_done,
+    input logic                    s_scpl_valid,
+    input logic                    s_scpl_ready,
+    input logic [   `DN_CPL_W-1:0] s_scpl_data,
+    input logic                    s_rcpl_valid,
+    input logic                    s_rcpl_ready,
+    input logic [   `DN_CPL_W-1:0] s_rcpl_data,
+    input logic                    m_cqewr_valid,
+    input logic                    m_cqewr_ready,
+    input logic [`DN_WRBEAT_W-1:0] m_cqewr_data,
+    input logic                    m_qpst_valid,
+    input logic                    m_qpst_ready,
+    input logic [  `DN_QPST_W-1:0] m_qpst_data,
+    input logic                    m_cctx_valid,
+    input logic                    m_cctx_ready,
+    input logic [`DN_CTXREQ_W-1:0] m_cctx_data,
+    input logic                    m_vec_valid,
+    input logic                    m_vec_ready,
+    input logic [   `DN_VEC_W-1:0] m_vec_data,
+    input logic                    s_rqflush_valid,
+    input logic                    rqflush_room,
+    input logic                    s_dmaerr_valid,
+    input logic                    dmaerr_room,
+    input logic                    out_push,
+    input logic                    out_room,
+    input logic                    table_write,
+    input logic [           151:0] table_entry
+);
+
+  // The antecedents name rst as well, because disable iff reads its current
+  // value and misses a reset that ends at the sampling edge.
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  scpl_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && s_scpl_valid && !s_scpl_ready |=> s_scpl_valid && $stable(
+      s_scpl_data
+  ))
+  else $error("dn_cqe: send completion source broke the handshake");
+
+  rcpl_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && s_rcpl_valid && !s_rcpl_ready |=> s_rcpl_valid && $stable(
+      s_rcpl_data
+  ))
+  else $error("dn_cqe: receive completion source broke the handshake");
+
+  cqewr_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_cqewr_valid && !m_cqewr_ready |=> m_cqewr_valid && $stable(
+      m_cqewr_data
+  ))
+  else $error("dn_cqe: write beat dropped or changed before it was taken");
+
+  qpst_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_qpst_valid && !m_qpst_ready |=> m_qpst_valid && $stable(
+      m_qpst_data
+  ))
+  else $error("dn_cqe: state change dropped or changed before it was taken");
+
+  cctx_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_cctx_valid && !m_cctx_ready |=> m_cctx_valid && $stable(
+      m_cctx_data
+  ))
+  else $error("dn_cqe: context lookup dropped or changed before it was taken");
+
+  vec_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_vec_valid && !m_vec_ready |=> m_vec_valid && $stable(
+      m_vec_data
+  ))
+  else $error("dn_cqe: vector lookup dropped or changed before it was taken");
+
+  beat_aligned :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cqewr_valid |-> m_cqewr_data[`DN_WRBEAT_ADDR] % 128 == 0 &&
+      m_cqewr_data[`DN_WRBEAT_BEATS] == 3'd1 && m_cqewr_data[`DN_WRBEAT_LAST])
+  else $error("dn_cqe: write beat not one aligned beat");
+
+  // ==========================================================================
+  // Queues that cannot push back
+  // ==========================================================================
+  rqflush_room_held :
+  assert property (@(posedge clk) disable iff (rst) s_rqflush_valid && init_done |-> rqflush_room)
+  else $error("dn_cqe: receive flush notice lost, queue full");
+
+  dmaerr_room_held :
+  assert property (@(posedge clk) disable iff (rst) s_dmaerr_valid && init_done |-> dmaerr_room)
+  else $error("dn_cqe: error notice lost, queue full");
+
+  out_room_held :
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_room)
+  else $error("dn_cqe: CQE lost, write queue full");
+
+  // ==========================================================================
+  // CQ index invariant: a valid CQ never holds more CQEs than its ring
+  // ==========================================================================
+  wire [15:0] entry_pi = table_entry[111:96];
+  wire [15:0] entry_ci = table_entry[127:112];
+  wire [ 3:0] entry_log = table_entry[7:4];
+
+  cq_within_ring :
+  assert property (@(posedge clk) disable iff (rst)
+      table_write && table_entry[0] |-> 17'(16'(entry_pi - entry_ci)) <= (17'd1 << entry_log))
+  else $error("dn_cqe: CQ producer index more than a ring ahead of its consumer index");
+
+  quiet_after_reset :
+  assert property (@(posedge clk)
+      rst |=> !m_cqewr_valid && !m_qpst_valid && !m_cctx_valid && !m_vec_valid)
+  else $error("dn_cqe: output valid after reset");
+
+endmodule
+
+bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
+    .clk            (clk),
+    .rst            (rst),
+    .init_done      (init_done),
+    .s_scpl_valid   (s_scpl_valid),
+    .s_scpl_ready   (s_scpl_ready),
+    .s_scpl_data    (s_scpl_data),
+    .s_rcpl_valid   (s_rcpl_valid),
+    .s_rcpl_ready   (s_rcpl_ready),
+    .s_rcpl_data    (s_rcpl_data),
+    .m_cqewr_valid  (m_cqewr_valid),
+    .m_cqewr_ready  (m_cqewr_ready),
+    .m_cqewr_data   (m_cqewr_data),
+    .m_qpst_valid   (m_qpst_valid),
+    .m_qpst_ready   (m_qpst_ready),
+    .m_qpst_data    (m_qpst_data),
+    .m_cctx_valid   (m_cctx_valid),
+    .m_cctx_ready   (m_cctx_ready),
+    .m_cctx_data    (m_cctx_data),
+    .m_vec_valid    (m_vec_valid),
+    .m_vec_ready    (m_vec_ready),
+    .m_vec_data     (m_vec_data),
+    .s_rqflush_valid(s_rqflush_valid),
+    .rqflush_room   (u_error.u_rqflush_queue.s_ready),
+    .s_dmaerr_valid (s_dmaerr_valid),
+    .dmaerr_room    (u_error.u_dmaerr_queue.s_ready),
+    .out_push       (u_table.m_out_valid),
+    .out_room       (u_out.s_ready),
+    .table_write    (u_table.q2_write_reg),
+    .table_entry    (u_table.q2_entry_reg)
+);

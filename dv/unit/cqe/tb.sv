@@ -1,0 +1,530 @@
+// ----------------------------------------------------------------------------
+// tb.sv
+// Unit test of the completion engine
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module tb;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic [   `DN_CFG_W-1:0] cfg;
+  wire                     init_done;
+  wire  [ `DN_NUM_CNT-1:0] cnt_event;
+  logic [ `DN_WRNUM_W-1:0] wr_issued;
+  logic [ `DN_WRNUM_W-1:0] wr_done;
+  logic                    scpl_valid;
+  wire                     scpl_ready;
+  logic [   `DN_CPL_W-1:0] scpl_data;
+  logic                    rcpl_valid;
+  wire                     rcpl_ready;
+  logic [   `DN_CPL_W-1:0] rcpl_data;
+  logic                    relerr_valid;
+  wire                     relerr_ready;
+  logic [   `DN_CPL_W-1:0] relerr_data;
+  logic                    rsperr_valid;
+  wire                     rsperr_ready;
+  logic [   `DN_CPL_W-1:0] rsperr_data;
+  logic                    dmaerr_valid;
+  logic [`DN_DMAERR_W-1:0] dmaerr_data;
+  logic                    rqflush_valid;
+  logic [  `DN_RQFL_W-1:0] rqflush_data;
+  logic                    cqdb_valid;
+  wire                     cqdb_ready;
+  logic [  `DN_CQDB_W-1:0] cqdb_data;
+  logic                    cmd_valid;
+  logic [   `DN_CMD_W-1:0] cmd_data;
+  wire                     cmd_done;
+  wire  [             7:0] cmd_status;
+  wire                     cctx_valid;
+  logic                    cctx_ready;
+  wire  [`DN_CTXREQ_W-1:0] cctx_data;
+  logic                    cctx_rsp_valid;
+  logic [`DN_CTXRSP_W-1:0] cctx_rsp_data;
+  wire                     cunpin_valid;
+  wire  [ `DN_UNPIN_W-1:0] cunpin_data;
+  wire                     qpst_valid;
+  logic                    qpst_ready;
+  wire  [  `DN_QPST_W-1:0] qpst_data;
+  wire                     qperr_valid;
+  wire  [ `DN_QPERR_W-1:0] qperr_data;
+  wire                     cqewr_valid;
+  logic                    cqewr_ready;
+  wire  [`DN_WRBEAT_W-1:0] cqewr_data;
+  logic                    cqewr_rsp_valid;
+  logic [`DN_WRDONE_W-1:0] cqewr_rsp_data;
+  wire                     vec_valid;
+  logic                    vec_ready;
+  wire  [   `DN_VEC_W-1:0] vec_data;
+  logic                    vec_rsp_valid;
+  logic [`DN_VECRSP_W-1:0] vec_rsp_data;
+
+  dn_cqe dut (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg              (cfg),
+      .init_done        (init_done),
+      .cnt_event        (cnt_event),
+      .wr_issued        (wr_issued),
+      .wr_done          (wr_done),
+      .s_scpl_valid     (scpl_valid),
+      .s_scpl_ready     (scpl_ready),
+      .s_scpl_data      (scpl_data),
+      .s_rcpl_valid     (rcpl_valid),
+      .s_rcpl_ready     (rcpl_ready),
+      .s_rcpl_data      (rcpl_data),
+      .s_relerr_valid   (relerr_valid),
+      .s_relerr_ready   (relerr_ready),
+      .s_relerr_data    (relerr_data),
+      .s_rsperr_valid   (rsperr_valid),
+      .s_rsperr_ready   (rsperr_ready),
+      .s_rsperr_data    (rsperr_data),
+      .s_dmaerr_valid   (dmaerr_valid),
+      .s_dmaerr_data    (dmaerr_data),
+      .s_rqflush_valid  (rqflush_valid),
+      .s_rqflush_data   (rqflush_data),
+      .s_cqdb_valid     (cqdb_valid),
+      .s_cqdb_ready     (cqdb_ready),
+      .s_cqdb_data      (cqdb_data),
+      .s_cmd_valid      (cmd_valid),
+      .s_cmd_data       (cmd_data),
+      .cmd_done         (cmd_done),
+      .cmd_status       (cmd_status),
+      .m_cctx_valid     (cctx_valid),
+      .m_cctx_ready     (cctx_ready),
+      .m_cctx_data      (cctx_data),
+      .s_cctx_rsp_valid (cctx_rsp_valid),
+      .s_cctx_rsp_data  (cctx_rsp_data),
+      .m_cunpin_valid   (cunpin_valid),
+      .m_cunpin_data    (cunpin_data),
+      .m_qpst_valid     (qpst_valid),
+      .m_qpst_ready     (qpst_ready),
+      .m_qpst_data      (qpst_data),
+      .m_qperr_valid    (qperr_valid),
+      .m_qperr_data     (qperr_data),
+      .m_cqewr_valid    (cqewr_valid),
+      .m_cqewr_ready    (cqewr_ready),
+      .m_cqewr_data     (cqewr_data),
+      .s_cqewr_rsp_valid(cqewr_rsp_valid),
+      .s_cqewr_rsp_data (cqewr_rsp_data),
+      .m_vec_valid      (vec_valid),
+      .m_vec_ready      (vec_ready),
+      .m_vec_data       (vec_data),
+      .s_vec_rsp_valid  (vec_rsp_valid),
+      .s_vec_rsp_data   (vec_rsp_data)
+  );
+
+  // ==========================================================================
+  // Settings of the test
+  // ==========================================================================
+  localparam int CFG_EQ_ENABLE = 388;
+  localparam longint EQ_BASE = 64'h3000_0000;
+  localparam int EQ_LOG = 4;
+  localparam int EQ_VEC = 9;
+  localparam int CQ_A = 3;
+  localparam longint BASE_A = 64'h1_0000_0000;
+  localparam int LOG_A = 2;
+  localparam int VEC_A = 5;
+  localparam int CQ_B = 700;
+  localparam longint BASE_B = 64'h2000_0040;
+  localparam int LOG_B = 3;
+  localparam int VEC_B = 6;
+
+  function automatic longint vec_address(input int v);
+    return 64'h9000_0000 + 64'(16 * v) + 64'(4 * (v % 8));
+  endfunction
+  function automatic bit [31:0] vec_value(input int v);
+    return 32'ha000_0000 + v;
+  endfunction
+
+  int     errors = 0;
+  longint cycle = 0;
+  bit     vec_masked [64];
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Host memory and write responses
+  // ==========================================================================
+  byte unsigned mem                [longint];
+  longint       rsp_due            [$];
+  int           beats = 0;
+  int           responses = 0;
+  int           interrupts         [int];
+  int           cq_beats_a = 0;
+  int           cq_beats_b = 0;
+  int           cq_resp_b = 0;
+  int           resp_b_at_interrupt[$];
+  int           beat_cq            [$];
+
+  always @(posedge clk) begin
+    cqewr_ready     <= $urandom_range(3) != 0;
+    cqewr_rsp_valid <= 1'b0;
+    if (rst) begin
+      rsp_due.delete();
+      beat_cq.delete();
+    end else begin
+      if (cqewr_valid && cqewr_ready) begin
+        automatic longint a = cqewr_data[`DN_WRBEAT_ADDR];
+        automatic int cq = -1;
+        automatic logic [127:0] strobes = cqewr_data[`DN_WRBEAT_STRB];
+        automatic logic [1023:0] bytes = cqewr_data[`DN_WRBEAT_DATA];
+        beats++;
+        for (int b = 0; b < 128; b++) begin
+          if (strobes[b]) mem[a+b] = bytes[8*b+:8];
+        end
+        if (a >= BASE_B - 64 && a < BASE_B + 64 * 8) begin
+          cq = CQ_B;
+          cq_beats_b++;
+        end
+        for (int v = 0; v < 64; v++) begin
+          if (a == (vec_address(
+                  v
+              ) & ~64'h7f) && cqewr_data[`DN_WRBEAT_STRB] == (128'hf << (vec_address(
+                  v
+              ) & 64'h7f))) begin
+            interrupts[v] = interrupts.exists(v) ? interrupts[v] + 1 : 1;
+            if (v == VEC_B) resp_b_at_interrupt.push_back(cq_resp_b);
+          end
+        end
+        beat_cq.push_back(cq);
+        rsp_due.push_back(cycle + $urandom_range(30));
+      end
+      if (rsp_due.size() != 0 && rsp_due[0] <= cycle) begin
+        void'(rsp_due.pop_front());
+        if (beat_cq.pop_front() == CQ_B) cq_resp_b++;
+        cqewr_rsp_valid <= 1'b1;
+        cqewr_rsp_data  <= '0;
+        responses++;
+      end
+    end
+  end
+
+  // vector table, fixed latency 2
+  logic [5:0] vec_stage      [2];
+  logic       vec_stage_valid[2];
+  always @(posedge clk) begin
+    vec_ready <= 1'b1;
+    vec_stage_valid[0] <= !rst && vec_valid && vec_ready;
+    vec_stage[0] <= vec_data;
+    vec_stage_valid[1] <= vec_stage_valid[0];
+    vec_stage[1] <= vec_stage[0];
+    vec_rsp_valid <= vec_stage_valid[1];
+    vec_rsp_data <= {vec_masked[vec_stage[1]], vec_value(vec_stage[1]), vec_address(vec_stage[1])};
+  end
+
+  // context cache: answers after a random delay, one retry now and then
+  typedef struct {
+    longint due;
+    logic [`DN_CTXREQ_W-1:0] req;
+  } ctx_t;
+  ctx_t                   ctx_queue   [$];
+  int                     rcqn_of     [int];
+  int                     lookups = 0;
+  logic [ `DN_QPST_W-1:0] qpst_seen   [$];
+  logic [`DN_QPERR_W-1:0] qperr_seen  [$];
+
+  always @(posedge clk) begin
+    cctx_ready     <= $urandom_range(2) != 0;
+    qpst_ready     <= $urandom_range(2) != 0;
+    cctx_rsp_valid <= 1'b0;
+    if (!rst) begin
+      if (cctx_valid && cctx_ready) begin
+        automatic ctx_t c;
+        c.due = cycle + 2 + $urandom_range(20);
+        c.req = cctx_data;
+        ctx_queue.push_back(c);
+        lookups++;
+        if (cctx_data[`DN_CTXREQ_PIN] != `DN_PIN_NONE) begin
+          errors++;
+          $error("context lookup with a pin");
+        end
+      end
+      if (ctx_queue.size() != 0 && ctx_queue[0].due <= cycle) begin
+        automatic ctx_t c = ctx_queue.pop_front();
+        automatic int q = c.req[`DN_CTXREQ_QPN];
+        automatic logic [`DN_QPC_CONN_W-1:0] conn = '0;
+        conn[`DN_QPC_RCQN] = rcqn_of.exists(q) ? rcqn_of[q] : 0;
+        cctx_rsp_valid <= 1'b1;
+        cctx_rsp_data <= '0;
+        cctx_rsp_data[`DN_CTXRSP_STATUS] <= ($urandom_range(4) == 0) ? `DN_CTXS_RETRY : `DN_CTXS_OK;
+        cctx_rsp_data[`DN_CTXRSP_CSLOT] <= 11'(q + 5);
+        cctx_rsp_data[`DN_CTXRSP_TAG] <= c.req[`DN_CTXREQ_TAG];
+        cctx_rsp_data[`DN_CTXRSP_QPN] <= 14'(q);
+        cctx_rsp_data[`DN_CTXRSP_CONN] <= conn;
+      end
+      if (qpst_valid && qpst_ready) qpst_seen.push_back(qpst_data);
+      if (qperr_valid) qperr_seen.push_back(qperr_data);
+    end
+  end
+
+  // a retried lookup is asked again, as the context cache expects
+  int counted[16];
+  always @(posedge clk) begin
+    for (int i = 0; i < 16; i++) if (!rst && cnt_event[i]) counted[i]++;
+  end
+
+  // ==========================================================================
+  // Stimulus tasks
+  // ==========================================================================
+  task automatic command(input int op, input int a0, input int a1, input int a2, input int a3,
+                         input int a4, input int expect_status);
+    int waited = 0;
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_data <= '0;
+    cmd_data[`DN_CMD_OP] <= op[3:0];
+    cmd_data[`DN_CMD_ARG0] <= a0;
+    cmd_data[`DN_CMD_ARG1] <= a1;
+    cmd_data[`DN_CMD_ARG2] <= a2;
+    cmd_data[`DN_CMD_ARG3] <= a3;
+    cmd_data[`DN_CMD_ARG4] <= a4;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    while (!cmd_done && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cmd_done || cmd_status != expect_status[7:0]) begin
+      errors++;
+      $error("command %0d on %0d: done %0d status %0d, expected %0d", op, a0, cmd_done, cmd_status,
+             expect_status);
+    end
+  endtask
+
+  task automatic send_cpl(input bit recv, input int cq, input int qpn, input int idx,
+                          input int status, input bit solicited);
+    logic [`DN_CPL_W-1:0] c = '0;
+    c[`DN_CPL_QPN]      = qpn[13:0];
+    c[`DN_CPL_CQN]      = cq[9:0];
+    c[`DN_CPL_OPCODE]   = recv ? `DN_CQE_OP_RECV : 8'd2;
+    c[`DN_CPL_STATUS]   = status[7:0];
+    c[`DN_CPL_INDEX]    = idx[15:0];
+    c[`DN_CPL_FLAGS]    = {solicited, 7'(recv ? 0 : 1)};
+    c[`DN_CPL_BYTE_LEN] = 32'(64 * idx);
+    c[`DN_CPL_IMM]      = 32'h1234_0000 + idx;
+    if (recv) begin
+      rcpl_valid <= 1'b1;
+      rcpl_data  <= c;
+      @(negedge clk);
+      while (!rcpl_ready) @(negedge clk);
+      @(posedge clk);
+      rcpl_valid <= 1'b0;
+    end else begin
+      scpl_valid <= 1'b1;
+      scpl_data  <= c;
+      @(negedge clk);
+      while (!scpl_ready) @(negedge clk);
+      @(posedge clk);
+      scpl_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic ring_cq(input int cq, input int ci, input bit arm);
+    cqdb_valid <= 1'b1;
+    cqdb_data  <= {16'(ci), 10'(cq), arm ? `DN_CQDBK_ARM : `DN_CQDBK_CI};
+    @(negedge clk);
+    while (!cqdb_ready) @(negedge clk);
+    @(posedge clk);
+    cqdb_valid <= 1'b0;
+  endtask
+
+  // CQE in host memory against the model
+  task automatic check_cqe(input longint base, input int log2, input int pi, input int qpn,
+                           input int idx, input int status, input bit recv, input string what);
+    longint a = base + 64 * (pi % (1 << log2));
+    bit [511:0] cqe;
+    bit phase = ((pi >> log2) % 2) == 0;
+    for (int b = 0; b < 64; b++) cqe[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
+    if (cqe[`DN_CQE_QPN] != qpn || cqe[`DN_CQE_STATUS] != status ||
+        cqe[`DN_CQE_WQE_IDX] != idx || cqe[`DN_CQE_PHASE] != phase ||
+        cqe[`DN_CQE_OPCODE] != (recv ? `DN_CQE_OP_RECV : 8'd2)) begin
+      errors++;
+      $error("%s: CQE %0d at %h reads QPN %0d status %0d index %0d phase %0d", what, pi, a,
+             cqe[`DN_CQE_QPN], cqe[`DN_CQE_STATUS], cqe[`DN_CQE_WQE_IDX], cqe[`DN_CQE_PHASE]);
+    end
+  endtask
+
+  task automatic check_eqe(input int n, input int kind, input int syndrome, input int number);
+    longint a = EQ_BASE + 16 * n;
+    bit [127:0] e;
+    for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
+    if (e[`DN_EQE_TYPE] != kind || e[`DN_EQE_SYNDROME] != syndrome ||
+        e[`DN_EQE_NUMBER] != number || e[`DN_EQE_PHASE] != 1'b1) begin
+      errors++;
+      $error("event %0d reads type %0d syndrome %0d number %0d phase %0d", n, e[`DN_EQE_TYPE],
+             e[`DN_EQE_SYNDROME], e[`DN_EQE_NUMBER], e[`DN_EQE_PHASE]);
+    end
+  endtask
+
+  task automatic expect_true(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    automatic int eq_n = 0;
+    int base_interrupts;
+    scpl_valid <= 0;
+    rcpl_valid <= 0;
+    relerr_valid <= 0;
+    rsperr_valid <= 0;
+    dmaerr_valid <= 0;
+    rqflush_valid <= 0;
+    cqdb_valid <= 0;
+    cmd_valid <= 0;
+    wr_issued <= 0;
+    wr_done <= 0;
+    cfg <= '0;
+    cfg[`DN_CFG_ENABLE] <= 1'b1;
+    cfg[`DN_CFG_EQ_BASE] <= EQ_BASE;
+    cfg[`DN_CFG_EQ_LOG] <= EQ_LOG;
+    cfg[`DN_CFG_EQ_VECTOR] <= EQ_VEC;
+    cfg[CFG_EQ_ENABLE] <= 1'b1;
+    cfg[`DN_CFG_TIMER_TICK] <= 16'd4;
+    foreach (vec_masked[v]) vec_masked[v] = 0;
+
+    // reset in mid-traffic, then a completion waiting in the first cycle
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    repeat (1500) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    scpl_valid <= 1'b1;
+    scpl_data <= '0;
+    @(posedge clk);
+    while (!init_done) begin
+      expect_true(!scpl_ready, "completion taken during initialization");
+      @(posedge clk);
+    end
+    expect_true(scpl_ready, "completion not taken in the first cycle after initialization");
+    @(posedge clk);
+    scpl_valid <= 1'b0;
+
+    // CQ commands
+    command(`DN_CMD_CQ_CREATE, CQ_A, BASE_A[31:0], BASE_A[63:32], LOG_A | (VEC_A << 4) | (2 << 16),
+            0, 0);
+    command(`DN_CMD_CQ_CREATE, CQ_B, BASE_B[31:0], BASE_B[63:32], LOG_B | (VEC_B << 4) | (2 << 16),
+            3, 0);
+    command(`DN_CMD_CQ_CREATE, 1024, 0, 0, 0, 0, 2);
+    command(`DN_CMD_CQ_DESTROY, 5, 0, 0, 0, 0, 2);
+
+    // a CQE waits until every earlier host write has its response
+    wr_issued <= 16'd50;
+    wr_done   <= 16'd40;
+    for (int i = 0; i < 3; i++) send_cpl(0, CQ_A, 11, i, 0, 0);
+    repeat (60) @(posedge clk);
+    expect_true(beats == 0, "CQE written before the writes it covers completed");
+    wr_done <= 16'd50;
+    repeat (60) @(posedge clk);
+    for (int i = 0; i < 3; i++) check_cqe(BASE_A, LOG_A, i, 11, i, 0, 0, "hold");
+
+    // phase across the wrap, then overflow, CQ error event and its interrupt
+    ring_cq(CQ_A, 3, 0);
+    for (int i = 3; i < 7; i++) send_cpl(0, CQ_A, 11, i, 0, 0);
+    repeat (80) @(posedge clk);
+    for (int i = 3; i < 7; i++) check_cqe(BASE_A, LOG_A, i, 11, i, 0, 0, "wrap");
+    base_interrupts = interrupts.exists(EQ_VEC) ? interrupts[EQ_VEC] : 0;
+    send_cpl(0, CQ_A, 11, 7, 0, 0);
+    send_cpl(0, CQ_A, 11, 8, 0, 0);
+    repeat (100) @(posedge clk);
+    expect_true(counted[`DN_CNT_CQ_OVERFLOW] == 2, "overflow not counted twice");
+    check_cqe(BASE_A, LOG_A, 6, 11, 6, 0, 0, "after overflow");
+    check_eqe(eq_n++, `DN_EV_CQ_ERROR, 0, CQ_A);
+    expect_true(interrupts.exists(EQ_VEC) && interrupts[EQ_VEC] == base_interrupts + 1,
+                "no interrupt after the CQ error event");
+
+    // moderation by count: two CQEs, one interrupt after both responses
+    ring_cq(CQ_B, 0, 1);
+    send_cpl(1, CQ_B, 20, 0, 0, 0);
+    repeat (40) @(posedge clk);
+    expect_true(!interrupts.exists(VEC_B), "interrupt before the moderation count");
+    send_cpl(1, CQ_B, 20, 1, 0, 0);
+    repeat (100) @(posedge clk);
+    expect_true(interrupts.exists(VEC_B) && interrupts[VEC_B] == 1, "no interrupt at the count");
+    expect_true(resp_b_at_interrupt.size() == 1 && resp_b_at_interrupt[0] >= 2,
+                "interrupt before its CQE's write response");
+
+    // moderation by time: one CQE, the interrupt follows after 3 ticks
+    ring_cq(CQ_B, 2, 1);
+    send_cpl(1, CQ_B, 20, 2, 0, 0);
+    repeat (3000) @(posedge clk);
+    expect_true(interrupts[VEC_B] == 2, "no interrupt after the moderation time");
+
+    // a masked vector sends nothing
+    vec_masked[VEC_B] = 1;
+    ring_cq(CQ_B, 3, 1);
+    send_cpl(1, CQ_B, 20, 3, 0, 0);
+    send_cpl(1, CQ_B, 20, 4, 0, 0);
+    repeat (200) @(posedge clk);
+    expect_true(interrupts[VEC_B] == 2, "interrupt sent on a masked vector");
+    expect_true(counted[`DN_CNT_INTERRUPT] == 3, "interrupt counter");
+    vec_masked[VEC_B] = 0;
+
+    // QP error: state change once, broadcast with the slot, event
+    rcqn_of[77] = CQ_B;
+    relerr_valid <= 1'b1;
+    relerr_data  <= '0;
+    relerr_data[`DN_CPL_QPN]    <= 14'd77;
+    relerr_data[`DN_CPL_STATUS] <= `DN_CQS_RETRY_EXC_ERR;
+    @(negedge clk);
+    while (!relerr_ready) @(negedge clk);
+    @(posedge clk);
+    relerr_data[`DN_CPL_QPN] <= 14'd77;
+    @(negedge clk);
+    while (!relerr_ready) @(negedge clk);
+    @(posedge clk);
+    relerr_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    expect_true(qpst_seen.size() == 1 && qpst_seen[0] == {`DN_QPS_ERROR, 14'd77},
+                "QP error state not sent exactly once");
+    expect_true(qperr_seen.size() == 1 && qperr_seen[0] == {11'd82, 14'd77},
+                "QP error broadcast missing or wrong slot");
+    check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_RETRY_EXC_ERR, 77);
+
+    // receive flush: indices 5 to 7 in order on the receive CQ
+    ring_cq(CQ_B, 5, 0);
+    @(posedge clk);
+    rqflush_valid <= 1'b1;
+    rqflush_data  <= {16'd8, 16'd5, 14'd77};
+    @(posedge clk);
+    rqflush_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 3; i++) check_cqe(BASE_B, LOG_B, 5 + i, 77, 5 + i, 4, 1, "flush");
+
+    // error on a CQE write names its QP
+    dmaerr_valid <= 1'b1;
+    dmaerr_data <= '0;
+    dmaerr_data[`DN_DMAERR_CLIENT] <= `DN_DMAC_CQEWR;
+    dmaerr_data[`DN_DMAERR_WRITE] <= 1'b1;
+    dmaerr_data[`DN_DMAERR_USER] <= 24'd88;
+    @(posedge clk);
+    dmaerr_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    expect_true(qpst_seen.size() == 2 && qpst_seen[1] == {`DN_QPS_ERROR, 14'd88},
+                "CQE write error did not move its QP to ERROR");
+    check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_LOC_ACCESS_ERR, 88);
+    expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3, "CQE counter");
+
+    if (errors == 0) $display("PASS %0d beats, %0d lookups", beats, lookups);
+    else $display("FAIL %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $error("FAIL timeout");
+    $finish;
+  end
+
+endmodule

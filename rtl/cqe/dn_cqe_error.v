@@ -1,0 +1,642 @@
+// ----------------------------------------------------------------------------
+// dn_cqe_error.v
+// QP error transitions, receive flushes and events
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_cqe_error (
+    input  wire                    clk,
+    input  wire                    rst,
+    output wire                    init_done,
+    input  wire                    s_relerr_valid,
+    output wire                    s_relerr_ready,
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `DN_CPL_W-1:0] s_relerr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    input  wire                    s_rsperr_valid,
+    output wire                    s_rsperr_ready,
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `DN_CPL_W-1:0] s_rsperr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    input  wire                    s_dmaerr_valid,
+    input  wire [`DN_DMAERR_W-1:0] s_dmaerr_data,
+    input  wire                    s_rqflush_valid,
+    input  wire [  `DN_RQFL_W-1:0] s_rqflush_data,
+    input  wire                    s_cmd_valid,
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `DN_CMD_W-1:0] s_cmd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    input  wire                    s_cqerr_valid,
+    input  wire [   `DN_CQN_W-1:0] s_cqerr_cqn,
+    output wire                    cqerr_room,
+    output wire                    m_cctx_valid,
+    input  wire                    m_cctx_ready,
+    output wire [`DN_CTXREQ_W-1:0] m_cctx_data,
+    input  wire                    s_cctx_rsp_valid,
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_CTXRSP_W-1:0] s_cctx_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    output wire                    m_qpst_valid,
+    input  wire                    m_qpst_ready,
+    output wire [  `DN_QPST_W-1:0] m_qpst_data,
+    output wire                    m_qperr_valid,
+    output wire [ `DN_QPERR_W-1:0] m_qperr_data,
+    output wire                    m_flush_valid,
+    input  wire                    m_flush_ready,
+    output wire [   `DN_CPL_W-1:0] m_flush_data,
+    output wire                    m_event_valid,
+    input  wire                    m_event_ready,
+    output wire [            39:0] m_event_data
+);
+
+  // ==========================================================================
+  // Sizes and encodings
+  // ==========================================================================
+  localparam QPN_W = `DN_QPN_W;
+  localparam IDX_W = `DN_IDX_W;
+  localparam WORD_BITS = 7;
+  localparam WORDS = 128;
+  localparam [WORD_BITS-1:0] LAST_WORD = 7'd127;
+  localparam WORK_W = QPN_W + 8;
+  localparam FLUSH_W = QPN_W + 2 * IDX_W;
+  localparam ENTRIES = 4;
+  localparam EVENT_DEPTH = 8;
+  localparam [3:0] EVENT_ROOM = EVENT_DEPTH;
+
+  // write user field of this unit's own writes
+  localparam [1:0] USER_CQE = 2'd0;
+
+  localparam [1:0] E_FREE = 2'd0;
+  localparam [1:0] E_ISSUE = 2'd1;
+  localparam [1:0] E_WAIT = 2'd2;
+  localparam [1:0] E_DONE = 2'd3;
+
+  // ==========================================================================
+  // Per-QP error bits, cleared after reset
+  // ==========================================================================
+  reg                 walk_done_reg;
+  reg [WORD_BITS-1:0] walk_word_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_done_reg <= 1'b0;
+      walk_word_reg <= {WORD_BITS{1'b0}};
+    end else if (!walk_done_reg) begin
+      walk_word_reg <= walk_word_reg + 1'b1;
+      if (walk_word_reg == LAST_WORD) begin
+        walk_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = walk_done_reg;
+
+  // ==========================================================================
+  // Error sources
+  // ==========================================================================
+  // Host memory errors on this unit's CQE writes name their QP; every other
+  // error notice is taken as fatal, since the other clients' user fields
+  // carry no QP number.
+  wire             dma_cqe_error;
+  wire             dma_fatal;
+  wire             dmaerr_valid;
+  wire [QPN_W-1:0] dmaerr_qpn;
+  wire             dmaerr_pop;
+  wire [      1:0] dma_user_kind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     23:0] dma_user;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dma_user = s_dmaerr_data[`DN_DMAERR_USER];
+  assign dma_user_kind = dma_user[15:14];
+  assign dma_cqe_error = s_dmaerr_valid & s_dmaerr_data[`DN_DMAERR_WRITE] &
+      (s_dmaerr_data[`DN_DMAERR_CLIENT] == `DN_DMAC_CQEWR) & (dma_user_kind == USER_CQE);
+  assign dma_fatal = s_dmaerr_valid & ~dma_cqe_error;
+
+  dn_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(4)
+  ) u_dmaerr_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(dma_cqe_error),
+      // a notice cannot wait; the bound checker asserts the room
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (dma_user[QPN_W-1:0]),
+      .m_valid(dmaerr_valid),
+      .m_ready(dmaerr_pop),
+      .m_data (dmaerr_qpn),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // QP_CREATE and a move to RESET clear the error bit, a move to ERROR by
+  // command starts the same transition as an error
+  reg cmd_pending_reg;
+  reg cmd_set_reg;
+  reg [QPN_W-1:0] cmd_qpn_reg;
+  wire [31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cmd_arg1 = s_cmd_data[`DN_CMD_ARG1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cmd_create = s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_CREATE;
+  wire cmd_modify = s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY;
+  wire cmd_to_reset = cmd_modify && cmd_arg1[2:0] == `DN_QPS_RESET;
+  wire cmd_to_error = cmd_modify && cmd_arg1[2:0] == `DN_QPS_ERROR;
+  wire             cmd_watch = s_cmd_valid && (cmd_create || cmd_to_reset || cmd_to_error) &&
+      cmd_arg0 < `DN_NUM_QP;
+
+  // ==========================================================================
+  // Error bit pipeline
+  // ==========================================================================
+  wire work_room;
+  wire e_cmd_go;
+  wire e_rel_go;
+  wire e_rsp_go;
+  wire e_dma_go;
+  reg e0_valid;
+  reg e0_set;
+  reg [QPN_W-1:0] e0_qpn;
+  reg [7:0] e0_status;
+  wire open = walk_done_reg & ~rst;
+  wire flush_release;
+
+  assign e_cmd_go = open & cmd_pending_reg & (~cmd_set_reg | work_room);
+  assign e_rel_go = open & ~cmd_pending_reg & s_relerr_valid & work_room;
+  assign e_rsp_go = open & ~cmd_pending_reg & ~s_relerr_valid & s_rsperr_valid & work_room;
+  assign e_dma_go   = open & ~cmd_pending_reg & ~s_relerr_valid & ~s_rsperr_valid & dmaerr_valid &
+      work_room;
+  assign dmaerr_pop = e_dma_go;
+
+  assign s_relerr_ready = e_rel_go;
+  assign s_rsperr_ready = e_rsp_go;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_pending_reg <= 1'b0;
+    end else if (cmd_watch) begin
+      cmd_pending_reg <= 1'b1;
+    end else if (e_cmd_go) begin
+      cmd_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_watch) begin
+      cmd_set_reg <= cmd_to_error;
+      cmd_qpn_reg <= cmd_arg0[QPN_W-1:0];
+    end
+  end
+
+  always @* begin
+    e0_valid  = e_cmd_go | e_rel_go | e_rsp_go | e_dma_go;
+    e0_set    = 1'b1;
+    e0_qpn    = dmaerr_qpn;
+    e0_status = `DN_CQS_LOC_ACCESS_ERR;
+    if (e_cmd_go) begin
+      e0_set    = cmd_set_reg;
+      e0_qpn    = cmd_qpn_reg;
+      e0_status = `DN_CQS_WR_FLUSH_ERR;
+    end else if (e_rel_go) begin
+      e0_qpn    = s_relerr_data[`DN_CPL_QPN];
+      e0_status = s_relerr_data[`DN_CPL_STATUS];
+    end else if (e_rsp_go) begin
+      e0_qpn    = s_rsperr_data[`DN_CPL_QPN];
+      e0_status = s_rsperr_data[`DN_CPL_STATUS];
+    end
+  end
+
+  reg                  e1_valid_reg;
+  reg                  e1_set_reg;
+  reg  [    QPN_W-1:0] e1_qpn_reg;
+  reg  [          7:0] e1_status_reg;
+  reg                  last_valid_reg;
+  reg  [WORD_BITS-1:0] last_word_reg;
+  reg  [        127:0] last_bits_reg;
+  wire [        127:0] ram_bits;
+  wire [        127:0] bits;
+  wire [        127:0] bit_mask;
+  wire [        127:0] bits_next;
+  wire                 already;
+
+  dn_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(128)
+  ) u_error_bits (
+      .clk    (clk),
+      .wr_en  (~walk_done_reg | e1_valid_reg),
+      .wr_addr(walk_done_reg ? e1_qpn_reg[QPN_W-1:7] : walk_word_reg),
+      .wr_data(walk_done_reg ? bits_next : 128'd0),
+      .rd_en  (e0_valid),
+      .rd_addr(e0_qpn[QPN_W-1:7]),
+      .rd_data(ram_bits)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_reg   <= 1'b0;
+      last_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg   <= e0_valid;
+      last_valid_reg <= e1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_set_reg    <= e0_set;
+    e1_qpn_reg    <= e0_qpn;
+    e1_status_reg <= e0_status;
+    last_word_reg <= e1_qpn_reg[QPN_W-1:7];
+    last_bits_reg <= bits_next;
+  end
+
+  assign bits      = (last_valid_reg && last_word_reg == e1_qpn_reg[QPN_W-1:7]) ? last_bits_reg :
+      ram_bits;
+  assign bit_mask = 128'd1 << e1_qpn_reg[6:0];
+  assign already = |(bits & bit_mask);
+  assign bits_next = e1_set_reg ? (bits | bit_mask) : (bits & ~bit_mask);
+
+  // ==========================================================================
+  // New errors: state change, then context lookup
+  // ==========================================================================
+  wire              work_valid;
+  wire [WORK_W-1:0] work;
+  wire              work_pop;
+  wire [       2:0] work_count;
+  reg               qpst_sent_reg;
+
+  assign work_room = (work_count + {2'b00, e1_valid_reg}) < 3'd3;
+
+  dn_fifo #(
+      .WIDTH(WORK_W),
+      .DEPTH(4)
+  ) u_work (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(e1_valid_reg & e1_set_reg & ~already),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data ({e1_status_reg, e1_qpn_reg}),
+      .m_valid(work_valid),
+      .m_ready(work_pop),
+      .m_data (work),
+      .count  (work_count)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      qpst_sent_reg <= 1'b0;
+    end else if (work_pop) begin
+      qpst_sent_reg <= 1'b0;
+    end else if (m_qpst_valid && m_qpst_ready) begin
+      qpst_sent_reg <= 1'b1;
+    end
+  end
+
+  assign m_qpst_valid                = work_valid & ~qpst_sent_reg;
+  assign m_qpst_data[`DN_QPST_QPN]   = work[QPN_W-1:0];
+  assign m_qpst_data[`DN_QPST_STATE] = `DN_QPS_ERROR;
+
+  // ==========================================================================
+  // Receive flush notices
+  // ==========================================================================
+  wire               rqfl_valid;
+  wire [FLUSH_W-1:0] rqfl;
+  wire               rqfl_pop;
+
+  dn_fifo #(
+      .WIDTH(FLUSH_W),
+      .DEPTH(8)
+  ) u_rqflush_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rqflush_valid),
+      // a notice cannot wait; the bound checker asserts the room
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_rqflush_data),
+      .m_valid(rqfl_valid),
+      .m_ready(rqfl_pop),
+      .m_data (rqfl),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // ==========================================================================
+  // Context lookups
+  // ==========================================================================
+  // Entries 0 to 3 serve errors in any order. Entries 4 to 7 serve flushes
+  // as a ring, released in arrival order even when a retry reorders the
+  // answers, so flush CQEs keep post order.
+  reg     [               1:0] state_reg                                       [0:2*ENTRIES-1];
+  reg     [         QPN_W-1:0] qpn_reg                                         [0:2*ENTRIES-1];
+  reg     [               7:0] status_reg                                      [  0:ENTRIES-1];
+  reg     [         IDX_W-1:0] ci_reg                                          [  0:ENTRIES-1];
+  reg     [         IDX_W-1:0] pi_reg                                          [  0:ENTRIES-1];
+  reg     [     `DN_CQN_W-1:0] cqn_reg                                         [  0:ENTRIES-1];
+  reg     [       ENTRIES-1:0] drop_reg;
+  reg     [               1:0] ring_head_reg;
+  reg     [               1:0] ring_tail_reg;
+  reg     [               2:0] err_pick;
+  reg                          err_free;
+  reg     [               2:0] issue_pick;
+  reg                          issue_any;
+  wire                         err_alloc;
+  wire                         flush_alloc;
+  wire                         rsp_take = s_cctx_rsp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [               7:0] rsp_tag_field = s_cctx_rsp_data[`DN_CTXRSP_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [               2:0] rsp_tag = rsp_tag_field[2:0];
+  wire    [               1:0] rsp_status = s_cctx_rsp_data[`DN_CTXRSP_STATUS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [`DN_QPC_CONN_W-1:0] rsp_conn = s_cctx_rsp_data[`DN_CTXRSP_CONN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                         qp_event_room;
+  integer                      k;
+
+  always @* begin
+    err_pick = 3'd0;
+    err_free = 1'b0;
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (state_reg[k] == E_FREE) begin
+        err_pick = k[2:0];
+        err_free = 1'b1;
+      end
+    end
+    issue_pick = 3'd0;
+    issue_any  = 1'b0;
+    for (k = 2 * ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (state_reg[k] == E_ISSUE) begin
+        issue_pick = k[2:0];
+        issue_any  = 1'b1;
+      end
+    end
+  end
+
+  assign err_alloc   = work_valid & qpst_sent_reg & err_free & qp_event_room;
+  assign work_pop    = err_alloc;
+  assign flush_alloc = rqfl_valid & (state_reg[{1'b1, ring_tail_reg}] == E_FREE);
+  assign rqfl_pop    = flush_alloc;
+
+  reg                     cctx_valid_reg;
+  reg  [`DN_CTXREQ_W-1:0] cctx_data_reg;
+  wire                    cctx_load = issue_any & (~cctx_valid_reg | m_cctx_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cctx_valid_reg <= 1'b0;
+    end else if (cctx_load) begin
+      cctx_valid_reg <= 1'b1;
+    end else if (m_cctx_ready) begin
+      cctx_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cctx_load) begin
+      cctx_data_reg[`DN_CTXREQ_QPN] <= qpn_reg[issue_pick];
+      cctx_data_reg[`DN_CTXREQ_PIN] <= `DN_PIN_NONE;
+      cctx_data_reg[`DN_CTXREQ_TAG] <= {5'd0, issue_pick};
+    end
+  end
+
+  assign m_cctx_valid = cctx_valid_reg;
+  assign m_cctx_data  = cctx_data_reg;
+
+  // error answers: broadcast and event
+  reg                    qperr_valid_reg;
+  reg  [`DN_QPERR_W-1:0] qperr_data_reg;
+  wire                   err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (k = 0; k < 2 * ENTRIES; k = k + 1) begin
+        state_reg[k] <= E_FREE;
+      end
+      ring_head_reg   <= 2'd0;
+      ring_tail_reg   <= 2'd0;
+      qperr_valid_reg <= 1'b0;
+    end else begin
+      qperr_valid_reg <= err_answer && rsp_status == `DN_CTXS_OK;
+      if (err_alloc) begin
+        state_reg[err_pick] <= E_ISSUE;
+      end
+      if (flush_alloc) begin
+        state_reg[{1'b1, ring_tail_reg}] <= E_ISSUE;
+        ring_tail_reg                    <= ring_tail_reg + 2'd1;
+      end
+      if (cctx_load) begin
+        state_reg[issue_pick] <= E_WAIT;
+      end
+      if (rsp_take) begin
+        if (rsp_status == `DN_CTXS_RETRY) begin
+          state_reg[rsp_tag] <= E_ISSUE;
+        end else if (rsp_tag[2]) begin
+          state_reg[rsp_tag] <= E_DONE;
+        end else begin
+          state_reg[rsp_tag] <= E_FREE;
+        end
+      end
+      if (flush_release) begin
+        state_reg[{1'b1, ring_head_reg}] <= E_FREE;
+        ring_head_reg                    <= ring_head_reg + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_alloc) begin
+      qpn_reg[err_pick]    <= work[QPN_W-1:0];
+      status_reg[err_pick[1:0]] <= work[WORK_W-1:QPN_W];
+    end
+    if (flush_alloc) begin
+      qpn_reg[{1'b1, ring_tail_reg}] <= rqfl[`DN_RQFL_QPN];
+      ci_reg[ring_tail_reg]          <= rqfl[`DN_RQFL_CI];
+      pi_reg[ring_tail_reg]          <= rqfl[`DN_RQFL_PI];
+    end
+    if (rsp_take && rsp_tag[2]) begin
+      cqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_RCQN];
+      drop_reg[rsp_tag[1:0]] <= rsp_status != `DN_CTXS_OK;
+    end
+    qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[rsp_tag];
+    qperr_data_reg[`DN_QPERR_CSLOT] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
+  end
+
+  assign m_qperr_valid = qperr_valid_reg;
+  assign m_qperr_data  = qperr_data_reg;
+
+  // ==========================================================================
+  // Flush completions, one receive WQE a cycle
+  // ==========================================================================
+  reg                  range_valid_reg;
+  reg  [    QPN_W-1:0] range_qpn_reg;
+  reg  [`DN_CQN_W-1:0] range_cqn_reg;
+  reg  [    IDX_W-1:0] range_ci_reg;
+  reg  [    IDX_W-1:0] range_pi_reg;
+  wire                 range_last;
+
+  assign range_last = m_flush_valid & m_flush_ready & (range_ci_reg + 1'b1 == range_pi_reg);
+  assign flush_release = (state_reg[{1'b1, ring_head_reg}] == E_DONE) &
+      (~range_valid_reg | range_last);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      range_valid_reg <= 1'b0;
+    end else if (flush_release) begin
+      range_valid_reg <= ~drop_reg[ring_head_reg] && ci_reg[ring_head_reg] != pi_reg[ring_head_reg];
+    end else if (range_last) begin
+      range_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush_release) begin
+      range_qpn_reg <= qpn_reg[{1'b1, ring_head_reg}];
+      range_cqn_reg <= cqn_reg[ring_head_reg];
+      range_ci_reg  <= ci_reg[ring_head_reg];
+      range_pi_reg  <= pi_reg[ring_head_reg];
+    end else if (m_flush_valid && m_flush_ready) begin
+      range_ci_reg <= range_ci_reg + 1'b1;
+    end
+  end
+
+  reg [`DN_CPL_W-1:0] flush_cpl;
+
+  always @* begin
+    flush_cpl                 = {`DN_CPL_W{1'b0}};
+    flush_cpl[`DN_CPL_QPN]    = range_qpn_reg;
+    flush_cpl[`DN_CPL_CQN]    = range_cqn_reg;
+    flush_cpl[`DN_CPL_OPCODE] = `DN_CQE_OP_RECV;
+    flush_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
+    flush_cpl[`DN_CPL_INDEX]  = range_ci_reg;
+  end
+
+  assign m_flush_valid = range_valid_reg;
+  assign m_flush_data  = flush_cpl;
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // Fatal first, then CQ errors, then QP errors
+  wire                 qp_event_valid;
+  wire [         39:0] qp_event;
+  wire [          3:0] qp_event_count;
+  wire                 qp_event_pop;
+  wire                 cq_event_valid;
+  wire [`DN_CQN_W-1:0] cq_event_cqn;
+  wire [          3:0] cq_event_count;
+  wire                 cq_event_pop;
+  reg                  fatal_pending_reg;
+  reg  [          2:0] err_in_use;
+
+  always @* begin
+    err_in_use = 3'd0;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      err_in_use = err_in_use + {2'b00, state_reg[k] != E_FREE};
+    end
+  end
+
+  assign qp_event_room = ({1'b0, qp_event_count} + {2'b00, err_in_use}) < {1'b0, EVENT_ROOM};
+  assign cqerr_room    = cq_event_count < EVENT_ROOM - 4'd2;
+
+  dn_fifo #(
+      .WIDTH(40),
+      .DEPTH(EVENT_DEPTH)
+  ) u_qp_events (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(err_answer),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data ({10'd0, qpn_reg[rsp_tag], status_reg[rsp_tag[1:0]], `DN_EV_QP_ERROR}),
+      .m_valid(qp_event_valid),
+      .m_ready(qp_event_pop),
+      .m_data (qp_event),
+      .count  (qp_event_count)
+  );
+
+  dn_fifo #(
+      .WIDTH(`DN_CQN_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_cq_events (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_cqerr_valid),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_cqerr_cqn),
+      .m_valid(cq_event_valid),
+      .m_ready(cq_event_pop),
+      .m_data (cq_event_cqn),
+      .count  (cq_event_count)
+  );
+
+  reg event_valid_reg;
+  reg [39:0] event_data_reg;
+  wire        event_load = (~event_valid_reg | m_event_ready) &
+      (fatal_pending_reg | cq_event_valid | qp_event_valid);
+  wire fatal_load = event_load & fatal_pending_reg;
+
+  assign cq_event_pop = event_load & ~fatal_pending_reg & cq_event_valid;
+  assign qp_event_pop = event_load & ~fatal_pending_reg & ~cq_event_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fatal_pending_reg <= 1'b0;
+      event_valid_reg   <= 1'b0;
+    end else begin
+      if (dma_fatal) begin
+        fatal_pending_reg <= 1'b1;
+      end else if (fatal_load) begin
+        fatal_pending_reg <= 1'b0;
+      end
+      if (event_load) begin
+        event_valid_reg <= 1'b1;
+      end else if (m_event_ready) begin
+        event_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_load) begin
+      event_data_reg <= fatal_pending_reg ? {24'd0, 8'd0, `DN_EV_FATAL} :
+          cq_event_valid ? {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR} : qp_event;
+    end
+  end
+
+  assign m_event_valid = event_valid_reg;
+  assign m_event_data  = event_data_reg;
+
+endmodule

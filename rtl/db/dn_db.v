@@ -1,0 +1,184 @@
+// ----------------------------------------------------------------------------
+// dn_db.v
+// Doorbell and send-queue manager
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_db (
+    input  wire                    clk,
+    input  wire                    rst,
+    // the unit has no configuration
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    output wire                    init_done,
+    input  wire                    s_dbell_valid,
+    output wire                    s_dbell_ready,
+    input  wire [ `DN_DBELL_W-1:0] s_dbell_data,
+    output wire                    m_act_valid,
+    input  wire                    m_act_ready,
+    output wire [   `DN_ACT_W-1:0] m_act_data,
+    input  wire                    s_actreq_valid,
+    output wire                    s_actreq_ready,
+    input  wire [`DN_ACTREQ_W-1:0] s_actreq_data,
+    input  wire                    s_rqpi_valid,
+    output wire                    s_rqpi_ready,
+    input  wire [ `DN_PIREQ_W-1:0] s_rqpi_data,
+    output wire                    m_rqpi_rsp_valid,
+    output wire [ `DN_PIRSP_W-1:0] m_rqpi_rsp_data,
+    output wire                    m_rqflush_valid,
+    output wire [  `DN_RQFL_W-1:0] m_rqflush_data,
+    input  wire                    s_qperr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                    s_cmd_valid,
+    input  wire [   `DN_CMD_W-1:0] s_cmd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                    cmd_done,
+    output wire [             7:0] cmd_status
+);
+
+  localparam QPN_W = `DN_QPN_W;
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+  // QP_CREATE resets the send and receive indices and clears the active bit,
+  // SRQ_CREATE resets the SRQ's indices; other commands are not for this unit.
+  wire             cmd_qp_create;
+  wire             cmd_srq_create;
+  wire             cmd_in_range;
+  wire [     31:0] cmd_arg0;
+  reg              sq_create_pending_reg;
+  reg              rq_create_pending_reg;
+  reg              rq_create_srq_reg;
+  reg  [QPN_W-1:0] create_qn_reg;
+  reg              waiting_reg;
+  reg              done_reg;
+  reg  [      7:0] status_reg;
+  wire             sq_create_ready;
+  wire             rq_create_ready;
+  wire             sq_create_idle;
+  wire             rq_create_idle;
+
+  assign cmd_arg0       = s_cmd_data[`DN_CMD_ARG0];
+  assign cmd_qp_create  = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_CREATE;
+  assign cmd_srq_create = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_SRQ_CREATE;
+  assign cmd_in_range   = cmd_qp_create ? (cmd_arg0 < `DN_NUM_QP) : (cmd_arg0 < `DN_NUM_SRQ);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sq_create_pending_reg <= 1'b0;
+      rq_create_pending_reg <= 1'b0;
+      waiting_reg           <= 1'b0;
+      done_reg              <= 1'b0;
+      status_reg            <= 8'd0;
+    end else begin
+      done_reg <= 1'b0;
+      if ((cmd_qp_create || cmd_srq_create) && !cmd_in_range) begin
+        done_reg   <= 1'b1;
+        status_reg <= `DN_CMDS_BAD_ARG;
+      end else if (cmd_qp_create || cmd_srq_create) begin
+        sq_create_pending_reg <= cmd_qp_create;
+        rq_create_pending_reg <= 1'b1;
+        waiting_reg           <= 1'b1;
+        status_reg            <= `DN_CMDS_OK;
+      end else begin
+        if (sq_create_ready) begin
+          sq_create_pending_reg <= 1'b0;
+        end
+        if (rq_create_ready) begin
+          rq_create_pending_reg <= 1'b0;
+        end
+        if (waiting_reg && !sq_create_pending_reg && !rq_create_pending_reg &&
+            sq_create_idle && rq_create_idle) begin
+          waiting_reg <= 1'b0;
+          done_reg    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_qp_create || cmd_srq_create) begin
+      rq_create_srq_reg <= cmd_srq_create;
+      create_qn_reg     <= cmd_arg0[QPN_W-1:0];
+    end
+  end
+
+  assign cmd_done   = done_reg;
+  assign cmd_status = status_reg;
+
+  // ==========================================================================
+  // Doorbell dispatch
+  // ==========================================================================
+  wire [1:0] dbell_kind;
+  wire       dbell_sq;
+  wire       dbell_rq;
+  wire       sq_ready;
+  wire       rq_ready;
+
+  assign dbell_kind    = s_dbell_data[`DN_DBELL_KIND];
+  assign dbell_sq      = (dbell_kind == `DN_DBK_SQ);
+  assign dbell_rq      = (dbell_kind == `DN_DBK_RQ) || (dbell_kind == `DN_DBK_SRQ);
+  assign s_dbell_ready = dbell_sq ? sq_ready : dbell_rq ? rq_ready : (init_done & ~rst);
+
+  // ==========================================================================
+  // Send queues and active bits
+  // ==========================================================================
+  wire sq_init_done;
+  wire rq_init_done;
+
+  dn_db_sq u_sq (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (sq_init_done),
+      .s_sq_valid    (s_dbell_valid & dbell_sq),
+      .s_sq_ready    (sq_ready),
+      .s_sq_qpn      (s_dbell_data[`DN_DBELL_QN]),
+      .s_sq_pi       (s_dbell_data[`DN_DBELL_PI]),
+      .s_create_valid(sq_create_pending_reg),
+      .s_create_ready(sq_create_ready),
+      .s_create_qpn  (create_qn_reg),
+      .create_idle   (sq_create_idle),
+      .m_act_valid   (m_act_valid),
+      .m_act_ready   (m_act_ready),
+      .m_act_data    (m_act_data),
+      .s_actreq_valid(s_actreq_valid),
+      .s_actreq_ready(s_actreq_ready),
+      .s_actreq_data (s_actreq_data)
+  );
+
+  // ==========================================================================
+  // Receive queues and SRQs
+  // ==========================================================================
+  dn_db_rq u_rq (
+      .clk             (clk),
+      .rst             (rst),
+      .init_done       (rq_init_done),
+      .s_rqpi_valid    (s_rqpi_valid),
+      .s_rqpi_ready    (s_rqpi_ready),
+      .s_rqpi_data     (s_rqpi_data),
+      .m_rqpi_rsp_valid(m_rqpi_rsp_valid),
+      .m_rqpi_rsp_data (m_rqpi_rsp_data),
+      .s_db_valid      (s_dbell_valid & dbell_rq),
+      .s_db_ready      (rq_ready),
+      .s_db_srq        (dbell_kind == `DN_DBK_SRQ),
+      .s_db_qn         (s_dbell_data[`DN_DBELL_QN]),
+      .s_db_pi         (s_dbell_data[`DN_DBELL_PI]),
+      .s_qperr_valid   (s_qperr_valid),
+      .s_qperr_qpn     (s_qperr_data[`DN_QPERR_QPN]),
+      .s_create_valid  (rq_create_pending_reg),
+      .s_create_ready  (rq_create_ready),
+      .s_create_srq    (rq_create_srq_reg),
+      .s_create_qn     (create_qn_reg),
+      .create_idle     (rq_create_idle),
+      .m_rqflush_valid (m_rqflush_valid),
+      .m_rqflush_data  (m_rqflush_data)
+  );
+
+  assign init_done = sq_init_done & rq_init_done;
+
+endmodule

@@ -1,0 +1,372 @@
+// ----------------------------------------------------------------------------
+// dn_db_rq.v
+// Receive queue and SRQ indices, takes and flush
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_db_rq (
+    input  wire                   clk,
+    input  wire                   rst,
+    output wire                   init_done,
+    input  wire                   s_rqpi_valid,
+    output wire                   s_rqpi_ready,
+    input  wire [`DN_PIREQ_W-1:0] s_rqpi_data,
+    output wire                   m_rqpi_rsp_valid,
+    output wire [`DN_PIRSP_W-1:0] m_rqpi_rsp_data,
+    input  wire                   s_db_valid,
+    output wire                   s_db_ready,
+    input  wire                   s_db_srq,
+    input  wire [  `DN_QPN_W-1:0] s_db_qn,
+    input  wire [  `DN_IDX_W-1:0] s_db_pi,
+    input  wire                   s_qperr_valid,
+    input  wire [  `DN_QPN_W-1:0] s_qperr_qpn,
+    input  wire                   s_create_valid,
+    output wire                   s_create_ready,
+    input  wire                   s_create_srq,
+    input  wire [  `DN_QPN_W-1:0] s_create_qn,
+    output wire                   create_idle,
+    output wire                   m_rqflush_valid,
+    output wire [ `DN_RQFL_W-1:0] m_rqflush_data
+);
+
+  // ==========================================================================
+  // Sizes and operations
+  // ==========================================================================
+  localparam QPN_W = `DN_QPN_W;
+  localparam IDX_W = `DN_IDX_W;
+  localparam SRQN_W = `DN_SRQN_W;
+  localparam LANE_W = 4;
+  localparam LANES = 1 << LANE_W;
+  localparam ROW_W = QPN_W - LANE_W;
+  localparam ROWS = 1 << ROW_W;
+  localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
+  localparam ENTRY_W = 2 * IDX_W + 1;
+  localparam ROW_BITS = LANES * ENTRY_W;
+  localparam SRQ_W = 2 * IDX_W;
+  localparam QPERR_DEPTH = 8;
+
+  // entry fields: error, producer index, consumer index
+  localparam ERR_BIT = 2 * IDX_W;
+
+  localparam [1:0] OP_TAKE = 2'd0;
+  localparam [1:0] OP_DOORBELL = 2'd1;
+  localparam [1:0] OP_ERROR = 2'd2;
+  localparam [1:0] OP_CREATE = 2'd3;
+
+  // ==========================================================================
+  // Clear after reset
+  // ==========================================================================
+  reg              walk_done_reg;
+  reg  [ROW_W-1:0] walk_row_reg;
+  wire             ready_all;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_done_reg <= 1'b0;
+      walk_row_reg  <= {ROW_W{1'b0}};
+    end else if (!walk_done_reg) begin
+      walk_row_reg <= walk_row_reg + 1'b1;
+      if (walk_row_reg == LAST_ROW) begin
+        walk_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign ready_all = walk_done_reg & ~rst;
+  assign init_done = walk_done_reg;
+
+  // ==========================================================================
+  // Error notices
+  // ==========================================================================
+  // qperr has no ready, so notices wait here for a free pipeline cycle
+  wire             qperr_valid;
+  wire [QPN_W-1:0] qperr_qpn;
+  wire             qperr_go;
+
+  dn_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(QPERR_DEPTH)
+  ) u_qperr_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid & walk_done_reg),
+      // a notice cannot wait; the bound checker asserts the room
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_qperr_qpn),
+      .m_valid(qperr_valid),
+      .m_ready(qperr_go),
+      .m_data (qperr_qpn),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // ==========================================================================
+  // Operation select
+  // ==========================================================================
+  // A take has fixed latency and is never refused, so it has the pipeline
+  // first and the other operations use the cycles between takes.
+  wire             take_go;
+  wire             create_go;
+  wire             db_go;
+  reg              r0_valid;
+  reg  [      1:0] r0_op;
+  reg              r0_srq;
+  reg              r0_take;
+  reg  [QPN_W-1:0] r0_qn;
+  reg  [IDX_W-1:0] r0_pi;
+
+  assign take_go        = s_rqpi_valid & ready_all;
+  assign create_go      = ~s_rqpi_valid & s_create_valid & ready_all;
+  assign qperr_go       = ~s_rqpi_valid & ~s_create_valid & qperr_valid & ready_all;
+  assign db_go          = ~s_rqpi_valid & ~s_create_valid & ~qperr_valid & s_db_valid & ready_all;
+
+  assign s_rqpi_ready   = ready_all;
+  assign s_create_ready = create_go;
+  assign s_db_ready     = db_go;
+
+  always @* begin
+    r0_valid = take_go | create_go | qperr_go | db_go;
+    r0_op    = OP_TAKE;
+    r0_srq   = 1'b0;
+    r0_take  = 1'b0;
+    r0_qn    = s_rqpi_data[`DN_PIREQ_QN];
+    r0_pi    = {IDX_W{1'b0}};
+    if (take_go) begin
+      r0_srq  = (s_rqpi_data[`DN_PIREQ_KIND] == `DN_PIK_SRQ);
+      r0_take = s_rqpi_data[`DN_PIREQ_TAKE];
+    end else if (create_go) begin
+      r0_op  = OP_CREATE;
+      r0_srq = s_create_srq;
+      r0_qn  = s_create_qn;
+    end else if (qperr_go) begin
+      r0_op = OP_ERROR;
+      r0_qn = qperr_qpn;
+    end else if (db_go) begin
+      r0_op  = OP_DOORBELL;
+      r0_srq = s_db_srq;
+      r0_qn  = s_db_qn;
+      r0_pi  = s_db_pi;
+    end
+  end
+
+  // ==========================================================================
+  // Tables
+  // ==========================================================================
+  reg                 r2_rq_write_reg;
+  reg  [   ROW_W-1:0] r2_row_reg;
+  reg  [ROW_BITS-1:0] r2_row_data_reg;
+  reg                 r2_srq_write_reg;
+  reg  [  SRQN_W-1:0] r2_srqn_reg;
+  reg  [   SRQ_W-1:0] r2_srq_data_reg;
+  wire [ROW_BITS-1:0] rq_ram_row;
+  wire [   SRQ_W-1:0] srq_ram_entry;
+
+  dn_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(ROW_BITS)
+  ) u_rq_table (
+      .clk    (clk),
+      .wr_en  (~walk_done_reg | r2_rq_write_reg),
+      .wr_addr(walk_done_reg ? r2_row_reg : walk_row_reg),
+      .wr_data(walk_done_reg ? r2_row_data_reg : {ROW_BITS{1'b0}}),
+      .rd_en  (r0_valid & ~r0_srq),
+      .rd_addr(r0_qn[QPN_W-1:LANE_W]),
+      .rd_data(rq_ram_row)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(`DN_NUM_SRQ),
+      .WIDTH(SRQ_W)
+  ) u_srq_table (
+      .clk    (clk),
+      .wr_en  (~walk_done_reg | r2_srq_write_reg),
+      .wr_addr(walk_done_reg ? r2_srqn_reg : walk_row_reg[SRQN_W-1:0]),
+      .wr_data(walk_done_reg ? r2_srq_data_reg : {SRQ_W{1'b0}}),
+      .rd_en  (r0_valid & r0_srq),
+      .rd_addr(r0_qn[SRQN_W-1:0]),
+      .rd_data(srq_ram_entry)
+  );
+
+  // writes of the cycle before, which the reads of that cycle missed
+  reg                last_rq_valid_reg;
+  reg [   ROW_W-1:0] last_row_reg;
+  reg [ROW_BITS-1:0] last_row_data_reg;
+  reg                last_srq_valid_reg;
+  reg [  SRQN_W-1:0] last_srqn_reg;
+  reg [   SRQ_W-1:0] last_srq_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_rq_valid_reg  <= 1'b0;
+      last_srq_valid_reg <= 1'b0;
+    end else begin
+      last_rq_valid_reg  <= r2_rq_write_reg;
+      last_srq_valid_reg <= r2_srq_write_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_row_reg      <= r2_row_reg;
+    last_row_data_reg <= r2_row_data_reg;
+    last_srqn_reg     <= r2_srqn_reg;
+    last_srq_data_reg <= r2_srq_data_reg;
+  end
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+  reg             r1_valid_reg;
+  reg [      1:0] r1_op_reg;
+  reg             r1_srq_reg;
+  reg             r1_take_reg;
+  reg [QPN_W-1:0] r1_qn_reg;
+  reg [IDX_W-1:0] r1_pi_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= r0_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_op_reg   <= r0_op;
+    r1_srq_reg  <= r0_srq;
+    r1_take_reg <= r0_take;
+    r1_qn_reg   <= r0_qn;
+    r1_pi_reg   <= r0_pi;
+  end
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+  wire [   ROW_W-1:0] r1_row;
+  wire [  LANE_W-1:0] r1_lane;
+  wire                r1_srq_in_range;
+  reg  [ROW_BITS-1:0] rq_row;
+  reg  [   SRQ_W-1:0] srq_entry;
+  reg  [ ENTRY_W-1:0] entry;
+  reg  [ ENTRY_W-1:0] entry_next;
+  reg                 write_entry;
+  reg                 rsp_empty;
+  reg                 flush;
+  reg  [ROW_BITS-1:0] rq_row_next;
+  wire [   IDX_W-1:0] cur_pi;
+  wire [   IDX_W-1:0] cur_ci;
+  wire                cur_err;
+
+  assign r1_row          = r1_qn_reg[QPN_W-1:LANE_W];
+  assign r1_lane         = r1_qn_reg[LANE_W-1:0];
+  assign r1_srq_in_range = (r1_qn_reg[QPN_W-1:SRQN_W] == {(QPN_W - SRQN_W) {1'b0}});
+
+  always @* begin
+    if (r2_rq_write_reg && r2_row_reg == r1_row) begin
+      rq_row = r2_row_data_reg;
+    end else if (last_rq_valid_reg && last_row_reg == r1_row) begin
+      rq_row = last_row_data_reg;
+    end else begin
+      rq_row = rq_ram_row;
+    end
+    if (r2_srq_write_reg && r2_srqn_reg == r1_qn_reg[SRQN_W-1:0]) begin
+      srq_entry = r2_srq_data_reg;
+    end else if (last_srq_valid_reg && last_srqn_reg == r1_qn_reg[SRQN_W-1:0]) begin
+      srq_entry = last_srq_data_reg;
+    end else begin
+      srq_entry = srq_ram_entry;
+    end
+    entry = r1_srq_reg ? {1'b0, srq_entry} : rq_row[r1_lane*ENTRY_W+:ENTRY_W];
+  end
+
+  assign cur_err = entry[ERR_BIT];
+  assign cur_pi  = entry[ERR_BIT-1:IDX_W];
+  assign cur_ci  = entry[IDX_W-1:0];
+
+  always @* begin
+    entry_next  = entry;
+    write_entry = 1'b0;
+    rsp_empty   = (cur_ci == cur_pi) || (r1_srq_reg && !r1_srq_in_range);
+    flush       = 1'b0;
+    case (r1_op_reg)
+      OP_TAKE: begin
+        if (r1_take_reg && !rsp_empty) begin
+          entry_next[IDX_W-1:0] = cur_ci + 1'b1;
+          write_entry           = 1'b1;
+        end
+      end
+      OP_DOORBELL: begin
+        entry_next[ERR_BIT-1:IDX_W] = r1_pi_reg;
+        write_entry                 = !r1_srq_reg || r1_srq_in_range;
+        if (!r1_srq_reg && cur_err && cur_ci != r1_pi_reg) begin
+          entry_next[IDX_W-1:0] = r1_pi_reg;
+          flush                 = 1'b1;
+        end
+      end
+      OP_ERROR: begin
+        entry_next[ERR_BIT] = 1'b1;
+        write_entry         = 1'b1;
+        if (cur_ci != cur_pi) begin
+          entry_next[IDX_W-1:0] = cur_pi;
+          flush                 = 1'b1;
+        end
+      end
+      default: begin
+        entry_next  = {ENTRY_W{1'b0}};
+        write_entry = !r1_srq_reg || r1_srq_in_range;
+      end
+    endcase
+    rq_row_next                           = rq_row;
+    rq_row_next[r1_lane*ENTRY_W+:ENTRY_W] = entry_next;
+  end
+
+  // ==========================================================================
+  // Write and answer stage
+  // ==========================================================================
+  reg                   rsp_valid_reg;
+  reg [`DN_PIRSP_W-1:0] rsp_data_reg;
+  reg                   flush_valid_reg;
+  reg [ `DN_RQFL_W-1:0] flush_data_reg;
+  reg                   r2_create_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r2_rq_write_reg  <= 1'b0;
+      r2_srq_write_reg <= 1'b0;
+      rsp_valid_reg    <= 1'b0;
+      flush_valid_reg  <= 1'b0;
+      r2_create_reg    <= 1'b0;
+    end else begin
+      r2_rq_write_reg  <= r1_valid_reg & write_entry & ~r1_srq_reg;
+      r2_srq_write_reg <= r1_valid_reg & write_entry & r1_srq_reg;
+      rsp_valid_reg    <= r1_valid_reg && r1_op_reg == OP_TAKE;
+      flush_valid_reg  <= r1_valid_reg & flush;
+      r2_create_reg    <= r1_valid_reg && r1_op_reg == OP_CREATE;
+    end
+  end
+
+  always @(posedge clk) begin
+    r2_row_reg                    <= r1_row;
+    r2_row_data_reg               <= rq_row_next;
+    r2_srqn_reg                   <= r1_qn_reg[SRQN_W-1:0];
+    r2_srq_data_reg               <= entry_next[SRQ_W-1:0];
+    rsp_data_reg[`DN_PIRSP_INDEX] <= cur_ci;
+    rsp_data_reg[`DN_PIRSP_EMPTY] <= rsp_empty;
+    flush_data_reg[`DN_RQFL_QPN]  <= r1_qn_reg;
+    flush_data_reg[`DN_RQFL_CI]   <= cur_ci;
+    flush_data_reg[`DN_RQFL_PI]   <= entry_next[ERR_BIT-1:IDX_W];
+  end
+
+  assign m_rqpi_rsp_valid = rsp_valid_reg;
+  assign m_rqpi_rsp_data  = rsp_data_reg;
+  assign m_rqflush_valid  = flush_valid_reg;
+  assign m_rqflush_data   = flush_data_reg;
+  assign create_idle      = ~(r1_valid_reg && r1_op_reg == OP_CREATE) & ~r2_create_reg;
+
+endmodule
