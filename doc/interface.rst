@@ -318,7 +318,7 @@ Index  Name                       Counts
 2      ``RX_ICRC_DROP``           Frames dropped for a bad ICRC
 3      ``RX_MAC_DROP``            Frames dropped for a MAC error
 4      ``RX_NONROCE_DROP``        Frames dropped as not RoCEv2 on UDP port 4791
-5      ``RX_QP_DROP``             Frames dropped for a QP not in RTR, RTS or ERROR
+5      ``RX_QP_DROP``             Frames dropped for a QP not in RTR or RTS
 6      ``RX_PARK_DROP``           Frames dropped for lack of RX room (park, cap)
 7      ``RX_DUP``                 Duplicate requests answered again
 8      ``RX_SEQ_NAK``             Sequence-error NAKs sent

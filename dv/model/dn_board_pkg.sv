@@ -66,12 +66,23 @@ package dn_board_pkg;
     longint unsigned acks_checked[2];
     longint unsigned cqes_checked[2];
     longint unsigned bytes_checked[2];
+    longint unsigned naks_checked[2];
+    longint unsigned resends_checked[2];
+    bit              lossy;
 
     function new(dn_model_engine a, dn_model_engine b);
       engines[0]   = a;
       engines[1]   = b;
       side_name[0] = "A";
       side_name[1] = "B";
+    endfunction
+
+    // Frames reach the peer model as the link delivers them, so frames the
+    // link loses or holds are seen by the model as the engine sees them.
+    function void set_lossy();
+      lossy            = 1'b1;
+      engines[0].lossy = 1'b1;
+      engines[1].lossy = 1'b1;
     endfunction
 
     function void mismatch(string message);
@@ -86,11 +97,23 @@ package dn_board_pkg;
     // ------------------------------------------------------------------------
     // Frame comparison
     // ------------------------------------------------------------------------
-    function bit same_frame(int side, dn_roce_packet expected, dn_bytes_t data);
+    function bit same_frame(int side, dn_roce_packet expected, dn_bytes_t data,
+                            bit ackreq_free = 1'b0);
       dn_bytes_t     wanted;
       dn_roce_packet seen;
       string         why;
       string         diff;
+      if (ackreq_free || expected.msn_free) begin
+        seen = new();
+        if (seen.unpack(data, why)) begin
+          if (ackreq_free) begin
+            expected.ackreq = seen.ackreq;
+          end
+          if (expected.msn_free) begin
+            expected.aeth_msn = seen.aeth_msn;
+          end
+        end
+      end
       wanted = expected.pack();
       if (wanted.size() == data.size()) begin
         bit equal;
@@ -154,6 +177,10 @@ package dn_board_pkg;
         observe_ack(side, qp, route, data);
         return;
       end
+      if (lossy && !is_response(route.opcode)) begin
+        observe_request_lossy(side, qp, route, data);
+        return;
+      end
 
       if (is_response(route.opcode)) begin
         // A response with an AETH covers the ACKs required before it.
@@ -183,15 +210,129 @@ package dn_board_pkg;
         expected = qp.expected_requests.pop_front();
       end
       void'(same_frame(side, expected, data));
-      peer.receive(expected);
+      if (!lossy) begin
+        peer.receive(expected);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Requests over a lossy link
+    // ------------------------------------------------------------------------
+    // The READ request whose response PSNs hold psn past its first one
+    function dn_roce_packet read_holding(dn_model_qp qp, bit [23:0] psn);
+      dn_roce_packet request;
+      int unsigned   mtu;
+      int            offset;
+      mtu = pmtu_bytes(qp.cfg.pmtu);
+      foreach (qp.sent[p]) begin
+        request = qp.sent[p];
+        if (request.opcode != OP_READ_REQUEST) begin
+          continue;
+        end
+        offset = psn_diff(psn, request.psn);
+        if (offset > 0 && offset < int'(packet_count(request.reth_dmalen, mtu))) begin
+          return request;
+        end
+      end
+      return null;
+    endfunction
+
+    // A new request is the next frame the model builds. A resent one must
+    // equal what was sent at its PSN, except a READ resent from its middle,
+    // which asks for the rest from the first missing response. AckReq is not
+    // compared, since the resent frames move the engine's AckReq count.
+    function void observe_request_lossy(int side, dn_model_qp qp, dn_route_t route,
+                                        dn_bytes_t data);
+      dn_model_engine engine;
+      dn_roce_packet  expected;
+      dn_roce_packet  original;
+      int unsigned    mtu;
+      int unsigned    skip;
+      int             jump;
+      bit             resent;
+
+      engine   = engines[side];
+      mtu      = pmtu_bytes(qp.cfg.pmtu);
+      resent   = 1'b1;
+      expected = null;
+      if (qp.sent.exists(int'(route.psn))) begin
+        expected = qp.sent[int'(route.psn)];
+      end else begin
+        original = read_holding(qp, route.psn);
+        if (original != null) begin
+          skip                 = int'(psn_diff(route.psn, original.psn));
+          expected             = original.copy();
+          expected.psn         = route.psn;
+          expected.reth_va     = original.reth_va + longint'(skip) * mtu;
+          expected.reth_dmalen = original.reth_dmalen - 32'(skip * mtu);
+        end
+      end
+      if (expected == null) begin
+        resent = 1'b0;
+        if (qp.expected_requests.size() == 0) begin
+          void'(engine.build_next(qp.qpn));
+        end
+        if (qp.expected_requests.size() == 0 || qp.expected_requests[0].psn != route.psn) begin
+          mismatch($sformatf("%s QP %0d sent %s PSN %06x, which is neither its next PSN nor one it sent before",
+                             side_name[side], qp.qpn, opcode_name(route.opcode), route.psn));
+          return;
+        end
+        expected = qp.expected_requests.pop_front();
+        qp.sent[int'(route.psn)] = expected;
+      end
+
+      // PSNs run on, except a rewind to a PSN sent before or a skip over
+      // PSNs that an ACK has already covered
+      jump = psn_diff(route.psn, qp.wire_next);
+      if (jump < 0 && resent) begin
+        qp.restarts++;
+      end else if (jump > 0 && psn_diff(route.psn, qp.una_seen) <= 0) begin
+        qp.skips++;
+      end else if (jump != 0) begin
+        mismatch($sformatf("%s QP %0d sent PSN %06x after %06x, which is neither the next PSN nor a rewind (una %06x)",
+                           side_name[side], qp.qpn, route.psn, qp.wire_next - 24'd1,
+                           qp.una_seen));
+      end
+      if (resent) begin
+        qp.resent_frames++;
+        resends_checked[side]++;
+      end
+      qp.wire_next = route.psn + ((expected.opcode == OP_READ_REQUEST) ?
+                                  24'(packet_count(expected.reth_dmalen, mtu)) : 24'd1);
+      void'(same_frame(side, expected, data, 1'b1));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Frame delivered to an engine over a lossy link
+    // ------------------------------------------------------------------------
+    function void deliver(int side, dn_bytes_t data);
+      dn_roce_packet packet;
+      string         why;
+      packet = new();
+      if (!packet.unpack(data, why)) begin
+        return;
+      end
+      engines[1 - side].receive(packet);
     endfunction
 
     function void observe_ack(int side, dn_model_qp qp, dn_route_t route, dn_bytes_t data);
       dn_model_engine engine;
       dn_roce_packet  ack;
       dn_roce_packet  kept[$];
+      string          why;
 
       engine = engines[side];
+      if (lossy) begin
+        ack = new();
+        if (!ack.unpack(data, why)) begin
+          mismatch($sformatf("%s sent a bad ACK frame (%s)", side_name[side], why));
+          return;
+        end
+        if (ack.aeth_syndrome[7:5] != 3'b000) begin
+          observe_nak(side, qp, ack, data);
+          return;
+        end
+      end
       acks_checked[side]++;
       if (!qp.msn_at.exists(int'(route.psn)) || psn_diff(route.psn, qp.epsn) >= 0) begin
         mismatch($sformatf("%s QP %0d ACKs PSN %06x, which it has not received (expected PSN %06x)", side_name[side], qp.qpn, route.psn, qp.epsn));
@@ -225,7 +366,34 @@ package dn_board_pkg;
       end
       qp.expected_responses = kept;
       qp.response_frames++;
-      engines[1 - side].receive(ack);
+      if (!lossy) begin
+        engines[1 - side].receive(ack);
+      end
+    endfunction
+
+    // A NAK must be one the responder model allowed, once.
+    function void observe_nak(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
+      dn_roce_packet nak;
+      int            found;
+      found = -1;
+      foreach (qp.naks_allowed[i]) begin
+        if (qp.naks_allowed[i].psn == seen.psn &&
+            qp.naks_allowed[i].syndrome == seen.aeth_syndrome) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        mismatch($sformatf("%s QP %0d sent NAK syndrome %02x PSN %06x, which the model does not allow (expected PSN %06x)",
+                           side_name[side], qp.qpn, seen.aeth_syndrome, seen.psn, qp.epsn));
+        return;
+      end
+      naks_checked[side]++;
+      nak               = engines[side].make_ack(qp, seen.psn, qp.naks_allowed[found].msn);
+      nak.aeth_syndrome = seen.aeth_syndrome;
+      qp.naks_allowed.delete(found);
+      qp.response_frames++;
+      void'(same_frame(side, nak, data));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -265,12 +433,12 @@ package dn_board_pkg;
       end
       wanted = send ? qp.expected_send_cqes.pop_front() : qp.expected_recv_cqes.pop_front();
       diff   = "";
-      if (seen.opcode != wanted.opcode) diff = {diff, " opcode"};
+      if (!wanted.opcode_free && seen.opcode != wanted.opcode) diff = {diff, " opcode"};
       if (seen.status != wanted.status) diff = {diff, " status"};
       if (seen.wqe_index != wanted.wqe_index) diff = {diff, " index"};
       if (seen.flags != wanted.flags) diff = {diff, " flags"};
       if (wanted.check_byte_len && seen.byte_len != wanted.byte_len) diff = {diff, " length"};
-      if (seen.imm != wanted.imm) diff = {diff, " immediate"};
+      if (!wanted.opcode_free && seen.imm != wanted.imm) diff = {diff, " immediate"};
       if (seen.srqn != wanted.srqn) diff = {diff, " SRQN"};
       if (diff != "") begin
         mismatch($sformatf("%s CQ %0d CQE differs in%s: expected %s, seen %s",
@@ -300,6 +468,10 @@ package dn_board_pkg;
       for (int side = 0; side < 2; side++) begin
         $display("board %s: %0d frames (%0d ACKs, %0d bytes) and %0d CQEs checked, model errors %0d", side_name[side], frames_checked[side], acks_checked[side],
                  bytes_checked[side], cqes_checked[side], engines[side].errors);
+        if (lossy) begin
+          $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
+                   resends_checked[side], naks_checked[side]);
+        end
       end
       $display("board: %0d mismatches", mismatches);
     endfunction

@@ -69,6 +69,9 @@ package dn_model_pkg;
   localparam bit [2:0] QPS_RTS            = 3'd3;
   localparam bit [2:0] QPS_ERROR          = 3'd6;
 
+  // completion status
+  localparam bit [7:0] CQE_FLUSHED        = 8'd4;
+
   // AETH
   localparam bit [7:0] AETH_ACK_NO_CREDIT = 8'h1f;
 
@@ -114,6 +117,7 @@ package dn_model_pkg;
     bit [7:0]  flags;
     bit [31:0] byte_len;
     bit        check_byte_len;
+    bit        opcode_free;
     bit [31:0] imm;
     bit [7:0]  srqn;
     bit        phase;
@@ -493,7 +497,25 @@ package dn_model_pkg;
     bit [23:0]       first_psn;
     bit [23:0]       last_psn;
     bit              done;
+    bit [23:0]       response_next;
   endclass
+
+  // ==========================================================================
+  // Responder resource entry and NAK the responder may send
+  // ==========================================================================
+  class dn_model_read_entry;
+    bit [23:0]       first_psn;
+    int unsigned     count;
+    bit [63:0]       va;
+    bit [31:0]       rkey;
+    longint unsigned length;
+  endclass
+
+  typedef struct {
+    bit [23:0] psn;
+    bit [7:0]  syndrome;
+    bit [23:0] msn;
+  } dn_nak_t;
 
   // ==========================================================================
   // QP
@@ -541,6 +563,24 @@ package dn_model_pkg;
     longint unsigned response_frames;
     longint unsigned send_completions;
     longint unsigned recv_completions;
+    longint unsigned dropped_in_error;
+
+    // loss and retransmission
+    dn_roce_packet      sent[int unsigned];
+    bit [23:0]          wire_next;
+    bit                 wire_started;
+    bit [23:0]          una_seen;
+    int unsigned        restarts;
+    int unsigned        skips;
+    int unsigned        resent_frames;
+    bit                 nak_pending;
+    dn_nak_t            naks_allowed[$];
+    dn_model_read_entry read_ring[$];
+    int unsigned        rnr_naks_sent;
+    int unsigned        seq_naks_sent;
+    int unsigned        rnr_left;
+    int unsigned        rnr_naks_taken;
+    int unsigned        duplicates;
   endclass
 
   // ==========================================================================
@@ -554,6 +594,7 @@ package dn_model_pkg;
     dn_model_qp        qps[int unsigned];
     int unsigned       by_dqpn[int unsigned];
     int unsigned       errors;
+    bit                lossy;
 
     function new(string engine_name);
       name = engine_name;
@@ -593,6 +634,9 @@ package dn_model_pkg;
       qp.epsn         = qp_cfg.epsn;
       qp.msn          = 0;
       qp.last_ack_psn = qp_cfg.epsn - 24'd1;
+      qp.wire_next    = qp_cfg.sq_psn;
+      qp.una_seen     = qp_cfg.sq_psn;
+      qp.rnr_left     = qp_cfg.rnr_retry;
       qps[qpn]        = qp;
       by_dqpn[qp_cfg.dqpn] = qpn;
       return qp;
@@ -624,7 +668,68 @@ package dn_model_pkg;
       qp = qp_of(qpn);
       if (qp != null) begin
         qp.state = state;
+        if (state == QPS_ERROR) begin
+          flush(qp);
+        end
       end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Flush in ERROR
+    // ------------------------------------------------------------------------
+    // Every send WQE not yet completed, then every posted receive WQE not yet
+    // taken, completes with status 4 in post order. Frames not yet sent are
+    // forgotten, since a QP in ERROR sends nothing new.
+    function void flush(dn_model_qp qp);
+      dn_model_work work;
+      while (qp.pending.size() > 0) begin
+        work = qp.pending.pop_front();
+        flush_send(qp, work.index, work.wqe);
+      end
+      qp.expected_requests = {};
+      flush_posted(qp);
+    endfunction
+
+    function void flush_posted(dn_model_qp qp);
+      while (qp.sq_built != qp.sq_doorbell) begin
+        if (qp.sq.exists(qp.sq_built)) begin
+          flush_send(qp, qp.sq_built, qp.sq[qp.sq_built]);
+        end else begin
+          fail($sformatf("QP %0d: doorbell covers index %0d, which was never posted", qp.qpn,
+                         qp.sq_built));
+        end
+        qp.sq_built = (qp.sq_built + 1) % 65536;
+      end
+      while (qp.rq_taken != qp.rq_doorbell) begin
+        flush_recv(qp, qp.rq_taken);
+        qp.rq_taken = (qp.rq_taken + 1) % 65536;
+      end
+    endfunction
+
+    function void flush_send(dn_model_qp qp, int unsigned index, dn_send_wqe_t wqe);
+      dn_cqe_t cqe;
+      cqe           = '{default: 0};
+      cqe.qpn       = 24'(qp.qpn);
+      cqe.opcode    = wqe.op;
+      cqe.status    = CQE_FLUSHED;
+      cqe.wqe_index = 16'(index);
+      cqe.flags     = 8'h01;
+      qp.expected_send_cqes.push_back(cqe);
+      qp.send_completions++;
+    endfunction
+
+    // The specification gives no opcode, length or immediate for a flushed
+    // receive, so only the QP, status, index and flags are compared.
+    function void flush_recv(dn_model_qp qp, int unsigned index);
+      dn_cqe_t cqe;
+      cqe             = '{default: 0};
+      cqe.qpn         = 24'(qp.qpn);
+      cqe.status      = CQE_FLUSHED;
+      cqe.wqe_index   = 16'(index);
+      cqe.flags       = 8'h00;
+      cqe.opcode_free = 1'b1;
+      qp.expected_recv_cqes.push_back(cqe);
+      qp.recv_completions++;
     endfunction
 
     function void post_send(int unsigned qpn, int unsigned index, dn_send_wqe_t wqe);
@@ -648,6 +753,9 @@ package dn_model_pkg;
       qp = qp_of(qpn);
       if (qp != null) begin
         qp.sq_doorbell = index % 65536;
+        if (qp.state == QPS_ERROR) begin
+          flush_posted(qp);
+        end
       end
     endfunction
 
@@ -656,6 +764,9 @@ package dn_model_pkg;
       qp = qp_of(qpn);
       if (qp != null) begin
         qp.rq_doorbell = index % 65536;
+        if (qp.state == QPS_ERROR) begin
+          flush_posted(qp);
+        end
       end
     endfunction
 
@@ -1008,7 +1119,8 @@ package dn_model_pkg;
         end
       endcase
 
-      work.last_psn = qp.next_psn - 24'd1;
+      work.last_psn      = qp.next_psn - 24'd1;
+      work.response_next = work.first_psn;
       qp.pending.push_back(work);
       qp.request_frames += count;
       return count;
@@ -1071,6 +1183,10 @@ package dn_model_pkg;
       dn_bytes_t    orig;
       int unsigned  mtu;
 
+      if (lossy) begin
+        requester_receive_lossy(qp, packet);
+        return;
+      end
       if (packet.aeth_syndrome[7:5] != 3'b000 && has_aeth(packet.opcode)) begin
         fail($sformatf("QP %0d: NAK or RNR syndrome %02x at PSN %06x, which a lossless test never expects", qp.qpn, packet.aeth_syndrome, packet.psn));
         return;
@@ -1124,6 +1240,263 @@ package dn_model_pkg;
           fail($sformatf("QP %0d: opcode %02x is not a response", qp.qpn, packet.opcode));
         end
       endcase
+    endfunction
+
+
+    // ------------------------------------------------------------------------
+    // Requester over a lossy link
+    // ------------------------------------------------------------------------
+    // Responses are taken as they are delivered. Duplicates and
+    // out-of-sequence responses change nothing here; the engine's resent
+    // frames are checked against what it sent before.
+    function void note_una(dn_model_qp qp, bit [23:0] psn);
+      if (psn_diff(psn + 24'd1, qp.una_seen) > 0) begin
+        qp.una_seen = psn + 24'd1;
+        qp.rnr_left = qp.cfg.rnr_retry;
+      end
+    endfunction
+
+    function bit earlier_reads_done(dn_model_qp qp, dn_model_work work);
+      foreach (qp.pending[i]) begin
+        if (qp.pending[i] == work) begin
+          return 1'b1;
+        end
+        if (!qp.pending[i].done &&
+            qp.pending[i].wqe.op inside {WOP_READ, WOP_CMP_SWAP, WOP_FETCH_ADD}) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // The oldest WQE fails with status and the QP goes to ERROR.
+    function void fail_oldest(dn_model_qp qp, bit [7:0] status);
+      dn_model_work work;
+      dn_cqe_t      cqe;
+      if (qp.pending.size() == 0) begin
+        fail($sformatf("QP %0d: retries exhausted with nothing outstanding", qp.qpn));
+        return;
+      end
+      work          = qp.pending.pop_front();
+      cqe           = '{default: 0};
+      cqe.qpn       = 24'(qp.qpn);
+      cqe.opcode    = work.wqe.op;
+      cqe.status    = status;
+      cqe.wqe_index = 16'(work.index);
+      cqe.flags     = 8'h01;
+      qp.expected_send_cqes.push_back(cqe);
+      qp.send_completions++;
+      qp.state = QPS_ERROR;
+      flush(qp);
+    endfunction
+
+    function void requester_receive_lossy(dn_model_qp qp, dn_roce_packet packet);
+      dn_model_work work;
+      dn_sge_t      sges[$];
+      dn_bytes_t    orig;
+      int unsigned  mtu;
+
+      if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] == 3'b001) begin
+        qp.rnr_naks_taken++;
+        acknowledge(qp, packet.psn - 24'd1);
+        note_una(qp, packet.psn - 24'd1);
+        if (qp.rnr_left == 0) begin
+          fail_oldest(qp, 8'd11);
+        end else if (qp.rnr_left != 7) begin
+          qp.rnr_left--;
+        end
+        return;
+      end
+      if (has_aeth(packet.opcode) && packet.aeth_syndrome == 8'h60) begin
+        acknowledge(qp, packet.psn - 24'd1);
+        note_una(qp, packet.psn - 24'd1);
+        return;
+      end
+      if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] != 3'b000) begin
+        fail($sformatf("QP %0d: NAK syndrome %02x at PSN %06x, which the model does not predict",
+                       qp.qpn, packet.aeth_syndrome, packet.psn));
+        return;
+      end
+
+      case (packet.opcode)
+        OP_ACKNOWLEDGE: begin
+          if (psn_diff(packet.psn, qp.una_seen) >= 0) begin
+            acknowledge(qp, packet.psn);
+            note_una(qp, packet.psn);
+          end
+        end
+
+        OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE, OP_READ_RESPONSE_LAST,
+        OP_READ_RESPONSE_ONLY: begin
+          work = find_work(qp, packet.psn);
+          if (work == null) begin
+            if (qp.pending.size() == 0 ||
+                psn_diff(packet.psn, qp.pending[0].first_psn) < 0) begin
+              qp.duplicates++;
+              return;
+            end
+            fail($sformatf("QP %0d: READ response PSN %06x matches no READ", qp.qpn,
+                           packet.psn));
+            return;
+          end
+          if (work.wqe.op != WOP_READ) begin
+            fail($sformatf("QP %0d: READ response PSN %06x falls in a %0d WQE", qp.qpn,
+                           packet.psn, work.wqe.op));
+            return;
+          end
+          if (work.done || packet.psn != work.response_next ||
+              (packet.psn == work.first_psn && !earlier_reads_done(qp, work))) begin
+            qp.duplicates++;
+            return;
+          end
+          if (packet.psn == work.first_psn) begin
+            acknowledge(qp, packet.psn - 24'd1);
+          end
+          mtu = pmtu_bytes(qp.cfg.pmtu);
+          send_sges(work.wqe, sges);
+          scatter(qp, sges, longint'(psn_diff(packet.psn, work.first_psn)) * mtu,
+                  packet.payload);
+          work.response_next = packet.psn + 24'd1;
+          note_una(qp, packet.psn);
+          if (packet.psn == work.last_psn) begin
+            work.done = 1'b1;
+            acknowledge(qp, packet.psn);
+          end
+        end
+
+        OP_ATOMIC_ACKNOWLEDGE: begin
+          work = find_work(qp, packet.psn);
+          if (work == null || work.done || !earlier_reads_done(qp, work)) begin
+            qp.duplicates++;
+            return;
+          end
+          acknowledge(qp, packet.psn - 24'd1);
+          orig = {};
+          for (int i = 0; i < 8; i++) begin
+            orig.push_back(packet.atomic_orig[8*i+:8]);
+          end
+          send_sges(work.wqe, sges);
+          scatter(qp, sges, 0, orig);
+          work.done = 1'b1;
+          note_una(qp, packet.psn);
+          acknowledge(qp, packet.psn);
+        end
+
+        default: begin
+          fail($sformatf("QP %0d: opcode %02x is not a response", qp.qpn, packet.opcode));
+        end
+      endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Responder over a lossy link
+    // ------------------------------------------------------------------------
+    function void allow_nak(dn_model_qp qp, bit [7:0] syndrome);
+      dn_nak_t nak;
+      nak.psn      = qp.epsn;
+      nak.syndrome = syndrome;
+      nak.msn      = qp.msn;
+      qp.naks_allowed.push_back(nak);
+      qp.nak_pending = 1'b1;
+    endfunction
+
+    function bit recv_queue_empty(dn_model_qp qp);
+      return qp.rq_taken == qp.rq_doorbell;
+    endfunction
+
+    // A duplicate READ is answered from its ring entry, from its PSN to the
+    // end of the entry. The MSN of these responses is left unchecked.
+    function void respond_duplicate_read(dn_model_qp qp, dn_roce_packet request);
+      dn_model_read_entry entry;
+      dn_roce_packet      packet;
+      dn_bytes_t          data;
+      int unsigned        mtu;
+      int unsigned        skip;
+      int unsigned        count;
+      longint unsigned    offset;
+
+      entry = null;
+      foreach (qp.read_ring[i]) begin
+        if (psn_diff(request.psn, qp.read_ring[i].first_psn) >= 0 &&
+            psn_diff(request.psn, qp.read_ring[i].first_psn) < int'(qp.read_ring[i].count)) begin
+          entry = qp.read_ring[i];
+        end
+      end
+      if (entry == null) begin
+        fail($sformatf("QP %0d: duplicate READ at PSN %06x matches no ring entry", qp.qpn,
+                       request.psn));
+        return;
+      end
+      mtu    = pmtu_bytes(qp.cfg.pmtu);
+      skip   = int'(psn_diff(request.psn, entry.first_psn));
+      offset = longint'(skip) * mtu;
+      if (request.reth_va != entry.va + offset || request.reth_rkey != entry.rkey ||
+          request.reth_dmalen != 32'(entry.length - offset)) begin
+        fail($sformatf("QP %0d: READ resent at PSN %06x asks for %h+%0d, its entry holds %h+%0d from PSN %06x",
+                       qp.qpn, request.psn, request.reth_va, request.reth_dmalen, entry.va,
+                       entry.length, entry.first_psn));
+      end
+      data  = read_virtual(entry.rkey, entry.va + offset, entry.length - offset, ACC_REM_READ,
+                           1'b1, qp.cfg.pd);
+      count = entry.count - skip;
+      for (int unsigned i = 0; i < count; i++) begin
+        packet = skeleton(qp);
+        if (count == 1) begin
+          packet.opcode = OP_READ_RESPONSE_ONLY;
+        end else if (i == 0) begin
+          packet.opcode = OP_READ_RESPONSE_FIRST;
+        end else if (i == count - 1) begin
+          packet.opcode = OP_READ_RESPONSE_LAST;
+        end else begin
+          packet.opcode = OP_READ_RESPONSE_MIDDLE;
+        end
+        packet.psn           = request.psn + 24'(i);
+        packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
+        packet.aeth_msn      = qp.msn;
+        packet.msn_free      = 1'b1;
+        for (longint unsigned j = longint'(i) * mtu; j < data.size() &&
+             j < longint'(i + 1) * mtu; j++) begin
+          packet.payload.push_back(data[j]);
+        end
+        qp.expected_responses.push_back(packet);
+      end
+    endfunction
+
+    // Returns 1 when the packet is new and should be executed.
+    function bit responder_classify(dn_model_qp qp, dn_roce_packet packet);
+      int difference;
+      bit starts_receive;
+
+      difference = psn_diff(packet.psn, qp.epsn);
+      if (difference > 0) begin
+        if (!qp.nak_pending) begin
+          allow_nak(qp, 8'h60);
+          qp.seq_naks_sent++;
+        end
+        return 1'b0;
+      end
+      if (difference < 0) begin
+        qp.duplicates++;
+        if (packet.opcode == OP_READ_REQUEST) begin
+          respond_duplicate_read(qp, packet);
+        end else if (packet.opcode inside {OP_COMPARE_SWAP, OP_FETCH_ADD}) begin
+          fail($sformatf("QP %0d: duplicate atomic at PSN %06x is not modelled", qp.qpn,
+                         packet.psn));
+        end
+        return 1'b0;
+      end
+
+      // the expected PSN clears a pending NAK; RNR is decided on it again
+      qp.nak_pending = 1'b0;
+      starts_receive = packet.opcode inside {OP_SEND_FIRST, OP_SEND_ONLY, OP_SEND_ONLY_IMM,
+                                             OP_WRITE_ONLY_IMM} ||
+                       (packet.opcode == OP_WRITE_LAST_IMM);
+      if (starts_receive && recv_queue_empty(qp)) begin
+        allow_nak(qp, {3'b001, qp.cfg.min_rnr});
+        qp.rnr_naks_sent++;
+        return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1205,6 +1578,16 @@ package dn_model_pkg;
         qp.msn_at[packet.psn] = qp.msn;
         qp.expected_responses.push_back(packet);
       end
+      begin
+        dn_model_read_entry entry;
+        entry           = new();
+        entry.first_psn = request.psn;
+        entry.count     = count;
+        entry.va        = request.reth_va;
+        entry.rkey      = request.reth_rkey;
+        entry.length    = length;
+        qp.read_ring.push_back(entry);
+      end
       qp.epsn      = request.psn + 24'(count);
       qp.ack_count = 0;
     endfunction
@@ -1256,7 +1639,11 @@ package dn_model_pkg;
         fail($sformatf("QP %0d: request in state %0d", qp.qpn, qp.state));
         return;
       end
-      if (packet.psn != qp.epsn) begin
+      if (lossy) begin
+        if (!responder_classify(qp, packet)) begin
+          return;
+        end
+      end else if (packet.psn != qp.epsn) begin
         fail($sformatf("QP %0d: request PSN %06x, expected %06x; the model does not predict duplicates or sequence errors", qp.qpn, packet.psn, qp.epsn));
         return;
       end
@@ -1349,6 +1736,10 @@ package dn_model_pkg;
         return;
       end
       qp = qps[int'(packet.dqpn)];
+      if (qp.state == QPS_ERROR) begin
+        qp.dropped_in_error++;
+        return;
+      end
       if (packet.opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE,
                                 OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY,
                                 OP_ACKNOWLEDGE, OP_ATOMIC_ACKNOWLEDGE}) begin

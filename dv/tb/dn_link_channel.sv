@@ -30,6 +30,18 @@ module dn_link_channel
     longint unsigned due;
   } delayed_t;
 
+  // A value of -1 in opcode or psn matches any frame.
+  typedef struct {
+    int              opcode;
+    int unsigned     dqpn;
+    int              psn;
+    int unsigned     skip;
+    int unsigned     count;
+    bit              drop;
+    int unsigned     delay;
+    int unsigned     matched;
+  } match_rule_t;
+
   // --------------------------------------------------------------------------
   // Settings and counters
   // --------------------------------------------------------------------------
@@ -43,6 +55,9 @@ module dn_link_channel
   bit              drop_numbers[int unsigned];
   bit              keep_observed     = 0;
   dn_frame         observed[$];
+  bit              keep_delivered    = 0;
+  dn_frame         delivered[$];
+  match_rule_t     rules[$];
 
   longint unsigned cycle             = 0;
   longint unsigned frames_in         = 0;
@@ -51,8 +66,12 @@ module dn_link_channel
   longint unsigned duplicated        = 0;
   longint unsigned corrupted         = 0;
   longint unsigned released_held     = 0;
+  longint unsigned rule_dropped      = 0;
+  longint unsigned rule_delayed      = 0;
+  longint unsigned last_late_cycle   = 0;
 
   delayed_t        delay_queue[$];
+  delayed_t        late_queue[$];
   dn_frame         held;
   longint unsigned held_since        = 0;
   longint unsigned held_due          = 0;
@@ -96,6 +115,7 @@ module dn_link_channel
     duplicate_permille = 0;
     corrupt_permille   = 0;
     drop_numbers.delete();
+    rules = {};
   endfunction
 
   function automatic void set_impairments(int unsigned drop, int unsigned reorder,
@@ -114,6 +134,32 @@ module dn_link_channel
     drop_numbers[number] = 1'b1;
   endfunction
 
+  // Drops the frame that is the (skip + 1)th to match.
+  function automatic void drop_match(int opcode, int unsigned dqpn, int psn,
+                                     int unsigned skip = 0);
+    match_rule_t rule;
+    rule = '{opcode, dqpn, psn, skip, 1, 1'b1, 0, 0};
+    rules.push_back(rule);
+  endfunction
+
+  // Holds count matching frames, after the first skip, for cycles cycles
+  // each, while later frames pass them. A count of 0 holds every match.
+  function automatic void delay_match(int opcode, int unsigned dqpn, int psn,
+                                      int unsigned cycles, int unsigned skip = 0,
+                                      int unsigned count = 1);
+    match_rule_t rule;
+    rule = '{opcode, dqpn, psn, skip, count, 1'b0, cycles, 0};
+    rules.push_back(rule);
+  endfunction
+
+  // Frames that each rule has acted on so far
+  function automatic int unsigned rule_hits(int unsigned index);
+    if (index >= rules.size() || rules[index].matched <= rules[index].skip) begin
+      return 0;
+    end
+    return rules[index].matched - rules[index].skip;
+  endfunction
+
   function automatic void reseed(longint unsigned seed);
     random.reseed(seed);
   endfunction
@@ -124,7 +170,7 @@ module dn_link_channel
 
   function automatic bit idle();
     return (sink.frames.size() == 0) && (delay_queue.size() == 0) && (held == null) &&
-           source.idle();
+           (late_queue.size() == 0) && source.idle();
   endfunction
 
   task automatic wait_idle();
@@ -134,8 +180,9 @@ module dn_link_channel
   endtask
 
   function automatic void report(string name);
-    $display("%m %s: in %0d out %0d dropped %0d reordered %0d duplicated %0d corrupted %0d",
-             name, frames_in, source.frames_sent, dropped, reordered, duplicated, corrupted);
+    $display("%m %s: in %0d out %0d dropped %0d reordered %0d duplicated %0d corrupted %0d held by rule %0d",
+             name, frames_in, source.frames_sent, dropped, reordered, duplicated, corrupted,
+             rule_delayed);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -154,16 +201,65 @@ module dn_link_channel
     frame.data[position / 8] = frame.data[position / 8] ^ byte'(1 << (position % 8));
   endfunction
 
+  // Returns the first rule that takes this frame: 1 drop, 2 delay, 0 none.
+  function automatic int unsigned apply_rules(dn_frame frame, output int unsigned delay);
+    int unsigned bth;
+    bit [7:0]    opcode;
+    bit [23:0]   dqpn;
+    bit [23:0]   psn;
+
+    delay = 0;
+    if (rules.size() == 0 || frame.data.size() < 74) begin
+      return 0;
+    end
+    bth    = ({frame.data[12], frame.data[13]} == 16'h86dd) ? 62 : 42;
+    opcode = frame.data[bth];
+    dqpn   = {frame.data[bth+5], frame.data[bth+6], frame.data[bth+7]};
+    psn    = {frame.data[bth+9], frame.data[bth+10], frame.data[bth+11]};
+    foreach (rules[r]) begin
+      if ((rules[r].opcode >= 0 && opcode != 8'(rules[r].opcode)) ||
+          dqpn != 24'(rules[r].dqpn) ||
+          (rules[r].psn >= 0 && psn != 24'(rules[r].psn))) begin
+        continue;
+      end
+      if (rules[r].count != 0 && rules[r].matched >= rules[r].skip + rules[r].count) begin
+        continue;
+      end
+      rules[r].matched++;
+      if (rules[r].matched <= rules[r].skip) begin
+        continue;
+      end
+      delay = rules[r].delay;
+      return rules[r].drop ? 1 : 2;
+    end
+    return 0;
+  endfunction
+
   function automatic void impair(dn_frame arrived);
     dn_frame     frame;
     int unsigned number;
     bit          lose;
     bit          twice;
+    int unsigned action;
+    int unsigned delay;
 
     number = int'(frames_in);
     frames_in++;
     if (keep_observed) begin
       observed.push_back(arrived);
+    end
+    action = apply_rules(arrived, delay);
+    if (action == 1) begin
+      dropped++;
+      rule_dropped++;
+      return;
+    end
+    if (action == 2) begin
+      frame        = arrived.copy();
+      frame.number = number;
+      rule_delayed++;
+      late_queue.push_back('{frame, cycle + latency + delay});
+      return;
     end
     lose = drop_numbers.exists(number);
     lose = random.permille(drop_permille) || lose;
@@ -200,11 +296,20 @@ module dn_link_channel
     end
   endfunction
 
+  function automatic void deliver(dn_frame frame);
+    if (keep_delivered) begin
+      delivered.push_back(frame);
+    end
+    source.send_frame(frame);
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       delay_queue = {};
+      late_queue  = {};
       held        = null;
       observed    = {};
+      delivered   = {};
     end else begin
       while (sink.frames.size() > 0) begin
         impair(sink.frames.pop_front());
@@ -215,7 +320,15 @@ module dn_link_channel
         released_held++;
       end
       while (delay_queue.size() > 0 && delay_queue[0].due <= cycle) begin
-        source.send_frame(delay_queue.pop_front().frame);
+        deliver(delay_queue.pop_front().frame);
+      end
+      for (int i = 0; i < late_queue.size(); i++) begin
+        if (late_queue[i].due <= cycle) begin
+          last_late_cycle = cycle;
+          deliver(late_queue[i].frame);
+          late_queue.delete(i);
+          i--;
+        end
       end
     end
     cycle++;

@@ -300,6 +300,9 @@ package dn_roce_pkg;
     bit          ipv4_checksum_ok    = 0;
     bit          pad_to_minimum      = 0;
 
+    // A prediction whose AETH MSN the specification leaves open
+    bit          msn_free            = 0;
+
     function dn_roce_packet copy();
       dn_roce_packet other;
       other = new();
@@ -348,6 +351,7 @@ package dn_roce_pkg;
       other.atomic_compare      = atomic_compare;
       other.atomic_orig         = atomic_orig;
       other.payload             = payload;
+      other.msn_free            = msn_free;
       other.icrc                = icrc;
       other.icrc_override       = icrc_override;
       other.icrc_ok             = icrc_ok;

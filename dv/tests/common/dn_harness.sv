@@ -134,8 +134,23 @@ module dn_harness
   // ==========================================================================
   dn_board board;
 
+  bit lossy_board = 1'b0;
+
   function automatic void new_board();
     board = new(a.model, b.model);
+    if (lossy_board) begin
+      board.set_lossy();
+    end
+  endfunction
+
+  // Models follow what the link delivers, for tests that lose or hold frames.
+  function automatic void set_lossy();
+    lossy_board                = 1'b1;
+    link.a_to_b.keep_delivered = 1'b1;
+    link.b_to_a.keep_delivered = 1'b1;
+    if (board != null) begin
+      board.set_lossy();
+    end
   endfunction
 
   initial begin
@@ -164,7 +179,119 @@ module dn_harness
         end
       end
     end
+    while (board != null && board.lossy &&
+           (link.a_to_b.delivered.size() > 0 || link.b_to_a.delivered.size() > 0)) begin
+      if (link.a_to_b.delivered.size() > 0) begin
+        board.deliver(0, link.a_to_b.delivered.pop_front().data);
+      end
+      if (link.b_to_a.delivered.size() > 0) begin
+        board.deliver(1, link.b_to_a.delivered.pop_front().data);
+      end
+    end
   end
+
+  // ==========================================================================
+  // Meters on A's register and transmit ports
+  // ==========================================================================
+  typedef struct {
+    int unsigned     queue;
+    int unsigned     index;
+    longint unsigned cycle;
+  } dn_doorbell_t;
+
+  typedef struct {
+    bit [7:0]        opcode;
+    bit [23:0]       dqpn;
+    bit [23:0]       psn;
+    longint unsigned cycle;
+  } dn_frame_start_t;
+
+  localparam bit [19:0] DOORBELL_SQ = 20'h01000;
+
+  bit              meter_log       = 1'b0;
+  dn_doorbell_t    a_doorbells[$];
+  dn_frame_start_t a_frame_starts[$];
+  longint unsigned a_tx_bytes      = 0;
+  longint unsigned a_bytes_by_dqpn[int unsigned];
+  longint unsigned meter_start     = 0;
+
+  bit [19:0]       write_address[$];
+  bit [31:0]       write_data[$];
+  bit              a_in_frame      = 1'b0;
+  int unsigned     a_frame_dqpn    = 0;
+
+  // A doorbell is accepted in the cycle in which the later of its address and
+  // data handshakes completes.
+  always @(posedge clk) begin
+    if (rst) begin
+      write_address = {};
+      write_data    = {};
+    end else begin
+      if (a.axil_awvalid === 1'b1 && a.axil_awready === 1'b1) begin
+        write_address.push_back(a.axil_awaddr);
+      end
+      if (a.axil_wvalid === 1'b1 && a.axil_wready === 1'b1) begin
+        write_data.push_back(a.axil_wdata);
+      end
+      while (write_address.size() > 0 && write_data.size() > 0) begin
+        dn_doorbell_t doorbell;
+        bit [19:0]    address;
+        bit [31:0]    data;
+        address = write_address.pop_front();
+        data    = write_data.pop_front();
+        if (meter_log && address == DOORBELL_SQ) begin
+          doorbell.queue = int'(data[13:0]);
+          doorbell.index = int'(data[31:16]);
+          doorbell.cycle = cycle;
+          a_doorbells.push_back(doorbell);
+        end
+      end
+    end
+  end
+
+  // Each accepted beat is charged to the destination QP of its frame.
+  always @(posedge clk) begin
+    dn_frame_start_t start;
+    int unsigned     bth;
+    int unsigned     lanes;
+    if (rst) begin
+      a_in_frame = 1'b0;
+    end else if (a_tx_tvalid === 1'b1 && a_tx_tready === 1'b1) begin
+      if (!a_in_frame) begin
+        bth          = ({a_tx_tdata[12*8+:8], a_tx_tdata[13*8+:8]} == ETHERTYPE_IPV6) ?
+                       14 + IPV6_BYTES + UDP_BYTES : 14 + IPV4_BYTES + UDP_BYTES;
+        start.opcode = a_tx_tdata[8*bth+:8];
+        start.dqpn   = {a_tx_tdata[8*(bth+5)+:8], a_tx_tdata[8*(bth+6)+:8],
+                        a_tx_tdata[8*(bth+7)+:8]};
+        start.psn    = {a_tx_tdata[8*(bth+9)+:8], a_tx_tdata[8*(bth+10)+:8],
+                        a_tx_tdata[8*(bth+11)+:8]};
+        start.cycle  = cycle;
+        a_frame_dqpn = int'(start.dqpn);
+        if (meter_log) begin
+          a_frame_starts.push_back(start);
+        end
+      end
+      lanes = $countones(a_tx_tkeep);
+      a_tx_bytes += longint'(lanes);
+      if (a_bytes_by_dqpn.exists(a_frame_dqpn)) begin
+        a_bytes_by_dqpn[a_frame_dqpn] += longint'(lanes);
+      end else begin
+        a_bytes_by_dqpn[a_frame_dqpn] = longint'(lanes);
+      end
+      a_in_frame = !(a_tx_tlast === 1'b1);
+    end
+  end
+
+  // Restarts the byte counts; the logs are cleared by the caller.
+  function automatic void meter_begin();
+    a_tx_bytes  = 0;
+    a_bytes_by_dqpn.delete();
+    meter_start = cycle;
+  endfunction
+
+  function automatic longint unsigned meter_cycles();
+    return cycle - meter_start;
+  endfunction
 
   // ==========================================================================
   // Seeds

@@ -1,0 +1,265 @@
+// ----------------------------------------------------------------------------
+// dn_isolation.sv
+// Small-SEND latency beside 1 MiB WRITE streams
+// ----------------------------------------------------------------------------
+module dn_isolation
+  import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
+  import dn_model_pkg::*;
+#(
+  parameter string     NAME         = "top_isolation",
+  parameter string     FIGURE       = "isolation",
+  parameter bit [2:0]  SMALL_CLASS  = 3'd1,
+  parameter real       RATIO_LIMIT  = 1.5,
+  parameter bit        CHECK_RATE   = 1'b1
+) ();
+
+  // ==========================================================================
+  // Load and measurement
+  // ==========================================================================
+  localparam int unsigned     BIG_QPS         = 15;
+  localparam int unsigned     BIG_WQES        = 2;
+  localparam longint unsigned BIG_BYTES       = 1 << 20;
+  localparam longint unsigned SMALL_BYTES     = 64;
+  localparam int unsigned     IDLE_SAMPLES    = 40;
+  localparam int unsigned     LOADED_SAMPLES  = 100;
+  localparam int unsigned     GAP_MAX         = 127;
+  localparam int unsigned     SAMPLE_LIMIT    = 50_000;
+  localparam int unsigned     HOST_LATENCY    = 400;
+  localparam int unsigned     WARM_FRAMES     = 64;
+  localparam int unsigned     WARM_CYCLES     = 4000;
+  localparam int unsigned     LINE_MILLIBYTES = 78125;
+  localparam real             LINE_RATE       = 78.125;
+  localparam real             RATE_FRACTION   = 0.95;
+
+  localparam int unsigned     BIG_QPN_A       = 200;
+  localparam int unsigned     BIG_QPN_B       = 800;
+  localparam int unsigned     SMALL_QPN_A     = 300;
+  localparam int unsigned     SMALL_QPN_B     = 900;
+
+  dn_harness h ();
+
+  dn_model_region  small_source;
+  dn_model_region  small_target;
+  longint unsigned idle_latency[$];
+  longint unsigned loaded_latency[$];
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Nearest-rank percentile of a sample set.
+  function automatic longint unsigned percentile(longint unsigned samples[$], int unsigned pct);
+    longint unsigned sorted[$];
+    int unsigned     rank;
+    sorted = samples;
+    sorted.sort();
+    rank = (sorted.size() * pct + 99) / 100;
+    if (rank == 0) begin
+      rank = 1;
+    end
+    return sorted[rank - 1];
+  endfunction
+
+  // One signaled 64-byte SEND from the small QP, timed from the cycle its
+  // doorbell is accepted to the cycle the first beat of its frame is taken.
+  task automatic take_sample(output longint unsigned latency);
+    dn_send_wqe_t    wqe;
+    longint unsigned rung;
+    longint unsigned started;
+    bit              found;
+    int unsigned     waited;
+
+    wqe         = '{default: 0};
+    wqe.op      = WOP_SEND;
+    wqe.flags   = 8'h01;
+    wqe.num_sge = 1;
+    wqe.sge0    = h.sge_of(small_source, 0, SMALL_BYTES);
+    h.a.post_send(SMALL_QPN_A, wqe);
+
+    h.a_doorbells    = {};
+    h.a_frame_starts = {};
+    h.a.ring_sq(SMALL_QPN_A);
+
+    // doorbell record
+    found = 1'b0;
+    foreach (h.a_doorbells[i]) begin
+      if (h.a_doorbells[i].queue == SMALL_QPN_A) begin
+        rung  = h.a_doorbells[i].cycle;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      $error("%s: the SQ doorbell of QP %0d was not seen on the register port", NAME,
+             SMALL_QPN_A);
+      latency = 0;
+      return;
+    end
+
+    // first beat of the SEND
+    found  = 1'b0;
+    waited = 0;
+    while (!found) begin
+      foreach (h.a_frame_starts[i]) begin
+        if (h.a_frame_starts[i].dqpn == SMALL_QPN_B) begin
+          started = h.a_frame_starts[i].cycle;
+          found   = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        @(posedge h.clk);
+        waited++;
+        if (waited > SAMPLE_LIMIT) begin
+          $error("%s: the SEND of QP %0d was not sent within %0d cycles of its doorbell",
+                 NAME, SMALL_QPN_A, SAMPLE_LIMIT);
+          latency = 0;
+          return;
+        end
+      end
+    end
+    latency = started - rung;
+  endtask
+
+  task automatic take_samples(int unsigned count, ref longint unsigned samples[$]);
+    longint unsigned latency;
+    for (int unsigned n = 0; n < count; n++) begin
+      take_sample(latency);
+      samples.push_back(latency);
+      repeat (h.random.range(1, GAP_MAX)) @(posedge h.clk);
+      if (n % 16 == 15) begin
+        h.drain_cqs();
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  initial begin
+    dn_qp_config     cfg_a;
+    dn_qp_config     cfg_b;
+    dn_model_region  big_source;
+    dn_model_region  big_target[BIG_QPS];
+    dn_send_wqe_t    wqe;
+    dn_recv_wqe_t    rwqe;
+    longint unsigned idle_p99;
+    longint unsigned idle_median;
+    longint unsigned loaded_p99;
+    longint unsigned loaded_median;
+    real             ratio;
+    real             rate;
+    real             fraction;
+    bit              failed;
+
+    h.test_name      = NAME;
+    h.watchdog_limit = 1_500_000;
+    h.seed_from_simulator();
+
+    // 400-cycle host on both sides, the MAC at 200 Gb/s
+    h.a.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 0);
+    h.b.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 0);
+    h.link.a_to_b.sink.set_backpressure_rate(LINE_MILLIBYTES);
+
+    h.reset_for(8);
+    h.bring_up();
+    h.a.create_cq(1, 12);
+    h.b.create_cq(1, 12);
+
+    // 15 bulk QPs in class 0 and the small QP in its own class
+    for (int unsigned q = 0; q < BIG_QPS; q++) begin
+      cfg_a = h.pair_config(PMTU_4096, 1'b0, 24'(q * 7001), 24'(q * 13), 1);
+      cfg_b = h.pair_config(PMTU_4096, 1'b0, 24'(q * 13), 24'(q * 7001), 1);
+      cfg_a.class_id = 3'd0;
+      h.connect(BIG_QPN_A + q, BIG_QPN_B + q, cfg_a, cfg_b);
+    end
+    cfg_a = h.pair_config(PMTU_4096, 1'b0, 24'hff_ff00, 24'd5, 1);
+    cfg_b = h.pair_config(PMTU_4096, 1'b0, 24'd5, 24'hff_ff00, 1);
+    cfg_a.class_id = SMALL_CLASS;
+    h.connect(SMALL_QPN_A, SMALL_QPN_B, cfg_a, cfg_b);
+
+    // buffers; the small SENDs all carry the same bytes into one buffer
+    small_source = h.a.create_region(SMALL_BYTES);
+    small_target = h.b.create_region(SMALL_BYTES);
+    h.fill_region(0, small_source);
+    for (int unsigned n = 0; n < IDLE_SAMPLES + LOADED_SAMPLES; n++) begin
+      rwqe      = '{default: 0};
+      rwqe.sge0 = h.sge_of(small_target, 0, SMALL_BYTES);
+      h.b.post_recv(SMALL_QPN_B, rwqe);
+    end
+    h.b.ring_rq(SMALL_QPN_B);
+    big_source = h.a.create_region(BIG_BYTES);
+    h.fill_region(0, big_source);
+    for (int unsigned q = 0; q < BIG_QPS; q++) begin
+      big_target[q] = h.b.create_region(BIG_BYTES);
+    end
+
+    // idle latency, alone on the engine
+    h.meter_log = 1'b1;
+    take_samples(IDLE_SAMPLES, idle_latency);
+    idle_p99    = percentile(idle_latency, 99);
+    idle_median = percentile(idle_latency, 50);
+
+    // bulk load, measured once it is steady
+    for (int unsigned w = 0; w < BIG_WQES; w++) begin
+      for (int unsigned q = 0; q < BIG_QPS; q++) begin
+        wqe         = '{default: 0};
+        wqe.op      = WOP_WRITE;
+        wqe.flags   = 8'h01;
+        wqe.num_sge = 1;
+        wqe.sge0    = h.sge_of(big_source, 0, BIG_BYTES);
+        wqe.raddr   = big_target[q].base_va;
+        wqe.rkey    = big_target[q].key();
+        h.a.post_send(BIG_QPN_A + q, wqe);
+      end
+    end
+    for (int unsigned q = 0; q < BIG_QPS; q++) begin
+      h.a.ring_sq(BIG_QPN_A + q);
+    end
+    h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + WARM_FRAMES);
+    repeat (WARM_CYCLES) @(posedge h.clk);
+    h.meter_begin();
+    take_samples(LOADED_SAMPLES, loaded_latency);
+    rate          = real'(h.a_tx_bytes) / real'(h.meter_cycles());
+    fraction      = rate / LINE_RATE;
+    loaded_p99    = percentile(loaded_latency, 99);
+    loaded_median = percentile(loaded_latency, 50);
+
+    // The idle figure is the idle median, the stricter of the two readings
+    // of "idle latency".
+    ratio = real'(loaded_p99) / real'(idle_median);
+    $display("%s: idle latency median %0d p99 %0d cycles over %0d SENDs", NAME, idle_median,
+             idle_p99, IDLE_SAMPLES);
+    $display("%s: loaded latency median %0d p99 %0d cycles over %0d SENDs", NAME,
+             loaded_median, loaded_p99, LOADED_SAMPLES);
+    $display("%s: %0d frame bytes in %0d cycles, %0.2f bytes per cycle", NAME, h.a_tx_bytes,
+             h.meter_cycles(), rate);
+    $display("%s_p99_ratio = %0.2f", FIGURE, ratio);
+    if (CHECK_RATE) begin
+      $display("%s_throughput = %0.2f", FIGURE, fraction);
+    end
+
+    failed = 1'b0;
+    if (ratio > RATIO_LIMIT) begin
+      $error("%s: 99th-percentile latency is %0.2f times idle, above the limit of %0.1f", NAME,
+             ratio, RATIO_LIMIT);
+      failed = 1'b1;
+    end
+    if (CHECK_RATE && fraction < RATE_FRACTION) begin
+      $error("%s: throughput is %0.2f of line rate, below %0.2f", NAME, fraction,
+             RATE_FRACTION);
+      failed = 1'b1;
+    end
+
+    // The bulk WRITEs are left running; what was sent is checked.
+    h.drain_cqs();
+    h.board.report();
+    if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0)
+    begin
+      $error("%s: %0d mismatches", NAME, h.board.mismatches);
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule
