@@ -1,0 +1,155 @@
+# -----------------------------------------------------------------------------
+# synth.tcl
+# Synthesis of one top with gatesyn
+# -----------------------------------------------------------------------------
+lassign $argv top file_list sdc_file out_dir threads
+
+# =============================================================================
+# File list
+# =============================================================================
+# Reads -f, +incdir+ and +define+ lines, with paths from the run folder
+proc read_file_list {list_file} {
+    set channel [open $list_file r]
+    set lines   [split [read $channel] "\n"]
+    close $channel
+
+    foreach line $lines {
+        set line [string trim [regsub {//.*$} $line ""]]
+        if {$line eq ""} {
+            continue
+        }
+        if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+            read_file_list $nested
+        } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
+            foreach folder [split [string trimright $folders +] +] {
+                read_rtl -include $folder
+            }
+        } elseif {[regexp {^\+define\+(.+)$} $line -> names]} {
+            foreach name [split [string trimright $names +] +] {
+                read_rtl -define $name
+            }
+        } elseif {[string match {[-+]*} $line]} {
+            error "file list $list_file: option not handled: $line"
+        } else {
+            read_rtl $line
+        }
+    }
+}
+
+# =============================================================================
+# Libraries
+# =============================================================================
+set_thread_count $threads
+
+# The first Liberty file sets the units, so the cells come before the macros
+foreach library $env(SYNTH_LIBS) {
+    read_liberty $library
+}
+foreach lef $env(SYNTH_LEFS) {
+    read_lef $lef
+}
+foreach pattern $env(SYNTH_DONT_USE) {
+    set_dont_use $pattern
+}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+
+# =============================================================================
+# Design
+# =============================================================================
+read_rtl -top $top -language 1364-2005 -ignore_assertions
+foreach name $env(SYNTH_DEFINES) {
+    read_rtl -define $name
+}
+foreach folder $env(SYNTH_INCLUDES) {
+    read_rtl -include $folder
+}
+read_file_list $file_list
+
+# Stored values stay in their polarity, for the equivalence check
+set_design_rules -same_polarity
+set_reset_inputs $env(SYNTH_RESET)
+set_memory_limit $env(SYNTH_MEMORY_LIMIT)
+read_sdc $sdc_file
+
+synthesize -stages $out_dir/stages
+
+# =============================================================================
+# Reports
+# =============================================================================
+write_netlist $out_dir/$top.v
+report_results                    > $out_dir/results.txt
+report_design_area                > $out_dir/area.txt
+report_cell_usage                 > $out_dir/cells.txt
+report_memories                   > $out_dir/memories.txt
+report_estimate -path_count 4     > $out_dir/estimate.txt
+report_checks -path_count 5       > $out_dir/paths.txt
+report_checks -path_count 100 -format end > $out_dir/endpoints.txt
+report_check_types                > $out_dir/limits.txt
+report_self_check                 > $out_dir/self_check.txt
+
+# =============================================================================
+# Summary
+# =============================================================================
+# Five worst paths by the layout estimate and under ideal clocks, with their
+# depth in cells
+proc read_lines {file_name} {
+    set channel [open $file_name r]
+    set lines   [split [read $channel] "\n"]
+    close $channel
+    return $lines
+}
+
+# Paths of the estimate, whose first cell is the start register or the
+# buffer of the start port
+set estimate_slack none
+set estimate_paths {}
+foreach line [concat [read_lines $out_dir/estimate.txt] {{}}] {
+    if {[regexp {^Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$} $line -> start end slack]} {
+        set depth -1
+        if {$estimate_slack eq "none" || $slack < $estimate_slack} {
+            set estimate_slack $slack
+        }
+    } elseif {[regexp {^\s+[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+[0-9]+\s+\S+ \(} $line]} {
+        incr depth
+    } elseif {$line eq "" && [info exists depth]} {
+        lappend estimate_paths [list $slack $depth $start $end]
+        unset depth
+    }
+}
+set estimate_paths [lrange [lsort -real -index 0 $estimate_paths] 0 4]
+
+set paths {}
+foreach line [read_lines $out_dir/paths.txt] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} {
+        set depth 0
+    } elseif {[regexp {^Startpoint (\S+),} $line -> start]} {
+    } elseif {[string match "* -> *" $line]} {
+        incr depth
+    } elseif {[regexp {arrival at} $line]} {
+        lappend paths [list $slack $depth $start $end]
+    }
+}
+
+set results [dict create]
+foreach line [read_lines $out_dir/results.txt] {
+    if {[regexp {^(cells|registers|area|worst slack) (\S+)$} $line -> name value]} {
+        dict set results $name $value
+    }
+}
+
+set channel [open $out_dir/summary.txt w]
+puts $channel [format "%-22s %s" top $top]
+puts $channel [format "%-22s %s" cells [dict get $results cells]]
+puts $channel [format "%-22s %s" registers [dict get $results registers]]
+puts $channel [format "%-22s %s" "area (um2)" [dict get $results area]]
+puts $channel [format "%-22s %s" "slack estimate (ps)" $estimate_slack]
+puts $channel [format "%-22s %s" "slack ideal (ps)" [dict get $results "worst slack"]]
+foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal clocks" $paths] {
+    puts $channel ""
+    puts $channel "Worst paths $title"
+    puts $channel [format "%-10s %5s  %-40s %s" slack depth start end]
+    foreach path $list {
+        puts $channel [format "%-10s %5d  %-40s %s" {*}$path]
+    }
+}
+close $channel
