@@ -1,0 +1,203 @@
+# -----------------------------------------------------------------------------
+# Makefile
+# Lint, test and elaboration of Dulnain-RNIC
+# -----------------------------------------------------------------------------
+
+SHELL                := /bin/bash
+.SHELLFLAGS          := -eu -o pipefail -c
+.DEFAULT_GOAL        := ci
+
+JOBS                 ?= $(shell nproc)
+BUILD                := build
+TOP                  := dn_rnic
+BUILDS               := dn_rnic dn_rnic_no_atomic dn_rnic_no_srq dn_rnic_no_rate_limit
+CI_TARGETS           := lint test elab
+
+TEST_LIST            := dv/tests.mk
+KNOWN_ISSUES         := doc/known_issues.rst
+KNOWN_LIST           := $(BUILD)/test/known_issues.txt
+TEST_TIMEOUT         := 180
+VERILATOR_TIMEOUT    := 1800
+
+VENV                 := $(BUILD)/venv
+PYTHON               := $(VENV)/bin/python
+PYTHON_PACKAGES      := docutils==0.21.2 scapy==2.8.0
+
+include tools/tools.mk
+-include $(TEST_LIST)
+
+.PHONY: ci lint elab test test-runs test-verilator model venv check-tools versions clean FORCE
+
+# =============================================================================
+# CI
+# =============================================================================
+# Targets run in order and the first failure stops the run.
+ci:
+	@for target in $(CI_TARGETS); do \
+	    echo "==== make $$target"; \
+	    $(MAKE) --no-print-directory $$target || { echo "ci: make $$target failed" >&2; exit 1; }; \
+	done
+
+check-tools:
+	@for tool in $(TOOLS_FOR_CI) $(VERILATOR) slang verible-verilog-format python3; do \
+	    command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+versions:
+	@$(TOOLS_VERSIONS)
+	@slang --version
+	@verible-verilog-format --version
+	@rumur --version
+	@tshark --version | head -n 1
+
+# =============================================================================
+# Lint
+# =============================================================================
+LINT_WAIVERS         := $(wildcard rtl/lint/*.vlt)
+SLANG_OPTIONS        := rtl/lint/slang.f
+
+lint:
+	@$(MAKE) --no-print-directory --output-sync=target -j$(JOBS) $(addprefix lint-,$(BUILDS))
+
+lint-%: FORCE
+	@test -f rtl/$*.f || { echo "lint: rtl/$*.f is missing" >&2; exit 1; }
+	@mkdir -p $(BUILD)/lint/$*
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/$*.f \
+	    > $(BUILD)/lint/$*/verilator.log 2>&1 \
+	    || { cat $(BUILD)/lint/$*/verilator.log; echo "lint: $* fails Verilator" >&2; exit 1; }
+	@slang --std 1364-2005 -Weverything -Werror --error-limit 0 --top $(TOP) \
+	    -f $(SLANG_OPTIONS) -f rtl/$*.f \
+	    > $(BUILD)/lint/$*/slang.log 2>&1 \
+	    || { cat $(BUILD)/lint/$*/slang.log; echo "lint: $* fails slang" >&2; exit 1; }
+	@echo "lint: $* clean"
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+elab:
+	@$(MAKE) --no-print-directory --output-sync=target -j$(JOBS) $(addprefix elab-,$(BUILDS))
+
+elab-%: BUILD_LIST = rtl/$*.f
+elab-%: ELAB_DIR = $(BUILD)/elab/$*
+elab-%: FORCE
+	@test -f $(BUILD_LIST) || { echo "elab: $(BUILD_LIST) is missing" >&2; exit 1; }
+	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
+	@$(ELAB_RUN) > $(ELAB_DIR)/elab.log 2>&1 \
+	    || { cat $(ELAB_DIR)/elab.log; echo "elab: $* refused" >&2; exit 1; }
+	@grep -qF '$(ELAB_PASS_TEXT)' $(ELAB_DIR)/run.json \
+	    || { echo "elab: $* run record does not say pass" >&2; exit 1; }
+	@if grep -vE '$(ELAB_LOG_REGEX)' $(ELAB_DIR)/elab.log; then \
+	    echo "elab: $* log holds the lines above, which the flow does not accept" >&2; exit 1; \
+	fi
+	@if [ ! -f $(ELAB_INIT_LIST) ] || [ -s $(ELAB_INIT_LIST) ]; then \
+	    cat $(ELAB_INIT_LIST) 2>/dev/null; \
+	    echo "elab: $* has registers with start values, or no list of them" >&2; exit 1; \
+	fi
+	@echo "elab: $* clean"
+
+# =============================================================================
+# Python packages
+# =============================================================================
+venv:
+	@if [ "$$(cat $(VENV)/packages.txt 2>/dev/null)" != "$(PYTHON_PACKAGES)" ]; then \
+	    rm -rf $(VENV); \
+	    python3 -m venv $(VENV); \
+	    $(VENV)/bin/pip install --quiet --disable-pip-version-check $(PYTHON_PACKAGES); \
+	    echo "$(PYTHON_PACKAGES)" > $(VENV)/packages.txt; \
+	fi
+
+# =============================================================================
+# Tests
+# =============================================================================
+TESTS                := $(UNIT_TESTS) $(TOP_TESTS)
+test_dir             =  $(if $(filter $(1),$(UNIT_TESTS)),dv/unit/$(1),dv/tests/$(1))
+test_dut             =  $(or $($(1).dut),$(if $(filter $(1),$(TOP_TESTS)),$(TOP)))
+TEST_RUNS            := $(foreach test,$(TESTS),$(addprefix $(test)-,$($(test).seeds)))
+TEST_RESULTS         := $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TEST_RUNS)))
+
+UNLISTED_TESTS       := $(filter-out $(UNIT_TESTS),$(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))) \
+                        $(filter-out $(TOP_TESTS),$(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f)))
+UNSEEDED_TESTS       := $(foreach test,$(TESTS),$(if $($(test).seeds),,$(test)))
+NO_DUT_TESTS         := $(foreach test,$(UNIT_TESTS),$(if $($(test).dut),,$(test)))
+TWICE_TESTS          := $(shell printf '%s\n' $(TESTS) | sort | uniq -d)
+TEST_MODULES         := $(foreach test,$(TESTS),$(addprefix $(test):,$(filter-out none,$(call test_dut,$(test)))))
+
+define TEST_RULE
+$(BUILD)/test/$(1)-$(2)/result: TEST_NAME = $(1)
+$(BUILD)/test/$(1)-$(2)/result: TEST_SEED = $(2)
+$(BUILD)/test/$(1)-$(2)/result: TEST_DIR = $(call test_dir,$(1))
+$(BUILD)/test/$(1)-$(2)/result: TEST_DUT = $(call test_dut,$(1))
+$(BUILD)/test/$(1)-$(2)/result: TEST_PLUSARGS = $$($(1).plusargs)
+$(BUILD)/test/$(1)-$(2)/result: export TEST_CHECK = $$($(1).check)
+$(BUILD)/test/$(1)-$(2)/result: RUN_TIMEOUT = $(or $($(1).timeout),$(TEST_TIMEOUT))
+endef
+$(foreach test,$(TESTS),$(foreach seed,$($(test).seeds),$(eval $(call TEST_RULE,$(test),$(seed)))))
+
+test: venv
+	@test -f $(TEST_LIST) || { echo "test: $(TEST_LIST) is missing" >&2; exit 1; }
+	@test -n "$(strip $(TESTS))" || { echo "test: $(TEST_LIST) lists no test" >&2; exit 1; }
+	@test -z "$(strip $(TWICE_TESTS))" || { echo "test: listed twice: $(TWICE_TESTS)" >&2; exit 1; }
+	@test -z "$(strip $(UNSEEDED_TESTS))" || { echo "test: no seeds for $(UNSEEDED_TESTS)" >&2; exit 1; }
+	@test -z "$(strip $(NO_DUT_TESTS))" || { echo "test: no design module for $(NO_DUT_TESTS)" >&2; exit 1; }
+	@test -z "$(strip $(UNLISTED_TESTS))" || { echo "test: not in $(TEST_LIST): $(UNLISTED_TESTS)" >&2; exit 1; }
+	@for pair in $(TEST_MODULES); do \
+	    grep -rqE "^\s*module\s+$${pair#*:}\b" rtl \
+	        || { echo "test: $${pair%%:*} names $${pair#*:}, which no file under rtl declares" >&2; exit 1; }; \
+	done
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/summary.txt
+	@$(PYTHON) dv/known_issues.py $(KNOWN_ISSUES) $(TESTS) > $(KNOWN_LIST)
+	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
+	@passed=0; failed=0; expected=0; \
+	for run in $(TEST_RUNS); do \
+	    verdict=$$(cat $(BUILD)/test/$$run/result 2>/dev/null || echo NONE); \
+	    case $$verdict in \
+	        PASS) passed=$$((passed + 1)) ;; \
+	        XFAIL) passed=$$((passed + 1)); expected=$$((expected + 1)) ;; \
+	        *) failed=$$((failed + 1)) ;; \
+	    esac; \
+	done; \
+	if [ $$expected -gt 0 ]; then \
+	    echo "$$expected runs failed as $(KNOWN_ISSUES) expects (XFAIL) and count as passed"; \
+	fi; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
+	test $$failed -eq 0
+
+test-runs: $(TEST_RESULTS)
+
+$(TEST_RESULTS): FORCE
+	@TEST_TIMEOUT=$(RUN_TIMEOUT) \
+	    SIM_FAIL_REGEX='$(SIM_FAIL_REGEX)' \
+	    KNOWN_LIST=$(abspath $(KNOWN_LIST)) \
+	    PATH=$(abspath $(VENV))/bin:$$PATH \
+	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(@D) -- $(SIM_RUN)
+
+# One test under Verilator, with the first listed seed unless SEED is given
+test-verilator: TEST_NAME = $(NAME)
+test-verilator: TEST_SEED = $(or $(SEED),$(firstword $($(NAME).seeds)))
+test-verilator: TEST_DIR = $(call test_dir,$(NAME))
+test-verilator: TEST_PLUSARGS = $($(NAME).plusargs)
+test-verilator:
+	@test -n "$(NAME)" || { echo "test-verilator: give NAME=test" >&2; exit 1; }
+	@test -n "$(filter $(NAME),$(TESTS))" || { echo "test-verilator: $(NAME) is not in $(TEST_LIST)" >&2; exit 1; }
+	@TEST_TIMEOUT=$(VERILATOR_TIMEOUT) \
+	    SIM_FAIL_REGEX='$(VERILATOR_FAIL_REGEX)' \
+	    KNOWN_LIST=/dev/null \
+	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(BUILD)/verilator/$(NAME)-$(TEST_SEED) -- \
+	    bash -c '$(VERILATOR_BUILD) > build.log 2>&1 && $(VERILATOR_RUN)'
+	@grep -qx PASS $(BUILD)/verilator/$(NAME)-$(TEST_SEED)/result
+
+# =============================================================================
+# Protocol models, outside CI
+# =============================================================================
+ifneq ($(wildcard dv/murphi/model.mk),)
+include dv/murphi/model.mk
+else
+model:
+	@echo "model: dv/murphi/model.mk is missing" >&2; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/verilator
+
+FORCE:

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# -----------------------------------------------------------------------------
+# run_test.sh
+# Runs one test seed and judges its log
+# -----------------------------------------------------------------------------
+
+set -uo pipefail
+
+name=$1
+seed=$2
+test_dir=$3
+run_dir=$4
+shift 5
+
+root=$(pwd)
+start=$(date +%s.%N)
+
+# Fresh folder that sees the repository
+rm -rf "$run_dir"
+mkdir -p "$run_dir"
+for entry in "$root"/*; do
+    case ${entry##*/} in
+        build) ;;
+        *) ln -s "$entry" "$run_dir/${entry##*/}" ;;
+    esac
+done
+cd "$run_dir"
+
+# Simulate
+reason=""
+if [ ! -f "$root/$test_dir/files.f" ]; then
+    reason="$test_dir/files.f is missing"
+else
+    timeout --kill-after=10 "$TEST_TIMEOUT" "$@" > sim.log 2>&1 < /dev/null
+    status=$?
+    if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+        reason="timed out after ${TEST_TIMEOUT} s"
+    elif [ $status -ne 0 ]; then
+        reason="simulator exited $status"
+    elif grep -qE -- "$SIM_FAIL_REGEX|FAIL" sim.log; then
+        reason="log reports a failure"
+    elif ! grep -qE '^PASS([^[:alnum:]_]|$)' sim.log; then
+        reason="log has no PASS line"
+    fi
+fi
+
+# Optional decode step on what the test wrote
+if [ -z "$reason" ] && [ -n "${TEST_CHECK:-}" ]; then
+    timeout --kill-after=10 "$TEST_TIMEOUT" bash -c "$TEST_CHECK" > check.log 2>&1 < /dev/null \
+        || reason="check failed (check.log)"
+fi
+
+# Verdict against the known-issues list
+if [ ! -r "$KNOWN_LIST" ]; then
+    verdict=FAIL
+    reason="${reason:+$reason, }no list of known issues"
+elif grep -qxF -- "$name" "$KNOWN_LIST"; then
+    if [ -z "$reason" ]; then
+        verdict=XPASS
+        reason="listed as a known issue but passed"
+    else
+        verdict=XFAIL
+    fi
+elif [ -z "$reason" ]; then
+    verdict=PASS
+else
+    verdict=FAIL
+fi
+
+echo "$verdict" > result
+elapsed=$(echo "$(date +%s.%N) $start" | awk '{ printf "%.1f", $1 - $2 }')
+line=$(printf '%-36s seed %-6s %-5s %7s s' "$name" "$seed" "$verdict" "$elapsed")
+[ -n "$reason" ] && line="$line  $reason ($run_dir)"
+echo "$line"

@@ -1,0 +1,186 @@
+# -----------------------------------------------------------------------------
+# tests.mk
+# Test list with each test's seeds
+# -----------------------------------------------------------------------------
+# A unit test runs dv/unit/NAME and names in NAME.dut the design modules that
+# start from a random state, or none for testbench models alone. A top-level
+# test runs dv/tests/NAME, with dn_rnic as its design unless NAME.dut says
+# otherwise. NAME.timeout in seconds, NAME.plusargs and NAME.check, a command
+# run in the test's folder after a pass, are optional.
+
+# =============================================================================
+# Testbench models
+# =============================================================================
+UNIT_TESTS                  += bfm_axi_mem
+bfm_axi_mem.seeds           := 1 2
+bfm_axi_mem.dut             := none
+
+UNIT_TESTS                  += bfm_axil
+bfm_axil.seeds              := 1 2
+bfm_axil.dut                := none
+
+UNIT_TESTS                  += bfm_frames
+bfm_frames.seeds            := 1 2
+bfm_frames.dut              := none
+
+UNIT_TESTS                  += bfm_link
+bfm_link.seeds              := 1 2
+bfm_link.dut                := none
+
+# =============================================================================
+# Common blocks
+# =============================================================================
+UNIT_TESTS                  += common_bitmap_find
+common_bitmap_find.seeds    := 1 2 3
+common_bitmap_find.dut      := dn_bitmap_find
+
+UNIT_TESTS                  += common_cell_alloc
+common_cell_alloc.seeds     := 1 2 3
+common_cell_alloc.dut       := dn_cell_alloc
+
+UNIT_TESTS                  += common_fifo
+common_fifo.seeds           := 1 2 3
+common_fifo.dut             := dn_fifo
+
+UNIT_TESTS                  += common_fifo_macro
+common_fifo_macro.seeds     := 1 2 3
+common_fifo_macro.dut       := dn_fifo
+
+UNIT_TESTS                  += common_icrc
+common_icrc.seeds           := 1 2 3
+common_icrc.dut             := dn_icrc
+
+UNIT_TESTS                  += common_park
+common_park.seeds           := 1 2 3
+common_park.dut             := dn_park
+
+UNIT_TESTS                  += common_ram
+common_ram.seeds            := 1 2 3
+common_ram.dut              := dn_ram_sp dn_ram_1r1w
+
+UNIT_TESTS                  += common_ram_macro
+common_ram_macro.seeds      := 1 2 3
+common_ram_macro.dut        := dn_ram_sp dn_ram_1r1w
+
+UNIT_TESTS                  += common_rr_arb
+common_rr_arb.seeds         := 1 2 3
+common_rr_arb.dut           := dn_rr_arb
+
+UNIT_TESTS                  += common_skid
+common_skid.seeds           := 1 2 3
+common_skid.dut             := dn_skid
+
+# =============================================================================
+# Units
+# =============================================================================
+UNIT_TESTS                  += build
+build.seeds                 := 1 2 3
+build.dut                   := dn_build
+build.plusargs              := +pcap=frames.pcap
+build.check                 := python dv/unit/build/check_pcap.py frames.pcap
+
+UNIT_TESTS                  += cqe
+cqe.seeds                   := 1 2 3
+cqe.dut                     := dn_cqe
+
+UNIT_TESTS                  += csr
+csr.seeds                   := 1 2 3
+csr.dut                     := dn_csr
+
+UNIT_TESTS                  += db
+db.seeds                    := 1 2 3
+db.dut                      := dn_db
+
+UNIT_TESTS                  += dma
+dma.seeds                   := 1 2 3
+dma.dut                     := dn_dma
+
+UNIT_TESTS                  += key
+key.seeds                   := 1 2 3
+key.dut                     := dn_key
+
+UNIT_TESTS                  += pbuf
+pbuf.seeds                  := 1 2 3
+pbuf.dut                    := dn_pbuf
+
+UNIT_TESTS                  += qpc
+qpc.seeds                   := 1 2 3
+qpc.dut                     := dn_qpc
+
+UNIT_TESTS                  += rel
+rel.seeds                   := 1 2 3
+rel.dut                     := dn_rel
+
+UNIT_TESTS                  += resp
+resp.seeds                  := 1 2 3
+resp.dut                    := dn_resp
+
+UNIT_TESTS                  += rxp
+rxp.seeds                   := 1 2 3
+rxp.dut                     := dn_rxp
+
+UNIT_TESTS                  += sched
+sched.seeds                 := 1 2 3
+sched.dut                   := dn_sched
+
+UNIT_TESTS                  += wqe
+wqe.seeds                   := 1 2 3
+wqe.dut                     := dn_wqe
+
+# =============================================================================
+# Top-level tests
+# =============================================================================
+TOP_TESTS                   += model_loopback
+model_loopback.seeds        := 1 2 3
+model_loopback.dut          := none
+
+TOP_TESTS                   += top_smoke
+top_smoke.seeds             := 1 2 3
+
+TOP_TESTS                   += top_send_write_read
+top_send_write_read.seeds   := 1 2
+
+TOP_TESTS                   += top_write_then_read
+top_write_then_read.seeds   := 1 2
+
+TOP_TESTS                   += top_read_depth
+top_read_depth.seeds        := 1 2
+
+TOP_TESTS                   += top_modify_active
+top_modify_active.seeds     := 1 2
+
+TOP_TESTS                   += top_set_collide
+top_set_collide.seeds       := 1 2
+
+TOP_TESTS                   += top_ctx_thrash
+top_ctx_thrash.seeds        := 1 2
+
+TOP_TESTS                   += top_fence_read
+top_fence_read.seeds        := 1 2
+
+TOP_TESTS                   += top_budget_wakeup
+top_budget_wakeup.seeds     := 1 2
+
+TOP_TESTS                   += top_late_ack
+top_late_ack.seeds          := 1 2
+
+TOP_TESTS                   += top_read_loss
+top_read_loss.seeds         := 1 2
+
+TOP_TESTS                   += top_rnr_retry
+top_rnr_retry.seeds         := 1 2
+
+TOP_TESTS                   += top_error_flush
+top_error_flush.seeds       := 1 2
+
+TOP_TESTS                   += top_line_rate
+top_line_rate.seeds         := 1
+
+TOP_TESTS                   += top_shares
+top_shares.seeds            := 1
+
+TOP_TESTS                   += top_isolation_across
+top_isolation_across.seeds  := 1
+
+TOP_TESTS                   += top_isolation_within
+top_isolation_within.seeds  := 1
