@@ -17,9 +17,8 @@ listed test that passes fails ``make test``.
    * - Item
      - Test
      - Reason
-   * - Units not yet built
-     -
-     - The register file, doorbell manager, context cache, WQE prefetcher, key
-       cache, scheduler, payload buffer, DMA engine, builder, receive parser,
-       responder, requester reliability and completion engine are being built
-       against the fixed interfaces of the microarchitecture document.
+   * - Responder parks committed packets in one queue, not per QP
+     - ``resp_park``
+     - A slow key or receive WQE fetch of one QP stalls placement for every QP,
+       which breaks the rule that the receive path never waits on one QP's
+       condition (architecture, section 9).

@@ -115,6 +115,11 @@ UNIT_TESTS                  += resp
 resp.seeds                  := 1 2 3
 resp.dut                    := dn_resp
 
+UNIT_TESTS                  += resp_park
+resp_park.seeds             := 1
+resp_park.dut               := dn_resp
+resp_park.plusargs          := +park
+
 UNIT_TESTS                  += rxp
 rxp.seeds                   := 1 2 3
 rxp.dut                     := dn_rxp

@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // dn_rel_chk.sv
-// Reliability handshakes, retirement order and PSN checks
+// Reliability handshakes, retirement order, write bursts
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
@@ -22,6 +22,19 @@ module dn_rel_chk (
     input wire                     m_relerr_valid,
     input wire                     m_relerr_ready,
     input wire [    `DN_CPL_W-1:0] m_relerr_data,
+    input wire                     m_lwrd_valid,
+    input wire                     m_lwrd_ready,
+    input wire [ `DN_WRDREQ_W-1:0] m_lwrd_data,
+    input wire                     m_lkey_valid,
+    input wire                     m_lkey_ready,
+    input wire [   `DN_KREQ_W-1:0] m_lkey_data,
+    input wire                     m_rxrd_rel_valid,
+    input wire                     m_rxrd_rel_ready,
+    input wire [   `DN_RXRD_W-1:0] m_rxrd_rel_data,
+    input wire                     m_relwr_valid,
+    input wire                     m_relwr_ready,
+    input wire [ `DN_WRBEAT_W-1:0] m_relwr_data,
+    input wire                     m_rxdone_rel_valid,
     input wire                     s_dynfill_valid,
     input wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
     input wire                     s_dyngather_valid,
@@ -48,6 +61,38 @@ module dn_rel_chk (
   assert property (hold(m_scpl_valid, m_scpl_ready, m_scpl_data));
   a_relerr_hold :
   assert property (hold(m_relerr_valid, m_relerr_ready, m_relerr_data));
+  a_lwrd_hold :
+  assert property (hold(m_lwrd_valid, m_lwrd_ready, m_lwrd_data));
+  a_lkey_hold :
+  assert property (hold(m_lkey_valid, m_lkey_ready, m_lkey_data));
+  a_rxrd_hold :
+  assert property (hold(m_rxrd_rel_valid, m_rxrd_rel_ready, m_rxrd_rel_data));
+  a_relwr_hold :
+  assert property (hold(m_relwr_valid, m_relwr_ready, m_relwr_data));
+
+  // a write burst is one to four beats inside 512 bytes, LAST on its last
+  int burst_left_reg = 0;
+  wire relwr_take = m_relwr_valid && m_relwr_ready;
+  wire [2:0] burst_beats = m_relwr_data[`DN_WRBEAT_BEATS];
+  wire [63:0] burst_address = m_relwr_data[`DN_WRBEAT_ADDR];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      burst_left_reg <= 0;
+    end else if (relwr_take) begin
+      burst_left_reg <= (burst_left_reg == 0 ? int'(burst_beats) : burst_left_reg) - 1;
+    end
+  end
+
+  a_burst_shape :
+  assert property (@(posedge clk) disable iff (rst) relwr_take && burst_left_reg == 0 |->
+      burst_beats >= 3'd1 && burst_beats <= 3'd4 && burst_address[6:0] == 7'd0 &&
+      {1'b0, burst_address[8:7]} + burst_beats <= 4'd4);
+
+  a_burst_last :
+  assert property (@(posedge clk) disable iff (rst) relwr_take |->
+      m_relwr_data[`DN_WRBEAT_LAST] == ((burst_left_reg == 0 ? int'(burst_beats) : burst_left_reg)
+      == 1));
 
   bit reset_edge_reg = 1'b0;
 
@@ -56,7 +101,8 @@ module dn_rel_chk (
   a_reset_quiet :
   assert property (@(posedge clk)
     rst && reset_edge_reg |-> !s_rxrsp_ready && !s_wpsn_ready && !m_rcmd_valid &&
-      !m_scpl_valid && !m_relerr_valid);
+      !m_scpl_valid && !m_relerr_valid && !m_lwrd_valid && !m_lkey_valid && !m_rxrd_rel_valid &&
+      !m_relwr_valid && !m_rxdone_rel_valid);
 
   // the gather answer is zero outside its cycle
   a_gather_quiet :
@@ -120,26 +166,39 @@ module dn_rel_chk (
 endmodule
 
 bind dn_rel dn_rel_chk chk (
-    .clk              (clk),
-    .rst              (rst),
-    .s_rxrsp_valid    (s_rxrsp_valid),
-    .s_rxrsp_ready    (s_rxrsp_ready),
-    .s_rxrsp_data     (s_rxrsp_data),
-    .s_wpsn_valid     (s_wpsn_valid),
-    .s_wpsn_ready     (s_wpsn_ready),
-    .s_wpsn_data      (s_wpsn_data),
-    .m_rcmd_valid     (m_rcmd_valid),
-    .m_rcmd_ready     (m_rcmd_ready),
-    .m_rcmd_data      (m_rcmd_data),
-    .m_scpl_valid     (m_scpl_valid),
-    .m_scpl_ready     (m_scpl_ready),
-    .m_scpl_data      (m_scpl_data),
-    .m_relerr_valid   (m_relerr_valid),
-    .m_relerr_ready   (m_relerr_ready),
-    .m_relerr_data    (m_relerr_data),
-    .s_dynfill_valid  (s_dynfill_valid),
-    .s_dynfill_data   (s_dynfill_data),
-    .s_dyngather_valid(s_dyngather_valid),
-    .m_gather_data    (m_gather_data),
-    .s_qperr_valid    (s_qperr_valid)
+    .clk               (clk),
+    .rst               (rst),
+    .s_rxrsp_valid     (s_rxrsp_valid),
+    .s_rxrsp_ready     (s_rxrsp_ready),
+    .s_rxrsp_data      (s_rxrsp_data),
+    .s_wpsn_valid      (s_wpsn_valid),
+    .s_wpsn_ready      (s_wpsn_ready),
+    .s_wpsn_data       (s_wpsn_data),
+    .m_rcmd_valid      (m_rcmd_valid),
+    .m_rcmd_ready      (m_rcmd_ready),
+    .m_rcmd_data       (m_rcmd_data),
+    .m_scpl_valid      (m_scpl_valid),
+    .m_scpl_ready      (m_scpl_ready),
+    .m_scpl_data       (m_scpl_data),
+    .m_relerr_valid    (m_relerr_valid),
+    .m_relerr_ready    (m_relerr_ready),
+    .m_relerr_data     (m_relerr_data),
+    .m_lwrd_valid      (m_lwrd_valid),
+    .m_lwrd_ready      (m_lwrd_ready),
+    .m_lwrd_data       (m_lwrd_data),
+    .m_lkey_valid      (m_lkey_valid),
+    .m_lkey_ready      (m_lkey_ready),
+    .m_lkey_data       (m_lkey_data),
+    .m_rxrd_rel_valid  (m_rxrd_rel_valid),
+    .m_rxrd_rel_ready  (m_rxrd_rel_ready),
+    .m_rxrd_rel_data   (m_rxrd_rel_data),
+    .m_relwr_valid     (m_relwr_valid),
+    .m_relwr_ready     (m_relwr_ready),
+    .m_relwr_data      (m_relwr_data),
+    .m_rxdone_rel_valid(m_rxdone_rel_valid),
+    .s_dynfill_valid   (s_dynfill_valid),
+    .s_dynfill_data    (s_dynfill_data),
+    .s_dyngather_valid (s_dyngather_valid),
+    .m_gather_data     (m_gather_data),
+    .s_qperr_valid     (s_qperr_valid)
 );

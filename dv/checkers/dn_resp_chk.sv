@@ -22,6 +22,12 @@ module dn_resp_chk (
     input logic                    m_rcpl_valid,
     input logic                    m_rcpl_ready,
     input logic [   `DN_CPL_W-1:0] m_rcpl_data,
+    input logic                    m_rsprd_valid,
+    input logic                    m_rsprd_ready,
+    input logic [ `DN_RDREQ_W-1:0] m_rsprd_data,
+    input logic                    m_rsperr_valid,
+    input logic                    m_rsperr_ready,
+    input logic [   `DN_CPL_W-1:0] m_rsperr_data,
     input logic                    m_rconn_valid,
     input logic                    s_rconn_rsp_valid,
     input logic [ `DN_WRNUM_W-1:0] wr_done
@@ -46,6 +52,15 @@ module dn_resp_chk (
   else $error("response job changed before it was taken");
   assert property (stream_holds(m_rcpl_valid, m_rcpl_ready, m_rcpl_data))
   else $error("receive completion changed before it was taken");
+  assert property (stream_holds(m_rsprd_valid, m_rsprd_ready, m_rsprd_data))
+  else $error("host read changed before it was taken");
+  assert property (stream_holds(m_rsperr_valid, m_rsperr_ready, m_rsperr_data))
+  else $error("error completion changed before it was taken");
+
+  // nothing is offered while in reset
+  assert property (@(posedge clk) rst |-> !m_rspwr_valid && !m_rjob_valid && !m_rcpl_valid &&
+                                          !m_rsperr_valid && !m_rsprd_valid && !m_pkey_valid)
+  else $error("a valid output is high in reset");
 
   assert property (@(posedge clk) disable iff (rst) m_rconn_valid |-> ##2 s_rconn_rsp_valid)
   else $error("connection read not answered two cycles later");
@@ -67,6 +82,12 @@ module dn_resp_chk (
   assert property (@(posedge clk) disable iff (rst)
                    m_rcpl_valid && m_rcpl_ready |-> !cpl_margin[`DN_WRNUM_W-1])
   else $error("receive completion ahead of its data writes");
+
+  // no work of a QP in the drop set is placed
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_place.step_reg == 4'd1 && s_rconn_rsp_valid && dn_resp.request_dropped
+                   |=> dn_resp.u_place.dropped_reg)
+  else $error("request of a dropped QP not marked");
 
   // a job of a READ leaves only after the writes recorded for it are done
   logic [`DN_WRNUM_W-1:0] job_margin;

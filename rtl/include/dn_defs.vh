@@ -829,7 +829,7 @@
 `define DN_RJDONE_LAST          18
 
 // WQE PSN range, scheduler to requester reliability, in post order per QP
-`define DN_WPSN_W               176
+`define DN_WPSN_W               192
 `define DN_WPSN_QPN             13:0
 `define DN_WPSN_CSLOT           24:14
 `define DN_WPSN_WSLOT           33:25
@@ -846,6 +846,7 @@
 `define DN_WPSN_SCQN            137:128
 `define DN_WPSN_PMTU            142:140
 `define DN_WPSN_MSG_LEN         175:144
+`define DN_WPSN_PD              191:176
 
 // reliability command, requester reliability to scheduler
 `define DN_RCMD_W               96

@@ -26,8 +26,7 @@ module dn_resp_write (
     // write beats
     output wire                    m_beat_valid,
     input  wire                    m_beat_ready,
-    output wire [`DN_WRBEAT_W-1:0] m_beat_data,
-    output wire                    piece_done
+    output wire [`DN_WRBEAT_W-1:0] m_beat_data
 );
 
   // ==========================================================================
@@ -38,15 +37,18 @@ module dn_resp_write (
   reg busy_reg;
   reg [`DN_RX_PID_W-1:0] pid_reg;
   reg [`DN_HADDR_W-1:0] address_reg;
-  reg [12:0] length_reg;
-  reg signed [7:0] first_row_reg;
+  reg [6:0] length_low_reg;
   reg [6:0] shift_reg;
   reg [5:0] last_row_reg;
   reg [6:0] beats_reg;
 
   wire [13:0] base = {1'b0, s_piece_source} - {7'd0, s_piece_address[6:0]};
-  wire [13:0] end_byte = {1'b0, s_piece_source} + {1'b0, s_piece_length} - 14'd1;
+
+  // only the row numbers of these byte sums are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] end_byte = s_piece_source + s_piece_length - 13'd1;
   wire [13:0] span = {7'd0, s_piece_address[6:0]} + {1'b0, s_piece_length} + 14'd127;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_piece_ready = ~busy_reg;
 
@@ -54,13 +56,12 @@ module dn_resp_write (
 
   always @(posedge clk) begin
     if (load) begin
-      pid_reg       <= s_piece_pid;
-      address_reg   <= s_piece_address;
-      length_reg    <= s_piece_length;
-      first_row_reg <= base[13] ? -8'sd1 : {2'b00, base[12:7]};
-      shift_reg     <= base[6:0];
-      last_row_reg  <= end_byte[12:7];
-      beats_reg     <= span[13:7];
+      pid_reg        <= s_piece_pid;
+      address_reg    <= s_piece_address;
+      length_low_reg <= s_piece_length[6:0];
+      shift_reg      <= base[6:0];
+      last_row_reg   <= end_byte[12:7];
+      beats_reg      <= span[13:7];
     end
   end
 
@@ -108,12 +109,21 @@ module dn_resp_write (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_rxrd_resp_rsp_valid),
+      // room is kept by the read credit
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (s_rxrd_resp_rsp_data),
       .m_valid(row_valid),
       .m_ready(row_pop),
       .m_data (row_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
   );
 
   // ==========================================================================
@@ -141,12 +151,12 @@ module dn_resp_write (
 
   wire beat_ready_inputs = busy_reg & low_ready & high_ready & ~(low_needs_pop & ~low_valid_reg);
   wire [2*`DN_DATA_W-1:0] pair = {high_row_data, low_row};
-  wire [`DN_DATA_W-1:0] shifted = pair[{shift_reg, 3'd0}+:`DN_DATA_W];
+  wire [`DN_DATA_W-1:0] shifted = pair[{1'b0, shift_reg, 3'd0}+:`DN_DATA_W];
 
   // strobes
   wire [6:0] first_lane = (beat_reg == 7'd0) ? address_reg[6:0] : 7'd0;
-  wire [12:0] end_offset = {6'd0, address_reg[6:0]} + length_reg - 13'd1;
-  wire [6:0] last_lane = (beat_reg == beats_reg - 7'd1) ? end_offset[6:0] : 7'd127;
+  wire [6:0] end_lane = address_reg[6:0] + length_low_reg - 7'd1;
+  wire [6:0] last_lane = (beat_reg == beats_reg - 7'd1) ? end_lane : 7'd127;
   reg [`DN_KEEP_W-1:0] strobe;
   integer lane;
 
@@ -157,14 +167,15 @@ module dn_resp_write (
   end
 
   // bursts stop at 512-byte boundaries and at four beats
-  wire [ `DN_HADDR_W-1:0] beat_address = {address_reg[`DN_HADDR_W-1:7], 7'd0} + {beat_reg, 7'd0};
-  reg  [             2:0] burst_left_reg;
-  wire [             6:0] beats_left = beats_reg - beat_reg;
-  wire [             2:0] to_boundary = 3'd4 - {1'b0, beat_address[8:7]};
-  wire [             2:0] burst_beats = (beats_left < to_boundary) ? beats_left[2:0] : to_boundary;
-  wire                    burst_first = (burst_left_reg == 3'd0);
+  wire [ `DN_HADDR_W-1:0] beat_address = {address_reg[`DN_HADDR_W-1:7], 7'd0} +
+                                    {{(`DN_HADDR_W - 14) {1'b0}}, beat_reg, 7'd0};
+  reg [2:0] burst_left_reg;
+  wire [6:0] beats_left = beats_reg - beat_reg;
+  wire [2:0] to_boundary = 3'd4 - {1'b0, beat_address[8:7]};
+  wire [2:0] burst_beats = (beats_left < {4'd0, to_boundary}) ? beats_left[2:0] : to_boundary;
+  wire burst_first = (burst_left_reg == 3'd0);
 
-  reg  [`DN_WRBEAT_W-1:0] beat_data;
+  reg [`DN_WRBEAT_W-1:0] beat_data;
 
   always @* begin
     beat_data                   = {`DN_WRBEAT_W{1'b0}};
@@ -180,8 +191,6 @@ module dn_resp_write (
 
   wire beat_fire = m_beat_valid & m_beat_ready;
   wire last_beat = beat_fire & (beat_reg == beats_reg - 7'd1);
-
-  assign piece_done = last_beat;
 
   // the low row pops when it is loaded, the high row when it moves down
   wire low_load = busy_reg & low_needs_pop & ~low_valid_reg & row_valid;
@@ -218,7 +227,7 @@ module dn_resp_write (
   always @(posedge clk) begin
     if (load) begin
       beat_reg       <= 7'd0;
-      window_row_reg <= base[13] ? -8'sd1 : {2'b00, base[12:7]};
+      window_row_reg <= base[13] ? -8'sd1 : $signed({2'b00, base[12:7]});
     end else if (beat_fire) begin
       beat_reg       <= beat_reg + 7'd1;
       window_row_reg <= window_row_reg + 8'sd1;

@@ -47,8 +47,14 @@ module dn_rxp #(
     output wire [            `DN_QPC_DYN_W-1:0] m_gather_data,
 
     // QP error notice
+    // Packets are checked against the state that their context lookup
+    // returned, and the error notice is not read by this unit.
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire                   s_qperr_valid,
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
 
     // committed requests
     output wire                   m_rxreq_valid,
@@ -369,7 +375,6 @@ module dn_rxp #(
   // ==========================================================================
   // Release
   // ==========================================================================
-  wire [`DN_RX_CELLS-1:0] free_pending;
 
   dn_rxp_free u_free (
       .clk                (clk),
@@ -399,8 +404,7 @@ module dn_rxp #(
       .m_refund_cslot     (refund_cslot),
       .m_refund_cells     (refund_cells),
       .m_xunpin_valid     (m_xunpin_valid),
-      .m_xunpin_data      (m_xunpin_data),
-      .pending            (free_pending)
+      .m_xunpin_data      (m_xunpin_data)
   );
 
   // ==========================================================================
@@ -474,7 +478,7 @@ module dn_rxp #(
         pulse_reg[index] <= (backlog_reg[index] != 0) | (|sources[index*3+:3]);
         backlog_reg[index] <= backlog_reg[index] + sources[index*3] + sources[index*3+1] +
                               sources[index*3+2] -
-                              (((backlog_reg[index] != 0) | (|sources[index*3+:3])) ? 1'b1 : 1'b0);
+                              (((backlog_reg[index] != 0) | (|sources[index*3+:3])) ? 4'd1 : 4'd0);
       end
     end
   end

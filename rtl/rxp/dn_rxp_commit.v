@@ -10,7 +10,12 @@ module dn_rxp_commit #(
 ) (
     input  wire                 clk,
     input  wire                 rst,
+    // only the ACK coalescing count is read here
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
     output reg                  init_done,
 
     // descriptor write from intake
@@ -29,7 +34,10 @@ module dn_rxp_commit #(
     input  wire [   `DN_QPS_W-1:0] s_pick_state,
     input  wire [ `DN_CSLOT_W-1:0] s_pick_cslot,
     input  wire [             2:0] s_pick_pmtu,
+    // only the SRQ flag is used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             7:0] s_pick_flags,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `DN_SRQN_W-1:0] s_pick_srqn,
     input  wire [             4:0] s_pick_min_rnr,
 
@@ -37,7 +45,13 @@ module dn_rxp_commit #(
     output wire                   m_rqpi_valid,
     input  wire                   m_rqpi_ready,
     output wire [`DN_PIREQ_W-1:0] m_rqpi_data,
+    // The take answers at a fixed latency of two, so its answer is read by
+    // stage timing and the valid is checked only by the bound checker.
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   s_rqpi_rsp_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
     input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
 
     // dynamic context half
@@ -153,7 +167,10 @@ module dn_rxp_commit #(
 
   wire [  `DN_CSLOT_W-1:0] fill_slot = s_dynfill_data[`DN_DYNFILL_CSLOT];
   wire [`DN_QPC_DYN_W-1:0] fill_dyn = s_dynfill_data[`DN_DYNFILL_DATA];
+  // the requester half belongs to other units
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [`DN_QPC_DYN_W-1:0] fill_masked;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       RSEG_W-1:0] fill_segment = fill_masked[`DN_QPC_DYN_W-1:RSEG_LOW];
 
   always @* begin
@@ -337,7 +354,10 @@ module dn_rxp_commit #(
   wire [`DN_QPC_DYN_W-1:0] s1_dyn = {s1_segment, {RSEG_LOW{1'b0}}};
   wire [`DN_PSN_W-1:0] s1_psn = desc_rdata[`DN_RXPKT_PSN];
   wire [`DN_PSN_W-1:0] s1_difference = s1_psn - s1_dyn[`DN_DYN_EPSN];
+  // only the message flags are checked before the decision
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] s1_flags = s1_dyn[`DN_DYN_RESP_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                     s1_qp_ok = (s1_status_reg == `DN_CTXS_OK) &
                                       ((s1_state_reg == `DN_QPS_RTR) | (s1_state_reg == `DN_QPS_RTS));
@@ -352,10 +372,6 @@ module dn_rxp_commit #(
                         (s1_op == `DN_OP_WRITE_ONLY_IMM);
   wire s1_write_next = (s1_op == `DN_OP_WRITE_MIDDLE) | (s1_op == `DN_OP_WRITE_LAST) |
                        (s1_op == `DN_OP_WRITE_LAST_IMM);
-  wire s1_last = (s1_op == `DN_OP_SEND_LAST) | (s1_op == `DN_OP_SEND_LAST_IMM) |
-                 (s1_op == `DN_OP_SEND_ONLY) | (s1_op == `DN_OP_SEND_ONLY_IMM) |
-                 (s1_op == `DN_OP_WRITE_LAST) | (s1_op == `DN_OP_WRITE_LAST_IMM) |
-                 (s1_op == `DN_OP_WRITE_ONLY) | (s1_op == `DN_OP_WRITE_ONLY_IMM);
   wire s1_read = (s1_op == `DN_OP_READ_REQ);
   wire s1_atomic = (s1_op == `DN_OP_CMP_SWAP) | (s1_op == `DN_OP_FETCH_ADD);
   wire s1_write_imm = (s1_op == `DN_OP_WRITE_LAST_IMM) | (s1_op == `DN_OP_WRITE_ONLY_IMM);
@@ -370,14 +386,14 @@ module dn_rxp_commit #(
   wire [`DN_CSLOT_W-1:0] count_slot = s1_valid_reg ? s1_cslot_reg : refund_slot_reg;
   wire count_bypass = count_last_valid_reg & (count_last_slot_reg == count_slot);
   wire [COUNT_W-1:0] count_now = count_bypass ? count_last_data_reg : count_rdata;
-  wire [COUNT_W:0] count_charged = count_now + s1_cells_reg;
+  wire [COUNT_W:0] count_charged = {1'b0, count_now} + {{(COUNT_W - 4) {1'b0}}, s1_cells_reg};
   wire s1_over_cap = count_charged > QP_CELL_CAP;
   wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap;
 
   always @* begin
-    count_write      = s1_charge | refund_busy_reg;
+    count_write = s1_charge | refund_busy_reg;
     count_write_slot = count_slot;
-    count_write_data = s1_charge ? count_charged[COUNT_W-1:0] : count_now - refund_cells_reg;
+    count_write_data = s1_charge ? count_charged[COUNT_W-1:0] : count_now - {{(COUNT_W - 5) {1'b0}}, refund_cells_reg};
   end
 
   // receive WQE take
@@ -395,7 +411,10 @@ module dn_rxp_commit #(
   wire [3:0] mtu_shift = {1'b0, s1_pmtu_reg} + 4'd7;
   wire [31:0] read_length = desc_rdata[`DN_RXPKT_DMALEN];
   wire [32:0] read_round = {1'b0, read_length} + ((33'd1 << mtu_shift) - 33'd1);
+  // a READ of at most 2^31 bytes has fewer than 2^24 packets
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [32:0] read_packets_wide = read_round >> mtu_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`DN_PSN_W-1:0] s1_read_packets = (read_length == 32'd0) ? 24'd1
                                                                : read_packets_wide[`DN_PSN_W-1:0];
 
@@ -510,7 +529,10 @@ module dn_rxp_commit #(
   wire to_responder = decide_valid & d_response & d_qp_ok;
 
   // next state and outputs
+  // the requester half is not written here
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [`DN_QPC_DYN_W-1:0] next_dyn;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg event_valid;
   reg [`DN_RSPEV_W-1:0] event_data;
   reg [`DN_RXPKT_W-1:0] request_data;
@@ -687,7 +709,12 @@ module dn_rxp_commit #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(pair_push),
+      // room is checked by count before a packet issues
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (pair_in),
       .m_valid(pair_valid),
       .m_ready(pair_pop),
@@ -712,7 +739,12 @@ module dn_rxp_commit #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(to_responder),
+      // room is checked by count before a packet issues
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (response_data),
       .m_valid(m_rxrsp_valid),
       .m_ready(m_rxrsp_ready),

@@ -46,10 +46,7 @@ module dn_rxp_free (
 
     // short pin release
     output reg                   m_xunpin_valid,
-    output reg [`DN_UNPIN_W-1:0] m_xunpin_data,
-
-    // packets held, for the checker
-    output wire [`DN_RX_CELLS-1:0] pending
+    output reg [`DN_UNPIN_W-1:0] m_xunpin_data
 );
 
   // ==========================================================================
@@ -62,7 +59,6 @@ module dn_rxp_free (
   reg [ `DN_RX_CELLS-1:0] charged_reg;
   reg [ `DN_RX_CELLS-1:0] pending_reg;
 
-  assign pending = pending_reg;
 
   always @(posedge clk) begin
     if (s_link_valid) begin

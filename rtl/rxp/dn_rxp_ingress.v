@@ -146,7 +146,10 @@ module dn_rxp_ingress #(
   )};
   wire [15:0] udp_port = {byte_at(udp_hdr, 2), byte_at(udp_hdr, 3)};
   wire [7:0] opcode = byte_at(udp_hdr, 8);
+  // solicited event and migration request are not used by the responder
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] bth_flags = byte_at(udp_hdr, 9);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] dest_qpn = {byte_at(udp_hdr, 13), byte_at(udp_hdr, 14), byte_at(udp_hdr, 15)};
   wire ack_request = udp_hdr[8*16+7];
   wire [23:0] psn = {byte_at(udp_hdr, 17), byte_at(udp_hdr, 18), byte_at(udp_hdr, 19)};
@@ -259,16 +262,25 @@ module dn_rxp_ingress #(
   // lengths
   wire [LEN_W-1:0] frame_length = is_ipv6 ? ip_length[LEN_W-1:0] + UDP6_OFFSET
                                           : ip_length[LEN_W-1:0] + ETH_BYTES;
-  wire [LEN_W-1:0] header_length = (is_ipv6 ? UDP6_OFFSET : UDP4_OFFSET) + EXT_OFFSET + ext_bytes;
-  wire [LEN_W-1:0] overhead = header_length + pad + `DN_ICRC_BYTES;
+  wire [LEN_W-1:0] header_length = (is_ipv6 ? UDP6_OFFSET : UDP4_OFFSET) + EXT_OFFSET +
+                                   {{(LEN_W - 6) {1'b0}}, ext_bytes};
+  wire [LEN_W-1:0] overhead = header_length + {{(LEN_W - 2) {1'b0}}, pad} + `DN_ICRC_BYTES;
+
+  // a stored frame is at most 4,608 bytes, so its payload length fits 13 bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LEN_W-1:0] payload_length = frame_length - overhead;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire             ip_length_fits = is_ipv6 ? (ip_length < MAX_BYTES - UDP6_OFFSET)
                                             : (ip_length < MAX_BYTES - ETH_BYTES);
 
   wire             roce_frame = (is_ipv4 | is_ipv6) & (udp_port == `DN_ROCE_UDP_PORT) &
                                 (bth_flags[3:0] == 4'd0) & opcode_known & ip_length_fits &
                                 (frame_length >= overhead) & (frame_length <= MAX_BYTES);
-  wire [5:0] frame_cells = (frame_length + `DN_CELL_BYTES - 1) >> 8;
+  // cells are 256 bytes, so the low byte of the rounded length is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEN_W-1:0] frame_round = frame_length + (`DN_CELL_BYTES - 1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] frame_cells = frame_round[LEN_W-1:8];
 
   // descriptor of the frame
   reg [`DN_RXPKT_W-1:0] parsed_desc;
@@ -327,8 +339,8 @@ module dn_rxp_ingress #(
   wire first_beat = ~in_frame_reg;
 
   // admission of a new frame
-  wire [`DN_RX_CELL_W:0] request_need = frame_cells + RESP_RESERVE + 1;
-  wire [`DN_RX_CELL_W:0] response_need = frame_cells + 1;
+  wire [`DN_RX_CELL_W:0] request_need = {3'd0, frame_cells} + RESP_RESERVE + 1;
+  wire [`DN_RX_CELL_W:0] response_need = {3'd0, frame_cells} + 1;
   wire admit_response = opcode_response & (free_count >= response_need);
   wire admit_request = ~opcode_response & (free_count >= request_need);
   wire response_wait = first_beat & roce_frame & opcode_response & ~admit_response;
@@ -375,7 +387,7 @@ module dn_rxp_ingress #(
   // ICRC coverage of this beat
   wire    [     LEN_W-1:0] length_now = first_beat ? frame_length : length_reg;
   wire    [     LEN_W-1:0] crc_end = length_now - `DN_ICRC_BYTES;
-  wire    [     LEN_W-1:0] beat_start = {index_now, 7'd0};
+  wire    [     LEN_W-1:0] beat_start = {1'b0, index_now, 7'd0};
   wire    [     LEN_W-1:0] crc_left = crc_end - beat_start;
   wire                     crc_eop_here = (crc_end <= beat_start + `DN_BEAT_BYTES) | beat_last_reg;
   reg     [`DN_KEEP_W-1:0] crc_keep;
@@ -408,7 +420,7 @@ module dn_rxp_ingress #(
   );
 
   // received ICRC from the last four bytes, which may straddle two beats
-  wire [LEN_W-1:0] length_less = length_now - 1'b1;
+  wire [LEN_W-2:0] length_less = length_now[LEN_W-2:0] - 1'b1;
   wire [7:0] last_bytes = {1'b0, length_less[6:0]} + 8'd1;
   wire [`DN_DATA_W+31:0] tail_window = {beat_data_reg, tail_reg};
   wire [31:0] icrc_received = tail_window[{last_bytes, 3'd0}+:32];
@@ -527,12 +539,21 @@ module dn_rxp_ingress #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(last_stored),
+      // the ICRC answers within a few beats, so fewer than eight frames wait
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (record_in),
       .m_valid(record_valid),
       .m_ready(pair_ready),
       .m_data (record_out),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
   );
 
   dn_fifo #(
@@ -542,12 +563,21 @@ module dn_rxp_ingress #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(crc_valid),
+      // the ICRC answers within a few beats, so fewer than eight frames wait
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (crc_value),
       .m_valid(result_valid),
       .m_ready(pair_ready),
       .m_data (result_crc),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
   );
 
   wire [`DN_RX_PID_W-1:0] end_pid;

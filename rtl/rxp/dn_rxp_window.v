@@ -195,9 +195,15 @@ module dn_rxp_window #(
   // ==========================================================================
   // Entry updates
   // ==========================================================================
-  wire [       ENTRY_W-1:0] response_entry = s_rctx_rsp_data[`DN_CTXRSP_TAG];
-  wire [               1:0] response_status = s_rctx_rsp_data[`DN_CTXRSP_STATUS];
-  wire [`DN_QPC_CONN_W-1:0] response_conn = s_rctx_rsp_data[`DN_CTXRSP_CONN];
+  // The tag is the entry number, so its upper bits are zero. Only the MTU,
+  // flags, SRQN and RNR delay of the connection segment are needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  `DN_CTXRSP_W-1:0] response_data = s_rctx_rsp_data;
+  wire [               7:0] response_tag = response_data[`DN_CTXRSP_TAG];
+  wire [`DN_QPC_CONN_W-1:0] response_conn = response_data[`DN_CTXRSP_CONN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       ENTRY_W-1:0] response_entry = response_tag[ENTRY_W-1:0];
+  wire [               1:0] response_status = response_data[`DN_CTXRSP_STATUS];
 
   always @(posedge clk) begin
     if (rst) begin

@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // tb.sv
-// Requester reliability unit test: retirement, rewinds and timers
+// Requester reliability unit test: retirement, rewinds, placement
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 `include "dn_defs.vh"
@@ -13,11 +13,6 @@ module tb;
   // ==========================================================================
   localparam int TICK_CYCLES = 8;
   localparam int TIMEOUT = 2000000;
-
-  // connection fields carried in the spare bits of a WQE range
-  localparam int WPSN_RETRY_CNT = 112;
-  localparam int WPSN_RNR_RETRY = 116;
-  localparam int WPSN_TIMEOUT = 120;
 
   // ==========================================================================
   // Clock, reset and design
@@ -56,13 +51,27 @@ module tb;
   logic [  `DN_QPERR_W-1:0] qperr_data;
 
   wire                      rxrd_valid;
+  logic                     rxrd_ready;
   wire  [   `DN_RXRD_W-1:0] rxrd_data;
+  logic                     rxrd_rsp_valid;
+  logic [   `DN_DATA_W-1:0] rxrd_rsp_data;
   wire                      lwrd_valid;
+  logic                     lwrd_ready;
   wire  [ `DN_WRDREQ_W-1:0] lwrd_data;
+  logic                     lwrd_rsp_valid;
+  logic [    `DN_WQE_W-1:0] lwrd_rsp_data;
   wire                      lkey_valid;
+  logic                     lkey_ready;
   wire  [   `DN_KREQ_W-1:0] lkey_data;
+  logic                     lkey_rsp_valid;
+  logic [   `DN_KRSP_W-1:0] lkey_rsp_data;
   wire                      relwr_valid;
+  logic                     relwr_ready;
   wire  [ `DN_WRBEAT_W-1:0] relwr_data;
+  logic                     relwr_rsp_valid;
+  logic [ `DN_WRDONE_W-1:0] relwr_rsp_data;
+  logic [  `DN_WRNUM_W-1:0] wr_issued;
+  logic [  `DN_WRNUM_W-1:0] wr_done;
 
   dn_rel dut (
       .clk                 (clk),
@@ -70,16 +79,16 @@ module tb;
       .cfg                 (cfg),
       .init_done           (init_done),
       .cnt_event           (cnt_event),
-      .wr_issued           (16'd0),
-      .wr_done             (16'd0),
+      .wr_issued           (wr_issued),
+      .wr_done             (wr_done),
       .s_rxrsp_valid       (rxrsp_valid),
       .s_rxrsp_ready       (rxrsp_ready),
       .s_rxrsp_data        (rxrsp_data),
       .m_rxrd_rel_valid    (rxrd_valid),
-      .m_rxrd_rel_ready    (1'b1),
+      .m_rxrd_rel_ready    (rxrd_ready),
       .m_rxrd_rel_data     (rxrd_data),
-      .s_rxrd_rel_rsp_valid(1'b0),
-      .s_rxrd_rel_rsp_data ({`DN_DATA_W{1'b0}}),
+      .s_rxrd_rel_rsp_valid(rxrd_rsp_valid),
+      .s_rxrd_rel_rsp_data (rxrd_rsp_data),
       .m_rxdone_rel_valid  (rxdone_valid),
       .m_rxdone_rel_data   (rxdone_data),
       .s_wpsn_valid        (wpsn_valid),
@@ -89,20 +98,20 @@ module tb;
       .m_rcmd_ready        (rcmd_ready),
       .m_rcmd_data         (rcmd_data),
       .m_lwrd_valid        (lwrd_valid),
-      .m_lwrd_ready        (1'b1),
+      .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),
-      .s_lwrd_rsp_valid    (1'b0),
-      .s_lwrd_rsp_data     ({`DN_WQE_W{1'b0}}),
+      .s_lwrd_rsp_valid    (lwrd_rsp_valid),
+      .s_lwrd_rsp_data     (lwrd_rsp_data),
       .m_lkey_valid        (lkey_valid),
-      .m_lkey_ready        (1'b1),
+      .m_lkey_ready        (lkey_ready),
       .m_lkey_data         (lkey_data),
-      .s_lkey_rsp_valid    (1'b0),
-      .s_lkey_rsp_data     ({`DN_KRSP_W{1'b0}}),
+      .s_lkey_rsp_valid    (lkey_rsp_valid),
+      .s_lkey_rsp_data     (lkey_rsp_data),
       .m_relwr_valid       (relwr_valid),
-      .m_relwr_ready       (1'b1),
+      .m_relwr_ready       (relwr_ready),
       .m_relwr_data        (relwr_data),
-      .s_relwr_rsp_valid   (1'b0),
-      .s_relwr_rsp_data    ({`DN_WRDONE_W{1'b0}}),
+      .s_relwr_rsp_valid   (relwr_rsp_valid),
+      .s_relwr_rsp_data    (relwr_rsp_data),
       .m_scpl_valid        (scpl_valid),
       .m_scpl_ready        (scpl_ready),
       .m_scpl_data         (scpl_data),
@@ -139,6 +148,8 @@ module tb;
     int index;
     int status;
     int opcode;
+    int cqn;
+    int byte_len;
   } cpl_t;
 
   rcmd_t  rcmds             [$];
@@ -173,13 +184,14 @@ module tb;
       if (scpl_valid && scpl_ready) begin
         scpls.push_back(
             '{qpn: int'(scpl_data[`DN_CPL_QPN]), index: int'(scpl_data[`DN_CPL_INDEX]),
-            status: int'(scpl_data[`DN_CPL_STATUS]), opcode: int'(scpl_data[`DN_CPL_OPCODE])});
+            status: int'(scpl_data[`DN_CPL_STATUS]), opcode: int'(scpl_data[`DN_CPL_OPCODE]),
+            cqn: int'(scpl_data[`DN_CPL_CQN]), byte_len: int'(scpl_data[`DN_CPL_BYTE_LEN])});
       end
       if (relerr_valid && relerr_ready) begin
-        relerrs.push_back('{qpn: int'(relerr_data[`DN_CPL_QPN]),
-                          index: int'(relerr_data[`DN_CPL_INDEX]),
-                          status: int'(relerr_data[`DN_CPL_STATUS]),
-                          opcode: int'(relerr_data[`DN_CPL_OPCODE])});
+        relerrs.push_back(
+            '{qpn: int'(relerr_data[`DN_CPL_QPN]), index: int'(relerr_data[`DN_CPL_INDEX]),
+            status: int'(relerr_data[`DN_CPL_STATUS]), opcode: int'(relerr_data[`DN_CPL_OPCODE]),
+            cqn: int'(relerr_data[`DN_CPL_CQN]), byte_len: int'(relerr_data[`DN_CPL_BYTE_LEN])});
       end
       if (cnt_event[`DN_CNT_RETRANSMIT]) retransmits++;
       if (cnt_event[`DN_CNT_TIMEOUT]) timeouts++;
@@ -190,10 +202,259 @@ module tb;
     end
   end
 
-  // placement channels stay idle in this revision
+  // ==========================================================================
+  // Placement environment: WQE bodies, keys, RX buffer, host writes
+  // ==========================================================================
+  // The models answer from the specification's formats only: a WQE body by
+  // slot, an lkey by its region and 4 KB page map, an RX row by packet, and
+  // host writes numbered when their first beat is taken.
+  typedef struct {
+    longint base;
+    longint length;
+    bit     write_ok;
+    longint page_pa[int];
+  } region_t;
+
+  typedef struct {
+    int     user;
+    longint due;
+    bit     error;
+  } wresp_t;
+
+  typedef struct {
+    logic [`DN_KREQ_W-1:0] request;
+    longint                due;
+  } kreq_t;
+
+  typedef struct {
+    int     slot;
+    longint due;
+  } lreq_t;
+
+  typedef struct {
+    int     pid;
+    int     row;
+    longint due;
+  } rreq_t;
+
+  logic    [`DN_WQE_W-1:0] wqe_body          [int];
+  region_t                 regions           [int];
+  byte                     rx_packets        [int]     [$];
+  byte                     host              [longint];
+  byte                     expect_host       [longint];
+  longint                  error_low = -1;
+  longint                  error_high = -1;
+  int                      place_users       [int];
+  int                      pid_live          [int];
+  wresp_t                  wresps            [$];
+  kreq_t                   kreqs             [$];
+  lreq_t                   lreqs             [$];
+  rreq_t                   rreqs             [$];
+  bit                      write_hold = 0;
+  int                      retry_chance = 10;
+  int                      burst_left = 0;
+  longint                  burst_address;
+  int                      burst_beat;
+  int                      burst_user;
+  int                      key_answers = 0;
+  int                      key_retries = 0;
+  dn_rand                  env_rand = new(7);
+
+  function automatic int scqn_of(int cslot);
+    return (cslot * 7 + 3) % 1024;
+  endfunction
+
+  // physical address of a virtual one, or -1 outside the region's pages
+  function automatic longint translate(int key, longint va);
+    longint page;
+    if (!regions.exists(key)) return -1;
+    page = (va >> 12) - (regions[key].base >> 12);
+    if (!regions[key].page_pa.exists(int'(page))) return -1;
+    return regions[key].page_pa[int'(page)] + (va & 64'hfff);
+  endfunction
+
+  function automatic logic [`DN_KRSP_W-1:0] key_answer(logic [`DN_KREQ_W-1:0] request, bit retry);
+    logic [`DN_KRSP_W-1:0] answer = '0;
+    int key = int'(request[`DN_KREQ_KEY]);
+    longint va = longint'(request[`DN_KREQ_VA]);
+    longint length = longint'(request[`DN_KREQ_LEN]);
+    answer[`DN_KRSP_TAG] = request[`DN_KREQ_TAG];
+    if (request[`DN_KREQ_REMOTE] || request[`DN_KREQ_ACCESS] != 4'd1 ||
+        request[`DN_KREQ_PD] != '0) begin
+      errors++;
+      $error("lkey request fields");
+    end
+    if (retry) begin
+      answer[`DN_KRSP_STATUS] = `DN_KS_RETRY;
+    end else if (!regions.exists(key)) begin
+      answer[`DN_KRSP_STATUS] = `DN_KS_BAD_KEY;
+    end else if (!regions[key].write_ok) begin
+      answer[`DN_KRSP_STATUS] = `DN_KS_BAD_ACCESS;
+    end else if (va < regions[key].base || va + length > regions[key].base + regions[key].length)
+    begin
+      answer[`DN_KRSP_STATUS] = `DN_KS_BOUNDS;
+    end else begin
+      answer[`DN_KRSP_STATUS]    = `DN_KS_OK;
+      answer[`DN_KRSP_PA]        = 64'(translate(key, va));
+      answer[`DN_KRSP_PAGE_LEFT] = 22'(4096 - (va & 64'hfff));
+    end
+    return answer;
+  endfunction
+
+  function automatic int writes_pending(int user);
+    int count = 0;
+    foreach (wresps[i]) if (wresps[i].user == user) count++;
+    return count;
+  endfunction
+
+  task automatic env_reset();
+    wresps.delete();
+    kreqs.delete();
+    lreqs.delete();
+    rreqs.delete();
+    burst_left = 0;
+    pid_live.delete();
+    place_users.delete();
+  endtask
+
   always @(posedge clk) begin
-    if (!rst && (rxrd_valid || lwrd_valid || lkey_valid || relwr_valid)) begin
-      fail("placement channel used");
+    if (rst) begin
+      lwrd_ready      <= 1'b0;
+      lwrd_rsp_valid  <= 1'b0;
+      lkey_ready      <= 1'b0;
+      lkey_rsp_valid  <= 1'b0;
+      rxrd_ready      <= 1'b0;
+      rxrd_rsp_valid  <= 1'b0;
+      relwr_ready     <= 1'b0;
+      relwr_rsp_valid <= 1'b0;
+      wr_issued       <= '0;
+      wr_done         <= '0;
+    end else begin
+      lwrd_rsp_valid  <= 1'b0;
+      lkey_rsp_valid  <= 1'b0;
+      rxrd_rsp_valid  <= 1'b0;
+      relwr_rsp_valid <= 1'b0;
+
+      // WQE bodies in order
+      if (lwrd_valid && lwrd_ready) begin
+        lreqs.push_back('{slot: int'(lwrd_data), due: cycle + 2});
+      end
+      if (lreqs.size() != 0 && lreqs[0].due <= cycle) begin
+        if (!wqe_body.exists(lreqs[0].slot)) fail("WQE body read of an unknown slot");
+        lwrd_rsp_valid <= 1'b1;
+        lwrd_rsp_data  <= wqe_body[lreqs[0].slot];
+        void'(lreqs.pop_front());
+      end
+
+      // lkey answers out of order, some retried
+      if (lkey_valid && lkey_ready) begin
+        kreqs.push_back('{request: lkey_data, due: cycle + env_rand.range(3, 14)});
+      end
+      begin
+        int pick;
+        bit retry;
+        pick = -1;
+        foreach (kreqs[i]) begin
+          if (kreqs[i].due <= cycle && (pick < 0 || env_rand.percent(40))) pick = i;
+        end
+        if (pick >= 0) begin
+          retry = env_rand.percent(retry_chance);
+          lkey_rsp_valid <= 1'b1;
+          lkey_rsp_data  <= key_answer(kreqs[pick].request, retry);
+          if (retry) key_retries++;
+          key_answers++;
+          kreqs.delete(pick);
+        end
+      end
+
+      // RX rows in order
+      if (rxrd_valid && rxrd_ready) begin
+        rreqs.push_back('{pid: int'(rxrd_data[`DN_RXRD_PID]), row: int'(rxrd_data[`DN_RXRD_ROW]),
+                        due: cycle + 3});
+      end
+      if (rreqs.size() != 0 && rreqs[0].due <= cycle) begin
+        logic [`DN_DATA_W-1:0] row;
+        row = '0;
+        if (!pid_live.exists(rreqs[0].pid))
+          fail($sformatf("row read of packet %0d not held", rreqs[0].pid));
+        else
+          for (int b = 0; b < 128; b++) begin
+            int at;
+            at = rreqs[0].row * 128 + b;
+            if (at < rx_packets[rreqs[0].pid].size()) row[b*8+:8] = rx_packets[rreqs[0].pid][at];
+          end
+        rxrd_rsp_valid <= 1'b1;
+        rxrd_rsp_data  <= row;
+        void'(rreqs.pop_front());
+      end
+
+      // host writes: bursts of one to four beats inside 512 bytes
+      if (relwr_valid && relwr_ready) begin
+        longint base;
+        int beats;
+        if (burst_left == 0) begin
+          beats         = int'(relwr_data[`DN_WRBEAT_BEATS]);
+          burst_address = longint'(relwr_data[`DN_WRBEAT_ADDR]);
+          burst_user    = int'(relwr_data[`DN_WRBEAT_USER]);
+          burst_beat    = 0;
+          burst_left    = beats;
+          if (beats < 1 || beats > 4 || burst_address[6:0] != 0 ||
+              int'(burst_address[8:7]) + beats > 4) begin
+            fail($sformatf("write burst at %h of %0d beats", burst_address, beats));
+          end
+          wr_issued <= wr_issued + 1'b1;
+          wresps.push_back('{user: burst_user, due: cycle + env_rand.range(4, 40),
+                           error: burst_address >= error_low && burst_address < error_high});
+        end
+        if (relwr_data[`DN_WRBEAT_LAST] != (burst_left == 1)) fail("write beat LAST misplaced");
+        base = burst_address + 128 * burst_beat;
+        for (int lane = 0; lane < 128; lane++) begin
+          if (relwr_data[`DN_WRBEAT_STRB][lane]) begin
+            if (!expect_host.exists(base + lane)) begin
+              fail($sformatf("write to %h outside every expected placement", base + lane));
+            end
+            host[base+lane] = relwr_data[`DN_WRBEAT_DATA][lane*8+:8];
+          end
+        end
+        burst_left--;
+        burst_beat++;
+      end
+      if (!write_hold && wresps.size() != 0 && wresps[0].due <= cycle) begin
+        relwr_rsp_valid <= 1'b1;
+        relwr_rsp_data  <= {wresps[0].error, 20'(wresps[0].user)};
+        wr_done         <= wr_done + 1'b1;
+        void'(wresps.pop_front());
+      end
+
+      // packet release
+      if (rxdone_valid) begin
+        if (pid_live.exists(int'(rxdone_data))) pid_live.delete(int'(rxdone_data));
+      end
+
+      lwrd_ready  <= env_rand.percent(80);
+      lkey_ready  <= env_rand.percent(80);
+      rxrd_ready  <= env_rand.percent(80);
+      relwr_ready <= env_rand.percent(75);
+    end
+  end
+
+  // A READ or atomic completes only once its placement writes are back.
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (rcmd_valid && rcmd_ready && (rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_RETIRE ||
+          rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_CREDIT)) begin
+        int user;
+        user = int'({rcmd_data[`DN_RCMD_CSLOT], rcmd_data[`DN_RCMD_WSLOT]});
+        if (place_users.exists(user) && writes_pending(user) != 0) begin
+          fail($sformatf(
+               "WQE slot %0d retired with %0d placement writes pending",
+               rcmd_data[`DN_RCMD_WSLOT],
+               writes_pending(
+                   user
+               )
+               ));
+        end
+      end
     end
   end
 
@@ -212,8 +473,12 @@ module tb;
     bit          flushed;
   } wqe_t;
 
-  wqe_t posted[int] [$];
-  int   qpn_of[int];
+  wqe_t posted[int][$];
+
+  localparam int OP_READ_CODE = 4;
+  localparam int OP_CMP_SWAP_CODE = 5;
+  localparam int OP_FETCH_ADD_CODE = 6;
+  int qpn_of[int];
 
   function automatic bit psn_older(logic [23:0] a, logic [23:0] b);
     logic [23:0] d = a - b;
@@ -250,7 +515,7 @@ module tb;
 
   task automatic post(int cslot, int wslot, int index, logic [23:0] first, int packets, int op,
                       bit signaled, int retry, int rnr, int timeout_code, bit flushed = 0,
-                      int error = 0);
+                      int error = 0, int msg_len = 0);
     logic [`DN_WPSN_W-1:0] w = '0;
     wqe_t e;
     w[`DN_WPSN_QPN]       = 14'(qpn_of[cslot]);
@@ -263,9 +528,12 @@ module tb;
     w[`DN_WPSN_SIGNALED]  = signaled;
     w[`DN_WPSN_FLUSHED]   = flushed;
     w[`DN_WPSN_ERROR]     = 8'(error);
-    w[WPSN_RETRY_CNT+:3]  = 3'(retry);
-    w[WPSN_RNR_RETRY+:3]  = 3'(rnr);
-    w[WPSN_TIMEOUT+:5]    = 5'(timeout_code);
+    w[`DN_WPSN_RETRY_CNT] = 3'(retry);
+    w[`DN_WPSN_RNR_RETRY] = 3'(rnr);
+    w[`DN_WPSN_TIMEOUT]   = 5'(timeout_code);
+    w[`DN_WPSN_SCQN]      = 10'(scqn_of(cslot));
+    w[`DN_WPSN_PMTU]      = `DN_PMTU_1024;
+    w[`DN_WPSN_MSG_LEN]   = 32'(msg_len);
     @(posedge clk);
     wpsn_valid <= 1'b1;
     wpsn_data  <= w;
@@ -285,7 +553,7 @@ module tb;
 
   task automatic respond(int cslot, logic [7:0] opcode, logic [23:0] psn, logic [7:0] syndrome);
     logic [`DN_RXPKT_W-1:0] r = '0;
-    r[`DN_RXPKT_PID]    = 8'(cycle);
+    r[`DN_RXPKT_PID]    = 8'(cycle % 128);
     r[`DN_RXPKT_CSLOT]  = 11'(cslot);
     r[`DN_RXPKT_QPN]    = 14'(qpn_of[cslot]);
     r[`DN_RXPKT_OPCODE] = opcode;
@@ -317,6 +585,23 @@ module tb;
   // ==========================================================================
   // Checks against the expected completions and commands
   // ==========================================================================
+  // a READ or atomic also returns its credit, after its RETIRE
+  task automatic expect_credit(int cslot, wqe_t e);
+    int found = -1;
+    if (e.op != OP_READ_CODE && e.op != OP_CMP_SWAP_CODE && e.op != OP_FETCH_ADD_CODE) return;
+    foreach (rcmds[j]) begin
+      if (rcmds[j].kind == `DN_RCMDK_CREDIT && rcmds[j].cslot == cslot) begin
+        found = j;
+        break;
+      end
+    end
+    if (found < 0 || rcmds[found].wslot != e.wslot) begin
+      fail($sformatf("slot %0d: CREDIT of WQE slot %0d missing or out of order", cslot, e.wslot));
+    end else begin
+      rcmds.delete(found);
+    end
+  endtask
+
   // Retirements expected from the model: the first count WQEs of the QP
   // retire in post order, each with one RETIRE and, when signaled or
   // unsuccessful, one completion.
@@ -340,6 +625,7 @@ module tb;
       end else begin
         rcmds.delete(found);
       end
+      expect_credit(cslot, e);
       if (e.signaled || status != 0 || e.flushed) begin
         int want = e.flushed ? 4 : status;
         found = -1;
@@ -380,6 +666,7 @@ module tb;
     end
     if (found < 0 || rcmds[found].wslot != e.wslot) fail("error completion without RETIRE");
     else rcmds.delete(found);
+    expect_credit(cslot, e);
     if (relerrs.size() == 0) begin
       fail($sformatf("slot %0d: no error completion", cslot));
     end else begin
@@ -617,6 +904,413 @@ module tb;
   endtask
 
   // ==========================================================================
+  // READ and atomic placement: stimulus and model
+  // ==========================================================================
+  typedef struct {
+    longint va;
+    int     length;
+    int     key;
+  } sge_t;
+
+  int next_pid = 128;
+  localparam int OP_READ = 4;
+  localparam int OP_FETCH_ADD = 6;
+  localparam int PMTU_BYTES = 1024;
+
+  // scattered physical pages, each 4 KB page of the region on its own
+  task automatic map_region(int key, longint base, longint length, bit write_ok, longint seed);
+    region_t region;
+    region.base     = base;
+    region.length   = length;
+    region.write_ok = write_ok;
+    for (int page = 0; page <= int'(((base & 64'hfff) + length) >> 12); page++) begin
+      region.page_pa[page] = (64'h4000 + seed * 64'h101 + longint'(page) * 64'h35) << 12;
+    end
+    regions[key] = region;
+  endtask
+
+  task automatic post_sges(int cslot, int wslot, int index, logic [23:0] first, int op,
+                           sge_t sges[$], int retry = 3, int timeout_code = 0);
+    logic [`DN_WQE_W-1:0] body = '0;
+    int total = 0;
+    int packets;
+    body[`DN_WQE_OP] = 8'(op);
+    body[`DN_WQE_NUM_SGE] = 8'(sges.size());
+    foreach (sges[i]) begin
+      body[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*i+:64] = 64'(sges[i].va);
+      body[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*i+64+:32] = 32'(sges[i].length);
+      body[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*i+96+:32] = 32'(sges[i].key);
+      total += sges[i].length;
+    end
+    wqe_body[wslot] = body;
+    packets = (op == OP_READ && total > 0) ? (total + PMTU_BYTES - 1) / PMTU_BYTES : 1;
+    place_users[int'({11'(cslot), 9'(wslot)})] = 1;
+    post(cslot, wslot, index, first, packets, op, 1, retry, 3, timeout_code, 0, 0, total);
+  endtask
+
+  // expected host bytes of message bytes placed through the SGEs
+  function automatic void expect_bytes(sge_t sges[$], int offset, byte data[$]);
+    foreach (data[k]) begin
+      int at = offset + k;
+      foreach (sges[i]) begin
+        if (at < sges[i].length) begin
+          longint pa = translate(sges[i].key, sges[i].va + at);
+          if (regions.exists(sges[i].key) && regions[sges[i].key].write_ok && pa >= 0) begin
+            expect_host[pa] = data[k];
+          end
+          break;
+        end
+        at -= sges[i].length;
+      end
+    end
+  endfunction
+
+  task automatic read_response(int cslot, logic [7:0] opcode, logic [23:0] psn, byte data[$],
+                               int header = 58, logic [63:0] value = '0);
+    logic [`DN_RXPKT_W-1:0] r = '0;
+    int pid = next_pid;
+    next_pid = (next_pid == 255) ? 128 : next_pid + 1;
+    rx_packets[pid] = {};
+    for (int b = 0; b < header; b++) rx_packets[pid].push_back(byte'(env_rand.below(256)));
+    foreach (data[b]) rx_packets[pid].push_back(data[b]);
+    for (int b = 0; b < 4; b++) rx_packets[pid].push_back(byte'(env_rand.below(256)));
+    pid_live[pid]            = 1;
+    r[`DN_RXPKT_PID]         = 8'(pid);
+    r[`DN_RXPKT_CSLOT]       = 11'(cslot);
+    r[`DN_RXPKT_QPN]         = 14'(qpn_of[cslot]);
+    r[`DN_RXPKT_OPCODE]      = opcode;
+    r[`DN_RXPKT_PSN]         = psn;
+    r[`DN_RXPKT_PAYLOAD_OFF] = 12'(header);
+    r[`DN_RXPKT_PAYLOAD_LEN] = 13'(data.size());
+    r[`DN_RXPKT_ATOMIC_SWAP] = value;
+    r[`DN_RXPKT_AETH]        = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE, 24'd0};
+    @(posedge clk);
+    rxrsp_valid <= 1'b1;
+    rxrsp_data  <= r;
+    do @(posedge clk); while (!rxrsp_ready);
+    rxrsp_valid <= 1'b0;
+  endtask
+
+  function automatic void random_bytes(ref byte data[$], input int count);
+    data = {};
+    for (int b = 0; b < count; b++) data.push_back(byte'(env_rand.below(256)));
+  endfunction
+
+  task automatic check_memory(string name);
+    int wrong = 0;
+    foreach (expect_host[a]) begin
+      if (!host.exists(a) || host[a] != expect_host[a]) wrong++;
+    end
+    if (wrong != 0)
+      fail($sformatf("%s: %0d of %0d bytes wrong in host memory", name, wrong, expect_host.size()));
+    expect_host.delete();
+    host.delete();
+  endtask
+
+  task automatic check_released(string name);
+    if (pid_live.size() != 0)
+      fail($sformatf("%s: %0d packets not released", name, pid_live.size()));
+  endtask
+
+  function automatic bit retired_slot(int cslot, int wslot);
+    foreach (rcmds[j]) begin
+      if (rcmds[j].kind == `DN_RCMDK_RETIRE && rcmds[j].cslot == cslot && rcmds[j].wslot == wslot)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // completion fields beyond index and status
+  task automatic check_read_fields(int cslot, int index, int byte_len);
+    foreach (scpls[j]) begin
+      if (scpls[j].qpn == qpn_of[cslot] && scpls[j].index == index) begin
+        if (scpls[j].cqn != scqn_of(cslot) || scpls[j].byte_len != byte_len) begin
+          fail($sformatf(
+               "slot %0d index %0d: CQN %0d length %0d, model %0d and %0d",
+               cslot,
+               index,
+               scpls[j].cqn,
+               scpls[j].byte_len,
+               scqn_of(
+                   cslot
+               ),
+               byte_len
+               ));
+        end
+        return;
+      end
+    end
+    fail($sformatf("slot %0d index %0d: no completion to check", cslot, index));
+  endtask
+
+  // a READ of three packets over three SGEs, one empty and one across a
+  // page end, between two SENDs; it completes only after its writes
+  task automatic case_read_place();
+    int s = 8;
+    sge_t sges[$];
+    byte part[$];
+    byte message[$];
+    fill(s, 108, 24'd800);
+    map_region(32'h1100, 64'h7000_0f00, 64'h3000, 1, 1);
+    sges = '{
+        '{va: 64'h7000_0f40, length: 700, key: 32'h1100},
+        '{va: 64'h7000_1300, length: 0, key: 32'h1100},
+        '{va: 64'h7000_1385, length: 1500, key: 32'h1100}
+    };
+    post(s, 80, 0, 24'd800, 1, OP_SEND, 1, 3, 3, 0);
+    post_sges(s, 81, 1, 24'd801, OP_READ, sges);
+    post(s, 82, 2, 24'd804, 1, OP_SEND, 1, 3, 3, 0);
+    random_bytes(message, 2200);
+    write_hold = 1;
+    part = message[0:1023];
+    expect_bytes(sges, 0, part);
+    read_response(s, `DN_OP_READ_RESP_FIRST, 24'd801, part, 58);
+    part = message[1024:2047];
+    expect_bytes(sges, 1024, part);
+    read_response(s, `DN_OP_READ_RESP_MIDDLE, 24'd802, part, 30);
+    part = message[2048:2199];
+    expect_bytes(sges, 2048, part);
+    read_response(s, `DN_OP_READ_RESP_LAST, 24'd803, part, 71);
+    ack(s, 24'd804);
+    settle(400);
+    expect_retired(s, 1);
+    if (retired_slot(s, 81) || retired_slot(s, 82)) fail("READ retired before its writes");
+    foreach (scpls[j]) if (scpls[j].qpn == 108) fail("completion before the READ's writes");
+    write_hold = 0;
+    settle(300);
+    check_read_fields(s, 1, 2200);
+    expect_retired(s, 2);
+    expect_quiet(s);
+    check_memory("read placement");
+    check_released("read placement");
+  endtask
+
+  // fetch and add: the original value lands across a beat boundary
+  task automatic case_atomic();
+    int s = 9;
+    sge_t sges[$];
+    byte value[$];
+    byte none[$];
+    logic [63:0] original = 64'h1122_3344_5566_7788;
+    fill(s, 109, 24'd900);
+    map_region(32'h2200, 64'h8000_0000, 64'h1000, 1, 2);
+    sges = '{'{va: 64'h8000_007c, length: 8, key: 32'h2200}};
+    post_sges(s, 90, 0, 24'd900, OP_FETCH_ADD, sges);
+    for (int b = 0; b < 8; b++) value.push_back(byte'(original[b*8+:8]));
+    expect_bytes(sges, 0, value);
+    write_hold = 1;
+    read_response(s, `DN_OP_ATOMIC_ACK, 24'd900, none, 62, original);
+    settle(150);
+    if (retired_slot(s, 90)) fail("atomic retired before its write");
+    write_hold = 0;
+    settle(150);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    check_memory("atomic placement");
+    check_released("atomic placement");
+  endtask
+
+  // an lkey without local write: status 3, the acknowledged SEND behind it
+  // is flushed
+  task automatic case_lkey_fail();
+    int s = 10;
+    sge_t sges[$];
+    byte data[$];
+    fill(s, 110, 24'd1000);
+    map_region(32'h3300, 64'h9000_0000, 64'h1000, 0, 3);
+    sges = '{'{va: 64'h9000_0010, length: 200, key: 32'h3300}};
+    post_sges(s, 100, 0, 24'd1000, OP_READ, sges);
+    post(s, 101, 1, 24'd1001, 1, OP_SEND, 0, 3, 3, 0);
+    random_bytes(data, 200);
+    read_response(s, `DN_OP_READ_RESP_ONLY, 24'd1000, data, 58);
+    ack(s, 24'd1001);
+    settle(300);
+    expect_error(s, `DN_CQS_LOC_PROT_ERR);
+    expect_retired(s, 1, `DN_CQS_WR_FLUSH_ERR);
+    expect_quiet(s);
+    if (host.size() != 0) fail("lkey failure wrote host memory");
+    check_released("lkey failure");
+  endtask
+
+  // a host write error on a READ's placement: status 6
+  task automatic case_write_error();
+    int s = 11;
+    sge_t sges[$];
+    byte data[$];
+    fill(s, 111, 24'd1050);
+    map_region(32'h4400, 64'ha000_0000, 64'h1000, 1, 4);
+    sges = '{'{va: 64'ha000_0100, length: 300, key: 32'h4400}};
+    post_sges(s, 105, 0, 24'd1050, OP_READ, sges);
+    error_low  = translate(32'h4400, 64'ha000_0100) & ~64'h7f;
+    error_high = error_low + 512;
+    random_bytes(data, 300);
+    expect_bytes(sges, 0, data);
+    read_response(s, `DN_OP_READ_RESP_ONLY, 24'd1050, data, 58);
+    settle(300);
+    expect_error(s, `DN_CQS_LOC_ACCESS_ERR);
+    expect_quiet(s);
+    error_low  = -1;
+    error_high = -1;
+    expect_host.delete();
+    host.delete();
+    check_released("write error");
+  endtask
+
+  // rule R7: an RNR NAK beyond a READ whose responses were lost is an implied
+  // NAK only, a rewind to the READ and no pause
+  task automatic case_rnr_past_read();
+    int s = 12;
+    sge_t sges[$];
+    byte message[$];
+    byte part[$];
+    fill(s, 112, 24'd1100);
+    map_region(32'h5500, 64'hb000_0000, 64'h2000, 1, 5);
+    sges = '{'{va: 64'hb000_0000, length: 2048, key: 32'h5500}};
+    post(s, 110, 0, 24'd1100, 1, OP_SEND, 1, 3, 3, 0);
+    post_sges(s, 111, 1, 24'd1101, OP_READ, sges);
+    post(s, 112, 2, 24'd1103, 1, OP_SEND, 1, 3, 3, 0);
+    rnr_nak(s, 24'd1103, 5'd3);
+    settle();
+    expect_retired(s, 1);
+    expect_rcmd(s, `DN_RCMDK_REWIND, 24'd1101);
+    expect_quiet(s);
+    random_bytes(message, 2048);
+    part = message[0:1023];
+    expect_bytes(sges, 0, part);
+    read_response(s, `DN_OP_READ_RESP_FIRST, 24'd1101, part, 58);
+    part = message[1024:2047];
+    expect_bytes(sges, 1024, part);
+    read_response(s, `DN_OP_READ_RESP_LAST, 24'd1102, part, 58);
+    ack(s, 24'd1103);
+    settle(300);
+    // una moves three times during the recovery the rewind started
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1102);
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1103);
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1104);
+    expect_retired(s, 2);
+    expect_quiet(s);
+    check_memory("implied NAK");
+    check_released("implied NAK");
+  endtask
+
+  // rule R11: the ACK of the last outstanding PSN meets the due expiry in
+  // one cycle, so nothing is rewound and no retry is spent
+  task automatic case_ack_meets_timer();
+    int s = 13;
+    logic [`DN_RXPKT_W-1:0] r = '0;
+    int rewinds_then = retransmits;
+    int timeouts_then = timeouts;
+    logic [23:0] due_now;
+    bit met = 0;
+    fill(s, 113, 24'd1200);
+    due_now = 24'(dut.now_reg) + 24'd4;
+    post(s, 120, 0, 24'd1200, 1, OP_SEND, 1, 3, 3, 2);
+    r[`DN_RXPKT_PID]    = 8'd5;
+    r[`DN_RXPKT_CSLOT]  = 11'(s);
+    r[`DN_RXPKT_QPN]    = 14'(113);
+    r[`DN_RXPKT_OPCODE] = `DN_OP_ACK;
+    r[`DN_RXPKT_PSN]    = 24'd1200;
+    r[`DN_RXPKT_AETH]   = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE, 24'd0};
+    for (int c = 0; c < 40 * TICK_CYCLES && !met; c++) begin
+      @(negedge clk);
+      if (dut.retx_fire_valid && int'(dut.retx_fire_slot) == s && !psn_older(
+              24'(dut.now_reg), due_now
+          )) begin
+        rxrsp_valid = 1'b1;
+        rxrsp_data  = r;
+        met         = 1;
+      end
+    end
+    if (!met) fail("timer expiry of the ACK case not seen");
+    do @(posedge clk); while (!rxrsp_ready);
+    rxrsp_valid <= 1'b0;
+    settle(20 * TICK_CYCLES);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    if (retransmits != rewinds_then || timeouts != timeouts_then) begin
+      fail("expiry in the ACK's cycle rewound the QP");
+    end
+  endtask
+
+  // reset in mid-traffic with writes held and rows half read, then a fill
+  // and a WQE range in the first cycle after reset
+  task automatic case_reset();
+    int s = 14;
+    sge_t sges[$];
+    byte data[$];
+    logic [`DN_QPC_DYN_W-1:0] dyn = '0;
+    logic [`DN_WPSN_W-1:0] w = '0;
+    fill(s, 114, 24'd1300);
+    map_region(32'h6600, 64'hc000_0000, 64'h2000, 1, 6);
+    sges = '{'{va: 64'hc000_0033, length: 3000, key: 32'h6600}};
+    post(s, 140, 0, 24'd1300, 2, OP_WRITE, 1, 3, 3, 3);
+    post_sges(s, 141, 1, 24'd1302, OP_READ, sges);
+    write_hold = 1;
+    random_bytes(data, 1024);
+    fork
+      read_response(s, `DN_OP_READ_RESP_FIRST, 24'd1302, data, 58);
+      ack(s, 24'd1300);
+    join
+    repeat (6) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    env_reset();
+    write_hold = 0;
+    rcmds.delete();
+    scpls.delete();
+    relerrs.delete();
+    expect_host.delete();
+    host.delete();
+    rxrsp_valid <= 1'b0;
+    wpsn_valid  <= 1'b0;
+
+    // first cycle after reset: a fill and a range for slot 15
+    dyn[`DN_DYN_UNA_PSN] = 24'd1400;
+    dyn[`DN_DYN_SQ_PSN] = 24'd1400;
+    dyn[`DN_DYN_RD_RESP_PSN] = 24'd1400;
+    dyn[`DN_DYN_STATE] = `DN_QPS_RTS;
+    w[`DN_WPSN_QPN] = 14'd115;
+    w[`DN_WPSN_CSLOT] = 11'd15;
+    w[`DN_WPSN_WSLOT] = 9'd150;
+    w[`DN_WPSN_INDEX] = 16'd0;
+    w[`DN_WPSN_FIRST_PSN] = 24'd1400;
+    w[`DN_WPSN_LAST_PSN] = 24'd1400;
+    w[`DN_WPSN_OP] = 4'(OP_SEND);
+    w[`DN_WPSN_SIGNALED] = 1'b1;
+    w[`DN_WPSN_RETRY_CNT] = 3'd3;
+    w[`DN_WPSN_RNR_RETRY] = 3'd3;
+    w[`DN_WPSN_SCQN] = 10'(scqn_of(15));
+    w[`DN_WPSN_PMTU] = `DN_PMTU_1024;
+    rst           <= 1'b0;
+    dynfill_valid <= 1'b1;
+    dynfill_data  <= {dyn, 11'd15};
+    wpsn_valid    <= 1'b1;
+    wpsn_data     <= w;
+    @(posedge clk);
+    dynfill_valid <= 1'b0;
+    if (!wpsn_ready) fail("range not taken in the first cycle after reset");
+    wpsn_valid <= 1'b0;
+    qpn_of[15] = 115;
+    posted[15] = '{
+        '{
+            wslot: 150,
+            index: 0,
+            first: 24'd1400,
+            last: 24'd1400,
+            op: OP_SEND,
+            signaled: 1,
+            flushed: 0
+        }
+    };
+    posted[s] = {};
+    ack(15, 24'd1400);
+    settle();
+    expect_retired(15, 1);
+    expect_quiet(15);
+    expect_quiet(s);
+  endtask
+
+  // ==========================================================================
   // Random: coalesced ACKs on several QPs against the model
   // ==========================================================================
   dn_rand draw = new(1);
@@ -667,6 +1361,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     draw.reseed(longint'(seed));
     out_rand.reseed(longint'(seed) * 5 + 1);
+    env_rand.reseed(longint'(seed) * 11 + 3);
     rxrsp_valid = 1'b0;
     rxrsp_data = '0;
     wpsn_valid = 1'b0;
@@ -690,10 +1385,19 @@ module tb;
     case_rnr();
     case_retry_exhausted();
     case_remote_error_and_flush();
+    case_read_place();
+    case_atomic();
+    case_lkey_fail();
+    case_write_error();
+    case_rnr_past_read();
+    case_ack_meets_timer();
     ready_chance = 40;
     case_random(40);
+    ready_chance = 70;
+    case_reset();
 
-    $display("retransmits %0d timeouts %0d rx released %0d", retransmits, timeouts, rxdones);
+    $display("retransmits %0d timeouts %0d rx released %0d key answers %0d retried %0d",
+             retransmits, timeouts, rxdones, key_answers, key_retries);
     if (timeouts == 0) fail("no timeout seen");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);

@@ -10,6 +10,7 @@ rtl/common/macros/fakeregfile_32x46.v
 rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeram7_256x256.v
 rtl/resp/dn_resp_write.v
+rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_resp_chk.sv

@@ -328,17 +328,27 @@ module tb;
     sent_bytes.push_back(bytes);
     beats = (bytes.size() + 127) / 128;
     for (int b = 0; b < beats; b++) begin
+      logic [`DN_DATA_W-1:0] data;
+      logic [`DN_KEEP_W-1:0] keep;
       while (rng.percent(bp_percent) || driver_hold) begin
         rx_tvalid <= 0;
         @(posedge clk);
       end
+
+      // Beats are set up on the falling edge with one assignment per signal,
+      // so they never meet the previous frame's scheduled clear in one time
+      // step. Verilator was seen to lose such a pair, and a part select
+      // assigned in a loop of a timed task.
+      @(negedge clk);
+      for (int i = 0; i < 128; i++) begin
+        data[8*i+:8] = (b * 128 + i < bytes.size()) ? bytes[b*128+i] : 8'h00;
+        keep[i]      = (b * 128 + i < bytes.size());
+      end
       rx_tvalid <= 1;
       rx_tlast  <= (b == beats - 1);
       rx_tuser  <= (b == beats - 1) && f.mac_error;
-      for (int i = 0; i < 128; i++) begin
-        rx_tdata[8*i+:8] <= (b * 128 + i < bytes.size()) ? bytes[b*128+i] : 8'h00;
-        rx_tkeep[i]      <= (b * 128 + i < bytes.size());
-      end
+      rx_tdata  <= data;
+      rx_tkeep  <= keep;
       do @(posedge clk); while (!(rx_tready && rx_tvalid));
     end
     rx_tvalid <= 0;
@@ -1263,7 +1273,8 @@ module tb;
 
   initial begin
     longint unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // the run's seed comes from the simulator's seed unless it is given
+    if (!$value$plusargs("seed=%d", seed)) seed = {32'($urandom), 32'($urandom)};
     rng = new(seed);
     cfg = '0;
     cfg[`DN_CFG_ACK_COALESCE] = COALESCE;

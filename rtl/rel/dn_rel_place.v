@@ -1,0 +1,484 @@
+// ----------------------------------------------------------------------------
+// dn_rel_place.v
+// READ response and atomic acknowledge placement
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rel_place #(
+    localparam CW = `DN_CSLOT_W,
+    localparam WW = `DN_WSLOT_W
+) (
+    input wire clk,
+    input wire rst,
+
+    // placement jobs and markers from the engine
+    input  wire                    s_job_valid,
+    output wire                    s_job_ready,
+    input  wire                    s_job_marker,
+    input  wire                    s_job_atomic,
+    input  wire [`DN_RX_PID_W-1:0] s_job_pid,
+    input  wire [          CW-1:0] s_job_cslot,
+    input  wire [          WW-1:0] s_job_wslot,
+    input  wire [            31:0] s_job_offset,
+    input  wire [            11:0] s_job_source,
+    input  wire [            12:0] s_job_length,
+    input  wire [    `DN_PD_W-1:0] s_job_pd,
+    input  wire [            63:0] s_job_value,
+
+    // WQE body, lkey translation, RX rows, host writes
+    output wire                    m_lwrd_valid,
+    input  wire                    m_lwrd_ready,
+    output wire [`DN_WRDREQ_W-1:0] m_lwrd_data,
+    input  wire                    s_lwrd_rsp_valid,
+    input  wire [   `DN_WQE_W-1:0] s_lwrd_rsp_data,
+    output wire                    m_lkey_valid,
+    input  wire                    m_lkey_ready,
+    output reg  [  `DN_KREQ_W-1:0] m_lkey_data,
+    input  wire                    s_lkey_rsp_valid,
+    input  wire [  `DN_KRSP_W-1:0] s_lkey_rsp_data,
+    output wire                    m_rxrd_rel_valid,
+    input  wire                    m_rxrd_rel_ready,
+    output wire [  `DN_RXRD_W-1:0] m_rxrd_rel_data,
+    input  wire                    s_rxrd_rel_rsp_valid,
+    input  wire [  `DN_DATA_W-1:0] s_rxrd_rel_rsp_data,
+    output wire                    m_relwr_valid,
+    input  wire                    m_relwr_ready,
+    output reg  [`DN_WRBEAT_W-1:0] m_relwr_data,
+    input  wire                    s_relwr_rsp_valid,
+    input  wire [`DN_WRDONE_W-1:0] s_relwr_rsp_data,
+    input  wire [ `DN_WRNUM_W-1:0] wr_issued,
+
+    // packet released, marker passed, WQE failed
+    output reg                    rxdone_valid,
+    output reg [`DN_RX_PID_W-1:0] rxdone_pid,
+    output reg                    done_valid,
+    output reg [ `DN_WRNUM_W-1:0] done_number,
+    output reg                    fail_valid,
+    output reg [          CW-1:0] fail_cslot,
+    output reg [          WW-1:0] fail_wslot,
+    output reg [             7:0] fail_status
+);
+
+  // ==========================================================================
+  // Sizes and encodings
+  // ==========================================================================
+  localparam JOB_W = 2 + `DN_RX_PID_W + CW + WW + 32 + 12 + 13 + `DN_PD_W + 64;
+  localparam QUEUE_DEPTH = 4;
+  localparam RING = 8;
+  localparam RW = 3;
+
+  localparam [1:0] KIND_PIECE = 2'd0;
+  localparam [1:0] KIND_END = 2'd1;
+  localparam [1:0] KIND_MARKER = 2'd2;
+
+  localparam [1:0] KEY_NEED = 2'd0;
+  localparam [1:0] KEY_ASKED = 2'd1;
+  localparam [1:0] KEY_ANSWERED = 2'd2;
+
+  // ==========================================================================
+  // Jobs, WQE body reads
+  // ==========================================================================
+  wire             job_valid;
+  wire [JOB_W-1:0] job_data;
+  wire             pending_room;
+  wire             job_issue;
+  wire             job_marker = job_data[JOB_W-1];
+  wire [   WW-1:0] job_wslot;
+
+  dn_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_job_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_job_valid),
+      .s_ready(s_job_ready),
+      .s_data({
+        s_job_marker,
+        s_job_atomic,
+        s_job_pid,
+        s_job_cslot,
+        s_job_wslot,
+        s_job_offset,
+        s_job_source,
+        s_job_length,
+        s_job_pd,
+        s_job_value
+      }),
+      .m_valid(job_valid),
+      .m_ready(job_issue),
+      .m_data(job_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // A body read goes out with its job, and the pending queue is as deep as
+  // the body queue, so bodies always have room.
+  assign job_issue = job_valid & pending_room & (job_marker | m_lwrd_ready) & ~rst;
+
+  assign job_wslot    = job_data[JOB_W-3-`DN_RX_PID_W-CW-:WW];
+  assign m_lwrd_valid = job_valid & pending_room & ~job_marker & ~rst;
+  assign m_lwrd_data  = job_wslot;
+
+  wire             pending_valid;
+  wire             pending_ready;
+  wire [JOB_W-1:0] pending_data;
+
+  dn_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pending_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(job_issue),
+      .s_ready(pending_room),
+      .s_data (job_data),
+      .m_valid(pending_valid),
+      .m_ready(pending_ready),
+      .m_data (pending_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire                 body_valid;
+  wire                 body_ready;
+  wire [`DN_WQE_W-1:0] body_data;
+
+  dn_fifo #(
+      .WIDTH(`DN_WQE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_body_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_lwrd_rsp_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_data (s_lwrd_rsp_data),
+      .m_valid(body_valid),
+      .m_ready(body_ready),
+      .m_data (body_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Pieces
+  // ==========================================================================
+  wire                    piece_valid;
+  wire                    piece_ready;
+  wire [             1:0] piece_kind;
+  wire                    piece_fail;
+  wire                    piece_atomic;
+  wire [`DN_RX_PID_W-1:0] piece_pid;
+  wire [          CW-1:0] piece_cslot;
+  wire [          WW-1:0] piece_wslot;
+  wire [            12:0] piece_source;
+  wire [            12:0] piece_length;
+  wire [            63:0] piece_va;
+  wire [   `DN_KEY_W-1:0] piece_lkey;
+  wire [    `DN_PD_W-1:0] piece_pd;
+  wire [            63:0] piece_value;
+
+  dn_rel_piece u_piece (
+      .clk           (clk),
+      .rst           (rst),
+      .s_job_valid   (pending_valid),
+      .s_job_ready   (pending_ready),
+      .s_job_marker  (pending_data[JOB_W-1]),
+      .s_job_atomic  (pending_data[JOB_W-2]),
+      .s_job_pid     (pending_data[JOB_W-3-:`DN_RX_PID_W]),
+      .s_job_cslot   (pending_data[JOB_W-3-`DN_RX_PID_W-:CW]),
+      .s_job_wslot   (pending_data[JOB_W-3-`DN_RX_PID_W-CW-:WW]),
+      .s_job_offset  (pending_data[`DN_PD_W+64+25+:32]),
+      .s_job_source  (pending_data[`DN_PD_W+64+13+:12]),
+      .s_job_length  (pending_data[`DN_PD_W+64+:13]),
+      .s_job_pd      (pending_data[64+:`DN_PD_W]),
+      .s_job_value   (pending_data[63:0]),
+      .s_body_valid  (body_valid),
+      .s_body_ready  (body_ready),
+      .s_body_data   (body_data),
+      .m_piece_valid (piece_valid),
+      .m_piece_ready (piece_ready),
+      .m_piece_kind  (piece_kind),
+      .m_piece_fail  (piece_fail),
+      .m_piece_atomic(piece_atomic),
+      .m_piece_pid   (piece_pid),
+      .m_piece_cslot (piece_cslot),
+      .m_piece_wslot (piece_wslot),
+      .m_piece_source(piece_source),
+      .m_piece_length(piece_length),
+      .m_piece_va    (piece_va),
+      .m_piece_lkey  (piece_lkey),
+      .m_piece_pd    (piece_pd),
+      .m_piece_value (piece_value)
+  );
+
+  // ==========================================================================
+  // Piece ring: lkey answers by tag, writes in order
+  // ==========================================================================
+  reg  [            RW:0] head_reg;
+  reg  [            RW:0] tail_reg;
+  reg  [             1:0] kind_reg                            [0:RING-1];
+  reg                     atomic_reg                          [0:RING-1];
+  reg  [`DN_RX_PID_W-1:0] pid_reg                             [0:RING-1];
+  reg  [          CW-1:0] cslot_reg                           [0:RING-1];
+  reg  [          WW-1:0] wslot_reg                           [0:RING-1];
+  reg  [            12:0] source_reg                          [0:RING-1];
+  reg  [            12:0] length_reg                          [0:RING-1];
+  reg  [            63:0] va_reg                              [0:RING-1];
+  reg  [   `DN_KEY_W-1:0] lkey_reg                            [0:RING-1];
+  reg  [    `DN_PD_W-1:0] pd_reg                              [0:RING-1];
+  reg  [            63:0] value_reg                           [0:RING-1];
+  reg  [            63:0] pa_reg                              [0:RING-1];
+  reg  [             1:0] key_reg                             [0:RING-1];
+  reg  [             7:0] status_reg                          [0:RING-1];
+
+  wire [            RW:0] used = tail_reg - head_reg;
+  wire                    ring_room = (used != RING);
+  wire [          RW-1:0] head = head_reg[RW-1:0];
+  wire [          RW-1:0] tail = tail_reg[RW-1:0];
+  wire                    ring_push = piece_valid & ring_room;
+  wire                    ring_pop;
+
+  assign piece_ready = ring_room;
+
+  // oldest entry still waiting for its lkey request
+  reg              ask_valid;
+  reg     [RW-1:0] ask_index;
+  reg     [RW-1:0] probe;
+  integer          step;
+
+  always @* begin
+    ask_valid = 1'b0;
+    ask_index = head;
+    for (step = RING - 1; step >= 0; step = step - 1) begin
+      probe = head + step[RW-1:0];
+      if ((step < used) && kind_reg[probe] == KIND_PIECE && key_reg[probe] == KEY_NEED) begin
+        ask_valid = 1'b1;
+        ask_index = probe;
+      end
+    end
+  end
+
+  assign m_lkey_valid = ask_valid & ~rst;
+  wire ask_fire = m_lkey_valid & m_lkey_ready;
+
+  always @* begin
+    m_lkey_data                  = {`DN_KREQ_W{1'b0}};
+    m_lkey_data[`DN_KREQ_KEY]    = lkey_reg[ask_index];
+    m_lkey_data[`DN_KREQ_VA]     = va_reg[ask_index];
+    m_lkey_data[`DN_KREQ_LEN]    = {19'd0, length_reg[ask_index]};
+    m_lkey_data[`DN_KREQ_ACCESS] = 4'd1 << `DN_ACC_LOCAL_WRITE;
+    m_lkey_data[`DN_KREQ_PD]     = pd_reg[ask_index];
+    m_lkey_data[`DN_KREQ_TAG]    = {13'd0, ask_index};
+    m_lkey_data[`DN_KREQ_REMOTE] = 1'b0;
+  end
+
+  // lkey answers
+  wire [   2:0] answer_status = s_lkey_rsp_data[`DN_KRSP_STATUS];
+  // tags are ring indices
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  15:0] answer_tag = s_lkey_rsp_data[`DN_KRSP_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RW-1:0] answer_index = answer_tag[RW-1:0];
+  wire [  21:0] answer_left = s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT];
+  wire          answer_short = (answer_left < {9'd0, length_reg[answer_index]});
+
+  always @(posedge clk) begin
+    if (ring_push) begin
+      kind_reg[tail]   <= piece_kind;
+      atomic_reg[tail] <= piece_atomic;
+      pid_reg[tail]    <= piece_pid;
+      cslot_reg[tail]  <= piece_cslot;
+      wslot_reg[tail]  <= piece_wslot;
+      source_reg[tail] <= piece_source;
+      length_reg[tail] <= piece_length;
+      va_reg[tail]     <= piece_va;
+      lkey_reg[tail]   <= piece_lkey;
+      pd_reg[tail]     <= piece_pd;
+      value_reg[tail]  <= piece_value;
+      key_reg[tail]    <= piece_fail ? KEY_ANSWERED : KEY_NEED;
+      status_reg[tail] <= piece_fail ? `DN_CQS_LOC_LEN_ERR : `DN_CQS_SUCCESS;
+    end
+    if (ask_fire) begin
+      key_reg[ask_index] <= KEY_ASKED;
+    end
+    if (s_lkey_rsp_valid) begin
+      if (answer_status == `DN_KS_RETRY) begin
+        key_reg[answer_index] <= KEY_NEED;
+      end else begin
+        key_reg[answer_index] <= KEY_ANSWERED;
+        pa_reg[answer_index]  <= s_lkey_rsp_data[`DN_KRSP_PA];
+        if (answer_status == `DN_KS_HOST_ERR) begin
+          status_reg[answer_index] <= `DN_CQS_FATAL_ERR;
+        end else if (answer_status != `DN_KS_OK || answer_short) begin
+          status_reg[answer_index] <= `DN_CQS_LOC_PROT_ERR;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= {(RW + 1) {1'b0}};
+      tail_reg <= {(RW + 1) {1'b0}};
+    end else begin
+      if (ring_push) begin
+        tail_reg <= tail_reg + {{RW{1'b0}}, 1'b1};
+      end
+      if (ring_pop) begin
+        head_reg <= head_reg + {{RW{1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Head of the ring
+  // ==========================================================================
+  wire       row_ready;
+  wire       atomic_busy;
+  wire       row_beat_valid;
+  wire       atomic_step;
+  wire       writers_idle = row_ready & ~atomic_busy;
+  wire       write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
+  wire       head_valid = (used != {(RW + 1) {1'b0}});
+  wire [1:0] head_kind = kind_reg[head];
+  wire       head_answered = (key_reg[head] == KEY_ANSWERED);
+  wire       head_failed = (status_reg[head] != `DN_CQS_SUCCESS);
+  wire       head_piece = head_valid & (head_kind == KIND_PIECE) & head_answered;
+
+  wire       fail_take = head_piece & head_failed & ~write_error;
+  wire       write_take = head_piece & ~head_failed & writers_idle;
+  wire       end_take = head_valid & (head_kind == KIND_END) & writers_idle;
+  wire       marker_take = head_valid & (head_kind == KIND_MARKER) & writers_idle;
+
+  assign ring_pop = fail_take | write_take | end_take | marker_take;
+
+  wire             row_load = write_take & ~atomic_reg[head];
+  wire             atomic_load = write_take & atomic_reg[head];
+
+  // user field of the piece being written: slot and WQE slot
+  reg  [CW+WW-1:0] write_user_reg;
+
+  always @(posedge clk) begin
+    if (write_take) begin
+      write_user_reg <= {cslot_reg[head], wslot_reg[head]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rxdone_valid <= 1'b0;
+      done_valid   <= 1'b0;
+      fail_valid   <= 1'b0;
+    end else begin
+      rxdone_valid <= end_take;
+      done_valid   <= marker_take;
+      fail_valid   <= fail_take | write_error;
+    end
+  end
+
+  // A marker is taken once both writers are idle, so the number read then
+  // already counts the last write of its WQE.
+  always @(posedge clk) begin
+    rxdone_pid  <= pid_reg[head];
+    done_number <= wr_issued;
+    if (write_error) begin
+      {fail_cslot, fail_wslot} <= s_relwr_rsp_data[`DN_WRDONE_USER];
+      fail_status              <= `DN_CQS_LOC_ACCESS_ERR;
+    end else begin
+      fail_cslot  <= cslot_reg[head];
+      fail_wslot  <= wslot_reg[head];
+      fail_status <= status_reg[head];
+    end
+  end
+
+  // ==========================================================================
+  // Writers: RX rows, atomic original value
+  // ==========================================================================
+  wire                    row_beat_ready;
+  wire [`DN_WRBEAT_W-1:0] row_beat;
+
+  dn_resp_write u_row_write (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_piece_valid        (row_load),
+      .s_piece_ready        (row_ready),
+      .s_piece_pid          (pid_reg[head]),
+      .s_piece_source       (source_reg[head]),
+      .s_piece_address      (pa_reg[head]),
+      .s_piece_length       (length_reg[head]),
+      .m_rxrd_resp_valid    (m_rxrd_rel_valid),
+      .m_rxrd_resp_ready    (m_rxrd_rel_ready),
+      .m_rxrd_resp_data     (m_rxrd_rel_data),
+      .s_rxrd_resp_rsp_valid(s_rxrd_rel_rsp_valid),
+      .s_rxrd_resp_rsp_data (s_rxrd_rel_rsp_data),
+      .m_beat_valid         (row_beat_valid),
+      .m_beat_ready         (row_beat_ready),
+      .m_beat_data          (row_beat)
+  );
+
+  // The original value is placed as one or two single-beat writes, the
+  // second only where the bytes cross a beat boundary.
+  reg  [             1:0] atomic_beats_reg;
+  reg  [             0:0] atomic_beat_reg;
+  reg  [            63:0] atomic_address_reg;
+  reg  [2*`DN_DATA_W-1:0] atomic_window_reg;
+  reg  [2*`DN_KEEP_W-1:0] atomic_strobe_reg;
+
+  wire [            63:0] head_value = value_reg[head];
+  wire [             2:0] head_skip = source_reg[head][2:0];
+  wire [            63:0] head_bytes = head_value >> {head_skip, 3'd0};
+  wire [             7:0] head_mask = (8'd1 << length_reg[head][3:0]) - 8'd1;
+  wire [             6:0] head_lane = pa_reg[head][6:0];
+  wire [             7:0] head_end = {1'b0, head_lane} + {4'd0, length_reg[head][3:0]};
+
+  assign atomic_busy = (atomic_beats_reg != 2'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      atomic_beats_reg <= 2'd0;
+    end else if (atomic_load) begin
+      atomic_beats_reg <= (head_end > 8'd128) ? 2'd2 : 2'd1;
+    end else if (atomic_step) begin
+      atomic_beats_reg <= atomic_beats_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (atomic_load) begin
+      atomic_beat_reg    <= 1'b0;
+      atomic_address_reg <= {pa_reg[head][63:7], 7'd0};
+      atomic_window_reg  <= {{(2 * `DN_DATA_W - 64) {1'b0}}, head_bytes} << {head_lane, 3'd0};
+      atomic_strobe_reg  <= {{(2 * `DN_KEEP_W - 8) {1'b0}}, head_mask} << head_lane;
+    end else if (atomic_step) begin
+      atomic_beat_reg <= atomic_beat_reg + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Host write beats
+  // ==========================================================================
+  assign atomic_step    = atomic_busy & ~row_beat_valid & m_relwr_ready;
+  assign row_beat_ready = m_relwr_ready;
+  assign m_relwr_valid  = (row_beat_valid | atomic_busy) & ~rst;
+
+  always @* begin
+    if (row_beat_valid) begin
+      m_relwr_data = row_beat;
+    end else begin
+      m_relwr_data                   = {`DN_WRBEAT_W{1'b0}};
+      m_relwr_data[`DN_WRBEAT_DATA]  = atomic_window_reg[atomic_beat_reg*`DN_DATA_W+:`DN_DATA_W];
+      m_relwr_data[`DN_WRBEAT_STRB]  = atomic_strobe_reg[atomic_beat_reg*`DN_KEEP_W+:`DN_KEEP_W];
+      m_relwr_data[`DN_WRBEAT_ADDR]  = atomic_address_reg + {56'd0, atomic_beat_reg, 7'd0};
+      m_relwr_data[`DN_WRBEAT_BEATS] = 3'd1;
+      m_relwr_data[`DN_WRBEAT_LAST]  = 1'b1;
+    end
+    m_relwr_data[`DN_WRBEAT_USER] = write_user_reg;
+  end
+
+endmodule
