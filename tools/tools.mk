@@ -40,6 +40,12 @@ SIM_RUN              =  $(SIM_TOOL) sim \
                         $(SIM_RANDOM_START) \
                         $(TEST_PLUSARGS)
 
+# Compile without running, from the repository root with TEST_DIR set
+SIM_COMPILE          =  $(SIM_TOOL) sim \
+                        --lint-only \
+                        -f $(TEST_DIR)/files.f \
+                        --top tb
+
 # Lines of the simulator's log that mean an error, a fatal or a failed assertion
 SIM_FAIL_REGEX       := ^(ERROR|FATAL): |assertion failed|: error:
 
