@@ -26,7 +26,7 @@ PYTHON_PACKAGES      := docutils==0.21.2 scapy==2.8.0
 include tools/tools.mk
 -include $(TEST_LIST)
 
-.PHONY: ci lint elab test test-runs test-verilator model venv check-tools versions clean FORCE
+.PHONY: ci lint elab test test-runs test-verilator mutants mutant-test model venv check-tools versions clean FORCE
 
 # =============================================================================
 # CI
@@ -186,6 +186,25 @@ test-verilator:
 	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(BUILD)/verilator/$(NAME)-$(TEST_SEED) -- \
 	    bash -c '$(VERILATOR_BUILD) > build.log 2>&1 && $(VERILATOR_RUN)'
 	@grep -qx PASS $(BUILD)/verilator/$(NAME)-$(TEST_SEED)/result
+
+# =============================================================================
+# Mutants
+# =============================================================================
+# Units whose own tests pass; their rows of dv/mutants/table.tsv run in CI.
+MUTANT_UNITS         := csr db key dma build rxp resp rel cqe
+
+mutants: venv
+	@$(PYTHON) dv/mutants/mutants.py run $(MUTANT_UNITS)
+
+# Every seed of one test, run in a mutated copy of the repository
+mutant-test: TEST_DIR = $(call test_dir,$(NAME))
+mutant-test:
+	@test -n "$(filter $(NAME),$(TESTS))" || { echo "mutant-test: $(NAME) is not in $(TEST_LIST)" >&2; exit 1; }
+	@mkdir -p $(BUILD)/test
+	@$(SIM_COMPILE) > $(BUILD)/test/compile.log 2>&1 || { echo mutant-build-error; exit 3; }
+	@: > $(KNOWN_LIST)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(foreach seed,$($(NAME).seeds),$(BUILD)/test/$(NAME)-$(seed)/result)
+	@for seed in $($(NAME).seeds); do grep -qx PASS $(BUILD)/test/$(NAME)-$$seed/result || exit 1; done
 
 # =============================================================================
 # Protocol models, outside CI

@@ -88,13 +88,26 @@ module dn_db_chk (
   // ==========================================================================
   // Reset and initialization
   // ==========================================================================
+  // Registered outputs are defined only from the first reset edge on.
+  // The flag starts from an initial block even when the design starts from a
+  // random state, and is set on the falling edge because disable iff reads
+  // current values, not sampled ones.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   closed_before_init :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       !init_done |-> !s_dbell_ready && !s_actreq_ready && !s_rqpi_ready && !m_act_valid)
   else $error("dn_db: port open before initialization");
 
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_dbell_ready && !s_actreq_ready && !s_rqpi_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      rst |-> !s_dbell_ready && !s_actreq_ready && !s_rqpi_ready)
   else $error("dn_db: ready high in reset");
 
   outputs_low_after_reset :

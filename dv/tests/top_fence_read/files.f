@@ -1,19 +1,5 @@
 -f rtl/dn_rnic.f
-dv/checkers/dn_bitmap_find_chk.sv
-dv/checkers/dn_build_chk.sv
-dv/checkers/dn_cell_alloc_chk.sv
-dv/checkers/dn_dma_chk.sv
-dv/checkers/dn_fifo_chk.sv
-dv/checkers/dn_icrc_chk.sv
-dv/checkers/dn_park_chk.sv
-dv/checkers/dn_pbuf_chk.sv
-dv/checkers/dn_qpc_chk.sv
-dv/checkers/dn_ram_1r1w_chk.sv
-dv/checkers/dn_ram_sp_chk.sv
-dv/checkers/dn_resp_chk.sv
-dv/checkers/dn_rr_arb_chk.sv
-dv/checkers/dn_rxp_chk.sv
-dv/checkers/dn_skid_chk.sv
+-f dv/checkers/checkers.f
 dv/tb/dn_pcap.c
 dv/tb/dn_tb_pkg.sv
 dv/tb/dn_roce_pkg.sv
