@@ -18,8 +18,8 @@ and the specification, except where the table says otherwise.
 
 The findings are listed in the following table. A test named in the last column
 is a top-level test in ``dv/tests`` unless it is marked as a unit test. A name
-marked "planned" is in the test plan but not yet in the test list, and the
-known-issues list carries it.
+marked "planned" is in the test plan but not yet written. A covering test that
+does not pass yet is carried by the known-issues list with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -39,17 +39,17 @@ known-issues list carries it.
      - A READ into L, then a fenced WRITE that sends L. The READ retires while its placement writes queue, and the WRITE sends stale L.
      - High
      - A READ or atomic completes (retirement, fence, credit) only after its placement writes' responses return.
-     - ``top_fence_read`` (planned)
+     - ``top_fence_read``
    * - DR-03
      - A dirty context line is evicted and the next packet of the QP refills it from host memory before the write-back lands.
      - High
      - An evicted line stays in a write-back buffer until its write response returns, and a matching miss is served from it.
-     - ``qpc`` unit test, ``top_ctx_thrash`` (planned)
+     - ``qpc`` unit test, ``top_ctx_thrash``
    * - DR-04
      - Software changes a connection segment in host memory and an unrelated eviction overwrites it.
      - High
      - The engine writes back only bytes 64 to 127 with strobes. The connection segment changes only by ``QP_MODIFY``, which reloads it.
-     - ``qpc`` unit test, ``top_modify_active`` (planned)
+     - ``qpc`` unit test, ``top_modify_active``
    * - DR-05
      - SRQ WQEs held per QP are stranded when the QP goes idle or is evicted.
      - High
@@ -59,7 +59,7 @@ known-issues list carries it.
      - The expected PSN advances before the responder finds no receive WQE, so the retried SEND is a duplicate and is never delivered.
      - High
      - One commit stage classifies and commits. RNR is decided there from the queue indices and leaves the expected PSN unchanged. After commit a packet only waits.
-     - ``rxp`` unit test, ``top_rnr_retry`` (planned)
+     - ``rxp`` unit test, ``top_rnr_retry``
    * - DR-07
      - Atomic results in a shared pool are freed before a duplicate arrives, or never freed.
      - High
@@ -69,32 +69,32 @@ known-issues list carries it.
      - One lost READ response makes every later response rewind again. A lost last READ response before a SEND's ACK is never requested again.
      - High
      - Rewind once per loss and ignore out-of-sequence responses until the expected one or the timer. An ACK beyond an unfinished READ is an implied NAK.
-     - ``top_read_loss`` (planned)
+     - ``top_read_loss``
    * - DR-09
      - Two engines long-pin three ways of a set with READs outstanding, and each side's READ job is refused a pin.
      - High
      - Responses hold no long pin. Response state is in the responder segment with a response-pending bitmap, and staged responses pin briefly.
-     - ``top_set_collide`` (planned)
+     - ``top_set_collide``
    * - DR-10
      - A QP in ERROR has WQEs not yet fetched, so the flush cannot reach them and later posts are lost.
      - High path runs
      - CQEs name WQEs by index. In ERROR the prefetch to the producer index, later doorbells included, passing WQEs marked flushed.
-     - ``top_error_flush`` (planned)
+     - ``top_error_flush``
    * - DR-11
      - 15 big QPs and one small QP in one class. A queue of 16-cell requests sits ahead of the small request, giving about 2.3 times idle.
      - High
      - Per-class staging limit (default 192 cells) and round-robin admission in which a fitting request may pass a bounded number of times.
-     - ``top_isolation_within`` (planned)
+     - ``top_isolation_within``
    * - DR-12
      - Two packets staged per QP caps one QP at about 20 bytes a cycle, so one QP per class cannot hold the 4:2:1:1 shares.
      - High
      - Stage ahead by bytes up to the per-QP cap (default 144 cells).
-     - ``top_shares`` (planned)
+     - ``top_shares``
    * - DR-13
      - The single-port payload and RX buffers need 1.24 accesses a cycle at line rate.
      - High
      - Even and odd rows in separate banks with a one-beat writer skid.
-     - ``pbuf`` unit test, ``top_line_rate`` (planned)
+     - ``pbuf`` unit test, ``top_line_rate``
    * - DR-14
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
      - High
@@ -104,12 +104,12 @@ known-issues list carries it.
      - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
      - Medium
      - The responder resource ring of DR-07 holds 16 per QP, and the on-chip pool is a cache.
-     - ``top_read_depth`` (planned)
+     - ``top_read_depth``
    * - R2-1
      - A late ACK during a retransmission retires a WQE whose slot is then refilled by another QP while the scheduler still sends from it.
      - High
      - An ACK that passes the send point moves it to the first unacknowledged PSN (``ACK_ADVANCE``). A slot is freed only when the scheduler reports that no staged packet or read still uses it.
-     - ``sched`` unit test, ``top_late_ack`` (planned)
+     - ``sched`` unit test, ``top_late_ack``
    * - R2-2
      - Two atomics from two QPs to one address. The second records its write number before the first has issued its result write, so both read the old value.
      - High
@@ -119,7 +119,7 @@ known-issues list carries it.
      - A budget-full clear of the active bit lands after the slots it counted have all retired, and no later event sets the bit again.
      - High
      - Slot frees and clears travel on one ordered channel, and a free for a QP cleared on budget sends a set after the clear.
-     - ``wqe`` unit test, ``top_budget_wakeup`` (planned)
+     - ``wqe`` unit test, ``top_budget_wakeup``
    * - R2-4
      - A short RNR or rate-limiter wake queued behind a 200-tick retransmit deadline in a one-link wheel is served 100 times late.
      - Medium
@@ -139,12 +139,12 @@ known-issues list carries it.
      - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
      - High
      - Recovery lasts until una reaches the highest PSN sent at the rewind (rule R5 of the interface specification).
-     - ``top_read_loss`` (planned)
+     - ``top_read_loss``
    * - CE-2
      - Model check of the requester pipeline. A late ACK restarts the QP a second time and brings a one-bit generation back to the value of a payload read still in flight, which then lands as current.
      - High
      - A restart waits while any payload read of the previous generation is in flight (rule R18 of the microarchitecture).
-     - ``top_late_ack`` (planned)
+     - ``top_late_ack``
    * - CE-3
      - Model check of the requester pipeline. A timer expiry in the cycle in which the last outstanding PSN is acknowledged rewinds a QP with nothing outstanding.
      - Medium

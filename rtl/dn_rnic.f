@@ -1,0 +1,1 @@
+-f rtl/dn_rnic_sources.f

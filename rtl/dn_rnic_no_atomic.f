@@ -1,0 +1,2 @@
++define+DN_NO_ATOMIC
+-f rtl/dn_rnic_sources.f
