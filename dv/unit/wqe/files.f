@@ -1,0 +1,9 @@
++incdir+rtl/include
+dv/tb/dn_tb_pkg.sv
+rtl/common/dn_ram_1r1w.v
+rtl/common/dn_ram_rf_tile.v
+rtl/wqe/dn_wqe_queue.v
+rtl/wqe/dn_wqe_fetch.v
+rtl/wqe/dn_wqe.v
+dv/checkers/dn_wqe_chk.sv
+dv/unit/wqe/tb.sv

@@ -1,0 +1,647 @@
+// ----------------------------------------------------------------------------
+// dn_wqe.v
+// WQE prefetcher with per-QP and per-class slot budgets
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_wqe (
+    input  wire                     clk,
+    input  wire                     rst,
+    // no configuration field is read here
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    output reg                      init_done,
+    // active QPs and active bit requests
+    input  wire                     s_act_valid,
+    output wire                     s_act_ready,
+    input  wire [    `DN_ACT_W-1:0] s_act_data,
+    output wire                     m_actreq_valid,
+    input  wire                     m_actreq_ready,
+    output wire [ `DN_ACTREQ_W-1:0] m_actreq_data,
+    // context lookup and pin release
+    output wire                     m_wctx_valid,
+    input  wire                     m_wctx_ready,
+    output reg  [ `DN_CTXREQ_W-1:0] m_wctx_data,
+    input  wire                     s_wctx_rsp_valid,
+    // the QPN comes back from the visit table
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `DN_CTXRSP_W-1:0] s_wctx_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                     m_wunpin_valid,
+    output wire [  `DN_UNPIN_W-1:0] m_wunpin_data,
+    // dynamic half
+    input  wire                     s_dynfill_valid,
+    input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
+    input  wire                     s_dyngather_valid,
+    input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
+    output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
+    // QP errors
+    input  wire                     s_qperr_valid,
+    // the slot names the QP while it is pinned
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `DN_QPERR_W-1:0] s_qperr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // fetched WQEs
+    output wire                     m_wqev_valid,
+    input  wire                     m_wqev_ready,
+    output wire [   `DN_WQEV_W-1:0] m_wqev_data,
+    input  wire                     s_swrd_valid,
+    output wire                     s_swrd_ready,
+    input  wire [  `DN_WSLOT_W-1:0] s_swrd_data,
+    output wire                     m_swrd_rsp_valid,
+    output wire [    `DN_WQE_W-1:0] m_swrd_rsp_data,
+    input  wire                     s_lwrd_valid,
+    output wire                     s_lwrd_ready,
+    input  wire [  `DN_WSLOT_W-1:0] s_lwrd_data,
+    output wire                     m_lwrd_rsp_valid,
+    output wire [    `DN_WQE_W-1:0] m_lwrd_rsp_data,
+    input  wire                     s_wfree_valid,
+    output wire                     s_wfree_ready,
+    input  wire [  `DN_WFREE_W-1:0] s_wfree_data,
+    // host reads
+    output wire                     m_wqerd_valid,
+    input  wire                     m_wqerd_ready,
+    output wire [  `DN_RDREQ_W-1:0] m_wqerd_data,
+    input  wire                     s_wqerd_rsp_valid,
+    input  wire [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam CSLOTS = `DN_CSLOTS;
+  localparam CSLOT_W = `DN_CSLOT_W;
+  localparam QPN_W = `DN_QPN_W;
+  localparam IDX_W = `DN_IDX_W;
+  localparam CLASSES = `DN_NUM_CLASS;
+  localparam VISITS = 8;
+  localparam VISIT_W = 3;
+  localparam USE_W = 9;
+  localparam CUSE_W = 10;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_ROOM = 4'd5;
+
+  // Each class keeps CLASS_RESERVE slots of its own and may hold at most
+  // CLASS_MAX, so QPs of one class stuck on a dead peer cannot hold the
+  // whole buffer.
+  localparam CLASS_RESERVE = 10'd8;
+  localparam CLASS_MAX = 10'd384;
+  localparam SHARED_SLOTS = 10'd448;
+
+  // response entry fields
+  localparam BASE_W = `DN_HADDR_W - 7;
+  localparam RSP_W = 2 + 3 + CSLOT_W + BASE_W + 4 + 3 + 4 + 8 + VISIT_W;
+
+  integer i;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs held low in reset
+  // ==========================================================================
+  reg  m_wctx_valid_reg;
+  wire unpin_valid;
+  wire actreq_valid;
+  wire wqerd_valid;
+  wire wqev_valid;
+  wire swrd_rsp_valid;
+  wire lwrd_rsp_valid;
+
+  assign m_wctx_valid     = m_wctx_valid_reg && !rst;
+  assign m_wunpin_valid   = unpin_valid && !rst;
+  assign m_actreq_valid   = actreq_valid && !rst;
+  assign m_wqerd_valid    = wqerd_valid && !rst;
+  assign m_wqev_valid     = wqev_valid && !rst;
+  assign m_swrd_rsp_valid = swrd_rsp_valid && !rst;
+  assign m_lwrd_rsp_valid = lwrd_rsp_valid && !rst;
+
+  // ==========================================================================
+  // Visits
+  // ==========================================================================
+  reg [VISITS-1:0] visit_busy_reg;
+  reg [QPN_W-1:0] visit_qpn_reg[0:VISITS-1];
+  reg [IDX_W-1:0] visit_pi_reg[0:VISITS-1];
+  reg [VISIT_W-1:0] visit_free_index;
+
+  always @(*) begin
+    visit_free_index = {VISIT_W{1'b0}};
+    for (i = VISITS - 1; i >= 0; i = i - 1) begin
+      if (!visit_busy_reg[i]) visit_free_index = i[VISIT_W-1:0];
+    end
+  end
+
+  wire act_take = init_done && !rst && s_act_valid && !(&visit_busy_reg) &&
+                  (!m_wctx_valid_reg || m_wctx_ready);
+
+  assign s_act_ready = act_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_wctx_valid_reg <= 1'b0;
+    end else if (act_take) begin
+      m_wctx_valid_reg <= 1'b1;
+    end else if (m_wctx_ready) begin
+      m_wctx_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_take) begin
+      m_wctx_data                     <= {`DN_CTXREQ_W{1'b0}};
+      m_wctx_data[`DN_CTXREQ_QPN]     <= s_act_data[`DN_ACT_QPN];
+      m_wctx_data[`DN_CTXREQ_PIN]     <= `DN_PIN_LONG;
+      m_wctx_data[`DN_CTXREQ_TAG]     <= {{(8 - VISIT_W) {1'b0}}, visit_free_index};
+      visit_qpn_reg[visit_free_index] <= s_act_data[`DN_ACT_QPN];
+      visit_pi_reg[visit_free_index]  <= s_act_data[`DN_ACT_PI];
+    end
+  end
+
+  // ==========================================================================
+  // Response queue
+  // ==========================================================================
+  // At most one entry per visit, so the queue never overflows.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_QPC_CONN_W-1:0] rsp_conn = s_wctx_rsp_data[`DN_CTXRSP_CONN];
+  wire [7:0] rsp_tag = s_wctx_rsp_data[`DN_CTXRSP_TAG];
+  wire [`DN_HADDR_W-1:0] rsp_base = rsp_conn[`DN_QPC_SQ_BASE];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RSP_W-1:0] rsp_entry = {
+    rsp_tag[VISIT_W-1:0],
+    rsp_conn[`DN_QPC_SLOT_BUDGET],
+    rsp_conn[`DN_QPC_PREFETCH],
+    rsp_conn[`DN_QPC_CLASS],
+    rsp_conn[`DN_QPC_SQ_LOG],
+    rsp_base[`DN_HADDR_W-1:7],
+    s_wctx_rsp_data[`DN_CTXRSP_CSLOT],
+    s_wctx_rsp_data[`DN_CTXRSP_STATE],
+    s_wctx_rsp_data[`DN_CTXRSP_STATUS]
+  };
+
+  reg [RSP_W-1:0] rq_entry_reg[0:VISITS-1];
+  reg [VISIT_W-1:0] rq_head_reg;
+  reg [VISIT_W-1:0] rq_tail_reg;
+  reg [VISIT_W:0] rq_count_reg;
+  wire rq_valid = rq_count_reg != {(VISIT_W + 1) {1'b0}};
+  wire [RSP_W-1:0] rq_head = rq_entry_reg[rq_head_reg];
+  wire c_pop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rq_head_reg  <= {VISIT_W{1'b0}};
+      rq_tail_reg  <= {VISIT_W{1'b0}};
+      rq_count_reg <= {(VISIT_W + 1) {1'b0}};
+    end else begin
+      if (s_wctx_rsp_valid) begin
+        rq_tail_reg <= rq_tail_reg + 1'b1;
+      end
+      if (c_pop) begin
+        rq_head_reg <= rq_head_reg + 1'b1;
+      end
+      rq_count_reg <= rq_count_reg + {{VISIT_W{1'b0}}, s_wctx_rsp_valid} - {{VISIT_W{1'b0}}, c_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wctx_rsp_valid) begin
+      rq_entry_reg[rq_tail_reg] <= rsp_entry;
+    end
+  end
+
+  // An error notice marks the visits already answered, whose context state
+  // was read before the QP entered ERROR.
+  wire [CSLOT_W-1:0] qperr_cslot = s_qperr_data[`DN_QPERR_CSLOT];
+  reg  [ VISITS-1:0] rq_flush_reg;
+
+  always @(posedge clk) begin
+    for (i = 0; i < VISITS; i = i + 1) begin
+      if (s_qperr_valid && rq_entry_reg[i][5+:CSLOT_W] == qperr_cslot) begin
+        rq_flush_reg[i] <= 1'b1;
+      end
+    end
+    if (s_wctx_rsp_valid) begin
+      rq_flush_reg[rq_tail_reg] <= s_qperr_valid &&
+                                   (s_wctx_rsp_data[`DN_CTXRSP_CSLOT] == qperr_cslot);
+    end
+  end
+
+  wire [VISIT_W-1:0] c_visit = rq_head[RSP_W-1-:VISIT_W];
+  wire [CSLOT_W-1:0] c_cslot = rq_head[5+:CSLOT_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      visit_busy_reg <= {VISITS{1'b0}};
+    end else begin
+      if (c_pop) begin
+        visit_busy_reg[c_visit] <= 1'b0;
+      end
+      if (act_take) begin
+        visit_busy_reg[visit_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Per-slot fetch index
+  // ==========================================================================
+  wire                     dynfill_write = s_dynfill_valid;
+  wire [      CSLOT_W-1:0] dynfill_slot = s_dynfill_data[`DN_DYNFILL_CSLOT];
+  // only the SQ fetch index of the dynamic half is owned here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_QPC_DYN_W-1:0] dynfill_dyn = s_dynfill_data[`DN_DYNFILL_DATA];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        IDX_W-1:0] dynfill_index = dynfill_dyn[`DN_DYN_SQ_FETCH];
+  wire                     d_write;
+  wire [      CSLOT_W-1:0] d_write_slot;
+  wire [        IDX_W-1:0] d_write_index;
+  wire                     fidx_wr_en = dynfill_write || d_write;
+  wire [      CSLOT_W-1:0] fidx_wr_slot = dynfill_write ? dynfill_slot : d_write_slot;
+  wire [        IDX_W-1:0] fidx_wr_data = dynfill_write ? dynfill_index : d_write_index;
+  wire [        IDX_W-1:0] fidx_rd_data;
+  wire [        IDX_W-1:0] gather_rd_data;
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(IDX_W)
+  ) u_fidx_ram (
+      .clk    (clk),
+      .wr_en  (fidx_wr_en),
+      .wr_addr(fidx_wr_slot),
+      .wr_data(fidx_wr_data),
+      .rd_en  (c_pop),
+      .rd_addr(c_cslot),
+      .rd_data(fidx_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(IDX_W)
+  ) u_gather_ram (
+      .clk    (clk),
+      .wr_en  (fidx_wr_en),
+      .wr_addr(fidx_wr_slot),
+      .wr_data(fidx_wr_data),
+      .rd_en  (s_dyngather_valid),
+      .rd_addr(s_dyngather_data),
+      .rd_data(gather_rd_data)
+  );
+
+  // gather return, DN_DYN_GATHER_LAT cycles after the request
+  reg             gather_stage1_reg;
+  reg             gather_stage2_reg;
+  reg [IDX_W-1:0] gather_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gather_stage1_reg <= 1'b0;
+      gather_stage2_reg <= 1'b0;
+      m_gather_data     <= {`DN_QPC_DYN_W{1'b0}};
+    end else begin
+      gather_stage1_reg <= s_dyngather_valid;
+      gather_stage2_reg <= gather_stage1_reg;
+      m_gather_data     <= {`DN_QPC_DYN_W{1'b0}};
+      if (gather_stage2_reg) begin
+        m_gather_data[`DN_DYN_SQ_FETCH] <= gather_index_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    gather_index_reg <= gather_rd_data;
+  end
+
+  // ==========================================================================
+  // Per-slot and per-class counts
+  // ==========================================================================
+  reg [ USE_W-1:0] use_reg          [ 0:CSLOTS-1];
+  reg [CSLOTS-1:0] pinned_reg;
+  reg [CSLOTS-1:0] budget_clear_reg;
+  reg [CSLOTS-1:0] err_reg;
+  reg [CUSE_W-1:0] class_use_reg    [0:CLASSES-1];
+
+  // Slot numbers past the last overflow entry never occur, and reads of them
+  // are given a fixed value so synthesis and simulation agree.
+
+  function flag_of;
+    input [CSLOTS-1:0] flags;
+    input [CSLOT_W-1:0] slot;
+    begin
+      flag_of = (slot < CSLOTS) ? flags[slot] : 1'b0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Decision stage
+  // ==========================================================================
+  reg              d_valid_reg;
+  reg              d_first_reg;
+  reg              d_flush_reg;
+  // the visit number is spent once the entry leaves the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [RSP_W-1:0] d_entry_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [IDX_W-1:0] d_index_reg;
+  reg  [QPN_W-1:0] d_qpn_reg;
+  reg  [IDX_W-1:0] d_pi_reg;
+  reg              bypass_hit_reg;
+  reg  [IDX_W-1:0] bypass_index_reg;
+  wire             d_go;
+
+  assign c_pop = rq_valid && (!d_valid_reg || d_go);
+
+  // the ring size shares the low bits of the 128-byte aligned base
+  wire [1:0] d_status = d_entry_reg[1:0];
+  wire [`DN_QPS_W-1:0] d_state = d_entry_reg[4:2];
+  wire [CSLOT_W-1:0] d_cslot = d_entry_reg[5+:CSLOT_W];
+  wire [`DN_HADDR_W-1:0] d_base = {d_entry_reg[16+:BASE_W], 7'd0};
+  wire [3:0] d_log = d_entry_reg[16+BASE_W+:4];
+  wire [2:0] d_class = d_entry_reg[20+BASE_W+:3];
+  wire [3:0] d_prefetch = d_entry_reg[23+BASE_W+:4];
+  wire [7:0] d_budget = d_entry_reg[27+BASE_W+:8];
+  wire d_ok = d_status == `DN_CTXS_OK;
+  wire d_noqp = d_status == `DN_CTXS_NO_QP;
+  wire [      IDX_W-1:0] d_index = d_first_reg ?
+                                   (bypass_hit_reg ? bypass_index_reg : fidx_rd_data) :
+                                   d_index_reg;
+
+  // free being applied this cycle
+  reg f2_valid_reg;
+  reg [QPN_W-1:0] f2_qpn_reg;
+  wire [CSLOT_W+2:0] f2_owner;
+  wire [CSLOT_W-1:0] f2_cslot = f2_owner[CSLOT_W-1:0];
+  wire [USE_W-1:0] use_d = (d_cslot < CSLOTS) ? use_reg[d_cslot] : {USE_W{1'b0}};
+  wire [USE_W-1:0] use_f = (f2_cslot < CSLOTS) ? use_reg[f2_cslot] : {USE_W{1'b0}};
+  wire [2:0] f2_class = f2_owner[CSLOT_W+:3];
+  wire free_same = f2_valid_reg && (f2_cslot == d_cslot);
+
+  // per-QP room
+  wire [IDX_W-1:0] avail = d_pi_reg - d_index;
+  wire [USE_W-1:0] budget = (d_budget == 8'd0) ? 9'd1 : {1'b0, d_budget};
+  wire [USE_W-1:0] use_now = use_d - {8'd0, free_same};
+  wire [USE_W-1:0] room_qp = (budget > use_now) ? budget - use_now : {USE_W{1'b0}};
+
+  // per-class room
+  reg [CUSE_W-1:0] shared_used;
+  always @(*) begin
+    shared_used = {CUSE_W{1'b0}};
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      if (class_use_reg[i] > CLASS_RESERVE) begin
+        shared_used = shared_used + class_use_reg[i] - CLASS_RESERVE;
+      end
+    end
+  end
+
+  wire [CUSE_W-1:0] class_now = class_use_reg[d_class];
+  wire [CUSE_W-1:0] reserve_left = (class_now < CLASS_RESERVE) ? CLASS_RESERVE - class_now :
+                                                                {CUSE_W{1'b0}};
+  wire [CUSE_W-1:0] shared_left = (shared_used < SHARED_SLOTS) ? SHARED_SLOTS - shared_used :
+                                                                {CUSE_W{1'b0}};
+  wire [CUSE_W-1:0] class_cap = (class_now < CLASS_MAX) ? CLASS_MAX - class_now : {CUSE_W{1'b0}};
+  wire [CUSE_W-1:0] class_pool = reserve_left + shared_left;
+  wire [CUSE_W-1:0] class_room = (class_pool < class_cap) ? class_pool : class_cap;
+
+  // fetch count
+  wire [3:0] depth = (d_prefetch == 4'd0) ? 4'd1 : d_prefetch;
+  reg [3:0] count;
+  always @(*) begin
+    count = depth;
+    if (room_qp < {5'd0, count}) count = room_qp[3:0];
+    if (class_room < {6'd0, count}) count = class_room[3:0];
+    if (avail < {12'd0, count}) count = avail[3:0];
+  end
+
+  wire fetch_all = {12'd0, count} == avail;
+  wire budget_full = !fetch_all && ({5'd0, count} == room_qp);
+  wire d_flushed = (d_state == `DN_QPS_ERROR) || flag_of(
+      err_reg, d_cslot
+  ) || d_flush_reg || (s_qperr_valid && qperr_cslot == d_cslot);
+  wire load_ready;
+  wire [3:0] actreq_count;
+  wire [3:0] unpin_count;
+  wire queues_room = (actreq_count <= QUEUE_ROOM) && (unpin_count <= QUEUE_ROOM);
+
+  assign d_go = d_valid_reg && !dynfill_write && queues_room &&
+                (!d_ok || count == 4'd0 || load_ready);
+  assign d_write = d_go && d_ok && (count != 4'd0);
+  assign d_write_slot = d_cslot;
+  assign d_write_index = d_index + {12'd0, count};
+
+  wire d_act = d_go && d_ok;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+    end else if (c_pop) begin
+      d_valid_reg <= 1'b1;
+    end else if (d_go) begin
+      d_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_pop) begin
+      d_entry_reg <= rq_head;
+      d_flush_reg <= rq_flush_reg[rq_head_reg] || (s_qperr_valid && qperr_cslot == c_cslot);
+      d_first_reg <= 1'b1;
+      d_qpn_reg <= visit_qpn_reg[c_visit];
+      d_pi_reg <= visit_pi_reg[c_visit];
+      bypass_hit_reg   <= (d_write && d_write_slot == c_cslot) ||
+                          (dynfill_write && dynfill_slot == c_cslot);
+      bypass_index_reg <= (dynfill_write && dynfill_slot == c_cslot) ? dynfill_index :
+                                                                       d_write_index;
+    end else begin
+      d_first_reg <= 1'b0;
+      d_index_reg <= d_index;
+      if (s_qperr_valid && qperr_cslot == d_cslot) begin
+        d_flush_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot release
+  // ==========================================================================
+  wire f1_take = init_done && !rst && s_wfree_valid && queues_room;
+
+  assign s_wfree_ready = f1_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    f2_qpn_reg <= s_wfree_data[`DN_WFREE_QPN];
+  end
+
+  reg [`DN_WSLOT_W-1:0] f2_slot_reg;
+  always @(posedge clk) begin
+    f2_slot_reg <= s_wfree_data[`DN_WFREE_WSLOT];
+  end
+
+  // ==========================================================================
+  // Counts, pins and wakeups
+  // ==========================================================================
+  wire [USE_W-1:0] d_use_after = use_d + {5'd0, count} - {8'd0, free_same};
+  wire d_target = d_use_after != {USE_W{1'b0}};
+  wire [1:0] d_release = {1'b0, flag_of(pinned_reg, d_cslot)} + 2'd1 - {1'b0, d_target};
+  wire f_alone = f2_valid_reg && !(d_act && free_same);
+  wire [USE_W-1:0] f_use_after = use_f - 9'd1;
+  wire f_release = f_alone && (f_use_after == {USE_W{1'b0}}) && flag_of(pinned_reg, f2_cslot);
+  wire [1:0] d_rel = d_act ? d_release : 2'd0;
+
+  wire unpin_first = (d_rel != 2'd0) || f_release;
+  wire [CSLOT_W-1:0] unpin_first_slot = (d_rel != 2'd0) ? d_cslot : f2_cslot;
+  wire unpin_second = (d_rel == 2'd2) || ((d_rel != 2'd0) && f_release);
+  wire [CSLOT_W-1:0] unpin_second_slot = (d_rel == 2'd2) ? d_cslot : f2_cslot;
+  wire [`DN_UNPIN_W-1:0] unpin_out;
+
+  dn_wqe_queue #(
+      .WIDTH  (CSLOT_W),
+      .DEPTH  (QUEUE_DEPTH),
+      .INDEX_W(3)
+  ) u_unpin_queue (
+      .clk         (clk),
+      .rst         (rst),
+      .first_valid (unpin_first),
+      .first_data  (unpin_first_slot),
+      .second_valid(unpin_second),
+      .second_data (unpin_second_slot),
+      .m_valid     (unpin_valid),
+      .m_ready     (1'b1),
+      .m_data      (unpin_out[CSLOT_W-1:0]),
+      .count       (unpin_count)
+  );
+
+  assign unpin_out[`DN_UNPIN_PIN] = `DN_PIN_LONG;
+  assign m_wunpin_data = unpin_out;
+
+  // active bit requests: a free's SET goes ahead of the decision's clear
+  wire set_push = f2_valid_reg && flag_of(budget_clear_reg, f2_cslot);
+  wire clear_push = (d_act && (fetch_all || budget_full)) || (d_go && d_noqp);
+  wire [`DN_ACTREQ_W-1:0] set_req = {16'd0, f2_qpn_reg, `DN_ACTOP_SET};
+  wire [1:0] clear_op = (d_act && !fetch_all) ? `DN_ACTOP_CLEAR_BUDGET : `DN_ACTOP_CLEAR_IF_PI;
+  wire [`DN_ACTREQ_W-1:0] clear_req = {d_pi_reg, d_qpn_reg, clear_op};
+
+  dn_wqe_queue #(
+      .WIDTH  (`DN_ACTREQ_W),
+      .DEPTH  (QUEUE_DEPTH),
+      .INDEX_W(3)
+  ) u_actreq_queue (
+      .clk         (clk),
+      .rst         (rst),
+      .first_valid (set_push || clear_push),
+      .first_data  (set_push ? set_req : clear_req),
+      .second_valid(set_push && clear_push),
+      .second_data (clear_req),
+      .m_valid     (actreq_valid),
+      .m_ready     (m_actreq_ready),
+      .m_data      (m_actreq_data),
+      .count       (actreq_count)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pinned_reg       <= {CSLOTS{1'b0}};
+      budget_clear_reg <= {CSLOTS{1'b0}};
+      err_reg          <= {CSLOTS{1'b0}};
+      for (i = 0; i < CSLOTS; i = i + 1) begin
+        use_reg[i] <= {USE_W{1'b0}};
+      end
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        class_use_reg[i] <= {CUSE_W{1'b0}};
+      end
+    end else begin
+      if (s_qperr_valid && flag_of(pinned_reg, qperr_cslot)) begin
+        err_reg[qperr_cslot] <= 1'b1;
+      end
+
+      if (f2_valid_reg) begin
+        budget_clear_reg[f2_cslot] <= 1'b0;
+      end
+
+      if (f_alone) begin
+        use_reg[f2_cslot] <= f_use_after;
+        if (f_use_after == {USE_W{1'b0}}) begin
+          pinned_reg[f2_cslot] <= 1'b0;
+          err_reg[f2_cslot]    <= 1'b0;
+        end
+      end
+
+      if (d_act) begin
+        use_reg[d_cslot]    <= d_use_after;
+        pinned_reg[d_cslot] <= d_target;
+        if (!d_target) begin
+          err_reg[d_cslot] <= 1'b0;
+        end
+        if (budget_full) begin
+          budget_clear_reg[d_cslot] <= 1'b1;
+        end
+      end
+
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        class_use_reg[i] <= class_use_reg[i] +
+                            ((d_act && d_class == i[2:0]) ? {6'd0, count} : {CUSE_W{1'b0}}) -
+                            ((f2_valid_reg && f2_class == i[2:0]) ? 10'd1 : {CUSE_W{1'b0}});
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fetch and slot buffer
+  // ==========================================================================
+  dn_wqe_fetch u_fetch (
+      .clk              (clk),
+      .rst              (rst),
+      .load_valid       (d_write),
+      .load_ready       (load_ready),
+      .load_qpn         (d_qpn_reg),
+      .load_cslot       (d_cslot),
+      .load_class       (d_class),
+      .load_flushed     (d_flushed),
+      .load_base        (d_base),
+      .load_log         (d_log),
+      .load_index       (d_index),
+      .load_count       (count),
+      .qperr_valid      (s_qperr_valid),
+      .qperr_cslot      (qperr_cslot),
+      .free_valid       (f2_valid_reg),
+      .free_slot        (f2_slot_reg),
+      .owner_rd_en      (f1_take),
+      .owner_rd_slot    (s_wfree_data[`DN_WFREE_WSLOT]),
+      .owner_rd_data    (f2_owner),
+      .m_wqerd_valid    (wqerd_valid),
+      .m_wqerd_ready    (m_wqerd_ready),
+      .m_wqerd_data     (m_wqerd_data),
+      .s_wqerd_rsp_valid(s_wqerd_rsp_valid),
+      .s_wqerd_rsp_data (s_wqerd_rsp_data),
+      .m_wqev_valid     (wqev_valid),
+      .m_wqev_ready     (m_wqev_ready),
+      .m_wqev_data      (m_wqev_data),
+      .s_swrd_valid     (s_swrd_valid),
+      .s_swrd_ready     (s_swrd_ready),
+      .s_swrd_data      (s_swrd_data),
+      .m_swrd_rsp_valid (swrd_rsp_valid),
+      .m_swrd_rsp_data  (m_swrd_rsp_data),
+      .s_lwrd_valid     (s_lwrd_valid),
+      .s_lwrd_ready     (s_lwrd_ready),
+      .s_lwrd_data      (s_lwrd_data),
+      .m_lwrd_rsp_valid (lwrd_rsp_valid),
+      .m_lwrd_rsp_data  (m_lwrd_rsp_data)
+  );
+
+endmodule

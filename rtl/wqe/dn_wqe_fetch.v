@@ -1,0 +1,411 @@
+// ----------------------------------------------------------------------------
+// dn_wqe_fetch.v
+// WQE bursts, slot buffer and in-order announcement
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_wqe_fetch #(
+    parameter FETCHES = 16,
+    parameter FETCH_W = 4
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    // fetch from the decision stage
+    input  wire                   load_valid,
+    output wire                   load_ready,
+    input  wire [  `DN_QPN_W-1:0] load_qpn,
+    input  wire [`DN_CSLOT_W-1:0] load_cslot,
+    input  wire [            2:0] load_class,
+    input  wire                   load_flushed,
+    input  wire [`DN_HADDR_W-1:0] load_base,
+    input  wire [            3:0] load_log,
+    input  wire [  `DN_IDX_W-1:0] load_index,
+    input  wire [            3:0] load_count,
+    // QP error
+    input  wire                   qperr_valid,
+    input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
+    // slot release and owner lookup
+    input  wire                   free_valid,
+    input  wire [`DN_WSLOT_W-1:0] free_slot,
+    input  wire                   owner_rd_en,
+    input  wire [`DN_WSLOT_W-1:0] owner_rd_slot,
+    output wire [`DN_CSLOT_W+2:0] owner_rd_data,
+    // host reads
+    output reg                    m_wqerd_valid,
+    input  wire                   m_wqerd_ready,
+    output reg  [`DN_RDREQ_W-1:0] m_wqerd_data,
+    input  wire                   s_wqerd_rsp_valid,
+    // beats of a burst arrive in order, so last is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_RDDAT_W-1:0] s_wqerd_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // announcements
+    output reg                    m_wqev_valid,
+    input  wire                   m_wqev_ready,
+    output reg  [ `DN_WQEV_W-1:0] m_wqev_data,
+    // WQE body reads
+    input  wire                   s_swrd_valid,
+    output wire                   s_swrd_ready,
+    input  wire [`DN_WSLOT_W-1:0] s_swrd_data,
+    output reg                    m_swrd_rsp_valid,
+    output reg  [  `DN_WQE_W-1:0] m_swrd_rsp_data,
+    input  wire                   s_lwrd_valid,
+    output wire                   s_lwrd_ready,
+    input  wire [`DN_WSLOT_W-1:0] s_lwrd_data,
+    output reg                    m_lwrd_rsp_valid,
+    output reg  [  `DN_WQE_W-1:0] m_lwrd_rsp_data
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam WSLOTS = `DN_WSLOTS;
+  localparam WSLOT_W = `DN_WSLOT_W;
+  localparam QPN_W = `DN_QPN_W;
+  localparam CSLOT_W = `DN_CSLOT_W;
+  localparam BEATS = 4;
+  localparam OWNER_W = `DN_CSLOT_W + 3;
+  localparam BEAT_LOG = 7;
+
+  integer i;
+
+  // ==========================================================================
+  // Burst generator
+  // ==========================================================================
+  reg gen_valid_reg;
+  reg [QPN_W-1:0] gen_qpn_reg;
+  reg [CSLOT_W-1:0] gen_cslot_reg;
+  reg [2:0] gen_class_reg;
+  reg gen_flushed_reg;
+  reg [`DN_HADDR_W-1:0] gen_base_reg;
+  reg [3:0] gen_log_reg;
+  reg [`DN_IDX_W-1:0] gen_index_reg;
+  reg [3:0] gen_left_reg;
+
+  wire [16:0] ring_size = 17'd1 << gen_log_reg;
+  wire [`DN_IDX_W-1:0] ring_mask = ring_size[15:0] - 16'd1;
+  wire [`DN_IDX_W-1:0] ring_index = gen_index_reg & ring_mask;
+  wire [`DN_HADDR_W-1:0] burst_addr = gen_base_reg +
+                                      {{(`DN_HADDR_W - `DN_IDX_W - BEAT_LOG) {1'b0}},
+                                       ring_index, {BEAT_LOG{1'b0}}};
+  wire [2:0] to_boundary = 3'd4 - {1'b0, burst_addr[8:7]};
+  wire [16:0] to_end = ring_size - {1'b0, ring_index};
+
+  reg [2:0] burst_beats;
+  always @(*) begin
+    burst_beats = to_boundary;
+    if ({1'b0, gen_left_reg} < {2'b00, burst_beats}) burst_beats = gen_left_reg[2:0];
+    if (to_end < {14'd0, burst_beats}) burst_beats = to_end[2:0];
+  end
+
+  // ==========================================================================
+  // Fetch table
+  // ==========================================================================
+  reg [  FETCHES-1:0] fe_valid_reg;
+  reg [  FETCHES-1:0] fe_flushed_reg;
+  reg [  FETCHES-1:0] fe_youngest_reg;
+  reg [  FETCHES-1:0] fe_pred_valid_reg;
+  reg [  FETCH_W-1:0] fe_pred_reg       [      0:FETCHES-1];
+  reg [    QPN_W-1:0] fe_qpn_reg        [      0:FETCHES-1];
+  reg [  CSLOT_W-1:0] fe_cslot_reg      [      0:FETCHES-1];
+  reg [          2:0] fe_class_reg      [      0:FETCHES-1];
+  reg [`DN_IDX_W-1:0] fe_index_reg      [      0:FETCHES-1];
+  reg [          2:0] fe_beats_reg      [      0:FETCHES-1];
+  reg [          2:0] fe_landed_reg     [      0:FETCHES-1];
+  reg [  WSLOT_W-1:0] fe_slot_reg       [0:FETCHES*BEATS-1];
+  reg [          3:0] fe_op_reg         [0:FETCHES*BEATS-1];
+  reg [          2:0] fe_flags_reg      [0:FETCHES*BEATS-1];
+
+  reg [  FETCH_W-1:0] fe_free_index;
+  reg [  FETCH_W-1:0] pred_index;
+  reg                 pred_any;
+
+  always @(*) begin
+    fe_free_index = {FETCH_W{1'b0}};
+    pred_index    = {FETCH_W{1'b0}};
+    pred_any      = 1'b0;
+    for (i = FETCHES - 1; i >= 0; i = i - 1) begin
+      if (!fe_valid_reg[i]) fe_free_index = i[FETCH_W-1:0];
+      if (fe_valid_reg[i] && fe_youngest_reg[i] && fe_cslot_reg[i] == gen_cslot_reg) begin
+        pred_index = i[FETCH_W-1:0];
+        pred_any   = 1'b1;
+      end
+    end
+  end
+
+  wire fe_free_any = !(&fe_valid_reg);
+  wire issue = gen_valid_reg && fe_free_any && (!m_wqerd_valid || m_wqerd_ready);
+  wire gen_done = issue && (gen_left_reg == {1'b0, burst_beats});
+
+  assign load_ready = !gen_valid_reg || gen_done;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gen_valid_reg <= 1'b0;
+    end else if (load_valid && load_ready) begin
+      gen_valid_reg <= 1'b1;
+    end else if (gen_done) begin
+      gen_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_valid && load_ready) begin
+      gen_qpn_reg     <= load_qpn;
+      gen_cslot_reg   <= load_cslot;
+      gen_class_reg   <= load_class;
+      gen_flushed_reg <= load_flushed || (qperr_valid && qperr_cslot == load_cslot);
+      gen_base_reg    <= load_base;
+      gen_log_reg     <= load_log;
+      gen_index_reg   <= load_index;
+      gen_left_reg    <= load_count;
+    end else begin
+      if (issue) begin
+        gen_index_reg <= gen_index_reg + {13'd0, burst_beats};
+        gen_left_reg  <= gen_left_reg - {1'b0, burst_beats};
+      end
+      if (qperr_valid && qperr_cslot == gen_cslot_reg) begin
+        gen_flushed_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_wqerd_valid <= 1'b0;
+    end else if (issue) begin
+      m_wqerd_valid <= 1'b1;
+    end else if (m_wqerd_ready) begin
+      m_wqerd_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      m_wqerd_data                  <= {`DN_RDREQ_W{1'b0}};
+      m_wqerd_data[`DN_RDREQ_ADDR]  <= burst_addr;
+      m_wqerd_data[`DN_RDREQ_BEATS] <= burst_beats;
+      m_wqerd_data[`DN_RDREQ_USER]  <= {{(24 - FETCH_W) {1'b0}}, fe_free_index};
+    end
+  end
+
+  // ==========================================================================
+  // Free slots
+  // ==========================================================================
+  reg [ WSLOTS-1:0] slot_free_reg;
+  reg [WSLOT_W-1:0] slot_pick;
+
+  always @(*) begin
+    slot_pick = {WSLOT_W{1'b0}};
+    for (i = WSLOTS - 1; i >= 0; i = i - 1) begin
+      if (slot_free_reg[i]) slot_pick = i[WSLOT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Landing
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         23:0] land_user = s_wqerd_rsp_data[`DN_RDDAT_USER];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  FETCH_W-1:0] land_entry = land_user[FETCH_W-1:0];
+  wire [          1:0] land_beat = s_wqerd_rsp_data[`DN_RDDAT_BEAT];
+  wire                 land_err = s_wqerd_rsp_data[`DN_RDDAT_ERR];
+  wire [`DN_WQE_W-1:0] land_data = s_wqerd_rsp_data[`DN_RDDAT_DATA];
+  wire                 land = s_wqerd_rsp_valid;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_body
+      wire                 rd_en = (g == 0) ? s_swrd_valid : s_lwrd_valid;
+      wire [  WSLOT_W-1:0] rd_slot = (g == 0) ? s_swrd_data : s_lwrd_data;
+      wire [`DN_WQE_W-1:0] rd_data;
+
+      dn_ram_1r1w #(
+          .DEPTH(WSLOTS),
+          .WIDTH(`DN_WQE_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (land),
+          .wr_addr(slot_pick),
+          .wr_data(land_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_slot),
+          .rd_data(rd_data)
+      );
+    end
+  endgenerate
+
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(OWNER_W)
+  ) u_owner_ram (
+      .clk    (clk),
+      .wr_en  (land),
+      .wr_addr(slot_pick),
+      .wr_data({fe_class_reg[land_entry], fe_cslot_reg[land_entry]}),
+      .rd_en  (owner_rd_en),
+      .rd_addr(owner_rd_slot),
+      .rd_data(owner_rd_data)
+  );
+
+  // ==========================================================================
+  // Body read responses
+  // ==========================================================================
+  reg swrd_stage_reg;
+  reg lwrd_stage_reg;
+
+  assign s_swrd_ready = 1'b1;
+  assign s_lwrd_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      swrd_stage_reg   <= 1'b0;
+      lwrd_stage_reg   <= 1'b0;
+      m_swrd_rsp_valid <= 1'b0;
+      m_lwrd_rsp_valid <= 1'b0;
+    end else begin
+      swrd_stage_reg   <= s_swrd_valid;
+      lwrd_stage_reg   <= s_lwrd_valid;
+      m_swrd_rsp_valid <= swrd_stage_reg;
+      m_lwrd_rsp_valid <= lwrd_stage_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_swrd_rsp_data <= g_body[0].rd_data;
+    m_lwrd_rsp_data <= g_body[1].rd_data;
+  end
+
+  // ==========================================================================
+  // Announcement in post order
+  // ==========================================================================
+  reg               an_busy_reg;
+  reg [FETCH_W-1:0] an_entry_reg;
+  reg [        1:0] an_beat_reg;
+  reg [FETCH_W-1:0] an_pick;
+  reg               an_any;
+
+  always @(*) begin
+    an_pick = {FETCH_W{1'b0}};
+    an_any  = 1'b0;
+    for (i = FETCHES - 1; i >= 0; i = i - 1) begin
+      if (fe_valid_reg[i] && !fe_pred_valid_reg[i] && (fe_landed_reg[i] == fe_beats_reg[i])) begin
+        an_pick = i[FETCH_W-1:0];
+        an_any  = 1'b1;
+      end
+    end
+  end
+
+  wire an_load = an_busy_reg && (!m_wqev_valid || m_wqev_ready);
+  wire an_last = an_load && ({1'b0, an_beat_reg} + 3'd1 == fe_beats_reg[an_entry_reg]);
+  wire [FETCH_W+1:0] an_cell = {an_entry_reg, an_beat_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      an_busy_reg  <= 1'b0;
+      m_wqev_valid <= 1'b0;
+    end else begin
+      if (an_load) begin
+        m_wqev_valid <= 1'b1;
+      end else if (m_wqev_ready) begin
+        m_wqev_valid <= 1'b0;
+      end
+      if (!an_busy_reg || an_last) begin
+        an_busy_reg <= an_any && !(an_last && an_pick == an_entry_reg);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!an_busy_reg || an_last) begin
+      an_entry_reg <= an_pick;
+      an_beat_reg  <= 2'd0;
+    end else if (an_load) begin
+      an_beat_reg <= an_beat_reg + 2'd1;
+    end
+    if (an_load) begin
+      m_wqev_data <= {`DN_WQEV_W{1'b0}};
+      m_wqev_data[`DN_WQEV_QPN] <= fe_qpn_reg[an_entry_reg];
+      m_wqev_data[`DN_WQEV_CSLOT] <= fe_cslot_reg[an_entry_reg];
+      m_wqev_data[`DN_WQEV_WSLOT] <= fe_slot_reg[an_cell];
+      m_wqev_data[`DN_WQEV_INDEX] <= fe_index_reg[an_entry_reg] + {14'd0, an_beat_reg};
+      m_wqev_data[`DN_WQEV_FLUSHED] <= fe_flushed_reg[an_entry_reg] ||
+                                       (qperr_valid && qperr_cslot == fe_cslot_reg[an_entry_reg]);
+      m_wqev_data[`DN_WQEV_OP] <= fe_op_reg[an_cell];
+      m_wqev_data[`DN_WQEV_FLAGS] <= fe_flags_reg[an_cell];
+      m_wqev_data[`DN_WQEV_CLASS] <= {1'b0, fe_class_reg[an_entry_reg]};
+    end
+  end
+
+  // ==========================================================================
+  // Table update
+  // ==========================================================================
+  wire               release_entry = an_last;
+  wire [FETCH_W-1:0] release_index = an_entry_reg;
+  wire [FETCH_W+1:0] land_cell = {land_entry, land_beat};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fe_valid_reg      <= {FETCHES{1'b0}};
+      fe_youngest_reg   <= {FETCHES{1'b0}};
+      fe_pred_valid_reg <= {FETCHES{1'b0}};
+      slot_free_reg     <= {WSLOTS{1'b1}};
+    end else begin
+      for (i = 0; i < FETCHES; i = i + 1) begin
+        if (qperr_valid && fe_cslot_reg[i] == qperr_cslot) begin
+          fe_flushed_reg[i] <= 1'b1;
+        end
+        if (release_entry && fe_pred_reg[i] == release_index) begin
+          fe_pred_valid_reg[i] <= 1'b0;
+        end
+        if (issue && pred_any && i[FETCH_W-1:0] == pred_index) begin
+          fe_youngest_reg[i] <= 1'b0;
+        end
+      end
+
+      if (release_entry) begin
+        fe_valid_reg[release_index]    <= 1'b0;
+        fe_youngest_reg[release_index] <= 1'b0;
+      end
+
+      if (issue) begin
+        fe_valid_reg[fe_free_index] <= 1'b1;
+        fe_youngest_reg[fe_free_index] <= 1'b1;
+        fe_pred_valid_reg[fe_free_index] <= pred_any && !(release_entry && release_index == pred_index);
+        fe_pred_reg[fe_free_index] <= pred_index;
+        fe_flushed_reg[fe_free_index]    <= gen_flushed_reg ||
+                                            (qperr_valid && qperr_cslot == gen_cslot_reg);
+        fe_landed_reg[fe_free_index] <= 3'd0;
+      end
+
+      if (land) begin
+        fe_landed_reg[land_entry] <= fe_landed_reg[land_entry] + 3'd1;
+        slot_free_reg[slot_pick]  <= 1'b0;
+        if (land_err) begin
+          fe_flushed_reg[land_entry] <= 1'b1;
+        end
+      end
+
+      if (free_valid) begin
+        slot_free_reg[free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      fe_qpn_reg[fe_free_index]   <= gen_qpn_reg;
+      fe_cslot_reg[fe_free_index] <= gen_cslot_reg;
+      fe_class_reg[fe_free_index] <= gen_class_reg;
+      fe_index_reg[fe_free_index] <= gen_index_reg;
+      fe_beats_reg[fe_free_index] <= burst_beats;
+    end
+    if (land) begin
+      fe_slot_reg[land_cell]  <= slot_pick;
+      fe_op_reg[land_cell]    <= land_data[3:0];
+      fe_flags_reg[land_cell] <= land_data[`DN_WQEF_SOLICITED+8:8];
+    end
+  end
+
+endmodule
