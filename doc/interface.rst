@@ -621,8 +621,10 @@ error, 1 invalid request, 2 remote access error and 3 remote operational error.
 A QP's send queue is served in RTS, and in ERROR (where every WQE is flushed).
 After ``DB_SQ`` the engine fetches WQEs from ``SQ_FETCH`` up to the producer
 index, at most ``PREFETCH`` ahead and within ``SLOT_BUDGET`` slots of the
-512-slot WQE buffer. Each WQE holds its slot until it completes. WQEs of one QP
-execute, are sent and complete in post order.
+512-slot WQE buffer. Each WQE holds its slot until it completes. Each class
+keeps 8 slots of its own and may hold at most 384, so QPs of one class that wait
+on a dead peer cannot stop the other classes. WQEs of one QP execute, are sent
+and complete in post order.
 
 7.2 Segmentation
 ----------------

@@ -602,6 +602,7 @@
 `define DN_CTXS_OK              2'd0
 `define DN_CTXS_NO_QP           2'd1
 `define DN_CTXS_RETRY           2'd2
+`define DN_CTXS_HOST_ERR        2'd3
 
 // unpin: slot and pin kind
 `define DN_UNPIN_W              13
