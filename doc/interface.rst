@@ -222,7 +222,7 @@ Offset     Name                    Type  Reset         Description
 0x0001C    ``MPT_BASE_HI``         RW    0             Memory key table base, bits 63:32
 0x00020    ``MTT_BASE_LO``         RW    0             Translation table base, bits 31:0 (128-byte aligned)
 0x00024    ``MTT_BASE_HI``         RW    0             Translation table base, bits 63:32
-0x00028    ``RRE_BASE_LO``         RW    0             Responder resource ring base, bits 31:0
+0x00028    ``RRE_BASE_LO``         RW    0             Responder resource ring base, bits 31:0 (128-byte aligned)
 0x0002C    ``RRE_BASE_HI``         RW    0             Responder resource ring base, bits 63:32
 0x00030    ``EQ_BASE_LO``          RW    0             Event queue base, bits 31:0 (16-byte aligned)
 0x00034    ``EQ_BASE_HI``          RW    0             Event queue base, bits 63:32

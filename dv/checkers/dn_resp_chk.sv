@@ -5,33 +5,37 @@
 `include "dn_defs.vh"
 
 module dn_resp_chk (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    m_rxrd_resp_valid,
-    input logic                    m_rxrd_resp_ready,
-    input logic [  `DN_RXRD_W-1:0] m_rxrd_resp_data,
-    input logic                    m_pkey_valid,
-    input logic                    m_pkey_ready,
-    input logic [  `DN_KREQ_W-1:0] m_pkey_data,
-    input logic                    m_rspwr_valid,
-    input logic                    m_rspwr_ready,
-    input logic [`DN_WRBEAT_W-1:0] m_rspwr_data,
-    input logic                    m_rjob_valid,
-    input logic                    m_rjob_ready,
-    input logic [  `DN_RJOB_W-1:0] m_rjob_data,
-    input logic                    m_rcpl_valid,
-    input logic                    m_rcpl_ready,
-    input logic [   `DN_CPL_W-1:0] m_rcpl_data,
-    input logic                    m_rsprd_valid,
-    input logic                    m_rsprd_ready,
-    input logic [ `DN_RDREQ_W-1:0] m_rsprd_data,
-    input logic                    m_rsperr_valid,
-    input logic                    m_rsperr_ready,
-    input logic [   `DN_CPL_W-1:0] m_rsperr_data,
-    input logic                    m_rconn_valid,
-    input logic                    s_rconn_rsp_valid,
-    input logic [ `DN_WRNUM_W-1:0] wr_done
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     m_rxrd_resp_valid,
+    input logic                     m_rxrd_resp_ready,
+    input logic [   `DN_RXRD_W-1:0] m_rxrd_resp_data,
+    input logic                     m_pkey_valid,
+    input logic                     m_pkey_ready,
+    input logic [   `DN_KREQ_W-1:0] m_pkey_data,
+    input logic                     m_rspwr_valid,
+    input logic                     m_rspwr_ready,
+    input logic [ `DN_WRBEAT_W-1:0] m_rspwr_data,
+    input logic                     m_rjob_valid,
+    input logic                     m_rjob_ready,
+    input logic [   `DN_RJOB_W-1:0] m_rjob_data,
+    input logic                     m_rcpl_valid,
+    input logic                     m_rcpl_ready,
+    input logic [    `DN_CPL_W-1:0] m_rcpl_data,
+    input logic                     m_rsprd_valid,
+    input logic                     m_rsprd_ready,
+    input logic [  `DN_RDREQ_W-1:0] m_rsprd_data,
+    input logic                     m_rsperr_valid,
+    input logic                     m_rsperr_ready,
+    input logic [    `DN_CPL_W-1:0] m_rsperr_data,
+    input logic                     m_rconn_valid,
+    input logic                     m_rconn_ready,
+    input logic [`DN_SLOTREQ_W-1:0] m_rconn_data,
+    input logic                     s_rconn_rsp_valid,
+    input logic [  `DN_WRNUM_W-1:0] wr_done
 );
+
+  localparam int LANES = 4;
 
   // ==========================================================================
   // Handshakes
@@ -56,45 +60,94 @@ module dn_resp_chk (
   else $error("host read changed before it was taken");
   assert property (stream_holds(m_rsperr_valid, m_rsperr_ready, m_rsperr_data))
   else $error("error completion changed before it was taken");
+  assert property (stream_holds(m_rconn_valid, m_rconn_ready, m_rconn_data))
+  else $error("connection read changed before it was taken");
 
   // nothing is offered while in reset
   assert property (@(posedge clk) rst |-> !m_rspwr_valid && !m_rjob_valid && !m_rcpl_valid &&
                                           !m_rsperr_valid && !m_rsprd_valid && !m_pkey_valid)
   else $error("a valid output is high in reset");
 
-  assert property (@(posedge clk) disable iff (rst) m_rconn_valid |-> ##2 s_rconn_rsp_valid)
+  assert property (@(posedge clk) disable iff (rst)
+                   m_rconn_valid && m_rconn_ready |-> ##2 s_rconn_rsp_valid)
   else $error("connection read not answered two cycles later");
+
+  // ==========================================================================
+  // Queues inside the unit never overflow
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_intake.wake |-> dn_resp.u_intake.u_wake_fifo.s_ready)
+  else $error("slot wake queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.completes |-> dn_resp.u_release.u_cpl_fifo.s_ready)
+  else $error("completion queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.local_error |-> dn_resp.u_release.u_error_fifo.s_ready &&
+                                                     dn_resp.u_release.err_free_found)
+  else $error("error queue or drop table overflow");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.update_push |-> dn_resp.u_release.u_update_fifo.s_ready)
+  else $error("state update queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.s_rjdone_valid |-> dn_resp.u_state.u_done_fifo.s_ready)
+  else $error("done notice queue overflow");
 
   // ==========================================================================
   // Ordering
   // ==========================================================================
-  // An ACK event leaves only once every request committed before it is placed.
-  logic event_early;
-  assign event_early = dn_resp.event_lag[15];
-
-  assert property (@(posedge clk) disable iff (rst) dn_resp.event_move |-> !event_early)
-  else $error("event passed requests that were not placed");
-
   // a receive completion leaves only after the writes before it are done
   logic [`DN_WRNUM_W-1:0] cpl_margin;
-  assign cpl_margin = wr_done - dn_resp.cpl_number;
+  assign cpl_margin = wr_done - dn_resp.u_release.cpl_number;
 
   assert property (@(posedge clk) disable iff (rst)
                    m_rcpl_valid && m_rcpl_ready |-> !cpl_margin[`DN_WRNUM_W-1])
   else $error("receive completion ahead of its data writes");
 
-  // no work of a QP in the drop set is placed
-  assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_place.step_reg == 4'd1 && s_rconn_rsp_valid && dn_resp.request_dropped
-                   |=> dn_resp.u_place.dropped_reg)
-  else $error("request of a dropped QP not marked");
-
-  // a job of a READ leaves only after the writes recorded for it are done
+  // a READ or atomic job leaves only after the writes recorded for it are done
   logic [`DN_WRNUM_W-1:0] job_margin;
-  assign job_margin = wr_done - dn_resp.hold_number;
+  assign job_margin = wr_done - dn_resp.u_ring.mark_reg;
 
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.hold_pop && dn_resp.hold_is_job |-> !job_margin[`DN_WRNUM_W-1])
-  else $error("READ job released before its write number");
+                   dn_resp.u_ring.m_job_valid |-> !job_margin[`DN_WRNUM_W-1])
+  else $error("READ or atomic job ahead of its write number");
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // a head packet reaches only an idle lane
+    assert property (@(posedge clk) disable iff (rst)
+                     dn_resp.packet_valid[lane] |-> dn_resp.g_lane[lane].u_place.step_reg == 0)
+    else $error("head packet delivered to a busy lane");
+
+    // a packet is released only after its last piece's beats were taken
+    assert property (@(posedge clk) disable iff (rst)
+                     dn_resp.release_valid[lane] |->
+                     !dn_resp.g_lane[lane].u_place.piece_busy_reg)
+    else $error("packet released before its placement writes were issued");
+
+    for (genvar other = 0; other < LANES; other++) begin : g_other
+      if (other != lane) begin : g_pair
+        // one lane at a time works on a QP's slot
+        assert property (@(posedge clk) disable iff (rst)
+                         dn_resp.u_intake.lane_state_reg[2*lane+:2] != 0 &&
+                         dn_resp.u_intake.lane_state_reg[2*other+:2] != 0 |->
+                         dn_resp.u_intake.lane_key_reg[lane] !=
+                         dn_resp.u_intake.lane_key_reg[other])
+        else $error("two lanes bound to one slot");
+
+        // two atomics to the same 8 bytes never run at once
+        assert property (@(posedge clk) disable iff (rst)
+                         dn_resp.u_atomic.turn[lane] && dn_resp.u_atomic.turn[other] |->
+                         dn_resp.u_atomic.address_reg[lane] !=
+                         dn_resp.u_atomic.address_reg[other])
+        else $error("two atomics to one address in flight together");
+      end
+    end
+  end
 
 endmodule

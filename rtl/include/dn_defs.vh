@@ -359,7 +359,9 @@
 `define DN_RRE_W            256
 `define DN_RRE_TYPE         7:0
 `define DN_RRE_FLAGS        15:8
+`define DN_RRE_MSN          31:16
 `define DN_RRE_PSN          55:32
+`define DN_RRE_MSN_HI       63:56
 `define DN_RRE_VA           127:64
 `define DN_RRE_RKEY         159:128
 `define DN_RRE_LEN          191:160

@@ -5,12 +5,7 @@
 `include "dn_defs.vh"
 
 module dn_resp #(
-    // atomics are not executed by this build of the responder
-    // slang lint_off unused-parameter
-    /* verilator lint_off UNUSEDPARAM */
     parameter ATOMIC_EN = `DN_ATOMIC_EN,
-    /* verilator lint_on UNUSEDPARAM */
-    // slang lint_on unused-parameter
     parameter SRQ_EN    = `DN_SRQ_EN
 ) (
     input  wire                 clk,
@@ -90,24 +85,15 @@ module dn_resp #(
     output reg  [`DN_UNPIN_W-1:0] m_punpin_data,
 
     // QP error notice
-    // work is dropped by QPN, the slot is not needed
     input wire                   s_qperr_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // response jobs
     output wire                    m_rjob_valid,
     input  wire                    m_rjob_ready,
     output wire [  `DN_RJOB_W-1:0] m_rjob_data,
-    // Jobs leave in PSN order from one queue, so the hand-over notice carries
-    // nothing the responder has to wait for.
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    s_rjdone_valid,
     input  wire [`DN_RJDONE_W-1:0] s_rjdone_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
 
     // completions and errors
     output wire                 m_rcpl_valid,
@@ -121,32 +107,15 @@ module dn_resp #(
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam SEQ_W = `DN_WRNUM_W;
-  localparam RRE_LINES = `DN_RRE_CACHE;
-  localparam RRE_LINE_W = 9;
-  localparam RRE_TAG_W = `DN_QPN_W - 5;
-  localparam JOB_DEPTH = 16;
-  localparam RRE_USED_LOW = 64;
-  localparam RRE_USED_W = `DN_RRE_W - RRE_USED_LOW;
-  localparam CACHE_W = RRE_USED_W + RRE_TAG_W;
-  localparam ERR_SLOTS = 8;
-  localparam DRAIN_W = 6;
+  localparam LANES = 4;
+  localparam LANE_W = 2;
+  localparam DROPS = 8;
+  localparam SOURCES = LANES + 1;
+  localparam SOURCE_W = 3;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
-
-  localparam ERROR_NONE = 2'd0;
-  localparam ERROR_LENGTH = 2'd1;
-  localparam ERROR_ACCESS = 2'd2;
-
-  localparam JOB_READY = 2'd0;
-  localparam JOB_CHECK = 2'd1;
-  localparam JOB_FETCH = 2'd2;
-  localparam JOB_AWAIT = 2'd3;
-
-  localparam FETCH_WQE = 1'b0;
-  localparam FETCH_RING = 1'b1;
-
-  assign init_done = 1'b1;
+  localparam ADDR8_W = `DN_HADDR_W - 3;
+  localparam [SOURCE_W-1:0] RING_SOURCE = LANES;
 
   // ==========================================================================
   // Outputs held low in reset
@@ -159,8 +128,12 @@ module dn_resp #(
   wire rjob_valid_out;
   wire rcpl_valid_out;
   wire rsperr_valid_out;
-  reg  rxdone_valid_reg;
-  reg  punpin_valid_reg;
+  wire rxdone_valid_out;
+  wire punpin_valid_out;
+  wire rxreq_ready_out;
+  wire rspev_ready_out;
+  wire [`DN_RXDONE_W-1:0] rxdone_data_out;
+  wire [`DN_UNPIN_W-1:0] punpin_data_out;
 
   assign m_rxrd_resp_valid   = rxrd_resp_valid_out & ~rst;
   assign m_rconn_valid       = rconn_valid_out & ~rst;
@@ -170,282 +143,351 @@ module dn_resp #(
   assign m_rjob_valid        = rjob_valid_out & ~rst;
   assign m_rcpl_valid        = rcpl_valid_out & ~rst;
   assign m_rsperr_valid      = rsperr_valid_out & ~rst;
-  assign m_rxdone_resp_valid = rxdone_valid_reg & ~rst;
-  assign m_punpin_valid      = punpin_valid_reg & ~rst;
+  assign m_rxdone_resp_valid = rxdone_valid_out & ~rst;
+  assign m_punpin_valid      = punpin_valid_out & ~rst;
+  assign s_rxreq_ready       = rxreq_ready_out & ~rst;
+  assign s_rspev_ready       = rspev_ready_out & ~rst;
+
+  always @* begin
+    m_rxdone_resp_data = rxdone_data_out;
+    m_punpin_data      = punpin_data_out;
+  end
+
+  wire [`DN_HADDR_W-1:0] ring_base = cfg[`DN_CFG_RRE_BASE];
+  wire                   intake_init;
+  wire                   state_init;
+
+  assign init_done = intake_init & state_init;
 
   // ==========================================================================
-  // Commands: shared receive queue table
+  // Intake and park list
   // ==========================================================================
-  wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
-  // SRQN, log size and the ring base above its 64-byte alignment
+  wire [            LANES-1:0] packet_valid;
+  wire [      `DN_RXPKT_W-1:0] packet_data;
+  wire                         packet_event_only;
+  wire                         packet_event_valid;
+  wire [      `DN_RSPEV_W-1:0] packet_event;
+  wire                         pop_valid;
+  wire [           LANE_W-1:0] pop_lane;
+  wire [      `DN_CSLOT_W-1:0] pop_cslot;
+  wire [            DROPS-1:0] drop_valid;
+  wire [  DROPS*`DN_QPN_W-1:0] drop_qpn;
+  wire [DROPS*`DN_CSLOT_W-1:0] drop_cslot;
+  wire [            DROPS-1:0] drop_active;
+
+  dn_resp_intake #(
+      .LANES (LANES),
+      .LANE_W(LANE_W),
+      .DROPS (DROPS)
+  ) u_intake (
+      .clk                 (clk),
+      .rst                 (rst),
+      .init_done           (intake_init),
+      .run                 (init_done),
+      .s_rxreq_valid       (s_rxreq_valid),
+      .s_rxreq_ready       (rxreq_ready_out),
+      .s_rxreq_data        (s_rxreq_data),
+      .s_rspev_valid       (s_rspev_valid),
+      .s_rspev_ready       (rspev_ready_out),
+      .s_rspev_data        (s_rspev_data),
+      .m_packet_valid      (packet_valid),
+      .m_packet_data       (packet_data),
+      .m_packet_event_only (packet_event_only),
+      .m_packet_event_valid(packet_event_valid),
+      .m_packet_event      (packet_event),
+      .release_valid       (pop_valid),
+      .release_lane        (pop_lane),
+      .release_cslot       (pop_cslot),
+      .query_cslot         (drop_cslot),
+      .query_active        (drop_active)
+  );
+
+  // ==========================================================================
+  // Placement lanes
+  // ==========================================================================
+  wire [                  LANES-1:0] conn_valid;
+  wire [                  LANES-1:0] conn_ready;
+  wire [    LANES*`DN_SLOTREQ_W-1:0] conn_data;
+  wire [                  LANES-1:0] conn_rsp_valid;
+  wire [                  LANES-1:0] key_valid;
+  wire [                  LANES-1:0] key_ready;
+  wire [       LANES*`DN_KREQ_W-1:0] key_data;
+  wire [                  LANES-1:0] key_rsp_valid;
+  wire [                SOURCES-1:0] read_valid;
+  wire [                SOURCES-1:0] read_ready;
+  wire [SOURCES*(`DN_HADDR_W-7)-1:0] read_line;
+  wire [              2*SOURCES-1:0] read_tag;
+  wire [                SOURCES-1:0] read_rsp_valid;
+  wire [                  LANES-1:0] write_valid;
+  wire [                  LANES-1:0] write_ready;
+  wire [     LANES*`DN_WRBEAT_W-1:0] write_data;
+  wire [                  LANES-1:0] write_ring;
+  wire [    LANES*`DN_RRE_IDX_W-1:0] write_index;
+  wire [        LANES*`DN_RRE_W-1:0] write_entry;
+  wire [                  LANES-1:0] atomic_claim;
+  wire [          LANES*ADDR8_W-1:0] atomic_address;
+  wire [                  LANES-1:0] atomic_turn;
+  wire [                  LANES-1:0] atomic_free;
+  wire [                  LANES-1:0] piece_valid;
+  wire [                  LANES-1:0] piece_ready;
+  wire [     LANES*`DN_RX_PID_W-1:0] piece_pid;
+  wire [               13*LANES-1:0] piece_source;
+  wire [      LANES*`DN_HADDR_W-1:0] piece_address;
+  wire [               13*LANES-1:0] piece_length;
+  wire [                  LANES-1:0] piece_done;
+  wire [                  LANES-1:0] release_valid;
+  wire [                  LANES-1:0] release_ready;
+  wire [      LANES*`DN_RXPKT_W-1:0] release_packet;
+  wire [                  LANES-1:0] release_event_only;
+  wire [                  LANES-1:0] release_event_valid;
+  wire [      LANES*`DN_RSPEV_W-1:0] release_event;
+  wire [                  LANES-1:0] release_dropped;
+  wire [                3*LANES-1:0] release_error;
+  wire [        LANES*`DN_CQN_W-1:0] release_cqn;
+  wire [       LANES*`DN_SRQN_W-1:0] release_srqn;
+  wire [                  LANES-1:0] release_job_valid;
+  wire [       LANES*`DN_RJOB_W-1:0] release_job;
+  // the source and tag sit in the low bits of the user field
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
-  wire [31:0] cmd_arg1 = s_cmd_data[`DN_CMD_ARG1];
-  wire [31:0] cmd_arg3 = s_cmd_data[`DN_CMD_ARG3];
+  wire [                       23:0] read_rsp_user = s_rsprd_rsp_data[`DN_RDDAT_USER];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`DN_SRQN_W-1:0] cmd_srqn = cmd_arg0[`DN_SRQN_W-1:0];
-  wire [3:0] cmd_log = cmd_arg3[3:0];
-  wire srq_command = (cmd_op == `DN_CMD_SRQ_CREATE) | (cmd_op == `DN_CMD_SRQ_DESTROY);
-  wire srq_create = s_cmd_valid & (cmd_op == `DN_CMD_SRQ_CREATE) & (SRQ_EN != 0);
+  wire [               SOURCE_W-1:0] read_rsp_source = read_rsp_user[SOURCE_W+1:2];
+  wire [                 LANE_W-1:0] writer_done_lane;
+  wire                               writer_done;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      cmd_done   <= 1'b0;
-      cmd_status <= `DN_CMDS_OK;
-    end else begin
-      cmd_done   <= s_cmd_valid;
-      cmd_status <= (s_cmd_valid & srq_command & (SRQ_EN == 0)) ? `DN_CMDS_BAD_OP : `DN_CMDS_OK;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      dn_resp_place #(
+          .SRQ_EN   (SRQ_EN),
+          .ATOMIC_EN(ATOMIC_EN),
+          .LANE     (lane),
+          .DROPS    (DROPS)
+      ) u_place (
+          .clk                  (clk),
+          .rst                  (rst),
+          .ring_base            (ring_base),
+          .wr_issued            (wr_issued),
+          .wr_done              (wr_done),
+          .s_packet_valid       (packet_valid[lane]),
+          .s_packet_data        (packet_data),
+          .s_packet_event_only  (packet_event_only),
+          .s_packet_event_valid (packet_event_valid),
+          .s_packet_event       (packet_event),
+          .drop_valid           (drop_valid),
+          .drop_qpn             (drop_qpn),
+          .m_conn_valid         (conn_valid[lane]),
+          .m_conn_ready         (conn_ready[lane]),
+          .m_conn_data          (conn_data[lane*`DN_SLOTREQ_W+:`DN_SLOTREQ_W]),
+          .s_conn_valid         (conn_rsp_valid[lane]),
+          .s_conn_data          (s_rconn_rsp_data),
+          // slang lint_off empty-output-connection
+          /* verilator lint_off PINCONNECTEMPTY */
+          .srq_read             (),
+          .srq_number           (),
+          /* verilator lint_on PINCONNECTEMPTY */
+          // slang lint_on empty-output-connection
+          .srq_base             (srq_entry[SRQ_ADDR_W-1:0]),
+          .srq_log              (srq_entry[SRQ_ENTRY_W-1:SRQ_ADDR_W]),
+          .m_key_valid          (key_valid[lane]),
+          .m_key_ready          (key_ready[lane]),
+          .m_key_data           (key_data[lane*`DN_KREQ_W+:`DN_KREQ_W]),
+          .s_key_valid          (key_rsp_valid[lane]),
+          .s_key_data           (s_pkey_rsp_data),
+          .m_read_valid         (read_valid[lane]),
+          .m_read_ready         (read_ready[lane]),
+          .m_read_line          (read_line[lane*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)]),
+          .m_read_tag           (read_tag[2*lane+:2]),
+          .s_read_valid         (read_rsp_valid[lane]),
+          .s_read_tag           (read_rsp_user[1:0]),
+          .s_read_data          (s_rsprd_rsp_data),
+          .m_write_valid        (write_valid[lane]),
+          .m_write_ready        (write_ready[lane]),
+          .m_write_data         (write_data[lane*`DN_WRBEAT_W+:`DN_WRBEAT_W]),
+          .m_write_ring         (write_ring[lane]),
+          .m_write_index        (write_index[lane*`DN_RRE_IDX_W+:`DN_RRE_IDX_W]),
+          .m_write_entry        (write_entry[lane*`DN_RRE_W+:`DN_RRE_W]),
+          .atomic_claim         (atomic_claim[lane]),
+          .atomic_address       (atomic_address[lane*ADDR8_W+:ADDR8_W]),
+          .atomic_turn          (atomic_turn[lane]),
+          .atomic_free          (atomic_free[lane]),
+          .m_piece_valid        (piece_valid[lane]),
+          .m_piece_ready        (piece_ready[lane]),
+          .m_piece_pid          (piece_pid[lane*`DN_RX_PID_W+:`DN_RX_PID_W]),
+          .m_piece_source       (piece_source[13*lane+:13]),
+          .m_piece_address      (piece_address[lane*`DN_HADDR_W+:`DN_HADDR_W]),
+          .m_piece_length       (piece_length[13*lane+:13]),
+          .piece_done           (piece_done[lane]),
+          .m_release_valid      (release_valid[lane]),
+          .m_release_ready      (release_ready[lane]),
+          .m_release_packet     (release_packet[lane*`DN_RXPKT_W+:`DN_RXPKT_W]),
+          .m_release_event_only (release_event_only[lane]),
+          .m_release_event_valid(release_event_valid[lane]),
+          .m_release_event      (release_event[lane*`DN_RSPEV_W+:`DN_RSPEV_W]),
+          .m_release_dropped    (release_dropped[lane]),
+          .m_release_error      (release_error[3*lane+:3]),
+          .m_release_cqn        (release_cqn[lane*`DN_CQN_W+:`DN_CQN_W]),
+          .m_release_srqn       (release_srqn[lane*`DN_SRQN_W+:`DN_SRQN_W]),
+          .m_release_job_valid  (release_job_valid[lane]),
+          .m_release_job        (release_job[lane*`DN_RJOB_W+:`DN_RJOB_W])
+      );
+
+      assign key_rsp_valid[lane]  = s_pkey_rsp_valid & (s_pkey_rsp_data[`DN_KRSP_TAG] == lane);
+      assign read_rsp_valid[lane] = s_rsprd_rsp_valid & (read_rsp_source == lane);
+      assign piece_done[lane]     = writer_done & (writer_done_lane == lane);
     end
-  end
+  endgenerate
 
-  wire                   srq_read;
-  wire [ `DN_SRQN_W-1:0] srq_number;
+  // ==========================================================================
+  // Connection segment, SRQ table and commands
+  // ==========================================================================
   wire [SRQ_ENTRY_W-1:0] srq_entry;
-
-  dn_ram_1r1w #(
-      .DEPTH(`DN_NUM_SRQ),
-      .WIDTH(SRQ_ENTRY_W)
-  ) u_srq_table (
-      .clk    (clk),
-      .wr_en  (srq_create),
-      .wr_addr(cmd_srqn),
-      .wr_data({cmd_log, s_cmd_data[`DN_CMD_ARG2], cmd_arg1[31:6]}),
-      .rd_en  (srq_read),
-      .rd_addr(srq_number),
-      .rd_data(srq_entry)
-  );
-
-  // ==========================================================================
-  // Request intake
-  // ==========================================================================
-  wire                   request_valid;
-  wire [`DN_RXPKT_W-1:0] request;
-  wire                   request_pop;
-
-  dn_fifo #(
-      .WIDTH(`DN_RXPKT_W),
-      .DEPTH(8)
-  ) u_request_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_rxreq_valid),
-      .s_ready(s_rxreq_ready),
-      .s_data (s_rxreq_data),
-      .m_valid(request_valid),
-      .m_ready(request_pop),
-      .m_data (request),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  // requests taken and requests released, in commit order
-  reg [SEQ_W-1:0] received_reg;
-  reg [SEQ_W-1:0] placed_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      received_reg <= {SEQ_W{1'b0}};
-    end else if (s_rxreq_valid & s_rxreq_ready) begin
-      received_reg <= received_reg + 1'b1;
-    end
-  end
-
-  wire [7:0] op = request[`DN_RXPKT_OPCODE];
-  wire op_send = (op <= `DN_OP_SEND_ONLY_IMM);
-  wire op_send_imm = (op == `DN_OP_SEND_LAST_IMM) | (op == `DN_OP_SEND_ONLY_IMM);
-  wire op_write_imm = (op == `DN_OP_WRITE_LAST_IMM) | (op == `DN_OP_WRITE_ONLY_IMM);
-  wire op_read = (op == `DN_OP_READ_REQ);
-  wire is_new = (request[`DN_RXPKT_CLASS] == `DN_RXC_NEW);
-  wire [12:0] payload = request[`DN_RXPKT_PAYLOAD_LEN];
-  wire [`DN_QPN_W-1:0] request_qpn = request[`DN_RXPKT_QPN];
-
-  // ==========================================================================
-  // QPs whose work is dropped
-  // ==========================================================================
-  // A QP enters on a local error at release or on a QP error notice. A local
-  // entry stays until the error notice, so nothing more of the QP is placed
-  // while the error travels. After the notice the entry drains: it leaves once
-  // every request taken before the notice is released and the commit stage's
-  // output queue has had time to empty.
-  reg [ERR_SLOTS-1:0] err_valid_reg;
-  reg [ERR_SLOTS-1:0] err_local_reg;
-  reg [`DN_QPN_W-1:0] err_qpn_reg[0:ERR_SLOTS-1];
-  reg [SEQ_W-1:0] err_mark_reg[0:ERR_SLOTS-1];
-  reg [DRAIN_W-1:0] err_drain_reg[0:ERR_SLOTS-1];
-
-  wire [`DN_QPN_W-1:0] event_qpn;
-  wire [`DN_QPN_W-1:0] hold_qpn;
-  wire [`DN_QPN_W-1:0] error_qpn = s_qperr_data[`DN_QPERR_QPN];
-  reg [ERR_SLOTS-1:0] err_request_hit;
-  reg [ERR_SLOTS-1:0] err_event_hit;
-  reg [ERR_SLOTS-1:0] err_hold_hit;
-  reg [ERR_SLOTS-1:0] err_notice_hit;
-  reg [ERR_SLOTS-1:0] err_retire;
-  integer slot;
+  wire                   cmd_done_out;
+  wire [            7:0] cmd_status_out;
 
   always @* begin
-    for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-      err_request_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == request_qpn);
-      err_event_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == event_qpn);
-      err_hold_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == hold_qpn);
-      err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == error_qpn);
-      err_retire[slot]      = err_valid_reg[slot] & ~err_local_reg[slot] &
-                              (err_drain_reg[slot] == {DRAIN_W{1'b0}}) &
-                              ~placed_lag(placed_reg, err_mark_reg[slot]);
-    end
+    cmd_done   = cmd_done_out;
+    cmd_status = cmd_status_out;
   end
 
-  function placed_lag;
-    input [SEQ_W-1:0] placed;
-    input [SEQ_W-1:0] mark;
-    reg [SEQ_W-1:0] difference;
-    begin
-      difference = placed - mark;
-      placed_lag = difference[SEQ_W-1];
-    end
-  endfunction
-
-  wire                 request_dropped = |err_request_hit;
-  wire                 event_errored = |err_event_hit;
-  wire                 hold_errored = |err_hold_hit;
-  wire                 notice_known = |err_notice_hit;
-
-  // first free entry
-  reg  [ERR_SLOTS-1:0] err_free_first;
-  reg                  err_free_found;
-
-  always @* begin
-    err_free_first = {ERR_SLOTS{1'b0}};
-    err_free_found = 1'b0;
-    for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-      if (!err_valid_reg[slot] && !err_free_found) begin
-        err_free_first[slot] = 1'b1;
-        err_free_found       = 1'b1;
-      end
-    end
-  end
-
-  wire release_fire;
-  wire release_local_error;
-  wire error_enter = release_fire & release_local_error & ~request_dropped;
-  wire notice_enter = s_qperr_valid & ~notice_known & ~error_enter;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      err_valid_reg <= {ERR_SLOTS{1'b0}};
-      err_local_reg <= {ERR_SLOTS{1'b0}};
-    end else begin
-      for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-        if (err_retire[slot]) begin
-          err_valid_reg[slot] <= 1'b0;
-        end
-        if (s_qperr_valid & err_notice_hit[slot]) begin
-          err_local_reg[slot] <= 1'b0;
-        end
-        if ((error_enter | notice_enter) & err_free_first[slot]) begin
-          err_valid_reg[slot] <= 1'b1;
-          err_local_reg[slot] <= error_enter;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-      if (s_qperr_valid & (err_notice_hit[slot] | (notice_enter & err_free_first[slot]))) begin
-        err_mark_reg[slot]  <= received_reg;
-        err_drain_reg[slot] <= {DRAIN_W{1'b1}};
-      end else if (err_drain_reg[slot] != {DRAIN_W{1'b0}}) begin
-        err_drain_reg[slot] <= err_drain_reg[slot] - 1'b1;
-      end
-      if (error_enter & err_free_first[slot]) begin
-        err_qpn_reg[slot] <= request_qpn;
-      end else if (notice_enter & err_free_first[slot]) begin
-        err_qpn_reg[slot] <= error_qpn;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Placement
-  // ==========================================================================
-  wire                    fetch_valid;
-  wire                    fetch_ready;
-  wire [ `DN_HADDR_W-1:7] fetch_line;
-  wire                    fetch_rsp_valid;
-  wire                    piece_valid;
-  wire                    piece_ready;
-  wire [`DN_RX_PID_W-1:0] piece_pid;
-  wire [            12:0] piece_source;
-  wire [ `DN_HADDR_W-1:0] piece_address;
-  wire [            12:0] piece_length;
-  wire                    ring_write;
-  wire                    ring_ready;
-  wire                    release_valid;
-  wire                    release_ready;
-  wire                    release_dropped;
-  wire [             1:0] release_error;
-  wire [   `DN_CQN_W-1:0] release_cqn;
-  wire                    beat_valid;
-  wire                    beat_ready;
-  wire [`DN_WRBEAT_W-1:0] beat_data;
-
-  dn_resp_place #(
-      .SRQ_EN(SRQ_EN)
-  ) u_place (
+  dn_resp_conn #(
+      .SRQ_EN(SRQ_EN),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_conn (
       .clk              (clk),
       .rst              (rst),
-      .s_request_valid  (request_valid),
-      .s_request_data   (request),
-      .s_request_drop   (request_dropped),
+      .s_cmd_valid      (s_cmd_valid),
+      .s_cmd_data       (s_cmd_data),
+      .cmd_done         (cmd_done_out),
+      .cmd_status       (cmd_status_out),
+      .s_conn_valid     (conn_valid),
+      .s_conn_ready     (conn_ready),
+      .s_conn_data      (conn_data),
+      .m_conn_rsp_valid (conn_rsp_valid),
       .m_rconn_valid    (rconn_valid_out),
       .m_rconn_ready    (m_rconn_ready),
       .m_rconn_data     (m_rconn_data),
       .s_rconn_rsp_valid(s_rconn_rsp_valid),
       .s_rconn_rsp_data (s_rconn_rsp_data),
-      .srq_read         (srq_read),
-      .srq_number       (srq_number),
-      .srq_base         (srq_entry[SRQ_ADDR_W-1:0]),
-      .srq_log          (srq_entry[SRQ_ENTRY_W-1:SRQ_ADDR_W]),
-      .m_pkey_valid     (pkey_valid_out),
-      .m_pkey_ready     (m_pkey_ready),
-      .m_pkey_data      (m_pkey_data),
-      .s_pkey_rsp_valid (s_pkey_rsp_valid),
-      .s_pkey_rsp_data  (s_pkey_rsp_data),
-      .m_fetch_valid    (fetch_valid),
-      .m_fetch_ready    (fetch_ready),
-      .m_fetch_line     (fetch_line),
-      .s_fetch_valid    (fetch_rsp_valid),
-      .s_fetch_data     (s_rsprd_rsp_data[`DN_RDDAT_DATA]),
-      .s_fetch_error    (s_rsprd_rsp_data[`DN_RDDAT_ERR]),
-      .m_piece_valid    (piece_valid),
-      .m_piece_ready    (piece_ready),
-      .m_piece_pid      (piece_pid),
-      .m_piece_source   (piece_source),
-      .m_piece_address  (piece_address),
-      .m_piece_length   (piece_length),
-      .writer_idle      (piece_ready),
-      .m_ring_valid     (ring_write),
-      .m_ring_ready     (ring_ready),
-      .m_release_valid  (release_valid),
-      .m_release_ready  (release_ready),
-      .m_release_dropped(release_dropped),
-      .m_release_error  (release_error),
-      .m_release_cqn    (release_cqn)
+      .srq_entry        (srq_entry)
   );
+
+  // ==========================================================================
+  // Key checks, answered by tag
+  // ==========================================================================
+  wire [ LANES-1:0] key_grant;
+  wire [LANE_W-1:0] key_lane;
+  wire              key_any;
+
+  dn_resp_pick #(
+      .N(LANES)
+  ) u_key_pick (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (key_valid),
+      .ready      (m_pkey_ready),
+      .grant      (key_grant),
+      .grant_index(key_lane),
+      .grant_valid(key_any)
+  );
+
+  assign pkey_valid_out = key_any;
+  assign m_pkey_data    = key_data[key_lane*`DN_KREQ_W+:`DN_KREQ_W];
+  assign key_ready      = m_pkey_ready ? key_grant : {LANES{1'b0}};
+
+  // ==========================================================================
+  // Host reads: lanes and ring entries, answered by source
+  // ==========================================================================
+  wire [    SOURCES-1:0] read_grant;
+  wire [   SOURCE_W-1:0] read_source;
+  wire                   read_any;
+  wire                   ring_fetch_valid;
+  wire [`DN_HADDR_W-1:7] ring_fetch_line;
+
+  assign read_valid[LANES] = ring_fetch_valid;
+  assign read_line[LANES*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)] = ring_fetch_line;
+  assign read_tag[2*LANES+:2] = 2'd0;
+  assign read_rsp_valid[LANES] = s_rsprd_rsp_valid & (read_rsp_source == RING_SOURCE);
+
+  dn_resp_pick #(
+      .N(SOURCES)
+  ) u_read_pick (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (read_valid),
+      .ready      (m_rsprd_ready),
+      .grant      (read_grant),
+      .grant_index(read_source),
+      .grant_valid(read_any)
+  );
+
+  reg [`DN_RDREQ_W-1:0] read_request;
+
+  always @* begin
+    read_request                  = {`DN_RDREQ_W{1'b0}};
+    read_request[`DN_RDREQ_ADDR]  = {read_line[read_source*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)], 7'd0};
+    read_request[`DN_RDREQ_BEATS] = 3'd1;
+    read_request[`DN_RDREQ_USER]  = {19'd0, read_source, read_tag[2*read_source+:2]};
+  end
+
+  assign rsprd_valid_out = read_any;
+  assign m_rsprd_data    = read_request;
+  assign read_ready      = m_rsprd_ready ? read_grant : {SOURCES{1'b0}};
+
+  // ==========================================================================
+  // Write engine for placement pieces
+  // ==========================================================================
+  wire [       LANES-1:0] piece_grant;
+  wire [      LANE_W-1:0] piece_lane;
+  wire                    piece_any;
+  wire                    writer_ready;
+  wire                    beat_valid;
+  wire                    beat_ready;
+  wire [`DN_WRBEAT_W-1:0] beat_data;
+
+  dn_rr_arb #(
+      .N(LANES)
+  ) u_piece_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (piece_valid),
+      .advance    (writer_ready),
+      .grant      (piece_grant),
+      .grant_index(piece_lane),
+      .grant_valid(piece_any)
+  );
+
+  assign piece_ready = writer_ready ? piece_grant : {LANES{1'b0}};
+
+  // The engine is ready again the cycle after a piece's last beat, which is
+  // when the lane that gave the piece may release its packet.
+  reg              writer_busy_reg;
+  reg [LANE_W-1:0] writer_lane_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      writer_busy_reg <= 1'b0;
+    end else begin
+      writer_busy_reg <= ~writer_ready | piece_any;
+    end
+    if (piece_any & writer_ready) begin
+      writer_lane_reg <= piece_lane;
+    end
+  end
+
+  assign writer_done      = writer_busy_reg & writer_ready;
+  assign writer_done_lane = writer_lane_reg;
 
   dn_resp_write u_write (
       .clk                  (clk),
       .rst                  (rst),
-      .s_piece_valid        (piece_valid),
-      .s_piece_ready        (piece_ready),
-      .s_piece_pid          (piece_pid),
-      .s_piece_source       (piece_source),
-      .s_piece_address      (piece_address),
-      .s_piece_length       (piece_length),
+      .s_piece_valid        (piece_any),
+      .s_piece_ready        (writer_ready),
+      .s_piece_pid          (piece_pid[piece_lane*`DN_RX_PID_W+:`DN_RX_PID_W]),
+      .s_piece_source       (piece_source[13*piece_lane+:13]),
+      .s_piece_address      (piece_address[piece_lane*`DN_HADDR_W+:`DN_HADDR_W]),
+      .s_piece_length       (piece_length[13*piece_lane+:13]),
       .m_rxrd_resp_valid    (rxrd_resp_valid_out),
       .m_rxrd_resp_ready    (m_rxrd_resp_ready),
       .m_rxrd_resp_data     (m_rxrd_resp_data),
@@ -457,498 +499,236 @@ module dn_resp #(
   );
 
   // ==========================================================================
-  // Responder resource entries: host ring and on-chip cache
+  // Host writes: placement bursts, ring entries and atomic results
   // ==========================================================================
-  wire [`DN_RRE_IDX_W-1:0] request_rre = request[`DN_RXPKT_RRE_INDEX];
-  reg  [    `DN_RRE_W-1:0] ring_entry;
+  // A placement burst keeps the channel from its first beat to its last, and
+  // a lane's one-beat write goes only between bursts. A lane write once
+  // offered stays on the channel until it is taken.
+  reg               burst_open_reg;
+  reg               lane_hold_reg;
+  wire [ LANES-1:0] write_grant;
+  wire [LANE_W-1:0] write_lane;
+  wire              write_any;
+  wire              beat_fire = beat_valid & beat_ready;
+  wire              lane_write = lane_hold_reg | (write_any & ~beat_valid & ~burst_open_reg);
 
-  always @* begin
-    ring_entry = {`DN_RRE_W{1'b0}};
-    ring_entry[`DN_RRE_TYPE] = op_read ? `DN_RRE_READ :
-                               (op == `DN_OP_CMP_SWAP) ? `DN_RRE_CMP_SWAP : `DN_RRE_FETCH_ADD;
-    ring_entry[`DN_RRE_FLAGS] = 8'd1 << `DN_RREF_VALID;
-    ring_entry[`DN_RRE_PSN] = request[`DN_RXPKT_PSN];
-    ring_entry[`DN_RRE_VA] = request[`DN_RXPKT_RADDR];
-    ring_entry[`DN_RRE_RKEY] = request[`DN_RXPKT_RKEY];
-    ring_entry[`DN_RRE_LEN] = request[`DN_RXPKT_DMALEN];
-  end
-
-  function [`DN_HADDR_W-1:0] ring_address;
-    input [`DN_HADDR_W-1:0] base;
-    input [`DN_QPN_W-1:0] qpn;
-    input [`DN_RRE_IDX_W-1:0] index;
-    begin
-      ring_address = base + {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0} +
-                     {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, index, 5'd0};
-    end
-  endfunction
-
-  wire [`DN_HADDR_W-1:0] write_ring_address = ring_address(
-      cfg[`DN_CFG_RRE_BASE], request_qpn, request_rre
-  );
-  reg [`DN_WRBEAT_W-1:0] ring_beat;
-
-  always @* begin
-    ring_beat = {`DN_WRBEAT_W{1'b0}};
-    ring_beat[`DN_WRBEAT_DATA] = {4{ring_entry}};
-    ring_beat[`DN_WRBEAT_STRB]  = {{(`DN_KEEP_W - 32) {1'b0}}, 32'hffff_ffff} <<
-                                  write_ring_address[6:0];
-    ring_beat[`DN_WRBEAT_ADDR] = {write_ring_address[`DN_HADDR_W-1:7], 7'd0};
-    ring_beat[`DN_WRBEAT_BEATS] = 3'd1;
-    ring_beat[`DN_WRBEAT_LAST] = 1'b1;
-  end
-
-  // Lines are direct mapped by QP and index and carry the rest of the QPN as
-  // a tag, so a QP that maps onto another's line never reads its entry.
-  wire                  ring_fill = ring_write & ring_ready;
-  wire [RRE_LINE_W-1:0] ring_line = {request_qpn[4:0], request_rre};
-  wire                  job_line_read;
-  wire [RRE_LINE_W-1:0] job_line;
-  wire [   CACHE_W-1:0] cache_rdata;
-  reg  [ RRE_LINES-1:0] line_valid_reg;
-
-  dn_ram_1r1w #(
-      .DEPTH(RRE_LINES),
-      .WIDTH(CACHE_W)
-  ) u_rre_cache (
-      .clk    (clk),
-      .wr_en  (ring_fill),
-      .wr_addr(ring_line),
-      .wr_data({request_qpn[`DN_QPN_W-1:5], ring_entry[`DN_RRE_W-1:RRE_USED_LOW]}),
-      .rd_en  (job_line_read),
-      .rd_addr(job_line),
-      .rd_data(cache_rdata)
+  dn_resp_pick #(
+      .N(LANES)
+  ) u_write_pick (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (write_valid),
+      .ready      (m_rspwr_ready & lane_write),
+      .grant      (write_grant),
+      .grant_index(write_lane),
+      .grant_valid(write_any)
   );
 
   always @(posedge clk) begin
     if (rst) begin
-      line_valid_reg <= {RRE_LINES{1'b0}};
-    end else if (ring_fill) begin
-      line_valid_reg[ring_line] <= 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Host writes: placement beats and ring entries
-  // ==========================================================================
-  assign rspwr_valid_out = beat_valid | ring_write;
-  assign m_rspwr_data  = beat_valid ? beat_data : ring_beat;
-  assign beat_ready    = m_rspwr_ready;
-  assign ring_ready    = m_rspwr_ready & ~beat_valid;
-
-  // ==========================================================================
-  // Release of a placed packet
-  // ==========================================================================
-  wire cpl_room;
-  wire error_room;
-  reg  local_pending_reg;
-
-  wire request_last = request[`DN_RXPKT_MSG_LAST];
-  wire takes_rwqe = op_send | op_write_imm;
-  wire completes = is_new & request_last & takes_rwqe;
-
-  assign release_local_error = (release_error != ERROR_NONE);
-  assign release_ready = cpl_room & ~local_pending_reg &
-                         (~release_local_error | (error_room & err_free_found));
-  assign release_fire = release_valid & release_ready;
-  assign request_pop = release_fire;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      placed_reg       <= {SEQ_W{1'b0}};
-      rxdone_valid_reg <= 1'b0;
-      punpin_valid_reg <= 1'b0;
+      burst_open_reg <= 1'b0;
+      lane_hold_reg  <= 1'b0;
     end else begin
-      rxdone_valid_reg <= release_fire;
-      punpin_valid_reg <= release_fire;
-      if (release_fire) begin
-        placed_reg <= placed_reg + 1'b1;
+      if (beat_fire) begin
+        burst_open_reg <= ~beat_data[`DN_WRBEAT_LAST];
       end
+      lane_hold_reg <= lane_write & ~m_rspwr_ready;
     end
   end
 
-  always @(posedge clk) begin
-    m_rxdone_resp_data <= request[`DN_RXPKT_PID];
-    m_punpin_data      <= {`DN_PIN_SHORT, request[`DN_RXPKT_CSLOT]};
-  end
+  assign rspwr_valid_out = lane_write | beat_valid;
+  assign m_rspwr_data = lane_write ? write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] : beat_data;
+  assign beat_ready = m_rspwr_ready & ~lane_write;
+  assign write_ready = (m_rspwr_ready & lane_write) ? write_grant : {LANES{1'b0}};
 
-  // ==========================================================================
-  // Receive completions after their data writes are done
-  // ==========================================================================
-  wire [7:0] receive_opcode = op_write_imm ? `DN_CQE_OP_RECV_WRITE_IMM :
-                              op_send_imm ? `DN_CQE_OP_RECV_IMM : `DN_CQE_OP_RECV;
-  wire [7:0] receive_flags = ({7'd0, op_send_imm | op_write_imm} << `DN_CQEF_IMM) |
-                             ({7'd0, request[`DN_RXPKT_SRQ]} << `DN_CQEF_SRQ);
-  wire cpl_push = release_fire & completes & ~release_local_error & ~release_dropped &
-                  ~request_dropped;
-  reg [`DN_CPL_W-1:0] cpl_in;
-  wire cpl_valid;
-  wire [`DN_CPL_W+SEQ_W-1:0] cpl_out;
-
-  always @* begin
-    cpl_in                   = {`DN_CPL_W{1'b0}};
-    cpl_in[`DN_CPL_QPN]      = request_qpn;
-    cpl_in[`DN_CPL_CQN]      = release_cqn;
-    cpl_in[`DN_CPL_OPCODE]   = receive_opcode;
-    cpl_in[`DN_CPL_STATUS]   = `DN_CQS_SUCCESS;
-    cpl_in[`DN_CPL_INDEX]    = request[`DN_RXPKT_RQ_INDEX];
-    cpl_in[`DN_CPL_FLAGS]    = receive_flags;
-    cpl_in[`DN_CPL_BYTE_LEN] = request[`DN_RXPKT_MSG_OFFSET] + {19'd0, payload};
-    cpl_in[`DN_CPL_IMM]      = request[`DN_RXPKT_IMM];
-  end
-
-  // the write number is taken after the packet's last beat has been issued
-  dn_fifo #(
-      .WIDTH(`DN_CPL_W + SEQ_W),
-      .DEPTH(16)
-  ) u_cpl_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(cpl_push),
-      .s_ready(cpl_room),
-      .s_data ({wr_issued, cpl_in}),
-      .m_valid(cpl_valid),
-      .m_ready(rcpl_valid_out & m_rcpl_ready),
-      .m_data (cpl_out),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  wire [SEQ_W-1:0] cpl_number = cpl_out[`DN_CPL_W+:SEQ_W];
-  wire [SEQ_W-1:0] cpl_wait = wr_done - cpl_number;
-
-  assign rcpl_valid_out = cpl_valid & ~cpl_wait[SEQ_W-1];
-  assign m_rcpl_data = cpl_out[`DN_CPL_W-1:0];
-
-  // ==========================================================================
-  // Errors after commit: the QP goes to ERROR with a NAK
-  // ==========================================================================
-  reg [`DN_CQS_W-1:0] error_status;
-  reg [          4:0] error_nak;
-
-  always @* begin
-    case (release_error)
-      ERROR_LENGTH: begin
-        error_status = `DN_CQS_LOC_LEN_ERR;
-        error_nak    = `DN_NAK_INV_REQ;
-      end
-      ERROR_ACCESS: begin
-        error_status = op_send ? `DN_CQS_LOC_PROT_ERR : `DN_CQS_REM_ACCESS_ERR;
-        error_nak    = `DN_NAK_REM_ACCESS;
-      end
-      default: begin
-        error_status = `DN_CQS_LOC_ACCESS_ERR;
-        error_nak    = `DN_NAK_REM_OP;
-      end
-    endcase
-  end
-
-  // the opcode names the receive WQE when the packet took one
-  reg [`DN_CPL_W-1:0] error_in;
-
-  always @* begin
-    error_in                 = {`DN_CPL_W{1'b0}};
-    error_in[`DN_CPL_QPN]    = request_qpn;
-    error_in[`DN_CPL_CQN]    = release_cqn;
-    error_in[`DN_CPL_OPCODE] = takes_rwqe ? receive_opcode : 8'd0;
-    error_in[`DN_CPL_STATUS] = error_status;
-    error_in[`DN_CPL_INDEX]  = request[`DN_RXPKT_RQ_INDEX];
-    error_in[`DN_CPL_FLAGS]  = receive_flags;
-  end
-
-  dn_fifo #(
-      .WIDTH(`DN_CPL_W),
-      .DEPTH(4)
-  ) u_error_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(error_enter),
-      .s_ready(error_room),
-      .s_data (error_in),
-      .m_valid(rsperr_valid_out),
-      .m_ready(m_rsperr_ready),
-      .m_data (m_rsperr_data),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  // the NAK joins the event queue behind everything already committed
-  reg  [`DN_RSPEV_W-1:0] local_event_reg;
-  reg  [      SEQ_W-1:0] local_target_reg;
-  wire                   event_in_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      local_pending_reg <= 1'b0;
-    end else if (error_enter) begin
-      local_pending_reg <= 1'b1;
-    end else if (event_in_ready) begin
-      local_pending_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (error_enter) begin
-      local_event_reg                     <= {`DN_RSPEV_W{1'b0}};
-      local_event_reg[`DN_RSPEV_QPN]      <= request_qpn;
-      local_event_reg[`DN_RSPEV_CSLOT]    <= request[`DN_RXPKT_CSLOT];
-      local_event_reg[`DN_RSPEV_KIND]     <= `DN_RSPK_NAK;
-      local_event_reg[`DN_RSPEV_PSN]      <= request[`DN_RXPKT_PSN];
-      local_event_reg[`DN_RSPEV_SYNDROME] <= {`DN_AETH_NAK, error_nak};
-      local_target_reg                    <= placed_reg + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Response events: wait for placement, then for the write number
-  // ==========================================================================
-  // An event waits until every request committed before it has been placed.
-  // A READ then waits for the writes issued before it, and any later event of
-  // a QP that has a READ waiting queues behind it.
-  localparam EVENT_W = 1 + SEQ_W + `DN_RSPEV_W;
-
-  wire               event_valid;
-  wire [EVENT_W-1:0] event_out;
-  wire               event_move;
-  wire               hold_pop;
-
-  assign s_rspev_ready = event_in_ready & ~local_pending_reg;
-
-  dn_fifo #(
-      .WIDTH(EVENT_W),
-      .DEPTH(8)
-  ) u_event_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(local_pending_reg | s_rspev_valid),
-      .s_ready(event_in_ready),
-      .s_data (local_pending_reg ? {1'b1, local_target_reg, local_event_reg}
-                                 : {1'b0, received_reg, s_rspev_data}),
-      .m_valid(event_valid),
-      .m_ready(event_move),
-      .m_data(event_out),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  wire event_local = event_out[EVENT_W-1];
-  wire [`DN_RSPEV_W-1:0] event_data = event_out[`DN_RSPEV_W-1:0];
-  wire [SEQ_W-1:0] event_target = event_out[`DN_RSPEV_W+:SEQ_W];
-  wire [SEQ_W-1:0] event_lag = placed_reg - event_target;
-  wire event_placed = event_valid & ~event_lag[SEQ_W-1];
-  wire [2:0] event_kind = event_data[`DN_RSPEV_KIND];
-  wire event_job = (event_kind == `DN_RSPK_READ) | (event_kind == `DN_RSPK_ATOMIC);
-  wire event_drop = event_errored & ~event_local;
-
-  assign event_qpn = event_data[`DN_RSPEV_QPN];
-
-  // jobs waiting for their write number, with the QPs they hold
-  reg     [JOB_DEPTH-1:0] hold_valid_reg;
-  reg     [`DN_QPN_W-1:0] hold_qpn_reg   [0:JOB_DEPTH-1];
-  reg                     qp_held;
-  integer                 entry;
-
-  always @* begin
-    qp_held = 1'b0;
-    for (entry = 0; entry < JOB_DEPTH; entry = entry + 1) begin
-      if (hold_valid_reg[entry] && hold_qpn_reg[entry] == event_qpn) begin
-        qp_held = 1'b1;
-      end
-    end
-  end
-
-  wire to_hold = event_job | qp_held;
-  wire hold_ready;
-  wire direct_ready;
-  assign event_move = event_placed & (event_drop | (to_hold ? hold_ready : direct_ready));
-  wire hold_push = event_move & ~event_drop & to_hold;
-  wire direct_take = event_move & ~event_drop & ~to_hold;
-
-  localparam HOLD_W = 2 + SEQ_W + `DN_RSPEV_W;
-
-  wire              hold_valid;
-  wire [HOLD_W-1:0] hold_out;
-  reg  [       3:0] hold_tail_reg;
-  reg  [       3:0] hold_head_reg;
-
-  dn_fifo #(
-      .WIDTH(HOLD_W),
-      .DEPTH(JOB_DEPTH)
-  ) u_hold_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(hold_push),
-      .s_ready(hold_ready),
-      .s_data ({event_local, event_job, wr_issued, event_data}),
-      .m_valid(hold_valid),
-      .m_ready(hold_pop),
-      .m_data (hold_out),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  // mirror of the hold queue's QPs for the ordering check
-  always @(posedge clk) begin
-    if (rst) begin
-      hold_valid_reg <= {JOB_DEPTH{1'b0}};
-      hold_tail_reg  <= 4'd0;
-      hold_head_reg  <= 4'd0;
-    end else begin
-      if (hold_push) begin
-        hold_valid_reg[hold_tail_reg] <= 1'b1;
-        hold_tail_reg                 <= hold_tail_reg + 1'b1;
-      end
-      if (hold_pop) begin
-        hold_valid_reg[hold_head_reg] <= 1'b0;
-        hold_head_reg                 <= hold_head_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hold_push) begin
-      hold_qpn_reg[hold_tail_reg] <= event_qpn;
-    end
-  end
-
-  wire                   hold_local = hold_out[HOLD_W-1];
-  wire                   hold_is_job = hold_out[HOLD_W-2];
-  wire [      SEQ_W-1:0] hold_number = hold_out[`DN_RSPEV_W+:SEQ_W];
-  wire [`DN_RSPEV_W-1:0] hold_event = hold_out[`DN_RSPEV_W-1:0];
-  wire [      SEQ_W-1:0] hold_wait = wr_done - hold_number;
-  wire                   hold_released = hold_valid & (~hold_is_job | ~hold_wait[SEQ_W-1]);
-  wire                   hold_drop = hold_errored & ~hold_local;
-
-  assign hold_qpn = hold_event[`DN_RSPEV_QPN];
-
-  // ==========================================================================
-  // Job stage: the ring entry from the cache, or from host memory on a miss
-  // ==========================================================================
-  reg                             job_valid_reg;
-  reg  [                     1:0] job_state_reg;
-  // spare bits above the last event field are kept with the rest
+  // a ring entry written to the host also fills the entry cache
+  wire ring_fill = m_rspwr_ready & lane_write & write_ring[write_lane];
+  // the writing lane's packet names the QP
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         `DN_RSPEV_W-1:0] job_event_reg;
+  wire [`DN_RXPKT_W-1:0] write_packet = release_packet[write_lane*`DN_RXPKT_W+:`DN_RXPKT_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                             job_from_ring_reg;
-  reg  [`DN_RRE_W-1:RRE_USED_LOW] entry_reg;
-  wire                            job_stage_free;
-  wire                            ring_fetch_ready;
-  wire                            ring_fetch_done;
-  wire [          `DN_DATA_W-1:0] ring_fetch_data;
-
-  assign hold_pop = hold_released & (job_stage_free | hold_drop);
-  wire hold_take = hold_pop & ~hold_drop;
-  assign direct_ready  = job_stage_free & ~hold_released;
-
-  assign job_line_read = hold_take;
-  assign job_line      = {hold_qpn[4:0], hold_event[`DN_RSPEV_RRE_INDEX]};
-
-  wire [`DN_QPN_W-1:0] job_qpn = job_event_reg[`DN_RSPEV_QPN];
-  wire [`DN_RRE_IDX_W-1:0] job_rre = job_event_reg[`DN_RSPEV_RRE_INDEX];
-  wire [RRE_LINE_W-1:0] check_line = {job_qpn[4:0], job_rre};
-  wire                     cache_hit = line_valid_reg[check_line] &
-                                       (cache_rdata[RRE_USED_W+:RRE_TAG_W] == job_qpn[`DN_QPN_W-1:5]);
-  // entries are 32-byte aligned
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`DN_HADDR_W-1:0] job_ring_address = ring_address(cfg[`DN_CFG_RRE_BASE], job_qpn, job_rre);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      RRE_USED_W-1:0] ring_entry_fetched =
-      ring_fetch_data[{job_ring_address[6:5], 8'd0}+RRE_USED_LOW+:RRE_USED_W];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      job_valid_reg <= 1'b0;
-      job_state_reg <= JOB_READY;
-    end else begin
-      if (hold_take | direct_take) begin
-        job_valid_reg <= 1'b1;
-        job_state_reg <= (hold_take & hold_is_job) ? JOB_CHECK : JOB_READY;
-      end else begin
-        if (job_stage_free) begin
-          job_valid_reg <= 1'b0;
-        end
-        case (job_state_reg)
-          JOB_CHECK: job_state_reg <= cache_hit ? JOB_READY : JOB_FETCH;
-          JOB_FETCH: job_state_reg <= ring_fetch_ready ? JOB_AWAIT : JOB_FETCH;
-          JOB_AWAIT: job_state_reg <= ring_fetch_done ? JOB_READY : JOB_AWAIT;
-          default:   job_state_reg <= JOB_READY;
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hold_take | direct_take) begin
-      job_event_reg     <= hold_take ? hold_event : event_data;
-      job_from_ring_reg <= hold_take & hold_is_job;
-    end
-    if (job_state_reg == JOB_CHECK) begin
-      entry_reg <= cache_rdata[RRE_USED_W-1:0];
-    end else if (job_state_reg == JOB_AWAIT && ring_fetch_done) begin
-      entry_reg <= ring_entry_fetched;
-    end
-  end
-
-  reg [`DN_RJOB_W-1:0] job;
-
-  always @* begin
-    job                     = {`DN_RJOB_W{1'b0}};
-    job[`DN_RJOB_QPN]       = job_qpn;
-    job[`DN_RJOB_CSLOT]     = job_event_reg[`DN_RSPEV_CSLOT];
-    job[`DN_RJOB_KIND]      = job_event_reg[`DN_RSPEV_KIND];
-    job[`DN_RJOB_PSN]       = job_event_reg[`DN_RSPEV_PSN];
-    job[`DN_RJOB_AETH]      = {job_event_reg[`DN_RSPEV_SYNDROME], job_event_reg[`DN_RSPEV_MSN]};
-    job[`DN_RJOB_RRE_INDEX] = job_rre;
-    if (job_from_ring_reg) begin
-      job[`DN_RJOB_VA]     = entry_reg[`DN_RRE_VA];
-      job[`DN_RJOB_RKEY]   = entry_reg[`DN_RRE_RKEY];
-      job[`DN_RJOB_LEN]    = entry_reg[`DN_RRE_LEN];
-      job[`DN_RJOB_RESULT] = entry_reg[`DN_RRE_RESULT];
-    end
-  end
-
-  assign rjob_valid_out   = job_valid_reg & (job_state_reg == JOB_READY);
-  assign m_rjob_data    = job;
-  assign job_stage_free = ~job_valid_reg | (rjob_valid_out & m_rjob_ready);
 
   // ==========================================================================
-  // Host reads: receive WQEs and ring entries, answered in order
+  // Atomics in flight
   // ==========================================================================
-  wire ring_fetch_valid = (job_state_reg == JOB_FETCH);
-  wire fetch_kind = ring_fetch_valid ? FETCH_RING : FETCH_WQE;
-  wire [`DN_HADDR_W-1:7] read_line = ring_fetch_valid ? job_ring_address[`DN_HADDR_W-1:7]
-                                                      : fetch_line;
-  reg [`DN_RDREQ_W-1:0] read_request;
+  dn_resp_atomic #(
+      .LANES(LANES)
+  ) u_atomic (
+      .clk    (clk),
+      .rst    (rst),
+      .claim  (atomic_claim),
+      .address(atomic_address),
+      .free   (atomic_free),
+      .turn   (atomic_turn)
+  );
 
-  always @* begin
-    read_request                  = {`DN_RDREQ_W{1'b0}};
-    read_request[`DN_RDREQ_ADDR]  = {read_line, 7'd0};
-    read_request[`DN_RDREQ_BEATS] = 3'd1;
-    read_request[`DN_RDREQ_USER]  = {23'd0, fetch_kind};
-  end
+  // ==========================================================================
+  // Release, completions and errors
+  // ==========================================================================
+  wire                     update_valid;
+  wire                     update_ready;
+  wire [    `DN_QPN_W-1:0] update_qpn;
+  wire [  `DN_CSLOT_W-1:0] update_cslot;
+  wire                     update_ack_valid;
+  wire [              7:0] update_ack_syndrome;
+  wire [    `DN_PSN_W-1:0] update_ack_psn;
+  wire [    `DN_MSN_W-1:0] update_ack_msn;
+  wire                     update_ack_msn_valid;
+  wire                     update_ring_valid;
+  wire [`DN_RRE_IDX_W-1:0] update_ring_index;
+  wire                     update_job_valid;
+  wire [   `DN_RJOB_W-1:0] update_job;
+  wire [  `DN_WRNUM_W-1:0] update_mark;
 
-  assign rsprd_valid_out  = ring_fetch_valid | fetch_valid;
-  assign m_rsprd_data     = read_request;
-  assign ring_fetch_ready = m_rsprd_ready;
-  assign fetch_ready      = m_rsprd_ready & ~ring_fetch_valid;
+  dn_resp_release #(
+      .LANES (LANES),
+      .LANE_W(LANE_W),
+      .DROPS (DROPS)
+  ) u_release (
+      .clk                   (clk),
+      .rst                   (rst),
+      .wr_issued             (wr_issued),
+      .wr_done               (wr_done),
+      .s_release_valid       (release_valid),
+      .s_release_ready       (release_ready),
+      .s_release_packet      (release_packet),
+      .s_release_event_only  (release_event_only),
+      .s_release_event_valid (release_event_valid),
+      .s_release_event       (release_event),
+      .s_release_dropped     (release_dropped),
+      .s_release_error       (release_error),
+      .s_release_cqn         (release_cqn),
+      .s_release_srqn        (release_srqn),
+      .s_release_job_valid   (release_job_valid),
+      .s_release_job         (release_job),
+      .pop_valid             (pop_valid),
+      .pop_lane              (pop_lane),
+      .pop_cslot             (pop_cslot),
+      .drop_valid            (drop_valid),
+      .drop_qpn              (drop_qpn),
+      .drop_cslot            (drop_cslot),
+      .drop_active           (drop_active),
+      .s_qperr_valid         (s_qperr_valid),
+      .s_qperr_data          (s_qperr_data),
+      .rxdone_valid          (rxdone_valid_out),
+      .rxdone_data           (rxdone_data_out),
+      .punpin_valid          (punpin_valid_out),
+      .punpin_data           (punpin_data_out),
+      .m_rcpl_valid          (rcpl_valid_out),
+      .m_rcpl_ready          (m_rcpl_ready),
+      .m_rcpl_data           (m_rcpl_data),
+      .m_rsperr_valid        (rsperr_valid_out),
+      .m_rsperr_ready        (m_rsperr_ready),
+      .m_rsperr_data         (m_rsperr_data),
+      .m_update_valid        (update_valid),
+      .m_update_ready        (update_ready),
+      .m_update_qpn          (update_qpn),
+      .m_update_cslot        (update_cslot),
+      .m_update_ack_valid    (update_ack_valid),
+      .m_update_ack_syndrome (update_ack_syndrome),
+      .m_update_ack_psn      (update_ack_psn),
+      .m_update_ack_msn      (update_ack_msn),
+      .m_update_ack_msn_valid(update_ack_msn_valid),
+      .m_update_ring_valid   (update_ring_valid),
+      .m_update_ring_index   (update_ring_index),
+      .m_update_job_valid    (update_job_valid),
+      .m_update_job          (update_job),
+      .m_update_mark         (update_mark)
+  );
 
-  wire read_kind = s_rsprd_rsp_data[`DN_RDDAT_USER] == {23'd0, FETCH_RING};
+  // ==========================================================================
+  // Response state and jobs
+  // ==========================================================================
+  wire                     ring_valid;
+  wire                     ring_ready;
+  wire [    `DN_QPN_W-1:0] ring_qpn;
+  wire [  `DN_CSLOT_W-1:0] ring_cslot;
+  wire [`DN_RRE_IDX_W-1:0] ring_index;
+  wire [  `DN_WRNUM_W-1:0] ring_mark;
+  wire                     direct_valid;
+  wire                     direct_ready;
+  wire [   `DN_RJOB_W-1:0] direct_job;
+  wire                     entry_valid;
+  wire                     entry_ready;
+  wire [   `DN_RJOB_W-1:0] entry_job;
 
-  assign ring_fetch_done = s_rsprd_rsp_valid & read_kind;
-  assign ring_fetch_data = s_rsprd_rsp_data[`DN_RDDAT_DATA];
-  assign fetch_rsp_valid = s_rsprd_rsp_valid & ~read_kind;
+  dn_resp_state u_state (
+      .clk                   (clk),
+      .rst                   (rst),
+      .init_done             (state_init),
+      .s_update_valid        (update_valid),
+      .s_update_ready        (update_ready),
+      .s_update_qpn          (update_qpn),
+      .s_update_cslot        (update_cslot),
+      .s_update_ack_valid    (update_ack_valid),
+      .s_update_ack_syndrome (update_ack_syndrome),
+      .s_update_ack_psn      (update_ack_psn),
+      .s_update_ack_msn      (update_ack_msn),
+      .s_update_ack_msn_valid(update_ack_msn_valid),
+      .s_update_ring_valid   (update_ring_valid),
+      .s_update_ring_index   (update_ring_index),
+      .s_update_job_valid    (update_job_valid),
+      .s_update_job          (update_job),
+      .s_update_mark         (update_mark),
+      .s_rjdone_valid        (s_rjdone_valid),
+      .s_rjdone_data         (s_rjdone_data),
+      .s_qperr_valid         (s_qperr_valid),
+      .s_qperr_data          (s_qperr_data),
+      .m_ring_valid          (ring_valid),
+      .m_ring_ready          (ring_ready),
+      .m_ring_qpn            (ring_qpn),
+      .m_ring_cslot          (ring_cslot),
+      .m_ring_index          (ring_index),
+      .m_ring_mark           (ring_mark),
+      .m_job_valid           (direct_valid),
+      .m_job_ready           (direct_ready),
+      .m_job_data            (direct_job)
+  );
+
+  dn_resp_ring u_ring (
+      .clk          (clk),
+      .rst          (rst),
+      .ring_base    (ring_base),
+      .wr_done      (wr_done),
+      .fill_valid   (ring_fill),
+      .fill_qpn     (write_packet[`DN_RXPKT_QPN]),
+      .fill_index   (write_index[write_lane*`DN_RRE_IDX_W+:`DN_RRE_IDX_W]),
+      .fill_entry   (write_entry[write_lane*`DN_RRE_W+:`DN_RRE_W]),
+      .s_ring_valid (ring_valid),
+      .s_ring_ready (ring_ready),
+      .s_ring_qpn   (ring_qpn),
+      .s_ring_cslot (ring_cslot),
+      .s_ring_index (ring_index),
+      .s_ring_mark  (ring_mark),
+      .m_fetch_valid(ring_fetch_valid),
+      .m_fetch_ready(read_ready[LANES]),
+      .m_fetch_line (ring_fetch_line),
+      .s_fetch_valid(read_rsp_valid[LANES]),
+      .s_fetch_data (s_rsprd_rsp_data),
+      .m_job_valid  (entry_valid),
+      .m_job_ready  (entry_ready),
+      .m_job_data   (entry_job)
+  );
+
+  // Each QP has at most one job between issue and its done notice, so the
+  // two job sources need no order between them.
+  wire [1:0] job_grant;
+  wire       job_source;
+
+  dn_resp_pick #(
+      .N(2)
+  ) u_job_pick (
+      .clk        (clk),
+      .rst        (rst),
+      .request    ({entry_valid, direct_valid}),
+      .ready      (m_rjob_ready),
+      .grant      (job_grant),
+      .grant_index(job_source),
+      .grant_valid(rjob_valid_out)
+  );
+
+  assign m_rjob_data  = job_source ? entry_job : direct_job;
+  assign entry_ready  = m_rjob_ready & job_grant[1] & ~rst;
+  assign direct_ready = m_rjob_ready & job_grant[0] & ~rst;
 
 endmodule

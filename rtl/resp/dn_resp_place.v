@@ -1,56 +1,83 @@
 // ----------------------------------------------------------------------------
 // dn_resp_place.v
-// Placement sequencer for WRITE and SEND packets
+// Placement lane for one QP's head packet
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
 module dn_resp_place #(
-    parameter SRQ_EN = 1
+    parameter SRQ_EN    = 1,
+    parameter ATOMIC_EN = 1,
+    parameter LANE      = 0,
+    parameter DROPS     = 8
 ) (
-    input wire clk,
-    input wire rst,
+    input wire                   clk,
+    input wire                   rst,
+    input wire [`DN_HADDR_W-1:0] ring_base,
+    input wire [`DN_WRNUM_W-1:0] wr_issued,
+    input wire [`DN_WRNUM_W-1:0] wr_done,
 
-    // head request
-    input wire                   s_request_valid,
-    // the packet record is shared with the ring write and the release
+    // head packet of the lane's QP
+    input wire                   s_packet_valid,
+    input wire [`DN_RXPKT_W-1:0] s_packet_data,
+    input wire                   s_packet_event_only,
+    input wire                   s_packet_event_valid,
+    input wire [`DN_RSPEV_W-1:0] s_packet_event,
+
+    // QPs whose work is dropped
+    input wire [          DROPS-1:0] drop_valid,
+    input wire [DROPS*`DN_QPN_W-1:0] drop_qpn,
+
+    // connection segment
+    output wire                      m_conn_valid,
+    input  wire                      m_conn_ready,
+    output wire [ `DN_SLOTREQ_W-1:0] m_conn_data,
+    input  wire                      s_conn_valid,
+    // placement reads the PD, queues, flags, PMTU and receive CQ
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`DN_RXPKT_W-1:0] s_request_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire                   s_request_drop,
-
-    // connection segment, fixed latency 2
-    output wire                      m_rconn_valid,
-    input  wire                      m_rconn_ready,
-    output wire [ `DN_SLOTREQ_W-1:0] m_rconn_data,
-    input  wire                      s_rconn_rsp_valid,
-    // placement reads the PD, the receive CQ and the queue fields
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`DN_QPC_CONN_W-1:0] s_rconn_rsp_data,
+    input  wire [`DN_QPC_CONN_W-1:0] s_conn_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // shared receive queue table, one cycle
+    // shared receive queue table, answered the next cycle
     output wire                   srq_read,
     output wire [ `DN_SRQN_W-1:0] srq_number,
     input  wire [`DN_HADDR_W-1:6] srq_base,
     input  wire [            3:0] srq_log,
 
     // key checks
-    output wire                  m_pkey_valid,
-    input  wire                  m_pkey_ready,
-    output wire [`DN_KREQ_W-1:0] m_pkey_data,
-    input  wire                  s_pkey_rsp_valid,
-    // one check is outstanding at a time, so the tag is not compared
+    output wire                  m_key_valid,
+    input  wire                  m_key_ready,
+    output wire [`DN_KREQ_W-1:0] m_key_data,
+    input  wire                  s_key_valid,
+    // the tag only routes the answer here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`DN_KRSP_W-1:0] s_pkey_rsp_data,
+    input  wire [`DN_KRSP_W-1:0] s_key_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // receive WQE read
-    output wire                   m_fetch_valid,
-    input  wire                   m_fetch_ready,
-    output wire [`DN_HADDR_W-1:7] m_fetch_line,
-    input  wire                   s_fetch_valid,
-    input  wire [ `DN_DATA_W-1:0] s_fetch_data,
-    input  wire                   s_fetch_error,
+    // one-beat host reads: receive WQE, atomic target, ring lines
+    output wire                   m_read_valid,
+    input  wire                   m_read_ready,
+    output wire [`DN_HADDR_W-1:7] m_read_line,
+    output wire [            1:0] m_read_tag,
+    input  wire                   s_read_valid,
+    input  wire [            1:0] s_read_tag,
+    // beat number and user bits are routed before they reach the lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_RDDAT_W-1:0] s_read_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // one-beat host writes: ring entries and atomic results
+    output wire                     m_write_valid,
+    input  wire                     m_write_ready,
+    output wire [ `DN_WRBEAT_W-1:0] m_write_data,
+    output wire                     m_write_ring,
+    output wire [`DN_RRE_IDX_W-1:0] m_write_index,
+    output wire [    `DN_RRE_W-1:0] m_write_entry,
+
+    // atomics in flight by 8-byte address
+    output wire                   atomic_claim,
+    output wire [`DN_HADDR_W-1:3] atomic_address,
+    input  wire                   atomic_turn,
+    output wire                   atomic_free,
 
     // pieces to the write engine
     output wire                    m_piece_valid,
@@ -59,89 +86,153 @@ module dn_resp_place #(
     output wire [            12:0] m_piece_source,
     output wire [ `DN_HADDR_W-1:0] m_piece_address,
     output wire [            12:0] m_piece_length,
-    input  wire                    writer_idle,
-
-    // resource ring write
-    output wire m_ring_valid,
-    input  wire m_ring_ready,
+    input  wire                    piece_done,
 
     // packet finished
-    output wire                 m_release_valid,
-    input  wire                 m_release_ready,
-    output wire                 m_release_dropped,
-    output wire [          1:0] m_release_error,
-    output wire [`DN_CQN_W-1:0] m_release_cqn
+    output wire                   m_release_valid,
+    input  wire                   m_release_ready,
+    output wire [`DN_RXPKT_W-1:0] m_release_packet,
+    output wire                   m_release_event_only,
+    output wire                   m_release_event_valid,
+    output wire [`DN_RSPEV_W-1:0] m_release_event,
+    output wire                   m_release_dropped,
+    output wire [            2:0] m_release_error,
+    output wire [  `DN_CQN_W-1:0] m_release_cqn,
+    output wire [ `DN_SRQN_W-1:0] m_release_srqn,
+    output wire                   m_release_job_valid,
+    output wire [ `DN_RJOB_W-1:0] m_release_job
 );
 
   // ==========================================================================
-  // Steps and error kinds
+  // Steps, error kinds and sizes
   // ==========================================================================
-  localparam STEP_W = 4;
-  localparam STEP_IDLE = 4'd0;
-  localparam STEP_CONN = 4'd1;
-  localparam STEP_ADDRESS = 4'd2;
-  localparam STEP_FETCH = 4'd3;
-  localparam STEP_FETCH_WAIT = 4'd4;
-  localparam STEP_SUMS = 4'd5;
-  localparam STEP_TOTAL = 4'd6;
-  localparam STEP_LOCATE = 4'd7;
-  localparam STEP_SPAN = 4'd8;
-  localparam STEP_KEY = 4'd9;
-  localparam STEP_KEY_WAIT = 4'd10;
-  localparam STEP_WRITE = 4'd11;
-  localparam STEP_RING = 4'd12;
-  localparam STEP_RELEASE = 4'd13;
+  localparam STEP_W = 5;
+  localparam STEP_IDLE = 5'd0;
+  localparam STEP_CONN = 5'd1;
+  localparam STEP_CONN_WAIT = 5'd2;
+  localparam STEP_ADDRESS = 5'd3;
+  localparam STEP_FETCH = 5'd4;
+  localparam STEP_FETCH_WAIT = 5'd5;
+  localparam STEP_SUMS = 5'd6;
+  localparam STEP_TOTAL = 5'd7;
+  localparam STEP_LOCATE = 5'd8;
+  localparam STEP_SPAN = 5'd9;
+  localparam STEP_KEY = 5'd10;
+  localparam STEP_KEY_WAIT = 5'd11;
+  localparam STEP_BACKOFF = 5'd12;
+  localparam STEP_WRITE = 5'd13;
+  localparam STEP_RING = 5'd14;
+  localparam STEP_ORDER = 5'd15;
+  localparam STEP_CLAIM = 5'd16;
+  localparam STEP_TURN = 5'd17;
+  localparam STEP_ATOMIC_READ = 5'd18;
+  localparam STEP_ATOMIC_WAIT = 5'd19;
+  localparam STEP_ATOMIC_SUM = 5'd20;
+  localparam STEP_ATOMIC_WRITE = 5'd21;
+  localparam STEP_MARK = 5'd22;
+  localparam STEP_SETTLE = 5'd23;
+  localparam STEP_SCAN_READ = 5'd24;
+  localparam STEP_SCAN_WAIT = 5'd25;
+  localparam STEP_JOB = 5'd26;
+  localparam STEP_RELEASE = 5'd27;
 
-  localparam ERROR_NONE = 2'd0;
-  localparam ERROR_LENGTH = 2'd1;
-  localparam ERROR_ACCESS = 2'd2;
-  localparam ERROR_HOST = 2'd3;
+  localparam ERROR_NONE = 3'd0;
+  localparam ERROR_LENGTH = 3'd1;
+  localparam ERROR_ACCESS = 3'd2;
+  localparam ERROR_HOST = 3'd3;
+  localparam ERROR_INVALID = 3'd4;
 
   localparam SGES = 4;
+  localparam KS_W = 3;
+  localparam SUM_W = `DN_LEN_W + 2;
+  localparam SEQ_W = `DN_WRNUM_W;
+  localparam BACKOFF_W = 4;
 
   // RQ ring address above its 64-byte alignment in the connection segment
   localparam RQ_ADDR_HIGH = 127;
   localparam RQ_ADDR_LOW = 70;
-  localparam KS_W = 3;
-  localparam SUM_W = `DN_LEN_W + 2;
+
+  // ring entry bits the format leaves free carry the message number
+  localparam RRE_MSN_LOW_AT = 16;
+  localparam RRE_MSN_HIGH_AT = 56;
 
   // ==========================================================================
-  // Request fields
+  // Packet held by the lane
   // ==========================================================================
-  wire [7:0] op = s_request_data[`DN_RXPKT_OPCODE];
+  reg  [`DN_RXPKT_W-1:0] packet_reg;
+  reg                    event_only_reg;
+  reg                    event_valid_reg;
+  reg  [`DN_RSPEV_W-1:0] event_reg;
+  reg  [      SEQ_W-1:0] head_mark_reg;
+  reg  [            2:0] error_reg;
+  reg                    dropped_reg;
+  reg  [     STEP_W-1:0] step_reg;
+
+  wire                   take = s_packet_valid & (step_reg == STEP_IDLE);
+
+  always @(posedge clk) begin
+    if (take) begin
+      packet_reg      <= s_packet_data;
+      event_only_reg  <= s_packet_event_only;
+      event_valid_reg <= s_packet_event_valid;
+      event_reg       <= s_packet_event;
+      head_mark_reg   <= wr_issued;
+    end
+  end
+
+  wire [7:0] op = packet_reg[`DN_RXPKT_OPCODE];
   wire op_write = (op >= `DN_OP_WRITE_FIRST) & (op <= `DN_OP_WRITE_ONLY_IMM);
   wire op_send = (op <= `DN_OP_SEND_ONLY_IMM);
   wire op_read = (op == `DN_OP_READ_REQ);
-  wire op_atomic = (op == `DN_OP_CMP_SWAP) | (op == `DN_OP_FETCH_ADD);
-  wire is_new = (s_request_data[`DN_RXPKT_CLASS] == `DN_RXC_NEW);
-  wire [12:0] payload = s_request_data[`DN_RXPKT_PAYLOAD_LEN];
-  wire [`DN_LEN_W-1:0] message_offset = s_request_data[`DN_RXPKT_MSG_OFFSET];
-  wire [`DN_IDX_W-1:0] rwqe_index = s_request_data[`DN_RXPKT_RQ_INDEX];
-  wire request_srq = (SRQ_EN != 0) & s_request_data[`DN_RXPKT_SRQ];
+  wire op_cmp_swap = (op == `DN_OP_CMP_SWAP);
+  wire op_atomic = op_cmp_swap | (op == `DN_OP_FETCH_ADD);
+  wire is_new = (packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_NEW);
+  wire is_duplicate = (packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_DUP);
+  wire [12:0] payload = packet_reg[`DN_RXPKT_PAYLOAD_LEN];
+  wire [`DN_LEN_W-1:0] message_offset = packet_reg[`DN_RXPKT_MSG_OFFSET];
+  wire [`DN_IDX_W-1:0] rwqe_index = packet_reg[`DN_RXPKT_RQ_INDEX];
+  wire [`DN_QPN_W-1:0] qpn = event_only_reg ? event_reg[`DN_RSPEV_QPN] : packet_reg[`DN_RXPKT_QPN];
+  wire [`DN_PSN_W-1:0] psn = packet_reg[`DN_RXPKT_PSN];
+  wire [`DN_RRE_IDX_W-1:0] rre_index = packet_reg[`DN_RXPKT_RRE_INDEX];
+  wire [`DN_MSN_W-1:0] event_msn = event_valid_reg ? event_reg[`DN_RSPEV_MSN] : {`DN_MSN_W{1'b0}};
+
+  // QP in the drop set
+  reg qp_dropped;
+  integer drop;
+
+  always @* begin
+    qp_dropped = 1'b0;
+    for (drop = 0; drop < DROPS; drop = drop + 1) begin
+      if (drop_valid[drop] && drop_qpn[drop*`DN_QPN_W+:`DN_QPN_W] == qpn) begin
+        qp_dropped = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
-  // Sequencer state
+  // Connection fields
   // ==========================================================================
-  reg [STEP_W-1:0] step_reg;
-  reg [`DN_HADDR_W-1:0] va_reg;
-  reg [12:0] left_reg;
-  reg [`DN_LEN_W-1:0] span_reg;
-  reg [12:0] source_reg;
   reg [`DN_PD_W-1:0] pd_reg;
   reg [`DN_CQN_W-1:0] cqn_reg;
+  reg [`DN_SRQN_W-1:0] srqn_reg;
   reg [`DN_HADDR_W-1:6] rq_base_reg;
   reg [3:0] rq_log_reg;
-  reg [`DN_KEY_W-1:0] key_reg;
-  reg local_reg;
-  reg [1:0] error_reg;
-  reg dropped_reg;
-  reg [`DN_HADDR_W-1:0] key_pa_reg;
-  reg [21:0] page_left_reg;
+  reg [2:0] pmtu_reg;
+
+  wire request_srq = (SRQ_EN != 0) & packet_reg[`DN_RXPKT_SRQ];
+  // only the remote atomic right is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] conn_flags = s_conn_data[`DN_QPC_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Receive WQE and its SGEs
+  // ==========================================================================
   reg [`DN_HADDR_W-1:6] fetch_address_reg;
   reg [`DN_RWQE_W-1:0] rwqe_reg;
   reg [1:0] sge_reg;
 
-  // receive WQE lists: a zero length ends the list
+  // a zero length ends the list
   wire [`DN_HADDR_W-1:0] sge_address[0:SGES-1];
   wire [`DN_LEN_W-1:0] sge_length[0:SGES-1];
   wire [`DN_KEY_W-1:0] sge_key[0:SGES-1];
@@ -161,6 +252,14 @@ module dn_resp_place #(
       assign sge_key[sge]     = entry[`DN_SGE_LKEY];
     end
   endgenerate
+
+  // receive WQE address, ring index masked to the ring size
+  wire [`DN_HADDR_W-1:6] queue_base = request_srq ? srq_base : rq_base_reg;
+  wire [3:0] queue_log = request_srq ? srq_log : rq_log_reg;
+  wire [`DN_IDX_W-1:0] index_mask = ~({`DN_IDX_W{1'b1}} << queue_log);
+  wire [`DN_IDX_W-1:0] ring_index = rwqe_index & index_mask;
+  wire [`DN_HADDR_W-1:6] rwqe_address = queue_base +
+                                        {{(`DN_HADDR_W - `DN_IDX_W - 6) {1'b0}}, ring_index};
 
   // ==========================================================================
   // Receive WQE location of the packet's first byte
@@ -189,96 +288,240 @@ module dn_resp_place #(
                                                                                message_offset;
   wire too_long = end_reg > total_reg;
 
+  // ==========================================================================
+  // Piece state
+  // ==========================================================================
+  reg [`DN_HADDR_W-1:0] va_reg;
+  reg [12:0] left_reg;
+  reg [`DN_LEN_W-1:0] span_reg;
+  reg [12:0] source_reg;
+  reg [`DN_KEY_W-1:0] key_reg;
+  reg local_reg;
+  reg [`DN_HADDR_W-1:0] key_pa_reg;
+  reg [21:0] page_left_reg;
+  reg piece_busy_reg;
+  reg [BACKOFF_W-1:0] backoff_reg;
+
   // bytes of this packet that fall into the current SGE
   wire [`DN_LEN_W-1:0] sge_room = sge_length[sge_reg] - sge_offset_reg;
   wire [`DN_LEN_W-1:0] left_wide = {{(`DN_LEN_W - 13) {1'b0}}, left_reg};
   wire [`DN_LEN_W-1:0] sge_span = (sge_room < left_wide) ? sge_room : left_wide;
 
+  wire [`DN_LEN_W-1:0] page_wide = {{(`DN_LEN_W - 22) {1'b0}}, page_left_reg};
+  wire [12:0] piece_length = (page_wide < span_reg) ? page_left_reg[12:0] : span_reg[12:0];
+  wire [KS_W-1:0] key_status = s_key_data[`DN_KRSP_STATUS];
+
+  wire piece_fire = m_piece_valid & m_piece_ready;
+  wire [12:0] left_after = left_reg - piece_length;
+  wire [`DN_LEN_W-1:0] span_after = span_reg - {{(`DN_LEN_W - 13) {1'b0}}, piece_length};
+
   // ==========================================================================
-  // Key check of the next piece
+  // Atomic state
+  // ==========================================================================
+  reg [63:0] original_reg;
+  reg [63:0] result_reg;
+  reg [SEQ_W-1:0] settle_mark_reg;
+  reg atomic_held_reg;
+
+  wire [63:0] compare = packet_reg[`DN_RXPKT_ATOMIC_CMP];
+  wire [63:0] swap_add = packet_reg[`DN_RXPKT_ATOMIC_SWAP];
+  wire [63:0] read_word = s_read_data[{1'b0, key_pa_reg[6:3], 6'd0}+:64];
+  wire [SEQ_W-1:0] head_lag = wr_done - head_mark_reg;
+  wire [SEQ_W-1:0] settle_lag = wr_done - settle_mark_reg;
+  wire head_settled = ~head_lag[SEQ_W-1];
+  wire settled = ~settle_lag[SEQ_W-1];
+  wire atomic_misaligned = (packet_reg[`DN_RXPKT_RADDR] & 64'd7) != 64'd0;
+
+  // ==========================================================================
+  // Ring scan of a duplicate READ or atomic
+  // ==========================================================================
+  reg [1:0] scan_issue_reg;
+  wire scan_done;
+  wire scan_found;
+
+  wire [`DN_HADDR_W-1:0] ring_start = ring_base +
+                                      {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0};
+
+  dn_resp_scan u_scan (
+      .clk       (clk),
+      .rst       (rst),
+      .start     (take | (step_reg == STEP_ORDER)),
+      .beat_valid((step_reg == STEP_SCAN_WAIT) & s_read_valid),
+      .beat_tag  (s_read_tag),
+      .beat_data (s_read_data),
+      .op_read   (op_read),
+      .psn       (psn),
+      .pmtu      (pmtu_reg),
+      .qpn       (qpn),
+      .cslot     (packet_reg[`DN_RXPKT_CSLOT]),
+      .build     (step_reg == STEP_JOB),
+      .done      (scan_done),
+      .found     (scan_found),
+      .job       (m_release_job)
+  );
+
+  // ==========================================================================
+  // Ring entry of a new READ or atomic
+  // ==========================================================================
+  reg [`DN_RRE_W-1:0] ring_entry;
+
+  always @* begin
+    ring_entry = {`DN_RRE_W{1'b0}};
+    ring_entry[`DN_RRE_TYPE]     = op_read ? `DN_RRE_READ :
+                                   op_cmp_swap ? `DN_RRE_CMP_SWAP : `DN_RRE_FETCH_ADD;
+    ring_entry[`DN_RRE_FLAGS]    = op_read ? (8'd1 << `DN_RREF_VALID) :
+                                   ((8'd1 << `DN_RREF_VALID) | (8'd1 << `DN_RREF_DONE));
+    ring_entry[`DN_RRE_PSN] = psn;
+    ring_entry[`DN_RRE_VA] = packet_reg[`DN_RXPKT_RADDR];
+    ring_entry[`DN_RRE_RKEY] = packet_reg[`DN_RXPKT_RKEY];
+    ring_entry[`DN_RRE_LEN] = op_read ? packet_reg[`DN_RXPKT_DMALEN] : 32'd8;
+    ring_entry[`DN_RRE_RESULT] = op_read ? 64'd0 : original_reg;
+    ring_entry[RRE_MSN_LOW_AT+:16] = event_msn[15:0];
+    ring_entry[RRE_MSN_HIGH_AT+:8] = event_msn[23:16];
+  end
+
+  wire [`DN_HADDR_W-1:0] ring_address = ring_start +
+      {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, rre_index, 5'd0};
+
+  // ==========================================================================
+  // Requests to the shared ports
   // ==========================================================================
   reg [`DN_KREQ_W-1:0] key_request;
+  wire atomic_key = op_atomic & ~local_reg;
 
   always @* begin
     key_request = {`DN_KREQ_W{1'b0}};
     key_request[`DN_KREQ_KEY] = key_reg;
     key_request[`DN_KREQ_VA] = va_reg;
     key_request[`DN_KREQ_LEN] = span_reg;
-    key_request[`DN_KREQ_ACCESS] = local_reg ? (4'd1 << `DN_ACC_LOCAL_WRITE)
-                                             : (4'd1 << `DN_ACC_REM_WRITE);
+    key_request[`DN_KREQ_ACCESS] = local_reg ? (4'd1 << `DN_ACC_LOCAL_WRITE) :
+                                   atomic_key ? (4'd1 << `DN_ACC_REM_ATOMIC) :
+                                   (4'd1 << `DN_ACC_REM_WRITE);
     key_request[`DN_KREQ_PD] = pd_reg;
-    key_request[`DN_KREQ_TAG] = {8'd0, s_request_data[`DN_RXPKT_PID]};
+    key_request[`DN_KREQ_TAG] = LANE;
     key_request[`DN_KREQ_REMOTE] = ~local_reg;
   end
 
-  assign m_pkey_valid = (step_reg == STEP_KEY);
-  assign m_pkey_data  = key_request;
+  reg [`DN_WRBEAT_W-1:0] write_beat;
+  wire writing_ring = (step_reg == STEP_RING);
 
-  wire [`DN_LEN_W-1:0] page_wide = {{(`DN_LEN_W - 22) {1'b0}}, page_left_reg};
-  wire [         12:0] piece_length = (page_wide < span_reg) ? page_left_reg[12:0] : span_reg[12:0];
-  wire [     KS_W-1:0] key_status = s_pkey_rsp_data[`DN_KRSP_STATUS];
+  always @* begin
+    write_beat = {`DN_WRBEAT_W{1'b0}};
+    if (writing_ring) begin
+      write_beat[`DN_WRBEAT_DATA] = {4{ring_entry}};
+      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 32) {1'b0}}, 32'hffff_ffff} <<
+                                    ring_address[6:0];
+      write_beat[`DN_WRBEAT_ADDR] = {ring_address[`DN_HADDR_W-1:7], 7'd0};
+    end else begin
+      write_beat[`DN_WRBEAT_DATA] = {16{result_reg}};
+      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 8) {1'b0}}, 8'hff} << {key_pa_reg[6:3], 3'd0};
+      write_beat[`DN_WRBEAT_ADDR] = {key_pa_reg[`DN_HADDR_W-1:7], 7'd0};
+    end
+    write_beat[`DN_WRBEAT_BEATS] = 3'd1;
+    write_beat[`DN_WRBEAT_LAST]  = 1'b1;
+  end
+
+  assign m_conn_valid = (step_reg == STEP_CONN);
+  assign m_conn_data = packet_reg[`DN_RXPKT_CSLOT];
+
+  assign srq_read = (step_reg == STEP_CONN_WAIT) & s_conn_valid;
+  assign srq_number = s_conn_data[`DN_QPC_SRQN];
+
+  assign m_key_valid = (step_reg == STEP_KEY);
+  assign m_key_data = key_request;
+
+  assign m_read_valid = (step_reg == STEP_FETCH) | (step_reg == STEP_ATOMIC_READ) |
+                        (step_reg == STEP_SCAN_READ);
+  assign m_read_line = (step_reg == STEP_FETCH) ? fetch_address_reg[`DN_HADDR_W-1:7] :
+                       (step_reg == STEP_ATOMIC_READ) ? key_pa_reg[`DN_HADDR_W-1:7] :
+                       (ring_start[`DN_HADDR_W-1:7] +
+                        {{(`DN_HADDR_W - 9) {1'b0}}, scan_issue_reg});
+  assign m_read_tag = scan_issue_reg;
+
+  assign m_write_valid = writing_ring | (step_reg == STEP_ATOMIC_WRITE);
+  assign m_write_data = write_beat;
+  assign m_write_ring = writing_ring;
+  assign m_write_index = rre_index;
+  assign m_write_entry = ring_entry;
+
+  assign atomic_claim = (step_reg == STEP_CLAIM);
+  assign atomic_address = key_pa_reg[`DN_HADDR_W-1:3];
+  assign atomic_free = atomic_held_reg & (step_reg == STEP_RELEASE);
+
+  assign m_piece_valid = (step_reg == STEP_WRITE) & ~piece_busy_reg;
+  assign m_piece_pid = packet_reg[`DN_RXPKT_PID];
+  assign m_piece_source = source_reg;
+  assign m_piece_address = key_pa_reg;
+  assign m_piece_length = piece_length;
+
+  assign m_release_valid = (step_reg == STEP_RELEASE) & ~piece_busy_reg;
+  assign m_release_packet = packet_reg;
+  assign m_release_event_only = event_only_reg;
+  assign m_release_event_valid = event_valid_reg;
+  assign m_release_event = event_reg;
+  assign m_release_dropped = dropped_reg;
+  assign m_release_error = error_reg;
+  assign m_release_cqn = cqn_reg;
+  assign m_release_srqn = srqn_reg;
+  assign m_release_job_valid = scan_found;
+
+  wire release_fire = m_release_valid & m_release_ready;
 
   // ==========================================================================
   // Step control
   // ==========================================================================
-  assign m_rconn_valid     = s_request_valid & (step_reg == STEP_IDLE);
-  assign m_rconn_data      = s_request_data[`DN_RXPKT_CSLOT];
-
-  assign srq_read          = (step_reg == STEP_CONN) & s_rconn_rsp_valid;
-  assign srq_number        = s_rconn_rsp_data[`DN_QPC_SRQN];
-
-  assign m_fetch_valid     = (step_reg == STEP_FETCH);
-  assign m_fetch_line      = fetch_address_reg[`DN_HADDR_W-1:7];
-
-  assign m_piece_valid     = (step_reg == STEP_WRITE);
-  assign m_piece_pid       = s_request_data[`DN_RXPKT_PID];
-  assign m_piece_source    = source_reg;
-  assign m_piece_address   = key_pa_reg;
-  assign m_piece_length    = piece_length;
-
-  assign m_ring_valid      = (step_reg == STEP_RING);
-
-  assign m_release_valid   = (step_reg == STEP_RELEASE) & writer_idle;
-  assign m_release_dropped = dropped_reg;
-  assign m_release_error   = error_reg;
-  assign m_release_cqn     = cqn_reg;
-
-  wire piece_fire = m_piece_valid & m_piece_ready;
-  wire [12:0] left_after = left_reg - piece_length;
-  wire [`DN_LEN_W-1:0] span_after = span_reg - {{(`DN_LEN_W - 13) {1'b0}}, piece_length};
-
-  // receive WQE address, ring index masked to the ring size
-  wire [`DN_HADDR_W-1:6] queue_base = request_srq ? srq_base : rq_base_reg;
-  wire [3:0] queue_log = request_srq ? srq_log : rq_log_reg;
-  wire [`DN_IDX_W-1:0] index_mask = ~({`DN_IDX_W{1'b1}} << queue_log);
-  wire [`DN_IDX_W-1:0] ring_index = rwqe_index & index_mask;
-  wire [`DN_HADDR_W-1:6] rwqe_address = queue_base +
-                                        {{(`DN_HADDR_W - `DN_IDX_W - 6) {1'b0}}, ring_index};
-
   always @(posedge clk) begin
     if (rst) begin
-      step_reg    <= STEP_IDLE;
-      error_reg   <= ERROR_NONE;
-      dropped_reg <= 1'b0;
+      step_reg        <= STEP_IDLE;
+      error_reg       <= ERROR_NONE;
+      dropped_reg     <= 1'b0;
+      piece_busy_reg  <= 1'b0;
+      atomic_held_reg <= 1'b0;
     end else begin
+      if (piece_fire) begin
+        piece_busy_reg <= 1'b1;
+      end else if (piece_done) begin
+        piece_busy_reg <= 1'b0;
+      end
+
       case (step_reg)
         STEP_IDLE: begin
-          if (s_request_valid & m_rconn_ready) begin
-            step_reg  <= STEP_CONN;
-            error_reg <= ERROR_NONE;
+          if (take) begin
+            error_reg   <= ERROR_NONE;
+            dropped_reg <= 1'b0;
+            step_reg    <= s_packet_event_only ? STEP_RELEASE : STEP_CONN;
           end
         end
         STEP_CONN: begin
-          if (s_rconn_rsp_valid) begin
-            dropped_reg <= s_request_drop;
-            if (s_request_drop | ~(is_new | op_read)) begin
+          if (qp_dropped) begin
+            dropped_reg <= 1'b1;
+            step_reg    <= STEP_RELEASE;
+          end else if (m_conn_ready) begin
+            step_reg <= STEP_CONN_WAIT;
+          end
+        end
+        STEP_CONN_WAIT: begin
+          if (s_conn_valid) begin
+            if (is_duplicate & (op_read | op_atomic)) begin
+              step_reg <= STEP_ORDER;
+            end else if (~is_new) begin
               step_reg <= STEP_RELEASE;
             end else if (op_write & (payload != 13'd0)) begin
               step_reg <= STEP_KEY;
             end else if (op_send) begin
               step_reg <= STEP_ADDRESS;
-            end else if (op_read | op_atomic) begin
+            end else if (op_read) begin
               step_reg <= STEP_RING;
+            end else if (op_atomic) begin
+              if ((ATOMIC_EN == 0) || atomic_misaligned) begin
+                error_reg <= ERROR_INVALID;
+                step_reg  <= STEP_RELEASE;
+              end else if (!conn_flags[`DN_QPCF_REM_ATOMIC]) begin
+                error_reg <= ERROR_ACCESS;
+                step_reg  <= STEP_RELEASE;
+              end else begin
+                step_reg <= STEP_KEY;
+              end
             end else begin
               step_reg <= STEP_RELEASE;
             end
@@ -288,13 +531,13 @@ module dn_resp_place #(
           step_reg <= STEP_FETCH;
         end
         STEP_FETCH: begin
-          if (m_fetch_ready) begin
+          if (m_read_ready) begin
             step_reg <= STEP_FETCH_WAIT;
           end
         end
         STEP_FETCH_WAIT: begin
-          if (s_fetch_valid) begin
-            if (s_fetch_error) begin
+          if (s_read_valid) begin
+            if (s_read_data[`DN_RDDAT_ERR]) begin
               error_reg <= ERROR_HOST;
               step_reg  <= STEP_RELEASE;
             end else begin
@@ -322,23 +565,33 @@ module dn_resp_place #(
           step_reg <= STEP_KEY;
         end
         STEP_KEY: begin
-          if (m_pkey_ready) begin
+          if (m_key_ready) begin
             step_reg <= STEP_KEY_WAIT;
           end
         end
         STEP_KEY_WAIT: begin
-          if (s_pkey_rsp_valid) begin
+          if (s_key_valid) begin
             if (key_status == `DN_KS_RETRY) begin
-              step_reg <= STEP_KEY;
+              step_reg <= STEP_BACKOFF;
             end else if (key_status == `DN_KS_HOST_ERR) begin
               error_reg <= ERROR_HOST;
               step_reg  <= STEP_RELEASE;
             end else if (key_status != `DN_KS_OK) begin
               error_reg <= ERROR_ACCESS;
               step_reg  <= STEP_RELEASE;
+            end else if (atomic_key) begin
+              step_reg <= STEP_ORDER;
             end else begin
               step_reg <= STEP_WRITE;
             end
+          end
+        end
+        STEP_BACKOFF: begin
+          if (qp_dropped) begin
+            dropped_reg <= 1'b1;
+            step_reg    <= STEP_RELEASE;
+          end else if (backoff_reg == {BACKOFF_W{1'b0}}) begin
+            step_reg <= STEP_KEY;
           end
         end
         STEP_WRITE: begin
@@ -353,13 +606,77 @@ module dn_resp_place #(
           end
         end
         STEP_RING: begin
-          if (m_ring_ready) begin
+          if (m_write_ready) begin
+            step_reg <= op_atomic ? STEP_MARK : STEP_RELEASE;
+          end
+        end
+
+        // atomics and duplicates first wait for the QP's earlier writes
+        STEP_ORDER: begin
+          if (head_settled) begin
+            step_reg <= is_duplicate ? STEP_SCAN_READ : STEP_CLAIM;
+          end
+        end
+        STEP_CLAIM: begin
+          atomic_held_reg <= 1'b1;
+          step_reg        <= STEP_TURN;
+        end
+        STEP_TURN: begin
+          if (atomic_turn) begin
+            step_reg <= STEP_ATOMIC_READ;
+          end
+        end
+        STEP_ATOMIC_READ: begin
+          if (m_read_ready) begin
+            step_reg <= STEP_ATOMIC_WAIT;
+          end
+        end
+        STEP_ATOMIC_WAIT: begin
+          if (s_read_valid) begin
+            if (s_read_data[`DN_RDDAT_ERR]) begin
+              error_reg <= ERROR_HOST;
+              step_reg  <= STEP_RELEASE;
+            end else begin
+              step_reg <= STEP_ATOMIC_SUM;
+            end
+          end
+        end
+        STEP_ATOMIC_SUM: begin
+          step_reg <= STEP_ATOMIC_WRITE;
+        end
+        STEP_ATOMIC_WRITE: begin
+          if (m_write_ready) begin
+            step_reg <= STEP_RING;
+          end
+        end
+        STEP_MARK: begin
+          step_reg <= STEP_SETTLE;
+        end
+        STEP_SETTLE: begin
+          if (settled) begin
             step_reg <= STEP_RELEASE;
           end
         end
+
+        // duplicate: four ring lines, then the job from the matching entry
+        STEP_SCAN_READ: begin
+          if (m_read_ready && scan_issue_reg == 2'd3) begin
+            step_reg <= STEP_SCAN_WAIT;
+          end
+        end
+        STEP_SCAN_WAIT: begin
+          if (scan_done) begin
+            step_reg <= STEP_JOB;
+          end
+        end
+        STEP_JOB: begin
+          step_reg <= STEP_RELEASE;
+        end
+
         STEP_RELEASE: begin
-          if (m_release_valid & m_release_ready) begin
-            step_reg <= STEP_IDLE;
+          if (release_fire) begin
+            atomic_held_reg <= 1'b0;
+            step_reg        <= STEP_IDLE;
           end
         end
         default: begin
@@ -373,17 +690,19 @@ module dn_resp_place #(
   // Datapath
   // ==========================================================================
   always @(posedge clk) begin
-    if (step_reg == STEP_CONN && s_rconn_rsp_valid) begin
-      va_reg      <= s_request_data[`DN_RXPKT_RADDR] + {32'd0, message_offset};
-      left_reg    <= payload;
-      span_reg    <= {{(`DN_LEN_W - 13) {1'b0}}, payload};
-      source_reg  <= {1'b0, s_request_data[`DN_RXPKT_PAYLOAD_OFF]};
-      key_reg     <= s_request_data[`DN_RXPKT_RKEY];
+    if (step_reg == STEP_CONN_WAIT && s_conn_valid) begin
+      va_reg      <= packet_reg[`DN_RXPKT_RADDR] + (op_atomic ? 64'd0 : {32'd0, message_offset});
+      left_reg    <= op_atomic ? 13'd8 : payload;
+      span_reg    <= op_atomic ? 32'd8 : {{(`DN_LEN_W - 13) {1'b0}}, payload};
+      source_reg  <= {1'b0, packet_reg[`DN_RXPKT_PAYLOAD_OFF]};
+      key_reg     <= packet_reg[`DN_RXPKT_RKEY];
       local_reg   <= op_send;
-      pd_reg      <= s_rconn_rsp_data[`DN_QPC_PD];
-      cqn_reg     <= s_rconn_rsp_data[`DN_QPC_RCQN];
-      rq_base_reg <= s_rconn_rsp_data[RQ_ADDR_HIGH:RQ_ADDR_LOW];
-      rq_log_reg  <= s_rconn_rsp_data[`DN_QPC_RQ_LOG];
+      pd_reg      <= s_conn_data[`DN_QPC_PD];
+      cqn_reg     <= s_conn_data[`DN_QPC_RCQN];
+      srqn_reg    <= s_conn_data[`DN_QPC_SRQN];
+      rq_base_reg <= s_conn_data[RQ_ADDR_HIGH:RQ_ADDR_LOW];
+      rq_log_reg  <= s_conn_data[`DN_QPC_RQ_LOG];
+      pmtu_reg    <= s_conn_data[`DN_QPC_PMTU];
       sge_reg     <= 2'd0;
     end
 
@@ -391,9 +710,9 @@ module dn_resp_place #(
       fetch_address_reg <= rwqe_address;
     end
 
-    if (step_reg == STEP_FETCH_WAIT && s_fetch_valid) begin
-      rwqe_reg <= fetch_address_reg[6] ? s_fetch_data[`DN_DATA_W-1:`DN_RWQE_W]
-                                       : s_fetch_data[`DN_RWQE_W-1:0];
+    if (step_reg == STEP_FETCH_WAIT && s_read_valid) begin
+      rwqe_reg <= fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W]
+                                       : s_read_data[`DN_RWQE_W-1:0];
     end
 
     if (step_reg == STEP_SUMS) begin
@@ -421,9 +740,12 @@ module dn_resp_place #(
       key_reg  <= sge_key[sge_reg];
     end
 
-    if (step_reg == STEP_KEY_WAIT && s_pkey_rsp_valid) begin
-      key_pa_reg    <= s_pkey_rsp_data[`DN_KRSP_PA];
-      page_left_reg <= s_pkey_rsp_data[`DN_KRSP_PAGE_LEFT];
+    if (step_reg == STEP_KEY_WAIT && s_key_valid) begin
+      key_pa_reg    <= s_key_data[`DN_KRSP_PA];
+      page_left_reg <= s_key_data[`DN_KRSP_PAGE_LEFT];
+      backoff_reg   <= {BACKOFF_W{1'b1}};
+    end else if (backoff_reg != {BACKOFF_W{1'b0}}) begin
+      backoff_reg <= backoff_reg - 1'b1;
     end
 
     if (piece_fire) begin
@@ -435,6 +757,25 @@ module dn_resp_place #(
         sge_reg        <= sge_reg + 2'd1;
         sge_offset_reg <= {`DN_LEN_W{1'b0}};
       end
+    end
+
+    // atomic operation on the original value
+    if (step_reg == STEP_ATOMIC_WAIT && s_read_valid) begin
+      original_reg <= read_word;
+    end
+    if (step_reg == STEP_ATOMIC_SUM) begin
+      result_reg <= op_cmp_swap ? ((original_reg == compare) ? swap_add : original_reg) :
+                                  (original_reg + swap_add);
+    end
+    if (step_reg == STEP_MARK) begin
+      settle_mark_reg <= wr_issued;
+    end
+
+    // ring lines of a duplicate
+    if (step_reg == STEP_ORDER) begin
+      scan_issue_reg <= 2'd0;
+    end else if (step_reg == STEP_SCAN_READ && m_read_ready) begin
+      scan_issue_reg <= scan_issue_reg + 2'd1;
     end
   end
 

@@ -99,7 +99,9 @@ module dn_rxp_buffer (
   // ==========================================================================
   // Stage 2: bank read, writer kept off the reader's bank
   // ==========================================================================
-  wire [`DN_RX_CELL_W-1:0] read_cell = list_data[list_row_reg[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W];
+  // Padded to every value of the cell index, so no select runs past the end
+  wire [32*`DN_RX_CELL_W-1:0] list_padded = {{(32 * `DN_RX_CELL_W - LIST_W) {1'b0}}, list_data};
+  wire [`DN_RX_CELL_W-1:0] read_cell = list_padded[list_row_reg[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W];
   wire read_bank = list_row_reg[0];
 
   reg hold_valid_reg;

@@ -631,20 +631,12 @@ module dn_rxp_commit #(
           end
         end
       end else if (is_duplicate) begin
-        // duplicates are answered again; a READ runs again from its own RETH
+        // A duplicate READ or atomic takes no new ring entry: the responder
+        // answers it from the entry holding its PSN.
         request_data[`DN_RXPKT_CLASS]     = `DN_RXC_DUP;
         request_data[`DN_RXPKT_MSG_FIRST] = 1'b1;
         request_data[`DN_RXPKT_MSG_LAST]  = 1'b1;
-        if (op_read) begin
-          write_state                       = 1'b1;
-          request_data[`DN_RXPKT_RRE_INDEX] = rre_tail;
-          next_dyn[`DN_DYN_RRE_TAIL]        = rre_tail + 1'b1;
-          event_valid                       = 1'b1;
-          event_data[`DN_RSPEV_KIND]        = `DN_RSPK_READ;
-          event_data[`DN_RSPEV_PSN]         = d_desc[`DN_RXPKT_PSN];
-          event_data[`DN_RSPEV_RRE_INDEX]   = rre_tail;
-          event_data[`DN_RSPEV_SYNDROME]    = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
-        end else if (!op_atomic) begin
+        if (!(op_read | op_atomic)) begin
           event_valid                    = 1'b1;
           event_data[`DN_RSPEV_KIND]     = `DN_RSPK_ACK;
           event_data[`DN_RSPEV_PSN]      = epsn - 1'b1;

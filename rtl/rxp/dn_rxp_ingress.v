@@ -422,8 +422,10 @@ module dn_rxp_ingress #(
   // received ICRC from the last four bytes, which may straddle two beats
   wire [LEN_W-2:0] length_less = length_now[LEN_W-2:0] - 1'b1;
   wire [7:0] last_bytes = {1'b0, length_less[6:0]} + 8'd1;
-  wire [`DN_DATA_W+31:0] tail_window = {beat_data_reg, tail_reg};
-  wire [31:0] icrc_received = tail_window[{last_bytes, 3'd0}+:32];
+  // The window is padded to every value of last_bytes, so no select runs
+  // past the end; last_bytes is at most 128 in use.
+  wire [2*`DN_DATA_W+31:0] tail_window = {{`DN_DATA_W{1'b0}}, beat_data_reg, tail_reg};
+  wire [31:0] icrc_received = tail_window[{1'b0, last_bytes, 3'd0}+:32];
   wire [`DN_KEEP_W-1:0] keep_expected = {`DN_KEEP_W{1'b1}} >> (8'd128 - last_bytes);
   wire last_expected = (index_now == length_less[12:7]);
   wire length_error = beat_last_reg & (~last_expected | (beat_keep_reg != keep_expected));

@@ -21,6 +21,13 @@ module tb;
   localparam bit [63:0] RRE_BASE = 64'h0000_0070_0000_0000;
   localparam int PD = 7;
   localparam int CQN = 5;
+  localparam bit [31:0] ATOMIC_RKEY = 32'h0000_5a04;
+  localparam bit [63:0] ATOMIC_BASE = 64'h0000_0090_0000_0000;
+  localparam bit [63:0] SRQ_BASE = 64'h0000_00a0_0000_0000;
+  localparam int SRQ_LOG = 5;
+  localparam int SRQN = 3;
+  localparam int PMTU_CODE = 3;
+  localparam int RING_SOURCE = 4;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -78,14 +85,18 @@ module tb;
   logic [     `DN_CPL_W-1:0] cpl_data;
   logic                      err_valid;
   logic [     `DN_CPL_W-1:0] err_data;
+  logic                      cmd_valid;
+  logic [     `DN_CMD_W-1:0] cmd_data;
+  logic                      rjdone_valid;
+  logic [  `DN_RJDONE_W-1:0] rjdone_data;
 
   dn_resp u_dut (
       .clk                  (clk),
       .rst                  (rst),
       .cfg                  (cfg),
       .init_done            (init_done),
-      .s_cmd_valid          (1'b0),
-      .s_cmd_data           ('0),
+      .s_cmd_valid          (cmd_valid),
+      .s_cmd_data           (cmd_data),
       .cmd_done             (cmd_done),
       .cmd_status           (cmd_status),
       .s_rxreq_valid        (rxreq_valid),
@@ -130,8 +141,8 @@ module tb;
       .m_rjob_valid         (job_valid),
       .m_rjob_ready         (job_ready),
       .m_rjob_data          (job_data),
-      .s_rjdone_valid       (1'b0),
-      .s_rjdone_data        ('0),
+      .s_rjdone_valid       (rjdone_valid),
+      .s_rjdone_data        (rjdone_data),
       .m_rcpl_valid         (cpl_valid),
       .m_rcpl_ready         (cpl_ready),
       .m_rcpl_data          (cpl_data),
@@ -163,12 +174,18 @@ module tb;
   // ==========================================================================
   // Host memory with delayed write responses
   // ==========================================================================
+  // Written bytes become visible to host reads only when the write's response
+  // returns, so a read that does not wait for an earlier write sees old data.
   byte unsigned        memory           [bit [63:0]];
   int                  burst_left = 0;
   bit           [63:0] burst_address;
   int                  issued_count = 0;
+  int                  done_count = 0;
   longint              done_due         [$];
   longint              cycle = 0;
+  bit           [63:0] pending_address  [$];
+  byte unsigned        pending_value    [$];
+  int                  pending_write    [$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -179,6 +196,12 @@ module tb;
       wr_done   <= 0;
       burst_left = 0;
       done_due.delete();
+      // writes in flight at a reset still land
+      while (pending_address.size() != 0) begin
+        memory[pending_address.pop_front()] = pending_value.pop_front();
+        void'(pending_write.pop_front());
+      end
+      done_count = issued_count;
     end else begin
       if (wr_valid && wr_ready) begin
         logic [`DN_KEEP_W-1:0] strobe;
@@ -194,7 +217,11 @@ module tb;
           done_due.push_back(cycle + rng.range(20, 300));
         end
         for (int i = 0; i < 128; i++) begin
-          if (strobe[i]) memory[burst_address+i] = wr_data[8*i+:8];
+          if (strobe[i]) begin
+            pending_address.push_back(burst_address + i);
+            pending_value.push_back(wr_data[8*i+:8]);
+            pending_write.push_back(issued_count);
+          end
         end
         burst_left--;
         if (wr_data[`DN_WRBEAT_LAST] != (burst_left == 0)) fail("burst last flag wrong");
@@ -203,6 +230,11 @@ module tb;
       if (done_due.size() != 0 && done_due[0] <= cycle) begin
         void'(done_due.pop_front());
         wr_done <= wr_done + 1;
+        done_count++;
+        while (pending_write.size() != 0 && pending_write[0] <= done_count) begin
+          memory[pending_address.pop_front()] = pending_value.pop_front();
+          void'(pending_write.pop_front());
+        end
       end
     end
   end
@@ -232,7 +264,7 @@ module tb;
         if (hrd_data[6:0] != 0) fail("host read address not aligned");
         host_reads.push_back(r);
         host_read_count++;
-        if (hrd_data[`DN_RDREQ_USER] != 0) ring_read_count++;
+        if (hrd_data[`DN_RDREQ_USER] >> 2 == RING_SOURCE) ring_read_count++;
       end
       if (host_reads.size() != 0 && host_reads[0].due <= cycle) begin
         read_t r;
@@ -262,14 +294,26 @@ module tb;
     return RQ_BASE + 64'(qpn) * 64'h1_0000;
   endfunction
 
+  // QPs 60 to 62 use the SRQ; every QP grants remote atomics
+  function automatic bit uses_srq(int qpn);
+    return qpn >= 60 && qpn <= 62;
+  endfunction
+
   always @(posedge clk) begin
-    conn_1                         <= !rst && conn_valid;
-    conn_slot_1                    <= conn_data;
-    conn_rsp_valid                 <= conn_1;
-    conn_rsp_data                  <= '0;
-    conn_rsp_data[`DN_QPC_PD]      <= PD;
-    conn_rsp_data[`DN_QPC_RCQN]    <= CQN;
-    conn_rsp_data[`DN_QPC_RQ_BASE] <= rq_base_of(int'(conn_slot_1) - 3) | RQ_LOG;
+    int qpn;
+    qpn = int'(conn_slot_1) - 3;
+    conn_1 <= !rst && conn_valid;
+    conn_slot_1 <= conn_data;
+    conn_rsp_valid <= conn_1;
+    conn_rsp_data <= '0;
+    conn_rsp_data[`DN_QPC_PD] <= PD;
+    conn_rsp_data[`DN_QPC_RCQN] <= CQN;
+    conn_rsp_data[`DN_QPC_RQ_BASE] <= rq_base_of(qpn) | RQ_LOG;
+    conn_rsp_data[`DN_QPC_PMTU] <= PMTU_CODE;
+    conn_rsp_data[`DN_QPC_FLAGS] <= (8'd1 << `DN_QPCF_REM_ATOMIC) | (uses_srq(
+        qpn
+    ) ? (8'd1 << `DN_QPCF_SRQ) : 8'd0);
+    conn_rsp_data[`DN_QPC_SRQN] <= uses_srq(qpn) ? SRQN : 0;
   end
 
   typedef struct {
@@ -291,12 +335,17 @@ module tb;
       a.data = '0;
       a.data[`DN_KRSP_TAG] = key_data[`DN_KREQ_TAG];
       if (key_data[`DN_KREQ_PD] != PD) fail("key check with the wrong PD");
-      if (key_data[`DN_KREQ_REMOTE] && key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_WRITE))
+      if (key_data[`DN_KREQ_REMOTE] && key_data[`DN_KREQ_KEY] == ATOMIC_RKEY) begin
+        if (key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_ATOMIC) || key_data[`DN_KREQ_LEN] != 8)
+          fail("atomic rkey check without remote atomic access on 8 bytes");
+      end else if (key_data[`DN_KREQ_REMOTE] &&
+                   key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_WRITE))
         fail("rkey check without remote write");
       if (!key_data[`DN_KREQ_REMOTE] && key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_LOCAL_WRITE))
         fail("lkey check without local write");
       key_checks++;
-      if (key_data[`DN_KREQ_REMOTE] ? (key_data[`DN_KREQ_KEY] != GOOD_RKEY) :
+      if (key_data[`DN_KREQ_REMOTE] ? (key_data[`DN_KREQ_KEY] != GOOD_RKEY &&
+                                       key_data[`DN_KREQ_KEY] != ATOMIC_RKEY) :
           (key_data[`DN_KREQ_KEY] != GOOD_LKEY && key_data[`DN_KREQ_KEY] != SLOW_LKEY)) begin
         a.data[`DN_KRSP_STATUS] = `DN_KS_BAD_KEY;
       end else if (key_data[`DN_KREQ_KEY] == SLOW_LKEY) begin
@@ -351,22 +400,25 @@ module tb;
   // ==========================================================================
   // Stimulus and model
   // ==========================================================================
-  typedef struct {
-    logic [`DN_RXPKT_W-1:0] packet;
-    bit                     has_event;
-    logic [`DN_RSPEV_W-1:0] event_data;
-  } item_t;
-
-  item_t        items             [$];
+  byte unsigned expected          [bit [63:0]];
+  int           expected_qpn      [bit [63:0]];
+  byte unsigned either            [bit [63:0]] [$];
   int           released = 0;
   int           sent_requests = 0;
-  int           issued_at_release [int];
-  int           event_seq         [$];
-  byte unsigned expected          [bit   [63:0]];
   typedef struct {
-    int       mark;
-    bit [2:0] kind;
-    bit [7:0] syndrome;
+    int        mark;
+    bit [2:0]  kind;
+    bit [23:0] psn;
+    bit [7:0]  syndrome;
+    bit [23:0] msn;
+    bit        fields;
+    bit [63:0] va;
+    bit [31:0] len;
+    bit [31:0] rkey;
+    bit [3:0]  rre;
+    bit [63:0] result;
+    bit        any_result;
+    int        write_pid;
   } job_t;
   typedef struct {
     bit [7:0]  opcode;
@@ -375,71 +427,181 @@ module tb;
     bit [31:0] length;
     bit [31:0] imm;
     bit        has_imm;
+    bit        srq;
   } cpl_t;
-  job_t expected_jobs          [int] [$];
-  cpl_t expected_cpl_list      [int] [$];
-  cpl_t expected_err_list      [int] [$];
-  int   expected_errs = 0;
-  int   seen_errs = 0;
-  int   expected_job_count = 0;
-  int   expected_cpls = 0;
-  int   seen_jobs = 0;
-  int   seen_cpls = 0;
-  int   read_issue_mark        [int];
-  bit   pid_busy               [int];
-  int   pins = 0;
-  int   release_order          [$];
+  job_t        expected_jobs     [int] [$];
+  cpl_t        expected_cpl_list [int] [$];
+  cpl_t        expected_err_list [int] [$];
+  int          expected_errs = 0;
+  int          seen_errs = 0;
+  int          seen_jobs = 0;
+  int          seen_cpls = 0;
+  int          expected_cpls = 0;
+  bit          pid_busy          [int];
+  int          pid_qpn           [int];
+  int          issued_at_pid     [int];
+  int          qp_offered        [int];
+  int          qp_released       [int];
+  int          qp_msn            [int];
+  int          pins = 0;
+  int          release_order     [$];
+  bit   [63:0] atomic_results    [$];
+  int          srq_indices       [int] [$];
 
-  // releases: count, and record the write count at each release
+  // Placement of one QP is in order, and bytes that two QPs write land in a
+  // free order, so such a byte may hold any value written to it since.
+  function automatic void expect_byte(int qpn, bit [63:0] address, byte unsigned value);
+    if (expected.exists(address) && expected_qpn[address] != qpn) begin
+      if (!either.exists(address)) either[address].push_back(expected[address]);
+      either[address].push_back(value);
+    end else if (either.exists(address)) begin
+      either[address].push_back(value);
+    end
+    expected[address] = value;
+    expected_qpn[address] = qpn;
+  endfunction
+
+  function automatic int offered_of(int qpn);
+    return qp_offered.exists(qpn) ? qp_offered[qpn] : 0;
+  endfunction
+
+  function automatic int released_of(int qpn);
+    return qp_released.exists(qpn) ? qp_released[qpn] : 0;
+  endfunction
+
+  // jobs still expected across all QPs
+  function automatic int jobs_left();
+    int total;
+    total = 0;
+    foreach (expected_jobs[qpn]) total += expected_jobs[qpn].size();
+    return total;
+  endfunction
+
+  // releases: count per QP, and the write count each one leaves behind
   always @(posedge clk) begin
     if (!rst && done_valid) begin
       released++;
       pid_busy[done_data] = 0;
-      issued_at_release[released] = issued_count;
+      if (pid_qpn.exists(done_data)) qp_released[pid_qpn[done_data]]++;
+      issued_at_pid[done_data] = int'(wr_issued);
+      release_order.push_back(done_data);
     end
     if (!rst && unpin_valid) pins--;
-    if (!rst && done_valid) release_order.push_back(done_data);
   end
 
+  // ==========================================================================
+  // Response jobs and their done notices
+  // ==========================================================================
+  // ACK, NAK and RNR jobs of a QP may be merged, so a job matches the first
+  // expected item like it and every ACK-like item before it is dropped. READ
+  // and atomic jobs are never merged or passed.
+  typedef struct {
+    longint                  due;
+    logic [`DN_RJDONE_W-1:0] data;
+  } done_t;
+  done_t done_notices[$];
 
-  // jobs: ACKs only after their packets were placed, READs only after the writes
+  function automatic bit ack_like(bit [2:0] kind);
+    return kind == `DN_RSPK_ACK || kind == `DN_RSPK_NAK || kind == `DN_RSPK_RNR;
+  endfunction
+
+  task automatic check_job(logic [`DN_RJOB_W-1:0] job);
+    int qpn;
+    int match;
+    bit [2:0] kind;
+    job_t want;
+    qpn   = job[`DN_RJOB_QPN];
+    kind  = job[`DN_RJOB_KIND];
+    match = -1;
+    if (expected_jobs.exists(qpn)) begin
+      for (int i = 0; i < expected_jobs[qpn].size(); i++) begin
+        job_t item;
+        item = expected_jobs[qpn][i];
+        if (match < 0 && item.kind == kind && item.psn == job[`DN_RJOB_PSN] && (!ack_like(
+                kind
+            ) || {item.syndrome, item.msn} == job[`DN_RJOB_AETH]))
+          match = i;
+      end
+    end
+    if (match < 0) begin
+      fail($sformatf("QP %0d job kind %0d PSN %06x not expected", qpn, kind, job[`DN_RJOB_PSN]));
+      return;
+    end
+    for (int i = 0; i < match; i++) begin
+      if (!ack_like(expected_jobs[qpn][i].kind))
+        fail($sformatf(
+             "QP %0d job PSN %06x passed an earlier READ or atomic at PSN %06x",
+             qpn,
+             job[`DN_RJOB_PSN],
+             expected_jobs[qpn][i].psn
+             ));
+    end
+    want = expected_jobs[qpn][match];
+    for (int i = 0; i <= match; i++) void'(expected_jobs[qpn].pop_front());
+    if (released_of(qpn) < want.mark)
+      fail($sformatf(
+           "QP %0d job before its %0d packets were placed (%0d)", qpn, want.mark, released_of(qpn)
+           ));
+    if (job[`DN_RJOB_AETH] != {want.syndrome, want.msn})
+      fail($sformatf(
+           "QP %0d job AETH %h, expected %h", qpn, job[`DN_RJOB_AETH], {want.syndrome, want.msn}));
+    if (want.write_pid >= 0 && $signed(16'(wr_done - issued_at_pid[want.write_pid])) < 0)
+      fail($sformatf("QP %0d READ or atomic job before earlier writes completed", qpn));
+    if (want.fields && kind == `DN_RSPK_READ &&
+        (job[`DN_RJOB_VA] != want.va || job[`DN_RJOB_LEN] != want.len ||
+         job[`DN_RJOB_RKEY] != want.rkey || job[`DN_RJOB_RRE_INDEX] != want.rre))
+      fail($sformatf(
+           "QP %0d READ job VA %h length %0d key %h entry %0d, expected %h %0d %h %0d",
+           qpn,
+           job[`DN_RJOB_VA],
+           job[`DN_RJOB_LEN],
+           job[`DN_RJOB_RKEY],
+           job[`DN_RJOB_RRE_INDEX],
+           want.va,
+           want.len,
+           want.rkey,
+           want.rre
+           ));
+    if (kind == `DN_RSPK_ATOMIC) begin
+      if (job[`DN_RJOB_RRE_INDEX] != want.rre)
+        fail($sformatf(
+             "QP %0d atomic job entry %0d, expected %0d", qpn, job[`DN_RJOB_RRE_INDEX], want.rre));
+      if (want.any_result) atomic_results.push_back(job[`DN_RJOB_RESULT]);
+      else if (job[`DN_RJOB_RESULT] != want.result)
+        fail($sformatf(
+             "QP %0d atomic result %h, expected %h", qpn, job[`DN_RJOB_RESULT], want.result));
+    end
+  endtask
+
   always @(posedge clk) begin
-    job_ready <= !rng.percent(bp);
-    cpl_ready <= !rng.percent(bp);
-    if (!rst && job_valid && job_ready) begin
-      job_t want;
-      int   qpn;
-      qpn = job_data[`DN_RJOB_QPN];
-      seen_jobs++;
-      if (expected_jobs[qpn].size() == 0) begin
-        fail($sformatf("job of QP %0d, kind %0d, not expected", qpn, job_data[`DN_RJOB_KIND]));
-      end else begin
-        want = expected_jobs[qpn].pop_front();
-        expected_job_count--;
-        if (released < want.mark)
-          fail($sformatf("job before its %0d packets were placed (%0d)", want.mark, released));
-        if (job_data[`DN_RJOB_KIND] != want.kind)
-          fail($sformatf(
-               "QP %0d job kind %0d, expected %0d", qpn, job_data[`DN_RJOB_KIND], want.kind));
-        if (want.kind == `DN_RSPK_NAK || want.kind == `DN_RSPK_RNR) begin
-          if (job_data[`DN_RJOB_AETH] >> 24 != want.syndrome)
-            fail(
-                $sformatf(
-                "QP %0d syndrome %h, expected %h", qpn, job_data[`DN_RJOB_AETH] >> 24, want.syndrome
-                ));
+    job_ready    <= !rng.percent(bp);
+    cpl_ready    <= !rng.percent(bp);
+    rjdone_valid <= 0;
+    if (rst) begin
+      done_notices.delete();
+    end else begin
+      if (job_valid && job_ready) begin
+        done_t notice;
+        seen_jobs++;
+        check_job(job_data);
+        // a job handed over in pieces sends notices without the last flag first
+        notice.data                       = '0;
+        notice.data[`DN_RJDONE_QPN]       = job_data[`DN_RJOB_QPN];
+        notice.data[`DN_RJDONE_RRE_INDEX] = job_data[`DN_RJOB_RRE_INDEX];
+        if (rng.percent(30)) begin
+          notice.due = cycle + rng.range(1, 10);
+          done_notices.push_back(notice);
         end
-        if (job_data[`DN_RJOB_KIND] == `DN_RSPK_READ) begin
-          int need;
-          need = issued_at_release[want.mark];
-          if ($signed(16'(wr_done - need)) < 0)
-            fail("READ job released before earlier writes completed");
-          if (job_data[`DN_RJOB_RKEY] != read_rkey(
-                  qpn, job_data[`DN_RJOB_RRE_INDEX]
-              ) || job_data[`DN_RJOB_LEN] != 32'd100 * job_data[`DN_RJOB_RRE_INDEX] + qpn + 1 ||
-                  job_data[`DN_RJOB_VA] != read_va(
-                  qpn, job_data[`DN_RJOB_RRE_INDEX]
-              ))
-            fail($sformatf("QP %0d READ job fields from the ring entry wrong", qpn));
+        notice.data[`DN_RJDONE_LAST] = 1;
+        notice.due = cycle + rng.range(11, 60);
+        done_notices.push_back(notice);
+      end
+      foreach (done_notices[i]) begin
+        if (done_notices[i].due <= cycle) begin
+          rjdone_valid <= 1;
+          rjdone_data  <= done_notices[i].data;
+          done_notices.delete(i);
+          break;
         end
       end
     end
@@ -455,7 +617,8 @@ module tb;
         if (cpl_data[`DN_CPL_OPCODE] != want.opcode || cpl_data[`DN_CPL_CQN] != CQN ||
             cpl_data[`DN_CPL_STATUS] != 0 || cpl_data[`DN_CPL_INDEX] != want.index ||
             cpl_data[`DN_CPL_BYTE_LEN] != want.length ||
-            cpl_data[`DN_CPL_FLAGS] != (want.has_imm ? 8'h02 : 8'h00) ||
+            cpl_data[`DN_CPL_FLAGS] != ((want.has_imm ? 8'h02 : 8'h00) | (want.srq ? 8'h04 : 8'h00)) ||
+            cpl_data[`DN_CPL_SRQN] != (want.srq ? SRQN : 0) ||
             (want.has_imm && cpl_data[`DN_CPL_IMM] != want.imm))
           fail($sformatf(
                "QP %0d receive completion %h, expected opcode %h index %0d length %0d",
@@ -465,6 +628,7 @@ module tb;
                want.index,
                want.length
                ));
+        if (want.srq) srq_indices[qpn].push_back(cpl_data[`DN_CPL_INDEX]);
       end
     end
     if (!rst && err_valid) begin
@@ -504,39 +668,54 @@ module tb;
     return 64'h2000_0000 + qpn * 64'h10_0000 + rre * 4096;
   endfunction
 
-  task automatic push_item(item_t it);
-    items.push_back(it);
-  endtask
-
   // a request, and an event for it when the model calls for one
   // Requests and events are set up on the falling edge, so a set never meets
   // the clear of the previous transfer in one time step: Verilator commits
   // such a pair in the order of the statements in the source.
-  task automatic offer(logic [`DN_RXPKT_W-1:0] packet, bit has_event, bit [2:0] kind,
-                       bit [3:0] rre);
+  task automatic offer(logic [`DN_RXPKT_W-1:0] packet, bit has_event, bit [2:0] kind, bit [3:0] rre,
+                       bit [63:0] result = 0, bit any_result = 0);
+    int qpn;
+    qpn = packet[`DN_RXPKT_QPN];
+    pid_qpn[packet[`DN_RXPKT_PID]] = qpn;
     @(negedge clk);
     rxreq_valid <= 1;
     rxreq_data  <= packet;
     do @(posedge clk); while (!rxreq_ready);
     rxreq_valid <= 0;
     sent_requests++;
+    qp_offered[qpn] = offered_of(qpn) + 1;
     pins++;
     if (has_event) begin
+      job_t j;
+      j = '{default: 0};
+      j.mark = offered_of(qpn);
+      j.kind = kind;
+      j.psn = packet[`DN_RXPKT_PSN];
+      j.syndrome = (kind == `DN_RSPK_ACK) ? 8'h00 : 8'h1f;
+      j.msn = qp_msn.exists(qpn) ? qp_msn[qpn] : 0;
+      qp_msn[qpn] = j.msn + 1;
+      j.write_pid = -1;
+      if (kind == `DN_RSPK_READ || kind == `DN_RSPK_ATOMIC) begin
+        j.fields = 1;
+        j.va = packet[`DN_RXPKT_RADDR];
+        j.len = packet[`DN_RXPKT_DMALEN];
+        j.rkey = packet[`DN_RXPKT_RKEY];
+        j.rre = rre;
+        j.result = result;
+        j.any_result = any_result;
+        j.write_pid = packet[`DN_RXPKT_PID];
+      end
+      expected_jobs[qpn].push_back(j);
       @(negedge clk);
       rspev_valid <= 1;
       rspev_data <= '0;
-      rspev_data[`DN_RSPEV_QPN] <= packet[`DN_RXPKT_QPN];
+      rspev_data[`DN_RSPEV_QPN] <= qpn;
+      rspev_data[`DN_RSPEV_CSLOT] <= packet[`DN_RXPKT_CSLOT];
       rspev_data[`DN_RSPEV_KIND] <= kind;
       rspev_data[`DN_RSPEV_PSN] <= packet[`DN_RXPKT_PSN];
+      rspev_data[`DN_RSPEV_MSN] <= j.msn;
+      rspev_data[`DN_RSPEV_SYNDROME] <= j.syndrome;
       rspev_data[`DN_RSPEV_RRE_INDEX] <= rre;
-      begin
-        job_t j;
-        j.mark = sent_requests;
-        j.kind = kind;
-        j.syndrome = 0;
-        expected_jobs[packet[`DN_RXPKT_QPN]].push_back(j);
-      end
-      expected_job_count++;
       do @(posedge clk); while (!rspev_ready);
       rspev_valid <= 0;
     end
@@ -575,7 +754,7 @@ module tb;
         byte unsigned value;
         value = byte'($urandom_range(0, 255) ^ (va + offset + i));
         frames[pid].push_back(value);
-        expected[translate(va+offset+i)] = value;
+        expect_byte(qpn, translate(va + offset + i), value);
       end
       for (int i = 0; i < 4; i++) frames[pid].push_back(8'ha5);
       p = '0;
@@ -598,6 +777,7 @@ module tb;
       p[`DN_RXPKT_MSG_LAST] = last;
       if (last && with_imm) begin
         cpl_t c;
+        c.srq = 0;
         c.opcode = `DN_CQE_OP_RECV_WRITE_IMM;
         c.status = 0;
         c.index = index;
@@ -640,6 +820,15 @@ module tb;
   // a response event alone, as the commit stage sends for an RNR
   task automatic offer_event(int qpn, bit [2:0] kind, bit [7:0] syndrome, bit [23:0] psn);
     job_t j;
+    j = '{default: 0};
+    j.mark = offered_of(qpn);
+    j.kind = kind;
+    j.psn = psn;
+    j.syndrome = syndrome;
+    j.msn = qp_msn.exists(qpn) ? qp_msn[qpn] : 0;
+    qp_msn[qpn] = j.msn + 1;
+    j.write_pid = -1;
+    expected_jobs[qpn].push_back(j);
     @(negedge clk);
     rspev_valid                    <= 1;
     rspev_data                     <= '0;
@@ -647,23 +836,24 @@ module tb;
     rspev_data[`DN_RSPEV_CSLOT]    <= qpn + 3;
     rspev_data[`DN_RSPEV_KIND]     <= kind;
     rspev_data[`DN_RSPEV_PSN]      <= psn;
+    rspev_data[`DN_RSPEV_MSN]      <= j.msn;
     rspev_data[`DN_RSPEV_SYNDROME] <= syndrome;
-    j.mark = sent_requests;
-    j.kind = kind;
-    j.syndrome = syndrome;
-    expected_jobs[qpn].push_back(j);
-    expected_job_count++;
     do @(posedge clk); while (!rspev_ready);
     rspev_valid <= 0;
   endtask
 
-  function automatic void expect_nak(int qpn, bit [7:0] syndrome);
+  // a NAK after commit carries the PSN of the packet that failed and the
+  // message number of the QP's last event
+  function automatic void expect_nak(int qpn, bit [7:0] syndrome, bit [23:0] psn);
     job_t j;
-    j.mark = sent_requests;
+    j = '{default: 0};
+    j.mark = offered_of(qpn);
     j.kind = `DN_RSPK_NAK;
+    j.psn = psn;
     j.syndrome = syndrome;
+    j.msn = qp_msn.exists(qpn) ? qp_msn[qpn] - 1 : 0;
+    j.write_pid = -1;
     expected_jobs[qpn].push_back(j);
-    expected_job_count++;
   endfunction
 
   function automatic void expect_error(int qpn, bit [7:0] status, int index, bit [7:0] opcode);
@@ -687,15 +877,18 @@ module tb;
   } rwqe_t;
 
   int message_done_mark[int];
+  int message_done_qpn [int];
 
   // A receive WQE slot is written again only once the message that used it
   // sixteen posts earlier has been released.
-  task automatic post_rwqe(int qpn, int index, rwqe_t w);
+  task automatic post_rwqe(int qpn, int index, rwqe_t w, bit srq = 0);
     bit [63:0] at;
     int key;
-    key = qpn * 65536 + (index % 16);
-    if (message_done_mark.exists(key)) while (released < message_done_mark[key]) @(posedge clk);
-    at = rq_base_of(qpn) + 64 * (index % (1 << RQ_LOG));
+    key = srq ? (-1 - (index % (1 << SRQ_LOG))) : qpn * 65536 + (index % 16);
+    if (message_done_mark.exists(key))
+      while (released_of(message_done_qpn[key]) < message_done_mark[key]) @(posedge clk);
+    at = srq ? SRQ_BASE + 64 * (index % (1 << SRQ_LOG)) :
+        rq_base_of(qpn) + 64 * (index % (1 << RQ_LOG));
     for (int k = 0; k < 4; k++) begin
       bit [127:0] sge;
       sge = {w.key[k], w.length[k], w.address[k]};
@@ -738,13 +931,13 @@ module tb;
     return 64'hffff_ffff_ffff_ffff;
   endfunction
 
-  task automatic send_message(int qpn, rwqe_t w, int length, bit with_imm, int index,
-                              bit place = 1);
+  task automatic send_message(int qpn, rwqe_t w, int length, bit with_imm, int index, bit place = 1,
+                              bit srq = 0);
     int offset;
     int mtu;
     mtu = 1024;
     offset = 0;
-    post_rwqe(qpn, index, w);
+    post_rwqe(qpn, index, w, srq);
     while (offset < length || (length == 0 && offset == 0)) begin
       logic [`DN_RXPKT_W-1:0] p;
       int chunk;
@@ -764,7 +957,7 @@ module tb;
         byte unsigned value;
         value = byte'($urandom_range(0, 255) ^ (offset + i));
         frames[pid].push_back(value);
-        if (place) expected[translate(message_va(w, offset+i))] = value;
+        if (place) expect_byte(qpn, translate(message_va(w, offset + i)), value);
       end
       for (int i = 0; i < 4; i++) frames[pid].push_back(8'ha5);
       p = '0;
@@ -783,8 +976,10 @@ module tb;
       p[`DN_RXPKT_RQ_INDEX] = index;
       p[`DN_RXPKT_MSG_FIRST] = first;
       p[`DN_RXPKT_MSG_LAST] = last;
+      p[`DN_RXPKT_SRQ] = srq;
       if (last && place) begin
         cpl_t c;
+        c.srq = srq;
         c.opcode = with_imm ? `DN_CQE_OP_RECV_IMM : `DN_CQE_OP_RECV;
         c.status = 0;
         c.index = index;
@@ -798,7 +993,12 @@ module tb;
       offset += chunk;
       if (length == 0) break;
     end
-    message_done_mark[qpn*65536+(index%16)] = sent_requests;
+    begin
+      int key;
+      key = srq ? (-1 - (index % (1 << SRQ_LOG))) : qpn * 65536 + (index % 16);
+      message_done_mark[key] = offered_of(qpn);
+      message_done_qpn[key] = qpn;
+    end
   endtask
 
   // ==========================================================================
@@ -815,7 +1015,7 @@ module tb;
     for (
         int i = 0;
         i < 200000 && (released < sent_requests || done_due.size() != 0 ||
-                                    expected_job_count != 0 || seen_cpls < expected_cpls ||
+                                    jobs_left() != 0 || seen_cpls < expected_cpls ||
                                     seen_errs < expected_errs);
         i++
     )
@@ -827,14 +1027,24 @@ module tb;
     int wrong;
     wrong = 0;
     foreach (expected[address]) begin
-      if (!memory.exists(address) || memory[address] != expected[address]) wrong++;
+      if (!memory.exists(address)) wrong++;
+      else if (either.exists(address)) begin
+        if (!(memory[address] inside {either[address]})) wrong++;
+      end else if (memory[address] != expected[address]) wrong++;
     end
     if (wrong != 0)
       fail($sformatf("%s: %0d placed bytes wrong of %0d", name, wrong, expected.size()));
     if (released != sent_requests)
       fail($sformatf("%s: %0d of %0d packets released", name, released, sent_requests));
     if (pins != 0) fail($sformatf("%s: %0d pins not released", name, pins));
-    if (expected_job_count != 0) fail($sformatf("%s: %0d jobs missing", name, expected_job_count));
+    if (jobs_left() != 0) begin
+      fail($sformatf("%s: %0d jobs missing", name, jobs_left()));
+      foreach (expected_jobs[qpn])
+      for (int i = 0; i < expected_jobs[qpn].size(); i++)
+      $display(
+          "  QP %0d kind %0d PSN %06x", qpn, expected_jobs[qpn][i].kind, expected_jobs[qpn][i].psn
+      );
+    end
     if (seen_cpls != expected_cpls)
       fail($sformatf("%s: %0d completions, expected %0d", name, seen_cpls, expected_cpls));
     if (seen_errs != expected_errs)
@@ -894,7 +1104,7 @@ module tb;
     index = next_index(40);
     expect_error(40, `DN_CQS_LOC_LEN_ERR, index, `DN_CQE_OP_RECV);
     send_message(40, w, 300, 0, index, 0);
-    expect_nak(40, {3'b011, 5'd1});
+    expect_nak(40, {3'b011, 5'd1}, 24'h200);
     while (seen_errs < expected_errs) @(posedge clk);
     qp_error_notice(40);
 
@@ -904,7 +1114,7 @@ module tb;
     index = next_index(41);
     expect_error(41, `DN_CQS_LOC_PROT_ERR, index, `DN_CQE_OP_RECV_IMM);
     send_message(41, w, 500, 1, index, 0);
-    expect_nak(41, {3'b011, 5'd2});
+    expect_nak(41, {3'b011, 5'd2}, 24'h200);
     while (seen_errs < expected_errs) @(posedge clk);
     qp_error_notice(41);
 
@@ -930,7 +1140,7 @@ module tb;
       p[`DN_RXPKT_MSG_FIRST] = 1;
       p[`DN_RXPKT_MSG_LAST] = 1;
       offer(p, 0, `DN_RSPK_ACK, 0);
-      expect_nak(42, {3'b011, 5'd2});
+      expect_nak(42, {3'b011, 5'd2}, 24'h0);
     end
     while (seen_errs < expected_errs) @(posedge clk);
     qp_error_notice(42);
@@ -982,6 +1192,267 @@ module tb;
     slow_key_limit = 0;
   endtask
 
+  // ==========================================================================
+  // READ and atomic requests from the model
+  // ==========================================================================
+  task automatic new_pid(output int pid, input int bytes);
+    pid = take_pid();
+    while (pid_busy.exists(pid) && pid_busy[pid]) @(posedge clk);
+    pid_busy[pid] = 1;
+    frames[pid].delete();
+    for (int i = 0; i < bytes; i++) frames[pid].push_back(8'h44);
+  endtask
+
+  function automatic logic [`DN_RXPKT_W-1:0] request_packet(int pid, int qpn, bit [7:0] opcode,
+                                                            bit [23:0] psn, bit duplicate);
+    logic [`DN_RXPKT_W-1:0] p;
+    p = '0;
+    p[`DN_RXPKT_PID] = pid;
+    p[`DN_RXPKT_CSLOT] = qpn + 3;
+    p[`DN_RXPKT_QPN] = qpn;
+    p[`DN_RXPKT_OPCODE] = opcode;
+    p[`DN_RXPKT_PSN] = psn;
+    p[`DN_RXPKT_CLASS] = duplicate ? `DN_RXC_DUP : `DN_RXC_NEW;
+    p[`DN_RXPKT_MSG_FIRST] = 1;
+    p[`DN_RXPKT_MSG_LAST] = 1;
+    return p;
+  endfunction
+
+  // memory model value at a virtual address of the atomic region
+  function automatic bit [63:0] read64(bit [63:0] va);
+    bit [63:0] value;
+    for (int i = 0; i < 8; i++) value[8*i+:8] = memory[translate(va)+i];
+    return value;
+  endfunction
+
+  function automatic void write64(bit [63:0] va, bit [63:0] value);
+    for (int i = 0; i < 8; i++) memory[translate(va)+i] = value[8*i+:8];
+  endfunction
+
+  function automatic void expect64(bit [63:0] va, bit [63:0] value);
+    for (int i = 0; i < 8; i++) expected[translate(va)+i] = value[8*i+:8];
+  endfunction
+
+  task automatic atomic_request(int qpn, bit [7:0] opcode, bit [23:0] psn, int rre, bit [63:0] va,
+                                bit [63:0] compare, bit [63:0] swap_add, bit [63:0] result,
+                                bit any_result = 0, bit duplicate = 0);
+    logic [`DN_RXPKT_W-1:0] p;
+    int pid;
+    new_pid(pid, 90);
+    p = request_packet(pid, qpn, opcode, psn, duplicate);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = ATOMIC_RKEY;
+    p[`DN_RXPKT_ATOMIC_CMP] = compare;
+    p[`DN_RXPKT_ATOMIC_SWAP] = swap_add;
+    p[`DN_RXPKT_RRE_INDEX] = duplicate ? 4'd0 : rre[3:0];
+    offer(p, !duplicate, `DN_RSPK_ATOMIC, rre[3:0], result, any_result);
+  endtask
+
+  function automatic void expect_duplicate(int qpn, bit [2:0] kind, bit [23:0] psn, int rre,
+                                           bit [23:0] msn, bit [63:0] va, bit [31:0] len,
+                                           bit [31:0] rkey, bit [63:0] result);
+    job_t j;
+    j = '{default: 0};
+    j.mark = offered_of(qpn);
+    j.kind = kind;
+    j.psn = psn;
+    j.syndrome = 8'h1f;
+    j.msn = msn;
+    j.fields = 1;
+    j.va = va;
+    j.len = len;
+    j.rkey = rkey;
+    j.rre = rre;
+    j.result = result;
+    j.write_pid = -1;
+    expected_jobs[qpn].push_back(j);
+  endfunction
+
+  task automatic wait_jobs(int qpn);
+    for (int i = 0; i < 100000 && expected_jobs[qpn].size() != 0; i++) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Duplicates answered from the ring
+  // ==========================================================================
+  // A duplicate READ in the middle of its entry is answered from its PSN to
+  // the end of the entry, a duplicate atomic with the stored original value,
+  // and a duplicate that matches no entry is dropped without an answer.
+  task automatic duplicate_cases();
+    logic [`DN_RXPKT_W-1:0] p;
+    int pid;
+    bit [63:0] va;
+    bit [23:0] msn;
+    bit [63:0] target;
+
+    // a READ of 5,000 bytes, then a WRITE, then the READ again from PSN + 2
+    new_pid(pid, 80);
+    va = 64'h2_4000_0100;
+    p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h300, 0);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5003;
+    p[`DN_RXPKT_DMALEN] = 5000;
+    p[`DN_RXPKT_RRE_INDEX] = 3;
+    offer(p, 1, `DN_RSPK_READ, 4'd3);
+    msn = qp_msn[50] - 1;
+    write_message(50, 64'h1_5000_0000, 700, 0, 0);
+    wait_jobs(50);
+    new_pid(pid, 80);
+    p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h302, 1);
+    p[`DN_RXPKT_RADDR] = va + 2048;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5003;
+    p[`DN_RXPKT_DMALEN] = 5000 - 2048;
+    offer(p, 0, `DN_RSPK_READ, 4'd0);
+    expect_duplicate(50, `DN_RSPK_READ, 24'h302, 3, msn, va + 2048, 5000 - 2048, 32'h7700_5003,
+                     64'd0);
+    wait_jobs(50);
+
+    // a duplicate READ whose entry was reused is dropped
+    new_pid(pid, 80);
+    p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h280, 1);
+    offer(p, 0, `DN_RSPK_READ, 4'd0);
+
+`ifndef DN_NO_ATOMIC
+    // fetch and add, then its duplicate, then a compare and swap
+    target = 64'h0_3000_0040;
+    write64(target, 64'd100);
+    atomic_request(51, `DN_OP_FETCH_ADD, 24'h400, 0, target, 64'd0, 64'd5, 64'd100);
+    msn = qp_msn[51] - 1;
+    wait_jobs(51);
+    atomic_request(51, `DN_OP_FETCH_ADD, 24'h400, 0, target, 64'd0, 64'd5, 64'd100, 0, 1);
+    expect_duplicate(51, `DN_RSPK_ATOMIC, 24'h400, 0, msn, 64'd0, 32'd0, 32'd0, 64'd100);
+    atomic_request(51, `DN_OP_CMP_SWAP, 24'h401, 1, target, 64'd105, 64'd7, 64'd105);
+    expect64(target, 64'd7);
+`endif
+  endtask
+
+  // ==========================================================================
+  // Atomics of several QPs on one counter
+  // ==========================================================================
+  // Four QPs add 1 twice each to one counter while write responses are slow.
+  // The counter must end at 8 and the eight original values must be 0 to 7.
+  task automatic atomic_race();
+    bit [63:0] counter;
+    bit [ 7:0] seen;
+    counter = 64'h0_3000_0800;
+    write64(counter, 64'd0);
+    atomic_results.delete();
+    for (int round = 0; round < 2; round++) begin
+      for (int qpn = 52; qpn < 56; qpn++) begin
+        atomic_request(qpn, `DN_OP_FETCH_ADD, 24'h600 + round, round, counter, 64'd0, 64'd1, 64'd0,
+                       1);
+      end
+    end
+    drain();
+    expect64(counter, 64'd8);
+    seen = 0;
+    foreach (atomic_results[i]) begin
+      if (atomic_results[i] > 7 || seen[atomic_results[i]])
+        fail($sformatf("atomic original value %0d seen twice or out of range", atomic_results[i]));
+      else seen[atomic_results[i]] = 1;
+    end
+    if (seen != 8'hff) fail($sformatf("atomic original values %b, expected 0 to 7", seen));
+  endtask
+
+  // with atomics left out of the build an atomic is an invalid request
+  task automatic atomic_refused();
+    logic [`DN_RXPKT_W-1:0] p;
+    int pid;
+    new_pid(pid, 90);
+    p = request_packet(pid, 56, `DN_OP_FETCH_ADD, 24'h700, 0);
+    p[`DN_RXPKT_RADDR] = 64'h0_3000_0900;
+    p[`DN_RXPKT_RKEY] = ATOMIC_RKEY;
+    expect_error(56, `DN_CQS_REM_INV_REQ_ERR, 0, 8'd0);
+    offer(p, 0, `DN_RSPK_ATOMIC, 4'd0);
+    expect_nak(56, {3'b011, 5'd1}, 24'h700);
+    while (seen_errs < expected_errs) @(posedge clk);
+    qp_error_notice(56);
+  endtask
+
+  // ==========================================================================
+  // Shared receive queue
+  // ==========================================================================
+  // Three QPs take WQEs of one SRQ in the order the commit stage hands them
+  // out, and each completion names its SRQ index and the SRQ.
+  task automatic srq_case();
+    int srq_next;
+    int used[int];
+    @(negedge clk);
+    cmd_valid <= 1;
+    cmd_data <= '0;
+    cmd_data[`DN_CMD_OP] <= `DN_CMD_SRQ_CREATE;
+    cmd_data[`DN_CMD_ARG0] <= SRQN;
+    cmd_data[`DN_CMD_ARG1] <= SRQ_BASE[31:0];
+    cmd_data[`DN_CMD_ARG2] <= SRQ_BASE[63:32];
+    cmd_data[`DN_CMD_ARG3] <= SRQ_LOG;
+    @(negedge clk);
+    cmd_valid <= 0;
+    srq_next = 0;
+    for (int m = 0; m < 30; m++) begin
+      int qpn;
+      int length;
+      rwqe_t w;
+      qpn = 60 + rng.below(3);
+      length = rng.range(0, 3000);
+      w = random_rwqe(qpn, 300 + m, length, rng.range(0, 100));
+      send_message(qpn, w, length, rng.percent(30), srq_next, 1, 1);
+      srq_next++;
+    end
+    drain();
+    for (int qpn = 60; qpn < 63; qpn++) begin
+      int last;
+      last = -1;
+      for (int i = 0; i < srq_indices[qpn].size(); i++) begin
+        if (srq_indices[qpn][i] <= last)
+          fail($sformatf("QP %0d SRQ completions out of SRQ order", qpn));
+        if (used.exists(srq_indices[qpn][i]))
+          fail($sformatf("SRQ index %0d completed twice", srq_indices[qpn][i]));
+        used[srq_indices[qpn][i]] = 1;
+        last = srq_indices[qpn][i];
+      end
+    end
+    if (used.size() != srq_next)
+      fail($sformatf("%0d SRQ completions, expected %0d", used.size(), srq_next));
+  endtask
+
+  // ==========================================================================
+  // QP error with work parked
+  // ==========================================================================
+  // QP 70's SEND waits on a key that never resolves, with more of its packets
+  // parked behind it. The error notice drops them all and releases their pins,
+  // while QP 71 keeps going.
+  task automatic qperr_case();
+    rwqe_t w;
+    int index;
+    int early;
+    slow_key_retries = 0;
+    slow_key_limit = 1 << 30;
+    w = random_rwqe(70, 5, 600, 0);
+    for (int k = 0; k < w.count; k++) w.key[k] = SLOW_LKEY;
+    index = next_index(70);
+    send_message(70, w, 600, 0, index, 0);
+    for (int i = 0; i < 3; i++) begin
+      logic [`DN_RXPKT_W-1:0] p;
+      int pid;
+      new_pid(pid, 300);
+      p = request_packet(pid, 70, `DN_OP_WRITE_ONLY, 24'h201 + i, 0);
+      p[`DN_RXPKT_PAYLOAD_OFF] = 60;
+      p[`DN_RXPKT_PAYLOAD_LEN] = 200;
+      p[`DN_RXPKT_RADDR] = 64'h1_7000_0000 + i * 4096;
+      p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+      offer(p, 0, `DN_RSPK_ACK, 0);
+    end
+    write_message(71, 64'h1_7100_0000, 3000, 0, 0);
+    repeat (400) @(posedge clk);
+    early = released_of(70);
+    if (early != 0) fail($sformatf("QP 70: %0d packets released before the error", early));
+    qp_error_notice(70);
+    drain();
+    if (released_of(70) != 4)
+      fail($sformatf("QP 70: %0d of 4 parked packets released after the error", released_of(70)));
+    slow_key_limit = 0;
+  endtask
+
   // reset in mid-traffic, and a request in the first cycle after it
   task automatic reset_case(int seed);
     logic [`DN_RXPKT_W-1:0] p;
@@ -999,17 +1470,25 @@ module tb;
 
     // models start again empty
     expected.delete();
+    expected_qpn.delete();
+    either.delete();
     expected_jobs.delete();
     expected_cpl_list.delete();
     expected_err_list.delete();
-    issued_at_release.delete();
+    issued_at_pid.delete();
+    pid_qpn.delete();
+    qp_offered.delete();
+    qp_released.delete();
+    qp_msn.delete();
+    atomic_results.delete();
+    srq_indices.delete();
     message_done_mark.delete();
+    message_done_qpn.delete();
     pid_busy.delete();
     release_order.delete();
     released = 0;
     sent_requests = 0;
     issued_count = 0;
-    expected_job_count = 0;
     expected_cpls = 0;
     expected_errs = 0;
     seen_jobs = 0;
@@ -1038,14 +1517,22 @@ module tb;
     p[`DN_RXPKT_RKEY] = GOOD_RKEY;
     p[`DN_RXPKT_MSG_FIRST] = 1;
     p[`DN_RXPKT_MSG_LAST] = 1;
+    // a request offered from the first cycle after reset is taken in the
+    // first cycle after initialization and not before
+    pid_qpn[pid] = 2;
     rst <= 0;
     rxreq_valid <= 1;
     rxreq_data <= p;
     @(posedge clk);
-    if (!rxreq_ready) fail("request not taken in the first cycle after reset");
+    while (!init_done) begin
+      if (rxreq_ready) fail("request taken during initialization");
+      @(posedge clk);
+    end
+    if (!rxreq_ready) fail("request not taken in the first cycle after initialization");
     while (!rxreq_ready) @(posedge clk);
     rxreq_valid <= 0;
     sent_requests++;
+    qp_offered[2] = 1;
     pins++;
     mixed_traffic(30, 700);
     drain();
@@ -1063,10 +1550,13 @@ module tb;
     rspev_valid = 0;
     qperr_valid = 0;
     qperr_data = '0;
+    cmd_valid = 0;
+    cmd_data = '0;
     rst = 1;
     repeat (5) @(posedge clk);
     rst <= 0;
     @(posedge clk);
+    while (!init_done) @(posedge clk);
 
     phase_start = errors;
     mixed_traffic(MESSAGES, 0);
@@ -1089,6 +1579,32 @@ module tb;
     end
 
     phase_start = errors;
+    duplicate_cases();
+    drain();
+    check_phase("duplicates from the ring");
+    $display("phase duplicates from the ring: %0d errors", errors - phase_start);
+
+    phase_start = errors;
+`ifndef DN_NO_ATOMIC
+    atomic_race();
+`else
+    atomic_refused();
+    drain();
+`endif
+    check_phase("atomics on one address");
+    $display("phase atomics on one address: %0d errors", errors - phase_start);
+
+    phase_start = errors;
+    srq_case();
+    check_phase("shared receive queue");
+    $display("phase shared receive queue: %0d errors", errors - phase_start);
+
+    phase_start = errors;
+    qperr_case();
+    check_phase("QP error with parked work");
+    $display("phase QP error with parked work: %0d errors", errors - phase_start);
+
+    phase_start = errors;
     reset_case(int'(seed));
     check_phase("reset");
     $display("phase reset: %0d errors", errors - phase_start);
@@ -1101,10 +1617,10 @@ module tb;
   initial begin
     #(CLOCK_NS * 1000000);
     $error(
-        "timeout: %0d of %0d released, step %0d, writer busy %0b beat %0d of %0d, rows valid %0b credit %0d",
-        released, sent_requests, u_dut.u_place.step_reg, u_dut.u_write.busy_reg,
-        u_dut.u_write.beat_reg, u_dut.u_write.beats_reg, u_dut.u_write.row_valid,
-        u_dut.u_write.credit_reg);
+        "timeout: %0d of %0d released, lane steps %0d %0d %0d %0d, writer busy %0b beat %0d of %0d, %0d jobs left",
+        released, sent_requests, u_dut.g_lane[0].u_place.step_reg, u_dut.g_lane[1].u_place.step_reg,
+        u_dut.g_lane[2].u_place.step_reg, u_dut.g_lane[3].u_place.step_reg, u_dut.u_write.busy_reg,
+        u_dut.u_write.beat_reg, u_dut.u_write.beats_reg, jobs_left());
     $finish;
   end
 

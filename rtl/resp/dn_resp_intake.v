@@ -1,0 +1,397 @@
+// ----------------------------------------------------------------------------
+// dn_resp_intake.v
+// Per-QP park list of committed work and lane binding
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_resp_intake #(
+    parameter LANES  = 4,
+    parameter LANE_W = 2,
+    parameter DROPS  = 8
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+    input  wire run,
+
+    // committed requests and response events
+    input  wire                   s_rxreq_valid,
+    output wire                   s_rxreq_ready,
+    input  wire [`DN_RXPKT_W-1:0] s_rxreq_data,
+    input  wire                   s_rspev_valid,
+    output wire                   s_rspev_ready,
+    // bits above the ring index are spare
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_RSPEV_W-1:0] s_rspev_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // head packets to idle lanes; the data is shared, the valid is per lane
+    output wire [      LANES-1:0] m_packet_valid,
+    output wire [`DN_RXPKT_W-1:0] m_packet_data,
+    output wire                   m_packet_event_only,
+    output wire                   m_packet_event_valid,
+    output wire [`DN_RSPEV_W-1:0] m_packet_event,
+
+    // released head of a lane's QP
+    input wire                   release_valid,
+    input wire [     LANE_W-1:0] release_lane,
+    input wire [`DN_CSLOT_W-1:0] release_cslot,
+
+    // whether a slot still has parked work or a lane
+    input  wire [DROPS*`DN_CSLOT_W-1:0] query_cslot,
+    output wire [            DROPS-1:0] query_active
+);
+
+  // ==========================================================================
+  // Sizes and record layout
+  // ==========================================================================
+  // A parked record is the packet's used fields and the event merged with it.
+  // An event with no packet of its own parks alone, with its QP, slot and
+  // ring index in the packet fields.
+  localparam PACKET_USED = 468;
+  localparam EVENT_USED = 59;
+  localparam RECORD_W = 2 + EVENT_USED + PACKET_USED;
+  localparam ENTRIES = `DN_RX_CELLS;
+  localparam KEYS = `DN_CSLOTS;
+
+  localparam LANE_FREE = 2'd0;
+  localparam LANE_WANT = 2'd1;
+  localparam LANE_WAIT = 2'd2;
+  localparam LANE_BUSY = 2'd3;
+
+  // ==========================================================================
+  // Request held for its event
+  // ==========================================================================
+  // The commit stage sends a request and then its event from one queue, so
+  // an event of the held request's QP that arrives before anything else
+  // belongs with it. Anything else arriving means no event is coming.
+  reg hold_valid_reg;
+  reg hold_aged_reg;
+  reg [`DN_RXPKT_W-1:0] hold_packet_reg;
+  reg hold_event_valid_reg;
+  reg [EVENT_USED-1:0] hold_event_reg;
+
+  wire [EVENT_USED-1:0] event_fields = {
+    s_rspev_data[`DN_RSPEV_KIND],
+    s_rspev_data[`DN_RSPEV_PSN],
+    s_rspev_data[`DN_RSPEV_MSN],
+    s_rspev_data[`DN_RSPEV_SYNDROME]
+  };
+  wire [2:0] event_kind = s_rspev_data[`DN_RSPEV_KIND];
+  wire event_job = (event_kind == `DN_RSPK_READ) | (event_kind == `DN_RSPK_ATOMIC);
+
+  wire park_ready;
+  wire park_init;
+  wire merge = run & hold_valid_reg & ~hold_event_valid_reg & s_rspev_valid &
+               (s_rspev_data[`DN_RSPEV_QPN] == hold_packet_reg[`DN_RXPKT_QPN]);
+  wire hold_push = hold_valid_reg & park_ready &
+                   (hold_event_valid_reg | merge | hold_aged_reg | s_rxreq_valid |
+                    s_rspev_valid);
+
+  // an unmerged READ or atomic event adds nothing its request does not carry
+  wire alone = s_rspev_valid & ~merge & ~hold_valid_reg;
+  wire alone_push = run & alone & ~event_job & park_ready;
+
+  // a waiting event is older than any request behind it
+  assign s_rxreq_ready = run & (~hold_valid_reg | hold_push) & ~(s_rspev_valid & ~merge);
+  assign s_rspev_ready = run & (merge | (alone & (event_job | park_ready)));
+
+  wire request_take = s_rxreq_valid & s_rxreq_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg       <= 1'b0;
+      hold_aged_reg        <= 1'b0;
+      hold_event_valid_reg <= 1'b0;
+    end else begin
+      if (request_take) begin
+        hold_valid_reg       <= 1'b1;
+        hold_aged_reg        <= 1'b0;
+        hold_event_valid_reg <= 1'b0;
+      end else if (hold_push) begin
+        hold_valid_reg <= 1'b0;
+      end else begin
+        hold_aged_reg <= hold_valid_reg;
+        if (merge) begin
+          hold_event_valid_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_take) begin
+      hold_packet_reg <= s_rxreq_data;
+    end
+    if (merge) begin
+      hold_event_reg <= event_fields;
+    end
+  end
+
+  // ==========================================================================
+  // Park list keyed by cache slot
+  // ==========================================================================
+  reg [`DN_RXPKT_W-1:0] alone_packet;
+
+  always @* begin
+    alone_packet                      = {`DN_RXPKT_W{1'b0}};
+    alone_packet[`DN_RXPKT_QPN]       = s_rspev_data[`DN_RSPEV_QPN];
+    alone_packet[`DN_RXPKT_CSLOT]     = s_rspev_data[`DN_RSPEV_CSLOT];
+    alone_packet[`DN_RXPKT_RRE_INDEX] = s_rspev_data[`DN_RSPEV_RRE_INDEX];
+  end
+
+  wire push = hold_push | alone_push;
+  // bits above the message offset are spare and are not parked
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_RXPKT_W-1:0] push_packet = hold_push ? hold_packet_reg : alone_packet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`DN_CSLOT_W-1:0] push_key = push_packet[`DN_RXPKT_CSLOT];
+  wire push_event_valid = hold_push ? (hold_event_valid_reg | merge) : 1'b1;
+  wire [ EVENT_USED-1:0] push_event = (hold_push & hold_event_valid_reg) ? hold_event_reg
+                                                                         : event_fields;
+  wire [RECORD_W-1:0] push_record = {
+    ~hold_push, push_event_valid, push_event, push_packet[PACKET_USED-1:0]
+  };
+
+  wire head_valid;
+  wire [`DN_CSLOT_W-1:0] head_key;
+  wire head_rsp_valid;
+  wire head_rsp_empty;
+  wire [RECORD_W-1:0] head_rsp_data;
+
+  dn_park #(
+      .KEYS   (KEYS),
+      .ENTRIES(ENTRIES),
+      .WIDTH  (RECORD_W)
+  ) u_park (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (park_init),
+      .s_valid       (push),
+      .s_ready       (park_ready),
+      .s_key         (push_key),
+      .s_data        (push_record),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_entry       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .head_valid    (head_valid),
+      .head_key      (head_key),
+      .head_rsp_valid(head_rsp_valid),
+      .head_rsp_empty(head_rsp_empty),
+      .head_rsp_data (head_rsp_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .head_rsp_entry(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .pop_valid     (release_valid),
+      .pop_key       (release_cslot),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .free_count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  assign init_done = park_init;
+
+  // ==========================================================================
+  // Slots with work, and slots waiting for a lane
+  // ==========================================================================
+  // A slot is active from the push that finds it idle until a lane finds its
+  // list empty, and while active it is either waiting here or bound to one
+  // lane, so one QP's packets are placed by one lane at a time.
+  reg  [       KEYS-1:0] active_reg;
+  wire                   unbind;
+  wire [`DN_CSLOT_W-1:0] unbind_key;
+  wire                   wake = push & ~active_reg[push_key];
+  wire                   wake_valid;
+  wire [`DN_CSLOT_W-1:0] wake_key;
+  wire                   wake_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      active_reg <= {KEYS{1'b0}};
+    end else begin
+      if (unbind) begin
+        active_reg[unbind_key] <= 1'b0;
+      end
+      if (wake) begin
+        active_reg[push_key] <= 1'b1;
+      end
+    end
+  end
+
+  dn_fifo #(
+      .WIDTH(`DN_CSLOT_W),
+      .DEPTH(ENTRIES)
+  ) u_wake_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wake),
+      // every waiting slot has a parked entry, so the queue cannot overflow
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (push_key),
+      .m_valid(wake_valid),
+      .m_ready(wake_take),
+      .m_data (wake_key),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  genvar query;
+  generate
+    for (query = 0; query < DROPS; query = query + 1) begin : g_query
+      assign query_active[query] = active_reg[query_cslot[query*`DN_CSLOT_W+:`DN_CSLOT_W]];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Lanes: binding, head lookups and answers
+  // ==========================================================================
+  reg     [    2*LANES-1:0] lane_state_reg;
+  reg     [`DN_CSLOT_W-1:0] lane_key_reg   [0:LANES-1];
+  reg     [      LANES-1:0] pushed_reg;
+  reg     [      LANES-1:0] lane_free;
+  reg     [      LANES-1:0] lane_want;
+  reg     [      LANES-1:0] push_hit;
+  reg     [      LANES-1:0] bind_first;
+  reg                       bind_found;
+  integer                   lane;
+
+  always @* begin
+    bind_first = {LANES{1'b0}};
+    bind_found = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_free[lane] = (lane_state_reg[2*lane+:2] == LANE_FREE);
+      lane_want[lane] = (lane_state_reg[2*lane+:2] == LANE_WANT);
+      push_hit[lane]  = push & (lane_key_reg[lane] == push_key);
+      if (lane_free[lane] && !bind_found) begin
+        bind_first[lane] = 1'b1;
+        bind_found       = 1'b1;
+      end
+    end
+  end
+
+  assign wake_take = wake_valid & bind_found;
+
+  // one head lookup a cycle, answered two cycles later
+  wire [ LANES-1:0] lookup_grant;
+  wire [LANE_W-1:0] lookup_lane;
+  wire              lookup_any;
+
+  dn_rr_arb #(
+      .N(LANES)
+  ) u_lookup_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (lane_want),
+      .advance    (1'b1),
+      .grant      (lookup_grant),
+      .grant_index(lookup_lane),
+      .grant_valid(lookup_any)
+  );
+
+  assign head_valid = lookup_any & park_init;
+  assign head_key   = lane_key_reg[lookup_lane];
+
+  reg              lookup_1_reg;
+  reg              lookup_2_reg;
+  reg [LANE_W-1:0] lookup_lane_1_reg;
+  reg [LANE_W-1:0] lookup_lane_2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lookup_1_reg <= 1'b0;
+      lookup_2_reg <= 1'b0;
+    end else begin
+      lookup_1_reg <= head_valid;
+      lookup_2_reg <= lookup_1_reg;
+    end
+    lookup_lane_1_reg <= lookup_lane;
+    lookup_lane_2_reg <= lookup_lane_1_reg;
+  end
+
+  wire answer = lookup_2_reg & head_rsp_valid;
+  wire [LANE_W-1:0] answer_lane = lookup_lane_2_reg;
+  wire answer_pushed = pushed_reg[answer_lane] | push_hit[answer_lane];
+  wire answer_deliver = answer & ~head_rsp_empty;
+
+  // an empty answer releases the slot unless a push reached it meanwhile
+  assign unbind     = answer & head_rsp_empty & ~answer_pushed;
+  assign unbind_key = lane_key_reg[answer_lane];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lane_state_reg <= {(2 * LANES) {1'b0}};
+      pushed_reg     <= {LANES{1'b0}};
+    end else begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (head_valid && lookup_grant[lane]) begin
+          lane_state_reg[2*lane+:2] <= LANE_WAIT;
+          pushed_reg[lane]          <= push_hit[lane];
+        end else begin
+          pushed_reg[lane] <= pushed_reg[lane] | push_hit[lane];
+        end
+        if (wake_take && bind_first[lane]) begin
+          lane_state_reg[2*lane+:2] <= LANE_WANT;
+        end
+        if (answer && answer_lane == lane[LANE_W-1:0]) begin
+          lane_state_reg[2*lane+:2] <= answer_deliver ? LANE_BUSY :
+                                       answer_pushed ? LANE_WANT : LANE_FREE;
+        end
+        if (release_valid && release_lane == lane[LANE_W-1:0]) begin
+          lane_state_reg[2*lane+:2] <= LANE_WANT;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (wake_take && bind_first[lane]) begin
+        lane_key_reg[lane] <= wake_key;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Head packet to its lane
+  // ==========================================================================
+  wire [`DN_RXPKT_W-1:0] head_packet = {
+    {(`DN_RXPKT_W - PACKET_USED) {1'b0}}, head_rsp_data[PACKET_USED-1:0]
+  };
+  wire [EVENT_USED-1:0] head_event = head_rsp_data[PACKET_USED+:EVENT_USED];
+  reg [`DN_RSPEV_W-1:0] head_event_full;
+
+  always @* begin
+    head_event_full = {`DN_RSPEV_W{1'b0}};
+    head_event_full[`DN_RSPEV_QPN] = head_packet[`DN_RXPKT_QPN];
+    head_event_full[`DN_RSPEV_CSLOT] = head_packet[`DN_RXPKT_CSLOT];
+    head_event_full[`DN_RSPEV_RRE_INDEX] = head_packet[`DN_RXPKT_RRE_INDEX];
+    {head_event_full[`DN_RSPEV_KIND], head_event_full[`DN_RSPEV_PSN],
+     head_event_full[`DN_RSPEV_MSN], head_event_full[`DN_RSPEV_SYNDROME]} = head_event;
+  end
+
+  genvar deliver;
+  generate
+    for (deliver = 0; deliver < LANES; deliver = deliver + 1) begin : g_deliver
+      assign m_packet_valid[deliver] = answer_deliver && (answer_lane == deliver);
+    end
+  endgenerate
+
+  assign m_packet_data        = head_packet;
+  assign m_packet_event_only  = head_rsp_data[RECORD_W-1];
+  assign m_packet_event_valid = head_rsp_data[RECORD_W-2];
+  assign m_packet_event       = head_event_full;
+
+endmodule
