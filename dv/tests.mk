@@ -120,6 +120,10 @@ resp_park.seeds             := 1
 resp_park.dut               := dn_resp
 resp_park.plusargs          := +park
 
+UNIT_TESTS                  += resp_no_atomic
+resp_no_atomic.seeds        := 1
+resp_no_atomic.dut          := dn_resp
+
 UNIT_TESTS                  += rxp
 rxp.seeds                   := 1 2 3
 rxp.dut                     := dn_rxp

@@ -629,6 +629,8 @@ module dn_rnic #(
   // ==========================================================================
   // Transmit scheduler and payload buffer
   // ==========================================================================
+  wire [`DN_NUM_CLASS:0] class_room;
+
   dn_sched u_sched (
       .clk              (clk),
       .rst              (rst),
@@ -688,7 +690,8 @@ module dn_rnic #(
       .s_alloc_rsp_data (alloc_rsp_data),
       .m_dfree_valid    (dfree_valid),
       .m_dfree_ready    (dfree_ready),
-      .m_dfree_data     (dfree_data)
+      .m_dfree_data     (dfree_data),
+      .class_room       (class_room)
   );
 
   dn_pbuf u_pbuf (
@@ -712,7 +715,8 @@ module dn_rnic #(
       .m_alloc_rsp_data(alloc_rsp_data),
       .s_dfree_valid   (dfree_valid),
       .s_dfree_ready   (dfree_ready),
-      .s_dfree_data    (dfree_data)
+      .s_dfree_data    (dfree_data),
+      .class_room      (class_room)
   );
 
   // ==========================================================================

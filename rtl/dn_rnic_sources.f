@@ -53,11 +53,13 @@ rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_window.v
 rtl/resp/dn_resp.v
 rtl/resp/dn_resp_atomic.v
+rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_intake.v
 rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_release.v
 rtl/resp/dn_resp_ring.v
+rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_write.v
 rtl/rel/dn_rel.v

@@ -227,15 +227,15 @@ module dn_build_hdr (
   wire    [PIECES*PIECE_W-1:0] a_pieces = a_pkt_reg[`DN_PKT_PIECES];
   reg     [              23:0] a_piece_rows;
   reg     [              31:0] a_piece_end;
-  reg     [              13:0] a_piece_stop;
+  reg     [              12:0] a_piece_stop;
   integer                      p;
 
   always @* begin
     a_piece_rows = 24'd0;
     a_piece_end  = 32'd0;
-    a_piece_stop = 14'd0;
+    a_piece_stop = 13'd0;
     for (p = 0; p < PIECES; p = p + 1) begin
-      a_piece_stop         = {7'd0, a_pieces[p*PIECE_W+6+:7]} + {1'b0, a_pieces[p*PIECE_W+13+:13]};
+      a_piece_stop         = {6'd0, a_pieces[p*PIECE_W+6+:7]} + a_pieces[p*PIECE_W+13+:13];
       a_piece_rows[p*6+:6] = a_piece_stop[12:7] + {5'd0, |a_piece_stop[6:0]};
       a_piece_end[p*8+:8]  = {1'b0, a_piece_stop[6:0] - 7'd1} + 8'd1;
     end

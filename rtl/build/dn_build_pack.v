@@ -62,6 +62,7 @@ module dn_build_pack (
     input [LANES-1:0] lanes;
     integer i;
     begin
+      expand_lanes = {DATA_W{1'b0}};
       for (i = 0; i < LANES; i = i + 1) begin
         expand_lanes[i*8+:8] = {8{lanes[i]}};
       end
@@ -122,7 +123,7 @@ module dn_build_pack (
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       current_lanes[lane] = (lane >= i2_fill_reg) & (lane < fill_end);
-      carry_lanes[lane]   = (lane + LANES < fill_end);
+      carry_lanes[lane]   = ($unsigned(lane + LANES) < fill_end);
     end
   end
 

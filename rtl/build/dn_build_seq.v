@@ -163,7 +163,10 @@ module dn_build_seq #(
   wire [           5:0] follow_row = last_row ? next_row0 : packet_row + 6'd1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           4:0] cell_index = packet_row[5:1];
-  wire [`DN_CELL_W-1:0] read_cell = s_frame_cells[cell_index*`DN_CELL_W+:`DN_CELL_W];
+
+  // Padded to every value of the cell index, so no select runs past the end
+  wire [32*`DN_CELL_W-1:0] frame_cells_padded = {{(32 * `DN_CELL_W - 162) {1'b0}}, s_frame_cells};
+  wire [`DN_CELL_W-1:0] read_cell = frame_cells_padded[cell_index*`DN_CELL_W+:`DN_CELL_W];
   wire                  cell_leaves = final_row | (follow_row[5:1] != cell_index);
 
   assign m_pbrd_valid = issue & row_phase & ~rst;

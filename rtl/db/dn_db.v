@@ -123,7 +123,10 @@ module dn_db (
   assign dbell_kind    = s_dbell_data[`DN_DBELL_KIND];
   assign dbell_sq      = (dbell_kind == `DN_DBK_SQ);
   assign dbell_rq      = (dbell_kind == `DN_DBK_RQ) || (dbell_kind == `DN_DBK_SRQ);
-  assign s_dbell_ready = dbell_sq ? sq_ready : dbell_rq ? rq_ready : (init_done & ~rst);
+  // The kind is decoded only under valid, because the data is not held
+  // known while the channel is idle.
+  assign s_dbell_ready = s_dbell_valid & (dbell_sq ? sq_ready : dbell_rq ? rq_ready :
+                                          (init_done & ~rst));
 
   // ==========================================================================
   // Send queues and active bits

@@ -116,7 +116,15 @@ module dn_dma_rd (
   wire [CLASSES-1:0] class_pop;
   wire [CLASSES*`DN_PRDREQ_W-1:0] class_head;
 
-  assign s_prd_ready = enable & ~rst & (prd_class < CLASSES) & class_in_ready[prd_class];
+  // Class vectors padded to every value of a 4-bit class number
+  localparam CLASS_SPAN = 16;
+
+  wire [CLASS_SPAN-1:0] class_in_ready_padded = {{(CLASS_SPAN - CLASSES) {1'b0}}, class_in_ready};
+
+  // The class is decoded only under valid, because the data is not held
+  // known while the channel is idle.
+  assign s_prd_ready = s_prd_valid & enable & ~rst & (prd_class < CLASSES) &
+                       class_in_ready_padded[prd_class];
 
   genvar c;
   generate
@@ -229,7 +237,10 @@ module dn_dma_rd (
   wire [3:0] pay_class = resp_ready ? `DN_CLASS_RESP : {1'b0, class_index};
   // class and spare bits are not part of the address phase
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`DN_PRDREQ_W-1:0] pay_req = class_head[pay_class*`DN_PRDREQ_W+:`DN_PRDREQ_W];
+  wire [CLASS_SPAN*`DN_PRDREQ_W-1:0] class_head_padded = {
+    {((CLASS_SPAN - CLASSES) * `DN_PRDREQ_W) {1'b0}}, class_head
+  };
+  wire [`DN_PRDREQ_W-1:0] pay_req = class_head_padded[pay_class*`DN_PRDREQ_W+:`DN_PRDREQ_W];
   /* verilator lint_on UNUSEDSIGNAL */
   // spare bits of the request
   /* verilator lint_off UNUSEDSIGNAL */

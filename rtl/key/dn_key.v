@@ -153,7 +153,7 @@ module dn_key (
   // ==========================================================================
   reg [1:0] inv_state_reg;
   reg mtt_hold_valid_reg;
-  wire               accept_enable = init_done_reg & (inv_state_reg == INV_IDLE) &
+  wire               accept_enable = ~rst & init_done_reg & (inv_state_reg == INV_IDLE) &
                                      ~mpt_install_valid & ~mtt_hold_valid_reg;
 
   wire        [ 3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid} &

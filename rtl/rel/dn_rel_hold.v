@@ -167,7 +167,8 @@ module dn_rel_hold #(
   end
 
   wire                 found = head_wait & (|fail_match);
-  wire                 slot_failed = failed_reg[head_cslot];
+  wire [(1 << CW)-1:0] failed_padded = {{((1 << CW) - `DN_CSLOTS) {1'b0}}, failed_reg};
+  wire                 slot_failed = failed_padded[head_cslot];
 
   // ==========================================================================
   // Release: RETIRE with the completion, then the credit

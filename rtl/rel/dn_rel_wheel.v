@@ -58,7 +58,8 @@ module dn_rel_wheel #(
 
   wire walk_idle = (walk_state_reg == WALK_IDLE);
   wire detach = walk_idle & (due_reg != {(BW + 1) {1'b0}});
-  wire insert = insert_valid & ~member_reg[insert_slot];
+  wire [(1 << SW)-1:0] member_padded = {{((1 << SW) - SLOTS) {1'b0}}, member_reg};
+  wire insert = insert_valid & ~member_padded[insert_slot];
   wire fire = m_fire_valid & m_fire_ready;
 
   // A bucket is taken whole when it comes round, so slots put back into it

@@ -697,8 +697,8 @@ module dn_side
   // ==========================================================================
   // From the second cycle of a reset every valid and ready output is low, as
   // outputs are registered behind the synchronous reset. After rst falls no
-  // port accepts or issues a transfer until the register port first accepts,
-  // or until the initialization bound has passed, when a waiting access is an
+  // port accepts or issues a transfer before the register port opens, or
+  // before the initialization bound has passed, when a waiting access is an
   // error.
   logic            in_init;
   int unsigned     init_cycles;
@@ -735,9 +735,13 @@ module dn_side
                              s_axis_rx_tready))
   else $error("%s: a valid or ready output is high during reset", name);
 
+  // The cycle in which the register port opens is the first one after
+  // initialization, and every port may act in it.
   a_init_quiet :
   assert property (@(posedge clk) disable iff (rst)
-                   in_init |-> !(axi_awvalid || axi_wvalid || axi_arvalid ||
+                   in_init && !(axil_awready === 1'b1 || axil_wready === 1'b1 ||
+                                axil_arready === 1'b1)
+                   |-> !(axi_awvalid || axi_wvalid || axi_arvalid ||
                                  m_axis_tx_tvalid || s_axis_rx_tready))
   else $error("%s: a port is active before initialization ends", name);
 
