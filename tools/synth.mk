@@ -15,9 +15,9 @@ SYNTH_SCRIPT         := $(abspath tools/synth.tcl)
 SYNTH_RUN            =  SYNTH_LIBS='$(SYNTH_LIBS)' \
                         SYNTH_LEFS='$(SYNTH_LEFS)' \
                         SYNTH_DEFINES='$(SYNTH_DEFINES)' \
-                        SYNTH_INCLUDES='$(SYNTH_INCLUDES)' \
                         SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
                         SYNTH_RESET='$(SYNTH_RESET)' \
+                        SYNTH_TIE_CELLS='$(SYNTH_TIE_CELLS)' \
                         SYNTH_MEMORY_LIMIT='$(SYNTH_MEMORY_LIMIT)' \
                         $(SYNTH_TOOL) \
                         --run-record run.json \

@@ -2,12 +2,13 @@
 # synth.tcl
 # Synthesis of one top with gatesyn
 # -----------------------------------------------------------------------------
+
 lassign $argv top file_list sdc_file out_dir threads
 
 # =============================================================================
 # File list
 # =============================================================================
-# Reads -f, +incdir+ and +define+ lines, with paths from the run folder
+# Reads -f, -v, +incdir+ and +define+ lines, with paths from the run folder
 proc read_file_list {list_file} {
     set channel [open $list_file r]
     set lines   [split [read $channel] "\n"]
@@ -20,6 +21,8 @@ proc read_file_list {list_file} {
         }
         if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
             read_file_list $nested
+        } elseif {[regexp {^-v\s+(\S+)$} $line -> library_file]} {
+            read_rtl -library_file $library_file
         } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
             foreach folder [split [string trimright $folders +] +] {
                 read_rtl -include $folder
@@ -51,7 +54,8 @@ foreach lef $env(SYNTH_LEFS) {
 foreach pattern $env(SYNTH_DONT_USE) {
     set_dont_use $pattern
 }
-set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+lassign $env(SYNTH_TIE_CELLS) high_cell high_pin low_cell low_pin
+set_tie_cells -high [list $high_cell $high_pin] -low [list $low_cell $low_pin]
 
 # =============================================================================
 # Design
@@ -59,9 +63,6 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_rtl -top $top -language 1364-2005 -ignore_assertions
 foreach name $env(SYNTH_DEFINES) {
     read_rtl -define $name
-}
-foreach folder $env(SYNTH_INCLUDES) {
-    read_rtl -include $folder
 }
 read_file_list $file_list
 
