@@ -3,7 +3,6 @@
 // RoCEv2 RC transport engine top level
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
-`include "dn_pbuf_if.vh"
 
 module dn_rnic #(
     parameter ATOMIC_EN     = `DN_ATOMIC_EN,

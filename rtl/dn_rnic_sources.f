@@ -1,6 +1,5 @@
 +incdir+rtl/include
 +incdir+rtl/common
-+incdir+rtl/pbuf
 +incdir+rtl/sched
 rtl/common/dn_ram_sp_tile.v
 rtl/common/dn_ram_rf_tile.v

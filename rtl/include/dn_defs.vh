@@ -57,7 +57,7 @@
 `define DN_CELLS            512
 `define DN_CELL_W           9
 `define DN_CELL_BYTES       256
-`define DN_PKT_MAX_CELLS    18
+`define DN_PKT_MAX_CELLS    20
 `define DN_RX_CELLS         256
 `define DN_RX_CELL_W        8
 `define DN_RX_PID_W         8
@@ -746,9 +746,9 @@
 `define DN_PKT_NUM_PIECES       398:396
 `define DN_PKT_PIECES           503:400
 `define DN_PKT_PIECE_W          26
-`define DN_PKT_CELLS            665:504
-`define DN_PKT_NUM_CELLS        670:666
-`define DN_PKT_GEN              678:671
+`define DN_PKT_CELLS            683:504
+`define DN_PKT_NUM_CELLS        688:684
+`define DN_PKT_GEN              696:689
 
 // An atomic acknowledge carries the original remote data in the swap field.
 
@@ -756,6 +756,21 @@
 `define DN_PIECE_ROW            5:0
 `define DN_PIECE_OFFSET         12:6
 `define DN_PIECE_LEN            25:13
+
+// cell request, scheduler to payload buffer
+`define DN_ALLOC_W              21
+`define DN_ALLOC_CELLS          4:0
+`define DN_ALLOC_CLASS          8:5
+`define DN_ALLOC_CSLOT          19:9
+`define DN_ALLOC_WITHDRAW       20
+
+// cell grant or refusal, payload buffer to scheduler
+`define DN_ALLOCRSP_W           201
+`define DN_ALLOCRSP_GRANT       0
+`define DN_ALLOCRSP_CSLOT       11:1
+`define DN_ALLOCRSP_CLASS       15:12
+`define DN_ALLOCRSP_COUNT       20:16
+`define DN_ALLOCRSP_CELLS       200:21
 
 // payload buffer row read, builder to payload buffer
 `define DN_PBRD_W               10

@@ -1,0 +1,219 @@
+// ----------------------------------------------------------------------------
+// dn_pbuf_chk.sv
+// Handshake, conservation and reserve checks of the payload buffer
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_pbuf_chk #(
+    parameter int CELLS         = `DN_CELLS,
+    parameter int CSLOTS        = `DN_CSLOTS,
+    parameter int CLASS_RESERVE = 16,
+    parameter int RESP_RESERVE  = 64,
+    parameter int RESP_LIMIT    = 192,
+    parameter int SKID_DEPTH    = 4
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic [     `DN_CFG_W-1:0] cfg,
+    input logic                      init_done,
+    input logic                      s_pbrd_valid,
+    input logic                      s_pbrd_ready,
+    input logic                      m_pbrd_rsp_valid,
+    input logic                      s_pbfree_valid,
+    input logic [    `DN_CELL_W-1:0] s_pbfree_data,
+    input logic                      s_alloc_valid,
+    input logic                      s_alloc_ready,
+    input logic [   `DN_ALLOC_W-1:0] s_alloc_data,
+    input logic                      m_alloc_rsp_valid,
+    input logic [`DN_ALLOCRSP_W-1:0] m_alloc_rsp_data,
+    input logic                      s_dfree_valid,
+    input logic                      s_dfree_ready,
+    input logic [    `DN_CELL_W-1:0] s_dfree_data,
+    input logic [               9:0] free_count,
+    input logic [               4:0] pop_left,
+    input logic [              10:0] used_class       [0:8],
+    input logic [              10:0] shared_used,
+    input logic [               2:0] skid_count       [0:1],
+    input logic                      skid_push        [0:1],
+    input logic                      skid_pop         [0:1]
+);
+
+  localparam int SHARED = CELLS - 8 * CLASS_RESERVE - RESP_RESERVE;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    s_alloc_valid && !s_alloc_ready |=> s_alloc_valid && $stable(
+      s_alloc_data
+  ));
+
+  a_dfree_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    s_dfree_valid && !s_dfree_ready |=> s_dfree_valid && $stable(
+      s_dfree_data
+  ));
+
+  a_ready_after_init :
+  assert property (@(posedge clk) !init_done |-> !s_alloc_ready && !s_dfree_ready && !s_pbrd_ready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |=> !m_alloc_rsp_valid && !m_pbrd_rsp_valid);
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (rst)
+    s_pbrd_valid && s_pbrd_ready |-> ##2 m_pbrd_rsp_valid);
+
+  a_read_no_extra :
+  assert property (@(posedge clk) disable iff (rst) m_pbrd_rsp_valid |-> $past(
+      s_pbrd_valid && s_pbrd_ready, 2
+  ));
+
+  a_return_after_init :
+  assert property (@(posedge clk) disable iff (rst) s_pbfree_valid |-> init_done);
+
+  a_class_known :
+  assert property (@(posedge clk) disable iff (rst)
+    s_alloc_valid |-> s_alloc_data[`DN_ALLOC_CLASS] <= `DN_CLASS_RESP);
+
+  a_request_size :
+  assert property (@(posedge clk) disable iff (rst)
+    s_alloc_valid && !s_alloc_data[`DN_ALLOC_WITHDRAW] |->
+      s_alloc_data[`DN_ALLOC_CELLS] >= 1 && s_alloc_data[`DN_ALLOC_CELLS] <= 18);
+
+  // ==========================================================================
+  // Row skid
+  // ==========================================================================
+  for (genvar b = 0; b < 2; b++) begin : g_skid
+    a_skid_no_overflow :
+    assert property (@(posedge clk) disable iff (rst)
+      skid_push[b] && !skid_pop[b] |-> int'(skid_count[b]) < SKID_DEPTH);
+  end
+
+  // ==========================================================================
+  // Cell accounting
+  // ==========================================================================
+  // An admitted cell is either out of the free list or still owed to its
+  // grant, so the free list and the admitted count add up to the whole buffer
+  // plus the owed cells.
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (rst || !init_done)
+    int'(free_count) + admitted_sum == CELLS + int'(pop_left));
+
+  int over_sum;
+  int admitted_sum;
+
+  always_comb begin
+    over_sum     = 0;
+    admitted_sum = 0;
+    for (int c = 0; c < 9; c++) admitted_sum += int'(used_class[c]);
+    for (int c = 0; c < 9; c++) begin
+      if (int'(used_class[c]) > ((c == 8) ? RESP_RESERVE : CLASS_RESERVE)) begin
+        over_sum += int'(used_class[c]) - ((c == 8) ? RESP_RESERVE : CLASS_RESERVE);
+      end
+    end
+  end
+
+  a_shared_count :
+  assert property (@(posedge clk) disable iff (rst) int'(shared_used) == over_sum);
+
+  a_reserves_intact :
+  assert property (@(posedge clk) disable iff (rst) over_sum <= SHARED);
+
+  logic [7:0][10:0] used_packed;
+
+  always_comb begin
+    for (int c = 0; c < 8; c++) used_packed[c] = used_class[c];
+  end
+
+  for (genvar c = 0; c < 8; c++) begin : g_class
+    a_class_limit_grow :
+    assert property (@(posedge clk) disable iff (rst) $stable(
+        cfg
+    ) && (used_packed[c] > $past(
+        used_packed[c]
+    )) |-> int'(used_packed[c]) <= int'(cfg[816+10*c+:10]));
+  end
+
+  a_resp_limit :
+  assert property (@(posedge clk) disable iff (rst) int'(used_class[8]) <= RESP_LIMIT);
+
+  // ==========================================================================
+  // Per-slot cap, tracked from grants and returns
+  // ==========================================================================
+  int  slot_cells   [CSLOTS];
+  int  cell_owner   [CELLS];
+  bit  cell_request [CELLS];
+  int  grant_slot;
+  int  grant_count;
+  bit  grant_request;
+
+  always_comb begin
+    grant_slot    = int'(m_alloc_rsp_data[`DN_ALLOCRSP_CSLOT]);
+    grant_count   = int'(m_alloc_rsp_data[`DN_ALLOCRSP_COUNT]);
+    grant_request = m_alloc_rsp_data[`DN_ALLOCRSP_CLASS] != `DN_CLASS_RESP;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int q = 0; q < CSLOTS; q++) slot_cells[q] <= 0;
+    end else begin
+      if (m_alloc_rsp_valid && m_alloc_rsp_data[`DN_ALLOCRSP_GRANT]) begin
+        for (int n = 0; n < grant_count; n++) begin
+          cell_owner[m_alloc_rsp_data[21+9*n+:9]]   <= grant_slot;
+          cell_request[m_alloc_rsp_data[21+9*n+:9]] <= grant_request;
+        end
+      end
+      for (int q = 0; q < CSLOTS; q++) begin
+        slot_cells[q] <= slot_cells[q] +
+            ((m_alloc_rsp_valid && m_alloc_rsp_data[`DN_ALLOCRSP_GRANT] && grant_request &&
+              grant_slot == q) ? grant_count : 0) -
+            ((s_pbfree_valid && cell_request[s_pbfree_data] && cell_owner[s_pbfree_data] == q) ? 1 : 0) -
+            ((s_dfree_valid && s_dfree_ready && cell_request[s_dfree_data] &&
+              cell_owner[s_dfree_data] == q) ? 1 : 0);
+      end
+    end
+  end
+
+  a_slot_cap :
+  assert property (@(posedge clk) disable iff (rst)
+    m_alloc_rsp_valid && m_alloc_rsp_data[`DN_ALLOCRSP_GRANT] && grant_request && $stable(
+      cfg
+  ) |-> slot_cells[grant_slot] + grant_count <= int'(cfg[`DN_CFG_QP_CELL_CAP]));
+
+endmodule
+
+bind dn_pbuf dn_pbuf_chk #(
+    .CELLS        (CELLS),
+    .CSLOTS       (CSLOTS),
+    .CLASS_RESERVE(CLASS_RESERVE),
+    .RESP_RESERVE (RESP_RESERVE),
+    .RESP_LIMIT   (RESP_LIMIT),
+    .SKID_DEPTH   (SKID_DEPTH)
+) u_pbuf_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .cfg              (cfg),
+    .init_done        (init_done),
+    .s_pbrd_valid     (s_pbrd_valid),
+    .s_pbrd_ready     (s_pbrd_ready),
+    .m_pbrd_rsp_valid (m_pbrd_rsp_valid),
+    .s_pbfree_valid   (s_pbfree_valid),
+    .s_pbfree_data    (s_pbfree_data),
+    .s_alloc_valid    (s_alloc_valid),
+    .s_alloc_ready    (s_alloc_ready),
+    .s_alloc_data     (s_alloc_data),
+    .m_alloc_rsp_valid(m_alloc_rsp_valid),
+    .m_alloc_rsp_data (m_alloc_rsp_data),
+    .s_dfree_valid    (s_dfree_valid),
+    .s_dfree_ready    (s_dfree_ready),
+    .s_dfree_data     (s_dfree_data),
+    .free_count       (u_admit.u_cell_alloc.free_count),
+    .pop_left         (u_admit.pop_left_reg),
+    .used_class       (u_admit.used_reg),
+    .shared_used      (u_admit.shared_reg),
+    .skid_count       (skid_count_reg),
+    .skid_push        (skid_push),
+    .skid_pop         (skid_pop)
+);

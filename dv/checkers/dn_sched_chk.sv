@@ -1,0 +1,180 @@
+// ----------------------------------------------------------------------------
+// dn_sched_chk.sv
+// Handshake and packet table checks of the scheduler
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_sched_chk #(
+    parameter int PT_ENTRIES = 64
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    init_done,
+    input logic                    s_wqev_valid,
+    input logic                    s_wqev_ready,
+    input logic [  `DN_WQEV_W-1:0] s_wqev_data,
+    input logic                    m_swrd_valid,
+    input logic                    m_swrd_ready,
+    input logic [ `DN_WSLOT_W-1:0] m_swrd_data,
+    input logic                    m_wfree_valid,
+    input logic                    m_wfree_ready,
+    input logic [ `DN_WFREE_W-1:0] m_wfree_data,
+    input logic                    m_skey_valid,
+    input logic                    m_skey_ready,
+    input logic [  `DN_KREQ_W-1:0] m_skey_data,
+    input logic                    m_prd_valid,
+    input logic                    m_prd_ready,
+    input logic [`DN_PRDREQ_W-1:0] m_prd_data,
+    input logic                    m_pkt_valid,
+    input logic                    m_pkt_ready,
+    input logic [   `DN_PKT_W-1:0] m_pkt_data,
+    input logic                    m_sctx_valid,
+    input logic                    m_sctx_ready,
+    input logic [`DN_CTXREQ_W-1:0] m_sctx_data,
+    input logic                    m_wpsn_valid,
+    input logic                    m_wpsn_ready,
+    input logic [  `DN_WPSN_W-1:0] m_wpsn_data,
+    input logic                    s_rcmd_valid,
+    input logic                    s_rcmd_ready,
+    input logic [  `DN_RCMD_W-1:0] s_rcmd_data,
+    input logic                    m_alloc_valid,
+    input logic                    m_alloc_ready,
+    input logic [ `DN_ALLOC_W-1:0] m_alloc_data,
+    input logic                    m_dfree_valid,
+    input logic                    m_dfree_ready,
+    input logic [  `DN_CELL_W-1:0] m_dfree_data,
+    input logic                    m_rjdone_valid,
+    input logic [  PT_ENTRIES-1:0] pt_valid,
+    input logic [  PT_ENTRIES-1:0] pt_has_prev,
+    input logic [  PT_ENTRIES-1:0] pt_next_valid,
+    input logic                    skid_hold
+);
+
+  // ==========================================================================
+  // Stream handshakes
+  // ==========================================================================
+  // Valid holds until ready, and data holds with it.
+  `define DN_STREAM_HOLD(name, valid, ready, data) \
+    name : assert property (@(posedge clk) disable iff (rst) \
+      valid && !ready |=> valid && $stable(data));
+
+  `DN_STREAM_HOLD(a_wqev_hold, s_wqev_valid, s_wqev_ready, s_wqev_data)
+  `DN_STREAM_HOLD(a_swrd_hold, m_swrd_valid, m_swrd_ready, m_swrd_data)
+  `DN_STREAM_HOLD(a_wfree_hold, m_wfree_valid, m_wfree_ready, m_wfree_data)
+  `DN_STREAM_HOLD(a_skey_hold, m_skey_valid, m_skey_ready, m_skey_data)
+  `DN_STREAM_HOLD(a_prd_hold, m_prd_valid, m_prd_ready, m_prd_data)
+  `DN_STREAM_HOLD(a_pkt_hold, m_pkt_valid, m_pkt_ready, m_pkt_data)
+  `DN_STREAM_HOLD(a_sctx_hold, m_sctx_valid, m_sctx_ready, m_sctx_data)
+  `DN_STREAM_HOLD(a_wpsn_hold, m_wpsn_valid, m_wpsn_ready, m_wpsn_data)
+  `DN_STREAM_HOLD(a_rcmd_hold, s_rcmd_valid, s_rcmd_ready, s_rcmd_data)
+  `DN_STREAM_HOLD(a_alloc_hold, m_alloc_valid, m_alloc_ready, m_alloc_data)
+  `DN_STREAM_HOLD(a_dfree_hold, m_dfree_valid, m_dfree_ready, m_dfree_data)
+
+  `undef DN_STREAM_HOLD
+
+  // ==========================================================================
+  // Reset and initialization
+  // ==========================================================================
+  a_no_take_before_init :
+  assert property (@(posedge clk) !init_done |-> !s_wqev_ready && !s_rcmd_ready);
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk)
+    rst |=> !m_swrd_valid && !m_wfree_valid && !m_skey_valid && !m_prd_valid && !m_pkt_valid &&
+            !m_sctx_valid && !m_wpsn_valid && !m_alloc_valid && !m_dfree_valid && !m_rjdone_valid);
+
+  // ==========================================================================
+  // Payload reads
+  // ==========================================================================
+  // Whole rows, one to four beats, never across a 512-byte boundary.
+  a_read_shape :
+  assert property (@(posedge clk) disable iff (rst)
+    m_prd_valid |-> (m_prd_data[6:0] == 7'd0) && (m_prd_data[`DN_PRDREQ_BEATS] >= 3'd1) &&
+                    ({1'b0, m_prd_data[8:7]} + m_prd_data[`DN_PRDREQ_BEATS] <= 3'd4));
+
+  // ==========================================================================
+  // Packet descriptors
+  // ==========================================================================
+  a_cells_fit :
+  assert property (@(posedge clk) disable iff (rst)
+    m_pkt_valid |-> m_pkt_data[`DN_PKT_NUM_CELLS] <= `DN_PKT_MAX_CELLS);
+
+  a_request_class :
+  assert property (@(posedge clk) disable iff (rst)
+    m_pkt_valid |-> m_pkt_data[`DN_PKT_CLASS] < `DN_CLASS_RESP);
+
+  // ==========================================================================
+  // Packet table
+  // ==========================================================================
+  // Links only join valid entries, and an entry waiting behind another has
+  // exactly one predecessor.
+  a_links_valid :
+  assert property (@(posedge clk) disable iff (rst)
+    ((pt_has_prev | pt_next_valid) & ~pt_valid) == '0);
+
+  a_one_head_link :
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      pt_has_prev
+  ) <= $countones(
+      pt_next_valid & pt_valid
+  ));
+
+  // ==========================================================================
+  // Cell requests
+  // ==========================================================================
+  a_request_cells :
+  assert property (@(posedge clk) disable iff (rst)
+    m_alloc_valid && !m_alloc_data[`DN_ALLOC_WITHDRAW] |->
+      m_alloc_data[`DN_ALLOC_CELLS] >= 5'd1 && m_alloc_data[`DN_ALLOC_CELLS] <= `DN_PKT_MAX_CELLS);
+
+  // The skid of the discard owner never switches under a waiting cell.
+  a_dfree_owner :
+  assert property (@(posedge clk) disable iff (rst) skid_hold |=> m_dfree_valid);
+
+endmodule
+
+bind dn_sched dn_sched_chk #(
+    .PT_ENTRIES(PT_ENTRIES)
+) u_sched_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .init_done     (init_done),
+    .s_wqev_valid  (s_wqev_valid),
+    .s_wqev_ready  (s_wqev_ready),
+    .s_wqev_data   (s_wqev_data),
+    .m_swrd_valid  (m_swrd_valid),
+    .m_swrd_ready  (m_swrd_ready),
+    .m_swrd_data   (m_swrd_data),
+    .m_wfree_valid (m_wfree_valid),
+    .m_wfree_ready (m_wfree_ready),
+    .m_wfree_data  (m_wfree_data),
+    .m_skey_valid  (m_skey_valid),
+    .m_skey_ready  (m_skey_ready),
+    .m_skey_data   (m_skey_data),
+    .m_prd_valid   (m_prd_valid),
+    .m_prd_ready   (m_prd_ready),
+    .m_prd_data    (m_prd_data),
+    .m_pkt_valid   (m_pkt_valid),
+    .m_pkt_ready   (m_pkt_ready),
+    .m_pkt_data    (m_pkt_data),
+    .m_sctx_valid  (m_sctx_valid),
+    .m_sctx_ready  (m_sctx_ready),
+    .m_sctx_data   (m_sctx_data),
+    .m_wpsn_valid  (m_wpsn_valid),
+    .m_wpsn_ready  (m_wpsn_ready),
+    .m_wpsn_data   (m_wpsn_data),
+    .s_rcmd_valid  (s_rcmd_valid),
+    .s_rcmd_ready  (s_rcmd_ready),
+    .s_rcmd_data   (s_rcmd_data),
+    .m_alloc_valid (m_alloc_valid),
+    .m_alloc_ready (m_alloc_ready),
+    .m_alloc_data  (m_alloc_data),
+    .m_dfree_valid (m_dfree_valid),
+    .m_dfree_ready (m_dfree_ready),
+    .m_dfree_data  (m_dfree_data),
+    .m_rjdone_valid(m_rjdone_valid),
+    .pt_valid      (u_send.valid_reg),
+    .pt_has_prev   (u_send.has_prev_reg),
+    .pt_next_valid (u_send.next_valid_reg),
+    .skid_hold     (owner_send_reg)
+);

@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/dn_ram_sp_tile.v
+rtl/common/dn_ram_sp.v
+rtl/common/dn_ram_rf_tile.v
+rtl/common/dn_ram_1r1w.v
+rtl/common/dn_fifo.v
+rtl/common/dn_cell_alloc.v
+rtl/pbuf/dn_pbuf_admit.v
+rtl/pbuf/dn_pbuf.v
+dv/tb/dn_tb_pkg.sv
+dv/checkers/dn_pbuf_chk.sv
+dv/unit/pbuf/tb.sv

@@ -1,0 +1,543 @@
+// ----------------------------------------------------------------------------
+// dn_pbuf_admit.v
+// Payload cell admission, allocation and return
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_pbuf_admit #(
+    parameter CELLS         = `DN_CELLS,
+    parameter CSLOTS        = `DN_CSLOTS,
+    parameter CLASS_RESERVE = 16,
+    parameter RESP_RESERVE  = 64,
+    parameter RESP_LIMIT    = 192
+) (
+    input  wire                 clk,
+    input  wire                 rst,
+    // Only the admission fields of the configuration are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 init_done,
+
+    // cell requests from the scheduler
+    input  wire                      s_alloc_valid,
+    output wire                      s_alloc_ready,
+    input  wire [   `DN_ALLOC_W-1:0] s_alloc_data,
+    output wire                      m_alloc_rsp_valid,
+    output wire [`DN_ALLOCRSP_W-1:0] m_alloc_rsp_data,
+
+    // cells returned by the builder and by discards
+    input  wire                  s_pbfree_valid,
+    input  wire [`DN_CELL_W-1:0] s_pbfree_data,
+    input  wire                  s_dfree_valid,
+    output wire                  s_dfree_ready,
+    input  wire [`DN_CELL_W-1:0] s_dfree_data,
+
+    // classes with room for a full packet
+    output reg [`DN_NUM_CLASS:0] class_room
+);
+
+  function integer clog2;
+    input integer value;
+    begin
+      clog2 = 1;
+      while ((1 << clog2) < value) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam NUM_CLASS = `DN_NUM_CLASS + 1;
+  localparam RESP_CLASS = `DN_NUM_CLASS;
+  localparam CELL_AW = clog2(CELLS);
+  localparam SLOT_AW = clog2(CSLOTS);
+  localparam SHARED = CELLS - `DN_NUM_CLASS * CLASS_RESERVE - RESP_RESERVE;
+  localparam OWNER_W = `DN_CLASS_W + SLOT_AW;
+  localparam PKT_CELLS = `DN_PKT_MAX_CELLS;
+  localparam CELLS_VEC_W = PKT_CELLS * `DN_CELL_W;
+  localparam NUM_W = 5;
+  localparam CFG_LIMIT_W = 10;
+  localparam PASS_W = 8;
+  localparam COUNT_W = 11;
+  localparam ROOM_CELLS = 16;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  wire [CFG_LIMIT_W-1:0] cfg_qp_cap = cfg[`DN_CFG_QP_CELL_CAP];
+  wire [     PASS_W-1:0] cfg_pass_limit = cfg[`DN_CFG_PASS_LIMIT];
+  wire [           79:0] cfg_limits = cfg[`DN_CFG_CLASS_LIMITS];
+
+  // ==========================================================================
+  // Initialization walk over the per-slot counters
+  // ==========================================================================
+  reg                    init_busy_reg;
+  reg  [    SLOT_AW-1:0] init_addr_reg;
+  reg                    init_walk_done_reg;
+  wire                   alloc_init_done;
+  reg                    init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_busy_reg      <= 1'b1;
+      init_addr_reg      <= {SLOT_AW{1'b0}};
+      init_walk_done_reg <= 1'b0;
+      init_done_reg      <= 1'b0;
+    end else begin
+      if (init_busy_reg) begin
+        init_addr_reg <= init_addr_reg + 1'b1;
+        if (init_addr_reg == CSLOTS[SLOT_AW-1:0] - 1'b1) begin
+          init_busy_reg      <= 1'b0;
+          init_walk_done_reg <= 1'b1;
+        end
+      end
+      init_done_reg <= init_walk_done_reg && alloc_init_done;
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ==========================================================================
+  // Request stage
+  // ==========================================================================
+  reg                    s1_valid_reg;
+  reg                    s1_withdraw_reg;
+  reg  [    SLOT_AW-1:0] s1_cslot_reg;
+  reg  [`DN_CLASS_W-1:0] s1_class_reg;
+  reg  [      NUM_W-1:0] s1_cells_reg;
+
+  reg  [      NUM_W-1:0] pop_left_reg;
+  reg  [      NUM_W-1:0] pop_index_reg;
+  reg  [      NUM_W-1:0] pop_count_reg;
+  reg  [    SLOT_AW-1:0] pop_cslot_reg;
+  reg  [`DN_CLASS_W-1:0] pop_class_reg;
+  reg  [CELLS_VEC_W-1:0] pop_cells_reg;
+
+  wire                   alloc_request;
+  wire                   alloc_available;
+  wire [    CELL_AW-1:0] alloc_cell;
+  wire                   alloc_take;
+  wire                   pop_last;
+  wire                   pop_free_next;
+  wire                   request_take;
+
+  assign alloc_request = (pop_left_reg != {NUM_W{1'b0}});
+  assign alloc_take    = alloc_request && alloc_available;
+  assign pop_last      = alloc_take && (pop_left_reg == {{(NUM_W - 1) {1'b0}}, 1'b1});
+  assign pop_free_next = (pop_left_reg == {NUM_W{1'b0}}) || pop_last;
+  assign s_alloc_ready = init_done_reg && !s1_valid_reg && pop_free_next;
+  assign request_take  = s_alloc_valid && s_alloc_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= request_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_take) begin
+      s1_withdraw_reg <= s_alloc_data[`DN_ALLOC_WITHDRAW];
+      s1_cslot_reg    <= s_alloc_data[`DN_ALLOC_CSLOT];
+      s1_class_reg    <= s_alloc_data[`DN_ALLOC_CLASS];
+      s1_cells_reg    <= s_alloc_data[`DN_ALLOC_CELLS];
+    end
+  end
+
+  // ==========================================================================
+  // Per-slot cell counts
+  // ==========================================================================
+  // Each slot's count is its admitted cells minus its returned cells. The two
+  // halves live in separate RAMs so that admission and return each own one
+  // write port. The returned count has a second copy for the admission read,
+  // and a return in the same cycle as that read is seen one cycle late, which
+  // only makes the cap check stricter.
+  wire               inc_wr_en;
+  wire [SLOT_AW-1:0] inc_wr_addr;
+  wire [COUNT_W-1:0] inc_wr_data;
+  wire [COUNT_W-1:0] inc_rd_data;
+  wire               dec_wr_en;
+  wire [SLOT_AW-1:0] dec_wr_addr;
+  wire [COUNT_W-1:0] dec_wr_data;
+  wire [COUNT_W-1:0] dec_admit_rd_data;
+  wire [COUNT_W-1:0] dec_return_rd_data;
+  wire               dec_return_rd_en;
+  wire [SLOT_AW-1:0] dec_return_rd_addr;
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(COUNT_W)
+  ) u_inc_ram (
+      .clk    (clk),
+      .wr_en  (inc_wr_en),
+      .wr_addr(inc_wr_addr),
+      .wr_data(inc_wr_data),
+      .rd_en  (request_take),
+      .rd_addr(s_alloc_data[`DN_ALLOC_CSLOT]),
+      .rd_data(inc_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(COUNT_W)
+  ) u_dec_admit_ram (
+      .clk    (clk),
+      .wr_en  (dec_wr_en),
+      .wr_addr(dec_wr_addr),
+      .wr_data(dec_wr_data),
+      .rd_en  (request_take),
+      .rd_addr(s_alloc_data[`DN_ALLOC_CSLOT]),
+      .rd_data(dec_admit_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(COUNT_W)
+  ) u_dec_return_ram (
+      .clk    (clk),
+      .wr_en  (dec_wr_en),
+      .wr_addr(dec_wr_addr),
+      .wr_data(dec_wr_data),
+      .rd_en  (dec_return_rd_en),
+      .rd_addr(dec_return_rd_addr),
+      .rd_data(dec_return_rd_data)
+  );
+
+  // ==========================================================================
+  // Admission decision
+  // ==========================================================================
+  reg [COUNT_W-1:0] used_reg[0:NUM_CLASS-1];
+  reg [COUNT_W-1:0] shared_reg;
+  reg waiter_valid_reg[0:NUM_CLASS-1];
+  reg [SLOT_AW-1:0] waiter_cslot_reg[0:NUM_CLASS-1];
+  reg [PASS_W-1:0] waiter_pass_reg[0:NUM_CLASS-1];
+
+  wire s1_is_resp = (s1_class_reg == `DN_CLASS_RESP);
+  wire [3:0] s1_index = s1_is_resp ? RESP_CLASS[3:0] : {1'b0, s1_class_reg[2:0]};
+  wire [COUNT_W-1:0] s1_cells = {{(COUNT_W - NUM_W) {1'b0}}, s1_cells_reg};
+  wire [    COUNT_W-1:0] s1_reserve = s1_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
+  wire [COUNT_W-1:0] s1_limit;
+  wire [COUNT_W-1:0] s1_used = used_reg[s1_index];
+  wire [COUNT_W-1:0] s1_used_after = s1_used + s1_cells;
+  wire [COUNT_W-1:0] s1_over_before;
+  wire [COUNT_W-1:0] s1_over_after;
+  wire [COUNT_W-1:0] s1_qp_used = inc_rd_data - dec_admit_rd_data;
+  wire [COUNT_W-1:0] s1_qp_after = s1_qp_used + s1_cells;
+  wire [COUNT_W-1:0] s1_cap = {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_qp_cap};
+  wire s1_qp_ok;
+  wire s1_class_ok;
+  wire s1_pool_ok;
+  wire s1_fits;
+  wire s1_never;
+  wire s1_is_waiter;
+  wire s1_held;
+  wire s1_grant;
+  wire s1_pool_need;
+  wire s1_is_pool_waiter;
+  wire s1_pool_held;
+  reg pool_valid_reg;
+  reg [SLOT_AW-1:0] pool_cslot_reg;
+  reg [3:0] pool_class_reg;
+
+  assign s1_limit       = s1_is_resp ? RESP_LIMIT[COUNT_W-1:0] :
+                          {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_limits[s1_class_reg[2:0]*CFG_LIMIT_W+:CFG_LIMIT_W]};
+  assign s1_over_before = (s1_used > s1_reserve) ? s1_used - s1_reserve : {COUNT_W{1'b0}};
+  assign s1_over_after  = (s1_used_after > s1_reserve) ? s1_used_after - s1_reserve : {COUNT_W{1'b0}};
+  assign s1_qp_ok = s1_is_resp || (s1_qp_after <= s1_cap);
+  assign s1_class_ok = (s1_used_after <= s1_limit);
+  assign s1_pool_ok = (shared_reg + s1_over_after - s1_over_before <= SHARED[COUNT_W-1:0]);
+  assign s1_fits = s1_qp_ok && s1_class_ok && s1_pool_ok;
+
+  // A request that can never fit is refused without holding its class.
+  assign s1_never       = (!s1_is_resp && (s1_cells > s1_cap)) || (s1_cells > s1_limit) ||
+                          (s1_cells > s1_reserve + SHARED[COUNT_W-1:0]) ||
+                          (s1_cells > PKT_CELLS[COUNT_W-1:0]) || (s1_cells == {COUNT_W{1'b0}});
+  assign s1_is_waiter = waiter_valid_reg[s1_index] && (waiter_cslot_reg[s1_index] == s1_cslot_reg);
+  assign s1_held        = waiter_valid_reg[s1_index] && !s1_is_waiter &&
+                          (waiter_pass_reg[s1_index] >= cfg_pass_limit);
+  assign s1_grant       = s1_valid_reg && !s1_withdraw_reg && s1_fits && !s1_held && !s1_pool_held && !s1_never;
+
+  // A request refused only for want of shared cells holds the shared pool,
+  // and no other request that needs shared cells passes it. Passing here
+  // would let a lightly weighted class take the cells that a heavier class
+  // waits for. Requests that stay within their own class reserve are never
+  // held.
+  assign s1_pool_need = (s1_over_after > s1_over_before);
+  assign s1_is_pool_waiter = pool_valid_reg && (pool_cslot_reg == s1_cslot_reg) && (pool_class_reg == s1_index);
+  assign s1_pool_held = pool_valid_reg && !s1_is_pool_waiter && s1_pool_need;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pool_valid_reg <= 1'b0;
+      pool_cslot_reg <= {SLOT_AW{1'b0}};
+      pool_class_reg <= 4'd0;
+    end else if (s1_valid_reg) begin
+      if (s1_is_pool_waiter && (s1_withdraw_reg || s1_grant)) begin
+        pool_valid_reg <= 1'b0;
+      end else if (!s1_withdraw_reg && !s1_grant && !s1_never && !s1_held && !pool_valid_reg &&
+                   s1_qp_ok && s1_class_ok && !s1_pool_ok) begin
+        pool_valid_reg <= 1'b1;
+        pool_cslot_reg <= s1_cslot_reg;
+        pool_class_reg <= s1_index;
+      end
+    end
+  end
+
+  // slot count write-back
+  assign inc_wr_en   = init_busy_reg || (s1_grant && !s1_is_resp);
+  assign inc_wr_addr = init_busy_reg ? init_addr_reg : s1_cslot_reg;
+  assign inc_wr_data = init_busy_reg ? {COUNT_W{1'b0}} : inc_rd_data + s1_cells;
+
+  // waiters and passes
+  integer k;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (k = 0; k < NUM_CLASS; k = k + 1) begin
+        waiter_valid_reg[k] <= 1'b0;
+        waiter_cslot_reg[k] <= {SLOT_AW{1'b0}};
+        waiter_pass_reg[k]  <= {PASS_W{1'b0}};
+      end
+    end else if (s1_valid_reg) begin
+      if (s1_withdraw_reg || (s1_is_waiter && s1_grant)) begin
+        if (s1_is_waiter) begin
+          waiter_valid_reg[s1_index] <= 1'b0;
+        end
+      end else if (s1_grant && waiter_valid_reg[s1_index]) begin
+        waiter_pass_reg[s1_index] <= waiter_pass_reg[s1_index] + 1'b1;
+      end else if (!s1_grant && !s1_never && !waiter_valid_reg[s1_index]) begin
+        waiter_valid_reg[s1_index] <= 1'b1;
+        waiter_cslot_reg[s1_index] <= s1_cslot_reg;
+        waiter_pass_reg[s1_index]  <= {PASS_W{1'b0}};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Room for a full packet
+  // ==========================================================================
+  // The scheduler starts a streaming QP's staging step only when its class
+  // could take a full packet, so steps are not spent on certain refusals.
+  reg [COUNT_W-1:0] room_used;
+  reg [COUNT_W-1:0] room_reserve;
+  reg [COUNT_W-1:0] room_limit;
+  reg [COUNT_W-1:0] room_over_before;
+  reg [COUNT_W-1:0] room_over_after;
+
+  always @(*) begin
+    for (k = 0; k < NUM_CLASS; k = k + 1) begin
+      room_used = used_reg[k];
+      room_reserve = (k == RESP_CLASS) ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
+      room_limit       = (k == RESP_CLASS) ? RESP_LIMIT[COUNT_W-1:0] :
+                         {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_limits[k*CFG_LIMIT_W+:CFG_LIMIT_W]};
+      room_over_before = (room_used > room_reserve) ? room_used - room_reserve : {COUNT_W{1'b0}};
+      room_over_after  = (room_used + ROOM_CELLS[COUNT_W-1:0] > room_reserve) ?
+                         room_used + ROOM_CELLS[COUNT_W-1:0] - room_reserve : {COUNT_W{1'b0}};
+      // A class that holds nothing always has room, so a limit set below a
+      // full packet cannot stop it for good.
+      class_room[k]    = ((room_used + ROOM_CELLS[COUNT_W-1:0] <= room_limit) &&
+                          (shared_reg + room_over_after - room_over_before <= SHARED[COUNT_W-1:0]) &&
+                          !(pool_valid_reg && (pool_class_reg != k[3:0]))) ||
+                         (room_used == {COUNT_W{1'b0}});
+    end
+  end
+
+  // ==========================================================================
+  // Cell pop
+  // ==========================================================================
+  reg                       rsp_valid_reg;
+  reg  [`DN_ALLOCRSP_W-1:0] rsp_data_reg;
+  wire                      owner_wr_en = alloc_take;
+  wire [       OWNER_W-1:0] owner_wr_data = {pop_class_reg, pop_cslot_reg};
+  wire [       OWNER_W-1:0] owner_rd_data;
+  wire [    `DN_CELL_W-1:0] alloc_cell_wide = {{(`DN_CELL_W - CELL_AW) {1'b0}}, alloc_cell};
+  reg  [   CELLS_VEC_W-1:0] pop_cells_next;
+
+  always @(*) begin
+    pop_cells_next = pop_cells_reg;
+    pop_cells_next[pop_index_reg*`DN_CELL_W+:`DN_CELL_W] = alloc_cell_wide;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pop_left_reg  <= {NUM_W{1'b0}};
+      pop_index_reg <= {NUM_W{1'b0}};
+    end else if (s1_grant) begin
+      pop_left_reg  <= s1_cells_reg;
+      pop_index_reg <= {NUM_W{1'b0}};
+    end else if (alloc_take) begin
+      pop_left_reg  <= pop_left_reg - 1'b1;
+      pop_index_reg <= pop_last ? {NUM_W{1'b0}} : pop_index_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_grant) begin
+      pop_count_reg <= s1_cells_reg;
+      pop_cslot_reg <= s1_cslot_reg;
+      pop_class_reg <= s1_class_reg;
+      pop_cells_reg <= {CELLS_VEC_W{1'b0}};
+    end else if (alloc_take) begin
+      pop_cells_reg <= pop_cells_next;
+    end
+  end
+
+  // response, one cycle after the decision or the last cell
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= pop_last || (s1_valid_reg && !s1_withdraw_reg && !s1_grant);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_last) begin
+      rsp_data_reg                     <= {`DN_ALLOCRSP_W{1'b0}};
+      rsp_data_reg[`DN_ALLOCRSP_GRANT] <= 1'b1;
+      rsp_data_reg[`DN_ALLOCRSP_CSLOT] <= {{(`DN_CSLOT_W - SLOT_AW) {1'b0}}, pop_cslot_reg};
+      rsp_data_reg[`DN_ALLOCRSP_CLASS] <= pop_class_reg;
+      rsp_data_reg[`DN_ALLOCRSP_COUNT] <= pop_count_reg;
+      rsp_data_reg[`DN_ALLOCRSP_CELLS] <= pop_cells_next;
+    end else if (s1_valid_reg) begin
+      rsp_data_reg                     <= {`DN_ALLOCRSP_W{1'b0}};
+      rsp_data_reg[`DN_ALLOCRSP_CSLOT] <= {{(`DN_CSLOT_W - SLOT_AW) {1'b0}}, s1_cslot_reg};
+      rsp_data_reg[`DN_ALLOCRSP_CLASS] <= s1_class_reg;
+      rsp_data_reg[`DN_ALLOCRSP_COUNT] <= s1_cells_reg;
+    end
+  end
+
+  assign m_alloc_rsp_valid = rsp_valid_reg;
+  assign m_alloc_rsp_data  = rsp_data_reg;
+
+  // ==========================================================================
+  // Cell return
+  // ==========================================================================
+  reg                    f1_valid_reg;
+  reg  [    CELL_AW-1:0] f1_cell_reg;
+  reg                    f2_valid_reg;
+  reg  [    CELL_AW-1:0] f2_cell_reg;
+  reg  [`DN_CLASS_W-1:0] f2_class_reg;
+  reg  [    SLOT_AW-1:0] f2_cslot_reg;
+  reg                    last_valid_reg;
+  reg  [    SLOT_AW-1:0] last_cslot_reg;
+  reg  [    COUNT_W-1:0] last_value_reg;
+  wire                   return_take;
+  wire [ `DN_CELL_W-1:0] return_cell;
+  wire [`DN_CLASS_W-1:0] f1_class = owner_rd_data[OWNER_W-1:SLOT_AW];
+  wire                   f2_is_resp = (f2_class_reg == `DN_CLASS_RESP);
+  wire [            3:0] f2_index = f2_is_resp ? RESP_CLASS[3:0] : {1'b0, f2_class_reg[2:0]};
+  wire [    COUNT_W-1:0] f2_dec_value;
+  wire                   f2_dec = f2_valid_reg && !f2_is_resp;
+
+  // The builder's notice cannot wait, so discards take the idle cycles.
+  assign s_dfree_ready = init_done_reg && !s_pbfree_valid;
+  assign return_take   = s_pbfree_valid || (s_dfree_valid && s_dfree_ready);
+  assign return_cell   = s_pbfree_valid ? s_pbfree_data : s_dfree_data;
+
+  dn_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(OWNER_W)
+  ) u_owner_ram (
+      .clk    (clk),
+      .wr_en  (owner_wr_en),
+      .wr_addr(alloc_cell),
+      .wr_data(owner_wr_data),
+      .rd_en  (return_take),
+      .rd_addr(return_cell[CELL_AW-1:0]),
+      .rd_data(owner_rd_data)
+  );
+
+  assign dec_return_rd_en = f1_valid_reg;
+  assign dec_return_rd_addr = owner_rd_data[SLOT_AW-1:0];
+
+  // A return to the slot written last cycle reads the old count, so take the
+  // written value instead.
+  assign f2_dec_value       = ((last_valid_reg && (last_cslot_reg == f2_cslot_reg)) ?
+                              last_value_reg : dec_return_rd_data) + 1'b1;
+  assign dec_wr_en = init_busy_reg || f2_dec;
+  assign dec_wr_addr = init_busy_reg ? init_addr_reg : f2_cslot_reg;
+  assign dec_wr_data = init_busy_reg ? {COUNT_W{1'b0}} : f2_dec_value;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg   <= 1'b0;
+      f2_valid_reg   <= 1'b0;
+      last_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg   <= return_take;
+      f2_valid_reg   <= f1_valid_reg;
+      last_valid_reg <= f2_dec;
+    end
+  end
+
+  always @(posedge clk) begin
+    f1_cell_reg    <= return_cell[CELL_AW-1:0];
+    f2_cell_reg    <= f1_cell_reg;
+    f2_class_reg   <= f1_class;
+    f2_cslot_reg   <= owner_rd_data[SLOT_AW-1:0];
+    last_cslot_reg <= f2_cslot_reg;
+    last_value_reg <= f2_dec_value;
+  end
+
+  // ==========================================================================
+  // Class and shared pool counts
+  // ==========================================================================
+  // Apply the return first, then the grant, so that a grant and a return in
+  // one class in one cycle move the shared count by the true amount.
+  wire [    COUNT_W-1:0] f2_reserve = f2_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
+  wire f2_shared = f2_valid_reg && (used_reg[f2_index] > f2_reserve);
+  wire same_class = f2_valid_reg && (f2_index == s1_index);
+  wire [COUNT_W-1:0] grant_base = s1_used - {{(COUNT_W - 1) {1'b0}}, same_class};
+  wire [COUNT_W-1:0] grant_top = grant_base + s1_cells;
+  wire [COUNT_W-1:0] grant_over_before;
+  wire [COUNT_W-1:0] grant_over_after;
+  wire [COUNT_W-1:0] grant_shared;
+
+  assign grant_over_before = (grant_base > s1_reserve) ? grant_base - s1_reserve : {COUNT_W{1'b0}};
+  assign grant_over_after  = (grant_top > s1_reserve) ? grant_top - s1_reserve : {COUNT_W{1'b0}};
+  assign grant_shared      = s1_grant ? grant_over_after - grant_over_before : {COUNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (k = 0; k < NUM_CLASS; k = k + 1) begin
+        used_reg[k] <= {COUNT_W{1'b0}};
+      end
+      shared_reg <= {COUNT_W{1'b0}};
+    end else begin
+      for (k = 0; k < NUM_CLASS; k = k + 1) begin
+        used_reg[k] <= used_reg[k] +
+                       ((s1_grant && (s1_index == k[3:0])) ? s1_cells : {COUNT_W{1'b0}}) -
+                       {{(COUNT_W - 1) {1'b0}}, (f2_valid_reg && (f2_index == k[3:0]))};
+      end
+      shared_reg <= shared_reg + grant_shared - {{(COUNT_W - 1) {1'b0}}, f2_shared};
+    end
+  end
+
+  // ==========================================================================
+  // Free list
+  // ==========================================================================
+  dn_cell_alloc #(
+      .CELLS(CELLS)
+  ) u_cell_alloc (
+      .clk        (clk),
+      .rst        (rst),
+      .init_done  (alloc_init_done),
+      .alloc_valid(alloc_request),
+      .alloc_ready(alloc_available),
+      .alloc_cell (alloc_cell),
+      .free_valid (f2_valid_reg),
+      .free_cell  (f2_cell_reg),
+      // The list count is read only by the bound checker.
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .free_count ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+endmodule

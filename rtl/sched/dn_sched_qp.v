@@ -1,0 +1,881 @@
+// ----------------------------------------------------------------------------
+// dn_sched_qp.v
+// Per-slot send state, WQE lists and staging rings
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+`include "dn_sched_defs.vh"
+
+module dn_sched_qp #(
+    parameter CSLOTS = `DN_CSLOTS
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+
+    // fetched WQEs
+    input  wire                  s_wqev_valid,
+    output wire                  s_wqev_ready,
+    input  wire [`DN_WQEV_W-1:0] s_wqev_data,
+
+    // reliability commands
+    input  wire                  s_rcmd_valid,
+    output wire                  s_rcmd_ready,
+    // The slot names the QP, so the QPN of a command is not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_RCMD_W-1:0] s_rcmd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // QP errors
+    input wire                   s_qperr_valid,
+    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+
+    // dynamic context fields
+    input  wire                     s_dynfill_valid,
+    input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
+    input  wire                     s_dyngather_valid,
+    input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
+    output wire [            511:0] m_gather_data,
+
+    // WQE slots freed
+    output wire                   m_wfree_valid,
+    input  wire                   m_wfree_ready,
+    output wire [`DN_WFREE_W-1:0] m_wfree_data,
+
+    // state operations from the staging engine
+    input  wire                   op_valid,
+    output wire                   op_ready,
+    input  wire [  `DN_SOP_W-1:0] op_kind,
+    input  wire [`DN_CSLOT_W-1:0] op_cslot,
+    input  wire [`DN_WSLOT_W-1:0] op_wslot,
+    input  wire [            7:0] op_gen,
+    input  wire [           31:0] op_offset,
+    input  wire [  `DN_PSN_W-1:0] op_psn,
+    input  wire                   op_done,
+    input  wire                   op_packet,
+    input  wire                   op_release,
+    input  wire                   op_set_error,
+    input  wire                   op_rd_inc,
+    input  wire [            7:0] op_ack_count,
+    input  wire                   op_first_write,
+    input  wire [  `DN_PSN_W-1:0] op_last_psn,
+    input  wire [`DN_SCONN_W-1:0] op_conn,
+    output reg                    rsp_valid,
+    output reg                    rsp_ok,
+    output reg  [   `DN_SQ_W-1:0] rsp_qp,
+    output reg  [   `DN_SW_W-1:0] rsp_info,
+    output reg  [   `DN_SP_W-1:0] rsp_first,
+
+    // staging rings, one per request class
+    output wire [            `DN_NUM_CLASS-1:0] ring_valid,
+    output wire [`DN_NUM_CLASS*`DN_CSLOT_W-1:0] ring_head,
+    input  wire                                 ring_pop,
+    input  wire [                          2:0] ring_pop_class,
+    input  wire [            `DN_NUM_CLASS-1:0] class_room,
+
+    // packet uses of a WQE slot ended
+    input wire                   use_dec_valid,
+    input wire [`DN_WSLOT_W-1:0] use_dec_wslot,
+
+    // packet table commands
+    output reg                   disc_valid,
+    output reg [`DN_CSLOT_W-1:0] disc_cslot,
+    output reg                   disc_kind,
+    output reg [  `DN_PSN_W-1:0] disc_psn,
+    output reg                   pause_valid,
+    output reg [`DN_CSLOT_W-1:0] pause_cslot,
+    output reg                   pause_set
+);
+
+  function integer clog2;
+    input integer value;
+    begin
+      clog2 = 1;
+      while ((1 << clog2) < value) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
+  localparam SLOT_AW = clog2(CSLOTS);
+  localparam WSLOTS = `DN_WSLOTS;
+  localparam WSLOT_W = `DN_WSLOT_W;
+  localparam NCLASS = `DN_NUM_CLASS;
+  localparam CSLOT_W = `DN_CSLOT_W;
+  localparam USE_W = 6;
+  localparam WQEV_CLASS_LOW = 58;
+
+  // ==========================================================================
+  // Initialization walk
+  // ==========================================================================
+  reg               init_busy_reg;
+  reg [SLOT_AW-1:0] init_addr_reg;
+  reg               init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_busy_reg <= 1'b1;
+      init_addr_reg <= {SLOT_AW{1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (init_busy_reg) begin
+      init_addr_reg <= init_addr_reg + 1'b1;
+      if (init_addr_reg == CSLOTS[SLOT_AW-1:0] - 1'b1) begin
+        init_busy_reg <= 1'b0;
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ==========================================================================
+  // Operation select
+  // ==========================================================================
+  // Gathers have a fixed latency, so they win every cycle and never wait on a
+  // hazard. Other operations wait one cycle when the operation ahead writes
+  // the same slot or any WQE table.
+  reg                      p1_valid_reg;
+  reg  [    `DN_SOP_W-1:0] p1_kind_reg;
+  reg  [      CSLOT_W-1:0] p1_cslot_reg;
+  reg                      p1_writes_wqe_reg;
+
+  wire                     wfree_space;
+  reg                      wfree_pick_valid;
+  reg  [      WSLOT_W-1:0] wfree_pick;
+
+  // Fills and QP errors are notices, so they queue here while the pipeline
+  // is busy.
+  wire                     fill_valid;
+  wire [`DN_DYNFILL_W-1:0] fill_data;
+  wire                     fill_take;
+  wire                     qperr_valid;
+  // The slot names the QP, so the QPN of an error is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  `DN_QPERR_W-1:0] qperr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     qperr_take;
+
+  dn_fifo #(
+      .WIDTH(`DN_DYNFILL_W),
+      .DEPTH(2)
+  ) u_fill_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_dynfill_valid),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_dynfill_data),
+      .m_valid(fill_valid),
+      .m_ready(fill_take),
+      .m_data (fill_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  dn_fifo #(
+      .WIDTH(`DN_QPERR_W),
+      .DEPTH(2)
+  ) u_qperr_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_qperr_data),
+      .m_valid(qperr_valid),
+      .m_ready(qperr_take),
+      .m_data (qperr_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  reg                  sel_valid;
+  reg  [`DN_SOP_W-1:0] sel_kind;
+  reg  [  CSLOT_W-1:0] sel_cslot;
+  reg  [  WSLOT_W-1:0] sel_wslot;
+  reg                  sel_engine;
+  reg                  sel_rcmd;
+  reg                  sel_qperr;
+  reg                  sel_fill;
+  reg                  sel_wqev;
+  reg                  sel_wfree;
+  wire                 hazard;
+  wire                 p0_take;
+  wire                 sel_reads_wqe;
+
+  always @(*) begin
+    sel_valid  = 1'b0;
+    sel_kind   = `DN_SOP_LOAD_QP;
+    sel_cslot  = op_cslot;
+    sel_wslot  = op_wslot;
+    sel_engine = 1'b0;
+    sel_rcmd   = 1'b0;
+    sel_qperr  = 1'b0;
+    sel_fill   = 1'b0;
+    sel_wqev   = 1'b0;
+    sel_wfree  = 1'b0;
+    if (fill_valid) begin
+      sel_valid = 1'b1;
+      sel_fill  = 1'b1;
+      sel_kind  = `DN_SOP_FILL;
+      sel_cslot = fill_data[`DN_DYNFILL_CSLOT];
+    end else if (qperr_valid) begin
+      sel_valid = 1'b1;
+      sel_qperr = 1'b1;
+      sel_kind  = `DN_SOP_QPERR;
+      sel_cslot = qperr_data[`DN_QPERR_CSLOT];
+    end else if (op_valid) begin
+      sel_valid  = 1'b1;
+      sel_engine = 1'b1;
+      sel_kind   = op_kind;
+    end else if (s_rcmd_valid) begin
+      sel_valid = 1'b1;
+      sel_rcmd  = 1'b1;
+      sel_cslot = s_rcmd_data[`DN_RCMD_CSLOT];
+      sel_wslot = s_rcmd_data[`DN_RCMD_WSLOT];
+      case (s_rcmd_data[`DN_RCMD_KIND])
+        `DN_RCMDK_REWIND:      sel_kind = `DN_SOP_REWIND;
+        `DN_RCMDK_ACK_ADVANCE: sel_kind = `DN_SOP_ACK_ADVANCE;
+        `DN_RCMDK_RETIRE:      sel_kind = `DN_SOP_RETIRE;
+        `DN_RCMDK_PAUSE:       sel_kind = `DN_SOP_PAUSE;
+        `DN_RCMDK_RESUME:      sel_kind = `DN_SOP_RESUME;
+        default:               sel_kind = `DN_SOP_CREDIT;
+      endcase
+    end else if (s_wqev_valid) begin
+      sel_valid = 1'b1;
+      sel_wqev  = 1'b1;
+      sel_kind  = `DN_SOP_WQEV;
+      sel_cslot = s_wqev_data[`DN_WQEV_CSLOT];
+      sel_wslot = s_wqev_data[`DN_WQEV_WSLOT];
+    end else if (wfree_pick_valid && wfree_space) begin
+      sel_valid = 1'b1;
+      sel_wfree = 1'b1;
+      sel_kind  = `DN_SOP_LOAD_WQE;
+      sel_wslot = wfree_pick;
+    end
+  end
+
+  // A new WQE clears its successor link in the cycle after its own
+  // operation, so two arrivals are never back to back.
+  assign sel_reads_wqe = (sel_kind == `DN_SOP_LOAD_WQE) || (sel_kind == `DN_SOP_COMMIT) ||
+                         (sel_kind == `DN_SOP_REWIND) || (sel_kind == `DN_SOP_ACK_ADVANCE) ||
+                         (sel_kind == `DN_SOP_WQEV);
+  assign hazard        = p1_valid_reg &&
+                         ((p1_cslot_reg == sel_cslot) || (p1_writes_wqe_reg && sel_reads_wqe));
+  assign p0_take = init_done_reg && sel_valid && !hazard && !s_dyngather_valid;
+
+  assign fill_take = p0_take && sel_fill;
+  assign qperr_take = p0_take && sel_qperr;
+  assign op_ready = p0_take && sel_engine;
+  assign s_rcmd_ready = p0_take && sel_rcmd;
+  assign s_wqev_ready = p0_take && sel_wqev;
+
+  // ==========================================================================
+  // State RAMs
+  // ==========================================================================
+  wire qp_wr_en;
+  wire [SLOT_AW-1:0] qp_wr_addr;
+  wire [`DN_SQ_W-1:0] qp_wr_data;
+  wire [`DN_SQ_W-1:0] qp_rd_data;
+  wire qp_rd_en = p0_take || s_dyngather_valid;
+  wire [  SLOT_AW-1:0] qp_rd_addr = s_dyngather_valid ? s_dyngather_data[SLOT_AW-1:0] :
+                                    sel_cslot[SLOT_AW-1:0];
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(`DN_SQ_W)
+  ) u_qp_ram (
+      .clk    (clk),
+      .wr_en  (qp_wr_en),
+      .wr_addr(qp_wr_addr),
+      .wr_data(qp_wr_data),
+      .rd_en  (qp_rd_en),
+      .rd_addr(qp_rd_addr),
+      .rd_data(qp_rd_data)
+  );
+
+  wire                info_wr_en;
+  wire [ WSLOT_W-1:0] info_wr_addr;
+  wire [`DN_SW_W-1:0] info_wr_data;
+  wire [`DN_SW_W-1:0] info_rd_data;
+  wire                first_wr_en;
+  wire [ WSLOT_W-1:0] first_wr_addr;
+  wire [`DN_SP_W-1:0] first_wr_data;
+  wire [`DN_SP_W-1:0] first_rd_data;
+  wire                next_wr_en;
+  wire [ WSLOT_W-1:0] next_wr_addr;
+  wire [`DN_SN_W-1:0] next_wr_data;
+  wire [`DN_SN_W-1:0] next_rd_data;
+
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(`DN_SW_W)
+  ) u_info_ram (
+      .clk    (clk),
+      .wr_en  (info_wr_en),
+      .wr_addr(info_wr_addr),
+      .wr_data(info_wr_data),
+      .rd_en  (p0_take),
+      .rd_addr(sel_wslot),
+      .rd_data(info_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(`DN_SP_W)
+  ) u_first_ram (
+      .clk    (clk),
+      .wr_en  (first_wr_en),
+      .wr_addr(first_wr_addr),
+      .wr_data(first_wr_data),
+      .rd_en  (p0_take),
+      .rd_addr(sel_wslot),
+      .rd_data(first_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(`DN_SN_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .wr_en  (next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data),
+      .rd_en  (p0_take),
+      .rd_addr(sel_wslot),
+      .rd_data(next_rd_data)
+  );
+
+  // ==========================================================================
+  // Operation register
+  // ==========================================================================
+  reg [    WSLOT_W-1:0] p1_wslot_reg;
+  reg [            7:0] p1_gen_reg;
+  reg [           31:0] p1_offset_reg;
+  reg [  `DN_PSN_W-1:0] p1_psn_reg;
+  reg                   p1_done_reg;
+  reg                   p1_packet_reg;
+  reg                   p1_release_reg;
+  reg                   p1_set_error_reg;
+  reg                   p1_rd_inc_reg;
+  reg [            7:0] p1_ack_count_reg;
+  reg                   p1_first_write_reg;
+  reg [  `DN_PSN_W-1:0] p1_last_psn_reg;
+  reg [`DN_SCONN_W-1:0] p1_conn_reg;
+  reg                   p1_engine_reg;
+  reg                   p1_wfree_reg;
+  // Records keep every field, and each operation reads only some.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ `DN_WQEV_W-1:0] p1_wqev_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the scheduler's own dynamic fields are read from a fill.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [          511:0] p1_fill_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= p0_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p0_take) begin
+      p1_kind_reg        <= sel_kind;
+      p1_cslot_reg       <= sel_cslot;
+      p1_wslot_reg       <= sel_wslot;
+      p1_writes_wqe_reg  <= sel_wqev || (sel_engine && (op_kind == `DN_SOP_COMMIT));
+      p1_engine_reg      <= sel_engine;
+      p1_wfree_reg       <= sel_wfree;
+      p1_gen_reg         <= op_gen;
+      p1_offset_reg      <= op_offset;
+      p1_psn_reg         <= sel_rcmd ? s_rcmd_data[`DN_RCMD_PSN] : op_psn;
+      p1_done_reg        <= op_done;
+      p1_packet_reg      <= op_packet;
+      p1_release_reg     <= op_release;
+      p1_set_error_reg   <= op_set_error;
+      p1_rd_inc_reg      <= op_rd_inc;
+      p1_ack_count_reg   <= op_ack_count;
+      p1_first_write_reg <= op_first_write;
+      p1_last_psn_reg    <= op_last_psn;
+      p1_conn_reg        <= op_conn;
+      p1_wqev_reg        <= s_wqev_data;
+      p1_fill_reg        <= fill_data[`DN_DYNFILL_DATA];
+    end
+  end
+
+  // ==========================================================================
+  // Operation results
+  // ==========================================================================
+  reg  [ `DN_SQ_W-1:0] qp_next;
+  reg                  qp_write;
+  reg                  push;
+  reg                  ok;
+  reg                  first_write;
+  reg  [ `DN_SP_W-1:0] first_data;
+  reg                  next_write;
+  reg  [  WSLOT_W-1:0] next_addr;
+  reg                  info_write;
+  reg                  use_inc;
+  reg                  use_dec;
+  reg                  retire_set;
+  reg  [         31:0] rewind_offset;
+  reg  [`DN_PSN_W-1:0] rewind_delta;
+  reg                  reposition;
+
+  wire [ `DN_SQ_W-1:0] qp = qp_rd_data;
+  wire [          4:0] pmtu_shift = {2'b00, qp[`DN_SQ_PMTU]} + 5'd7;
+
+  always @(*) begin
+    qp_next       = qp;
+    qp_write      = 1'b0;
+    push          = 1'b0;
+    ok            = 1'b1;
+    first_write   = 1'b0;
+    first_data    = {1'b1, p1_last_psn_reg, p1_psn_reg};
+    next_write    = 1'b0;
+    next_addr     = qp[`DN_SQ_TAIL];
+    info_write    = 1'b0;
+    use_inc       = 1'b0;
+    use_dec       = 1'b0;
+    retire_set    = 1'b0;
+    reposition    = 1'b0;
+    rewind_delta  = p1_psn_reg - first_rd_data[`DN_SP_PSN];
+    rewind_offset = first_rd_data[`DN_SP_VALID] ? ({8'd0, rewind_delta} << pmtu_shift) : 32'd0;
+    disc_valid    = 1'b0;
+    disc_cslot    = p1_cslot_reg;
+    disc_kind     = `DN_DISC_ALL;
+    disc_psn      = p1_psn_reg;
+    pause_valid   = 1'b0;
+    pause_cslot   = p1_cslot_reg;
+    pause_set     = 1'b0;
+
+    if (p1_valid_reg) begin
+      case (p1_kind_reg)
+        `DN_SOP_LOAD_WQE: begin
+          use_inc = p1_engine_reg;
+        end
+
+        `DN_SOP_CONN: begin
+          qp_write                   = 1'b1;
+          qp_next[`DN_SQ_CONN_VALID] = 1'b1;
+          qp_next[`DN_SQ_PMTU]       = p1_conn_reg[`DN_SCONN_PMTU];
+          qp_next[`DN_SQ_PD]         = p1_conn_reg[`DN_SCONN_PD];
+          qp_next[`DN_SQ_MAX_RD]     = p1_conn_reg[`DN_SCONN_MAX_RD];
+          qp_next[`DN_SQ_RETRY_CNT]  = p1_conn_reg[`DN_SCONN_RETRY_CNT];
+          qp_next[`DN_SQ_RNR_RETRY]  = p1_conn_reg[`DN_SCONN_RNR_RETRY];
+          qp_next[`DN_SQ_TIMEOUT]    = p1_conn_reg[`DN_SCONN_TIMEOUT];
+          qp_next[`DN_SQ_SCQN]       = p1_conn_reg[`DN_SCONN_SCQN];
+        end
+
+        `DN_SOP_COMMIT: begin
+          use_dec = !p1_packet_reg || (qp[`DN_SQ_GEN] != p1_gen_reg);
+          if (qp[`DN_SQ_GEN] != p1_gen_reg) begin
+            ok = 1'b0;
+          end else begin
+            qp_write                  = 1'b1;
+            qp_next[`DN_SQ_OFFSET]    = p1_offset_reg;
+            qp_next[`DN_SQ_PSN]       = p1_psn_reg;
+            qp_next[`DN_SQ_ACK_COUNT] = p1_ack_count_reg;
+            qp_next[`DN_SQ_RD_OUT]    = qp[`DN_SQ_RD_OUT] + {4'd0, p1_rd_inc_reg};
+            if (p1_set_error_reg) begin
+              qp_next[`DN_SQ_ERROR] = 1'b1;
+            end
+            if (p1_done_reg) begin
+              qp_next[`DN_SQ_OFFSET] = 32'd0;
+              if (next_rd_data[`DN_SN_VALID]) begin
+                qp_next[`DN_SQ_CUR] = next_rd_data[`DN_SN_SLOT];
+              end else begin
+                qp_next[`DN_SQ_CUR_VALID] = 1'b0;
+              end
+            end
+            first_write = p1_first_write_reg;
+            first_data  = {1'b1, p1_last_psn_reg, qp[`DN_SQ_PSN]};
+          end
+          if (ok && !qp_next[`DN_SQ_CUR_VALID]) begin
+            qp_next[`DN_SQ_QUEUED] = 1'b0;
+          end else if (ok) begin
+            push = 1'b1;
+          end
+        end
+
+        `DN_SOP_REQUEUE: begin
+          use_dec = p1_release_reg;
+          push    = 1'b1;
+        end
+
+        `DN_SOP_PARK: begin
+          use_dec                = p1_release_reg;
+          qp_write               = 1'b1;
+          qp_next[`DN_SQ_QUEUED] = 1'b0;
+        end
+
+        `DN_SOP_CREDIT_PARK: begin
+          use_dec                     = p1_release_reg;
+          qp_write                    = 1'b1;
+          qp_next[`DN_SQ_QUEUED]      = 1'b0;
+          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
+        end
+
+        `DN_SOP_WQEV: begin
+          qp_write                   = 1'b1;
+          info_write                 = 1'b1;
+          first_write                = 1'b1;
+          first_data                 = {`DN_SP_W{1'b0}};
+          qp_next[`DN_SQ_TAIL]       = p1_wslot_reg;
+          qp_next[`DN_SQ_LIST_VALID] = 1'b1;
+          qp_next[`DN_SQ_QPN]        = p1_wqev_reg[`DN_WQEV_QPN];
+          qp_next[`DN_SQ_CLASS]      = p1_wqev_reg[WQEV_CLASS_LOW+:3];
+          next_write                 = qp[`DN_SQ_LIST_VALID];
+          if (!qp[`DN_SQ_CUR_VALID]) begin
+            qp_next[`DN_SQ_CUR]       = p1_wslot_reg;
+            qp_next[`DN_SQ_CUR_VALID] = 1'b1;
+            qp_next[`DN_SQ_OFFSET]    = 32'd0;
+          end
+          if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && !qp[`DN_SQ_CREDIT_WAIT]) begin
+            qp_next[`DN_SQ_QUEUED] = 1'b1;
+            push                   = 1'b1;
+          end
+        end
+
+        `DN_SOP_REWIND, `DN_SOP_ACK_ADVANCE: begin
+          reposition = (p1_kind_reg == `DN_SOP_REWIND) ||
+              ($signed(qp[`DN_SQ_PSN] - p1_psn_reg) < 0);
+          disc_valid = 1'b1;
+          disc_kind = (p1_kind_reg == `DN_SOP_REWIND) ? `DN_DISC_ALL : `DN_DISC_BELOW;
+          if (reposition) begin
+            qp_write                  = 1'b1;
+            qp_next[`DN_SQ_GEN]       = qp[`DN_SQ_GEN] + 1'b1;
+            qp_next[`DN_SQ_CUR]       = p1_wslot_reg;
+            qp_next[`DN_SQ_CUR_VALID] = 1'b1;
+            qp_next[`DN_SQ_OFFSET]    = rewind_offset;
+            // A PSN past the whole WQE moves on to its successor, so the
+            // slot that is being retired is never read again.
+            if (first_rd_data[`DN_SP_VALID] && ($signed(
+                    p1_psn_reg - first_rd_data[`DN_SP_LAST]
+                ) > 0)) begin
+              qp_next[`DN_SQ_OFFSET]    = 32'd0;
+              qp_next[`DN_SQ_CUR]       = next_rd_data[`DN_SN_SLOT];
+              qp_next[`DN_SQ_CUR_VALID] = next_rd_data[`DN_SN_VALID];
+            end
+            qp_next[`DN_SQ_PSN]       = p1_psn_reg;
+            qp_next[`DN_SQ_ACK_COUNT] = 8'd0;
+            if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && !qp[`DN_SQ_CREDIT_WAIT] &&
+                qp_next[`DN_SQ_CUR_VALID]) begin
+              qp_next[`DN_SQ_QUEUED] = 1'b1;
+              push                   = 1'b1;
+            end
+          end
+        end
+
+        `DN_SOP_RETIRE: begin
+          retire_set = 1'b1;
+        end
+
+        `DN_SOP_PAUSE: begin
+          qp_write               = 1'b1;
+          qp_next[`DN_SQ_PAUSED] = 1'b1;
+          pause_valid            = 1'b1;
+          pause_set              = 1'b1;
+        end
+
+        `DN_SOP_RESUME: begin
+          qp_write               = 1'b1;
+          qp_next[`DN_SQ_PAUSED] = 1'b0;
+          pause_valid            = 1'b1;
+          if (!qp[`DN_SQ_QUEUED] && qp[`DN_SQ_CUR_VALID] && !qp[`DN_SQ_CREDIT_WAIT]) begin
+            qp_next[`DN_SQ_QUEUED] = 1'b1;
+            push                   = 1'b1;
+          end
+        end
+
+        `DN_SOP_CREDIT: begin
+          qp_write = 1'b1;
+          qp_next[`DN_SQ_RD_OUT] = (qp[`DN_SQ_RD_OUT] != 5'd0) ? qp[`DN_SQ_RD_OUT] - 1'b1 : 5'd0;
+          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
+          if (qp[`DN_SQ_CREDIT_WAIT] && !qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED]) begin
+            qp_next[`DN_SQ_QUEUED] = 1'b1;
+            push                   = 1'b1;
+          end
+        end
+
+        `DN_SOP_QPERR: begin
+          qp_write                    = 1'b1;
+          qp_next[`DN_SQ_ERROR]       = 1'b1;
+          qp_next[`DN_SQ_PAUSED]      = 1'b0;
+          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
+          qp_next[`DN_SQ_GEN]         = qp[`DN_SQ_GEN] + 1'b1;
+          disc_valid                  = 1'b1;
+          pause_valid                 = qp[`DN_SQ_PAUSED];
+          if (!qp[`DN_SQ_QUEUED] && qp[`DN_SQ_CUR_VALID]) begin
+            qp_next[`DN_SQ_QUEUED] = 1'b1;
+            push                   = 1'b1;
+          end
+        end
+
+        `DN_SOP_FILL: begin
+          qp_write                   = 1'b1;
+          qp_next                    = {`DN_SQ_W{1'b0}};
+          qp_next[`DN_SQ_PSN]        = p1_fill_reg[`DN_DYN_SQ_PSN];
+          qp_next[`DN_SQ_SEND_INDEX] = p1_fill_reg[`DN_DYN_SQ_SEND];
+          qp_next[`DN_SQ_TOKENS]     = p1_fill_reg[`DN_DYN_TOKENS];
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+  assign qp_wr_en = init_busy_reg || (p1_valid_reg && qp_write);
+  assign qp_wr_addr = init_busy_reg ? init_addr_reg : p1_cslot_reg[SLOT_AW-1:0];
+  assign qp_wr_data = init_busy_reg ? {`DN_SQ_W{1'b0}} : qp_next;
+
+  assign info_wr_en = p1_valid_reg && info_write;
+  assign info_wr_addr = p1_wslot_reg;
+  assign info_wr_data = {
+    p1_wqev_reg[`DN_WQEV_FLUSHED],
+    p1_wqev_reg[`DN_WQEV_FLAGS],
+    p1_wqev_reg[`DN_WQEV_OP],
+    p1_wqev_reg[`DN_WQEV_INDEX],
+    p1_wqev_reg[`DN_WQEV_QPN]
+  };
+  assign first_wr_en = p1_valid_reg && first_write;
+  assign first_wr_addr = p1_wslot_reg;
+  assign first_wr_data = first_data;
+  // A new WQE in a slot starts with no successor.
+  reg               next_clear_reg;
+  reg [WSLOT_W-1:0] next_clear_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_clear_reg <= 1'b0;
+    end else begin
+      next_clear_reg <= p1_valid_reg && (p1_kind_reg == `DN_SOP_WQEV);
+    end
+    next_clear_slot_reg <= p1_wslot_reg;
+  end
+
+  assign next_wr_en   = next_clear_reg || (p1_valid_reg && next_write);
+  assign next_wr_addr = next_clear_reg ? next_clear_slot_reg : next_addr;
+  assign next_wr_data = next_clear_reg ? {`DN_SN_W{1'b0}} : {1'b1, p1_wslot_reg};
+
+  // ==========================================================================
+  // Engine responses
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= p1_valid_reg && p1_engine_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_ok    <= ok;
+    rsp_qp    <= qp_next;
+    rsp_info  <= info_rd_data;
+    rsp_first <= first_rd_data;
+  end
+
+  // ==========================================================================
+  // Gather
+  // ==========================================================================
+  // Only the scheduler's own dynamic fields are gathered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`DN_SQ_W-1:0] gather_qp_reg;
+  reg [`DN_SQ_W-1:0] gather_hit_qp_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [       511:0] gather_data_reg;
+  reg                gather_hit_reg;
+
+  // An operation writing the gathered slot in the cycle of the gather read
+  // is seen by the read only through this bypass.
+  always @(posedge clk) begin
+    gather_hit_reg    <= p1_valid_reg && qp_write && (p1_cslot_reg == s_dyngather_data);
+    gather_hit_qp_reg <= qp_next;
+    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : qp;
+    if (rst) begin
+      gather_data_reg <= 512'd0;
+    end else begin
+      gather_data_reg                  <= 512'd0;
+      gather_data_reg[`DN_DYN_SQ_PSN]  <= gather_qp_reg[`DN_SQ_PSN];
+      gather_data_reg[`DN_DYN_SQ_SEND] <= gather_qp_reg[`DN_SQ_SEND_INDEX];
+      gather_data_reg[`DN_DYN_TOKENS]  <= gather_qp_reg[`DN_SQ_TOKENS];
+    end
+  end
+
+  assign m_gather_data = gather_data_reg;
+
+  // ==========================================================================
+  // Slot uses and retirement
+  // ==========================================================================
+  reg [USE_W-1:0] use_count_reg[0:WSLOTS-1];
+  reg [WSLOTS-1:0] retired_reg;
+  reg [WSLOTS-1:0] free_pending_reg;
+  integer w;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (w = 0; w < WSLOTS; w = w + 1) begin
+        use_count_reg[w] <= {USE_W{1'b0}};
+      end
+      retired_reg      <= {WSLOTS{1'b0}};
+      free_pending_reg <= {WSLOTS{1'b0}};
+    end else begin
+      for (w = 0; w < WSLOTS; w = w + 1) begin
+        use_count_reg[w] <= use_count_reg[w] +
+                            {{(USE_W - 1) {1'b0}}, (p1_valid_reg && use_inc && (p1_wslot_reg == w[WSLOT_W-1:0]))} -
+                            {{(USE_W - 1) {1'b0}}, (p1_valid_reg && use_dec && (p1_wslot_reg == w[WSLOT_W-1:0]))} -
+                            {{(USE_W - 1) {1'b0}}, (use_dec_valid && (use_dec_wslot == w[WSLOT_W-1:0]))};
+      end
+      if (p1_valid_reg && (p1_kind_reg == `DN_SOP_WQEV)) begin
+        retired_reg[p1_wslot_reg] <= 1'b0;
+      end
+      if (p1_valid_reg && retire_set) begin
+        retired_reg[p1_wslot_reg] <= 1'b1;
+      end
+      if (p1_valid_reg && p1_wfree_reg) begin
+        free_pending_reg[p1_wslot_reg] <= 1'b0;
+      end
+      for (w = 0; w < WSLOTS; w = w + 1) begin
+        if ((retired_reg[w] || (p1_valid_reg && retire_set && (p1_wslot_reg == w[WSLOT_W-1:0]))) &&
+            !free_pending_reg[w] && (use_count_reg[w] == {USE_W{1'b0}}) &&
+            !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == w[WSLOT_W-1:0]))) begin
+          free_pending_reg[w] <= 1'b1;
+          retired_reg[w]      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  integer f;
+
+  always @(*) begin
+    wfree_pick_valid = 1'b0;
+    wfree_pick       = {WSLOT_W{1'b0}};
+    for (f = WSLOTS - 1; f >= 0; f = f - 1) begin
+      if (free_pending_reg[f] && !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == f[WSLOT_W-1:0]))) begin
+        wfree_pick_valid = 1'b1;
+        wfree_pick       = f[WSLOT_W-1:0];
+      end
+    end
+  end
+
+  // freed slots wait here for the prefetcher
+  wire [2:0] wfree_count;
+
+  dn_fifo #(
+      .WIDTH(`DN_WFREE_W),
+      .DEPTH(4)
+  ) u_wfree_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(p1_valid_reg && p1_wfree_reg),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data ({info_rd_data[`DN_SW_QPN], p1_wslot_reg}),
+      .m_valid(m_wfree_valid),
+      .m_ready(m_wfree_ready),
+      .m_data (m_wfree_data),
+      .count  (wfree_count)
+  );
+
+  assign wfree_space = (wfree_count < 3'd2) && !(p1_valid_reg && p1_wfree_reg);
+
+  // ==========================================================================
+  // Staging rings
+  // ==========================================================================
+  // Each class has two rings that share one link RAM. A QP that wakes up with
+  // a new WQE joins the first ring and is staged ahead of the QPs that are
+  // already streaming, which keep taking turns in the second while their
+  // class has room for a full packet. A QP is in at most one ring.
+  localparam RINGS = 2 * NCLASS;
+
+  reg [CSLOT_W-1:0] ring_head_reg[0:RINGS-1];
+  reg [CSLOT_W-1:0] ring_tail_reg[0:RINGS-1];
+  reg [RINGS-1:0] ring_valid_reg;
+  reg [RINGS-1:0] ring_pending_reg;
+  wire [CSLOT_W-1:0] ring_next_rd;
+  wire [RINGS-1:0] ring_ready = ring_valid_reg & ~ring_pending_reg & {{NCLASS{1'b1}}, class_room};
+  wire [3:0] push_ring = {(p1_kind_reg == `DN_SOP_WQEV), qp_next[`DN_SQ_CLASS]};
+  wire push_now = p1_valid_reg && push;
+  wire [3:0] pop_ring = {ring_ready[{1'b1, ring_pop_class}], ring_pop_class};
+  wire pop_single = ring_head_reg[pop_ring] == ring_tail_reg[pop_ring];
+  wire pop_empties = ring_pop && pop_single;
+  integer c;
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(CSLOT_W)
+  ) u_ring_ram (
+      .clk    (clk),
+      .wr_en  (push_now && ring_valid_reg[push_ring] && !(pop_empties && (pop_ring == push_ring))),
+      .wr_addr(ring_tail_reg[push_ring][SLOT_AW-1:0]),
+      .wr_data(p1_cslot_reg),
+      .rd_en  (ring_pop && !pop_single),
+      .rd_addr(ring_head_reg[pop_ring][SLOT_AW-1:0]),
+      .rd_data(ring_next_rd)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ring_valid_reg   <= {RINGS{1'b0}};
+      ring_pending_reg <= {RINGS{1'b0}};
+      for (c = 0; c < RINGS; c = c + 1) begin
+        ring_head_reg[c] <= {CSLOT_W{1'b0}};
+        ring_tail_reg[c] <= {CSLOT_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < RINGS; c = c + 1) begin
+        if (ring_pending_reg[c]) begin
+          ring_pending_reg[c] <= 1'b0;
+          ring_head_reg[c]    <= ring_next_rd;
+        end
+      end
+      if (ring_pop) begin
+        if (pop_single) begin
+          ring_valid_reg[pop_ring] <= 1'b0;
+        end else begin
+          ring_pending_reg[pop_ring] <= 1'b1;
+        end
+      end
+      if (push_now) begin
+        ring_tail_reg[push_ring] <= p1_cslot_reg;
+        if (!ring_valid_reg[push_ring] || (pop_empties && (pop_ring == push_ring))) begin
+          ring_valid_reg[push_ring] <= 1'b1;
+          ring_head_reg[push_ring]  <= p1_cslot_reg;
+        end
+      end
+    end
+  end
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NCLASS; g = g + 1) begin : g_ring
+      assign ring_valid[g] = ring_ready[NCLASS+g] || ring_ready[g];
+      assign ring_head[g*CSLOT_W+:CSLOT_W] = ring_ready[NCLASS+g] ? ring_head_reg[NCLASS+g] : ring_head_reg[g];
+    end
+  endgenerate
+
+endmodule

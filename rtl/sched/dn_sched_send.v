@@ -1,0 +1,441 @@
+// ----------------------------------------------------------------------------
+// dn_sched_send.v
+// Staged packet table, class arbitration and descriptors
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+`include "dn_sched_defs.vh"
+
+module dn_sched_send #(
+    parameter PT_ENTRIES = 64,
+    parameter PT_RESERVE = 4
+) (
+    input wire                 clk,
+    input wire                 rst,
+    // Only the weights and the response share are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`DN_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // new staged packets
+    output wire [            8:0] pt_avail,
+    output reg  [            5:0] pt_free_entry,
+    input  wire                   create_valid,
+    input  wire [            5:0] create_entry,
+    input  wire [`DN_CSLOT_W-1:0] create_cslot,
+    input  wire [`DN_WSLOT_W-1:0] create_wslot,
+    input  wire [`DN_CLASS_W-1:0] create_class,
+    input  wire [  `DN_PSN_W-1:0] create_psn,
+    input  wire [           13:0] create_bytes,
+    input  wire [            5:0] create_reads,
+    input  wire [  `DN_PKT_W-1:0] create_desc,
+
+    // payload reads landed
+    input wire                     s_prddone_valid,
+    // The generation is checked by the table entry itself.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`DN_PRDDONE_W-1:0] s_prddone_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // discards and pauses
+    input wire                   disc_valid,
+    input wire [`DN_CSLOT_W-1:0] disc_cslot,
+    input wire                   disc_kind,
+    input wire [  `DN_PSN_W-1:0] disc_psn,
+    input wire                   pause_valid,
+    input wire [`DN_CSLOT_W-1:0] pause_cslot,
+    input wire                   pause_set,
+
+    // descriptors to the builder
+    output wire                 m_pkt_valid,
+    input  wire                 m_pkt_ready,
+    output wire [`DN_PKT_W-1:0] m_pkt_data,
+
+    // cells of discarded packets
+    output wire                  m_dfree_valid,
+    input  wire                  m_dfree_ready,
+    output wire [`DN_CELL_W-1:0] m_dfree_data,
+
+    // WQE slot uses ended
+    output reg                   use_dec_valid,
+    output reg [`DN_WSLOT_W-1:0] use_dec_wslot
+);
+
+  localparam N = PT_ENTRIES;
+  localparam NCLASS = `DN_NUM_CLASS + 1;
+  localparam SHARED = N - NCLASS * PT_RESERVE;
+  localparam CREDIT_W = 20;
+  localparam CNT_W = 7;
+
+  genvar g;
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+  reg     [          N-1:0] valid_reg;
+  reg     [          N-1:0] has_prev_reg;
+  reg     [          N-1:0] next_valid_reg;
+  reg     [          N-1:0] discard_reg;
+  reg     [          N-1:0] paused_reg;
+  reg     [`DN_CSLOT_W-1:0] cslot_reg      [     0:N-1];
+  reg     [`DN_WSLOT_W-1:0] wslot_reg      [     0:N-1];
+  reg     [`DN_CLASS_W-1:0] class_reg      [     0:N-1];
+  reg     [  `DN_PSN_W-1:0] psn_reg        [     0:N-1];
+  reg     [           13:0] bytes_reg      [     0:N-1];
+  reg     [            5:0] reads_reg      [     0:N-1];
+  reg     [            5:0] next_reg       [     0:N-1];
+  reg     [      CNT_W-1:0] count_reg      [0:NCLASS-1];
+  reg     [      CNT_W-1:0] shared_used;
+
+  integer                   i;
+  integer                   k;
+
+  // entries above the class reserves
+  always @(*) begin
+    shared_used = {CNT_W{1'b0}};
+    for (k = 0; k < NCLASS; k = k + 1) begin
+      if (count_reg[k] > PT_RESERVE[CNT_W-1:0]) begin
+        shared_used = shared_used + count_reg[k] - PT_RESERVE[CNT_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free entry and class reserves
+  // ==========================================================================
+  always @(*) begin
+    pt_free_entry = 6'd0;
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (!valid_reg[i]) begin
+        pt_free_entry = i[5:0];
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < NCLASS; g = g + 1) begin : g_avail
+      assign pt_avail[g] = !(&valid_reg) &&
+                           ((count_reg[g] < PT_RESERVE[CNT_W-1:0]) || (shared_used < SHARED[CNT_W-1:0]));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Readiness
+  // ==========================================================================
+  reg [N-1:0] ready;
+  reg [N-1:0] class_ready[0:NCLASS-1];
+  reg [N-1:0] tail_hit;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      ready[i]    = valid_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0) &&
+                    !paused_reg[i] && !discard_reg[i];
+      tail_hit[i] = valid_reg[i] && !next_valid_reg[i] && (cslot_reg[i] == create_cslot);
+    end
+    for (k = 0; k < NCLASS; k = k + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        class_ready[k][i] = ready[i] && (class_reg[i] == k[`DN_CLASS_W-1:0]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Round robin within each class
+  // ==========================================================================
+  reg     [       5:0] rr_reg    [0:NCLASS-1];
+  reg     [       5:0] rr_pick   [0:NCLASS-1];
+  reg     [NCLASS-1:0] class_any;
+  integer              j;
+
+  always @(*) begin
+    for (k = 0; k < NCLASS; k = k + 1) begin
+      class_any[k] = |class_ready[k];
+      rr_pick[k]   = 6'd0;
+      for (j = 2 * N - 1; j >= 0; j = j - 1) begin
+        if ((j >= rr_reg[k]) && class_ready[k][j%N]) begin
+          rr_pick[k] = j[5:0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Class arbitration
+  // ==========================================================================
+  // Request classes share by byte credits refilled by weight. The response
+  // class earns the configured share of every byte sent and goes first while
+  // its credit lasts, or whenever no request class is ready.
+  reg signed [CREDIT_W-1:0] credit_reg[0:7];
+  reg signed [CREDIT_W-1:0] resp_credit_reg;
+  reg [2:0] class_rr_reg;
+  reg [7:0] class_ok;
+  reg req_pick_valid;
+  reg [2:0] req_pick;
+  wire resp_first = class_any[8] && ((resp_credit_reg >= 0) || (class_any[7:0] == 8'd0));
+  wire [15:0] weight[0:7];
+
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_weight
+      assign weight[g] = (cfg[624+g*16+:16] == 16'd0) ? 16'd1 : cfg[624+g*16+:16];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      class_ok[k] = class_any[k] && (credit_reg[k] > 0);
+    end
+    req_pick_valid = 1'b0;
+    req_pick       = 3'd0;
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (class_ok[(class_rr_reg+k[2:0])&3'd7]) begin
+        req_pick_valid = 1'b1;
+        req_pick       = class_rr_reg + k[2:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pick, one packet every two cycles
+  // ==========================================================================
+  reg out_valid_reg;
+  reg [`DN_PKT_W-1:0] out_data_reg;
+  reg inflight_reg;
+  wire out_free = !out_valid_reg || m_pkt_ready;
+  wire pick_slot = !inflight_reg && out_free;
+  wire disc_finish;
+  wire pick = pick_slot && !disc_finish && (resp_first || req_pick_valid);
+  wire [3:0] pick_class = resp_first ? 4'd8 : {1'b0, req_pick};
+  wire [5:0] pick_entry = rr_pick[pick_class];
+  wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any[7:0] != 8'd0);
+
+  // ==========================================================================
+  // Discards
+  // ==========================================================================
+  reg [N-1:0] disc_ready;
+  reg disc_pick_valid;
+  reg [5:0] disc_pick;
+  reg disc_busy_reg;
+  reg disc_read_reg;
+  reg [5:0] disc_entry_reg;
+  reg [4:0] disc_left_reg;
+  reg [4:0] disc_index_reg;
+  reg [161:0] disc_cells_reg;
+  wire disc_start = !pick && !disc_busy_reg && disc_pick_valid;
+  wire [`DN_PKT_W-1:0] desc_rd_data;
+
+  always @(*) begin
+    disc_pick_valid = 1'b0;
+    disc_pick       = 6'd0;
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      disc_ready[i] = valid_reg[i] && discard_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0);
+      if (disc_ready[i]) begin
+        disc_pick_valid = 1'b1;
+        disc_pick       = i[5:0];
+      end
+    end
+  end
+
+  assign disc_finish = disc_busy_reg && !disc_read_reg &&
+                       ((disc_left_reg == 5'd0) || ((disc_left_reg == 5'd1) && m_dfree_ready));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      disc_busy_reg  <= 1'b0;
+      disc_read_reg  <= 1'b0;
+      disc_left_reg  <= 5'd0;
+      disc_entry_reg <= 6'd0;
+    end else begin
+      disc_read_reg <= disc_start;
+      if (disc_start) begin
+        disc_busy_reg  <= 1'b1;
+        disc_entry_reg <= disc_pick;
+      end
+      if (disc_read_reg) begin
+        disc_cells_reg <= desc_rd_data[`DN_PKT_CELLS];
+        disc_left_reg  <= desc_rd_data[`DN_PKT_NUM_CELLS];
+        disc_index_reg <= 5'd0;
+      end else if (disc_busy_reg && (disc_left_reg != 5'd0) && m_dfree_ready) begin
+        disc_left_reg  <= disc_left_reg - 1'b1;
+        disc_index_reg <= disc_index_reg + 1'b1;
+      end
+      if (disc_finish) begin
+        disc_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_dfree_valid = disc_busy_reg && !disc_read_reg && (disc_left_reg != 5'd0);
+  assign m_dfree_data  = disc_cells_reg[disc_index_reg*`DN_CELL_W+:`DN_CELL_W];
+
+  // ==========================================================================
+  // Descriptor RAM
+  // ==========================================================================
+  dn_ram_1r1w #(
+      .DEPTH(N),
+      .WIDTH(`DN_PKT_W)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (create_valid),
+      .wr_addr(create_entry),
+      .wr_data(create_desc),
+      .rd_en  (pick || disc_start),
+      .rd_addr(pick ? pick_entry : disc_pick),
+      .rd_data(desc_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      inflight_reg  <= 1'b0;
+    end else begin
+      inflight_reg <= pick;
+      if (inflight_reg) begin
+        out_valid_reg <= 1'b1;
+      end else if (m_pkt_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inflight_reg) begin
+      out_data_reg <= desc_rd_data;
+    end
+  end
+
+  assign m_pkt_valid = out_valid_reg;
+  assign m_pkt_data  = out_data_reg;
+
+  // ==========================================================================
+  // Table updates
+  // ==========================================================================
+  // An entry leaves when it is sent or when its discard has returned every
+  // cell, and its successor becomes the head of its QP.
+  // A discard that finishes holds off the pick, so one entry leaves a cycle.
+  wire         leave = pick || disc_finish;
+  wire [  5:0] leave_entry = pick ? pick_entry : disc_entry_reg;
+  wire [N-1:0] leave_mask = leave ? ({{(N - 1) {1'b0}}, 1'b1} << leave_entry) : {N{1'b0}};
+  wire         tail_found = |(tail_hit & ~leave_mask);
+  wire [  5:0] prd_entry = s_prddone_data[5:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg      <= {N{1'b0}};
+      has_prev_reg   <= {N{1'b0}};
+      next_valid_reg <= {N{1'b0}};
+      discard_reg    <= {N{1'b0}};
+      paused_reg     <= {N{1'b0}};
+      for (k = 0; k < NCLASS; k = k + 1) begin
+        count_reg[k] <= {CNT_W{1'b0}};
+        rr_reg[k]    <= 6'd0;
+      end
+      use_dec_valid <= 1'b0;
+    end else begin
+      use_dec_valid <= 1'b0;
+
+      // discards and pauses by QP
+      for (i = 0; i < N; i = i + 1) begin
+        if (disc_valid && valid_reg[i] && (cslot_reg[i] == disc_cslot) &&
+            ((disc_kind == `DN_DISC_ALL) || ($signed(
+                psn_reg[i] - disc_psn
+            ) < 0))) begin
+          discard_reg[i] <= 1'b1;
+        end
+        if (pause_valid && valid_reg[i] && (cslot_reg[i] == pause_cslot)) begin
+          paused_reg[i] <= pause_set;
+        end
+      end
+
+      // payload landed
+      if (s_prddone_valid) begin
+        reads_reg[prd_entry] <= reads_reg[prd_entry] - 1'b1;
+      end
+
+      // leaving entries
+      if (pick) begin
+        rr_reg[pick_class] <= pick_entry + 1'b1;
+      end
+      if (leave) begin
+        valid_reg[leave_entry]      <= 1'b0;
+        next_valid_reg[leave_entry] <= 1'b0;
+        if (next_valid_reg[leave_entry]) begin
+          has_prev_reg[next_reg[leave_entry]] <= 1'b0;
+        end
+        use_dec_valid <= 1'b1;
+        use_dec_wslot <= wslot_reg[leave_entry];
+      end
+
+      // new entry, linked behind its QP's last one
+      if (create_valid) begin
+        valid_reg[create_entry]      <= 1'b1;
+        has_prev_reg[create_entry]   <= tail_found;
+        next_valid_reg[create_entry] <= 1'b0;
+        discard_reg[create_entry]    <= 1'b0;
+        paused_reg[create_entry]     <= 1'b0;
+        cslot_reg[create_entry]      <= create_cslot;
+        wslot_reg[create_entry]      <= create_wslot;
+        class_reg[create_entry]      <= create_class;
+        psn_reg[create_entry]        <= create_psn;
+        bytes_reg[create_entry]      <= create_bytes;
+        reads_reg[create_entry]      <= create_reads;
+        for (i = 0; i < N; i = i + 1) begin
+          if (tail_hit[i] && !(leave && (leave_entry == i[5:0]))) begin
+            next_valid_reg[i] <= 1'b1;
+            next_reg[i]       <= create_entry;
+          end
+        end
+      end
+
+      // class counts
+      for (k = 0; k < NCLASS; k = k + 1) begin
+        count_reg[k] <= count_reg[k] +
+                        {{(CNT_W - 1) {1'b0}}, (create_valid && (create_class == k[`DN_CLASS_W-1:0]))} -
+                        {{(CNT_W - 1) {1'b0}}, (leave && (class_reg[leave_entry] == k[`DN_CLASS_W-1:0]))};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  wire [13:0] pick_bytes = bytes_reg[pick_entry];
+  // The share is in 256ths, so the low byte of the product is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [21:0] resp_earn = pick_bytes * cfg[`DN_CFG_RESP_SHARE];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        credit_reg[k] <= {CREDIT_W{1'b0}};
+      end
+      resp_credit_reg <= {CREDIT_W{1'b0}};
+      class_rr_reg    <= 3'd0;
+    end else begin
+      // A class whose packets are staged but still waiting for their payload
+      // is refilled too, up to two quanta, so a pipeline bubble does not
+      // cost it its share.
+      if (replenish) begin
+        for (k = 0; k < 8; k = k + 1) begin
+          if ((class_any[k] || (count_reg[k] != {CNT_W{1'b0}})) && (credit_reg[k] <= $signed(
+                  {4'd0, weight[k]}
+              ))) begin
+            credit_reg[k] <= credit_reg[k] + $signed({4'd0, weight[k]});
+          end
+        end
+      end
+      if (pick) begin
+        if (pick_class == 4'd8) begin
+          resp_credit_reg <= resp_credit_reg - $signed({6'd0, pick_bytes}) +
+              $signed({6'd0, resp_earn[21:8]});
+        end else begin
+          credit_reg[req_pick] <= credit_reg[req_pick] - $signed({6'd0, pick_bytes});
+          class_rr_reg         <= req_pick + 1'b1;
+          if (resp_credit_reg < $signed(20'd16384)) begin
+            resp_credit_reg <= resp_credit_reg + $signed({6'd0, resp_earn[21:8]});
+          end
+        end
+      end
+    end
+  end
+
+endmodule
