@@ -131,6 +131,7 @@ rxp.dut                     := dn_rxp
 UNIT_TESTS                  += sched
 sched.seeds                 := 1 2 3
 sched.dut                   := dn_sched
+sched.timeout               := 900
 
 UNIT_TESTS                  += wqe
 wqe.seeds                   := 1 2 3

@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.environ.get("MUTANT_TABLE", os.path.join(ROOT, "dv", "mutants", "table.tsv"))
@@ -36,8 +37,10 @@ OPERATORS = [
     (r"~(?=[a-z(])", ""),
 ]
 
+# Declarations, loop headers and constant functions are elaboration-time code,
+# where a fault gives a design that does not build rather than a wrong one.
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|"
-                         r"`|module|endmodule|function|endfunction|genvar|//)")
+                         r"`|module|endmodule|function|endfunction|genvar|for\s*\(|//)|clog2")
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|count|credit|full|empty|==|!=")
 
 
@@ -152,39 +155,47 @@ def apply(row, copy_root):
     return None
 
 
+def run_one(row, make_command):
+    copy_root = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(copy_root, ignore_errors=True)
+    shutil.copytree(ROOT, copy_root, ignore=shutil.ignore_patterns("build", ".git"))
+    problem = apply(row, copy_root)
+    if problem:
+        return row, "GONE", problem
+    result = subprocess.run(make_command + ["-C", copy_root, "JOBS=1", "mutant-test",
+                                            f"NAME={row['test']}"],
+                            capture_output=True, text=True)
+    log = os.path.join(ROOT, "build", "mutants", f"{row['id']}.log")
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    shutil.rmtree(copy_root, ignore_errors=True)
+    if "mutant-build-error" in result.stdout:
+        return row, "NO BUILD", log
+
+    # A wall-clock time-out is no kill; the testbench's cycle watchdog is.
+    if "timed out" in result.stdout:
+        return row, "TIMED OUT", log
+    return row, ("killed" if result.returncode != 0 else "SURVIVED"), log
+
+
 def run(units, make_command):
     rows = read_table()
     selected = [row for row in rows if row["unit"] in units]
     if not selected:
         fail("no mutant selected")
-    survivors = []
-    for row in selected:
-        copy_root = os.path.join(ROOT, "build", "mutants", row["id"])
-        shutil.rmtree(copy_root, ignore_errors=True)
-        shutil.copytree(ROOT, copy_root,
-                        ignore=shutil.ignore_patterns("build", ".git"))
-        problem = apply(row, copy_root)
-        if problem:
-            fail(f"{row['id']}: {problem}")
-        result = subprocess.run(make_command + ["-C", copy_root, "mutant-test",
-                                                f"NAME={row['test']}"],
-                                capture_output=True, text=True)
-        log = os.path.join(ROOT, "build", "mutants", f"{row['id']}.log")
-        with open(log, "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        if "mutant-build-error" in result.stdout:
-            fail(f"{row['id']}: does not build, see {log}")
-
-        # A wall-clock time-out is no kill; the testbench's cycle watchdog is.
-        timed_out = "timed out" in result.stdout
-        killed = result.returncode != 0 and not timed_out
-        verdict = "killed" if killed else ("TIMED OUT" if timed_out else "SURVIVED")
+    workers = max(1, int(os.environ.get("JOBS", os.cpu_count() or 1)))
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, make_command), selected))
+    failures = []
+    for row, verdict, detail in outcomes:
         print(f"{row['id']} {row['unit']:6} {row['test']:12} {verdict}")
-        if not killed:
-            survivors.append(row["id"])
-        shutil.rmtree(copy_root, ignore_errors=True)
-    print(f"{len(selected) - len(survivors)} killed, {len(survivors)} survived")
-    return 1 if survivors else 0
+        if verdict != "killed":
+            failures.append(f"{row['id']} {verdict}: {detail}")
+    killed = len(selected) - len(failures)
+    print(f"{killed} killed, {len(failures)} not killed")
+    for line in failures:
+        print(line)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
