@@ -346,7 +346,10 @@ module dn_key (
     c_gen_reg <= b_gen;
   end
 
+  // the high half of the address is subtracted in stage D
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] c_va = c_ctl_reg[`DN_KREQ_VA];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [63:0] c_base = c_mpt_reg[`DN_MPT_BASE_VA];
   // access bits 6 to 4 are reserved
   /* verilator lint_off UNUSEDSIGNAL */
@@ -382,7 +385,10 @@ module dn_key (
     end
   end
 
-  wire [     64:0] c_offset = {1'b0, c_va} - {1'b0, c_base};
+  // The 64-bit offset and the room left behind it are split into 32-bit
+  // halves over stages C to E, each half taking the borrow of the one below
+  // from a register, because a 65-bit subtract does not fit one cycle.
+  wire [     32:0] c_offset_low = {1'b0, c_va[31:0]} - {1'b0, c_base[31:0]};
   wire [     31:0] c_page_4k = c_va[43:12] - c_base[43:12];
   wire [     31:0] c_page_big = c_va[52:21] - c_base[52:21];
 
@@ -394,8 +400,9 @@ module dn_key (
   reg              d_hit_reg;
   reg  [GEN_W-1:0] d_gen_reg;
   reg  [      2:0] d_status_reg;
-  reg              d_below_reg;
-  reg  [     63:0] d_offset_reg;
+  reg  [     31:0] d_offset_low_reg;
+  reg              d_offset_borrow_reg;
+  reg  [     31:0] d_base_high_reg;
   reg  [     31:0] d_page_reg;
   reg  [     63:0] d_length_reg;
   reg  [     31:0] d_mtt_first_reg;
@@ -410,33 +417,43 @@ module dn_key (
   end
 
   always @(posedge clk) begin
-    d_ctl_reg       <= c_ctl_reg;
-    d_hit_reg       <= c_hit_reg;
-    d_gen_reg       <= c_gen_reg;
-    d_status_reg    <= c_status;
-    d_below_reg     <= c_offset[64];
-    d_offset_reg    <= c_offset[63:0];
-    d_page_reg      <= c_page_2m ? c_page_big : c_page_4k;
-    d_length_reg    <= c_mpt_reg[`DN_MPT_LENGTH];
-    d_mtt_first_reg <= c_mpt_reg[`DN_MPT_MTT_BASE];
-    d_page_2m_reg   <= c_page_2m;
+    d_ctl_reg           <= c_ctl_reg;
+    d_hit_reg           <= c_hit_reg;
+    d_gen_reg           <= c_gen_reg;
+    d_status_reg        <= c_status;
+    d_offset_low_reg    <= c_offset_low[31:0];
+    d_offset_borrow_reg <= c_offset_low[32];
+    d_base_high_reg     <= c_base[63:32];
+    d_page_reg          <= c_page_2m ? c_page_big : c_page_4k;
+    d_length_reg        <= c_mpt_reg[`DN_MPT_LENGTH];
+    d_mtt_first_reg     <= c_mpt_reg[`DN_MPT_MTT_BASE];
+    d_page_2m_reg       <= c_page_2m;
   end
 
-  wire [     64:0] d_remaining = {1'b0, d_length_reg} - {1'b0, d_offset_reg};
-  wire [     31:0] d_entry = d_mtt_first_reg + d_page_reg;
+  // the low half of the address was used in stage C
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] d_va = d_ctl_reg[`DN_KREQ_VA];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     32:0] d_offset_high = {1'b0, d_va[63:32]} - {1'b0, d_base_high_reg} -
+                                   {32'd0, d_offset_borrow_reg};
+  wire [32:0] d_remaining_low = {1'b0, d_length_reg[31:0]} - {1'b0, d_offset_low_reg};
+  wire [31:0] d_entry = d_mtt_first_reg + d_page_reg;
 
   // ==========================================================================
   // Stage E: translation line read
   // ==========================================================================
-  reg              e_valid_reg;
-  reg  [CTL_W-1:0] e_ctl_reg;
-  reg              e_hit_reg;
-  reg  [GEN_W-1:0] e_gen_reg;
-  reg  [      2:0] e_status_reg;
-  reg              e_outside_reg;
-  reg  [     63:0] e_remaining_reg;
-  reg  [     31:0] e_entry_reg;
-  reg              e_page_2m_reg;
+  reg e_valid_reg;
+  reg [CTL_W-1:0] e_ctl_reg;
+  reg e_hit_reg;
+  reg [GEN_W-1:0] e_gen_reg;
+  reg [2:0] e_status_reg;
+  reg e_below_reg;
+  reg [31:0] e_offset_high_reg;
+  reg [31:0] e_length_high_reg;
+  reg [31:0] e_remaining_low_reg;
+  reg e_remaining_borrow_reg;
+  reg [31:0] e_entry_reg;
+  reg e_page_2m_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -447,15 +464,23 @@ module dn_key (
   end
 
   always @(posedge clk) begin
-    e_ctl_reg       <= d_ctl_reg;
-    e_hit_reg       <= d_hit_reg;
-    e_gen_reg       <= d_gen_reg;
-    e_status_reg    <= d_status_reg;
-    e_outside_reg   <= d_below_reg | d_remaining[64];
-    e_remaining_reg <= d_remaining[63:0];
-    e_entry_reg     <= d_entry;
-    e_page_2m_reg   <= d_page_2m_reg;
+    e_ctl_reg              <= d_ctl_reg;
+    e_hit_reg              <= d_hit_reg;
+    e_gen_reg              <= d_gen_reg;
+    e_status_reg           <= d_status_reg;
+    e_below_reg            <= d_offset_high[32];
+    e_offset_high_reg      <= d_offset_high[31:0];
+    e_length_high_reg      <= d_length_reg[63:32];
+    e_remaining_low_reg    <= d_remaining_low[31:0];
+    e_remaining_borrow_reg <= d_remaining_low[32];
+    e_entry_reg            <= d_entry;
+    e_page_2m_reg          <= d_page_2m_reg;
   end
+
+  wire [     32:0] e_remaining_high = {1'b0, e_length_high_reg} - {1'b0, e_offset_high_reg} -
+                                      {32'd0, e_remaining_borrow_reg};
+  wire [63:0] e_remaining = {e_remaining_high[31:0], e_remaining_low_reg};
+  wire e_outside = e_below_reg | e_remaining_high[32];
 
   wire [SET_W-1:0] e_set = e_entry_reg[4+:SET_W];
   wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
@@ -545,8 +570,8 @@ module dn_key (
     f_hit_reg        <= e_hit_reg;
     f_gen_reg        <= e_gen_reg;
     f_status_reg     <= e_status_reg;
-    f_outside_reg    <= e_outside_reg;
-    f_remaining_reg  <= e_remaining_reg;
+    f_outside_reg    <= e_outside;
+    f_remaining_reg  <= e_remaining;
     f_entry_reg      <= e_entry_reg;
     f_page_2m_reg    <= e_page_2m_reg;
     f_line_valid_reg <= line_valid_reg[e_set];

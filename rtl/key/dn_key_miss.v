@@ -279,16 +279,20 @@ module dn_key_miss #(
       .rst    (rst),
       .s_valid(miss_valid),
       // room is implied by the entry count
+      // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
       .s_data (read_request),
       .m_valid(m_keyrd_valid),
       .m_ready(m_keyrd_ready),
       .m_data (m_keyrd_data),
+      // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
       /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
   );
 
 endmodule

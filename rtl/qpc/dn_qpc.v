@@ -167,12 +167,11 @@ module dn_qpc (
   // ==========================================================================
   reg  [    SLOTS-1:0] slot_valid_reg;
   reg  [    SLOTS-1:0] slot_reserved_reg;
-  reg  [          5:0] way_tag_reg       [0:SET_SLOTS-1];
-  reg  [    QPN_W-1:0] ovf_qpn_reg       [      0:OVF-1];
-  reg  [`DN_QPS_W-1:0] slot_state_reg    [    0:SLOTS-1];
+  reg  [    QPN_W-1:0] ovf_qpn_reg       [  0:OVF-1];
+  reg  [`DN_QPS_W-1:0] slot_state_reg    [0:SLOTS-1];
   reg  [SET_SLOTS-1:0] recent_reg;
   reg  [     SETS-1:0] contended_reg;
-  reg  [          5:0] contended_tag_reg [     0:SETS-1];
+  reg  [          5:0] contended_tag_reg [ 0:SETS-1];
 
   wire [    SLOTS-1:0] pinned_vec;
   wire [    SLOTS-1:0] long_vec;
@@ -474,15 +473,74 @@ module dn_qpc (
   end
 
   wire [QPN_W-1:0] tx_qpn = tx_st1_req[13:0];
-  wire [7:0] tx_tag = tx_st1_req[21:14];
-  wire [1:0] tx_pin = tx_st1_req[23:22];
-  wire [1:0] tx_op = tx_st1_req[25:24];
-  wire [2:0] tx_src = tx_st1_req[28:26];
-  wire [7:0] tx_set = tx_qpn[7:0];
+  wire [      7:0] tx_tag = tx_st1_req[21:14];
+  wire [      1:0] tx_pin = tx_st1_req[23:22];
+  wire [      1:0] tx_op = tx_st1_req[25:24];
+  wire [      2:0] tx_src = tx_st1_req[28:26];
+  wire [      7:0] tx_set = tx_qpn[7:0];
   wire [QPN_W-1:0] rx_qpn = rx_st1_req[13:0];
-  wire [7:0] rx_tag = rx_st1_req[21:14];
-  wire [1:0] rx_pin = rx_st1_req[23:22];
-  wire [7:0] rx_set = rx_qpn[7:0];
+  wire [      7:0] rx_tag = rx_st1_req[21:14];
+  wire [      1:0] rx_pin = rx_st1_req[23:22];
+  wire [      7:0] rx_set = rx_qpn[7:0];
+
+  // ==========================================================================
+  // Way tags, one word of four tags per set
+  // ==========================================================================
+  // Each probe side reads its own copy, and both copies take every write. A
+  // set written at the edge that ends a read returns the old word, so the last
+  // written word is held one cycle and replaces it.
+  wire             tag_write;
+  wire [      7:0] tag_write_set;
+  wire [     23:0] tag_write_word;
+  wire [     23:0] tx_tag_rdata;
+  wire [     23:0] rx_tag_rdata;
+  reg              tag_last_valid_reg;
+  reg  [      7:0] tag_last_set_reg;
+  reg  [     23:0] tag_last_word_reg;
+
+  dn_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(24)
+  ) u_tx_tag_ram (
+      .clk    (clk),
+      .wr_en  (tag_write),
+      .wr_addr(tag_write_set),
+      .wr_data(tag_write_word),
+      .rd_en  (tx_bitmap_rd),
+      .rd_addr(tx_sel_req[7:0]),
+      .rd_data(tx_tag_rdata)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(24)
+  ) u_rx_tag_ram (
+      .clk    (clk),
+      .wr_en  (tag_write),
+      .wr_addr(tag_write_set),
+      .wr_data(tag_write_word),
+      .rd_en  (rx_bitmap_rd),
+      .rd_addr(rx_sel_req[7:0]),
+      .rd_data(rx_tag_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_last_valid_reg <= 1'b0;
+    end else begin
+      tag_last_valid_reg <= tag_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_write) begin
+      tag_last_set_reg  <= tag_write_set;
+      tag_last_word_reg <= tag_write_word;
+    end
+  end
+
+  wire tx_tag_bypass = tag_last_valid_reg && (tag_last_set_reg == tx_set);
+  wire rx_tag_bypass = tag_last_valid_reg && (tag_last_set_reg == rx_set);
 
   // ==========================================================================
   // Set views
@@ -492,23 +550,13 @@ module dn_qpc (
   wire [3:0] tx_way_pinned = pinned_vec[{1'b0, tx_set, 2'b00}+:4];
   wire [3:0] tx_way_long = long_vec[{1'b0, tx_set, 2'b00}+:4];
   wire [3:0] tx_way_recent = recent_reg[{tx_set, 2'b00}+:4];
-  wire [23:0] tx_way_tags = {
-    way_tag_reg[{tx_set, 2'd3}],
-    way_tag_reg[{tx_set, 2'd2}],
-    way_tag_reg[{tx_set, 2'd1}],
-    way_tag_reg[{tx_set, 2'd0}]
-  };
+  wire [23:0] tx_way_tags = tx_tag_bypass ? tag_last_word_reg : tx_tag_rdata;
   wire [3:0] rx_way_valid = slot_valid_reg[{1'b0, rx_set, 2'b00}+:4];
   wire [3:0] rx_way_reserved = slot_reserved_reg[{1'b0, rx_set, 2'b00}+:4];
   wire [3:0] rx_way_pinned = pinned_vec[{1'b0, rx_set, 2'b00}+:4];
   wire [3:0] rx_way_long = long_vec[{1'b0, rx_set, 2'b00}+:4];
   wire [3:0] rx_way_recent = recent_reg[{rx_set, 2'b00}+:4];
-  wire [23:0] rx_way_tags = {
-    way_tag_reg[{rx_set, 2'd3}],
-    way_tag_reg[{rx_set, 2'd2}],
-    way_tag_reg[{rx_set, 2'd1}],
-    way_tag_reg[{rx_set, 2'd0}]
-  };
+  wire [23:0] rx_way_tags = rx_tag_bypass ? tag_last_word_reg : rx_tag_rdata;
 
   // The other side's hit in this cycle is kept out of the victims, because its
   // pin lands at the same edge as the eviction would.
@@ -732,6 +780,19 @@ module dn_qpc (
   wire [SLOT_W-1:0] evict_slot = tx_evict ? tx_evict_slot : rx_evict_slot;
   wire [QPN_W-1:0] evict_qpn = tx_evict ? tx_evict_qpn : rx_evict_qpn;
 
+  // tag write, the other three ways from the allocating side's read
+  wire [23:0] alloc_tags = tx_alloc ? tx_way_tags : rx_way_tags;
+  wire [3:0] alloc_way_bit = 4'b0001 << alloc_slot[1:0];
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_tag_word
+      assign tag_write_word[6*g+:6] = alloc_way_bit[g] ? alloc_qpn[13:8] : alloc_tags[6*g+:6];
+    end
+  endgenerate
+
+  assign tag_write     = any_alloc && alloc_set;
+  assign tag_write_set = alloc_slot[9:2];
+
   assign wb_alloc      = any_evict;
   assign wb_alloc_qpn  = evict_qpn;
   assign wb_lock       = any_alloc && alloc_wb_hit;
@@ -924,9 +985,7 @@ module dn_qpc (
         mshr_slot_reg[alloc_mshr]     <= alloc_slot;
         mshr_wb_index_reg[alloc_mshr] <= alloc_wb_index;
         mshr_delay_reg[alloc_mshr]    <= READ_DELAY;
-        if (alloc_set) begin
-          way_tag_reg[alloc_slot[9:0]] <= alloc_qpn[13:8];
-        end else begin
+        if (!alloc_set) begin
           ovf_qpn_reg[alloc_ovf] <= alloc_qpn;
         end
       end

@@ -254,6 +254,7 @@ module dn_resp #(
   wire [               SOURCE_W-1:0] read_rsp_source = read_rsp_user[SOURCE_W+1:2];
   wire [                 LANE_W-1:0] writer_done_lane;
   wire                               writer_done;
+  wire [            SRQ_ENTRY_W-1:0] srq_entry;
 
   genvar lane;
   generate
@@ -341,9 +342,8 @@ module dn_resp #(
   // ==========================================================================
   // Connection segment, SRQ table and commands
   // ==========================================================================
-  wire [SRQ_ENTRY_W-1:0] srq_entry;
-  wire                   cmd_done_out;
-  wire [            7:0] cmd_status_out;
+  wire       cmd_done_out;
+  wire [7:0] cmd_status_out;
 
   always @* begin
     cmd_done   = cmd_done_out;
@@ -422,13 +422,22 @@ module dn_resp #(
       .grant_valid(read_any)
   );
 
+  // Source numbers past the last source never occur, and reads of them see
+  // zero padding so synthesis and simulation agree.
+  localparam SOURCE_SLOTS = 1 << SOURCE_W;
+  localparam LINE_W = `DN_HADDR_W - 7;
+
+  wire [SOURCE_SLOTS*LINE_W-1:0] read_line_padded = {
+    {((SOURCE_SLOTS - SOURCES) * LINE_W) {1'b0}}, read_line
+  };
+  wire [2*SOURCE_SLOTS-1:0] read_tag_padded = {{(2 * (SOURCE_SLOTS - SOURCES)) {1'b0}}, read_tag};
   reg [`DN_RDREQ_W-1:0] read_request;
 
   always @* begin
     read_request                  = {`DN_RDREQ_W{1'b0}};
-    read_request[`DN_RDREQ_ADDR]  = {read_line[read_source*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)], 7'd0};
+    read_request[`DN_RDREQ_ADDR]  = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
     read_request[`DN_RDREQ_BEATS] = 3'd1;
-    read_request[`DN_RDREQ_USER]  = {19'd0, read_source, read_tag[2*read_source+:2]};
+    read_request[`DN_RDREQ_USER]  = {19'd0, read_source, read_tag_padded[2*read_source+:2]};
   end
 
   assign rsprd_valid_out = read_any;

@@ -206,7 +206,13 @@ module dn_resp_intake #(
   reg  [       KEYS-1:0] active_reg;
   wire                   unbind;
   wire [`DN_CSLOT_W-1:0] unbind_key;
-  wire                   wake = push & ~active_reg[push_key];
+
+  // Slot numbers past the last overflow entry never occur, and reads of them
+  // see zero padding so synthesis and simulation agree.
+  localparam KEY_SLOTS = 1 << `DN_CSLOT_W;
+  wire [  KEY_SLOTS-1:0] active_padded = {{(KEY_SLOTS - KEYS) {1'b0}}, active_reg};
+
+  wire                   wake = push & ~active_padded[push_key];
   wire                   wake_valid;
   wire [`DN_CSLOT_W-1:0] wake_key;
   wire                   wake_take;
@@ -251,7 +257,7 @@ module dn_resp_intake #(
   genvar query;
   generate
     for (query = 0; query < DROPS; query = query + 1) begin : g_query
-      assign query_active[query] = active_reg[query_cslot[query*`DN_CSLOT_W+:`DN_CSLOT_W]];
+      assign query_active[query] = active_padded[query_cslot[query*`DN_CSLOT_W+:`DN_CSLOT_W]];
     end
   endgenerate
 

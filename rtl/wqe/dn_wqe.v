@@ -83,6 +83,7 @@ module dn_wqe (
   localparam CUSE_W = 10;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ROOM = 4'd5;
+  localparam FREE_ROOM = 4'd4;
 
   // Each class keeps CLASS_RESERVE slots of its own and may hold at most
   // CLASS_MAX, so QPs of one class stuck on a dead peer cannot hold the
@@ -98,13 +99,19 @@ module dn_wqe (
   integer i;
 
   // ==========================================================================
-  // Reset
+  // Initialization: clear the slot counts
   // ==========================================================================
+  reg [CSLOT_W-1:0] clear_slot_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      init_done <= 1'b0;
-    end else begin
-      init_done <= 1'b1;
+      init_done      <= 1'b0;
+      clear_slot_reg <= {CSLOT_W{1'b0}};
+    end else if (!init_done) begin
+      clear_slot_reg <= clear_slot_reg + 1'b1;
+      if (clear_slot_reg == CSLOTS - 1) begin
+        init_done <= 1'b1;
+      end
     end
   end
 
@@ -324,7 +331,6 @@ module dn_wqe (
   // ==========================================================================
   // Per-slot and per-class counts
   // ==========================================================================
-  reg [ USE_W-1:0] use_reg          [ 0:CSLOTS-1];
   reg [CSLOTS-1:0] pinned_reg;
   reg [CSLOTS-1:0] budget_clear_reg;
   reg [CSLOTS-1:0] err_reg;
@@ -375,15 +381,113 @@ module dn_wqe (
                                    (bypass_hit_reg ? bypass_index_reg : fidx_rd_data) :
                                    d_index_reg;
 
-  // free being applied this cycle
+  // ==========================================================================
+  // Slot counts
+  // ==========================================================================
+  // A slot's use is its fetched count minus its freed count, modulo 2^USE_W.
+  // The decision stage alone adds to the fetched counts and the free stage
+  // alone to the freed counts, so each RAM has one writer. Each reader has its
+  // own copy, and a word written at the edge that ends its read is taken from
+  // the writer instead.
   reg f2_valid_reg;
   reg [QPN_W-1:0] f2_qpn_reg;
   wire [CSLOT_W+2:0] f2_owner;
   wire [CSLOT_W-1:0] f2_cslot = f2_owner[CSLOT_W-1:0];
-  wire [USE_W-1:0] use_d = (d_cslot < CSLOTS) ? use_reg[d_cslot] : {USE_W{1'b0}};
-  wire [USE_W-1:0] use_f = (f2_cslot < CSLOTS) ? use_reg[f2_cslot] : {USE_W{1'b0}};
   wire [2:0] f2_class = f2_owner[CSLOT_W+:3];
-  wire free_same = f2_valid_reg && (f2_cslot == d_cslot);
+  wire f2_in_range = f2_cslot < CSLOTS;
+  wire c_in_range = c_cslot < CSLOTS;
+
+  reg f3_valid_reg;
+  reg f3_in_range_reg;
+  reg [QPN_W-1:0] f3_qpn_reg;
+  reg [CSLOT_W-1:0] f3_cslot_reg;
+  reg [2:0] f3_class_reg;
+
+  wire fetched_write;
+  wire [USE_W-1:0] fetched_write_data;
+  wire freed_write;
+  wire [USE_W-1:0] freed_write_data;
+  wire [USE_W-1:0] d_fetched_rdata;
+  wire [USE_W-1:0] d_freed_rdata;
+  wire [USE_W-1:0] f_fetched_rdata;
+  wire [USE_W-1:0] f_freed_rdata;
+  wire [CSLOT_W-1:0] fetched_write_slot = init_done ? d_cslot : clear_slot_reg;
+  wire [CSLOT_W-1:0] freed_write_slot = init_done ? f3_cslot_reg : clear_slot_reg;
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(USE_W)
+  ) u_d_fetched_ram (
+      .clk    (clk),
+      .wr_en  (fetched_write),
+      .wr_addr(fetched_write_slot),
+      .wr_data(fetched_write_data),
+      .rd_en  (c_pop && c_in_range),
+      .rd_addr(c_cslot),
+      .rd_data(d_fetched_rdata)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(USE_W)
+  ) u_d_freed_ram (
+      .clk    (clk),
+      .wr_en  (freed_write),
+      .wr_addr(freed_write_slot),
+      .wr_data(freed_write_data),
+      .rd_en  (c_pop && c_in_range),
+      .rd_addr(c_cslot),
+      .rd_data(d_freed_rdata)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(USE_W)
+  ) u_f_fetched_ram (
+      .clk    (clk),
+      .wr_en  (fetched_write),
+      .wr_addr(fetched_write_slot),
+      .wr_data(fetched_write_data),
+      .rd_en  (f2_valid_reg && f2_in_range),
+      .rd_addr(f2_cslot),
+      .rd_data(f_fetched_rdata)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(USE_W)
+  ) u_f_freed_ram (
+      .clk    (clk),
+      .wr_en  (freed_write),
+      .wr_addr(freed_write_slot),
+      .wr_data(freed_write_data),
+      .rd_en  (f2_valid_reg && f2_in_range),
+      .rd_addr(f2_cslot),
+      .rd_data(f_freed_rdata)
+  );
+
+  // decision view, held while the decision waits
+  reg d_in_range_reg;
+  reg d_fetched_bypass_reg;
+  reg d_freed_bypass_reg;
+  reg [USE_W-1:0] d_fetched_reg;
+  reg [USE_W-1:0] d_freed_reg;
+  wire [USE_W-1:0] d_fetched_now = (d_first_reg && !d_fetched_bypass_reg) ? d_fetched_rdata :
+                                                                             d_fetched_reg;
+  wire [USE_W-1:0] d_freed_now = (d_first_reg && !d_freed_bypass_reg) ? d_freed_rdata : d_freed_reg;
+  wire [USE_W-1:0] use_d = d_in_range_reg ? d_fetched_now - d_freed_now : {USE_W{1'b0}};
+
+  // free view, one cycle
+  reg f_fetched_bypass_reg;
+  reg f_freed_bypass_reg;
+  reg [USE_W-1:0] f_fetched_hold_reg;
+  reg [USE_W-1:0] f_freed_hold_reg;
+  wire [USE_W-1:0] f_fetched_now = f_fetched_bypass_reg ? f_fetched_hold_reg : f_fetched_rdata;
+  wire [USE_W-1:0] f_freed_now = f_freed_bypass_reg ? f_freed_hold_reg : f_freed_rdata;
+  wire [USE_W-1:0] use_f = f3_in_range_reg ? f_fetched_now - f_freed_now : {USE_W{1'b0}};
+
+  // free being applied this cycle
+  wire free_same = f3_valid_reg && (f3_cslot_reg == d_cslot);
 
   // per-QP room
   wire [IDX_W-1:0] avail = d_pi_reg - d_index;
@@ -431,9 +535,16 @@ module dn_wqe (
   wire [3:0] unpin_count;
   wire queues_room = (actreq_count <= QUEUE_ROOM) && (unpin_count <= QUEUE_ROOM);
 
+  // A free lands in the queues two cycles after it is taken, so it needs one
+  // more entry of room than a decision.
+  wire free_room = (actreq_count <= FREE_ROOM) && (unpin_count <= FREE_ROOM);
+
   assign d_go = d_valid_reg && !dynfill_write && queues_room &&
                 (!d_ok || count == 4'd0 || load_ready);
   assign d_write = d_go && d_ok && (count != 4'd0);
+
+  assign fetched_write = !init_done || (d_write && d_in_range_reg);
+  assign fetched_write_data = init_done ? d_fetched_now + {5'd0, count} : {USE_W{1'b0}};
   assign d_write_slot = d_cslot;
   assign d_write_index = d_index + {12'd0, count};
 
@@ -460,9 +571,16 @@ module dn_wqe (
                           (dynfill_write && dynfill_slot == c_cslot);
       bypass_index_reg <= (dynfill_write && dynfill_slot == c_cslot) ? dynfill_index :
                                                                        d_write_index;
+      d_in_range_reg <= c_in_range;
+      d_fetched_bypass_reg <= d_write && (d_cslot == c_cslot);
+      d_freed_bypass_reg <= freed_write && (f3_cslot_reg == c_cslot);
+      d_fetched_reg <= fetched_write_data;
+      d_freed_reg <= freed_write_data;
     end else begin
-      d_first_reg <= 1'b0;
-      d_index_reg <= d_index;
+      d_first_reg   <= 1'b0;
+      d_index_reg   <= d_index;
+      d_fetched_reg <= d_fetched_now;
+      d_freed_reg   <= d_freed_now + {8'd0, free_same};
       if (s_qperr_valid && qperr_cslot == d_cslot) begin
         d_flush_reg <= 1'b1;
       end
@@ -472,17 +590,36 @@ module dn_wqe (
   // ==========================================================================
   // Slot release
   // ==========================================================================
-  wire f1_take = init_done && !rst && s_wfree_valid && queues_room;
+  wire f1_take = init_done && !rst && s_wfree_valid && free_room;
 
   assign s_wfree_ready = f1_take;
 
   always @(posedge clk) begin
     if (rst) begin
       f2_valid_reg <= 1'b0;
+      f3_valid_reg <= 1'b0;
     end else begin
       f2_valid_reg <= f1_take;
+      f3_valid_reg <= f2_valid_reg;
     end
   end
+
+  // count read at the owner's slot, applied in the next cycle
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      f3_qpn_reg           <= f2_qpn_reg;
+      f3_cslot_reg         <= f2_cslot;
+      f3_class_reg         <= f2_class;
+      f3_in_range_reg      <= f2_in_range;
+      f_fetched_bypass_reg <= d_write && (d_cslot == f2_cslot);
+      f_freed_bypass_reg   <= freed_write && (f3_cslot_reg == f2_cslot);
+      f_fetched_hold_reg   <= fetched_write_data;
+      f_freed_hold_reg     <= freed_write_data;
+    end
+  end
+
+  assign freed_write      = !init_done || (f3_valid_reg && f3_in_range_reg);
+  assign freed_write_data = init_done ? f_freed_now + 9'd1 : {USE_W{1'b0}};
 
   always @(posedge clk) begin
     f2_qpn_reg <= s_wfree_data[`DN_WFREE_QPN];
@@ -499,15 +636,15 @@ module dn_wqe (
   wire [USE_W-1:0] d_use_after = use_d + {5'd0, count} - {8'd0, free_same};
   wire d_target = d_use_after != {USE_W{1'b0}};
   wire [1:0] d_release = {1'b0, flag_of(pinned_reg, d_cslot)} + 2'd1 - {1'b0, d_target};
-  wire f_alone = f2_valid_reg && !(d_act && free_same);
+  wire f_alone = f3_valid_reg && !(d_act && free_same);
   wire [USE_W-1:0] f_use_after = use_f - 9'd1;
-  wire f_release = f_alone && (f_use_after == {USE_W{1'b0}}) && flag_of(pinned_reg, f2_cslot);
+  wire f_release = f_alone && (f_use_after == {USE_W{1'b0}}) && flag_of(pinned_reg, f3_cslot_reg);
   wire [1:0] d_rel = d_act ? d_release : 2'd0;
 
   wire unpin_first = (d_rel != 2'd0) || f_release;
-  wire [CSLOT_W-1:0] unpin_first_slot = (d_rel != 2'd0) ? d_cslot : f2_cslot;
+  wire [CSLOT_W-1:0] unpin_first_slot = (d_rel != 2'd0) ? d_cslot : f3_cslot_reg;
   wire unpin_second = (d_rel == 2'd2) || ((d_rel != 2'd0) && f_release);
-  wire [CSLOT_W-1:0] unpin_second_slot = (d_rel == 2'd2) ? d_cslot : f2_cslot;
+  wire [CSLOT_W-1:0] unpin_second_slot = (d_rel == 2'd2) ? d_cslot : f3_cslot_reg;
   wire [`DN_UNPIN_W-1:0] unpin_out;
 
   dn_wqe_queue #(
@@ -531,9 +668,9 @@ module dn_wqe (
   assign m_wunpin_data = unpin_out;
 
   // active bit requests: a free's SET goes ahead of the decision's clear
-  wire set_push = f2_valid_reg && flag_of(budget_clear_reg, f2_cslot);
+  wire set_push = f3_valid_reg && flag_of(budget_clear_reg, f3_cslot_reg);
   wire clear_push = (d_act && (fetch_all || budget_full)) || (d_go && d_noqp);
-  wire [`DN_ACTREQ_W-1:0] set_req = {16'd0, f2_qpn_reg, `DN_ACTOP_SET};
+  wire [`DN_ACTREQ_W-1:0] set_req = {16'd0, f3_qpn_reg, `DN_ACTOP_SET};
   wire [1:0] clear_op = (d_act && !fetch_all) ? `DN_ACTOP_CLEAR_BUDGET : `DN_ACTOP_CLEAR_IF_PI;
   wire [`DN_ACTREQ_W-1:0] clear_req = {d_pi_reg, d_qpn_reg, clear_op};
 
@@ -559,9 +696,6 @@ module dn_wqe (
       pinned_reg       <= {CSLOTS{1'b0}};
       budget_clear_reg <= {CSLOTS{1'b0}};
       err_reg          <= {CSLOTS{1'b0}};
-      for (i = 0; i < CSLOTS; i = i + 1) begin
-        use_reg[i] <= {USE_W{1'b0}};
-      end
       for (i = 0; i < CLASSES; i = i + 1) begin
         class_use_reg[i] <= {CUSE_W{1'b0}};
       end
@@ -570,20 +704,16 @@ module dn_wqe (
         err_reg[qperr_cslot] <= 1'b1;
       end
 
-      if (f2_valid_reg) begin
-        budget_clear_reg[f2_cslot] <= 1'b0;
+      if (f3_valid_reg) begin
+        budget_clear_reg[f3_cslot_reg] <= 1'b0;
       end
 
-      if (f_alone) begin
-        use_reg[f2_cslot] <= f_use_after;
-        if (f_use_after == {USE_W{1'b0}}) begin
-          pinned_reg[f2_cslot] <= 1'b0;
-          err_reg[f2_cslot]    <= 1'b0;
-        end
+      if (f_alone && f_use_after == {USE_W{1'b0}}) begin
+        pinned_reg[f3_cslot_reg] <= 1'b0;
+        err_reg[f3_cslot_reg]    <= 1'b0;
       end
 
       if (d_act) begin
-        use_reg[d_cslot]    <= d_use_after;
         pinned_reg[d_cslot] <= d_target;
         if (!d_target) begin
           err_reg[d_cslot] <= 1'b0;
@@ -596,7 +726,7 @@ module dn_wqe (
       for (i = 0; i < CLASSES; i = i + 1) begin
         class_use_reg[i] <= class_use_reg[i] +
                             ((d_act && d_class == i[2:0]) ? {6'd0, count} : {CUSE_W{1'b0}}) -
-                            ((f2_valid_reg && f2_class == i[2:0]) ? 10'd1 : {CUSE_W{1'b0}});
+                            ((f3_valid_reg && f3_class_reg == i[2:0]) ? 10'd1 : {CUSE_W{1'b0}});
       end
     end
   end

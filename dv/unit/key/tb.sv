@@ -452,6 +452,8 @@ module tb;
     // key entry that answers with a host error
     make_region(304, 8'h88, 8'h8f, 0, 64'h0000_6000_0000_0000, 64'h4000, 32'd2500, PD_A);
     host_error[longint'((MPT_BASE+64'd304*32)&~64'd127)] = 1'b1;
+    // region across a 4 GB boundary, so the offset borrows between halves
+    make_region(305, 8'h99, 8'h8f, 0, 64'h0000_0a00_ffff_f000, 64'h4000, 32'd2600, PD_A);
     // keys sharing translation lines and key slots
     for (int i = 0; i < 24; i++) begin
       make_region(1000 + i * 2048 * (i % 3) + i, 8'(i * 7 + 1), 8'h8f, i % 4 == 3,
@@ -492,6 +494,12 @@ module tb;
     push(2, make_req(k2148, b2148 + 64'h00ef_ffff, 32'd1, 4'h0, PD_A, 0));
     push(2, make_req(k2148, b2148, 32'd8, 4'h4, PD_A, 1));
     push(2, make_req(k2148, b2148, 32'd8, 4'h1, PD_A, 0));
+    // offsets across the 4 GB boundary of key 305
+    push(0, make_req({24'd305, 8'h99}, 64'h0000_0a00_ffff_fff0, 32'd32, 4'h1, PD_A, 0));
+    push(1, make_req({24'd305, 8'h99}, 64'h0000_0a01_0000_0800, 32'd64, 4'h1, PD_A, 0));
+    push(1, make_req({24'd305, 8'h99}, 64'h0000_0a01_0000_2ff0, 32'd16, 4'h0, PD_A, 0));
+    push(2, make_req({24'd305, 8'h99}, 64'h0000_0a01_0000_2ff0, 32'd17, 4'h0, PD_A, 0));
+    push(2, make_req({24'd305, 8'h99}, 64'h0000_0a00_ffff_efff, 32'd1, 4'h0, PD_A, 0));
     // every check failure
     push(0, make_req({24'd100, 8'h12}, b100, 32'd1, 4'h0, PD_A, 0));
     push(0, make_req({24'd300, 8'h44}, 64'h0000_2000_0000_0000, 32'd1, 4'h0, PD_A, 0));

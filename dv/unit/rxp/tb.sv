@@ -586,11 +586,14 @@ module tb;
         exp_evs.push_back(e);
         s.cells -= frame_cells(number);
       end else if (took && empty) begin
+        // The RNR NAK sets the sequence NAK flag, so the rest of the refused
+        // message is dropped without a NAK of its own.
         e.kind = `DN_RSPK_RNR;
         e.psn = s.epsn;
         e.syndrome = {3'b001, 5'd12};
         exp_evs.push_back(e);
         expect_count[`DN_CNT_RNR_NAK_SENT]++;
+        s.nak_sent = 1;
         s.cells -= frame_cells(number);
       end else begin
         int packets;
@@ -648,18 +651,12 @@ module tb;
     end else if (diff >= (1 << 23)) begin
       expect_count[`DN_CNT_RX_DUP]++;
       if (took) fail($sformatf("frame %0d: duplicate took a receive WQE", number));
+      // A duplicate READ or atomic is answered from the ring entry holding
+      // its PSN, so it takes no entry and sends no event here.
       if (read || atomic) begin
         r.klass = `DN_RXC_DUP;
         r.first = 1;
         r.last = 1;
-        if (read) begin
-          r.rre_index = s.rre_tail;
-          e.kind = `DN_RSPK_READ;
-          e.psn = f.psn;
-          e.rre = s.rre_tail;
-          s.rre_tail++;
-          exp_evs.push_back(e);
-        end
         exp_reqs.push_back(r);
       end else begin
         e.kind = `DN_RSPK_ACK;
@@ -786,7 +783,7 @@ module tb;
             rxreq_data[`DN_RXPKT_CLASS] != r.klass ||
             rxreq_data[`DN_RXPKT_CSLOT] != cslot_of(r.qpn) ||
             rxreq_data[`DN_RXPKT_RQ_INDEX] != r.rq_index ||
-            rxreq_data[`DN_RXPKT_RRE_INDEX] != r.rre_index ||
+            (r.klass == `DN_RXC_NEW && rxreq_data[`DN_RXPKT_RRE_INDEX] != r.rre_index) ||
             rxreq_data[`DN_RXPKT_MSG_FIRST] != r.first || rxreq_data[`DN_RXPKT_MSG_LAST] != r.last ||
             rxreq_data[`DN_RXPKT_MSG_OFFSET] != r.offset ||
             rxreq_data[`DN_RXPKT_PAYLOAD_LEN] != sent_frames[number].payload ||
