@@ -116,7 +116,7 @@ def draw(total):
             if (path, str(number)) not in taken:
                 pool[kind].append((unit, path, number, kind, code))
     picks = shuffled(pool["control"], total // 2) + shuffled(pool["data"], total - total // 2)
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     with open(TABLE, "a" if rows else "w") as handle:
         if not rows:
             handle.write("\t".join(COLUMNS) + "\n")
