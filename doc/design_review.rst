@@ -54,7 +54,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - SRQ WQEs held per QP are stranded when the QP goes idle or is evicted.
      - High
      - SRQ WQEs are taken by index in SRQ order at the commit stage and fetched on demand.
-     - ``top_srq_order`` (planned)
+     - ``resp`` unit test (three QPs on one SRQ), ``top_srq_order`` (planned)
    * - DR-06
      - The expected PSN advances before the responder finds no receive WQE, so the retried SEND is a duplicate and is never delivered.
      - High
@@ -64,7 +64,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Atomic results in a shared pool are freed before a duplicate arrives, or never freed.
      - High
      - Each QP has a 16-entry responder resource ring in host memory holding the result; the on-chip pool is a cache.
-     - ``top_atomic_dup`` (planned)
+     - ``resp`` unit test (duplicate atomic from the ring), ``top_atomic_dup`` (planned)
    * - DR-08
      - One lost READ response makes every later response rewind again. A lost last READ response before a SEND's ACK is never requested again.
      - High
@@ -114,7 +114,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Two atomics from two QPs to one address. The second records its write number before the first has issued its result write, so both read the old value.
      - High
      - A table of atomics in flight by 8-byte address holds an atomic's read until every older atomic to those bytes has its write response.
-     - ``resp`` unit test, ``top_atomic_same_addr`` (planned)
+     - ``resp`` unit test (four QPs adding to one counter), ``top_atomic_same_addr`` (planned)
    * - R2-3
      - A budget-full clear of the active bit lands after the slots it counted have all retired, and no later event sets the bit again.
      - High
@@ -149,4 +149,4 @@ does not pass yet is carried by the known-issues list with its reason.
      - Model check of the requester pipeline. A timer expiry in the cycle in which the last outstanding PSN is acknowledged rewinds a QP with nothing outstanding.
      - Medium
      - A response that moves una in the same cycle as an expiry cancels the expiry (rule R11).
-     - ``rel`` unit test (planned)
+     - ``rel`` unit test

@@ -89,7 +89,8 @@ Channel             Form       From        To              Payload              
 ``rqflush``         Notice     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
-``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, out of order
+``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
+                                                                                   request QP's settings, out of order
 ``rctx``            Lookup     rxp         qpc             as ``wctx``             Short pin per received packet, out of order
 ``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
@@ -145,7 +146,8 @@ Channel             Form       From        To              Payload              
 ``rxrd_rel``        Lookup     rel         rxp             as ``rxrd_resp``        RX buffer row read, in order
 ``rxdone_resp``     Notice     resp        rxp             8-bit packet            Packet's cells released
 ``rxdone_rel``      Notice     rel         rxp             8-bit packet            Packet's cells released
-``rjob``            Stream     resp        sched           ``DN_RJOB``             Response jobs, PSN order per QP
+``rjob``            Stream     resp        sched           ``DN_RJOB``             Response jobs, PSN order per QP, one job
+                                                                                   per QP until its last ``rjdone``
 ``rjdone``          Notice     sched       resp            ``DN_RJDONE``           Response job handed to the builder
 ``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
 ``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit
@@ -155,6 +157,10 @@ Channel             Form       From        To              Payload              
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``dmaerr``          Notice     dma         cqe             ``DN_DMAERR``           Error response on a transfer of a client
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
+``alloc``           Lookup     sched       pbuf            ``DN_ALLOC``,           Whole-packet cell request and grant
+                                                           ``DN_ALLOCRSP``
+``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
+``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -263,3 +269,17 @@ are sent as duplicates, which the responder acknowledges.
 
 R21. After ERROR, returning payload reads are dropped and staged packets are
 discarded.
+
+8. Notes on the response and reliability channels
+=================================================
+
+A response job's cache slot is a hint only. Responses hold no pin, so the slot
+may be stale, and the scheduler pins the QP by QPN through ``sctx`` before it
+stages the job. The responder sends a QP's next job only after the last
+``rjdone`` of the previous one.
+
+An ``ACK_ADVANCE`` command names in ``DN_RCMD_WSLOT`` the WQE that holds the
+new una. When the PSN lies past that WQE's last PSN, the scheduler moves on to
+its successor, so a slot that is retiring is never read again. A flushed WQE
+travels on ``wpsn`` with its first and last PSN equal to the current send PSN
+and consumes no PSN.
