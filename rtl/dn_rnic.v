@@ -630,7 +630,9 @@ module dn_rnic #(
   // ==========================================================================
   wire [`DN_NUM_CLASS:0] class_room;
 
-  dn_sched u_sched (
+  dn_sched #(
+      .RATE_LIMIT_EN(RATE_LIMIT_EN)
+  ) u_sched (
       .clk              (clk),
       .rst              (rst),
       .cfg              (cfg),

@@ -31,7 +31,9 @@ rtl/wqe/dn_wqe_queue.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
 rtl/sched/dn_sched.v
+rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_stage.v
 rtl/pbuf/dn_pbuf.v

@@ -80,7 +80,7 @@ module dn_pbuf_chk #(
   a_request_size :
   assert property (@(posedge clk) disable iff (rst)
     s_alloc_valid && !s_alloc_data[`DN_ALLOC_WITHDRAW] |->
-      s_alloc_data[`DN_ALLOC_CELLS] >= 1 && s_alloc_data[`DN_ALLOC_CELLS] <= 18);
+      s_alloc_data[`DN_ALLOC_CELLS] >= 1 && s_alloc_data[`DN_ALLOC_CELLS] <= `DN_PKT_MAX_CELLS);
 
   // ==========================================================================
   // Row skid

@@ -99,9 +99,9 @@ module dn_sched_chk #(
   assert property (@(posedge clk) disable iff (rst)
     m_pkt_valid |-> m_pkt_data[`DN_PKT_NUM_CELLS] <= `DN_PKT_MAX_CELLS);
 
-  a_request_class :
+  a_packet_class :
   assert property (@(posedge clk) disable iff (rst)
-    m_pkt_valid |-> m_pkt_data[`DN_PKT_CLASS] < `DN_CLASS_RESP);
+    m_pkt_valid |-> m_pkt_data[`DN_PKT_CLASS] <= `DN_CLASS_RESP);
 
   // ==========================================================================
   // Packet table

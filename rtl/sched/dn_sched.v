@@ -6,9 +6,16 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched #(
-    parameter CSLOTS     = `DN_CSLOTS,
-    parameter PT_ENTRIES = 64,
-    parameter PT_RESERVE = 4
+    parameter CSLOTS        = `DN_CSLOTS,
+    parameter PT_ENTRIES    = 64,
+    parameter PT_RESERVE    = 4,
+    // The per-QP rate limiter is not built yet, so this has no effect. The
+    // token field stays in the per-slot state and is gathered on eviction.
+    // slang lint_off unused-parameter
+    /* verilator lint_off UNUSEDPARAM */
+    parameter RATE_LIMIT_EN = `DN_RATE_LIMIT_EN
+    /* verilator lint_on UNUSEDPARAM */
+    // slang lint_on unused-parameter
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -70,14 +77,9 @@ module dn_sched #(
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
 
     // response jobs
-    // Response jobs are not staged yet, so nothing of them is read.
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    s_rjob_valid,
     output wire                    s_rjob_ready,
     input  wire [  `DN_RJOB_W-1:0] s_rjob_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
     output wire                    m_rjdone_valid,
     output wire [`DN_RJDONE_W-1:0] m_rjdone_data,
 
@@ -98,7 +100,8 @@ module dn_sched #(
     output wire                      m_dfree_valid,
     input  wire                      m_dfree_ready,
     output wire [    `DN_CELL_W-1:0] m_dfree_data,
-    // The response class is not staged yet, so its room is not read.
+    // The response engine asks for its cells directly, so the response
+    // class's room is not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `DN_NUM_CLASS:0] class_room
     /* verilator lint_on UNUSEDSIGNAL */
@@ -156,6 +159,63 @@ module dn_sched #(
   wire [                         13:0] create_bytes;
   wire [                          5:0] create_reads;
   wire [                `DN_PKT_W-1:0] create_desc;
+
+  wire                                 req_sctx_valid;
+  wire                                 req_sctx_ready;
+  wire [             `DN_CTXREQ_W-1:0] req_sctx_data;
+  wire                                 req_sctx_rsp_valid;
+  wire                                 req_skey_valid;
+  wire                                 req_skey_ready;
+  wire [               `DN_KREQ_W-1:0] req_skey_data;
+  wire                                 req_skey_rsp_valid;
+  wire                                 req_alloc_valid;
+  wire                                 req_alloc_ready;
+  wire [              `DN_ALLOC_W-1:0] req_alloc_data;
+  wire                                 req_alloc_rsp_valid;
+  wire                                 req_prd_valid;
+  wire                                 req_prd_ready;
+  wire [             `DN_PRDREQ_W-1:0] req_prd_data;
+  wire                                 req_create_valid;
+  wire                                 req_create_ready;
+  wire [              `DN_CSLOT_W-1:0] req_create_cslot;
+  wire [              `DN_WSLOT_W-1:0] req_create_wslot;
+  wire [              `DN_CLASS_W-1:0] req_create_class;
+  wire [                `DN_PSN_W-1:0] req_create_psn;
+  wire [                         13:0] req_create_bytes;
+  wire [                          5:0] req_create_reads;
+  wire [                `DN_PKT_W-1:0] req_create_desc;
+
+  wire                                 resp_sctx_valid;
+  wire                                 resp_sctx_ready;
+  wire [             `DN_CTXREQ_W-1:0] resp_sctx_data;
+  wire                                 resp_sctx_rsp_valid;
+  wire                                 resp_skey_valid;
+  wire                                 resp_skey_ready;
+  wire [               `DN_KREQ_W-1:0] resp_skey_data;
+  wire                                 resp_skey_rsp_valid;
+  wire                                 resp_alloc_valid;
+  wire                                 resp_alloc_ready;
+  wire [              `DN_ALLOC_W-1:0] resp_alloc_data;
+  wire                                 resp_alloc_rsp_valid;
+  wire                                 resp_prd_valid;
+  wire                                 resp_prd_ready;
+  wire [             `DN_PRDREQ_W-1:0] resp_prd_data;
+  wire                                 resp_create_valid;
+  wire                                 resp_create_ready;
+  wire [              `DN_CSLOT_W-1:0] resp_create_cslot;
+  wire [                          5:0] resp_create_reads;
+  wire [                         13:0] resp_create_bytes;
+  wire                                 resp_create_job_last;
+  wire [            `DN_RRE_IDX_W-1:0] resp_create_rre;
+  wire [                `DN_PKT_W-1:0] resp_create_desc;
+  wire                                 create_job_last;
+  wire [            `DN_RRE_IDX_W-1:0] create_rre;
+
+  wire                                 drop_valid;
+  wire                                 drop_ready;
+  wire [             `DN_RJDONE_W-1:0] drop_data;
+  wire                                 send_rjdone_valid;
+  wire [             `DN_RJDONE_W-1:0] send_rjdone_data;
 
   wire                                 stage_dfree_valid;
   wire                                 stage_dfree_ready;
@@ -260,47 +320,222 @@ module dn_sched #(
       .rsp_qp           (rsp_qp),
       .rsp_info         (rsp_info),
       .rsp_first        (rsp_first),
-      .m_sctx_valid     (m_sctx_valid),
-      .m_sctx_ready     (m_sctx_ready),
-      .m_sctx_data      (m_sctx_data),
-      .s_sctx_rsp_valid (s_sctx_rsp_valid),
+      .m_sctx_valid     (req_sctx_valid),
+      .m_sctx_ready     (req_sctx_ready),
+      .m_sctx_data      (req_sctx_data),
+      .s_sctx_rsp_valid (req_sctx_rsp_valid),
       .s_sctx_rsp_data  (s_sctx_rsp_data),
       .m_swrd_valid     (m_swrd_valid),
       .m_swrd_ready     (m_swrd_ready),
       .m_swrd_data      (m_swrd_data),
       .s_swrd_rsp_valid (s_swrd_rsp_valid),
       .s_swrd_rsp_data  (s_swrd_rsp_data),
-      .m_skey_valid     (m_skey_valid),
-      .m_skey_ready     (m_skey_ready),
-      .m_skey_data      (m_skey_data),
-      .s_skey_rsp_valid (s_skey_rsp_valid),
+      .m_skey_valid     (req_skey_valid),
+      .m_skey_ready     (req_skey_ready),
+      .m_skey_data      (req_skey_data),
+      .s_skey_rsp_valid (req_skey_rsp_valid),
       .s_skey_rsp_data  (s_skey_rsp_data),
-      .m_alloc_valid    (m_alloc_valid),
-      .m_alloc_ready    (m_alloc_ready),
-      .m_alloc_data     (m_alloc_data),
-      .s_alloc_rsp_valid(s_alloc_rsp_valid),
+      .m_alloc_valid    (req_alloc_valid),
+      .m_alloc_ready    (req_alloc_ready),
+      .m_alloc_data     (req_alloc_data),
+      .s_alloc_rsp_valid(req_alloc_rsp_valid),
       .s_alloc_rsp_data (s_alloc_rsp_data),
       .m_dfree_valid    (stage_dfree_valid),
       .m_dfree_ready    (stage_dfree_ready),
       .m_dfree_data     (stage_dfree_data),
-      .m_prd_valid      (m_prd_valid),
-      .m_prd_ready      (m_prd_ready),
-      .m_prd_data       (m_prd_data),
+      .m_prd_valid      (req_prd_valid),
+      .m_prd_ready      (req_prd_ready),
+      .m_prd_data       (req_prd_data),
       .m_wpsn_valid     (m_wpsn_valid),
       .m_wpsn_ready     (m_wpsn_ready),
       .m_wpsn_data      (m_wpsn_data),
       .pt_avail         (pt_avail),
-      .pt_free_entry    (pt_free_entry),
-      .create_valid     (create_valid),
-      .create_entry     (create_entry),
-      .create_cslot     (create_cslot),
-      .create_wslot     (create_wslot),
-      .create_class     (create_class),
-      .create_psn       (create_psn),
-      .create_bytes     (create_bytes),
-      .create_reads     (create_reads),
-      .create_desc      (create_desc)
+      .create_ready     (req_create_ready),
+      .create_entry     (pt_free_entry),
+      .create_valid     (req_create_valid),
+      .create_cslot     (req_create_cslot),
+      .create_wslot     (req_create_wslot),
+      .create_class     (req_create_class),
+      .create_psn       (req_create_psn),
+      .create_bytes     (req_create_bytes),
+      .create_reads     (req_create_reads),
+      .create_desc      (req_create_desc)
   );
+
+  // ==========================================================================
+  // Response staging
+  // ==========================================================================
+  dn_sched_resp u_resp (
+      .clk              (clk),
+      .rst              (rst),
+      .s_rjob_valid     (s_rjob_valid),
+      .s_rjob_ready     (s_rjob_ready),
+      .s_rjob_data      (s_rjob_data),
+      .drop_valid       (drop_valid),
+      .drop_data        (drop_data),
+      .drop_ready       (drop_ready),
+      .m_ctx_valid      (resp_sctx_valid),
+      .m_ctx_ready      (resp_sctx_ready),
+      .m_ctx_data       (resp_sctx_data),
+      .s_ctx_rsp_valid  (resp_sctx_rsp_valid),
+      .s_ctx_rsp_data   (s_sctx_rsp_data),
+      .m_key_valid      (resp_skey_valid),
+      .m_key_ready      (resp_skey_ready),
+      .m_key_data       (resp_skey_data),
+      .s_key_rsp_valid  (resp_skey_rsp_valid),
+      .s_key_rsp_data   (s_skey_rsp_data),
+      .m_alloc_valid    (resp_alloc_valid),
+      .m_alloc_ready    (resp_alloc_ready),
+      .m_alloc_data     (resp_alloc_data),
+      .s_alloc_rsp_valid(resp_alloc_rsp_valid),
+      .s_alloc_rsp_data (s_alloc_rsp_data),
+      .m_prd_valid      (resp_prd_valid),
+      .m_prd_ready      (resp_prd_ready),
+      .m_prd_data       (resp_prd_data),
+      .pt_room          (pt_avail[`DN_NUM_CLASS]),
+      .create_valid     (resp_create_valid),
+      .create_ready     (resp_create_ready),
+      .create_entry     (pt_free_entry),
+      .create_cslot     (resp_create_cslot),
+      .create_reads     (resp_create_reads),
+      .create_bytes     (resp_create_bytes),
+      .create_job_last  (resp_create_job_last),
+      .create_rre       (resp_create_rre),
+      .create_desc      (resp_create_desc)
+  );
+
+  // responses are told apart by tag or class
+  assign req_sctx_rsp_valid   = s_sctx_rsp_valid && !s_sctx_rsp_data[`DN_CTXRSP_TAG_TOP];
+  assign resp_sctx_rsp_valid  = s_sctx_rsp_valid && s_sctx_rsp_data[`DN_CTXRSP_TAG_TOP];
+  assign req_skey_rsp_valid   = s_skey_rsp_valid && !s_skey_rsp_data[`DN_KRSP_TAG_TOP];
+  assign resp_skey_rsp_valid  = s_skey_rsp_valid && s_skey_rsp_data[`DN_KRSP_TAG_TOP];
+  assign resp_alloc_rsp_valid = s_alloc_rsp_valid &&
+                                (s_alloc_rsp_data[`DN_ALLOCRSP_CLASS] == `DN_CLASS_RESP);
+  assign req_alloc_rsp_valid  = s_alloc_rsp_valid &&
+                                (s_alloc_rsp_data[`DN_ALLOCRSP_CLASS] != `DN_CLASS_RESP);
+
+  dn_sched_mux #(
+      .WIDTH(`DN_CTXREQ_W)
+  ) u_sctx_mux (
+      .clk      (clk),
+      .rst      (rst),
+      .s_a_valid(req_sctx_valid),
+      .s_a_ready(req_sctx_ready),
+      .s_a_data (req_sctx_data),
+      .s_b_valid(resp_sctx_valid),
+      .s_b_ready(resp_sctx_ready),
+      .s_b_data (resp_sctx_data),
+      .m_valid  (m_sctx_valid),
+      .m_ready  (m_sctx_ready),
+      .m_data   (m_sctx_data)
+  );
+
+  dn_sched_mux #(
+      .WIDTH(`DN_KREQ_W)
+  ) u_skey_mux (
+      .clk      (clk),
+      .rst      (rst),
+      .s_a_valid(req_skey_valid),
+      .s_a_ready(req_skey_ready),
+      .s_a_data (req_skey_data),
+      .s_b_valid(resp_skey_valid),
+      .s_b_ready(resp_skey_ready),
+      .s_b_data (resp_skey_data),
+      .m_valid  (m_skey_valid),
+      .m_ready  (m_skey_ready),
+      .m_data   (m_skey_data)
+  );
+
+  dn_sched_mux #(
+      .WIDTH(`DN_ALLOC_W)
+  ) u_alloc_mux (
+      .clk      (clk),
+      .rst      (rst),
+      .s_a_valid(req_alloc_valid),
+      .s_a_ready(req_alloc_ready),
+      .s_a_data (req_alloc_data),
+      .s_b_valid(resp_alloc_valid),
+      .s_b_ready(resp_alloc_ready),
+      .s_b_data (resp_alloc_data),
+      .m_valid  (m_alloc_valid),
+      .m_ready  (m_alloc_ready),
+      .m_data   (m_alloc_data)
+  );
+
+  dn_sched_mux #(
+      .WIDTH(`DN_PRDREQ_W)
+  ) u_prd_mux (
+      .clk      (clk),
+      .rst      (rst),
+      .s_a_valid(req_prd_valid),
+      .s_a_ready(req_prd_ready),
+      .s_a_data (req_prd_data),
+      .s_b_valid(resp_prd_valid),
+      .s_b_ready(resp_prd_ready),
+      .s_b_data (resp_prd_data),
+      .m_valid  (m_prd_valid),
+      .m_ready  (m_prd_ready),
+      .m_data   (m_prd_data)
+  );
+
+  // ==========================================================================
+  // Packet creation
+  // ==========================================================================
+  localparam CREATE_W = `DN_CSLOT_W + `DN_WSLOT_W + `DN_CLASS_W + `DN_PSN_W + 14 + 6 + `DN_PKT_W + 1 +
+                      `DN_RRE_IDX_W;
+
+  wire [CREATE_W-1:0] req_create_bundle = {
+    req_create_cslot,
+    req_create_wslot,
+    req_create_class,
+    req_create_psn,
+    req_create_bytes,
+    req_create_reads,
+    req_create_desc,
+    1'b0,
+    {`DN_RRE_IDX_W{1'b0}}
+  };
+  wire [CREATE_W-1:0] resp_create_bundle = {
+    resp_create_cslot,
+    {`DN_WSLOT_W{1'b0}},
+    `DN_CLASS_RESP,
+    resp_create_desc[`DN_PKT_PSN],
+    resp_create_bytes,
+    resp_create_reads,
+    resp_create_desc,
+    resp_create_job_last,
+    resp_create_rre
+  };
+  wire [CREATE_W-1:0] create_bundle;
+
+  dn_sched_mux #(
+      .WIDTH(CREATE_W)
+  ) u_create_mux (
+      .clk      (clk),
+      .rst      (rst),
+      .s_a_valid(req_create_valid),
+      .s_a_ready(req_create_ready),
+      .s_a_data (req_create_bundle),
+      .s_b_valid(resp_create_valid),
+      .s_b_ready(resp_create_ready),
+      .s_b_data (resp_create_bundle),
+      .m_valid  (create_valid),
+      .m_ready  (1'b1),
+      .m_data   (create_bundle)
+  );
+
+  assign {
+    create_cslot,
+    create_wslot,
+    create_class,
+    create_psn,
+    create_bytes,
+    create_reads,
+    create_desc,
+    create_job_last,
+    create_rre
+  } = create_bundle;
+  assign create_entry = pt_free_entry;
 
   // ==========================================================================
   // Packet table and arbitration
@@ -323,6 +558,8 @@ module dn_sched #(
       .create_bytes   (create_bytes),
       .create_reads   (create_reads),
       .create_desc    (create_desc),
+      .create_job_last(create_job_last),
+      .create_rre     (create_rre),
       .s_prddone_valid(s_prddone_valid),
       .s_prddone_data (s_prddone_data),
       .disc_valid     (disc_valid),
@@ -338,6 +575,8 @@ module dn_sched #(
       .m_dfree_valid  (send_dfree_valid),
       .m_dfree_ready  (send_dfree_ready),
       .m_dfree_data   (send_dfree_data),
+      .m_rjdone_valid (send_rjdone_valid),
+      .m_rjdone_data  (send_rjdone_data),
       .use_dec_valid  (use_dec_valid),
       .use_dec_wslot  (use_dec_wslot)
   );
@@ -364,10 +603,12 @@ module dn_sched #(
   assign stage_dfree_ready = !owner_send && m_dfree_ready;
 
   // ==========================================================================
-  // Response jobs
+  // Response job notices
   // ==========================================================================
-  assign s_rjob_ready      = 1'b0;
-  assign m_rjdone_valid    = 1'b0;
-  assign m_rjdone_data     = {`DN_RJDONE_W{1'b0}};
+  // A job handed to the builder goes first, and a job dropped without a
+  // context waits a cycle.
+  assign drop_ready     = !send_rjdone_valid;
+  assign m_rjdone_valid = send_rjdone_valid || drop_valid;
+  assign m_rjdone_data  = send_rjdone_valid ? send_rjdone_data : drop_data;
 
 endmodule

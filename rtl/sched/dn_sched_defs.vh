@@ -94,4 +94,11 @@
 `define DN_DISC_ALL             1'b0
 `define DN_DISC_BELOW           1'b1
 
+// ============================================================================
+// Answers for the response engine
+// ============================================================================
+// The response engine sets the top bit of its context and key tags.
+`define DN_CTXRSP_TAG_TOP       23
+`define DN_KRSP_TAG_TOP         104
+
 `endif

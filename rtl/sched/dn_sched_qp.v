@@ -217,8 +217,8 @@ module dn_sched_qp #(
   always @(*) begin
     sel_valid  = 1'b0;
     sel_kind   = `DN_SOP_LOAD_QP;
-    sel_cslot  = op_cslot;
-    sel_wslot  = op_wslot;
+    sel_cslot  = {CSLOT_W{1'b0}};
+    sel_wslot  = {WSLOT_W{1'b0}};
     sel_engine = 1'b0;
     sel_rcmd   = 1'b0;
     sel_qperr  = 1'b0;
@@ -239,6 +239,8 @@ module dn_sched_qp #(
       sel_valid  = 1'b1;
       sel_engine = 1'b1;
       sel_kind   = op_kind;
+      sel_cslot  = op_cslot;
+      sel_wslot  = op_wslot;
     end else if (s_rcmd_valid) begin
       sel_valid = 1'b1;
       sel_rcmd  = 1'b1;

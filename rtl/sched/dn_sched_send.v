@@ -28,6 +28,8 @@ module dn_sched_send #(
     input  wire [           13:0] create_bytes,
     input  wire [            5:0] create_reads,
     input  wire [  `DN_PKT_W-1:0] create_desc,
+    input  wire                   create_job_last,
+    input  wire [`DN_RRE_IDX_W-1:0] create_rre,
 
     // payload reads landed
     input wire                     s_prddone_valid,
@@ -55,6 +57,10 @@ module dn_sched_send #(
     input  wire                  m_dfree_ready,
     output wire [`DN_CELL_W-1:0] m_dfree_data,
 
+    // response jobs whose last packet went to the builder
+    output wire                    m_rjdone_valid,
+    output wire [`DN_RJDONE_W-1:0] m_rjdone_data,
+
     // WQE slot uses ended
     output reg                   use_dec_valid,
     output reg [`DN_WSLOT_W-1:0] use_dec_wslot
@@ -65,6 +71,7 @@ module dn_sched_send #(
   localparam SHARED = N - NCLASS * PT_RESERVE;
   localparam CREDIT_W = 20;
   localparam CNT_W = 7;
+  localparam PICK_PAD = 16;
 
   genvar g;
 
@@ -76,6 +83,9 @@ module dn_sched_send #(
   reg     [          N-1:0] next_valid_reg;
   reg     [          N-1:0] discard_reg;
   reg     [          N-1:0] paused_reg;
+  reg     [          N-1:0] job_last_reg;
+  reg     [          N-1:0] resp_reg;
+  reg     [`DN_RRE_IDX_W-1:0] rre_reg    [     0:N-1];
   reg     [`DN_CSLOT_W-1:0] cslot_reg      [     0:N-1];
   reg     [`DN_WSLOT_W-1:0] wslot_reg      [     0:N-1];
   reg     [`DN_CLASS_W-1:0] class_reg      [     0:N-1];
@@ -102,6 +112,8 @@ module dn_sched_send #(
   // ==========================================================================
   // Free entry and class reserves
   // ==========================================================================
+  // Two staging engines each check for room before they create, so a shared
+  // entry is given only while two are left.
   always @(*) begin
     pt_free_entry = 6'd0;
     for (i = N - 1; i >= 0; i = i - 1) begin
@@ -114,7 +126,7 @@ module dn_sched_send #(
   generate
     for (g = 0; g < NCLASS; g = g + 1) begin : g_avail
       assign pt_avail[g] = !(&valid_reg) &&
-                           ((count_reg[g] < PT_RESERVE[CNT_W-1:0]) || (shared_used < SHARED[CNT_W-1:0]));
+                           ((count_reg[g] < PT_RESERVE[CNT_W-1:0]) || (shared_used + {{(CNT_W - 2) {1'b0}}, 2'd2} <= SHARED[CNT_W-1:0]));
     end
   endgenerate
 
@@ -129,7 +141,8 @@ module dn_sched_send #(
     for (i = 0; i < N; i = i + 1) begin
       ready[i]    = valid_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0) &&
                     !paused_reg[i] && !discard_reg[i];
-      tail_hit[i] = valid_reg[i] && !next_valid_reg[i] && (cslot_reg[i] == create_cslot);
+      tail_hit[i] = valid_reg[i] && !next_valid_reg[i] && (cslot_reg[i] == create_cslot) &&
+                    (resp_reg[i] == (create_class == `DN_CLASS_RESP));
     end
     for (k = 0; k < NCLASS; k = k + 1) begin
       for (i = 0; i < N; i = i + 1) begin
@@ -142,16 +155,23 @@ module dn_sched_send #(
   // Round robin within each class
   // ==========================================================================
   reg     [       5:0] rr_reg    [0:NCLASS-1];
-  reg     [       5:0] rr_pick   [0:NCLASS-1];
+  reg     [       5:0] rr_pick   [0:PICK_PAD-1];
   reg     [NCLASS-1:0] class_any;
   integer              j;
 
   always @(*) begin
+    for (k = 0; k < PICK_PAD; k = k + 1) begin
+      rr_pick[k] = 6'd0;
+    end
     for (k = 0; k < NCLASS; k = k + 1) begin
       class_any[k] = |class_ready[k];
-      rr_pick[k]   = 6'd0;
-      for (j = 2 * N - 1; j >= 0; j = j - 1) begin
-        if ((j >= rr_reg[k]) && class_ready[k][j%N]) begin
+      for (j = N - 1; j >= 0; j = j - 1) begin
+        if (class_ready[k][j]) begin
+          rr_pick[k] = j[5:0];
+        end
+      end
+      for (j = N - 1; j >= 0; j = j - 1) begin
+        if ((j >= rr_reg[k]) && class_ready[k][j]) begin
           rr_pick[k] = j[5:0];
         end
       end
@@ -199,6 +219,9 @@ module dn_sched_send #(
   reg out_valid_reg;
   reg [`DN_PKT_W-1:0] out_data_reg;
   reg inflight_reg;
+  reg [5:0] inflight_entry_reg;
+  reg out_job_last_reg;
+  reg [`DN_RRE_IDX_W-1:0] out_rre_reg;
   wire out_free = !out_valid_reg || m_pkt_ready;
   wire pick_slot = !inflight_reg && out_free;
   wire disc_finish;
@@ -218,7 +241,8 @@ module dn_sched_send #(
   reg [5:0] disc_entry_reg;
   reg [4:0] disc_left_reg;
   reg [4:0] disc_index_reg;
-  reg [161:0] disc_cells_reg;
+  reg [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] disc_cells_reg;
+  wire [`DN_CELL_W-1:0] disc_cell[0:31];
   wire disc_start = !pick && !disc_busy_reg && disc_pick_valid;
   wire [`DN_PKT_W-1:0] desc_rd_data;
 
@@ -264,7 +288,18 @@ module dn_sched_send #(
   end
 
   assign m_dfree_valid = disc_busy_reg && !disc_read_reg && (disc_left_reg != 5'd0);
-  assign m_dfree_data  = disc_cells_reg[disc_index_reg*`DN_CELL_W+:`DN_CELL_W];
+  assign m_dfree_data  = disc_cell[disc_index_reg];
+
+  // The cells are padded to every value of the index.
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_disc_cell
+      if (g < `DN_PKT_MAX_CELLS) begin : g_real
+        assign disc_cell[g] = disc_cells_reg[g*`DN_CELL_W+:`DN_CELL_W];
+      end else begin : g_pad
+        assign disc_cell[g] = {`DN_CELL_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Descriptor RAM
@@ -284,11 +319,17 @@ module dn_sched_send #(
 
   always @(posedge clk) begin
     if (rst) begin
-      out_valid_reg <= 1'b0;
-      inflight_reg  <= 1'b0;
+      out_valid_reg    <= 1'b0;
+      inflight_reg     <= 1'b0;
+      out_job_last_reg <= 1'b0;
     end else begin
       inflight_reg <= pick;
+      if (pick) begin
+        inflight_entry_reg <= pick_entry;
+      end
       if (inflight_reg) begin
+        out_job_last_reg <= job_last_reg[inflight_entry_reg];
+        out_rre_reg      <= rre_reg[inflight_entry_reg];
         out_valid_reg <= 1'b1;
       end else if (m_pkt_ready) begin
         out_valid_reg <= 1'b0;
@@ -304,6 +345,15 @@ module dn_sched_send #(
 
   assign m_pkt_valid = out_valid_reg;
   assign m_pkt_data  = out_data_reg;
+
+  // A response job is done once its last packet is with the builder.
+  assign m_rjdone_valid = out_valid_reg && m_pkt_ready && out_job_last_reg;
+  assign m_rjdone_data  = {
+    {(`DN_RJDONE_W - `DN_QPN_W - `DN_RRE_IDX_W - 1) {1'b0}},
+    1'b1,
+    out_rre_reg,
+    out_data_reg[`DN_PKT_QPN]
+  };
 
   // ==========================================================================
   // Table updates
@@ -334,13 +384,13 @@ module dn_sched_send #(
 
       // discards and pauses by QP
       for (i = 0; i < N; i = i + 1) begin
-        if (disc_valid && valid_reg[i] && (cslot_reg[i] == disc_cslot) &&
+        if (disc_valid && valid_reg[i] && !resp_reg[i] && (cslot_reg[i] == disc_cslot) &&
             ((disc_kind == `DN_DISC_ALL) || ($signed(
                 psn_reg[i] - disc_psn
             ) < 0))) begin
           discard_reg[i] <= 1'b1;
         end
-        if (pause_valid && valid_reg[i] && (cslot_reg[i] == pause_cslot)) begin
+        if (pause_valid && valid_reg[i] && !resp_reg[i] && (cslot_reg[i] == pause_cslot)) begin
           paused_reg[i] <= pause_set;
         end
       end
@@ -360,7 +410,7 @@ module dn_sched_send #(
         if (next_valid_reg[leave_entry]) begin
           has_prev_reg[next_reg[leave_entry]] <= 1'b0;
         end
-        use_dec_valid <= 1'b1;
+        use_dec_valid <= !resp_reg[leave_entry];
         use_dec_wslot <= wslot_reg[leave_entry];
       end
 
@@ -371,6 +421,9 @@ module dn_sched_send #(
         next_valid_reg[create_entry] <= 1'b0;
         discard_reg[create_entry]    <= 1'b0;
         paused_reg[create_entry]     <= 1'b0;
+        job_last_reg[create_entry]   <= create_job_last;
+        resp_reg[create_entry]       <= (create_class == `DN_CLASS_RESP);
+        rre_reg[create_entry]        <= create_rre;
         cslot_reg[create_entry]      <= create_cslot;
         wslot_reg[create_entry]      <= create_wslot;
         class_reg[create_entry]      <= create_class;

@@ -92,9 +92,9 @@ module dn_sched_stage (
 
     // packet table
     input  wire [            8:0] pt_avail,
-    input  wire [            5:0] pt_free_entry,
+    input  wire                   create_ready,
+    input  wire [            5:0] create_entry,
     output wire                   create_valid,
-    output wire [            5:0] create_entry,
     output wire [`DN_CSLOT_W-1:0] create_cslot,
     output wire [`DN_WSLOT_W-1:0] create_wslot,
     output wire [`DN_CLASS_W-1:0] create_class,
@@ -362,13 +362,19 @@ module dn_sched_stage (
   wire [2:0] read_next = read_trans_reg[2:0] + 3'd1;
   wire [2:0] read_room = 3'd4 - {1'b0, read_pa_reg[8:7]};
   wire [           2:0] read_beats = ({3'd0, read_room} < read_rows_left_reg) ? read_room : read_rows_left_reg[2:0];
-  wire [`DN_CELL_W-1:0] grant_cell[0:17];
+  // Cells are padded to every value of the index, so no select leaves the
+  // grant.
+  wire [`DN_CELL_W-1:0] grant_cell[0:31];
 
   genvar gc;
 
   generate
-    for (gc = 0; gc < 18; gc = gc + 1) begin : g_cell
-      assign grant_cell[gc] = grant_reg[21+gc*`DN_CELL_W+:`DN_CELL_W];
+    for (gc = 0; gc < 32; gc = gc + 1) begin : g_cell
+      if (gc < MAX_CELLS) begin : g_real
+        assign grant_cell[gc] = grant_reg[21+gc*`DN_CELL_W+:`DN_CELL_W];
+      end else begin : g_pad
+        assign grant_cell[gc] = {`DN_CELL_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -467,7 +473,6 @@ module dn_sched_stage (
   end
 
   assign create_valid = create_valid_reg;
-  assign create_entry = entry_reg;
   assign create_cslot = cslot_reg;
   assign create_wslot = cur_wslot;
   assign create_class = {1'b0, qp_reg[`DN_SQ_CLASS]};
@@ -497,6 +502,7 @@ module dn_sched_stage (
       rr_reg           <= 3'd0;
       last_class_reg   <= 3'd0;
       op_valid         <= 1'b0;
+      op_wslot         <= {`DN_WSLOT_W{1'b0}};
       sctx_valid_reg   <= 1'b0;
       swrd_valid_reg   <= 1'b0;
       skey_valid_reg   <= 1'b0;
@@ -511,8 +517,6 @@ module dn_sched_stage (
         credit_reg[c] <= {CREDIT_W{1'b0}};
       end
     end else begin
-      create_valid_reg <= 1'b0;
-
       // The cell request runs beside the key checks.
       if (alloc_valid_reg && m_alloc_ready) begin
         alloc_valid_reg <= 1'b0;
@@ -736,7 +740,6 @@ module dn_sched_stage (
           end else if (kind_reg != KIND_PACKET || left_reg == 13'd0) begin
             cells_reg <= row_cells[5:1];
             grant_reg <= {`DN_ALLOCRSP_W{1'b0}};
-            entry_reg <= pt_free_entry;
             state_reg <= (kind_reg == KIND_PACKET && piece_count_reg != 3'd0) ? S_KEY : S_ALLOC;
             if (kind_reg == KIND_PACKET && row_cells[5:1] != 5'd0) begin
               if (!pt_avail[{1'b0, qp_reg[`DN_SQ_CLASS]}]) begin
@@ -832,7 +835,6 @@ module dn_sched_stage (
             issue(`DN_SOP_COMMIT, AFTER_COMMIT);
           end else if (cells_reg == 5'd0) begin
             if (pt_avail[{1'b0, qp_reg[`DN_SQ_CLASS]}]) begin
-              entry_reg <= pt_free_entry;
               op_packet <= 1'b1;
               issue(`DN_SOP_COMMIT, AFTER_COMMIT);
             end else begin
@@ -899,13 +901,19 @@ module dn_sched_stage (
           wpsn_data_reg[`DN_WPSN_MSG_LEN] <= (kind_reg == KIND_PACKET) ? total_reg : 32'd0;
         end
 
+        // The entry is taken when the table accepts the packet, because the
+        // response engine creates entries too.
         S_CREATE: begin
-          wpsn_valid_reg     <= first_time;
-          read_trans_reg     <= 4'd0;
-          read_pa_reg        <= trans_pa_reg[0] & ~64'd127;
-          read_row_reg       <= trans_row_reg[0];
-          read_rows_left_reg <= rows_of(trans_pa_reg[0][6:0], trans_len_reg[0]);
-          state_reg          <= first_time ? S_WPSN : S_READ;
+          if (create_ready) begin
+            create_valid_reg   <= 1'b0;
+            entry_reg          <= create_entry;
+            wpsn_valid_reg     <= first_time;
+            read_trans_reg     <= 4'd0;
+            read_pa_reg        <= trans_pa_reg[0] & ~64'd127;
+            read_row_reg       <= trans_row_reg[0];
+            read_rows_left_reg <= rows_of(trans_pa_reg[0][6:0], trans_len_reg[0]);
+            state_reg          <= first_time ? S_WPSN : S_READ;
+          end
         end
 
         S_WPSN: begin

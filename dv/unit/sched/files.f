@@ -11,6 +11,8 @@ rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_send.v
+rtl/sched/dn_sched_resp.v
+rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_pbuf_chk.sv

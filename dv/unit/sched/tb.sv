@@ -424,43 +424,49 @@ module tb;
     end
   end
 
-  // connection segments
-  int sctx_wait;
-  logic [`DN_CTXREQ_W-1:0] sctx_req;
+  // connection segments, answered in order four cycles after the request
+  typedef struct {
+    longint due;
+    logic [`DN_CTXREQ_W-1:0] req;
+  } sctx_t;
+
+  sctx_t sctx_queue[$];
+  int    short_pins;
 
   always @(posedge clk) begin
     if (rst) begin
       m_sctx_ready     <= 1'b0;
       s_sctx_rsp_valid <= 1'b0;
-      sctx_wait = 0;
+      sctx_queue.delete();
     end else begin
       m_sctx_ready     <= !rng.percent(stall_percent);
       s_sctx_rsp_valid <= 1'b0;
       if (m_sctx_valid && m_sctx_ready) begin
-        sctx_wait = 4;
-        sctx_req  = m_sctx_data;
-      end else if (sctx_wait > 0) begin
-        sctx_wait--;
-        if (sctx_wait == 0) begin
-          int q;
-          logic [`DN_QPC_CONN_W-1:0] conn;
-          q = -1;
-          foreach (qps[i]) if (qps[i].active && qps[i].qpn == int'(sctx_req[`DN_CTXREQ_QPN])) q = i;
-          conn = '0;
-          if (q >= 0) begin
-            conn[`DN_QPC_PMTU]        = 3'(qps[q].pmtu);
-            conn[`DN_QPC_PD]          = 16'h0042;
-            conn[`DN_QPC_MAX_RD_ATOM] = 4'(qps[q].max_rd);
-            conn[`DN_QPC_CLASS]       = 3'(qps[q].cls);
-            conn[`DN_QPC_SCQN]        = 10'(q);
-          end
-          s_sctx_rsp_valid                   <= 1'b1;
-          s_sctx_rsp_data                    <= '0;
-          s_sctx_rsp_data[`DN_CTXRSP_STATUS] <= (q >= 0) ? `DN_CTXS_OK : `DN_CTXS_NO_QP;
-          s_sctx_rsp_data[`DN_CTXRSP_QPN]    <= sctx_req[`DN_CTXREQ_QPN];
-          s_sctx_rsp_data[`DN_CTXRSP_CSLOT]  <= 11'(q);
-          s_sctx_rsp_data[`DN_CTXRSP_CONN]   <= conn;
+        sctx_queue.push_back('{due: cycle + 4, req: m_sctx_data});
+      end
+      if (sctx_queue.size() > 0 && sctx_queue[0].due <= cycle) begin
+        int q;
+        logic [`DN_QPC_CONN_W-1:0] conn;
+        logic [`DN_CTXREQ_W-1:0] sctx_req;
+        sctx_req = sctx_queue.pop_front().req;
+        q = -1;
+        foreach (qps[i]) if (qps[i].active && qps[i].qpn == int'(sctx_req[`DN_CTXREQ_QPN])) q = i;
+        conn = '0;
+        if (q >= 0) begin
+          conn[`DN_QPC_PMTU]        = 3'(qps[q].pmtu);
+          conn[`DN_QPC_PD]          = 16'h0042;
+          conn[`DN_QPC_MAX_RD_ATOM] = 4'(qps[q].max_rd);
+          conn[`DN_QPC_CLASS]       = 3'(qps[q].cls);
+          conn[`DN_QPC_SCQN]        = 10'(q);
         end
+        s_sctx_rsp_valid                   <= 1'b1;
+        s_sctx_rsp_data                    <= '0;
+        s_sctx_rsp_data[`DN_CTXRSP_STATUS] <= (q >= 0) ? `DN_CTXS_OK : `DN_CTXS_NO_QP;
+        s_sctx_rsp_data[`DN_CTXRSP_QPN]    <= sctx_req[`DN_CTXREQ_QPN];
+        s_sctx_rsp_data[`DN_CTXRSP_TAG]    <= sctx_req[`DN_CTXREQ_TAG];
+        s_sctx_rsp_data[`DN_CTXRSP_CSLOT]  <= 11'(q);
+        s_sctx_rsp_data[`DN_CTXRSP_CONN]   <= conn;
+        if (q >= 0 && sctx_req[`DN_CTXREQ_PIN] == `DN_PIN_SHORT) short_pins++;
       end
     end
   end
@@ -762,6 +768,11 @@ module tb;
     q = desc[`DN_PKT_CSLOT];
     j.desc = desc;
     j.q = q;
+    if (desc[`DN_PKT_CLASS] == `DN_CLASS_RESP) begin
+      check_response(desc, j);
+      build_queue.push_back(j);
+      return;
+    end
     offset_before = -1;
     for (int p = 0; p < 4; p++) j.host[p] = -1;
     if (q < MAX_QP && qps[q].active && !relaxed[q]) begin
@@ -785,6 +796,200 @@ module tb;
     end
     check_packet(desc, q);
     build_queue.push_back(j);
+  endtask
+
+  // ==========================================================================
+  // Responder stub and response model
+  // ==========================================================================
+  typedef struct {
+    int     q;
+    int     kind;
+    int     psn;
+    int     aeth;
+    longint va;
+    int     rkey;
+    int     len;
+    int     rre;
+    longint result;
+    bit     missing;
+  } rjob_t;
+
+  typedef struct {
+    int     opcode;
+    int     psn;
+    int     aeth;
+    bit     has_aeth;
+    int     len;
+    longint va;
+    longint result;
+    bit     last;
+  } rpkt_t;
+
+  rjob_t rjob_queue  [$];
+  rjob_t rjob_open   [MAX_QP] [$];
+  rpkt_t rpkt_expect [MAX_QP] [$];
+  int    rjobs_done;
+  int    rpkts_seen;
+  int    rdone_pending_q [$];
+  logic [`DN_RJDONE_W-1:0] rdone_pending_data [$];
+
+  function automatic int resp_qpn(int q);
+    return 100 + 7 * q;
+  endfunction
+
+  // packets a job must give, from the job alone
+  task automatic expect_response(input rjob_t j);
+    int pmtu;
+    int done;
+    int n;
+    rpkt_t p;
+    if (j.missing) return;
+    pmtu = pmtu_bytes(qps[j.q].pmtu);
+    p = '{default: 0};
+    if (j.kind != `DN_RSPK_READ) begin
+      p.opcode   = (j.kind == `DN_RSPK_ATOMIC) ? `DN_OP_ATOMIC_ACK : `DN_OP_ACK;
+      p.psn      = j.psn;
+      p.aeth     = j.aeth;
+      p.has_aeth = 1;
+      p.result   = j.result;
+      p.last     = 1;
+      rpkt_expect[j.q].push_back(p);
+      return;
+    end
+    done = 0;
+    n    = 0;
+    do begin
+      int  pay;
+      bit  first;
+      bit  last;
+      pay   = (j.len - done > pmtu) ? pmtu : j.len - done;
+      first = (done == 0);
+      last  = (j.len - done <= pmtu);
+      p.opcode   = (first && last) ? `DN_OP_READ_RESP_ONLY : first ? `DN_OP_READ_RESP_FIRST :
+                   last ? `DN_OP_READ_RESP_LAST : `DN_OP_READ_RESP_MIDDLE;
+      p.psn      = (j.psn + n) % (1 << 24);
+      p.aeth     = j.aeth;
+      p.has_aeth = first || last;
+      p.len      = pay;
+      p.va       = j.va + done;
+      p.last     = last;
+      rpkt_expect[j.q].push_back(p);
+      done += pay;
+      n++;
+    end while (done < j.len);
+  endtask
+
+  task automatic check_response(input logic [`DN_PKT_W-1:0] desc, inout job_t j);
+    int q;
+    rpkt_t p;
+    q = desc[`DN_PKT_CSLOT];
+    rpkts_seen++;
+    if (q >= MAX_QP || rpkt_expect[q].size() == 0) begin
+      fail($sformatf("response packet for slot %0d that no job asked for", q));
+      return;
+    end
+    p = rpkt_expect[q].pop_front();
+    if (int'(desc[`DN_PKT_QPN]) != resp_qpn(q)) fail("response packet with the wrong QPN");
+    if (int'(desc[`DN_PKT_OPCODE]) != p.opcode)
+      fail($sformatf("response QP %0d PSN %0d opcode %h, model %h", q, p.psn, desc[`DN_PKT_OPCODE], p.opcode));
+    if (int'(desc[`DN_PKT_PSN]) != p.psn)
+      fail($sformatf("response QP %0d PSN %0d, model %0d", q, desc[`DN_PKT_PSN], p.psn));
+    if (int'(desc[`DN_PKT_PAYLOAD_LEN]) != p.len)
+      fail($sformatf("response QP %0d PSN %0d payload %0d, model %0d", q, p.psn, desc[`DN_PKT_PAYLOAD_LEN], p.len));
+    if (p.has_aeth && int'(desc[`DN_PKT_AETH]) != p.aeth)
+      fail($sformatf("response QP %0d PSN %0d AETH %h, model %h", q, p.psn, desc[`DN_PKT_AETH], p.aeth));
+    if (p.opcode == `DN_OP_ATOMIC_ACK && desc[`DN_PKT_ATOMIC_SWAP] != 64'(p.result))
+      fail("atomic acknowledge with the wrong original value");
+    if (p.len > 0) begin
+      logic [`DN_PKT_PIECE_W-1:0] piece;
+      piece = desc[400+:`DN_PKT_PIECE_W];
+      if (desc[`DN_PKT_NUM_PIECES] != 3'd1 || int'(piece[`DN_PIECE_LEN]) != p.len)
+        fail("READ response piece wrong");
+    end
+    for (int k = 0; k < 4; k++) j.host[k] = -1;
+    j.host[0] = p.va;
+  endtask
+
+  // The responder offers a QP's next job only after the last one is done.
+  always @(posedge clk) begin
+    if (rst) begin
+      s_rjob_valid <= 1'b0;
+      rjob_queue.delete();
+      rdone_pending_q.delete();
+      rdone_pending_data.delete();
+    end else begin
+      // a notice is checked a cycle later, once its packet has been seen
+      while (rdone_pending_q.size() > 0) begin
+        int q;
+        rjob_t j;
+        logic [`DN_RJDONE_W-1:0] d;
+        q = rdone_pending_q.pop_front();
+        d = rdone_pending_data.pop_front();
+        if (q < 0 || rjob_open[q].size() == 0) begin
+          fail($sformatf("response done for QPN %0d with no job open", d[`DN_RJDONE_QPN]));
+        end else begin
+          j = rjob_open[q].pop_front();
+          if (int'(d[`DN_RJDONE_RRE_INDEX]) != j.rre || !d[`DN_RJDONE_LAST])
+            fail("response done with the wrong ring index or without last");
+          if (!j.missing && rpkt_expect[q].size() != 0)
+            fail($sformatf("QP %0d job done with %0d packets still to come", q, rpkt_expect[q].size()));
+          rjobs_done++;
+        end
+      end
+      if (m_rjdone_valid) begin
+        int q;
+        q = -1;
+        for (int k = 0; k < MAX_QP; k++) if (resp_qpn(k) == int'(m_rjdone_data[`DN_RJDONE_QPN])) q = k;
+        rdone_pending_q.push_back(q);
+        rdone_pending_data.push_back(m_rjdone_data);
+      end
+      if (s_rjob_valid && s_rjob_ready) begin
+        s_rjob_valid <= 1'b0;
+      end else if (!s_rjob_valid) begin
+        for (int k = 0; k < rjob_queue.size(); k++) begin
+          rjob_t j;
+          j = rjob_queue[k];
+          if (rjob_open[j.q].size() == 0) begin
+            logic [`DN_RJOB_W-1:0] d;
+            d = '0;
+            d[`DN_RJOB_QPN]       = 14'(resp_qpn(j.q));
+            d[`DN_RJOB_CSLOT]     = 11'(j.q ^ 5);
+            d[`DN_RJOB_KIND]      = 3'(j.kind);
+            d[`DN_RJOB_PSN]       = 24'(j.psn);
+            d[`DN_RJOB_AETH]      = 32'(j.aeth);
+            d[`DN_RJOB_VA]        = 64'(j.va);
+            d[`DN_RJOB_RKEY]      = 32'(j.rkey);
+            d[`DN_RJOB_LEN]       = 32'(j.len);
+            d[`DN_RJOB_RRE_INDEX] = 4'(j.rre);
+            d[`DN_RJOB_RESULT]    = 64'(j.result);
+            s_rjob_valid <= 1'b1;
+            s_rjob_data  <= d;
+            rjob_open[j.q].push_back(j);
+            expect_response(j);
+            rjob_queue.delete(k);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic post_rjob(input int q, input int kind, input int psn, input int len,
+                           input longint va, input bit missing);
+    rjob_t j;
+    j.q       = q;
+    j.kind    = kind;
+    j.psn     = psn;
+    j.aeth    = (kind == `DN_RSPK_NAK) ? {3'b011, 5'd0, 24'(psn + 7)} :
+                (kind == `DN_RSPK_RNR) ? {3'b001, 5'd12, 24'(psn + 3)} :
+                {3'b000, 5'h1f, 24'(psn + 1)};
+    j.va      = va;
+    j.rkey    = 32'h3300 + q;
+    j.len     = len;
+    j.rre     = psn % 16;
+    j.result  = {32'hfeed0000 + q, 32'(psn)};
+    j.missing = missing;
+    rjob_queue.push_back(j);
   endtask
 
   // descriptor intake, paced when a line rate is set
@@ -1315,6 +1520,101 @@ module tb;
     wait_idle(100000);
   endtask
 
+  // ACK, NAK, RNR and atomic packets, READ responses and a missing context
+  task automatic test_responses();
+    int jobs;
+    int pins_before;
+    do_reset();
+    cfg           = make_cfg(4096, 4096, 4096, 4096);
+    stall_percent = 20;
+    host_latency  = 60;
+    auto_retire   = 1;
+    rjobs_done    = 0;
+    rpkts_seen    = 0;
+    setup_qp(1, 0, `DN_PMTU_1024, 0);
+    setup_qp(2, 1, `DN_PMTU_4096, 100);
+    setup_qp(3, 2, `DN_PMTU_2048, 24'hfffffe);
+    pins_before = short_pins;
+    jobs = 0;
+    post_rjob(1, `DN_RSPK_ACK, 10, 0, 0, 0);
+    post_rjob(1, `DN_RSPK_NAK, 11, 0, 0, 0);
+    post_rjob(2, `DN_RSPK_RNR, 5, 0, 0, 0);
+    post_rjob(2, `DN_RSPK_ATOMIC, 6, 8, 64'h4000_0000, 0);
+    post_rjob(1, `DN_RSPK_READ, 12, 5000, 64'h0001_0000_0123, 0);
+    post_rjob(2, `DN_RSPK_READ, 7, 4096, 64'h0002_0000_0000, 0);
+    post_rjob(3, `DN_RSPK_READ, 24'hfffffe, 9000, 64'h0003_0000_0f80, 0);
+    post_rjob(3, `DN_RSPK_READ, 3, 0, 64'h0003_1000_0000, 0);
+    post_rjob(40, `DN_RSPK_ACK, 4, 0, 0, 1);
+    post_rjob(41, `DN_RSPK_READ, 4, 3000, 64'h5000, 1);
+    post_rjob(2, `DN_RSPK_READ, 9, 20000, 64'h0002_1000_0040, 0);
+    post_rjob(1, `DN_RSPK_ACK, 40, 0, 0, 0);
+    jobs = 12;
+    // request traffic alongside
+    setup_qp(4, 0, `DN_PMTU_4096, 0);
+    for (int n = 0; n < 6; n++) post_wqe(4, make_wqe(`DN_WOP_WRITE, 9000, 2, n % 2));
+    for (int n = 0; n < 20000 && rjobs_done < jobs; n++) @(posedge clk);
+    wait_idle(20000);
+    repeat (200) @(posedge clk);
+    if (rjobs_done != jobs) fail($sformatf("%0d of %0d response jobs done", rjobs_done, jobs));
+    for (int q = 0; q < MAX_QP; q++) begin
+      if (rpkt_expect[q].size() != 0) fail($sformatf("QP %0d: %0d response packets never sent", q, rpkt_expect[q].size()));
+    end
+    if (short_pins - pins_before != rpkts_seen)
+      fail($sformatf("%0d short pins for %0d response packets", short_pins - pins_before, rpkts_seen));
+    $display("responses: %0d jobs done, %0d response packets checked", rjobs_done, rpkts_seen);
+  endtask
+
+  // Response share with requests backlogged, and requests with responses
+  // backlogged
+  task automatic test_resp_share(input int share);
+    longint total;
+    real    fraction;
+    real    target;
+    int     psn;
+    do_reset();
+    cfg                     = make_cfg(4096, 4096, 4096, 4096);
+    cfg[`DN_CFG_RESP_SHARE] = 8'(share);
+    stall_percent = 0;
+    host_latency  = 400;
+    pace_milli    = LINE_RATE_MILLI;
+    auto_retire   = 1;
+    measure       = 0;
+    for (int c = 0; c < 9; c++) class_bytes[c] = 0;
+    for (int q = 0; q < 16; q++) setup_qp(q, 0, `DN_PMTU_4096, 0);
+    for (int q = 16; q < 24; q++) setup_qp(q, 1, `DN_PMTU_4096, 0);
+    psn = 0;
+    for (int n = 0; n < 80000; n++) begin
+      @(posedge clk);
+      for (int q = 0; q < 16; q++) begin
+        if (posts[q].size() - qps[q].wqe_pos < 2 && free_slots.size() > 8)
+          post_wqe(q, make_wqe(`DN_WOP_WRITE, 65536, 1, 1));
+      end
+      if (rjob_queue.size() < 4) begin
+        int q;
+        q = 16 + (psn % 8);
+        post_rjob(q, `DN_RSPK_READ, psn, 65536, 64'h0010_0000_0000 + 64'(psn) * 65536, 0);
+        psn += 16;
+      end
+      if (n == 20000) measure = 1;
+    end
+    measure = 0;
+    total = 0;
+    for (int c = 0; c < 9; c++) total += class_bytes[c];
+    fraction = real'(class_bytes[8]) / real'(total);
+    target   = real'(share) / 256.0;
+    $display("response share %0d/256: responses took %0.3f of %0.2f frame bytes a cycle", share,
+             fraction, real'(total) / 60000.0);
+    if (fraction < target - 0.03 || fraction > target + 0.03)
+      fail($sformatf("response share %0.3f, configured %0.3f", fraction, target));
+    if (real'(total) / 60000.0 < 0.95 * 78.125) fail("link not full under the response share test");
+    rjob_queue.delete();
+    pace_milli  = 0;
+    auto_retire = 1;
+    wait_idle(200000);
+    for (int n = 0; n < 100000 && (rjob_open[16].size() + rjob_open[17].size() + rjob_open[18].size()) > 0; n++)
+      @(posedge clk);
+  endtask
+
   // A late acknowledgement while a rewind resends a WRITE
   task automatic test_late_ack();
     wqe_t   w;
@@ -1514,8 +1814,8 @@ module tb;
     s_dyngather_data  = '0;
     s_qperr_valid     = 1'b0;
     s_qperr_data      = '0;
-    s_rjob_valid      = 1'b0;
     s_rjob_data       = '0;
+    short_pins        = 0;
     s_dynfill_data    = '0;
     s_prow_data       = '0;
     s_pbrd_data       = '0;
@@ -1528,7 +1828,7 @@ module tb;
     stall_percent     = 0;
     for (int c = 0; c < 9; c++) class_bytes[c] = 0;
 
-    if (!$test$plusargs("shares_only")) begin
+    if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
       miss_key    = 32'h2203;
       misses_left = 40;
       test_basic(8, 300);
@@ -1539,7 +1839,12 @@ module tb;
       test_isolation();
       test_line_rate();
     end
-    if (!$test$plusargs("basic_only")) begin
+    if (!$test$plusargs("basic_only") && !$test$plusargs("shares_only")) begin
+      test_responses();
+      test_resp_share(128);
+      test_resp_share(64);
+    end
+    if (!$test$plusargs("basic_only") && !$test$plusargs("resp_only")) begin
       test_shares(200000, 192, 192, 192);
       test_shares(200000, 192, 128, 64);
     end
