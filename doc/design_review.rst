@@ -34,7 +34,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - A WRITE to buffer X then a READ of X on one QP. The READ's host reads overtake the WRITE's queued placement writes and return old data. Two FETCH_ADDs to one address both read the old value.
      - High
      - Host writes are numbered in issue order. A READ or atomic job issues its host reads only after the response of the last write issued before it became ready.
-     - ``top_write_then_read``, ``top_atomic_same_addr`` (planned)
+     - ``top_write_then_read``, ``top_atomic_same_addr``
    * - DR-02
      - A READ into L, then a fenced WRITE that sends L. The READ retires while its placement writes queue, and the WRITE sends stale L.
      - High
@@ -54,7 +54,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - SRQ WQEs held per QP are stranded when the QP goes idle or is evicted.
      - High
      - SRQ WQEs are taken by index in SRQ order at the commit stage and fetched on demand.
-     - ``resp`` unit test (three QPs on one SRQ), ``top_srq_order`` (planned)
+     - ``resp`` unit test (three QPs on one SRQ), ``top_srq_order``
    * - DR-06
      - The expected PSN advances before the responder finds no receive WQE, so the retried SEND is a duplicate and is never delivered.
      - High
@@ -64,7 +64,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Atomic results in a shared pool are freed before a duplicate arrives, or never freed.
      - High
      - Each QP has a 16-entry responder resource ring in host memory holding the result; the on-chip pool is a cache.
-     - ``resp`` unit test (duplicate atomic from the ring), ``top_atomic_dup`` (planned)
+     - ``resp`` unit test (duplicate atomic from the ring), ``top_atomic_dup``
    * - DR-08
      - One lost READ response makes every later response rewind again. A lost last READ response before a SEND's ACK is never requested again.
      - High
@@ -99,7 +99,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
      - High
      - A 16-entry fully associative overflow takes long pins that a full set refuses.
-     - ``qpc`` unit test, ``top_isolation_across`` in one set (planned)
+     - ``qpc`` unit test, ``top_isolation_across`` in one set (planned), ``top_ctx_evict_staged``
    * - DR-15
      - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
      - Medium
@@ -114,7 +114,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Two atomics from two QPs to one address. The second records its write number before the first has issued its result write, so both read the old value.
      - High
      - A table of atomics in flight by 8-byte address holds an atomic's read until every older atomic to those bytes has its write response.
-     - ``resp`` unit test (four QPs adding to one counter), ``top_atomic_same_addr`` (planned)
+     - ``resp`` unit test (four QPs adding to one counter), ``top_atomic_same_addr``
    * - R2-3
      - A budget-full clear of the active bit lands after the slots it counted have all retired, and no later event sets the bit again.
      - High
@@ -124,17 +124,17 @@ does not pass yet is carried by the known-issues list with its reason.
      - A short RNR or rate-limiter wake queued behind a 200-tick retransmit deadline in a one-link wheel is served 100 times late.
      - Medium
      - A second timer wheel with its own link per QP holds RNR and rate-limiter wakes. Retransmit deadlines only move later and stay in the first.
-     - ``top_rate_wake`` (planned)
+     - ``top_rate_wake``
    * - R2-5
      - 512 QPs waiting on a dead peer each hold one WQE slot for half a second, so healthy QPs of that class cannot fetch WQEs.
      - High
      - Not fixed. Per-class slot budgets keep other classes running. Releasing the slots of QPs that wait on their peer is listed as a known issue.
-     - ``top_dead_peer`` (planned)
+     - ``top_dead_peer``
    * - R2-6
      - One QP's cold receive path fills the RX buffer with committed packets and stalls every other QP's ACKs and READ responses.
      - High
      - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
-     - ``rxp`` unit test, ``top_rx_cold_qp`` (planned)
+     - ``rxp`` unit test, ``top_rx_cold_qp``
    * - CE-1
      - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
      - High

@@ -22,7 +22,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        ``top_read_depth``, ``top_modify_active``, ``top_set_collide``,
        ``top_ctx_thrash``, ``top_fence_read``, ``top_budget_wakeup``,
        ``top_late_ack``, ``top_read_loss``, ``top_rnr_retry``,
-       ``top_error_flush``
+       ``top_error_flush``, ``top_atomic_same_addr``, ``top_atomic_dup``,
+       ``top_srq_order``, ``top_rx_cold_qp``, ``top_dead_peer``,
+       ``top_rate_wake``, ``top_ctx_evict_staged``
      - Every unit passes its own test, but the two-engine tests stop on
        assertion failures or the cycle watchdog before their traffic
        completes. The integration cases are being worked through unit by unit.

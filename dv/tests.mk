@@ -194,3 +194,24 @@ top_isolation_across.seeds  := 1
 
 TOP_TESTS                   += top_isolation_within
 top_isolation_within.seeds  := 1
+
+TOP_TESTS                   += top_atomic_same_addr
+top_atomic_same_addr.seeds  := 1 2
+
+TOP_TESTS                   += top_atomic_dup
+top_atomic_dup.seeds        := 1 2
+
+TOP_TESTS                   += top_srq_order
+top_srq_order.seeds         := 1 2
+
+TOP_TESTS                   += top_rx_cold_qp
+top_rx_cold_qp.seeds        := 1 2
+
+TOP_TESTS                   += top_dead_peer
+top_dead_peer.seeds         := 1
+
+TOP_TESTS                   += top_rate_wake
+top_rate_wake.seeds         := 1
+
+TOP_TESTS                   += top_ctx_evict_staged
+top_ctx_evict_staged.seeds  := 1 2

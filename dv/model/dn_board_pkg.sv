@@ -70,6 +70,16 @@ package dn_board_pkg;
     longint unsigned resends_checked[2];
     bit              lossy;
 
+    // receive CQEs seen before the ACK that lets the model commit their data
+    int              early_side[$];
+    int unsigned     early_cqn[$];
+    dn_bytes_t       early_data[$];
+
+    // every CQE checked, in the order found, for tests that check an order
+    bit              keep_cqes;
+    dn_cqe_t         cqe_log[2][$];
+    int unsigned     cqe_log_cqn[2][$];
+
     function new(dn_model_engine a, dn_model_engine b);
       engines[0]   = a;
       engines[1]   = b;
@@ -103,7 +113,7 @@ package dn_board_pkg;
       dn_roce_packet seen;
       string         why;
       string         diff;
-      if (ackreq_free || expected.msn_free) begin
+      if (ackreq_free || expected.msn_free || expected.orig_free) begin
         seen = new();
         if (seen.unpack(data, why)) begin
           if (ackreq_free) begin
@@ -111,6 +121,9 @@ package dn_board_pkg;
           end
           if (expected.msn_free) begin
             expected.aeth_msn = seen.aeth_msn;
+          end
+          if (expected.orig_free) begin
+            expected.atomic_orig = seen.atomic_orig;
           end
         end
       end
@@ -334,6 +347,10 @@ package dn_board_pkg;
         end
       end
       acks_checked[side]++;
+      if (qp.commit_on_ack) begin
+        engine.commit_held(qp, route.psn);
+        recheck_early();
+      end
       if (!qp.msn_at.exists(int'(route.psn)) || psn_diff(route.psn, qp.epsn) >= 0) begin
         mismatch($sformatf("%s QP %0d ACKs PSN %06x, which it has not received (expected PSN %06x)", side_name[side], qp.qpn, route.psn, qp.epsn));
         return;
@@ -375,6 +392,19 @@ package dn_board_pkg;
     function void observe_nak(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
       dn_roce_packet nak;
       int            found;
+      dn_nak_t       allowed;
+      if (qp.commit_on_ack) begin
+        engines[side].commit_held(qp, seen.psn - 24'd1);
+        if (seen.aeth_syndrome[7:5] == 3'b001) begin
+          engines[side].commit_held(qp, seen.psn);
+        end else if (seen.aeth_syndrome == 8'h60 && qp.epsn == seen.psn) begin
+          allowed.psn      = seen.psn;
+          allowed.syndrome = seen.aeth_syndrome;
+          allowed.msn      = qp.msn;
+          qp.naks_allowed.push_back(allowed);
+        end
+        recheck_early();
+      end
       found = -1;
       foreach (qp.naks_allowed[i]) begin
         if (qp.naks_allowed[i].psn == seen.psn &&
@@ -422,6 +452,17 @@ package dn_board_pkg;
       end
       qp   = engine.qps[int'(seen.qpn)];
       send = seen.flags[CQEF_SEND];
+      if (qp.commit_on_ack && !send && qp.expected_recv_cqes.size() == 0) begin
+        early_side.push_back(side);
+        early_cqn.push_back(cqn);
+        early_data.push_back(data);
+        cqes_checked[side]--;
+        return;
+      end
+      if (keep_cqes) begin
+        cqe_log[side].push_back(seen);
+        cqe_log_cqn[side].push_back(cqn);
+      end
       if ((send ? qp.cfg.scqn : qp.cfg.rcqn) != cqn) begin
         mismatch($sformatf("%s CQE %s is on CQ %0d, the QP uses CQ %0d", side_name[side],
                            describe_cqe(seen), cqn, send ? qp.cfg.scqn : qp.cfg.rcqn));
@@ -439,7 +480,7 @@ package dn_board_pkg;
       if (seen.flags != wanted.flags) diff = {diff, " flags"};
       if (wanted.check_byte_len && seen.byte_len != wanted.byte_len) diff = {diff, " length"};
       if (!wanted.opcode_free && seen.imm != wanted.imm) diff = {diff, " immediate"};
-      if (seen.srqn != wanted.srqn) diff = {diff, " SRQN"};
+      if (seen.srqn != wanted.srqn) diff = {diff, $sformatf(" SRQN %0d/%0d", wanted.srqn, seen.srqn)};
       if (diff != "") begin
         mismatch($sformatf("%s CQ %0d CQE differs in%s: expected %s, seen %s",
                            side_name[side], cqn, diff, describe_cqe(wanted),
@@ -447,14 +488,35 @@ package dn_board_pkg;
       end
     endfunction
 
+    // Receive CQEs held back are checked once the model has committed the
+    // requests they complete.
+    function void recheck_early();
+      int          sides[$];
+      int unsigned cqns[$];
+      dn_bytes_t   datas[$];
+      sides      = early_side;
+      cqns       = early_cqn;
+      datas      = early_data;
+      early_side = {};
+      early_cqn  = {};
+      early_data = {};
+      foreach (sides[i]) begin
+        check_cqe(sides[i], cqns[i], datas[i]);
+      end
+    endfunction
+
     // ------------------------------------------------------------------------
     // End of traffic
     // ------------------------------------------------------------------------
     function bit idle();
-      return engines[0].idle() && engines[1].idle();
+      return engines[0].idle() && engines[1].idle() && early_side.size() == 0;
     endfunction
 
     function string busy_reason();
+      if (early_side.size() != 0) begin
+        return $sformatf("%0d receive CQEs seen ahead of the ACKs for their data",
+                         early_side.size());
+      end
       if (!engines[0].idle()) begin
         return {"A ", engines[0].busy_reason()};
       end

@@ -518,6 +518,16 @@ package dn_model_pkg;
   } dn_nak_t;
 
   // ==========================================================================
+  // Shared receive queue
+  // ==========================================================================
+  class dn_model_srq;
+    int unsigned  srqn;
+    dn_recv_wqe_t ring[int unsigned];
+    int unsigned  doorbell;
+    int unsigned  taken;
+  endclass
+
+  // ==========================================================================
   // QP
   // ==========================================================================
   class dn_model_qp;
@@ -581,6 +591,19 @@ package dn_model_pkg;
     int unsigned        rnr_left;
     int unsigned        rnr_naks_taken;
     int unsigned        duplicates;
+    bit [63:0]          atomic_orig[int unsigned];
+
+    // receive WQE of the message in progress, from the RQ or the SRQ
+    dn_recv_wqe_t       recv_wqe;
+
+    // Requests held until the engine's ACK or NAK shows they were committed,
+    // for a QP whose engine may drop requests before commit.
+    bit                 commit_on_ack;
+    bit                 committing;
+    dn_roce_packet      held[int unsigned];
+
+    // left out of the quiescence check, for a QP whose peer never answers
+    bit                 abandoned;
   endclass
 
   // ==========================================================================
@@ -595,6 +618,11 @@ package dn_model_pkg;
     int unsigned       by_dqpn[int unsigned];
     int unsigned       errors;
     bit                lossy;
+    dn_model_srq       srqs[int unsigned];
+
+    // Atomics of different QPs to one address execute in commit order, which
+    // the model does not know, so their original values are taken as sent.
+    bit                atomic_order_free;
 
     function new(string engine_name);
       name = engine_name;
@@ -768,6 +796,33 @@ package dn_model_pkg;
           flush_posted(qp);
         end
       end
+    endfunction
+
+    function void add_srq(int unsigned srqn);
+      dn_model_srq srq;
+      srq       = new();
+      srq.srqn  = srqn;
+      srqs[srqn] = srq;
+    endfunction
+
+    function void post_srq(int unsigned srqn, int unsigned index, dn_recv_wqe_t wqe);
+      if (!srqs.exists(srqn)) begin
+        fail($sformatf("SRQ %0d is not known", srqn));
+        return;
+      end
+      srqs[srqn].ring[index % 65536] = wqe;
+    endfunction
+
+    function void doorbell_srq(int unsigned srqn, int unsigned index);
+      if (!srqs.exists(srqn)) begin
+        fail($sformatf("SRQ %0d is not known", srqn));
+        return;
+      end
+      srqs[srqn].doorbell = index % 65536;
+    endfunction
+
+    function bit uses_srq(dn_model_qp qp);
+      return qp.cfg.flags[QPF_SRQ];
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1401,6 +1456,10 @@ package dn_model_pkg;
     endfunction
 
     function bit recv_queue_empty(dn_model_qp qp);
+      if (uses_srq(qp)) begin
+        return !srqs.exists(qp.cfg.srqn) ||
+               srqs[qp.cfg.srqn].taken == srqs[qp.cfg.srqn].doorbell;
+      end
       return qp.rq_taken == qp.rq_doorbell;
     endfunction
 
@@ -1462,6 +1521,26 @@ package dn_model_pkg;
       end
     endfunction
 
+    // A duplicate atomic is answered with the original value its first
+    // execution stored, and memory is not touched again.
+    function void respond_duplicate_atomic(dn_model_qp qp, dn_roce_packet request);
+      dn_roce_packet packet;
+      if (!qp.atomic_orig.exists(int'(request.psn))) begin
+        fail($sformatf("QP %0d: duplicate atomic at PSN %06x matches no executed atomic",
+                       qp.qpn, request.psn));
+        return;
+      end
+      packet               = skeleton(qp);
+      packet.opcode        = OP_ATOMIC_ACKNOWLEDGE;
+      packet.psn           = request.psn;
+      packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
+      packet.aeth_msn      = qp.msn;
+      packet.msn_free      = 1'b1;
+      packet.atomic_orig   = qp.atomic_orig[int'(request.psn)];
+      packet.orig_free     = atomic_order_free;
+      qp.expected_responses.push_back(packet);
+    endfunction
+
     // Returns 1 when the packet is new and should be executed.
     function bit responder_classify(dn_model_qp qp, dn_roce_packet packet);
       int difference;
@@ -1480,8 +1559,7 @@ package dn_model_pkg;
         if (packet.opcode == OP_READ_REQUEST) begin
           respond_duplicate_read(qp, packet);
         end else if (packet.opcode inside {OP_COMPARE_SWAP, OP_FETCH_ADD}) begin
-          fail($sformatf("QP %0d: duplicate atomic at PSN %06x is not modelled", qp.qpn,
-                         packet.psn));
+          respond_duplicate_atomic(qp, packet);
         end
         return 1'b0;
       end
@@ -1512,6 +1590,27 @@ package dn_model_pkg;
     endfunction
 
     function bit take_recv_wqe(dn_model_qp qp, output int unsigned index);
+      dn_model_srq srq;
+      if (uses_srq(qp)) begin
+        if (!srqs.exists(qp.cfg.srqn)) begin
+          fail($sformatf("QP %0d uses SRQ %0d, which is not known", qp.qpn, qp.cfg.srqn));
+          return 1'b0;
+        end
+        srq   = srqs[qp.cfg.srqn];
+        index = srq.taken;
+        if (srq.taken == srq.doorbell) begin
+          fail($sformatf("QP %0d: SRQ %0d empty at PSN %06x; the model does not predict RNR",
+                         qp.qpn, srq.srqn, qp.epsn));
+          return 1'b0;
+        end
+        if (!srq.ring.exists(index)) begin
+          fail($sformatf("SRQ %0d: index %0d was never posted", srq.srqn, index));
+          return 1'b0;
+        end
+        qp.recv_wqe = srq.ring[index];
+        srq.taken   = (srq.taken + 1) % 65536;
+        return 1'b1;
+      end
       index = qp.rq_taken;
       if (qp.rq_taken == qp.rq_doorbell) begin
         fail($sformatf("QP %0d: receive queue empty at PSN %06x; the model does not predict RNR", qp.qpn, qp.epsn));
@@ -1521,6 +1620,7 @@ package dn_model_pkg;
         fail($sformatf("QP %0d: receive index %0d was never posted", qp.qpn, index));
         return 1'b0;
       end
+      qp.recv_wqe = qp.rq[index];
       qp.rq_taken = (qp.rq_taken + 1) % 65536;
       return 1'b1;
     endfunction
@@ -1534,6 +1634,10 @@ package dn_model_pkg;
       cqe.status         = 8'd0;
       cqe.wqe_index      = 16'(qp.recv_index);
       cqe.flags          = immediate ? 8'h02 : 8'h00;
+      if (uses_srq(qp)) begin
+        cqe.flags[CQEF_SRQ] = 1'b1;
+        cqe.srqn            = qp.cfg.srqn;
+      end
       cqe.byte_len       = 32'(length);
       cqe.check_byte_len = 1'b1;
       cqe.imm            = immediate ? imm : 32'h0;
@@ -1621,6 +1725,8 @@ package dn_model_pkg;
       packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
       packet.aeth_msn      = qp.msn;
       packet.atomic_orig   = original;
+      packet.orig_free     = atomic_order_free;
+      qp.atomic_orig[int'(request.psn)] = original;
       qp.msn_at[packet.psn] = qp.msn;
       qp.expected_responses.push_back(packet);
       qp.epsn      = request.psn + 24'd1;
@@ -1637,6 +1743,14 @@ package dn_model_pkg;
 
       if (!(qp.state inside {QPS_RTR, QPS_RTS})) begin
         fail($sformatf("QP %0d: request in state %0d", qp.qpn, qp.state));
+        return;
+      end
+      if (lossy && qp.commit_on_ack && !qp.committing) begin
+        if (psn_diff(packet.psn, qp.epsn) >= 0) begin
+          qp.held[int'(packet.psn)] = packet;
+        end else begin
+          qp.duplicates++;
+        end
         return;
       end
       if (lossy) begin
@@ -1686,7 +1800,7 @@ package dn_model_pkg;
           qp.recv_index  = index;
           qp.recv_offset = 0;
         end
-        recv_sges(qp.rq[qp.recv_index], sges);
+        recv_sges(qp.recv_wqe, sges);
         scatter(qp, sges, qp.recv_offset, packet.payload);
         qp.recv_offset += packet.payload.size();
         if (last) begin
@@ -1726,6 +1840,21 @@ package dn_model_pkg;
       count_new_packet(qp, packet);
     endfunction
 
+    // Executes the held requests from the expected PSN through psn, in order.
+    function void commit_held(dn_model_qp qp, bit [23:0] psn);
+      dn_roce_packet packet;
+      qp.committing = 1'b1;
+      while (psn_diff(psn, qp.epsn) >= 0 && qp.held.exists(int'(qp.epsn))) begin
+        packet = qp.held[int'(qp.epsn)];
+        qp.held.delete(int'(qp.epsn));
+        responder_receive(qp, packet);
+        if (qp.nak_pending) begin
+          break;
+        end
+      end
+      qp.committing = 1'b0;
+    endfunction
+
     // ------------------------------------------------------------------------
     // Frame arriving from the peer
     // ------------------------------------------------------------------------
@@ -1754,6 +1883,9 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     function bit idle();
       foreach (qps[q]) begin
+        if (qps[q].abandoned) begin
+          continue;
+        end
         if (qps[q].sq_built != qps[q].sq_doorbell || qps[q].pending.size() != 0 ||
             qps[q].expected_requests.size() != 0 || qps[q].expected_responses.size() != 0 ||
             qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0) begin
@@ -1765,6 +1897,9 @@ package dn_model_pkg;
 
     function string busy_reason();
       foreach (qps[q]) begin
+        if (qps[q].abandoned) begin
+          continue;
+        end
         if (qps[q].sq_built != qps[q].sq_doorbell) begin
           return $sformatf("QP %0d: WQEs %0d to %0d not sent", q, qps[q].sq_built,
                            qps[q].sq_doorbell);

@@ -142,6 +142,13 @@ module dn_link_channel
     rules.push_back(rule);
   endfunction
 
+  // Drops every frame for dqpn from now on, as a peer that never answers.
+  function automatic void drop_all(int unsigned dqpn);
+    match_rule_t rule;
+    rule = '{-1, dqpn, -1, 0, 0, 1'b1, 0, 0};
+    rules.push_back(rule);
+  endfunction
+
   // Holds count matching frames, after the first skip, for cycles cycles
   // each, while later frames pass them. A count of 0 holds every match.
   function automatic void delay_match(int opcode, int unsigned dqpn, int psn,

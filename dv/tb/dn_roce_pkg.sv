@@ -303,6 +303,9 @@ package dn_roce_pkg;
     // A prediction whose AETH MSN the specification leaves open
     bit          msn_free            = 0;
 
+    // A prediction whose atomic original value depends on a free order
+    bit          orig_free           = 0;
+
     function dn_roce_packet copy();
       dn_roce_packet other;
       other = new();
@@ -352,6 +355,7 @@ package dn_roce_pkg;
       other.atomic_orig         = atomic_orig;
       other.payload             = payload;
       other.msn_free            = msn_free;
+      other.orig_free           = orig_free;
       other.icrc                = icrc;
       other.icrc_override       = icrc_override;
       other.icrc_ok             = icrc_ok;

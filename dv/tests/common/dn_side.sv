@@ -52,12 +52,14 @@ module dn_side
   localparam bit [19:0] REG_COUNTER0     = 20'h00200;
   localparam bit [19:0] REG_DB_SQ        = 20'h01000;
   localparam bit [19:0] REG_DB_RQ        = 20'h01004;
+  localparam bit [19:0] REG_DB_SRQ       = 20'h01008;
   localparam bit [19:0] REG_DB_CQ        = 20'h0100c;
 
   localparam bit [3:0]  CMD_QP_CREATE    = 4'd1;
   localparam bit [3:0]  CMD_QP_MODIFY    = 4'd2;
   localparam bit [3:0]  CMD_QP_DESTROY   = 4'd3;
   localparam bit [3:0]  CMD_CQ_CREATE    = 4'd5;
+  localparam bit [3:0]  CMD_SRQ_CREATE   = 4'd7;
 
   localparam int unsigned INIT_CYCLES    = 2048;
   localparam int unsigned COMMAND_CYCLES = 100000;
@@ -273,6 +275,12 @@ module dn_side
     int unsigned     rq_producer;
   } qp_rings_t;
 
+  typedef struct {
+    longint unsigned base;
+    int unsigned     log_entries;
+    int unsigned     producer;
+  } srq_ring_t;
+
   dn_model_engine  model         = new(SIDE ? "B" : "A");
   dn_rand          random        = new(SEED + 17);
   longint unsigned heap_next     = HEAP_BASE;
@@ -282,6 +290,7 @@ module dn_side
   span_t           checked[$];
   cq_t             cqs[int unsigned];
   qp_rings_t       rings[int unsigned];
+  srq_ring_t       srq_rings[int unsigned];
   dn_bytes_t       connection[int unsigned];
   string           name          = SIDE ? "B" : "A";
 
@@ -295,6 +304,7 @@ module dn_side
     checked = {};
     cqs.delete();
     rings.delete();
+    srq_rings.delete();
     connection.delete();
   endfunction
 
@@ -521,6 +531,17 @@ module dn_side
     command_ok(CMD_CQ_CREATE, cqn, cq.base[31:0], cq.base[63:32], log_entries, 0);
   endtask
 
+  task automatic create_srq(int unsigned srqn, int unsigned log_entries);
+    srq_ring_t ring;
+    ring.base        = alloc(RECV_WQE_BYTES << log_entries, 4096);
+    ring.log_entries = log_entries;
+    ring.producer    = 0;
+    zero(ring.base, RECV_WQE_BYTES << log_entries);
+    srq_rings[srqn] = ring;
+    model.add_srq(srqn);
+    command_ok(CMD_SRQ_CREATE, srqn, ring.base[31:0], ring.base[63:32], log_entries, 0);
+  endtask
+
   // A region of length bytes starting offset bytes into its first page. With
   // scatter set, its pages sit in host memory in reverse order with gaps.
   function automatic dn_model_region create_region(longint unsigned length,
@@ -637,6 +658,15 @@ module dn_side
     rings[qpn].rq_producer = (ring.rq_producer + 1) % 65536;
   endfunction
 
+  function automatic void post_srq(int unsigned srqn, dn_recv_wqe_t wqe);
+    srq_ring_t ring;
+    ring = srq_rings[srqn];
+    mem.write_bytes(ring.base + RECV_WQE_BYTES * (ring.producer % (1 << ring.log_entries)),
+                    pack_recv_wqe(wqe));
+    model.post_srq(srqn, ring.producer, wqe);
+    srq_rings[srqn].producer = (ring.producer + 1) % 65536;
+  endfunction
+
   // The model learns of a doorbell before the engine can act on it.
   task automatic ring_sq(int unsigned qpn);
     model.doorbell_sq(qpn, rings[qpn].sq_producer);
@@ -646,6 +676,11 @@ module dn_side
   task automatic ring_rq(int unsigned qpn);
     model.doorbell_rq(qpn, rings[qpn].rq_producer);
     reg_write(REG_DB_RQ, {16'(rings[qpn].rq_producer), 2'b00, 14'(qpn)});
+  endtask
+
+  task automatic ring_srq(int unsigned srqn);
+    model.doorbell_srq(srqn, srq_rings[srqn].producer);
+    reg_write(REG_DB_SRQ, {16'(srq_rings[srqn].producer), 2'b00, 14'(srqn)});
   endtask
 
   function automatic int unsigned sq_free(int unsigned qpn);
