@@ -418,6 +418,7 @@ module dn_cqe_table (
     cqe[`DN_CQE_FLAGS]    = {1'b0, q2_cpl_reg[CPL_SOLICITED-1:CPL_FLAGS_LO]};
     cqe[`DN_CQE_BYTE_LEN] = q2_cpl_reg[`DN_CPL_BYTE_LEN];
     cqe[`DN_CQE_IMM]      = q2_cpl_reg[`DN_CPL_IMM];
+    cqe[`DN_CQE_SRQN]     = q2_cpl_reg[`DN_CPL_SRQN];
     cqe[`DN_CQE_PHASE]    = q2_phase_reg;
   end
 
