@@ -20,20 +20,27 @@ module dn_ram_1r1w_chk #(
   default clocking @(posedge clk);
   endclocking
 
+  // The enables come from registers that take their reset value at the first
+  // edge, so a random start state can present any address there. Checks start
+  // at the second edge.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   write_known :
-  assert property (wr_en |-> !$isunknown(wr_addr))
+  assert property (armed && wr_en |-> !$isunknown(wr_addr))
   else $error("dn_ram_1r1w: unknown write address");
 
   read_known :
-  assert property (rd_en |-> !$isunknown(rd_addr))
+  assert property (armed && rd_en |-> !$isunknown(rd_addr))
   else $error("dn_ram_1r1w: unknown read address");
 
   write_in_range :
-  assert property (wr_en |-> int'(wr_addr) < DEPTH)
+  assert property (armed && wr_en |-> int'(wr_addr) < DEPTH)
   else $error("dn_ram_1r1w: write address %0d past depth %0d", wr_addr, DEPTH);
 
   read_in_range :
-  assert property (rd_en |-> int'(rd_addr) < DEPTH)
+  assert property (armed && rd_en |-> int'(rd_addr) < DEPTH)
   else $error("dn_ram_1r1w: read address %0d past depth %0d", rd_addr, DEPTH);
 
 endmodule

@@ -17,12 +17,19 @@ module dn_ram_sp_chk #(
   default clocking @(posedge clk);
   endclocking
 
+  // The enable comes from registers that take their reset value at the first
+  // edge, so a random start state can present any address there. Checks start
+  // at the second edge.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   access_known :
-  assert property (en |-> !$isunknown({we, addr}))
+  assert property (armed && en |-> !$isunknown({we, addr}))
   else $error("dn_ram_sp: unknown write enable or address");
 
   address_in_range :
-  assert property (en |-> int'(addr) < DEPTH)
+  assert property (armed && en |-> int'(addr) < DEPTH)
   else $error("dn_ram_sp: address %0d past depth %0d", addr, DEPTH);
 
 endmodule

@@ -121,8 +121,8 @@ module dn_rxp_chk (
                    u_commit.decide_valid && u_commit.is_duplicate |-> step == 0)
   else $error("duplicate moved the expected PSN");
   assert property (@(posedge clk) disable iff (rst)
-                   u_commit.decide_valid && u_commit.queue_empty |-> !u_commit.decide_write)
-  else $error("RNR changed the QP state");
+                   u_commit.decide_valid && u_commit.queue_empty |-> step == 0)
+  else $error("RNR moved the expected PSN");
 
   // one dynamic-state write per cycle at most, and none lost
   assert property (@(posedge clk) disable iff (rst)

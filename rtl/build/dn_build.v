@@ -86,7 +86,7 @@ module dn_build (
   wire [           27:0] frame_piece_offset;
   wire [           23:0] frame_piece_rows;
   wire [           31:0] frame_piece_end;
-  wire [          161:0] frame_cells;
+  wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] frame_cells;
   wire [`DN_CSLOT_W-1:0] frame_cslot;
 
   dn_build_hdr hdr (

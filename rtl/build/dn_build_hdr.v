@@ -38,7 +38,7 @@ module dn_build_hdr (
   output wire [           27:0] m_frame_piece_offset,
   output wire [           23:0] m_frame_piece_rows,
   output wire [           31:0] m_frame_piece_end,
-  output wire [          161:0] m_frame_cells,
+  output wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] m_frame_cells,
   output wire [`DN_CSLOT_W-1:0] m_frame_cslot
 );
 
@@ -51,7 +51,7 @@ module dn_build_hdr (
   localparam EXT_W = EXT_BYTES * 8;
   localparam PIECES = 4;
   localparam PIECE_W = `DN_PKT_PIECE_W;
-  localparam CELLS_W = 162;
+  localparam CELLS_W = `DN_PKT_MAX_CELLS * `DN_CELL_W;
   localparam FRAME_DEPTH = 4;
   localparam PENDING_W = 3;
 

@@ -24,7 +24,7 @@ module dn_build_seq #(
   input  wire [           27:0] s_frame_piece_offset,
   input  wire [           23:0] s_frame_piece_rows,
   input  wire [           31:0] s_frame_piece_end,
-  input  wire [          161:0] s_frame_cells,
+  input  wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] s_frame_cells,
   input  wire [`DN_CSLOT_W-1:0] s_frame_cslot,
 
   // beats leaving the output queue
@@ -165,7 +165,7 @@ module dn_build_seq #(
   wire [           4:0] cell_index = packet_row[5:1];
 
   // Padded to every value of the cell index, so no select runs past the end
-  wire [32*`DN_CELL_W-1:0] frame_cells_padded = {{(32 * `DN_CELL_W - 162) {1'b0}}, s_frame_cells};
+  wire [32*`DN_CELL_W-1:0] frame_cells_padded = {{(32 * `DN_CELL_W - `DN_PKT_MAX_CELLS * `DN_CELL_W) {1'b0}}, s_frame_cells};
   wire [`DN_CELL_W-1:0] read_cell = frame_cells_padded[cell_index*`DN_CELL_W+:`DN_CELL_W];
   wire                  cell_leaves = final_row | (follow_row[5:1] != cell_index);
 

@@ -564,6 +564,10 @@ module dn_rxp_commit #(
           event_data[`DN_RSPEV_PSN]      = epsn;
           event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_INV_REQ};
         end else if (queue_empty) begin
+          // The refusal sets the sequence NAK flag too, so the rest of the
+          // refused message is dropped without a sequence NAK of its own.
+          write_state                    = 1'b1;
+          next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
           event_valid                    = 1'b1;
           event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
           event_data[`DN_RSPEV_PSN]      = epsn;

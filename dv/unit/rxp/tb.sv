@@ -526,6 +526,11 @@ module tb;
     return op >= `DN_OP_READ_RESP_FIRST && op <= `DN_OP_ATOMIC_ACK;
   endfunction
 
+  function automatic bit has_aeth(bit [7:0] op);
+    return op_in(op, `DN_OP_READ_RESP_FIRST, `DN_OP_READ_RESP_LAST, `DN_OP_READ_RESP_ONLY) ||
+           op_in(op, `DN_OP_ACK, `DN_OP_ATOMIC_ACK, `DN_OP_ACK);
+  endfunction
+
   // runs one packet through the model when the DUT decides it
   task automatic model_commit(int number, bit took, bit empty, bit [15:0] index);
     frame_t   f;
@@ -825,8 +830,24 @@ module tb;
       if (exp_rsps.size() == 0 || exp_rsps[0] != number) begin
         fail($sformatf("unexpected response packet frame %0d", number));
       end else begin
+        frame_t f;
+        f = sent_frames[number];
         void'(exp_rsps.pop_front());
         checked_rsps++;
+        if (rxrsp_data[`DN_RXPKT_OPCODE] != f.opcode || rxrsp_data[`DN_RXPKT_PSN] != f.psn ||
+            rxrsp_data[`DN_RXPKT_QPN] != f.qpn) begin
+          fail($sformatf("response frame %0d: op %h psn %h qp %0d, expected op %h psn %h qp %0d",
+                         number, rxrsp_data[`DN_RXPKT_OPCODE], rxrsp_data[`DN_RXPKT_PSN],
+                         rxrsp_data[`DN_RXPKT_QPN], f.opcode, f.psn, f.qpn));
+        end
+        if (has_aeth(f.opcode) && rxrsp_data[`DN_RXPKT_AETH] != f.aeth) begin
+          fail($sformatf("response frame %0d: AETH %h, expected %h", number,
+                         rxrsp_data[`DN_RXPKT_AETH], f.aeth));
+        end
+        if (f.opcode == `DN_OP_ATOMIC_ACK && rxrsp_data[`DN_RXPKT_ATOMIC_SWAP] != f.swap) begin
+          fail($sformatf("response frame %0d: atomic data %h, expected %h", number,
+                         rxrsp_data[`DN_RXPKT_ATOMIC_SWAP], f.swap));
+        end
       end
       rel_wait.push_back('{pid: rxrsp_data[`DN_RXPKT_PID], number: number, row: 0,
                            rows: (sent_bytes[number].size() + 127) / 128, rel: 1});
@@ -964,6 +985,10 @@ module tb;
   // ==========================================================================
   task automatic directed_tests();
     frame_t f;
+    int     rnr_before;
+    int     rnr_after;
+    int     seq_before;
+    int     seq_after;
 
     // SEND, WRITE and READ on one QP
     add_qp(5, 24'h000100, `DN_QPS_RTS, 10);
@@ -1016,6 +1041,20 @@ module tb;
     send(request(9, `DN_OP_SEND_ONLY, 24'h500, 200));
     wait_idle();
 
+    // RNR on the first packet of a SEND: the last packet behind it is dropped
+    // under the same flag, with no sequence NAK
+    add_qp(17, 24'h000600, `DN_QPS_RTS, 0);
+    rnr_before = seen_count.exists(`DN_CNT_RNR_NAK_SENT) ? seen_count[`DN_CNT_RNR_NAK_SENT] : 0;
+    seq_before = seen_count.exists(`DN_CNT_RX_SEQ_NAK) ? seen_count[`DN_CNT_RX_SEQ_NAK] : 0;
+    send(request(17, `DN_OP_SEND_FIRST, 24'h600, 1024));
+    send(request(17, `DN_OP_SEND_LAST, 24'h601, 300, 1));
+    wait_idle();
+    rnr_after = seen_count.exists(`DN_CNT_RNR_NAK_SENT) ? seen_count[`DN_CNT_RNR_NAK_SENT] : 0;
+    seq_after = seen_count.exists(`DN_CNT_RX_SEQ_NAK) ? seen_count[`DN_CNT_RX_SEQ_NAK] : 0;
+    if (rnr_after != rnr_before + 1) fail($sformatf("RNR then SEND LAST: %0d RNR NAKs", rnr_after - rnr_before));
+    if (seq_after != seq_before) fail($sformatf("RNR then SEND LAST: %0d sequence NAKs", seq_after - seq_before));
+    if (model[17].epsn != 24'h600) fail("RNR on SEND FIRST moved the expected PSN");
+
     // coalesced ACKs
     add_qp(11, 24'h000020, `DN_QPS_RTS, 0);
     send(request(11, `DN_OP_WRITE_FIRST, 24'h20, 256));
@@ -1055,8 +1094,31 @@ module tb;
     send(f);
     f = request(5, `DN_OP_READ_RESP_FIRST, 24'h301, 1024);
     send(f);
-    f = request(5, `DN_OP_READ_RESP_LAST, 24'h302, 500);
+    f = request(5, `DN_OP_READ_RESP_MIDDLE, 24'h302, 1024);
+    send(f);
+    f = request(5, `DN_OP_READ_RESP_LAST, 24'h303, 500);
     f.ipv6 = 1;
+    send(f);
+    f = request(5, `DN_OP_READ_RESP_ONLY, 24'h304, 200);
+    f.aeth = 32'h0d00_0031;
+    send(f);
+    f = request(5, `DN_OP_ACK, 24'h305, 0);
+    f.aeth = 32'h6000_0042;
+    send(f);
+    f = request(5, `DN_OP_ATOMIC_ACK, 24'h306, 0);
+    f.swap = 64'h0123_4567_89ab_cdef;
+    send(f);
+    wait_idle();
+
+    // opcode order errors: a middle packet with no message open, then a new
+    // message inside an open one
+    add_qp(15, 24'h000700, `DN_QPS_RTS, 4);
+    send(request(15, `DN_OP_SEND_MIDDLE, 24'h700, 256));
+    send(request(15, `DN_OP_WRITE_LAST, 24'h700, 256));
+    send(request(15, `DN_OP_SEND_FIRST, 24'h700, 256));
+    send(request(15, `DN_OP_WRITE_ONLY, 24'h701, 64));
+    f = request(15, `DN_OP_READ_REQ, 24'h701, 0);
+    f.dmalen = 100;
     send(f);
     wait_idle();
   endtask
