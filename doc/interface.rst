@@ -932,9 +932,11 @@ follows its CQE.
 -----------------
 
 The receive stream never waits on one QP's condition. Response packets have
-reserved RX buffer cells. Requests of one QP may hold at most a fixed share of
-the RX buffer before commit, and beyond it are dropped before any state change,
-so the sender's retransmission recovers them.
+reserved RX buffer cells (32 of the 256). The requests of one QP, committed or
+waiting for commit, may hold at most 64 cells of the RX buffer. A request that
+would pass that cap is dropped at the commit stage before any state change and
+counted in ``RX_PARK_DROP``, so the sender's retransmission recovers it. A
+request that has been committed is never dropped.
 
 10.5 Context and commands
 -------------------------

@@ -41,6 +41,10 @@ module tb;
     h.seed_from_simulator();
     h.open_captures("top_write_then_read");
 
+    // B's slow host writes hold its RX cells, so its per-QP cap may drop
+    // requests that A then resends (specification, section 10.4).
+    h.set_lossy();
+
     // B's host writes are slow and its reads fast, so a READ could overtake
     h.b.mem.set_latency(10, 900, 200);
     h.b.mem.set_backpressure(20, 25, 100, 100, 60);
