@@ -146,9 +146,11 @@ model_loopback.dut          := none
 
 TOP_TESTS                   += top_smoke
 top_smoke.seeds             := 1 2 3
+top_smoke.timeout           := 600
 
 TOP_TESTS                   += top_send_write_read
 top_send_write_read.seeds   := 1 2
+top_send_write_read.timeout := 900
 
 TOP_TESTS                   += top_write_then_read
 top_write_then_read.seeds   := 1 2
