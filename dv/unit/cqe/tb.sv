@@ -296,6 +296,28 @@ module tb;
     end
   endtask
 
+  // a QP command is handled elsewhere, so it is offered for one cycle only
+  task automatic qp_command(input int op, input int qpn, input int state);
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_data <= '0;
+    cmd_data[`DN_CMD_OP] <= op[3:0];
+    cmd_data[`DN_CMD_ARG0] <= qpn;
+    cmd_data[`DN_CMD_ARG1] <= state;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_relerr_taken();
+    int waited = 0;
+    @(negedge clk);
+    while (!relerr_ready && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(relerr_ready, "QP error not taken");
+  endtask
+
   task automatic send_cpl(input bit recv, input int cq, input int qpn, input int idx,
                           input int status, input bit solicited);
     logic [`DN_CPL_W-1:0] c = '0;
@@ -471,18 +493,21 @@ module tb;
     expect_true(counted[`DN_CNT_INTERRUPT] == 3, "interrupt counter");
     vec_masked[VEC_B] = 0;
 
+    // QP commands seen on the command stream leave later errors to pass
+    qp_command(`DN_CMD_QP_CREATE, 77, 0);
+    qp_command(`DN_CMD_QP_MODIFY, 78, `DN_QPS_RESET);
+    repeat (20) @(posedge clk);
+
     // QP error: state change once, broadcast with the slot, event
     rcqn_of[77] = CQ_B;
     relerr_valid <= 1'b1;
     relerr_data  <= '0;
     relerr_data[`DN_CPL_QPN]    <= 14'd77;
     relerr_data[`DN_CPL_STATUS] <= `DN_CQS_RETRY_EXC_ERR;
-    @(negedge clk);
-    while (!relerr_ready) @(negedge clk);
+    wait_relerr_taken();
     @(posedge clk);
     relerr_data[`DN_CPL_QPN] <= 14'd77;
-    @(negedge clk);
-    while (!relerr_ready) @(negedge clk);
+    wait_relerr_taken();
     @(posedge clk);
     relerr_valid <= 1'b0;
     repeat (200) @(posedge clk);

@@ -473,6 +473,10 @@ module tb;
       m_wqev_ready <= rng.percent(80);
 
       // bodies read back through both ports
+      if (!body_pipe[2] && (m_swrd_rsp_valid || m_lwrd_rsp_valid)) begin
+        fail($sformatf("body read response without a request: send %0b, reliability %0b",
+                       m_swrd_rsp_valid, m_lwrd_rsp_valid));
+      end
       if (body_pipe[2]) begin
         automatic int slot = body_slot_pipe[2];
         if (!m_swrd_rsp_valid || !m_lwrd_rsp_valid) begin

@@ -1,0 +1,34 @@
+# -----------------------------------------------------------------------------
+# M14.eqy
+# Delay cap compare of the reliability engine
+# -----------------------------------------------------------------------------
+# At a code equal to the cap both branches of ticks_of give one shifted left by
+# the cap, so the two compares pick the same value. The memories are black
+# boxes on both sides, as the line does not reach them. Names that carry a
+# source path differ between the two copies and are hidden.
+
+[options]
+splitnets on
+insbuf    off
+
+[gold]
+read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
+read_verilog -I repo/rtl/include repo/rtl/rel/dn_rel_engine.v
+prep -top dn_rel_engine
+memory_map
+rename -hide w:*.v:*
+opt -purge
+setundef -zero -init
+
+[gate]
+read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
+read_verilog -I repo/rtl/include mutant/rtl/rel/dn_rel_engine.v
+prep -top dn_rel_engine
+memory_map
+rename -hide w:*.v:*
+opt -purge
+setundef -zero -init
+
+[strategy sat]
+use   sat
+depth 5
