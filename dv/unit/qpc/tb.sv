@@ -188,6 +188,7 @@ module tb;
   int       fills_seen = 0;
   int       wb_served = 0;
   int       merged_misses = 0;
+  int       destroy_races = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -780,6 +781,161 @@ module tb;
     merged_misses++;
   endtask
 
+  // A transmit-side destroy and a receive-side miss that must evict meet in
+  // one full set of dirty lines, and every line that leaves the set is found
+  // in host memory and reads back after a refill
+  task automatic destroy_beside_miss(input int set, output bit receive_victim);
+    int status;
+    int slot;
+    int tag;
+    int newcomer = set;
+    int doomed = set + 256;
+    int lines[4];
+    bit gone[4];
+    logic [`DN_QPC_DYN_W-1:0] expect_dyn[4];
+    logic [`DN_CMD_W-1:0] word = '0;
+    logic [`DN_CTXREQ_W-1:0] req = '0;
+    longint start;
+    receive_victim = 1'b0;
+
+    // newcomer created, then pushed out
+    create_qp(newcomer);
+    for (int k = 0; k < 4; k++) begin
+      lines[k] = set + 256 * (k + 1);
+      create_qp(lines[k]);
+    end
+    if (resident(newcomer)) begin
+      fail($sformatf("set %0d kept QP %0d", set, newcomer));
+      return;
+    end
+
+    // dirty lines
+    for (int k = 0; k < 4; k++) begin
+      lookup(CLI_SCTX, lines[k], `DN_PIN_SHORT, status, slot);
+      if (status != `DN_CTXS_OK || slot >= 1024 || slot / 4 != set) begin
+        fail($sformatf("QP %0d not in a way of set %0d", lines[k], set));
+        return;
+      end
+      slot_dyn[slot][`DN_DYN_SQ_PSN] = slot_dyn[slot][`DN_DYN_SQ_PSN] + 24'(k + 1);
+      slot_dyn[slot][`DN_DYN_EPSN] = slot_dyn[slot][`DN_DYN_EPSN] + 24'd1;
+      qp_dyn[lines[k]] = (slot_dyn[slot] & ~state_mask()) | (qp_dyn[lines[k]] & state_mask());
+      expect_dyn[k] = qp_dyn[lines[k]];
+      if (host_line[lines[k]][`DN_QPC_W-1:`DN_QPC_CONN_W] === expect_dyn[k]) begin
+        fail($sformatf("QP %0d is not dirty", lines[k]));
+      end
+      release_pin(1, slot, `DN_PIN_SHORT);
+    end
+    repeat (10) @(posedge clk);
+
+    // destroy and receive lookup in one cycle
+    word[`DN_CMD_OP] = `DN_CMD_QP_DESTROY;
+    word[`DN_CMD_ARG0] = 32'(doomed);
+    tag = free_tag(CLI_RCTX);
+    req[`DN_CTXREQ_QPN] = 14'(newcomer);
+    req[`DN_CTXREQ_PIN] = `DN_PIN_SHORT;
+    req[`DN_CTXREQ_TAG] = 8'(tag);
+    outstanding[CLI_RCTX][tag].busy = 1'b1;
+    outstanding[CLI_RCTX][tag].qpn = newcomer;
+    outstanding[CLI_RCTX][tag].pin = `DN_PIN_SHORT;
+    outstanding[CLI_RCTX][tag].auto_release = 1'b0;
+    outstanding[CLI_RCTX][tag].issued = cycle;
+    outstanding_count[CLI_RCTX]++;
+    directed[CLI_RCTX] = 1'b1;
+    start = cycle;
+    @(posedge clk);
+    s_cmd_valid <= 1'b1;
+    s_cmd_data  <= word;
+    @(posedge clk);
+    s_cmd_valid <= 1'b0;
+    cli_valid[CLI_RCTX] <= 1'b1;
+    cli_data[CLI_RCTX] <= req;
+    @(posedge clk);
+    if (!cli_ready[CLI_RCTX]) fail("receive lookup not taken beside the destroy");
+    while (!cli_ready[CLI_RCTX]) @(posedge clk);
+    cli_valid[CLI_RCTX] <= 1'b0;
+    @(posedge clk);
+    directed[CLI_RCTX] = 1'b0;
+
+    // both answered
+    while (!cmd_done) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf("destroy of QP %0d never done", doomed));
+        return;
+      end
+    end
+    if (cmd_status != `DN_CMDS_OK) fail($sformatf("destroy %0d status %0d", doomed, cmd_status));
+    qp_valid[doomed] = 1'b0;
+    while (outstanding[CLI_RCTX][tag].busy) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf("receive lookup of QP %0d never answered", newcomer));
+        return;
+      end
+    end
+    status = answer_status[CLI_RCTX][tag];
+    if (status != `DN_CTXS_OK) begin
+      fail($sformatf("receive lookup of QP %0d status %0d", newcomer, status));
+    end else begin
+      release_pin(2, answer_slot[CLI_RCTX][tag], `DN_PIN_SHORT);
+    end
+
+    // write-backs landed
+    while ((expected_writes.size() != 0 || writes.size() != 0) && cycle - start < TIMEOUT) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    // every line that left is in host memory
+    for (int k = 0; k < 4; k++) begin
+      gone[k] = (lines[k] == doomed) || !resident(lines[k]);
+      if (gone[k] && lines[k] != doomed) receive_victim = 1'b1;
+      if (gone[k] && host_line[lines[k]][`DN_QPC_W-1:`DN_QPC_CONN_W] !== expect_dyn[k]) begin
+        fail($sformatf(
+             "QP %0d left set %0d, host has %h, expected %h",
+             lines[k],
+             set,
+             host_line[lines[k]][`DN_QPC_CONN_W+:64],
+             expect_dyn[k][63:0]
+             ));
+      end
+    end
+
+    // refill reads back
+    for (int k = 0; k < 4; k++) begin
+      if (gone[k] && lines[k] != doomed) begin
+        lookup(CLI_SCTX, lines[k], `DN_PIN_SHORT, status, slot);
+        if (status != `DN_CTXS_OK) begin
+          fail($sformatf("refill of QP %0d status %0d", lines[k], status));
+        end else begin
+          if ((slot_dyn[slot] & ~state_mask()) !== (expect_dyn[k] & ~state_mask())) begin
+            fail($sformatf(
+                 "refill of QP %0d reads %h, expected %h",
+                 lines[k],
+                 slot_dyn[slot][63:0],
+                 expect_dyn[k][63:0]
+                 ));
+          end
+          release_pin(1, slot, `DN_PIN_SHORT);
+        end
+      end
+    end
+    lookup(CLI_CCTX, doomed, `DN_PIN_NONE, status, slot);
+    if (status != `DN_CTXS_NO_QP) fail($sformatf("destroyed QP %0d still answers", doomed));
+  endtask
+
+  // The two sides take turns on a tie. Only a round the receive side wins
+  // evicts a line besides the destroyed one, so exactly one round does.
+  task automatic phase_destroy_beside_miss();
+    bit receive_victim[2];
+    destroy_beside_miss(42, receive_victim[0]);
+    destroy_beside_miss(43, receive_victim[1]);
+    if (receive_victim[0] == receive_victim[1]) begin
+      fail("destroy beside a miss did not take both orders of the tie");
+    end
+    destroy_races++;
+  endtask
+
   // a directed pin released at once
   task automatic release_pin(input int channel, input int slot, input int pin);
     unpin_t item;
@@ -1071,6 +1227,7 @@ module tb;
     phase_conn_kept();
     phase_wb_serve();
     phase_hit_under_miss();
+    phase_destroy_beside_miss();
     $display("directed phases done, errors %0d", errors);
 
     random_phase(15000, 1'b0);
@@ -1106,6 +1263,7 @@ module tb;
 
     if (wb_served != 1) fail("write-back buffer refill not seen");
     if (merged_misses != 1) fail("merged miss phase not run");
+    if (destroy_races != 1) fail("destroy beside a miss phase not run");
     $display("ok %0d/%0d/%0d/%0d retry %0d/%0d/%0d/%0d no-qp %0d fills %0d writes %0d conn %0d",
              ok_count[0], ok_count[1], ok_count[2], ok_count[3], retry_count[0], retry_count[1],
              retry_count[2], retry_count[3], noqp_count, fills_seen, writes_seen, conn_checks);
