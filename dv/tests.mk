@@ -132,6 +132,14 @@ UNIT_TESTS                  += sched
 sched.seeds                 := 1 2 3
 sched.dut                   := dn_sched
 sched.timeout               := 900
+sched.plusargs              := +key_miss_percent=0
+
+# The same testbench with a tenth of key checks answered after a host miss
+UNIT_TESTS                  += sched_key_miss
+sched_key_miss.seeds        := 1
+sched_key_miss.dut          := dn_sched
+sched_key_miss.timeout      := 900
+sched_key_miss.plusargs     := +key_miss_percent=10 +line_rate_only
 
 UNIT_TESTS                  += wqe
 wqe.seeds                   := 1 2 3

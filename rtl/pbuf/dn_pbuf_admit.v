@@ -221,7 +221,11 @@ module dn_pbuf_admit #(
   wire [COUNT_W-1:0] s1_cells = {{(COUNT_W - NUM_W) {1'b0}}, s1_cells_reg};
   wire [    COUNT_W-1:0] s1_reserve = s1_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
   wire [COUNT_W-1:0] s1_limit;
-  wire [COUNT_W-1:0] s1_used = used_reg[s1_index];
+  // Reads pick the response entry or a 3-bit class index, so none passes the end.
+  wire [COUNT_W-1:0] s1_used = s1_is_resp ? used_reg[RESP_CLASS] : used_reg[{1'b0, s1_class_reg[2:0]}];
+  wire s1_waiter_valid = s1_is_resp ? waiter_valid_reg[RESP_CLASS] : waiter_valid_reg[{1'b0, s1_class_reg[2:0]}];
+  wire [SLOT_AW-1:0] s1_waiter_cslot = s1_is_resp ? waiter_cslot_reg[RESP_CLASS] : waiter_cslot_reg[{1'b0, s1_class_reg[2:0]}];
+  wire [PASS_W-1:0] s1_waiter_pass = s1_is_resp ? waiter_pass_reg[RESP_CLASS] : waiter_pass_reg[{1'b0, s1_class_reg[2:0]}];
   wire [COUNT_W-1:0] s1_used_after = s1_used + s1_cells;
   wire [COUNT_W-1:0] s1_over_before;
   wire [COUNT_W-1:0] s1_over_after;
@@ -256,9 +260,8 @@ module dn_pbuf_admit #(
   assign s1_never       = (!s1_is_resp && (s1_cells > s1_cap)) || (s1_cells > s1_limit) ||
                           (s1_cells > s1_reserve + SHARED[COUNT_W-1:0]) ||
                           (s1_cells > PKT_CELLS[COUNT_W-1:0]) || (s1_cells == {COUNT_W{1'b0}});
-  assign s1_is_waiter = waiter_valid_reg[s1_index] && (waiter_cslot_reg[s1_index] == s1_cslot_reg);
-  assign s1_held        = waiter_valid_reg[s1_index] && !s1_is_waiter &&
-                          (waiter_pass_reg[s1_index] >= cfg_pass_limit);
+  assign s1_is_waiter = s1_waiter_valid && (s1_waiter_cslot == s1_cslot_reg);
+  assign s1_held = s1_waiter_valid && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
   assign s1_grant       = s1_valid_reg && !s1_withdraw_reg && s1_fits && !s1_held && !s1_pool_held && !s1_never;
 
   // A request refused only for want of shared cells holds the shared pool,
@@ -307,9 +310,9 @@ module dn_pbuf_admit #(
         if (s1_is_waiter) begin
           waiter_valid_reg[s1_index] <= 1'b0;
         end
-      end else if (s1_grant && waiter_valid_reg[s1_index]) begin
-        waiter_pass_reg[s1_index] <= waiter_pass_reg[s1_index] + 1'b1;
-      end else if (!s1_grant && !s1_never && !waiter_valid_reg[s1_index]) begin
+      end else if (s1_grant && s1_waiter_valid) begin
+        waiter_pass_reg[s1_index] <= s1_waiter_pass + 1'b1;
+      end else if (!s1_grant && !s1_never && !s1_waiter_valid) begin
         waiter_valid_reg[s1_index] <= 1'b1;
         waiter_cslot_reg[s1_index] <= s1_cslot_reg;
         waiter_pass_reg[s1_index]  <= {PASS_W{1'b0}};
@@ -490,7 +493,8 @@ module dn_pbuf_admit #(
   // Apply the return first, then the grant, so that a grant and a return in
   // one class in one cycle move the shared count by the true amount.
   wire [    COUNT_W-1:0] f2_reserve = f2_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
-  wire f2_shared = f2_valid_reg && (used_reg[f2_index] > f2_reserve);
+  wire [COUNT_W-1:0] f2_used = f2_is_resp ? used_reg[RESP_CLASS] : used_reg[{1'b0, f2_class_reg[2:0]}];
+  wire f2_shared = f2_valid_reg && (f2_used > f2_reserve);
   wire same_class = f2_valid_reg && (f2_index == s1_index);
   wire [COUNT_W-1:0] grant_base = s1_used - {{(COUNT_W - 1) {1'b0}}, same_class};
   wire [COUNT_W-1:0] grant_top = grant_base + s1_cells;

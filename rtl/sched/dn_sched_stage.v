@@ -898,6 +898,7 @@ module dn_sched_stage (
           wpsn_data_reg[`DN_WPSN_TIMEOUT] <= qp_reg[`DN_SQ_TIMEOUT];
           wpsn_data_reg[`DN_WPSN_SCQN] <= qp_reg[`DN_SQ_SCQN];
           wpsn_data_reg[`DN_WPSN_PMTU] <= pmtu_code;
+          wpsn_data_reg[`DN_WPSN_PD] <= qp_reg[`DN_SQ_PD];
           wpsn_data_reg[`DN_WPSN_MSG_LEN] <= (kind_reg == KIND_PACKET) ? total_reg : 32'd0;
         end
 
