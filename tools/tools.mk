@@ -72,6 +72,54 @@ VERILATOR_RUN        =  obj/Vtb \
 VERILATOR_FAIL_REGEX := %(Error|Fatal)|Assertion failed
 
 # =============================================================================
+# Verilator coverage build and run of one test
+# =============================================================================
+# Runs from the repository root with TEST_DIR and COVERAGE_OBJ set. Every file
+# is measured, and the report keeps the points of rtl/ alone.
+COVERAGE_OPTIONS     := --coverage-line --coverage-user
+
+COVERAGE_BUILD       =  $(VERILATOR) --binary --timing --assert \
+                        --x-assign unique \
+                        --x-initial unique \
+                        -Wno-fatal \
+                        -Wno-lint \
+                        -Wno-style \
+                        $(COVERAGE_OPTIONS) \
+                        -f $(TEST_DIR)/files.f \
+                        --top-module tb \
+                        -Mdir $(COVERAGE_OBJ) \
+                        -j $(COVERAGE_BUILD_JOBS) \
+                        -MAKEFLAGS "$(COVERAGE_CXX_LEVELS)"
+
+# The compiler's time on the top-level builds outweighs their runs, so the
+# model is built without optimization. At the default -Os a top-level build
+# took about five times as long.
+COVERAGE_CXX_LEVELS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Runs in the test's own folder, which receives coverage.dat
+COVERAGE_RUN         =  $(abspath $(COVERAGE_OBJ))/Vtb \
+                        +verilator+seed+$(TEST_SEED) \
+                        +verilator+rand+reset+2 \
+                        +verilator+coverage+file+coverage.dat \
+                        $(TEST_PLUSARGS)
+
+COVERAGE_MERGE       =  verilator_coverage --write
+
+# =============================================================================
+# SymbiYosys job
+# =============================================================================
+# Yosys's abc can hang when TMPDIR is a long path, so it is set to /tmp.
+FORMAL_RUN           =  TMPDIR=/tmp sby -f -j $(FORMAL_TASK_JOBS) \
+                        --prefix $(FORMAL_DIR)/$(FORMAL_NAME)/$(FORMAL_NAME) \
+                        $(FORMAL_FILE)
+
+# Task names of the job, none for a job without tasks
+FORMAL_TASKS         =  sby --dumptasks $(FORMAL_FILE)
+
+# Lines of a task's status file that mean a pass
+FORMAL_PASS_REGEX    := ^PASS
+
+# =============================================================================
 # Elaboration check by the synthesis tool
 # =============================================================================
 # Runs from the repository root with BUILD_LIST, TOP and ELAB_DIR set. Under
