@@ -11,7 +11,7 @@ JOBS                 ?= $(shell nproc)
 BUILD                := build
 TOP                  := dn_rnic
 BUILDS               := dn_rnic dn_rnic_no_atomic dn_rnic_no_srq dn_rnic_no_rate_limit
-CI_TARGETS           := lint test elab
+CI_TARGETS           := lint test elab mutants
 
 TEST_LIST            := dv/tests.mk
 KNOWN_ISSUES         := doc/known_issues.rst
@@ -25,8 +25,9 @@ PYTHON_PACKAGES      := docutils==0.21.2 scapy==2.8.0
 
 include tools/tools.mk
 -include $(TEST_LIST)
+include syn/synth.mk
 
-.PHONY: ci lint elab test test-runs test-verilator mutants mutant-test model venv check-tools versions clean FORCE
+.PHONY: ci lint elab test test-runs test-verilator coverage coverage-runs formal mutants mutant-test mutants-eqy model venv check-tools versions clean FORCE
 
 # =============================================================================
 # CI
@@ -191,7 +192,7 @@ test-verilator:
 # Mutants
 # =============================================================================
 # Units whose own tests pass; their rows of dv/mutants/table.tsv run in CI.
-MUTANT_UNITS         := csr db key dma build rxp resp rel cqe
+MUTANT_UNITS         := csr db qpc wqe key sched pbuf dma build rxp resp rel cqe
 
 mutants: venv
 	@$(PYTHON) dv/mutants/mutants.py run $(MUTANT_UNITS)
@@ -206,6 +207,149 @@ mutant-test:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(foreach seed,$($(NAME).seeds),$(BUILD)/test/$(NAME)-$(seed)/result)
 	@for seed in $($(NAME).seeds); do grep -qx PASS $(BUILD)/test/$(NAME)-$$seed/result || exit 1; done
 
+# Equivalence proofs of mutants, one folder each under dv/mutants/eqy. A proof
+# runs in a folder that sees the repository as repo/ and the row's mutated file
+# under mutant/, and only a proof that ends in a pass counts.
+MUTANT_PROOFS        := $(sort $(notdir $(wildcard dv/mutants/eqy/M*)))
+MUTANT_PROOF_DIR     := $(BUILD)/mutants/eqy
+
+mutants-eqy: venv
+	@test -n "$(MUTANT_PROOFS)" || { echo "mutants-eqy: no proof in dv/mutants/eqy" >&2; exit 1; }
+	@failed=0; \
+	for proof in $(MUTANT_PROOFS); do \
+	    folder=$(MUTANT_PROOF_DIR)/$$proof; \
+	    rm -rf $$folder; \
+	    mkdir -p $$folder; \
+	    ln -s $(CURDIR) $$folder/repo; \
+	    if $(PYTHON) dv/mutants/eqy/mutate.py $$proof $$folder/mutant > $$folder/mutate.log 2>&1 && \
+	       ( cd $$folder && TMPDIR=/tmp eqy -j $(JOBS) -f $(CURDIR)/dv/mutants/eqy/$$proof/$$proof.eqy -d job ) > $$folder/eqy.log 2>&1 && \
+	       test -f $$folder/job/PASS; then \
+	        echo "$$proof equivalent"; \
+	    else \
+	        echo "$$proof not proved ($$folder)"; \
+	        failed=$$((failed + 1)); \
+	    fi; \
+	done; \
+	test $$failed -eq 0
+
+# =============================================================================
+# Coverage, outside CI until the engine runs end to end
+# =============================================================================
+# One Verilator build per test serves all of its seeds. A run that fails, or
+# gives no data, fails the target, and its data is left out of the merge. An
+# RTL file that no build of a passing run reads fails it too.
+COVERAGE_DIR         := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS  := dv/coverage/exclusions.txt
+COVERAGE_TIMEOUT     := 900
+COVERAGE_LINE_GOAL   := 90
+COVERAGE_BRANCH_GOAL := 90
+COVERAGE_BUILD_JOBS  := 1
+
+# Top-level runs first, as their builds take longest
+COVERAGE_RUNS        := $(foreach test,$(filter $(TOP_TESTS),$(TESTS)) $(filter-out $(TOP_TESTS),$(TESTS)), \
+                        $(addprefix $(test)-,$($(test).seeds)))
+COVERAGE_RESULTS     := $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix /result,$(COVERAGE_RUNS)))
+
+define COVERAGE_BUILD_RULE
+$(COVERAGE_DIR)/obj/$(1)/Vtb: TEST_DIR = $(call test_dir,$(1))
+$(COVERAGE_DIR)/obj/$(1)/Vtb: COVERAGE_OBJ = $(COVERAGE_DIR)/obj/$(1)
+endef
+
+define COVERAGE_RUN_RULE
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: $(COVERAGE_DIR)/obj/$(1)/Vtb
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: TEST_NAME = $(1)
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: TEST_SEED = $(2)
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: TEST_DIR = $(call test_dir,$(1))
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: TEST_PLUSARGS = $$($(1).plusargs)
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: export TEST_CHECK = $$($(1).check)
+$(COVERAGE_DIR)/run/$(1)-$(2)/result: COVERAGE_OBJ = $(COVERAGE_DIR)/obj/$(1)
+endef
+$(foreach test,$(TESTS),$(eval $(call COVERAGE_BUILD_RULE,$(test))))
+$(foreach test,$(TESTS),$(foreach seed,$($(test).seeds),$(eval $(call COVERAGE_RUN_RULE,$(test),$(seed)))))
+
+coverage: venv
+	@test -n "$(strip $(TESTS))" || { echo "coverage: $(TEST_LIST) lists no test" >&2; exit 1; }
+	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) is missing" >&2; exit 1; }
+	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/report.txt
+	@mkdir -p $(COVERAGE_DIR)/run
+	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-runs || true
+	@: > $(COVERAGE_DIR)/report.txt; \
+	merged=(); sources=(); failed=0; \
+	for run in $(TEST_RUNS); do \
+	    verdict=$$(cat $(COVERAGE_DIR)/run/$$run/result 2>/dev/null || echo "NONE (no build)"); \
+	    if [ "$$verdict" = PASS ] && [ -s $(COVERAGE_DIR)/run/$$run/coverage.dat ]; then \
+	        merged+=($(COVERAGE_DIR)/run/$$run/coverage.dat); \
+	        sources+=($(COVERAGE_DIR)/obj/$${run%-*}/Vtb__verFiles.dat); \
+	    else \
+	        failed=$$((failed + 1)); \
+	        echo "coverage: $$run $$verdict, left out of the merge" | tee -a $(COVERAGE_DIR)/report.txt; \
+	    fi; \
+	done; \
+	test $${#merged[@]} -gt 0 || { echo "coverage: no run passed" >&2; exit 1; }; \
+	$(COVERAGE_MERGE) $(COVERAGE_DIR)/merged.dat "$${merged[@]}" > $(COVERAGE_DIR)/merge.log 2>&1 \
+	    || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed" >&2; exit 1; }; \
+	echo "$${#merged[@]} runs merged, $$failed failed" | tee -a $(COVERAGE_DIR)/report.txt; \
+	status=0; \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUSIONS) \
+	    $(COVERAGE_LINE_GOAL) $(COVERAGE_BRANCH_GOAL) $$(printf '%s\n' "$${sources[@]}" | sort -u) \
+	    | tee -a $(COVERAGE_DIR)/report.txt || status=1; \
+	test $$status -eq 0 && test $$failed -eq 0
+
+coverage-runs: $(COVERAGE_RESULTS)
+
+$(COVERAGE_DIR)/obj/%/Vtb: FORCE
+	@mkdir -p $(@D)
+	@$(COVERAGE_BUILD) > $(@D)/build.log 2>&1 \
+	    || { tail -n 20 $(@D)/build.log; echo "coverage: $* does not build under Verilator" >&2; exit 1; }
+
+$(COVERAGE_RESULTS): FORCE
+	@test -n "$(TEST_SEED)" || { echo "coverage: $@ has no test rule" >&2; exit 1; }
+	@TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
+	    SIM_FAIL_REGEX='$(VERILATOR_FAIL_REGEX)' \
+	    KNOWN_LIST=/dev/null \
+	    PATH=$(abspath $(VENV))/bin:$$PATH \
+	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(@D) -- $(COVERAGE_RUN)
+
+# =============================================================================
+# Formal proofs, outside CI until the engine runs end to end
+# =============================================================================
+# Every folder of dv/formal with a .sby file is one job, its tasks run side by
+# side. A task passes only when its status file says so.
+FORMAL_DIR           := $(BUILD)/formal
+FORMAL_TIMEOUT       := 1800
+FORMAL_TASK_JOBS     := 2
+FORMAL_NAMES         := $(sort $(patsubst dv/formal/%/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+
+formal:
+	@test -n "$(FORMAL_NAMES)" || { echo "formal: no .sby file under dv/formal" >&2; exit 1; }
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_NAMES))
+
+formal-%: FORMAL_NAME = $*
+formal-%: FORMAL_FILE = $(wildcard dv/formal/$*/*.sby)
+formal-%: FORCE
+	@test $(words $(FORMAL_FILE)) -eq 1 || { echo "formal: dv/formal/$* needs exactly one .sby file" >&2; exit 1; }
+	@if grep -qE '^\s*([a-z_0-9]+:\s*)?mode\s+bmc' $(FORMAL_FILE) \
+	    && ! grep -qE '^\s*([a-z_0-9]+:\s*)?depth\s+[0-9]+' $(FORMAL_FILE); then \
+	    echo "formal: $* is a bounded check that states no depth" >&2; exit 1; \
+	fi
+	@mkdir -p $(FORMAL_DIR)/$*
+	@start=$$(date +%s); \
+	timeout --kill-after=10 $(FORMAL_TIMEOUT) bash -c '$(FORMAL_RUN)' > $(FORMAL_DIR)/$*/sby.log 2>&1; \
+	exit_code=$$?; \
+	status=$$exit_code; \
+	names=$$($(FORMAL_TASKS)) || status=1; \
+	tasks=$(FORMAL_DIR)/$*/$*; \
+	[ -z "$$names" ] || tasks=$$(printf '$(FORMAL_DIR)/$*/$*_%s ' $$names); \
+	for task in $$tasks; do \
+	    verdict=$$(cat $$task/status 2>/dev/null || echo "NONE"); \
+	    grep -qE '$(FORMAL_PASS_REGEX)' <<< "$$verdict" || status=1; \
+	    printf '%-36s %s\n' "$${task##*/}" "$$verdict"; \
+	done; \
+	[ $$exit_code -ne 124 ] || echo "formal: $* timed out after $(FORMAL_TIMEOUT) s" >&2; \
+	echo "formal: $* $$( [ $$status -eq 0 ] && echo PASS || echo FAIL ) in $$(( $$(date +%s) - start )) s"; \
+	test $$status -eq 0
+
 # =============================================================================
 # Protocol models, outside CI
 # =============================================================================
@@ -217,6 +361,6 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/verilator
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/verilator $(BUILD)/coverage $(BUILD)/formal
 
 FORCE:

@@ -36,6 +36,40 @@ module dn_bitmap_find_chk #(
     end
   end
 
+  // Indices cleared since they were last set
+  bit cleared_reg[N];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      foreach (cleared_reg[i]) cleared_reg[i] <= 1'b0;
+    end else begin
+      if (clear_valid && !(set_valid && set_index == clear_index)) cleared_reg[clear_index] <= 1'b1;
+      if (set_valid) cleared_reg[set_index] <= 1'b0;
+    end
+  end
+
+  // A set index is taken within FIND_BOUND cycles in which the output was not
+  // held: one pass over every other bit, the slots read ahead and the reads.
+  // Each index is compared with the bound in turn, one a cycle, so a late one
+  // is seen within N cycles.
+  localparam int FIND_BOUND = N + 4 * 128 + 2 * (N / 128) + 32;
+
+  longint        free_cycles;
+  longint        since_reg   [N];
+  logic [IW-1:0] turn_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_cycles <= 0;
+      turn_reg    <= '0;
+    end else begin
+      if (!(m_valid && !m_ready)) free_cycles <= free_cycles + 1;
+      turn_reg <= (int'(turn_reg) == N - 1) ? '0 : turn_reg + 1'b1;
+      if (set_valid && !shadow_reg[set_index]) since_reg[set_index] <= free_cycles;
+      if (m_valid && m_ready) since_reg[m_index] <= free_cycles;
+    end
+  end
+
   wire withdrawn = clear_valid && clear_index == m_index &&
       !(set_valid && set_index == clear_index);
 
@@ -83,6 +117,14 @@ module dn_bitmap_find_chk #(
   offered_is_set :
   assert property (m_valid |-> shadow_reg[m_index])
   else $error("dn_bitmap_find: index %0d offered but not set", m_index);
+
+  cleared_never_offered :
+  assert property (m_valid |-> !cleared_reg[m_index])
+  else $error("dn_bitmap_find: index %0d offered after its clear", m_index);
+
+  offered_in_time :
+  assert property (!(shadow_reg[turn_reg] && free_cycles - since_reg[turn_reg] > FIND_BOUND))
+  else $error("dn_bitmap_find: index %0d set but not taken in %0d cycles", turn_reg, FIND_BOUND);
 
 endmodule
 

@@ -80,6 +80,20 @@ module dn_cell_alloc_chk #(
   assert property (init_done |-> int'(free_count) + taken_count == CELLS)
   else $error("dn_cell_alloc: %0d free and %0d held of %0d", free_count, taken_count, CELLS);
 
+  offered_cell_free :
+  assert property (alloc_ready |-> int'(alloc_cell) < CELLS && !taken_reg[alloc_cell])
+  else $error("dn_cell_alloc: cell %0d offered while held", alloc_cell);
+
+  // A freed cell passes through the list's RAM in two cycles
+  offered_when_free :
+  assert property (init_done && free_count != 0 ##1 init_done && free_count != 0 ##1
+                   init_done && free_count != 0 |-> alloc_ready)
+  else $error("dn_cell_alloc: %0d cells free but none offered", free_count);
+
+  init_in_time :
+  assert property ($fell(rst) |-> ##(CELLS) init_done)
+  else $error("dn_cell_alloc: init_done later than %0d cycles after reset", CELLS);
+
   ready_when_free :
   assert property (alloc_ready |-> free_count != 0)
   else $error("dn_cell_alloc: ready with no free cell");

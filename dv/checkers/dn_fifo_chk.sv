@@ -44,6 +44,22 @@ module dn_fifo_chk #(
     count_expected <= count + CW'(push) - CW'(pop);
   end
 
+  // Reference queue, and its head and size after this cycle's transfers
+  logic [WIDTH-1:0] model_queue[$];
+  logic [WIDTH-1:0] model_head;
+  int               model_size;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      model_queue.delete();
+    end else begin
+      if (pop && model_queue.size() != 0) void'(model_queue.pop_front());
+      if (push) model_queue.push_back(s_data);
+    end
+    model_size <= model_queue.size();
+    model_head <= model_queue.size() != 0 ? model_queue[0] : '0;
+  end
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
@@ -77,6 +93,10 @@ module dn_fifo_chk #(
   count_tracks :
   assert property (!rst |=> count == count_expected)
   else $error("dn_fifo: count does not follow the transfers");
+
+  data_in_order :
+  assert property (m_valid |-> model_size != 0 && m_data === model_head)
+  else $error("dn_fifo: output word out of order");
 
   // ==========================================================================
   // Reset
