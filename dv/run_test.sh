@@ -12,6 +12,11 @@ test_dir=$3
 run_dir=$4
 shift 5
 
+# An empty argument would link the repository into itself
+for argument in "$name" "$seed" "$test_dir" "$run_dir"; do
+    [ -n "$argument" ] || { echo "run_test.sh: empty argument" >&2; exit 2; }
+done
+
 root=$(pwd)
 start=$(date +%s.%N)
 
