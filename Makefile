@@ -11,7 +11,7 @@ JOBS                 ?= $(shell nproc)
 BUILD                := build
 TOP                  := dn_rnic
 BUILDS               := dn_rnic dn_rnic_no_atomic dn_rnic_no_srq dn_rnic_no_rate_limit
-CI_TARGETS           := lint test elab mutants
+CI_TARGETS           := lint test elab mutants mutants-eqy
 
 TEST_LIST            := dv/tests.mk
 KNOWN_ISSUES         := doc/known_issues.rst

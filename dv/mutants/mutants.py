@@ -188,11 +188,13 @@ def run(units, make_command):
         outcomes = list(pool.map(lambda row: run_one(row, make_command), selected))
     failures = []
     for row, verdict, detail in outcomes:
+        # A survivor with a proof folder is equivalent; make mutants-eqy runs the proof.
+        if verdict == "SURVIVED" and os.path.isdir(os.path.join(ROOT, "dv", "mutants", "eqy", row["id"])):
+            verdict = "equivalent"
         print(f"{row['id']} {row['unit']:6} {row['test']:12} {verdict}")
-        if verdict != "killed":
+        if verdict not in ("killed", "equivalent"):
             failures.append(f"{row['id']} {verdict}: {detail}")
-    killed = len(selected) - len(failures)
-    print(f"{killed} killed, {len(failures)} not killed")
+    print(f"{len(selected) - len(failures)} killed or equivalent, {len(failures)} not")
     for line in failures:
         print(line)
     return 1 if failures else 0
