@@ -388,6 +388,13 @@ module tb;
   key_rsp_t key_queue   [$];
   int       miss_key;
   int       misses_left;
+  // Like the key cache, a check that misses is answered once its fill
+  // returns, and checks that hit pass it.
+  int       key_miss_percent;
+  int       key_miss_cold;
+  int       key_miss_latency;
+  int       key_checks;
+  int       key_misses;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -401,9 +408,18 @@ module tb;
         key_rsp_t r;
         longint unsigned va;
         va = m_skey_data[`DN_KREQ_VA];
+
+        // rights asked for: none for a local gather, remote read for a READ response
+        if (m_skey_data[`DN_KREQ_ACCESS] !=
+            (m_skey_data[`DN_KREQ_REMOTE] ? (4'd1 << `DN_ACC_REM_READ) : 4'd0)) begin
+          fail($sformatf("key check asks for rights %h, remote %0b",
+                         m_skey_data[`DN_KREQ_ACCESS], m_skey_data[`DN_KREQ_REMOTE]));
+        end
+
         r.data = '0;
         r.data[`DN_KRSP_TAG] = m_skey_data[`DN_KREQ_TAG];
         r.due = cycle + 3;
+        key_checks++;
         if (int'(m_skey_data[`DN_KREQ_KEY]) == miss_key && misses_left > 0) begin
           misses_left--;
           r.data[`DN_KRSP_STATUS] = `DN_KS_RETRY;
@@ -412,14 +428,24 @@ module tb;
           r.data[`DN_KRSP_STATUS]    = `DN_KS_OK;
           r.data[`DN_KRSP_PA]        = va;
           r.data[`DN_KRSP_PAGE_LEFT] = 22'(4096 - (va % 4096));
+          if (rng.percent(key_miss_percent)) begin
+            key_misses++;
+            r.due = cycle + key_miss_latency + rng.below(64);
+          end
         end
         key_queue.push_back(r);
       end
-      if (key_queue.size() > 0 && key_queue[0].due <= cycle) begin
-        key_rsp_t r;
-        r = key_queue.pop_front();
-        s_skey_rsp_valid <= 1'b1;
-        s_skey_rsp_data  <= r.data;
+      begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < key_queue.size(); i++) begin
+          if (key_queue[i].due <= cycle && (pick < 0 || key_queue[i].due < key_queue[pick].due)) pick = i;
+        end
+        if (pick >= 0) begin
+          s_skey_rsp_valid <= 1'b1;
+          s_skey_rsp_data  <= key_queue[pick].data;
+          key_queue.delete(pick);
+        end
       end
     end
   end
@@ -483,6 +509,10 @@ module tb;
   logic  [`DN_PRDREQ_W-1:0] landing;
   int                       landing_beat;
   bit                       landing_busy;
+  // While hold_done is set, landed reads keep their notices, which then go
+  // out one a cycle in queue order.
+  bit                       hold_done;
+  logic  [`DN_PRDREQ_W-1:0] held_done    [$];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -491,6 +521,7 @@ module tb;
       s_prow_valid    <= 1'b0;
       landing_busy = 0;
       read_queue.delete();
+      held_done.delete();
     end else begin
       m_prd_ready     <= !rng.percent(stall_percent);
       s_prddone_valid <= 1'b0;
@@ -518,9 +549,13 @@ module tb;
         landing_beat++;
         if (landing_beat == int'(landing[`DN_PRDREQ_BEATS])) begin
           landing_busy = 0;
-          s_prddone_valid                  <= 1'b1;
-          s_prddone_data                   <= '0;
-          s_prddone_data[`DN_PRDDONE_USER] <= landing[`DN_PRDREQ_USER];
+          if (hold_done || held_done.size() > 0) begin
+            held_done.push_back(landing);
+          end else begin
+            s_prddone_valid                  <= 1'b1;
+            s_prddone_data                   <= '0;
+            s_prddone_data[`DN_PRDDONE_USER] <= landing[`DN_PRDREQ_USER];
+          end
         end
       end else if (read_queue.size() > 0 && read_queue[0].due <= cycle) begin
         read_t r;
@@ -528,6 +563,15 @@ module tb;
         landing      = r.req;
         landing_beat = 0;
         landing_busy = 1;
+      end
+
+      // held notices, once let go
+      if (!hold_done && held_done.size() > 0) begin
+        logic [`DN_PRDREQ_W-1:0] held;
+        held = held_done.pop_front();
+        s_prddone_valid                  <= 1'b1;
+        s_prddone_data                   <= '0;
+        s_prddone_data[`DN_PRDDONE_USER] <= held[`DN_PRDREQ_USER];
       end
     end
   end
@@ -644,6 +688,7 @@ module tb;
   longint first_byte   [WSLOTS];
   bit     measure;
   int     checked_rows;
+  int     taken_class  [     $];
 
   function automatic int expected_opcode(int op, bit first, bit last);
     case (op)
@@ -1006,6 +1051,7 @@ module tb;
         frame = longint'(m_pkt_data[`DN_PKT_PAYLOAD_LEN]) + 64;
         packets++;
         if (measure) class_bytes[m_pkt_data[`DN_PKT_CLASS]] += frame;
+        if (taken_class.size() < 16) taken_class.push_back(int'(m_pkt_data[`DN_PKT_CLASS]));
         if (pace_milli > 0) pace_credit -= frame * 1000;
         start_build(m_pkt_data);
       end
@@ -1281,6 +1327,9 @@ module tb;
       ranges[q].delete();
       seen[q].delete();
     end
+    key_miss_percent = 0;
+    hold_done = 0;
+    taken_class.delete();
     rst = 1'b0;
     while (!(sched_init_done && pbuf_init_done)) @(posedge clk);
   endtask
@@ -1291,6 +1340,7 @@ module tb;
   task automatic test_basic(input int qp_count, input int messages);
     int q;
     do_reset();
+    key_miss_percent = key_miss_cold;
     stall_percent = 20;
     host_latency  = 40;
     pace_milli    = 0;
@@ -1491,8 +1541,11 @@ module tb;
   // 4,096-byte WRITEs across 64 QPs at a 400-cycle host latency
   task automatic test_line_rate();
     longint bytes_start;
+    int     checks_start;
+    int     misses_start;
     real    rate;
     do_reset();
+    key_miss_percent = key_miss_cold;
     cfg           = make_cfg(4096, 4096, 4096, 4096);
     stall_percent = 0;
     host_latency  = 400;
@@ -1502,6 +1555,8 @@ module tb;
     for (int c = 0; c < 9; c++) class_bytes[c] = 0;
     for (int q = 0; q < 64; q++) setup_qp(q, 0, `DN_PMTU_4096, 0);
     bytes_start = 0;
+    checks_start = key_checks;
+    misses_start = key_misses;
     for (int n = 0; n < 120000; n++) begin
       @(posedge clk);
       for (int q = 0; q < 64; q++) begin
@@ -1516,6 +1571,8 @@ module tb;
     $display(
         "line rate: 64 QPs of 4,096-byte WRITEs, %0.2f frame bytes a cycle over 100,000 cycles",
         rate);
+    $display("line rate: %0d of %0d key checks answered after %0d or more cycles",
+             key_misses - misses_start, key_checks - checks_start, key_miss_latency);
     if (rate < 78.0) fail("line rate under 78 frame bytes a cycle");
     wait_idle(100000);
   endtask
@@ -1525,6 +1582,7 @@ module tb;
     int jobs;
     int pins_before;
     do_reset();
+    key_miss_percent = key_miss_cold;
     cfg           = make_cfg(4096, 4096, 4096, 4096);
     stall_percent = 20;
     host_latency  = 60;
@@ -1565,8 +1623,9 @@ module tb;
   endtask
 
   // Response share with requests backlogged, and requests with responses
-  // backlogged
-  task automatic test_resp_share(input int share);
+  // backlogged. With contend_first, the first pick after the reset is
+  // between one request and one response.
+  task automatic test_resp_share(input int share, input bit contend_first);
     longint total;
     real    fraction;
     real    target;
@@ -1583,6 +1642,10 @@ module tb;
     for (int q = 0; q < 16; q++) setup_qp(q, 0, `DN_PMTU_4096, 0);
     for (int q = 16; q < 24; q++) setup_qp(q, 1, `DN_PMTU_4096, 0);
     psn = 0;
+    if (contend_first) begin
+      resp_first_pick();
+      psn = 16;
+    end
     for (int n = 0; n < 80000; n++) begin
       @(posedge clk);
       for (int q = 0; q < 16; q++) begin
@@ -1613,6 +1676,68 @@ module tb;
     wait_idle(200000);
     for (int n = 0; n < 100000 && (rjob_open[16].size() + rjob_open[17].size() + rjob_open[18].size()) > 0; n++)
       @(posedge clk);
+  endtask
+
+  // One WRITE on QP 0 and one READ response on QP 16 right after a reset.
+  // Their payload notices are held, then sent on consecutive cycles with the
+  // request's first, so both packets are ready before the response class has
+  // sent a byte. The response must leave first.
+  task automatic resp_first_pick();
+    longint response_va;
+    wqe_t   w;
+    int     waited;
+    bit     request_held;
+    bit     response_held;
+    logic [`DN_PRDREQ_W-1:0] request_notices[$];
+    logic [`DN_PRDREQ_W-1:0] response_notices[$];
+
+    // one request and one response, payloads held
+    hold_done   = 1;
+    response_va = 64'h000f_0000_0000;
+    w = make_wqe(`DN_WOP_WRITE, 256, 1, 1);
+    post_wqe(0, w);
+    post_rjob(16, `DN_RSPK_READ, 0, 256, response_va, 0);
+
+    // both payloads landed
+    request_held  = 0;
+    response_held = 0;
+    for (waited = 0; waited < 20000 && !(request_held && response_held); waited++) begin
+      @(posedge clk);
+      request_held  = 0;
+      response_held = 0;
+      foreach (held_done[n]) begin
+        if (held_done[n][`DN_PRDREQ_ADDR] == response_va) response_held = 1;
+        if (held_done[n][`DN_PRDREQ_ADDR] == w.addr[0]) request_held = 1;
+      end
+    end
+    if (!(request_held && response_held)) begin
+      fail("first pick: the payloads of the request and the response were never read");
+      hold_done = 0;
+      return;
+    end
+    repeat (100) @(posedge clk);
+    if (taken_class.size() != 0) fail("first pick: a packet left before its payload landed");
+    if (held_done.size() != 2)
+      fail($sformatf("first pick: %0d payload reads, one each expected", held_done.size()));
+
+    // request notice first, then the response's
+    foreach (held_done[n]) begin
+      if (held_done[n][`DN_PRDREQ_ADDR] == response_va) response_notices.push_back(held_done[n]);
+      else request_notices.push_back(held_done[n]);
+    end
+    held_done = {request_notices, response_notices};
+    hold_done = 0;
+
+    // first descriptor to the builder
+    for (waited = 0; waited < 2000 && taken_class.size() == 0; waited++) @(posedge clk);
+    if (taken_class.size() == 0) begin
+      fail("first pick: no packet left after both payloads landed");
+    end else begin
+      $display("first pick: class %0d of a request and a response both ready after a reset",
+               taken_class[0]);
+      if (taken_class[0] != `DN_CLASS_RESP)
+        fail($sformatf("first pick: class %0d went ahead of a ready response", taken_class[0]));
+    end
   endtask
 
   // A late acknowledgement while a rewind resends a WRITE
@@ -1808,6 +1933,12 @@ module tb;
     cycle             = 0;
     miss_key          = -1;
     misses_left       = 0;
+    key_miss_latency  = 400;
+    key_checks        = 0;
+    key_misses        = 0;
+    // About two translation lines miss in a cold 64 KB message of 16 packets.
+    if (!$value$plusargs("key_miss_percent=%d", key_miss_cold)) key_miss_cold = 10;
+    key_miss_percent = 0;
     cfg               = make_cfg(4096, 4096, 4096, 4096);
     s_dynfill_valid   = 1'b0;
     s_dyngather_valid = 1'b0;
@@ -1828,7 +1959,9 @@ module tb;
     stall_percent     = 0;
     for (int c = 0; c < 9; c++) class_bytes[c] = 0;
 
-    if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
+    if ($test$plusargs("line_rate_only")) begin
+      test_line_rate();
+    end else if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
       miss_key    = 32'h2203;
       misses_left = 40;
       test_basic(8, 300);
@@ -1839,12 +1972,15 @@ module tb;
       test_isolation();
       test_line_rate();
     end
-    if (!$test$plusargs("basic_only") && !$test$plusargs("shares_only")) begin
+    if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
+        !$test$plusargs("shares_only")) begin
       test_responses();
-      test_resp_share(128);
-      test_resp_share(64);
+      test_resp_share(128, 0);
+      test_resp_share(64, 0);
+      test_resp_share(64, 1);
     end
-    if (!$test$plusargs("basic_only") && !$test$plusargs("resp_only")) begin
+    if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
+        !$test$plusargs("resp_only")) begin
       test_shares(200000, 192, 192, 192);
       test_shares(200000, 192, 128, 64);
     end
