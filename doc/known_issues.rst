@@ -19,11 +19,10 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - Reason
    * - Two-engine traffic beyond the main path
      - ``top_write_then_read``, ``top_read_depth``, ``top_modify_active``,
-       ``top_set_collide``, ``top_ctx_thrash``, ``top_fence_read``,
-       ``top_budget_wakeup``, ``top_late_ack``, ``top_read_loss``,
-       ``top_rnr_retry``, ``top_error_flush``, ``top_atomic_same_addr``,
-       ``top_atomic_dup``, ``top_srq_order``, ``top_rx_cold_qp``,
-       ``top_dead_peer``, ``top_rate_wake``, ``top_ctx_evict_staged``
+       ``top_ctx_thrash``, ``top_fence_read``, ``top_budget_wakeup``,
+       ``top_late_ack``, ``top_read_loss``, ``top_rnr_retry``,
+       ``top_error_flush``, ``top_atomic_dup``, ``top_rx_cold_qp``,
+       ``top_rate_wake``, ``top_ctx_evict_staged``
      - These tests stop on assertion failures, model mismatches or the
        wall-clock limit before their traffic completes. The cases found so far
        are in section 2.

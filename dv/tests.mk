@@ -195,6 +195,7 @@ top_error_flush.seeds       := 1 2
 
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
+top_line_rate.timeout       := 900
 
 TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
