@@ -196,6 +196,12 @@ package dn_board_pkg;
       end
 
       if (is_response(route.opcode)) begin
+        // A READ or atomic response shows that its request and every
+        // request before it were committed.
+        if (qp.commit_on_ack) begin
+          engine.commit_held(qp, route.psn);
+          recheck_early();
+        end
         // A response with an AETH covers the ACKs required before it.
         if (has_aeth(route.opcode)) begin
           while (qp.expected_responses.size() > 0 &&

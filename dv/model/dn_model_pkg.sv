@@ -1311,6 +1311,18 @@ package dn_model_pkg;
       end
     endfunction
 
+    // Last PSN that an ACK of psn acknowledges
+    function bit [23:0] covered_by_ack(dn_model_qp qp, bit [23:0] psn);
+      foreach (qp.pending[i]) begin
+        if (!qp.pending[i].done &&
+            qp.pending[i].wqe.op inside {WOP_READ, WOP_CMP_SWAP, WOP_FETCH_ADD} &&
+            psn_diff(psn, qp.pending[i].response_next) >= 0) begin
+          return qp.pending[i].response_next - 24'd1;
+        end
+      end
+      return psn;
+    endfunction
+
     function bit earlier_reads_done(dn_model_qp qp, dn_model_work work);
       foreach (qp.pending[i]) begin
         if (qp.pending[i] == work) begin
@@ -1374,10 +1386,13 @@ package dn_model_pkg;
       end
 
       case (packet.opcode)
+        // An ACK beyond an unfinished READ or atomic is an implied NAK: una
+        // stops at that WQE's next expected response, so an ACK of the same
+        // PSN after the resend still counts.
         OP_ACKNOWLEDGE: begin
           if (psn_diff(packet.psn, qp.una_seen) >= 0) begin
             acknowledge(qp, packet.psn);
-            note_una(qp, packet.psn);
+            note_una(qp, covered_by_ack(qp, packet.psn));
           end
         end
 

@@ -216,10 +216,13 @@ module dn_link_channel
     bit [23:0]   psn;
 
     delay = 0;
-    if (rules.size() == 0 || frame.data.size() < 74) begin
+    if (rules.size() == 0 || frame.data.size() < 14) begin
       return 0;
     end
-    bth    = ({frame.data[12], frame.data[13]} == 16'h86dd) ? 62 : 42;
+    bth = ({frame.data[12], frame.data[13]} == 16'h86dd) ? 62 : 42;
+    if (frame.data.size() < bth + 12) begin
+      return 0;
+    end
     opcode = frame.data[bth];
     dqpn   = {frame.data[bth+5], frame.data[bth+6], frame.data[bth+7]};
     psn    = {frame.data[bth+9], frame.data[bth+10], frame.data[bth+11]};

@@ -106,26 +106,39 @@ module dn_cqe (
   // Each completion records the write number current when it arrives and
   // waits until every write issued before it has its response. The numbers
   // rise in arrival order, so one queue in arrival order loses nothing.
+  //
+  // The completion of a WQE that failed comes with its error and enters the
+  // queue here, ahead of the flushes that the error transition starts. Its
+  // source never offers it beside an earlier completion of the same QP. A
+  // responder error whose packet took no receive WQE carries opcode 0 and
+  // writes no CQE.
   wire             flush_valid;
   wire             flush_ready;
   wire [CPL_W-1:0] flush_data;
-  wire [      2:0] intake_request;
-  wire [      2:0] intake_grant;
+  wire             error_open;
+  wire             relerr_take;
+  wire             rsperr_take;
+  wire             rsperr_write;
+  wire [      4:0] intake_request;
+  wire [      4:0] intake_grant;
   // the grant vector selects, so the index is left unread
   // slang lint_off unused-but-set-net
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      1:0] intake_index;
+  wire [      2:0] intake_index;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-net
   wire             intake_valid;
+  wire             intake_write;
   wire             hold_ready;
   wire             intake_take;
   wire [CPL_W-1:0] intake_data;
 
-  assign intake_request = {flush_valid, s_rcpl_valid, s_scpl_valid} & {3{init_done & ~rst}};
+  assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
+  assign intake_request = {s_rsperr_valid & error_open, s_relerr_valid & error_open, flush_valid,
+                           s_rcpl_valid, s_scpl_valid} & {5{init_done & ~rst}};
 
   dn_rr_arb #(
-      .N(3)
+      .N(5)
   ) u_intake_arb (
       .clk        (clk),
       .rst        (rst),
@@ -136,11 +149,18 @@ module dn_cqe (
       .grant_valid(intake_valid)
   );
 
-  assign intake_take  = intake_valid & hold_ready;
+  assign intake_write = ~intake_grant[4] | rsperr_write;
+  assign intake_take = intake_valid & (hold_ready | ~intake_write);
   assign s_scpl_ready = intake_grant[0] & hold_ready;
   assign s_rcpl_ready = intake_grant[1] & hold_ready;
-  assign flush_ready  = intake_grant[2] & hold_ready;
-  assign intake_data  = intake_grant[0] ? s_scpl_data : intake_grant[1] ? s_rcpl_data : flush_data;
+  assign flush_ready = intake_grant[2] & hold_ready;
+  assign relerr_take = intake_grant[3] & hold_ready;
+  assign rsperr_take = intake_grant[4] & (hold_ready | ~rsperr_write);
+  assign s_relerr_ready = relerr_take;
+  assign s_rsperr_ready = rsperr_take;
+
+  assign intake_data    = intake_grant[0] ? s_scpl_data : intake_grant[1] ? s_rcpl_data :
+      intake_grant[3] ? s_relerr_data : intake_grant[4] ? s_rsperr_data : flush_data;
 
   wire                   hold_valid;
   wire [NUM_W+CPL_W-1:0] hold_head;
@@ -153,7 +173,7 @@ module dn_cqe (
   ) u_hold (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(intake_take),
+      .s_valid(intake_take & intake_write),
       .s_ready(hold_ready),
       .s_data ({wr_issued, intake_data}),
       .m_valid(hold_valid),
@@ -305,11 +325,10 @@ module dn_cqe (
       .clk             (clk),
       .rst             (rst),
       .init_done       (error_init_done),
-      .s_relerr_valid  (s_relerr_valid),
-      .s_relerr_ready  (s_relerr_ready),
+      .error_open      (error_open),
+      .relerr_take     (relerr_take),
       .s_relerr_data   (s_relerr_data),
-      .s_rsperr_valid  (s_rsperr_valid),
-      .s_rsperr_ready  (s_rsperr_ready),
+      .rsperr_take     (rsperr_take),
       .s_rsperr_data   (s_rsperr_data),
       .s_dmaerr_valid  (s_dmaerr_valid),
       .s_dmaerr_data   (s_dmaerr_data),

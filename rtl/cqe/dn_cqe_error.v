@@ -8,15 +8,14 @@ module dn_cqe_error (
     input  wire                    clk,
     input  wire                    rst,
     output wire                    init_done,
-    input  wire                    s_relerr_valid,
-    output wire                    s_relerr_ready,
+    output wire                    error_open,
+    input  wire                    relerr_take,
     // slang lint_off unused-port
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `DN_CPL_W-1:0] s_relerr_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-port
-    input  wire                    s_rsperr_valid,
-    output wire                    s_rsperr_ready,
+    input  wire                    rsperr_take,
     // slang lint_off unused-port
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `DN_CPL_W-1:0] s_rsperr_data,
@@ -176,15 +175,13 @@ module dn_cqe_error (
   wire open = walk_done_reg & ~rst;
   wire flush_release;
 
-  assign e_cmd_go = open & cmd_pending_reg & (~cmd_set_reg | work_room);
-  assign e_rel_go = open & ~cmd_pending_reg & s_relerr_valid & work_room;
-  assign e_rsp_go = open & ~cmd_pending_reg & ~s_relerr_valid & s_rsperr_valid & work_room;
-  assign e_dma_go   = open & ~cmd_pending_reg & ~s_relerr_valid & ~s_rsperr_valid & dmaerr_valid &
-      work_room;
+  // reliability and responder errors are taken by the completion intake
+  assign error_open = open & ~cmd_pending_reg & work_room;
+  assign e_cmd_go   = open & cmd_pending_reg & (~cmd_set_reg | work_room);
+  assign e_rel_go   = relerr_take;
+  assign e_rsp_go   = rsperr_take;
+  assign e_dma_go   = error_open & ~relerr_take & ~rsperr_take & dmaerr_valid;
   assign dmaerr_pop = e_dma_go;
-
-  assign s_relerr_ready = e_rel_go;
-  assign s_rsperr_ready = e_rsp_go;
 
   always @(posedge clk) begin
     if (rst) begin

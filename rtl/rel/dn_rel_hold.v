@@ -194,12 +194,17 @@ module dn_rel_hold #(
     end
   end
 
+  // The completion engine takes the two completion queues in any order, so
+  // at most one of them holds entries: an error waits for the completions
+  // ahead of it to be taken, and the completions behind it wait for it.
   wire rcmd_room;
   wire scpl_room;
   wire relerr_room;
+  wire scpl_clear = ~out_scpl | (scpl_room & ~m_relerr_valid);
+  wire relerr_clear = ~out_relerr | (relerr_room & ~m_scpl_valid);
   wire direct_push = s_rcmd_valid & rcmd_room;
-  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & rcmd_room &
-                          (scpl_room | ~out_scpl) & (relerr_room | ~out_relerr);
+  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & rcmd_room & scpl_clear &
+                          relerr_clear;
   wire second_step = head_ready & credit_step & ~s_rcmd_valid & rcmd_room;
   wire credit = head_wait;
 

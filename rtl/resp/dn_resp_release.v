@@ -291,28 +291,33 @@ module dn_resp_release #(
     cpl_in[`DN_CPL_SRQN]     = request_srq ? r1_srqn_reg : {`DN_SRQN_W{1'b0}};
   end
 
-  wire                       cpl_valid;
-  wire [`DN_CPL_W+SEQ_W-1:0] cpl_out;
-  wire [                4:0] cpl_count;
-  wire                       rcpl_out;
+  wire                     cpl_valid;
+  wire [`DN_CPL_W+SEQ_W:0] cpl_out;
+  wire [              4:0] cpl_count;
+  wire                     cpl_ripe;
+  wire                     cpl_marker;
+  wire                     rcpl_out;
+  wire                     rsperr_pop;
 
-  // the write number is taken after the packet's last beat has been issued
+  // The write number is taken after the packet's last beat has been issued.
+  // An error leaves a marker here and its completion in the error queue, so
+  // it is sent after every earlier receive completion.
   dn_fifo #(
-      .WIDTH(`DN_CPL_W + SEQ_W),
+      .WIDTH(`DN_CPL_W + SEQ_W + 1),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(completes),
+      .s_valid(completes | local_error),
       // room is checked before the release is taken
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({wr_issued, cpl_in}),
+      .s_data ({local_error, wr_issued, cpl_in}),
       .m_valid(cpl_valid),
-      .m_ready(rcpl_out & m_rcpl_ready),
+      .m_ready((rcpl_out & m_rcpl_ready) | rsperr_pop),
       .m_data (cpl_out),
       .count  (cpl_count)
   );
@@ -320,7 +325,9 @@ module dn_resp_release #(
   wire [SEQ_W-1:0] cpl_number = cpl_out[`DN_CPL_W+:SEQ_W];
   wire [SEQ_W-1:0] cpl_wait = wr_done - cpl_number;
 
-  assign rcpl_out     = cpl_valid & ~cpl_wait[SEQ_W-1];
+  assign cpl_ripe     = cpl_valid & ~cpl_wait[SEQ_W-1];
+  assign cpl_marker   = cpl_out[`DN_CPL_W+SEQ_W];
+  assign rcpl_out     = cpl_ripe & ~cpl_marker;
   assign m_rcpl_valid = rcpl_out;
   assign m_rcpl_data  = cpl_out[`DN_CPL_W-1:0];
 
@@ -370,6 +377,7 @@ module dn_resp_release #(
   end
 
   wire [2:0] error_count;
+  wire       error_head_valid;
 
   dn_fifo #(
       .WIDTH(`DN_CPL_W),
@@ -385,11 +393,14 @@ module dn_resp_release #(
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
       .s_data (error_in),
-      .m_valid(m_rsperr_valid),
-      .m_ready(m_rsperr_ready),
+      .m_valid(error_head_valid),
+      .m_ready(rsperr_pop),
       .m_data (m_rsperr_data),
       .count  (error_count)
   );
+
+  assign m_rsperr_valid = cpl_ripe & cpl_marker & error_head_valid;
+  assign rsperr_pop     = m_rsperr_valid & m_rsperr_ready;
 
   // ==========================================================================
   // Response state update

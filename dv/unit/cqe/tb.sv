@@ -396,6 +396,7 @@ module tb;
   initial begin
     automatic int eq_n = 0;
     int base_interrupts;
+    int beats_before;
     scpl_valid <= 0;
     rcpl_valid <= 0;
     relerr_valid <= 0;
@@ -527,6 +528,57 @@ module tb;
     repeat (200) @(posedge clk);
     for (int i = 0; i < 3; i++) check_cqe(BASE_B, LOG_B, 5 + i, 77, 5 + i, 4, 1, "flush");
 
+    // error completions: behind the QP's earlier completion, ahead of its flushes
+    rcqn_of[79] = CQ_B;
+    ring_cq(CQ_B, 8, 0);
+    wr_issued <= 16'd60;
+    beats_before = cq_beats_b;
+    send_cpl(1, CQ_B, 79, 0, 0, 0);
+    rsperr_valid <= 1'b1;
+    rsperr_data  <= '0;
+    rsperr_data[`DN_CPL_QPN]    <= 14'd79;
+    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    rsperr_data[`DN_CPL_OPCODE] <= `DN_CQE_OP_RECV;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_REM_INV_REQ_ERR;
+    rsperr_data[`DN_CPL_INDEX]  <= 16'd1;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_data[`DN_CPL_QPN]    <= 14'd80;
+    rsperr_data[`DN_CPL_OPCODE] <= 8'd0;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_valid <= 1'b0;
+    relerr_valid <= 1'b1;
+    relerr_data  <= '0;
+    relerr_data[`DN_CPL_QPN]    <= 14'd81;
+    relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    relerr_data[`DN_CPL_OPCODE] <= 8'd2;
+    relerr_data[`DN_CPL_STATUS] <= `DN_CQS_RETRY_EXC_ERR;
+    relerr_data[`DN_CPL_INDEX]  <= 16'd4;
+    wait_relerr_taken();
+    @(posedge clk);
+    relerr_valid <= 1'b0;
+    repeat (100) @(posedge clk);
+    expect_true(cq_beats_b == beats_before,
+                "error CQE written ahead of an earlier completion of its QP");
+    rqflush_valid <= 1'b1;
+    rqflush_data  <= {16'd4, 16'd2, 14'd79};
+    @(posedge clk);
+    rqflush_valid <= 1'b0;
+    repeat (100) @(posedge clk);
+    wr_done <= 16'd60;
+    repeat (200) @(posedge clk);
+    check_cqe(BASE_B, LOG_B, 8, 79, 0, 0, 1, "before the error");
+    check_cqe(BASE_B, LOG_B, 9, 79, 1, `DN_CQS_REM_INV_REQ_ERR, 1, "receive error");
+    check_cqe(BASE_B, LOG_B, 10, 81, 4, `DN_CQS_RETRY_EXC_ERR, 0, "send error");
+    for (int i = 0; i < 2; i++) check_cqe(BASE_B, LOG_B, 11 + i, 79, 2 + i, 4, 1, "error flush");
+    expect_true(qpst_seen.size() == 4 && qpst_seen[1] == {`DN_QPS_ERROR, 14'd79} &&
+                qpst_seen[2] == {`DN_QPS_ERROR, 14'd80} && qpst_seen[3] == {`DN_QPS_ERROR, 14'd81},
+                "errors not sent to ERROR in order");
+    eq_n += 3;
+
     // error on a CQE write names its QP
     dmaerr_valid <= 1'b1;
     dmaerr_data <= '0;
@@ -536,10 +588,10 @@ module tb;
     @(posedge clk);
     dmaerr_valid <= 1'b0;
     repeat (200) @(posedge clk);
-    expect_true(qpst_seen.size() == 2 && qpst_seen[1] == {`DN_QPS_ERROR, 14'd88},
+    expect_true(qpst_seen.size() == 5 && qpst_seen[4] == {`DN_QPS_ERROR, 14'd88},
                 "CQE write error did not move its QP to ERROR");
     check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_LOC_ACCESS_ERR, 88);
-    expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3, "CQE counter");
+    expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3 + 5, "CQE counter");
 
     if (errors == 0) $display("PASS %0d beats, %0d lookups", beats, lookups);
     else $display("FAIL %0d errors", errors);

@@ -193,6 +193,8 @@ module tb;
             status: int'(relerr_data[`DN_CPL_STATUS]), opcode: int'(relerr_data[`DN_CPL_OPCODE]),
             cqn: int'(relerr_data[`DN_CPL_CQN]), byte_len: int'(relerr_data[`DN_CPL_BYTE_LEN])});
       end
+      // the completion engine takes the two queues in any order
+      if (scpl_valid && relerr_valid) fail("error completion offered beside a send completion");
       if (cnt_event[`DN_CNT_RETRANSMIT]) retransmits++;
       if (cnt_event[`DN_CNT_TIMEOUT]) timeouts++;
       if (rxdone_valid) rxdones++;

@@ -635,6 +635,10 @@ module tb;
       int qpn;
       qpn = err_data[`DN_CPL_QPN];
       seen_errs++;
+      if (expected_cpl_list[qpn].size() != 0) begin
+        fail($sformatf("error of QP %0d offered ahead of its receive completion %0d", qpn,
+                       expected_cpl_list[qpn][0].index));
+      end
       if (expected_err_list[qpn].size() == 0) begin
         fail($sformatf("error of QP %0d, status %0d, not expected", qpn, err_data[`DN_CPL_STATUS]));
       end else begin
