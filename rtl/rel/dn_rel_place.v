@@ -250,8 +250,12 @@ module dn_rel_place #(
   reg              ask_valid;
   reg     [RW-1:0] ask_index;
   reg     [RW-1:0] probe;
+  reg              ask_held_reg;
+  reg     [RW-1:0] ask_held_index_reg;
   integer          step;
 
+  // A request that waits keeps its entry, because a retry answer can put an
+  // older entry back in line while the cache is not ready.
   always @* begin
     ask_valid = 1'b0;
     ask_index = head;
@@ -262,10 +266,23 @@ module dn_rel_place #(
         ask_index = probe;
       end
     end
+    if (ask_held_reg) begin
+      ask_valid = 1'b1;
+      ask_index = ask_held_index_reg;
+    end
   end
 
   assign m_lkey_valid = ask_valid & ~rst;
   wire ask_fire = m_lkey_valid & m_lkey_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ask_held_reg <= 1'b0;
+    end else begin
+      ask_held_reg <= m_lkey_valid & ~m_lkey_ready;
+    end
+    ask_held_index_reg <= ask_index;
+  end
 
   always @* begin
     m_lkey_data                  = {`DN_KREQ_W{1'b0}};
