@@ -155,10 +155,17 @@ def apply(row, copy_root):
     return None
 
 
+def top_level_only(folder, names):
+    # Only the repository's own build and .git folders stay out of a copy.
+    if os.path.abspath(folder) != ROOT:
+        return []
+    return [name for name in names if name in ("build", ".git")]
+
+
 def run_one(row, make_command):
     copy_root = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(copy_root, ignore_errors=True)
-    shutil.copytree(ROOT, copy_root, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, copy_root, ignore=top_level_only)
     problem = apply(row, copy_root)
     if problem:
         return row, "GONE", problem
