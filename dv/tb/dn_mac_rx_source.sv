@@ -102,7 +102,6 @@ module dn_mac_rx_source
       m_axis_tuser  <= 1'b0;
       active = null;
       offset = 0;
-      queue  = {};
     end else begin
       if (m_axis_tvalid && m_axis_tready === 1'b1) begin
         offset = offset + DATA_BYTES;
