@@ -12,29 +12,56 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 45
+   :widths: 25 25 50
 
    * - Item
      - Test
      - Reason
-   * - Two-engine traffic beyond the main path
-     - ``top_write_then_read``, ``top_read_depth``, ``top_modify_active``,
-       ``top_ctx_thrash``, ``top_fence_read``, ``top_budget_wakeup``,
-       ``top_late_ack``, ``top_read_loss``, ``top_rnr_retry``,
-       ``top_error_flush``, ``top_atomic_dup``, ``top_rx_cold_qp``,
-       ``top_rate_wake``, ``top_ctx_evict_staged``
-     - These tests stop on assertion failures, model mismatches or the
-       wall-clock limit before their traffic completes. The cases found so far
-       are in section 2.
+   * - Send PSN after a context refill or a modify
+     - ``top_modify_active``, ``top_ctx_thrash``, ``top_ctx_evict_staged``
+     - After ``QP_MODIFY`` or an eviction and refill, a QP sends from a wrong
+       PSN (0x79 where 0x0b is due, or 0), and the reliability checker fails
+       its contiguous-range assertion. The send PSN is kept by the scheduler
+       and saved through the context cache's dynamic half, and the fault is in
+       one of the two.
+   * - Errors and flush
+     - ``top_error_flush``, ``top_rnr_retry``
+     - The failing QP's WQEs are not all sent within the test's wait, so the
+       error path is not reached, and after an RNR pause the scheduler's WQE
+       PSN ranges are not contiguous.
+   * - Requests dropped at the receive cap are recovered slowly
+     - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
+     - A request dropped at the receiver's per-QP cap (specification, section
+       10.4) leaves the sequence-NAK flag set, so a resend that is dropped again
+       draws no second NAK (rule R12) and only the retransmit timer recovers it.
+       The tests wait less than that timer.
+   * - Many READs outstanding
+     - ``top_read_depth``
+     - Engine A stops after 455 of its 1,024 READ requests and sends nothing
+       more.
+   * - Losses and late acknowledges
+     - ``top_read_loss``, ``top_late_ack``
+     - After a lost READ response the responder sends an ACK ahead of the
+       resent READ response (specification, section 8.2), and after a late ACK
+       the reliability checker fails and a flushed CQE appears where none is
+       due.
+   * - Post order under slot budgets
+     - ``top_budget_wakeup``
+     - A QP whose slot budget is full sends a READ request at the PSN where its
+       earlier WRITE was due, so post order is lost on the wire. The unit tests
+       of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - Rate limiter not built
+     - ``top_rate_wake``
+     - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
        ``top_isolation_within``, ``sched_key_miss``
      - The engine reaches 6.91 frame bytes per cycle at the top level against
        the target of 78, because request staging waits for each key or
-       translation miss in turn (section 2). The other three targets depend on
-       the same staging rate and are not met either. The scheduler's own test
-       with a tenth of key checks answered after a host miss shows the same
-       limit without the other units.
+       translation miss in turn. The other three targets depend on the same
+       staging rate, and the receivers drop requests at their per-QP cap under
+       full load. The scheduler's own test with a tenth of key checks answered
+       after a host miss shows the staging limit without the other units.
 
 2. Open cases
 =============
@@ -49,15 +76,22 @@ The faults and gaps known in the design are listed in the following table.
      - Reason
    * - Request staging serializes key misses
      - The scheduler keeps one key check outstanding, so every key or
-       translation miss stalls staging for all QPs for one host round trip.
+       translation miss stalls staging for all QPs for one host round trip. A
+       version with four checks outstanding and parking on a miss reached 33
+       frame bytes per cycle at the top level but hung the SRQ-order test, and
+       was not taken.
+   * - Key cache thrash between neighbouring regions
+     - A translation line is tagged with its key's slot, so QPs whose regions
+       share a line evict each other's translations. The key cache also drops
+       a fill when its holding line is busy.
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.
    * - QPs of one class waiting on a dead peer
      - Each class keeps 8 WQE slots and holds at most 384, which protects the
-       other classes, but dead-peer QPs of one class can still take that
-       class's 384 slots. Releasing the slots of QPs that wait on their peer is
-       not built.
+       other classes (``top_dead_peer``), but dead-peer QPs of one class can
+       still take that class's 384 slots. Releasing the slots of QPs that wait
+       on their peer is not built.
    * - Requester reliability handles one event at a time
      - About 8 cycles per ACK or response plus 2 per retired WQE, and one
        placement piece at a time for READ responses. Enough for 4 KB messages,
@@ -79,8 +113,8 @@ The faults and gaps known in the design are listed in the following table.
    * - Timing at 320 MHz
      - The scheduler missed the clock by 1.6 ns at the slow corner in the last
        synthesis run (``make synth-unit UNIT=dn_sched``), on a 512-slot search
-       and a three-adder SGE walk. The full design does not synthesize yet
-       (``make synth``).
+       and a three-adder SGE walk. The other units met it by their layout
+       estimate. The full design does not synthesize yet (``make synth``).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
@@ -92,3 +126,13 @@ The faults and gaps known in the design are listed in the following table.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.
+   * - Cycle watchdogs longer than the wall-clock limits
+     - A hung two-engine test ends on the wall-clock limit of ``make test``
+       rather than on its cycle watchdog, because the simulator runs a few
+       hundred two-engine cycles a second under load.
+   * - Coverage and formal not in CI
+     - ``make coverage`` measured 95.0% of lines and 95.8% of branches over the
+       unit tests, but it does not pass while top-level tests fail, and a full
+       run takes longer than CI allows. ``make formal`` passes its four jobs
+       one by one (the bitmap and payload buffer jobs are bounded, at depths
+       12 and 25), and has not been timed as one run.
