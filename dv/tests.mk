@@ -155,10 +155,12 @@ model_loopback.dut          := none
 TOP_TESTS                   += top_smoke
 top_smoke.seeds             := 1 2 3
 top_smoke.timeout           := 600
+top_smoke.check             := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
 
 TOP_TESTS                   += top_send_write_read
 top_send_write_read.seeds   := 1 2
 top_send_write_read.timeout := 900
+top_send_write_read.check   := python dv/scripts/decode_frames.py --quiet top_send_write_read_a.pcap && python dv/scripts/decode_frames.py --quiet top_send_write_read_b.pcap
 
 TOP_TESTS                   += top_write_then_read
 top_write_then_read.seeds   := 1 2
@@ -171,6 +173,7 @@ top_modify_active.seeds     := 1 2
 
 TOP_TESTS                   += top_set_collide
 top_set_collide.seeds       := 1 2
+top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_set_collide_a.pcap && python dv/scripts/decode_frames.py --quiet top_set_collide_b.pcap
 
 TOP_TESTS                   += top_ctx_thrash
 top_ctx_thrash.seeds        := 1 2
@@ -208,18 +211,22 @@ top_isolation_within.seeds  := 1
 
 TOP_TESTS                   += top_atomic_same_addr
 top_atomic_same_addr.seeds  := 1 2
+top_atomic_same_addr.check  := python dv/scripts/decode_frames.py --quiet top_atomic_same_addr_a.pcap && python dv/scripts/decode_frames.py --quiet top_atomic_same_addr_b.pcap
 
 TOP_TESTS                   += top_atomic_dup
 top_atomic_dup.seeds        := 1 2
+top_atomic_dup.check        := python dv/scripts/decode_frames.py --quiet top_atomic_dup_a.pcap && python dv/scripts/decode_frames.py --quiet top_atomic_dup_b.pcap
 
 TOP_TESTS                   += top_srq_order
 top_srq_order.seeds         := 1 2
+top_srq_order.check         := python dv/scripts/decode_frames.py --quiet top_srq_order_a.pcap && python dv/scripts/decode_frames.py --quiet top_srq_order_b.pcap
 
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
 
 TOP_TESTS                   += top_dead_peer
 top_dead_peer.seeds         := 1
+top_dead_peer.check         := python dv/scripts/decode_frames.py --quiet top_dead_peer_a.pcap && python dv/scripts/decode_frames.py --quiet top_dead_peer_b.pcap
 
 TOP_TESTS                   += top_rate_wake
 top_rate_wake.seeds         := 1
