@@ -147,7 +147,7 @@ test: venv
 	done
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/summary.txt
-	@$(PYTHON) dv/known_issues.py $(KNOWN_ISSUES) $(TESTS) > $(KNOWN_LIST)
+	@$(PYTHON) dv/known_issues.py $(KNOWN_ISSUES) $(UNIT_TESTS) $(TOP_TESTS) > $(KNOWN_LIST)
 	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
 	@passed=0; failed=0; expected=0; \
 	for run in $(TEST_RUNS); do \
