@@ -40,7 +40,9 @@ OPERATORS = [
 # Declarations, loop headers and constant functions are elaboration-time code,
 # where a fault gives a design that does not build rather than a wrong one.
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|"
-                         r"`|module|endmodule|function|endfunction|genvar|for\s*\(|//)|clog2")
+                         r"`|module|endmodule|function|endfunction|genvar|for\s*\(|//)")
+CONSTANT_FUNCTION = re.compile(r"^\s*function\s+integer\b")
+ELABORATION_NAME = re.compile(r"\bclog2\b")
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|count|credit|full|empty|==|!=")
 
 
@@ -78,14 +80,22 @@ def candidates(unit):
             continue
         path = os.path.join("rtl", unit, name)
         with open(os.path.join(ROOT, path)) as handle:
+            in_constant_function = False
             for number, text in enumerate(handle, start=1):
-                code = text.split("//")[0]
-                if DECLARATION.match(code) or not code.strip():
+                # The fault is chosen on this same text when the row is written.
+                code = text.split("//")[0].rstrip()
+                if CONSTANT_FUNCTION.match(code):
+                    in_constant_function = True
+                elif re.match(r"^\s*endfunction\b", code):
+                    in_constant_function = False
+                    continue
+                if (in_constant_function or DECLARATION.match(code) or ELABORATION_NAME.search(code)
+                        or not code.strip()):
                     continue
                 for pattern, replacement in OPERATORS:
                     if re.search(pattern, code):
                         kind = "control" if CONTROL.search(code) else "data"
-                        lines.append((path, number, kind, code.rstrip()))
+                        lines.append((path, number, kind, code))
                         break
     return lines
 
@@ -121,12 +131,15 @@ def draw(total):
         if not rows:
             handle.write("\t".join(COLUMNS) + "\n")
         for unit, path, number, kind, code in picks:
+            fault = None
             for pattern, replacement in OPERATORS:
                 match = re.search(pattern, code)
                 if match:
-                    old = code.strip()
-                    new = (code[:match.start()] + replacement + code[match.end():]).strip()
+                    fault = (code.strip(), (code[:match.start()] + replacement + code[match.end():]).strip())
                     break
+            if fault is None:
+                fail(f"{path}:{number} matches no operator")
+            old, new = fault
             handle.write("\t".join([f"M{next_id:02d}", unit, path, str(number), kind,
                                     old, new, unit]) + "\n")
             next_id += 1
