@@ -109,7 +109,9 @@ module dn_pbuf #(
   wire                     read_bank = read_row[0];
 
   reg     [     ROW_W-1:0] skid_row_reg                                [0:2*SKID_DEPTH-1];
-  reg     [`DN_DATA_W-1:0] skid_data_reg                               [0:2*SKID_DEPTH-1];
+  // Each bank's queue has an array of its own, which keeps both in flops.
+  reg     [`DN_DATA_W-1:0] skid_even_data_reg                          [0:SKID_DEPTH-1];
+  reg     [`DN_DATA_W-1:0] skid_odd_data_reg                           [0:SKID_DEPTH-1];
   reg     [   SKID_AW-1:0] skid_head_reg                               [             0:1];
   reg     [   SKID_AW-1:0] skid_tail_reg                               [             0:1];
   reg     [     SKID_AW:0] skid_count_reg                              [             0:1];
@@ -140,7 +142,8 @@ module dn_pbuf #(
         bank_en[b]    = 1'b1;
         bank_we[b]    = 1'b1;
         bank_addr[b]  = skid_row_reg[{b[0], skid_head_reg[b]}][ROW_W-1:1];
-        bank_wdata[b] = skid_data_reg[{b[0], skid_head_reg[b]}];
+        bank_wdata[b] = b[0] ? skid_odd_data_reg[skid_head_reg[b]] :
+                                 skid_even_data_reg[skid_head_reg[b]];
         skid_pop[b]   = 1'b1;
         skid_push[b]  = s_prow_valid && (write_bank == b[0]);
       end else if (s_prow_valid && (write_bank == b[0])) begin
@@ -175,9 +178,14 @@ module dn_pbuf #(
   always @(posedge clk) begin
     for (b = 0; b < 2; b = b + 1) begin
       if (skid_push[b]) begin
-        skid_row_reg[{b[0], skid_tail_reg[b]}]  <= write_row;
-        skid_data_reg[{b[0], skid_tail_reg[b]}] <= s_prow_data[`DN_PROW_DATA];
+        skid_row_reg[{b[0], skid_tail_reg[b]}] <= write_row;
       end
+    end
+    if (skid_push[0]) begin
+      skid_even_data_reg[skid_tail_reg[0]] <= s_prow_data[`DN_PROW_DATA];
+    end
+    if (skid_push[1]) begin
+      skid_odd_data_reg[skid_tail_reg[1]] <= s_prow_data[`DN_PROW_DATA];
     end
   end
 
@@ -227,7 +235,8 @@ module dn_pbuf #(
       if ((e[SKID_AW:0] < skid_count_reg[read_bank]) &&
           (skid_row_reg[{read_bank, forward_entry}] == read_row)) begin
         forward_hit  = 1'b1;
-        forward_data = skid_data_reg[{read_bank, forward_entry}];
+        forward_data = read_bank ? skid_odd_data_reg[forward_entry] :
+                                   skid_even_data_reg[forward_entry];
       end
     end
     if (s_prow_valid && (write_row == read_row)) begin
