@@ -8,6 +8,9 @@ export DESIGN_NAME           = $(PNR_TOP)
 export DESIGN_NICKNAME       = $(PNR_TOP)
 export SDC_FILE              = $(dir $(DESIGN_CONFIG))dn_rnic.sdc
 
+# Placement buffers the reset, so its paths are timed from here on
+export DN_TIME_RESET         = 1
+
 # =============================================================================
 # Corners
 # =============================================================================

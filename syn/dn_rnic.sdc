@@ -42,8 +42,8 @@ set port_groups [list \
 # Port delays
 # =============================================================================
 # Every data port first gets the unit budget, then the interfaces of the top
-# override theirs. The synchronous reset is timed as data, because it comes
-# from the register of the reset synchronizer outside the block.
+# override theirs. The synchronous reset comes from the register of the
+# reset synchronizer outside the block.
 set data_inputs        [all_inputs -no_clocks]
 set data_outputs       [all_outputs]
 
@@ -79,6 +79,16 @@ foreach group $port_groups {
         set_output_delay -clock clk -max $max_delay $group_outputs
         set_output_delay -clock clk -min $min_delay $group_outputs
     }
+}
+
+# =============================================================================
+# Reset before placement
+# =============================================================================
+# The reset net is one unbuffered net until placement builds its tree, so
+# synthesis leaves it untimed and the layout flow, which sets
+# DN_TIME_RESET, times it as data with the port budget above.
+if {![info exists ::env(DN_TIME_RESET)]} {
+    set_false_path -from [get_ports rst]
 }
 
 # =============================================================================
