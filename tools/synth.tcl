@@ -85,6 +85,7 @@ report_memories                   > $out_dir/memories.txt
 report_estimate -path_count 4     > $out_dir/estimate.txt
 report_checks -path_count 5       > $out_dir/paths.txt
 report_checks -path_count 100 -format end > $out_dir/endpoints.txt
+report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/violations.txt
 report_check_types                > $out_dir/limits.txt
 report_self_check                 > $out_dir/self_check.txt
 
@@ -133,8 +134,34 @@ foreach line [read_lines $out_dir/paths.txt] {
 
 set results [dict create]
 foreach line [read_lines $out_dir/results.txt] {
-    if {[regexp {^(cells|registers|area|worst slack) (\S+)$} $line -> name value]} {
+    if {[regexp {^(cells|registers|area|worst slack|total negative slack) (\S+)$} $line -> name value]} {
         dict set results $name $value
+    }
+}
+foreach name {cells registers area "worst slack" "total negative slack"} {
+    if {![dict exists $results $name]} {
+        error "results.txt has no line for $name"
+    }
+}
+if {$estimate_slack eq "none"} {
+    error "estimate.txt has no path"
+}
+
+# Failing endpoints by the first instance below the top, worst first
+set units [dict create]
+foreach line [read_lines $out_dir/violations.txt] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+        set unit [lindex [split $end .] 0]
+        if {![string match u_* $unit]} {
+            set unit (top)
+        }
+        if {![dict exists $units $unit]} {
+            dict set units $unit [list $slack 0 $start $end]
+        }
+        dict set units $unit [lreplace [dict get $units $unit] 1 1 \
+            [expr {[lindex [dict get $units $unit] 1] + 1}]]
+    } elseif {$line ne "" && ![string match "#*" $line]} {
+        error "violations.txt: line not understood: $line"
     }
 }
 
@@ -145,6 +172,7 @@ puts $channel [format "%-22s %s" registers [dict get $results registers]]
 puts $channel [format "%-22s %s" "area (um2)" [dict get $results area]]
 puts $channel [format "%-22s %s" "slack estimate (ps)" $estimate_slack]
 puts $channel [format "%-22s %s" "slack ideal (ps)" [dict get $results "worst slack"]]
+puts $channel [format "%-22s %s" "TNS ideal (ps)" [dict get $results "total negative slack"]]
 foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal clocks" $paths] {
     puts $channel ""
     puts $channel "Worst paths $title"
@@ -152,5 +180,11 @@ foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal
     foreach path $list {
         puts $channel [format "%-10s %5d  %-40s %s" {*}$path]
     }
+}
+puts $channel ""
+puts $channel "Failing endpoints by unit, under ideal clocks"
+puts $channel [format "%-12s %-10s %8s  %-40s %s" unit slack count start end]
+foreach unit [lsort [dict keys $units]] {
+    puts $channel [format "%-12s %-10s %8d  %-40s %s" $unit {*}[dict get $units $unit]]
 }
 close $channel
