@@ -489,7 +489,10 @@ module dn_build_hdr (
       e_record_reg[REC_ROWS+:24]           <= d_piece_rows_reg;
       e_record_reg[REC_END+:32]            <= d_piece_end_reg;
       e_record_reg[REC_CELLS+:CELLS_W]     <= d_pkt_reg[`DN_PKT_CELLS];
-      e_record_reg[REC_CSLOT+:`DN_CSLOT_W] <= d_pkt_reg[`DN_PKT_CSLOT];
+      // Only response frames hold a short pin, so a request frame carries the
+      // slot value that names no slot and releases nothing.
+      e_record_reg[REC_CSLOT+:`DN_CSLOT_W] <= (d_pkt_reg[`DN_PKT_CLASS] == `DN_CLASS_RESP) ?
+                                              d_pkt_reg[`DN_PKT_CSLOT] : {`DN_CSLOT_W{1'b1}};
     end
   end
 

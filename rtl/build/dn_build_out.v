@@ -203,7 +203,7 @@ module dn_build_out #(
     end
   end
 
-  assign m_bunpin_valid = sent_reg & ~rst;
+  assign m_bunpin_valid = sent_reg & ~rst & (sent_cslot_reg != {`DN_CSLOT_W{1'b1}});
   assign m_bunpin_data  = {`DN_PIN_SHORT, sent_cslot_reg};
   assign tx_frame       = sent_reg & ~rst;
 

@@ -411,6 +411,8 @@ module tb;
     d[`DN_PKT_ATOMIC_CMP]  = {$urandom, $urandom};
     d[`DN_PKT_ATOMIC_SWAP] = {$urandom, $urandom};
     d[`DN_PKT_AETH]        = $urandom;
+    // ACKs, READ responses and atomic acknowledges are response class
+    d[`DN_PKT_CLASS]       = ((op >= 8'h0d) && (op <= 8'h12)) ? `DN_CLASS_RESP : 4'($urandom_range(7));
     d[`DN_PKT_NUM_PIECES]  = 3'(pieces);
     for (int i = 0; i < pieces; i++) begin
       d[400+`DN_PKT_PIECE_W*i+:`DN_PKT_PIECE_W] = {13'(piece_len[i]), 7'(piece_off[i]), 6'(piece_row[i])};
@@ -453,6 +455,7 @@ module tb;
   int errors;
   int unpins;
   int frames_counted;
+  int response_frames;
 
   always @(posedge clk) begin
     if (!rst && m_pbfree_valid) begin
@@ -556,7 +559,11 @@ module tb;
                 end
               end
             end
-            unpin_expect_slot.push_back(p.cslot);
+            // Only a response frame holds a short pin, so only it releases one.
+            if (p.desc[`DN_PKT_CLASS] == `DN_CLASS_RESP) begin
+              unpin_expect_slot.push_back(p.cslot);
+              response_frames++;
+            end
             pcap_record(rx_frame);
           end
           frames_checked++;
@@ -629,6 +636,7 @@ module tb;
     unpins         = 0;
     frames_checked = 0;
     frames_counted = 0;
+    response_frames = 0;
     cells_free     = `DN_CELLS;
     next_cell      = 0;
     packet_id      = 0;
@@ -728,8 +736,8 @@ module tb;
     fill_queue(40, 0, 2048);
     wait_drain();
 
-    if (frames_counted != unpins) begin
-      $error("%0d frames counted, %0d unpins", frames_counted, unpins);
+    if (response_frames != unpins) begin
+      $error("%0d response frames, %0d unpins", response_frames, unpins);
       errors++;
     end
     if (cells_free != `DN_CELLS) begin
@@ -737,7 +745,8 @@ module tb;
       errors++;
     end
     if (pcap_file != 0) $fclose(pcap_file);
-    $display("frames checked %0d, unpins %0d, errors %0d", frames_checked, unpins, errors);
+    $display("frames checked %0d, counted %0d, unpins %0d, errors %0d", frames_checked,
+             frames_counted, unpins, errors);
     if (errors == 0) $display("PASS");
     else $error("FAIL");
     $finish;
