@@ -288,8 +288,9 @@ Op    Command             Arguments
                           ARG2, bit 9 set expected PSN from ARG3. Reloads the
                           connection segment from the QP table
 3     ``QP_DESTROY``      ARG0 QPN. Writes back the engine's segments and forgets the QP
-4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and its
-                          translations
+4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and
+                          every cached translation, since translations are cached by
+                          table position and may be shared between keys
 5     ``CQ_CREATE``       ARG0 CQN, ARG1 and ARG2 ring base (64-byte aligned), ARG3
                           bits 3:0 log2 entries, bits 9:4 vector, bits 23:16
                           moderation count, ARG4 bits 15:0 moderation time in ticks
@@ -518,7 +519,9 @@ contains ``BASE_VA``. An entry is the page's physical address with bit 0 set as
 valid. A local access needs the valid bit, a matching tag and PD, the range
 inside the region, and local write access for data the engine writes. A remote
 access also needs the remote right. Changing an entry in host memory requires
-``KEY_INVALIDATE`` before the change is seen.
+``KEY_INVALIDATE`` before the change is seen. The one exception is a
+translation entry whose valid bit was clear, which may be written valid for a
+new region without a command.
 
 5.6 Responder resource entry
 ----------------------------

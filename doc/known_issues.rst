@@ -80,10 +80,6 @@ The faults and gaps known in the design are listed in the following table.
        version with four checks outstanding and parking on a miss reached 33
        frame bytes per cycle at the top level but hung the SRQ-order test, and
        was not taken.
-   * - Key cache thrash between neighbouring regions
-     - A translation line is tagged with its key's slot, so QPs whose regions
-       share a line evict each other's translations. The key cache also drops
-       a fill when its holding line is busy.
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.

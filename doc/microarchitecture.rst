@@ -283,3 +283,72 @@ new una. When the PSN lies past that WQE's last PSN, the scheduler moves on to
 its successor, so a slot that is retiring is never read again. A flushed WQE
 travels on ``wpsn`` with its first and last PSN equal to the current send PSN
 and consumes no PSN.
+
+9. Memory key and translation cache
+===================================
+
+``dn_key`` answers the ``skey``, ``pkey`` and ``lkey`` lookups from two
+direct-mapped caches. The key cache holds 2,048 MPT entries, placed by key
+index bits 10:0 and tagged with bits 23:11. The translation cache holds 256
+lines of 16 MTT entries, which is one 128-byte host beat. A line is placed by
+bits 7:0 of its line number (the MTT index divided by 16) and tagged with the
+remaining 20 bits. A line is named by its place in the translation table and
+not by a key, so regions whose entries share a line share one copy of it.
+
+9.1 Lookups
+-----------
+
+A lookup passes seven stages: arbitration and key read, key tag check,
+key, PD and access checks, range check, line read, line check with word
+select, and the answer. The three ports and the replays of the miss table
+share one round-robin arbiter, and answers return out of order by tag. The
+figures that the unit test checks are listed in the following table.
+
+=====================================  ======================================
+Figure                                 Value
+=====================================  ======================================
+Hit latency, request taken to answer   7 cycles, plus 1 for each fill
+                                       installed meanwhile
+Lookups taken, all ports together      1 per cycle, less 1 cycle for each
+                                       fill installed
+Miss table entries                     8
+=====================================  ======================================
+
+Outstanding misses never hold up a hit. A hit taken while eight misses wait
+is answered at the latency above.
+
+9.2 Misses and fills
+--------------------
+
+A lookup that misses the key entry or the translation line takes a miss table
+entry and waits there until its fill lands. It is then replayed through the
+pipeline with the filled data, so a key miss that is followed by a line miss
+waits for two host reads in turn. A miss joins a read already in flight for
+the same key index or the same translation line instead of issuing its own.
+
+A new lookup that misses while all eight entries are taken is answered with
+``DN_KS_RETRY``, and no other lookup is. The requester issues it again later
+and parks only the QP that made the check.
+
+A fill is written into its cache in the cycle after it lands. A translation
+fill takes the line RAM port from the line read, so the first five stages
+hold for that cycle, and a key fill keeps the arbiter idle for that cycle. A
+fill is never dropped. A fill with a host error is not installed, and its
+waiters are answered with ``DN_KS_HOST_ERR``.
+
+9.3 Invalid entries and invalidation
+------------------------------------
+
+Software writes the translation entries of a new region without an
+invalidate, while a cached line, or a read issued before the write, may still
+hold them with the valid bit clear. An invalid translation word is therefore
+answered with ``DN_KS_BAD_KEY`` only when it comes from a host read issued for
+that lookup. A lookup that finds an invalid word in the cache or in a read it
+joined reads the line again on its own.
+
+``KEY_INVALIDATE`` holds new lookups for two cycles. The first marks every
+translation read in flight, and every key read of the named key, so that it
+is not installed. The second clears the key's entry and every translation
+line, because a line does not record which keys used it. Lookups that wait on
+a marked read are still answered from its data, because they were taken
+before the command completed, and later misses do not join it.

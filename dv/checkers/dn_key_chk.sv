@@ -31,10 +31,14 @@ module dn_key_chk (
     input wire                   s_cmd_valid,
     input wire                   cmd_done,
     input wire [            1:0] inv_state_reg,
-    input wire                   mtt_hold_valid_reg,
     input wire                   e_read,
     input wire                   mpt_install_valid,
-    input wire                   a_take
+    input wire                   mtt_install_valid,
+    input wire                   a_take,
+    input wire                   fill_install,
+    input wire                   miss_room,
+    input wire                   read_issue,
+    input wire                   read_queue_room
 );
 
   // ==========================================================================
@@ -97,8 +101,28 @@ module dn_key_chk (
   a_mpt_port :
   assert property (@(posedge clk) disable iff (rst) !(a_take && mpt_install_valid));
   a_line_port :
+  assert property (@(posedge clk) disable iff (rst) !(e_read && mtt_install_valid));
+  a_line_freeze :
+  assert property (@(posedge clk) disable iff (rst) !(a_take && mtt_install_valid));
+
+  // every fill that is not barred by an invalidate is installed
+  a_fill_installed :
   assert property (@(posedge clk) disable iff (rst)
-    mtt_hold_valid_reg && !e_read |=> !mtt_hold_valid_reg);
+    fill_install |=> mpt_install_valid || mtt_install_valid);
+
+  // a host read always finds room in its queue
+  a_read_room :
+  assert property (@(posedge clk) disable iff (rst) read_issue |-> read_queue_room);
+
+  // a retry is answered only when the miss table had no free entry
+  wire [2:0] answer_status = m_skey_rsp_valid ? m_skey_rsp_data[`DN_KRSP_STATUS] :
+                             m_pkey_rsp_valid ? m_pkey_rsp_data[`DN_KRSP_STATUS] :
+                                                m_lkey_rsp_data[`DN_KRSP_STATUS];
+  wire       answer_any = m_skey_rsp_valid || m_pkey_rsp_valid || m_lkey_rsp_valid;
+
+  a_retry_full :
+  assert property (@(posedge clk) disable iff (rst)
+    answer_any && answer_status == `DN_KS_RETRY |-> !$past(miss_room));
 
   // no lookup starts while an invalidate updates its generation
   a_inv_quiet :
@@ -201,8 +225,12 @@ bind dn_key dn_key_chk chk (
     .s_cmd_valid       (s_cmd_valid),
     .cmd_done          (cmd_done),
     .inv_state_reg     (inv_state_reg),
-    .mtt_hold_valid_reg(mtt_hold_valid_reg),
     .e_read            (e_read),
     .mpt_install_valid (mpt_install_valid),
-    .a_take            (a_take)
+    .mtt_install_valid (mtt_install_valid),
+    .a_take            (a_take),
+    .fill_install      (u_miss.fill_install),
+    .miss_room         (miss_room),
+    .read_issue        (u_miss.read_issue),
+    .read_queue_room   (u_miss.u_read_queue.s_ready)
 );

@@ -926,4 +926,18 @@
 `define DN_CMDU_CQE             3
 `define DN_CMDU_RESP            4
 
+// ============================================================================
+// Key cache geometry
+// ============================================================================
+// key slot and key tag split the 24-bit key index
+`define DN_KEY_SLOT_W           11
+`define DN_KEY_MPT_TAG_W        13
+
+// translation lines of 16 entries, set and tag split the line number
+`define DN_KEY_SET_W            8
+`define DN_KEY_LINE_TAG_W       20
+
+// a fill is named by its key index or by its translation line number
+`define DN_KEY_FILL_ID_W        28
+
 `endif

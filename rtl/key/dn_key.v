@@ -57,24 +57,21 @@ module dn_key (
   localparam ENTRIES = 8;
   localparam EW = 3;
   localparam SLOTS = `DN_KEY_ENTRIES;
-  localparam SLOT_W = 11;
-  localparam MPT_TAG_W = 13;
+  localparam SLOT_W = `DN_KEY_SLOT_W;
+  localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
   localparam MPT_RAM_W = `DN_MPT_W + MPT_TAG_W;
   localparam LINES = `DN_MTT_ENTRIES / 16;
-  localparam SET_W = 8;
-  localparam LINE_TAG_W = 20;
-  localparam GEN_W = 8;
-  localparam LINE_KEY_W = LINE_TAG_W + SLOT_W + GEN_W;
-  localparam GEN_WORDS = SLOTS / 2;
-  localparam GEN_AW = SLOT_W - 1;
+  localparam SET_W = `DN_KEY_SET_W;
+  localparam LINE_TAG_W = `DN_KEY_LINE_TAG_W;
+  localparam ID_W = `DN_KEY_FILL_ID_W;
 
   localparam [1:0] PORT_S = 2'd0;
   localparam [1:0] PORT_P = 2'd1;
   localparam [1:0] PORT_L = 2'd2;
 
   localparam [1:0] INV_IDLE = 2'd0;
-  localparam [1:0] INV_READ = 2'd1;
-  localparam [1:0] INV_WRITE = 2'd2;
+  localparam [1:0] INV_MARK = 2'd1;
+  localparam [1:0] INV_CLEAR = 2'd2;
 
   localparam [21:0] PAGE_4K = 22'd4096;
   localparam [21:0] PAGE_2M = 22'd2097152;
@@ -86,7 +83,8 @@ module dn_key (
   localparam CTL_HAS_MPT = `DN_KREQ_W + 3 + EW;
   localparam CTL_HAS_MTT = CTL_HAS_MPT + 1;
   localparam CTL_ERR = CTL_HAS_MPT + 2;
-  localparam CTL_W = CTL_ERR + 1;
+  localparam CTL_OWN = CTL_HAS_MPT + 3;
+  localparam CTL_W = CTL_OWN + 1;
 
   wire [      63:0] mpt_base = cfg[`DN_CFG_MPT_BASE];
   wire [      63:0] mtt_base = cfg[`DN_CFG_MTT_BASE];
@@ -94,20 +92,14 @@ module dn_key (
   // ==========================================================================
   // Initialization
   // ==========================================================================
-  // The generation RAM is cleared once after reset; the valid bits of both
-  // caches are flops and clear with the reset itself.
-  reg  [GEN_AW-1:0] init_count_reg;
-  reg               init_done_reg;
+  // The valid bits of both caches are flops and clear with the reset itself.
+  reg init_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      init_count_reg <= {GEN_AW{1'b0}};
-      init_done_reg  <= 1'b0;
-    end else if (!init_done_reg) begin
-      init_count_reg <= init_count_reg + {{(GEN_AW - 1) {1'b0}}, 1'b1};
-      if (init_count_reg == {GEN_AW{1'b1}}) begin
-        init_done_reg <= 1'b1;
-      end
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
     end
   end
 
@@ -124,6 +116,7 @@ module dn_key (
   wire replay_has_mpt;
   wire replay_has_mtt;
   wire replay_err;
+  wire replay_own;
   wire [EW-1:0] fwd_mpt_index;
   wire [`DN_MPT_W-1:0] fwd_mpt_data;
   wire [EW-1:0] fwd_mtt_index;
@@ -132,8 +125,7 @@ module dn_key (
   reg miss_valid;
   reg [63:0] miss_addr;
   reg [3:0] miss_word;
-  reg [19:0] miss_tag;
-  reg [SET_W-1:0] miss_set;
+  reg [ID_W-1:0] miss_id;
   reg release_valid;
   wire inv_mark;
   wire mpt_install_valid;
@@ -143,18 +135,18 @@ module dn_key (
   wire mtt_install_valid;
   wire [SET_W-1:0] mtt_install_set;
   wire [LINE_TAG_W-1:0] mtt_install_tag;
-  wire [SLOT_W-1:0] mtt_install_slot;
-  wire [GEN_W-1:0] mtt_install_gen;
   wire [`DN_DATA_W-1:0] mtt_install_data;
   reg [23:0] inv_key_reg;
 
   // ==========================================================================
   // Stage A: arbitration and key reads
   // ==========================================================================
+  // A translation install takes the line RAM port from stage E, so stages A
+  // to E hold for that cycle. Every fill is written in the cycle after it lands.
   reg [1:0] inv_state_reg;
-  reg mtt_hold_valid_reg;
+  wire freeze = mtt_install_valid;
   wire               accept_enable = ~rst & init_done_reg & (inv_state_reg == INV_IDLE) &
-                                     ~mpt_install_valid & ~mtt_hold_valid_reg;
+                                     ~mpt_install_valid & ~freeze;
 
   wire        [ 3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid} &
                                    {4{accept_enable}};
@@ -192,6 +184,7 @@ module dn_key (
         a_ctl[CTL_HAS_MPT]    = replay_has_mpt;
         a_ctl[CTL_HAS_MTT]    = replay_has_mtt;
         a_ctl[CTL_ERR]        = replay_err;
+        a_ctl[CTL_OWN]        = replay_own;
       end
       2'd1: begin
         a_ctl[`DN_KREQ_W-1:0] = s_skey_data;
@@ -219,7 +212,7 @@ module dn_key (
   reg  [    SLOTS-1:0] mpt_valid_reg;
   wire [MPT_RAM_W-1:0] mpt_rdata;
   wire [   SLOT_W-1:0] inv_slot = inv_key_reg[SLOT_W-1:0];
-  wire                 inv_write = (inv_state_reg == INV_WRITE);
+  wire                 inv_clear = (inv_state_reg == INV_CLEAR);
 
   dn_ram_sp #(
       .DEPTH(SLOTS),
@@ -242,68 +235,49 @@ module dn_key (
       if (mpt_install_valid) begin
         mpt_valid_reg[mpt_install_slot] <= 1'b1;
       end
-      if (inv_write) begin
+      if (inv_clear) begin
         mpt_valid_reg[inv_slot] <= 1'b0;
       end
     end
   end
 
-  // generations, two slots a word
-  wire [2*GEN_W-1:0] gen_rdata;
-  wire               inv_read = (inv_state_reg == INV_READ);
-  wire               init_write = ~init_done_reg & ~rst;
-  reg  [2*GEN_W-1:0] gen_wdata;
-  reg  [ GEN_AW-1:0] gen_addr;
+  // ==========================================================================
+  // Stage B: key entry
+  // ==========================================================================
+  reg                 b_valid_reg;
+  reg [    CTL_W-1:0] b_ctl_reg;
+  reg                 b_slot_valid_reg;
+  reg                 freeze_last_reg;
+  reg [MPT_RAM_W-1:0] b_rdata_reg;
 
-  always @* begin
-    gen_wdata = {2 * GEN_W{1'b0}};
-    gen_addr  = a_slot[SLOT_W-1:1];
-    if (!init_done_reg) begin
-      gen_addr = init_count_reg;
-    end else if (inv_read | inv_write) begin
-      gen_addr  = inv_slot[SLOT_W-1:1];
-      gen_wdata = gen_rdata;
-      if (inv_slot[0]) begin
-        gen_wdata[2*GEN_W-1:GEN_W] = gen_rdata[2*GEN_W-1:GEN_W] + {{(GEN_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        gen_wdata[GEN_W-1:0] = gen_rdata[GEN_W-1:0] + {{(GEN_W - 1) {1'b0}}, 1'b1};
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg     <= 1'b0;
+      freeze_last_reg <= 1'b0;
+    end else begin
+      freeze_last_reg <= freeze;
+      if (!freeze) begin
+        b_valid_reg <= a_take;
       end
     end
   end
 
-  dn_ram_sp #(
-      .DEPTH(GEN_WORDS),
-      .WIDTH(2 * GEN_W)
-  ) u_gen_ram (
-      .clk  (clk),
-      .en   ((a_take | init_write | inv_read | inv_write) & ~rst),
-      .we   (init_write | inv_write),
-      .addr (gen_addr),
-      .wdata(gen_wdata),
-      .rdata(gen_rdata)
-  );
-
-  // ==========================================================================
-  // Stage B: key entry and generation
-  // ==========================================================================
-  reg             b_valid_reg;
-  reg [CTL_W-1:0] b_ctl_reg;
-  reg             b_slot_valid_reg;
-  reg             b_odd_reg;
-
   always @(posedge clk) begin
-    if (rst) begin
-      b_valid_reg <= 1'b0;
-    end else begin
-      b_valid_reg <= a_take;
+    if (!freeze) begin
+      b_ctl_reg        <= a_ctl;
+      b_slot_valid_reg <= mpt_valid_reg[a_slot];
     end
   end
 
+  // The key RAM does not promise to hold its output, so the entry read for
+  // stage B is kept in the first cycle of a hold and used until B moves on.
   always @(posedge clk) begin
-    b_ctl_reg        <= a_ctl;
-    b_slot_valid_reg <= mpt_valid_reg[a_slot];
-    b_odd_reg        <= a_slot[0];
+    if (freeze && !freeze_last_reg) begin
+      b_rdata_reg <= mpt_rdata;
+    end
   end
+
+  wire [MPT_RAM_W-1:0] b_rdata = freeze_last_reg ? b_rdata_reg : mpt_rdata;
 
   // the cache tag is the high index bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -311,13 +285,12 @@ module dn_key (
   wire [23:0] b_key_index = b_key[`DN_KEY_INDEX];
   /* verilator lint_on UNUSEDSIGNAL */
   wire b_has_mpt = b_ctl_reg[CTL_HAS_MPT];
-  wire b_tag_match = (mpt_rdata[MPT_RAM_W-1:`DN_MPT_W] == b_key_index[23:SLOT_W]);
+  wire b_tag_match = (b_rdata[MPT_RAM_W-1:`DN_MPT_W] == b_key_index[23:SLOT_W]);
   wire b_hit = b_has_mpt | (b_slot_valid_reg & b_tag_match);
 
   assign fwd_mpt_index = b_ctl_reg[CTL_INDEX+:EW];
 
-  wire [`DN_MPT_W-1:0] b_mpt = b_has_mpt ? fwd_mpt_data : mpt_rdata[`DN_MPT_W-1:0];
-  wire [    GEN_W-1:0] b_gen = b_odd_reg ? gen_rdata[2*GEN_W-1:GEN_W] : gen_rdata[GEN_W-1:0];
+  wire [`DN_MPT_W-1:0] b_mpt = b_has_mpt ? fwd_mpt_data : b_rdata[`DN_MPT_W-1:0];
 
   // ==========================================================================
   // Stage C: key, PD and access checks, offsets
@@ -329,21 +302,21 @@ module dn_key (
   reg  [`DN_MPT_W-1:0] c_mpt_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                  c_hit_reg;
-  reg  [    GEN_W-1:0] c_gen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
-    end else begin
+    end else if (!freeze) begin
       c_valid_reg <= b_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c_ctl_reg <= b_ctl_reg;
-    c_mpt_reg <= b_mpt;
-    c_hit_reg <= b_hit;
-    c_gen_reg <= b_gen;
+    if (!freeze) begin
+      c_ctl_reg <= b_ctl_reg;
+      c_mpt_reg <= b_mpt;
+      c_hit_reg <= b_hit;
+    end
   end
 
   // the high half of the address is subtracted in stage D
@@ -398,7 +371,6 @@ module dn_key (
   reg              d_valid_reg;
   reg  [CTL_W-1:0] d_ctl_reg;
   reg              d_hit_reg;
-  reg  [GEN_W-1:0] d_gen_reg;
   reg  [      2:0] d_status_reg;
   reg  [     31:0] d_offset_low_reg;
   reg              d_offset_borrow_reg;
@@ -411,23 +383,24 @@ module dn_key (
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
-    end else begin
+    end else if (!freeze) begin
       d_valid_reg <= c_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    d_ctl_reg           <= c_ctl_reg;
-    d_hit_reg           <= c_hit_reg;
-    d_gen_reg           <= c_gen_reg;
-    d_status_reg        <= c_status;
-    d_offset_low_reg    <= c_offset_low[31:0];
-    d_offset_borrow_reg <= c_offset_low[32];
-    d_base_high_reg     <= c_base[63:32];
-    d_page_reg          <= c_page_2m ? c_page_big : c_page_4k;
-    d_length_reg        <= c_mpt_reg[`DN_MPT_LENGTH];
-    d_mtt_first_reg     <= c_mpt_reg[`DN_MPT_MTT_BASE];
-    d_page_2m_reg       <= c_page_2m;
+    if (!freeze) begin
+      d_ctl_reg           <= c_ctl_reg;
+      d_hit_reg           <= c_hit_reg;
+      d_status_reg        <= c_status;
+      d_offset_low_reg    <= c_offset_low[31:0];
+      d_offset_borrow_reg <= c_offset_low[32];
+      d_base_high_reg     <= c_base[63:32];
+      d_page_reg          <= c_page_2m ? c_page_big : c_page_4k;
+      d_length_reg        <= c_mpt_reg[`DN_MPT_LENGTH];
+      d_mtt_first_reg     <= c_mpt_reg[`DN_MPT_MTT_BASE];
+      d_page_2m_reg       <= c_page_2m;
+    end
   end
 
   // the low half of the address was used in stage C
@@ -445,7 +418,6 @@ module dn_key (
   reg e_valid_reg;
   reg [CTL_W-1:0] e_ctl_reg;
   reg e_hit_reg;
-  reg [GEN_W-1:0] e_gen_reg;
   reg [2:0] e_status_reg;
   reg e_below_reg;
   reg [31:0] e_offset_high_reg;
@@ -458,23 +430,24 @@ module dn_key (
   always @(posedge clk) begin
     if (rst) begin
       e_valid_reg <= 1'b0;
-    end else begin
+    end else if (!freeze) begin
       e_valid_reg <= d_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    e_ctl_reg              <= d_ctl_reg;
-    e_hit_reg              <= d_hit_reg;
-    e_gen_reg              <= d_gen_reg;
-    e_status_reg           <= d_status_reg;
-    e_below_reg            <= d_offset_high[32];
-    e_offset_high_reg      <= d_offset_high[31:0];
-    e_length_high_reg      <= d_length_reg[63:32];
-    e_remaining_low_reg    <= d_remaining_low[31:0];
-    e_remaining_borrow_reg <= d_remaining_low[32];
-    e_entry_reg            <= d_entry;
-    e_page_2m_reg          <= d_page_2m_reg;
+    if (!freeze) begin
+      e_ctl_reg              <= d_ctl_reg;
+      e_hit_reg              <= d_hit_reg;
+      e_status_reg           <= d_status_reg;
+      e_below_reg            <= d_offset_high[32];
+      e_offset_high_reg      <= d_offset_high[31:0];
+      e_length_high_reg      <= d_length_reg[63:32];
+      e_remaining_low_reg    <= d_remaining_low[31:0];
+      e_remaining_borrow_reg <= d_remaining_low[32];
+      e_entry_reg            <= d_entry;
+      e_page_2m_reg          <= d_page_2m_reg;
+    end
   end
 
   wire [     32:0] e_remaining_high = {1'b0, e_length_high_reg} - {1'b0, e_offset_high_reg} -
@@ -484,63 +457,49 @@ module dn_key (
 
   wire [SET_W-1:0] e_set = e_entry_reg[4+:SET_W];
   wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
-                ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR];
+                ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
-  // Fills wait in one holding line until the read port is idle. A fill that
-  // finds the holder busy is not installed, which only costs a later miss.
-  reg [SET_W-1:0] hold_set_reg;
-  reg [LINE_KEY_W-1:0] hold_key_reg;
-  reg [`DN_DATA_W-1:0] hold_data_reg;
+  // Lines are tagged by translation line number, so regions that share a
+  // line share its copy. An invalidate clears every line, since a line no
+  // longer names the keys that used it. The clear wins over an install in
+  // the same cycle, which may carry data read before the command.
   reg [LINES-1:0] line_valid_reg;
-  wire hold_write = mtt_hold_valid_reg & ~e_read;
 
   always @(posedge clk) begin
     if (rst) begin
-      mtt_hold_valid_reg <= 1'b0;
-      line_valid_reg     <= {LINES{1'b0}};
-    end else begin
-      if (hold_write) begin
-        mtt_hold_valid_reg           <= 1'b0;
-        line_valid_reg[hold_set_reg] <= 1'b1;
-      end else if (mtt_install_valid && !mtt_hold_valid_reg) begin
-        mtt_hold_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mtt_install_valid && !mtt_hold_valid_reg) begin
-      hold_set_reg  <= mtt_install_set;
-      hold_key_reg  <= {mtt_install_tag, mtt_install_slot, mtt_install_gen};
-      hold_data_reg <= mtt_install_data;
+      line_valid_reg <= {LINES{1'b0}};
+    end else if (inv_clear) begin
+      line_valid_reg <= {LINES{1'b0}};
+    end else if (mtt_install_valid) begin
+      line_valid_reg[mtt_install_set] <= 1'b1;
     end
   end
 
   wire [`DN_DATA_W-1:0] line_rdata;
-  wire [LINE_KEY_W-1:0] line_key_rdata;
+  wire [LINE_TAG_W-1:0] line_tag_rdata;
 
   dn_ram_sp #(
       .DEPTH(LINES),
       .WIDTH(`DN_DATA_W)
   ) u_line_ram (
       .clk  (clk),
-      .en   ((e_read | hold_write) & ~rst),
-      .we   (hold_write),
-      .addr (hold_write ? hold_set_reg : e_set),
-      .wdata(hold_data_reg),
+      .en   ((e_read | mtt_install_valid) & ~rst),
+      .we   (mtt_install_valid),
+      .addr (mtt_install_valid ? mtt_install_set : e_set),
+      .wdata(mtt_install_data),
       .rdata(line_rdata)
   );
 
   dn_ram_sp #(
       .DEPTH(LINES),
-      .WIDTH(LINE_KEY_W)
-  ) u_line_key_ram (
+      .WIDTH(LINE_TAG_W)
+  ) u_line_tag_ram (
       .clk  (clk),
-      .en   ((e_read | hold_write) & ~rst),
-      .we   (hold_write),
-      .addr (hold_write ? hold_set_reg : e_set),
-      .wdata(hold_key_reg),
-      .rdata(line_key_rdata)
+      .en   ((e_read | mtt_install_valid) & ~rst),
+      .we   (mtt_install_valid),
+      .addr (mtt_install_valid ? mtt_install_set : e_set),
+      .wdata(mtt_install_tag),
+      .rdata(line_tag_rdata)
   );
 
   // ==========================================================================
@@ -549,7 +508,6 @@ module dn_key (
   reg             f_valid_reg;
   reg [CTL_W-1:0] f_ctl_reg;
   reg             f_hit_reg;
-  reg [GEN_W-1:0] f_gen_reg;
   reg [      2:0] f_status_reg;
   reg             f_outside_reg;
   reg [     63:0] f_remaining_reg;
@@ -561,14 +519,13 @@ module dn_key (
     if (rst) begin
       f_valid_reg <= 1'b0;
     end else begin
-      f_valid_reg <= e_valid_reg;
+      f_valid_reg <= e_valid_reg & ~freeze;
     end
   end
 
   always @(posedge clk) begin
     f_ctl_reg        <= e_ctl_reg;
     f_hit_reg        <= e_hit_reg;
-    f_gen_reg        <= e_gen_reg;
     f_status_reg     <= e_status_reg;
     f_outside_reg    <= e_outside;
     f_remaining_reg  <= e_remaining;
@@ -577,13 +534,13 @@ module dn_key (
     f_line_valid_reg <= line_valid_reg[e_set];
   end
 
-  // the slot and index are read here
+  // the key index is read here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] f_key = f_ctl_reg[`DN_KREQ_KEY];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] f_key_index = f_key[`DN_KEY_INDEX];
-  wire [LINE_KEY_W-1:0] f_line_key = {f_entry_reg[31:12], f_key_index[SLOT_W-1:0], f_gen_reg};
-  wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] | (f_line_valid_reg & (line_key_rdata == f_line_key));
+  wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] |
+                    (f_line_valid_reg & (line_tag_rdata == f_entry_reg[31:4+SET_W]));
 
   assign fwd_mtt_index = f_ctl_reg[CTL_INDEX+:EW];
 
@@ -602,7 +559,6 @@ module dn_key (
   reg g_valid_reg;
   reg [CTL_W-1:0] g_ctl_reg;
   reg g_hit_reg;
-  reg [GEN_W-1:0] g_gen_reg;
   reg [2:0] g_status_reg;
   reg g_outside_reg;
   reg g_line_hit_reg;
@@ -629,7 +585,6 @@ module dn_key (
   always @(posedge clk) begin
     g_ctl_reg      <= f_ctl_reg;
     g_hit_reg      <= f_hit_reg;
-    g_gen_reg      <= f_gen_reg;
     g_status_reg   <= f_status_reg;
     g_outside_reg  <= f_outside;
     g_line_hit_reg <= f_line_hit;
@@ -652,12 +607,18 @@ module dn_key (
   reg         g_respond;
   reg         g_miss;
   reg         g_miss_mtt;
+  reg         g_alone;
   reg  [ 2:0] g_status;
 
+  // An invalid translation word is answered only from a read issued for this
+  // request. Software writes the entries of a new region without an
+  // invalidate, and a cached line or an older read may still hold them as
+  // zero, so any other copy is read again, without merging.
   always @* begin
     g_respond  = 1'b0;
     g_miss     = 1'b0;
     g_miss_mtt = 1'b0;
+    g_alone    = 1'b0;
     g_status   = `DN_KS_OK;
     if (g_valid_reg) begin
       if (g_ctl_reg[CTL_ERR]) begin
@@ -675,8 +636,14 @@ module dn_key (
         g_miss     = 1'b1;
         g_miss_mtt = 1'b1;
       end else if (!g_word_reg[`DN_MTT_VALID]) begin
-        g_respond = 1'b1;
-        g_status  = `DN_KS_BAD_KEY;
+        if (g_ctl_reg[CTL_HAS_MTT] && g_ctl_reg[CTL_OWN]) begin
+          g_respond = 1'b1;
+          g_status  = `DN_KS_BAD_KEY;
+        end else begin
+          g_miss     = 1'b1;
+          g_miss_mtt = 1'b1;
+          g_alone    = 1'b1;
+        end
       end else begin
         g_respond = 1'b1;
       end
@@ -696,13 +663,11 @@ module dn_key (
     if (g_miss_mtt) begin
       miss_addr = g_mtt_addr_reg;
       miss_word = g_entry_reg[3:0];
-      miss_tag  = g_entry_reg[31:12];
-      miss_set  = g_entry_reg[4+:SET_W];
+      miss_id   = g_entry_reg[31:4];
     end else begin
       miss_addr = {g_mpt_addr_reg[63:7], 7'd0};
       miss_word = {2'b00, g_mpt_addr_reg[6:5]};
-      miss_tag  = {7'd0, g_key_index[23:SLOT_W]};
-      miss_set  = {SET_W{1'b0}};
+      miss_id   = {{(ID_W - 24) {1'b0}}, g_key_index};
     end
   end
 
@@ -759,6 +724,7 @@ module dn_key (
       .replay_has_mpt   (replay_has_mpt),
       .replay_has_mtt   (replay_has_mtt),
       .replay_err       (replay_err),
+      .replay_own       (replay_own),
       .fwd_mpt_index    (fwd_mpt_index),
       .fwd_mpt_data     (fwd_mpt_data),
       .fwd_mtt_index    (fwd_mtt_index),
@@ -770,12 +736,10 @@ module dn_key (
       .miss_req         (g_ctl_reg[`DN_KREQ_W-1:0]),
       .miss_port        (g_port),
       .miss_mtt         (g_miss_mtt),
+      .miss_alone       (g_alone),
       .miss_addr        (miss_addr),
       .miss_word        (miss_word),
-      .miss_slot        (g_key_index[SLOT_W-1:0]),
-      .miss_tag         (miss_tag),
-      .miss_set         (miss_set),
-      .miss_gen         (g_gen_reg),
+      .miss_id          (miss_id),
       .release_valid    (release_valid),
       .release_index    (g_ctl_reg[CTL_INDEX+:EW]),
       .inv_valid        (inv_mark),
@@ -792,21 +756,19 @@ module dn_key (
       .mtt_install_valid(mtt_install_valid),
       .mtt_install_set  (mtt_install_set),
       .mtt_install_tag  (mtt_install_tag),
-      .mtt_install_slot (mtt_install_slot),
-      .mtt_install_gen  (mtt_install_gen),
       .mtt_install_data (mtt_install_data)
   );
 
   // ==========================================================================
   // Key invalidate command
   // ==========================================================================
-  // New lookups are held for the two cycles of the generation update, so
-  // every lookup accepted after the command completes misses the old entry
-  // and every translation line filled under the old generation.
+  // New lookups are held while the command marks the reads in flight and then
+  // clears the key entry and every translation line, so every lookup
+  // accepted after the command completes reads the host tables again.
   wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
   wire [            31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
 
-  assign inv_mark = inv_read;
+  assign inv_mark = (inv_state_reg == INV_MARK);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -825,12 +787,12 @@ module dn_key (
               cmd_done   <= 1'b1;
               cmd_status <= `DN_CMDS_BAD_ARG;
             end else begin
-              inv_state_reg <= INV_READ;
+              inv_state_reg <= INV_MARK;
             end
           end
         end
-        INV_READ: begin
-          inv_state_reg <= INV_WRITE;
+        INV_MARK: begin
+          inv_state_reg <= INV_CLEAR;
         end
         default: begin
           inv_state_reg <= INV_IDLE;

@@ -20,6 +20,7 @@ module dn_key_miss #(
     output wire                  replay_has_mpt,
     output wire                  replay_has_mtt,
     output wire                  replay_err,
+    output wire                  replay_own,
 
     // forwarded fill data
     input  wire [       EW-1:0] fwd_mpt_index,
@@ -27,20 +28,18 @@ module dn_key_miss #(
     input  wire [       EW-1:0] fwd_mtt_index,
     output wire [         63:0] fwd_mtt_data,
 
-    // miss from the last stage: a new request or a replay that missed again
-    output wire                  miss_room,
-    input  wire                  miss_valid,
-    input  wire                  miss_replay,
-    input  wire [        EW-1:0] miss_index,
-    input  wire [`DN_KREQ_W-1:0] miss_req,
-    input  wire [           1:0] miss_port,
-    input  wire                  miss_mtt,
-    input  wire [          63:0] miss_addr,
-    input  wire [           3:0] miss_word,
-    input  wire [          10:0] miss_slot,
-    input  wire [          19:0] miss_tag,
-    input  wire [           7:0] miss_set,
-    input  wire [           7:0] miss_gen,
+    // miss from the last stage, a new request or a replay that missed again
+    output wire                        miss_room,
+    input  wire                        miss_valid,
+    input  wire                        miss_replay,
+    input  wire [              EW-1:0] miss_index,
+    input  wire [      `DN_KREQ_W-1:0] miss_req,
+    input  wire [                 1:0] miss_port,
+    input  wire                        miss_mtt,
+    input  wire                        miss_alone,
+    input  wire [                63:0] miss_addr,
+    input  wire [                 3:0] miss_word,
+    input  wire [`DN_KEY_FILL_ID_W-1:0] miss_id,
 
     // request answered
     input wire          release_valid,
@@ -61,16 +60,14 @@ module dn_key_miss #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // cache installs, one cycle after the fill
-    output reg                  mpt_install_valid,
-    output reg [          10:0] mpt_install_slot,
-    output reg [          12:0] mpt_install_tag,
-    output reg [ `DN_MPT_W-1:0] mpt_install_data,
-    output reg                  mtt_install_valid,
-    output reg [           7:0] mtt_install_set,
-    output reg [          19:0] mtt_install_tag,
-    output reg [          10:0] mtt_install_slot,
-    output reg [           7:0] mtt_install_gen,
-    output reg [`DN_DATA_W-1:0] mtt_install_data
+    output reg                        mpt_install_valid,
+    output reg [`DN_KEY_SLOT_W-1:0]   mpt_install_slot,
+    output reg [`DN_KEY_MPT_TAG_W-1:0] mpt_install_tag,
+    output reg [      `DN_MPT_W-1:0]  mpt_install_data,
+    output reg                        mtt_install_valid,
+    output reg [ `DN_KEY_SET_W-1:0]   mtt_install_set,
+    output reg [`DN_KEY_LINE_TAG_W-1:0] mtt_install_tag,
+    output reg [     `DN_DATA_W-1:0]  mtt_install_data
 );
 
   function integer clog2;
@@ -92,6 +89,7 @@ module dn_key_miss #(
   localparam [1:0] ST_PIPE = 2'd3;
 
   localparam [2:0] ONE_BEAT = 3'd1;
+  localparam ID_W = `DN_KEY_FILL_ID_W;
 
   reg     [           1:0] state_reg     [0:ENTRIES-1];
   reg     [`DN_KREQ_W-1:0] req_reg       [0:ENTRIES-1];
@@ -99,30 +97,53 @@ module dn_key_miss #(
   reg                      has_mpt_reg   [0:ENTRIES-1];
   reg                      has_mtt_reg   [0:ENTRIES-1];
   reg                      err_reg       [0:ENTRIES-1];
+  reg                      issuer_reg    [0:ENTRIES-1];
+  reg     [        EW-1:0] owner_reg     [0:ENTRIES-1];
   reg                      no_install_reg[0:ENTRIES-1];
   reg                      kind_mtt_reg  [0:ENTRIES-1];
   reg     [           3:0] word_reg      [0:ENTRIES-1];
-  reg     [          10:0] slot_reg      [0:ENTRIES-1];
-  reg     [          19:0] tag_reg       [0:ENTRIES-1];
-  reg     [           7:0] set_reg       [0:ENTRIES-1];
-  reg     [           7:0] gen_reg       [0:ENTRIES-1];
+  reg     [      ID_W-1:0] id_reg        [0:ENTRIES-1];
   reg     [ `DN_MPT_W-1:0] mpt_data_reg  [0:ENTRIES-1];
   reg     [          63:0] mtt_data_reg  [0:ENTRIES-1];
 
   // ==========================================================================
-  // Free entry and replay selection
+  // Fill decode
+  // ==========================================================================
+  // the user field holds the number of the entry that issued the read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          23:0] fill_user = s_keyrd_rsp_data[`DN_RDDAT_USER];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        EW-1:0] fill_index = fill_user[EW-1:0];
+  wire                  fill_err = s_keyrd_rsp_data[`DN_RDDAT_ERR];
+  wire [`DN_DATA_W-1:0] fill_beat = s_keyrd_rsp_data[`DN_RDDAT_DATA];
+  wire                  fill_mtt = kind_mtt_reg[fill_index];
+  // every waiter on a key fill wants the same entry, so the issuer's word serves all
+  wire [           1:0] fill_mpt_word = word_reg[fill_index][1:0];
+  wire [ `DN_MPT_W-1:0] fill_mpt = fill_beat[fill_mpt_word*`DN_MPT_W+:`DN_MPT_W];
+  wire                  fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
+
+  // ==========================================================================
+  // Free entry, replay selection and merge
   // ==========================================================================
   reg                      free_found;
   reg     [        EW-1:0] free_index;
   reg                      ready_found;
   reg     [        EW-1:0] ready_index;
+  reg                      merge_found;
+  reg     [        EW-1:0] merge_index;
+  reg     [   ENTRIES-1:0] wake;
   integer                  i;
 
+  // A miss joins a read already in flight for the same key entry or the same
+  // translation line. A read that lands in this cycle or was read before an
+  // invalidate is not joined, so the miss issues a read of its own.
   always @* begin
     free_found  = 1'b0;
     free_index  = {EW{1'b0}};
     ready_found = 1'b0;
     ready_index = {EW{1'b0}};
+    merge_found = 1'b0;
+    merge_index = {EW{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (state_reg[i] == ST_FREE) begin
         free_found = 1'b1;
@@ -132,6 +153,18 @@ module dn_key_miss #(
         ready_found = 1'b1;
         ready_index = i[EW-1:0];
       end
+      if (!miss_alone && state_reg[i] == ST_WAIT && issuer_reg[i] && !no_install_reg[i] &&
+          kind_mtt_reg[i] == miss_mtt && id_reg[i] == miss_id &&
+          !(s_keyrd_rsp_valid && fill_index == i[EW-1:0])) begin
+        merge_found = 1'b1;
+        merge_index = i[EW-1:0];
+      end
+    end
+  end
+
+  always @* begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      wake[i] = s_keyrd_rsp_valid && state_reg[i] == ST_WAIT && owner_reg[i] == fill_index;
     end
   end
 
@@ -143,27 +176,13 @@ module dn_key_miss #(
   assign replay_has_mpt = has_mpt_reg[ready_index];
   assign replay_has_mtt = has_mtt_reg[ready_index];
   assign replay_err     = err_reg[ready_index];
+  assign replay_own     = issuer_reg[ready_index];
 
   assign fwd_mpt_data   = mpt_data_reg[fwd_mpt_index];
   assign fwd_mtt_data   = mtt_data_reg[fwd_mtt_index];
 
-  // ==========================================================================
-  // Fill decode
-  // ==========================================================================
-  // the user field holds the entry number
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [          23:0] fill_user = s_keyrd_rsp_data[`DN_RDDAT_USER];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [        EW-1:0] fill_index = fill_user[EW-1:0];
-  wire                  fill_err = s_keyrd_rsp_data[`DN_RDDAT_ERR];
-  wire [`DN_DATA_W-1:0] fill_beat = s_keyrd_rsp_data[`DN_RDDAT_DATA];
-  wire                  fill_mtt = kind_mtt_reg[fill_index];
-  wire [           3:0] fill_word = word_reg[fill_index];
-  wire [ `DN_MPT_W-1:0] fill_mpt = fill_beat[fill_word[1:0]*`DN_MPT_W+:`DN_MPT_W];
-  wire [          63:0] fill_mtt_word = fill_beat[fill_word*64+:64];
-  wire                  fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
-
-  wire [        EW-1:0] alloc_index = miss_replay ? miss_index : free_index;
+  wire [EW-1:0] alloc_index = miss_replay ? miss_index : free_index;
+  wire          read_issue = miss_valid & ~merge_found;
 
   // ==========================================================================
   // Entry updates
@@ -183,49 +202,54 @@ module dn_key_miss #(
       if (release_valid) begin
         state_reg[release_index] <= ST_FREE;
       end
-      if (s_keyrd_rsp_valid) begin
-        state_reg[fill_index] <= ST_READY;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (wake[i]) begin
+          state_reg[i] <= ST_READY;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (miss_valid) begin
-      req_reg[alloc_index]      <= miss_req;
-      port_reg[alloc_index]     <= miss_port;
-      kind_mtt_reg[alloc_index] <= miss_mtt;
-      word_reg[alloc_index]     <= miss_word;
-      slot_reg[alloc_index]     <= miss_slot;
-      tag_reg[alloc_index]      <= miss_tag;
-      set_reg[alloc_index]      <= miss_set;
-      gen_reg[alloc_index]      <= miss_gen;
-      err_reg[alloc_index]      <= 1'b0;
+      req_reg[alloc_index]        <= miss_req;
+      port_reg[alloc_index]       <= miss_port;
+      kind_mtt_reg[alloc_index]   <= miss_mtt;
+      word_reg[alloc_index]       <= miss_word;
+      id_reg[alloc_index]         <= miss_id;
+      err_reg[alloc_index]        <= 1'b0;
+      issuer_reg[alloc_index]     <= ~merge_found;
+      owner_reg[alloc_index]      <= merge_found ? merge_index : alloc_index;
+      no_install_reg[alloc_index] <= 1'b0;
       if (!miss_replay) begin
-        has_mpt_reg[alloc_index]    <= 1'b0;
-        has_mtt_reg[alloc_index]    <= 1'b0;
-        no_install_reg[alloc_index] <= 1'b0;
+        has_mpt_reg[alloc_index] <= 1'b0;
+        has_mtt_reg[alloc_index] <= 1'b0;
       end
     end
 
-    // An invalidate marks the entries of its key, so a fill that was read
-    // before it is answered to its own request but never installed.
+    // A translation line may hold entries of any key, so an invalidate bars
+    // every translation read in flight from the cache, and the key reads of
+    // its own key. Their waiters are still answered from the data.
     if (inv_valid) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (state_reg[i] != ST_FREE && req_reg[i][`DN_KEY_INDEX] == inv_key_index) begin
+        if (state_reg[i] != ST_FREE &&
+            (kind_mtt_reg[i] || id_reg[i][23:0] == inv_key_index)) begin
           no_install_reg[i] <= 1'b1;
         end
       end
     end
 
-    if (s_keyrd_rsp_valid) begin
-      if (fill_err) begin
-        err_reg[fill_index] <= 1'b1;
-      end else if (fill_mtt) begin
-        has_mtt_reg[fill_index]  <= 1'b1;
-        mtt_data_reg[fill_index] <= fill_mtt_word;
-      end else begin
-        has_mpt_reg[fill_index]  <= 1'b1;
-        mpt_data_reg[fill_index] <= fill_mpt;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (wake[i]) begin
+        if (fill_err) begin
+          err_reg[i] <= 1'b1;
+        end else if (kind_mtt_reg[i]) begin
+          has_mtt_reg[i]  <= 1'b1;
+          mtt_data_reg[i] <= fill_beat[word_reg[i]*64+:64];
+        end else begin
+          has_mpt_reg[i]  <= 1'b1;
+          mpt_data_reg[i] <= fill_mpt;
+        end
       end
     end
   end
@@ -233,6 +257,8 @@ module dn_key_miss #(
   // ==========================================================================
   // Cache installs
   // ==========================================================================
+  wire [ID_W-1:0] fill_id = id_reg[fill_index];
+
   always @(posedge clk) begin
     if (rst) begin
       mpt_install_valid <= 1'b0;
@@ -245,13 +271,11 @@ module dn_key_miss #(
 
   always @(posedge clk) begin
     if (s_keyrd_rsp_valid) begin
-      mpt_install_slot <= slot_reg[fill_index];
-      mpt_install_tag  <= tag_reg[fill_index][12:0];
+      mpt_install_slot <= fill_id[0+:`DN_KEY_SLOT_W];
+      mpt_install_tag  <= fill_id[`DN_KEY_SLOT_W+:`DN_KEY_MPT_TAG_W];
       mpt_install_data <= fill_mpt;
-      mtt_install_set  <= set_reg[fill_index];
-      mtt_install_tag  <= tag_reg[fill_index];
-      mtt_install_slot <= slot_reg[fill_index];
-      mtt_install_gen  <= gen_reg[fill_index];
+      mtt_install_set  <= fill_id[0+:`DN_KEY_SET_W];
+      mtt_install_tag  <= fill_id[`DN_KEY_SET_W+:`DN_KEY_LINE_TAG_W];
       mtt_install_data <= fill_beat;
     end
   end
@@ -259,8 +283,8 @@ module dn_key_miss #(
   // ==========================================================================
   // Host read queue
   // ==========================================================================
-  // Each entry has at most one read queued or in flight, so the queue never
-  // fills and needs no back-pressure toward the pipeline.
+  // Each entry issues at most one read, so the queue never fills and needs no
+  // back-pressure toward the pipeline.
   reg [`DN_RDREQ_W-1:0] read_request;
   wire [23:0] read_user = {{(24 - EW) {1'b0}}, alloc_index};
 
@@ -277,7 +301,7 @@ module dn_key_miss #(
   ) u_read_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(miss_valid),
+      .s_valid(read_issue),
       // room is implied by the entry count
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */

@@ -15,6 +15,9 @@ module tb;
   localparam logic [63:0] MTT_BASE = 64'h0000_0020_0000_0000;
   localparam int PORTS = 3;
   localparam int TIMEOUT = 400000;
+  // miss table size and hit latency from accept to answer, as documented
+  localparam int MISS_ENTRIES = 8;
+  localparam int HIT_LATENCY = 7;
 
   // ==========================================================================
   // Clock, reset and design
@@ -192,10 +195,13 @@ module tb;
   // ==========================================================================
   // Host read responder with latency, reordering and slow lines
   // ==========================================================================
+  // the beat is taken when the read is accepted, as a host would
   typedef struct {
-    logic [63:0] addr;
-    logic [23:0] user;
-    longint      due;
+    logic [63:0]   addr;
+    logic [23:0]   user;
+    longint        due;
+    logic [1023:0] beat;
+    bit            err;
   } fill_t;
 
   fill_t  fills               [$];
@@ -206,6 +212,9 @@ module tb;
   int     latency_high = 40;
   longint slow_line = -1;
   int     fill_count = 0;
+  // held reads stay queued until released, and are then answered newest first
+  bit     host_hold = 0;
+  bit     host_newest_first = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -221,6 +230,8 @@ module tb;
         f.addr = keyrd_data[`DN_RDREQ_ADDR];
         f.user = keyrd_data[`DN_RDREQ_USER];
         f.due  = cycle + host_rand.range(latency_low, latency_high);
+        f.beat = host_beat(f.addr);
+        f.err  = host_error.exists(longint'(f.addr));
         if (longint'(f.addr) == slow_line) f.due = cycle + 600;
         fills.push_back(f);
         fill_count++;
@@ -230,12 +241,13 @@ module tb;
         for (int i = 0; i < fills.size(); i++) begin
           if (fills[i].due <= cycle) due_list.push_back(i);
         end
-        if (due_list.size() != 0) begin
-          automatic int pick = due_list[host_rand.below(due_list.size())];
+        if (due_list.size() != 0 && !host_hold) begin
+          automatic int pick = host_newest_first ? due_list[$] :
+                                                   due_list[host_rand.below(due_list.size())];
           automatic logic [`DN_RDDAT_W-1:0] d = '0;
-          d[`DN_RDDAT_DATA] = host_beat(fills[pick].addr);
+          d[`DN_RDDAT_DATA] = fills[pick].beat;
           d[`DN_RDDAT_LAST] = 1'b1;
-          d[`DN_RDDAT_ERR]  = host_error.exists(longint'(fills[pick].addr));
+          d[`DN_RDDAT_ERR]  = fills[pick].err;
           d[`DN_RDDAT_USER] = fills[pick].user;
           keyrd_rsp_valid <= 1'b1;
           keyrd_rsp_data  <= d;
@@ -252,6 +264,7 @@ module tb;
     logic [`DN_KREQ_W-1:0] req;
     answer_t               want;
     longint                sent;
+    int                    serial;
   } open_t;
 
   logic   [`DN_KREQ_W-1:0] send_queue             [PORTS] [$];
@@ -265,6 +278,14 @@ module tb;
   int                      status_seen            [    8];
   longint                  answer_cycle           [PORTS] [int];
   bit                      keep_answer_cycles = 0;
+  int                      serial = 0;
+
+  // per-request figures kept while a measurement runs
+  bit                      measuring = 0;
+  longint                  accept_log             [$];
+  int                      answer_log             [$];
+  int                      latency_max = 0;
+  int                      latency_count = 0;
 
   task automatic fail(string text);
     errors++;
@@ -296,7 +317,9 @@ module tb;
           o.req = req_data[p];
           o.want = predict(req_data[p]);
           o.sent = cycle;
+          o.serial = serial++;
           open_list[p][int'(req_data[p][`DN_KREQ_TAG])] = o;
+          if (measuring) accept_log.push_back(cycle);
           req_valid[p] <= 1'b0;
         end
         if ((!req_valid[p] || req_ready[p]) && send_queue[p].size() != 0 && !port_rand.percent(
@@ -319,7 +342,18 @@ module tb;
             answers++;
             status_seen[got]++;
             if (keep_answer_cycles) answer_cycle[p][tag] = cycle;
+            if (measuring) begin
+              answer_log.push_back(o.serial);
+              latency_max = int'(cycle - o.sent) > latency_max ? int'(cycle - o.sent) :
+                                                                 latency_max;
+              latency_count++;
+            end
             if (got == `DN_KS_RETRY) begin
+              // the table holds one open request per entry, and this one too
+              if (accepted_open() < MISS_ENTRIES + 1) begin
+                fail($sformatf("port %0d tag %0d: retry with %0d requests open", p, tag,
+                               accepted_open()));
+              end
               retries++;
               send_queue[p].push_back(o.req);
             end else if (got != o.want.status) begin
@@ -351,6 +385,12 @@ module tb;
       end
     end
   end
+
+  function automatic int accepted_open();
+    int total = 0;
+    for (int p = 0; p < PORTS; p++) total += open_list[p].size();
+    return total;
+  endfunction
 
   function automatic int open_total();
     int total = 0;
@@ -454,6 +494,22 @@ module tb;
     host_error[longint'((MPT_BASE+64'd304*32)&~64'd127)] = 1'b1;
     // region across a 4 GB boundary, so the offset borrows between halves
     make_region(305, 8'h99, 8'h8f, 0, 64'h0000_0a00_ffff_f000, 64'h4000, 32'd2600, PD_A);
+    // cold keys for the held-miss cases, each in a translation line of its own
+    for (int i = 0; i < MISS_ENTRIES + 1; i++) begin
+      make_region(7000 + i, 8'(8'h30 + i), 8'h8f, 0,
+                  64'h0000_0900_0000_0000 + (64'(i) << 32), 64'h4000, 32'(6100 + 16 * i), PD_A);
+    end
+    // two regions whose translation entries share line 375
+    make_region(7100, 8'h5a, 8'h8f, 0, 64'h0000_0a10_0000_0000, 64'h8000, 32'd6000, PD_A);
+    make_region(7101, 8'h5b, 8'h8f, 0, 64'h0000_0a20_0000_0000, 64'h8000, 32'd6008, PD_A);
+    // region for the merge case, 16 pages in line 400
+    make_region(7300, 8'h6c, 8'h8f, 0, 64'h0000_0a30_0000_0000, 64'h1_0000, 32'd6400, PD_A);
+    // region whose line 412 is cached before a neighbour is written into it
+    make_region(7500, 8'h8e, 8'h8f, 0, 64'h0000_0a50_0000_0000, 64'h4000, 32'd6600, PD_A);
+    // region at the end of line 413, whose start is written later
+    make_region(7503, 8'ha0, 8'h8f, 0, 64'h0000_0a80_0000_0000, 64'h4000, 32'd6620, PD_A);
+    // region of 256 pages spread over sets 0 to 15
+    make_region(7200, 8'h7d, 8'h8f, 0, 64'h0000_0a40_0000_0000, 64'h10_0000, 32'd8192, PD_A);
     // keys sharing translation lines and key slots
     for (int i = 0; i < 24; i++) begin
       make_region(1000 + i * 2048 * (i % 3) + i, 8'(i * 7 + 1), 8'h8f, i % 4 == 3,
@@ -585,6 +641,210 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Hits under misses, merging, sharing and fills under load
+  // ==========================================================================
+  function automatic logic [`DN_KREQ_W-1:0] page_req(int index, int page, int offset);
+    mpt_t m = host_mpt[index];
+    logic [63:0] va = m.base + 64'(page) * 64'h1000 + 64'(offset);
+    return make_req({index[23:0], m.tag}, va, 32'd64, 4'h1, m.pd, 0);
+  endfunction
+
+  task automatic wait_open(int left);
+    int waited = 0;
+    while (open_total() > left) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf("wait for %0d open timed out with %0d", left, open_total()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic start_measure();
+    accept_log.delete();
+    answer_log.delete();
+    latency_max   = 0;
+    latency_count = 0;
+    measuring     = 1;
+  endtask
+
+  // Eight misses are held in the host while 120 hits stream in on all three
+  // ports. Every hit must be answered at the documented latency and the
+  // hits must be taken one a cycle. A ninth miss is then told to retry, and
+  // the eight are answered newest first once the host lets them go.
+  task automatic hits_under_misses();
+    int first_serial;
+    int retries_then;
+    int inversions = 0;
+    int hit_answers;
+    longint span;
+    drain();
+    for (int page = 0; page < 48; page++) begin
+      push(page % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(page) * 64'h1000,
+                                  32'd8, 4'h1, PD_A, 0));
+    end
+    drain();
+    ready_chance = 100;
+    gap_chance   = 0;
+    host_hold    = 1;
+    first_serial = serial;
+    retries_then = retries;
+    for (int i = 0; i < MISS_ENTRIES; i++) push(i % PORTS, page_req(7000 + i, i % 4, 16));
+    wait_open(MISS_ENTRIES);
+    repeat (20) @(posedge clk);
+    if (accepted_open() != MISS_ENTRIES || retries != retries_then) begin
+      fail($sformatf("%0d of %0d held misses open, %0d retries", accepted_open(), MISS_ENTRIES,
+                     retries - retries_then));
+    end
+
+    // hits with the table full
+    start_measure();
+    for (int i = 0; i < 120; i++) begin
+      push(i % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
+                               32'd8, 4'h1, PD_A, 0));
+    end
+    wait_open(MISS_ENTRIES);
+    measuring = 0;
+    hit_answers = latency_count;
+    span = accept_log[$] - accept_log[0] + 1;
+    $display("hits_under_misses: %0d hits over %0d cycles, latency at most %0d", hit_answers,
+             span, latency_max);
+    if (hit_answers != 120) fail($sformatf("%0d of 120 hits answered under misses", hit_answers));
+    if (latency_max > HIT_LATENCY) begin
+      fail($sformatf("hit latency %0d under misses, documented %0d", latency_max, HIT_LATENCY));
+    end
+    if (span != 120) fail($sformatf("120 hits took %0d cycles to accept", span));
+
+    // a further miss finds the table full
+    retries_then = retries;
+    push(0, page_req(7000 + MISS_ENTRIES, 0, 16));
+    repeat (40) @(posedge clk);
+    if (retries == retries_then) fail("a miss with a full table was not told to retry");
+
+    // the held misses land newest first and are answered out of order
+    start_measure();
+    host_newest_first = 1;
+    host_hold         = 0;
+    drain();
+    measuring         = 0;
+    host_newest_first = 0;
+    for (int i = 0; i < answer_log.size(); i++) begin
+      for (int j = i + 1; j < answer_log.size(); j++) begin
+        if (answer_log[i] < first_serial + MISS_ENTRIES &&
+            answer_log[j] < first_serial + MISS_ENTRIES && answer_log[i] > answer_log[j]) begin
+          inversions++;
+        end
+      end
+    end
+    $display("hits_under_misses: held misses answered with %0d order inversions", inversions);
+    if (inversions == 0) fail("eight held misses were answered in request order");
+    ready_chance = 80;
+    gap_chance   = 30;
+  endtask
+
+  // Four misses on one cold key and one translation line share one key read
+  // and one line read.
+  task automatic merged_misses();
+    int reads_then;
+    drain();
+    latency_low  = 30;
+    latency_high = 30;
+    reads_then   = fill_count;
+    for (int i = 0; i < 4; i++) push(i % PORTS, page_req(7300, i, 8 * i));
+    drain();
+    $display("merged_misses: %0d host reads for four misses", fill_count - reads_then);
+    if (fill_count - reads_then != 2) begin
+      fail($sformatf("four misses on one key and line made %0d host reads, want 2",
+                     fill_count - reads_then));
+    end
+    latency_low  = 4;
+    latency_high = 40;
+  endtask
+
+  // Keys 7100 and 7101 are in different key slots and their translation
+  // entries share one line. Once both keys are cached, lookups that alternate
+  // between them make no host read.
+  task automatic shared_line();
+    int reads_then;
+    drain();
+    push(0, page_req(7100, 0, 0));
+    drain();
+    reads_then = fill_count;
+    push(1, page_req(7101, 7, 0));
+    drain();
+    if (fill_count - reads_then != 1) begin
+      fail($sformatf("first lookup of the second region made %0d host reads, want 1",
+                     fill_count - reads_then));
+    end
+    reads_then = fill_count;
+    for (int i = 0; i < 64; i++) begin
+      push(i % PORTS, page_req(i % 2 ? 7101 : 7100, (i * 5) % 8, i * 24));
+    end
+    drain();
+    $display("shared_line: %0d host reads over 64 alternating lookups", fill_count - reads_then);
+    if (fill_count != reads_then) begin
+      fail($sformatf("regions sharing a line made %0d host reads", fill_count - reads_then));
+    end
+  endtask
+
+  // Eight translation fills land on consecutive cycles while hits keep the
+  // line RAM read every cycle. Each line must be installed, so a second
+  // lookup of every line makes no host read.
+  task automatic fills_under_hits();
+    int reads_then;
+    drain();
+    push(0, page_req(7200, 0, 0));
+    drain();
+    ready_chance = 100;
+    host_hold    = 1;
+    for (int i = 1; i <= MISS_ENTRIES; i++) push(i % PORTS, page_req(7200, 16 * i, 0));
+    wait_open(MISS_ENTRIES);
+    repeat (20) @(posedge clk);
+    gap_chance = 0;
+    for (int i = 0; i < 150; i++) begin
+      push(i % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
+                               32'd8, 4'h1, PD_A, 0));
+    end
+    repeat (10) @(posedge clk);
+    host_hold = 0;
+    drain();
+    gap_chance = 30;
+    reads_then = fill_count;
+    for (int i = 1; i <= MISS_ENTRIES; i++) push(i % PORTS, page_req(7200, 16 * i + 1, 8));
+    drain();
+    $display("fills_under_hits: %0d host reads for the eight lines filled under hits",
+             fill_count - reads_then);
+    if (fill_count != reads_then) begin
+      fail($sformatf("%0d of eight lines filled under hits were lost", fill_count - reads_then));
+    end
+    ready_chance = 80;
+  endtask
+
+  // A region written into a translation line that is already cached, with no
+  // invalidate, is seen at its first lookup. So is one whose line is still
+  // being read from before the region was written.
+  task automatic late_region();
+    drain();
+    push(0, page_req(7500, 0, 0));
+    drain();
+    make_region(7501, 8'h9f, 8'h8f, 0, 64'h0000_0a60_0000_0000, 64'h4000, 32'd6604, PD_A);
+    push(1, page_req(7501, 0, 0));
+    drain();
+
+    push(0, page_req(7503, 0, 0));
+    drain();
+    command(`DN_CMD_KEY_INVALIDATE, 32'd7500, `DN_CMDS_OK);
+    slow_line = longint'(MTT_BASE + 64'd413 * 128);
+    push(0, page_req(7503, 1, 0));
+    repeat (60) @(posedge clk);
+    make_region(7502, 8'h11, 8'h8f, 0, 64'h0000_0a70_0000_0000, 64'h4000, 32'd6608, PD_A);
+    push(1, page_req(7502, 0, 0));
+    drain();
+    slow_line = -1;
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
   dn_rand draw = new(1);
@@ -685,6 +945,11 @@ module tb;
     miss_does_not_block();
     full_table();
     invalidate_checks();
+    hits_under_misses();
+    merged_misses();
+    shared_line();
+    fills_under_hits();
+    late_region();
 
     ready_chance = 50;
     gap_chance   = 50;
