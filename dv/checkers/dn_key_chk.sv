@@ -231,6 +231,6 @@ bind dn_key dn_key_chk chk (
     .a_take            (a_take),
     .fill_install      (u_miss.fill_install),
     .miss_room         (miss_room),
-    .read_issue        (u_miss.read_issue),
+    .read_issue        (u_miss.read_valid_reg),
     .read_queue_room   (u_miss.u_read_queue.s_ready)
 );

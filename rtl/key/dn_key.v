@@ -86,8 +86,15 @@ module dn_key (
   localparam CTL_OWN = CTL_HAS_MPT + 3;
   localparam CTL_W = CTL_OWN + 1;
 
-  wire [      63:0] mpt_base = cfg[`DN_CFG_MPT_BASE];
-  wire [      63:0] mtt_base = cfg[`DN_CFG_MTT_BASE];
+  // The table bases change only by register write, so they are taken into
+  // flops here and the fill address adders start from a register.
+  reg  [      63:0] mpt_base_reg;
+  reg  [      63:0] mtt_base_reg;
+
+  always @(posedge clk) begin
+    mpt_base_reg <= cfg[`DN_CFG_MPT_BASE];
+    mtt_base_reg <= cfg[`DN_CFG_MTT_BASE];
+  end
 
   // ==========================================================================
   // Initialization
@@ -148,11 +155,13 @@ module dn_key (
   wire               accept_enable = ~rst & init_done_reg & (inv_state_reg == INV_IDLE) &
                                      ~mpt_install_valid & ~freeze;
 
-  wire        [ 3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid} &
-                                   {4{accept_enable}};
+  // The arbiter sees every request and only its grant is gated, so the
+  // request select does not wait for reset and the holds to settle.
+  wire [3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid};
   wire [3:0] arb_grant;
   wire [1:0] arb_index;
-  wire a_take;
+  wire       arb_valid;
+  wire       a_take = arb_valid & accept_enable;
 
   dn_rr_arb #(
       .N(4)
@@ -163,13 +172,13 @@ module dn_key (
       .advance    (a_take),
       .grant      (arb_grant),
       .grant_index(arb_index),
-      .grant_valid(a_take)
+      .grant_valid(arb_valid)
   );
 
-  assign replay_take  = arb_grant[0];
-  assign s_skey_ready = arb_grant[1];
-  assign s_pkey_ready = arb_grant[2];
-  assign s_lkey_ready = arb_grant[3];
+  assign replay_take  = arb_grant[0] & accept_enable;
+  assign s_skey_ready = arb_grant[1] & accept_enable;
+  assign s_pkey_ready = arb_grant[2] & accept_enable;
+  assign s_lkey_ready = arb_grant[3] & accept_enable;
 
   reg [CTL_W-1:0] a_ctl;
 
@@ -550,8 +559,8 @@ module dn_key (
 
   // key entry at MPT base + 32 index, translation line at MTT base + 8 entry,
   // both read as the 128-byte beat that holds them
-  wire [63:0] f_mpt_addr = mpt_base + {35'd0, f_key_index, 5'd0};
-  wire [63:0] f_mtt_addr = mtt_base + {29'd0, f_entry_reg[31:4], 7'd0};
+  wire [63:0] f_mpt_addr = mpt_base_reg + {35'd0, f_key_index, 5'd0};
+  wire [63:0] f_mtt_addr = mtt_base_reg + {29'd0, f_entry_reg[31:4], 7'd0};
 
   // ==========================================================================
   // Stage G: answer or miss

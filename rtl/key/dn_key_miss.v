@@ -135,8 +135,9 @@ module dn_key_miss #(
   integer                  i;
 
   // A miss joins a read already in flight for the same key entry or the same
-  // translation line. A read that lands in this cycle or was read before an
-  // invalidate is not joined, so the miss issues a read of its own.
+  // translation line. It issues a read of its own instead when that read lands
+  // in this cycle, when it was made before an invalidate, or when the miss is
+  // a second look at an invalid translation word.
   always @* begin
     free_found  = 1'b0;
     free_index  = {EW{1'b0}};
@@ -284,15 +285,24 @@ module dn_key_miss #(
   // Host read queue
   // ==========================================================================
   // Each entry issues at most one read, so the queue never fills and needs no
-  // back-pressure toward the pipeline.
-  reg [`DN_RDREQ_W-1:0] read_request;
-  wire [23:0] read_user = {{(24 - EW) {1'b0}}, alloc_index};
+  // back-pressure toward the pipeline. The request is registered before the
+  // queue because the merge decision depends on the fill arriving that cycle.
+  reg                   read_valid_reg;
+  reg [`DN_RDREQ_W-1:0] read_request_reg;
 
-  always @* begin
-    read_request                  = {`DN_RDREQ_W{1'b0}};
-    read_request[`DN_RDREQ_ADDR]  = miss_addr;
-    read_request[`DN_RDREQ_BEATS] = ONE_BEAT;
-    read_request[`DN_RDREQ_USER]  = read_user;
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= read_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_request_reg                  <= {`DN_RDREQ_W{1'b0}};
+    read_request_reg[`DN_RDREQ_ADDR]  <= miss_addr;
+    read_request_reg[`DN_RDREQ_BEATS] <= ONE_BEAT;
+    read_request_reg[`DN_RDREQ_USER]  <= {{(24 - EW) {1'b0}}, alloc_index};
   end
 
   dn_fifo #(
@@ -301,14 +311,14 @@ module dn_key_miss #(
   ) u_read_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(read_issue),
+      .s_valid(read_valid_reg),
       // room is implied by the entry count
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (read_request),
+      .s_data (read_request_reg),
       .m_valid(m_keyrd_valid),
       .m_ready(m_keyrd_ready),
       .m_data (m_keyrd_data),

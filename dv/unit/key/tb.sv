@@ -844,6 +844,28 @@ module tb;
     slow_line = -1;
   endtask
 
+  // A translation changed in the host and invalidated while a read of its line
+  // is held is seen by the lookups taken after the command, and the lookup
+  // that was waiting on the old read is answered from it.
+  task automatic invalidate_in_flight();
+    drain();
+    ready_chance = 100;
+    host_hold    = 1;
+    push(0, page_req(7200, 200, 0));
+    wait_open(1);
+    repeat (20) @(posedge clk);
+    host_mtt[8392] = 64'h0000_00cc_dddd_e001;
+    command(`DN_CMD_KEY_INVALIDATE, 32'd7200, `DN_CMDS_OK);
+    push(1, page_req(7200, 200, 8));
+    push(2, page_req(7200, 200, 16));
+    repeat (40) @(posedge clk);
+    host_hold = 0;
+    drain();
+    push(0, page_req(7200, 200, 24));
+    drain();
+    ready_chance = 80;
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -950,6 +972,7 @@ module tb;
     shared_line();
     fills_under_hits();
     late_region();
+    invalidate_in_flight();
 
     ready_chance = 50;
     gap_chance   = 50;
