@@ -30,6 +30,8 @@ rtl/wqe/dn_wqe_fetch.v
 rtl/wqe/dn_wqe_queue.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
+rtl/key/dn_key_lines.v
+rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v

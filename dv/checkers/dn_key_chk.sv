@@ -30,7 +30,7 @@ module dn_key_chk (
     input wire [`DN_RDDAT_W-1:0] s_keyrd_rsp_data,
     input wire                   s_cmd_valid,
     input wire                   cmd_done,
-    input wire [            1:0] inv_state_reg,
+    input wire                   inv_busy,
     input wire                   e_read,
     input wire                   mpt_install_valid,
     input wire                   mtt_install_valid,
@@ -124,9 +124,9 @@ module dn_key_chk (
   assert property (@(posedge clk) disable iff (rst)
     answer_any && answer_status == `DN_KS_RETRY |-> !$past(miss_room));
 
-  // no lookup starts while an invalidate updates its generation
+  // no lookup starts while an invalidate marks and clears
   a_inv_quiet :
-  assert property (@(posedge clk) disable iff (rst) inv_state_reg != 2'd0 |-> !a_take);
+  assert property (@(posedge clk) disable iff (rst) inv_busy |-> !a_take);
 
   // ==========================================================================
   // Answers only for open requests, commands answered once
@@ -224,7 +224,7 @@ bind dn_key dn_key_chk chk (
     .s_keyrd_rsp_data  (s_keyrd_rsp_data),
     .s_cmd_valid       (s_cmd_valid),
     .cmd_done          (cmd_done),
-    .inv_state_reg     (inv_state_reg),
+    .inv_busy          (inv_busy),
     .e_read            (e_read),
     .mpt_install_valid (mpt_install_valid),
     .mtt_install_valid (mtt_install_valid),

@@ -43,12 +43,9 @@ module dn_key (
 
     // commands
     input  wire                 s_cmd_valid,
-    // the key command takes one argument
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_CMD_W-1:0] s_cmd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg                  cmd_done,
-    output reg  [          7:0] cmd_status
+    output wire                 cmd_done,
+    output wire [          7:0] cmd_status
 );
 
   // ==========================================================================
@@ -68,10 +65,6 @@ module dn_key (
   localparam [1:0] PORT_S = 2'd0;
   localparam [1:0] PORT_P = 2'd1;
   localparam [1:0] PORT_L = 2'd2;
-
-  localparam [1:0] INV_IDLE = 2'd0;
-  localparam [1:0] INV_MARK = 2'd1;
-  localparam [1:0] INV_CLEAR = 2'd2;
 
   localparam [21:0] PAGE_4K = 22'd4096;
   localparam [21:0] PAGE_2M = 22'd2097152;
@@ -134,7 +127,10 @@ module dn_key (
   reg [3:0] miss_word;
   reg [ID_W-1:0] miss_id;
   reg release_valid;
+  wire inv_busy;
   wire inv_mark;
+  wire inv_clear;
+  wire [23:0] inv_key_index;
   wire mpt_install_valid;
   wire [SLOT_W-1:0] mpt_install_slot;
   wire [MPT_TAG_W-1:0] mpt_install_tag;
@@ -143,16 +139,14 @@ module dn_key (
   wire [SET_W-1:0] mtt_install_set;
   wire [LINE_TAG_W-1:0] mtt_install_tag;
   wire [`DN_DATA_W-1:0] mtt_install_data;
-  reg [23:0] inv_key_reg;
 
   // ==========================================================================
   // Stage A: arbitration and key reads
   // ==========================================================================
   // A translation install takes the line RAM port from stage E, so stages A
   // to E hold for that cycle. Every fill is written in the cycle after it lands.
-  reg [1:0] inv_state_reg;
   wire freeze = mtt_install_valid;
-  wire               accept_enable = ~rst & init_done_reg & (inv_state_reg == INV_IDLE) &
+  wire               accept_enable = ~rst & init_done_reg & ~inv_busy &
                                      ~mpt_install_valid & ~freeze;
 
   // The arbiter sees every request and only its grant is gated, so the
@@ -220,8 +214,7 @@ module dn_key (
   // key entries, tag above the entry
   reg  [    SLOTS-1:0] mpt_valid_reg;
   wire [MPT_RAM_W-1:0] mpt_rdata;
-  wire [   SLOT_W-1:0] inv_slot = inv_key_reg[SLOT_W-1:0];
-  wire                 inv_clear = (inv_state_reg == INV_CLEAR);
+  wire [   SLOT_W-1:0] inv_slot = inv_key_index[SLOT_W-1:0];
 
   dn_ram_sp #(
       .DEPTH(SLOTS),
@@ -469,46 +462,27 @@ module dn_key (
                 ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
   // Lines are tagged by translation line number, so regions that share a
-  // line share its copy. An invalidate clears every line, since a line no
-  // longer names the keys that used it. The clear wins over an install in
-  // the same cycle, which may carry data read before the command.
-  reg [LINES-1:0] line_valid_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      line_valid_reg <= {LINES{1'b0}};
-    end else if (inv_clear) begin
-      line_valid_reg <= {LINES{1'b0}};
-    end else if (mtt_install_valid) begin
-      line_valid_reg[mtt_install_set] <= 1'b1;
-    end
-  end
-
+  // line share its copy. An invalidate clears every line, since a line does
+  // not record the keys that used it.
   wire [`DN_DATA_W-1:0] line_rdata;
   wire [LINE_TAG_W-1:0] line_tag_rdata;
+  wire                  line_valid;
 
-  dn_ram_sp #(
-      .DEPTH(LINES),
-      .WIDTH(`DN_DATA_W)
-  ) u_line_ram (
-      .clk  (clk),
-      .en   ((e_read | mtt_install_valid) & ~rst),
-      .we   (mtt_install_valid),
-      .addr (mtt_install_valid ? mtt_install_set : e_set),
-      .wdata(mtt_install_data),
-      .rdata(line_rdata)
-  );
-
-  dn_ram_sp #(
-      .DEPTH(LINES),
-      .WIDTH(LINE_TAG_W)
-  ) u_line_tag_ram (
-      .clk  (clk),
-      .en   ((e_read | mtt_install_valid) & ~rst),
-      .we   (mtt_install_valid),
-      .addr (mtt_install_valid ? mtt_install_set : e_set),
-      .wdata(mtt_install_tag),
-      .rdata(line_tag_rdata)
+  dn_key_lines #(
+      .LINES(LINES)
+  ) u_lines (
+      .clk            (clk),
+      .rst            (rst),
+      .read_valid     (e_read),
+      .read_set       (e_set),
+      .read_data      (line_rdata),
+      .read_tag       (line_tag_rdata),
+      .read_line_valid(line_valid),
+      .install_valid  (mtt_install_valid),
+      .install_set    (mtt_install_set),
+      .install_tag    (mtt_install_tag),
+      .install_data   (mtt_install_data),
+      .clear          (inv_clear)
   );
 
   // ==========================================================================
@@ -522,7 +496,6 @@ module dn_key (
   reg [     63:0] f_remaining_reg;
   reg [     31:0] f_entry_reg;
   reg             f_page_2m_reg;
-  reg             f_line_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -540,7 +513,6 @@ module dn_key (
     f_remaining_reg  <= e_remaining;
     f_entry_reg      <= e_entry_reg;
     f_page_2m_reg    <= e_page_2m_reg;
-    f_line_valid_reg <= line_valid_reg[e_set];
   end
 
   // the key index is read here
@@ -549,7 +521,7 @@ module dn_key (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] f_key_index = f_key[`DN_KEY_INDEX];
   wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] |
-                    (f_line_valid_reg & (line_tag_rdata == f_entry_reg[31:4+SET_W]));
+                    (line_valid & (line_tag_rdata == f_entry_reg[31:4+SET_W]));
 
   assign fwd_mtt_index = f_ctl_reg[CTL_INDEX+:EW];
 
@@ -752,7 +724,7 @@ module dn_key (
       .release_valid    (release_valid),
       .release_index    (g_ctl_reg[CTL_INDEX+:EW]),
       .inv_valid        (inv_mark),
-      .inv_key_index    (inv_key_reg),
+      .inv_key_index    (inv_key_index),
       .m_keyrd_valid    (m_keyrd_valid),
       .m_keyrd_ready    (m_keyrd_ready),
       .m_keyrd_data     (m_keyrd_data),
@@ -774,48 +746,17 @@ module dn_key (
   // New lookups are held while the command marks the reads in flight and then
   // clears the key entry and every translation line, so every lookup
   // accepted after the command completes reads the host tables again.
-  wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
-  wire [            31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
-
-  assign inv_mark = (inv_state_reg == INV_MARK);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      inv_state_reg <= INV_IDLE;
-      cmd_done      <= 1'b0;
-      cmd_status    <= `DN_CMDS_OK;
-    end else begin
-      cmd_done <= 1'b0;
-      case (inv_state_reg)
-        INV_IDLE: begin
-          if (s_cmd_valid) begin
-            if (cmd_op != `DN_CMD_KEY_INVALIDATE) begin
-              cmd_done   <= 1'b1;
-              cmd_status <= `DN_CMDS_OK;
-            end else if (cmd_arg0[31:24] != 8'd0) begin
-              cmd_done   <= 1'b1;
-              cmd_status <= `DN_CMDS_BAD_ARG;
-            end else begin
-              inv_state_reg <= INV_MARK;
-            end
-          end
-        end
-        INV_MARK: begin
-          inv_state_reg <= INV_CLEAR;
-        end
-        default: begin
-          inv_state_reg <= INV_IDLE;
-          cmd_done      <= 1'b1;
-          cmd_status    <= `DN_CMDS_OK;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_cmd_valid && inv_state_reg == INV_IDLE) begin
-      inv_key_reg <= cmd_arg0[23:0];
-    end
-  end
+  dn_key_cmd u_cmd (
+      .clk        (clk),
+      .rst        (rst),
+      .s_cmd_valid(s_cmd_valid),
+      .s_cmd_data (s_cmd_data),
+      .cmd_done   (cmd_done),
+      .cmd_status (cmd_status),
+      .busy       (inv_busy),
+      .mark       (inv_mark),
+      .clear      (inv_clear),
+      .key_index  (inv_key_index)
+  );
 
 endmodule
