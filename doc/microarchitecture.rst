@@ -307,8 +307,8 @@ figures that the unit test checks are listed in the following table.
 =====================================  ======================================
 Figure                                 Value
 =====================================  ======================================
-Hit latency, request taken to answer   7 cycles, plus 1 for each fill
-                                       installed meanwhile
+Hit latency, request taken to answer   7 cycles, plus 1 for each
+                                       translation fill installed meanwhile
 Lookups taken, all ports together      1 per cycle, less 1 cycle for each
                                        fill installed
 Miss table entries                     8
