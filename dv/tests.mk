@@ -120,6 +120,19 @@ resp_park.seeds             := 1
 resp_park.dut               := dn_resp
 resp_park.plusargs          := +park
 
+# The same testbench at line rate over 64 QPs and a 400-cycle host: 4 KB
+# WRITEs with a tenth of key checks answered after a host miss, and 4 KB
+# SENDs whose first packets read their receive WQEs from the host
+UNIT_TESTS                  += resp_line_rate
+resp_line_rate.seeds        := 1 2
+resp_line_rate.dut          := dn_resp
+resp_line_rate.plusargs     := +line_rate +key_miss_percent=10
+
+UNIT_TESTS                  += resp_line_rate_send
+resp_line_rate_send.seeds   := 1 2
+resp_line_rate_send.dut     := dn_resp
+resp_line_rate_send.plusargs := +line_rate +sends
+
 UNIT_TESTS                  += resp_no_atomic
 resp_no_atomic.seeds        := 1
 resp_no_atomic.dut          := dn_resp

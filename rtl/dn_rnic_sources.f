@@ -60,9 +60,11 @@ rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_release.v
 rtl/resp/dn_resp_ring.v
+rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_write.v
+rtl/resp/dn_resp_beats.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_engine.v
 rtl/rel/dn_rel_hold.v

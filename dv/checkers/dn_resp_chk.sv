@@ -35,7 +35,7 @@ module dn_resp_chk (
     input logic [  `DN_WRNUM_W-1:0] wr_done
 );
 
-  localparam int LANES = 4;
+  localparam int LANES = 16;
 
   // ==========================================================================
   // Handshakes
@@ -95,6 +95,15 @@ module dn_resp_chk (
   assert property (@(posedge clk) disable iff (rst)
                    dn_resp.s_rjdone_valid |-> dn_resp.u_state.u_done_fifo.s_ready)
   else $error("done notice queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_write.s_rxrd_resp_rsp_valid |-> dn_resp.u_write.u_row_fifo.s_ready)
+  else $error("placement row queue overflow");
+
+  // host read answers and releases reach one lane a cycle
+  assert property (@(posedge clk) disable iff (rst)
+                   $onehot0(dn_resp.cache_fill) && $onehot0(dn_resp.cache_drop))
+  else $error("two lanes fill or drop receive WQEs in one cycle");
 
   // ==========================================================================
   // Ordering

@@ -926,4 +926,11 @@
 `define DN_CMDU_CQE             3
 `define DN_CMDU_RESP            4
 
+// ============================================================================
+// Responder receive WQE cache
+// ============================================================================
+// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
+`define DN_RWQE_INDEX_W         7
+`define DN_RWQE_KEY_W           38
+
 `endif

@@ -107,11 +107,11 @@ module dn_resp #(
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam LANES = 4;
-  localparam LANE_W = 2;
+  localparam LANES = 16;
+  localparam LANE_W = 4;
   localparam DROPS = 8;
   localparam SOURCES = LANES + 1;
-  localparam SOURCE_W = 3;
+  localparam SOURCE_W = 5;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
   localparam ADDR8_W = `DN_HADDR_W - 3;
@@ -255,6 +255,15 @@ module dn_resp #(
   wire [                 LANE_W-1:0] writer_done_lane;
   wire                               writer_done;
   wire [            SRQ_ENTRY_W-1:0] srq_entry;
+  wire [                  LANES-1:0] cache_valid;
+  wire [                  LANES-1:0] cache_ready;
+  wire [ LANES*`DN_RWQE_KEY_W-1:0] cache_key;
+  wire [                  LANES-1:0] cache_answer;
+  wire                               cache_hit;
+  wire [             `DN_RWQE_W-1:0] cache_rwqe;
+  wire [                  LANES-1:0] cache_fill;
+  wire [                  LANES-1:0] cache_fill_high;
+  wire [                  LANES-1:0] cache_drop;
 
   genvar lane;
   generate
@@ -290,6 +299,15 @@ module dn_resp #(
           // slang lint_on empty-output-connection
           .srq_base             (srq_entry[SRQ_ADDR_W-1:0]),
           .srq_log              (srq_entry[SRQ_ENTRY_W-1:SRQ_ADDR_W]),
+          .m_cache_valid        (cache_valid[lane]),
+          .m_cache_ready        (cache_ready[lane]),
+          .m_cache_key          (cache_key[lane*`DN_RWQE_KEY_W+:`DN_RWQE_KEY_W]),
+          .s_cache_valid        (cache_answer[lane]),
+          .s_cache_hit          (cache_hit),
+          .s_cache_rwqe         (cache_rwqe),
+          .cache_fill           (cache_fill[lane]),
+          .cache_fill_high      (cache_fill_high[lane]),
+          .cache_drop           (cache_drop[lane]),
           .m_key_valid          (key_valid[lane]),
           .m_key_ready          (key_ready[lane]),
           .m_key_data           (key_data[lane*`DN_KREQ_W+:`DN_KREQ_W]),
@@ -338,6 +356,53 @@ module dn_resp #(
       assign piece_done[lane]     = writer_done & (writer_done_lane == lane);
     end
   endgenerate
+
+  // ==========================================================================
+  // Receive WQEs of messages in progress
+  // ==========================================================================
+  // Host read answers and releases reach one lane a cycle, so at most one
+  // lane fills and one drops in any cycle.
+  reg [`DN_RWQE_KEY_W-1:0] fill_key;
+  reg                      fill_high;
+  reg [`DN_RWQE_INDEX_W-1:0] drop_index;
+  integer                  source;
+
+  always @* begin
+    fill_key   = {`DN_RWQE_KEY_W{1'b0}};
+    fill_high  = 1'b0;
+    drop_index = {`DN_RWQE_INDEX_W{1'b0}};
+    for (source = 0; source < LANES; source = source + 1) begin
+      if (cache_fill[source]) begin
+        fill_key  = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_KEY_W];
+        fill_high = cache_fill_high[source];
+      end
+      if (cache_drop[source]) begin
+        drop_index = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_INDEX_W];
+      end
+    end
+  end
+
+  dn_resp_rwqe #(
+      .LANES  (LANES),
+      .LANE_W (LANE_W),
+      .INDEX_W(`DN_RWQE_INDEX_W),
+      .TAG_W  (`DN_RWQE_KEY_W - `DN_RWQE_INDEX_W)
+  ) u_rwqe (
+      .clk           (clk),
+      .rst           (rst),
+      .s_lookup_valid(cache_valid),
+      .s_lookup_ready(cache_ready),
+      .s_lookup_key  (cache_key),
+      .m_answer_valid(cache_answer),
+      .m_answer_hit  (cache_hit),
+      .m_answer_rwqe (cache_rwqe),
+      .fill_valid    (|cache_fill),
+      .fill_key      (fill_key),
+      .fill_rwqe     (fill_high ? s_rsprd_rsp_data[`DN_DATA_W-1:`DN_RWQE_W] :
+                                  s_rsprd_rsp_data[`DN_RWQE_W-1:0]),
+      .drop_valid    (|cache_drop),
+      .drop_index    (drop_index)
+  );
 
   // ==========================================================================
   // Connection segment, SRQ table and commands
@@ -437,7 +502,7 @@ module dn_resp #(
     read_request                  = {`DN_RDREQ_W{1'b0}};
     read_request[`DN_RDREQ_ADDR]  = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
     read_request[`DN_RDREQ_BEATS] = 3'd1;
-    read_request[`DN_RDREQ_USER]  = {19'd0, read_source, read_tag_padded[2*read_source+:2]};
+    read_request[`DN_RDREQ_USER]  = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
   end
 
   assign rsprd_valid_out = read_any;
@@ -469,30 +534,18 @@ module dn_resp #(
 
   assign piece_ready = writer_ready ? piece_grant : {LANES{1'b0}};
 
-  // The engine is ready again the cycle after a piece's last beat, which is
-  // when the lane that gave the piece may release its packet.
-  reg              writer_busy_reg;
-  reg [LANE_W-1:0] writer_lane_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      writer_busy_reg <= 1'b0;
-    end else begin
-      writer_busy_reg <= ~writer_ready | piece_any;
-    end
-    if (piece_any & writer_ready) begin
-      writer_lane_reg <= piece_lane;
-    end
-  end
-
-  assign writer_done      = writer_busy_reg & writer_ready;
-  assign writer_done_lane = writer_lane_reg;
-
-  dn_resp_write u_write (
+  // A piece is done the cycle after its last beat, which is when the lane
+  // that gave it may release its packet.
+  dn_resp_beats #(
+      .TAG_W(LANE_W)
+  ) u_write (
       .clk                  (clk),
       .rst                  (rst),
       .s_piece_valid        (piece_any),
       .s_piece_ready        (writer_ready),
+      .s_piece_tag          (piece_lane),
+      .done_valid           (writer_done),
+      .done_tag             (writer_done_lane),
       .s_piece_pid          (piece_pid[piece_lane*`DN_RX_PID_W+:`DN_RX_PID_W]),
       .s_piece_source       (piece_source[13*piece_lane+:13]),
       .s_piece_address      (piece_address[piece_lane*`DN_HADDR_W+:`DN_HADDR_W]),

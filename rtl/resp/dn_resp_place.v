@@ -53,6 +53,17 @@ module dn_resp_place #(
     input  wire [`DN_KRSP_W-1:0] s_key_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // receive WQEs of messages in progress
+    output wire                               m_cache_valid,
+    input  wire                               m_cache_ready,
+    output wire [`DN_RWQE_KEY_W-1:0]          m_cache_key,
+    input  wire                               s_cache_valid,
+    input  wire                               s_cache_hit,
+    input  wire [`DN_RWQE_W-1:0]              s_cache_rwqe,
+    output wire                               cache_fill,
+    output wire                               cache_fill_high,
+    output wire                               cache_drop,
+
     // one-beat host reads: receive WQE, atomic target, ring lines
     output wire                   m_read_valid,
     input  wire                   m_read_ready,
@@ -135,6 +146,8 @@ module dn_resp_place #(
   localparam STEP_SCAN_WAIT = 5'd25;
   localparam STEP_JOB = 5'd26;
   localparam STEP_RELEASE = 5'd27;
+  localparam STEP_LOOKUP = 5'd28;
+  localparam STEP_LOOKUP_WAIT = 5'd29;
 
   localparam ERROR_NONE = 3'd0;
   localparam ERROR_LENGTH = 3'd1;
@@ -252,6 +265,15 @@ module dn_resp_place #(
       assign sge_key[sge]     = entry[`DN_SGE_LKEY];
     end
   endgenerate
+
+  // A message's receive WQE is kept on chip from its first packet to its
+  // last, so only the first packet waits for the host read.
+  wire [`DN_QPN_W-1:0] queue_number = request_srq ?
+                                      {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, srqn_reg} : qpn;
+  wire [`DN_RWQE_INDEX_W-1:0] cache_index = request_srq ? rwqe_index[`DN_RWQE_INDEX_W-1:0] :
+                                                          qpn[`DN_RWQE_INDEX_W-1:0];
+
+  assign m_cache_key = {request_srq, queue_number, rwqe_index, cache_index};
 
   // receive WQE address, ring index masked to the ring size
   wire [`DN_HADDR_W-1:6] queue_base = request_srq ? srq_base : rq_base_reg;
@@ -427,6 +449,14 @@ module dn_resp_place #(
   assign srq_read = (step_reg == STEP_CONN_WAIT) & s_conn_valid;
   assign srq_number = s_conn_data[`DN_QPC_SRQN];
 
+  wire [`DN_RWQE_W-1:0] fetch_rwqe = fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W] :
+                                                            s_read_data[`DN_RWQE_W-1:0];
+
+  assign cache_fill_high = fetch_address_reg[6];
+
+  assign m_cache_valid = (step_reg == STEP_LOOKUP);
+  assign cache_fill = (step_reg == STEP_FETCH_WAIT) & s_read_valid & ~s_read_data[`DN_RDDAT_ERR];
+
   assign m_key_valid = (step_reg == STEP_KEY);
   assign m_key_data = key_request;
 
@@ -466,6 +496,8 @@ module dn_resp_place #(
   assign m_release_job_valid = scan_found;
 
   wire release_fire = m_release_valid & m_release_ready;
+
+  assign cache_drop = release_fire & op_send & packet_reg[`DN_RXPKT_MSG_LAST];
 
   // ==========================================================================
   // Step control
@@ -528,7 +560,17 @@ module dn_resp_place #(
           end
         end
         STEP_ADDRESS: begin
-          step_reg <= STEP_FETCH;
+          step_reg <= (message_offset == {`DN_LEN_W{1'b0}}) ? STEP_FETCH : STEP_LOOKUP;
+        end
+        STEP_LOOKUP: begin
+          if (m_cache_ready) begin
+            step_reg <= STEP_LOOKUP_WAIT;
+          end
+        end
+        STEP_LOOKUP_WAIT: begin
+          if (s_cache_valid) begin
+            step_reg <= s_cache_hit ? STEP_SUMS : STEP_FETCH;
+          end
         end
         STEP_FETCH: begin
           if (m_read_ready) begin
@@ -711,8 +753,9 @@ module dn_resp_place #(
     end
 
     if (step_reg == STEP_FETCH_WAIT && s_read_valid) begin
-      rwqe_reg <= fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W]
-                                       : s_read_data[`DN_RWQE_W-1:0];
+      rwqe_reg <= fetch_rwqe;
+    end else if (step_reg == STEP_LOOKUP_WAIT && s_cache_valid) begin
+      rwqe_reg <= s_cache_rwqe;
     end
 
     if (step_reg == STEP_SUMS) begin

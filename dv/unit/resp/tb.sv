@@ -27,7 +27,7 @@ module tb;
   localparam int SRQ_LOG = 5;
   localparam int SRQN = 3;
   localparam int PMTU_CODE = 3;
-  localparam int RING_SOURCE = 4;
+  localparam int RING_SOURCE = 16;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -157,6 +157,11 @@ module tb;
   int     errors = 0;
   int     bp = 20;
 
+  // line-rate runs use a fixed host latency and send a share of key checks
+  // to the host
+  int     host_latency = 0;
+  int     key_miss_percent = 0;
+
   task automatic fail(string text);
     errors++;
     $error("[%0t] %s", $time, text);
@@ -214,7 +219,7 @@ module tb;
           if ((burst_address[8:7] + burst_left) > 4) fail("burst crosses 512 bytes");
           wr_issued <= wr_issued + 1;
           issued_count++;
-          done_due.push_back(cycle + rng.range(20, 300));
+          done_due.push_back(cycle + (host_latency != 0 ? host_latency : rng.range(20, 300)));
         end
         for (int i = 0; i < 128; i++) begin
           if (strobe[i]) begin
@@ -259,7 +264,7 @@ module tb;
       if (hrd_valid && hrd_ready) begin
         read_t r;
         r.request = hrd_data;
-        r.due = cycle + rng.range(4, 60);
+        r.due = cycle + (host_latency != 0 ? host_latency : rng.range(4, 60));
         if (hrd_data[`DN_RDREQ_BEATS] != 1) fail("receive WQE or ring read not one beat");
         if (hrd_data[6:0] != 0) fail("host read address not aligned");
         host_reads.push_back(r);
@@ -324,6 +329,7 @@ module tb;
   int          key_checks = 0;
   int          slow_key_retries = 0;
   int          slow_key_limit = 0;
+  int          key_misses = 0;
 
   always @(posedge clk) begin
     key_ready     <= !rng.percent(bp);
@@ -359,6 +365,10 @@ module tb;
         a.data[`DN_KRSP_PAGE_LEFT] = 4096 - va[11:0];
       end
       a.due = cycle + rng.range(1, 10);
+      if (key_miss_percent != 0 && rng.percent(key_miss_percent)) begin
+        a.due = cycle + host_latency + rng.range(1, 10);
+        key_misses++;
+      end
       if (slow_key_retries > slow_key_limit && a.data[`DN_KRSP_STATUS] == `DN_KS_RETRY &&
           key_data[`DN_KREQ_KEY] == SLOW_LKEY) begin
         a.data[`DN_KRSP_STATUS] = `DN_KS_OK;
@@ -368,9 +378,14 @@ module tb;
       key_answers.push_back(a);
     end
     if (rst) key_answers.delete();
-    if (key_answers.size() != 0 && key_answers[0].due <= cycle) begin
-      key_rsp_valid <= 1;
-      key_rsp_data  <= key_answers.pop_front().data;
+    // answers come back in any order, a host miss after the others
+    foreach (key_answers[i]) begin
+      if (key_answers[i].due <= cycle) begin
+        key_rsp_valid <= 1;
+        key_rsp_data  <= key_answers[i].data;
+        key_answers.delete(i);
+        break;
+      end
     end
   end
 
@@ -1542,6 +1557,213 @@ module tb;
     drain();
   endtask
 
+
+  // ==========================================================================
+  // Line rate: 4 KB packets over 64 QPs against a 400-cycle host
+  // ==========================================================================
+  // Frames arrive at 200 Gb/s whether or not the responder takes them. A
+  // frame holds its RX buffer cells from its arrival until its release, and
+  // one that would find the request share of the buffer or its QP's cap full
+  // counts as a drop, as it would be at the commit stage.
+  localparam int LINE_QPS = 64;
+  localparam int LINE_MTU = 4096;
+  localparam int LINE_MESSAGE_PACKETS = 4;
+  localparam int REQUEST_CELLS = 224;
+  localparam int QP_CELL_CAP = 64;
+
+  int     line_cells_of    [int];
+  int     line_qpn_of      [int];
+  int     line_bytes_of    [int];
+  int     line_held_total = 0;
+  int     line_held_qp     [int];
+  int     line_peak_total = 0;
+  int     line_peak_qp = 0;
+  int     line_cap_drops = 0;
+  int     line_buffer_drops = 0;
+  int     line_released = 0;
+  longint line_worst_wait = 0;
+  bit     line_window_open = 0;
+  longint line_window_start = 0;
+  longint line_window_end = 0;
+  longint line_window_bytes = 0;
+
+  always @(posedge clk) begin
+    if (!rst && done_valid && line_cells_of.exists(done_data)) begin
+      line_held_total -= line_cells_of[done_data];
+      line_held_qp[line_qpn_of[done_data]] -= line_cells_of[done_data];
+      if (line_window_open) line_window_bytes += line_bytes_of[done_data];
+      line_released++;
+      if ($test$plusargs("residency")) $display("RES %0d pid %0d qpn %0d", cycle, done_data, line_qpn_of[done_data]);
+      line_cells_of.delete(done_data);
+    end
+  end
+
+  typedef struct {
+    logic [`DN_RXPKT_W-1:0] packet;
+    bit                     has_event;
+    longint                 arrival;
+  } line_packet_t;
+
+  line_packet_t line_queue[$];
+
+  // one packet of QP message traffic, set up in the frame and memory models
+  task automatic line_packet(int n, bit sends, output line_packet_t item);
+    logic [`DN_RXPKT_W-1:0] p;
+    int qpn;
+    int part;
+    int message;
+    int pid;
+    int header;
+    bit first;
+    bit last;
+    bit [63:0] va;
+    rwqe_t w;
+    qpn     = n % LINE_QPS;
+    part    = (n / LINE_QPS) % LINE_MESSAGE_PACKETS;
+    message = n / (LINE_QPS * LINE_MESSAGE_PACKETS);
+    first   = (part == 0);
+    last    = (part == LINE_MESSAGE_PACKETS - 1);
+    // odd QPs place across page boundaries
+    va      = 64'h8_0000_0000 + qpn * 64'h10_0000 + (message % 3) * 64'h1_0000 +
+              ((qpn % 2) ? 64'(100 + qpn * 8) : 64'd0);
+    header  = (first && !sends) ? 70 : 54;
+    pid     = take_pid();
+    while (pid_busy.exists(pid) && pid_busy[pid]) @(posedge clk);
+    pid_busy[pid] = 1;
+    pid_qpn[pid]  = qpn;
+    frames[pid].delete();
+    for (int i = 0; i < header; i++) frames[pid].push_back(8'h5a);
+    if (sends) begin
+      w.count      = 1;
+      w.address[0] = va;
+      w.length[0]  = LINE_MTU * LINE_MESSAGE_PACKETS;
+      w.key[0]     = GOOD_LKEY;
+      for (int k = 1; k < 4; k++) begin
+        w.address[k] = 0;
+        w.length[k]  = 0;
+        w.key[k]     = 0;
+      end
+      if (first) post_rwqe(qpn, message, w);
+    end
+    for (int i = 0; i < LINE_MTU; i++) begin
+      byte unsigned value;
+      value = byte'($urandom_range(0, 255));
+      frames[pid].push_back(value);
+      expect_byte(qpn, translate(va + part * LINE_MTU + i), value);
+    end
+    for (int i = 0; i < 4; i++) frames[pid].push_back(8'ha5);
+    p = '0;
+    p[`DN_RXPKT_PID] = pid;
+    p[`DN_RXPKT_CSLOT] = qpn + 3;
+    p[`DN_RXPKT_QPN] = qpn;
+    if (sends)
+      p[`DN_RXPKT_OPCODE] = first ? `DN_OP_SEND_FIRST : last ? `DN_OP_SEND_LAST :
+                                                           `DN_OP_SEND_MIDDLE;
+    else
+      p[`DN_RXPKT_OPCODE] = first ? `DN_OP_WRITE_FIRST : last ? `DN_OP_WRITE_LAST :
+                                                            `DN_OP_WRITE_MIDDLE;
+    p[`DN_RXPKT_PSN] = 24'h1000 + n / LINE_QPS;
+    p[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
+    p[`DN_RXPKT_PAYLOAD_OFF] = header;
+    p[`DN_RXPKT_PAYLOAD_LEN] = LINE_MTU;
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+    p[`DN_RXPKT_MSG_OFFSET] = part * LINE_MTU;
+    p[`DN_RXPKT_RQ_INDEX] = message;
+    p[`DN_RXPKT_MSG_FIRST] = first;
+    p[`DN_RXPKT_MSG_LAST] = last;
+    if (sends && last) begin
+      cpl_t c;
+      c = '{default: 0};
+      c.opcode = `DN_CQE_OP_RECV;
+      c.index = message;
+      c.length = LINE_MTU * LINE_MESSAGE_PACKETS;
+      expected_cpl_list[qpn].push_back(c);
+      expected_cpls++;
+    end
+    line_cells_of[pid] = (frames[pid].size() + 255) / 256;
+    line_qpn_of[pid]   = qpn;
+    line_bytes_of[pid] = frames[pid].size();
+    item.packet        = p;
+    item.has_event     = last;
+  endtask
+
+  task automatic line_rate_case(bit sends, int packets, string name);
+    longint start;
+    longint bytes;
+    int fed;
+    real rate;
+    line_released = 0;
+    line_window_bytes = 0;
+    line_worst_wait = 0;
+    line_cap_drops = 0;
+    line_buffer_drops = 0;
+    line_peak_total = 0;
+    line_peak_qp = 0;
+    start = cycle + 10;
+    bytes = 0;
+    fed = 0;
+    fork
+      // arrivals at 78.125 bytes a cycle
+      for (int n = 0; n < packets; n++) begin
+        line_packet_t item;
+        int pid;
+        int qpn;
+        line_packet(n, sends, item);
+        pid = item.packet[`DN_RXPKT_PID];
+        qpn = item.packet[`DN_RXPKT_QPN];
+        item.arrival = start + (bytes * 8) / 625;
+        while (cycle < item.arrival) @(posedge clk);
+        // placement is measured from the arrival of the first eighth of the
+        // packets to that of the last eighth, leaving out the start and drain
+        if (n == packets / 8) begin
+          line_window_open  = 1;
+          line_window_start = cycle;
+        end
+        if (n == packets - packets / 8) begin
+          line_window_open = 0;
+          line_window_end  = cycle;
+        end
+        bytes += line_bytes_of[pid];
+        if (line_held_total + line_cells_of[pid] > REQUEST_CELLS) line_buffer_drops++;
+        if (!line_held_qp.exists(qpn)) line_held_qp[qpn] = 0;
+        if (line_held_qp[qpn] + line_cells_of[pid] > QP_CELL_CAP) line_cap_drops++;
+        line_held_total += line_cells_of[pid];
+        line_held_qp[qpn] += line_cells_of[pid];
+        if (line_held_total > line_peak_total) line_peak_total = line_held_total;
+        if (line_held_qp[qpn] > line_peak_qp) line_peak_qp = line_held_qp[qpn];
+        line_queue.push_back(item);
+        if ($test$plusargs("residency")) $display("ARR %0d pid %0d qpn %0d held %0d", cycle, pid, qpn, line_held_total);
+      end
+      // the commit stage hands them over as the responder takes them
+      while (fed < packets) begin
+        line_packet_t item;
+        if (line_queue.size() == 0) begin
+          @(posedge clk);
+        end else begin
+          item = line_queue.pop_front();
+          offer(item.packet, item.has_event, `DN_RSPK_ACK, 0);
+          if (cycle - item.arrival > line_worst_wait) line_worst_wait = cycle - item.arrival;
+          fed++;
+        end
+      end
+    join
+    drain();
+    rate = (line_window_end > line_window_start) ?
+        real'(line_window_bytes) / real'(line_window_end - line_window_start) : 0.0;
+    $display("%s: %0d packets over %0d QPs, %0.2f frame bytes per cycle placed, %0d key misses",
+             name, packets, LINE_QPS, rate, key_misses);
+    $display("%s: peak %0d buffer cells, peak %0d cells of one QP, longest wait %0d cycles",
+             name, line_peak_total, line_peak_qp, line_worst_wait);
+    $display("%s: %0d dropped at the QP cap, %0d dropped for buffer room", name, line_cap_drops,
+             line_buffer_drops);
+    if (line_released != packets)
+      fail($sformatf("%s: %0d of %0d packets released", name, line_released, packets));
+    if (rate < 78.0) fail($sformatf("%s: %0.2f frame bytes per cycle, below 78", name, rate));
+    if (line_cap_drops != 0 || line_buffer_drops != 0)
+      fail($sformatf("%s: %0d packets would be dropped", name, line_cap_drops + line_buffer_drops));
+  endtask
+
   initial begin
     longint unsigned seed;
     int phase_start;
@@ -1561,6 +1783,28 @@ module tb;
     rst <= 0;
     @(posedge clk);
     while (!init_done) @(posedge clk);
+
+    // the line-rate measurements run as their own tests, resp_line_rate and
+    // resp_line_rate_send
+    if ($test$plusargs("line_rate")) begin
+      int packets;
+      if (!$value$plusargs("packets=%d", packets)) packets = 4096;
+      if (!$value$plusargs("key_miss_percent=%d", key_miss_percent)) key_miss_percent = 0;
+      bp = 0;
+      host_latency = 400;
+      phase_start = errors;
+      if ($test$plusargs("sends")) begin
+        line_rate_case(1, packets, "line-rate SENDs");
+        check_phase("line-rate SENDs");
+      end else begin
+        line_rate_case(0, packets, "line-rate WRITEs");
+        check_phase("line-rate WRITEs");
+      end
+      $display("phase line rate: %0d errors", errors - phase_start);
+      if (errors == 0) $display("PASS resp seed %0d", seed);
+      else $display("FAIL resp seed %0d: %0d errors", seed, errors);
+      $finish;
+    end
 
     phase_start = errors;
     mixed_traffic(MESSAGES, 0);

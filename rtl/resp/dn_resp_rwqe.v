@@ -1,0 +1,129 @@
+// ----------------------------------------------------------------------------
+// dn_resp_rwqe.v
+// Receive WQEs of SEND messages in progress
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_resp_rwqe #(
+    parameter LANES   = 16,
+    parameter LANE_W  = 4,
+    parameter INDEX_W = 7,
+    parameter TAG_W   = 31
+) (
+    input wire clk,
+    input wire rst,
+
+    // lookups of the lanes, answered the next cycle
+    input  wire [                  LANES-1:0] s_lookup_valid,
+    output wire [                  LANES-1:0] s_lookup_ready,
+    input  wire [LANES*(TAG_W+INDEX_W)-1:0] s_lookup_key,
+    output wire [                  LANES-1:0] m_answer_valid,
+    output wire                               m_answer_hit,
+    output wire [            `DN_RWQE_W-1:0] m_answer_rwqe,
+
+    // receive WQE read from the host
+    input wire                     fill_valid,
+    input wire [TAG_W+INDEX_W-1:0] fill_key,
+    input wire [   `DN_RWQE_W-1:0] fill_rwqe,
+
+    // last packet of the message placed
+    input wire               drop_valid,
+    input wire [INDEX_W-1:0] drop_index
+);
+
+  localparam ENTRIES = 1 << INDEX_W;
+  localparam KEY_W = TAG_W + INDEX_W;
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+  // A fill in the cycle of a drop to the same entry wins, because the drop
+  // can only belong to an older message. A drop clears the entry whatever
+  // its tag, which at worst turns a later lookup into a host read.
+  reg  [  ENTRIES-1:0] valid_reg;
+  wire [  INDEX_W-1:0] fill_index = fill_key[INDEX_W-1:0];
+  wire [    TAG_W-1:0] fill_tag = fill_key[KEY_W-1:INDEX_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (drop_valid) begin
+        valid_reg[drop_index] <= 1'b0;
+      end
+      if (fill_valid) begin
+        valid_reg[fill_index] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+  wire [ LANES-1:0] grant;
+  wire [LANE_W-1:0] lane;
+  wire              any;
+
+  dn_resp_pick #(
+      .N(LANES)
+  ) u_pick (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (s_lookup_valid),
+      .ready      (1'b1),
+      .grant      (grant),
+      .grant_index(lane),
+      .grant_valid(any)
+  );
+
+  assign s_lookup_ready = grant;
+
+  wire [KEY_W-1:0] lookup_key = s_lookup_key[lane*KEY_W+:KEY_W];
+  wire [INDEX_W-1:0] lookup_index = lookup_key[INDEX_W-1:0];
+
+  wire [TAG_W+`DN_RWQE_W-1:0] entry_rdata;
+
+  dn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(TAG_W + `DN_RWQE_W)
+  ) u_entries (
+      .clk    (clk),
+      .wr_en  (fill_valid),
+      .wr_addr(fill_index),
+      .wr_data({fill_tag, fill_rwqe}),
+      .rd_en  (any),
+      .rd_addr(lookup_index),
+      .rd_data(entry_rdata)
+  );
+
+  reg              answer_reg;
+  reg [LANE_W-1:0] answer_lane_reg;
+  reg [ TAG_W-1:0] answer_tag_reg;
+  reg              answer_live_reg;
+
+  // A drop or fill of the entry in the lookup cycle makes the answer a miss,
+  // so a lane never takes a word that is being replaced.
+  always @(posedge clk) begin
+    if (rst) begin
+      answer_reg <= 1'b0;
+    end else begin
+      answer_reg <= any;
+    end
+    answer_lane_reg <= lane;
+    answer_tag_reg  <= lookup_key[KEY_W-1:INDEX_W];
+    answer_live_reg <= valid_reg[lookup_index] &
+                       ~(drop_valid & (drop_index == lookup_index)) &
+                       ~(fill_valid & (fill_index == lookup_index));
+  end
+
+  genvar index;
+  generate
+    for (index = 0; index < LANES; index = index + 1) begin : g_answer
+      assign m_answer_valid[index] = answer_reg & (answer_lane_reg == index);
+    end
+  endgenerate
+
+  assign m_answer_hit  = answer_live_reg & (entry_rdata[`DN_RWQE_W+:TAG_W] == answer_tag_reg);
+  assign m_answer_rwqe = entry_rdata[`DN_RWQE_W-1:0];
+
+endmodule
