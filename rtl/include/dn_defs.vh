@@ -940,4 +940,11 @@
 // a fill is named by its key index or by its translation line number
 `define DN_KEY_FILL_ID_W        28
 
+// ============================================================================
+// Responder receive WQE cache
+// ============================================================================
+// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
+`define DN_RWQE_INDEX_W         7
+`define DN_RWQE_KEY_W           38
+
 `endif
