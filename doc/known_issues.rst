@@ -25,10 +25,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        and saved through the context cache's dynamic half, and the fault is in
        one of the two.
    * - Errors and flush
-     - ``top_error_flush``, ``top_rnr_retry``
+     - ``top_error_flush``
      - The failing QP's WQEs are not all sent within the test's wait, so the
-       error path is not reached, and after an RNR pause the scheduler's WQE
-       PSN ranges are not contiguous.
+       error path is not reached.
    * - Requests dropped at the receive cap are recovered slowly
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
      - A request dropped at the receiver's per-QP cap (specification, section
@@ -42,9 +41,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Losses and late acknowledges
      - ``top_read_loss``, ``top_late_ack``
      - After a lost READ response the responder sends an ACK ahead of the
-       resent READ response (specification, section 8.2), and after a late ACK
-       the reliability checker fails and a flushed CQE appears where none is
-       due.
+       resent READ response (specification, section 8.2). In the late-ACK test
+       the receiver drops the 4 KB WRITE packets at its per-QP cap, so the
+       held ACK lands after the whole SEND was resent, and a neighbouring QP
+       sends a retired WQE again at new PSNs with no WQE range, which the
+       reliability checker reports.
    * - Post order under slot budgets
      - ``top_budget_wakeup``
      - A QP whose slot budget is full sends a READ request at the PSN where its

@@ -113,26 +113,55 @@ module dn_rel_chk (
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
   // ==========================================================================
-  int order_reg[int][$];
+  // A flushed WQE carries the send PSN as its first and last PSN and uses
+  // none, so the next range starts at the same PSN.
+  typedef struct {
+    int          wslot;
+    logic [23:0] first;
+  } posted_t;
+
+  posted_t     order_reg   [int][$];
   logic [23:0] next_psn_reg[int];
 
   wire range_take = s_wpsn_valid && s_wpsn_ready;
   wire [10:0] range_cslot = s_wpsn_data[`DN_WPSN_CSLOT];
   wire [23:0] range_first = s_wpsn_data[`DN_WPSN_FIRST_PSN];
   wire [23:0] range_last = s_wpsn_data[`DN_WPSN_LAST_PSN];
+  wire range_flushed = s_wpsn_data[`DN_WPSN_FLUSHED];
   wire [23:0] range_span = range_last - range_first;
-  wire retire = m_rcmd_valid && m_rcmd_ready && m_rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_RETIRE;
-  wire [10:0] retire_cslot = m_rcmd_data[`DN_RCMD_CSLOT];
-  wire [8:0] retire_wslot = m_rcmd_data[`DN_RCMD_WSLOT];
+  wire rcmd_take = m_rcmd_valid && m_rcmd_ready;
+  wire [2:0] rcmd_kind = m_rcmd_data[`DN_RCMD_KIND];
+  wire [10:0] rcmd_cslot = m_rcmd_data[`DN_RCMD_CSLOT];
+  wire [8:0] rcmd_wslot = m_rcmd_data[`DN_RCMD_WSLOT];
+  wire [23:0] rcmd_psn = m_rcmd_data[`DN_RCMD_PSN];
+  wire retire = rcmd_take && rcmd_kind == `DN_RCMDK_RETIRE;
+  wire restart = rcmd_take && (rcmd_kind == `DN_RCMDK_REWIND ||
+                               rcmd_kind == `DN_RCMDK_ACK_ADVANCE);
+
+  function automatic bit psn_older(logic [23:0] a, logic [23:0] b);
+    logic [23:0] difference = a - b;
+    return difference[23];
+  endfunction
 
   bit retire_in_order;
   bit range_contiguous;
+  bit restart_inside;
 
   always @* begin
-    retire_in_order = order_reg.exists(int'(retire_cslot)) && order_reg[int'(retire_cslot)].size()
-        != 0 && order_reg[int'(retire_cslot)][0] == int'(retire_wslot);
+    retire_in_order = order_reg.exists(int'(rcmd_cslot)) &&
+        order_reg[int'(rcmd_cslot)].size() != 0 &&
+        order_reg[int'(rcmd_cslot)][0].wslot == int'(rcmd_wslot);
     range_contiguous = !next_psn_reg.exists(int'(range_cslot)) ||
         next_psn_reg[int'(range_cslot)] == range_first;
+    // A restart goes to a PSN between the oldest unretired WQE and the
+    // next PSN to be used, both included.
+    restart_inside = 1'b1;
+    if (order_reg.exists(int'(rcmd_cslot)) && order_reg[int'(rcmd_cslot)].size() != 0) begin
+      restart_inside = !psn_older(rcmd_psn, order_reg[int'(rcmd_cslot)][0].first);
+    end
+    if (next_psn_reg.exists(int'(rcmd_cslot))) begin
+      restart_inside = restart_inside && !psn_older(next_psn_reg[int'(rcmd_cslot)], rcmd_psn);
+    end
   end
 
   always @(posedge clk) begin
@@ -144,11 +173,11 @@ module dn_rel_chk (
         next_psn_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
       end
       if (retire && retire_in_order) begin
-        void'(order_reg[int'(retire_cslot)].pop_front());
+        void'(order_reg[int'(rcmd_cslot)].pop_front());
       end
       if (range_take) begin
-        order_reg[int'(range_cslot)].push_back(int'(s_wpsn_data[`DN_WPSN_WSLOT]));
-        next_psn_reg[int'(range_cslot)] = range_last + 24'd1;
+        order_reg[int'(range_cslot)].push_back('{int'(s_wpsn_data[`DN_WPSN_WSLOT]), range_first});
+        next_psn_reg[int'(range_cslot)] = range_flushed ? range_first : range_last + 24'd1;
       end
     end
   end
@@ -159,9 +188,64 @@ module dn_rel_chk (
   a_range_contiguous :
   assert property (@(posedge clk) disable iff (rst) range_take |-> range_contiguous);
 
-  // a range spans less than half the PSN space
+  // a range spans less than half the PSN space, and a flushed one no PSN
   a_range_span :
-  assert property (@(posedge clk) disable iff (rst) range_take |-> !range_span[23]);
+  assert property (@(posedge clk) disable iff (rst) range_take |-> !range_span[23] &&
+      (!range_flushed || range_span == 24'd0));
+
+  a_restart_inside :
+  assert property (@(posedge clk) disable iff (rst) restart |-> restart_inside);
+
+  // ==========================================================================
+  // Every WQE completes once, in post order
+  // ==========================================================================
+  // Completions are kept per QP number, since the two completion queues
+  // drain separately from the RETIRE commands. Unsignaled WQEs that
+  // succeed leave no entry, so a completion may skip ahead in the list but
+  // never back.
+  int  posted_index_reg[int][$];
+
+  wire scpl_take = m_scpl_valid && m_scpl_ready;
+  wire relerr_take = m_relerr_valid && m_relerr_ready;
+  wire [`DN_CPL_W-1:0] cpl_data = scpl_take ? m_scpl_data : m_relerr_data;
+  int  cpl_qpn;
+  int  cpl_index;
+  int  cpl_position;
+
+  always @* begin
+    cpl_qpn      = int'(cpl_data[`DN_CPL_QPN]);
+    cpl_index    = int'(cpl_data[`DN_CPL_INDEX]);
+    cpl_position = -1;
+    if (posted_index_reg.exists(cpl_qpn)) begin
+      for (int position = 0; position < posted_index_reg[cpl_qpn].size(); position++) begin
+        if (cpl_position < 0 && posted_index_reg[cpl_qpn][position] == cpl_index) begin
+          cpl_position = position;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      posted_index_reg.delete();
+    end else begin
+      if ((scpl_take || relerr_take) && cpl_position >= 0) begin
+        repeat (cpl_position + 1) void'(posted_index_reg[cpl_qpn].pop_front());
+      end
+      if (range_take) begin
+        posted_index_reg[int'(s_wpsn_data[`DN_WPSN_QPN])].push_back(
+            int'(s_wpsn_data[`DN_WPSN_INDEX]));
+      end
+    end
+  end
+
+  // the completion engine takes one of the two queues at a time
+  a_cpl_one_queue :
+  assert property (@(posedge clk) disable iff (rst) !(scpl_take && relerr_take));
+
+  a_cpl_once_in_order :
+  assert property (@(posedge clk) disable iff (rst) scpl_take || relerr_take |->
+      cpl_position >= 0);
 
 endmodule
 

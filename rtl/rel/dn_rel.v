@@ -204,6 +204,7 @@ module dn_rel (
   wire                    hold_cpl_valid;
   wire                    hold_error;
   wire                    hold_wait;
+  wire                    hold_block;
   wire                    direct_valid;
   wire                    direct_room;
   wire [  `DN_RCMD_W-1:0] direct_data;
@@ -259,6 +260,7 @@ module dn_rel (
       .hold_cpl_valid   (hold_cpl_valid),
       .hold_error       (hold_error),
       .hold_wait        (hold_wait),
+      .hold_block       (hold_block),
       .rcmd_valid       (direct_valid),
       .rcmd_room        (direct_room),
       .rcmd_data        (direct_data),
@@ -354,6 +356,7 @@ module dn_rel (
       .s_hold_cpl_valid(hold_cpl_valid),
       .s_hold_error    (hold_error),
       .s_hold_wait     (hold_wait),
+      .hold_block      (hold_block),
       .s_rcmd_valid    (direct_valid),
       .s_rcmd_ready    (direct_room),
       .s_rcmd_data     (direct_data),

@@ -53,6 +53,7 @@ module dn_rel_engine #(
     output reg                   hold_cpl_valid,
     output reg                   hold_error,
     output reg                   hold_wait,
+    output wire                  hold_block,
 
     // commands that need no hold
     output reg                   rcmd_valid,
@@ -379,6 +380,7 @@ module dn_rel_engine #(
   reg pend_rewind_reg;
   reg pend_pause_reg;
   reg pend_resume_reg;
+  reg retired_reg;
 
   always @* begin
     q_wdata                     = {Q_W{1'b0}};
@@ -560,6 +562,15 @@ module dn_rel_engine #(
   assign recovering_after = q_flags_reg[F_RECOVER] & older(
       partial_una ? partial_target : q_una_reg, q_recover_reg
   );
+
+  // The RETIREs of this event are held back until its ACK_ADVANCE has
+  // gone, because the advance may name the last retired slot and the
+  // scheduler frees a slot on its RETIRE. A full hold queue is let go, as
+  // its head is then never the entry just pushed.
+  wire walking = (state_reg == ST_HREAD) | (state_reg == ST_HLOAD) | (state_reg == ST_STEP);
+
+  assign hold_block = retired_reg & ((walking & hold_room) | (state_reg == ST_POST) |
+                                     (state_reg == ST_FINAL) | pend_advance_reg);
 
   // placement job of an in-sequence READ response or atomic acknowledge
   wire post_go = ~read_in_sequence | job_room;
@@ -762,6 +773,7 @@ module dn_rel_engine #(
       progress_reg                                                         <= 1'b0;
       placed_reg                                                           <= 1'b0;
       force_reg                                                            <= 1'b0;
+      retired_reg                                                          <= 1'b0;
       {pend_advance_reg, pend_rewind_reg, pend_pause_reg, pend_resume_reg} <= 4'd0;
       if (qperr_take) begin
         ev_kind_reg  <= EV_QPERR;
@@ -849,7 +861,13 @@ module dn_rel_engine #(
 
     // retire the oldest WQE
     if (state_reg == ST_STEP && step_retire && out_room) begin
-      q_head_reg   <= h_next_reg;
+      retired_reg <= 1'b1;
+      // The last WQE stays the head when the list empties, so an
+      // ACK_ADVANCE to the end of the list names a slot the scheduler
+      // still holds rather than an unwritten link.
+      if (q_count_reg != {{WW{1'b0}}, 1'b1}) begin
+        q_head_reg <= h_next_reg;
+      end
       q_count_reg  <= q_count_reg - {{WW{1'b0}}, 1'b1};
       q_retire_reg <= q_retire_reg + 16'd1;
       if (h_read_op) begin

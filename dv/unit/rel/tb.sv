@@ -877,8 +877,9 @@ module tb;
     qperr_valid <= 1'b0;
     settle();
     expect_retired(s, 1, 4);
+    // flushed WQEs carry the send PSN and use none
     post(s, 62, 2, 24'd602, 1, OP_SEND, 0, 3, 3, 0, 1);
-    post(s, 63, 3, 24'd603, 1, OP_SEND, 1, 3, 3, 0, 1);
+    post(s, 63, 3, 24'd602, 1, OP_SEND, 1, 3, 3, 0, 1);
     settle();
     expect_retired(s, 2);
     expect_quiet(s);
