@@ -51,6 +51,13 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - READ response placement rate
+     - ``rel_read_rate``
+     - Requester reliability takes back-to-back 64-byte READ responses at
+       11.4 cycles each against the target of 2, because placement splits
+       one response into pieces at a time (about eight cycles each) and its
+       row writer writes one piece at a time. ACKs and NAKs meet the target
+       (the ``rel`` test measures 2.00 cycles per event).
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -93,10 +100,12 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - Requester reliability handles one event at a time
-     - About 8 cycles per ACK or response plus 2 per retired WQE, and one
-       placement piece at a time for READ responses. Enough for 4 KB messages,
-       too slow for 64-byte READ responses at line rate.
+   * - READ response placement one job at a time
+     - The event and retire stages of requester reliability take one event
+       every two cycles, but placement splits one READ response at a time and
+       writes one piece at a time, so 64-byte READ responses are placed at
+       about one per 11 cycles. Enough for 4 KB messages, too slow for
+       64-byte READ responses at line rate.
    * - Host memory errors of most DMA clients are fatal
      - The user field of a failed transfer does not carry the QP, so the
        completion engine treats the error as fatal instead of moving one QP to
@@ -122,8 +131,8 @@ The faults and gaps known in the design are listed in the following table.
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
      - A few modules exceed about 600 lines of logic (the context cache top,
-       the scheduler's staging and per-QP state, the reliability engine and
-       the responder's placement).
+       the scheduler's staging and per-QP state and the responder's
+       placement).
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

@@ -278,8 +278,91 @@ may be stale, and the scheduler pins the QP by QPN through ``sctx`` before it
 stages the job. The responder sends a QP's next job only after the last
 ``rjdone`` of the previous one.
 
-An ``ACK_ADVANCE`` command names in ``DN_RCMD_WSLOT`` the WQE that holds the
-new una. When the PSN lies past that WQE's last PSN, the scheduler moves on to
-its successor, so a slot that is retiring is never read again. A flushed WQE
-travels on ``wpsn`` with its first and last PSN equal to the current send PSN
-and consumes no PSN.
+An ``ACK_ADVANCE`` or ``REWIND`` command names in ``DN_RCMD_WSLOT`` the WQE
+that holds its PSN. When every WQE of the QP has retired, it names the last one
+retired, and reliability sends the command no later than that WQE's
+``RETIRE``, so the slot is still held when the scheduler reads it. When the PSN
+lies past the named WQE's last PSN, the scheduler moves on to its successor,
+so a slot that is retiring is never read again. A flushed WQE travels on
+``wpsn`` with its first and last PSN equal to the current send PSN and consumes
+no PSN.
+
+9. Requester reliability pipeline
+=================================
+
+Requester reliability (``dn_rel``) is built as four stages joined by queues,
+so a long retirement or a slow placement holds back only the work queued
+behind it. The stages are listed in the following table.
+
+=================  ==========================  ==============================================
+Stage              Modules                     Work
+=================  ==========================  ==============================================
+Event              ``dn_rel_event``            Takes one WQE range, response, timer expiry or
+                                               QP error every two cycles, rules on it and
+                                               writes the QP's state back
+Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
+                                               order, sends the scheduler its commands
+Placement          ``dn_rel_place``,           Splits READ responses and atomic
+                   ``dn_rel_piece``            acknowledgements into pieces, checks their
+                                               lkeys and writes host memory
+Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
+                                               and completion until its writes are back
+=================  ==========================  ==============================================
+
+9.1 Event stage
+---------------
+
+The event stage reads the QP's state word in one cycle and decides in the
+next. The word it writes back reaches the RAM one cycle later, and an event of
+the same QP that reads it in that cycle takes the written word through a
+bypass. A fill takes the write port first and a gather the read port, and the
+stage waits for them. An event leaves the decision only when the retire
+request queue, the placement job queue and the packet release queue it needs
+have room.
+
+The state word keeps the oldest unfinished READ or atomic of the QP and the
+one after it, and a link RAM indexed by WQE slot holds the rest in post order.
+Every WQE ahead of the oldest unfinished READ is a SEND or WRITE that ends
+before it, so an acknowledgement that reaches that READ moves una to its first
+PSN without a walk of the WQE list. When a READ's last response arrives in
+sequence, the next READ moves up and the one after it is read from the link
+RAM in time for the write-back.
+
+Every event that moves una, ends the QP, asks for a command or appends a WQE
+range sends one retire request (``DN_RELREQ``) to an eight-entry queue. The
+request carries the new una, the flush and forced-error state and the
+commands, which the retire stage sends in the order ``ACK_ADVANCE``,
+``REWIND``, ``PAUSE``, ``RESUME``.
+
+9.2 Retire stage
+----------------
+
+The retire stage keeps each QP's WQE list (head, tail, count, retire index)
+and one record per WQE slot. It loads a request's list word, reads the head
+record in the next cycle and then retires one WQE per cycle. Requests of
+different QPs overlap, so a request that retires one WQE takes two cycles. A
+request of the QP whose list is being written waits for that write.
+
+The head WQE is retired as a flush when the QP is flushing or the WQE came
+flushed, is held when the QP has stopped on an error, fails with its own
+status when the scheduler marked it with an error, retires successfully when
+una is past its last PSN, and otherwise takes the request's forced error once.
+A retired READ or atomic also sends a marker job to placement after its data
+jobs, which tells the hold queue when its last write was issued.
+
+9.3 Rates
+---------
+
+The unit test (``dv/unit/rel``) measures the rates listed in the following
+table, with every output ready in every cycle. The test fails when the first
+figure exceeds two cycles per event, or when the second exceeds two cycles
+per acknowledgement.
+
+=============================================  ===========================================
+Measurement                                    Figure
+=============================================  ===========================================
+ACKs of eight QPs offered back to back, each   2.00 cycles per event over 192 events
+retiring one SEND
+Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
+retires 40 WQEs
+=============================================  ===========================================

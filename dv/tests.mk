@@ -111,6 +111,12 @@ UNIT_TESTS                  += rel
 rel.seeds                   := 1 2 3
 rel.dut                     := dn_rel
 
+# The same testbench, 64-byte READ responses offered back to back
+UNIT_TESTS                  += rel_read_rate
+rel_read_rate.seeds         := 1
+rel_read_rate.dut           := dn_rel
+rel_read_rate.plusargs      := +read_rate_only
+
 UNIT_TESTS                  += resp
 resp.seeds                  := 1 2 3
 resp.dut                    := dn_resp

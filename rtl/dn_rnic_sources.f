@@ -64,7 +64,8 @@ rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_write.v
 rtl/rel/dn_rel.v
-rtl/rel/dn_rel_engine.v
+rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v

@@ -926,4 +926,30 @@
 `define DN_CMDU_CQE             3
 `define DN_CMDU_RESP            4
 
+// -----------------------------------------------------------------------------
+// Requester reliability: retire requests from the event stage
+// -----------------------------------------------------------------------------
+`define DN_RELREQ_W             193
+`define DN_RELREQ_APPEND        0
+`define DN_RELREQ_CSLOT         11:1
+`define DN_RELREQ_UNA           35:12
+`define DN_RELREQ_FLUSH         36
+`define DN_RELREQ_FORCE         37
+`define DN_RELREQ_STATUS        45:38
+`define DN_RELREQ_ADVANCE       46
+`define DN_RELREQ_REWIND        47
+`define DN_RELREQ_PAUSE         48
+`define DN_RELREQ_RESUME        49
+`define DN_RELREQ_WSLOT         58:50
+`define DN_RELREQ_INDEX         74:59
+`define DN_RELREQ_FIRST         98:75
+`define DN_RELREQ_LAST          122:99
+`define DN_RELREQ_OP            126:123
+`define DN_RELREQ_SIGNALED      127
+`define DN_RELREQ_FLUSHED       128
+`define DN_RELREQ_ERROR         136:129
+`define DN_RELREQ_LENGTH        168:137
+`define DN_RELREQ_QPN           182:169
+`define DN_RELREQ_SCQN          192:183
+
 `endif

@@ -66,7 +66,7 @@ module dn_rel (
     input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
     input  wire                     s_dyngather_valid,
     input  wire [`DN_SLOTREQ_W-1:0] s_dyngather_data,
-    output wire [`DN_QPC_DYN_W-1:0] m_gather_data,
+    output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
 
     // QP error notice
     input wire                   s_qperr_valid,
@@ -82,6 +82,7 @@ module dn_rel (
   localparam WW = `DN_WSLOT_W;
   localparam TICK_W = 24;
   localparam HOLD_DEPTH = 32;
+  localparam REQ_DEPTH = 8;
 
   assign init_done = ~rst;
 
@@ -185,7 +186,7 @@ module dn_rel (
   );
 
   // ==========================================================================
-  // Event engine
+  // Event stage
   // ==========================================================================
   // The scheduler's WQE range does not carry the QP's protection domain, so
   // lkey requests name domain 0 until the range grows a PD field.
@@ -195,35 +196,32 @@ module dn_rel (
   wire [`DN_PD_W-1:0] wpsn_pd = {`DN_PD_W{1'b0}};
 `endif
 
-  wire                    engine_rxdone_valid;
-  wire [`DN_RXDONE_W-1:0] engine_rxdone_data;
-  wire                    hold_valid;
-  wire                    hold_room;
-  wire [  `DN_RCMD_W-1:0] hold_rcmd;
-  wire [   `DN_CPL_W-1:0] hold_cpl;
-  wire                    hold_cpl_valid;
-  wire                    hold_error;
-  wire                    hold_wait;
-  wire                    hold_block;
-  wire                    direct_valid;
-  wire                    direct_room;
-  wire [  `DN_RCMD_W-1:0] direct_data;
-  wire                    job_valid;
-  wire                    job_room;
-  wire                    job_marker;
-  wire                    job_atomic;
-  wire [`DN_RX_PID_W-1:0] job_pid;
-  wire [          CW-1:0] job_cslot;
-  wire [          WW-1:0] job_wslot;
-  wire [            31:0] job_offset;
-  wire [            11:0] job_source;
-  wire [            12:0] job_length;
-  wire [    `DN_PD_W-1:0] job_pd;
-  wire [            63:0] job_value;
+  wire                     stop_valid;
+  wire                     stop_take;
+  wire [           CW-1:0] stop_cslot;
+  wire                     engine_rxdone_valid;
+  wire                     engine_rxdone_room;
+  wire [ `DN_RXDONE_W-1:0] engine_rxdone_data;
+  wire                     req_valid;
+  wire                     req_room;
+  wire [ `DN_RELREQ_W-1:0] req_data;
+  wire                     event_job_valid;
+  wire                     job_room;
+  wire                     job_atomic;
+  wire [ `DN_RX_PID_W-1:0] job_pid;
+  wire [           CW-1:0] job_cslot;
+  wire [           WW-1:0] job_wslot;
+  wire [             31:0] job_offset;
+  wire [             11:0] job_source;
+  wire [             12:0] job_length;
+  wire [     `DN_PD_W-1:0] job_pd;
+  wire [             63:0] job_value;
+  wire [`DN_QPC_DYN_W-1:0] event_gather;
+  wire [`DN_QPC_DYN_W-1:0] retire_gather;
 
-  dn_rel_engine #(
+  dn_rel_event #(
       .TICK_W(TICK_W)
-  ) u_engine (
+  ) u_event (
       .clk              (clk),
       .rst              (rst),
       .cnt_event        (cnt_event),
@@ -244,6 +242,9 @@ module dn_rel (
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),
       .qperr_cslot      (qperr_data[`DN_QPERR_CSLOT]),
+      .stop_valid       (stop_valid),
+      .stop_take        (stop_take),
+      .stop_cslot       (stop_cslot),
       .s_wpsn_valid     (s_wpsn_valid),
       .s_wpsn_ready     (s_wpsn_ready),
       .s_wpsn_data      (s_wpsn_data),
@@ -252,21 +253,13 @@ module dn_rel (
       .s_rxrsp_ready    (s_rxrsp_ready),
       .s_rxrsp_data     (s_rxrsp_data),
       .rxdone_valid     (engine_rxdone_valid),
+      .rxdone_room      (engine_rxdone_room),
       .rxdone_data      (engine_rxdone_data),
-      .hold_valid       (hold_valid),
-      .hold_room        (hold_room),
-      .hold_rcmd        (hold_rcmd),
-      .hold_cpl         (hold_cpl),
-      .hold_cpl_valid   (hold_cpl_valid),
-      .hold_error       (hold_error),
-      .hold_wait        (hold_wait),
-      .hold_block       (hold_block),
-      .rcmd_valid       (direct_valid),
-      .rcmd_room        (direct_room),
-      .rcmd_data        (direct_data),
-      .job_valid        (job_valid),
+      .req_valid        (req_valid),
+      .req_room         (req_room),
+      .req_data         (req_data),
+      .job_valid        (event_job_valid),
       .job_room         (job_room),
-      .job_marker       (job_marker),
       .job_atomic       (job_atomic),
       .job_pid          (job_pid),
       .job_cslot        (job_cslot),
@@ -280,8 +273,125 @@ module dn_rel (
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
-      .m_gather_data    (m_gather_data)
+      .gather_part      (event_gather)
   );
+
+  // ==========================================================================
+  // Retire stage
+  // ==========================================================================
+  wire                    queued_req_valid;
+  wire                    queued_req_ready;
+  wire [`DN_RELREQ_W-1:0] queued_req;
+
+  dn_fifo #(
+      .WIDTH(`DN_RELREQ_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(req_valid),
+      .s_ready(req_room),
+      .s_data (req_data),
+      .m_valid(queued_req_valid),
+      .m_ready(queued_req_ready),
+      .m_data (queued_req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire          retire_stop_valid;
+  wire          stop_room;
+  wire [CW-1:0] retire_stop_cslot;
+
+  dn_fifo #(
+      .WIDTH(CW),
+      .DEPTH(4)
+  ) u_stop_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(retire_stop_valid),
+      .s_ready(stop_room),
+      .s_data (retire_stop_cslot),
+      .m_valid(stop_valid),
+      .m_ready(stop_take),
+      .m_data (stop_cslot),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire                    hold_valid;
+  wire                    hold_room;
+  wire [  `DN_RCMD_W-1:0] hold_rcmd;
+  wire [   `DN_CPL_W-1:0] hold_cpl;
+  wire                    hold_cpl_valid;
+  wire                    hold_error;
+  wire                    hold_wait;
+  wire                    marker_valid;
+  wire                    marker_room;
+  wire [          CW-1:0] marker_cslot;
+  wire [          WW-1:0] marker_wslot;
+  wire                    cmd_valid;
+  wire                    cmd_room;
+  wire [  `DN_RCMD_W-1:0] cmd_data;
+
+  dn_rel_retire u_retire (
+      .clk              (clk),
+      .rst              (rst),
+      .s_req_valid      (queued_req_valid),
+      .s_req_ready      (queued_req_ready),
+      .s_req_data       (queued_req),
+      .stop_valid       (retire_stop_valid),
+      .stop_room        (stop_room),
+      .stop_cslot       (retire_stop_cslot),
+      .hold_valid       (hold_valid),
+      .hold_room        (hold_room),
+      .hold_rcmd        (hold_rcmd),
+      .hold_cpl         (hold_cpl),
+      .hold_cpl_valid   (hold_cpl_valid),
+      .hold_error       (hold_error),
+      .hold_wait        (hold_wait),
+      .marker_valid     (marker_valid),
+      .marker_room      (marker_room),
+      .marker_cslot     (marker_cslot),
+      .marker_wslot     (marker_wslot),
+      .m_cmd_valid      (cmd_valid),
+      .m_cmd_ready      (cmd_room),
+      .m_cmd_data       (cmd_data),
+      .s_dynfill_valid  (s_dynfill_valid),
+      .s_dynfill_data   (s_dynfill_data),
+      .s_dyngather_valid(s_dyngather_valid),
+      .s_dyngather_data (s_dyngather_data),
+      .gather_part      (retire_gather)
+  );
+
+  // ==========================================================================
+  // Gather, three cycles after the request
+  // ==========================================================================
+  reg gather_1_reg;
+  reg gather_2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gather_1_reg  <= 1'b0;
+      gather_2_reg  <= 1'b0;
+      m_gather_data <= {`DN_QPC_DYN_W{1'b0}};
+    end else begin
+      gather_1_reg  <= s_dyngather_valid;
+      gather_2_reg  <= gather_1_reg;
+      m_gather_data <= gather_2_reg ? (event_gather | retire_gather) : {`DN_QPC_DYN_W{1'b0}};
+    end
+  end
+
+  // ==========================================================================
+  // Placement jobs: data from the event stage first, then markers
+  // ==========================================================================
+  wire          place_job_valid = event_job_valid | marker_valid;
+  wire          place_job_ready;
+
+  assign job_room    = place_job_ready;
+  assign marker_room = place_job_ready & ~event_job_valid;
 
   // ==========================================================================
   // Placement
@@ -298,13 +408,13 @@ module dn_rel (
   dn_rel_place u_place (
       .clk                 (clk),
       .rst                 (rst),
-      .s_job_valid         (job_valid),
-      .s_job_ready         (job_room),
-      .s_job_marker        (job_marker),
-      .s_job_atomic        (job_atomic),
+      .s_job_valid         (place_job_valid),
+      .s_job_ready         (place_job_ready),
+      .s_job_marker        (~event_job_valid),
+      .s_job_atomic        (event_job_valid & job_atomic),
       .s_job_pid           (job_pid),
-      .s_job_cslot         (job_cslot),
-      .s_job_wslot         (job_wslot),
+      .s_job_cslot         (event_job_valid ? job_cslot : marker_cslot),
+      .s_job_wslot         (event_job_valid ? job_wslot : marker_wslot),
       .s_job_offset        (job_offset),
       .s_job_source        (job_source),
       .s_job_length        (job_length),
@@ -356,10 +466,9 @@ module dn_rel (
       .s_hold_cpl_valid(hold_cpl_valid),
       .s_hold_error    (hold_error),
       .s_hold_wait     (hold_wait),
-      .hold_block      (hold_block),
-      .s_rcmd_valid    (direct_valid),
-      .s_rcmd_ready    (direct_room),
-      .s_rcmd_data     (direct_data),
+      .s_rcmd_valid    (cmd_valid),
+      .s_rcmd_ready    (cmd_room),
+      .s_rcmd_data     (cmd_data),
       .done_valid      (done_valid),
       .done_number     (done_number),
       .wr_done         (wr_done),
@@ -384,7 +493,7 @@ module dn_rel (
   // RX packet release
   // ==========================================================================
   // Placed packets are released by the placement path and the rest by the
-  // engine; the engine's notices wait in a short queue on a collision.
+  // event stage, whose notices wait in a short queue on a collision.
   wire                    late_valid;
   wire [`DN_RXDONE_W-1:0] late_data;
 
@@ -395,9 +504,7 @@ module dn_rel (
       .clk    (clk),
       .rst    (rst),
       .s_valid(engine_rxdone_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .s_ready(engine_rxdone_room),
       .s_data (engine_rxdone_data),
       .m_valid(late_valid),
       .m_ready(~place_rxdone_valid),

@@ -20,7 +20,6 @@ module dn_rel_hold #(
     input  wire                  s_hold_cpl_valid,
     input  wire                  s_hold_error,
     input  wire                  s_hold_wait,
-    input  wire                  hold_block,
 
     // commands that need no hold
     input  wire                  s_rcmd_valid,
@@ -204,8 +203,8 @@ module dn_rel_hold #(
   wire scpl_clear = ~out_scpl | (scpl_room & ~m_relerr_valid);
   wire relerr_clear = ~out_relerr | (relerr_room & ~m_scpl_valid);
   wire direct_push = s_rcmd_valid & rcmd_room;
-  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & ~hold_block & rcmd_room &
-                          scpl_clear & relerr_clear;
+  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & rcmd_room & scpl_clear &
+                          relerr_clear;
   wire second_step = head_ready & credit_step & ~s_rcmd_valid & rcmd_room;
   wire credit = head_wait;
 

@@ -9,7 +9,8 @@ rtl/common/dn_ram_sp.v
 rtl/common/dn_ram_sp_tile.v
 rtl/resp/dn_resp_write.v
 rtl/rel/dn_rel_wheel.v
-rtl/rel/dn_rel_engine.v
+rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v

@@ -970,6 +970,20 @@ module tb;
 
   task automatic read_response(int cslot, logic [7:0] opcode, logic [23:0] psn, byte data[$],
                                int header = 58, logic [63:0] value = '0);
+    logic [`DN_RXPKT_W-1:0] r;
+    r = read_packet(cslot, opcode, psn, data, header, value);
+    @(posedge clk);
+    rxrsp_valid <= 1'b1;
+    rxrsp_data  <= r;
+    do @(posedge clk); while (!rxrsp_ready);
+    rxrsp_valid <= 1'b0;
+  endtask
+
+  // a response packet held in the RX model under a fresh packet id
+  function automatic logic [`DN_RXPKT_W-1:0] read_packet(int cslot, logic [7:0] opcode,
+                                                         logic [23:0] psn, byte data[$],
+                                                         int header = 58,
+                                                         logic [63:0] value = '0);
     logic [`DN_RXPKT_W-1:0] r = '0;
     int pid = next_pid;
     next_pid = (next_pid == 255) ? 128 : next_pid + 1;
@@ -987,12 +1001,8 @@ module tb;
     r[`DN_RXPKT_PAYLOAD_LEN] = 13'(data.size());
     r[`DN_RXPKT_ATOMIC_SWAP] = value;
     r[`DN_RXPKT_AETH]        = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE, 24'd0};
-    @(posedge clk);
-    rxrsp_valid <= 1'b1;
-    rxrsp_data  <= r;
-    do @(posedge clk); while (!rxrsp_ready);
-    rxrsp_valid <= 1'b0;
-  endtask
+    return r;
+  endfunction
 
   function automatic void random_bytes(ref byte data[$], input int count);
     data = {};
@@ -1314,6 +1324,158 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Event rate: ACKs offered back to back
+  // ==========================================================================
+  localparam real RATE_TARGET = 2.0;
+
+  // only the READ response rate, which then must meet the target
+  bit read_rate_only = 1'b0;
+
+  initial read_rate_only = $test$plusargs("read_rate_only");
+
+  function automatic logic [`DN_RXPKT_W-1:0] ack_packet(int cslot, logic [23:0] psn);
+    logic [`DN_RXPKT_W-1:0] r = '0;
+    r[`DN_RXPKT_PID]    = 8'(psn % 128);
+    r[`DN_RXPKT_CSLOT]  = 11'(cslot);
+    r[`DN_RXPKT_QPN]    = 14'(qpn_of[cslot]);
+    r[`DN_RXPKT_OPCODE] = `DN_OP_ACK;
+    r[`DN_RXPKT_PSN]    = psn;
+    r[`DN_RXPKT_AETH]   = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE, 24'd0};
+    return r;
+  endfunction
+
+  // offers the packets with valid held high and returns each handshake cycle
+  task automatic stream(logic [`DN_RXPKT_W-1:0] packets[$], ref longint taken[$]);
+    int sent = 0;
+    taken = {};
+    @(posedge clk);
+    rxrsp_valid <= 1'b1;
+    rxrsp_data  <= packets[0];
+    while (sent < packets.size()) begin
+      @(posedge clk);
+      if (rxrsp_ready) begin
+        taken.push_back(cycle);
+        sent++;
+        if (sent < packets.size()) rxrsp_data <= packets[sent];
+        else rxrsp_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  // Eight QPs with 24 one-packet SENDs each take one ACK per WQE, in turns.
+  // Then one ACK retires 40 WQEs of one QP and eight ACKs of other QPs
+  // follow it at once.
+  task automatic case_rate();
+    localparam int QPS = 8;
+    localparam int WQES = 24;
+    localparam int LONG = 40;
+    int base_slot = 60;
+    int wslot = 250;
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    longint taken[$];
+    real per_event;
+    longint span;
+    for (int q = 0; q < QPS; q++) begin
+      fill(base_slot + q, 160 + q, 24'(q * 1000));
+      for (int w = 0; w < WQES; w++) begin
+        post(base_slot + q, wslot, w, 24'(q * 1000 + w), 1, OP_SEND, 0, 3, 3, 0);
+        wslot++;
+      end
+    end
+    for (int w = 0; w < WQES; w++) begin
+      for (int q = 0; q < QPS; q++) begin
+        packets.push_back(ack_packet(base_slot + q, 24'(q * 1000 + w)));
+      end
+    end
+    stream(packets, taken);
+    per_event = real'(taken[$] - taken[0]) / real'(taken.size() - 1);
+    $display("event rate: %0d ACKs in %0d cycles, %.2f cycles per event", taken.size(),
+             taken[$] - taken[0] + 1, per_event);
+    if (per_event > RATE_TARGET) begin
+      fail($sformatf("event rate %.2f cycles per event, target %.1f", per_event, RATE_TARGET));
+    end
+    settle(200);
+    for (int q = 0; q < QPS; q++) begin
+      expect_retired(base_slot + q, WQES);
+      expect_quiet(base_slot + q);
+    end
+
+    for (int w = 0; w < LONG; w++) begin
+      post(base_slot, wslot, WQES + w, 24'(WQES + w), 1, OP_SEND, 0, 3, 3, 0);
+      wslot++;
+    end
+    for (int q = 1; q < QPS; q++) begin
+      post(base_slot + q, wslot, WQES, 24'(q * 1000 + WQES), 1, OP_SEND, 0, 3, 3, 0);
+      wslot++;
+    end
+    packets = {ack_packet(base_slot, 24'(WQES + LONG - 1))};
+    for (int q = 1; q < QPS; q++) begin
+      packets.push_back(ack_packet(base_slot + q, 24'(q * 1000 + WQES)));
+    end
+    stream(packets, taken);
+    span = taken[$] - taken[0];
+    $display("coalesced ACK of %0d WQEs: the %0d ACKs behind it taken in %0d cycles", LONG,
+             QPS - 1, span);
+    if (real'(span) > RATE_TARGET * real'(QPS - 1)) begin
+      fail($sformatf("ACKs behind a coalesced ACK waited %0d cycles", span));
+    end
+    settle(300);
+    expect_retired(base_slot, LONG);
+    for (int q = 0; q < QPS; q++) begin
+      if (q != 0) expect_retired(base_slot + q, 1);
+      expect_quiet(base_slot + q);
+    end
+  endtask
+
+  // Eight QPs with eight 64-byte READs each take their READ responses back
+  // to back, in turns.
+  task automatic case_read_rate();
+    localparam int QPS = 8;
+    localparam int READS = 8;
+    localparam int BYTES = 64;
+    int base_slot = 70;
+    int wslot = 300;
+    sge_t sges[int][int][$];
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    longint taken[$];
+    real per_event;
+    for (int q = 0; q < QPS; q++) begin
+      fill(base_slot + q, 170 + q, 24'(q * 1000));
+      map_region(32'h7700 + q * 256, 64'hd000_0000 + q * 64'h10000, 64'h1000, 1, 10 + q);
+      for (int k = 0; k < READS; k++) begin
+        sges[q][k] = '{'{va: 64'hd000_0000 + q * 64'h10000 + k * 128, length: BYTES,
+                         key: 32'h7700 + q * 256}};
+        post_sges(base_slot + q, wslot, k, 24'(q * 1000 + k), OP_READ, sges[q][k]);
+        wslot++;
+      end
+    end
+    for (int k = 0; k < READS; k++) begin
+      for (int q = 0; q < QPS; q++) begin
+        byte data[$];
+        random_bytes(data, BYTES);
+        expect_bytes(sges[q][k], 0, data);
+        packets.push_back(read_packet(base_slot + q, `DN_OP_READ_RESP_ONLY, 24'(q * 1000 + k),
+                                      data, 58));
+      end
+    end
+    stream(packets, taken);
+    per_event = real'(taken[$] - taken[0]) / real'(taken.size() - 1);
+    $display("READ response rate: %0d responses of %0d bytes in %0d cycles, %.2f cycles per event",
+             taken.size(), BYTES, taken[$] - taken[0] + 1, per_event);
+    if (read_rate_only && per_event > RATE_TARGET) begin
+      fail($sformatf("READ response rate %.2f cycles per event, target %.1f", per_event,
+                     RATE_TARGET));
+    end
+    settle(1500);
+    for (int q = 0; q < QPS; q++) begin
+      expect_retired(base_slot + q, READS);
+      expect_quiet(base_slot + q);
+    end
+    check_memory("READ rate");
+    check_released("READ rate");
+  endtask
+
+  // ==========================================================================
   // Random: coalesced ACKs on several QPs against the model
   // ==========================================================================
   dn_rand draw = new(1);
@@ -1380,6 +1542,15 @@ module tb;
     @(posedge clk);
     if (!init_done) fail("init_done low after reset");
 
+    if (read_rate_only) begin
+      ready_chance = 100;
+      case_read_rate();
+      $display("rx released %0d key answers %0d retried %0d", rxdones, key_answers, key_retries);
+      if (errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
+
     case_coalesced();
     case_gather();
     case_late_ack();
@@ -1394,6 +1565,9 @@ module tb;
     case_write_error();
     case_rnr_past_read();
     case_ack_meets_timer();
+    ready_chance = 100;
+    case_rate();
+    case_read_rate();
     ready_chance = 40;
     case_random(40);
     ready_chance = 70;

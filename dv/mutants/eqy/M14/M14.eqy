@@ -1,6 +1,6 @@
 # -----------------------------------------------------------------------------
 # M14.eqy
-# Delay cap compare of the reliability engine
+# Delay cap compare of the reliability event stage
 # -----------------------------------------------------------------------------
 # At a code equal to the cap both branches of ticks_of give one shifted left by
 # the cap, so the two compares pick the same value. The memories are black
@@ -13,8 +13,8 @@ insbuf    off
 
 [gold]
 read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
-read_verilog -I repo/rtl/include repo/rtl/rel/dn_rel_engine.v
-prep -top dn_rel_engine
+read_verilog -I repo/rtl/include repo/rtl/rel/dn_rel_event.v
+prep -top dn_rel_event
 memory_map
 rename -hide w:*.v:*
 opt -purge
@@ -22,8 +22,8 @@ setundef -zero -init
 
 [gate]
 read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
-read_verilog -I repo/rtl/include mutant/rtl/rel/dn_rel_engine.v
-prep -top dn_rel_engine
+read_verilog -I repo/rtl/include mutant/rtl/rel/dn_rel_event.v
+prep -top dn_rel_event
 memory_map
 rename -hide w:*.v:*
 opt -purge

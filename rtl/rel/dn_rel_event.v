@@ -1,0 +1,785 @@
+// ----------------------------------------------------------------------------
+// dn_rel_event.v
+// Requester event stage: acknowledgements, rewinds, timers
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_rel_event #(
+    parameter  TICK_W = 24,
+    localparam CW     = `DN_CSLOT_W,
+    localparam WW     = `DN_WSLOT_W
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    output reg  [`DN_NUM_CNT-1:0] cnt_event,
+
+    // timers
+    input  wire [TICK_W-1:0] now,
+    input  wire              retx_fire_valid,
+    output wire              retx_fire_ready,
+    input  wire [    CW-1:0] retx_fire_slot,
+    input  wire [       7:0] retx_now,
+    output reg               retx_insert,
+    output wire [       7:0] retx_bucket,
+    input  wire              wake_fire_valid,
+    output wire              wake_fire_ready,
+    input  wire [    CW-1:0] wake_fire_slot,
+    input  wire [       7:0] wake_now,
+    output reg               wake_insert,
+    output wire [       7:0] wake_bucket,
+    output wire [    CW-1:0] insert_slot,
+
+    // QP error notices, WQE errors found by retirement
+    input  wire          qperr_valid,
+    output wire          qperr_take,
+    input  wire [CW-1:0] qperr_cslot,
+    input  wire          stop_valid,
+    output wire          stop_take,
+    input  wire [CW-1:0] stop_cslot,
+
+    // WQE ranges and response packets
+    input  wire                   s_wpsn_valid,
+    output wire                   s_wpsn_ready,
+    input  wire [ `DN_WPSN_W-1:0] s_wpsn_data,
+    input  wire [   `DN_PD_W-1:0] wpsn_pd,
+    input  wire                   s_rxrsp_valid,
+    output wire                   s_rxrsp_ready,
+    input  wire [`DN_RXPKT_W-1:0] s_rxrsp_data,
+
+    // packets that need no placement
+    output reg                     rxdone_valid,
+    input  wire                    rxdone_room,
+    output wire [`DN_RXDONE_W-1:0] rxdone_data,
+
+    // retire requests
+    output reg                     req_valid,
+    input  wire                    req_room,
+    output reg  [`DN_RELREQ_W-1:0] req_data,
+
+    // placement jobs
+    output reg                     job_valid,
+    input  wire                    job_room,
+    output wire                    job_atomic,
+    output wire [`DN_RX_PID_W-1:0] job_pid,
+    output wire [          CW-1:0] job_cslot,
+    output wire [          WW-1:0] job_wslot,
+    output wire [            31:0] job_offset,
+    output wire [            11:0] job_source,
+    output wire [            12:0] job_length,
+    output wire [    `DN_PD_W-1:0] job_pd,
+    output wire [            63:0] job_value,
+
+    // dynamic context fields
+    input  wire                     s_dynfill_valid,
+    input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
+    input  wire                     s_dyngather_valid,
+    input  wire [`DN_SLOTREQ_W-1:0] s_dyngather_data,
+    output reg  [`DN_QPC_DYN_W-1:0] gather_part
+);
+
+  // ==========================================================================
+  // Sizes and encodings
+  // ==========================================================================
+  localparam CSLOTS = `DN_CSLOTS;
+  localparam WSLOTS = `DN_WSLOTS;
+  localparam PW = `DN_PSN_W;
+  localparam PD_W = `DN_PD_W;
+  localparam DELAY_CAP = 22;
+
+  localparam [2:0] EV_WPSN = 3'd0;
+  localparam [2:0] EV_RSP = 3'd1;
+  localparam [2:0] EV_TIMER = 3'd2;
+  localparam [2:0] EV_WAKE = 3'd3;
+  localparam [2:0] EV_QPERR = 3'd4;
+  localparam [2:0] EV_STOP = 3'd5;
+
+  // requester flags
+  localparam F_RECOVER = 0;
+  localparam F_PAUSED = 1;
+  localparam F_ERROR = 2;
+  localparam F_FLUSH = 3;
+  localparam F_ARMED = 4;
+
+  localparam [2:0] RNR_UNLIMITED = 3'd7;
+
+  // per-QP state word; B is the oldest unfinished READ or atomic, C the next
+  localparam Q_UNA = 0;
+  localparam Q_NEXT = Q_UNA + PW;
+  localparam Q_RECOVER = Q_NEXT + PW;
+  localparam Q_RDPSN = Q_RECOVER + PW;
+  localparam Q_DEADLINE = Q_RDPSN + PW;
+  localparam Q_WAKE = Q_DEADLINE + TICK_W;
+  localparam Q_RETRY_LEFT = Q_WAKE + TICK_W;
+  localparam Q_RNR_LEFT = Q_RETRY_LEFT + 3;
+  localparam Q_FLAGS = Q_RNR_LEFT + 3;
+  localparam Q_RETRY_CNT = Q_FLAGS + 8;
+  localparam Q_RNR_RETRY = Q_RETRY_CNT + 3;
+  localparam Q_TIMEOUT = Q_RNR_RETRY + 3;
+  localparam Q_PMTU = Q_TIMEOUT + 5;
+  localparam Q_PD = Q_PMTU + 3;
+  localparam Q_READS = Q_PD + PD_W;
+  localparam Q_READ_TAIL = Q_READS + WW + 1;
+  localparam Q_B = Q_READ_TAIL + WW;
+  localparam Q_C = Q_B + WW + 2 * PW;
+  localparam Q_W = Q_C + WW + 2 * PW;
+
+  // one READ range: slot, first PSN, last PSN
+  localparam R_SLOT = 0;
+  localparam R_FIRST = WW;
+  localparam R_LAST = WW + PW;
+  localparam R_W = WW + 2 * PW;
+
+  // signed PSN order
+  function older;
+    input [PW-1:0] a;
+    input [PW-1:0] b;
+    reg [PW-1:0] difference;
+    begin
+      difference = a - b;
+      older = difference[PW-1];
+    end
+  endfunction
+
+  function [TICK_W-1:0] ticks_of;
+    input [4:0] code;
+    begin
+      if (code >= DELAY_CAP) begin
+        ticks_of = {{(TICK_W - DELAY_CAP - 1) {1'b0}}, 1'b1, {DELAY_CAP{1'b0}}};
+      end else begin
+        ticks_of = {{(TICK_W - 1) {1'b0}}, 1'b1} << code;
+      end
+    end
+  endfunction
+
+  function [7:0] bucket_ahead;
+    input [7:0] now_bucket;
+    input [TICK_W-1:0] delay;
+    begin
+      if (delay == {TICK_W{1'b0}}) begin
+        bucket_ahead = now_bucket;
+      end else if (delay > {{(TICK_W - 9) {1'b0}}, 9'd256}) begin
+        bucket_ahead = now_bucket - 8'd1;
+      end else begin
+        bucket_ahead = now_bucket + delay[7:0] - 8'd1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Event selection
+  // ==========================================================================
+  reg                    p1_valid_reg;
+  reg                    p1_first_reg;
+  reg                    wb_valid_reg;
+  reg  [         CW-1:0] wb_cslot_reg;
+  reg  [        Q_W-1:0] wb_word_reg;
+  reg                    wb_patch_reg;
+  wire                   p1_fire;
+
+  wire [         CW-1:0] fill_cslot = s_dynfill_data[`DN_DYNFILL_CSLOT];
+  wire [         CW-1:0] gather_cslot = s_dyngather_data[CW-1:0];
+
+  // A fill takes the write port first, so a waiting write-back holds the
+  // next event back. A gather takes the read port.
+  wire                   wb_write = wb_valid_reg & ~s_dynfill_valid;
+  wire                   p0_open = ~p1_valid_reg & (~wb_valid_reg | wb_write) &
+                                   ~s_dyngather_valid & ~rst;
+  wire                   first_two = qperr_valid | stop_valid;
+
+  assign qperr_take      = p0_open & qperr_valid;
+  assign stop_take       = p0_open & ~qperr_valid & stop_valid;
+  assign s_wpsn_ready    = p0_open & ~first_two & s_wpsn_valid;
+  assign s_rxrsp_ready   = p0_open & ~first_two & ~s_wpsn_valid & s_rxrsp_valid;
+  assign wake_fire_ready = p0_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid;
+  assign retx_fire_ready = p0_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid &
+                           ~wake_fire_valid;
+
+  wire start = p0_open & (first_two | s_wpsn_valid | s_rxrsp_valid | wake_fire_valid |
+                          retx_fire_valid);
+
+  reg [2:0] select_kind;
+  reg [CW-1:0] select_cslot;
+
+  always @* begin
+    if (qperr_valid) begin
+      select_kind  = EV_QPERR;
+      select_cslot = qperr_cslot;
+    end else if (stop_valid) begin
+      select_kind  = EV_STOP;
+      select_cslot = stop_cslot;
+    end else if (s_wpsn_valid) begin
+      select_kind  = EV_WPSN;
+      select_cslot = s_wpsn_data[`DN_WPSN_CSLOT];
+    end else if (s_rxrsp_valid) begin
+      select_kind  = EV_RSP;
+      select_cslot = s_rxrsp_data[`DN_RXPKT_CSLOT];
+    end else if (wake_fire_valid) begin
+      select_kind  = EV_WAKE;
+      select_cslot = wake_fire_slot;
+    end else begin
+      select_kind  = EV_TIMER;
+      select_cslot = retx_fire_slot;
+    end
+  end
+
+  reg [2:0] ev_kind_reg;
+  reg [CW-1:0] ev_cslot_reg;
+  // payload fields that the stage does not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`DN_WPSN_W-1:0] ev_wpsn_reg;
+  reg [`DN_RXPKT_W-1:0] ev_pkt_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [PD_W-1:0] ev_pd_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      ev_kind_reg  <= select_kind;
+      ev_cslot_reg <= select_cslot;
+      ev_wpsn_reg  <= s_wpsn_data;
+      ev_pd_reg    <= wpsn_pd;
+      ev_pkt_reg   <= s_rxrsp_data;
+    end
+  end
+
+  // ==========================================================================
+  // State RAM with bypass
+  // ==========================================================================
+  // other units own the rest of the dynamic half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_QPC_DYN_W-1:0] fill_dyn = s_dynfill_data[`DN_DYNFILL_DATA];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [          Q_W-1:0] fill_word;
+
+  always @* begin
+    fill_word                  = {Q_W{1'b0}};
+    fill_word[Q_UNA+:PW]       = fill_dyn[`DN_DYN_UNA_PSN];
+    fill_word[Q_NEXT+:PW]      = fill_dyn[`DN_DYN_SQ_PSN];
+    fill_word[Q_RECOVER+:PW]   = fill_dyn[`DN_DYN_UNA_PSN];
+    fill_word[Q_RDPSN+:PW]     = fill_dyn[`DN_DYN_RD_RESP_PSN];
+    fill_word[Q_RETRY_LEFT+:3] = fill_dyn[`DN_DYN_RETRY_LEFT];
+    fill_word[Q_RNR_LEFT+:3]   = fill_dyn[`DN_DYN_RNR_LEFT];
+    fill_word[Q_FLAGS+F_ERROR] = fill_dyn[`DN_DYN_STATE] == `DN_QPS_ERROR;
+    fill_word[Q_FLAGS+F_FLUSH] = fill_dyn[`DN_DYN_STATE] == `DN_QPS_ERROR;
+  end
+
+  wire [R_W-1:0] link_rdata;
+  wire [Q_W-1:0] wb_final = wb_patch_reg ? {link_rdata, wb_word_reg[Q_C-1:0]} : wb_word_reg;
+
+  wire           q_wr_en = (s_dynfill_valid | wb_write) & ~rst;
+  wire [ CW-1:0] q_wr_addr = s_dynfill_valid ? fill_cslot : wb_cslot_reg;
+  wire [Q_W-1:0] q_wr_data = s_dynfill_valid ? fill_word : wb_final;
+  wire           q_rd_en = (start | s_dyngather_valid) & ~rst;
+  wire [ CW-1:0] q_rd_addr = s_dyngather_valid ? gather_cslot : select_cslot;
+  wire [Q_W-1:0] q_rdata;
+
+  dn_ram_1r1w #(
+      .DEPTH(CSLOTS),
+      .WIDTH(Q_W)
+  ) u_qp_ram (
+      .clk    (clk),
+      .wr_en  (q_wr_en),
+      .wr_addr(q_wr_addr),
+      .wr_data(q_wr_data),
+      .rd_en  (q_rd_en),
+      .rd_addr(q_rd_addr),
+      .rd_data(q_rdata)
+  );
+
+  // A read and a write of one slot in the same cycle return the old word,
+  // so the word written in the read's cycle is taken instead.
+  reg          last_valid_reg;
+  reg [ CW-1:0] last_cslot_reg;
+  reg [Q_W-1:0] last_word_reg;
+  reg [ CW-1:0] read_cslot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_valid_reg <= 1'b0;
+    end else begin
+      last_valid_reg <= q_wr_en;
+    end
+    last_cslot_reg <= q_wr_addr;
+    last_word_reg  <= q_wr_data;
+    if (q_rd_en) begin
+      read_cslot_reg <= q_rd_addr;
+    end
+  end
+
+  wire [Q_W-1:0] q_view = (last_valid_reg && last_cslot_reg == read_cslot_reg) ? last_word_reg :
+                          q_rdata;
+
+  // the word is kept, because a gather may reuse the read port while the
+  // event waits for room
+  reg  [Q_W-1:0] q_hold_reg;
+
+  always @(posedge clk) begin
+    if (p1_first_reg) begin
+      q_hold_reg <= q_view;
+    end
+  end
+
+  wire [Q_W-1:0] q = p1_first_reg ? q_view : q_hold_reg;
+
+  // ==========================================================================
+  // Gather, fixed latency
+  // ==========================================================================
+  reg gather_1_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gather_1_reg <= 1'b0;
+    end else begin
+      gather_1_reg <= s_dyngather_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gather_1_reg) begin
+      gather_part                      <= {`DN_QPC_DYN_W{1'b0}};
+      gather_part[`DN_DYN_UNA_PSN]     <= q_view[Q_UNA+:PW];
+      gather_part[`DN_DYN_RETRY_LEFT]  <= q_view[Q_RETRY_LEFT+:3];
+      gather_part[`DN_DYN_RNR_LEFT]    <= q_view[Q_RNR_LEFT+:3];
+      gather_part[`DN_DYN_RD_RESP_PSN] <= q_view[Q_RDPSN+:PW];
+      gather_part[`DN_DYN_REQ_FLAGS]   <= q_view[Q_FLAGS+:8];
+    end
+  end
+
+  // ==========================================================================
+  // Fields of the event and the QP
+  // ==========================================================================
+  wire [      PW-1:0] una = q[Q_UNA+:PW];
+  wire [      PW-1:0] next = q[Q_NEXT+:PW];
+  wire [      PW-1:0] recover = q[Q_RECOVER+:PW];
+  wire [      PW-1:0] rdpsn = q[Q_RDPSN+:PW];
+  wire [  TICK_W-1:0] deadline = q[Q_DEADLINE+:TICK_W];
+  wire [  TICK_W-1:0] wake = q[Q_WAKE+:TICK_W];
+  wire [         2:0] retry_left = q[Q_RETRY_LEFT+:3];
+  wire [         2:0] rnr_left = q[Q_RNR_LEFT+:3];
+  wire [         7:0] flags = q[Q_FLAGS+:8];
+  wire [         2:0] retry_cnt = q[Q_RETRY_CNT+:3];
+  wire [         2:0] rnr_retry = q[Q_RNR_RETRY+:3];
+  wire [         4:0] timeout = q[Q_TIMEOUT+:5];
+  wire [         2:0] pmtu = q[Q_PMTU+:3];
+  wire [        WW:0] reads = q[Q_READS+:WW+1];
+  wire [      WW-1:0] read_tail = q[Q_READ_TAIL+:WW];
+  wire [     R_W-1:0] b_range = q[Q_B+:R_W];
+  wire [     R_W-1:0] c_range = q[Q_C+:R_W];
+  wire [      WW-1:0] b_slot = b_range[R_SLOT+:WW];
+  wire [      PW-1:0] b_first = b_range[R_FIRST+:PW];
+  wire [      PW-1:0] b_last = b_range[R_LAST+:PW];
+  wire [      WW-1:0] c_slot = c_range[R_SLOT+:WW];
+
+  wire [      PW-1:0] ev_psn = ev_pkt_reg[`DN_RXPKT_PSN];
+  wire [         7:0] ev_opcode = ev_pkt_reg[`DN_RXPKT_OPCODE];
+  // the MSN is not needed by the requester
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        31:0] ev_aeth = ev_pkt_reg[`DN_RXPKT_AETH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         2:0] ev_syndrome = ev_aeth[31:29];
+  wire [         4:0] ev_code = ev_aeth[28:24];
+  wire                ev_is_ack = (ev_opcode == `DN_OP_ACK);
+  wire                ev_is_atomic = (ev_opcode == `DN_OP_ATOMIC_ACK);
+  wire ev_is_read = (ev_opcode == `DN_OP_READ_RESP_FIRST) |
+                    (ev_opcode == `DN_OP_READ_RESP_MIDDLE) |
+                    (ev_opcode == `DN_OP_READ_RESP_LAST) | (ev_opcode == `DN_OP_READ_RESP_ONLY) |
+                    ev_is_atomic;
+  wire ev_rsp = (ev_kind_reg == EV_RSP);
+  wire ev_plain_ack = ev_rsp & ev_is_ack & (ev_syndrome == `DN_AETH_ACK);
+  wire ev_rnr = ev_rsp & ev_is_ack & (ev_syndrome == `DN_AETH_RNR);
+  wire ev_nak = ev_rsp & ev_is_ack & (ev_syndrome == `DN_AETH_NAK);
+  wire [PW-1:0] psn_plus = ev_psn + {{(PW - 1) {1'b0}}, 1'b1};
+
+  wire [3:0] wpsn_op = ev_wpsn_reg[`DN_WPSN_OP];
+  wire [PW-1:0] wpsn_first = ev_wpsn_reg[`DN_WPSN_FIRST_PSN];
+  wire [PW-1:0] wpsn_last = ev_wpsn_reg[`DN_WPSN_LAST_PSN];
+  wire [WW-1:0] wpsn_slot = ev_wpsn_reg[`DN_WPSN_WSLOT];
+  wire wpsn_flushed = ev_wpsn_reg[`DN_WPSN_FLUSHED];
+  wire wpsn_read_op = (wpsn_op == `DN_WOP_READ) | (wpsn_op == `DN_WOP_CMP_SWAP) |
+                      (wpsn_op == `DN_WOP_FETCH_ADD);
+
+  // ==========================================================================
+  // Rulings on the oldest unfinished READ or atomic
+  // ==========================================================================
+  // responses for PSNs never sent and duplicates are dropped
+  wire ev_duplicate = older(ev_psn, una);
+  wire ev_unsent = ~older(ev_psn, next);
+  wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~flags[F_ERROR] & ~flags[F_FLUSH];
+
+  // first PSN not covered by the event's cumulative part
+  reg [PW-1:0] limit;
+
+  always @* begin
+    limit = una;
+    if (ev_usable) begin
+      if (ev_plain_ack) begin
+        limit = psn_plus;
+      end else if (ev_is_ack || ev_is_read) begin
+        limit = ev_psn;
+      end
+    end
+  end
+
+  // Every WQE ahead of the oldest unfinished READ is a SEND or WRITE that
+  // ends before it, so a limit that reaches the READ retires all of them
+  // and stops there.
+  wire b_valid = (reads != {(WW + 1) {1'b0}});
+  wire head_read_open = b_valid & ~older(limit, b_first);
+  wire [PW-1:0] walk_una = (head_read_open && older(una, b_first)) ? b_first : una;
+  wire walk_progress = (walk_una != una);
+
+  wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
+                                b_first;
+  wire timer_due = ~older(now, deadline);
+  wire wake_due = ~older(now, wake);
+  wire read_in_sequence = ev_usable & ev_is_read & head_read_open & (ev_psn == read_expected);
+  wire read_done = read_in_sequence & (ev_psn == b_last);
+
+  // An RNR NAK whose cumulative part stops at an unfinished READ or atomic
+  // is an implied NAK and never pauses the QP.
+  wire rnr_implied = ev_usable & ev_rnr & head_read_open & ~older(ev_psn, read_expected);
+
+  // A plain ACK covers its own PSN, a NAK only the PSNs before it. Nothing
+  // but the READ's own response moves una into an unfinished READ.
+  wire [PW-1:0] partial_target = (ev_plain_ack | ev_is_read) ? psn_plus : ev_psn;
+  wire partial_una = ev_usable & older(
+      walk_una, partial_target
+  ) & (read_in_sequence | (ev_is_ack & ~head_read_open));
+  wire [PW-1:0] new_una = partial_una ? partial_target : walk_una;
+  wire progress = (new_una != una);
+  wire outstanding = (next != new_una);
+
+  reg rewind_ask;
+  reg rewind_forced;
+
+  always @* begin
+    rewind_ask    = 1'b0;
+    rewind_forced = 1'b0;
+    if (ev_usable && ev_plain_ack) begin
+      rewind_ask = head_read_open & ~older(ev_psn, b_first);
+    end else if (ev_usable && ev_nak && ev_code == `DN_NAK_PSN_SEQ) begin
+      rewind_ask = 1'b1;
+    end else if (rnr_implied) begin
+      rewind_ask = 1'b1;
+    end else if (ev_usable && ev_is_read) begin
+      rewind_ask = ~head_read_open | older(read_expected, ev_psn);
+    end else if (ev_kind_reg == EV_TIMER) begin
+      rewind_ask    = flags[F_ARMED] & (next != una) & timer_due & ~flags[F_PAUSED] &
+                      ~flags[F_ERROR] & ~flags[F_FLUSH];
+      rewind_forced = rewind_ask;
+    end
+  end
+
+  // The cumulative part is applied before the rewind: it refills the
+  // retries and may end the recovery that would hold the rewind back.
+  wire [2:0] retry_base = progress ? retry_cnt : retry_left;
+  wire [2:0] rnr_base = walk_progress ? rnr_retry : rnr_left;
+  wire recovering_after = flags[F_RECOVER] & older(new_una, recover);
+  wire [TICK_W-1:0] retx_delay = ticks_of(timeout);
+
+  // an appended range always leaves something outstanding, and brings the
+  // QP's timeout along
+  wire [4:0] use_timeout = (ev_kind_reg == EV_WPSN) ? ev_wpsn_reg[`DN_WPSN_TIMEOUT] : timeout;
+  wire armable = ((ev_kind_reg == EV_WPSN) | outstanding) & (use_timeout != 5'd0);
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+  reg [Q_W-1:0] q_new;
+  reg force_error;
+  reg [7:0] force_status;
+  reg do_rewind;
+  reg do_pause;
+  reg do_resume;
+  reg do_advance;
+  reg shift_fetch;
+  reg count_timeout;
+  reg [7:0] new_flags;
+  reg [PW-1:0] new_recover;
+  reg [TICK_W-1:0] new_deadline;
+  reg [TICK_W-1:0] new_wake;
+  reg [2:0] new_retry_left;
+  reg [2:0] new_rnr_left;
+  reg [WW:0] new_reads;
+  reg [R_W-1:0] new_b;
+  reg [R_W-1:0] new_c;
+  reg [R_W-1:0] append_range;
+  reg link_write;
+
+  always @* begin
+    force_error    = 1'b0;
+    force_status   = `DN_CQS_SUCCESS;
+    do_rewind      = 1'b0;
+    do_pause       = 1'b0;
+    do_resume      = 1'b0;
+    do_advance     = 1'b0;
+    shift_fetch    = 1'b0;
+    count_timeout  = 1'b0;
+    link_write     = 1'b0;
+    new_flags      = flags;
+    new_recover    = recover;
+    new_deadline   = deadline;
+    new_wake       = wake;
+    new_retry_left = progress ? retry_cnt : retry_left;
+    new_rnr_left   = progress ? rnr_retry : rnr_left;
+    new_reads      = reads;
+    new_b          = b_range;
+    new_c          = c_range;
+    append_range   = {wpsn_last, wpsn_first, wpsn_slot};
+
+    // WQE range appended; READs and atomics also join the READ list
+    if (ev_kind_reg == EV_WPSN && wpsn_read_op) begin
+      new_reads = reads + {{WW{1'b0}}, 1'b1};
+      if (reads == {(WW + 1) {1'b0}}) begin
+        new_b = append_range;
+      end else if (reads == {{WW{1'b0}}, 1'b1}) begin
+        new_c = append_range;
+      end else begin
+        link_write = 1'b1;
+      end
+    end
+    if (ev_kind_reg == EV_WPSN && next == una) begin
+      new_retry_left = ev_wpsn_reg[`DN_WPSN_RETRY_CNT];
+      new_rnr_left   = ev_wpsn_reg[`DN_WPSN_RNR_RETRY];
+    end
+
+    // the oldest READ has all its responses: the next one moves up
+    if (read_done) begin
+      new_reads = reads - {{WW{1'b0}}, 1'b1};
+      new_b     = c_range;
+      shift_fetch = (reads > {{(WW - 1) {1'b0}}, 2'd2});
+    end
+
+    // remote errors end the QP on the oldest WQE
+    if (ev_usable && ev_nak && ev_code != `DN_NAK_PSN_SEQ) begin
+      force_error  = 1'b1;
+      force_status = (ev_code == `DN_NAK_INV_REQ) ? `DN_CQS_REM_INV_REQ_ERR :
+                     (ev_code == `DN_NAK_REM_ACCESS) ? `DN_CQS_REM_ACCESS_ERR :
+                     `DN_CQS_REM_OP_ERR;
+    end
+
+    // receiver not ready: pause, wait 2^code ticks on the second wheel
+    if (ev_usable && ev_rnr && !rnr_implied && !flags[F_PAUSED]) begin
+      if (rnr_base == 3'd0 && rnr_retry != RNR_UNLIMITED) begin
+        force_error  = 1'b1;
+        force_status = `DN_CQS_RNR_RETRY_EXC_ERR;
+      end else begin
+        if (rnr_retry != RNR_UNLIMITED) begin
+          new_rnr_left = rnr_base - 3'd1;
+        end
+        new_flags[F_PAUSED]  = 1'b1;
+        new_flags[F_RECOVER] = 1'b1;
+        new_flags[F_ARMED]   = 1'b0;
+        new_recover          = next;
+        new_wake             = now + ticks_of(ev_code);
+        do_pause             = 1'b1;
+      end
+    end
+
+    // RNR delay over: resend from the oldest unacknowledged PSN
+    if (ev_kind_reg == EV_WAKE && flags[F_PAUSED] && wake_due) begin
+      new_flags[F_PAUSED] = 1'b0;
+      new_flags[F_ARMED]  = 1'b1;
+      new_deadline        = now + retx_delay;
+      do_rewind           = 1'b1;
+      do_resume           = 1'b1;
+    end
+
+    // go back N, once per loss unless the timer forces it
+    if (rewind_ask && (rewind_forced || !recovering_after)) begin
+      count_timeout = rewind_forced;
+      if (retry_base == 3'd0) begin
+        force_error  = 1'b1;
+        force_status = `DN_CQS_RETRY_EXC_ERR;
+      end else begin
+        new_retry_left       = retry_base - 3'd1;
+        new_flags[F_RECOVER] = 1'b1;
+        new_recover          = next;
+        new_deadline         = now + retx_delay;
+        do_rewind            = 1'b1;
+      end
+    end
+
+    if (force_error) begin
+      new_flags[F_ERROR] = 1'b1;
+    end
+
+    if (ev_kind_reg == EV_STOP) begin
+      new_flags[F_ERROR] = 1'b1;
+    end
+
+    if (ev_kind_reg == EV_QPERR) begin
+      new_flags[F_FLUSH]   = 1'b1;
+      new_flags[F_PAUSED]  = 1'b0;
+      new_flags[F_RECOVER] = 1'b0;
+    end
+
+    // progress: an advance where una moves in recovery, then the timer
+    do_advance = progress & new_flags[F_RECOVER] & ~do_rewind;
+    if (!older(new_una, new_recover)) begin
+      new_flags[F_RECOVER] = 1'b0;
+    end
+    if (new_flags[F_ERROR] || new_flags[F_FLUSH] || new_flags[F_PAUSED] || !armable) begin
+      new_flags[F_ARMED] = 1'b0;
+    end else if (!flags[F_ARMED] || progress) begin
+      new_flags[F_ARMED] = 1'b1;
+      new_deadline       = now + ticks_of(use_timeout);
+    end
+
+    q_new                       = q;
+    q_new[Q_UNA+:PW]            = new_una;
+    q_new[Q_RECOVER+:PW]        = new_recover;
+    q_new[Q_RDPSN+:PW]          = read_in_sequence ? psn_plus : rdpsn;
+    q_new[Q_DEADLINE+:TICK_W]   = new_deadline;
+    q_new[Q_WAKE+:TICK_W]       = new_wake;
+    q_new[Q_RETRY_LEFT+:3]      = new_retry_left;
+    q_new[Q_RNR_LEFT+:3]        = new_rnr_left;
+    q_new[Q_FLAGS+:8]           = new_flags;
+    q_new[Q_READS+:WW+1]        = new_reads;
+    q_new[Q_B+:R_W]             = new_b;
+    q_new[Q_C+:R_W]             = new_c;
+    if (ev_kind_reg == EV_WPSN) begin
+      if (!wpsn_flushed) begin
+        q_new[Q_NEXT+:PW] = wpsn_last + {{(PW - 1) {1'b0}}, 1'b1};
+      end
+      q_new[Q_RETRY_CNT+:3] = ev_wpsn_reg[`DN_WPSN_RETRY_CNT];
+      q_new[Q_RNR_RETRY+:3] = ev_wpsn_reg[`DN_WPSN_RNR_RETRY];
+      q_new[Q_TIMEOUT+:5]   = ev_wpsn_reg[`DN_WPSN_TIMEOUT];
+      q_new[Q_PMTU+:3]      = ev_wpsn_reg[`DN_WPSN_PMTU];
+      q_new[Q_PD+:PD_W]     = ev_pd_reg;
+      if (wpsn_read_op) begin
+        q_new[Q_READ_TAIL+:WW] = wpsn_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs of the decision
+  // ==========================================================================
+  wire append = (ev_kind_reg == EV_WPSN);
+  wire need_req = append | progress | force_error | do_rewind | do_pause | do_resume |
+                  (ev_kind_reg == EV_QPERR);
+
+  always @* begin
+    req_data                        = {`DN_RELREQ_W{1'b0}};
+    req_data[`DN_RELREQ_APPEND]     = append;
+    req_data[`DN_RELREQ_CSLOT]      = ev_cslot_reg;
+    req_data[`DN_RELREQ_UNA]        = new_una;
+    req_data[`DN_RELREQ_FLUSH]      = new_flags[F_FLUSH];
+    req_data[`DN_RELREQ_FORCE]      = force_error;
+    req_data[`DN_RELREQ_STATUS]     = force_status;
+    req_data[`DN_RELREQ_ADVANCE]    = do_advance;
+    req_data[`DN_RELREQ_REWIND]     = do_rewind;
+    req_data[`DN_RELREQ_PAUSE]      = do_pause;
+    req_data[`DN_RELREQ_RESUME]     = do_resume;
+    req_data[`DN_RELREQ_WSLOT]      = wpsn_slot;
+    req_data[`DN_RELREQ_INDEX]      = ev_wpsn_reg[`DN_WPSN_INDEX];
+    req_data[`DN_RELREQ_FIRST]      = wpsn_first;
+    req_data[`DN_RELREQ_LAST]       = wpsn_last;
+    req_data[`DN_RELREQ_OP]         = wpsn_op;
+    req_data[`DN_RELREQ_SIGNALED]   = ev_wpsn_reg[`DN_WPSN_SIGNALED];
+    req_data[`DN_RELREQ_FLUSHED]    = wpsn_flushed;
+    req_data[`DN_RELREQ_ERROR]      = ev_wpsn_reg[`DN_WPSN_ERROR];
+    req_data[`DN_RELREQ_LENGTH]     = ev_wpsn_reg[`DN_WPSN_MSG_LEN];
+    req_data[`DN_RELREQ_QPN]        = ev_wpsn_reg[`DN_WPSN_QPN];
+    req_data[`DN_RELREQ_SCQN]       = ev_wpsn_reg[`DN_WPSN_SCQN];
+  end
+
+  // placement job of an in-sequence READ response or atomic acknowledge
+  wire [PW-1:0] job_packets = ev_psn - b_first;
+  wire [4:0] job_shift = {2'b00, pmtu} + 5'd7;
+  wire [31:0] job_scaled = {8'd0, job_packets} << job_shift;
+
+  assign job_atomic = ev_is_atomic;
+  assign job_pid    = ev_pkt_reg[`DN_RXPKT_PID];
+  assign job_cslot  = ev_cslot_reg;
+  assign job_wslot  = b_slot;
+  assign job_offset = job_scaled;
+  assign job_source = ev_pkt_reg[`DN_RXPKT_PAYLOAD_OFF];
+  assign job_length = ev_is_atomic ? 13'd8 : ev_pkt_reg[`DN_RXPKT_PAYLOAD_LEN];
+  assign job_pd     = q[Q_PD+:PD_W];
+  assign job_value  = ev_pkt_reg[`DN_RXPKT_ATOMIC_SWAP];
+  assign rxdone_data = ev_pkt_reg[`DN_RXPKT_PID];
+
+  // The event leaves when every queue it writes has room.
+  wire stale_now;
+  wire room = (~need_req | req_room) & (~read_in_sequence | job_room) &
+              (~ev_rsp | read_in_sequence | rxdone_room);
+
+  assign p1_fire = p1_valid_reg & room;
+
+  always @* begin
+    req_valid    = p1_fire & need_req;
+    job_valid    = p1_fire & read_in_sequence;
+    rxdone_valid = p1_fire & ev_rsp & ~read_in_sequence;
+    retx_insert  = p1_fire & ~stale_now & new_flags[F_ARMED];
+    wake_insert  = p1_fire & ~stale_now & new_flags[F_PAUSED];
+  end
+
+  assign retx_bucket = bucket_ahead(retx_now, new_deadline - now);
+  assign wake_bucket = bucket_ahead(wake_now, new_wake - now);
+  assign insert_slot = ev_cslot_reg;
+
+  // ==========================================================================
+  // READ list links
+  // ==========================================================================
+  // The range after C is read in the deciding cycle and lands in time for
+  // the write-back of the next cycle.
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(R_W)
+  ) u_link_ram (
+      .clk    (clk),
+      .wr_en  (p1_fire & link_write & ~rst),
+      .wr_addr(read_tail),
+      .wr_data(append_range),
+      .rd_en  (p1_fire & shift_fetch & ~rst),
+      .rd_addr(c_slot),
+      .rd_data(link_rdata)
+  );
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+  reg stale_reg;
+
+  assign stale_now = stale_reg | (s_dynfill_valid & (fill_cslot == ev_cslot_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_valid_reg <= 1'b0;
+      p1_first_reg <= 1'b0;
+      wb_valid_reg <= 1'b0;
+      wb_patch_reg <= 1'b0;
+      stale_reg    <= 1'b0;
+      cnt_event    <= {`DN_NUM_CNT{1'b0}};
+    end else begin
+      cnt_event    <= {`DN_NUM_CNT{1'b0}};
+      p1_first_reg <= start;
+      if (start) begin
+        p1_valid_reg <= 1'b1;
+        stale_reg    <= 1'b0;
+      end else if (p1_fire) begin
+        p1_valid_reg <= 1'b0;
+      end else if (p1_valid_reg && stale_now) begin
+        stale_reg <= 1'b1;
+      end
+
+      if (p1_fire) begin
+        wb_valid_reg                  <= ~stale_now;
+        wb_patch_reg                  <= shift_fetch;
+        cnt_event[`DN_CNT_RETRANSMIT] <= do_rewind;
+        cnt_event[`DN_CNT_TIMEOUT]    <= count_timeout;
+      end else if (wb_write || (wb_valid_reg && s_dynfill_valid && fill_cslot == wb_cslot_reg)) begin
+        wb_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_fire) begin
+      wb_cslot_reg <= ev_cslot_reg;
+      wb_word_reg  <= q_new;
+    end
+  end
+
+endmodule
