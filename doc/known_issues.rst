@@ -25,10 +25,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        and saved through the context cache's dynamic half, and the fault is in
        one of the two.
    * - Errors and flush
-     - ``top_error_flush``, ``top_rnr_retry``
+     - ``top_error_flush``
      - The failing QP's WQEs are not all sent within the test's wait, so the
-       error path is not reached, and after an RNR pause the scheduler's WQE
-       PSN ranges are not contiguous.
+       error path is not reached.
    * - Requests dropped at the receive cap are recovered slowly
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
      - A request dropped at the receiver's per-QP cap (specification, section
@@ -42,14 +41,23 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Losses and late acknowledges
      - ``top_read_loss``, ``top_late_ack``
      - After a lost READ response the responder sends an ACK ahead of the
-       resent READ response (specification, section 8.2), and after a late ACK
-       the reliability checker fails and a flushed CQE appears where none is
-       due.
+       resent READ response (specification, section 8.2). In the late-ACK test
+       the receiver drops the 4 KB WRITE packets at its per-QP cap, so the
+       held ACK lands after the whole SEND was resent, and a neighbouring QP
+       sends a retired WQE again at new PSNs with no WQE range, which the
+       reliability checker reports.
    * - Post order under slot budgets
      - ``top_budget_wakeup``
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - READ response placement rate
+     - ``rel_read_rate``
+     - Requester reliability takes back-to-back 64-byte READ responses at
+       11.4 cycles each against the target of 2, because placement splits
+       one response into pieces at a time (about eight cycles each) and its
+       row writer writes one piece at a time. ACKs and NAKs meet the target
+       (the ``rel`` test measures 2.00 cycles per event).
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -88,10 +96,12 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - Requester reliability handles one event at a time
-     - About 8 cycles per ACK or response plus 2 per retired WQE, and one
-       placement piece at a time for READ responses. Enough for 4 KB messages,
-       too slow for 64-byte READ responses at line rate.
+   * - READ response placement one job at a time
+     - The event and retire stages of requester reliability take one event
+       every two cycles, but placement splits one READ response at a time and
+       writes one piece at a time, so 64-byte READ responses are placed at
+       about one per 11 cycles. Enough for 4 KB messages, too slow for
+       64-byte READ responses at line rate.
    * - Host memory errors of most DMA clients are fatal
      - The user field of a failed transfer does not carry the QP, so the
        completion engine treats the error as fatal instead of moving one QP to
@@ -117,8 +127,8 @@ The faults and gaps known in the design are listed in the following table.
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
      - A few modules exceed about 600 lines of logic (the context cache top,
-       the scheduler's staging and per-QP state, the reliability engine and
-       the responder's placement).
+       the scheduler's staging and per-QP state and the responder's
+       placement).
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.
