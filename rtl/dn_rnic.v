@@ -109,14 +109,17 @@ module dn_rnic #(
                             init_done_sched & init_done_pbuf & init_done_dma & init_done_build &
                             init_done_rxp & init_done_resp & init_done_rel & init_done_cqe;
 
-  // The receive stream opens only when every unit is initialized. Its valid
-  // is masked with the ready, so the parser takes a beat exactly when the
-  // port does.
+  // The receive stream opens only when every unit is initialized, and closes
+  // for good after a fatal error. Its valid is masked with the ready, so the
+  // parser takes a beat exactly when the port does.
+  wire fatal;
+  wire rx_open;
   wire rx_tvalid;
   wire rx_tready;
 
-  assign rx_tvalid        = s_axis_rx_tvalid & engine_init_done;
-  assign s_axis_rx_tready = rx_tready & engine_init_done;
+  assign rx_open          = engine_init_done & ~fatal & ~rst;
+  assign rx_tvalid        = s_axis_rx_tvalid & rx_open;
+  assign s_axis_rx_tready = rx_tready & rx_open;
 
   // Every counter index has one driver, so an OR merges the pulses.
   assign cnt_event = cnt_build | cnt_dma | cnt_rxp | cnt_rel | cnt_cqe;
@@ -313,6 +316,7 @@ module dn_rnic #(
   wire                          cqewr_rsp_valid;
   wire [      `DN_WRDONE_W-1:0] cqewr_rsp_data;
   wire                          dmaerr_valid;
+  wire                          dmaerr_ready;
   wire [      `DN_DMAERR_W-1:0] dmaerr_data;
 
   // packets and payload rows
@@ -400,6 +404,7 @@ module dn_rnic #(
       .clk             (clk),
       .rst             (rst),
       .engine_init_done(engine_init_done),
+      .fatal           (fatal),
       .cfg             (cfg),
       .cnt_event       (cnt_event),
       .s_axil_awvalid  (s_axil_awvalid),
@@ -728,6 +733,8 @@ module dn_rnic #(
       .rst              (rst),
       .cfg              (cfg),
       .init_done        (init_done_dma),
+      .engine_init_done (engine_init_done),
+      .halt             (fatal),
       .cnt_event        (cnt_dma),
       .wr_issued        (wr_issued),
       .wr_done          (wr_done),
@@ -779,6 +786,7 @@ module dn_rnic #(
       .m_cqewr_rsp_valid(cqewr_rsp_valid),
       .m_cqewr_rsp_data (cqewr_rsp_data),
       .m_dmaerr_valid   (dmaerr_valid),
+      .m_dmaerr_ready   (dmaerr_ready),
       .m_dmaerr_data    (dmaerr_data),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
@@ -1053,7 +1061,9 @@ module dn_rnic #(
       .s_rsperr_ready   (rsperr_ready),
       .s_rsperr_data    (rsperr_data),
       .s_dmaerr_valid   (dmaerr_valid),
+      .s_dmaerr_ready   (dmaerr_ready),
       .s_dmaerr_data    (dmaerr_data),
+      .fatal            (fatal),
       .s_rqflush_valid  (rqflush_valid),
       .s_rqflush_data   (rqflush_data),
       .s_cqdb_valid     (cqdb_valid),

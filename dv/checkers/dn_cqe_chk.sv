@@ -29,7 +29,10 @@ module dn_cqe_chk (
     input logic                    s_rqflush_valid,
     input logic                    rqflush_room,
     input logic                    s_dmaerr_valid,
-    input logic                    dmaerr_room,
+    input logic                    s_dmaerr_ready,
+    input logic [`DN_DMAERR_W-1:0] s_dmaerr_data,
+    input logic                    fatal,
+    input logic                    m_qperr_valid,
     input logic                    out_push,
     input logic                    out_room,
     input logic                    table_write,
@@ -97,9 +100,40 @@ module dn_cqe_chk (
   assert property (@(posedge clk) disable iff (rst) s_rqflush_valid && init_done |-> rqflush_room)
   else $error("dn_cqe: receive flush notice lost, queue full");
 
-  dmaerr_room_held :
-  assert property (@(posedge clk) disable iff (rst) s_dmaerr_valid && init_done |-> dmaerr_room)
-  else $error("dn_cqe: error notice lost, queue full");
+  dmaerr_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && s_dmaerr_valid && !s_dmaerr_ready |=> s_dmaerr_valid && $stable(
+      s_dmaerr_data
+  ))
+  else $error("dn_cqe: error notice source broke the handshake");
+
+  // a notice that names no QP is never held
+  dmaerr_other_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      s_dmaerr_valid && s_dmaerr_data[`DN_DMAERR_OWNER] != `DN_DMAO_QP |-> s_dmaerr_ready)
+  else $error("dn_cqe: fatal or client error notice held");
+
+  fatal_on_notice :
+  assert property (@(posedge clk) disable iff (rst)
+      s_dmaerr_valid && s_dmaerr_data[`DN_DMAERR_OWNER] == `DN_DMAO_FATAL |=> fatal)
+  else $error("dn_cqe: fatal error notice did not set FATAL");
+
+  fatal_kept :
+  assert property (@(posedge clk) disable iff (rst) !rst && fatal |=> fatal)
+  else $error("dn_cqe: FATAL cleared without reset");
+
+  // qperr receivers queue on the promise of one notice in any 16 cycles
+  int unsigned qperr_quiet;
+
+  always @(posedge clk) begin
+    if (rst) qperr_quiet <= 16;
+    else if (m_qperr_valid) qperr_quiet <= 1;
+    else if (qperr_quiet < 16) qperr_quiet <= qperr_quiet + 1;
+  end
+
+  qperr_spaced :
+  assert property (@(posedge clk) disable iff (rst) m_qperr_valid |-> qperr_quiet >= 16)
+  else $error("dn_cqe: two QP error notices less than 16 cycles apart");
 
   out_room_held :
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_room)
@@ -149,7 +183,10 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_rqflush_valid(s_rqflush_valid),
     .rqflush_room   (u_error.u_rqflush_queue.s_ready),
     .s_dmaerr_valid (s_dmaerr_valid),
-    .dmaerr_room    (u_error.u_dmaerr_queue.s_ready),
+    .s_dmaerr_ready (s_dmaerr_ready),
+    .s_dmaerr_data  (s_dmaerr_data),
+    .fatal          (fatal),
+    .m_qperr_valid  (m_qperr_valid),
     .out_push       (u_table.m_out_valid),
     .out_room       (u_out.s_ready),
     .table_write    (u_table.q2_write_reg),

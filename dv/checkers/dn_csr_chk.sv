@@ -92,6 +92,10 @@ module dn_csr_chk (
       rst || !engine_init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("dn_csr: register port open in reset or before initialization");
 
+  quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("dn_csr: response valid while in reset");
+
   quiet_after_reset :
   assert property (@(posedge clk)
       rst |=> !s_axil_bvalid && !s_axil_rvalid && !m_dbell_valid && !m_cqdb_valid && !m_cmd_valid)

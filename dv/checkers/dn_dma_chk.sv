@@ -8,6 +8,8 @@ module dn_dma_chk (
     input logic                     clk,
     input logic                     rst,
     input logic                     init_done,
+    input logic                     engine_init_done,
+    input logic                     rd_accept_room,
     input logic                     s_prd_valid,
     input logic                     s_prd_ready,
     input logic [ `DN_PRDREQ_W-1:0] s_prd_data,
@@ -43,6 +45,11 @@ module dn_dma_chk (
     input logic                     rd_err_room,
     input logic                     wr_err_valid,
     input logic                     wr_err_room,
+    input logic                     m_dmaerr_valid,
+    input logic                     m_dmaerr_ready,
+    input logic [ `DN_DMAERR_W-1:0] m_dmaerr_data,
+    input logic                     halt,
+    input logic [              3:0] wr_grant,
     input logic                     order_valid
 );
 
@@ -125,8 +132,10 @@ module dn_dma_chk (
   a_b_expected :
   assert property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bready |-> order_valid);
 
+  // rready falls only while read error notices back up
   a_rready_held :
-  assert property (@(posedge clk) disable iff (rst) init_done |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff (rst)
+    init_done && engine_init_done && rd_accept_room |-> m_axi_rready);
 
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -216,12 +225,36 @@ module dn_dma_chk (
   a_wr_err_room :
   assert property (@(posedge clk) disable iff (rst) wr_err_valid |-> wr_err_room);
 
+  // ==========================================================================
+  // Error notices and halt
+  // ==========================================================================
+  a_dmaerr_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    !rst && m_dmaerr_valid && !m_dmaerr_ready |=> m_dmaerr_valid && $stable(
+      m_dmaerr_data
+  ));
+
+  a_dmaerr_owner :
+  assert property (@(posedge clk) disable iff (rst)
+    m_dmaerr_valid |-> m_dmaerr_data[`DN_DMAERR_OWNER] != 2'd3);
+
+  // a halted engine starts no read and no write other than the completion engine's
+  a_halt_no_read :
+  assert property (@(posedge clk) disable iff (rst)
+    halt && $past(halt) && !$past(m_axi_arvalid) |-> !m_axi_arvalid);
+
+  a_halt_writes :
+  assert property (@(posedge clk) disable iff (rst)
+    halt |-> (wr_grant & 4'b0111) == 4'd0);
+
 endmodule
 
 bind dn_dma dn_dma_chk chk (
     .clk(clk),
     .rst(rst),
     .init_done(init_done),
+    .engine_init_done(engine_init_done),
+    .rd_accept_room(rd_accept_room),
     .s_prd_valid(s_prd_valid),
     .s_prd_ready(s_prd_ready),
     .s_prd_data(s_prd_data),
@@ -262,5 +295,10 @@ bind dn_dma dn_dma_chk chk (
     .rd_err_room(rd_err_room),
     .wr_err_valid(wr_err_valid),
     .wr_err_room(wr_err_room),
+    .m_dmaerr_valid(m_dmaerr_valid),
+    .m_dmaerr_ready(m_dmaerr_ready),
+    .m_dmaerr_data(m_dmaerr_data),
+    .halt(halt),
+    .wr_grant(wr.arb_grant & {4{~wr.locked_reg}}),
     .order_valid(wr.order_valid)
 );

@@ -22,7 +22,14 @@ module dn_cqe_error (
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-port
     input  wire                    s_dmaerr_valid,
+    output wire                    s_dmaerr_ready,
+    // only the owner and QP fields are read here
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_DMAERR_W-1:0] s_dmaerr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    output wire                    fatal,
     input  wire                    s_rqflush_valid,
     input  wire [  `DN_RQFL_W-1:0] s_rqflush_data,
     input  wire                    s_cmd_valid,
@@ -68,10 +75,10 @@ module dn_cqe_error (
   localparam FLUSH_W = QPN_W + 2 * IDX_W;
   localparam ENTRIES = 4;
   localparam EVENT_DEPTH = 8;
+  localparam CSLOT_W = `DN_CSLOT_W;
+  localparam GAP_W = 5;
+  localparam [GAP_W-1:0] QPERR_GAP = 5'd16;
   localparam [3:0] EVENT_ROOM = EVENT_DEPTH;
-
-  // write user field of this unit's own writes
-  localparam [1:0] USER_CQE = 2'd0;
 
   localparam [1:0] E_FREE = 2'd0;
   localparam [1:0] E_ISSUE = 2'd1;
@@ -99,50 +106,34 @@ module dn_cqe_error (
   assign init_done = walk_done_reg;
 
   // ==========================================================================
-  // Error sources
+  // Host memory errors
   // ==========================================================================
-  // Host memory errors on this unit's CQE writes name their QP; every other
-  // error notice is taken as fatal, since the other clients' user fields
-  // carry no QP number.
-  wire             dma_cqe_error;
-  wire             dma_fatal;
+  // A notice that names a QP waits on the stream for a free error pipeline
+  // cycle. The others are taken at once: a fatal one latches FATAL, and one
+  // that its client reports itself is only counted by the DMA engine.
   wire             dmaerr_valid;
   wire [QPN_W-1:0] dmaerr_qpn;
   wire             dmaerr_pop;
-  wire [      1:0] dma_user_kind;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     23:0] dma_user;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire             dma_fatal;
+  wire [      1:0] dma_owner;
+  reg              fatal_reg;
 
-  assign dma_user = s_dmaerr_data[`DN_DMAERR_USER];
-  assign dma_user_kind = dma_user[15:14];
-  assign dma_cqe_error = s_dmaerr_valid & s_dmaerr_data[`DN_DMAERR_WRITE] &
-      (s_dmaerr_data[`DN_DMAERR_CLIENT] == `DN_DMAC_CQEWR) & (dma_user_kind == USER_CQE);
-  assign dma_fatal = s_dmaerr_valid & ~dma_cqe_error;
+  assign dma_owner    = s_dmaerr_data[`DN_DMAERR_OWNER];
+  assign dmaerr_valid = s_dmaerr_valid & (dma_owner == `DN_DMAO_QP);
+  assign dmaerr_qpn   = s_dmaerr_data[`DN_DMAERR_QPN];
+  assign dma_fatal    = s_dmaerr_valid & (dma_owner == `DN_DMAO_FATAL) & ~rst;
 
-  dn_fifo #(
-      .WIDTH(QPN_W),
-      .DEPTH(4)
-  ) u_dmaerr_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(dma_cqe_error),
-      // a notice cannot wait; the bound checker asserts the room
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data (dma_user[QPN_W-1:0]),
-      .m_valid(dmaerr_valid),
-      .m_ready(dmaerr_pop),
-      .m_data (dmaerr_qpn),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
+  assign s_dmaerr_ready = s_dmaerr_valid & ~rst & ((dma_owner != `DN_DMAO_QP) | dmaerr_pop);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fatal_reg <= 1'b0;
+    end else if (dma_fatal) begin
+      fatal_reg <= 1'b1;
+    end
+  end
+
+  assign fatal = fatal_reg;
 
   // QP_CREATE and a move to RESET clear the error bit, a move to ERROR by
   // command starts the same transition as an error
@@ -425,10 +416,52 @@ module dn_cqe_error (
   assign m_cctx_valid = cctx_valid_reg;
   assign m_cctx_data  = cctx_data_reg;
 
-  // error answers: broadcast and event
+  // ==========================================================================
+  // Error answers: broadcast and event
+  // ==========================================================================
+  // An answered error entry stays allocated until its notice goes out, and
+  // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
+  // notices wait here, and each qperr receiver sees at most one notice in
+  // any QPERR_GAP cycles.
   reg                    qperr_valid_reg;
   reg  [`DN_QPERR_W-1:0] qperr_data_reg;
+  reg  [    GAP_W-1:0]   gap_reg;
+  reg  [  ENTRIES-1:0]   answer_ok_reg;
+  reg  [    CSLOT_W-1:0] answer_cslot_reg                          [0:ENTRIES-1];
+  reg  [            1:0] notify_pick;
+  reg                    notify_any;
+  wire                   notify_go;
   wire                   err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
+
+  always @* begin
+    notify_pick = 2'd0;
+    notify_any  = 1'b0;
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (state_reg[k] == E_DONE) begin
+        notify_pick = k[1:0];
+        notify_any  = 1'b1;
+      end
+    end
+  end
+
+  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gap_reg <= {GAP_W{1'b0}};
+    end else if (notify_go) begin
+      gap_reg <= QPERR_GAP - 1;
+    end else if (gap_reg != {GAP_W{1'b0}}) begin
+      gap_reg <= gap_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_answer) begin
+      answer_ok_reg[rsp_tag[1:0]]    <= rsp_status == `DN_CTXS_OK;
+      answer_cslot_reg[rsp_tag[1:0]] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -439,7 +472,7 @@ module dn_cqe_error (
       ring_tail_reg   <= 2'd0;
       qperr_valid_reg <= 1'b0;
     end else begin
-      qperr_valid_reg <= err_answer && rsp_status == `DN_CTXS_OK;
+      qperr_valid_reg <= notify_go & answer_ok_reg[notify_pick];
       if (err_alloc) begin
         state_reg[err_pick] <= E_ISSUE;
       end
@@ -453,16 +486,24 @@ module dn_cqe_error (
       if (rsp_take) begin
         if (rsp_status == `DN_CTXS_RETRY) begin
           state_reg[rsp_tag] <= E_ISSUE;
-        end else if (rsp_tag[2]) begin
-          state_reg[rsp_tag] <= E_DONE;
         end else begin
-          state_reg[rsp_tag] <= E_FREE;
+          state_reg[rsp_tag] <= E_DONE;
         end
+      end
+      if (notify_go) begin
+        state_reg[{1'b0, notify_pick}] <= E_FREE;
       end
       if (flush_release) begin
         state_reg[{1'b1, ring_head_reg}] <= E_FREE;
         ring_head_reg                    <= ring_head_reg + 2'd1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notify_go) begin
+      qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[{1'b0, notify_pick}];
+      qperr_data_reg[`DN_QPERR_CSLOT] <= answer_cslot_reg[notify_pick];
     end
   end
 
@@ -480,8 +521,6 @@ module dn_cqe_error (
       cqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_RCQN];
       drop_reg[rsp_tag[1:0]] <= rsp_status != `DN_CTXS_OK;
     end
-    qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[rsp_tag];
-    qperr_data_reg[`DN_QPERR_CSLOT] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
   end
 
   assign m_qperr_valid = qperr_valid_reg;
@@ -567,13 +606,13 @@ module dn_cqe_error (
   ) u_qp_events (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(err_answer),
+      .s_valid(notify_go),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({10'd0, qpn_reg[rsp_tag], status_reg[rsp_tag[1:0]], `DN_EV_QP_ERROR}),
+      .s_data ({10'd0, qpn_reg[{1'b0, notify_pick}], status_reg[notify_pick], `DN_EV_QP_ERROR}),
       .m_valid(qp_event_valid),
       .m_ready(qp_event_pop),
       .m_data (qp_event),
@@ -613,7 +652,8 @@ module dn_cqe_error (
       fatal_pending_reg <= 1'b0;
       event_valid_reg   <= 1'b0;
     end else begin
-      if (dma_fatal) begin
+      // one fatal event, so a failing event queue write cannot repeat it
+      if (dma_fatal && !fatal_reg) begin
         fatal_pending_reg <= 1'b1;
       end else if (fatal_load) begin
         fatal_pending_reg <= 1'b0;

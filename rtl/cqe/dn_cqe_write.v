@@ -37,7 +37,8 @@ module dn_cqe_write (
   localparam [2:0] MSG_ROOM = MSG_DEPTH;
   localparam CFG_EQ_ENABLE = 388;
 
-  // write user field: kind and QPN, read back from error notices
+  // write user field: kind, and the QP for a CQE, whose failed write moves
+  // that QP to ERROR
   localparam [1:0] USER_CQE = 2'd0;
   localparam [1:0] USER_EQE = 2'd1;
   localparam [1:0] USER_INTR = 2'd2;
@@ -149,6 +150,7 @@ module dn_cqe_write (
   wire                    cqe_marker;
   wire                    cqe_fire;
   reg  [`DN_WRBEAT_W-1:0] beat_next;
+  reg  [            19:0] cqe_user;
 
   // messages are 4-byte aligned
   /* verilator lint_off UNUSEDSIGNAL */
@@ -177,6 +179,12 @@ module dn_cqe_write (
       {cqe_marker ? issued_reg : issued_reg + 1'b1, s_cqe_data[O_VEC+:`DN_VEC_W]};
 
   always @* begin
+    cqe_user                 = {18'd0, USER_CQE};
+    cqe_user[`DN_WRUSER_QPV] = 1'b1;
+    cqe_user[`DN_WRUSER_QPN] = s_cqe_data[O_QPN+:`DN_QPN_W];
+  end
+
+  always @* begin
     beat_next                   = {`DN_WRBEAT_W{1'b0}};
     beat_next[`DN_WRBEAT_BEATS] = 3'd1;
     beat_next[`DN_WRBEAT_LAST]  = 1'b1;
@@ -184,19 +192,19 @@ module dn_cqe_write (
       beat_next[`DN_WRBEAT_ADDR] = {msg_address[63:7], 7'd0};
       beat_next[`DN_WRBEAT_DATA] = {992'd0, msg[`DN_VECRSP_DATA]} << (32 * msg_address[6:2]);
       beat_next[`DN_WRBEAT_STRB] = {124'd0, 4'hf} << (4 * msg_address[6:2]);
-      beat_next[`DN_WRBEAT_USER] = {4'd0, USER_INTR, 14'd0};
+      beat_next[`DN_WRBEAT_USER] = {18'd0, USER_INTR};
     end else if (pick_event) begin
       beat_next[`DN_WRBEAT_ADDR] = {eq_address[63:7], 7'd0};
       beat_next[`DN_WRBEAT_DATA] = {896'd0, eqe} << (128 * eq_address[6:4]);
       beat_next[`DN_WRBEAT_STRB] = {112'd0, 16'hffff} << (16 * eq_address[6:4]);
-      beat_next[`DN_WRBEAT_USER] = {4'd0, USER_EQE, 14'd0};
+      beat_next[`DN_WRBEAT_USER] = {18'd0, USER_EQE};
     end else begin
       beat_next[`DN_WRBEAT_ADDR] = {s_cqe_data[O_ADDR+7+:57], 7'd0};
       beat_next[`DN_WRBEAT_DATA] = s_cqe_data[O_ADDR+6] ?
           {s_cqe_data[O_CQE+:`DN_CQE_W], 512'd0} : {512'd0, s_cqe_data[O_CQE+:`DN_CQE_W]};
       beat_next[`DN_WRBEAT_STRB] = s_cqe_data[O_ADDR+6] ? {64'hffff_ffff_ffff_ffff, 64'd0} :
           {64'd0, 64'hffff_ffff_ffff_ffff};
-      beat_next[`DN_WRBEAT_USER] = {4'd0, USER_CQE, s_cqe_data[O_QPN+:14]};
+      beat_next[`DN_WRBEAT_USER] = cqe_user;
     end
   end
 

@@ -10,6 +10,7 @@ module dn_csr #(
     input  wire                       clk,
     input  wire                       rst,
     input  wire                       engine_init_done,
+    input  wire                       fatal,
     output wire [      `DN_CFG_W-1:0] cfg,
     input  wire [    `DN_NUM_CNT-1:0] cnt_event,
     input  wire                       s_axil_awvalid,
@@ -232,7 +233,7 @@ module dn_csr #(
     end
   end
 
-  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bvalid = bvalid_reg & ~rst;
   assign s_axil_bresp  = 2'b00;
 
   // ==========================================================================
@@ -754,7 +755,10 @@ module dn_csr #(
     read_value = {DW{1'b0}};
     if (hit(rd_word, ADDR_ID)) read_value = `DN_ID_VALUE;
     if (hit(rd_word, ADDR_CTRL)) read_value = ctrl_reg;
-    if (hit(rd_word, ADDR_STATUS)) read_value = {{(DW - 1) {1'b0}}, engine_init_done};
+    if (hit(rd_word, ADDR_STATUS)) begin
+      read_value[`DN_STATUS_INIT_DONE] = engine_init_done;
+      read_value[`DN_STATUS_FATAL]     = fatal;
+    end
     if (hit(rd_word, ADDR_QPC_LO)) read_value = qpc_lo_reg;
     if (hit(rd_word, ADDR_QPC_HI)) read_value = qpc_hi_reg;
     if (hit(rd_word, ADDR_MPT_LO)) read_value = mpt_lo_reg;
@@ -819,7 +823,7 @@ module dn_csr #(
   end
 
   assign table_word = table_fresh_reg ? reg_port_vec_q : table_hold_reg;
-  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg & ~rst;
   assign s_axil_rdata = rd_from_table_reg ? table_word : rdata_reg;
   assign s_axil_rresp = 2'b00;
 

@@ -9,6 +9,8 @@ module dn_dma (
   input  wire                   rst,
   input  wire [  `DN_CFG_W-1:0] cfg,
   output wire                   init_done,
+  input  wire                   engine_init_done,
+  input  wire                   halt,
   output wire [`DN_NUM_CNT-1:0] cnt_event,
 
   // key and translation fills
@@ -78,6 +80,7 @@ module dn_dma (
 
   // error responses
   output wire                    m_dmaerr_valid,
+  input  wire                    m_dmaerr_ready,
   output wire [`DN_DMAERR_W-1:0] m_dmaerr_data,
 
   // write numbers
@@ -122,11 +125,20 @@ module dn_dma (
   localparam ERR_DEPTH = 4;
   localparam ERR_W = `DN_DMAERR_W;
 
+  // A read error reaches its queue two cycles after its last beat, a write
+  // error one cycle after its response.
+  localparam [3:0] RD_ERR_LIMIT = ERR_DEPTH - 2;
+  localparam [3:0] WR_ERR_LIMIT = ERR_DEPTH - 1;
+
   // ==========================================================================
   // Initialization
   // ==========================================================================
-  // The tag table is written on allocation and needs no clearing.
-  reg init_done_reg;
+  // The tag table is written on allocation and needs no clearing. No request
+  // is issued until every unit is initialized.
+  reg  init_done_reg;
+  wire enable;
+  wire rd_accept_room;
+  wire wr_accept_room;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -137,6 +149,7 @@ module dn_dma (
   end
 
   assign init_done = init_done_reg;
+  assign enable    = init_done_reg & engine_init_done;
 
   // ==========================================================================
   // Read side
@@ -152,7 +165,9 @@ module dn_dma (
       .clk            (clk),
       .rst            (rst),
       .cfg            (cfg),
-      .enable         (init_done_reg),
+      .enable         (enable),
+      .halt           (halt),
+      .err_room       (rd_accept_room),
       .s_ctl_valid    ({s_rsprd_valid, s_wqerd_valid, s_ctxrd_valid, s_keyrd_valid}),
       .s_ctl_ready    (ctl_ready),
       .s_ctl_data     ({s_rsprd_data, s_wqerd_data, s_ctxrd_data, s_keyrd_data}),
@@ -207,7 +222,9 @@ module dn_dma (
   dn_dma_wr wr (
       .clk           (clk),
       .rst           (rst),
-      .enable        (init_done_reg),
+      .enable        (enable),
+      .halt          (halt),
+      .err_room      (wr_accept_room),
       .s_wr_valid    ({s_cqewr_valid, s_relwr_valid, s_rspwr_valid, s_ctxwr_valid}),
       .s_wr_ready    (wr_ready),
       .s_wr_data     ({s_cqewr_data, s_relwr_data, s_rspwr_data, s_ctxwr_data}),
@@ -248,26 +265,65 @@ module dn_dma (
   assign m_cqewr_rsp_data = wr_rsp_data;
 
   // ==========================================================================
-  // Error notices and counter
+  // Error notices
   // ==========================================================================
-  // Read and write errors can land in one cycle, so each waits in a short
-  // queue and the two take turns on the notice.
-  // error queues are checked for room by the bound checker
+  // The owner is decided here from the client and the user field. Key fills
+  // are global, and the responder and requester report their own placement
+  // errors, so their notices only count.
+  reg [ERR_W-1:0] rd_err_notice;
+  reg [ERR_W-1:0] wr_err_notice;
+
+  always @* begin
+    rd_err_notice                   = {ERR_W{1'b0}};
+    rd_err_notice[`DN_DMAERR_CLIENT] = rd_err_client;
+    rd_err_notice[`DN_DMAERR_USER]  = rd_err_user;
+    rd_err_notice[`DN_DMAERR_QPN]   = rd_err_user[`DN_RDUSER_QPN];
+    if (rd_err_client == `DN_DMAC_RSPRD) begin
+      rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
+    end else if (rd_err_client != `DN_DMAC_KEYRD && rd_err_user[`DN_RDUSER_QPV]) begin
+      rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;
+    end else begin
+      rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_FATAL;
+    end
+
+    wr_err_notice                   = {ERR_W{1'b0}};
+    wr_err_notice[`DN_DMAERR_CLIENT] = {1'b0, wr_err_client};
+    wr_err_notice[`DN_DMAERR_WRITE] = 1'b1;
+    wr_err_notice[`DN_DMAERR_USER]  = {4'd0, wr_err_user};
+    wr_err_notice[`DN_DMAERR_QPN]   = wr_err_user[`DN_WRUSER_QPN];
+    if ({1'b0, wr_err_client} == `DN_DMAC_RSPWR || {1'b0, wr_err_client} == `DN_DMAC_RELWR) begin
+      wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
+    end else if (wr_err_user[`DN_WRUSER_QPV]) begin
+      wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;
+    end else begin
+      wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_FATAL;
+    end
+  end
+
+  // Read and write errors can land in one cycle, so each waits in its own
+  // queue. A queue that cannot take every error already in flight stops its
+  // AXI response channel, so no notice is lost while the completion engine
+  // holds the stream.
+  // the bound checker asserts that a queue never refuses an error
   /* verilator lint_off UNUSEDSIGNAL */
   wire             rd_err_room;
+  wire             wr_err_room;
   /* verilator lint_on UNUSEDSIGNAL */
   wire             rd_err_head_valid;
   wire [ERR_W-1:0] rd_err_head;
-  // error queues are checked for room by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire             wr_err_room;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      2:0] rd_err_count;
   wire             wr_err_head_valid;
   wire [ERR_W-1:0] wr_err_head;
+  wire [      2:0] wr_err_count;
   reg              err_turn_reg;
+  reg              notice_valid_reg;
+  reg  [ERR_W-1:0] notice_data_reg;
+  wire             notice_load;
+  wire             pick_read;
+  wire             pick_write;
 
-  wire             pick_read = rd_err_head_valid & (~wr_err_head_valid | ~err_turn_reg);
-  wire             pick_write = wr_err_head_valid & ~pick_read;
+  assign rd_accept_room = ({1'b0, rd_err_count} + {3'd0, rd_err_valid}) <= RD_ERR_LIMIT;
+  assign wr_accept_room = ({1'b0, wr_err_count} + {3'd0, wr_err_valid}) <= WR_ERR_LIMIT;
 
   dn_fifo #(
       .WIDTH(ERR_W),
@@ -277,14 +333,11 @@ module dn_dma (
       .rst    (rst),
       .s_valid(rd_err_valid),
       .s_ready(rd_err_room),
-      .s_data ({rd_err_user, 1'b0, rd_err_client}),
+      .s_data (rd_err_notice),
       .m_valid(rd_err_head_valid),
       .m_ready(pick_read),
       .m_data (rd_err_head),
-      // occupancy is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count  (rd_err_count)
   );
 
   dn_fifo #(
@@ -295,32 +348,49 @@ module dn_dma (
       .rst    (rst),
       .s_valid(wr_err_valid),
       .s_ready(wr_err_room),
-      .s_data ({4'd0, wr_err_user, 1'b1, 1'b0, wr_err_client}),
+      .s_data (wr_err_notice),
       .m_valid(wr_err_head_valid),
       .m_ready(pick_write),
       .m_data (wr_err_head),
-      // occupancy is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count  (wr_err_count)
   );
+
+  // one notice register, loaded by turns from the two queues
+  assign notice_load = ~notice_valid_reg | m_dmaerr_ready;
+  assign pick_read   = notice_load & rd_err_head_valid & (~wr_err_head_valid | ~err_turn_reg);
+  assign pick_write  = notice_load & wr_err_head_valid & ~pick_read;
 
   always @(posedge clk) begin
     if (rst) begin
-      err_turn_reg <= 1'b0;
-    end else if (pick_read | pick_write) begin
-      err_turn_reg <= pick_read;
+      err_turn_reg     <= 1'b0;
+      notice_valid_reg <= 1'b0;
+    end else begin
+      if (pick_read | pick_write) begin
+        err_turn_reg <= pick_read;
+      end
+      if (notice_load) begin
+        notice_valid_reg <= pick_read | pick_write;
+      end
     end
   end
 
-  assign m_dmaerr_valid = (pick_read | pick_write) & ~rst;
-  assign m_dmaerr_data  = pick_read ? rd_err_head : wr_err_head;
+  always @(posedge clk) begin
+    if (pick_read | pick_write) begin
+      notice_data_reg <= pick_read ? rd_err_head : wr_err_head;
+    end
+  end
 
+  assign m_dmaerr_valid = notice_valid_reg & ~rst;
+  assign m_dmaerr_data  = notice_data_reg;
+
+  // ==========================================================================
+  // Counter
+  // ==========================================================================
   reg [`DN_NUM_CNT-1:0] cnt_event_bits;
 
   always @* begin
     cnt_event_bits                    = {`DN_NUM_CNT{1'b0}};
-    cnt_event_bits[`DN_CNT_DMA_ERROR] = m_dmaerr_valid;
+    cnt_event_bits[`DN_CNT_DMA_ERROR] = m_dmaerr_valid & m_dmaerr_ready;
   end
 
   assign cnt_event = cnt_event_bits;

@@ -9,6 +9,8 @@ module dn_dma_rd (
   input wire                 rst,
   input wire [`DN_CFG_W-1:0] cfg,
   input wire                 enable,
+  input wire                 halt,
+  input wire                 err_room,
 
   // control reads: key, context, WQE, responder
   input  wire [              3:0] s_ctl_valid,
@@ -209,7 +211,7 @@ module dn_dma_rd (
   ) ctl_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (s_ctl_valid & {4{ctrl_tag_ok & enable}}),
+      .request    (s_ctl_valid & {4{ctrl_tag_ok & enable & ~halt}}),
       .advance    (ctl_advance),
       .grant      (ctl_grant),
       .grant_index(ctl_index),
@@ -227,7 +229,7 @@ module dn_dma_rd (
 
   wire ar_free = ~ar_valid_reg | m_axi_arready;
   wire resp_ready = class_valid[CLASSES-1] & resp_tag_ok;
-  wire pay_ready = enable & (resp_ready | class_grant_valid);
+  wire pay_ready = enable & ~halt & (resp_ready | class_grant_valid);
   wire ctl_ready = ctl_grant_valid;
   wire pick_payload = pay_ready & (~ctl_ready | prefer_payload_reg);
   wire pick_control = ctl_ready & ~pick_payload;
@@ -407,7 +409,8 @@ module dn_dma_rd (
     end
   end
 
-  assign m_axi_rready = enable & ~rst;
+  // held low only while error notices back up
+  assign m_axi_rready = enable & err_room & ~rst;
 
   // ==========================================================================
   // Read data, stage 2: steering

@@ -8,6 +8,8 @@ module dn_dma_wr (
   input wire clk,
   input wire rst,
   input wire enable,
+  input wire halt,
+  input wire err_room,
 
   // write clients: context, responder, reliability, completion
   input  wire [               3:0] s_wr_valid,
@@ -73,6 +75,7 @@ module dn_dma_wr (
   wire       order_room;
   wire       w_room;
 
+  wire [3:0] allowed;
   wire [3:0] arb_grant;
   wire [1:0] arb_index;
   wire       arb_valid;
@@ -84,12 +87,16 @@ module dn_dma_wr (
   ) client_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (s_wr_valid & {4{~locked_reg & enable & aw_room & order_room}}),
+      .request    (s_wr_valid & allowed & {4{~locked_reg & enable & aw_room & order_room}}),
       .advance    (take & first),
       .grant      (arb_grant),
       .grant_index(arb_index),
       .grant_valid(arb_valid)
   );
+
+  // after a fatal error only the completion engine starts writes, so the
+  // fatal event can still reach the event queue
+  assign allowed = halt ? (4'd1 << `DN_DMAC_CQEWR) : 4'hf;
 
   wire [             1:0] client = locked_reg ? owner_reg : arb_index;
   wire [`DN_WRBEAT_W-1:0] beat = s_wr_data[client*`DN_WRBEAT_W+:`DN_WRBEAT_W];
@@ -222,7 +229,7 @@ module dn_dma_wr (
   wire [19:0] b_user = order_head[19:0];
   wire        b_error = m_axi_bresp[1];
 
-  assign m_axi_bready = enable & order_valid & ~rst;
+  assign m_axi_bready = enable & order_valid & err_room & ~rst;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -686,21 +686,6 @@
 `define DN_WRDONE_USER          19:0
 `define DN_WRDONE_ERR           20
 
-// host memory error notice, DMA to completion engine: client and user field
-`define DN_DMAERR_W             28
-`define DN_DMAERR_CLIENT        2:0
-`define DN_DMAERR_WRITE         3
-`define DN_DMAERR_USER          27:4
-`define DN_DMAC_KEYRD           3'd0
-`define DN_DMAC_CTXRD           3'd1
-`define DN_DMAC_WQERD           3'd2
-`define DN_DMAC_RSPRD           3'd3
-`define DN_DMAC_PRD             3'd4
-`define DN_DMAC_CTXWR           3'd0
-`define DN_DMAC_RSPWR           3'd1
-`define DN_DMAC_RELWR           3'd2
-`define DN_DMAC_CQEWR           3'd3
-
 // write number counters, 16 bits, wrap compared as signed differences
 `define DN_WRNUM_W              16
 
@@ -925,5 +910,37 @@
 `define DN_CMDU_KEY             2
 `define DN_CMDU_CQE             3
 `define DN_CMDU_RESP            4
+
+// ============================================================================
+// Transfer owners and host memory errors
+// ============================================================================
+// A transfer that belongs to one QP carries the QP in the top bits of its
+// user field, and the DMA engine keeps it with the transfer's tag.
+`define DN_RDUSER_QPV           23
+`define DN_RDUSER_QPN           22:9
+`define DN_WRUSER_QPV           19
+`define DN_WRUSER_QPN           18:5
+
+// host memory error notice, DMA to completion engine
+`define DN_DMAERR_W             44
+`define DN_DMAERR_CLIENT        2:0
+`define DN_DMAERR_WRITE         3
+`define DN_DMAERR_USER          27:4
+`define DN_DMAERR_OWNER         29:28
+`define DN_DMAERR_QPN           43:30
+`define DN_DMAC_KEYRD           3'd0
+`define DN_DMAC_CTXRD           3'd1
+`define DN_DMAC_WQERD           3'd2
+`define DN_DMAC_RSPRD           3'd3
+`define DN_DMAC_PRD             3'd4
+`define DN_DMAC_CTXWR           3'd0
+`define DN_DMAC_RSPWR           3'd1
+`define DN_DMAC_RELWR           3'd2
+`define DN_DMAC_CQEWR           3'd3
+
+// owner of a failed transfer
+`define DN_DMAO_FATAL           2'd0
+`define DN_DMAO_QP              2'd1
+`define DN_DMAO_CLIENT          2'd2
 
 `endif

@@ -31,7 +31,9 @@ module tb;
   wire                     rsperr_ready;
   logic [   `DN_CPL_W-1:0] rsperr_data;
   logic                    dmaerr_valid;
+  wire                     dmaerr_ready;
   logic [`DN_DMAERR_W-1:0] dmaerr_data;
+  wire                     fatal;
   logic                    rqflush_valid;
   logic [  `DN_RQFL_W-1:0] rqflush_data;
   logic                    cqdb_valid;
@@ -85,7 +87,9 @@ module tb;
       .s_rsperr_ready   (rsperr_ready),
       .s_rsperr_data    (rsperr_data),
       .s_dmaerr_valid   (dmaerr_valid),
+      .s_dmaerr_ready   (dmaerr_ready),
       .s_dmaerr_data    (dmaerr_data),
+      .fatal            (fatal),
       .s_rqflush_valid  (rqflush_valid),
       .s_rqflush_data   (rqflush_data),
       .s_cqdb_valid     (cqdb_valid),
@@ -383,6 +387,34 @@ module tb;
     end
   endtask
 
+  task automatic check_no_eqe(input int n);
+    longint a = EQ_BASE + 16 * n;
+    if (mem.exists(a + 15) && mem[a+15][7]) begin
+      errors++;
+      $error("event %0d written, none expected", n);
+    end
+  endtask
+
+  // one notice, held until the engine takes it
+  task automatic send_dmaerr(input logic [2:0] client, input bit write, input logic [1:0] owner,
+                             input logic [13:0] qpn);
+    int waited = 0;
+    dmaerr_valid                     <= 1'b1;
+    dmaerr_data                      <= '0;
+    dmaerr_data[`DN_DMAERR_CLIENT]   <= client;
+    dmaerr_data[`DN_DMAERR_WRITE]    <= write;
+    dmaerr_data[`DN_DMAERR_OWNER]    <= owner;
+    dmaerr_data[`DN_DMAERR_QPN]      <= qpn;
+    @(negedge clk);
+    while (!dmaerr_ready && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(dmaerr_ready, "error notice not taken");
+    @(posedge clk);
+    dmaerr_valid <= 1'b0;
+  endtask
+
   task automatic expect_true(input bit condition, input string what);
     if (!condition) begin
       errors++;
@@ -580,18 +612,28 @@ module tb;
     eq_n += 3;
 
     // error on a CQE write names its QP
-    dmaerr_valid <= 1'b1;
-    dmaerr_data <= '0;
-    dmaerr_data[`DN_DMAERR_CLIENT] <= `DN_DMAC_CQEWR;
-    dmaerr_data[`DN_DMAERR_WRITE] <= 1'b1;
-    dmaerr_data[`DN_DMAERR_USER] <= 24'd88;
-    @(posedge clk);
-    dmaerr_valid <= 1'b0;
+    send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'd88);
     repeat (200) @(posedge clk);
     expect_true(qpst_seen.size() == 5 && qpst_seen[4] == {`DN_QPS_ERROR, 14'd88},
                 "CQE write error did not move its QP to ERROR");
     check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_LOC_ACCESS_ERR, 88);
     expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3 + 5, "CQE counter");
+    expect_true(!fatal, "FATAL set by a QP error");
+
+    // an error that its client reports itself changes nothing here
+    send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
+    repeat (200) @(posedge clk);
+    expect_true(qpst_seen.size() == 5 && !fatal, "client error notice acted on");
+
+    // a global table error sets FATAL and writes one fatal event
+    send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);
+    repeat (200) @(posedge clk);
+    expect_true(fatal, "FATAL not set by a global table error");
+    check_eqe(eq_n++, `DN_EV_FATAL, 0, 0);
+    send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_FATAL, 14'd0);
+    repeat (200) @(posedge clk);
+    expect_true(fatal, "FATAL cleared");
+    check_no_eqe(eq_n);
 
     if (errors == 0) $display("PASS %0d beats, %0d lookups", beats, lookups);
     else $display("FAIL %0d errors", errors);

@@ -53,10 +53,13 @@ module tb;
   wire                     vec_rsp_valid;
   wire  [`DN_VECRSP_W-1:0] vec_rsp_data;
 
+  logic                    fatal;
+
   dn_csr dut (
       .clk             (clk),
       .rst             (rst),
       .engine_init_done(engine_init_done),
+      .fatal           (fatal),
       .cfg             (cfg),
       .cnt_event       (cnt_event),
       .s_axil_awvalid  (awvalid),
@@ -464,6 +467,7 @@ module tb;
     wvalid <= 0;
     arvalid <= 0;
     engine_init_done <= 0;
+    fatal <= 0;
     build_map();
     for (int round = 0; round < ROUNDS; round++) begin
       int reset_at;
@@ -496,6 +500,11 @@ module tb;
         errors++;
         $error("STATUS read %h after initialization", rdata);
       end
+
+      // FATAL from the completion engine
+      fatal <= 1'b1;
+      check_read(20'h00008, 32'h3, "STATUS with FATAL");
+      fatal <= 1'b0;
 
       // reset values
       check_read(20'h00000, `DN_ID_VALUE, "ID");

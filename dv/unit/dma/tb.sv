@@ -42,7 +42,11 @@ module tb;
   wire  [              3:0] wr_rsp_valid;
   wire  [ `DN_WRDONE_W-1:0] wr_rsp_data   [4];
   wire                      dmaerr_valid;
+  logic                     dmaerr_ready;
   wire  [ `DN_DMAERR_W-1:0] dmaerr_data;
+  logic                     halt;
+  int                       notice_ready_percent;
+  bit                       notice_recent;
   wire  [  `DN_WRNUM_W-1:0] wr_issued;
   wire  [  `DN_WRNUM_W-1:0] wr_done;
 
@@ -85,6 +89,8 @@ module tb;
       .rst              (rst),
       .cfg              (cfg),
       .init_done        (init_done),
+      .engine_init_done (init_done),
+      .halt             (halt),
       .cnt_event        (cnt_event),
       .s_keyrd_valid    (ctl_valid[0]),
       .s_keyrd_ready    (ctl_ready[0]),
@@ -134,6 +140,7 @@ module tb;
       .m_cqewr_rsp_valid(wr_rsp_valid[3]),
       .m_cqewr_rsp_data (wr_rsp_data[3]),
       .m_dmaerr_valid   (dmaerr_valid),
+      .m_dmaerr_ready   (dmaerr_ready),
       .m_dmaerr_data    (dmaerr_data),
       .wr_issued        (wr_issued),
       .wr_done          (wr_done),
@@ -240,12 +247,13 @@ module tb;
     if (rst) begin
       rvalid <= 1'b0;
     end else begin
-      if (rvalid && !rready) begin
-        $error("rready low after initialization");
+      if (rvalid && !rready && !dmaerr_valid && !notice_recent) begin
+        $error("rready low after initialization with no error notice waiting");
         errors++;
       end
-      rvalid <= 1'b0;
-      if ($urandom_range(99) < 85) begin
+      // a beat that was not taken is held
+      if (!rvalid || rready) rvalid <= 1'b0;
+      if ((!rvalid || rready) && $urandom_range(99) < 85) begin
         int eligible[$];
         eligible.delete();
         foreach (read_active[i]) if (read_active[i].due <= cycle) eligible.push_back(i);
@@ -673,10 +681,19 @@ module tb;
         $error("wr_done passed wr_issued");
         errors++;
       end
-      if (dmaerr_valid) begin
+      if (dmaerr_valid && dmaerr_ready) begin
         error_notices++;
         if (dmaerr_data[`DN_DMAERR_CLIENT] > (dmaerr_data[`DN_DMAERR_WRITE] ? 3'd3 : 3'd4)) begin
           $error("dmaerr names no client");
+          errors++;
+        end
+        if (dmaerr_data[`DN_DMAERR_OWNER] != expected_owner(dmaerr_data) ||
+            (dmaerr_data[`DN_DMAERR_OWNER] == `DN_DMAO_QP &&
+             dmaerr_data[`DN_DMAERR_QPN] != expected_qpn(dmaerr_data))) begin
+          $error("dmaerr owner %0d QPN %0d for client %0d write %0d user %h",
+                 dmaerr_data[`DN_DMAERR_OWNER], dmaerr_data[`DN_DMAERR_QPN],
+                 dmaerr_data[`DN_DMAERR_CLIENT], dmaerr_data[`DN_DMAERR_WRITE],
+                 dmaerr_data[`DN_DMAERR_USER]);
           errors++;
         end
       end
@@ -685,6 +702,45 @@ module tb;
         $error("DMA drives a counter it does not own");
         errors++;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Error notice owner rule and notice back-pressure
+  // ==========================================================================
+  function automatic logic [1:0] expected_owner(input logic [`DN_DMAERR_W-1:0] n);
+    logic [23:0] user = n[`DN_DMAERR_USER];
+    if (n[`DN_DMAERR_WRITE]) begin
+      if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RSPWR || n[`DN_DMAERR_CLIENT] == `DN_DMAC_RELWR) begin
+        return `DN_DMAO_CLIENT;
+      end
+      return user[`DN_WRUSER_QPV] ? `DN_DMAO_QP : `DN_DMAO_FATAL;
+    end
+    if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RSPRD) return `DN_DMAO_CLIENT;
+    if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_KEYRD) return `DN_DMAO_FATAL;
+    return user[`DN_RDUSER_QPV] ? `DN_DMAO_QP : `DN_DMAO_FATAL;
+  endfunction
+
+  function automatic logic [13:0] expected_qpn(input logic [`DN_DMAERR_W-1:0] n);
+    logic [23:0] user = n[`DN_DMAERR_USER];
+    return n[`DN_DMAERR_WRITE] ? user[`DN_WRUSER_QPN] : user[`DN_RDUSER_QPN];
+  endfunction
+
+  always @(posedge clk) begin
+    dmaerr_ready  <= $urandom_range(99) < notice_ready_percent;
+    notice_recent <= dmaerr_valid;
+  end
+
+  // requests started while halted
+  int halt_age;
+  int halt_reads;
+  int halt_writes;
+
+  always @(posedge clk) begin
+    halt_age <= halt ? halt_age + 1 : 0;
+    if (halt && halt_age > 2 && arvalid && arready) halt_reads++;
+    for (int g = 0; g < 3; g++) begin
+      if (halt && wr_valid[g] && wr_ready[g] && wr_data[g][`DN_WRBEAT_BEATS] != 0) halt_writes++;
     end
   end
 
@@ -730,6 +786,8 @@ module tb;
     ready_percent = 100;
     class_mask    = 9'h1ff;
     error_reads   = 1'b0;
+    halt          = 1'b0;
+    notice_ready_percent = 100;
     pay_todo      = 0;
     foreach (ctl_todo[i]) ctl_todo[i] = 0;
     foreach (wr_todo[i]) wr_todo[i] = 0;
@@ -751,12 +809,14 @@ module tb;
     for (int phase = 0; phase < 3; phase++) begin
       ready_percent = (phase == 1) ? 60 : 100;
       error_reads   = (phase == 2);
+      notice_ready_percent = (phase == 2) ? 5 : 100;
       foreach (ctl_todo[i]) ctl_todo[i] = CTL_READS / 4;
       pay_todo = PAY_READS / 3;
       foreach (wr_todo[i]) wr_todo[i] = WRITES / 4;
       run_until_idle();
     end
     error_reads = 1'b0;
+    notice_ready_percent = 100;
 
     // class weights 4:2:1:1, all backlogged, beats counted at the address channel
     set_weights(4096, 2048, 1024, 1024);
@@ -774,12 +834,27 @@ module tb;
     latency_min = 20;
     latency_max = 120;
 
+    // after a fatal error only the completion engine starts writes
+    halt        = 1'b1;
+    halt_reads  = 0;
+    halt_writes = 0;
+    foreach (ctl_todo[i]) ctl_todo[i] = 4;
+    pay_todo = 4;
+    foreach (wr_todo[i]) wr_todo[i] = 4;
+    repeat (600) @(posedge clk);
+    if (halt_reads != 0 || halt_writes != 0 || wr_todo[3] != 0 || wr_expect[3].size() != 0) begin
+      $error("halted engine started %0d reads and %0d writes, %0d completion writes left",
+             halt_reads, halt_writes, wr_todo[3] + wr_expect[3].size());
+      errors++;
+    end
+
     // reset in mid-traffic, then traffic again
     foreach (ctl_todo[i]) ctl_todo[i] = 40;
     pay_todo = 100;
     foreach (wr_todo[i]) wr_todo[i] = 40;
     repeat (150) @(posedge clk);
-    rst <= 1'b1;
+    rst  <= 1'b1;
+    halt <= 1'b0;
     repeat (3) @(posedge clk);
     read_expect.delete();
     foreach (wr_expect[i]) wr_expect[i].delete();
