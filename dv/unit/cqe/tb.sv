@@ -387,6 +387,13 @@ module tb;
     end
   endtask
 
+  function automatic int event_number(input int n);
+    longint a = EQ_BASE + 16 * n;
+    bit [127:0] e;
+    for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
+    return int'(e[`DN_EQE_NUMBER]);
+  endfunction
+
   task automatic check_no_eqe(input int n);
     longint a = EQ_BASE + 16 * n;
     if (mem.exists(a + 15) && mem[a+15][7]) begin
@@ -620,10 +627,72 @@ module tb;
     expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3 + 5, "CQE counter");
     expect_true(!fatal, "FATAL set by a QP error");
 
+    // every requester error of the error table: its CQE, the state change and
+    // an event with the status as syndrome
+    begin
+      automatic int statuses[6] = '{
+          `DN_CQS_LOC_LEN_ERR,
+          `DN_CQS_LOC_PROT_ERR,
+          `DN_CQS_REM_INV_REQ_ERR,
+          `DN_CQS_REM_ACCESS_ERR,
+          `DN_CQS_RETRY_EXC_ERR,
+          `DN_CQS_RNR_RETRY_EXC_ERR
+      };
+      for (int e = 0; e < 6; e++) begin
+        ring_cq(CQ_B, 13 + e, 0);
+        relerr_valid <= 1'b1;
+        relerr_data  <= '0;
+        relerr_data[`DN_CPL_QPN]    <= 14'(100 + e);
+        relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+        relerr_data[`DN_CPL_OPCODE] <= 8'd2;
+        relerr_data[`DN_CPL_STATUS] <= 8'(statuses[e]);
+        relerr_data[`DN_CPL_INDEX]  <= 16'(e);
+        wait_relerr_taken();
+        @(posedge clk);
+        relerr_valid <= 1'b0;
+        repeat (200) @(posedge clk);
+        check_cqe(BASE_B, LOG_B, 13 + e, 100 + e, e, statuses[e], 0, "requester error");
+        expect_true(qpst_seen.size() == 6 + e && qpst_seen[5+e] == {`DN_QPS_ERROR, 14'(100 + e)},
+                    $sformatf("status %0d did not move its QP to ERROR", statuses[e]));
+        check_eqe(eq_n++, `DN_EV_QP_ERROR, statuses[e], 100 + e);
+      end
+    end
+
+    // responder errors: a remote access error took no receive WQE and
+    // writes no CQE, an invalid request on a taken WQE writes one
+    ring_cq(CQ_B, 19, 0);
+    rsperr_valid <= 1'b1;
+    rsperr_data  <= '0;
+    rsperr_data[`DN_CPL_QPN]    <= 14'd110;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_REM_ACCESS_ERR;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_data[`DN_CPL_QPN]    <= 14'd111;
+    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    rsperr_data[`DN_CPL_OPCODE] <= `DN_CQE_OP_RECV;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_REM_INV_REQ_ERR;
+    rsperr_data[`DN_CPL_INDEX]  <= 16'd3;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    check_cqe(BASE_B, LOG_B, 19, 111, 3, `DN_CQS_REM_INV_REQ_ERR, 1, "responder error");
+    // the two QPs' events come in either order
+    if (event_number(eq_n) == 110) begin
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_ACCESS_ERR, 110);
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_INV_REQ_ERR, 111);
+    end else begin
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_INV_REQ_ERR, 111);
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_ACCESS_ERR, 110);
+    end
+    expect_true(qpst_seen.size() == 13, "responder errors did not move their QPs to ERROR");
+
     // an error that its client reports itself changes nothing here
     send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
     repeat (200) @(posedge clk);
-    expect_true(qpst_seen.size() == 5 && !fatal, "client error notice acted on");
+    expect_true(qpst_seen.size() == 13 && !fatal, "client error notice acted on");
 
     // a global table error sets FATAL and writes one fatal event
     send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);
