@@ -130,9 +130,11 @@ Signal                Width  Direction  Description
 Byte *k* of a 128-byte beat is ``data[8k+7:8k]``. No burst crosses a 512-byte
 boundary, so a burst is one to four beats. ``ARID`` is a tag from 0 to 127, and a
 tag is never reused before the last beat of its burst has arrived. Read data of
-different IDs may interleave at beat granularity and may return in any order,
-and ``m_axi_rready`` is held high after initialization. All writes use ``AWID``
-0, so write responses return in issue order. Write data of a burst may be
+different IDs may interleave at beat granularity and may return in any order.
+``m_axi_rready`` and ``m_axi_bready`` are held high after initialization,
+except while the engine's own error reports back up after a burst of error
+responses. All writes use ``AWID`` 0, so write responses return in issue
+order. Write data of a burst may be
 presented before, with or after its address. The engine keeps at most 128 reads
 outstanding. A response other than OKAY is handled as section 9 states.
 
@@ -888,10 +890,18 @@ Status  Name                            Cause
 12      Fatal error                     Host memory error on a global table
 ======  ==============================  ===================================================
 
-A host memory error response on a QP's context, WQE, payload or CQ write moves
-that QP to ERROR with status 6. An error on a global table (MPT or MTT fill of
-a key shared by several QPs, or the event queue) sets ``STATUS.FATAL`` and
-writes a fatal event if the event queue still works.
+A host memory error response on a QP's context fill or write-back, WQE fetch,
+payload read or CQE write moves that QP to ERROR, and its QP error event
+carries syndrome 6. An error while placing received data or a READ response
+is handled by the rules of section 9.1 and the local access error above.
+
+An error on a global table (MPT or MTT fill of a key shared by several QPs, an
+event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
+and stays set until reset, and one fatal event is written if the event queue
+still works. The engine then stops. The receive stream holds ``tready`` low,
+and no host memory request is started other than the completion engine's CQE,
+event and interrupt writes. Transfers already started complete. Software must
+reset the engine to recover.
 
 10. Ordering
 ============

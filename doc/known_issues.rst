@@ -26,9 +26,12 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        one of the two.
    * - Errors and flush
      - ``top_error_flush``, ``top_rnr_retry``
-     - The failing QP's WQEs are not all sent within the test's wait, so the
-       error path is not reached, and after an RNR pause the scheduler's WQE
-       PSN ranges are not contiguous.
+     - The failing QP's WQEs are not all sent within the test's wait, because
+       request staging waits for each key miss in turn, so the error path is
+       not reached. With a longer wait the flush completes and matches the
+       model, but the reliability checker rejects the PSN ranges of flushed
+       WQEs, which take no PSN. After an RNR pause the scheduler's WQE PSN
+       ranges are not contiguous.
    * - Requests dropped at the receive cap are recovered slowly
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
      - A request dropped at the receiver's per-QP cap (specification, section
@@ -97,12 +100,17 @@ The faults and gaps known in the design are listed in the following table.
        placement piece at a time for READ responses. Enough for 4 KB messages,
        too slow for 64-byte READ responses at line rate.
    * - Host memory errors of most DMA clients are fatal
-     - The user field of a failed transfer does not carry the QP, so the
-       completion engine treats the error as fatal instead of moving one QP to
-       ERROR. ``STATUS.FATAL`` is not driven.
-   * - Notice queues without back-pressure
-     - ``qperr``, ``rqflush`` and ``dmaerr`` notices have short queues. A burst
-       beyond them is lost, which the bound checkers flag.
+     - Only the completion engine fills the owner field of its transfers' user
+       bits. Context fills and write-backs, WQE fetches and payload reads do
+       not name their QP yet, so an error on them sets ``STATUS.FATAL`` and
+       stops the engine instead of moving one QP to ERROR.
+   * - Receive flush notices without back-pressure
+     - ``rqflush`` notices have no ready and wait in an 8-entry queue in the
+       completion engine, whose bound checker flags an overflow. A burst of
+       ``DB_RQ`` doorbells on QPs in ERROR can exceed it.
+   * - QP error event ahead of flush CQEs
+     - The QP error event is written when the QP's state change is done, and
+       can be written before the error CQE and the flush CQEs of that QP.
    * - Atomics to one address ordered by key check
      - Atomics to one address run one at a time, but in the order their key
        checks finish rather than strictly in commit order (specification,

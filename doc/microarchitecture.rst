@@ -107,8 +107,8 @@ Channel             Form       From        To              Payload              
                                            rel, rxp                                ``m_gather_data`` after
                                                                                    ``DN_DYN_GATHER_LAT`` cycles, other bits zero
 ``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
-``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work
-                                           sched, rxp,
+``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
+                                           sched, rxp,                             most one notice in any 16 cycles
                                            resp, rel
 ``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
 ``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
@@ -155,7 +155,8 @@ Channel             Form       From        To              Payload              
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
-``dmaerr``          Notice     dma         cqe             ``DN_DMAERR``           Error response on a transfer of a client
+``dmaerr``          Stream     dma         cqe             ``DN_DMAERR``           Error response on a transfer, with its
+                                                                                   owner (a QP, its client, or fatal)
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
 ``alloc``           Lookup     sched       pbuf            ``DN_ALLOC``,           Whole-packet cell request and grant
                                                            ``DN_ALLOCRSP``
@@ -171,6 +172,17 @@ that class's payload read queue can take a request, and the scheduler presents
 a payload read only for a class whose bit is high, so a full class queue never
 holds up another class at the channel. A READ or atomic job records ``wr_issued`` when it
 becomes ready and issues its host read only once ``wr_done`` has reached it.
+
+A transfer that belongs to one QP carries that QP in the owner field of its
+user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
+``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its
+own tag below that field. The DMA engine keeps the user bits with the tag, and
+on an error response it names the owner in the ``dmaerr`` notice. Key fills
+are always fatal, and the responder's reads and the placement writes of the
+responder and of reliability are reported by those units themselves. The
+completion engine takes a notice that names no QP at once. A notice that names
+a QP waits for the error pipeline, and while notices back up the DMA engine
+holds ``m_axi_rready`` or ``m_axi_bready`` low, so no error is lost.
 
 4. Cache slots and dynamic state
 ================================
