@@ -108,9 +108,11 @@ The faults and gaps known in the design are listed in the following table.
      - ``rqflush`` notices have no ready and wait in an 8-entry queue in the
        completion engine, whose bound checker flags an overflow. A burst of
        ``DB_RQ`` doorbells on QPs in ERROR can exceed it.
-   * - QP error event ahead of flush CQEs
-     - The QP error event is written when the QP's state change is done, and
-       can be written before the error CQE and the flush CQEs of that QP.
+   * - QP error event ahead of receive flush CQEs
+     - The QP error event follows the error CQE, but the flush CQEs of the
+       receive WQEs can follow the event, because the doorbell manager sends
+       no receive flush notice for an empty receive queue and the completion
+       engine cannot tell whether one will come.
    * - Atomics to one address ordered by key check
      - Atomics to one address run one at a time, but in the order their key
        checks finish rather than strictly in commit order (specification,

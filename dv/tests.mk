@@ -87,6 +87,10 @@ UNIT_TESTS                  += csr
 csr.seeds                   := 1 2 3
 csr.dut                     := dn_csr
 
+UNIT_TESTS                  += csr_no_srq
+csr_no_srq.seeds            := 1
+csr_no_srq.dut              := dn_csr
+
 UNIT_TESTS                  += db
 db.seeds                    := 1 2 3
 db.dut                      := dn_db

@@ -14,6 +14,8 @@ module dn_cqe_chk (
     input logic                    s_rcpl_valid,
     input logic                    s_rcpl_ready,
     input logic [   `DN_CPL_W-1:0] s_rcpl_data,
+    input logic                    s_relerr_valid,
+    input logic [   `DN_CPL_W-1:0] s_relerr_data,
     input logic                    m_cqewr_valid,
     input logic                    m_cqewr_ready,
     input logic [`DN_WRBEAT_W-1:0] m_cqewr_data,
@@ -86,6 +88,20 @@ module dn_cqe_chk (
       m_vec_data
   ))
   else $error("dn_cqe: vector lookup dropped or changed before it was taken");
+
+  // a send completion names a WQE operation unless it reports an unknown one,
+  // and a reliability error is never a success or a flush
+  scpl_send_op :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scpl_valid |-> s_scpl_data[`DN_CPL_OPCODE] <= 8'd6 ||
+      s_scpl_data[`DN_CPL_STATUS] == `DN_CQS_LOC_QP_OP_ERR)
+  else $error("dn_cqe: send completion with opcode %0h", s_scpl_data[`DN_CPL_OPCODE]);
+
+  relerr_status :
+  assert property (@(posedge clk) disable iff (rst)
+      s_relerr_valid |-> s_relerr_data[`DN_CPL_STATUS] != `DN_CQS_SUCCESS &&
+      s_relerr_data[`DN_CPL_STATUS] != `DN_CQS_WR_FLUSH_ERR)
+  else $error("dn_cqe: reliability error with status %0d", s_relerr_data[`DN_CPL_STATUS]);
 
   beat_aligned :
   assert property (@(posedge clk) disable iff (rst)
@@ -168,6 +184,8 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_rcpl_valid   (s_rcpl_valid),
     .s_rcpl_ready   (s_rcpl_ready),
     .s_rcpl_data    (s_rcpl_data),
+    .s_relerr_valid (s_relerr_valid),
+    .s_relerr_data  (s_relerr_data),
     .m_cqewr_valid  (m_cqewr_valid),
     .m_cqewr_ready  (m_cqewr_ready),
     .m_cqewr_data   (m_cqewr_data),

@@ -75,7 +75,7 @@ module dn_cqe (
   localparam CPL_W = `DN_CPL_W;
   localparam NUM_W = `DN_WRNUM_W;
   localparam HOLD_DEPTH = 16;
-  localparam OUT_W = 599;
+  localparam OUT_W = 600;
   localparam OUT_DEPTH = 8;
   localparam [3:0] OUT_ROOM = OUT_DEPTH - 2;
 
@@ -113,7 +113,8 @@ module dn_cqe (
   // queue here, ahead of the flushes that the error transition starts. Its
   // source never offers it beside an earlier completion of the same QP. A
   // responder error whose packet took no receive WQE carries opcode 0 and
-  // writes no CQE.
+  // writes no CQE. A QP error event enters last, so it follows the QP's
+  // error CQE.
   wire             flush_valid;
   wire             flush_ready;
   wire [CPL_W-1:0] flush_data;
@@ -121,8 +122,11 @@ module dn_cqe (
   wire             relerr_take;
   wire             rsperr_take;
   wire             rsperr_write;
-  wire [      4:0] intake_request;
-  wire [      4:0] intake_grant;
+  wire             qpev_valid;
+  wire             qpev_ready;
+  wire [CPL_W-1:0] qpev_data;
+  wire [      5:0] intake_request;
+  wire [      5:0] intake_grant;
   // the grant vector selects, so the index is left unread
   // slang lint_off unused-but-set-net
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,11 +140,11 @@ module dn_cqe (
   wire [CPL_W-1:0] intake_data;
 
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
-  assign intake_request = {s_rsperr_valid & error_open, s_relerr_valid & error_open, flush_valid,
-                           s_rcpl_valid, s_scpl_valid} & {5{init_done & ~rst}};
+  assign intake_request = {qpev_valid, s_rsperr_valid & error_open, s_relerr_valid & error_open,
+                           flush_valid, s_rcpl_valid, s_scpl_valid} & {6{init_done & ~rst}};
 
   dn_rr_arb #(
-      .N(5)
+      .N(6)
   ) u_intake_arb (
       .clk        (clk),
       .rst        (rst),
@@ -157,12 +161,14 @@ module dn_cqe (
   assign s_rcpl_ready = intake_grant[1] & hold_ready;
   assign flush_ready = intake_grant[2] & hold_ready;
   assign relerr_take = intake_grant[3] & hold_ready;
+  assign qpev_ready = intake_grant[5] & hold_ready;
   assign rsperr_take = intake_grant[4] & (hold_ready | ~rsperr_write);
   assign s_relerr_ready = relerr_take;
   assign s_rsperr_ready = rsperr_take;
 
   assign intake_data    = intake_grant[0] ? s_scpl_data : intake_grant[1] ? s_rcpl_data :
-      intake_grant[3] ? s_relerr_data : intake_grant[4] ? s_rsperr_data : flush_data;
+      intake_grant[3] ? s_relerr_data : intake_grant[4] ? s_rsperr_data :
+      intake_grant[5] ? qpev_data : flush_data;
 
   wire                   hold_valid;
   wire [NUM_W+CPL_W-1:0] hold_head;
@@ -356,6 +362,9 @@ module dn_cqe (
       .m_flush_valid   (flush_valid),
       .m_flush_ready   (flush_ready),
       .m_flush_data    (flush_data),
+      .m_qpev_valid    (qpev_valid),
+      .m_qpev_ready    (qpev_ready),
+      .m_qpev_data     (qpev_data),
       .m_event_valid   (event_valid),
       .m_event_ready   (event_ready),
       .m_event_data    (event_data)

@@ -58,6 +58,9 @@ module dn_cqe_error (
     output wire                    m_flush_valid,
     input  wire                    m_flush_ready,
     output wire [   `DN_CPL_W-1:0] m_flush_data,
+    output wire                    m_qpev_valid,
+    input  wire                    m_qpev_ready,
+    output wire [   `DN_CPL_W-1:0] m_qpev_data,
     output wire                    m_event_valid,
     input  wire                    m_event_ready,
     output wire [            39:0] m_event_data
@@ -364,7 +367,6 @@ module dn_cqe_error (
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [`DN_QPC_CONN_W-1:0] rsp_conn = s_cctx_rsp_data[`DN_CTXRSP_CONN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                         qp_event_room;
   integer                      k;
 
   always @* begin
@@ -386,7 +388,7 @@ module dn_cqe_error (
     end
   end
 
-  assign err_alloc   = work_valid & qpst_sent_reg & err_free & qp_event_room;
+  assign err_alloc   = work_valid & qpst_sent_reg & err_free;
   assign work_pop    = err_alloc;
   assign flush_alloc = rqfl_valid & (state_reg[{1'b1, ring_tail_reg}] == E_FREE);
   assign rqfl_pop    = flush_alloc;
@@ -422,7 +424,8 @@ module dn_cqe_error (
   // An answered error entry stays allocated until its notice goes out, and
   // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
   // notices wait here, and each qperr receiver sees at most one notice in
-  // any QPERR_GAP cycles.
+  // any QPERR_GAP cycles. The QP error event enters the completion intake
+  // with the notice, behind the QP's error CQE.
   reg                    qperr_valid_reg;
   reg  [`DN_QPERR_W-1:0] qperr_data_reg;
   reg  [    GAP_W-1:0]   gap_reg;
@@ -433,18 +436,56 @@ module dn_cqe_error (
   wire                   notify_go;
   wire                   err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
 
+  // answered entries take turns from a rotating start, so none waits forever
+  reg [1:0] notify_start_reg;
+  reg [1:0] notify_slot;
+
   always @* begin
     notify_pick = 2'd0;
     notify_any  = 1'b0;
     for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
-      if (state_reg[k] == E_DONE) begin
-        notify_pick = k[1:0];
+      notify_slot = notify_start_reg + k[1:0];
+      if (state_reg[{1'b0, notify_slot}] == E_DONE) begin
+        notify_pick = notify_slot;
         notify_any  = 1'b1;
       end
     end
   end
 
-  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}});
+  always @(posedge clk) begin
+    if (rst) begin
+      notify_start_reg <= 2'd0;
+    end else if (notify_go) begin
+      notify_start_reg <= notify_pick + 2'd1;
+    end
+  end
+
+  reg                  qpev_valid_reg;
+  reg  [`DN_CPL_W-1:0] qpev_data_reg;
+
+  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}}) & (~qpev_valid_reg | m_qpev_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      qpev_valid_reg <= 1'b0;
+    end else if (notify_go) begin
+      qpev_valid_reg <= 1'b1;
+    end else if (m_qpev_ready) begin
+      qpev_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notify_go) begin
+      qpev_data_reg                 <= {`DN_CPL_W{1'b0}};
+      qpev_data_reg[`DN_CPL_QPN]    <= qpn_reg[{1'b0, notify_pick}];
+      qpev_data_reg[`DN_CPL_OPCODE] <= `DN_CPL_OP_EVENT;
+      qpev_data_reg[`DN_CPL_STATUS] <= status_reg[notify_pick];
+    end
+  end
+
+  assign m_qpev_valid = qpev_valid_reg;
+  assign m_qpev_data  = qpev_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -578,46 +619,14 @@ module dn_cqe_error (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Fatal first, then CQ errors, then QP errors
-  wire                 qp_event_valid;
-  wire [         39:0] qp_event;
-  wire [          3:0] qp_event_count;
-  wire                 qp_event_pop;
+  // Fatal first, then CQ errors
   wire                 cq_event_valid;
   wire [`DN_CQN_W-1:0] cq_event_cqn;
   wire [          3:0] cq_event_count;
   wire                 cq_event_pop;
   reg                  fatal_pending_reg;
-  reg  [          2:0] err_in_use;
 
-  always @* begin
-    err_in_use = 3'd0;
-    for (k = 0; k < ENTRIES; k = k + 1) begin
-      err_in_use = err_in_use + {2'b00, state_reg[k] != E_FREE};
-    end
-  end
-
-  assign qp_event_room = ({1'b0, qp_event_count} + {2'b00, err_in_use}) < {1'b0, EVENT_ROOM};
-  assign cqerr_room    = cq_event_count < EVENT_ROOM - 4'd2;
-
-  dn_fifo #(
-      .WIDTH(40),
-      .DEPTH(EVENT_DEPTH)
-  ) u_qp_events (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(notify_go),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data ({10'd0, qpn_reg[{1'b0, notify_pick}], status_reg[notify_pick], `DN_EV_QP_ERROR}),
-      .m_valid(qp_event_valid),
-      .m_ready(qp_event_pop),
-      .m_data (qp_event),
-      .count  (qp_event_count)
-  );
+  assign cqerr_room = cq_event_count < EVENT_ROOM - 4'd2;
 
   dn_fifo #(
       .WIDTH(`DN_CQN_W),
@@ -641,11 +650,10 @@ module dn_cqe_error (
   reg event_valid_reg;
   reg [39:0] event_data_reg;
   wire        event_load = (~event_valid_reg | m_event_ready) &
-      (fatal_pending_reg | cq_event_valid | qp_event_valid);
+      (fatal_pending_reg | cq_event_valid);
   wire fatal_load = event_load & fatal_pending_reg;
 
-  assign cq_event_pop = event_load & ~fatal_pending_reg & cq_event_valid;
-  assign qp_event_pop = event_load & ~fatal_pending_reg & ~cq_event_valid;
+  assign cq_event_pop = event_load & ~fatal_pending_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -669,7 +677,7 @@ module dn_cqe_error (
   always @(posedge clk) begin
     if (event_load) begin
       event_data_reg <= fatal_pending_reg ? {24'd0, 8'd0, `DN_EV_FATAL} :
-          cq_event_valid ? {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR} : qp_event;
+          {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR};
     end
   end
 

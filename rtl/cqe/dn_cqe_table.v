@@ -23,7 +23,7 @@ module dn_cqe_table (
     input  wire                  out_room,
     input  wire                  event_room,
     output wire                  m_out_valid,
-    output wire [         598:0] m_out_data,
+    output wire [         599:0] m_out_data,
     output wire                  m_cqerr_valid,
     output wire [ `DN_CQN_W-1:0] m_cqerr_cqn,
     output wire                  overflow
@@ -273,6 +273,7 @@ module dn_cqe_table (
   reg write_entry;
   reg push_cqe;
   reg push_marker;
+  reg push_event;
   reg fire;
   reg drop_count;
   reg cq_error_event;
@@ -284,6 +285,7 @@ module dn_cqe_table (
     write_entry    = 1'b0;
     push_cqe       = 1'b0;
     push_marker    = 1'b0;
+    push_event     = 1'b0;
     fire           = 1'b0;
     drop_count     = 1'b0;
     cq_error_event = 1'b0;
@@ -291,7 +293,9 @@ module dn_cqe_table (
     command_status = `DN_CMDS_OK;
     case (q1_op_reg)
       OP_ALLOC: begin
-        if (cq_valid && cq_error) begin
+        if (q1_cpl_reg[`DN_CPL_OPCODE] == `DN_CPL_OP_EVENT) begin
+          push_event = 1'b1;
+        end else if (cq_valid && cq_error) begin
           drop_count = 1'b1;
         end else if (cq_valid && ring_full) begin
           drop_count          = 1'b1;
@@ -360,6 +364,7 @@ module dn_cqe_table (
   // ==========================================================================
   reg                 q2_push_cqe_reg;
   reg                 q2_push_marker_reg;
+  reg                 q2_push_event_reg;
   reg                 q2_fire_reg;
   reg                 q2_drop_reg;
   reg                 q2_cq_error_reg;
@@ -378,6 +383,7 @@ module dn_cqe_table (
       q2_write_reg       <= 1'b0;
       q2_push_cqe_reg    <= 1'b0;
       q2_push_marker_reg <= 1'b0;
+      q2_push_event_reg  <= 1'b0;
       q2_drop_reg        <= 1'b0;
       q2_cq_error_reg    <= 1'b0;
       q2_done_reg        <= 1'b0;
@@ -385,6 +391,7 @@ module dn_cqe_table (
       q2_write_reg       <= q1_valid_reg & write_entry;
       q2_push_cqe_reg    <= q1_valid_reg & push_cqe;
       q2_push_marker_reg <= q1_valid_reg & push_marker;
+      q2_push_event_reg  <= q1_valid_reg & push_event;
       q2_drop_reg        <= q1_valid_reg & drop_count;
       q2_cq_error_reg    <= q1_valid_reg & cq_error_event;
       q2_done_reg        <= q1_valid_reg & command_done;
@@ -422,9 +429,10 @@ module dn_cqe_table (
     cqe[`DN_CQE_PHASE]    = q2_phase_reg;
   end
 
-  // output entry: marker, address, half, CQE, interrupt, vector, QPN
-  assign m_out_valid = q2_push_cqe_reg | q2_push_marker_reg;
+  // output entry: event, marker, address, half, CQE, interrupt, vector, QPN
+  assign m_out_valid = q2_push_cqe_reg | q2_push_marker_reg | q2_push_event_reg;
   assign m_out_data = {
+    q2_push_event_reg,
     q2_push_marker_reg,
     cqe_address,
     cqe_address[6],

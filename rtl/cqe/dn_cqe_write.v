@@ -10,7 +10,7 @@ module dn_cqe_write (
     input  wire [   `DN_CFG_W-1:0] cfg,
     input  wire                    s_cqe_valid,
     output wire                    s_cqe_ready,
-    input  wire [           598:0] s_cqe_data,
+    input  wire [           599:0] s_cqe_data,
     input  wire                    s_event_valid,
     output wire                    s_event_ready,
     input  wire [            39:0] s_event_data,
@@ -43,13 +43,14 @@ module dn_cqe_write (
   localparam [1:0] USER_EQE = 2'd1;
   localparam [1:0] USER_INTR = 2'd2;
 
-  // CQE queue entry: marker, address, half, CQE, interrupt, vector, QPN
+  // CQE queue entry: event, marker, address, half, CQE, interrupt, vector, QPN
   localparam O_QPN = 0;
   localparam O_VEC = 14;
   localparam O_FIRE = 20;
   localparam O_CQE = 21;
   localparam O_ADDR = 534;
   localparam O_MARKER = 598;
+  localparam O_EVENT = 599;
 
   // ==========================================================================
   // Write numbers
@@ -125,13 +126,23 @@ module dn_cqe_write (
   wire [         63:0] eq_address = eq_base + {44'd0, eq_index, 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A QP error event comes in the CQE queue behind the QP's CQEs, the others
+  // on the event input.
+  // only the status and QPN of the queued CQE image are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_CQE_W-1:0] item_cqe = s_cqe_data[O_CQE+:`DN_CQE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         39:0] item_event = {
+    10'd0, s_cqe_data[O_QPN+:`DN_QPN_W], item_cqe[`DN_CQE_STATUS], `DN_EV_QP_ERROR
+  };
+  wire [         39:0] event_word = s_event_valid ? s_event_data : item_event;
   reg  [`DN_EQE_W-1:0] eqe;
 
   always @* begin
     eqe                   = {`DN_EQE_W{1'b0}};
-    eqe[`DN_EQE_TYPE]     = s_event_data[7:0];
-    eqe[`DN_EQE_SYNDROME] = s_event_data[15:8];
-    eqe[`DN_EQE_NUMBER]   = s_event_data[39:16];
+    eqe[`DN_EQE_TYPE]     = event_word[7:0];
+    eqe[`DN_EQE_SYNDROME] = event_word[15:8];
+    eqe[`DN_EQE_NUMBER]   = event_word[39:16];
     eqe[`DN_EQE_PHASE]    = ~eq_pi_reg[eq_log];
   end
 
@@ -145,9 +156,11 @@ module dn_cqe_write (
   wire                    pick_msg;
   wire                    pick_event;
   wire                    pick_cqe;
+  wire                    pick_eqe;
   wire                    msg_masked;
   wire                    event_write;
   wire                    cqe_marker;
+  wire                    cqe_event;
   wire                    cqe_fire;
   reg  [`DN_WRBEAT_W-1:0] beat_next;
   reg  [            19:0] cqe_user;
@@ -160,22 +173,24 @@ module dn_cqe_write (
   assign msg_masked = msg[`DN_VECRSP_MASK];
   assign event_write = eq_enable & ~eq_full;
   assign cqe_marker = s_cqe_data[O_MARKER];
+  assign cqe_event = s_cqe_data[O_EVENT];
   assign cqe_fire = s_cqe_data[O_FIRE];
 
   assign pick_msg = msg_valid & (msg_masked | beat_free);
   assign pick_event = ~msg_valid & s_event_valid & (~event_write | (beat_free & pend_room));
-  assign pick_cqe   = ~msg_valid & ~s_event_valid & s_cqe_valid &
-      (cqe_marker ? pend_room : (beat_free & (~cqe_fire | pend_room)));
+  assign pick_cqe   = ~msg_valid & ~s_event_valid & s_cqe_valid & (cqe_marker ? pend_room :
+      cqe_event ? (~event_write | (beat_free & pend_room)) : (beat_free & (~cqe_fire | pend_room)));
+  assign pick_eqe = pick_event | (pick_cqe & cqe_event);
 
   assign msg_pop = pick_msg;
   assign s_event_ready = pick_event;
   assign s_cqe_ready = pick_cqe;
-  assign beat_load     = (pick_msg & ~msg_masked) | (pick_event & event_write) |
-      (pick_cqe & ~cqe_marker);
+  assign beat_load     = (pick_msg & ~msg_masked) | (pick_eqe & event_write) |
+      (pick_cqe & ~cqe_marker & ~cqe_event);
 
   // an interrupt waits for its own write, a marker for every earlier one
-  assign pend_push = (pick_event & event_write) | (pick_cqe & cqe_fire);
-  assign pend_entry = pick_event ? {issued_reg + 1'b1, eq_vector} :
+  assign pend_push = (pick_eqe & event_write) | (pick_cqe & cqe_fire);
+  assign pend_entry = pick_eqe ? {issued_reg + 1'b1, eq_vector} :
       {cqe_marker ? issued_reg : issued_reg + 1'b1, s_cqe_data[O_VEC+:`DN_VEC_W]};
 
   always @* begin
@@ -193,7 +208,7 @@ module dn_cqe_write (
       beat_next[`DN_WRBEAT_DATA] = {992'd0, msg[`DN_VECRSP_DATA]} << (32 * msg_address[6:2]);
       beat_next[`DN_WRBEAT_STRB] = {124'd0, 4'hf} << (4 * msg_address[6:2]);
       beat_next[`DN_WRBEAT_USER] = {18'd0, USER_INTR};
-    end else if (pick_event) begin
+    end else if (pick_eqe) begin
       beat_next[`DN_WRBEAT_ADDR] = {eq_address[63:7], 7'd0};
       beat_next[`DN_WRBEAT_DATA] = {896'd0, eqe} << (128 * eq_address[6:4]);
       beat_next[`DN_WRBEAT_STRB] = {112'd0, 16'hffff} << (16 * eq_address[6:4]);
@@ -220,7 +235,7 @@ module dn_cqe_write (
       end
       if (!eq_enable) begin
         eq_pi_reg <= 16'd0;
-      end else if (pick_event && event_write) begin
+      end else if (pick_eqe && event_write) begin
         eq_pi_reg <= eq_pi_reg + 16'd1;
       end
     end
@@ -234,7 +249,7 @@ module dn_cqe_write (
 
   assign m_cqewr_valid  = beat_valid_reg;
   assign m_cqewr_data   = beat_reg;
-  assign cqe_written    = pick_cqe & ~cqe_marker;
+  assign cqe_written    = pick_cqe & ~cqe_marker & ~cqe_event;
   assign interrupt_sent = pick_msg & ~msg_masked;
 
   // ==========================================================================

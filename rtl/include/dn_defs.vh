@@ -938,6 +938,9 @@
 `define DN_DMAC_RELWR           3'd2
 `define DN_DMAC_CQEWR           3'd3
 
+// completion intake entry that stands for a QP error event
+`define DN_CPL_OP_EVENT         8'hff
+
 // owner of a failed transfer
 `define DN_DMAO_FATAL           2'd0
 `define DN_DMAO_QP              2'd1

@@ -376,11 +376,12 @@ module tb;
   endtask
 
   task automatic check_eqe(input int n, input int kind, input int syndrome, input int number);
-    longint a = EQ_BASE + 16 * n;
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
+    bit phase = ((n >> EQ_LOG) % 2) == 0;
     bit [127:0] e;
     for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
     if (e[`DN_EQE_TYPE] != kind || e[`DN_EQE_SYNDROME] != syndrome ||
-        e[`DN_EQE_NUMBER] != number || e[`DN_EQE_PHASE] != 1'b1) begin
+        e[`DN_EQE_NUMBER] != number || e[`DN_EQE_PHASE] != phase) begin
       errors++;
       $error("event %0d reads type %0d syndrome %0d number %0d phase %0d", n, e[`DN_EQE_TYPE],
              e[`DN_EQE_SYNDROME], e[`DN_EQE_NUMBER], e[`DN_EQE_PHASE]);
@@ -388,15 +389,16 @@ module tb;
   endtask
 
   function automatic int event_number(input int n);
-    longint a = EQ_BASE + 16 * n;
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
     bit [127:0] e;
     for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
     return int'(e[`DN_EQE_NUMBER]);
   endfunction
 
   task automatic check_no_eqe(input int n);
-    longint a = EQ_BASE + 16 * n;
-    if (mem.exists(a + 15) && mem[a+15][7]) begin
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
+    bit phase = ((n >> EQ_LOG) % 2) == 0;
+    if (mem.exists(a + 15) && mem[a+15][7] == phase) begin
       errors++;
       $error("event %0d written, none expected", n);
     end
@@ -602,6 +604,7 @@ module tb;
     repeat (100) @(posedge clk);
     expect_true(cq_beats_b == beats_before,
                 "error CQE written ahead of an earlier completion of its QP");
+    check_no_eqe(eq_n);
     rqflush_valid <= 1'b1;
     rqflush_data  <= {16'd4, 16'd2, 14'd79};
     @(posedge clk);
@@ -689,10 +692,39 @@ module tb;
     end
     expect_true(qpst_seen.size() == 13, "responder errors did not move their QPs to ERROR");
 
+    // a burst of errors: every QP gets one state change, one notice and one event
+    ring_cq(CQ_B, 20, 0);
+    cfg[`DN_CFG_EQ_CI] <= 16'(eq_n);
+    begin
+      automatic int notices_before = qperr_seen.size();
+      automatic bit seen[int];
+      relerr_valid <= 1'b1;
+      for (int e = 0; e < 6; e++) begin
+        relerr_data                 <= '0;
+        relerr_data[`DN_CPL_QPN]    <= 14'(120 + e);
+        relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+        relerr_data[`DN_CPL_OPCODE] <= 8'd0;
+        relerr_data[`DN_CPL_STATUS] <= `DN_CQS_RETRY_EXC_ERR;
+        relerr_data[`DN_CPL_INDEX]  <= 16'(e);
+        wait_relerr_taken();
+        @(posedge clk);
+      end
+      relerr_valid <= 1'b0;
+      repeat (400) @(posedge clk);
+      expect_true(qpst_seen.size() == 19, "burst of errors: state changes missing");
+      expect_true(qperr_seen.size() == notices_before + 6, "burst of errors: notices missing");
+      for (int n = 0; n < 6; n++) begin
+        automatic int q = event_number(eq_n + n);
+        expect_true(q >= 120 && q < 126 && !seen.exists(q), $sformatf("burst event %0d names %0d", n, q));
+        seen[q] = 1'b1;
+      end
+      eq_n += 6;
+    end
+
     // an error that its client reports itself changes nothing here
     send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
     repeat (200) @(posedge clk);
-    expect_true(qpst_seen.size() == 13 && !fatal, "client error notice acted on");
+    expect_true(qpst_seen.size() == 19 && !fatal, "client error notice acted on");
 
     // a global table error sets FATAL and writes one fatal event
     send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);

@@ -208,8 +208,9 @@ module tb;
       2, 3: return 5'b00010;
       4: return 5'b00100;
       5, 6: return 5'b01000;
-      7: return 5'b10001;
-      8: return 5'b10000;
+      // SRQ commands are unknown in a build without SRQs
+      7: return (`DN_SRQ_EN != 0) ? 5'b10001 : 5'b00000;
+      8: return (`DN_SRQ_EN != 0) ? 5'b10000 : 5'b00000;
       default: return 0;
     endcase
   endfunction
