@@ -428,13 +428,15 @@ module dn_cqe_error (
   // with the notice, behind the QP's error CQE.
   reg                    qperr_valid_reg;
   reg  [`DN_QPERR_W-1:0] qperr_data_reg;
-  reg  [    GAP_W-1:0]   gap_reg;
-  reg  [  ENTRIES-1:0]   answer_ok_reg;
-  reg  [    CSLOT_W-1:0] answer_cslot_reg                          [0:ENTRIES-1];
+  reg  [      GAP_W-1:0] gap_reg;
+  reg  [    ENTRIES-1:0] answer_ok_reg;
+  reg  [    CSLOT_W-1:0] answer_cslot_reg[0:ENTRIES-1];
   reg  [            1:0] notify_pick;
   reg                    notify_any;
   wire                   notify_go;
-  wire                   err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
+  wire                   err_answer;
+
+  assign err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
 
   // answered entries take turns from a rotating start, so none waits forever
   reg [1:0] notify_start_reg;
@@ -460,8 +462,8 @@ module dn_cqe_error (
     end
   end
 
-  reg                  qpev_valid_reg;
-  reg  [`DN_CPL_W-1:0] qpev_data_reg;
+  reg                 qpev_valid_reg;
+  reg [`DN_CPL_W-1:0] qpev_data_reg;
 
   assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}}) & (~qpev_valid_reg | m_qpev_ready);
 
@@ -649,8 +651,7 @@ module dn_cqe_error (
 
   reg event_valid_reg;
   reg [39:0] event_data_reg;
-  wire        event_load = (~event_valid_reg | m_event_ready) &
-      (fatal_pending_reg | cq_event_valid);
+  wire event_load = (~event_valid_reg | m_event_ready) & (fatal_pending_reg | cq_event_valid);
   wire fatal_load = event_load & fatal_pending_reg;
 
   assign cq_event_pop = event_load & ~fatal_pending_reg;

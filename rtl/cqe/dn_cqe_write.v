@@ -48,6 +48,7 @@ module dn_cqe_write (
   localparam O_VEC = 14;
   localparam O_FIRE = 20;
   localparam O_CQE = 21;
+  localparam O_STATUS = 61;
   localparam O_ADDR = 534;
   localparam O_MARKER = 598;
   localparam O_EVENT = 599;
@@ -112,31 +113,31 @@ module dn_cqe_write (
   // ==========================================================================
   // Event queue
   // ==========================================================================
-  wire [         63:0] eq_base = cfg[`DN_CFG_EQ_BASE];
-  wire [          3:0] eq_log = cfg[`DN_CFG_EQ_LOG];
-  wire [          5:0] eq_vector = cfg[`DN_CFG_EQ_VECTOR];
-  wire [         15:0] eq_ci = cfg[`DN_CFG_EQ_CI];
-  wire                 eq_enable = cfg[CFG_EQ_ENABLE];
-  reg  [         15:0] eq_pi_reg;
-  wire [         15:0] eq_size = 16'd1 << eq_log;
-  wire                 eq_full = (eq_pi_reg - eq_ci) == eq_size;
-  wire [         15:0] eq_index = eq_pi_reg & (eq_size - 16'd1);
+  wire [63:0] eq_base = cfg[`DN_CFG_EQ_BASE];
+  wire [ 3:0] eq_log = cfg[`DN_CFG_EQ_LOG];
+  wire [ 5:0] eq_vector = cfg[`DN_CFG_EQ_VECTOR];
+  wire [15:0] eq_ci = cfg[`DN_CFG_EQ_CI];
+  wire        eq_enable = cfg[CFG_EQ_ENABLE];
+  reg  [15:0] eq_pi_reg;
+  wire [15:0] eq_size = 16'd1 << eq_log;
+  wire        eq_full = (eq_pi_reg - eq_ci) == eq_size;
+  wire [15:0] eq_index = eq_pi_reg & (eq_size - 16'd1);
   // entries are 16-byte aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         63:0] eq_address = eq_base + {44'd0, eq_index, 4'd0};
+  wire [63:0] eq_address = eq_base + {44'd0, eq_index, 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A QP error event comes in the CQE queue behind the QP's CQEs, the others
   // on the event input.
-  // only the status and QPN of the queued CQE image are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`DN_CQE_W-1:0] item_cqe = s_cqe_data[O_CQE+:`DN_CQE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [         39:0] item_event = {
-    10'd0, s_cqe_data[O_QPN+:`DN_QPN_W], item_cqe[`DN_CQE_STATUS], `DN_EV_QP_ERROR
-  };
-  wire [         39:0] event_word = s_event_valid ? s_event_data : item_event;
-  reg  [`DN_EQE_W-1:0] eqe;
+  wire [ 7:0] item_status;
+  wire [39:0] item_event;
+  wire [39:0] event_word;
+
+  assign item_status = s_cqe_data[O_STATUS+:8];
+  assign item_event  = {10'd0, s_cqe_data[O_QPN+:`DN_QPN_W], item_status, `DN_EV_QP_ERROR};
+  assign event_word  = s_event_valid ? s_event_data : item_event;
+
+  reg [`DN_EQE_W-1:0] eqe;
 
   always @* begin
     eqe                   = {`DN_EQE_W{1'b0}};

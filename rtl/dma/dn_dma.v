@@ -274,10 +274,10 @@ module dn_dma (
   reg [ERR_W-1:0] wr_err_notice;
 
   always @* begin
-    rd_err_notice                   = {ERR_W{1'b0}};
+    rd_err_notice                    = {ERR_W{1'b0}};
     rd_err_notice[`DN_DMAERR_CLIENT] = rd_err_client;
-    rd_err_notice[`DN_DMAERR_USER]  = rd_err_user;
-    rd_err_notice[`DN_DMAERR_QPN]   = rd_err_user[`DN_RDUSER_QPN];
+    rd_err_notice[`DN_DMAERR_USER]   = rd_err_user;
+    rd_err_notice[`DN_DMAERR_QPN]    = rd_err_user[`DN_RDUSER_QPN];
     if (rd_err_client == `DN_DMAC_RSPRD) begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else if (rd_err_client != `DN_DMAC_KEYRD && rd_err_user[`DN_RDUSER_QPV]) begin
@@ -286,11 +286,11 @@ module dn_dma (
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_FATAL;
     end
 
-    wr_err_notice                   = {ERR_W{1'b0}};
+    wr_err_notice                    = {ERR_W{1'b0}};
     wr_err_notice[`DN_DMAERR_CLIENT] = {1'b0, wr_err_client};
-    wr_err_notice[`DN_DMAERR_WRITE] = 1'b1;
-    wr_err_notice[`DN_DMAERR_USER]  = {4'd0, wr_err_user};
-    wr_err_notice[`DN_DMAERR_QPN]   = wr_err_user[`DN_WRUSER_QPN];
+    wr_err_notice[`DN_DMAERR_WRITE]  = 1'b1;
+    wr_err_notice[`DN_DMAERR_USER]   = {4'd0, wr_err_user};
+    wr_err_notice[`DN_DMAERR_QPN]    = wr_err_user[`DN_WRUSER_QPN];
     if ({1'b0, wr_err_client} == `DN_DMAC_RSPWR || {1'b0, wr_err_client} == `DN_DMAC_RELWR) begin
       wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else if (wr_err_user[`DN_WRUSER_QPV]) begin
