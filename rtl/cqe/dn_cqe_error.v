@@ -22,7 +22,14 @@ module dn_cqe_error (
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-port
     input  wire                    s_dmaerr_valid,
+    output wire                    s_dmaerr_ready,
+    // only the owner and QP fields are read here
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_DMAERR_W-1:0] s_dmaerr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    output wire                    fatal,
     input  wire                    s_rqflush_valid,
     input  wire [  `DN_RQFL_W-1:0] s_rqflush_data,
     input  wire                    s_cmd_valid,
@@ -51,6 +58,9 @@ module dn_cqe_error (
     output wire                    m_flush_valid,
     input  wire                    m_flush_ready,
     output wire [   `DN_CPL_W-1:0] m_flush_data,
+    output wire                    m_qpev_valid,
+    input  wire                    m_qpev_ready,
+    output wire [   `DN_CPL_W-1:0] m_qpev_data,
     output wire                    m_event_valid,
     input  wire                    m_event_ready,
     output wire [            39:0] m_event_data
@@ -68,10 +78,10 @@ module dn_cqe_error (
   localparam FLUSH_W = QPN_W + 2 * IDX_W;
   localparam ENTRIES = 4;
   localparam EVENT_DEPTH = 8;
+  localparam CSLOT_W = `DN_CSLOT_W;
+  localparam GAP_W = 5;
+  localparam [GAP_W-1:0] QPERR_GAP = 5'd16;
   localparam [3:0] EVENT_ROOM = EVENT_DEPTH;
-
-  // write user field of this unit's own writes
-  localparam [1:0] USER_CQE = 2'd0;
 
   localparam [1:0] E_FREE = 2'd0;
   localparam [1:0] E_ISSUE = 2'd1;
@@ -99,50 +109,34 @@ module dn_cqe_error (
   assign init_done = walk_done_reg;
 
   // ==========================================================================
-  // Error sources
+  // Host memory errors
   // ==========================================================================
-  // Host memory errors on this unit's CQE writes name their QP; every other
-  // error notice is taken as fatal, since the other clients' user fields
-  // carry no QP number.
-  wire             dma_cqe_error;
-  wire             dma_fatal;
+  // A notice that names a QP waits on the stream for a free error pipeline
+  // cycle. The others are taken at once: a fatal one latches FATAL, and one
+  // that its client reports itself is only counted by the DMA engine.
   wire             dmaerr_valid;
   wire [QPN_W-1:0] dmaerr_qpn;
   wire             dmaerr_pop;
-  wire [      1:0] dma_user_kind;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     23:0] dma_user;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire             dma_fatal;
+  wire [      1:0] dma_owner;
+  reg              fatal_reg;
 
-  assign dma_user = s_dmaerr_data[`DN_DMAERR_USER];
-  assign dma_user_kind = dma_user[15:14];
-  assign dma_cqe_error = s_dmaerr_valid & s_dmaerr_data[`DN_DMAERR_WRITE] &
-      (s_dmaerr_data[`DN_DMAERR_CLIENT] == `DN_DMAC_CQEWR) & (dma_user_kind == USER_CQE);
-  assign dma_fatal = s_dmaerr_valid & ~dma_cqe_error;
+  assign dma_owner    = s_dmaerr_data[`DN_DMAERR_OWNER];
+  assign dmaerr_valid = s_dmaerr_valid & (dma_owner == `DN_DMAO_QP);
+  assign dmaerr_qpn   = s_dmaerr_data[`DN_DMAERR_QPN];
+  assign dma_fatal    = s_dmaerr_valid & (dma_owner == `DN_DMAO_FATAL) & ~rst;
 
-  dn_fifo #(
-      .WIDTH(QPN_W),
-      .DEPTH(4)
-  ) u_dmaerr_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(dma_cqe_error),
-      // a notice cannot wait; the bound checker asserts the room
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data (dma_user[QPN_W-1:0]),
-      .m_valid(dmaerr_valid),
-      .m_ready(dmaerr_pop),
-      .m_data (dmaerr_qpn),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
+  assign s_dmaerr_ready = s_dmaerr_valid & ~rst & ((dma_owner != `DN_DMAO_QP) | dmaerr_pop);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fatal_reg <= 1'b0;
+    end else if (dma_fatal) begin
+      fatal_reg <= 1'b1;
+    end
+  end
+
+  assign fatal = fatal_reg;
 
   // QP_CREATE and a move to RESET clear the error bit, a move to ERROR by
   // command starts the same transition as an error
@@ -373,7 +367,6 @@ module dn_cqe_error (
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [`DN_QPC_CONN_W-1:0] rsp_conn = s_cctx_rsp_data[`DN_CTXRSP_CONN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                         qp_event_room;
   integer                      k;
 
   always @* begin
@@ -395,7 +388,7 @@ module dn_cqe_error (
     end
   end
 
-  assign err_alloc   = work_valid & qpst_sent_reg & err_free & qp_event_room;
+  assign err_alloc   = work_valid & qpst_sent_reg & err_free;
   assign work_pop    = err_alloc;
   assign flush_alloc = rqfl_valid & (state_reg[{1'b1, ring_tail_reg}] == E_FREE);
   assign rqfl_pop    = flush_alloc;
@@ -425,10 +418,93 @@ module dn_cqe_error (
   assign m_cctx_valid = cctx_valid_reg;
   assign m_cctx_data  = cctx_data_reg;
 
-  // error answers: broadcast and event
+  // ==========================================================================
+  // Error answers: broadcast and event
+  // ==========================================================================
+  // An answered error entry stays allocated until its notice goes out, and
+  // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
+  // notices wait here, and each qperr receiver sees at most one notice in
+  // any QPERR_GAP cycles. The QP error event enters the completion intake
+  // with the notice, behind the QP's error CQE.
   reg                    qperr_valid_reg;
   reg  [`DN_QPERR_W-1:0] qperr_data_reg;
-  wire                   err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
+  reg  [      GAP_W-1:0] gap_reg;
+  reg  [    ENTRIES-1:0] answer_ok_reg;
+  reg  [    CSLOT_W-1:0] answer_cslot_reg[0:ENTRIES-1];
+  reg  [            1:0] notify_pick;
+  reg                    notify_any;
+  wire                   notify_go;
+  wire                   err_answer;
+
+  assign err_answer = rsp_take & ~rsp_tag[2] & (rsp_status != `DN_CTXS_RETRY);
+
+  // answered entries take turns from a rotating start, so none waits forever
+  reg [1:0] notify_start_reg;
+  reg [1:0] notify_slot;
+
+  always @* begin
+    notify_pick = 2'd0;
+    notify_any  = 1'b0;
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      notify_slot = notify_start_reg + k[1:0];
+      if (state_reg[{1'b0, notify_slot}] == E_DONE) begin
+        notify_pick = notify_slot;
+        notify_any  = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      notify_start_reg <= 2'd0;
+    end else if (notify_go) begin
+      notify_start_reg <= notify_pick + 2'd1;
+    end
+  end
+
+  reg                 qpev_valid_reg;
+  reg [`DN_CPL_W-1:0] qpev_data_reg;
+
+  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}}) & (~qpev_valid_reg | m_qpev_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      qpev_valid_reg <= 1'b0;
+    end else if (notify_go) begin
+      qpev_valid_reg <= 1'b1;
+    end else if (m_qpev_ready) begin
+      qpev_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notify_go) begin
+      qpev_data_reg                 <= {`DN_CPL_W{1'b0}};
+      qpev_data_reg[`DN_CPL_QPN]    <= qpn_reg[{1'b0, notify_pick}];
+      qpev_data_reg[`DN_CPL_OPCODE] <= `DN_CPL_OP_EVENT;
+      qpev_data_reg[`DN_CPL_STATUS] <= status_reg[notify_pick];
+    end
+  end
+
+  assign m_qpev_valid = qpev_valid_reg;
+  assign m_qpev_data  = qpev_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gap_reg <= {GAP_W{1'b0}};
+    end else if (notify_go) begin
+      gap_reg <= QPERR_GAP - 1;
+    end else if (gap_reg != {GAP_W{1'b0}}) begin
+      gap_reg <= gap_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_answer) begin
+      answer_ok_reg[rsp_tag[1:0]]    <= rsp_status == `DN_CTXS_OK;
+      answer_cslot_reg[rsp_tag[1:0]] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -439,7 +515,7 @@ module dn_cqe_error (
       ring_tail_reg   <= 2'd0;
       qperr_valid_reg <= 1'b0;
     end else begin
-      qperr_valid_reg <= err_answer && rsp_status == `DN_CTXS_OK;
+      qperr_valid_reg <= notify_go & answer_ok_reg[notify_pick];
       if (err_alloc) begin
         state_reg[err_pick] <= E_ISSUE;
       end
@@ -453,16 +529,24 @@ module dn_cqe_error (
       if (rsp_take) begin
         if (rsp_status == `DN_CTXS_RETRY) begin
           state_reg[rsp_tag] <= E_ISSUE;
-        end else if (rsp_tag[2]) begin
-          state_reg[rsp_tag] <= E_DONE;
         end else begin
-          state_reg[rsp_tag] <= E_FREE;
+          state_reg[rsp_tag] <= E_DONE;
         end
+      end
+      if (notify_go) begin
+        state_reg[{1'b0, notify_pick}] <= E_FREE;
       end
       if (flush_release) begin
         state_reg[{1'b1, ring_head_reg}] <= E_FREE;
         ring_head_reg                    <= ring_head_reg + 2'd1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notify_go) begin
+      qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[{1'b0, notify_pick}];
+      qperr_data_reg[`DN_QPERR_CSLOT] <= answer_cslot_reg[notify_pick];
     end
   end
 
@@ -480,8 +564,6 @@ module dn_cqe_error (
       cqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_RCQN];
       drop_reg[rsp_tag[1:0]] <= rsp_status != `DN_CTXS_OK;
     end
-    qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[rsp_tag];
-    qperr_data_reg[`DN_QPERR_CSLOT] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
   end
 
   assign m_qperr_valid = qperr_valid_reg;
@@ -539,46 +621,14 @@ module dn_cqe_error (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Fatal first, then CQ errors, then QP errors
-  wire                 qp_event_valid;
-  wire [         39:0] qp_event;
-  wire [          3:0] qp_event_count;
-  wire                 qp_event_pop;
+  // Fatal first, then CQ errors
   wire                 cq_event_valid;
   wire [`DN_CQN_W-1:0] cq_event_cqn;
   wire [          3:0] cq_event_count;
   wire                 cq_event_pop;
   reg                  fatal_pending_reg;
-  reg  [          2:0] err_in_use;
 
-  always @* begin
-    err_in_use = 3'd0;
-    for (k = 0; k < ENTRIES; k = k + 1) begin
-      err_in_use = err_in_use + {2'b00, state_reg[k] != E_FREE};
-    end
-  end
-
-  assign qp_event_room = ({1'b0, qp_event_count} + {2'b00, err_in_use}) < {1'b0, EVENT_ROOM};
-  assign cqerr_room    = cq_event_count < EVENT_ROOM - 4'd2;
-
-  dn_fifo #(
-      .WIDTH(40),
-      .DEPTH(EVENT_DEPTH)
-  ) u_qp_events (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(err_answer),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data ({10'd0, qpn_reg[rsp_tag], status_reg[rsp_tag[1:0]], `DN_EV_QP_ERROR}),
-      .m_valid(qp_event_valid),
-      .m_ready(qp_event_pop),
-      .m_data (qp_event),
-      .count  (qp_event_count)
-  );
+  assign cqerr_room = cq_event_count < EVENT_ROOM - 4'd2;
 
   dn_fifo #(
       .WIDTH(`DN_CQN_W),
@@ -601,19 +651,18 @@ module dn_cqe_error (
 
   reg event_valid_reg;
   reg [39:0] event_data_reg;
-  wire        event_load = (~event_valid_reg | m_event_ready) &
-      (fatal_pending_reg | cq_event_valid | qp_event_valid);
+  wire event_load = (~event_valid_reg | m_event_ready) & (fatal_pending_reg | cq_event_valid);
   wire fatal_load = event_load & fatal_pending_reg;
 
-  assign cq_event_pop = event_load & ~fatal_pending_reg & cq_event_valid;
-  assign qp_event_pop = event_load & ~fatal_pending_reg & ~cq_event_valid;
+  assign cq_event_pop = event_load & ~fatal_pending_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       fatal_pending_reg <= 1'b0;
       event_valid_reg   <= 1'b0;
     end else begin
-      if (dma_fatal) begin
+      // one fatal event, so a failing event queue write cannot repeat it
+      if (dma_fatal && !fatal_reg) begin
         fatal_pending_reg <= 1'b1;
       end else if (fatal_load) begin
         fatal_pending_reg <= 1'b0;
@@ -629,7 +678,7 @@ module dn_cqe_error (
   always @(posedge clk) begin
     if (event_load) begin
       event_data_reg <= fatal_pending_reg ? {24'd0, 8'd0, `DN_EV_FATAL} :
-          cq_event_valid ? {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR} : qp_event;
+          {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR};
     end
   end
 
