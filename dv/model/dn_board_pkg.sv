@@ -80,6 +80,10 @@ package dn_board_pkg;
     dn_cqe_t         cqe_log[2][$];
     int unsigned     cqe_log_cqn[2][$];
 
+    // frames of QPs whose answers the model does not predict, kept for the test
+    bit              aside[2][int unsigned];
+    dn_bytes_t       aside_frames[2][$];
+
     function new(dn_model_engine a, dn_model_engine b);
       engines[0]   = a;
       engines[1]   = b;
@@ -93,6 +97,11 @@ package dn_board_pkg;
       lossy            = 1'b1;
       engines[0].lossy = 1'b1;
       engines[1].lossy = 1'b1;
+    endfunction
+
+    // Frames that side's QP qpn sends are kept in aside_frames unchecked.
+    function void set_aside(int side, int unsigned qpn);
+      aside[side][qpn] = 1'b1;
     endfunction
 
     function void mismatch(string message);
@@ -183,6 +192,10 @@ package dn_board_pkg;
         return;
       end
       qp = engine.qps[engine.by_dqpn[int'(route.dqpn)]];
+      if (aside[side].exists(qp.qpn)) begin
+        aside_frames[side].push_back(data);
+        return;
+      end
       frames_checked[side]++;
       bytes_checked[side] += data.size();
 

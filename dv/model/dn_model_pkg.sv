@@ -734,6 +734,38 @@ package dn_model_pkg;
       end
     endfunction
 
+    // The oldest unfinished send WQE completes with status and the QP goes to
+    // ERROR. Tests call this for errors the model does not predict, such as a
+    // failed lkey check or a remote access NAK. A WQE with no frame built yet
+    // is taken from the send queue.
+    function void fail_next_send(int unsigned qpn, bit [7:0] status);
+      dn_model_qp qp;
+      dn_cqe_t    cqe;
+      qp = qp_of(qpn);
+      if (qp == null) begin
+        return;
+      end
+      if (qp.pending.size() > 0) begin
+        fail_oldest(qp, status);
+        return;
+      end
+      if (qp.sq_built == qp.sq_doorbell || !qp.sq.exists(qp.sq_built)) begin
+        fail($sformatf("QP %0d has no send WQE left to fail", qpn));
+        return;
+      end
+      cqe           = '{default: 0};
+      cqe.qpn       = 24'(qpn);
+      cqe.opcode    = qp.sq[qp.sq_built].op;
+      cqe.status    = status;
+      cqe.wqe_index = 16'(qp.sq_built);
+      cqe.flags     = 8'h01;
+      qp.expected_send_cqes.push_back(cqe);
+      qp.send_completions++;
+      qp.sq_built = (qp.sq_built + 1) % 65536;
+      qp.state    = QPS_ERROR;
+      flush(qp);
+    endfunction
+
     function void flush_send(dn_model_qp qp, int unsigned index, dn_send_wqe_t wqe);
       dn_cqe_t cqe;
       cqe           = '{default: 0};

@@ -293,6 +293,8 @@ module dn_side
   srq_ring_t       srq_rings[int unsigned];
   dn_bytes_t       connection[int unsigned];
   string           name          = SIDE ? "B" : "A";
+  int unsigned     eq_consumer   = 0;
+  bit              eq_phase      = 1'b1;
 
   function automatic void new_model();
     model = new(name);
@@ -452,7 +454,9 @@ module dn_side
     longint unsigned eq_ring;
     bit [47:0]       mac;
     mac     = model.cfg.mac;
-    eq_ring = EQ_BASE;
+    eq_ring     = EQ_BASE;
+    eq_consumer = 0;
+    eq_phase    = 1'b1;
     zero(eq_ring, EQE_BYTES << EQ_LOG);
     reg_write(REG_QPC_BASE_LO,      QPC_BASE[31:0]);
     reg_write(REG_QPC_BASE_LO + 4,  QPC_BASE[63:32]);
@@ -719,6 +723,29 @@ module dn_side
       reg_write(REG_DB_CQ, {16'(cqs[cqn].consumer), 2'b00, 14'(cqn)});
     end
   endtask
+
+  // ==========================================================================
+  // Event queue
+  // ==========================================================================
+  // Takes the next event queue entry if its phase bit says it is new.
+  function automatic bit take_event(output bit [127:0] entry);
+    longint unsigned addr;
+    dn_bytes_t       data;
+    addr = EQ_BASE + EQE_BYTES * (eq_consumer % (1 << EQ_LOG));
+    data = mem.read_bytes(addr, EQE_BYTES);
+    if (data[EQE_BYTES - 1][7] != eq_phase) begin
+      return 1'b0;
+    end
+    entry = '0;
+    foreach (data[i]) begin
+      entry[8*i+:8] = data[i];
+    end
+    eq_consumer = (eq_consumer + 1) % 65536;
+    if (eq_consumer % (1 << EQ_LOG) == 0) begin
+      eq_phase = !eq_phase;
+    end
+    return 1'b1;
+  endfunction
 
   // ==========================================================================
   // Counters
