@@ -233,3 +233,18 @@ top_rate_wake.seeds         := 1
 
 TOP_TESTS                   += top_ctx_evict_staged
 top_ctx_evict_staged.seeds  := 1 2
+
+# The isolation loads again, with the small QP's lkey dropped before each
+# SEND, and with every QP of both engines in one context cache set. Long
+# measurements, one seed each.
+TOP_TESTS                   += top_isolation_across_cold_key
+top_isolation_across_cold_key.seeds := 1
+top_isolation_across_cold_key.timeout := 900
+
+TOP_TESTS                   += top_isolation_across_one_set
+top_isolation_across_one_set.seeds := 1
+top_isolation_across_one_set.timeout := 900
+
+TOP_TESTS                   += top_isolation_within_one_set
+top_isolation_within_one_set.seeds := 1
+top_isolation_within_one_set.timeout := 900

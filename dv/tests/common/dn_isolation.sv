@@ -11,7 +11,9 @@ module dn_isolation
   parameter string     FIGURE       = "isolation",
   parameter bit [2:0]  SMALL_CLASS  = 3'd1,
   parameter real       RATIO_LIMIT  = 1.5,
-  parameter bit        CHECK_RATE   = 1'b1
+  parameter bit        CHECK_RATE   = 1'b1,
+  parameter int        QPN_STEP     = 1,
+  parameter bit        COLD_KEY     = 1'b0
 ) ();
 
   // ==========================================================================
@@ -34,8 +36,9 @@ module dn_isolation
 
   localparam int unsigned     BIG_QPN_A       = 200;
   localparam int unsigned     BIG_QPN_B       = 800;
-  localparam int unsigned     SMALL_QPN_A     = 300;
-  localparam int unsigned     SMALL_QPN_B     = 900;
+  localparam int unsigned     SMALL_QPN_A     = (QPN_STEP == 1) ? 300 : BIG_QPN_A + QPN_STEP * BIG_QPS;
+  localparam int unsigned     SMALL_QPN_B     = (QPN_STEP == 1) ? 900 : BIG_QPN_B + QPN_STEP * BIG_QPS;
+  localparam bit [3:0]        KEY_INVALIDATE  = 4'd4;
 
   dn_harness h ();
 
@@ -75,6 +78,12 @@ module dn_isolation
     wqe.num_sge = 1;
     wqe.sge0    = h.sge_of(small_source, 0, SMALL_BYTES);
     h.a.post_send(SMALL_QPN_A, wqe);
+
+    // The key and its translation are dropped before the doorbell, so the
+    // SEND's lkey check must go to the host.
+    if (COLD_KEY) begin
+      h.a.command_ok(KEY_INVALIDATE, small_source.key() >> 8, 0, 0, 0, 0);
+    end
 
     h.a_doorbells    = {};
     h.a_frame_starts = {};
@@ -170,7 +179,7 @@ module dn_isolation
       cfg_a = h.pair_config(PMTU_4096, 1'b0, 24'(q * 7001), 24'(q * 13), 1);
       cfg_b = h.pair_config(PMTU_4096, 1'b0, 24'(q * 13), 24'(q * 7001), 1);
       cfg_a.class_id = 3'd0;
-      h.connect(BIG_QPN_A + q, BIG_QPN_B + q, cfg_a, cfg_b);
+      h.connect(BIG_QPN_A + QPN_STEP * q, BIG_QPN_B + QPN_STEP * q, cfg_a, cfg_b);
     end
     cfg_a = h.pair_config(PMTU_4096, 1'b0, 24'hff_ff00, 24'd5, 1);
     cfg_b = h.pair_config(PMTU_4096, 1'b0, 24'd5, 24'hff_ff00, 1);
@@ -198,6 +207,8 @@ module dn_isolation
     take_samples(IDLE_SAMPLES, idle_latency);
     idle_p99    = percentile(idle_latency, 99);
     idle_median = percentile(idle_latency, 50);
+    $display("%s: idle latency median %0d p99 %0d cycles over %0d SENDs", NAME, idle_median,
+             idle_p99, IDLE_SAMPLES);
 
     // bulk load, measured once it is steady
     for (int unsigned w = 0; w < BIG_WQES; w++) begin
@@ -209,11 +220,11 @@ module dn_isolation
         wqe.sge0    = h.sge_of(big_source, 0, BIG_BYTES);
         wqe.raddr   = big_target[q].base_va;
         wqe.rkey    = big_target[q].key();
-        h.a.post_send(BIG_QPN_A + q, wqe);
+        h.a.post_send(BIG_QPN_A + QPN_STEP * q, wqe);
       end
     end
     for (int unsigned q = 0; q < BIG_QPS; q++) begin
-      h.a.ring_sq(BIG_QPN_A + q);
+      h.a.ring_sq(BIG_QPN_A + QPN_STEP * q);
     end
     h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + WARM_FRAMES);
     repeat (WARM_CYCLES) @(posedge h.clk);
@@ -227,8 +238,6 @@ module dn_isolation
     // The idle figure is the idle median, the stricter of the two readings
     // of "idle latency".
     ratio = real'(loaded_p99) / real'(idle_median);
-    $display("%s: idle latency median %0d p99 %0d cycles over %0d SENDs", NAME, idle_median,
-             idle_p99, IDLE_SAMPLES);
     $display("%s: loaded latency median %0d p99 %0d cycles over %0d SENDs", NAME,
              loaded_median, loaded_p99, LOADED_SAMPLES);
     $display("%s: %0d frame bytes in %0d cycles, %0.2f bytes per cycle", NAME, h.a_tx_bytes,
