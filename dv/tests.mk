@@ -202,12 +202,15 @@ top_line_rate.timeout       := 900
 
 TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
+top_shares.timeout          := 900
 
 TOP_TESTS                   += top_isolation_across
 top_isolation_across.seeds  := 1
+top_isolation_across.timeout := 900
 
 TOP_TESTS                   += top_isolation_within
 top_isolation_within.seeds  := 1
+top_isolation_within.timeout := 900
 
 TOP_TESTS                   += top_atomic_same_addr
 top_atomic_same_addr.seeds  := 1 2

@@ -2,10 +2,11 @@
 // tb.sv
 // Byte shares of four backlogged classes weighted 4:2:1:1
 // ----------------------------------------------------------------------------
-// The requirement asks for byte shares within 3% of the weights. The shares
-// are themselves percentages of the link, so the test reads the tolerance as
-// 3 percentage points of 50, 25, 12.5 and 12.5, and fails outside it. The
-// deviation relative to each weight is printed beside it.
+// Each class's byte share must be within 3% of its own weight (50, 25, 12.5
+// and 12.5% of the bytes, so 12.5 +/- 0.375 for the small classes), which is
+// the stricter reading of the requirement. Shares mean something only while
+// every class has work, so every QP must still hold an unsent WQE when the
+// window closes.
 module tb;
 
   import dn_tb_pkg::*;
@@ -18,7 +19,7 @@ module tb;
   localparam int unsigned     WARM_CYCLES     = 4000;
   localparam int unsigned     WINDOW_CYCLES   = 200_000;
   localparam int unsigned     LINE_MILLIBYTES = 78125;
-  localparam real             TOLERANCE       = 3.0;
+  localparam real             TOLERANCE       = 0.03;
   localparam int unsigned     QPN_A           = 400;
   localparam int unsigned     QPN_B           = 1000;
 
@@ -91,6 +92,17 @@ module tb;
     repeat (WINDOW_CYCLES) @(posedge h.clk);
     class_bytes = '{0, 0, 0, 0};
     total       = 0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      for (int unsigned k = 0; k < qps_per_class; k++) begin
+        dn_model_qp qp;
+        qp = h.a.model.qps[QPN_A + 16 * c + k];
+        if (qp.sq_built == qp.sq_doorbell) begin
+          $error("top_shares: QP %0d of class %0d ran out of WQEs inside the window",
+                 QPN_A + 16 * c + k, c);
+          failures++;
+        end
+      end
+    end
     foreach (h.a_bytes_by_dqpn[dqpn]) begin
       int unsigned c;
       c = (dqpn - QPN_B) / 16;
@@ -121,9 +133,9 @@ module tb;
       $display("top_shares: class %0d share %0.2f%%, weight %0.1f%%, off by %0.2f points (%0.1f%% of the weight)",
                c, share[c], TARGET[c], share[c] - TARGET[c],
                100.0 * (share[c] - TARGET[c]) / TARGET[c]);
-      if (share[c] > TARGET[c] + TOLERANCE || share[c] < TARGET[c] - TOLERANCE) begin
-        $error("top_shares: class %0d with %0d QPs per class took %0.2f%% of the bytes, outside %0.1f +/- %0.1f",
-               c, qps_per_class, share[c], TARGET[c], TOLERANCE);
+      if (share[c] > TARGET[c] * (1.0 + TOLERANCE) || share[c] < TARGET[c] * (1.0 - TOLERANCE)) begin
+        $error("top_shares: class %0d with %0d QPs per class took %0.2f%% of the bytes, outside %0.1f%% +/- %0.0f%% of it",
+               c, qps_per_class, share[c], TARGET[c], 100.0 * TOLERANCE);
         failures++;
       end
     end
