@@ -56,16 +56,19 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
        ``top_isolation_within``, ``sched_key_miss``,
-       ``top_isolation_across_cold_key``, ``top_isolation_across_one_set``,
-       ``top_isolation_within_one_set``
+       ``top_isolation_across_cold_key``
      - The engine reaches 6.91 frame bytes per cycle at the top level against
        the target of 78, because request staging waits for each key or
        translation miss in turn. The other three targets depend on the same
        staging rate, and the receivers drop requests at their per-QP cap under
        full load. The scheduler's own test with a tenth of key checks answered
        after a host miss shows the staging limit without the other units. The
-       isolation loads with a cold lkey on the small QP and with every QP in
-       one context set fail the same way.
+       isolation load with a cold lkey on the small QP fails the same way.
+   * - Small QP stalled with every QP in one context set
+     - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
+     - With the 16 QPs of each engine in one context set (design review
+       DR-14), the small QP's SENDs leave within about 900 cycles when idle,
+       but none leaves in 50,000 cycles once the bulk QPs stream.
 
 2. Open cases
 =============
