@@ -50,6 +50,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - QP remote write and read enables not checked
+     - ``top_access_flags``
+     - A WRITE and a READ sent to QPs whose remote write or read enable is
+       clear are executed and answered with an ACK and a READ response
+       instead of the remote access NAK. The remote atomic enable is checked.
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

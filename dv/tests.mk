@@ -251,3 +251,8 @@ top_isolation_across_one_set.timeout := 900
 TOP_TESTS                   += top_isolation_within_one_set
 top_isolation_within_one_set.seeds := 1
 top_isolation_within_one_set.timeout := 900
+
+# Remote access enables of the responder QP
+TOP_TESTS                   += top_access_flags
+top_access_flags.seeds      := 1 2
+top_access_flags.timeout    := 600
