@@ -50,6 +50,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - Flushed WQEs fail the reliability checker
+     - ``top_line_rate_key_fail``
+     - When a QP goes to ERROR with WQEs behind the failed one, the
+       reliability checker's contiguous-range assertion fails on the flushed
+       WQEs' PSN ranges.
    * - QP remote write and read enables not checked
      - ``top_access_flags``
      - A WRITE and a READ sent to QPs whose remote write or read enable is
@@ -61,14 +66,17 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
        ``top_isolation_within``, ``sched_key_miss``,
-       ``top_isolation_across_cold_key``
+       ``top_isolation_across_cold_key``, ``top_line_rate_key_miss``,
+       ``top_line_rate_key_fail``
      - The engine reaches 6.91 frame bytes per cycle at the top level against
        the target of 78, because request staging waits for each key or
        translation miss in turn. The other three targets depend on the same
        staging rate, and the receivers drop requests at their per-QP cap under
        full load. The scheduler's own test with a tenth of key checks answered
        after a host miss shows the staging limit without the other units. The
-       isolation load with a cold lkey on the small QP fails the same way.
+       isolation load with a cold lkey on the small QP fails the same way, and
+       the line-rate load reaches 6.99 beside a QP whose every lkey check
+       fails.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review

@@ -256,3 +256,13 @@ top_isolation_within_one_set.timeout := 900
 TOP_TESTS                   += top_access_flags
 top_access_flags.seeds      := 1 2
 top_access_flags.timeout    := 600
+
+# The line-rate load with every tenth message through keys never used
+# before, and with one QP whose every lkey check fails. One seed each.
+TOP_TESTS                   += top_line_rate_key_miss
+top_line_rate_key_miss.seeds := 1
+top_line_rate_key_miss.timeout := 900
+
+TOP_TESTS                   += top_line_rate_key_fail
+top_line_rate_key_fail.seeds := 1
+top_line_rate_key_fail.timeout := 900
