@@ -60,6 +60,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A WRITE and a READ sent to QPs whose remote write or read enable is
        clear are executed and answered with an ACK and a READ response
        instead of the remote access NAK. The remote atomic enable is checked.
+   * - Atomics from several QPs after slot reuse
+     - ``top_atomic_commit_order``
+     - After a first round of atomics has completed, one QP sends the atomic
+       WQEs of another QP in place of its own, and B executes atomics to one
+       address in the order their key checks finish, not in commit order.
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

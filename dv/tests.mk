@@ -266,3 +266,8 @@ top_line_rate_key_miss.timeout := 900
 TOP_TESTS                   += top_line_rate_key_fail
 top_line_rate_key_fail.seeds := 1
 top_line_rate_key_fail.timeout := 900
+
+# Atomics of four QPs to one counter, two of them through cold rkeys
+TOP_TESTS                   += top_atomic_commit_order
+top_atomic_commit_order.seeds := 1 2
+top_atomic_commit_order.timeout := 600
