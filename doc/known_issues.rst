@@ -51,10 +51,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
    * - Flushed WQEs fail the reliability checker
-     - ``top_line_rate_key_fail``
+     - ``top_line_rate_key_fail``, ``top_no_atomic``
      - When a QP goes to ERROR with WQEs behind the failed one, the
        reliability checker's contiguous-range assertion fails on the flushed
-       WQEs' PSN ranges.
+       WQEs' PSN ranges. In the build without atomics the statuses, events
+       and the NAK of an atomic request are otherwise as specified.
    * - QP remote write and read enables not checked
      - ``top_access_flags``
      - A WRITE and a READ sent to QPs whose remote write or read enable is

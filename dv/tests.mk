@@ -271,3 +271,17 @@ top_line_rate_key_fail.timeout := 900
 TOP_TESTS                   += top_atomic_commit_order
 top_atomic_commit_order.seeds := 1 2
 top_atomic_commit_order.timeout := 600
+
+# =============================================================================
+# Builds without atomics, shared receive queues or rate limiters
+# =============================================================================
+# Each build runs the smoke test and a test of its missing feature. The
+# files.f of each folder names the build.
+TOP_TESTS                   += top_smoke_no_atomic
+top_smoke_no_atomic.seeds   := 1
+top_smoke_no_atomic.timeout := 600
+top_smoke_no_atomic.check   := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
+
+TOP_TESTS                   += top_no_atomic
+top_no_atomic.seeds         := 1 2
+top_no_atomic.timeout       := 600
