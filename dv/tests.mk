@@ -294,3 +294,12 @@ top_smoke_no_srq.check      := python dv/scripts/decode_frames.py --quiet top_sm
 TOP_TESTS                   += top_no_srq
 top_no_srq.seeds            := 1 2
 top_no_srq.timeout          := 600
+
+TOP_TESTS                   += top_smoke_no_rate_limit
+top_smoke_no_rate_limit.seeds := 1
+top_smoke_no_rate_limit.timeout := 600
+top_smoke_no_rate_limit.check := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
+
+TOP_TESTS                   += top_no_rate_limit
+top_no_rate_limit.seeds     := 1 2
+top_no_rate_limit.timeout   := 600
