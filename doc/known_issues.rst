@@ -67,7 +67,7 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        WQEs of another QP in place of its own, and B executes atomics to one
        address in the order their key checks finish, not in commit order.
    * - Rate limiter not built
-     - ``top_rate_wake``
+     - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,

@@ -303,3 +303,8 @@ top_smoke_no_rate_limit.check := python dv/scripts/decode_frames.py --quiet top_
 TOP_TESTS                   += top_no_rate_limit
 top_no_rate_limit.seeds     := 1 2
 top_no_rate_limit.timeout   := 600
+
+# Three rate-limited QPs beside bulk WRITEs, a long window, one seed
+TOP_TESTS                   += top_rate_limit
+top_rate_limit.seeds        := 1
+top_rate_limit.timeout      := 900
