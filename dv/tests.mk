@@ -272,6 +272,11 @@ TOP_TESTS                   += top_atomic_commit_order
 top_atomic_commit_order.seeds := 1 2
 top_atomic_commit_order.timeout := 600
 
+# Three rate-limited QPs beside bulk WRITEs, a long window, one seed
+TOP_TESTS                   += top_rate_limit
+top_rate_limit.seeds        := 1
+top_rate_limit.timeout      := 900
+
 # =============================================================================
 # Builds without atomics, shared receive queues or rate limiters
 # =============================================================================
@@ -303,8 +308,3 @@ top_smoke_no_rate_limit.check := python dv/scripts/decode_frames.py --quiet top_
 TOP_TESTS                   += top_no_rate_limit
 top_no_rate_limit.seeds     := 1 2
 top_no_rate_limit.timeout   := 600
-
-# Three rate-limited QPs beside bulk WRITEs, a long window, one seed
-TOP_TESTS                   += top_rate_limit
-top_rate_limit.seeds        := 1
-top_rate_limit.timeout      := 900
