@@ -80,9 +80,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        staging rate, and the receivers drop requests at their per-QP cap under
        full load. The scheduler's own test with a tenth of key checks answered
        after a host miss shows the staging limit without the other units. The
-       isolation load with a cold lkey on the small QP fails the same way, and
-       the line-rate load reaches 6.99 beside a QP whose every lkey check
-       fails.
+       line-rate load reaches 7.82 with one key check in ten cold and 6.99
+       beside a QP whose every lkey check fails, and the isolation load with a
+       cold lkey on the small QP fails as the other isolation tests do.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -133,6 +133,11 @@ The faults and gaps known in the design are listed in the following table.
      - Atomics to one address run one at a time, but in the order their key
        checks finish rather than strictly in commit order (specification,
        section 10.3).
+   * - WQEs of one QP sent by another
+     - With four QPs posting atomics after an earlier round has completed and
+       freed its slots, one QP sends the other's WQEs at its own PSNs and never
+       sends its own (``top_atomic_commit_order``). A WQE buffer slot given to
+       two QPs would explain it.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.
