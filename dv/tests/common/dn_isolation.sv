@@ -80,7 +80,8 @@ module dn_isolation
     h.a.post_send(SMALL_QPN_A, wqe);
 
     // The key and its translation are dropped before the doorbell, so the
-    // SEND's lkey check must go to the host.
+    // SEND's lkey check must go to the host. Idle SENDs are made cold too,
+    // because the idle figure is the same QP doing the same work unloaded.
     if (COLD_KEY) begin
       h.a.command_ok(KEY_INVALIDATE, small_source.key() >> 8, 0, 0, 0, 0);
     end
