@@ -61,18 +61,44 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        one response into pieces at a time (about eight cycles each) and its
        row writer writes one piece at a time. ACKs and NAKs meet the target
        (the ``rel`` test measures 2.00 cycles per event).
+   * - Flushed WQEs fail the reliability checker
+     - ``top_line_rate_key_fail``, ``top_no_atomic``
+     - When a QP goes to ERROR with WQEs behind the failed one, the
+       reliability checker's contiguous-range assertion fails on the flushed
+       WQEs' PSN ranges. In the build without atomics the statuses, events
+       and the NAK of an atomic request are otherwise as specified.
+   * - QP remote write and read enables not checked
+     - ``top_access_flags``
+     - A WRITE and a READ sent to QPs whose remote write or read enable is
+       clear are executed and answered with an ACK and a READ response
+       instead of the remote access NAK. The remote atomic enable is checked.
+   * - Atomics from several QPs after slot reuse
+     - ``top_atomic_commit_order``
+     - After a first round of atomics has completed, one QP sends the atomic
+       WQEs of another QP in place of its own, and B executes atomics to one
+       address in the order their key checks finish, not in commit order.
    * - Rate limiter not built
-     - ``top_rate_wake``
+     - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
-       ``top_isolation_within``, ``sched_key_miss``
+       ``top_isolation_within``, ``sched_key_miss``,
+       ``top_isolation_across_cold_key``, ``top_line_rate_key_miss``,
+       ``top_line_rate_key_fail``
      - The engine reaches 6.91 frame bytes per cycle at the top level against
        the target of 78, because request staging waits for each key or
        translation miss in turn. The other three targets depend on the same
        staging rate, and the receivers drop requests at their per-QP cap under
        full load. The scheduler's own test with a tenth of key checks answered
-       after a host miss shows the staging limit without the other units.
+       after a host miss shows the staging limit without the other units. The
+       line-rate load reaches 7.82 with one key check in ten cold and 6.99
+       beside a QP whose every lkey check fails, and the isolation load with a
+       cold lkey on the small QP fails as the other isolation tests do.
+   * - Small QP stalled with every QP in one context set
+     - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
+     - With the 16 QPs of each engine in one context set (design review
+       DR-14), the small QP's SENDs leave within about 900 cycles when idle,
+       but none leaves in 50,000 cycles once the bulk QPs stream.
 
 2. Open cases
 =============
@@ -123,6 +149,11 @@ The faults and gaps known in the design are listed in the following table.
      - Atomics to one address run one at a time, but in the order their key
        checks finish rather than strictly in commit order (specification,
        section 10.3).
+   * - WQEs of one QP sent by another
+     - With four QPs posting atomics after an earlier round has completed and
+       freed its slots, one QP sends the other's WQEs at its own PSNs and never
+       sends its own (``top_atomic_commit_order``). A WQE buffer slot given to
+       two QPs would explain it.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.
