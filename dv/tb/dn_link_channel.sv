@@ -159,6 +159,14 @@ module dn_link_channel
     rules.push_back(rule);
   endfunction
 
+  // Sends every frame that a delay rule holds at the next edge, for tests
+  // that release a held frame on an event rather than after a fixed time.
+  function automatic void release_held();
+    foreach (late_queue[i]) begin
+      late_queue[i].due = cycle;
+    end
+  endfunction
+
   // Frames that each rule has acted on so far
   function automatic int unsigned rule_hits(int unsigned index);
     if (index >= rules.size() || rules[index].matched <= rules[index].skip) begin
