@@ -153,6 +153,18 @@ module dn_harness
     end
   endfunction
 
+  // A responder may drop a request at its per-QP receive cap on any QP, so
+  // both models commit requests only as the engines' answers show them
+  // committed. Called after every QP is connected.
+  function automatic void commit_on_answers();
+    foreach (a.model.qps[q]) begin
+      a.model.qps[q].commit_on_ack = 1'b1;
+    end
+    foreach (b.model.qps[q]) begin
+      b.model.qps[q].commit_on_ack = 1'b1;
+    end
+  endfunction
+
   initial begin
     link.a_to_b.keep_observed = 1'b1;
     link.b_to_a.keep_observed = 1'b1;
