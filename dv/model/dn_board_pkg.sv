@@ -70,6 +70,11 @@ package dn_board_pkg;
     longint unsigned resends_checked[2];
     bit              lossy;
 
+    // A QP moved to ERROR may still send the frames it had staged
+    // (specification, section 10.5) for this many cycles.
+    longint unsigned error_grace = 4000;
+    longint unsigned staged_after_error[2];
+
     // receive CQEs seen before the ACK that lets the model commit their data
     int              early_side[$];
     int unsigned     early_cqn[$];
@@ -93,6 +98,25 @@ package dn_board_pkg;
       lossy            = 1'b1;
       engines[0].lossy = 1'b1;
       engines[1].lossy = 1'b1;
+    endfunction
+
+    // The engine of one side was reset alone and has a fresh model.
+    function void replace_engine(int side, dn_model_engine engine);
+      int          sides[$];
+      int unsigned cqns[$];
+      dn_bytes_t   datas[$];
+      engines[side] = engine;
+      engine.lossy  = lossy;
+      foreach (early_side[i]) begin
+        if (early_side[i] != side) begin
+          sides.push_back(early_side[i]);
+          cqns.push_back(early_cqn[i]);
+          datas.push_back(early_data[i]);
+        end
+      end
+      early_side = sides;
+      early_cqn  = cqns;
+      early_data = datas;
     endfunction
 
     function void mismatch(string message);
@@ -185,6 +209,15 @@ package dn_board_pkg;
       qp = engine.qps[engine.by_dqpn[int'(route.dqpn)]];
       frames_checked[side]++;
       bytes_checked[side] += data.size();
+      if (qp.state == QPS_ERROR) begin
+        if (engine.now - qp.error_since > error_grace) begin
+          mismatch($sformatf("%s QP %0d in ERROR sent %s PSN %06x %0d cycles after the error",
+                             side_name[side], qp.qpn, opcode_name(route.opcode), route.psn,
+                             engine.now - qp.error_since));
+        end
+        staged_after_error[side]++;
+        return;
+      end
 
       if (route.opcode == OP_ACKNOWLEDGE) begin
         observe_ack(side, qp, route, data);
@@ -539,6 +572,10 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+        end
+        if (staged_after_error[side] != 0) begin
+          $display("board %s: %0d frames staged before an error left after it", side_name[side],
+                   staged_after_error[side]);
         end
       end
       $display("board: %0d mismatches", mismatches);

@@ -604,6 +604,9 @@ package dn_model_pkg;
 
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
+
+    // cycle in which the model moved the QP to ERROR
+    longint unsigned    error_since;
   endclass
 
   // ==========================================================================
@@ -623,6 +626,14 @@ package dn_model_pkg;
     // Atomics of different QPs to one address execute in commit order, which
     // the model does not know, so their original values are taken as sent.
     bit                atomic_order_free;
+
+    // After a reset of the engine alone, frames for the QPs it had before
+    // are dropped by the engine, and counted here.
+    bit                drop_unknown;
+    longint unsigned   stale_frames;
+
+    // current cycle, kept by the testbench
+    longint unsigned   now;
 
     function new(string engine_name);
       name = engine_name;
@@ -697,6 +708,7 @@ package dn_model_pkg;
       if (qp != null) begin
         qp.state = state;
         if (state == QPS_ERROR) begin
+          qp.error_since = now;
           flush(qp);
         end
       end
@@ -706,15 +718,19 @@ package dn_model_pkg;
     // Flush in ERROR
     // ------------------------------------------------------------------------
     // Every send WQE not yet completed, then every posted receive WQE not yet
-    // taken, completes with status 4 in post order. Frames not yet sent are
-    // forgotten, since a QP in ERROR sends nothing new.
+    // taken, completes with status 4 in post order. Frames not yet sent,
+    // responses still owed and held requests are forgotten, since a QP in
+    // ERROR sends and receives nothing.
     function void flush(dn_model_qp qp);
       dn_model_work work;
       while (qp.pending.size() > 0) begin
         work = qp.pending.pop_front();
         flush_send(qp, work.index, work.wqe);
       end
-      qp.expected_requests = {};
+      qp.expected_requests  = {};
+      qp.expected_responses = {};
+      qp.naks_allowed       = {};
+      qp.held.delete();
       flush_posted(qp);
     endfunction
 
@@ -1353,7 +1369,8 @@ package dn_model_pkg;
       cqe.flags     = 8'h01;
       qp.expected_send_cqes.push_back(cqe);
       qp.send_completions++;
-      qp.state = QPS_ERROR;
+      qp.state       = QPS_ERROR;
+      qp.error_since = now;
       flush(qp);
     endfunction
 
@@ -1760,11 +1777,13 @@ package dn_model_pkg;
         fail($sformatf("QP %0d: request in state %0d", qp.qpn, qp.state));
         return;
       end
+      // A request behind the committed PSN is a duplicate, and a READ or
+      // atomic one is answered again from the ring.
       if (lossy && qp.commit_on_ack && !qp.committing) begin
         if (psn_diff(packet.psn, qp.epsn) >= 0) begin
           qp.held[int'(packet.psn)] = packet;
         end else begin
-          qp.duplicates++;
+          void'(responder_classify(qp, packet));
         end
         return;
       end
@@ -1876,7 +1895,11 @@ package dn_model_pkg;
     function void receive(dn_roce_packet packet);
       dn_model_qp qp;
       if (!qps.exists(int'(packet.dqpn))) begin
-        fail($sformatf("frame %s for a QP the model does not know", packet.describe()));
+        if (drop_unknown) begin
+          stale_frames++;
+        end else begin
+          fail($sformatf("frame %s for a QP the model does not know", packet.describe()));
+        end
         return;
       end
       qp = qps[int'(packet.dqpn)];
