@@ -56,6 +56,12 @@ module dn_mac_tx_sink
   longint unsigned current_first    = 0;
   bit              burst_ready      = 1;
   int unsigned     burst_left       = 0;
+
+  // Set while the sending engine alone is in reset. The sink then takes no
+  // beat and drops the frame it was taking, as a MAC drops a frame cut
+  // without tlast.
+  bit              sender_reset     = 1'b0;
+  longint unsigned cut_frames       = 0;
   longint          rate_credit      = 0;
 
   // --------------------------------------------------------------------------
@@ -289,6 +295,12 @@ module dn_mac_tx_sink
     if (rst) begin
       s_axis_tready <= 1'b0;
       current = {};
+    end else if (sender_reset) begin
+      s_axis_tready <= 1'b0;
+      if (current.size() != 0) begin
+        cut_frames++;
+      end
+      current = {};
     end else begin
       if (s_axis_tvalid === 1'b1 && s_axis_tready) begin
         taken = 1'b1;
@@ -303,11 +315,11 @@ module dn_mac_tx_sink
   // Stream rules
   // --------------------------------------------------------------------------
   a_valid_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(s_axis_tvalid))
+  assert property (@(posedge clk) disable iff (rst || sender_reset) !$isunknown(s_axis_tvalid))
   else $error("%m: X on tvalid");
 
   a_valid_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || sender_reset)
                    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
   else $error("%m: tvalid dropped before tready");
 
@@ -321,7 +333,7 @@ module dn_mac_tx_sink
   end
 
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || sender_reset)
                    s_axis_tvalid && !s_axis_tready |=>
                    $stable(s_axis_tkeep) && $stable(s_axis_tlast) && $stable(kept_data))
   else $error("%m: beat changed while stalled");
