@@ -16,6 +16,10 @@ module dn_harness
   // ==========================================================================
   logic            clk;
   logic            rst;
+  logic            reset_a        = 1'b0;
+  logic            reset_b        = 1'b0;
+  wire             a_rst          = rst | reset_a;
+  wire             b_rst          = rst | reset_b;
   longint unsigned cycle          = 0;
   longint unsigned watchdog_limit = 2_000_000;
   string           test_name      = "top";
@@ -67,7 +71,7 @@ module dn_harness
     .SIDE (0)
   ) a (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (a_rst),
     .m_axis_tx_tvalid (a_tx_tvalid),
     .m_axis_tx_tready (a_tx_tready),
     .m_axis_tx_tdata  (a_tx_tdata),
@@ -86,7 +90,7 @@ module dn_harness
     .SIDE (1)
   ) b (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (b_rst),
     .m_axis_tx_tvalid (b_tx_tvalid),
     .m_axis_tx_tready (b_tx_tready),
     .m_axis_tx_tdata  (b_tx_tdata),
@@ -171,7 +175,7 @@ module dn_harness
   end
 
   // Every frame each engine sends is matched as it leaves the engine.
-  always @(posedge clk) begin
+  function automatic void take_link_frames();
     dn_frame frame;
     while (link.a_to_b.observed.size() > 0 || link.b_to_a.observed.size() > 0) begin
       if (link.a_to_b.observed.size() > 0) begin
@@ -200,6 +204,12 @@ module dn_harness
         board.deliver(1, link.b_to_a.delivered.pop_front().data);
       end
     end
+  endfunction
+
+  always @(posedge clk) begin
+    a.model.now = cycle;
+    b.model.now = cycle;
+    take_link_frames();
   end
 
   // ==========================================================================
@@ -494,6 +504,41 @@ module dn_harness
     rst <= 1'b1;
     repeat (cycles) @(posedge clk);
     rst <= 1'b0;
+  endtask
+
+  // Resets one engine, its host and its end of the link while the other
+  // runs on. Its model starts afresh, and frames still on the way to it are
+  // dropped there as stale. The caller brings the engine up again.
+  task automatic reset_side(int side, int unsigned cycles);
+    @(posedge clk);
+    if (side) begin
+      reset_b                          <= 1'b1;
+      link.b_to_a.sink.sender_reset    = 1'b1;
+    end else begin
+      reset_a                          <= 1'b1;
+      link.a_to_b.sink.sender_reset    = 1'b1;
+    end
+    @(posedge clk);
+    take_link_frames();
+    if (side) begin
+      b.forget_objects();
+      b.model.drop_unknown = 1'b1;
+      b.model.now          = cycle;
+      board.replace_engine(1, b.model);
+    end else begin
+      a.forget_objects();
+      a.model.drop_unknown = 1'b1;
+      a.model.now          = cycle;
+      board.replace_engine(0, a.model);
+    end
+    repeat (cycles) @(posedge clk);
+    if (side) begin
+      reset_b                       <= 1'b0;
+      link.b_to_a.sink.sender_reset = 1'b0;
+    end else begin
+      reset_a                       <= 1'b0;
+      link.a_to_b.sink.sender_reset = 1'b0;
+    end
   endtask
 
   // Reset with the models started afresh, so work in flight is forgotten.

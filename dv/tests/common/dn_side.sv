@@ -294,8 +294,12 @@ module dn_side
   dn_bytes_t       connection[int unsigned];
   string           name          = SIDE ? "B" : "A";
 
+  // The engine settings carry over, since configure writes them again.
   function automatic void new_model();
-    model = new(name);
+    dn_engine_config settings;
+    settings   = model.cfg;
+    model      = new(name);
+    model.cfg  = settings;
   endfunction
 
   // Forget every engine object after a reset; host memory keeps its bytes.
