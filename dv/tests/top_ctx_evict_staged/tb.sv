@@ -21,6 +21,33 @@ module tb;
 
   dn_harness h ();
 
+  // Write-backs of the long QPs' context lines, seen on each host port
+  longint unsigned a_write_backs[$];
+  longint unsigned b_write_backs[$];
+
+  always @(posedge h.clk) begin
+    if (h.a.axi_awvalid === 1'b1 && h.a.axi_awready === 1'b1 &&
+        h.a.axi_awaddr == h.a.QPC_BASE + QPC_BYTES * LONG_A) begin
+      a_write_backs.push_back(h.cycle);
+    end
+    if (h.b.axi_awvalid === 1'b1 && h.b.axi_awready === 1'b1 &&
+        h.b.axi_awaddr == h.b.QPC_BASE + QPC_BYTES * LONG_B) begin
+      b_write_backs.push_back(h.cycle);
+    end
+  end
+
+  // Whether a write-back fell between the long QP's first and last frame,
+  // so its line was evicted with packets still to build
+  function automatic bit evicted_midway(longint unsigned write_backs[$], longint unsigned first,
+                                        longint unsigned last);
+    foreach (write_backs[i]) begin
+      if (write_backs[i] > first && write_backs[i] < last) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned neighbour_a(int unsigned n);
     return LONG_A + SETS * (n + 1);
   endfunction
@@ -30,8 +57,10 @@ module tb;
   endfunction
 
   initial begin
-    dn_qp_config cfg_a;
-    dn_qp_config cfg_b;
+    dn_qp_config     cfg_a;
+    dn_qp_config     cfg_b;
+    longint unsigned first_frame;
+    longint unsigned last_frame;
 
     h.test_name      = "top_ctx_evict_staged";
     h.watchdog_limit = 3_000_000;
@@ -56,6 +85,7 @@ module tb;
       h.connect(neighbour_a(n), neighbour_b(n), cfg_a, cfg_b);
     end
 
+    h.meter_log = 1'b1;
     h.post_transfer(0, LONG_A, LONG_B, WOP_WRITE, LONG_BYTES, 3);
     h.post_transfer(0, LONG_A, LONG_B, WOP_SEND, LONG_BYTES, 2);
     h.a.ring_sq(LONG_A);
@@ -72,6 +102,27 @@ module tb;
     end
 
     h.wait_quiet(2_500_000);
+
+    // both long QPs' lines were written back while the long QP was sending
+    first_frame = 0;
+    last_frame  = 0;
+    foreach (h.a_frame_starts[i]) begin
+      if (h.a_frame_starts[i].dqpn == LONG_B) begin
+        if (first_frame == 0) begin
+          first_frame = h.a_frame_starts[i].cycle;
+        end
+        last_frame = h.a_frame_starts[i].cycle;
+      end
+    end
+    $display("top_ctx_evict_staged: long QP sent from cycle %0d to %0d, write-backs A %0d, B %0d",
+             first_frame, last_frame, a_write_backs.size(), b_write_backs.size());
+    if (!evicted_midway(a_write_backs, first_frame, last_frame)) begin
+      $error("top_ctx_evict_staged: QP %0d was never evicted on A while it was sending", LONG_A);
+    end
+    if (!evicted_midway(b_write_backs, first_frame, last_frame)) begin
+      $error("top_ctx_evict_staged: QP %0d was never evicted on B while it was receiving",
+             LONG_B);
+    end
     h.check_counters();
     h.finish();
   end
