@@ -233,3 +233,9 @@ top_rate_wake.seeds         := 1
 
 TOP_TESTS                   += top_ctx_evict_staged
 top_ctx_evict_staged.seeds  := 1 2
+
+# -----------------------------------------------------------------------------
+# Reliability over a lossy link, errors and reset
+# -----------------------------------------------------------------------------
+TOP_TESTS                   += top_psn_wrap_resend
+top_psn_wrap_resend.seeds   := 1 2
