@@ -239,3 +239,6 @@ top_ctx_evict_staged.seeds  := 1 2
 # -----------------------------------------------------------------------------
 TOP_TESTS                   += top_psn_wrap_resend
 top_psn_wrap_resend.seeds   := 1 2
+
+TOP_TESTS                   += top_nak_mid_resend
+top_nak_mid_resend.seeds    := 1 2
