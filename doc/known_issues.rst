@@ -50,6 +50,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - Random traffic over a lossy link
+     - ``top_lossy_random``
+     - After losses a QP sends a later WQE at the PSN of an earlier one, flush
+       CQEs with indices never posted appear on QPs in RTS, and the
+       reliability checker fails its contiguous-range assertion.
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

@@ -242,3 +242,7 @@ top_psn_wrap_resend.seeds   := 1 2
 
 TOP_TESTS                   += top_nak_mid_resend
 top_nak_mid_resend.seeds    := 1 2
+
+TOP_TESTS                   += top_lossy_random
+top_lossy_random.seeds      := 1 2 3
+top_lossy_random.timeout    := 900
