@@ -246,3 +246,7 @@ top_nak_mid_resend.seeds    := 1 2
 TOP_TESTS                   += top_lossy_random
 top_lossy_random.seeds      := 1 2 3
 top_lossy_random.timeout    := 900
+
+TOP_TESTS                   += top_read64_rx
+top_read64_rx.seeds         := 1 2
+top_read64_rx.timeout       := 900
