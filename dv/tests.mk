@@ -250,3 +250,7 @@ top_lossy_random.timeout    := 900
 TOP_TESTS                   += top_read64_rx
 top_read64_rx.seeds         := 1 2
 top_read64_rx.timeout       := 900
+
+TOP_TESTS                   += top_fence_rate
+top_fence_rate.seeds        := 1 2
+top_fence_rate.timeout      := 900
