@@ -50,6 +50,12 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP whose slot budget is full sends a READ request at the PSN where its
        earlier WRITE was due, so post order is lost on the wire. The unit tests
        of the doorbell manager and the prefetcher cover the wakeup race itself.
+   * - Flushed WQEs fail the reliability checker
+     - ``top_rnr_exhaust_rate``
+     - The QP that runs out of RNR retries completes and flushes as the model
+       predicts, and its neighbours keep their rate, but the reliability
+       checker fails its contiguous-range assertion on the flushed WQEs,
+       which take no PSN.
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush

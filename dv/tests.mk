@@ -254,3 +254,7 @@ top_read64_rx.timeout       := 900
 TOP_TESTS                   += top_fence_rate
 top_fence_rate.seeds        := 1 2
 top_fence_rate.timeout      := 900
+
+TOP_TESTS                   += top_rnr_exhaust_rate
+top_rnr_exhaust_rate.seeds  := 1 2
+top_rnr_exhaust_rate.timeout := 900
