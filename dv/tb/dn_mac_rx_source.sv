@@ -23,6 +23,7 @@ module dn_mac_rx_source
   // --------------------------------------------------------------------------
   dn_rand          random = new(SEED);
   dn_frame         queue[$];
+  longint unsigned flushed_frames = 0;
 
   int unsigned     gap_min        = 0;
   int unsigned     gap_max        = 0;
@@ -62,6 +63,13 @@ module dn_mac_rx_source
 
   function automatic void set_bubbles(int unsigned percent);
     bubble_percent = percent;
+  endfunction
+
+  // Forgets the queued frames. A reset keeps them, so a test that resets
+  // the engine behind the source empties the queue itself.
+  function automatic void flush();
+    flushed_frames += longint'(queue.size());
+    queue = {};
   endfunction
 
   function automatic void reseed(longint unsigned seed);
