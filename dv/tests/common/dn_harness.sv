@@ -547,7 +547,11 @@ module dn_harness
     forget_all();
   endtask
 
+  // Frames queued on the link before the reset would reach the fresh
+  // engines as stale, so the link's sources forget them.
   function automatic void forget_all();
+    link.a_to_b.source.flush();
+    link.b_to_a.source.flush();
     a.forget_objects();
     b.forget_objects();
     new_board();
