@@ -39,7 +39,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - A READ into L, then a fenced WRITE that sends L. The READ retires while its placement writes queue, and the WRITE sends stale L.
      - High
      - A READ or atomic completes (retirement, fence, credit) only after its placement writes' responses return.
-     - ``top_fence_read``
+     - ``top_fence_read``, ``top_fence_rate``
    * - DR-03
      - A dirty context line is evicted and the next packet of the QP refills it from host memory before the write-back lands.
      - High
@@ -59,7 +59,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - The expected PSN advances before the responder finds no receive WQE, so the retried SEND is a duplicate and is never delivered.
      - High
      - One commit stage classifies and commits. RNR is decided there from the queue indices and leaves the expected PSN unchanged. After commit a packet only waits.
-     - ``rxp`` unit test, ``top_rnr_retry``
+     - ``rxp`` unit test, ``top_rnr_retry``, ``top_rnr_exhaust_rate``
    * - DR-07
      - Atomic results in a shared pool are freed before a duplicate arrives, or never freed.
      - High
@@ -69,7 +69,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - One lost READ response makes every later response rewind again. A lost last READ response before a SEND's ACK is never requested again.
      - High
      - Rewind once per loss and ignore out-of-sequence responses until the expected one or the timer. An ACK beyond an unfinished READ is an implied NAK.
-     - ``top_read_loss``
+     - ``top_read_loss``, ``top_psn_wrap_resend``
    * - DR-09
      - Two engines long-pin three ways of a set with READs outstanding, and each side's READ job is refused a pin.
      - High
@@ -79,7 +79,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - A QP in ERROR has WQEs not yet fetched, so the flush cannot reach them and later posts are lost.
      - High path runs
      - CQEs name WQEs by index. In ERROR the prefetch to the producer index, later doorbells included, passing WQEs marked flushed.
-     - ``top_error_flush``
+     - ``top_error_flush``, ``top_rnr_exhaust_rate``, ``top_reset_one``
    * - DR-11
      - 15 big QPs and one small QP in one class. A queue of 16-cell requests sits ahead of the small request, giving about 2.3 times idle.
      - High
@@ -99,7 +99,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
      - High
      - A 16-entry fully associative overflow takes long pins that a full set refuses.
-     - ``qpc`` unit test, ``top_isolation_across`` in one set (planned), ``top_ctx_evict_staged``
+     - ``qpc`` unit test, ``top_set_pins``, ``top_ctx_evict_staged``
    * - DR-15
      - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
      - Medium
@@ -134,12 +134,12 @@ does not pass yet is carried by the known-issues list with its reason.
      - One QP's cold receive path fills the RX buffer with committed packets and stalls every other QP's ACKs and READ responses.
      - High
      - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
-     - ``rxp`` unit test, ``top_rx_cold_qp``
+     - ``rxp`` unit test, ``top_rx_cold_qp``, ``top_read64_rx``
    * - CE-1
      - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
      - High
      - Recovery lasts until una reaches the highest PSN sent at the rewind (rule R5 of the interface specification).
-     - ``top_read_loss``
+     - ``top_read_loss``, ``top_nak_mid_resend``
    * - CE-2
      - Model check of the requester pipeline. A late ACK restarts the QP a second time and brings a one-bit generation back to the value of a payload read still in flight, which then lands as current.
      - High

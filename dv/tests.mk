@@ -258,3 +258,7 @@ top_fence_rate.timeout      := 900
 TOP_TESTS                   += top_rnr_exhaust_rate
 top_rnr_exhaust_rate.seeds  := 1 2
 top_rnr_exhaust_rate.timeout := 900
+
+TOP_TESTS                   += top_set_pins
+top_set_pins.seeds          := 1 2
+top_set_pins.timeout        := 900
