@@ -56,6 +56,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        predicts, and its neighbours keep their rate, but the reliability
        checker fails its contiguous-range assertion on the flushed WQEs,
        which take no PSN.
+   * - Flush after the peer is reset
+     - ``top_reset_one``
+     - When the QPs towards a reset engine are moved to ERROR, the WQE whose
+       frames were partly sent gets two flush CQEs. The reliability checker
+       also fails on the flushed WQEs, as above.
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush

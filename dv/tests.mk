@@ -262,3 +262,7 @@ top_rnr_exhaust_rate.timeout := 900
 TOP_TESTS                   += top_set_pins
 top_set_pins.seeds          := 1 2
 top_set_pins.timeout        := 900
+
+TOP_TESTS                   += top_reset_one
+top_reset_one.seeds         := 1 2
+top_reset_one.timeout       := 900
