@@ -62,7 +62,7 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        row writer writes one piece at a time. ACKs and NAKs meet the target
        (the ``rel`` test measures 2.00 cycles per event).
    * - Flushed WQEs fail the reliability checker
-     - ``top_line_rate_key_fail``, ``top_no_atomic``
+     - ``top_line_rate_key_fail``, ``top_no_atomic``, ``top_rnr_exhaust_rate``
      - When a QP goes to ERROR with WQEs behind the failed one, the
        reliability checker's contiguous-range assertion fails on the flushed
        WQEs' PSN ranges. In the build without atomics the statuses, events
@@ -77,6 +77,16 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - After a first round of atomics has completed, one QP sends the atomic
        WQEs of another QP in place of its own, and B executes atomics to one
        address in the order their key checks finish, not in commit order.
+   * - Flush after the peer is reset
+     - ``top_reset_one``
+     - When the QPs towards a reset engine are moved to ERROR, the WQE whose
+       frames were partly sent gets two flush CQEs. The reliability checker
+       also fails on the flushed WQEs, as above.
+   * - Random traffic over a lossy link
+     - ``top_lossy_random``
+     - After losses a QP sends a later WQE at the PSN of an earlier one, flush
+       CQEs with indices never posted appear on QPs in RTS, and the
+       reliability checker fails its contiguous-range assertion.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

@@ -331,3 +331,35 @@ top_smoke_no_rate_limit.check := python dv/scripts/decode_frames.py --quiet top_
 TOP_TESTS                   += top_no_rate_limit
 top_no_rate_limit.seeds     := 1 2
 top_no_rate_limit.timeout   := 600
+# -----------------------------------------------------------------------------
+# Reliability over a lossy link, errors and reset
+# -----------------------------------------------------------------------------
+TOP_TESTS                   += top_psn_wrap_resend
+top_psn_wrap_resend.seeds   := 1 2
+
+TOP_TESTS                   += top_nak_mid_resend
+top_nak_mid_resend.seeds    := 1 2
+
+TOP_TESTS                   += top_lossy_random
+top_lossy_random.seeds      := 1 2 3
+top_lossy_random.timeout    := 900
+
+TOP_TESTS                   += top_read64_rx
+top_read64_rx.seeds         := 1 2
+top_read64_rx.timeout       := 900
+
+TOP_TESTS                   += top_fence_rate
+top_fence_rate.seeds        := 1 2
+top_fence_rate.timeout      := 900
+
+TOP_TESTS                   += top_rnr_exhaust_rate
+top_rnr_exhaust_rate.seeds  := 1 2
+top_rnr_exhaust_rate.timeout := 900
+
+TOP_TESTS                   += top_set_pins
+top_set_pins.seeds          := 1 2
+top_set_pins.timeout        := 900
+
+TOP_TESTS                   += top_reset_one
+top_reset_one.seeds         := 1 2
+top_reset_one.timeout       := 900

@@ -16,6 +16,10 @@ module dn_harness
   // ==========================================================================
   logic            clk;
   logic            rst;
+  logic            reset_a        = 1'b0;
+  logic            reset_b        = 1'b0;
+  wire             a_rst          = rst | reset_a;
+  wire             b_rst          = rst | reset_b;
   longint unsigned cycle          = 0;
   longint unsigned watchdog_limit = 2_000_000;
   string           test_name      = "top";
@@ -67,7 +71,7 @@ module dn_harness
     .SIDE (0)
   ) a (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (a_rst),
     .m_axis_tx_tvalid (a_tx_tvalid),
     .m_axis_tx_tready (a_tx_tready),
     .m_axis_tx_tdata  (a_tx_tdata),
@@ -86,7 +90,7 @@ module dn_harness
     .SIDE (1)
   ) b (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (b_rst),
     .m_axis_tx_tvalid (b_tx_tvalid),
     .m_axis_tx_tready (b_tx_tready),
     .m_axis_tx_tdata  (b_tx_tdata),
@@ -153,13 +157,25 @@ module dn_harness
     end
   endfunction
 
+  // A responder may drop a request at its per-QP receive cap on any QP, so
+  // both models commit requests only as the engines' answers show them
+  // committed. Called after every QP is connected.
+  function automatic void commit_on_answers();
+    foreach (a.model.qps[q]) begin
+      a.model.qps[q].commit_on_ack = 1'b1;
+    end
+    foreach (b.model.qps[q]) begin
+      b.model.qps[q].commit_on_ack = 1'b1;
+    end
+  endfunction
+
   initial begin
     link.a_to_b.keep_observed = 1'b1;
     link.b_to_a.keep_observed = 1'b1;
   end
 
   // Every frame each engine sends is matched as it leaves the engine.
-  always @(posedge clk) begin
+  function automatic void take_link_frames();
     dn_frame frame;
     while (link.a_to_b.observed.size() > 0 || link.b_to_a.observed.size() > 0) begin
       if (link.a_to_b.observed.size() > 0) begin
@@ -188,6 +204,12 @@ module dn_harness
         board.deliver(1, link.b_to_a.delivered.pop_front().data);
       end
     end
+  endfunction
+
+  always @(posedge clk) begin
+    a.model.now = cycle;
+    b.model.now = cycle;
+    take_link_frames();
   end
 
   // ==========================================================================
@@ -484,13 +506,52 @@ module dn_harness
     rst <= 1'b0;
   endtask
 
+  // Resets one engine, its host and its end of the link while the other
+  // runs on. Its model starts afresh, and frames still on the way to it are
+  // dropped there as stale. The caller brings the engine up again.
+  task automatic reset_side(int side, int unsigned cycles);
+    @(posedge clk);
+    if (side) begin
+      reset_b                          <= 1'b1;
+      link.b_to_a.sink.sender_reset    = 1'b1;
+    end else begin
+      reset_a                          <= 1'b1;
+      link.a_to_b.sink.sender_reset    = 1'b1;
+    end
+    @(posedge clk);
+    take_link_frames();
+    if (side) begin
+      b.forget_objects();
+      b.model.drop_unknown = 1'b1;
+      b.model.now          = cycle;
+      board.replace_engine(1, b.model);
+    end else begin
+      a.forget_objects();
+      a.model.drop_unknown = 1'b1;
+      a.model.now          = cycle;
+      board.replace_engine(0, a.model);
+    end
+    repeat (cycles) @(posedge clk);
+    if (side) begin
+      reset_b                       <= 1'b0;
+      link.b_to_a.sink.sender_reset = 1'b0;
+    end else begin
+      reset_a                       <= 1'b0;
+      link.a_to_b.sink.sender_reset = 1'b0;
+    end
+  endtask
+
   // Reset with the models started afresh, so work in flight is forgotten.
   task automatic reset_all(int unsigned cycles);
     reset_for(cycles);
     forget_all();
   endtask
 
+  // Frames queued on the link before the reset would reach the fresh
+  // engines as stale, so the link's sources forget them.
   function automatic void forget_all();
+    link.a_to_b.source.flush();
+    link.b_to_a.source.flush();
     a.forget_objects();
     b.forget_objects();
     new_board();

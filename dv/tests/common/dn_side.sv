@@ -296,8 +296,12 @@ module dn_side
   int unsigned     eq_consumer   = 0;
   bit              eq_phase      = 1'b1;
 
+  // The engine settings carry over, since configure writes them again.
   function automatic void new_model();
-    model = new(name);
+    dn_engine_config settings;
+    settings   = model.cfg;
+    model      = new(name);
+    model.cfg  = settings;
   endfunction
 
   // Forget every engine object after a reset; host memory keeps its bytes.
