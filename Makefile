@@ -16,7 +16,10 @@ CI_TARGETS           := lint test elab mutants mutants-eqy
 TEST_LIST            := dv/tests.mk
 KNOWN_ISSUES         := doc/known_issues.rst
 KNOWN_LIST           := $(BUILD)/test/known_issues.txt
+# Wall-clock limits in seconds. A two-engine test runs a few thousand cycles
+# a second, and slower when every core is busy.
 TEST_TIMEOUT         := 180
+TOP_TEST_TIMEOUT     := 600
 VERILATOR_TIMEOUT    := 1800
 
 VENV                 := $(BUILD)/venv
@@ -130,7 +133,7 @@ $(BUILD)/test/$(1)-$(2)/result: TEST_DIR = $(call test_dir,$(1))
 $(BUILD)/test/$(1)-$(2)/result: TEST_DUT = $(call test_dut,$(1))
 $(BUILD)/test/$(1)-$(2)/result: TEST_PLUSARGS = $$($(1).plusargs)
 $(BUILD)/test/$(1)-$(2)/result: export TEST_CHECK = $$($(1).check)
-$(BUILD)/test/$(1)-$(2)/result: RUN_TIMEOUT = $(or $($(1).timeout),$(TEST_TIMEOUT))
+$(BUILD)/test/$(1)-$(2)/result: RUN_TIMEOUT = $(or $($(1).timeout),$(if $(filter $(1),$(TOP_TESTS)),$(TOP_TEST_TIMEOUT),$(TEST_TIMEOUT)))
 endef
 $(foreach test,$(TESTS),$(foreach seed,$($(test).seeds),$(eval $(call TEST_RULE,$(test),$(seed)))))
 
