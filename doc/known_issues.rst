@@ -77,11 +77,13 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - After a first round of atomics has completed, one QP sends the atomic
        WQEs of another QP in place of its own, and B executes atomics to one
        address in the order their key checks finish, not in commit order.
-   * - Flush after the peer is reset
-     - ``top_reset_one``
-     - When the QPs towards a reset engine are moved to ERROR, the WQE whose
-       frames were partly sent gets two flush CQEs. The reliability checker
-       also fails on the flushed WQEs, as above.
+   * - Wrong WQE sent after slot reuse, and receive cap drops
+     - ``top_read64_rx``, ``top_fence_rate``, ``top_set_pins``
+     - A QP sends READ requests with another WQE's address and rkey after WQE
+       slots are reused (see ``top_slot_reuse``), and under full load the
+       receiver drops requests at its per-QP cap, so a NAK and resends appear
+       where the lossless model expects ACKs, and the fence test's neighbours
+       run out of work inside the window.
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush
