@@ -694,6 +694,14 @@ module dn_harness
     end
   endtask
 
+  // A failed check of the test itself, so the verdict counts it
+  int unsigned failures = 0;
+
+  function automatic void fail(string message);
+    failures++;
+    $error("%s: %s", test_name, message);
+  endfunction
+
   // Final checks and the verdict line.
   task automatic finish();
     longint unsigned differ;
@@ -713,7 +721,7 @@ module dn_harness
     link.a_to_b.sink.close_pcap();
     link.b_to_a.sink.close_pcap();
     if (board.mismatches == 0 && differ == 0 && a.model.errors == 0 &&
-        b.model.errors == 0 && board.idle()) begin
+        b.model.errors == 0 && board.idle() && failures == 0) begin
       $display("PASS");
     end else begin
       $error("%s: %0d mismatches", test_name, board.mismatches);
