@@ -117,11 +117,11 @@ module tb;
     $display("top_ctx_evict_staged: long QP sent from cycle %0d to %0d, write-backs A %0d, B %0d",
              first_frame, last_frame, a_write_backs.size(), b_write_backs.size());
     if (!evicted_midway(a_write_backs, first_frame, last_frame)) begin
-      $error("top_ctx_evict_staged: QP %0d was never evicted on A while it was sending", LONG_A);
+      h.fail($sformatf("QP %0d was never evicted on A while it was sending", LONG_A));
     end
     if (!evicted_midway(b_write_backs, first_frame, last_frame)) begin
-      $error("top_ctx_evict_staged: QP %0d was never evicted on B while it was receiving",
-             LONG_B);
+      h.fail($sformatf("QP %0d was never evicted on B while it was receiving",
+                       LONG_B));
     end
     h.check_counters();
     h.finish();

@@ -141,14 +141,14 @@ module tb;
     during_rate = neighbour_rate();
     for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
       if (h.a.model.qps[FENCED_QP_A + 1 + q].sq_built == NEIGHBOUR_WQES) begin
-        $error("top_fence_rate: neighbour %0d ran out of work inside the window", q);
+        h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
       end
     end
     $display("top_fence_rate: neighbours %.2f bytes a cycle before the READs, %.2f while the fence waits",
              before_rate, during_rate);
     if (before_rate == 0.0 || during_rate < KEPT_FRACTION * before_rate) begin
-      $error("top_fence_rate: the neighbours fell from %.2f to %.2f bytes a cycle", before_rate,
-             during_rate);
+      h.fail($sformatf("the neighbours fell from %.2f to %.2f bytes a cycle", before_rate,
+                       during_rate));
     end
     h.wait_quiet(600_000);
 
@@ -168,8 +168,8 @@ module tb;
     $display("top_fence_rate: last READ request at cycle %0d, responses released at %0d, fenced WRITE at %0d",
              last_read_sent, h.link.b_to_a.last_late_cycle, fenced_sent);
     if (fenced_sent <= h.link.b_to_a.last_late_cycle) begin
-      $error("top_fence_rate: the fenced WRITE left at cycle %0d, before the READ responses arrived at %0d",
-             fenced_sent, h.link.b_to_a.last_late_cycle);
+      h.fail($sformatf("the fenced WRITE left at cycle %0d, before the READ responses arrived at %0d",
+                       fenced_sent, h.link.b_to_a.last_late_cycle));
     end
 
     h.finish();

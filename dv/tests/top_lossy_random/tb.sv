@@ -142,13 +142,13 @@ module tb;
     for (int unsigned i = 0; i < PAIRS; i++) begin
       qp = h.a.model.qps[qpn_a[i]];
       if (qp.send_completions != posted[0][qpn_a[i]] || qp.state != QPS_RTS) begin
-        $error("top_lossy_random: A QP %0d completed %0d of %0d WQEs, state %0d", qpn_a[i],
-               qp.send_completions, posted[0][qpn_a[i]], qp.state);
+        h.fail($sformatf("A QP %0d completed %0d of %0d WQEs, state %0d", qpn_a[i],
+                         qp.send_completions, posted[0][qpn_a[i]], qp.state));
       end
       qp = h.b.model.qps[qpn_b[i]];
       if (qp.send_completions != posted[1][qpn_b[i]] || qp.state != QPS_RTS) begin
-        $error("top_lossy_random: B QP %0d completed %0d of %0d WQEs, state %0d", qpn_b[i],
-               qp.send_completions, posted[1][qpn_b[i]], qp.state);
+        h.fail($sformatf("B QP %0d completed %0d of %0d WQEs, state %0d", qpn_b[i],
+                         qp.send_completions, posted[1][qpn_b[i]], qp.state));
       end
     end
     h.finish();

@@ -141,7 +141,7 @@ module tb;
       end
     end
     if (h.link.b_to_a.rule_hits(0) != 1) begin
-      $error("top_nak_mid_resend: the NAK at PSN %06x was not held", late_nak_psn);
+      h.fail($sformatf("the NAK at PSN %06x was not held", late_nak_psn));
     end
     h.link.b_to_a.release_held();
     h.wait_quiet(400_000);
@@ -149,29 +149,29 @@ module tb;
     // the late NAK changed nothing: the timer's rewind was the only one
     $display("top_nak_mid_resend: late QP rewinds %0d", h.a.model.qps[LATE_QP_A].restarts);
     if (h.a.model.qps[LATE_QP_A].restarts != 1) begin
-      $error("top_nak_mid_resend: QP %0d rewound %0d times, the late NAK must not rewind it",
-             LATE_QP_A, h.a.model.qps[LATE_QP_A].restarts);
+      h.fail($sformatf("QP %0d rewound %0d times, the late NAK must not rewind it",
+                       LATE_QP_A, h.a.model.qps[LATE_QP_A].restarts));
     end
     $display("top_nak_mid_resend: second QP rewinds %0d", h.a.model.qps[AGAIN_QP_A].restarts);
     if (h.a.model.qps[AGAIN_QP_A].restarts != 2) begin
-      $error("top_nak_mid_resend: QP %0d rewound %0d times for two losses", AGAIN_QP_A,
-             h.a.model.qps[AGAIN_QP_A].restarts);
+      h.fail($sformatf("QP %0d rewound %0d times for two losses", AGAIN_QP_A,
+                       h.a.model.qps[AGAIN_QP_A].restarts));
     end
     if (h.link.a_to_b.rule_hits(0) + h.link.a_to_b.rule_hits(1) +
         h.link.a_to_b.rule_hits(2) != 3) begin
-      $error("top_nak_mid_resend: the link did not drop the three planned requests");
+      h.fail("the link did not drop the three planned requests");
     end
 
     // each QP's timer fired once
     h.a.read_counter(CNT_RETRANSMIT, value);
     $display("top_nak_mid_resend: A rewinds %0d", value);
     if (value != 3) begin
-      $error("top_nak_mid_resend: A rewound %0d times, expected 3", value);
+      h.fail($sformatf("A rewound %0d times, expected 3", value));
     end
     h.a.read_counter(CNT_TIMEOUT, value);
     $display("top_nak_mid_resend: A timeouts %0d", value);
     if (value != 2) begin
-      $error("top_nak_mid_resend: A counted %0d timeouts, expected 2", value);
+      h.fail($sformatf("A counted %0d timeouts, expected 2", value));
     end
 
     h.finish();

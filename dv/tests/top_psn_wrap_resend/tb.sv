@@ -122,28 +122,28 @@ module tb;
     end
     hits += h.link.b_to_a.rule_hits(0);
     if (hits != TIMER_LOSSES + 2) begin
-      $error("top_psn_wrap_resend: the link dropped %0d planned frames, the test needs %0d", hits,
-             TIMER_LOSSES + 2);
+      h.fail($sformatf("the link dropped %0d planned frames, the test needs %0d", hits,
+                       TIMER_LOSSES + 2));
     end
     h.a.read_counter(CNT_RETRANSMIT, value);
     $display("top_psn_wrap_resend: A rewinds %0d", value);
     if (value != REWINDS) begin
-      $error("top_psn_wrap_resend: A rewound %0d times, expected %0d", value, REWINDS);
+      h.fail($sformatf("A rewound %0d times, expected %0d", value, REWINDS));
     end
     h.a.read_counter(CNT_TIMEOUT, value);
     $display("top_psn_wrap_resend: A timeouts %0d", value);
     if (value != TIMEOUTS) begin
-      $error("top_psn_wrap_resend: A counted %0d timeouts, expected %0d", value, TIMEOUTS);
+      h.fail($sformatf("A counted %0d timeouts, expected %0d", value, TIMEOUTS));
     end
     foreach (h.a.model.qps[q]) begin
       $display("top_psn_wrap_resend: QP %0d rewinds on the wire %0d, resent frames %0d", q,
                h.a.model.qps[q].restarts, h.a.model.qps[q].resent_frames);
       if (h.a.model.qps[q].restarts != 1) begin
-        $error("top_psn_wrap_resend: QP %0d rewound %0d times for one loss", q,
-               h.a.model.qps[q].restarts);
+        h.fail($sformatf("QP %0d rewound %0d times for one loss", q,
+                         h.a.model.qps[q].restarts));
       end
       if (!resend_wraps(h.a.model.qps[q].cfg.dqpn)) begin
-        $error("top_psn_wrap_resend: QP %0d did not resend across the wrap", q);
+        h.fail($sformatf("QP %0d did not resend across the wrap", q));
       end
     end
 

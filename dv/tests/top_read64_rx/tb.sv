@@ -93,12 +93,12 @@ module tb;
     $display("top_read64_rx: %0d receive beats offered to A over %0d cycles (%.3f a cycle), %0d refused",
              offered_beats, span, real'(offered_beats) / real'(span), stalled_beats);
     if (stalled_beats != 0) begin
-      $error("top_read64_rx: A held tready low against %0d of %0d receive beats", stalled_beats,
-             offered_beats);
+      h.fail($sformatf("A held tready low against %0d of %0d receive beats", stalled_beats,
+                       offered_beats));
     end
     if (offered_beats < PAIRS * READS) begin
-      $error("top_read64_rx: only %0d receive beats for %0d READs", offered_beats,
-             PAIRS * READS);
+      h.fail($sformatf("only %0d receive beats for %0d READs", offered_beats,
+                       PAIRS * READS));
     end
     for (int side = 0; side < 2; side++) begin
       for (int unsigned n = CNT_RX_FIRST; n <= CNT_RX_LAST; n++) begin
@@ -108,7 +108,7 @@ module tb;
           h.a.read_counter(n, value);
         end
         if (value != 0) begin
-          $error("top_read64_rx: %s RX drop counter %0d reads %0d", side ? "B" : "A", n, value);
+          h.fail($sformatf("%s RX drop counter %0d reads %0d", side ? "B" : "A", n, value));
         end
       end
     end

@@ -89,8 +89,8 @@ module tb;
     end
     $display("top_reset_one: %s ID read accepted after %0d cycles", side ? "B" : "A", cycles);
     if (value !== ID_VALUE || resp != 0 || cycles > INIT_CYCLES + 1) begin
-      $error("top_reset_one: %s ID read after reset gave %08h, response %0d, after %0d cycles",
-             side ? "B" : "A", value, resp, cycles);
+      h.fail($sformatf("%s ID read after reset gave %08h, response %0d, after %0d cycles",
+                       side ? "B" : "A", value, resp, cycles));
     end
     if (side) begin
       h.b.reg_read(REG_STATUS, status);
@@ -98,8 +98,8 @@ module tb;
       h.a.reg_read(REG_STATUS, status);
     end
     if (status[1:0] != 2'b01) begin
-      $error("top_reset_one: %s STATUS reads %08h after initialization", side ? "B" : "A",
-             status);
+      h.fail($sformatf("%s STATUS reads %08h after initialization", side ? "B" : "A",
+                       status));
     end
 
     // bring the reset side up again

@@ -133,17 +133,17 @@ module tb;
     after_rate = neighbour_rate();
     for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
       if (h.a.model.qps[GIVE_UP_QP_A + 1 + q].sq_built == NEIGHBOUR_WQES) begin
-        $error("top_rnr_exhaust_rate: neighbour %0d ran out of work inside the window", q);
+        h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
       end
     end
     $display("top_rnr_exhaust_rate: neighbours %.2f bytes a cycle before, %.2f after the error at cycle %0d",
              before_rate, after_rate, error_cycle);
     if (after_rate < KEPT_FRACTION * before_rate) begin
-      $error("top_rnr_exhaust_rate: the neighbours fell from %.2f to %.2f bytes a cycle",
-             before_rate, after_rate);
+      h.fail($sformatf("the neighbours fell from %.2f to %.2f bytes a cycle",
+                       before_rate, after_rate));
     end
     if (h.link.a_to_b.sink.frame_count == 0 || before_rate == 0.0) begin
-      $error("top_rnr_exhaust_rate: the neighbours sent nothing");
+      h.fail("the neighbours sent nothing");
     end
     h.wait_quiet(600_000);
 
@@ -151,11 +151,11 @@ module tb;
     h.b.read_counter(CNT_RNR_NAK, value);
     $display("top_rnr_exhaust_rate: B sent %0d RNR NAKs", value);
     if (value != 3) begin
-      $error("top_rnr_exhaust_rate: B sent %0d RNR NAKs, expected 3 for two retries", value);
+      h.fail($sformatf("B sent %0d RNR NAKs, expected 3 for two retries", value));
     end
     if (h.a.model.qps[GIVE_UP_QP_A].send_completions != BEHIND + 1) begin
-      $error("top_rnr_exhaust_rate: the model completed %0d of %0d WQEs",
-             h.a.model.qps[GIVE_UP_QP_A].send_completions, BEHIND + 1);
+      h.fail($sformatf("the model completed %0d of %0d WQEs",
+                       h.a.model.qps[GIVE_UP_QP_A].send_completions, BEHIND + 1));
     end
     event_bytes = h.a.mem.read_bytes(h.a.EQ_BASE, 32);
     for (int i = 0; i < 16; i++) begin
@@ -163,11 +163,11 @@ module tb;
     end
     if (entry[7:0] != 8'd2 || entry[15:8] != 8'd11 || entry[55:32] != 24'(GIVE_UP_QP_A) ||
         !entry[127]) begin
-      $error("top_rnr_exhaust_rate: event queue entry 0 is %032x, expected a QP error event with syndrome 11 for QP %0d",
-             entry, GIVE_UP_QP_A);
+      h.fail($sformatf("event queue entry 0 is %032x, expected a QP error event with syndrome 11 for QP %0d",
+                       entry, GIVE_UP_QP_A));
     end
     if (event_bytes[31][7]) begin
-      $error("top_rnr_exhaust_rate: a second event was written");
+      h.fail("a second event was written");
     end
 
     h.finish();

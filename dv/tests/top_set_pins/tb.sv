@@ -91,11 +91,11 @@ module tb;
     $display("top_set_pins: %0d small SENDs, the last at cycle %0d, long WRITEs until cycle %0d",
              small_frames, last_small, last_big);
     if (small_frames != SMALL_SENDS) begin
-      $error("top_set_pins: %0d small SENDs seen, expected %0d", small_frames, SMALL_SENDS);
+      h.fail($sformatf("%0d small SENDs seen, expected %0d", small_frames, SMALL_SENDS));
     end
     if (last_small >= last_big) begin
-      $error("top_set_pins: the small QP finished at cycle %0d, after the long WRITEs at %0d",
-             last_small, last_big);
+      h.fail($sformatf("the small QP finished at cycle %0d, after the long WRITEs at %0d",
+                       last_small, last_big));
     end
 
     h.check_counters();
