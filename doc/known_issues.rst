@@ -61,6 +61,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - When the QPs towards a reset engine are moved to ERROR, the WQE whose
        frames were partly sent gets two flush CQEs. The reliability checker
        also fails on the flushed WQEs, as above.
+   * - Retransmit timer not restarted by sending
+     - ``top_timer_restart``
+     - A QP that sends a long WRITE without loss times out and rewinds about
+       6,700 cycles after its first frame, although it has sent a frame every
+       500 cycles and the timer restarts with every packet sent (rule R11).
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush

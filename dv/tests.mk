@@ -266,3 +266,6 @@ top_set_pins.timeout        := 900
 TOP_TESTS                   += top_reset_one
 top_reset_one.seeds         := 1 2
 top_reset_one.timeout       := 900
+
+TOP_TESTS                   += top_timer_restart
+top_timer_restart.seeds     := 1 2
