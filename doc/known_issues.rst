@@ -66,6 +66,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A QP that sends a long WRITE without loss times out and rewinds about
        6,700 cycles after its first frame, although it has sent a frame every
        500 cycles and the timer restarts with every packet sent (rule R11).
+   * - Requester below its event rate
+     - ``top_read64_burst``
+     - Offered one 64-byte READ response every two cycles, A takes every beat
+       but drops 372 of 448 responses for lack of RX room (``RX_PARK_DROP``),
+       because requester reliability handles one event at a time.
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush

@@ -269,3 +269,7 @@ top_reset_one.timeout       := 900
 
 TOP_TESTS                   += top_timer_restart
 top_timer_restart.seeds     := 1 2
+
+TOP_TESTS                   += top_read64_burst
+top_read64_burst.seeds      := 1 2
+top_read64_burst.timeout    := 900
