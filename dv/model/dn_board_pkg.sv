@@ -434,8 +434,17 @@ package dn_board_pkg;
       dn_nak_t       allowed;
       if (qp.commit_on_ack) begin
         engines[side].commit_held(qp, seen.psn - 24'd1);
+        // An RNR NAK at the expected PSN refuses that request, for an empty
+        // receive queue or, by rule R22, for the receive cap. Neither
+        // commits it, and the requester sends it again.
         if (seen.aeth_syndrome[7:5] == 3'b001) begin
-          engines[side].commit_held(qp, seen.psn);
+          if (qp.epsn == seen.psn && seen.aeth_syndrome[4:0] == qp.cfg.min_rnr) begin
+            allowed.psn      = seen.psn;
+            allowed.syndrome = seen.aeth_syndrome;
+            allowed.msn      = qp.msn;
+            qp.naks_allowed.push_back(allowed);
+            qp.rnr_naks_sent++;
+          end
         end else if (seen.aeth_syndrome == 8'h60 && qp.epsn == seen.psn) begin
           allowed.psn      = seen.psn;
           allowed.syndrome = seen.aeth_syndrome;
