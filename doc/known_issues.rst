@@ -60,7 +60,7 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - ``top_reset_one``
      - When the QPs towards a reset engine are moved to ERROR, the WQE whose
        frames were partly sent gets two flush CQEs, and the engine that stayed
-       up then sends nothing on its fresh QPs. The reliability checker also
+       up then sends no request on its fresh QPs. The reliability checker also
        fails on the flushed WQEs, as above.
    * - Retransmit timer not restarted by sending
      - ``top_timer_restart``
