@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // tb.sv
-// Random traffic both ways over a link that loses frames
+// Random traffic both ways over a lossy link
 // ----------------------------------------------------------------------------
 module tb;
 

@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // tb.sv
-// READ responses offered to the requester at its event rate
+// READ responses offered at the requester's event rate
 // ----------------------------------------------------------------------------
 // A posts 7 64-byte READs on each of 64 QPs, 448 in all, which the 512-slot
 // WQE buffer holds at once. The link drops the requests, and once all of
