@@ -74,6 +74,7 @@ package dn_board_pkg;
     // (specification, section 10.5) for this many cycles.
     longint unsigned error_grace = 4000;
     longint unsigned staged_after_error[2];
+    longint unsigned ring_answers[2];
 
     // receive CQEs seen before the ACK that lets the model commit their data
     int              early_side[$];
@@ -243,6 +244,11 @@ package dn_board_pkg;
             void'(qp.expected_responses.pop_front());
           end
         end
+        if ((qp.expected_responses.size() == 0 || qp.expected_responses[0].psn != route.psn) &&
+            ring_answer(side, qp, route, data)) begin
+          ring_answers[side]++;
+          return;
+        end
         if (qp.expected_responses.size() == 0) begin
           mismatch($sformatf("%s QP %0d sent %s PSN %06x, which the model does not expect",
                              side_name[side], qp.qpn, opcode_name(route.opcode), route.psn));
@@ -265,6 +271,71 @@ package dn_board_pkg;
       if (!lossy) begin
         peer.receive(expected);
       end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Answers from the responder resource ring
+    // ------------------------------------------------------------------------
+    // A QP that holds requests until they are answered keeps one copy per
+    // PSN, so when a resent copy reaches the engine before the original is
+    // answered, the engine answers both and the model predicts one. A READ
+    // response or atomic acknowledge behind the committed PSN that equals
+    // what the ring entry holds is taken as that second answer.
+    function bit ring_answer(int side, dn_model_qp qp, dn_route_t route, dn_bytes_t data);
+      dn_model_engine     engine;
+      dn_model_read_entry entry;
+      dn_roce_packet      seen;
+      dn_roce_packet      answer;
+      dn_bytes_t          wanted;
+      string              why;
+      longint unsigned    offset;
+      longint unsigned    length;
+      int unsigned        mtu;
+      bit                 last;
+
+      engine = engines[side];
+      if (!lossy || !qp.commit_on_ack || psn_diff(route.psn, qp.epsn) >= 0) begin
+        return 1'b0;
+      end
+      seen = new();
+      if (!seen.unpack(data, why)) begin
+        return 1'b0;
+      end
+      answer        = engine.skeleton(qp);
+      answer.opcode = route.opcode;
+      answer.psn    = route.psn;
+      if (has_aeth(route.opcode)) begin
+        answer.aeth_syndrome = AETH_ACK_NO_CREDIT;
+        answer.aeth_msn      = seen.aeth_msn;
+      end
+      if (route.opcode == OP_ATOMIC_ACKNOWLEDGE) begin
+        if (!qp.atomic_orig.exists(int'(route.psn))) begin
+          return 1'b0;
+        end
+        answer.atomic_orig = qp.atomic_orig[int'(route.psn)];
+      end else begin
+        entry = null;
+        foreach (qp.read_ring[i]) begin
+          if (psn_diff(route.psn, qp.read_ring[i].first_psn) >= 0 &&
+              psn_diff(route.psn, qp.read_ring[i].first_psn) < int'(qp.read_ring[i].count)) begin
+            entry = qp.read_ring[i];
+          end
+        end
+        if (entry == null) begin
+          return 1'b0;
+        end
+        last = (psn_diff(route.psn, entry.first_psn) == int'(entry.count) - 1);
+        if ((route.opcode inside {OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) != last) begin
+          return 1'b0;
+        end
+        mtu    = pmtu_bytes(qp.cfg.pmtu);
+        offset = longint'(psn_diff(route.psn, entry.first_psn)) * mtu;
+        length = (entry.length - offset < mtu) ? entry.length - offset : mtu;
+        answer.payload = engine.read_virtual(entry.rkey, entry.va + offset, length, ACC_REM_READ,
+                                             1'b1, qp.cfg.pd);
+      end
+      wanted = answer.pack();
+      return wanted == data;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -581,6 +652,10 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+        end
+        if (ring_answers[side] != 0) begin
+          $display("board %s: %0d second answers to held copies taken from the ring",
+                   side_name[side], ring_answers[side]);
         end
         if (staged_after_error[side] != 0) begin
           $display("board %s: %0d frames staged before an error left after it", side_name[side],
