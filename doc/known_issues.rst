@@ -84,6 +84,22 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        receiver drops requests at its per-QP cap, so a NAK and resends appear
        where the lossless model expects ACKs, and the fence test's neighbours
        run out of work inside the window.
+   * - Flush after the peer is reset
+     - ``top_reset_one``
+     - When the QPs towards a reset engine are moved to ERROR, the WQE whose
+       frames were partly sent gets two flush CQEs, and the engine that stayed
+       up then sends no request on its fresh QPs. The reliability checker also
+       fails on the flushed WQEs, as above.
+   * - Retransmit timer not restarted by sending
+     - ``top_timer_restart``
+     - A QP that sends a long WRITE without loss times out and rewinds about
+       6,700 cycles after its first frame, although it has sent a frame every
+       500 cycles and the timer restarts with every packet sent (rule R11).
+   * - Requester below its event rate
+     - ``top_read64_burst``
+     - Offered one 64-byte READ response every two cycles, A takes every beat
+       but drops 372 of 448 responses for lack of RX room (``RX_PARK_DROP``),
+       because requester reliability handles one event at a time.
    * - Random traffic over a lossy link
      - ``top_lossy_random``
      - After losses a QP sends a later WQE at the PSN of an earlier one, flush
