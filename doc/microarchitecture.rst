@@ -180,9 +180,12 @@ own tag below that field. The DMA engine keeps the user bits with the tag, and
 on an error response it names the owner in the ``dmaerr`` notice. Key fills
 are always fatal, and the responder's reads and the placement writes of the
 responder and of reliability are reported by those units themselves. The
-completion engine takes a notice that names no QP at once. A notice that names
-a QP waits for the error pipeline, and while notices back up the DMA engine
-holds ``m_axi_rready`` or ``m_axi_bready`` low, so no error is lost.
+completion engine takes every notice as soon as it is initialized, and marks
+the QP of a notice that names one in a pending bitmap, which feeds its error
+pipeline. Taking a notice therefore never waits on host memory. Read and write
+errors can come together at two a cycle, so the DMA engine holds
+``m_axi_rready`` or ``m_axi_bready`` low while its error queue could not take
+every error in flight, and no error is lost.
 
 4. Cache slots and dynamic state
 ================================

@@ -123,11 +123,11 @@ module dn_cqe_chk (
   ))
   else $error("dn_cqe: error notice source broke the handshake");
 
-  // a notice that names no QP is never held
-  dmaerr_other_taken :
-  assert property (@(posedge clk) disable iff (rst)
-      s_dmaerr_valid && s_dmaerr_data[`DN_DMAERR_OWNER] != `DN_DMAO_QP |-> s_dmaerr_ready)
-  else $error("dn_cqe: fatal or client error notice held");
+  // a notice is never held once the engine is initialized, so taking one
+  // cannot wait on host memory
+  dmaerr_taken :
+  assert property (@(posedge clk) disable iff (rst) s_dmaerr_valid && init_done |-> s_dmaerr_ready)
+  else $error("dn_cqe: error notice held");
 
   fatal_on_notice :
   assert property (@(posedge clk) disable iff (rst)

@@ -91,8 +91,9 @@ module dn_cqe_error (
   // ==========================================================================
   // Per-QP error bits, cleared after reset
   // ==========================================================================
-  reg                 walk_done_reg;
-  reg [WORD_BITS-1:0] walk_word_reg;
+  reg                  walk_done_reg;
+  reg  [WORD_BITS-1:0] walk_word_reg;
+  wire                 dma_pending_init_done;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -106,27 +107,44 @@ module dn_cqe_error (
     end
   end
 
-  assign init_done = walk_done_reg;
+  assign init_done = walk_done_reg & dma_pending_init_done;
 
   // ==========================================================================
   // Host memory errors
   // ==========================================================================
-  // A notice that names a QP waits on the stream for a free error pipeline
-  // cycle. The others are taken at once: a fatal one latches FATAL, and one
-  // that its client reports itself is only counted by the DMA engine.
+  // Every notice is taken at once, so taking one never waits on host memory.
+  // A notice that names a QP marks it in a pending bitmap, which feeds the
+  // error pipeline as it has room. A fatal one latches FATAL, and one that
+  // its client reports itself is only counted by the DMA engine.
+  wire             pending_set;
   wire             dmaerr_valid;
   wire [QPN_W-1:0] dmaerr_qpn;
   wire             dmaerr_pop;
+  wire             dma_qp_notice;
   wire             dma_fatal;
   wire [      1:0] dma_owner;
   reg              fatal_reg;
 
-  assign dma_owner    = s_dmaerr_data[`DN_DMAERR_OWNER];
-  assign dmaerr_valid = s_dmaerr_valid & (dma_owner == `DN_DMAO_QP);
-  assign dmaerr_qpn   = s_dmaerr_data[`DN_DMAERR_QPN];
-  assign dma_fatal    = s_dmaerr_valid & (dma_owner == `DN_DMAO_FATAL) & ~rst;
+  assign dma_owner      = s_dmaerr_data[`DN_DMAERR_OWNER];
+  assign dma_qp_notice  = s_dmaerr_valid & (dma_owner == `DN_DMAO_QP);
+  assign pending_set    = dma_qp_notice & dma_pending_init_done & ~rst;
+  assign dma_fatal      = s_dmaerr_valid & (dma_owner == `DN_DMAO_FATAL) & ~rst;
+  assign s_dmaerr_ready = s_dmaerr_valid & ~rst & (~dma_qp_notice | dma_pending_init_done);
 
-  assign s_dmaerr_ready = s_dmaerr_valid & ~rst & ((dma_owner != `DN_DMAO_QP) | dmaerr_pop);
+  dn_bitmap_find #(
+      .N(`DN_NUM_QP)
+  ) u_dma_pending (
+      .clk        (clk),
+      .rst        (rst),
+      .init_done  (dma_pending_init_done),
+      .set_valid  (pending_set),
+      .set_index  (s_dmaerr_data[`DN_DMAERR_QPN]),
+      .clear_valid(dmaerr_pop),
+      .clear_index(dmaerr_qpn),
+      .m_valid    (dmaerr_valid),
+      .m_ready    (dmaerr_pop),
+      .m_index    (dmaerr_qpn)
+  );
 
   always @(posedge clk) begin
     if (rst) begin

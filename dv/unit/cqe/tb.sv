@@ -721,10 +721,26 @@ module tb;
       eq_n += 6;
     end
 
+    // a burst of host memory errors of 12 QPs, each notice taken at once
+    cfg[`DN_CFG_EQ_CI] <= 16'(eq_n);
+    begin
+      automatic bit seen[int];
+      for (int e = 0; e < 12; e++) send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'(130 + e));
+      repeat (800) @(posedge clk);
+      expect_true(qpst_seen.size() == 31, "burst of host memory errors: state changes missing");
+      for (int n = 0; n < 12; n++) begin
+        automatic int q = event_number(eq_n + n);
+        expect_true(q >= 130 && q < 142 && !seen.exists(q),
+                    $sformatf("host memory error event %0d names %0d", n, q));
+        seen[q] = 1'b1;
+      end
+      eq_n += 12;
+    end
+
     // an error that its client reports itself changes nothing here
     send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
     repeat (200) @(posedge clk);
-    expect_true(qpst_seen.size() == 19 && !fatal, "client error notice acted on");
+    expect_true(qpst_seen.size() == 31 && !fatal, "client error notice acted on");
 
     // a global table error sets FATAL and writes one fatal event
     send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);

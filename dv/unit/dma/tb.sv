@@ -379,6 +379,7 @@ module tb;
   int    reads_done;
   int    read_errors;
   int    error_notices;
+  int    qp_notices;
   int    error_counts;
   int    class_mask;
   int    class_issued  [9];
@@ -414,8 +415,8 @@ module tb;
           d                      = '0;
           d[`DN_RDREQ_ADDR]      = r.addr;
           d[`DN_RDREQ_BEATS]     = 3'(r.beats);
-          d[`DN_RDREQ_USER]      = 24'(next_user);
-          read_expect[next_user] = r;
+          d[`DN_RDREQ_USER]      = owned_read_user(next_user);
+          read_expect[int'(d[`DN_RDREQ_USER])] = r;
           ctl_todo[g]--;
           ctl_valid[g] <= 1'b1;
           ctl_data[g]  <= d;
@@ -456,8 +457,8 @@ module tb;
         d[`DN_PRDREQ_ROW1]     = r.rows[19:10];
         d[`DN_PRDREQ_ROW2]     = r.rows[29:20];
         d[`DN_PRDREQ_ROW3]     = r.rows[39:30];
-        d[`DN_PRDREQ_USER]     = 24'(next_user);
-        read_expect[next_user] = r;
+        d[`DN_PRDREQ_USER]     = owned_read_user(next_user);
+        read_expect[int'(d[`DN_PRDREQ_USER])] = r;
         pay_todo--;
         prd_valid <= 1'b1;
         prd_data  <= d;
@@ -601,7 +602,8 @@ module tb;
             wr_beats_left[g] = wr_count_cur[g];
             wr_beat_index[g] = 0;
             next_user++;
-            w.user = next_user & 20'hfffff;
+            // half the writes name an owning QP
+            w.user = (next_user & 20'h7ffff) | (20'($urandom_range(1)) << `DN_WRUSER_QPV);
             w.addr = wr_addr_cur[g];
             wr_expect[g].push_back(w);
             wr_todo[g]--;
@@ -683,6 +685,7 @@ module tb;
       end
       if (dmaerr_valid && dmaerr_ready) begin
         error_notices++;
+        if (dmaerr_data[`DN_DMAERR_OWNER] == `DN_DMAO_QP) qp_notices++;
         if (dmaerr_data[`DN_DMAERR_CLIENT] > (dmaerr_data[`DN_DMAERR_WRITE] ? 3'd3 : 3'd4)) begin
           $error("dmaerr names no client");
           errors++;
@@ -704,6 +707,11 @@ module tb;
       end
     end
   end
+
+  // half the reads name an owning QP; the low bits keep users unique
+  function automatic logic [23:0] owned_read_user(input int serial);
+    return (24'(serial) & 24'h7fffff) | (24'($urandom_range(1)) << `DN_RDUSER_QPV);
+  endfunction
 
   // ==========================================================================
   // Error notice owner rule and notice back-pressure
@@ -780,6 +788,7 @@ module tb;
     writes_done   = 0;
     write_errors  = 0;
     error_notices = 0;
+    qp_notices    = 0;
     error_counts  = 0;
     latency_min   = 20;
     latency_max   = 120;
@@ -871,8 +880,9 @@ module tb;
         end
       end
     end
-    $display("reads %0d (%0d with error), writes %0d (%0d with error), error notices %0d",
-             reads_done, read_errors, writes_done, write_errors, error_notices);
+    $display("reads %0d (%0d with error), writes %0d (%0d with error)", reads_done, read_errors,
+             writes_done, write_errors);
+    $display("error notices %0d, %0d of them naming a QP", error_notices, qp_notices);
     if (error_notices != read_errors + write_errors || error_counts != error_notices) begin
       $error("%0d error notices and %0d counts for %0d errored transfers", error_notices,
              error_counts, read_errors + write_errors);
