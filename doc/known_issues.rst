@@ -101,9 +101,11 @@ The faults and gaps known in the design are listed in the following table.
        too slow for 64-byte READ responses at line rate.
    * - Host memory errors of most DMA clients are fatal
      - Only the completion engine fills the owner field of its transfers' user
-       bits. Context fills and write-backs, WQE fetches and payload reads do
-       not name their QP yet, so an error on them sets ``STATUS.FATAL`` and
-       stops the engine instead of moving one QP to ERROR.
+       bits. Context fills and write-backs, WQE fetches, payload reads and the
+       responder's writes do not name their QP yet, so an error on them sets
+       ``STATUS.FATAL`` and stops the engine instead of moving one QP to
+       ERROR. An error on a responder resource ring read is dropped, because
+       the responder checks the error bit only on its placement reads.
    * - Receive flush notices without back-pressure
      - ``rqflush`` notices have no ready and wait in an 8-entry queue in the
        completion engine, whose bound checker flags an overflow. A burst of

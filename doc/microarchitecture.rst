@@ -178,8 +178,8 @@ user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
 ``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its
 own tag below that field. The DMA engine keeps the user bits with the tag, and
 on an error response it names the owner in the ``dmaerr`` notice. Key fills
-are always fatal, and the responder's reads and the placement writes of the
-responder and of reliability are reported by those units themselves. The
+are always fatal. Errors on the responder's reads and on reliability's READ
+response writes that name no QP are reported by those units themselves. The
 completion engine takes every notice as soon as it is initialized, and marks
 the QP of a notice that names one in a pending bitmap, which feeds its error
 pipeline. Taking a notice therefore never waits on host memory. Read and write

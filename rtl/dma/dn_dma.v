@@ -268,8 +268,9 @@ module dn_dma (
   // Error notices
   // ==========================================================================
   // The owner is decided here from the client and the user field. Key fills
-  // are global, and the responder and requester report their own placement
-  // errors, so their notices only count.
+  // are global. The responder reports errors on its own reads, and
+  // reliability on its placement writes, unless the transfer names a QP, so
+  // those notices only count.
   reg [ERR_W-1:0] rd_err_notice;
   reg [ERR_W-1:0] wr_err_notice;
 
@@ -278,10 +279,10 @@ module dn_dma (
     rd_err_notice[`DN_DMAERR_CLIENT] = rd_err_client;
     rd_err_notice[`DN_DMAERR_USER]   = rd_err_user;
     rd_err_notice[`DN_DMAERR_QPN]    = rd_err_user[`DN_RDUSER_QPN];
-    if (rd_err_client == `DN_DMAC_RSPRD) begin
-      rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
-    end else if (rd_err_client != `DN_DMAC_KEYRD && rd_err_user[`DN_RDUSER_QPV]) begin
+    if (rd_err_client != `DN_DMAC_KEYRD && rd_err_user[`DN_RDUSER_QPV]) begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;
+    end else if (rd_err_client == `DN_DMAC_RSPRD) begin
+      rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_FATAL;
     end
@@ -291,7 +292,7 @@ module dn_dma (
     wr_err_notice[`DN_DMAERR_WRITE]  = 1'b1;
     wr_err_notice[`DN_DMAERR_USER]   = {4'd0, wr_err_user};
     wr_err_notice[`DN_DMAERR_QPN]    = wr_err_user[`DN_WRUSER_QPN];
-    if ({1'b0, wr_err_client} == `DN_DMAC_RSPWR || {1'b0, wr_err_client} == `DN_DMAC_RELWR) begin
+    if ({1'b0, wr_err_client} == `DN_DMAC_RELWR) begin
       wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else if (wr_err_user[`DN_WRUSER_QPV]) begin
       wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;
