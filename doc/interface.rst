@@ -901,8 +901,8 @@ event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
 and stays set until reset, and one fatal event is written if the event queue
 still works. The engine then stops. The receive stream holds ``tready`` low,
 and no host memory request is started other than the completion engine's CQE,
-event and interrupt writes. Transfers already started complete. Software must
-reset the engine to recover.
+event and interrupt writes. Transfers already started complete, and the
+register port stays open. Software must reset the engine to recover.
 
 10. Ordering
 ============
