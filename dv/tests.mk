@@ -200,6 +200,9 @@ top_rnr_retry.seeds         := 1 2
 TOP_TESTS                   += top_error_flush
 top_error_flush.seeds       := 1 2
 
+TOP_TESTS                   += top_dma_error
+top_dma_error.seeds         := 1 2
+
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900
