@@ -15,7 +15,10 @@ module dn_cqe_chk (
     input logic                    s_rcpl_ready,
     input logic [   `DN_CPL_W-1:0] s_rcpl_data,
     input logic                    s_relerr_valid,
+    input logic                    s_relerr_ready,
     input logic [   `DN_CPL_W-1:0] s_relerr_data,
+    input logic                    s_cmd_valid,
+    input logic [   `DN_CMD_W-1:0] s_cmd_data,
     input logic                    m_cqewr_valid,
     input logic                    m_cqewr_ready,
     input logic [`DN_WRBEAT_W-1:0] m_cqewr_data,
@@ -103,6 +106,45 @@ module dn_cqe_chk (
       s_relerr_data[`DN_CPL_STATUS] != `DN_CQS_WR_FLUSH_ERR)
   else $error("dn_cqe: reliability error with status %0d", s_relerr_data[`DN_CPL_STATUS]);
 
+  // Send completions of a QP, errors included, move forward in post order
+  // and never name one WQE twice. QP_CREATE starts the indices again.
+  logic [15:0] send_last[int];
+  logic        send_order_ok;
+  logic [15:0] send_index;
+  int          send_qpn;
+  wire         send_take = (s_scpl_valid && s_scpl_ready) || (s_relerr_valid && s_relerr_ready);
+
+  always @* begin
+    send_qpn      = (s_scpl_valid && s_scpl_ready) ? int'(s_scpl_data[`DN_CPL_QPN]) :
+        int'(s_relerr_data[`DN_CPL_QPN]);
+    send_index    = (s_scpl_valid && s_scpl_ready) ? s_scpl_data[`DN_CPL_INDEX] :
+        s_relerr_data[`DN_CPL_INDEX];
+    send_order_ok = !send_last.exists(send_qpn) ||
+        (16'(send_index - send_last[send_qpn]) != 16'd0 &&
+         16'(send_index - send_last[send_qpn]) < 16'h8000);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      send_last.delete();
+    end else begin
+      if (s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_CREATE) begin
+        send_last.delete(int'(s_cmd_data[`DN_CMD_ARG0]));
+      end
+      // a responder error with no receive WQE and a reliability error share
+      // the stream, so only send opcodes are followed
+      if (send_take && (s_scpl_valid && s_scpl_ready || s_relerr_data[`DN_CPL_OPCODE] <= 8'd6)) begin
+        send_last[send_qpn] = send_index;
+      end
+    end
+  end
+
+  send_completion_order :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scpl_valid && s_scpl_ready |-> send_order_ok)
+  else $error("dn_cqe: send completion of QP %0d index %0d repeats or goes back from %0d",
+              send_qpn, send_index, send_last[send_qpn]);
+
   beat_aligned :
   assert property (@(posedge clk) disable iff (rst)
       m_cqewr_valid |-> m_cqewr_data[`DN_WRBEAT_ADDR] % 128 == 0 &&
@@ -185,7 +227,10 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_rcpl_ready   (s_rcpl_ready),
     .s_rcpl_data    (s_rcpl_data),
     .s_relerr_valid (s_relerr_valid),
+    .s_relerr_ready (s_relerr_ready),
     .s_relerr_data  (s_relerr_data),
+    .s_cmd_valid    (s_cmd_valid),
+    .s_cmd_data     (s_cmd_data),
     .m_cqewr_valid  (m_cqewr_valid),
     .m_cqewr_ready  (m_cqewr_ready),
     .m_cqewr_data   (m_cqewr_data),

@@ -472,7 +472,7 @@ module tb;
       @(posedge clk);
     end
     expect_true(scpl_ready, "completion not taken in the first cycle after initialization");
-    @(posedge clk);
+    // taken at this edge, so withdrawn at once
     scpl_valid <= 1'b0;
 
     // CQ commands
