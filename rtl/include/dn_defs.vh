@@ -912,6 +912,50 @@
 `define DN_CMDU_RESP            4
 
 // ============================================================================
+// Key cache geometry
+// ============================================================================
+// key slot and key tag split the 24-bit key index
+`define DN_KEY_SLOT_W           11
+`define DN_KEY_MPT_TAG_W        13
+
+// translation lines of 16 entries, set and tag split the line number
+`define DN_KEY_SET_W            8
+`define DN_KEY_LINE_TAG_W       20
+
+// a fill is named by its key index or by its translation line number
+`define DN_KEY_FILL_ID_W        28
+
+// ============================================================================
+// Responder receive WQE cache
+// ============================================================================
+// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
+`define DN_RWQE_INDEX_W         7
+`define DN_RWQE_KEY_W           38
+// -----------------------------------------------------------------------------
+// Requester reliability: retire requests from the event stage
+// -----------------------------------------------------------------------------
+`define DN_RELREQ_W             193
+`define DN_RELREQ_APPEND        0
+`define DN_RELREQ_CSLOT         11:1
+`define DN_RELREQ_UNA           35:12
+`define DN_RELREQ_FLUSH         36
+`define DN_RELREQ_FORCE         37
+`define DN_RELREQ_STATUS        45:38
+`define DN_RELREQ_ADVANCE       46
+`define DN_RELREQ_REWIND        47
+`define DN_RELREQ_PAUSE         48
+`define DN_RELREQ_RESUME        49
+`define DN_RELREQ_WSLOT         58:50
+`define DN_RELREQ_INDEX         74:59
+`define DN_RELREQ_FIRST         98:75
+`define DN_RELREQ_LAST          122:99
+`define DN_RELREQ_OP            126:123
+`define DN_RELREQ_SIGNALED      127
+`define DN_RELREQ_FLUSHED       128
+`define DN_RELREQ_ERROR         136:129
+`define DN_RELREQ_LENGTH        168:137
+`define DN_RELREQ_QPN           182:169
+`define DN_RELREQ_SCQN          192:183
 // Transfer owners and host memory errors
 // ============================================================================
 // A transfer that belongs to one QP carries the QP in the top bits of its
