@@ -98,6 +98,7 @@ module dn_key_miss #(
   reg                      has_mtt_reg   [0:ENTRIES-1];
   reg                      err_reg       [0:ENTRIES-1];
   reg                      issuer_reg    [0:ENTRIES-1];
+  reg                      mtt_own_reg   [0:ENTRIES-1];
   reg     [        EW-1:0] owner_reg     [0:ENTRIES-1];
   reg                      no_install_reg[0:ENTRIES-1];
   reg                      kind_mtt_reg  [0:ENTRIES-1];
@@ -177,7 +178,7 @@ module dn_key_miss #(
   assign replay_has_mpt = has_mpt_reg[ready_index];
   assign replay_has_mtt = has_mtt_reg[ready_index];
   assign replay_err     = err_reg[ready_index];
-  assign replay_own     = issuer_reg[ready_index];
+  assign replay_own     = mtt_own_reg[ready_index];
 
   assign fwd_mpt_data   = mpt_data_reg[fwd_mpt_index];
   assign fwd_mtt_data   = mtt_data_reg[fwd_mtt_index];
@@ -246,6 +247,7 @@ module dn_key_miss #(
           err_reg[i] <= 1'b1;
         end else if (kind_mtt_reg[i]) begin
           has_mtt_reg[i]  <= 1'b1;
+          mtt_own_reg[i]  <= issuer_reg[i];
           mtt_data_reg[i] <= fill_beat[word_reg[i]*64+:64];
         end else begin
           has_mpt_reg[i]  <= 1'b1;
