@@ -241,16 +241,21 @@ module dn_key_miss #(
       end
     end
 
+    // The data is taken whatever the error bit says, which keeps the error
+    // out of the wide enables. An entry with the error set never uses it.
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (wake[i]) begin
         if (fill_err) begin
           err_reg[i] <= 1'b1;
         end else if (kind_mtt_reg[i]) begin
-          has_mtt_reg[i]  <= 1'b1;
-          mtt_own_reg[i]  <= issuer_reg[i];
+          has_mtt_reg[i] <= 1'b1;
+          mtt_own_reg[i] <= issuer_reg[i];
+        end else begin
+          has_mpt_reg[i] <= 1'b1;
+        end
+        if (kind_mtt_reg[i]) begin
           mtt_data_reg[i] <= fill_beat[word_reg[i]*64+:64];
         end else begin
-          has_mpt_reg[i]  <= 1'b1;
           mpt_data_reg[i] <= fill_mpt;
         end
       end
