@@ -118,11 +118,13 @@ module dn_key_chk (
   wire [2:0] answer_status = m_skey_rsp_valid ? m_skey_rsp_data[`DN_KRSP_STATUS] :
                              m_pkey_rsp_valid ? m_pkey_rsp_data[`DN_KRSP_STATUS] :
                                                 m_lkey_rsp_data[`DN_KRSP_STATUS];
-  wire       answer_any = m_skey_rsp_valid || m_pkey_rsp_valid || m_lkey_rsp_valid;
+  wire answer_any = m_skey_rsp_valid || m_pkey_rsp_valid || m_lkey_rsp_valid;
 
   a_retry_full :
   assert property (@(posedge clk) disable iff (rst)
-    answer_any && answer_status == `DN_KS_RETRY |-> !$past(miss_room));
+    answer_any && answer_status == `DN_KS_RETRY |-> !$past(
+      miss_room
+  ));
 
   // no lookup starts while an invalidate marks and clears
   a_inv_quiet :
@@ -199,38 +201,38 @@ module dn_key_chk (
 endmodule
 
 bind dn_key dn_key_chk chk (
-    .clk               (clk),
-    .rst               (rst),
-    .init_done         (init_done),
-    .s_skey_valid      (s_skey_valid),
-    .s_skey_ready      (s_skey_ready),
-    .s_skey_data       (s_skey_data),
-    .m_skey_rsp_valid  (m_skey_rsp_valid),
-    .m_skey_rsp_data   (m_skey_rsp_data),
-    .s_pkey_valid      (s_pkey_valid),
-    .s_pkey_ready      (s_pkey_ready),
-    .s_pkey_data       (s_pkey_data),
-    .m_pkey_rsp_valid  (m_pkey_rsp_valid),
-    .m_pkey_rsp_data   (m_pkey_rsp_data),
-    .s_lkey_valid      (s_lkey_valid),
-    .s_lkey_ready      (s_lkey_ready),
-    .s_lkey_data       (s_lkey_data),
-    .m_lkey_rsp_valid  (m_lkey_rsp_valid),
-    .m_lkey_rsp_data   (m_lkey_rsp_data),
-    .m_keyrd_valid     (m_keyrd_valid),
-    .m_keyrd_ready     (m_keyrd_ready),
-    .m_keyrd_data      (m_keyrd_data),
-    .s_keyrd_rsp_valid (s_keyrd_rsp_valid),
-    .s_keyrd_rsp_data  (s_keyrd_rsp_data),
-    .s_cmd_valid       (s_cmd_valid),
-    .cmd_done          (cmd_done),
-    .inv_busy          (inv_busy),
-    .e_read            (e_read),
-    .mpt_install_valid (mpt_install_valid),
-    .mtt_install_valid (mtt_install_valid),
-    .a_take            (a_take),
-    .fill_install      (u_miss.fill_install),
-    .miss_room         (miss_room),
-    .read_issue        (u_miss.read_valid_reg),
-    .read_queue_room   (u_miss.u_read_queue.s_ready)
+    .clk              (clk),
+    .rst              (rst),
+    .init_done        (init_done),
+    .s_skey_valid     (s_skey_valid),
+    .s_skey_ready     (s_skey_ready),
+    .s_skey_data      (s_skey_data),
+    .m_skey_rsp_valid (m_skey_rsp_valid),
+    .m_skey_rsp_data  (m_skey_rsp_data),
+    .s_pkey_valid     (s_pkey_valid),
+    .s_pkey_ready     (s_pkey_ready),
+    .s_pkey_data      (s_pkey_data),
+    .m_pkey_rsp_valid (m_pkey_rsp_valid),
+    .m_pkey_rsp_data  (m_pkey_rsp_data),
+    .s_lkey_valid     (s_lkey_valid),
+    .s_lkey_ready     (s_lkey_ready),
+    .s_lkey_data      (s_lkey_data),
+    .m_lkey_rsp_valid (m_lkey_rsp_valid),
+    .m_lkey_rsp_data  (m_lkey_rsp_data),
+    .m_keyrd_valid    (m_keyrd_valid),
+    .m_keyrd_ready    (m_keyrd_ready),
+    .m_keyrd_data     (m_keyrd_data),
+    .s_keyrd_rsp_valid(s_keyrd_rsp_valid),
+    .s_keyrd_rsp_data (s_keyrd_rsp_data),
+    .s_cmd_valid      (s_cmd_valid),
+    .cmd_done         (cmd_done),
+    .inv_busy         (inv_busy),
+    .e_read           (e_read),
+    .mpt_install_valid(mpt_install_valid),
+    .mtt_install_valid(mtt_install_valid),
+    .a_take           (a_take),
+    .fill_install     (u_miss.fill_install),
+    .miss_room        (miss_room),
+    .read_issue       (u_miss.read_valid_reg),
+    .read_queue_room  (u_miss.u_read_queue.s_ready)
 );

@@ -81,8 +81,8 @@ module dn_key (
 
   // The table bases change only by register write, so they are taken into
   // flops here and the fill address adders start from a register.
-  reg  [      63:0] mpt_base_reg;
-  reg  [      63:0] mtt_base_reg;
+  reg [63:0] mpt_base_reg;
+  reg [63:0] mtt_base_reg;
 
   always @(posedge clk) begin
     mpt_base_reg <= cfg[`DN_CFG_MPT_BASE];
@@ -146,16 +146,15 @@ module dn_key (
   // A translation install takes the line RAM port from stage E, so stages A
   // to E hold for that cycle. Every fill is written in the cycle after it lands.
   wire freeze = mtt_install_valid;
-  wire               accept_enable = ~rst & init_done_reg & ~inv_busy &
-                                     ~mpt_install_valid & ~freeze;
+  wire accept_enable = ~rst & init_done_reg & ~inv_busy & ~mpt_install_valid & ~freeze;
 
   // The arbiter sees every request and only its grant is gated, so the
   // request select does not wait for reset and the holds to settle.
   wire [3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid};
   wire [3:0] arb_grant;
   wire [1:0] arb_index;
-  wire       arb_valid;
-  wire       a_take = arb_valid & accept_enable;
+  wire arb_valid;
+  wire a_take = arb_valid & accept_enable;
 
   dn_rr_arb #(
       .N(4)
@@ -466,7 +465,7 @@ module dn_key (
   // not record the keys that used it.
   wire [`DN_DATA_W-1:0] line_rdata;
   wire [LINE_TAG_W-1:0] line_tag_rdata;
-  wire                  line_valid;
+  wire line_valid;
 
   dn_key_lines #(
       .LINES(LINES)
@@ -506,13 +505,13 @@ module dn_key (
   end
 
   always @(posedge clk) begin
-    f_ctl_reg        <= e_ctl_reg;
-    f_hit_reg        <= e_hit_reg;
-    f_status_reg     <= e_status_reg;
-    f_outside_reg    <= e_outside;
-    f_remaining_reg  <= e_remaining;
-    f_entry_reg      <= e_entry_reg;
-    f_page_2m_reg    <= e_page_2m_reg;
+    f_ctl_reg       <= e_ctl_reg;
+    f_hit_reg       <= e_hit_reg;
+    f_status_reg    <= e_status_reg;
+    f_outside_reg   <= e_outside;
+    f_remaining_reg <= e_remaining;
+    f_entry_reg     <= e_entry_reg;
+    f_page_2m_reg   <= e_page_2m_reg;
   end
 
   // the key index is read here

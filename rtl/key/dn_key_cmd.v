@@ -31,7 +31,7 @@ module dn_key_cmd (
   localparam [1:0] ST_MARK = 2'd1;
   localparam [1:0] ST_CLEAR = 2'd2;
 
-  reg [1:0] state_reg;
+  reg  [             1:0] state_reg;
 
   wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
   wire [            31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];

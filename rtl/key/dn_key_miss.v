@@ -29,16 +29,16 @@ module dn_key_miss #(
     output wire [         63:0] fwd_mtt_data,
 
     // miss from the last stage, a new request or a replay that missed again
-    output wire                        miss_room,
-    input  wire                        miss_valid,
-    input  wire                        miss_replay,
-    input  wire [              EW-1:0] miss_index,
-    input  wire [      `DN_KREQ_W-1:0] miss_req,
-    input  wire [                 1:0] miss_port,
-    input  wire                        miss_mtt,
-    input  wire                        miss_alone,
-    input  wire [                63:0] miss_addr,
-    input  wire [                 3:0] miss_word,
+    output wire                         miss_room,
+    input  wire                         miss_valid,
+    input  wire                         miss_replay,
+    input  wire [               EW-1:0] miss_index,
+    input  wire [       `DN_KREQ_W-1:0] miss_req,
+    input  wire [                  1:0] miss_port,
+    input  wire                         miss_mtt,
+    input  wire                         miss_alone,
+    input  wire [                 63:0] miss_addr,
+    input  wire [                  3:0] miss_word,
     input  wire [`DN_KEY_FILL_ID_W-1:0] miss_id,
 
     // request answered
@@ -60,14 +60,14 @@ module dn_key_miss #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // cache installs, one cycle after the fill
-    output reg                        mpt_install_valid,
-    output reg [`DN_KEY_SLOT_W-1:0]   mpt_install_slot,
-    output reg [`DN_KEY_MPT_TAG_W-1:0] mpt_install_tag,
-    output reg [      `DN_MPT_W-1:0]  mpt_install_data,
-    output reg                        mtt_install_valid,
-    output reg [ `DN_KEY_SET_W-1:0]   mtt_install_set,
+    output reg                          mpt_install_valid,
+    output reg [    `DN_KEY_SLOT_W-1:0] mpt_install_slot,
+    output reg [ `DN_KEY_MPT_TAG_W-1:0] mpt_install_tag,
+    output reg [         `DN_MPT_W-1:0] mpt_install_data,
+    output reg                          mtt_install_valid,
+    output reg [     `DN_KEY_SET_W-1:0] mtt_install_set,
     output reg [`DN_KEY_LINE_TAG_W-1:0] mtt_install_tag,
-    output reg [     `DN_DATA_W-1:0]  mtt_install_data
+    output reg [        `DN_DATA_W-1:0] mtt_install_data
 );
 
   function integer clog2;
@@ -91,49 +91,49 @@ module dn_key_miss #(
   localparam [2:0] ONE_BEAT = 3'd1;
   localparam ID_W = `DN_KEY_FILL_ID_W;
 
-  reg     [           1:0] state_reg     [0:ENTRIES-1];
-  reg     [`DN_KREQ_W-1:0] req_reg       [0:ENTRIES-1];
-  reg     [           1:0] port_reg      [0:ENTRIES-1];
-  reg                      has_mpt_reg   [0:ENTRIES-1];
-  reg                      has_mtt_reg   [0:ENTRIES-1];
-  reg                      err_reg       [0:ENTRIES-1];
-  reg                      issuer_reg    [0:ENTRIES-1];
-  reg                      mtt_own_reg   [0:ENTRIES-1];
-  reg     [        EW-1:0] owner_reg     [0:ENTRIES-1];
-  reg                      no_install_reg[0:ENTRIES-1];
-  reg                      kind_mtt_reg  [0:ENTRIES-1];
-  reg     [           3:0] word_reg      [0:ENTRIES-1];
-  reg     [      ID_W-1:0] id_reg        [0:ENTRIES-1];
-  reg     [ `DN_MPT_W-1:0] mpt_data_reg  [0:ENTRIES-1];
-  reg     [          63:0] mtt_data_reg  [0:ENTRIES-1];
+  reg [1:0] state_reg[0:ENTRIES-1];
+  reg [`DN_KREQ_W-1:0] req_reg[0:ENTRIES-1];
+  reg [1:0] port_reg[0:ENTRIES-1];
+  reg has_mpt_reg[0:ENTRIES-1];
+  reg has_mtt_reg[0:ENTRIES-1];
+  reg err_reg[0:ENTRIES-1];
+  reg issuer_reg[0:ENTRIES-1];
+  reg mtt_own_reg[0:ENTRIES-1];
+  reg [EW-1:0] owner_reg[0:ENTRIES-1];
+  reg no_install_reg[0:ENTRIES-1];
+  reg kind_mtt_reg[0:ENTRIES-1];
+  reg [3:0] word_reg[0:ENTRIES-1];
+  reg [ID_W-1:0] id_reg[0:ENTRIES-1];
+  reg [`DN_MPT_W-1:0] mpt_data_reg[0:ENTRIES-1];
+  reg [63:0] mtt_data_reg[0:ENTRIES-1];
 
   // ==========================================================================
   // Fill decode
   // ==========================================================================
   // the user field holds the number of the entry that issued the read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          23:0] fill_user = s_keyrd_rsp_data[`DN_RDDAT_USER];
+  wire [23:0] fill_user = s_keyrd_rsp_data[`DN_RDDAT_USER];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        EW-1:0] fill_index = fill_user[EW-1:0];
-  wire                  fill_err = s_keyrd_rsp_data[`DN_RDDAT_ERR];
+  wire [EW-1:0] fill_index = fill_user[EW-1:0];
+  wire fill_err = s_keyrd_rsp_data[`DN_RDDAT_ERR];
   wire [`DN_DATA_W-1:0] fill_beat = s_keyrd_rsp_data[`DN_RDDAT_DATA];
-  wire                  fill_mtt = kind_mtt_reg[fill_index];
+  wire fill_mtt = kind_mtt_reg[fill_index];
   // every waiter on a key fill wants the same entry, so the issuer's word serves all
-  wire [           1:0] fill_mpt_word = word_reg[fill_index][1:0];
-  wire [ `DN_MPT_W-1:0] fill_mpt = fill_beat[fill_mpt_word*`DN_MPT_W+:`DN_MPT_W];
-  wire                  fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
+  wire [1:0] fill_mpt_word = word_reg[fill_index][1:0];
+  wire [`DN_MPT_W-1:0] fill_mpt = fill_beat[fill_mpt_word*`DN_MPT_W+:`DN_MPT_W];
+  wire fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
 
   // ==========================================================================
   // Free entry, replay selection and merge
   // ==========================================================================
-  reg                      free_found;
-  reg     [        EW-1:0] free_index;
-  reg                      ready_found;
-  reg     [        EW-1:0] ready_index;
-  reg                      merge_found;
-  reg     [        EW-1:0] merge_index;
-  reg     [   ENTRIES-1:0] wake;
-  integer                  i;
+  reg free_found;
+  reg [EW-1:0] free_index;
+  reg ready_found;
+  reg [EW-1:0] ready_index;
+  reg merge_found;
+  reg [EW-1:0] merge_index;
+  reg [ENTRIES-1:0] wake;
+  integer i;
 
   // A miss joins a read already in flight for the same key entry or the same
   // translation line. It issues a read of its own instead when that read lands
@@ -234,8 +234,7 @@ module dn_key_miss #(
     // its own key. Their waiters are still answered from the data.
     if (inv_valid) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (state_reg[i] != ST_FREE &&
-            (kind_mtt_reg[i] || id_reg[i][23:0] == inv_key_index)) begin
+        if (state_reg[i] != ST_FREE && (kind_mtt_reg[i] || id_reg[i][23:0] == inv_key_index)) begin
           no_install_reg[i] <= 1'b1;
         end
       end

@@ -204,7 +204,7 @@ module tb;
     bit            err;
   } fill_t;
 
-  fill_t  fills               [$];
+  fill_t  fills                 [$];
   longint cycle = 0;
   dn_rand host_rand = new(11);
   int     ready_chance = 80;
@@ -242,8 +242,11 @@ module tb;
           if (fills[i].due <= cycle) due_list.push_back(i);
         end
         if (due_list.size() != 0 && !host_hold) begin
-          automatic int pick = host_newest_first ? due_list[$] :
-                                                   due_list[host_rand.below(due_list.size())];
+          automatic
+          int
+          pick = host_newest_first ? due_list[$] : due_list[host_rand.below(
+              due_list.size()
+          )];
           automatic logic [`DN_RDDAT_W-1:0] d = '0;
           d[`DN_RDDAT_DATA] = fills[pick].beat;
           d[`DN_RDDAT_LAST] = 1'b1;
@@ -282,8 +285,8 @@ module tb;
 
   // per-request figures kept while a measurement runs
   bit                      measuring = 0;
-  longint                  accept_log             [$];
-  int                      answer_log             [$];
+  longint                  accept_log             [    $];
+  int                      answer_log             [    $];
   int                      latency_max = 0;
   int                      latency_count = 0;
 
@@ -344,15 +347,14 @@ module tb;
             if (keep_answer_cycles) answer_cycle[p][tag] = cycle;
             if (measuring) begin
               answer_log.push_back(o.serial);
-              latency_max = int'(cycle - o.sent) > latency_max ? int'(cycle - o.sent) :
-                                                                 latency_max;
+              latency_max = int'(cycle - o.sent) > latency_max ? int'(cycle - o.sent) : latency_max;
               latency_count++;
             end
             if (got == `DN_KS_RETRY) begin
               // the table holds one open request per entry, and this one too
               if (accepted_open() < MISS_ENTRIES + 1) begin
-                fail($sformatf("port %0d tag %0d: retry with %0d requests open", p, tag,
-                               accepted_open()));
+                fail($sformatf(
+                     "port %0d tag %0d: retry with %0d requests open", p, tag, accepted_open()));
               end
               retries++;
               send_queue[p].push_back(o.req);
@@ -496,8 +498,8 @@ module tb;
     make_region(305, 8'h99, 8'h8f, 0, 64'h0000_0a00_ffff_f000, 64'h4000, 32'd2600, PD_A);
     // cold keys for the held-miss cases, each in a translation line of its own
     for (int i = 0; i < MISS_ENTRIES + 1; i++) begin
-      make_region(7000 + i, 8'(8'h30 + i), 8'h8f, 0,
-                  64'h0000_0900_0000_0000 + (64'(i) << 32), 64'h4000, 32'(6100 + 16 * i), PD_A);
+      make_region(7000 + i, 8'(8'h30 + i), 8'h8f, 0, 64'h0000_0900_0000_0000 + (64'(i) << 32),
+                  64'h4000, 32'(6100 + 16 * i), PD_A);
     end
     // two regions whose translation entries share line 375
     make_region(7100, 8'h5a, 8'h8f, 0, 64'h0000_0a10_0000_0000, 64'h8000, 32'd6000, PD_A);
@@ -681,8 +683,8 @@ module tb;
     longint span;
     drain();
     for (int page = 0; page < 48; page++) begin
-      push(page % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(page) * 64'h1000,
-                                  32'd8, 4'h1, PD_A, 0));
+      push(page % PORTS, make_req(
+           {24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(page) * 64'h1000, 32'd8, 4'h1, PD_A, 0));
     end
     drain();
     ready_chance = 100;
@@ -694,22 +696,34 @@ module tb;
     wait_open(MISS_ENTRIES);
     repeat (20) @(posedge clk);
     if (accepted_open() != MISS_ENTRIES || retries != retries_then) begin
-      fail($sformatf("%0d of %0d held misses open, %0d retries", accepted_open(), MISS_ENTRIES,
-                     retries - retries_then));
+      fail($sformatf(
+           "%0d of %0d held misses open, %0d retries",
+           accepted_open(),
+           MISS_ENTRIES,
+           retries - retries_then
+           ));
     end
 
     // hits with the table full
     start_measure();
     for (int i = 0; i < 120; i++) begin
-      push(i % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
-                               32'd8, 4'h1, PD_A, 0));
+      push(i % PORTS, make_req(
+           {
+             24'd100, 8'h11
+           },
+           64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
+           32'd8,
+           4'h1,
+           PD_A,
+           0
+           ));
     end
     wait_open(MISS_ENTRIES);
     measuring = 0;
     hit_answers = latency_count;
     span = accept_log[$] - accept_log[0] + 1;
-    $display("hits_under_misses: %0d hits over %0d cycles, latency at most %0d", hit_answers,
-             span, latency_max);
+    $display("hits_under_misses: %0d hits over %0d cycles, latency at most %0d", hit_answers, span,
+             latency_max);
     if (hit_answers != 120) fail($sformatf("%0d of 120 hits answered under misses", hit_answers));
     if (latency_max > HIT_LATENCY) begin
       fail($sformatf("hit latency %0d under misses, documented %0d", latency_max, HIT_LATENCY));
@@ -755,8 +769,8 @@ module tb;
     drain();
     $display("merged_misses: %0d host reads for four misses", fill_count - reads_then);
     if (fill_count - reads_then != 2) begin
-      fail($sformatf("four misses on one key and line made %0d host reads, want 2",
-                     fill_count - reads_then));
+      fail($sformatf(
+           "four misses on one key and line made %0d host reads, want 2", fill_count - reads_then));
     end
     latency_low  = 4;
     latency_high = 40;
@@ -774,8 +788,9 @@ module tb;
     push(1, page_req(7101, 7, 0));
     drain();
     if (fill_count - reads_then != 1) begin
-      fail($sformatf("first lookup of the second region made %0d host reads, want 1",
-                     fill_count - reads_then));
+      fail($sformatf(
+           "first lookup of the second region made %0d host reads, want 1", fill_count - reads_then
+           ));
     end
     reads_then = fill_count;
     for (int i = 0; i < 64; i++) begin
@@ -803,8 +818,16 @@ module tb;
     repeat (20) @(posedge clk);
     gap_chance = 0;
     for (int i = 0; i < 150; i++) begin
-      push(i % PORTS, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
-                               32'd8, 4'h1, PD_A, 0));
+      push(i % PORTS, make_req(
+           {
+             24'd100, 8'h11
+           },
+           64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000,
+           32'd8,
+           4'h1,
+           PD_A,
+           0
+           ));
     end
     repeat (10) @(posedge clk);
     host_hold = 0;
