@@ -347,8 +347,8 @@ that lookup. A lookup that finds an invalid word in the cache or in a read it
 joined reads the line again on its own.
 
 ``KEY_INVALIDATE`` holds new lookups for two cycles. The first marks every
-translation read in flight, and every key read of the named key, so that it
-is not installed. The second clears the key's entry and every translation
+translation read in flight and every key read of the named key, and a marked
+read is not installed when it lands. The second clears the key's entry and every translation
 line, because a line does not record which keys used it. Lookups that wait on
 a marked read are still answered from its data, because they were taken
 before the command completed, and later misses do not join it.
