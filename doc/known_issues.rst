@@ -61,11 +61,15 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - A WRITE and a READ sent to QPs whose remote write or read enable is
        clear are executed and answered with an ACK and a READ response
        instead of the remote access NAK. The remote atomic enable is checked.
-   * - Atomics from several QPs after slot reuse
+   * - WQEs of one QP sent by another after slot reuse
+     - ``top_slot_reuse``
+     - After a first round of one WRITE a QP has completed, QP 150 sends its
+       first two WQEs of the second round and then the WQEs of another QP at
+       its own PSNs, and never sends its own.
+   * - Atomics to one address in key-check order
      - ``top_atomic_commit_order``
-     - After a first round of atomics has completed, one QP sends the atomic
-       WQEs of another QP in place of its own, and B executes atomics to one
-       address in the order their key checks finish, not in commit order.
+     - The responder executes atomics to one address in the order their key
+       checks finish, not in commit order.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -134,9 +138,9 @@ The faults and gaps known in the design are listed in the following table.
        checks finish rather than strictly in commit order (specification,
        section 10.3).
    * - WQEs of one QP sent by another
-     - With four QPs posting atomics after an earlier round has completed and
-       freed its slots, one QP sends the other's WQEs at its own PSNs and never
-       sends its own (``top_atomic_commit_order``). A WQE buffer slot given to
+     - With two or more QPs posting again after an earlier round has completed
+       and freed its slots, one QP sends another's WQEs at its own PSNs and
+       never sends its own (``top_slot_reuse``). A WQE buffer slot given to
        two QPs would explain it.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote

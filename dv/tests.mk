@@ -272,6 +272,12 @@ TOP_TESTS                   += top_atomic_commit_order
 top_atomic_commit_order.seeds := 1 2
 top_atomic_commit_order.timeout := 600
 
+# A second round of WQEs on slots the first round freed
+TOP_TESTS                   += top_slot_reuse
+top_slot_reuse.seeds        := 1 2
+top_slot_reuse.timeout      := 600
+top_slot_reuse.check        := python dv/scripts/decode_frames.py --quiet top_slot_reuse_a.pcap && python dv/scripts/decode_frames.py --quiet top_slot_reuse_b.pcap
+
 # Three rate-limited QPs beside bulk WRITEs, a long window, one seed
 TOP_TESTS                   += top_rate_limit
 top_rate_limit.seeds        := 1

@@ -4,12 +4,13 @@
 // ----------------------------------------------------------------------------
 // Four QPs on A post FETCH_ADDs to one 8-byte counter on B, each through its
 // own rkey for the counter's page. The keys of QPs 0 and 2 are fresh for
-// every atomic, so B's key checks of those miss to the host while the checks
-// of QPs 1 and 3 hit, and the checks finish in another order than the
-// requests arrive. Every atomic adds its own bit, so each original value
-// names exactly the atomics that ran before it. A first round warms the
-// contexts, which makes B's commit order the order in which the requests
-// reach it, and the model executes them in that order.
+// every atomic, so B's key checks of those miss to the host, while QPs 1
+// and 3 keep one key each, which misses only on its first use. The checks
+// therefore finish in another order than the requests arrive. Every atomic
+// adds its own bit, so each original value names exactly the atomics that
+// ran before it. QP_CREATE loads every context, so B's commit order is the
+// order in which the requests reach it, and the model executes them in that
+// order.
 module tb;
 
   import dn_tb_pkg::*;
@@ -71,9 +72,8 @@ module tb;
   initial begin
     dn_qp_config    cfg_a;
     dn_qp_config    cfg_b;
-    dn_model_region warm_key[QPS];
+    dn_model_region reused_key[QPS];
     dn_model_region results[QPS];
-    dn_model_region warmup[QPS];
     dn_bytes_t      zeros;
     bit [63:0]      value;
     bit [63:0]      total;
@@ -102,18 +102,10 @@ module tb;
     end
     h.b.write_virtual(counter.key(), counter.base_va, zeros);
     for (int unsigned q = 0; q < QPS; q++) begin
-      warm_key[q] = alias_key();
+      reused_key[q] = alias_key();
       results[q]  = h.a.create_region(8 * PER_QP);
-      warmup[q]   = h.a.create_region(8);
       h.fill_region(0, results[q]);
     end
-
-    // warm-up: one FETCH_ADD of 0 on each QP through its warm key
-    for (int unsigned q = 0; q < QPS; q++) begin
-      h.a.post_send(QP_A + q, fetch_add(warmup[q], 0, warm_key[q], 64'd0));
-      h.a.ring_sq(QP_A + q);
-    end
-    h.wait_quiet(200_000);
 
     // atomic k of QP q adds bit q + QPS k
     total = 0;
@@ -121,7 +113,7 @@ module tb;
       for (int unsigned q = 0; q < QPS; q++) begin
         value  = 64'h1 << (q + QPS * k);
         total |= value;
-        h.a.post_send(QP_A + q, fetch_add(results[q], k, (q % 2 == 0) ? alias_key() : warm_key[q],
+        h.a.post_send(QP_A + q, fetch_add(results[q], k, (q % 2 == 0) ? alias_key() : reused_key[q],
                                           value));
       end
     end
