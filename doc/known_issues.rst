@@ -140,8 +140,10 @@ The faults and gaps known in the design are listed in the following table.
    * - WQEs of one QP sent by another
      - With two or more QPs posting again after an earlier round has completed
        and freed its slots, one QP sends another's WQEs at its own PSNs and
-       never sends its own (``top_slot_reuse``). A WQE buffer slot given to
-       two QPs would explain it.
+       never sends its own (``top_slot_reuse``). The scheduler keeps a QP's
+       list tail after its last WQE retires, so the QP's next WQE is linked
+       behind a slot that another QP has since taken, which is also the fault
+       behind ``top_budget_wakeup``.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.
