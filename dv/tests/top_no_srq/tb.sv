@@ -64,7 +64,7 @@ module tb;
     h.a.create_cq(1, 10);
     h.b.create_cq(1, 10);
 
-    // B's context names SRQ 3; its model uses the QP's own queue
+    // B's context names SRQ 3, and its model uses the QP's own queue
     cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'd40, 24'd900, 1);
     cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'd900, 24'd40, 1);
     cfg_b.flags[QPF_SRQ] = 1'b1;

@@ -218,7 +218,7 @@ module tb;
     end
     $display("top_rate_limit: %0.2f frame bytes a cycle on the link in the window", total);
 
-    // The bulk WRITEs are left running; what was sent is checked.
+    // The bulk WRITEs are left running, and what was sent is checked.
     h.drain_cqs();
     h.board.report();
     if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0)
