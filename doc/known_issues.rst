@@ -55,13 +55,16 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
-       ``top_isolation_within``, ``sched_key_miss``
-     - The engine reaches 6.91 frame bytes per cycle at the top level against
-       the target of 78, because request staging waits for each key or
-       translation miss in turn. The other three targets depend on the same
-       staging rate, and the receivers drop requests at their per-QP cap under
-       full load. The scheduler's own test with a tenth of key checks answered
-       after a host miss shows the staging limit without the other units.
+       ``top_isolation_within``, ``sched_key_miss``, ``sched_rates``
+     - Under full load the receivers drop requests at their RX room and
+       per-QP cap, and the resends do not match the lossless model of the
+       top-level tests. In the scheduler's own tests a tenth of key checks
+       answered after a host miss gives 77.42 frame bytes per cycle against
+       78, because a context that waits on a miss holds its packet's cells.
+       One QP of 4,096-byte WRITEs reaches 70.51, because a QP is staged again
+       only after its commit, about 59 cycles a packet. 64-byte SENDs over 64
+       QPs reach 0.072 packets per cycle against 0.5, because the per-QP state
+       port takes one operation a cycle and a one-packet WQE needs six.
 
 2. Open cases
 =============
@@ -74,12 +77,14 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging serializes key misses
-     - The scheduler keeps one key check outstanding, so every key or
-       translation miss stalls staging for all QPs for one host round trip. A
-       version with four checks outstanding and parking on a miss reached 33
-       frame bytes per cycle at the top level but hung the SRQ-order test, and
-       was not taken.
+   * - Request staging and the per-QP state port
+     - Staging keeps 16 packets of different QPs in flight with their key
+       checks answered in any order, but every packet still takes
+       ``LOAD_QP``, ``LOAD_WQE`` and ``COMMIT`` on the single operation port of
+       the per-QP state, which also takes WQE arrivals, reliability commands
+       and slot frees. Small packets are limited by that port. The cells of a
+       packet are taken before its key checks, so a check that misses holds
+       them for the host round trip.
    * - Key cache thrash between neighbouring regions
      - A translation line is tagged with its key's slot, so QPs whose regions
        share a line evict each other's translations. The key cache also drops
