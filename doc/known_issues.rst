@@ -55,16 +55,16 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
-       ``top_isolation_within``, ``sched_key_miss``, ``sched_rates``
+       ``top_isolation_within``, ``sched_rates``
      - Under full load the receivers drop requests at their RX room and
        per-QP cap, and the resends do not match the lossless model of the
-       top-level tests. In the scheduler's own tests a tenth of key checks
-       answered after a host miss gives 77.42 frame bytes per cycle against
-       78, because a context that waits on a miss holds its packet's cells.
-       One QP of 4,096-byte WRITEs reaches 70.51, because a QP is staged again
-       only after its commit, about 59 cycles a packet. 64-byte SENDs over 64
-       QPs reach 0.072 packets per cycle against 0.5, because the per-QP state
-       port takes one operation a cycle and a one-packet WQE needs six.
+       top-level tests. The payload buffer's row write skid also overflows
+       when many payload reads land interleaved. In the scheduler's own test
+       one QP of 4,096-byte WRITEs reaches 68.95 frame bytes per cycle against
+       78, because a QP is staged again only after its commit, about 60
+       cycles a packet. 64-byte SENDs over 64 QPs reach 0.071 packets per
+       cycle against 0.5, because the per-QP state port takes one operation
+       a cycle and a one-packet WQE needs six.
 
 2. Open cases
 =============
@@ -82,9 +82,7 @@ The faults and gaps known in the design are listed in the following table.
        checks answered in any order, but every packet still takes
        ``LOAD_QP``, ``LOAD_WQE`` and ``COMMIT`` on the single operation port of
        the per-QP state, which also takes WQE arrivals, reliability commands
-       and slot frees. Small packets are limited by that port. The cells of a
-       packet are taken before its key checks, so a check that misses holds
-       them for the host round trip.
+       and slot frees. Small packets are limited by that port.
    * - Key cache thrash between neighbouring regions
      - A translation line is tagged with its key's slot, so QPs whose regions
        share a line evict each other's translations. The key cache also drops

@@ -348,9 +348,13 @@ op         Context of the operation taken two cycles earlier   Fixed latency
 =========  ==================================================  ==================
 
 A context has one key check out at a time and at most eight per packet, so 16
-checks can be outstanding and answered in any order. A miss holds only its own
-context. ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error
-status returns the cells and commits the WQE with its error.
+checks can be outstanding and answered in any order. The checks start once the
+cells are granted, so a refused step costs no checks. A check still out 24
+cycles after it was sent has missed in the key cache, so the context returns
+its cells and its table entry, waits for the answer without them and then asks
+for cells again. A miss therefore holds only its own context.
+``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
+returns the cells and commits the WQE with its error.
 
 9.3 Class credit and rings
 --------------------------

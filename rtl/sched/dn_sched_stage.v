@@ -130,6 +130,7 @@ module dn_sched_stage #(
   localparam FRAME_EXTRA = 64;
   localparam FRAME_MAX = 4096 + FRAME_EXTRA;
   localparam SPARE = 2;
+  localparam LONG_WAIT = 24;
   localparam FLAG_BASE = 34;
   localparam PIECE_W = `DN_SPIECE_W;
   localparam TRANS_W = `DN_STRANS_W;
@@ -142,13 +143,13 @@ module dn_sched_stage #(
   localparam [3:0] C_CONN_WAIT = 4'd4;
   localparam [3:0] C_BODY = 4'd5;
   localparam [3:0] C_BODY_WAIT = 4'd6;
-  localparam [3:0] C_KEY = 4'd7;
-  localparam [3:0] C_KEY_WAIT = 4'd8;
+  localparam [3:0] C_CELLS = 4'd7;
+  localparam [3:0] C_PARKED = 4'd8;
   localparam [3:0] C_ALLOC = 4'd9;
   localparam [3:0] C_ALLOC_WAIT = 4'd10;
   localparam [3:0] C_DFREE = 4'd11;
-  localparam [3:0] C_CREATE = 4'd12;
-  localparam [3:0] C_WPSN = 4'd13;
+  localparam [3:0] C_DONE = 4'd12;
+  localparam [3:0] C_SETTLE = 4'd13;
   localparam [3:0] C_WITHDRAW = 4'd14;
   localparam [3:0] C_BUSY = 4'd15;
 
@@ -195,6 +196,13 @@ module dn_sched_stage #(
   reg [         63:0] swap_reg     [0:N-1];
 
   // key checks
+  reg [          N-1:0] key_want_reg;
+  reg [          N-1:0] key_wait_reg;
+  reg [          N-1:0] key_done_reg;
+  reg [          N-1:0] key_retry_reg;
+  reg [          N-1:0] key_error_reg;
+  reg [          N-1:0] park_after_reg;
+  reg [          4:0] key_age_reg  [0:N-1];
   reg [          2:0] check_piece_reg [0:N-1];
   reg [         12:0] check_done_reg  [0:N-1];
   reg [          3:0] trans_count_reg [0:N-1];
@@ -209,7 +217,6 @@ module dn_sched_stage #(
   reg [N-1:0] op_mask;
   reg [N-1:0] conn_mask;
   reg [N-1:0] body_mask;
-  reg [N-1:0] key_mask;
   reg [N-1:0] alloc_mask;
   reg [N-1:0] withdraw_mask;
   reg [N-1:0] dfree_mask;
@@ -222,7 +229,6 @@ module dn_sched_stage #(
       op_mask[i]       = (state_reg[i] == C_OP);
       conn_mask[i]     = (state_reg[i] == C_CONN);
       body_mask[i]     = (state_reg[i] == C_BODY);
-      key_mask[i]      = (state_reg[i] == C_KEY);
       alloc_mask[i]    = (state_reg[i] == C_ALLOC);
       withdraw_mask[i] = (state_reg[i] == C_WITHDRAW);
       dfree_mask[i]    = (state_reg[i] == C_DFREE);
@@ -601,7 +607,7 @@ module dn_sched_stage #(
   reg                   skey_valid_reg;
   reg  [`DN_KREQ_W-1:0] skey_data_reg;
   reg  [     CTX_W-1:0] key_rr_reg;
-  wire [       CTX_W:0] key_pick = pick_from(key_mask, key_rr_reg);
+  wire [       CTX_W:0] key_pick = pick_from(key_want_reg, key_rr_reg);
   wire                  key_load = (!skey_valid_reg || m_skey_ready) && key_pick[CTX_W];
   wire [     CTX_W-1:0] key_index = key_pick[CTX_W-1:0];
   // Records keep every field, and each step reads only some.
@@ -1037,6 +1043,8 @@ module dn_sched_stage #(
       for (r = 0; r < N; r = r + 1) begin
         state_reg[r] <= C_FREE;
       end
+      key_want_reg    <= {N{1'b0}};
+      key_wait_reg    <= {N{1'b0}};
       pt_unhold_valid <= 1'b0;
       pt_drop_valid   <= 1'b0;
     end else begin
@@ -1092,18 +1100,17 @@ module dn_sched_stage #(
 
           default: begin
             if (rsp_ok) begin
-              if (commit_packet) begin
-                state_reg[answer_ctx] <= C_CREATE;
-              end else if (kind_reg[answer_ctx] == `DN_SKIND_SKIP) begin
+              if (kind_reg[answer_ctx] == `DN_SKIND_SKIP) begin
                 state_reg[answer_ctx] <= C_FREE;
               end else begin
-                state_reg[answer_ctx] <= C_WPSN;
+                state_reg[answer_ctx] <= C_DONE;
               end
             end else if (commit_packet && (cells_reg[answer_ctx] != 5'd0)) begin
               // A step that lost to a rewind returns its cells first.
-              state_reg[answer_ctx]   <= C_DFREE;
-              opk_reg[answer_ctx]     <= `DN_SOP_REQUEUE;
-              release_reg[answer_ctx] <= 1'b0;
+              state_reg[answer_ctx]      <= C_DFREE;
+              opk_reg[answer_ctx]        <= `DN_SOP_REQUEUE;
+              release_reg[answer_ctx]    <= 1'b0;
+              park_after_reg[answer_ctx] <= 1'b0;
             end else begin
               if (commit_packet) begin
                 pt_unhold_valid <= 1'b1;
@@ -1158,6 +1165,11 @@ module dn_sched_stage #(
         check_done_reg[plan_ctx]  <= 13'd0;
         trans_count_reg[plan_ctx] <= 4'd0;
         reads_reg[plan_ctx]       <= 6'd0;
+        key_want_reg[plan_ctx]    <= 1'b0;
+        key_wait_reg[plan_ctx]    <= 1'b0;
+        key_done_reg[plan_ctx]    <= (plan_pieces == 3'd0);
+        key_retry_reg[plan_ctx]   <= 1'b0;
+        key_error_reg[plan_ctx]   <= 1'b0;
         if (plan_kind != `DN_SKIND_PACKET) begin
           cells_reg[plan_ctx] <= 5'd0;
           go_op(plan_ctx, `DN_SOP_COMMIT, 1'b0);
@@ -1167,22 +1179,25 @@ module dn_sched_stage #(
       end
 
       // key checks
+      for (r = 0; r < N; r = r + 1) begin
+        if (key_wait_reg[r] && (key_age_reg[r] != 5'd31)) begin
+          key_age_reg[r] <= key_age_reg[r] + 1'b1;
+        end
+      end
       if (key_load) begin
-        state_reg[key_index] <= C_KEY_WAIT;
+        key_want_reg[key_index] <= 1'b0;
+        key_wait_reg[key_index] <= 1'b1;
+        key_age_reg[key_index]  <= 5'd0;
       end
       if (s_skey_rsp_valid) begin
-        // A check that fails or must be retried returns the cells first.
+        key_wait_reg[krsp_ctx] <= 1'b0;
         if (krsp_status == `DN_KS_RETRY) begin
-          state_reg[krsp_ctx]   <= C_DFREE;
-          opk_reg[krsp_ctx]     <= `DN_SOP_REQUEUE;
-          release_reg[krsp_ctx] <= 1'b1;
+          key_retry_reg[krsp_ctx] <= 1'b1;
         end else if (krsp_status != `DN_KS_OK || trans_count_reg[krsp_ctx] == TRANS[3:0]) begin
-          kind_reg[krsp_ctx]    <= `DN_SKIND_ERROR;
-          error_reg[krsp_ctx]   <= (krsp_status == `DN_KS_HOST_ERR) ? `DN_CQS_LOC_ACCESS_ERR :
-                                   `DN_CQS_LOC_PROT_ERR;
-          state_reg[krsp_ctx]   <= C_DFREE;
-          opk_reg[krsp_ctx]     <= `DN_SOP_COMMIT;
-          release_reg[krsp_ctx] <= 1'b0;
+          key_error_reg[krsp_ctx] <= 1'b1;
+          kind_reg[krsp_ctx]      <= `DN_SKIND_ERROR;
+          error_reg[krsp_ctx]     <= (krsp_status == `DN_KS_HOST_ERR) ? `DN_CQS_LOC_ACCESS_ERR :
+                                     `DN_CQS_LOC_PROT_ERR;
         end else begin
           trans_reg[krsp_ctx][trans_count_reg[krsp_ctx][2:0]*TRANS_W+:TRANS_W] <= kr_trans;
           trans_count_reg[krsp_ctx] <= trans_count_reg[krsp_ctx] + 1'b1;
@@ -1191,15 +1206,57 @@ module dn_sched_stage #(
             check_done_reg[krsp_ctx]  <= 13'd0;
             check_piece_reg[krsp_ctx] <= kr_piece_index + 1'b1;
             if (kr_piece_index + 1'b1 == pieces_reg[krsp_ctx]) begin
-              go_op(krsp_ctx, `DN_SOP_COMMIT, 1'b0);
+              key_done_reg[krsp_ctx] <= 1'b1;
             end else begin
-              state_reg[krsp_ctx] <= C_KEY;
+              key_want_reg[krsp_ctx] <= 1'b1;
             end
           end else begin
             check_done_reg[krsp_ctx] <= kr_done + kr_part;
-            state_reg[krsp_ctx]      <= C_KEY;
+            key_want_reg[krsp_ctx]   <= 1'b1;
           end
         end
+      end
+
+      // Contexts that hold cells or were refused them wait here for their
+      // checks. A check still out after LONG_WAIT cycles missed in the key
+      // cache, so its cells go back and are asked for again when it is
+      // answered, to avoid holding them for a host round trip.
+      for (r = 0; r < N; r = r + 1) begin
+        case (state_reg[r])
+          C_CELLS: begin
+            if (key_done_reg[r]) begin
+              go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
+            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r]) begin
+              state_reg[r]      <= C_DFREE;
+              opk_reg[r]        <= key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE;
+              release_reg[r]    <= !key_error_reg[r];
+              park_after_reg[r] <= 1'b0;
+              key_want_reg[r]   <= 1'b0;
+            end else if (key_wait_reg[r] && (key_age_reg[r] >= LONG_WAIT[4:0])) begin
+              state_reg[r]      <= C_DFREE;
+              park_after_reg[r] <= 1'b1;
+            end
+          end
+          C_PARKED: begin
+            if (key_done_reg[r]) begin
+              state_reg[r] <= C_ALLOC;
+            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r]) begin
+              key_want_reg[r] <= 1'b0;
+              go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
+                    !key_error_reg[r]);
+            end
+          end
+          C_SETTLE: begin
+            if (!key_wait_reg[r]) begin
+              key_want_reg[r] <= 1'b0;
+              go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
+                    !key_error_reg[r]);
+              front_reg[r] <= !key_error_reg[r];
+            end
+          end
+          default: begin
+          end
+        endcase
       end
 
       // cells and table room
@@ -1207,34 +1264,31 @@ module dn_sched_stage #(
         go_op(withdraw_index, `DN_SOP_PARK, 1'b0);
       end else if (alloc_load) begin
         if (!alloc_room) begin
-          go_op(alloc_index, `DN_SOP_REQUEUE, 1'b1);
-          front_reg[alloc_index] <= 1'b1;
+          state_reg[alloc_index] <= C_SETTLE;
+        end else if (alloc_cells) begin
+          state_reg[alloc_index] <= C_ALLOC_WAIT;
         end else begin
-          if (alloc_cells) begin
-            state_reg[alloc_index] <= C_ALLOC_WAIT;
-          end else begin
-            go_op(alloc_index, `DN_SOP_COMMIT, 1'b0);
-          end
+          state_reg[alloc_index] <= C_CELLS;
         end
       end
       if (s_alloc_rsp_valid && grant_ctx_valid) begin
         grant_reg[grant_ctx] <= s_alloc_rsp_data[`DN_ALLOCRSP_CELLS];
-        if (grant_ok && (pieces_reg[grant_ctx] != 3'd0)) begin
-          state_reg[grant_ctx] <= C_KEY;
-        end else if (grant_ok) begin
-          go_op(grant_ctx, `DN_SOP_COMMIT, 1'b0);
+        // The checks start once the cells are granted, so a refused step
+        // costs no checks.
+        if (grant_ok) begin
+          state_reg[grant_ctx]    <= C_CELLS;
+          key_want_reg[grant_ctx] <= !key_done_reg[grant_ctx];
         end else begin
-          pt_drop_valid <= 1'b1;
-          pt_drop_class <= class_reg[grant_ctx];
-          go_op(grant_ctx, `DN_SOP_REQUEUE, 1'b1);
-          front_reg[grant_ctx] <= 1'b1;
+          pt_drop_valid        <= 1'b1;
+          pt_drop_class        <= class_reg[grant_ctx];
+          state_reg[grant_ctx] <= C_SETTLE;
         end
       end
       if (dfree_load) begin
         state_reg[dfree_pick[CTX_W-1:0]] <= C_BUSY;
       end
       if (dfree_last) begin
-        state_reg[dfree_ctx_reg] <= C_OP;
+        state_reg[dfree_ctx_reg] <= park_after_reg[dfree_ctx_reg] ? C_PARKED : C_OP;
       end
 
       // packets and ranges
