@@ -151,6 +151,8 @@ module dn_sched_send #(
   reg [N-1:0] seen_reg;
   reg [N-1:0] phase_reg;
   reg [NCLASS-1:0] round_reg;
+  // Rounds are padded to every value of a class number.
+  wire [PICK_PAD-1:0] round_pad = {{(PICK_PAD - NCLASS) {1'b0}}, round_reg};
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -259,7 +261,7 @@ module dn_sched_send #(
       seen_reg <= ready;
       for (i = 0; i < N; i = i + 1) begin
         if (ready[i] && !seen_reg[i]) begin
-          phase_reg[i] <= !round_reg[class_reg[i]];
+          phase_reg[i] <= !round_pad[class_reg[i]];
         end
       end
       if (pick) begin

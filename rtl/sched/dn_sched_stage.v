@@ -187,7 +187,10 @@ module dn_sched_stage #(
   reg [         31:0] new_offset_reg [0:N-1];
   reg [          7:0] opcode_reg   [0:N-1];
   reg [          2:0] pieces_reg   [0:N-1];
-  reg [PIECES*PIECE_W-1:0] piece_reg [0:N-1];
+  reg [         63:0] piece_va_reg  [0:N*PIECES-1];
+  reg [         12:0] piece_len_reg [0:N*PIECES-1];
+  reg [          5:0] piece_row_reg [0:N*PIECES-1];
+  reg [         31:0] piece_key_reg [0:N*PIECES-1];
   reg [          4:0] cells_reg    [0:N-1];
   reg [         63:0] raddr_reg    [0:N-1];
   reg [         31:0] rkey_reg     [0:N-1];
@@ -206,7 +209,6 @@ module dn_sched_stage #(
   reg [          2:0] check_piece_reg [0:N-1];
   reg [         12:0] check_done_reg  [0:N-1];
   reg [          3:0] trans_count_reg [0:N-1];
-  reg [TRANS*TRANS_W-1:0] trans_reg   [0:N-1];
   reg [          5:0] reads_reg    [0:N-1];
 
   // cells
@@ -612,7 +614,10 @@ module dn_sched_stage #(
   wire [     CTX_W-1:0] key_index = key_pick[CTX_W-1:0];
   // Records keep every field, and each step reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       PIECE_W-1:0] key_piece = piece_reg[key_index][check_piece_reg[key_index][1:0]*PIECE_W+:PIECE_W];
+  wire [       CTX_W+1:0] key_at = {key_index, check_piece_reg[key_index][1:0]};
+  wire [       PIECE_W-1:0] key_piece = {
+    piece_key_reg[key_at], piece_row_reg[key_at], piece_len_reg[key_at], piece_va_reg[key_at]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
   wire [          12:0] key_done = check_done_reg[key_index];
 
@@ -648,7 +653,10 @@ module dn_sched_stage #(
   wire [         2:0] kr_piece_index = check_piece_reg[krsp_ctx];
   // Records keep every field, and each step reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   PIECE_W-1:0] kr_piece = piece_reg[krsp_ctx][kr_piece_index[1:0]*PIECE_W+:PIECE_W];
+  wire [     CTX_W+1:0] kr_at = {krsp_ctx, kr_piece_index[1:0]};
+  wire [   PIECE_W-1:0] kr_piece = {
+    piece_key_reg[kr_at], piece_row_reg[kr_at], piece_len_reg[kr_at], piece_va_reg[kr_at]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        12:0] kr_done = check_done_reg[krsp_ctx];
   wire [        12:0] kr_len = kr_piece[`DN_SPIECE_LEN] - kr_done;
@@ -899,7 +907,6 @@ module dn_sched_stage #(
   wire [               3:0] fop = finfo[`DN_SW_OP];
   wire                      fsend = (fop == `DN_WOP_SEND) || (fop == `DN_WOP_SEND_IMM);
   wire                      flast = last_reg[fin_ctx_reg];
-  wire [PIECES*PIECE_W-1:0] fpiece = piece_reg[fin_ctx_reg];
   wire [              31:0] foffset = fq[`DN_SQ_OFFSET];
   reg  [     `DN_PKT_W-1:0] desc;
   reg  [`DN_PKT_PIECE_W-1:0] piece;
@@ -927,9 +934,9 @@ module dn_sched_stage #(
     pieces                    = {(PIECES * `DN_PKT_PIECE_W) {1'b0}};
     for (p = 0; p < PIECES; p = p + 1) begin
       piece                   = {`DN_PKT_PIECE_W{1'b0}};
-      piece[`DN_PIECE_ROW]    = fpiece[p*PIECE_W+77+:6];
-      piece[`DN_PIECE_OFFSET] = fpiece[p*PIECE_W+:7];
-      piece[`DN_PIECE_LEN]    = fpiece[p*PIECE_W+64+:13];
+      piece[`DN_PIECE_ROW]    = piece_row_reg[{fin_ctx_reg, p[1:0]}];
+      piece[`DN_PIECE_OFFSET] = piece_va_reg[{fin_ctx_reg, p[1:0]}][6:0];
+      piece[`DN_PIECE_LEN]    = piece_len_reg[{fin_ctx_reg, p[1:0]}];
       if (p < pieces_reg[fin_ctx_reg]) begin
         pieces[p*`DN_PKT_PIECE_W+:`DN_PKT_PIECE_W] = piece;
       end
@@ -954,7 +961,7 @@ module dn_sched_stage #(
   // ==========================================================================
   wire [`DN_SREAD_W-1:0] job;
 
-  assign job[`DN_SREAD_TRANS]      = trans_reg[fin_ctx_reg];
+  assign job[`DN_SREAD_CTX]        = fin_ctx_reg;
   assign job[`DN_SREAD_CELLS]      = grant_reg[fin_ctx_reg];
   assign job[`DN_SREAD_COUNT]      = trans_count_reg[fin_ctx_reg];
   assign job[`DN_SREAD_ENTRY]      = create_entry;
@@ -962,9 +969,20 @@ module dn_sched_stage #(
   assign job[`DN_SREAD_CLASS]      = class_reg[fin_ctx_reg];
   assign job[`DN_SREAD_AFTER_WPSN] = fin_first;
 
-  dn_sched_read u_read (
-      .clk        (clk),
-      .rst        (rst),
+  wire             read_done_valid;
+  wire [CTX_W-1:0] read_done_ctx;
+
+  dn_sched_read #(
+      .CONTEXTS(N)
+  ) u_read (
+      .clk          (clk),
+      .rst          (rst),
+      .trans_wr_en  (s_skey_rsp_valid && (krsp_status == `DN_KS_OK) &&
+                     (trans_count_reg[krsp_ctx] != TRANS[3:0])),
+      .trans_wr_addr({krsp_ctx, trans_count_reg[krsp_ctx][2:0]}),
+      .trans_wr_data(kr_trans),
+      .done_valid   (read_done_valid),
+      .done_ctx     (read_done_ctx),
       .s_job_valid(fin_take && fin_reads),
       .s_job_ready(job_ready),
       .s_job_data (job),
@@ -1159,7 +1177,12 @@ module dn_sched_stage #(
         new_offset_reg[plan_ctx]  <= plan_new_offset;
         opcode_reg[plan_ctx]      <= plan_opcode;
         pieces_reg[plan_ctx]      <= plan_pieces;
-        piece_reg[plan_ctx]       <= plan_piece;
+        for (r = 0; r < PIECES; r = r + 1) begin
+          piece_va_reg[{plan_ctx, r[1:0]}]  <= plan_piece[r*PIECE_W+:64];
+          piece_len_reg[{plan_ctx, r[1:0]}] <= plan_piece[r*PIECE_W+64+:13];
+          piece_row_reg[{plan_ctx, r[1:0]}] <= plan_piece[r*PIECE_W+77+:6];
+          piece_key_reg[{plan_ctx, r[1:0]}] <= plan_piece[r*PIECE_W+83+:32];
+        end
         cells_reg[plan_ctx]       <= plan_cells;
         check_piece_reg[plan_ctx] <= 3'd0;
         check_done_reg[plan_ctx]  <= 13'd0;
@@ -1199,7 +1222,6 @@ module dn_sched_stage #(
           error_reg[krsp_ctx]     <= (krsp_status == `DN_KS_HOST_ERR) ? `DN_CQS_LOC_ACCESS_ERR :
                                      `DN_CQS_LOC_PROT_ERR;
         end else begin
-          trans_reg[krsp_ctx][trans_count_reg[krsp_ctx][2:0]*TRANS_W+:TRANS_W] <= kr_trans;
           trans_count_reg[krsp_ctx] <= trans_count_reg[krsp_ctx] + 1'b1;
           reads_reg[krsp_ctx]       <= reads_reg[krsp_ctx] + kr_reads;
           if (kr_piece_done) begin
@@ -1295,8 +1317,13 @@ module dn_sched_stage #(
       if (fin_load) begin
         state_reg[finish_ctx] <= C_BUSY;
       end
+      // A context with payload reads keeps its translations until its last
+      // read has gone out.
       if (fin_end) begin
-        state_reg[fin_ctx_reg] <= C_FREE;
+        state_reg[fin_ctx_reg] <= (fin_take && fin_reads) ? C_BUSY : C_FREE;
+      end
+      if (read_done_valid) begin
+        state_reg[read_done_ctx] <= C_FREE;
       end
     end
   end
