@@ -213,6 +213,8 @@ module dn_sched #(
   wire                                 create_job_last;
   wire [            `DN_RRE_IDX_W-1:0] create_rre;
   wire                                 create_held;
+  wire                                 create_discard;
+  wire                                 req_create_discard;
   wire                                 pt_hold_valid;
   wire [                          2:0] pt_hold_class;
   wire                                 pt_unhold_valid;
@@ -382,7 +384,12 @@ module dn_sched #(
       .create_psn       (req_create_psn),
       .create_bytes     (req_create_bytes),
       .create_reads     (req_create_reads),
-      .create_desc      (req_create_desc)
+      .create_desc      (req_create_desc),
+      .create_discard   (req_create_discard),
+      .disc_valid       (disc_valid),
+      .disc_cslot       (disc_cslot),
+      .disc_kind        (disc_kind),
+      .disc_psn         (disc_psn)
   );
 
   // ==========================================================================
@@ -505,7 +512,7 @@ module dn_sched #(
   // Packet creation
   // ==========================================================================
   localparam CREATE_W = `DN_CSLOT_W + `DN_WSLOT_W + `DN_CLASS_W + `DN_PSN_W + 14 + 6 + `DN_PKT_W + 1 +
-                      `DN_RRE_IDX_W + 1;
+                      `DN_RRE_IDX_W + 2;
 
   wire [CREATE_W-1:0] req_create_bundle = {
     req_create_cslot,
@@ -517,7 +524,8 @@ module dn_sched #(
     req_create_desc,
     1'b0,
     {`DN_RRE_IDX_W{1'b0}},
-    1'b1
+    1'b1,
+    req_create_discard
   };
   wire [CREATE_W-1:0] resp_create_bundle = {
     resp_create_cslot,
@@ -529,6 +537,7 @@ module dn_sched #(
     resp_create_desc,
     resp_create_job_last,
     resp_create_rre,
+    1'b0,
     1'b0
   };
   wire [CREATE_W-1:0] create_bundle;
@@ -559,7 +568,8 @@ module dn_sched #(
     create_desc,
     create_job_last,
     create_rre,
-    create_held
+    create_held,
+    create_discard
   } = create_bundle;
   assign create_entry = pt_free_entry;
 
@@ -587,6 +597,7 @@ module dn_sched #(
       .create_job_last(create_job_last),
       .create_rre     (create_rre),
       .create_held    (create_held),
+      .create_discard (create_discard),
       .hold_valid     (pt_hold_valid),
       .hold_class     (pt_hold_class),
       .unhold_valid   (pt_unhold_valid),

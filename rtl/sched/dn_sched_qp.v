@@ -579,17 +579,31 @@ module dn_sched_qp #(
           push    = 1'b1;
         end
 
+        // A WQE, a resume, a credit, a rewind or an error that came while
+        // the QP was staged found it queued and did not push it, so a park
+        // that is no longer due puts the QP back in its ring instead.
         `DN_SOP_PARK: begin
-          use_dec                = p1_release_reg;
-          qp_write               = 1'b1;
-          qp_next[`DN_SQ_QUEUED] = 1'b0;
+          use_dec = p1_release_reg;
+          if (qp[`DN_SQ_CUR_VALID] && (!qp[`DN_SQ_PAUSED] || qp[`DN_SQ_ERROR])) begin
+            push = 1'b1;
+          end else begin
+            qp_write               = 1'b1;
+            qp_next[`DN_SQ_QUEUED] = 1'b0;
+          end
         end
 
+        // The operation's offset holds the READ count that the staging step
+        // saw.
         `DN_SOP_CREDIT_PARK: begin
-          use_dec                     = p1_release_reg;
-          qp_write                    = 1'b1;
-          qp_next[`DN_SQ_QUEUED]      = 1'b0;
-          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
+          use_dec = p1_release_reg;
+          if (qp[`DN_SQ_ERROR] || (qp[`DN_SQ_GEN] != p1_gen_reg) ||
+              (qp[`DN_SQ_RD_OUT] < p1_offset_reg[4:0])) begin
+            push = 1'b1;
+          end else begin
+            qp_write                    = 1'b1;
+            qp_next[`DN_SQ_QUEUED]      = 1'b0;
+            qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
+          end
         end
 
         `DN_SOP_WQEV: begin
@@ -851,8 +865,9 @@ module dn_sched_qp #(
   end
 
   // The search is registered to keep it off the operation select. It skips
-  // the slots whose free is in the pipeline now, so the slot it hands out in
-  // the next cycle is still waiting.
+  // the slot offered now and the slot whose free is in the pipeline, so the
+  // slot it hands out in the next cycle is still waiting. A slot that was
+  // offered and not taken is found again a cycle later.
   integer f;
   reg               search_valid;
   reg [WSLOT_W-1:0] search_slot;
@@ -862,7 +877,7 @@ module dn_sched_qp #(
     search_slot  = {WSLOT_W{1'b0}};
     for (f = WSLOTS - 1; f >= 0; f = f - 1) begin
       if (free_pending_reg[f] && !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == f[WSLOT_W-1:0])) &&
-          !(p0_take && sel_wfree && (wfree_pick == f[WSLOT_W-1:0]))) begin
+          !(wfree_pick_valid && (wfree_pick == f[WSLOT_W-1:0]))) begin
         search_valid = 1'b1;
         search_slot  = f[WSLOT_W-1:0];
       end

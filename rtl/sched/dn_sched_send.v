@@ -31,6 +31,7 @@ module dn_sched_send #(
     input  wire                   create_job_last,
     input  wire [`DN_RRE_IDX_W-1:0] create_rre,
     input  wire                   create_held,
+    input  wire                   create_discard,
 
     // entries held by request staging ahead of their packets
     input wire       hold_valid,
@@ -459,7 +460,7 @@ module dn_sched_send #(
         valid_reg[create_entry]      <= 1'b1;
         has_prev_reg[create_entry]   <= tail_found;
         next_valid_reg[create_entry] <= 1'b0;
-        discard_reg[create_entry]    <= 1'b0;
+        discard_reg[create_entry]    <= create_discard;
         paused_reg[create_entry]     <= 1'b0;
         job_last_reg[create_entry]   <= create_job_last;
         resp_reg[create_entry]       <= (create_class == `DN_CLASS_RESP);

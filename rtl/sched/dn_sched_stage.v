@@ -97,6 +97,12 @@ module dn_sched_stage #(
     input  wire                  m_wpsn_ready,
     output wire [`DN_WPSN_W-1:0] m_wpsn_data,
 
+    // discards of staged packets
+    input wire                   disc_valid,
+    input wire [`DN_CSLOT_W-1:0] disc_cslot,
+    input wire                   disc_kind,
+    input wire [  `DN_PSN_W-1:0] disc_psn,
+
     // packet table
     input  wire [            8:0] pt_avail,
     output wire                   pt_hold_valid,
@@ -116,7 +122,8 @@ module dn_sched_stage #(
     output wire [  `DN_PSN_W-1:0] create_psn,
     output wire [           13:0] create_bytes,
     output wire [            5:0] create_reads,
-    output wire [  `DN_PKT_W-1:0] create_desc
+    output wire [  `DN_PKT_W-1:0] create_desc,
+    output wire                   create_discard
 );
 
   // ==========================================================================
@@ -175,6 +182,7 @@ module dn_sched_stage #(
   reg [          N-1:0] release_reg;
   reg [          N-1:0] front_reg;
   reg [          N-1:0] wake_reg;
+  reg [          N-1:0] stale_reg;
   reg [          1:0] kind_reg     [0:N-1];
   reg [          7:0] error_reg    [0:N-1];
 
@@ -430,7 +438,7 @@ module dn_sched_stage #(
         op_release     <= release_reg[op_index];
         op_front       <= front_reg[op_index] && ofirst;
         op_conn        <= conn_reg[op_index];
-        op_offset      <= 32'd0;
+        op_offset      <= (opk_reg[op_index] == `DN_SOP_CREDIT_PARK) ? {27'd0, oq[`DN_SQ_RD_OUT]} : 32'd0;
         op_psn         <= oq[`DN_SQ_PSN];
         op_done        <= 1'b1;
         op_packet      <= 1'b0;
@@ -605,39 +613,52 @@ module dn_sched_stage #(
   // ==========================================================================
   // Each context has one check out at a time, and checks of different
   // contexts are answered in any order. The tag is the context and the
-  // check's number within its packet.
+  // check's number within its packet. The pick is registered before the
+  // request is formed, to keep the round robin and the piece select apart.
   reg                   skey_valid_reg;
   reg  [`DN_KREQ_W-1:0] skey_data_reg;
   reg  [     CTX_W-1:0] key_rr_reg;
+  reg                   kpick_valid_reg;
+  reg  [     CTX_W-1:0] kpick_ctx_reg;
+  wire                  key_move = kpick_valid_reg && (!skey_valid_reg || m_skey_ready);
   wire [       CTX_W:0] key_pick = pick_from(key_want_reg, key_rr_reg);
-  wire                  key_load = (!skey_valid_reg || m_skey_ready) && key_pick[CTX_W];
+  wire                  key_load = (!kpick_valid_reg || key_move) && key_pick[CTX_W];
   wire [     CTX_W-1:0] key_index = key_pick[CTX_W-1:0];
   // Records keep every field, and each step reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       CTX_W+1:0] key_at = {key_index, check_piece_reg[key_index][1:0]};
+  wire [       CTX_W+1:0] key_at = {kpick_ctx_reg, check_piece_reg[kpick_ctx_reg][1:0]};
   wire [       PIECE_W-1:0] key_piece = {
     piece_key_reg[key_at], piece_row_reg[key_at], piece_len_reg[key_at], piece_va_reg[key_at]
   };
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          12:0] key_done = check_done_reg[key_index];
+  wire [          12:0] key_done = check_done_reg[kpick_ctx_reg];
 
   always @(posedge clk) begin
     if (rst) begin
-      skey_valid_reg <= 1'b0;
-      key_rr_reg     <= {CTX_W{1'b0}};
+      skey_valid_reg  <= 1'b0;
+      kpick_valid_reg <= 1'b0;
+      kpick_ctx_reg   <= {CTX_W{1'b0}};
+      key_rr_reg      <= {CTX_W{1'b0}};
     end else begin
       if (skey_valid_reg && m_skey_ready) begin
         skey_valid_reg <= 1'b0;
       end
+      if (key_move) begin
+        kpick_valid_reg <= 1'b0;
+      end
       if (key_load) begin
+        kpick_valid_reg <= 1'b1;
+        kpick_ctx_reg   <= key_index;
+        key_rr_reg      <= key_index + 1'b1;
+      end
+      if (key_move) begin
         skey_valid_reg              <= 1'b1;
-        key_rr_reg                  <= key_index + 1'b1;
         skey_data_reg               <= {`DN_KREQ_W{1'b0}};
         skey_data_reg[`DN_KREQ_KEY] <= key_piece[`DN_SPIECE_KEY];
         skey_data_reg[`DN_KREQ_VA]  <= key_piece[`DN_SPIECE_VA] + {51'd0, key_done};
         skey_data_reg[`DN_KREQ_LEN] <= {19'd0, key_piece[`DN_SPIECE_LEN] - key_done};
-        skey_data_reg[`DN_KREQ_PD]  <= qp_reg[key_index][`DN_SQ_PD];
-        skey_data_reg[`DN_KREQ_TAG] <= {9'd0, trans_count_reg[key_index][2:0], key_index};
+        skey_data_reg[`DN_KREQ_PD]  <= qp_reg[kpick_ctx_reg][`DN_SQ_PD];
+        skey_data_reg[`DN_KREQ_TAG] <= {9'd0, trans_count_reg[kpick_ctx_reg][2:0], kpick_ctx_reg};
       end
     end
   end
@@ -645,34 +666,75 @@ module dn_sched_stage #(
   assign m_skey_valid = skey_valid_reg;
   assign m_skey_data  = skey_data_reg;
 
-  // answer
-  wire [   CTX_W-1:0] krsp_ctx = s_skey_rsp_data[89+:CTX_W];
-  wire [         2:0] krsp_status = s_skey_rsp_data[`DN_KRSP_STATUS];
-  wire [        63:0] krsp_pa = s_skey_rsp_data[`DN_KRSP_PA];
-  wire [        21:0] krsp_left = s_skey_rsp_data[`DN_KRSP_PAGE_LEFT];
-  wire [         2:0] kr_piece_index = check_piece_reg[krsp_ctx];
-  // Records keep every field, and each step reads only some.
+  // Answers pass two register stages, the first selecting the context's
+  // piece and the second cutting it at the page end, so neither stage holds
+  // the whole chain of adders.
+  reg                   kr1_valid_reg;
+  // The context is the low part of the tag, and the rest is not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     CTX_W+1:0] kr_at = {krsp_ctx, kr_piece_index[1:0]};
-  wire [   PIECE_W-1:0] kr_piece = {
-    piece_key_reg[kr_at], piece_row_reg[kr_at], piece_len_reg[kr_at], piece_va_reg[kr_at]
-  };
+  reg  [`DN_KRSP_W-1:0] kr1_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        12:0] kr_done = check_done_reg[krsp_ctx];
-  wire [        12:0] kr_len = kr_piece[`DN_SPIECE_LEN] - kr_done;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kr1_valid_reg <= 1'b0;
+    end else begin
+      kr1_valid_reg <= s_skey_rsp_valid;
+    end
+    kr1_data_reg <= s_skey_rsp_data;
+  end
+
+  wire [   CTX_W-1:0] kr1_ctx = kr1_data_reg[89+:CTX_W];
+  wire [         2:0] kr1_index = check_piece_reg[kr1_ctx];
+  wire [ CTX_W+1:0]   kr1_at = {kr1_ctx, kr1_index[1:0]};
+  wire [        12:0] kr1_done = check_done_reg[kr1_ctx];
+  wire [        12:0] kr1_piece_len = piece_len_reg[kr1_at];
+  wire [         6:0] kr1_va_low = piece_va_reg[kr1_at][6:0];
+  // Only the row part of the reach is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        13:0] kr1_reach = {7'd0, kr1_va_low} + {1'b0, kr1_done};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                 kr_valid_reg;
+  reg  [   CTX_W-1:0] krsp_ctx;
+  reg  [         2:0] krsp_status;
+  reg  [        63:0] krsp_pa;
+  reg  [        21:0] krsp_left;
+  reg  [         2:0] kr_piece_index;
+  reg  [        12:0] kr_done;
+  reg  [        12:0] kr_piece_len;
+  reg  [        12:0] kr_len;
+  reg  [         6:0] kr_lead;
+  reg  [         5:0] kr_row;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kr_valid_reg <= 1'b0;
+    end else begin
+      kr_valid_reg <= kr1_valid_reg;
+    end
+    krsp_ctx       <= kr1_ctx;
+    krsp_status    <= kr1_data_reg[`DN_KRSP_STATUS];
+    krsp_pa        <= kr1_data_reg[`DN_KRSP_PA];
+    krsp_left      <= kr1_data_reg[`DN_KRSP_PAGE_LEFT];
+    kr_piece_index <= kr1_index;
+    kr_done        <= kr1_done;
+    kr_piece_len   <= kr1_piece_len;
+    kr_len         <= kr1_piece_len - kr1_done;
+    kr_lead        <= kr1_reach[6:0];
+    kr_row         <= piece_row_reg[kr1_at] + kr1_reach[12:7];
+  end
+
   wire [        12:0] kr_part = ((krsp_left != 22'd0) && (krsp_left < {9'd0, kr_len})) ?
                                 krsp_left[12:0] : kr_len;
   // Only the row part of the reach is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        13:0] kr_reach = {7'd0, kr_piece[6:0]} + {1'b0, kr_done};
-  wire [        63:0] kr_va = kr_piece[`DN_SPIECE_VA] + {51'd0, kr_done};
-  wire [        13:0] kr_rows = ({7'd0, kr_va[6:0]} + {1'd0, kr_part} + 14'd127) >> 7;
+  wire [        13:0] kr_rows = ({7'd0, kr_lead} + {1'd0, kr_part} + 14'd127) >> 7;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         5:0] kr_row = kr_piece[`DN_SPIECE_ROW] + kr_reach[12:7];
   wire [         2:0] kr_first_beats = 3'd4 - {1'b0, krsp_pa[8:7]};
   wire [         5:0] kr_reads = (kr_rows <= {11'd0, kr_first_beats}) ? 6'd1 :
                                  6'd1 + ((kr_rows[5:0] - {3'd0, kr_first_beats} + 6'd3) >> 2);
-  wire                kr_piece_done = (kr_done + kr_part == kr_piece[`DN_SPIECE_LEN]);
+  wire                kr_piece_done = (kr_done + kr_part == kr_piece_len);
   wire [TRANS_W-1:0] kr_trans = {kr_row, kr_part, krsp_pa};
 
   // ==========================================================================
@@ -880,8 +942,22 @@ module dn_sched_stage #(
   // One context at a time offers its packet. The offer starts only when its
   // range and its read job have room, and both only grow while it waits.
   wire             fin_load = !fin_valid_reg && finish_valid;
+
+  // A discard of the QP that meets a committed packet not yet in the table
+  // marks it, and the packet is created already discarded, so a restart
+  // never leaves a packet of the old generation behind.
+  reg [N-1:0] disc_hit;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      disc_hit[i] = disc_valid && (cslot_reg[i] == disc_cslot) &&
+                    ((disc_kind == `DN_DISC_ALL) || ($signed(qp_reg[i][`DN_SQ_PSN] - disc_psn) < 0));
+    end
+  end
+
+  wire fin_stale = stale_reg[fin_ctx_reg] || disc_hit[fin_ctx_reg];
   wire             job_ready;
-  wire             fin_reads = (trans_count_reg[fin_ctx_reg] != 4'd0);
+  wire             fin_reads = (trans_count_reg[fin_ctx_reg] != 4'd0) && !fin_stale;
   wire             fin_go = (!fin_first || wpsn_ready) && (!fin_reads || job_ready);
 
   always @(posedge clk) begin
@@ -953,7 +1029,8 @@ module dn_sched_stage #(
   assign create_class = {1'b0, class_reg[fin_ctx_reg]};
   assign create_psn   = fq[`DN_SQ_PSN];
   assign create_bytes = {1'b0, pay_reg[fin_ctx_reg]} + FRAME_EXTRA[13:0];
-  assign create_reads = reads_reg[fin_ctx_reg];
+  assign create_reads   = fin_stale ? 6'd0 : reads_reg[fin_ctx_reg];
+  assign create_discard = fin_stale;
   assign create_desc  = desc;
 
   // ==========================================================================
@@ -977,7 +1054,7 @@ module dn_sched_stage #(
   ) u_read (
       .clk          (clk),
       .rst          (rst),
-      .trans_wr_en  (s_skey_rsp_valid && (krsp_status == `DN_KS_OK) &&
+      .trans_wr_en  (kr_valid_reg && (krsp_status == `DN_KS_OK) &&
                      (trans_count_reg[krsp_ctx] != TRANS[3:0])),
       .trans_wr_addr({krsp_ctx, trans_count_reg[krsp_ctx][2:0]}),
       .trans_wr_data(kr_trans),
@@ -1077,6 +1154,7 @@ module dn_sched_stage #(
         error_reg[new_index] <= 8'd0;
         cells_reg[new_index] <= 5'd0;
         wake_reg[new_index]  <= ring_wake[pick_class];
+        stale_reg[new_index] <= 1'b0;
         go_op(new_index, `DN_SOP_LOAD_QP, 1'b0);
       end
 
@@ -1212,7 +1290,7 @@ module dn_sched_stage #(
         key_wait_reg[key_index] <= 1'b1;
         key_age_reg[key_index]  <= 5'd0;
       end
-      if (s_skey_rsp_valid) begin
+      if (kr_valid_reg) begin
         key_wait_reg[krsp_ctx] <= 1'b0;
         if (krsp_status == `DN_KS_RETRY) begin
           key_retry_reg[krsp_ctx] <= 1'b1;
@@ -1314,6 +1392,13 @@ module dn_sched_stage #(
       end
 
       // packets and ranges
+      for (r = 0; r < N; r = r + 1) begin
+        if (disc_hit[r] && ((state_reg[r] == C_DONE) ||
+                            ((state_reg[r] == C_OP_WAIT) && (opk_reg[r] == `DN_SOP_COMMIT)) ||
+                            (fin_valid_reg && (fin_ctx_reg == r[CTX_W-1:0])))) begin
+          stale_reg[r] <= 1'b1;
+        end
+      end
       if (fin_load) begin
         state_reg[finish_ctx] <= C_BUSY;
       end
