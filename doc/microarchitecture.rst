@@ -322,11 +322,18 @@ Create              Packet table entry, WQE range for a first packet,      ``wps
 
 Committed contexts create their packets and send their WQE ranges in commit
 order through one queue, so the packets and ranges of a QP keep their PSN
-order whatever the context numbers.
+order whatever the context numbers. A discard of the QP (rewind, acknowledge
+advance or error) that meets a committed packet still waiting in that queue
+marks it, and the packet is created already discarded. Its WQE range is still
+sent, because the range belongs to the WQE and not to the packet.
 
 A QP that is parked, waits for credit or is refused cells or a table entry
 leaves its context at once through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``, so
-it never waits inside the pipeline. A commit that loses to a rewind returns its
+it never waits inside the pipeline. A WQE, resume, credit, rewind or error
+that arrives while the QP is staged finds it queued and does not push it, so
+``PARK`` and ``CREDIT_PARK`` check again whether the park is still due and
+otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
+field the READ count that the context saw. A commit that loses to a rewind returns its
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
 packet, and the first two send their range on ``wpsn``.
 
