@@ -114,10 +114,11 @@ The faults and gaps known in the design are listed in the following table.
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.
    * - Timing at 320 MHz
-     - The scheduler missed the clock by 1.6 ns at the slow corner in the last
-       synthesis run (``make synth-unit UNIT=dn_sched``), on a 512-slot search
-       and a three-adder SGE walk. The other units met it by their layout
-       estimate. The full design does not synthesize yet (``make synth``).
+     - Every unit meets the clock by its layout estimate, the scheduler with
+       63 ps of slack at the slow corner (``make synth-unit UNIT=dn_sched``).
+       Under ideal clocks the scheduler's ring select from ``class_room``
+       misses by 0.45 ns. The full design does not synthesize yet
+       (``make synth``).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
