@@ -836,6 +836,18 @@ its PSN, from that PSN to the end of the entry. A duplicate that matches no
 entry (the entry was reused) is dropped silently, since R10 guarantees that
 the requester has already retired it.
 
+R22. A new request that would take its QP past the receive cap of section
+10.4 is dropped before any state change. The first such drop at an expected
+PSN sends an RNR NAK for that PSN with ``MIN_RNR``, and sets the flag of R12
+and a second flag that only the expected PSN clears, so a QP sends at most one
+of these NAKs per expected PSN. Like every NAK it leaves only after the
+requests committed before it are placed, so the resent request finds the
+QP's cells released. An RNR NAK is used because a requester still recovering
+from an earlier loss ignores a sequence NAK (R5) but acts on an RNR NAK (R7).
+The RNR retry count is reloaded when una advances (R6), and the NAK
+acknowledges every request placed before it, so a cap that persists does not
+exhaust it. Duplicates are never held to the cap and are not charged to it.
+
 9. Errors
 =========
 
@@ -853,13 +865,15 @@ Not IPv4 or IPv6, not UDP port 4791, BTH version  Dropped, ``RX_NONROCE_DROP``
 not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
-Request park list full, or QP over its RX cap     Dropped, ``RX_PARK_DROP``, sender retries
+Request park list full                           Dropped, ``RX_PARK_DROP``, sender retries
+New request over its QP's RX cap                  Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
 Receive queue empty                               RNR NAK, ``EPSN`` unchanged
 Invalid opcode or opcode order, length over the   NAK invalid request, QP to ERROR, CQE 7 on
 receive WQE, WRITE or READ longer than 2^31       the receive WQE if one was taken
-rkey, PD, range or access fails                   NAK remote access error, QP to ERROR
+rkey, PD, range or access fails, or the QP's      NAK remote access error, QP to ERROR
+remote write, read or atomic enable is clear
 Host memory error while placing                   NAK remote operational error, QP to ERROR
 Response with unexpected PSN                      Ignored, or implied NAK (section 8.3)
 ================================================  =============================================
@@ -932,11 +946,12 @@ follows its CQE.
 -----------------
 
 The receive stream never waits on one QP's condition. Response packets have
-reserved RX buffer cells (32 of the 256). The requests of one QP, committed or
-waiting for commit, may hold at most 64 cells of the RX buffer. A request that
-would pass that cap is dropped at the commit stage before any state change and
-counted in ``RX_PARK_DROP``, so the sender's retransmission recovers it. A
-request that has been committed is never dropped.
+reserved RX buffer cells (32 of the 256). The new requests of one QP that are
+committed and not yet placed may hold at most 64 cells of the RX buffer. A new
+request that would pass that cap is dropped at the commit stage before any
+state change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22 has
+the sender resend it without waiting for its retransmit timer. A request that
+has been committed is never dropped.
 
 10.5 Context and commands
 -------------------------

@@ -48,6 +48,13 @@ responses, and the atomic's target value. It commits a request only at the
 expected PSN, answers a duplicate SEND or WRITE with an ACK, and answers a
 duplicate READ or atomic from the ring entry that holds its PSN.
 
+A committed request is placed at once, except for one new request per run,
+chosen anywhere in the run, whose placement is left to a later rule. No ACK,
+NAK or response leaves while that request is not yet placed. The receive cap
+is one committed request that is not yet placed, so a new request that
+arrives meanwhile is dropped, and the first such drop at an expected PSN
+sends an RNR NAK (rule R22). A cap drop is not a fault.
+
 The link is one FIFO in each direction. Drops, duplicates, reorders and early
 timeouts are faults, and each run may inject at most the fault budget of them.
 A timeout is due (not a fault) when nothing is in flight anywhere and the
@@ -76,6 +83,9 @@ Responder resource ring                1 entry, READ and atomic credit 1
 Retry count                            1
 RNR retry count                        1
 Fault budget                           3 per run
+Receive cap                            1 committed request not yet placed
+Requests placed late                   1 per run
+Cap drops                              1 per run
 =====================================  ======================================
 
 2.3 Checks
@@ -96,6 +106,10 @@ Atomic executed once                      A second execution of one atomic is an
                                           target value counts the executions, and the result
                                           returned must equal the value before the atomic.
 Once-per-loss rewind                      Every rewind must be paid for by a distinct fault.
+Cap drops cost no retry                   A cap drop is not a fault, so the rewind check shows
+                                          that it never costs a retry. An RNR NAK sent for a
+                                          cap drop may find the RNR retries spent only after
+                                          a fault.
 PSN window                                No compared PSN pair is half the PSN space apart.
 Send pointer                              una, send pointer and highest PSN sent stay ordered.
 Deadlock and livelock                     No state without an enabled rule, and completion
@@ -260,7 +274,7 @@ Restart without a new generation                       Read of the current gener
 
 The architecture (sections 5 to 7) left several rules open or stated them
 loosely. The rules decided while writing the models are carried by the
-interface specification, section 8.6 (R1 to R15), and by the microarchitecture,
+interface specification, section 8.6 (R1 to R15 and R22), and by the microarchitecture,
 section 7 (R16 to R21), under the same numbers, and the RTL and the
 transaction-level model both follow them.
 
@@ -311,6 +325,23 @@ CE-3. A response and a timer expiry in the same cycle (pipeline model).
   QP with nothing outstanding.
 * Fix: rule R11.
 
+CE-4. A sequence NAK for a cap drop rewinds the QP twice for one reordered
+request (message model, with a trial rule that acted on a sequence NAK that
+moves una during a recovery).
+
+* Stimulus: post a one-packet WRITE (PSN 14) and a two-packet SEND (PSNs 15
+  and 0), and reorder 14 and 15 on the link. The responder drops 15 as out
+  of sequence and sends a sequence NAK for 14, then commits 14, and when 0
+  arrives it finds 15 missing and sends a sequence NAK for 15.
+* Expected: one rewind for the one reorder.
+* Seen: the first NAK rewound the QP to 14, and the second NAK moved una to
+  15 and rewound the QP again during the recovery, which the once-per-loss
+  check reported. With rule R5 unchanged the second NAK is ignored, but then
+  a sequence NAK for a cap drop during a recovery is ignored too and only the
+  timer recovers the drop.
+* Fix: rule R22 sends an RNR NAK for a cap drop, which rule R7 acts on during
+  a recovery without spending a retry.
+
 7 What the models leave out
 ===========================
 
@@ -318,8 +349,9 @@ The message model leaves out the following. It has one QP and two WQEs. It
 has no fences, several SGEs or MTU segmentation. READ data is an identity
 (WQE and offset), not memory contents, so a READ of data written by an
 earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
-The responder places data when it commits and has no park list, no access
-errors and no QP states other than RTS and ERROR. The timers are
+The responder places one request per run late and every other request at
+its commit, and has no park list, no access errors and no QP states other
+than RTS and ERROR. The timers are
 nondeterministic, and at most three faults are injected per run. Two atomics
 from two QPs to one address (the host-memory ordering of architecture
 section 8) are not modelled. They are left to the two-instance test with slow

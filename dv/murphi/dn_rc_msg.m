@@ -19,6 +19,8 @@ const
   RNR_LIMIT   : 1;
   FAULT_LIMIT : 3;
   SHAPE_COUNT : 7;
+  CELL_CAP    : 1;
+  CAP_LIMIT   : 1;
 
 -- ============================================================================
 -- Types
@@ -39,7 +41,7 @@ type
 
   opcode_t    : enum { OP_SEND, OP_WRITE, OP_READ, OP_ATOMIC };
   response_op_t : enum { RSP_ACK, RSP_SEQ_NAK, RSP_RNR_NAK, RSP_READ, RSP_ATOMIC };
-  ack_slot_t  : enum { SLOT_NONE, SLOT_ACK, SLOT_SEQ_NAK, SLOT_RNR_NAK };
+  ack_slot_t  : enum { SLOT_NONE, SLOT_ACK, SLOT_SEQ_NAK, SLOT_RNR_NAK, SLOT_CAP_RNR };
 
   -- wqe, offset and result are what the packet carries as data
   request_t : record
@@ -50,12 +52,14 @@ type
     length : length_t;
   end;
 
+  -- cap marks an RNR NAK sent for a cap drop, which only the checks read
   response_t : record
     opcode : response_op_t;
     psn    : psn_t;
     wqe    : wqe_t;
     offset : offset_t;
     result : result_t;
+    cap    : boolean;
   end;
 
   ring_entry_t : record
@@ -90,9 +94,13 @@ var
   retry_left   : 0..RETRY_LIMIT;
   rnr_left     : 0..RNR_LIMIT;
 
-  -- responder
+  -- responder; unplaced counts requests taken but not yet placed, which
+  -- hold their RX cells, and late_used marks the one request per run whose
+  -- placement is left late
   epsn         : psn_t;
   nak_sent     : boolean;
+  unplaced     : 0..CELL_CAP;
+  late_used    : boolean;
   ack_slot     : ack_slot_t;
   recv_posted  : wqe_count_t;
   recv_used    : wqe_count_t;
@@ -107,8 +115,10 @@ var
   atomic_done  : array[wqe_t] of boolean;
   read_taken   : array[wqe_t] of 0..MAX_LENGTH;
 
-  -- faults injected so far, and the retries they may cost
+  -- faults injected so far, requests dropped at the cap, and the retries
+  -- they may cost
   faults       : 0..FAULT_LIMIT;
+  cap_drops    : 0..CAP_LIMIT;
   rewinds      : 0..FAULT_LIMIT;
 
   -- link
@@ -336,7 +346,8 @@ begin
 end;
 
 -- Every retry must be paid for by a distinct fault (a drop, a duplicate, a
--- reorder or an early timeout). This is the once-per-loss rule as a check.
+-- reorder or an early timeout). This is the once-per-loss rule as a check,
+-- and it also shows that a request dropped at the cap costs no retry.
 procedure rewind();
 begin
   assert rewinds < faults "retry spent without a fault to cause it";
@@ -397,8 +408,11 @@ begin
           rewind();
         end;
       elsif !rnr_paused then
-        assert wqe_opcode[wqe_of(m.psn)] = OP_SEND "RNR NAK for a non-SEND";
+        assert m.cap | wqe_opcode[wqe_of(m.psn)] = OP_SEND "RNR NAK for a non-SEND";
         if rnr_left = 0 then
+          -- a duplicated or late RNR may still spend the last retry, as for
+          -- a receive queue that was empty
+          assert !m.cap | faults > 0 "a request dropped at the cap moved the QP to ERROR";
           enter_error();
         else
           rnr_left := rnr_left - 1;
@@ -475,7 +489,7 @@ begin
   ring_write := (ring_write + 1) % RING_SIZE;
 end;
 
-procedure responder_receive(m: request_t);
+procedure responder_receive(m: request_t; late: boolean);
 var
   d     : delta_t;
   e     : delta_t;
@@ -534,6 +548,10 @@ begin
         end;
     endswitch;
     nak_sent := false;
+    if late then
+      unplaced := unplaced + 1;
+      late_used := true;
+    end;
     return;
   end;
 
@@ -570,6 +588,17 @@ begin
     ack_slot := SLOT_SEQ_NAK;
     nak_sent := true;
   end;
+end;
+
+-- A new request that finds its QP at the cap is dropped before any state
+-- change, and sends an RNR NAK for its PSN, which leaves only after every
+-- request taken before it is placed. A sequence NAK would be ignored by a
+-- requester that is still recovering. The model explores one cap drop per
+-- run, so the RTL's limit of one such NAK per expected PSN is not modelled.
+procedure responder_cap_drop();
+begin
+  ack_slot := SLOT_CAP_RNR;
+  nak_sent := true;
 end;
 
 function ring_pending(): boolean;
@@ -635,6 +664,9 @@ ruleset s0: shape_t; s1: shape_t do
 
     epsn := START_PSN;
     nak_sent := false;
+    unplaced := 0;
+    late_used := false;
+    cap_drops := 0;
     ack_slot := SLOT_NONE;
     recv_posted := 0;
     recv_used := 0;
@@ -715,7 +747,7 @@ end;
 function quiet(): boolean;
 begin
   return request_count = 0 & response_count = 0 & ack_slot = SLOT_NONE
-         & !ring_pending();
+         & !ring_pending() & unplaced = 0;
 end;
 
 -- The timer restarts with every packet sent. A timeout while anything is in
@@ -755,12 +787,20 @@ begin
   recv_posted := recv_posted + 1;
 end;
 
+rule "responder places a request"
+  unplaced > 0
+==>
+begin
+  unplaced := unplaced - 1;
+end;
+
 rule "responder sends the coalesced ACK or NAK"
-  ack_slot != SLOT_NONE & !ring_pending() & response_count < LINK_CAP
+  ack_slot != SLOT_NONE & !ring_pending() & unplaced = 0 & response_count < LINK_CAP
 ==>
 var
   m : response_t;
 begin
+  m.cap := false;
   switch ack_slot
     case SLOT_ACK:
       m.opcode := RSP_ACK;
@@ -768,6 +808,10 @@ begin
     case SLOT_SEQ_NAK:
       m.opcode := RSP_SEQ_NAK;
       m.psn := epsn;
+    case SLOT_CAP_RNR:
+      m.opcode := RSP_RNR_NAK;
+      m.psn := epsn;
+      m.cap := true;
     else
       m.opcode := RSP_RNR_NAK;
       m.psn := epsn;
@@ -781,7 +825,7 @@ end;
 
 ruleset r: ring_t do
   rule "responder sends a READ or atomic response"
-    ring[r].valid & ring[r].pending & response_count < LINK_CAP
+    ring[r].valid & ring[r].pending & unplaced = 0 & response_count < LINK_CAP
   ==>
   var
     m : response_t;
@@ -797,6 +841,7 @@ ruleset r: ring_t do
 
     m.psn := ring[r].next_psn;
     m.wqe := ring[r].wqe;
+    m.cap := false;
     if ring[r].opcode = OP_READ then
       m.opcode := RSP_READ;
       o := delta(ring[r].next_psn, ring[r].psn);
@@ -823,15 +868,36 @@ end;
 -- Link rules
 -- ============================================================================
 
+-- A request is placed when it is committed, except for one new request per
+-- run whose placement is left late, which lets the next new request find
+-- the QP at the cap. Past the cap drops the model explores, a request at the
+-- cap waits on the link instead, which bounds the state space.
 rule "request delivered"
   request_count > 0
+  & !(delta(request_link[0].psn, epsn) = 0 & unplaced = CELL_CAP & cap_drops = CAP_LIMIT)
 ==>
 var
   m : request_t;
 begin
   m := request_link[0];
   request_remove(0);
-  responder_receive(m);
+  if delta(m.psn, epsn) = 0 & unplaced = CELL_CAP & cap_drops < CAP_LIMIT then
+    cap_drops := cap_drops + 1;
+    responder_cap_drop();
+  else
+    responder_receive(m, false);
+  end;
+end;
+
+rule "request delivered and placed late"
+  request_count > 0 & !late_used & unplaced = 0 & delta(request_link[0].psn, epsn) = 0
+==>
+var
+  m : request_t;
+begin
+  m := request_link[0];
+  request_remove(0);
+  responder_receive(m, true);
 end;
 
 rule "response delivered"

@@ -927,10 +927,17 @@
 `define DN_CMDU_RESP            4
 
 // ============================================================================
-// Responder receive WQE cache
+// Responder receive WQE cache and receive cap
 // ============================================================================
 // key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
 `define DN_RWQE_INDEX_W         7
 `define DN_RWQE_KEY_W           38
+
+// commit number of a request in the responder, compared as a signed difference
+`define DN_RSEQ_W               20
+
+// responder flag: an RNR NAK was sent for a request dropped at the receive cap,
+// cleared when the expected PSN is taken
+`define DN_RSPF_CAP_NAK         4
 
 `endif

@@ -387,8 +387,11 @@ module dn_rxp_commit #(
   wire count_bypass = count_last_valid_reg & (count_last_slot_reg == count_slot);
   wire [COUNT_W-1:0] count_now = count_bypass ? count_last_data_reg : count_rdata;
   wire [COUNT_W:0] count_charged = {1'b0, count_now} + {{(COUNT_W - 4) {1'b0}}, s1_cells_reg};
-  wire s1_over_cap = count_charged > QP_CELL_CAP;
-  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap;
+  // Only a new request is held to the cap and charged. A duplicate is answered
+  // whatever the QP holds, because dropping it would leave only the
+  // requester's timer to recover it.
+  wire s1_over_cap = s1_new & (count_charged > QP_CELL_CAP);
+  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_over_cap;
 
   always @* begin
     count_write = s1_charge | refund_busy_reg;
@@ -524,6 +527,7 @@ module dn_rxp_commit #(
 
   wire request = decide_valid & ~d_response;
   wire usable = request & d_qp_ok & ~d_over;
+  wire cap_nak = request & d_qp_ok & d_over & ~flags[`DN_RSPF_CAP_NAK];
   wire accept_new = usable & is_new & ~d_bad_sequence & ~queue_empty;
   wire accept_dup_job = usable & is_duplicate & (op_read | op_atomic);
   wire to_responder = decide_valid & d_response & d_qp_ok;
@@ -556,6 +560,19 @@ module dn_rxp_commit #(
     request_data[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
     request_data[`DN_RXPKT_SRQ]   = d_srq;
 
+    // The first request dropped at the cap for an expected PSN sends an RNR
+    // NAK. A sequence NAK would be ignored by a requester that is still
+    // recovering from an earlier loss, and leave the drop to its timer.
+    if (cap_nak) begin
+      write_state                    = 1'b1;
+      next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
+      next_flags[`DN_RSPF_CAP_NAK]   = 1'b1;
+      event_valid                    = 1'b1;
+      event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
+      event_data[`DN_RSPEV_PSN]      = epsn;
+      event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_RNR, d_min_rnr};
+    end
+
     if (usable) begin
       if (is_new) begin
         if (d_bad_sequence) begin
@@ -576,6 +593,7 @@ module dn_rxp_commit #(
           write_state                   = 1'b1;
           next_dyn[`DN_DYN_EPSN]        = epsn + (op_read ? d_read_packets : 24'd1);
           next_flags[`DN_RSPF_NAK_SENT] = 1'b0;
+          next_flags[`DN_RSPF_CAP_NAK]  = 1'b0;
 
           // receive WQE of the message
           if (decide_took) begin
@@ -770,7 +788,7 @@ module dn_rxp_commit #(
       cap_drop_event <= request & d_qp_ok & d_over;
       dup_event      <= usable & is_duplicate;
       seq_nak_event  <= usable & ~is_new & ~is_duplicate & ~flags[`DN_RSPF_NAK_SENT];
-      rnr_event      <= usable & is_new & ~d_bad_sequence & queue_empty;
+      rnr_event      <= (usable & is_new & ~d_bad_sequence & queue_empty) | cap_nak;
     end
   end
 

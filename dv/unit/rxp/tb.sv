@@ -466,6 +466,7 @@ module tb;
     bit          in_send;
     bit          in_write;
     bit          nak_sent;
+    bit          cap_nak;
     int          ack_count;
     bit [3:0]    rre_tail;
     bit [15:0]   wqe;
@@ -531,6 +532,9 @@ module tb;
            op_in(op, `DN_OP_ACK, `DN_OP_ATOMIC_ACK, `DN_OP_ACK);
   endfunction
 
+  // frames charged to their QP's cap until the responder releases them
+  bit charged[int];
+
   // runs one packet through the model when the DUT decides it
   task automatic model_commit(int number, bit took, bit empty, bit [15:0] index);
     frame_t   f;
@@ -555,11 +559,26 @@ module tb;
       return;
     end
     s = model[f.qpn];
-    if (s.cells + frame_cells(number) > QP_CELL_CAP) begin
+    diff = int'({{8{1'b0}}, f.psn - s.epsn});
+    // Only a new request is held to the cap and charged. The first one dropped
+    // at an expected PSN sends an RNR NAK with the QP's delay.
+    if (diff == 0 && s.cells + frame_cells(number) > QP_CELL_CAP) begin
       expect_count[`DN_CNT_RX_PARK_DROP]++;
+      if (!s.cap_nak) begin
+        e = '{qpn: f.qpn, kind: `DN_RSPK_RNR, psn: s.epsn, msn: s.msn,
+              syndrome: {3'b001, 5'd12}, rre: 0};
+        exp_evs.push_back(e);
+        expect_count[`DN_CNT_RNR_NAK_SENT]++;
+        s.nak_sent = 1;
+        s.cap_nak  = 1;
+        model[f.qpn] = s;
+      end
       return;
     end
-    s.cells += frame_cells(number);
+    if (diff == 0) begin
+      s.cells += frame_cells(number);
+      charged[number] = 1;
+    end
     send_first = op_in(f.opcode, `DN_OP_SEND_FIRST, `DN_OP_SEND_ONLY, `DN_OP_SEND_ONLY_IMM);
     send_next = op_in(f.opcode, `DN_OP_SEND_MIDDLE, `DN_OP_SEND_LAST, `DN_OP_SEND_LAST_IMM);
     write_first = op_in(f.opcode, `DN_OP_WRITE_FIRST, `DN_OP_WRITE_ONLY, `DN_OP_WRITE_ONLY_IMM);
@@ -571,7 +590,6 @@ module tb;
     atomic = f.opcode == `DN_OP_CMP_SWAP || f.opcode == `DN_OP_FETCH_ADD;
     bad = (send_next && !s.in_send) || (write_next && !s.in_write) ||
           ((send_first || write_first || read || atomic) && (s.in_send || s.in_write));
-    diff = int'({{8{1'b0}}, f.psn - s.epsn});
     r = '{opcode: f.opcode, qpn: f.qpn, psn: f.psn, klass: `DN_RXC_NEW, rq_index: 0,
           rre_index: 0, first: 0, last: 0, offset: 0, raddr: 0, rkey: 0, number: number};
     if (write_first || read || atomic) begin
@@ -610,6 +628,7 @@ module tb;
         end
         s.epsn += packets;
         s.nak_sent = 0;
+        s.cap_nak = 0;
         if (took) begin
           r.rq_index = index;
           s.wqe = index;
@@ -667,11 +686,9 @@ module tb;
         e.kind = `DN_RSPK_ACK;
         e.psn = s.epsn - 1;
         exp_evs.push_back(e);
-        s.cells -= frame_cells(number);
       end
     end else begin
       if (took) fail($sformatf("frame %0d: out-of-sequence packet took a receive WQE", number));
-      s.cells -= frame_cells(number);
       if (!s.nak_sent) begin
         s.nak_sent = 1;
         e.kind = `DN_RSPK_NAK;
@@ -895,7 +912,8 @@ module tb;
           done_resp_valid <= 1;
           done_resp_data  <= job.pid;
           pins[cslot_of(sent_frames[job.number].qpn)]--;
-          model[sent_frames[job.number].qpn].cells -= frame_cells(job.number);
+          if (charged.exists(job.number))
+            model[sent_frames[job.number].qpn].cells -= frame_cells(job.number);
         end
       end else if (!hold_resp && resp_held.size() != 0) begin
         int pid;
@@ -903,7 +921,8 @@ module tb;
         done_resp_valid <= 1;
         done_resp_data  <= pid;
         pins[cslot_of(sent_frames[pid_frame[pid]].qpn)]--;
-        model[sent_frames[pid_frame[pid]].qpn].cells -= frame_cells(pid_frame[pid]);
+        if (charged.exists(pid_frame[pid]))
+          model[sent_frames[pid_frame[pid]].qpn].cells -= frame_cells(pid_frame[pid]);
       end
       if (rd_rel_rsp_valid) begin
         read_job_t job;
@@ -936,8 +955,8 @@ module tb;
     logic [`DN_QPC_DYN_W-1:0] dyn;
     rstate_t s;
     qp_table[qpn] = '{cslot: cslot_of(qpn), state: state, pmtu: pmtu, srq: 0};
-    s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, ack_count: 0, rre_tail: 0,
-          wqe: 0, offset: 0, va: 0, rkey: 0, cells: 0};
+    s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, cap_nak: 0, ack_count: 0,
+          rre_tail: 0, wqe: 0, offset: 0, va: 0, rkey: 0, cells: 0};
     model[qpn] = s;
     rq_producer[queue_key(0, qpn)] = posted;
     rq_consumer[queue_key(0, qpn)] = 0;
