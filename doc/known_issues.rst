@@ -29,12 +29,13 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - The failing QP's WQEs are not all sent within the test's wait, so the
        error path is not reached, and after an RNR pause the scheduler's WQE
        PSN ranges are not contiguous.
-   * - Requests dropped at the receive cap are recovered slowly
+   * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
-     - A request dropped at the receiver's per-QP cap (specification, section
-       10.4) leaves the sequence-NAK flag set, so a resend that is dropped again
-       draws no second NAK (rule R12) and only the retransmit timer recovers it.
-       The tests wait less than that timer.
+     - These tests make the receiver drop requests at its per-QP cap
+       (specification, section 10.4). The responder now answers such a drop
+       with an RNR NAK (rule R22), which the requester acts on without its
+       timer, but the reference model does not predict cap drops and rejects
+       the NAK.
    * - Many READs outstanding
      - ``top_read_depth``
      - Engine A stops after 455 of its 1,024 READ requests and sends nothing
@@ -103,13 +104,26 @@ The faults and gaps known in the design are listed in the following table.
    * - Notice queues without back-pressure
      - ``qperr``, ``rqflush`` and ``dmaerr`` notices have short queues. A burst
        beyond them is lost, which the bound checkers flag.
-   * - Atomics to one address ordered by key check
-     - Atomics to one address run one at a time, but in the order their key
-       checks finish rather than strictly in commit order (specification,
-       section 10.3).
-   * - QP access flags for remote write and read
-     - Only the remote-atomic flag of the connection segment is checked. Remote
-       writes and reads are checked against the key's rights only.
+   * - Atomics parked behind other packets of their QP
+     - Atomics to one address run one at a time and in commit order among
+       those held by placement lanes, whatever the order of their key checks.
+       An older atomic that still waits in its QP's park list behind another
+       packet of that QP is not seen, so a younger atomic of another QP may run
+       first (specification, section 10.3).
+   * - First packet of a SEND waits for its receive WQE
+     - The responder reads a message's receive WQE from the host when its
+       first packet is placed, so that packet holds its RX cells for a host
+       round trip. With 4 KB SENDs of four packets over 64 QPs at line rate
+       the peak is 187 of the 224 request cells. With a tenth of key checks
+       also missing to the host a trial run (``resp_line_rate_send`` with
+       ``+key_miss_percent=10``, seeds 1 and 2) peaked at 238 and would have
+       dropped 1 and 4 of 4,096 packets for buffer room, though none at the
+       per-QP cap. Reading receive WQEs ahead when they are posted is not
+       built.
+   * - One QP is placed by one lane at a time
+     - A QP's packets are placed one after another by the lane bound to it,
+       so one QP alone cannot be placed at line rate. Sixty-four QPs reach it
+       (``resp_line_rate``). The rate of a single QP was not measured.
    * - Timing at 320 MHz
      - The scheduler missed the clock by 1.6 ns at the slow corner in the last
        synthesis run (``make synth-unit UNIT=dn_sched``), on a 512-slot search

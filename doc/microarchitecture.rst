@@ -283,3 +283,44 @@ new una. When the PSN lies past that WQE's last PSN, the scheduler moves on to
 its successor, so a slot that is retiring is never read again. A flushed WQE
 travels on ``wpsn`` with its first and last PSN equal to the current send PSN
 and consumes no PSN.
+
+9. Responder placement
+======================
+
+The responder places committed requests in sixteen placement lanes. The park
+list binds one QP to one lane at a time, so the requests of a QP are placed
+in PSN order, and up to sixteen QPs are placed at once. Each lane holds one
+request from its connection read to its release. Key checks carry the lane
+number as their tag and may be answered in any order, so a lane whose key
+check misses or is told to retry holds only its own QP.
+
+A SEND needs its receive WQE to find where its bytes go. The first packet of
+a message reads the WQE from the host, and the lane keeps it in a table of
+128 entries, indexed by QPN (or by WQE index for an SRQ) and tagged with the
+queue and the WQE index. Later packets of the message take the WQE from the
+table, and a miss falls back to the host read. The last packet of the message
+clears its entry.
+
+Placement pieces go to one write engine in two stages. The first stage reads
+the piece's RX buffer rows, and the second stage shifts them into write beats.
+The rows of the next piece are read while the beats of the current one are
+sent, so the engine sends one beat a cycle across pieces, and a lane may
+release its request the cycle after the last beat of its last piece is taken.
+
+Atomics are numbered in commit order when they enter the park list. An atomic
+that has its address waits for every older atomic whose key check is still
+outstanding, and for every older or already started atomic to the same 8
+bytes, until that one is freed after its write response.
+
+The figures measured by the responder's own tests are listed in the following
+table (64 QPs, 4,096-byte packets arriving at 78.125 frame bytes per cycle,
+400-cycle host).
+
+=====================================  ==============================  ================================
+Test                                   Placement                       Peak RX cells held
+=====================================  ==============================  ================================
+``resp_line_rate`` (WRITEs, a tenth    78.07 and 78.12 frame bytes     119 of the 224 request cells,
+of key checks miss to the host)        per cycle (seeds 1 and 2)       17 of one QP
+``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 of 224, 17 of one QP
+four packets, no key misses)           (seeds 1 and 2)
+=====================================  ==============================  ================================

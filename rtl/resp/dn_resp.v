@@ -167,6 +167,7 @@ module dn_resp #(
   wire                         packet_event_only;
   wire                         packet_event_valid;
   wire [      `DN_RSPEV_W-1:0] packet_event;
+  wire [       `DN_RSEQ_W-1:0] packet_seq;
   wire                         pop_valid;
   wire [           LANE_W-1:0] pop_lane;
   wire [      `DN_CSLOT_W-1:0] pop_cslot;
@@ -195,6 +196,7 @@ module dn_resp #(
       .m_packet_event_only (packet_event_only),
       .m_packet_event_valid(packet_event_valid),
       .m_packet_event      (packet_event),
+      .m_packet_seq        (packet_seq),
       .release_valid       (pop_valid),
       .release_lane        (pop_lane),
       .release_cslot       (pop_cslot),
@@ -224,6 +226,8 @@ module dn_resp #(
   wire [                  LANES-1:0] write_ring;
   wire [    LANES*`DN_RRE_IDX_W-1:0] write_index;
   wire [        LANES*`DN_RRE_W-1:0] write_entry;
+  wire [                  LANES-1:0] atomic_pending;
+  wire [       LANES*`DN_RSEQ_W-1:0] atomic_seq;
   wire [                  LANES-1:0] atomic_claim;
   wire [          LANES*ADDR8_W-1:0] atomic_address;
   wire [                  LANES-1:0] atomic_turn;
@@ -284,6 +288,7 @@ module dn_resp #(
           .s_packet_event_only  (packet_event_only),
           .s_packet_event_valid (packet_event_valid),
           .s_packet_event       (packet_event),
+          .s_packet_seq         (packet_seq),
           .drop_valid           (drop_valid),
           .drop_qpn             (drop_qpn),
           .m_conn_valid         (conn_valid[lane]),
@@ -326,6 +331,8 @@ module dn_resp #(
           .m_write_ring         (write_ring[lane]),
           .m_write_index        (write_index[lane*`DN_RRE_IDX_W+:`DN_RRE_IDX_W]),
           .m_write_entry        (write_entry[lane*`DN_RRE_W+:`DN_RRE_W]),
+          .atomic_pending       (atomic_pending[lane]),
+          .atomic_seq           (atomic_seq[lane*`DN_RSEQ_W+:`DN_RSEQ_W]),
           .atomic_claim         (atomic_claim[lane]),
           .atomic_address       (atomic_address[lane*ADDR8_W+:ADDR8_W]),
           .atomic_turn          (atomic_turn[lane]),
@@ -618,6 +625,8 @@ module dn_resp #(
   ) u_atomic (
       .clk    (clk),
       .rst    (rst),
+      .pending(atomic_pending),
+      .seq    (atomic_seq),
       .claim  (atomic_claim),
       .address(atomic_address),
       .free   (atomic_free),

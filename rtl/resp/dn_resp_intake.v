@@ -31,6 +31,7 @@ module dn_resp_intake #(
     output wire                   m_packet_event_only,
     output wire                   m_packet_event_valid,
     output wire [`DN_RSPEV_W-1:0] m_packet_event,
+    output wire [ `DN_RSEQ_W-1:0] m_packet_seq,
 
     // released head of a lane's QP
     input wire                   release_valid,
@@ -45,12 +46,12 @@ module dn_resp_intake #(
   // ==========================================================================
   // Sizes and record layout
   // ==========================================================================
-  // A parked record is the packet's used fields and the event merged with it.
-  // An event with no packet of its own parks alone, with its QP, slot and
-  // ring index in the packet fields.
+  // A parked record is the packet's used fields, its commit number and the
+  // event merged with it. An event with no packet of its own parks alone,
+  // with its QP, slot and ring index in the packet fields.
   localparam PACKET_USED = 468;
   localparam EVENT_USED = 59;
-  localparam RECORD_W = 2 + EVENT_USED + PACKET_USED;
+  localparam RECORD_W = 2 + EVENT_USED + `DN_RSEQ_W + PACKET_USED;
   localparam ENTRIES = `DN_RX_CELLS;
   localparam KEYS = `DN_CSLOTS;
 
@@ -149,8 +150,19 @@ module dn_resp_intake #(
   wire push_event_valid = hold_push ? (hold_event_valid_reg | merge) : 1'b1;
   wire [ EVENT_USED-1:0] push_event = (hold_push & hold_event_valid_reg) ? hold_event_reg
                                                                          : event_fields;
+  // requests are numbered in commit order
+  reg [`DN_RSEQ_W-1:0] commit_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_seq_reg <= {`DN_RSEQ_W{1'b0}};
+    end else if (hold_push) begin
+      commit_seq_reg <= commit_seq_reg + 1'b1;
+    end
+  end
+
   wire [RECORD_W-1:0] push_record = {
-    ~hold_push, push_event_valid, push_event, push_packet[PACKET_USED-1:0]
+    ~hold_push, push_event_valid, push_event, commit_seq_reg, push_packet[PACKET_USED-1:0]
   };
 
   wire head_valid;
@@ -376,7 +388,7 @@ module dn_resp_intake #(
   wire [`DN_RXPKT_W-1:0] head_packet = {
     {(`DN_RXPKT_W - PACKET_USED) {1'b0}}, head_rsp_data[PACKET_USED-1:0]
   };
-  wire [EVENT_USED-1:0] head_event = head_rsp_data[PACKET_USED+:EVENT_USED];
+  wire [EVENT_USED-1:0] head_event = head_rsp_data[PACKET_USED+`DN_RSEQ_W+:EVENT_USED];
   reg [`DN_RSPEV_W-1:0] head_event_full;
 
   always @* begin
@@ -396,6 +408,7 @@ module dn_resp_intake #(
   endgenerate
 
   assign m_packet_data        = head_packet;
+  assign m_packet_seq         = head_rsp_data[PACKET_USED+:`DN_RSEQ_W];
   assign m_packet_event_only  = head_rsp_data[RECORD_W-1];
   assign m_packet_event_valid = head_rsp_data[RECORD_W-2];
   assign m_packet_event       = head_event_full;

@@ -22,6 +22,7 @@ module dn_resp_place #(
     input wire                   s_packet_event_only,
     input wire                   s_packet_event_valid,
     input wire [`DN_RSPEV_W-1:0] s_packet_event,
+    input wire [ `DN_RSEQ_W-1:0] s_packet_seq,
 
     // QPs whose work is dropped
     input wire [          DROPS-1:0] drop_valid,
@@ -84,7 +85,9 @@ module dn_resp_place #(
     output wire [`DN_RRE_IDX_W-1:0] m_write_index,
     output wire [    `DN_RRE_W-1:0] m_write_entry,
 
-    // atomics in flight by 8-byte address
+    // atomics in flight by 8-byte address, in commit order
+    output wire                   atomic_pending,
+    output wire [ `DN_RSEQ_W-1:0] atomic_seq,
     output wire                   atomic_claim,
     output wire [`DN_HADDR_W-1:3] atomic_address,
     input  wire                   atomic_turn,
@@ -177,6 +180,7 @@ module dn_resp_place #(
   reg                    event_valid_reg;
   reg  [`DN_RSPEV_W-1:0] event_reg;
   reg  [      SEQ_W-1:0] head_mark_reg;
+  reg  [ `DN_RSEQ_W-1:0] commit_seq_reg;
   reg  [            2:0] error_reg;
   reg                    dropped_reg;
   reg  [     STEP_W-1:0] step_reg;
@@ -190,6 +194,7 @@ module dn_resp_place #(
       event_valid_reg <= s_packet_event_valid;
       event_reg       <= s_packet_event;
       head_mark_reg   <= wr_issued;
+      commit_seq_reg  <= s_packet_seq;
     end
   end
 
@@ -233,7 +238,7 @@ module dn_resp_place #(
   reg [2:0] pmtu_reg;
 
   wire request_srq = (SRQ_EN != 0) & packet_reg[`DN_RXPKT_SRQ];
-  // only the remote atomic right is checked here
+  // the QP's remote write, read and atomic enables
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] conn_flags = s_conn_data[`DN_QPC_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -474,6 +479,12 @@ module dn_resp_place #(
   assign m_write_index = rre_index;
   assign m_write_entry = ring_entry;
 
+  // A new atomic is pending from its take until its claim has taken effect,
+  // or until it is given up.
+  assign atomic_pending = (ATOMIC_EN != 0) & op_atomic & is_new & ~event_only_reg &
+                          ~atomic_held_reg & (step_reg != STEP_IDLE) &
+                          (step_reg != STEP_RELEASE);
+  assign atomic_seq = commit_seq_reg;
   assign atomic_claim = (step_reg == STEP_CLAIM);
   assign atomic_address = key_pa_reg[`DN_HADDR_W-1:3];
   assign atomic_free = atomic_held_reg & (step_reg == STEP_RELEASE);
@@ -538,6 +549,10 @@ module dn_resp_place #(
               step_reg <= STEP_ORDER;
             end else if (~is_new) begin
               step_reg <= STEP_RELEASE;
+            end else if ((op_write & ~conn_flags[`DN_QPCF_REM_WRITE]) |
+                         (op_read & ~conn_flags[`DN_QPCF_REM_READ])) begin
+              error_reg <= ERROR_ACCESS;
+              step_reg  <= STEP_RELEASE;
             end else if (op_write & (payload != 13'd0)) begin
               step_reg <= STEP_KEY;
             end else if (op_send) begin

@@ -299,9 +299,20 @@ module tb;
     return RQ_BASE + 64'(qpn) * 64'h1_0000;
   endfunction
 
-  // QPs 60 to 62 use the SRQ; every QP grants remote atomics
+  // QPs 60 to 62 use the SRQ; every QP grants remote writes, reads and
+  // atomics except QPs 46 to 48, which each lack one of them
   function automatic bit uses_srq(int qpn);
     return qpn >= 60 && qpn <= 62;
+  endfunction
+
+  function automatic bit [7:0] remote_rights(int qpn);
+    bit [7:0] rights;
+    rights = (8'd1 << `DN_QPCF_REM_WRITE) | (8'd1 << `DN_QPCF_REM_READ) |
+             (8'd1 << `DN_QPCF_REM_ATOMIC);
+    if (qpn == 46) rights &= ~(8'd1 << `DN_QPCF_REM_WRITE);
+    if (qpn == 47) rights &= ~(8'd1 << `DN_QPCF_REM_READ);
+    if (qpn == 48) rights &= ~(8'd1 << `DN_QPCF_REM_ATOMIC);
+    return rights;
   endfunction
 
   always @(posedge clk) begin
@@ -315,7 +326,7 @@ module tb;
     conn_rsp_data[`DN_QPC_RCQN] <= CQN;
     conn_rsp_data[`DN_QPC_RQ_BASE] <= rq_base_of(qpn) | RQ_LOG;
     conn_rsp_data[`DN_QPC_PMTU] <= PMTU_CODE;
-    conn_rsp_data[`DN_QPC_FLAGS] <= (8'd1 << `DN_QPCF_REM_ATOMIC) | (uses_srq(
+    conn_rsp_data[`DN_QPC_FLAGS] <= remote_rights(qpn) | (uses_srq(
         qpn
     ) ? (8'd1 << `DN_QPCF_SRQ) : 8'd0);
     conn_rsp_data[`DN_QPC_SRQN] <= uses_srq(qpn) ? SRQN : 0;
@@ -330,6 +341,9 @@ module tb;
   int          slow_key_retries = 0;
   int          slow_key_limit = 0;
   int          key_misses = 0;
+  // atomic key checks answered slower the earlier they are asked
+  int          atomic_key_step = 0;
+  int          atomic_key_asked = 0;
 
   always @(posedge clk) begin
     key_ready     <= !rng.percent(bp);
@@ -365,6 +379,10 @@ module tb;
         a.data[`DN_KRSP_PAGE_LEFT] = 4096 - va[11:0];
       end
       a.due = cycle + rng.range(1, 10);
+      if (atomic_key_step != 0 && key_data[`DN_KREQ_KEY] == ATOMIC_RKEY) begin
+        a.due = cycle + 4 + atomic_key_step * ((atomic_key_asked < 8) ? 8 - atomic_key_asked : 0);
+        atomic_key_asked++;
+      end
       if (key_miss_percent != 0 && rng.percent(key_miss_percent)) begin
         a.due = cycle + host_latency + rng.range(1, 10);
         key_misses++;
@@ -1164,6 +1182,47 @@ module tb;
     while (seen_errs < expected_errs) @(posedge clk);
     qp_error_notice(42);
 
+    // A good rkey does not open a QP whose remote write, read or atomic
+    // enable is clear: NAK remote access error, and no write or job.
+    begin
+      int pid;
+      new_pid(pid, 200);
+      p = request_packet(pid, 46, `DN_OP_WRITE_ONLY, 24'h30, 0);
+      p[`DN_RXPKT_PAYLOAD_OFF] = 60;
+      p[`DN_RXPKT_PAYLOAD_LEN] = 100;
+      p[`DN_RXPKT_RADDR] = 64'h5_1000_0000;
+      p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+      expect_error(46, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_ACK, 0);
+      expect_nak(46, {3'b011, 5'd2}, 24'h30);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(46);
+
+      new_pid(pid, 80);
+      p = request_packet(pid, 47, `DN_OP_READ_REQ, 24'h40, 0);
+      p[`DN_RXPKT_RADDR] = read_va(47, 0);
+      p[`DN_RXPKT_RKEY] = read_rkey(47, 0);
+      p[`DN_RXPKT_DMALEN] = 300;
+      expect_error(47, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_READ, 4'd0);
+      expect_nak(47, {3'b011, 5'd2}, 24'h40);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(47);
+
+`ifndef DN_NO_ATOMIC
+      new_pid(pid, 90);
+      p = request_packet(pid, 48, `DN_OP_FETCH_ADD, 24'h50, 0);
+      p[`DN_RXPKT_RADDR] = 64'h0_3000_0a00;
+      p[`DN_RXPKT_RKEY] = ATOMIC_RKEY;
+      p[`DN_RXPKT_ATOMIC_SWAP] = 64'd1;
+      expect_error(48, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_ATOMIC, 4'd0);
+      expect_nak(48, {3'b011, 5'd2}, 24'h50);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(48);
+`endif
+    end
+
     // QPs 1 and 33 share cache lines, so the first READ's entry comes back
     // from host memory
     read_request(1, 9);
@@ -1373,6 +1432,24 @@ module tb;
     if (seen != 8'hff) fail($sformatf("atomic original values %b, expected 0 to 7", seen));
   endtask
 
+  // Six QPs add 1 to one counter once each, and each key check is answered
+  // after the ones asked after it, so the checks finish in the reverse of
+  // commit order. The atomics must still run in commit order, so the one
+  // committed k-th reads k.
+  task automatic atomic_commit_order();
+    bit [63:0] counter;
+    counter = 64'h0_3000_0c00;
+    write64(counter, 64'd0);
+    atomic_key_step  = 40;
+    atomic_key_asked = 0;
+    for (int k = 0; k < 6; k++) begin
+      atomic_request(80 + k, `DN_OP_FETCH_ADD, 24'h800, 0, counter, 64'd0, 64'd1, 64'(k));
+    end
+    drain();
+    atomic_key_step = 0;
+    expect64(counter, 64'd6);
+  endtask
+
   // with atomics left out of the build an atomic is an invalid request
   task automatic atomic_refused();
     logic [`DN_RXPKT_W-1:0] p;
@@ -1566,6 +1643,7 @@ module tb;
   // one that would find the request share of the buffer or its QP's cap full
   // counts as a drop, as it would be at the commit stage.
   localparam int LINE_QPS = 64;
+  localparam int LINE_FIRST_QP = 100;
   localparam int LINE_MTU = 4096;
   localparam int LINE_MESSAGE_PACKETS = 4;
   localparam int REQUEST_CELLS = 224;
@@ -1618,7 +1696,7 @@ module tb;
     bit last;
     bit [63:0] va;
     rwqe_t w;
-    qpn     = n % LINE_QPS;
+    qpn     = LINE_FIRST_QP + n % LINE_QPS;
     part    = (n / LINE_QPS) % LINE_MESSAGE_PACKETS;
     message = n / (LINE_QPS * LINE_MESSAGE_PACKETS);
     first   = (part == 0);
@@ -1835,6 +1913,7 @@ module tb;
     phase_start = errors;
 `ifndef DN_NO_ATOMIC
     atomic_race();
+    atomic_commit_order();
 `else
     atomic_refused();
     drain();
