@@ -153,8 +153,12 @@ module dn_resp_state (
   reg     [`DN_RJOB_W-1:0] dup_job_reg      [0:DUPS-1];
   reg     [     DUP_W-1:0] dup_free_slot;
   reg                      dup_free_found;
-  wire                     dup_release;
-  wire    [     DUP_W-1:0] dup_release_slot;
+  reg     [      DUPS-1:0] dup_next_valid_reg;
+  reg     [     DUP_W-1:0] dup_next_reg     [0:DUPS-1];
+  wire    [      DUPS-1:0] dup_release;
+  wire                     dup_link;
+  wire    [     DUP_W-1:0] dup_link_tail;
+  wire    [     DUP_W-1:0] dup_link_slot;
   integer                  dup;
 
   always @* begin
@@ -177,7 +181,7 @@ module dn_resp_state (
       dup_valid_reg <= {DUPS{1'b0}};
     end else begin
       for (dup = 0; dup < DUPS; dup = dup + 1) begin
-        if (dup_release && dup_release_slot == dup[DUP_W-1:0]) begin
+        if (dup_release[dup]) begin
           dup_valid_reg[dup] <= 1'b0;
         end
         if (dup_park && dup_free_slot == dup[DUP_W-1:0]) begin
@@ -187,9 +191,30 @@ module dn_resp_state (
     end
   end
 
+  // A QP's duplicate jobs form a chain, oldest first, so a duplicate that
+  // arrives while another of its QP is still pending is answered after it
+  // instead of being dropped.
+  always @(posedge clk) begin
+    if (rst) begin
+      dup_next_valid_reg <= {DUPS{1'b0}};
+    end else begin
+      for (dup = 0; dup < DUPS; dup = dup + 1) begin
+        if (dup_link && dup_link_tail == dup[DUP_W-1:0]) begin
+          dup_next_valid_reg[dup] <= 1'b1;
+        end
+        if (dup_park && dup_free_slot == dup[DUP_W-1:0]) begin
+          dup_next_valid_reg[dup] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (dup_park) begin
       dup_job_reg[dup_free_slot] <= s_update_job;
+    end
+    if (dup_link) begin
+      dup_next_reg[dup_link_tail] <= dup_link_slot;
     end
   end
 
@@ -296,6 +321,28 @@ module dn_resp_state (
   assign {st_cslot, st_dup_slot, st_dup_valid, st_mark, st_busy, st_count, st_head, st_ack_msn,
           st_ack_psn, st_ack_syndrome, st_ack_valid} = state;
 
+  // the QP's chain of duplicate jobs, at most one entry per slot
+  reg [ DUPS-1:0] chain_mask;
+  reg [DUP_W-1:0] chain_tail;
+  reg             chain_more;
+  integer         hop;
+
+  always @* begin
+    chain_mask = {DUPS{1'b0}};
+    chain_tail = st_dup_slot;
+    chain_more = st_dup_valid;
+    for (hop = 0; hop < DUPS; hop = hop + 1) begin
+      if (chain_more) begin
+        chain_mask[chain_tail] = 1'b1;
+        if (dup_next_valid_reg[chain_tail]) begin
+          chain_tail = dup_next_reg[chain_tail];
+        end else begin
+          chain_more = 1'b0;
+        end
+      end
+    end
+  end
+
   reg [`DN_CSLOT_W-1:0] nx_cslot;
   reg [DUP_W-1:0] nx_dup_slot;
   reg nx_dup_valid;
@@ -310,8 +357,8 @@ module dn_resp_state (
   reg emit_dup;
   reg emit_ring;
   reg emit_ack;
-  reg free_dup;
-  reg [DUP_W-1:0] free_dup_slot;
+  reg [DUPS-1:0] free_dup;
+  reg link_dup;
   reg keep_nak;
 
   // only the sign of the PSN difference is used
@@ -325,8 +372,8 @@ module dn_resp_state (
     emit_dup = 1'b0;
     emit_ring = 1'b0;
     emit_ack = 1'b0;
-    free_dup = 1'b0;
-    free_dup_slot = s1_dup_slot_reg;
+    free_dup = {DUPS{1'b0}};
+    link_dup = 1'b0;
     // a pending NAK or RNR outlives an ACK older than it, which is a duplicate's
     keep_nak = st_ack_valid & (st_ack_syndrome[7:5] != `DN_AETH_ACK) &
                (s1_ack_syndrome_reg[7:5] == `DN_AETH_ACK) & ack_age[`DN_PSN_W-1];
@@ -337,8 +384,7 @@ module dn_resp_state (
         nx_dup_valid  = 1'b0;
         nx_count      = {COUNT_W{1'b0}};
         nx_ack_valid  = st_ack_valid & (st_ack_syndrome[7:5] == `DN_AETH_NAK);
-        free_dup      = st_dup_valid;
-        free_dup_slot = st_dup_slot;
+        free_dup      = chain_mask;
       end
       OP_DONE: begin
         nx_busy = 1'b0;
@@ -364,7 +410,7 @@ module dn_resp_state (
         end
         if (s1_dup_valid_reg) begin
           if (st_dup_valid) begin
-            free_dup = 1'b1;
+            link_dup = 1'b1;
           end else begin
             nx_dup_valid = 1'b1;
             nx_dup_slot  = s1_dup_slot_reg;
@@ -374,11 +420,11 @@ module dn_resp_state (
       default: begin
         if (!st_busy) begin
           if (st_dup_valid) begin
-            emit_dup      = 1'b1;
-            free_dup      = 1'b1;
-            free_dup_slot = st_dup_slot;
-            nx_dup_valid  = 1'b0;
-            nx_busy       = 1'b1;
+            emit_dup     = 1'b1;
+            free_dup     = {{(DUPS - 1) {1'b0}}, 1'b1} << st_dup_slot;
+            nx_dup_valid = dup_next_valid_reg[st_dup_slot];
+            nx_dup_slot  = dup_next_reg[st_dup_slot];
+            nx_busy      = 1'b1;
           end else if (st_count != {COUNT_W{1'b0}}) begin
             emit_ring = 1'b1;
             nx_head   = st_head + 1'b1;
@@ -409,8 +455,10 @@ module dn_resp_state (
   end
 
   assign write_en = s1_valid_reg;
-  assign dup_release = s1_valid_reg & free_dup;
-  assign dup_release_slot = free_dup_slot;
+  assign dup_release = s1_valid_reg ? free_dup : {DUPS{1'b0}};
+  assign dup_link = s1_valid_reg & link_dup;
+  assign dup_link_tail = chain_tail;
+  assign dup_link_slot = s1_dup_slot_reg;
 
   wire pending = nx_dup_valid | (nx_count != {COUNT_W{1'b0}}) | nx_ack_valid;
   wire set_pending = s1_valid_reg & (s1_op_reg != OP_ISSUE) & ~nx_busy & pending;

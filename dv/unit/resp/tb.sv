@@ -533,6 +533,7 @@ module tb;
     logic [`DN_RJDONE_W-1:0] data;
   } done_t;
   done_t done_notices[$];
+  int    done_delay = 0;
 
   function automatic bit ack_like(bit [2:0] kind);
     return kind == `DN_RSPK_ACK || kind == `DN_RSPK_NAK || kind == `DN_RSPK_RNR;
@@ -626,7 +627,7 @@ module tb;
           done_notices.push_back(notice);
         end
         notice.data[`DN_RJDONE_LAST] = 1;
-        notice.due = cycle + rng.range(11, 60);
+        notice.due = cycle + ((done_delay != 0) ? done_delay : rng.range(11, 60));
         done_notices.push_back(notice);
       end
       foreach (done_notices[i]) begin
@@ -1390,6 +1391,32 @@ module tb;
     p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h280, 1);
     offer(p, 0, `DN_RSPK_READ, 4'd0);
 
+    // Two duplicates of one READ arrive while the READ's own job is still at
+    // the scheduler. Both are answered, in order, and the ACK of a duplicate
+    // WRITE behind them comes last.
+    done_delay = 600;
+    new_pid(pid, 80);
+    va = 64'h2_5800_0000;
+    p = request_packet(pid, 58, `DN_OP_READ_REQ, 24'ha00, 0);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5801;
+    p[`DN_RXPKT_DMALEN] = 3000;
+    p[`DN_RXPKT_RRE_INDEX] = 1;
+    offer(p, 1, `DN_RSPK_READ, 4'd1);
+    msn = qp_msn[58] - 1;
+    for (int k = 1; k <= 2; k++) begin
+      new_pid(pid, 80);
+      p = request_packet(pid, 58, `DN_OP_READ_REQ, 24'ha00 + k, 1);
+      p[`DN_RXPKT_RADDR] = va + k * 1024;
+      p[`DN_RXPKT_RKEY] = 32'h7700_5801;
+      p[`DN_RXPKT_DMALEN] = 3000 - k * 1024;
+      offer(p, 0, `DN_RSPK_READ, 4'd0);
+      expect_duplicate(58, `DN_RSPK_READ, 24'ha00 + k, 1, msn, va + k * 1024, 3000 - k * 1024,
+                       32'h7700_5801, 64'd0);
+    end
+    wait_jobs(58);
+    done_delay = 0;
+
 `ifndef DN_NO_ATOMIC
     // fetch and add, then its duplicate, then a compare and swap
     target = 64'h0_3000_0040;
@@ -1946,8 +1973,8 @@ module tb;
     $error(
         "timeout: %0d of %0d released, lane steps %0d %0d %0d %0d, writer busy %0b beat %0d of %0d, %0d jobs left",
         released, sent_requests, u_dut.g_lane[0].u_place.step_reg, u_dut.g_lane[1].u_place.step_reg,
-        u_dut.g_lane[2].u_place.step_reg, u_dut.g_lane[3].u_place.step_reg, u_dut.u_write.busy_reg,
-        u_dut.u_write.beat_reg, u_dut.u_write.beats_reg, jobs_left());
+        u_dut.g_lane[2].u_place.step_reg, u_dut.g_lane[3].u_place.step_reg, u_dut.u_host.u_write.busy_reg,
+        u_dut.u_host.u_write.beat_reg, u_dut.u_host.u_write.beats_reg, jobs_left());
     $finish;
   end
 
