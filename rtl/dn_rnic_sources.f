@@ -49,6 +49,7 @@ rtl/build/dn_build_seq.v
 rtl/rxp/dn_rxp.v
 rtl/rxp/dn_rxp_buffer.v
 rtl/rxp/dn_rxp_commit.v
+rtl/rxp/dn_rxp_decide.v
 rtl/rxp/dn_rxp_free.v
 rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_window.v
@@ -57,6 +58,7 @@ rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_intake.v
 rtl/resp/dn_resp_pick.v
+rtl/resp/dn_resp_locate.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_release.v
 rtl/resp/dn_resp_ring.v
@@ -65,6 +67,7 @@ rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_write.v
 rtl/resp/dn_resp_beats.v
+rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_engine.v
 rtl/rel/dn_rel_hold.v

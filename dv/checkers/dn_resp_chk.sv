@@ -97,7 +97,7 @@ module dn_resp_chk (
   else $error("done notice queue overflow");
 
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_write.s_rxrd_resp_rsp_valid |-> dn_resp.u_write.u_row_fifo.s_ready)
+                   dn_resp.u_host.u_write.s_rxrd_resp_rsp_valid |-> dn_resp.u_host.u_write.u_row_fifo.s_ready)
   else $error("placement row queue overflow");
 
   // host read answers and releases reach one lane a cycle

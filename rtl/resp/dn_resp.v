@@ -517,101 +517,42 @@ module dn_resp #(
   assign read_ready      = m_rsprd_ready ? read_grant : {SOURCES{1'b0}};
 
   // ==========================================================================
-  // Write engine for placement pieces
+  // Write engine and host write channel
   // ==========================================================================
-  wire [       LANES-1:0] piece_grant;
-  wire [      LANE_W-1:0] piece_lane;
-  wire                    piece_any;
-  wire                    writer_ready;
-  wire                    beat_valid;
-  wire                    beat_ready;
-  wire [`DN_WRBEAT_W-1:0] beat_data;
+  wire              write_taken;
+  wire [LANE_W-1:0] write_lane;
 
-  dn_rr_arb #(
-      .N(LANES)
-  ) u_piece_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (piece_valid),
-      .advance    (writer_ready),
-      .grant      (piece_grant),
-      .grant_index(piece_lane),
-      .grant_valid(piece_any)
-  );
-
-  assign piece_ready = writer_ready ? piece_grant : {LANES{1'b0}};
-
-  // A piece is done the cycle after its last beat, which is when the lane
-  // that gave it may release its packet.
-  dn_resp_beats #(
-      .TAG_W(LANE_W)
-  ) u_write (
+  dn_resp_hostwr #(
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_host (
       .clk                  (clk),
       .rst                  (rst),
-      .s_piece_valid        (piece_any),
-      .s_piece_ready        (writer_ready),
-      .s_piece_tag          (piece_lane),
+      .s_piece_valid        (piece_valid),
+      .s_piece_ready        (piece_ready),
+      .s_piece_pid          (piece_pid),
+      .s_piece_source       (piece_source),
+      .s_piece_address      (piece_address),
+      .s_piece_length       (piece_length),
       .done_valid           (writer_done),
-      .done_tag             (writer_done_lane),
-      .s_piece_pid          (piece_pid[piece_lane*`DN_RX_PID_W+:`DN_RX_PID_W]),
-      .s_piece_source       (piece_source[13*piece_lane+:13]),
-      .s_piece_address      (piece_address[piece_lane*`DN_HADDR_W+:`DN_HADDR_W]),
-      .s_piece_length       (piece_length[13*piece_lane+:13]),
+      .done_lane            (writer_done_lane),
       .m_rxrd_resp_valid    (rxrd_resp_valid_out),
       .m_rxrd_resp_ready    (m_rxrd_resp_ready),
       .m_rxrd_resp_data     (m_rxrd_resp_data),
       .s_rxrd_resp_rsp_valid(s_rxrd_resp_rsp_valid),
       .s_rxrd_resp_rsp_data (s_rxrd_resp_rsp_data),
-      .m_beat_valid         (beat_valid),
-      .m_beat_ready         (beat_ready),
-      .m_beat_data          (beat_data)
+      .s_write_valid        (write_valid),
+      .s_write_ready        (write_ready),
+      .s_write_data         (write_data),
+      .write_taken          (write_taken),
+      .write_lane           (write_lane),
+      .m_rspwr_valid        (rspwr_valid_out),
+      .m_rspwr_ready        (m_rspwr_ready),
+      .m_rspwr_data         (m_rspwr_data)
   );
-
-  // ==========================================================================
-  // Host writes: placement bursts, ring entries and atomic results
-  // ==========================================================================
-  // A placement burst keeps the channel from its first beat to its last, and
-  // a lane's one-beat write goes only between bursts. A lane write once
-  // offered stays on the channel until it is taken.
-  reg               burst_open_reg;
-  reg               lane_hold_reg;
-  wire [ LANES-1:0] write_grant;
-  wire [LANE_W-1:0] write_lane;
-  wire              write_any;
-  wire              beat_fire = beat_valid & beat_ready;
-  wire              lane_write = lane_hold_reg | (write_any & ~beat_valid & ~burst_open_reg);
-
-  dn_resp_pick #(
-      .N(LANES)
-  ) u_write_pick (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (write_valid),
-      .ready      (m_rspwr_ready & lane_write),
-      .grant      (write_grant),
-      .grant_index(write_lane),
-      .grant_valid(write_any)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      burst_open_reg <= 1'b0;
-      lane_hold_reg  <= 1'b0;
-    end else begin
-      if (beat_fire) begin
-        burst_open_reg <= ~beat_data[`DN_WRBEAT_LAST];
-      end
-      lane_hold_reg <= lane_write & ~m_rspwr_ready;
-    end
-  end
-
-  assign rspwr_valid_out = lane_write | beat_valid;
-  assign m_rspwr_data = lane_write ? write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] : beat_data;
-  assign beat_ready = m_rspwr_ready & ~lane_write;
-  assign write_ready = (m_rspwr_ready & lane_write) ? write_grant : {LANES{1'b0}};
 
   // a ring entry written to the host also fills the entry cache
-  wire ring_fill = m_rspwr_ready & lane_write & write_ring[write_lane];
+  wire ring_fill = write_taken & write_ring[write_lane];
   // the writing lane's packet names the QP
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_RXPKT_W-1:0] write_packet = release_packet[write_lane*`DN_RXPKT_W+:`DN_RXPKT_W];

@@ -158,9 +158,7 @@ module dn_resp_place #(
   localparam ERROR_HOST = 3'd3;
   localparam ERROR_INVALID = 3'd4;
 
-  localparam SGES = 4;
   localparam KS_W = 3;
-  localparam SUM_W = `DN_LEN_W + 2;
   localparam SEQ_W = `DN_WRNUM_W;
   localparam BACKOFF_W = 4;
 
@@ -247,29 +245,7 @@ module dn_resp_place #(
   // Receive WQE and its SGEs
   // ==========================================================================
   reg [`DN_HADDR_W-1:6] fetch_address_reg;
-  reg [`DN_RWQE_W-1:0] rwqe_reg;
   reg [1:0] sge_reg;
-
-  // a zero length ends the list
-  wire [`DN_HADDR_W-1:0] sge_address[0:SGES-1];
-  wire [`DN_LEN_W-1:0] sge_length[0:SGES-1];
-  wire [`DN_KEY_W-1:0] sge_key[0:SGES-1];
-  wire [SGES-1:0] sge_present;
-
-  genvar sge;
-  generate
-    for (sge = 0; sge < SGES; sge = sge + 1) begin : g_sge
-      wire [`DN_WQE_SGE_W-1:0] entry = rwqe_reg[sge*`DN_WQE_SGE_W+:`DN_WQE_SGE_W];
-      if (sge == 0) begin : g_first
-        assign sge_present[sge] = (entry[`DN_SGE_LEN] != {`DN_LEN_W{1'b0}});
-      end else begin : g_next
-        assign sge_present[sge] = sge_present[sge-1] & (entry[`DN_SGE_LEN] != {`DN_LEN_W{1'b0}});
-      end
-      assign sge_address[sge] = entry[`DN_SGE_ADDR];
-      assign sge_length[sge]  = sge_present[sge] ? entry[`DN_SGE_LEN] : {`DN_LEN_W{1'b0}};
-      assign sge_key[sge]     = entry[`DN_SGE_LKEY];
-    end
-  endgenerate
 
   // A message's receive WQE is kept on chip from its first packet to its
   // last, so only the first packet waits for the host read.
@@ -291,29 +267,32 @@ module dn_resp_place #(
   // ==========================================================================
   // Receive WQE location of the packet's first byte
   // ==========================================================================
-  // Three steps: pair sums, prefix sums and total, then the compare and the
-  // offset within the chosen SGE, so no step chains more than one adder.
-  reg [SUM_W-1:0] sum_low_reg;
-  reg [SUM_W-1:0] sum_high_reg;
-  reg [SUM_W-1:0] prefix_1_reg;
-  reg [SUM_W-1:0] prefix_2_reg;
-  reg [SUM_W-1:0] prefix_3_reg;
-  reg [SUM_W-1:0] total_reg;
-  reg [SUM_W-1:0] end_reg;
-  reg [`DN_LEN_W-1:0] sge_offset_reg;
+  reg  [   `DN_LEN_W-1:0] sge_offset_reg;
+  wire [ `DN_HADDR_W-1:0] sge_address;
+  wire [   `DN_LEN_W-1:0] sge_length;
+  wire [   `DN_KEY_W-1:0] sge_key;
+  wire [             1:0] locate_sge;
+  wire [   `DN_LEN_W-1:0] locate_offset;
+  wire                    too_long;
+  wire [  `DN_RWQE_W-1:0] fetch_rwqe;
 
-  wire [SUM_W-1:0] offset_wide = {2'b00, message_offset};
-  wire past_1 = offset_wide >= prefix_1_reg;
-  wire past_2 = offset_wide >= prefix_2_reg;
-  wire past_3 = offset_wide >= prefix_3_reg;
-  // a prefix that the offset passes is below 2^32, so 32 bits hold the rest
-  wire [`DN_LEN_W-1:0] into_1 = message_offset - prefix_1_reg[`DN_LEN_W-1:0];
-  wire [`DN_LEN_W-1:0] into_2 = message_offset - prefix_2_reg[`DN_LEN_W-1:0];
-  wire [`DN_LEN_W-1:0] into_3 = message_offset - prefix_3_reg[`DN_LEN_W-1:0];
-  wire [1:0] locate_sge = past_3 ? 2'd3 : past_2 ? 2'd2 : past_1 ? 2'd1 : 2'd0;
-  wire [`DN_LEN_W-1:0] locate_offset = past_3 ? into_3 : past_2 ? into_2 : past_1 ? into_1 :
-                                                                               message_offset;
-  wire too_long = end_reg > total_reg;
+  dn_resp_locate u_locate (
+      .clk          (clk),
+      .load         ((step_reg == STEP_FETCH_WAIT && s_read_valid) ||
+                     (step_reg == STEP_LOOKUP_WAIT && s_cache_valid)),
+      .load_rwqe    ((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
+      .sums         (step_reg == STEP_SUMS),
+      .total        (step_reg == STEP_TOTAL),
+      .offset       (message_offset),
+      .payload      (payload),
+      .select       (sge_reg),
+      .sge_address  (sge_address),
+      .sge_length   (sge_length),
+      .sge_key      (sge_key),
+      .locate_sge   (locate_sge),
+      .locate_offset(locate_offset),
+      .too_long     (too_long)
+  );
 
   // ==========================================================================
   // Piece state
@@ -330,7 +309,7 @@ module dn_resp_place #(
   reg [BACKOFF_W-1:0] backoff_reg;
 
   // bytes of this packet that fall into the current SGE
-  wire [`DN_LEN_W-1:0] sge_room = sge_length[sge_reg] - sge_offset_reg;
+  wire [`DN_LEN_W-1:0] sge_room = sge_length - sge_offset_reg;
   wire [`DN_LEN_W-1:0] left_wide = {{(`DN_LEN_W - 13) {1'b0}}, left_reg};
   wire [`DN_LEN_W-1:0] sge_span = (sge_room < left_wide) ? sge_room : left_wide;
 
@@ -454,8 +433,8 @@ module dn_resp_place #(
   assign srq_read = (step_reg == STEP_CONN_WAIT) & s_conn_valid;
   assign srq_number = s_conn_data[`DN_QPC_SRQN];
 
-  wire [`DN_RWQE_W-1:0] fetch_rwqe = fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W] :
-                                                            s_read_data[`DN_RWQE_W-1:0];
+  assign fetch_rwqe = fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W] :
+                                             s_read_data[`DN_RWQE_W-1:0];
 
   assign cache_fill_high = fetch_address_reg[6];
 
@@ -767,25 +746,6 @@ module dn_resp_place #(
       fetch_address_reg <= rwqe_address;
     end
 
-    if (step_reg == STEP_FETCH_WAIT && s_read_valid) begin
-      rwqe_reg <= fetch_rwqe;
-    end else if (step_reg == STEP_LOOKUP_WAIT && s_cache_valid) begin
-      rwqe_reg <= s_cache_rwqe;
-    end
-
-    if (step_reg == STEP_SUMS) begin
-      sum_low_reg  <= {2'b00, sge_length[0]} + {2'b00, sge_length[1]};
-      sum_high_reg <= {2'b00, sge_length[2]} + {2'b00, sge_length[3]};
-      end_reg      <= offset_wide + {{(SUM_W - 13) {1'b0}}, payload};
-    end
-
-    if (step_reg == STEP_TOTAL) begin
-      prefix_1_reg <= {2'b00, sge_length[0]};
-      prefix_2_reg <= sum_low_reg;
-      prefix_3_reg <= sum_low_reg + {2'b00, sge_length[2]};
-      total_reg    <= sum_low_reg + sum_high_reg;
-    end
-
     if (step_reg == STEP_LOCATE) begin
       sge_reg        <= locate_sge;
       sge_offset_reg <= locate_offset;
@@ -793,9 +753,9 @@ module dn_resp_place #(
 
     // next SGE, or the first one after the locate step
     if (step_reg == STEP_SPAN) begin
-      va_reg   <= sge_address[sge_reg] + {32'd0, sge_offset_reg};
+      va_reg   <= sge_address + {32'd0, sge_offset_reg};
       span_reg <= sge_span;
-      key_reg  <= sge_key[sge_reg];
+      key_reg  <= sge_key;
     end
 
     if (step_reg == STEP_KEY_WAIT && s_key_valid) begin

@@ -492,189 +492,63 @@ module dn_rxp_commit #(
           d_desc, d_dyn, d_difference, d_read_packets, d_bad_sequence} =
          s3_valid_reg ? s3_stage_reg : s2_stage_reg;
 
-  // opcode groups
-  wire [7:0] op = d_desc[`DN_RXPKT_OPCODE];
-  wire op_send_first = (op == `DN_OP_SEND_FIRST) | (op == `DN_OP_SEND_ONLY) |
-                       (op == `DN_OP_SEND_ONLY_IMM);
-  wire op_send_next = (op == `DN_OP_SEND_MIDDLE) | (op == `DN_OP_SEND_LAST) |
-                      (op == `DN_OP_SEND_LAST_IMM);
-  wire op_write_first = (op == `DN_OP_WRITE_FIRST) | (op == `DN_OP_WRITE_ONLY) |
-                        (op == `DN_OP_WRITE_ONLY_IMM);
-  wire op_write_next = (op == `DN_OP_WRITE_MIDDLE) | (op == `DN_OP_WRITE_LAST) |
-                       (op == `DN_OP_WRITE_LAST_IMM);
-  wire op_last = (op == `DN_OP_SEND_LAST) | (op == `DN_OP_SEND_LAST_IMM) |
-                 (op == `DN_OP_SEND_ONLY) | (op == `DN_OP_SEND_ONLY_IMM) |
-                 (op == `DN_OP_WRITE_LAST) | (op == `DN_OP_WRITE_LAST_IMM) |
-                 (op == `DN_OP_WRITE_ONLY) | (op == `DN_OP_WRITE_ONLY_IMM);
-  wire op_read = (op == `DN_OP_READ_REQ);
-  wire op_atomic = (op == `DN_OP_CMP_SWAP) | (op == `DN_OP_FETCH_ADD);
-
-  // current state
-  wire [`DN_PSN_W-1:0] epsn = d_dyn[`DN_DYN_EPSN];
-  wire [`DN_MSN_W-1:0] msn = d_dyn[`DN_DYN_MSN];
-  wire [7:0] flags = d_dyn[`DN_DYN_RESP_FLAGS];
-  wire [7:0] ack_count = d_dyn[`DN_DYN_ACK_CNT];
-  wire [`DN_RRE_IDX_W-1:0] rre_tail = d_dyn[`DN_DYN_RRE_TAIL];
-  wire [`DN_IDX_W-1:0] saved_index = d_dyn[`DN_DYN_RCV_WQE];
-  wire [31:0] offset = d_dyn[`DN_DYN_RCV_OFFSET];
-  wire [12:0] payload = d_desc[`DN_RXPKT_PAYLOAD_LEN];
-  wire [`DN_IDX_W-1:0] taken_index = s_rqpi_rsp_data[`DN_PIRSP_INDEX];
-
-  wire is_new = (d_difference == {`DN_PSN_W{1'b0}});
-  wire is_duplicate = d_difference[`DN_PSN_W-1];
-  wire queue_empty = decide_took & s_rqpi_rsp_data[`DN_PIRSP_EMPTY];
-  wire coalesce_limit = ({1'b0, ack_count} + 9'd1) >= {1'b0, cfg[`DN_CFG_ACK_COALESCE]};
-
-  wire request = decide_valid & ~d_response;
-  wire usable = request & d_qp_ok & ~d_over;
-  wire cap_nak = request & d_qp_ok & d_over & ~flags[`DN_RSPF_CAP_NAK];
-  wire accept_new = usable & is_new & ~d_bad_sequence & ~queue_empty;
-  wire accept_dup_job = usable & is_duplicate & (op_read | op_atomic);
-  wire to_responder = decide_valid & d_response & d_qp_ok;
-
-  // next state and outputs
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+  wire                     request;
+  wire                     usable;
+  wire                     cap_nak;
+  wire                     is_new;
+  wire                     is_duplicate;
+  wire                     queue_empty;
+  wire                     nak_sent;
+  wire                     accept_new;
+  wire                     accept_dup_job;
+  wire                     to_responder;
+  wire                     write_state;
   // the requester half is not written here
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [`DN_QPC_DYN_W-1:0] next_dyn;
+  wire [`DN_QPC_DYN_W-1:0] next_dyn;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg event_valid;
-  reg [`DN_RSPEV_W-1:0] event_data;
-  reg [`DN_RXPKT_W-1:0] request_data;
-  reg write_state;
-  reg [7:0] next_flags;
+  wire                     event_valid;
+  wire [  `DN_RSPEV_W-1:0] event_data;
+  wire [  `DN_RXPKT_W-1:0] request_data;
 
-  always @* begin
-    next_dyn                      = d_dyn;
-    next_flags                    = flags;
-    event_valid                   = 1'b0;
-    event_data                    = {`DN_RSPEV_W{1'b0}};
-    request_data                  = d_desc;
-    write_state                   = 1'b0;
-
-    event_data[`DN_RSPEV_QPN]     = d_qpn;
-    event_data[`DN_RSPEV_CSLOT]   = d_cslot;
-    event_data[`DN_RSPEV_MSN]     = msn;
-
-    request_data[`DN_RXPKT_PID]   = d_pid;
-    request_data[`DN_RXPKT_CSLOT] = d_cslot;
-    request_data[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
-    request_data[`DN_RXPKT_SRQ]   = d_srq;
-
-    // The first request dropped at the cap for an expected PSN sends an RNR
-    // NAK. A sequence NAK would be ignored by a requester that is still
-    // recovering from an earlier loss, and leave the drop to its timer.
-    if (cap_nak) begin
-      write_state                    = 1'b1;
-      next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
-      next_flags[`DN_RSPF_CAP_NAK]   = 1'b1;
-      event_valid                    = 1'b1;
-      event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
-      event_data[`DN_RSPEV_PSN]      = epsn;
-      event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_RNR, d_min_rnr};
-    end
-
-    if (usable) begin
-      if (is_new) begin
-        if (d_bad_sequence) begin
-          event_valid                    = 1'b1;
-          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_NAK;
-          event_data[`DN_RSPEV_PSN]      = epsn;
-          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_INV_REQ};
-        end else if (queue_empty) begin
-          // The refusal sets the sequence NAK flag too, so the rest of the
-          // refused message is dropped without a sequence NAK of its own.
-          write_state                    = 1'b1;
-          next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
-          event_valid                    = 1'b1;
-          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
-          event_data[`DN_RSPEV_PSN]      = epsn;
-          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_RNR, d_min_rnr};
-        end else begin
-          write_state                   = 1'b1;
-          next_dyn[`DN_DYN_EPSN]        = epsn + (op_read ? d_read_packets : 24'd1);
-          next_flags[`DN_RSPF_NAK_SENT] = 1'b0;
-          next_flags[`DN_RSPF_CAP_NAK]  = 1'b0;
-
-          // receive WQE of the message
-          if (decide_took) begin
-            request_data[`DN_RXPKT_RQ_INDEX] = taken_index;
-            next_dyn[`DN_DYN_RCV_WQE]        = taken_index;
-          end else if (op_send_next) begin
-            request_data[`DN_RXPKT_RQ_INDEX] = saved_index;
-          end
-
-          // message position and running offset
-          request_data[`DN_RXPKT_MSG_FIRST] = op_send_first | op_write_first | op_read | op_atomic;
-          request_data[`DN_RXPKT_MSG_LAST]  = op_last | op_read | op_atomic;
-          if (op_send_first | op_write_first) begin
-            request_data[`DN_RXPKT_MSG_OFFSET] = 32'd0;
-            next_dyn[`DN_DYN_RCV_OFFSET]       = {19'd0, payload};
-          end else if (op_send_next | op_write_next) begin
-            request_data[`DN_RXPKT_MSG_OFFSET] = offset;
-            next_dyn[`DN_DYN_RCV_OFFSET]       = offset + {19'd0, payload};
-          end
-          if (op_write_first) begin
-            next_dyn[`DN_DYN_WR_VA]   = d_desc[`DN_RXPKT_RADDR];
-            next_dyn[`DN_DYN_WR_RKEY] = d_desc[`DN_RXPKT_RKEY];
-          end else if (op_write_next) begin
-            request_data[`DN_RXPKT_RADDR] = d_dyn[`DN_DYN_WR_VA];
-            request_data[`DN_RXPKT_RKEY]  = d_dyn[`DN_DYN_WR_RKEY];
-          end
-          next_flags[`DN_RSPF_IN_SEND]  = (op_send_first | op_send_next) & ~op_last;
-          next_flags[`DN_RSPF_IN_WRITE] = (op_write_first | op_write_next) & ~op_last;
-
-          // message sequence number
-          if (op_last | op_read | op_atomic) begin
-            next_dyn[`DN_DYN_MSN] = msn + 1'b1;
-          end
-          event_data[`DN_RSPEV_MSN] = next_dyn[`DN_DYN_MSN];
-          event_data[`DN_RSPEV_PSN] = d_desc[`DN_RXPKT_PSN];
-
-          // responder resource ring or coalesced ACK
-          if (op_read | op_atomic) begin
-            request_data[`DN_RXPKT_RRE_INDEX] = rre_tail;
-            next_dyn[`DN_DYN_RRE_TAIL]        = rre_tail + 1'b1;
-            event_valid                       = 1'b1;
-            event_data[`DN_RSPEV_KIND]        = op_read ? `DN_RSPK_READ : `DN_RSPK_ATOMIC;
-            event_data[`DN_RSPEV_RRE_INDEX]   = rre_tail;
-            event_data[`DN_RSPEV_SYNDROME]    = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
-            next_dyn[`DN_DYN_ACK_CNT]         = 8'd0;
-            next_flags[`DN_RSPF_ACK_PEND]     = 1'b0;
-          end else if (d_desc[`DN_RXPKT_ACKREQ] | op_last | coalesce_limit) begin
-            event_valid                    = 1'b1;
-            event_data[`DN_RSPEV_KIND]     = `DN_RSPK_ACK;
-            event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
-            next_dyn[`DN_DYN_ACK_CNT]      = 8'd0;
-            next_dyn[`DN_DYN_ACK_PSN]      = d_desc[`DN_RXPKT_PSN];
-            next_flags[`DN_RSPF_ACK_PEND]  = 1'b0;
-          end else begin
-            next_dyn[`DN_DYN_ACK_CNT]     = ack_count + 1'b1;
-            next_flags[`DN_RSPF_ACK_PEND] = 1'b1;
-          end
-        end
-      end else if (is_duplicate) begin
-        // A duplicate READ or atomic takes no new ring entry: the responder
-        // answers it from the entry holding its PSN.
-        request_data[`DN_RXPKT_CLASS]     = `DN_RXC_DUP;
-        request_data[`DN_RXPKT_MSG_FIRST] = 1'b1;
-        request_data[`DN_RXPKT_MSG_LAST]  = 1'b1;
-        if (!(op_read | op_atomic)) begin
-          event_valid                    = 1'b1;
-          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_ACK;
-          event_data[`DN_RSPEV_PSN]      = epsn - 1'b1;
-          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_ACK, `DN_AETH_CREDIT_NONE};
-        end
-      end else if (!flags[`DN_RSPF_NAK_SENT]) begin
-        write_state                    = 1'b1;
-        next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
-        event_valid                    = 1'b1;
-        event_data[`DN_RSPEV_KIND]     = `DN_RSPK_NAK;
-        event_data[`DN_RSPEV_PSN]      = epsn;
-        event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_PSN_SEQ};
-      end
-    end
-    next_dyn[`DN_DYN_RESP_FLAGS] = next_flags;
-  end
+  dn_rxp_decide u_decide (
+      .decide_valid  (decide_valid),
+      .decide_took   (decide_took),
+      .d_pid         (d_pid),
+      .d_qpn         (d_qpn),
+      .d_response    (d_response),
+      .d_cslot       (d_cslot),
+      .d_srq         (d_srq),
+      .d_min_rnr     (d_min_rnr),
+      .d_qp_ok       (d_qp_ok),
+      .d_over        (d_over),
+      .d_desc        (d_desc),
+      .d_dyn         (d_dyn),
+      .d_difference  (d_difference),
+      .d_read_packets(d_read_packets),
+      .d_bad_sequence(d_bad_sequence),
+      .taken_index   (s_rqpi_rsp_data[`DN_PIRSP_INDEX]),
+      .taken_empty   (s_rqpi_rsp_data[`DN_PIRSP_EMPTY]),
+      .ack_coalesce  (cfg[`DN_CFG_ACK_COALESCE]),
+      .request       (request),
+      .usable        (usable),
+      .cap_nak       (cap_nak),
+      .is_new        (is_new),
+      .is_duplicate  (is_duplicate),
+      .queue_empty   (queue_empty),
+      .nak_sent      (nak_sent),
+      .accept_new    (accept_new),
+      .accept_dup_job(accept_dup_job),
+      .to_responder  (to_responder),
+      .write_state   (write_state),
+      .next_dyn      (next_dyn),
+      .event_valid   (event_valid),
+      .event_data    (event_data),
+      .request_data  (request_data)
+  );
 
   assign decide_write = decide_valid & write_state;
   assign s2_write     = decide_write;
@@ -787,7 +661,7 @@ module dn_rxp_commit #(
       qp_drop_event  <= decide_valid & ~d_qp_ok;
       cap_drop_event <= request & d_qp_ok & d_over;
       dup_event      <= usable & is_duplicate;
-      seq_nak_event  <= usable & ~is_new & ~is_duplicate & ~flags[`DN_RSPF_NAK_SENT];
+      seq_nak_event  <= usable & ~is_new & ~is_duplicate & ~nak_sent;
       rnr_event      <= (usable & is_new & ~d_bad_sequence & queue_empty) | cap_nak;
     end
   end

@@ -17,8 +17,10 @@ rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_beats.v
+rtl/resp/dn_resp_hostwr.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_rwqe.v
+rtl/resp/dn_resp_locate.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_intake.v
 rtl/resp/dn_resp_release.v

@@ -15,6 +15,7 @@ rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_buffer.v
 rtl/rxp/dn_rxp_window.v
 rtl/rxp/dn_rxp_commit.v
+rtl/rxp/dn_rxp_decide.v
 rtl/rxp/dn_rxp_free.v
 rtl/rxp/dn_rxp.v
 dv/tb/dn_tb_pkg.sv
