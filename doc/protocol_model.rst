@@ -48,12 +48,12 @@ responses, and the atomic's target value. It commits a request only at the
 expected PSN, answers a duplicate SEND or WRITE with an ACK, and answers a
 duplicate READ or atomic from the ring entry that holds its PSN.
 
-A committed request is placed at once, except for one new request per run,
-chosen anywhere in the run, whose placement is left to a later rule. No ACK,
-NAK or response leaves while that request is not yet placed. The receive cap
-is one committed request that is not yet placed, so a new request that
-arrives meanwhile is dropped, and the first such drop at an expected PSN
-sends an RNR NAK (rule R22). A cap drop is not a fault.
+A committed request is placed at once, except that the first request of a
+run may be placed by a later rule. No ACK, NAK or response leaves while it is
+not yet placed. The receive cap is one committed request that is not yet
+placed, so a new request that arrives meanwhile is dropped and sends an RNR
+NAK (rule R22). The first request may itself be a resend after a fault, so a
+cap drop also meets a recovery in progress. A cap drop is not a fault.
 
 The link is one FIFO in each direction. Drops, duplicates, reorders and early
 timeouts are faults, and each run may inject at most the fault budget of them.
@@ -84,7 +84,7 @@ Retry count                            1
 RNR retry count                        1
 Fault budget                           3 per run
 Receive cap                            1 committed request not yet placed
-Requests placed late                   1 per run
+Requests placed late                   The first of a run
 Cap drops                              1 per run
 =====================================  ======================================
 
@@ -349,9 +349,10 @@ The message model leaves out the following. It has one QP and two WQEs. It
 has no fences, several SGEs or MTU segmentation. READ data is an identity
 (WQE and offset), not memory contents, so a READ of data written by an
 earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
-The responder places one request per run late and every other request at
-its commit, and has no park list, no access errors and no QP states other
-than RTS and ERROR. The timers are
+The responder may place the first request of a run late and places every
+other request at its commit, so at most one cap drop happens per run, and
+the limit of one cap RNR NAK per expected PSN is not exercised. It has no
+park list, no access errors and no QP states other than RTS and ERROR. The timers are
 nondeterministic, and at most three faults are injected per run. Two atomics
 from two QPs to one address (the host-memory ordering of architecture
 section 8) are not modelled. They are left to the two-instance test with slow

@@ -95,12 +95,10 @@ var
   rnr_left     : 0..RNR_LIMIT;
 
   -- responder; unplaced counts requests taken but not yet placed, which
-  -- hold their RX cells, and late_used marks the one request per run whose
-  -- placement is left late
+  -- hold their RX cells
   epsn         : psn_t;
   nak_sent     : boolean;
   unplaced     : 0..CELL_CAP;
-  late_used    : boolean;
   ack_slot     : ack_slot_t;
   recv_posted  : wqe_count_t;
   recv_used    : wqe_count_t;
@@ -550,7 +548,6 @@ begin
     nak_sent := false;
     if late then
       unplaced := unplaced + 1;
-      late_used := true;
     end;
     return;
   end;
@@ -665,7 +662,6 @@ ruleset s0: shape_t; s1: shape_t do
     epsn := START_PSN;
     nak_sent := false;
     unplaced := 0;
-    late_used := false;
     cap_drops := 0;
     ack_slot := SLOT_NONE;
     recv_posted := 0;
@@ -868,9 +864,10 @@ end;
 -- Link rules
 -- ============================================================================
 
--- A request is placed when it is committed, except for one new request per
--- run whose placement is left late, which lets the next new request find
--- the QP at the cap. Past the cap drops the model explores, a request at the
+-- A request is placed when it is committed, except that the first request
+-- of a run may be placed late, which lets the next new request find the QP
+-- at the cap. The first request may itself be a resend after a fault, so a
+-- cap drop also meets a recovery in progress. Past the cap drops the model explores, a request at the
 -- cap waits on the link instead, which bounds the state space.
 rule "request delivered"
   request_count > 0
@@ -890,7 +887,7 @@ begin
 end;
 
 rule "request delivered and placed late"
-  request_count > 0 & !late_used & unplaced = 0 & delta(request_link[0].psn, epsn) = 0
+  request_count > 0 & epsn = START_PSN & delta(request_link[0].psn, epsn) = 0
 ==>
 var
   m : request_t;
