@@ -58,6 +58,7 @@ rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_intake.v
 rtl/resp/dn_resp_pick.v
+rtl/resp/dn_resp_entry.v
 rtl/resp/dn_resp_locate.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_release.v

@@ -166,9 +166,6 @@ module dn_resp_place #(
   localparam RQ_ADDR_HIGH = 127;
   localparam RQ_ADDR_LOW = 70;
 
-  // ring entry bits the format leaves free carry the message number
-  localparam RRE_MSN_LOW_AT = 16;
-  localparam RRE_MSN_HIGH_AT = 56;
 
   // ==========================================================================
   // Packet held by the lane
@@ -367,27 +364,23 @@ module dn_resp_place #(
   );
 
   // ==========================================================================
-  // Ring entry of a new READ or atomic
+  // Ring entry and one-beat writes
   // ==========================================================================
-  reg [`DN_RRE_W-1:0] ring_entry;
+  wire [  `DN_RRE_W-1:0] ring_entry;
+  wire [`DN_WRBEAT_W-1:0] write_beat;
+  wire                   writing_ring = (step_reg == STEP_RING);
 
-  always @* begin
-    ring_entry = {`DN_RRE_W{1'b0}};
-    ring_entry[`DN_RRE_TYPE]     = op_read ? `DN_RRE_READ :
-                                   op_cmp_swap ? `DN_RRE_CMP_SWAP : `DN_RRE_FETCH_ADD;
-    ring_entry[`DN_RRE_FLAGS]    = op_read ? (8'd1 << `DN_RREF_VALID) :
-                                   ((8'd1 << `DN_RREF_VALID) | (8'd1 << `DN_RREF_DONE));
-    ring_entry[`DN_RRE_PSN] = psn;
-    ring_entry[`DN_RRE_VA] = packet_reg[`DN_RXPKT_RADDR];
-    ring_entry[`DN_RRE_RKEY] = packet_reg[`DN_RXPKT_RKEY];
-    ring_entry[`DN_RRE_LEN] = op_read ? packet_reg[`DN_RXPKT_DMALEN] : 32'd8;
-    ring_entry[`DN_RRE_RESULT] = op_read ? 64'd0 : original_reg;
-    ring_entry[RRE_MSN_LOW_AT+:16] = event_msn[15:0];
-    ring_entry[RRE_MSN_HIGH_AT+:8] = event_msn[23:16];
-  end
-
-  wire [`DN_HADDR_W-1:0] ring_address = ring_start +
-      {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, rre_index, 5'd0};
+  dn_resp_entry u_entry (
+      .packet    (packet_reg),
+      .event_msn (event_msn),
+      .ring_start(ring_start),
+      .original  (original_reg),
+      .result    (result_reg),
+      .target    (key_pa_reg),
+      .ring      (writing_ring),
+      .entry     (ring_entry),
+      .beat      (write_beat)
+  );
 
   // ==========================================================================
   // Requests to the shared ports
@@ -406,25 +399,6 @@ module dn_resp_place #(
     key_request[`DN_KREQ_PD] = pd_reg;
     key_request[`DN_KREQ_TAG] = LANE;
     key_request[`DN_KREQ_REMOTE] = ~local_reg;
-  end
-
-  reg [`DN_WRBEAT_W-1:0] write_beat;
-  wire writing_ring = (step_reg == STEP_RING);
-
-  always @* begin
-    write_beat = {`DN_WRBEAT_W{1'b0}};
-    if (writing_ring) begin
-      write_beat[`DN_WRBEAT_DATA] = {4{ring_entry}};
-      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 32) {1'b0}}, 32'hffff_ffff} <<
-                                    ring_address[6:0];
-      write_beat[`DN_WRBEAT_ADDR] = {ring_address[`DN_HADDR_W-1:7], 7'd0};
-    end else begin
-      write_beat[`DN_WRBEAT_DATA] = {16{result_reg}};
-      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 8) {1'b0}}, 8'hff} << {key_pa_reg[6:3], 3'd0};
-      write_beat[`DN_WRBEAT_ADDR] = {key_pa_reg[`DN_HADDR_W-1:7], 7'd0};
-    end
-    write_beat[`DN_WRBEAT_BEATS] = 3'd1;
-    write_beat[`DN_WRBEAT_LAST]  = 1'b1;
   end
 
   assign m_conn_valid = (step_reg == STEP_CONN);

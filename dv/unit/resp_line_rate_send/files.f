@@ -20,6 +20,7 @@ rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_rwqe.v
+rtl/resp/dn_resp_entry.v
 rtl/resp/dn_resp_locate.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_intake.v
