@@ -122,8 +122,12 @@ The faults and gaps known in the design are listed in the following table.
        built.
    * - One QP is placed by one lane at a time
      - A QP's packets are placed one after another by the lane bound to it,
-       so one QP alone cannot be placed at line rate. Sixty-four QPs reach it
-       (``resp_line_rate``). The rate of a single QP was not measured.
+       and each 4 KB packet takes about 57 cycles from its take to its
+       release, so one QP alone is placed at 73 frame bytes per cycle and
+       backs up to its cap at line rate (trial run of ``resp_line_rate`` with
+       ``+qps=1 +packets=512``, seeds 1 and 2). Sixty-four QPs reach line rate
+       (``resp_line_rate``). Overlapping a packet's connection read and key
+       check with the previous packet's write beats is not built.
    * - Timing at 320 MHz
      - The scheduler missed the clock by 1.6 ns at the slow corner in the last
        synthesis run (``make synth-unit UNIT=dn_sched``), on a 512-slot search

@@ -1669,8 +1669,8 @@ module tb;
   // frame holds its RX buffer cells from its arrival until its release, and
   // one that would find the request share of the buffer or its QP's cap full
   // counts as a drop, as it would be at the commit stage.
-  localparam int LINE_QPS = 64;
   localparam int LINE_FIRST_QP = 100;
+  int            line_qps = 64;
   localparam int LINE_MTU = 4096;
   localparam int LINE_MESSAGE_PACKETS = 4;
   localparam int REQUEST_CELLS = 224;
@@ -1723,9 +1723,9 @@ module tb;
     bit last;
     bit [63:0] va;
     rwqe_t w;
-    qpn     = LINE_FIRST_QP + n % LINE_QPS;
-    part    = (n / LINE_QPS) % LINE_MESSAGE_PACKETS;
-    message = n / (LINE_QPS * LINE_MESSAGE_PACKETS);
+    qpn     = LINE_FIRST_QP + n % line_qps;
+    part    = (n / line_qps) % LINE_MESSAGE_PACKETS;
+    message = n / (line_qps * LINE_MESSAGE_PACKETS);
     first   = (part == 0);
     last    = (part == LINE_MESSAGE_PACKETS - 1);
     // odd QPs place across page boundaries
@@ -1767,7 +1767,7 @@ module tb;
     else
       p[`DN_RXPKT_OPCODE] = first ? `DN_OP_WRITE_FIRST : last ? `DN_OP_WRITE_LAST :
                                                             `DN_OP_WRITE_MIDDLE;
-    p[`DN_RXPKT_PSN] = 24'h1000 + n / LINE_QPS;
+    p[`DN_RXPKT_PSN] = 24'h1000 + n / line_qps;
     p[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
     p[`DN_RXPKT_PAYLOAD_OFF] = header;
     p[`DN_RXPKT_PAYLOAD_LEN] = LINE_MTU;
@@ -1857,7 +1857,7 @@ module tb;
     rate = (line_window_end > line_window_start) ?
         real'(line_window_bytes) / real'(line_window_end - line_window_start) : 0.0;
     $display("%s: %0d packets over %0d QPs, %0.2f frame bytes per cycle placed, %0d key misses",
-             name, packets, LINE_QPS, rate, key_misses);
+             name, packets, line_qps, rate, key_misses);
     $display("%s: peak %0d buffer cells, peak %0d cells of one QP, longest wait %0d cycles",
              name, line_peak_total, line_peak_qp, line_worst_wait);
     $display("%s: %0d dropped at the QP cap, %0d dropped for buffer room", name, line_cap_drops,
@@ -1895,6 +1895,7 @@ module tb;
       int packets;
       if (!$value$plusargs("packets=%d", packets)) packets = 4096;
       if (!$value$plusargs("key_miss_percent=%d", key_miss_percent)) key_miss_percent = 0;
+      if (!$value$plusargs("qps=%d", line_qps)) line_qps = 64;
       bp = 0;
       host_latency = 400;
       phase_start = errors;
