@@ -865,7 +865,7 @@ Not IPv4 or IPv6, not UDP port 4791, BTH version  Dropped, ``RX_NONROCE_DROP``
 not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
-Request park list full                           Dropped, ``RX_PARK_DROP``, sender retries
+Request park list full                            Dropped, ``RX_PARK_DROP``, sender retries
 New request over its QP's RX cap                  Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
