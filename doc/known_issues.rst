@@ -29,15 +29,14 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - The failing QP's WQEs are not all sent within the test's wait, so the
        error path is not reached, and after an RNR pause the scheduler's WQE
        PSN ranges are not contiguous.
-   * - Requests dropped by the receiver
+   * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
-     - B's slow host writes make it drop a request of QP 520 (PSN 0x3fa in
-       ``top_write_then_read`` seed 1), and the next request draws a sequence
-       NAK, which the reference model does not allow. No RNR NAK is sent, so
-       the drop is not at the per-QP cap, which rule R22 now answers, but
-       before commit (the pre-commit park list or RX room), where the
-       receiver has no context to answer it. The reference model predicts
-       neither kind of drop.
+     - B's slow host writes make it drop requests of QP 520 at its per-QP
+       cap (PSNs 0x3fa and 0x41b in ``top_write_then_read`` seed 1). B
+       answers each with an RNR NAK (rule R22), which the reference model
+       does not allow yet. The second drop is a READ request, and A's
+       reliability takes an RNR NAK at an open READ's own PSN as an implied
+       NAK and ignores it during its recovery, so the QP stops.
    * - Many READs outstanding
      - ``top_read_depth``
      - Engine A stops after 455 of its 1,024 READ requests and sends nothing
