@@ -130,9 +130,11 @@ Signal                Width  Direction  Description
 Byte *k* of a 128-byte beat is ``data[8k+7:8k]``. No burst crosses a 512-byte
 boundary, so a burst is one to four beats. ``ARID`` is a tag from 0 to 127, and a
 tag is never reused before the last beat of its burst has arrived. Read data of
-different IDs may interleave at beat granularity and may return in any order,
-and ``m_axi_rready`` is held high after initialization. All writes use ``AWID``
-0, so write responses return in issue order. Write data of a burst may be
+different IDs may interleave at beat granularity and may return in any order.
+``m_axi_rready`` and ``m_axi_bready`` are held high after initialization,
+except while the engine's own error reports back up after a burst of error
+responses. All writes use ``AWID`` 0, so write responses return in issue
+order. Write data of a burst may be
 presented before, with or after its address. The engine keeps at most 128 reads
 outstanding. A response other than OKAY is handled as section 9 states.
 
@@ -288,8 +290,9 @@ Op    Command             Arguments
                           ARG2, bit 9 set expected PSN from ARG3. Reloads the
                           connection segment from the QP table
 3     ``QP_DESTROY``      ARG0 QPN. Writes back the engine's segments and forgets the QP
-4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and its
-                          translations
+4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and
+                          every cached translation, since translations are cached by
+                          table position and may be shared between keys
 5     ``CQ_CREATE``       ARG0 CQN, ARG1 and ARG2 ring base (64-byte aligned), ARG3
                           bits 3:0 log2 entries, bits 9:4 vector, bits 23:16
                           moderation count, ARG4 bits 15:0 moderation time in ticks
@@ -518,7 +521,9 @@ contains ``BASE_VA``. An entry is the page's physical address with bit 0 set as
 valid. A local access needs the valid bit, a matching tag and PD, the range
 inside the region, and local write access for data the engine writes. A remote
 access also needs the remote right. Changing an entry in host memory requires
-``KEY_INVALIDATE`` before the change is seen.
+``KEY_INVALIDATE`` before the change is seen. The one exception is a
+translation entry whose valid bit was clear, which may be written valid for a
+new region without a command.
 
 5.6 Responder resource entry
 ----------------------------
@@ -757,8 +762,9 @@ When a QP goes to ERROR, by an error in section 9 or by ``QP_MODIFY``, the
 engine writes the error CQE of the WQE that failed, if any, then a flush CQE
 (status 4) for every other outstanding send WQE in post order up to the SQ
 producer index, and for every posted receive WQE up to the RQ producer index,
-including WQEs posted after the error. It then writes a QP error event. Other
-QPs keep running at full rate.
+including WQEs posted after the error. It also writes a QP error event, after
+the error CQE and every earlier completion of the QP. Flush CQEs can be
+written before or after the event. Other QPs keep running at full rate.
 
 8.6 Protocol rules
 ------------------
@@ -902,10 +908,18 @@ Status  Name                            Cause
 12      Fatal error                     Host memory error on a global table
 ======  ==============================  ===================================================
 
-A host memory error response on a QP's context, WQE, payload or CQ write moves
-that QP to ERROR with status 6. An error on a global table (MPT or MTT fill of
-a key shared by several QPs, or the event queue) sets ``STATUS.FATAL`` and
-writes a fatal event if the event queue still works.
+A host memory error response on a QP's context fill or write-back, WQE fetch,
+payload read or CQE write moves that QP to ERROR, and its QP error event
+carries syndrome 6. An error while placing received data or a READ response
+is handled by the rules of section 9.1 and the local access error above.
+
+An error on a global table (MPT or MTT fill of a key shared by several QPs, an
+event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
+and stays set until reset, and one fatal event is written if the event queue
+still works. The engine then stops. The receive stream holds ``tready`` low,
+and no host memory request is started other than the completion engine's CQE,
+event and interrupt writes. Transfers already started complete. Software must
+reset the engine to recover.
 
 10. Ordering
 ============

@@ -30,6 +30,8 @@ rtl/wqe/dn_wqe_fetch.v
 rtl/wqe/dn_wqe_queue.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
+rtl/key/dn_key_lines.v
+rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
@@ -70,7 +72,8 @@ rtl/resp/dn_resp_write.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v
-rtl/rel/dn_rel_engine.v
+rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v

@@ -686,21 +686,6 @@
 `define DN_WRDONE_USER          19:0
 `define DN_WRDONE_ERR           20
 
-// host memory error notice, DMA to completion engine: client and user field
-`define DN_DMAERR_W             28
-`define DN_DMAERR_CLIENT        2:0
-`define DN_DMAERR_WRITE         3
-`define DN_DMAERR_USER          27:4
-`define DN_DMAC_KEYRD           3'd0
-`define DN_DMAC_CTXRD           3'd1
-`define DN_DMAC_WQERD           3'd2
-`define DN_DMAC_RSPRD           3'd3
-`define DN_DMAC_PRD             3'd4
-`define DN_DMAC_CTXWR           3'd0
-`define DN_DMAC_RSPWR           3'd1
-`define DN_DMAC_RELWR           3'd2
-`define DN_DMAC_CQEWR           3'd3
-
 // write number counters, 16 bits, wrap compared as signed differences
 `define DN_WRNUM_W              16
 
@@ -927,6 +912,20 @@
 `define DN_CMDU_RESP            4
 
 // ============================================================================
+// Key cache geometry
+// ============================================================================
+// key slot and key tag split the 24-bit key index
+`define DN_KEY_SLOT_W           11
+`define DN_KEY_MPT_TAG_W        13
+
+// translation lines of 16 entries, set and tag split the line number
+`define DN_KEY_SET_W            8
+`define DN_KEY_LINE_TAG_W       20
+
+// a fill is named by its key index or by its translation line number
+`define DN_KEY_FILL_ID_W        28
+
+// ============================================================================
 // Responder receive WQE cache and receive cap
 // ============================================================================
 // key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
@@ -939,5 +938,64 @@
 // responder flag: an RNR NAK was sent for a request dropped at the receive cap,
 // cleared when the expected PSN is taken
 `define DN_RSPF_CAP_NAK         4
+
+// -----------------------------------------------------------------------------
+// Requester reliability: retire requests from the event stage
+// -----------------------------------------------------------------------------
+`define DN_RELREQ_W             193
+`define DN_RELREQ_APPEND        0
+`define DN_RELREQ_CSLOT         11:1
+`define DN_RELREQ_UNA           35:12
+`define DN_RELREQ_FLUSH         36
+`define DN_RELREQ_FORCE         37
+`define DN_RELREQ_STATUS        45:38
+`define DN_RELREQ_ADVANCE       46
+`define DN_RELREQ_REWIND        47
+`define DN_RELREQ_PAUSE         48
+`define DN_RELREQ_RESUME        49
+`define DN_RELREQ_WSLOT         58:50
+`define DN_RELREQ_INDEX         74:59
+`define DN_RELREQ_FIRST         98:75
+`define DN_RELREQ_LAST          122:99
+`define DN_RELREQ_OP            126:123
+`define DN_RELREQ_SIGNALED      127
+`define DN_RELREQ_FLUSHED       128
+`define DN_RELREQ_ERROR         136:129
+`define DN_RELREQ_LENGTH        168:137
+`define DN_RELREQ_QPN           182:169
+`define DN_RELREQ_SCQN          192:183
+// Transfer owners and host memory errors
+// ============================================================================
+// A transfer that belongs to one QP carries the QP in the top bits of its
+// user field, and the DMA engine keeps it with the transfer's tag.
+`define DN_RDUSER_QPV           23
+`define DN_RDUSER_QPN           22:9
+`define DN_WRUSER_QPV           19
+`define DN_WRUSER_QPN           18:5
+
+// host memory error notice, DMA to completion engine
+`define DN_DMAERR_W             44
+`define DN_DMAERR_CLIENT        2:0
+`define DN_DMAERR_WRITE         3
+`define DN_DMAERR_USER          27:4
+`define DN_DMAERR_OWNER         29:28
+`define DN_DMAERR_QPN           43:30
+`define DN_DMAC_KEYRD           3'd0
+`define DN_DMAC_CTXRD           3'd1
+`define DN_DMAC_WQERD           3'd2
+`define DN_DMAC_RSPRD           3'd3
+`define DN_DMAC_PRD             3'd4
+`define DN_DMAC_CTXWR           3'd0
+`define DN_DMAC_RSPWR           3'd1
+`define DN_DMAC_RELWR           3'd2
+`define DN_DMAC_CQEWR           3'd3
+
+// completion intake entry that stands for a QP error event
+`define DN_CPL_OP_EVENT         8'hff
+
+// owner of a failed transfer
+`define DN_DMAO_FATAL           2'd0
+`define DN_DMAO_QP              2'd1
+`define DN_DMAO_CLIENT          2'd2
 
 `endif
