@@ -69,16 +69,18 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        reliability checker's contiguous-range assertion fails on the flushed
        WQEs' PSN ranges. In the build without atomics the statuses, events
        and the NAK of an atomic request are otherwise as specified.
-   * - QP remote write and read enables not checked
+   * - Interrupts and a flush after remote access NAKs
      - ``top_access_flags``
-     - A WRITE and a READ sent to QPs whose remote write or read enable is
-       clear are executed and answered with an ACK and a READ response
-       instead of the remote access NAK. The remote atomic enable is checked.
+     - B answers the WRITE, READ and atomic with the remote access NAK as
+       specified. The test still fails because both engines count three
+       interrupts where the model expects none (counter 14), and in seed 1 A
+       writes a flush CQE for QP 131 that the model does not expect.
    * - Atomics from several QPs after slot reuse
      - ``top_atomic_commit_order``
      - After a first round of atomics has completed, one QP sends the atomic
-       WQEs of another QP in place of its own, and B executes atomics to one
-       address in the order their key checks finish, not in commit order.
+       WQEs of another QP in place of its own (A's QP 150 sends FETCH_ADDs at
+       PSNs 0xe to 0x12 with no WQE left to send), so the order B gives to
+       atomics to one address cannot be judged by this test yet.
    * - Wrong WQE sent after slot reuse, and receive cap drops
      - ``top_read64_rx``, ``top_fence_rate``, ``top_set_pins``
      - A QP sends READ requests with another WQE's address and rkey after WQE
