@@ -834,7 +834,9 @@ unchanged. Middle and last packets use the receive WQE that the first took.
 R14. The coalesced ACK or NAK is sent only when no READ or atomic response of
 the QP is pending. An ACK carries the expected PSN minus one at the time it is
 sent, a NAK the expected PSN. A pending NAK becomes an ACK when the expected
-PSN arrives, and an in-order READ or atomic clears it.
+PSN arrives, and an in-order READ or atomic clears it. A duplicate READ or atomic has its response pending from the
+moment the responder takes it, so an ACK or NAK that is still pending then
+waits until the duplicate has been answered.
 
 R15. A duplicate SEND or WRITE is answered with an ACK unless a NAK is
 pending. A duplicate READ or atomic is answered from the ring entry holding

@@ -100,6 +100,9 @@ module dn_resp_chk (
                    dn_resp.u_host.u_write.s_rxrd_resp_rsp_valid |-> dn_resp.u_host.u_write.u_row_fifo.s_ready)
   else $error("placement row queue overflow");
 
+  assert property (@(posedge clk) disable iff (rst) dn_resp.dup_valid |-> dn_resp.dup_room)
+  else $error("duplicate table overflow");
+
   // host read answers and releases reach one lane a cycle
   assert property (@(posedge clk) disable iff (rst)
                    $onehot0(dn_resp.cache_fill) && $onehot0(dn_resp.cache_drop))

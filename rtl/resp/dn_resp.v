@@ -175,6 +175,9 @@ module dn_resp #(
   wire [  DROPS*`DN_QPN_W-1:0] drop_qpn;
   wire [DROPS*`DN_CSLOT_W-1:0] drop_cslot;
   wire [            DROPS-1:0] drop_active;
+  wire                         dup_valid;
+  wire [        `DN_QPN_W-1:0] dup_qpn;
+  wire                         dup_room;
 
   dn_resp_intake #(
       .LANES (LANES),
@@ -197,6 +200,9 @@ module dn_resp #(
       .m_packet_event_valid(packet_event_valid),
       .m_packet_event      (packet_event),
       .m_packet_seq        (packet_seq),
+      .dup_valid           (dup_valid),
+      .dup_qpn             (dup_qpn),
+      .dup_room            (dup_room),
       .release_valid       (pop_valid),
       .release_lane        (pop_lane),
       .release_cslot       (pop_cslot),
@@ -590,6 +596,7 @@ module dn_resp #(
   wire [`DN_RRE_IDX_W-1:0] update_ring_index;
   wire                     update_job_valid;
   wire [   `DN_RJOB_W-1:0] update_job;
+  wire                     update_dup;
   wire [  `DN_WRNUM_W-1:0] update_mark;
 
   dn_resp_release #(
@@ -645,6 +652,7 @@ module dn_resp #(
       .m_update_ring_index   (update_ring_index),
       .m_update_job_valid    (update_job_valid),
       .m_update_job          (update_job),
+      .m_update_dup          (update_dup),
       .m_update_mark         (update_mark)
   );
 
@@ -681,6 +689,10 @@ module dn_resp #(
       .s_update_ring_index   (update_ring_index),
       .s_update_job_valid    (update_job_valid),
       .s_update_job          (update_job),
+      .s_update_dup          (update_dup),
+      .s_dup_valid           (dup_valid),
+      .s_dup_qpn             (dup_qpn),
+      .flight_room           (dup_room),
       .s_update_mark         (update_mark),
       .s_rjdone_valid        (s_rjdone_valid),
       .s_rjdone_data         (s_rjdone_data),

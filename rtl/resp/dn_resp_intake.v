@@ -33,6 +33,11 @@ module dn_resp_intake #(
     output wire [`DN_RSPEV_W-1:0] m_packet_event,
     output wire [ `DN_RSEQ_W-1:0] m_packet_seq,
 
+    // duplicate READ or atomic parked, and room to record one more
+    output wire                 dup_valid,
+    output wire [`DN_QPN_W-1:0] dup_qpn,
+    input  wire                 dup_room,
+
     // released head of a lane's QP
     input wire                   release_valid,
     input wire [     LANE_W-1:0] release_lane,
@@ -85,9 +90,16 @@ module dn_resp_intake #(
   wire park_init;
   wire merge = run & hold_valid_reg & ~hold_event_valid_reg & s_rspev_valid &
                (s_rspev_data[`DN_RSPEV_QPN] == hold_packet_reg[`DN_RXPKT_QPN]);
-  wire hold_push = hold_valid_reg & park_ready &
+  wire [7:0] hold_op = hold_packet_reg[`DN_RXPKT_OPCODE];
+  wire hold_dup = (hold_packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_DUP) &
+                  ((hold_op == `DN_OP_READ_REQ) | (hold_op == `DN_OP_CMP_SWAP) |
+                   (hold_op == `DN_OP_FETCH_ADD));
+  wire hold_push = hold_valid_reg & park_ready & (~hold_dup | dup_room) &
                    (hold_event_valid_reg | merge | hold_aged_reg | s_rxreq_valid |
                     s_rspev_valid);
+
+  assign dup_valid = hold_push & hold_dup;
+  assign dup_qpn   = hold_packet_reg[`DN_RXPKT_QPN];
 
   // an unmerged READ or atomic event adds nothing its request does not carry
   wire alone = s_rspev_valid & ~merge & ~hold_valid_reg;

@@ -72,6 +72,7 @@ module dn_resp_release #(
     output wire [`DN_RRE_IDX_W-1:0] m_update_ring_index,
     output wire                     m_update_job_valid,
     output wire [   `DN_RJOB_W-1:0] m_update_job,
+    output wire                     m_update_dup,
     output wire [  `DN_WRNUM_W-1:0] m_update_mark
 );
 
@@ -91,7 +92,7 @@ module dn_resp_release #(
   localparam ERROR_INVALID = 3'd4;
 
   localparam UPDATE_W = `DN_QPN_W + `DN_CSLOT_W + 1 + 8 + `DN_PSN_W + `DN_MSN_W + 1 + 1 +
-                        `DN_RRE_IDX_W + 1 + `DN_RJOB_W + SEQ_W;
+                        `DN_RRE_IDX_W + 1 + `DN_RJOB_W + 1 + SEQ_W;
 
   // ==========================================================================
   // Stage 0: one lane's release a cycle
@@ -419,7 +420,10 @@ module dn_resp_release #(
                                              : r1_event_reg[`DN_RSPEV_PSN];
   wire ring_valid = ~r1_event_only_reg & ~dropped & (r1_error_reg == ERROR_NONE) & is_new & op_job;
   wire job_valid = ~dropped & r1_job_valid_reg;
-  wire update_push = r1_valid_reg & (ack_valid | ring_valid | job_valid);
+  // a duplicate READ or atomic always reaches the state, found or dropped, so
+  // its record of being in flight is cleared
+  wire dup_done = ~r1_event_only_reg & (r1_packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_DUP) & op_job;
+  wire update_push = r1_valid_reg & (ack_valid | ring_valid | job_valid | dup_done);
 
   wire [UPDATE_W-1:0] update_in = {
     qpn,
@@ -433,6 +437,7 @@ module dn_resp_release #(
     r1_packet_reg[`DN_RXPKT_RRE_INDEX],
     job_valid,
     r1_job_reg,
+    dup_done,
     wr_issued
   };
   wire [UPDATE_W-1:0] update_out;
@@ -461,7 +466,7 @@ module dn_resp_release #(
   assign {m_update_qpn, m_update_cslot, m_update_ack_valid, m_update_ack_syndrome,
           m_update_ack_psn, m_update_ack_msn, m_update_ack_msn_valid, m_update_ring_valid,
           m_update_ring_index,
-          m_update_job_valid, m_update_job, m_update_mark} = update_out;
+          m_update_job_valid, m_update_job, m_update_dup, m_update_mark} = update_out;
 
   // Every queue keeps room for the packet in stage 1 and the one taken now,
   // and a packet that reports an error needs a free drop entry.

@@ -23,7 +23,13 @@ module dn_resp_state (
     input  wire [`DN_RRE_IDX_W-1:0] s_update_ring_index,
     input  wire                     s_update_job_valid,
     input  wire [   `DN_RJOB_W-1:0] s_update_job,
+    input  wire                     s_update_dup,
     input  wire [  `DN_WRNUM_W-1:0] s_update_mark,
+
+    // duplicate READ or atomic parked, and room for one more
+    input  wire                 s_dup_valid,
+    input  wire [`DN_QPN_W-1:0] s_dup_qpn,
+    output wire                 flight_room,
 
     // job handed to the builder, and QP error
     input wire                    s_rjdone_valid,
@@ -67,6 +73,7 @@ module dn_resp_state (
   localparam STATE_W = 1 + 8 + `DN_PSN_W + `DN_MSN_W + `DN_RRE_IDX_W + COUNT_W + 1 + SEQ_W + 1 +
                        DUP_W + `DN_CSLOT_W;
   localparam JOB_DEPTH = 4;
+  localparam FLIGHTS = 8;
   localparam DONE_DEPTH = 4;
 
   localparam OP_DROP = 2'd0;
@@ -258,6 +265,7 @@ module dn_resp_state (
   reg [`DN_RRE_IDX_W-1:0] s1_ring_index_reg;
   reg                     s1_dup_valid_reg;
   reg [        DUP_W-1:0] s1_dup_slot_reg;
+  reg                     s1_dup_done_reg;
   reg [        SEQ_W-1:0] s1_mark_reg;
   reg [  `DN_CSLOT_W-1:0] s1_cslot_reg;
 
@@ -281,6 +289,7 @@ module dn_resp_state (
     s1_ring_index_reg    <= s_update_ring_index;
     s1_dup_valid_reg     <= dup_park;
     s1_dup_slot_reg      <= dup_free_slot;
+    s1_dup_done_reg      <= update_take & s_update_dup;
     s1_mark_reg          <= s_update_mark;
     s1_cslot_reg         <= s_update_cslot;
   end
@@ -302,6 +311,71 @@ module dn_resp_state (
 
   wire [STATE_W-1:0] state = (last_valid_reg && last_qpn_reg == s1_qpn_reg) ? last_data_reg :
                                                                               bank_rdata[s1_qpn_reg[BANK_W-1:0]];
+
+  // ==========================================================================
+  // Duplicate READs and atomics between the park list and the state
+  // ==========================================================================
+  // A duplicate READ or atomic has a response pending from the moment it is
+  // parked, so an ACK or NAK of its QP that is still pending waits for the
+  // duplicate's responses, even one that was pending before it arrived. An
+  // entry is made when the duplicate is parked and cleared when its update
+  // is applied or its QP enters ERROR. The park list stops duplicates while
+  // the table is full.
+  reg     [    FLIGHTS-1:0] flight_valid_reg;
+  reg     [  `DN_QPN_W-1:0] flight_qpn_reg   [0:FLIGHTS-1];
+  reg     [    FLIGHTS-1:0] flight_free_first;
+  reg     [    FLIGHTS-1:0] flight_done_first;
+  reg     [    FLIGHTS-1:0] flight_hit;
+  reg                       flight_free_found;
+  reg                       flight_done_found;
+  integer                   flight;
+
+  always @* begin
+    flight_free_first = {FLIGHTS{1'b0}};
+    flight_done_first = {FLIGHTS{1'b0}};
+    flight_free_found = 1'b0;
+    flight_done_found = 1'b0;
+    for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+      flight_hit[flight] = flight_valid_reg[flight] & (flight_qpn_reg[flight] == s1_qpn_reg);
+      if (!flight_valid_reg[flight] && !flight_free_found) begin
+        flight_free_first[flight] = 1'b1;
+        flight_free_found         = 1'b1;
+      end
+      if (flight_hit[flight] && !flight_done_found) begin
+        flight_done_first[flight] = 1'b1;
+        flight_done_found         = 1'b1;
+      end
+    end
+  end
+
+  assign flight_room = flight_free_found;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flight_valid_reg <= {FLIGHTS{1'b0}};
+    end else begin
+      for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+        if (s1_valid_reg && ((s1_op_reg == OP_UPDATE && s1_dup_done_reg &&
+                              flight_done_first[flight]) ||
+                             (s1_op_reg == OP_DROP && flight_hit[flight]))) begin
+          flight_valid_reg[flight] <= 1'b0;
+        end
+        if (s_dup_valid && flight_free_first[flight]) begin
+          flight_valid_reg[flight] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+      if (s_dup_valid && flight_free_first[flight]) begin
+        flight_qpn_reg[flight] <= s_dup_qpn;
+      end
+    end
+  end
+
+  wire ack_held = |flight_hit;
 
   // ==========================================================================
   // Stage 1: next state and actions
@@ -430,7 +504,7 @@ module dn_resp_state (
             nx_head   = st_head + 1'b1;
             nx_count  = st_count - 1'b1;
             nx_busy   = 1'b1;
-          end else if (st_ack_valid) begin
+          end else if (st_ack_valid && !ack_held) begin
             emit_ack     = 1'b1;
             nx_ack_valid = 1'b0;
             nx_busy      = 1'b1;

@@ -1391,6 +1391,42 @@ module tb;
     p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h280, 1);
     offer(p, 0, `DN_RSPK_READ, 4'd0);
 
+    // An ACK that is pending when a duplicate READ arrives goes out after the
+    // duplicate's answer (rule R14). Slow host reads keep the duplicate's ring
+    // search long, so the first READ's job is done while the ACK is pending.
+    host_latency = 300;
+    new_pid(pid, 80);
+    va = 64'h2_5000_0000;
+    p = request_packet(pid, 57, `DN_OP_READ_REQ, 24'h900, 0);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5703;
+    p[`DN_RXPKT_DMALEN] = 3000;
+    p[`DN_RXPKT_RRE_INDEX] = 2;
+    offer(p, 1, `DN_RSPK_READ, 4'd2);
+    msn = qp_msn[57] - 1;
+    new_pid(pid, 60);
+    p = request_packet(pid, 57, `DN_OP_WRITE_ONLY, 24'h903, 0);
+    p[`DN_RXPKT_PAYLOAD_OFF] = 60;
+    p[`DN_RXPKT_RADDR] = 64'h1_5700_0000;
+    p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+    offer(p, 1, `DN_RSPK_ACK, 0);
+    new_pid(pid, 80);
+    p = request_packet(pid, 57, `DN_OP_READ_REQ, 24'h901, 1);
+    p[`DN_RXPKT_RADDR] = va + 1024;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5703;
+    p[`DN_RXPKT_DMALEN] = 3000 - 1024;
+    offer(p, 0, `DN_RSPK_READ, 4'd0);
+    expect_duplicate(57, `DN_RSPK_READ, 24'h901, 2, msn, va + 1024, 3000 - 1024, 32'h7700_5703,
+                     64'd0);
+    begin
+      job_t ack;
+      ack = expected_jobs[57][1];
+      expected_jobs[57].delete(1);
+      expected_jobs[57].push_back(ack);
+    end
+    wait_jobs(57);
+    host_latency = 0;
+
     // Two duplicates of one READ arrive while the READ's own job is still at
     // the scheduler. Both are answered, in order, and the ACK of a duplicate
     // WRITE behind them comes last.
