@@ -244,6 +244,7 @@ module dn_resp #(
   wire [               13*LANES-1:0] piece_source;
   wire [      LANES*`DN_HADDR_W-1:0] piece_address;
   wire [               13*LANES-1:0] piece_length;
+  wire [        LANES*`DN_QPN_W-1:0] piece_qpn;
   wire [                  LANES-1:0] piece_done;
   wire [                  LANES-1:0] release_valid;
   wire [                  LANES-1:0] release_ready;
@@ -349,6 +350,7 @@ module dn_resp #(
           .m_piece_source       (piece_source[13*lane+:13]),
           .m_piece_address      (piece_address[lane*`DN_HADDR_W+:`DN_HADDR_W]),
           .m_piece_length       (piece_length[13*lane+:13]),
+          .m_piece_qpn          (piece_qpn[lane*`DN_QPN_W+:`DN_QPN_W]),
           .piece_done           (piece_done[lane]),
           .m_release_valid      (release_valid[lane]),
           .m_release_ready      (release_ready[lane]),
@@ -482,6 +484,7 @@ module dn_resp #(
   wire                   read_any;
   wire                   ring_fetch_valid;
   wire [`DN_HADDR_W-1:7] ring_fetch_line;
+  wire [  `DN_QPN_W-1:0] ring_fetch_qpn;
 
   assign read_valid[LANES] = ring_fetch_valid;
   assign read_line[LANES*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)] = ring_fetch_line;
@@ -510,12 +513,20 @@ module dn_resp #(
   };
   wire [2*SOURCE_SLOTS-1:0] read_tag_padded = {{(2 * (SOURCE_SLOTS - SOURCES)) {1'b0}}, read_tag};
   reg [`DN_RDREQ_W-1:0] read_request;
+  reg [           23:0] read_user;
 
   always @* begin
     read_request                  = {`DN_RDREQ_W{1'b0}};
     read_request[`DN_RDREQ_ADDR]  = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
     read_request[`DN_RDREQ_BEATS] = 3'd1;
-    read_request[`DN_RDREQ_USER]  = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
+    read_user = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
+    // A ring entry read names its QP, so a host error on it moves that QP to
+    // ERROR. The lanes handle the errors of their own reads.
+    if (read_source == RING_SOURCE) begin
+      read_user[`DN_RDUSER_QPV] = 1'b1;
+      read_user[`DN_RDUSER_QPN] = ring_fetch_qpn;
+    end
+    read_request[`DN_RDREQ_USER] = read_user;
   end
 
   assign rsprd_valid_out = read_any;
@@ -540,6 +551,7 @@ module dn_resp #(
       .s_piece_source       (piece_source),
       .s_piece_address      (piece_address),
       .s_piece_length       (piece_length),
+      .s_piece_qpn          (piece_qpn),
       .done_valid           (writer_done),
       .done_lane            (writer_done_lane),
       .m_rxrd_resp_valid    (rxrd_resp_valid_out),
@@ -727,6 +739,7 @@ module dn_resp #(
       .m_fetch_valid(ring_fetch_valid),
       .m_fetch_ready(read_ready[LANES]),
       .m_fetch_line (ring_fetch_line),
+      .m_fetch_qpn  (ring_fetch_qpn),
       .s_fetch_valid(read_rsp_valid[LANES]),
       .s_fetch_data (s_rsprd_rsp_data),
       .m_job_valid  (entry_valid),

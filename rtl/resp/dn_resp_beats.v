@@ -33,7 +33,8 @@ module dn_resp_beats #(
     // write beats
     output wire                    m_beat_valid,
     input  wire                    m_beat_ready,
-    output wire [`DN_WRBEAT_W-1:0] m_beat_data
+    output wire [`DN_WRBEAT_W-1:0] m_beat_data,
+    output wire [       TAG_W-1:0] m_beat_tag
 );
 
   // ==========================================================================
@@ -254,6 +255,7 @@ module dn_resp_beats #(
   end
 
   assign m_beat_valid = beat_ready_inputs;
+  assign m_beat_tag   = tag_reg;
   assign m_beat_data  = beat_data;
 
   wire beat_fire = m_beat_valid & m_beat_ready;

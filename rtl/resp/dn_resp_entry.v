@@ -10,6 +10,7 @@ module dn_resp_entry (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_RXPKT_W-1:0] packet,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `DN_QPN_W-1:0] qpn,
     input wire [  `DN_MSN_W-1:0] event_msn,
     input wire [`DN_HADDR_W-1:0] ring_start,
 
@@ -31,6 +32,13 @@ module dn_resp_entry (
   localparam RRE_MSN_HIGH_AT = 56;
 
   wire [7:0] op = packet[`DN_RXPKT_OPCODE];
+  reg  [19:0] user;
+
+  always @* begin
+    user                 = 20'd0;
+    user[`DN_WRUSER_QPV] = 1'b1;
+    user[`DN_WRUSER_QPN] = qpn;
+  end
   wire op_read = (op == `DN_OP_READ_REQ);
   wire op_cmp_swap = (op == `DN_OP_CMP_SWAP);
 
@@ -74,6 +82,8 @@ module dn_resp_entry (
     end
     beat[`DN_WRBEAT_BEATS] = 3'd1;
     beat[`DN_WRBEAT_LAST]  = 1'b1;
+    // the write names its QP, so a host error on it moves that QP alone to ERROR
+    beat[`DN_WRBEAT_USER]  = user;
   end
 
 endmodule

@@ -18,6 +18,7 @@ module dn_resp_hostwr #(
     input  wire [           13*LANES-1:0] s_piece_source,
     input  wire [ LANES*`DN_HADDR_W-1:0] s_piece_address,
     input  wire [           13*LANES-1:0] s_piece_length,
+    input  wire [  LANES*`DN_QPN_W-1:0] s_piece_qpn,
     output wire                          done_valid,
     output wire [            LANE_W-1:0] done_lane,
 
@@ -51,6 +52,9 @@ module dn_resp_hostwr #(
   wire                    beat_valid;
   wire                    beat_ready;
   wire [`DN_WRBEAT_W-1:0] beat_data;
+  wire [      LANE_W-1:0] beat_lane;
+  reg  [`DN_WRBEAT_W-1:0] beat_owned;
+  reg  [            19:0] beat_user;
 
   dn_rr_arb #(
       .N(LANES)
@@ -89,8 +93,19 @@ module dn_resp_hostwr #(
       .s_rxrd_resp_rsp_data (s_rxrd_resp_rsp_data),
       .m_beat_valid         (beat_valid),
       .m_beat_ready         (beat_ready),
-      .m_beat_data          (beat_data)
+      .m_beat_data          (beat_data),
+      .m_beat_tag           (beat_lane)
   );
+
+  // a placement write names its QP, so a host error on it moves that QP alone
+  // to ERROR
+  always @* begin
+    beat_user                   = 20'd0;
+    beat_user[`DN_WRUSER_QPV]   = 1'b1;
+    beat_user[`DN_WRUSER_QPN]   = s_piece_qpn[beat_lane*`DN_QPN_W+:`DN_QPN_W];
+    beat_owned                  = beat_data;
+    beat_owned[`DN_WRBEAT_USER] = beat_user;
+  end
 
   // ==========================================================================
   // Host writes: placement bursts, ring entries and atomic results
@@ -130,7 +145,8 @@ module dn_resp_hostwr #(
   end
 
   assign m_rspwr_valid = lane_write | beat_valid;
-  assign m_rspwr_data  = lane_write ? s_write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] : beat_data;
+  assign m_rspwr_data  = lane_write ? s_write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] :
+                                      beat_owned;
   assign beat_ready    = m_rspwr_ready & ~lane_write;
   assign write_taken   = m_rspwr_ready & lane_write;
   assign s_write_ready = write_taken ? write_grant : {LANES{1'b0}};

@@ -100,6 +100,7 @@ module dn_resp_place #(
     output wire [            12:0] m_piece_source,
     output wire [ `DN_HADDR_W-1:0] m_piece_address,
     output wire [            12:0] m_piece_length,
+    output wire [   `DN_QPN_W-1:0] m_piece_qpn,
     input  wire                    piece_done,
 
     // packet finished
@@ -372,6 +373,7 @@ module dn_resp_place #(
 
   dn_resp_entry u_entry (
       .packet    (packet_reg),
+      .qpn       (qpn),
       .event_msn (event_msn),
       .ring_start(ring_start),
       .original  (original_reg),
@@ -447,6 +449,7 @@ module dn_resp_place #(
   assign m_piece_source = source_reg;
   assign m_piece_address = key_pa_reg;
   assign m_piece_length = piece_length;
+  assign m_piece_qpn = qpn;
 
   assign m_release_valid = (step_reg == STEP_RELEASE) & ~piece_busy_reg;
   assign m_release_packet = packet_reg;

@@ -28,6 +28,7 @@ module dn_resp_ring (
     output wire                   m_fetch_valid,
     input  wire                   m_fetch_ready,
     output wire [`DN_HADDR_W-1:7] m_fetch_line,
+    output wire [  `DN_QPN_W-1:0] m_fetch_qpn,
     input  wire                   s_fetch_valid,
     // an entry is a quarter of the returned line
     /* verilator lint_off UNUSEDSIGNAL */
@@ -123,6 +124,7 @@ module dn_resp_ring (
   assign s_ring_ready  = (step_reg == STEP_IDLE);
   assign m_fetch_valid = (step_reg == STEP_FETCH);
   assign m_fetch_line  = entry_address[`DN_HADDR_W-1:7];
+  assign m_fetch_qpn   = qpn_reg;
 
   always @(posedge clk) begin
     if (rst) begin
