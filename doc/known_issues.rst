@@ -31,12 +31,14 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        not reached. With a longer wait the flush completes and matches the
        model, but the reliability checker rejects the PSN ranges of flushed
        WQEs, which take no PSN.
-   * - Requests dropped at the receive cap are recovered slowly
+   * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
-     - A request dropped at the receiver's per-QP cap (specification, section
-       10.4) leaves the sequence-NAK flag set, so a resend that is dropped again
-       draws no second NAK (rule R12) and only the retransmit timer recovers it.
-       The tests wait less than that timer.
+     - B's slow host writes make it drop requests of QP 520 at its per-QP
+       cap (PSNs 0x3fa and 0x41b in ``top_write_then_read`` seed 1). B
+       answers each with an RNR NAK (rule R22), which the reference model
+       does not allow yet. The second drop is a READ request, and A's
+       reliability takes an RNR NAK at an open READ's own PSN as an implied
+       NAK and ignores it during its recovery, so the QP stops.
    * - Many READs outstanding
      - ``top_read_depth``
      - Engine A stops after 455 of its 1,024 READ requests and sends nothing
@@ -67,7 +69,7 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        reliability checker's contiguous-range assertion fails on the flushed
        WQEs' PSN ranges. In the build without atomics the statuses, events
        and the NAK of an atomic request are otherwise as specified.
-   * - QP remote write and read enables not checked
+   * - Interrupts and a flush after remote access NAKs
      - ``top_access_flags``
      - A WRITE and a READ sent to QPs whose remote write or read enable is
        clear are executed and answered with an ACK and a READ response
@@ -81,6 +83,16 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - ``top_atomic_commit_order``
      - The responder executes atomics to one address in the order their key
        checks finish, not in commit order.
+     - B answers the WRITE, READ and atomic with the remote access NAK as
+       specified. The test still fails because both engines count three
+       interrupts where the model expects none (counter 14), and in seed 1 A
+       writes a flush CQE for QP 131 that the model does not expect.
+   * - Atomics from several QPs after slot reuse
+     - ``top_atomic_commit_order``
+     - After a first round of atomics has completed, one QP sends the atomic
+       WQEs of another QP in place of its own (A's QP 150 sends FETCH_ADDs at
+       PSNs 0xe to 0x12 with no WQE left to send), so the order B gives to
+       atomics to one address cannot be judged by this test yet.
    * - Wrong WQE sent after slot reuse, and receive cap drops
      - ``top_read64_rx``, ``top_fence_rate``, ``top_set_pins``
      - A QP sends READ requests with another WQE's address and rkey after WQE
@@ -179,10 +191,6 @@ The faults and gaps known in the design are listed in the following table.
        receive WQEs can follow the event, because the doorbell manager sends
        no receive flush notice for an empty receive queue and the completion
        engine cannot tell whether one will come.
-   * - Atomics to one address ordered by key check
-     - Atomics to one address run one at a time, but in the order their key
-       checks finish rather than strictly in commit order (specification,
-       section 10.3).
    * - WQEs of one QP sent by another
      - With two or more QPs posting again after an earlier round has completed
        and freed its slots, one QP sends another's WQEs at its own PSNs and
@@ -193,6 +201,34 @@ The faults and gaps known in the design are listed in the following table.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.
+     - With four QPs posting atomics after an earlier round has completed and
+       freed its slots, one QP sends the other's WQEs at its own PSNs and never
+       sends its own (``top_atomic_commit_order``). A WQE buffer slot given to
+       two QPs would explain it.
+   * - Atomics parked behind other packets of their QP
+     - Atomics to one address run one at a time and in commit order among
+       those held by placement lanes, whatever the order of their key checks.
+       An older atomic that still waits in its QP's park list behind another
+       packet of that QP is not seen, so a younger atomic of another QP may run
+       first (specification, section 10.3).
+   * - First packet of a SEND waits for its receive WQE
+     - The responder reads a message's receive WQE from the host when its
+       first packet is placed, so that packet holds its RX cells for a host
+       round trip. With 4 KB SENDs of four packets over 64 QPs at line rate
+       the peak is 187 of the 224 request cells. With a tenth of key checks
+       also missing to the host a trial run (``resp_line_rate_send`` with
+       ``+key_miss_percent=10``, seeds 1 and 2) peaked at 238 and would have
+       dropped 1 and 4 of 4,096 packets for buffer room, though none at the
+       per-QP cap. Reading receive WQEs ahead when they are posted is not
+       built.
+   * - One QP is placed by one lane at a time
+     - A QP's packets are placed one after another by the lane bound to it,
+       and each 4 KB packet takes about 57 cycles from its take to its
+       release, so one QP alone is placed at 73 frame bytes per cycle and
+       backs up to its cap at line rate (trial run of ``resp_line_rate`` with
+       ``+qps=1 +packets=512``, seeds 1 and 2). Sixty-four QPs reach line rate
+       (``resp_line_rate``). Overlapping a packet's connection read and key
+       check with the previous packet's write beats is not built.
    * - Timing at 320 MHz
      - Every unit meets the clock by its layout estimate, the scheduler with
        63 ps of slack at the slow corner (``make synth-unit UNIT=dn_sched``).

@@ -926,11 +926,19 @@
 `define DN_KEY_FILL_ID_W        28
 
 // ============================================================================
-// Responder receive WQE cache
+// Responder receive WQE cache and receive cap
 // ============================================================================
 // key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
 `define DN_RWQE_INDEX_W         7
 `define DN_RWQE_KEY_W           38
+
+// commit number of a request in the responder, compared as a signed difference
+`define DN_RSEQ_W               20
+
+// responder flag: an RNR NAK was sent for a request dropped at the receive cap,
+// cleared when the expected PSN is taken
+`define DN_RSPF_CAP_NAK         4
+
 // -----------------------------------------------------------------------------
 // Requester reliability: retire requests from the event stage
 // -----------------------------------------------------------------------------

@@ -167,6 +167,7 @@ module dn_resp #(
   wire                         packet_event_only;
   wire                         packet_event_valid;
   wire [      `DN_RSPEV_W-1:0] packet_event;
+  wire [       `DN_RSEQ_W-1:0] packet_seq;
   wire                         pop_valid;
   wire [           LANE_W-1:0] pop_lane;
   wire [      `DN_CSLOT_W-1:0] pop_cslot;
@@ -174,6 +175,9 @@ module dn_resp #(
   wire [  DROPS*`DN_QPN_W-1:0] drop_qpn;
   wire [DROPS*`DN_CSLOT_W-1:0] drop_cslot;
   wire [            DROPS-1:0] drop_active;
+  wire                         dup_valid;
+  wire [        `DN_QPN_W-1:0] dup_qpn;
+  wire                         dup_room;
 
   dn_resp_intake #(
       .LANES (LANES),
@@ -195,6 +199,10 @@ module dn_resp #(
       .m_packet_event_only (packet_event_only),
       .m_packet_event_valid(packet_event_valid),
       .m_packet_event      (packet_event),
+      .m_packet_seq        (packet_seq),
+      .dup_valid           (dup_valid),
+      .dup_qpn             (dup_qpn),
+      .dup_room            (dup_room),
       .release_valid       (pop_valid),
       .release_lane        (pop_lane),
       .release_cslot       (pop_cslot),
@@ -224,6 +232,8 @@ module dn_resp #(
   wire [                  LANES-1:0] write_ring;
   wire [    LANES*`DN_RRE_IDX_W-1:0] write_index;
   wire [        LANES*`DN_RRE_W-1:0] write_entry;
+  wire [                  LANES-1:0] atomic_pending;
+  wire [       LANES*`DN_RSEQ_W-1:0] atomic_seq;
   wire [                  LANES-1:0] atomic_claim;
   wire [          LANES*ADDR8_W-1:0] atomic_address;
   wire [                  LANES-1:0] atomic_turn;
@@ -234,6 +244,7 @@ module dn_resp #(
   wire [               13*LANES-1:0] piece_source;
   wire [      LANES*`DN_HADDR_W-1:0] piece_address;
   wire [               13*LANES-1:0] piece_length;
+  wire [        LANES*`DN_QPN_W-1:0] piece_qpn;
   wire [                  LANES-1:0] piece_done;
   wire [                  LANES-1:0] release_valid;
   wire [                  LANES-1:0] release_ready;
@@ -284,6 +295,7 @@ module dn_resp #(
           .s_packet_event_only  (packet_event_only),
           .s_packet_event_valid (packet_event_valid),
           .s_packet_event       (packet_event),
+          .s_packet_seq         (packet_seq),
           .drop_valid           (drop_valid),
           .drop_qpn             (drop_qpn),
           .m_conn_valid         (conn_valid[lane]),
@@ -326,6 +338,8 @@ module dn_resp #(
           .m_write_ring         (write_ring[lane]),
           .m_write_index        (write_index[lane*`DN_RRE_IDX_W+:`DN_RRE_IDX_W]),
           .m_write_entry        (write_entry[lane*`DN_RRE_W+:`DN_RRE_W]),
+          .atomic_pending       (atomic_pending[lane]),
+          .atomic_seq           (atomic_seq[lane*`DN_RSEQ_W+:`DN_RSEQ_W]),
           .atomic_claim         (atomic_claim[lane]),
           .atomic_address       (atomic_address[lane*ADDR8_W+:ADDR8_W]),
           .atomic_turn          (atomic_turn[lane]),
@@ -336,6 +350,7 @@ module dn_resp #(
           .m_piece_source       (piece_source[13*lane+:13]),
           .m_piece_address      (piece_address[lane*`DN_HADDR_W+:`DN_HADDR_W]),
           .m_piece_length       (piece_length[13*lane+:13]),
+          .m_piece_qpn          (piece_qpn[lane*`DN_QPN_W+:`DN_QPN_W]),
           .piece_done           (piece_done[lane]),
           .m_release_valid      (release_valid[lane]),
           .m_release_ready      (release_ready[lane]),
@@ -469,6 +484,7 @@ module dn_resp #(
   wire                   read_any;
   wire                   ring_fetch_valid;
   wire [`DN_HADDR_W-1:7] ring_fetch_line;
+  wire [  `DN_QPN_W-1:0] ring_fetch_qpn;
 
   assign read_valid[LANES] = ring_fetch_valid;
   assign read_line[LANES*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)] = ring_fetch_line;
@@ -497,12 +513,20 @@ module dn_resp #(
   };
   wire [2*SOURCE_SLOTS-1:0] read_tag_padded = {{(2 * (SOURCE_SLOTS - SOURCES)) {1'b0}}, read_tag};
   reg [`DN_RDREQ_W-1:0] read_request;
+  reg [           23:0] read_user;
 
   always @* begin
     read_request                  = {`DN_RDREQ_W{1'b0}};
     read_request[`DN_RDREQ_ADDR]  = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
     read_request[`DN_RDREQ_BEATS] = 3'd1;
-    read_request[`DN_RDREQ_USER]  = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
+    read_user = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
+    // A ring entry read names its QP, so a host error on it moves that QP to
+    // ERROR. The lanes handle the errors of their own reads.
+    if (read_source == RING_SOURCE) begin
+      read_user[`DN_RDUSER_QPV] = 1'b1;
+      read_user[`DN_RDUSER_QPN] = ring_fetch_qpn;
+    end
+    read_request[`DN_RDREQ_USER] = read_user;
   end
 
   assign rsprd_valid_out = read_any;
@@ -510,101 +534,43 @@ module dn_resp #(
   assign read_ready      = m_rsprd_ready ? read_grant : {SOURCES{1'b0}};
 
   // ==========================================================================
-  // Write engine for placement pieces
+  // Write engine and host write channel
   // ==========================================================================
-  wire [       LANES-1:0] piece_grant;
-  wire [      LANE_W-1:0] piece_lane;
-  wire                    piece_any;
-  wire                    writer_ready;
-  wire                    beat_valid;
-  wire                    beat_ready;
-  wire [`DN_WRBEAT_W-1:0] beat_data;
+  wire              write_taken;
+  wire [LANE_W-1:0] write_lane;
 
-  dn_rr_arb #(
-      .N(LANES)
-  ) u_piece_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (piece_valid),
-      .advance    (writer_ready),
-      .grant      (piece_grant),
-      .grant_index(piece_lane),
-      .grant_valid(piece_any)
-  );
-
-  assign piece_ready = writer_ready ? piece_grant : {LANES{1'b0}};
-
-  // A piece is done the cycle after its last beat, which is when the lane
-  // that gave it may release its packet.
-  dn_resp_beats #(
-      .TAG_W(LANE_W)
-  ) u_write (
+  dn_resp_hostwr #(
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_host (
       .clk                  (clk),
       .rst                  (rst),
-      .s_piece_valid        (piece_any),
-      .s_piece_ready        (writer_ready),
-      .s_piece_tag          (piece_lane),
+      .s_piece_valid        (piece_valid),
+      .s_piece_ready        (piece_ready),
+      .s_piece_pid          (piece_pid),
+      .s_piece_source       (piece_source),
+      .s_piece_address      (piece_address),
+      .s_piece_length       (piece_length),
+      .s_piece_qpn          (piece_qpn),
       .done_valid           (writer_done),
-      .done_tag             (writer_done_lane),
-      .s_piece_pid          (piece_pid[piece_lane*`DN_RX_PID_W+:`DN_RX_PID_W]),
-      .s_piece_source       (piece_source[13*piece_lane+:13]),
-      .s_piece_address      (piece_address[piece_lane*`DN_HADDR_W+:`DN_HADDR_W]),
-      .s_piece_length       (piece_length[13*piece_lane+:13]),
+      .done_lane            (writer_done_lane),
       .m_rxrd_resp_valid    (rxrd_resp_valid_out),
       .m_rxrd_resp_ready    (m_rxrd_resp_ready),
       .m_rxrd_resp_data     (m_rxrd_resp_data),
       .s_rxrd_resp_rsp_valid(s_rxrd_resp_rsp_valid),
       .s_rxrd_resp_rsp_data (s_rxrd_resp_rsp_data),
-      .m_beat_valid         (beat_valid),
-      .m_beat_ready         (beat_ready),
-      .m_beat_data          (beat_data)
+      .s_write_valid        (write_valid),
+      .s_write_ready        (write_ready),
+      .s_write_data         (write_data),
+      .write_taken          (write_taken),
+      .write_lane           (write_lane),
+      .m_rspwr_valid        (rspwr_valid_out),
+      .m_rspwr_ready        (m_rspwr_ready),
+      .m_rspwr_data         (m_rspwr_data)
   );
-
-  // ==========================================================================
-  // Host writes: placement bursts, ring entries and atomic results
-  // ==========================================================================
-  // A placement burst keeps the channel from its first beat to its last, and
-  // a lane's one-beat write goes only between bursts. A lane write once
-  // offered stays on the channel until it is taken.
-  reg               burst_open_reg;
-  reg               lane_hold_reg;
-  wire [ LANES-1:0] write_grant;
-  wire [LANE_W-1:0] write_lane;
-  wire              write_any;
-  wire              beat_fire = beat_valid & beat_ready;
-  wire              lane_write = lane_hold_reg | (write_any & ~beat_valid & ~burst_open_reg);
-
-  dn_resp_pick #(
-      .N(LANES)
-  ) u_write_pick (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (write_valid),
-      .ready      (m_rspwr_ready & lane_write),
-      .grant      (write_grant),
-      .grant_index(write_lane),
-      .grant_valid(write_any)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      burst_open_reg <= 1'b0;
-      lane_hold_reg  <= 1'b0;
-    end else begin
-      if (beat_fire) begin
-        burst_open_reg <= ~beat_data[`DN_WRBEAT_LAST];
-      end
-      lane_hold_reg <= lane_write & ~m_rspwr_ready;
-    end
-  end
-
-  assign rspwr_valid_out = lane_write | beat_valid;
-  assign m_rspwr_data = lane_write ? write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] : beat_data;
-  assign beat_ready = m_rspwr_ready & ~lane_write;
-  assign write_ready = (m_rspwr_ready & lane_write) ? write_grant : {LANES{1'b0}};
 
   // a ring entry written to the host also fills the entry cache
-  wire ring_fill = m_rspwr_ready & lane_write & write_ring[write_lane];
+  wire ring_fill = write_taken & write_ring[write_lane];
   // the writing lane's packet names the QP
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_RXPKT_W-1:0] write_packet = release_packet[write_lane*`DN_RXPKT_W+:`DN_RXPKT_W];
@@ -618,6 +584,8 @@ module dn_resp #(
   ) u_atomic (
       .clk    (clk),
       .rst    (rst),
+      .pending(atomic_pending),
+      .seq    (atomic_seq),
       .claim  (atomic_claim),
       .address(atomic_address),
       .free   (atomic_free),
@@ -640,6 +608,7 @@ module dn_resp #(
   wire [`DN_RRE_IDX_W-1:0] update_ring_index;
   wire                     update_job_valid;
   wire [   `DN_RJOB_W-1:0] update_job;
+  wire                     update_dup;
   wire [  `DN_WRNUM_W-1:0] update_mark;
 
   dn_resp_release #(
@@ -695,6 +664,7 @@ module dn_resp #(
       .m_update_ring_index   (update_ring_index),
       .m_update_job_valid    (update_job_valid),
       .m_update_job          (update_job),
+      .m_update_dup          (update_dup),
       .m_update_mark         (update_mark)
   );
 
@@ -731,6 +701,10 @@ module dn_resp #(
       .s_update_ring_index   (update_ring_index),
       .s_update_job_valid    (update_job_valid),
       .s_update_job          (update_job),
+      .s_update_dup          (update_dup),
+      .s_dup_valid           (dup_valid),
+      .s_dup_qpn             (dup_qpn),
+      .flight_room           (dup_room),
       .s_update_mark         (update_mark),
       .s_rjdone_valid        (s_rjdone_valid),
       .s_rjdone_data         (s_rjdone_data),
@@ -765,6 +739,7 @@ module dn_resp #(
       .m_fetch_valid(ring_fetch_valid),
       .m_fetch_ready(read_ready[LANES]),
       .m_fetch_line (ring_fetch_line),
+      .m_fetch_qpn  (ring_fetch_qpn),
       .s_fetch_valid(read_rsp_valid[LANES]),
       .s_fetch_data (s_rsprd_rsp_data),
       .m_job_valid  (entry_valid),

@@ -22,6 +22,7 @@ module dn_resp_place #(
     input wire                   s_packet_event_only,
     input wire                   s_packet_event_valid,
     input wire [`DN_RSPEV_W-1:0] s_packet_event,
+    input wire [ `DN_RSEQ_W-1:0] s_packet_seq,
 
     // QPs whose work is dropped
     input wire [          DROPS-1:0] drop_valid,
@@ -84,7 +85,9 @@ module dn_resp_place #(
     output wire [`DN_RRE_IDX_W-1:0] m_write_index,
     output wire [    `DN_RRE_W-1:0] m_write_entry,
 
-    // atomics in flight by 8-byte address
+    // atomics in flight by 8-byte address, in commit order
+    output wire                   atomic_pending,
+    output wire [ `DN_RSEQ_W-1:0] atomic_seq,
     output wire                   atomic_claim,
     output wire [`DN_HADDR_W-1:3] atomic_address,
     input  wire                   atomic_turn,
@@ -97,6 +100,7 @@ module dn_resp_place #(
     output wire [            12:0] m_piece_source,
     output wire [ `DN_HADDR_W-1:0] m_piece_address,
     output wire [            12:0] m_piece_length,
+    output wire [   `DN_QPN_W-1:0] m_piece_qpn,
     input  wire                    piece_done,
 
     // packet finished
@@ -155,9 +159,7 @@ module dn_resp_place #(
   localparam ERROR_HOST = 3'd3;
   localparam ERROR_INVALID = 3'd4;
 
-  localparam SGES = 4;
   localparam KS_W = 3;
-  localparam SUM_W = `DN_LEN_W + 2;
   localparam SEQ_W = `DN_WRNUM_W;
   localparam BACKOFF_W = 4;
 
@@ -165,9 +167,6 @@ module dn_resp_place #(
   localparam RQ_ADDR_HIGH = 127;
   localparam RQ_ADDR_LOW = 70;
 
-  // ring entry bits the format leaves free carry the message number
-  localparam RRE_MSN_LOW_AT = 16;
-  localparam RRE_MSN_HIGH_AT = 56;
 
   // ==========================================================================
   // Packet held by the lane
@@ -177,6 +176,7 @@ module dn_resp_place #(
   reg                    event_valid_reg;
   reg  [`DN_RSPEV_W-1:0] event_reg;
   reg  [      SEQ_W-1:0] head_mark_reg;
+  reg  [ `DN_RSEQ_W-1:0] commit_seq_reg;
   reg  [            2:0] error_reg;
   reg                    dropped_reg;
   reg  [     STEP_W-1:0] step_reg;
@@ -190,6 +190,7 @@ module dn_resp_place #(
       event_valid_reg <= s_packet_event_valid;
       event_reg       <= s_packet_event;
       head_mark_reg   <= wr_issued;
+      commit_seq_reg  <= s_packet_seq;
     end
   end
 
@@ -233,7 +234,7 @@ module dn_resp_place #(
   reg [2:0] pmtu_reg;
 
   wire request_srq = (SRQ_EN != 0) & packet_reg[`DN_RXPKT_SRQ];
-  // only the remote atomic right is checked here
+  // the QP's remote write, read and atomic enables
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] conn_flags = s_conn_data[`DN_QPC_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -242,29 +243,7 @@ module dn_resp_place #(
   // Receive WQE and its SGEs
   // ==========================================================================
   reg [`DN_HADDR_W-1:6] fetch_address_reg;
-  reg [`DN_RWQE_W-1:0] rwqe_reg;
   reg [1:0] sge_reg;
-
-  // a zero length ends the list
-  wire [`DN_HADDR_W-1:0] sge_address[0:SGES-1];
-  wire [`DN_LEN_W-1:0] sge_length[0:SGES-1];
-  wire [`DN_KEY_W-1:0] sge_key[0:SGES-1];
-  wire [SGES-1:0] sge_present;
-
-  genvar sge;
-  generate
-    for (sge = 0; sge < SGES; sge = sge + 1) begin : g_sge
-      wire [`DN_WQE_SGE_W-1:0] entry = rwqe_reg[sge*`DN_WQE_SGE_W+:`DN_WQE_SGE_W];
-      if (sge == 0) begin : g_first
-        assign sge_present[sge] = (entry[`DN_SGE_LEN] != {`DN_LEN_W{1'b0}});
-      end else begin : g_next
-        assign sge_present[sge] = sge_present[sge-1] & (entry[`DN_SGE_LEN] != {`DN_LEN_W{1'b0}});
-      end
-      assign sge_address[sge] = entry[`DN_SGE_ADDR];
-      assign sge_length[sge]  = sge_present[sge] ? entry[`DN_SGE_LEN] : {`DN_LEN_W{1'b0}};
-      assign sge_key[sge]     = entry[`DN_SGE_LKEY];
-    end
-  endgenerate
 
   // A message's receive WQE is kept on chip from its first packet to its
   // last, so only the first packet waits for the host read.
@@ -286,29 +265,32 @@ module dn_resp_place #(
   // ==========================================================================
   // Receive WQE location of the packet's first byte
   // ==========================================================================
-  // Three steps: pair sums, prefix sums and total, then the compare and the
-  // offset within the chosen SGE, so no step chains more than one adder.
-  reg [SUM_W-1:0] sum_low_reg;
-  reg [SUM_W-1:0] sum_high_reg;
-  reg [SUM_W-1:0] prefix_1_reg;
-  reg [SUM_W-1:0] prefix_2_reg;
-  reg [SUM_W-1:0] prefix_3_reg;
-  reg [SUM_W-1:0] total_reg;
-  reg [SUM_W-1:0] end_reg;
-  reg [`DN_LEN_W-1:0] sge_offset_reg;
+  reg  [   `DN_LEN_W-1:0] sge_offset_reg;
+  wire [ `DN_HADDR_W-1:0] sge_address;
+  wire [   `DN_LEN_W-1:0] sge_length;
+  wire [   `DN_KEY_W-1:0] sge_key;
+  wire [             1:0] locate_sge;
+  wire [   `DN_LEN_W-1:0] locate_offset;
+  wire                    too_long;
+  wire [  `DN_RWQE_W-1:0] fetch_rwqe;
 
-  wire [SUM_W-1:0] offset_wide = {2'b00, message_offset};
-  wire past_1 = offset_wide >= prefix_1_reg;
-  wire past_2 = offset_wide >= prefix_2_reg;
-  wire past_3 = offset_wide >= prefix_3_reg;
-  // a prefix that the offset passes is below 2^32, so 32 bits hold the rest
-  wire [`DN_LEN_W-1:0] into_1 = message_offset - prefix_1_reg[`DN_LEN_W-1:0];
-  wire [`DN_LEN_W-1:0] into_2 = message_offset - prefix_2_reg[`DN_LEN_W-1:0];
-  wire [`DN_LEN_W-1:0] into_3 = message_offset - prefix_3_reg[`DN_LEN_W-1:0];
-  wire [1:0] locate_sge = past_3 ? 2'd3 : past_2 ? 2'd2 : past_1 ? 2'd1 : 2'd0;
-  wire [`DN_LEN_W-1:0] locate_offset = past_3 ? into_3 : past_2 ? into_2 : past_1 ? into_1 :
-                                                                               message_offset;
-  wire too_long = end_reg > total_reg;
+  dn_resp_locate u_locate (
+      .clk          (clk),
+      .load         ((step_reg == STEP_FETCH_WAIT && s_read_valid) ||
+                     (step_reg == STEP_LOOKUP_WAIT && s_cache_valid)),
+      .load_rwqe    ((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
+      .sums         (step_reg == STEP_SUMS),
+      .total        (step_reg == STEP_TOTAL),
+      .offset       (message_offset),
+      .payload      (payload),
+      .select       (sge_reg),
+      .sge_address  (sge_address),
+      .sge_length   (sge_length),
+      .sge_key      (sge_key),
+      .locate_sge   (locate_sge),
+      .locate_offset(locate_offset),
+      .too_long     (too_long)
+  );
 
   // ==========================================================================
   // Piece state
@@ -325,7 +307,7 @@ module dn_resp_place #(
   reg [BACKOFF_W-1:0] backoff_reg;
 
   // bytes of this packet that fall into the current SGE
-  wire [`DN_LEN_W-1:0] sge_room = sge_length[sge_reg] - sge_offset_reg;
+  wire [`DN_LEN_W-1:0] sge_room = sge_length - sge_offset_reg;
   wire [`DN_LEN_W-1:0] left_wide = {{(`DN_LEN_W - 13) {1'b0}}, left_reg};
   wire [`DN_LEN_W-1:0] sge_span = (sge_room < left_wide) ? sge_room : left_wide;
 
@@ -383,27 +365,24 @@ module dn_resp_place #(
   );
 
   // ==========================================================================
-  // Ring entry of a new READ or atomic
+  // Ring entry and one-beat writes
   // ==========================================================================
-  reg [`DN_RRE_W-1:0] ring_entry;
+  wire [  `DN_RRE_W-1:0] ring_entry;
+  wire [`DN_WRBEAT_W-1:0] write_beat;
+  wire                   writing_ring = (step_reg == STEP_RING);
 
-  always @* begin
-    ring_entry = {`DN_RRE_W{1'b0}};
-    ring_entry[`DN_RRE_TYPE]     = op_read ? `DN_RRE_READ :
-                                   op_cmp_swap ? `DN_RRE_CMP_SWAP : `DN_RRE_FETCH_ADD;
-    ring_entry[`DN_RRE_FLAGS]    = op_read ? (8'd1 << `DN_RREF_VALID) :
-                                   ((8'd1 << `DN_RREF_VALID) | (8'd1 << `DN_RREF_DONE));
-    ring_entry[`DN_RRE_PSN] = psn;
-    ring_entry[`DN_RRE_VA] = packet_reg[`DN_RXPKT_RADDR];
-    ring_entry[`DN_RRE_RKEY] = packet_reg[`DN_RXPKT_RKEY];
-    ring_entry[`DN_RRE_LEN] = op_read ? packet_reg[`DN_RXPKT_DMALEN] : 32'd8;
-    ring_entry[`DN_RRE_RESULT] = op_read ? 64'd0 : original_reg;
-    ring_entry[RRE_MSN_LOW_AT+:16] = event_msn[15:0];
-    ring_entry[RRE_MSN_HIGH_AT+:8] = event_msn[23:16];
-  end
-
-  wire [`DN_HADDR_W-1:0] ring_address = ring_start +
-      {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, rre_index, 5'd0};
+  dn_resp_entry u_entry (
+      .packet    (packet_reg),
+      .qpn       (qpn),
+      .event_msn (event_msn),
+      .ring_start(ring_start),
+      .original  (original_reg),
+      .result    (result_reg),
+      .target    (key_pa_reg),
+      .ring      (writing_ring),
+      .entry     (ring_entry),
+      .beat      (write_beat)
+  );
 
   // ==========================================================================
   // Requests to the shared ports
@@ -424,33 +403,14 @@ module dn_resp_place #(
     key_request[`DN_KREQ_REMOTE] = ~local_reg;
   end
 
-  reg [`DN_WRBEAT_W-1:0] write_beat;
-  wire writing_ring = (step_reg == STEP_RING);
-
-  always @* begin
-    write_beat = {`DN_WRBEAT_W{1'b0}};
-    if (writing_ring) begin
-      write_beat[`DN_WRBEAT_DATA] = {4{ring_entry}};
-      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 32) {1'b0}}, 32'hffff_ffff} <<
-                                    ring_address[6:0];
-      write_beat[`DN_WRBEAT_ADDR] = {ring_address[`DN_HADDR_W-1:7], 7'd0};
-    end else begin
-      write_beat[`DN_WRBEAT_DATA] = {16{result_reg}};
-      write_beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W - 8) {1'b0}}, 8'hff} << {key_pa_reg[6:3], 3'd0};
-      write_beat[`DN_WRBEAT_ADDR] = {key_pa_reg[`DN_HADDR_W-1:7], 7'd0};
-    end
-    write_beat[`DN_WRBEAT_BEATS] = 3'd1;
-    write_beat[`DN_WRBEAT_LAST]  = 1'b1;
-  end
-
   assign m_conn_valid = (step_reg == STEP_CONN);
   assign m_conn_data = packet_reg[`DN_RXPKT_CSLOT];
 
   assign srq_read = (step_reg == STEP_CONN_WAIT) & s_conn_valid;
   assign srq_number = s_conn_data[`DN_QPC_SRQN];
 
-  wire [`DN_RWQE_W-1:0] fetch_rwqe = fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W] :
-                                                            s_read_data[`DN_RWQE_W-1:0];
+  assign fetch_rwqe = fetch_address_reg[6] ? s_read_data[`DN_DATA_W-1:`DN_RWQE_W] :
+                                             s_read_data[`DN_RWQE_W-1:0];
 
   assign cache_fill_high = fetch_address_reg[6];
 
@@ -474,6 +434,12 @@ module dn_resp_place #(
   assign m_write_index = rre_index;
   assign m_write_entry = ring_entry;
 
+  // A new atomic is pending from its take until its claim has taken effect,
+  // or until it is given up.
+  assign atomic_pending = (ATOMIC_EN != 0) & op_atomic & is_new & ~event_only_reg &
+                          ~atomic_held_reg & (step_reg != STEP_IDLE) &
+                          (step_reg != STEP_RELEASE);
+  assign atomic_seq = commit_seq_reg;
   assign atomic_claim = (step_reg == STEP_CLAIM);
   assign atomic_address = key_pa_reg[`DN_HADDR_W-1:3];
   assign atomic_free = atomic_held_reg & (step_reg == STEP_RELEASE);
@@ -483,6 +449,7 @@ module dn_resp_place #(
   assign m_piece_source = source_reg;
   assign m_piece_address = key_pa_reg;
   assign m_piece_length = piece_length;
+  assign m_piece_qpn = qpn;
 
   assign m_release_valid = (step_reg == STEP_RELEASE) & ~piece_busy_reg;
   assign m_release_packet = packet_reg;
@@ -538,6 +505,10 @@ module dn_resp_place #(
               step_reg <= STEP_ORDER;
             end else if (~is_new) begin
               step_reg <= STEP_RELEASE;
+            end else if ((op_write & ~conn_flags[`DN_QPCF_REM_WRITE]) |
+                         (op_read & ~conn_flags[`DN_QPCF_REM_READ])) begin
+              error_reg <= ERROR_ACCESS;
+              step_reg  <= STEP_RELEASE;
             end else if (op_write & (payload != 13'd0)) begin
               step_reg <= STEP_KEY;
             end else if (op_send) begin
@@ -752,25 +723,6 @@ module dn_resp_place #(
       fetch_address_reg <= rwqe_address;
     end
 
-    if (step_reg == STEP_FETCH_WAIT && s_read_valid) begin
-      rwqe_reg <= fetch_rwqe;
-    end else if (step_reg == STEP_LOOKUP_WAIT && s_cache_valid) begin
-      rwqe_reg <= s_cache_rwqe;
-    end
-
-    if (step_reg == STEP_SUMS) begin
-      sum_low_reg  <= {2'b00, sge_length[0]} + {2'b00, sge_length[1]};
-      sum_high_reg <= {2'b00, sge_length[2]} + {2'b00, sge_length[3]};
-      end_reg      <= offset_wide + {{(SUM_W - 13) {1'b0}}, payload};
-    end
-
-    if (step_reg == STEP_TOTAL) begin
-      prefix_1_reg <= {2'b00, sge_length[0]};
-      prefix_2_reg <= sum_low_reg;
-      prefix_3_reg <= sum_low_reg + {2'b00, sge_length[2]};
-      total_reg    <= sum_low_reg + sum_high_reg;
-    end
-
     if (step_reg == STEP_LOCATE) begin
       sge_reg        <= locate_sge;
       sge_offset_reg <= locate_offset;
@@ -778,9 +730,9 @@ module dn_resp_place #(
 
     // next SGE, or the first one after the locate step
     if (step_reg == STEP_SPAN) begin
-      va_reg   <= sge_address[sge_reg] + {32'd0, sge_offset_reg};
+      va_reg   <= sge_address + {32'd0, sge_offset_reg};
       span_reg <= sge_span;
-      key_reg  <= sge_key[sge_reg];
+      key_reg  <= sge_key;
     end
 
     if (step_reg == STEP_KEY_WAIT && s_key_valid) begin

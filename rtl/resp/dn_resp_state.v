@@ -23,7 +23,13 @@ module dn_resp_state (
     input  wire [`DN_RRE_IDX_W-1:0] s_update_ring_index,
     input  wire                     s_update_job_valid,
     input  wire [   `DN_RJOB_W-1:0] s_update_job,
+    input  wire                     s_update_dup,
     input  wire [  `DN_WRNUM_W-1:0] s_update_mark,
+
+    // duplicate READ or atomic parked, and room for one more
+    input  wire                 s_dup_valid,
+    input  wire [`DN_QPN_W-1:0] s_dup_qpn,
+    output wire                 flight_room,
 
     // job handed to the builder, and QP error
     input wire                    s_rjdone_valid,
@@ -67,6 +73,7 @@ module dn_resp_state (
   localparam STATE_W = 1 + 8 + `DN_PSN_W + `DN_MSN_W + `DN_RRE_IDX_W + COUNT_W + 1 + SEQ_W + 1 +
                        DUP_W + `DN_CSLOT_W;
   localparam JOB_DEPTH = 4;
+  localparam FLIGHTS = 8;
   localparam DONE_DEPTH = 4;
 
   localparam OP_DROP = 2'd0;
@@ -153,8 +160,12 @@ module dn_resp_state (
   reg     [`DN_RJOB_W-1:0] dup_job_reg      [0:DUPS-1];
   reg     [     DUP_W-1:0] dup_free_slot;
   reg                      dup_free_found;
-  wire                     dup_release;
-  wire    [     DUP_W-1:0] dup_release_slot;
+  reg     [      DUPS-1:0] dup_next_valid_reg;
+  reg     [     DUP_W-1:0] dup_next_reg     [0:DUPS-1];
+  wire    [      DUPS-1:0] dup_release;
+  wire                     dup_link;
+  wire    [     DUP_W-1:0] dup_link_tail;
+  wire    [     DUP_W-1:0] dup_link_slot;
   integer                  dup;
 
   always @* begin
@@ -177,7 +188,7 @@ module dn_resp_state (
       dup_valid_reg <= {DUPS{1'b0}};
     end else begin
       for (dup = 0; dup < DUPS; dup = dup + 1) begin
-        if (dup_release && dup_release_slot == dup[DUP_W-1:0]) begin
+        if (dup_release[dup]) begin
           dup_valid_reg[dup] <= 1'b0;
         end
         if (dup_park && dup_free_slot == dup[DUP_W-1:0]) begin
@@ -187,9 +198,30 @@ module dn_resp_state (
     end
   end
 
+  // A QP's duplicate jobs form a chain, oldest first, so a duplicate that
+  // arrives while another of its QP is still pending is answered after it
+  // instead of being dropped.
+  always @(posedge clk) begin
+    if (rst) begin
+      dup_next_valid_reg <= {DUPS{1'b0}};
+    end else begin
+      for (dup = 0; dup < DUPS; dup = dup + 1) begin
+        if (dup_link && dup_link_tail == dup[DUP_W-1:0]) begin
+          dup_next_valid_reg[dup] <= 1'b1;
+        end
+        if (dup_park && dup_free_slot == dup[DUP_W-1:0]) begin
+          dup_next_valid_reg[dup] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (dup_park) begin
       dup_job_reg[dup_free_slot] <= s_update_job;
+    end
+    if (dup_link) begin
+      dup_next_reg[dup_link_tail] <= dup_link_slot;
     end
   end
 
@@ -233,6 +265,7 @@ module dn_resp_state (
   reg [`DN_RRE_IDX_W-1:0] s1_ring_index_reg;
   reg                     s1_dup_valid_reg;
   reg [        DUP_W-1:0] s1_dup_slot_reg;
+  reg                     s1_dup_done_reg;
   reg [        SEQ_W-1:0] s1_mark_reg;
   reg [  `DN_CSLOT_W-1:0] s1_cslot_reg;
 
@@ -256,6 +289,7 @@ module dn_resp_state (
     s1_ring_index_reg    <= s_update_ring_index;
     s1_dup_valid_reg     <= dup_park;
     s1_dup_slot_reg      <= dup_free_slot;
+    s1_dup_done_reg      <= update_take & s_update_dup;
     s1_mark_reg          <= s_update_mark;
     s1_cslot_reg         <= s_update_cslot;
   end
@@ -279,6 +313,71 @@ module dn_resp_state (
                                                                               bank_rdata[s1_qpn_reg[BANK_W-1:0]];
 
   // ==========================================================================
+  // Duplicate READs and atomics between the park list and the state
+  // ==========================================================================
+  // A duplicate READ or atomic has a response pending from the moment it is
+  // parked, so an ACK or NAK of its QP that is still pending waits for the
+  // duplicate's responses, even one that was pending before it arrived. An
+  // entry is made when the duplicate is parked and cleared when its update
+  // is applied or its QP enters ERROR. The park list stops duplicates while
+  // the table is full.
+  reg     [    FLIGHTS-1:0] flight_valid_reg;
+  reg     [  `DN_QPN_W-1:0] flight_qpn_reg   [0:FLIGHTS-1];
+  reg     [    FLIGHTS-1:0] flight_free_first;
+  reg     [    FLIGHTS-1:0] flight_done_first;
+  reg     [    FLIGHTS-1:0] flight_hit;
+  reg                       flight_free_found;
+  reg                       flight_done_found;
+  integer                   flight;
+
+  always @* begin
+    flight_free_first = {FLIGHTS{1'b0}};
+    flight_done_first = {FLIGHTS{1'b0}};
+    flight_free_found = 1'b0;
+    flight_done_found = 1'b0;
+    for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+      flight_hit[flight] = flight_valid_reg[flight] & (flight_qpn_reg[flight] == s1_qpn_reg);
+      if (!flight_valid_reg[flight] && !flight_free_found) begin
+        flight_free_first[flight] = 1'b1;
+        flight_free_found         = 1'b1;
+      end
+      if (flight_hit[flight] && !flight_done_found) begin
+        flight_done_first[flight] = 1'b1;
+        flight_done_found         = 1'b1;
+      end
+    end
+  end
+
+  assign flight_room = flight_free_found;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flight_valid_reg <= {FLIGHTS{1'b0}};
+    end else begin
+      for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+        if (s1_valid_reg && ((s1_op_reg == OP_UPDATE && s1_dup_done_reg &&
+                              flight_done_first[flight]) ||
+                             (s1_op_reg == OP_DROP && flight_hit[flight]))) begin
+          flight_valid_reg[flight] <= 1'b0;
+        end
+        if (s_dup_valid && flight_free_first[flight]) begin
+          flight_valid_reg[flight] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (flight = 0; flight < FLIGHTS; flight = flight + 1) begin
+      if (s_dup_valid && flight_free_first[flight]) begin
+        flight_qpn_reg[flight] <= s_dup_qpn;
+      end
+    end
+  end
+
+  wire ack_held = |flight_hit;
+
+  // ==========================================================================
   // Stage 1: next state and actions
   // ==========================================================================
   wire [`DN_CSLOT_W-1:0] st_cslot;
@@ -296,6 +395,28 @@ module dn_resp_state (
   assign {st_cslot, st_dup_slot, st_dup_valid, st_mark, st_busy, st_count, st_head, st_ack_msn,
           st_ack_psn, st_ack_syndrome, st_ack_valid} = state;
 
+  // the QP's chain of duplicate jobs, at most one entry per slot
+  reg [ DUPS-1:0] chain_mask;
+  reg [DUP_W-1:0] chain_tail;
+  reg             chain_more;
+  integer         hop;
+
+  always @* begin
+    chain_mask = {DUPS{1'b0}};
+    chain_tail = st_dup_slot;
+    chain_more = st_dup_valid;
+    for (hop = 0; hop < DUPS; hop = hop + 1) begin
+      if (chain_more) begin
+        chain_mask[chain_tail] = 1'b1;
+        if (dup_next_valid_reg[chain_tail]) begin
+          chain_tail = dup_next_reg[chain_tail];
+        end else begin
+          chain_more = 1'b0;
+        end
+      end
+    end
+  end
+
   reg [`DN_CSLOT_W-1:0] nx_cslot;
   reg [DUP_W-1:0] nx_dup_slot;
   reg nx_dup_valid;
@@ -310,8 +431,8 @@ module dn_resp_state (
   reg emit_dup;
   reg emit_ring;
   reg emit_ack;
-  reg free_dup;
-  reg [DUP_W-1:0] free_dup_slot;
+  reg [DUPS-1:0] free_dup;
+  reg link_dup;
   reg keep_nak;
 
   // only the sign of the PSN difference is used
@@ -325,8 +446,8 @@ module dn_resp_state (
     emit_dup = 1'b0;
     emit_ring = 1'b0;
     emit_ack = 1'b0;
-    free_dup = 1'b0;
-    free_dup_slot = s1_dup_slot_reg;
+    free_dup = {DUPS{1'b0}};
+    link_dup = 1'b0;
     // a pending NAK or RNR outlives an ACK older than it, which is a duplicate's
     keep_nak = st_ack_valid & (st_ack_syndrome[7:5] != `DN_AETH_ACK) &
                (s1_ack_syndrome_reg[7:5] == `DN_AETH_ACK) & ack_age[`DN_PSN_W-1];
@@ -337,8 +458,7 @@ module dn_resp_state (
         nx_dup_valid  = 1'b0;
         nx_count      = {COUNT_W{1'b0}};
         nx_ack_valid  = st_ack_valid & (st_ack_syndrome[7:5] == `DN_AETH_NAK);
-        free_dup      = st_dup_valid;
-        free_dup_slot = st_dup_slot;
+        free_dup      = chain_mask;
       end
       OP_DONE: begin
         nx_busy = 1'b0;
@@ -364,7 +484,7 @@ module dn_resp_state (
         end
         if (s1_dup_valid_reg) begin
           if (st_dup_valid) begin
-            free_dup = 1'b1;
+            link_dup = 1'b1;
           end else begin
             nx_dup_valid = 1'b1;
             nx_dup_slot  = s1_dup_slot_reg;
@@ -374,17 +494,17 @@ module dn_resp_state (
       default: begin
         if (!st_busy) begin
           if (st_dup_valid) begin
-            emit_dup      = 1'b1;
-            free_dup      = 1'b1;
-            free_dup_slot = st_dup_slot;
-            nx_dup_valid  = 1'b0;
-            nx_busy       = 1'b1;
+            emit_dup     = 1'b1;
+            free_dup     = {{(DUPS - 1) {1'b0}}, 1'b1} << st_dup_slot;
+            nx_dup_valid = dup_next_valid_reg[st_dup_slot];
+            nx_dup_slot  = dup_next_reg[st_dup_slot];
+            nx_busy      = 1'b1;
           end else if (st_count != {COUNT_W{1'b0}}) begin
             emit_ring = 1'b1;
             nx_head   = st_head + 1'b1;
             nx_count  = st_count - 1'b1;
             nx_busy   = 1'b1;
-          end else if (st_ack_valid) begin
+          end else if (st_ack_valid && !ack_held) begin
             emit_ack     = 1'b1;
             nx_ack_valid = 1'b0;
             nx_busy      = 1'b1;
@@ -409,8 +529,10 @@ module dn_resp_state (
   end
 
   assign write_en = s1_valid_reg;
-  assign dup_release = s1_valid_reg & free_dup;
-  assign dup_release_slot = free_dup_slot;
+  assign dup_release = s1_valid_reg ? free_dup : {DUPS{1'b0}};
+  assign dup_link = s1_valid_reg & link_dup;
+  assign dup_link_tail = chain_tail;
+  assign dup_link_slot = s1_dup_slot_reg;
 
   wire pending = nx_dup_valid | (nx_count != {COUNT_W{1'b0}}) | nx_ack_valid;
   wire set_pending = s1_valid_reg & (s1_op_reg != OP_ISSUE) & ~nx_busy & pending;

@@ -299,9 +299,20 @@ module tb;
     return RQ_BASE + 64'(qpn) * 64'h1_0000;
   endfunction
 
-  // QPs 60 to 62 use the SRQ; every QP grants remote atomics
+  // QPs 60 to 62 use the SRQ; every QP grants remote writes, reads and
+  // atomics except QPs 46 to 48, which each lack one of them
   function automatic bit uses_srq(int qpn);
     return qpn >= 60 && qpn <= 62;
+  endfunction
+
+  function automatic bit [7:0] remote_rights(int qpn);
+    bit [7:0] rights;
+    rights = (8'd1 << `DN_QPCF_REM_WRITE) | (8'd1 << `DN_QPCF_REM_READ) |
+             (8'd1 << `DN_QPCF_REM_ATOMIC);
+    if (qpn == 46) rights &= ~(8'd1 << `DN_QPCF_REM_WRITE);
+    if (qpn == 47) rights &= ~(8'd1 << `DN_QPCF_REM_READ);
+    if (qpn == 48) rights &= ~(8'd1 << `DN_QPCF_REM_ATOMIC);
+    return rights;
   endfunction
 
   always @(posedge clk) begin
@@ -315,7 +326,7 @@ module tb;
     conn_rsp_data[`DN_QPC_RCQN] <= CQN;
     conn_rsp_data[`DN_QPC_RQ_BASE] <= rq_base_of(qpn) | RQ_LOG;
     conn_rsp_data[`DN_QPC_PMTU] <= PMTU_CODE;
-    conn_rsp_data[`DN_QPC_FLAGS] <= (8'd1 << `DN_QPCF_REM_ATOMIC) | (uses_srq(
+    conn_rsp_data[`DN_QPC_FLAGS] <= remote_rights(qpn) | (uses_srq(
         qpn
     ) ? (8'd1 << `DN_QPCF_SRQ) : 8'd0);
     conn_rsp_data[`DN_QPC_SRQN] <= uses_srq(qpn) ? SRQN : 0;
@@ -330,6 +341,9 @@ module tb;
   int          slow_key_retries = 0;
   int          slow_key_limit = 0;
   int          key_misses = 0;
+  // atomic key checks answered slower the earlier they are asked
+  int          atomic_key_step = 0;
+  int          atomic_key_asked = 0;
 
   always @(posedge clk) begin
     key_ready     <= !rng.percent(bp);
@@ -365,6 +379,10 @@ module tb;
         a.data[`DN_KRSP_PAGE_LEFT] = 4096 - va[11:0];
       end
       a.due = cycle + rng.range(1, 10);
+      if (atomic_key_step != 0 && key_data[`DN_KREQ_KEY] == ATOMIC_RKEY) begin
+        a.due = cycle + 4 + atomic_key_step * ((atomic_key_asked < 8) ? 8 - atomic_key_asked : 0);
+        atomic_key_asked++;
+      end
       if (key_miss_percent != 0 && rng.percent(key_miss_percent)) begin
         a.due = cycle + host_latency + rng.range(1, 10);
         key_misses++;
@@ -515,6 +533,7 @@ module tb;
     logic [`DN_RJDONE_W-1:0] data;
   } done_t;
   done_t done_notices[$];
+  int    done_delay = 0;
 
   function automatic bit ack_like(bit [2:0] kind);
     return kind == `DN_RSPK_ACK || kind == `DN_RSPK_NAK || kind == `DN_RSPK_RNR;
@@ -608,7 +627,7 @@ module tb;
           done_notices.push_back(notice);
         end
         notice.data[`DN_RJDONE_LAST] = 1;
-        notice.due = cycle + rng.range(11, 60);
+        notice.due = cycle + ((done_delay != 0) ? done_delay : rng.range(11, 60));
         done_notices.push_back(notice);
       end
       foreach (done_notices[i]) begin
@@ -1164,6 +1183,47 @@ module tb;
     while (seen_errs < expected_errs) @(posedge clk);
     qp_error_notice(42);
 
+    // A good rkey does not open a QP whose remote write, read or atomic
+    // enable is clear: NAK remote access error, and no write or job.
+    begin
+      int pid;
+      new_pid(pid, 200);
+      p = request_packet(pid, 46, `DN_OP_WRITE_ONLY, 24'h30, 0);
+      p[`DN_RXPKT_PAYLOAD_OFF] = 60;
+      p[`DN_RXPKT_PAYLOAD_LEN] = 100;
+      p[`DN_RXPKT_RADDR] = 64'h5_1000_0000;
+      p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+      expect_error(46, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_ACK, 0);
+      expect_nak(46, {3'b011, 5'd2}, 24'h30);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(46);
+
+      new_pid(pid, 80);
+      p = request_packet(pid, 47, `DN_OP_READ_REQ, 24'h40, 0);
+      p[`DN_RXPKT_RADDR] = read_va(47, 0);
+      p[`DN_RXPKT_RKEY] = read_rkey(47, 0);
+      p[`DN_RXPKT_DMALEN] = 300;
+      expect_error(47, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_READ, 4'd0);
+      expect_nak(47, {3'b011, 5'd2}, 24'h40);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(47);
+
+`ifndef DN_NO_ATOMIC
+      new_pid(pid, 90);
+      p = request_packet(pid, 48, `DN_OP_FETCH_ADD, 24'h50, 0);
+      p[`DN_RXPKT_RADDR] = 64'h0_3000_0a00;
+      p[`DN_RXPKT_RKEY] = ATOMIC_RKEY;
+      p[`DN_RXPKT_ATOMIC_SWAP] = 64'd1;
+      expect_error(48, `DN_CQS_REM_ACCESS_ERR, 0, 8'd0);
+      offer(p, 0, `DN_RSPK_ATOMIC, 4'd0);
+      expect_nak(48, {3'b011, 5'd2}, 24'h50);
+      while (seen_errs < expected_errs) @(posedge clk);
+      qp_error_notice(48);
+`endif
+    end
+
     // QPs 1 and 33 share cache lines, so the first READ's entry comes back
     // from host memory
     read_request(1, 9);
@@ -1331,6 +1391,68 @@ module tb;
     p = request_packet(pid, 50, `DN_OP_READ_REQ, 24'h280, 1);
     offer(p, 0, `DN_RSPK_READ, 4'd0);
 
+    // An ACK that is pending when a duplicate READ arrives goes out after the
+    // duplicate's answer (rule R14). Slow host reads keep the duplicate's ring
+    // search long, so the first READ's job is done while the ACK is pending.
+    host_latency = 300;
+    new_pid(pid, 80);
+    va = 64'h2_5000_0000;
+    p = request_packet(pid, 57, `DN_OP_READ_REQ, 24'h900, 0);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5703;
+    p[`DN_RXPKT_DMALEN] = 3000;
+    p[`DN_RXPKT_RRE_INDEX] = 2;
+    offer(p, 1, `DN_RSPK_READ, 4'd2);
+    msn = qp_msn[57] - 1;
+    new_pid(pid, 60);
+    p = request_packet(pid, 57, `DN_OP_WRITE_ONLY, 24'h903, 0);
+    p[`DN_RXPKT_PAYLOAD_OFF] = 60;
+    p[`DN_RXPKT_RADDR] = 64'h1_5700_0000;
+    p[`DN_RXPKT_RKEY] = GOOD_RKEY;
+    offer(p, 1, `DN_RSPK_ACK, 0);
+    new_pid(pid, 80);
+    p = request_packet(pid, 57, `DN_OP_READ_REQ, 24'h901, 1);
+    p[`DN_RXPKT_RADDR] = va + 1024;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5703;
+    p[`DN_RXPKT_DMALEN] = 3000 - 1024;
+    offer(p, 0, `DN_RSPK_READ, 4'd0);
+    expect_duplicate(57, `DN_RSPK_READ, 24'h901, 2, msn, va + 1024, 3000 - 1024, 32'h7700_5703,
+                     64'd0);
+    begin
+      job_t ack;
+      ack = expected_jobs[57][1];
+      expected_jobs[57].delete(1);
+      expected_jobs[57].push_back(ack);
+    end
+    wait_jobs(57);
+    host_latency = 0;
+
+    // Two duplicates of one READ arrive while the READ's own job is still at
+    // the scheduler. Both are answered, in order, and the ACK of a duplicate
+    // WRITE behind them comes last.
+    done_delay = 600;
+    new_pid(pid, 80);
+    va = 64'h2_5800_0000;
+    p = request_packet(pid, 58, `DN_OP_READ_REQ, 24'ha00, 0);
+    p[`DN_RXPKT_RADDR] = va;
+    p[`DN_RXPKT_RKEY] = 32'h7700_5801;
+    p[`DN_RXPKT_DMALEN] = 3000;
+    p[`DN_RXPKT_RRE_INDEX] = 1;
+    offer(p, 1, `DN_RSPK_READ, 4'd1);
+    msn = qp_msn[58] - 1;
+    for (int k = 1; k <= 2; k++) begin
+      new_pid(pid, 80);
+      p = request_packet(pid, 58, `DN_OP_READ_REQ, 24'ha00 + k, 1);
+      p[`DN_RXPKT_RADDR] = va + k * 1024;
+      p[`DN_RXPKT_RKEY] = 32'h7700_5801;
+      p[`DN_RXPKT_DMALEN] = 3000 - k * 1024;
+      offer(p, 0, `DN_RSPK_READ, 4'd0);
+      expect_duplicate(58, `DN_RSPK_READ, 24'ha00 + k, 1, msn, va + k * 1024, 3000 - k * 1024,
+                       32'h7700_5801, 64'd0);
+    end
+    wait_jobs(58);
+    done_delay = 0;
+
 `ifndef DN_NO_ATOMIC
     // fetch and add, then its duplicate, then a compare and swap
     target = 64'h0_3000_0040;
@@ -1371,6 +1493,24 @@ module tb;
       else seen[atomic_results[i]] = 1;
     end
     if (seen != 8'hff) fail($sformatf("atomic original values %b, expected 0 to 7", seen));
+  endtask
+
+  // Six QPs add 1 to one counter once each, and each key check is answered
+  // after the ones asked after it, so the checks finish in the reverse of
+  // commit order. The atomics must still run in commit order, so the one
+  // committed k-th reads k.
+  task automatic atomic_commit_order();
+    bit [63:0] counter;
+    counter = 64'h0_3000_0c00;
+    write64(counter, 64'd0);
+    atomic_key_step  = 40;
+    atomic_key_asked = 0;
+    for (int k = 0; k < 6; k++) begin
+      atomic_request(80 + k, `DN_OP_FETCH_ADD, 24'h800, 0, counter, 64'd0, 64'd1, 64'(k));
+    end
+    drain();
+    atomic_key_step = 0;
+    expect64(counter, 64'd6);
   endtask
 
   // with atomics left out of the build an atomic is an invalid request
@@ -1565,7 +1705,8 @@ module tb;
   // frame holds its RX buffer cells from its arrival until its release, and
   // one that would find the request share of the buffer or its QP's cap full
   // counts as a drop, as it would be at the commit stage.
-  localparam int LINE_QPS = 64;
+  localparam int LINE_FIRST_QP = 100;
+  int            line_qps = 64;
   localparam int LINE_MTU = 4096;
   localparam int LINE_MESSAGE_PACKETS = 4;
   localparam int REQUEST_CELLS = 224;
@@ -1618,9 +1759,9 @@ module tb;
     bit last;
     bit [63:0] va;
     rwqe_t w;
-    qpn     = n % LINE_QPS;
-    part    = (n / LINE_QPS) % LINE_MESSAGE_PACKETS;
-    message = n / (LINE_QPS * LINE_MESSAGE_PACKETS);
+    qpn     = LINE_FIRST_QP + n % line_qps;
+    part    = (n / line_qps) % LINE_MESSAGE_PACKETS;
+    message = n / (line_qps * LINE_MESSAGE_PACKETS);
     first   = (part == 0);
     last    = (part == LINE_MESSAGE_PACKETS - 1);
     // odd QPs place across page boundaries
@@ -1662,7 +1803,7 @@ module tb;
     else
       p[`DN_RXPKT_OPCODE] = first ? `DN_OP_WRITE_FIRST : last ? `DN_OP_WRITE_LAST :
                                                             `DN_OP_WRITE_MIDDLE;
-    p[`DN_RXPKT_PSN] = 24'h1000 + n / LINE_QPS;
+    p[`DN_RXPKT_PSN] = 24'h1000 + n / line_qps;
     p[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
     p[`DN_RXPKT_PAYLOAD_OFF] = header;
     p[`DN_RXPKT_PAYLOAD_LEN] = LINE_MTU;
@@ -1752,7 +1893,7 @@ module tb;
     rate = (line_window_end > line_window_start) ?
         real'(line_window_bytes) / real'(line_window_end - line_window_start) : 0.0;
     $display("%s: %0d packets over %0d QPs, %0.2f frame bytes per cycle placed, %0d key misses",
-             name, packets, LINE_QPS, rate, key_misses);
+             name, packets, line_qps, rate, key_misses);
     $display("%s: peak %0d buffer cells, peak %0d cells of one QP, longest wait %0d cycles",
              name, line_peak_total, line_peak_qp, line_worst_wait);
     $display("%s: %0d dropped at the QP cap, %0d dropped for buffer room", name, line_cap_drops,
@@ -1790,6 +1931,7 @@ module tb;
       int packets;
       if (!$value$plusargs("packets=%d", packets)) packets = 4096;
       if (!$value$plusargs("key_miss_percent=%d", key_miss_percent)) key_miss_percent = 0;
+      if (!$value$plusargs("qps=%d", line_qps)) line_qps = 64;
       bp = 0;
       host_latency = 400;
       phase_start = errors;
@@ -1835,6 +1977,7 @@ module tb;
     phase_start = errors;
 `ifndef DN_NO_ATOMIC
     atomic_race();
+    atomic_commit_order();
 `else
     atomic_refused();
     drain();
@@ -1867,8 +2010,8 @@ module tb;
     $error(
         "timeout: %0d of %0d released, lane steps %0d %0d %0d %0d, writer busy %0b beat %0d of %0d, %0d jobs left",
         released, sent_requests, u_dut.g_lane[0].u_place.step_reg, u_dut.g_lane[1].u_place.step_reg,
-        u_dut.g_lane[2].u_place.step_reg, u_dut.g_lane[3].u_place.step_reg, u_dut.u_write.busy_reg,
-        u_dut.u_write.beat_reg, u_dut.u_write.beats_reg, jobs_left());
+        u_dut.g_lane[2].u_place.step_reg, u_dut.g_lane[3].u_place.step_reg, u_dut.u_host.u_write.busy_reg,
+        u_dut.u_host.u_write.beat_reg, u_dut.u_host.u_write.beats_reg, jobs_left());
     $finish;
   end
 
