@@ -54,10 +54,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - READ response placement rate
      - ``rel_read_rate``
      - Requester reliability takes back-to-back 64-byte READ responses at
-       11.4 cycles each against the target of 2, because placement splits
-       one response into pieces at a time (about eight cycles each) and its
-       row writer writes one piece at a time. ACKs and NAKs meet the target
-       (the ``rel`` test measures 2.00 cycles per event).
+       11.3 cycles each against the target of 2. Placement splits one
+       response at a time into pieces and writes one piece at a time, and a
+       response's end record and its READ's marker each wait until the
+       writer is idle. ACKs and NAKs meet the target (the ``rel`` test
+       measures 2.00 cycles per event).
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -100,12 +101,14 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - READ response placement one job at a time
+   * - READ response placement one piece at a time
      - The event and retire stages of requester reliability take one event
-       every two cycles, but placement splits one READ response at a time and
+       every two cycles, but placement splits one response at a time and
        writes one piece at a time, so 64-byte READ responses are placed at
-       about one per 11 cycles. Enough for 4 KB messages, too slow for
-       64-byte READ responses at line rate.
+       about one per 11 cycles. A four-stage piece walker alone moved this
+       only to 11.0 cycles, because the single row writer is the limit.
+       Enough for 4 KB messages, too slow for 64-byte READ responses at line
+       rate.
    * - Host memory errors of most DMA clients are fatal
      - The user field of a failed transfer does not carry the QP, so the
        completion engine treats the error as fatal instead of moving one QP to

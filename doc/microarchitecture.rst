@@ -350,13 +350,25 @@ una is past its last PSN, and otherwise takes the request's forced error once.
 A retired READ or atomic also sends a marker job to placement after its data
 jobs, which tells the hold queue when its last write was issued.
 
-9.3 Rates
+9.3 Placement
+-------------
+
+The piece walker splits one job at a time into SGE and page pieces, in about
+eight cycles for a one-piece job. Pieces wait in an eight-entry ring, where
+their lkey checks are asked in order and answered by tag, so several checks
+are outstanding. The head of the ring is written through one row writer, one
+piece at a time, and an end record or a marker leaves only when that writer is
+idle.
+
+9.4 Rates
 ---------
 
 The unit test (``dv/unit/rel``) measures the rates listed in the following
-table, with every output ready in every cycle. The test fails when the first
-figure exceeds two cycles per event, or when the second exceeds two cycles
-per acknowledgement.
+table. Every output of reliability is ready in every cycle, and the
+testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
+cycles. The test fails when the first figure exceeds two cycles per event, or
+when the second exceeds two cycles per acknowledgement. The third is checked against two cycles per event
+by ``rel_read_rate``, which the known-issues list gives as failing.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -365,4 +377,6 @@ ACKs of eight QPs offered back to back, each   2.00 cycles per event over 192 ev
 retiring one SEND
 Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
 retires 40 WQEs
+64-byte READ responses of eight QPs offered    11.3 cycles per event over 64 events
+back to back
 =============================================  ===========================================

@@ -39,7 +39,10 @@ module dn_rel_chk (
     input wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
     input wire                     s_dyngather_valid,
     input wire [`DN_QPC_DYN_W-1:0] m_gather_data,
-    input wire                     s_qperr_valid
+    input wire                     s_qperr_valid,
+    input wire                     qperr_room,
+    input wire                     number_push,
+    input wire                     number_room
 );
 
   // ==========================================================================
@@ -109,6 +112,16 @@ module dn_rel_chk (
   assert property (@(posedge clk) disable iff (rst) !$past(
       s_dyngather_valid, 3
   ) |-> m_gather_data == '0);
+
+  // ==========================================================================
+  // Notice queues without back-pressure never overflow
+  // ==========================================================================
+  a_qperr_room :
+  assert property (@(posedge clk) disable iff (rst) s_qperr_valid |-> qperr_room);
+
+  // each placement-done number belongs to a hold entry still queued
+  a_number_room :
+  assert property (@(posedge clk) disable iff (rst) number_push |-> number_room);
 
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
@@ -284,5 +297,8 @@ bind dn_rel dn_rel_chk chk (
     .s_dynfill_data    (s_dynfill_data),
     .s_dyngather_valid (s_dyngather_valid),
     .m_gather_data     (m_gather_data),
-    .s_qperr_valid     (s_qperr_valid)
+    .s_qperr_valid     (s_qperr_valid),
+    .qperr_room        (u_qperr_queue.s_ready),
+    .number_push       (u_hold.done_valid),
+    .number_room       (u_hold.u_number_queue.s_ready)
 );
