@@ -1523,7 +1523,9 @@ module tb;
   // ==========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // the simulator's seed draws the stimulus unless +seed names one
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(1, 1_000_000));
+    $display("stimulus seed %0d", seed);
     draw.reseed(longint'(seed));
     out_rand.reseed(longint'(seed) * 5 + 1);
     env_rand.reseed(longint'(seed) * 11 + 3);
