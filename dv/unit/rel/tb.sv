@@ -1427,6 +1427,61 @@ module tb;
     end
   endtask
 
+  // ACKs back to back while other slots are filled and gathered, so the
+  // write-back meets fills on the write port and events meet gathers on the
+  // read port
+  task automatic gather_expect(int cslot, logic [23:0] una);
+    @(posedge clk);
+    dyngather_valid <= 1'b1;
+    dyngather_data  <= 11'(cslot);
+    @(posedge clk);
+    dyngather_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    if (gather_data[`DN_DYN_UNA_PSN] != una || gather_data[`DN_DYN_SQ_RETIRE] != 16'd0) begin
+      fail($sformatf("slot %0d: gather una %h retire %0d, model %h and 0", cslot,
+                     gather_data[`DN_DYN_UNA_PSN], gather_data[`DN_DYN_SQ_RETIRE], una));
+    end
+  endtask
+
+  task automatic case_collide();
+    localparam int QPS = 4;
+    localparam int WQES = 16;
+    int base_slot = 80;
+    int wslot = 400;
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    longint taken[$];
+    for (int q = 0; q < QPS; q++) begin
+      fill(base_slot + q, 180 + q, 24'(q * 500));
+      for (int w = 0; w < WQES; w++) begin
+        post(base_slot + q, wslot, w, 24'(q * 500 + w), 1, OP_SEND, w % 4 == 0, 3, 3, 0);
+        wslot++;
+      end
+    end
+    for (int q = 0; q < 4; q++) fill(90 + q, 190 + q, 24'(7000 + q));
+    for (int w = 0; w < WQES; w++) begin
+      for (int q = 0; q < QPS; q++) begin
+        packets.push_back(ack_packet(base_slot + q, 24'(q * 500 + w)));
+      end
+    end
+    fork
+      stream(packets, taken);
+      for (int i = 0; i < 24; i++) begin
+        fill(94 + i % 4, 194 + i % 4, 24'(8000 + i));
+        repeat (i % 3) @(posedge clk);
+      end
+      for (int i = 0; i < 8; i++) begin
+        gather_expect(90 + i % 4, 24'(7000 + i % 4));
+      end
+    join
+    settle(200);
+    for (int q = 0; q < QPS; q++) begin
+      expect_retired(base_slot + q, WQES);
+      expect_quiet(base_slot + q);
+    end
+    for (int q = 0; q < 4; q++) gather_expect(94 + q, 24'(8020 + q));
+  endtask
+
   // Eight QPs with eight 64-byte READs each take their READ responses back
   // to back, in turns.
   task automatic case_read_rate();
@@ -1569,6 +1624,7 @@ module tb;
     case_ack_meets_timer();
     ready_chance = 100;
     case_rate();
+    case_collide();
     case_read_rate();
     ready_chance = 40;
     case_random(40);
