@@ -26,8 +26,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        one of the two.
    * - Errors and flush
      - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, so the
-       error path is not reached.
+     - The failing QP's WQEs are not all sent within the test's wait, because
+       request staging waits for each key miss in turn, so the error path is
+       not reached. With a longer wait the flush completes and matches the
+       model, but the reliability checker rejects the PSN ranges of flushed
+       WQEs, which take no PSN.
    * - Requests dropped at the receive cap are recovered slowly
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``
      - A request dropped at the receiver's per-QP cap (specification, section
@@ -59,18 +62,56 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        response's end record and its READ's marker each wait until the
        writer is idle. ACKs and NAKs meet the target (the ``rel`` test
        measures 2.00 cycles per event).
+   * - Flushed WQEs fail the reliability checker
+     - ``top_line_rate_key_fail``, ``top_no_atomic``, ``top_rnr_exhaust_rate``
+     - When a QP goes to ERROR with WQEs behind the failed one, the
+       reliability checker's contiguous-range assertion fails on the flushed
+       WQEs' PSN ranges. In the build without atomics the statuses, events
+       and the NAK of an atomic request are otherwise as specified.
+   * - QP remote write and read enables not checked
+     - ``top_access_flags``
+     - A WRITE and a READ sent to QPs whose remote write or read enable is
+       clear are executed and answered with an ACK and a READ response
+       instead of the remote access NAK. The remote atomic enable is checked.
+   * - Atomics from several QPs after slot reuse
+     - ``top_atomic_commit_order``
+     - After a first round of atomics has completed, one QP sends the atomic
+       WQEs of another QP in place of its own, and B executes atomics to one
+       address in the order their key checks finish, not in commit order.
+   * - Wrong WQE sent after slot reuse, and receive cap drops
+     - ``top_read64_rx``, ``top_fence_rate``, ``top_set_pins``
+     - A QP sends READ requests with another WQE's address and rkey after WQE
+       slots are reused (see ``top_slot_reuse``), and under full load the
+       receiver drops requests at its per-QP cap, so a NAK and resends appear
+       where the lossless model expects ACKs, and the fence test's neighbours
+       run out of work inside the window.
+   * - Random traffic over a lossy link
+     - ``top_lossy_random``
+     - After losses a QP sends a later WQE at the PSN of an earlier one, flush
+       CQEs with indices never posted appear on QPs in RTS, and the
+       reliability checker fails its contiguous-range assertion.
    * - Rate limiter not built
-     - ``top_rate_wake``
+     - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
-       ``top_isolation_within``, ``sched_key_miss``
+       ``top_isolation_within``, ``sched_key_miss``,
+       ``top_isolation_across_cold_key``, ``top_line_rate_key_miss``,
+       ``top_line_rate_key_fail``
      - The engine reaches 6.91 frame bytes per cycle at the top level against
        the target of 78, because request staging waits for each key or
        translation miss in turn. The other three targets depend on the same
        staging rate, and the receivers drop requests at their per-QP cap under
        full load. The scheduler's own test with a tenth of key checks answered
-       after a host miss shows the staging limit without the other units.
+       after a host miss shows the staging limit without the other units. The
+       line-rate load reaches 7.82 with one key check in ten cold and 6.99
+       beside a QP whose every lkey check fails, and the isolation load with a
+       cold lkey on the small QP fails as the other isolation tests do.
+   * - Small QP stalled with every QP in one context set
+     - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
+     - With the 16 QPs of each engine in one context set (design review
+       DR-14), the small QP's SENDs leave within about 900 cycles when idle,
+       but none leaves in 50,000 cycles once the bulk QPs stream.
 
 2. Open cases
 =============
@@ -89,10 +130,6 @@ The faults and gaps known in the design are listed in the following table.
        version with four checks outstanding and parking on a miss reached 33
        frame bytes per cycle at the top level but hung the SRQ-order test, and
        was not taken.
-   * - Key cache thrash between neighbouring regions
-     - A translation line is tagged with its key's slot, so QPs whose regions
-       share a line evict each other's translations. The key cache also drops
-       a fill when its holding line is busy.
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.
@@ -110,16 +147,28 @@ The faults and gaps known in the design are listed in the following table.
        Enough for 4 KB messages, too slow for 64-byte READ responses at line
        rate.
    * - Host memory errors of most DMA clients are fatal
-     - The user field of a failed transfer does not carry the QP, so the
-       completion engine treats the error as fatal instead of moving one QP to
-       ERROR. ``STATUS.FATAL`` is not driven.
-   * - Notice queues without back-pressure
-     - ``qperr``, ``rqflush`` and ``dmaerr`` notices have short queues. A burst
-       beyond them is lost, which the bound checkers flag.
+     - Only the completion engine fills the owner field of its transfers' user
+       bits. Context fills and write-backs, WQE fetches and payload reads do
+       not name their QP yet, so an error on them sets ``STATUS.FATAL`` and
+       stops the engine instead of moving one QP to ERROR.
+   * - Receive flush notices without back-pressure
+     - ``rqflush`` notices have no ready and wait in an 8-entry queue in the
+       completion engine, whose bound checker flags an overflow. A burst of
+       ``DB_RQ`` doorbells on QPs in ERROR can exceed it.
+   * - QP error event ahead of receive flush CQEs
+     - The QP error event follows the error CQE, but the flush CQEs of the
+       receive WQEs can follow the event, because the doorbell manager sends
+       no receive flush notice for an empty receive queue and the completion
+       engine cannot tell whether one will come.
    * - Atomics to one address ordered by key check
      - Atomics to one address run one at a time, but in the order their key
        checks finish rather than strictly in commit order (specification,
        section 10.3).
+   * - WQEs of one QP sent by another
+     - With four QPs posting atomics after an earlier round has completed and
+       freed its slots, one QP sends the other's WQEs at its own PSNs and never
+       sends its own (``top_atomic_commit_order``). A WQE buffer slot given to
+       two QPs would explain it.
    * - QP access flags for remote write and read
      - Only the remote-atomic flag of the connection segment is checked. Remote
        writes and reads are checked against the key's rights only.

@@ -107,8 +107,8 @@ Channel             Form       From        To              Payload              
                                            rel, rxp                                ``m_gather_data`` after
                                                                                    ``DN_DYN_GATHER_LAT`` cycles, other bits zero
 ``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
-``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work
-                                           sched, rxp,
+``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
+                                           sched, rxp,                             most one notice in any 16 cycles
                                            resp, rel
 ``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
 ``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
@@ -155,7 +155,8 @@ Channel             Form       From        To              Payload              
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
-``dmaerr``          Notice     dma         cqe             ``DN_DMAERR``           Error response on a transfer of a client
+``dmaerr``          Stream     dma         cqe             ``DN_DMAERR``           Error response on a transfer, with its
+                                                                                   owner (a QP, its client, or fatal)
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
 ``alloc``           Lookup     sched       pbuf            ``DN_ALLOC``,           Whole-packet cell request and grant
                                                            ``DN_ALLOCRSP``
@@ -171,6 +172,17 @@ that class's payload read queue can take a request, and the scheduler presents
 a payload read only for a class whose bit is high, so a full class queue never
 holds up another class at the channel. A READ or atomic job records ``wr_issued`` when it
 becomes ready and issues its host read only once ``wr_done`` has reached it.
+
+A transfer that belongs to one QP carries that QP in the owner field of its
+user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
+``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its
+own tag below that field. The DMA engine keeps the user bits with the tag, and
+on an error response it names the owner in the ``dmaerr`` notice. Key fills
+are always fatal, and the responder's reads and the placement writes of the
+responder and of reliability are reported by those units themselves. The
+completion engine takes a notice that names no QP at once. A notice that names
+a QP waits for the error pipeline, and while notices back up the DMA engine
+holds ``m_axi_rready`` or ``m_axi_bready`` low, so no error is lost.
 
 4. Cache slots and dynamic state
 ================================
@@ -287,8 +299,76 @@ so a slot that is retiring is never read again. A flushed WQE travels on
 ``wpsn`` with its first and last PSN equal to the current send PSN and consumes
 no PSN.
 
-9. Requester reliability pipeline
-=================================
+9. Memory key and translation cache
+===================================
+
+``dn_key`` answers the ``skey``, ``pkey`` and ``lkey`` lookups from two
+direct-mapped caches. The key cache holds 2,048 MPT entries, placed by key
+index bits 10:0 and tagged with bits 23:11. The translation cache holds 256
+lines of 16 MTT entries, which is one 128-byte host beat. A line is placed by
+bits 7:0 of its line number (the MTT index divided by 16) and tagged with the
+remaining 20 bits. A line is named by its place in the translation table and
+not by a key, so regions whose entries share a line share one copy of it.
+
+9.1 Lookups
+-----------
+
+A lookup passes seven stages: arbitration and key read, key tag check,
+key, PD and access checks, range check, line read, line check with word
+select, and the answer. The three ports and the replays of the miss table
+share one round-robin arbiter, and answers return out of order by tag. The
+figures that the unit test checks are listed in the following table.
+
+=====================================  ======================================
+Figure                                 Value
+=====================================  ======================================
+Hit latency, request taken to answer   7 cycles, plus 1 for each
+                                       translation fill installed meanwhile
+Lookups taken, all ports together      1 per cycle, less 1 cycle for each
+                                       fill installed
+Miss table entries                     8
+=====================================  ======================================
+
+Outstanding misses never hold up a hit. A hit taken while eight misses wait
+is answered at the latency above.
+
+9.2 Misses and fills
+--------------------
+
+A lookup that misses the key entry or the translation line takes a miss table
+entry and waits there until its fill lands. It is then replayed through the
+pipeline with the filled data, so a key miss that is followed by a line miss
+waits for two host reads in turn. A miss joins a read already in flight for
+the same key index or the same translation line instead of issuing its own.
+
+A new lookup that misses while all eight entries are taken is answered with
+``DN_KS_RETRY``, and no other lookup is. The requester issues it again later
+and parks only the QP that made the check.
+
+A fill is written into its cache in the cycle after it lands. A translation
+fill takes the line RAM port from the line read, so the first five stages
+hold for that cycle, and a key fill keeps the arbiter idle for that cycle. A
+fill is never dropped. A fill with a host error is not installed, and its
+waiters are answered with ``DN_KS_HOST_ERR``.
+
+9.3 Invalid entries and invalidation
+------------------------------------
+
+Software writes the translation entries of a new region without an
+invalidate, while a cached line, or a read issued before the write, may still
+hold them with the valid bit clear. An invalid translation word is therefore
+answered with ``DN_KS_BAD_KEY`` only when it comes from a host read issued for
+that lookup. A lookup that finds an invalid word in the cache or in a read it
+joined reads the line again on its own.
+
+``KEY_INVALIDATE`` holds new lookups for two cycles. The first marks every
+translation read in flight, and every key read of the named key, so that it
+is not installed. The second clears the key's entry and every translation
+line, because a line does not record which keys used it. Lookups that wait on
+a marked read are still answered from its data, because they were taken
+before the command completed, and later misses do not join it.
+10. Requester reliability pipeline
+==================================
 
 Requester reliability (``dn_rel``) is built as four stages joined by queues,
 so a long retirement or a slow placement holds back only the work queued
@@ -309,8 +389,8 @@ Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETI
                                                and completion until its writes are back
 =================  ==========================  ==============================================
 
-9.1 Event stage
----------------
+10.1 Event stage
+----------------
 
 The event stage reads the QP's state word in one cycle and decides in the
 next. The word it writes back reaches the RAM one cycle later, and an event of
@@ -334,8 +414,8 @@ request carries the new una, the flush and forced-error state and the
 commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 ``REWIND``, ``PAUSE``, ``RESUME``.
 
-9.2 Retire stage
-----------------
+10.2 Retire stage
+-----------------
 
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
 and one record per WQE slot. It loads a request's list word, reads the head
@@ -350,8 +430,8 @@ una is past its last PSN, and otherwise takes the request's forced error once.
 A retired READ or atomic also sends a marker job to placement after its data
 jobs, which tells the hold queue when its last write was issued.
 
-9.3 Placement
--------------
+10.3 Placement
+--------------
 
 The piece walker splits one job at a time into SGE and page pieces, in about
 eight cycles for a one-piece job. Pieces wait in an eight-entry ring, where
@@ -360,15 +440,16 @@ are outstanding. The head of the ring is written through one row writer, one
 piece at a time, and an end record or a marker leaves only when that writer is
 idle.
 
-9.4 Rates
----------
+10.4 Rates
+----------
 
 The unit test (``dv/unit/rel``) measures the rates listed in the following
 table. Every output of reliability is ready in every cycle, and the
 testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
 cycles. The test fails when the first figure exceeds two cycles per event, or
-when the second exceeds two cycles per acknowledgement. The third is checked against two cycles per event
-by ``rel_read_rate``, which the known-issues list gives as failing.
+when the second exceeds two cycles per acknowledgement. The third is checked
+against two cycles per event by ``rel_read_rate``, which the known-issues list
+gives as failing.
 
 =============================================  ===========================================
 Measurement                                    Figure

@@ -53,10 +53,13 @@ module tb;
   wire                     vec_rsp_valid;
   wire  [`DN_VECRSP_W-1:0] vec_rsp_data;
 
+  logic                    fatal;
+
   dn_csr dut (
       .clk             (clk),
       .rst             (rst),
       .engine_init_done(engine_init_done),
+      .fatal           (fatal),
       .cfg             (cfg),
       .cnt_event       (cnt_event),
       .s_axil_awvalid  (awvalid),
@@ -205,8 +208,9 @@ module tb;
       2, 3: return 5'b00010;
       4: return 5'b00100;
       5, 6: return 5'b01000;
-      7: return 5'b10001;
-      8: return 5'b10000;
+      // SRQ commands are unknown in a build without SRQs
+      7: return (`DN_SRQ_EN != 0) ? 5'b10001 : 5'b00000;
+      8: return (`DN_SRQ_EN != 0) ? 5'b10000 : 5'b00000;
       default: return 0;
     endcase
   endfunction
@@ -464,6 +468,7 @@ module tb;
     wvalid <= 0;
     arvalid <= 0;
     engine_init_done <= 0;
+    fatal <= 0;
     build_map();
     for (int round = 0; round < ROUNDS; round++) begin
       int reset_at;
@@ -496,6 +501,11 @@ module tb;
         errors++;
         $error("STATUS read %h after initialization", rdata);
       end
+
+      // FATAL from the completion engine
+      fatal <= 1'b1;
+      check_read(20'h00008, 32'h3, "STATUS with FATAL");
+      fatal <= 1'b0;
 
       // reset values
       check_read(20'h00000, `DN_ID_VALUE, "ID");
