@@ -490,7 +490,12 @@ module dn_wqe (
   wire free_same = f3_valid_reg && (f3_cslot_reg == d_cslot);
 
   // per-QP room
-  wire [IDX_W-1:0] avail = d_pi_reg - d_index;
+  // Context answers come out of order, so a visit can carry an older producer
+  // index than the fetch index already reached. Its difference wraps past the
+  // ring size and is taken as nothing to fetch.
+  wire [IDX_W-1:0] pi_ahead = d_pi_reg - d_index;
+  wire [     16:0] ring_entries = 17'd1 << d_log;
+  wire [IDX_W-1:0] avail = ({1'b0, pi_ahead} > ring_entries) ? {IDX_W{1'b0}} : pi_ahead;
   wire [USE_W-1:0] budget = (d_budget == 8'd0) ? 9'd1 : {1'b0, d_budget};
   wire [USE_W-1:0] use_now = use_d - {8'd0, free_same};
   wire [USE_W-1:0] room_qp = (budget > use_now) ? budget - use_now : {USE_W{1'b0}};

@@ -203,6 +203,7 @@ module tb;
   int      actreq_delay = 20;
   bit      doorbells = 1'b0;
   int      post_pct = 30;
+  int      post_qps = QPS;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -241,7 +242,7 @@ module tb;
 
       // posts
       if (doorbells && rng.percent(post_pct)) begin
-        automatic int q = rng.below(QPS);
+        automatic int q = rng.below(post_qps);
         if (qp[q].pi - qp[q].freed < (1 << qp[q].log_size) - 1) begin
           qp[q].pi++;
           qp[q].active = 1'b1;
@@ -272,6 +273,7 @@ module tb;
     logic [`DN_CTXREQ_W-1:0] req;
   } ctx_t;
   ctx_t ctxs[$];
+  int   ctx_delay_max = 30;
 
   always @(posedge clk) begin
     s_wctx_rsp_valid <= 1'b0;
@@ -281,7 +283,7 @@ module tb;
     end else begin
       if (m_wctx_valid && m_wctx_ready) begin
         ctx_t item;
-        item.due = cycle + rng.range(3, 30);
+        item.due = cycle + rng.range(3, ctx_delay_max);
         item.req = m_wctx_data;
         if (m_wctx_data[`DN_CTXREQ_PIN] != `DN_PIN_LONG) fail("prefetcher pin is not long");
         ctxs.push_back(item);
@@ -699,6 +701,25 @@ module tb;
     drain();
     $display("race done: announced %0d sets %0d budget clears %0d errors %0d", announced,
              sets_seen, budget_clears, errors);
+
+    // Two QPs posted to at a high rate keep several visits each in flight,
+    // answered out of order, so a visit can carry an older producer index
+    // than the fetch index already reached.
+    for (int q = 0; q < 2; q++) begin
+      qp[q].budget = 8;
+      qp[q].depth  = 15;
+    end
+    post_qps = 2;
+    post_pct = 80;
+    ctx_delay_max = 120;
+    doorbells = 1'b1;
+    repeat (8000) @(posedge clk);
+    drain();
+    post_qps = QPS;
+    post_pct = 60;
+    ctx_delay_max = 30;
+    $display("stale visits done: announced %0d pi clears %0d errors %0d", announced, pi_clears,
+             errors);
 
     // QPs in ERROR keep being served, later posts included
     hold_min = 5;
