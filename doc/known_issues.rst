@@ -120,9 +120,9 @@ The faults and gaps known in the design are listed in the following table.
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - A few modules exceed about 600 lines of logic (the context cache top,
-       the scheduler's staging and per-QP state, the reliability engine and
-       the responder's placement).
+     - A few modules exceed about 600 lines of logic (the scheduler's staging
+       and per-QP state, the reliability engine and the responder's
+       placement).
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

@@ -19,11 +19,15 @@ rtl/db/dn_db_sq.v
 rtl/qpc/dn_qpc.v
 rtl/qpc/dn_qpc_cmd.v
 rtl/qpc/dn_qpc_conn.v
+rtl/qpc/dn_qpc_gather.v
+rtl/qpc/dn_qpc_miss.v
 rtl/qpc/dn_qpc_pins.v
 rtl/qpc/dn_qpc_probe.v
 rtl/qpc/dn_qpc_rsp.v
+rtl/qpc/dn_qpc_select.v
 rtl/qpc/dn_qpc_valid.v
 rtl/qpc/dn_qpc_wait.v
+rtl/qpc/dn_qpc_ways.v
 rtl/qpc/dn_qpc_wb.v
 rtl/wqe/dn_wqe.v
 rtl/wqe/dn_wqe_fetch.v

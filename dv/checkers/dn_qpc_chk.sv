@@ -48,8 +48,8 @@ module dn_qpc_chk (
     input wire [ `DN_UNPIN_W-1:0] s_cunpin_data,
     input wire [  `DN_CSLOTS-1:0] long_vec,
     input wire [  `DN_CSLOTS-1:0] pinned_vec,
-    input wire [  `DN_CSLOTS-1:0] slot_valid_reg,
-    input wire [  `DN_CSLOTS-1:0] slot_reserved_reg
+    input wire [  `DN_CSLOTS-1:0] slot_valid,
+    input wire [  `DN_CSLOTS-1:0] slot_reserved
 );
 
   // ==========================================================================
@@ -89,14 +89,14 @@ module dn_qpc_chk (
   genvar g;
   generate
     for (g = 0; g < `DN_QPC_SETS; g = g + 1) begin : g_set
-      wire [3:0] long_ways = long_vec[4*g+:4] & slot_valid_reg[4*g+:4];
+      wire [3:0] long_ways = long_vec[4*g+:4] & slot_valid[4*g+:4];
       a_long_quota :
       assert property (@(posedge clk) disable iff (rst) 1'b1 |-> !(&long_ways));
     end
     for (g = 0; g < `DN_CSLOTS; g = g + 1) begin : g_slot
       a_pinned_valid :
       assert property (@(posedge clk) disable iff (rst)
-        pinned_vec[g] |-> slot_valid_reg[g] && !slot_reserved_reg[g]);
+        pinned_vec[g] |-> slot_valid[g] && !slot_reserved[g]);
     end
   endgenerate
 

@@ -926,4 +926,26 @@
 `define DN_CMDU_CQE             3
 `define DN_CMDU_RESP            4
 
+// ============================================================================
+// Context cache lookup pipeline
+// ============================================================================
+// request inside the context cache: client, operation, pin kind, tag, qpn;
+// a state change carries the new state in the low tag bits
+`define DN_QPCREQ_W             29
+`define DN_QPCREQ_QPN           13:0
+`define DN_QPCREQ_TAG           21:14
+`define DN_QPCREQ_PIN           23:22
+`define DN_QPCREQ_OP            25:24
+`define DN_QPCREQ_SRC           28:26
+`define DN_QPCSRC_WCTX          3'd0
+`define DN_QPCSRC_SCTX          3'd1
+`define DN_QPCSRC_CCTX          3'd2
+`define DN_QPCSRC_RCTX          3'd3
+`define DN_QPCSRC_CMD           3'd4
+`define DN_QPCSRC_QPST          3'd5
+`define DN_QPCOP_LOOKUP         2'd0
+`define DN_QPCOP_CREATE         2'd1
+`define DN_QPCOP_DESTROY        2'd2
+`define DN_QPCOP_STATE          2'd3
+
 `endif

@@ -10,6 +10,10 @@ rtl/qpc/dn_qpc_rsp.v
 rtl/qpc/dn_qpc_valid.v
 rtl/qpc/dn_qpc_wb.v
 rtl/qpc/dn_qpc_cmd.v
+rtl/qpc/dn_qpc_select.v
+rtl/qpc/dn_qpc_ways.v
+rtl/qpc/dn_qpc_miss.v
+rtl/qpc/dn_qpc_gather.v
 rtl/qpc/dn_qpc.v
 dv/checkers/dn_qpc_chk.sv
 dv/unit/qpc/tb.sv
