@@ -31,6 +31,7 @@ rtl/qpc/dn_qpc_ways.v
 rtl/qpc/dn_qpc_wb.v
 rtl/wqe/dn_wqe.v
 rtl/wqe/dn_wqe_fetch.v
+rtl/wqe/dn_wqe_index.v
 rtl/wqe/dn_wqe_queue.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v

@@ -37,7 +37,7 @@ module dn_wqe (
     input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
     input  wire                     s_dyngather_valid,
     input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
-    output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
+    output wire [`DN_QPC_DYN_W-1:0] m_gather_data,
     // QP errors
     input  wire                     s_qperr_valid,
     // the slot names the QP while it is pinned
@@ -272,61 +272,24 @@ module dn_wqe (
   wire                     d_write;
   wire [      CSLOT_W-1:0] d_write_slot;
   wire [        IDX_W-1:0] d_write_index;
-  wire                     fidx_wr_en = dynfill_write || d_write;
-  wire [      CSLOT_W-1:0] fidx_wr_slot = dynfill_write ? dynfill_slot : d_write_slot;
-  wire [        IDX_W-1:0] fidx_wr_data = dynfill_write ? dynfill_index : d_write_index;
   wire [        IDX_W-1:0] fidx_rd_data;
-  wire [        IDX_W-1:0] gather_rd_data;
 
-  dn_ram_1r1w #(
-      .DEPTH(CSLOTS),
-      .WIDTH(IDX_W)
-  ) u_fidx_ram (
-      .clk    (clk),
-      .wr_en  (fidx_wr_en),
-      .wr_addr(fidx_wr_slot),
-      .wr_data(fidx_wr_data),
-      .rd_en  (c_pop),
-      .rd_addr(c_cslot),
-      .rd_data(fidx_rd_data)
+  dn_wqe_index u_index (
+      .clk              (clk),
+      .rst              (rst),
+      .fill_valid       (dynfill_write),
+      .fill_slot        (dynfill_slot),
+      .fill_index       (dynfill_index),
+      .wr_en            (d_write),
+      .wr_slot          (d_write_slot),
+      .wr_index         (d_write_index),
+      .rd_en            (c_pop),
+      .rd_slot          (c_cslot),
+      .rd_index         (fidx_rd_data),
+      .s_dyngather_valid(s_dyngather_valid),
+      .s_dyngather_data (s_dyngather_data),
+      .m_gather_data    (m_gather_data)
   );
-
-  dn_ram_1r1w #(
-      .DEPTH(CSLOTS),
-      .WIDTH(IDX_W)
-  ) u_gather_ram (
-      .clk    (clk),
-      .wr_en  (fidx_wr_en),
-      .wr_addr(fidx_wr_slot),
-      .wr_data(fidx_wr_data),
-      .rd_en  (s_dyngather_valid),
-      .rd_addr(s_dyngather_data),
-      .rd_data(gather_rd_data)
-  );
-
-  // gather return, DN_DYN_GATHER_LAT cycles after the request
-  reg             gather_stage1_reg;
-  reg             gather_stage2_reg;
-  reg [IDX_W-1:0] gather_index_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      gather_stage1_reg <= 1'b0;
-      gather_stage2_reg <= 1'b0;
-      m_gather_data     <= {`DN_QPC_DYN_W{1'b0}};
-    end else begin
-      gather_stage1_reg <= s_dyngather_valid;
-      gather_stage2_reg <= gather_stage1_reg;
-      m_gather_data     <= {`DN_QPC_DYN_W{1'b0}};
-      if (gather_stage2_reg) begin
-        m_gather_data[`DN_DYN_SQ_FETCH] <= gather_index_reg;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    gather_index_reg <= gather_rd_data;
-  end
 
   // ==========================================================================
   // Per-slot and per-class counts
@@ -494,7 +457,7 @@ module dn_wqe (
   // index than the fetch index already reached. Its difference wraps past the
   // ring size and is taken as nothing to fetch.
   wire [IDX_W-1:0] pi_ahead = d_pi_reg - d_index;
-  wire [     16:0] ring_entries = 17'd1 << d_log;
+  wire [16:0] ring_entries = 17'd1 << d_log;
   wire [IDX_W-1:0] avail = ({1'b0, pi_ahead} > ring_entries) ? {IDX_W{1'b0}} : pi_ahead;
   wire [USE_W-1:0] budget = (d_budget == 8'd0) ? 9'd1 : {1'b0, d_budget};
   wire [USE_W-1:0] use_now = use_d - {8'd0, free_same};

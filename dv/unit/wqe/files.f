@@ -4,6 +4,7 @@ rtl/common/dn_ram_1r1w.v
 rtl/common/dn_ram_rf_tile.v
 rtl/wqe/dn_wqe_queue.v
 rtl/wqe/dn_wqe_fetch.v
+rtl/wqe/dn_wqe_index.v
 rtl/wqe/dn_wqe.v
 dv/checkers/dn_wqe_chk.sv
 dv/unit/wqe/tb.sv
