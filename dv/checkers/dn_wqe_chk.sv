@@ -31,6 +31,7 @@ module dn_wqe_chk (
     input wire [ `DN_RDDAT_W-1:0] s_wqerd_rsp_data,
     input wire [             7:0] visit_busy_reg,
     input wire [            15:0] fetch_valid,
+    input wire                    spare_valid,
     input wire                    f_alone,
     input wire                    free_use_zero,
     input wire [            79:0] class_use,
@@ -73,6 +74,9 @@ module dn_wqe_chk (
   a_read_open :
   assert property (@(posedge clk) disable iff (rst)
     s_wqerd_rsp_valid |-> fetch_valid[s_wqerd_rsp_data[1035:1032]]);
+  // every landing beat finds a free WQE slot already searched out
+  a_land_spare :
+  assert property (@(posedge clk) disable iff (rst) s_wqerd_rsp_valid |-> spare_valid);
 
   // ==========================================================================
   // Slot counts

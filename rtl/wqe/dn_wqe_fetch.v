@@ -192,15 +192,73 @@ module dn_wqe_fetch #(
   // ==========================================================================
   // Free slots
   // ==========================================================================
-  reg [ WSLOTS-1:0] slot_free_reg;
-  reg [WSLOT_W-1:0] slot_pick;
+  // A two-level search moves one free slot a cycle into a short queue, and a
+  // landing beat takes the queue head. The group summary is registered from
+  // the next value of the free vector, so it is exact in every cycle.
+  localparam GROUPS = 16;
+  localparam GROUP_W = 4;
+  localparam GROUP_SLOTS = WSLOTS / GROUPS;
+  localparam SPARE = 4;
+
+  reg  [     WSLOTS-1:0] slot_free_reg;
+  reg  [     WSLOTS-1:0] slot_free_next;
+  reg  [     GROUPS-1:0] group_any_reg;
+  reg  [    GROUP_W-1:0] find_group;
+  reg  [GROUP_SLOTS-1:0] find_bits;
+  reg  [            4:0] find_bit;
+  wire                   spare_room;
+  // read by the bound checker, a landing beat always finds a spare slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   spare_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    WSLOT_W-1:0] spare_slot;
+  wire                   land;
 
   always @(*) begin
-    slot_pick = {WSLOT_W{1'b0}};
-    for (i = WSLOTS - 1; i >= 0; i = i - 1) begin
-      if (slot_free_reg[i]) slot_pick = i[WSLOT_W-1:0];
+    find_group = {GROUP_W{1'b0}};
+    for (i = GROUPS - 1; i >= 0; i = i - 1) begin
+      if (group_any_reg[i]) find_group = i[GROUP_W-1:0];
+    end
+    find_bits = slot_free_reg[find_group*GROUP_SLOTS+:GROUP_SLOTS];
+    find_bit  = 5'd0;
+    for (i = GROUP_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (find_bits[i]) find_bit = i[4:0];
     end
   end
+
+  wire               find_take = (|group_any_reg) && spare_room;
+  wire [WSLOT_W-1:0] find_slot = {find_group, find_bit};
+
+  always @(*) begin
+    slot_free_next = slot_free_reg;
+    if (find_take) begin
+      slot_free_next[find_slot] = 1'b0;
+    end
+    if (free_valid) begin
+      slot_free_next[free_slot] = 1'b1;
+    end
+  end
+
+  dn_fifo #(
+      .WIDTH(WSLOT_W),
+      .DEPTH(SPARE)
+  ) u_spare_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(find_take),
+      .s_ready(spare_room),
+      .s_data (find_slot),
+      .m_valid(spare_valid),
+      .m_ready(land),
+      .m_data (spare_slot),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  wire [  WSLOT_W-1:0] slot_pick = spare_slot;
 
   // ==========================================================================
   // Landing
@@ -212,7 +270,7 @@ module dn_wqe_fetch #(
   wire [          1:0] land_beat = s_wqerd_rsp_data[`DN_RDDAT_BEAT];
   wire                 land_err = s_wqerd_rsp_data[`DN_RDDAT_ERR];
   wire [`DN_WQE_W-1:0] land_data = s_wqerd_rsp_data[`DN_RDDAT_DATA];
-  wire                 land = s_wqerd_rsp_valid;
+  assign land = s_wqerd_rsp_valid;
 
   genvar g;
   generate
@@ -351,6 +409,7 @@ module dn_wqe_fetch #(
       fe_youngest_reg   <= {FETCHES{1'b0}};
       fe_pred_valid_reg <= {FETCHES{1'b0}};
       slot_free_reg     <= {WSLOTS{1'b1}};
+      group_any_reg     <= {GROUPS{1'b1}};
     end else begin
       for (i = 0; i < FETCHES; i = i + 1) begin
         if (qperr_valid && fe_cslot_reg[i] == qperr_cslot) begin
@@ -381,14 +440,14 @@ module dn_wqe_fetch #(
 
       if (land) begin
         fe_landed_reg[land_entry] <= fe_landed_reg[land_entry] + 3'd1;
-        slot_free_reg[slot_pick]  <= 1'b0;
         if (land_err) begin
           fe_flushed_reg[land_entry] <= 1'b1;
         end
       end
 
-      if (free_valid) begin
-        slot_free_reg[free_slot] <= 1'b1;
+      slot_free_reg <= slot_free_next;
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        group_any_reg[i] <= |slot_free_next[i*GROUP_SLOTS+:GROUP_SLOTS];
       end
     end
   end

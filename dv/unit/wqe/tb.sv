@@ -118,6 +118,7 @@ module tb;
   bind dn_wqe dn_wqe_chk u_chk (
       .*,
       .fetch_valid(u_fetch.fe_valid_reg),
+      .spare_valid(u_fetch.spare_valid),
       .free_use_zero(use_f == 9'd0),
       .class_use({
         class_use_reg[7],
