@@ -176,7 +176,8 @@ module dn_qpc_miss #(
       m_ctxrd_data[`DN_RDREQ_ADDR]   <= qpc_base +
                                         {{(`DN_HADDR_W - QPN_W - 7) {1'b0}}, read_qpn, 7'd0};
       m_ctxrd_data[`DN_RDREQ_BEATS] <= 3'd1;
-      m_ctxrd_data[`DN_RDREQ_USER] <= {20'd0, read_id};
+      // owner QP above the read number
+      m_ctxrd_data[`DN_RDREQ_USER] <= {1'b1, read_qpn, 5'd0, read_id};
     end
   end
 

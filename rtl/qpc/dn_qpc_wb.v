@@ -179,7 +179,8 @@ module dn_qpc_wb #(
                                               qpn_reg[issue_entry], 7'd0};
   assign beat[`DN_WRBEAT_BEATS] = 3'd1;
   assign beat[`DN_WRBEAT_LAST] = 1'b1;
-  assign beat[`DN_WRBEAT_USER] = {17'd0, issue_entry};
+  // owner QP above the entry number
+  assign beat[`DN_WRBEAT_USER] = {1'b1, qpn_reg[issue_entry], 2'd0, issue_entry};
 
   always @(posedge clk) begin
     if (rst) begin

@@ -185,7 +185,8 @@ module dn_wqe_fetch #(
       m_wqerd_data                  <= {`DN_RDREQ_W{1'b0}};
       m_wqerd_data[`DN_RDREQ_ADDR]  <= burst_addr;
       m_wqerd_data[`DN_RDREQ_BEATS] <= burst_beats;
-      m_wqerd_data[`DN_RDREQ_USER]  <= {{(24 - FETCH_W) {1'b0}}, fe_free_index};
+      // owner QP above the fetch entry
+      m_wqerd_data[`DN_RDREQ_USER]  <= {1'b1, gen_qpn_reg, {(9 - FETCH_W) {1'b0}}, fe_free_index};
     end
   end
 
