@@ -459,6 +459,7 @@ module dn_rnic #(
       .m_rqpi_rsp_valid(rqpi_rsp_valid),
       .m_rqpi_rsp_data (rqpi_rsp_data),
       .m_rqflush_valid (rqflush_valid),
+      .m_rqflush_ready (1'b1),
       .m_rqflush_data  (rqflush_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),

@@ -21,6 +21,10 @@ module dn_db_chk (
     input logic                    s_rqpi_ready,
     input logic                    m_rqpi_rsp_valid,
     input logic                    m_rqflush_valid,
+    input logic                    m_rqflush_ready,
+    input logic [  `DN_RQFL_W-1:0] m_rqflush_data,
+    input logic                    flush_push,
+    input logic                    flush_queue_ready,
     input logic                    s_qperr_valid,
     input logic                    qperr_queue_ready,
     input logic                    set_queue_push,
@@ -84,6 +88,15 @@ module dn_db_chk (
   set_room :
   assert property (@(posedge clk) disable iff (rst) set_queue_push |-> set_queue_ready)
   else $error("dn_db: doorbell set lost, queue full");
+
+  flush_room :
+  assert property (@(posedge clk) disable iff (rst) flush_push |-> flush_queue_ready)
+  else $error("dn_db: receive flush range lost, queue full");
+
+  flush_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rqflush_valid && !m_rqflush_ready |=> m_rqflush_valid && $stable(m_rqflush_data))
+  else $error("dn_db: rqflush dropped before it was taken");
 
   // ==========================================================================
   // Reset and initialization
@@ -149,6 +162,10 @@ bind dn_db dn_db_chk dn_db_chk_inst (
     .s_rqpi_ready     (s_rqpi_ready),
     .m_rqpi_rsp_valid (m_rqpi_rsp_valid),
     .m_rqflush_valid  (m_rqflush_valid),
+    .m_rqflush_ready  (m_rqflush_ready),
+    .m_rqflush_data   (m_rqflush_data),
+    .flush_push       (u_rq.r1_valid_reg & u_rq.flush),
+    .flush_queue_ready(u_rq.u_flush_queue.s_ready),
     .s_qperr_valid    (s_qperr_valid),
     .qperr_queue_ready(u_rq.u_qperr_queue.s_ready),
     .set_queue_push   (u_sq.s2_valid_reg & u_sq.s2_set_reg),

@@ -29,6 +29,7 @@ module dn_db (
     output wire                    m_rqpi_rsp_valid,
     output wire [ `DN_PIRSP_W-1:0] m_rqpi_rsp_data,
     output wire                    m_rqflush_valid,
+    input  wire                    m_rqflush_ready,
     output wire [  `DN_RQFL_W-1:0] m_rqflush_data,
     input  wire                    s_qperr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -179,6 +180,7 @@ module dn_db (
       .s_create_qn     (create_qn_reg),
       .create_idle     (rq_create_idle),
       .m_rqflush_valid (m_rqflush_valid),
+      .m_rqflush_ready (m_rqflush_ready),
       .m_rqflush_data  (m_rqflush_data)
   );
 

@@ -26,6 +26,7 @@ module dn_db_rq (
     input  wire [  `DN_QPN_W-1:0] s_create_qn,
     output wire                   create_idle,
     output wire                   m_rqflush_valid,
+    input  wire                   m_rqflush_ready,
     output wire [ `DN_RQFL_W-1:0] m_rqflush_data
 );
 
@@ -44,6 +45,8 @@ module dn_db_rq (
   localparam ROW_BITS = LANES * ENTRY_W;
   localparam SRQ_W = 2 * IDX_W;
   localparam QPERR_DEPTH = 8;
+  localparam FLUSH_DEPTH = 4;
+  localparam FLUSH_CW = 3;
 
   // entry fields: error, producer index, consumer index
   localparam ERR_BIT = 2 * IDX_W;
@@ -79,9 +82,11 @@ module dn_db_rq (
   // Error notices
   // ==========================================================================
   // qperr has no ready, so notices wait here for a free pipeline cycle
+  wire             qperr_queue_valid;
   wire             qperr_valid;
   wire [QPN_W-1:0] qperr_qpn;
   wire             qperr_go;
+  wire             flush_room;
 
   dn_fifo #(
       .WIDTH(QPN_W),
@@ -97,7 +102,7 @@ module dn_db_rq (
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
       .s_data (s_qperr_qpn),
-      .m_valid(qperr_valid),
+      .m_valid(qperr_queue_valid),
       .m_ready(qperr_go),
       .m_data (qperr_qpn),
       // slang lint_off empty-output-connection
@@ -106,6 +111,9 @@ module dn_db_rq (
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
   );
+
+  // an error always sends a flush range, so it waits for room like a doorbell
+  assign qperr_valid = qperr_queue_valid & flush_room;
 
   // ==========================================================================
   // Operation select
@@ -125,7 +133,8 @@ module dn_db_rq (
   assign take_go        = s_rqpi_valid & ready_all;
   assign create_go      = ~s_rqpi_valid & s_create_valid & ready_all;
   assign qperr_go       = ~s_rqpi_valid & ~s_create_valid & qperr_valid & ready_all;
-  assign db_go          = ~s_rqpi_valid & ~s_create_valid & ~qperr_valid & s_db_valid & ready_all;
+  assign db_go          = ~s_rqpi_valid & ~s_create_valid & ~qperr_valid & s_db_valid & ready_all &
+                          (s_db_srq | flush_room);
 
   assign s_rqpi_ready   = ready_all;
   assign s_create_ready = create_go;
@@ -309,13 +318,13 @@ module dn_db_rq (
           flush                 = 1'b1;
         end
       end
+      // The range may be empty. The completion engine then learns that no
+      // receive WQE is left to flush before it posts the error event.
       OP_ERROR: begin
-        entry_next[ERR_BIT] = 1'b1;
-        write_entry         = 1'b1;
-        if (cur_ci != cur_pi) begin
-          entry_next[IDX_W-1:0] = cur_pi;
-          flush                 = 1'b1;
-        end
+        entry_next[ERR_BIT]   = 1'b1;
+        entry_next[IDX_W-1:0] = cur_pi;
+        write_entry           = 1'b1;
+        flush                 = 1'b1;
       end
       default: begin
         entry_next  = {ENTRY_W{1'b0}};
@@ -331,8 +340,6 @@ module dn_db_rq (
   // ==========================================================================
   reg                   rsp_valid_reg;
   reg [`DN_PIRSP_W-1:0] rsp_data_reg;
-  reg                   flush_valid_reg;
-  reg [ `DN_RQFL_W-1:0] flush_data_reg;
   reg                   r2_create_reg;
 
   always @(posedge clk) begin
@@ -340,13 +347,11 @@ module dn_db_rq (
       r2_rq_write_reg  <= 1'b0;
       r2_srq_write_reg <= 1'b0;
       rsp_valid_reg    <= 1'b0;
-      flush_valid_reg  <= 1'b0;
       r2_create_reg    <= 1'b0;
     end else begin
       r2_rq_write_reg  <= r1_valid_reg & write_entry & ~r1_srq_reg;
       r2_srq_write_reg <= r1_valid_reg & write_entry & r1_srq_reg;
       rsp_valid_reg    <= r1_valid_reg && r1_op_reg == OP_TAKE;
-      flush_valid_reg  <= r1_valid_reg & flush;
       r2_create_reg    <= r1_valid_reg && r1_op_reg == OP_CREATE;
     end
   end
@@ -358,15 +363,47 @@ module dn_db_rq (
     r2_srq_data_reg               <= entry_next[SRQ_W-1:0];
     rsp_data_reg[`DN_PIRSP_INDEX] <= cur_ci;
     rsp_data_reg[`DN_PIRSP_EMPTY] <= rsp_empty;
-    flush_data_reg[`DN_RQFL_QPN]  <= r1_qn_reg;
-    flush_data_reg[`DN_RQFL_CI]   <= cur_ci;
-    flush_data_reg[`DN_RQFL_PI]   <= entry_next[ERR_BIT-1:IDX_W];
   end
+
+  // ==========================================================================
+  // Flush ranges
+  // ==========================================================================
+  // A doorbell or error enters the pipeline only while the queue has room for
+  // its range and for that of the operation ahead of it.
+  wire [  FLUSH_CW-1:0] flush_count;
+  wire [`DN_RQFL_W-1:0] flush_range;
+  wire                  r1_may_flush = r1_valid_reg &&
+                                       (r1_op_reg == OP_DOORBELL || r1_op_reg == OP_ERROR);
+
+  assign flush_room = ({1'b0, flush_count} + {{FLUSH_CW{1'b0}}, r1_may_flush}) <
+                      FLUSH_DEPTH[FLUSH_CW:0];
+
+  assign flush_range[`DN_RQFL_QPN] = r1_qn_reg;
+  assign flush_range[`DN_RQFL_CI]  = cur_ci;
+  assign flush_range[`DN_RQFL_PI]  = entry_next[ERR_BIT-1:IDX_W];
+
+  dn_fifo #(
+      .WIDTH(`DN_RQFL_W),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(r1_valid_reg & flush),
+      // room is checked before each operation enters
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (flush_range),
+      .m_valid(m_rqflush_valid),
+      .m_ready(m_rqflush_ready),
+      .m_data (m_rqflush_data),
+      .count  (flush_count)
+  );
 
   assign m_rqpi_rsp_valid = rsp_valid_reg;
   assign m_rqpi_rsp_data  = rsp_data_reg;
-  assign m_rqflush_valid  = flush_valid_reg;
-  assign m_rqflush_data   = flush_data_reg;
   assign create_idle      = ~(r1_valid_reg && r1_op_reg == OP_CREATE) & ~r2_create_reg;
 
 endmodule

@@ -42,6 +42,7 @@ module tb;
   wire                     rqpi_rsp_valid;
   wire  [ `DN_PIRSP_W-1:0] rqpi_rsp_data;
   wire                     rqflush_valid;
+  logic                    rqflush_ready;
   wire  [  `DN_RQFL_W-1:0] rqflush_data;
   logic                    qperr_valid;
   logic [ `DN_QPERR_W-1:0] qperr_data;
@@ -71,6 +72,7 @@ module tb;
       .m_rqpi_rsp_valid(rqpi_rsp_valid),
       .m_rqpi_rsp_data (rqpi_rsp_data),
       .m_rqflush_valid (rqflush_valid),
+      .m_rqflush_ready (rqflush_ready),
       .m_rqflush_data  (rqflush_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),
@@ -164,6 +166,7 @@ module tb;
       rqpi_valid   <= 1'b0;
       qperr_valid  <= 1'b0;
       act_ready    <= 1'b0;
+      rqflush_ready <= 1'b0;
     end else begin
       // handshakes seen at this edge
       if (dbell_valid && dbell_ready) begin
@@ -252,13 +255,12 @@ module tb;
           else rq_ci[q] = (ci + 1) & 16'hffff;
         end
       end
+      // every error sends its range, an empty one included
       if (qperr_valid) begin
         automatic int q = qperr_data[`DN_QPERR_QPN];
         rq_err[q] = 1;
-        if (rq_ci[q] != rq_pi[q]) begin
-          flush_expect.push_back({rq_pi[q][15:0], rq_ci[q][15:0], q[13:0]});
-          rq_ci[q] = rq_pi[q];
-        end
+        flush_expect.push_back({rq_pi[q][15:0], rq_ci[q][15:0], q[13:0]});
+        rq_ci[q] = rq_pi[q];
       end
 
       // responses
@@ -279,7 +281,7 @@ module tb;
         $error("rqpi answer missing at %0d", cycle);
         void'(rsp_expect.pop_front());
       end
-      if (rqflush_valid) begin
+      if (rqflush_valid && rqflush_ready) begin
         flushes++;
         if (flush_expect.size() == 0) begin
           errors++;
@@ -331,6 +333,8 @@ module tb;
         end
       end
       act_ready  <= $urandom_range(3) != 0;
+      // the completion engine takes flush ranges at half rate, so the queue fills
+      rqflush_ready <= $urandom_range(1) != 0;
       rqpi_valid <= 1'b0;
       if (traffic_on && !quiet_rq && $urandom_range(3) == 0) begin
         automatic bit srq = $urandom_range(3) == 0;
