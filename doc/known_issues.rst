@@ -19,11 +19,15 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - Reason
    * - Send PSN after a context refill or a modify
      - ``top_modify_active``, ``top_ctx_thrash``, ``top_ctx_evict_staged``
-     - After ``QP_MODIFY`` or an eviction and refill, a QP sends from a wrong
-       PSN (0x79 where 0x0b is due, or 0), and the reliability checker fails
-       its contiguous-range assertion. The send PSN is kept by the scheduler
-       and saved through the context cache's dynamic half, and the fault is in
-       one of the two.
+     - A slot evicted in the cycles after its fill returns the previous
+       occupant's send PSN, because the scheduler queues a fill but answers a
+       gather of the same slot at once. The builder releases a short pin for
+       every request frame, although only response frames take one, so pin
+       counts wrap and a pinned slot is evicted. With both fixed,
+       ``top_modify_active`` and ``top_ctx_thrash`` pass.
+       ``top_ctx_evict_staged`` then draws a sequence NAK on its long QP that
+       the model does not predict, and runs past the wall-clock limit of
+       ``make test``.
    * - Errors and flush
      - ``top_error_flush``, ``top_rnr_retry``
      - The failing QP's WQEs are not all sent within the test's wait, so the
@@ -48,8 +52,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Post order under slot budgets
      - ``top_budget_wakeup``
      - A QP whose slot budget is full sends a READ request at the PSN where its
-       earlier WRITE was due, so post order is lost on the wire. The unit tests
-       of the doorbell manager and the prefetcher cover the wakeup race itself.
+       earlier WRITE was due, so post order is lost on the wire. The scheduler
+       keeps a QP's list tail after its last WQE has retired, and links the
+       next WQE behind that slot once another QP has fetched into it.
    * - Rate limiter not built
      - ``top_rate_wake``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

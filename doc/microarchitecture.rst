@@ -86,7 +86,8 @@ Channel             Form       From        To              Payload              
 ``actreq``          Stream     wqe         db              ``DN_ACTREQ``           Compare-and-clear and set, one ordered channel
 ``rqpi``            Lookup     rxp         db              ``DN_PIREQ``,           Take the next RQ or SRQ index, or empty,
                                                            ``DN_PIRSP``            fixed latency 2
-``rqflush``         Notice     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR
+``rqflush``         Stream     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR,
+                                                                                   one range per error, which may be empty
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
 ``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
@@ -182,6 +183,9 @@ broadcasts the dynamic half on ``dynfill``, and each owner writes its fields. On
 an eviction it broadcasts the slot on ``dyngather``, each owner returns its
 fields, and the context cache ORs the returns into the write-back line. A slot
 is evicted only when its pin count is zero, so no owner is working on it.
+A slot can be evicted in the cycle after its fill is broadcast, before any
+client has used it. An owner that applies a fill later than the cycle it
+arrives must still answer a gather of that slot with the filled fields.
 The RQ and SRQ consumer indices are not in the line. The doorbell manager
 keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
@@ -283,3 +287,40 @@ new una. When the PSN lies past that WQE's last PSN, the scheduler moves on to
 its successor, so a slot that is retiring is never read again. A flushed WQE
 travels on ``wpsn`` with its first and last PSN equal to the current send PSN
 and consumes no PSN.
+
+9. Context cache and prefetcher structure
+=========================================
+
+The context cache handles one transmit-side and one receive-side lookup per
+cycle. A lookup is selected, probes the way tags and slot state of its set in
+the tag stage, and then either answers, parks on a miss entry or parks until a
+slot, miss entry or write-back entry frees. The modules of ``dn_qpc`` are
+listed in the following table.
+
+==================  ===========================================================
+Module              Function
+==================  ===========================================================
+``dn_qpc_select``   Round robin over the clients and parked requests, tag
+                    stage registers
+``dn_qpc_ways``     Slot valid, reserved and state bits, way tags, recently
+                    used ways, contended sets and the set views of both sides
+``dn_qpc_probe``    Hit, miss, merge, park and victim decision of one side
+``dn_qpc_miss``     Miss entries, context reads, fills and ``dynfill``
+``dn_qpc_gather``   ``dyngather`` for evictions and commands, line capture
+``dn_qpc_wb``       Write-back buffer and context writes
+``dn_qpc_wait``     Parked requests of one side
+``dn_qpc_pins``     Short and long pin counts per slot
+``dn_qpc_cmd``      ``QP_CREATE``, ``QP_MODIFY`` and ``QP_DESTROY``
+``dn_qpc_valid``    Created-QP bitmap
+``dn_qpc_rsp``      Response stage of one side
+``dn_qpc_conn``     Connection segments per slot and the ``bconn`` and
+                    ``rconn`` reads
+==================  ===========================================================
+
+The prefetcher visits a QP once for every ``act`` entry. Context answers come
+back out of order, so a visit can carry an older producer index than the fetch
+index the QP has already reached, and such a visit fetches nothing. A producer
+index is taken as behind when it is more than the ring size ahead of the fetch
+index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``.
+Free WQE slots are searched out one a cycle into a four-entry queue, and each
+landing WQE beat takes the head of that queue.
