@@ -124,6 +124,13 @@ The faults and gaps known in the design are listed in the following table.
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
+   * - ``QP_MODIFY`` with a new PSN on a QP with traffic
+     - The context cache gathers the whole dynamic half, reloads the
+       connection segment from host memory and then broadcasts the gathered
+       half with the new PSN. Any change the owners make to the QP's dynamic
+       fields during that host read (a received packet moving the expected PSN
+       of a QP in RTR, for example) is lost. No test modifies a PSN while
+       packets flow.
    * - Files over the split guide
      - A few modules exceed about 600 lines of logic (the scheduler's staging
        and per-QP state, the reliability engine and the responder's
