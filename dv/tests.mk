@@ -87,6 +87,10 @@ UNIT_TESTS                  += csr
 csr.seeds                   := 1 2 3
 csr.dut                     := dn_csr
 
+UNIT_TESTS                  += csr_no_srq
+csr_no_srq.seeds            := 1
+csr_no_srq.dut              := dn_csr
+
 UNIT_TESTS                  += db
 db.seeds                    := 1 2 3
 db.dut                      := dn_db
@@ -111,6 +115,12 @@ UNIT_TESTS                  += rel
 rel.seeds                   := 1 2 3
 rel.dut                     := dn_rel
 
+# The same testbench, 64-byte READ responses offered back to back
+UNIT_TESTS                  += rel_read_rate
+rel_read_rate.seeds         := 1
+rel_read_rate.dut           := dn_rel
+rel_read_rate.plusargs      := +read_rate_only
+
 UNIT_TESTS                  += resp
 resp.seeds                  := 1 2 3
 resp.dut                    := dn_resp
@@ -119,6 +129,19 @@ UNIT_TESTS                  += resp_park
 resp_park.seeds             := 1
 resp_park.dut               := dn_resp
 resp_park.plusargs          := +park
+
+# The same testbench at line rate over 64 QPs and a 400-cycle host: 4 KB
+# WRITEs with a tenth of key checks answered after a host miss, and 4 KB
+# SENDs whose first packets read their receive WQEs from the host
+UNIT_TESTS                  += resp_line_rate
+resp_line_rate.seeds        := 1 2
+resp_line_rate.dut          := dn_resp
+resp_line_rate.plusargs     := +line_rate +key_miss_percent=10
+
+UNIT_TESTS                  += resp_line_rate_send
+resp_line_rate_send.seeds   := 1 2
+resp_line_rate_send.dut     := dn_resp
+resp_line_rate_send.plusargs := +line_rate +sends
 
 UNIT_TESTS                  += resp_no_atomic
 resp_no_atomic.seeds        := 1
@@ -202,12 +225,15 @@ top_line_rate.timeout       := 900
 
 TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
+top_shares.timeout          := 900
 
 TOP_TESTS                   += top_isolation_across
 top_isolation_across.seeds  := 1
+top_isolation_across.timeout := 900
 
 TOP_TESTS                   += top_isolation_within
 top_isolation_within.seeds  := 1
+top_isolation_within.timeout := 900
 
 TOP_TESTS                   += top_atomic_same_addr
 top_atomic_same_addr.seeds  := 1 2
@@ -233,3 +259,107 @@ top_rate_wake.seeds         := 1
 
 TOP_TESTS                   += top_ctx_evict_staged
 top_ctx_evict_staged.seeds  := 1 2
+
+# The isolation loads again, with the small QP's lkey dropped before each
+# SEND, and with every QP of both engines in one context cache set. Long
+# measurements, one seed each.
+TOP_TESTS                   += top_isolation_across_cold_key
+top_isolation_across_cold_key.seeds := 1
+top_isolation_across_cold_key.timeout := 900
+
+TOP_TESTS                   += top_isolation_across_one_set
+top_isolation_across_one_set.seeds := 1
+top_isolation_across_one_set.timeout := 900
+
+TOP_TESTS                   += top_isolation_within_one_set
+top_isolation_within_one_set.seeds := 1
+top_isolation_within_one_set.timeout := 900
+
+# Remote access enables of the responder QP
+TOP_TESTS                   += top_access_flags
+top_access_flags.seeds      := 1 2
+top_access_flags.timeout    := 600
+
+# The line-rate load with every tenth message through keys never used
+# before, and with one QP whose every lkey check fails. One seed each.
+TOP_TESTS                   += top_line_rate_key_miss
+top_line_rate_key_miss.seeds := 1
+top_line_rate_key_miss.timeout := 900
+
+TOP_TESTS                   += top_line_rate_key_fail
+top_line_rate_key_fail.seeds := 1
+top_line_rate_key_fail.timeout := 900
+
+# Atomics of four QPs to one counter, two of them through cold rkeys
+TOP_TESTS                   += top_atomic_commit_order
+top_atomic_commit_order.seeds := 1 2
+top_atomic_commit_order.timeout := 600
+
+# Three rate-limited QPs beside bulk WRITEs, a long window, one seed
+TOP_TESTS                   += top_rate_limit
+top_rate_limit.seeds        := 1
+top_rate_limit.timeout      := 900
+
+# =============================================================================
+# Builds without atomics, shared receive queues or rate limiters
+# =============================================================================
+# Each build runs the smoke test and a test of its missing feature. The
+# files.f of each folder names the build.
+TOP_TESTS                   += top_smoke_no_atomic
+top_smoke_no_atomic.seeds   := 1
+top_smoke_no_atomic.timeout := 600
+top_smoke_no_atomic.check   := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
+
+TOP_TESTS                   += top_no_atomic
+top_no_atomic.seeds         := 1 2
+top_no_atomic.timeout       := 600
+
+TOP_TESTS                   += top_smoke_no_srq
+top_smoke_no_srq.seeds      := 1
+top_smoke_no_srq.timeout    := 600
+top_smoke_no_srq.check      := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
+
+TOP_TESTS                   += top_no_srq
+top_no_srq.seeds            := 1 2
+top_no_srq.timeout          := 600
+
+TOP_TESTS                   += top_smoke_no_rate_limit
+top_smoke_no_rate_limit.seeds := 1
+top_smoke_no_rate_limit.timeout := 600
+top_smoke_no_rate_limit.check := python dv/scripts/decode_frames.py --quiet top_smoke_a.pcap && python dv/scripts/decode_frames.py --quiet top_smoke_b.pcap
+
+TOP_TESTS                   += top_no_rate_limit
+top_no_rate_limit.seeds     := 1 2
+top_no_rate_limit.timeout   := 600
+# -----------------------------------------------------------------------------
+# Reliability over a lossy link, errors and reset
+# -----------------------------------------------------------------------------
+TOP_TESTS                   += top_psn_wrap_resend
+top_psn_wrap_resend.seeds   := 1 2
+
+TOP_TESTS                   += top_nak_mid_resend
+top_nak_mid_resend.seeds    := 1 2
+
+TOP_TESTS                   += top_lossy_random
+top_lossy_random.seeds      := 1 2 3
+top_lossy_random.timeout    := 900
+
+TOP_TESTS                   += top_read64_rx
+top_read64_rx.seeds         := 1 2
+top_read64_rx.timeout       := 900
+
+TOP_TESTS                   += top_fence_rate
+top_fence_rate.seeds        := 1 2
+top_fence_rate.timeout      := 900
+
+TOP_TESTS                   += top_rnr_exhaust_rate
+top_rnr_exhaust_rate.seeds  := 1 2
+top_rnr_exhaust_rate.timeout := 900
+
+TOP_TESTS                   += top_set_pins
+top_set_pins.seeds          := 1 2
+top_set_pins.timeout        := 900
+
+TOP_TESTS                   += top_reset_one
+top_reset_one.seeds         := 1 2
+top_reset_one.timeout       := 900

@@ -35,6 +35,8 @@ rtl/wqe/dn_wqe_index.v
 rtl/wqe/dn_wqe_queue.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
+rtl/key/dn_key_lines.v
+rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
@@ -65,11 +67,14 @@ rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_place.v
 rtl/resp/dn_resp_release.v
 rtl/resp/dn_resp_ring.v
+rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_write.v
+rtl/resp/dn_resp_beats.v
 rtl/rel/dn_rel.v
-rtl/rel/dn_rel_engine.v
+rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v

@@ -31,7 +31,9 @@ module tb;
   wire                     rsperr_ready;
   logic [   `DN_CPL_W-1:0] rsperr_data;
   logic                    dmaerr_valid;
+  wire                     dmaerr_ready;
   logic [`DN_DMAERR_W-1:0] dmaerr_data;
+  wire                     fatal;
   logic                    rqflush_valid;
   logic [  `DN_RQFL_W-1:0] rqflush_data;
   logic                    cqdb_valid;
@@ -85,7 +87,9 @@ module tb;
       .s_rsperr_ready   (rsperr_ready),
       .s_rsperr_data    (rsperr_data),
       .s_dmaerr_valid   (dmaerr_valid),
+      .s_dmaerr_ready   (dmaerr_ready),
       .s_dmaerr_data    (dmaerr_data),
+      .fatal            (fatal),
       .s_rqflush_valid  (rqflush_valid),
       .s_rqflush_data   (rqflush_data),
       .s_cqdb_valid     (cqdb_valid),
@@ -372,15 +376,52 @@ module tb;
   endtask
 
   task automatic check_eqe(input int n, input int kind, input int syndrome, input int number);
-    longint a = EQ_BASE + 16 * n;
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
+    bit phase = ((n >> EQ_LOG) % 2) == 0;
     bit [127:0] e;
     for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
     if (e[`DN_EQE_TYPE] != kind || e[`DN_EQE_SYNDROME] != syndrome ||
-        e[`DN_EQE_NUMBER] != number || e[`DN_EQE_PHASE] != 1'b1) begin
+        e[`DN_EQE_NUMBER] != number || e[`DN_EQE_PHASE] != phase) begin
       errors++;
       $error("event %0d reads type %0d syndrome %0d number %0d phase %0d", n, e[`DN_EQE_TYPE],
              e[`DN_EQE_SYNDROME], e[`DN_EQE_NUMBER], e[`DN_EQE_PHASE]);
     end
+  endtask
+
+  function automatic int event_number(input int n);
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
+    bit [127:0] e;
+    for (int b = 0; b < 16; b++) e[8*b+:8] = mem.exists(a + b) ? mem[a+b] : 8'h00;
+    return int'(e[`DN_EQE_NUMBER]);
+  endfunction
+
+  task automatic check_no_eqe(input int n);
+    longint a = EQ_BASE + 16 * (n % (1 << EQ_LOG));
+    bit phase = ((n >> EQ_LOG) % 2) == 0;
+    if (mem.exists(a + 15) && mem[a+15][7] == phase) begin
+      errors++;
+      $error("event %0d written, none expected", n);
+    end
+  endtask
+
+  // one notice, held until the engine takes it
+  task automatic send_dmaerr(input logic [2:0] client, input bit write, input logic [1:0] owner,
+                             input logic [13:0] qpn);
+    int waited = 0;
+    dmaerr_valid                     <= 1'b1;
+    dmaerr_data                      <= '0;
+    dmaerr_data[`DN_DMAERR_CLIENT]   <= client;
+    dmaerr_data[`DN_DMAERR_WRITE]    <= write;
+    dmaerr_data[`DN_DMAERR_OWNER]    <= owner;
+    dmaerr_data[`DN_DMAERR_QPN]      <= qpn;
+    @(negedge clk);
+    while (!dmaerr_ready && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(dmaerr_ready, "error notice not taken");
+    @(posedge clk);
+    dmaerr_valid <= 1'b0;
   endtask
 
   task automatic expect_true(input bit condition, input string what);
@@ -563,6 +604,7 @@ module tb;
     repeat (100) @(posedge clk);
     expect_true(cq_beats_b == beats_before,
                 "error CQE written ahead of an earlier completion of its QP");
+    check_no_eqe(eq_n);
     rqflush_valid <= 1'b1;
     rqflush_data  <= {16'd4, 16'd2, 14'd79};
     @(posedge clk);
@@ -580,18 +622,119 @@ module tb;
     eq_n += 3;
 
     // error on a CQE write names its QP
-    dmaerr_valid <= 1'b1;
-    dmaerr_data <= '0;
-    dmaerr_data[`DN_DMAERR_CLIENT] <= `DN_DMAC_CQEWR;
-    dmaerr_data[`DN_DMAERR_WRITE] <= 1'b1;
-    dmaerr_data[`DN_DMAERR_USER] <= 24'd88;
-    @(posedge clk);
-    dmaerr_valid <= 1'b0;
+    send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'd88);
     repeat (200) @(posedge clk);
     expect_true(qpst_seen.size() == 5 && qpst_seen[4] == {`DN_QPS_ERROR, 14'd88},
                 "CQE write error did not move its QP to ERROR");
     check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_LOC_ACCESS_ERR, 88);
     expect_true(counted[`DN_CNT_CQE] == 7 + 5 + 3 + 5, "CQE counter");
+    expect_true(!fatal, "FATAL set by a QP error");
+
+    // every requester error of the error table: its CQE, the state change and
+    // an event with the status as syndrome
+    begin
+      automatic int statuses[6] = '{
+          `DN_CQS_LOC_LEN_ERR,
+          `DN_CQS_LOC_PROT_ERR,
+          `DN_CQS_REM_INV_REQ_ERR,
+          `DN_CQS_REM_ACCESS_ERR,
+          `DN_CQS_RETRY_EXC_ERR,
+          `DN_CQS_RNR_RETRY_EXC_ERR
+      };
+      for (int e = 0; e < 6; e++) begin
+        ring_cq(CQ_B, 13 + e, 0);
+        relerr_valid <= 1'b1;
+        relerr_data  <= '0;
+        relerr_data[`DN_CPL_QPN]    <= 14'(100 + e);
+        relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+        relerr_data[`DN_CPL_OPCODE] <= 8'd2;
+        relerr_data[`DN_CPL_STATUS] <= 8'(statuses[e]);
+        relerr_data[`DN_CPL_INDEX]  <= 16'(e);
+        wait_relerr_taken();
+        @(posedge clk);
+        relerr_valid <= 1'b0;
+        repeat (200) @(posedge clk);
+        check_cqe(BASE_B, LOG_B, 13 + e, 100 + e, e, statuses[e], 0, "requester error");
+        expect_true(qpst_seen.size() == 6 + e && qpst_seen[5+e] == {`DN_QPS_ERROR, 14'(100 + e)},
+                    $sformatf("status %0d did not move its QP to ERROR", statuses[e]));
+        check_eqe(eq_n++, `DN_EV_QP_ERROR, statuses[e], 100 + e);
+      end
+    end
+
+    // responder errors: a remote access error took no receive WQE and
+    // writes no CQE, an invalid request on a taken WQE writes one
+    ring_cq(CQ_B, 19, 0);
+    rsperr_valid <= 1'b1;
+    rsperr_data  <= '0;
+    rsperr_data[`DN_CPL_QPN]    <= 14'd110;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_REM_ACCESS_ERR;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_data[`DN_CPL_QPN]    <= 14'd111;
+    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    rsperr_data[`DN_CPL_OPCODE] <= `DN_CQE_OP_RECV;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_REM_INV_REQ_ERR;
+    rsperr_data[`DN_CPL_INDEX]  <= 16'd3;
+    @(negedge clk);
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    check_cqe(BASE_B, LOG_B, 19, 111, 3, `DN_CQS_REM_INV_REQ_ERR, 1, "responder error");
+    // the two QPs' events come in either order
+    if (event_number(eq_n) == 110) begin
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_ACCESS_ERR, 110);
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_INV_REQ_ERR, 111);
+    end else begin
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_INV_REQ_ERR, 111);
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_REM_ACCESS_ERR, 110);
+    end
+    expect_true(qpst_seen.size() == 13, "responder errors did not move their QPs to ERROR");
+
+    // a burst of errors: every QP gets one state change, one notice and one event
+    ring_cq(CQ_B, 20, 0);
+    cfg[`DN_CFG_EQ_CI] <= 16'(eq_n);
+    begin
+      automatic int notices_before = qperr_seen.size();
+      automatic bit seen[int];
+      relerr_valid <= 1'b1;
+      for (int e = 0; e < 6; e++) begin
+        relerr_data                 <= '0;
+        relerr_data[`DN_CPL_QPN]    <= 14'(120 + e);
+        relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+        relerr_data[`DN_CPL_OPCODE] <= 8'd0;
+        relerr_data[`DN_CPL_STATUS] <= `DN_CQS_RETRY_EXC_ERR;
+        relerr_data[`DN_CPL_INDEX]  <= 16'(e);
+        wait_relerr_taken();
+        @(posedge clk);
+      end
+      relerr_valid <= 1'b0;
+      repeat (400) @(posedge clk);
+      expect_true(qpst_seen.size() == 19, "burst of errors: state changes missing");
+      expect_true(qperr_seen.size() == notices_before + 6, "burst of errors: notices missing");
+      for (int n = 0; n < 6; n++) begin
+        automatic int q = event_number(eq_n + n);
+        expect_true(q >= 120 && q < 126 && !seen.exists(q), $sformatf("burst event %0d names %0d", n, q));
+        seen[q] = 1'b1;
+      end
+      eq_n += 6;
+    end
+
+    // an error that its client reports itself changes nothing here
+    send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
+    repeat (200) @(posedge clk);
+    expect_true(qpst_seen.size() == 19 && !fatal, "client error notice acted on");
+
+    // a global table error sets FATAL and writes one fatal event
+    send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);
+    repeat (200) @(posedge clk);
+    expect_true(fatal, "FATAL not set by a global table error");
+    check_eqe(eq_n++, `DN_EV_FATAL, 0, 0);
+    send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_FATAL, 14'd0);
+    repeat (200) @(posedge clk);
+    expect_true(fatal, "FATAL cleared");
+    check_no_eqe(eq_n);
 
     if (errors == 0) $display("PASS %0d beats, %0d lookups", beats, lookups);
     else $display("FAIL %0d errors", errors);
