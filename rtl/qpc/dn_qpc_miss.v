@@ -157,6 +157,14 @@ module dn_qpc_miss #(
 
   wire [QPN_W-1:0] read_qpn = mshr_read_load ? mshr_qpn_reg[mshr_read_index] : refresh_qpn;
   wire [      3:0] read_id = mshr_read_load ? {1'b0, mshr_read_index} : REFRESH_ID;
+  reg  [     23:0] read_user;
+
+  // owner QP above the read number
+  always @(*) begin
+    read_user                 = {20'd0, read_id};
+    read_user[`DN_RDUSER_QPV] = 1'b1;
+    read_user[`DN_RDUSER_QPN] = read_qpn;
+  end
 
   assign m_ctxrd_valid = m_ctxrd_valid_reg && !rst;
 
@@ -176,8 +184,7 @@ module dn_qpc_miss #(
       m_ctxrd_data[`DN_RDREQ_ADDR]   <= qpc_base +
                                         {{(`DN_HADDR_W - QPN_W - 7) {1'b0}}, read_qpn, 7'd0};
       m_ctxrd_data[`DN_RDREQ_BEATS] <= 3'd1;
-      // owner QP above the read number
-      m_ctxrd_data[`DN_RDREQ_USER] <= {1'b1, read_qpn, 5'd0, read_id};
+      m_ctxrd_data[`DN_RDREQ_USER] <= read_user;
     end
   end
 

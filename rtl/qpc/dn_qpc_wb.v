@@ -172,6 +172,14 @@ module dn_qpc_wb #(
   // Only bytes 64 to 127 are written, so software's connection segment in the
   // host table is never overwritten by an eviction.
   wire [`DN_WRBEAT_W-1:0] beat;
+  reg  [            19:0] write_user;
+
+  // owner QP above the entry number
+  always @(*) begin
+    write_user                 = {17'd0, issue_entry};
+    write_user[`DN_WRUSER_QPV] = 1'b1;
+    write_user[`DN_WRUSER_QPN] = qpn_reg[issue_entry];
+  end
 
   assign beat[`DN_WRBEAT_DATA] = {data_reg[issue_entry], {`DN_QPC_CONN_W{1'b0}}};
   assign beat[`DN_WRBEAT_STRB] = {{(`DN_KEEP_W / 2) {1'b1}}, {(`DN_KEEP_W / 2) {1'b0}}};
@@ -179,8 +187,7 @@ module dn_qpc_wb #(
                                               qpn_reg[issue_entry], 7'd0};
   assign beat[`DN_WRBEAT_BEATS] = 3'd1;
   assign beat[`DN_WRBEAT_LAST] = 1'b1;
-  // owner QP above the entry number
-  assign beat[`DN_WRBEAT_USER] = {1'b1, qpn_reg[issue_entry], 2'd0, issue_entry};
+  assign beat[`DN_WRBEAT_USER] = write_user;
 
   always @(posedge clk) begin
     if (rst) begin

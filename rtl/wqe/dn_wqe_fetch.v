@@ -170,6 +170,15 @@ module dn_wqe_fetch #(
     end
   end
 
+  reg [23:0] fetch_user;
+
+  // owner QP above the fetch entry
+  always @(*) begin
+    fetch_user                 = {{(24 - FETCH_W) {1'b0}}, fe_free_index};
+    fetch_user[`DN_RDUSER_QPV] = 1'b1;
+    fetch_user[`DN_RDUSER_QPN] = gen_qpn_reg;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       m_wqerd_valid <= 1'b0;
@@ -185,8 +194,7 @@ module dn_wqe_fetch #(
       m_wqerd_data                  <= {`DN_RDREQ_W{1'b0}};
       m_wqerd_data[`DN_RDREQ_ADDR]  <= burst_addr;
       m_wqerd_data[`DN_RDREQ_BEATS] <= burst_beats;
-      // owner QP above the fetch entry
-      m_wqerd_data[`DN_RDREQ_USER]  <= {1'b1, gen_qpn_reg, {(9 - FETCH_W) {1'b0}}, fe_free_index};
+      m_wqerd_data[`DN_RDREQ_USER]  <= fetch_user;
     end
   end
 
