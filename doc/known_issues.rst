@@ -19,11 +19,12 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - Reason
    * - Send PSN after a context refill or a modify
      - ``top_modify_active``, ``top_ctx_thrash``, ``top_ctx_evict_staged``
-     - After ``QP_MODIFY`` or an eviction and refill, a QP sends from a wrong
-       PSN (0x79 where 0x0b is due, or 0), and the reliability checker fails
-       its contiguous-range assertion. The send PSN is kept by the scheduler
-       and saved through the context cache's dynamic half, and the fault is in
-       one of the two.
+     - A slot evicted in the cycles after its fill returns the previous
+       occupant's send PSN, because the scheduler queues a fill but answers a
+       gather of the same slot at once. With that fixed as well,
+       ``top_modify_active`` and ``top_ctx_thrash`` pass, and
+       ``top_ctx_evict_staged`` draws a sequence NAK on its long QP that the
+       model does not predict.
    * - Errors and flush
      - ``top_error_flush``
      - The failing QP's WQEs are not all sent within the test's wait, because
@@ -54,8 +55,9 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Post order under slot budgets
      - ``top_budget_wakeup``
      - A QP whose slot budget is full sends a READ request at the PSN where its
-       earlier WRITE was due, so post order is lost on the wire. The unit tests
-       of the doorbell manager and the prefetcher cover the wakeup race itself.
+       earlier WRITE was due, so post order is lost on the wire. The scheduler
+       keeps a QP's list tail after its last WQE has retired, and links the
+       next WQE behind that slot once another QP has fetched into it.
    * - READ response placement rate
      - ``rel_read_rate``
      - Requester reliability takes back-to-back 64-byte READ responses at
@@ -242,10 +244,16 @@ The faults and gaps known in the design are listed in the following table.
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
+   * - ``QP_MODIFY`` with a new PSN on a QP with traffic
+     - The context cache gathers the whole dynamic half, reloads the
+       connection segment from host memory and then broadcasts the gathered
+       half with the new PSN. Any change the owners make to the QP's dynamic
+       fields during that host read (a received packet moving the expected PSN
+       of a QP in RTR, for example) is lost. No test modifies a PSN while
+       packets flow.
    * - Files over the split guide
-     - A few modules exceed about 600 lines of logic (the context cache top,
-       the scheduler's staging and per-QP state and the responder's
-       placement).
+     - A few modules exceed about 600 lines of logic (the scheduler's staging
+       and per-QP state and the responder's placement).
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.
