@@ -84,7 +84,8 @@ module dn_build_seq #(
 
   wire                row_phase = (s_frame_num_pieces != 3'd0) & ~flush_reg;
   wire                first_row = (row_reg == 6'd0);
-  wire                last_row = (row_reg == piece_rows - 6'd1);
+  wire [         5:0] row_after = row_reg + 6'd1;
+  wire                last_row = (row_after == piece_rows);
   wire                last_piece = ({1'b0, piece_reg} == s_frame_num_pieces - 3'd1);
   wire                final_row = row_phase & last_row & last_piece;
 
@@ -99,7 +100,12 @@ module dn_build_seq #(
   wire                crossing = fill_sum[7] | fill_sum[8];
   wire                emit = crossing | final_row | ~row_phase;
   wire [         5:0] beats_next = beats_reg + {5'd0, emit};
-  wire                frame_done = (beats_next == s_frame_beats) & (final_row | ~row_phase);
+  wire                beat_last = (beats_reg == s_frame_beats - 6'd1);
+
+  // The final item of a frame always emits, so the frame ends when the beat
+  // count is one short of the total. Comparing the registered count keeps the
+  // lane arithmetic off the path into the frame queue pop.
+  wire                frame_done = beat_last & (final_row | ~row_phase);
 
   wire                credit_ok = (reserved_reg < CREDITS[CREDIT_W-1:0]);
   wire                pbrd_ok = ~row_phase | m_pbrd_ready;
@@ -137,7 +143,7 @@ module dn_build_seq #(
             piece_reg <= piece_next;
             row_reg   <= 6'd0;
           end else begin
-            row_reg <= row_reg + 6'd1;
+            row_reg <= row_after;
           end
         end
       end
@@ -206,7 +212,6 @@ module dn_build_seq #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire        icrc_valid = ~data_left[13] & (data_left != 14'd0);
   wire        icrc_eop = (data_left <= 14'd128);
-  wire        beat_last = (beats_reg == s_frame_beats - 6'd1);
   wire [13:0] crc_shift = data_left + 14'd3;
   wire        crc_here = ~crc_shift[13] & (crc_shift < 14'd131);
 
