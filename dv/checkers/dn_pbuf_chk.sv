@@ -31,6 +31,10 @@ module dn_pbuf_chk #(
     input logic [    `DN_CELL_W-1:0] s_dfree_data,
     input logic [               9:0] free_count,
     input logic [               4:0] pop_left,
+    input logic                      grant_valid,
+    input logic [              10:0] grant_cells,
+    input logic                      decide_valid,
+    input logic [               8:0] class_room,
     input logic [              10:0] used_class       [0:8],
     input logic [              10:0] shared_used,
     input logic [               2:0] skid_count       [0:1],
@@ -99,7 +103,12 @@ module dn_pbuf_chk #(
   // plus the owed cells.
   a_cells_conserved :
   assert property (@(posedge clk) disable iff (rst || !init_done)
-    int'(free_count) + admitted_sum == CELLS + int'(pop_left));
+    int'(free_count) + admitted_sum + (grant_valid ? int'(grant_cells) : 0) == CELLS + int'(pop_left));
+
+  // The class counts take a grant one cycle after its decision, which is safe
+  // only while decisions are at least two cycles apart.
+  a_grant_applied_first :
+  assert property (@(posedge clk) disable iff (rst) grant_valid |-> !decide_valid);
 
   int over_sum;
   int admitted_sum;
@@ -131,13 +140,40 @@ module dn_pbuf_chk #(
     a_class_limit_grow :
     assert property (@(posedge clk) disable iff (rst) $stable(
         cfg
-    ) && (used_packed[c] > $past(
+    ) && $past($stable(cfg)) && (used_packed[c] > $past(
         used_packed[c]
     )) |-> int'(used_packed[c]) <= int'(cfg[816+10*c+:10]));
   end
 
   a_resp_limit :
   assert property (@(posedge clk) disable iff (rst) int'(used_class[8]) <= RESP_LIMIT);
+
+  // ==========================================================================
+  // Room flags
+  // ==========================================================================
+  // A room flag may fall early but must never claim room that the counts
+  // lack, whether for the class limit or for the shared pool.
+  int room_used [9];
+  int room_limit[9];
+  int room_over [9];
+
+  always_comb begin
+    for (int c = 0; c < 9; c++) begin
+      room_used[c]  = int'(used_class[c]) + 16;
+      room_limit[c] = (c == 8) ? RESP_LIMIT : int'(cfg[816+10*c+:10]);
+      room_over[c]  = ((room_used[c] > ((c == 8) ? RESP_RESERVE : CLASS_RESERVE)) ?
+                       room_used[c] - ((c == 8) ? RESP_RESERVE : CLASS_RESERVE) : 0) -
+                      ((int'(used_class[c]) > ((c == 8) ? RESP_RESERVE : CLASS_RESERVE)) ?
+                       int'(used_class[c]) - ((c == 8) ? RESP_RESERVE : CLASS_RESERVE) : 0);
+    end
+  end
+
+  for (genvar c = 0; c < 9; c++) begin : g_room
+    a_room_not_early :
+    assert property (@(posedge clk) disable iff (rst) $stable(cfg) && class_room[c] |->
+      used_class[c] == 0 ||
+      (room_used[c] <= room_limit[c] && int'(shared_used) + room_over[c] <= SHARED));
+  end
 
   // ==========================================================================
   // Per-slot cap, tracked from grants and returns
@@ -211,6 +247,10 @@ bind dn_pbuf dn_pbuf_chk #(
     .s_dfree_data     (s_dfree_data),
     .free_count       (u_admit.u_cell_alloc.free_count),
     .pop_left         (u_admit.pop_left_reg),
+    .grant_valid      (u_admit.grant_valid_reg),
+    .grant_cells      (u_admit.grant_cells_reg),
+    .decide_valid     (u_admit.s1_valid_reg),
+    .class_room       (class_room),
     .used_class       (u_admit.used_reg),
     .shared_used      (u_admit.shared_reg),
     .skid_count       (skid_count_reg),

@@ -34,7 +34,7 @@ module dn_pbuf_admit #(
     input  wire [`DN_CELL_W-1:0] s_dfree_data,
 
     // classes with room for a full packet
-    output reg [`DN_NUM_CLASS:0] class_room
+    output wire [`DN_NUM_CLASS:0] class_room
 );
 
   function integer clog2;
@@ -108,6 +108,8 @@ module dn_pbuf_admit #(
   reg  [    SLOT_AW-1:0] s1_cslot_reg;
   reg  [`DN_CLASS_W-1:0] s1_class_reg;
   reg  [      NUM_W-1:0] s1_cells_reg;
+  reg  [  NUM_CLASS-1:0] s1_select_reg;
+  reg  [            3:0] s1_index_reg;
 
   reg  [      NUM_W-1:0] pop_left_reg;
   reg  [      NUM_W-1:0] pop_index_reg;
@@ -139,12 +141,27 @@ module dn_pbuf_admit #(
     end
   end
 
+  // class index and one-hot select
+  wire [`DN_CLASS_W-1:0] request_class = s_alloc_data[`DN_ALLOC_CLASS];
+  wire [            3:0] request_index = (request_class == `DN_CLASS_RESP) ? RESP_CLASS[3:0] :
+                                         {1'b0, request_class[2:0]};
+  reg [NUM_CLASS-1:0] request_select;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < NUM_CLASS; k = k + 1) begin
+      request_select[k] = (request_index == k[3:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (request_take) begin
       s1_withdraw_reg <= s_alloc_data[`DN_ALLOC_WITHDRAW];
       s1_cslot_reg    <= s_alloc_data[`DN_ALLOC_CSLOT];
-      s1_class_reg    <= s_alloc_data[`DN_ALLOC_CLASS];
+      s1_class_reg    <= request_class;
       s1_cells_reg    <= s_alloc_data[`DN_ALLOC_CELLS];
+      s1_select_reg   <= request_select;
+      s1_index_reg    <= request_index;
     end
   end
 
@@ -210,68 +227,96 @@ module dn_pbuf_admit #(
   // ==========================================================================
   // Admission decision
   // ==========================================================================
-  reg [COUNT_W-1:0] used_reg[0:NUM_CLASS-1];
-  reg [COUNT_W-1:0] shared_reg;
-  reg waiter_valid_reg[0:NUM_CLASS-1];
-  reg [SLOT_AW-1:0] waiter_cslot_reg[0:NUM_CLASS-1];
-  reg [PASS_W-1:0] waiter_pass_reg[0:NUM_CLASS-1];
+  reg  [COUNT_W-1:0] used_reg                                       [0:NUM_CLASS-1];
+  reg  [COUNT_W-1:0] shared_reg;
+  reg                waiter_valid_reg                               [0:NUM_CLASS-1];
+  reg  [SLOT_AW-1:0] waiter_cslot_reg                               [0:NUM_CLASS-1];
+  reg  [ PASS_W-1:0] waiter_pass_reg                                [0:NUM_CLASS-1];
+  reg                pool_valid_reg;
+  reg  [SLOT_AW-1:0] pool_cslot_reg;
+  reg  [        3:0] pool_class_reg;
 
-  wire s1_is_resp = (s1_class_reg == `DN_CLASS_RESP);
-  wire [3:0] s1_index = s1_is_resp ? RESP_CLASS[3:0] : {1'b0, s1_class_reg[2:0]};
+  // per-class terms
+  reg  [COUNT_W-1:0] class_reserve                                  [0:NUM_CLASS-1];
+  reg  [COUNT_W-1:0] class_limit                                    [0:NUM_CLASS-1];
+  reg  [COUNT_W-1:0] class_under                                    [0:NUM_CLASS-1];
+  reg  [COUNT_W-1:0] class_headroom                                 [0:NUM_CLASS-1];
+  wire [COUNT_W-1:0] shared_free = SHARED[COUNT_W-1:0] - shared_reg;
+
+  always @(*) begin
+    for (k = 0; k < NUM_CLASS; k = k + 1) begin
+      class_reserve[k] = (k == RESP_CLASS) ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
+      class_limit[k]    = (k == RESP_CLASS) ? RESP_LIMIT[COUNT_W-1:0] :
+                          {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_limits[k*CFG_LIMIT_W+:CFG_LIMIT_W]};
+      class_under[k]    = (used_reg[k] < class_reserve[k]) ? class_reserve[k] - used_reg[k] :
+                                                             {COUNT_W{1'b0}};
+      class_headroom[k] = class_under[k] + shared_free;
+    end
+  end
+
+  // class select
+  reg [COUNT_W-1:0] s1_used;
+  reg [COUNT_W-1:0] s1_reserve;
+  reg [COUNT_W-1:0] s1_limit;
+  reg [COUNT_W-1:0] s1_under;
+  reg [COUNT_W-1:0] s1_headroom;
+  reg               s1_waiter_valid;
+  reg [SLOT_AW-1:0] s1_waiter_cslot;
+  reg [ PASS_W-1:0] s1_waiter_pass;
+
+  always @(*) begin
+    s1_used         = {COUNT_W{1'b0}};
+    s1_reserve      = {COUNT_W{1'b0}};
+    s1_limit        = {COUNT_W{1'b0}};
+    s1_under        = {COUNT_W{1'b0}};
+    s1_headroom     = {COUNT_W{1'b0}};
+    s1_waiter_valid = 1'b0;
+    s1_waiter_cslot = {SLOT_AW{1'b0}};
+    s1_waiter_pass  = {PASS_W{1'b0}};
+    for (k = 0; k < NUM_CLASS; k = k + 1) begin
+      s1_used         = s1_used | (used_reg[k] & {COUNT_W{s1_select_reg[k]}});
+      s1_reserve      = s1_reserve | (class_reserve[k] & {COUNT_W{s1_select_reg[k]}});
+      s1_limit        = s1_limit | (class_limit[k] & {COUNT_W{s1_select_reg[k]}});
+      s1_under        = s1_under | (class_under[k] & {COUNT_W{s1_select_reg[k]}});
+      s1_headroom     = s1_headroom | (class_headroom[k] & {COUNT_W{s1_select_reg[k]}});
+      s1_waiter_valid = s1_waiter_valid | (waiter_valid_reg[k] & s1_select_reg[k]);
+      s1_waiter_cslot = s1_waiter_cslot | (waiter_cslot_reg[k] & {SLOT_AW{s1_select_reg[k]}});
+      s1_waiter_pass  = s1_waiter_pass | (waiter_pass_reg[k] & {PASS_W{s1_select_reg[k]}});
+    end
+  end
+
+  // A request fits the shared pool when its cells beyond the class reserve
+  // still left are no more than the free shared cells. This is the same test
+  // as the shared count after the grant staying within the pool.
+  wire s1_is_resp = s1_select_reg[RESP_CLASS];
   wire [COUNT_W-1:0] s1_cells = {{(COUNT_W - NUM_W) {1'b0}}, s1_cells_reg};
-  wire [    COUNT_W-1:0] s1_reserve = s1_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
-  wire [COUNT_W-1:0] s1_limit;
-  // Reads pick the response entry or a 3-bit class index, so none passes the end.
-  wire [COUNT_W-1:0] s1_used = s1_is_resp ? used_reg[RESP_CLASS] : used_reg[{1'b0, s1_class_reg[2:0]}];
-  wire s1_waiter_valid = s1_is_resp ? waiter_valid_reg[RESP_CLASS] : waiter_valid_reg[{1'b0, s1_class_reg[2:0]}];
-  wire [SLOT_AW-1:0] s1_waiter_cslot = s1_is_resp ? waiter_cslot_reg[RESP_CLASS] : waiter_cslot_reg[{1'b0, s1_class_reg[2:0]}];
-  wire [PASS_W-1:0] s1_waiter_pass = s1_is_resp ? waiter_pass_reg[RESP_CLASS] : waiter_pass_reg[{1'b0, s1_class_reg[2:0]}];
-  wire [COUNT_W-1:0] s1_used_after = s1_used + s1_cells;
-  wire [COUNT_W-1:0] s1_over_before;
-  wire [COUNT_W-1:0] s1_over_after;
-  wire [COUNT_W-1:0] s1_qp_used = inc_rd_data - dec_admit_rd_data;
-  wire [COUNT_W-1:0] s1_qp_after = s1_qp_used + s1_cells;
   wire [COUNT_W-1:0] s1_cap = {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_qp_cap};
-  wire s1_qp_ok;
-  wire s1_class_ok;
-  wire s1_pool_ok;
-  wire s1_fits;
-  wire s1_never;
-  wire s1_is_waiter;
-  wire s1_held;
-  wire s1_grant;
-  wire s1_pool_need;
-  wire s1_is_pool_waiter;
-  wire s1_pool_held;
-  reg pool_valid_reg;
-  reg [SLOT_AW-1:0] pool_cslot_reg;
-  reg [3:0] pool_class_reg;
-
-  assign s1_limit       = s1_is_resp ? RESP_LIMIT[COUNT_W-1:0] :
-                          {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_limits[s1_class_reg[2:0]*CFG_LIMIT_W+:CFG_LIMIT_W]};
-  assign s1_over_before = (s1_used > s1_reserve) ? s1_used - s1_reserve : {COUNT_W{1'b0}};
-  assign s1_over_after  = (s1_used_after > s1_reserve) ? s1_used_after - s1_reserve : {COUNT_W{1'b0}};
-  assign s1_qp_ok = s1_is_resp || (s1_qp_after <= s1_cap);
-  assign s1_class_ok = (s1_used_after <= s1_limit);
-  assign s1_pool_ok = (shared_reg + s1_over_after - s1_over_before <= SHARED[COUNT_W-1:0]);
-  assign s1_fits = s1_qp_ok && s1_class_ok && s1_pool_ok;
+  wire [COUNT_W:0] s1_cap_left = {1'b0, s1_cap} - {1'b0, s1_cells};
+  wire [COUNT_W-1:0] s1_qp_used = inc_rd_data - dec_admit_rd_data;
+  wire s1_qp_ok = s1_is_resp || (!s1_cap_left[COUNT_W] && (s1_qp_used <= s1_cap_left[COUNT_W-1:0]));
+  wire s1_class_ok = (s1_used + s1_cells <= s1_limit);
+  wire s1_pool_ok = (s1_cells <= s1_headroom);
+  wire s1_fits = s1_qp_ok && s1_class_ok && s1_pool_ok;
 
   // A request that can never fit is refused without holding its class.
-  assign s1_never       = (!s1_is_resp && (s1_cells > s1_cap)) || (s1_cells > s1_limit) ||
-                          (s1_cells > s1_reserve + SHARED[COUNT_W-1:0]) ||
-                          (s1_cells > PKT_CELLS[COUNT_W-1:0]) || (s1_cells == {COUNT_W{1'b0}});
-  assign s1_is_waiter = s1_waiter_valid && (s1_waiter_cslot == s1_cslot_reg);
-  assign s1_held = s1_waiter_valid && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
-  assign s1_grant       = s1_valid_reg && !s1_withdraw_reg && s1_fits && !s1_held && !s1_pool_held && !s1_never;
+  wire s1_never = (!s1_is_resp && (s1_cells > s1_cap)) || (s1_cells > s1_limit) ||
+                  (s1_cells > s1_reserve + SHARED[COUNT_W-1:0]) ||
+                  (s1_cells > PKT_CELLS[COUNT_W-1:0]) || (s1_cells == {COUNT_W{1'b0}});
+  wire s1_is_waiter = s1_waiter_valid && (s1_waiter_cslot == s1_cslot_reg);
+  wire s1_held = s1_waiter_valid && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
 
   // A request refused only for want of shared cells holds the shared pool,
   // and no other request that needs shared cells passes it. Passing here
   // would let a lightly weighted class take the cells that a heavier class
   // waits for. Requests that stay within their own class reserve are never
   // held.
-  assign s1_pool_need = (s1_over_after > s1_over_before);
-  assign s1_is_pool_waiter = pool_valid_reg && (pool_cslot_reg == s1_cslot_reg) && (pool_class_reg == s1_index);
-  assign s1_pool_held = pool_valid_reg && !s1_is_pool_waiter && s1_pool_need;
+  wire s1_pool_need = (s1_cells > s1_under);
+  wire s1_is_pool_waiter = pool_valid_reg && (pool_cslot_reg == s1_cslot_reg) &&
+                           (pool_class_reg == s1_index_reg);
+  wire s1_pool_held = pool_valid_reg && !s1_is_pool_waiter && s1_pool_need;
+  wire s1_grant = s1_valid_reg && !s1_withdraw_reg && s1_fits && !s1_held && !s1_pool_held && !s1_never;
+  wire s1_pool_take = s1_valid_reg && !s1_withdraw_reg && !s1_never && !s1_held && !pool_valid_reg &&
+                      s1_qp_ok && s1_class_ok && !s1_pool_ok;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -281,11 +326,10 @@ module dn_pbuf_admit #(
     end else if (s1_valid_reg) begin
       if (s1_is_pool_waiter && (s1_withdraw_reg || s1_grant)) begin
         pool_valid_reg <= 1'b0;
-      end else if (!s1_withdraw_reg && !s1_grant && !s1_never && !s1_held && !pool_valid_reg &&
-                   s1_qp_ok && s1_class_ok && !s1_pool_ok) begin
+      end else if (s1_pool_take) begin
         pool_valid_reg <= 1'b1;
         pool_cslot_reg <= s1_cslot_reg;
-        pool_class_reg <= s1_index;
+        pool_class_reg <= s1_index_reg;
       end
     end
   end
@@ -296,8 +340,6 @@ module dn_pbuf_admit #(
   assign inc_wr_data = init_busy_reg ? {COUNT_W{1'b0}} : inc_rd_data + s1_cells;
 
   // waiters and passes
-  integer k;
-
   always @(posedge clk) begin
     if (rst) begin
       for (k = 0; k < NUM_CLASS; k = k + 1) begin
@@ -306,17 +348,45 @@ module dn_pbuf_admit #(
         waiter_pass_reg[k]  <= {PASS_W{1'b0}};
       end
     end else if (s1_valid_reg) begin
-      if (s1_withdraw_reg || (s1_is_waiter && s1_grant)) begin
-        if (s1_is_waiter) begin
-          waiter_valid_reg[s1_index] <= 1'b0;
+      for (k = 0; k < NUM_CLASS; k = k + 1) begin
+        if (s1_select_reg[k]) begin
+          if (s1_withdraw_reg || (s1_is_waiter && s1_grant)) begin
+            if (s1_is_waiter) begin
+              waiter_valid_reg[k] <= 1'b0;
+            end
+          end else if (s1_grant && s1_waiter_valid) begin
+            waiter_pass_reg[k] <= s1_waiter_pass + 1'b1;
+          end else if (!s1_grant && !s1_never && !s1_waiter_valid) begin
+            waiter_valid_reg[k] <= 1'b1;
+            waiter_cslot_reg[k] <= s1_cslot_reg;
+            waiter_pass_reg[k]  <= {PASS_W{1'b0}};
+          end
         end
-      end else if (s1_grant && s1_waiter_valid) begin
-        waiter_pass_reg[s1_index] <= s1_waiter_pass + 1'b1;
-      end else if (!s1_grant && !s1_never && !s1_waiter_valid) begin
-        waiter_valid_reg[s1_index] <= 1'b1;
-        waiter_cslot_reg[s1_index] <= s1_cslot_reg;
-        waiter_pass_reg[s1_index]  <= {PASS_W{1'b0}};
       end
+    end
+  end
+
+  // ==========================================================================
+  // Grant applied to the class counts
+  // ==========================================================================
+  // The counts take a grant one cycle after the decision. Requests are at
+  // least two cycles apart, so the next decision still sees every grant.
+  reg                 grant_valid_reg;
+  reg [NUM_CLASS-1:0] grant_select_reg;
+  reg [  COUNT_W-1:0] grant_cells_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      grant_valid_reg <= 1'b0;
+    end else begin
+      grant_valid_reg <= s1_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_grant) begin
+      grant_select_reg <= s1_select_reg;
+      grant_cells_reg  <= s1_cells;
     end
   end
 
@@ -325,29 +395,46 @@ module dn_pbuf_admit #(
   // ==========================================================================
   // The scheduler starts a streaming QP's staging step only when its class
   // could take a full packet, so steps are not spent on certain refusals.
+  // The flag is registered. It counts the grant being applied and the request
+  // being decided at their whole size, and a return only once it reaches the
+  // counts, so it can fall early but never rises early.
+  wire s1_pending = s1_valid_reg && !s1_withdraw_reg;
+  wire [    COUNT_W-1:0] room_shared = shared_reg +
+                                       (grant_valid_reg ? grant_cells_reg : {COUNT_W{1'b0}}) +
+                                       (s1_pending ? s1_cells : {COUNT_W{1'b0}});
   reg [COUNT_W-1:0] room_used;
-  reg [COUNT_W-1:0] room_reserve;
-  reg [COUNT_W-1:0] room_limit;
   reg [COUNT_W-1:0] room_over_before;
   reg [COUNT_W-1:0] room_over_after;
+  reg [NUM_CLASS-1:0] room_next;
+  reg [NUM_CLASS-1:0] room_reg;
 
   always @(*) begin
     for (k = 0; k < NUM_CLASS; k = k + 1) begin
-      room_used = used_reg[k];
-      room_reserve = (k == RESP_CLASS) ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
-      room_limit       = (k == RESP_CLASS) ? RESP_LIMIT[COUNT_W-1:0] :
-                         {{(COUNT_W - CFG_LIMIT_W) {1'b0}}, cfg_limits[k*CFG_LIMIT_W+:CFG_LIMIT_W]};
-      room_over_before = (room_used > room_reserve) ? room_used - room_reserve : {COUNT_W{1'b0}};
-      room_over_after  = (room_used + ROOM_CELLS[COUNT_W-1:0] > room_reserve) ?
-                         room_used + ROOM_CELLS[COUNT_W-1:0] - room_reserve : {COUNT_W{1'b0}};
+      room_used        = used_reg[k] +
+                         ((grant_valid_reg && grant_select_reg[k]) ? grant_cells_reg : {COUNT_W{1'b0}}) +
+                         ((s1_pending && s1_select_reg[k]) ? s1_cells : {COUNT_W{1'b0}});
+      room_over_before = (room_used > class_reserve[k]) ? room_used - class_reserve[k] : {COUNT_W{1'b0}};
+      room_over_after  = (room_used + ROOM_CELLS[COUNT_W-1:0] > class_reserve[k]) ?
+                         room_used + ROOM_CELLS[COUNT_W-1:0] - class_reserve[k] : {COUNT_W{1'b0}};
       // A class that holds nothing always has room, so a limit set below a
       // full packet cannot stop it for good.
-      class_room[k]    = ((room_used + ROOM_CELLS[COUNT_W-1:0] <= room_limit) &&
-                          (shared_reg + room_over_after - room_over_before <= SHARED[COUNT_W-1:0]) &&
-                          !(pool_valid_reg && (pool_class_reg != k[3:0]))) ||
+      room_next[k]     = ((room_used + ROOM_CELLS[COUNT_W-1:0] <= class_limit[k]) &&
+                          (room_shared + room_over_after - room_over_before <= SHARED[COUNT_W-1:0]) &&
+                          !(pool_valid_reg && (pool_class_reg != k[3:0])) &&
+                          !(s1_pool_take && !s1_select_reg[k])) ||
                          (room_used == {COUNT_W{1'b0}});
     end
   end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      room_reg <= {NUM_CLASS{1'b1}};
+    end else begin
+      room_reg <= room_next;
+    end
+  end
+
+  assign class_room = room_reg;
 
   // ==========================================================================
   // Cell pop
@@ -491,20 +578,27 @@ module dn_pbuf_admit #(
   // Class and shared pool counts
   // ==========================================================================
   // Apply the return first, then the grant, so that a grant and a return in
-  // one class in one cycle move the shared count by the true amount.
+  // one class in one cycle move the shared count by the true amount. A return
+  // leaves one more cell of reserve when the class is at or under it.
   wire [    COUNT_W-1:0] f2_reserve = f2_is_resp ? RESP_RESERVE[COUNT_W-1:0] : CLASS_RESERVE[COUNT_W-1:0];
   wire [COUNT_W-1:0] f2_used = f2_is_resp ? used_reg[RESP_CLASS] : used_reg[{1'b0, f2_class_reg[2:0]}];
   wire f2_shared = f2_valid_reg && (f2_used > f2_reserve);
-  wire same_class = f2_valid_reg && (f2_index == s1_index);
-  wire [COUNT_W-1:0] grant_base = s1_used - {{(COUNT_W - 1) {1'b0}}, same_class};
-  wire [COUNT_W-1:0] grant_top = grant_base + s1_cells;
-  wire [COUNT_W-1:0] grant_over_before;
-  wire [COUNT_W-1:0] grant_over_after;
+  reg [NUM_CLASS-1:0] f2_select;
+  reg [COUNT_W-1:0] grant_under;
   wire [COUNT_W-1:0] grant_shared;
 
-  assign grant_over_before = (grant_base > s1_reserve) ? grant_base - s1_reserve : {COUNT_W{1'b0}};
-  assign grant_over_after  = (grant_top > s1_reserve) ? grant_top - s1_reserve : {COUNT_W{1'b0}};
-  assign grant_shared      = s1_grant ? grant_over_after - grant_over_before : {COUNT_W{1'b0}};
+  always @(*) begin
+    grant_under = {COUNT_W{1'b0}};
+    for (k = 0; k < NUM_CLASS; k = k + 1) begin
+      f2_select[k] = f2_valid_reg && (f2_index == k[3:0]);
+      grant_under  = grant_under | ((class_under[k] +
+                                    {{(COUNT_W - 1) {1'b0}}, (f2_select[k] && (used_reg[k] <= class_reserve[k]))}) &
+                                    {COUNT_W{grant_select_reg[k]}});
+    end
+  end
+
+  assign grant_shared = (grant_valid_reg && (grant_cells_reg > grant_under)) ?
+                        grant_cells_reg - grant_under : {COUNT_W{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -515,8 +609,8 @@ module dn_pbuf_admit #(
     end else begin
       for (k = 0; k < NUM_CLASS; k = k + 1) begin
         used_reg[k] <= used_reg[k] +
-                       ((s1_grant && (s1_index == k[3:0])) ? s1_cells : {COUNT_W{1'b0}}) -
-                       {{(COUNT_W - 1) {1'b0}}, (f2_valid_reg && (f2_index == k[3:0]))};
+                       ((grant_valid_reg && grant_select_reg[k]) ? grant_cells_reg : {COUNT_W{1'b0}}) -
+                       {{(COUNT_W - 1) {1'b0}}, f2_select[k]};
       end
       shared_reg <= shared_reg + grant_shared - {{(COUNT_W - 1) {1'b0}}, f2_shared};
     end

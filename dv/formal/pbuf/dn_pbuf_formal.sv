@@ -193,7 +193,10 @@ module dn_pbuf_formal (
   always_ff @(posedge clk) begin
     if (!rst && init_done) begin
       // cells conserved
-      assert (int'(dut.u_cell_alloc.free_count) + admitted == CELLS + int'(dut.pop_left_reg));
+      assert (int'(dut.u_cell_alloc.free_count) + admitted +
+              (dut.grant_valid_reg ? int'(dut.grant_cells_reg) : 0) == CELLS + int'(dut.pop_left_reg));
+      // a grant reaches the class counts before the next decision
+      assert (!(dut.grant_valid_reg && dut.s1_valid_reg));
       // a cell is granted only while it is free
       assert ((granted & held) == '0);
       // reserves intact
