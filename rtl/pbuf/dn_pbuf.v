@@ -214,34 +214,41 @@ module dn_pbuf #(
   // Read pipeline
   // ==========================================================================
   // A read of a row that still waits in a skid, or arrives in the same cycle,
-  // takes the waiting data instead of the stale bank word.
+  // takes the waiting data instead of the stale bank word. Only the match is
+  // found in the read cycle, and the data is picked a cycle later. The entry
+  // stays put until then, because the read holds its bank and so nothing
+  // leaves that skid.
   reg                      forward_hit;
-  reg     [`DN_DATA_W-1:0] forward_data;
+  reg                      forward_write;
   reg     [   SKID_AW-1:0] forward_entry;
+  reg     [   SKID_AW-1:0] skid_entry;
   reg                      rd1_valid_reg;
   reg                      rd1_bank_reg;
   reg                      rd1_forward_reg;
-  reg     [`DN_DATA_W-1:0] rd1_forward_data_reg;
+  reg                      rd1_write_reg;
+  reg     [   SKID_AW-1:0] rd1_entry_reg;
+  reg     [`DN_DATA_W-1:0] rd1_write_data_reg;
+  reg     [`DN_DATA_W-1:0] rd1_forward_data;
   reg                      rd2_valid_reg;
   reg     [`DN_DATA_W-1:0] rd2_data_reg;
   integer                  e;
 
   always @(*) begin
     forward_hit   = 1'b0;
-    forward_data  = s_prow_data[`DN_PROW_DATA];
+    forward_write = 1'b0;
     forward_entry = {SKID_AW{1'b0}};
+    skid_entry    = {SKID_AW{1'b0}};
     for (e = 0; e < SKID_DEPTH; e = e + 1) begin
-      forward_entry = skid_head_reg[read_bank] + e[SKID_AW-1:0];
+      skid_entry = skid_head_reg[read_bank] + e[SKID_AW-1:0];
       if ((e[SKID_AW:0] < skid_count_reg[read_bank]) &&
-          (skid_row_reg[{read_bank, forward_entry}] == read_row)) begin
-        forward_hit  = 1'b1;
-        forward_data = read_bank ? skid_odd_data_reg[forward_entry] :
-                                   skid_even_data_reg[forward_entry];
+          (skid_row_reg[{read_bank, skid_entry}] == read_row)) begin
+        forward_hit   = 1'b1;
+        forward_entry = skid_entry;
       end
     end
     if (s_prow_valid && (write_row == read_row)) begin
-      forward_hit  = 1'b1;
-      forward_data = s_prow_data[`DN_PROW_DATA];
+      forward_hit   = 1'b1;
+      forward_write = 1'b1;
     end
   end
 
@@ -255,12 +262,24 @@ module dn_pbuf #(
     end
   end
 
+  always @(*) begin
+    if (rd1_write_reg) begin
+      rd1_forward_data = rd1_write_data_reg;
+    end else if (rd1_bank_reg == BANK_ODD[0]) begin
+      rd1_forward_data = skid_odd_data_reg[rd1_entry_reg];
+    end else begin
+      rd1_forward_data = skid_even_data_reg[rd1_entry_reg];
+    end
+  end
+
   always @(posedge clk) begin
-    rd1_bank_reg <= read_bank;
-    rd1_forward_reg <= forward_hit;
-    rd1_forward_data_reg <= forward_data;
-    rd2_data_reg         <= rd1_forward_reg ? rd1_forward_data_reg :
-                            (rd1_bank_reg == BANK_ODD[0]) ? bank_rdata[1] : bank_rdata[0];
+    rd1_bank_reg       <= read_bank;
+    rd1_forward_reg    <= forward_hit;
+    rd1_write_reg      <= forward_write;
+    rd1_entry_reg      <= forward_entry;
+    rd1_write_data_reg <= s_prow_data[`DN_PROW_DATA];
+    rd2_data_reg       <= rd1_forward_reg ? rd1_forward_data :
+                          (rd1_bank_reg == BANK_ODD[0]) ? bank_rdata[1] : bank_rdata[0];
   end
 
   assign m_pbrd_rsp_valid = rd2_valid_reg;

@@ -444,6 +444,8 @@ module tb;
   logic [`DN_DATA_W-1:0] read_expect   [      $];
   bit                    read_known    [      $];
   bit                    rows_aligned;
+  bit                    rows_chase;
+  int                    chase_step;
   int                    write_percent;
   int                    read_percent;
   int                    write_row;
@@ -454,6 +456,7 @@ module tb;
   int                    reads_done;
   int                    reads_checked;
   int                    skid_high     [      2];
+  int                    forwarded     [      2];
 
   function automatic logic [`DN_DATA_W-1:0] random_row();
     logic [`DN_DATA_W-1:0] value;
@@ -479,7 +482,22 @@ module tb;
         read_known.push_back(row_written[s_pbrd_data[9:0]]);
         reads_done++;
       end
-      if (phase == PHASE_ROWS && init_done) begin
+      if (phase == PHASE_ROWS && init_done && rows_chase) begin
+        // A write meets a read of its own bank and waits in the skid, the
+        // next cycle reads it back from there, and an idle cycle drains it.
+        if (chase_step == 0) begin
+          s_prow_valid               <= 1'b1;
+          s_prow_data[`DN_PROW_ROW]  <= 10'(write_row);
+          s_prow_data[`DN_PROW_DATA] <= random_row();
+          s_pbrd_valid               <= 1'b1;
+          s_pbrd_data                <= 10'((write_row + 2 * CELLS - 2) % (2 * CELLS));
+        end else if (chase_step == 1) begin
+          s_pbrd_valid <= 1'b1;
+          s_pbrd_data  <= 10'(write_row);
+          write_row = (write_row + 2) % (2 * CELLS);
+        end
+        chase_step = (chase_step + 1) % 3;
+      end else if (phase == PHASE_ROWS && init_done) begin
         if (rng.percent(write_percent)) begin
           if (write_left == 0) begin
             write_left = rows_aligned ? 4 : rng.range(1, 4);
@@ -531,6 +549,8 @@ module tb;
         if (int'(dut.skid_count_reg[bank]) > skid_high[bank])
           skid_high[bank] = dut.skid_count_reg[bank];
       end
+      // reads answered from a waiting skid entry and from the write beside them
+      if (dut.rd1_valid_reg && dut.rd1_forward_reg) forwarded[dut.rd1_write_reg]++;
     end
   end
 
@@ -693,10 +713,17 @@ module tb;
     rows_run(1, 100, 100, ALIGNED_CYCLES);
     rows_run(0, 62, 62, MIXED_CYCLES);
     rows_run(0, 100, 40, MIXED_CYCLES / 4);
-    $display("rows: %0d reads checked against written data", reads_checked);
+    rows_chase = 1;
+    chase_step = 0;
+    write_row  = 2 * rng.below(CELLS);
+    rows_run(0, 33, 67, MIXED_CYCLES / 10);
+    rows_chase = 0;
+    $display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
+             reads_checked, forwarded[0], forwarded[1]);
 
-    if (grants < 1000 || refusals < 100 || passes < 10 || held_refusals < 10 || reads_checked < 100000) begin
-      fail("coverage of grants, refusals, passes, holds or checked reads too low");
+    if (grants < 1000 || refusals < 100 || passes < 10 || held_refusals < 10 || reads_checked < 100000 ||
+        forwarded[0] < 1000 || forwarded[1] < 100) begin
+      fail("coverage of grants, refusals, passes, holds, checked or forwarded reads too low");
     end
 
     if (errors == 0) begin
