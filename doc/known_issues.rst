@@ -129,18 +129,18 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Performance targets not met
      - ``top_line_rate``, ``top_shares``, ``top_isolation_across``,
-       ``top_isolation_within``, ``sched_rates``,
+       ``top_isolation_within``, ``sched_key_miss``,
        ``top_isolation_across_cold_key``, ``top_line_rate_key_miss``,
        ``top_line_rate_key_fail``
-     - Under full load the receivers drop requests at their RX room and
-       per-QP cap, and the resends do not match the lossless model of the
-       top-level tests. The payload buffer's row write skid also overflows
-       when many payload reads land interleaved. In the scheduler's own test
-       one QP of 4,096-byte WRITEs reaches 69.06 frame bytes per cycle against
-       78, because a QP is staged again only after its commit, about 60
-       cycles a packet. 64-byte SENDs over 64 QPs reach 0.071 packets per
-       cycle against 0.5, because the per-QP state port takes one operation
-       a cycle and a one-packet WQE needs six.
+     - The engine reaches 6.91 frame bytes per cycle at the top level against
+       the target of 78, because request staging waits for each key or
+       translation miss in turn. The other three targets depend on the same
+       staging rate, and the receivers drop requests at their per-QP cap under
+       full load. The scheduler's own test with a tenth of key checks answered
+       after a host miss shows the staging limit without the other units. The
+       line-rate load reaches 7.82 with one key check in ten cold and 6.99
+       beside a QP whose every lkey check fails, and the isolation load with a
+       cold lkey on the small QP fails as the other isolation tests do.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -158,12 +158,12 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging and the per-QP state port
-     - Staging keeps 16 packets of different QPs in flight with their key
-       checks answered in any order, but every packet still takes
-       ``LOAD_QP``, ``LOAD_WQE`` and ``COMMIT`` on the single operation port of
-       the per-QP state, which also takes WQE arrivals, reliability commands
-       and slot frees. Small packets are limited by that port.
+   * - Request staging serializes key misses
+     - The scheduler keeps one key check outstanding, so every key or
+       translation miss stalls staging for all QPs for one host round trip. A
+       version with four checks outstanding and parking on a miss reached 33
+       frame bytes per cycle at the top level but hung the SRQ-order test, and
+       was not taken.
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.
@@ -235,11 +235,10 @@ The faults and gaps known in the design are listed in the following table.
        (``resp_line_rate``). Overlapping a packet's connection read and key
        check with the previous packet's write beats is not built.
    * - Timing at 320 MHz
-     - Every unit meets the clock by its layout estimate, the scheduler with
-       63 ps of slack at the slow corner (``make synth-unit UNIT=dn_sched``).
-       Under ideal clocks the scheduler's ring select from ``class_room``
-       misses by 0.45 ns. The full design does not synthesize yet
-       (``make synth``).
+     - The scheduler missed the clock by 1.6 ns at the slow corner in the last
+       synthesis run (``make synth-unit UNIT=dn_sched``), on a 512-slot search
+       and a three-adder SGE walk. The other units met it by their layout
+       estimate. The full design does not synthesize yet (``make synth``).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past

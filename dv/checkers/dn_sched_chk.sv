@@ -3,7 +3,6 @@
 // Handshake and packet table checks of the scheduler
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
-`include "dn_sched_defs.vh"
 
 module dn_sched_chk #(
     parameter int PT_ENTRIES = 64
@@ -45,22 +44,6 @@ module dn_sched_chk #(
     input logic                    m_dfree_ready,
     input logic [  `DN_CELL_W-1:0] m_dfree_data,
     input logic                    m_rjdone_valid,
-    input logic                    s_swrd_rsp_valid,
-    input logic                    s_skey_rsp_valid,
-    input logic [  `DN_KRSP_W-1:0] s_skey_rsp_data,
-    input logic [          16*4-1:0] ctx_state,
-    input logic [          16*4-1:0] ctx_op,
-    input logic                    ctx_dfree_busy,
-    input logic [             3:0] ctx_dfree,
-    input logic [       16*11-1:0] ctx_cslot,
-    input logic [            15:0] ctx_key_wait,
-    input logic                    ctx_pop,
-    input logic [            10:0] ctx_pop_cslot,
-    input logic                    op_track,
-    input logic                    op_rsp_valid,
-    input logic                    body_ctx_valid,
-    input logic                    req_alloc_rsp_valid,
-    input logic                    grant_ctx_valid,
     input logic [  PT_ENTRIES-1:0] pt_valid,
     input logic [  PT_ENTRIES-1:0] pt_has_prev,
     input logic [  PT_ENTRIES-1:0] pt_next_valid,
@@ -144,40 +127,6 @@ module dn_sched_chk #(
     m_alloc_valid && !m_alloc_data[`DN_ALLOC_WITHDRAW] |->
       m_alloc_data[`DN_ALLOC_CELLS] >= 5'd1 && m_alloc_data[`DN_ALLOC_CELLS] <= `DN_PKT_MAX_CELLS);
 
-  // ==========================================================================
-  // Staging contexts
-  // ==========================================================================
-  // A QP taken from its ring is in no context that has not committed yet.
-  // Free contexts are in state 0, a commit waits for its answer in state 2,
-  // and committed ones wait in state 12 or are held in state 15 by the
-  // packet queue or the read issuer.
-  for (genvar c = 0; c < 16; c++) begin : g_ctx
-    logic staging;
-    assign staging = (ctx_state[c*4+:4] != 4'd0) && (ctx_state[c*4+:4] != 4'd12) &&
-                     !((ctx_state[c*4+:4] == 4'd2) && (ctx_op[c*4+:4] == `DN_SOP_COMMIT)) &&
-                     ((ctx_state[c*4+:4] != 4'd15) || (ctx_dfree_busy && (ctx_dfree == c)));
-    a_one_context_per_qp :
-    assert property (@(posedge clk) disable iff (rst)
-      ctx_pop |-> !staging || (ctx_cslot[c*11+:11] != ctx_pop_cslot));
-  end
-
-  // The operation port answers two cycles after it takes an operation.
-  a_op_answer_latency :
-  assert property (@(posedge clk) disable iff (rst) op_track |-> op_rsp_valid);
-
-  // Answers in order find their context waiting in the queue.
-  a_body_context :
-  assert property (@(posedge clk) disable iff (rst) s_swrd_rsp_valid |-> body_ctx_valid);
-
-  a_grant_context :
-  assert property (@(posedge clk) disable iff (rst) req_alloc_rsp_valid |-> grant_ctx_valid);
-
-  // A key answer for the request side names a context with a check out.
-  a_key_answer_context :
-  assert property (@(posedge clk) disable iff (rst)
-    s_skey_rsp_valid && !s_skey_rsp_data[`DN_KRSP_TAG_TOP] |->
-      ctx_key_wait[s_skey_rsp_data[89+:4]]);
-
   // The skid of the discard owner never switches under a waiting cell.
   a_dfree_owner :
   assert property (@(posedge clk) disable iff (rst) skid_hold |=> m_dfree_valid);
@@ -224,73 +173,6 @@ bind dn_sched dn_sched_chk #(
     .m_dfree_ready (m_dfree_ready),
     .m_dfree_data  (m_dfree_data),
     .m_rjdone_valid(m_rjdone_valid),
-    .s_swrd_rsp_valid(s_swrd_rsp_valid),
-    .s_skey_rsp_valid(s_skey_rsp_valid),
-    .s_skey_rsp_data(s_skey_rsp_data),
-    .ctx_state     ({
-        u_stage.state_reg[15],
-        u_stage.state_reg[14],
-        u_stage.state_reg[13],
-        u_stage.state_reg[12],
-        u_stage.state_reg[11],
-        u_stage.state_reg[10],
-        u_stage.state_reg[9],
-        u_stage.state_reg[8],
-        u_stage.state_reg[7],
-        u_stage.state_reg[6],
-        u_stage.state_reg[5],
-        u_stage.state_reg[4],
-        u_stage.state_reg[3],
-        u_stage.state_reg[2],
-        u_stage.state_reg[1],
-        u_stage.state_reg[0]
-    }),
-    .ctx_op        ({
-        u_stage.opk_reg[15],
-        u_stage.opk_reg[14],
-        u_stage.opk_reg[13],
-        u_stage.opk_reg[12],
-        u_stage.opk_reg[11],
-        u_stage.opk_reg[10],
-        u_stage.opk_reg[9],
-        u_stage.opk_reg[8],
-        u_stage.opk_reg[7],
-        u_stage.opk_reg[6],
-        u_stage.opk_reg[5],
-        u_stage.opk_reg[4],
-        u_stage.opk_reg[3],
-        u_stage.opk_reg[2],
-        u_stage.opk_reg[1],
-        u_stage.opk_reg[0]
-    }),
-    .ctx_dfree_busy(u_stage.dfree_busy_reg),
-    .ctx_dfree     (u_stage.dfree_ctx_reg),
-    .ctx_cslot     ({
-        u_stage.cslot_reg[15],
-        u_stage.cslot_reg[14],
-        u_stage.cslot_reg[13],
-        u_stage.cslot_reg[12],
-        u_stage.cslot_reg[11],
-        u_stage.cslot_reg[10],
-        u_stage.cslot_reg[9],
-        u_stage.cslot_reg[8],
-        u_stage.cslot_reg[7],
-        u_stage.cslot_reg[6],
-        u_stage.cslot_reg[5],
-        u_stage.cslot_reg[4],
-        u_stage.cslot_reg[3],
-        u_stage.cslot_reg[2],
-        u_stage.cslot_reg[1],
-        u_stage.cslot_reg[0]
-    }),
-    .ctx_key_wait  (u_stage.key_wait_reg),
-    .ctx_pop       (u_stage.new_ctx),
-    .ctx_pop_cslot (u_stage.new_cslot),
-    .op_track      (u_stage.track1_valid_reg),
-    .op_rsp_valid  (rsp_valid),
-    .body_ctx_valid(u_stage.body_ctx_valid),
-    .req_alloc_rsp_valid(req_alloc_rsp_valid),
-    .grant_ctx_valid(u_stage.grant_ctx_valid),
     .pt_valid      (u_send.valid_reg),
     .pt_has_prev   (u_send.has_prev_reg),
     .pt_next_valid (u_send.next_valid_reg),
