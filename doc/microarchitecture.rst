@@ -469,7 +469,7 @@ retires 40 WQEs
 back to back
 =============================================  ===========================================
 
-12. Responder placement
+11. Responder placement
 =======================
 
 The responder places committed requests in sixteen placement lanes. The park
@@ -510,7 +510,7 @@ of key checks miss to the host)        per cycle (seeds 1 and 2)       17 of one
 four packets, no key misses)           (seeds 1 and 2)
 =====================================  ==============================  ================================
 
-13. Context cache and prefetcher structure
+12. Context cache and prefetcher structure
 ==========================================
 
 The context cache handles one transmit-side and one receive-side lookup per
