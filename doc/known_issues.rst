@@ -45,8 +45,11 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        more.
    * - Losses and late acknowledges
      - ``top_read_loss``, ``top_late_ack``
-     - After a lost READ response the responder sends an ACK ahead of the
-       resent READ response (specification, section 8.2). In the late-ACK test
+     - After a lost READ response B's first ACK for PSN 3 leaves at 2 us, two
+       microseconds before A sends the re-requested READ (transmit captures of
+       seed 1), and the board's order check still reports that ACK as ahead of
+       the READ's answer. The responder holds an ACK that is pending when a
+       duplicate READ arrives (rule R14). In the late-ACK test
        the receiver drops the 4 KB WRITE packets at its per-QP cap, so the
        held ACK lands after the whole SEND was resent, and a neighbouring QP
        sends a retired WQE again at new PSNs with no WQE range, which the
