@@ -224,15 +224,14 @@ The following table gives the results measured by ``make model`` on one core
 =================  =============  ==============  ========  ========
 Model              States         Rules fired     Time      Result
 =================  =============  ==============  ========  ========
-``dn_rc_msg``      4,209,544      15,614,945      127 s     No error
+``dn_rc_msg``      4,209,544      15,614,945      129 s     No error
 ``dn_req_pipe``    187,080        878,821         10 s      No error
 =================  =============  ==============  ========  ========
 
-The message model's time is its processor time with the receive cap of rule
-R22 added. It was run once with a limit of 3,000 s on a machine whose load
-average was near 80 on eight cores, where it took 497 s of wall-clock time,
-and ``make model`` on the same machine stopped it at its 300 s limit. Without
-the cap the model had 2,337,801 states and ran in 62 s.
+The message model includes the receive cap of rule R22. Without the cap it
+had 2,337,801 states and ran in 62 s. On a machine whose load average was
+near 80 on eight cores the same run needed 497 s, past the 300 s limit of
+``make model``.
 
 Larger sizes were also run once, from copies with edited constants, outside
 ``make model``. They are listed in the following table.
