@@ -216,12 +216,19 @@ module tb;
           burst_address = wr_data[`DN_WRBEAT_ADDR];
           if (burst_left < 1 || burst_left > 4) fail("burst of a bad length");
           if (burst_address[6:0] != 0) fail("burst address not aligned");
+          // every write names its QP for the host error path
+          if (((wr_data[`DN_WRBEAT_USER] >> `DN_WRUSER_QPV) & 1) == 0)
+            fail("host write without its QP in the user bits");
           if ((burst_address[8:7] + burst_left) > 4) fail("burst crosses 512 bytes");
           wr_issued <= wr_issued + 1;
           issued_count++;
           done_due.push_back(cycle + (host_latency != 0 ? host_latency : rng.range(20, 300)));
         end
         for (int i = 0; i < 128; i++) begin
+          if (strobe[i] && expected_qpn.exists(burst_address + i) && !either.exists(burst_address + i) &&
+              expected_qpn[burst_address+i] != int'((wr_data[`DN_WRBEAT_USER] >> 5) & 14'h3fff))
+            fail($sformatf("write to %h names QP %0d, placed for QP %0d", burst_address + i,
+                           (wr_data[`DN_WRBEAT_USER] >> 5) & 14'h3fff, expected_qpn[burst_address+i]));
           if (strobe[i]) begin
             pending_address.push_back(burst_address + i);
             pending_value.push_back(wr_data[8*i+:8]);
