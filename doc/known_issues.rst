@@ -62,12 +62,12 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        response's end record and its READ's marker each wait until the
        writer is idle. ACKs and NAKs meet the target (the ``rel`` test
        measures 2.00 cycles per event).
-   * - Flushed WQEs fail the reliability checker
-     - ``top_line_rate_key_fail``, ``top_no_atomic``, ``top_rnr_exhaust_rate``
-     - When a QP goes to ERROR with WQEs behind the failed one, the
-       reliability checker's contiguous-range assertion fails on the flushed
-       WQEs' PSN ranges. In the build without atomics the statuses, events
-       and the NAK of an atomic request are otherwise as specified.
+   * - A partly sent WQE is flushed twice
+     - ``top_line_rate_key_fail``, ``top_rnr_exhaust_rate``
+     - When a QP goes to ERROR while a WQE is partly sent, the scheduler
+       announces that WQE on ``wpsn`` a second time as flushed. Reliability
+       retires it twice, so it gets two flush CQEs, and the reliability
+       checker's contiguous-range assertion fails on the second range.
    * - QP remote write and read enables not checked
      - ``top_access_flags``
      - A WRITE and a READ sent to QPs whose remote write or read enable is

@@ -126,8 +126,9 @@ module dn_rel_chk (
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
   // ==========================================================================
-  // A flushed WQE carries the send PSN as its first and last PSN and uses
-  // none, so the next range starts at the same PSN.
+  // A flushed WQE, or one the scheduler failed with a local error, carries
+  // the send PSN as its first and last PSN and uses none, so the next range
+  // starts at the same PSN.
   typedef struct {
     int          wslot;
     logic [23:0] first;
@@ -140,7 +141,7 @@ module dn_rel_chk (
   wire [10:0] range_cslot = s_wpsn_data[`DN_WPSN_CSLOT];
   wire [23:0] range_first = s_wpsn_data[`DN_WPSN_FIRST_PSN];
   wire [23:0] range_last = s_wpsn_data[`DN_WPSN_LAST_PSN];
-  wire range_flushed = s_wpsn_data[`DN_WPSN_FLUSHED];
+  wire range_flushed = s_wpsn_data[`DN_WPSN_FLUSHED] | (s_wpsn_data[`DN_WPSN_ERROR] != 8'd0);
   wire [23:0] range_span = range_last - range_first;
   wire rcmd_take = m_rcmd_valid && m_rcmd_ready;
   wire [2:0] rcmd_kind = m_rcmd_data[`DN_RCMD_KIND];

@@ -394,6 +394,8 @@ module dn_rel_event #(
   wire [PW-1:0] wpsn_last = ev_wpsn_reg[`DN_WPSN_LAST_PSN];
   wire [WW-1:0] wpsn_slot = ev_wpsn_reg[`DN_WPSN_WSLOT];
   wire wpsn_flushed = ev_wpsn_reg[`DN_WPSN_FLUSHED];
+  // a flushed WQE and one failed by the scheduler send nothing
+  wire wpsn_sends = ~wpsn_flushed & (ev_wpsn_reg[`DN_WPSN_ERROR] == 8'd0);
   wire wpsn_read_op = (wpsn_op == `DN_WOP_READ) | (wpsn_op == `DN_WOP_CMP_SWAP) |
                       (wpsn_op == `DN_WOP_FETCH_ADD);
 
@@ -638,7 +640,7 @@ module dn_rel_event #(
     q_new[Q_B+:R_W]             = new_b;
     q_new[Q_C+:R_W]             = new_c;
     if (ev_kind_reg == EV_WPSN) begin
-      if (!wpsn_flushed) begin
+      if (wpsn_sends) begin
         q_new[Q_NEXT+:PW] = wpsn_last + {{(PW - 1) {1'b0}}, 1'b1};
       end
       q_new[Q_RETRY_CNT+:3] = ev_wpsn_reg[`DN_WPSN_RETRY_CNT];
