@@ -63,7 +63,7 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        writer is idle. ACKs and NAKs meet the target (the ``rel`` test
        measures 2.00 cycles per event).
    * - A partly sent WQE is flushed twice
-     - ``top_line_rate_key_fail``, ``top_rnr_exhaust_rate``
+     - ``top_rnr_exhaust_rate``
      - When a QP goes to ERROR while a WQE is partly sent, the scheduler
        announces that WQE on ``wpsn`` a second time as flushed. Reliability
        retires it twice, so it gets two flush CQEs, and the reliability
