@@ -295,9 +295,9 @@ that holds its PSN. When every WQE of the QP has retired, it names the last one
 retired, and reliability sends the command no later than that WQE's
 ``RETIRE``, so the slot is still held when the scheduler reads it. When the PSN
 lies past the named WQE's last PSN, the scheduler moves on to its successor,
-so a slot that is retiring is never read again. A flushed WQE travels on
-``wpsn`` with its first and last PSN equal to the current send PSN and consumes
-no PSN.
+so a slot that is retiring is never read again. A flushed WQE, and one that
+the scheduler fails with a local error, travels on ``wpsn`` with its first and
+last PSN equal to the current send PSN and consumes no PSN.
 
 9. Memory key and translation cache
 ===================================
