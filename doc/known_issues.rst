@@ -76,6 +76,13 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        WQEs' PSN ranges. In the build without atomics the statuses, events
        and the NAK of an atomic request are otherwise as specified.
    * - Interrupts and a flush after remote access NAKs
+   * - A partly sent WQE is flushed twice
+     - ``top_rnr_exhaust_rate``
+     - When a QP goes to ERROR while a WQE is partly sent, the scheduler
+       announces that WQE on ``wpsn`` a second time as flushed. Reliability
+       retires it twice, so it gets two flush CQEs, and the reliability
+       checker's contiguous-range assertion fails on the second range.
+   * - QP remote write and read enables not checked
      - ``top_access_flags``
      - A WRITE and a READ sent to QPs whose remote write or read enable is
        clear are executed and answered with an ACK and a READ response
