@@ -21,10 +21,10 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - ``top_modify_active``, ``top_ctx_thrash``, ``top_ctx_evict_staged``
      - A slot evicted in the cycles after its fill returns the previous
        occupant's send PSN, because the scheduler queues a fill but answers a
-       gather of the same slot at once. With that fixed as well,
-       ``top_modify_active`` and ``top_ctx_thrash`` pass, and
-       ``top_ctx_evict_staged`` draws a sequence NAK on its long QP that the
-       model does not predict.
+       gather of the same slot at once. With that fixed, ``top_modify_active``
+       passes, and ``top_ctx_thrash`` (seed 2) and ``top_ctx_evict_staged``
+       draw sequence NAKs that the model does not predict, after which the
+       long QP of ``top_ctx_evict_staged`` does not complete.
    * - Errors and flush
      - ``top_error_flush``
      - The failing QP's WQEs are not all sent within the test's wait, because
