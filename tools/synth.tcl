@@ -160,7 +160,7 @@ foreach line [read_lines $out_dir/violations.txt] {
         }
         dict set units $unit [lreplace [dict get $units $unit] 1 1 \
             [expr {[lindex [dict get $units $unit] 1] + 1}]]
-    } elseif {$line ne "" && ![string match "#*" $line]} {
+    } elseif {$line ne "" && ![string match "#*" $line] && $line ne "no path is found"} {
         error "violations.txt: line not understood: $line"
     }
 }
