@@ -152,6 +152,7 @@ module dn_rnic #(
   wire                          rqpi_rsp_valid;
   wire [       `DN_PIRSP_W-1:0] rqpi_rsp_data;
   wire                          rqflush_valid;
+  wire                          rqflush_ready;
   wire [        `DN_RQFL_W-1:0] rqflush_data;
 
   // interrupt vectors
@@ -464,7 +465,7 @@ module dn_rnic #(
       .m_rqpi_rsp_valid(rqpi_rsp_valid),
       .m_rqpi_rsp_data (rqpi_rsp_data),
       .m_rqflush_valid (rqflush_valid),
-      .m_rqflush_ready (1'b1),
+      .m_rqflush_ready (rqflush_ready),
       .m_rqflush_data  (rqflush_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),
@@ -1066,6 +1067,7 @@ module dn_rnic #(
       .s_dmaerr_data    (dmaerr_data),
       .fatal            (fatal),
       .s_rqflush_valid  (rqflush_valid),
+      .s_rqflush_ready  (rqflush_ready),
       .s_rqflush_data   (rqflush_data),
       .s_cqdb_valid     (cqdb_valid),
       .s_cqdb_ready     (cqdb_ready),

@@ -33,6 +33,7 @@ module dn_cqe_chk (
     input logic [   `DN_VEC_W-1:0] m_vec_data,
     input logic                    s_rqflush_valid,
     input logic                    rqflush_room,
+    input logic [  `DN_RQFL_W-1:0] s_rqflush_data,
     input logic                    s_dmaerr_valid,
     input logic                    s_dmaerr_ready,
     input logic [`DN_DMAERR_W-1:0] s_dmaerr_data,
@@ -152,11 +153,12 @@ module dn_cqe_chk (
   else $error("dn_cqe: write beat not one aligned beat");
 
   // ==========================================================================
-  // Queues that cannot push back
+  // Error and flush queues
   // ==========================================================================
-  rqflush_room_held :
-  assert property (@(posedge clk) disable iff (rst) s_rqflush_valid && init_done |-> rqflush_room)
-  else $error("dn_cqe: receive flush notice lost, queue full");
+  rqflush_held_until_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rqflush_valid && !rqflush_room |=> s_rqflush_valid && $stable(s_rqflush_data))
+  else $error("dn_cqe: receive flush range dropped before its queue took it");
 
   dmaerr_held :
   assert property (@(posedge clk) disable iff (rst)
@@ -245,6 +247,7 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .m_vec_data     (m_vec_data),
     .s_rqflush_valid(s_rqflush_valid),
     .rqflush_room   (u_error.u_rqflush_queue.s_ready),
+    .s_rqflush_data (s_rqflush_data),
     .s_dmaerr_valid (s_dmaerr_valid),
     .s_dmaerr_ready (s_dmaerr_ready),
     .s_dmaerr_data  (s_dmaerr_data),

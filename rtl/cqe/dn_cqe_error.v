@@ -31,6 +31,7 @@ module dn_cqe_error (
     // slang lint_on unused-port
     output wire                    fatal,
     input  wire                    s_rqflush_valid,
+    output wire                    s_rqflush_ready,
     input  wire [  `DN_RQFL_W-1:0] s_rqflush_data,
     input  wire                    s_cmd_valid,
     // slang lint_off unused-port
@@ -338,12 +339,7 @@ module dn_cqe_error (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_rqflush_valid),
-      // a notice cannot wait; the bound checker asserts the room
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .s_ready(s_rqflush_ready),
       .s_data (s_rqflush_data),
       .m_valid(rqfl_valid),
       .m_ready(rqfl_pop),

@@ -35,6 +35,7 @@ module tb;
   logic [`DN_DMAERR_W-1:0] dmaerr_data;
   wire                     fatal;
   logic                    rqflush_valid;
+  wire                     rqflush_ready;
   logic [  `DN_RQFL_W-1:0] rqflush_data;
   logic                    cqdb_valid;
   wire                     cqdb_ready;
@@ -91,6 +92,7 @@ module tb;
       .s_dmaerr_data    (dmaerr_data),
       .fatal            (fatal),
       .s_rqflush_valid  (rqflush_valid),
+      .s_rqflush_ready  (rqflush_ready),
       .s_rqflush_data   (rqflush_data),
       .s_cqdb_valid     (cqdb_valid),
       .s_cqdb_ready     (cqdb_ready),
