@@ -2,6 +2,10 @@
 # pbuf.sby
 # Bounded proof of cell admission, 12 cells, depth 25
 # -----------------------------------------------------------------------------
+# The harness sees the admission block through its ports alone. From step 22
+# on, each step takes about twice as long as the one before. At four cells
+# neither abc pdr (five minutes) nor this check (ten minutes, to step 19)
+# finished, so the 12-cell bounded check is the one kept.
 
 [options]
 mode bmc
