@@ -236,7 +236,7 @@ mutants-eqy: venv
 	test $$failed -eq 0
 
 # =============================================================================
-# Coverage, outside CI until the engine runs end to end
+# Coverage, outside CI while it misses its goals or its time
 # =============================================================================
 # One Verilator build per test serves all of its seeds. A run that fails, or
 # gives no data, fails the target, and its data is left out of the merge. An
@@ -248,8 +248,10 @@ COVERAGE_LINE_GOAL   := 90
 COVERAGE_BRANCH_GOAL := 90
 COVERAGE_BUILD_JOBS  := 1
 
-# Top-level runs first, as their builds take longest
-COVERAGE_RUNS        := $(foreach test,$(filter $(TOP_TESTS),$(TESTS)) $(filter-out $(TOP_TESTS),$(TESTS)), \
+# COVERAGE_TESTS narrows a run, for example to $(UNIT_TESTS). Top-level runs
+# go first, as their builds take longest.
+COVERAGE_TESTS       := $(TESTS)
+COVERAGE_RUNS        := $(foreach test,$(filter $(TOP_TESTS),$(COVERAGE_TESTS)) $(filter-out $(TOP_TESTS),$(COVERAGE_TESTS)), \
                         $(addprefix $(test)-,$($(test).seeds)))
 COVERAGE_RESULTS     := $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix /result,$(COVERAGE_RUNS)))
 
@@ -273,12 +275,15 @@ $(foreach test,$(TESTS),$(foreach seed,$($(test).seeds),$(eval $(call COVERAGE_R
 coverage: venv
 	@test -n "$(strip $(TESTS))" || { echo "coverage: $(TEST_LIST) lists no test" >&2; exit 1; }
 	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) is missing" >&2; exit 1; }
+	@test -z "$(filter-out $(TESTS),$(COVERAGE_TESTS))" \
+	    || { echo "coverage: not in $(TEST_LIST): $(filter-out $(TESTS),$(COVERAGE_TESTS))" >&2; exit 1; }
 	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/report.txt
 	@mkdir -p $(COVERAGE_DIR)/run
+	@date +%s > $(COVERAGE_DIR)/start
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-runs || true
 	@: > $(COVERAGE_DIR)/report.txt; \
 	merged=(); sources=(); failed=0; \
-	for run in $(TEST_RUNS); do \
+	for run in $(COVERAGE_RUNS); do \
 	    verdict=$$(cat $(COVERAGE_DIR)/run/$$run/result 2>/dev/null || echo "NONE (no build)"); \
 	    if [ "$$verdict" = PASS ] && [ -s $(COVERAGE_DIR)/run/$$run/coverage.dat ]; then \
 	        merged+=($(COVERAGE_DIR)/run/$$run/coverage.dat); \
@@ -296,6 +301,8 @@ coverage: venv
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUSIONS) \
 	    $(COVERAGE_LINE_GOAL) $(COVERAGE_BRANCH_GOAL) $$(printf '%s\n' "$${sources[@]}" | sort -u) \
 	    | tee -a $(COVERAGE_DIR)/report.txt || status=1; \
+	echo "coverage: $(words $(COVERAGE_RUNS)) runs in $$(( $$(date +%s) - $$(cat $(COVERAGE_DIR)/start) )) s" \
+	    | tee -a $(COVERAGE_DIR)/report.txt; \
 	test $$status -eq 0 && test $$failed -eq 0
 
 coverage-runs: $(COVERAGE_RESULTS)
@@ -314,19 +321,24 @@ $(COVERAGE_RESULTS): FORCE
 	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(@D) -- $(COVERAGE_RUN)
 
 # =============================================================================
-# Formal proofs, outside CI until the engine runs end to end
+# Formal proofs, outside CI while a full run takes longer than its share
 # =============================================================================
-# Every folder of dv/formal with a .sby file is one job, its tasks run side by
-# side. A task passes only when its status file says so.
+# Every folder of dv/formal with a .sby file is one job. Jobs run one after
+# another by default, and a job's tasks FORMAL_TASK_JOBS at a time. A task
+# passes only when its status file says so.
 FORMAL_DIR           := $(BUILD)/formal
 FORMAL_TIMEOUT       := 1800
+FORMAL_JOBS          := 1
 FORMAL_TASK_JOBS     := 2
 FORMAL_NAMES         := $(sort $(patsubst dv/formal/%/,%,$(dir $(wildcard dv/formal/*/*.sby))))
 
 formal:
 	@test -n "$(FORMAL_NAMES)" || { echo "formal: no .sby file under dv/formal" >&2; exit 1; }
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_NAMES))
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_NAMES)) || status=1; \
+	echo "formal: $(words $(FORMAL_NAMES)) jobs in $$(( $$(date +%s) - start )) s"; \
+	test $$status -eq 0
 
 formal-%: FORMAL_NAME = $*
 formal-%: FORMAL_FILE = $(wildcard dv/formal/$*/*.sby)
