@@ -189,9 +189,21 @@ The faults and gaps known in the design are listed in the following table.
      - A hung two-engine test ends on the wall-clock limit of ``make test``
        rather than on its cycle watchdog, because the simulator runs a few
        hundred two-engine cycles a second under load.
-   * - Coverage and formal not in CI
-     - ``make coverage`` measured 95.0% of lines and 95.8% of branches over the
-       unit tests, but it does not pass while top-level tests fail, and a full
-       run takes longer than CI allows. ``make formal`` passes its four jobs
-       one by one (the bitmap and payload buffer jobs are bounded, at depths
-       12 and 25), and has not been timed as one run.
+   * - Coverage not in CI
+     - ``make coverage`` fails its goals and does not fit the half-hour
+       budget. Over the unit tests alone, one build at a time at ``-O0``, the
+       first 22 of 34 tests took 17 minutes and the run was stopped in the
+       payload buffer test, whose first seed alone ran 258 s. The 55 runs
+       that passed cover 99.6% of the lines and 99.5% of the branches of the
+       files they build, but the context cache, reliability, responder,
+       receive, scheduler and WQE units and the top level were not reached.
+       The ``cqe`` test times out at every seed under Verilator, although it
+       is not among the failing tests above. An earlier full run of
+       the unit tests measured 95.0% of lines and 95.8% of branches. The
+       top-level tests were not measured, and those listed above as failing
+       fail the target.
+   * - Payload buffer proof properties without a concurrent assertion
+     - The formal job checks that answers to cell requests come in order and
+       in time and that granted cells are distinct and free. The payload
+       buffer's bound checker does not assert these yet, so the simulator
+       does not run them.
