@@ -197,8 +197,9 @@ The faults and gaps known in the design are listed in the following table.
        that passed cover 99.6% of the lines and 99.5% of the branches of the
        files they build, but the context cache, reliability, responder,
        receive, scheduler and WQE units and the top level were not reached.
-       The ``cqe`` test times out at every seed under Verilator, although it
-       is not among the failing tests above. An earlier full run of
+       The ``cqe`` test times out at every seed under Verilator, with or
+       without coverage, although it passes in the simulator. An earlier full
+       run of
        the unit tests measured 95.0% of lines and 95.8% of branches. The
        top-level tests were not measured, and those listed above as failing
        fail the target.
