@@ -546,3 +546,34 @@ index is taken as behind when it is more than the ring size ahead of the fetch
 index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``.
 Free WQE slots are searched out one a cycle into a four-entry queue, and each
 landing WQE beat takes the head of that queue.
+
+13. Payload buffer
+==================
+
+The payload buffer holds each cell as two rows of ``DN_DATA_W`` bits, with even
+rows in one single-port bank and odd rows in the other. A row read from the
+builder that is taken always wins its bank, so its answer comes exactly two
+cycles later. A row write on ``prow`` cannot wait, so a write that meets a read
+of its own bank, or older writes still queued for it, is placed in that bank's
+skid of four entries. A queued write leaves its skid in the next cycle in which
+the bank is not read. A read of a row that is still queued takes the queued
+data.
+
+Interleaved DMA beats of several payload reads can send many writes in a row
+to the bank being read. To avoid losing a row, ``s_pbrd_ready`` is deasserted
+in any cycle in which a write arrives for a bank whose skid is full. That bank
+then writes its oldest queued row, and its skid stays at four entries. The
+condition uses only the skid counts and the registered ``prow`` beat, not the
+read address. Aligned traffic (four-row bursts from the DMA engine and packet
+reads that alternate banks) never fills a skid, so reads and writes both run
+every cycle at line rate.
+
+The skid limits that verification relies on are listed in the following table.
+
+=============================  ==========================================
+Quantity                       Value
+=============================  ==========================================
+Skid entries per bank          4
+Read latency after acceptance  2 cycles
+Read refused when              a write arrives for a bank with 4 entries
+=============================  ==========================================

@@ -93,7 +93,16 @@ module dn_pbuf_chk #(
     a_skid_no_overflow :
     assert property (@(posedge clk) disable iff (rst)
       skid_push[b] && !skid_pop[b] |-> int'(skid_count[b]) < SKID_DEPTH);
+
+    a_skid_bound :
+    assert property (@(posedge clk) disable iff (rst) int'(skid_count[b]) <= SKID_DEPTH);
   end
+
+  // A read is refused only to drain a full skid.
+  a_read_refused_full :
+  assert property (@(posedge clk) disable iff (rst)
+    init_done && !s_pbrd_ready |->
+      int'(skid_count[0]) == SKID_DEPTH || int'(skid_count[1]) == SKID_DEPTH);
 
   // ==========================================================================
   // Cell accounting

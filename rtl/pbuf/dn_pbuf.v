@@ -92,21 +92,27 @@ module dn_pbuf #(
       .class_room       (class_room)
   );
 
-  assign init_done    = admit_init_done;
-  assign s_pbrd_ready = admit_init_done;
+  assign init_done = admit_init_done;
 
   // ==========================================================================
   // Row write skid, one queue per bank
   // ==========================================================================
   // A row write is a notice, so it always lands here. It goes straight to its
   // bank unless the reader holds that bank or older writes wait for it, and
-  // then it queues behind them. The reader always wins, which keeps the read
-  // latency fixed.
+  // then it queues behind them. A taken read always wins its bank, which keeps
+  // the read latency fixed.
+  //
+  // Interleaved DMA beats can aim every write at the bank being read, so a
+  // full skid that is about to take one more write refuses the read for that
+  // cycle, and its bank drains one entry instead. Ready looks only at the
+  // skid counts and the registered write, not at the read address, to keep
+  // it off the builder's row address path.
   wire    [     ROW_W-1:0] write_row = s_prow_data[ROW_W-1:0];
   wire                     write_bank = write_row[0];
   wire    [     ROW_W-1:0] read_row = s_pbrd_data[ROW_W-1:0];
-  wire                     read_take = s_pbrd_valid && admit_init_done;
+  wire                     read_take;
   wire                     read_bank = read_row[0];
+  wire                     skid_block;
 
   reg     [     ROW_W-1:0] skid_row_reg                                [0:2*SKID_DEPTH-1];
   // Each bank's queue has an array of its own, which keeps both in flops.
@@ -125,6 +131,12 @@ module dn_pbuf #(
   reg                      skid_push                                   [             0:1];
 
   integer                  b;
+
+  // read refusal on a full skid
+  assign skid_block   = s_prow_valid &&
+                        (skid_count_reg[write_bank] == SKID_DEPTH[SKID_AW:0]);
+  assign s_pbrd_ready = admit_init_done && !skid_block;
+  assign read_take    = s_pbrd_valid && s_pbrd_ready;
 
   always @(*) begin
     for (b = 0; b < 2; b = b + 1) begin

@@ -456,6 +456,9 @@ module tb;
   int                    reads_done;
   int                    reads_checked;
   int                    skid_high     [      2];
+  bit                    rows_one_bank;
+  int                    burst_step;
+  int                    read_refusals;
   int                    forwarded     [      2];
 
   function automatic logic [`DN_DATA_W-1:0] random_row();
@@ -497,6 +500,28 @@ module tb;
           write_row = (write_row + 2) % (2 * CELLS);
         end
         chase_step = (chase_step + 1) % 3;
+      end else if (phase == PHASE_ROWS && init_done && rows_one_bank) begin
+        // Bursts of writes to one bank while the reader holds that bank, as
+        // interleaved DMA beats can deliver them. A refused read is held.
+        if (burst_step == 0) begin
+          write_row = (write_row + 1) % (2 * CELLS);
+          read_row  = (read_row + 1) % (2 * CELLS);
+        end
+        if (s_pbrd_valid && !s_pbrd_ready) begin
+          s_pbrd_valid <= 1'b1;
+          read_refusals++;
+        end else if (burst_step < 24) begin
+          s_pbrd_valid <= 1'b1;
+          s_pbrd_data  <= 10'(read_row);
+          read_row = (read_row + 2) % (2 * CELLS);
+        end
+        if (burst_step < 24) begin
+          s_prow_valid               <= 1'b1;
+          s_prow_data[`DN_PROW_ROW]  <= 10'(write_row);
+          s_prow_data[`DN_PROW_DATA] <= random_row();
+          write_row = (write_row + 2) % (2 * CELLS);
+        end
+        burst_step = (burst_step + 1) % 32;
       end else if (phase == PHASE_ROWS && init_done) begin
         if (rng.percent(write_percent)) begin
           if (write_left == 0) begin
@@ -718,7 +743,20 @@ module tb;
     write_row  = 2 * rng.below(CELLS);
     rows_run(0, 33, 67, MIXED_CYCLES / 10);
     rows_chase = 0;
-    $display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
+
+    // writes to one bank while the reader holds it
+    rows_one_bank = 1;
+    burst_step    = 0;
+    read_refusals = 0;
+    write_row     = 2 * rng.below(CELLS);
+    read_row      = (write_row + 2 * CELLS - 24) % (2 * CELLS);
+    rows_run(0, 75, 75, MIXED_CYCLES / 10);
+    rows_one_bank = 0;
+    $display("rows: one bank, %0d reads refused for a full skid", read_refusals);
+    if (read_refusals == 0 || skid_high[0] < SKID_DEPTH && skid_high[1] < SKID_DEPTH)
+      fail("one-bank writes never filled a skid");
+
+$display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
              reads_checked, forwarded[0], forwarded[1]);
 
     if (grants < 1000 || refusals < 100 || passes < 10 || held_refusals < 10 || reads_checked < 100000 ||
