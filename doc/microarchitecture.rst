@@ -577,3 +577,14 @@ Skid entries per bank          4
 Read latency after acceptance  2 cycles
 Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
+
+Each admission class keeps one waiter, the first QP refused for room while the
+class had none. Later requests of the class may pass the waiter ``PASS_LIMIT``
+times, after which a request other than the waiter's is refused. The waiter is
+cleared when its own request is granted or withdrawn. A waiter whose QP never
+asks again, for example after an abandoned scheduler step or a rewind, would
+otherwise hold its class for good. For this reason a request decided while its
+class holds no cells ignores and clears a waiter of another QP. An empty class
+can take the waiter's request anyway, so a waiter that does ask again loses
+nothing. Every class that holds cells returns them as its packets are sent or
+discarded, so a waiter can hold its class only until that happens.

@@ -34,6 +34,8 @@ module dn_pbuf_chk #(
     input logic                      grant_valid,
     input logic [              10:0] grant_cells,
     input logic                      decide_valid,
+    input logic                      decide_held,
+    input logic [              10:0] decide_used,
     input logic [               8:0] class_room,
     input logic [              10:0] used_class       [0:8],
     input logic [              10:0] shared_used,
@@ -103,6 +105,15 @@ module dn_pbuf_chk #(
   assert property (@(posedge clk) disable iff (rst)
     init_done && !s_pbrd_ready |->
       int'(skid_count[0]) == SKID_DEPTH || int'(skid_count[1]) == SKID_DEPTH);
+
+  // ==========================================================================
+  // Waiters
+  // ==========================================================================
+  // A class with no cells is never held for its waiter, because that waiter
+  // may never ask again.
+  a_empty_class_not_held :
+  assert property (@(posedge clk) disable iff (rst)
+    decide_valid && decide_used == '0 |-> !decide_held);
 
   // ==========================================================================
   // Cell accounting
@@ -259,6 +270,8 @@ bind dn_pbuf dn_pbuf_chk #(
     .grant_valid      (u_admit.grant_valid_reg),
     .grant_cells      (u_admit.grant_cells_reg),
     .decide_valid     (u_admit.s1_valid_reg),
+    .decide_held      (u_admit.s1_held),
+    .decide_used      (u_admit.s1_used),
     .class_room       (class_room),
     .used_class       (u_admit.used_reg),
     .shared_used      (u_admit.shared_reg),

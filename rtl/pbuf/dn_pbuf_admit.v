@@ -303,7 +303,13 @@ module dn_pbuf_admit #(
                   (s1_cells > s1_reserve + SHARED[COUNT_W-1:0]) ||
                   (s1_cells > PKT_CELLS[COUNT_W-1:0]) || (s1_cells == {COUNT_W{1'b0}});
   wire s1_is_waiter = s1_waiter_valid && (s1_waiter_cslot == s1_cslot_reg);
-  wire s1_held = s1_waiter_valid && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
+
+  // A waiter whose QP never asks again would hold its class for good, so a
+  // waiter found while its class holds no cells is dropped. Its request would
+  // fit an empty class anyway, so a waiter that does ask again loses nothing.
+  wire s1_waiter_stale = s1_waiter_valid && !s1_is_waiter && (s1_used == {COUNT_W{1'b0}});
+  wire s1_waiter_live = s1_waiter_valid && !s1_waiter_stale;
+  wire s1_held = s1_waiter_live && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
 
   // A request refused only for want of shared cells holds the shared pool,
   // and no other request that needs shared cells passes it. Passing here
@@ -354,12 +360,14 @@ module dn_pbuf_admit #(
             if (s1_is_waiter) begin
               waiter_valid_reg[k] <= 1'b0;
             end
-          end else if (s1_grant && s1_waiter_valid) begin
+          end else if (s1_grant && s1_waiter_live) begin
             waiter_pass_reg[k] <= s1_waiter_pass + 1'b1;
-          end else if (!s1_grant && !s1_never && !s1_waiter_valid) begin
+          end else if (!s1_grant && !s1_never && !s1_waiter_live) begin
             waiter_valid_reg[k] <= 1'b1;
             waiter_cslot_reg[k] <= s1_cslot_reg;
             waiter_pass_reg[k]  <= {PASS_W{1'b0}};
+          end else if (s1_waiter_stale) begin
+            waiter_valid_reg[k] <= 1'b0;
           end
         end
       end

@@ -100,6 +100,7 @@ module tb;
   localparam int PHASE_IDLE = 0;
   localparam int PHASE_ADMIT = 1;
   localparam int PHASE_ROWS = 2;
+  localparam int PHASE_DIRECT = 3;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -162,6 +163,7 @@ module tb;
   int       refusals;
   int       held_refusals;
   int       passes;
+  int       stale_drops;
 
   function automatic int reserve_of(int cls);
     return (cls == 8) ? RESP_RESERVE : CLASS_RESERVE;
@@ -225,6 +227,8 @@ module tb;
     bit fits;
     bit never;
     bit is_waiter;
+    bit waiter_stale;
+    bit waiter_live;
     bit hold;
     bit class_fits;
     bit slot_fits;
@@ -246,7 +250,9 @@ module tb;
     never = (cls != 8 && request.cells > int'(cfg_cap)) || (request.cells > limit_of(cls)) ||
         (request.cells > reserve_of(cls) + SHARED);
     is_waiter = waiter_valid[cls] && waiter_cslot[cls] == request.cslot;
-    hold = waiter_valid[cls] && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
+    waiter_stale = waiter_valid[cls] && !is_waiter && class_used[cls] == 0;
+    waiter_live = waiter_valid[cls] && !waiter_stale;
+    hold = waiter_live && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
     never = never || request.cells > 18 || request.cells == 0;
     is_pool_waiter = pool_valid && pool_cslot == request.cslot && pool_class == cls;
     pool_hold = pool_valid && !is_pool_waiter && pool_need;
@@ -262,13 +268,16 @@ module tb;
     if (!request.withdraw && !grant && pool_hold && !hold) pool_holds++;
     if (request.withdraw || (is_waiter && grant)) begin
       if (is_waiter) waiter_valid[cls] = 0;
-    end else if (grant && waiter_valid[cls]) begin
+    end else if (grant && waiter_live) begin
       waiter_pass[cls]++;
       passes++;
-    end else if (!grant && !never && !waiter_valid[cls]) begin
+    end else if (!grant && !never && !waiter_live) begin
       waiter_valid[cls] = 1;
       waiter_cslot[cls] = request.cslot;
       waiter_pass[cls]  = 0;
+    end else if (waiter_stale) begin
+      waiter_valid[cls] = 0;
+      stale_drops++;
     end
     if (grant) begin
       class_used[cls] += request.cells;
@@ -281,8 +290,12 @@ module tb;
   // Request driver
   // ==========================================================================
   request_t driver_request;
+  request_t directed      [$];
   bit       driver_busy;
   int       outstanding;
+  bit       last_grant;
+  int       last_cslot;
+  int       answered;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -308,6 +321,15 @@ module tb;
           default: driver_request.cells = rng.range(1, 18);
         endcase
         if (driver_request.withdraw) driver_request.cells = 0;
+        s_alloc_valid                    <= 1'b1;
+        s_alloc_data                     <= '0;
+        s_alloc_data[`DN_ALLOC_CSLOT]    <= driver_request.cslot[10:0];
+        s_alloc_data[`DN_ALLOC_CLASS]    <= driver_request.cls[3:0];
+        s_alloc_data[`DN_ALLOC_CELLS]    <= driver_request.cells[4:0];
+        s_alloc_data[`DN_ALLOC_WITHDRAW] <= driver_request.withdraw;
+        driver_busy = 1;
+      end else if (!driver_busy && phase == PHASE_DIRECT && directed.size() > 0 && outstanding == 0) begin
+        driver_request = directed.pop_front();
         s_alloc_valid                    <= 1'b1;
         s_alloc_data                     <= '0;
         s_alloc_data[`DN_ALLOC_CSLOT]    <= driver_request.cslot[10:0];
@@ -366,6 +388,9 @@ module tb;
                waiter_valid[request.cls]
                ));
         end
+        last_grant = m_alloc_rsp_data[`DN_ALLOCRSP_GRANT];
+        last_cslot = request.cslot;
+        answered++;
         if (m_alloc_rsp_data[`DN_ALLOCRSP_GRANT]) begin
           grants++;
           count = m_alloc_rsp_data[`DN_ALLOCRSP_COUNT];
@@ -394,6 +419,7 @@ module tb;
   // Return driver
   // ==========================================================================
   int return_permille;
+  bit return_all;
 
   function automatic int take_held();
     int index;
@@ -420,7 +446,8 @@ module tb;
         returns.push_back('{cslot: owner_cslot[s_pbfree_data], cls: owner_class[s_pbfree_data],
                           cycle: cycle});
       end
-      if (phase == PHASE_ADMIT && held_list.size() > 0 && rng.permille(return_permille)) begin
+      if (held_list.size() > 0 &&
+          ((phase == PHASE_ADMIT && rng.permille(return_permille)) || return_all)) begin
         s_pbfree_valid <= 1'b1;
         s_pbfree_data  <= 9'(take_held());
       end
@@ -659,6 +686,61 @@ module tb;
     repeat (40) @(posedge clk);
   endtask
 
+  task automatic directed_request(input int cslot, input int cls, input int cells);
+    directed.push_back('{cslot: cslot, cls: cls, cells: cells, withdraw: 0, accepted: 0});
+  endtask
+
+  task automatic directed_wait(input int count);
+    int waited;
+    waited = 0;
+    while ((directed.size() > 0 || answered < count) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 1000) fail("directed requests not answered");
+  endtask
+
+  task automatic drain_cells();
+    return_all = 1;
+    while (held_list.size() > 0) @(posedge clk);
+    return_all = 0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // The waiter of class 3 (slot 6) never asks again after its class empties.
+  // A later request that fits must still be granted.
+  task automatic waiter_leak();
+    int start;
+    phase = PHASE_DIRECT;
+    drain_cells();
+    cfg_cap  = 144;
+    cfg_pass = 1;
+    for (int c = 0; c < 8; c++) cfg_limit[c] = 14;
+    cfg = make_cfg();
+    repeat (4) @(posedge clk);
+    start = answered;
+    directed_request(5, 3, 10);
+    directed_request(6, 3, 10);
+    directed_request(7, 3, 3);
+    directed_request(8, 3, 1);
+    directed_wait(start + 4);
+    if (!waiter_valid[3] || waiter_cslot[3] != 6 || last_grant)
+      fail("waiter setup for slot 6 not reached");
+    drain_cells();
+    directed_request(8, 3, 4);
+    directed_wait(start + 5);
+    if (!(last_grant && last_cslot == 8))
+      fail("class held behind a waiter that never asks again");
+    directed_request(9, 3, 10);
+    directed_request(10, 3, 10);
+    directed_request(10, 3, 10);
+    directed_wait(start + 8);
+    drain_cells();
+    $display("admission: waiter of an empty class dropped %0d times", stale_drops);
+    if (stale_drops == 0) fail("stale waiter never dropped");
+    phase = PHASE_IDLE;
+  endtask
+
   task automatic rows_run(input bit aligned, input int wpercent, input int rpercent,
                           input int cycles);
     int start_writes;
@@ -735,6 +817,8 @@ module tb;
         "admission: %0d grants, %0d refusals (%0d held for a waiter in the class, %0d for the shared pool), %0d passes",
         grants, refusals, held_refusals, pool_holds, passes);
 
+    waiter_leak();
+
     rows_run(1, 100, 100, ALIGNED_CYCLES);
     rows_run(0, 62, 62, MIXED_CYCLES);
     rows_run(0, 100, 40, MIXED_CYCLES / 4);
@@ -756,7 +840,7 @@ module tb;
     if (read_refusals == 0 || skid_high[0] < SKID_DEPTH && skid_high[1] < SKID_DEPTH)
       fail("one-bank writes never filled a skid");
 
-$display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
+    $display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
              reads_checked, forwarded[0], forwarded[1]);
 
     if (grants < 1000 || refusals < 100 || passes < 10 || held_refusals < 10 || reads_checked < 100000 ||
