@@ -578,13 +578,20 @@ Read latency after acceptance  2 cycles
 Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
 
-Each admission class keeps one waiter, the first QP refused for room while the
-class had none. Later requests of the class may pass the waiter ``PASS_LIMIT``
+Each admission class keeps one waiter, which is the first QP refused for room
+while no other QP of the class waits. Later requests of the class may pass the waiter ``PASS_LIMIT``
 times, after which a request other than the waiter's is refused. The waiter is
 cleared when its own request is granted or withdrawn. A waiter whose QP never
 asks again, for example after an abandoned scheduler step or a rewind, would
 otherwise hold its class for good. For this reason a request decided while its
 class holds no cells ignores and clears a waiter of another QP. An empty class
-can take the waiter's request anyway, so a waiter that does ask again loses
-nothing. Every class that holds cells returns them as its packets are sent or
+can normally take the waiter's request, so a waiter that does ask again loses
+little. Every class that holds cells returns them as its packets are sent or
 discarded, so a waiter can hold its class only until that happens.
+
+A request refused only for want of shared cells becomes the pool waiter, and
+no request of another QP that needs shared cells passes it. The pool waiter is
+released by the same kind of rule. A request decided while the shared pool
+holds no cells ignores and clears a pool waiter of another QP, and
+``class_room`` ignores the pool waiter while the pool, counting grants in
+flight, holds no cells.

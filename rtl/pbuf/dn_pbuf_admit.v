@@ -319,9 +319,14 @@ module dn_pbuf_admit #(
   wire s1_pool_need = (s1_cells > s1_under);
   wire s1_is_pool_waiter = pool_valid_reg && (pool_cslot_reg == s1_cslot_reg) &&
                            (pool_class_reg == s1_index_reg);
-  wire s1_pool_held = pool_valid_reg && !s1_is_pool_waiter && s1_pool_need;
+
+  // The pool waiter can be abandoned like a class waiter, so it is dropped by
+  // a request decided while the shared pool holds no cells.
+  wire s1_pool_stale = pool_valid_reg && !s1_is_pool_waiter && (shared_reg == {COUNT_W{1'b0}});
+  wire s1_pool_live = pool_valid_reg && !s1_pool_stale;
+  wire s1_pool_held = s1_pool_live && !s1_is_pool_waiter && s1_pool_need;
   wire s1_grant = s1_valid_reg && !s1_withdraw_reg && s1_fits && !s1_held && !s1_pool_held && !s1_never;
-  wire s1_pool_take = s1_valid_reg && !s1_withdraw_reg && !s1_never && !s1_held && !pool_valid_reg &&
+  wire s1_pool_take = s1_valid_reg && !s1_withdraw_reg && !s1_never && !s1_held && !s1_pool_live &&
                       s1_qp_ok && s1_class_ok && !s1_pool_ok;
 
   always @(posedge clk) begin
@@ -336,6 +341,8 @@ module dn_pbuf_admit #(
         pool_valid_reg <= 1'b1;
         pool_cslot_reg <= s1_cslot_reg;
         pool_class_reg <= s1_index_reg;
+      end else if (s1_pool_stale) begin
+        pool_valid_reg <= 1'b0;
       end
     end
   end
@@ -428,7 +435,8 @@ module dn_pbuf_admit #(
       // full packet cannot stop it for good.
       room_next[k]     = ((room_used + ROOM_CELLS[COUNT_W-1:0] <= class_limit[k]) &&
                           (room_shared + room_over_after - room_over_before <= SHARED[COUNT_W-1:0]) &&
-                          !(pool_valid_reg && (pool_class_reg != k[3:0])) &&
+                          !(pool_valid_reg && (room_shared != {COUNT_W{1'b0}}) &&
+                            (pool_class_reg != k[3:0])) &&
                           !(s1_pool_take && !s1_select_reg[k])) ||
                          (room_used == {COUNT_W{1'b0}});
     end

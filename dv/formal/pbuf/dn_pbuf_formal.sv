@@ -206,6 +206,9 @@ module dn_pbuf_formal (
       for (int c = 0; c < 8; c++) assert (int'(dut.used_reg[c]) <= int'(limit[c]));
       assert (int'(dut.used_reg[8]) <= RESP_LIMIT);
       for (int c = 0; c < NUM_CLASS; c++) assert (int'(class_held[c]) <= int'(dut.used_reg[c]));
+      // an empty class or pool holds no request for its waiter
+      assert (!(dut.s1_valid_reg && dut.s1_used == '0 && dut.s1_held));
+      assert (!(dut.s1_valid_reg && dut.shared_reg == '0 && dut.s1_pool_held));
       // no slot over its cap
       for (int q = 0; q < CSLOTS; q++) assert (int'(slot_held[q]) <= int'(cap));
     end

@@ -235,6 +235,8 @@ module tb;
     bit pool_fits;
     bit pool_need;
     bit is_pool_waiter;
+    bit pool_stale;
+    bit pool_live;
     bit pool_hold;
     int cls;
     int used_after;
@@ -255,15 +257,20 @@ module tb;
     hold = waiter_live && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
     never = never || request.cells > 18 || request.cells == 0;
     is_pool_waiter = pool_valid && pool_cslot == request.cslot && pool_class == cls;
-    pool_hold = pool_valid && !is_pool_waiter && pool_need;
+    pool_stale = pool_valid && !is_pool_waiter && shared_used() == 0;
+    pool_live = pool_valid && !pool_stale;
+    pool_hold = pool_live && !is_pool_waiter && pool_need;
     grant = !request.withdraw && fits && !hold && !pool_hold && !never;
     answers = !request.withdraw;
     if (is_pool_waiter && (request.withdraw || grant)) begin
       pool_valid = 0;
-    end else if (!request.withdraw && !grant && !never && !hold && !pool_valid && slot_fits && class_fits && !pool_fits) begin
+    end else if (!request.withdraw && !grant && !never && !hold && !pool_live && slot_fits && class_fits && !pool_fits) begin
       pool_valid = 1;
       pool_cslot = request.cslot;
       pool_class = cls;
+    end else if (pool_stale) begin
+      pool_valid = 0;
+      stale_drops++;
     end
     if (!request.withdraw && !grant && pool_hold && !hold) pool_holds++;
     if (request.withdraw || (is_waiter && grant)) begin
@@ -736,7 +743,34 @@ module tb;
     directed_request(10, 3, 10);
     directed_wait(start + 8);
     drain_cells();
-    $display("admission: waiter of an empty class dropped %0d times", stale_drops);
+    phase = PHASE_IDLE;
+  endtask
+
+  // The shared pool is filled by classes 0 to 3, slot 20 of class 4 becomes
+  // the pool waiter, and it never asks again after the pool empties. A later
+  // request that needs shared cells must still be granted.
+  task automatic pool_leak();
+    int start;
+    phase = PHASE_DIRECT;
+    drain_cells();
+    cfg_cap  = 144;
+    cfg_pass = 4;
+    for (int c = 0; c < 8; c++) cfg_limit[c] = CLASS_RESERVE + SHARED / 4;
+    cfg = make_cfg();
+    repeat (4) @(posedge clk);
+    start = answered;
+    for (int c = 0; c < 4; c++) begin
+      for (int n = 0; n < (CLASS_RESERVE + SHARED / 4) / 16; n++) directed_request(30 + 6 * c + n, c, 16);
+    end
+    directed_request(20, 4, 18);
+    directed_wait(start + 4 * ((CLASS_RESERVE + SHARED / 4) / 16) + 1);
+    if (!pool_valid || pool_cslot != 20 || last_grant) fail("pool waiter setup for slot 20 not reached");
+    drain_cells();
+    directed_request(21, 5, 18);
+    directed_wait(start + 4 * ((CLASS_RESERVE + SHARED / 4) / 16) + 2);
+    if (!(last_grant && last_cslot == 21)) fail("shared pool held by a waiter that never asks again");
+    drain_cells();
+    $display("admission: waiter of an empty class or pool dropped %0d times", stale_drops);
     if (stale_drops == 0) fail("stale waiter never dropped");
     phase = PHASE_IDLE;
   endtask
@@ -818,6 +852,7 @@ module tb;
         grants, refusals, held_refusals, pool_holds, passes);
 
     waiter_leak();
+    pool_leak();
 
     rows_run(1, 100, 100, ALIGNED_CYCLES);
     rows_run(0, 62, 62, MIXED_CYCLES);
