@@ -100,6 +100,7 @@ module tb;
   localparam int PHASE_IDLE = 0;
   localparam int PHASE_ADMIT = 1;
   localparam int PHASE_ROWS = 2;
+  localparam int PHASE_DIRECT = 3;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -162,6 +163,7 @@ module tb;
   int       refusals;
   int       held_refusals;
   int       passes;
+  int       stale_drops;
 
   function automatic int reserve_of(int cls);
     return (cls == 8) ? RESP_RESERVE : CLASS_RESERVE;
@@ -225,12 +227,16 @@ module tb;
     bit fits;
     bit never;
     bit is_waiter;
+    bit waiter_stale;
+    bit waiter_live;
     bit hold;
     bit class_fits;
     bit slot_fits;
     bit pool_fits;
     bit pool_need;
     bit is_pool_waiter;
+    bit pool_stale;
+    bit pool_live;
     bit pool_hold;
     int cls;
     int used_after;
@@ -246,29 +252,39 @@ module tb;
     never = (cls != 8 && request.cells > int'(cfg_cap)) || (request.cells > limit_of(cls)) ||
         (request.cells > reserve_of(cls) + SHARED);
     is_waiter = waiter_valid[cls] && waiter_cslot[cls] == request.cslot;
-    hold = waiter_valid[cls] && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
+    waiter_stale = waiter_valid[cls] && !is_waiter && class_used[cls] == 0;
+    waiter_live = waiter_valid[cls] && !waiter_stale;
+    hold = waiter_live && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
     never = never || request.cells > 18 || request.cells == 0;
     is_pool_waiter = pool_valid && pool_cslot == request.cslot && pool_class == cls;
-    pool_hold = pool_valid && !is_pool_waiter && pool_need;
+    pool_stale = pool_valid && !is_pool_waiter && shared_used() == 0;
+    pool_live = pool_valid && !pool_stale;
+    pool_hold = pool_live && !is_pool_waiter && pool_need;
     grant = !request.withdraw && fits && !hold && !pool_hold && !never;
     answers = !request.withdraw;
     if (is_pool_waiter && (request.withdraw || grant)) begin
       pool_valid = 0;
-    end else if (!request.withdraw && !grant && !never && !hold && !pool_valid && slot_fits && class_fits && !pool_fits) begin
+    end else if (!request.withdraw && !grant && !never && !hold && !pool_live && slot_fits && class_fits && !pool_fits) begin
       pool_valid = 1;
       pool_cslot = request.cslot;
       pool_class = cls;
+    end else if (pool_stale) begin
+      pool_valid = 0;
+      stale_drops++;
     end
     if (!request.withdraw && !grant && pool_hold && !hold) pool_holds++;
     if (request.withdraw || (is_waiter && grant)) begin
       if (is_waiter) waiter_valid[cls] = 0;
-    end else if (grant && waiter_valid[cls]) begin
+    end else if (grant && waiter_live) begin
       waiter_pass[cls]++;
       passes++;
-    end else if (!grant && !never && !waiter_valid[cls]) begin
+    end else if (!grant && !never && !waiter_live) begin
       waiter_valid[cls] = 1;
       waiter_cslot[cls] = request.cslot;
       waiter_pass[cls]  = 0;
+    end else if (waiter_stale) begin
+      waiter_valid[cls] = 0;
+      stale_drops++;
     end
     if (grant) begin
       class_used[cls] += request.cells;
@@ -281,8 +297,12 @@ module tb;
   // Request driver
   // ==========================================================================
   request_t driver_request;
+  request_t directed      [$];
   bit       driver_busy;
   int       outstanding;
+  bit       last_grant;
+  int       last_cslot;
+  int       answered;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -308,6 +328,15 @@ module tb;
           default: driver_request.cells = rng.range(1, 18);
         endcase
         if (driver_request.withdraw) driver_request.cells = 0;
+        s_alloc_valid                    <= 1'b1;
+        s_alloc_data                     <= '0;
+        s_alloc_data[`DN_ALLOC_CSLOT]    <= driver_request.cslot[10:0];
+        s_alloc_data[`DN_ALLOC_CLASS]    <= driver_request.cls[3:0];
+        s_alloc_data[`DN_ALLOC_CELLS]    <= driver_request.cells[4:0];
+        s_alloc_data[`DN_ALLOC_WITHDRAW] <= driver_request.withdraw;
+        driver_busy = 1;
+      end else if (!driver_busy && phase == PHASE_DIRECT && directed.size() > 0 && outstanding == 0) begin
+        driver_request = directed.pop_front();
         s_alloc_valid                    <= 1'b1;
         s_alloc_data                     <= '0;
         s_alloc_data[`DN_ALLOC_CSLOT]    <= driver_request.cslot[10:0];
@@ -366,6 +395,9 @@ module tb;
                waiter_valid[request.cls]
                ));
         end
+        last_grant = m_alloc_rsp_data[`DN_ALLOCRSP_GRANT];
+        last_cslot = request.cslot;
+        answered++;
         if (m_alloc_rsp_data[`DN_ALLOCRSP_GRANT]) begin
           grants++;
           count = m_alloc_rsp_data[`DN_ALLOCRSP_COUNT];
@@ -394,6 +426,7 @@ module tb;
   // Return driver
   // ==========================================================================
   int return_permille;
+  bit return_all;
 
   function automatic int take_held();
     int index;
@@ -420,7 +453,8 @@ module tb;
         returns.push_back('{cslot: owner_cslot[s_pbfree_data], cls: owner_class[s_pbfree_data],
                           cycle: cycle});
       end
-      if (phase == PHASE_ADMIT && held_list.size() > 0 && rng.permille(return_permille)) begin
+      if (held_list.size() > 0 &&
+          ((phase == PHASE_ADMIT && rng.permille(return_permille)) || return_all)) begin
         s_pbfree_valid <= 1'b1;
         s_pbfree_data  <= 9'(take_held());
       end
@@ -456,6 +490,9 @@ module tb;
   int                    reads_done;
   int                    reads_checked;
   int                    skid_high     [      2];
+  bit                    rows_one_bank;
+  int                    burst_step;
+  int                    read_refusals;
   int                    forwarded     [      2];
 
   function automatic logic [`DN_DATA_W-1:0] random_row();
@@ -497,6 +534,28 @@ module tb;
           write_row = (write_row + 2) % (2 * CELLS);
         end
         chase_step = (chase_step + 1) % 3;
+      end else if (phase == PHASE_ROWS && init_done && rows_one_bank) begin
+        // Bursts of writes to one bank while the reader holds that bank, as
+        // interleaved DMA beats can deliver them. A refused read is held.
+        if (burst_step == 0) begin
+          write_row = (write_row + 1) % (2 * CELLS);
+          read_row  = (read_row + 1) % (2 * CELLS);
+        end
+        if (s_pbrd_valid && !s_pbrd_ready) begin
+          s_pbrd_valid <= 1'b1;
+          read_refusals++;
+        end else if (burst_step < 24) begin
+          s_pbrd_valid <= 1'b1;
+          s_pbrd_data  <= 10'(read_row);
+          read_row = (read_row + 2) % (2 * CELLS);
+        end
+        if (burst_step < 24) begin
+          s_prow_valid               <= 1'b1;
+          s_prow_data[`DN_PROW_ROW]  <= 10'(write_row);
+          s_prow_data[`DN_PROW_DATA] <= random_row();
+          write_row = (write_row + 2) % (2 * CELLS);
+        end
+        burst_step = (burst_step + 1) % 32;
       end else if (phase == PHASE_ROWS && init_done) begin
         if (rng.percent(write_percent)) begin
           if (write_left == 0) begin
@@ -634,6 +693,88 @@ module tb;
     repeat (40) @(posedge clk);
   endtask
 
+  task automatic directed_request(input int cslot, input int cls, input int cells);
+    directed.push_back('{cslot: cslot, cls: cls, cells: cells, withdraw: 0, accepted: 0});
+  endtask
+
+  task automatic directed_wait(input int count);
+    int waited;
+    waited = 0;
+    while ((directed.size() > 0 || answered < count) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 1000) fail("directed requests not answered");
+  endtask
+
+  task automatic drain_cells();
+    return_all = 1;
+    while (held_list.size() > 0) @(posedge clk);
+    return_all = 0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // The waiter of class 3 (slot 6) never asks again after its class empties.
+  // A later request that fits must still be granted.
+  task automatic waiter_leak();
+    int start;
+    phase = PHASE_DIRECT;
+    drain_cells();
+    cfg_cap  = 144;
+    cfg_pass = 1;
+    for (int c = 0; c < 8; c++) cfg_limit[c] = 14;
+    cfg = make_cfg();
+    repeat (4) @(posedge clk);
+    start = answered;
+    directed_request(5, 3, 10);
+    directed_request(6, 3, 10);
+    directed_request(7, 3, 3);
+    directed_request(8, 3, 1);
+    directed_wait(start + 4);
+    if (!waiter_valid[3] || waiter_cslot[3] != 6 || last_grant)
+      fail("waiter setup for slot 6 not reached");
+    drain_cells();
+    directed_request(8, 3, 4);
+    directed_wait(start + 5);
+    if (!(last_grant && last_cslot == 8))
+      fail("class held behind a waiter that never asks again");
+    directed_request(9, 3, 10);
+    directed_request(10, 3, 10);
+    directed_request(10, 3, 10);
+    directed_wait(start + 8);
+    drain_cells();
+    phase = PHASE_IDLE;
+  endtask
+
+  // The shared pool is filled by classes 0 to 3, slot 20 of class 4 becomes
+  // the pool waiter, and it never asks again after the pool empties. A later
+  // request that needs shared cells must still be granted.
+  task automatic pool_leak();
+    int start;
+    phase = PHASE_DIRECT;
+    drain_cells();
+    cfg_cap  = 144;
+    cfg_pass = 4;
+    for (int c = 0; c < 8; c++) cfg_limit[c] = CLASS_RESERVE + SHARED / 4;
+    cfg = make_cfg();
+    repeat (4) @(posedge clk);
+    start = answered;
+    for (int c = 0; c < 4; c++) begin
+      for (int n = 0; n < (CLASS_RESERVE + SHARED / 4) / 16; n++) directed_request(30 + 6 * c + n, c, 16);
+    end
+    directed_request(20, 4, 18);
+    directed_wait(start + 4 * ((CLASS_RESERVE + SHARED / 4) / 16) + 1);
+    if (!pool_valid || pool_cslot != 20 || last_grant) fail("pool waiter setup for slot 20 not reached");
+    drain_cells();
+    directed_request(21, 5, 18);
+    directed_wait(start + 4 * ((CLASS_RESERVE + SHARED / 4) / 16) + 2);
+    if (!(last_grant && last_cslot == 21)) fail("shared pool held by a waiter that never asks again");
+    drain_cells();
+    $display("admission: waiter of an empty class or pool dropped %0d times", stale_drops);
+    if (stale_drops == 0) fail("stale waiter never dropped");
+    phase = PHASE_IDLE;
+  endtask
+
   task automatic rows_run(input bit aligned, input int wpercent, input int rpercent,
                           input int cycles);
     int start_writes;
@@ -710,6 +851,9 @@ module tb;
         "admission: %0d grants, %0d refusals (%0d held for a waiter in the class, %0d for the shared pool), %0d passes",
         grants, refusals, held_refusals, pool_holds, passes);
 
+    waiter_leak();
+    pool_leak();
+
     rows_run(1, 100, 100, ALIGNED_CYCLES);
     rows_run(0, 62, 62, MIXED_CYCLES);
     rows_run(0, 100, 40, MIXED_CYCLES / 4);
@@ -718,6 +862,19 @@ module tb;
     write_row  = 2 * rng.below(CELLS);
     rows_run(0, 33, 67, MIXED_CYCLES / 10);
     rows_chase = 0;
+
+    // writes to one bank while the reader holds it
+    rows_one_bank = 1;
+    burst_step    = 0;
+    read_refusals = 0;
+    write_row     = 2 * rng.below(CELLS);
+    read_row      = (write_row + 2 * CELLS - 24) % (2 * CELLS);
+    rows_run(0, 75, 75, MIXED_CYCLES / 10);
+    rows_one_bank = 0;
+    $display("rows: one bank, %0d reads refused for a full skid", read_refusals);
+    if (read_refusals == 0 || skid_high[0] < SKID_DEPTH && skid_high[1] < SKID_DEPTH)
+      fail("one-bank writes never filled a skid");
+
     $display("rows: %0d reads checked against written data, %0d taken from a skid and %0d from the write beside them",
              reads_checked, forwarded[0], forwarded[1]);
 
