@@ -117,6 +117,7 @@ TESTS                := $(UNIT_TESTS) $(TOP_TESTS)
 test_dir             =  $(if $(filter $(1),$(UNIT_TESTS)),dv/unit/$(1),dv/tests/$(1))
 test_dut             =  $(or $($(1).dut),$(if $(filter $(1),$(TOP_TESTS)),$(TOP)))
 TEST_RUNS            := $(foreach test,$(TESTS),$(addprefix $(test)-,$($(test).seeds)))
+ALL_RUNS             := $(foreach test,$(UNIT_TESTS) $(TOP_TESTS),$(addprefix $(test)-,$($(test).seeds)))
 TEST_RESULTS         := $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TEST_RUNS)))
 
 UNLISTED_TESTS       := $(filter-out $(UNIT_TESTS),$(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))) \
@@ -150,7 +151,7 @@ test: venv
 	done
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/summary.txt
-	@$(PYTHON) dv/known_issues.py $(KNOWN_ISSUES) $(UNIT_TESTS) $(TOP_TESTS) > $(KNOWN_LIST)
+	@$(PYTHON) dv/known_issues.py $(KNOWN_ISSUES) $(UNIT_TESTS) $(TOP_TESTS) $(ALL_RUNS) > $(KNOWN_LIST)
 	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
 	@passed=0; failed=0; expected=0; \
 	for run in $(TEST_RUNS); do \

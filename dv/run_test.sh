@@ -59,7 +59,7 @@ fi
 if [ ! -r "$KNOWN_LIST" ]; then
     verdict=FAIL
     reason="${reason:+$reason, }no list of known issues"
-elif grep -qxF -- "$name" "$KNOWN_LIST"; then
+elif grep -qxF -e "$name" -e "$name-$seed" "$KNOWN_LIST"; then
     if [ -z "$reason" ]; then
         verdict=XPASS
         reason="listed as a known issue but passed"
