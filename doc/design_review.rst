@@ -93,13 +93,13 @@ does not pass yet is carried by the known-issues list with its reason.
    * - DR-13
      - The single-port payload and RX buffers need 1.24 accesses a cycle at line rate.
      - High
-     - Even and odd rows in separate banks with a one-beat writer skid.
+     - Even and odd rows in separate banks, with a four-row writer skid per bank that holds back the reader when full.
      - ``pbuf`` unit test, ``top_line_rate``
    * - DR-14
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
      - High
      - A 16-entry fully associative overflow takes long pins that a full set refuses.
-     - ``qpc`` unit test, ``top_set_pins``, ``top_ctx_evict_staged``
+     - ``qpc`` unit test, ``top_set_pins``, ``top_ctx_evict_staged``, ``top_isolation_across_one_set``
    * - DR-15
      - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
      - Medium
