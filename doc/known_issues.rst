@@ -17,13 +17,14 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Send PSN after a context refill or a modify
-     - ``top_modify_active``, ``top_ctx_thrash``, ``top_ctx_evict_staged``
-     - After ``QP_MODIFY`` or an eviction and refill, a QP sends from a wrong
-       PSN (0x79 where 0x0b is due, or 0), and the reliability checker fails
-       its contiguous-range assertion. The send PSN is kept by the scheduler
-       and saved through the context cache's dynamic half, and the fault is in
-       one of the two.
+   * - QPs evicted while they are staged
+     - ``top_ctx_thrash``, ``top_ctx_evict_staged``
+     - A QP whose context is evicted and filled again while a staging context
+       holds it sends a packet of the wrong length or a second copy of a WQE
+       (``top_ctx_evict_staged``), and a READ response appears that the model
+       does not expect (``top_ctx_thrash``). This is not traced yet. A fill
+       clears the scheduler's record of the slot, so a staging context that
+       still holds the slot may go on with its old copy.
    * - Errors and flush
      - ``top_error_flush``, ``top_rnr_retry``
      - The failing QP's WQEs are not all sent within the test's wait, so the
