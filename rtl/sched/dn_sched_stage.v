@@ -158,6 +158,7 @@ module dn_sched_stage #(
   localparam [3:0] C_DONE = 4'd12;
   localparam [3:0] C_SETTLE = 4'd13;
   localparam [3:0] C_WITHDRAW = 4'd14;
+  // held by the cell return, the packet creation or the payload reads
   localparam [3:0] C_BUSY = 4'd15;
 
   integer i;
