@@ -60,12 +60,15 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
      - Under full load the receivers drop requests at their RX room and
        per-QP cap, and the resends do not match the lossless model of the
        top-level tests. The payload buffer's row write skid also overflows
-       when many payload reads land interleaved. In the scheduler's own test
-       one QP of 4,096-byte WRITEs reaches 69.06 frame bytes per cycle against
-       78, because a QP is staged again only after its commit, about 60
-       cycles a packet. 64-byte SENDs over 64 QPs reach 0.071 packets per
-       cycle against 0.5, because the per-QP state port takes one operation
-       a cycle and a one-packet WQE needs six.
+       when many payload reads land interleaved (``top_shares`` and both
+       isolation tests). In ``top_line_rate`` engine A sends no frame in the
+       measurement window after B has dropped one request, while A's staging
+       contexts keep retrying, which is not traced yet. In the scheduler's
+       own test one QP of 4,096-byte WRITEs reaches 69.06 frame bytes per
+       cycle against 78, because a QP is staged again only after its commit,
+       about 60 cycles a packet. 64-byte SENDs over 64 QPs reach 0.071
+       packets per cycle against 0.5, because the per-QP state port takes one
+       operation a cycle and a one-packet WQE needs six.
 
 2. Open cases
 =============
