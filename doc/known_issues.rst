@@ -62,8 +62,12 @@ XFAIL without failing. The list is kept true: a listed test that passes fails
        top-level tests. The payload buffer's row write skid also overflows
        when many payload reads land interleaved (``top_shares`` and both
        isolation tests). In ``top_line_rate`` engine A sends no frame in the
-       measurement window after B has dropped one request, while A's staging
-       contexts keep retrying, which is not traced yet. In the scheduler's
+       measurement window after B has dropped one request. A's packet table
+       and class 0's cells are empty, but the payload buffer keeps a class 0
+       waiter (slot 428, its pass count at the limit) that never asks again,
+       so every other cell request of the class is refused while the staging
+       contexts keep retrying. How that QP left staging without withdrawing
+       its claim is not traced yet. In the scheduler's
        own test one QP of 4,096-byte WRITEs reaches 69.06 frame bytes per
        cycle against 78, because a QP is staged again only after its commit,
        about 60 cycles a packet. 64-byte SENDs over 64 QPs reach 0.071
