@@ -595,3 +595,119 @@ released by the same kind of rule. A request decided while the shared pool
 holds no cells ignores and clears a pool waiter of another QP, and
 ``class_room`` ignores the pool waiter while the pool, counting grants in
 flight, holds no cells.
+
+14. Request staging
+===================
+
+The scheduler stages request packets in a table of 16 contexts
+(``dn_sched_stage``). A context holds one packet of one QP from the moment the
+QP leaves its staging ring until the packet's table entry is created, and its
+index is the tag of every request it makes. A QP is in at most one context,
+because its ``QUEUED`` state keeps it off the rings while it is staged, so the
+PSN, offset and WQE advance of one QP stay in order while many QPs are staged
+at once. Each shared port has its own round-robin arbiter over the contexts
+that wait for it, so a context that waits on one port never holds another.
+
+14.1 Steps of a context
+-----------------------
+
+The steps of a context are listed in the following table, in the order of a
+packet that is sent.
+
+==================  =====================================================  ==============================
+Step                Work                                                   Port
+==================  =====================================================  ==============================
+Load                ``LOAD_QP`` on the operation port, then the            op, ``sctx``
+                    connection fields through ``sctx`` and ``CONN`` when
+                    ``CONN_VALID`` is clear
+WQE                 ``LOAD_WQE``, then the readiness checks (error and     op
+                    flush, fence, READ and atomic credit)
+Body                WQE body read, answered in order                       ``swrd``
+Plan                Length, opcode, PSN span and pieces, six pipeline      none
+                    stages in ``dn_sched_plan``
+Cells               Packet table entry held and cells requested            ``alloc``
+Keys                One check per piece and per page part of a piece       ``skey``
+Commit              ``COMMIT`` with the generation check                   op
+Create              Packet table entry, WQE range for a first packet,      ``wpsn``, read queue
+                    payload read job
+==================  =====================================================  ==============================
+
+Committed contexts create their packets and send their WQE ranges in commit
+order through one queue, so the packets and ranges of a QP keep their PSN
+order whatever the context numbers. A discard of the QP (rewind, acknowledge
+advance or error) that meets a committed packet still waiting in that queue
+marks it, and the packet is created already discarded. Its WQE range is still
+sent, because the range belongs to the WQE and not to the packet.
+
+A QP that is parked, waits for credit or is refused cells or a table entry
+leaves its context at once through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``, so
+it never waits inside the pipeline. A WQE, resume, credit, rewind or error
+that arrives while the QP is staged finds it queued and does not push it, so
+``PARK`` and ``CREDIT_PARK`` check again whether the park is still due and
+otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
+field the READ count that the context saw. A commit that loses to a rewind returns its
+cells and requeues the QP. A flushed, failed or skipped WQE commits without a
+packet, and the first two send their range on ``wpsn``.
+
+14.2 Tags and answers
+---------------------
+
+The answers of the shared ports are matched to contexts as listed in the
+following table.
+
+=========  ==================================================  ==================
+Port       Match                                               Order
+=========  ==================================================  ==================
+op         Context of the operation taken two cycles earlier   Fixed latency
+``sctx``   ``DN_CTXREQ_TAG`` bits 3:0 hold the context         Any
+``swrd``   Queue of contexts in request order                  In order
+``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
+           6:4 the check number within the packet
+``alloc``  Queue of contexts in request order                  In order
+=========  ==================================================  ==================
+
+A context has one key check out at a time and at most eight per packet, so 16
+checks can be outstanding and answered in any order. The checks start once the
+cells are granted, so a refused step costs no checks. A check still out 24
+cycles after it was sent has missed in the key cache, so the context returns
+its cells and its table entry, waits for the answer without them and then asks
+for cells again. A miss therefore holds only its own context.
+``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
+returns the cells and commits the WQE with its error.
+
+14.3 Class credit and rings
+---------------------------
+
+The class pick charges a full frame of 4,160 bytes when it takes a QP, and the
+context gives back what its step did not send when the step ends. A class with
+a QP in a context that still has credit holds off the refill. Without both
+rules every class would fill the contexts in turn before any charge landed,
+and the shares would not follow the weights.
+
+The last two free contexts are kept for QPs from a class's first ring, which
+holds QPs that have just woken with a new WQE. A QP refused cells or a table
+entry for the first packet of a WQE is requeued into the first ring again, and
+contexts of QPs from the first ring ask for cells first.
+
+14.4 Packet table entries
+-------------------------
+
+A context holds a table entry from its cell request until its packet is
+created, and the class counts include held entries, so a created packet always
+finds a free entry. Within a class the table serves in rounds. An entry that
+becomes ready joins the next round, so every QP with a ready packet is sent
+once before any QP is sent twice.
+
+Every other packet with an odd number of rows starts on the second row of its
+first cell, which costs no cell. Even and odd rows are separate payload buffer
+banks, and runs of one-row packets would otherwise write and read one bank
+only.
+
+14.5 Payload reads
+------------------
+
+A created packet's translations and cells go to a read queue of four jobs
+(``dn_sched_read``), which sends one ``prd`` request a cycle. The reads of a
+first packet wait until its WQE range has left on ``wpsn``, so reliability
+knows the range before the packet can be sent. Reads of many packets are in
+flight at once and land in any order, counted per entry.

@@ -163,6 +163,14 @@ sched_key_miss.seeds        := 1
 sched_key_miss.dut          := dn_sched
 sched_key_miss.timeout      := 900
 sched_key_miss.plusargs     := +key_miss_percent=10 +line_rate_only
+UNIT_TESTS                  += sched_plan
+sched_plan.seeds            := 1 2 3
+sched_plan.dut              := dn_sched_plan
+UNIT_TESTS                  += sched_rates
+sched_rates.seeds           := 1
+sched_rates.dut             := dn_sched
+sched_rates.timeout         := 900
+sched_rates.plusargs        := +key_miss_percent=0 +rates_only
 
 UNIT_TESTS                  += wqe
 wqe.seeds                   := 1 2 3

@@ -42,6 +42,8 @@ rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
+rtl/sched/dn_sched_plan.v
+rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
 rtl/pbuf/dn_pbuf.v
 rtl/pbuf/dn_pbuf_admit.v

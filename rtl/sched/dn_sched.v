@@ -112,6 +112,7 @@ module dn_sched #(
   // ==========================================================================
   wire [                          7:0] ring_valid;
   wire [`DN_NUM_CLASS*`DN_CSLOT_W-1:0] ring_head;
+  wire [            `DN_NUM_CLASS-1:0] ring_wake;
   wire                                 ring_pop;
   wire [                          2:0] ring_pop_class;
 
@@ -130,6 +131,7 @@ module dn_sched #(
   wire                                 op_rd_inc;
   wire [                          7:0] op_ack_count;
   wire                                 op_first_write;
+  wire                                 op_front;
   wire [                `DN_PSN_W-1:0] op_last_psn;
   wire [              `DN_SCONN_W-1:0] op_conn;
   wire                                 rsp_valid;
@@ -210,6 +212,17 @@ module dn_sched #(
   wire [                `DN_PKT_W-1:0] resp_create_desc;
   wire                                 create_job_last;
   wire [            `DN_RRE_IDX_W-1:0] create_rre;
+  wire                                 create_held;
+  wire                                 create_discard;
+  wire                                 req_create_discard;
+  wire                                 pt_hold_valid;
+  wire [                          2:0] pt_hold_class;
+  wire                                 pt_unhold_valid;
+  wire [                          2:0] pt_unhold_class;
+  wire                                 pt_drop_valid;
+  wire [                          2:0] pt_drop_class;
+  wire                                 pt_return_valid;
+  wire [                          2:0] pt_return_class;
 
   wire                                 drop_valid;
   wire                                 drop_ready;
@@ -264,6 +277,7 @@ module dn_sched #(
       .op_rd_inc        (op_rd_inc),
       .op_ack_count     (op_ack_count),
       .op_first_write   (op_first_write),
+      .op_front         (op_front),
       .op_last_psn      (op_last_psn),
       .op_conn          (op_conn),
       .rsp_valid        (rsp_valid),
@@ -273,6 +287,7 @@ module dn_sched #(
       .rsp_first        (rsp_first),
       .ring_valid       (ring_valid),
       .ring_head        (ring_head),
+      .ring_wake        (ring_wake),
       .ring_pop         (ring_pop),
       .ring_pop_class   (ring_pop_class),
       .class_room       (class_room[`DN_NUM_CLASS-1:0]),
@@ -296,6 +311,7 @@ module dn_sched #(
       .cfg              (cfg),
       .ring_valid       (ring_valid),
       .ring_head        (ring_head),
+      .ring_wake        (ring_wake),
       .ring_pop         (ring_pop),
       .ring_pop_class   (ring_pop_class),
       .op_valid         (op_valid),
@@ -313,6 +329,7 @@ module dn_sched #(
       .op_rd_inc        (op_rd_inc),
       .op_ack_count     (op_ack_count),
       .op_first_write   (op_first_write),
+      .op_front         (op_front),
       .op_last_psn      (op_last_psn),
       .op_conn          (op_conn),
       .rsp_valid        (rsp_valid),
@@ -350,6 +367,14 @@ module dn_sched #(
       .m_wpsn_ready     (m_wpsn_ready),
       .m_wpsn_data      (m_wpsn_data),
       .pt_avail         (pt_avail),
+      .pt_hold_valid    (pt_hold_valid),
+      .pt_hold_class    (pt_hold_class),
+      .pt_unhold_valid  (pt_unhold_valid),
+      .pt_unhold_class  (pt_unhold_class),
+      .pt_drop_valid    (pt_drop_valid),
+      .pt_drop_class    (pt_drop_class),
+      .pt_return_valid  (pt_return_valid),
+      .pt_return_class  (pt_return_class),
       .create_ready     (req_create_ready),
       .create_entry     (pt_free_entry),
       .create_valid     (req_create_valid),
@@ -359,7 +384,12 @@ module dn_sched #(
       .create_psn       (req_create_psn),
       .create_bytes     (req_create_bytes),
       .create_reads     (req_create_reads),
-      .create_desc      (req_create_desc)
+      .create_desc      (req_create_desc),
+      .create_discard   (req_create_discard),
+      .disc_valid       (disc_valid),
+      .disc_cslot       (disc_cslot),
+      .disc_kind        (disc_kind),
+      .disc_psn         (disc_psn)
   );
 
   // ==========================================================================
@@ -482,7 +512,7 @@ module dn_sched #(
   // Packet creation
   // ==========================================================================
   localparam CREATE_W = `DN_CSLOT_W + `DN_WSLOT_W + `DN_CLASS_W + `DN_PSN_W + 14 + 6 + `DN_PKT_W + 1 +
-                      `DN_RRE_IDX_W;
+                      `DN_RRE_IDX_W + 2;
 
   wire [CREATE_W-1:0] req_create_bundle = {
     req_create_cslot,
@@ -493,7 +523,9 @@ module dn_sched #(
     req_create_reads,
     req_create_desc,
     1'b0,
-    {`DN_RRE_IDX_W{1'b0}}
+    {`DN_RRE_IDX_W{1'b0}},
+    1'b1,
+    req_create_discard
   };
   wire [CREATE_W-1:0] resp_create_bundle = {
     resp_create_cslot,
@@ -504,7 +536,9 @@ module dn_sched #(
     resp_create_reads,
     resp_create_desc,
     resp_create_job_last,
-    resp_create_rre
+    resp_create_rre,
+    1'b0,
+    1'b0
   };
   wire [CREATE_W-1:0] create_bundle;
 
@@ -533,7 +567,9 @@ module dn_sched #(
     create_reads,
     create_desc,
     create_job_last,
-    create_rre
+    create_rre,
+    create_held,
+    create_discard
   } = create_bundle;
   assign create_entry = pt_free_entry;
 
@@ -560,6 +596,16 @@ module dn_sched #(
       .create_desc    (create_desc),
       .create_job_last(create_job_last),
       .create_rre     (create_rre),
+      .create_held    (create_held),
+      .create_discard (create_discard),
+      .hold_valid     (pt_hold_valid),
+      .hold_class     (pt_hold_class),
+      .unhold_valid   (pt_unhold_valid),
+      .unhold_class   (pt_unhold_class),
+      .drop_valid     (pt_drop_valid),
+      .drop_class     (pt_drop_class),
+      .return_valid   (pt_return_valid),
+      .return_class   (pt_return_class),
       .s_prddone_valid(s_prddone_valid),
       .s_prddone_data (s_prddone_data),
       .disc_valid     (disc_valid),

@@ -101,4 +101,36 @@
 `define DN_CTXRSP_TAG_TOP       23
 `define DN_KRSP_TAG_TOP         104
 
+// ============================================================================
+// Staging contexts
+// ============================================================================
+// what a staged step sends
+`define DN_SKIND_PACKET         2'd0
+`define DN_SKIND_FLUSH          2'd1
+`define DN_SKIND_ERROR          2'd2
+`define DN_SKIND_SKIP           2'd3
+
+// one piece of a planned packet
+`define DN_SPIECE_W             115
+`define DN_SPIECE_VA            63:0
+`define DN_SPIECE_LEN           76:64
+`define DN_SPIECE_ROW           82:77
+`define DN_SPIECE_KEY           114:83
+
+// one translated part of a piece
+`define DN_STRANS_W             83
+`define DN_STRANS_PA            63:0
+`define DN_STRANS_LEN           76:64
+`define DN_STRANS_ROW           82:77
+
+// payload read job of one staged packet
+`define DN_SREAD_W              206
+`define DN_SREAD_CTX            3:0
+`define DN_SREAD_COUNT          7:4
+`define DN_SREAD_CELLS          187:8
+`define DN_SREAD_ENTRY          193:188
+`define DN_SREAD_GEN            201:194
+`define DN_SREAD_CLASS          204:202
+`define DN_SREAD_AFTER_WPSN     205
+
 `endif

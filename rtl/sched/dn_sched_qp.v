@@ -57,6 +57,7 @@ module dn_sched_qp #(
     input  wire                   op_rd_inc,
     input  wire [            7:0] op_ack_count,
     input  wire                   op_first_write,
+    input  wire                   op_front,
     input  wire [  `DN_PSN_W-1:0] op_last_psn,
     input  wire [`DN_SCONN_W-1:0] op_conn,
     output reg                    rsp_valid,
@@ -68,6 +69,7 @@ module dn_sched_qp #(
     // staging rings, one per request class
     output wire [            `DN_NUM_CLASS-1:0] ring_valid,
     output wire [`DN_NUM_CLASS*`DN_CSLOT_W-1:0] ring_head,
+    output wire [            `DN_NUM_CLASS-1:0] ring_wake,
     input  wire                                 ring_pop,
     input  wire [                          2:0] ring_pop_class,
     input  wire [            `DN_NUM_CLASS-1:0] class_room,
@@ -429,6 +431,7 @@ module dn_sched_qp #(
   reg                   p1_rd_inc_reg;
   reg [            7:0] p1_ack_count_reg;
   reg                   p1_first_write_reg;
+  reg                   p1_front_reg;
   reg [  `DN_PSN_W-1:0] p1_last_psn_reg;
   reg [`DN_SCONN_W-1:0] p1_conn_reg;
   reg                   p1_engine_reg;
@@ -468,6 +471,7 @@ module dn_sched_qp #(
       p1_rd_inc_reg      <= op_rd_inc;
       p1_ack_count_reg   <= op_ack_count;
       p1_first_write_reg <= op_first_write;
+      p1_front_reg       <= sel_engine && op_front;
       p1_last_psn_reg    <= op_last_psn;
       p1_conn_reg        <= op_conn;
       p1_wqev_reg        <= s_wqev_data;
@@ -575,17 +579,31 @@ module dn_sched_qp #(
           push    = 1'b1;
         end
 
+        // A WQE, a resume, a credit, a rewind or an error that came while
+        // the QP was staged found it queued and did not push it, so a park
+        // that is no longer due puts the QP back in its ring instead.
         `DN_SOP_PARK: begin
-          use_dec                = p1_release_reg;
-          qp_write               = 1'b1;
-          qp_next[`DN_SQ_QUEUED] = 1'b0;
+          use_dec = p1_release_reg;
+          if (qp[`DN_SQ_CUR_VALID] && (!qp[`DN_SQ_PAUSED] || qp[`DN_SQ_ERROR])) begin
+            push = 1'b1;
+          end else begin
+            qp_write               = 1'b1;
+            qp_next[`DN_SQ_QUEUED] = 1'b0;
+          end
         end
 
+        // The operation's offset holds the READ count that the staging step
+        // saw.
         `DN_SOP_CREDIT_PARK: begin
-          use_dec                     = p1_release_reg;
-          qp_write                    = 1'b1;
-          qp_next[`DN_SQ_QUEUED]      = 1'b0;
-          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
+          use_dec = p1_release_reg;
+          if (qp[`DN_SQ_ERROR] || (qp[`DN_SQ_GEN] != p1_gen_reg) ||
+              (qp[`DN_SQ_RD_OUT] < p1_offset_reg[4:0])) begin
+            push = 1'b1;
+          end else begin
+            qp_write                    = 1'b1;
+            qp_next[`DN_SQ_QUEUED]      = 1'b0;
+            qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
+          end
         end
 
         `DN_SOP_WQEV: begin
@@ -846,16 +864,33 @@ module dn_sched_qp #(
     end
   end
 
+  // The search is registered to keep it off the operation select. It skips
+  // the slot offered now and the slot whose free is in the pipeline, so the
+  // slot it hands out in the next cycle is still waiting. A slot that was
+  // offered and not taken is found again a cycle later.
   integer f;
+  reg               search_valid;
+  reg [WSLOT_W-1:0] search_slot;
 
   always @(*) begin
-    wfree_pick_valid = 1'b0;
-    wfree_pick       = {WSLOT_W{1'b0}};
+    search_valid = 1'b0;
+    search_slot  = {WSLOT_W{1'b0}};
     for (f = WSLOTS - 1; f >= 0; f = f - 1) begin
-      if (free_pending_reg[f] && !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == f[WSLOT_W-1:0]))) begin
-        wfree_pick_valid = 1'b1;
-        wfree_pick       = f[WSLOT_W-1:0];
+      if (free_pending_reg[f] && !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == f[WSLOT_W-1:0])) &&
+          !(wfree_pick_valid && (wfree_pick == f[WSLOT_W-1:0]))) begin
+        search_valid = 1'b1;
+        search_slot  = f[WSLOT_W-1:0];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wfree_pick_valid <= 1'b0;
+      wfree_pick       <= {WSLOT_W{1'b0}};
+    end else begin
+      wfree_pick_valid <= search_valid;
+      wfree_pick       <= search_slot;
     end
   end
 
@@ -889,7 +924,9 @@ module dn_sched_qp #(
   // Each class has two rings that share one link RAM. A QP that wakes up with
   // a new WQE joins the first ring and is staged ahead of the QPs that are
   // already streaming, which keep taking turns in the second while their
-  // class has room for a full packet. A QP is in at most one ring.
+  // class has room for a full packet. A QP refused cells for the first
+  // packet of a WQE goes back to the first ring, so a QP that has just woken
+  // does not wait behind the streaming ones. A QP is in at most one ring.
   localparam RINGS = 2 * NCLASS;
 
   reg [CSLOT_W-1:0] ring_head_reg[0:RINGS-1];
@@ -898,7 +935,7 @@ module dn_sched_qp #(
   reg [RINGS-1:0] ring_pending_reg;
   wire [CSLOT_W-1:0] ring_next_rd;
   wire [RINGS-1:0] ring_ready = ring_valid_reg & ~ring_pending_reg & {{NCLASS{1'b1}}, class_room};
-  wire [3:0] push_ring = {(p1_kind_reg == `DN_SOP_WQEV), qp_next[`DN_SQ_CLASS]};
+  wire [3:0] push_ring = {(p1_kind_reg == `DN_SOP_WQEV) || p1_front_reg, qp_next[`DN_SQ_CLASS]};
   wire push_now = p1_valid_reg && push;
   wire [3:0] pop_ring = {ring_ready[{1'b1, ring_pop_class}], ring_pop_class};
   wire pop_single = ring_head_reg[pop_ring] == ring_tail_reg[pop_ring];
@@ -955,6 +992,7 @@ module dn_sched_qp #(
   generate
     for (g = 0; g < NCLASS; g = g + 1) begin : g_ring
       assign ring_valid[g] = ring_ready[NCLASS+g] || ring_ready[g];
+      assign ring_wake[g]  = ring_ready[NCLASS+g];
       assign ring_head[g*CSLOT_W+:CSLOT_W] = ring_ready[NCLASS+g] ? ring_head_reg[NCLASS+g] : ring_head_reg[g];
     end
   endgenerate

@@ -30,6 +30,18 @@ module dn_sched_send #(
     input  wire [  `DN_PKT_W-1:0] create_desc,
     input  wire                   create_job_last,
     input  wire [`DN_RRE_IDX_W-1:0] create_rre,
+    input  wire                   create_held,
+    input  wire                   create_discard,
+
+    // entries held by request staging ahead of their packets
+    input wire       hold_valid,
+    input wire [2:0] hold_class,
+    input wire       unhold_valid,
+    input wire [2:0] unhold_class,
+    input wire       drop_valid,
+    input wire [2:0] drop_class,
+    input wire       return_valid,
+    input wire [2:0] return_class,
 
     // payload reads landed
     input wire                     s_prddone_valid,
@@ -135,7 +147,13 @@ module dn_sched_send #(
   // ==========================================================================
   reg [N-1:0] ready;
   reg [N-1:0] class_ready[0:NCLASS-1];
+  reg [N-1:0] class_round[0:NCLASS-1];
   reg [N-1:0] tail_hit;
+  reg [N-1:0] seen_reg;
+  reg [N-1:0] phase_reg;
+  reg [NCLASS-1:0] round_reg;
+  // Rounds are padded to every value of a class number.
+  wire [PICK_PAD-1:0] round_pad = {{(PICK_PAD - NCLASS) {1'b0}}, round_reg};
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -146,7 +164,8 @@ module dn_sched_send #(
     end
     for (k = 0; k < NCLASS; k = k + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        class_ready[k][i] = ready[i] && (class_reg[i] == k[`DN_CLASS_W-1:0]);
+        class_ready[k][i] = ready[i] && seen_reg[i] && (class_reg[i] == k[`DN_CLASS_W-1:0]);
+        class_round[k][i] = class_ready[k][i] && (phase_reg[i] == round_reg[k]);
       end
     end
   end
@@ -157,6 +176,7 @@ module dn_sched_send #(
   reg     [       5:0] rr_reg    [0:NCLASS-1];
   reg     [       5:0] rr_pick   [0:PICK_PAD-1];
   reg     [NCLASS-1:0] class_any;
+  reg     [     N-1:0] class_pool;
   integer              j;
 
   always @(*) begin
@@ -165,13 +185,14 @@ module dn_sched_send #(
     end
     for (k = 0; k < NCLASS; k = k + 1) begin
       class_any[k] = |class_ready[k];
+      class_pool   = (|class_round[k]) ? class_round[k] : class_ready[k];
       for (j = N - 1; j >= 0; j = j - 1) begin
-        if (class_ready[k][j]) begin
+        if (class_pool[j]) begin
           rr_pick[k] = j[5:0];
         end
       end
       for (j = N - 1; j >= 0; j = j - 1) begin
-        if ((j >= rr_reg[k]) && class_ready[k][j]) begin
+        if ((j >= rr_reg[k]) && class_pool[j]) begin
           rr_pick[k] = j[5:0];
         end
       end
@@ -229,6 +250,26 @@ module dn_sched_send #(
   wire [3:0] pick_class = resp_first ? 4'd8 : {1'b0, req_pick};
   wire [5:0] pick_entry = rr_pick[pick_class];
   wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any[7:0] != 8'd0);
+
+  // Each class serves in rounds. An entry that becomes ready joins the next
+  // round, so every QP with a ready packet is served once before any QP is
+  // served twice, whatever the entry numbers.
+  always @(posedge clk) begin
+    if (rst) begin
+      seen_reg  <= {N{1'b0}};
+      round_reg <= {NCLASS{1'b0}};
+    end else begin
+      seen_reg <= ready;
+      for (i = 0; i < N; i = i + 1) begin
+        if (ready[i] && !seen_reg[i]) begin
+          phase_reg[i] <= !round_pad[class_reg[i]];
+        end
+      end
+      if (pick) begin
+        round_reg[pick_class] <= phase_reg[pick_entry];
+      end
+    end
+  end
 
   // ==========================================================================
   // Discards
@@ -419,7 +460,7 @@ module dn_sched_send #(
         valid_reg[create_entry]      <= 1'b1;
         has_prev_reg[create_entry]   <= tail_found;
         next_valid_reg[create_entry] <= 1'b0;
-        discard_reg[create_entry]    <= 1'b0;
+        discard_reg[create_entry]    <= create_discard;
         paused_reg[create_entry]     <= 1'b0;
         job_last_reg[create_entry]   <= create_job_last;
         resp_reg[create_entry]       <= (create_class == `DN_CLASS_RESP);
@@ -438,10 +479,15 @@ module dn_sched_send #(
         end
       end
 
-      // class counts
+      // Class counts take a held entry when it is held, not when its packet
+      // is created.
       for (k = 0; k < NCLASS; k = k + 1) begin
         count_reg[k] <= count_reg[k] +
-                        {{(CNT_W - 1) {1'b0}}, (create_valid && (create_class == k[`DN_CLASS_W-1:0]))} -
+                        {{(CNT_W - 1) {1'b0}}, (create_valid && !create_held && (create_class == k[`DN_CLASS_W-1:0]))} +
+                        {{(CNT_W - 1) {1'b0}}, (hold_valid && ({1'b0, hold_class} == k[`DN_CLASS_W-1:0]))} -
+                        {{(CNT_W - 1) {1'b0}}, (unhold_valid && ({1'b0, unhold_class} == k[`DN_CLASS_W-1:0]))} -
+                        {{(CNT_W - 1) {1'b0}}, (drop_valid && ({1'b0, drop_class} == k[`DN_CLASS_W-1:0]))} -
+                        {{(CNT_W - 1) {1'b0}}, (return_valid && ({1'b0, return_class} == k[`DN_CLASS_W-1:0]))} -
                         {{(CNT_W - 1) {1'b0}}, (leave && (class_reg[leave_entry] == k[`DN_CLASS_W-1:0]))};
       end
     end

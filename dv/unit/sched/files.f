@@ -9,6 +9,8 @@ rtl/common/dn_cell_alloc.v
 rtl/pbuf/dn_pbuf_admit.v
 rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_plan.v
+rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_resp.v

@@ -1577,6 +1577,64 @@ module tb;
     wait_idle(100000);
   endtask
 
+  // 64-byte SENDs spread over 64 QPs, packets a cycle with the builder always
+  // ready, and 4,096-byte WRITEs from one QP at line rate
+  task automatic test_rates();
+    int     start_packets;
+    longint bytes_start;
+    real    small_rate;
+    real    one_rate;
+
+    do_reset();
+    cfg           = make_cfg(4096, 4096, 4096, 4096);
+    stall_percent = 0;
+    host_latency  = 400;
+    pace_milli    = 0;
+    auto_retire   = 1;
+    measure       = 1;
+    for (int q = 0; q < 64; q++) setup_qp(q, 0, `DN_PMTU_1024, 0);
+    start_packets = 0;
+    for (int n = 0; n < 25000; n++) begin
+      @(posedge clk);
+      for (int q = 0; q < 64; q++) begin
+        if (posts[q].size() - qps[q].wqe_pos < 4 && free_slots.size() > 8) begin
+          post_wqe(q, make_wqe(`DN_WOP_SEND, 64, 1, 0));
+        end
+      end
+      if (n == 5000) start_packets = packets;
+    end
+    small_rate = real'(packets - start_packets) / 20000.0;
+    measure = 0;
+    $display("rates: 64 QPs of 64-byte SENDs, %0.3f packets a cycle over 20,000 cycles", small_rate);
+    wait_idle(100000);
+
+    do_reset();
+    cfg           = make_cfg(4096, 4096, 4096, 4096);
+    stall_percent = 0;
+    host_latency  = 400;
+    pace_milli    = LINE_RATE_MILLI;
+    auto_retire   = 1;
+    measure       = 1;
+    for (int c = 0; c < 9; c++) class_bytes[c] = 0;
+    setup_qp(0, 0, `DN_PMTU_4096, 0);
+    bytes_start = 0;
+    for (int n = 0; n < 45000; n++) begin
+      @(posedge clk);
+      if (posts[0].size() - qps[0].wqe_pos < 2 && free_slots.size() > 8) begin
+        post_wqe(0, make_wqe(`DN_WOP_WRITE, 65536, 1, 1));
+      end
+      if (n == 5000) bytes_start = class_bytes[0];
+    end
+    one_rate = real'(class_bytes[0] - bytes_start) / 40000.0;
+    measure = 0;
+    $display("rates: one QP of 4,096-byte WRITEs, %0.2f frame bytes a cycle over 40,000 cycles",
+             one_rate);
+    wait_idle(100000);
+
+    if (small_rate < 0.5) fail("64-byte SENDs under one packet every two cycles");
+    if (one_rate < 78.0) fail("one QP under 78 frame bytes a cycle");
+  endtask
+
   // ACK, NAK, RNR and atomic packets, READ responses and a missing context
   task automatic test_responses();
     int jobs;
@@ -1961,6 +2019,8 @@ module tb;
 
     if ($test$plusargs("line_rate_only")) begin
       test_line_rate();
+    end else if ($test$plusargs("rates_only")) begin
+      test_rates();
     end else if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
       miss_key    = 32'h2203;
       misses_left = 40;
@@ -1973,14 +2033,14 @@ module tb;
       test_line_rate();
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
-        !$test$plusargs("shares_only")) begin
+        !$test$plusargs("shares_only") && !$test$plusargs("rates_only")) begin
       test_responses();
       test_resp_share(128, 0);
       test_resp_share(64, 0);
       test_resp_share(64, 1);
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
-        !$test$plusargs("resp_only")) begin
+        !$test$plusargs("resp_only") && !$test$plusargs("rates_only")) begin
       test_shares(200000, 192, 192, 192);
       test_shares(200000, 192, 128, 64);
     end
