@@ -321,32 +321,37 @@ module dn_link_channel
     source.send_frame(frame);
   endfunction
 
+  // Frames that the sender finished and the receiver has not yet taken in
+  // full. A frame cut by the receiver's reset is not counted.
+  function automatic longint unsigned in_flight();
+    return longint'(sink.frames.size()) + frames_in - dropped + duplicated -
+           source.frames_sent - source.cut_frames - source.flushed_frames;
+  endfunction
+
+  function automatic void take_sent();
+    while (sink.frames.size() > 0) begin
+      impair(sink.frames.pop_front());
+    end
+  endfunction
+
+  // The wire has no reset. Frames on it when the engines are reset reach
+  // the receiver once it has initialized.
   always @(posedge clk) begin
-    if (rst) begin
-      delay_queue = {};
-      late_queue  = {};
-      held        = null;
-      observed    = {};
-      delivered   = {};
-    end else begin
-      while (sink.frames.size() > 0) begin
-        impair(sink.frames.pop_front());
-      end
-      if (held != null && cycle - held_since >= reorder_timeout) begin
-        push_delayed(held, held_due);
-        held = null;
-        released_held++;
-      end
-      while (delay_queue.size() > 0 && delay_queue[0].due <= cycle) begin
-        deliver(delay_queue.pop_front().frame);
-      end
-      for (int i = 0; i < late_queue.size(); i++) begin
-        if (late_queue[i].due <= cycle) begin
-          last_late_cycle = cycle;
-          deliver(late_queue[i].frame);
-          late_queue.delete(i);
-          i--;
-        end
+    take_sent();
+    if (held != null && cycle - held_since >= reorder_timeout) begin
+      push_delayed(held, held_due);
+      held = null;
+      released_held++;
+    end
+    while (delay_queue.size() > 0 && delay_queue[0].due <= cycle) begin
+      deliver(delay_queue.pop_front().frame);
+    end
+    for (int i = 0; i < late_queue.size(); i++) begin
+      if (late_queue[i].due <= cycle) begin
+        last_late_cycle = cycle;
+        deliver(late_queue[i].frame);
+        late_queue.delete(i);
+        i--;
       end
     end
     cycle++;

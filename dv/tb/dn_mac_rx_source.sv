@@ -24,6 +24,7 @@ module dn_mac_rx_source
   dn_rand          random = new(SEED);
   dn_frame         queue[$];
   longint unsigned flushed_frames = 0;
+  longint unsigned cut_frames     = 0;
 
   int unsigned     gap_min        = 0;
   int unsigned     gap_max        = 0;
@@ -65,8 +66,8 @@ module dn_mac_rx_source
     bubble_percent = percent;
   endfunction
 
-  // Forgets the queued frames. A reset keeps them, so a test that resets
-  // the engine behind the source empties the queue itself.
+  // Forgets the queued frames. A reset keeps them, as a MAC does for an
+  // engine in reset, so a test that wants them gone empties the queue itself.
   function automatic void flush();
     flushed_frames += longint'(queue.size());
     queue = {};
@@ -108,6 +109,9 @@ module dn_mac_rx_source
       m_axis_tkeep  <= '0;
       m_axis_tlast  <= 1'b0;
       m_axis_tuser  <= 1'b0;
+      if (active != null) begin
+        cut_frames++;
+      end
       active = null;
       offset = 0;
     end else begin

@@ -547,11 +547,13 @@ module dn_harness
     forget_all();
   endtask
 
-  // Frames queued on the link before the reset would reach the fresh
-  // engines as stale, so the link's sources forget them.
+  // A reset does not recall frames already on the link (specification,
+  // section 3). Those sent before it are checked against the old models, and
+  // the fresh engines receive them for QPs that no longer exist.
   function automatic void forget_all();
-    link.a_to_b.source.flush();
-    link.b_to_a.source.flush();
+    link.a_to_b.take_sent();
+    link.b_to_a.take_sent();
+    take_link_frames();
     a.forget_objects();
     b.forget_objects();
     new_board();
@@ -573,6 +575,7 @@ module dn_harness
       a.wait_init();
       b.wait_init();
     join
+    link.wait_idle();
     fork
       a.configure();
       b.configure();
@@ -654,16 +657,27 @@ module dn_harness
   // ==========================================================================
   // Counters
   // ==========================================================================
-  localparam int unsigned CNT_TX_FRAMES = 0;
-  localparam int unsigned CNT_RX_FRAMES = 1;
-  localparam int unsigned CNT_CQE       = 13;
+  localparam int unsigned CNT_TX_FRAMES  = 0;
+  localparam int unsigned CNT_RX_FRAMES  = 1;
+  localparam int unsigned CNT_RX_QP_DROP = 5;
+  localparam int unsigned CNT_CQE        = 13;
 
   longint unsigned a_frames_base = 0;
   longint unsigned b_frames_base = 0;
+  longint unsigned a_stale       = 0;
+  longint unsigned b_stale       = 0;
 
+  // Frames on the link at a reset reach the fresh engine and are counted
+  // there as received and dropped for a QP that does not exist.
   function automatic void mark_counters();
     a_frames_base = link.a_to_b.sink.frame_count;
     b_frames_base = link.b_to_a.sink.frame_count;
+    a_stale       = link.b_to_a.in_flight();
+    b_stale       = link.a_to_b.in_flight();
+  endfunction
+
+  function automatic longint unsigned stale_frames(int side);
+    return side ? b_stale : a_stale;
   endfunction
 
   // Lossless traffic leaves every error counter at zero; frame and CQE
@@ -679,12 +693,14 @@ module dn_harness
           a.read_counter(n, value);
         end
         case (n)
-          CNT_TX_FRAMES: expected = side ? link.b_to_a.sink.frame_count - b_frames_base
-                                         : link.a_to_b.sink.frame_count - a_frames_base;
-          CNT_RX_FRAMES: expected = side ? link.a_to_b.sink.frame_count - a_frames_base
-                                         : link.b_to_a.sink.frame_count - b_frames_base;
-          CNT_CQE:       expected = board.cqes_checked[side];
-          default:       expected = 0;
+          CNT_TX_FRAMES:  expected = side ? link.b_to_a.sink.frame_count - b_frames_base
+                                          : link.a_to_b.sink.frame_count - a_frames_base;
+          CNT_RX_FRAMES:  expected = stale_frames(side) +
+                                     (side ? link.a_to_b.sink.frame_count - a_frames_base
+                                           : link.b_to_a.sink.frame_count - b_frames_base);
+          CNT_RX_QP_DROP: expected = stale_frames(side);
+          CNT_CQE:        expected = board.cqes_checked[side];
+          default:        expected = 0;
         endcase
         if (value != 32'(expected)) begin
           $error("%s: %s counter %0d reads %0d, expected %0d", test_name, side ? "B" : "A", n,

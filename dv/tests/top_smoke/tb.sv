@@ -104,7 +104,8 @@ module tb;
                   "reset value");
     end
     for (int n = 0; n < 16; n++) begin
-      expect_read(side, 20'h00200 + 20'(4 * n), 32'hffff_ffff, 0, "counter after reset");
+      expect_read(side, 20'h00200 + 20'(4 * n), 32'hffff_ffff,
+                  (n == 1 || n == 5) ? 32'(h.stale_frames(side)) : 0, "counter after reset");
     end
   endtask
 
@@ -248,6 +249,9 @@ module tb;
     h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + 6);
     reset_with_access();
     h.b.wait_init();
+    h.link.wait_idle();
+    $display("top_smoke: frames on the link at the reset, toward A %0d, toward B %0d",
+             h.stale_frames(0), h.stale_frames(1));
     for (int side = 0; side < 2; side++) begin
       check_reset_values(side);
     end
