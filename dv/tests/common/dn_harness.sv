@@ -661,11 +661,16 @@ module dn_harness
   localparam int unsigned CNT_RX_FRAMES  = 1;
   localparam int unsigned CNT_RX_QP_DROP = 5;
   localparam int unsigned CNT_CQE        = 13;
+  localparam int unsigned CNT_INTERRUPT  = 14;
 
   longint unsigned a_frames_base = 0;
   longint unsigned b_frames_base = 0;
   longint unsigned a_stale       = 0;
   longint unsigned b_stale       = 0;
+  longint unsigned a_events_base = 0;
+  longint unsigned b_events_base = 0;
+  longint unsigned a_irq_base    = 0;
+  longint unsigned b_irq_base    = 0;
 
   // Frames on the link at a reset reach the fresh engine and are counted
   // there as received and dropped for a QP that does not exist.
@@ -674,6 +679,10 @@ module dn_harness
     b_frames_base = link.b_to_a.sink.frame_count;
     a_stale       = link.b_to_a.in_flight();
     b_stale       = link.a_to_b.in_flight();
+    a_events_base = a.event_writes;
+    b_events_base = b.event_writes;
+    a_irq_base    = a.interrupt_writes;
+    b_irq_base    = b.interrupt_writes;
   endfunction
 
   function automatic longint unsigned stale_frames(int side);
@@ -682,9 +691,21 @@ module dn_harness
 
   // Lossless traffic leaves every error counter at zero; frame and CQE
   // counters match what the link and the scoreboard saw since the last reset.
+  // No CQ is armed, so every interrupt message follows an event entry on the
+  // event queue's vector (specification, section 5.7).
   task automatic check_counters();
     bit [31:0]       value;
     longint unsigned expected;
+    longint unsigned events;
+    longint unsigned interrupts;
+    for (int side = 0; side < 2; side++) begin
+      events     = side ? b.event_writes - b_events_base : a.event_writes - a_events_base;
+      interrupts = side ? b.interrupt_writes - b_irq_base : a.interrupt_writes - a_irq_base;
+      if (interrupts != events) begin
+        $error("%s: %s wrote %0d event entries and %0d interrupt messages", test_name,
+               side ? "B" : "A", events, interrupts);
+      end
+    end
     for (int side = 0; side < 2; side++) begin
       for (int unsigned n = 0; n < 16; n++) begin
         if (side) begin
@@ -700,6 +721,8 @@ module dn_harness
                                            : link.b_to_a.sink.frame_count - b_frames_base);
           CNT_RX_QP_DROP: expected = stale_frames(side);
           CNT_CQE:        expected = board.cqes_checked[side];
+          CNT_INTERRUPT:  expected = side ? b.event_writes - b_events_base
+                                          : a.event_writes - a_events_base;
           default:        expected = 0;
         endcase
         if (value != 32'(expected)) begin
