@@ -4,11 +4,19 @@
 // ----------------------------------------------------------------------------
 // Three QPs are limited to 1, 16 and 96 units of 64 bytes a tick of 256
 // cycles, which is 0.64, 10.24 and 61.44 Gb/s at 320 MHz, while eight
-// unlimited QPs of the same class fill the rest of the link. Past the burst,
-// each limited QP must send within 2% of its rate over a window of 100,000
-// cycles. The rate is taken on frame bytes, as in top_rate_wake, from the
-// first beat of one frame to the first beat of the last frame in the
-// window, so a frame cut by the window edge does not count.
+// unlimited QPs stream 1 MiB WRITEs. Past the burst, each limited QP must
+// send within 2% of its rate over a window of 100,000 cycles. The rate is
+// taken on frame bytes, as in top_rate_wake, from the first beat of one
+// frame to the first beat of the last frame in the window, so a frame cut by
+// the window edge does not count. The unlimited QPs must fill the rest of
+// the link, so the link carries at least 95% of line rate in the window, the
+// aggregate floor of the isolation target.
+//
+// Within a class QPs are served one packet each, so beside eight bulk QPs
+// the 96-unit QP could never reach its 24 bytes a cycle. The limited QPs
+// are therefore in class 1, weighted four times class 0, so their class can
+// take up to 80% of the link while they need 28.25 bytes a cycle, and the
+// bulk QPs of class 0 take what the limiters leave.
 module tb;
 
   import dn_tb_pkg::*;
@@ -27,8 +35,13 @@ module tb;
   localparam int unsigned     BURST_CYCLES    = 20_000;
   localparam int unsigned     WINDOW_CYCLES   = 100_000;
   localparam real             TOLERANCE       = 0.02;
+  localparam real             FILL            = 0.95;
   localparam longint unsigned BULK_BYTES      = 1 << 20;
   localparam int unsigned     BULK_WQES       = 2;
+  localparam bit [2:0]        LIMITED_CLASS   = 3'd1;
+  localparam bit [19:0]       REG_CLASS_W0    = 20'h00060;
+  localparam int unsigned     BULK_WEIGHT     = 4096;
+  localparam int unsigned     LIMITED_WEIGHT  = 16384;
 
   localparam bit [15:0]       RATE[LIMITED]   = '{16'd1, 16'd16, 16'd96};
   localparam bit [2:0]        PMTU[LIMITED]   = '{PMTU_1024, PMTU_4096, PMTU_4096};
@@ -132,6 +145,8 @@ module tb;
 
     h.reset_for(8);
     h.bring_up();
+    h.a.reg_write(REG_CLASS_W0, BULK_WEIGHT);
+    h.a.reg_write(REG_CLASS_W0 + 20'(4 * LIMITED_CLASS), LIMITED_WEIGHT);
     h.a.create_cq(1, 12);
     h.b.create_cq(1, 12);
 
@@ -141,6 +156,7 @@ module tb;
       cfg_b = h.pair_config(PMTU[l], 1'b0, 24'(l * 40), 24'(l * 9000 + 1), 1);
       cfg_a.flags[QPF_RATE_LIMIT] = 1'b1;
       cfg_a.rate                  = RATE[l];
+      cfg_a.class_id              = LIMITED_CLASS;
       h.connect(LIMITED_A + l, LIMITED_B + l, cfg_a, cfg_b);
       source = h.a.create_region(BYTES[l]);
       target = h.b.create_region(BYTES[l]);
@@ -216,7 +232,12 @@ module tb;
         failed = 1'b1;
       end
     end
-    $display("top_rate_limit: %0.2f frame bytes a cycle on the link in the window", total);
+    $display("top_rate_limit: %0.2f frame bytes a cycle on the link in the window, at least %0.2f required",
+             total, FILL * real'(LINE_MILLIBYTES) / 1000.0);
+    if (total < FILL * real'(LINE_MILLIBYTES) / 1000.0) begin
+      $error("top_rate_limit: the unlimited QPs left the link at %0.2f frame bytes a cycle", total);
+      failed = 1'b1;
+    end
 
     // The bulk WRITEs are left running, and what was sent is checked.
     h.drain_cqs();
