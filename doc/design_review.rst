@@ -129,7 +129,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - 512 QPs waiting on a dead peer each hold one WQE slot for half a second, so healthy QPs of that class cannot fetch WQEs.
      - High
      - Not fixed. Per-class slot budgets keep other classes running. Releasing the slots of QPs that wait on their peer is listed as a known issue.
-     - ``top_dead_peer``
+     - ``top_dead_peer``, ``top_dead_peer_class``
    * - R2-6
      - One QP's cold receive path fills the RX buffer with committed packets and stalls every other QP's ACKs and READ responses.
      - High

@@ -84,6 +84,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
+   * - Healthy QPs starved by dead-peer QPs of their class
+     - ``top_dead_peer_class``
+     - WQE slots of QPs that only wait on their peer are not released (design
+       review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
+       slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
+       alone and nothing beside them until the dead QPs reach ERROR.
 
 2. Open cases
 =============

@@ -265,6 +265,12 @@ TOP_TESTS                   += top_dead_peer
 top_dead_peer.seeds         := 1
 top_dead_peer.check         := python dv/scripts/decode_frames.py --quiet top_dead_peer_a.pcap && python dv/scripts/decode_frames.py --quiet top_dead_peer_b.pcap
 
+# Healthy QPs of class 0 beside 512 dead-peer QPs of the same class. One
+# seed, because the dead QPs' timeouts make it long.
+TOP_TESTS                   += top_dead_peer_class
+top_dead_peer_class.seeds   := 1
+top_dead_peer_class.timeout := 1800
+
 TOP_TESTS                   += top_rate_wake
 top_rate_wake.seeds         := 1
 
