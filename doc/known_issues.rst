@@ -53,12 +53,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - When a QP runs out of RNR retries, the WQE whose packets were partly
        sent is announced again as flushed, so reliability completes it twice
        and the checkers stop the run.
-   * - ACK order after a lost READ response
-     - ``top_read_loss``
-     - The responder holds an ACK while a duplicate READ of its QP is on its
-       way to the response state (rule R14), but the testbench's order check
-       also reports an ACK that left the responder before the duplicate READ
-       arrived.
    * - Late ACK during a resend
      - ``top_late_ack-2``
      - In the second seed the late ACK does not land during the resend, and

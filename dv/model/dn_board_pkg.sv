@@ -482,16 +482,7 @@ package dn_board_pkg;
         mismatch($sformatf("%s QP %0d ACKs PSN %06x after PSN %06x", side_name[side], qp.qpn,
                            route.psn, qp.last_ack_psn));
       end
-      foreach (qp.expected_responses[i]) begin
-        if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE &&
-            psn_diff(qp.expected_responses[i].psn, route.psn) <= 0) begin
-          mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
-                             side_name[side], qp.qpn, route.psn,
-                             opcode_name(qp.expected_responses[i].opcode),
-                             qp.expected_responses[i].psn));
-          break;
-        end
-      end
+      check_answer_order(side, qp, route.psn);
       qp.any_ack      = 1'b1;
       qp.last_ack_psn = route.psn;
 
@@ -508,6 +499,35 @@ package dn_board_pkg;
       qp.response_frames++;
       if (!lossy) begin
         engines[1 - side].receive(ack);
+      end
+    endfunction
+
+    // Rule R14 seen from the ports. An ACK may not pass the response of a
+    // READ or atomic it covers. A duplicate's answer is pending from the
+    // moment the responder takes it, which the ports do not show, but it
+    // takes it after every request that reached it earlier. An ACK beyond
+    // the highest of those PSNs was therefore decided while the answer was
+    // pending, and one up to it may have been on its way already.
+    function void check_answer_order(int side, dn_model_qp qp, bit [23:0] psn);
+      dn_model_answer answer;
+      dn_roce_packet  response;
+      bit             ahead;
+      foreach (qp.expected_responses[i]) begin
+        response = qp.expected_responses[i];
+        if (response.opcode == OP_ACKNOWLEDGE) begin
+          continue;
+        end
+        if ($cast(answer, response)) begin
+          ahead = psn_diff(psn, answer.received_end) > 0;
+        end else begin
+          ahead = psn_diff(response.psn, psn) <= 0;
+        end
+        if (ahead) begin
+          mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
+                             side_name[side], qp.qpn, psn, opcode_name(response.opcode),
+                             response.psn));
+          return;
+        end
       end
     endfunction
 

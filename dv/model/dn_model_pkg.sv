@@ -517,6 +517,13 @@ package dn_model_pkg;
     bit [23:0] msn;
   } dn_nak_t;
 
+  // Answer to a duplicate READ or atomic. The responder took the duplicate
+  // after every request that reached it earlier, so an ACK beyond the
+  // highest PSN of those requests was decided while the answer was pending.
+  class dn_model_answer extends dn_roce_packet;
+    bit [23:0] received_end;
+  endclass
+
   // ==========================================================================
   // Shared receive queue
   // ==========================================================================
@@ -602,6 +609,10 @@ package dn_model_pkg;
     bit                 committing;
     dn_roce_packet      held[int unsigned];
 
+    // highest PSN of the requests received so far, and before the current one
+    bit [23:0]          received_end;
+    bit [23:0]          received_before;
+
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
 
@@ -673,6 +684,7 @@ package dn_model_pkg;
       qp.epsn         = qp_cfg.epsn;
       qp.msn          = 0;
       qp.last_ack_psn = qp_cfg.epsn - 24'd1;
+      qp.received_end = qp_cfg.epsn - 24'd1;
       qp.wire_next    = qp_cfg.sq_psn;
       qp.una_seen     = qp_cfg.sq_psn;
       qp.rnr_left     = qp_cfg.rnr_retry;
@@ -1047,9 +1059,10 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Frame skeleton of a QP
     // ------------------------------------------------------------------------
-    function dn_roce_packet skeleton(dn_model_qp qp);
-      dn_roce_packet packet;
-      packet                     = new();
+    function dn_roce_packet skeleton(dn_model_qp qp, dn_roce_packet packet = null);
+      if (packet == null) begin
+        packet = new();
+      end
       packet.eth_dst             = qp.cfg.dmac;
       packet.eth_src             = cfg.mac;
       packet.vlan_present        = 1'b0;
@@ -1531,6 +1544,7 @@ package dn_model_pkg;
     // end of the entry. The MSN of these responses is left unchecked.
     function void respond_duplicate_read(dn_model_qp qp, dn_roce_packet request);
       dn_model_read_entry entry;
+      dn_model_answer     answer;
       dn_roce_packet      packet;
       dn_bytes_t          data;
       int unsigned        mtu;
@@ -1563,7 +1577,9 @@ package dn_model_pkg;
                            1'b1, qp.cfg.pd);
       count = entry.count - skip;
       for (int unsigned i = 0; i < count; i++) begin
-        packet = skeleton(qp);
+        answer              = new();
+        answer.received_end = qp.received_before;
+        packet              = skeleton(qp, answer);
         if (count == 1) begin
           packet.opcode = OP_READ_RESPONSE_ONLY;
         end else if (i == 0) begin
@@ -1588,13 +1604,16 @@ package dn_model_pkg;
     // A duplicate atomic is answered with the original value its first
     // execution stored, and memory is not touched again.
     function void respond_duplicate_atomic(dn_model_qp qp, dn_roce_packet request);
-      dn_roce_packet packet;
+      dn_model_answer answer;
+      dn_roce_packet  packet;
       if (!qp.atomic_orig.exists(int'(request.psn))) begin
         fail($sformatf("QP %0d: duplicate atomic at PSN %06x matches no executed atomic",
                        qp.qpn, request.psn));
         return;
       end
-      packet               = skeleton(qp);
+      answer               = new();
+      answer.received_end  = qp.received_before;
+      packet               = skeleton(qp, answer);
       packet.opcode        = OP_ATOMIC_ACKNOWLEDGE;
       packet.psn           = request.psn;
       packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
@@ -1924,6 +1943,18 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Frame arriving from the peer
     // ------------------------------------------------------------------------
+    // A READ request reaches the PSN of its last response.
+    function void note_received(dn_model_qp qp, dn_roce_packet packet);
+      bit [23:0] last;
+      last = packet.psn;
+      if (packet.opcode == OP_READ_REQUEST) begin
+        last = packet.psn + 24'(packet_count(packet.reth_dmalen, pmtu_bytes(qp.cfg.pmtu)) - 1);
+      end
+      if (psn_diff(last, qp.received_end) > 0) begin
+        qp.received_end = last;
+      end
+    endfunction
+
     function void receive(dn_roce_packet packet);
       dn_model_qp qp;
       if (!qps.exists(int'(packet.dqpn))) begin
@@ -1944,7 +1975,9 @@ package dn_model_pkg;
                                 OP_ACKNOWLEDGE, OP_ATOMIC_ACKNOWLEDGE}) begin
         requester_receive(qp, packet);
       end else begin
+        qp.received_before = qp.received_end;
         responder_receive(qp, packet);
+        note_received(qp, packet);
       end
     endfunction
 
