@@ -58,11 +58,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - In the second seed the late ACK does not land during the resend, and
        15 acknowledged frames are resent after it.
    * - Random traffic over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
+     - ``top_lossy_random-2``
      - After losses one QP completes a WQE the model does not expect and
-       leaves its last WQE incomplete (seed 2), and an ACK and an atomic
-       acknowledge of one PSN arrive in the order the order check rejects
-       (seed 3).
+       leaves its last WQE incomplete.
    * - Interrupts after remote access NAKs
      - ``top_access_flags``
      - The remote access NAKs, statuses and flushes are as specified, but

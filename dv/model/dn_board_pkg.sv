@@ -68,6 +68,7 @@ package dn_board_pkg;
     longint unsigned bytes_checked[2];
     longint unsigned naks_checked[2];
     longint unsigned resends_checked[2];
+    longint unsigned bad_checksum_taken[2];
     bit              lossy;
 
     // A QP moved to ERROR may still send the frames it had staged
@@ -90,11 +91,36 @@ package dn_board_pkg;
     bit              aside[2][int unsigned];
     dn_bytes_t       aside_frames[2][$];
 
+    // +board_trace=N prints every frame that a QP numbered N on either side
+    // sends or is delivered, with the cycle, for finding a first divergence.
+    int              trace_qpn = -1;
+
     function new(dn_model_engine a, dn_model_engine b);
       engines[0]   = a;
       engines[1]   = b;
       side_name[0] = "A";
       side_name[1] = "B";
+      if (!$value$plusargs("board_trace=%d", trace_qpn)) begin
+        trace_qpn = -1;
+      end
+    endfunction
+
+    function void trace(string what, int side, dn_bytes_t data);
+      dn_roce_packet packet;
+      string         why;
+      int            owner;
+      if (trace_qpn < 0) begin
+        return;
+      end
+      packet = new();
+      void'(packet.unpack(data, why));
+      owner = engines[side].by_dqpn.exists(int'(packet.dqpn)) ?
+          int'(engines[side].by_dqpn[int'(packet.dqpn)]) : -1;
+      if (owner == trace_qpn || int'(packet.dqpn) == trace_qpn) begin
+        $display("board trace %0d: %s %s %s syndrome %02x%s", engines[side].now,
+                 side_name[side], what, packet.describe(), packet.aeth_syndrome,
+                 (why == "") ? "" : {" unreadable: ", why});
+      end
     endfunction
 
     // Frames reach the peer model as the link delivers them, so frames the
@@ -206,6 +232,7 @@ package dn_board_pkg;
 
       engine = engines[side];
       peer   = engines[1 - side];
+      trace("sent", side, data);
       if (!route_of(data, route, why)) begin
         mismatch($sformatf("%s sent a frame that is not RoCEv2 (%s): %s", side_name[side], why,
                            bytes_to_hex(data, 64)));
@@ -441,12 +468,20 @@ package dn_board_pkg;
     // ------------------------------------------------------------------------
     // Frame delivered to an engine over a lossy link
     // ------------------------------------------------------------------------
+    // The engine drops a frame only for the reasons of section 9.1 of the
+    // specification. The IPv4 header checksum is not one of them, and the
+    // ICRC does not cover it, so a frame whose checksum the link corrupted
+    // is taken like any other.
     function void deliver(int side, dn_bytes_t data);
       dn_roce_packet packet;
       string         why;
+      trace("delivered", side, data);
       packet = new();
       if (!packet.unpack(data, why)) begin
-        return;
+        if (packet.ipv6 || packet.ipv4_checksum_ok || !packet.icrc_ok) begin
+          return;
+        end
+        bad_checksum_taken[1 - side]++;
       end
       engines[1 - side].receive(packet);
     endfunction
@@ -685,6 +720,10 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+        end
+        if (bad_checksum_taken[side] != 0) begin
+          $display("board %s: %0d frames taken with an IPv4 header checksum the link corrupted",
+                   side_name[side], bad_checksum_taken[side]);
         end
         if (ring_answers[side] != 0) begin
           $display("board %s: %0d second answers to held copies taken from the ring",
