@@ -61,11 +61,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_lossy_random-2``
      - After losses one QP completes a WQE the model does not expect and
        leaves its last WQE incomplete.
-   * - Interrupts after remote access NAKs
-     - ``top_access_flags``
-     - The remote access NAKs, statuses and flushes are as specified, but
-       both engines count three interrupt messages where the model expects
-       none.
    * - READ response placement rate
      - ``rel_read_rate``, ``top_read64_burst``
      - Requester reliability takes one event every two cycles, but places one

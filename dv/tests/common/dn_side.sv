@@ -751,6 +751,22 @@ module dn_side
     return 1'b1;
   endfunction
 
+  // Entries written since bring-up, found by their phase bits. The ring
+  // holds 256, and no test writes more.
+  function automatic int unsigned events_written();
+    dn_bytes_t   data;
+    int unsigned count;
+    count = 0;
+    for (int unsigned slot = 0; slot < (1 << EQ_LOG); slot++) begin
+      data = mem.read_bytes(EQ_BASE + EQE_BYTES * slot, EQE_BYTES);
+      if (data[EQE_BYTES - 1][7] != 1'b1) begin
+        break;
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
   // ==========================================================================
   // Counters
   // ==========================================================================
