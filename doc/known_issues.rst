@@ -57,10 +57,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_late_ack-2``
      - In the second seed the late ACK does not land during the resend, and
        15 acknowledged frames are resent after it.
-   * - Random traffic over a lossy link
-     - ``top_lossy_random-2``
-     - After losses one QP completes a WQE the model does not expect and
-       leaves its last WQE incomplete.
    * - READ response placement rate
      - ``rel_read_rate``, ``top_read64_burst``
      - Requester reliability takes one event every two cycles, but places one

@@ -229,6 +229,7 @@ package dn_board_pkg;
       dn_roce_packet  expected;
       dn_route_t      route;
       string          why;
+      int             next;
 
       engine = engines[side];
       peer   = engines[1 - side];
@@ -284,17 +285,27 @@ package dn_board_pkg;
             void'(qp.expected_responses.pop_front());
           end
         end
-        if ((qp.expected_responses.size() == 0 || qp.expected_responses[0].psn != route.psn) &&
+        // ACK points ahead of a duplicate's answer in the queue may be
+        // acknowledged after it.
+        next = -1;
+        foreach (qp.expected_responses[i]) begin
+          if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE) begin
+            next = i;
+            break;
+          end
+        end
+        if ((next < 0 || qp.expected_responses[next].psn != route.psn) &&
             ring_answer(side, qp, route, data)) begin
           ring_answers[side]++;
           return;
         end
-        if (qp.expected_responses.size() == 0) begin
+        if (next < 0) begin
           mismatch($sformatf("%s QP %0d sent %s PSN %06x, which the model does not expect",
                              side_name[side], qp.qpn, opcode_name(route.opcode), route.psn));
           return;
         end
-        expected = qp.expected_responses.pop_front();
+        expected = qp.expected_responses[next];
+        qp.expected_responses.delete(next);
         qp.response_frames++;
       end else begin
         if (qp.expected_requests.size() == 0) begin

@@ -587,6 +587,8 @@ package dn_model_pkg;
     bit [23:0]          wire_next;
     bit                 wire_started;
     bit [23:0]          una_seen;
+    bit [23:0]          acked_through;
+    bit                 any_acked;
     int unsigned        restarts;
     int unsigned        skips;
     int unsigned        resent_frames;
@@ -1372,6 +1374,23 @@ package dn_model_pkg;
       end
     endfunction
 
+    // An ACK or NAK beyond an unfinished READ or atomic still acknowledges
+    // the request packets it covers (section 8.3 of the specification), and
+    // the SENDs and WRITEs among them complete, in post order, once the READ
+    // or atomic ahead of them has.
+    function void note_acked(dn_model_qp qp, bit [23:0] psn);
+      if (!qp.any_acked || psn_diff(psn, qp.acked_through) > 0) begin
+        qp.acked_through = psn;
+        qp.any_acked     = 1'b1;
+      end
+    endfunction
+
+    function void acknowledge_held(dn_model_qp qp);
+      if (qp.any_acked) begin
+        acknowledge(qp, qp.acked_through);
+      end
+    endfunction
+
     // Last PSN that an ACK of psn acknowledges
     function bit [23:0] covered_by_ack(dn_model_qp qp, bit [23:0] psn);
       foreach (qp.pending[i]) begin
@@ -1427,8 +1446,9 @@ package dn_model_pkg;
 
       if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] == 3'b001) begin
         qp.rnr_naks_taken++;
+        note_acked(qp, packet.psn - 24'd1);
         acknowledge(qp, packet.psn - 24'd1);
-        note_una(qp, packet.psn - 24'd1);
+        note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
         if (qp.rnr_left == 0) begin
           fail_oldest(qp, 8'd11);
         end else if (qp.rnr_left != 7) begin
@@ -1437,8 +1457,9 @@ package dn_model_pkg;
         return;
       end
       if (has_aeth(packet.opcode) && packet.aeth_syndrome == 8'h60) begin
+        note_acked(qp, packet.psn - 24'd1);
         acknowledge(qp, packet.psn - 24'd1);
-        note_una(qp, packet.psn - 24'd1);
+        note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
         return;
       end
       if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] != 3'b000) begin
@@ -1453,6 +1474,7 @@ package dn_model_pkg;
         // PSN after the resend still counts.
         OP_ACKNOWLEDGE: begin
           if (psn_diff(packet.psn, qp.una_seen) >= 0) begin
+            note_acked(qp, packet.psn);
             acknowledge(qp, packet.psn);
             note_una(qp, covered_by_ack(qp, packet.psn));
           end
@@ -1493,6 +1515,7 @@ package dn_model_pkg;
           if (packet.psn == work.last_psn) begin
             work.done = 1'b1;
             acknowledge(qp, packet.psn);
+            acknowledge_held(qp);
           end
         end
 
@@ -1512,6 +1535,7 @@ package dn_model_pkg;
           work.done = 1'b1;
           note_una(qp, packet.psn);
           acknowledge(qp, packet.psn);
+          acknowledge_held(qp);
         end
 
         default: begin
