@@ -53,10 +53,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - When a QP runs out of RNR retries, the WQE whose packets were partly
        sent is announced again as flushed, so reliability completes it twice
        and the checkers stop the run.
-   * - Late ACK during a resend
-     - ``top_late_ack-2``
-     - In the second seed the late ACK does not land during the resend, and
-       15 acknowledged frames are resent after it.
    * - READ response placement rate
      - ``rel_read_rate``, ``top_read64_burst``
      - Requester reliability takes one event every two cycles, but places one

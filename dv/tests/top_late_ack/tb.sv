@@ -3,10 +3,12 @@
 // ACK held past the retransmit timeout
 // ----------------------------------------------------------------------------
 // The ACK of a 32-packet SEND is held on the link until the requester has
-// timed out and is resending the SEND. When it lands it acknowledges PSNs the
-// resend has not reached, so the send point must move past them, the SEND
-// must be delivered and completed once, and the WQE slots it frees are
-// refilled by busy neighbours while staged packets may still use them.
+// timed out and has resent a packet of the SEND ahead of its last. When it
+// lands it acknowledges PSNs the resend has not reached, so the send point
+// must move past them, the SEND must be delivered and completed once, and the
+// WQE slots it frees are refilled by busy neighbours while staged packets may
+// still use them. The ACK is released on the resend, not after a fixed time,
+// because receive cap drops (rule R22) move the timeout by a varying amount.
 module tb;
 
   import dn_tb_pkg::*;
@@ -20,7 +22,8 @@ module tb;
   localparam int unsigned     ROUNDS         = 2;
   localparam int unsigned     TICK_CYCLES    = 64;
   localparam bit [4:0]        TIMEOUT_CODE   = 5'd5;
-  localparam int unsigned     HOLD_CYCLES    = 2976;
+  localparam int unsigned     HOLD_CYCLES    = 40_000;
+  localparam int unsigned     RESENT_AT_RELEASE = 1;
   localparam int unsigned     SETTLE_CYCLES  = 1000;
   localparam longint unsigned WRITE_BYTES    = 16384;
   localparam longint unsigned SEND_BYTES     = 131072;
@@ -39,6 +42,10 @@ module tb;
     int unsigned     resent_late;
     bit              last_resent_before;
     bit              seen_psn[int unsigned];
+    longint unsigned held_at;
+    bit              held;
+    int unsigned     scanned;
+    int unsigned     resent_held;
 
     h.test_name      = "top_late_ack";
     h.watchdog_limit = 3_000_000;
@@ -69,6 +76,9 @@ module tb;
       h.connect(LATE_QP_A + 1 + q, LATE_QP_B + 1 + q, cfg_a, cfg_b);
     end
 
+    // requests may meet the receive cap (rule R22) on any QP
+    h.commit_on_answers();
+
     first_psn   = 24'hff_fff0;
     h.meter_log = 1'b1;
     for (int unsigned r = 0; r < ROUNDS; r++) begin
@@ -88,6 +98,38 @@ module tb;
       for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
         h.a.ring_sq(LATE_QP_A + 1 + q);
       end
+
+      // release the ACK once the SEND's resend has begun
+      held        = 1'b0;
+      held_at     = 0;
+      scanned     = 0;
+      resent_held = 0;
+      seen_psn.delete();
+      for (int unsigned waited = 0; waited < 2 * HOLD_CYCLES; waited++) begin
+        @(posedge h.clk);
+        if (!held && h.link.b_to_a.rule_hits(r) == 1) begin
+          held    = 1'b1;
+          held_at = h.cycle;
+        end
+        while (scanned < h.a_frame_starts.size()) begin
+          if (h.a_frame_starts[scanned].dqpn == LATE_QP_B) begin
+            if (held && seen_psn.exists(int'(h.a_frame_starts[scanned].psn)) &&
+                psn_diff(h.a_frame_starts[scanned].psn, first_psn) >= 0 &&
+                psn_diff(last_psn, h.a_frame_starts[scanned].psn) > 0) begin
+              resent_held++;
+            end
+            seen_psn[int'(h.a_frame_starts[scanned].psn)] = 1'b1;
+          end
+          scanned++;
+        end
+        if (resent_held >= RESENT_AT_RELEASE) begin
+          h.link.b_to_a.release_held();
+          break;
+        end
+        if (held && h.link.b_to_a.late_queue.size() == 0) begin
+          break;
+        end
+      end
       h.wait_quiet(1_000_000);
 
       // the ACK landed during the resend, and the resend stopped soon after
@@ -103,7 +145,9 @@ module tb;
         if (h.a_frame_starts[i].dqpn != LATE_QP_B) begin
           continue;
         end
-        if (seen_psn.exists(int'(h.a_frame_starts[i].psn))) begin
+        // resends before the ACK was held follow receive cap drops
+        if (seen_psn.exists(int'(h.a_frame_starts[i].psn)) &&
+            h.a_frame_starts[i].cycle >= held_at) begin
           if (h.a_frame_starts[i].cycle < released) begin
             resent_before++;
             if (h.a_frame_starts[i].psn == last_psn) begin
