@@ -44,10 +44,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        requester reliability takes as an implied NAK and ignores. The fence
        test's neighbours run out of work inside the window.
    * - Errors and flush
-     - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, because
-       request staging is slow, so the error path is not reached. With a
-       longer wait the flush completes and matches the model.
+     - ``top_error_flush-1``
+     - The failing QP's flush and event match the model, but a neighbour QP
+       is answered with an RNR NAK at the PSN of a READ request it sent
+       (rule R22), and requester reliability never resends from that PSN, so
+       the neighbour's last WQEs are not sent within the test's wait.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
      - When a QP runs out of RNR retries, the WQE whose packets were partly

@@ -41,6 +41,10 @@ module tb;
     h.a.mem.set_latency(100, 150, 50);
     h.b.mem.set_latency(100, 150, 50);
 
+    // The models take frames as the link delivers them, since it holds the
+    // failing QP's frames.
+    h.set_lossy();
+
     h.reset_for(8);
     h.bring_up();
     h.a.create_cq(1, 12);
@@ -60,6 +64,9 @@ module tb;
       cfg_b = h.pair_config(PMTU_2048, q % 2, 24'(q * 11), 24'(q * 4000), 1);
       h.connect(71 + q, 671 + q, cfg_a, cfg_b);
     end
+
+    // the neighbours may meet the receive cap (rule R22)
+    h.commit_on_answers();
     h.link.a_to_b.delay_match(-1, ERROR_QP_B, -1, HOLD_CYCLES, 0, 0);
 
     // deep send and receive queues on the failing QP; every sixth WQE is a
