@@ -164,5 +164,9 @@ The faults and gaps known in the design are listed in the following table.
        not run them.
    * - Invariants of the requirements in the checkers
      - Contiguous PSNs and completion of each WQE once in post order are
-       asserted in the reliability and completion checkers. That both memory
-       images match the model is checked by the testbench only.
+       asserted in the reliability and completion checkers, and at the
+       top-level ports by the top-level checker. At the ports a resend is
+       checked to lie inside the window of rule R1, not to start at the PSN
+       a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
+       receive CQEs from an SRQ are not checked. That both memory images
+       match the model needs the model, so the testbench checks it.
