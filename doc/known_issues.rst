@@ -44,31 +44,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        requester reliability takes as an implied NAK and ignores. The fence
        test's neighbours run out of work inside the window.
    * - Errors and flush
-     - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, because
-       request staging is slow, so the error path is not reached. With a
-       longer wait the flush completes and matches the model.
+     - ``top_error_flush-1``
+     - The failing QP's flush and event match the model, but a neighbour QP
+       is answered with an RNR NAK at the PSN of a READ request it sent
+       (rule R22), and requester reliability never resends from that PSN, so
+       the neighbour's last WQEs are not sent within the test's wait.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
      - When a QP runs out of RNR retries, the WQE whose packets were partly
        sent is announced again as flushed, so reliability completes it twice
        and the checkers stop the run.
-   * - ACK order after a lost READ response
-     - ``top_read_loss``
-     - The responder holds an ACK while a duplicate READ of its QP is on its
-       way to the response state (rule R14), but the testbench's order check
-       also reports an ACK that left the responder before the duplicate READ
-       arrived.
-   * - Late ACK during a resend
-     - ``top_late_ack-2``
-     - In the second seed the late ACK does not land during the resend, and
-       15 acknowledged frames are resent after it.
-   * - Random traffic over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
-     - After losses one QP completes a WQE the model does not expect and
-       leaves its last WQE incomplete (seed 2), and an ACK and an atomic
-       acknowledge of one PSN arrive in the order the order check rejects
-       (seed 3).
    * - READ response placement rate
      - ``rel_read_rate``, ``top_read64_burst``
      - Requester reliability takes one event every two cycles, but places one
@@ -185,5 +170,9 @@ The faults and gaps known in the design are listed in the following table.
        not run them.
    * - Invariants of the requirements in the checkers
      - Contiguous PSNs and completion of each WQE once in post order are
-       asserted in the reliability and completion checkers. That both memory
-       images match the model is checked by the testbench only.
+       asserted in the reliability and completion checkers, and at the
+       top-level ports by the top-level checker. At the ports a resend is
+       checked to lie inside the window of rule R1, not to start at the PSN
+       a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
+       receive CQEs from an SRQ are not checked. That both memory images
+       match the model needs the model, so the testbench checks it.
