@@ -69,11 +69,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        leaves its last WQE incomplete (seed 2), and an ACK and an atomic
        acknowledge of one PSN arrive in the order the order check rejects
        (seed 3).
-   * - Interrupts after remote access NAKs
-     - ``top_access_flags``
-     - The remote access NAKs, statuses and flushes are as specified, but
-       both engines count three interrupt messages where the model expects
-       none.
    * - READ response placement rate
      - ``rel_read_rate``, ``top_read64_burst``
      - Requester reliability takes one event every two cycles, but places one

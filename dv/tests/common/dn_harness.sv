@@ -657,6 +657,7 @@ module dn_harness
   localparam int unsigned CNT_TX_FRAMES = 0;
   localparam int unsigned CNT_RX_FRAMES = 1;
   localparam int unsigned CNT_CQE       = 13;
+  localparam int unsigned CNT_INTERRUPT = 14;
 
   longint unsigned a_frames_base = 0;
   longint unsigned b_frames_base = 0;
@@ -684,6 +685,8 @@ module dn_harness
           CNT_RX_FRAMES: expected = side ? link.a_to_b.sink.frame_count - a_frames_base
                                          : link.b_to_a.sink.frame_count - b_frames_base;
           CNT_CQE:       expected = board.cqes_checked[side];
+          // every event is followed by an interrupt message, and no test arms a CQ
+          CNT_INTERRUPT: expected = side ? b.events_written() : a.events_written();
           default:       expected = 0;
         endcase
         if (value != 32'(expected)) begin

@@ -295,6 +295,7 @@ module dn_side
   string           name          = SIDE ? "B" : "A";
   int unsigned     eq_consumer   = 0;
   bit              eq_phase      = 1'b1;
+  int unsigned     eq_taken      = 0;
 
   // The engine settings carry over, since configure writes them again.
   function automatic void new_model();
@@ -461,6 +462,7 @@ module dn_side
     eq_ring     = EQ_BASE;
     eq_consumer = 0;
     eq_phase    = 1'b1;
+    eq_taken    = 0;
     zero(eq_ring, EQE_BYTES << EQ_LOG);
     reg_write(REG_QPC_BASE_LO,      QPC_BASE[31:0]);
     reg_write(REG_QPC_BASE_LO + 4,  QPC_BASE[63:32]);
@@ -748,7 +750,33 @@ module dn_side
     if (eq_consumer % (1 << EQ_LOG) == 0) begin
       eq_phase = !eq_phase;
     end
+    eq_taken++;
     return 1'b1;
+  endfunction
+
+  // Events written since configure, taken or not
+  function automatic int unsigned events_written();
+    int unsigned     count;
+    int unsigned     index;
+    bit              phase;
+    longint unsigned addr;
+    dn_bytes_t       data;
+    count = eq_taken;
+    index = eq_consumer;
+    phase = eq_phase;
+    for (int unsigned n = 0; n < (1 << EQ_LOG); n++) begin
+      addr = EQ_BASE + EQE_BYTES * (index % (1 << EQ_LOG));
+      data = mem.read_bytes(addr, EQE_BYTES);
+      if (data[EQE_BYTES - 1][7] != phase) begin
+        break;
+      end
+      count++;
+      index = (index + 1) % 65536;
+      if (index % (1 << EQ_LOG) == 0) begin
+        phase = !phase;
+      end
+    end
+    return count;
   endfunction
 
   // ==========================================================================
