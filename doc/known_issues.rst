@@ -133,10 +133,6 @@ The faults and gaps known in the design are listed in the following table.
        but the scheduler's request and response payload reads do not, so a
        host memory error on one sets ``STATUS.FATAL`` and stops the engine
        instead of moving one QP to ERROR.
-   * - QP error event ahead of receive flush CQEs
-     - Every QP error now sends a receive flush range, but the completion
-       engine does not hold the QP error event until that range's flush CQEs
-       are written, so the event can come first.
    * - Reader held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
        rows, and a fifth refuses the builder's read for that cycle. A long run

@@ -711,3 +711,43 @@ A created packet's translations and cells go to a read queue of four jobs
 first packet wait until its WQE range has left on ``wpsn``, so reliability
 knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
+
+15. Errors and flush
+====================
+
+The completion engine moves QPs to ERROR in ``dn_cqe_error``. Reliability and
+responder errors enter through the completion intake, so the failing WQE's
+CQE is queued behind every earlier completion of its QP. Host memory errors
+that name a QP mark it in a pending bitmap, and ``QP_MODIFY`` to ERROR comes
+from the command stream. Every error passes a per-QP error bit, so an error of
+a QP already in ERROR starts nothing.
+
+A new error takes one of four error entries. It sends the state change on
+``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
+notice, at most one in any 16 cycles. The doorbell manager answers every
+notice with one receive flush range, which may be empty, and sends a further
+range for each receive doorbell of a QP in ERROR. Ranges take one of four
+flush entries, which look up the receive CQ and release the ranges in arrival
+order as one flush CQE a cycle.
+
+The states of an error entry are listed in the following table.
+
+=========  ====================================================================
+State      Left when
+=========  ====================================================================
+Issue      The context lookup is sent
+Wait       The lookup is answered, or asked again after a retry
+Done       The ``qperr`` notice is sent
+Held       The QP's receive flush range has entered the intake as flush CQEs,
+           or was empty or dropped
+Event      The QP error event has entered the intake
+=========  ====================================================================
+
+The first range of a QP after its notice is the error's own range, because
+the doorbell manager sends the ranges of later posts after it. The event
+therefore follows the error CQE, every earlier completion and the receive
+flush CQEs of the QP in the intake, which writes in arrival order. A QP whose
+context lookup failed gets no notice and no range, and its event leaves at
+once. Send flush CQEs come from reliability after its notice and can be
+written before or after the event. Every event is followed by an interrupt
+message on the event queue's vector.

@@ -84,10 +84,12 @@ module dn_cqe_error (
   localparam [GAP_W-1:0] QPERR_GAP = 5'd16;
   localparam [3:0] EVENT_ROOM = EVENT_DEPTH;
 
-  localparam [1:0] E_FREE = 2'd0;
-  localparam [1:0] E_ISSUE = 2'd1;
-  localparam [1:0] E_WAIT = 2'd2;
-  localparam [1:0] E_DONE = 2'd3;
+  localparam [2:0] E_FREE = 3'd0;
+  localparam [2:0] E_ISSUE = 3'd1;
+  localparam [2:0] E_WAIT = 3'd2;
+  localparam [2:0] E_DONE = 3'd3;
+  localparam [2:0] E_HELD = 3'd4;
+  localparam [2:0] E_EVENT = 3'd5;
 
   // ==========================================================================
   // Per-QP error bits, cleared after reset
@@ -357,7 +359,7 @@ module dn_cqe_error (
   // Entries 0 to 3 serve errors in any order. Entries 4 to 7 serve flushes
   // as a ring, released in arrival order even when a retry reorders the
   // answers, so flush CQEs keep post order.
-  reg     [               1:0] state_reg                                       [0:2*ENTRIES-1];
+  reg     [               2:0] state_reg                                       [0:2*ENTRIES-1];
   reg     [         QPN_W-1:0] qpn_reg                                         [0:2*ENTRIES-1];
   reg     [               7:0] status_reg                                      [  0:ENTRIES-1];
   reg     [         IDX_W-1:0] ci_reg                                          [  0:ENTRIES-1];
@@ -435,11 +437,16 @@ module dn_cqe_error (
   // ==========================================================================
   // Error answers: broadcast and event
   // ==========================================================================
-  // An answered error entry stays allocated until its notice goes out, and
+  // An answered error entry stays allocated until its event goes out, and
   // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
   // notices wait here, and each qperr receiver sees at most one notice in
-  // any QPERR_GAP cycles. The QP error event enters the completion intake
-  // with the notice, behind the QP's error CQE.
+  // any QPERR_GAP cycles.
+  //
+  // The doorbell manager answers every notice with one receive flush range
+  // of the QP, so the entry then holds its event until that range has left
+  // as flush completions. The event enters the completion intake behind
+  // them and behind the QP's error CQE. A QP whose context lookup failed
+  // gets no notice and sends its event at once.
   reg                    qperr_valid_reg;
   reg  [`DN_QPERR_W-1:0] qperr_data_reg;
   reg  [      GAP_W-1:0] gap_reg;
@@ -479,12 +486,46 @@ module dn_cqe_error (
   reg                 qpev_valid_reg;
   reg [`DN_CPL_W-1:0] qpev_data_reg;
 
-  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}}) & (~qpev_valid_reg | m_qpev_ready);
+  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}});
+
+  // flush ranges finished this cycle: the last CQE of a range, and a range
+  // that is empty or dropped when it is released
+  wire             range_finish;
+  wire [QPN_W-1:0] range_finish_qpn;
+  wire             empty_finish;
+  wire [QPN_W-1:0] empty_finish_qpn;
+  reg  [ENTRIES-1:0] flushed;
+
+  always @* begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      flushed[k] = state_reg[k] == E_HELD &&
+          ((range_finish && qpn_reg[k] == range_finish_qpn) ||
+           (empty_finish && qpn_reg[k] == empty_finish_qpn));
+    end
+  end
+
+  // events leave lowest entry first
+  reg  [1:0] event_pick;
+  reg        event_any;
+  wire       event_go;
+
+  always @* begin
+    event_pick = 2'd0;
+    event_any  = 1'b0;
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (state_reg[k] == E_EVENT) begin
+        event_pick = k[1:0];
+        event_any  = 1'b1;
+      end
+    end
+  end
+
+  assign event_go = event_any & (~qpev_valid_reg | m_qpev_ready);
 
   always @(posedge clk) begin
     if (rst) begin
       qpev_valid_reg <= 1'b0;
-    end else if (notify_go) begin
+    end else if (event_go) begin
       qpev_valid_reg <= 1'b1;
     end else if (m_qpev_ready) begin
       qpev_valid_reg <= 1'b0;
@@ -492,11 +533,11 @@ module dn_cqe_error (
   end
 
   always @(posedge clk) begin
-    if (notify_go) begin
+    if (event_go) begin
       qpev_data_reg                 <= {`DN_CPL_W{1'b0}};
-      qpev_data_reg[`DN_CPL_QPN]    <= qpn_reg[{1'b0, notify_pick}];
+      qpev_data_reg[`DN_CPL_QPN]    <= qpn_reg[{1'b0, event_pick}];
       qpev_data_reg[`DN_CPL_OPCODE] <= `DN_CPL_OP_EVENT;
-      qpev_data_reg[`DN_CPL_STATUS] <= status_reg[notify_pick];
+      qpev_data_reg[`DN_CPL_STATUS] <= status_reg[event_pick];
     end
   end
 
@@ -548,7 +589,15 @@ module dn_cqe_error (
         end
       end
       if (notify_go) begin
-        state_reg[{1'b0, notify_pick}] <= E_FREE;
+        state_reg[{1'b0, notify_pick}] <= answer_ok_reg[notify_pick] ? E_HELD : E_EVENT;
+      end
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        if (flushed[k]) begin
+          state_reg[k] <= E_EVENT;
+        end
+      end
+      if (event_go) begin
+        state_reg[{1'b0, event_pick}] <= E_FREE;
       end
       if (flush_release) begin
         state_reg[{1'b1, ring_head_reg}] <= E_FREE;
@@ -596,6 +645,12 @@ module dn_cqe_error (
   assign range_last = m_flush_valid & m_flush_ready & (range_ci_reg + 1'b1 == range_pi_reg);
   assign flush_release = (state_reg[{1'b1, ring_head_reg}] == E_DONE) &
       (~range_valid_reg | range_last);
+
+  assign range_finish     = range_last;
+  assign range_finish_qpn = range_qpn_reg;
+  assign empty_finish     = flush_release &
+      (drop_reg[ring_head_reg] | (ci_reg[ring_head_reg] == pi_reg[ring_head_reg]));
+  assign empty_finish_qpn = qpn_reg[{1'b1, ring_head_reg}];
 
   always @(posedge clk) begin
     if (rst) begin

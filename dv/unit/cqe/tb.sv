@@ -166,6 +166,8 @@ module tb;
   int           cq_resp_b = 0;
   int           resp_b_at_interrupt[$];
   int           beat_cq            [$];
+  int           last_cqe_beat      [int];
+  int           event_beat         [int];
 
   always @(posedge clk) begin
     cqewr_ready     <= $urandom_range(3) != 0;
@@ -186,6 +188,18 @@ module tb;
         if (a >= BASE_B - 64 && a < BASE_B + 64 * 8) begin
           cq = CQ_B;
           cq_beats_b++;
+          for (int half = 0; half < 2; half++) begin
+            if (strobes[64*half]) begin
+              last_cqe_beat[int'(bytes[512*half+:14])] = beats;
+            end
+          end
+        end
+        if (a >= (EQ_BASE & ~64'h7f) && a < EQ_BASE + 16 * (1 << EQ_LOG)) begin
+          for (int part = 0; part < 8; part++) begin
+            if (strobes[16*part]) begin
+              event_beat[int'(bytes[128*part+32+:24])] = beats;
+            end
+          end
         end
         for (int v = 0; v < 64; v++) begin
           if (a == (vec_address(
@@ -268,6 +282,37 @@ module tb;
     end
   end
 
+  // doorbell manager: each QP error notice is answered with one receive
+  // flush range, empty unless the test gives one for the QP, and held back
+  // while flush_hold is set
+  int unsigned           flush_ci_of  [int];
+  int unsigned           flush_pi_of  [int];
+  logic [`DN_RQFL_W-1:0] flush_queue  [$];
+  bit                    flush_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rqflush_valid <= 1'b0;
+      flush_queue.delete();
+    end else begin
+      if (qperr_valid) begin
+        automatic int q = int'(qperr_data[`DN_QPERR_QPN]);
+        automatic logic [`DN_RQFL_W-1:0] range = '0;
+        range[`DN_RQFL_QPN] = 14'(q);
+        range[`DN_RQFL_CI]  = 16'(flush_ci_of.exists(q) ? flush_ci_of[q] : 0);
+        range[`DN_RQFL_PI]  = 16'(flush_pi_of.exists(q) ? flush_pi_of[q] : 0);
+        flush_queue.push_back(range);
+      end
+      if (!rqflush_valid || rqflush_ready) begin
+        rqflush_valid <= 1'b0;
+        if (flush_queue.size() != 0 && !flush_hold) begin
+          rqflush_valid <= 1'b1;
+          rqflush_data  <= flush_queue.pop_front();
+        end
+      end
+    end
+  end
+
   // a retried lookup is asked again, as the context cache expects
   int counted[16];
   always @(posedge clk) begin
@@ -277,6 +322,11 @@ module tb;
   // ==========================================================================
   // Stimulus tasks
   // ==========================================================================
+  // A task that lowers a valid waits one more cycle before it returns, so the
+  // next task never raises that valid in the same time step. Verilator
+  // applies two nonblocking assignments of one process to one variable in
+  // one time step in the order of the statements in the source, not in the
+  // order they ran, and the valid would stay low.
   task automatic command(input int op, input int a0, input int a1, input int a2, input int a3,
                          input int a4, input int expect_status);
     int waited = 0;
@@ -342,6 +392,7 @@ module tb;
       while (!rcpl_ready) @(negedge clk);
       @(posedge clk);
       rcpl_valid <= 1'b0;
+      @(posedge clk);
     end else begin
       scpl_valid <= 1'b1;
       scpl_data  <= c;
@@ -349,6 +400,7 @@ module tb;
       while (!scpl_ready) @(negedge clk);
       @(posedge clk);
       scpl_valid <= 1'b0;
+      @(posedge clk);
     end
   endtask
 
@@ -359,6 +411,7 @@ module tb;
     while (!cqdb_ready) @(negedge clk);
     @(posedge clk);
     cqdb_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // CQE in host memory against the model
@@ -424,6 +477,7 @@ module tb;
     expect_true(dmaerr_ready, "error notice not taken");
     @(posedge clk);
     dmaerr_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic expect_true(input bit condition, input string what);
@@ -445,7 +499,6 @@ module tb;
     relerr_valid <= 0;
     rsperr_valid <= 0;
     dmaerr_valid <= 0;
-    rqflush_valid <= 0;
     cqdb_valid <= 0;
     cmd_valid <= 0;
     wr_issued <= 0;
@@ -542,8 +595,13 @@ module tb;
     qp_command(`DN_CMD_QP_MODIFY, 78, `DN_QPS_RESET);
     repeat (20) @(posedge clk);
 
-    // QP error: state change once, broadcast with the slot, event
+    // QP error: state change once, broadcast with the slot, then receive
+    // flush of indices 5 to 7 in order on the receive CQ, then the event
     rcqn_of[77] = CQ_B;
+    flush_ci_of[77] = 5;
+    flush_pi_of[77] = 8;
+    flush_hold = 1'b1;
+    ring_cq(CQ_B, 5, 0);
     relerr_valid <= 1'b1;
     relerr_data  <= '0;
     relerr_data[`DN_CPL_QPN]    <= 14'd77;
@@ -559,20 +617,19 @@ module tb;
                 "QP error state not sent exactly once");
     expect_true(qperr_seen.size() == 1 && qperr_seen[0] == {11'd82, 14'd77},
                 "QP error broadcast missing or wrong slot");
-    check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_RETRY_EXC_ERR, 77);
-
-    // receive flush: indices 5 to 7 in order on the receive CQ
-    ring_cq(CQ_B, 5, 0);
-    @(posedge clk);
-    rqflush_valid <= 1'b1;
-    rqflush_data  <= {16'd8, 16'd5, 14'd77};
-    @(posedge clk);
-    rqflush_valid <= 1'b0;
+    check_no_eqe(eq_n);
+    flush_hold = 1'b0;
     repeat (200) @(posedge clk);
     for (int i = 0; i < 3; i++) check_cqe(BASE_B, LOG_B, 5 + i, 77, 5 + i, 4, 1, "flush");
+    check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_RETRY_EXC_ERR, 77);
+    expect_true(event_beat.exists(77) && last_cqe_beat.exists(77) &&
+                event_beat[77] > last_cqe_beat[77], "QP error event ahead of its flush CQEs");
 
     // error completions: behind the QP's earlier completion, ahead of its flushes
     rcqn_of[79] = CQ_B;
+    flush_ci_of[79] = 2;
+    flush_pi_of[79] = 4;
+    flush_hold = 1'b1;
     ring_cq(CQ_B, 8, 0);
     wr_issued <= 16'd60;
     beats_before = cq_beats_b;
@@ -607,10 +664,7 @@ module tb;
     expect_true(cq_beats_b == beats_before,
                 "error CQE written ahead of an earlier completion of its QP");
     check_no_eqe(eq_n);
-    rqflush_valid <= 1'b1;
-    rqflush_data  <= {16'd4, 16'd2, 14'd79};
-    @(posedge clk);
-    rqflush_valid <= 1'b0;
+    flush_hold = 1'b0;
     repeat (100) @(posedge clk);
     wr_done <= 16'd60;
     repeat (200) @(posedge clk);
@@ -618,6 +672,8 @@ module tb;
     check_cqe(BASE_B, LOG_B, 9, 79, 1, `DN_CQS_REM_INV_REQ_ERR, 1, "receive error");
     check_cqe(BASE_B, LOG_B, 10, 81, 4, `DN_CQS_RETRY_EXC_ERR, 0, "send error");
     for (int i = 0; i < 2; i++) check_cqe(BASE_B, LOG_B, 11 + i, 79, 2 + i, 4, 1, "error flush");
+    expect_true(event_beat.exists(79) && event_beat[79] > last_cqe_beat[79],
+                "QP error event ahead of its flush CQEs");
     expect_true(qpst_seen.size() == 4 && qpst_seen[1] == {`DN_QPS_ERROR, 14'd79} &&
                 qpst_seen[2] == {`DN_QPS_ERROR, 14'd80} && qpst_seen[3] == {`DN_QPS_ERROR, 14'd81},
                 "errors not sent to ERROR in order");
