@@ -36,18 +36,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
        ``top_fence_rate``, ``top_ctx_evict_staged``, ``top_set_pins-2``,
-       ``top_ctx_thrash-2``
+       ``top_ctx_thrash-2``, ``top_error_flush``
      - A request dropped at the receiver's per-QP cap is answered with an RNR
        NAK (rule R22) or a sequence NAK, and the resends do not match the
        lossless model of these tests, which expects an ACK. The write-then-read
        test also hangs after an RNR NAK at the PSN of an open READ, which
        requester reliability takes as an implied NAK and ignores. The fence
-       test's neighbours run out of work inside the window.
-   * - Errors and flush
-     - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, because
-       request staging is slow, so the error path is not reached. With a
-       longer wait the flush completes and matches the model.
+       test's neighbours run out of work inside the window. In the error
+       flush test the dropped requests are the neighbour QPs', and with the
+       neighbours left out of the test the failing QP's flush CQEs and event
+       match the model.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
      - When a QP runs out of RNR retries, the WQE whose packets were partly
