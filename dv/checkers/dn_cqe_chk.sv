@@ -39,6 +39,21 @@ module dn_cqe_chk (
     input logic [`DN_DMAERR_W-1:0] s_dmaerr_data,
     input logic                    fatal,
     input logic                    m_qperr_valid,
+    input logic [ `DN_QPERR_W-1:0] m_qperr_data,
+    input logic                    work_push,
+    input logic                    work_room,
+    input logic                    cq_event_push,
+    input logic                    cq_event_room,
+    input logic                    message_push,
+    input logic                    message_room,
+    input logic                    pending_push,
+    input logic                    pending_room,
+    input logic                    range_finish,
+    input logic [   `DN_QPN_W-1:0] range_finish_qpn,
+    input logic                    empty_finish,
+    input logic [   `DN_QPN_W-1:0] empty_finish_qpn,
+    input logic                    qpev_take,
+    input logic [   `DN_QPN_W-1:0] qpev_qpn,
     input logic                    out_push,
     input logic                    out_room,
     input logic                    table_write,
@@ -199,6 +214,42 @@ module dn_cqe_chk (
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_room)
   else $error("dn_cqe: CQE lost, write queue full");
 
+  // queues without back-pressure, sized or guarded by their callers
+  work_room_held :
+  assert property (@(posedge clk) disable iff (rst) work_push |-> work_room)
+  else $error("dn_cqe: QP error lost, error work queue full");
+
+  cq_event_room_held :
+  assert property (@(posedge clk) disable iff (rst) cq_event_push |-> cq_event_room)
+  else $error("dn_cqe: CQ error event lost, event queue full");
+
+  message_room_held :
+  assert property (@(posedge clk) disable iff (rst) message_push |-> message_room)
+  else $error("dn_cqe: interrupt message lost, message queue full");
+
+  pending_room_held :
+  assert property (@(posedge clk) disable iff (rst) pending_push |-> pending_room)
+  else $error("dn_cqe: interrupt lost, pending queue full");
+
+  // A QP error event enters the intake only after the receive flush range
+  // that answers the QP's notice has left as flush CQEs
+  bit flush_awaited[int];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_awaited.delete();
+    end else begin
+      if (range_finish) flush_awaited.delete(int'(range_finish_qpn));
+      if (empty_finish) flush_awaited.delete(int'(empty_finish_qpn));
+      if (m_qperr_valid) flush_awaited[int'(m_qperr_data[`DN_QPERR_QPN])] = 1'b1;
+    end
+  end
+
+  event_after_flush :
+  assert property (@(posedge clk) disable iff (rst)
+      qpev_take |-> !flush_awaited.exists(int'(qpev_qpn)))
+  else $error("dn_cqe: QP error event of QP %0d ahead of its receive flush", qpev_qpn);
+
   // ==========================================================================
   // CQ index invariant: a valid CQ never holds more CQEs than its ring
   // ==========================================================================
@@ -253,6 +304,21 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_dmaerr_data  (s_dmaerr_data),
     .fatal          (fatal),
     .m_qperr_valid  (m_qperr_valid),
+    .m_qperr_data   (m_qperr_data),
+    .work_push      (u_error.u_work.s_valid),
+    .work_room      (u_error.u_work.s_ready),
+    .cq_event_push  (u_error.u_cq_events.s_valid),
+    .cq_event_room  (u_error.u_cq_events.s_ready),
+    .message_push   (u_write.u_messages.s_valid),
+    .message_room   (u_write.u_messages.s_ready),
+    .pending_push   (u_write.u_pending.s_valid),
+    .pending_room   (u_write.u_pending.s_ready),
+    .range_finish   (u_error.range_finish),
+    .range_finish_qpn(u_error.range_finish_qpn),
+    .empty_finish   (u_error.empty_finish),
+    .empty_finish_qpn(u_error.empty_finish_qpn),
+    .qpev_take      (u_error.m_qpev_valid && u_error.m_qpev_ready),
+    .qpev_qpn       (u_error.m_qpev_data[`DN_CPL_QPN]),
     .out_push       (u_table.m_out_valid),
     .out_room       (u_out.s_ready),
     .table_write    (u_table.q2_write_reg),
