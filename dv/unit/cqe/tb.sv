@@ -244,6 +244,7 @@ module tb;
   } ctx_t;
   ctx_t                   ctx_queue   [$];
   int                     rcqn_of     [int];
+  bit                     no_qp       [int];
   int                     lookups = 0;
   logic [ `DN_QPST_W-1:0] qpst_seen   [$];
   logic [`DN_QPERR_W-1:0] qperr_seen  [$];
@@ -271,7 +272,8 @@ module tb;
         conn[`DN_QPC_RCQN] = rcqn_of.exists(q) ? rcqn_of[q] : 0;
         cctx_rsp_valid <= 1'b1;
         cctx_rsp_data <= '0;
-        cctx_rsp_data[`DN_CTXRSP_STATUS] <= ($urandom_range(4) == 0) ? `DN_CTXS_RETRY : `DN_CTXS_OK;
+        cctx_rsp_data[`DN_CTXRSP_STATUS] <= ($urandom_range(4) == 0) ? `DN_CTXS_RETRY :
+            no_qp.exists(q) ? `DN_CTXS_NO_QP : `DN_CTXS_OK;
         cctx_rsp_data[`DN_CTXRSP_CSLOT] <= 11'(q + 5);
         cctx_rsp_data[`DN_CTXRSP_TAG] <= c.req[`DN_CTXREQ_TAG];
         cctx_rsp_data[`DN_CTXRSP_QPN] <= 14'(q);
@@ -795,10 +797,24 @@ module tb;
       eq_n += 12;
     end
 
+    // a QP whose context lookup fails gets no notice and no flush range,
+    // and its event is not held
+    cfg[`DN_CFG_EQ_CI] <= 16'(eq_n);
+    begin
+      automatic int notices_before = qperr_seen.size();
+      no_qp[150] = 1'b1;
+      flush_hold = 1'b1;
+      send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'd150);
+      repeat (200) @(posedge clk);
+      expect_true(qperr_seen.size() == notices_before, "notice sent for a QP without a context");
+      check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_LOC_ACCESS_ERR, 150);
+      flush_hold = 1'b0;
+    end
+
     // an error that its client reports itself changes nothing here
     send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
     repeat (200) @(posedge clk);
-    expect_true(qpst_seen.size() == 31 && !fatal, "client error notice acted on");
+    expect_true(qpst_seen.size() == 32 && !fatal, "client error notice acted on");
 
     // a global table error sets FATAL and writes one fatal event
     send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);
