@@ -36,7 +36,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
        ``top_fence_rate``, ``top_ctx_evict_staged``, ``top_set_pins-2``,
-       ``top_ctx_thrash-2``
+       ``top_ctx_thrash-2``, ``top_error_flush``
      - A request dropped at the receiver's per-QP cap is answered with an RNR
        NAK (rule R22) or a sequence NAK, and the resends do not match the
        lossless model of these tests, which expects an ACK. The write-then-read
@@ -124,10 +124,6 @@ The faults and gaps known in the design are listed in the following table.
        but the scheduler's request and response payload reads do not, so a
        host memory error on one sets ``STATUS.FATAL`` and stops the engine
        instead of moving one QP to ERROR.
-   * - QP error event ahead of receive flush CQEs
-     - Every QP error now sends a receive flush range, but the completion
-       engine does not hold the QP error event until that range's flush CQEs
-       are written, so the event can come first.
    * - Reader held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
        rows, and a fifth refuses the builder's read for that cycle. A long run
