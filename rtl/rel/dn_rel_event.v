@@ -437,8 +437,9 @@ module dn_rel_event #(
   wire read_done = read_in_sequence & (ev_psn == b_last);
 
   // An RNR NAK whose cumulative part stops at an unfinished READ or atomic
-  // is an implied NAK and never pauses the QP.
-  wire rnr_implied = ev_usable & ev_rnr & head_read_open & ~older(ev_psn, read_expected);
+  // is an implied NAK and never pauses the QP. One at the READ's own
+  // expected PSN covers nothing of it and pauses the QP like any other.
+  wire rnr_implied = ev_usable & ev_rnr & head_read_open & older(read_expected, ev_psn);
 
   // A plain ACK covers its own PSN, a NAK only the PSNs before it. Nothing
   // but the READ's own response moves una into an unfinished READ.

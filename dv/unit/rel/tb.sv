@@ -1206,6 +1206,38 @@ module tb;
     check_released("implied NAK");
   endtask
 
+  // rule R7: an RNR NAK at the expected PSN of a READ (the READ dropped at
+  // the responder's receive cap) covers only the SEND before it and pauses
+  // the QP, then the READ is sent again
+  task automatic case_rnr_at_read();
+    int s = 16;
+    sge_t sges[$];
+    byte message[$];
+    fill(s, 116, 24'd1600);
+    map_region(32'h5600, 64'hb100_0000, 64'h2000, 1, 7);
+    sges = '{'{va: 64'hb100_0000, length: 1024, key: 32'h5600}};
+    post(s, 160, 0, 24'd1600, 1, OP_SEND, 1, 3, 3, 0);
+    post_sges(s, 161, 1, 24'd1601, OP_READ, sges);
+    rnr_nak(s, 24'd1601, 5'd2);
+    settle(20);
+    expect_retired(s, 1);
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1601);
+    expect_rcmd(s, `DN_RCMDK_PAUSE, 24'd1601);
+    expect_quiet(s);
+    repeat (8 * TICK_CYCLES) @(posedge clk);
+    expect_rcmd(s, `DN_RCMDK_REWIND, 24'd1601);
+    expect_rcmd(s, `DN_RCMDK_RESUME, 24'd1601);
+    random_bytes(message, 1024);
+    expect_bytes(sges, 0, message);
+    read_response(s, `DN_OP_READ_RESP_ONLY, 24'd1601, message, 58);
+    settle(300);
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1602);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    check_memory("RNR at READ");
+    check_released("RNR at READ");
+  endtask
+
   // rule R11: the ACK of the last outstanding PSN meets the due expiry in
   // one cycle, so nothing is rewound and no retry is spent
   task automatic case_ack_meets_timer();
@@ -1621,6 +1653,7 @@ module tb;
     case_lkey_fail();
     case_write_error();
     case_rnr_past_read();
+    case_rnr_at_read();
     case_ack_meets_timer();
     ready_chance = 100;
     case_rate();
