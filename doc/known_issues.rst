@@ -74,13 +74,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - The remote access NAKs, statuses and flushes are as specified, but
        both engines count three interrupt messages where the model expects
        none.
-   * - READ response placement rate
-     - ``rel_read_rate``, ``top_read64_burst``
-     - Requester reliability takes one event every two cycles, but places one
-       64-byte READ response every 11.3 cycles, because placement splits one
-       response at a time and writes one piece at a time. Offered one
-       response every two cycles, the engine drops most of them for lack of
-       RX room.
+   * - READ response placement at the top level
+     - ``top_read64_burst``
+     - Placement keeps up with one 64-byte READ response every two cycles in
+       its unit test (``rel_read_rate``), but at the top level the piece
+       ring's head waits for lkey answers for most of the burst and the
+       retire stage waits on the command channel to the scheduler. Offered
+       one response every two cycles, engine A refuses 21 of 469 beats, drops
+       172 responses for lack of RX room and leaves one READ incomplete.
    * - Retransmit timer not restarted by sending
      - ``top_timer_restart``
      - Rule R11 restarts the retransmit timer with every packet sent, but

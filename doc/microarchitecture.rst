@@ -440,12 +440,28 @@ jobs, which tells the hold queue when its last write was issued.
 10.3 Placement
 --------------
 
-The piece walker splits one job at a time into SGE and page pieces, in about
-eight cycles for a one-piece job. Pieces wait in an eight-entry ring, where
-their lkey checks are asked in order and answered by tag, so several checks
-are outstanding. The head of the ring is written through one row writer, one
-piece at a time, and an end record or a marker leaves only when that writer is
-idle.
+The piece walker is a pipeline of four stages. The first takes a job with its
+WQE body, the second adds up the SGE lengths, the third finds the SGE that
+holds the job's message offset, and the fourth walks the SGEs and pages and
+sends one piece a cycle. It takes the next job in the cycle it sends the last
+piece of the current one, so a one-piece job costs one cycle. The last piece of
+a job carries the job's end, and a job without pieces sends an end record.
+
+Pieces wait in a 16-entry ring, where their lkey checks are asked in order and
+answered by tag, so several checks are outstanding. The head of the ring goes
+to the row writer (``dn_resp_beats``, shared with the responder's host
+writer), which reads the rows of the next piece while the beats of earlier
+ones are still being sent. A one-row piece takes one cycle in the writer.
+
+A packet is released once every piece loaded before its end has sent its last
+beat. The release waits in an eight-entry queue, tagged with the count of
+pieces loaded before it. The marker of a retired READ or atomic skips the
+pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
+before it, until that many jobs have released their packets and the atomic
+writer is idle. The write number read then counts the last write of its WQE.
+
+The hold queue keeps 256 retirements, which covers the host write latency of
+400 cycles at one retirement every two cycles.
 
 10.4 Rates
 ----------
@@ -455,8 +471,7 @@ table. Every output of reliability is ready in every cycle, and the
 testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
 cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
-against two cycles per event by ``rel_read_rate``, which the known-issues list
-gives as failing.
+against two cycles per event by ``rel_read_rate``.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -465,7 +480,7 @@ ACKs of eight QPs offered back to back, each   2.00 cycles per event over 192 ev
 retiring one SEND
 Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
 retires 40 WQEs
-64-byte READ responses of eight QPs offered    11.3 cycles per event over 64 events
+64-byte READ responses of eight QPs offered    2.00 cycles per event over 64 events
 back to back
 =============================================  ===========================================
 

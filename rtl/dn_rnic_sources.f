@@ -75,7 +75,6 @@ rtl/resp/dn_resp_ring.v
 rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
-rtl/resp/dn_resp_write.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v

@@ -81,7 +81,7 @@ module dn_rel (
   localparam CW = `DN_CSLOT_W;
   localparam WW = `DN_WSLOT_W;
   localparam TICK_W = 24;
-  localparam HOLD_DEPTH = 32;
+  localparam HOLD_DEPTH = 256;
   localparam REQ_DEPTH = 8;
 
   assign init_done = ~rst;
@@ -330,8 +330,6 @@ module dn_rel (
   wire                    hold_wait;
   wire                    marker_valid;
   wire                    marker_room;
-  wire [          CW-1:0] marker_cslot;
-  wire [          WW-1:0] marker_wslot;
   wire                    cmd_valid;
   wire                    cmd_room;
   wire [  `DN_RCMD_W-1:0] cmd_data;
@@ -354,8 +352,6 @@ module dn_rel (
       .hold_wait        (hold_wait),
       .marker_valid     (marker_valid),
       .marker_room      (marker_room),
-      .marker_cslot     (marker_cslot),
-      .marker_wslot     (marker_wslot),
       .m_cmd_valid      (cmd_valid),
       .m_cmd_ready      (cmd_room),
       .m_cmd_data       (cmd_data),
@@ -385,15 +381,6 @@ module dn_rel (
   end
 
   // ==========================================================================
-  // Placement jobs: data from the event stage first, then markers
-  // ==========================================================================
-  wire          place_job_valid = event_job_valid | marker_valid;
-  wire          place_job_ready;
-
-  assign job_room    = place_job_ready;
-  assign marker_room = place_job_ready & ~event_job_valid;
-
-  // ==========================================================================
   // Placement
   // ==========================================================================
   wire                    place_rxdone_valid;
@@ -408,18 +395,19 @@ module dn_rel (
   dn_rel_place u_place (
       .clk                 (clk),
       .rst                 (rst),
-      .s_job_valid         (place_job_valid),
-      .s_job_ready         (place_job_ready),
-      .s_job_marker        (~event_job_valid),
-      .s_job_atomic        (event_job_valid & job_atomic),
+      .s_job_valid         (event_job_valid),
+      .s_job_ready         (job_room),
+      .s_job_atomic        (job_atomic),
       .s_job_pid           (job_pid),
-      .s_job_cslot         (event_job_valid ? job_cslot : marker_cslot),
-      .s_job_wslot         (event_job_valid ? job_wslot : marker_wslot),
+      .s_job_cslot         (job_cslot),
+      .s_job_wslot         (job_wslot),
       .s_job_offset        (job_offset),
       .s_job_source        (job_source),
       .s_job_length        (job_length),
       .s_job_pd            (job_pd),
       .s_job_value         (job_value),
+      .s_marker_valid      (marker_valid),
+      .s_marker_ready      (marker_room),
       .m_lwrd_valid        (m_lwrd_valid),
       .m_lwrd_ready        (m_lwrd_ready),
       .m_lwrd_data         (m_lwrd_data),

@@ -11,10 +11,9 @@ module dn_rel_piece #(
     input wire clk,
     input wire rst,
 
-    // placement jobs in engine order, the WQE body of each data job
+    // data jobs in engine order, the WQE body of each
     input  wire                    s_job_valid,
     output wire                    s_job_ready,
-    input  wire                    s_job_marker,
     input  wire                    s_job_atomic,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
     input  wire [          CW-1:0] s_job_cslot,
@@ -28,11 +27,13 @@ module dn_rel_piece #(
     output wire                    s_body_ready,
     input  wire [   `DN_WQE_W-1:0] s_body_data,
 
-    // pieces, then one end record per data job, or the marker
+    // pieces, the last marked as the job's end, or an end record for a job
+    // without pieces
     output reg                     m_piece_valid,
     input  wire                    m_piece_ready,
     output reg  [             1:0] m_piece_kind,
     output reg                     m_piece_fail,
+    output reg                     m_piece_end,
     output reg                     m_piece_atomic,
     output reg  [`DN_RX_PID_W-1:0] m_piece_pid,
     output reg  [          CW-1:0] m_piece_cslot,
@@ -50,68 +51,122 @@ module dn_rel_piece #(
   // ==========================================================================
   localparam [1:0] KIND_PIECE = 2'd0;
   localparam [1:0] KIND_END = 2'd1;
-  localparam [1:0] KIND_MARKER = 2'd2;
-
-  localparam [2:0] G_IDLE = 3'd0;
-  localparam [2:0] G_SUM = 3'd1;
-  localparam [2:0] G_FIND = 3'd2;
-  localparam [2:0] G_START = 3'd3;
-  localparam [2:0] G_SIZE = 3'd4;
-  localparam [2:0] G_EMIT = 3'd5;
-  localparam [2:0] G_END = 3'd6;
 
   localparam SGES = 4;
   localparam [12:0] PAGE_BYTES = 13'd4096;
+  localparam JOB_W = 1 + `DN_RX_PID_W + CW + WW + 13 + 13 + `DN_PD_W + 64;
+  localparam SGE_W = 128;
+  localparam SGES_W = SGES * SGE_W;
+  localparam WALK_JOB_W = 1 + `DN_RX_PID_W + CW + WW + `DN_PD_W + 64;
 
   // ==========================================================================
-  // Job and SGE registers
+  // Stage 1: job and SGEs taken
   // ==========================================================================
-  reg [2:0] state_reg;
-  reg [63:0] sge_addr_reg[0:SGES-1];
-  reg [31:0] sge_length_reg[0:SGES-1];
-  reg [`DN_KEY_W-1:0] sge_key_reg[0:SGES-1];
-  reg [32:0] sum_reg[0:SGES];
-  reg [31:0] offset_reg;
-  reg [2:0] index_reg;
-  reg [31:0] inside_reg;
-  reg [31:0] sge_left_reg;
-  reg [12:0] left_reg;
+  // Every stage holds its job until the next one takes it, and the walk
+  // takes the next job in the cycle it sends the last record of this one.
+  reg  [    SGES_W-1:0] sges_1_reg;
+  reg  [    SGES_W-1:0] sges_2_reg;
+  reg  [    SGES_W-1:0] sges_3_reg;
+  reg  [     JOB_W-1:0] job_1_reg;
+  reg  [     JOB_W-1:0] job_2_reg;
+  reg  [     JOB_W-1:0] job_3_reg;
+  reg  [          31:0] offset_1_reg;
+  reg  [          31:0] offset_2_reg;
+  reg                   valid_1_reg;
+  reg                   valid_2_reg;
+  reg                   valid_3_reg;
+  reg  [          32:0] sum_reg           [1:SGES];
+  reg  [           2:0] found_index_reg;
+  reg  [          31:0] inside_reg;
 
-  wire idle = (state_reg == G_IDLE);
-  wire body_needed = ~s_job_marker;
-  wire start = idle & s_job_valid & (s_job_marker | s_body_valid) & ~m_piece_valid;
+  wire                  walk_take;
+  wire                  advance_3 = valid_3_reg & walk_take;
+  wire                  advance_2 = valid_2_reg & (~valid_3_reg | advance_3);
+  wire                  advance_1 = valid_1_reg & (~valid_2_reg | advance_2);
+  wire                  start = s_job_valid & s_body_valid & (~valid_1_reg | advance_1);
 
   assign s_job_ready  = start;
-  assign s_body_ready = start & body_needed;
+  assign s_body_ready = start;
 
   // SGEs at or past NUM_SGE count as empty
   wire [7:0] sge_count = s_body_data[`DN_WQE_NUM_SGE];
   integer sge;
 
   always @(posedge clk) begin
+    if (rst) begin
+      valid_1_reg <= 1'b0;
+      valid_2_reg <= 1'b0;
+      valid_3_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        valid_1_reg <= 1'b1;
+      end else if (advance_1) begin
+        valid_1_reg <= 1'b0;
+      end
+      if (advance_1) begin
+        valid_2_reg <= 1'b1;
+      end else if (advance_2) begin
+        valid_2_reg <= 1'b0;
+      end
+      if (advance_2) begin
+        valid_3_reg <= 1'b1;
+      end else if (advance_3) begin
+        valid_3_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (start) begin
       for (sge = 0; sge < SGES; sge = sge + 1) begin
-        sge_addr_reg[sge] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+:64];
-        sge_length_reg[sge] <= (sge < sge_count) ?
+        sges_1_reg[SGE_W*sge+:64] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+:64];
+        sges_1_reg[SGE_W*sge+64+:32] <= (sge < sge_count) ?
             s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+64+:32] : 32'd0;
-        sge_key_reg[sge] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+96+:32];
+        sges_1_reg[SGE_W*sge+96+:32] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+96+:32];
       end
-      offset_reg     <= s_job_offset;
-      m_piece_atomic <= s_job_atomic;
-      m_piece_pid    <= s_job_pid;
-      m_piece_cslot  <= s_job_cslot;
-      m_piece_wslot  <= s_job_wslot;
-      m_piece_pd     <= s_job_pd;
-      m_piece_value  <= s_job_value;
+      offset_1_reg <= s_job_offset;
+      job_1_reg <= {
+        s_job_atomic,
+        s_job_pid,
+        s_job_cslot,
+        s_job_wslot,
+        s_job_length,
+        s_job_atomic ? 13'd0 : {1'b0, s_job_source},
+        s_job_pd,
+        s_job_value
+      };
     end
   end
 
   // ==========================================================================
-  // SGE that holds the message offset
+  // Stage 2: prefix sums of the SGE lengths
   // ==========================================================================
-  // Prefix sums take one cycle and the compare the next, to keep each step
-  // within one add.
-  reg [2:0] found_index;
+  wire [31:0] length_1[0:SGES-1];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < SGES; lane = lane + 1) begin : g_length
+      assign length_1[lane] = sges_1_reg[SGE_W*lane+64+:32];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (advance_1) begin
+      sges_2_reg   <= sges_1_reg;
+      offset_2_reg <= offset_1_reg;
+      job_2_reg    <= job_1_reg;
+      sum_reg[1]   <= {1'b0, length_1[0]};
+      sum_reg[2]   <= {1'b0, length_1[0]} + {1'b0, length_1[1]};
+      sum_reg[3]   <= {1'b0, length_1[0]} + {1'b0, length_1[1]} + {1'b0, length_1[2]};
+      sum_reg[4]   <= ({1'b0, length_1[0]} + {1'b0, length_1[1]}) +
+          ({1'b0, length_1[2]} + {1'b0, length_1[3]});
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: SGE that holds the message offset
+  // ==========================================================================
+  reg [ 2:0] found_index;
   reg [31:0] found_sum;
   integer level;
 
@@ -119,149 +174,127 @@ module dn_rel_piece #(
     found_index = 3'd0;
     found_sum   = 32'd0;
     for (level = 1; level <= SGES; level = level + 1) begin
-      if ({1'b0, offset_reg} >= sum_reg[level]) begin
+      if ({1'b0, offset_2_reg} >= sum_reg[level]) begin
         found_index = level[2:0];
         found_sum   = sum_reg[level][31:0];
       end
     end
   end
 
-  wire [31:0] sge_offset = offset_reg - found_sum;
+  always @(posedge clk) begin
+    if (advance_2) begin
+      sges_3_reg      <= sges_2_reg;
+      job_3_reg      <= job_2_reg;
+      found_index_reg <= found_index;
+      inside_reg      <= offset_2_reg - found_sum;
+    end
+  end
 
   // ==========================================================================
-  // Piece size: the SGE, the packet and the page bound it
+  // Stage 4: walk over SGEs and pages
   // ==========================================================================
+  reg                     walking_reg;
+  reg  [             2:0] index_reg;
+  reg  [            63:0] va_reg;
+  reg  [            31:0] sge_left_reg;
+  reg  [            12:0] left_reg;
+  reg  [            12:0] source_reg;
+  reg  [        SGES_W-1:0] walk_sges_reg;
+  reg  [     WALK_JOB_W-1:0] walk_job_reg;
+
+  wire                    start_atomic;
+  wire [`DN_RX_PID_W-1:0] start_pid;
+  wire [          CW-1:0] start_cslot;
+  wire [          WW-1:0] start_wslot;
+  wire [            12:0] start_length;
+  wire [            12:0] start_source;
+  wire [    `DN_PD_W-1:0] start_pd;
+  wire [            63:0] start_value;
+
+  assign {start_atomic, start_pid, start_cslot, start_wslot, start_length,
+          start_source, start_pd, start_value} = job_3_reg;
+
+  wire [1:0] start_index = found_index_reg[1:0];
+
+  // piece size: the SGE, the packet and the page bound it
   wire        sge_valid = (index_reg < SGES);
   wire [ 1:0] sge_index = index_reg[1:0];
-  wire [12:0] page_left = PAGE_BYTES - {1'b0, m_piece_va[11:0]};
+  wire [ 1:0] next_index = sge_index + 2'd1;
+  wire [12:0] page_left = PAGE_BYTES - {1'b0, va_reg[11:0]};
   wire [12:0] bound = (page_left < left_reg) ? page_left : left_reg;
   wire        sge_short = (sge_left_reg < {19'd0, bound});
   wire [12:0] size = sge_short ? sge_left_reg[12:0] : bound;
 
-  // ==========================================================================
-  // Walk
-  // ==========================================================================
+  // what the walk does in this cycle
+  wire        out_free = ~m_piece_valid | m_piece_ready;
+  wire        step = walking_reg & out_free;
+  wire        emit_end = step & (left_reg == 13'd0);
+  wire        emit_fail = step & (left_reg != 13'd0) & ~sge_valid;
+  wire        next_sge = step & (left_reg != 13'd0) & sge_valid & (sge_left_reg == 32'd0);
+  wire        emit_piece = step & (left_reg != 13'd0) & sge_valid & (sge_left_reg != 32'd0);
+  wire        piece_last = (size == left_reg);
+  wire        walk_done = emit_end | emit_fail | (emit_piece & piece_last);
+
+  assign walk_take = ~walking_reg | walk_done;
+
   always @(posedge clk) begin
     if (rst) begin
-      state_reg     <= G_IDLE;
+      walking_reg   <= 1'b0;
       m_piece_valid <= 1'b0;
     end else begin
-      case (state_reg)
-        G_IDLE: begin
-          if (m_piece_valid && m_piece_ready) begin
-            m_piece_valid <= 1'b0;
-          end
-          if (start) begin
-            if (s_job_marker) begin
-              m_piece_valid <= 1'b1;
-              m_piece_kind  <= KIND_MARKER;
-              m_piece_fail  <= 1'b0;
-            end else begin
-              state_reg <= G_SUM;
-            end
-          end
-        end
-
-        G_SUM: begin
-          state_reg <= G_FIND;
-        end
-
-        G_FIND: begin
-          state_reg <= G_START;
-        end
-
-        G_START: begin
-          state_reg <= (left_reg == 13'd0) ? G_END : G_SIZE;
-        end
-
-        G_SIZE: begin
-          if (!sge_valid) begin
-            // the SGEs end before the payload does
-            m_piece_valid <= 1'b1;
-            m_piece_kind  <= KIND_PIECE;
-            m_piece_fail  <= 1'b1;
-            state_reg     <= G_EMIT;
-          end else if (sge_left_reg != 32'd0) begin
-            m_piece_valid <= 1'b1;
-            m_piece_kind  <= KIND_PIECE;
-            m_piece_fail  <= 1'b0;
-            state_reg     <= G_EMIT;
-          end
-        end
-
-        G_EMIT: begin
-          if (m_piece_ready) begin
-            m_piece_valid <= 1'b0;
-            state_reg     <= (m_piece_fail || left_reg == m_piece_length) ? G_END : G_SIZE;
-          end
-        end
-
-        default: begin
-          if (!m_piece_valid) begin
-            m_piece_valid <= 1'b1;
-            m_piece_kind  <= KIND_END;
-            m_piece_fail  <= 1'b0;
-          end else if (m_piece_ready) begin
-            m_piece_valid <= 1'b0;
-            state_reg     <= G_IDLE;
-          end
-        end
-      endcase
+      if (advance_3) begin
+        walking_reg <= 1'b1;
+      end else if (walk_done) begin
+        walking_reg <= 1'b0;
+      end
+      if (emit_end | emit_fail | emit_piece) begin
+        m_piece_valid <= 1'b1;
+      end else if (m_piece_ready) begin
+        m_piece_valid <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    case (state_reg)
-      G_IDLE: begin
-        if (start) begin
-          left_reg       <= s_job_length;
-          m_piece_source <= s_job_atomic ? 13'd0 : {1'b0, s_job_source};
-        end
-      end
+    if (advance_3) begin
+      walk_sges_reg  <= sges_3_reg;
+      index_reg      <= found_index_reg;
+      va_reg         <= sges_3_reg[SGE_W*start_index+:64] + {32'd0, inside_reg};
+      sge_left_reg   <= sges_3_reg[SGE_W*start_index+64+:32] - inside_reg;
+      left_reg       <= start_length;
+      source_reg     <= start_source;
+      walk_job_reg   <= {start_atomic, start_pid, start_cslot, start_wslot, start_pd, start_value};
+    end else if (next_sge) begin
+      index_reg    <= index_reg + 3'd1;
+      va_reg       <= walk_sges_reg[SGE_W*next_index+:64];
+      sge_left_reg <= (index_reg == 3'd3) ? 32'd0 : walk_sges_reg[SGE_W*next_index+64+:32];
+    end else if (emit_piece) begin
+      va_reg       <= va_reg + {51'd0, size};
+      sge_left_reg <= sge_left_reg - {19'd0, size};
+      left_reg     <= left_reg - size;
+      source_reg   <= source_reg + size;
+    end
+  end
 
-      G_SUM: begin
-        sum_reg[0] <= 33'd0;
-        sum_reg[1] <= {1'b0, sge_length_reg[0]};
-        sum_reg[2] <= {1'b0, sge_length_reg[0]} + {1'b0, sge_length_reg[1]};
-        sum_reg[3] <= {1'b0, sge_length_reg[0]} + {1'b0, sge_length_reg[1]} +
-            {1'b0, sge_length_reg[2]};
-        sum_reg[4] <= {1'b0, sge_length_reg[0]} + {1'b0, sge_length_reg[1]} +
-            {1'b0, sge_length_reg[2]} + {1'b0, sge_length_reg[3]};
-      end
-
-      G_FIND: begin
-        index_reg  <= found_index;
-        inside_reg <= sge_offset;
-      end
-
-      G_START: begin
-        m_piece_va   <= sge_addr_reg[sge_index] + {32'd0, inside_reg};
-        sge_left_reg <= sge_length_reg[sge_index] - inside_reg;
-      end
-
-      G_SIZE: begin
-        if (sge_valid && sge_left_reg == 32'd0) begin
-          // next SGE from its start
-          index_reg    <= index_reg + 3'd1;
-          m_piece_va   <= sge_addr_reg[sge_index+2'd1];
-          sge_left_reg <= (index_reg == 3'd3) ? 32'd0 : sge_length_reg[sge_index+2'd1];
-        end
-        m_piece_length <= size;
-        m_piece_lkey   <= sge_key_reg[sge_index];
-      end
-
-      G_EMIT: begin
-        if (m_piece_ready) begin
-          m_piece_va     <= m_piece_va + {51'd0, m_piece_length};
-          sge_left_reg   <= sge_left_reg - {19'd0, m_piece_length};
-          left_reg       <= left_reg - m_piece_length;
-          m_piece_source <= m_piece_source + m_piece_length;
-        end
-      end
-
-      default: begin
-      end
-    endcase
+  // records
+  always @(posedge clk) begin
+    if (emit_end | emit_fail | emit_piece) begin
+      {m_piece_atomic, m_piece_pid, m_piece_cslot, m_piece_wslot, m_piece_pd, m_piece_value} <=
+          walk_job_reg;
+    end
+    if (emit_end) begin
+      m_piece_kind <= KIND_END;
+      m_piece_fail <= 1'b0;
+      m_piece_end  <= 1'b1;
+    end else if (emit_fail | emit_piece) begin
+      m_piece_kind   <= KIND_PIECE;
+      m_piece_fail   <= emit_fail;
+      m_piece_end    <= emit_fail | piece_last;
+      m_piece_source <= source_reg;
+      m_piece_length <= size;
+      m_piece_va     <= va_reg;
+      m_piece_lkey   <= walk_sges_reg[SGE_W*sge_index+96+:32];
+    end
   end
 
 endmodule

@@ -11,10 +11,9 @@ module dn_rel_place #(
     input wire clk,
     input wire rst,
 
-    // placement jobs and markers from the engine
+    // placement jobs from the event stage
     input  wire                    s_job_valid,
     output wire                    s_job_ready,
-    input  wire                    s_job_marker,
     input  wire                    s_job_atomic,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
     input  wire [          CW-1:0] s_job_cslot,
@@ -24,6 +23,10 @@ module dn_rel_place #(
     input  wire [            12:0] s_job_length,
     input  wire [    `DN_PD_W-1:0] s_job_pd,
     input  wire [            63:0] s_job_value,
+
+    // markers of retired READs and atomics
+    input  wire                    s_marker_valid,
+    output wire                    s_marker_ready,
 
     // WQE body, lkey translation, RX rows, host writes
     output wire                    m_lwrd_valid,
@@ -62,14 +65,18 @@ module dn_rel_place #(
   // ==========================================================================
   // Sizes and encodings
   // ==========================================================================
-  localparam JOB_W = 2 + `DN_RX_PID_W + CW + WW + 32 + 12 + 13 + `DN_PD_W + 64;
+  localparam JOB_W = 1 + `DN_RX_PID_W + CW + WW + 32 + 12 + 13 + `DN_PD_W + 64;
   localparam QUEUE_DEPTH = 4;
-  localparam RING = 8;
-  localparam RW = 3;
+  localparam RING = 16;
+  localparam RW = 4;
+  localparam SEQ_W = 4;
+  localparam RELEASES = 8;
+  localparam MARKERS = 32;
+  localparam JOB_SEQ_W = 8;
+  localparam TAG_W = CW + WW;
 
   localparam [1:0] KIND_PIECE = 2'd0;
   localparam [1:0] KIND_END = 2'd1;
-  localparam [1:0] KIND_MARKER = 2'd2;
 
   localparam [1:0] KEY_NEED = 2'd0;
   localparam [1:0] KEY_ASKED = 2'd1;
@@ -82,8 +89,8 @@ module dn_rel_place #(
   wire [JOB_W-1:0] job_data;
   wire             pending_room;
   wire             job_issue;
-  wire             job_marker = job_data[JOB_W-1];
   wire [   WW-1:0] job_wslot;
+  wire             data_take = s_job_valid & s_job_ready;
 
   dn_fifo #(
       .WIDTH(JOB_W),
@@ -94,7 +101,6 @@ module dn_rel_place #(
       .s_valid(s_job_valid),
       .s_ready(s_job_ready),
       .s_data({
-        s_job_marker,
         s_job_atomic,
         s_job_pid,
         s_job_cslot,
@@ -115,10 +121,10 @@ module dn_rel_place #(
 
   // A body read goes out with its job, and the pending queue is as deep as
   // the body queue, so bodies always have room.
-  assign job_issue = job_valid & pending_room & (job_marker | m_lwrd_ready) & ~rst;
+  assign job_issue = job_valid & pending_room & m_lwrd_ready & ~rst;
 
-  assign job_wslot    = job_data[JOB_W-3-`DN_RX_PID_W-CW-:WW];
-  assign m_lwrd_valid = job_valid & pending_room & ~job_marker & ~rst;
+  assign job_wslot    = job_data[JOB_W-2-`DN_RX_PID_W-CW-:WW];
+  assign m_lwrd_valid = job_valid & pending_room & ~rst;
   assign m_lwrd_data  = job_wslot;
 
   wire             pending_valid;
@@ -172,6 +178,7 @@ module dn_rel_place #(
   wire                    piece_ready;
   wire [             1:0] piece_kind;
   wire                    piece_fail;
+  wire                    piece_end;
   wire                    piece_atomic;
   wire [`DN_RX_PID_W-1:0] piece_pid;
   wire [          CW-1:0] piece_cslot;
@@ -188,11 +195,10 @@ module dn_rel_place #(
       .rst           (rst),
       .s_job_valid   (pending_valid),
       .s_job_ready   (pending_ready),
-      .s_job_marker  (pending_data[JOB_W-1]),
-      .s_job_atomic  (pending_data[JOB_W-2]),
-      .s_job_pid     (pending_data[JOB_W-3-:`DN_RX_PID_W]),
-      .s_job_cslot   (pending_data[JOB_W-3-`DN_RX_PID_W-:CW]),
-      .s_job_wslot   (pending_data[JOB_W-3-`DN_RX_PID_W-CW-:WW]),
+      .s_job_atomic  (pending_data[JOB_W-1]),
+      .s_job_pid     (pending_data[JOB_W-2-:`DN_RX_PID_W]),
+      .s_job_cslot   (pending_data[JOB_W-2-`DN_RX_PID_W-:CW]),
+      .s_job_wslot   (pending_data[JOB_W-2-`DN_RX_PID_W-CW-:WW]),
       .s_job_offset  (pending_data[`DN_PD_W+64+25+:32]),
       .s_job_source  (pending_data[`DN_PD_W+64+13+:12]),
       .s_job_length  (pending_data[`DN_PD_W+64+:13]),
@@ -205,6 +211,7 @@ module dn_rel_place #(
       .m_piece_ready (piece_ready),
       .m_piece_kind  (piece_kind),
       .m_piece_fail  (piece_fail),
+      .m_piece_end   (piece_end),
       .m_piece_atomic(piece_atomic),
       .m_piece_pid   (piece_pid),
       .m_piece_cslot (piece_cslot),
@@ -223,6 +230,7 @@ module dn_rel_place #(
   reg  [            RW:0] head_reg;
   reg  [            RW:0] tail_reg;
   reg  [             1:0] kind_reg                            [0:RING-1];
+  reg                     end_reg                             [0:RING-1];
   reg                     atomic_reg                          [0:RING-1];
   reg  [`DN_RX_PID_W-1:0] pid_reg                             [0:RING-1];
   reg  [          CW-1:0] cslot_reg                           [0:RING-1];
@@ -291,7 +299,7 @@ module dn_rel_place #(
     m_lkey_data[`DN_KREQ_LEN]    = {19'd0, length_reg[ask_index]};
     m_lkey_data[`DN_KREQ_ACCESS] = 4'd1 << `DN_ACC_LOCAL_WRITE;
     m_lkey_data[`DN_KREQ_PD]     = pd_reg[ask_index];
-    m_lkey_data[`DN_KREQ_TAG]    = {13'd0, ask_index};
+    m_lkey_data[`DN_KREQ_TAG]    = {12'd0, ask_index};
     m_lkey_data[`DN_KREQ_REMOTE] = 1'b0;
   end
 
@@ -308,6 +316,7 @@ module dn_rel_place #(
   always @(posedge clk) begin
     if (ring_push) begin
       kind_reg[tail]   <= piece_kind;
+      end_reg[tail]    <= piece_end;
       atomic_reg[tail] <= piece_atomic;
       pid_reg[tail]    <= piece_pid;
       cslot_reg[tail]  <= piece_cslot;
@@ -356,34 +365,116 @@ module dn_rel_place #(
   // ==========================================================================
   // Head of the ring
   // ==========================================================================
-  wire       row_ready;
-  wire       atomic_busy;
-  wire       row_beat_valid;
-  wire       atomic_step;
-  wire       writers_idle = row_ready & ~atomic_busy;
-  wire       write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
-  wire       head_valid = (used != {(RW + 1) {1'b0}});
-  wire [1:0] head_kind = kind_reg[head];
-  wire       head_answered = (key_reg[head] == KEY_ANSWERED);
-  wire       head_failed = (status_reg[head] != `DN_CQS_SUCCESS);
-  wire       head_piece = head_valid & (head_kind == KIND_PIECE) & head_answered;
+  // Pieces go to the row writer while earlier ones are still being written.
+  // A packet's release waits in the release queue, tagged with the count of
+  // pieces loaded before it, until those pieces are done.
+  wire             row_ready;
+  wire             row_done;
+  wire             atomic_busy;
+  wire             row_beat_valid;
+  wire             atomic_step;
+  wire             release_room;
+  reg  [SEQ_W-1:0] loaded_reg;
+  reg  [SEQ_W-1:0] done_reg;
+  wire             row_idle = (loaded_reg == done_reg);
+  wire             write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
+  wire             head_valid = (used != {(RW + 1) {1'b0}});
+  wire [      1:0] head_kind = kind_reg[head];
+  wire             head_ends_job = end_reg[head];
+  wire             head_answered = (key_reg[head] == KEY_ANSWERED);
+  wire             head_failed = (status_reg[head] != `DN_CQS_SUCCESS);
+  wire             head_piece = head_valid & (head_kind == KIND_PIECE) & head_answered;
+  wire             head_room = ~head_ends_job | release_room;
+  wire             writer_free = atomic_reg[head] ? row_idle & ~atomic_busy :
+                                 row_ready & ~atomic_busy;
 
-  wire       fail_take = head_piece & head_failed & ~write_error;
-  wire       write_take = head_piece & ~head_failed & writers_idle;
-  wire       end_take = head_valid & (head_kind == KIND_END) & writers_idle;
-  wire       marker_take = head_valid & (head_kind == KIND_MARKER) & writers_idle;
+  wire             fail_take = head_piece & head_failed & head_room & ~write_error;
+  wire             write_take = head_piece & ~head_failed & head_room & writer_free;
+  wire             end_take = head_valid & (head_kind == KIND_END) & release_room;
 
-  assign ring_pop = fail_take | write_take | end_take | marker_take;
+  assign ring_pop = fail_take | write_take | end_take;
 
-  wire             row_load = write_take & ~atomic_reg[head];
-  wire             atomic_load = write_take & atomic_reg[head];
-
-  // user field of the piece being written: slot and WQE slot
-  reg  [CW+WW-1:0] write_user_reg;
+  wire row_load = write_take & ~atomic_reg[head];
+  wire atomic_load = write_take & atomic_reg[head];
 
   always @(posedge clk) begin
-    if (write_take) begin
-      write_user_reg <= {cslot_reg[head], wslot_reg[head]};
+    if (rst) begin
+      loaded_reg <= {SEQ_W{1'b0}};
+      done_reg   <= {SEQ_W{1'b0}};
+    end else begin
+      loaded_reg <= loaded_reg + {{(SEQ_W - 1) {1'b0}}, row_load};
+      done_reg   <= done_reg + {{(SEQ_W - 1) {1'b0}}, row_done};
+    end
+  end
+
+  // release queue
+  wire                    release_push = end_take | ((fail_take | write_take) & head_ends_job);
+  wire                    release_valid;
+  wire [`DN_RX_PID_W-1:0] release_pid;
+  wire [       SEQ_W-1:0] release_seq;
+  wire [       SEQ_W-1:0] release_behind = done_reg - release_seq;
+  wire                    release_pop = release_valid & ~release_behind[SEQ_W-1];
+
+  dn_fifo #(
+      .WIDTH(`DN_RX_PID_W + SEQ_W),
+      .DEPTH(RELEASES)
+  ) u_release_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(release_push),
+      .s_ready(release_room),
+      .s_data ({pid_reg[head], loaded_reg + {{(SEQ_W - 1) {1'b0}}, row_load}}),
+      .m_valid(release_valid),
+      .m_ready(release_pop),
+      .m_data ({release_pid, release_seq}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Markers skip the pieces. Each waits in its own queue, tagged with the
+  // count of data jobs taken before it, until that many jobs have released
+  // their packets.
+  reg  [JOB_SEQ_W-1:0] jobs_taken_reg;
+  reg  [JOB_SEQ_W-1:0] jobs_released_reg;
+  wire                 marker_valid;
+  wire [JOB_SEQ_W-1:0] marker_seq;
+  wire [JOB_SEQ_W-1:0] marker_behind = jobs_released_reg - marker_seq;
+  wire                 marker_pop = marker_valid & ~marker_behind[JOB_SEQ_W-1] & ~atomic_busy;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      jobs_taken_reg    <= {JOB_SEQ_W{1'b0}};
+      jobs_released_reg <= {JOB_SEQ_W{1'b0}};
+    end else begin
+      jobs_taken_reg    <= jobs_taken_reg + {{(JOB_SEQ_W - 1) {1'b0}}, data_take};
+      jobs_released_reg <= jobs_released_reg + {{(JOB_SEQ_W - 1) {1'b0}}, release_pop};
+    end
+  end
+
+  dn_fifo #(
+      .WIDTH(JOB_SEQ_W),
+      .DEPTH(MARKERS)
+  ) u_marker_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_marker_valid),
+      .s_ready(s_marker_ready),
+      .s_data (jobs_taken_reg),
+      .m_valid(marker_valid),
+      .m_ready(marker_pop),
+      .m_data (marker_seq),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // user field of the atomic write: slot and WQE slot
+  reg [CW+WW-1:0] atomic_user_reg;
+
+  always @(posedge clk) begin
+    if (atomic_load) begin
+      atomic_user_reg <= {cslot_reg[head], wslot_reg[head]};
     end
   end
 
@@ -393,16 +484,17 @@ module dn_rel_place #(
       done_valid   <= 1'b0;
       fail_valid   <= 1'b0;
     end else begin
-      rxdone_valid <= end_take;
-      done_valid   <= marker_take;
+      rxdone_valid <= release_pop;
+      done_valid   <= marker_pop;
       fail_valid   <= fail_take | write_error;
     end
   end
 
-  // A marker is taken once both writers are idle, so the number read then
-  // already counts the last write of its WQE.
+  // A marker leaves once the jobs before it have released their packets and
+  // the atomic writer is idle, so the number read then already counts the
+  // last write of its WQE.
   always @(posedge clk) begin
-    rxdone_pid  <= pid_reg[head];
+    rxdone_pid  <= release_pid;
     done_number <= wr_issued;
     if (write_error) begin
       {fail_cslot, fail_wslot} <= s_relwr_rsp_data[`DN_WRDONE_USER];
@@ -419,16 +511,24 @@ module dn_rel_place #(
   // ==========================================================================
   wire                    row_beat_ready;
   wire [`DN_WRBEAT_W-1:0] row_beat;
+  wire [       TAG_W-1:0] row_beat_user;
 
-  dn_resp_write u_row_write (
+  dn_resp_beats #(
+      .TAG_W(TAG_W)
+  ) u_row_write (
       .clk                  (clk),
       .rst                  (rst),
       .s_piece_valid        (row_load),
       .s_piece_ready        (row_ready),
+      .s_piece_tag          ({cslot_reg[head], wslot_reg[head]}),
       .s_piece_pid          (pid_reg[head]),
       .s_piece_source       (source_reg[head]),
       .s_piece_address      (pa_reg[head]),
       .s_piece_length       (length_reg[head]),
+      .done_valid           (row_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .done_tag             (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .m_rxrd_resp_valid    (m_rxrd_rel_valid),
       .m_rxrd_resp_ready    (m_rxrd_rel_ready),
       .m_rxrd_resp_data     (m_rxrd_rel_data),
@@ -436,7 +536,8 @@ module dn_rel_place #(
       .s_rxrd_resp_rsp_data (s_rxrd_rel_rsp_data),
       .m_beat_valid         (row_beat_valid),
       .m_beat_ready         (row_beat_ready),
-      .m_beat_data          (row_beat)
+      .m_beat_data          (row_beat),
+      .m_beat_tag           (row_beat_user)
   );
 
   // The original value is placed as one or two single-beat writes, the
@@ -486,7 +587,8 @@ module dn_rel_place #(
 
   always @* begin
     if (row_beat_valid) begin
-      m_relwr_data = row_beat;
+      m_relwr_data                  = row_beat;
+      m_relwr_data[`DN_WRBEAT_USER] = row_beat_user;
     end else begin
       m_relwr_data                   = {`DN_WRBEAT_W{1'b0}};
       m_relwr_data[`DN_WRBEAT_DATA]  = atomic_window_reg[atomic_beat_reg*`DN_DATA_W+:`DN_DATA_W];
@@ -494,8 +596,8 @@ module dn_rel_place #(
       m_relwr_data[`DN_WRBEAT_ADDR]  = atomic_address_reg + {56'd0, atomic_beat_reg, 7'd0};
       m_relwr_data[`DN_WRBEAT_BEATS] = 3'd1;
       m_relwr_data[`DN_WRBEAT_LAST]  = 1'b1;
+      m_relwr_data[`DN_WRBEAT_USER]  = atomic_user_reg;
     end
-    m_relwr_data[`DN_WRBEAT_USER] = write_user_reg;
   end
 
 endmodule

@@ -33,8 +33,6 @@ module dn_rel_retire #(
     // marker jobs of retired READs and atomics
     output wire          marker_valid,
     input  wire          marker_room,
-    output wire [CW-1:0] marker_cslot,
-    output wire [WW-1:0] marker_wslot,
 
     // rewind, advance, pause and resume commands
     output wire                  m_cmd_valid,
@@ -386,8 +384,6 @@ module dn_rel_retire #(
   assign hold_error     = step_error;
   assign hold_wait      = rec_read;
   assign marker_valid   = step_fire & step_retire & rec_read;
-  assign marker_cslot   = s_cslot_reg;
-  assign marker_wslot   = s_head;
   assign stop_valid     = step_fire & step_retire & step_stop;
   assign stop_cslot     = s_cslot_reg;
 

@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // dn_resp_beats.v
-// Placement write beats, two pieces in flight
+// Placement write beats, several pieces in flight
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
@@ -41,15 +41,17 @@ module dn_resp_beats #(
   // Sizes
   // ==========================================================================
   localparam ROWS_AHEAD = 8;
-  localparam PIECES_AHEAD = 2;
+  localparam PIECES_AHEAD = 4;
+  localparam READS_AHEAD = 2;
   localparam SHAPE_W = TAG_W + `DN_HADDR_W + 7 + 7 + 6 + 7 + 8;
+  localparam READ_W = `DN_RX_PID_W + 6 + 6;
 
   // ==========================================================================
   // Stage 1: piece geometry and row reads
   // ==========================================================================
-  // The reads of a piece start as soon as the previous piece's reads are
-  // issued, so the rows of the next piece wait in the row queue while the
-  // beats of this one are still being sent.
+  // A piece's row reads start in the cycle after the previous piece's last
+  // read, so the rows of later pieces wait in the row queue while the beats
+  // of this one are still being sent.
   wire [13:0] base = {1'b0, s_piece_source} - {7'd0, s_piece_address[6:0]};
 
   // only the row numbers of these byte sums are used
@@ -58,19 +60,49 @@ module dn_resp_beats #(
   wire [13:0] span = {7'd0, s_piece_address[6:0]} + {1'b0, s_piece_length} + 14'd127;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire shape_ready;
+  wire read_queue_ready;
+
+  assign s_piece_ready = read_queue_ready & shape_ready;
+
+  wire load = s_piece_valid & s_piece_ready;
+
+  // read queue
+  wire [READ_W-1:0] read_in = {s_piece_pid, base[13] ? 6'd0 : base[12:7], end_byte[12:7]};
+  wire              read_queue_valid;
+  wire              read_start;
+  wire [READ_W-1:0] read_out;
+
+  dn_fifo #(
+      .WIDTH(READ_W),
+      .DEPTH(READS_AHEAD)
+  ) u_read_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(load),
+      .s_ready(read_queue_ready),
+      .s_data (read_in),
+      .m_valid(read_queue_valid),
+      .m_ready(read_start),
+      .m_data (read_out),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // row reads
   reg                     reading_reg;
   reg  [`DN_RX_PID_W-1:0] pid_reg;
   reg  [             5:0] read_row_reg;
   reg  [             5:0] read_last_reg;
   reg  [             3:0] credit_reg;
-  wire                    shape_ready;
   wire                    read_fire = m_rxrd_resp_valid & m_rxrd_resp_ready;
+  wire                    read_end = read_fire & (read_row_reg == read_last_reg);
   wire                    row_pop;
 
-  assign s_piece_ready = ~reading_reg & shape_ready;
-
-  wire load = s_piece_valid & s_piece_ready;
-
+  assign read_start        = read_queue_valid & (~reading_reg | read_end);
   assign m_rxrd_resp_valid = reading_reg & (credit_reg != 4'd0);
   assign m_rxrd_resp_data  = {read_row_reg, pid_reg};
 
@@ -80,19 +112,17 @@ module dn_resp_beats #(
       credit_reg  <= ROWS_AHEAD;
     end else begin
       credit_reg <= credit_reg - {3'd0, read_fire} + {3'd0, row_pop};
-      if (load) begin
+      if (read_start) begin
         reading_reg <= 1'b1;
-      end else if (read_fire && read_row_reg == read_last_reg) begin
+      end else if (read_end) begin
         reading_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (load) begin
-      pid_reg       <= s_piece_pid;
-      read_row_reg  <= base[13] ? 6'd0 : base[12:7];
-      read_last_reg <= end_byte[12:7];
+    if (read_start) begin
+      {pid_reg, read_row_reg, read_last_reg} <= read_out;
     end else if (read_fire) begin
       read_row_reg <= read_row_reg + 1'b1;
     end
@@ -210,14 +240,17 @@ module dn_resp_beats #(
   wire high_in_range = (high_row >= 0) & (high_row <= $signed({2'b00, last_row_reg}));
   wire high_needed = (shift_reg != 7'd0);
 
-  // the low row is taken first; the high row is looked at in place
-  wire low_ready = low_valid_reg | ~low_needs_pop;
-  wire [`DN_DATA_W-1:0] low_row = low_valid_reg ? low_row_reg : {`DN_DATA_W{1'b0}};
-  wire high_ready = ~high_needed | ~high_in_range | ((low_valid_reg | ~low_in_range) & row_valid);
-  wire [`DN_DATA_W-1:0] high_row_data = (high_needed & high_in_range) ? row_data
-                                                                       : {`DN_DATA_W{1'b0}};
+  // The low row is taken first and the high row is looked at in place. A
+  // beat that needs no high row takes its low row straight from the queue,
+  // so a one-row piece costs one cycle.
+  wire high_used = high_needed & high_in_range;
+  wire direct = busy_reg & low_needs_pop & ~high_used & row_valid;
+  wire [`DN_DATA_W-1:0] low_row = low_valid_reg ? low_row_reg :
+                                  direct ? row_data : {`DN_DATA_W{1'b0}};
+  wire high_ready = ~high_used | ((low_valid_reg | ~low_in_range) & row_valid);
+  wire [`DN_DATA_W-1:0] high_row_data = high_used ? row_data : {`DN_DATA_W{1'b0}};
 
-  wire beat_ready_inputs = busy_reg & low_ready & high_ready & ~(low_needs_pop & ~low_valid_reg);
+  wire beat_ready_inputs = direct | (busy_reg & ~low_needs_pop & high_ready);
   wire [2*`DN_DATA_W-1:0] pair = {high_row_data, low_row};
   wire [`DN_DATA_W-1:0] shifted = pair[{1'b0, shift_reg, 3'd0}+:`DN_DATA_W];
 
@@ -262,11 +295,12 @@ module dn_resp_beats #(
 
   assign last_beat = beat_fire & (beat_reg == beats_reg - 7'd1);
 
-  // the low row pops when it is loaded, the high row when it moves down
-  wire low_load = busy_reg & low_needs_pop & ~low_valid_reg & row_valid;
-  wire high_move = beat_fire & high_needed & high_in_range;
+  // the low row pops when it is loaded or sent, the high row when it moves
+  // down
+  wire low_load = busy_reg & low_needs_pop & high_used & row_valid;
+  wire high_move = beat_fire & high_used;
 
-  assign row_pop = low_load | high_move;
+  assign row_pop = low_load | high_move | (direct & beat_fire);
 
   always @(posedge clk) begin
     if (rst) begin
