@@ -82,11 +82,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        retire stage waits on the command channel to the scheduler. Offered
        one response every two cycles, engine A refuses 21 of 469 beats, drops
        172 responses for lack of RX room and leaves one READ incomplete.
-   * - Retransmit timer not restarted by sending
-     - ``top_timer_restart``
-     - Rule R11 restarts the retransmit timer with every packet sent, but
-       requester reliability gets no notice per packet, so a message that
-       takes longer than the timeout to leave is rewound from its first PSN.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.

@@ -96,6 +96,8 @@ Channel             Form       From        To              Payload              
 ``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
 ``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
+``sent``            Notice     build       rel             ``DN_SENT_W`` bits      Cache slot of a request frame, after its
+                                                           of cache slot           last beat
 ``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, or of a
                                                                                    response packet once rel is done
 ``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
@@ -414,6 +416,13 @@ before it, so an acknowledgement that reaches that READ moves una to its first
 PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
+
+The builder sends the cache slot of every request frame on ``sent`` as its
+last beat leaves. The event stage writes the time into a RAM of its own, one
+entry per slot, and reads it only for a timer expiry. An expiry less than one
+timeout after the QP's last frame is put off until one timeout after that
+frame, which restarts the timer with every packet sent (rule R11) without an
+event per frame.
 
 Every event that moves una, ends the QP, asks for a command or appends a WQE
 range sends one retire request (``DN_RELREQ``) to an eight-entry queue. The

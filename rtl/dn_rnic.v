@@ -189,6 +189,8 @@ module dn_rnic #(
   wire [       `DN_UNPIN_W-1:0] wunpin_data;
   wire                          bunpin_valid;
   wire [       `DN_UNPIN_W-1:0] bunpin_data;
+  wire                          sent_valid;
+  wire [        `DN_SENT_W-1:0] sent_data;
   wire                          xunpin_valid;
   wire [       `DN_UNPIN_W-1:0] xunpin_data;
   wire                          punpin_valid;
@@ -847,6 +849,8 @@ module dn_rnic #(
       .m_pbfree_data   (pbfree_data),
       .m_bunpin_valid  (bunpin_valid),
       .m_bunpin_data   (bunpin_data),
+      .m_sent_valid    (sent_valid),
+      .m_sent_data     (sent_data),
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
       .m_axis_tx_tready(m_axis_tx_tready),
       .m_axis_tx_tdata (m_axis_tx_tdata),
@@ -1009,6 +1013,8 @@ module dn_rnic #(
       .m_rcmd_valid        (rcmd_valid),
       .m_rcmd_ready        (rcmd_ready),
       .m_rcmd_data         (rcmd_data),
+      .s_sent_valid        (sent_valid),
+      .s_sent_data         (sent_data),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),

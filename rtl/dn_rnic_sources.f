@@ -83,6 +83,7 @@ rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v
+rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/cqe/dn_cqe.v
 rtl/cqe/dn_cqe_error.v

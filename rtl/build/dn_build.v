@@ -34,9 +34,11 @@ module dn_build (
   output wire                  m_pbfree_valid,
   output wire [`DN_CELL_W-1:0] m_pbfree_data,
 
-  // short pin release
+  // short pin release, request frame sent
   output wire                   m_bunpin_valid,
   output wire [`DN_UNPIN_W-1:0] m_bunpin_data,
+  output wire                   m_sent_valid,
+  output wire [ `DN_SENT_W-1:0] m_sent_data,
 
   // frames to the MAC
   output wire                  m_axis_tx_tvalid,
@@ -87,7 +89,7 @@ module dn_build (
   wire [           23:0] frame_piece_rows;
   wire [           31:0] frame_piece_end;
   wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] frame_cells;
-  wire [`DN_CSLOT_W-1:0] frame_cslot;
+  wire [ `DN_BOWN_W-1:0] frame_cslot;
 
   dn_build_hdr hdr (
       .clk                 (clk),
@@ -139,7 +141,7 @@ module dn_build (
   wire [            7:0] item_icrc_len;
   wire                   item_crc_here;
   wire [            7:0] item_crc_shift;
-  wire [`DN_CSLOT_W-1:0] item_cslot;
+  wire [ `DN_BOWN_W-1:0] item_cslot;
 
   dn_build_seq #(
       .CREDITS (BEAT_DEPTH),
@@ -197,7 +199,7 @@ module dn_build (
   wire [            7:0] beat_keep_len;
   wire                   beat_crc_here;
   wire [            7:0] beat_crc_shift;
-  wire [`DN_CSLOT_W-1:0] beat_cslot;
+  wire [ `DN_BOWN_W-1:0] beat_cslot;
   wire                   crc_valid;
   wire [           31:0] crc_value;
 
@@ -266,6 +268,8 @@ module dn_build (
       .m_axis_tx_tlast (m_axis_tx_tlast),
       .m_bunpin_valid  (m_bunpin_valid),
       .m_bunpin_data   (m_bunpin_data),
+      .m_sent_valid    (m_sent_valid),
+      .m_sent_data     (m_sent_data),
       .tx_frame        (tx_frame)
   );
 

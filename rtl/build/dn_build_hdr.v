@@ -39,7 +39,7 @@ module dn_build_hdr (
   output wire [           23:0] m_frame_piece_rows,
   output wire [           31:0] m_frame_piece_end,
   output wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] m_frame_cells,
-  output wire [`DN_CSLOT_W-1:0] m_frame_cslot
+  output wire [ `DN_BOWN_W-1:0] m_frame_cslot
 );
 
   // ==========================================================================
@@ -82,7 +82,7 @@ module dn_build_hdr (
   localparam REC_END = REC_ROWS + 24;
   localparam REC_CELLS = REC_END + 32;
   localparam REC_CSLOT = REC_CELLS + CELLS_W;
-  localparam REC_W = REC_CSLOT + `DN_CSLOT_W;
+  localparam REC_W = REC_CSLOT + `DN_BOWN_W;
 
   // ==========================================================================
   // Helpers
@@ -489,10 +489,9 @@ module dn_build_hdr (
       e_record_reg[REC_ROWS+:24]           <= d_piece_rows_reg;
       e_record_reg[REC_END+:32]            <= d_piece_end_reg;
       e_record_reg[REC_CELLS+:CELLS_W]     <= d_pkt_reg[`DN_PKT_CELLS];
-      // Only response frames hold a short pin, so a request frame carries the
-      // slot value that names no slot and releases nothing.
-      e_record_reg[REC_CSLOT+:`DN_CSLOT_W] <= (d_pkt_reg[`DN_PKT_CLASS] == `DN_CLASS_RESP) ?
-                                              d_pkt_reg[`DN_PKT_CSLOT] : {`DN_CSLOT_W{1'b1}};
+      e_record_reg[REC_CSLOT+:`DN_BOWN_W]  <= {
+        d_pkt_reg[`DN_PKT_CLASS] == `DN_CLASS_RESP, d_pkt_reg[`DN_PKT_CSLOT]
+      };
     end
   end
 
@@ -536,6 +535,6 @@ module dn_build_hdr (
   assign m_frame_piece_rows   = frame_record[REC_ROWS+:24];
   assign m_frame_piece_end    = frame_record[REC_END+:32];
   assign m_frame_cells        = frame_record[REC_CELLS+:CELLS_W];
-  assign m_frame_cslot        = frame_record[REC_CSLOT+:`DN_CSLOT_W];
+  assign m_frame_cslot        = frame_record[REC_CSLOT+:`DN_BOWN_W];
 
 endmodule

@@ -20,7 +20,7 @@ module dn_build_out #(
   input wire [            7:0] beat_keep_len,
   input wire                   beat_crc_here,
   input wire [            7:0] beat_crc_shift,
-  input wire [`DN_CSLOT_W-1:0] beat_cslot,
+  input wire [ `DN_BOWN_W-1:0] beat_cslot,
   input wire                   crc_valid,
   input wire [           31:0] crc_value,
 
@@ -34,9 +34,11 @@ module dn_build_out #(
   output wire [`DN_KEEP_W-1:0] m_axis_tx_tkeep,
   output wire                  m_axis_tx_tlast,
 
-  // frame sent
+  // frame sent: response pin released, request frame sent
   output wire                   m_bunpin_valid,
   output wire [`DN_UNPIN_W-1:0] m_bunpin_data,
+  output wire                   m_sent_valid,
+  output wire [ `DN_SENT_W-1:0] m_sent_data,
   output wire                   tx_frame
 );
 
@@ -45,8 +47,8 @@ module dn_build_out #(
   // ==========================================================================
   localparam DATA_W = `DN_DATA_W;
   localparam LANES = `DN_KEEP_W;
-  localparam ENTRY_W = DATA_W + 1 + 1 + 8 + 1 + 8 + `DN_CSLOT_W;
-  localparam SLICE_W = DATA_W + LANES + 1 + `DN_CSLOT_W;
+  localparam ENTRY_W = DATA_W + 1 + 1 + 8 + 1 + 8 + `DN_BOWN_W;
+  localparam SLICE_W = DATA_W + LANES + 1 + `DN_BOWN_W;
   localparam CRC_W = 32;
 
   // ==========================================================================
@@ -113,7 +115,7 @@ module dn_build_out #(
   wire [            7:0] head_keep_len;
   wire                   head_crc_here;
   wire [            7:0] head_crc_shift;
-  wire [`DN_CSLOT_W-1:0] head_cslot;
+  wire [ `DN_BOWN_W-1:0] head_cslot;
 
   assign {head_data, head_sop, head_last, head_keep_len, head_crc_here, head_crc_shift,
           head_cslot} = head_entry;
@@ -165,7 +167,7 @@ module dn_build_out #(
   // ==========================================================================
   wire                   slice_valid;
   wire [    SLICE_W-1:0] slice_data;
-  wire [`DN_CSLOT_W-1:0] slice_cslot;
+  wire [ `DN_BOWN_W-1:0] slice_cslot;
 
   dn_skid #(
       .WIDTH(SLICE_W)
@@ -184,10 +186,10 @@ module dn_build_out #(
   assign {m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, slice_cslot} = slice_data;
 
   // ==========================================================================
-  // Pin release and frame count
+  // Pin release, sent notice and frame count
   // ==========================================================================
-  reg                   sent_reg;
-  reg [`DN_CSLOT_W-1:0] sent_cslot_reg;
+  reg                  sent_reg;
+  reg [`DN_BOWN_W-1:0] sent_cslot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -203,8 +205,10 @@ module dn_build_out #(
     end
   end
 
-  assign m_bunpin_valid = sent_reg & ~rst & (sent_cslot_reg != {`DN_CSLOT_W{1'b1}});
-  assign m_bunpin_data  = {`DN_PIN_SHORT, sent_cslot_reg};
+  assign m_bunpin_valid = sent_reg & ~rst & sent_cslot_reg[`DN_BOWN_RESP];
+  assign m_bunpin_data  = {`DN_PIN_SHORT, sent_cslot_reg[`DN_BOWN_CSLOT]};
+  assign m_sent_valid   = sent_reg & ~rst & ~sent_cslot_reg[`DN_BOWN_RESP];
+  assign m_sent_data    = sent_cslot_reg[`DN_BOWN_CSLOT];
   assign tx_frame       = sent_reg & ~rst;
 
 endmodule

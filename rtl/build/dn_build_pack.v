@@ -26,7 +26,7 @@ module dn_build_pack (
   input wire [            7:0] item_icrc_len,
   input wire                   item_crc_here,
   input wire [            7:0] item_crc_shift,
-  input wire [`DN_CSLOT_W-1:0] item_cslot,
+  input wire [ `DN_BOWN_W-1:0] item_cslot,
 
   // payload row data, two cycles after the read
   input wire                  s_pbrd_rsp_valid,
@@ -40,7 +40,7 @@ module dn_build_pack (
   output reg [            7:0] beat_keep_len,
   output reg                   beat_crc_here,
   output reg [            7:0] beat_crc_shift,
-  output reg [`DN_CSLOT_W-1:0] beat_cslot,
+  output reg [ `DN_BOWN_W-1:0] beat_cslot,
 
   // ICRC of each frame
   output wire        crc_valid,
@@ -53,7 +53,7 @@ module dn_build_pack (
   localparam LANES = `DN_BEAT_BYTES;
   localparam DATA_W = `DN_DATA_W;
   localparam HEADER_W = 816;
-  localparam META_W = 1 + 1 + 1 + 1 + 816 + 1 + 1 + 8 + 1 + 1 + 8 + 8 + `DN_CSLOT_W;
+  localparam META_W = 1 + 1 + 1 + 1 + 816 + 1 + 1 + 8 + 1 + 1 + 8 + 8 + `DN_BOWN_W;
 
   // ==========================================================================
   // Helpers
@@ -207,7 +207,7 @@ module dn_build_pack (
   wire                   m_crc_here;
   wire [            7:0] m_icrc_len;
   wire [            7:0] m_crc_shift;
-  wire [`DN_CSLOT_W-1:0] m_cslot;
+  wire [ `DN_BOWN_W-1:0] m_cslot;
 
   assign {m_sop, m_cross, m_emit, m_ipv6, m_header, m_last, m_icrc_valid, m_keep_len,
           m_icrc_eop, m_crc_here, m_icrc_len, m_crc_shift, m_cslot} = r2_meta_reg;

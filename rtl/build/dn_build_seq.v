@@ -25,7 +25,7 @@ module dn_build_seq #(
   input  wire [           23:0] s_frame_piece_rows,
   input  wire [           31:0] s_frame_piece_end,
   input  wire [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] s_frame_cells,
-  input  wire [`DN_CSLOT_W-1:0] s_frame_cslot,
+  input  wire [ `DN_BOWN_W-1:0] s_frame_cslot,
 
   // beats leaving the output queue
   input wire credit_return,
@@ -55,7 +55,7 @@ module dn_build_seq #(
   output reg [            7:0] item_icrc_len,
   output reg                   item_crc_here,
   output reg [            7:0] item_crc_shift,
-  output reg [`DN_CSLOT_W-1:0] item_cslot
+  output reg [ `DN_BOWN_W-1:0] item_cslot
 );
 
   // ==========================================================================

@@ -986,6 +986,16 @@
 `define DN_RELREQ_LENGTH        168:137
 `define DN_RELREQ_QPN           182:169
 `define DN_RELREQ_SCQN          192:183
+
+// -----------------------------------------------------------------------------
+// Builder: frame owner and request frame sent
+// -----------------------------------------------------------------------------
+// owner of a frame in the builder: response flag and cache slot
+`define DN_BOWN_W               12
+`define DN_BOWN_CSLOT           10:0
+`define DN_BOWN_RESP            11
+// sent: cache slot of a request frame whose last beat left
+`define DN_SENT_W               11
 // Transfer owners and host memory errors
 // ============================================================================
 // A transfer that belongs to one QP carries the QP in the top bits of its

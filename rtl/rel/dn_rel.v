@@ -36,6 +36,10 @@ module dn_rel (
     input  wire                  m_rcmd_ready,
     output wire [`DN_RCMD_W-1:0] m_rcmd_data,
 
+    // request frames sent
+    input wire                  s_sent_valid,
+    input wire [`DN_SENT_W-1:0] s_sent_data,
+
     // READ response placement
     output wire                    m_lwrd_valid,
     input  wire                    m_lwrd_ready,
@@ -248,6 +252,8 @@ module dn_rel (
       .s_wpsn_valid     (s_wpsn_valid),
       .s_wpsn_ready     (s_wpsn_ready),
       .s_wpsn_data      (s_wpsn_data),
+      .sent_valid       (s_sent_valid),
+      .sent_cslot       (s_sent_data),
       .wpsn_pd          (wpsn_pd),
       .s_rxrsp_valid    (s_rxrsp_valid),
       .s_rxrsp_ready    (s_rxrsp_ready),

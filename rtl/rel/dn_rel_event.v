@@ -42,6 +42,10 @@ module dn_rel_event #(
     output wire                   s_wpsn_ready,
     input  wire [ `DN_WPSN_W-1:0] s_wpsn_data,
     input  wire [   `DN_PD_W-1:0] wpsn_pd,
+
+    // request frames sent
+    input  wire                   sent_valid,
+    input  wire [ `DN_SENT_W-1:0] sent_cslot,
     input  wire                   s_rxrsp_valid,
     output wire                   s_rxrsp_ready,
     input  wire [`DN_RXPKT_W-1:0] s_rxrsp_data,
@@ -265,48 +269,26 @@ module dn_rel_event #(
   wire [R_W-1:0] link_rdata;
   wire [Q_W-1:0] wb_final = wb_patch_reg ? {link_rdata, wb_word_reg[Q_C-1:0]} : wb_word_reg;
 
-  wire           q_wr_en = (s_dynfill_valid | wb_write) & ~rst;
+  wire           q_wr_en = s_dynfill_valid | wb_write;
   wire [ CW-1:0] q_wr_addr = s_dynfill_valid ? fill_cslot : wb_cslot_reg;
   wire [Q_W-1:0] q_wr_data = s_dynfill_valid ? fill_word : wb_final;
-  wire           q_rd_en = (start | s_dyngather_valid) & ~rst;
+  wire           q_rd_en = start | s_dyngather_valid;
   wire [ CW-1:0] q_rd_addr = s_dyngather_valid ? gather_cslot : select_cslot;
-  wire [Q_W-1:0] q_rdata;
+  wire [Q_W-1:0] q_view;
 
-  dn_ram_1r1w #(
+  dn_rel_ram #(
       .DEPTH(CSLOTS),
       .WIDTH(Q_W)
   ) u_qp_ram (
       .clk    (clk),
+      .rst    (rst),
       .wr_en  (q_wr_en),
       .wr_addr(q_wr_addr),
       .wr_data(q_wr_data),
       .rd_en  (q_rd_en),
       .rd_addr(q_rd_addr),
-      .rd_data(q_rdata)
+      .rd_data(q_view)
   );
-
-  // A read and a write of one slot in the same cycle return the old word,
-  // so the word written in the read's cycle is taken instead.
-  reg          last_valid_reg;
-  reg [ CW-1:0] last_cslot_reg;
-  reg [Q_W-1:0] last_word_reg;
-  reg [ CW-1:0] read_cslot_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      last_valid_reg <= 1'b0;
-    end else begin
-      last_valid_reg <= q_wr_en;
-    end
-    last_cslot_reg <= q_wr_addr;
-    last_word_reg  <= q_wr_data;
-    if (q_rd_en) begin
-      read_cslot_reg <= q_rd_addr;
-    end
-  end
-
-  wire [Q_W-1:0] q_view = (last_valid_reg && last_cslot_reg == read_cslot_reg) ? last_word_reg :
-                          q_rdata;
 
   // the word is kept, because a gather may reuse the read port while the
   // event waits for room
@@ -319,6 +301,38 @@ module dn_rel_event #(
   end
 
   wire [Q_W-1:0] q = p1_first_reg ? q_view : q_hold_reg;
+
+  // ==========================================================================
+  // Time of each QP's last request frame sent
+  // ==========================================================================
+  // Every request frame writes the time here as it leaves, and only a timer
+  // event reads it, so sending costs no event. An old time of a slot's
+  // earlier QP is at worst read as recent once the tick count wraps, which
+  // holds one expiry back by one timeout.
+  wire [TICK_W-1:0] sent_view;
+  reg  [TICK_W-1:0] sent_hold_reg;
+
+  dn_rel_ram #(
+      .DEPTH(CSLOTS),
+      .WIDTH(TICK_W)
+  ) u_sent_ram (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (sent_valid),
+      .wr_addr(sent_cslot),
+      .wr_data(now),
+      .rd_en  (start),
+      .rd_addr(select_cslot),
+      .rd_data(sent_view)
+  );
+
+  always @(posedge clk) begin
+    if (p1_first_reg) begin
+      sent_hold_reg <= sent_view;
+    end
+  end
+
+  wire [TICK_W-1:0] sent_time = p1_first_reg ? sent_view : sent_hold_reg;
 
   // ==========================================================================
   // Gather, fixed latency
@@ -432,6 +446,11 @@ module dn_rel_event #(
   wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
                                 b_first;
   wire timer_due = ~older(now, deadline);
+  wire [TICK_W-1:0] retx_delay = ticks_of(timeout);
+
+  // rule R11: a frame sent within one timeout of the expiry restarts the timer
+  wire [TICK_W-1:0] sent_age = now - sent_time;
+  wire sent_quiet = ~(sent_age < retx_delay);
   wire wake_due = ~older(now, wake);
   wire read_in_sequence = ev_usable & ev_is_read & head_read_open & (ev_psn == read_expected);
   wire read_done = read_in_sequence & (ev_psn == b_last);
@@ -466,8 +485,8 @@ module dn_rel_event #(
     end else if (ev_usable && ev_is_read) begin
       rewind_ask = ~head_read_open | older(read_expected, ev_psn);
     end else if (ev_kind_reg == EV_TIMER) begin
-      rewind_ask    = flags[F_ARMED] & (next != una) & timer_due & ~flags[F_PAUSED] &
-                      ~flags[F_ERROR] & ~flags[F_FLUSH];
+      rewind_ask    = flags[F_ARMED] & (next != una) & timer_due & sent_quiet &
+                      ~flags[F_PAUSED] & ~flags[F_ERROR] & ~flags[F_FLUSH];
       rewind_forced = rewind_ask;
     end
   end
@@ -477,7 +496,6 @@ module dn_rel_event #(
   wire [2:0] retry_base = progress ? retry_cnt : retry_left;
   wire [2:0] rnr_base = walk_progress ? rnr_retry : rnr_left;
   wire recovering_after = flags[F_RECOVER] & older(new_una, recover);
-  wire [TICK_W-1:0] retx_delay = ticks_of(timeout);
 
   // an appended range always leaves something outstanding, and brings the
   // QP's timeout along
@@ -576,6 +594,11 @@ module dn_rel_event #(
         new_wake             = now + ticks_of(ev_code);
         do_pause             = 1'b1;
       end
+    end
+
+    // timer due, but a frame left since: wait one timeout from that frame
+    if (ev_kind_reg == EV_TIMER && flags[F_ARMED] && timer_due && !sent_quiet) begin
+      new_deadline = sent_time + retx_delay;
     end
 
     // RNR delay over: resend from the oldest unacknowledged PSN

@@ -124,46 +124,26 @@ module dn_rel_retire #(
 
   // A fill takes the write port first, so a final step waits a cycle.
   wire list_write = step_final & ~s_stale_reg & ~(s_dynfill_valid & (fill_cslot == s_cslot_reg));
-  wire l_wr_en = (s_dynfill_valid | list_write) & ~rst;
+  wire l_wr_en = s_dynfill_valid | list_write;
   wire [CW-1:0] l_wr_addr = s_dynfill_valid ? fill_cslot : s_cslot_reg;
   wire [L_W-1:0] l_wr_data = s_dynfill_valid ? fill_word : s_list_next;
-  wire l_rd_en = (load | s_dyngather_valid) & ~rst;
+  wire l_rd_en = load | s_dyngather_valid;
   wire [CW-1:0] l_rd_addr = s_dyngather_valid ? gather_cslot : req_cslot;
-  wire [L_W-1:0] l_rdata;
+  wire [L_W-1:0] l_view;
 
-  dn_ram_1r1w #(
+  dn_rel_ram #(
       .DEPTH(CSLOTS),
       .WIDTH(L_W)
   ) u_list_ram (
       .clk    (clk),
+      .rst    (rst),
       .wr_en  (l_wr_en),
       .wr_addr(l_wr_addr),
       .wr_data(l_wr_data),
       .rd_en  (l_rd_en),
       .rd_addr(l_rd_addr),
-      .rd_data(l_rdata)
+      .rd_data(l_view)
   );
-
-  reg           last_valid_reg;
-  reg [ CW-1:0] last_cslot_reg;
-  reg [L_W-1:0] last_word_reg;
-  reg [ CW-1:0] read_cslot_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      last_valid_reg <= 1'b0;
-    end else begin
-      last_valid_reg <= l_wr_en;
-    end
-    last_cslot_reg <= l_wr_addr;
-    last_word_reg  <= l_wr_data;
-    if (l_rd_en) begin
-      read_cslot_reg <= l_rd_addr;
-    end
-  end
-
-  wire [L_W-1:0] l_view = (last_valid_reg && last_cslot_reg == read_cslot_reg) ? last_word_reg :
-                          l_rdata;
 
   // ==========================================================================
   // Gather, fixed latency

@@ -39,6 +39,8 @@ module tb;
   wire  [    `DN_CELL_W-1:0] m_pbfree_data;
   wire                       m_bunpin_valid;
   wire  [   `DN_UNPIN_W-1:0] m_bunpin_data;
+  wire                       m_sent_valid;
+  wire  [    `DN_SENT_W-1:0] m_sent_data;
   wire                       m_axis_tx_tvalid;
   logic                      m_axis_tx_tready;
   wire  [    `DN_DATA_W-1:0] m_axis_tx_tdata;
@@ -73,6 +75,8 @@ module tb;
       .m_pbfree_data    (m_pbfree_data),
       .m_bunpin_valid   (m_bunpin_valid),
       .m_bunpin_data    (m_bunpin_data),
+      .m_sent_valid     (m_sent_valid),
+      .m_sent_data      (m_sent_data),
       .m_axis_tx_tvalid (m_axis_tx_tvalid),
       .m_axis_tx_tready (m_axis_tx_tready),
       .m_axis_tx_tdata  (m_axis_tx_tdata),
@@ -454,8 +458,10 @@ module tb;
   // ==========================================================================
   int errors;
   int unpins;
+  int sents;
   int frames_counted;
   int response_frames;
+  int request_frames;
 
   always @(posedge clk) begin
     if (!rst && m_pbfree_valid) begin
@@ -493,6 +499,7 @@ module tb;
   bit           count_idle;
   int           stream_start;
   int           unpin_expect_slot[$];
+  int           sent_expect_slot[$];
 
   task automatic pcap_put32(input int unsigned value);
     for (int i = 0; i < 4; i++) $fwrite(pcap_file, "%c", 8'(value >> (8 * i)));
@@ -559,10 +566,14 @@ module tb;
                 end
               end
             end
-            // Only a response frame holds a short pin, so only it releases one.
+            // Only a response frame holds a short pin, so only it releases
+            // one. A request frame is reported to reliability instead.
             if (p.desc[`DN_PKT_CLASS] == `DN_CLASS_RESP) begin
               unpin_expect_slot.push_back(p.cslot);
               response_frames++;
+            end else begin
+              sent_expect_slot.push_back(p.cslot);
+              request_frames++;
             end
             pcap_record(rx_frame);
           end
@@ -580,6 +591,16 @@ module tb;
         errors++;
       end else if (m_bunpin_data[`DN_UNPIN_CSLOT] != unpin_expect_slot.pop_front()) begin
         $error("bunpin slot mismatch");
+        errors++;
+      end
+    end
+    if (!rst && m_sent_valid) begin
+      sents++;
+      if (sent_expect_slot.size() == 0) begin
+        $error("sent notice with no request frame");
+        errors++;
+      end else if (m_sent_data != `DN_SENT_W'(sent_expect_slot.pop_front())) begin
+        $error("sent notice slot mismatch");
         errors++;
       end
     end
@@ -626,6 +647,7 @@ module tb;
     end
     expect_queue.delete();
     unpin_expect_slot.delete();
+    sent_expect_slot.delete();
     rst <= 1'b0;
   endtask
 
@@ -634,6 +656,8 @@ module tb;
   initial begin
     errors         = 0;
     unpins         = 0;
+    sents          = 0;
+    request_frames = 0;
     frames_checked = 0;
     frames_counted = 0;
     response_frames = 0;
@@ -740,13 +764,17 @@ module tb;
       $error("%0d response frames, %0d unpins", response_frames, unpins);
       errors++;
     end
+    if (request_frames != sents) begin
+      $error("%0d request frames, %0d sent notices", request_frames, sents);
+      errors++;
+    end
     if (cells_free != `DN_CELLS) begin
       $error("%0d cells not released", `DN_CELLS - cells_free);
       errors++;
     end
     if (pcap_file != 0) $fclose(pcap_file);
-    $display("frames checked %0d, counted %0d, unpins %0d, errors %0d", frames_checked,
-             frames_counted, unpins, errors);
+    $display("frames checked %0d, counted %0d, unpins %0d, sent notices %0d, errors %0d",
+             frames_checked, frames_counted, unpins, sents, errors);
     if (errors == 0) $display("PASS");
     else $error("FAIL");
     $finish;

@@ -33,6 +33,8 @@ module tb;
   logic                     wpsn_valid;
   wire                      wpsn_ready;
   logic [   `DN_WPSN_W-1:0] wpsn_data;
+  logic                     sent_valid;
+  logic [   `DN_SENT_W-1:0] sent_data;
   wire                      rcmd_valid;
   logic                     rcmd_ready;
   wire  [   `DN_RCMD_W-1:0] rcmd_data;
@@ -97,6 +99,8 @@ module tb;
       .m_rcmd_valid        (rcmd_valid),
       .m_rcmd_ready        (rcmd_ready),
       .m_rcmd_data         (rcmd_data),
+      .s_sent_valid        (sent_valid),
+      .s_sent_data         (sent_data),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),
@@ -1238,6 +1242,36 @@ module tb;
     check_released("RNR at READ");
   endtask
 
+  // rule R11: frames that keep leaving hold the timer back past its timeout,
+  // and it expires one timeout after the last of them
+  task automatic case_timer_restart();
+    int s = 17;
+    int rewinds_then = retransmits;
+    int timeouts_then = timeouts;
+    fill(s, 117, 24'd1700);
+    post(s, 170, 0, 24'd1700, 4, OP_WRITE, 1, 3, 3, 3);
+    for (int f = 0; f < 10; f++) begin
+      repeat (4 * TICK_CYCLES) @(posedge clk);
+      sent_valid <= 1'b1;
+      sent_data  <= `DN_SENT_W'(s);
+      @(posedge clk);
+      sent_valid <= 1'b0;
+    end
+    if (retransmits != rewinds_then || timeouts != timeouts_then) begin
+      fail("timer expired while frames were leaving");
+    end
+    expect_quiet(s);
+    // the first expiry comes 8 ticks after the last frame, a second 8 later
+    repeat (12 * TICK_CYCLES) @(posedge clk);
+    if (timeouts != timeouts_then + 1) fail("no single expiry after the last frame");
+    expect_rcmd(s, `DN_RCMDK_REWIND, 24'd1700);
+    ack(s, 24'd1703);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'd1704);
+    expect_retired(s, 1);
+    expect_quiet(s);
+  endtask
+
   // rule R11: the ACK of the last outstanding PSN meets the due expiry in
   // one cycle, so nothing is rewound and no retry is spent
   task automatic case_ack_meets_timer();
@@ -1620,6 +1654,8 @@ module tb;
     rxrsp_data = '0;
     wpsn_valid = 1'b0;
     wpsn_data = '0;
+    sent_valid = 1'b0;
+    sent_data = '0;
     dynfill_valid = 1'b0;
     dynfill_data = '0;
     dyngather_valid = 1'b0;
@@ -1655,6 +1691,7 @@ module tb;
     case_rnr_past_read();
     case_rnr_at_read();
     case_ack_meets_timer();
+    case_timer_restart();
     ready_chance = 100;
     case_rate();
     case_collide();

@@ -8,6 +8,7 @@ rtl/common/dn_ram_rf_tile.v
 rtl/common/dn_ram_sp.v
 rtl/common/dn_ram_sp_tile.v
 rtl/resp/dn_resp_beats.v
+rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/rel/dn_rel_event.v
 rtl/rel/dn_rel_retire.v
