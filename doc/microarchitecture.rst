@@ -386,8 +386,8 @@ behind it. The stages are listed in the following table.
 =================  ==========================  ==============================================
 Stage              Modules                     Work
 =================  ==========================  ==============================================
-Event              ``dn_rel_event``            Takes one WQE range, response, timer expiry or
-                                               QP error every two cycles, rules on it and
+Event              ``dn_rel_event``,           Takes one WQE range, response, timer expiry or
+                   ``dn_rel_rule``             QP error every two cycles, rules on it and
                                                writes the QP's state back
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
@@ -402,7 +402,8 @@ Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETI
 ----------------
 
 The event stage reads the QP's state word in one cycle and decides in the
-next. The word it writes back reaches the RAM one cycle later, and an event of
+next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
+of the state word is defined in ``dn_defs.vh``. The word it writes back reaches the RAM one cycle later, and an event of
 the same QP that reads it in that cycle takes the written word through a
 bypass. A fill takes the write port first and a gather the read port, and the
 stage waits for them. An event leaves the decision only when the retire
@@ -434,7 +435,9 @@ commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 -----------------
 
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
-and one record per WQE slot. It loads a request's list word, reads the head
+and one record per WQE slot. Its list RAM and the event stage's state RAM are
+each a ``dn_rel_ram``, which passes a word written in a read's cycle to that
+read. It loads a request's list word, reads the head
 record in the next cycle and then retires one WQE per cycle. Requests of
 different QPs overlap, so a request that retires one WQE takes two cycles. A
 request of the QP whose list is being written waits for that write.

@@ -79,6 +79,7 @@ rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_rule.v
 rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v

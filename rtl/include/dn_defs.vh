@@ -988,6 +988,47 @@
 `define DN_RELREQ_SCQN          192:183
 
 // -----------------------------------------------------------------------------
+// Requester reliability: event kinds, flags and the event stage's QP word
+// -----------------------------------------------------------------------------
+`define DN_REL_TICK_W           24
+`define DN_RELEV_WPSN           3'd0
+`define DN_RELEV_RSP            3'd1
+`define DN_RELEV_TIMER          3'd2
+`define DN_RELEV_WAKE           3'd3
+`define DN_RELEV_QPERR          3'd4
+`define DN_RELEV_STOP           3'd5
+`define DN_RELF_RECOVER         0
+`define DN_RELF_PAUSED          1
+`define DN_RELF_ERROR           2
+`define DN_RELF_FLUSH           3
+`define DN_RELF_ARMED           4
+// one READ range: WQE slot, first PSN, last PSN
+`define DN_RELR_SLOT            0
+`define DN_RELR_FIRST           9
+`define DN_RELR_LAST            33
+`define DN_RELR_W               57
+// QP word; B is the oldest unfinished READ or atomic, C the next
+`define DN_RELQ_UNA             0
+`define DN_RELQ_NEXT            24
+`define DN_RELQ_RECOVER         48
+`define DN_RELQ_RDPSN           72
+`define DN_RELQ_DEADLINE        96
+`define DN_RELQ_WAKE            120
+`define DN_RELQ_RETRY_LEFT      144
+`define DN_RELQ_RNR_LEFT        147
+`define DN_RELQ_FLAGS           150
+`define DN_RELQ_RETRY_CNT       158
+`define DN_RELQ_RNR_RETRY       161
+`define DN_RELQ_TIMEOUT         164
+`define DN_RELQ_PMTU            169
+`define DN_RELQ_PD              172
+`define DN_RELQ_READS           188
+`define DN_RELQ_READ_TAIL       198
+`define DN_RELQ_B               207
+`define DN_RELQ_C               264
+`define DN_RELQ_W               321
+
+// -----------------------------------------------------------------------------
 // Builder: frame owner and request frame sent
 // -----------------------------------------------------------------------------
 // owner of a frame in the builder: response flag and cache slot

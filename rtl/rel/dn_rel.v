@@ -84,7 +84,7 @@ module dn_rel (
   localparam CSLOTS = `DN_CSLOTS;
   localparam CW = `DN_CSLOT_W;
   localparam WW = `DN_WSLOT_W;
-  localparam TICK_W = 24;
+  localparam TICK_W = `DN_REL_TICK_W;
   localparam HOLD_DEPTH = 256;
   localparam REQ_DEPTH = 8;
 
@@ -223,9 +223,7 @@ module dn_rel (
   wire [`DN_QPC_DYN_W-1:0] event_gather;
   wire [`DN_QPC_DYN_W-1:0] retire_gather;
 
-  dn_rel_event #(
-      .TICK_W(TICK_W)
-  ) u_event (
+  dn_rel_event u_event (
       .clk              (clk),
       .rst              (rst),
       .cnt_event        (cnt_event),

@@ -11,6 +11,7 @@ rtl/resp/dn_resp_beats.v
 rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_rule.v
 rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
