@@ -50,9 +50,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        longer wait the flush completes and matches the model.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
-     - When a QP runs out of RNR retries, the WQE whose packets were partly
-       sent is announced again as flushed, so reliability completes it twice
-       and the checkers stop the run.
+     - When a QP runs out of RNR retries, request staging announces a WQE
+       that it had already announced on ``wpsn`` again as flushed, so
+       reliability appends it twice and completes it twice, and the checkers
+       stop the run. The responder also sends 5 RNR NAKs where the test
+       expects 3.
    * - ACK order after a lost READ response
      - ``top_read_loss``
      - The responder holds an ACK while a duplicate READ of its QP is on its

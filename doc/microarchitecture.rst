@@ -403,9 +403,9 @@ Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETI
 
 The event stage reads the QP's state word in one cycle and decides in the
 next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
-of the state word is defined in ``dn_defs.vh``. The word it writes back reaches the RAM one cycle later, and an event of
-the same QP that reads it in that cycle takes the written word through a
-bypass. A fill takes the write port first and a gather the read port, and the
+of the state word is defined in ``dn_defs.vh``. The word it writes back
+reaches the RAM one cycle later, and an event of the same QP that reads it in
+that cycle takes the written word through a bypass. A fill takes the write port first and a gather the read port, and the
 stage waits for them. An event leaves the decision only when the retire
 request queue, the placement job queue and the packet release queue it needs
 have room.
@@ -417,6 +417,11 @@ before it, so an acknowledgement that reaches that READ moves una to its first
 PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
+
+Each of the two timer wheels (retransmit and RNR wake) registers an insert
+before it files the slot, and turns the delay in ticks into a bucket from its
+own time in that cycle, which keeps the bucket arithmetic out of the deciding
+cycle.
 
 The builder sends the cache slot of every request frame on ``sent`` as its
 last beat leaves. The event stage writes the time into a RAM of its own, one
@@ -452,10 +457,11 @@ jobs, which tells the hold queue when its last write was issued.
 10.3 Placement
 --------------
 
-The piece walker is a pipeline of four stages. The first takes a job with its
+The piece walker is a pipeline of five stages. The first takes a job with its
 WQE body, the second adds up the SGE lengths, the third finds the SGE that
-holds the job's message offset, and the fourth walks the SGEs and pages and
-sends one piece a cycle. It takes the next job in the cycle it sends the last
+holds the job's message offset, the fourth forms the address and the length
+left in that SGE, and the fifth walks the SGEs and pages and sends one piece a
+cycle. It takes the next job in the cycle it sends the last
 piece of the current one, so a one-piece job costs one cycle. The last piece of
 a job carries the job's end, and a job without pieces sends an end record.
 

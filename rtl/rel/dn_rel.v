@@ -95,8 +95,13 @@ module dn_rel (
   // ==========================================================================
   reg  [      15:0] tick_count_reg;
   reg  [TICK_W-1:0] now_reg;
-  wire [      15:0] tick_period = cfg[`DN_CFG_TIMER_TICK];
-  wire              tick = (tick_count_reg + 16'd1 >= tick_period);
+  reg  [      15:0] tick_period_reg;
+  wire              tick = (tick_count_reg + 16'd1 >= tick_period_reg);
+
+  // the period changes only by register write, so it is taken a cycle late
+  always @(posedge clk) begin
+    tick_period_reg <= cfg[`DN_CFG_TIMER_TICK];
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -116,47 +121,45 @@ module dn_rel (
   wire          retx_fire_valid;
   wire          retx_fire_ready;
   wire [CW-1:0] retx_fire_slot;
-  wire [   7:0] retx_now;
   wire          retx_insert;
-  wire [   7:0] retx_bucket;
+  wire [TICK_W-1:0] retx_delay;
   wire          wake_fire_valid;
   wire          wake_fire_ready;
   wire [CW-1:0] wake_fire_slot;
-  wire [   7:0] wake_now;
   wire          wake_insert;
-  wire [   7:0] wake_bucket;
+  wire [TICK_W-1:0] wake_delay;
   wire [CW-1:0] insert_slot;
 
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
-      .BUCKETS(256)
+      .BUCKETS(256),
+      .DELAY_W(TICK_W)
   ) u_retx_wheel (
       .clk          (clk),
       .rst          (rst),
       .tick         (tick),
       .insert_valid (retx_insert),
       .insert_slot  (insert_slot),
-      .insert_bucket(retx_bucket),
+      .insert_delay (retx_delay),
       .m_fire_valid (retx_fire_valid),
       .m_fire_ready (retx_fire_ready),
-      .m_fire_slot  (retx_fire_slot),
-      .now_bucket   (retx_now)
+      .m_fire_slot  (retx_fire_slot)
   );
 
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
-      .BUCKETS(256)
+      .BUCKETS(256),
+      .DELAY_W(TICK_W)
   ) u_wake_wheel (
       .clk          (clk),
       .rst          (rst),
       .tick         (tick),
       .insert_valid (wake_insert),
       .insert_slot  (insert_slot),
-      .insert_bucket(wake_bucket),
+      .insert_delay (wake_delay),
       .m_fire_valid (wake_fire_valid),
       .m_fire_ready (wake_fire_ready),
-      .m_fire_slot  (wake_fire_slot),
-      .now_bucket   (wake_now)
+      .m_fire_slot  (wake_fire_slot)
   );
 
   // ==========================================================================
@@ -231,15 +234,13 @@ module dn_rel (
       .retx_fire_valid  (retx_fire_valid),
       .retx_fire_ready  (retx_fire_ready),
       .retx_fire_slot   (retx_fire_slot),
-      .retx_now         (retx_now),
       .retx_insert      (retx_insert),
-      .retx_bucket      (retx_bucket),
+      .retx_delay       (retx_delay),
       .wake_fire_valid  (wake_fire_valid),
       .wake_fire_ready  (wake_fire_ready),
       .wake_fire_slot   (wake_fire_slot),
-      .wake_now         (wake_now),
       .wake_insert      (wake_insert),
-      .wake_bucket      (wake_bucket),
+      .wake_delay       (wake_delay),
       .insert_slot      (insert_slot),
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),

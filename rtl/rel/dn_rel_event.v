@@ -18,15 +18,13 @@ module dn_rel_event #(
     input  wire              retx_fire_valid,
     output wire              retx_fire_ready,
     input  wire [    CW-1:0] retx_fire_slot,
-    input  wire [       7:0] retx_now,
     output reg               retx_insert,
-    output wire [       7:0] retx_bucket,
+    output wire [TICK_W-1:0] retx_delay,
     input  wire              wake_fire_valid,
     output wire              wake_fire_ready,
     input  wire [    CW-1:0] wake_fire_slot,
-    input  wire [       7:0] wake_now,
     output reg               wake_insert,
-    output wire [       7:0] wake_bucket,
+    output wire [TICK_W-1:0] wake_delay,
     output wire [    CW-1:0] insert_slot,
 
     // QP error notices, WQE errors found by retirement
@@ -113,19 +111,6 @@ module dn_rel_event #(
 
   localparam R_W = `DN_RELR_W;
 
-  function [7:0] bucket_ahead;
-    input [7:0] now_bucket;
-    input [TICK_W-1:0] delay;
-    begin
-      if (delay == {TICK_W{1'b0}}) begin
-        bucket_ahead = now_bucket;
-      end else if (delay > {{(TICK_W - 9) {1'b0}}, 9'd256}) begin
-        bucket_ahead = now_bucket - 8'd1;
-      end else begin
-        bucket_ahead = now_bucket + delay[7:0] - 8'd1;
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Event selection
@@ -385,8 +370,8 @@ module dn_rel_event #(
     wake_insert  = p1_fire & ~stale_now & new_flags[F_PAUSED];
   end
 
-  assign retx_bucket = bucket_ahead(retx_now, new_deadline - now);
-  assign wake_bucket = bucket_ahead(wake_now, new_wake - now);
+  assign retx_delay = new_deadline - now;
+  assign wake_delay = new_wake - now;
   assign insert_slot = ev_cslot_reg;
 
   // ==========================================================================

@@ -78,9 +78,16 @@ module dn_rel_piece #(
   reg  [          32:0] sum_reg           [1:SGES];
   reg  [           2:0] found_index_reg;
   reg  [          31:0] inside_reg;
+  reg  [    SGES_W-1:0] sges_4_reg;
+  reg  [     JOB_W-1:0] job_4_reg;
+  reg                   valid_4_reg;
+  reg  [           2:0] index_4_reg;
+  reg  [          63:0] va_4_reg;
+  reg  [          31:0] sge_left_4_reg;
 
   wire                  walk_take;
-  wire                  advance_3 = valid_3_reg & walk_take;
+  wire                  advance_4 = valid_4_reg & walk_take;
+  wire                  advance_3 = valid_3_reg & (~valid_4_reg | advance_4);
   wire                  advance_2 = valid_2_reg & (~valid_3_reg | advance_3);
   wire                  advance_1 = valid_1_reg & (~valid_2_reg | advance_2);
   wire                  start = s_job_valid & s_body_valid & (~valid_1_reg | advance_1);
@@ -97,6 +104,7 @@ module dn_rel_piece #(
       valid_1_reg <= 1'b0;
       valid_2_reg <= 1'b0;
       valid_3_reg <= 1'b0;
+      valid_4_reg <= 1'b0;
     end else begin
       if (start) begin
         valid_1_reg <= 1'b1;
@@ -112,6 +120,11 @@ module dn_rel_piece #(
         valid_3_reg <= 1'b1;
       end else if (advance_3) begin
         valid_3_reg <= 1'b0;
+      end
+      if (advance_3) begin
+        valid_4_reg <= 1'b1;
+      end else if (advance_4) begin
+        valid_4_reg <= 1'b0;
       end
     end
   end
@@ -191,11 +204,30 @@ module dn_rel_piece #(
   end
 
   // ==========================================================================
-  // Stage 4: walk over SGEs and pages
+  // Stage 4: address and length left in the first SGE
   // ==========================================================================
+  wire [1:0] start_index = found_index_reg[1:0];
+
+  always @(posedge clk) begin
+    if (advance_3) begin
+      sges_4_reg     <= sges_3_reg;
+      job_4_reg      <= job_3_reg;
+      index_4_reg    <= found_index_reg;
+      va_4_reg       <= sges_3_reg[SGE_W*start_index+:64] + {32'd0, inside_reg};
+      sge_left_4_reg <= sges_3_reg[SGE_W*start_index+64+:32] - inside_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: walk over SGEs and pages
+  // ==========================================================================
+  // A piece never crosses a page, so the address above the page offset moves
+  // up by one at most. That sum is kept ready, and a piece costs a 13-bit add.
   reg                     walking_reg;
   reg  [             2:0] index_reg;
-  reg  [            63:0] va_reg;
+  reg  [            11:0] va_low_reg;
+  reg  [            51:0] va_high_reg;
+  reg  [            51:0] va_up_reg;
   reg  [            31:0] sge_left_reg;
   reg  [            12:0] left_reg;
   reg  [            12:0] source_reg;
@@ -212,18 +244,18 @@ module dn_rel_piece #(
   wire [            63:0] start_value;
 
   assign {start_atomic, start_pid, start_cslot, start_wslot, start_length,
-          start_source, start_pd, start_value} = job_3_reg;
-
-  wire [1:0] start_index = found_index_reg[1:0];
+          start_source, start_pd, start_value} = job_4_reg;
 
   // piece size: the SGE, the packet and the page bound it
   wire        sge_valid = (index_reg < SGES);
   wire [ 1:0] sge_index = index_reg[1:0];
   wire [ 1:0] next_index = sge_index + 2'd1;
-  wire [12:0] page_left = PAGE_BYTES - {1'b0, va_reg[11:0]};
+  wire [12:0] page_left = PAGE_BYTES - {1'b0, va_low_reg};
   wire [12:0] bound = (page_left < left_reg) ? page_left : left_reg;
   wire        sge_short = (sge_left_reg < {19'd0, bound});
   wire [12:0] size = sge_short ? sge_left_reg[12:0] : bound;
+  wire [12:0] low_sum = {1'b0, va_low_reg} + size;
+  wire [63:0] next_addr = walk_sges_reg[SGE_W*next_index+:64];
 
   // what the walk does in this cycle
   wire        out_free = ~m_piece_valid | m_piece_ready;
@@ -242,7 +274,7 @@ module dn_rel_piece #(
       walking_reg   <= 1'b0;
       m_piece_valid <= 1'b0;
     end else begin
-      if (advance_3) begin
+      if (advance_4) begin
         walking_reg <= 1'b1;
       end else if (walk_done) begin
         walking_reg <= 1'b0;
@@ -256,20 +288,28 @@ module dn_rel_piece #(
   end
 
   always @(posedge clk) begin
-    if (advance_3) begin
-      walk_sges_reg  <= sges_3_reg;
-      index_reg      <= found_index_reg;
-      va_reg         <= sges_3_reg[SGE_W*start_index+:64] + {32'd0, inside_reg};
-      sge_left_reg   <= sges_3_reg[SGE_W*start_index+64+:32] - inside_reg;
+    if (advance_4) begin
+      walk_sges_reg  <= sges_4_reg;
+      index_reg      <= index_4_reg;
+      va_low_reg     <= va_4_reg[11:0];
+      va_high_reg    <= va_4_reg[63:12];
+      va_up_reg      <= va_4_reg[63:12] + 52'd1;
+      sge_left_reg   <= sge_left_4_reg;
       left_reg       <= start_length;
       source_reg     <= start_source;
       walk_job_reg   <= {start_atomic, start_pid, start_cslot, start_wslot, start_pd, start_value};
     end else if (next_sge) begin
       index_reg    <= index_reg + 3'd1;
-      va_reg       <= walk_sges_reg[SGE_W*next_index+:64];
+      va_low_reg   <= next_addr[11:0];
+      va_high_reg  <= next_addr[63:12];
+      va_up_reg    <= next_addr[63:12] + 52'd1;
       sge_left_reg <= (index_reg == 3'd3) ? 32'd0 : walk_sges_reg[SGE_W*next_index+64+:32];
     end else if (emit_piece) begin
-      va_reg       <= va_reg + {51'd0, size};
+      va_low_reg   <= low_sum[11:0];
+      if (low_sum[12]) begin
+        va_high_reg <= va_up_reg;
+        va_up_reg   <= va_up_reg + 52'd1;
+      end
       sge_left_reg <= sge_left_reg - {19'd0, size};
       left_reg     <= left_reg - size;
       source_reg   <= source_reg + size;
@@ -292,7 +332,7 @@ module dn_rel_piece #(
       m_piece_end    <= emit_fail | piece_last;
       m_piece_source <= source_reg;
       m_piece_length <= size;
-      m_piece_va     <= va_reg;
+      m_piece_va     <= {va_high_reg, va_low_reg};
       m_piece_lkey   <= walk_sges_reg[SGE_W*sge_index+96+:32];
     end
   end

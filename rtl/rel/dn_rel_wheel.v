@@ -7,6 +7,7 @@
 module dn_rel_wheel #(
     parameter  SLOTS   = `DN_CSLOTS,
     parameter  BUCKETS = 256,
+    parameter  DELAY_W = 24,
     localparam SW      = clog2(SLOTS),
     localparam BW      = clog2(BUCKETS)
 ) (
@@ -16,18 +17,16 @@ module dn_rel_wheel #(
     // one bucket comes round every tick
     input wire tick,
 
-    // insert, ignored when the slot is already in the wheel
-    input wire          insert_valid,
-    input wire [SW-1:0] insert_slot,
-    input wire [BW-1:0] insert_bucket,
+    // insert a delay in ticks from now, ignored when the slot is already in
+    // the wheel
+    input wire               insert_valid,
+    input wire [     SW-1:0] insert_slot,
+    input wire [DELAY_W-1:0] insert_delay,
 
     // slots whose bucket came round
     output wire          m_fire_valid,
     input  wire          m_fire_ready,
-    output wire [SW-1:0] m_fire_slot,
-
-    // wheel time, the bucket of the current tick
-    output wire [BW-1:0] now_bucket
+    output wire [SW-1:0] m_fire_slot
 );
 
   function integer clog2;
@@ -56,10 +55,35 @@ module dn_rel_wheel #(
   reg [1:0] walk_state_reg;
   reg [SW-1:0] current_reg;
 
+  // An insert is registered first and takes its bucket from the wheel time
+  // of that cycle, which keeps the caller's rulings off the head array. A
+  // delay past one turn takes the last bucket and is checked again when it
+  // comes round.
+  reg               insert_valid_reg;
+  reg [     SW-1:0] insert_slot_reg;
+  reg [DELAY_W-1:0] insert_delay_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      insert_valid_reg <= 1'b0;
+    end else begin
+      insert_valid_reg <= insert_valid;
+    end
+    insert_slot_reg  <= insert_slot;
+    insert_delay_reg <= insert_delay;
+  end
+
+  localparam [DELAY_W-1:0] TURN = BUCKETS;
+
+  wire [BW-1:0] insert_ahead = (insert_delay_reg == {DELAY_W{1'b0}}) ? {BW{1'b0}} :
+                               (insert_delay_reg > TURN) ? {BW{1'b1}} :
+                               insert_delay_reg[BW-1:0] - {{(BW - 1) {1'b0}}, 1'b1};
+  wire [BW-1:0] insert_bucket = now_reg + insert_ahead;
+
   wire walk_idle = (walk_state_reg == WALK_IDLE);
   wire detach = walk_idle & (due_reg != {(BW + 1) {1'b0}});
   wire [(1 << SW)-1:0] member_padded = {{((1 << SW) - SLOTS) {1'b0}}, member_reg};
-  wire insert = insert_valid & ~member_padded[insert_slot];
+  wire insert = insert_valid_reg & ~member_padded[insert_slot_reg];
   wire fire = m_fire_valid & m_fire_ready;
 
   // A bucket is taken whole when it comes round, so slots put back into it
@@ -75,7 +99,7 @@ module dn_rel_wheel #(
   ) u_link_ram (
       .clk    (clk),
       .wr_en  (insert & ~rst),
-      .wr_addr(insert_slot),
+      .wr_addr(insert_slot_reg),
       .wr_data(link_wdata),
       .rd_en  ((walk_state_reg == WALK_READ) & ~rst),
       .rd_addr(current_reg),
@@ -92,7 +116,7 @@ module dn_rel_wheel #(
       end
       if (insert) begin
         head_valid_reg[insert_bucket] <= 1'b1;
-        member_reg[insert_slot]       <= 1'b1;
+        member_reg[insert_slot_reg]   <= 1'b1;
       end
       if (fire) begin
         member_reg[current_reg] <= 1'b0;
@@ -102,7 +126,7 @@ module dn_rel_wheel #(
 
   always @(posedge clk) begin
     if (insert) begin
-      head_reg[insert_bucket] <= insert_slot;
+      head_reg[insert_bucket] <= insert_slot_reg;
     end
   end
 
@@ -173,6 +197,5 @@ module dn_rel_wheel #(
 
   assign m_fire_valid = (walk_state_reg == WALK_EMIT) & ~read_landed_reg;
   assign m_fire_slot  = current_reg;
-  assign now_bucket   = now_reg;
 
 endmodule
