@@ -39,10 +39,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        ``top_ctx_thrash-2``
      - A request dropped at the receiver's per-QP cap is answered with an RNR
        NAK (rule R22) or a sequence NAK, and the resends do not match the
-       lossless model of these tests, which expects an ACK. The write-then-read
-       test also hangs after an RNR NAK at the PSN of an open READ, which
-       requester reliability takes as an implied NAK and ignores. The fence
-       test's neighbours run out of work inside the window.
+       lossless model of these tests, which expects an ACK. The fence test's
+       neighbours run out of work inside the window.
    * - Errors and flush
      - ``top_error_flush``
      - The failing QP's WQEs are not all sent within the test's wait, because
@@ -153,7 +151,13 @@ The faults and gaps known in the design are listed in the following table.
    * - Timing at 320 MHz
      - The full design misses the clock at the slow corner in synthesis
        (``make synth``). The figures and the worst paths by unit are in the
-       README.
+       README. Requester reliability alone (``make synth-unit UNIT=dn_rel``)
+       meets the clock by the layout estimate with 123 ps to spare, and under
+       ideal clocks only paths from its input ports fail, with the unit
+       constraints' input delay of 40% of the period: 770 endpoints from
+       ``s_wpsn_valid`` through event selection to the state RAM's read
+       address (-1,259 ps) and 7 from ``m_relwr_ready`` to the row writer's
+       queue count (-265 ps).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
