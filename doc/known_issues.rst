@@ -39,10 +39,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        ``top_ctx_thrash-2``, ``top_error_flush``
      - A request dropped at the receiver's per-QP cap is answered with an RNR
        NAK (rule R22) or a sequence NAK, and the resends do not match the
-       lossless model of these tests, which expects an ACK. The write-then-read
-       test also hangs after an RNR NAK at the PSN of an open READ, which
-       requester reliability takes as an implied NAK and ignores. The fence
-       test's neighbours run out of work inside the window.
+       lossless model of these tests, which expects an ACK. The fence test's
+       neighbours run out of work inside the window.
    * - Errors and flush
      - ``top_error_flush-1``
      - The failing QP's flush and event match the model, but a neighbour QP
@@ -51,21 +49,40 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        the neighbour's last WQEs are not sent within the test's wait.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
-     - When a QP runs out of RNR retries, the WQE whose packets were partly
-       sent is announced again as flushed, so reliability completes it twice
-       and the checkers stop the run.
-   * - READ response placement rate
-     - ``rel_read_rate``, ``top_read64_burst``
-     - Requester reliability takes one event every two cycles, but places one
-       64-byte READ response every 11.3 cycles, because placement splits one
-       response at a time and writes one piece at a time. Offered one
-       response every two cycles, the engine drops most of them for lack of
-       RX room.
-   * - Retransmit timer not restarted by sending
-     - ``top_timer_restart``
-     - Rule R11 restarts the retransmit timer with every packet sent, but
-       requester reliability gets no notice per packet, so a message that
-       takes longer than the timeout to leave is rewound from its first PSN.
+     - When a QP runs out of RNR retries, request staging announces a WQE
+       that it had already announced on ``wpsn`` again as flushed, so
+       reliability appends it twice and completes it twice, and the checkers
+       stop the run. The responder also sends 5 RNR NAKs where the test
+       expects 3.
+   * - ACK order after a lost READ response
+     - ``top_read_loss``
+     - The responder holds an ACK while a duplicate READ of its QP is on its
+       way to the response state (rule R14), but the testbench's order check
+       also reports an ACK that left the responder before the duplicate READ
+       arrived.
+   * - Late ACK during a resend
+     - ``top_late_ack-2``
+     - In the second seed the late ACK does not land during the resend, and
+       15 acknowledged frames are resent after it.
+   * - Random traffic over a lossy link
+     - ``top_lossy_random-2``, ``top_lossy_random-3``
+     - After losses one QP completes a WQE the model does not expect and
+       leaves its last WQE incomplete (seed 2), and an ACK and an atomic
+       acknowledge of one PSN arrive in the order the order check rejects
+       (seed 3).
+   * - Interrupts after remote access NAKs
+     - ``top_access_flags``
+     - The remote access NAKs, statuses and flushes are as specified, but
+       both engines count three interrupt messages where the model expects
+       none.
+   * - READ response placement at the top level
+     - ``top_read64_burst``
+     - Placement keeps up with one 64-byte READ response every two cycles in
+       its unit test (``rel_read_rate``), but at the top level the piece
+       ring's head waits for lkey answers for most of the burst and the
+       retire stage waits on the command channel to the scheduler. Offered
+       one response every two cycles, engine A refuses 21 of 469 beats, drops
+       172 responses for lack of RX room and leaves one READ incomplete.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -137,7 +154,13 @@ The faults and gaps known in the design are listed in the following table.
    * - Timing at 320 MHz
      - The full design misses the clock at the slow corner in synthesis
        (``make synth``). The figures and the worst paths by unit are in the
-       README.
+       README. Requester reliability alone (``make synth-unit UNIT=dn_rel``)
+       meets the clock by the layout estimate with 123 ps to spare, and under
+       ideal clocks only paths from its input ports fail, with the unit
+       constraints' input delay of 40% of the period: 770 endpoints from
+       ``s_wpsn_valid`` through event selection to the state RAM's read
+       address (-1,259 ps) and 7 from ``m_relwr_ready`` to the row writer's
+       queue count (-265 ps).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past

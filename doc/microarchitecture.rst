@@ -96,6 +96,8 @@ Channel             Form       From        To              Payload              
 ``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
 ``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
+``sent``            Notice     build       rel             ``DN_SENT_W`` bits      Cache slot of a request frame, after its
+                                                           of cache slot           last beat
 ``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, or of a
                                                                                    response packet once rel is done
 ``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
@@ -384,8 +386,8 @@ behind it. The stages are listed in the following table.
 =================  ==========================  ==============================================
 Stage              Modules                     Work
 =================  ==========================  ==============================================
-Event              ``dn_rel_event``            Takes one WQE range, response, timer expiry or
-                                               QP error every two cycles, rules on it and
+Event              ``dn_rel_event``,           Takes one WQE range, response, timer expiry or
+                   ``dn_rel_rule``             QP error every two cycles, rules on it and
                                                writes the QP's state back
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
@@ -400,9 +402,10 @@ Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETI
 ----------------
 
 The event stage reads the QP's state word in one cycle and decides in the
-next. The word it writes back reaches the RAM one cycle later, and an event of
-the same QP that reads it in that cycle takes the written word through a
-bypass. A fill takes the write port first and a gather the read port, and the
+next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
+of the state word is defined in ``dn_defs.vh``. The word it writes back
+reaches the RAM one cycle later, and an event of the same QP that reads it in
+that cycle takes the written word through a bypass. A fill takes the write port first and a gather the read port, and the
 stage waits for them. An event leaves the decision only when the retire
 request queue, the placement job queue and the packet release queue it needs
 have room.
@@ -415,6 +418,18 @@ PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
 
+Each of the two timer wheels (retransmit and RNR wake) registers an insert
+before it files the slot, and turns the delay in ticks into a bucket from its
+own time in that cycle, which keeps the bucket arithmetic out of the deciding
+cycle.
+
+The builder sends the cache slot of every request frame on ``sent`` as its
+last beat leaves. The event stage writes the time into a RAM of its own, one
+entry per slot, and reads it only for a timer expiry. An expiry less than one
+timeout after the QP's last frame is put off until one timeout after that
+frame, which restarts the timer with every packet sent (rule R11) without an
+event per frame.
+
 Every event that moves una, ends the QP, asks for a command or appends a WQE
 range sends one retire request (``DN_RELREQ``) to an eight-entry queue. The
 request carries the new una, the flush and forced-error state and the
@@ -425,7 +440,9 @@ commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 -----------------
 
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
-and one record per WQE slot. It loads a request's list word, reads the head
+and one record per WQE slot. Its list RAM and the event stage's state RAM are
+each a ``dn_rel_ram``, which passes a word written in a read's cycle to that
+read. It loads a request's list word, reads the head
 record in the next cycle and then retires one WQE per cycle. Requests of
 different QPs overlap, so a request that retires one WQE takes two cycles. A
 request of the QP whose list is being written waits for that write.
@@ -440,12 +457,29 @@ jobs, which tells the hold queue when its last write was issued.
 10.3 Placement
 --------------
 
-The piece walker splits one job at a time into SGE and page pieces, in about
-eight cycles for a one-piece job. Pieces wait in an eight-entry ring, where
-their lkey checks are asked in order and answered by tag, so several checks
-are outstanding. The head of the ring is written through one row writer, one
-piece at a time, and an end record or a marker leaves only when that writer is
-idle.
+The piece walker is a pipeline of five stages. The first takes a job with its
+WQE body, the second adds up the SGE lengths, the third finds the SGE that
+holds the job's message offset, the fourth forms the address and the length
+left in that SGE, and the fifth walks the SGEs and pages and sends one piece a
+cycle. It takes the next job in the cycle it sends the last
+piece of the current one, so a one-piece job costs one cycle. The last piece of
+a job carries the job's end, and a job without pieces sends an end record.
+
+Pieces wait in a 16-entry ring, where their lkey checks are asked in order and
+answered by tag, so several checks are outstanding. The head of the ring goes
+to the row writer (``dn_resp_beats``, shared with the responder's host
+writer), which reads the rows of the next piece while the beats of earlier
+ones are still being sent. A one-row piece takes one cycle in the writer.
+
+A packet is released once every piece loaded before its end has sent its last
+beat. The release waits in an eight-entry queue, tagged with the count of
+pieces loaded before it. The marker of a retired READ or atomic skips the
+pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
+before it, until that many jobs have released their packets and the atomic
+writer is idle. The write number read then counts the last write of its WQE.
+
+The hold queue keeps 256 retirements, which covers the host write latency of
+400 cycles at one retirement every two cycles.
 
 10.4 Rates
 ----------
@@ -455,8 +489,7 @@ table. Every output of reliability is ready in every cycle, and the
 testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
 cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
-against two cycles per event by ``rel_read_rate``, which the known-issues list
-gives as failing.
+against two cycles per event by ``rel_read_rate``.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -465,7 +498,7 @@ ACKs of eight QPs offered back to back, each   2.00 cycles per event over 192 ev
 retiring one SEND
 Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
 retires 40 WQEs
-64-byte READ responses of eight QPs offered    11.3 cycles per event over 64 events
+64-byte READ responses of eight QPs offered    2.00 cycles per event over 64 events
 back to back
 =============================================  ===========================================
 

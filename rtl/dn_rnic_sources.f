@@ -75,15 +75,16 @@ rtl/resp/dn_resp_ring.v
 rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
-rtl/resp/dn_resp_write.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_rule.v
 rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v
+rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/cqe/dn_cqe.v
 rtl/cqe/dn_cqe_error.v

@@ -36,6 +36,10 @@ module dn_rel (
     input  wire                  m_rcmd_ready,
     output wire [`DN_RCMD_W-1:0] m_rcmd_data,
 
+    // request frames sent
+    input wire                  s_sent_valid,
+    input wire [`DN_SENT_W-1:0] s_sent_data,
+
     // READ response placement
     output wire                    m_lwrd_valid,
     input  wire                    m_lwrd_ready,
@@ -80,8 +84,8 @@ module dn_rel (
   localparam CSLOTS = `DN_CSLOTS;
   localparam CW = `DN_CSLOT_W;
   localparam WW = `DN_WSLOT_W;
-  localparam TICK_W = 24;
-  localparam HOLD_DEPTH = 32;
+  localparam TICK_W = `DN_REL_TICK_W;
+  localparam HOLD_DEPTH = 256;
   localparam REQ_DEPTH = 8;
 
   assign init_done = ~rst;
@@ -91,8 +95,13 @@ module dn_rel (
   // ==========================================================================
   reg  [      15:0] tick_count_reg;
   reg  [TICK_W-1:0] now_reg;
-  wire [      15:0] tick_period = cfg[`DN_CFG_TIMER_TICK];
-  wire              tick = (tick_count_reg + 16'd1 >= tick_period);
+  reg  [      15:0] tick_period_reg;
+  wire              tick = (tick_count_reg + 16'd1 >= tick_period_reg);
+
+  // the period changes only by register write, so it is taken a cycle late
+  always @(posedge clk) begin
+    tick_period_reg <= cfg[`DN_CFG_TIMER_TICK];
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -112,47 +121,45 @@ module dn_rel (
   wire          retx_fire_valid;
   wire          retx_fire_ready;
   wire [CW-1:0] retx_fire_slot;
-  wire [   7:0] retx_now;
   wire          retx_insert;
-  wire [   7:0] retx_bucket;
+  wire [TICK_W-1:0] retx_delay;
   wire          wake_fire_valid;
   wire          wake_fire_ready;
   wire [CW-1:0] wake_fire_slot;
-  wire [   7:0] wake_now;
   wire          wake_insert;
-  wire [   7:0] wake_bucket;
+  wire [TICK_W-1:0] wake_delay;
   wire [CW-1:0] insert_slot;
 
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
-      .BUCKETS(256)
+      .BUCKETS(256),
+      .DELAY_W(TICK_W)
   ) u_retx_wheel (
       .clk          (clk),
       .rst          (rst),
       .tick         (tick),
       .insert_valid (retx_insert),
       .insert_slot  (insert_slot),
-      .insert_bucket(retx_bucket),
+      .insert_delay (retx_delay),
       .m_fire_valid (retx_fire_valid),
       .m_fire_ready (retx_fire_ready),
-      .m_fire_slot  (retx_fire_slot),
-      .now_bucket   (retx_now)
+      .m_fire_slot  (retx_fire_slot)
   );
 
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
-      .BUCKETS(256)
+      .BUCKETS(256),
+      .DELAY_W(TICK_W)
   ) u_wake_wheel (
       .clk          (clk),
       .rst          (rst),
       .tick         (tick),
       .insert_valid (wake_insert),
       .insert_slot  (insert_slot),
-      .insert_bucket(wake_bucket),
+      .insert_delay (wake_delay),
       .m_fire_valid (wake_fire_valid),
       .m_fire_ready (wake_fire_ready),
-      .m_fire_slot  (wake_fire_slot),
-      .now_bucket   (wake_now)
+      .m_fire_slot  (wake_fire_slot)
   );
 
   // ==========================================================================
@@ -219,9 +226,7 @@ module dn_rel (
   wire [`DN_QPC_DYN_W-1:0] event_gather;
   wire [`DN_QPC_DYN_W-1:0] retire_gather;
 
-  dn_rel_event #(
-      .TICK_W(TICK_W)
-  ) u_event (
+  dn_rel_event u_event (
       .clk              (clk),
       .rst              (rst),
       .cnt_event        (cnt_event),
@@ -229,15 +234,13 @@ module dn_rel (
       .retx_fire_valid  (retx_fire_valid),
       .retx_fire_ready  (retx_fire_ready),
       .retx_fire_slot   (retx_fire_slot),
-      .retx_now         (retx_now),
       .retx_insert      (retx_insert),
-      .retx_bucket      (retx_bucket),
+      .retx_delay       (retx_delay),
       .wake_fire_valid  (wake_fire_valid),
       .wake_fire_ready  (wake_fire_ready),
       .wake_fire_slot   (wake_fire_slot),
-      .wake_now         (wake_now),
       .wake_insert      (wake_insert),
-      .wake_bucket      (wake_bucket),
+      .wake_delay       (wake_delay),
       .insert_slot      (insert_slot),
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),
@@ -248,6 +251,8 @@ module dn_rel (
       .s_wpsn_valid     (s_wpsn_valid),
       .s_wpsn_ready     (s_wpsn_ready),
       .s_wpsn_data      (s_wpsn_data),
+      .sent_valid       (s_sent_valid),
+      .sent_cslot       (s_sent_data),
       .wpsn_pd          (wpsn_pd),
       .s_rxrsp_valid    (s_rxrsp_valid),
       .s_rxrsp_ready    (s_rxrsp_ready),
@@ -330,8 +335,6 @@ module dn_rel (
   wire                    hold_wait;
   wire                    marker_valid;
   wire                    marker_room;
-  wire [          CW-1:0] marker_cslot;
-  wire [          WW-1:0] marker_wslot;
   wire                    cmd_valid;
   wire                    cmd_room;
   wire [  `DN_RCMD_W-1:0] cmd_data;
@@ -354,8 +357,6 @@ module dn_rel (
       .hold_wait        (hold_wait),
       .marker_valid     (marker_valid),
       .marker_room      (marker_room),
-      .marker_cslot     (marker_cslot),
-      .marker_wslot     (marker_wslot),
       .m_cmd_valid      (cmd_valid),
       .m_cmd_ready      (cmd_room),
       .m_cmd_data       (cmd_data),
@@ -385,15 +386,6 @@ module dn_rel (
   end
 
   // ==========================================================================
-  // Placement jobs: data from the event stage first, then markers
-  // ==========================================================================
-  wire          place_job_valid = event_job_valid | marker_valid;
-  wire          place_job_ready;
-
-  assign job_room    = place_job_ready;
-  assign marker_room = place_job_ready & ~event_job_valid;
-
-  // ==========================================================================
   // Placement
   // ==========================================================================
   wire                    place_rxdone_valid;
@@ -408,18 +400,19 @@ module dn_rel (
   dn_rel_place u_place (
       .clk                 (clk),
       .rst                 (rst),
-      .s_job_valid         (place_job_valid),
-      .s_job_ready         (place_job_ready),
-      .s_job_marker        (~event_job_valid),
-      .s_job_atomic        (event_job_valid & job_atomic),
+      .s_job_valid         (event_job_valid),
+      .s_job_ready         (job_room),
+      .s_job_atomic        (job_atomic),
       .s_job_pid           (job_pid),
-      .s_job_cslot         (event_job_valid ? job_cslot : marker_cslot),
-      .s_job_wslot         (event_job_valid ? job_wslot : marker_wslot),
+      .s_job_cslot         (job_cslot),
+      .s_job_wslot         (job_wslot),
       .s_job_offset        (job_offset),
       .s_job_source        (job_source),
       .s_job_length        (job_length),
       .s_job_pd            (job_pd),
       .s_job_value         (job_value),
+      .s_marker_valid      (marker_valid),
+      .s_marker_ready      (marker_room),
       .m_lwrd_valid        (m_lwrd_valid),
       .m_lwrd_ready        (m_lwrd_ready),
       .m_lwrd_data         (m_lwrd_data),
