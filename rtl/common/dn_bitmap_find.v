@@ -54,6 +54,50 @@ module dn_bitmap_find #(
   localparam [WORD-1:0] WORD_ONE = {{(WORD - 1) {1'b0}}, 1'b1};
   localparam [WORDS-1:0] SUMMARY_ONE = {{(WORDS - 1) {1'b0}}, 1'b1};
 
+  // Bit b is set where any bit below b is set, from eight-bit groups and a
+  // prefix OR across the groups. The lowest set bit is the one with nothing
+  // below it, which x & (~x + 1) maps to a ripple chain as long as the word.
+  localparam GROUP = 8;
+  localparam GROUPS = WORD / GROUP;
+
+  function [WORD-1:0] bits_below;
+    input [WORD-1:0] bits;
+    reg     [GROUPS-1:0] group_any;
+    reg     [GROUPS-1:0] group_below;
+    reg     [ GROUP-1:0] inside_below;
+    integer              group;
+    integer              step;
+    begin
+      bits_below = {WORD{1'b0}};
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        group_any[group] = |bits[group*GROUP+:GROUP];
+      end
+      group_below = group_any << 1;
+      for (step = 1; step < GROUPS; step = step * 2) begin
+        group_below = group_below | (group_below << step);
+      end
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        inside_below = bits[group*GROUP+:GROUP] << 1;
+        for (step = 1; step < GROUP; step = step * 2) begin
+          inside_below = inside_below | (inside_below << step);
+        end
+        bits_below[group*GROUP+:GROUP] = inside_below | {GROUP{group_below[group]}};
+      end
+    end
+  endfunction
+
+  // Bit w is set where any bit below w is set
+  function [WORDS-1:0] set_below;
+    input [WORDS-1:0] bits;
+    integer step;
+    begin
+      set_below = bits << 1;
+      for (step = 1; step < WORDS; step = step * 2) begin
+        set_below = set_below | (set_below << step);
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Clear of the RAM after reset
   // ==========================================================================
@@ -323,11 +367,10 @@ module dn_bitmap_find #(
   wire    [      1:0] slot_count;
   integer             w;
 
-  assign above_pointer = ~(((SUMMARY_ONE << pointer_reg) << 1) - SUMMARY_ONE);
+  assign above_pointer = set_below(SUMMARY_ONE << pointer_reg);
   assign summary_above = summary_reg & above_pointer;
   assign summary_pick  = (summary_above != {WORDS{1'b0}}) ?
-      (summary_above & (~summary_above + SUMMARY_ONE)) :
-      (summary_reg & (~summary_reg + SUMMARY_ONE));
+      (summary_above & ~set_below(summary_above)) : (summary_reg & ~set_below(summary_reg));
 
   always @* begin
     pick_word = {WW{1'b0}};
@@ -391,6 +434,7 @@ module dn_bitmap_find #(
   reg     [   IW-1:0] m_index_reg;
   wire                withdraw;
   wire                out_free;
+  wire    [ WORD-1:0] head_below;
   wire    [ WORD-1:0] head_low;
   wire                emit;
   wire    [ WORD-1:0] head_rest;
@@ -413,10 +457,13 @@ module dn_bitmap_find #(
 
   assign withdraw  = m_valid_reg && clear_now && (clear_index == m_index_reg);
   assign out_free  = ~m_valid_reg | m_ready | withdraw;
-  assign head_low  = slot_bits[0] & (~slot_bits[0] + WORD_ONE);
+  assign head_below = bits_below(slot_bits[0]);
+  assign head_low  = slot_bits[0] & ~head_below;
   assign emit      = out_free && slot_valid_reg[0] && (slot_bits[0] != {WORD{1'b0}});
   assign head_rest = emit ? (slot_bits[0] & ~head_low) : slot_bits[0];
-  assign head_pop  = slot_valid_reg[0] && (head_rest == {WORD{1'b0}});
+  // The head empties when it holds nothing, or one bit that goes out now
+  assign head_pop  = slot_valid_reg[0] && ((slot_bits[0] == {WORD{1'b0}}) ||
+      (out_free && ((slot_bits[0] & head_below) == {WORD{1'b0}})));
   assign slot_push = read_stage_valid_reg && (read_word_bits != {WORD{1'b0}});
 
   always @* begin
