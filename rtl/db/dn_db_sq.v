@@ -339,12 +339,19 @@ module dn_db_sq (
   // Active bitmap
   // ==========================================================================
   // Actreq operations reach the bitmap in arrival order, one a cycle, ahead
-  // of queued doorbell sets and create clears.
+  // of queued doorbell sets and create clears. Every update is registered
+  // once more before the bitmap, because its find logic spends the whole
+  // cycle after a clear. The delay keeps the order of updates, and a QP found
+  // in the cycle before its clear lands only gets one more visit.
   wire             bitmap_set_valid;
   wire [QPN_W-1:0] bitmap_set_index;
   wire             bitmap_clear_valid;
   wire [QPN_W-1:0] bitmap_clear_index;
   wire             create_clear_go;
+  reg              bitmap_set_valid_reg;
+  reg  [QPN_W-1:0] bitmap_set_index_reg;
+  reg              bitmap_clear_valid_reg;
+  reg  [QPN_W-1:0] bitmap_clear_index_reg;
 
   assign set_queue_pop      = set_queue_valid & ~a2_set_reg;
   assign bitmap_set_valid   = a2_set_reg | set_queue_valid;
@@ -352,6 +359,21 @@ module dn_db_sq (
   assign create_clear_go    = clear_pending_reg & ~a2_clear_reg;
   assign bitmap_clear_valid = a2_clear_reg | clear_pending_reg;
   assign bitmap_clear_index = a2_clear_reg ? a2_qpn_reg : clear_qpn_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bitmap_set_valid_reg   <= 1'b0;
+      bitmap_clear_valid_reg <= 1'b0;
+    end else begin
+      bitmap_set_valid_reg   <= bitmap_set_valid;
+      bitmap_clear_valid_reg <= bitmap_clear_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    bitmap_set_index_reg   <= bitmap_set_index;
+    bitmap_clear_index_reg <= bitmap_clear_index;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -375,10 +397,10 @@ module dn_db_sq (
       .clk        (clk),
       .rst        (rst),
       .init_done  (bitmap_init_done),
-      .set_valid  (bitmap_set_valid),
-      .set_index  (bitmap_set_index),
-      .clear_valid(bitmap_clear_valid),
-      .clear_index(bitmap_clear_index),
+      .set_valid  (bitmap_set_valid_reg),
+      .set_index  (bitmap_set_index_reg),
+      .clear_valid(bitmap_clear_valid_reg),
+      .clear_index(bitmap_clear_index_reg),
       .m_valid    (bitmap_valid),
       .m_ready    (fill_take),
       .m_index    (bitmap_index)
