@@ -155,8 +155,11 @@ module dn_qpc_miss #(
   assign mshr_read_load = read_free && mshr_read_any && !refresh_valid;
   assign refresh_ready  = read_free && refresh_valid;
 
-  wire [QPN_W-1:0] read_qpn = mshr_read_load ? mshr_qpn_reg[mshr_read_index] : refresh_qpn;
-  wire [      3:0] read_id = mshr_read_load ? {1'b0, mshr_read_index} : REFRESH_ID;
+  // The read is chosen without the ready, which arrives late from the host
+  // port and only enables the load.
+  wire             read_mshr = mshr_read_any && !refresh_valid;
+  wire [QPN_W-1:0] read_qpn = read_mshr ? mshr_qpn_reg[mshr_read_index] : refresh_qpn;
+  wire [      3:0] read_id = read_mshr ? {1'b0, mshr_read_index} : REFRESH_ID;
   reg  [     23:0] read_user;
 
   // owner QP above the read number

@@ -56,6 +56,24 @@ module dn_qpc_pins (
     end
   endgenerate
 
+  // Releases are registered before the per-slot sums because they arrive
+  // late from other units. A slot stays pinned one cycle longer, which only
+  // delays its eviction.
+  reg [            CHANNELS-1:0] unpin_valid_reg;
+  reg [CHANNELS*`DN_UNPIN_W-1:0] unpin_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unpin_valid_reg <= {CHANNELS{1'b0}};
+    end else begin
+      unpin_valid_reg <= unpin_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    unpin_data_reg <= unpin_data;
+  end
+
   // Every slot sums its own releases, so several notices for one slot in one
   // cycle are all counted.
   always @(*) begin
@@ -63,9 +81,9 @@ module dn_qpc_pins (
       short_dec = 3'd0;
       long_dec  = 3'd0;
       for (c = 0; c < CHANNELS; c = c + 1) begin
-        unpin_slot = unpin_data[c*`DN_UNPIN_W+:SLOT_W];
-        unpin_kind = unpin_data[c*`DN_UNPIN_W+SLOT_W+:2];
-        if (unpin_valid[c] && (unpin_slot == i[SLOT_W-1:0])) begin
+        unpin_slot = unpin_data_reg[c*`DN_UNPIN_W+:SLOT_W];
+        unpin_kind = unpin_data_reg[c*`DN_UNPIN_W+SLOT_W+:2];
+        if (unpin_valid_reg[c] && (unpin_slot == i[SLOT_W-1:0])) begin
           if (unpin_kind == `DN_PIN_SHORT) short_dec = short_dec + 3'd1;
           if (unpin_kind == `DN_PIN_LONG) long_dec = long_dec + 3'd1;
         end
