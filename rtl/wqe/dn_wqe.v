@@ -273,6 +273,9 @@ module dn_wqe (
   wire [      CSLOT_W-1:0] d_write_slot;
   wire [        IDX_W-1:0] d_write_index;
   wire [        IDX_W-1:0] fidx_rd_data;
+  wire                     fidx_late_valid;
+  wire [      CSLOT_W-1:0] fidx_late_slot;
+  wire [        IDX_W-1:0] fidx_late_index;
 
   dn_wqe_index u_index (
       .clk              (clk),
@@ -286,6 +289,9 @@ module dn_wqe (
       .rd_en            (c_pop),
       .rd_slot          (c_cslot),
       .rd_index         (fidx_rd_data),
+      .late_valid       (fidx_late_valid),
+      .late_slot        (fidx_late_slot),
+      .late_index       (fidx_late_index),
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
       .m_gather_data    (m_gather_data)
@@ -464,7 +470,20 @@ module dn_wqe (
   wire [USE_W-1:0] room_qp = (budget > use_now) ? budget - use_now : {USE_W{1'b0}};
 
   // per-class room
-  reg [CUSE_W-1:0] shared_used;
+  // The room of every class is registered from the counts of the cycle
+  // before. That view misses the decision of the cycle before, so its count
+  // is taken off whatever the class. A free it misses only leaves the room
+  // short until the next visit.
+  reg  [CUSE_W-1:0] shared_used;
+  reg  [CUSE_W-1:0] reserve_left;
+  reg  [CUSE_W-1:0] class_cap;
+  reg  [CUSE_W-1:0] class_pool;
+  reg  [CUSE_W-1:0] class_room_next[0:CLASSES-1];
+  reg  [CUSE_W-1:0] class_room_reg [0:CLASSES-1];
+  reg  [       3:0] last_count_reg;
+  wire [3:0]        count;
+  wire              d_act;
+
   always @(*) begin
     shared_used = {CUSE_W{1'b0}};
     for (i = 0; i < CLASSES; i = i + 1) begin
@@ -474,27 +493,61 @@ module dn_wqe (
     end
   end
 
-  wire [CUSE_W-1:0] class_now = class_use_reg[d_class];
-  wire [CUSE_W-1:0] reserve_left = (class_now < CLASS_RESERVE) ? CLASS_RESERVE - class_now :
-                                                                {CUSE_W{1'b0}};
   wire [CUSE_W-1:0] shared_left = (shared_used < SHARED_SLOTS) ? SHARED_SLOTS - shared_used :
                                                                 {CUSE_W{1'b0}};
-  wire [CUSE_W-1:0] class_cap = (class_now < CLASS_MAX) ? CLASS_MAX - class_now : {CUSE_W{1'b0}};
-  wire [CUSE_W-1:0] class_pool = reserve_left + shared_left;
-  wire [CUSE_W-1:0] class_room = (class_pool < class_cap) ? class_pool : class_cap;
 
-  // fetch count
-  wire [3:0] depth = (d_prefetch == 4'd0) ? 4'd1 : d_prefetch;
-  reg [3:0] count;
   always @(*) begin
-    count = depth;
-    if (room_qp < {5'd0, count}) count = room_qp[3:0];
-    if (class_room < {6'd0, count}) count = class_room[3:0];
-    if (avail < {12'd0, count}) count = avail[3:0];
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      reserve_left = (class_use_reg[i] < CLASS_RESERVE) ? CLASS_RESERVE - class_use_reg[i] :
+                                                          {CUSE_W{1'b0}};
+      class_cap = (class_use_reg[i] < CLASS_MAX) ? CLASS_MAX - class_use_reg[i] :
+                                                   {CUSE_W{1'b0}};
+      class_pool = reserve_left + shared_left;
+      class_room_next[i] = (class_pool < class_cap) ? class_pool : class_cap;
+    end
   end
 
-  wire fetch_all = {12'd0, count} == avail;
-  wire budget_full = !fetch_all && ({5'd0, count} == room_qp);
+  always @(posedge clk) begin
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      if (rst) begin
+        class_room_reg[i] <= {CUSE_W{1'b0}};
+      end else begin
+        class_room_reg[i] <= class_room_next[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_count_reg <= 4'd0;
+    end else begin
+      last_count_reg <= d_act ? count : 4'd0;
+    end
+  end
+
+  wire [CUSE_W-1:0] class_room_seen = class_room_reg[d_class];
+  wire [CUSE_W-1:0] class_room = (class_room_seen > {6'd0, last_count_reg}) ?
+                                 class_room_seen - {6'd0, last_count_reg} : {CUSE_W{1'b0}};
+
+  // fetch count
+  // Every limit is clamped to four bits before the minimum is taken, which
+  // leaves the least of them unchanged because the depth is at most 15.
+  wire [3:0] depth = (d_prefetch == 4'd0) ? 4'd1 : d_prefetch;
+  wire       room_qp_big = room_qp > 9'd15;
+  wire       class_room_big = class_room > 10'd15;
+  wire       avail_big = avail > 16'd15;
+  wire [3:0] room_qp_small = room_qp_big ? 4'd15 : room_qp[3:0];
+  wire [3:0] class_room_small = class_room_big ? 4'd15 : class_room[3:0];
+  wire [3:0] avail_small = avail_big ? 4'd15 : avail[3:0];
+  wire [3:0] depth_room_min = (room_qp_small < depth) ? room_qp_small : depth;
+  wire [3:0] class_avail_min = (avail_small < class_room_small) ? avail_small : class_room_small;
+
+  assign count = (class_avail_min < depth_room_min) ? class_avail_min : depth_room_min;
+
+  wire count_zero = (room_qp_small == 4'd0) || (class_room_small == 4'd0) ||
+                    (avail_small == 4'd0);
+  wire fetch_all = !avail_big && (count == avail_small);
+  wire budget_full = !fetch_all && !room_qp_big && (count == room_qp_small);
   wire d_flushed = (d_state == `DN_QPS_ERROR) || flag_of(
       err_reg, d_cslot
   ) || d_flush_reg || (s_qperr_valid && qperr_cslot == d_cslot);
@@ -508,15 +561,15 @@ module dn_wqe (
   wire free_room = (actreq_count <= FREE_ROOM) && (unpin_count <= FREE_ROOM);
 
   assign d_go = d_valid_reg && !dynfill_write && queues_room &&
-                (!d_ok || count == 4'd0 || load_ready);
-  assign d_write = d_go && d_ok && (count != 4'd0);
+                (!d_ok || count_zero || load_ready);
+  assign d_write = d_go && d_ok && !count_zero;
 
   assign fetched_write = !init_done || (d_write && d_in_range_reg);
   assign fetched_write_data = init_done ? d_fetched_now + {5'd0, count} : {USE_W{1'b0}};
   assign d_write_slot = d_cslot;
   assign d_write_index = d_index + {12'd0, count};
 
-  wire d_act = d_go && d_ok;
+  assign d_act = d_go && d_ok;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -536,9 +589,11 @@ module dn_wqe (
       d_qpn_reg <= visit_qpn_reg[c_visit];
       d_pi_reg <= visit_pi_reg[c_visit];
       bypass_hit_reg   <= (d_write && d_write_slot == c_cslot) ||
-                          (dynfill_write && dynfill_slot == c_cslot);
+                          (dynfill_write && dynfill_slot == c_cslot) ||
+                          (fidx_late_valid && fidx_late_slot == c_cslot);
       bypass_index_reg <= (dynfill_write && dynfill_slot == c_cslot) ? dynfill_index :
-                                                                       d_write_index;
+                          (d_write && d_write_slot == c_cslot) ? d_write_index :
+                                                                 fidx_late_index;
       d_in_range_reg <= c_in_range;
       d_fetched_bypass_reg <= d_write && (d_cslot == c_cslot);
       d_freed_bypass_reg <= freed_write && (f3_cslot_reg == c_cslot);
@@ -601,8 +656,9 @@ module dn_wqe (
   // ==========================================================================
   // Counts, pins and wakeups
   // ==========================================================================
-  wire [USE_W-1:0] d_use_after = use_d + {5'd0, count} - {8'd0, free_same};
-  wire d_target = d_use_after != {USE_W{1'b0}};
+  // The slot stays in use after the decision when it fetches or already
+  // holds more than the free of this cycle takes away
+  wire d_target = !count_zero || (use_d != {8'd0, free_same});
   wire [1:0] d_release = {1'b0, flag_of(pinned_reg, d_cslot)} + 2'd1 - {1'b0, d_target};
   wire f_alone = f3_valid_reg && !(d_act && free_same);
   wire [USE_W-1:0] f_use_after = use_f - 9'd1;

@@ -18,6 +18,10 @@ module dn_wqe_index (
     input  wire                     rd_en,
     input  wire [  `DN_CSLOT_W-1:0] rd_slot,
     output wire [    `DN_IDX_W-1:0] rd_index,
+    // write reaching the copies in this cycle, which a read now misses
+    output reg                      late_valid,
+    output reg  [  `DN_CSLOT_W-1:0] late_slot,
+    output reg  [    `DN_IDX_W-1:0] late_index,
     // gather on eviction
     input  wire                     s_dyngather_valid,
     input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
@@ -27,20 +31,32 @@ module dn_wqe_index (
   // ==========================================================================
   // Index copies
   // ==========================================================================
-  // The decision stage and the gather each read their own copy.
-  wire                   ram_wr_en = fill_valid || wr_en;
-  wire [`DN_CSLOT_W-1:0] ram_wr_slot = fill_valid ? fill_slot : wr_slot;
-  wire [  `DN_IDX_W-1:0] ram_wr_index = fill_valid ? fill_index : wr_index;
+  // The decision stage and the gather each read their own copy. Writes are
+  // registered before the copies, because the decision's index arrives late
+  // in its cycle.
   wire [  `DN_IDX_W-1:0] gather_rd_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_valid <= 1'b0;
+    end else begin
+      late_valid <= fill_valid || wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    late_slot  <= fill_valid ? fill_slot : wr_slot;
+    late_index <= fill_valid ? fill_index : wr_index;
+  end
 
   dn_ram_1r1w #(
       .DEPTH(`DN_CSLOTS),
       .WIDTH(`DN_IDX_W)
   ) u_fidx_ram (
       .clk    (clk),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_slot),
-      .wr_data(ram_wr_index),
+      .wr_en  (late_valid),
+      .wr_addr(late_slot),
+      .wr_data(late_index),
       .rd_en  (rd_en),
       .rd_addr(rd_slot),
       .rd_data(rd_index)
@@ -51,9 +67,9 @@ module dn_wqe_index (
       .WIDTH(`DN_IDX_W)
   ) u_gather_ram (
       .clk    (clk),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_slot),
-      .wr_data(ram_wr_index),
+      .wr_en  (late_valid),
+      .wr_addr(late_slot),
+      .wr_data(late_index),
       .rd_en  (s_dyngather_valid),
       .rd_addr(s_dyngather_data),
       .rd_data(gather_rd_index)
