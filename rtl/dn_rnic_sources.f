@@ -23,6 +23,7 @@ rtl/qpc/dn_qpc_gather.v
 rtl/qpc/dn_qpc_miss.v
 rtl/qpc/dn_qpc_pins.v
 rtl/qpc/dn_qpc_probe.v
+rtl/qpc/dn_qpc_decide.v
 rtl/qpc/dn_qpc_rsp.v
 rtl/qpc/dn_qpc_select.v
 rtl/qpc/dn_qpc_valid.v

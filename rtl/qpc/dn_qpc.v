@@ -378,221 +378,136 @@ module dn_qpc (
   // ==========================================================================
   // Probes
   // ==========================================================================
-  // the receive side never changes state or the bitmap, and the raw hits
-  // stay inside the probes
-  // slang lint_off unused-but-set-net
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                      tx_hit;
-  wire                      rx_hit;
-  wire                      rx_state_write;
-  wire                      rx_bitmap_set;
-  wire                      rx_bitmap_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // slang lint_on unused-but-set-net
-  wire [        SLOT_W-1:0] tx_hit_slot;
+  wire                      tx_grant;
   wire                      tx_want;
   wire                      tx_respond;
   wire [               1:0] tx_status;
   wire                      tx_do_pin;
+  wire [        SLOT_W-1:0] tx_hit_slot;
   wire                      tx_join;
   wire [               2:0] tx_join_mshr;
   wire                      tx_park;
   wire                      tx_alloc;
-  wire [        SLOT_W-1:0] tx_alloc_slot;
-  wire                      tx_alloc_set;
-  wire [               3:0] tx_alloc_ovf;
-  wire                      tx_evict;
-  wire [        SLOT_W-1:0] tx_evict_slot;
-  wire [         QPN_W-1:0] tx_evict_qpn;
-  wire                      tx_wb_hit;
-  wire [               2:0] tx_wb_index;
   wire                      tx_state_write;
   wire                      tx_mark;
   wire [               1:0] tx_mark_way;
   wire                      tx_set_contended;
   wire                      tx_clear_contended;
-  wire                      tx_bitmap_set;
-  wire                      tx_bitmap_clear;
-  wire                      tx_grant;
-
-  wire [        SLOT_W-1:0] rx_hit_slot;
+  wire                      rx_grant;
   wire                      rx_want;
   wire                      rx_respond;
   wire [               1:0] rx_status;
   wire                      rx_do_pin;
+  wire [        SLOT_W-1:0] rx_hit_slot;
   wire                      rx_join;
   wire [               2:0] rx_join_mshr;
   wire                      rx_park;
   wire                      rx_alloc;
-  wire [        SLOT_W-1:0] rx_alloc_slot;
-  wire                      rx_alloc_set;
-  wire [               3:0] rx_alloc_ovf;
-  wire                      rx_evict;
-  wire [        SLOT_W-1:0] rx_evict_slot;
-  wire [         QPN_W-1:0] rx_evict_qpn;
-  wire                      rx_wb_hit;
-  wire [               2:0] rx_wb_index;
   wire                      rx_mark;
   wire [               1:0] rx_mark_way;
   wire                      rx_set_contended;
   wire                      rx_clear_contended;
-  wire                      rx_grant;
+  wire                      any_alloc;
+  wire [        SLOT_W-1:0] alloc_slot;
+  wire                      alloc_set;
+  wire [               3:0] alloc_ovf;
+  wire [         QPN_W-1:0] alloc_qpn;
+  wire                      alloc_wb_hit;
+  wire [               2:0] alloc_wb_index;
+  wire                      any_evict;
+  wire [        SLOT_W-1:0] evict_slot;
 
-  reg                       prio_tx_reg;
-
-  assign tx_grant = tx_want && (!rx_want || prio_tx_reg);
-  assign rx_grant = rx_want && !tx_grant;
-
-  dn_qpc_probe #(
+  dn_qpc_decide #(
       .MSHRS(MSHRS),
       .WBS  (WBS)
-  ) u_tx_probe (
-      .req_valid      (tx_st1_valid),
-      .req_create     (tx_op == `DN_QPCOP_CREATE),
-      .req_destroy    (tx_op == `DN_QPCOP_DESTROY),
-      .req_state      (tx_op == `DN_QPCOP_STATE),
-      .req_pin        (tx_pin),
-      .req_qpn        (tx_qpn),
-      .valid_bit      (tx_word[tx_qpn[6:0]]),
-      .way_valid      (tx_way_valid),
-      .way_reserved   (tx_way_reserved),
-      .way_pinned     (tx_way_pinned),
-      .way_long       (tx_way_long),
-      .way_recent     (tx_way_recent),
-      .way_exclude    (tx_way_exclude),
-      .way_tags       (tx_way_tags),
-      .ovf_valid      (slot_valid[SLOTS-1:SET_SLOTS]),
-      .ovf_reserved   (slot_reserved[SLOTS-1:SET_SLOTS]),
-      .ovf_pinned     (pinned_vec[SLOTS-1:SET_SLOTS]),
-      .ovf_exclude    (tx_ovf_exclude),
-      .ovf_qpns       (ovf_qpns),
-      .mshr_valid     (mshr_valid),
-      .mshr_qpns      (mshr_qpns),
-      .mshr_free      (mshr_free),
-      .wb_live        (wb_live),
-      .wb_qpns        (wb_qpns),
-      .wb_free        (wb_free_any),
-      .contended      (tx_contended),
-      .contended_tag  (tx_contended_tag),
-      .grant          (tx_grant),
-      .hit            (tx_hit),
-      .hit_slot       (tx_hit_slot),
-      .want_alloc     (tx_want),
-      .respond        (tx_respond),
-      .status         (tx_status),
-      .pin            (tx_do_pin),
-      .merge          (tx_join),
-      .merge_mshr     (tx_join_mshr),
-      .park           (tx_park),
-      .alloc          (tx_alloc),
-      .alloc_slot     (tx_alloc_slot),
-      .alloc_set_way  (tx_alloc_set),
-      .alloc_ovf      (tx_alloc_ovf),
-      .evict          (tx_evict),
-      .evict_slot     (tx_evict_slot),
-      .evict_qpn      (tx_evict_qpn),
-      .wb_hit         (tx_wb_hit),
-      .wb_index       (tx_wb_index),
-      .state_write    (tx_state_write),
-      .mark_recent    (tx_mark),
-      .mark_way       (tx_mark_way),
-      .set_contended  (tx_set_contended),
-      .clear_contended(tx_clear_contended),
-      .bitmap_set     (tx_bitmap_set),
-      .bitmap_clear   (tx_bitmap_clear)
+  ) u_decide (
+      .clk               (clk),
+      .rst               (rst),
+      .tx_st1_valid      (tx_st1_valid),
+      .tx_op             (tx_op),
+      .tx_pin            (tx_pin),
+      .tx_qpn            (tx_qpn),
+      .tx_word           (tx_word),
+      .tx_way_valid      (tx_way_valid),
+      .tx_way_reserved   (tx_way_reserved),
+      .tx_way_pinned     (tx_way_pinned),
+      .tx_way_long       (tx_way_long),
+      .tx_way_recent     (tx_way_recent),
+      .tx_way_exclude    (tx_way_exclude),
+      .tx_way_tags       (tx_way_tags),
+      .tx_ovf_exclude    (tx_ovf_exclude),
+      .tx_contended      (tx_contended),
+      .tx_contended_tag  (tx_contended_tag),
+      .rx_st1_valid      (rx_st1_valid),
+      .rx_pin            (rx_pin),
+      .rx_qpn            (rx_qpn),
+      .rx_word           (rx_word),
+      .rx_way_valid      (rx_way_valid),
+      .rx_way_reserved   (rx_way_reserved),
+      .rx_way_pinned     (rx_way_pinned),
+      .rx_way_long       (rx_way_long),
+      .rx_way_recent     (rx_way_recent),
+      .rx_way_exclude    (rx_way_exclude),
+      .rx_way_tags       (rx_way_tags),
+      .rx_ovf_exclude    (rx_ovf_exclude),
+      .rx_contended      (rx_contended),
+      .rx_contended_tag  (rx_contended_tag),
+      .ovf_valid         (slot_valid[SLOTS-1:SET_SLOTS]),
+      .ovf_reserved      (slot_reserved[SLOTS-1:SET_SLOTS]),
+      .ovf_pinned        (pinned_vec[SLOTS-1:SET_SLOTS]),
+      .ovf_qpns          (ovf_qpns),
+      .mshr_valid        (mshr_valid),
+      .mshr_qpns         (mshr_qpns),
+      .mshr_free         (mshr_free),
+      .wb_live           (wb_live),
+      .wb_qpns           (wb_qpns),
+      .wb_free_any       (wb_free_any),
+      .tx_grant          (tx_grant),
+      .tx_want           (tx_want),
+      .tx_respond        (tx_respond),
+      .tx_status         (tx_status),
+      .tx_do_pin         (tx_do_pin),
+      .tx_hit_slot       (tx_hit_slot),
+      .tx_join           (tx_join),
+      .tx_join_mshr      (tx_join_mshr),
+      .tx_park           (tx_park),
+      .tx_alloc          (tx_alloc),
+      .tx_state_write    (tx_state_write),
+      .tx_mark           (tx_mark),
+      .tx_mark_way       (tx_mark_way),
+      .tx_set_contended  (tx_set_contended),
+      .tx_clear_contended(tx_clear_contended),
+      .rx_grant          (rx_grant),
+      .rx_want           (rx_want),
+      .rx_respond        (rx_respond),
+      .rx_status         (rx_status),
+      .rx_do_pin         (rx_do_pin),
+      .rx_hit_slot       (rx_hit_slot),
+      .rx_join           (rx_join),
+      .rx_join_mshr      (rx_join_mshr),
+      .rx_park           (rx_park),
+      .rx_alloc          (rx_alloc),
+      .rx_mark           (rx_mark),
+      .rx_mark_way       (rx_mark_way),
+      .rx_set_contended  (rx_set_contended),
+      .rx_clear_contended(rx_clear_contended),
+      .any_alloc         (any_alloc),
+      .alloc_slot        (alloc_slot),
+      .alloc_set         (alloc_set),
+      .alloc_ovf         (alloc_ovf),
+      .alloc_qpn         (alloc_qpn),
+      .alloc_wb_hit      (alloc_wb_hit),
+      .alloc_wb_index    (alloc_wb_index),
+      .any_evict         (any_evict),
+      .evict_slot        (evict_slot),
+      .wb_alloc          (wb_alloc),
+      .wb_alloc_qpn      (wb_alloc_qpn),
+      .wb_lock           (wb_lock),
+      .wb_lock_index     (wb_lock_index),
+      .bitmap_wr_en      (bitmap_wr_en),
+      .bitmap_wr_addr    (bitmap_wr_addr),
+      .bitmap_wr_data    (bitmap_wr_data)
   );
-
-  dn_qpc_probe #(
-      .MSHRS(MSHRS),
-      .WBS  (WBS)
-  ) u_rx_probe (
-      .req_valid      (rx_st1_valid),
-      .req_create     (1'b0),
-      .req_destroy    (1'b0),
-      .req_state      (1'b0),
-      .req_pin        (rx_pin),
-      .req_qpn        (rx_qpn),
-      .valid_bit      (rx_word[rx_qpn[6:0]]),
-      .way_valid      (rx_way_valid),
-      .way_reserved   (rx_way_reserved),
-      .way_pinned     (rx_way_pinned),
-      .way_long       (rx_way_long),
-      .way_recent     (rx_way_recent),
-      .way_exclude    (rx_way_exclude),
-      .way_tags       (rx_way_tags),
-      .ovf_valid      (slot_valid[SLOTS-1:SET_SLOTS]),
-      .ovf_reserved   (slot_reserved[SLOTS-1:SET_SLOTS]),
-      .ovf_pinned     (pinned_vec[SLOTS-1:SET_SLOTS]),
-      .ovf_exclude    (rx_ovf_exclude),
-      .ovf_qpns       (ovf_qpns),
-      .mshr_valid     (mshr_valid),
-      .mshr_qpns      (mshr_qpns),
-      .mshr_free      (mshr_free),
-      .wb_live        (wb_live),
-      .wb_qpns        (wb_qpns),
-      .wb_free        (wb_free_any),
-      .contended      (rx_contended),
-      .contended_tag  (rx_contended_tag),
-      .grant          (rx_grant),
-      .hit            (rx_hit),
-      .hit_slot       (rx_hit_slot),
-      .want_alloc     (rx_want),
-      .respond        (rx_respond),
-      .status         (rx_status),
-      .pin            (rx_do_pin),
-      .merge          (rx_join),
-      .merge_mshr     (rx_join_mshr),
-      .park           (rx_park),
-      .alloc          (rx_alloc),
-      .alloc_slot     (rx_alloc_slot),
-      .alloc_set_way  (rx_alloc_set),
-      .alloc_ovf      (rx_alloc_ovf),
-      .evict          (rx_evict),
-      .evict_slot     (rx_evict_slot),
-      .evict_qpn      (rx_evict_qpn),
-      .wb_hit         (rx_wb_hit),
-      .wb_index       (rx_wb_index),
-      .state_write    (rx_state_write),
-      .mark_recent    (rx_mark),
-      .mark_way       (rx_mark_way),
-      .set_contended  (rx_set_contended),
-      .clear_contended(rx_clear_contended),
-      .bitmap_set     (rx_bitmap_set),
-      .bitmap_clear   (rx_bitmap_clear)
-  );
-
-  // ==========================================================================
-  // Granted allocation
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (rst) begin
-      prio_tx_reg <= 1'b0;
-    end else if (tx_want && rx_want) begin
-      prio_tx_reg <= !prio_tx_reg;
-    end
-  end
-
-  wire any_alloc = tx_alloc || rx_alloc;
-  wire any_evict = tx_evict || rx_evict;
-  wire [SLOT_W-1:0] alloc_slot = tx_alloc ? tx_alloc_slot : rx_alloc_slot;
-  wire alloc_set = tx_alloc ? tx_alloc_set : rx_alloc_set;
-  wire [3:0] alloc_ovf = tx_alloc ? tx_alloc_ovf : rx_alloc_ovf;
-  wire [QPN_W-1:0] alloc_qpn = tx_alloc ? tx_qpn : rx_qpn;
-  wire alloc_wb_hit = tx_alloc ? tx_wb_hit : rx_wb_hit;
-  wire [2:0] alloc_wb_index = tx_alloc ? tx_wb_index : rx_wb_index;
-  wire [SLOT_W-1:0] evict_slot = tx_evict ? tx_evict_slot : rx_evict_slot;
-  wire [QPN_W-1:0] evict_qpn = tx_evict ? tx_evict_qpn : rx_evict_qpn;
-
-  assign wb_alloc      = any_evict;
-  assign wb_alloc_qpn  = evict_qpn;
-  assign wb_lock       = any_alloc && alloc_wb_hit;
-  assign wb_lock_index = alloc_wb_index;
-
-  // bitmap read-modify-write, only commands change it
-  wire [127:0] tx_bit = {127'd0, 1'b1} << tx_qpn[6:0];
-  assign bitmap_wr_en   = tx_bitmap_set || tx_bitmap_clear;
-  assign bitmap_wr_addr = tx_qpn[13:7];
-  assign bitmap_wr_data = tx_bitmap_set ? (tx_word | tx_bit) : (tx_word & ~tx_bit);
 
   // ==========================================================================
   // Slot state and way tags

@@ -3,6 +3,7 @@ dv/tb/dn_tb_pkg.sv
 rtl/common/dn_ram_1r1w.v
 rtl/common/dn_ram_rf_tile.v
 rtl/qpc/dn_qpc_probe.v
+rtl/qpc/dn_qpc_decide.v
 rtl/qpc/dn_qpc_wait.v
 rtl/qpc/dn_qpc_pins.v
 rtl/qpc/dn_qpc_conn.v
