@@ -526,6 +526,8 @@ Module              Function
                     stage registers
 ``dn_qpc_ways``     Slot valid, reserved and state bits, way tags, recently
                     used ways, contended sets and the set views of both sides
+``dn_qpc_decide``   Both probes, the grant between them and the granted
+                    allocation and eviction
 ``dn_qpc_probe``    Hit, miss, merge, park and victim decision of one side
 ``dn_qpc_miss``     Miss entries, context reads, fills and ``dynfill``
 ``dn_qpc_gather``   ``dyngather`` for evictions and commands, line capture
@@ -539,11 +541,22 @@ Module              Function
                     ``rconn`` reads
 ==================  ===========================================================
 
+Pin releases are registered before ``dn_qpc_pins`` sums them, so a slot stays
+pinned for one cycle after its last release notice.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer
 index is taken as behind when it is more than the ring size ahead of the fetch
-index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``.
+index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``,
+whose writes are registered before its two copies. A read in the cycle of such a
+write takes the index from the decision stage's bypass.
+
+The room of each class is registered from the class counts of the cycle before.
+The decision takes the previous decision's count off that room, whatever its
+class, so a class never goes past its reserve or its cap. A free that the
+registered room has not seen yet only leaves the room short until the next
+visit of the QP.
 Free WQE slots are searched out one a cycle into a four-entry queue, and each
 landing WQE beat takes the head of that queue.
 
