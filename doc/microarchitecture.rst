@@ -85,7 +85,7 @@ Channel             Form       From        To              Payload              
 ``act``             Stream     db          wqe             ``DN_ACT``              Active QPs in round-robin order
 ``actreq``          Stream     wqe         db              ``DN_ACTREQ``           Compare-and-clear and set, one ordered channel
 ``rqpi``            Lookup     rxp         db              ``DN_PIREQ``,           Take the next RQ or SRQ index, or empty,
-                                                           ``DN_PIRSP``            fixed latency 2
+                                                           ``DN_PIRSP``            with the producer index, fixed latency 2
 ``rqflush``         Stream     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR,
                                                                                    one range per error, which may be empty
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag

@@ -363,6 +363,7 @@ module dn_db_rq (
     r2_srq_data_reg               <= entry_next[SRQ_W-1:0];
     rsp_data_reg[`DN_PIRSP_INDEX] <= cur_ci;
     rsp_data_reg[`DN_PIRSP_EMPTY] <= rsp_empty;
+    rsp_data_reg[`DN_PIRSP_PI]    <= cur_pi;
   end
 
   // ==========================================================================

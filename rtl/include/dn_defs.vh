@@ -565,16 +565,17 @@
 
 // receive WQE take, commit stage to doorbell manager: the doorbell manager
 // holds each RQ's and SRQ's producer and consumer index and hands out the next
-// index, or empty
+// index, or empty, with the producer index as it stood before the take
 `define DN_PIREQ_W              17
 `define DN_PIREQ_QN             13:0
 `define DN_PIREQ_KIND           15:14
 `define DN_PIREQ_TAKE           16
 `define DN_PIK_RQ               2'd0
 `define DN_PIK_SRQ              2'd1
-`define DN_PIRSP_W              17
+`define DN_PIRSP_W              33
 `define DN_PIRSP_INDEX          15:0
 `define DN_PIRSP_EMPTY          16
+`define DN_PIRSP_PI             32:17
 
 // receive flush range, doorbell manager to completion engine: indices from
 // consumer to producer of a QP in ERROR, sent on the error and on every later

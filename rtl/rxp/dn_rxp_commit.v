@@ -52,7 +52,10 @@ module dn_rxp_commit #(
     input  wire                   s_rqpi_rsp_valid,
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-port
+    // the producer index of the answer is not read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // dynamic context half
     input  wire                     s_dynfill_valid,

@@ -247,7 +247,7 @@ module tb;
         automatic int unsigned pi = srq ? srq_pi[q] : rq_pi[q];
         automatic int unsigned ci = srq ? srq_ci[q] : rq_ci[q];
         r.due  = cycle + 2;
-        r.data = {ci[15:0] == pi[15:0], ci[15:0]};
+        r.data = {pi[15:0], ci[15:0] == pi[15:0], ci[15:0]};
         rsp_expect.push_back(r);
         takes++;
         if (take && ci[15:0] != pi[15:0]) begin
