@@ -86,6 +86,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Rule R11 restarts the retransmit timer with every packet sent, but
        requester reliability gets no notice per packet, so a message that
        takes longer than the timeout to leave is rewound from its first PSN.
+   * - SENDs to one QP at line rate
+     - ``resp_line_rate_one_qp_send``
+     - The first packet of each message reads its receive WQE from the host,
+       so the QP's later packets back up past its receive cap during each
+       host round trip, and one QP receiving 4 KB SENDs is placed at 29.55
+       frame bytes per cycle.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -116,12 +122,6 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - One QP is placed by one lane at a time
-     - A QP's packets are placed one after another by the placement lane bound
-       to it, and a 4 KB packet takes about 57 cycles from its take to its
-       release, so one QP alone is placed at about 73 frame bytes per cycle
-       and backs up to its receive cap at line rate. Sixty-four QPs reach line
-       rate (``resp_line_rate``).
    * - First packet of a SEND waits for its receive WQE
      - The responder reads a message's receive WQE from the host when its
        first packet is placed, so that packet holds its RX cells for a host

@@ -472,19 +472,33 @@ back to back
 11. Responder placement
 =======================
 
-The responder places committed requests in sixteen placement lanes. The park
-list binds one QP to one lane at a time, so the requests of a QP are placed
-in PSN order, and up to sixteen QPs are placed at once. Each lane holds one
-request from its connection read to its release. Key checks carry the lane
+The responder places committed requests in sixteen placement lanes. Each lane
+holds one request from its connection read to its release. A request leaves
+its QP's park list when a lane takes it, and up to two lanes hold requests of
+one QP at once. The later of the two follows the earlier one. It reads its
+connection segment, receive WQE and keys at once, but issues no write, ring
+entry or atomic and releases nothing until the earlier lane has released and
+the drop set has taken in its outcome (two cycles). Requests of a QP are
+therefore placed and released in PSN order, while the checks of the next
+request overlap the writes of the current one. Key checks carry the lane
 number as their tag and may be answered in any order, so a lane whose key
 check misses or is told to retry holds only its own QP.
+
+Each active QP has one turn to look up its list head, held by the wake queue
+or by one lane. A lane that takes a request passes the turn back to the wake
+queue at once, or after the release of the lane it follows. A lane that finds
+the list empty while the earlier lane still holds a request gives the turn to
+that lane, which looks again after its release, so a QP waiting for packets
+holds no second lane.
 
 A SEND needs its receive WQE to find where its bytes go. The first packet of
 a message reads the WQE from the host, and the lane keeps it in a table of
 128 entries, indexed by QPN (or by WQE index for an SRQ) and tagged with the
 queue and the WQE index. Later packets of the message take the WQE from the
 table, and a miss falls back to the host read. The last packet of the message
-clears its entry.
+clears its entry when the entry still holds its WQE, judged by the low four
+bits of the WQE index, so the WQE of the next message read by a following
+lane stays.
 
 Placement pieces go to one write engine in two stages. The first stage reads
 the piece's RX buffer rows, and the second stage shifts them into write beats.
@@ -498,16 +512,22 @@ outstanding, and for every older or already started atomic to the same 8
 bytes, until that one is freed after its write response.
 
 The figures measured by the responder's own tests are listed in the following
-table (64 QPs, 4,096-byte packets arriving at 78.125 frame bytes per cycle,
-400-cycle host).
+table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
+host).
 
 =====================================  ==============================  ================================
 Test                                   Placement                       Peak RX cells held
 =====================================  ==============================  ================================
-``resp_line_rate`` (WRITEs, a tenth    78.07 and 78.12 frame bytes     119 of the 224 request cells,
-of key checks miss to the host)        per cycle (seeds 1 and 2)       17 of one QP
+``resp_line_rate`` (WRITEs to 64 QPs,  78.10 and 78.15 frame bytes     119 of the 224 request cells,
+a tenth of key checks miss to the      per cycle (seeds 1 and 2)       17 of one QP
+host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 of 224, 17 of one QP
-four packets, no key misses)           (seeds 1 and 2)
+four packets to 64 QPs, no key         (seeds 1 and 2)
+misses)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     51 of one QP
+one QP, no key misses)                 (seeds 1 and 2)
+``resp_line_rate_one_qp_send`` (SENDs  29.55 frame bytes per cycle     Past the cap of 64 (known
+of four packets to one QP)             (seed 1)                        issues)
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure

@@ -143,6 +143,17 @@ resp_line_rate_send.seeds   := 1 2
 resp_line_rate_send.dut     := dn_resp
 resp_line_rate_send.plusargs := +line_rate +sends
 
+# The same loads sent to one QP alone
+UNIT_TESTS                  += resp_line_rate_one_qp
+resp_line_rate_one_qp.seeds := 1 2
+resp_line_rate_one_qp.dut   := dn_resp
+resp_line_rate_one_qp.plusargs := +line_rate +qps=1 +packets=1024
+
+UNIT_TESTS                  += resp_line_rate_one_qp_send
+resp_line_rate_one_qp_send.seeds := 1 2
+resp_line_rate_one_qp_send.dut := dn_resp
+resp_line_rate_one_qp_send.plusargs := +line_rate +sends +qps=1 +packets=1024
+
 UNIT_TESTS                  += resp_no_atomic
 resp_no_atomic.seeds        := 1
 resp_no_atomic.dut          := dn_resp

@@ -76,7 +76,8 @@ module dn_resp_chk (
   // Queues inside the unit never overflow
   // ==========================================================================
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_intake.wake |-> dn_resp.u_intake.u_wake_fifo.s_ready)
+                   dn_resp.u_intake.wake || dn_resp.u_intake.rewake_push |->
+                   dn_resp.u_intake.u_wake_fifo.s_ready)
   else $error("slot wake queue overflow");
 
   assert property (@(posedge clk) disable iff (rst)
@@ -142,15 +143,41 @@ module dn_resp_chk (
                      !dn_resp.g_lane[lane].u_place.piece_busy_reg)
     else $error("packet released before its placement writes were issued");
 
+    // a lane that follows another releases nothing before it, and the lane
+    // it follows holds a packet of the same slot
+    assert property (@(posedge clk) disable iff (rst)
+                     dn_resp.release_valid[lane] |-> !dn_resp.behind[lane])
+    else $error("packet released ahead of the packet before it in its QP");
+
+    assert property (@(posedge clk) disable iff (rst)
+                     dn_resp.u_intake.ahead_valid_reg[lane] &&
+                     dn_resp.u_intake.lane_state_reg[3*lane+:3] != 0 |->
+                     dn_resp.u_intake.lane_state_reg[3*dn_resp.u_intake.ahead_lane_reg[lane]+:3] == 3 &&
+                     dn_resp.u_intake.lane_key_reg[dn_resp.u_intake.ahead_lane_reg[lane]] ==
+                     dn_resp.u_intake.lane_key_reg[lane])
+    else $error("lane follows a lane that holds no packet of its slot");
+
     for (genvar other = 0; other < LANES; other++) begin : g_other
       if (other != lane) begin : g_pair
-        // one lane at a time works on a QP's slot
+        // one lane at a time looks up a slot's head
         assert property (@(posedge clk) disable iff (rst)
-                         dn_resp.u_intake.lane_state_reg[2*lane+:2] != 0 &&
-                         dn_resp.u_intake.lane_state_reg[2*other+:2] != 0 |->
+                         dn_resp.u_intake.lane_state_reg[3*lane+:3] inside {1, 2} &&
+                         dn_resp.u_intake.lane_state_reg[3*other+:3] inside {1, 2} |->
                          dn_resp.u_intake.lane_key_reg[lane] !=
                          dn_resp.u_intake.lane_key_reg[other])
-        else $error("two lanes bound to one slot");
+        else $error("two lanes look up one slot");
+
+        // two lanes holding packets of one slot follow one another
+        assert property (@(posedge clk) disable iff (rst)
+                         dn_resp.u_intake.lane_state_reg[3*lane+:3] == 3 &&
+                         dn_resp.u_intake.lane_state_reg[3*other+:3] == 3 &&
+                         dn_resp.u_intake.lane_key_reg[lane] ==
+                         dn_resp.u_intake.lane_key_reg[other] |->
+                         (dn_resp.u_intake.ahead_valid_reg[lane] &&
+                          dn_resp.u_intake.ahead_lane_reg[lane] == other) ||
+                         (dn_resp.u_intake.ahead_valid_reg[other] &&
+                          dn_resp.u_intake.ahead_lane_reg[other] == lane))
+        else $error("two lanes hold one slot's packets out of order");
 
         // two atomics to the same 8 bytes never run at once
         assert property (@(posedge clk) disable iff (rst)

@@ -170,7 +170,7 @@ module dn_resp #(
   wire [       `DN_RSEQ_W-1:0] packet_seq;
   wire                         pop_valid;
   wire [           LANE_W-1:0] pop_lane;
-  wire [      `DN_CSLOT_W-1:0] pop_cslot;
+  wire [            LANES-1:0] behind;
   wire [            DROPS-1:0] drop_valid;
   wire [  DROPS*`DN_QPN_W-1:0] drop_qpn;
   wire [DROPS*`DN_CSLOT_W-1:0] drop_cslot;
@@ -205,7 +205,7 @@ module dn_resp #(
       .dup_room            (dup_room),
       .release_valid       (pop_valid),
       .release_lane        (pop_lane),
-      .release_cslot       (pop_cslot),
+      .behind              (behind),
       .query_cslot         (drop_cslot),
       .query_active        (drop_active)
   );
@@ -296,6 +296,7 @@ module dn_resp #(
           .s_packet_event_valid (packet_event_valid),
           .s_packet_event       (packet_event),
           .s_packet_seq         (packet_seq),
+          .behind               (behind[lane]),
           .drop_valid           (drop_valid),
           .drop_qpn             (drop_qpn),
           .m_conn_valid         (conn_valid[lane]),
@@ -379,20 +380,20 @@ module dn_resp #(
   // lane fills and one drops in any cycle.
   reg [`DN_RWQE_KEY_W-1:0] fill_key;
   reg                      fill_high;
-  reg [`DN_RWQE_INDEX_W-1:0] drop_index;
+  reg [`DN_RWQE_KEY_W-1:0] drop_key;
   integer                  source;
 
   always @* begin
     fill_key   = {`DN_RWQE_KEY_W{1'b0}};
     fill_high  = 1'b0;
-    drop_index = {`DN_RWQE_INDEX_W{1'b0}};
+    drop_key   = {`DN_RWQE_KEY_W{1'b0}};
     for (source = 0; source < LANES; source = source + 1) begin
       if (cache_fill[source]) begin
         fill_key  = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_KEY_W];
         fill_high = cache_fill_high[source];
       end
       if (cache_drop[source]) begin
-        drop_index = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_INDEX_W];
+        drop_key = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_KEY_W];
       end
     end
   end
@@ -416,7 +417,7 @@ module dn_resp #(
       .fill_rwqe     (fill_high ? s_rsprd_rsp_data[`DN_DATA_W-1:`DN_RWQE_W] :
                                   s_rsprd_rsp_data[`DN_RWQE_W-1:0]),
       .drop_valid    (|cache_drop),
-      .drop_index    (drop_index)
+      .drop_key      (drop_key)
   );
 
   // ==========================================================================
@@ -634,7 +635,6 @@ module dn_resp #(
       .s_release_job         (release_job),
       .pop_valid             (pop_valid),
       .pop_lane              (pop_lane),
-      .pop_cslot             (pop_cslot),
       .drop_valid            (drop_valid),
       .drop_qpn              (drop_qpn),
       .drop_cslot            (drop_cslot),

@@ -38,10 +38,11 @@ module dn_resp_intake #(
     output wire [`DN_QPN_W-1:0] dup_qpn,
     input  wire                 dup_room,
 
-    // released head of a lane's QP
-    input wire                   release_valid,
-    input wire [     LANE_W-1:0] release_lane,
-    input wire [`DN_CSLOT_W-1:0] release_cslot,
+    // packet released by a lane, and lanes whose packet follows one of
+    // their QP still held by another lane
+    input  wire              release_valid,
+    input  wire [LANE_W-1:0] release_lane,
+    output wire [ LANES-1:0] behind,
 
     // whether a slot still has parked work or a lane
     input  wire [DROPS*`DN_CSLOT_W-1:0] query_cslot,
@@ -60,10 +61,10 @@ module dn_resp_intake #(
   localparam ENTRIES = `DN_RX_CELLS;
   localparam KEYS = `DN_CSLOTS;
 
-  localparam LANE_FREE = 2'd0;
-  localparam LANE_WANT = 2'd1;
-  localparam LANE_WAIT = 2'd2;
-  localparam LANE_BUSY = 2'd3;
+  localparam LANE_FREE = 3'd0;
+  localparam LANE_WANT = 3'd1;
+  localparam LANE_WAIT = 3'd2;
+  localparam LANE_BUSY = 3'd3;
 
   // ==========================================================================
   // Request held for its event
@@ -179,6 +180,8 @@ module dn_resp_intake #(
 
   wire head_valid;
   wire [`DN_CSLOT_W-1:0] head_key;
+  wire head_pop;
+  wire [`DN_CSLOT_W-1:0] head_pop_key;
   wire head_rsp_valid;
   wire head_rsp_empty;
   wire [RECORD_W-1:0] head_rsp_data;
@@ -210,8 +213,8 @@ module dn_resp_intake #(
       .head_rsp_entry(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .pop_valid     (release_valid),
-      .pop_key       (release_cslot),
+      .pop_valid     (head_pop),
+      .pop_key       (head_pop_key),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .free_count    ()
@@ -225,8 +228,11 @@ module dn_resp_intake #(
   // Slots with work, and slots waiting for a lane
   // ==========================================================================
   // A slot is active from the push that finds it idle until a lane finds its
-  // list empty, and while active it is either waiting here or bound to one
-  // lane, so one QP's packets are placed by one lane at a time.
+  // list empty with no other lane holding its packets. An active slot has
+  // one turn to look up its head, held by the wake queue, by a lane that
+  // wants or waits for a lookup, or by a lane that has just taken a packet
+  // and passes the turn on. Two lanes may hold packets of one QP, the later
+  // one following the earlier.
   reg  [       KEYS-1:0] active_reg;
   wire                   unbind;
   wire [`DN_CSLOT_W-1:0] unbind_key;
@@ -234,12 +240,22 @@ module dn_resp_intake #(
   // Slot numbers past the last overflow entry never occur, and reads of them
   // see zero padding so synthesis and simulation agree.
   localparam KEY_SLOTS = 1 << `DN_CSLOT_W;
+  localparam WAKE_W = 1 + LANE_W + `DN_CSLOT_W;
   wire [  KEY_SLOTS-1:0] active_padded = {{(KEY_SLOTS - KEYS) {1'b0}}, active_reg};
 
   wire                   wake = push & ~active_padded[push_key];
+  wire                   rewake_any;
+  wire [     LANE_W-1:0] rewake_lane;
+  wire [`DN_CSLOT_W-1:0] rewake_key;
+  wire                   rewake_push = rewake_any & ~wake;
+  wire [     WAKE_W-1:0] wake_in = wake ? {1'b0, {LANE_W{1'b0}}, push_key} :
+                                          {1'b1, rewake_lane, rewake_key};
   wire                   wake_valid;
-  wire [`DN_CSLOT_W-1:0] wake_key;
+  wire [     WAKE_W-1:0] wake_out;
   wire                   wake_take;
+  wire                   wake_follow = wake_out[WAKE_W-1];
+  wire [     LANE_W-1:0] wake_ahead = wake_out[`DN_CSLOT_W+:LANE_W];
+  wire [`DN_CSLOT_W-1:0] wake_key = wake_out[`DN_CSLOT_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -254,23 +270,24 @@ module dn_resp_intake #(
     end
   end
 
+  // Every active slot has at most one turn queued, so the queue holds every
+  // slot with parked work and every slot held by a lane.
   dn_fifo #(
-      .WIDTH(`DN_CSLOT_W),
-      .DEPTH(ENTRIES)
+      .WIDTH(WAKE_W),
+      .DEPTH(ENTRIES + LANES)
   ) u_wake_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(wake),
-      // every waiting slot has a parked entry, so the queue cannot overflow
+      .s_valid(wake | rewake_push),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (push_key),
+      .s_data (wake_in),
       .m_valid(wake_valid),
       .m_ready(wake_take),
-      .m_data (wake_key),
+      .m_data (wake_out),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
@@ -288,31 +305,62 @@ module dn_resp_intake #(
   // ==========================================================================
   // Lanes: binding, head lookups and answers
   // ==========================================================================
-  reg     [    2*LANES-1:0] lane_state_reg;
-  reg     [`DN_CSLOT_W-1:0] lane_key_reg   [0:LANES-1];
+  reg     [    3*LANES-1:0] lane_state_reg;
+  reg     [`DN_CSLOT_W-1:0] lane_key_reg      [0:LANES-1];
+  reg     [      LANES-1:0] ahead_valid_reg;
+  reg     [     LANE_W-1:0] ahead_lane_reg    [0:LANES-1];
+  reg     [      LANES-1:0] pend_reg;
+  reg     [      LANES-1:0] keep_reg;
+  reg     [      LANES-1:0] rewake_reg;
+  reg     [`DN_CSLOT_W-1:0] rewake_key_reg    [0:LANES-1];
   reg     [      LANES-1:0] pushed_reg;
   reg     [      LANES-1:0] lane_free;
   reg     [      LANES-1:0] lane_want;
+  reg     [      LANES-1:0] lane_busy;
   reg     [      LANES-1:0] push_hit;
+  reg     [      LANES-1:0] ahead_now;
   reg     [      LANES-1:0] bind_first;
   reg                       bind_found;
+  reg     [      LANES-1:0] rewake_first;
+  reg                       rewake_found;
+  reg     [     LANE_W-1:0] rewake_index;
   integer                   lane;
 
   always @* begin
-    bind_first = {LANES{1'b0}};
-    bind_found = 1'b0;
+    bind_first   = {LANES{1'b0}};
+    bind_found   = 1'b0;
+    rewake_first = {LANES{1'b0}};
+    rewake_found = 1'b0;
+    rewake_index = {LANE_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_free[lane] = (lane_state_reg[2*lane+:2] == LANE_FREE);
-      lane_want[lane] = (lane_state_reg[2*lane+:2] == LANE_WANT);
+      lane_free[lane] = (lane_state_reg[3*lane+:3] == LANE_FREE);
+      lane_want[lane] = (lane_state_reg[3*lane+:3] == LANE_WANT);
+      lane_busy[lane] = (lane_state_reg[3*lane+:3] == LANE_BUSY) &
+                        ~(release_valid & (release_lane == lane[LANE_W-1:0]));
       push_hit[lane]  = push & (lane_key_reg[lane] == push_key);
-      if (lane_free[lane] && !bind_found) begin
+      ahead_now[lane] = ahead_valid_reg[lane] &
+                        ~(release_valid & (release_lane == ahead_lane_reg[lane]));
+      // a lane whose turn is still to be queued keeps that slot's number
+      if (lane_free[lane] && !rewake_reg[lane] && !bind_found) begin
         bind_first[lane] = 1'b1;
         bind_found       = 1'b1;
+      end
+      if (rewake_reg[lane] && !rewake_found) begin
+        rewake_first[lane] = 1'b1;
+        rewake_found       = 1'b1;
+        rewake_index       = lane[LANE_W-1:0];
       end
     end
   end
 
-  assign wake_take = wake_valid & bind_found;
+  assign rewake_any  = rewake_found;
+  assign rewake_lane = rewake_index;
+  assign rewake_key  = rewake_key_reg[rewake_index];
+  assign wake_take   = wake_valid & bind_found;
+
+  // the lane named by a queued turn still holds the packet ahead
+  wire wake_ahead_held = wake_follow & lane_busy[wake_ahead] &
+                         (lane_key_reg[wake_ahead] == wake_key);
 
   // one head lookup a cycle, answered two cycles later
   wire [ LANES-1:0] lookup_grant;
@@ -355,32 +403,73 @@ module dn_resp_intake #(
   wire [LANE_W-1:0] answer_lane = lookup_lane_2_reg;
   wire answer_pushed = pushed_reg[answer_lane] | push_hit[answer_lane];
   wire answer_deliver = answer & ~head_rsp_empty;
+  wire answer_ahead = ahead_now[answer_lane];
 
-  // an empty answer releases the slot unless a push reached it meanwhile
-  assign unbind     = answer & head_rsp_empty & ~answer_pushed;
+  // The delivered head leaves the list at once, so the next lookup of the
+  // slot, which comes at least three cycles later, finds the packet behind.
+  assign head_pop     = answer_deliver;
+  assign head_pop_key = lane_key_reg[answer_lane];
+
+  // an empty answer releases the slot unless a push reached it meanwhile or
+  // a lane still holds one of its packets
+  assign unbind     = answer & head_rsp_empty & ~answer_pushed & ~answer_ahead;
   assign unbind_key = lane_key_reg[answer_lane];
 
   always @(posedge clk) begin
     if (rst) begin
-      lane_state_reg <= {(2 * LANES) {1'b0}};
-      pushed_reg     <= {LANES{1'b0}};
+      lane_state_reg  <= {(3 * LANES) {1'b0}};
+      pushed_reg      <= {LANES{1'b0}};
+      ahead_valid_reg <= {LANES{1'b0}};
+      pend_reg        <= {LANES{1'b0}};
+      keep_reg        <= {LANES{1'b0}};
+      rewake_reg      <= {LANES{1'b0}};
     end else begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (head_valid && lookup_grant[lane]) begin
-          lane_state_reg[2*lane+:2] <= LANE_WAIT;
+          lane_state_reg[3*lane+:3] <= LANE_WAIT;
           pushed_reg[lane]          <= push_hit[lane];
         end else begin
           pushed_reg[lane] <= pushed_reg[lane] | push_hit[lane];
         end
+
         if (wake_take && bind_first[lane]) begin
-          lane_state_reg[2*lane+:2] <= LANE_WANT;
+          lane_state_reg[3*lane+:3] <= LANE_WANT;
+          ahead_valid_reg[lane]     <= wake_ahead_held;
+        end else if (!ahead_now[lane]) begin
+          ahead_valid_reg[lane] <= 1'b0;
         end
+
+        // the turn passes on once the lane ahead has released
+        if (pend_reg[lane] && !ahead_now[lane]) begin
+          pend_reg[lane]   <= 1'b0;
+          rewake_reg[lane] <= 1'b1;
+        end
+        if (rewake_push && rewake_first[lane]) begin
+          rewake_reg[lane] <= 1'b0;
+        end
+
         if (answer && answer_lane == lane[LANE_W-1:0]) begin
-          lane_state_reg[2*lane+:2] <= answer_deliver ? LANE_BUSY :
-                                       answer_pushed ? LANE_WANT : LANE_FREE;
+          if (answer_deliver) begin
+            lane_state_reg[3*lane+:3] <= LANE_BUSY;
+            pend_reg[lane]            <= answer_ahead;
+            rewake_reg[lane]          <= ~answer_ahead;
+          end else if (answer_pushed) begin
+            lane_state_reg[3*lane+:3] <= LANE_WANT;
+          end else begin
+            lane_state_reg[3*lane+:3] <= LANE_FREE;
+          end
+        end
+        // An empty answer behind a held packet gives the turn to the lane
+        // that holds it, which looks again after its release. A lane kept
+        // waiting for packets that have not arrived would hold a lane that
+        // other QPs need.
+        if (answer && head_rsp_empty && !answer_pushed && answer_ahead &&
+            ahead_lane_reg[answer_lane] == lane[LANE_W-1:0]) begin
+          keep_reg[lane] <= 1'b1;
         end
         if (release_valid && release_lane == lane[LANE_W-1:0]) begin
-          lane_state_reg[2*lane+:2] <= LANE_WANT;
+          lane_state_reg[3*lane+:3] <= keep_reg[lane] ? LANE_WANT : LANE_FREE;
+          keep_reg[lane]            <= 1'b0;
         end
       end
     end
@@ -389,10 +478,22 @@ module dn_resp_intake #(
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (wake_take && bind_first[lane]) begin
-        lane_key_reg[lane] <= wake_key;
+        lane_key_reg[lane]   <= wake_key;
+        ahead_lane_reg[lane] <= wake_ahead;
+      end
+      if ((answer_deliver && answer_lane == lane[LANE_W-1:0]) ||
+          (pend_reg[lane] && !ahead_now[lane])) begin
+        rewake_key_reg[lane] <= lane_key_reg[lane];
       end
     end
   end
+
+  genvar follow;
+  generate
+    for (follow = 0; follow < LANES; follow = follow + 1) begin : g_follow
+      assign behind[follow] = ahead_valid_reg[follow];
+    end
+  endgenerate
 
   // ==========================================================================
   // Head packet to its lane

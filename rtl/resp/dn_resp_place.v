@@ -23,6 +23,7 @@ module dn_resp_place #(
     input wire                   s_packet_event_valid,
     input wire [`DN_RSPEV_W-1:0] s_packet_event,
     input wire [ `DN_RSEQ_W-1:0] s_packet_seq,
+    input wire                   behind,
 
     // QPs whose work is dropped
     input wire [          DROPS-1:0] drop_valid,
@@ -180,8 +181,18 @@ module dn_resp_place #(
   reg  [            2:0] error_reg;
   reg                    dropped_reg;
   reg  [     STEP_W-1:0] step_reg;
+  reg                    open_reg;
+  reg                    clear_reg;
 
   wire                   take = s_packet_valid & (step_reg == STEP_IDLE);
+
+  // A packet taken while the packet ahead of it in its QP is still held by
+  // another lane reads its connection, receive WQE and keys at once, but
+  // writes, orders and releases nothing until that lane has released and
+  // the drop set has seen the outcome.
+  wire side_step = (step_reg == STEP_WRITE) | (step_reg == STEP_RING) |
+                   (step_reg == STEP_ORDER) | (step_reg == STEP_RELEASE);
+  wire opening = side_step & ~open_reg & clear_reg;
 
   always @(posedge clk) begin
     if (take) begin
@@ -189,8 +200,10 @@ module dn_resp_place #(
       event_only_reg  <= s_packet_event_only;
       event_valid_reg <= s_packet_event_valid;
       event_reg       <= s_packet_event;
-      head_mark_reg   <= wr_issued;
       commit_seq_reg  <= s_packet_seq;
+    end
+    if (take | opening) begin
+      head_mark_reg <= wr_issued;
     end
   end
 
@@ -428,7 +441,7 @@ module dn_resp_place #(
                         {{(`DN_HADDR_W - 9) {1'b0}}, scan_issue_reg});
   assign m_read_tag = scan_issue_reg;
 
-  assign m_write_valid = writing_ring | (step_reg == STEP_ATOMIC_WRITE);
+  assign m_write_valid = (writing_ring & open_reg) | (step_reg == STEP_ATOMIC_WRITE);
   assign m_write_data = write_beat;
   assign m_write_ring = writing_ring;
   assign m_write_index = rre_index;
@@ -444,14 +457,14 @@ module dn_resp_place #(
   assign atomic_address = key_pa_reg[`DN_HADDR_W-1:3];
   assign atomic_free = atomic_held_reg & (step_reg == STEP_RELEASE);
 
-  assign m_piece_valid = (step_reg == STEP_WRITE) & ~piece_busy_reg;
+  assign m_piece_valid = (step_reg == STEP_WRITE) & open_reg & ~piece_busy_reg;
   assign m_piece_pid = packet_reg[`DN_RXPKT_PID];
   assign m_piece_source = source_reg;
   assign m_piece_address = key_pa_reg;
   assign m_piece_length = piece_length;
   assign m_piece_qpn = qpn;
 
-  assign m_release_valid = (step_reg == STEP_RELEASE) & ~piece_busy_reg;
+  assign m_release_valid = (step_reg == STEP_RELEASE) & open_reg & ~piece_busy_reg;
   assign m_release_packet = packet_reg;
   assign m_release_event_only = event_only_reg;
   assign m_release_event_valid = event_valid_reg;
@@ -476,6 +489,8 @@ module dn_resp_place #(
       dropped_reg     <= 1'b0;
       piece_busy_reg  <= 1'b0;
       atomic_held_reg <= 1'b0;
+      open_reg        <= 1'b0;
+      clear_reg       <= 1'b0;
     end else begin
       if (piece_fire) begin
         piece_busy_reg <= 1'b1;
@@ -488,6 +503,8 @@ module dn_resp_place #(
           if (take) begin
             error_reg   <= ERROR_NONE;
             dropped_reg <= 1'b0;
+            open_reg    <= ~behind;
+            clear_reg   <= 1'b0;
             step_reg    <= s_packet_event_only ? STEP_RELEASE : STEP_CONN;
           end
         end
@@ -619,14 +636,14 @@ module dn_resp_place #(
           end
         end
         STEP_RING: begin
-          if (m_write_ready) begin
+          if (m_write_valid && m_write_ready) begin
             step_reg <= op_atomic ? STEP_MARK : STEP_RELEASE;
           end
         end
 
         // atomics and duplicates first wait for the QP's earlier writes
         STEP_ORDER: begin
-          if (head_settled) begin
+          if (open_reg && head_settled) begin
             step_reg <= is_duplicate ? STEP_SCAN_READ : STEP_CLAIM;
           end
         end
@@ -696,6 +713,20 @@ module dn_resp_place #(
           step_reg <= STEP_IDLE;
         end
       endcase
+
+      // the lane ahead has released, and a cycle later its outcome is in
+      // the drop set
+      if (step_reg != STEP_IDLE) begin
+        clear_reg <= ~behind;
+      end
+      if (opening) begin
+        open_reg <= 1'b1;
+        if (qp_dropped && step_reg != STEP_RELEASE) begin
+          dropped_reg <= 1'b1;
+          error_reg   <= ERROR_NONE;
+          step_reg    <= STEP_RELEASE;
+        end
+      end
     end
   end
 

@@ -31,10 +31,9 @@ module dn_resp_release #(
     input  wire [            LANES-1:0] s_release_job_valid,
     input  wire [ LANES*`DN_RJOB_W-1:0] s_release_job,
 
-    // head taken off the QP's park list
-    output wire                   pop_valid,
-    output wire [     LANE_W-1:0] pop_lane,
-    output wire [`DN_CSLOT_W-1:0] pop_cslot,
+    // packet taken from its lane
+    output wire              pop_valid,
+    output wire [LANE_W-1:0] pop_lane,
 
     // QPs whose work is dropped, and whether their slots still hold work
     output wire [            DROPS-1:0] drop_valid,
@@ -123,7 +122,6 @@ module dn_resp_release #(
   assign s_release_ready = take ? grant : {LANES{1'b0}};
   assign pop_valid = take;
   assign pop_lane = lane;
-  assign pop_cslot = event_only ? event_data[`DN_RSPEV_CSLOT] : packet[`DN_RXPKT_CSLOT];
 
   reg                   r1_valid_reg;
   // the outcome reads the fields it needs of the packet and its event

@@ -26,34 +26,49 @@ module dn_resp_rwqe #(
     input wire [TAG_W+INDEX_W-1:0] fill_key,
     input wire [   `DN_RWQE_W-1:0] fill_rwqe,
 
-    // last packet of the message placed
-    input wire               drop_valid,
-    input wire [INDEX_W-1:0] drop_index
+    // last packet of the message placed, matched on the low index bits
+    input wire                     drop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [TAG_W+INDEX_W-1:0] drop_key
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam ENTRIES = 1 << INDEX_W;
   localparam KEY_W = TAG_W + INDEX_W;
+  localparam MARK_W = 4;
 
   // ==========================================================================
   // Entries
   // ==========================================================================
   // A fill in the cycle of a drop to the same entry wins, because the drop
-  // can only belong to an older message. A drop clears the entry whatever
-  // its tag, which at worst turns a later lookup into a host read.
+  // can only belong to an older message. A drop clears the entry only when
+  // the low bits of its WQE index match, so the next message's WQE, read by
+  // a lane that follows the last packet, stays. A false match at worst turns
+  // a later lookup into a host read.
   reg  [  ENTRIES-1:0] valid_reg;
+  reg  [   MARK_W-1:0] mark_reg   [0:ENTRIES-1];
   wire [  INDEX_W-1:0] fill_index = fill_key[INDEX_W-1:0];
   wire [    TAG_W-1:0] fill_tag = fill_key[KEY_W-1:INDEX_W];
+  wire [  INDEX_W-1:0] drop_index = drop_key[INDEX_W-1:0];
+  wire                 drop_match = drop_valid &
+                                    (mark_reg[drop_index] == drop_key[INDEX_W+:MARK_W]);
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {ENTRIES{1'b0}};
     end else begin
-      if (drop_valid) begin
+      if (drop_match) begin
         valid_reg[drop_index] <= 1'b0;
       end
       if (fill_valid) begin
         valid_reg[fill_index] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      mark_reg[fill_index] <= fill_tag[MARK_W-1:0];
     end
   end
 
@@ -112,7 +127,7 @@ module dn_resp_rwqe #(
     answer_lane_reg <= lane;
     answer_tag_reg  <= lookup_key[KEY_W-1:INDEX_W];
     answer_live_reg <= valid_reg[lookup_index] &
-                       ~(drop_valid & (drop_index == lookup_index)) &
+                       ~(drop_match & (drop_index == lookup_index)) &
                        ~(fill_valid & (fill_index == lookup_index));
   end
 
