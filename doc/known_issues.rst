@@ -88,10 +88,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        takes longer than the timeout to leave is rewound from its first PSN.
    * - SENDs to one QP at line rate
      - ``resp_line_rate_one_qp_send``
-     - The first packet of each message reads its receive WQE from the host,
-       so the QP's later packets back up past its receive cap during each
-       host round trip, and one QP receiving 4 KB SENDs is placed at 29.55
-       frame bytes per cycle.
+     - One QP receiving 4 KB SENDs of four packets is placed at 78.23 and
+       78.73 frame bytes per cycle (seeds 1 and 2), but holds up to 238 RX
+       cells against its cap of 64. Only the WQE behind each take is read
+       ahead, and a message lasts 212 cycles against the 400-cycle host, so
+       each first packet still waits for part of a host round trip while the
+       QP's later packets queue behind it.
    * - Rate limiter not built
      - ``top_rate_wake``, ``top_rate_limit``
      - The per-QP rate limiter of the specification (section 7.5) is not built.
@@ -122,11 +124,12 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - First packet of a SEND waits for its receive WQE
-     - The responder reads a message's receive WQE from the host when its
-       first packet is placed, so that packet holds its RX cells for a host
-       round trip. Reading receive WQEs ahead when they are posted is not
-       built.
+   * - Receive WQEs read one ahead
+     - The commit stage learns only whether the WQE behind the one it takes
+       is posted, so the responder reads one WQE ahead of each take. A WQE
+       posted after that look, and the second WQE ahead, are read when their
+       message's first packet is placed, which holds that packet's RX cells
+       for a host round trip.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its

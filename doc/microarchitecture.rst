@@ -491,14 +491,28 @@ the list empty while the earlier lane still holds a request gives the turn to
 that lane, which looks again after its release, so a QP waiting for packets
 holds no second lane.
 
-A SEND needs its receive WQE to find where its bytes go. The first packet of
-a message reads the WQE from the host, and the lane keeps it in a table of
-128 entries, indexed by QPN (or by WQE index for an SRQ) and tagged with the
-queue and the WQE index. Later packets of the message take the WQE from the
-table, and a miss falls back to the host read. The last packet of the message
-clears its entry when the entry still holds its WQE, judged by the low four
-bits of the WQE index, so the WQE of the next message read by a following
-lane stays.
+A SEND needs its receive WQE to find where its bytes go. The lanes keep the
+WQEs of messages in progress in a table of 256 entries. An RQ's WQE goes to
+the entry named by the low six bits of the QPN and the low two bits of the
+WQE index, so each QP has four entries, and an SRQ's WQE to the entry named
+by the low eight bits of its index. An entry is tagged with the queue, the
+WQE index and the WQE's line address. Every packet of a message looks in the
+table first, and a miss reads the WQE from the host and fills the entry. The
+last packet of the message clears its entry when the entry still holds its
+WQE, judged by the low four bits of the WQE index. A QP error clears the
+whole table, because the QP's queue memory may be freed after it.
+
+The WQE of the next message is read ahead. In the cycle after a take the
+commit stage looks at the same queue again without taking, and when the next
+WQE is already posted it sends its queue, index and cache slot to the
+responder. The read-ahead unit reads the QP's connection segment, forms the
+WQE address from the RQ base (or from the SRQ table), and reads the WQE with
+up to four reads in flight. Its fill takes only a free entry, so it never
+replaces the WQE of a message in progress. A hint that finds the unit's queue
+of four full is dropped. Because the tag holds the WQE address, a WQE read
+through a cache slot that has since been given to another QP is never taken.
+Only the one WQE behind each take is read ahead, because the take's answer
+does not give the producer index.
 
 Placement pieces go to one write engine in two stages. The first stage reads
 the piece's RX buffer rows, and the second stage shifts them into write beats.
@@ -526,8 +540,9 @@ four packets to 64 QPs, no key         (seeds 1 and 2)
 misses)
 ``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     51 of one QP
 one QP, no key misses)                 (seeds 1 and 2)
-``resp_line_rate_one_qp_send`` (SENDs  29.55 frame bytes per cycle     Past the cap of 64 (known
-of four packets to one QP)             (seed 1)                        issues)
+``resp_line_rate_one_qp_send`` (SENDs  78.23 and 78.73 frame bytes     238 of one QP, past the cap
+of four packets to one QP, one WQE     per cycle (seeds 1 and 2)       of 64 (known issues)
+posted ahead)
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure

@@ -333,6 +333,8 @@ module dn_rnic #(
   wire [      `DN_PBFREE_W-1:0] pbfree_data;
 
   // receive path
+  wire                          rahead_valid;
+  wire [      `DN_RAHEAD_W-1:0] rahead_data;
   wire                          rxreq_valid;
   wire                          rxreq_ready;
   wire [       `DN_RXPKT_W-1:0] rxreq_data;
@@ -893,6 +895,8 @@ module dn_rnic #(
       .m_rxreq_valid        (rxreq_valid),
       .m_rxreq_ready        (rxreq_ready),
       .m_rxreq_data         (rxreq_data),
+      .m_rahead_valid       (rahead_valid),
+      .m_rahead_data        (rahead_data),
       .m_rxrsp_valid        (rxrsp_valid),
       .m_rxrsp_ready        (rxrsp_ready),
       .m_rxrsp_data         (rxrsp_data),
@@ -935,6 +939,8 @@ module dn_rnic #(
       .s_rxreq_valid        (rxreq_valid),
       .s_rxreq_ready        (rxreq_ready),
       .s_rxreq_data         (rxreq_data),
+      .s_rahead_valid       (rahead_valid),
+      .s_rahead_data        (rahead_data),
       .s_rspev_valid        (rspev_valid),
       .s_rspev_ready        (rspev_ready),
       .s_rspev_data         (rspev_data),

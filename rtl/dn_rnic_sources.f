@@ -63,6 +63,7 @@ rtl/rxp/dn_rxp_free.v
 rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_window.v
 rtl/resp/dn_resp.v
+rtl/resp/dn_resp_ahead.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_intake.v

@@ -109,6 +109,10 @@ module dn_resp_chk (
                    $onehot0(dn_resp.cache_fill) && $onehot0(dn_resp.cache_drop))
   else $error("two lanes fill or drop receive WQEs in one cycle");
 
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.ahead_fill |-> !(|dn_resp.cache_fill))
+  else $error("a read-ahead fill and a lane fill in one cycle");
+
   // ==========================================================================
   // Ordering
   // ==========================================================================

@@ -950,9 +950,17 @@
 // ============================================================================
 // Responder receive WQE cache and receive cap
 // ============================================================================
-// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
-`define DN_RWQE_INDEX_W         7
-`define DN_RWQE_KEY_W           38
+// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, WQE line
+// address, entry
+`define DN_RWQE_INDEX_W         8
+`define DN_RWQE_KEY_W           97
+
+// receive WQE posted behind one just taken, read ahead by the responder
+`define DN_RAHEAD_W             42
+`define DN_RAHEAD_SRQ           0
+`define DN_RAHEAD_INDEX         16:1
+`define DN_RAHEAD_QN            30:17
+`define DN_RAHEAD_CSLOT         41:31
 
 // commit number of a request in the responder, compared as a signed difference
 `define DN_RSEQ_W               20

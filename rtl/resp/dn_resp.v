@@ -26,12 +26,14 @@ module dn_resp #(
     output reg  [          7:0] cmd_status,
 
     // committed requests and response events
-    input  wire                   s_rxreq_valid,
-    output wire                   s_rxreq_ready,
-    input  wire [`DN_RXPKT_W-1:0] s_rxreq_data,
-    input  wire                   s_rspev_valid,
-    output wire                   s_rspev_ready,
-    input  wire [`DN_RSPEV_W-1:0] s_rspev_data,
+    input  wire                    s_rxreq_valid,
+    output wire                    s_rxreq_ready,
+    input  wire [ `DN_RXPKT_W-1:0] s_rxreq_data,
+    input  wire                    s_rahead_valid,
+    input  wire [`DN_RAHEAD_W-1:0] s_rahead_data,
+    input  wire                    s_rspev_valid,
+    output wire                    s_rspev_ready,
+    input  wire [ `DN_RSPEV_W-1:0] s_rspev_data,
 
     // RX buffer rows and release
     output wire                    m_rxrd_resp_valid,
@@ -110,12 +112,15 @@ module dn_resp #(
   localparam LANES = 16;
   localparam LANE_W = 4;
   localparam DROPS = 8;
-  localparam SOURCES = LANES + 1;
+  localparam SOURCES = LANES + 2;
   localparam SOURCE_W = 5;
+  localparam CONNS = LANES + 1;
+  localparam CONN_W = 5;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
   localparam ADDR8_W = `DN_HADDR_W - 3;
   localparam [SOURCE_W-1:0] RING_SOURCE = LANES;
+  localparam [SOURCE_W-1:0] AHEAD_SOURCE = LANES + 1;
 
   // ==========================================================================
   // Outputs held low in reset
@@ -268,7 +273,7 @@ module dn_resp #(
   wire [            SRQ_ENTRY_W-1:0] srq_entry;
   wire [                  LANES-1:0] cache_valid;
   wire [                  LANES-1:0] cache_ready;
-  wire [ LANES*`DN_RWQE_KEY_W-1:0] cache_key;
+  wire [   LANES*`DN_RWQE_KEY_W-1:0] cache_key;
   wire [                  LANES-1:0] cache_answer;
   wire                               cache_hit;
   wire [             `DN_RWQE_W-1:0] cache_rwqe;
@@ -378,15 +383,19 @@ module dn_resp #(
   // ==========================================================================
   // Host read answers and releases reach one lane a cycle, so at most one
   // lane fills and one drops in any cycle.
-  reg [`DN_RWQE_KEY_W-1:0] fill_key;
-  reg                      fill_high;
-  reg [`DN_RWQE_KEY_W-1:0] drop_key;
-  integer                  source;
+  reg     [`DN_RWQE_KEY_W-1:0] fill_key;
+  reg                          fill_high;
+  reg     [`DN_RWQE_KEY_W-1:0] drop_key;
+  integer                      source;
+
+  wire                         ahead_fill;
+  wire    [`DN_RWQE_KEY_W-1:0] ahead_key;
+  wire                         ahead_high;
 
   always @* begin
-    fill_key   = {`DN_RWQE_KEY_W{1'b0}};
-    fill_high  = 1'b0;
-    drop_key   = {`DN_RWQE_KEY_W{1'b0}};
+    fill_key  = ahead_key;
+    fill_high = ahead_high;
+    drop_key  = {`DN_RWQE_KEY_W{1'b0}};
     for (source = 0; source < LANES; source = source + 1) begin
       if (cache_fill[source]) begin
         fill_key  = cache_key[source*`DN_RWQE_KEY_W+:`DN_RWQE_KEY_W];
@@ -404,21 +413,60 @@ module dn_resp #(
       .INDEX_W(`DN_RWQE_INDEX_W),
       .TAG_W  (`DN_RWQE_KEY_W - `DN_RWQE_INDEX_W)
   ) u_rwqe (
-      .clk           (clk),
-      .rst           (rst),
+      .clk(clk),
+      .rst(rst),
       .s_lookup_valid(cache_valid),
       .s_lookup_ready(cache_ready),
-      .s_lookup_key  (cache_key),
+      .s_lookup_key(cache_key),
       .m_answer_valid(cache_answer),
-      .m_answer_hit  (cache_hit),
-      .m_answer_rwqe (cache_rwqe),
-      .fill_valid    (|cache_fill),
-      .fill_key      (fill_key),
+      .m_answer_hit(cache_hit),
+      .m_answer_rwqe(cache_rwqe),
+      .fill_valid((|cache_fill) | ahead_fill),
+      .fill_ahead(ahead_fill),
+      .fill_key(fill_key),
       .fill_rwqe     (fill_high ? s_rsprd_rsp_data[`DN_DATA_W-1:`DN_RWQE_W] :
                                   s_rsprd_rsp_data[`DN_RWQE_W-1:0]),
-      .drop_valid    (|cache_drop),
-      .drop_key      (drop_key)
+      .drop_valid(|cache_drop),
+      .drop_key(drop_key),
+      .clear(s_qperr_valid)
   );
+
+  // ==========================================================================
+  // Receive WQEs read ahead
+  // ==========================================================================
+  wire                     ahead_conn_valid;
+  wire                     ahead_conn_ready;
+  wire [`DN_SLOTREQ_W-1:0] ahead_conn_data;
+  wire                     ahead_conn_rsp_valid;
+
+  dn_resp_ahead #(
+      .SRQ_EN(SRQ_EN)
+  ) u_ahead (
+      .clk          (clk),
+      .rst          (rst),
+      .s_hint_valid (s_rahead_valid & ~rst),
+      .s_hint_data  (s_rahead_data),
+      .m_conn_valid (ahead_conn_valid),
+      .m_conn_ready (ahead_conn_ready),
+      .m_conn_data  (ahead_conn_data),
+      .s_conn_valid (ahead_conn_rsp_valid),
+      .s_conn_data  (s_rconn_rsp_data),
+      .srq_base     (srq_entry[SRQ_ADDR_W-1:0]),
+      .srq_log      (srq_entry[SRQ_ENTRY_W-1:SRQ_ADDR_W]),
+      .m_read_valid (read_valid[AHEAD_SOURCE]),
+      .m_read_ready (read_ready[AHEAD_SOURCE]),
+      .m_read_line  (read_line[AHEAD_SOURCE*(`DN_HADDR_W-7)+:(`DN_HADDR_W-7)]),
+      .m_read_tag   (read_tag[2*AHEAD_SOURCE+:2]),
+      .s_read_valid (read_rsp_valid[AHEAD_SOURCE]),
+      .s_read_tag   (read_rsp_user[1:0]),
+      .s_read_error (s_rsprd_rsp_data[`DN_RDDAT_ERR]),
+      .fill_valid   (ahead_fill),
+      .fill_key     (ahead_key),
+      .fill_high    (ahead_high),
+      .s_qperr_valid(s_qperr_valid)
+  );
+
+  assign read_rsp_valid[AHEAD_SOURCE] = s_rsprd_rsp_valid & (read_rsp_source == AHEAD_SOURCE);
 
   // ==========================================================================
   // Connection segment, SRQ table and commands
@@ -431,10 +479,18 @@ module dn_resp #(
     cmd_status = cmd_status_out;
   end
 
+  wire [CONNS-1:0] conn_ready_all;
+  wire [CONNS-1:0] conn_rsp_valid_all;
+
+  assign conn_ready           = conn_ready_all[LANES-1:0];
+  assign ahead_conn_ready     = conn_ready_all[LANES];
+  assign conn_rsp_valid       = conn_rsp_valid_all[LANES-1:0];
+  assign ahead_conn_rsp_valid = conn_rsp_valid_all[LANES];
+
   dn_resp_conn #(
       .SRQ_EN(SRQ_EN),
-      .LANES (LANES),
-      .LANE_W(LANE_W)
+      .LANES (CONNS),
+      .LANE_W(CONN_W)
   ) u_conn (
       .clk              (clk),
       .rst              (rst),
@@ -442,10 +498,10 @@ module dn_resp #(
       .s_cmd_data       (s_cmd_data),
       .cmd_done         (cmd_done_out),
       .cmd_status       (cmd_status_out),
-      .s_conn_valid     (conn_valid),
-      .s_conn_ready     (conn_ready),
-      .s_conn_data      (conn_data),
-      .m_conn_rsp_valid (conn_rsp_valid),
+      .s_conn_valid     ({ahead_conn_valid, conn_valid}),
+      .s_conn_ready     (conn_ready_all),
+      .s_conn_data      ({ahead_conn_data, conn_data}),
+      .m_conn_rsp_valid (conn_rsp_valid_all),
       .m_rconn_valid    (rconn_valid_out),
       .m_rconn_ready    (m_rconn_ready),
       .m_rconn_data     (m_rconn_data),
@@ -514,11 +570,11 @@ module dn_resp #(
   };
   wire [2*SOURCE_SLOTS-1:0] read_tag_padded = {{(2 * (SOURCE_SLOTS - SOURCES)) {1'b0}}, read_tag};
   reg [`DN_RDREQ_W-1:0] read_request;
-  reg [           23:0] read_user;
+  reg [23:0] read_user;
 
   always @* begin
-    read_request                  = {`DN_RDREQ_W{1'b0}};
-    read_request[`DN_RDREQ_ADDR]  = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
+    read_request = {`DN_RDREQ_W{1'b0}};
+    read_request[`DN_RDREQ_ADDR] = {read_line_padded[read_source*LINE_W+:LINE_W], 7'd0};
     read_request[`DN_RDREQ_BEATS] = 3'd1;
     read_user = {{(22 - SOURCE_W) {1'b0}}, read_source, read_tag_padded[2*read_source+:2]};
     // A ring entry read names its QP, so a host error on it moves that QP to

@@ -241,20 +241,20 @@ module dn_resp_intake #(
   // see zero padding so synthesis and simulation agree.
   localparam KEY_SLOTS = 1 << `DN_CSLOT_W;
   localparam WAKE_W = 1 + LANE_W + `DN_CSLOT_W;
-  wire [  KEY_SLOTS-1:0] active_padded = {{(KEY_SLOTS - KEYS) {1'b0}}, active_reg};
+  wire [KEY_SLOTS-1:0] active_padded = {{(KEY_SLOTS - KEYS) {1'b0}}, active_reg};
 
-  wire                   wake = push & ~active_padded[push_key];
-  wire                   rewake_any;
-  wire [     LANE_W-1:0] rewake_lane;
+  wire wake = push & ~active_padded[push_key];
+  wire rewake_any;
+  wire [LANE_W-1:0] rewake_lane;
   wire [`DN_CSLOT_W-1:0] rewake_key;
-  wire                   rewake_push = rewake_any & ~wake;
+  wire rewake_push = rewake_any & ~wake;
   wire [     WAKE_W-1:0] wake_in = wake ? {1'b0, {LANE_W{1'b0}}, push_key} :
                                           {1'b1, rewake_lane, rewake_key};
-  wire                   wake_valid;
-  wire [     WAKE_W-1:0] wake_out;
-  wire                   wake_take;
-  wire                   wake_follow = wake_out[WAKE_W-1];
-  wire [     LANE_W-1:0] wake_ahead = wake_out[`DN_CSLOT_W+:LANE_W];
+  wire wake_valid;
+  wire [WAKE_W-1:0] wake_out;
+  wire wake_take;
+  wire wake_follow = wake_out[WAKE_W-1];
+  wire [LANE_W-1:0] wake_ahead = wake_out[`DN_CSLOT_W+:LANE_W];
   wire [`DN_CSLOT_W-1:0] wake_key = wake_out[`DN_CSLOT_W-1:0];
 
   always @(posedge clk) begin
@@ -306,13 +306,13 @@ module dn_resp_intake #(
   // Lanes: binding, head lookups and answers
   // ==========================================================================
   reg     [    3*LANES-1:0] lane_state_reg;
-  reg     [`DN_CSLOT_W-1:0] lane_key_reg      [0:LANES-1];
+  reg     [`DN_CSLOT_W-1:0] lane_key_reg    [0:LANES-1];
   reg     [      LANES-1:0] ahead_valid_reg;
-  reg     [     LANE_W-1:0] ahead_lane_reg    [0:LANES-1];
+  reg     [     LANE_W-1:0] ahead_lane_reg  [0:LANES-1];
   reg     [      LANES-1:0] pend_reg;
   reg     [      LANES-1:0] keep_reg;
   reg     [      LANES-1:0] rewake_reg;
-  reg     [`DN_CSLOT_W-1:0] rewake_key_reg    [0:LANES-1];
+  reg     [`DN_CSLOT_W-1:0] rewake_key_reg  [0:LANES-1];
   reg     [      LANES-1:0] pushed_reg;
   reg     [      LANES-1:0] lane_free;
   reg     [      LANES-1:0] lane_want;
@@ -337,7 +337,7 @@ module dn_resp_intake #(
       lane_want[lane] = (lane_state_reg[3*lane+:3] == LANE_WANT);
       lane_busy[lane] = (lane_state_reg[3*lane+:3] == LANE_BUSY) &
                         ~(release_valid & (release_lane == lane[LANE_W-1:0]));
-      push_hit[lane]  = push & (lane_key_reg[lane] == push_key);
+      push_hit[lane] = push & (lane_key_reg[lane] == push_key);
       ahead_now[lane] = ahead_valid_reg[lane] &
                         ~(release_valid & (release_lane == ahead_lane_reg[lane]));
       // a lane whose turn is still to be queued keeps that slot's number
@@ -363,9 +363,9 @@ module dn_resp_intake #(
                          (lane_key_reg[wake_ahead] == wake_key);
 
   // one head lookup a cycle, answered two cycles later
-  wire [ LANES-1:0] lookup_grant;
+  wire [LANES-1:0] lookup_grant;
   wire [LANE_W-1:0] lookup_lane;
-  wire              lookup_any;
+  wire lookup_any;
 
   dn_rr_arb #(
       .N(LANES)
@@ -412,8 +412,8 @@ module dn_resp_intake #(
 
   // an empty answer releases the slot unless a push reached it meanwhile or
   // a lane still holds one of its packets
-  assign unbind     = answer & head_rsp_empty & ~answer_pushed & ~answer_ahead;
-  assign unbind_key = lane_key_reg[answer_lane];
+  assign unbind       = answer & head_rsp_empty & ~answer_pushed & ~answer_ahead;
+  assign unbind_key   = lane_key_reg[answer_lane];
 
   always @(posedge clk) begin
     if (rst) begin

@@ -56,15 +56,15 @@ module dn_resp_place #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // receive WQEs of messages in progress
-    output wire                               m_cache_valid,
-    input  wire                               m_cache_ready,
-    output wire [`DN_RWQE_KEY_W-1:0]          m_cache_key,
-    input  wire                               s_cache_valid,
-    input  wire                               s_cache_hit,
-    input  wire [`DN_RWQE_W-1:0]              s_cache_rwqe,
-    output wire                               cache_fill,
-    output wire                               cache_fill_high,
-    output wire                               cache_drop,
+    output wire                      m_cache_valid,
+    input  wire                      m_cache_ready,
+    output wire [`DN_RWQE_KEY_W-1:0] m_cache_key,
+    input  wire                      s_cache_valid,
+    input  wire                      s_cache_hit,
+    input  wire [    `DN_RWQE_W-1:0] s_cache_rwqe,
+    output wire                      cache_fill,
+    output wire                      cache_fill_high,
+    output wire                      cache_drop,
 
     // one-beat host reads: receive WQE, atomic target, ring lines
     output wire                   m_read_valid,
@@ -172,19 +172,19 @@ module dn_resp_place #(
   // ==========================================================================
   // Packet held by the lane
   // ==========================================================================
-  reg  [`DN_RXPKT_W-1:0] packet_reg;
-  reg                    event_only_reg;
-  reg                    event_valid_reg;
-  reg  [`DN_RSPEV_W-1:0] event_reg;
-  reg  [      SEQ_W-1:0] head_mark_reg;
-  reg  [ `DN_RSEQ_W-1:0] commit_seq_reg;
-  reg  [            2:0] error_reg;
-  reg                    dropped_reg;
-  reg  [     STEP_W-1:0] step_reg;
-  reg                    open_reg;
-  reg                    clear_reg;
+  reg [`DN_RXPKT_W-1:0] packet_reg;
+  reg event_only_reg;
+  reg event_valid_reg;
+  reg [`DN_RSPEV_W-1:0] event_reg;
+  reg [SEQ_W-1:0] head_mark_reg;
+  reg [`DN_RSEQ_W-1:0] commit_seq_reg;
+  reg [2:0] error_reg;
+  reg dropped_reg;
+  reg [STEP_W-1:0] step_reg;
+  reg open_reg;
+  reg clear_reg;
 
-  wire                   take = s_packet_valid & (step_reg == STEP_IDLE);
+  wire take = s_packet_valid & (step_reg == STEP_IDLE);
 
   // A packet taken while the packet ahead of it in its QP is still held by
   // another lane reads its connection, receive WQE and keys at once, but
@@ -258,14 +258,17 @@ module dn_resp_place #(
   reg [`DN_HADDR_W-1:6] fetch_address_reg;
   reg [1:0] sge_reg;
 
-  // A message's receive WQE is kept on chip from its first packet to its
-  // last, so only the first packet waits for the host read.
+  // A message's receive WQE is kept on chip from its first packet, or from
+  // its read ahead, to its last packet. A QP has four entries, by the low
+  // bits of the WQE index, so the WQEs read ahead wait beside the one of a
+  // message still being placed. The key holds the WQE's address, so a WQE read for a QP whose slot
+  // or queue has changed since is never taken.
   wire [`DN_QPN_W-1:0] queue_number = request_srq ?
                                       {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, srqn_reg} : qpn;
   wire [`DN_RWQE_INDEX_W-1:0] cache_index = request_srq ? rwqe_index[`DN_RWQE_INDEX_W-1:0] :
-                                                          qpn[`DN_RWQE_INDEX_W-1:0];
+                                            {qpn[`DN_RWQE_INDEX_W-3:0], rwqe_index[1:0]};
 
-  assign m_cache_key = {request_srq, queue_number, rwqe_index, cache_index};
+  assign m_cache_key = {request_srq, queue_number, fetch_address_reg, rwqe_index, cache_index};
 
   // receive WQE address, ring index masked to the ring size
   wire [`DN_HADDR_W-1:6] queue_base = request_srq ? srq_base : rq_base_reg;
@@ -278,31 +281,31 @@ module dn_resp_place #(
   // ==========================================================================
   // Receive WQE location of the packet's first byte
   // ==========================================================================
-  reg  [   `DN_LEN_W-1:0] sge_offset_reg;
-  wire [ `DN_HADDR_W-1:0] sge_address;
-  wire [   `DN_LEN_W-1:0] sge_length;
-  wire [   `DN_KEY_W-1:0] sge_key;
-  wire [             1:0] locate_sge;
-  wire [   `DN_LEN_W-1:0] locate_offset;
-  wire                    too_long;
-  wire [  `DN_RWQE_W-1:0] fetch_rwqe;
+  reg [`DN_LEN_W-1:0] sge_offset_reg;
+  wire [`DN_HADDR_W-1:0] sge_address;
+  wire [`DN_LEN_W-1:0] sge_length;
+  wire [`DN_KEY_W-1:0] sge_key;
+  wire [1:0] locate_sge;
+  wire [`DN_LEN_W-1:0] locate_offset;
+  wire too_long;
+  wire [`DN_RWQE_W-1:0] fetch_rwqe;
 
   dn_resp_locate u_locate (
-      .clk          (clk),
+      .clk(clk),
       .load         ((step_reg == STEP_FETCH_WAIT && s_read_valid) ||
                      (step_reg == STEP_LOOKUP_WAIT && s_cache_valid)),
-      .load_rwqe    ((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
-      .sums         (step_reg == STEP_SUMS),
-      .total        (step_reg == STEP_TOTAL),
-      .offset       (message_offset),
-      .payload      (payload),
-      .select       (sge_reg),
-      .sge_address  (sge_address),
-      .sge_length   (sge_length),
-      .sge_key      (sge_key),
-      .locate_sge   (locate_sge),
+      .load_rwqe((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
+      .sums(step_reg == STEP_SUMS),
+      .total(step_reg == STEP_TOTAL),
+      .offset(message_offset),
+      .payload(payload),
+      .select(sge_reg),
+      .sge_address(sge_address),
+      .sge_length(sge_length),
+      .sge_key(sge_key),
+      .locate_sge(locate_sge),
       .locate_offset(locate_offset),
-      .too_long     (too_long)
+      .too_long(too_long)
   );
 
   // ==========================================================================
@@ -363,7 +366,8 @@ module dn_resp_place #(
       .clk       (clk),
       .rst       (rst),
       .start     (take | (step_reg == STEP_ORDER)),
-      .beat_valid((step_reg == STEP_SCAN_WAIT) & s_read_valid),
+      // a line may come back before the last one is issued
+      .beat_valid(((step_reg == STEP_SCAN_READ) | (step_reg == STEP_SCAN_WAIT)) & s_read_valid),
       .beat_tag  (s_read_tag),
       .beat_data (s_read_data),
       .op_read   (op_read),
@@ -380,9 +384,9 @@ module dn_resp_place #(
   // ==========================================================================
   // Ring entry and one-beat writes
   // ==========================================================================
-  wire [  `DN_RRE_W-1:0] ring_entry;
+  wire [   `DN_RRE_W-1:0] ring_entry;
   wire [`DN_WRBEAT_W-1:0] write_beat;
-  wire                   writing_ring = (step_reg == STEP_RING);
+  wire                    writing_ring = (step_reg == STEP_RING);
 
   dn_resp_entry u_entry (
       .packet    (packet_reg),
@@ -548,7 +552,7 @@ module dn_resp_place #(
           end
         end
         STEP_ADDRESS: begin
-          step_reg <= (message_offset == {`DN_LEN_W{1'b0}}) ? STEP_FETCH : STEP_LOOKUP;
+          step_reg <= STEP_LOOKUP;
         end
         STEP_LOOKUP: begin
           if (m_cache_ready) begin

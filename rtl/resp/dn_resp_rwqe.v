@@ -14,17 +14,21 @@ module dn_resp_rwqe #(
     input wire rst,
 
     // lookups of the lanes, answered the next cycle
-    input  wire [                  LANES-1:0] s_lookup_valid,
-    output wire [                  LANES-1:0] s_lookup_ready,
+    input  wire [                LANES-1:0] s_lookup_valid,
+    output wire [                LANES-1:0] s_lookup_ready,
     input  wire [LANES*(TAG_W+INDEX_W)-1:0] s_lookup_key,
-    output wire [                  LANES-1:0] m_answer_valid,
-    output wire                               m_answer_hit,
-    output wire [            `DN_RWQE_W-1:0] m_answer_rwqe,
+    output wire [                LANES-1:0] m_answer_valid,
+    output wire                             m_answer_hit,
+    output wire [           `DN_RWQE_W-1:0] m_answer_rwqe,
 
-    // receive WQE read from the host
+    // receive WQE read from the host; a read ahead takes only a free entry
     input wire                     fill_valid,
+    input wire                     fill_ahead,
     input wire [TAG_W+INDEX_W-1:0] fill_key,
     input wire [   `DN_RWQE_W-1:0] fill_rwqe,
+
+    // a QP error may free a queue's memory, so every entry is dropped
+    input wire clear,
 
     // last packet of the message placed, matched on the low index bits
     input wire                     drop_valid,
@@ -45,29 +49,29 @@ module dn_resp_rwqe #(
   // the low bits of its WQE index match, so the next message's WQE, read by
   // a lane that follows the last packet, stays. A false match at worst turns
   // a later lookup into a host read.
-  reg  [  ENTRIES-1:0] valid_reg;
-  reg  [   MARK_W-1:0] mark_reg   [0:ENTRIES-1];
-  wire [  INDEX_W-1:0] fill_index = fill_key[INDEX_W-1:0];
-  wire [    TAG_W-1:0] fill_tag = fill_key[KEY_W-1:INDEX_W];
-  wire [  INDEX_W-1:0] drop_index = drop_key[INDEX_W-1:0];
-  wire                 drop_match = drop_valid &
-                                    (mark_reg[drop_index] == drop_key[INDEX_W+:MARK_W]);
+  reg [ENTRIES-1:0] valid_reg;
+  reg [MARK_W-1:0] mark_reg[0:ENTRIES-1];
+  wire [INDEX_W-1:0] fill_index = fill_key[INDEX_W-1:0];
+  wire [TAG_W-1:0] fill_tag = fill_key[KEY_W-1:INDEX_W];
+  wire [INDEX_W-1:0] drop_index = drop_key[INDEX_W-1:0];
+  wire drop_match = drop_valid & (mark_reg[drop_index] == drop_key[INDEX_W+:MARK_W]);
+  wire fill_write = fill_valid & ~(fill_ahead & valid_reg[fill_index]);
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       valid_reg <= {ENTRIES{1'b0}};
     end else begin
       if (drop_match) begin
         valid_reg[drop_index] <= 1'b0;
       end
-      if (fill_valid) begin
+      if (fill_write) begin
         valid_reg[fill_index] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (fill_valid) begin
+    if (fill_write) begin
       mark_reg[fill_index] <= fill_tag[MARK_W-1:0];
     end
   end
@@ -103,7 +107,7 @@ module dn_resp_rwqe #(
       .WIDTH(TAG_W + `DN_RWQE_W)
   ) u_entries (
       .clk    (clk),
-      .wr_en  (fill_valid),
+      .wr_en  (fill_write),
       .wr_addr(fill_index),
       .wr_data({fill_tag, fill_rwqe}),
       .rd_en  (any),
@@ -125,10 +129,10 @@ module dn_resp_rwqe #(
       answer_reg <= any;
     end
     answer_lane_reg <= lane;
-    answer_tag_reg  <= lookup_key[KEY_W-1:INDEX_W];
+    answer_tag_reg <= lookup_key[KEY_W-1:INDEX_W];
     answer_live_reg <= valid_reg[lookup_index] &
                        ~(drop_match & (drop_index == lookup_index)) &
-                       ~(fill_valid & (fill_index == lookup_index));
+                       ~(fill_write & (fill_index == lookup_index)) & ~clear;
   end
 
   genvar index;

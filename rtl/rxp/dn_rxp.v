@@ -61,6 +61,10 @@ module dn_rxp #(
     input  wire                   m_rxreq_ready,
     output wire [`DN_RXPKT_W-1:0] m_rxreq_data,
 
+    // receive WQE posted behind one just taken
+    output wire                    m_rahead_valid,
+    output wire [`DN_RAHEAD_W-1:0] m_rahead_data,
+
     // response packets
     output wire                   m_rxrsp_valid,
     input  wire                   m_rxrsp_ready,
@@ -349,6 +353,8 @@ module dn_rxp #(
       .m_rxreq_valid    (m_rxreq_valid),
       .m_rxreq_ready    (m_rxreq_ready),
       .m_rxreq_data     (m_rxreq_data),
+      .m_rahead_valid   (m_rahead_valid),
+      .m_rahead_data    (m_rahead_data),
       .m_rspev_valid    (m_rspev_valid),
       .m_rspev_ready    (m_rspev_ready),
       .m_rspev_data     (m_rspev_data),

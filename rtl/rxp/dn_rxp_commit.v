@@ -45,13 +45,9 @@ module dn_rxp_commit #(
     output wire                   m_rqpi_valid,
     input  wire                   m_rqpi_ready,
     output wire [`DN_PIREQ_W-1:0] m_rqpi_data,
-    // The take answers at a fixed latency of two, so its answer is read by
-    // stage timing and the valid is checked only by the bound checker.
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
+    // A take answers at a fixed latency of two, so its answer is read by
+    // stage timing.
     input  wire                   s_rqpi_rsp_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
     input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
 
     // dynamic context half
@@ -87,6 +83,10 @@ module dn_rxp_commit #(
     output wire                   s_refund_ready,
     input  wire [`DN_CSLOT_W-1:0] s_refund_cslot,
     input  wire [            4:0] s_refund_cells,
+
+    // receive WQE posted behind the one just taken
+    output reg                    m_rahead_valid,
+    output reg [`DN_RAHEAD_W-1:0] m_rahead_data,
 
     // counter pulses
     output reg qp_drop_event,
@@ -403,12 +403,59 @@ module dn_rxp_commit #(
   wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap & s1_new &
                  ~s1_bad_sequence & (s1_send_first | s1_write_imm);
 
-  assign m_rqpi_valid = s1_take;
-  assign m_rqpi_data = {
-    1'b1,
-    s1_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ,
-    s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} : s1_qpn_reg
-  };
+  wire [`DN_QPN_W-1:0] s1_queue = s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} :
+                                               s1_qpn_reg;
+
+  // The cycle after a take has no take of its own, so it looks at the same
+  // queue again without taking. The answer says whether the next WQE is
+  // posted, and the responder reads it ahead.
+  reg peek_reg;
+  reg peek_srq_reg;
+  reg [`DN_QPN_W-1:0] peek_queue_reg;
+  reg [`DN_CSLOT_W-1:0] peek_cslot_reg;
+  reg peek_1_reg;
+  reg peek_2_reg;
+  reg peek_srq_2_reg;
+  reg [`DN_QPN_W-1:0] peek_queue_2_reg;
+  reg [`DN_CSLOT_W-1:0] peek_cslot_2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      peek_reg   <= 1'b0;
+      peek_1_reg <= 1'b0;
+      peek_2_reg <= 1'b0;
+    end else begin
+      peek_reg   <= s1_take;
+      peek_1_reg <= peek_reg;
+      peek_2_reg <= peek_1_reg;
+    end
+    if (s1_take) begin
+      peek_srq_reg   <= s1_srq_reg;
+      peek_queue_reg <= s1_queue;
+      peek_cslot_reg <= s1_cslot_reg;
+    end
+    if (peek_1_reg) begin
+      peek_srq_2_reg   <= peek_srq_reg;
+      peek_queue_2_reg <= peek_queue_reg;
+      peek_cslot_2_reg <= peek_cslot_reg;
+    end
+  end
+
+  assign m_rqpi_valid = s1_take | peek_reg;
+  assign m_rqpi_data = s1_take ? {1'b1, s1_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, s1_queue} :
+                                 {1'b0, peek_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, peek_queue_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rahead_valid <= 1'b0;
+    end else begin
+      m_rahead_valid <= peek_2_reg & s_rqpi_rsp_valid & ~s_rqpi_rsp_data[`DN_PIRSP_EMPTY];
+    end
+    m_rahead_data[`DN_RAHEAD_SRQ]   <= peek_srq_2_reg;
+    m_rahead_data[`DN_RAHEAD_INDEX] <= s_rqpi_rsp_data[`DN_PIRSP_INDEX];
+    m_rahead_data[`DN_RAHEAD_QN]    <= peek_queue_2_reg;
+    m_rahead_data[`DN_RAHEAD_CSLOT] <= peek_cslot_2_reg;
+  end
 
   // READ response packet count
   wire [3:0] mtu_shift = {1'b0, s1_pmtu_reg} + 4'd7;

@@ -45,6 +45,8 @@ module tb;
   logic                      rxreq_ready;
   logic [   `DN_RXPKT_W-1:0] rxreq_data;
   logic                      rspev_valid;
+  logic                      rahead_valid;
+  logic [   `DN_RAHEAD_W-1:0] rahead_data;
   logic                      rspev_ready;
   logic [   `DN_RSPEV_W-1:0] rspev_data;
   logic                      rd_valid;
@@ -102,6 +104,8 @@ module tb;
       .s_rxreq_valid        (rxreq_valid),
       .s_rxreq_ready        (rxreq_ready),
       .s_rxreq_data         (rxreq_data),
+      .s_rahead_valid       (rahead_valid),
+      .s_rahead_data        (rahead_data),
       .s_rspev_valid        (rspev_valid),
       .s_rspev_ready        (rspev_ready),
       .s_rspev_data         (rspev_data),
@@ -1754,6 +1758,38 @@ module tb;
 
   line_packet_t line_queue[$];
 
+  // odd QPs place across page boundaries
+  function automatic bit [63:0] line_va(int qpn, int message);
+    return 64'h8_0000_0000 + qpn * 64'h10_0000 + (message % 3) * 64'h1_0000 +
+           ((qpn % 2) ? 64'(100 + qpn * 8) : 64'd0);
+  endfunction
+
+  function automatic rwqe_t line_rwqe(int qpn, int message);
+    rwqe_t w;
+    w.count      = 1;
+    w.address[0] = line_va(qpn, message);
+    w.length[0]  = LINE_MTU * LINE_MESSAGE_PACKETS;
+    w.key[0]     = GOOD_LKEY;
+    for (int k = 1; k < 4; k++) begin
+      w.address[k] = 0;
+      w.length[k]  = 0;
+      w.key[k]     = 0;
+    end
+    return w;
+  endfunction
+
+  // The commit stage names the WQE posted behind the one a first packet
+  // takes, as its look at the queue after the take finds it.
+  logic [`DN_RAHEAD_W-1:0] rahead_queue[$];
+
+  always @(negedge clk) begin
+    rahead_valid <= 0;
+    if (!rst && rahead_queue.size() != 0) begin
+      rahead_valid <= 1;
+      rahead_data  <= rahead_queue.pop_front();
+    end
+  end
+
   // one packet of QP message traffic, set up in the frame and memory models
   task automatic line_packet(int n, bit sends, output line_packet_t item);
     logic [`DN_RXPKT_W-1:0] p;
@@ -1771,9 +1807,7 @@ module tb;
     message = n / (line_qps * LINE_MESSAGE_PACKETS);
     first   = (part == 0);
     last    = (part == LINE_MESSAGE_PACKETS - 1);
-    // odd QPs place across page boundaries
-    va      = 64'h8_0000_0000 + qpn * 64'h10_0000 + (message % 3) * 64'h1_0000 +
-              ((qpn % 2) ? 64'(100 + qpn * 8) : 64'd0);
+    va      = line_va(qpn, message);
     header  = (first && !sends) ? 70 : 54;
     pid     = take_pid();
     while (pid_busy.exists(pid) && pid_busy[pid]) @(posedge clk);
@@ -1781,17 +1815,14 @@ module tb;
     pid_qpn[pid]  = qpn;
     frames[pid].delete();
     for (int i = 0; i < header; i++) frames[pid].push_back(8'h5a);
-    if (sends) begin
-      w.count      = 1;
-      w.address[0] = va;
-      w.length[0]  = LINE_MTU * LINE_MESSAGE_PACKETS;
-      w.key[0]     = GOOD_LKEY;
-      for (int k = 1; k < 4; k++) begin
-        w.address[k] = 0;
-        w.length[k]  = 0;
-        w.key[k]     = 0;
+    // software keeps one receive WQE posted ahead of the message arriving
+    if (sends && first) begin
+      if (message == 0) begin
+        w = line_rwqe(qpn, 0);
+        post_rwqe(qpn, 0, w);
       end
-      if (first) post_rwqe(qpn, message, w);
+      w = line_rwqe(qpn, message + 1);
+      post_rwqe(qpn, message + 1, w);
     end
     for (int i = 0; i < LINE_MTU; i++) begin
       byte unsigned value;
@@ -1890,6 +1921,14 @@ module tb;
           @(posedge clk);
         end else begin
           item = line_queue.pop_front();
+          if (sends && item.packet[`DN_RXPKT_MSG_FIRST]) begin
+            logic [`DN_RAHEAD_W-1:0] hint;
+            hint = '0;
+            hint[`DN_RAHEAD_INDEX] = item.packet[`DN_RXPKT_RQ_INDEX] + 1;
+            hint[`DN_RAHEAD_QN]    = item.packet[`DN_RXPKT_QPN];
+            hint[`DN_RAHEAD_CSLOT] = item.packet[`DN_RXPKT_CSLOT];
+            rahead_queue.push_back(hint);
+          end
           offer(item.packet, item.has_event, `DN_RSPK_ACK, 0);
           if (cycle - item.arrival > line_worst_wait) line_worst_wait = cycle - item.arrival;
           fed++;
@@ -1922,6 +1961,7 @@ module tb;
     cfg[`DN_CFG_RRE_BASE] = RRE_BASE;
     rxreq_valid = 0;
     rspev_valid = 0;
+    rahead_valid = 0;
     qperr_valid = 0;
     qperr_data = '0;
     cmd_valid = 0;

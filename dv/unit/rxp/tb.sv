@@ -111,6 +111,8 @@ module tb;
     .m_rxreq_valid        (rxreq_valid),
     .m_rxreq_ready        (rxreq_ready),
     .m_rxreq_data         (rxreq_data),
+    .m_rahead_valid       (rahead_valid),
+    .m_rahead_data        (rahead_data),
     .m_rxrsp_valid        (rxrsp_valid),
     .m_rxrsp_ready        (rxrsp_ready),
     .m_rxrsp_data         (rxrsp_data),
@@ -451,10 +453,40 @@ module tb;
         if (rqpi_data[`DN_PIREQ_TAKE]) rq_consumer[key]++;
       end
     end
+    if (!rst && rqpi_valid && rqpi_data[`DN_PIREQ_TAKE] && !answer[`DN_PIRSP_EMPTY])
+      last_taken[key] = answer[`DN_PIRSP_INDEX];
     take_valid_1   <= !rst && rqpi_valid;
     take_data_1    <= answer;
     rqpi_rsp_valid <= take_valid_1;
     rqpi_rsp_data  <= take_data_1;
+  end
+
+  // A read-ahead hint names the WQE after the one just taken from its queue,
+  // and only once it is posted.
+  logic                    rahead_valid;
+  logic [`DN_RAHEAD_W-1:0] rahead_data;
+  int unsigned             last_taken[int unsigned];
+  int                      hints_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst && rahead_valid) begin
+      int unsigned key;
+      bit [15:0] index;
+      bit [15:0] taken;
+      longint    full;
+      key   = queue_key(rahead_data[`DN_RAHEAD_SRQ], rahead_data[`DN_RAHEAD_QN]);
+      index = rahead_data[`DN_RAHEAD_INDEX];
+      hints_seen++;
+      taken = 16'(rq_consumer[key]) - index;
+      if (!last_taken.exists(key) || taken[15])
+        fail($sformatf("read-ahead hint for queue %0d index %0d follows no take of the WQE before",
+                       key, index));
+      // the index wraps at 16 bits, the model's counts do not
+      full  = longint'(rq_consumer[key]) - longint'(taken);
+      if (longint'(rq_producer[key]) <= full)
+        fail($sformatf("read-ahead hint for queue %0d names WQE %0d, which is not posted (%0d posted, %0d taken)",
+                       key, index, rq_producer[key], rq_consumer[key]));
+    end
   end
 
   // ==========================================================================
@@ -1385,6 +1417,10 @@ module tb;
     while (!init_done) @(posedge clk);
     random_test(RANDOM_FRAMES / 3);
     final_checks("after reset");
+
+    // queues hold several posted WQEs, so takes with a WQE behind them occur
+    $display("read-ahead hints: %0d", hints_seen);
+    if (hints_seen == 0) fail("no read-ahead hint was seen");
 
     if (errors == 0) $display("PASS rxp seed %0d", seed);
     else $display("FAIL rxp seed %0d: %0d errors", seed, errors);
