@@ -119,17 +119,12 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - One QP is placed by one lane at a time
-     - A QP's packets are placed one after another by the placement lane bound
-       to it, and a 4 KB packet takes about 57 cycles from its take to its
-       release, so one QP alone is placed at about 73 frame bytes per cycle
-       and backs up to its receive cap at line rate. Sixty-four QPs reach line
-       rate (``resp_line_rate``).
-   * - First packet of a SEND waits for its receive WQE
-     - The responder reads a message's receive WQE from the host when its
-       first packet is placed, so that packet holds its RX cells for a host
-       round trip. Reading receive WQEs ahead when they are posted is not
-       built.
+   * - Receive WQEs read one ahead
+     - The commit stage learns only whether the WQE behind the one it takes
+       is posted, so the responder reads one WQE ahead of each take. A WQE
+       posted after that look, and the second WQE ahead, are read when their
+       message's first packet is placed, which holds that packet's RX cells
+       for a host round trip.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its

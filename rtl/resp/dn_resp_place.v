@@ -23,6 +23,7 @@ module dn_resp_place #(
     input wire                   s_packet_event_valid,
     input wire [`DN_RSPEV_W-1:0] s_packet_event,
     input wire [ `DN_RSEQ_W-1:0] s_packet_seq,
+    input wire                   behind,
 
     // QPs whose work is dropped
     input wire [          DROPS-1:0] drop_valid,
@@ -55,15 +56,15 @@ module dn_resp_place #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // receive WQEs of messages in progress
-    output wire                               m_cache_valid,
-    input  wire                               m_cache_ready,
-    output wire [`DN_RWQE_KEY_W-1:0]          m_cache_key,
-    input  wire                               s_cache_valid,
-    input  wire                               s_cache_hit,
-    input  wire [`DN_RWQE_W-1:0]              s_cache_rwqe,
-    output wire                               cache_fill,
-    output wire                               cache_fill_high,
-    output wire                               cache_drop,
+    output wire                      m_cache_valid,
+    input  wire                      m_cache_ready,
+    output wire [`DN_RWQE_KEY_W-1:0] m_cache_key,
+    input  wire                      s_cache_valid,
+    input  wire                      s_cache_hit,
+    input  wire [    `DN_RWQE_W-1:0] s_cache_rwqe,
+    output wire                      cache_fill,
+    output wire                      cache_fill_high,
+    output wire                      cache_drop,
 
     // one-beat host reads: receive WQE, atomic target, ring lines
     output wire                   m_read_valid,
@@ -171,17 +172,27 @@ module dn_resp_place #(
   // ==========================================================================
   // Packet held by the lane
   // ==========================================================================
-  reg  [`DN_RXPKT_W-1:0] packet_reg;
-  reg                    event_only_reg;
-  reg                    event_valid_reg;
-  reg  [`DN_RSPEV_W-1:0] event_reg;
-  reg  [      SEQ_W-1:0] head_mark_reg;
-  reg  [ `DN_RSEQ_W-1:0] commit_seq_reg;
-  reg  [            2:0] error_reg;
-  reg                    dropped_reg;
-  reg  [     STEP_W-1:0] step_reg;
+  reg [`DN_RXPKT_W-1:0] packet_reg;
+  reg event_only_reg;
+  reg event_valid_reg;
+  reg [`DN_RSPEV_W-1:0] event_reg;
+  reg [SEQ_W-1:0] head_mark_reg;
+  reg [`DN_RSEQ_W-1:0] commit_seq_reg;
+  reg [2:0] error_reg;
+  reg dropped_reg;
+  reg [STEP_W-1:0] step_reg;
+  reg open_reg;
+  reg clear_reg;
 
-  wire                   take = s_packet_valid & (step_reg == STEP_IDLE);
+  wire take = s_packet_valid & (step_reg == STEP_IDLE);
+
+  // A packet taken while the packet ahead of it in its QP is still held by
+  // another lane reads its connection, receive WQE and keys at once, but
+  // writes, orders and releases nothing until that lane has released and
+  // the drop set has seen the outcome.
+  wire side_step = (step_reg == STEP_WRITE) | (step_reg == STEP_RING) |
+                   (step_reg == STEP_ORDER) | (step_reg == STEP_RELEASE);
+  wire opening = side_step & ~open_reg & clear_reg;
 
   always @(posedge clk) begin
     if (take) begin
@@ -189,8 +200,10 @@ module dn_resp_place #(
       event_only_reg  <= s_packet_event_only;
       event_valid_reg <= s_packet_event_valid;
       event_reg       <= s_packet_event;
-      head_mark_reg   <= wr_issued;
       commit_seq_reg  <= s_packet_seq;
+    end
+    if (take | opening) begin
+      head_mark_reg <= wr_issued;
     end
   end
 
@@ -245,14 +258,17 @@ module dn_resp_place #(
   reg [`DN_HADDR_W-1:6] fetch_address_reg;
   reg [1:0] sge_reg;
 
-  // A message's receive WQE is kept on chip from its first packet to its
-  // last, so only the first packet waits for the host read.
+  // A message's receive WQE is kept on chip from its first packet, or from
+  // its read ahead, to its last packet. A QP has four entries, by the low
+  // bits of the WQE index, so the WQEs read ahead wait beside the one of a
+  // message still being placed. The key holds the WQE's address, so a WQE read for a QP whose slot
+  // or queue has changed since is never taken.
   wire [`DN_QPN_W-1:0] queue_number = request_srq ?
                                       {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, srqn_reg} : qpn;
   wire [`DN_RWQE_INDEX_W-1:0] cache_index = request_srq ? rwqe_index[`DN_RWQE_INDEX_W-1:0] :
-                                                          qpn[`DN_RWQE_INDEX_W-1:0];
+                                            {qpn[`DN_RWQE_INDEX_W-3:0], rwqe_index[1:0]};
 
-  assign m_cache_key = {request_srq, queue_number, rwqe_index, cache_index};
+  assign m_cache_key = {request_srq, queue_number, fetch_address_reg, rwqe_index, cache_index};
 
   // receive WQE address, ring index masked to the ring size
   wire [`DN_HADDR_W-1:6] queue_base = request_srq ? srq_base : rq_base_reg;
@@ -265,31 +281,31 @@ module dn_resp_place #(
   // ==========================================================================
   // Receive WQE location of the packet's first byte
   // ==========================================================================
-  reg  [   `DN_LEN_W-1:0] sge_offset_reg;
-  wire [ `DN_HADDR_W-1:0] sge_address;
-  wire [   `DN_LEN_W-1:0] sge_length;
-  wire [   `DN_KEY_W-1:0] sge_key;
-  wire [             1:0] locate_sge;
-  wire [   `DN_LEN_W-1:0] locate_offset;
-  wire                    too_long;
-  wire [  `DN_RWQE_W-1:0] fetch_rwqe;
+  reg [`DN_LEN_W-1:0] sge_offset_reg;
+  wire [`DN_HADDR_W-1:0] sge_address;
+  wire [`DN_LEN_W-1:0] sge_length;
+  wire [`DN_KEY_W-1:0] sge_key;
+  wire [1:0] locate_sge;
+  wire [`DN_LEN_W-1:0] locate_offset;
+  wire too_long;
+  wire [`DN_RWQE_W-1:0] fetch_rwqe;
 
   dn_resp_locate u_locate (
-      .clk          (clk),
+      .clk(clk),
       .load         ((step_reg == STEP_FETCH_WAIT && s_read_valid) ||
                      (step_reg == STEP_LOOKUP_WAIT && s_cache_valid)),
-      .load_rwqe    ((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
-      .sums         (step_reg == STEP_SUMS),
-      .total        (step_reg == STEP_TOTAL),
-      .offset       (message_offset),
-      .payload      (payload),
-      .select       (sge_reg),
-      .sge_address  (sge_address),
-      .sge_length   (sge_length),
-      .sge_key      (sge_key),
-      .locate_sge   (locate_sge),
+      .load_rwqe((step_reg == STEP_FETCH_WAIT) ? fetch_rwqe : s_cache_rwqe),
+      .sums(step_reg == STEP_SUMS),
+      .total(step_reg == STEP_TOTAL),
+      .offset(message_offset),
+      .payload(payload),
+      .select(sge_reg),
+      .sge_address(sge_address),
+      .sge_length(sge_length),
+      .sge_key(sge_key),
+      .locate_sge(locate_sge),
       .locate_offset(locate_offset),
-      .too_long     (too_long)
+      .too_long(too_long)
   );
 
   // ==========================================================================
@@ -350,7 +366,8 @@ module dn_resp_place #(
       .clk       (clk),
       .rst       (rst),
       .start     (take | (step_reg == STEP_ORDER)),
-      .beat_valid((step_reg == STEP_SCAN_WAIT) & s_read_valid),
+      // a line may come back before the last one is issued
+      .beat_valid(((step_reg == STEP_SCAN_READ) | (step_reg == STEP_SCAN_WAIT)) & s_read_valid),
       .beat_tag  (s_read_tag),
       .beat_data (s_read_data),
       .op_read   (op_read),
@@ -367,9 +384,9 @@ module dn_resp_place #(
   // ==========================================================================
   // Ring entry and one-beat writes
   // ==========================================================================
-  wire [  `DN_RRE_W-1:0] ring_entry;
+  wire [   `DN_RRE_W-1:0] ring_entry;
   wire [`DN_WRBEAT_W-1:0] write_beat;
-  wire                   writing_ring = (step_reg == STEP_RING);
+  wire                    writing_ring = (step_reg == STEP_RING);
 
   dn_resp_entry u_entry (
       .packet    (packet_reg),
@@ -428,7 +445,7 @@ module dn_resp_place #(
                         {{(`DN_HADDR_W - 9) {1'b0}}, scan_issue_reg});
   assign m_read_tag = scan_issue_reg;
 
-  assign m_write_valid = writing_ring | (step_reg == STEP_ATOMIC_WRITE);
+  assign m_write_valid = (writing_ring & open_reg) | (step_reg == STEP_ATOMIC_WRITE);
   assign m_write_data = write_beat;
   assign m_write_ring = writing_ring;
   assign m_write_index = rre_index;
@@ -444,14 +461,14 @@ module dn_resp_place #(
   assign atomic_address = key_pa_reg[`DN_HADDR_W-1:3];
   assign atomic_free = atomic_held_reg & (step_reg == STEP_RELEASE);
 
-  assign m_piece_valid = (step_reg == STEP_WRITE) & ~piece_busy_reg;
+  assign m_piece_valid = (step_reg == STEP_WRITE) & open_reg & ~piece_busy_reg;
   assign m_piece_pid = packet_reg[`DN_RXPKT_PID];
   assign m_piece_source = source_reg;
   assign m_piece_address = key_pa_reg;
   assign m_piece_length = piece_length;
   assign m_piece_qpn = qpn;
 
-  assign m_release_valid = (step_reg == STEP_RELEASE) & ~piece_busy_reg;
+  assign m_release_valid = (step_reg == STEP_RELEASE) & open_reg & ~piece_busy_reg;
   assign m_release_packet = packet_reg;
   assign m_release_event_only = event_only_reg;
   assign m_release_event_valid = event_valid_reg;
@@ -476,6 +493,8 @@ module dn_resp_place #(
       dropped_reg     <= 1'b0;
       piece_busy_reg  <= 1'b0;
       atomic_held_reg <= 1'b0;
+      open_reg        <= 1'b0;
+      clear_reg       <= 1'b0;
     end else begin
       if (piece_fire) begin
         piece_busy_reg <= 1'b1;
@@ -488,6 +507,8 @@ module dn_resp_place #(
           if (take) begin
             error_reg   <= ERROR_NONE;
             dropped_reg <= 1'b0;
+            open_reg    <= ~behind;
+            clear_reg   <= 1'b0;
             step_reg    <= s_packet_event_only ? STEP_RELEASE : STEP_CONN;
           end
         end
@@ -531,7 +552,7 @@ module dn_resp_place #(
           end
         end
         STEP_ADDRESS: begin
-          step_reg <= (message_offset == {`DN_LEN_W{1'b0}}) ? STEP_FETCH : STEP_LOOKUP;
+          step_reg <= STEP_LOOKUP;
         end
         STEP_LOOKUP: begin
           if (m_cache_ready) begin
@@ -619,14 +640,14 @@ module dn_resp_place #(
           end
         end
         STEP_RING: begin
-          if (m_write_ready) begin
+          if (m_write_valid && m_write_ready) begin
             step_reg <= op_atomic ? STEP_MARK : STEP_RELEASE;
           end
         end
 
         // atomics and duplicates first wait for the QP's earlier writes
         STEP_ORDER: begin
-          if (head_settled) begin
+          if (open_reg && head_settled) begin
             step_reg <= is_duplicate ? STEP_SCAN_READ : STEP_CLAIM;
           end
         end
@@ -696,6 +717,20 @@ module dn_resp_place #(
           step_reg <= STEP_IDLE;
         end
       endcase
+
+      // the lane ahead has released, and a cycle later its outcome is in
+      // the drop set
+      if (step_reg != STEP_IDLE) begin
+        clear_reg <= ~behind;
+      end
+      if (opening) begin
+        open_reg <= 1'b1;
+        if (qp_dropped && step_reg != STEP_RELEASE) begin
+          dropped_reg <= 1'b1;
+          error_reg   <= ERROR_NONE;
+          step_reg    <= STEP_RELEASE;
+        end
+      end
     end
   end
 
