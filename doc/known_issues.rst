@@ -133,11 +133,11 @@ The faults and gaps known in the design are listed in the following table.
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Payload reads do not name their QP
-     - Context, WQE, responder and completion transfers carry their owner QP,
-       but the scheduler's request and response payload reads do not, so a
-       host memory error on one sets ``STATUS.FATAL`` and stops the engine
-       instead of moving one QP to ERROR.
+   * - Payload read room not reported
+     - The scheduler starts a payload read only for a class whose
+       ``prd_room`` bit is high, but the DMA engine does not report its class
+       queue room yet, so the top level holds every bit high and a read for a
+       full class queue still holds the read channel.
    * - QP error event ahead of receive flush CQEs
      - Every QP error now sends a receive flush range, but the completion
        engine does not hold the QP error event until that range's flush CQEs

@@ -711,3 +711,12 @@ A created packet's translations and cells go to a read queue of four jobs
 first packet wait until its WQE range has left on ``wpsn``, so reliability
 knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
+
+Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
+and its packet table entry in user bits 5:0, so a host memory error on the
+read moves that QP alone to ERROR. This holds for request packets and for
+READ responses. A read answered with an error also marks every request packet
+of its QP in the packet table as discarded, so no frame leaves with data that
+was never read. A read is started only for a class whose ``prd_room`` bit is
+high. The scheduler holds one started read in its output register, so a
+class's bit must be low once its queue has room for fewer than two reads.

@@ -670,6 +670,9 @@ module dn_rnic #(
       .m_prd_data       (prd_data),
       .s_prddone_valid  (prddone_valid),
       .s_prddone_data   (prddone_data),
+      // The DMA engine reports no class queue room yet, so every class
+      // shows room and a full class queue still holds the read channel.
+      .prd_room         ({(`DN_NUM_CLASS + 1) {1'b1}}),
       .m_pkt_valid      (pkt_valid),
       .m_pkt_ready      (pkt_ready),
       .m_pkt_data       (pkt_data),

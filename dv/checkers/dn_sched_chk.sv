@@ -92,6 +92,13 @@ module dn_sched_chk #(
     m_prd_valid |-> (m_prd_data[6:0] == 7'd0) && (m_prd_data[`DN_PRDREQ_BEATS] >= 3'd1) &&
                     ({1'b0, m_prd_data[8:7]} + m_prd_data[`DN_PRDREQ_BEATS] <= 3'd4));
 
+  // Every payload read names the QP it belongs to.
+  wire [23:0] prd_user = m_prd_data[`DN_PRDREQ_USER];
+
+  a_read_owner :
+  assert property (@(posedge clk) disable iff (rst)
+    m_prd_valid |-> prd_user[`DN_RDUSER_QPV]);
+
   // ==========================================================================
   // Packet descriptors
   // ==========================================================================

@@ -52,6 +52,7 @@ module dn_sched #(
     output wire [ `DN_PRDREQ_W-1:0] m_prd_data,
     input  wire                     s_prddone_valid,
     input  wire [`DN_PRDDONE_W-1:0] s_prddone_data,
+    input  wire [  `DN_NUM_CLASS:0] prd_room,
 
     // packet descriptors
     output wire                 m_pkt_valid,
@@ -363,6 +364,7 @@ module dn_sched #(
       .m_prd_valid      (req_prd_valid),
       .m_prd_ready      (req_prd_ready),
       .m_prd_data       (req_prd_data),
+      .prd_room         (prd_room[`DN_NUM_CLASS-1:0]),
       .m_wpsn_valid     (m_wpsn_valid),
       .m_wpsn_ready     (m_wpsn_ready),
       .m_wpsn_data      (m_wpsn_data),
@@ -422,6 +424,7 @@ module dn_sched #(
       .m_prd_valid      (resp_prd_valid),
       .m_prd_ready      (resp_prd_ready),
       .m_prd_data       (resp_prd_data),
+      .prd_room         (prd_room[`DN_CLASS_RESP]),
       .pt_room          (pt_avail[`DN_NUM_CLASS]),
       .create_valid     (resp_create_valid),
       .create_ready     (resp_create_ready),

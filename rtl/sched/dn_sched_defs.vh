@@ -124,13 +124,13 @@
 `define DN_STRANS_ROW           82:77
 
 // payload read job of one staged packet
-`define DN_SREAD_W              206
+`define DN_SREAD_W              212
 `define DN_SREAD_CTX            3:0
 `define DN_SREAD_COUNT          7:4
 `define DN_SREAD_CELLS          187:8
 `define DN_SREAD_ENTRY          193:188
-`define DN_SREAD_GEN            201:194
-`define DN_SREAD_CLASS          204:202
-`define DN_SREAD_AFTER_WPSN     205
+`define DN_SREAD_QPN            207:194
+`define DN_SREAD_CLASS          210:208
+`define DN_SREAD_AFTER_WPSN     211
 
 `endif

@@ -25,6 +25,9 @@ module dn_sched_read #(
     // a WQE range is still on its way to reliability
     input wire wpsn_busy,
 
+    // payload read room per request class
+    input wire [`DN_NUM_CLASS-1:0] prd_room,
+
     // a job's translations are no longer needed
     output reg       done_valid,
     output reg [3:0] done_ctx,
@@ -133,9 +136,22 @@ module dn_sched_read #(
     end
   endfunction
 
+  // The owner QP goes in the user field, so a host memory error on the read
+  // moves that QP alone to ERROR.
+  function [23:0] owner_user;
+    input [13:0] qpn;
+    input [5:0] entry;
+    begin
+      owner_user                 = {18'd0, entry};
+      owner_user[`DN_RDUSER_QPV] = 1'b1;
+      owner_user[`DN_RDUSER_QPN] = qpn;
+    end
+  endfunction
+
   wire [2:0] room = 3'd4 - {1'b0, pa_reg[8:7]};
   wire [2:0] beats = ({3'd0, room} < rows_left_reg) ? room : rows_left_reg[2:0];
-  wire       step = busy_reg && !loading_reg && (!prd_valid_reg || m_prd_ready);
+  wire       step = busy_reg && !loading_reg && (!prd_valid_reg || m_prd_ready) &&
+                    prd_room[job_reg[`DN_SREAD_CLASS]];
   wire       part_end = ({3'd0, beats} == rows_left_reg);
   wire       job_end = part_end && ({1'b0, trans_reg} + 4'd1 == job_reg[`DN_SREAD_COUNT]);
 
@@ -186,7 +202,7 @@ module dn_sched_read #(
         prd_data_reg[`DN_PRDREQ_ROW1]  <= row_of(row_reg + 6'd1);
         prd_data_reg[`DN_PRDREQ_ROW2]  <= row_of(row_reg + 6'd2);
         prd_data_reg[`DN_PRDREQ_ROW3]  <= row_of(row_reg + 6'd3);
-        prd_data_reg[`DN_PRDREQ_USER]  <= {job_reg[`DN_SREAD_GEN], 10'd0, job_reg[`DN_SREAD_ENTRY]};
+        prd_data_reg[`DN_PRDREQ_USER]  <= owner_user(job_reg[`DN_SREAD_QPN], job_reg[`DN_SREAD_ENTRY]);
         pa_reg                         <= pa_reg + {54'd0, beats, 7'd0};
         row_reg                        <= row_reg + {3'd0, beats};
         rows_left_reg                  <= rows_left_reg - {3'd0, beats};

@@ -53,6 +53,7 @@ module dn_sched_resp (
     output wire                    m_prd_valid,
     input  wire                    m_prd_ready,
     output wire [`DN_PRDREQ_W-1:0] m_prd_data,
+    input  wire                    prd_room,
 
     // packet table
     input  wire                     pt_room,
@@ -140,6 +141,18 @@ module dn_sched_resp (
   reg [5:0] trans_row_reg[0:TRANS-1];
   reg [5:0] reads_reg;
   reg [5:0] entry_reg;
+
+  // The owner QP goes in the user field, so a host memory error on a
+  // response's payload read moves that QP alone to ERROR.
+  function [23:0] owner_user;
+    input [13:0] qpn;
+    input [5:0] entry;
+    begin
+      owner_user                 = {18'd0, entry};
+      owner_user[`DN_RDUSER_QPV] = 1'b1;
+      owner_user[`DN_RDUSER_QPN] = qpn;
+    end
+  endfunction
 
   // Rows of a packet fit in six bits, so the top of the sum is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -465,7 +478,7 @@ module dn_sched_resp (
           if (prd_valid_reg && m_prd_ready) begin
             prd_valid_reg <= 1'b0;
           end
-          if (!prd_valid_reg || m_prd_ready) begin
+          if ((!prd_valid_reg || m_prd_ready) && prd_room) begin
             if (read_trans_reg == trans_count_reg) begin
               state_reg <= R_NEXT;
             end else begin
@@ -478,7 +491,7 @@ module dn_sched_resp (
               prd_data_reg[`DN_PRDREQ_ROW1]  <= row_of(read_row_reg + 6'd1);
               prd_data_reg[`DN_PRDREQ_ROW2]  <= row_of(read_row_reg + 6'd2);
               prd_data_reg[`DN_PRDREQ_ROW3]  <= row_of(read_row_reg + 6'd3);
-              prd_data_reg[`DN_PRDREQ_USER]  <= {18'd0, entry_reg};
+              prd_data_reg[`DN_PRDREQ_USER]  <= owner_user(job_reg[`DN_RJOB_QPN], entry_reg);
               if ({3'd0, read_beats} == read_rows_left_reg) begin
                 read_trans_reg <= read_trans_reg + 1'b1;
                 read_pa_reg <= trans_pa_reg[read_next] & ~64'd127;

@@ -45,7 +45,7 @@ module dn_sched_send #(
 
     // payload reads landed
     input wire                     s_prddone_valid,
-    // The generation is checked by the table entry itself.
+    // The owner QP in the user field is not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_PRDDONE_W-1:0] s_prddone_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -407,6 +407,8 @@ module dn_sched_send #(
   wire [N-1:0] leave_mask = leave ? ({{(N - 1) {1'b0}}, 1'b1} << leave_entry) : {N{1'b0}};
   wire         tail_found = |(tail_hit & ~leave_mask);
   wire [  5:0] prd_entry = s_prddone_data[5:0];
+  wire         read_error = s_prddone_valid && s_prddone_data[`DN_PRDDONE_ERR] && !resp_reg[prd_entry];
+  wire [`DN_CSLOT_W-1:0] read_error_cslot = cslot_reg[prd_entry];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -433,6 +435,12 @@ module dn_sched_send #(
         end
         if (pause_valid && valid_reg[i] && !resp_reg[i] && (cslot_reg[i] == pause_cslot)) begin
           paused_reg[i] <= pause_set;
+        end
+        // A payload read that failed discards its QP's request packets, so
+        // no frame leaves with data that was never read. The QP goes to
+        // ERROR through the completion engine.
+        if (read_error && valid_reg[i] && !resp_reg[i] && (cslot_reg[i] == read_error_cslot)) begin
+          discard_reg[i] <= 1'b1;
         end
       end
 

@@ -91,6 +91,7 @@ module dn_sched_stage #(
     output wire                    m_prd_valid,
     input  wire                    m_prd_ready,
     output wire [`DN_PRDREQ_W-1:0] m_prd_data,
+    input  wire [ `DN_NUM_CLASS-1:0] prd_room,
 
     // WQE PSN ranges
     output wire                  m_wpsn_valid,
@@ -434,7 +435,8 @@ module dn_sched_stage #(
         op_ctx_reg     <= op_index;
         op_kind        <= opk_reg[op_index];
         op_cslot       <= cslot_reg[op_index];
-        op_wslot       <= oq[`DN_SQ_CUR];
+        // A load comes before the context holds its QP's record.
+        op_wslot       <= (opk_reg[op_index] == `DN_SOP_LOAD_QP) ? {`DN_WSLOT_W{1'b0}} : oq[`DN_SQ_CUR];
         op_gen         <= oq[`DN_SQ_GEN];
         op_release     <= release_reg[op_index];
         op_front       <= front_reg[op_index] && ofirst;
@@ -1043,7 +1045,7 @@ module dn_sched_stage #(
   assign job[`DN_SREAD_CELLS]      = grant_reg[fin_ctx_reg];
   assign job[`DN_SREAD_COUNT]      = trans_count_reg[fin_ctx_reg];
   assign job[`DN_SREAD_ENTRY]      = create_entry;
-  assign job[`DN_SREAD_GEN]        = fq[`DN_SQ_GEN];
+  assign job[`DN_SREAD_QPN]        = fq[`DN_SQ_QPN];
   assign job[`DN_SREAD_CLASS]      = class_reg[fin_ctx_reg];
   assign job[`DN_SREAD_AFTER_WPSN] = fin_first;
 
@@ -1065,6 +1067,7 @@ module dn_sched_stage #(
       .s_job_ready(job_ready),
       .s_job_data (job),
       .wpsn_busy  (wpsn_count != 2'd0),
+      .prd_room   (prd_room),
       .m_prd_valid(m_prd_valid),
       .m_prd_ready(m_prd_ready),
       .m_prd_data (m_prd_data)

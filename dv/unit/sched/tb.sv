@@ -45,6 +45,7 @@ module tb;
   wire  [  `DN_PRDREQ_W-1:0] m_prd_data;
   logic                      s_prddone_valid;
   logic [ `DN_PRDDONE_W-1:0] s_prddone_data;
+  logic [  `DN_NUM_CLASS:0] prd_room;
   wire                       m_pkt_valid;
   logic                      m_pkt_ready;
   wire  [     `DN_PKT_W-1:0] m_pkt_data;
@@ -121,6 +122,7 @@ module tb;
       .m_prd_data       (m_prd_data),
       .s_prddone_valid  (s_prddone_valid),
       .s_prddone_data   (s_prddone_data),
+      .prd_room         (prd_room),
       .m_pkt_valid      (m_pkt_valid),
       .m_pkt_ready      (m_pkt_ready),
       .m_pkt_data       (m_pkt_data),
@@ -517,6 +519,7 @@ module tb;
   always @(posedge clk) begin
     if (rst) begin
       m_prd_ready     <= 1'b0;
+      prd_room        <= '0;
       s_prddone_valid <= 1'b0;
       s_prow_valid    <= 1'b0;
       landing_busy = 0;
@@ -524,14 +527,20 @@ module tb;
       held_done.delete();
     end else begin
       m_prd_ready     <= !rng.percent(stall_percent);
+      for (int c = 0; c <= `DN_NUM_CLASS; c++) prd_room[c] <= !rng.percent(stall_percent);
       s_prddone_valid <= 1'b0;
       s_prow_valid    <= 1'b0;
       if (m_prd_valid && m_prd_ready) begin
         longint unsigned address;
         int beats;
+        logic [23:0] user;
         address = m_prd_data[`DN_PRDREQ_ADDR];
         beats   = m_prd_data[`DN_PRDREQ_BEATS];
         reads_issued++;
+        user    = m_prd_data[`DN_PRDREQ_USER];
+        if (!user[`DN_RDUSER_QPV]) begin
+          fail($sformatf("payload read at %h names no owner QP", address));
+        end
         if (address % 128 != 0 || beats < 1 || beats > 4 || (address % 512) / 128 + beats > 4) begin
           fail($sformatf(
                "payload read at %h of %0d beats is not within one 512-byte block", address, beats));
