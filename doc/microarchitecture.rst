@@ -647,7 +647,9 @@ that arrives while the QP is staged finds it queued and does not push it, so
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
 field the READ count that the context saw. A commit that loses to a rewind returns its
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
-packet, and the first two send their range on ``wpsn``.
+packet, and the first two send their range on ``wpsn``. A WQE flushed after its
+first packet was staged is skipped instead, because reliability already holds
+its range and completes it from there.
 
 14.2 Tags and answers
 ---------------------

@@ -1188,8 +1188,10 @@ module dn_sched_stage #(
           `DN_SOP_LOAD_WQE: begin
             info_reg[answer_ctx]  <= rsp_info;
             first_reg[answer_ctx] <= rsp_first;
+            // A WQE whose range reliability already holds is completed from
+            // that range, so it is passed over without a second one.
             if (aq[`DN_SQ_ERROR] || rsp_info[`DN_SW_FLUSHED]) begin
-              kind_reg[answer_ctx] <= `DN_SKIND_FLUSH;
+              kind_reg[answer_ctx] <= rsp_first_time ? `DN_SKIND_FLUSH : `DN_SKIND_SKIP;
               go_op(answer_ctx, `DN_SOP_COMMIT, 1'b0);
             end else if (credit_wait) begin
               go_op(answer_ctx, `DN_SOP_CREDIT_PARK, 1'b1);
