@@ -161,9 +161,9 @@ The faults and gaps known in the design are listed in the following table.
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``) and per-QP state
-       (``dn_sched_qp.v``), the responder top (``dn_resp.v``) and its
-       placement (``dn_resp_place.v``) exceed about 600 lines of logic.
+     - The scheduler's staging (``dn_sched_stage.v``), the responder top
+       (``dn_resp.v``) and its placement (``dn_resp_place.v``) exceed about
+       600 lines of logic.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

@@ -722,3 +722,6 @@ of its QP in the packet table as discarded, so no frame leaves with data that
 was never read. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
+
+The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
+uses, retirement and free slot search in ``dn_sched_slots``.

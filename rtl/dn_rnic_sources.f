@@ -40,6 +40,9 @@ rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_slots.v
+rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v

@@ -79,13 +79,13 @@ module dn_sched_qp #(
     input wire [`DN_WSLOT_W-1:0] use_dec_wslot,
 
     // packet table commands
-    output reg                   disc_valid,
-    output reg [`DN_CSLOT_W-1:0] disc_cslot,
-    output reg                   disc_kind,
-    output reg [  `DN_PSN_W-1:0] disc_psn,
-    output reg                   pause_valid,
-    output reg [`DN_CSLOT_W-1:0] pause_cslot,
-    output reg                   pause_set
+    output wire                   disc_valid,
+    output wire [`DN_CSLOT_W-1:0] disc_cslot,
+    output wire                   disc_kind,
+    output wire [  `DN_PSN_W-1:0] disc_psn,
+    output wire                   pause_valid,
+    output wire [`DN_CSLOT_W-1:0] pause_cslot,
+    output wire                   pause_set
 );
 
   function integer clog2;
@@ -101,10 +101,7 @@ module dn_sched_qp #(
   localparam SLOT_AW = clog2(CSLOTS);
   localparam WSLOTS = `DN_WSLOTS;
   localparam WSLOT_W = `DN_WSLOT_W;
-  localparam NCLASS = `DN_NUM_CLASS;
   localparam CSLOT_W = `DN_CSLOT_W;
-  localparam USE_W = 6;
-  localparam WQEV_CLASS_LOW = 58;
 
   // ==========================================================================
   // Initialization walk
@@ -141,8 +138,8 @@ module dn_sched_qp #(
   reg                      p1_writes_wqe_reg;
 
   wire                     wfree_space;
-  reg                      wfree_pick_valid;
-  reg  [      WSLOT_W-1:0] wfree_pick;
+  wire                     wfree_pick_valid;
+  wire [      WSLOT_W-1:0] wfree_pick;
 
   // Fills and QP errors are notices, so they queue here while the pipeline
   // is busy.
@@ -482,245 +479,64 @@ module dn_sched_qp #(
   // ==========================================================================
   // Operation results
   // ==========================================================================
-  reg  [ `DN_SQ_W-1:0] qp_next;
-  reg                  qp_write;
-  reg                  push;
-  reg                  ok;
-  reg                  first_write;
-  reg  [ `DN_SP_W-1:0] first_data;
-  reg                  next_write;
-  reg  [  WSLOT_W-1:0] next_addr;
-  reg                  info_write;
-  reg                  use_inc;
-  reg                  use_dec;
-  reg                  retire_set;
-  reg  [         31:0] rewind_offset;
-  reg  [`DN_PSN_W-1:0] rewind_delta;
-  reg                  reposition;
+  wire [ `DN_SQ_W-1:0] qp_next;
+  wire                 qp_write;
+  wire                 push;
+  wire                 ok;
+  wire                 first_write;
+  wire [ `DN_SP_W-1:0] first_data;
+  wire                 next_write;
+  wire [  WSLOT_W-1:0] next_addr;
+  wire                 info_write;
+  wire                 use_inc;
+  wire                 use_dec;
+  wire                 retire_set;
 
   wire [ `DN_SQ_W-1:0] qp = qp_rd_data;
-  wire [          4:0] pmtu_shift = {2'b00, qp[`DN_SQ_PMTU]} + 5'd7;
 
-  always @(*) begin
-    qp_next       = qp;
-    qp_write      = 1'b0;
-    push          = 1'b0;
-    ok            = 1'b1;
-    first_write   = 1'b0;
-    first_data    = {1'b1, p1_last_psn_reg, p1_psn_reg};
-    next_write    = 1'b0;
-    next_addr     = qp[`DN_SQ_TAIL];
-    info_write    = 1'b0;
-    use_inc       = 1'b0;
-    use_dec       = 1'b0;
-    retire_set    = 1'b0;
-    reposition    = 1'b0;
-    rewind_delta  = p1_psn_reg - first_rd_data[`DN_SP_PSN];
-    rewind_offset = first_rd_data[`DN_SP_VALID] ? ({8'd0, rewind_delta} << pmtu_shift) : 32'd0;
-    disc_valid    = 1'b0;
-    disc_cslot    = p1_cslot_reg;
-    disc_kind     = `DN_DISC_ALL;
-    disc_psn      = p1_psn_reg;
-    pause_valid   = 1'b0;
-    pause_cslot   = p1_cslot_reg;
-    pause_set     = 1'b0;
-
-    if (p1_valid_reg) begin
-      case (p1_kind_reg)
-        `DN_SOP_LOAD_WQE: begin
-          use_inc = p1_engine_reg;
-        end
-
-        `DN_SOP_CONN: begin
-          qp_write                   = 1'b1;
-          qp_next[`DN_SQ_CONN_VALID] = 1'b1;
-          qp_next[`DN_SQ_PMTU]       = p1_conn_reg[`DN_SCONN_PMTU];
-          qp_next[`DN_SQ_PD]         = p1_conn_reg[`DN_SCONN_PD];
-          qp_next[`DN_SQ_MAX_RD]     = p1_conn_reg[`DN_SCONN_MAX_RD];
-          qp_next[`DN_SQ_RETRY_CNT]  = p1_conn_reg[`DN_SCONN_RETRY_CNT];
-          qp_next[`DN_SQ_RNR_RETRY]  = p1_conn_reg[`DN_SCONN_RNR_RETRY];
-          qp_next[`DN_SQ_TIMEOUT]    = p1_conn_reg[`DN_SCONN_TIMEOUT];
-          qp_next[`DN_SQ_SCQN]       = p1_conn_reg[`DN_SCONN_SCQN];
-        end
-
-        `DN_SOP_COMMIT: begin
-          use_dec = !p1_packet_reg || (qp[`DN_SQ_GEN] != p1_gen_reg);
-          if (qp[`DN_SQ_GEN] != p1_gen_reg) begin
-            ok = 1'b0;
-          end else begin
-            qp_write                  = 1'b1;
-            qp_next[`DN_SQ_OFFSET]    = p1_offset_reg;
-            qp_next[`DN_SQ_PSN]       = p1_psn_reg;
-            qp_next[`DN_SQ_ACK_COUNT] = p1_ack_count_reg;
-            qp_next[`DN_SQ_RD_OUT]    = qp[`DN_SQ_RD_OUT] + {4'd0, p1_rd_inc_reg};
-            if (p1_set_error_reg) begin
-              qp_next[`DN_SQ_ERROR] = 1'b1;
-            end
-            if (p1_done_reg) begin
-              qp_next[`DN_SQ_OFFSET] = 32'd0;
-              if (next_rd_data[`DN_SN_VALID]) begin
-                qp_next[`DN_SQ_CUR] = next_rd_data[`DN_SN_SLOT];
-              end else begin
-                qp_next[`DN_SQ_CUR_VALID] = 1'b0;
-              end
-            end
-            first_write = p1_first_write_reg;
-            first_data  = {1'b1, p1_last_psn_reg, qp[`DN_SQ_PSN]};
-          end
-          if (ok && !qp_next[`DN_SQ_CUR_VALID]) begin
-            qp_next[`DN_SQ_QUEUED] = 1'b0;
-          end else if (ok) begin
-            push = 1'b1;
-          end
-        end
-
-        `DN_SOP_REQUEUE: begin
-          use_dec = p1_release_reg;
-          push    = 1'b1;
-        end
-
-        // A WQE, a resume, a credit, a rewind or an error that came while
-        // the QP was staged found it queued and did not push it, so a park
-        // that is no longer due puts the QP back in its ring instead.
-        `DN_SOP_PARK: begin
-          use_dec = p1_release_reg;
-          if (qp[`DN_SQ_CUR_VALID] && (!qp[`DN_SQ_PAUSED] || qp[`DN_SQ_ERROR])) begin
-            push = 1'b1;
-          end else begin
-            qp_write               = 1'b1;
-            qp_next[`DN_SQ_QUEUED] = 1'b0;
-          end
-        end
-
-        // The operation's offset holds the READ count that the staging step
-        // saw.
-        `DN_SOP_CREDIT_PARK: begin
-          use_dec = p1_release_reg;
-          if (qp[`DN_SQ_ERROR] || (qp[`DN_SQ_GEN] != p1_gen_reg) ||
-              (qp[`DN_SQ_RD_OUT] < p1_offset_reg[4:0])) begin
-            push = 1'b1;
-          end else begin
-            qp_write                    = 1'b1;
-            qp_next[`DN_SQ_QUEUED]      = 1'b0;
-            qp_next[`DN_SQ_CREDIT_WAIT] = 1'b1;
-          end
-        end
-
-        `DN_SOP_WQEV: begin
-          qp_write                   = 1'b1;
-          info_write                 = 1'b1;
-          first_write                = 1'b1;
-          first_data                 = {`DN_SP_W{1'b0}};
-          qp_next[`DN_SQ_TAIL]       = p1_wslot_reg;
-          qp_next[`DN_SQ_LIST_VALID] = 1'b1;
-          qp_next[`DN_SQ_QPN]        = p1_wqev_reg[`DN_WQEV_QPN];
-          qp_next[`DN_SQ_CLASS]      = p1_wqev_reg[WQEV_CLASS_LOW+:3];
-          next_write                 = qp[`DN_SQ_LIST_VALID];
-          if (!qp[`DN_SQ_CUR_VALID]) begin
-            qp_next[`DN_SQ_CUR]       = p1_wslot_reg;
-            qp_next[`DN_SQ_CUR_VALID] = 1'b1;
-            qp_next[`DN_SQ_OFFSET]    = 32'd0;
-          end
-          if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && !qp[`DN_SQ_CREDIT_WAIT]) begin
-            qp_next[`DN_SQ_QUEUED] = 1'b1;
-            push                   = 1'b1;
-          end
-        end
-
-        `DN_SOP_REWIND, `DN_SOP_ACK_ADVANCE: begin
-          reposition = (p1_kind_reg == `DN_SOP_REWIND) ||
-              ($signed(qp[`DN_SQ_PSN] - p1_psn_reg) < 0);
-          disc_valid = 1'b1;
-          disc_kind = (p1_kind_reg == `DN_SOP_REWIND) ? `DN_DISC_ALL : `DN_DISC_BELOW;
-          if (reposition) begin
-            qp_write                  = 1'b1;
-            qp_next[`DN_SQ_GEN]       = qp[`DN_SQ_GEN] + 1'b1;
-            qp_next[`DN_SQ_CUR]       = p1_wslot_reg;
-            qp_next[`DN_SQ_CUR_VALID] = 1'b1;
-            qp_next[`DN_SQ_OFFSET]    = rewind_offset;
-            // A PSN past the whole WQE moves on to its successor, so the
-            // slot that is being retired is never read again.
-            if (first_rd_data[`DN_SP_VALID] && ($signed(
-                    p1_psn_reg - first_rd_data[`DN_SP_LAST]
-                ) > 0)) begin
-              qp_next[`DN_SQ_OFFSET]    = 32'd0;
-              qp_next[`DN_SQ_CUR]       = next_rd_data[`DN_SN_SLOT];
-              qp_next[`DN_SQ_CUR_VALID] = next_rd_data[`DN_SN_VALID];
-            end
-            qp_next[`DN_SQ_PSN]       = p1_psn_reg;
-            qp_next[`DN_SQ_ACK_COUNT] = 8'd0;
-            if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && !qp[`DN_SQ_CREDIT_WAIT] &&
-                qp_next[`DN_SQ_CUR_VALID]) begin
-              qp_next[`DN_SQ_QUEUED] = 1'b1;
-              push                   = 1'b1;
-            end
-          end
-        end
-
-        `DN_SOP_RETIRE: begin
-          retire_set = 1'b1;
-          // The last WQE of the list retiring empties the list, so a later
-          // WQE is never linked behind a slot that is freed and refetched.
-          if (qp[`DN_SQ_LIST_VALID] && (qp[`DN_SQ_TAIL] == p1_wslot_reg)) begin
-            qp_write                   = 1'b1;
-            qp_next[`DN_SQ_LIST_VALID] = 1'b0;
-          end
-        end
-
-        `DN_SOP_PAUSE: begin
-          qp_write               = 1'b1;
-          qp_next[`DN_SQ_PAUSED] = 1'b1;
-          pause_valid            = 1'b1;
-          pause_set              = 1'b1;
-        end
-
-        `DN_SOP_RESUME: begin
-          qp_write               = 1'b1;
-          qp_next[`DN_SQ_PAUSED] = 1'b0;
-          pause_valid            = 1'b1;
-          if (!qp[`DN_SQ_QUEUED] && qp[`DN_SQ_CUR_VALID] && !qp[`DN_SQ_CREDIT_WAIT]) begin
-            qp_next[`DN_SQ_QUEUED] = 1'b1;
-            push                   = 1'b1;
-          end
-        end
-
-        `DN_SOP_CREDIT: begin
-          qp_write = 1'b1;
-          qp_next[`DN_SQ_RD_OUT] = (qp[`DN_SQ_RD_OUT] != 5'd0) ? qp[`DN_SQ_RD_OUT] - 1'b1 : 5'd0;
-          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
-          if (qp[`DN_SQ_CREDIT_WAIT] && !qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED]) begin
-            qp_next[`DN_SQ_QUEUED] = 1'b1;
-            push                   = 1'b1;
-          end
-        end
-
-        `DN_SOP_QPERR: begin
-          qp_write                    = 1'b1;
-          qp_next[`DN_SQ_ERROR]       = 1'b1;
-          qp_next[`DN_SQ_PAUSED]      = 1'b0;
-          qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
-          qp_next[`DN_SQ_GEN]         = qp[`DN_SQ_GEN] + 1'b1;
-          disc_valid                  = 1'b1;
-          pause_valid                 = qp[`DN_SQ_PAUSED];
-          if (!qp[`DN_SQ_QUEUED] && qp[`DN_SQ_CUR_VALID]) begin
-            qp_next[`DN_SQ_QUEUED] = 1'b1;
-            push                   = 1'b1;
-          end
-        end
-
-        `DN_SOP_FILL: begin
-          qp_write                   = 1'b1;
-          qp_next                    = {`DN_SQ_W{1'b0}};
-          qp_next[`DN_SQ_PSN]        = p1_fill_reg[`DN_DYN_SQ_PSN];
-          qp_next[`DN_SQ_SEND_INDEX] = p1_fill_reg[`DN_DYN_SQ_SEND];
-          qp_next[`DN_SQ_TOKENS]     = p1_fill_reg[`DN_DYN_TOKENS];
-        end
-
-        default: begin
-        end
-      endcase
-    end
-  end
+  dn_sched_qp_next u_next (
+      .op_valid      (p1_valid_reg),
+      .op_kind       (p1_kind_reg),
+      .op_cslot      (p1_cslot_reg),
+      .op_wslot      (p1_wslot_reg),
+      .op_engine     (p1_engine_reg),
+      .op_gen        (p1_gen_reg),
+      .op_offset     (p1_offset_reg),
+      .op_psn        (p1_psn_reg),
+      .op_done       (p1_done_reg),
+      .op_packet     (p1_packet_reg),
+      .op_release    (p1_release_reg),
+      .op_set_error  (p1_set_error_reg),
+      .op_rd_inc     (p1_rd_inc_reg),
+      .op_ack_count  (p1_ack_count_reg),
+      .op_first_write(p1_first_write_reg),
+      .op_last_psn   (p1_last_psn_reg),
+      .op_conn       (p1_conn_reg),
+      .op_wqev       (p1_wqev_reg),
+      .op_fill       (p1_fill_reg),
+      .qp            (qp),
+      .first_rec     (first_rd_data),
+      .next_rec      (next_rd_data),
+      .qp_next       (qp_next),
+      .qp_write      (qp_write),
+      .push          (push),
+      .ok            (ok),
+      .first_write   (first_write),
+      .first_data    (first_data),
+      .next_write    (next_write),
+      .next_addr     (next_addr),
+      .info_write    (info_write),
+      .use_inc       (use_inc),
+      .use_dec       (use_dec),
+      .retire_set    (retire_set),
+      .disc_valid    (disc_valid),
+      .disc_cslot    (disc_cslot),
+      .disc_kind     (disc_kind),
+      .disc_psn      (disc_psn),
+      .pause_valid   (pause_valid),
+      .pause_cslot   (pause_cslot),
+      .pause_set     (pause_set)
+  );
 
   // ==========================================================================
   // Writes
@@ -825,176 +641,46 @@ module dn_sched_qp #(
   // ==========================================================================
   // Slot uses and retirement
   // ==========================================================================
-  reg [USE_W-1:0] use_count_reg[0:WSLOTS-1];
-  reg [WSLOTS-1:0] retired_reg;
-  reg [WSLOTS-1:0] free_pending_reg;
-  integer w;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      for (w = 0; w < WSLOTS; w = w + 1) begin
-        use_count_reg[w] <= {USE_W{1'b0}};
-      end
-      retired_reg      <= {WSLOTS{1'b0}};
-      free_pending_reg <= {WSLOTS{1'b0}};
-    end else begin
-      for (w = 0; w < WSLOTS; w = w + 1) begin
-        use_count_reg[w] <= use_count_reg[w] +
-                            {{(USE_W - 1) {1'b0}}, (p1_valid_reg && use_inc && (p1_wslot_reg == w[WSLOT_W-1:0]))} -
-                            {{(USE_W - 1) {1'b0}}, (p1_valid_reg && use_dec && (p1_wslot_reg == w[WSLOT_W-1:0]))} -
-                            {{(USE_W - 1) {1'b0}}, (use_dec_valid && (use_dec_wslot == w[WSLOT_W-1:0]))};
-      end
-      if (p1_valid_reg && (p1_kind_reg == `DN_SOP_WQEV)) begin
-        retired_reg[p1_wslot_reg] <= 1'b0;
-      end
-      if (p1_valid_reg && retire_set) begin
-        retired_reg[p1_wslot_reg] <= 1'b1;
-      end
-      if (p1_valid_reg && p1_wfree_reg) begin
-        free_pending_reg[p1_wslot_reg] <= 1'b0;
-      end
-      for (w = 0; w < WSLOTS; w = w + 1) begin
-        if ((retired_reg[w] || (p1_valid_reg && retire_set && (p1_wslot_reg == w[WSLOT_W-1:0]))) &&
-            !free_pending_reg[w] && (use_count_reg[w] == {USE_W{1'b0}}) &&
-            !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == w[WSLOT_W-1:0]))) begin
-          free_pending_reg[w] <= 1'b1;
-          retired_reg[w]      <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The search is registered to keep it off the operation select. It skips
-  // the slot offered now and the slot whose free is in the pipeline, so the
-  // slot it hands out in the next cycle is still waiting. A slot that was
-  // offered and not taken is found again a cycle later.
-  integer f;
-  reg               search_valid;
-  reg [WSLOT_W-1:0] search_slot;
-
-  always @(*) begin
-    search_valid = 1'b0;
-    search_slot  = {WSLOT_W{1'b0}};
-    for (f = WSLOTS - 1; f >= 0; f = f - 1) begin
-      if (free_pending_reg[f] && !(p1_valid_reg && p1_wfree_reg && (p1_wslot_reg == f[WSLOT_W-1:0])) &&
-          !(wfree_pick_valid && (wfree_pick == f[WSLOT_W-1:0]))) begin
-        search_valid = 1'b1;
-        search_slot  = f[WSLOT_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wfree_pick_valid <= 1'b0;
-      wfree_pick       <= {WSLOT_W{1'b0}};
-    end else begin
-      wfree_pick_valid <= search_valid;
-      wfree_pick       <= search_slot;
-    end
-  end
-
-  // freed slots wait here for the prefetcher
-  wire [2:0] wfree_count;
-
-  dn_fifo #(
-      .WIDTH(`DN_WFREE_W),
-      .DEPTH(4)
-  ) u_wfree_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(p1_valid_reg && p1_wfree_reg),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data ({info_rd_data[`DN_SW_QPN], p1_wslot_reg}),
-      .m_valid(m_wfree_valid),
-      .m_ready(m_wfree_ready),
-      .m_data (m_wfree_data),
-      .count  (wfree_count)
+  dn_sched_slots u_slots (
+      .clk             (clk),
+      .rst             (rst),
+      .op_valid        (p1_valid_reg),
+      .op_wslot        (p1_wslot_reg),
+      .op_arrive       (p1_kind_reg == `DN_SOP_WQEV),
+      .op_use_inc      (use_inc),
+      .op_use_dec      (use_dec),
+      .op_retire       (retire_set),
+      .op_free         (p1_wfree_reg),
+      .op_qpn          (info_rd_data[`DN_SW_QPN]),
+      .use_dec_valid   (use_dec_valid),
+      .use_dec_wslot   (use_dec_wslot),
+      .wfree_pick_valid(wfree_pick_valid),
+      .wfree_pick      (wfree_pick),
+      .wfree_space     (wfree_space),
+      .m_wfree_valid   (m_wfree_valid),
+      .m_wfree_ready   (m_wfree_ready),
+      .m_wfree_data    (m_wfree_data)
   );
-
-  assign wfree_space = (wfree_count < 3'd2) && !(p1_valid_reg && p1_wfree_reg);
 
   // ==========================================================================
   // Staging rings
   // ==========================================================================
-  // Each class has two rings that share one link RAM. A QP that wakes up with
-  // a new WQE joins the first ring and is staged ahead of the QPs that are
-  // already streaming, which keep taking turns in the second while their
-  // class has room for a full packet. A QP refused cells for the first
-  // packet of a WQE goes back to the first ring, so a QP that has just woken
-  // does not wait behind the streaming ones. A QP is in at most one ring.
-  localparam RINGS = 2 * NCLASS;
-
-  reg [CSLOT_W-1:0] ring_head_reg[0:RINGS-1];
-  reg [CSLOT_W-1:0] ring_tail_reg[0:RINGS-1];
-  reg [RINGS-1:0] ring_valid_reg;
-  reg [RINGS-1:0] ring_pending_reg;
-  wire [CSLOT_W-1:0] ring_next_rd;
-  wire [RINGS-1:0] ring_ready = ring_valid_reg & ~ring_pending_reg & {{NCLASS{1'b1}}, class_room};
-  wire [3:0] push_ring = {(p1_kind_reg == `DN_SOP_WQEV) || p1_front_reg, qp_next[`DN_SQ_CLASS]};
-  wire push_now = p1_valid_reg && push;
-  wire [3:0] pop_ring = {ring_ready[{1'b1, ring_pop_class}], ring_pop_class};
-  wire pop_single = ring_head_reg[pop_ring] == ring_tail_reg[pop_ring];
-  wire pop_empties = ring_pop && pop_single;
-  integer c;
-
-  dn_ram_1r1w #(
-      .DEPTH(CSLOTS),
-      .WIDTH(CSLOT_W)
-  ) u_ring_ram (
-      .clk    (clk),
-      .wr_en  (push_now && ring_valid_reg[push_ring] && !(pop_empties && (pop_ring == push_ring))),
-      .wr_addr(ring_tail_reg[push_ring][SLOT_AW-1:0]),
-      .wr_data(p1_cslot_reg),
-      .rd_en  (ring_pop && !pop_single),
-      .rd_addr(ring_head_reg[pop_ring][SLOT_AW-1:0]),
-      .rd_data(ring_next_rd)
+  // A new WQE or a QP sent to the front joins its class's first ring.
+  dn_sched_ring #(
+      .CSLOTS(CSLOTS)
+  ) u_ring (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (p1_valid_reg && push),
+      .push_front    ((p1_kind_reg == `DN_SOP_WQEV) || p1_front_reg),
+      .push_class    (qp_next[`DN_SQ_CLASS]),
+      .push_cslot    (p1_cslot_reg),
+      .ring_valid    (ring_valid),
+      .ring_head     (ring_head),
+      .ring_wake     (ring_wake),
+      .ring_pop      (ring_pop),
+      .ring_pop_class(ring_pop_class),
+      .class_room    (class_room)
   );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ring_valid_reg   <= {RINGS{1'b0}};
-      ring_pending_reg <= {RINGS{1'b0}};
-      for (c = 0; c < RINGS; c = c + 1) begin
-        ring_head_reg[c] <= {CSLOT_W{1'b0}};
-        ring_tail_reg[c] <= {CSLOT_W{1'b0}};
-      end
-    end else begin
-      for (c = 0; c < RINGS; c = c + 1) begin
-        if (ring_pending_reg[c]) begin
-          ring_pending_reg[c] <= 1'b0;
-          ring_head_reg[c]    <= ring_next_rd;
-        end
-      end
-      if (ring_pop) begin
-        if (pop_single) begin
-          ring_valid_reg[pop_ring] <= 1'b0;
-        end else begin
-          ring_pending_reg[pop_ring] <= 1'b1;
-        end
-      end
-      if (push_now) begin
-        ring_tail_reg[push_ring] <= p1_cslot_reg;
-        if (!ring_valid_reg[push_ring] || (pop_empties && (pop_ring == push_ring))) begin
-          ring_valid_reg[push_ring] <= 1'b1;
-          ring_head_reg[push_ring]  <= p1_cslot_reg;
-        end
-      end
-    end
-  end
-
-  genvar g;
-
-  generate
-    for (g = 0; g < NCLASS; g = g + 1) begin : g_ring
-      assign ring_valid[g] = ring_ready[NCLASS+g] || ring_ready[g];
-      assign ring_wake[g]  = ring_ready[NCLASS+g];
-      assign ring_head[g*CSLOT_W+:CSLOT_W] = ring_ready[NCLASS+g] ? ring_head_reg[NCLASS+g] : ring_head_reg[g];
-    end
-  endgenerate
 
 endmodule

@@ -9,6 +9,9 @@ rtl/common/dn_cell_alloc.v
 rtl/pbuf/dn_pbuf_admit.v
 rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_slots.v
+rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
