@@ -21,13 +21,22 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Performance targets not met
      - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``,
        ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``, ``sched_key_miss``
-     - Request staging takes one WQE at a time with one key check
-       outstanding, so the engine reaches 50.78 frame bytes per cycle at the
-       top level against 78, and the key-miss variants stay below it. Under
-       the share and isolation loads the receivers drop requests at their
-       per-QP cap and answer with NAKs that the lossless model of these tests
-       does not predict, so the tests stop before their measurement window.
+       ``top_isolation_across_cold_key``
+     - The engine reaches 73.20 frame bytes per cycle at the top level
+       against 78 (``top_line_rate``, seed 1), and the key-miss variants stay
+       below it. Under the share and isolation loads the receivers drop
+       requests at their per-QP cap and answer with NAKs that the lossless
+       model of these tests does not predict, so the tests stop before their
+       measurement window.
+   * - Staging rates of small SENDs and of one QP
+     - ``sched_rates``
+     - The per-slot send state takes one operation a cycle, and a 64-byte
+       SEND costs about seven (arrival, load, WQE load, commit, acknowledge,
+       retirement and slot free), so 64 QPs of 64-byte SENDs reach 0.071
+       packets a cycle against 0.5. One QP of 4,096-byte WRITEs reaches 69.06
+       frame bytes a cycle against 78, because at a 400-cycle host its cells
+       in flight stop at the per-QP cap of 144 cells (77.06 with a cap of
+       400).
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -101,13 +110,11 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging one WQE at a time
-     - Request staging in the scheduler is one state machine that takes a
-       single WQE through its steps and keeps one key check outstanding, so a
-       key or translation miss stalls staging for every QP for a host round
-       trip. A staging pipeline of 16 tagged contexts reached 78.12 frame
-       bytes per cycle in the scheduler's own test but is not in the design,
-       because with it the receivers drop requests under full load.
+   * - Request staging bound by the per-slot state port
+     - Request staging holds 16 tagged contexts with their own key checks,
+       but every packet still takes several operations on the single
+       operation port of the per-slot send state, so staging reaches about
+       one packet every 14 cycles for small SENDs (``sched_rates``).
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.
