@@ -728,7 +728,9 @@ that arrives while the QP is staged finds it queued and does not push it, so
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
 field the READ count that the context saw. A commit that loses to a rewind returns its
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
-packet, and the first two send their range on ``wpsn``.
+packet, and the first two send their range on ``wpsn``. A WQE flushed after its
+first packet was staged is skipped instead, because reliability already holds
+its range and completes it from there.
 
 14.2 Tags and answers
 ---------------------
@@ -792,6 +794,18 @@ A created packet's translations and cells go to a read queue of four jobs
 first packet wait until its WQE range has left on ``wpsn``, so reliability
 knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
+
+Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
+and its packet table entry in user bits 5:0, so a host memory error on the
+read moves that QP alone to ERROR. This holds for request packets and for
+READ responses. A read answered with an error also marks every request packet
+of its QP in the packet table as discarded, so no frame leaves with data that
+was never read. A read is started only for a class whose ``prd_room`` bit is
+high. The scheduler holds one started read in its output register, so a
+class's bit must be low once its queue has room for fewer than two reads.
+
+The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
+uses, retirement and free slot search in ``dn_sched_slots``.
 
 15. Errors and flush
 ====================
