@@ -172,6 +172,11 @@ sched_rates.dut             := dn_sched
 sched_rates.timeout         := 900
 sched_rates.plusargs        := +key_miss_percent=0 +rates_only
 
+# The rate limiters between models of the rings and the staging
+UNIT_TESTS                  += sched_rate
+sched_rate.seeds            := 1 2
+sched_rate.dut              := dn_sched_rate
+
 UNIT_TESTS                  += wqe
 wqe.seeds                   := 1 2 3
 wqe.dut                     := dn_wqe

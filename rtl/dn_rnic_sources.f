@@ -45,6 +45,7 @@ rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
+rtl/sched/dn_sched_rate.v
 rtl/pbuf/dn_pbuf.v
 rtl/pbuf/dn_pbuf_admit.v
 rtl/dma/dn_dma.v

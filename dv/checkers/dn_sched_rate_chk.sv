@@ -1,0 +1,94 @@
+// ----------------------------------------------------------------------------
+// dn_sched_rate_chk.sv
+// Notice, pop and flag checks of the rate limiters
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_sched_rate_chk #(
+    parameter int CSLOTS = 1040
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic [`DN_NUM_CLASS-1:0] m_ring_valid,
+    input logic                     stage_pop,
+    input logic [              2:0] stage_pop_class,
+    input logic                     hold_pop,
+    input logic                     charge_push,
+    input logic                     charge_room,
+    input logic                     conn_push,
+    input logic                     conn_room,
+    input logic                     qperr_push,
+    input logic                     qperr_room,
+    input logic                     wake_push,
+    input logic                     wake_room,
+    input logic                     fill_in,
+    input logic                     fill_take,
+    input logic [              1:0] pend_valid,
+    input logic [       CSLOTS-1:0] stop,
+    input logic [       CSLOTS-1:0] held
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // ==========================================================================
+  // Notices
+  // ==========================================================================
+  // Charges, settings, errors and fills have no ready, so none may be lost.
+  charge_not_lost :
+  assert property (charge_push |-> charge_room)
+  else $error("dn_sched_rate: charge lost on a full queue");
+
+  conn_not_lost :
+  assert property (conn_push |-> conn_room)
+  else $error("dn_sched_rate: connection settings lost on a full queue");
+
+  qperr_not_lost :
+  assert property (qperr_push |-> qperr_room)
+  else $error("dn_sched_rate: QP error lost on a full queue");
+
+  wake_not_lost :
+  assert property (wake_push |-> wake_room)
+  else $error("dn_sched_rate: wake lost on a full queue");
+
+  fill_not_lost :
+  assert property (fill_in && !fill_take |-> pend_valid != 2'b11)
+  else $error("dn_sched_rate: fill lost with two fills waiting");
+
+  // ==========================================================================
+  // Rings and flags
+  // ==========================================================================
+  stage_pops_visible_head :
+  assert property (stage_pop |-> m_ring_valid[stage_pop_class] && !hold_pop)
+  else $error("dn_sched_rate: staging took a head it was not shown");
+
+  held_only_when_stopped :
+  assert property ((held & ~stop) == '0)
+  else $error("dn_sched_rate: a QP is held without being stopped");
+
+endmodule
+
+bind dn_sched_rate dn_sched_rate_chk #(
+    .CSLOTS(CSLOTS)
+) dn_sched_rate_chk_inst (
+    .clk            (clk),
+    .rst            (rst),
+    .m_ring_valid   (m_ring_valid),
+    .stage_pop      (stage_pop),
+    .stage_pop_class(stage_pop_class),
+    .hold_pop       (hold_pop),
+    .charge_push    (charge_limited),
+    .charge_room    (u_charge_fifo.s_ready),
+    .conn_push      (conn_in_valid),
+    .conn_room      (u_conn_fifo.s_ready),
+    .qperr_push     (s_qperr_valid),
+    .qperr_room     (u_qperr_fifo.s_ready),
+    .wake_push      (release_now && p2_held),
+    .wake_room      (u_wake_fifo.s_ready),
+    .fill_in        (s_dynfill_valid),
+    .fill_take      (fill_take),
+    .pend_valid     (pend_valid_reg),
+    .stop           (stop_reg),
+    .held           (held_reg)
+);
