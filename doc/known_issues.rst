@@ -86,9 +86,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Rule R11 restarts the retransmit timer with every packet sent, but
        requester reliability gets no notice per packet, so a message that
        takes longer than the timeout to leave is rewound from its first PSN.
-   * - Rate limiter not built
-     - ``top_rate_wake``, ``top_rate_limit``
-     - The per-QP rate limiter of the specification (section 7.5) is not built.
+   * - Rate-limited QPs beside bulk WRITEs
+     - ``top_rate_limit``
+     - The receiving engine drops the bulk QPs' requests at its per-QP cap and
+       answers with sequence NAKs that the lossless model of the test does not
+       predict, so the test stops before its window. The test also places the
+       QP limited to 24 bytes a cycle in one class with ten other QPs, whose
+       round robin gives it about 8 bytes a cycle at line rate.
 
 2. Open cases
 =============
@@ -108,9 +112,11 @@ The faults and gaps known in the design are listed in the following table.
        trip. A staging pipeline of 16 tagged contexts reached 78.12 frame
        bytes per cycle in the scheduler's own test but is not in the design,
        because with it the receivers drop requests under full load.
-   * - Per-QP rate limiters not built
-     - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
-       ``FLAGS`` bit 5 is ignored in every build.
+   * - First packet after a context load not rate-limited
+     - A QP's rate reaches its limiter with the connection segment that
+       staging reads after each context load, so the first packet after a load
+       is sent whatever the token count. Its bytes are charged, so the long-run
+       rate is kept.
    * - QPs of one class waiting on a dead peer
      - Each class keeps 8 WQE slots and holds at most 384, which protects the
        other classes (``top_dead_peer``), but dead-peer QPs of one class can

@@ -9,13 +9,7 @@ module dn_sched #(
     parameter CSLOTS        = `DN_CSLOTS,
     parameter PT_ENTRIES    = 64,
     parameter PT_RESERVE    = 4,
-    // The per-QP rate limiter is not built yet, so this has no effect. The
-    // token field stays in the per-slot state and is gathered on eviction.
-    // slang lint_off unused-parameter
-    /* verilator lint_off UNUSEDPARAM */
     parameter RATE_LIMIT_EN = `DN_RATE_LIMIT_EN
-    /* verilator lint_on UNUSEDPARAM */
-    // slang lint_on unused-parameter
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -230,6 +224,28 @@ module dn_sched #(
   wire                                 send_rjdone_valid;
   wire [             `DN_RJDONE_W-1:0] send_rjdone_data;
 
+  wire [                          7:0] stage_ring_valid;
+  wire                                 stage_ring_pop;
+  wire [                          2:0] stage_ring_pop_class;
+  wire                                 stage_op_valid;
+  wire                                 stage_op_ready;
+  wire [                `DN_SOP_W-1:0] stage_op_kind;
+  wire [              `DN_CSLOT_W-1:0] stage_op_cslot;
+  wire                                 stage_op_release;
+  wire                                 stage_op_front;
+  // Charges are read only in a build with rate limiters.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                 charge_valid;
+  wire [              `DN_CSLOT_W-1:0] charge_cslot;
+  wire [                         12:0] charge_pay;
+  wire [                          7:0] charge_opcode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                 qp_init_done;
+  // With rate limiters the tokens come from the limiter, not the per-slot copy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                        511:0] qp_gather_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire                                 stage_dfree_valid;
   wire                                 stage_dfree_ready;
   wire [               `DN_CELL_W-1:0] stage_dfree_data;
@@ -245,7 +261,7 @@ module dn_sched #(
   ) u_qp (
       .clk              (clk),
       .rst              (rst),
-      .init_done        (init_done),
+      .init_done        (qp_init_done),
       .s_wqev_valid     (s_wqev_valid),
       .s_wqev_ready     (s_wqev_ready),
       .s_wqev_data      (s_wqev_data),
@@ -258,7 +274,7 @@ module dn_sched #(
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
-      .m_gather_data    (m_gather_data),
+      .m_gather_data    (qp_gather_data),
       .m_wfree_valid    (m_wfree_valid),
       .m_wfree_ready    (m_wfree_ready),
       .m_wfree_data     (m_wfree_data),
@@ -309,27 +325,27 @@ module dn_sched #(
       .clk              (clk),
       .rst              (rst),
       .cfg              (cfg),
-      .ring_valid       (ring_valid),
+      .ring_valid       (stage_ring_valid),
       .ring_head        (ring_head),
       .ring_wake        (ring_wake),
-      .ring_pop         (ring_pop),
-      .ring_pop_class   (ring_pop_class),
-      .op_valid         (op_valid),
-      .op_ready         (op_ready),
-      .op_kind          (op_kind),
-      .op_cslot         (op_cslot),
+      .ring_pop         (stage_ring_pop),
+      .ring_pop_class   (stage_ring_pop_class),
+      .op_valid         (stage_op_valid),
+      .op_ready         (stage_op_ready),
+      .op_kind          (stage_op_kind),
+      .op_cslot         (stage_op_cslot),
       .op_wslot         (op_wslot),
       .op_gen           (op_gen),
       .op_offset        (op_offset),
       .op_psn           (op_psn),
       .op_done          (op_done),
       .op_packet        (op_packet),
-      .op_release       (op_release),
+      .op_release       (stage_op_release),
       .op_set_error     (op_set_error),
       .op_rd_inc        (op_rd_inc),
       .op_ack_count     (op_ack_count),
       .op_first_write   (op_first_write),
-      .op_front         (op_front),
+      .op_front         (stage_op_front),
       .op_last_psn      (op_last_psn),
       .op_conn          (op_conn),
       .rsp_valid        (rsp_valid),
@@ -389,8 +405,80 @@ module dn_sched #(
       .disc_valid       (disc_valid),
       .disc_cslot       (disc_cslot),
       .disc_kind        (disc_kind),
-      .disc_psn         (disc_psn)
+      .disc_psn         (disc_psn),
+      .charge_valid     (charge_valid),
+      .charge_cslot     (charge_cslot),
+      .charge_pay       (charge_pay),
+      .charge_opcode    (charge_opcode)
   );
+
+  // ==========================================================================
+  // Rate limiters
+  // ==========================================================================
+  generate
+    if (RATE_LIMIT_EN != 0) begin : g_rate
+      wire                   wake_valid;
+      wire [`DN_CSLOT_W-1:0] wake_cslot;
+      wire                   rate_init_done;
+      wire [           31:0] gather_tokens;
+
+      dn_sched_rate #(
+          .CSLOTS(CSLOTS)
+      ) u_rate (
+          .clk              (clk),
+          .rst              (rst),
+          .cfg              (cfg),
+          .init_done        (rate_init_done),
+          .s_ring_valid     (ring_valid),
+          .s_ring_head      (ring_head),
+          .m_ring_valid     (stage_ring_valid),
+          .stage_pop        (stage_ring_pop),
+          .stage_pop_class  (stage_ring_pop_class),
+          .ring_pop         (ring_pop),
+          .ring_pop_class   (ring_pop_class),
+          .charge_valid     (charge_valid),
+          .charge_cslot     (charge_cslot),
+          .charge_pay       (charge_pay),
+          .charge_opcode    (charge_opcode),
+          .s_sctx_rsp_valid (req_sctx_rsp_valid),
+          .s_sctx_rsp_data  (s_sctx_rsp_data),
+          .s_dynfill_valid  (s_dynfill_valid),
+          .s_dynfill_data   (s_dynfill_data),
+          .s_dyngather_valid(s_dyngather_valid),
+          .s_dyngather_data (s_dyngather_data),
+          .m_gather_tokens  (gather_tokens),
+          .s_qperr_valid    (s_qperr_valid),
+          .s_qperr_data     (s_qperr_data),
+          .m_wake_valid     (wake_valid),
+          .m_wake_ready     (op_ready),
+          .m_wake_cslot     (wake_cslot)
+      );
+
+      // A wake puts its QP back in its ring with a requeue, ahead of staging.
+      assign op_valid       = wake_valid || stage_op_valid;
+      assign stage_op_ready = op_ready && !wake_valid;
+      assign op_kind        = wake_valid ? `DN_SOP_REQUEUE : stage_op_kind;
+      assign op_cslot       = wake_valid ? wake_cslot : stage_op_cslot;
+      assign op_release     = !wake_valid && stage_op_release;
+      assign op_front       = !wake_valid && stage_op_front;
+
+      assign init_done      = qp_init_done && rate_init_done;
+      assign m_gather_data  = {qp_gather_data[511:160],
+                               gather_tokens, qp_gather_data[127:0]};
+    end else begin : g_no_rate
+      assign stage_ring_valid = ring_valid;
+      assign ring_pop         = stage_ring_pop;
+      assign ring_pop_class   = stage_ring_pop_class;
+      assign op_valid         = stage_op_valid;
+      assign stage_op_ready   = op_ready;
+      assign op_kind          = stage_op_kind;
+      assign op_cslot         = stage_op_cslot;
+      assign op_release       = stage_op_release;
+      assign op_front         = stage_op_front;
+      assign init_done        = qp_init_done;
+      assign m_gather_data    = qp_gather_data;
+    end
+  endgenerate
 
   // ==========================================================================
   // Response staging

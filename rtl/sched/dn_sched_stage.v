@@ -123,7 +123,13 @@ module dn_sched_stage #(
     output wire [           13:0] create_bytes,
     output wire [            5:0] create_reads,
     output wire [  `DN_PKT_W-1:0] create_desc,
-    output wire                   create_discard
+    output wire                   create_discard,
+
+    // packets committed, for the rate limiters
+    output wire                   charge_valid,
+    output wire [`DN_CSLOT_W-1:0] charge_cslot,
+    output wire [           12:0] charge_pay,
+    output wire [            7:0] charge_opcode
 );
 
   // ==========================================================================
@@ -1107,6 +1113,11 @@ module dn_sched_stage #(
                         FRAME_MAX[13:0];
   assign return_valid = op_taken && !op_answer;
   assign return_class = class_reg[op_ctx_reg];
+
+  assign charge_valid  = commit_answer && rsp_ok && commit_packet;
+  assign charge_cslot  = cslot_reg[answer_ctx];
+  assign charge_pay    = pay_reg[answer_ctx];
+  assign charge_opcode = opcode_reg[answer_ctx];
 
   // ==========================================================================
   // Context steps

@@ -12,6 +12,8 @@ rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
+rtl/sched/dn_sched_rate.v
+rtl/rel/dn_rel_wheel.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_mux.v
@@ -19,4 +21,5 @@ rtl/sched/dn_sched.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_sched_chk.sv
+dv/checkers/dn_sched_rate_chk.sv
 dv/unit/sched/tb.sv
