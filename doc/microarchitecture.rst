@@ -711,3 +711,79 @@ A created packet's translations and cells go to a read queue of four jobs
 first packet wait until its WQE range has left on ``wpsn``, so reliability
 knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
+
+15. Rate limiters
+=================
+
+The rate limiters (``dn_sched_rate``) sit between the staging rings of
+``dn_sched_qp`` and the staging contexts. Each cache slot has a record of its
+token count, the tick at which the count was last brought up to date, its rate
+and its IPv6 flag. The count is not refilled every tick. Whenever the record is
+used, the ticks since its stamp are multiplied by the rate and added, up to 16
+ticks' worth, and the stamp moves to the current tick. The limiter keeps its
+own tick counter on ``TIMER_TICK``.
+
+The rate and the flag come from the connection segment that staging reads
+through ``sctx`` after each context load, and a QP whose ``FLAGS`` bit 5 is
+clear or whose ``RATE`` is zero is unlimited. The settings therefore reach the
+limiter only when the first packet after a load is staged, so that packet is
+sent whatever the count. Its bytes are still charged.
+
+15.1 Charges, holds and wakes
+-----------------------------
+
+Staging reports each committed packet of a limited QP, and the limiter charges
+its frame bytes (headers, payload, pad and ICRC, from the opcode, the payload
+length and the IPv6 flag). From that commit until the charge has been taken
+the QP is stopped, and it stays stopped while its count is zero or negative. A
+stopped QP that reaches the head of its ring is hidden from staging and taken
+off the ring by the limiter, which holds it still queued. It therefore holds
+neither a ring head nor a staging context while it waits. The commit answer
+and the QP's return to its ring land in one cycle, so a charge of a ring head
+stops that head in the same cycle.
+
+A QP whose charge leaves no tokens is put on the limiter's wake wheel, which
+is the reliability unit's wheel module (one link per slot, 256 buckets) used
+on its own. Rate wakes therefore never wait behind a retransmit deadline or an
+RNR delay. The wait is rounded up with the rate cut to its leading power of
+two, so a QP never wakes before its count turns positive. A late wake loses no
+tokens, because even the longest wait stays below the 16-tick burst. When its
+bucket comes round the QP's count is computed again. A positive count clears
+the stop and, for a held QP, sends a ``REQUEUE`` on the operation port ahead
+of staging's own operations, which puts the QP at the tail of its class's
+second ring. A count that is still not positive puts the QP back on the wheel.
+A QP error releases a held QP at once, so its WQEs are flushed without delay.
+
+The limiter's events are listed in the following table. They pass one
+three-stage pipeline (record read, refill, write and decision), and an event
+waits while an earlier event of the same slot is still on its way to the
+record.
+
+=================  ===========================================================
+Event              Effect
+=================  ===========================================================
+Gather             Returns the refilled count as ``TOKENS``, three cycles
+                   later, or the count of a fill not yet written
+Fill               Writes the count from ``TOKENS``, clears the settings,
+                   the stop and the hold
+Settings           Writes the rate and the IPv6 flag from the connection
+                   segment
+Charge             Subtracts the frame bytes, releases or parks the QP
+Wheel              Releases or parks a stopped QP again
+QP error           Releases a stopped QP
+=================  ===========================================================
+
+15.2 Build option
+-----------------
+
+With ``RATE_LIMIT_EN`` = 0 (``rtl/dn_rnic_no_rate_limit.f``) the limiter is
+not instantiated. The rings, the pops and the operations pass straight
+through, and ``TOKENS`` is written back as it was loaded.
+
+15.3 Limits
+-----------
+
+The stamp has 24 bits, so a QP left idle on chip for 2^24 ticks may see fewer
+ticks than have passed and start with less than a full burst. The count
+never exceeds what the rate allows. A rewound packet is charged again when it
+is committed again.
