@@ -92,15 +92,19 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        retire stage waits on the command channel to the scheduler. Offered
        one response every two cycles, engine A refuses 21 of 469 beats, drops
        172 responses for lack of RX room and leaves one READ incomplete.
-   * - Rate limiter not built
-     - ``top_rate_wake``, ``top_rate_limit``
-     - The per-QP rate limiter of the specification (section 7.5) is not built.
    * - Healthy QPs starved by dead-peer QPs of their class
      - ``top_dead_peer_class``
      - WQE slots of QPs that only wait on their peer are not released (design
        review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
        slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
        alone and nothing beside them until the dead QPs reach ERROR.
+   * - Rate-limited QPs beside bulk WRITEs
+     - ``top_rate_limit``
+     - The receiving engine drops the bulk QPs' requests at its per-QP cap and
+       answers with sequence NAKs that the lossless model of the test does not
+       predict, so the test stops before its window. The test also places the
+       QP limited to 24 bytes a cycle in one class with ten other QPs, whose
+       round robin gives it about 8 bytes a cycle at line rate.
 
 2. Open cases
 =============
@@ -113,6 +117,7 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
+<<<<<<< HEAD
    * - Request staging bound by the per-slot state port
      - Request staging holds 16 tagged contexts with their own key checks,
        but every packet still takes several operations on the single
@@ -121,6 +126,20 @@ The faults and gaps known in the design are listed in the following table.
    * - Per-QP rate limiters not built
      - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
        ``FLAGS`` bit 5 is ignored in every build.
+=======
+   * - Request staging one WQE at a time
+     - Request staging in the scheduler is one state machine that takes a
+       single WQE through its steps and keeps one key check outstanding, so a
+       key or translation miss stalls staging for every QP for a host round
+       trip. A staging pipeline of 16 tagged contexts reached 78.12 frame
+       bytes per cycle in the scheduler's own test but is not in the design,
+       because with it the receivers drop requests under full load.
+   * - First packet after a context load not rate-limited
+     - A QP's rate reaches its limiter with the connection segment that
+       staging reads after each context load, so the first packet after a load
+       is sent whatever the token count. Its bytes are charged, so the long-run
+       rate is kept.
+>>>>>>> rate
    * - QPs of one class waiting on a dead peer
      - Each class keeps 8 WQE slots and holds at most 384, which protects the
        other classes (``top_dead_peer``), but dead-peer QPs of one class can

@@ -15,6 +15,8 @@ rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_stage.v
+rtl/sched/dn_sched_rate.v
+rtl/rel/dn_rel_wheel.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_mux.v
@@ -22,4 +24,5 @@ rtl/sched/dn_sched.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_sched_chk.sv
+dv/checkers/dn_sched_rate_chk.sv
 dv/unit/sched/tb.sv
