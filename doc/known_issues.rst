@@ -117,29 +117,16 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-<<<<<<< HEAD
    * - Request staging bound by the per-slot state port
      - Request staging holds 16 tagged contexts with their own key checks,
        but every packet still takes several operations on the single
        operation port of the per-slot send state, so staging reaches about
        one packet every 14 cycles for small SENDs (``sched_rates``).
-   * - Per-QP rate limiters not built
-     - The tokens field is kept, but ``RATE_LIMIT_EN`` has no effect and
-       ``FLAGS`` bit 5 is ignored in every build.
-=======
-   * - Request staging one WQE at a time
-     - Request staging in the scheduler is one state machine that takes a
-       single WQE through its steps and keeps one key check outstanding, so a
-       key or translation miss stalls staging for every QP for a host round
-       trip. A staging pipeline of 16 tagged contexts reached 78.12 frame
-       bytes per cycle in the scheduler's own test but is not in the design,
-       because with it the receivers drop requests under full load.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
->>>>>>> rate
    * - QPs of one class waiting on a dead peer
      - Each class keeps 8 WQE slots and holds at most 384, which protects the
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
