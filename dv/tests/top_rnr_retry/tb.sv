@@ -53,6 +53,7 @@ module tb;
     bit [127:0]     entry;
     bit [31:0]      value;
     int unsigned    waited;
+    int unsigned    rnr_naks;
 
     h.test_name      = "top_rnr_retry";
     h.watchdog_limit = 3_000_000;
@@ -80,6 +81,10 @@ module tb;
       cfg_b = h.pair_config(PMTU_2048, q % 2, 24'(q * 9), 24'(q * 100), 1);
       h.connect(102 + q, 702 + q, cfg_a, cfg_b);
     end
+
+    // the neighbours may meet the receive cap, which also refuses with an
+    // RNR NAK (rule R22)
+    h.commit_on_answers();
 
     // a three-packet SEND, a WRITE and a one-packet SEND behind it
     targets[0] = post_bare_send(WAIT_QP_A, 3000);
@@ -131,8 +136,12 @@ module tb;
       $error("top_rnr_retry: the waiting SEND was refused %0d times, the test needs %0d",
              h.b.model.qps[WAIT_QP_B].rnr_naks_sent, REFUSALS);
     end
-    if (value != h.board.naks_checked[1]) begin
-      $error("top_rnr_retry: B counts %0d RNR NAKs but sent %0d", value, h.board.naks_checked[1]);
+    rnr_naks = 0;
+    foreach (h.b.model.qps[q]) begin
+      rnr_naks += h.b.model.qps[q].rnr_naks_sent;
+    end
+    if (value != rnr_naks) begin
+      $error("top_rnr_retry: B counts %0d RNR NAKs but sent %0d", value, rnr_naks);
     end
     if (h.a.model.qps[GIVE_UP_QP_A].state != QPS_ERROR) begin
       $error("top_rnr_retry: QP %0d did not give up", GIVE_UP_QP_A);
