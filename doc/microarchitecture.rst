@@ -405,10 +405,10 @@ The event stage reads the QP's state word in one cycle and decides in the
 next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
 of the state word is defined in ``dn_defs.vh``. The word it writes back
 reaches the RAM one cycle later, and an event of the same QP that reads it in
-that cycle takes the written word through a bypass. A fill takes the write port first and a gather the read port, and the
-stage waits for them. An event leaves the decision only when the retire
-request queue, the placement job queue and the packet release queue it needs
-have room.
+that cycle takes the written word through a bypass. A fill takes the write
+port first and a gather the read port, and the stage waits for them. An event
+leaves the decision only when the retire request queue, the placement job
+queue and the packet release queue it needs have room.
 
 The state word keeps the oldest unfinished READ or atomic of the QP and the
 one after it, and a link RAM indexed by WQE slot holds the rest in post order.
@@ -442,17 +442,17 @@ commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
 and one record per WQE slot. Its list RAM and the event stage's state RAM are
 each a ``dn_rel_ram``, which passes a word written in a read's cycle to that
-read. It loads a request's list word, reads the head
-record in the next cycle and then retires one WQE per cycle. Requests of
-different QPs overlap, so a request that retires one WQE takes two cycles. A
-request of the QP whose list is being written waits for that write.
+read. It loads a request's list word, reads the head record in the next cycle
+and then retires one WQE per cycle. Requests of different QPs overlap, so a
+request that retires one WQE takes two cycles. A request of the QP whose list
+is being written waits for that write.
 
 The head WQE is retired as a flush when the QP is flushing or the WQE came
 flushed, is held when the QP has stopped on an error, fails with its own
 status when the scheduler marked it with an error, retires successfully when
 una is past its last PSN, and otherwise takes the request's forced error once.
-A retired READ or atomic also sends a marker job to placement after its data
-jobs, which tells the hold queue when its last write was issued.
+A retired READ or atomic also sends a marker to placement, which tells the
+hold queue when its last write was issued.
 
 10.3 Placement
 --------------
@@ -461,9 +461,9 @@ The piece walker is a pipeline of five stages. The first takes a job with its
 WQE body, the second adds up the SGE lengths, the third finds the SGE that
 holds the job's message offset, the fourth forms the address and the length
 left in that SGE, and the fifth walks the SGEs and pages and sends one piece a
-cycle. It takes the next job in the cycle it sends the last
-piece of the current one, so a one-piece job costs one cycle. The last piece of
-a job carries the job's end, and a job without pieces sends an end record.
+cycle. It takes the next job in the cycle it sends the last piece of the
+current one, so a one-piece job costs one cycle. The last piece of a job
+carries the job's end, and a job without pieces sends an end record.
 
 Pieces wait in a 16-entry ring, where their lkey checks are asked in order and
 answered by tag, so several checks are outstanding. The head of the ring goes
