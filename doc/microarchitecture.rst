@@ -333,7 +333,8 @@ Hit latency, request taken to answer   7 cycles, plus 1 for each
                                        translation fill installed meanwhile
 Lookups taken, all ports together      1 per cycle, less 1 cycle for each
                                        fill installed
-Miss table entries                     8
+Miss table entries                     8 shared by the three ports, and
+                                       2 kept for the responder's port
 =====================================  ======================================
 
 Outstanding misses never hold up a hit. A hit taken while eight misses wait
@@ -348,9 +349,11 @@ pipeline with the filled data, so a key miss that is followed by a line miss
 waits for two host reads in turn. A miss joins a read already in flight for
 the same key index or the same translation line instead of issuing its own.
 
-A new lookup that misses while all eight entries are taken is answered with
-``DN_KS_RETRY``, and no other lookup is. The requester issues it again later
-and parks only the QP that made the check.
+A new lookup that misses while no entry open to its port is free is answered
+with ``DN_KS_RETRY``, and no other lookup is. The responder's port takes the
+shared entries first and the two kept for it after them, so misses of the
+requester never leave the receive path without an entry. The requester issues
+a retried check again later and parks only the QP that made the check.
 
 A fill is written into its cache in the cycle after it lands. A translation
 fill takes the line RAM port from the line read, so the first five stages

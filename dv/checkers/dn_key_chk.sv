@@ -37,6 +37,7 @@ module dn_key_chk (
     input wire                   a_take,
     input wire                   fill_install,
     input wire                   miss_room,
+    input wire                   miss_room_shared,
     input wire                   read_issue,
     input wire                   read_queue_room
 );
@@ -114,7 +115,9 @@ module dn_key_chk (
   a_read_room :
   assert property (@(posedge clk) disable iff (rst) read_issue |-> read_queue_room);
 
-  // a retry is answered only when the miss table had no free entry
+  // a retry is answered only when the miss table had no entry open to the
+  // port, which is any entry for the responder's port and a shared one for
+  // the others
   wire [2:0] answer_status = m_skey_rsp_valid ? m_skey_rsp_data[`DN_KRSP_STATUS] :
                              m_pkey_rsp_valid ? m_pkey_rsp_data[`DN_KRSP_STATUS] :
                                                 m_lkey_rsp_data[`DN_KRSP_STATUS];
@@ -122,9 +125,8 @@ module dn_key_chk (
 
   a_retry_full :
   assert property (@(posedge clk) disable iff (rst)
-    answer_any && answer_status == `DN_KS_RETRY |-> !$past(
-      miss_room
-  ));
+    answer_any && answer_status == `DN_KS_RETRY |->
+      (m_pkey_rsp_valid ? !$past(miss_room) : !$past(miss_room_shared)));
 
   // no lookup starts while an invalidate marks and clears
   a_inv_quiet :
@@ -233,6 +235,7 @@ bind dn_key dn_key_chk chk (
     .a_take           (a_take),
     .fill_install     (u_miss.fill_install),
     .miss_room        (miss_room),
+    .miss_room_shared (miss_room_shared),
     .read_issue       (u_miss.read_valid_reg),
     .read_queue_room  (u_miss.u_read_queue.s_ready)
 );

@@ -51,8 +51,12 @@ module dn_key (
   // ==========================================================================
   // Sizes and encodings
   // ==========================================================================
-  localparam ENTRIES = 8;
-  localparam EW = 3;
+  // Eight miss entries are shared by the three ports and two more are kept
+  // for the responder's port, so the requester's misses never leave the
+  // receive path without one.
+  localparam SHARED_ENTRIES = 8;
+  localparam ENTRIES = 10;
+  localparam EW = 4;
   localparam SLOTS = `DN_KEY_ENTRIES;
   localparam SLOT_W = `DN_KEY_SLOT_W;
   localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
@@ -122,6 +126,7 @@ module dn_key (
   wire [EW-1:0] fwd_mtt_index;
   wire [63:0] fwd_mtt_data;
   wire miss_room;
+  wire miss_room_shared;
   reg miss_valid;
   reg [63:0] miss_addr;
   reg [3:0] miss_word;
@@ -629,8 +634,9 @@ module dn_key (
       end
     end
 
-    // a new request that finds the table full is answered with a retry
-    if (g_miss && !g_replay && !miss_room) begin
+    // a new request that finds no entry open to its port is answered with a
+    // retry
+    if (g_miss && !g_replay && !((g_port == PORT_P) ? miss_room : miss_room_shared)) begin
       g_miss    = 1'b0;
       g_respond = 1'b1;
       g_status  = `DN_KS_RETRY;
@@ -692,7 +698,8 @@ module dn_key (
   assign m_lkey_rsp_data  = rsp_data_reg;
 
   dn_key_miss #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .SHARED (SHARED_ENTRIES)
   ) u_miss (
       .clk              (clk),
       .rst              (rst),
@@ -710,6 +717,7 @@ module dn_key (
       .fwd_mtt_index    (fwd_mtt_index),
       .fwd_mtt_data     (fwd_mtt_data),
       .miss_room        (miss_room),
+      .miss_room_shared (miss_room_shared),
       .miss_valid       (miss_valid),
       .miss_replay      (g_replay),
       .miss_index       (g_ctl_reg[CTL_INDEX+:EW]),

@@ -6,6 +6,7 @@
 
 module dn_key_miss #(
     parameter  ENTRIES = 8,
+    parameter  SHARED  = 8,
     localparam EW      = clog2(ENTRIES)
 ) (
     input wire clk,
@@ -30,6 +31,7 @@ module dn_key_miss #(
 
     // miss from the last stage, a new request or a replay that missed again
     output wire                         miss_room,
+    output wire                         miss_room_shared,
     input  wire                         miss_valid,
     input  wire                         miss_replay,
     input  wire [               EW-1:0] miss_index,
@@ -127,6 +129,7 @@ module dn_key_miss #(
   // Free entry, replay selection and merge
   // ==========================================================================
   reg free_found;
+  reg free_shared_found;
   reg [EW-1:0] free_index;
   reg ready_found;
   reg [EW-1:0] ready_index;
@@ -141,6 +144,7 @@ module dn_key_miss #(
   // a second look at an invalid translation word.
   always @* begin
     free_found  = 1'b0;
+    free_shared_found = 1'b0;
     free_index  = {EW{1'b0}};
     ready_found = 1'b0;
     ready_index = {EW{1'b0}};
@@ -150,6 +154,9 @@ module dn_key_miss #(
       if (state_reg[i] == ST_FREE) begin
         free_found = 1'b1;
         free_index = i[EW-1:0];
+        if (i < SHARED) begin
+          free_shared_found = 1'b1;
+        end
       end
       if (state_reg[i] == ST_READY) begin
         ready_found = 1'b1;
@@ -170,7 +177,10 @@ module dn_key_miss #(
     end
   end
 
-  assign miss_room      = free_found;
+  // Entries from SHARED up are kept for the responder's port. The lowest
+  // free entry is taken, so that port fills the shared entries first.
+  assign miss_room        = free_found;
+  assign miss_room_shared = free_shared_found;
   assign replay_valid   = ready_found;
   assign replay_index   = ready_index;
   assign replay_req     = req_reg[ready_index];

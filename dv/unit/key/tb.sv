@@ -501,6 +501,11 @@ module tb;
       make_region(7000 + i, 8'(8'h30 + i), 8'h8f, 0, 64'h0000_0900_0000_0000 + (64'(i) << 32),
                   64'h4000, 32'(6100 + 16 * i), PD_A);
     end
+    // cold keys for the responder's own miss entries
+    for (int i = 0; i < MISS_ENTRIES + 3; i++) begin
+      make_region(7600 + i, 8'(8'h40 + i), 8'h8f, 0, 64'h0000_0b00_0000_0000 + (64'(i) << 32),
+                  64'h4000, 32'(6800 + 16 * i), PD_A);
+    end
     // two regions whose translation entries share line 375
     make_region(7100, 8'h5a, 8'h8f, 0, 64'h0000_0a10_0000_0000, 64'h8000, 32'd6000, PD_A);
     make_region(7101, 8'h5b, 8'h8f, 0, 64'h0000_0a20_0000_0000, 64'h8000, 32'd6008, PD_A);
@@ -757,6 +762,37 @@ module tb;
     gap_chance   = 30;
   endtask
 
+  // Eight misses of the scheduler's port fill the shared entries. Two misses
+  // of the responder's port still take the entries kept for it, and a further
+  // miss of the scheduler's port is told to retry.
+  task automatic responder_reserve();
+    int retries_then;
+    drain();
+    ready_chance = 100;
+    gap_chance   = 0;
+    host_hold    = 1;
+    for (int i = 0; i < MISS_ENTRIES; i++) push(0, page_req(7600 + i, 0, 16));
+    wait_open(MISS_ENTRIES);
+    repeat (20) @(posedge clk);
+    retries_then = retries;
+    push(1, page_req(7600 + MISS_ENTRIES, 0, 16));
+    push(1, page_req(7600 + MISS_ENTRIES + 1, 0, 16));
+    repeat (40) @(posedge clk);
+    if (retries != retries_then) fail("a responder miss was told to retry");
+    if (accepted_open() != MISS_ENTRIES + 2) begin
+      fail($sformatf("%0d misses open, expected %0d", accepted_open(), MISS_ENTRIES + 2));
+    end
+    push(0, page_req(7600 + MISS_ENTRIES + 2, 0, 16));
+    repeat (40) @(posedge clk);
+    if (retries == retries_then) fail("a scheduler miss took an entry kept for the responder");
+    $display("responder_reserve: %0d misses open, %0d retries", accepted_open(),
+             retries - retries_then);
+    host_hold = 0;
+    drain();
+    ready_chance = 80;
+    gap_chance   = 30;
+  endtask
+
   // Four misses on one cold key and one translation line share one key read
   // and one line read.
   task automatic merged_misses();
@@ -991,6 +1027,7 @@ module tb;
     full_table();
     invalidate_checks();
     hits_under_misses();
+    responder_reserve();
     merged_misses();
     shared_line();
     fills_under_hits();
