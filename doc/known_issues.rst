@@ -57,11 +57,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - The failing QP's WQEs are not all sent within the test's wait, because
        request staging is slow, so the error path is not reached. With a
        longer wait the flush completes and matches the model.
-   * - Partly sent WQE flushed twice
+   * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
-     - When a QP runs out of RNR retries, the WQE whose packets were partly
-       sent is announced again as flushed, so reliability completes it twice
-       and the checkers stop the run.
+     - The neighbour QPs finish the work the test posts for them before the
+       measurement window ends, at about 111 bytes a cycle, so the test stops
+       before it measures their rate after the error.
    * - ACK order after a lost READ response
      - ``top_read_loss``
      - The responder holds an ACK while a duplicate READ of its QP is on its
