@@ -54,9 +54,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        test's neighbours run out of work inside the window.
    * - Errors and flush
      - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, because
-       request staging is slow, so the error path is not reached. With a
-       longer wait the flush completes and matches the model.
+     - The receiver drops requests at its per-QP cap and answers with RNR
+       NAKs that the lossless model of the test does not predict (seed 1),
+       so the run stops before the error path.
    * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the test posts for them before the
