@@ -62,13 +62,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        and sends neither an RNR NAK (rule R22) nor a sequence NAK, so a QP
        with two READs outstanding waits for its retransmit timer, which is
        far longer than the test's wait.
-   * - Partly sent WQE flushed twice
+   * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
-     - When a QP runs out of RNR retries, request staging announces a WQE
-       that it had already announced on ``wpsn`` again as flushed, so
-       reliability appends it twice and completes it twice, and the checkers
-       stop the run. The responder also sends 5 RNR NAKs where the test
-       expects 3.
+     - The neighbour QPs finish the work the test posts for them before the
+       measurement window ends, at about 111 bytes a cycle, so the test stops
+       before it measures their rate after the error.
    * - ACK order after a lost READ response
      - ``top_read_loss``
      - The responder holds an ACK while a duplicate READ of its QP is on its
