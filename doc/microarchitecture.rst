@@ -757,7 +757,11 @@ A QP error releases a held QP at once, so its WQEs are flushed without delay.
 The limiter's events are listed in the following table. They pass one
 three-stage pipeline (record read, refill, write and decision), and an event
 waits while an earlier event of the same slot is still on its way to the
-record.
+record. The wake time of a parked QP is computed in a fourth stage and the
+QP enters the wheel in a fifth. A QP released in the cycle in which the
+limiter takes its head off the ring is left held and is checked again at
+once, like a wheel event, which requeues it. The pop therefore never reaches
+the wake queue or the flags of the released slot in the same cycle.
 
 =================  ===========================================================
 Event              Effect

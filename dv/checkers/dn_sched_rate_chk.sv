@@ -7,25 +7,26 @@
 module dn_sched_rate_chk #(
     parameter int CSLOTS = 1040
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic [`DN_NUM_CLASS-1:0] m_ring_valid,
-    input logic                     stage_pop,
-    input logic [              2:0] stage_pop_class,
-    input logic                     hold_pop,
-    input logic                     charge_push,
-    input logic                     charge_room,
-    input logic                     conn_push,
-    input logic                     conn_room,
-    input logic                     qperr_push,
-    input logic                     qperr_room,
-    input logic                     wake_push,
-    input logic                     wake_room,
-    input logic                     fill_in,
-    input logic                     fill_take,
-    input logic [              1:0] pend_valid,
-    input logic [       CSLOTS-1:0] stop,
-    input logic [       CSLOTS-1:0] held
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic [            `DN_NUM_CLASS-1:0] s_ring_valid,
+    input logic [`DN_NUM_CLASS*`DN_CSLOT_W-1:0] s_ring_head,
+    input logic [            `DN_NUM_CLASS-1:0] m_ring_valid,
+    input logic                                 stage_pop,
+    input logic [                          2:0] stage_pop_class,
+    input logic                                 hold_pop,
+    input logic                                 charge_push,
+    input logic                                 charge_room,
+    input logic                                 conn_push,
+    input logic                                 conn_room,
+    input logic                                 qperr_push,
+    input logic                                 qperr_room,
+    input logic                                 wake_push,
+    input logic                                 wake_room,
+    input logic                                 fill_in,
+    input logic                                 fill_take,
+    input logic [                          1:0] pend_valid,
+    input logic [                   CSLOTS-1:0] held
 );
 
   default clocking @(posedge clk);
@@ -63,9 +64,15 @@ module dn_sched_rate_chk #(
   assert property (stage_pop |-> m_ring_valid[stage_pop_class] && !hold_pop)
   else $error("dn_sched_rate: staging took a head it was not shown");
 
-  held_only_when_stopped :
-  assert property ((held & ~stop) == '0)
-  else $error("dn_sched_rate: a QP is held without being stopped");
+  // A held QP is off its ring until its requeue, which comes after the
+  // hold is cleared.
+  for (genvar c = 0; c < `DN_NUM_CLASS; c++) begin : g_class
+    wire [`DN_CSLOT_W-1:0] head = s_ring_head[c*`DN_CSLOT_W+:`DN_CSLOT_W];
+
+    held_not_on_ring :
+    assert property (s_ring_valid[c] && head < CSLOTS |-> !held[head])
+    else $error("dn_sched_rate: a held QP is at the head of ring %0d", c);
+  end
 
 endmodule
 
@@ -74,6 +81,8 @@ bind dn_sched_rate dn_sched_rate_chk #(
 ) dn_sched_rate_chk_inst (
     .clk            (clk),
     .rst            (rst),
+    .s_ring_valid   (s_ring_valid),
+    .s_ring_head    (s_ring_head),
     .m_ring_valid   (m_ring_valid),
     .stage_pop      (stage_pop),
     .stage_pop_class(stage_pop_class),
@@ -89,6 +98,5 @@ bind dn_sched_rate dn_sched_rate_chk #(
     .fill_in        (s_dynfill_valid),
     .fill_take      (fill_take),
     .pend_valid     (pend_valid_reg),
-    .stop           (stop_reg),
     .held           (held_reg)
 );

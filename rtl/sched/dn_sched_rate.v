@@ -373,7 +373,7 @@ module dn_sched_rate #(
   wire [        7:0] wheel_now;
   reg                insert_valid_reg;
   reg  [CSLOT_W-1:0] insert_slot_reg;
-  reg  [        7:0] insert_bucket;
+  reg  [        7:0] insert_bucket_reg;
 
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
@@ -384,7 +384,7 @@ module dn_sched_rate #(
       .tick         (tick),
       .insert_valid (insert_valid_reg),
       .insert_slot  (insert_slot_reg[SLOT_AW-1:0]),
-      .insert_bucket(insert_bucket),
+      .insert_bucket(insert_bucket_reg),
       .m_fire_valid (fire_valid),
       .m_fire_ready (fire_take),
       .m_fire_slot  (fire_slot[SLOT_AW-1:0]),
@@ -429,13 +429,17 @@ module dn_sched_rate #(
   wire [          2:0] wake_count;
 
   reg                  sel_valid;
+  reg                  sel_recheck;
+  reg                  recheck_valid_reg;
+  reg  [  CSLOT_W-1:0] recheck_slot_reg;
   reg  [          2:0] sel_kind;
   reg  [  CSLOT_W-1:0] sel_slot;
 
   always @(*) begin
-    sel_valid = 1'b1;
-    sel_kind  = EV_FIRE;
-    sel_slot  = fire_slot;
+    sel_valid   = 1'b1;
+    sel_kind    = EV_FIRE;
+    sel_slot    = fire_slot;
+    sel_recheck = 1'b0;
     if (pend_valid_reg[0]) begin
       sel_kind = EV_FILL;
       sel_slot = pend_slot_reg[0];
@@ -448,6 +452,10 @@ module dn_sched_rate #(
     end else if (charge_out_valid) begin
       sel_kind = EV_CHARGE;
       sel_slot = charge_out[CSLOT_W-1:0];
+    end else if (recheck_valid_reg) begin
+      sel_kind    = EV_FIRE;
+      sel_slot    = recheck_slot_reg;
+      sel_recheck = 1'b1;
     end else if (!fire_valid) begin
       sel_valid = 1'b0;
     end
@@ -465,7 +473,8 @@ module dn_sched_rate #(
   assign conn_take   = p0_take && (sel_kind == EV_CONN);
   assign qperr_take  = p0_take && (sel_kind == EV_QPERR);
   assign charge_take = p0_take && (sel_kind == EV_CHARGE);
-  assign fire_take   = p0_take && (sel_kind == EV_FIRE);
+  assign fire_take   = p0_take && (sel_kind == EV_FIRE) && !sel_recheck;
+  wire recheck_take = p0_take && sel_recheck;
 
   // A gather of a slot whose fill has not reached the record yet returns
   // the fill's tokens, newest fill first.
@@ -584,9 +593,14 @@ module dn_sched_rate #(
                                     fill_low ? {1'b1, {(TOKENS_W - 1) {1'b0}}} :
                                     p2_fill_reg[TOKENS_W-1:0];
 
-  // A held QP whose head is popped in this cycle counts as held.
+  // A QP released in the cycle in which its head is popped is left held
+  // without a stop and is checked again at once, as if its wheel bucket had
+  // come round, which releases it. This keeps the pop off the wake queue's
+  // and the flags' timing paths. A second such QP while one waits goes on
+  // the wheel for the next tick.
   wire p2_stopped = stop_padded[p2_slot_reg];
-  wire p2_held = held_padded[p2_slot_reg] || (hold_pop && (hold_slot == p2_slot_reg));
+  wire p2_held = held_padded[p2_slot_reg];
+  wire coincide = hold_pop && (hold_slot == p2_slot_reg);
   reg release_now;
   reg park_now;
   reg write_now;
@@ -617,7 +631,7 @@ module dn_sched_rate #(
         end
         EV_FIRE: begin
           write_now   = p2_stopped && limited_now;
-          release_now = p2_stopped && (!limited_now || positive);
+          release_now = (p2_stopped && (!limited_now || positive)) || (!p2_stopped && p2_held);
           park_now    = p2_stopped && limited_now && !positive;
         end
         default: begin
@@ -633,7 +647,7 @@ module dn_sched_rate #(
   // Flags
   // ==========================================================================
   // Later lines win, so a charge in the cycle of a release stops the QP
-  // again, and a release in the cycle of a pop leaves it unheld.
+  // again, and a pop in the cycle of a release leaves the QP held.
   reg [CSLOTS-1:0] limited_next;
   reg [CSLOTS-1:0] stop_next;
   reg [CSLOTS-1:0] held_next;
@@ -642,9 +656,6 @@ module dn_sched_rate #(
     limited_next = limited_reg;
     stop_next    = stop_reg;
     held_next    = held_reg;
-    if (hold_pop) begin
-      held_next[hold_slot] = 1'b1;
-    end
     if (p2_valid_reg && (p2_kind_reg == EV_FILL)) begin
       limited_next[p2_slot_reg] = 1'b0;
       stop_next[p2_slot_reg]    = 1'b0;
@@ -656,6 +667,9 @@ module dn_sched_rate #(
     if (release_now) begin
       stop_next[p2_slot_reg] = 1'b0;
       held_next[p2_slot_reg] = 1'b0;
+    end
+    if (hold_pop) begin
+      held_next[hold_slot] = 1'b1;
     end
     if (charge_limited) begin
       stop_next[charge_cslot] = 1'b1;
@@ -735,16 +749,33 @@ module dn_sched_rate #(
 
   wire [TOKENS_W-1:0] shortfall = {{(TOKENS_W - 1) {1'b0}}, 1'b1} - tokens_after;
 
+  reg                 wait_valid_reg;
+  reg  [ CSLOT_W-1:0] wait_slot_reg;
+
+  wire                recheck_free = !recheck_valid_reg || recheck_take;
+
   always @(posedge clk) begin
     if (rst) begin
-      insert_valid_reg <= 1'b0;
-    end else begin
-      insert_valid_reg <= park_now;
+      recheck_valid_reg <= 1'b0;
+    end else if (release_now && coincide && recheck_free) begin
+      recheck_valid_reg <= 1'b1;
+      recheck_slot_reg  <= p2_slot_reg;
+    end else if (recheck_take) begin
+      recheck_valid_reg <= 1'b0;
     end
-    insert_slot_reg <= p2_slot_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wait_valid_reg <= 1'b0;
+    end else begin
+      wait_valid_reg <= park_now || (release_now && coincide && !recheck_free);
+    end
+    wait_slot_reg <= p2_slot_reg;
     shift_reg <= rate_msb + 5'd6;
-    deficit_reg     <= (shortfall[TOKENS_W-1:DEFICIT_W] != {(TOKENS_W - DEFICIT_W) {1'b0}}) ?
-                       {DEFICIT_W{1'b1}} : shortfall[DEFICIT_W-1:0];
+    deficit_reg   <= positive ? {DEFICIT_W{1'b0}} :
+                     (shortfall[TOKENS_W-1:DEFICIT_W] != {(TOKENS_W - DEFICIT_W) {1'b0}}) ?
+                     {DEFICIT_W{1'b1}} : shortfall[DEFICIT_W-1:0];
   end
 
   // ticks to wait, from one to the last bucket before the current one
@@ -756,8 +787,17 @@ module dn_sched_rate #(
   wire [        7:0] wait_ticks = (rounded > LAST_WAIT) ? LAST_WAIT[7:0] :
                                   (rounded == {ROUND_W{1'b0}}) ? 8'd1 : rounded[7:0];
 
-  always @(*) begin
-    insert_bucket = wheel_now + wait_ticks - 8'd1;
+  // ==========================================================================
+  // Stage 4: wheel insert
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      insert_valid_reg <= 1'b0;
+    end else begin
+      insert_valid_reg <= wait_valid_reg;
+    end
+    insert_slot_reg   <= wait_slot_reg;
+    insert_bucket_reg <= wheel_now + wait_ticks - 8'd1;
   end
 
 endmodule
