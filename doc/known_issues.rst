@@ -21,13 +21,22 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Performance targets not met
      - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``,
        ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``, ``sched_key_miss``
-     - Request staging takes one WQE at a time with one key check
-       outstanding, so the engine reaches 50.78 frame bytes per cycle at the
-       top level against 78, and the key-miss variants stay below it. Under
-       the share and isolation loads the receivers drop requests at their
-       per-QP cap and answer with NAKs that the lossless model of these tests
-       does not predict, so the tests stop before their measurement window.
+       ``top_isolation_across_cold_key``
+     - The engine reaches 73.20 frame bytes per cycle at the top level
+       against 78 (``top_line_rate``, seed 1), and the key-miss variants stay
+       below it. Under the share and isolation loads the receivers drop
+       requests at their per-QP cap and answer with NAKs that the lossless
+       model of these tests does not predict, so the tests stop before their
+       measurement window.
+   * - Staging rates of small SENDs and of one QP
+     - ``sched_rates``
+     - The per-slot send state takes one operation a cycle, and a 64-byte
+       SEND costs about seven (arrival, load, WQE load, commit, acknowledge,
+       retirement and slot free), so 64 QPs of 64-byte SENDs reach 0.071
+       packets a cycle against 0.5. One QP of 4,096-byte WRITEs reaches 69.06
+       frame bytes a cycle against 78, because at a 400-cycle host its cells
+       in flight stop at the per-QP cap of 144 cells (77.06 with a cap of
+       400).
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -36,23 +45,24 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Requests dropped at the receive cap
      - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
        ``top_fence_rate``, ``top_ctx_evict_staged``, ``top_set_pins-2``,
-       ``top_ctx_thrash-2``
+       ``top_ctx_thrash-2``, ``top_error_flush``
      - A request dropped at the receiver's per-QP cap is answered with an RNR
        NAK (rule R22) or a sequence NAK, and the resends do not match the
-       lossless model of these tests, which expects an ACK. The write-then-read
-       test also hangs after an RNR NAK at the PSN of an open READ, which
-       requester reliability takes as an implied NAK and ignores. The fence
-       test's neighbours run out of work inside the window.
+       lossless model of these tests, which expects an ACK. The fence test's
+       neighbours run out of work inside the window.
    * - Errors and flush
-     - ``top_error_flush``
-     - The failing QP's WQEs are not all sent within the test's wait, because
-       request staging is slow, so the error path is not reached. With a
-       longer wait the flush completes and matches the model.
+     - ``top_error_flush-1``
+     - The failing QP's flush and event match the model, but a neighbour QP
+       is answered with an RNR NAK at the PSN of a READ request it sent
+       (rule R22), and requester reliability never resends from that PSN, so
+       the neighbour's last WQEs are not sent within the test's wait.
    * - Partly sent WQE flushed twice
      - ``top_rnr_exhaust_rate``
-     - When a QP runs out of RNR retries, the WQE whose packets were partly
-       sent is announced again as flushed, so reliability completes it twice
-       and the checkers stop the run.
+     - When a QP runs out of RNR retries, request staging announces a WQE
+       that it had already announced on ``wpsn`` again as flushed, so
+       reliability appends it twice and completes it twice, and the checkers
+       stop the run. The responder also sends 5 RNR NAKs where the test
+       expects 3.
    * - ACK order after a lost READ response
      - ``top_read_loss``
      - The responder holds an ACK while a duplicate READ of its QP is on its
@@ -74,18 +84,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - The remote access NAKs, statuses and flushes are as specified, but
        both engines count three interrupt messages where the model expects
        none.
-   * - READ response placement rate
-     - ``rel_read_rate``, ``top_read64_burst``
-     - Requester reliability takes one event every two cycles, but places one
-       64-byte READ response every 11.3 cycles, because placement splits one
-       response at a time and writes one piece at a time. Offered one
-       response every two cycles, the engine drops most of them for lack of
-       RX room.
-   * - Retransmit timer not restarted by sending
-     - ``top_timer_restart``
-     - Rule R11 restarts the retransmit timer with every packet sent, but
-       requester reliability gets no notice per packet, so a message that
-       takes longer than the timeout to leave is rewound from its first PSN.
+   * - READ response placement at the top level
+     - ``top_read64_burst``
+     - Placement keeps up with one 64-byte READ response every two cycles in
+       its unit test (``rel_read_rate``), but at the top level the piece
+       ring's head waits for lkey answers for most of the burst and the
+       retire stage waits on the command channel to the scheduler. Offered
+       one response every two cycles, engine A refuses 21 of 469 beats, drops
+       172 responses for lack of RX room and leaves one READ incomplete.
+   * - Healthy QPs starved by dead-peer QPs of their class
+     - ``top_dead_peer_class``
+     - WQE slots of QPs that only wait on their peer are not released (design
+       review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
+       slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
+       alone and nothing beside them until the dead QPs reach ERROR.
    * - Rate-limited QPs beside bulk WRITEs
      - ``top_rate_limit``
      - The receiving engine drops the bulk QPs' requests at its per-QP cap and
@@ -105,13 +117,11 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging one WQE at a time
-     - Request staging in the scheduler is one state machine that takes a
-       single WQE through its steps and keeps one key check outstanding, so a
-       key or translation miss stalls staging for every QP for a host round
-       trip. A staging pipeline of 16 tagged contexts reached 78.12 frame
-       bytes per cycle in the scheduler's own test but is not in the design,
-       because with it the receivers drop requests under full load.
+   * - Request staging bound by the per-slot state port
+     - Request staging holds 16 tagged contexts with their own key checks,
+       but every packet still takes several operations on the single
+       operation port of the per-slot send state, so staging reaches about
+       one packet every 14 cycles for small SENDs (``sched_rates``).
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
@@ -122,32 +132,23 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - One QP is placed by one lane at a time
-     - A QP's packets are placed one after another by the placement lane bound
-       to it, and a 4 KB packet takes about 57 cycles from its take to its
-       release, so one QP alone is placed at about 73 frame bytes per cycle
-       and backs up to its receive cap at line rate. Sixty-four QPs reach line
-       rate (``resp_line_rate``).
-   * - First packet of a SEND waits for its receive WQE
-     - The responder reads a message's receive WQE from the host when its
-       first packet is placed, so that packet holds its RX cells for a host
-       round trip. Reading receive WQEs ahead when they are posted is not
-       built.
+   * - Receive WQEs read one ahead
+     - The commit stage learns only whether the WQE behind the one it takes
+       is posted, so the responder reads one WQE ahead of each take. A WQE
+       posted after that look, and the second WQE ahead, are read when their
+       message's first packet is placed, which holds that packet's RX cells
+       for a host round trip.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Payload reads do not name their QP
-     - Context, WQE, responder and completion transfers carry their owner QP,
-       but the scheduler's request and response payload reads do not, so a
-       host memory error on one sets ``STATUS.FATAL`` and stops the engine
-       instead of moving one QP to ERROR.
-   * - QP error event ahead of receive flush CQEs
-     - Every QP error now sends a receive flush range, but the completion
-       engine does not hold the QP error event until that range's flush CQEs
-       are written, so the event can come first.
+   * - Payload read room not reported
+     - The scheduler starts a payload read only for a class whose
+       ``prd_room`` bit is high, but the DMA engine does not report its class
+       queue room yet, so the top level holds every bit high and a read for a
+       full class queue still holds the read channel.
    * - Reader held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
        rows, and a fifth refuses the builder's read for that cycle. A long run
@@ -161,15 +162,21 @@ The faults and gaps known in the design are listed in the following table.
    * - Timing at 320 MHz
      - The full design misses the clock at the slow corner in synthesis
        (``make synth``). The figures and the worst paths by unit are in the
-       README.
+       README. Requester reliability alone (``make synth-unit UNIT=dn_rel``)
+       meets the clock by the layout estimate with 123 ps to spare, and under
+       ideal clocks only paths from its input ports fail, with the unit
+       constraints' input delay of 40% of the period: 770 endpoints from
+       ``s_wpsn_valid`` through event selection to the state RAM's read
+       address (-1,259 ps) and 7 from ``m_relwr_ready`` to the row writer's
+       queue count (-265 ps).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``) and per-QP state
-       (``dn_sched_qp.v``), the responder top (``dn_resp.v``) and its
-       placement (``dn_resp_place.v``) exceed about 600 lines of logic.
+     - The scheduler's staging (``dn_sched_stage.v``), the responder top
+       (``dn_resp.v``) and its placement (``dn_resp_place.v``) exceed about
+       600 lines of logic.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.
@@ -190,5 +197,9 @@ The faults and gaps known in the design are listed in the following table.
        not run them.
    * - Invariants of the requirements in the checkers
      - Contiguous PSNs and completion of each WQE once in post order are
-       asserted in the reliability and completion checkers. That both memory
-       images match the model is checked by the testbench only.
+       asserted in the reliability and completion checkers, and at the
+       top-level ports by the top-level checker. At the ports a resend is
+       checked to lie inside the window of rule R1, not to start at the PSN
+       a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
+       receive CQEs from an SRQ are not checked. That both memory images
+       match the model needs the model, so the testbench checks it.

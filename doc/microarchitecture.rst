@@ -85,7 +85,7 @@ Channel             Form       From        To              Payload              
 ``act``             Stream     db          wqe             ``DN_ACT``              Active QPs in round-robin order
 ``actreq``          Stream     wqe         db              ``DN_ACTREQ``           Compare-and-clear and set, one ordered channel
 ``rqpi``            Lookup     rxp         db              ``DN_PIREQ``,           Take the next RQ or SRQ index, or empty,
-                                                           ``DN_PIRSP``            fixed latency 2
+                                                           ``DN_PIRSP``            with the producer index, fixed latency 2
 ``rqflush``         Stream     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR,
                                                                                    one range per error, which may be empty
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
@@ -96,6 +96,8 @@ Channel             Form       From        To              Payload              
 ``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
 ``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
+``sent``            Notice     build       rel             ``DN_SENT_W`` bits      Cache slot of a request frame, after its
+                                                           of cache slot           last beat
 ``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, or of a
                                                                                    response packet once rel is done
 ``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
@@ -384,8 +386,8 @@ behind it. The stages are listed in the following table.
 =================  ==========================  ==============================================
 Stage              Modules                     Work
 =================  ==========================  ==============================================
-Event              ``dn_rel_event``            Takes one WQE range, response, timer expiry or
-                                               QP error every two cycles, rules on it and
+Event              ``dn_rel_event``,           Takes one WQE range, response, timer expiry or
+                   ``dn_rel_rule``             QP error every two cycles, rules on it and
                                                writes the QP's state back
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
@@ -400,9 +402,10 @@ Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETI
 ----------------
 
 The event stage reads the QP's state word in one cycle and decides in the
-next. The word it writes back reaches the RAM one cycle later, and an event of
-the same QP that reads it in that cycle takes the written word through a
-bypass. A fill takes the write port first and a gather the read port, and the
+next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
+of the state word is defined in ``dn_defs.vh``. The word it writes back
+reaches the RAM one cycle later, and an event of the same QP that reads it in
+that cycle takes the written word through a bypass. A fill takes the write port first and a gather the read port, and the
 stage waits for them. An event leaves the decision only when the retire
 request queue, the placement job queue and the packet release queue it needs
 have room.
@@ -415,6 +418,18 @@ PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
 
+Each of the two timer wheels (retransmit and RNR wake) registers an insert
+before it files the slot, and turns the delay in ticks into a bucket from its
+own time in that cycle, which keeps the bucket arithmetic out of the deciding
+cycle.
+
+The builder sends the cache slot of every request frame on ``sent`` as its
+last beat leaves. The event stage writes the time into a RAM of its own, one
+entry per slot, and reads it only for a timer expiry. An expiry less than one
+timeout after the QP's last frame is put off until one timeout after that
+frame, which restarts the timer with every packet sent (rule R11) without an
+event per frame.
+
 Every event that moves una, ends the QP, asks for a command or appends a WQE
 range sends one retire request (``DN_RELREQ``) to an eight-entry queue. The
 request carries the new una, the flush and forced-error state and the
@@ -425,7 +440,9 @@ commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 -----------------
 
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
-and one record per WQE slot. It loads a request's list word, reads the head
+and one record per WQE slot. Its list RAM and the event stage's state RAM are
+each a ``dn_rel_ram``, which passes a word written in a read's cycle to that
+read. It loads a request's list word, reads the head
 record in the next cycle and then retires one WQE per cycle. Requests of
 different QPs overlap, so a request that retires one WQE takes two cycles. A
 request of the QP whose list is being written waits for that write.
@@ -440,12 +457,29 @@ jobs, which tells the hold queue when its last write was issued.
 10.3 Placement
 --------------
 
-The piece walker splits one job at a time into SGE and page pieces, in about
-eight cycles for a one-piece job. Pieces wait in an eight-entry ring, where
-their lkey checks are asked in order and answered by tag, so several checks
-are outstanding. The head of the ring is written through one row writer, one
-piece at a time, and an end record or a marker leaves only when that writer is
-idle.
+The piece walker is a pipeline of five stages. The first takes a job with its
+WQE body, the second adds up the SGE lengths, the third finds the SGE that
+holds the job's message offset, the fourth forms the address and the length
+left in that SGE, and the fifth walks the SGEs and pages and sends one piece a
+cycle. It takes the next job in the cycle it sends the last
+piece of the current one, so a one-piece job costs one cycle. The last piece of
+a job carries the job's end, and a job without pieces sends an end record.
+
+Pieces wait in a 16-entry ring, where their lkey checks are asked in order and
+answered by tag, so several checks are outstanding. The head of the ring goes
+to the row writer (``dn_resp_beats``, shared with the responder's host
+writer), which reads the rows of the next piece while the beats of earlier
+ones are still being sent. A one-row piece takes one cycle in the writer.
+
+A packet is released once every piece loaded before its end has sent its last
+beat. The release waits in an eight-entry queue, tagged with the count of
+pieces loaded before it. The marker of a retired READ or atomic skips the
+pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
+before it, until that many jobs have released their packets and the atomic
+writer is idle. The write number read then counts the last write of its WQE.
+
+The hold queue keeps 256 retirements, which covers the host write latency of
+400 cycles at one retirement every two cycles.
 
 10.4 Rates
 ----------
@@ -455,8 +489,7 @@ table. Every output of reliability is ready in every cycle, and the
 testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
 cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
-against two cycles per event by ``rel_read_rate``, which the known-issues list
-gives as failing.
+against two cycles per event by ``rel_read_rate``.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -465,26 +498,54 @@ ACKs of eight QPs offered back to back, each   2.00 cycles per event over 192 ev
 retiring one SEND
 Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
 retires 40 WQEs
-64-byte READ responses of eight QPs offered    11.3 cycles per event over 64 events
+64-byte READ responses of eight QPs offered    2.00 cycles per event over 64 events
 back to back
 =============================================  ===========================================
 
 11. Responder placement
 =======================
 
-The responder places committed requests in sixteen placement lanes. The park
-list binds one QP to one lane at a time, so the requests of a QP are placed
-in PSN order, and up to sixteen QPs are placed at once. Each lane holds one
-request from its connection read to its release. Key checks carry the lane
+The responder places committed requests in sixteen placement lanes. Each lane
+holds one request from its connection read to its release. A request leaves
+its QP's park list when a lane takes it, and up to two lanes hold requests of
+one QP at once. The later of the two follows the earlier one. It reads its
+connection segment, receive WQE and keys at once, but issues no write, ring
+entry or atomic and releases nothing until the earlier lane has released and
+the drop set has taken in its outcome (two cycles). Requests of a QP are
+therefore placed and released in PSN order, while the checks of the next
+request overlap the writes of the current one. Key checks carry the lane
 number as their tag and may be answered in any order, so a lane whose key
 check misses or is told to retry holds only its own QP.
 
-A SEND needs its receive WQE to find where its bytes go. The first packet of
-a message reads the WQE from the host, and the lane keeps it in a table of
-128 entries, indexed by QPN (or by WQE index for an SRQ) and tagged with the
-queue and the WQE index. Later packets of the message take the WQE from the
-table, and a miss falls back to the host read. The last packet of the message
-clears its entry.
+Each active QP has one turn to look up its list head, held by the wake queue
+or by one lane. A lane that takes a request passes the turn back to the wake
+queue at once, or after the release of the lane it follows. A lane that finds
+the list empty while the earlier lane still holds a request gives the turn to
+that lane, which looks again after its release, so a QP waiting for packets
+holds no second lane.
+
+A SEND needs its receive WQE to find where its bytes go. The lanes keep the
+WQEs of messages in progress in a table of 256 entries. An RQ's WQE goes to
+the entry named by the low six bits of the QPN and the low two bits of the
+WQE index, so each QP has four entries, and an SRQ's WQE to the entry named
+by the low eight bits of its index. An entry is tagged with the queue, the
+WQE index and the WQE's line address. Every packet of a message looks in the
+table first, and a miss reads the WQE from the host and fills the entry. The
+last packet of the message clears its entry when the entry still holds its
+WQE, judged by the low four bits of the WQE index. A QP error clears the
+whole table, because the QP's queue memory may be freed after it.
+
+The WQE of the next message is read ahead. In the cycle after a take the
+commit stage looks at the same queue again without taking, and when the next
+WQE is already posted it sends its queue, index and cache slot to the
+responder. The read-ahead unit reads the QP's connection segment, forms the
+WQE address from the RQ base (or from the SRQ table), and reads the WQE with
+up to four reads in flight. Its fill takes only a free entry, so it never
+replaces the WQE of a message in progress. A hint that finds the unit's queue
+of four full is dropped. Because the tag holds the WQE address, a WQE read
+through a cache slot that has since been given to another QP is never taken.
+Only the one WQE behind each take is read ahead, because the take's answer
+does not give the producer index.
 
 Placement pieces go to one write engine in two stages. The first stage reads
 the piece's RX buffer rows, and the second stage shifts them into write beats.
@@ -498,16 +559,23 @@ outstanding, and for every older or already started atomic to the same 8
 bytes, until that one is freed after its write response.
 
 The figures measured by the responder's own tests are listed in the following
-table (64 QPs, 4,096-byte packets arriving at 78.125 frame bytes per cycle,
-400-cycle host).
+table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
+host).
 
 =====================================  ==============================  ================================
 Test                                   Placement                       Peak RX cells held
 =====================================  ==============================  ================================
-``resp_line_rate`` (WRITEs, a tenth    78.07 and 78.12 frame bytes     119 of the 224 request cells,
-of key checks miss to the host)        per cycle (seeds 1 and 2)       17 of one QP
+``resp_line_rate`` (WRITEs to 64 QPs,  78.10 and 78.15 frame bytes     119 of the 224 request cells,
+a tenth of key checks miss to the      per cycle (seeds 1 and 2)       17 of one QP
+host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 of 224, 17 of one QP
-four packets, no key misses)           (seeds 1 and 2)
+four packets to 64 QPs, no key         (seeds 1 and 2)
+misses)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     51 of one QP
+one QP, no key misses)                 (seeds 1 and 2)
+``resp_line_rate_one_qp_send`` (SENDs  78.23 and 78.73 frame bytes     238 of one QP, past the cap
+of four packets to one QP, one WQE     per cycle (seeds 1 and 2)       of 64 (known issues)
+posted ahead)
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure
@@ -526,6 +594,8 @@ Module              Function
                     stage registers
 ``dn_qpc_ways``     Slot valid, reserved and state bits, way tags, recently
                     used ways, contended sets and the set views of both sides
+``dn_qpc_decide``   Both probes, the grant between them and the granted
+                    allocation and eviction
 ``dn_qpc_probe``    Hit, miss, merge, park and victim decision of one side
 ``dn_qpc_miss``     Miss entries, context reads, fills and ``dynfill``
 ``dn_qpc_gather``   ``dyngather`` for evictions and commands, line capture
@@ -539,11 +609,22 @@ Module              Function
                     ``rconn`` reads
 ==================  ===========================================================
 
+Pin releases are registered before ``dn_qpc_pins`` sums them, so a slot stays
+pinned for one cycle after its last release notice.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer
 index is taken as behind when it is more than the ring size ahead of the fetch
-index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``.
+index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``,
+whose writes are registered before its two copies. A read in the cycle of such a
+write takes the index from the decision stage's bypass.
+
+The room of each class is registered from the class counts of the cycle before.
+The decision takes the previous decision's count off that room, whatever its
+class, so a class never goes past its reserve or its cap. A free that the
+registered room has not seen yet only leaves the room short until the next
+visit of the QP.
 Free WQE slots are searched out one a cycle into a four-entry queue, and each
 landing WQE beat takes the head of that queue.
 
@@ -647,7 +728,9 @@ that arrives while the QP is staged finds it queued and does not push it, so
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
 field the READ count that the context saw. A commit that loses to a rewind returns its
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
-packet, and the first two send their range on ``wpsn``.
+packet, and the first two send their range on ``wpsn``. A WQE flushed after its
+first packet was staged is skipped instead, because reliability already holds
+its range and completes it from there.
 
 14.2 Tags and answers
 ---------------------
@@ -712,7 +795,59 @@ first packet wait until its WQE range has left on ``wpsn``, so reliability
 knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
 
-15. Rate limiters
+Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
+and its packet table entry in user bits 5:0, so a host memory error on the
+read moves that QP alone to ERROR. This holds for request packets and for
+READ responses. A read answered with an error also marks every request packet
+of its QP in the packet table as discarded, so no frame leaves with data that
+was never read. A read is started only for a class whose ``prd_room`` bit is
+high. The scheduler holds one started read in its output register, so a
+class's bit must be low once its queue has room for fewer than two reads.
+
+The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
+uses, retirement and free slot search in ``dn_sched_slots``.
+
+15. Errors and flush
+====================
+
+The completion engine moves QPs to ERROR in ``dn_cqe_error``. Reliability and
+responder errors enter through the completion intake, so the failing WQE's
+CQE is queued behind every earlier completion of its QP. Host memory errors
+that name a QP mark it in a pending bitmap, and ``QP_MODIFY`` to ERROR comes
+from the command stream. Every error passes a per-QP error bit, so an error of
+a QP already in ERROR starts nothing.
+
+A new error takes one of four error entries. It sends the state change on
+``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
+notice, at most one in any 16 cycles. The doorbell manager answers every
+notice with one receive flush range, which may be empty, and sends a further
+range for each receive doorbell of a QP in ERROR. Ranges take one of four
+flush entries, which look up the receive CQ and release the ranges in arrival
+order as one flush CQE a cycle.
+
+The states of an error entry are listed in the following table.
+
+=========  ====================================================================
+State      Left when
+=========  ====================================================================
+Issue      The context lookup is sent
+Wait       The lookup is answered, or asked again after a retry
+Done       The ``qperr`` notice is sent
+Held       The QP's receive flush range has entered the intake as flush CQEs,
+           or was empty or dropped
+Event      The QP error event has entered the intake
+=========  ====================================================================
+
+The first range of a QP after its notice is the error's own range, because
+the doorbell manager sends the ranges of later posts after it. The event
+therefore follows the error CQE, every earlier completion and the receive
+flush CQEs of the QP in the intake, which writes in arrival order. A QP whose
+context lookup failed gets no notice and no range, and its event leaves at
+once. Send flush CQEs come from reliability after its notice and can be
+written before or after the event. Every event is followed by an interrupt
+message on the event queue's vector.
+
+16. Rate limiters
 =================
 
 The rate limiters (``dn_sched_rate``) sit between the staging rings of
@@ -729,7 +864,7 @@ clear or whose ``RATE`` is zero is unlimited. The settings therefore reach the
 limiter only when the first packet after a load is staged, so that packet is
 sent whatever the count. Its bytes are still charged.
 
-15.1 Charges, holds and wakes
+16.1 Charges, holds and wakes
 -----------------------------
 
 Staging reports each committed packet of a limited QP, and the limiter charges
@@ -777,14 +912,14 @@ Wheel              Releases or parks a stopped QP again
 QP error           Releases a stopped QP
 =================  ===========================================================
 
-15.2 Build option
+16.2 Build option
 -----------------
 
 With ``RATE_LIMIT_EN`` = 0 (``rtl/dn_rnic_no_rate_limit.f``) the limiter is
 not instantiated. The rings, the pops and the operations pass straight
 through, and ``TOKENS`` is written back as it was loaded.
 
-15.3 Limits
+16.3 Limits
 -----------
 
 The stamp has 24 bits, so a QP left idle on chip for 2^24 ticks may see fewer

@@ -143,6 +143,17 @@ resp_line_rate_send.seeds   := 1 2
 resp_line_rate_send.dut     := dn_resp
 resp_line_rate_send.plusargs := +line_rate +sends
 
+# The same loads sent to one QP alone
+UNIT_TESTS                  += resp_line_rate_one_qp
+resp_line_rate_one_qp.seeds := 1 2
+resp_line_rate_one_qp.dut   := dn_resp
+resp_line_rate_one_qp.plusargs := +line_rate +qps=1 +packets=1024
+
+UNIT_TESTS                  += resp_line_rate_one_qp_send
+resp_line_rate_one_qp_send.seeds := 1 2
+resp_line_rate_one_qp_send.dut := dn_resp
+resp_line_rate_one_qp_send.plusargs := +line_rate +sends +qps=1 +packets=1024
+
 UNIT_TESTS                  += resp_no_atomic
 resp_no_atomic.seeds        := 1
 resp_no_atomic.dut          := dn_resp
@@ -235,6 +246,9 @@ top_error_flush.seeds       := 1 2
 TOP_TESTS                   += top_dma_error
 top_dma_error.seeds         := 1 2
 
+TOP_TESTS                   += top_payload_read_error
+top_payload_read_error.seeds := 1 2
+
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900
@@ -269,6 +283,12 @@ top_rx_cold_qp.seeds        := 1 2
 TOP_TESTS                   += top_dead_peer
 top_dead_peer.seeds         := 1
 top_dead_peer.check         := python dv/scripts/decode_frames.py --quiet top_dead_peer_a.pcap && python dv/scripts/decode_frames.py --quiet top_dead_peer_b.pcap
+
+# Healthy QPs of class 0 beside 512 dead-peer QPs of the same class. One
+# seed, because the dead QPs' timeouts make it long.
+TOP_TESTS                   += top_dead_peer_class
+top_dead_peer_class.seeds   := 1
+top_dead_peer_class.timeout := 1800
 
 TOP_TESTS                   += top_rate_wake
 top_rate_wake.seeds         := 1

@@ -189,6 +189,8 @@ module dn_rnic #(
   wire [       `DN_UNPIN_W-1:0] wunpin_data;
   wire                          bunpin_valid;
   wire [       `DN_UNPIN_W-1:0] bunpin_data;
+  wire                          sent_valid;
+  wire [        `DN_SENT_W-1:0] sent_data;
   wire                          xunpin_valid;
   wire [       `DN_UNPIN_W-1:0] xunpin_data;
   wire                          punpin_valid;
@@ -333,6 +335,8 @@ module dn_rnic #(
   wire [      `DN_PBFREE_W-1:0] pbfree_data;
 
   // receive path
+  wire                          rahead_valid;
+  wire [      `DN_RAHEAD_W-1:0] rahead_data;
   wire                          rxreq_valid;
   wire                          rxreq_ready;
   wire [       `DN_RXPKT_W-1:0] rxreq_data;
@@ -670,6 +674,9 @@ module dn_rnic #(
       .m_prd_data       (prd_data),
       .s_prddone_valid  (prddone_valid),
       .s_prddone_data   (prddone_data),
+      // The DMA engine reports no class queue room yet, so every class
+      // shows room and a full class queue still holds the read channel.
+      .prd_room         ({(`DN_NUM_CLASS + 1) {1'b1}}),
       .m_pkt_valid      (pkt_valid),
       .m_pkt_ready      (pkt_ready),
       .m_pkt_data       (pkt_data),
@@ -847,6 +854,8 @@ module dn_rnic #(
       .m_pbfree_data   (pbfree_data),
       .m_bunpin_valid  (bunpin_valid),
       .m_bunpin_data   (bunpin_data),
+      .m_sent_valid    (sent_valid),
+      .m_sent_data     (sent_data),
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
       .m_axis_tx_tready(m_axis_tx_tready),
       .m_axis_tx_tdata (m_axis_tx_tdata),
@@ -893,6 +902,8 @@ module dn_rnic #(
       .m_rxreq_valid        (rxreq_valid),
       .m_rxreq_ready        (rxreq_ready),
       .m_rxreq_data         (rxreq_data),
+      .m_rahead_valid       (rahead_valid),
+      .m_rahead_data        (rahead_data),
       .m_rxrsp_valid        (rxrsp_valid),
       .m_rxrsp_ready        (rxrsp_ready),
       .m_rxrsp_data         (rxrsp_data),
@@ -935,6 +946,8 @@ module dn_rnic #(
       .s_rxreq_valid        (rxreq_valid),
       .s_rxreq_ready        (rxreq_ready),
       .s_rxreq_data         (rxreq_data),
+      .s_rahead_valid       (rahead_valid),
+      .s_rahead_data        (rahead_data),
       .s_rspev_valid        (rspev_valid),
       .s_rspev_ready        (rspev_ready),
       .s_rspev_data         (rspev_data),
@@ -1009,6 +1022,8 @@ module dn_rnic #(
       .m_rcmd_valid        (rcmd_valid),
       .m_rcmd_ready        (rcmd_ready),
       .m_rcmd_data         (rcmd_data),
+      .s_sent_valid        (sent_valid),
+      .s_sent_data         (sent_data),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),

@@ -23,6 +23,7 @@ rtl/qpc/dn_qpc_gather.v
 rtl/qpc/dn_qpc_miss.v
 rtl/qpc/dn_qpc_pins.v
 rtl/qpc/dn_qpc_probe.v
+rtl/qpc/dn_qpc_decide.v
 rtl/qpc/dn_qpc_rsp.v
 rtl/qpc/dn_qpc_select.v
 rtl/qpc/dn_qpc_valid.v
@@ -40,6 +41,9 @@ rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_slots.v
+rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
@@ -64,6 +68,7 @@ rtl/rxp/dn_rxp_free.v
 rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_window.v
 rtl/resp/dn_resp.v
+rtl/resp/dn_resp_ahead.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_conn.v
 rtl/resp/dn_resp_intake.v
@@ -76,15 +81,16 @@ rtl/resp/dn_resp_ring.v
 rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
-rtl/resp/dn_resp_write.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_event.v
+rtl/rel/dn_rel_rule.v
 rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v
+rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/cqe/dn_cqe.v
 rtl/cqe/dn_cqe_error.v

@@ -68,6 +68,7 @@ package dn_board_pkg;
     longint unsigned bytes_checked[2];
     longint unsigned naks_checked[2];
     longint unsigned resends_checked[2];
+    longint unsigned bad_checksum_taken[2];
     bit              lossy;
 
     // A QP moved to ERROR may still send the frames it had staged
@@ -90,11 +91,36 @@ package dn_board_pkg;
     bit              aside[2][int unsigned];
     dn_bytes_t       aside_frames[2][$];
 
+    // +board_trace=N prints every frame that a QP numbered N on either side
+    // sends or is delivered, with the cycle, for finding a first divergence.
+    int              trace_qpn = -1;
+
     function new(dn_model_engine a, dn_model_engine b);
       engines[0]   = a;
       engines[1]   = b;
       side_name[0] = "A";
       side_name[1] = "B";
+      if (!$value$plusargs("board_trace=%d", trace_qpn)) begin
+        trace_qpn = -1;
+      end
+    endfunction
+
+    function void trace(string what, int side, dn_bytes_t data);
+      dn_roce_packet packet;
+      string         why;
+      int            owner;
+      if (trace_qpn < 0) begin
+        return;
+      end
+      packet = new();
+      void'(packet.unpack(data, why));
+      owner = engines[side].by_dqpn.exists(int'(packet.dqpn)) ?
+          int'(engines[side].by_dqpn[int'(packet.dqpn)]) : -1;
+      if (owner == trace_qpn || int'(packet.dqpn) == trace_qpn) begin
+        $display("board trace %0d: %s %s %s syndrome %02x%s", engines[side].now,
+                 side_name[side], what, packet.describe(), packet.aeth_syndrome,
+                 (why == "") ? "" : {" unreadable: ", why});
+      end
     endfunction
 
     // Frames reach the peer model as the link delivers them, so frames the
@@ -203,9 +229,11 @@ package dn_board_pkg;
       dn_roce_packet  expected;
       dn_route_t      route;
       string          why;
+      int             next;
 
       engine = engines[side];
       peer   = engines[1 - side];
+      trace("sent", side, data);
       if (!route_of(data, route, why)) begin
         mismatch($sformatf("%s sent a frame that is not RoCEv2 (%s): %s", side_name[side], why,
                            bytes_to_hex(data, 64)));
@@ -257,17 +285,27 @@ package dn_board_pkg;
             void'(qp.expected_responses.pop_front());
           end
         end
-        if ((qp.expected_responses.size() == 0 || qp.expected_responses[0].psn != route.psn) &&
+        // ACK points ahead of a duplicate's answer in the queue may be
+        // acknowledged after it.
+        next = -1;
+        foreach (qp.expected_responses[i]) begin
+          if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE) begin
+            next = i;
+            break;
+          end
+        end
+        if ((next < 0 || qp.expected_responses[next].psn != route.psn) &&
             ring_answer(side, qp, route, data)) begin
           ring_answers[side]++;
           return;
         end
-        if (qp.expected_responses.size() == 0) begin
+        if (next < 0) begin
           mismatch($sformatf("%s QP %0d sent %s PSN %06x, which the model does not expect",
                              side_name[side], qp.qpn, opcode_name(route.opcode), route.psn));
           return;
         end
-        expected = qp.expected_responses.pop_front();
+        expected = qp.expected_responses[next];
+        qp.expected_responses.delete(next);
         qp.response_frames++;
       end else begin
         if (qp.expected_requests.size() == 0) begin
@@ -441,12 +479,20 @@ package dn_board_pkg;
     // ------------------------------------------------------------------------
     // Frame delivered to an engine over a lossy link
     // ------------------------------------------------------------------------
+    // The engine drops a frame only for the reasons of section 9.1 of the
+    // specification. The IPv4 header checksum is not one of them, and the
+    // ICRC does not cover it, so a frame whose checksum the link corrupted
+    // is taken like any other.
     function void deliver(int side, dn_bytes_t data);
       dn_roce_packet packet;
       string         why;
+      trace("delivered", side, data);
       packet = new();
       if (!packet.unpack(data, why)) begin
-        return;
+        if (packet.ipv6 || packet.ipv4_checksum_ok || !packet.icrc_ok) begin
+          return;
+        end
+        bad_checksum_taken[1 - side]++;
       end
       engines[1 - side].receive(packet);
     endfunction
@@ -482,16 +528,7 @@ package dn_board_pkg;
         mismatch($sformatf("%s QP %0d ACKs PSN %06x after PSN %06x", side_name[side], qp.qpn,
                            route.psn, qp.last_ack_psn));
       end
-      foreach (qp.expected_responses[i]) begin
-        if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE &&
-            psn_diff(qp.expected_responses[i].psn, route.psn) <= 0) begin
-          mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
-                             side_name[side], qp.qpn, route.psn,
-                             opcode_name(qp.expected_responses[i].opcode),
-                             qp.expected_responses[i].psn));
-          break;
-        end
-      end
+      check_answer_order(side, qp, route.psn);
       qp.any_ack      = 1'b1;
       qp.last_ack_psn = route.psn;
 
@@ -508,6 +545,35 @@ package dn_board_pkg;
       qp.response_frames++;
       if (!lossy) begin
         engines[1 - side].receive(ack);
+      end
+    endfunction
+
+    // Rule R14 seen from the ports. An ACK may not pass the response of a
+    // READ or atomic it covers. A duplicate's answer is pending from the
+    // moment the responder takes it, which the ports do not show, but it
+    // takes it after every request that reached it earlier. An ACK beyond
+    // the highest of those PSNs was therefore decided while the answer was
+    // pending, and one up to it may have been on its way already.
+    function void check_answer_order(int side, dn_model_qp qp, bit [23:0] psn);
+      dn_model_answer answer;
+      dn_roce_packet  response;
+      bit             ahead;
+      foreach (qp.expected_responses[i]) begin
+        response = qp.expected_responses[i];
+        if (response.opcode == OP_ACKNOWLEDGE) begin
+          continue;
+        end
+        if ($cast(answer, response)) begin
+          ahead = psn_diff(psn, answer.received_end) > 0;
+        end else begin
+          ahead = psn_diff(response.psn, psn) <= 0;
+        end
+        if (ahead) begin
+          mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
+                             side_name[side], qp.qpn, psn, opcode_name(response.opcode),
+                             response.psn));
+          return;
+        end
       end
     endfunction
 
@@ -665,6 +731,10 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+        end
+        if (bad_checksum_taken[side] != 0) begin
+          $display("board %s: %0d frames taken with an IPv4 header checksum the link corrupted",
+                   side_name[side], bad_checksum_taken[side]);
         end
         if (ring_answers[side] != 0) begin
           $display("board %s: %0d second answers to held copies taken from the ring",

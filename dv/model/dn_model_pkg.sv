@@ -517,6 +517,13 @@ package dn_model_pkg;
     bit [23:0] msn;
   } dn_nak_t;
 
+  // Answer to a duplicate READ or atomic. The responder took the duplicate
+  // after every request that reached it earlier, so an ACK beyond the
+  // highest PSN of those requests was decided while the answer was pending.
+  class dn_model_answer extends dn_roce_packet;
+    bit [23:0] received_end;
+  endclass
+
   // ==========================================================================
   // Shared receive queue
   // ==========================================================================
@@ -580,6 +587,8 @@ package dn_model_pkg;
     bit [23:0]          wire_next;
     bit                 wire_started;
     bit [23:0]          una_seen;
+    bit [23:0]          acked_through;
+    bit                 any_acked;
     int unsigned        restarts;
     int unsigned        skips;
     int unsigned        resent_frames;
@@ -601,6 +610,10 @@ package dn_model_pkg;
     bit                 commit_on_ack;
     bit                 committing;
     dn_roce_packet      held[int unsigned];
+
+    // highest PSN of the requests received so far, and before the current one
+    bit [23:0]          received_end;
+    bit [23:0]          received_before;
 
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
@@ -673,6 +686,7 @@ package dn_model_pkg;
       qp.epsn         = qp_cfg.epsn;
       qp.msn          = 0;
       qp.last_ack_psn = qp_cfg.epsn - 24'd1;
+      qp.received_end = qp_cfg.epsn - 24'd1;
       qp.wire_next    = qp_cfg.sq_psn;
       qp.una_seen     = qp_cfg.sq_psn;
       qp.rnr_left     = qp_cfg.rnr_retry;
@@ -1047,9 +1061,10 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Frame skeleton of a QP
     // ------------------------------------------------------------------------
-    function dn_roce_packet skeleton(dn_model_qp qp);
-      dn_roce_packet packet;
-      packet                     = new();
+    function dn_roce_packet skeleton(dn_model_qp qp, dn_roce_packet packet = null);
+      if (packet == null) begin
+        packet = new();
+      end
       packet.eth_dst             = qp.cfg.dmac;
       packet.eth_src             = cfg.mac;
       packet.vlan_present        = 1'b0;
@@ -1359,6 +1374,23 @@ package dn_model_pkg;
       end
     endfunction
 
+    // An ACK or NAK beyond an unfinished READ or atomic still acknowledges
+    // the request packets it covers (section 8.3 of the specification), and
+    // the SENDs and WRITEs among them complete, in post order, once the READ
+    // or atomic ahead of them has.
+    function void note_acked(dn_model_qp qp, bit [23:0] psn);
+      if (!qp.any_acked || psn_diff(psn, qp.acked_through) > 0) begin
+        qp.acked_through = psn;
+        qp.any_acked     = 1'b1;
+      end
+    endfunction
+
+    function void acknowledge_held(dn_model_qp qp);
+      if (qp.any_acked) begin
+        acknowledge(qp, qp.acked_through);
+      end
+    endfunction
+
     // Last PSN that an ACK of psn acknowledges
     function bit [23:0] covered_by_ack(dn_model_qp qp, bit [23:0] psn);
       foreach (qp.pending[i]) begin
@@ -1414,8 +1446,9 @@ package dn_model_pkg;
 
       if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] == 3'b001) begin
         qp.rnr_naks_taken++;
+        note_acked(qp, packet.psn - 24'd1);
         acknowledge(qp, packet.psn - 24'd1);
-        note_una(qp, packet.psn - 24'd1);
+        note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
         if (qp.rnr_left == 0) begin
           fail_oldest(qp, 8'd11);
         end else if (qp.rnr_left != 7) begin
@@ -1424,8 +1457,9 @@ package dn_model_pkg;
         return;
       end
       if (has_aeth(packet.opcode) && packet.aeth_syndrome == 8'h60) begin
+        note_acked(qp, packet.psn - 24'd1);
         acknowledge(qp, packet.psn - 24'd1);
-        note_una(qp, packet.psn - 24'd1);
+        note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
         return;
       end
       if (has_aeth(packet.opcode) && packet.aeth_syndrome[7:5] != 3'b000) begin
@@ -1440,6 +1474,7 @@ package dn_model_pkg;
         // PSN after the resend still counts.
         OP_ACKNOWLEDGE: begin
           if (psn_diff(packet.psn, qp.una_seen) >= 0) begin
+            note_acked(qp, packet.psn);
             acknowledge(qp, packet.psn);
             note_una(qp, covered_by_ack(qp, packet.psn));
           end
@@ -1480,6 +1515,7 @@ package dn_model_pkg;
           if (packet.psn == work.last_psn) begin
             work.done = 1'b1;
             acknowledge(qp, packet.psn);
+            acknowledge_held(qp);
           end
         end
 
@@ -1499,6 +1535,7 @@ package dn_model_pkg;
           work.done = 1'b1;
           note_una(qp, packet.psn);
           acknowledge(qp, packet.psn);
+          acknowledge_held(qp);
         end
 
         default: begin
@@ -1531,6 +1568,7 @@ package dn_model_pkg;
     // end of the entry. The MSN of these responses is left unchecked.
     function void respond_duplicate_read(dn_model_qp qp, dn_roce_packet request);
       dn_model_read_entry entry;
+      dn_model_answer     answer;
       dn_roce_packet      packet;
       dn_bytes_t          data;
       int unsigned        mtu;
@@ -1563,7 +1601,9 @@ package dn_model_pkg;
                            1'b1, qp.cfg.pd);
       count = entry.count - skip;
       for (int unsigned i = 0; i < count; i++) begin
-        packet = skeleton(qp);
+        answer              = new();
+        answer.received_end = qp.received_before;
+        packet              = skeleton(qp, answer);
         if (count == 1) begin
           packet.opcode = OP_READ_RESPONSE_ONLY;
         end else if (i == 0) begin
@@ -1588,13 +1628,16 @@ package dn_model_pkg;
     // A duplicate atomic is answered with the original value its first
     // execution stored, and memory is not touched again.
     function void respond_duplicate_atomic(dn_model_qp qp, dn_roce_packet request);
-      dn_roce_packet packet;
+      dn_model_answer answer;
+      dn_roce_packet  packet;
       if (!qp.atomic_orig.exists(int'(request.psn))) begin
         fail($sformatf("QP %0d: duplicate atomic at PSN %06x matches no executed atomic",
                        qp.qpn, request.psn));
         return;
       end
-      packet               = skeleton(qp);
+      answer               = new();
+      answer.received_end  = qp.received_before;
+      packet               = skeleton(qp, answer);
       packet.opcode        = OP_ATOMIC_ACKNOWLEDGE;
       packet.psn           = request.psn;
       packet.aeth_syndrome = AETH_ACK_NO_CREDIT;
@@ -1924,6 +1967,18 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Frame arriving from the peer
     // ------------------------------------------------------------------------
+    // A READ request reaches the PSN of its last response.
+    function void note_received(dn_model_qp qp, dn_roce_packet packet);
+      bit [23:0] last;
+      last = packet.psn;
+      if (packet.opcode == OP_READ_REQUEST) begin
+        last = packet.psn + 24'(packet_count(packet.reth_dmalen, pmtu_bytes(qp.cfg.pmtu)) - 1);
+      end
+      if (psn_diff(last, qp.received_end) > 0) begin
+        qp.received_end = last;
+      end
+    endfunction
+
     function void receive(dn_roce_packet packet);
       dn_model_qp qp;
       if (!qps.exists(int'(packet.dqpn))) begin
@@ -1944,7 +1999,9 @@ package dn_model_pkg;
                                 OP_ACKNOWLEDGE, OP_ATOMIC_ACKNOWLEDGE}) begin
         requester_receive(qp, packet);
       end else begin
+        qp.received_before = qp.received_end;
         responder_receive(qp, packet);
+        note_received(qp, packet);
       end
     endfunction
 

@@ -565,16 +565,17 @@
 
 // receive WQE take, commit stage to doorbell manager: the doorbell manager
 // holds each RQ's and SRQ's producer and consumer index and hands out the next
-// index, or empty
+// index, or empty, with the producer index as it stood before the take
 `define DN_PIREQ_W              17
 `define DN_PIREQ_QN             13:0
 `define DN_PIREQ_KIND           15:14
 `define DN_PIREQ_TAKE           16
 `define DN_PIK_RQ               2'd0
 `define DN_PIK_SRQ              2'd1
-`define DN_PIRSP_W              17
+`define DN_PIRSP_W              33
 `define DN_PIRSP_INDEX          15:0
 `define DN_PIRSP_EMPTY          16
+`define DN_PIRSP_PI             32:17
 
 // receive flush range, doorbell manager to completion engine: indices from
 // consumer to producer of a QP in ERROR, sent on the error and on every later
@@ -950,9 +951,17 @@
 // ============================================================================
 // Responder receive WQE cache and receive cap
 // ============================================================================
-// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, entry
-`define DN_RWQE_INDEX_W         7
-`define DN_RWQE_KEY_W           38
+// key of a message's receive WQE: SRQ flag, QPN or SRQN, WQE index, WQE line
+// address, entry
+`define DN_RWQE_INDEX_W         8
+`define DN_RWQE_KEY_W           97
+
+// receive WQE posted behind one just taken, read ahead by the responder
+`define DN_RAHEAD_W             42
+`define DN_RAHEAD_SRQ           0
+`define DN_RAHEAD_INDEX         16:1
+`define DN_RAHEAD_QN            30:17
+`define DN_RAHEAD_CSLOT         41:31
 
 // commit number of a request in the responder, compared as a signed difference
 `define DN_RSEQ_W               20
@@ -986,6 +995,57 @@
 `define DN_RELREQ_LENGTH        168:137
 `define DN_RELREQ_QPN           182:169
 `define DN_RELREQ_SCQN          192:183
+
+// -----------------------------------------------------------------------------
+// Requester reliability: event kinds, flags and the event stage's QP word
+// -----------------------------------------------------------------------------
+`define DN_REL_TICK_W           24
+`define DN_RELEV_WPSN           3'd0
+`define DN_RELEV_RSP            3'd1
+`define DN_RELEV_TIMER          3'd2
+`define DN_RELEV_WAKE           3'd3
+`define DN_RELEV_QPERR          3'd4
+`define DN_RELEV_STOP           3'd5
+`define DN_RELF_RECOVER         0
+`define DN_RELF_PAUSED          1
+`define DN_RELF_ERROR           2
+`define DN_RELF_FLUSH           3
+`define DN_RELF_ARMED           4
+// one READ range: WQE slot, first PSN, last PSN
+`define DN_RELR_SLOT            0
+`define DN_RELR_FIRST           9
+`define DN_RELR_LAST            33
+`define DN_RELR_W               57
+// QP word; B is the oldest unfinished READ or atomic, C the next
+`define DN_RELQ_UNA             0
+`define DN_RELQ_NEXT            24
+`define DN_RELQ_RECOVER         48
+`define DN_RELQ_RDPSN           72
+`define DN_RELQ_DEADLINE        96
+`define DN_RELQ_WAKE            120
+`define DN_RELQ_RETRY_LEFT      144
+`define DN_RELQ_RNR_LEFT        147
+`define DN_RELQ_FLAGS           150
+`define DN_RELQ_RETRY_CNT       158
+`define DN_RELQ_RNR_RETRY       161
+`define DN_RELQ_TIMEOUT         164
+`define DN_RELQ_PMTU            169
+`define DN_RELQ_PD              172
+`define DN_RELQ_READS           188
+`define DN_RELQ_READ_TAIL       198
+`define DN_RELQ_B               207
+`define DN_RELQ_C               264
+`define DN_RELQ_W               321
+
+// -----------------------------------------------------------------------------
+// Builder: frame owner and request frame sent
+// -----------------------------------------------------------------------------
+// owner of a frame in the builder: response flag and cache slot
+`define DN_BOWN_W               12
+`define DN_BOWN_CSLOT           10:0
+`define DN_BOWN_RESP            11
+// sent: cache slot of a request frame whose last beat left
+`define DN_SENT_W               11
 // Transfer owners and host memory errors
 // ============================================================================
 // A transfer that belongs to one QP carries the QP in the top bits of its
