@@ -370,25 +370,25 @@ module dn_sched_rate #(
   wire               fire_valid;
   wire               fire_take;
   wire [CSLOT_W-1:0] fire_slot;
-  wire [        7:0] wheel_now;
-  reg                insert_valid_reg;
-  reg  [CSLOT_W-1:0] insert_slot_reg;
-  reg  [        7:0] insert_bucket_reg;
+  reg                wait_valid_reg;
+  reg  [CSLOT_W-1:0] wait_slot_reg;
+  wire [        7:0] wait_ticks;
 
+  // The wheel registers the insert and takes its bucket from its own time.
   dn_rel_wheel #(
       .SLOTS  (CSLOTS),
-      .BUCKETS(BUCKETS)
+      .BUCKETS(BUCKETS),
+      .DELAY_W(9)
   ) u_wheel (
-      .clk          (clk),
-      .rst          (rst),
-      .tick         (tick),
-      .insert_valid (insert_valid_reg),
-      .insert_slot  (insert_slot_reg[SLOT_AW-1:0]),
-      .insert_bucket(insert_bucket_reg),
-      .m_fire_valid (fire_valid),
-      .m_fire_ready (fire_take),
-      .m_fire_slot  (fire_slot[SLOT_AW-1:0]),
-      .now_bucket   (wheel_now)
+      .clk         (clk),
+      .rst         (rst),
+      .tick        (tick),
+      .insert_valid(wait_valid_reg),
+      .insert_slot (wait_slot_reg[SLOT_AW-1:0]),
+      .insert_delay({1'b0, wait_ticks}),
+      .m_fire_valid(fire_valid),
+      .m_fire_ready(fire_take),
+      .m_fire_slot (fire_slot[SLOT_AW-1:0])
   );
 
   generate
@@ -749,9 +749,6 @@ module dn_sched_rate #(
 
   wire [TOKENS_W-1:0] shortfall = {{(TOKENS_W - 1) {1'b0}}, 1'b1} - tokens_after;
 
-  reg                 wait_valid_reg;
-  reg  [ CSLOT_W-1:0] wait_slot_reg;
-
   wire                recheck_free = !recheck_valid_reg || recheck_take;
 
   always @(posedge clk) begin
@@ -778,26 +775,13 @@ module dn_sched_rate #(
                      {DEFICIT_W{1'b1}} : shortfall[DEFICIT_W-1:0];
   end
 
-  // ticks to wait, from one to the last bucket before the current one
+  // ticks to wait, one to 255
   localparam ROUND_W = DEFICIT_W + 22;
   localparam [ROUND_W-1:0] LAST_WAIT = BUCKETS - 1;
   localparam [ROUND_W-1:0] ONE = 1;
 
   wire [ROUND_W-1:0] rounded = ({22'd0, deficit_reg} + (ONE << shift_reg) - ONE) >> shift_reg;
-  wire [        7:0] wait_ticks = (rounded > LAST_WAIT) ? LAST_WAIT[7:0] :
+  assign wait_ticks = (rounded > LAST_WAIT) ? LAST_WAIT[7:0] :
                                   (rounded == {ROUND_W{1'b0}}) ? 8'd1 : rounded[7:0];
-
-  // ==========================================================================
-  // Stage 4: wheel insert
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (rst) begin
-      insert_valid_reg <= 1'b0;
-    end else begin
-      insert_valid_reg <= wait_valid_reg;
-    end
-    insert_slot_reg   <= wait_slot_reg;
-    insert_bucket_reg <= wheel_now + wait_ticks - 8'd1;
-  end
 
 endmodule
