@@ -25,9 +25,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Request staging takes one WQE at a time with one key check
        outstanding, so the engine reaches 50.78 frame bytes per cycle at the
        top level against 78, and the key-miss variants stay below it. Under
-       the share and isolation loads the receivers drop requests at their
-       per-QP cap and answer with NAKs that the lossless model of these tests
-       does not predict, so the tests stop before their measurement window.
+       the share and isolation loads the receiving engine drops a few
+       requests for lack of RX room (four in ``top_shares`` and
+       ``top_isolation_within``, and in ``top_isolation_across`` five for
+       lack of room and one at the per-QP cap, seed 1) and answers with NAKs that the
+       lossless model of these tests does not predict, so the tests stop
+       before their measurement window. Where this was traced
+       (``top_send_write_read``), most placement lanes were waiting on key
+       checks that the full key miss table had told to retry.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review

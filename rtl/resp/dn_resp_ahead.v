@@ -126,8 +126,10 @@ module dn_resp_ahead #(
   wire hint_srq = (SRQ_EN != 0) & hint_reg[`DN_RAHEAD_SRQ];
   wire [`DN_QPN_W-1:0] hint_queue = hint_reg[`DN_RAHEAD_QN];
   wire [`DN_IDX_W-1:0] hint_index = hint_reg[`DN_RAHEAD_INDEX];
-  wire [`DN_HADDR_W-1:6] queue_base = hint_srq ? srq_base : rq_base_reg;
-  wire [3:0] queue_log = hint_srq ? srq_log : rq_log_reg;
+  // the SRQ entry is registered before the sum
+  reg [`DN_HADDR_W-1:6] queue_base;
+  reg [3:0] queue_log;
+  reg sum_step_reg;
   wire [`DN_IDX_W-1:0] index_mask = ~({`DN_IDX_W{1'b1}} << queue_log);
   wire [`DN_HADDR_W-1:6]  wqe_address = queue_base +
                                         {{(`DN_HADDR_W - `DN_IDX_W - 6) {1'b0}},
@@ -149,15 +151,19 @@ module dn_resp_ahead #(
     if (rst) begin
       busy_reg         <= 1'b0;
       address_step_reg <= 1'b0;
+      sum_step_reg     <= 1'b0;
       read_step_reg    <= 1'b0;
     end else begin
       address_step_reg <= s_conn_valid & busy_reg;
+      sum_step_reg     <= address_step_reg & queue_match;
       if (hint_take) begin
         busy_reg <= 1'b1;
       end
-      if (address_step_reg) begin
-        read_step_reg <= queue_match;
-        busy_reg      <= queue_match;
+      if (address_step_reg && !queue_match) begin
+        busy_reg <= 1'b0;
+      end
+      if (sum_step_reg) begin
+        read_step_reg <= 1'b1;
       end
       if (read_fire) begin
         read_step_reg <= 1'b0;
@@ -177,6 +183,10 @@ module dn_resp_ahead #(
       conn_srqn_reg <= s_conn_data[`DN_QPC_SRQN];
     end
     if (address_step_reg) begin
+      queue_base <= hint_srq ? srq_base : rq_base_reg;
+      queue_log  <= hint_srq ? srq_log : rq_log_reg;
+    end
+    if (sum_step_reg) begin
       address_reg <= wqe_address;
     end
   end

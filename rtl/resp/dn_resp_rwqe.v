@@ -51,11 +51,29 @@ module dn_resp_rwqe #(
   // a later lookup into a host read.
   reg [ENTRIES-1:0] valid_reg;
   reg [MARK_W-1:0] mark_reg[0:ENTRIES-1];
-  wire [INDEX_W-1:0] fill_index = fill_key[INDEX_W-1:0];
-  wire [TAG_W-1:0] fill_tag = fill_key[KEY_W-1:INDEX_W];
+  // A fill is registered before it is written, because it comes straight
+  // from the host read answer and its source decode.
+  reg fill_valid_reg;
+  reg fill_ahead_reg;
+  reg [KEY_W-1:0] fill_key_reg;
+  reg [`DN_RWQE_W-1:0] fill_rwqe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_valid_reg <= 1'b0;
+    end else begin
+      fill_valid_reg <= fill_valid & ~clear;
+    end
+    fill_ahead_reg <= fill_ahead;
+    fill_key_reg   <= fill_key;
+    fill_rwqe_reg  <= fill_rwqe;
+  end
+
+  wire [INDEX_W-1:0] fill_index = fill_key_reg[INDEX_W-1:0];
+  wire [TAG_W-1:0] fill_tag = fill_key_reg[KEY_W-1:INDEX_W];
   wire [INDEX_W-1:0] drop_index = drop_key[INDEX_W-1:0];
   wire drop_match = drop_valid & (mark_reg[drop_index] == drop_key[INDEX_W+:MARK_W]);
-  wire fill_write = fill_valid & ~(fill_ahead & valid_reg[fill_index]);
+  wire fill_write = fill_valid_reg & ~(fill_ahead_reg & valid_reg[fill_index]);
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -109,7 +127,7 @@ module dn_resp_rwqe #(
       .clk    (clk),
       .wr_en  (fill_write),
       .wr_addr(fill_index),
-      .wr_data({fill_tag, fill_rwqe}),
+      .wr_data({fill_tag, fill_rwqe_reg}),
       .rd_en  (any),
       .rd_addr(lookup_index),
       .rd_data(entry_rdata)

@@ -75,27 +75,46 @@ module dn_rxp_free (
   // ==========================================================================
   // Release walk
   // ==========================================================================
-  reg                         busy_reg;
-  reg     [`DN_RX_CELL_W-1:0] cell_reg;
-  reg     [              4:0] left_reg;
+  reg busy_reg;
+  reg [`DN_RX_CELL_W-1:0] cell_reg;
+  reg [4:0] left_reg;
 
-  reg                         found;
-  reg     [ `DN_RX_PID_W-1:0] found_pid;
-  integer                     i;
+  reg found;
+  reg [`DN_RX_PID_W-1:0] found_pid;
+  reg pick_valid_reg;
+  reg [`DN_RX_PID_W-1:0] pick_pid_reg;
+  wire start;
+  integer i;
+
+  // The search over the pending packets is registered, and the packet that
+  // starts its walk in this cycle is left out of it, because its pending
+  // bit clears only at the end of the cycle.
+  wire    [ `DN_RX_CELLS-1:0] search = pending_reg &
+                                       ~({`DN_RX_CELLS{start}} &
+                                         ({{(`DN_RX_CELLS - 1) {1'b0}}, 1'b1} << pick_pid_reg));
 
   always @* begin
     found     = 1'b0;
     found_pid = {`DN_RX_PID_W{1'b0}};
     for (i = `DN_RX_CELLS - 1; i >= 0; i = i - 1) begin
-      if (pending_reg[i]) begin
+      if (search[i]) begin
         found     = 1'b1;
         found_pid = i[`DN_RX_PID_W-1:0];
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg <= found;
+    end
+    pick_pid_reg <= found_pid;
+  end
+
   wire refund_blocked = m_refund_valid & ~m_refund_ready;
-  wire start = ~busy_reg & found & ~refund_blocked;
+  assign start = ~busy_reg & pick_valid_reg & ~refund_blocked;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -104,7 +123,7 @@ module dn_rxp_free (
       pending_reg <= {`DN_RX_CELLS{1'b0}};
     end else begin
       if (start) begin
-        pending_reg[found_pid] <= 1'b0;
+        pending_reg[pick_pid_reg] <= 1'b0;
       end
       if (s_drop_valid) begin
         pending_reg[s_drop_pid] <= 1'b1;
@@ -133,13 +152,13 @@ module dn_rxp_free (
       m_xunpin_valid <= 1'b0;
     end else begin
       free_valid     <= start | busy_reg;
-      m_xunpin_valid <= start & unpin_reg[found_pid];
+      m_xunpin_valid <= start & unpin_reg[pick_pid_reg];
       if (start) begin
-        busy_reg <= count_reg[found_pid] > 5'd1;
+        busy_reg <= count_reg[pick_pid_reg] > 5'd1;
       end else if (busy_reg) begin
         busy_reg <= left_reg > 5'd1;
       end
-      if (start & charged_reg[found_pid]) begin
+      if (start & charged_reg[pick_pid_reg]) begin
         m_refund_valid <= 1'b1;
       end else if (m_refund_ready) begin
         m_refund_valid <= 1'b0;
@@ -149,20 +168,20 @@ module dn_rxp_free (
 
   always @(posedge clk) begin
     if (start) begin
-      free_cell <= found_pid;
-      cell_reg  <= next_reg[found_pid];
-      left_reg  <= count_reg[found_pid] - 5'd1;
+      free_cell <= pick_pid_reg;
+      cell_reg  <= next_reg[pick_pid_reg];
+      left_reg  <= count_reg[pick_pid_reg] - 5'd1;
     end else if (busy_reg) begin
       free_cell <= cell_reg;
       cell_reg  <= next_reg[cell_reg];
       left_reg  <= left_reg - 5'd1;
     end
     if (start) begin
-      m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[found_pid]};
+      m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[pick_pid_reg]};
     end
-    if (start & charged_reg[found_pid]) begin
-      m_refund_cslot <= cslot_reg[found_pid];
-      m_refund_cells <= count_reg[found_pid];
+    if (start & charged_reg[pick_pid_reg]) begin
+      m_refund_cslot <= cslot_reg[pick_pid_reg];
+      m_refund_cells <= count_reg[pick_pid_reg];
     end
   end
 
