@@ -532,8 +532,8 @@ host).
 =====================================  ==============================  ================================
 Test                                   Placement                       Peak RX cells held
 =====================================  ==============================  ================================
-``resp_line_rate`` (WRITEs to 64 QPs,  78.10 and 78.15 frame bytes     119 of the 224 request cells,
-a tenth of key checks miss to the      per cycle (seeds 1 and 2)       17 of one QP
+``resp_line_rate`` (WRITEs to 64 QPs,  78.15 and 78.10 frame bytes     136 and 153 of the 224 request
+a tenth of key checks miss to the      per cycle (seeds 1 and 2)       cells, 17 of one QP
 host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 of 224, 17 of one QP
 four packets to 64 QPs, no key         (seeds 1 and 2)
