@@ -86,12 +86,13 @@ module dn_rxp_free (
   wire start;
   integer i;
 
-  // The search over the pending packets is registered, and the packet that
-  // starts its walk in this cycle is left out of it, because its pending
-  // bit clears only at the end of the cycle.
-  wire    [ `DN_RX_CELLS-1:0] search = pending_reg &
-                                       ~({`DN_RX_CELLS{start}} &
-                                         ({{(`DN_RX_CELLS - 1) {1'b0}}, 1'b1} << pick_pid_reg));
+  // The search over the pending packets is registered, and the packet picked
+  // in the cycle before is left out of it, because if it starts now its
+  // pending bit clears only at the end of the cycle. A pick that cannot start
+  // is found again a cycle later.
+  wire [`DN_RX_CELLS-1:0] search = pending_reg &
+                                   ~({`DN_RX_CELLS{pick_valid_reg}} &
+                                     ({{(`DN_RX_CELLS - 1) {1'b0}}, 1'b1} << pick_pid_reg));
 
   always @* begin
     found     = 1'b0;
