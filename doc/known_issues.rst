@@ -106,9 +106,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_rate_limit``
      - The receiving engine drops the bulk QPs' requests at its per-QP cap and
        answers with sequence NAKs that the lossless model of the test does not
-       predict, so the test stops before its window. The test also places the
-       QP limited to 24 bytes a cycle in one class with ten other QPs, whose
-       round robin gives it about 8 bytes a cycle at line rate.
+       predict, so the test stops before its window.
 
 2. Open cases
 =============
