@@ -929,3 +929,10 @@ The stamp has 24 bits, so a QP left idle on chip for 2^24 ticks may see fewer
 ticks than have passed and start with less than a full burst. The count
 never exceeds what the rate allows. A rewound packet is charged again when it
 is committed again.
+
+Synthesized alone at the slow corner with the unit budget for its ports, the
+limiter takes 47,228 cells and 8,175 registers in 13,860 um2. Every register
+path meets 320 MHz. The combinational path from a ring head through the stop
+flags to the ring pop and to the heads shown to staging misses its port budget
+by 208 ps, and it lies on the path from the rings to the class pick in
+staging.
