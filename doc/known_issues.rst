@@ -162,10 +162,14 @@ The faults and gaps known in the design are listed in the following table.
        first 22 of 34 tests took 17 minutes. The runs that passed cover 99.6%
        of the lines and 99.5% of the branches of the files they build, but
        the context cache, reliability, responder, receive, scheduler and WQE
-       units and the top level were not reached. The ``cqe`` test times out
-       at every seed under Verilator, although it passes in the simulator. An
-       earlier full run of the unit tests measured 95.0% of lines and 95.8%
-       of branches.
+       units and the top level were not reached. An earlier full run of the
+       unit tests measured 95.0% of lines and 95.8% of branches. The ``cqe``
+       test now passes at every seed under Verilator. A later run over all 36
+       unit tests (90 runs) with two jobs, on a machine whose load average
+       stood near 90 on 8 cores, took 57 minutes to build and had finished 73
+       runs after 87 minutes, when it was stopped. The payload buffer test
+       took 640 s a seed, and ``rel_read_rate`` failed as it does in the
+       simulator.
    * - Payload buffer properties without a concurrent assertion
      - The formal job checks that answers to cell requests come in order and
        in time and that granted cells are distinct and free. The payload
