@@ -21,13 +21,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Performance targets not met
      - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``,
        ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``, ``sched_key_miss``
-     - Request staging takes one WQE at a time with one key check
-       outstanding, so the engine reaches 50.78 frame bytes per cycle at the
-       top level against 78, and the key-miss variants stay below it. Under
-       the share and isolation loads the receivers drop requests at their
-       per-QP cap and answer with NAKs that the lossless model of these tests
-       does not predict, so the tests stop before their measurement window.
+       ``top_isolation_across_cold_key``
+     - With the staging pipeline the engine sends 73.20 frame bytes per cycle
+       on the line-rate load against 78, 72.52 with a tenth of the keys
+       cold and 73.24 beside a QP whose lkey checks fail. Under the share and
+       isolation loads the receivers drop requests at their per-QP cap and
+       answer with sequence NAKs that the lossless model of these tests does
+       not predict, so the tests stop before their measurement window.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
