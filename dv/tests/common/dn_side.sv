@@ -50,7 +50,6 @@ module dn_side
   localparam bit [19:0] REG_CMD_OP       = 20'h00118;
   localparam bit [19:0] REG_CMD_STATUS   = 20'h0011c;
   localparam bit [19:0] REG_COUNTER0     = 20'h00200;
-  localparam bit [19:0] REG_VECTOR0      = 20'h02000;
   localparam bit [19:0] REG_DB_SQ        = 20'h01000;
   localparam bit [19:0] REG_DB_RQ        = 20'h01004;
   localparam bit [19:0] REG_DB_SRQ       = 20'h01008;
@@ -74,7 +73,7 @@ module dn_side
   localparam longint unsigned MTT_BASE   = HOST_BASE + 64'h0400_0000;
   localparam longint unsigned RRE_BASE   = HOST_BASE + 64'h0800_0000;
   localparam longint unsigned EQ_BASE    = HOST_BASE + 64'h0900_0000;
-  localparam longint unsigned IRQ_BASE   = HOST_BASE + 64'h0980_0000;
+  localparam longint unsigned IRQ_BASE   = 64'h0;
   localparam longint unsigned HEAP_BASE  = HOST_BASE + 64'h1000_0000;
   localparam longint unsigned VA_BASE    = SIDE ? 64'h7000_0000_0000 : 64'h6000_0000_0000;
   localparam int unsigned     EQ_LOG     = 8;
@@ -299,7 +298,8 @@ module dn_side
   bit              eq_phase      = 1'b1;
 
   // Event entries and interrupt messages written on the host port. Vector 0,
-  // the event queue's, points at a mailbox of its own.
+  // the event queue's, keeps its reset address of 0, where nothing else is
+  // placed. Programming it here would shift the timing of every test.
   longint unsigned event_writes     = 0;
   longint unsigned interrupt_writes = 0;
 
@@ -491,10 +491,6 @@ module dn_side
     reg_write(REG_EQ_BASE_LO,       eq_ring[31:0]);
     reg_write(REG_EQ_BASE_LO + 4,   eq_ring[63:32]);
     reg_write(REG_EQ_CTRL,          32'h0001_0000 | EQ_LOG);
-    reg_write(REG_VECTOR0,          IRQ_BASE[31:0]);
-    reg_write(REG_VECTOR0 + 4,      IRQ_BASE[63:32]);
-    reg_write(REG_VECTOR0 + 8,      32'h1 + 32'(SIDE));
-    reg_write(REG_VECTOR0 + 12,     32'h0);
     reg_write(REG_MAC_LO,           {mac[23:16], mac[31:24], mac[39:32], mac[47:40]});
     reg_write(REG_MAC_HI,           {16'h0, mac[7:0], mac[15:8]});
     reg_write(REG_IPV4,             {model.cfg.ipv4[7:0], model.cfg.ipv4[15:8],
