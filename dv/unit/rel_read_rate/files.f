@@ -20,4 +20,5 @@ rtl/rel/dn_rel.v
 dv/checkers/dn_fifo_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_rel_chk.sv
+dv/checkers/dn_rel_place_chk.sv
 dv/unit/rel/tb.sv
