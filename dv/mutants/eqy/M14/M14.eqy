@@ -1,10 +1,9 @@
 # -----------------------------------------------------------------------------
 # M14.eqy
-# Delay cap compare of the reliability event stage
+# Delay cap compare of the reliability rulings
 # -----------------------------------------------------------------------------
 # At a code equal to the cap both branches of ticks_of give one shifted left by
-# the cap, so the two compares pick the same value. The memories are black
-# boxes on both sides, as the line does not reach them. Names that carry a
+# the cap, so the two compares pick the same value. Names that carry a
 # source path differ between the two copies and are hidden.
 
 [options]
@@ -12,18 +11,16 @@ splitnets on
 insbuf    off
 
 [gold]
-read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
-read_verilog -I repo/rtl/include repo/rtl/rel/dn_rel_event.v
-prep -top dn_rel_event
+read_verilog -I repo/rtl/include repo/rtl/rel/dn_rel_rule.v
+prep -top dn_rel_rule
 memory_map
 rename -hide w:*.v:*
 opt -purge
 setundef -zero -init
 
 [gate]
-read_verilog -I repo/rtl/include -lib repo/rtl/common/dn_ram_1r1w.v
-read_verilog -I repo/rtl/include mutant/rtl/rel/dn_rel_event.v
-prep -top dn_rel_event
+read_verilog -I repo/rtl/include mutant/rtl/rel/dn_rel_rule.v
+prep -top dn_rel_rule
 memory_map
 rename -hide w:*.v:*
 opt -purge
