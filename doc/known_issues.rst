@@ -146,11 +146,6 @@ The faults and gaps known in the design are listed in the following table.
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Payload read room not reported
-     - The scheduler starts a payload read only for a class whose
-       ``prd_room`` bit is high, but the DMA engine does not report its class
-       queue room yet, so the top level holds every bit high and a read for a
-       full class queue still holds the read channel.
    * - Reader held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
        rows, and a fifth refuses the builder's read for that cycle. A long run

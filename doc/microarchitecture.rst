@@ -170,11 +170,20 @@ Channel             Form       From        To              Payload              
 The DMA engine also exports two write number counters, ``wr_issued`` and
 ``wr_done`` (``DN_WRNUM_W`` bits, compared as signed differences). A write is
 numbered when the DMA engine accepts its first beat, and ``wr_done`` passes it
-when its response has returned. ``prd_room`` is a level per class, high while
-that class's payload read queue can take a request, and the scheduler presents
-a payload read only for a class whose bit is high, so a full class queue never
-holds up another class at the channel. A READ or atomic job records ``wr_issued`` when it
-becomes ready and issues its host read only once ``wr_done`` has reached it.
+when its response has returned. A READ or atomic job records ``wr_issued``
+when it becomes ready and issues its host read only once ``wr_done`` has
+reached it.
+
+Each class (the eight request classes and the response class) has its own
+payload read queue of four requests in the DMA engine. ``prd_room`` carries
+one registered bit per class, in class order with the response class as bit 8.
+A bit is high while its queue holds at most two requests, counting the one
+accepted in the same cycle. The pop of that cycle is not counted, so room
+returns one cycle after a request leaves. The scheduler presents a payload
+read only for a class whose bit is high and holds at most one started read in
+its output register, so a read is never refused for a full class queue and a
+full class queue never holds up another class at the channel. The bit is low
+during reset and until the DMA engine is enabled.
 
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,

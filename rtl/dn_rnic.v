@@ -296,6 +296,7 @@ module dn_rnic #(
   wire [    `DN_PRDDONE_W-1:0]  prddone_data;
   wire                          prow_valid;
   wire [        `DN_PROW_W-1:0] prow_data;
+  wire [       `DN_NUM_CLASS:0]  prd_room;
 
   // host writes
   wire                          ctxwr_valid;
@@ -674,9 +675,7 @@ module dn_rnic #(
       .m_prd_data       (prd_data),
       .s_prddone_valid  (prddone_valid),
       .s_prddone_data   (prddone_data),
-      // The DMA engine reports no class queue room yet, so every class
-      // shows room and a full class queue still holds the read channel.
-      .prd_room         ({(`DN_NUM_CLASS + 1) {1'b1}}),
+      .prd_room         (prd_room),
       .m_pkt_valid      (pkt_valid),
       .m_pkt_ready      (pkt_ready),
       .m_pkt_data       (pkt_data),
@@ -774,6 +773,7 @@ module dn_rnic #(
       .m_prddone_data   (prddone_data),
       .m_prow_valid     (prow_valid),
       .m_prow_data      (prow_data),
+      .prd_room         (prd_room),
       .s_ctxwr_valid    (ctxwr_valid),
       .s_ctxwr_ready    (ctxwr_ready),
       .s_ctxwr_data     (ctxwr_data),

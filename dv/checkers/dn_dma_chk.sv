@@ -13,6 +13,9 @@ module dn_dma_chk (
     input logic                     s_prd_valid,
     input logic                     s_prd_ready,
     input logic [ `DN_PRDREQ_W-1:0] s_prd_data,
+    input logic [   `DN_NUM_CLASS:0] prd_room,
+    input logic [   `DN_NUM_CLASS:0] class_in_ready,
+    input logic [ 3*`DN_NUM_CLASS+2:0] class_count,
     input logic [              3:0] ctl_valid,
     input logic [              3:0] ctl_ready,
     input logic [4*`DN_RDREQ_W-1:0] ctl_data,
@@ -78,6 +81,17 @@ module dn_dma_chk (
 
     a_wr_hold :
     assert property (@(posedge clk) disable iff (rst) wr_valid[c] && !wr_ready[c] |=> wr_valid[c]);
+  end
+
+  // class queue room
+  for (genvar c = 0; c <= `DN_NUM_CLASS; c++) begin : g_room
+    a_room_two_reads :
+    assert property (@(posedge clk) disable iff (rst) prd_room[c] |-> class_count[3*c+:3] <= 2);
+
+    a_room_never_refused :
+    assert property (@(posedge clk) disable iff (rst)
+      s_prd_valid && s_prd_data[`DN_PRDREQ_CLASS] == c && !class_in_ready[c] |->
+        !$past(prd_room[c]));
   end
 
   a_prd_burst :
@@ -258,6 +272,9 @@ bind dn_dma dn_dma_chk chk (
     .s_prd_valid(s_prd_valid),
     .s_prd_ready(s_prd_ready),
     .s_prd_data(s_prd_data),
+    .prd_room(prd_room),
+    .class_in_ready(rd.class_in_ready),
+    .class_count(rd.class_count),
     .ctl_valid({s_rsprd_valid, s_wqerd_valid, s_ctxrd_valid, s_keyrd_valid}),
     .ctl_ready({s_rsprd_ready, s_wqerd_ready, s_ctxrd_ready, s_keyrd_ready}),
     .ctl_data({s_rsprd_data, s_wqerd_data, s_ctxrd_data, s_keyrd_data}),

@@ -27,6 +27,7 @@ module dn_dma_rd (
   output reg  [`DN_PRDDONE_W-1:0] m_prddone_data,
   output reg                      m_prow_valid,
   output reg  [   `DN_PROW_W-1:0] m_prow_data,
+  output reg  [  `DN_NUM_CLASS:0] prd_room,
 
   // error of a read, client and user field
   output reg        err_valid,
@@ -64,6 +65,7 @@ module dn_dma_rd (
   localparam SHARED_FIRST = `DN_CTRL_TAGS + `DN_RESP_TAGS;
   localparam CLASSES = `DN_NUM_CLASS + 1;
   localparam CLASS_DEPTH = 4;
+  localparam COUNT_W = 3;
   localparam CREDIT_W = 12;
   localparam ROWS_W = 40;
   localparam ENTRY_W = 3 + 24 + ROWS_W;
@@ -117,6 +119,8 @@ module dn_dma_rd (
   wire [CLASSES-1:0] class_valid;
   wire [CLASSES-1:0] class_pop;
   wire [CLASSES*`DN_PRDREQ_W-1:0] class_head;
+  wire [CLASSES*COUNT_W-1:0] class_count;
+  wire [CLASSES-1:0] class_push;
 
   // Class vectors padded to every value of a 4-bit class number
   localparam CLASS_SPAN = 16;
@@ -137,19 +141,40 @@ module dn_dma_rd (
       ) queue (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(s_prd_valid & s_prd_ready & (prd_class == c)),
+          .s_valid(class_push[c]),
           .s_ready(class_in_ready[c]),
           .s_data (s_prd_data),
           .m_valid(class_valid[c]),
           .m_ready(class_pop[c]),
           .m_data (class_head[c*`DN_PRDREQ_W+:`DN_PRDREQ_W]),
-          // the queue has its own ready
-          /* verilator lint_off PINCONNECTEMPTY */
-          .count  ()
-          /* verilator lint_on PINCONNECTEMPTY */
+          .count  (class_count[c*COUNT_W+:COUNT_W])
       );
+
+      assign class_push[c] = s_prd_valid & s_prd_ready & (prd_class == c);
     end
   endgenerate
+
+  // ==========================================================================
+  // Class queue room
+  // ==========================================================================
+  // The scheduler holds one started read in its output register, so a bit
+  // stays high only while two more reads fit. The pop of this cycle is left
+  // out to keep the arbiter off this path, which returns room a cycle late.
+  localparam [COUNT_W-1:0] ROOM_LIMIT = CLASS_DEPTH - 2;
+
+  integer r;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prd_room <= {CLASSES{1'b0}};
+    end else begin
+      for (r = 0; r < CLASSES; r = r + 1) begin
+        prd_room[r] <= enable &
+                       (class_count[r*COUNT_W+:COUNT_W] + {{(COUNT_W - 1) {1'b0}}, class_push[r]}
+                        <= ROOM_LIMIT);
+      end
+    end
+  end
 
   // ==========================================================================
   // Class weights, round robin on beats

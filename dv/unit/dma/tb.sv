@@ -36,6 +36,7 @@ module tb;
   wire  [`DN_PRDDONE_W-1:0] prddone_data;
   wire                      prow_valid;
   wire  [   `DN_PROW_W-1:0] prow_data;
+  wire  [`DN_NUM_CLASS:0]    prd_room;
   logic [              3:0] wr_valid;
   wire  [              3:0] wr_ready;
   logic [ `DN_WRBEAT_W-1:0] wr_data       [4];
@@ -119,6 +120,7 @@ module tb;
       .m_prddone_data   (prddone_data),
       .m_prow_valid     (prow_valid),
       .m_prow_data      (prow_data),
+      .prd_room         (prd_room),
       .s_ctxwr_valid    (wr_valid[0]),
       .s_ctxwr_ready    (wr_ready[0]),
       .s_ctxwr_data     (wr_data[0]),
