@@ -441,10 +441,11 @@ module tb;
       prd_valid <= 1'b0;
     end else if (!prd_valid || prd_ready) begin
       prd_valid <= 1'b0;
-      if (pay_todo > 0 && $urandom_range(99) < 80) begin
+      // a read is started only for a class that shows room, as the scheduler does
+      if (pay_todo > 0 && $urandom_range(99) < 80 && (9'(class_mask) & prd_room) != 9'd0) begin
         read_t r;
         logic [`DN_PRDREQ_W-1:0] d;
-        do r.klass = $urandom_range(8); while (!class_mask[r.klass]);
+        do r.klass = $urandom_range(8); while (!class_mask[r.klass] || !prd_room[r.klass]);
         r.beats  = $urandom_range(1, 4);
         r.addr   = random_burst(4 + r.klass, r.beats);
         r.client = 4;
@@ -773,6 +774,35 @@ module tb;
     repeat (20) @(posedge clk);
   endtask
 
+  // Each backlogged class's share of the beats must be within 0.07 of its
+  // share of the weights.
+  task automatic check_shares(input int weights[4]);
+    int  beats_total;
+    int  weight_total;
+    real share;
+    real expected;
+    beats_total  = 0;
+    weight_total = 0;
+    for (int c = 0; c < 4; c++) begin
+      beats_total += class_issued[c];
+      weight_total += weights[c];
+    end
+    if (beats_total == 0) begin
+      $error("no payload beats were issued for the class shares");
+      errors++;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        share    = real'(class_issued[c]) / beats_total;
+        expected = real'(weights[c]) / weight_total;
+        if (share < expected - 0.07 || share > expected + 0.07) begin
+          $error("class %0d took %0.3f of the beats against a weight share of %0.3f", c, share,
+                 expected);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic set_weights(input int w0, input int w1, input int w2, input int w3);
     int w[8];
     w = '{w0, w1, w2, w3, 4096, 4096, 4096, 4096};
@@ -838,6 +868,7 @@ module tb;
     repeat (3000) @(posedge clk);
     $display("class beats at the address channel: %0d %0d %0d %0d", class_issued[0],
              class_issued[1], class_issued[2], class_issued[3]);
+    check_shares('{4096, 2048, 1024, 1024});
     run_until_idle();
     class_mask  = 9'h1ff;
     latency_min = 20;
