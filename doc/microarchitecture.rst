@@ -185,6 +185,14 @@ its output register, so a read is never refused for a full class queue and a
 full class queue never holds up another class at the channel. The bit is low
 during reset and until the DMA engine is enabled.
 
+The response class is served first. The request classes share the read
+address channel by deficit round robin on beats, each with its
+``CLASS_WEIGHT`` over 128 as its quantum. When no backlogged class has credit
+left, every class is refilled and the arbiter grants on the refilled credits
+in the same cycle, so a round costs no idle cycle. A request class read needs
+a free tag from the shared pool, and a response read takes one of its own tags
+first. Control reads and payload reads take turns when both wait.
+
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
 ``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its

@@ -181,14 +181,22 @@ module dn_dma_rd (
   // ==========================================================================
   // Each backlogged class spends its quantum of beats (its DRR weight in
   // bytes over 128). When no backlogged class has credit left, every class is
-  // refilled at once, which costs one idle cycle a round.
+  // refilled at once, and the arbiter already grants on the refilled credits
+  // in that cycle, so a round costs no idle cycle.
   localparam REQ_CLASSES = `DN_NUM_CLASS;
 
   reg     [REQ_CLASSES*CREDIT_W-1:0] credit_reg;
+  reg     [REQ_CLASSES*CREDIT_W-1:0] credit_refilled;
+  reg     [         REQ_CLASSES-1:0] class_has_credit;
+  reg     [         REQ_CLASSES-1:0] class_refilled_credit;
   reg     [         REQ_CLASSES-1:0] class_eligible;
   reg     [         REQ_CLASSES-1:0] class_backlog;
   reg     [REQ_CLASSES*CREDIT_W-1:0] quantum;
+  wire                               starved;
   integer                            k;
+
+  assign starved = ((class_valid[REQ_CLASSES-1:0] & class_has_credit) == {REQ_CLASSES{1'b0}}) &
+                   (class_backlog != {REQ_CLASSES{1'b0}});
 
   always @* begin
     for (k = 0; k < REQ_CLASSES; k = k + 1) begin
@@ -197,9 +205,18 @@ module dn_dma_rd (
         quantum[k*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
       end
       class_backlog[k] = class_valid[k];
+      class_has_credit[k] = ~credit_reg[k*CREDIT_W+CREDIT_W-1] &
+                            (credit_reg[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
+      if (class_backlog[k]) begin
+        credit_refilled[k*CREDIT_W+:CREDIT_W] = credit_reg[k*CREDIT_W+:CREDIT_W] +
+                                                quantum[k*CREDIT_W+:CREDIT_W];
+      end else begin
+        credit_refilled[k*CREDIT_W+:CREDIT_W] = quantum[k*CREDIT_W+:CREDIT_W];
+      end
+      class_refilled_credit[k] = ~credit_refilled[k*CREDIT_W+CREDIT_W-1] &
+                                 (credit_refilled[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
       class_eligible[k] = class_valid[k] & shared_tag_ok &
-                          ~credit_reg[k*CREDIT_W+CREDIT_W-1] &
-                          (credit_reg[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
+                          (starved ? class_refilled_credit[k] : class_has_credit[k]);
     end
   end
 
@@ -220,8 +237,7 @@ module dn_dma_rd (
       .grant_valid(class_grant_valid)
   );
 
-  wire refill = (class_eligible == {REQ_CLASSES{1'b0}}) & (class_backlog != {REQ_CLASSES{1'b0}}) &
-                shared_tag_ok;
+  wire refill = starved & shared_tag_ok;
 
   // ==========================================================================
   // Control client arbitration
@@ -342,11 +358,11 @@ module dn_dma_rd (
     end else begin
       for (m = 0; m < REQ_CLASSES; m = m + 1) begin
         if (refill) begin
-          if (class_backlog[m]) begin
-            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_reg[m*CREDIT_W+:CREDIT_W] +
-                                                quantum[m*CREDIT_W+:CREDIT_W];
+          if (class_advance && (class_index == m[2:0])) begin
+            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_refilled[m*CREDIT_W+:CREDIT_W] -
+                                                {{(CREDIT_W - 3) {1'b0}}, issue_beats};
           end else begin
-            credit_reg[m*CREDIT_W+:CREDIT_W] <= quantum[m*CREDIT_W+:CREDIT_W];
+            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_refilled[m*CREDIT_W+:CREDIT_W];
           end
         end else if (class_advance && (class_index == m[2:0])) begin
           credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_reg[m*CREDIT_W+:CREDIT_W] -
