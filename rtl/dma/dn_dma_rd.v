@@ -27,6 +27,7 @@ module dn_dma_rd (
   output reg  [`DN_PRDDONE_W-1:0] m_prddone_data,
   output reg                      m_prow_valid,
   output reg  [   `DN_PROW_W-1:0] m_prow_data,
+  output reg  [  `DN_NUM_CLASS:0] prd_room,
 
   // error of a read, client and user field
   output reg        err_valid,
@@ -64,6 +65,7 @@ module dn_dma_rd (
   localparam SHARED_FIRST = `DN_CTRL_TAGS + `DN_RESP_TAGS;
   localparam CLASSES = `DN_NUM_CLASS + 1;
   localparam CLASS_DEPTH = 4;
+  localparam COUNT_W = 3;
   localparam CREDIT_W = 12;
   localparam ROWS_W = 40;
   localparam ENTRY_W = 3 + 24 + ROWS_W;
@@ -117,6 +119,8 @@ module dn_dma_rd (
   wire [CLASSES-1:0] class_valid;
   wire [CLASSES-1:0] class_pop;
   wire [CLASSES*`DN_PRDREQ_W-1:0] class_head;
+  wire [CLASSES*COUNT_W-1:0] class_count;
+  wire [CLASSES-1:0] class_push;
 
   // Class vectors padded to every value of a 4-bit class number
   localparam CLASS_SPAN = 16;
@@ -137,33 +141,62 @@ module dn_dma_rd (
       ) queue (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(s_prd_valid & s_prd_ready & (prd_class == c)),
+          .s_valid(class_push[c]),
           .s_ready(class_in_ready[c]),
           .s_data (s_prd_data),
           .m_valid(class_valid[c]),
           .m_ready(class_pop[c]),
           .m_data (class_head[c*`DN_PRDREQ_W+:`DN_PRDREQ_W]),
-          // the queue has its own ready
-          /* verilator lint_off PINCONNECTEMPTY */
-          .count  ()
-          /* verilator lint_on PINCONNECTEMPTY */
+          .count  (class_count[c*COUNT_W+:COUNT_W])
       );
+
+      assign class_push[c] = s_prd_valid & s_prd_ready & (prd_class == c);
     end
   endgenerate
+
+  // ==========================================================================
+  // Class queue room
+  // ==========================================================================
+  // The scheduler holds one started read in its output register, so a bit
+  // stays high only while two more reads fit. The pop of this cycle is left
+  // out to keep the arbiter off this path, which returns room a cycle late.
+  localparam [COUNT_W-1:0] ROOM_LIMIT = CLASS_DEPTH - 2;
+
+  integer r;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prd_room <= {CLASSES{1'b0}};
+    end else begin
+      for (r = 0; r < CLASSES; r = r + 1) begin
+        prd_room[r] <= enable &
+                       (class_count[r*COUNT_W+:COUNT_W] + {{(COUNT_W - 1) {1'b0}}, class_push[r]}
+                        <= ROOM_LIMIT);
+      end
+    end
+  end
 
   // ==========================================================================
   // Class weights, round robin on beats
   // ==========================================================================
   // Each backlogged class spends its quantum of beats (its DRR weight in
   // bytes over 128). When no backlogged class has credit left, every class is
-  // refilled at once, which costs one idle cycle a round.
+  // refilled at once, and the arbiter already grants on the refilled credits
+  // in that cycle, so a round costs no idle cycle.
   localparam REQ_CLASSES = `DN_NUM_CLASS;
 
   reg     [REQ_CLASSES*CREDIT_W-1:0] credit_reg;
+  reg     [REQ_CLASSES*CREDIT_W-1:0] credit_refilled;
+  reg     [         REQ_CLASSES-1:0] class_has_credit;
+  reg     [         REQ_CLASSES-1:0] class_refilled_credit;
   reg     [         REQ_CLASSES-1:0] class_eligible;
   reg     [         REQ_CLASSES-1:0] class_backlog;
   reg     [REQ_CLASSES*CREDIT_W-1:0] quantum;
+  wire                               starved;
   integer                            k;
+
+  assign starved = ((class_valid[REQ_CLASSES-1:0] & class_has_credit) == {REQ_CLASSES{1'b0}}) &
+                   (class_backlog != {REQ_CLASSES{1'b0}});
 
   always @* begin
     for (k = 0; k < REQ_CLASSES; k = k + 1) begin
@@ -172,9 +205,18 @@ module dn_dma_rd (
         quantum[k*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
       end
       class_backlog[k] = class_valid[k];
+      class_has_credit[k] = ~credit_reg[k*CREDIT_W+CREDIT_W-1] &
+                            (credit_reg[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
+      if (class_backlog[k]) begin
+        credit_refilled[k*CREDIT_W+:CREDIT_W] = credit_reg[k*CREDIT_W+:CREDIT_W] +
+                                                quantum[k*CREDIT_W+:CREDIT_W];
+      end else begin
+        credit_refilled[k*CREDIT_W+:CREDIT_W] = quantum[k*CREDIT_W+:CREDIT_W];
+      end
+      class_refilled_credit[k] = ~credit_refilled[k*CREDIT_W+CREDIT_W-1] &
+                                 (credit_refilled[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
       class_eligible[k] = class_valid[k] & shared_tag_ok &
-                          ~credit_reg[k*CREDIT_W+CREDIT_W-1] &
-                          (credit_reg[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
+                          (starved ? class_refilled_credit[k] : class_has_credit[k]);
     end
   end
 
@@ -195,8 +237,7 @@ module dn_dma_rd (
       .grant_valid(class_grant_valid)
   );
 
-  wire refill = (class_eligible == {REQ_CLASSES{1'b0}}) & (class_backlog != {REQ_CLASSES{1'b0}}) &
-                shared_tag_ok;
+  wire refill = starved & shared_tag_ok;
 
   // ==========================================================================
   // Control client arbitration
@@ -317,11 +358,11 @@ module dn_dma_rd (
     end else begin
       for (m = 0; m < REQ_CLASSES; m = m + 1) begin
         if (refill) begin
-          if (class_backlog[m]) begin
-            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_reg[m*CREDIT_W+:CREDIT_W] +
-                                                quantum[m*CREDIT_W+:CREDIT_W];
+          if (class_advance && (class_index == m[2:0])) begin
+            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_refilled[m*CREDIT_W+:CREDIT_W] -
+                                                {{(CREDIT_W - 3) {1'b0}}, issue_beats};
           end else begin
-            credit_reg[m*CREDIT_W+:CREDIT_W] <= quantum[m*CREDIT_W+:CREDIT_W];
+            credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_refilled[m*CREDIT_W+:CREDIT_W];
           end
         end else if (class_advance && (class_index == m[2:0])) begin
           credit_reg[m*CREDIT_W+:CREDIT_W] <= credit_reg[m*CREDIT_W+:CREDIT_W] -
