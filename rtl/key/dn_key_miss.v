@@ -92,22 +92,25 @@ module dn_key_miss #(
 
   localparam [2:0] ONE_BEAT = 3'd1;
   localparam ID_W = `DN_KEY_FILL_ID_W;
+  // Arrays take a power-of-two depth so that no read index can pass their
+  // end; entries from ENTRIES up stay free.
+  localparam DEPTH = 1 << EW;
 
-  reg [1:0] state_reg[0:ENTRIES-1];
-  reg [`DN_KREQ_W-1:0] req_reg[0:ENTRIES-1];
-  reg [1:0] port_reg[0:ENTRIES-1];
-  reg has_mpt_reg[0:ENTRIES-1];
-  reg has_mtt_reg[0:ENTRIES-1];
-  reg err_reg[0:ENTRIES-1];
-  reg issuer_reg[0:ENTRIES-1];
-  reg mtt_own_reg[0:ENTRIES-1];
-  reg [EW-1:0] owner_reg[0:ENTRIES-1];
-  reg no_install_reg[0:ENTRIES-1];
-  reg kind_mtt_reg[0:ENTRIES-1];
-  reg [3:0] word_reg[0:ENTRIES-1];
-  reg [ID_W-1:0] id_reg[0:ENTRIES-1];
-  reg [`DN_MPT_W-1:0] mpt_data_reg[0:ENTRIES-1];
-  reg [63:0] mtt_data_reg[0:ENTRIES-1];
+  reg [1:0] state_reg[0:DEPTH-1];
+  reg [`DN_KREQ_W-1:0] req_reg[0:DEPTH-1];
+  reg [1:0] port_reg[0:DEPTH-1];
+  reg has_mpt_reg[0:DEPTH-1];
+  reg has_mtt_reg[0:DEPTH-1];
+  reg err_reg[0:DEPTH-1];
+  reg issuer_reg[0:DEPTH-1];
+  reg mtt_own_reg[0:DEPTH-1];
+  reg [EW-1:0] owner_reg[0:DEPTH-1];
+  reg no_install_reg[0:DEPTH-1];
+  reg kind_mtt_reg[0:DEPTH-1];
+  reg [3:0] word_reg[0:DEPTH-1];
+  reg [ID_W-1:0] id_reg[0:DEPTH-1];
+  reg [`DN_MPT_W-1:0] mpt_data_reg[0:DEPTH-1];
+  reg [63:0] mtt_data_reg[0:DEPTH-1];
 
   // ==========================================================================
   // Fill decode
@@ -201,7 +204,7 @@ module dn_key_miss #(
   // ==========================================================================
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
         state_reg[i] <= ST_FREE;
       end
     end else begin

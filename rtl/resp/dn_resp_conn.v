@@ -109,7 +109,10 @@ module dn_resp_conn #(
   );
 
   assign m_rconn_valid = conn_any;
-  assign m_rconn_data  = s_conn_data[conn_lane*`DN_SLOTREQ_W+:`DN_SLOTREQ_W];
+  // The bus is padded to a power of two lanes, so no lane number passes its end
+  wire [(1<<LANE_W)*`DN_SLOTREQ_W-1:0] conn_bus = {{((1<<LANE_W)-LANES)*`DN_SLOTREQ_W{1'b0}}, s_conn_data};
+
+  assign m_rconn_data  = conn_bus[conn_lane*`DN_SLOTREQ_W+:`DN_SLOTREQ_W];
   assign s_conn_ready  = m_rconn_ready ? conn_grant : {LANES{1'b0}};
 
   always @(posedge clk) begin
