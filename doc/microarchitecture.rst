@@ -810,6 +810,14 @@ class's bit must be low once its queue has room for fewer than two reads.
 The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
 uses, retirement and free slot search in ``dn_sched_slots``.
 
+The context cache has no ready on ``dynfill``, so a fill must be taken in the
+cycle after it is queued. A fill writes its three fields without reading the
+slot's record. It therefore needs neither the state RAM's read port nor the
+one-cycle hazard wait, and it is taken in every cycle after initialization,
+even when a gather holds the read port. The fill queue never holds more than
+one fill, and its two entries are the gather's bypass for fills not yet
+written. The rate limiter takes fills the same way (section 16).
+
 15. Errors and flush
 ====================
 
@@ -895,7 +903,10 @@ A QP error releases a held QP at once, so its WQEs are flushed without delay.
 The limiter's events are listed in the following table. They pass one
 three-stage pipeline (record read, refill, write and decision), and an event
 waits while an earlier event of the same slot is still on its way to the
-record. The wake time of a parked QP is computed in a fourth stage and the
+record. Fills take a lane of their own beside this pipeline. A fill is taken
+in every cycle after initialization, and no other event starts in that cycle,
+so the fill's record write in the third stage never meets an event's write.
+The wake time of a parked QP is computed in a fourth stage and the
 QP enters the wheel in a fifth. A QP released in the cycle in which the
 limiter takes its head off the ring is left held and is checked again at
 once, like a wheel event, which requeues it. The pop therefore never reaches

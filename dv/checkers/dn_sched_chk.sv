@@ -44,6 +44,8 @@ module dn_sched_chk #(
     input logic                    m_dfree_ready,
     input logic [  `DN_CELL_W-1:0] m_dfree_data,
     input logic                    m_rjdone_valid,
+    input logic                    dynfill_valid,
+    input logic                    fill_ready,
     input logic [  PT_ENTRIES-1:0] pt_valid,
     input logic [  PT_ENTRIES-1:0] pt_has_prev,
     input logic [  PT_ENTRIES-1:0] pt_next_valid,
@@ -82,6 +84,14 @@ module dn_sched_chk #(
   assert property (@(posedge clk)
     rst |=> !m_swrd_valid && !m_wfree_valid && !m_skey_valid && !m_prd_valid && !m_pkt_valid &&
             !m_sctx_valid && !m_wpsn_valid && !m_alloc_valid && !m_dfree_valid && !m_rjdone_valid);
+
+  // ==========================================================================
+  // Context fills
+  // ==========================================================================
+  // The context cache cannot hold a fill, so the per-QP state takes one in
+  // every cycle and its queue must always have room.
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (rst) dynfill_valid |-> fill_ready);
 
   // ==========================================================================
   // Payload reads
@@ -180,6 +190,8 @@ bind dn_sched dn_sched_chk #(
     .m_dfree_ready (m_dfree_ready),
     .m_dfree_data  (m_dfree_data),
     .m_rjdone_valid(m_rjdone_valid),
+    .dynfill_valid (s_dynfill_valid),
+    .fill_ready    (u_qp.fill_ready),
     .pt_valid      (u_send.valid_reg),
     .pt_has_prev   (u_send.has_prev_reg),
     .pt_next_valid (u_send.next_valid_reg),

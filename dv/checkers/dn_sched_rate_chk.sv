@@ -26,6 +26,8 @@ module dn_sched_rate_chk #(
     input logic                                 fill_in,
     input logic                                 fill_take,
     input logic [                          1:0] pend_valid,
+    input logic                                 fill_write,
+    input logic                                 event_write,
     input logic [                   CSLOTS-1:0] held
 );
 
@@ -56,6 +58,11 @@ module dn_sched_rate_chk #(
   fill_not_lost :
   assert property (fill_in && !fill_take |-> pend_valid != 2'b11)
   else $error("dn_sched_rate: fill lost with two fills waiting");
+
+  // The fill lane shares the record's write port with the events.
+  fill_write_alone :
+  assert property (!(fill_write && event_write))
+  else $error("dn_sched_rate: a fill and an event wrote the record together");
 
   // ==========================================================================
   // Rings and flags
@@ -98,5 +105,7 @@ bind dn_sched_rate dn_sched_rate_chk #(
     .fill_in        (s_dynfill_valid),
     .fill_take      (fill_take),
     .pend_valid     (pend_valid_reg),
+    .fill_write     (fill2_valid_reg),
+    .event_write    (write_now),
     .held           (held_reg)
 );

@@ -143,6 +143,10 @@ module dn_sched_qp #(
 
   // Fills and QP errors are notices, so they queue here while the pipeline
   // is busy.
+  // The queue never fills, which the bound checker asserts on this ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     fill_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                     fill_valid;
   wire [`DN_DYNFILL_W-1:0] fill_data;
   wire                     fill_take;
@@ -160,11 +164,7 @@ module dn_sched_qp #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_dynfill_valid),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .s_ready(fill_ready),
       .s_data (s_dynfill_data),
       .m_valid(fill_valid),
       .m_ready(fill_take),
@@ -330,7 +330,12 @@ module dn_sched_qp #(
                          (sel_kind == `DN_SOP_WQEV);
   assign hazard        = p1_valid_reg &&
                          ((p1_cslot_reg == sel_cslot) || (p1_writes_wqe_reg && sel_reads_wqe));
-  assign p0_take = init_done_reg && sel_valid && !hazard && !s_dyngather_valid;
+  // A fill writes its fields without reading the slot, so it needs neither
+  // the read port nor the hazard check and is taken in every cycle after
+  // initialization. The context cache cannot hold a fill, and this keeps the
+  // queue at one entry at most (the checker asserts that it never refuses).
+  assign p0_take = init_done_reg && sel_valid &&
+                   (sel_fill || (!hazard && !s_dyngather_valid));
 
   assign fill_take = p0_take && sel_fill;
   assign qperr_take = p0_take && sel_qperr;

@@ -413,6 +413,8 @@ module dn_sched_rate #(
   reg  [          7:0] p1_opcode_reg;
   reg  [   RATE_W-1:0] p1_conn_rate_reg;
   reg                  p1_conn_ipv6_reg;
+  reg                  fill1_valid_reg;
+  reg  [  CSLOT_W-1:0] fill1_slot_reg;
   reg  [         31:0] p1_fill_reg;
   reg                  p1_override_reg;
   reg  [         31:0] p1_override_tokens_reg;
@@ -423,6 +425,8 @@ module dn_sched_rate #(
   reg  [         13:0] p2_frame_reg;
   reg  [   RATE_W-1:0] p2_conn_rate_reg;
   reg                  p2_conn_ipv6_reg;
+  reg                  fill2_valid_reg;
+  reg  [  CSLOT_W-1:0] fill2_slot_reg;
   reg  [         31:0] p2_fill_reg;
   reg                  p2_override_reg;
   reg  [         31:0] p2_override_tokens_reg;
@@ -464,12 +468,19 @@ module dn_sched_rate #(
   wire inflight_p1 = p1_valid_reg && (p1_kind_reg != EV_GATHER);
   wire inflight_p2 = p2_valid_reg && (p2_kind_reg != EV_GATHER);
   wire hazard = (inflight_p1 && (p1_slot_reg == sel_slot)) ||
-                (inflight_p2 && (p2_slot_reg == sel_slot));
+                (inflight_p2 && (p2_slot_reg == sel_slot)) ||
+                (fill1_valid_reg && (fill1_slot_reg == sel_slot)) ||
+                (fill2_valid_reg && (fill2_slot_reg == sel_slot));
   wire wake_room = ({1'b0, wake_count} + {2'b00, inflight_p1} + {2'b00, inflight_p2}) <
                    WAKE_DEPTH[3:0];
-  wire p0_take = !init_busy_reg && sel_valid && !hazard && wake_room && !s_dyngather_valid;
+  wire p0_take = !init_busy_reg && sel_valid && (sel_kind != EV_FILL) && !hazard && wake_room &&
+                 !s_dyngather_valid;
 
-  assign fill_take   = p0_take && (sel_kind == EV_FILL);
+  // Fills go down a lane of their own and are taken in every cycle, because
+  // the context cache cannot hold one. A fill writes the record without
+  // reading it, and no event starts in its cycle, so its write in stage 2
+  // never meets another.
+  assign fill_take   = !init_busy_reg && pend_valid_reg[0];
   assign conn_take   = p0_take && (sel_kind == EV_CONN);
   assign qperr_take  = p0_take && (sel_kind == EV_QPERR);
   assign charge_take = p0_take && (sel_kind == EV_CHARGE);
@@ -481,8 +492,8 @@ module dn_sched_rate #(
   wire gather_in_hit = s_dynfill_valid && (fill_in_slot == s_dyngather_data);
   wire gather_pend1_hit = pend_valid_reg[1] && (pend_slot_reg[1] == s_dyngather_data);
   wire gather_pend0_hit = pend_valid_reg[0] && (pend_slot_reg[0] == s_dyngather_data);
-  wire gather_p1_hit = p1_valid_reg && (p1_kind_reg == EV_FILL) && (p1_slot_reg == s_dyngather_data);
-  wire gather_p2_hit = p2_valid_reg && (p2_kind_reg == EV_FILL) && (p2_slot_reg == s_dyngather_data);
+  wire gather_p1_hit = fill1_valid_reg && (fill1_slot_reg == s_dyngather_data);
+  wire gather_p2_hit = fill2_valid_reg && (fill2_slot_reg == s_dyngather_data);
 
   // ==========================================================================
   // Records
@@ -490,6 +501,7 @@ module dn_sched_rate #(
   wire rec_wr_en;
   wire [REC_W-1:0] rec_wr_data;
   wire [REC_W-1:0] rec_rd_data;
+  wire [CSLOT_W-1:0] rec_wr_slot = fill2_valid_reg ? fill2_slot_reg : p2_slot_reg;
   wire rec_rd_en = s_dyngather_valid || p0_take;
   wire [CSLOT_W-1:0] rec_rd_slot = s_dyngather_valid ? s_dyngather_data : sel_slot;
 
@@ -499,7 +511,7 @@ module dn_sched_rate #(
   ) u_rec_ram (
       .clk    (clk),
       .wr_en  (rec_wr_en),
-      .wr_addr(init_busy_reg ? init_addr_reg : p2_slot_reg[SLOT_AW-1:0]),
+      .wr_addr(init_busy_reg ? init_addr_reg : rec_wr_slot[SLOT_AW-1:0]),
       .wr_data(init_busy_reg ? {REC_W{1'b0}} : rec_wr_data),
       .rd_en  (rec_rd_en),
       .rd_addr(rec_rd_slot[SLOT_AW-1:0]),
@@ -515,6 +527,19 @@ module dn_sched_rate #(
     end else begin
       p1_valid_reg <= p0_take || s_dyngather_valid;
     end
+  end
+
+  // fill lane
+  always @(posedge clk) begin
+    if (rst) begin
+      fill1_valid_reg <= 1'b0;
+      fill2_valid_reg <= 1'b0;
+    end else begin
+      fill1_valid_reg <= fill_take;
+      fill2_valid_reg <= fill1_valid_reg;
+    end
+    fill1_slot_reg <= pend_slot_reg[0];
+    fill2_slot_reg <= fill1_slot_reg;
   end
 
   always @(posedge clk) begin
@@ -613,10 +638,6 @@ module dn_sched_rate #(
     write_data  = {p2_ipv6_reg, p2_rate_reg, now_reg, tokens_after};
     if (p2_valid_reg) begin
       case (p2_kind_reg)
-        EV_FILL: begin
-          write_now  = 1'b1;
-          write_data = {1'b0, {RATE_W{1'b0}}, now_reg, fill_tokens};
-        end
         EV_CONN: begin
           write_now  = 1'b1;
           write_data = {p2_conn_ipv6_reg, p2_conn_rate_reg, now_reg, tokens_now};
@@ -640,8 +661,8 @@ module dn_sched_rate #(
     end
   end
 
-  assign rec_wr_en   = init_busy_reg || write_now;
-  assign rec_wr_data = write_data;
+  assign rec_wr_en   = init_busy_reg || write_now || fill2_valid_reg;
+  assign rec_wr_data = fill2_valid_reg ? {1'b0, {RATE_W{1'b0}}, now_reg, fill_tokens} : write_data;
 
   // ==========================================================================
   // Flags
@@ -656,10 +677,10 @@ module dn_sched_rate #(
     limited_next = limited_reg;
     stop_next    = stop_reg;
     held_next    = held_reg;
-    if (p2_valid_reg && (p2_kind_reg == EV_FILL)) begin
-      limited_next[p2_slot_reg] = 1'b0;
-      stop_next[p2_slot_reg]    = 1'b0;
-      held_next[p2_slot_reg]    = 1'b0;
+    if (fill2_valid_reg) begin
+      limited_next[fill2_slot_reg] = 1'b0;
+      stop_next[fill2_slot_reg]    = 1'b0;
+      held_next[fill2_slot_reg]    = 1'b0;
     end
     if (p2_valid_reg && (p2_kind_reg == EV_CONN)) begin
       limited_next[p2_slot_reg] = (p2_conn_rate_reg != {RATE_W{1'b0}});

@@ -1409,6 +1409,106 @@ module tb;
         qp_count, messages, packets, checked_rows, reads_issued, wfrees);
   endtask
 
+  // Fills in every cycle while gathers hold the state RAM's read port, with
+  // back-to-back fills of one slot. The context cache cannot hold a fill, so
+  // every one must reach the state and each gather must return the fields of
+  // the last fill of its slot up to its own cycle.
+  task automatic test_fill_blocked(input int cycles);
+    localparam int FILL_SLOTS = 8;
+    int          psn_of     [FILL_SLOTS];
+    int          send_of    [FILL_SLOTS];
+    bit          gather_on  [$];
+    int          gather_slot[$];
+    int          gather_psn [$];
+    int          gather_send[$];
+    int          fills;
+    int          gathers;
+    logic [511:0] dyn;
+    do_reset();
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      psn_of[s]  = 0;
+      send_of[s] = 0;
+    end
+    fills   = 0;
+    gathers = 0;
+    for (int c = 0; c < cycles + 3; c++) begin
+      @(posedge clk);
+      #1;
+
+      // result of the gather driven three cycles ago
+      if (gather_on.size() == 3) begin
+        if (gather_on[0] && (int'(m_gather_data[`DN_DYN_SQ_PSN]) != gather_psn[0] ||
+                             int'(m_gather_data[`DN_DYN_SQ_SEND]) != gather_send[0])) begin
+          fail($sformatf("blocked fills: gather of slot %0d gave PSN %0d send %0d, model %0d %0d",
+                         gather_slot[0], m_gather_data[`DN_DYN_SQ_PSN],
+                         m_gather_data[`DN_DYN_SQ_SEND], gather_psn[0], gather_send[0]));
+        end
+        void'(gather_on.pop_front());
+        void'(gather_slot.pop_front());
+        void'(gather_psn.pop_front());
+        void'(gather_send.pop_front());
+      end
+
+      // fill and gather for this cycle
+      s_dynfill_valid   <= 1'b0;
+      s_dyngather_valid <= 1'b0;
+      if (c < cycles) begin
+        int  fill_slot;
+        int  slot;
+        bit  gather;
+        fill_slot = rng.percent(30) ? 0 : rng.below(FILL_SLOTS);
+        if (rng.percent(85)) begin
+          psn_of[fill_slot]  = rng.below(1 << 24);
+          send_of[fill_slot] = rng.below(1 << 16);
+          dyn                = '0;
+          dyn[`DN_DYN_SQ_PSN]  = 24'(psn_of[fill_slot]);
+          dyn[`DN_DYN_SQ_SEND] = 16'(send_of[fill_slot]);
+          s_dynfill_valid                   <= 1'b1;
+          s_dynfill_data                    <= '0;
+          s_dynfill_data[`DN_DYNFILL_CSLOT] <= 11'(fill_slot);
+          s_dynfill_data[`DN_DYNFILL_DATA]  <= dyn;
+          fills++;
+        end
+        gather = (c % 64) < 48;
+        slot   = rng.percent(50) ? fill_slot : rng.below(FILL_SLOTS);
+        if (gather) begin
+          s_dyngather_valid <= 1'b1;
+          s_dyngather_data  <= 11'(slot);
+          gathers++;
+        end
+        gather_on.push_back(gather);
+        gather_slot.push_back(slot);
+        gather_psn.push_back(psn_of[slot]);
+        gather_send.push_back(send_of[slot]);
+      end else begin
+        gather_on.push_back(1'b0);
+        gather_slot.push_back(0);
+        gather_psn.push_back(0);
+        gather_send.push_back(0);
+      end
+    end
+
+    // every slot holds its last fill once the queue is empty
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      s_dyngather_valid <= 1'b1;
+      s_dyngather_data  <= 11'(s);
+      @(posedge clk);
+      s_dyngather_valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      #1;
+      if (int'(m_gather_data[`DN_DYN_SQ_PSN]) != psn_of[s] ||
+          int'(m_gather_data[`DN_DYN_SQ_SEND]) != send_of[s]) begin
+        fail($sformatf("blocked fills: slot %0d holds PSN %0d send %0d, model %0d %0d", s,
+                       m_gather_data[`DN_DYN_SQ_PSN], m_gather_data[`DN_DYN_SQ_SEND], psn_of[s],
+                       send_of[s]));
+      end
+      @(posedge clk);
+    end
+    $display("blocked fills: %0d fills and %0d gathers over %0d cycles checked", fills,
+             gathers, cycles);
+  endtask
+
   // 4:2:1:1 byte weights, one QP per class, all backlogged
   task automatic test_shares(input int cycles, input int limit0, input int limit1,
                              input int limit2);
@@ -2031,6 +2131,7 @@ module tb;
     end else if ($test$plusargs("rates_only")) begin
       test_rates();
     end else if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
+      test_fill_blocked(2000);
       miss_key    = 32'h2203;
       misses_left = 40;
       test_basic(8, 300);
