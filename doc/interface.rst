@@ -873,7 +873,7 @@ Not IPv4 or IPv6, not UDP port 4791, BTH version  Dropped, ``RX_NONROCE_DROP``
 not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
-Request park list full                            Dropped, ``RX_PARK_DROP``, sender retries
+Request park list full                            Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 New request over its QP's RX cap                  Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
@@ -968,6 +968,17 @@ request that would pass that cap is dropped at the commit stage before any
 state change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22 has
 the sender resend it without waiting for its retransmit timer. A request that
 has been committed is never dropped.
+
+Before the commit stage a packet waits for its QP's context in a park list of
+32 entries, of which one QP may hold at most four. A new request that finds the
+park list or its QP's share of it full is dropped at the commit stage before
+any state change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22
+has the sender resend it without waiting for its retransmit timer. Four spare
+entries carry such requests to the commit stage, at most one for each QP. A
+request that arrives while its QP already holds a spare entry, or while all
+four are in use, is dropped at once and counted in ``RX_PARK_DROP``. It is
+resent after the NAK of its QP's earlier request or, when there is none,
+after the sender's retransmit timer.
 
 10.5 Context and commands
 -------------------------

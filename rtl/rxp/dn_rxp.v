@@ -103,7 +103,8 @@ module dn_rxp #(
   localparam QP_CELL_CAP = 64;
   localparam QP_PARKED = 4;
   localparam PARK_ENTRIES = 32;
-  localparam PARK_ENTRY_W = 5;
+  localparam PARK_SPARES = 4;
+  localparam PARK_ENTRY_W = 6;
   localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
 
   localparam DROP_ICRC = 3'd1;
@@ -260,9 +261,11 @@ module dn_rxp #(
   wire [             7:0] pick_flags;
   wire [  `DN_SRQN_W-1:0] pick_srqn;
   wire [             4:0] pick_min_rnr;
+  wire                    pick_refused;
 
   dn_rxp_window #(
       .ENTRIES   (PARK_ENTRIES),
+      .SPARES    (PARK_SPARES),
       .ENTRY_W   (PARK_ENTRY_W),
       .QP_ENTRIES(QP_PARKED)
   ) u_window (
@@ -294,7 +297,8 @@ module dn_rxp #(
       .m_pick_pmtu     (pick_pmtu),
       .m_pick_flags    (pick_flags),
       .m_pick_srqn     (pick_srqn),
-      .m_pick_min_rnr  (pick_min_rnr)
+      .m_pick_min_rnr  (pick_min_rnr),
+      .m_pick_refused  (pick_refused)
   );
 
   // ==========================================================================
@@ -340,6 +344,7 @@ module dn_rxp #(
       .s_pick_flags     (pick_flags),
       .s_pick_srqn      (pick_srqn),
       .s_pick_min_rnr   (pick_min_rnr),
+      .s_pick_refused   (pick_refused),
       .m_rqpi_valid     (m_rqpi_valid),
       .m_rqpi_ready     (m_rqpi_ready),
       .m_rqpi_data      (m_rqpi_data),

@@ -40,6 +40,7 @@ module dn_rxp_commit #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `DN_SRQN_W-1:0] s_pick_srqn,
     input  wire [             4:0] s_pick_min_rnr,
+    input  wire                    s_pick_refused,
 
     // receive queue producer index
     output wire                   m_rqpi_valid,
@@ -327,6 +328,7 @@ module dn_rxp_commit #(
   reg                    s1_srq_reg;
   reg [  `DN_SRQN_W-1:0] s1_srqn_reg;
   reg [             4:0] s1_min_rnr_reg;
+  reg                    s1_refused_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -349,6 +351,7 @@ module dn_rxp_commit #(
       s1_srq_reg      <= pick_srq;
       s1_srqn_reg     <= s_pick_srqn;
       s1_min_rnr_reg  <= s_pick_min_rnr;
+      s1_refused_reg  <= s_pick_refused;
     end
   end
 
@@ -392,8 +395,9 @@ module dn_rxp_commit #(
   wire [COUNT_W:0] count_charged = {1'b0, count_now} + {{(COUNT_W - 4) {1'b0}}, s1_cells_reg};
   // Only a new request is held to the cap and charged. A duplicate is answered
   // whatever the QP holds, because dropping it would leave only the
-  // requester's timer to recover it.
-  wire s1_over_cap = s1_new & (count_charged > QP_CELL_CAP);
+  // requester's timer to recover it. A new request that the park list took
+  // into a spare entry is dropped here as if it were over the cap.
+  wire s1_over_cap = s1_new & ((count_charged > QP_CELL_CAP) | s1_refused_reg);
   wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_over_cap;
 
   always @* begin

@@ -6,7 +6,8 @@
 
 module dn_rxp_window #(
     parameter ENTRIES    = 32,
-    parameter ENTRY_W    = 5,
+    parameter SPARES     = 4,
+    parameter ENTRY_W    = 6,
     parameter QP_ENTRIES = 4
 ) (
     input wire clk,
@@ -45,7 +46,8 @@ module dn_rxp_window #(
     output wire [             2:0] m_pick_pmtu,
     output wire [             7:0] m_pick_flags,
     output wire [  `DN_SRQN_W-1:0] m_pick_srqn,
-    output wire [             4:0] m_pick_min_rnr
+    output wire [             4:0] m_pick_min_rnr,
+    output wire                    m_pick_refused
 );
 
   // ==========================================================================
@@ -58,23 +60,26 @@ module dn_rxp_window #(
   localparam DROP_NONE = 3'd0;
   localparam DROP_PARK = 3'd5;
 
+  localparam SLOTS = ENTRIES + SPARES;
+
   // ==========================================================================
   // Entries
   // ==========================================================================
-  reg     [     ENTRIES-1:0] valid_reg;
-  reg     [             1:0] step_reg     [0:ENTRIES-1];
-  reg     [`DN_RX_PID_W-1:0] pid_reg      [0:ENTRIES-1];
-  reg     [   `DN_QPN_W-1:0] qpn_reg      [0:ENTRIES-1];
-  reg     [     ENTRIES-1:0] response_reg;
-  reg     [             4:0] cells_reg    [0:ENTRIES-1];
-  reg     [       ENTRY_W:0] older_reg    [0:ENTRIES-1];
-  reg     [             1:0] status_reg   [0:ENTRIES-1];
-  reg     [   `DN_QPS_W-1:0] state_reg    [0:ENTRIES-1];
-  reg     [ `DN_CSLOT_W-1:0] cslot_reg    [0:ENTRIES-1];
-  reg     [             2:0] pmtu_reg     [0:ENTRIES-1];
-  reg     [             7:0] flags_reg    [0:ENTRIES-1];
-  reg     [  `DN_SRQN_W-1:0] srqn_reg     [0:ENTRIES-1];
-  reg     [             4:0] min_rnr_reg  [0:ENTRIES-1];
+  reg     [       SLOTS-1:0] valid_reg;
+  reg     [             1:0] step_reg     [0:SLOTS-1];
+  reg     [`DN_RX_PID_W-1:0] pid_reg      [0:SLOTS-1];
+  reg     [   `DN_QPN_W-1:0] qpn_reg      [0:SLOTS-1];
+  reg     [       SLOTS-1:0] response_reg;
+  reg     [       SLOTS-1:0] refused_reg;
+  reg     [             4:0] cells_reg    [0:SLOTS-1];
+  reg     [       ENTRY_W:0] older_reg    [0:SLOTS-1];
+  reg     [             1:0] status_reg   [0:SLOTS-1];
+  reg     [   `DN_QPS_W-1:0] state_reg    [0:SLOTS-1];
+  reg     [ `DN_CSLOT_W-1:0] cslot_reg    [0:SLOTS-1];
+  reg     [             2:0] pmtu_reg     [0:SLOTS-1];
+  reg     [             7:0] flags_reg    [0:SLOTS-1];
+  reg     [  `DN_SRQN_W-1:0] srqn_reg     [0:SLOTS-1];
+  reg     [             4:0] min_rnr_reg  [0:SLOTS-1];
 
   integer                    i;
 
@@ -87,7 +92,7 @@ module dn_rxp_window #(
   always @* begin
     pick_found = 1'b0;
     pick_entry = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       if (valid_reg[i] && step_reg[i] == STEP_READY && older_reg[i] == 0) begin
         pick_found = 1'b1;
         pick_entry = i[ENTRY_W-1:0];
@@ -109,6 +114,7 @@ module dn_rxp_window #(
   assign m_pick_flags    = flags_reg[pick_entry];
   assign m_pick_srqn     = srqn_reg[pick_entry];
   assign m_pick_min_rnr  = min_rnr_reg[pick_entry];
+  assign m_pick_refused  = refused_reg[pick_entry];
 
   wire [`DN_QPN_W-1:0] pick_qpn = qpn_reg[pick_entry];
 
@@ -117,35 +123,57 @@ module dn_rxp_window #(
   // ==========================================================================
   reg                  free_found;
   reg  [  ENTRY_W-1:0] free_entry;
+  reg                  spare_found;
+  reg  [  ENTRY_W-1:0] spare_entry;
   reg  [    ENTRY_W:0] same_count;
+  reg                  same_refused;
 
   always @* begin
-    free_found = 1'b0;
-    free_entry = {ENTRY_W{1'b0}};
-    same_count = {(ENTRY_W + 1) {1'b0}};
+    free_found   = 1'b0;
+    free_entry   = {ENTRY_W{1'b0}};
+    spare_found  = 1'b0;
+    spare_entry  = {ENTRY_W{1'b0}};
+    same_count   = {(ENTRY_W + 1) {1'b0}};
+    same_refused = 1'b0;
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (!valid_reg[i]) begin
         free_found = 1'b1;
         free_entry = i[ENTRY_W-1:0];
       end
     end
-    for (i = 0; i < ENTRIES; i = i + 1) begin
+    for (i = SLOTS - 1; i >= ENTRIES; i = i - 1) begin
+      if (!valid_reg[i]) begin
+        spare_found = 1'b1;
+        spare_entry = i[ENTRY_W-1:0];
+      end
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
       if (valid_reg[i] && qpn_reg[i] == s_end_qpn &&
           !(pick_fire && pick_entry == i[ENTRY_W-1:0])) begin
         same_count = same_count + 1'b1;
+        if (refused_reg[i]) begin
+          same_refused = 1'b1;
+        end
       end
     end
   end
 
+  // A request that finds the list or its QP's share full takes a spare entry
+  // marked refused, so the commit stage drops it with the RNR NAK of the cap.
+  // One refused entry per QP is enough, because that NAK covers every later
+  // PSN of the QP.
   wire end_good = s_end_valid & (s_end_drop == DROP_NONE);
   wire park_full = ~free_found | (same_count >= QP_ENTRIES);
-  wire insert = end_good & ~park_full;
+  wire insert_normal = end_good & ~park_full;
+  wire insert_spare = end_good & park_full & ~s_end_response & spare_found & ~same_refused;
+  wire insert = insert_normal | insert_spare;
+  wire [ENTRY_W-1:0] insert_entry = insert_normal ? free_entry : spare_entry;
 
   always @(posedge clk) begin
     if (rst) begin
       m_drop_valid <= 1'b0;
     end else begin
-      m_drop_valid <= s_end_valid & (~end_good | park_full);
+      m_drop_valid <= s_end_valid & ~insert;
     end
   end
 
@@ -165,7 +193,7 @@ module dn_rxp_window #(
   always @* begin
     lookup_found = 1'b0;
     lookup_entry = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       if (valid_reg[i] && step_reg[i] == STEP_LOOKUP) begin
         lookup_found = 1'b1;
         lookup_entry = i[ENTRY_W-1:0];
@@ -207,12 +235,12 @@ module dn_rxp_window #(
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= {ENTRIES{1'b0}};
+      valid_reg <= {SLOTS{1'b0}};
     end else begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
         if (pick_fire && pick_entry == i[ENTRY_W-1:0]) begin
           valid_reg[i] <= 1'b0;
-        end else if (insert && free_entry == i[ENTRY_W-1:0]) begin
+        end else if (insert && insert_entry == i[ENTRY_W-1:0]) begin
           valid_reg[i] <= 1'b1;
         end
       end
@@ -220,12 +248,13 @@ module dn_rxp_window #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (insert && free_entry == i[ENTRY_W-1:0]) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (insert && insert_entry == i[ENTRY_W-1:0]) begin
         step_reg[i]     <= STEP_LOOKUP;
         pid_reg[i]      <= s_end_pid;
         qpn_reg[i]      <= s_end_qpn;
         response_reg[i] <= s_end_response;
+        refused_reg[i]  <= insert_spare;
         cells_reg[i]    <= s_end_cells;
         older_reg[i]    <= same_count;
       end else begin

@@ -594,7 +594,7 @@ module tb;
     diff = int'({{8{1'b0}}, f.psn - s.epsn});
     // Only a new request is held to the cap and charged. The first one dropped
     // at an expected PSN sends an RNR NAK with the QP's delay.
-    if (diff == 0 && s.cells + frame_cells(number) > QP_CELL_CAP) begin
+    if (diff == 0 && (s.cells + frame_cells(number) > QP_CELL_CAP || refused.exists(number))) begin
       expect_count[`DN_CNT_RX_PARK_DROP]++;
       if (!s.cap_nak) begin
         e = '{qpn: f.qpn, kind: `DN_RSPK_RNR, psn: s.epsn, msn: s.msn,
@@ -739,6 +739,8 @@ module tb;
   int intake_next = 0;
   int park_drops = 0;
   int cap_seen = 0;
+  // frames the park list took into a spare entry, refused at commit
+  bit refused[int];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -758,6 +760,7 @@ module tb;
         end
         intake_next++;
       end
+      if (u_dut.u_window.insert_spare) refused[pid_frame[u_dut.u_window.s_end_pid]] = 1;
       if (u_dut.u_window.m_drop_valid) begin
         int number;
         frame_t f;
@@ -1328,6 +1331,7 @@ module tb;
     seen_count.delete();
     park_drops = 0;
     cap_seen = 0;
+    refused.delete();
     checked_reqs = 0;
     checked_evs = 0;
     checked_rsps = 0;
