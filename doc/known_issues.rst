@@ -56,12 +56,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        is answered with an RNR NAK at the PSN of a READ request it sent
        (rule R22), and requester reliability never resends from that PSN, so
        the neighbour's last WQEs are not sent within the test's wait.
-   * - Requests dropped for RX room without a NAK
-     - ``top_reset_one-2``
-     - After B's reset the responder drops five requests for lack of RX room
-       and sends neither an RNR NAK (rule R22) nor a sequence NAK, so a QP
-       with two READs outstanding waits for its retransmit timer, which is
-       far longer than the test's wait.
    * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the test posts for them before the
