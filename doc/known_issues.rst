@@ -71,6 +71,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_late_ack-2``
      - In the second seed the late ACK does not land during the resend, and
        15 acknowledged frames are resent after it.
+   * - One QP's requests past the receive cap in the responder's tests
+     - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
+     - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
+       but with two receive WQEs read ahead its committed requests still
+       hold up to 170 cells against the cap of 64, and 45 and 43 packets
+       (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
+       cells in seed 1.
    * - Random traffic over a lossy link
      - ``top_lossy_random-2``, ``top_lossy_random-3``
      - After losses one QP completes a WQE the model does not expect and

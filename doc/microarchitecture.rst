@@ -538,17 +538,20 @@ last packet of the message clears its entry when the entry still holds its
 WQE, judged by the low four bits of the WQE index. A QP error clears the
 whole table, because the QP's queue memory may be freed after it.
 
-The WQE of the next message is read ahead. In the cycle after a take the
-commit stage looks at the same queue again without taking, and when the next
-WQE is already posted it sends its queue, index and cache slot to the
-responder. The read-ahead unit reads the QP's connection segment, forms the
-WQE address from the RQ base (or from the SRQ table), and reads the WQE with
-up to four reads in flight. Its fill takes only a free entry, so it never
-replaces the WQE of a message in progress. A hint that finds the unit's queue
-of four full is dropped. Because the tag holds the WQE address, a WQE read
-through a cache slot that has since been given to another QP is never taken.
-Only the one WQE behind each take is read ahead, because the take's answer
-does not give the producer index.
+The WQEs of the next two messages are read ahead. In the cycle after a take
+the commit stage looks at the same queue again without taking. The answer
+gives the consumer and producer indices, and when a WQE is posted the stage
+sends the queue, the first index, the number of posted WQEs (at most two) and
+the cache slot to the responder. Two is the limit because two of a QP's four
+table entries may still hold the messages of its two lanes. The read-ahead
+unit reads the QP's connection segment, forms each WQE address from the RQ
+base (or from the SRQ table), and reads the WQEs one every two cycles with up
+to four reads in flight. Consecutive hints of one queue overlap by one WQE,
+so the unit leaves out the WQEs that the previous hint already read. Its fill
+takes only a free entry, so it never replaces the WQE of a message in
+progress. A hint that finds the unit's queue of four full is dropped. Because
+the tag holds the WQE address, a WQE read through a cache slot that has since
+been given to another QP is never taken.
 
 Placement pieces go to one write engine in two stages. The first stage reads
 the piece's RX buffer rows, and the second stage shifts them into write beats.
@@ -568,16 +571,17 @@ host).
 =====================================  ==============================  ================================
 Test                                   Placement                       Peak RX cells held
 =====================================  ==============================  ================================
-``resp_line_rate`` (WRITEs to 64 QPs,  78.15 and 78.10 frame bytes     136 and 153 of the 224 request
-a tenth of key checks miss to the      per cycle (seeds 1 and 2)       cells, 17 of one QP
+``resp_line_rate`` (WRITEs to 64 QPs,  78.10 frame bytes per cycle     119 of the 224 request cells,
+a tenth of key checks miss to the      (seeds 1 and 2)                 17 of one QP
 host)
-``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 of 224, 17 of one QP
-four packets to 64 QPs, no key         (seeds 1 and 2)
+``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 and 170 of 224, 17 of one
+four packets to 64 QPs, no key         (seeds 1 and 2)                 QP
 misses)
-``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     51 of one QP
-one QP, no key misses)                 (seeds 1 and 2)
-``resp_line_rate_one_qp_send`` (SENDs  78.23 and 78.73 frame bytes     238 of one QP, past the cap
-of four packets to one QP, one WQE     per cycle (seeds 1 and 2)       of 64 (known issues)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP, past the
+one QP, no key misses)                 (seeds 1 and 2)                 cap of 64 in seed 1 (known
+                                                                       issues)
+``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, past the cap of
+of four packets to one QP, two WQEs    (seeds 1 and 2)                 64 (known issues)
 posted ahead)
 =====================================  ==============================  ================================
 

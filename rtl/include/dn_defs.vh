@@ -957,11 +957,12 @@
 `define DN_RWQE_KEY_W           97
 
 // receive WQE posted behind one just taken, read ahead by the responder
-`define DN_RAHEAD_W             42
+`define DN_RAHEAD_W             44
 `define DN_RAHEAD_SRQ           0
 `define DN_RAHEAD_INDEX         16:1
 `define DN_RAHEAD_QN            30:17
 `define DN_RAHEAD_CSLOT         41:31
+`define DN_RAHEAD_COUNT         43:42
 
 // commit number of a request in the responder, compared as a signed difference
 `define DN_RSEQ_W               20

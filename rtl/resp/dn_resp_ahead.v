@@ -108,8 +108,8 @@ module dn_resp_ahead #(
   // ==========================================================================
   // Connection read, queue base and WQE address
   // ==========================================================================
-  // One hint at a time goes from its connection read to its host read, which
-  // takes a few cycles against one hint per message.
+  // One hint at a time goes from its connection read to its host reads, one
+  // read every two cycles for each WQE it names.
   reg busy_reg;
   reg address_step_reg;
   reg read_step_reg;
@@ -122,10 +122,12 @@ module dn_resp_ahead #(
   reg [`DN_SRQN_W-1:0] conn_srqn_reg;
   reg [`DN_HADDR_W-1:6] address_reg;
   reg [1:0] read_tag_reg;
+  reg [`DN_IDX_W-1:0] index_reg;
+  reg [1:0] left_reg;
 
   wire hint_srq = (SRQ_EN != 0) & hint_reg[`DN_RAHEAD_SRQ];
   wire [`DN_QPN_W-1:0] hint_queue = hint_reg[`DN_RAHEAD_QN];
-  wire [`DN_IDX_W-1:0] hint_index = hint_reg[`DN_RAHEAD_INDEX];
+  wire [`DN_IDX_W-1:0] hint_index = index_reg;
   // the SRQ entry is registered before the sum
   reg [`DN_HADDR_W-1:6] queue_base;
   reg [3:0] queue_log;
@@ -137,15 +139,56 @@ module dn_resp_ahead #(
   // a slot reused by another QP names another SRQ, and its WQE is not read
   wire queue_match = ~hint_srq | (conn_srqn_reg == hint_queue[`DN_SRQN_W-1:0]);
 
-  assign m_conn_valid = hint_valid & ~busy_reg & free_found;
+  // Consecutive hints of one queue overlap, so the WQEs that the last hint
+  // already read are left out, and a hint with none left is taken without a
+  // connection read.
+  reg                  last_srq_reg;
+  reg  [`DN_QPN_W-1:0] last_queue_reg;
+  reg  [`DN_IDX_W-1:0] last_end_reg;
+  reg                  last_valid_reg;
+
+  wire [`DN_IDX_W-1:0] hint_first = hint[`DN_RAHEAD_INDEX];
+  wire [1:0] hint_count = hint[`DN_RAHEAD_COUNT];
+  wire [`DN_IDX_W-1:0] overlap = last_end_reg - hint_first;
+  wire same_queue = last_valid_reg & (last_srq_reg == hint[`DN_RAHEAD_SRQ]) &
+                    (last_queue_reg == hint[`DN_RAHEAD_QN]);
+  wire overlaps = same_queue & ~overlap[`DN_IDX_W-1] & (overlap != {`DN_IDX_W{1'b0}}) &
+                  (overlap < 16'd4);
+  wire none_left = overlaps & (overlap[2:0] >= {1'b0, hint_count});
+  wire [1:0] left_count = overlaps ? hint_count - overlap[1:0] : hint_count;
+  wire [`DN_IDX_W-1:0] start_index = overlaps ? last_end_reg : hint_first;
+
+  assign m_conn_valid = hint_valid & ~busy_reg & ~none_left;
   assign m_conn_data  = hint[`DN_RAHEAD_CSLOT];
-  assign hint_take    = m_conn_valid & m_conn_ready;
+  wire hint_skip = hint_valid & ~busy_reg & none_left;
+  assign hint_take = (m_conn_valid & m_conn_ready) | hint_skip;
+  wire hint_start = m_conn_valid & m_conn_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_valid_reg <= 1'b0;
+    end else if (s_qperr_valid) begin
+      last_valid_reg <= 1'b0;
+    end else if (hint_start) begin
+      last_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hint_start) begin
+      last_srq_reg   <= hint[`DN_RAHEAD_SRQ];
+      last_queue_reg <= hint[`DN_RAHEAD_QN];
+      last_end_reg   <= start_index + {{(`DN_IDX_W - 2) {1'b0}}, left_count};
+    end
+  end
 
   assign m_read_valid = read_step_reg;
   assign m_read_line  = address_reg[`DN_HADDR_W-1:7];
   assign m_read_tag   = read_tag_reg;
 
   wire read_fire = m_read_valid & m_read_ready;
+  wire read_more = read_fire & (left_reg > 2'd1);
+  wire tag_take = sum_step_reg & free_found;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -155,26 +198,40 @@ module dn_resp_ahead #(
       read_step_reg    <= 1'b0;
     end else begin
       address_step_reg <= s_conn_valid & busy_reg;
-      sum_step_reg     <= address_step_reg & queue_match;
-      if (hint_take) begin
+      if (address_step_reg && queue_match) begin
+        sum_step_reg <= 1'b1;
+      end
+      if (hint_start) begin
         busy_reg <= 1'b1;
       end
       if (address_step_reg && !queue_match) begin
         busy_reg <= 1'b0;
       end
-      if (sum_step_reg) begin
+
+      // the address is summed again for each further WQE of the hint
+      if (tag_take) begin
+        sum_step_reg  <= 1'b0;
         read_step_reg <= 1'b1;
       end
       if (read_fire) begin
         read_step_reg <= 1'b0;
-        busy_reg      <= 1'b0;
+        sum_step_reg  <= read_more;
+        busy_reg      <= read_more;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (hint_take) begin
-      hint_reg     <= hint;
+    if (hint_start) begin
+      hint_reg  <= hint;
+      index_reg <= start_index;
+      left_reg  <= left_count;
+    end
+    if (read_fire) begin
+      index_reg <= index_reg + 1'b1;
+      left_reg  <= left_reg - 1'b1;
+    end
+    if (tag_take) begin
       read_tag_reg <= free_tag;
     end
     if (s_conn_valid) begin
@@ -186,7 +243,7 @@ module dn_resp_ahead #(
       queue_base <= hint_srq ? srq_base : rq_base_reg;
       queue_log  <= hint_srq ? srq_log : rq_log_reg;
     end
-    if (sum_step_reg) begin
+    if (tag_take) begin
       address_reg <= wqe_address;
     end
   end

@@ -49,10 +49,7 @@ module dn_rxp_commit #(
     // A take answers at a fixed latency of two, so its answer is read by
     // stage timing.
     input  wire                   s_rqpi_rsp_valid,
-    // the producer index of the answer is not read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // dynamic context half
     input  wire                     s_dynfill_valid,
@@ -109,6 +106,9 @@ module dn_rxp_commit #(
   localparam OUT_DEPTH = 8;
   localparam OUT_LIMIT = OUT_DEPTH - 3;
   localparam PAIR_W = 1 + `DN_RXPKT_W + 1 + `DN_RSPEV_W;
+  // Receive WQEs read ahead. The table holds four per QP, and two of them
+  // may belong to messages still in progress in the QP's two lanes.
+  localparam AHEAD = 2;
 
   // ==========================================================================
   // Initialization: clear the cell counters
@@ -452,6 +452,10 @@ module dn_rxp_commit #(
   assign m_rqpi_data = s1_take ? {1'b1, s1_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, s1_queue} :
                                  {1'b0, peek_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, peek_queue_reg};
 
+  wire [`DN_IDX_W-1:0] peek_posted = s_rqpi_rsp_data[`DN_PIRSP_PI] -
+                                     s_rqpi_rsp_data[`DN_PIRSP_INDEX];
+  wire [1:0] peek_count = (peek_posted >= AHEAD) ? AHEAD[1:0] : peek_posted[1:0];
+
   always @(posedge clk) begin
     if (rst) begin
       m_rahead_valid <= 1'b0;
@@ -462,6 +466,7 @@ module dn_rxp_commit #(
     m_rahead_data[`DN_RAHEAD_INDEX] <= s_rqpi_rsp_data[`DN_PIRSP_INDEX];
     m_rahead_data[`DN_RAHEAD_QN]    <= peek_queue_2_reg;
     m_rahead_data[`DN_RAHEAD_CSLOT] <= peek_cslot_2_reg;
+    m_rahead_data[`DN_RAHEAD_COUNT] <= peek_count;
   end
 
   // READ response packet count

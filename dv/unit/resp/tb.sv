@@ -1720,6 +1720,8 @@ module tb;
   int            line_qps = 64;
   localparam int LINE_MTU = 4096;
   localparam int LINE_MESSAGE_PACKETS = 4;
+  // receive WQEs posted ahead of the message arriving, and named by its hint
+  localparam int LINE_AHEAD = 2;
   localparam int REQUEST_CELLS = 224;
   localparam int QP_CELL_CAP = 64;
 
@@ -1815,14 +1817,17 @@ module tb;
     pid_qpn[pid]  = qpn;
     frames[pid].delete();
     for (int i = 0; i < header; i++) frames[pid].push_back(8'h5a);
-    // software keeps one receive WQE posted ahead of the message arriving
+    // software keeps LINE_AHEAD receive WQEs posted ahead of the message
+    // arriving
     if (sends && first) begin
       if (message == 0) begin
-        w = line_rwqe(qpn, 0);
-        post_rwqe(qpn, 0, w);
+        for (int k = 0; k < LINE_AHEAD; k++) begin
+          w = line_rwqe(qpn, k);
+          post_rwqe(qpn, k, w);
+        end
       end
-      w = line_rwqe(qpn, message + 1);
-      post_rwqe(qpn, message + 1, w);
+      w = line_rwqe(qpn, message + LINE_AHEAD);
+      post_rwqe(qpn, message + LINE_AHEAD, w);
     end
     for (int i = 0; i < LINE_MTU; i++) begin
       byte unsigned value;
@@ -1927,6 +1932,7 @@ module tb;
             hint[`DN_RAHEAD_INDEX] = item.packet[`DN_RXPKT_RQ_INDEX] + 1;
             hint[`DN_RAHEAD_QN]    = item.packet[`DN_RXPKT_QPN];
             hint[`DN_RAHEAD_CSLOT] = item.packet[`DN_RXPKT_CSLOT];
+            hint[`DN_RAHEAD_COUNT] = LINE_AHEAD;
             rahead_queue.push_back(hint);
           end
           offer(item.packet, item.has_event, `DN_RSPK_ACK, 0);

@@ -431,21 +431,22 @@ module tb;
   // ==========================================================================
   int unsigned rq_producer[int unsigned];
   int unsigned rq_consumer[int unsigned];
-  logic        take_valid_1;
-  logic [16:0] take_data_1;
+  logic                   take_valid_1;
+  logic [`DN_PIRSP_W-1:0] take_data_1;
 
   function automatic int unsigned queue_key(bit srq, int unsigned number);
     return srq ? 100000 + number : number;
   endfunction
 
   always @(posedge clk) begin
-    logic [16:0] answer;
+    logic [`DN_PIRSP_W-1:0] answer;
     int unsigned key;
     answer = '0;
     if (!rst && rqpi_valid) begin
       key = queue_key(rqpi_data[`DN_PIREQ_KIND] == `DN_PIK_SRQ, rqpi_data[`DN_PIREQ_QN]);
       if (!rq_producer.exists(key)) rq_producer[key] = 0;
       if (!rq_consumer.exists(key)) rq_consumer[key] = 0;
+      answer[`DN_PIRSP_PI] = rq_producer[key][15:0];
       if (rq_consumer[key] == rq_producer[key]) begin
         answer[`DN_PIRSP_EMPTY] = 1'b1;
       end else begin
@@ -483,9 +484,13 @@ module tb;
                        key, index));
       // the index wraps at 16 bits, the model's counts do not
       full  = longint'(rq_consumer[key]) - longint'(taken);
-      if (longint'(rq_producer[key]) <= full)
-        fail($sformatf("read-ahead hint for queue %0d names WQE %0d, which is not posted (%0d posted, %0d taken)",
-                       key, index, rq_producer[key], rq_consumer[key]));
+      // every WQE the hint names is posted, and it names one to three
+      if (rahead_data[`DN_RAHEAD_COUNT] == 2'd0)
+        fail($sformatf("read-ahead hint for queue %0d index %0d names no WQE", key, index));
+      if (longint'(rq_producer[key]) < full + longint'(rahead_data[`DN_RAHEAD_COUNT]))
+        fail($sformatf("read-ahead hint for queue %0d names WQEs %0d to %0d, which are not all posted (%0d posted, %0d taken)",
+                       key, index, index + rahead_data[`DN_RAHEAD_COUNT] - 1, rq_producer[key],
+                       rq_consumer[key]));
     end
   end
 
