@@ -56,6 +56,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        is answered with an RNR NAK at the PSN of a READ request it sent
        (rule R22), and requester reliability never resends from that PSN, so
        the neighbour's last WQEs are not sent within the test's wait.
+   * - Requests refused for park-list room
+     - ``top_reset_one-2``
+     - After B's reset, A's park list refuses a READ request of one QP for
+       lack of room, and A answers with the RNR NAK of rule R22 at its PSN.
+       The lossless model of the test does not allow that NAK, and the test
+       stops.
    * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the test posts for them before the
