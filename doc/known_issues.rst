@@ -56,12 +56,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        is answered with an RNR NAK at the PSN of a READ request it sent
        (rule R22), and requester reliability never resends from that PSN, so
        the neighbour's last WQEs are not sent within the test's wait.
-   * - Requests dropped for RX room without a NAK
+   * - Requests refused for park-list room
      - ``top_reset_one-2``
-     - After B's reset the responder drops five requests for lack of RX room
-       and sends neither an RNR NAK (rule R22) nor a sequence NAK, so a QP
-       with two READs outstanding waits for its retransmit timer, which is
-       far longer than the test's wait.
+     - After B's reset, A's park list refuses a READ request of one QP for
+       lack of room, and A answers with the RNR NAK of rule R22 at its PSN.
+       The lossless model of the test does not allow that NAK, and the test
+       stops.
    * - Neighbours out of work in the rate window
      - ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the test posts for them before the
@@ -77,6 +77,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_late_ack-2``
      - In the second seed the late ACK does not land during the resend, and
        15 acknowledged frames are resent after it.
+   * - One QP's requests past the receive cap in the responder's tests
+     - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
+     - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
+       but with two receive WQEs read ahead its committed requests still
+       hold up to 170 cells against the cap of 64, and 45 and 43 packets
+       (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
+       cells in seed 1.
    * - Random traffic over a lossy link
      - ``top_lossy_random-2``, ``top_lossy_random-3``
      - After losses one QP completes a WQE the model does not expect and

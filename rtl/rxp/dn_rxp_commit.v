@@ -40,6 +40,7 @@ module dn_rxp_commit #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `DN_SRQN_W-1:0] s_pick_srqn,
     input  wire [             4:0] s_pick_min_rnr,
+    input  wire                    s_pick_refused,
 
     // receive queue producer index
     output wire                   m_rqpi_valid,
@@ -48,10 +49,7 @@ module dn_rxp_commit #(
     // A take answers at a fixed latency of two, so its answer is read by
     // stage timing.
     input  wire                   s_rqpi_rsp_valid,
-    // the producer index of the answer is not read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_PIRSP_W-1:0] s_rqpi_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // dynamic context half
     input  wire                     s_dynfill_valid,
@@ -108,6 +106,9 @@ module dn_rxp_commit #(
   localparam OUT_DEPTH = 8;
   localparam OUT_LIMIT = OUT_DEPTH - 3;
   localparam PAIR_W = 1 + `DN_RXPKT_W + 1 + `DN_RSPEV_W;
+  // Receive WQEs read ahead. The table holds four per QP, and two of them
+  // may belong to messages still in progress in the QP's two lanes.
+  localparam AHEAD = 2;
 
   // ==========================================================================
   // Initialization: clear the cell counters
@@ -327,6 +328,7 @@ module dn_rxp_commit #(
   reg                    s1_srq_reg;
   reg [  `DN_SRQN_W-1:0] s1_srqn_reg;
   reg [             4:0] s1_min_rnr_reg;
+  reg                    s1_refused_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -349,6 +351,7 @@ module dn_rxp_commit #(
       s1_srq_reg      <= pick_srq;
       s1_srqn_reg     <= s_pick_srqn;
       s1_min_rnr_reg  <= s_pick_min_rnr;
+      s1_refused_reg  <= s_pick_refused;
     end
   end
 
@@ -392,8 +395,9 @@ module dn_rxp_commit #(
   wire [COUNT_W:0] count_charged = {1'b0, count_now} + {{(COUNT_W - 4) {1'b0}}, s1_cells_reg};
   // Only a new request is held to the cap and charged. A duplicate is answered
   // whatever the QP holds, because dropping it would leave only the
-  // requester's timer to recover it.
-  wire s1_over_cap = s1_new & (count_charged > QP_CELL_CAP);
+  // requester's timer to recover it. A new request that the park list took
+  // into a spare entry is dropped here as if it were over the cap.
+  wire s1_over_cap = s1_new & ((count_charged > QP_CELL_CAP) | s1_refused_reg);
   wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_over_cap;
 
   always @* begin
@@ -448,6 +452,10 @@ module dn_rxp_commit #(
   assign m_rqpi_data = s1_take ? {1'b1, s1_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, s1_queue} :
                                  {1'b0, peek_srq_reg ? `DN_PIK_SRQ : `DN_PIK_RQ, peek_queue_reg};
 
+  wire [`DN_IDX_W-1:0] peek_posted = s_rqpi_rsp_data[`DN_PIRSP_PI] -
+                                     s_rqpi_rsp_data[`DN_PIRSP_INDEX];
+  wire [1:0] peek_count = (peek_posted >= AHEAD) ? AHEAD[1:0] : peek_posted[1:0];
+
   always @(posedge clk) begin
     if (rst) begin
       m_rahead_valid <= 1'b0;
@@ -458,6 +466,7 @@ module dn_rxp_commit #(
     m_rahead_data[`DN_RAHEAD_INDEX] <= s_rqpi_rsp_data[`DN_PIRSP_INDEX];
     m_rahead_data[`DN_RAHEAD_QN]    <= peek_queue_2_reg;
     m_rahead_data[`DN_RAHEAD_CSLOT] <= peek_cslot_2_reg;
+    m_rahead_data[`DN_RAHEAD_COUNT] <= peek_count;
   end
 
   // READ response packet count
