@@ -18,16 +18,23 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Performance targets not met
-     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``,
-       ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
+   * - Line rate not met
+     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
+     - The engine sends 72.8 to 73.2 frame bytes per cycle against 78 (seed
+       1). A class stages at most 192 cells, twelve 4 KB packets, and a
+       packet holds its cells for about 680 cycles from grant to release at a
+       400-cycle host: about 30 in staging, 13 of them waiting for key
+       checks, and about 440 for each payload read, of which the host model
+       adds about 38 by interleaving the beats of many reads. The staging
+       limits assume about 600.
+   * - Shares and isolation not measured
+     - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
        ``top_isolation_across_cold_key``
-     - The engine reaches 73.20 frame bytes per cycle at the top level
-       against 78 (``top_line_rate``, seed 1), and the key-miss variants stay
-       below it. Under the share and isolation loads the receivers drop
-       requests at their per-QP cap and answer with NAKs that the lossless
-       model of these tests does not predict, so the tests stop before their
-       measurement window.
+     - The receiving engine runs out of room for new requests under these
+       loads and answers with sequence NAKs, which the lossless model of
+       these tests does not predict, so each test stops before its window.
+       The small QP's idle latency is measured (median 905, 99th percentile
+       1,751 cycles).
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - The per-slot send state takes one operation a cycle, and a 64-byte
@@ -35,48 +42,27 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        retirement and slot free), so 64 QPs of 64-byte SENDs reach 0.071
        packets a cycle against 0.5. One QP of 4,096-byte WRITEs reaches 69.06
        frame bytes a cycle against 78, because at a 400-cycle host its cells
-       in flight stop at the per-QP cap of 144 cells (77.06 with a cap of
-       400).
+       in flight stop at the per-QP cap of 144 cells.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
-   * - Requests dropped at the receive cap
-     - ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
-       ``top_fence_rate``, ``top_ctx_evict_staged``, ``top_set_pins-2``,
-       ``top_ctx_thrash-2``, ``top_error_flush``
-     - A request dropped at the receiver's per-QP cap is answered with an RNR
-       NAK (rule R22) or a sequence NAK, and the resends do not match the
-       lossless model of these tests, which expects an ACK. The fence test's
-       neighbours run out of work inside the window.
-   * - Errors and flush
-     - ``top_error_flush-1``
-     - The failing QP's flush and event match the model, but a neighbour QP
-       is answered with an RNR NAK at the PSN of a READ request it sent
-       (rule R22), and requester reliability never resends from that PSN, so
-       the neighbour's last WQEs are not sent within the test's wait.
-   * - Requests refused for park-list room
-     - ``top_reset_one-2``
-     - After B's reset, A's park list refuses a READ request of one QP for
-       lack of room, and A answers with the RNR NAK of rule R22 at its PSN.
-       The lossless model of the test does not allow that NAK, and the test
-       stops.
-   * - Neighbours out of work in the rate window
-     - ``top_rnr_exhaust_rate``
-     - The neighbour QPs finish the work the test posts for them before the
-       measurement window ends, at about 111 bytes a cycle, so the test stops
-       before it measures their rate after the error.
-   * - ACK order after a lost READ response
-     - ``top_read_loss``
-     - The responder holds an ACK while a duplicate READ of its QP is on its
-       way to the response state (rule R14), but the testbench's order check
-       also reports an ACK that left the responder before the duplicate READ
-       arrived.
-   * - Late ACK during a resend
-     - ``top_late_ack-2``
-     - In the second seed the late ACK does not land during the resend, and
-       15 acknowledged frames are resent after it.
+   * - Requests refused by the receiver under full rate
+     - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
+       ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
+       ``top_rate_limit``
+     - With pipelined staging the requester sends at close to line rate, and
+       the receiving engine refuses new requests at its per-QP cap of 64
+       cells, at the four park-list entries of one QP or for lack of RX
+       room. A refusal is answered with the RNR NAK of rule R22 (or, for a
+       request dropped before it is classified, a sequence NAK at the next
+       one), which the lossless models of these tests do not predict. In
+       ``top_srq_order`` seed 2 more QPs are refused at once than the park
+       list has spare entries, so one request is dropped without a NAK and
+       its QP waits for its retransmit timer. These tests passed before
+       staging was pipelined, when the requester sent at about 7 to 50 bytes
+       a cycle.
    * - One QP's requests past the receive cap in the responder's tests
      - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
      - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
@@ -84,36 +70,43 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        hold up to 170 cells against the cap of 64, and 45 and 43 packets
        (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
        cells in seed 1.
-   * - Random traffic over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
-     - After losses one QP completes a WQE the model does not expect and
-       leaves its last WQE incomplete (seed 2), and an ACK and an atomic
-       acknowledge of one PSN arrive in the order the order check rejects
-       (seed 3).
-   * - Interrupts after remote access NAKs
-     - ``top_access_flags``
-     - The remote access NAKs, statuses and flushes are as specified, but
-       both engines count three interrupt messages where the model expects
-       none.
+   * - Request fields of another WQE after a context refill
+     - ``top_ctx_thrash``, ``top_ctx_evict_staged``
+     - After a QP's context is evicted and loaded again while its packets
+       are staged, a WRITE or READ request leaves with the virtual address,
+       rkey and length of another WQE of that QP (for example ``reth_va``
+       600004203ffe where 600006207f88 is due).
+   * - READ staging stops after fast retirement
+     - ``top_read64_rx-1``
+     - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
+       staged, although reliability returned a credit for every READ it
+       took. The READ credit path of request staging is suspected.
+   * - READ completion of another WQE after a loss
+     - ``top_read_loss``, ``top_lossy_random``
+     - After a lost READ response, a READ WQE completes with length 0 and
+       the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
+       completion order check stops the run (``top_read_loss``,
+       ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
+       responses of a resent READ are never seen.
+   * - Neighbours out of work in the rate window
+     - ``top_fence_rate``, ``top_rnr_exhaust_rate``
+     - The neighbour QPs finish the work the tests post for them before the
+       measurement window ends (about 111 bytes a cycle), so the tests stop
+       before they measure the neighbours' rate.
    * - READ response placement at the top level
      - ``top_read64_burst``
      - Placement keeps up with one 64-byte READ response every two cycles in
        its unit test (``rel_read_rate``), but at the top level the piece
        ring's head waits for lkey answers for most of the burst and the
        retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 21 of 469 beats, drops
-       172 responses for lack of RX room and leaves one READ incomplete.
+       one response every two cycles, engine A refuses 26 of 474 response
+       beats and leaves READs incomplete.
    * - Healthy QPs starved by dead-peer QPs of their class
      - ``top_dead_peer_class``
      - WQE slots of QPs that only wait on their peer are not released (design
        review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
        slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
        alone and nothing beside them until the dead QPs reach ERROR.
-   * - Rate-limited QPs beside bulk WRITEs
-     - ``top_rate_limit``
-     - The receiving engine drops the bulk QPs' requests at its per-QP cap and
-       answers with sequence NAKs that the lossless model of the test does not
-       predict, so the test stops before its window.
 
 2. Open cases
 =============
@@ -141,12 +134,21 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
-   * - Receive WQEs read one ahead
-     - The commit stage learns only whether the WQE behind the one it takes
-       is posted, so the responder reads one WQE ahead of each take. A WQE
-       posted after that look, and the second WQE ahead, are read when their
-       message's first packet is placed, which holds that packet's RX cells
-       for a host round trip.
+   * - Receive WQEs read two ahead
+     - The commit stage hints the responder to read up to two receive WQEs
+       ahead of each take, using the producer index in the take's answer. A
+       message of four 4 KB packets lasts about 212 cycles at line rate, less
+       than a host read, so one QP receiving back-to-back SENDs still waits on
+       host reads of its receive WQEs and holds more than its cap of cells
+       (``resp_line_rate_one_qp_send``). Reading three ahead stalled the
+       responder's test and was not kept.
+   * - Finished key checks given up with a refused cell request
+     - Staging asks for a packet's cells before its key checks, about 13
+       cycles of each packet's hold on its cells. Starting the checks first,
+       or alongside the cell request, lost rate in ``sched_key_miss`` (72.0
+       and 72.1 against 78.1), because a refused request throws away checks
+       that had finished. Keeping finished checks across a refusal is not
+       built.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
@@ -164,23 +166,30 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The full design misses the clock at the slow corner in synthesis
-       (``make synth``). The figures and the worst paths by unit are in the
-       README. Requester reliability alone (``make synth-unit UNIT=dn_rel``)
-       meets the clock by the layout estimate with 123 ps to spare, and under
-       ideal clocks only paths from its input ports fail, with the unit
-       constraints' input delay of 40% of the period: 770 endpoints from
-       ``s_wpsn_valid`` through event selection to the state RAM's read
-       address (-1,259 ps) and 7 from ``m_relwr_ready`` to the row writer's
-       queue count (-265 ps).
+     - The full design was last synthesized before most units were
+       pipelined, and missed the clock then (``make synth``). Each unit alone
+       (``make synth-unit``) meets the clock by the layout estimate except the
+       responder (-337 ps, on the build of a duplicate's job in its placement
+       lanes). Under ideal clocks the doorbell unit, WQE prefetcher,
+       scheduler, reliability, receive parser, responder and completion engine
+       still have failing paths, several inside the shared bitmap find or
+       from input ports (README, section 3).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``), the responder top
-       (``dn_resp.v``) and its placement (``dn_resp_place.v``) exceed about
-       600 lines of logic.
+     - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
+       logic) is well past the guide of about 600. The scheduler top and
+       rate limiter, the responder top and placement, the context cache top
+       (mostly port connections), the WQE prefetcher, the register file, the
+       key cache top and the completion engine's error block are between 600
+       and 760.
+   * - Rate limiter wakes on a wheel of their own
+     - The specification (section 8.3) puts rate limiter wakes on the RNR
+       delay wheel. The limiter uses a wheel of its own in the scheduler,
+       built from the reliability wheel module, so a rate wake still never
+       waits behind a retransmit deadline.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.
