@@ -61,25 +61,28 @@ module dn_rxp_window #(
   localparam DROP_PARK = 3'd5;
 
   localparam SLOTS = ENTRIES + SPARES;
+  // Arrays take a power-of-two depth so that no read index can pass their
+  // end; entries from SLOTS up are never used.
+  localparam DEPTH = 1 << ENTRY_W;
 
   // ==========================================================================
   // Entries
   // ==========================================================================
   reg     [       SLOTS-1:0] valid_reg;
-  reg     [             1:0] step_reg     [0:SLOTS-1];
-  reg     [`DN_RX_PID_W-1:0] pid_reg      [0:SLOTS-1];
-  reg     [   `DN_QPN_W-1:0] qpn_reg      [0:SLOTS-1];
+  reg     [             1:0] step_reg     [0:DEPTH-1];
+  reg     [`DN_RX_PID_W-1:0] pid_reg      [0:DEPTH-1];
+  reg     [   `DN_QPN_W-1:0] qpn_reg      [0:DEPTH-1];
   reg     [       SLOTS-1:0] response_reg;
   reg     [       SLOTS-1:0] refused_reg;
-  reg     [             4:0] cells_reg    [0:SLOTS-1];
-  reg     [       ENTRY_W:0] older_reg    [0:SLOTS-1];
-  reg     [             1:0] status_reg   [0:SLOTS-1];
-  reg     [   `DN_QPS_W-1:0] state_reg    [0:SLOTS-1];
-  reg     [ `DN_CSLOT_W-1:0] cslot_reg    [0:SLOTS-1];
-  reg     [             2:0] pmtu_reg     [0:SLOTS-1];
-  reg     [             7:0] flags_reg    [0:SLOTS-1];
-  reg     [  `DN_SRQN_W-1:0] srqn_reg     [0:SLOTS-1];
-  reg     [             4:0] min_rnr_reg  [0:SLOTS-1];
+  reg     [             4:0] cells_reg    [0:DEPTH-1];
+  reg     [       ENTRY_W:0] older_reg    [0:DEPTH-1];
+  reg     [             1:0] status_reg   [0:DEPTH-1];
+  reg     [   `DN_QPS_W-1:0] state_reg    [0:DEPTH-1];
+  reg     [ `DN_CSLOT_W-1:0] cslot_reg    [0:DEPTH-1];
+  reg     [             2:0] pmtu_reg     [0:DEPTH-1];
+  reg     [             7:0] flags_reg    [0:DEPTH-1];
+  reg     [  `DN_SRQN_W-1:0] srqn_reg     [0:DEPTH-1];
+  reg     [             4:0] min_rnr_reg  [0:DEPTH-1];
 
   integer                    i;
 
@@ -102,10 +105,13 @@ module dn_rxp_window #(
 
   wire pick_fire = pick_found & m_pick_ready;
 
+  wire [DEPTH-1:0] response_all = {{(DEPTH - SLOTS) {1'b0}}, response_reg};
+  wire [DEPTH-1:0] refused_all = {{(DEPTH - SLOTS) {1'b0}}, refused_reg};
+
   assign m_pick_valid    = pick_found;
   assign m_pick_pid      = pid_reg[pick_entry];
   assign m_pick_qpn      = qpn_reg[pick_entry];
-  assign m_pick_response = response_reg[pick_entry];
+  assign m_pick_response = response_all[pick_entry];
   assign m_pick_cells    = cells_reg[pick_entry];
   assign m_pick_status   = status_reg[pick_entry];
   assign m_pick_state    = state_reg[pick_entry];
@@ -114,7 +120,7 @@ module dn_rxp_window #(
   assign m_pick_flags    = flags_reg[pick_entry];
   assign m_pick_srqn     = srqn_reg[pick_entry];
   assign m_pick_min_rnr  = min_rnr_reg[pick_entry];
-  assign m_pick_refused  = refused_reg[pick_entry];
+  assign m_pick_refused  = refused_all[pick_entry];
 
   wire [`DN_QPN_W-1:0] pick_qpn = qpn_reg[pick_entry];
 
