@@ -52,7 +52,6 @@ module dn_bitmap_find #(
   localparam [31:0] SLOT_LIMIT = $unsigned(SLOTS);
   localparam [31:0] LAST_WORD = $unsigned(WORDS - 1);
   localparam [WORD-1:0] WORD_ONE = {{(WORD - 1) {1'b0}}, 1'b1};
-  localparam [WORDS-1:0] SUMMARY_ONE = {{(WORDS - 1) {1'b0}}, 1'b1};
 
   // Bit b is set where any bit below b is set, from eight-bit groups and a
   // prefix OR across the groups. The lowest set bit is the one with nothing
@@ -86,15 +85,65 @@ module dn_bitmap_find #(
     end
   endfunction
 
-  // Bit w is set where any bit below w is set
-  function [WORDS-1:0] set_below;
-    input [WORDS-1:0] bits;
-    integer step;
+  // No more than one bit set, by a tree of pairs
+  function at_most_one;
+    input [WORD-1:0] bits;
+    reg     [WORD-1:0] level_any;
+    reg     [WORD-1:0] level_many;
+    reg     [WORD-1:0] next_any;
+    reg     [WORD-1:0] next_many;
+    integer            width;
+    integer            pair;
     begin
-      set_below = bits << 1;
-      for (step = 1; step < WORDS; step = step * 2) begin
-        set_below = set_below | (set_below << step);
+      level_any  = bits;
+      level_many = {WORD{1'b0}};
+      for (width = WORD / 2; width >= 1; width = width / 2) begin
+        next_any  = {WORD{1'b0}};
+        next_many = {WORD{1'b0}};
+        for (pair = 0; pair < width; pair = pair + 1) begin
+          next_any[pair] = level_any[2*pair] | level_any[2*pair+1];
+          next_many[pair] = level_many[2*pair] | level_many[2*pair+1] |
+              (level_any[2*pair] & level_any[2*pair+1]);
+        end
+        level_any  = next_any;
+        level_many = next_many;
       end
+      at_most_one = ~level_many[0];
+    end
+  endfunction
+
+  // Lowest set word and whether there is one, from a tree of pairs that
+  // keeps the lower half where it holds a set bit
+  function [WW:0] lowest_word;
+    input [WORDS-1:0] bits;
+    reg     [   WORDS-1:0] level_any;
+    reg     [WORDS*WW-1:0] level_index;
+    reg     [   WORDS-1:0] next_any;
+    reg     [WORDS*WW-1:0] next_index;
+    integer                width;
+    integer                pair;
+    integer                depth;
+    begin
+      level_any   = bits;
+      level_index = {(WORDS * WW) {1'b0}};
+      depth       = 0;
+      for (width = WORDS / 2; width >= 1; width = width / 2) begin
+        next_any   = {WORDS{1'b0}};
+        next_index = {(WORDS * WW) {1'b0}};
+        for (pair = 0; pair < width; pair = pair + 1) begin
+          next_any[pair] = level_any[2*pair] | level_any[2*pair+1];
+          if (level_any[2*pair]) begin
+            next_index[pair*WW+:WW] = level_index[2*pair*WW+:WW];
+          end else begin
+            next_index[pair*WW+:WW]   = level_index[(2*pair+1)*WW+:WW];
+            next_index[pair*WW+depth] = 1'b1;
+          end
+        end
+        level_any   = next_any;
+        level_index = next_index;
+        depth       = depth + 1;
+      end
+      lowest_word = {level_any[0], level_index[WW-1:0]};
     end
   endfunction
 
@@ -358,30 +407,30 @@ module dn_bitmap_find #(
   // Find: next word after the last one read
   // ==========================================================================
   reg     [   WW-1:0] pointer_reg;
-  wire    [WORDS-1:0] above_pointer;
+  reg     [WORDS-1:0] above_pointer;
   wire    [WORDS-1:0] summary_above;
-  wire    [WORDS-1:0] summary_pick;
-  reg     [   WW-1:0] pick_word;
+  wire    [   WW-1:0] pick_word;
+  wire    [     WW:0] pick_above;
+  wire    [     WW:0] pick_any;
   reg                 read_stage_valid_reg;
   reg     [   WW-1:0] read_stage_word_reg;
   wire    [      1:0] slot_count;
   integer             w;
 
-  assign above_pointer = set_below(SUMMARY_ONE << pointer_reg);
-  assign summary_above = summary_reg & above_pointer;
-  assign summary_pick  = (summary_above != {WORDS{1'b0}}) ?
-      (summary_above & ~set_below(summary_above)) : (summary_reg & ~set_below(summary_reg));
-
   always @* begin
-    pick_word = {WW{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      pick_word = pick_word | (w[WW-1:0] & {WW{summary_pick[w]}});
+      above_pointer[w] = (w[WW-1:0] > pointer_reg);
     end
   end
 
+  assign summary_above = summary_reg & above_pointer;
+  assign pick_above = lowest_word(summary_above);
+  assign pick_any = lowest_word(summary_reg);
+  assign pick_word = pick_above[WW] ? pick_above[WW-1:0] : pick_any[WW-1:0];
+
   // A read is issued only while the slots have room for it and the read
   // already in flight
-  assign find_read = init_done_reg && (summary_reg != {WORDS{1'b0}}) &&
+  assign find_read = init_done_reg && pick_any[WW] &&
       ({1'b0, slot_count} + {2'b00, read_stage_valid_reg} < SLOT_LIMIT[2:0]);
   assign find_word = pick_word;
 
@@ -401,11 +450,10 @@ module dn_bitmap_find #(
     read_stage_word_reg <= pick_word;
   end
 
-  // Word as read, with the writes the read missed and the clears accepted
-  // since it was issued
+  // Word as read, with the writes the read missed and the clear staged in
+  // the cycle of the read
   wire [WORD-1:0] find_set_word;
   wire [WORD-1:0] find_clear_word;
-  wire [WORD-1:0] clear_now_bit;
   wire [WORD-1:0] read_word_bits;
 
   assign find_set_word =
@@ -414,28 +462,37 @@ module dn_bitmap_find #(
   assign find_clear_word =
       (clear_plane_last_valid_reg && clear_plane_last_word_reg == read_stage_word_reg) ?
       clear_plane_last_data_reg : find_path_clear_q;
-  assign clear_now_bit = WORD_ONE << clear_index[BW-1:0];
   assign read_word_bits = (find_set_word ^ find_clear_word) &
       ~((clear_stage_now_reg && clear_stage_word == read_stage_word_reg) ?
-        clear_stage_bit : {WORD{1'b0}}) &
-      ~((clear_now && clear_word == read_stage_word_reg) ? clear_now_bit : {WORD{1'b0}});
+        clear_stage_bit : {WORD{1'b0}});
 
   // ==========================================================================
   // Find: slots of words read, handed out a bit at a time
   // ==========================================================================
+  // A clear is applied to the slots as they are written, so the slots hold
+  // no index cleared before this cycle. The head is searched from its
+  // register alone to keep the clear off the hand-out path. An index handed
+  // out in the cycle of its clear is hidden from m_valid in the next cycle
+  // and replaced as if withdrawn.
   reg     [SLOTS-1:0] slot_valid_reg;
   reg     [   WW-1:0] slot_word_reg   [0:SLOTS-1];
   reg     [ WORD-1:0] slot_bits_reg   [0:SLOTS-1];
-  reg     [ WORD-1:0] slot_bits       [0:SLOTS-1];
+  reg     [ WORD-1:0] slot_kept       [0:SLOTS-1];
   reg     [SLOTS-1:0] slot_valid_next;
   reg     [   WW-1:0] slot_word_next  [0:SLOTS-1];
   reg     [ WORD-1:0] slot_bits_next  [0:SLOTS-1];
   reg                 m_valid_reg;
   reg     [   IW-1:0] m_index_reg;
+  wire    [ WORD-1:0] clear_now_bit;
+  wire    [ WORD-1:0] read_kept;
   wire                withdraw;
+  wire                stale;
   wire                out_free;
+  wire    [ WORD-1:0] head_bits;
   wire    [ WORD-1:0] head_below;
   wire    [ WORD-1:0] head_low;
+  wire                head_any;
+  wire                head_single;
   wire                emit;
   wire    [ WORD-1:0] head_rest;
   wire                head_pop;
@@ -448,22 +505,26 @@ module dn_bitmap_find #(
   assign slot_count = {1'b0, slot_valid_reg[0]} + {1'b0, slot_valid_reg[1]} +
       {1'b0, slot_valid_reg[2]};
 
-  always @* begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_bits[s] = slot_bits_reg[s] &
-          ~((clear_now && clear_word == slot_word_reg[s]) ? clear_now_bit : {WORD{1'b0}});
-    end
-  end
+  // Clear of this cycle
+  assign clear_now_bit = WORD_ONE << clear_index[BW-1:0];
+  assign read_kept = read_word_bits &
+      ~((clear_now && clear_word == read_stage_word_reg) ? clear_now_bit : {WORD{1'b0}});
 
-  assign withdraw  = m_valid_reg && clear_now && (clear_index == m_index_reg);
-  assign out_free  = ~m_valid_reg | m_ready | withdraw;
-  assign head_below = bits_below(slot_bits[0]);
-  assign head_low  = slot_bits[0] & ~head_below;
-  assign emit      = out_free && slot_valid_reg[0] && (slot_bits[0] != {WORD{1'b0}});
-  assign head_rest = emit ? (slot_bits[0] & ~head_low) : slot_bits[0];
+  // Output
+  assign withdraw = m_valid_reg && clear_now && (clear_index == m_index_reg);
+  assign stale = m_valid_reg && clear_stage_now_reg && (clear_stage_index_reg == m_index_reg);
+  assign out_free = ~m_valid_reg | m_ready | withdraw | stale;
+
+  // Head
+  assign head_bits = slot_bits_reg[0];
+  assign head_below = bits_below(head_bits);
+  assign head_low = head_bits & ~head_below;
+  assign head_any = head_bits != {WORD{1'b0}};
+  assign head_single = at_most_one(head_bits);
+  assign emit = out_free && slot_valid_reg[0] && head_any;
+  assign head_rest = emit ? (head_bits & ~head_low) : head_bits;
   // The head empties when it holds nothing, or one bit that goes out now
-  assign head_pop  = slot_valid_reg[0] && ((slot_bits[0] == {WORD{1'b0}}) ||
-      (out_free && ((slot_bits[0] & head_below) == {WORD{1'b0}})));
+  assign head_pop = slot_valid_reg[0] && (!head_any || (out_free && head_single));
   assign slot_push = read_stage_valid_reg && (read_word_bits != {WORD{1'b0}});
 
   always @* begin
@@ -473,21 +534,27 @@ module dn_bitmap_find #(
     end
   end
 
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_kept[s] = ((s == 0) ? head_rest : slot_bits_reg[s]) &
+          ~((clear_now && clear_word == slot_word_reg[s]) ? clear_now_bit : {WORD{1'b0}});
+    end
+  end
+
   // Slots stay packed from slot 0. The head loses the bit handed out, an
   // empty head leaves, and a word read joins behind the last one.
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_valid_next[s] = slot_valid_reg[s];
       slot_word_next[s]  = slot_word_reg[s];
-      slot_bits_next[s]  = slot_bits[s];
+      slot_bits_next[s]  = slot_kept[s];
     end
-    slot_bits_next[0] = head_rest;
     fill = slot_count;
     if (head_pop) begin
       for (s = 0; s < SLOTS - 1; s = s + 1) begin
         slot_valid_next[s] = slot_valid_reg[s+1];
         slot_word_next[s]  = slot_word_reg[s+1];
-        slot_bits_next[s]  = slot_bits[s+1];
+        slot_bits_next[s]  = slot_kept[s+1];
       end
       slot_valid_next[SLOTS-1] = 1'b0;
       fill = slot_count - 2'd1;
@@ -495,7 +562,7 @@ module dn_bitmap_find #(
     if (slot_push) begin
       slot_valid_next[fill] = 1'b1;
       slot_word_next[fill]  = read_stage_word_reg;
-      slot_bits_next[fill]  = read_word_bits;
+      slot_bits_next[fill]  = read_kept;
     end
   end
 
@@ -521,7 +588,7 @@ module dn_bitmap_find #(
     end
   end
 
-  assign m_valid = m_valid_reg;
+  assign m_valid = m_valid_reg & ~stale;
   assign m_index = m_index_reg;
 
 endmodule
