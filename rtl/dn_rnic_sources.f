@@ -12,6 +12,8 @@ rtl/common/dn_bitmap_find.v
 rtl/common/dn_cell_alloc.v
 rtl/common/dn_park.v
 rtl/common/dn_icrc.v
+rtl/csr/dn_csr_cmd.v
+rtl/csr/dn_csr_vectors.v
 rtl/csr/dn_csr.v
 rtl/db/dn_db.v
 rtl/db/dn_db_rq.v

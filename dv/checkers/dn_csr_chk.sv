@@ -171,7 +171,7 @@ bind dn_csr dn_csr_chk dn_csr_chk_inst (
     .m_cqdb_ready    (m_cqdb_ready),
     .m_cqdb_data     (m_cqdb_data),
     .m_cmd_valid     (m_cmd_valid),
-    .busy            (busy_reg),
+    .busy            (cmd_busy),
     .s_vec_valid     (s_vec_valid),
     .m_vec_rsp_valid (m_vec_rsp_valid)
 );

@@ -55,14 +55,9 @@ module dn_csr #(
   localparam AW = `DN_AXIL_ADDR_W;
   localparam DW = `DN_AXIL_DATA_W;
   localparam WORD_W = AW - 2;
-  localparam UNITS = `DN_CMD_UNITS;
   localparam NUM_CNT = `DN_NUM_CNT;
   localparam CNT_W = `DN_CNT_W;
-  localparam NUM_VEC = `DN_NUM_VEC;
-  localparam VEC_W = `DN_VEC_W;
-  localparam VEC_WORDS = 4 * NUM_VEC;
-  localparam VEC_WORD_W = VEC_W + 2;
-  localparam [VEC_WORD_W-1:0] LAST_VEC_WORD = VEC_WORDS - 1;
+  localparam VEC_WORD_W = `DN_VEC_W + 2;
 
   // Event queue enable has no field of its own in the shared bundle, so it
   // rides in the unused bit above EQ_LOG that the completion engine reads.
@@ -122,19 +117,12 @@ module dn_csr #(
   localparam [DW-1:0] RESET_ACK_COAL = {24'd0, `DN_DEF_ACK_COALESCE};
   localparam [DW-1:0] RESET_LIMIT = {22'd0, `DN_DEF_CLASS_LIMIT};
 
-  // per command, the units that answer it
-  localparam [UNITS-1:0] UNIT_DB = 1 << `DN_CMDU_DB;
-  localparam [UNITS-1:0] UNIT_QPC = 1 << `DN_CMDU_QPC;
-  localparam [UNITS-1:0] UNIT_KEY = 1 << `DN_CMDU_KEY;
-  localparam [UNITS-1:0] UNIT_CQE = 1 << `DN_CMDU_CQE;
-  localparam [UNITS-1:0] UNIT_RESP = 1 << `DN_CMDU_RESP;
-
   // ==========================================================================
   // Write address and data slices
   // ==========================================================================
   wire          port_open;
   wire          write_fire;
-  reg           table_clear_done_reg;
+  wire          table_clear_done;
   wire          aw_ready;
   wire          aw_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -145,7 +133,7 @@ module dn_csr #(
   wire [DW-1:0] w_data;
   wire [   3:0] w_strb;
 
-  assign port_open = engine_init_done & table_clear_done_reg & ~rst;
+  assign port_open = engine_init_done & table_clear_done & ~rst;
 
   dn_skid #(
       .WIDTH(AW)
@@ -508,104 +496,31 @@ module dn_csr #(
   // ==========================================================================
   // Commands
   // ==========================================================================
-  reg     [`DN_CMD_OP_W-1:0] cmd_op;
-  reg     [       UNITS-1:0] cmd_targets;
-  reg                        cmd_known;
-  wire                       cmd_write;
-  wire                       cmd_start;
-  reg                        cmd_valid_reg;
-  reg     [   `DN_CMD_W-1:0] cmd_data_reg;
-  reg                        busy_reg;
-  reg     [       UNITS-1:0] pending_reg;
-  reg     [             7:0] result_reg;
-  reg     [             7:0] status_reg;
-  wire    [       UNITS-1:0] answered;
-  reg     [             7:0] first_error;
-  wire    [       UNITS-1:0] pending_next;
-  integer                    u;
+  wire       cmd_busy;
+  wire [7:0] cmd_result;
 
-  always @* begin
-    cmd_op    = w_data[`DN_CMD_OP_W-1:0];
-    cmd_known = 1'b1;
-    case (cmd_op)
-      `DN_CMD_QP_CREATE:      cmd_targets = UNIT_DB | UNIT_QPC;
-      `DN_CMD_QP_MODIFY:      cmd_targets = UNIT_QPC;
-      `DN_CMD_QP_DESTROY:     cmd_targets = UNIT_QPC;
-      `DN_CMD_KEY_INVALIDATE: cmd_targets = UNIT_KEY;
-      `DN_CMD_CQ_CREATE:      cmd_targets = UNIT_CQE;
-      `DN_CMD_CQ_DESTROY:     cmd_targets = UNIT_CQE;
-      `DN_CMD_SRQ_CREATE: begin
-        cmd_targets = UNIT_DB | UNIT_RESP;
-        cmd_known   = (SRQ_EN != 0);
-      end
-      `DN_CMD_SRQ_DESTROY: begin
-        cmd_targets = UNIT_RESP;
-        cmd_known   = (SRQ_EN != 0);
-      end
-      default: begin
-        cmd_targets = {UNITS{1'b0}};
-        cmd_known   = 1'b0;
-      end
-    endcase
-  end
-
-  // A command write while busy is ignored
-  assign cmd_write = write_fire & hit(wr_word, ADDR_CMD_OP) & ~busy_reg;
-  assign cmd_start = cmd_write & cmd_known;
-
-  assign answered = pending_reg & cmd_done;
-  assign pending_next = pending_reg & ~cmd_done;
-
-  // Of answers in one cycle, the lowest unit counts as first
-  always @* begin
-    first_error = result_reg;
-    for (u = UNITS - 1; u >= 0; u = u - 1) begin
-      if (answered[u] && cmd_status[8*u+:8] != 8'd0 && result_reg == 8'd0) begin
-        first_error = cmd_status[8*u+:8];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cmd_valid_reg <= 1'b0;
-      busy_reg      <= 1'b0;
-      pending_reg   <= {UNITS{1'b0}};
-      result_reg    <= 8'd0;
-      status_reg    <= 8'd0;
-    end else begin
-      cmd_valid_reg <= cmd_start;
-      if (cmd_start) begin
-        busy_reg    <= 1'b1;
-        pending_reg <= cmd_targets;
-        result_reg  <= 8'd0;
-      end else if (cmd_write) begin
-        status_reg <= `DN_CMDS_BAD_OP;
-      end else if (busy_reg) begin
-        pending_reg <= pending_next;
-        result_reg  <= first_error;
-        if (pending_next == {UNITS{1'b0}}) begin
-          busy_reg   <= 1'b0;
-          status_reg <= first_error;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_start) begin
-      cmd_data_reg[`DN_CMD_OP]   <= cmd_op;
-      cmd_data_reg[`DN_CMD_ARG0] <= cmd_arg_reg[0];
-      cmd_data_reg[`DN_CMD_ARG1] <= cmd_arg_reg[1];
-      cmd_data_reg[`DN_CMD_ARG2] <= cmd_arg_reg[2];
-      cmd_data_reg[`DN_CMD_ARG3] <= cmd_arg_reg[3];
-      cmd_data_reg[`DN_CMD_ARG4] <= cmd_arg_reg[4];
-      cmd_data_reg[`DN_CMD_ARG5] <= cmd_arg_reg[5];
-    end
-  end
-
-  assign m_cmd_valid = cmd_valid_reg;
-  assign m_cmd_data  = cmd_data_reg;
+  dn_csr_cmd #(
+      .SRQ_EN(SRQ_EN)
+  ) u_cmd (
+      .clk(clk),
+      .rst(rst),
+      .write(write_fire & hit(wr_word, ADDR_CMD_OP)),
+      .op(w_data[`DN_CMD_OP_W-1:0]),
+      .args({
+        cmd_arg_reg[5],
+        cmd_arg_reg[4],
+        cmd_arg_reg[3],
+        cmd_arg_reg[2],
+        cmd_arg_reg[1],
+        cmd_arg_reg[0]
+      }),
+      .cmd_done(cmd_done),
+      .cmd_status(cmd_status),
+      .busy(cmd_busy),
+      .status(cmd_result),
+      .m_cmd_valid(m_cmd_valid),
+      .m_cmd_data(m_cmd_data)
+  );
 
   // ==========================================================================
   // Counters
@@ -625,117 +540,31 @@ module dn_csr #(
   // ==========================================================================
   // Interrupt vector table
   // ==========================================================================
-  // The table is kept twice in byte lanes, so byte strobes need no
-  // read-modify-write: one copy answers register reads, the other answers
-  // the completion engine's fixed-latency lookups.
-  wire [VEC_WORD_W-1:0] wr_vec_word;
-  wire                  vec_write;
-  wire                  ar_fire;
-  wire [    WORD_W-1:0] rd_word;
-  wire                  rd_vector;
-  wire [        DW-1:0] reg_port_vec_q;
-  wire [      3*DW-1:0] lookup_vec_q;
-  reg  [   NUM_VEC-1:0] vec_mask_reg;
+  wire              ar_fire;
+  wire [WORD_W-1:0] rd_word;
+  wire              rd_vector;
+  wire [    DW-1:0] reg_port_vec_q;
 
-  // Clear after reset, shorter than the engine's own initialization
-  reg  [VEC_WORD_W-1:0] clear_word_reg;
+  assign rd_word   = s_axil_araddr[AW-1:2];
+  assign rd_vector = (s_axil_araddr[AW-1:VEC_WORD_W+2] == ADDR_VECTOR[AW-1:VEC_WORD_W+2]);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      table_clear_done_reg <= 1'b0;
-      clear_word_reg       <= {VEC_WORD_W{1'b0}};
-    end else if (!table_clear_done_reg) begin
-      clear_word_reg <= clear_word_reg + 1'b1;
-      if (clear_word_reg == LAST_VEC_WORD) begin
-        table_clear_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  wire [VEC_WORD_W-1:0] table_wr_word;
-  wire [        DW-1:0] table_wr_data;
-  wire [           3:0] table_wr_lanes;
-
-  assign wr_vec_word    = wr_word[VEC_WORD_W-1:0];
-  assign vec_write      = write_fire & wr_vector;
-  assign table_wr_word  = table_clear_done_reg ? wr_vec_word : clear_word_reg;
-  assign table_wr_data  = table_clear_done_reg ? w_data : {DW{1'b0}};
-  assign table_wr_lanes = table_clear_done_reg ? (w_strb & {4{vec_write}}) : 4'hf;
-  assign rd_word        = s_axil_araddr[AW-1:2];
-  assign rd_vector      = (s_axil_araddr[AW-1:VEC_WORD_W+2] == ADDR_VECTOR[AW-1:VEC_WORD_W+2]);
-
-  genvar lane;
-  genvar column;
-  generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_reg_lane
-      dn_ram_1r1w #(
-          .DEPTH(VEC_WORDS),
-          .WIDTH(8)
-      ) u_reg_copy (
-          .clk    (clk),
-          .wr_en  (table_wr_lanes[lane]),
-          .wr_addr(table_wr_word),
-          .wr_data(table_wr_data[8*lane+:8]),
-          .rd_en  (ar_fire & rd_vector),
-          .rd_addr(rd_word[VEC_WORD_W-1:0]),
-          .rd_data(reg_port_vec_q[8*lane+:8])
-      );
-    end
-
-    for (column = 0; column < 3; column = column + 1) begin : g_lookup_word
-      for (lane = 0; lane < 4; lane = lane + 1) begin : g_lookup_lane
-        dn_ram_1r1w #(
-            .DEPTH(NUM_VEC),
-            .WIDTH(8)
-        ) u_lookup_copy (
-            .clk    (clk),
-            .wr_en  (table_wr_lanes[lane] & (table_wr_word[1:0] == column)),
-            .wr_addr(table_wr_word[VEC_WORD_W-1:2]),
-            .wr_data(table_wr_data[8*lane+:8]),
-            .rd_en  (s_vec_valid),
-            .rd_addr(s_vec_data),
-            .rd_data(lookup_vec_q[DW*column+8*lane+:8])
-        );
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst) begin
-      vec_mask_reg <= {NUM_VEC{1'b0}};
-    end else if (vec_write && wr_vec_word[1:0] == 2'd3 && w_strb[0]) begin
-      vec_mask_reg[wr_vec_word[VEC_WORD_W-1:2]] <= w_data[0];
-    end
-  end
-
-  // lookup, fixed latency 2
-  reg                    vec_stage_valid_reg;
-  reg                    vec_stage_mask_reg;
-  reg                    vec_rsp_valid_reg;
-  reg [`DN_VECRSP_W-1:0] vec_rsp_data_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      vec_stage_valid_reg <= 1'b0;
-      vec_rsp_valid_reg   <= 1'b0;
-    end else begin
-      vec_stage_valid_reg <= s_vec_valid;
-      vec_rsp_valid_reg   <= vec_stage_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    vec_stage_mask_reg <= vec_mask_reg[s_vec_data];
-    if (vec_stage_valid_reg) begin
-      vec_rsp_data_reg[`DN_VECRSP_ADDR] <= lookup_vec_q[2*DW-1:0];
-      vec_rsp_data_reg[`DN_VECRSP_DATA] <= lookup_vec_q[3*DW-1:2*DW];
-      vec_rsp_data_reg[`DN_VECRSP_MASK] <= vec_stage_mask_reg;
-    end
-  end
-
-  assign s_vec_ready     = 1'b1;
-  assign m_vec_rsp_valid = vec_rsp_valid_reg;
-  assign m_vec_rsp_data  = vec_rsp_data_reg;
+  dn_csr_vectors u_vectors (
+      .clk            (clk),
+      .rst            (rst),
+      .clear_done     (table_clear_done),
+      .wr_valid       (write_fire & wr_vector),
+      .wr_word        (wr_word[VEC_WORD_W-1:0]),
+      .wr_data        (w_data),
+      .wr_strb        (w_strb),
+      .rd_valid       (ar_fire & rd_vector),
+      .rd_word        (rd_word[VEC_WORD_W-1:0]),
+      .rd_data        (reg_port_vec_q),
+      .s_vec_valid    (s_vec_valid),
+      .s_vec_ready    (s_vec_ready),
+      .s_vec_data     (s_vec_data),
+      .m_vec_rsp_valid(m_vec_rsp_valid),
+      .m_vec_rsp_data (m_vec_rsp_data)
+  );
 
   // ==========================================================================
   // Reads
@@ -780,7 +609,7 @@ module dn_csr #(
     if (hit(rd_word, ADDR_ACK_REQ)) read_value = ack_req_reg;
     if (hit(rd_word, ADDR_TIMER_TICK)) read_value = timer_tick_reg;
     if (hit(rd_word, ADDR_ACK_COAL)) read_value = ack_coal_reg;
-    if (hit(rd_word, ADDR_CMD_STATUS)) read_value = {16'd0, status_reg, 7'd0, busy_reg};
+    if (hit(rd_word, ADDR_CMD_STATUS)) read_value = {16'd0, cmd_result, 7'd0, cmd_busy};
     for (i = 0; i < 4; i = i + 1) begin
       if (rd_word == ADDR_IPV6[AW-1:2] + i[WORD_W-1:0]) read_value = ipv6_reg[i];
     end
