@@ -36,6 +36,7 @@ rtl/wqe/dn_wqe.v
 rtl/wqe/dn_wqe_fetch.v
 rtl/wqe/dn_wqe_index.v
 rtl/wqe/dn_wqe_queue.v
+rtl/key/dn_key_region.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
 rtl/key/dn_key_lines.v
