@@ -96,6 +96,7 @@ rtl/rel/dn_rel_place.v
 rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/cqe/dn_cqe.v
+rtl/cqe/dn_cqe_event.v
 rtl/cqe/dn_cqe_error.v
 rtl/cqe/dn_cqe_table.v
 rtl/cqe/dn_cqe_write.v

@@ -78,11 +78,9 @@ module dn_cqe_error (
   localparam WORK_W = QPN_W + 8;
   localparam FLUSH_W = QPN_W + 2 * IDX_W;
   localparam ENTRIES = 4;
-  localparam EVENT_DEPTH = 8;
   localparam CSLOT_W = `DN_CSLOT_W;
   localparam GAP_W = 5;
   localparam [GAP_W-1:0] QPERR_GAP = 5'd16;
-  localparam [3:0] EVENT_ROOM = EVENT_DEPTH;
 
   localparam [2:0] E_FREE = 3'd0;
   localparam [2:0] E_ISSUE = 3'd1;
@@ -490,10 +488,10 @@ module dn_cqe_error (
 
   // flush ranges finished this cycle: the last CQE of a range, and a range
   // that is empty or dropped when it is released
-  wire             range_finish;
-  wire [QPN_W-1:0] range_finish_qpn;
-  wire             empty_finish;
-  wire [QPN_W-1:0] empty_finish_qpn;
+  wire               range_finish;
+  wire [  QPN_W-1:0] range_finish_qpn;
+  wire               empty_finish;
+  wire [  QPN_W-1:0] empty_finish_qpn;
   reg  [ENTRIES-1:0] flushed;
 
   always @* begin
@@ -646,7 +644,7 @@ module dn_cqe_error (
   assign flush_release = (state_reg[{1'b1, ring_head_reg}] == E_DONE) &
       (~range_valid_reg | range_last);
 
-  assign range_finish     = range_last;
+  assign range_finish = range_last;
   assign range_finish_qpn = range_qpn_reg;
   assign empty_finish     = flush_release &
       (drop_reg[ring_head_reg] | (ci_reg[ring_head_reg] == pi_reg[ring_head_reg]));
@@ -690,68 +688,16 @@ module dn_cqe_error (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Fatal first, then CQ errors
-  wire                 cq_event_valid;
-  wire [`DN_CQN_W-1:0] cq_event_cqn;
-  wire [          3:0] cq_event_count;
-  wire                 cq_event_pop;
-  reg                  fatal_pending_reg;
-
-  assign cqerr_room = cq_event_count < EVENT_ROOM - 4'd2;
-
-  dn_fifo #(
-      .WIDTH(`DN_CQN_W),
-      .DEPTH(EVENT_DEPTH)
-  ) u_cq_events (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_cqerr_valid),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data (s_cqerr_cqn),
-      .m_valid(cq_event_valid),
-      .m_ready(cq_event_pop),
-      .m_data (cq_event_cqn),
-      .count  (cq_event_count)
+  dn_cqe_event u_event (
+      .clk          (clk),
+      .rst          (rst),
+      .fatal_valid  (dma_fatal & ~fatal_reg),
+      .s_cqerr_valid(s_cqerr_valid),
+      .s_cqerr_cqn  (s_cqerr_cqn),
+      .cqerr_room   (cqerr_room),
+      .m_event_valid(m_event_valid),
+      .m_event_ready(m_event_ready),
+      .m_event_data (m_event_data)
   );
-
-  reg event_valid_reg;
-  reg [39:0] event_data_reg;
-  wire event_load = (~event_valid_reg | m_event_ready) & (fatal_pending_reg | cq_event_valid);
-  wire fatal_load = event_load & fatal_pending_reg;
-
-  assign cq_event_pop = event_load & ~fatal_pending_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fatal_pending_reg <= 1'b0;
-      event_valid_reg   <= 1'b0;
-    end else begin
-      // one fatal event, so a failing event queue write cannot repeat it
-      if (dma_fatal && !fatal_reg) begin
-        fatal_pending_reg <= 1'b1;
-      end else if (fatal_load) begin
-        fatal_pending_reg <= 1'b0;
-      end
-      if (event_load) begin
-        event_valid_reg <= 1'b1;
-      end else if (m_event_ready) begin
-        event_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (event_load) begin
-      event_data_reg <= fatal_pending_reg ? {24'd0, 8'd0, `DN_EV_FATAL} :
-          {14'd0, cq_event_cqn, 8'd0, `DN_EV_CQ_ERROR};
-    end
-  end
-
-  assign m_event_valid = event_valid_reg;
-  assign m_event_data  = event_data_reg;
 
 endmodule

@@ -9,6 +9,7 @@ rtl/common/dn_rr_arb.v
 rtl/common/dn_bitmap_find.v
 rtl/cqe/dn_cqe_table.v
 rtl/cqe/dn_cqe_write.v
+rtl/cqe/dn_cqe_event.v
 rtl/cqe/dn_cqe_error.v
 rtl/cqe/dn_cqe.v
 dv/checkers/dn_bitmap_find_chk.sv
