@@ -18,6 +18,7 @@ rtl/csr/dn_csr.v
 rtl/db/dn_db.v
 rtl/db/dn_db_rq.v
 rtl/db/dn_db_sq.v
+rtl/qpc/dn_qpc_answer.v
 rtl/qpc/dn_qpc.v
 rtl/qpc/dn_qpc_cmd.v
 rtl/qpc/dn_qpc_conn.v

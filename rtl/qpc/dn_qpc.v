@@ -755,70 +755,34 @@ module dn_qpc (
   // ==========================================================================
   // Response stages
   // ==========================================================================
-  wire                      tx_conn_rd;
-  wire [        SLOT_W-1:0] tx_conn_slot;
-  wire [`DN_QPC_CONN_W-1:0] tx_conn;
-  wire                      rx_conn_rd;
-  wire [        SLOT_W-1:0] rx_conn_slot;
-  wire [`DN_QPC_CONN_W-1:0] rx_conn;
-  wire                      tx_rsp_valid;
-  wire [               2:0] tx_rsp_source;
-  wire [  `DN_CTXRSP_W-1:0] tx_rsp;
-  // the receive side answers one client only
-  // slang lint_off unused-but-set-net
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [               2:0] rx_rsp_source;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // slang lint_on unused-but-set-net
+  wire                    tx_rsp_valid;
+  wire [             2:0] tx_rsp_source;
+  wire [`DN_CTXRSP_W-1:0] tx_rsp;
 
-  dn_qpc_rsp u_tx_rsp (
-      .clk         (clk),
-      .rst         (rst),
-      .s_valid     (tx_st1_valid && tx_respond),
-      .s_source    (tx_src),
-      .s_status    (tx_status),
-      .s_slot      (tx_hit_slot),
-      .s_state     (tx_state_write ? tx_tag[`DN_QPS_W-1:0] : tx_hit_state),
-      .s_tag       (tx_tag),
-      .s_qpn       (tx_qpn),
-      .conn_rd_en  (tx_conn_rd),
-      .conn_rd_slot(tx_conn_slot),
-      .conn_rd_data(tx_conn),
-      .m_valid     (tx_rsp_valid),
-      .m_source    (tx_rsp_source),
-      .m_data      (tx_rsp)
-  );
-
-  dn_qpc_rsp u_rx_rsp (
-      .clk         (clk),
-      .rst         (rst),
-      .s_valid     (rx_st1_valid && rx_respond),
-      .s_source    (`DN_QPCSRC_RCTX),
-      .s_status    (rx_status),
-      .s_slot      (rx_hit_slot),
-      .s_state     (rx_hit_state),
-      .s_tag       (rx_tag),
-      .s_qpn       (rx_qpn),
-      .conn_rd_en  (rx_conn_rd),
-      .conn_rd_slot(rx_conn_slot),
-      .conn_rd_data(rx_conn),
-      .m_valid     (rctx_rsp_valid),
-      .m_source    (rx_rsp_source),
-      .m_data      (m_rctx_rsp_data)
-  );
-
-  dn_qpc_conn u_conn (
+  dn_qpc_answer u_answer (
       .clk              (clk),
       .rst              (rst),
-      .wr_en            (fill_write),
-      .wr_slot          (fill_slot),
-      .wr_data          (fill_conn),
-      .tx_rd_en         (tx_conn_rd),
-      .tx_rd_slot       (tx_conn_slot),
-      .tx_rd_data       (tx_conn),
-      .rx_rd_en         (rx_conn_rd),
-      .rx_rd_slot       (rx_conn_slot),
-      .rx_rd_data       (rx_conn),
+      .tx_valid         (tx_st1_valid && tx_respond),
+      .tx_source        (tx_src),
+      .tx_status        (tx_status),
+      .tx_slot          (tx_hit_slot),
+      .tx_state         (tx_state_write ? tx_tag[`DN_QPS_W-1:0] : tx_hit_state),
+      .tx_tag           (tx_tag),
+      .tx_qpn           (tx_qpn),
+      .tx_rsp_valid     (tx_rsp_valid),
+      .tx_rsp_source    (tx_rsp_source),
+      .tx_rsp_data      (tx_rsp),
+      .rx_valid         (rx_st1_valid && rx_respond),
+      .rx_status        (rx_status),
+      .rx_slot          (rx_hit_slot),
+      .rx_state         (rx_hit_state),
+      .rx_tag           (rx_tag),
+      .rx_qpn           (rx_qpn),
+      .rx_rsp_valid     (rctx_rsp_valid),
+      .rx_rsp_data      (m_rctx_rsp_data),
+      .fill_write       (fill_write),
+      .fill_slot        (fill_slot),
+      .fill_conn        (fill_conn),
       .s_bconn_valid    (s_bconn_valid),
       .s_bconn_ready    (s_bconn_ready),
       .s_bconn_data     (s_bconn_data),
