@@ -19,6 +19,7 @@ rtl/db/dn_db.v
 rtl/db/dn_db_rq.v
 rtl/db/dn_db_sq.v
 rtl/qpc/dn_qpc_answer.v
+rtl/qpc/dn_qpc_lookup.v
 rtl/qpc/dn_qpc.v
 rtl/qpc/dn_qpc_cmd.v
 rtl/qpc/dn_qpc_conn.v

@@ -16,6 +16,7 @@ rtl/qpc/dn_qpc_ways.v
 rtl/qpc/dn_qpc_miss.v
 rtl/qpc/dn_qpc_gather.v
 rtl/qpc/dn_qpc_answer.v
+rtl/qpc/dn_qpc_lookup.v
 rtl/qpc/dn_qpc.v
 dv/checkers/dn_qpc_chk.sv
 dv/unit/qpc/tb.sv
