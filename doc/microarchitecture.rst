@@ -609,7 +609,9 @@ The context cache handles one transmit-side and one receive-side lookup per
 cycle. A lookup is selected, probes the way tags and slot state of its set in
 the tag stage, and then either answers, parks on a miss entry or parks until a
 slot, miss entry or write-back entry frees. The modules of ``dn_qpc`` are
-listed in the following table.
+listed in the following table. ``dn_qpc_lookup`` holds ``dn_qpc_decide``,
+``dn_qpc_ways`` and ``dn_qpc_miss``, and ``dn_qpc_answer`` holds both
+response stages and ``dn_qpc_conn``.
 
 ==================  ===========================================================
 Module              Function
@@ -628,6 +630,8 @@ Module              Function
 ``dn_qpc_pins``     Short and long pin counts per slot
 ``dn_qpc_cmd``      ``QP_CREATE``, ``QP_MODIFY`` and ``QP_DESTROY``
 ``dn_qpc_valid``    Created-QP bitmap
+``dn_qpc_lookup``   Probe decisions, slot state and misses
+``dn_qpc_answer``   Answers of both sides and connection segment reads
 ``dn_qpc_rsp``      Response stage of one side
 ``dn_qpc_conn``     Connection segments per slot and the ``bconn`` and
                     ``rconn`` reads
