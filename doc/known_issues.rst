@@ -181,10 +181,9 @@ The faults and gaps known in the design are listed in the following table.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
        logic) is well past the guide of about 600. The scheduler top and
-       rate limiter, the responder top and placement, the context cache top
-       (mostly port connections), the WQE prefetcher, the register file, the
-       key cache top and the completion engine's error block are between 600
-       and 760.
+       rate limiter, the responder top and placement and the WQE prefetcher
+       are between 600 and 700. Lines of logic are counted without comments
+       and blank lines.
    * - Rate limiter wakes on a wheel of their own
      - The specification (section 8.3) puts rate limiter wakes on the RNR
        delay wheel. The limiter uses a wheel of its own in the scheduler,
