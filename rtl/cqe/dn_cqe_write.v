@@ -113,18 +113,39 @@ module dn_cqe_write (
   // ==========================================================================
   // Event queue
   // ==========================================================================
-  wire [63:0] eq_base = cfg[`DN_CFG_EQ_BASE];
-  wire [ 3:0] eq_log = cfg[`DN_CFG_EQ_LOG];
-  wire [ 5:0] eq_vector = cfg[`DN_CFG_EQ_VECTOR];
-  wire [15:0] eq_ci = cfg[`DN_CFG_EQ_CI];
-  wire        eq_enable = cfg[CFG_EQ_ENABLE];
+  // The event queue settings change only by register write, so they are
+  // taken into flops here and the full test starts from registers.
+  reg [63:0] eq_base_reg;
+  reg [ 3:0] eq_log_reg;
+  reg [ 5:0] eq_vector_reg;
+  reg [15:0] eq_ci_reg;
+  reg        eq_enable_reg;
+  reg [15:0] eq_size_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eq_base_reg   <= 64'd0;
+      eq_log_reg    <= 4'd0;
+      eq_vector_reg <= 6'd0;
+      eq_ci_reg     <= 16'd0;
+      eq_enable_reg <= 1'b0;
+      eq_size_reg   <= 16'd1;
+    end else begin
+      eq_base_reg   <= cfg[`DN_CFG_EQ_BASE];
+      eq_log_reg    <= cfg[`DN_CFG_EQ_LOG];
+      eq_vector_reg <= cfg[`DN_CFG_EQ_VECTOR];
+      eq_ci_reg     <= cfg[`DN_CFG_EQ_CI];
+      eq_enable_reg <= cfg[CFG_EQ_ENABLE];
+      eq_size_reg   <= 16'd1 << cfg[`DN_CFG_EQ_LOG];
+    end
+  end
+
   reg  [15:0] eq_pi_reg;
-  wire [15:0] eq_size = 16'd1 << eq_log;
-  wire        eq_full = (eq_pi_reg - eq_ci) == eq_size;
-  wire [15:0] eq_index = eq_pi_reg & (eq_size - 16'd1);
+  wire        eq_full = (eq_pi_reg - eq_ci_reg) == eq_size_reg;
+  wire [15:0] eq_index = eq_pi_reg & (eq_size_reg - 16'd1);
   // entries are 16-byte aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] eq_address = eq_base + {44'd0, eq_index, 4'd0};
+  wire [63:0] eq_address = eq_base_reg + {44'd0, eq_index, 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A QP error event comes in the CQE queue behind the QP's CQEs, the others
@@ -144,7 +165,7 @@ module dn_cqe_write (
     eqe[`DN_EQE_TYPE]     = event_word[7:0];
     eqe[`DN_EQE_SYNDROME] = event_word[15:8];
     eqe[`DN_EQE_NUMBER]   = event_word[39:16];
-    eqe[`DN_EQE_PHASE]    = ~eq_pi_reg[eq_log];
+    eqe[`DN_EQE_PHASE]    = ~eq_pi_reg[eq_log_reg];
   end
 
   // ==========================================================================
@@ -172,7 +193,7 @@ module dn_cqe_write (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign msg_masked = msg[`DN_VECRSP_MASK];
-  assign event_write = eq_enable & ~eq_full;
+  assign event_write = eq_enable_reg & ~eq_full;
   assign cqe_marker = s_cqe_data[O_MARKER];
   assign cqe_event = s_cqe_data[O_EVENT];
   assign cqe_fire = s_cqe_data[O_FIRE];
@@ -191,7 +212,7 @@ module dn_cqe_write (
 
   // an interrupt waits for its own write, a marker for every earlier one
   assign pend_push = (pick_eqe & event_write) | (pick_cqe & cqe_fire);
-  assign pend_entry = pick_eqe ? {issued_reg + 1'b1, eq_vector} :
+  assign pend_entry = pick_eqe ? {issued_reg + 1'b1, eq_vector_reg} :
       {cqe_marker ? issued_reg : issued_reg + 1'b1, s_cqe_data[O_VEC+:`DN_VEC_W]};
 
   always @* begin
@@ -234,7 +255,7 @@ module dn_cqe_write (
       end else if (m_cqewr_ready) begin
         beat_valid_reg <= 1'b0;
       end
-      if (!eq_enable) begin
+      if (!eq_enable_reg) begin
         eq_pi_reg <= 16'd0;
       end else if (pick_eqe && event_write) begin
         eq_pi_reg <= eq_pi_reg + 16'd1;
