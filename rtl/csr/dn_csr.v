@@ -580,48 +580,51 @@ module dn_csr #(
   assign s_axil_arready = port_open & (~rvalid_reg | s_axil_rready);
   assign ar_fire        = s_axil_arvalid & s_axil_arready;
 
+  // Register addresses never overlap, so the hits are merged by OR and not
+  // by a priority chain that the synthesis tool cannot shorten.
   always @* begin
     read_value = {DW{1'b0}};
-    if (hit(rd_word, ADDR_ID)) read_value = `DN_ID_VALUE;
-    if (hit(rd_word, ADDR_CTRL)) read_value = ctrl_reg;
+    if (hit(rd_word, ADDR_ID)) read_value = read_value | `DN_ID_VALUE;
+    if (hit(rd_word, ADDR_CTRL)) read_value = read_value | ctrl_reg;
     if (hit(rd_word, ADDR_STATUS)) begin
       read_value[`DN_STATUS_INIT_DONE] = engine_init_done;
       read_value[`DN_STATUS_FATAL]     = fatal;
     end
-    if (hit(rd_word, ADDR_QPC_LO)) read_value = qpc_lo_reg;
-    if (hit(rd_word, ADDR_QPC_HI)) read_value = qpc_hi_reg;
-    if (hit(rd_word, ADDR_MPT_LO)) read_value = mpt_lo_reg;
-    if (hit(rd_word, ADDR_MPT_HI)) read_value = mpt_hi_reg;
-    if (hit(rd_word, ADDR_MTT_LO)) read_value = mtt_lo_reg;
-    if (hit(rd_word, ADDR_MTT_HI)) read_value = mtt_hi_reg;
-    if (hit(rd_word, ADDR_RRE_LO)) read_value = rre_lo_reg;
-    if (hit(rd_word, ADDR_RRE_HI)) read_value = rre_hi_reg;
-    if (hit(rd_word, ADDR_EQ_LO)) read_value = eq_lo_reg;
-    if (hit(rd_word, ADDR_EQ_HI)) read_value = eq_hi_reg;
-    if (hit(rd_word, ADDR_EQ_CTRL)) read_value = eq_ctrl_reg;
-    if (hit(rd_word, ADDR_EQ_CI)) read_value = eq_ci_reg;
-    if (hit(rd_word, ADDR_MAC_LO)) read_value = mac_lo_reg;
-    if (hit(rd_word, ADDR_MAC_HI)) read_value = mac_hi_reg;
-    if (hit(rd_word, ADDR_IPV4)) read_value = ipv4_reg;
-    if (hit(rd_word, ADDR_RESP_SHARE)) read_value = resp_share_reg;
-    if (hit(rd_word, ADDR_CELL_CAP)) read_value = cell_cap_reg;
-    if (hit(rd_word, ADDR_PASS_LIMIT)) read_value = pass_limit_reg;
-    if (hit(rd_word, ADDR_ACK_REQ)) read_value = ack_req_reg;
-    if (hit(rd_word, ADDR_TIMER_TICK)) read_value = timer_tick_reg;
-    if (hit(rd_word, ADDR_ACK_COAL)) read_value = ack_coal_reg;
-    if (hit(rd_word, ADDR_CMD_STATUS)) read_value = {16'd0, cmd_result, 7'd0, cmd_busy};
+    if (hit(rd_word, ADDR_QPC_LO)) read_value = read_value | qpc_lo_reg;
+    if (hit(rd_word, ADDR_QPC_HI)) read_value = read_value | qpc_hi_reg;
+    if (hit(rd_word, ADDR_MPT_LO)) read_value = read_value | mpt_lo_reg;
+    if (hit(rd_word, ADDR_MPT_HI)) read_value = read_value | mpt_hi_reg;
+    if (hit(rd_word, ADDR_MTT_LO)) read_value = read_value | mtt_lo_reg;
+    if (hit(rd_word, ADDR_MTT_HI)) read_value = read_value | mtt_hi_reg;
+    if (hit(rd_word, ADDR_RRE_LO)) read_value = read_value | rre_lo_reg;
+    if (hit(rd_word, ADDR_RRE_HI)) read_value = read_value | rre_hi_reg;
+    if (hit(rd_word, ADDR_EQ_LO)) read_value = read_value | eq_lo_reg;
+    if (hit(rd_word, ADDR_EQ_HI)) read_value = read_value | eq_hi_reg;
+    if (hit(rd_word, ADDR_EQ_CTRL)) read_value = read_value | eq_ctrl_reg;
+    if (hit(rd_word, ADDR_EQ_CI)) read_value = read_value | eq_ci_reg;
+    if (hit(rd_word, ADDR_MAC_LO)) read_value = read_value | mac_lo_reg;
+    if (hit(rd_word, ADDR_MAC_HI)) read_value = read_value | mac_hi_reg;
+    if (hit(rd_word, ADDR_IPV4)) read_value = read_value | ipv4_reg;
+    if (hit(rd_word, ADDR_RESP_SHARE)) read_value = read_value | resp_share_reg;
+    if (hit(rd_word, ADDR_CELL_CAP)) read_value = read_value | cell_cap_reg;
+    if (hit(rd_word, ADDR_PASS_LIMIT)) read_value = read_value | pass_limit_reg;
+    if (hit(rd_word, ADDR_ACK_REQ)) read_value = read_value | ack_req_reg;
+    if (hit(rd_word, ADDR_TIMER_TICK)) read_value = read_value | timer_tick_reg;
+    if (hit(rd_word, ADDR_ACK_COAL)) read_value = read_value | ack_coal_reg;
+    if (hit(rd_word, ADDR_CMD_STATUS))
+      read_value = read_value | {16'd0, cmd_result, 7'd0, cmd_busy};
     for (i = 0; i < 4; i = i + 1) begin
-      if (rd_word == ADDR_IPV6[AW-1:2] + i[WORD_W-1:0]) read_value = ipv6_reg[i];
+      if (rd_word == ADDR_IPV6[AW-1:2] + i[WORD_W-1:0]) read_value = read_value | ipv6_reg[i];
     end
     for (i = 0; i < 8; i = i + 1) begin
-      if (rd_word == ADDR_WEIGHT[AW-1:2] + i[WORD_W-1:0]) read_value = weight_reg[i];
-      if (rd_word == ADDR_LIMIT[AW-1:2] + i[WORD_W-1:0]) read_value = limit_reg[i];
+      if (rd_word == ADDR_WEIGHT[AW-1:2] + i[WORD_W-1:0]) read_value = read_value | weight_reg[i];
+      if (rd_word == ADDR_LIMIT[AW-1:2] + i[WORD_W-1:0]) read_value = read_value | limit_reg[i];
     end
     for (i = 0; i < 6; i = i + 1) begin
-      if (rd_word == ADDR_CMD_ARG[AW-1:2] + i[WORD_W-1:0]) read_value = cmd_arg_reg[i];
+      if (rd_word == ADDR_CMD_ARG[AW-1:2] + i[WORD_W-1:0]) read_value = read_value | cmd_arg_reg[i];
     end
     for (i = 0; i < NUM_CNT; i = i + 1) begin
-      if (rd_word == ADDR_COUNTER[AW-1:2] + i[WORD_W-1:0]) read_value = counter_reg[i];
+      if (rd_word == ADDR_COUNTER[AW-1:2] + i[WORD_W-1:0]) read_value = read_value | counter_reg[i];
     end
   end
 
