@@ -166,14 +166,15 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The full design was last synthesized before most units were
-       pipelined, and missed the clock then (``make synth``). Each unit alone
+     - The whole design meets the clock by the layout estimate with 31 ps to
+       spare (``make synth``, slow corner). Under ideal clocks it misses by
+       681 ps, with a total negative slack of 493,944 ps over 3,877
+       endpoints in requester reliability, the responder, scheduler, context
+       cache, DMA engine, receive parser, WQE prefetcher, register file,
+       completion engine and key cache (README, section 3). Each unit alone
        (``make synth-unit``) meets the clock by the layout estimate except the
        responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes). Under ideal clocks the doorbell unit, WQE prefetcher,
-       scheduler, reliability, receive parser, responder and completion engine
-       still have failing paths, several inside the shared bitmap find or
-       from input ports (README, section 3).
+       lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
