@@ -343,9 +343,9 @@ module dn_db_sq (
   // ==========================================================================
   // Actreq operations reach the bitmap in arrival order, one a cycle, ahead
   // of queued doorbell sets and create clears. Every update is registered
-  // once more before the bitmap, because its find logic spends the whole
-  // cycle after a clear. The delay keeps the order of updates, and a QP found
-  // in the cycle before its clear lands only gets one more visit.
+  // once more before the bitmap, so its inputs start at flops. The delay
+  // keeps the order of updates, and a QP found in the cycle before its clear
+  // lands only gets one more visit.
   wire             bitmap_set_valid;
   wire [QPN_W-1:0] bitmap_set_index;
   wire             bitmap_clear_valid;
