@@ -30,7 +30,6 @@ module dn_db_sq (
   // Sixteen indices share a RAM row, so the clear after reset walks 1,024
   // rows and every update is a read-modify-write of its row.
   localparam QPN_W = `DN_QPN_W;
-  localparam [2:0] OUT_ENTRIES = 3'd3;
   localparam IDX_W = `DN_IDX_W;
   localparam LANE_W = 4;
   localparam LANES = 1 << LANE_W;
@@ -256,9 +255,7 @@ module dn_db_sq (
   wire                out_room;
 
   assign out_pop        = m_act_valid & m_act_ready;
-  // Room is judged from registers alone, so m_act_ready reaches no read
-  // decision. Three entries keep the output full while it is taken each cycle.
-  assign out_room       = ({1'b0, out_count_reg} + {2'b00, f1_valid_reg}) < OUT_ENTRIES;
+  assign out_room       = ({1'b0, out_count_reg} + {2'b00, f1_valid_reg} - {2'b00, out_pop}) < 3'd2;
 
   assign fill_want      = bitmap_valid & out_room & ready_all;
   assign s_actreq_ready = ready_all & ~(fill_want & turn_fill_reg);
@@ -412,17 +409,12 @@ module dn_db_sq (
   // ==========================================================================
   // Active QP output
   // ==========================================================================
-  // Entries behind the head are refreshed by later doorbells of their QP
-  // until they move to the head, and the head holds still once presented.
-  reg                 out_valid_reg [0:2];
-  reg     [QPN_W-1:0] out_qpn_reg   [0:2];
-  reg     [IDX_W-1:0] out_pi_reg    [0:2];
-  reg                 out_valid_next[0:2];
-  reg     [QPN_W-1:0] out_qpn_next  [0:2];
-  reg     [IDX_W-1:0] out_pi_next   [0:2];
-  reg     [      1:0] out_fill;
-  wire                f1_push;
-  integer             e;
+  // Two entries. The second is refreshed by later doorbells of its QP until
+  // it moves to the head, and the head holds still once presented.
+  reg              out_valid_reg[0:1];
+  reg  [QPN_W-1:0] out_qpn_reg  [0:1];
+  reg  [IDX_W-1:0] out_pi_reg   [0:1];
+  wire             f1_push;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -433,6 +425,23 @@ module dn_db_sq (
   end
 
   assign f1_push = f1_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_count_reg    <= 2'd0;
+      out_valid_reg[0] <= 1'b0;
+      out_valid_reg[1] <= 1'b0;
+    end else begin
+      out_count_reg <= out_count_reg + {1'b0, f1_push} - {1'b0, out_pop};
+      if (out_pop) begin
+        out_valid_reg[0] <= out_valid_reg[1] | (f1_push & ~out_valid_reg[1]);
+        out_valid_reg[1] <= out_valid_reg[1] & f1_push;
+      end else if (f1_push) begin
+        out_valid_reg[0] <= 1'b1;
+        out_valid_reg[1] <= out_valid_reg[0];
+      end
+    end
+  end
 
   function [IDX_W-1:0] snooped_pi;
     input [QPN_W-1:0] qpn;
@@ -445,51 +454,32 @@ module dn_db_sq (
     end
   endfunction
 
-  // Entries stay packed from the head. A pop moves every entry one place
-  // down, and a fill joins behind the last one.
-  always @* begin
-    for (e = 0; e < 3; e = e + 1) begin
-      out_valid_next[e] = out_valid_reg[e];
-      out_qpn_next[e] = out_qpn_reg[e];
-      out_pi_next[e] = (e == 0) ? out_pi_reg[e] :
-          snooped_pi(out_qpn_reg[e], out_pi_reg[e], s2_valid_reg, s2_qpn_reg, s2_pi_reg);
-    end
-    out_fill = out_count_reg;
+  always @(posedge clk) begin
     if (out_pop) begin
-      for (e = 0; e < 2; e = e + 1) begin
-        out_valid_next[e] = out_valid_reg[e+1];
-        out_qpn_next[e] = out_qpn_reg[e+1];
-        out_pi_next[e] =
-            snooped_pi(out_qpn_reg[e+1], out_pi_reg[e+1], s2_valid_reg, s2_qpn_reg, s2_pi_reg);
+      if (out_valid_reg[1]) begin
+        out_qpn_reg[0] <= out_qpn_reg[1];
+        out_pi_reg[0] <= snooped_pi(
+            out_qpn_reg[1], out_pi_reg[1], s2_valid_reg, s2_qpn_reg, s2_pi_reg
+        );
+      end else begin
+        out_qpn_reg[0] <= second_qpn_reg;
+        out_pi_reg[0]  <= second_pi;
       end
-      out_valid_next[2] = 1'b0;
-      out_fill = out_count_reg - 2'd1;
-    end
-    if (f1_push) begin
-      out_valid_next[out_fill] = 1'b1;
-      out_qpn_next[out_fill]   = second_qpn_reg;
-      out_pi_next[out_fill]    = second_pi;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      out_count_reg <= 2'd0;
-      for (e = 0; e < 3; e = e + 1) begin
-        out_valid_reg[e] <= 1'b0;
-      end
+      out_qpn_reg[1] <= second_qpn_reg;
+      out_pi_reg[1]  <= second_pi;
     end else begin
-      out_count_reg <= out_count_reg + {1'b0, f1_push} - {1'b0, out_pop};
-      for (e = 0; e < 3; e = e + 1) begin
-        out_valid_reg[e] <= out_valid_next[e];
+      out_pi_reg[1] <= snooped_pi(
+          out_qpn_reg[1], out_pi_reg[1], s2_valid_reg, s2_qpn_reg, s2_pi_reg
+      );
+      if (f1_push) begin
+        if (out_valid_reg[0]) begin
+          out_qpn_reg[1] <= second_qpn_reg;
+          out_pi_reg[1]  <= second_pi;
+        end else begin
+          out_qpn_reg[0] <= second_qpn_reg;
+          out_pi_reg[0]  <= second_pi;
+        end
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (e = 0; e < 3; e = e + 1) begin
-      out_qpn_reg[e] <= out_qpn_next[e];
-      out_pi_reg[e]  <= out_pi_next[e];
     end
   end
 
