@@ -166,15 +166,14 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 31 ps to
+     - The whole design meets the clock by the layout estimate with 48 ps to
        spare (``make synth``, slow corner). Under ideal clocks it misses by
-       681 ps, with a total negative slack of 493,944 ps over 3,877
-       endpoints in requester reliability, the responder, scheduler, context
-       cache, DMA engine, receive parser, WQE prefetcher, register file,
-       completion engine and key cache (README, section 3). Each unit alone
-       (``make synth-unit``) meets the clock by the layout estimate except the
-       responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes).
+       618 ps, with a total negative slack of 616,296 ps over 3,112
+       endpoints in the scheduler, DMA engine, responder, context cache,
+       requester reliability, WQE prefetcher, receive parser and key cache
+       (README, section 3). Each unit alone (``make synth-unit``) meets the
+       clock by the layout estimate except the responder (-337 ps, on the
+       build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
