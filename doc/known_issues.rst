@@ -88,11 +88,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        completion order check stops the run (``top_read_loss``,
        ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
        responses of a resent READ are never seen.
-   * - Neighbours out of work in the rate window
-     - ``top_fence_rate``, ``top_rnr_exhaust_rate``
-     - The neighbour QPs finish the work the tests post for them before the
-       measurement window ends (about 111 bytes a cycle), so the tests stop
-       before they measure the neighbours' rate.
+   * - Transmit underrun beside a fenced QP
+     - ``top_fence_rate-2``
+     - Engine A's transmit stream drops ``tvalid`` inside a frame at about
+       cycle 6,500, while three neighbours stream 16 KB WRITEs at about 124
+       bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
+       The neighbours' rate is kept (124.01 bytes a cycle before the READs,
+       125.60 while the fence waits).
    * - READ response placement at the top level
      - ``top_read64_burst``
      - Placement keeps up with one 64-byte READ response every two cycles in

@@ -174,6 +174,25 @@ module dn_harness
     link.b_to_a.keep_observed = 1'b1;
   end
 
+  // RNR NAKs that B sent, by destination QP, counted once a test sets
+  // count_rnr_naks
+  bit          count_rnr_naks = 1'b0;
+  int unsigned b_rnr_naks[int unsigned];
+
+  function automatic void count_rnr_nak(dn_bytes_t data);
+    dn_roce_packet packet;
+    string         why;
+    packet = new();
+    if (packet.unpack(data, why) && has_aeth(packet.opcode) &&
+        packet.aeth_syndrome[7:5] == 3'b001) begin
+      if (b_rnr_naks.exists(int'(packet.dqpn))) begin
+        b_rnr_naks[int'(packet.dqpn)]++;
+      end else begin
+        b_rnr_naks[int'(packet.dqpn)] = 1;
+      end
+    end
+  endfunction
+
   // Every frame each engine sends is matched as it leaves the engine.
   function automatic void take_link_frames();
     dn_frame frame;
@@ -188,6 +207,9 @@ module dn_harness
       end
       if (link.b_to_a.observed.size() > 0) begin
         frame = link.b_to_a.observed.pop_front();
+        if (count_rnr_naks) begin
+          count_rnr_nak(frame.data);
+        end
         if (board == null) begin
           $error("%s: B sent a frame before the models were set up", test_name);
         end else begin
@@ -653,6 +675,56 @@ module dn_harness
     repeat (2000) @(posedge clk);
     drain_cqs();
   endtask
+
+  // ==========================================================================
+  // Backlogged QPs on A
+  // ==========================================================================
+  bit          backlog_run   = 1'b0;
+  bit          backlog_watch = 1'b0;
+  int unsigned backlog_empty[int unsigned];
+
+  function automatic int unsigned unsent_wqes(int unsigned qpn);
+    dn_model_qp qp;
+    qp = a.model.qps[qpn];
+    return (qp.sq_doorbell + 65536 - qp.sq_built) % 65536;
+  endfunction
+
+  // Posts copies of wqes[i] on A's qpns[i] whenever fewer than low of its
+  // rung WQEs are unsent, up to high, until backlog_run is cleared. A poll
+  // that finds nothing unsent while backlog_watch is set is counted in
+  // backlog_empty.
+  task automatic keep_backlog(int unsigned qpns[$], dn_send_wqe_t wqes[$], int unsigned low,
+                              int unsigned high);
+    int unsigned unsent;
+    int unsigned added;
+    foreach (qpns[i]) begin
+      backlog_empty[qpns[i]] = 0;
+    end
+    while (backlog_run) begin
+      foreach (qpns[i]) begin
+        unsent = unsent_wqes(qpns[i]);
+        if (backlog_watch && unsent == 0) begin
+          backlog_empty[qpns[i]]++;
+        end
+        if (unsent < low) begin
+          added = 0;
+          while (unsent + added < high && a.sq_free(qpns[i]) > 0) begin
+            a.post_send(qpns[i], wqes[i]);
+            added++;
+          end
+          if (added > 0) begin
+            a.ring_sq(qpns[i]);
+          end
+        end
+      end
+      repeat (64) @(posedge clk);
+    end
+  endtask
+
+  // Starved while watched, or nothing left unsent now
+  function automatic bit ran_dry(int unsigned qpn);
+    return (backlog_empty.exists(qpn) && backlog_empty[qpn] > 0) || unsent_wqes(qpn) == 0;
+  endfunction
 
   // ==========================================================================
   // Counters

@@ -60,6 +60,8 @@ module tb;
     longint unsigned last_read_sent;
     longint unsigned fenced_sent;
     int unsigned     waited;
+    int unsigned     neighbour_qpns[$];
+    dn_send_wqe_t    neighbour_wqes[$];
 
     h.test_name      = "top_fence_rate";
     h.watchdog_limit = 1_500_000;
@@ -105,45 +107,52 @@ module tb;
     h.link.b_to_a.delay_match(OP_READ_RESPONSE_MIDDLE, FENCED_QP_A, -1, HOLD_CYCLES, 0, 0);
     h.link.b_to_a.delay_match(OP_READ_RESPONSE_LAST, FENCED_QP_A, -1, HOLD_CYCLES, 0, 0);
 
+    // The neighbours' queues are topped up until the second window closes.
     for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
       stream_sources[q] = h.a.create_region(NEIGHBOUR_BYTES);
       stream_targets[q] = h.b.create_region(NEIGHBOUR_BYTES);
       h.fill_region(0, stream_sources[q]);
-      for (int unsigned w = 0; w < NEIGHBOUR_WQES; w++) begin
-        h.a.post_send(FENCED_QP_A + 1 + q, work(WOP_WRITE, 1'b0, stream_sources[q], 0,
-                                                NEIGHBOUR_BYTES, stream_targets[q]));
-      end
-      h.a.ring_sq(FENCED_QP_A + 1 + q);
+      neighbour_qpns.push_back(FENCED_QP_A + 1 + q);
+      neighbour_wqes.push_back(work(WOP_WRITE, 1'b0, stream_sources[q], 0, NEIGHBOUR_BYTES,
+                                    stream_targets[q]));
     end
+    h.backlog_run = 1'b1;
+    fork
+      h.keep_backlog(neighbour_qpns, neighbour_wqes, NEIGHBOUR_WQES / 2, NEIGHBOUR_WQES);
+      begin
+        // neighbours' rate before the READs
+        repeat (WARM_CYCLES) @(posedge h.clk);
+        h.backlog_watch = 1'b1;
+        h.meter_begin();
+        repeat (WINDOW_CYCLES) @(posedge h.clk);
+        before_rate = neighbour_rate();
+        h.drain_cqs();
 
-    // neighbours' rate before the READs
-    repeat (WARM_CYCLES) @(posedge h.clk);
-    h.meter_begin();
-    repeat (WINDOW_CYCLES) @(posedge h.clk);
-    before_rate = neighbour_rate();
-    h.drain_cqs();
-
-    // READs out, then the rate while the fence waits on their responses
-    h.meter_log      = 1'b1;
-    h.a_frame_starts = {};
-    h.a.ring_sq(FENCED_QP_A);
-    waited = 0;
-    while (h.link.b_to_a.rule_hits(2) < READS) begin
-      @(posedge h.clk);
-      waited++;
-      if (waited > 100_000) begin
-        $fatal(1, "top_fence_rate: %0d READ responses held after %0d cycles",
-               h.link.b_to_a.rule_hits(2), waited);
+        // READs out, then the rate while the fence waits on their responses
+        h.meter_log      = 1'b1;
+        h.a_frame_starts = {};
+        h.a.ring_sq(FENCED_QP_A);
+        waited = 0;
+        while (h.link.b_to_a.rule_hits(2) < READS) begin
+          @(posedge h.clk);
+          waited++;
+          if (waited > 100_000) begin
+            $fatal(1, "top_fence_rate: %0d READ responses held after %0d cycles",
+                   h.link.b_to_a.rule_hits(2), waited);
+          end
+        end
+        h.meter_begin();
+        repeat (WINDOW_CYCLES) @(posedge h.clk);
+        during_rate = neighbour_rate();
+        for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
+          if (h.ran_dry(FENCED_QP_A + 1 + q)) begin
+            h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
+          end
+        end
+        h.backlog_watch = 1'b0;
+        h.backlog_run   = 1'b0;
       end
-    end
-    h.meter_begin();
-    repeat (WINDOW_CYCLES) @(posedge h.clk);
-    during_rate = neighbour_rate();
-    for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
-      if (h.a.model.qps[FENCED_QP_A + 1 + q].sq_built == NEIGHBOUR_WQES) begin
-        h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
-      end
-    end
+    join
     $display("top_fence_rate: neighbours %.2f bytes a cycle before the READs, %.2f while the fence waits",
              before_rate, during_rate);
     if (before_rate == 0.0 || during_rate < KEPT_FRACTION * before_rate) begin

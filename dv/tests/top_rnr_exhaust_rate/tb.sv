@@ -47,6 +47,9 @@ module tb;
     real             after_rate;
     longint unsigned error_cycle;
     int unsigned     waited;
+    int unsigned     rnr_naks;
+    int unsigned     neighbour_qpns[$];
+    dn_send_wqe_t    neighbour_wqes[$];
 
     h.test_name      = "top_rnr_exhaust_rate";
     h.watchdog_limit = 1_500_000;
@@ -55,6 +58,7 @@ module tb;
     h.a.mem.set_latency(100, 100, 20);
     h.b.mem.set_latency(100, 100, 20);
     h.set_lossy();
+    h.count_rnr_naks = 1'b1;
     h.a.model.cfg.timer_tick = TICK_CYCLES;
     h.b.model.cfg.timer_tick = TICK_CYCLES;
 
@@ -89,53 +93,60 @@ module tb;
                       h.random.range(1, 3000), 1, 0, 1'b0, w != 2);
     end
 
-    // neighbours stream WRITEs from one region each
+    // neighbours stream WRITEs from one region each, topped up until the
+    // second window closes
     for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
       stream_sources[q] = h.a.create_region(NEIGHBOUR_BYTES);
       stream_targets[q] = h.b.create_region(NEIGHBOUR_BYTES);
       h.fill_region(0, stream_sources[q]);
-      for (int unsigned w = 0; w < NEIGHBOUR_WQES; w++) begin
-        wqe         = '{default: 0};
-        wqe.op      = WOP_WRITE;
-        wqe.flags   = 8'h01;
-        wqe.num_sge = 1;
-        wqe.sge0    = h.sge_of(stream_sources[q], 0, NEIGHBOUR_BYTES);
-        wqe.raddr   = stream_targets[q].base_va;
-        wqe.rkey    = stream_targets[q].key();
-        h.a.post_send(GIVE_UP_QP_A + 1 + q, wqe);
-      end
-      h.a.ring_sq(GIVE_UP_QP_A + 1 + q);
+      wqe         = '{default: 0};
+      wqe.op      = WOP_WRITE;
+      wqe.flags   = 8'h01;
+      wqe.num_sge = 1;
+      wqe.sge0    = h.sge_of(stream_sources[q], 0, NEIGHBOUR_BYTES);
+      wqe.raddr   = stream_targets[q].base_va;
+      wqe.rkey    = stream_targets[q].key();
+      neighbour_qpns.push_back(GIVE_UP_QP_A + 1 + q);
+      neighbour_wqes.push_back(wqe);
     end
+    h.backlog_run = 1'b1;
+    fork
+      h.keep_backlog(neighbour_qpns, neighbour_wqes, NEIGHBOUR_WQES / 2, NEIGHBOUR_WQES);
+      begin
+        // neighbours' rate before the failing QP starts
+        repeat (WARM_CYCLES) @(posedge h.clk);
+        h.backlog_watch = 1'b1;
+        h.meter_begin();
+        repeat (WINDOW_CYCLES) @(posedge h.clk);
+        before_rate = neighbour_rate();
+        h.drain_cqs();
 
-    // neighbours' rate before the failing QP starts
-    repeat (WARM_CYCLES) @(posedge h.clk);
-    h.meter_begin();
-    repeat (WINDOW_CYCLES) @(posedge h.clk);
-    before_rate = neighbour_rate();
-    h.drain_cqs();
+        // the failing QP runs out of RNR retries
+        h.a.ring_sq(GIVE_UP_QP_A);
+        waited = 0;
+        while (h.a.model.qps[GIVE_UP_QP_A].state != QPS_ERROR) begin
+          repeat (8) @(posedge h.clk);
+          waited += 8;
+          if (waited > 200_000) begin
+            $fatal(1, "top_rnr_exhaust_rate: QP %0d not in ERROR after %0d cycles (%0d RNR NAKs)",
+                   GIVE_UP_QP_A, waited, h.a.model.qps[GIVE_UP_QP_A].rnr_naks_taken);
+          end
+        end
+        error_cycle = h.cycle;
 
-    // the failing QP runs out of RNR retries
-    h.a.ring_sq(GIVE_UP_QP_A);
-    waited = 0;
-    while (h.a.model.qps[GIVE_UP_QP_A].state != QPS_ERROR) begin
-      repeat (8) @(posedge h.clk);
-      waited += 8;
-      if (waited > 200_000) begin
-        $fatal(1, "top_rnr_exhaust_rate: QP %0d not in ERROR after %0d cycles (%0d RNR NAKs)",
-               GIVE_UP_QP_A, waited, h.a.model.qps[GIVE_UP_QP_A].rnr_naks_taken);
+        // and the neighbours' rate after it
+        h.meter_begin();
+        repeat (WINDOW_CYCLES) @(posedge h.clk);
+        after_rate = neighbour_rate();
+        for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
+          if (h.ran_dry(GIVE_UP_QP_A + 1 + q)) begin
+            h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
+          end
+        end
+        h.backlog_watch = 1'b0;
+        h.backlog_run   = 1'b0;
       end
-    end
-    error_cycle = h.cycle;
-
-    // and the neighbours' rate after it
-    h.meter_begin();
-    repeat (WINDOW_CYCLES) @(posedge h.clk);
-    after_rate = neighbour_rate();
-    for (int unsigned q = 0; q < NEIGHBOURS; q++) begin
-      if (h.a.model.qps[GIVE_UP_QP_A + 1 + q].sq_built == NEIGHBOUR_WQES) begin
-        h.fail($sformatf("neighbour %0d ran out of work inside the window", q));
-      end
-    end
+    join
     $display("top_rnr_exhaust_rate: neighbours %.2f bytes a cycle before, %.2f after the error at cycle %0d",
              before_rate, after_rate, error_cycle);
     if (after_rate < KEPT_FRACTION * before_rate) begin
@@ -148,10 +159,22 @@ module tb;
     h.wait_quiet(600_000);
 
     // status 11 on the SEND, flushes behind it, one QP error event
+    // Neighbours may take RNR NAKs of rule R22 at the receive cap, so the
+    // counter is checked against every RNR NAK on the link.
+    rnr_naks = 0;
+    foreach (h.b_rnr_naks[qpn]) begin
+      rnr_naks += h.b_rnr_naks[qpn];
+    end
     h.b.read_counter(CNT_RNR_NAK, value);
-    $display("top_rnr_exhaust_rate: B sent %0d RNR NAKs", value);
-    if (value != 3) begin
-      h.fail($sformatf("B sent %0d RNR NAKs, expected 3 for two retries", value));
+    $display("top_rnr_exhaust_rate: B sent %0d RNR NAKs, %0d of them to QP %0d", value,
+             h.b_rnr_naks.exists(GIVE_UP_QP_A) ? h.b_rnr_naks[GIVE_UP_QP_A] : 0, GIVE_UP_QP_A);
+    if (value != rnr_naks) begin
+      h.fail($sformatf("B counted %0d RNR NAKs and sent %0d", value, rnr_naks));
+    end
+    if (!h.b_rnr_naks.exists(GIVE_UP_QP_A) || h.b_rnr_naks[GIVE_UP_QP_A] != 3) begin
+      h.fail($sformatf("B sent %0d RNR NAKs to QP %0d, expected 3 for two retries",
+                       h.b_rnr_naks.exists(GIVE_UP_QP_A) ? h.b_rnr_naks[GIVE_UP_QP_A] : 0,
+                       GIVE_UP_QP_A));
     end
     if (h.a.model.qps[GIVE_UP_QP_A].send_completions != BEHIND + 1) begin
       h.fail($sformatf("the model completed %0d of %0d WQEs",
