@@ -20,7 +20,7 @@ module dn_isolation
   // Load and measurement
   // ==========================================================================
   localparam int unsigned     BIG_QPS         = 15;
-  localparam int unsigned     BIG_WQES        = 2;
+  localparam int unsigned     BIG_WQES        = 4;
   localparam longint unsigned BIG_BYTES       = 1 << 20;
   localparam longint unsigned SMALL_BYTES     = 64;
   localparam int unsigned     IDLE_SAMPLES    = 40;
@@ -236,6 +236,16 @@ module dn_isolation
     loaded_p99    = percentile(loaded_latency, 99);
     loaded_median = percentile(loaded_latency, 50);
 
+    // The load counts only while every bulk QP still has a WRITE unsent.
+    failed = 1'b0;
+    for (int unsigned q = 0; q < BIG_QPS; q++) begin
+      if (h.unsent_wqes(BIG_QPN_A + QPN_STEP * q) == 0) begin
+        $error("%s: bulk QP %0d ran out of WRITEs inside the window", NAME,
+               BIG_QPN_A + QPN_STEP * q);
+        failed = 1'b1;
+      end
+    end
+
     // The idle figure is the idle median, the stricter of the two readings
     // of "idle latency".
     ratio = real'(loaded_p99) / real'(idle_median);
@@ -248,7 +258,6 @@ module dn_isolation
       $display("%s_throughput = %0.2f", FIGURE, fraction);
     end
 
-    failed = 1'b0;
     if (ratio > RATIO_LIMIT) begin
       $error("%s: 99th-percentile latency is %0.2f times idle, above the limit of %0.1f", NAME,
              ratio, RATIO_LIMIT);
