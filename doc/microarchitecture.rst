@@ -193,6 +193,16 @@ in the same cycle, so a round costs no idle cycle. A request class read needs
 a free tag from the shared pool, and a response read takes one of its own tags
 first. Control reads and payload reads take turns when both wait.
 
+Payload reads are paced to the read data channel, which returns one beat a
+cycle. A beat credit gains one each cycle up to four and loses the beats of
+every read issued, control reads included, down to a floor of minus 16. A
+payload read is issued only while the credit is zero or more, and a control
+read is never held. Reads issued in a burst would come due at the host
+together and have their beats interleaved, so every packet of the burst would
+land as late as the last. Paced reads come due in about the order they were
+issued, and a 4 KB packet lands in about 36 cycles instead of 73 at a
+400-cycle host.
+
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
 ``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its

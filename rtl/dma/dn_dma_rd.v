@@ -270,7 +270,8 @@ module dn_dma_rd (
 
   wire ar_free = ~ar_valid_reg | m_axi_arready;
   wire resp_ready = class_valid[CLASSES-1] & resp_tag_ok;
-  wire pay_ready = enable & ~halt & (resp_ready | class_grant_valid);
+  wire pace_ok;
+  wire pay_ready = enable & ~halt & pace_ok & (resp_ready | class_grant_valid);
   wire ctl_ready = ctl_grant_valid;
   wire pick_payload = pay_ready & (~ctl_ready | prefer_payload_reg);
   wire pick_control = ctl_ready & ~pick_payload;
@@ -348,6 +349,39 @@ module dn_dma_rd (
   assign m_axi_arlen   = {6'd0, ar_len_reg};
   assign m_axi_arsize  = SIZE_128;
   assign m_axi_arburst = BURST_INCR;
+
+  // ==========================================================================
+  // Read pacing
+  // ==========================================================================
+  // Payload reads are issued no faster than the read data channel returns
+  // beats, one a cycle. A burst of reads issued faster would come due at the
+  // host together and have its beats interleaved, so every packet would land
+  // late. Paced reads come due in issue order and each packet's beats arrive
+  // close together. Control reads are charged but never held.
+  // The level is the beat credit plus PACE_ZERO, so it never goes below zero.
+  localparam PACE_W = 6;
+  localparam [PACE_W-1:0] PACE_ZERO = 6'd16;
+  localparam [PACE_W-1:0] PACE_TOP = 6'd20;
+
+  reg  [PACE_W-1:0] pace_reg;
+  wire [       2:0] pace_charge = issue ? issue_beats : 3'd0;
+  // the level plus one cycle's credit, raised by PACE_ZERO to stay positive
+  wire [  PACE_W:0] pace_raised = {1'b0, pace_reg} + {1'b0, PACE_ZERO} + {{PACE_W{1'b0}}, 1'b1} -
+                                  {{(PACE_W - 2) {1'b0}}, pace_charge};
+
+  assign pace_ok = (pace_reg >= PACE_ZERO);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pace_reg <= PACE_TOP;
+    end else if (pace_raised < {1'b0, PACE_ZERO}) begin
+      pace_reg <= {PACE_W{1'b0}};
+    end else if (pace_raised - {1'b0, PACE_ZERO} > {1'b0, PACE_TOP}) begin
+      pace_reg <= PACE_TOP;
+    end else begin
+      pace_reg <= pace_raised[PACE_W-1:0] - PACE_ZERO;
+    end
+  end
 
   // class credits
   integer m;
