@@ -155,11 +155,15 @@ The faults and gaps known in the design are listed in the following table.
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Reader held back by the payload row skid
+   * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
-       rows, and a fifth refuses the builder's read for that cycle. A long run
-       of writes to the bank being read holds the builder's reads until it
-       ends. No row is lost.
+       rows, and the DMA engine takes a read beat only while both skids have
+       room for every row in flight, so the builder's reads are never refused
+       and a frame is never cut short. Above line rate, with both banks busy
+       every cycle, interleaved beats of many reads fill the skids and hold
+       the read data channel. Three QPs that sent 126 frame bytes a cycle
+       into a MAC without pacing send 90 (``top_fence_rate`` seed 2, before
+       its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
        segment and broadcasts the gathered half with the new PSN. A change the

@@ -165,6 +165,7 @@ Channel             Form       From        To              Payload              
                                                            ``DN_ALLOCRSP``
 ``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
 ``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
+``prow_room``       Level      pbuf        dma             1 bit                   Row skids can take one more read beat
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -675,13 +676,18 @@ the bank is not read. A read of a row that is still queued takes the queued
 data.
 
 Interleaved DMA beats of several payload reads can send many writes in a row
-to the bank being read. To avoid losing a row, ``s_pbrd_ready`` is deasserted
-in any cycle in which a write arrives for a bank whose skid is full. That bank
-then writes its oldest queued row, and its skid stays at four entries. The
+to the bank being read. The DMA engine therefore takes a read beat only while
+``prow_room`` is high. A beat's row reaches the payload buffer two cycles
+after the beat, behind at most two rows already on their way, so
+``prow_room`` is high while the fuller skid, counting the row arriving in that
+cycle, holds at most two entries. The builder's row reads are then never
+refused, and a frame never waits for a row once its first beat has left.
+
+A writer that did not honour ``prow_room`` would still lose no row.
+``s_pbrd_ready`` is deasserted in any cycle in which a write arrives for a
+bank whose skid is full, and that bank then writes its oldest queued row. The
 condition uses only the skid counts and the registered ``prow`` beat, not the
-read address. Aligned traffic (four-row bursts from the DMA engine and packet
-reads that alternate banks) never fills a skid, so reads and writes both run
-every cycle at line rate.
+read address.
 
 The skid limits that verification relies on are listed in the following table.
 
@@ -690,6 +696,7 @@ Quantity                       Value
 =============================  ==========================================
 Skid entries per bank          4
 Read latency after acceptance  2 cycles
+``prow_room`` high when        fuller skid plus arriving row is at most 2
 Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
 

@@ -297,6 +297,7 @@ module dn_rnic #(
   wire                          prow_valid;
   wire [        `DN_PROW_W-1:0] prow_data;
   wire [       `DN_NUM_CLASS:0]  prd_room;
+  wire                          prow_room;
 
   // host writes
   wire                          ctxwr_valid;
@@ -715,6 +716,7 @@ module dn_rnic #(
       .init_done       (init_done_pbuf),
       .s_prow_valid    (prow_valid),
       .s_prow_data     (prow_data),
+      .prow_room       (prow_room),
       .s_pbrd_valid    (pbrd_valid),
       .s_pbrd_ready    (pbrd_ready),
       .s_pbrd_data     (pbrd_data),
@@ -774,6 +776,7 @@ module dn_rnic #(
       .m_prow_valid     (prow_valid),
       .m_prow_data      (prow_data),
       .prd_room         (prd_room),
+      .prow_room        (prow_room),
       .s_ctxwr_valid    (ctxwr_valid),
       .s_ctxwr_ready    (ctxwr_ready),
       .s_ctxwr_data     (ctxwr_data),

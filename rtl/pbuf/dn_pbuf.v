@@ -18,8 +18,9 @@ module dn_pbuf #(
     output wire                 init_done,
 
     // payload row writes from the DMA engine
-    input wire                  s_prow_valid,
-    input wire [`DN_PROW_W-1:0] s_prow_data,
+    input  wire                  s_prow_valid,
+    input  wire [`DN_PROW_W-1:0] s_prow_data,
+    output wire                  prow_room,
 
     // payload row reads from the builder
     input  wire                  s_pbrd_valid,
@@ -132,7 +133,17 @@ module dn_pbuf #(
 
   integer                  b;
 
-  // read refusal on a full skid
+  // Room for the DMA engine to take one more read beat. Its row arrives two
+  // cycles after the beat, behind the one arriving now and one more in
+  // flight, so the fuller skid must keep room for all three.
+  wire [SKID_AW:0] skid_fuller = (skid_count_reg[1] > skid_count_reg[0]) ? skid_count_reg[1] :
+                                                                            skid_count_reg[0];
+
+  assign prow_room = (skid_fuller + {{SKID_AW{1'b0}}, s_prow_valid}) <=
+                     (SKID_DEPTH[SKID_AW:0] - 2'd2);
+
+  // Read refusal on a full skid. A writer that honours prow_room never
+  // meets it.
   assign skid_block   = s_prow_valid &&
                         (skid_count_reg[write_bank] == SKID_DEPTH[SKID_AW:0]);
   assign s_pbrd_ready = admit_init_done && !skid_block;
