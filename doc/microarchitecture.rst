@@ -701,8 +701,12 @@ Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room
-while no other QP of the class waits. Later requests of the class may pass the waiter ``PASS_LIMIT``
-times, after which a request other than the waiter's is refused. The waiter is
+while no other QP of the class waits, and the size of its request. Later
+requests of the class may pass the waiter ``PASS_LIMIT`` times, after which a
+request other than the waiter's is refused. A grant counts as a pass only
+while the waiter's request would not fit the class, so requests of the
+waiter's size never hold the class's free cells for a waiter that is not
+asking. The waiter is
 cleared when its own request is granted or withdrawn. A waiter whose QP never
 asks again, for example after an abandoned scheduler step or a rewind, would
 otherwise hold its class for good. For this reason a request decided while its

@@ -232,6 +232,7 @@ module dn_pbuf_admit #(
   reg                waiter_valid_reg                               [0:NUM_CLASS-1];
   reg  [SLOT_AW-1:0] waiter_cslot_reg                               [0:NUM_CLASS-1];
   reg  [ PASS_W-1:0] waiter_pass_reg                                [0:NUM_CLASS-1];
+  reg  [  NUM_W-1:0] waiter_cells_reg                               [0:NUM_CLASS-1];
   reg                pool_valid_reg;
   reg  [SLOT_AW-1:0] pool_cslot_reg;
   reg  [        3:0] pool_class_reg;
@@ -263,6 +264,7 @@ module dn_pbuf_admit #(
   reg               s1_waiter_valid;
   reg [SLOT_AW-1:0] s1_waiter_cslot;
   reg [ PASS_W-1:0] s1_waiter_pass;
+  reg [  NUM_W-1:0] s1_waiter_cells;
 
   always @(*) begin
     s1_used         = {COUNT_W{1'b0}};
@@ -273,6 +275,7 @@ module dn_pbuf_admit #(
     s1_waiter_valid = 1'b0;
     s1_waiter_cslot = {SLOT_AW{1'b0}};
     s1_waiter_pass  = {PASS_W{1'b0}};
+    s1_waiter_cells = {NUM_W{1'b0}};
     for (k = 0; k < NUM_CLASS; k = k + 1) begin
       s1_used         = s1_used | (used_reg[k] & {COUNT_W{s1_select_reg[k]}});
       s1_reserve      = s1_reserve | (class_reserve[k] & {COUNT_W{s1_select_reg[k]}});
@@ -282,6 +285,7 @@ module dn_pbuf_admit #(
       s1_waiter_valid = s1_waiter_valid | (waiter_valid_reg[k] & s1_select_reg[k]);
       s1_waiter_cslot = s1_waiter_cslot | (waiter_cslot_reg[k] & {SLOT_AW{s1_select_reg[k]}});
       s1_waiter_pass  = s1_waiter_pass | (waiter_pass_reg[k] & {PASS_W{s1_select_reg[k]}});
+      s1_waiter_cells = s1_waiter_cells | (waiter_cells_reg[k] & {NUM_W{s1_select_reg[k]}});
     end
   end
 
@@ -310,6 +314,13 @@ module dn_pbuf_admit #(
   wire s1_waiter_stale = s1_waiter_valid && !s1_is_waiter && (s1_used == {COUNT_W{1'b0}});
   wire s1_waiter_live = s1_waiter_valid && !s1_waiter_stale;
   wire s1_held = s1_waiter_live && !s1_is_waiter && (s1_waiter_pass >= cfg_pass_limit);
+
+  // A grant passes the waiter only while the waiter's own request would not
+  // fit the class. Otherwise the waiter has room and is simply not asking,
+  // and counting the grant would soon hold the class's free cells for a QP
+  // that may be a full ring round away.
+  wire [COUNT_W-1:0] s1_waiter_size = {{(COUNT_W - NUM_W) {1'b0}}, s1_waiter_cells};
+  wire s1_waiter_fits = (s1_used + s1_waiter_size <= s1_limit) && (s1_waiter_size <= s1_headroom);
 
   // A request refused only for want of shared cells holds the shared pool,
   // and no other request that needs shared cells passes it. Passing here
@@ -359,6 +370,7 @@ module dn_pbuf_admit #(
         waiter_valid_reg[k] <= 1'b0;
         waiter_cslot_reg[k] <= {SLOT_AW{1'b0}};
         waiter_pass_reg[k]  <= {PASS_W{1'b0}};
+        waiter_cells_reg[k] <= {NUM_W{1'b0}};
       end
     end else if (s1_valid_reg) begin
       for (k = 0; k < NUM_CLASS; k = k + 1) begin
@@ -368,11 +380,14 @@ module dn_pbuf_admit #(
               waiter_valid_reg[k] <= 1'b0;
             end
           end else if (s1_grant && s1_waiter_live) begin
-            waiter_pass_reg[k] <= s1_waiter_pass + 1'b1;
+            if (!s1_waiter_fits) begin
+              waiter_pass_reg[k] <= s1_waiter_pass + 1'b1;
+            end
           end else if (!s1_grant && !s1_never && !s1_waiter_live) begin
             waiter_valid_reg[k] <= 1'b1;
             waiter_cslot_reg[k] <= s1_cslot_reg;
             waiter_pass_reg[k]  <= {PASS_W{1'b0}};
+            waiter_cells_reg[k] <= s1_cells_reg;
           end else if (s1_waiter_stale) begin
             waiter_valid_reg[k] <= 1'b0;
           end

@@ -149,6 +149,7 @@ module tb;
   bit       waiter_valid  [NUM_CLASS];
   int       waiter_cslot  [NUM_CLASS];
   int       waiter_pass   [NUM_CLASS];
+  int       waiter_cells  [NUM_CLASS];
   int       owner_cslot   [    CELLS];
   int       owner_class   [    CELLS];
   bit       pool_valid;
@@ -196,6 +197,7 @@ module tb;
       waiter_valid[c] = 0;
       waiter_cslot[c] = 0;
       waiter_pass[c]  = 0;
+      waiter_cells[c] = 0;
     end
     for (int n = 0; n < CELLS; n++) held[n] = 0;
     class_applied = 0;
@@ -238,8 +240,10 @@ module tb;
     bit pool_stale;
     bit pool_live;
     bit pool_hold;
+    bit waiter_fits;
     int cls;
     int used_after;
+    int waiter_after;
     cls = request.cls;
     model_apply_returns(request.accepted);
     used_after = class_used[cls] + request.cells;
@@ -255,6 +259,10 @@ module tb;
     waiter_stale = waiter_valid[cls] && !is_waiter && class_used[cls] == 0;
     waiter_live = waiter_valid[cls] && !waiter_stale;
     hold = waiter_live && !is_waiter && waiter_pass[cls] >= int'(cfg_pass);
+    // a grant counts as a pass only while the waiter's request would not fit
+    waiter_after = class_used[cls] + waiter_cells[cls];
+    waiter_fits = (waiter_after <= limit_of(cls)) &&
+        (shared_used() - over_of(cls, class_used[cls]) + over_of(cls, waiter_after) <= SHARED);
     never = never || request.cells > 18 || request.cells == 0;
     is_pool_waiter = pool_valid && pool_cslot == request.cslot && pool_class == cls;
     pool_stale = pool_valid && !is_pool_waiter && shared_used() == 0;
@@ -276,12 +284,15 @@ module tb;
     if (request.withdraw || (is_waiter && grant)) begin
       if (is_waiter) waiter_valid[cls] = 0;
     end else if (grant && waiter_live) begin
-      waiter_pass[cls]++;
-      passes++;
+      if (!waiter_fits) begin
+        waiter_pass[cls]++;
+        passes++;
+      end
     end else if (!grant && !never && !waiter_live) begin
       waiter_valid[cls] = 1;
       waiter_cslot[cls] = request.cslot;
       waiter_pass[cls]  = 0;
+      waiter_cells[cls] = request.cells;
     end else if (waiter_stale) begin
       waiter_valid[cls] = 0;
       stale_drops++;
