@@ -165,6 +165,7 @@ Channel             Form       From        To              Payload              
                                                            ``DN_ALLOCRSP``
 ``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
 ``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
+``prow_room``       Level      pbuf        dma             1 bit                   Row skids can take one more read beat
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -192,6 +193,16 @@ left, every class is refilled and the arbiter grants on the refilled credits
 in the same cycle, so a round costs no idle cycle. A request class read needs
 a free tag from the shared pool, and a response read takes one of its own tags
 first. Control reads and payload reads take turns when both wait.
+
+Payload reads are paced to the read data channel, which returns one beat a
+cycle. A beat credit gains one each cycle up to four and loses the beats of
+every read issued, control reads included, down to a floor of minus 16. A
+payload read is issued only while the credit is zero or more, and a control
+read is never held. Reads issued in a burst would come due at the host
+together and have their beats interleaved, so every packet of the burst would
+land as late as the last. Paced reads come due in about the order they were
+issued, and a 4 KB packet lands in about 36 cycles instead of 73 at a
+400-cycle host.
 
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
@@ -669,13 +680,18 @@ the bank is not read. A read of a row that is still queued takes the queued
 data.
 
 Interleaved DMA beats of several payload reads can send many writes in a row
-to the bank being read. To avoid losing a row, ``s_pbrd_ready`` is deasserted
-in any cycle in which a write arrives for a bank whose skid is full. That bank
-then writes its oldest queued row, and its skid stays at four entries. The
+to the bank being read. The DMA engine therefore takes a read beat only while
+``prow_room`` is high. A beat's row reaches the payload buffer two cycles
+after the beat, behind at most two rows already on their way, so
+``prow_room`` is high while the fuller skid, counting the row arriving in that
+cycle, holds at most two entries. The builder's row reads are then never
+refused, and a frame never waits for a row once its first beat has left.
+
+A writer that did not honour ``prow_room`` would still lose no row.
+``s_pbrd_ready`` is deasserted in any cycle in which a write arrives for a
+bank whose skid is full, and that bank then writes its oldest queued row. The
 condition uses only the skid counts and the registered ``prow`` beat, not the
-read address. Aligned traffic (four-row bursts from the DMA engine and packet
-reads that alternate banks) never fills a skid, so reads and writes both run
-every cycle at line rate.
+read address.
 
 The skid limits that verification relies on are listed in the following table.
 
@@ -684,12 +700,17 @@ Quantity                       Value
 =============================  ==========================================
 Skid entries per bank          4
 Read latency after acceptance  2 cycles
+``prow_room`` high when        fuller skid plus arriving row is at most 2
 Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room
-while no other QP of the class waits. Later requests of the class may pass the waiter ``PASS_LIMIT``
-times, after which a request other than the waiter's is refused. The waiter is
+while no other QP of the class waits, and the size of its request. Later
+requests of the class may pass the waiter ``PASS_LIMIT`` times, after which a
+request other than the waiter's is refused. A grant counts as a pass only
+while the waiter's request would not fit the class, so requests of the
+waiter's size never hold the class's free cells for a waiter that is not
+asking. The waiter is
 cleared when its own request is granted or withdrawn. A waiter whose QP never
 asks again, for example after an abandoned scheduler step or a rewind, would
 otherwise hold its class for good. For this reason a request decided while its
