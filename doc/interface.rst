@@ -963,22 +963,26 @@ follows its CQE.
 
 The receive stream never waits on one QP's condition. Response packets have
 reserved RX buffer cells (32 of the 256). The new requests of one QP that are
-committed and not yet placed may hold at most 64 cells of the RX buffer. A new
-request that would pass that cap is dropped at the commit stage before any
-state change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22 has
-the sender resend it without waiting for its retransmit timer. A request that
-has been committed is never dropped.
+committed and not yet placed may hold at most 192 cells of the RX buffer. The
+cap covers one QP that receives SENDs at line rate while its first message
+waits a 400-cycle host read for its receive WQE, and it leaves 32 request cells
+to the other QPs. A new request that would pass that cap is dropped at the
+commit stage before any state change and counted in ``RX_PARK_DROP``, and the
+RNR NAK of rule R22 has the sender resend it without waiting for its retransmit
+timer. A request that has been committed is never dropped.
 
 Before the commit stage a packet waits for its QP's context in a park list of
-32 entries, of which one QP may hold at most four. A new request that finds the
-park list or its QP's share of it full is dropped at the commit stage before
-any state change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22
-has the sender resend it without waiting for its retransmit timer. Four spare
-entries carry such requests to the commit stage, at most one for each QP. A
-request that arrives while its QP already holds a spare entry, or while all
-four are in use, is dropped at once and counted in ``RX_PARK_DROP``. It is
-resent after the NAK of its QP's earlier request or, when there is none,
-after the sender's retransmit timer.
+60 entries, of which one QP may hold at most 16. Context lookups and the
+handover to the commit stage go round robin over the entries, so a lookup that
+is retried never holds up the others. A new request that finds the park list or
+its QP's share of it full is dropped at the commit stage before any state
+change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22 has the
+sender resend it without waiting for its retransmit timer. Four spare entries
+carry such requests to the commit stage, at most one for each QP. A request
+that arrives while its QP already holds a spare entry, or while all four are in
+use, is dropped at once and counted in ``RX_PARK_DROP``. It is resent after the
+NAK of its QP's earlier request or, when there is none, after the sender's
+retransmit timer.
 
 10.5 Context and commands
 -------------------------

@@ -49,27 +49,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
-     - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
-       ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
-       ``top_rate_limit``
+     - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
+       ``top_rx_cold_qp``, ``top_rate_limit``
      - With pipelined staging the requester sends at close to line rate, and
-       the receiving engine refuses new requests at its per-QP cap of 64
-       cells, at the four park-list entries of one QP or for lack of RX
-       room. A refusal is answered with the RNR NAK of rule R22 (or, for a
-       request dropped before it is classified, a sequence NAK at the next
-       one), which the lossless models of these tests do not predict. In
-       ``top_srq_order`` seed 2 more QPs are refused at once than the park
-       list has spare entries, so one request is dropped without a NAK and
-       its QP waits for its retransmit timer. These tests passed before
-       staging was pipelined, when the requester sent at about 7 to 50 bytes
-       a cycle.
-   * - One QP's requests past the receive cap in the responder's tests
-     - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
-     - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
-       but with two receive WQEs read ahead its committed requests still
-       hold up to 170 cells against the cap of 64, and 45 and 43 packets
-       (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
-       cells in seed 1.
+       the receiving engine refuses new requests at its per-QP cap of 192
+       cells, at the 16 park-list entries of one QP or for lack of RX room. A
+       refusal is answered with the RNR NAK of rule R22 (or, for a request
+       dropped before it is classified, a sequence NAK at the next one), which
+       the lossless models of these tests do not predict. These tests passed
+       before staging was pipelined, when the requester sent at about 7 to 50
+       bytes a cycle.
    * - Request fields of another WQE after a context refill
      - ``top_ctx_thrash``, ``top_ctx_evict_staged``
      - After a QP's context is evicted and loaded again while its packets
@@ -136,12 +125,19 @@ The faults and gaps known in the design are listed in the following table.
        on their peer is not built.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
-       ahead of each take, using the producer index in the take's answer. A
-       message of four 4 KB packets lasts about 212 cycles at line rate, less
-       than a host read, so one QP receiving back-to-back SENDs still waits on
-       host reads of its receive WQEs and holds more than its cap of cells
-       (``resp_line_rate_one_qp_send``). Reading three ahead stalled the
-       responder's test and was not kept.
+       ahead of each take, using the producer index in the take's answer. The
+       first message of a QP after it has been idle has no hint, so it waits a
+       whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
+       wait makes up the peak of 170 cells, within the receive cap of 192,
+       and the QP holds 34 to 51 cells afterwards. Reading three ahead fails
+       because the table keeps four WQEs per QP: once placement lags the
+       commit stage by a message (as it does after that first wait), the WQE
+       read for message m+3 arrives while message m-1 still holds the same
+       entry, and a read-ahead fill only takes a free entry. The first and
+       second packets of every later message then read the WQE from the host
+       themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
+       Reading a QP's first WQE when its receive queue doorbell is rung, and
+       keeping a read-ahead fill until its entry is free, are not built.
    * - Finished key checks given up with a refused cell request
      - Staging asks for a packet's cells before its key checks, about 13
        cycles of each packet's hold on its cells. Starting the checks first,

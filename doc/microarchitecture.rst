@@ -594,12 +594,11 @@ host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 and 170 of 224, 17 of one
 four packets to 64 QPs, no key         (seeds 1 and 2)                 QP
 misses)
-``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP, past the
-one QP, no key misses)                 (seeds 1 and 2)                 cap of 64 in seed 1 (known
-                                                                       issues)
-``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, past the cap of
-of four packets to one QP, two WQEs    (seeds 1 and 2)                 64 (known issues)
-posted ahead)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP
+one QP, no key misses)                 (seeds 1 and 2)
+``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, while the first
+of four packets to one QP, two WQEs    (seeds 1 and 2)                 message waits for its receive
+posted ahead)                                                          WQE, then 34 to 51
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure

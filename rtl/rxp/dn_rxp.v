@@ -98,11 +98,13 @@ module dn_rxp #(
   // Buffer budget
   // ==========================================================================
   // Cells kept free for response packets, and the cells one QP's committed
-  // requests may hold. Three QPs at the cap leave the reserve and 32 cells.
+  // requests may hold. The cap covers one QP receiving SENDs at line rate
+  // while the first message waits a 400-cycle host read for its receive WQE,
+  // and leaves 32 request cells to the other QPs.
   localparam RESP_RESERVE = 32;
-  localparam QP_CELL_CAP = 64;
-  localparam QP_PARKED = 4;
-  localparam PARK_ENTRIES = 32;
+  localparam QP_CELL_CAP = 192;
+  localparam QP_PARKED = 16;
+  localparam PARK_ENTRIES = 60;
   localparam PARK_SPARES = 4;
   localparam PARK_ENTRY_W = 6;
   localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;

@@ -69,41 +69,57 @@ module dn_rxp_window #(
   // Entries
   // ==========================================================================
   reg     [       SLOTS-1:0] valid_reg;
-  reg     [             1:0] step_reg     [0:DEPTH-1];
-  reg     [`DN_RX_PID_W-1:0] pid_reg      [0:DEPTH-1];
-  reg     [   `DN_QPN_W-1:0] qpn_reg      [0:DEPTH-1];
+  reg     [             1:0] step_reg       [0:DEPTH-1];
+  reg     [`DN_RX_PID_W-1:0] pid_reg        [0:DEPTH-1];
+  reg     [   `DN_QPN_W-1:0] qpn_reg        [0:DEPTH-1];
   reg     [       SLOTS-1:0] response_reg;
   reg     [       SLOTS-1:0] refused_reg;
-  reg     [             4:0] cells_reg    [0:DEPTH-1];
-  reg     [       ENTRY_W:0] older_reg    [0:DEPTH-1];
-  reg     [             1:0] status_reg   [0:DEPTH-1];
-  reg     [   `DN_QPS_W-1:0] state_reg    [0:DEPTH-1];
-  reg     [ `DN_CSLOT_W-1:0] cslot_reg    [0:DEPTH-1];
-  reg     [             2:0] pmtu_reg     [0:DEPTH-1];
-  reg     [             7:0] flags_reg    [0:DEPTH-1];
-  reg     [  `DN_SRQN_W-1:0] srqn_reg     [0:DEPTH-1];
-  reg     [             4:0] min_rnr_reg  [0:DEPTH-1];
+  reg     [             4:0] cells_reg      [0:DEPTH-1];
+  reg     [       ENTRY_W:0] older_reg      [0:DEPTH-1];
+  reg     [             1:0] status_reg     [0:DEPTH-1];
+  reg     [   `DN_QPS_W-1:0] state_reg      [0:DEPTH-1];
+  reg     [ `DN_CSLOT_W-1:0] cslot_reg      [0:DEPTH-1];
+  reg     [             2:0] pmtu_reg       [0:DEPTH-1];
+  reg     [             7:0] flags_reg      [0:DEPTH-1];
+  reg     [  `DN_SRQN_W-1:0] srqn_reg       [0:DEPTH-1];
+  reg     [             4:0] min_rnr_reg    [0:DEPTH-1];
 
   integer                    i;
 
   // ==========================================================================
   // Pick of the oldest ready packet of a QP
   // ==========================================================================
-  reg                        pick_found;
-  reg     [     ENTRY_W-1:0] pick_entry;
+  // Picks and lookups go round robin over the entries, so an entry whose
+  // lookup is retried never starves the entries above it.
+  reg     [       SLOTS-1:0] pick_request;
+  reg     [       SLOTS-1:0] lookup_request;
+  wire                       pick_found;
+  wire    [     ENTRY_W-1:0] pick_entry;
 
   always @* begin
-    pick_found = 1'b0;
-    pick_entry = {ENTRY_W{1'b0}};
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && step_reg[i] == STEP_READY && older_reg[i] == 0) begin
-        pick_found = 1'b1;
-        pick_entry = i[ENTRY_W-1:0];
-      end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      pick_request[i]   = valid_reg[i] && step_reg[i] == STEP_READY && older_reg[i] == 0;
+      lookup_request[i] = valid_reg[i] && step_reg[i] == STEP_LOOKUP;
     end
   end
 
   wire pick_fire = pick_found & m_pick_ready;
+
+  dn_rr_arb #(
+      .N(SLOTS)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (pick_request),
+      .advance    (pick_fire),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .grant_index(pick_entry),
+      .grant_valid(pick_found)
+  );
 
   wire [DEPTH-1:0] response_all = {{(DEPTH - SLOTS) {1'b0}}, response_reg};
   wire [DEPTH-1:0] refused_all = {{(DEPTH - SLOTS) {1'b0}}, refused_reg};
@@ -191,23 +207,29 @@ module dn_rxp_window #(
   // ==========================================================================
   // Lookup issue
   // ==========================================================================
-  reg                 lookup_found;
-  reg [  ENTRY_W-1:0] lookup_entry;
-  reg [  ENTRY_W-1:0] request_entry_reg;
-  reg [`DN_QPN_W-1:0] request_qpn_reg;
+  wire                 lookup_found;
+  wire [  ENTRY_W-1:0] lookup_entry;
+  reg  [  ENTRY_W-1:0] request_entry_reg;
+  reg  [`DN_QPN_W-1:0] request_qpn_reg;
+  wire                 request_load;
 
-  always @* begin
-    lookup_found = 1'b0;
-    lookup_entry = {ENTRY_W{1'b0}};
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && step_reg[i] == STEP_LOOKUP) begin
-        lookup_found = 1'b1;
-        lookup_entry = i[ENTRY_W-1:0];
-      end
-    end
-  end
+  dn_rr_arb #(
+      .N(SLOTS)
+  ) u_lookup_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (lookup_request),
+      .advance    (request_load),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .grant_index(lookup_entry),
+      .grant_valid(lookup_found)
+  );
 
-  wire request_load = lookup_found & (~m_rctx_valid | m_rctx_ready);
+  assign request_load = lookup_found & (~m_rctx_valid | m_rctx_ready);
 
   always @(posedge clk) begin
     if (rst) begin

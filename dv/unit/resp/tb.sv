@@ -1723,7 +1723,7 @@ module tb;
   // receive WQEs posted ahead of the message arriving, and named by its hint
   localparam int LINE_AHEAD = 2;
   localparam int REQUEST_CELLS = 224;
-  localparam int QP_CELL_CAP = 64;
+  localparam int QP_CELL_CAP = 192;
 
   int     line_cells_of    [int];
   int     line_qpn_of      [int];

@@ -7,6 +7,7 @@ rtl/common/dn_ram_rf_tile.v
 rtl/common/dn_ram_sp.v
 rtl/common/dn_ram_sp_tile.v
 rtl/common/dn_cell_alloc.v
+rtl/common/dn_rr_arb.v
 rtl/common/macros/fakeram7_256x256.v
 rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_32x46.v

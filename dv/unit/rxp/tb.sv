@@ -13,7 +13,7 @@ module tb;
   // ==========================================================================
   localparam int CLOCK_NS      = 3;
   localparam int COALESCE      = 4;
-  localparam int QP_CELL_CAP   = 64;
+  localparam int QP_CELL_CAP   = 192;
   localparam int RESP_RESERVE  = 32;
   localparam int RANDOM_FRAMES = 1500;
   localparam int RANDOM_QPS    = 6;
@@ -1185,25 +1185,29 @@ module tb;
   // One QP's committed requests are held by the responder; past its cap they
   // are dropped, while another QP's requests and responses still pass.
   task automatic cap_test();
+    // 4,000-byte frames of 16 cells each, one more than the cap holds
+    localparam int CAP_FRAMES = QP_CELL_CAP / 16 + 1;
     int held_count;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
     hold_resp = 1;
-    for (int i = 0; i < 6; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000));
+    for (int i = 0; i < CAP_FRAMES; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000));
     for (int i = 0; i < 6; i++) begin
       send(request(22, `DN_OP_SEND_ONLY, i, 200));
       send(request(5, `DN_OP_ACK, 24'h400 + i, 0));
     end
     wait_idle();
     held_count = resp_held.size();
-    if (model[21].epsn == 6) fail("cap: no request was dropped at the cap");
+    if (model[21].epsn == CAP_FRAMES) fail("cap: no request was dropped at the cap");
     if (model[22].epsn != 6) fail("cap: QP 22 was blocked");
     hold_resp = 0;
     wait_idle();
     // the sender retransmits from the dropped PSN
-    for (int i = model[21].epsn; i < 6; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000, i == 5));
+    for (int i = model[21].epsn; i < CAP_FRAMES; i++) begin
+      send(request(21, `DN_OP_SEND_ONLY, i, 4000, i == CAP_FRAMES - 1));
+    end
     wait_idle();
-    if (model[21].epsn != 6) fail("cap: retransmission not committed");
+    if (model[21].epsn != CAP_FRAMES) fail("cap: retransmission not committed");
     if (held_count == 0) fail("cap: nothing held");
   endtask
 
@@ -1292,10 +1296,13 @@ module tb;
 
   // reset in mid-traffic, with a frame offered in the first cycle after it
   task automatic reset_test();
+    localparam int unsigned RESET_QP = 1000;
     bp_percent = 10;
     fork
       begin
-        for (int i = 0; i < 40; i++) send(request(5, `DN_OP_SEND_ONLY, 24'h800 + i, 700));
+        // a QP without a context, so nothing left from the earlier phases
+        // decides what is expected of these frames
+        for (int i = 0; i < 40; i++) send(request(RESET_QP, `DN_OP_SEND_ONLY, 24'h800 + i, 700));
       end
       begin
         repeat (150) @(posedge clk);
