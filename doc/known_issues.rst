@@ -81,12 +81,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
        staged, although reliability returned a credit for every READ it
        took. The READ credit path of request staging is suspected.
-   * - READ completion of another WQE after a loss
-     - ``top_read_loss``, ``top_lossy_random``
-     - After a lost READ response, a READ WQE completes with length 0 and
-       the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
-       completion order check stops the run (``top_read_loss``,
-       ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
+   * - Responses of resent requests over a lossy link
+     - ``top_lossy_random``
+     - In seed 3 a QP's first READ response is lost, its requester goes back
+       to the READ and resends the two atomics behind it, and the responder
+       answers each atomic twice. The model still waits for two atomic
+       acknowledgements at the end of the run. In seeds 1 and 2 the
        responses of a resent READ are never seen.
    * - Neighbours out of work in the rate window
      - ``top_fence_rate``, ``top_rnr_exhaust_rate``

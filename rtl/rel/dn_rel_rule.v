@@ -182,7 +182,14 @@ module dn_rel_rule #(
   wire ev_unsent = ~older(ev_psn, next);
   wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~flags[F_ERROR] & ~flags[F_FLUSH];
 
-  // first PSN not covered by the event's cumulative part
+  wire b_valid = (reads != {(WW + 1) {1'b0}});
+  wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
+                                b_first;
+  wire read_match = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected);
+
+  // First PSN not covered by the event's cumulative part. A response out of
+  // sequence covers nothing, because the response that would have
+  // acknowledged the packets ahead of it may be the one that was lost.
   reg [PW-1:0] limit;
 
   always @* begin
@@ -190,7 +197,7 @@ module dn_rel_rule #(
     if (ev_usable) begin
       if (ev_plain_ack) begin
         limit = psn_plus;
-      end else if (ev_is_ack || ev_is_read) begin
+      end else if (ev_is_ack || read_match) begin
         limit = ev_psn;
       end
     end
@@ -199,13 +206,10 @@ module dn_rel_rule #(
   // Every WQE ahead of the oldest unfinished READ is a SEND or WRITE that
   // ends before it, so a limit that reaches the READ retires all of them
   // and stops there.
-  wire b_valid = (reads != {(WW + 1) {1'b0}});
   wire head_read_open = b_valid & ~older(limit, b_first);
   wire [PW-1:0] walk_una = (head_read_open && older(una, b_first)) ? b_first : una;
   wire walk_progress = (walk_una != una);
 
-  wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
-                                b_first;
   wire timer_due = ~older(now, deadline);
   wire [TICK_W-1:0] retx_delay = ticks_of(timeout);
 
@@ -213,7 +217,7 @@ module dn_rel_rule #(
   wire [TICK_W-1:0] sent_age = now - sent_time;
   wire sent_quiet = ~(sent_age < retx_delay);
   wire wake_due = ~older(now, wake);
-  assign read_in_sequence = ev_usable & ev_is_read & head_read_open & (ev_psn == read_expected);
+  assign read_in_sequence = read_match;
   wire read_done = read_in_sequence & (ev_psn == b_last);
 
   // An RNR NAK whose cumulative part stops at an unfinished READ or atomic
