@@ -81,13 +81,15 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
        staged, although reliability returned a credit for every READ it
        took. The READ credit path of request staging is suspected.
-   * - Responses of resent requests over a lossy link
-     - ``top_lossy_random``
-     - In seed 3 a QP's first READ response is lost, its requester goes back
-       to the READ and resends the two atomics behind it, and the responder
-       answers each atomic twice. The model still waits for two atomic
-       acknowledgements at the end of the run. In seeds 1 and 2 the
-       responses of a resent READ are never seen.
+   * - Answers to resent requests expected again over a lossy link
+     - ``top_lossy_random-2``, ``top_lossy_random-3``
+     - A requester goes back after a lost response and resends READs and
+       atomics that the responder had taken but not yet answered, so the
+       responder answers them twice, in the order it took them. Every frame
+       is delivered and every WQE completes, but the model queues the
+       answers of the held requests behind those of the duplicates, takes
+       the first answers as answers from the resource ring and still waits
+       for two (seed 3) or four (seed 2) of them when the run ends.
    * - Neighbours out of work in the rate window
      - ``top_fence_rate``, ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the tests post for them before the
