@@ -70,13 +70,15 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
        staged, although reliability returned a credit for every READ it
        took. The READ credit path of request staging is suspected.
-   * - READ completion of another WQE after a loss
-     - ``top_read_loss``, ``top_lossy_random``
-     - After a lost READ response, a READ WQE completes with length 0 and
-       the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
-       completion order check stops the run (``top_read_loss``,
-       ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
-       responses of a resent READ are never seen.
+   * - Answers to resent requests expected again over a lossy link
+     - ``top_lossy_random-2``, ``top_lossy_random-3``
+     - A requester goes back after a lost response and resends READs and
+       atomics that the responder had taken but not yet answered, so the
+       responder answers them twice, in the order it took them. Every frame
+       is delivered and every WQE completes, but the model queues the
+       answers of the held requests behind those of the duplicates, takes
+       the first answers as answers from the resource ring and still waits
+       for two (seed 3) or four (seed 2) of them when the run ends.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
