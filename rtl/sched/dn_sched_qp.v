@@ -130,16 +130,13 @@ module dn_sched_qp #(
   // Operation select
   // ==========================================================================
   // Gathers have a fixed latency, so they win every cycle and never wait on a
-  // hazard. Other operations wait one cycle when the operation ahead writes
-  // the same slot or any WQE table.
+  // hazard. The record written by the operation ahead is forwarded, so an
+  // operation waits only on the WQE tables (see the hazard below).
   reg                      p1_valid_reg;
   reg  [    `DN_SOP_W-1:0] p1_kind_reg;
   reg  [      CSLOT_W-1:0] p1_cslot_reg;
+  reg  [      WSLOT_W-1:0] p1_wslot_reg;
   reg                      p1_writes_wqe_reg;
-
-  wire                     wfree_space;
-  wire                     wfree_pick_valid;
-  wire [      WSLOT_W-1:0] wfree_pick;
 
   // Fills and QP errors are notices, so they queue here while the pipeline
   // is busy.
@@ -264,10 +261,10 @@ module dn_sched_qp #(
   reg                  sel_qperr;
   reg                  sel_fill;
   reg                  sel_wqev;
-  reg                  sel_wfree;
   wire                 hazard;
   wire                 p0_take;
-  wire                 sel_reads_wqe;
+  wire                 sel_reads_next;
+  wire                 sel_reads_slot;
 
   always @(*) begin
     sel_valid  = 1'b0;
@@ -279,7 +276,6 @@ module dn_sched_qp #(
     sel_qperr  = 1'b0;
     sel_fill   = 1'b0;
     sel_wqev   = 1'b0;
-    sel_wfree  = 1'b0;
     if (fill_valid) begin
       sel_valid = 1'b1;
       sel_fill  = 1'b1;
@@ -315,21 +311,23 @@ module dn_sched_qp #(
       sel_kind  = `DN_SOP_WQEV;
       sel_cslot = s_wqev_data[`DN_WQEV_CSLOT];
       sel_wslot = s_wqev_data[`DN_WQEV_WSLOT];
-    end else if (wfree_pick_valid && wfree_space) begin
-      sel_valid = 1'b1;
-      sel_wfree = 1'b1;
-      sel_kind  = `DN_SOP_LOAD_WQE;
-      sel_wslot = wfree_pick;
     end
   end
 
-  // A new WQE clears its successor link in the cycle after its own
-  // operation, so two arrivals are never back to back.
-  assign sel_reads_wqe = (sel_kind == `DN_SOP_LOAD_WQE) || (sel_kind == `DN_SOP_COMMIT) ||
-                         (sel_kind == `DN_SOP_REWIND) || (sel_kind == `DN_SOP_ACK_ADVANCE) ||
-                         (sel_kind == `DN_SOP_WQEV);
-  assign hazard        = p1_valid_reg &&
-                         ((p1_cslot_reg == sel_cslot) || (p1_writes_wqe_reg && sel_reads_wqe));
+  // WQE table hazards
+  // A new WQE clears its own successor link in the cycle after it links
+  // the old tail, so two arrivals are never back to back. A link is read
+  // only by its own QP, and the records of a slot only by operations on
+  // that slot, so other QPs pass.
+  assign sel_reads_next = (sel_kind == `DN_SOP_COMMIT) || (sel_kind == `DN_SOP_REWIND) ||
+                          (sel_kind == `DN_SOP_ACK_ADVANCE);
+  assign sel_reads_slot = (sel_kind == `DN_SOP_LOAD_WQE) || (sel_kind == `DN_SOP_REWIND) ||
+                          (sel_kind == `DN_SOP_ACK_ADVANCE);
+  assign hazard         = p1_valid_reg &&
+                          (((p1_kind_reg == `DN_SOP_WQEV) &&
+                            ((sel_kind == `DN_SOP_WQEV) ||
+                             (sel_reads_next && (p1_cslot_reg == sel_cslot)))) ||
+                           (p1_writes_wqe_reg && sel_reads_slot && (p1_wslot_reg == sel_wslot)));
   // A fill writes its fields without reading the slot, so it needs neither
   // the read port nor the hazard check and is taken in every cycle after
   // initialization. The context cache cannot hold a fill, and this keeps the
@@ -422,7 +420,6 @@ module dn_sched_qp #(
   // ==========================================================================
   // Operation register
   // ==========================================================================
-  reg [    WSLOT_W-1:0] p1_wslot_reg;
   reg [            7:0] p1_gen_reg;
   reg [           31:0] p1_offset_reg;
   reg [  `DN_PSN_W-1:0] p1_psn_reg;
@@ -437,7 +434,6 @@ module dn_sched_qp #(
   reg [  `DN_PSN_W-1:0] p1_last_psn_reg;
   reg [`DN_SCONN_W-1:0] p1_conn_reg;
   reg                   p1_engine_reg;
-  reg                   p1_wfree_reg;
   // Records keep every field, and each operation reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [ `DN_WQEV_W-1:0] p1_wqev_reg;
@@ -462,7 +458,6 @@ module dn_sched_qp #(
       p1_wslot_reg       <= sel_wslot;
       p1_writes_wqe_reg  <= sel_wqev || (sel_engine && (op_kind == `DN_SOP_COMMIT));
       p1_engine_reg      <= sel_engine;
-      p1_wfree_reg       <= sel_wfree;
       p1_gen_reg         <= op_gen;
       p1_offset_reg      <= op_offset;
       p1_psn_reg         <= sel_rcmd ? s_rcmd_data[`DN_RCMD_PSN] : op_psn;
@@ -497,7 +492,22 @@ module dn_sched_qp #(
   wire                 use_dec;
   wire                 retire_set;
 
-  wire [ `DN_SQ_W-1:0] qp = qp_rd_data;
+  // record forwarding
+  reg                fwd_hit_reg;
+  reg [`DN_SQ_W-1:0] fwd_qp_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fwd_hit_reg <= 1'b0;
+    end else begin
+      fwd_hit_reg <= p0_take && p1_valid_reg && qp_write && (p1_cslot_reg == sel_cslot);
+    end
+    if (p0_take) begin
+      fwd_qp_reg <= qp_next;
+    end
+  end
+
+  wire [ `DN_SQ_W-1:0] qp = fwd_hit_reg ? fwd_qp_reg : qp_rd_data;
 
   dn_sched_qp_next u_next (
       .op_valid      (p1_valid_reg),
@@ -625,7 +635,7 @@ module dn_sched_qp #(
   always @(posedge clk) begin
     gather_hit_reg    <= p1_valid_reg && qp_write && (p1_cslot_reg == s_dyngather_data);
     gather_hit_qp_reg <= qp_next;
-    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : qp;
+    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : qp_rd_data;
     if (gather_fill_hit_reg) begin
       gather_qp_reg[`DN_SQ_PSN]        <= gather_fill_reg[`DN_PSN_W-1:0];
       gather_qp_reg[`DN_SQ_SEND_INDEX] <= gather_fill_reg[`DN_PSN_W+:16];
@@ -655,13 +665,9 @@ module dn_sched_qp #(
       .op_use_inc      (use_inc),
       .op_use_dec      (use_dec),
       .op_retire       (retire_set),
-      .op_free         (p1_wfree_reg),
-      .op_qpn          (info_rd_data[`DN_SW_QPN]),
+      .op_qpn          (p1_wqev_reg[`DN_WQEV_QPN]),
       .use_dec_valid   (use_dec_valid),
       .use_dec_wslot   (use_dec_wslot),
-      .wfree_pick_valid(wfree_pick_valid),
-      .wfree_pick      (wfree_pick),
-      .wfree_space     (wfree_space),
       .m_wfree_valid   (m_wfree_valid),
       .m_wfree_ready   (m_wfree_ready),
       .m_wfree_data    (m_wfree_data)

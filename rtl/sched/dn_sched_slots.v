@@ -15,17 +15,11 @@ module dn_sched_slots (
     input wire                   op_use_inc,
     input wire                   op_use_dec,
     input wire                   op_retire,
-    input wire                   op_free,
     input wire [           13:0] op_qpn,
 
     // packet uses of a slot ended
     input wire                   use_dec_valid,
     input wire [`DN_WSLOT_W-1:0] use_dec_wslot,
-
-    // next slot to free, offered to the operation select
-    output reg                   wfree_pick_valid,
-    output reg [`DN_WSLOT_W-1:0] wfree_pick,
-    output wire                  wfree_space,
 
     // freed slots
     output wire                   m_wfree_valid,
@@ -43,6 +37,8 @@ module dn_sched_slots (
   reg [USE_W-1:0] use_count_reg[0:WSLOTS-1];
   reg [WSLOTS-1:0] retired_reg;
   reg [WSLOTS-1:0] free_pending_reg;
+  reg               free_valid_reg;
+  reg [WSLOT_W-1:0] free_slot_reg;
   integer w;
 
   always @(posedge clk) begin
@@ -65,13 +61,13 @@ module dn_sched_slots (
       if (op_valid && op_retire) begin
         retired_reg[op_wslot] <= 1'b1;
       end
-      if (op_valid && op_free) begin
-        free_pending_reg[op_wslot] <= 1'b0;
+      if (free_valid_reg) begin
+        free_pending_reg[free_slot_reg] <= 1'b0;
       end
       for (w = 0; w < WSLOTS; w = w + 1) begin
         if ((retired_reg[w] || (op_valid && op_retire && (op_wslot == w[WSLOT_W-1:0]))) &&
             !free_pending_reg[w] && (use_count_reg[w] == {USE_W{1'b0}}) &&
-            !(op_valid && op_free && (op_wslot == w[WSLOT_W-1:0]))) begin
+            !(free_valid_reg && (free_slot_reg == w[WSLOT_W-1:0]))) begin
           free_pending_reg[w] <= 1'b1;
           retired_reg[w]      <= 1'b0;
         end
@@ -79,20 +75,23 @@ module dn_sched_slots (
     end
   end
 
-  // The search is registered to keep it off the operation select. It skips
-  // the slot offered now and the slot whose free is in the pipeline, so the
-  // slot it hands out in the next cycle is still waiting. A slot that was
-  // offered and not taken is found again a cycle later.
+  // The search is registered to keep it off the free path. It skips the
+  // slot offered now and the slot being freed, so the slot it offers in the
+  // next cycle is still waiting. A slot offered and not taken is found again
+  // a cycle later.
   integer f;
   reg               search_valid;
   reg [WSLOT_W-1:0] search_slot;
+  reg               pick_valid_reg;
+  reg [WSLOT_W-1:0] pick_reg;
+  wire              free_take;
 
   always @(*) begin
     search_valid = 1'b0;
     search_slot  = {WSLOT_W{1'b0}};
     for (f = WSLOTS - 1; f >= 0; f = f - 1) begin
-      if (free_pending_reg[f] && !(op_valid && op_free && (op_wslot == f[WSLOT_W-1:0])) &&
-          !(wfree_pick_valid && (wfree_pick == f[WSLOT_W-1:0]))) begin
+      if (free_pending_reg[f] && !(free_valid_reg && (free_slot_reg == f[WSLOT_W-1:0])) &&
+          !(pick_valid_reg && (pick_reg == f[WSLOT_W-1:0]))) begin
         search_valid = 1'b1;
         search_slot  = f[WSLOT_W-1:0];
       end
@@ -101,13 +100,40 @@ module dn_sched_slots (
 
   always @(posedge clk) begin
     if (rst) begin
-      wfree_pick_valid <= 1'b0;
-      wfree_pick       <= {WSLOT_W{1'b0}};
+      pick_valid_reg <= 1'b0;
+      pick_reg       <= {WSLOT_W{1'b0}};
+      free_valid_reg <= 1'b0;
+      free_slot_reg  <= {WSLOT_W{1'b0}};
     end else begin
-      wfree_pick_valid <= search_valid;
-      wfree_pick       <= search_slot;
+      pick_valid_reg <= search_valid;
+      pick_reg       <= search_slot;
+      free_valid_reg <= free_take;
+      if (free_take) begin
+        free_slot_reg <= pick_reg;
+      end
     end
   end
+
+  // ==========================================================================
+  // Owner QPs
+  // ==========================================================================
+  // The QP of each slot is kept apart from the WQE records, so a free needs
+  // no turn on the operation port. A slot is freed only after its WQE has
+  // retired, so its arrival write is never in the cycle of its free read.
+  wire [13:0] free_qpn;
+
+  dn_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(14)
+  ) u_qpn_ram (
+      .clk    (clk),
+      .wr_en  (op_valid && op_arrive),
+      .wr_addr(op_wslot),
+      .wr_data(op_qpn),
+      .rd_en  (free_take),
+      .rd_addr(pick_reg),
+      .rd_data(free_qpn)
+  );
 
   // freed slots wait here for the prefetcher
   wire [2:0] wfree_count;
@@ -118,19 +144,19 @@ module dn_sched_slots (
   ) u_wfree_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(op_valid && op_free),
+      .s_valid(free_valid_reg),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({op_qpn, op_wslot}),
+      .s_data ({free_qpn, free_slot_reg}),
       .m_valid(m_wfree_valid),
       .m_ready(m_wfree_ready),
       .m_data (m_wfree_data),
       .count  (wfree_count)
   );
 
-  assign wfree_space = (wfree_count < 3'd2) && !(op_valid && op_free);
+  assign free_take = pick_valid_reg && (wfree_count < 3'd2) && !free_valid_reg;
 
 endmodule
