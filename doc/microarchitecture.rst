@@ -799,6 +799,12 @@ contexts of QPs from the first ring ask for cells first.
 14.4 Packet table entries
 -------------------------
 
+The table has 256 entries. Each class, the response class included, keeps
+four, and the rest are shared. An entry is held from the cell request until
+the packet goes to the builder, which is about 450 cycles for a small packet
+at a 400-cycle host, so one class needs about 225 entries to stage one packet
+every two cycles.
+
 A context holds a table entry from its cell request until its packet is
 created, and the class counts include held entries, so a created packet always
 finds a free entry. Within a class the table serves in rounds. An entry that
@@ -820,7 +826,7 @@ knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
 
 Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
-and its packet table entry in user bits 5:0, so a host memory error on the
+and its packet table entry in user bits 7:0, so a host memory error on the
 read moves that QP alone to ERROR. This holds for request packets and for
 READ responses. A read answered with an error also marks every request packet
 of its QP in the packet table as discarded, so no frame leaves with data that
@@ -829,7 +835,14 @@ high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
 
 The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
-uses, retirement and free slot search in ``dn_sched_slots``.
+uses, retirement and free slot search in ``dn_sched_slots``. An operation
+reads the slot's record in its first cycle and writes it in its second. The
+record written by the operation ahead is forwarded, so operations on one QP
+follow each other without a gap. An operation waits one cycle only when the
+operation ahead writes a WQE table word that it reads: the link written for a
+new WQE, which only its own QP reads, or the range and information of the
+same WQE slot. The owner QP of each WQE slot is kept in ``dn_sched_slots``,
+so freeing a slot takes no turn on the operation port.
 
 The context cache has no ready on ``dynfill``, so a fill must be taken in the
 cycle after it is queued. A fill writes its three fields without reading the

@@ -7,7 +7,7 @@
 
 module dn_sched #(
     parameter CSLOTS        = `DN_CSLOTS,
-    parameter PT_ENTRIES    = 64,
+    parameter PT_ENTRIES    = 1 << `DN_PT_ENTRY_W,
     parameter PT_RESERVE    = 4,
     parameter RATE_LIMIT_EN = `DN_RATE_LIMIT_EN
 ) (
@@ -146,9 +146,9 @@ module dn_sched #(
   wire                                 pause_set;
 
   wire [                          8:0] pt_avail;
-  wire [                          5:0] pt_free_entry;
+  wire [               `DN_PT_ENTRY_W-1:0] pt_free_entry;
   wire                                 create_valid;
-  wire [                          5:0] create_entry;
+  wire [               `DN_PT_ENTRY_W-1:0] create_entry;
   wire [              `DN_CSLOT_W-1:0] create_cslot;
   wire [              `DN_WSLOT_W-1:0] create_wslot;
   wire [              `DN_CLASS_W-1:0] create_class;

@@ -89,8 +89,12 @@
 `define DN_SOP_FILL             4'd15
 
 // ============================================================================
-// Packet table discard commands
+// Packet table
 // ============================================================================
+// The entry number is carried in the low user bits of every payload read.
+`define DN_PT_ENTRY_W           8
+
+// discard commands
 `define DN_DISC_ALL             1'b0
 `define DN_DISC_BELOW           1'b1
 
@@ -124,13 +128,13 @@
 `define DN_STRANS_ROW           82:77
 
 // payload read job of one staged packet
-`define DN_SREAD_W              212
+`define DN_SREAD_W              214
 `define DN_SREAD_CTX            3:0
 `define DN_SREAD_COUNT          7:4
 `define DN_SREAD_CELLS          187:8
-`define DN_SREAD_ENTRY          193:188
-`define DN_SREAD_QPN            207:194
-`define DN_SREAD_CLASS          210:208
-`define DN_SREAD_AFTER_WPSN     211
+`define DN_SREAD_ENTRY          195:188
+`define DN_SREAD_QPN            209:196
+`define DN_SREAD_CLASS          212:210
+`define DN_SREAD_AFTER_WPSN     213
 
 `endif

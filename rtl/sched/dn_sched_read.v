@@ -140,9 +140,9 @@ module dn_sched_read #(
   // moves that QP alone to ERROR.
   function [23:0] owner_user;
     input [13:0] qpn;
-    input [5:0] entry;
+    input [`DN_PT_ENTRY_W-1:0] entry;
     begin
-      owner_user                 = {18'd0, entry};
+      owner_user                 = {{(24 - `DN_PT_ENTRY_W) {1'b0}}, entry};
       owner_user[`DN_RDUSER_QPV] = 1'b1;
       owner_user[`DN_RDUSER_QPN] = qpn;
     end

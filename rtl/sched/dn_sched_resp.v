@@ -59,7 +59,7 @@ module dn_sched_resp (
     input  wire                     pt_room,
     output wire                     create_valid,
     input  wire                     create_ready,
-    input  wire [              5:0] create_entry,
+    input  wire [`DN_PT_ENTRY_W-1:0] create_entry,
     output wire [  `DN_CSLOT_W-1:0] create_cslot,
     output wire [              5:0] create_reads,
     output wire [             13:0] create_bytes,
@@ -140,15 +140,15 @@ module dn_sched_resp (
   reg [12:0] trans_len_reg[0:TRANS-1];
   reg [5:0] trans_row_reg[0:TRANS-1];
   reg [5:0] reads_reg;
-  reg [5:0] entry_reg;
+  reg [`DN_PT_ENTRY_W-1:0] entry_reg;
 
   // The owner QP goes in the user field, so a host memory error on a
   // response's payload read moves that QP alone to ERROR.
   function [23:0] owner_user;
     input [13:0] qpn;
-    input [5:0] entry;
+    input [`DN_PT_ENTRY_W-1:0] entry;
     begin
-      owner_user                 = {18'd0, entry};
+      owner_user                 = {{(24 - `DN_PT_ENTRY_W) {1'b0}}, entry};
       owner_user[`DN_RDUSER_QPV] = 1'b1;
       owner_user[`DN_RDUSER_QPN] = qpn;
     end

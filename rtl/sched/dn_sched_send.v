@@ -6,7 +6,7 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched_send #(
-    parameter PT_ENTRIES = 64,
+    parameter PT_ENTRIES = 1 << `DN_PT_ENTRY_W,
     parameter PT_RESERVE = 4
 ) (
     input wire                 clk,
@@ -18,9 +18,9 @@ module dn_sched_send #(
 
     // new staged packets
     output wire [            8:0] pt_avail,
-    output reg  [            5:0] pt_free_entry,
+    output reg  [`DN_PT_ENTRY_W-1:0] pt_free_entry,
     input  wire                   create_valid,
-    input  wire [            5:0] create_entry,
+    input  wire [`DN_PT_ENTRY_W-1:0] create_entry,
     input  wire [`DN_CSLOT_W-1:0] create_cslot,
     input  wire [`DN_WSLOT_W-1:0] create_wslot,
     input  wire [`DN_CLASS_W-1:0] create_class,
@@ -82,7 +82,7 @@ module dn_sched_send #(
   localparam NCLASS = `DN_NUM_CLASS + 1;
   localparam SHARED = N - NCLASS * PT_RESERVE;
   localparam CREDIT_W = 20;
-  localparam CNT_W = 7;
+  localparam CNT_W = `DN_PT_ENTRY_W + 1;
   localparam PICK_PAD = 16;
 
   genvar g;
@@ -104,7 +104,7 @@ module dn_sched_send #(
   reg     [  `DN_PSN_W-1:0] psn_reg        [     0:N-1];
   reg     [           13:0] bytes_reg      [     0:N-1];
   reg     [            5:0] reads_reg      [     0:N-1];
-  reg     [            5:0] next_reg       [     0:N-1];
+  reg     [`DN_PT_ENTRY_W-1:0] next_reg       [     0:N-1];
   reg     [      CNT_W-1:0] count_reg      [0:NCLASS-1];
   reg     [      CNT_W-1:0] shared_used;
 
@@ -127,10 +127,10 @@ module dn_sched_send #(
   // Two staging engines each check for room before they create, so a shared
   // entry is given only while two are left.
   always @(*) begin
-    pt_free_entry = 6'd0;
+    pt_free_entry = {`DN_PT_ENTRY_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
       if (!valid_reg[i]) begin
-        pt_free_entry = i[5:0];
+        pt_free_entry = i[`DN_PT_ENTRY_W-1:0];
       end
     end
   end
@@ -173,27 +173,27 @@ module dn_sched_send #(
   // ==========================================================================
   // Round robin within each class
   // ==========================================================================
-  reg     [       5:0] rr_reg    [0:NCLASS-1];
-  reg     [       5:0] rr_pick   [0:PICK_PAD-1];
+  reg     [`DN_PT_ENTRY_W-1:0] rr_reg    [0:NCLASS-1];
+  reg     [`DN_PT_ENTRY_W-1:0] rr_pick   [0:PICK_PAD-1];
   reg     [NCLASS-1:0] class_any;
   reg     [     N-1:0] class_pool;
   integer              j;
 
   always @(*) begin
     for (k = 0; k < PICK_PAD; k = k + 1) begin
-      rr_pick[k] = 6'd0;
+      rr_pick[k] = {`DN_PT_ENTRY_W{1'b0}};
     end
     for (k = 0; k < NCLASS; k = k + 1) begin
       class_any[k] = |class_ready[k];
       class_pool   = (|class_round[k]) ? class_round[k] : class_ready[k];
       for (j = N - 1; j >= 0; j = j - 1) begin
         if (class_pool[j]) begin
-          rr_pick[k] = j[5:0];
+          rr_pick[k] = j[`DN_PT_ENTRY_W-1:0];
         end
       end
       for (j = N - 1; j >= 0; j = j - 1) begin
         if ((j >= rr_reg[k]) && class_pool[j]) begin
-          rr_pick[k] = j[5:0];
+          rr_pick[k] = j[`DN_PT_ENTRY_W-1:0];
         end
       end
     end
@@ -240,7 +240,7 @@ module dn_sched_send #(
   reg out_valid_reg;
   reg [`DN_PKT_W-1:0] out_data_reg;
   reg inflight_reg;
-  reg [5:0] inflight_entry_reg;
+  reg [`DN_PT_ENTRY_W-1:0] inflight_entry_reg;
   reg out_job_last_reg;
   reg [`DN_RRE_IDX_W-1:0] out_rre_reg;
   wire out_free = !out_valid_reg || m_pkt_ready;
@@ -248,7 +248,7 @@ module dn_sched_send #(
   wire disc_finish;
   wire pick = pick_slot && !disc_finish && (resp_first || req_pick_valid);
   wire [3:0] pick_class = resp_first ? 4'd8 : {1'b0, req_pick};
-  wire [5:0] pick_entry = rr_pick[pick_class];
+  wire [`DN_PT_ENTRY_W-1:0] pick_entry = rr_pick[pick_class];
   wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any[7:0] != 8'd0);
 
   // Each class serves in rounds. An entry that becomes ready joins the next
@@ -276,10 +276,10 @@ module dn_sched_send #(
   // ==========================================================================
   reg [N-1:0] disc_ready;
   reg disc_pick_valid;
-  reg [5:0] disc_pick;
+  reg [`DN_PT_ENTRY_W-1:0] disc_pick;
   reg disc_busy_reg;
   reg disc_read_reg;
-  reg [5:0] disc_entry_reg;
+  reg [`DN_PT_ENTRY_W-1:0] disc_entry_reg;
   reg [4:0] disc_left_reg;
   reg [4:0] disc_index_reg;
   reg [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] disc_cells_reg;
@@ -289,12 +289,12 @@ module dn_sched_send #(
 
   always @(*) begin
     disc_pick_valid = 1'b0;
-    disc_pick       = 6'd0;
+    disc_pick       = {`DN_PT_ENTRY_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
       disc_ready[i] = valid_reg[i] && discard_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0);
       if (disc_ready[i]) begin
         disc_pick_valid = 1'b1;
-        disc_pick       = i[5:0];
+        disc_pick       = i[`DN_PT_ENTRY_W-1:0];
       end
     end
   end
@@ -307,7 +307,7 @@ module dn_sched_send #(
       disc_busy_reg  <= 1'b0;
       disc_read_reg  <= 1'b0;
       disc_left_reg  <= 5'd0;
-      disc_entry_reg <= 6'd0;
+      disc_entry_reg <= {`DN_PT_ENTRY_W{1'b0}};
     end else begin
       disc_read_reg <= disc_start;
       if (disc_start) begin
@@ -403,10 +403,10 @@ module dn_sched_send #(
   // cell, and its successor becomes the head of its QP.
   // A discard that finishes holds off the pick, so one entry leaves a cycle.
   wire         leave = pick || disc_finish;
-  wire [  5:0] leave_entry = pick ? pick_entry : disc_entry_reg;
+  wire [`DN_PT_ENTRY_W-1:0] leave_entry = pick ? pick_entry : disc_entry_reg;
   wire [N-1:0] leave_mask = leave ? ({{(N - 1) {1'b0}}, 1'b1} << leave_entry) : {N{1'b0}};
   wire         tail_found = |(tail_hit & ~leave_mask);
-  wire [  5:0] prd_entry = s_prddone_data[5:0];
+  wire [`DN_PT_ENTRY_W-1:0] prd_entry = s_prddone_data[`DN_PT_ENTRY_W-1:0];
   wire         read_error = s_prddone_valid && s_prddone_data[`DN_PRDDONE_ERR] && !resp_reg[prd_entry];
   wire [`DN_CSLOT_W-1:0] read_error_cslot = cslot_reg[prd_entry];
 
@@ -419,7 +419,7 @@ module dn_sched_send #(
       paused_reg     <= {N{1'b0}};
       for (k = 0; k < NCLASS; k = k + 1) begin
         count_reg[k] <= {CNT_W{1'b0}};
-        rr_reg[k]    <= 6'd0;
+        rr_reg[k]    <= {`DN_PT_ENTRY_W{1'b0}};
       end
       use_dec_valid <= 1'b0;
     end else begin
@@ -480,7 +480,7 @@ module dn_sched_send #(
         bytes_reg[create_entry]      <= create_bytes;
         reads_reg[create_entry]      <= create_reads;
         for (i = 0; i < N; i = i + 1) begin
-          if (tail_hit[i] && !(leave && (leave_entry == i[5:0]))) begin
+          if (tail_hit[i] && !(leave && (leave_entry == i[`DN_PT_ENTRY_W-1:0]))) begin
             next_valid_reg[i] <= 1'b1;
             next_reg[i]       <= create_entry;
           end

@@ -115,7 +115,7 @@ module dn_sched_stage #(
     output wire                   pt_return_valid,
     output wire [            2:0] pt_return_class,
     input  wire                   create_ready,
-    input  wire [            5:0] create_entry,
+    input  wire [`DN_PT_ENTRY_W-1:0] create_entry,
     output wire                   create_valid,
     output wire [`DN_CSLOT_W-1:0] create_cslot,
     output wire [`DN_WSLOT_W-1:0] create_wslot,
