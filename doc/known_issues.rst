@@ -37,12 +37,10 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        1,751 cycles).
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - 64 QPs of 64-byte SENDs reach 0.152 packets a cycle against 0.5. The
-       per-slot send state takes one operation a cycle and a SEND costs six
-       (arrival, load, WQE load, commit, acknowledge and retirement), and the
-       port is busy in about 93% of cycles. Staging also keeps about 7 of its
-       16 contexts idle, because its rings are empty in about two thirds of
-       the cycles. One QP of 4,096-byte WRITEs reaches 69.06 frame bytes a
+     - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
+       staging engine sends the three operations of each packet (load, WQE
+       load and commit) through its one operation port, which carries an
+       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06 frame bytes a
        cycle against 78, because at a 400-cycle host its cells in flight stop
        at the per-QP cap of 144 cells.
    * - Small QP stalled with every QP in one context set
@@ -51,7 +49,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
-     - ``top_send_write_read-2``, ``top_srq_order``, ``top_set_pins``,
+     - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
        ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
        ``top_rate_limit``
      - With pipelined staging the requester sends at close to line rate, and
@@ -121,11 +119,12 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging bound by the per-slot state port
-     - Request staging holds 16 tagged contexts with their own key checks,
-       but every packet still takes six operations on the single operation
-       port of the per-slot send state, so staging reaches about one packet
-       every 6.6 cycles for small SENDs (``sched_rates``).
+   * - Request staging bound by the staging engine's operation port
+     - The per-slot send state takes three operations a cycle in three lanes,
+       but the staging engine still sends three operations a packet through
+       one port, so staging reaches about one packet every 3.6 cycles for
+       small SENDs (``sched_rates``). The WQE load could be folded into the
+       QP load, whose answer would then carry the current WQE's records.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

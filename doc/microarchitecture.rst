@@ -834,23 +834,55 @@ was never read. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
 
-The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
-uses, retirement and free slot search in ``dn_sched_slots``. An operation
-reads the slot's record in its first cycle and writes it in its second. The
-record written by the operation ahead is forwarded, so operations on one QP
-follow each other without a gap. An operation waits one cycle only when the
-operation ahead writes a WQE table word that it reads: the link written for a
-new WQE, which only its own QP reads, or the range and information of the
-same WQE slot. The owner QP of each WQE slot is kept in ``dn_sched_slots``,
-so freeing a slot takes no turn on the operation port.
+The per-QP state module keeps its rings in ``dn_sched_ring``, its WQE slot
+uses, retirement and free slot search in ``dn_sched_slots``, its WQE tables in
+``dn_sched_qp_tables`` and its queue of ring pushes in ``dn_sched_qp_push``.
+
+14.6 Per-slot send state
+------------------------
+
+The per-slot records are split into four banks by the low two bits of the
+slot, and three lanes take operations on them. A 64-byte SEND costs six
+operations (load, WQE load and commit on the engine lane, acknowledge and
+retirement on the command lane, and its arrival), so the lanes together take
+the three operations a cycle that one packet every two cycles needs. The
+lanes are listed in the following table.
+
+=============  ===============================================  ========
+Lane           Operations                                       Priority
+=============  ===============================================  ========
+Command        Fills                                            1
+Engine         Operations of the staging engine and the rate    2
+               limiter's wakes
+Command        QP errors and reliability commands               3
+Arrival        New WQEs                                         4
+=============  ===============================================  ========
+
+Each bank takes one operation a cycle, and a lane whose bank is taken by a
+lane of higher priority or by a gather waits. An operation reads its record
+in its first cycle and writes it in its second. The record written by any
+lane ahead is forwarded, so operations on one QP follow each other without a
+gap. An operation waits one cycle only when a lane ahead writes a WQE table
+word that it reads: the link written for a new WQE, which only its own QP
+reads, or the range and information of the same WQE slot.
+
+The valid bits of the WQE ranges and links are flops, so a new WQE clears
+them without a RAM write. Ranges are then written only by commits and links
+only by arrivals, and each of the two tables has one copy read by the engine
+lane and one read by the command lane. The owner QP of each WQE slot is kept
+in ``dn_sched_slots``, so freeing a slot takes no operation.
+
+The lanes can push three QPs into the rings in one cycle, and the rings take
+one a cycle. An empty queue of eight entries passes the first push straight
+on and keeps the others, and the lanes take new operations only while it
+holds two or fewer.
 
 The context cache has no ready on ``dynfill``, so a fill must be taken in the
 cycle after it is queued. A fill writes its three fields without reading the
-slot's record. It therefore needs neither the state RAM's read port nor the
-one-cycle hazard wait, and it is taken in every cycle after initialization,
-even when a gather holds the read port. The fill queue never holds more than
-one fill, and its two entries are the gather's bypass for fills not yet
-written. The rate limiter takes fills the same way (section 16).
+slot's record. It therefore needs neither a read port nor the hazard wait,
+and it is taken in every cycle after initialization, even when a gather holds
+its bank's read port. The fill queue never holds more than one fill, and its
+two entries are the gather's bypass for fills not yet written. The rate limiter takes fills the same way (section 16).
 
 15. Errors and flush
 ====================

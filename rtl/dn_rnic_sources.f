@@ -42,6 +42,8 @@ rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_qp_tables.v
+rtl/sched/dn_sched_qp_push.v
 rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v

@@ -99,25 +99,32 @@ module dn_sched_qp #(
   endfunction
 
   localparam SLOT_AW = clog2(CSLOTS);
-  localparam WSLOTS = `DN_WSLOTS;
   localparam WSLOT_W = `DN_WSLOT_W;
   localparam CSLOT_W = `DN_CSLOT_W;
+
+  // The per-slot records are split into banks by the low slot bits, and each
+  // of the three lanes below takes one operation a cycle on any bank that
+  // the other lanes leave free.
+  localparam BANKS = 4;
+  localparam BANK_W = 2;
+  localparam ROWS = CSLOTS / BANKS;
+  localparam ROW_AW = SLOT_AW - BANK_W;
 
   // ==========================================================================
   // Initialization walk
   // ==========================================================================
-  reg               init_busy_reg;
-  reg [SLOT_AW-1:0] init_addr_reg;
-  reg               init_done_reg;
+  reg              init_busy_reg;
+  reg [ROW_AW-1:0] init_addr_reg;
+  reg              init_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       init_busy_reg <= 1'b1;
-      init_addr_reg <= {SLOT_AW{1'b0}};
+      init_addr_reg <= {ROW_AW{1'b0}};
       init_done_reg <= 1'b0;
     end else if (init_busy_reg) begin
       init_addr_reg <= init_addr_reg + 1'b1;
-      if (init_addr_reg == CSLOTS[SLOT_AW-1:0] - 1'b1) begin
+      if (init_addr_reg == ROWS[ROW_AW-1:0] - 1'b1) begin
         init_busy_reg <= 1'b0;
         init_done_reg <= 1'b1;
       end
@@ -127,18 +134,8 @@ module dn_sched_qp #(
   assign init_done = init_done_reg;
 
   // ==========================================================================
-  // Operation select
+  // Notices
   // ==========================================================================
-  // Gathers have a fixed latency, so they win every cycle and never wait on a
-  // hazard. The record written by the operation ahead is forwarded, so an
-  // operation waits only on the WQE tables (see the hazard below).
-  reg                      p1_valid_reg;
-  reg  [    `DN_SOP_W-1:0] p1_kind_reg;
-  reg  [      CSLOT_W-1:0] p1_cslot_reg;
-  reg  [      WSLOT_W-1:0] p1_wslot_reg;
-  reg                      p1_writes_wqe_reg;
-
-  // Fills and QP errors are notices, so they queue here while the pipeline
   // is busy.
   // The queue never fills, which the bound checker asserts on this ready.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -251,299 +248,491 @@ module dn_sched_qp #(
       endcase
     end
   end
-
-  reg                  sel_valid;
-  reg  [`DN_SOP_W-1:0] sel_kind;
-  reg  [  CSLOT_W-1:0] sel_cslot;
-  reg  [  WSLOT_W-1:0] sel_wslot;
-  reg                  sel_engine;
-  reg                  sel_rcmd;
-  reg                  sel_qperr;
-  reg                  sel_fill;
-  reg                  sel_wqev;
-  wire                 hazard;
-  wire                 p0_take;
-  wire                 sel_reads_next;
-  wire                 sel_reads_slot;
+  // ==========================================================================
+  // Lane requests
+  // ==========================================================================
+  // The engine lane takes the staging engine's operations, the command lane
+  // fills, QP errors and reliability commands, and the arrival lane new WQEs.
+  reg                  r_valid;
+  reg  [`DN_SOP_W-1:0] r_kind;
+  reg  [  CSLOT_W-1:0] r_cslot;
+  reg  [  WSLOT_W-1:0] r_wslot;
+  reg                  r_fill;
+  reg                  r_qperr;
+  reg                  r_rcmd;
 
   always @(*) begin
-    sel_valid  = 1'b0;
-    sel_kind   = `DN_SOP_LOAD_QP;
-    sel_cslot  = {CSLOT_W{1'b0}};
-    sel_wslot  = {WSLOT_W{1'b0}};
-    sel_engine = 1'b0;
-    sel_rcmd   = 1'b0;
-    sel_qperr  = 1'b0;
-    sel_fill   = 1'b0;
-    sel_wqev   = 1'b0;
+    r_valid = 1'b0;
+    r_kind  = `DN_SOP_FILL;
+    r_cslot = {CSLOT_W{1'b0}};
+    r_wslot = {WSLOT_W{1'b0}};
+    r_fill  = 1'b0;
+    r_qperr = 1'b0;
+    r_rcmd  = 1'b0;
     if (fill_valid) begin
-      sel_valid = 1'b1;
-      sel_fill  = 1'b1;
-      sel_kind  = `DN_SOP_FILL;
-      sel_cslot = fill_data[`DN_DYNFILL_CSLOT];
+      r_valid = 1'b1;
+      r_fill  = 1'b1;
+      r_cslot = fill_data[`DN_DYNFILL_CSLOT];
     end else if (qperr_valid) begin
-      sel_valid = 1'b1;
-      sel_qperr = 1'b1;
-      sel_kind  = `DN_SOP_QPERR;
-      sel_cslot = qperr_data[`DN_QPERR_CSLOT];
-    end else if (op_valid) begin
-      sel_valid  = 1'b1;
-      sel_engine = 1'b1;
-      sel_kind   = op_kind;
-      sel_cslot  = op_cslot;
-      sel_wslot  = op_wslot;
+      r_valid = 1'b1;
+      r_qperr = 1'b1;
+      r_kind  = `DN_SOP_QPERR;
+      r_cslot = qperr_data[`DN_QPERR_CSLOT];
     end else if (s_rcmd_valid) begin
-      sel_valid = 1'b1;
-      sel_rcmd  = 1'b1;
-      sel_cslot = s_rcmd_data[`DN_RCMD_CSLOT];
-      sel_wslot = s_rcmd_data[`DN_RCMD_WSLOT];
+      r_valid = 1'b1;
+      r_rcmd  = 1'b1;
+      r_cslot = s_rcmd_data[`DN_RCMD_CSLOT];
+      r_wslot = s_rcmd_data[`DN_RCMD_WSLOT];
       case (s_rcmd_data[`DN_RCMD_KIND])
-        `DN_RCMDK_REWIND:      sel_kind = `DN_SOP_REWIND;
-        `DN_RCMDK_ACK_ADVANCE: sel_kind = `DN_SOP_ACK_ADVANCE;
-        `DN_RCMDK_RETIRE:      sel_kind = `DN_SOP_RETIRE;
-        `DN_RCMDK_PAUSE:       sel_kind = `DN_SOP_PAUSE;
-        `DN_RCMDK_RESUME:      sel_kind = `DN_SOP_RESUME;
-        default:               sel_kind = `DN_SOP_CREDIT;
+        `DN_RCMDK_REWIND:      r_kind = `DN_SOP_REWIND;
+        `DN_RCMDK_ACK_ADVANCE: r_kind = `DN_SOP_ACK_ADVANCE;
+        `DN_RCMDK_RETIRE:      r_kind = `DN_SOP_RETIRE;
+        `DN_RCMDK_PAUSE:       r_kind = `DN_SOP_PAUSE;
+        `DN_RCMDK_RESUME:      r_kind = `DN_SOP_RESUME;
+        default:               r_kind = `DN_SOP_CREDIT;
       endcase
-    end else if (s_wqev_valid) begin
-      sel_valid = 1'b1;
-      sel_wqev  = 1'b1;
-      sel_kind  = `DN_SOP_WQEV;
-      sel_cslot = s_wqev_data[`DN_WQEV_CSLOT];
-      sel_wslot = s_wqev_data[`DN_WQEV_WSLOT];
     end
   end
 
-  // WQE table hazards
-  // A new WQE clears its own successor link in the cycle after it links
-  // the old tail, so two arrivals are never back to back. A link is read
-  // only by its own QP, and the records of a slot only by operations on
-  // that slot, so other QPs pass.
-  assign sel_reads_next = (sel_kind == `DN_SOP_COMMIT) || (sel_kind == `DN_SOP_REWIND) ||
-                          (sel_kind == `DN_SOP_ACK_ADVANCE);
-  assign sel_reads_slot = (sel_kind == `DN_SOP_LOAD_WQE) || (sel_kind == `DN_SOP_REWIND) ||
-                          (sel_kind == `DN_SOP_ACK_ADVANCE);
-  assign hazard         = p1_valid_reg &&
-                          (((p1_kind_reg == `DN_SOP_WQEV) &&
-                            ((sel_kind == `DN_SOP_WQEV) ||
-                             (sel_reads_next && (p1_cslot_reg == sel_cslot)))) ||
-                           (p1_writes_wqe_reg && sel_reads_slot && (p1_wslot_reg == sel_wslot)));
-  // A fill writes its fields without reading the slot, so it needs neither
-  // the read port nor the hazard check and is taken in every cycle after
-  // initialization. The context cache cannot hold a fill, and this keeps the
-  // queue at one entry at most (the checker asserts that it never refuses).
-  assign p0_take = init_done_reg && sel_valid &&
-                   (sel_fill || (!hazard && !s_dyngather_valid));
+  wire [CSLOT_W-1:0] w_cslot = s_wqev_data[`DN_WQEV_CSLOT];
+  wire [WSLOT_W-1:0] w_wslot = s_wqev_data[`DN_WQEV_WSLOT];
 
-  assign fill_take = p0_take && sel_fill;
-  assign qperr_take = p0_take && sel_qperr;
-  assign op_ready = p0_take && sel_engine;
-  assign s_rcmd_ready = p0_take && sel_rcmd;
-  assign s_wqev_ready = p0_take && sel_wqev;
+  // banks and rows
+  wire [ BANK_W-1:0] r_bank = r_cslot[BANK_W-1:0];
+  wire [ BANK_W-1:0] e_bank = op_cslot[BANK_W-1:0];
+  wire [ BANK_W-1:0] w_bank = w_cslot[BANK_W-1:0];
+  wire [ BANK_W-1:0] gather_bank = s_dyngather_data[BANK_W-1:0];
+  wire [ ROW_AW-1:0] r_row = r_cslot[SLOT_AW-1:BANK_W];
+  wire [ ROW_AW-1:0] e_row = op_cslot[SLOT_AW-1:BANK_W];
+  wire [ ROW_AW-1:0] w_row = w_cslot[SLOT_AW-1:BANK_W];
+  wire [ ROW_AW-1:0] gather_row = s_dyngather_data[SLOT_AW-1:BANK_W];
 
   // ==========================================================================
-  // State RAMs
+  // Lane registers
   // ==========================================================================
-  wire qp_wr_en;
-  wire [SLOT_AW-1:0] qp_wr_addr;
-  wire [`DN_SQ_W-1:0] qp_wr_data;
-  wire [`DN_SQ_W-1:0] qp_rd_data;
-  wire qp_rd_en = p0_take || s_dyngather_valid;
-  wire [  SLOT_AW-1:0] qp_rd_addr = s_dyngather_valid ? s_dyngather_data[SLOT_AW-1:0] :
-                                    sel_cslot[SLOT_AW-1:0];
-
-  dn_ram_1r1w #(
-      .DEPTH(CSLOTS),
-      .WIDTH(`DN_SQ_W)
-  ) u_qp_ram (
-      .clk    (clk),
-      .wr_en  (qp_wr_en),
-      .wr_addr(qp_wr_addr),
-      .wr_data(qp_wr_data),
-      .rd_en  (qp_rd_en),
-      .rd_addr(qp_rd_addr),
-      .rd_data(qp_rd_data)
-  );
-
-  wire                info_wr_en;
-  wire [ WSLOT_W-1:0] info_wr_addr;
-  wire [`DN_SW_W-1:0] info_wr_data;
-  wire [`DN_SW_W-1:0] info_rd_data;
-  wire                first_wr_en;
-  wire [ WSLOT_W-1:0] first_wr_addr;
-  wire [`DN_SP_W-1:0] first_wr_data;
-  wire [`DN_SP_W-1:0] first_rd_data;
-  wire                next_wr_en;
-  wire [ WSLOT_W-1:0] next_wr_addr;
-  wire [`DN_SN_W-1:0] next_wr_data;
-  wire [`DN_SN_W-1:0] next_rd_data;
-
-  dn_ram_1r1w #(
-      .DEPTH(WSLOTS),
-      .WIDTH(`DN_SW_W)
-  ) u_info_ram (
-      .clk    (clk),
-      .wr_en  (info_wr_en),
-      .wr_addr(info_wr_addr),
-      .wr_data(info_wr_data),
-      .rd_en  (p0_take),
-      .rd_addr(sel_wslot),
-      .rd_data(info_rd_data)
-  );
-
-  dn_ram_1r1w #(
-      .DEPTH(WSLOTS),
-      .WIDTH(`DN_SP_W)
-  ) u_first_ram (
-      .clk    (clk),
-      .wr_en  (first_wr_en),
-      .wr_addr(first_wr_addr),
-      .wr_data(first_wr_data),
-      .rd_en  (p0_take),
-      .rd_addr(sel_wslot),
-      .rd_data(first_rd_data)
-  );
-
-  dn_ram_1r1w #(
-      .DEPTH(WSLOTS),
-      .WIDTH(`DN_SN_W)
-  ) u_next_ram (
-      .clk    (clk),
-      .wr_en  (next_wr_en),
-      .wr_addr(next_wr_addr),
-      .wr_data(next_wr_data),
-      .rd_en  (p0_take),
-      .rd_addr(sel_wslot),
-      .rd_data(next_rd_data)
-  );
+  reg                  r1_valid_reg;
+  reg  [`DN_SOP_W-1:0] r1_kind_reg;
+  reg  [  CSLOT_W-1:0] r1_cslot_reg;
+  reg  [  WSLOT_W-1:0] r1_wslot_reg;
+  reg                  e1_valid_reg;
+  reg  [`DN_SOP_W-1:0] e1_kind_reg;
+  reg  [  CSLOT_W-1:0] e1_cslot_reg;
+  reg  [  WSLOT_W-1:0] e1_wslot_reg;
+  reg                  w1_valid_reg;
+  reg  [  CSLOT_W-1:0] w1_cslot_reg;
+  reg  [  WSLOT_W-1:0] w1_wslot_reg;
 
   // ==========================================================================
-  // Operation register
+  // Hazards
   // ==========================================================================
-  reg [            7:0] p1_gen_reg;
-  reg [           31:0] p1_offset_reg;
-  reg [  `DN_PSN_W-1:0] p1_psn_reg;
-  reg                   p1_done_reg;
-  reg                   p1_packet_reg;
-  reg                   p1_release_reg;
-  reg                   p1_set_error_reg;
-  reg                   p1_rd_inc_reg;
-  reg [            7:0] p1_ack_count_reg;
-  reg                   p1_first_write_reg;
-  reg                   p1_front_reg;
-  reg [  `DN_PSN_W-1:0] p1_last_psn_reg;
-  reg [`DN_SCONN_W-1:0] p1_conn_reg;
-  reg                   p1_engine_reg;
-  // Records keep every field, and each operation reads only some.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [ `DN_WQEV_W-1:0] p1_wqev_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Records are forwarded from the lanes ahead, so an operation waits only
+  // on the WQE tables. A new WQE links the old tail of its own QP, and a
+  // commit writes the range of its own slot. Links and slot records are read
+  // only by their own QP, so other QPs pass.
+  function reads_next;
+    input [`DN_SOP_W-1:0] kind;
+    begin
+      reads_next = (kind == `DN_SOP_COMMIT) || (kind == `DN_SOP_REWIND) ||
+                   (kind == `DN_SOP_ACK_ADVANCE);
+    end
+  endfunction
+
+  function reads_slot;
+    input [`DN_SOP_W-1:0] kind;
+    begin
+      reads_slot = (kind == `DN_SOP_LOAD_WQE) || (kind == `DN_SOP_COMMIT) ||
+                   (kind == `DN_SOP_REWIND) || (kind == `DN_SOP_ACK_ADVANCE);
+    end
+  endfunction
+
+  wire e1_range_write = e1_valid_reg && (e1_kind_reg == `DN_SOP_COMMIT);
+
+  wire r_hazard = (reads_next(r_kind) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
+                  (reads_slot(r_kind) &&
+                   ((e1_range_write && (e1_wslot_reg == r_wslot)) ||
+                    (w1_valid_reg && (w1_wslot_reg == r_wslot))));
+  wire e_hazard = (reads_next(op_kind) && w1_valid_reg && (w1_cslot_reg == op_cslot)) ||
+                  (reads_slot(op_kind) &&
+                   ((e1_range_write && (e1_wslot_reg == op_wslot)) ||
+                    (w1_valid_reg && (w1_wslot_reg == op_wslot))));
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
+  // One operation a bank, fills first and then the engine lane, which
+  // carries half of a packet's operations. A fill writes its fields
+  // without reading the slot, so it needs neither the read port nor the
+  // hazard check and is taken in every cycle after initialization. The
+  // context cache cannot hold a fill, and this keeps the queue at one entry
+  // at most (the checker asserts that it never refuses). Gathers have a fixed
+  // latency, so they take their bank's read port first.
+  wire push_room;
+  wire fill_grant = init_done_reg && r_fill;
+  wire e_grant = init_done_reg && op_valid && !e_hazard && push_room &&
+                 !(s_dyngather_valid && (gather_bank == e_bank)) && !(fill_grant && (r_bank == e_bank));
+  wire r_grant = fill_grant ||
+                 (init_done_reg && r_valid && !r_hazard && push_room &&
+                  !(s_dyngather_valid && (gather_bank == r_bank)) && !(e_grant && (e_bank == r_bank)));
+  wire w_grant = init_done_reg && s_wqev_valid && push_room &&
+                 !(s_dyngather_valid && (gather_bank == w_bank)) && !(r_grant && (r_bank == w_bank)) &&
+                 !(e_grant && (e_bank == w_bank));
+
+  assign fill_take    = r_grant && r_fill;
+  assign qperr_take   = r_grant && r_qperr;
+  assign s_rcmd_ready = r_grant && r_rcmd;
+  assign op_ready     = e_grant;
+  assign s_wqev_ready = w_grant;
+
+  // ==========================================================================
+  // Operation registers
+  // ==========================================================================
+  reg [  `DN_PSN_W-1:0] r1_psn_reg;
   // Only the scheduler's own dynamic fields are read from a fill.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [          511:0] p1_fill_reg;
+  reg [          511:0] r1_fill_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [            7:0] e1_gen_reg;
+  reg [           31:0] e1_offset_reg;
+  reg [  `DN_PSN_W-1:0] e1_psn_reg;
+  reg                   e1_done_reg;
+  reg                   e1_packet_reg;
+  reg                   e1_release_reg;
+  reg                   e1_set_error_reg;
+  reg                   e1_rd_inc_reg;
+  reg [            7:0] e1_ack_count_reg;
+  reg                   e1_first_write_reg;
+  reg                   e1_front_reg;
+  reg [  `DN_PSN_W-1:0] e1_last_psn_reg;
+  reg [`DN_SCONN_W-1:0] e1_conn_reg;
+  // Records keep every field, and each operation reads only some.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ `DN_WQEV_W-1:0] w1_wqev_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (rst) begin
-      p1_valid_reg <= 1'b0;
+      r1_valid_reg <= 1'b0;
+      e1_valid_reg <= 1'b0;
+      w1_valid_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= p0_take;
+      r1_valid_reg <= r_grant;
+      e1_valid_reg <= e_grant;
+      w1_valid_reg <= w_grant;
     end
   end
 
   always @(posedge clk) begin
-    if (p0_take) begin
-      p1_kind_reg        <= sel_kind;
-      p1_cslot_reg       <= sel_cslot;
-      p1_wslot_reg       <= sel_wslot;
-      p1_writes_wqe_reg  <= sel_wqev || (sel_engine && (op_kind == `DN_SOP_COMMIT));
-      p1_engine_reg      <= sel_engine;
-      p1_gen_reg         <= op_gen;
-      p1_offset_reg      <= op_offset;
-      p1_psn_reg         <= sel_rcmd ? s_rcmd_data[`DN_RCMD_PSN] : op_psn;
-      p1_done_reg        <= op_done;
-      p1_packet_reg      <= op_packet;
-      p1_release_reg     <= op_release;
-      p1_set_error_reg   <= op_set_error;
-      p1_rd_inc_reg      <= op_rd_inc;
-      p1_ack_count_reg   <= op_ack_count;
-      p1_first_write_reg <= op_first_write;
-      p1_front_reg       <= sel_engine && op_front;
-      p1_last_psn_reg    <= op_last_psn;
-      p1_conn_reg        <= op_conn;
-      p1_wqev_reg        <= s_wqev_data;
-      p1_fill_reg        <= fill_data[`DN_DYNFILL_DATA];
+    if (r_grant) begin
+      r1_kind_reg  <= r_kind;
+      r1_cslot_reg <= r_cslot;
+      r1_wslot_reg <= r_wslot;
+      r1_psn_reg   <= s_rcmd_data[`DN_RCMD_PSN];
+      r1_fill_reg  <= fill_data[`DN_DYNFILL_DATA];
+    end
+    if (e_grant) begin
+      e1_kind_reg        <= op_kind;
+      e1_cslot_reg       <= op_cslot;
+      e1_wslot_reg       <= op_wslot;
+      e1_gen_reg         <= op_gen;
+      e1_offset_reg      <= op_offset;
+      e1_psn_reg         <= op_psn;
+      e1_done_reg        <= op_done;
+      e1_packet_reg      <= op_packet;
+      e1_release_reg     <= op_release;
+      e1_set_error_reg   <= op_set_error;
+      e1_rd_inc_reg      <= op_rd_inc;
+      e1_ack_count_reg   <= op_ack_count;
+      e1_first_write_reg <= op_first_write;
+      e1_front_reg       <= op_front;
+      e1_last_psn_reg    <= op_last_psn;
+      e1_conn_reg        <= op_conn;
+    end
+    if (w_grant) begin
+      w1_cslot_reg <= w_cslot;
+      w1_wslot_reg <= w_wslot;
+      w1_wqev_reg  <= s_wqev_data;
     end
   end
+
+  // ==========================================================================
+  // State banks
+  // ==========================================================================
+  wire [`DN_SQ_W-1:0] r_qp_next;
+  wire                r_qp_write;
+  wire [`DN_SQ_W-1:0] e_qp_next;
+  wire                e_qp_write;
+  wire [`DN_SQ_W-1:0] w_qp_next;
+  wire                w_qp_write;
+  wire [`DN_SQ_W-1:0] bank_rd_data[0:BANKS-1];
+
+  wire                r1_write = r1_valid_reg && r_qp_write;
+  wire                e1_write = e1_valid_reg && e_qp_write;
+  wire                w1_write = w1_valid_reg && w_qp_write;
+
+  genvar b;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      localparam [BANK_W-1:0] ID = b;
+      wire               g_here = s_dyngather_valid && (gather_bank == ID);
+      wire               r_here = r_grant && !r_fill && (r_bank == ID);
+      wire               e_here = e_grant && (e_bank == ID);
+      wire               w_here = w_grant && (w_bank == ID);
+      wire               r1_here = r1_write && (r1_cslot_reg[BANK_W-1:0] == ID);
+      wire               e1_here = e1_write && (e1_cslot_reg[BANK_W-1:0] == ID);
+      wire               w1_here = w1_write && (w1_cslot_reg[BANK_W-1:0] == ID);
+      wire [ ROW_AW-1:0] rd_addr = g_here ? gather_row : r_here ? r_row : e_here ? e_row : w_row;
+      wire [ ROW_AW-1:0] wr_addr = init_busy_reg ? init_addr_reg :
+                                   r1_here ? r1_cslot_reg[SLOT_AW-1:BANK_W] :
+                                   e1_here ? e1_cslot_reg[SLOT_AW-1:BANK_W] :
+                                   w1_cslot_reg[SLOT_AW-1:BANK_W];
+      wire [`DN_SQ_W-1:0] wr_data = init_busy_reg ? {`DN_SQ_W{1'b0}} :
+                                    r1_here ? r_qp_next : e1_here ? e_qp_next : w_qp_next;
+
+      dn_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(`DN_SQ_W)
+      ) u_qp_ram (
+          .clk    (clk),
+          .wr_en  (init_busy_reg || r1_here || e1_here || w1_here),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (g_here || r_here || e_here || w_here),
+          .rd_addr(rd_addr),
+          .rd_data(bank_rd_data[b])
+      );
+    end
+  endgenerate
+
+  // record forwarding
+  // Lanes in the second stage hold different slots, so at most one matches.
+  reg                r_fwd_reg;
+  reg                e_fwd_reg;
+  reg                w_fwd_reg;
+  reg [`DN_SQ_W-1:0] r_fwd_qp_reg;
+  reg [`DN_SQ_W-1:0] e_fwd_qp_reg;
+  reg [`DN_SQ_W-1:0] w_fwd_qp_reg;
+
+  function [`DN_SQ_W-1:0] fwd_pick;
+    input [CSLOT_W-1:0] cslot;
+    begin
+      if (r1_write && (r1_cslot_reg == cslot)) begin
+        fwd_pick = r_qp_next;
+      end else if (e1_write && (e1_cslot_reg == cslot)) begin
+        fwd_pick = e_qp_next;
+      end else begin
+        fwd_pick = w_qp_next;
+      end
+    end
+  endfunction
+
+  function fwd_hit;
+    input [CSLOT_W-1:0] cslot;
+    begin
+      fwd_hit = (r1_write && (r1_cslot_reg == cslot)) || (e1_write && (e1_cslot_reg == cslot)) ||
+                (w1_write && (w1_cslot_reg == cslot));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r_fwd_reg <= 1'b0;
+      e_fwd_reg <= 1'b0;
+      w_fwd_reg <= 1'b0;
+    end else begin
+      r_fwd_reg <= r_grant && fwd_hit(r_cslot);
+      e_fwd_reg <= e_grant && fwd_hit(op_cslot);
+      w_fwd_reg <= w_grant && fwd_hit(w_cslot);
+    end
+    if (r_grant) begin
+      r_fwd_qp_reg <= fwd_pick(r_cslot);
+    end
+    if (e_grant) begin
+      e_fwd_qp_reg <= fwd_pick(op_cslot);
+    end
+    if (w_grant) begin
+      w_fwd_qp_reg <= fwd_pick(w_cslot);
+    end
+  end
+
+  wire [`DN_SQ_W-1:0] r_qp = r_fwd_reg ? r_fwd_qp_reg : bank_rd_data[r1_cslot_reg[BANK_W-1:0]];
+  wire [`DN_SQ_W-1:0] e_qp = e_fwd_reg ? e_fwd_qp_reg : bank_rd_data[e1_cslot_reg[BANK_W-1:0]];
+  wire [`DN_SQ_W-1:0] w_qp = w_fwd_reg ? w_fwd_qp_reg : bank_rd_data[w1_cslot_reg[BANK_W-1:0]];
+
+  // ==========================================================================
+  // WQE tables
+  // ==========================================================================
+  wire                e_first_write;
+  // The valid bit of a written range is always set, and it is kept in flops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_SP_W-1:0] e_first_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                w_next_write;
+  wire [ WSLOT_W-1:0] w_next_addr;
+  wire [`DN_SW_W-1:0] info_rd_data;
+  wire [`DN_SP_W-1:0] e_first_rec;
+  wire [`DN_SP_W-1:0] r_first_rec;
+  wire [`DN_SN_W-1:0] e_next_rec;
+  wire [`DN_SN_W-1:0] r_next_rec;
+
+  dn_sched_qp_tables u_tables (
+      .clk         (clk),
+      .rst         (rst),
+      .arrive_valid(w1_valid_reg),
+      .arrive_wslot(w1_wslot_reg),
+      .arrive_info ({
+        w1_wqev_reg[`DN_WQEV_FLUSHED],
+        w1_wqev_reg[`DN_WQEV_FLAGS],
+        w1_wqev_reg[`DN_WQEV_OP],
+        w1_wqev_reg[`DN_WQEV_INDEX],
+        w1_wqev_reg[`DN_WQEV_QPN]
+      }),
+      .link_valid  (w1_valid_reg && w_next_write),
+      .link_wslot  (w_next_addr),
+      .range_valid (e1_valid_reg && e_first_write),
+      .range_wslot (e1_wslot_reg),
+      .range_data  (e_first_data[`DN_SP_W-2:0]),
+      .e_rd_en     (e_grant),
+      .e_rd_wslot  (op_wslot),
+      .e_wslot     (e1_wslot_reg),
+      .e_info      (info_rd_data),
+      .e_first_rec (e_first_rec),
+      .e_next_rec  (e_next_rec),
+      .r_rd_en     (r_grant),
+      .r_rd_wslot  (r_wslot),
+      .r_wslot     (r1_wslot_reg),
+      .r_first_rec (r_first_rec),
+      .r_next_rec  (r_next_rec)
+  );
 
   // ==========================================================================
   // Operation results
   // ==========================================================================
-  wire [ `DN_SQ_W-1:0] qp_next;
-  wire                 qp_write;
-  wire                 push;
-  wire                 ok;
-  wire                 first_write;
-  wire [ `DN_SP_W-1:0] first_data;
-  wire                 next_write;
-  wire [  WSLOT_W-1:0] next_addr;
-  wire                 info_write;
-  wire                 use_inc;
-  wire                 use_dec;
-  wire                 retire_set;
+  wire e_push;
+  wire e_ok;
+  wire e_use_inc;
+  wire e_use_dec;
+  wire r_push;
+  wire r_retire;
+  wire w_push;
 
-  // record forwarding
-  reg                fwd_hit_reg;
-  reg [`DN_SQ_W-1:0] fwd_qp_reg;
+  // Each lane's copy decides only the operations that lane takes, so the
+  // outputs of other kinds stay unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               e_unused_next_write;
+  wire [WSLOT_W-1:0] e_unused_next_addr;
+  wire               e_unused_info_write;
+  wire               e_unused_retire;
+  wire               e_unused_disc_valid;
+  wire [CSLOT_W-1:0] e_unused_disc_cslot;
+  wire               e_unused_disc_kind;
+  wire [`DN_PSN_W-1:0] e_unused_disc_psn;
+  wire               e_unused_pause_valid;
+  wire [CSLOT_W-1:0] e_unused_pause_cslot;
+  wire               e_unused_pause_set;
+  wire               r_unused_ok;
+  wire               r_unused_first_write;
+  wire [`DN_SP_W-1:0] r_unused_first_data;
+  wire               r_unused_next_write;
+  wire [WSLOT_W-1:0] r_unused_next_addr;
+  wire               r_unused_info_write;
+  wire               r_unused_use_inc;
+  wire               r_unused_use_dec;
+  wire               w_unused_ok;
+  wire               w_unused_first_write;
+  wire [`DN_SP_W-1:0] w_unused_first_data;
+  wire               w_unused_info_write;
+  wire               w_unused_use_inc;
+  wire               w_unused_use_dec;
+  wire               w_unused_retire;
+  wire               w_unused_disc_valid;
+  wire [CSLOT_W-1:0] w_unused_disc_cslot;
+  wire               w_unused_disc_kind;
+  wire [`DN_PSN_W-1:0] w_unused_disc_psn;
+  wire               w_unused_pause_valid;
+  wire [CSLOT_W-1:0] w_unused_pause_cslot;
+  wire               w_unused_pause_set;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (rst) begin
-      fwd_hit_reg <= 1'b0;
-    end else begin
-      fwd_hit_reg <= p0_take && p1_valid_reg && qp_write && (p1_cslot_reg == sel_cslot);
-    end
-    if (p0_take) begin
-      fwd_qp_reg <= qp_next;
-    end
-  end
+  dn_sched_qp_next u_e_next (
+      .op_valid      (e1_valid_reg),
+      .op_kind       (e1_kind_reg),
+      .op_cslot      (e1_cslot_reg),
+      .op_wslot      (e1_wslot_reg),
+      .op_engine     (1'b1),
+      .op_gen        (e1_gen_reg),
+      .op_offset     (e1_offset_reg),
+      .op_psn        (e1_psn_reg),
+      .op_done       (e1_done_reg),
+      .op_packet     (e1_packet_reg),
+      .op_release    (e1_release_reg),
+      .op_set_error  (e1_set_error_reg),
+      .op_rd_inc     (e1_rd_inc_reg),
+      .op_ack_count  (e1_ack_count_reg),
+      .op_first_write(e1_first_write_reg),
+      .op_last_psn   (e1_last_psn_reg),
+      .op_conn       (e1_conn_reg),
+      .op_wqev       ({`DN_WQEV_W{1'b0}}),
+      .op_fill       (512'd0),
+      .qp            (e_qp),
+      .first_rec     (e_first_rec),
+      .next_rec      (e_next_rec),
+      .qp_next       (e_qp_next),
+      .qp_write      (e_qp_write),
+      .push          (e_push),
+      .ok            (e_ok),
+      .first_write   (e_first_write),
+      .first_data    (e_first_data),
+      .next_write    (e_unused_next_write),
+      .next_addr     (e_unused_next_addr),
+      .info_write    (e_unused_info_write),
+      .use_inc       (e_use_inc),
+      .use_dec       (e_use_dec),
+      .retire_set    (e_unused_retire),
+      .disc_valid    (e_unused_disc_valid),
+      .disc_cslot    (e_unused_disc_cslot),
+      .disc_kind     (e_unused_disc_kind),
+      .disc_psn      (e_unused_disc_psn),
+      .pause_valid   (e_unused_pause_valid),
+      .pause_cslot   (e_unused_pause_cslot),
+      .pause_set     (e_unused_pause_set)
+  );
 
-  wire [ `DN_SQ_W-1:0] qp = fwd_hit_reg ? fwd_qp_reg : qp_rd_data;
-
-  dn_sched_qp_next u_next (
-      .op_valid      (p1_valid_reg),
-      .op_kind       (p1_kind_reg),
-      .op_cslot      (p1_cslot_reg),
-      .op_wslot      (p1_wslot_reg),
-      .op_engine     (p1_engine_reg),
-      .op_gen        (p1_gen_reg),
-      .op_offset     (p1_offset_reg),
-      .op_psn        (p1_psn_reg),
-      .op_done       (p1_done_reg),
-      .op_packet     (p1_packet_reg),
-      .op_release    (p1_release_reg),
-      .op_set_error  (p1_set_error_reg),
-      .op_rd_inc     (p1_rd_inc_reg),
-      .op_ack_count  (p1_ack_count_reg),
-      .op_first_write(p1_first_write_reg),
-      .op_last_psn   (p1_last_psn_reg),
-      .op_conn       (p1_conn_reg),
-      .op_wqev       (p1_wqev_reg),
-      .op_fill       (p1_fill_reg),
-      .qp            (qp),
-      .first_rec     (first_rd_data),
-      .next_rec      (next_rd_data),
-      .qp_next       (qp_next),
-      .qp_write      (qp_write),
-      .push          (push),
-      .ok            (ok),
-      .first_write   (first_write),
-      .first_data    (first_data),
-      .next_write    (next_write),
-      .next_addr     (next_addr),
-      .info_write    (info_write),
-      .use_inc       (use_inc),
-      .use_dec       (use_dec),
-      .retire_set    (retire_set),
+  dn_sched_qp_next u_r_next (
+      .op_valid      (r1_valid_reg),
+      .op_kind       (r1_kind_reg),
+      .op_cslot      (r1_cslot_reg),
+      .op_wslot      (r1_wslot_reg),
+      .op_engine     (1'b0),
+      .op_gen        (8'd0),
+      .op_offset     (32'd0),
+      .op_psn        (r1_psn_reg),
+      .op_done       (1'b0),
+      .op_packet     (1'b0),
+      .op_release    (1'b0),
+      .op_set_error  (1'b0),
+      .op_rd_inc     (1'b0),
+      .op_ack_count  (8'd0),
+      .op_first_write(1'b0),
+      .op_last_psn   ({`DN_PSN_W{1'b0}}),
+      .op_conn       ({`DN_SCONN_W{1'b0}}),
+      .op_wqev       ({`DN_WQEV_W{1'b0}}),
+      .op_fill       (r1_fill_reg),
+      .qp            (r_qp),
+      .first_rec     (r_first_rec),
+      .next_rec      (r_next_rec),
+      .qp_next       (r_qp_next),
+      .qp_write      (r_qp_write),
+      .push          (r_push),
+      .ok            (r_unused_ok),
+      .first_write   (r_unused_first_write),
+      .first_data    (r_unused_first_data),
+      .next_write    (r_unused_next_write),
+      .next_addr     (r_unused_next_addr),
+      .info_write    (r_unused_info_write),
+      .use_inc       (r_unused_use_inc),
+      .use_dec       (r_unused_use_dec),
+      .retire_set    (r_retire),
       .disc_valid    (disc_valid),
       .disc_cslot    (disc_cslot),
       .disc_kind     (disc_kind),
@@ -553,41 +742,49 @@ module dn_sched_qp #(
       .pause_set     (pause_set)
   );
 
-  // ==========================================================================
-  // Writes
-  // ==========================================================================
-  assign qp_wr_en = init_busy_reg || (p1_valid_reg && qp_write);
-  assign qp_wr_addr = init_busy_reg ? init_addr_reg : p1_cslot_reg[SLOT_AW-1:0];
-  assign qp_wr_data = init_busy_reg ? {`DN_SQ_W{1'b0}} : qp_next;
-
-  assign info_wr_en = p1_valid_reg && info_write;
-  assign info_wr_addr = p1_wslot_reg;
-  assign info_wr_data = {
-    p1_wqev_reg[`DN_WQEV_FLUSHED],
-    p1_wqev_reg[`DN_WQEV_FLAGS],
-    p1_wqev_reg[`DN_WQEV_OP],
-    p1_wqev_reg[`DN_WQEV_INDEX],
-    p1_wqev_reg[`DN_WQEV_QPN]
-  };
-  assign first_wr_en = p1_valid_reg && first_write;
-  assign first_wr_addr = p1_wslot_reg;
-  assign first_wr_data = first_data;
-  // A new WQE in a slot starts with no successor.
-  reg               next_clear_reg;
-  reg [WSLOT_W-1:0] next_clear_slot_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      next_clear_reg <= 1'b0;
-    end else begin
-      next_clear_reg <= p1_valid_reg && (p1_kind_reg == `DN_SOP_WQEV);
-    end
-    next_clear_slot_reg <= p1_wslot_reg;
-  end
-
-  assign next_wr_en   = next_clear_reg || (p1_valid_reg && next_write);
-  assign next_wr_addr = next_clear_reg ? next_clear_slot_reg : next_addr;
-  assign next_wr_data = next_clear_reg ? {`DN_SN_W{1'b0}} : {1'b1, p1_wslot_reg};
+  dn_sched_qp_next u_w_next (
+      .op_valid      (w1_valid_reg),
+      .op_kind       (`DN_SOP_WQEV),
+      .op_cslot      (w1_cslot_reg),
+      .op_wslot      (w1_wslot_reg),
+      .op_engine     (1'b0),
+      .op_gen        (8'd0),
+      .op_offset     (32'd0),
+      .op_psn        ({`DN_PSN_W{1'b0}}),
+      .op_done       (1'b0),
+      .op_packet     (1'b0),
+      .op_release    (1'b0),
+      .op_set_error  (1'b0),
+      .op_rd_inc     (1'b0),
+      .op_ack_count  (8'd0),
+      .op_first_write(1'b0),
+      .op_last_psn   ({`DN_PSN_W{1'b0}}),
+      .op_conn       ({`DN_SCONN_W{1'b0}}),
+      .op_wqev       (w1_wqev_reg),
+      .op_fill       (512'd0),
+      .qp            (w_qp),
+      .first_rec     ({`DN_SP_W{1'b0}}),
+      .next_rec      ({`DN_SN_W{1'b0}}),
+      .qp_next       (w_qp_next),
+      .qp_write      (w_qp_write),
+      .push          (w_push),
+      .ok            (w_unused_ok),
+      .first_write   (w_unused_first_write),
+      .first_data    (w_unused_first_data),
+      .next_write    (w_next_write),
+      .next_addr     (w_next_addr),
+      .info_write    (w_unused_info_write),
+      .use_inc       (w_unused_use_inc),
+      .use_dec       (w_unused_use_dec),
+      .retire_set    (w_unused_retire),
+      .disc_valid    (w_unused_disc_valid),
+      .disc_cslot    (w_unused_disc_cslot),
+      .disc_kind     (w_unused_disc_kind),
+      .disc_psn      (w_unused_disc_psn),
+      .pause_valid   (w_unused_pause_valid),
+      .pause_cslot   (w_unused_pause_cslot),
+      .pause_set     (w_unused_pause_set)
+  );
 
   // ==========================================================================
   // Engine responses
@@ -596,15 +793,15 @@ module dn_sched_qp #(
     if (rst) begin
       rsp_valid <= 1'b0;
     end else begin
-      rsp_valid <= p1_valid_reg && p1_engine_reg;
+      rsp_valid <= e1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    rsp_ok    <= ok;
-    rsp_qp    <= qp_next;
+    rsp_ok    <= e_ok;
+    rsp_qp    <= e_qp_next;
     rsp_info  <= info_rd_data;
-    rsp_first <= first_rd_data;
+    rsp_first <= e_first_rec;
   end
 
   // ==========================================================================
@@ -617,6 +814,7 @@ module dn_sched_qp #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [       511:0] gather_data_reg;
   reg                gather_hit_reg;
+  reg [ BANK_W-1:0] gather_bank_reg;
 
   // An operation writing the gathered slot in the cycle of the gather read
   // is seen by the read only through this bypass.
@@ -633,9 +831,10 @@ module dn_sched_qp #(
   end
 
   always @(posedge clk) begin
-    gather_hit_reg    <= p1_valid_reg && qp_write && (p1_cslot_reg == s_dyngather_data);
-    gather_hit_qp_reg <= qp_next;
-    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : qp_rd_data;
+    gather_hit_reg    <= fwd_hit(s_dyngather_data);
+    gather_hit_qp_reg <= fwd_pick(s_dyngather_data);
+    gather_bank_reg   <= gather_bank;
+    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : bank_rd_data[gather_bank_reg];
     if (gather_fill_hit_reg) begin
       gather_qp_reg[`DN_SQ_PSN]        <= gather_fill_reg[`DN_PSN_W-1:0];
       gather_qp_reg[`DN_SQ_SEND_INDEX] <= gather_fill_reg[`DN_PSN_W+:16];
@@ -657,35 +856,67 @@ module dn_sched_qp #(
   // Slot uses and retirement
   // ==========================================================================
   dn_sched_slots u_slots (
-      .clk             (clk),
-      .rst             (rst),
-      .op_valid        (p1_valid_reg),
-      .op_wslot        (p1_wslot_reg),
-      .op_arrive       (p1_kind_reg == `DN_SOP_WQEV),
-      .op_use_inc      (use_inc),
-      .op_use_dec      (use_dec),
-      .op_retire       (retire_set),
-      .op_qpn          (p1_wqev_reg[`DN_WQEV_QPN]),
-      .use_dec_valid   (use_dec_valid),
-      .use_dec_wslot   (use_dec_wslot),
-      .m_wfree_valid   (m_wfree_valid),
-      .m_wfree_ready   (m_wfree_ready),
-      .m_wfree_data    (m_wfree_data)
+      .clk          (clk),
+      .rst          (rst),
+      .arrive_valid (w1_valid_reg),
+      .arrive_wslot (w1_wslot_reg),
+      .arrive_qpn   (w1_wqev_reg[`DN_WQEV_QPN]),
+      .use_valid    (e1_valid_reg),
+      .use_wslot    (e1_wslot_reg),
+      .use_inc      (e_use_inc),
+      .use_dec      (e_use_dec),
+      .retire_valid (r1_valid_reg && r_retire),
+      .retire_wslot (r1_wslot_reg),
+      .use_dec_valid(use_dec_valid),
+      .use_dec_wslot(use_dec_wslot),
+      .m_wfree_valid(m_wfree_valid),
+      .m_wfree_ready(m_wfree_ready),
+      .m_wfree_data (m_wfree_data)
+  );
+
+  // ==========================================================================
+  // Ring pushes
+  // ==========================================================================
+  // A new WQE or a QP sent to the front joins its class's first ring.
+  wire                   ring_push_valid;
+  wire                   ring_push_front;
+  wire [            2:0] ring_push_class;
+  wire [    CSLOT_W-1:0] ring_push_cslot;
+
+  dn_sched_qp_push u_push (
+      .clk    (clk),
+      .rst    (rst),
+      .a_valid(r1_valid_reg && r_push),
+      .a_front(1'b0),
+      .a_class(r_qp_next[`DN_SQ_CLASS]),
+      .a_cslot(r1_cslot_reg),
+      .b_valid(e1_valid_reg && e_push),
+      .b_front(e1_front_reg),
+      .b_class(e_qp_next[`DN_SQ_CLASS]),
+      .b_cslot(e1_cslot_reg),
+      .c_valid(w1_valid_reg && w_push),
+      .c_front(1'b1),
+      .c_class(w_qp_next[`DN_SQ_CLASS]),
+      .c_cslot(w1_cslot_reg),
+      .room   (push_room),
+      .m_valid(ring_push_valid),
+      .m_front(ring_push_front),
+      .m_class(ring_push_class),
+      .m_cslot(ring_push_cslot)
   );
 
   // ==========================================================================
   // Staging rings
   // ==========================================================================
-  // A new WQE or a QP sent to the front joins its class's first ring.
   dn_sched_ring #(
       .CSLOTS(CSLOTS)
   ) u_ring (
       .clk           (clk),
       .rst           (rst),
-      .push_valid    (p1_valid_reg && push),
-      .push_front    ((p1_kind_reg == `DN_SOP_WQEV) || p1_front_reg),
-      .push_class    (qp_next[`DN_SQ_CLASS]),
-      .push_cslot    (p1_cslot_reg),
+      .push_valid    (ring_push_valid),
+      .push_front    (ring_push_front),
+      .push_class    (ring_push_class),
+      .push_cslot    (ring_push_cslot),
       .ring_valid    (ring_valid),
       .ring_head     (ring_head),
       .ring_wake     (ring_wake),

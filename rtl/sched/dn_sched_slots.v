@@ -8,14 +8,20 @@ module dn_sched_slots (
     input wire clk,
     input wire rst,
 
-    // the operation in the state pipeline
-    input wire                   op_valid,
-    input wire [`DN_WSLOT_W-1:0] op_wslot,
-    input wire                   op_arrive,
-    input wire                   op_use_inc,
-    input wire                   op_use_dec,
-    input wire                   op_retire,
-    input wire [           13:0] op_qpn,
+    // new WQEs
+    input wire                   arrive_valid,
+    input wire [`DN_WSLOT_W-1:0] arrive_wslot,
+    input wire [           13:0] arrive_qpn,
+
+    // uses taken and given back by staging
+    input wire                   use_valid,
+    input wire [`DN_WSLOT_W-1:0] use_wslot,
+    input wire                   use_inc,
+    input wire                   use_dec,
+
+    // WQEs retired by reliability
+    input wire                   retire_valid,
+    input wire [`DN_WSLOT_W-1:0] retire_wslot,
 
     // packet uses of a slot ended
     input wire                   use_dec_valid,
@@ -51,21 +57,21 @@ module dn_sched_slots (
     end else begin
       for (w = 0; w < WSLOTS; w = w + 1) begin
         use_count_reg[w] <= use_count_reg[w] +
-                            {{(USE_W - 1) {1'b0}}, (op_valid && op_use_inc && (op_wslot == w[WSLOT_W-1:0]))} -
-                            {{(USE_W - 1) {1'b0}}, (op_valid && op_use_dec && (op_wslot == w[WSLOT_W-1:0]))} -
+                            {{(USE_W - 1) {1'b0}}, (use_valid && use_inc && (use_wslot == w[WSLOT_W-1:0]))} -
+                            {{(USE_W - 1) {1'b0}}, (use_valid && use_dec && (use_wslot == w[WSLOT_W-1:0]))} -
                             {{(USE_W - 1) {1'b0}}, (use_dec_valid && (use_dec_wslot == w[WSLOT_W-1:0]))};
       end
-      if (op_valid && op_arrive) begin
-        retired_reg[op_wslot] <= 1'b0;
+      if (arrive_valid) begin
+        retired_reg[arrive_wslot] <= 1'b0;
       end
-      if (op_valid && op_retire) begin
-        retired_reg[op_wslot] <= 1'b1;
+      if (retire_valid) begin
+        retired_reg[retire_wslot] <= 1'b1;
       end
       if (free_valid_reg) begin
         free_pending_reg[free_slot_reg] <= 1'b0;
       end
       for (w = 0; w < WSLOTS; w = w + 1) begin
-        if ((retired_reg[w] || (op_valid && op_retire && (op_wslot == w[WSLOT_W-1:0]))) &&
+        if ((retired_reg[w] || (retire_valid && (retire_wslot == w[WSLOT_W-1:0]))) &&
             !free_pending_reg[w] && (use_count_reg[w] == {USE_W{1'b0}}) &&
             !(free_valid_reg && (free_slot_reg == w[WSLOT_W-1:0]))) begin
           free_pending_reg[w] <= 1'b1;
@@ -127,9 +133,9 @@ module dn_sched_slots (
       .WIDTH(14)
   ) u_qpn_ram (
       .clk    (clk),
-      .wr_en  (op_valid && op_arrive),
-      .wr_addr(op_wslot),
-      .wr_data(op_qpn),
+      .wr_en  (arrive_valid),
+      .wr_addr(arrive_wslot),
+      .wr_data(arrive_qpn),
       .rd_en  (free_take),
       .rd_addr(pick_reg),
       .rd_data(free_qpn)

@@ -10,6 +10,8 @@ rtl/pbuf/dn_pbuf_admit.v
 rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_qp_tables.v
+rtl/sched/dn_sched_qp_push.v
 rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v

@@ -1069,11 +1069,20 @@ module tb;
   end
 
   // row reads of each packet, then the cells go back
+  // Rows of the next packet are read while the answers for the last one are
+  // still out, so a one-row packet takes one cycle and the stub keeps up with
+  // the builder's rate of one packet every two cycles.
+  typedef struct {
+    int   row;
+    int   total;
+    job_t job;
+  } row_t;
+
   int   row_job_busy;
   job_t row_job;
   int   row_index;
   int   row_total;
-  int   expect_row   [$];
+  row_t expect_row   [$];
   int   free_index;
   int   free_total;
 
@@ -1100,17 +1109,17 @@ module tb;
         free_total = row_job.desc[`DN_PKT_NUM_CELLS];
         if (row_total > 2 * free_total) fail("pieces reach past the packet's cells");
         row_job_busy = 1;
-      end else if (row_job_busy == 1) begin
+      end
+      if (row_job_busy == 1) begin
         if (row_index < row_total) begin
           int cell_number;
           cell_number = row_job.desc[504+9*(row_index/2)+:9];
           s_pbrd_valid <= 1'b1;
           s_pbrd_data  <= 10'({cell_number, 1'b0} + (row_index % 2));
-          expect_row.push_back(row_index);
+          expect_row.push_back('{row: row_index, total: row_total, job: row_job});
           row_index++;
-        end else if (expect_row.size() == 0) begin
-          row_job_busy = 0;
         end
+        if (row_index >= row_total) row_job_busy = 0;
       end
     end
   end
@@ -1119,29 +1128,33 @@ module tb;
   always @(posedge clk) begin
     s_pbfree_valid <= 1'b0;
     if (!rst && m_pbrd_rsp_valid) begin
-      int r;
-      r = expect_row.pop_front();
+      int   r;
+      row_t e;
+      job_t done_job;
+      e        = expect_row.pop_front();
+      r        = e.row;
+      done_job = e.job;
       checked_rows++;
-      if (r % 2 == 1 || r == row_total - 1) begin
+      if (r % 2 == 1 || r == e.total - 1) begin
         s_pbfree_valid <= 1'b1;
-        s_pbfree_data  <= row_job.desc[504+9*(r/2)+:9];
+        s_pbfree_data  <= done_job.desc[504+9*(r/2)+:9];
       end
-      for (int p = 0; p < int'(row_job.desc[`DN_PKT_NUM_PIECES]); p++) begin
+      for (int p = 0; p < int'(done_job.desc[`DN_PKT_NUM_PIECES]); p++) begin
         logic [`DN_PKT_PIECE_W-1:0] piece;
         int start;
         int length;
-        piece  = row_job.desc[400+p*`DN_PKT_PIECE_W+:`DN_PKT_PIECE_W];
+        piece  = done_job.desc[400+p*`DN_PKT_PIECE_W+:`DN_PKT_PIECE_W];
         start  = int'(piece[`DN_PIECE_ROW]) * 128 + int'(piece[`DN_PIECE_OFFSET]);
         length = piece[`DN_PIECE_LEN];
         for (int b = 0; b < 128; b++) begin
           int position;
           position = r * 128 + b;
-          if (position >= start && position < start + length && row_job.host[p] >= 0) begin
-            if (m_pbrd_rsp_data[8*b+:8] !== host_byte(row_job.host[p] + position - start)) begin
+          if (position >= start && position < start + length && done_job.host[p] >= 0) begin
+            if (m_pbrd_rsp_data[8*b+:8] !== host_byte(done_job.host[p] + position - start)) begin
               fail($sformatf(
                    "QP %0d PSN %0d piece %0d byte %0d wrong",
-                   row_job.q,
-                   row_job.desc[`DN_PKT_PSN],
+                   done_job.q,
+                   done_job.desc[`DN_PKT_PSN],
                    p,
                    position - start
                    ));
@@ -1295,7 +1308,8 @@ module tb;
     waited = 0;
     while (waited < limit) begin
       bit busy;
-      busy = post_queue.size() > 0 || build_queue.size() > 0 || row_job_busy != 0 || rcmd_queue.size() > 0;
+      busy = post_queue.size() > 0 || build_queue.size() > 0 || row_job_busy != 0 || expect_row.size() > 0 ||
+             rcmd_queue.size() > 0;
       for (int q = 0; q < MAX_QP; q++) begin
         if (qps[q].active && !relaxed[q] && qps[q].wqe_pos < posts[q].size()) busy = 1;
         if (qps[q].active && !relaxed[q] && ranges[q].size() > 0) busy = 1;
