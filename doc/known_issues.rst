@@ -37,12 +37,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        1,751 cycles).
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - The per-slot send state takes one operation a cycle, and a 64-byte
-       SEND costs about seven (arrival, load, WQE load, commit, acknowledge,
-       retirement and slot free), so 64 QPs of 64-byte SENDs reach 0.071
-       packets a cycle against 0.5. One QP of 4,096-byte WRITEs reaches 69.06
-       frame bytes a cycle against 78, because at a 400-cycle host its cells
-       in flight stop at the per-QP cap of 144 cells.
+     - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
+       staging engine sends the three operations of each packet (load, WQE
+       load and commit) through its one operation port, which carries an
+       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06 frame bytes a
+       cycle against 78, because at a 400-cycle host its cells in flight stop
+       at the per-QP cap of 144 cells.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -112,11 +112,12 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging bound by the per-slot state port
-     - Request staging holds 16 tagged contexts with their own key checks,
-       but every packet still takes several operations on the single
-       operation port of the per-slot send state, so staging reaches about
-       one packet every 14 cycles for small SENDs (``sched_rates``).
+   * - Request staging bound by the staging engine's operation port
+     - The per-slot send state takes three operations a cycle in three lanes,
+       but the staging engine still sends three operations a packet through
+       one port, so staging reaches about one packet every 3.6 cycles for
+       small SENDs (``sched_rates``). The WQE load could be folded into the
+       QP load, whose answer would then carry the current WQE's records.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
