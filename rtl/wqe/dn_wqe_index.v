@@ -97,8 +97,16 @@ module dn_wqe_index (
     end
   end
 
+  // A fill or write of the gathered slot that reaches the copy in the
+  // gather's own cycle is missed by the read, so it is taken from the write.
+  // The context cache may evict a slot in the cycle right after its fill.
+  reg                 gather_late_hit_reg;
+  reg [`DN_IDX_W-1:0] gather_late_index_reg;
+
   always @(posedge clk) begin
-    gather_index_reg <= gather_rd_index;
+    gather_late_hit_reg   <= late_valid && (late_slot == s_dyngather_data);
+    gather_late_index_reg <= late_index;
+    gather_index_reg      <= gather_late_hit_reg ? gather_late_index_reg : gather_rd_index;
   end
 
 endmodule
