@@ -50,21 +50,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
      - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_thrash-1``,
+       ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 192
        cells, at the 16 park-list entries of one QP or for lack of RX room. A
        refusal is answered with the RNR NAK of rule R22 (or, for a request
        dropped before it is classified, a sequence NAK at the next one), which
-       the lossless models of these tests do not predict. These tests passed
-       before staging was pipelined, when the requester sent at about 7 to 50
-       bytes a cycle.
-   * - Request fields of another WQE after a context refill
-     - ``top_ctx_thrash``, ``top_ctx_evict_staged``
-     - After a QP's context is evicted and loaded again while its packets
-       are staged, a WRITE or READ request leaves with the virtual address,
-       rkey and length of another WQE of that QP (for example ``reth_va``
-       600004203ffe where 600006207f88 is due).
+       the lossless models of these tests do not predict. The first five tests
+       passed before staging was pipelined, when the requester sent at about 7
+       to 50 bytes a cycle. In ``top_ctx_thrash`` seed 1 and
+       ``top_ctx_evict_staged`` the slow host writes keep the receivers' cells
+       held, so requests are refused with RNR NAKs, and in
+       ``top_ctx_evict_staged`` seed 1 engine A also drops a READ response at
+       its park list, so the READ and the WRITEs behind it are sent again.
    * - READ staging stops after fast retirement
      - ``top_read64_rx-1``
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
