@@ -968,3 +968,77 @@ path meets 320 MHz. The combinational path from a ring head through the stop
 flags to the ring pop and to the heads shown to staging misses its port budget
 by 208 ps, and it lies on the path from the rings to the class pick in
 staging.
+
+17. WQE slot release
+====================
+
+A QP whose peer has stopped answering keeps its WQEs on chip until its retries
+run out, which takes several retransmit timeouts. When the WQE buffer runs
+short, reliability releases the slots of such a QP. The QP keeps what it needs
+to resume in its context: the send PSN of the scheduler is set back to the
+first PSN of its oldest unretired WQE, and reliability keeps that WQE's index
+as the retire index. Its WQEs are fetched again when an acknowledgement, a NAK,
+a timeout or an error needs them.
+
+17.1 Release
+------------
+
+Reliability watches every QP whose retransmit timer is armed. While the QP is
+not paused, recovering, failed or flushing, has no READ or atomic outstanding
+and is not released, its wheel entry is filed at most ``RELEASE_TICKS`` (16)
+ticks ahead. An early expiry of such a QP releases it when no frame of the QP
+has left for 16 ticks and the prefetcher reports a class short of slots. A
+class is short while its room is below 16 slots. The prefetcher sends the
+shortage as a level with one bit per class (``wqe_short``), and reliability
+acts on any bit, because its QP word does not hold the class.
+
+A release sets the ``RELEASED`` flag of the QP and sends a retire request with
+its release bit. The retire stage walks the QP's list as it retires WQEs, but
+without completions and without moving the retire index. It sends one
+``RELEASE`` command per WQE through the hold queue, the head's carrying the
+head's first PSN, and leaves the list empty. The scheduler takes the first
+``RELEASE`` of a QP as a restart: it moves to the next generation, discards the
+QP's staged packets, clears its current WQE and sets its send PSN to the
+command's PSN. Every ``RELEASE`` marks its slot retired, so the slot is freed
+once no packet uses it. The first one also queues a park notice on ``wfree``.
+
+A parked QP keeps its long pin, because the reliability state and the timer
+wheel entry of a QP are kept per cache slot. Its visits fetch nothing and
+clear its active bit. WQE fetches still in flight when the park arrives are
+delivered marked stale, and the scheduler frees a stale WQE's slot without
+linking it.
+
+17.2 Refetch
+------------
+
+Every later event of a released QP that asks for a retire request clears
+``RELEASED`` and refetches. The request then carries its refetch bit. Its
+``REWIND`` and ``ACK_ADVANCE`` are dropped, and the retire stage sends one
+``REFETCH`` command with the retire index. The scheduler queues an unpark
+notice with that index on ``wfree``. The prefetcher sets the QP's fetch index
+to it, sets its active bit and fetches the WQEs again, holding the pin until
+the first of them is fetched. The scheduler links them and sends from the
+restored send PSN, and their ranges reach reliability on ``wpsn`` as for new
+WQEs. A range appended below ``NEXT`` leaves ``NEXT`` where it is.
+
+The cases are listed in the following table.
+
+==========================  ===================================================
+Event on a released QP      Effect
+==========================  ===================================================
+Timeout with retries left   Retry counted as for any timeout, WQEs refetched
+                            and resent from the oldest WQE's first PSN
+ACK that moves una          WQEs refetched, packets below una resent as
+                            duplicates, WQEs below una retired on append
+Sequence NAK                Restart from the oldest WQE's first PSN rather
+                            than from the NAKed PSN
+RNR NAK                     Pause as usual, WQEs refetched and held until the
+                            wake
+Retries exhausted           ``REFETCH`` with its fail bit, the scheduler fails
+                            the refetched WQEs without sending, and the retire
+                            stage completes the head with the pending status
+QP error                    WQEs refetched flushed and completed as flushes
+==========================  ===================================================
+
+A QP that is not released is rewound as before, mid message and without
+refetching earlier payload.
