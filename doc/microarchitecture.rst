@@ -165,6 +165,7 @@ Channel             Form       From        To              Payload              
                                                            ``DN_ALLOCRSP``
 ``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
 ``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
+``prow_room``       Level      pbuf        dma             1 bit                   Row skids can take one more read beat
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -192,6 +193,16 @@ left, every class is refilled and the arbiter grants on the refilled credits
 in the same cycle, so a round costs no idle cycle. A request class read needs
 a free tag from the shared pool, and a response read takes one of its own tags
 first. Control reads and payload reads take turns when both wait.
+
+Payload reads are paced to the read data channel, which returns one beat a
+cycle. A beat credit gains one each cycle up to four and loses the beats of
+every read issued, control reads included, down to a floor of minus 16. A
+payload read is issued only while the credit is zero or more, and a control
+read is never held. Reads issued in a burst would come due at the host
+together and have their beats interleaved, so every packet of the burst would
+land as late as the last. Paced reads come due in about the order they were
+issued, and a 4 KB packet lands in about 36 cycles instead of 73 at a
+400-cycle host.
 
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
@@ -594,12 +605,11 @@ host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 and 170 of 224, 17 of one
 four packets to 64 QPs, no key         (seeds 1 and 2)                 QP
 misses)
-``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP, past the
-one QP, no key misses)                 (seeds 1 and 2)                 cap of 64 in seed 1 (known
-                                                                       issues)
-``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, past the cap of
-of four packets to one QP, two WQEs    (seeds 1 and 2)                 64 (known issues)
-posted ahead)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP
+one QP, no key misses)                 (seeds 1 and 2)
+``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, while the first
+of four packets to one QP, two WQEs    (seeds 1 and 2)                 message waits for its receive
+posted ahead)                                                          WQE, then 34 to 51
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure
@@ -669,13 +679,18 @@ the bank is not read. A read of a row that is still queued takes the queued
 data.
 
 Interleaved DMA beats of several payload reads can send many writes in a row
-to the bank being read. To avoid losing a row, ``s_pbrd_ready`` is deasserted
-in any cycle in which a write arrives for a bank whose skid is full. That bank
-then writes its oldest queued row, and its skid stays at four entries. The
+to the bank being read. The DMA engine therefore takes a read beat only while
+``prow_room`` is high. A beat's row reaches the payload buffer two cycles
+after the beat, behind at most two rows already on their way, so
+``prow_room`` is high while the fuller skid, counting the row arriving in that
+cycle, holds at most two entries. The builder's row reads are then never
+refused, and a frame never waits for a row once its first beat has left.
+
+A writer that did not honour ``prow_room`` would still lose no row.
+``s_pbrd_ready`` is deasserted in any cycle in which a write arrives for a
+bank whose skid is full, and that bank then writes its oldest queued row. The
 condition uses only the skid counts and the registered ``prow`` beat, not the
-read address. Aligned traffic (four-row bursts from the DMA engine and packet
-reads that alternate banks) never fills a skid, so reads and writes both run
-every cycle at line rate.
+read address.
 
 The skid limits that verification relies on are listed in the following table.
 
@@ -684,12 +699,17 @@ Quantity                       Value
 =============================  ==========================================
 Skid entries per bank          4
 Read latency after acceptance  2 cycles
+``prow_room`` high when        fuller skid plus arriving row is at most 2
 Read refused when              a write arrives for a bank with 4 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room
-while no other QP of the class waits. Later requests of the class may pass the waiter ``PASS_LIMIT``
-times, after which a request other than the waiter's is refused. The waiter is
+while no other QP of the class waits, and the size of its request. Later
+requests of the class may pass the waiter ``PASS_LIMIT`` times, after which a
+request other than the waiter's is refused. A grant counts as a pass only
+while the waiter's request would not fit the class, so requests of the
+waiter's size never hold the class's free cells for a waiter that is not
+asking. The waiter is
 cleared when its own request is granted or withdrawn. A waiter whose QP never
 asks again, for example after an abandoned scheduler step or a rewind, would
 otherwise hold its class for good. For this reason a request decided while its
@@ -803,6 +823,12 @@ contexts of QPs from the first ring ask for cells first.
 14.4 Packet table entries
 -------------------------
 
+The table has 256 entries. Each class, the response class included, keeps
+four, and the rest are shared. An entry is held from the cell request until
+the packet goes to the builder, which is about 450 cycles for a small packet
+at a 400-cycle host, so one class needs about 225 entries to stage one packet
+every two cycles.
+
 A context holds a table entry from its cell request until its packet is
 created, and the class counts include held entries, so a created packet always
 finds a free entry. Within a class the table serves in rounds. An entry that
@@ -824,7 +850,7 @@ knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
 
 Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
-and its packet table entry in user bits 5:0, so a host memory error on the
+and its packet table entry in user bits 7:0, so a host memory error on the
 read moves that QP alone to ERROR. This holds for request packets and for
 READ responses. A read answered with an error also marks every request packet
 of its QP in the packet table as discarded, so no frame leaves with data that
@@ -832,16 +858,55 @@ was never read. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
 
-The per-QP state module keeps its rings in ``dn_sched_ring`` and its WQE slot
-uses, retirement and free slot search in ``dn_sched_slots``.
+The per-QP state module keeps its rings in ``dn_sched_ring``, its WQE slot
+uses, retirement and free slot search in ``dn_sched_slots``, its WQE tables in
+``dn_sched_qp_tables`` and its queue of ring pushes in ``dn_sched_qp_push``.
+
+14.6 Per-slot send state
+------------------------
+
+The per-slot records are split into four banks by the low two bits of the
+slot, and three lanes take operations on them. A 64-byte SEND costs six
+operations (load, WQE load and commit on the engine lane, acknowledge and
+retirement on the command lane, and its arrival), so the lanes together take
+the three operations a cycle that one packet every two cycles needs. The
+lanes are listed in the following table.
+
+=============  ===============================================  ========
+Lane           Operations                                       Priority
+=============  ===============================================  ========
+Command        Fills                                            1
+Engine         Operations of the staging engine and the rate    2
+               limiter's wakes
+Command        QP errors and reliability commands               3
+Arrival        New WQEs                                         4
+=============  ===============================================  ========
+
+Each bank takes one operation a cycle, and a lane whose bank is taken by a
+lane of higher priority or by a gather waits. An operation reads its record
+in its first cycle and writes it in its second. The record written by any
+lane ahead is forwarded, so operations on one QP follow each other without a
+gap. An operation waits one cycle only when a lane ahead writes a WQE table
+word that it reads: the link written for a new WQE, which only its own QP
+reads, or the range and information of the same WQE slot.
+
+The valid bits of the WQE ranges and links are flops, so a new WQE clears
+them without a RAM write. Ranges are then written only by commits and links
+only by arrivals, and each of the two tables has one copy read by the engine
+lane and one read by the command lane. The owner QP of each WQE slot is kept
+in ``dn_sched_slots``, so freeing a slot takes no operation.
+
+The lanes can push three QPs into the rings in one cycle, and the rings take
+one a cycle. An empty queue of eight entries passes the first push straight
+on and keeps the others, and the lanes take new operations only while it
+holds two or fewer.
 
 The context cache has no ready on ``dynfill``, so a fill must be taken in the
 cycle after it is queued. A fill writes its three fields without reading the
-slot's record. It therefore needs neither the state RAM's read port nor the
-one-cycle hazard wait, and it is taken in every cycle after initialization,
-even when a gather holds the read port. The fill queue never holds more than
-one fill, and its two entries are the gather's bypass for fills not yet
-written. The rate limiter takes fills the same way (section 16).
+slot's record. It therefore needs neither a read port nor the hazard wait,
+and it is taken in every cycle after initialization, even when a gather holds
+its bank's read port. The fill queue never holds more than one fill, and its
+two entries are the gather's bypass for fills not yet written. The rate limiter takes fills the same way (section 16).
 
 15. Errors and flush
 ====================
@@ -972,3 +1037,77 @@ path meets 320 MHz. The combinational path from a ring head through the stop
 flags to the ring pop and to the heads shown to staging misses its port budget
 by 208 ps, and it lies on the path from the rings to the class pick in
 staging.
+
+17. WQE slot release
+====================
+
+A QP whose peer has stopped answering keeps its WQEs on chip until its retries
+run out, which takes several retransmit timeouts. When the WQE buffer runs
+short, reliability releases the slots of such a QP. The QP keeps what it needs
+to resume in its context: the send PSN of the scheduler is set back to the
+first PSN of its oldest unretired WQE, and reliability keeps that WQE's index
+as the retire index. Its WQEs are fetched again when an acknowledgement, a NAK,
+a timeout or an error needs them.
+
+17.1 Release
+------------
+
+Reliability watches every QP whose retransmit timer is armed. While the QP is
+not paused, recovering, failed or flushing, has no READ or atomic outstanding
+and is not released, its wheel entry is filed at most ``RELEASE_TICKS`` (16)
+ticks ahead. An early expiry of such a QP releases it when no frame of the QP
+has left for 16 ticks and the prefetcher reports a class short of slots. A
+class is short while its room is below 16 slots. The prefetcher sends the
+shortage as a level with one bit per class (``wqe_short``), and reliability
+acts on any bit, because its QP word does not hold the class.
+
+A release sets the ``RELEASED`` flag of the QP and sends a retire request with
+its release bit. The retire stage walks the QP's list as it retires WQEs, but
+without completions and without moving the retire index. It sends one
+``RELEASE`` command per WQE through the hold queue, the head's carrying the
+head's first PSN, and leaves the list empty. The scheduler takes the first
+``RELEASE`` of a QP as a restart: it moves to the next generation, discards the
+QP's staged packets, clears its current WQE and sets its send PSN to the
+command's PSN. Every ``RELEASE`` marks its slot retired, so the slot is freed
+once no packet uses it. The first one also queues a park notice on ``wfree``.
+
+A parked QP keeps its long pin, because the reliability state and the timer
+wheel entry of a QP are kept per cache slot. Its visits fetch nothing and
+clear its active bit. WQE fetches still in flight when the park arrives are
+delivered marked stale, and the scheduler frees a stale WQE's slot without
+linking it.
+
+17.2 Refetch
+------------
+
+Every later event of a released QP that asks for a retire request clears
+``RELEASED`` and refetches. The request then carries its refetch bit. Its
+``REWIND`` and ``ACK_ADVANCE`` are dropped, and the retire stage sends one
+``REFETCH`` command with the retire index. The scheduler queues an unpark
+notice with that index on ``wfree``. The prefetcher sets the QP's fetch index
+to it, sets its active bit and fetches the WQEs again, holding the pin until
+the first of them is fetched. The scheduler links them and sends from the
+restored send PSN, and their ranges reach reliability on ``wpsn`` as for new
+WQEs. A range appended below ``NEXT`` leaves ``NEXT`` where it is.
+
+The cases are listed in the following table.
+
+==========================  ===================================================
+Event on a released QP      Effect
+==========================  ===================================================
+Timeout with retries left   Retry counted as for any timeout, WQEs refetched
+                            and resent from the oldest WQE's first PSN
+ACK that moves una          WQEs refetched, packets below una resent as
+                            duplicates, WQEs below una retired on append
+Sequence NAK                Restart from the oldest WQE's first PSN rather
+                            than from the NAKed PSN
+RNR NAK                     Pause as usual, WQEs refetched and held until the
+                            wake
+Retries exhausted           ``REFETCH`` with its fail bit, the scheduler fails
+                            the refetched WQEs without sending, and the retire
+                            stage completes the head with the pending status
+QP error                    WQEs refetched flushed and completed as flushes
+==========================  ===================================================
+
+A QP that is not released is rewound as before, mid message and without
+refetching earlier payload.
