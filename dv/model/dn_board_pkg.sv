@@ -230,6 +230,8 @@ package dn_board_pkg;
       dn_route_t      route;
       string          why;
       int             next;
+      int unsigned    queued;
+      dn_roce_packet  fresh[$];
 
       engine = engines[side];
       peer   = engines[1 - side];
@@ -274,7 +276,11 @@ package dn_board_pkg;
         // A READ or atomic response shows that its request and every
         // request before it were committed.
         if (qp.commit_on_ack) begin
+          queued = qp.expected_responses.size();
           engine.commit_held(qp, route.psn);
+          for (int unsigned i = queued; i < qp.expected_responses.size(); i++) begin
+            fresh.push_back(qp.expected_responses[i]);
+          end
           recheck_early();
         end
         // A response with an AETH covers the ACKs required before it.
@@ -292,6 +298,23 @@ package dn_board_pkg;
           if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE) begin
             next = i;
             break;
+          end
+        end
+        // A held request's answer is queued only when this answer shows it
+        // committed, so it can land behind a duplicate's answers that the
+        // engine sends later. Only an answer queued just now is matched by
+        // its PSN out of queue order.
+        if (next >= 0 && lossy && qp.expected_responses[next].psn != route.psn) begin
+          foreach (fresh[f]) begin
+            if (fresh[f].opcode == route.opcode && fresh[f].psn == route.psn) begin
+              for (int i = next + 1; i < qp.expected_responses.size(); i++) begin
+                if (qp.expected_responses[i] == fresh[f]) begin
+                  next = i;
+                  break;
+                end
+              end
+              break;
+            end
           end
         end
         if ((next < 0 || qp.expected_responses[next].psn != route.psn) &&
