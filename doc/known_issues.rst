@@ -82,13 +82,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        staged, although reliability returned a credit for every READ it
        took. The READ credit path of request staging is suspected.
    * - READ completion of another WQE after a loss
-     - ``top_read_loss``, ``top_lossy_random-2``, ``top_lossy_random-3``
+     - ``top_read_loss``, ``top_lossy_random-3``
      - After a lost READ response, a READ WQE completes with length 0 and
        the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
        completion order check stops the run (``top_read_loss``,
-       ``top_lossy_random`` seed 3). In seed 2 of the random test four
-       answers that the model expects from engine A's QP 130, a READ
-       response first, are never seen.
+       ``top_lossy_random`` seed 3).
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about

@@ -230,8 +230,6 @@ package dn_board_pkg;
       dn_route_t      route;
       string          why;
       int             next;
-      int unsigned    queued;
-      dn_roce_packet  fresh[$];
 
       engine = engines[side];
       peer   = engines[1 - side];
@@ -276,11 +274,7 @@ package dn_board_pkg;
         // A READ or atomic response shows that its request and every
         // request before it were committed.
         if (qp.commit_on_ack) begin
-          queued = qp.expected_responses.size();
           engine.commit_held(qp, route.psn);
-          for (int unsigned i = queued; i < qp.expected_responses.size(); i++) begin
-            fresh.push_back(qp.expected_responses[i]);
-          end
           recheck_early();
         end
         // A response with an AETH covers the ACKs required before it.
@@ -300,15 +294,16 @@ package dn_board_pkg;
             break;
           end
         end
-        // A held request's answer is queued only when this answer shows it
-        // committed, so it can land behind a duplicate's answers that the
-        // engine sends later. Only an answer queued just now is matched by
-        // its PSN out of queue order.
+        // A held request's answers are queued only when the engine's answer
+        // shows it committed, so they can land behind the answers to later
+        // duplicates that the engine sends after them. Only such an answer
+        // is matched by its PSN out of queue order.
         if (next >= 0 && lossy && qp.expected_responses[next].psn != route.psn) begin
-          foreach (fresh[f]) begin
-            if (fresh[f].opcode == route.opcode && fresh[f].psn == route.psn) begin
+          foreach (qp.held_answers[h]) begin
+            if (qp.held_answers[h].opcode == route.opcode &&
+                qp.held_answers[h].psn == route.psn) begin
               for (int i = next + 1; i < qp.expected_responses.size(); i++) begin
-                if (qp.expected_responses[i] == fresh[f]) begin
+                if (qp.expected_responses[i] == qp.held_answers[h]) begin
                   next = i;
                   break;
                 end
@@ -330,6 +325,12 @@ package dn_board_pkg;
         expected = qp.expected_responses[next];
         qp.expected_responses.delete(next);
         qp.response_frames++;
+        foreach (qp.held_answers[h]) begin
+          if (qp.held_answers[h] == expected) begin
+            qp.held_answers.delete(h);
+            break;
+          end
+        end
       end else begin
         if (qp.expected_requests.size() == 0) begin
           void'(engine.build_next(qp.qpn));

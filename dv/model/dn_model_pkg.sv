@@ -572,6 +572,7 @@ package dn_model_pkg;
     // predictions not yet matched
     dn_roce_packet   expected_requests[$];
     dn_roce_packet   expected_responses[$];
+    dn_roce_packet   held_answers[$];
     dn_cqe_t         expected_send_cqes[$];
     dn_cqe_t         expected_recv_cqes[$];
 
@@ -743,6 +744,7 @@ package dn_model_pkg;
       end
       qp.expected_requests  = {};
       qp.expected_responses = {};
+      qp.held_answers       = {};
       qp.naks_allowed       = {};
       qp.held.delete();
       flush_posted(qp);
@@ -1950,8 +1952,12 @@ package dn_model_pkg;
     endfunction
 
     // Executes the held requests from the expected PSN through psn, in order.
+    // The answers queued here are listed in held_answers, because the engine
+    // may have sent answers to later duplicates before them.
     function void commit_held(dn_model_qp qp, bit [23:0] psn);
       dn_roce_packet packet;
+      int unsigned   queued;
+      queued        = qp.expected_responses.size();
       qp.committing = 1'b1;
       while (psn_diff(psn, qp.epsn) >= 0 && qp.held.exists(int'(qp.epsn))) begin
         packet = qp.held[int'(qp.epsn)];
@@ -1962,6 +1968,11 @@ package dn_model_pkg;
         end
       end
       qp.committing = 1'b0;
+      for (int unsigned i = queued; i < qp.expected_responses.size(); i++) begin
+        if (qp.expected_responses[i].opcode != OP_ACKNOWLEDGE) begin
+          qp.held_answers.push_back(qp.expected_responses[i]);
+        end
+      end
     endfunction
 
     // ------------------------------------------------------------------------
