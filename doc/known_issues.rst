@@ -156,7 +156,7 @@ The faults and gaps known in the design are listed in the following table.
        younger atomic of another QP may run first (specification, section
        10.3).
    * - Read data held back by the payload row skid
-     - A row write that meets the reader on its bank waits in a skid of four
+     - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
        room for every row in flight, so the builder's reads are never refused
        and a frame is never cut short. Above line rate, with both banks busy

@@ -671,7 +671,7 @@ rows in one single-port bank and odd rows in the other. A row read from the
 builder that is taken always wins its bank, so its answer comes exactly two
 cycles later. A row write on ``prow`` cannot wait, so a write that meets a read
 of its own bank, or older writes still queued for it, is placed in that bank's
-skid of four entries. A queued write leaves its skid in the next cycle in which
+skid of eight entries. A queued write leaves its skid in the next cycle in which
 the bank is not read. A read of a row that is still queued takes the queued
 data.
 
@@ -680,7 +680,7 @@ to the bank being read. The DMA engine therefore takes a read beat only while
 ``prow_room`` is high. A beat's row reaches the payload buffer two cycles
 after the beat, behind at most two rows already on their way, so
 ``prow_room`` is high while the fuller skid, counting the row arriving in that
-cycle, holds at most two entries. The builder's row reads are then never
+cycle, holds at most six entries. The builder's row reads are then never
 refused, and a frame never waits for a row once its first beat has left.
 
 A writer that did not honour ``prow_room`` would still lose no row.
@@ -694,10 +694,10 @@ The skid limits that verification relies on are listed in the following table.
 =============================  ==========================================
 Quantity                       Value
 =============================  ==========================================
-Skid entries per bank          4
+Skid entries per bank          8
 Read latency after acceptance  2 cycles
-``prow_room`` high when        fuller skid plus arriving row is at most 2
-Read refused when              a write arrives for a bank with 4 entries
+``prow_room`` high when        fuller skid plus arriving row is at most 6
+Read refused when              a write arrives for a bank with 8 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room

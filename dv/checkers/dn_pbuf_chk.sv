@@ -39,7 +39,7 @@ module dn_pbuf_chk #(
     input logic [               8:0] class_room,
     input logic [              10:0] used_class       [0:8],
     input logic [              10:0] shared_used,
-    input logic [               2:0] skid_count       [0:1],
+    input logic [$clog2(SKID_DEPTH):0] skid_count     [0:1],
     input logic                      skid_push        [0:1],
     input logic                      skid_pop         [0:1]
 );

@@ -10,7 +10,7 @@ module dn_pbuf #(
     parameter CLASS_RESERVE = 16,
     parameter RESP_RESERVE  = 64,
     parameter RESP_LIMIT    = 192,
-    parameter SKID_DEPTH    = 4
+    parameter SKID_DEPTH    = 8
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -139,8 +139,9 @@ module dn_pbuf #(
   wire [SKID_AW:0] skid_fuller = (skid_count_reg[1] > skid_count_reg[0]) ? skid_count_reg[1] :
                                                                             skid_count_reg[0];
 
-  assign prow_room = (skid_fuller + {{SKID_AW{1'b0}}, s_prow_valid}) <=
-                     (SKID_DEPTH[SKID_AW:0] - 2'd2);
+  localparam [SKID_AW:0] ROOM_LIMIT = SKID_DEPTH - 2;
+
+  assign prow_room = (skid_fuller + {{SKID_AW{1'b0}}, s_prow_valid}) <= ROOM_LIMIT;
 
   // Read refusal on a full skid. A writer that honours prow_room never
   // meets it.
