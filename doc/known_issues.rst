@@ -18,15 +18,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate not met
-     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - The engine sends 72.8 to 73.2 frame bytes per cycle against 78 (seed
-       1). A class stages at most 192 cells, twelve 4 KB packets, and a
-       packet holds its cells for about 680 cycles from grant to release at a
-       400-cycle host: about 30 in staging, 13 of them waiting for key
-       checks, and about 440 for each payload read, of which the host model
-       adds about 38 by interleaving the beats of many reads. The staging
-       limits assume about 600.
+   * - Line rate stopped by a receiver drop
+     - ``top_line_rate``
+     - Engine A sends 78.12 frame bytes per cycle against 78 (seed 1, with
+       the run let go on past its errors), but in the warm-up engine B's
+       receive parser drops the first request of one QP for want of park
+       list room (``RX_PARK_DROP``). The sequence NAK and the resend that
+       follow are not in the lossless model, so the run stops before its
+       window.
    * - Shares and isolation not measured
      - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
        ``top_isolation_across_cold_key``
@@ -159,10 +158,10 @@ The faults and gaps known in the design are listed in the following table.
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
        room for every row in flight, so the builder's reads are never refused
-       and a frame is never cut short. Above line rate, with both banks busy
-       every cycle, interleaved beats of many reads fill the skids and hold
-       the read data channel. Three QPs that sent 126 frame bytes a cycle
-       into a MAC without pacing send 90 (``top_fence_rate`` seed 2, before
+       and a frame is never cut short. With both banks busy every cycle,
+       interleaved beats of many reads can still fill a skid and hold the
+       read data channel. Three QPs sending into a MAC without pacing still
+       reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
