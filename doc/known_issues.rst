@@ -18,14 +18,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate stopped by a receiver drop
-     - ``top_line_rate``
-     - Engine A sends 78.12 frame bytes per cycle against 78 (seed 1, with
-       the run let go on past its errors), but in the warm-up engine B's
-       receive parser drops the first request of one QP for want of park
-       list room (``RX_PARK_DROP``). The sequence NAK and the resend that
-       follow are not in the lossless model, so the run stops before its
-       window.
    * - Shares and isolation not measured
      - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
        ``top_isolation_across_cold_key``
