@@ -20,13 +20,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Reason
    * - Line rate with cold or failing keys stopped by a receiver drop
      - ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - Engine A sends 78.09 frame bytes per cycle with one QP whose every
-       key check fails (seed 1, with the run let go on past its errors), but
-       engine B's receive parser drops one request of a QP for want of park
-       list room (``RX_PARK_DROP``), in this run the QP's first. The sequence
+     - Engine A sends 78.12 frame bytes per cycle with cold keys and 78.09
+       with one QP whose every key check fails (seed 1, each run let go on
+       past its errors). In each run engine B's receive parser drops one
+       request for want of park list room (``RX_PARK_DROP``), the first of
+       its QP with failing keys and the third with cold keys. The sequence
        NAK and the resend that follow are not in the lossless model, so both
-       runs stop. The run with cold keys stops on the same kind of NAK in the
-       middle of a QP's stream.
+       runs stop.
    * - Shares and isolation not measured
      - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
        ``top_isolation_across_cold_key``
