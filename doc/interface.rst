@@ -179,7 +179,8 @@ Signal                    Width  Direction  Description
 
 The engine can hold ``tready`` low, and the MAC is expected to buffer. The
 engine does not hold ``tready`` low for a per-QP condition, a full completion
-queue or a transmit resource (section 10.4).
+queue or a transmit resource, except that a request waits a bounded time for RX
+buffer room that committed requests are about to free (section 10.4).
 
 3. Reset and initialization
 ===========================
@@ -322,7 +323,7 @@ Index  Name                       Counts
 3      ``RX_MAC_DROP``            Frames dropped for a MAC error
 4      ``RX_NONROCE_DROP``        Frames dropped as not RoCEv2 on UDP port 4791
 5      ``RX_QP_DROP``             Frames dropped for a QP not in RTR or RTS
-6      ``RX_PARK_DROP``           Frames dropped for lack of RX room (park, cap)
+6      ``RX_PARK_DROP``           Frames dropped for lack of RX room or park entry
 7      ``RX_DUP``                 Duplicate requests answered again
 8      ``RX_SEQ_NAK``             Sequence-error NAKs sent
 9      ``RNR_NAK_SENT``           RNR NAKs sent
@@ -844,17 +845,16 @@ its PSN, from that PSN to the end of the entry. A duplicate that matches no
 entry (the entry was reused) is dropped silently, since R10 guarantees that
 the requester has already retired it.
 
-R22. A new request that would take its QP past the receive cap of section
-10.4 is dropped before any state change. The first such drop at an expected
-PSN sends an RNR NAK for that PSN with ``MIN_RNR``, and sets the flag of R12
-and a second flag that only the expected PSN clears, so a QP sends at most one
-of these NAKs per expected PSN. Like every NAK it leaves only after the
-requests committed before it are placed, so the resent request finds the
-QP's cells released. An RNR NAK is used because a requester still recovering
+R22. A new request that the park list of section 10.4 refuses is dropped
+before any state change. The first such drop at an expected PSN sends an RNR
+NAK for that PSN with ``MIN_RNR``, and sets the flag of R12 and a second flag
+that only the expected PSN clears, so a QP sends at most one of these NAKs per
+expected PSN. Like every NAK it leaves only after the requests committed
+before it are placed. An RNR NAK is used because a requester still recovering
 from an earlier loss ignores a sequence NAK (R5) but acts on an RNR NAK (R7).
 The RNR retry count is reloaded when una advances (R6), and the NAK
-acknowledges every request placed before it, so a cap that persists does not
-exhaust it. Duplicates are never held to the cap and are not charged to it.
+acknowledges every request placed before it, so a refusal that persists does
+not exhaust it. Duplicates are never refused.
 
 9. Errors
 =========
@@ -874,7 +874,7 @@ not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
 Request park list full                            Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
-New request over its QP's RX cap                  Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
+Request without RX room after its wait            Dropped, ``RX_PARK_DROP``
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
 Receive queue empty                               RNR NAK, ``EPSN`` unchanged
@@ -962,14 +962,22 @@ follows its CQE.
 -----------------
 
 The receive stream never waits on one QP's condition. Response packets have
-reserved RX buffer cells (32 of the 256). The new requests of one QP that are
-committed and not yet placed may hold at most 192 cells of the RX buffer. The
-cap covers one QP that receives SENDs at line rate while its first message
-waits a 400-cycle host read for its receive WQE, and it leaves 32 request cells
-to the other QPs. A new request that would pass that cap is dropped at the
-commit stage before any state change and counted in ``RX_PARK_DROP``, and the
-RNR NAK of rule R22 has the sender resend it without waiting for its retransmit
-timer. A request that has been committed is never dropped.
+reserved RX buffer cells (32 of the 256), and the other 224 cells are shared by
+the requests of every QP without a per-QP cap. A request that has been
+committed is never dropped. A committed SEND or WRITE waits only for its key
+checks, its receive WQE and its host writes, each of which ends after at most
+two host reads, so a QP holds many cells only for a short time (for example
+170 while its first SEND at line rate reads its receive WQE, or about 200
+while a WRITE stream waits for a cold key and its translation).
+
+A request frame that finds too few free cells for itself and the response
+reserve waits at the receive stream, with ``tready`` low, as long as the cells
+held by committed new requests would make the room, for at most 1,023 cycles.
+This covers a burst of QPs whose keys are not cached. A committed READ or
+atomic can also wait for its response to be staged, which is why the wait is
+bounded. A request that the committed cells cannot help, or whose wait runs
+out, is dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK
+at its next request.
 
 Before the commit stage a packet waits for its QP's context in a park list of
 60 entries, of which one QP may hold at most 16. Context lookups and the

@@ -27,14 +27,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        checks, and about 440 for each payload read, of which the host model
        adds about 38 by interleaving the beats of many reads. The staging
        limits assume about 600.
-   * - Shares and isolation not measured
-     - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``
-     - The receiving engine runs out of room for new requests under these
-       loads and answers with sequence NAKs, which the lossless model of
-       these tests does not predict, so each test stops before its window.
-       The small QP's idle latency is measured (median 905, 99th percentile
-       1,751 cycles).
+   * - Weighted shares off
+     - ``top_shares``
+     - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
+       against weights of 50, 25, 12.5 and 12.5, while the engine sends
+       78.13 frame bytes per cycle over the window, so the weighting on the
+       transmit side is suspected.
+   * - Throughput with a cold key
+     - ``top_isolation_across_cold_key``
+     - The small QP's 99th-percentile latency stays within 1.29 times its
+       idle latency, but the bulk WRITEs reach 0.70 of line rate against
+       0.95. The receiving engine holds ``tready`` low for less than one
+       cycle in a hundred during the window, so the loss is on the sending
+       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
+       translation line there, which is suspected.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - The per-slot send state takes one operation a cycle, and a 64-byte
@@ -128,8 +134,8 @@ The faults and gaps known in the design are listed in the following table.
        ahead of each take, using the producer index in the take's answer. The
        first message of a QP after it has been idle has no hint, so it waits a
        whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
-       wait makes up the peak of 170 cells, within the receive cap of 192,
-       and the QP holds 34 to 51 cells afterwards. Reading three ahead fails
+       wait makes up the peak of 170 cells, and the QP holds 34 to 51 cells
+       afterwards. Reading three ahead fails
        because the table keeps four WQEs per QP: once placement lags the
        commit stage by a message (as it does after that first wait), the WQE
        read for message m+3 arrives while message m-1 still holds the same

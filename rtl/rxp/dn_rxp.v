@@ -97,12 +97,8 @@ module dn_rxp #(
   // ==========================================================================
   // Buffer budget
   // ==========================================================================
-  // Cells kept free for response packets, and the cells one QP's committed
-  // requests may hold. The cap covers one QP receiving SENDs at line rate
-  // while the first message waits a 400-cycle host read for its receive WQE,
-  // and leaves 32 request cells to the other QPs.
+  // Cells kept free for response packets
   localparam RESP_RESERVE = 32;
-  localparam QP_CELL_CAP = 192;
   localparam QP_PARKED = 16;
   localparam PARK_ENTRIES = 60;
   localparam PARK_SPARES = 4;
@@ -132,6 +128,7 @@ module dn_rxp #(
   wire                     free_valid;
   wire [`DN_RX_CELL_W-1:0] free_cell;
   wire [  `DN_RX_CELL_W:0] free_count;
+  wire [  `DN_RX_CELL_W:0] committed_cells;
 
   dn_cell_alloc #(
       .CELLS(`DN_RX_CELLS)
@@ -191,6 +188,7 @@ module dn_rxp #(
       .cell_take       (alloc_valid),
       .alloc_cell      (alloc_cell),
       .free_count      (free_count),
+      .committed_cells (committed_cells),
       .m_row_valid     (row_valid),
       .m_row_ready     (row_ready),
       .m_row_cell      (row_cell),
@@ -314,17 +312,15 @@ module dn_rxp #(
   wire [ `DN_CSLOT_W-1:0] note_cslot;
   wire                    refund_valid;
   wire                    refund_ready;
-  wire [ `DN_CSLOT_W-1:0] refund_cslot;
   wire [             4:0] refund_cells;
   wire                    qp_drop_event;
-  wire                    cap_drop_event;
+  wire                    refuse_event;
   wire                    dup_event;
   wire                    seq_nak_event;
   wire                    rnr_event;
 
   dn_rxp_commit #(
-      .SRQ_EN     (SRQ_EN),
-      .QP_CELL_CAP(QP_CELL_CAP)
+      .SRQ_EN(SRQ_EN)
   ) u_commit (
       .clk              (clk),
       .rst              (rst),
@@ -376,10 +372,10 @@ module dn_rxp #(
       .m_note_cslot     (note_cslot),
       .s_refund_valid   (refund_valid),
       .s_refund_ready   (refund_ready),
-      .s_refund_cslot   (refund_cslot),
       .s_refund_cells   (refund_cells),
+      .committed_cells  (committed_cells),
       .qp_drop_event    (qp_drop_event),
-      .cap_drop_event   (cap_drop_event),
+      .refuse_event     (refuse_event),
       .dup_event        (dup_event),
       .seq_nak_event    (seq_nak_event),
       .rnr_event        (rnr_event)
@@ -414,7 +410,6 @@ module dn_rxp #(
       .free_cell          (free_cell),
       .m_refund_valid     (refund_valid),
       .m_refund_ready     (refund_ready),
-      .m_refund_cslot     (refund_cslot),
       .m_refund_cells     (refund_cells),
       .m_xunpin_valid     (m_xunpin_valid),
       .m_xunpin_data      (m_xunpin_data)
@@ -466,7 +461,7 @@ module dn_rxp #(
         );
       end else if (counter == `DN_CNT_RX_PARK_DROP) begin : g_park
         assign sources[counter*3+:3] = slot_sources(
-            window_drop & (drop_kind == DROP_PARK), cap_drop_event, full_event
+            window_drop & (drop_kind == DROP_PARK), refuse_event, full_event
         );
       end else if (counter == `DN_CNT_RX_DUP) begin : g_dup
         assign sources[counter*3+:3] = slot_sources(dup_event, 1'b0, 1'b0);

@@ -5,8 +5,7 @@
 `include "dn_defs.vh"
 
 module dn_rxp_commit #(
-    parameter SRQ_EN      = 1,
-    parameter QP_CELL_CAP = 64
+    parameter SRQ_EN = 1
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -80,18 +79,20 @@ module dn_rxp_commit #(
     output reg [ `DN_CSLOT_W-1:0] m_note_cslot,
 
     // cell refund of a freed packet
-    input  wire                   s_refund_valid,
-    output wire                   s_refund_ready,
-    input  wire [`DN_CSLOT_W-1:0] s_refund_cslot,
-    input  wire [            4:0] s_refund_cells,
+    input  wire       s_refund_valid,
+    output wire       s_refund_ready,
+    input  wire [4:0] s_refund_cells,
 
     // receive WQE posted behind the one just taken
     output reg                    m_rahead_valid,
     output reg [`DN_RAHEAD_W-1:0] m_rahead_data,
 
+    // cells held by committed new requests of every QP
+    output reg [`DN_RX_CELL_W:0] committed_cells,
+
     // counter pulses
     output reg qp_drop_event,
-    output reg cap_drop_event,
+    output reg refuse_event,
     output reg dup_event,
     output reg seq_nak_event,
     output reg rnr_event
@@ -102,7 +103,6 @@ module dn_rxp_commit #(
   // ==========================================================================
   localparam RSEG_LOW = 256;
   localparam RSEG_W = `DN_QPC_DYN_W - RSEG_LOW;
-  localparam COUNT_W = 8;
   localparam OUT_DEPTH = 8;
   localparam OUT_LIMIT = OUT_DEPTH - 3;
   localparam PAIR_W = 1 + `DN_RXPKT_W + 1 + `DN_RSPEV_W;
@@ -111,19 +111,13 @@ module dn_rxp_commit #(
   localparam AHEAD = 2;
 
   // ==========================================================================
-  // Initialization: clear the cell counters
+  // Initialization
   // ==========================================================================
-  reg [`DN_CSLOT_W-1:0] clear_slot_reg;
-
   always @(posedge clk) begin
     if (rst) begin
-      init_done      <= 1'b0;
-      clear_slot_reg <= {`DN_CSLOT_W{1'b0}};
-    end else if (!init_done) begin
-      clear_slot_reg <= clear_slot_reg + 1'b1;
-      if (clear_slot_reg == `DN_CSLOTS - 1) begin
-        init_done <= 1'b1;
-      end
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
     end
   end
 
@@ -267,52 +261,10 @@ module dn_rxp_commit #(
     end
   end
 
-  // cell counters per cache slot
-  reg                    refund_busy_reg;
-  reg  [`DN_CSLOT_W-1:0] refund_slot_reg;
-  reg  [            4:0] refund_cells_reg;
-  wire                   refund_issue = s_refund_valid & init_done & ~issue;
-  wire [    COUNT_W-1:0] count_rdata;
-  reg                    count_write;
-  reg  [`DN_CSLOT_W-1:0] count_write_slot;
-  reg  [    COUNT_W-1:0] count_write_data;
-  reg                    count_last_valid_reg;
-  reg  [`DN_CSLOT_W-1:0] count_last_slot_reg;
-  reg  [    COUNT_W-1:0] count_last_data_reg;
+  // cells of committed new requests, refunded when their cells are freed
+  wire refund_take = s_refund_valid & init_done;
 
-  assign s_refund_ready = refund_issue;
-
-  dn_ram_1r1w #(
-      .DEPTH(`DN_CSLOTS),
-      .WIDTH(COUNT_W)
-  ) u_count_ram (
-      .clk    (clk),
-      .wr_en  (~init_done | count_write),
-      .wr_addr(init_done ? count_write_slot : clear_slot_reg),
-      .wr_data(init_done ? count_write_data : {COUNT_W{1'b0}}),
-      .rd_en  (issue | refund_issue),
-      .rd_addr(issue ? s_pick_cslot : s_refund_cslot),
-      .rd_data(count_rdata)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      refund_busy_reg      <= 1'b0;
-      count_last_valid_reg <= 1'b0;
-    end else begin
-      refund_busy_reg      <= refund_issue;
-      count_last_valid_reg <= count_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (refund_issue) begin
-      refund_slot_reg  <= s_refund_cslot;
-      refund_cells_reg <= s_refund_cells;
-    end
-    count_last_slot_reg <= count_write_slot;
-    count_last_data_reg <= count_write_data;
-  end
+  assign s_refund_ready = refund_take;
 
   // ==========================================================================
   // Stage 1: state read, classification, receive WQE take
@@ -388,26 +340,27 @@ module dn_rxp_commit #(
                          ((s1_send_first | s1_write_first | s1_read | s1_atomic) &
                           (s1_flags[`DN_RSPF_IN_SEND] | s1_flags[`DN_RSPF_IN_WRITE]));
 
-  // counter read-modify-write, commit charge or refund
-  wire [`DN_CSLOT_W-1:0] count_slot = s1_valid_reg ? s1_cslot_reg : refund_slot_reg;
-  wire count_bypass = count_last_valid_reg & (count_last_slot_reg == count_slot);
-  wire [COUNT_W-1:0] count_now = count_bypass ? count_last_data_reg : count_rdata;
-  wire [COUNT_W:0] count_charged = {1'b0, count_now} + {{(COUNT_W - 4) {1'b0}}, s1_cells_reg};
-  // Only a new request is held to the cap and charged. A duplicate is answered
-  // whatever the QP holds, because dropping it would leave only the
-  // requester's timer to recover it. A new request that the park list took
-  // into a spare entry is dropped here as if it were over the cap.
-  wire s1_over_cap = s1_new & ((count_charged > QP_CELL_CAP) | s1_refused_reg);
-  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_over_cap;
+  // Only a new request is charged. A new request that the park list took into
+  // a spare entry is dropped here, and a duplicate is always answered, because
+  // dropping it would leave only the requester's timer to recover it.
+  wire s1_refuse = s1_new & s1_refused_reg;
+  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_refuse;
 
-  always @* begin
-    count_write = s1_charge | refund_busy_reg;
-    count_write_slot = count_slot;
-    count_write_data = s1_charge ? count_charged[COUNT_W-1:0] : count_now - {{(COUNT_W - 5) {1'b0}}, refund_cells_reg};
+  wire [`DN_RX_CELL_W:0] charge_cells = s1_charge ? {{(`DN_RX_CELL_W - 4) {1'b0}}, s1_cells_reg} :
+                                                    {(`DN_RX_CELL_W + 1) {1'b0}};
+  wire [`DN_RX_CELL_W:0] refund_cells = refund_take ? {{(`DN_RX_CELL_W - 4) {1'b0}}, s_refund_cells} :
+                                                      {(`DN_RX_CELL_W + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      committed_cells <= {(`DN_RX_CELL_W + 1) {1'b0}};
+    end else begin
+      committed_cells <= committed_cells + charge_cells - refund_cells;
+    end
   end
 
   // receive WQE take
-  wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_over_cap & s1_new &
+  wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_refuse & s1_new &
                  ~s1_bad_sequence & (s1_send_first | s1_write_imm);
 
   wire [`DN_QPN_W-1:0] s1_queue = s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} :
@@ -495,7 +448,7 @@ module dn_rxp_commit #(
     s1_srq_reg,
     s1_min_rnr_reg,
     s1_qp_ok,
-    s1_over_cap,
+    s1_refuse,
     s1_charge,
     desc_rdata,
     s1_dyn,
@@ -709,19 +662,19 @@ module dn_rxp_commit #(
 
   always @(posedge clk) begin
     if (rst) begin
-      m_note_valid   <= 1'b0;
-      qp_drop_event  <= 1'b0;
-      cap_drop_event <= 1'b0;
-      dup_event      <= 1'b0;
-      seq_nak_event  <= 1'b0;
-      rnr_event      <= 1'b0;
+      m_note_valid  <= 1'b0;
+      qp_drop_event <= 1'b0;
+      refuse_event  <= 1'b0;
+      dup_event     <= 1'b0;
+      seq_nak_event <= 1'b0;
+      rnr_event     <= 1'b0;
     end else begin
-      m_note_valid   <= decide_valid;
-      qp_drop_event  <= decide_valid & ~d_qp_ok;
-      cap_drop_event <= request & d_qp_ok & d_over;
-      dup_event      <= usable & is_duplicate;
-      seq_nak_event  <= usable & ~is_new & ~is_duplicate & ~nak_sent;
-      rnr_event      <= (usable & is_new & ~d_bad_sequence & queue_empty) | cap_nak;
+      m_note_valid  <= decide_valid;
+      qp_drop_event <= decide_valid & ~d_qp_ok;
+      refuse_event  <= request & d_qp_ok & d_over;
+      dup_event     <= usable & is_duplicate;
+      seq_nak_event <= usable & ~is_new & ~is_duplicate & ~nak_sent;
+      rnr_event     <= (usable & is_new & ~d_bad_sequence & queue_empty) | cap_nak;
     end
   end
 

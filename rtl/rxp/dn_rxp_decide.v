@@ -107,8 +107,8 @@ module dn_rxp_decide (
     request_data[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
     request_data[`DN_RXPKT_SRQ]   = d_srq;
 
-    // The first request dropped at the cap for an expected PSN sends an RNR
-    // NAK. A sequence NAK would be ignored by a requester that is still
+    // The first request refused for an expected PSN sends an RNR NAK. A
+    // sequence NAK would be ignored by a requester that is still
     // recovering from an earlier loss, and leave the drop to its timer.
     if (cap_nak) begin
       write_state                    = 1'b1;

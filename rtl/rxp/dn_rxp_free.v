@@ -38,11 +38,10 @@ module dn_rxp_free (
     output reg                     free_valid,
     output reg [`DN_RX_CELL_W-1:0] free_cell,
 
-    // cell refund toward the cap counters
-    output reg                    m_refund_valid,
-    input  wire                   m_refund_ready,
-    output reg  [`DN_CSLOT_W-1:0] m_refund_cslot,
-    output reg  [            4:0] m_refund_cells,
+    // cell refund toward the count of committed cells
+    output reg        m_refund_valid,
+    input  wire       m_refund_ready,
+    output reg  [4:0] m_refund_cells,
 
     // short pin release
     output reg                   m_xunpin_valid,
@@ -181,7 +180,6 @@ module dn_rxp_free (
       m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[pick_pid_reg]};
     end
     if (start & charged_reg[pick_pid_reg]) begin
-      m_refund_cslot <= cslot_reg[pick_pid_reg];
       m_refund_cells <= count_reg[pick_pid_reg];
     end
   end

@@ -24,6 +24,7 @@ module dn_rxp_ingress #(
     output wire                     cell_take,
     input  wire [`DN_RX_CELL_W-1:0] alloc_cell,
     input  wire [  `DN_RX_CELL_W:0] free_count,
+    input  wire [  `DN_RX_CELL_W:0] committed_cells,
 
     // buffer row write
     output wire                     m_row_valid,
@@ -344,6 +345,17 @@ module dn_rxp_ingress #(
   wire admit_response = opcode_response & (free_count >= response_need);
   wire admit_request = ~opcode_response & (free_count >= request_need);
   wire response_wait = first_beat & roce_frame & opcode_response & ~admit_response;
+
+  // A request that finds no room waits while committed requests hold enough
+  // cells to make it, because they only wait on host reads and writes. The
+  // wait is bounded, since a committed READ or atomic can also wait for its
+  // response to be staged, and the frame is dropped when it runs out.
+  localparam ROOM_WAIT_W = 10;
+
+  reg [ROOM_WAIT_W-1:0] room_wait_reg;
+  wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, committed_cells};
+  wire request_wait = first_beat & roce_frame & ~opcode_response & ~admit_request &
+                      (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg);
   wire store_now = first_beat ? (roce_frame & (admit_response | admit_request)) : store_reg;
 
   // beat placement
@@ -352,9 +364,18 @@ module dn_rxp_ingress #(
   wire write_now = beat_valid_reg & store_now & row_in_range;
   wire need_cell = write_now & ~index_now[0];
 
-  assign beat_advance = beat_valid_reg & ~response_wait & (~need_cell | cell_available) &
+  assign beat_advance = beat_valid_reg & ~response_wait & ~request_wait &
+                        (~need_cell | cell_available) &
                         (~write_now | m_row_ready);
   assign cell_take = beat_advance & need_cell;
+
+  always @(posedge clk) begin
+    if (rst || beat_advance) begin
+      room_wait_reg <= {ROOM_WAIT_W{1'b0}};
+    end else if (beat_valid_reg && request_wait) begin
+      room_wait_reg <= room_wait_reg + 1'b1;
+    end
+  end
 
   wire    [`DN_RX_CELL_W-1:0] row_cell = index_now[0] ? cell_reg : alloc_cell;
 

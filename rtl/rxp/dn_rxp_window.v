@@ -181,7 +181,7 @@ module dn_rxp_window #(
   end
 
   // A request that finds the list or its QP's share full takes a spare entry
-  // marked refused, so the commit stage drops it with the RNR NAK of the cap.
+  // marked refused, so the commit stage drops it with an RNR NAK.
   // One refused entry per QP is enough, because that NAK covers every later
   // PSN of the QP.
   wire end_good = s_end_valid & (s_end_drop == DROP_NONE);

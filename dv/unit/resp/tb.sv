@@ -1714,8 +1714,8 @@ module tb;
   // ==========================================================================
   // Frames arrive at 200 Gb/s whether or not the responder takes them. A
   // frame holds its RX buffer cells from its arrival until its release, and
-  // one that would find the request share of the buffer or its QP's cap full
-  // counts as a drop, as it would be at the commit stage.
+  // one that would find the request share of the buffer full counts as a
+  // drop.
   localparam int LINE_FIRST_QP = 100;
   int            line_qps = 64;
   localparam int LINE_MTU = 4096;
@@ -1723,7 +1723,6 @@ module tb;
   // receive WQEs posted ahead of the message arriving, and named by its hint
   localparam int LINE_AHEAD = 2;
   localparam int REQUEST_CELLS = 224;
-  localparam int QP_CELL_CAP = 192;
 
   int     line_cells_of    [int];
   int     line_qpn_of      [int];
@@ -1732,7 +1731,6 @@ module tb;
   int     line_held_qp     [int];
   int     line_peak_total = 0;
   int     line_peak_qp = 0;
-  int     line_cap_drops = 0;
   int     line_buffer_drops = 0;
   int     line_released = 0;
   longint line_worst_wait = 0;
@@ -1880,7 +1878,6 @@ module tb;
     line_released = 0;
     line_window_bytes = 0;
     line_worst_wait = 0;
-    line_cap_drops = 0;
     line_buffer_drops = 0;
     line_peak_total = 0;
     line_peak_qp = 0;
@@ -1911,7 +1908,6 @@ module tb;
         bytes += line_bytes_of[pid];
         if (line_held_total + line_cells_of[pid] > REQUEST_CELLS) line_buffer_drops++;
         if (!line_held_qp.exists(qpn)) line_held_qp[qpn] = 0;
-        if (line_held_qp[qpn] + line_cells_of[pid] > QP_CELL_CAP) line_cap_drops++;
         line_held_total += line_cells_of[pid];
         line_held_qp[qpn] += line_cells_of[pid];
         if (line_held_total > line_peak_total) line_peak_total = line_held_total;
@@ -1948,13 +1944,12 @@ module tb;
              name, packets, line_qps, rate, key_misses);
     $display("%s: peak %0d buffer cells, peak %0d cells of one QP, longest wait %0d cycles",
              name, line_peak_total, line_peak_qp, line_worst_wait);
-    $display("%s: %0d dropped at the QP cap, %0d dropped for buffer room", name, line_cap_drops,
-             line_buffer_drops);
+    $display("%s: %0d dropped for buffer room", name, line_buffer_drops);
     if (line_released != packets)
       fail($sformatf("%s: %0d of %0d packets released", name, line_released, packets));
     if (rate < 78.0) fail($sformatf("%s: %0.2f frame bytes per cycle, below 78", name, rate));
-    if (line_cap_drops != 0 || line_buffer_drops != 0)
-      fail($sformatf("%s: %0d packets would be dropped", name, line_cap_drops + line_buffer_drops));
+    if (line_buffer_drops != 0)
+      fail($sformatf("%s: %0d packets would be dropped", name, line_buffer_drops));
   endtask
 
   initial begin

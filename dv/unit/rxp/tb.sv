@@ -13,7 +13,6 @@ module tb;
   // ==========================================================================
   localparam int CLOCK_NS      = 3;
   localparam int COALESCE      = 4;
-  localparam int QP_CELL_CAP   = 192;
   localparam int RESP_RESERVE  = 32;
   localparam int RANDOM_FRAMES = 1500;
   localparam int RANDOM_QPS    = 6;
@@ -510,7 +509,6 @@ module tb;
     int unsigned offset;
     bit [63:0]   va;
     bit [31:0]   rkey;
-    int          cells;
   } rstate_t;
 
   typedef struct {
@@ -569,9 +567,6 @@ module tb;
            op_in(op, `DN_OP_ACK, `DN_OP_ATOMIC_ACK, `DN_OP_ACK);
   endfunction
 
-  // frames charged to their QP's cap until the responder releases them
-  bit charged[int];
-
   // runs one packet through the model when the DUT decides it
   task automatic model_commit(int number, bit took, bit empty, bit [15:0] index);
     frame_t   f;
@@ -597,9 +592,10 @@ module tb;
     end
     s = model[f.qpn];
     diff = int'({{8{1'b0}}, f.psn - s.epsn});
-    // Only a new request is held to the cap and charged. The first one dropped
-    // at an expected PSN sends an RNR NAK with the QP's delay.
-    if (diff == 0 && (s.cells + frame_cells(number) > QP_CELL_CAP || refused.exists(number))) begin
+    // A new request that the park list took into a spare entry is dropped.
+    // The first one dropped at an expected PSN sends an RNR NAK with the QP's
+    // delay.
+    if (diff == 0 && refused.exists(number)) begin
       expect_count[`DN_CNT_RX_PARK_DROP]++;
       if (!s.cap_nak) begin
         e = '{qpn: f.qpn, kind: `DN_RSPK_RNR, psn: s.epsn, msn: s.msn,
@@ -611,10 +607,6 @@ module tb;
         model[f.qpn] = s;
       end
       return;
-    end
-    if (diff == 0) begin
-      s.cells += frame_cells(number);
-      charged[number] = 1;
     end
     send_first = op_in(f.opcode, `DN_OP_SEND_FIRST, `DN_OP_SEND_ONLY, `DN_OP_SEND_ONLY_IMM);
     send_next = op_in(f.opcode, `DN_OP_SEND_MIDDLE, `DN_OP_SEND_LAST, `DN_OP_SEND_LAST_IMM);
@@ -644,7 +636,6 @@ module tb;
         e.psn = s.epsn;
         e.syndrome = {3'b011, 5'd1};
         exp_evs.push_back(e);
-        s.cells -= frame_cells(number);
       end else if (took && empty) begin
         // The RNR NAK sets the sequence NAK flag, so the rest of the refused
         // message is dropped without a NAK of its own.
@@ -654,7 +645,6 @@ module tb;
         exp_evs.push_back(e);
         expect_count[`DN_CNT_RNR_NAK_SENT]++;
         s.nak_sent = 1;
-        s.cells -= frame_cells(number);
       end else begin
         int packets;
         packets = 1;
@@ -743,7 +733,7 @@ module tb;
   // ==========================================================================
   int intake_next = 0;
   int park_drops = 0;
-  int cap_seen = 0;
+  int refused_seen = 0;
   // frames the park list took into a spare entry, refused at commit
   bit refused[int];
 
@@ -786,7 +776,7 @@ module tb;
         number = pid_frame[u_dut.u_commit.d_pid];
         if (sent_frames[number].bad_icrc || sent_frames[number].mac_error)
           fail($sformatf("frame %0d with a bad ICRC or MAC error reached commit", number));
-        if (u_dut.u_commit.d_over) cap_seen++;
+        if (u_dut.u_commit.d_over) refused_seen++;
         model_commit(number, u_dut.u_commit.decide_took, u_dut.u_commit.queue_empty,
                      rqpi_rsp_data[15:0]);
         frame_done[number] = 1;
@@ -952,8 +942,6 @@ module tb;
           done_resp_valid <= 1;
           done_resp_data  <= job.pid;
           pins[cslot_of(sent_frames[job.number].qpn)]--;
-          if (charged.exists(job.number))
-            model[sent_frames[job.number].qpn].cells -= frame_cells(job.number);
         end
       end else if (!hold_resp && resp_held.size() != 0) begin
         int pid;
@@ -961,8 +949,6 @@ module tb;
         done_resp_valid <= 1;
         done_resp_data  <= pid;
         pins[cslot_of(sent_frames[pid_frame[pid]].qpn)]--;
-        if (charged.exists(pid_frame[pid]))
-          model[sent_frames[pid_frame[pid]].qpn].cells -= frame_cells(pid_frame[pid]);
       end
       if (rd_rel_rsp_valid) begin
         read_job_t job;
@@ -996,7 +982,7 @@ module tb;
     rstate_t s;
     qp_table[qpn] = '{cslot: cslot_of(qpn), state: state, pmtu: pmtu, srq: 0};
     s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, cap_nak: 0, ack_count: 0,
-          rre_tail: 0, wqe: 0, offset: 0, va: 0, rkey: 0, cells: 0};
+          rre_tail: 0, wqe: 0, offset: 0, va: 0, rkey: 0};
     model[qpn] = s;
     rq_producer[queue_key(0, qpn)] = posted;
     rq_consumer[queue_key(0, qpn)] = 0;
@@ -1182,33 +1168,56 @@ module tb;
     wait_idle();
   endtask
 
-  // One QP's committed requests are held by the responder; past its cap they
-  // are dropped, while another QP's requests and responses still pass.
-  task automatic cap_test();
-    // 4,000-byte frames of 16 cells each, one more than the cap holds
-    localparam int CAP_FRAMES = QP_CELL_CAP / 16 + 1;
+  // One QP's packets arrive faster than its context lookups are answered, so
+  // the park list refuses those past the QP's share with an RNR NAK, and the
+  // sender resends them.
+  task automatic park_test();
+    localparam int PARK_FRAMES = 24;
+    add_qp(23, 24'h0, `DN_QPS_RTS, 100);
+    rctx_miss_percent = 100;
+    for (int i = 0; i < PARK_FRAMES; i++) send(request(23, `DN_OP_SEND_ONLY, i, 64));
+    wait_idle();
+    rctx_miss_percent = 0;
+    if (model[23].epsn == PARK_FRAMES) fail("park: no request was refused");
+    for (int i = model[23].epsn; i < PARK_FRAMES; i++) begin
+      send(request(23, `DN_OP_SEND_ONLY, i, 64, i == PARK_FRAMES - 1));
+    end
+    wait_idle();
+    if (model[23].epsn != PARK_FRAMES) fail("park: resent requests not committed");
+  endtask
+
+  // One QP's committed requests may take most of the buffer while the
+  // responder holds them, and another QP's requests and responses still pass.
+  task automatic hold_test();
+    // 4,000-byte frames of 16 cells each, 208 of the 224 request cells
+    localparam int HOLD_FRAMES = 13;
     int held_count;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
     hold_resp = 1;
-    for (int i = 0; i < CAP_FRAMES; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000));
+    for (int i = 0; i < HOLD_FRAMES; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000));
     for (int i = 0; i < 6; i++) begin
       send(request(22, `DN_OP_SEND_ONLY, i, 200));
       send(request(5, `DN_OP_ACK, 24'h400 + i, 0));
     end
     wait_idle();
     held_count = resp_held.size();
-    if (model[21].epsn == CAP_FRAMES) fail("cap: no request was dropped at the cap");
-    if (model[22].epsn != 6) fail("cap: QP 22 was blocked");
-    hold_resp = 0;
+    if (model[21].epsn != HOLD_FRAMES) fail("hold: a request of QP 21 was not committed");
+    if (model[22].epsn != 6) fail("hold: QP 22 was blocked");
+    if (held_count == 0) fail("hold: nothing held");
+    // A request that finds no room waits at the stream while the held cells
+    // can make it, and goes through once they are released.
+    fork
+      send(request(22, `DN_OP_SEND_ONLY, 6, 4000));
+      begin
+        repeat (300) @(posedge clk);
+        if (rx_tready) fail("hold: a request without room did not wait");
+        if (model[22].epsn != 6) fail("hold: a request without room was committed");
+        hold_resp = 0;
+      end
+    join
     wait_idle();
-    // the sender retransmits from the dropped PSN
-    for (int i = model[21].epsn; i < CAP_FRAMES; i++) begin
-      send(request(21, `DN_OP_SEND_ONLY, i, 4000, i == CAP_FRAMES - 1));
-    end
-    wait_idle();
-    if (model[21].epsn != CAP_FRAMES) fail("cap: retransmission not committed");
-    if (held_count == 0) fail("cap: nothing held");
+    if (model[22].epsn != 7) fail("hold: the waiting request was not committed");
   endtask
 
   // random traffic over several QPs with loss, duplicates and backpressure
@@ -1342,7 +1351,7 @@ module tb;
     expect_count.delete();
     seen_count.delete();
     park_drops = 0;
-    cap_seen = 0;
+    refused_seen = 0;
     refused.delete();
     checked_reqs = 0;
     checked_evs = 0;
@@ -1352,9 +1361,9 @@ module tb;
 
   task automatic final_checks(string phase);
     int expected;
-    $display("%s: %0d frames, %0d requests, %0d events, %0d responses, %0d rows checked, %0d parked or full drops, %0d cap drops",
+    $display("%s: %0d frames, %0d requests, %0d events, %0d responses, %0d rows checked, %0d parked or full drops, %0d refused at commit",
              phase, frame_count, checked_reqs, checked_evs, checked_rsps, checked_rows, park_drops,
-             cap_seen);
+             refused_seen);
     foreach (seen_count[i]) $display("  counter %0d: %0d", i, seen_count[i]);
     foreach (pins[slot]) begin
       if (pins[slot] != 0) fail($sformatf("%s: slot %0d holds %0d pins", phase, slot, pins[slot]));
@@ -1362,6 +1371,8 @@ module tb;
     repeat (100) @(posedge clk);
     if (u_dut.u_cell_alloc.free_count != `DN_RX_CELLS)
       fail($sformatf("%s: %0d cells free at the end", phase, u_dut.u_cell_alloc.free_count));
+    if (u_dut.u_commit.committed_cells != 0)
+      fail($sformatf("%s: %0d committed cells at the end", phase, u_dut.u_commit.committed_cells));
     expected = 0;
     foreach (sent_frames[i]) begin
       if (sent_frames[i].bad_icrc && !sent_frames[i].mac_error) expect_count[`DN_CNT_RX_ICRC_DROP]++;
@@ -1369,10 +1380,10 @@ module tb;
       if (sent_frames[i].bad_port) expect_count[`DN_CNT_RX_NONROCE_DROP]++;
     end
     expect_count[`DN_CNT_RX_FRAMES] = frame_count;
-    if (cap_seen != (expect_count.exists(`DN_CNT_RX_PARK_DROP) ? expect_count[`DN_CNT_RX_PARK_DROP] : 0))
-      fail($sformatf("%s: %0d cap drops, the model expected %0d", phase, cap_seen,
+    if (refused_seen != (expect_count.exists(`DN_CNT_RX_PARK_DROP) ? expect_count[`DN_CNT_RX_PARK_DROP] : 0))
+      fail($sformatf("%s: %0d refused at commit, the model expected %0d", phase, refused_seen,
                      expect_count[`DN_CNT_RX_PARK_DROP]));
-    expect_count[`DN_CNT_RX_PARK_DROP] = cap_seen + park_drops;
+    expect_count[`DN_CNT_RX_PARK_DROP] = refused_seen + park_drops;
     for (int i = 0; i < `DN_NUM_CNT; i++) begin
       int want;
       int got;
@@ -1419,7 +1430,8 @@ module tb;
     end
 
     directed_tests();
-    cap_test();
+    hold_test();
+    park_test();
     final_checks("directed");
     clear_models();
     model.delete();
