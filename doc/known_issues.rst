@@ -82,27 +82,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        staged, although reliability returned a credit for every READ it
        took. The READ credit path of request staging is suspected.
    * - Answers to resent requests expected again over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
-     - A requester goes back after a lost response and resends READs and
-       atomics that the responder had taken but not yet answered, so the
-       responder answers them twice, in the order it took them. Every frame
-       is delivered and every WQE completes, but the model queues the
-       answers of the held requests behind those of the duplicates, takes
-       the first answers as answers from the resource ring and still waits
-       for two (seed 3) or four (seed 2) of them when the run ends.
+     - ``top_lossy_random``
+     - A requester goes back after a lost or reordered response and resends
+       READs and atomics that the responder had taken but not yet answered,
+       so the responder answers them twice, in the order it took them. Every
+       frame is delivered and every WQE completes, but the model queues the
+       answers of the held requests behind those of the duplicates and takes
+       the first answers as answers from the resource ring. The answers it
+       still expects stop the run at its end (every seed), and in seeds 1
+       and 3 each later ACK is reported as ahead of them.
    * - Neighbours out of work in the rate window
      - ``top_fence_rate``, ``top_rnr_exhaust_rate``
      - The neighbour QPs finish the work the tests post for them before the
        measurement window ends (about 111 bytes a cycle), so the tests stop
        before they measure the neighbours' rate.
-   * - READ response placement at the top level
-     - ``top_read64_burst``
-     - Placement keeps up with one 64-byte READ response every two cycles in
-       its unit test (``rel_read_rate``), but at the top level the piece
-       ring's head waits for lkey answers for most of the burst and the
-       retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 26 of 474 response
-       beats and leaves READs incomplete.
    * - Healthy QPs starved by dead-peer QPs of their class
      - ``top_dead_peer_class``
      - WQE slots of QPs that only wait on their peer are not released (design

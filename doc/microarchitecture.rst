@@ -401,7 +401,8 @@ before the command completed, and later misses do not join it.
 
 Requester reliability (``dn_rel``) is built as four stages joined by queues,
 so a long retirement or a slow placement holds back only the work queued
-behind it. The stages are listed in the following table.
+behind it, and a fifth loads the key cache ahead of placement. The stages are
+listed in the following table.
 
 =================  ==========================  ==============================================
 Stage              Modules                     Work
@@ -416,6 +417,9 @@ Placement          ``dn_rel_place``,           Splits READ responses and atomic
                                                lkeys and writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
+Touch              ``dn_rel_touch``            Checks a READ's or atomic's first lkey once
+                                               as its PSN range arrives, to load the key
+                                               cache ahead of the responses
 =================  ==========================  ==============================================
 
 10.1 Event stage
@@ -498,8 +502,20 @@ pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
 before it, until that many jobs have released their packets and the atomic
 writer is idle. The write number read then counts the last write of its WQE.
 
-The hold queue keeps 256 retirements, which covers the host write latency of
-400 cycles at one retirement every two cycles.
+The hold queue keeps one retirement for each WQE slot (512). A held
+retirement is a WQE whose slot the scheduler frees only once it has taken the
+``RETIRE``, so the queue never fills (the checker asserts this), and a slow
+command channel backs up into the hold queue instead of the retire stage.
+
+The touch stage reads the WQE body of every READ and atomic whose PSN range
+arrives and asks the key cache to check the first SGE's lkey for one byte.
+The answer is dropped, and a miss leaves the key and its page loaded by the
+time the first response is placed, one round trip later. Placement keeps the
+body read port and the lkey port whenever it asks, and a touch waits. A
+touch is a hint, so a WQE that finds the eight-entry touch queue full is not
+touched, and one whose lkey was among the last eight touched is dropped after
+its body read. At most four touches wait for answers (tags with bit 15 set),
+which leaves most of the key cache's shared miss entries to the scheduler.
 
 10.4 Rates
 ----------

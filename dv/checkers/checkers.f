@@ -15,6 +15,7 @@ dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_ram_sp_chk.sv
 dv/checkers/dn_rel_chk.sv
 dv/checkers/dn_rel_place_chk.sv
+dv/checkers/dn_rel_touch_chk.sv
 dv/checkers/dn_resp_chk.sv
 dv/checkers/dn_rnic_chk.sv
 dv/checkers/dn_rr_arb_chk.sv

@@ -42,7 +42,9 @@ module dn_rel_chk (
     input wire                     s_qperr_valid,
     input wire                     qperr_room,
     input wire                     number_push,
-    input wire                     number_room
+    input wire                     number_room,
+    input wire                     hold_push,
+    input wire                     hold_room
 );
 
   // ==========================================================================
@@ -122,6 +124,11 @@ module dn_rel_chk (
   // each placement-done number belongs to a hold entry still queued
   a_number_room :
   assert property (@(posedge clk) disable iff (rst) number_push |-> number_room);
+
+  // a held retirement keeps its WQE slot, so the hold queue has one entry
+  // for each slot and the retire stage never waits for it
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (rst) hold_push |-> hold_room);
 
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
@@ -301,5 +308,7 @@ bind dn_rel dn_rel_chk chk (
     .s_qperr_valid     (s_qperr_valid),
     .qperr_room        (u_qperr_queue.s_ready),
     .number_push       (u_hold.done_valid),
-    .number_room       (u_hold.u_number_queue.s_ready)
+    .number_room       (u_hold.u_number_queue.s_ready),
+    .hold_push         (u_hold.s_hold_valid),
+    .hold_room         (u_hold.s_hold_ready)
 );

@@ -85,7 +85,9 @@ module dn_rel (
   localparam CW = `DN_CSLOT_W;
   localparam WW = `DN_WSLOT_W;
   localparam TICK_W = `DN_REL_TICK_W;
-  localparam HOLD_DEPTH = 256;
+  // Every held retirement is a WQE whose slot the scheduler frees only on
+  // its RETIRE, so a queue of one entry per WQE slot never fills.
+  localparam HOLD_DEPTH = `DN_WSLOTS;
   localparam REQ_DEPTH = 8;
 
   assign init_done = ~rst;
@@ -397,6 +399,18 @@ module dn_rel (
   wire [          WW-1:0] fail_wslot;
   wire [             7:0] fail_status;
 
+  // placement's own body reads and lkey checks, shared with the touches
+  wire                    place_lwrd_valid;
+  wire                    place_lwrd_ready;
+  wire [`DN_WRDREQ_W-1:0] place_lwrd_data;
+  wire                    place_lwrd_rsp_valid;
+  wire [   `DN_WQE_W-1:0] place_lwrd_rsp_data;
+  wire                    place_lkey_valid;
+  wire                    place_lkey_ready;
+  wire [  `DN_KREQ_W-1:0] place_lkey_data;
+  wire                    place_lkey_rsp_valid;
+  wire [  `DN_KRSP_W-1:0] place_lkey_rsp_data;
+
   dn_rel_place u_place (
       .clk                 (clk),
       .rst                 (rst),
@@ -413,16 +427,16 @@ module dn_rel (
       .s_job_value         (job_value),
       .s_marker_valid      (marker_valid),
       .s_marker_ready      (marker_room),
-      .m_lwrd_valid        (m_lwrd_valid),
-      .m_lwrd_ready        (m_lwrd_ready),
-      .m_lwrd_data         (m_lwrd_data),
-      .s_lwrd_rsp_valid    (s_lwrd_rsp_valid),
-      .s_lwrd_rsp_data     (s_lwrd_rsp_data),
-      .m_lkey_valid        (m_lkey_valid),
-      .m_lkey_ready        (m_lkey_ready),
-      .m_lkey_data         (m_lkey_data),
-      .s_lkey_rsp_valid    (s_lkey_rsp_valid),
-      .s_lkey_rsp_data     (s_lkey_rsp_data),
+      .m_lwrd_valid        (place_lwrd_valid),
+      .m_lwrd_ready        (place_lwrd_ready),
+      .m_lwrd_data         (place_lwrd_data),
+      .s_lwrd_rsp_valid    (place_lwrd_rsp_valid),
+      .s_lwrd_rsp_data     (place_lwrd_rsp_data),
+      .m_lkey_valid        (place_lkey_valid),
+      .m_lkey_ready        (place_lkey_ready),
+      .m_lkey_data         (place_lkey_data),
+      .s_lkey_rsp_valid    (place_lkey_rsp_valid),
+      .s_lkey_rsp_data     (place_lkey_rsp_data),
       .m_rxrd_rel_valid    (m_rxrd_rel_valid),
       .m_rxrd_rel_ready    (m_rxrd_rel_ready),
       .m_rxrd_rel_data     (m_rxrd_rel_data),
@@ -442,6 +456,45 @@ module dn_rel (
       .fail_cslot          (fail_cslot),
       .fail_wslot          (fail_wslot),
       .fail_status         (fail_status)
+  );
+
+  // ==========================================================================
+  // lkey warm-up
+  // ==========================================================================
+  // A READ's or atomic's lkey is checked once as its PSN range arrives, so
+  // the key cache has loaded it before the first response needs it.
+  wire [3:0] touch_op = s_wpsn_data[`DN_WPSN_OP];
+  wire touch_valid = s_wpsn_valid & s_wpsn_ready & ~s_wpsn_data[`DN_WPSN_FLUSHED] &
+                     (s_wpsn_data[`DN_WPSN_ERROR] == 8'd0) &
+                     ((touch_op == `DN_WOP_READ) | (touch_op == `DN_WOP_CMP_SWAP) |
+                      (touch_op == `DN_WOP_FETCH_ADD));
+
+  dn_rel_touch u_touch (
+      .clk             (clk),
+      .rst             (rst),
+      .s_touch_valid   (touch_valid),
+      .s_touch_wslot   (s_wpsn_data[`DN_WPSN_WSLOT]),
+      .s_touch_pd      (wpsn_pd),
+      .s_lwrd_valid    (place_lwrd_valid),
+      .s_lwrd_ready    (place_lwrd_ready),
+      .s_lwrd_data     (place_lwrd_data),
+      .m_lwrd_rsp_valid(place_lwrd_rsp_valid),
+      .m_lwrd_rsp_data (place_lwrd_rsp_data),
+      .s_lkey_valid    (place_lkey_valid),
+      .s_lkey_ready    (place_lkey_ready),
+      .s_lkey_data     (place_lkey_data),
+      .m_lkey_rsp_valid(place_lkey_rsp_valid),
+      .m_lkey_rsp_data (place_lkey_rsp_data),
+      .m_lwrd_valid    (m_lwrd_valid),
+      .m_lwrd_ready    (m_lwrd_ready),
+      .m_lwrd_data     (m_lwrd_data),
+      .s_lwrd_rsp_valid(s_lwrd_rsp_valid),
+      .s_lwrd_rsp_data (s_lwrd_rsp_data),
+      .m_lkey_valid    (m_lkey_valid),
+      .m_lkey_ready    (m_lkey_ready),
+      .m_lkey_data     (m_lkey_data),
+      .s_lkey_rsp_valid(s_lkey_rsp_valid),
+      .s_lkey_rsp_data (s_lkey_rsp_data)
   );
 
   // ==========================================================================

@@ -16,9 +16,11 @@ rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v
+rtl/rel/dn_rel_touch.v
 rtl/rel/dn_rel.v
 dv/checkers/dn_fifo_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_rel_chk.sv
 dv/checkers/dn_rel_place_chk.sv
+dv/checkers/dn_rel_touch_chk.sv
 dv/unit/rel/tb.sv
