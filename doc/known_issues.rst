@@ -77,10 +77,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        rkey and length of another WQE of that QP (for example ``reth_va``
        600004203ffe where 600006207f88 is due).
    * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``
+     - ``top_read64_rx-1``, ``top_read_depth-1``
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
        staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected.
+       took. The READ credit path of request staging is suspected. Since
+       reliability loads the lkeys ahead of the responses, READs retire
+       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
+       range after cycle 165,226 while 46 of the 64 QPs still have READs to
+       send. Reliability had retired and credited every READ it was given.
    * - Answers to resent requests expected again over a lossy link
      - ``top_lossy_random``
      - A requester goes back after a lost or reordered response and resends
@@ -144,6 +148,20 @@ The faults and gaps known in the design are listed in the following table.
        and 72.1 against 78.1), because a refused request throws away checks
        that had finished. Keeping finished checks across a refusal is not
        built.
+   * - READ placement behind a cold lkey
+     - Reliability checks each READ's and atomic's first lkey as its PSN
+       range arrives, so a response normally finds its key loaded. A
+       response that comes back sooner than a key miss is served still
+       waits at the head of the piece ring and holds the responses of
+       other QPs behind it. Placing other QPs' pieces past a missing head
+       is not built.
+   * - READ retirement commands at the scheduler
+     - A READ sends the scheduler two commands (``RETIRE`` and credit), and
+       the scheduler takes about 0.4 commands a cycle while it stages. The
+       hold queue has one entry for each WQE slot, so retirement never
+       waits for it, but in a long stream of small READs the retired WQEs
+       keep their slots until the scheduler takes their commands, and new
+       WQEs wait for slots.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
