@@ -71,10 +71,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        ``top_ctx_evict_staged`` seed 1 engine A also drops a READ response at
        its park list, so the READ and the WRITEs behind it are sent again.
    * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``
+     - ``top_read64_rx-1``, ``top_read_depth-1``
      - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
        staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected.
+       took. The READ credit path of request staging is suspected. Since
+       reliability loads the lkeys ahead of the responses, READs retire
+       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
+       range after cycle 165,226 while 46 of the 64 QPs still have READs to
+       send. Reliability had retired and credited every READ it was given.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
@@ -82,14 +86,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
        The neighbours' rate is kept (124.01 bytes a cycle before the READs,
        125.60 while the fence waits).
-   * - READ response placement at the top level
-     - ``top_read64_burst``
-     - Placement keeps up with one 64-byte READ response every two cycles in
-       its unit test (``rel_read_rate``), but at the top level the piece
-       ring's head waits for lkey answers for most of the burst and the
-       retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 26 of 474 response
-       beats and leaves READs incomplete.
    * - Healthy QPs starved by dead-peer QPs of their class
      - ``top_dead_peer_class``
      - WQE slots of QPs that only wait on their peer are not released (design
@@ -146,6 +142,20 @@ The faults and gaps known in the design are listed in the following table.
        and 72.1 against 78.1), because a refused request throws away checks
        that had finished. Keeping finished checks across a refusal is not
        built.
+   * - READ placement behind a cold lkey
+     - Reliability checks each READ's and atomic's first lkey as its PSN
+       range arrives, so a response normally finds its key loaded. A
+       response that comes back sooner than a key miss is served still
+       waits at the head of the piece ring and holds the responses of
+       other QPs behind it. Placing other QPs' pieces past a missing head
+       is not built.
+   * - READ retirement commands at the scheduler
+     - A READ sends the scheduler two commands (``RETIRE`` and credit), and
+       the scheduler takes about 0.4 commands a cycle while it stages. The
+       hold queue has one entry for each WQE slot, so retirement never
+       waits for it, but in a long stream of small READs the retired WQEs
+       keep their slots until the scheduler takes their commands, and new
+       WQEs wait for slots.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
