@@ -51,7 +51,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Requests refused by the receiver under full rate
      - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
        ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
-       ``top_rate_limit``, ``top_ctx_thrash-1``, ``top_ctx_evict_staged``
+       ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 64
        cells, at the four park-list entries of one QP or for lack of RX
@@ -62,11 +62,10 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        list has spare entries, so one request is dropped without a NAK and
        its QP waits for its retransmit timer. The first seven tests passed
        before staging was pipelined, when the requester sent at about 7 to
-       50 bytes a cycle. In ``top_ctx_thrash`` seed 1 and
-       ``top_ctx_evict_staged`` the slow host writes keep the receivers'
-       cells held, so requests are refused with RNR NAKs, and in
-       ``top_ctx_evict_staged`` seed 1 engine A also drops a READ response
-       at its park list, so the READ and the WRITEs behind it are sent again.
+       50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
+       keep the receivers' cells held, so requests are refused with RNR
+       NAKs, and in seed 1 engine A also drops a READ response at its park
+       list, so the READ and the WRITEs behind it are sent again.
    * - One QP's requests past the receive cap in the responder's tests
      - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
      - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
@@ -74,11 +73,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        hold up to 170 cells against the cap of 64, and 45 and 43 packets
        (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
        cells in seed 1.
-   * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``
-     - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
-       staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected.
    * - READ completion of another WQE after a loss
      - ``top_read_loss``, ``top_lossy_random``
      - After a lost READ response, a READ WQE completes with length 0 and

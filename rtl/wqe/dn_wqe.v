@@ -560,7 +560,21 @@ module dn_wqe (
   // more entry of room than a decision.
   wire free_room = (actreq_count <= FREE_ROOM) && (unpin_count <= FREE_ROOM);
 
-  assign d_go = d_valid_reg && !dynfill_write && queues_room &&
+  // A free that waits for room holds the decisions back until the queues
+  // drain. Decisions that find no slot to fetch into unpin at the rate the
+  // queue drains, so without this the frees that would give them slots are
+  // never taken.
+  reg free_wait_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_wait_reg <= 1'b0;
+    end else begin
+      free_wait_reg <= init_done && s_wfree_valid && !free_room;
+    end
+  end
+
+  assign d_go = d_valid_reg && !dynfill_write && queues_room && !free_wait_reg &&
                 (!d_ok || count_zero || load_ready);
   assign d_write = d_go && d_ok && !count_zero;
 
