@@ -37,54 +37,47 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        1,751 cycles).
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - The per-slot send state takes one operation a cycle, and a 64-byte
-       SEND costs about seven (arrival, load, WQE load, commit, acknowledge,
-       retirement and slot free), so 64 QPs of 64-byte SENDs reach 0.071
-       packets a cycle against 0.5. One QP of 4,096-byte WRITEs reaches 69.06
-       frame bytes a cycle against 78, because at a 400-cycle host its cells
-       in flight stop at the per-QP cap of 144 cells.
+     - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
+       staging engine sends the three operations of each packet (load, WQE
+       load and commit) through its one operation port, which carries an
+       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06 frame bytes a
+       cycle against 78, because at a 400-cycle host its cells in flight stop
+       at the per-QP cap of 144 cells.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
-     - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
-       ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
-       ``top_rate_limit``, ``top_ctx_evict_staged``
+     - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
-       the receiving engine refuses new requests at its per-QP cap of 64
-       cells, at the four park-list entries of one QP or for lack of RX
-       room. A refusal is answered with the RNR NAK of rule R22 (or, for a
-       request dropped before it is classified, a sequence NAK at the next
-       one), which the lossless models of these tests do not predict. In
-       ``top_srq_order`` seed 2 more QPs are refused at once than the park
-       list has spare entries, so one request is dropped without a NAK and
-       its QP waits for its retransmit timer. The first seven tests passed
-       before staging was pipelined, when the requester sent at about 7 to
-       50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
-       keep the receivers' cells held, so requests are refused with RNR
-       NAKs, and in seed 1 engine A also drops a READ response at its park
-       list, so the READ and the WRITEs behind it are sent again.
-   * - One QP's requests past the receive cap in the responder's tests
-     - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
-     - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
-       but with two receive WQEs read ahead its committed requests still
-       hold up to 170 cells against the cap of 64, and 45 and 43 packets
-       (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
-       cells in seed 1.
-   * - READ completion of another WQE after a loss
-     - ``top_read_loss``, ``top_lossy_random``
-     - After a lost READ response, a READ WQE completes with length 0 and
-       the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
-       completion order check stops the run (``top_read_loss``,
-       ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
-       responses of a resent READ are never seen.
-   * - Neighbours out of work in the rate window
-     - ``top_fence_rate``, ``top_rnr_exhaust_rate``
-     - The neighbour QPs finish the work the tests post for them before the
-       measurement window ends (about 111 bytes a cycle), so the tests stop
-       before they measure the neighbours' rate.
+       the receiving engine refuses new requests at its per-QP cap of 192
+       cells, at the 16 park-list entries of one QP or for lack of RX room. A
+       refusal is answered with the RNR NAK of rule R22 (or, for a request
+       dropped before it is classified, a sequence NAK at the next one), which
+       the lossless models of these tests do not predict. The first five tests
+       passed before staging was pipelined, when the requester sent at about 7
+       to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
+       keep the receivers' cells held, so requests are refused with RNR NAKs,
+       and in seed 1 engine A also drops a READ response at its park list, so
+       the READ and the WRITEs behind it are sent again.
+   * - Answers to resent requests expected again over a lossy link
+     - ``top_lossy_random-2``, ``top_lossy_random-3``
+     - A requester goes back after a lost response and resends READs and
+       atomics that the responder had taken but not yet answered, so the
+       responder answers them twice, in the order it took them. Every frame
+       is delivered and every WQE completes, but the model queues the
+       answers of the held requests behind those of the duplicates, takes
+       the first answers as answers from the resource ring and still waits
+       for two (seed 3) or four (seed 2) of them when the run ends.
+   * - Transmit underrun beside a fenced QP
+     - ``top_fence_rate-2``
+     - Engine A's transmit stream drops ``tvalid`` inside a frame at about
+       cycle 6,500, while three neighbours stream 16 KB WRITEs at about 124
+       bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
+       The neighbours' rate is kept (124.01 bytes a cycle before the READs,
+       125.60 while the fence waits).
    * - READ response placement at the top level
      - ``top_read64_burst``
      - Placement keeps up with one 64-byte READ response every two cycles in
@@ -111,11 +104,12 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging bound by the per-slot state port
-     - Request staging holds 16 tagged contexts with their own key checks,
-       but every packet still takes several operations on the single
-       operation port of the per-slot send state, so staging reaches about
-       one packet every 14 cycles for small SENDs (``sched_rates``).
+   * - Request staging bound by the staging engine's operation port
+     - The per-slot send state takes three operations a cycle in three lanes,
+       but the staging engine still sends three operations a packet through
+       one port, so staging reaches about one packet every 3.6 cycles for
+       small SENDs (``sched_rates``). The WQE load could be folded into the
+       QP load, whose answer would then carry the current WQE's records.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
@@ -128,12 +122,19 @@ The faults and gaps known in the design are listed in the following table.
        on their peer is not built.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
-       ahead of each take, using the producer index in the take's answer. A
-       message of four 4 KB packets lasts about 212 cycles at line rate, less
-       than a host read, so one QP receiving back-to-back SENDs still waits on
-       host reads of its receive WQEs and holds more than its cap of cells
-       (``resp_line_rate_one_qp_send``). Reading three ahead stalled the
-       responder's test and was not kept.
+       ahead of each take, using the producer index in the take's answer. The
+       first message of a QP after it has been idle has no hint, so it waits a
+       whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
+       wait makes up the peak of 170 cells, within the receive cap of 192,
+       and the QP holds 34 to 51 cells afterwards. Reading three ahead fails
+       because the table keeps four WQEs per QP: once placement lags the
+       commit stage by a message (as it does after that first wait), the WQE
+       read for message m+3 arrives while message m-1 still holds the same
+       entry, and a read-ahead fill only takes a free entry. The first and
+       second packets of every later message then read the WQE from the host
+       themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
+       Reading a QP's first WQE when its receive queue doorbell is rung, and
+       keeping a read-ahead fill until its entry is free, are not built.
    * - Finished key checks given up with a refused cell request
      - Staging asks for a packet's cells before its key checks, about 13
        cycles of each packet's hold on its cells. Starting the checks first,
@@ -147,25 +148,30 @@ The faults and gaps known in the design are listed in the following table.
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Reader held back by the payload row skid
+   * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of four
-       rows, and a fifth refuses the builder's read for that cycle. A long run
-       of writes to the bank being read holds the builder's reads until it
-       ends. No row is lost.
+       rows, and the DMA engine takes a read beat only while both skids have
+       room for every row in flight, so the builder's reads are never refused
+       and a frame is never cut short. Above line rate, with both banks busy
+       every cycle, interleaved beats of many reads fill the skids and hold
+       the read data channel. Three QPs that sent 126 frame bytes a cycle
+       into a MAC without pacing send 90 (``top_fence_rate`` seed 2, before
+       its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
        segment and broadcasts the gathered half with the new PSN. A change the
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The full design was last synthesized before most units were
-       pipelined, and missed the clock then (``make synth``). Each unit alone
+     - The whole design meets the clock by the layout estimate with 31 ps to
+       spare (``make synth``, slow corner). Under ideal clocks it misses by
+       681 ps, with a total negative slack of 493,944 ps over 3,877
+       endpoints in requester reliability, the responder, scheduler, context
+       cache, DMA engine, receive parser, WQE prefetcher, register file,
+       completion engine and key cache (README, section 3). Each unit alone
        (``make synth-unit``) meets the clock by the layout estimate except the
        responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes). Under ideal clocks the doorbell unit, WQE prefetcher,
-       scheduler, reliability, receive parser, responder and completion engine
-       still have failing paths, several inside the shared bitmap find or
-       from input ports (README, section 3).
+       lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
@@ -173,10 +179,9 @@ The faults and gaps known in the design are listed in the following table.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
        logic) is well past the guide of about 600. The scheduler top and
-       rate limiter, the responder top and placement, the context cache top
-       (mostly port connections), the WQE prefetcher, the register file, the
-       key cache top and the completion engine's error block are between 600
-       and 760.
+       rate limiter, the responder top and placement and the WQE prefetcher
+       are between 600 and 700. Lines of logic are counted without comments
+       and blank lines.
    * - Rate limiter wakes on a wheel of their own
      - The specification (section 8.3) puts rate limiter wakes on the RNR
        delay wheel. The limiter uses a wheel of its own in the scheduler,
