@@ -202,6 +202,26 @@ module tb;
     if (errors < 200) $error("cycle %0d: %s", cycle, text);
   endtask
 
+  // A stalled scheduler ends the run here rather than at the wall-clock
+  // limit. A full run of every phase takes about 1.2 million cycles.
+  localparam longint unsigned WATCHDOG_CYCLES = 5_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $fatal(1, "FAIL: sched unit test, no end after %0d cycles", cycle);
+    end
+  end
+
+  // The first phase with errors ends the run, because the later phases only
+  // wait on what it left stuck.
+  task automatic end_phase(input string phase);
+    if (errors != 0) begin
+      $display("FAIL: sched unit test, %0d errors by the end of %s at cycle %0d", errors, phase,
+               cycle);
+      $finish;
+    end
+  endtask
+
   function automatic byte unsigned host_byte(longint unsigned address);
     return byte'(address ^ (address >> 8) ^ (address >> 16) ^ 8'h5a);
   endfunction
@@ -2142,34 +2162,47 @@ module tb;
 
     if ($test$plusargs("line_rate_only")) begin
       test_line_rate();
+      end_phase("line rate");
     end else if ($test$plusargs("rates_only")) begin
       test_rates();
+      end_phase("rates");
     end else if (!$test$plusargs("shares_only") && !$test$plusargs("resp_only")) begin
       test_fill_blocked(2000);
+      end_phase("blocked fills");
       miss_key    = 32'h2203;
       misses_left = 40;
       test_basic(8, 300);
+      end_phase("basic");
       miss_key = -1;
       test_late_ack();
+      end_phase("late acknowledge");
       test_fence();
+      end_phase("fence");
       test_reset();
+      end_phase("reset");
       test_isolation();
+      end_phase("isolation");
       test_line_rate();
+      end_phase("line rate");
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
         !$test$plusargs("shares_only") && !$test$plusargs("rates_only")) begin
       test_responses();
+      end_phase("responses");
       test_resp_share(128, 0);
       test_resp_share(64, 0);
       test_resp_share(64, 1);
+      end_phase("response shares");
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
         !$test$plusargs("resp_only") && !$test$plusargs("rates_only")) begin
       test_shares(200000, 192, 192, 192);
       test_shares(200000, 192, 128, 64);
+      end_phase("shares");
     end
 
     if (errors == 0) begin
+      $display("sched unit test: %0d cycles", cycle);
       $display("PASS: sched unit test");
     end else begin
       $display("FAIL: sched unit test, %0d errors", errors);
