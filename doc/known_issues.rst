@@ -56,8 +56,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
      - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_thrash-1``,
-       ``top_ctx_evict_staged``
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 192
        cells, at the 16 park-list entries of one QP or for lack of RX room. A
@@ -65,17 +64,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        dropped before it is classified, a sequence NAK at the next one), which
        the lossless models of these tests do not predict. The first five tests
        passed before staging was pipelined, when the requester sent at about 7
-       to 50 bytes a cycle. In ``top_ctx_thrash`` seed 1 and
-       ``top_ctx_evict_staged`` the slow host writes keep the receivers' cells
-       held, so requests are refused with RNR NAKs, and in
-       ``top_ctx_evict_staged`` seed 1 engine A also drops a READ response at
-       its park list, so the READ and the WRITEs behind it are sent again.
+       to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
+       keep the receivers' cells held, so requests are refused with RNR NAKs,
+       and in seed 1 engine A also drops a READ response at its park list, so
+       the READ and the WRITEs behind it are sent again.
    * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``, ``top_read_depth-1``
-     - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
-       staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected. Since
-       reliability loads the lkeys ahead of the responses, READs retire
+     - ``top_read_depth-1``
+     - Since reliability loads the lkeys ahead of the responses, READs retire
        sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
        range after cycle 165,226 while 46 of the 64 QPs still have READs to
        send. Reliability had retired and credited every READ it was given.
