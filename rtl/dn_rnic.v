@@ -1024,6 +1024,8 @@ module dn_rnic #(
       .m_rcmd_data         (rcmd_data),
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
+      .wqe_short           ({`DN_NUM_CLASS{1'b0}}),
+      .sched_sending       ({`DN_CSLOTS{1'b0}}),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),

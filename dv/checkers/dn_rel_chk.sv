@@ -136,6 +136,10 @@ module dn_rel_chk (
 
   posted_t     order_reg   [int][$];
   logic [23:0] next_psn_reg[int];
+  // A QP whose WQEs were released sends their ranges again from the first
+  // PSN of the oldest, which the first dropped WQE carries. A range still
+  // on its way at the release may come first and continue the old ranges.
+  logic [23:0] resume_psn_reg[int];
 
   wire range_take = s_wpsn_valid && s_wpsn_ready;
   wire [10:0] range_cslot = s_wpsn_data[`DN_WPSN_CSLOT];
@@ -149,6 +153,7 @@ module dn_rel_chk (
   wire [8:0] rcmd_wslot = m_rcmd_data[`DN_RCMD_WSLOT];
   wire [23:0] rcmd_psn = m_rcmd_data[`DN_RCMD_PSN];
   wire retire = rcmd_take && rcmd_kind == `DN_RCMDK_RETIRE;
+  wire drop = retire && m_rcmd_data[`DN_RCMD_DROP];
   wire restart = rcmd_take && (rcmd_kind == `DN_RCMDK_REWIND ||
                                rcmd_kind == `DN_RCMDK_ACK_ADVANCE);
 
@@ -166,7 +171,9 @@ module dn_rel_chk (
         order_reg[int'(rcmd_cslot)].size() != 0 &&
         order_reg[int'(rcmd_cslot)][0].wslot == int'(rcmd_wslot);
     range_contiguous = !next_psn_reg.exists(int'(range_cslot)) ||
-        next_psn_reg[int'(range_cslot)] == range_first;
+        next_psn_reg[int'(range_cslot)] == range_first ||
+        (resume_psn_reg.exists(int'(range_cslot)) &&
+         resume_psn_reg[int'(range_cslot)] == range_first);
     // A restart goes to a PSN between the oldest unretired WQE and the
     // next PSN to be used, both included.
     restart_inside = 1'b1;
@@ -182,9 +189,14 @@ module dn_rel_chk (
     if (rst) begin
       order_reg.delete();
       next_psn_reg.delete();
+      resume_psn_reg.delete();
     end else begin
       if (s_dynfill_valid) begin
         next_psn_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+        resume_psn_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+      end
+      if (drop && !resume_psn_reg.exists(int'(rcmd_cslot))) begin
+        resume_psn_reg[int'(rcmd_cslot)] = rcmd_psn;
       end
       if (retire && retire_in_order) begin
         void'(order_reg[int'(rcmd_cslot)].pop_front());
@@ -192,6 +204,10 @@ module dn_rel_chk (
       if (range_take) begin
         order_reg[int'(range_cslot)].push_back('{int'(s_wpsn_data[`DN_WPSN_WSLOT]), range_first});
         next_psn_reg[int'(range_cslot)] = range_flushed ? range_first : range_last + 24'd1;
+        if (resume_psn_reg.exists(int'(range_cslot)) &&
+            resume_psn_reg[int'(range_cslot)] == range_first) begin
+          resume_psn_reg.delete(int'(range_cslot));
+        end
       end
     end
   end

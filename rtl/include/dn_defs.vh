@@ -859,12 +859,16 @@
 `define DN_RCMD_CSLOT           27:17
 `define DN_RCMD_PSN             51:28
 `define DN_RCMD_WSLOT           60:52
+`define DN_RCMD_INDEX           76:61
+`define DN_RCMD_FAIL            77
+`define DN_RCMD_DROP            78
 `define DN_RCMDK_REWIND         3'd0
 `define DN_RCMDK_ACK_ADVANCE    3'd1
 `define DN_RCMDK_RETIRE         3'd2
 `define DN_RCMDK_PAUSE          3'd3
 `define DN_RCMDK_RESUME         3'd4
 `define DN_RCMDK_CREDIT         3'd5
+`define DN_RCMDK_REFETCH        3'd6
 
 // completion, requester reliability or responder to completion engine
 `define DN_CPL_W                136
@@ -974,7 +978,7 @@
 // -----------------------------------------------------------------------------
 // Requester reliability: retire requests from the event stage
 // -----------------------------------------------------------------------------
-`define DN_RELREQ_W             193
+`define DN_RELREQ_W             196
 `define DN_RELREQ_APPEND        0
 `define DN_RELREQ_CSLOT         11:1
 `define DN_RELREQ_UNA           35:12
@@ -996,6 +1000,9 @@
 `define DN_RELREQ_LENGTH        168:137
 `define DN_RELREQ_QPN           182:169
 `define DN_RELREQ_SCQN          192:183
+`define DN_RELREQ_RELEASE       193
+`define DN_RELREQ_REFETCH       194
+`define DN_RELREQ_EMPTY         195
 
 // -----------------------------------------------------------------------------
 // Requester reliability: event kinds, flags and the event stage's QP word
@@ -1012,6 +1019,8 @@
 `define DN_RELF_ERROR           2
 `define DN_RELF_FLUSH           3
 `define DN_RELF_ARMED           4
+`define DN_RELF_RELEASED        5
+`define DN_RELF_REFETCH         6
 // one READ range: WQE slot, first PSN, last PSN
 `define DN_RELR_SLOT            0
 `define DN_RELR_FIRST           9

@@ -40,6 +40,10 @@ module dn_rel (
     input wire                  s_sent_valid,
     input wire [`DN_SENT_W-1:0] s_sent_data,
 
+    // classes short of WQE slots, and slots whose QP has WQEs still to send
+    input wire [`DN_NUM_CLASS-1:0] wqe_short,
+    input wire [   `DN_CSLOTS-1:0] sched_sending,
+
     // READ response placement
     output wire                    m_lwrd_valid,
     input  wire                    m_lwrd_ready,
@@ -242,6 +246,8 @@ module dn_rel (
       .wake_insert      (wake_insert),
       .wake_delay       (wake_delay),
       .insert_slot      (insert_slot),
+      .slots_short      (|wqe_short),
+      .sched_sending    (sched_sending),
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),
       .qperr_cslot      (qperr_data[`DN_QPERR_CSLOT]),

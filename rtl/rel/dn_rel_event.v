@@ -26,6 +26,8 @@ module dn_rel_event #(
     output reg               wake_insert,
     output wire [TICK_W-1:0] wake_delay,
     output wire [    CW-1:0] insert_slot,
+    input  wire              slots_short,
+    input  wire [`DN_CSLOTS-1:0] sched_sending,
 
     // QP error notices, WQE errors found by retirement
     input  wire          qperr_valid,
@@ -98,6 +100,8 @@ module dn_rel_event #(
   localparam F_ERROR = `DN_RELF_ERROR;
   localparam F_FLUSH = `DN_RELF_FLUSH;
   localparam F_ARMED = `DN_RELF_ARMED;
+  localparam F_RELEASED = `DN_RELF_RELEASED;
+  localparam F_REFETCH = `DN_RELF_REFETCH;
 
   localparam Q_UNA = `DN_RELQ_UNA;
   localparam Q_NEXT = `DN_RELQ_NEXT;
@@ -310,6 +314,9 @@ module dn_rel_event #(
   wire [TICK_W-1:0] new_wake;
   wire              do_rewind;
   wire              count_timeout;
+  wire              watch;
+  wire              released_next;
+  wire              refetch_next;
   wire              link_write;
   wire              shift_fetch;
   wire [   R_W-1:0] append_range;
@@ -328,12 +335,17 @@ module dn_rel_event #(
       .q               (q),
       .now             (now),
       .sent_time       (sent_time),
+      .slots_short     (slots_short),
+      .sending         ((ev_cslot_reg < `DN_CSLOTS) && sched_sending[ev_cslot_reg]),
       .q_new           (q_new),
       .new_flags       (new_flags),
       .new_deadline    (new_deadline),
       .new_wake        (new_wake),
       .do_rewind       (do_rewind),
       .count_timeout   (count_timeout),
+      .watch           (watch),
+      .released_next   (released_next),
+      .refetch_next    (refetch_next),
       .link_write      (link_write),
       .shift_fetch     (shift_fetch),
       .append_range    (append_range),
@@ -370,7 +382,13 @@ module dn_rel_event #(
     wake_insert  = p1_fire & ~stale_now & new_flags[F_PAUSED];
   end
 
-  assign retx_delay = new_deadline - now;
+  // A QP that may release its slots is looked at again after the release
+  // wait, and filed again for the rest of its timeout if it stays.
+  localparam [TICK_W-1:0] RELEASE_TICKS = 16;
+  wire [TICK_W-1:0] deadline_delay = new_deadline - now;
+
+  assign retx_delay = (watch && (deadline_delay > RELEASE_TICKS)) ? RELEASE_TICKS :
+                                                                   deadline_delay;
   assign wake_delay = new_wake - now;
   assign insert_slot = ev_cslot_reg;
 
@@ -433,7 +451,9 @@ module dn_rel_event #(
   always @(posedge clk) begin
     if (p1_fire) begin
       wb_cslot_reg <= ev_cslot_reg;
-      wb_word_reg  <= q_new;
+      wb_word_reg                     <= q_new;
+      wb_word_reg[Q_FLAGS+F_RELEASED] <= released_next;
+      wb_word_reg[Q_FLAGS+F_REFETCH]  <= refetch_next;
     end
   end
 

@@ -188,7 +188,8 @@ module dn_rel_hold #(
       out_cpl[`DN_CPL_STATUS] = match_status;
       out_scpl                = 1'b0;
       out_relerr              = 1'b1;
-    end else if (slot_failed && !head_error) begin
+    end else if (slot_failed && !head_error && !head_rcmd[`DN_RCMD_DROP] &&
+                 (head_rcmd[`DN_RCMD_KIND] != `DN_RCMDK_REFETCH)) begin
       out_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
       out_scpl                = 1'b1;
     end

@@ -64,7 +64,9 @@ module dn_rel_retire #(
   localparam L_STOPPED = L_OUTST + 8;
   localparam L_QPN = L_STOPPED + 1;
   localparam L_SCQN = L_QPN + `DN_QPN_W;
-  localparam L_W = L_SCQN + `DN_CQN_W;
+  localparam L_PEND = L_SCQN + `DN_CQN_W;
+  localparam L_PSTATUS = L_PEND + 1;
+  localparam L_W = L_PSTATUS + 8;
 
   // per-WQE record
   localparam W_INDEX = 0;
@@ -282,6 +284,8 @@ module dn_rel_retire #(
   wire s_any = (s_count != {(WW + 1) {1'b0}});
   wire s_one = (s_count == {{WW{1'b0}}, 1'b1});
   wire [PW-1:0] s_una = s_req_reg[`DN_RELREQ_UNA];
+  wire s_release = s_req_reg[`DN_RELREQ_RELEASE];
+  wire s_refetch = s_req_reg[`DN_RELREQ_REFETCH];
   wire [3:0] s_cmds = {
     s_req_reg[`DN_RELREQ_RESUME],
     s_req_reg[`DN_RELREQ_PAUSE],
@@ -290,17 +294,28 @@ module dn_rel_retire #(
   };
 
   reg step_retire;
+  reg step_drop;
   reg step_error;
   reg step_stop;
   reg [7:0] step_status;
 
+  // A release drops every WQE of the list without a completion. An error
+  // left pending by a refetch takes the first WQE appended after it.
   always @* begin
     step_retire = 1'b0;
+    step_drop   = 1'b0;
     step_error  = 1'b0;
     step_stop   = 1'b0;
     step_status = `DN_CQS_SUCCESS;
-    if (s_any) begin
-      if (s_req_reg[`DN_RELREQ_FLUSH] || rec_flushed) begin
+    if (s_any && !s_refetch) begin
+      if (s_release) begin
+        step_retire = 1'b1;
+        step_drop   = 1'b1;
+      end else if (s_list[L_PEND]) begin
+        step_retire = 1'b1;
+        step_error  = 1'b1;
+        step_status = s_list[L_PSTATUS+:8];
+      end else if (s_req_reg[`DN_RELREQ_FLUSH] || rec_flushed) begin
         step_retire = 1'b1;
         step_status = `DN_CQS_WR_FLUSH_ERR;
       end else if (s_list[L_STOPPED]) begin
@@ -328,7 +343,10 @@ module dn_rel_retire #(
   wire empties = step_retire & s_one;
   wire ends = ~step_retire | empties;
   wire need_cmd = ends & (s_cmds != 4'd0);
-  wire step_room = (~step_retire | (hold_room & (~rec_read | marker_room) & (~step_stop |
+  wire notice = ends & s_refetch;
+  wire hold_push = step_retire | notice;
+  wire marker_need = step_retire & rec_read & ~step_drop;
+  wire step_room = (~hold_push | (hold_room & (~marker_need | marker_room) & (~step_stop |
                    stop_room))) & (~need_cmd | cmd_room);
   wire step_fire = s_valid_reg & step_room & ~(ends & s_dynfill_valid & ~s_stale_reg &
                    (fill_cslot != s_cslot_reg));
@@ -346,7 +364,10 @@ module dn_rel_retire #(
         s_list_next[L_HEAD+:WW] = record_next;
       end
       s_list_next[L_COUNT+:WW+1] = s_count - {{WW{1'b0}}, 1'b1};
-      s_list_next[L_RETIRE+:16]  = s_list[L_RETIRE+:16] + 16'd1;
+      if (!step_drop) begin
+        s_list_next[L_RETIRE+:16] = s_list[L_RETIRE+:16] + 16'd1;
+        s_list_next[L_PEND]       = 1'b0;
+      end
       if (rec_read) begin
         s_list_next[L_OUTST+:8] = s_list[L_OUTST+:8] - 8'd1;
       end
@@ -354,26 +375,34 @@ module dn_rel_retire #(
         s_list_next[L_STOPPED] = 1'b1;
       end
     end
+    if (ends && s_req_reg[`DN_RELREQ_EMPTY] && !s_any && s_req_reg[`DN_RELREQ_FORCE]) begin
+      s_list_next[L_PEND]        = 1'b1;
+      s_list_next[L_PSTATUS+:8]  = s_req_reg[`DN_RELREQ_STATUS];
+    end
   end
 
   // ==========================================================================
   // Hold entry, marker, stop notice
   // ==========================================================================
-  assign hold_valid     = step_fire & step_retire;
-  assign hold_cpl_valid = ~step_error & (rec_signaled | (step_status != 8'd0));
+  assign hold_valid     = step_fire & hold_push;
+  assign hold_cpl_valid = step_retire & ~step_drop & ~step_error &
+                          (rec_signaled | (step_status != 8'd0));
   assign hold_error     = step_error;
-  assign hold_wait      = rec_read;
-  assign marker_valid   = step_fire & step_retire & rec_read;
+  assign hold_wait      = marker_need;
+  assign marker_valid   = step_fire & marker_need;
   assign stop_valid     = step_fire & step_retire & step_stop;
   assign stop_cslot     = s_cslot_reg;
 
   always @* begin
     hold_rcmd                    = {`DN_RCMD_W{1'b0}};
-    hold_rcmd[`DN_RCMD_KIND]     = `DN_RCMDK_RETIRE;
+    hold_rcmd[`DN_RCMD_KIND]     = notice ? `DN_RCMDK_REFETCH : `DN_RCMDK_RETIRE;
     hold_rcmd[`DN_RCMD_QPN]      = s_list[L_QPN+:`DN_QPN_W];
     hold_rcmd[`DN_RCMD_CSLOT]    = s_cslot_reg;
-    hold_rcmd[`DN_RCMD_PSN]      = s_una;
+    hold_rcmd[`DN_RCMD_PSN]      = step_drop ? record[W_FIRST+:PW] : s_una;
     hold_rcmd[`DN_RCMD_WSLOT]    = s_head;
+    hold_rcmd[`DN_RCMD_INDEX]    = s_list[L_RETIRE+:16];
+    hold_rcmd[`DN_RCMD_FAIL]     = s_req_reg[`DN_RELREQ_FORCE];
+    hold_rcmd[`DN_RCMD_DROP]     = step_drop;
     hold_cpl                     = {`DN_CPL_W{1'b0}};
     hold_cpl[`DN_CPL_QPN]        = s_list[L_QPN+:`DN_QPN_W];
     hold_cpl[`DN_CPL_CQN]        = s_list[L_SCQN+:`DN_CQN_W];

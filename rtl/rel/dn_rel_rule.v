@@ -20,6 +20,8 @@ module dn_rel_rule #(
     input wire [    `DN_RELQ_W-1:0] q,
     input wire [`DN_REL_TICK_W-1:0] now,
     input wire [`DN_REL_TICK_W-1:0] sent_time,
+    input wire                       slots_short,
+    input wire                       sending,
 
     // new word, timers and READ list links
     output reg  [    `DN_RELQ_W-1:0] q_new,
@@ -28,6 +30,9 @@ module dn_rel_rule #(
     output reg  [`DN_REL_TICK_W-1:0] new_wake,
     output reg                       do_rewind,
     output reg                       count_timeout,
+    output wire                      watch,
+    output wire                      released_next,
+    output wire                      refetch_next,
     output reg                       link_write,
     output reg                       shift_fetch,
     output reg  [    `DN_RELR_W-1:0] append_range,
@@ -70,6 +75,8 @@ module dn_rel_rule #(
   localparam F_ERROR = `DN_RELF_ERROR;
   localparam F_FLUSH = `DN_RELF_FLUSH;
   localparam F_ARMED = `DN_RELF_ARMED;
+  localparam F_RELEASED = `DN_RELF_RELEASED;
+  localparam F_REFETCH = `DN_RELF_REFETCH;
 
   localparam Q_UNA = `DN_RELQ_UNA;
   localparam Q_NEXT = `DN_RELQ_NEXT;
@@ -96,6 +103,7 @@ module dn_rel_rule #(
   localparam R_W = `DN_RELR_W;
   localparam DELAY_CAP = 22;
   localparam [2:0] RNR_UNLIMITED = 3'd7;
+  localparam [`DN_REL_TICK_W-1:0] RELEASE_TICKS = 16;
 
   // signed PSN order
   function older;
@@ -213,6 +221,23 @@ module dn_rel_rule #(
   wire [TICK_W-1:0] sent_age = now - sent_time;
   wire sent_quiet = ~(sent_age < retx_delay);
   wire wake_due = ~older(now, wake);
+
+  // slot release
+  // A QP that has waited RELEASE_TICKS since its last frame and since its
+  // timer was set gives its WQE slots back while a class is short of them.
+  // A frame must have left since the timer was set, so a resend that is
+  // still on its way is not thrown away.
+  wire released = flags[F_RELEASED];
+  wire waiting = flags[F_REFETCH];
+  wire [TICK_W-1:0] armed_at = deadline - retx_delay;
+  wire [TICK_W-1:0] armed_age = now - armed_at;
+  wire [TICK_W-1:0] sent_after_arm = sent_time - armed_at;
+  wire release_open = ~released & ~waiting & (reads == {(WW + 1) {1'b0}}) & ~flags[F_PAUSED] &
+                      ~flags[F_ERROR] & ~flags[F_FLUSH];
+  wire release_due = (ev_kind_reg == EV_TIMER) & flags[F_ARMED] & ~timer_due & release_open &
+                     (next != una) & ~(sent_age < RELEASE_TICKS) &
+                     ~(armed_age < RELEASE_TICKS) & ~sent_after_arm[TICK_W-1] & ~sending &
+                     slots_short;
   assign read_in_sequence = ev_usable & ev_is_read & head_read_open & (ev_psn == read_expected);
   wire read_done = read_in_sequence & (ev_psn == b_last);
 
@@ -233,6 +258,7 @@ module dn_rel_rule #(
 
   reg rewind_ask;
   reg rewind_forced;
+  wire refetch;
 
   always @* begin
     rewind_ask    = 1'b0;
@@ -246,7 +272,7 @@ module dn_rel_rule #(
     end else if (ev_usable && ev_is_read) begin
       rewind_ask = ~head_read_open | older(read_expected, ev_psn);
     end else if (ev_kind_reg == EV_TIMER) begin
-      rewind_ask    = flags[F_ARMED] & (next != una) & timer_due & sent_quiet &
+      rewind_ask    = flags[F_ARMED] & (next != una) & timer_due & sent_quiet & ~waiting &
                       ~flags[F_PAUSED] & ~flags[F_ERROR] & ~flags[F_FLUSH];
       rewind_forced = rewind_ask;
     end
@@ -300,7 +326,7 @@ module dn_rel_rule #(
     append_range   = {wpsn_last, wpsn_first, wpsn_slot};
 
     // WQE range appended; READs and atomics also join the READ list
-    if (ev_kind_reg == EV_WPSN && wpsn_read_op) begin
+    if (ev_kind_reg == EV_WPSN && wpsn_read_op && !released) begin
       new_reads = reads + {{WW{1'b0}}, 1'b1};
       if (reads == {(WW + 1) {1'b0}}) begin
         new_b = append_range;
@@ -351,6 +377,12 @@ module dn_rel_rule #(
     // timer due, but a frame left since: wait one timeout from that frame
     if (ev_kind_reg == EV_TIMER && flags[F_ARMED] && timer_due && !sent_quiet) begin
       new_deadline = sent_time + retx_delay;
+    end
+
+    // The timer does not run out while refetched WQEs wait for their slots,
+    // because the resend they carry has not left yet.
+    if (ev_kind_reg == EV_TIMER && flags[F_ARMED] && timer_due && sent_quiet && waiting) begin
+      new_deadline = now + retx_delay;
     end
 
     // RNR delay over: resend from the oldest unacknowledged PSN
@@ -416,7 +448,8 @@ module dn_rel_rule #(
     q_new[Q_B+:R_W]             = new_b;
     q_new[Q_C+:R_W]             = new_c;
     if (ev_kind_reg == EV_WPSN) begin
-      if (wpsn_sends) begin
+      // a range fetched again after a release lies below NEXT
+      if (wpsn_sends && older(next, wpsn_last + {{(PW - 1) {1'b0}}, 1'b1})) begin
         q_new[Q_NEXT+:PW] = wpsn_last + {{(PW - 1) {1'b0}}, 1'b1};
       end
       q_new[Q_RETRY_CNT+:3] = ev_wpsn_reg[`DN_WPSN_RETRY_CNT];
@@ -424,7 +457,7 @@ module dn_rel_rule #(
       q_new[Q_TIMEOUT+:5]   = ev_wpsn_reg[`DN_WPSN_TIMEOUT];
       q_new[Q_PMTU+:3]      = ev_wpsn_reg[`DN_WPSN_PMTU];
       q_new[Q_PD+:PD_W]     = ev_pd_reg;
-      if (wpsn_read_op) begin
+      if (wpsn_read_op && !released) begin
         q_new[Q_READ_TAIL+:WW] = wpsn_slot;
       end
     end
@@ -434,8 +467,33 @@ module dn_rel_rule #(
   // Outputs of the decision
   // ==========================================================================
   wire append = (ev_kind_reg == EV_WPSN);
-  assign need_req = append | progress | force_error | do_rewind | do_pause | do_resume |
-                  (ev_kind_reg == EV_QPERR);
+  wire asks = progress | force_error | do_rewind | do_pause | do_resume |
+              (ev_kind_reg == EV_QPERR);
+  assign need_req = append | asks | release_due;
+
+  // The released and refetching flags follow from the request, so the
+  // event stage writes them into the QP's word.
+  assign released_next = (released | release_due) & ~refetch;
+  assign refetch_next  = (waiting & ~append) | refetch;
+
+  // A released QP fetches its WQEs again for any event that asks for a
+  // retire request, and resends from its oldest WQE instead of rewinding.
+  // A range that was still on its way at the release is dropped again.
+  assign refetch = released & asks & ~append;
+  wire release_req = release_due | (released & append);
+
+  // Until the first refetched range is appended the list is empty, so the
+  // request names no WQE and sends no rewind or advance.
+  wire empty_list = refetch | (waiting & ~append);
+  // A QP that may release its slots is filed for a check after the release
+  // wait when it enters the wheel, and again after every check while a
+  // class is short. A timer event is the only one that finds the QP out of
+  // the wheel unless the timer was just armed, so other events file it for
+  // the check whatever the shortage. A QP that is refetching is looked at
+  // too, so that it is seen soon after its WQEs are back.
+  assign watch = (slots_short | (ev_kind_reg != EV_TIMER)) &
+                 (q_new[Q_READS+:WW+1] == {(WW + 1) {1'b0}}) & ~released_next &
+                 ~new_flags[F_PAUSED] & ~new_flags[F_ERROR] & ~new_flags[F_FLUSH];
 
   always @* begin
     req_data                        = {`DN_RELREQ_W{1'b0}};
@@ -445,8 +503,8 @@ module dn_rel_rule #(
     req_data[`DN_RELREQ_FLUSH]      = new_flags[F_FLUSH];
     req_data[`DN_RELREQ_FORCE]      = force_error;
     req_data[`DN_RELREQ_STATUS]     = force_status;
-    req_data[`DN_RELREQ_ADVANCE]    = do_advance;
-    req_data[`DN_RELREQ_REWIND]     = do_rewind;
+    req_data[`DN_RELREQ_ADVANCE]    = do_advance & ~empty_list;
+    req_data[`DN_RELREQ_REWIND]     = do_rewind & ~empty_list;
     req_data[`DN_RELREQ_PAUSE]      = do_pause;
     req_data[`DN_RELREQ_RESUME]     = do_resume;
     req_data[`DN_RELREQ_WSLOT]      = wpsn_slot;
@@ -460,6 +518,9 @@ module dn_rel_rule #(
     req_data[`DN_RELREQ_LENGTH]     = ev_wpsn_reg[`DN_WPSN_MSG_LEN];
     req_data[`DN_RELREQ_QPN]        = ev_wpsn_reg[`DN_WPSN_QPN];
     req_data[`DN_RELREQ_SCQN]       = ev_wpsn_reg[`DN_WPSN_SCQN];
+    req_data[`DN_RELREQ_RELEASE]    = release_req;
+    req_data[`DN_RELREQ_REFETCH]    = refetch;
+    req_data[`DN_RELREQ_EMPTY]      = empty_list;
   end
 
   // placement job of an in-sequence READ response or atomic acknowledge

@@ -101,6 +101,7 @@ module tb;
       .m_rcmd_data         (rcmd_data),
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
+      .wqe_short           (8'h00),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),
