@@ -248,6 +248,7 @@ module dn_rnic #(
   wire                          wfree_valid;
   wire                          wfree_ready;
   wire [       `DN_WFREE_W-1:0] wfree_data;
+  wire [        `DN_CSLOTS-1:0] sched_sending;
 
   // key checks
   wire                          skey_valid;
@@ -660,6 +661,7 @@ module dn_rnic #(
       .m_wfree_valid    (wfree_valid),
       .m_wfree_ready    (wfree_ready),
       .m_wfree_data     (wfree_data),
+      .sending          (sched_sending),
       .m_skey_valid     (skey_valid),
       .m_skey_ready     (skey_ready),
       .m_skey_data      (skey_data),
@@ -1025,7 +1027,7 @@ module dn_rnic #(
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
       .wqe_short           ({`DN_NUM_CLASS{1'b0}}),
-      .sched_sending       ({`DN_CSLOTS{1'b0}}),
+      .sched_sending       (sched_sending),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),

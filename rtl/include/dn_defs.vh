@@ -632,11 +632,18 @@
 `define DN_WQEV_OP              54:51
 `define DN_WQEV_FLAGS           57:55
 `define DN_WQEV_CLASS           61:58
+`define DN_WQEV_STALE           62
 
 // WQE slot free, scheduler to prefetcher
-`define DN_WFREE_W              23
+`define DN_WFREE_W              52
 `define DN_WFREE_WSLOT          8:0
 `define DN_WFREE_QPN            22:9
+`define DN_WFREE_KIND           24:23
+`define DN_WFREE_CSLOT          35:25
+`define DN_WFREE_INDEX          51:36
+`define DN_WFREEK_FREE          2'd0
+`define DN_WFREEK_PARK          2'd1
+`define DN_WFREEK_UNPARK        2'd2
 
 // host read request: address, beats (1 to 4), user field returned with data
 `define DN_RDREQ_W              96

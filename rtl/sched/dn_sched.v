@@ -32,6 +32,7 @@ module dn_sched #(
     output wire                   m_wfree_valid,
     input  wire                   m_wfree_ready,
     output wire [`DN_WFREE_W-1:0] m_wfree_data,
+    output wire [ `DN_CSLOTS-1:0] sending,
 
     // key checks and translation
     output wire                  m_skey_valid,
@@ -316,7 +317,8 @@ module dn_sched #(
       .disc_psn         (disc_psn),
       .pause_valid      (pause_valid),
       .pause_cslot      (pause_cslot),
-      .pause_set        (pause_set)
+      .pause_set        (pause_set),
+      .sending          (sending)
   );
 
   // ==========================================================================

@@ -8,7 +8,7 @@
 // ============================================================================
 // Per-slot send state
 // ============================================================================
-`define DN_SQ_W                 211
+`define DN_SQ_W                 212
 `define DN_SQ_TAIL              8:0
 `define DN_SQ_LIST_VALID        9
 `define DN_SQ_CUR               18:10
@@ -34,6 +34,7 @@
 `define DN_SQ_RNR_RETRY         195:193
 `define DN_SQ_TIMEOUT           200:196
 `define DN_SQ_SCQN              210:201
+`define DN_SQ_RELEASED          211
 
 // connection fields carried by a connection operation
 `define DN_SCONN_W              44

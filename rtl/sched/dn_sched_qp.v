@@ -85,7 +85,10 @@ module dn_sched_qp #(
     output wire [  `DN_PSN_W-1:0] disc_psn,
     output wire                   pause_valid,
     output wire [`DN_CSLOT_W-1:0] pause_cslot,
-    output wire                   pause_set
+    output wire                   pause_set,
+
+    // slots whose QP has WQEs still to send
+    output reg  [CSLOTS-1:0] sending
 );
 
   function integer clog2;
@@ -265,9 +268,29 @@ module dn_sched_qp #(
   reg                  sel_fill;
   reg                  sel_wqev;
   reg                  sel_wfree;
+  reg                  sel_purge;
   wire                 hazard;
   wire                 p0_take;
   wire                 sel_reads_wqe;
+
+  // A dropped WQE or a refetch may queue a notice on wfree, so it waits for
+  // room there.
+  wire rcmd_drop = s_rcmd_data[`DN_RCMD_DROP] &&
+                   (s_rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_RETIRE);
+  wire rcmd_refetch = s_rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH;
+  wire rcmd_notice = rcmd_drop || rcmd_refetch;
+
+  // Purge after a release
+  // WQEs that had not started when their QP was released have no range in
+  // reliability, so its drops do not reach them. The first drop walks the
+  // list from the current WQE to the tail, one WQE every two cycles, and
+  // retires those whose first packet was never staged. Their refetch brings
+  // them back, and reliability drops the others.
+  reg               purge_valid_reg;
+  reg [CSLOT_W-1:0] purge_cslot_reg;
+  reg [WSLOT_W-1:0] purge_slot_reg;
+  reg               p1_purge_reg;
+  wire              purge_ready = purge_valid_reg && !(p1_valid_reg && p1_purge_reg);
 
   always @(*) begin
     sel_valid  = 1'b0;
@@ -280,6 +303,7 @@ module dn_sched_qp #(
     sel_fill   = 1'b0;
     sel_wqev   = 1'b0;
     sel_wfree  = 1'b0;
+    sel_purge  = 1'b0;
     if (fill_valid) begin
       sel_valid = 1'b1;
       sel_fill  = 1'b1;
@@ -296,7 +320,13 @@ module dn_sched_qp #(
       sel_kind   = op_kind;
       sel_cslot  = op_cslot;
       sel_wslot  = op_wslot;
-    end else if (s_rcmd_valid) begin
+    end else if (purge_ready) begin
+      sel_valid = 1'b1;
+      sel_purge = 1'b1;
+      sel_kind  = `DN_SOP_RETIRE;
+      sel_cslot = purge_cslot_reg;
+      sel_wslot = purge_slot_reg;
+    end else if (s_rcmd_valid && (!rcmd_notice || (wfree_space && !purge_valid_reg))) begin
       sel_valid = 1'b1;
       sel_rcmd  = 1'b1;
       sel_cslot = s_rcmd_data[`DN_RCMD_CSLOT];
@@ -307,6 +337,7 @@ module dn_sched_qp #(
         `DN_RCMDK_RETIRE:      sel_kind = `DN_SOP_RETIRE;
         `DN_RCMDK_PAUSE:       sel_kind = `DN_SOP_PAUSE;
         `DN_RCMDK_RESUME:      sel_kind = `DN_SOP_RESUME;
+        `DN_RCMDK_REFETCH:     sel_kind = `DN_SOP_RETIRE;
         default:               sel_kind = `DN_SOP_CREDIT;
       endcase
     end else if (s_wqev_valid) begin
@@ -438,6 +469,10 @@ module dn_sched_qp #(
   reg [`DN_SCONN_W-1:0] p1_conn_reg;
   reg                   p1_engine_reg;
   reg                   p1_wfree_reg;
+  reg                   p1_drop_reg;
+  reg                   p1_refetch_reg;
+  reg                   p1_fail_reg;
+  reg [           15:0] p1_index_reg;
   // Records keep every field, and each operation reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [ `DN_WQEV_W-1:0] p1_wqev_reg;
@@ -463,6 +498,11 @@ module dn_sched_qp #(
       p1_writes_wqe_reg  <= sel_wqev || (sel_engine && (op_kind == `DN_SOP_COMMIT));
       p1_engine_reg      <= sel_engine;
       p1_wfree_reg       <= sel_wfree;
+      p1_drop_reg        <= sel_rcmd && rcmd_drop;
+      p1_purge_reg       <= sel_purge;
+      p1_refetch_reg     <= sel_rcmd && rcmd_refetch;
+      p1_fail_reg        <= s_rcmd_data[`DN_RCMD_FAIL];
+      p1_index_reg       <= s_rcmd_data[`DN_RCMD_INDEX];
       p1_gen_reg         <= op_gen;
       p1_offset_reg      <= op_offset;
       p1_psn_reg         <= sel_rcmd ? s_rcmd_data[`DN_RCMD_PSN] : op_psn;
@@ -496,6 +536,8 @@ module dn_sched_qp #(
   wire                 use_inc;
   wire                 use_dec;
   wire                 retire_set;
+  wire                 park;
+  wire                 unpark;
 
   wire [ `DN_SQ_W-1:0] qp = qp_rd_data;
 
@@ -519,6 +561,10 @@ module dn_sched_qp #(
       .op_conn       (p1_conn_reg),
       .op_wqev       (p1_wqev_reg),
       .op_fill       (p1_fill_reg),
+      .op_drop       (p1_drop_reg),
+      .op_purge      (p1_purge_reg),
+      .op_refetch    (p1_refetch_reg),
+      .op_fail       (p1_fail_reg),
       .qp            (qp),
       .first_rec     (first_rd_data),
       .next_rec      (next_rd_data),
@@ -534,6 +580,8 @@ module dn_sched_qp #(
       .use_inc       (use_inc),
       .use_dec       (use_dec),
       .retire_set    (retire_set),
+      .park          (park),
+      .unpark        (unpark),
       .disc_valid    (disc_valid),
       .disc_cslot    (disc_cslot),
       .disc_kind     (disc_kind),
@@ -542,6 +590,38 @@ module dn_sched_qp #(
       .pause_cslot   (pause_cslot),
       .pause_set     (pause_set)
   );
+
+  // ==========================================================================
+  // Slots with WQEs still to send
+  // ==========================================================================
+  // Reliability releases only a QP that has sent all it was given, so that a
+  // response or a timeout is sure to fetch its WQEs again.
+  always @(posedge clk) begin
+    if (rst || init_busy_reg) begin
+      sending <= {CSLOTS{1'b0}};
+    end else if (p1_valid_reg && qp_write && (p1_cslot_reg < CSLOTS)) begin
+      sending[p1_cslot_reg] <= qp_next[`DN_SQ_CUR_VALID];
+    end
+  end
+
+  // ==========================================================================
+  // Purge walk
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      purge_valid_reg <= 1'b0;
+    end else if (p1_valid_reg && p1_purge_reg) begin
+      purge_slot_reg <= next_rd_data[`DN_SN_SLOT];
+      if (!next_rd_data[`DN_SN_VALID] || !qp[`DN_SQ_LIST_VALID] ||
+          (qp[`DN_SQ_TAIL] == p1_wslot_reg)) begin
+        purge_valid_reg <= 1'b0;
+      end
+    end else if (p1_valid_reg && park && qp[`DN_SQ_CUR_VALID]) begin
+      purge_valid_reg <= 1'b1;
+      purge_cslot_reg <= p1_cslot_reg;
+      purge_slot_reg  <= qp[`DN_SQ_CUR];
+    end
+  end
 
   // ==========================================================================
   // Writes
@@ -656,7 +736,12 @@ module dn_sched_qp #(
       .op_use_dec      (use_dec),
       .op_retire       (retire_set),
       .op_free         (p1_wfree_reg),
-      .op_qpn          (info_rd_data[`DN_SW_QPN]),
+      .op_qpn          ((park || unpark) ? qp[`DN_SQ_QPN] : info_rd_data[`DN_SW_QPN]),
+      .notice_valid    (p1_valid_reg && (park || unpark)),
+      .notice_unpark   (unpark),
+      .notice_cslot    (p1_cslot_reg),
+      .notice_index    (p1_index_reg),
+      .notice_may      (p1_drop_reg || p1_refetch_reg),
       .use_dec_valid   (use_dec_valid),
       .use_dec_wslot   (use_dec_wslot),
       .wfree_pick_valid(wfree_pick_valid),

@@ -29,6 +29,10 @@ module dn_sched_qp_next (
     input wire [ `DN_WQEV_W-1:0] op_wqev,
     input wire [            511:0] op_fill,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   op_drop,
+    input wire                   op_purge,
+    input wire                   op_refetch,
+    input wire                   op_fail,
 
     // records read for it
     input wire [`DN_SQ_W-1:0] qp,
@@ -48,6 +52,8 @@ module dn_sched_qp_next (
     output reg                   use_inc,
     output reg                   use_dec,
     output reg                   retire_set,
+    output reg                   park,
+    output reg                   unpark,
 
     // packet table commands
     output reg                   disc_valid,
@@ -80,6 +86,8 @@ module dn_sched_qp_next (
     use_inc       = 1'b0;
     use_dec       = 1'b0;
     retire_set    = 1'b0;
+    park          = 1'b0;
+    unpark        = 1'b0;
     reposition    = 1'b0;
     rewind_delta  = op_psn - first_rec[`DN_SP_PSN];
     rewind_offset = first_rec[`DN_SP_VALID] ? ({8'd0, rewind_delta} << pmtu_shift) : 32'd0;
@@ -172,7 +180,12 @@ module dn_sched_qp_next (
           end
         end
 
-        `DN_SOP_WQEV: begin
+        // A WQE fetched for a QP that has since been parked is freed unseen,
+        // and fetched again after the unpark.
+        `DN_SOP_WQEV: if (op_wqev[`DN_WQEV_STALE] || qp[`DN_SQ_RELEASED]) begin
+          info_write = 1'b1;
+          retire_set = 1'b1;
+        end else begin
           qp_write                   = 1'b1;
           info_write                 = 1'b1;
           first_write                = 1'b1;
@@ -223,13 +236,38 @@ module dn_sched_qp_next (
           end
         end
 
-        `DN_SOP_RETIRE: begin
+        // A refetch of a released QP restores nothing here, because the
+        // send PSN was set back at the release. A failing refetch marks the
+        // QP so that its WQEs come back to reliability without a packet.
+        `DN_SOP_RETIRE: if (op_refetch) begin
+          if (qp[`DN_SQ_RELEASED]) begin
+            qp_write                = 1'b1;
+            qp_next[`DN_SQ_RELEASED] = 1'b0;
+            unpark                  = 1'b1;
+            if (op_fail) begin
+              qp_next[`DN_SQ_ERROR] = 1'b1;
+            end
+          end
+        end else if (!(op_purge && first_rec[`DN_SP_VALID])) begin
           retire_set = 1'b1;
           // The last WQE of the list retiring empties the list, so a later
           // WQE is never linked behind a slot that is freed and refetched.
           if (qp[`DN_SQ_LIST_VALID] && (qp[`DN_SQ_TAIL] == op_wslot)) begin
             qp_write                   = 1'b1;
             qp_next[`DN_SQ_LIST_VALID] = 1'b0;
+          end
+          // The first WQE dropped by a release is the oldest, and its first
+          // PSN is where sending resumes after the refetch.
+          if (op_drop && !qp[`DN_SQ_RELEASED]) begin
+            qp_write                  = 1'b1;
+            qp_next[`DN_SQ_RELEASED]  = 1'b1;
+            qp_next[`DN_SQ_GEN]       = qp[`DN_SQ_GEN] + 1'b1;
+            qp_next[`DN_SQ_CUR_VALID] = 1'b0;
+            qp_next[`DN_SQ_OFFSET]    = 32'd0;
+            qp_next[`DN_SQ_PSN]       = op_psn;
+            qp_next[`DN_SQ_ACK_COUNT] = 8'd0;
+            disc_valid                = 1'b1;
+            park                      = 1'b1;
           end
         end
 

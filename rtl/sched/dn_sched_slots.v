@@ -18,6 +18,13 @@ module dn_sched_slots (
     input wire                   op_free,
     input wire [           13:0] op_qpn,
 
+    // park and unpark notices for the prefetcher
+    input wire                   notice_valid,
+    input wire                   notice_unpark,
+    input wire [`DN_CSLOT_W-1:0] notice_cslot,
+    input wire [           15:0] notice_index,
+    input wire                   notice_may,
+
     // packet uses of a slot ended
     input wire                   use_dec_valid,
     input wire [`DN_WSLOT_W-1:0] use_dec_wslot,
@@ -110,7 +117,18 @@ module dn_sched_slots (
   end
 
   // freed slots wait here for the prefetcher
-  wire [2:0] wfree_count;
+  wire [            2:0] wfree_count;
+  reg  [`DN_WFREE_W-1:0] wfree_in;
+
+  always @(*) begin
+    wfree_in                   = {`DN_WFREE_W{1'b0}};
+    wfree_in[`DN_WFREE_WSLOT]  = op_wslot;
+    wfree_in[`DN_WFREE_QPN]    = op_qpn;
+    wfree_in[`DN_WFREE_KIND]   = !notice_valid ? `DN_WFREEK_FREE :
+                                 notice_unpark ? `DN_WFREEK_UNPARK : `DN_WFREEK_PARK;
+    wfree_in[`DN_WFREE_CSLOT]  = notice_cslot;
+    wfree_in[`DN_WFREE_INDEX]  = notice_index;
+  end
 
   dn_fifo #(
       .WIDTH(`DN_WFREE_W),
@@ -118,19 +136,19 @@ module dn_sched_slots (
   ) u_wfree_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(op_valid && op_free),
+      .s_valid((op_valid && op_free) || notice_valid),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({op_qpn, op_wslot}),
+      .s_data (wfree_in),
       .m_valid(m_wfree_valid),
       .m_ready(m_wfree_ready),
       .m_data (m_wfree_data),
       .count  (wfree_count)
   );
 
-  assign wfree_space = (wfree_count < 3'd2) && !(op_valid && op_free);
+  assign wfree_space = (wfree_count < 3'd2) && !(op_valid && (op_free || notice_may));
 
 endmodule

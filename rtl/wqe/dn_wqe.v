@@ -60,7 +60,10 @@ module dn_wqe (
     output wire [    `DN_WQE_W-1:0] m_lwrd_rsp_data,
     input  wire                     s_wfree_valid,
     output wire                     s_wfree_ready,
+    // only the slot and QPN of a free are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `DN_WFREE_W-1:0] s_wfree_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     // host reads
     output wire                     m_wqerd_valid,
     input  wire                     m_wqerd_ready,
