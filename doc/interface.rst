@@ -626,9 +626,13 @@ error, 1 invalid request, 2 remote access error and 3 remote operational error.
 A QP's send queue is served in RTS, and in ERROR (where every WQE is flushed).
 After ``DB_SQ`` the engine fetches WQEs from ``SQ_FETCH`` up to the producer
 index, at most ``PREFETCH`` ahead and within ``SLOT_BUDGET`` slots of the
-512-slot WQE buffer. Each WQE holds its slot until it completes. Each class
-keeps 8 slots of its own and may hold at most 384, so QPs of one class that wait
-on a dead peer cannot stop the other classes. WQEs of one QP execute, are sent
+512-slot WQE buffer. Each WQE holds its slot until it completes, except that
+while a class runs short of slots a QP that has sent its WQEs and only waits
+for responses gives its slots back. It keeps the index and first PSN of its
+oldest unfinished WQE, and its WQEs are fetched again when an acknowledgement,
+a NAK, a timeout or an error needs them. Each class keeps 8 slots of its own
+and may hold at most 384, so QPs of one class that wait on a dead peer cannot
+stop the other classes. WQEs of one QP execute, are sent
 and complete in post order.
 
 7.2 Segmentation
@@ -723,12 +727,14 @@ that READ's next expected response PSN.
 A sequence-error NAK, a retransmit timeout, or a READ response beyond the
 expected PSN restarts sending at the NAKed PSN, or at the older of the oldest
 unacknowledged PSN and the expected READ response PSN. Sending resumes mid
-message at that PSN without refetching earlier payload. A QP restarts once per
-loss, and then ignores out-of-sequence responses and NAKs until ``UNA_PSN``
-reaches the highest PSN sent before the restart (rule R5), while its timer
-stays armed. An ACK that arrives during a
-restart and acknowledges PSNs the restart has not yet resent moves the send
-point past them.
+message at that PSN without refetching earlier payload. A QP whose slots were
+given back (section 7.1) resends from the first PSN of its oldest unfinished
+WQE instead, and packets below ``UNA_PSN`` go out again as duplicates. A QP
+restarts once per loss, and then ignores out-of-sequence responses and NAKs
+until ``UNA_PSN`` reaches the highest PSN sent before the restart (rule R5),
+while its timer stays armed. An ACK that arrives during a restart and
+acknowledges PSNs the restart has not yet resent moves the send point past
+them.
 
 Each restart that does not follow progress costs one of ``RETRY_CNT`` retries,
 and any ACK that moves ``UNA_PSN`` forward refills them. An RNR NAK pauses the

@@ -101,12 +101,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        retire stage waits on the command channel to the scheduler. Offered
        one response every two cycles, engine A refuses 26 of 474 response
        beats and leaves READs incomplete.
-   * - Healthy QPs starved by dead-peer QPs of their class
-     - ``top_dead_peer_class``
-     - WQE slots of QPs that only wait on their peer are not released (design
-       review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
-       slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
-       alone and nothing beside them until the dead QPs reach ERROR.
 
 2. Open cases
 =============
@@ -129,11 +123,21 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - QPs of one class waiting on a dead peer
-     - Each class keeps 8 WQE slots and holds at most 384, which protects the
-       other classes (``top_dead_peer``), but dead-peer QPs of one class can
-       still take that class's 384 slots. Releasing the slots of QPs that wait
-       on their peer is not built.
+   * - Narrow races of the WQE slot release
+     - A QP whose WQEs were released is marked refetching until its first
+       range comes back. A range that was still in staging's creation queue
+       when the release was decided, and that reaches reliability only after
+       an acknowledgement has already started the refetch, is appended as a
+       new WQE, and a WQE that the prefetcher announced before the park and
+       that reaches the scheduler after the refetch is linked. Either would
+       send a WQE twice. Both need a response to arrive within the few tens
+       of cycles between the release and its park, and no test produces it.
+   * - Released QP resends from its oldest WQE
+     - A QP whose slots were released resends from the first PSN of its
+       oldest unfinished WQE, so an acknowledgement or NAK of a released QP
+       sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
+       last packets were staged but had not left when it was released waits
+       for its retransmit timeout.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. A
@@ -180,8 +184,8 @@ The faults and gaps known in the design are listed in the following table.
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
-       logic) is well past the guide of about 600. The scheduler top and
-       rate limiter, the responder top and placement, the context cache top
+       logic) is well past the guide of about 600. The scheduler top, per-slot
+       state and rate limiter, the responder top and placement, the context cache top
        (mostly port connections), the WQE prefetcher, the register file, the
        key cache top and the completion engine's error block are between 600
        and 760.

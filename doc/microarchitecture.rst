@@ -118,7 +118,8 @@ Channel             Form       From        To              Payload              
                                                            ``DN_WQE_W``
 ``lwrd``            Lookup     rel         wqe             9-bit slot,             WQE body, in order
                                                            ``DN_WQE_W``
-``wfree``           Stream     sched       wqe             ``DN_WFREE``            Slot free once nothing staged uses it
+``wfree``           Stream     sched       wqe             ``DN_WFREE``            Slot free once nothing staged uses it, park
+                                                                                   and unpark of a released QP (section 17)
 ``skey``            Lookup     sched       key             ``DN_KREQ``,            lkey and rkey checks, out of order by tag
                                                            ``DN_KRSP``
 ``pkey``            Lookup     resp        key             as ``skey``             rkey and lkey checks for placement
@@ -153,7 +154,8 @@ Channel             Form       From        To              Payload              
                                                                                    per QP until its last ``rjdone``
 ``rjdone``          Notice     sched       resp            ``DN_RJDONE``           Response job handed to the builder
 ``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
-``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit
+``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit,
+                                                                                   drop and refetch (section 17)
 ``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
@@ -165,6 +167,9 @@ Channel             Form       From        To              Payload              
                                                            ``DN_ALLOCRSP``
 ``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
 ``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
+``wqe_short``       Level      wqe         rel             8 bits, one per class   Class has fewer than 16 WQE slots of room
+``sched_sending``   Level      sched       rel             1,040 bits, one per     QP in the cache slot has WQEs still to stage
+                                                           cache slot
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -983,30 +988,49 @@ a timeout or an error needs them.
 17.1 Release
 ------------
 
-Reliability watches every QP whose retransmit timer is armed. While the QP is
-not paused, recovering, failed or flushing, has no READ or atomic outstanding
-and is not released, its wheel entry is filed at most ``RELEASE_TICKS`` (16)
-ticks ahead. An early expiry of such a QP releases it when no frame of the QP
-has left for 16 ticks and the prefetcher reports a class short of slots. A
-class is short while its room is below 16 slots. The prefetcher sends the
-shortage as a level with one bit per class (``wqe_short``), and reliability
-acts on any bit, because its QP word does not hold the class.
+Reliability watches the QPs whose retransmit timer is armed while the
+prefetcher reports a class short of slots. A class is short while its room is
+below 16 slots, and the prefetcher sends the shortage as a level with one bit
+per class (``wqe_short``). Reliability acts on any bit, because its QP word
+does not hold the class. While a class is short, a QP that is not paused,
+failed, flushing or released and has no READ or atomic outstanding is filed
+in the wheel at most ``RELEASE_TICKS`` (16) ticks ahead. An early expiry
+releases it when all of the following hold.
+
+* No frame of the QP has left for 16 ticks, and its timer was set at least 16
+  ticks before.
+* A frame has left since the timer was set, so a resend still on its way is
+  not thrown away.
+* The scheduler has staged every WQE it holds for the QP. The scheduler sends
+  the valid bit of each cache slot's current WQE as a level
+  (``sched_sending``). A QP that has sent everything has an acknowledgement
+  request on its last packet, so a response or a timeout is certain to fetch
+  its WQEs again.
+
+A QP in recovery after a rewind can be released, because its resend has left
+and it waits again.
 
 A release sets the ``RELEASED`` flag of the QP and sends a retire request with
 its release bit. The retire stage walks the QP's list as it retires WQEs, but
 without completions and without moving the retire index. It sends one
-``RELEASE`` command per WQE through the hold queue, the head's carrying the
-head's first PSN, and leaves the list empty. The scheduler takes the first
-``RELEASE`` of a QP as a restart: it moves to the next generation, discards the
-QP's staged packets, clears its current WQE and sets its send PSN to the
-command's PSN. Every ``RELEASE`` marks its slot retired, so the slot is freed
-once no packet uses it. The first one also queues a park notice on ``wfree``.
+``RETIRE`` command with the drop bit (``DN_RCMD_DROP``) per WQE through the
+hold queue, each carrying the first PSN of its WQE, and leaves the list empty.
+The scheduler takes the first drop of a QP, which is its oldest WQE, as a
+restart. It moves to the next generation, discards the QP's staged packets,
+clears its current WQE and sets its send PSN to the command's PSN. Every drop
+marks its slot retired, so the slot is freed once no packet uses it. The first
+one also queues a park notice on ``wfree``. WQEs that had not started when the
+QP was released have no range in reliability. The first drop therefore walks the scheduler's list from
+the current WQE to the tail, one WQE every two cycles, and retires each WQE
+whose first packet was never staged. Reliability drops the others, because
+their ranges have reached it or are on their way (a range that arrives for a
+released QP is appended and dropped at once).
 
 A parked QP keeps its long pin, because the reliability state and the timer
 wheel entry of a QP are kept per cache slot. Its visits fetch nothing and
 clear its active bit. WQE fetches still in flight when the park arrives are
 delivered marked stale, and the scheduler frees a stale WQE's slot without
-linking it.
+linking it. It does the same with any WQE that reaches a released QP.
 
 17.2 Refetch
 ------------
@@ -1014,12 +1038,19 @@ linking it.
 Every later event of a released QP that asks for a retire request clears
 ``RELEASED`` and refetches. The request then carries its refetch bit. Its
 ``REWIND`` and ``ACK_ADVANCE`` are dropped, and the retire stage sends one
-``REFETCH`` command with the retire index. The scheduler queues an unpark
+``REFETCH`` command with the retire index through the hold queue, behind the
+drops. The scheduler queues an unpark
 notice with that index on ``wfree``. The prefetcher sets the QP's fetch index
 to it, sets its active bit and fetches the WQEs again, holding the pin until
 the first of them is fetched. The scheduler links them and sends from the
 restored send PSN, and their ranges reach reliability on ``wpsn`` as for new
 WQEs. A range appended below ``NEXT`` leaves ``NEXT`` where it is.
+
+Until the first refetched range is appended the QP is marked refetching. Its
+requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
+forced error is kept in the list word until a WQE arrives. Its retransmit
+timer is filed again for a whole timeout instead of expiring, because the
+resend it would count has not left while the WQEs wait for slots.
 
 The cases are listed in the following table.
 

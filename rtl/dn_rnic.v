@@ -248,6 +248,7 @@ module dn_rnic #(
   wire                          wfree_valid;
   wire                          wfree_ready;
   wire [       `DN_WFREE_W-1:0] wfree_data;
+  wire [     `DN_NUM_CLASS-1:0] wqe_short;
   wire [        `DN_CSLOTS-1:0] sched_sending;
 
   // key checks
@@ -601,7 +602,8 @@ module dn_rnic #(
       .s_dyngather_data (dyngather_data),
       .m_gather_data    (gather_wqe_data),
       .s_qperr_valid    (qperr_valid),
-      .s_qperr_data     (qperr_data)
+      .s_qperr_data     (qperr_data),
+      .slot_short       (wqe_short)
   );
 
   // ==========================================================================
@@ -1026,7 +1028,7 @@ module dn_rnic #(
       .m_rcmd_data         (rcmd_data),
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
-      .wqe_short           ({`DN_NUM_CLASS{1'b0}}),
+      .wqe_short           (wqe_short),
       .sched_sending       (sched_sending),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),

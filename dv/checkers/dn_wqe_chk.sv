@@ -35,7 +35,13 @@ module dn_wqe_chk (
     input wire                    f_alone,
     input wire                    free_use_zero,
     input wire [            79:0] class_use,
-    input wire [  `DN_CSLOTS-1:0] pinned_reg
+    input wire [  `DN_CSLOTS-1:0] pinned_reg,
+    input wire [  `DN_CSLOTS-1:0] parked_reg,
+    input wire                    d_write,
+    input wire                    d_in_range_reg,
+    input wire [ `DN_CSLOT_W-1:0] d_cslot,
+    input wire                    park_now,
+    input wire [ `DN_CSLOT_W-1:0] f3_cslot_reg
 );
 
   // ==========================================================================
@@ -96,5 +102,18 @@ module dn_wqe_chk (
   a_pin_held :
   assert property (@(posedge clk) disable iff (rst)
     m_wqev_valid |-> pinned_reg[m_wqev_data[`DN_WQEV_CSLOT]]);
+
+  // ==========================================================================
+  // Parked QPs
+  // ==========================================================================
+  // a parked QP fetches nothing
+  a_parked_no_fetch :
+  assert property (@(posedge clk) disable iff (rst)
+    d_write && d_in_range_reg |-> !parked_reg[d_cslot]);
+
+  // a QP is parked while it holds slots, so it holds its pin
+  a_park_pinned :
+  assert property (@(posedge clk) disable iff (rst)
+    park_now && (f3_cslot_reg < `DN_CSLOTS) |-> pinned_reg[f3_cslot_reg]);
 
 endmodule

@@ -60,16 +60,15 @@ module dn_wqe (
     output wire [    `DN_WQE_W-1:0] m_lwrd_rsp_data,
     input  wire                     s_wfree_valid,
     output wire                     s_wfree_ready,
-    // only the slot and QPN of a free are read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `DN_WFREE_W-1:0] s_wfree_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     // host reads
     output wire                     m_wqerd_valid,
     input  wire                     m_wqerd_ready,
     output wire [  `DN_RDREQ_W-1:0] m_wqerd_data,
     input  wire                     s_wqerd_rsp_valid,
-    input  wire [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data
+    input  wire [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data,
+    // classes short of slots
+    output reg  [`DN_NUM_CLASS-1:0] slot_short
 );
 
   // ==========================================================================
@@ -94,6 +93,10 @@ module dn_wqe (
   localparam CLASS_RESERVE = 10'd8;
   localparam CLASS_MAX = 10'd384;
   localparam SHARED_SLOTS = 10'd448;
+
+  // A class with less room than this asks reliability to release the slots
+  // of QPs that only wait on their peer.
+  localparam SHORT_ROOM = 10'd16;
 
   // response entry fields
   localparam BASE_W = `DN_HADDR_W - 7;
@@ -273,8 +276,11 @@ module dn_wqe (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        IDX_W-1:0] dynfill_index = dynfill_dyn[`DN_DYN_SQ_FETCH];
   wire                     d_write;
-  wire [      CSLOT_W-1:0] d_write_slot;
   wire [        IDX_W-1:0] d_write_index;
+  wire                     unpark_write;
+  wire                     idx_write;
+  wire [      CSLOT_W-1:0] idx_write_slot;
+  wire [        IDX_W-1:0] idx_write_index;
   wire [        IDX_W-1:0] fidx_rd_data;
   wire                     fidx_late_valid;
   wire [      CSLOT_W-1:0] fidx_late_slot;
@@ -286,9 +292,9 @@ module dn_wqe (
       .fill_valid       (dynfill_write),
       .fill_slot        (dynfill_slot),
       .fill_index       (dynfill_index),
-      .wr_en            (d_write),
-      .wr_slot          (d_write_slot),
-      .wr_index         (d_write_index),
+      .wr_en            (idx_write),
+      .wr_slot          (idx_write_slot),
+      .wr_index         (idx_write_index),
       .rd_en            (c_pop),
       .rd_slot          (c_cslot),
       .rd_index         (fidx_rd_data),
@@ -306,6 +312,8 @@ module dn_wqe (
   reg [CSLOTS-1:0] pinned_reg;
   reg [CSLOTS-1:0] budget_clear_reg;
   reg [CSLOTS-1:0] err_reg;
+  reg [CSLOTS-1:0] parked_reg;
+  reg [CSLOTS-1:0] keep_reg;
   reg [CUSE_W-1:0] class_use_reg    [0:CLASSES-1];
 
   // Slot numbers past the last overflow entry never occur, and reads of them
@@ -325,6 +333,7 @@ module dn_wqe (
   reg              d_valid_reg;
   reg              d_first_reg;
   reg              d_flush_reg;
+  reg              d_parked_reg;
   // the visit number is spent once the entry leaves the queue
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [RSP_W-1:0] d_entry_reg;
@@ -364,13 +373,22 @@ module dn_wqe (
   reg f2_valid_reg;
   reg [QPN_W-1:0] f2_qpn_reg;
   wire [CSLOT_W+2:0] f2_owner;
-  wire [CSLOT_W-1:0] f2_cslot = f2_owner[CSLOT_W-1:0];
+  reg [1:0] f2_kind_reg;
+  reg [CSLOT_W-1:0] f2_notice_cslot_reg;
+  reg [IDX_W-1:0] f2_index_reg;
+  wire f2_free = f2_kind_reg == `DN_WFREEK_FREE;
+  wire [CSLOT_W-1:0] f2_cslot = f2_free ? f2_owner[CSLOT_W-1:0] : f2_notice_cslot_reg;
   wire [2:0] f2_class = f2_owner[CSLOT_W+:3];
   wire f2_in_range = f2_cslot < CSLOTS;
   wire c_in_range = c_cslot < CSLOTS;
 
   reg f3_valid_reg;
   reg f3_in_range_reg;
+  reg f3_free_reg;
+  reg f3_park_reg;
+  reg f3_unpark_reg;
+  reg [IDX_W-1:0] f3_index_reg;
+  wire f3_freed = f3_valid_reg && f3_free_reg;
   reg [QPN_W-1:0] f3_qpn_reg;
   reg [CSLOT_W-1:0] f3_cslot_reg;
   reg [2:0] f3_class_reg;
@@ -458,8 +476,17 @@ module dn_wqe (
   wire [USE_W-1:0] f_freed_now = f_freed_bypass_reg ? f_freed_hold_reg : f_freed_rdata;
   wire [USE_W-1:0] use_f = f3_in_range_reg ? f_fetched_now - f_freed_now : {USE_W{1'b0}};
 
+  // park state
+  // A visit that saw its QP parked fetches nothing even if the QP is
+  // unparked before it decides, because its fetch index was read before the
+  // unpark moved it.
+  wire park_now = f3_valid_reg && f3_park_reg;
+  wire parked_now = flag_of(parked_reg, d_cslot) || (park_now && f3_cslot_reg == d_cslot);
+  wire d_parked = d_parked_reg || parked_now;
+  wire keep_now = flag_of(keep_reg, d_cslot) || (park_now && f3_cslot_reg == d_cslot);
+
   // free being applied this cycle
-  wire free_same = f3_valid_reg && (f3_cslot_reg == d_cslot);
+  wire free_same = f3_freed && (f3_cslot_reg == d_cslot);
 
   // per-QP room
   // Context answers come out of order, so a visit can carry an older producer
@@ -521,6 +548,16 @@ module dn_wqe (
   end
 
   always @(posedge clk) begin
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      if (rst) begin
+        slot_short[i] <= 1'b0;
+      end else begin
+        slot_short[i] <= class_room_reg[i] < SHORT_ROOM;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
       last_count_reg <= 4'd0;
     end else begin
@@ -545,12 +582,14 @@ module dn_wqe (
   wire [3:0] depth_room_min = (room_qp_small < depth) ? room_qp_small : depth;
   wire [3:0] class_avail_min = (avail_small < class_room_small) ? avail_small : class_room_small;
 
-  assign count = (class_avail_min < depth_room_min) ? class_avail_min : depth_room_min;
+  wire [3:0] count_open = (class_avail_min < depth_room_min) ? class_avail_min : depth_room_min;
 
-  wire count_zero = (room_qp_small == 4'd0) || (class_room_small == 4'd0) ||
+  assign count = d_parked ? 4'd0 : count_open;
+
+  wire count_zero = d_parked || (room_qp_small == 4'd0) || (class_room_small == 4'd0) ||
                     (avail_small == 4'd0);
-  wire fetch_all = !avail_big && (count == avail_small);
-  wire budget_full = !fetch_all && !room_qp_big && (count == room_qp_small);
+  wire fetch_all = !d_parked && !avail_big && (count == avail_small);
+  wire budget_full = !d_parked && !fetch_all && !room_qp_big && (count == room_qp_small);
   wire d_flushed = (d_state == `DN_QPS_ERROR) || flag_of(
       err_reg, d_cslot
   ) || d_flush_reg || (s_qperr_valid && qperr_cslot == d_cslot);
@@ -563,14 +602,44 @@ module dn_wqe (
   // more entry of room than a decision.
   wire free_room = (actreq_count <= FREE_ROOM) && (unpin_count <= FREE_ROOM);
 
-  assign d_go = d_valid_reg && !dynfill_write && queues_room &&
+  assign d_go = d_valid_reg && !dynfill_write && !unpark_write && queues_room &&
                 (!d_ok || count_zero || load_ready);
   assign d_write = d_go && d_ok && !count_zero;
 
   assign fetched_write = !init_done || (d_write && d_in_range_reg);
   assign fetched_write_data = init_done ? d_fetched_now + {5'd0, count} : {USE_W{1'b0}};
-  assign d_write_slot = d_cslot;
   assign d_write_index = d_index + {12'd0, count};
+
+  // unpark hold
+  // A fill takes the index port in any cycle, so an unpark waits here until
+  // its index is written, and the QP stays parked until then.
+  reg               unpark_hold_reg;
+  reg [CSLOT_W-1:0] unpark_cslot_reg;
+  reg [  IDX_W-1:0] unpark_index_reg;
+  reg [  QPN_W-1:0] unpark_qpn_reg;
+
+  assign unpark_write = unpark_hold_reg && !dynfill_write;
+  assign idx_write = d_write || unpark_write;
+  assign idx_write_slot = unpark_write ? unpark_cslot_reg : d_cslot;
+  assign idx_write_index = unpark_write ? unpark_index_reg : d_write_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unpark_hold_reg <= 1'b0;
+    end else if (f3_valid_reg && f3_unpark_reg && f3_in_range_reg) begin
+      unpark_hold_reg <= 1'b1;
+    end else if (unpark_write) begin
+      unpark_hold_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f3_valid_reg && f3_unpark_reg) begin
+      unpark_cslot_reg <= f3_cslot_reg;
+      unpark_index_reg <= f3_index_reg;
+      unpark_qpn_reg   <= f3_qpn_reg;
+    end
+  end
 
   assign d_act = d_go && d_ok;
 
@@ -591,12 +660,13 @@ module dn_wqe (
       d_first_reg <= 1'b1;
       d_qpn_reg <= visit_qpn_reg[c_visit];
       d_pi_reg <= visit_pi_reg[c_visit];
-      bypass_hit_reg   <= (d_write && d_write_slot == c_cslot) ||
+      bypass_hit_reg   <= (idx_write && idx_write_slot == c_cslot) ||
                           (dynfill_write && dynfill_slot == c_cslot) ||
                           (fidx_late_valid && fidx_late_slot == c_cslot);
       bypass_index_reg <= (dynfill_write && dynfill_slot == c_cslot) ? dynfill_index :
-                          (d_write && d_write_slot == c_cslot) ? d_write_index :
-                                                                 fidx_late_index;
+                          (idx_write && idx_write_slot == c_cslot) ? idx_write_index :
+                                                                     fidx_late_index;
+      d_parked_reg <= flag_of(parked_reg, c_cslot) || (park_now && f3_cslot_reg == c_cslot);
       d_in_range_reg <= c_in_range;
       d_fetched_bypass_reg <= d_write && (d_cslot == c_cslot);
       d_freed_bypass_reg <= freed_write && (f3_cslot_reg == c_cslot);
@@ -610,13 +680,21 @@ module dn_wqe (
       if (s_qperr_valid && qperr_cslot == d_cslot) begin
         d_flush_reg <= 1'b1;
       end
+      if (parked_now) begin
+        d_parked_reg <= 1'b1;
+      end
     end
   end
 
   // ==========================================================================
   // Slot release
   // ==========================================================================
-  wire f1_take = init_done && !rst && s_wfree_valid && free_room;
+  // One unpark at a time is in the pipeline or waiting for the index port.
+  wire [1:0] f1_kind = s_wfree_data[`DN_WFREE_KIND];
+  wire unpark_busy = unpark_hold_reg || (f2_valid_reg && f2_kind_reg == `DN_WFREEK_UNPARK) ||
+                     (f3_valid_reg && f3_unpark_reg);
+  wire f1_take = init_done && !rst && s_wfree_valid && free_room &&
+                 !(f1_kind == `DN_WFREEK_UNPARK && unpark_busy);
 
   assign s_wfree_ready = f1_take;
 
@@ -633,6 +711,10 @@ module dn_wqe (
   // count read at the owner's slot, applied in the next cycle
   always @(posedge clk) begin
     if (f2_valid_reg) begin
+      f3_free_reg          <= f2_free;
+      f3_park_reg          <= f2_kind_reg == `DN_WFREEK_PARK;
+      f3_unpark_reg        <= f2_kind_reg == `DN_WFREEK_UNPARK;
+      f3_index_reg         <= f2_index_reg;
       f3_qpn_reg           <= f2_qpn_reg;
       f3_cslot_reg         <= f2_cslot;
       f3_class_reg         <= f2_class;
@@ -644,11 +726,14 @@ module dn_wqe (
     end
   end
 
-  assign freed_write      = !init_done || (f3_valid_reg && f3_in_range_reg);
+  assign freed_write      = !init_done || (f3_freed && f3_in_range_reg);
   assign freed_write_data = init_done ? f_freed_now + 9'd1 : {USE_W{1'b0}};
 
   always @(posedge clk) begin
-    f2_qpn_reg <= s_wfree_data[`DN_WFREE_QPN];
+    f2_qpn_reg          <= s_wfree_data[`DN_WFREE_QPN];
+    f2_kind_reg         <= f1_kind;
+    f2_notice_cslot_reg <= s_wfree_data[`DN_WFREE_CSLOT];
+    f2_index_reg        <= s_wfree_data[`DN_WFREE_INDEX];
   end
 
   reg [`DN_WSLOT_W-1:0] f2_slot_reg;
@@ -661,11 +746,13 @@ module dn_wqe (
   // ==========================================================================
   // The slot stays in use after the decision when it fetches or already
   // holds more than the free of this cycle takes away
-  wire d_target = !count_zero || (use_d != {8'd0, free_same});
+  wire d_target = !count_zero || (use_d != {8'd0, free_same}) || keep_now;
   wire [1:0] d_release = {1'b0, flag_of(pinned_reg, d_cslot)} + 2'd1 - {1'b0, d_target};
-  wire f_alone = f3_valid_reg && !(d_act && free_same);
+  wire f_alone = f3_freed && !(d_act && free_same);
   wire [USE_W-1:0] f_use_after = use_f - 9'd1;
-  wire f_release = f_alone && (f_use_after == {USE_W{1'b0}}) && flag_of(pinned_reg, f3_cslot_reg);
+  wire f_kept = flag_of(keep_reg, f3_cslot_reg);
+  wire f_last = f_alone && (f_use_after == {USE_W{1'b0}}) && !f_kept;
+  wire f_release = f_last && flag_of(pinned_reg, f3_cslot_reg);
   wire [1:0] d_rel = d_act ? d_release : 2'd0;
 
   wire unpin_first = (d_rel != 2'd0) || f_release;
@@ -695,11 +782,17 @@ module dn_wqe (
   assign m_wunpin_data = unpin_out;
 
   // active bit requests: a free's SET goes ahead of the decision's clear
-  wire set_push = f3_valid_reg && flag_of(budget_clear_reg, f3_cslot_reg);
-  wire clear_push = (d_act && (fetch_all || budget_full)) || (d_go && d_noqp);
+  // An unpark write holds the decision, so at most two requests come in a
+  // cycle.
+  wire set_push = f3_freed && flag_of(budget_clear_reg, f3_cslot_reg);
+  wire clear_push = (d_act && (d_parked ? parked_now : (fetch_all || budget_full))) ||
+                    (d_go && d_noqp);
   wire [`DN_ACTREQ_W-1:0] set_req = {16'd0, f3_qpn_reg, `DN_ACTOP_SET};
+  wire [`DN_ACTREQ_W-1:0] unpark_req = {16'd0, unpark_qpn_reg, `DN_ACTOP_SET};
   wire [1:0] clear_op = (d_act && !fetch_all) ? `DN_ACTOP_CLEAR_BUDGET : `DN_ACTOP_CLEAR_IF_PI;
   wire [`DN_ACTREQ_W-1:0] clear_req = {d_pi_reg, d_qpn_reg, clear_op};
+  wire later_push = unpark_write || clear_push;
+  wire [`DN_ACTREQ_W-1:0] later_req = unpark_write ? unpark_req : clear_req;
 
   dn_wqe_queue #(
       .WIDTH  (`DN_ACTREQ_W),
@@ -708,10 +801,10 @@ module dn_wqe (
   ) u_actreq_queue (
       .clk         (clk),
       .rst         (rst),
-      .first_valid (set_push || clear_push),
-      .first_data  (set_push ? set_req : clear_req),
-      .second_valid(set_push && clear_push),
-      .second_data (clear_req),
+      .first_valid (set_push || later_push),
+      .first_data  (set_push ? set_req : later_req),
+      .second_valid(set_push && later_push),
+      .second_data (later_req),
       .m_valid     (actreq_valid),
       .m_ready     (m_actreq_ready),
       .m_data      (m_actreq_data),
@@ -723,6 +816,8 @@ module dn_wqe (
       pinned_reg       <= {CSLOTS{1'b0}};
       budget_clear_reg <= {CSLOTS{1'b0}};
       err_reg          <= {CSLOTS{1'b0}};
+      parked_reg       <= {CSLOTS{1'b0}};
+      keep_reg         <= {CSLOTS{1'b0}};
       for (i = 0; i < CLASSES; i = i + 1) begin
         class_use_reg[i] <= {CUSE_W{1'b0}};
       end
@@ -735,9 +830,23 @@ module dn_wqe (
         budget_clear_reg[f3_cslot_reg] <= 1'b0;
       end
 
-      if (f_alone && f_use_after == {USE_W{1'b0}}) begin
+      if (f_last) begin
         pinned_reg[f3_cslot_reg] <= 1'b0;
         err_reg[f3_cslot_reg]    <= 1'b0;
+      end
+
+      // park and unpark
+      // A parked QP keeps its long pin until its first fetch after the
+      // unpark, because reliability keeps its timer per cache slot.
+      if (f3_valid_reg && f3_in_range_reg && f3_park_reg) begin
+        parked_reg[f3_cslot_reg] <= 1'b1;
+        keep_reg[f3_cslot_reg]   <= 1'b1;
+      end
+      if (unpark_write) begin
+        parked_reg[unpark_cslot_reg] <= 1'b0;
+      end
+      if (d_write && d_in_range_reg) begin
+        keep_reg[d_cslot] <= 1'b0;
       end
 
       if (d_act) begin
@@ -753,7 +862,7 @@ module dn_wqe (
       for (i = 0; i < CLASSES; i = i + 1) begin
         class_use_reg[i] <= class_use_reg[i] +
                             ((d_act && d_class == i[2:0]) ? {6'd0, count} : {CUSE_W{1'b0}}) -
-                            ((f3_valid_reg && f3_class_reg == i[2:0]) ? 10'd1 : {CUSE_W{1'b0}});
+                            ((f3_freed && f3_class_reg == i[2:0]) ? 10'd1 : {CUSE_W{1'b0}});
       end
     end
   end
@@ -776,7 +885,9 @@ module dn_wqe (
       .load_count       (count),
       .qperr_valid      (s_qperr_valid),
       .qperr_cslot      (qperr_cslot),
-      .free_valid       (f2_valid_reg),
+      .park_valid       (park_now),
+      .park_cslot       (f3_cslot_reg),
+      .free_valid       (f2_valid_reg && f2_free),
       .free_slot        (f2_slot_reg),
       .owner_rd_en      (f1_take),
       .owner_rd_slot    (s_wfree_data[`DN_WFREE_WSLOT]),

@@ -24,6 +24,9 @@ module dn_wqe_fetch #(
     // QP error
     input  wire                   qperr_valid,
     input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
+    // QP parked, its fetches in flight go out stale
+    input  wire                   park_valid,
+    input  wire [`DN_CSLOT_W-1:0] park_cslot,
     // slot release and owner lookup
     input  wire                   free_valid,
     input  wire [`DN_WSLOT_W-1:0] free_slot,
@@ -77,6 +80,7 @@ module dn_wqe_fetch #(
   reg [CSLOT_W-1:0] gen_cslot_reg;
   reg [2:0] gen_class_reg;
   reg gen_flushed_reg;
+  reg gen_stale_reg;
   reg [`DN_HADDR_W-1:0] gen_base_reg;
   reg [3:0] gen_log_reg;
   reg [`DN_IDX_W-1:0] gen_index_reg;
@@ -103,6 +107,7 @@ module dn_wqe_fetch #(
   // ==========================================================================
   reg [  FETCHES-1:0] fe_valid_reg;
   reg [  FETCHES-1:0] fe_flushed_reg;
+  reg [  FETCHES-1:0] fe_stale_reg;
   reg [  FETCHES-1:0] fe_youngest_reg;
   reg [  FETCHES-1:0] fe_pred_valid_reg;
   reg [  FETCH_W-1:0] fe_pred_reg       [      0:FETCHES-1];
@@ -155,6 +160,7 @@ module dn_wqe_fetch #(
       gen_cslot_reg   <= load_cslot;
       gen_class_reg   <= load_class;
       gen_flushed_reg <= load_flushed || (qperr_valid && qperr_cslot == load_cslot);
+      gen_stale_reg   <= park_valid && park_cslot == load_cslot;
       gen_base_reg    <= load_base;
       gen_log_reg     <= load_log;
       gen_index_reg   <= load_index;
@@ -166,6 +172,9 @@ module dn_wqe_fetch #(
       end
       if (qperr_valid && qperr_cslot == gen_cslot_reg) begin
         gen_flushed_reg <= 1'b1;
+      end
+      if (park_valid && park_cslot == gen_cslot_reg) begin
+        gen_stale_reg <= 1'b1;
       end
     end
   end
@@ -402,6 +411,8 @@ module dn_wqe_fetch #(
       m_wqev_data[`DN_WQEV_OP] <= fe_op_reg[an_cell];
       m_wqev_data[`DN_WQEV_FLAGS] <= fe_flags_reg[an_cell];
       m_wqev_data[`DN_WQEV_CLASS] <= {1'b0, fe_class_reg[an_entry_reg]};
+      m_wqev_data[`DN_WQEV_STALE] <= fe_stale_reg[an_entry_reg] ||
+                                     (park_valid && park_cslot == fe_cslot_reg[an_entry_reg]);
     end
   end
 
@@ -424,6 +435,9 @@ module dn_wqe_fetch #(
         if (qperr_valid && fe_cslot_reg[i] == qperr_cslot) begin
           fe_flushed_reg[i] <= 1'b1;
         end
+        if (park_valid && fe_cslot_reg[i] == park_cslot) begin
+          fe_stale_reg[i] <= 1'b1;
+        end
         if (release_entry && fe_pred_reg[i] == release_index) begin
           fe_pred_valid_reg[i] <= 1'b0;
         end
@@ -444,6 +458,8 @@ module dn_wqe_fetch #(
         fe_pred_reg[fe_free_index] <= pred_index;
         fe_flushed_reg[fe_free_index]    <= gen_flushed_reg ||
                                             (qperr_valid && qperr_cslot == gen_cslot_reg);
+        fe_stale_reg[fe_free_index]      <= gen_stale_reg ||
+                                            (park_valid && park_cslot == gen_cslot_reg);
         fe_landed_reg[fe_free_index] <= 3'd0;
       end
 

@@ -66,6 +66,7 @@ module tb;
   wire  [  `DN_RDREQ_W-1:0] m_wqerd_data;
   logic                     s_wqerd_rsp_valid;
   logic [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data;
+  wire  [`DN_NUM_CLASS-1:0] slot_short;
 
   dn_wqe dut (
       .clk              (clk),
@@ -112,7 +113,8 @@ module tb;
       .m_wqerd_ready    (m_wqerd_ready),
       .m_wqerd_data     (m_wqerd_data),
       .s_wqerd_rsp_valid(s_wqerd_rsp_valid),
-      .s_wqerd_rsp_data (s_wqerd_rsp_data)
+      .s_wqerd_rsp_data (s_wqerd_rsp_data),
+      .slot_short       (slot_short)
   );
 
   bind dn_wqe dn_wqe_chk u_chk (
@@ -174,6 +176,14 @@ module tb;
   int retries_sent = 0;
   int gathers_done = 0;
   int body_checks = 0;
+
+  // park phase
+  int park_q = -1;
+  bit parked = 1'b0;
+  longint park_cycle = 0;
+  int stale_seen = 0;
+  int park_held[$];
+  logic [`DN_WFREE_W-1:0] notices[$];
 
   function automatic void fail(string text);
     errors++;
@@ -370,6 +380,9 @@ module tb;
             fail($sformatf("QP %0d fetch at ring slot %0d, expected index %0d", q, slot, item.index
                  ));
           end
+          if (q == park_q && parked && cycle > park_cycle + 2) begin
+            fail($sformatf("QP %0d fetched while parked", q));
+          end
           qp[q].fetch_start += beats;
           if (qp[q].fetch_start - qp[q].pi > 0) fail($sformatf("QP %0d fetched past its PI", q));
           for (int b = 0; b < beats; b++) fetch_cycle[q*65536+((item.index+b)&16'hffff)] = cycle;
@@ -438,7 +451,22 @@ module tb;
         announced++;
         if (q >= QPS) begin
           fail("announcement for an unknown QP");
+        end else if (ev[`DN_WQEV_STALE]) begin
+          automatic release_t item;
+          stale_seen++;
+          if (q != park_q || !parked) fail($sformatf("QP %0d WQE announced stale", q));
+          if (slot_busy[slot]) fail($sformatf("slot %0d announced twice", slot));
+          slot_busy[slot]  = 1'b1;
+          slot_qp[slot]    = q;
+          slot_index[slot] = index;
+          qp[q].held++;
+          class_held[qp[q].cls]++;
+          total_held++;
+          item.due  = cycle + rng.range(hold_min, hold_max);
+          item.slot = slot;
+          frees.push_back(item);
         end else begin
+          if (q == park_q && parked) fail($sformatf("QP %0d announced while parked", q));
           if (index != (qp[q].next_announce & 16'hffff)) begin
             fail($sformatf("QP %0d announced index %0d, expected %0d", q, index, qp[q].next_announce
                  ));
@@ -465,7 +493,9 @@ module tb;
           if (qp[q].held > (qp[q].budget == 0 ? 1 : qp[q].budget))
             fail($sformatf("QP %0d over budget", q));
           if (class_held[qp[q].cls] > CLASS_MAX) fail("class over its share");
-          if (!(hold_class0 && qp[q].cls == 0)) begin
+          if (q == park_q) begin
+            park_held.push_back(slot);
+          end else if (!(hold_class0 && qp[q].cls == 0)) begin
             automatic release_t item;
             item.due  = cycle + rng.range(hold_min, hold_max);
             item.slot = slot;
@@ -515,7 +545,10 @@ module tb;
       // frees once nothing uses the slot
       if (!s_wfree_valid || s_wfree_ready) begin
         s_wfree_valid <= 1'b0;
-        if (frees.size() != 0) begin
+        if (notices.size() != 0) begin
+          s_wfree_valid <= 1'b1;
+          s_wfree_data  <= notices.pop_front();
+        end else if (frees.size() != 0) begin
           automatic int pick = rng.below(frees.size() < 4 ? frees.size() : 4);
           if (frees[pick].due <= cycle) begin
             automatic int slot = frees[pick].slot;
@@ -657,6 +690,63 @@ module tb;
     s_qperr_valid <= 1'b0;
   endtask
 
+  task automatic send_notice(input logic [1:0] kind, input int q, input int index);
+    logic [`DN_WFREE_W-1:0] notice = '0;
+    notice[`DN_WFREE_KIND]  = kind;
+    notice[`DN_WFREE_QPN]   = 14'(q);
+    notice[`DN_WFREE_CSLOT] = 11'(qp[q].cslot);
+    notice[`DN_WFREE_INDEX] = 16'(index);
+    notices.push_back(notice);
+    while (notices.size() != 0 || !(s_wfree_valid && s_wfree_ready)) @(posedge clk);
+  endtask
+
+  // A parked QP fetches nothing and keeps its long pin while its slots are
+  // freed. Fetches in flight at the park come back stale, and the unpark
+  // fetches again from the index it names.
+  task automatic park_phase(input int q);
+    int resume;
+    park_q        = q;
+    qp[q].budget  = 8;
+    qp[q].depth   = 4;
+    qp[q].log_size = 6;
+    resume        = qp[q].next_announce;
+    qp[q].pi += 4;
+    qp[q].active = 1'b1;
+    repeat (1500) @(posedge clk);
+    if (park_held.size() != 4) fail($sformatf("QP %0d holds %0d WQEs before the park", q,
+                                              park_held.size()));
+    qp[q].pi += 4;
+    qp[q].active = 1'b1;
+    repeat (rng.range(0, 40)) @(posedge clk);
+    send_notice(`DN_WFREEK_PARK, q, 0);
+    repeat (3) @(posedge clk);
+    park_cycle = cycle;
+    parked = 1'b1;
+    qp[q].pi += 2;
+    qp[q].active = 1'b1;
+    repeat (1500) @(posedge clk);
+    if (qp[q].active) fail($sformatf("parked QP %0d still active", q));
+    while (park_held.size() != 0) begin
+      automatic release_t item;
+      item.due  = cycle + rng.range(1, 20);
+      item.slot = park_held.pop_front();
+      frees.push_back(item);
+    end
+    repeat (500) @(posedge clk);
+    if (qp[q].held != 0) fail($sformatf("parked QP %0d still holds %0d slots", q, qp[q].held));
+    if (long_pins[qp[q].cslot] != 1) begin
+      fail($sformatf("parked QP %0d holds %0d long pins, expected 1", q, long_pins[qp[q].cslot]));
+    end
+    park_q = -1;
+    parked = 1'b0;
+    qp[q].fetch_start   = resume;
+    qp[q].next_announce = resume;
+    qp[q].freed         = resume;
+    send_notice(`DN_WFREEK_UNPARK, q, resume);
+    drain();
+    $display("park done: stale %0d, errors %0d", stale_seen, errors);
+  endtask
+
   // the act stream is presented in the first cycle after reset
   task automatic leave_reset();
     rst <= 1'b0;
@@ -759,6 +849,7 @@ module tb;
     for (int q = 150; q < QPS; q++) begin
       if (qp[q].next_announce != qp[q].pi) fail($sformatf("class 1 QP %0d starved by class 0", q));
     end
+    if (slot_short != 8'h01) fail($sformatf("classes short of slots %02h, expected 01", slot_short));
     $display("isolation done: class 0 holds %0d, errors %0d", class_held[0], errors);
 
     // release class 0 and reset in mid-traffic
@@ -791,6 +882,7 @@ module tb;
     gather_enable = 1'b1;
     repeat (10000) @(posedge clk);
     drain();
+    park_phase(5);
 
     $display(
         "announced %0d flushed %0d sets %0d budget clears %0d pi clears %0d retries %0d gathers %0d bodies %0d",
