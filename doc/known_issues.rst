@@ -74,13 +74,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
        range after cycle 165,226 while 46 of the 64 QPs still have READs to
        send. Reliability had retired and credited every READ it was given.
-   * - Transmit underrun beside a fenced QP
-     - ``top_fence_rate-2``
-     - Engine A's transmit stream drops ``tvalid`` inside a frame at about
-       cycle 6,500, while three neighbours stream 16 KB WRITEs at about 124
-       bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
-       The neighbours' rate is kept (124.01 bytes a cycle before the READs,
-       125.60 while the fence waits).
 
 2. Open cases
 =============
