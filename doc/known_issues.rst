@@ -74,6 +74,15 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
        range after cycle 165,226 while 46 of the 64 QPs still have READs to
        send. Reliability had retired and credited every READ it was given.
+   * - READ placement behind the row writer
+     - ``top_read64_burst``
+     - Offered one 64-byte READ response every two cycles, engine A refuses
+       30 of 478 response beats (28 of 476 in seed 2). No lkey check is
+       retried, but the head of the piece ring waits 240 cycles of the burst
+       for the row writer, whose host write channel refuses beats for 110
+       cycles, and about 90 cycles for key answers. The same reliability
+       took all 448 responses without a refusal before the latest changes to
+       the receive path, payload buffer, DMA and key cache were merged.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
