@@ -80,9 +80,10 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        30 of 478 response beats (28 of 476 in seed 2). No lkey check is
        retried, but the head of the piece ring waits 240 cycles of the burst
        for the row writer, whose host write channel refuses beats for 110
-       cycles, and about 90 cycles for key answers. The same reliability
-       took all 448 responses without a refusal before the latest changes to
-       the receive path, payload buffer, DMA and key cache were merged.
+       cycles, and about 90 cycles for key answers. The same placement took
+       all 448 responses without a refusal before the latest changes to the
+       receive path, payload buffer, DMA, key cache and reliability's slot
+       release were merged.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
