@@ -101,7 +101,9 @@ module dn_sched_send #(
   reg     [`DN_CSLOT_W-1:0] cslot_reg      [     0:N-1];
   reg     [`DN_WSLOT_W-1:0] wslot_reg      [     0:N-1];
   reg     [`DN_CLASS_W-1:0] class_reg      [     0:N-1];
-  reg     [  `DN_PSN_W-1:0] psn_reg        [     0:N-1];
+  // Every entry's PSN is compared at once, so the PSNs are one register
+  // vector and not a memory.
+  reg     [N*`DN_PSN_W-1:0] psn_reg;
   reg     [           13:0] bytes_reg      [     0:N-1];
   reg     [            5:0] reads_reg      [     0:N-1];
   reg     [`DN_PT_ENTRY_W-1:0] next_reg       [     0:N-1];
@@ -429,7 +431,7 @@ module dn_sched_send #(
       for (i = 0; i < N; i = i + 1) begin
         if (disc_valid && valid_reg[i] && !resp_reg[i] && (cslot_reg[i] == disc_cslot) &&
             ((disc_kind == `DN_DISC_ALL) || ($signed(
-                psn_reg[i] - disc_psn
+                psn_reg[i*`DN_PSN_W+:`DN_PSN_W] - disc_psn
             ) < 0))) begin
           discard_reg[i] <= 1'b1;
         end
@@ -476,7 +478,7 @@ module dn_sched_send #(
         cslot_reg[create_entry]      <= create_cslot;
         wslot_reg[create_entry]      <= create_wslot;
         class_reg[create_entry]      <= create_class;
-        psn_reg[create_entry]        <= create_psn;
+        psn_reg[create_entry*`DN_PSN_W+:`DN_PSN_W] <= create_psn;
         bytes_reg[create_entry]      <= create_bytes;
         reads_reg[create_entry]      <= create_reads;
         for (i = 0; i < N; i = i + 1) begin
