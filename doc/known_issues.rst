@@ -63,6 +63,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        its QP waits for its retransmit timer. These tests passed before
        staging was pipelined, when the requester sent at about 7 to 50 bytes
        a cycle.
+   * - READ refused for park-list room after a reset
+     - ``top_reset_one-2``
+     - With a packet table of 256 entries more requests are in flight, and
+       after both resets B answers a READ request of one QP with the RNR NAK
+       of rule R22 at its PSN. The lossless model of the test does not allow
+       that NAK, and the READ's six response frames are not seen within the
+       test's wait.
    * - One QP's requests past the receive cap in the responder's tests
      - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
      - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
