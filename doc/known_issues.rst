@@ -18,23 +18,29 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate not met
-     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - The engine sends 72.8 to 73.2 frame bytes per cycle against 78 (seed
-       1). A class stages at most 192 cells, twelve 4 KB packets, and a
-       packet holds its cells for about 680 cycles from grant to release at a
-       400-cycle host: about 30 in staging, 13 of them waiting for key
-       checks, and about 440 for each payload read, of which the host model
-       adds about 38 by interleaving the beats of many reads. The staging
-       limits assume about 600.
-   * - Shares and isolation not measured
-     - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``
-     - The receiving engine runs out of room for new requests under these
-       loads and answers with sequence NAKs, which the lossless model of
-       these tests does not predict, so each test stops before its window.
-       The small QP's idle latency is measured (median 905, 99th percentile
-       1,751 cycles).
+   * - Line rate with cold or failing keys stopped by a receiver drop
+     - ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
+     - Engine A sends 78.12 frame bytes per cycle with cold keys and 78.09
+       with one QP whose every key check fails (seed 1, each run let go on
+       past its errors). In each run engine B's receive parser drops one
+       request for want of park list room (``RX_PARK_DROP``), the first of
+       its QP with failing keys and the third with cold keys. The sequence
+       NAK and the resend that follow are not in the lossless model, so both
+       runs stop.
+   * - Weighted shares off
+     - ``top_shares``
+     - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
+       against weights of 50, 25, 12.5 and 12.5, while the engine sends
+       78.13 frame bytes per cycle over the window, so the weighting on the
+       transmit side is suspected.
+   * - Throughput with a cold key
+     - ``top_isolation_across_cold_key``
+     - The small QP's 99th-percentile latency stays within 1.29 times its
+       idle latency, but the bulk WRITEs reach 0.70 of line rate against
+       0.95. The receiving engine holds ``tready`` low for less than one
+       cycle in a hundred during the window, so the loss is on the sending
+       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
+       translation line there, which is suspected.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
@@ -49,71 +55,32 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
-     - ``top_send_write_read``, ``top_srq_order``, ``top_set_pins``,
-       ``top_write_then_read``, ``top_fence_read``, ``top_rx_cold_qp``,
-       ``top_rate_limit``
+     - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
-       the receiving engine refuses new requests at its per-QP cap of 64
-       cells, at the four park-list entries of one QP or for lack of RX
-       room. A refusal is answered with the RNR NAK of rule R22 (or, for a
-       request dropped before it is classified, a sequence NAK at the next
-       one), which the lossless models of these tests do not predict. In
-       ``top_srq_order`` seed 2 more QPs are refused at once than the park
-       list has spare entries, so one request is dropped without a NAK and
-       its QP waits for its retransmit timer. These tests passed before
-       staging was pipelined, when the requester sent at about 7 to 50 bytes
-       a cycle.
-   * - READ refused for park-list room after a reset
-     - ``top_reset_one-2``
-     - With a packet table of 256 entries more requests are in flight, and
-       after both resets B answers a READ request of one QP with the RNR NAK
-       of rule R22 at its PSN. The lossless model of the test does not allow
-       that NAK, and the READ's six response frames are not seen within the
-       test's wait.
-   * - One QP's requests past the receive cap in the responder's tests
-     - ``resp_line_rate_one_qp_send``, ``resp_line_rate_one_qp-1``
-     - One QP's 4,096-byte SENDs are placed at 78.12 frame bytes per cycle,
-       but with two receive WQEs read ahead its committed requests still
-       hold up to 170 cells against the cap of 64, and 45 and 43 packets
-       (seeds 1 and 2) would be dropped at the cap. One QP's WRITEs hold 68
-       cells in seed 1.
-   * - Request fields of another WQE after a context refill
-     - ``top_ctx_thrash``, ``top_ctx_evict_staged``
-     - After a QP's context is evicted and loaded again while its packets
-       are staged, a WRITE or READ request leaves with the virtual address,
-       rkey and length of another WQE of that QP (for example ``reth_va``
-       600004203ffe where 600006207f88 is due).
+       the receiving engine refuses new requests at its per-QP cap of 192
+       cells, at the 16 park-list entries of one QP or for lack of RX room. A
+       refusal is answered with the RNR NAK of rule R22 (or, for a request
+       dropped before it is classified, a sequence NAK at the next one), which
+       the lossless models of these tests do not predict. The first five tests
+       passed before staging was pipelined, when the requester sent at about 7
+       to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
+       keep the receivers' cells held, so requests are refused with RNR NAKs,
+       and in seed 1 engine A also drops a READ response at its park list, so
+       the READ and the WRITEs behind it are sent again.
    * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``
-     - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
-       staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected.
-   * - READ completion of another WQE after a loss
-     - ``top_read_loss``, ``top_lossy_random``
-     - After a lost READ response, a READ WQE completes with length 0 and
-       the next WQE's CQE (a SEND of 2,048 bytes) takes its place, so the
-       completion order check stops the run (``top_read_loss``,
-       ``top_lossy_random`` seed 3). In seeds 1 and 2 of the random test the
-       responses of a resent READ are never seen.
-   * - Neighbours out of work in the rate window
-     - ``top_fence_rate``, ``top_rnr_exhaust_rate``
-     - The neighbour QPs finish the work the tests post for them before the
-       measurement window ends (about 111 bytes a cycle), so the tests stop
-       before they measure the neighbours' rate.
-   * - READ response placement at the top level
-     - ``top_read64_burst``
-     - Placement keeps up with one 64-byte READ response every two cycles in
-       its unit test (``rel_read_rate``), but at the top level the piece
-       ring's head waits for lkey answers for most of the burst and the
-       retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 26 of 474 response
-       beats and leaves READs incomplete.
-   * - Healthy QPs starved by dead-peer QPs of their class
-     - ``top_dead_peer_class``
-     - WQE slots of QPs that only wait on their peer are not released (design
-       review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
-       slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
-       alone and nothing beside them until the dead QPs reach ERROR.
+     - ``top_read_depth-1``
+     - Since reliability loads the lkeys ahead of the responses, READs retire
+       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
+       range after cycle 165,226 while 46 of the 64 QPs still have READs to
+       send. Reliability had retired and credited every READ it was given.
+   * - Transmit underrun beside a fenced QP
+     - ``top_fence_rate-2``
+     - Engine A's transmit stream drops ``tvalid`` inside a frame at about
+       cycle 6,500, while three neighbours stream 16 KB WRITEs at about 124
+       bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
+       The neighbours' rate is kept (124.01 bytes a cycle before the READs,
+       125.60 while the fence waits).
 
 2. Open cases
 =============
@@ -137,19 +104,36 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - QPs of one class waiting on a dead peer
-     - Each class keeps 8 WQE slots and holds at most 384, which protects the
-       other classes (``top_dead_peer``), but dead-peer QPs of one class can
-       still take that class's 384 slots. Releasing the slots of QPs that wait
-       on their peer is not built.
+   * - Narrow races of the WQE slot release
+     - A QP whose WQEs were released is marked refetching until its first
+       range comes back. A range that was still in staging's creation queue
+       when the release was decided, and that reaches reliability only after
+       an acknowledgement has already started the refetch, is appended as a
+       new WQE, and a WQE that the prefetcher announced before the park and
+       that reaches the scheduler after the refetch is linked. Either would
+       send a WQE twice. Both need a response to arrive within the few tens
+       of cycles between the release and its park, and no test produces it.
+   * - Released QP resends from its oldest WQE
+     - A QP whose slots were released resends from the first PSN of its
+       oldest unfinished WQE, so an acknowledgement or NAK of a released QP
+       sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
+       last packets were staged but had not left when it was released waits
+       for its retransmit timeout.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
-       ahead of each take, using the producer index in the take's answer. A
-       message of four 4 KB packets lasts about 212 cycles at line rate, less
-       than a host read, so one QP receiving back-to-back SENDs still waits on
-       host reads of its receive WQEs and holds more than its cap of cells
-       (``resp_line_rate_one_qp_send``). Reading three ahead stalled the
-       responder's test and was not kept.
+       ahead of each take, using the producer index in the take's answer. The
+       first message of a QP after it has been idle has no hint, so it waits a
+       whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
+       wait makes up the peak of 170 cells, and the QP holds 34 to 51 cells
+       afterwards. Reading three ahead fails
+       because the table keeps four WQEs per QP: once placement lags the
+       commit stage by a message (as it does after that first wait), the WQE
+       read for message m+3 arrives while message m-1 still holds the same
+       entry, and a read-ahead fill only takes a free entry. The first and
+       second packets of every later message then read the WQE from the host
+       themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
+       Reading a QP's first WQE when its receive queue doorbell is rung, and
+       keeping a read-ahead fill until its entry is free, are not built.
    * - Finished key checks given up with a refused cell request
      - Staging asks for a packet's cells before its key checks, about 13
        cycles of each packet's hold on its cells. Starting the checks first,
@@ -157,42 +141,60 @@ The faults and gaps known in the design are listed in the following table.
        and 72.1 against 78.1), because a refused request throws away checks
        that had finished. Keeping finished checks across a refusal is not
        built.
+   * - READ placement behind a cold lkey
+     - Reliability checks each READ's and atomic's first lkey as its PSN
+       range arrives, so a response normally finds its key loaded. A
+       response that comes back sooner than a key miss is served still
+       waits at the head of the piece ring and holds the responses of
+       other QPs behind it. Placing other QPs' pieces past a missing head
+       is not built.
+   * - READ retirement commands at the scheduler
+     - A READ sends the scheduler two commands (``RETIRE`` and credit), and
+       the scheduler takes about 0.4 commands a cycle while it stages. The
+       hold queue has one entry for each WQE slot, so retirement never
+       waits for it, but in a long stream of small READs the retired WQEs
+       keep their slots until the scheduler takes their commands, and new
+       WQEs wait for slots.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
        10.3).
-   * - Reader held back by the payload row skid
-     - A row write that meets the reader on its bank waits in a skid of four
-       rows, and a fifth refuses the builder's read for that cycle. A long run
-       of writes to the bank being read holds the builder's reads until it
-       ends. No row is lost.
+   * - Read data held back by the payload row skid
+     - A row write that meets the reader on its bank waits in a skid of eight
+       rows, and the DMA engine takes a read beat only while both skids have
+       room for every row in flight, so the builder's reads are never refused
+       and a frame is never cut short. With both banks busy every cycle,
+       interleaved beats of many reads can still fill a skid and hold the
+       read data channel. Three QPs sending into a MAC without pacing still
+       reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
+       its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
        segment and broadcasts the gathered half with the new PSN. A change the
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The full design was last synthesized before most units were
-       pipelined, and missed the clock then (``make synth``). Each unit alone
-       (``make synth-unit``) meets the clock by the layout estimate except the
-       responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes). Under ideal clocks the doorbell unit, WQE prefetcher,
-       scheduler, reliability, receive parser, responder and completion engine
-       still have failing paths, several inside the shared bitmap find or
-       from input ports (README, section 3).
+     - The whole design meets the clock by the layout estimate with 48 ps to
+       spare (``make synth``, slow corner). Under ideal clocks it misses by
+       618 ps, with a total negative slack of 616,296 ps over 3,112
+       endpoints in the scheduler, DMA engine, responder, context cache,
+       requester reliability, WQE prefetcher, receive parser and key cache
+       (README, section 3). Each unit alone (``make synth-unit``) meets the
+       clock by the layout estimate except the responder (-337 ps, on the
+       build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
-       logic) is well past the guide of about 600. The scheduler top and
-       rate limiter, the responder top and placement, the context cache top
-       (mostly port connections), the WQE prefetcher, the register file, the
-       key cache top and the completion engine's error block are between 600
-       and 760.
+       logic) is well past the guide of about 600, and so is the
+       scheduler's per-slot state (``dn_sched_qp.v``, about 860). The
+       scheduler top and rate limiter, the responder top and placement and
+       the WQE prefetcher are between 600 and 730. Lines of logic are
+       counted without comments and blank lines.
    * - Rate limiter wakes on a wheel of their own
      - The specification (section 8.3) puts rate limiter wakes on the RNR
        delay wheel. The limiter uses a wheel of its own in the scheduler,

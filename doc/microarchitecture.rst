@@ -118,7 +118,8 @@ Channel             Form       From        To              Payload              
                                                            ``DN_WQE_W``
 ``lwrd``            Lookup     rel         wqe             9-bit slot,             WQE body, in order
                                                            ``DN_WQE_W``
-``wfree``           Stream     sched       wqe             ``DN_WFREE``            Slot free once nothing staged uses it
+``wfree``           Stream     sched       wqe             ``DN_WFREE``            Slot free once nothing staged uses it, park
+                                                                                   and unpark of a released QP (section 17)
 ``skey``            Lookup     sched       key             ``DN_KREQ``,            lkey and rkey checks, out of order by tag
                                                            ``DN_KRSP``
 ``pkey``            Lookup     resp        key             as ``skey``             rkey and lkey checks for placement
@@ -153,7 +154,8 @@ Channel             Form       From        To              Payload              
                                                                                    per QP until its last ``rjdone``
 ``rjdone``          Notice     sched       resp            ``DN_RJDONE``           Response job handed to the builder
 ``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
-``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit
+``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit,
+                                                                                   drop and refetch (section 17)
 ``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
@@ -165,6 +167,10 @@ Channel             Form       From        To              Payload              
                                                            ``DN_ALLOCRSP``
 ``dfree``           Stream     sched       pbuf            ``DN_CELL_W``           Cells of discarded staged packets
 ``class_room``      Level      pbuf        sched           9 bits, one per class   Class can take a full-size packet
+``wqe_short``       Level      wqe         rel             8 bits, one per class   Class has fewer than 16 WQE slots of room
+``sched_sending``   Level      sched       rel             1,040 bits, one per     QP in the cache slot has WQEs still to stage
+                                                           cache slot
+``prow_room``       Level      pbuf        dma             1 bit                   Row skids can take one more read beat
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -192,6 +198,16 @@ left, every class is refilled and the arbiter grants on the refilled credits
 in the same cycle, so a round costs no idle cycle. A request class read needs
 a free tag from the shared pool, and a response read takes one of its own tags
 first. Control reads and payload reads take turns when both wait.
+
+Payload reads are paced to the read data channel, which returns one beat a
+cycle. A beat credit gains one each cycle up to four and loses the beats of
+every read issued, control reads included, down to a floor of minus 16. A
+payload read is issued only while the credit is zero or more, and a control
+read is never held. Reads issued in a burst would come due at the host
+together and have their beats interleaved, so every packet of the burst would
+land as late as the last. Paced reads come due in about the order they were
+issued, and a 4 KB packet lands in about 36 cycles instead of 73 at a
+400-cycle host.
 
 A transfer that belongs to one QP carries that QP in the owner field of its
 user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
@@ -401,7 +417,8 @@ before the command completed, and later misses do not join it.
 
 Requester reliability (``dn_rel``) is built as four stages joined by queues,
 so a long retirement or a slow placement holds back only the work queued
-behind it. The stages are listed in the following table.
+behind it, and a fifth loads the key cache ahead of placement. The stages are
+listed in the following table.
 
 =================  ==========================  ==============================================
 Stage              Modules                     Work
@@ -416,6 +433,9 @@ Placement          ``dn_rel_place``,           Splits READ responses and atomic
                                                lkeys and writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
+Touch              ``dn_rel_touch``            Checks a READ's or atomic's first lkey once
+                                               as its PSN range arrives, to load the key
+                                               cache ahead of the responses
 =================  ==========================  ==============================================
 
 10.1 Event stage
@@ -498,8 +518,20 @@ pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
 before it, until that many jobs have released their packets and the atomic
 writer is idle. The write number read then counts the last write of its WQE.
 
-The hold queue keeps 256 retirements, which covers the host write latency of
-400 cycles at one retirement every two cycles.
+The hold queue keeps one retirement for each WQE slot (512). A held
+retirement is a WQE whose slot the scheduler frees only once it has taken the
+``RETIRE``, so the queue never fills (the checker asserts this), and a slow
+command channel backs up into the hold queue instead of the retire stage.
+
+The touch stage reads the WQE body of every READ and atomic whose PSN range
+arrives and asks the key cache to check the first SGE's lkey for one byte.
+The answer is dropped, and a miss leaves the key and its page loaded by the
+time the first response is placed, one round trip later. Placement keeps the
+body read port and the lkey port whenever it asks, and a touch waits. A
+touch is a hint, so a WQE that finds the eight-entry touch queue full is not
+touched, and one whose lkey was among the last eight touched is dropped after
+its body read. At most four touches wait for answers (tags with bit 15 set),
+which leaves most of the key cache's shared miss entries to the scheduler.
 
 10.4 Rates
 ----------
@@ -594,12 +626,11 @@ host)
 ``resp_line_rate_send`` (SENDs of      78.12 frame bytes per cycle     187 and 170 of 224, 17 of one
 four packets to 64 QPs, no key         (seeds 1 and 2)                 QP
 misses)
-``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP, past the
-one QP, no key misses)                 (seeds 1 and 2)                 cap of 64 in seed 1 (known
-                                                                       issues)
-``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, past the cap of
-of four packets to one QP, two WQEs    (seeds 1 and 2)                 64 (known issues)
-posted ahead)
+``resp_line_rate_one_qp`` (WRITEs to   78.12 frame bytes per cycle     68 and 51 of one QP
+one QP, no key misses)                 (seeds 1 and 2)
+``resp_line_rate_one_qp_send`` (SENDs  78.12 frame bytes per cycle     170 of one QP, while the first
+of four packets to one QP, two WQEs    (seeds 1 and 2)                 message waits for its receive
+posted ahead)                                                          WQE, then 34 to 51
 =====================================  ==============================  ================================
 
 12. Context cache and prefetcher structure
@@ -609,7 +640,9 @@ The context cache handles one transmit-side and one receive-side lookup per
 cycle. A lookup is selected, probes the way tags and slot state of its set in
 the tag stage, and then either answers, parks on a miss entry or parks until a
 slot, miss entry or write-back entry frees. The modules of ``dn_qpc`` are
-listed in the following table.
+listed in the following table. ``dn_qpc_lookup`` holds ``dn_qpc_decide``,
+``dn_qpc_ways`` and ``dn_qpc_miss``, and ``dn_qpc_answer`` holds both
+response stages and ``dn_qpc_conn``.
 
 ==================  ===========================================================
 Module              Function
@@ -628,6 +661,8 @@ Module              Function
 ``dn_qpc_pins``     Short and long pin counts per slot
 ``dn_qpc_cmd``      ``QP_CREATE``, ``QP_MODIFY`` and ``QP_DESTROY``
 ``dn_qpc_valid``    Created-QP bitmap
+``dn_qpc_lookup``   Probe decisions, slot state and misses
+``dn_qpc_answer``   Answers of both sides and connection segment reads
 ``dn_qpc_rsp``      Response stage of one side
 ``dn_qpc_conn``     Connection segments per slot and the ``bconn`` and
                     ``rconn`` reads
@@ -660,32 +695,42 @@ rows in one single-port bank and odd rows in the other. A row read from the
 builder that is taken always wins its bank, so its answer comes exactly two
 cycles later. A row write on ``prow`` cannot wait, so a write that meets a read
 of its own bank, or older writes still queued for it, is placed in that bank's
-skid of four entries. A queued write leaves its skid in the next cycle in which
+skid of eight entries. A queued write leaves its skid in the next cycle in which
 the bank is not read. A read of a row that is still queued takes the queued
 data.
 
 Interleaved DMA beats of several payload reads can send many writes in a row
-to the bank being read. To avoid losing a row, ``s_pbrd_ready`` is deasserted
-in any cycle in which a write arrives for a bank whose skid is full. That bank
-then writes its oldest queued row, and its skid stays at four entries. The
+to the bank being read. The DMA engine therefore takes a read beat only while
+``prow_room`` is high. A beat's row reaches the payload buffer two cycles
+after the beat, behind at most two rows already on their way, so
+``prow_room`` is high while the fuller skid, counting the row arriving in that
+cycle, holds at most six entries. The builder's row reads are then never
+refused, and a frame never waits for a row once its first beat has left.
+
+A writer that did not honour ``prow_room`` would still lose no row.
+``s_pbrd_ready`` is deasserted in any cycle in which a write arrives for a
+bank whose skid is full, and that bank then writes its oldest queued row. The
 condition uses only the skid counts and the registered ``prow`` beat, not the
-read address. Aligned traffic (four-row bursts from the DMA engine and packet
-reads that alternate banks) never fills a skid, so reads and writes both run
-every cycle at line rate.
+read address.
 
 The skid limits that verification relies on are listed in the following table.
 
 =============================  ==========================================
 Quantity                       Value
 =============================  ==========================================
-Skid entries per bank          4
+Skid entries per bank          8
 Read latency after acceptance  2 cycles
-Read refused when              a write arrives for a bank with 4 entries
+``prow_room`` high when        fuller skid plus arriving row is at most 6
+Read refused when              a write arrives for a bank with 8 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room
-while no other QP of the class waits. Later requests of the class may pass the waiter ``PASS_LIMIT``
-times, after which a request other than the waiter's is refused. The waiter is
+while no other QP of the class waits, and the size of its request. Later
+requests of the class may pass the waiter ``PASS_LIMIT`` times, after which a
+request other than the waiter's is refused. A grant counts as a pass only
+while the waiter's request would not fit the class, so requests of the
+waiter's size never hold the class's free cells for a waiter that is not
+asking. The waiter is
 cleared when its own request is granted or withdrawn. A waiter whose QP never
 asks again, for example after an abandoned scheduler step or a rewind, would
 otherwise hold its class for good. For this reason a request decided while its
@@ -1013,3 +1058,103 @@ path meets 320 MHz. The combinational path from a ring head through the stop
 flags to the ring pop and to the heads shown to staging misses its port budget
 by 208 ps, and it lies on the path from the rings to the class pick in
 staging.
+
+17. WQE slot release
+====================
+
+A QP whose peer has stopped answering keeps its WQEs on chip until its retries
+run out, which takes several retransmit timeouts. When the WQE buffer runs
+short, reliability releases the slots of such a QP. The QP keeps what it needs
+to resume in its context: the send PSN of the scheduler is set back to the
+first PSN of its oldest unretired WQE, and reliability keeps that WQE's index
+as the retire index. Its WQEs are fetched again when an acknowledgement, a NAK,
+a timeout or an error needs them.
+
+17.1 Release
+------------
+
+Reliability watches the QPs whose retransmit timer is armed while the
+prefetcher reports a class short of slots. A class is short while its room is
+below 16 slots, and the prefetcher sends the shortage as a level with one bit
+per class (``wqe_short``). Reliability acts on any bit, because its QP word
+does not hold the class. While a class is short, a QP that is not paused,
+failed, flushing or released and has no READ or atomic outstanding is filed
+in the wheel at most ``RELEASE_TICKS`` (16) ticks ahead. An early expiry
+releases it when all of the following hold.
+
+* No frame of the QP has left for 16 ticks, and its timer was set at least 16
+  ticks before.
+* A frame has left since the timer was set, so a resend still on its way is
+  not thrown away.
+* The scheduler has staged every WQE it holds for the QP. The scheduler sends
+  the valid bit of each cache slot's current WQE as a level
+  (``sched_sending``). A QP that has sent everything has an acknowledgement
+  request on its last packet, so a response or a timeout is certain to fetch
+  its WQEs again.
+
+A QP in recovery after a rewind can be released, because its resend has left
+and it waits again.
+
+A release sets the ``RELEASED`` flag of the QP and sends a retire request with
+its release bit. The retire stage walks the QP's list as it retires WQEs, but
+without completions and without moving the retire index. It sends one
+``RETIRE`` command with the drop bit (``DN_RCMD_DROP``) per WQE through the
+hold queue, each carrying the first PSN of its WQE, and leaves the list empty.
+The scheduler takes the first drop of a QP, which is its oldest WQE, as a
+restart. It moves to the next generation, discards the QP's staged packets,
+clears its current WQE and sets its send PSN to the command's PSN. Every drop
+marks its slot retired, so the slot is freed once no packet uses it. The first
+one also queues a park notice on ``wfree``. WQEs that had not started when the
+QP was released have no range in reliability. The first drop therefore walks the scheduler's list from
+the current WQE to the tail, one WQE every two cycles, and retires each WQE
+whose first packet was never staged. Reliability drops the others, because
+their ranges have reached it or are on their way (a range that arrives for a
+released QP is appended and dropped at once).
+
+A parked QP keeps its long pin, because the reliability state and the timer
+wheel entry of a QP are kept per cache slot. Its visits fetch nothing and
+clear its active bit. WQE fetches still in flight when the park arrives are
+delivered marked stale, and the scheduler frees a stale WQE's slot without
+linking it. It does the same with any WQE that reaches a released QP.
+
+17.2 Refetch
+------------
+
+Every later event of a released QP that asks for a retire request clears
+``RELEASED`` and refetches. The request then carries its refetch bit. Its
+``REWIND`` and ``ACK_ADVANCE`` are dropped, and the retire stage sends one
+``REFETCH`` command with the retire index through the hold queue, behind the
+drops. The scheduler queues an unpark
+notice with that index on ``wfree``. The prefetcher sets the QP's fetch index
+to it, sets its active bit and fetches the WQEs again, holding the pin until
+the first of them is fetched. The scheduler links them and sends from the
+restored send PSN, and their ranges reach reliability on ``wpsn`` as for new
+WQEs. A range appended below ``NEXT`` leaves ``NEXT`` where it is.
+
+Until the first refetched range is appended the QP is marked refetching. Its
+requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
+forced error is kept in the list word until a WQE arrives. Its retransmit
+timer is filed again for a whole timeout instead of expiring, because the
+resend it would count has not left while the WQEs wait for slots.
+
+The cases are listed in the following table.
+
+==========================  ===================================================
+Event on a released QP      Effect
+==========================  ===================================================
+Timeout with retries left   Retry counted as for any timeout, WQEs refetched
+                            and resent from the oldest WQE's first PSN
+ACK that moves una          WQEs refetched, packets below una resent as
+                            duplicates, WQEs below una retired on append
+Sequence NAK                Restart from the oldest WQE's first PSN rather
+                            than from the NAKed PSN
+RNR NAK                     Pause as usual, WQEs refetched and held until the
+                            wake
+Retries exhausted           ``REFETCH`` with its fail bit, the scheduler fails
+                            the refetched WQEs without sending, and the retire
+                            stage completes the head with the pending status
+QP error                    WQEs refetched flushed and completed as flushes
+==========================  ===================================================
+
+A QP that is not released is rewound as before, mid message and without
+refetching earlier payload.
