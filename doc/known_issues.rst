@@ -43,12 +43,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        translation line there, which is suspected.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
+     - 64 QPs of 64-byte SENDs reach 0.280 packets a cycle against 0.5. The
        staging engine sends the three operations of each packet (load, WQE
        load and commit) through its one operation port, which carries an
-       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06 frame bytes a
-       cycle against 78, because at a 400-cycle host its cells in flight stop
-       at the per-QP cap of 144 cells.
+       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06
+       frame bytes a cycle against 78, because at a 400-cycle host its cells
+       in flight stop at the per-QP cap of 144 cells.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
