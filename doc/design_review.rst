@@ -129,7 +129,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - 512 QPs waiting on a dead peer each hold one WQE slot for half a second, so healthy QPs of that class cannot fetch WQEs.
      - High
      - Per-class slot budgets keep other classes running. While a class is short of slots, a QP that has staged all its WQEs and has sent nothing for 16 timer ticks gives its slots back and keeps its oldest unfinished WQE's index and first PSN. Its WQEs are fetched again for the next acknowledgement, NAK, timeout or error, so it still times out, retries and reaches ERROR as specified.
-     - ``top_dead_peer``, ``top_dead_peer_class`` (16 healthy QPs keep 0.996 of their rate beside 512 dead-peer QPs), ``wqe`` unit test
+     - ``top_dead_peer``, ``top_dead_peer_class`` (16 healthy QPs send 78.02 frame bytes a cycle beside 512 dead-peer QPs against 78.12 alone), ``wqe`` unit test
    * - R2-6
      - One QP's cold receive path fills the RX buffer with committed packets and stalls every other QP's ACKs and READ responses.
      - High

@@ -157,17 +157,19 @@ module dn_sched_slots (
   );
 
   // notices
-  // A notice waits here for a cycle in which no free enters the queue, and
-  // no free is started while it waits.
+  // A notice waits here for a cycle in which no free enters the queue and
+  // the queue has room, and no free is started while it waits.
+  wire [2:0] wfree_count;
   reg                   notice_valid_reg;
   reg [`DN_WFREE_W-1:0] notice_reg;
+  wire                  notice_push = notice_valid_reg && !free_valid_reg && (wfree_count < 3'd3);
 
   always @(posedge clk) begin
     if (rst) begin
       notice_valid_reg <= 1'b0;
     end else if (notice_valid) begin
       notice_valid_reg <= 1'b1;
-    end else if (!free_valid_reg) begin
+    end else if (notice_push) begin
       notice_valid_reg <= 1'b0;
     end
   end
@@ -184,7 +186,6 @@ module dn_sched_slots (
 
   assign notice_space = !notice_valid_reg && !notice_valid;
 
-  wire                   notice_push = notice_valid_reg && !free_valid_reg;
   reg  [`DN_WFREE_W-1:0] free_entry;
 
   always @(*) begin
@@ -194,7 +195,6 @@ module dn_sched_slots (
   end
 
   // freed slots wait here for the prefetcher
-  wire [2:0] wfree_count;
 
   dn_fifo #(
       .WIDTH(`DN_WFREE_W),
