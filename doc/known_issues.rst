@@ -18,23 +18,29 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate not met
-     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - The engine sends 72.8 to 73.2 frame bytes per cycle against 78 (seed
-       1). A class stages at most 192 cells, twelve 4 KB packets, and a
-       packet holds its cells for about 680 cycles from grant to release at a
-       400-cycle host: about 30 in staging, 13 of them waiting for key
-       checks, and about 440 for each payload read, of which the host model
-       adds about 38 by interleaving the beats of many reads. The staging
-       limits assume about 600.
-   * - Shares and isolation not measured
-     - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``
-     - The receiving engine runs out of room for new requests under these
-       loads and answers with sequence NAKs, which the lossless model of
-       these tests does not predict, so each test stops before its window.
-       The small QP's idle latency is measured (median 905, 99th percentile
-       1,751 cycles).
+   * - Line rate with cold or failing keys stopped by a receiver drop
+     - ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
+     - Engine A sends 78.12 frame bytes per cycle with cold keys and 78.09
+       with one QP whose every key check fails (seed 1, each run let go on
+       past its errors). In each run engine B's receive parser drops one
+       request for want of park list room (``RX_PARK_DROP``), the first of
+       its QP with failing keys and the third with cold keys. The sequence
+       NAK and the resend that follow are not in the lossless model, so both
+       runs stop.
+   * - Weighted shares off
+     - ``top_shares``
+     - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
+       against weights of 50, 25, 12.5 and 12.5, while the engine sends
+       78.13 frame bytes per cycle over the window, so the weighting on the
+       transmit side is suspected.
+   * - Throughput with a cold key
+     - ``top_isolation_across_cold_key``
+     - The small QP's 99th-percentile latency stays within 1.29 times its
+       idle latency, but the bulk WRITEs reach 0.70 of line rate against
+       0.95. The receiving engine holds ``tready`` low for less than one
+       cycle in a hundred during the window, so the loss is on the sending
+       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
+       translation line there, which is suspected.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
@@ -50,8 +56,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
      - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_thrash-1``,
-       ``top_ctx_evict_staged``
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 192
        cells, at the 16 park-list entries of one QP or for lack of RX room. A
@@ -59,25 +64,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        dropped before it is classified, a sequence NAK at the next one), which
        the lossless models of these tests do not predict. The first five tests
        passed before staging was pipelined, when the requester sent at about 7
-       to 50 bytes a cycle. In ``top_ctx_thrash`` seed 1 and
-       ``top_ctx_evict_staged`` the slow host writes keep the receivers' cells
-       held, so requests are refused with RNR NAKs, and in
-       ``top_ctx_evict_staged`` seed 1 engine A also drops a READ response at
-       its park list, so the READ and the WRITEs behind it are sent again.
+       to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
+       keep the receivers' cells held, so requests are refused with RNR NAKs,
+       and in seed 1 engine A also drops a READ response at its park list, so
+       the READ and the WRITEs behind it are sent again.
    * - READ staging stops after fast retirement
-     - ``top_read64_rx-1``
-     - After 920 of 1,024 64-byte READs one QP's last four WQEs are never
-       staged, although reliability returned a credit for every READ it
-       took. The READ credit path of request staging is suspected.
-   * - Answers to resent requests expected again over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
-     - A requester goes back after a lost response and resends READs and
-       atomics that the responder had taken but not yet answered, so the
-       responder answers them twice, in the order it took them. Every frame
-       is delivered and every WQE completes, but the model queues the
-       answers of the held requests behind those of the duplicates, takes
-       the first answers as answers from the resource ring and still waits
-       for two (seed 3) or four (seed 2) of them when the run ends.
+     - ``top_read_depth-1``
+     - Since reliability loads the lkeys ahead of the responses, READs retire
+       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
+       range after cycle 165,226 while 46 of the 64 QPs still have READs to
+       send. Reliability had retired and credited every READ it was given.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
@@ -85,14 +81,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
        The neighbours' rate is kept (124.01 bytes a cycle before the READs,
        125.60 while the fence waits).
-   * - READ response placement at the top level
-     - ``top_read64_burst``
-     - Placement keeps up with one 64-byte READ response every two cycles in
-       its unit test (``rel_read_rate``), but at the top level the piece
-       ring's head waits for lkey answers for most of the burst and the
-       retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 26 of 474 response
-       beats and leaves READs incomplete.
 
 2. Open cases
 =============
@@ -136,8 +124,8 @@ The faults and gaps known in the design are listed in the following table.
        ahead of each take, using the producer index in the take's answer. The
        first message of a QP after it has been idle has no hint, so it waits a
        whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
-       wait makes up the peak of 170 cells, within the receive cap of 192,
-       and the QP holds 34 to 51 cells afterwards. Reading three ahead fails
+       wait makes up the peak of 170 cells, and the QP holds 34 to 51 cells
+       afterwards. Reading three ahead fails
        because the table keeps four WQEs per QP: once placement lags the
        commit stage by a message (as it does after that first wait), the WQE
        read for message m+3 arrives while message m-1 still holds the same
@@ -153,6 +141,20 @@ The faults and gaps known in the design are listed in the following table.
        and 72.1 against 78.1), because a refused request throws away checks
        that had finished. Keeping finished checks across a refusal is not
        built.
+   * - READ placement behind a cold lkey
+     - Reliability checks each READ's and atomic's first lkey as its PSN
+       range arrives, so a response normally finds its key loaded. A
+       response that comes back sooner than a key miss is served still
+       waits at the head of the piece ring and holds the responses of
+       other QPs behind it. Placing other QPs' pieces past a missing head
+       is not built.
+   * - READ retirement commands at the scheduler
+     - A READ sends the scheduler two commands (``RETIRE`` and credit), and
+       the scheduler takes about 0.4 commands a cycle while it stages. The
+       hold queue has one entry for each WQE slot, so retirement never
+       waits for it, but in a long stream of small READs the retired WQEs
+       keep their slots until the scheduler takes their commands, and new
+       WQEs wait for slots.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
@@ -160,13 +162,13 @@ The faults and gaps known in the design are listed in the following table.
        younger atomic of another QP may run first (specification, section
        10.3).
    * - Read data held back by the payload row skid
-     - A row write that meets the reader on its bank waits in a skid of four
+     - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
        room for every row in flight, so the builder's reads are never refused
-       and a frame is never cut short. Above line rate, with both banks busy
-       every cycle, interleaved beats of many reads fill the skids and hold
-       the read data channel. Three QPs that sent 126 frame bytes a cycle
-       into a MAC without pacing send 90 (``top_fence_rate`` seed 2, before
+       and a frame is never cut short. With both banks busy every cycle,
+       interleaved beats of many reads can still fill a skid and hold the
+       read data channel. Three QPs sending into a MAC without pacing still
+       reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
@@ -174,15 +176,14 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 31 ps to
+     - The whole design meets the clock by the layout estimate with 48 ps to
        spare (``make synth``, slow corner). Under ideal clocks it misses by
-       681 ps, with a total negative slack of 493,944 ps over 3,877
-       endpoints in requester reliability, the responder, scheduler, context
-       cache, DMA engine, receive parser, WQE prefetcher, register file,
-       completion engine and key cache (README, section 3). Each unit alone
-       (``make synth-unit``) meets the clock by the layout estimate except the
-       responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes).
+       618 ps, with a total negative slack of 616,296 ps over 3,112
+       endpoints in the scheduler, DMA engine, responder, context cache,
+       requester reliability, WQE prefetcher, receive parser and key cache
+       (README, section 3). Each unit alone (``make synth-unit``) meets the
+       clock by the layout estimate except the responder (-337 ps, on the
+       build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past

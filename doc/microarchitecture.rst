@@ -417,7 +417,8 @@ before the command completed, and later misses do not join it.
 
 Requester reliability (``dn_rel``) is built as four stages joined by queues,
 so a long retirement or a slow placement holds back only the work queued
-behind it. The stages are listed in the following table.
+behind it, and a fifth loads the key cache ahead of placement. The stages are
+listed in the following table.
 
 =================  ==========================  ==============================================
 Stage              Modules                     Work
@@ -432,6 +433,9 @@ Placement          ``dn_rel_place``,           Splits READ responses and atomic
                                                lkeys and writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
+Touch              ``dn_rel_touch``            Checks a READ's or atomic's first lkey once
+                                               as its PSN range arrives, to load the key
+                                               cache ahead of the responses
 =================  ==========================  ==============================================
 
 10.1 Event stage
@@ -514,8 +518,20 @@ pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
 before it, until that many jobs have released their packets and the atomic
 writer is idle. The write number read then counts the last write of its WQE.
 
-The hold queue keeps 256 retirements, which covers the host write latency of
-400 cycles at one retirement every two cycles.
+The hold queue keeps one retirement for each WQE slot (512). A held
+retirement is a WQE whose slot the scheduler frees only once it has taken the
+``RETIRE``, so the queue never fills (the checker asserts this), and a slow
+command channel backs up into the hold queue instead of the retire stage.
+
+The touch stage reads the WQE body of every READ and atomic whose PSN range
+arrives and asks the key cache to check the first SGE's lkey for one byte.
+The answer is dropped, and a miss leaves the key and its page loaded by the
+time the first response is placed, one round trip later. Placement keeps the
+body read port and the lkey port whenever it asks, and a touch waits. A
+touch is a hint, so a WQE that finds the eight-entry touch queue full is not
+touched, and one whose lkey was among the last eight touched is dropped after
+its body read. At most four touches wait for answers (tags with bit 15 set),
+which leaves most of the key cache's shared miss entries to the scheduler.
 
 10.4 Rates
 ----------
@@ -679,7 +695,7 @@ rows in one single-port bank and odd rows in the other. A row read from the
 builder that is taken always wins its bank, so its answer comes exactly two
 cycles later. A row write on ``prow`` cannot wait, so a write that meets a read
 of its own bank, or older writes still queued for it, is placed in that bank's
-skid of four entries. A queued write leaves its skid in the next cycle in which
+skid of eight entries. A queued write leaves its skid in the next cycle in which
 the bank is not read. A read of a row that is still queued takes the queued
 data.
 
@@ -688,7 +704,7 @@ to the bank being read. The DMA engine therefore takes a read beat only while
 ``prow_room`` is high. A beat's row reaches the payload buffer two cycles
 after the beat, behind at most two rows already on their way, so
 ``prow_room`` is high while the fuller skid, counting the row arriving in that
-cycle, holds at most two entries. The builder's row reads are then never
+cycle, holds at most six entries. The builder's row reads are then never
 refused, and a frame never waits for a row once its first beat has left.
 
 A writer that did not honour ``prow_room`` would still lose no row.
@@ -702,10 +718,10 @@ The skid limits that verification relies on are listed in the following table.
 =============================  ==========================================
 Quantity                       Value
 =============================  ==========================================
-Skid entries per bank          4
+Skid entries per bank          8
 Read latency after acceptance  2 cycles
-``prow_room`` high when        fuller skid plus arriving row is at most 2
-Read refused when              a write arrives for a bank with 4 entries
+``prow_room`` high when        fuller skid plus arriving row is at most 6
+Read refused when              a write arrives for a bank with 8 entries
 =============================  ==========================================
 
 Each admission class keeps one waiter, which is the first QP refused for room
