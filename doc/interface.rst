@@ -291,8 +291,9 @@ Op    Command             Arguments
                           connection segment from the QP table
 3     ``QP_DESTROY``      ARG0 QPN. Writes back the engine's segments and forgets the QP
 4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and
-                          every cached translation, since translations are cached by
-                          table position and may be shared between keys
+                          the cached translations of the table positions the key
+                          uses, or every cached translation when the key is not
+                          cached
 5     ``CQ_CREATE``       ARG0 CQN, ARG1 and ARG2 ring base (64-byte aligned), ARG3
                           bits 3:0 log2 entries, bits 9:4 vector, bits 23:16
                           moderation count, ARG4 bits 15:0 moderation time in ticks

@@ -401,12 +401,19 @@ answered with ``DN_KS_BAD_KEY`` only when it comes from a host read issued for
 that lookup. A lookup that finds an invalid word in the cache or in a read it
 joined reads the line again on its own.
 
-``KEY_INVALIDATE`` holds new lookups for two cycles. The first marks every
+``KEY_INVALIDATE`` holds new lookups for seven cycles. The first marks every
 translation read in flight and every key read of the named key, and a marked
-read is not installed when it lands. The second clears the key's entry and every translation
-line, because a line does not record which keys used it. Lookups that wait on
-a marked read are still answered from its data, because they were taken
-before the command completed, and later misses do not join it.
+read is not installed when it lands. It also reads the key's cached entry,
+from which the next four cycles work out the translation lines the key uses,
+from the line of its translation base to the line of the entry for its last
+byte. The sixth compares the tag of every line, kept in flops beside the line
+RAM, with that range, and the seventh clears the key's entry and the lines
+inside the range. A line install between the first and the seventh cycle
+drops its line instead, because it may carry a line read before the command.
+When the key's entry is not cached, or its range passes the 32-bit entry
+index, every line is cleared. Lookups that wait on a marked read are still
+answered from its data, because they were taken before the command
+completed, and later misses do not join it.
 10. Requester reliability pipeline
 ==================================
 

@@ -134,7 +134,11 @@ module dn_key (
   reg release_valid;
   wire inv_busy;
   wire inv_mark;
+  wire inv_compare;
   wire inv_clear;
+  wire inv_range_all;
+  wire [27:0] inv_range_first;
+  wire [27:0] inv_range_last;
   wire [23:0] inv_key_index;
   wire mpt_install_valid;
   wire [SLOT_W-1:0] mpt_install_slot;
@@ -220,17 +224,33 @@ module dn_key (
   wire [MPT_RAM_W-1:0] mpt_rdata;
   wire [   SLOT_W-1:0] inv_slot = inv_key_index[SLOT_W-1:0];
 
+  // An invalidate reads the named key's entry in its mark cycle, when no
+  // lookup is taken. An install in that cycle leaves the entry unread.
+  wire                 inv_entry_read = inv_mark & ~mpt_install_valid;
+  reg                  inv_entry_read_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_entry_read_reg <= 1'b0;
+    end else begin
+      inv_entry_read_reg <= inv_entry_read;
+    end
+  end
+
   dn_ram_sp #(
       .DEPTH(SLOTS),
       .WIDTH(MPT_RAM_W)
   ) u_mpt_ram (
       .clk  (clk),
-      .en   ((a_take | mpt_install_valid) & ~rst),
+      .en   ((a_take | mpt_install_valid | inv_entry_read) & ~rst),
       .we   (mpt_install_valid),
-      .addr (mpt_install_valid ? mpt_install_slot : a_slot),
+      .addr (mpt_install_valid ? mpt_install_slot : (inv_mark ? inv_slot : a_slot)),
       .wdata({mpt_install_tag, mpt_install_data}),
       .rdata(mpt_rdata)
   );
+
+  wire inv_entry_cached = mpt_valid_reg[inv_slot] &&
+      (mpt_rdata[MPT_RAM_W-1:`DN_MPT_W] == inv_key_index[23:SLOT_W]);
 
   // A clear by an invalidate wins over an install in the same cycle, since
   // that install may carry the entry as it stood before the command.
@@ -400,7 +420,12 @@ module dn_key (
       .install_set    (mtt_install_set),
       .install_tag    (mtt_install_tag),
       .install_data   (mtt_install_data),
-      .clear          (inv_clear)
+      .hold           (inv_busy & ~inv_mark),
+      .compare        (inv_compare),
+      .clear          (inv_clear),
+      .range_all      (inv_range_all),
+      .range_first    (inv_range_first),
+      .range_last     (inv_range_last)
   );
 
   // ==========================================================================
@@ -668,16 +693,23 @@ module dn_key (
   // clears the key entry and every translation line, so every lookup
   // accepted after the command completes reads the host tables again.
   dn_key_cmd u_cmd (
-      .clk        (clk),
-      .rst        (rst),
-      .s_cmd_valid(s_cmd_valid),
-      .s_cmd_data (s_cmd_data),
-      .cmd_done   (cmd_done),
-      .cmd_status (cmd_status),
-      .busy       (inv_busy),
-      .mark       (inv_mark),
-      .clear      (inv_clear),
-      .key_index  (inv_key_index)
+      .clk         (clk),
+      .rst         (rst),
+      .s_cmd_valid (s_cmd_valid),
+      .s_cmd_data  (s_cmd_data),
+      .cmd_done    (cmd_done),
+      .cmd_status  (cmd_status),
+      .entry_read  (inv_entry_read_reg),
+      .entry_cached(inv_entry_cached),
+      .entry       (mpt_rdata[`DN_MPT_W-1:0]),
+      .busy        (inv_busy),
+      .mark        (inv_mark),
+      .compare     (inv_compare),
+      .clear       (inv_clear),
+      .key_index   (inv_key_index),
+      .range_all   (inv_range_all),
+      .range_first (inv_range_first),
+      .range_last  (inv_range_last)
   );
 
 endmodule

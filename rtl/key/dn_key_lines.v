@@ -25,24 +25,61 @@ module dn_key_lines #(
     input wire [     TAG_W-1:0] install_tag,
     input wire [`DN_DATA_W-1:0] install_data,
 
-    // every line dropped
-    input wire clear
+    // invalidate: lines of a range compared, then dropped, and installs in
+    // between dropped too
+    input wire        hold,
+    input wire        compare,
+    input wire        clear,
+    input wire        range_all,
+    input wire [27:0] range_first,
+    input wire [27:0] range_last
 );
+
+  // ==========================================================================
+  // Line tags in flops, for the invalidate compare
+  // ==========================================================================
+  reg     [LINES*TAG_W-1:0] tag_bits_reg;
+  reg     [      LINES-1:0] line_hit;
+  reg     [      LINES-1:0] hit_reg;
+  reg     [TAG_W+SET_W-1:0] line_number;
+  integer                   line;
+
+  always @(posedge clk) begin
+    if (install_valid) begin
+      tag_bits_reg[install_set*TAG_W+:TAG_W] <= install_tag;
+    end
+  end
+
+  always @* begin
+    for (line = 0; line < LINES; line = line + 1) begin
+      line_number    = {tag_bits_reg[line*TAG_W+:TAG_W], line[SET_W-1:0]};
+      line_hit[line] = range_all || (line_number >= range_first && line_number <= range_last);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (compare) begin
+      hit_reg <= line_hit;
+    end
+  end
 
   // ==========================================================================
   // Line valid bits
   // ==========================================================================
-  // The clear wins over an install in the same cycle, which may carry data
-  // read before the invalidate.
+  // An install while an invalidate is under way may carry a line read before
+  // the command, so it drops its set instead.
   reg [LINES-1:0] valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {LINES{1'b0}};
-    end else if (clear) begin
-      valid_reg <= {LINES{1'b0}};
-    end else if (install_valid) begin
-      valid_reg[install_set] <= 1'b1;
+    end else begin
+      if (clear) begin
+        valid_reg <= valid_reg & ~hit_reg;
+      end
+      if (install_valid) begin
+        valid_reg[install_set] <= ~hold;
+      end
     end
   end
 
