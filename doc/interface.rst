@@ -972,12 +972,13 @@ while a WRITE stream waits for a cold key and its translation).
 
 A request frame that finds too few free cells for itself and the response
 reserve waits at the receive stream, with ``tready`` low, as long as the cells
-held by committed new requests would make the room, for at most 1,023 cycles.
-This covers a burst of QPs whose keys are not cached. A committed READ or
-atomic can also wait for its response to be staged, which is why the wait is
-bounded. A request that the committed cells cannot help, or whose wait runs
-out, is dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK
-at its next request.
+held by parked and committed requests would make the room, for at most 1,023
+cycles. This covers a burst of QPs whose keys or contexts are not cached. A
+context load can also wait for a pin of the transmit side, and a committed
+READ or atomic for its response to be staged, which is why the wait is
+bounded. A request that those cells cannot help, or whose wait runs out, is
+dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK at its
+next request.
 
 Before the commit stage a packet waits for its QP's context in a park list of
 60 entries, of which one QP may hold at most 16. Context lookups and the

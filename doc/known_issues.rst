@@ -54,17 +54,17 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - With the 16 QPs of each engine in one context set (design review
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
-   * - Requests refused by the receiver under full rate
-     - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``
-     - With pipelined staging the requester sends at close to line rate, and
-       the receiving engine refuses new requests at its per-QP cap of 192
-       cells, at the 16 park-list entries of one QP or for lack of RX room. A
-       refusal is answered with the RNR NAK of rule R22 (or, for a request
-       dropped before it is classified, a sequence NAK at the next one), which
-       the lossless models of these tests do not predict. These tests passed
-       before staging was pipelined, when the requester sent at about 7 to 50
-       bytes a cycle.
+   * - Small QP of a shared context set finishes late
+     - ``top_set_pins``
+     - The receiving engine no longer refuses requests in this test, but the
+       small QP's last SEND leaves engine A at cycle 20,422 and the last long
+       WRITE at 17,504 (seed 1; 20,127 and 17,047 in seed 2), where the test
+       wants the small QP done first. On engine B the five QPs share the four
+       ways of one context set, and its requests hold 187 to 204 RX buffer
+       cells at a time, so a new request waits 3 to 66 cycles for room about
+       a hundred times (2,234 cycles in all in seed 1). The waits hold up
+       engine A's frames, the small QP's among them. Context evictions on B
+       that stall one large QP's packets before commit are suspected.
    * - Request fields of another WQE after a context refill
      - ``top_ctx_thrash``, ``top_ctx_evict_staged``
      - After a QP's context is evicted and loaded again while its packets
@@ -129,6 +129,13 @@ The faults and gaps known in the design are listed in the following table.
        other classes (``top_dead_peer``), but dead-peer QPs of one class can
        still take that class's 384 slots. Releasing the slots of QPs that wait
        on their peer is not built.
+   * - Receive stream held for RX room
+     - A request that finds the RX buffer full waits at the receive stream for
+       up to 1,023 cycles instead of being dropped, so frames of other QPs
+       behind it wait as well. The 224 request cells hold about 730 cycles of
+       line rate, less than a key fill followed by a translation fill (about
+       770 cycles at a 400-cycle host), so a load whose keys are all cold
+       reaches the wait at its start.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The

@@ -129,6 +129,9 @@ module dn_rxp #(
   wire [`DN_RX_CELL_W-1:0] free_cell;
   wire [  `DN_RX_CELL_W:0] free_count;
   wire [  `DN_RX_CELL_W:0] committed_cells;
+  wire [  `DN_RX_CELL_W:0] parked_cells;
+  // the two together never pass the 224 request cells
+  wire [  `DN_RX_CELL_W:0] request_cells = committed_cells + parked_cells;
 
   dn_cell_alloc #(
       .CELLS(`DN_RX_CELLS)
@@ -188,7 +191,7 @@ module dn_rxp #(
       .cell_take       (alloc_valid),
       .alloc_cell      (alloc_cell),
       .free_count      (free_count),
-      .committed_cells (committed_cells),
+      .request_cells   (request_cells),
       .m_row_valid     (row_valid),
       .m_row_ready     (row_ready),
       .m_row_cell      (row_cell),
@@ -298,7 +301,8 @@ module dn_rxp #(
       .m_pick_flags    (pick_flags),
       .m_pick_srqn     (pick_srqn),
       .m_pick_min_rnr  (pick_min_rnr),
-      .m_pick_refused  (pick_refused)
+      .m_pick_refused  (pick_refused),
+      .parked_cells    (parked_cells)
   );
 
   // ==========================================================================

@@ -24,7 +24,7 @@ module dn_rxp_ingress #(
     output wire                     cell_take,
     input  wire [`DN_RX_CELL_W-1:0] alloc_cell,
     input  wire [  `DN_RX_CELL_W:0] free_count,
-    input  wire [  `DN_RX_CELL_W:0] committed_cells,
+    input  wire [  `DN_RX_CELL_W:0] request_cells,
 
     // buffer row write
     output wire                     m_row_valid,
@@ -346,14 +346,15 @@ module dn_rxp_ingress #(
   wire admit_request = ~opcode_response & (free_count >= request_need);
   wire response_wait = first_beat & roce_frame & opcode_response & ~admit_response;
 
-  // A request that finds no room waits while committed requests hold enough
-  // cells to make it, because they only wait on host reads and writes. The
-  // wait is bounded, since a committed READ or atomic can also wait for its
+  // A request that finds no room waits while parked and committed requests
+  // hold enough cells to make it, because they wait on host reads and writes
+  // and on context loads. The wait is bounded, since a context can also wait
+  // for a pin of the transmit side and a committed READ or atomic for its
   // response to be staged, and the frame is dropped when it runs out.
   localparam ROOM_WAIT_W = 10;
 
   reg [ROOM_WAIT_W-1:0] room_wait_reg;
-  wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, committed_cells};
+  wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, request_cells};
   wire request_wait = first_beat & roce_frame & ~opcode_response & ~admit_request &
                       (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg);
   wire store_now = first_beat ? (roce_frame & (admit_response | admit_request)) : store_reg;

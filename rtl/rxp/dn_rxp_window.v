@@ -47,7 +47,10 @@ module dn_rxp_window #(
     output wire [             7:0] m_pick_flags,
     output wire [  `DN_SRQN_W-1:0] m_pick_srqn,
     output wire [             4:0] m_pick_min_rnr,
-    output wire                    m_pick_refused
+    output wire                    m_pick_refused,
+
+    // cells of the requests parked here
+    output reg [`DN_RX_CELL_W:0] parked_cells
 );
 
   // ==========================================================================
@@ -190,6 +193,21 @@ module dn_rxp_window #(
   wire insert_spare = end_good & park_full & ~s_end_response & spare_found & ~same_refused;
   wire insert = insert_normal | insert_spare;
   wire [ENTRY_W-1:0] insert_entry = insert_normal ? free_entry : spare_entry;
+
+  wire [`DN_RX_CELL_W:0] park_cells = (insert & ~s_end_response) ?
+                                      {{(`DN_RX_CELL_W - 4) {1'b0}}, s_end_cells} :
+                                      {(`DN_RX_CELL_W + 1) {1'b0}};
+  wire [`DN_RX_CELL_W:0] pick_cells = (pick_fire & ~response_all[pick_entry]) ?
+                                      {{(`DN_RX_CELL_W - 4) {1'b0}}, cells_reg[pick_entry]} :
+                                      {(`DN_RX_CELL_W + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      parked_cells <= {(`DN_RX_CELL_W + 1) {1'b0}};
+    end else begin
+      parked_cells <= parked_cells + park_cells - pick_cells;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

@@ -1373,6 +1373,8 @@ module tb;
       fail($sformatf("%s: %0d cells free at the end", phase, u_dut.u_cell_alloc.free_count));
     if (u_dut.u_commit.committed_cells != 0)
       fail($sformatf("%s: %0d committed cells at the end", phase, u_dut.u_commit.committed_cells));
+    if (u_dut.u_window.parked_cells != 0)
+      fail($sformatf("%s: %0d parked cells at the end", phase, u_dut.u_window.parked_cells));
     expected = 0;
     foreach (sent_frames[i]) begin
       if (sent_frames[i].bad_icrc && !sent_frames[i].mac_error) expect_count[`DN_CNT_RX_ICRC_DROP]++;
