@@ -12,10 +12,14 @@ rtl/common/dn_bitmap_find.v
 rtl/common/dn_cell_alloc.v
 rtl/common/dn_park.v
 rtl/common/dn_icrc.v
+rtl/csr/dn_csr_cmd.v
+rtl/csr/dn_csr_vectors.v
 rtl/csr/dn_csr.v
 rtl/db/dn_db.v
 rtl/db/dn_db_rq.v
 rtl/db/dn_db_sq.v
+rtl/qpc/dn_qpc_answer.v
+rtl/qpc/dn_qpc_lookup.v
 rtl/qpc/dn_qpc.v
 rtl/qpc/dn_qpc_cmd.v
 rtl/qpc/dn_qpc_conn.v
@@ -34,6 +38,7 @@ rtl/wqe/dn_wqe.v
 rtl/wqe/dn_wqe_fetch.v
 rtl/wqe/dn_wqe_index.v
 rtl/wqe/dn_wqe_queue.v
+rtl/key/dn_key_region.v
 rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
 rtl/key/dn_key_lines.v
@@ -42,6 +47,8 @@ rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
 rtl/sched/dn_sched_qp_next.v
+rtl/sched/dn_sched_qp_tables.v
+rtl/sched/dn_sched_qp_push.v
 rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v
@@ -90,9 +97,11 @@ rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_place.v
+rtl/rel/dn_rel_touch.v
 rtl/rel/dn_rel_ram.v
 rtl/rel/dn_rel_wheel.v
 rtl/cqe/dn_cqe.v
+rtl/cqe/dn_cqe_event.v
 rtl/cqe/dn_cqe_error.v
 rtl/cqe/dn_cqe_table.v
 rtl/cqe/dn_cqe_write.v

@@ -42,7 +42,9 @@ module dn_rel_chk (
     input wire                     s_qperr_valid,
     input wire                     qperr_room,
     input wire                     number_push,
-    input wire                     number_room
+    input wire                     number_room,
+    input wire                     hold_push,
+    input wire                     hold_room
 );
 
   // ==========================================================================
@@ -123,6 +125,11 @@ module dn_rel_chk (
   a_number_room :
   assert property (@(posedge clk) disable iff (rst) number_push |-> number_room);
 
+  // a held retirement keeps its WQE slot, so the hold queue has one entry
+  // for each slot and the retire stage never waits for it
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (rst) hold_push |-> hold_room);
+
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
   // ==========================================================================
@@ -136,6 +143,10 @@ module dn_rel_chk (
 
   posted_t     order_reg   [int][$];
   logic [23:0] next_psn_reg[int];
+  // A QP whose WQEs were released sends their ranges again from the first
+  // PSN of the oldest, which the first dropped WQE carries. A range still
+  // on its way at the release may come first and continue the old ranges.
+  logic [23:0] resume_psn_reg[int];
 
   wire range_take = s_wpsn_valid && s_wpsn_ready;
   wire [10:0] range_cslot = s_wpsn_data[`DN_WPSN_CSLOT];
@@ -149,6 +160,7 @@ module dn_rel_chk (
   wire [8:0] rcmd_wslot = m_rcmd_data[`DN_RCMD_WSLOT];
   wire [23:0] rcmd_psn = m_rcmd_data[`DN_RCMD_PSN];
   wire retire = rcmd_take && rcmd_kind == `DN_RCMDK_RETIRE;
+  wire drop = retire && m_rcmd_data[`DN_RCMD_DROP];
   wire restart = rcmd_take && (rcmd_kind == `DN_RCMDK_REWIND ||
                                rcmd_kind == `DN_RCMDK_ACK_ADVANCE);
 
@@ -166,7 +178,9 @@ module dn_rel_chk (
         order_reg[int'(rcmd_cslot)].size() != 0 &&
         order_reg[int'(rcmd_cslot)][0].wslot == int'(rcmd_wslot);
     range_contiguous = !next_psn_reg.exists(int'(range_cslot)) ||
-        next_psn_reg[int'(range_cslot)] == range_first;
+        next_psn_reg[int'(range_cslot)] == range_first ||
+        (resume_psn_reg.exists(int'(range_cslot)) &&
+         resume_psn_reg[int'(range_cslot)] == range_first);
     // A restart goes to a PSN between the oldest unretired WQE and the
     // next PSN to be used, both included.
     restart_inside = 1'b1;
@@ -182,9 +196,14 @@ module dn_rel_chk (
     if (rst) begin
       order_reg.delete();
       next_psn_reg.delete();
+      resume_psn_reg.delete();
     end else begin
       if (s_dynfill_valid) begin
         next_psn_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+        resume_psn_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+      end
+      if (drop && !resume_psn_reg.exists(int'(rcmd_cslot))) begin
+        resume_psn_reg[int'(rcmd_cslot)] = rcmd_psn;
       end
       if (retire && retire_in_order) begin
         void'(order_reg[int'(rcmd_cslot)].pop_front());
@@ -192,6 +211,10 @@ module dn_rel_chk (
       if (range_take) begin
         order_reg[int'(range_cslot)].push_back('{int'(s_wpsn_data[`DN_WPSN_WSLOT]), range_first});
         next_psn_reg[int'(range_cslot)] = range_flushed ? range_first : range_last + 24'd1;
+        if (resume_psn_reg.exists(int'(range_cslot)) &&
+            resume_psn_reg[int'(range_cslot)] == range_first) begin
+          resume_psn_reg.delete(int'(range_cslot));
+        end
       end
     end
   end
@@ -301,5 +324,7 @@ bind dn_rel dn_rel_chk chk (
     .s_qperr_valid     (s_qperr_valid),
     .qperr_room        (u_qperr_queue.s_ready),
     .number_push       (u_hold.done_valid),
-    .number_room       (u_hold.u_number_queue.s_ready)
+    .number_room       (u_hold.u_number_queue.s_ready),
+    .hold_push         (u_hold.s_hold_valid),
+    .hold_room         (u_hold.s_hold_ready)
 );

@@ -7,7 +7,7 @@
 
 module dn_sched #(
     parameter CSLOTS        = `DN_CSLOTS,
-    parameter PT_ENTRIES    = 64,
+    parameter PT_ENTRIES    = 1 << `DN_PT_ENTRY_W,
     parameter PT_RESERVE    = 4,
     parameter RATE_LIMIT_EN = `DN_RATE_LIMIT_EN
 ) (
@@ -32,6 +32,7 @@ module dn_sched #(
     output wire                   m_wfree_valid,
     input  wire                   m_wfree_ready,
     output wire [`DN_WFREE_W-1:0] m_wfree_data,
+    output wire [ `DN_CSLOTS-1:0] sending,
 
     // key checks and translation
     output wire                  m_skey_valid,
@@ -146,9 +147,9 @@ module dn_sched #(
   wire                                 pause_set;
 
   wire [                          8:0] pt_avail;
-  wire [                          5:0] pt_free_entry;
+  wire [               `DN_PT_ENTRY_W-1:0] pt_free_entry;
   wire                                 create_valid;
-  wire [                          5:0] create_entry;
+  wire [               `DN_PT_ENTRY_W-1:0] create_entry;
   wire [              `DN_CSLOT_W-1:0] create_cslot;
   wire [              `DN_WSLOT_W-1:0] create_wslot;
   wire [              `DN_CLASS_W-1:0] create_class;
@@ -316,7 +317,8 @@ module dn_sched #(
       .disc_psn         (disc_psn),
       .pause_valid      (pause_valid),
       .pause_cslot      (pause_cslot),
-      .pause_set        (pause_set)
+      .pause_set        (pause_set),
+      .sending          (sending)
   );
 
   // ==========================================================================
