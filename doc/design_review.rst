@@ -10,8 +10,9 @@ in it and worked only from the requirements and the plan. They traced concrete
 cases through it (operations meeting on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the plan
 added the cases R2-1 to R2-6, and the model check of the protocol and the
-requester pipeline added CE-1 to CE-3. Every finding below was fixed in the architecture
-and the specification, except where the table says otherwise.
+requester pipeline added CE-1 to CE-3. The change of the receive path that lets
+a request wait for RX room added RX-1 to RX-3. Every finding below was fixed in
+the architecture and the specification, except where the table says otherwise.
 
 2. Findings
 ===========
@@ -135,6 +136,21 @@ does not pass yet is carried by the known-issues list with its reason.
      - High
      - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
      - ``rxp`` unit test, ``top_rx_cold_qp``, ``top_read64_rx``
+   * - RX-1
+     - Every request cell of the RX buffer is held by committed first packets of QPs whose keys and receive WQEs are cold, with the host at 400 cycles. A SEND reads its receive WQE (about 400 cycles) and then its lkey and translation (about 770 cycles, as measured for a cold WRITE key), so the first cells are freed after about 1,200 cycles, and since the key cache keeps ten misses in flight for the responder a further cold QP waits for a second round of fills. A request that waits for room can therefore reach the bound of 1,023 cycles.
+     - Medium
+     - The wait stays bounded. When it runs out the request is dropped and counted in ``RX_PARK_DROP``, its QP's next request draws a sequence NAK and the sender goes back once (rule R5), and later requests that find no room are dropped at once until one finds room. A longer bound would lengthen the waits of RX-3. Cold WRITE keys alone free their first cells within the bound (``top_isolation_across`` waits 1,341 cycles in all at its start and drops nothing).
+     - ``rxp`` unit test (wait, bound, drop at once after a spent wait), ``top_isolation_across``. A load of cold SENDs only is not tested.
+   * - RX-2
+     - Without a per-QP receive cap one QP holds most of the 224 request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
+     - High
+     - Responses keep their 32 reserved cells and are never refused, but they share the stream with requests, so one that arrives behind a waiting request waits with it, at most 1,023 cycles in one episode, because after a wait runs out requests without room are dropped at once until one finds room. Requests of other QPs wait or are dropped the same way. A per-QP cap is not kept, since the targets need one QP to hold about 200 cells while its first WRITE waits for a cold key and translation (``top_shares``).
+     - ``top_isolation_across`` (p99 latency 1.22 times idle), ``top_isolation_within`` (1.30), ``rxp`` unit test
+   * - RX-3
+     - A cycle through transmit. Committed SENDs and WRITEs need only host reads and writes, but a committed READ or atomic hands its job to the response class, which waits for payload cells that the transmit stream frees, a later request of the same QP follows it in lane order, and a parked packet's context load can wait for a way pinned by staging. Two engines whose receive streams both wait for room could each hold up the other's transmit stream.
+     - High
+     - The wait is bounded at 1,023 cycles, so such a cycle ends in a drop and a go-back-N resend and never in a deadlock. The wait is only entered while the cells of parked and committed requests could make the room.
+     - None forces the cycle. ``top_send_write_read`` and ``top_ctx_evict_staged`` run both engines under host and link backpressure.
    * - CE-1
      - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
      - High

@@ -984,7 +984,9 @@ context load can also wait for a pin of the transmit side, and a committed
 READ or atomic for its response to be staged, which is why the wait is
 bounded. A request that those cells cannot help, or whose wait runs out, is
 dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK at its
-next request.
+next request. After a wait has run out, every request without room is dropped
+at once until one finds room, so a response behind them waits at most one
+bound.
 
 Before the commit stage a packet waits for its QP's context in a park list of
 60 entries, of which one QP may hold at most 16. Context lookups and the

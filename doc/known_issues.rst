@@ -110,7 +110,7 @@ The faults and gaps known in the design are listed in the following table.
    * - Receive stream held for RX room
      - A request that finds the RX buffer full waits at the receive stream for
        up to 1,023 cycles instead of being dropped, so frames of other QPs
-       behind it wait as well. The 224 request cells hold about 730 cycles of
+       and responses behind it wait as well (design review RX-2). The 224 request cells hold about 730 cycles of
        line rate, less than a key fill followed by a translation fill (about
        770 cycles at a 400-cycle host), so a load whose keys are all cold
        reaches the wait at its start.

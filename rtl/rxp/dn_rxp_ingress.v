@@ -350,13 +350,17 @@ module dn_rxp_ingress #(
   // hold enough cells to make it, because they wait on host reads and writes
   // and on context loads. The wait is bounded, since a context can also wait
   // for a pin of the transmit side and a committed READ or atomic for its
-  // response to be staged, and the frame is dropped when it runs out.
+  // response to be staged, and the frame is dropped when it runs out. After
+  // a wait has run out, requests without room are dropped at once until one
+  // finds room, so the responses behind them wait at most one bound.
   localparam ROOM_WAIT_W = 10;
 
   reg [ROOM_WAIT_W-1:0] room_wait_reg;
+  reg room_spent_reg;
   wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, request_cells};
   wire request_wait = first_beat & roce_frame & ~opcode_response & ~admit_request &
-                      (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg);
+                      (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg) &
+                      ~room_spent_reg;
   wire store_now = first_beat ? (roce_frame & (admit_response | admit_request)) : store_reg;
 
   // beat placement
@@ -375,6 +379,14 @@ module dn_rxp_ingress #(
       room_wait_reg <= {ROOM_WAIT_W{1'b0}};
     end else if (beat_valid_reg && request_wait) begin
       room_wait_reg <= room_wait_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      room_spent_reg <= 1'b0;
+    end else if (beat_advance && first_beat && roce_frame && !opcode_response) begin
+      room_spent_reg <= ~admit_request & ((&room_wait_reg) | room_spent_reg);
     end
   end
 

@@ -1192,6 +1192,7 @@ module tb;
     // 4,000-byte frames of 16 cells each, 208 of the 224 request cells
     localparam int HOLD_FRAMES = 13;
     int held_count;
+    longint started;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
     hold_resp = 1;
@@ -1218,6 +1219,26 @@ module tb;
     join
     wait_idle();
     if (model[22].epsn != 7) fail("hold: the waiting request was not committed");
+
+    // With the buffer held again, a request waits out its bound and is
+    // dropped, the next one is dropped at once, and a request that finds room
+    // afterwards goes through.
+    hold_resp = 1;
+    for (int i = 0; i < HOLD_FRAMES; i++) begin
+      send(request(21, `DN_OP_SEND_ONLY, HOLD_FRAMES + i, 4000));
+    end
+    wait_idle();
+    started = cycle;
+    send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
+    if (cycle - started < 1000) fail("hold: a request without room did not wait its bound");
+    started = cycle;
+    send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
+    if (cycle - started > 100) fail("hold: a request waited again after a wait ran out");
+    hold_resp = 0;
+    wait_idle();
+    send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
+    wait_idle();
+    if (model[22].epsn != 8) fail("hold: a request with room was not committed");
   endtask
 
   // random traffic over several QPs with loss, duplicates and backpressure
