@@ -85,7 +85,10 @@ module dn_sched_qp #(
     output wire [  `DN_PSN_W-1:0] disc_psn,
     output wire                   pause_valid,
     output wire [`DN_CSLOT_W-1:0] pause_cslot,
-    output wire                   pause_set
+    output wire                   pause_set,
+
+    // slots whose QP has WQEs still to send
+    output reg  [CSLOTS-1:0] sending
 );
 
   function integer clog2;
@@ -260,6 +263,28 @@ module dn_sched_qp #(
   reg                  r_fill;
   reg                  r_qperr;
   reg                  r_rcmd;
+  reg                  r_purge;
+
+  // A dropped WQE or a refetch may queue a notice on wfree, so it waits for
+  // room there.
+  wire notice_space;
+  wire rcmd_drop = s_rcmd_data[`DN_RCMD_DROP] &&
+                   (s_rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_RETIRE);
+  wire rcmd_refetch = s_rcmd_data[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH;
+  wire rcmd_notice = rcmd_drop || rcmd_refetch;
+
+  // Purge after a release
+  // WQEs that had not started when their QP was released have no range in
+  // reliability, so its drops do not reach them. The first drop walks the
+  // list from the current WQE to the tail, one WQE every two cycles, and
+  // retires those whose first packet was never staged. Their refetch brings
+  // them back, and reliability drops the others.
+  reg               purge_valid_reg;
+  reg [CSLOT_W-1:0] purge_cslot_reg;
+  reg [WSLOT_W-1:0] purge_slot_reg;
+  reg               r1_purge_reg;
+  reg               r1_purge_busy_reg;
+  wire              purge_ready = purge_valid_reg && !r1_purge_busy_reg;
 
   always @(*) begin
     r_valid = 1'b0;
@@ -269,6 +294,7 @@ module dn_sched_qp #(
     r_fill  = 1'b0;
     r_qperr = 1'b0;
     r_rcmd  = 1'b0;
+    r_purge = 1'b0;
     if (fill_valid) begin
       r_valid = 1'b1;
       r_fill  = 1'b1;
@@ -278,7 +304,13 @@ module dn_sched_qp #(
       r_qperr = 1'b1;
       r_kind  = `DN_SOP_QPERR;
       r_cslot = qperr_data[`DN_QPERR_CSLOT];
-    end else if (s_rcmd_valid) begin
+    end else if (purge_ready) begin
+      r_valid = 1'b1;
+      r_purge = 1'b1;
+      r_kind  = `DN_SOP_RETIRE;
+      r_cslot = purge_cslot_reg;
+      r_wslot = purge_slot_reg;
+    end else if (s_rcmd_valid && (!rcmd_notice || (notice_space && !purge_valid_reg))) begin
       r_valid = 1'b1;
       r_rcmd  = 1'b1;
       r_cslot = s_rcmd_data[`DN_RCMD_CSLOT];
@@ -289,6 +321,7 @@ module dn_sched_qp #(
         `DN_RCMDK_RETIRE:      r_kind = `DN_SOP_RETIRE;
         `DN_RCMDK_PAUSE:       r_kind = `DN_SOP_PAUSE;
         `DN_RCMDK_RESUME:      r_kind = `DN_SOP_RESUME;
+        `DN_RCMDK_REFETCH:     r_kind = `DN_SOP_RETIRE;
         default:               r_kind = `DN_SOP_CREDIT;
       endcase
     end
@@ -347,8 +380,8 @@ module dn_sched_qp #(
 
   wire e1_range_write = e1_valid_reg && (e1_kind_reg == `DN_SOP_COMMIT);
 
-  wire r_hazard = (reads_next(r_kind) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
-                  (reads_slot(r_kind) &&
+  wire r_hazard = ((reads_next(r_kind) || r_purge) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
+                  ((reads_slot(r_kind) || r_purge) &&
                    ((e1_range_write && (e1_wslot_reg == r_wslot)) ||
                     (w1_valid_reg && (w1_wslot_reg == r_wslot))));
   wire e_hazard = (reads_next(op_kind) && w1_valid_reg && (w1_cslot_reg == op_cslot)) ||
@@ -387,6 +420,10 @@ module dn_sched_qp #(
   // Operation registers
   // ==========================================================================
   reg [  `DN_PSN_W-1:0] r1_psn_reg;
+  reg                   r1_drop_reg;
+  reg                   r1_refetch_reg;
+  reg                   r1_fail_reg;
+  reg [           15:0] r1_index_reg;
   // Only the scheduler's own dynamic fields are read from a fill.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [          511:0] r1_fill_reg;
@@ -427,6 +464,11 @@ module dn_sched_qp #(
       r1_cslot_reg <= r_cslot;
       r1_wslot_reg <= r_wslot;
       r1_psn_reg   <= s_rcmd_data[`DN_RCMD_PSN];
+      r1_drop_reg    <= r_rcmd && rcmd_drop;
+      r1_refetch_reg <= r_rcmd && rcmd_refetch;
+      r1_purge_reg   <= r_purge;
+      r1_fail_reg    <= s_rcmd_data[`DN_RCMD_FAIL];
+      r1_index_reg   <= s_rcmd_data[`DN_RCMD_INDEX];
       r1_fill_reg  <= fill_data[`DN_DYNFILL_DATA];
     end
     if (e_grant) begin
@@ -614,6 +656,9 @@ module dn_sched_qp #(
   wire e_use_dec;
   wire r_push;
   wire r_retire;
+  wire r_park;
+  wire r_unpark;
+  wire w_stale;
   wire w_push;
 
   // Each lane's copy decides only the operations that lane takes, so the
@@ -623,6 +668,10 @@ module dn_sched_qp #(
   wire [WSLOT_W-1:0] e_unused_next_addr;
   wire               e_unused_info_write;
   wire               e_unused_retire;
+  wire               e_unused_park;
+  wire               e_unused_unpark;
+  wire               w_unused_park;
+  wire               w_unused_unpark;
   wire               e_unused_disc_valid;
   wire [CSLOT_W-1:0] e_unused_disc_cslot;
   wire               e_unused_disc_kind;
@@ -644,7 +693,6 @@ module dn_sched_qp #(
   wire               w_unused_info_write;
   wire               w_unused_use_inc;
   wire               w_unused_use_dec;
-  wire               w_unused_retire;
   wire               w_unused_disc_valid;
   wire [CSLOT_W-1:0] w_unused_disc_cslot;
   wire               w_unused_disc_kind;
@@ -674,6 +722,10 @@ module dn_sched_qp #(
       .op_conn       (e1_conn_reg),
       .op_wqev       ({`DN_WQEV_W{1'b0}}),
       .op_fill       (512'd0),
+      .op_drop       (1'b0),
+      .op_purge      (1'b0),
+      .op_refetch    (1'b0),
+      .op_fail       (1'b0),
       .qp            (e_qp),
       .first_rec     (e_first_rec),
       .next_rec      (e_next_rec),
@@ -689,6 +741,8 @@ module dn_sched_qp #(
       .use_inc       (e_use_inc),
       .use_dec       (e_use_dec),
       .retire_set    (e_unused_retire),
+      .park          (e_unused_park),
+      .unpark        (e_unused_unpark),
       .disc_valid    (e_unused_disc_valid),
       .disc_cslot    (e_unused_disc_cslot),
       .disc_kind     (e_unused_disc_kind),
@@ -718,6 +772,10 @@ module dn_sched_qp #(
       .op_conn       ({`DN_SCONN_W{1'b0}}),
       .op_wqev       ({`DN_WQEV_W{1'b0}}),
       .op_fill       (r1_fill_reg),
+      .op_drop       (r1_drop_reg),
+      .op_purge      (r1_purge_reg),
+      .op_refetch    (r1_refetch_reg),
+      .op_fail       (r1_fail_reg),
       .qp            (r_qp),
       .first_rec     (r_first_rec),
       .next_rec      (r_next_rec),
@@ -733,6 +791,8 @@ module dn_sched_qp #(
       .use_inc       (r_unused_use_inc),
       .use_dec       (r_unused_use_dec),
       .retire_set    (r_retire),
+      .park          (r_park),
+      .unpark        (r_unpark),
       .disc_valid    (disc_valid),
       .disc_cslot    (disc_cslot),
       .disc_kind     (disc_kind),
@@ -762,6 +822,10 @@ module dn_sched_qp #(
       .op_conn       ({`DN_SCONN_W{1'b0}}),
       .op_wqev       (w1_wqev_reg),
       .op_fill       (512'd0),
+      .op_drop       (1'b0),
+      .op_purge      (1'b0),
+      .op_refetch    (1'b0),
+      .op_fail       (1'b0),
       .qp            (w_qp),
       .first_rec     ({`DN_SP_W{1'b0}}),
       .next_rec      ({`DN_SN_W{1'b0}}),
@@ -776,7 +840,9 @@ module dn_sched_qp #(
       .info_write    (w_unused_info_write),
       .use_inc       (w_unused_use_inc),
       .use_dec       (w_unused_use_dec),
-      .retire_set    (w_unused_retire),
+      .retire_set    (w_stale),
+      .park          (w_unused_park),
+      .unpark        (w_unused_unpark),
       .disc_valid    (w_unused_disc_valid),
       .disc_cslot    (w_unused_disc_cslot),
       .disc_kind     (w_unused_disc_kind),
@@ -853,6 +919,55 @@ module dn_sched_qp #(
   assign m_gather_data = gather_data_reg;
 
   // ==========================================================================
+  // Slots with WQEs still to send
+  // ==========================================================================
+  // Reliability releases only a QP that has sent all it was given, so that a
+  // response or a timeout is sure to fetch its WQEs again. The lanes in the
+  // second stage hold different slots.
+  always @(posedge clk) begin
+    if (rst || init_busy_reg) begin
+      sending <= {CSLOTS{1'b0}};
+    end else begin
+      if (r1_write && (r1_cslot_reg < CSLOTS)) begin
+        sending[r1_cslot_reg] <= r_qp_next[`DN_SQ_CUR_VALID];
+      end
+      if (e1_write && (e1_cslot_reg < CSLOTS)) begin
+        sending[e1_cslot_reg] <= e_qp_next[`DN_SQ_CUR_VALID];
+      end
+      if (w1_write && (w1_cslot_reg < CSLOTS)) begin
+        sending[w1_cslot_reg] <= w_qp_next[`DN_SQ_CUR_VALID];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Purge walk
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_purge_busy_reg <= 1'b0;
+    end else begin
+      r1_purge_busy_reg <= r_grant && r_purge;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      purge_valid_reg <= 1'b0;
+    end else if (r1_valid_reg && r1_purge_reg) begin
+      purge_slot_reg <= r_next_rec[`DN_SN_SLOT];
+      if (!r_next_rec[`DN_SN_VALID] || !r_qp[`DN_SQ_LIST_VALID] ||
+          (r_qp[`DN_SQ_TAIL] == r1_wslot_reg)) begin
+        purge_valid_reg <= 1'b0;
+      end
+    end else if (r1_valid_reg && r_park && r_qp[`DN_SQ_CUR_VALID]) begin
+      purge_valid_reg <= 1'b1;
+      purge_cslot_reg <= r1_cslot_reg;
+      purge_slot_reg  <= r_qp[`DN_SQ_CUR];
+    end
+  end
+
+  // ==========================================================================
   // Slot uses and retirement
   // ==========================================================================
   dn_sched_slots u_slots (
@@ -867,6 +982,13 @@ module dn_sched_qp #(
       .use_dec      (e_use_dec),
       .retire_valid (r1_valid_reg && r_retire),
       .retire_wslot (r1_wslot_reg),
+      .stale_valid  (w1_valid_reg && w_stale),
+      .notice_valid (r1_valid_reg && (r_park || r_unpark)),
+      .notice_unpark(r_unpark),
+      .notice_cslot (r1_cslot_reg),
+      .notice_index (r1_index_reg),
+      .notice_qpn   (r_qp[`DN_SQ_QPN]),
+      .notice_space (notice_space),
       .use_dec_valid(use_dec_valid),
       .use_dec_wslot(use_dec_wslot),
       .m_wfree_valid(m_wfree_valid),
