@@ -35,12 +35,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        transmit side is suspected.
    * - Throughput with a cold key
      - ``top_isolation_across_cold_key``
-     - The small QP's 99th-percentile latency stays within 1.29 times its
-       idle latency, but the bulk WRITEs reach 0.70 of line rate against
-       0.95. The receiving engine holds ``tready`` low for less than one
-       cycle in a hundred during the window, so the loss is on the sending
-       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
-       translation line there, which is suspected.
+     - The small QP's 99th-percentile latency stays within 1.01 times its
+       idle latency, but the bulk WRITEs reach 0.87 of line rate against
+       0.95 (seed 1). ``KEY_INVALIDATE`` now drops only the translation
+       lines of the named key, or every line when the key's entry is not
+       cached, which raised the rate from 0.70. The remaining loss has not
+       been traced.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
