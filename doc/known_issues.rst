@@ -186,14 +186,14 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 48 ps to
-       spare (``make synth``, slow corner). Under ideal clocks it misses by
-       618 ps, with a total negative slack of 616,296 ps over 3,112
-       endpoints in the scheduler, DMA engine, responder, context cache,
-       requester reliability, WQE prefetcher, receive parser and key cache
-       (README, section 3). Each unit alone (``make synth-unit``) meets the
-       clock by the layout estimate except the responder (-337 ps, on the
-       build of a duplicate's job in its placement lanes).
+     - The whole design meets the clock by the layout estimate with 125 ps
+       to spare (``make synth``, slow corner). Under ideal clocks it misses
+       by 582 ps, with a total negative slack of 256,119 ps over 831
+       endpoints in the scheduler, WQE prefetcher, requester reliability,
+       context cache, responder, DMA engine, doorbell unit and receive
+       parser (README, section 3). Each unit alone (``make synth-unit``)
+       meets the clock by the layout estimate except the responder (-337 ps,
+       on the build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
