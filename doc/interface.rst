@@ -292,8 +292,9 @@ Op    Command             Arguments
                           connection segment from the QP table
 3     ``QP_DESTROY``      ARG0 QPN. Writes back the engine's segments and forgets the QP
 4     ``KEY_INVALIDATE``  ARG0 key index (key bits 31:8). Drops the cached key and
-                          every cached translation, since translations are cached by
-                          table position and may be shared between keys
+                          the cached translations of the table positions the key
+                          uses, or every cached translation when the key is not
+                          cached
 5     ``CQ_CREATE``       ARG0 CQN, ARG1 and ARG2 ring base (64-byte aligned), ARG3
                           bits 3:0 log2 entries, bits 9:4 vector, bits 23:16
                           moderation count, ARG4 bits 15:0 moderation time in ticks
@@ -978,12 +979,15 @@ while a WRITE stream waits for a cold key and its translation).
 
 A request frame that finds too few free cells for itself and the response
 reserve waits at the receive stream, with ``tready`` low, as long as the cells
-held by committed new requests would make the room, for at most 1,023 cycles.
-This covers a burst of QPs whose keys are not cached. A committed READ or
-atomic can also wait for its response to be staged, which is why the wait is
-bounded. A request that the committed cells cannot help, or whose wait runs
-out, is dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK
-at its next request.
+held by parked and committed requests would make the room, for at most 1,023
+cycles. This covers a burst of QPs whose keys or contexts are not cached. A
+context load can also wait for a pin of the transmit side, and a committed
+READ or atomic for its response to be staged, which is why the wait is
+bounded. A request that those cells cannot help, or whose wait runs out, is
+dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK at its
+next request. After a wait has run out, every request without room is dropped
+at once until one finds room, so a response behind them waits at most one
+bound.
 
 Before the commit stage a packet waits for its QP's context in a park list of
 60 entries, of which one QP may hold at most 16. Context lookups and the

@@ -35,12 +35,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        transmit side is suspected.
    * - Throughput with a cold key
      - ``top_isolation_across_cold_key``
-     - The small QP's 99th-percentile latency stays within 1.29 times its
-       idle latency, but the bulk WRITEs reach 0.70 of line rate against
-       0.95. The receiving engine holds ``tready`` low for less than one
-       cycle in a hundred during the window, so the loss is on the sending
-       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
-       translation line there, which is suspected.
+     - The small QP's 99th-percentile latency stays within 1.01 times its
+       idle latency, but the bulk WRITEs reach 0.87 of line rate against
+       0.95 (seed 1). ``KEY_INVALIDATE`` now drops only the translation
+       lines of the named key, or every line when the key's entry is not
+       cached, which raised the rate from 0.70. The remaining loss has not
+       been traced.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.280 packets a cycle against 0.5. The
@@ -54,20 +54,23 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - With the 16 QPs of each engine in one context set (design review
        DR-14), the small QP's SENDs leave within about 900 cycles when idle,
        but none leaves in 50,000 cycles once the bulk QPs stream.
+   * - Small QP of a shared context set finishes late
+     - ``top_set_pins``
+     - The receiving engine no longer refuses requests in this test, but the
+       small QP's last SEND leaves engine A at cycle 20,422 and the last long
+       WRITE at 17,504 (seed 1; 20,127 and 17,047 in seed 2), where the test
+       wants the small QP done first. On engine B the five QPs share the four
+       ways of one context set, and its requests hold 187 to 204 RX buffer
+       cells at a time, so a new request waits 3 to 66 cycles for room about
+       a hundred times (2,234 cycles in all in seed 1). The waits hold up
+       engine A's frames, the small QP's among them. Context evictions on B
+       that stall one large QP's packets before commit are suspected.
    * - Requests refused by the receiver under full rate
-     - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
-     - With pipelined staging the requester sends at close to line rate, and
-       the receiving engine refuses new requests at its per-QP cap of 192
-       cells, at the 16 park-list entries of one QP or for lack of RX room. A
-       refusal is answered with the RNR NAK of rule R22 (or, for a request
-       dropped before it is classified, a sequence NAK at the next one), which
-       the lossless models of these tests do not predict. The first five tests
-       passed before staging was pipelined, when the requester sent at about 7
-       to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
-       keep the receivers' cells held, so requests are refused with RNR NAKs,
-       and in seed 1 engine A also drops a READ response at its park list, so
-       the READ and the WRITEs behind it are sent again.
+     - ``top_ctx_evict_staged``
+     - The slow host writes of this test keep the receivers' cells held, so
+       requests are refused, and in seed 1 engine A also drops a READ
+       response at its park list, so the READ and the WRITEs behind it are
+       sent again.
    * - READ staging stops after fast retirement
      - ``top_read_depth-1``
      - Since reliability loads the lkeys ahead of the responses, READs retire
@@ -107,6 +110,13 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
+   * - Receive stream held for RX room
+     - A request that finds the RX buffer full waits at the receive stream for
+       up to 1,023 cycles instead of being dropped, so frames of other QPs
+       and responses behind it wait as well (design review RX-2). The 224 request cells hold about 730 cycles of
+       line rate, less than a key fill followed by a translation fill (about
+       770 cycles at a 400-cycle host), so a load whose keys are all cold
+       reaches the wait at its start.
    * - Narrow races of the WQE slot release
      - A QP whose WQEs were released is marked refetching until its first
        range comes back. A range that was still in staging's creation queue
@@ -179,14 +189,14 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 48 ps to
-       spare (``make synth``, slow corner). Under ideal clocks it misses by
-       618 ps, with a total negative slack of 616,296 ps over 3,112
-       endpoints in the scheduler, DMA engine, responder, context cache,
-       requester reliability, WQE prefetcher, receive parser and key cache
-       (README, section 3). Each unit alone (``make synth-unit``) meets the
-       clock by the layout estimate except the responder (-337 ps, on the
-       build of a duplicate's job in its placement lanes).
+     - The whole design meets the clock by the layout estimate with 125 ps
+       to spare (``make synth``, slow corner). Under ideal clocks it misses
+       by 582 ps, with a total negative slack of 256,119 ps over 831
+       endpoints in the scheduler, WQE prefetcher, requester reliability,
+       context cache, responder, DMA engine, doorbell unit and receive
+       parser (README, section 3). Each unit alone (``make synth-unit``)
+       meets the clock by the layout estimate except the responder (-337 ps,
+       on the build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
