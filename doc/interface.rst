@@ -989,17 +989,18 @@ at once until one finds room, so a response behind them waits at most one
 bound.
 
 Before the commit stage a packet waits for its QP's context in a park list of
-60 entries, of which one QP may hold at most 16. Context lookups and the
-handover to the commit stage go round robin over the entries, so a lookup that
-is retried never holds up the others. A new request that finds the park list or
-its QP's share of it full is dropped at the commit stage before any state
-change and counted in ``RX_PARK_DROP``, and the RNR NAK of rule R22 has the
-sender resend it without waiting for its retransmit timer. Four spare entries
-carry such requests to the commit stage, at most one for each QP. A request
-that arrives while its QP already holds a spare entry, or while all four are in
-use, is dropped at once and counted in ``RX_PARK_DROP``. It is resent after the
-NAK of its QP's earlier request or, when there is none, after the sender's
-retransmit timer.
+60 entries, of which one QP may hold at most 16 and requests at most 52, so
+that a response packet is never dropped for entries that requests hold. Context
+lookups and the handover to the commit stage go round robin over the entries,
+so a lookup that is retried never holds up the others. A new request that finds
+the park list or its QP's share of it full is dropped at the commit stage
+before any state change and counted in ``RX_PARK_DROP``, and the RNR NAK of
+rule R22 has the sender resend it without waiting for its retransmit timer.
+Four spare entries carry such requests to the commit stage, at most one for
+each QP. A request that arrives while its QP already holds a spare entry, or
+while all four are in use, is dropped at once and counted in ``RX_PARK_DROP``.
+It is resent after the NAK of its QP's earlier request or, when there is none,
+after the sender's retransmit timer.
 
 10.5 Context and commands
 -------------------------

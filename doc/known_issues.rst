@@ -58,12 +58,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        that stall one large QP's packets before commit are suspected.
    * - Requests refused by the park list under context evictions
      - ``top_ctx_evict_staged``
-     - While contexts are evicted and loaded again, 16 packets of one QP
-       (seed 1, engine B) wait for its context in the park list before the
-       commit stage, with 59 of its 60 entries in use, so the next request of
-       that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2), which
-       the lossless model does not predict. A park list whose entries per QP
-       come from a pool sized to the RX buffer is not built.
+     - While contexts are evicted and loaded again, 16 packets of one QP (seed
+       1, engine B) wait for its context in the park list before the commit
+       stage, with 59 of its 60 entries in use in one run, so the next request
+       of that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2),
+       which the lossless model does not predict. A park list whose entries
+       per QP come from a pool sized to the RX buffer is not built.
    * - READ staging stops after fast retirement
      - ``top_read_depth-1``
      - Since reliability loads the lkeys ahead of the responses, READs retire

@@ -5,10 +5,11 @@
 `include "dn_defs.vh"
 
 module dn_rxp_window #(
-    parameter ENTRIES    = 32,
-    parameter SPARES     = 4,
-    parameter ENTRY_W    = 6,
-    parameter QP_ENTRIES = 4
+    parameter ENTRIES      = 32,
+    parameter SPARES       = 4,
+    parameter ENTRY_W      = 6,
+    parameter QP_ENTRIES   = 4,
+    parameter RESP_ENTRIES = 8
 ) (
     input wire clk,
     input wire rst,
@@ -187,12 +188,29 @@ module dn_rxp_window #(
   // marked refused, so the commit stage drops it with an RNR NAK.
   // One refused entry per QP is enough, because that NAK covers every later
   // PSN of the QP.
+  // Requests leave RESP_ENTRIES of the list to response packets, so a
+  // response is never dropped for entries that requests hold.
+  reg [ENTRY_W:0] used_reg;
+
   wire end_good = s_end_valid & (s_end_drop == DROP_NONE);
-  wire park_full = ~free_found | (same_count >= QP_ENTRIES);
+  wire request_room = used_reg < ENTRIES - RESP_ENTRIES;
+  wire park_full = ~free_found | (~s_end_response & (~request_room | (same_count >= QP_ENTRIES)));
   wire insert_normal = end_good & ~park_full;
   wire insert_spare = end_good & park_full & ~s_end_response & spare_found & ~same_refused;
   wire insert = insert_normal | insert_spare;
   wire [ENTRY_W-1:0] insert_entry = insert_normal ? free_entry : spare_entry;
+
+  wire pick_normal = pick_fire & (pick_entry < ENTRIES);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      used_reg <= {(ENTRY_W + 1) {1'b0}};
+    end else if (insert_normal & ~pick_normal) begin
+      used_reg <= used_reg + 1'b1;
+    end else if (pick_normal & ~insert_normal) begin
+      used_reg <= used_reg - 1'b1;
+    end
+  end
 
   wire [`DN_RX_CELL_W:0] park_cells = (insert & ~s_end_response) ?
                                       {{(`DN_RX_CELL_W - 4) {1'b0}}, s_end_cells} :
