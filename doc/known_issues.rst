@@ -18,15 +18,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate with cold or failing keys stopped by a receiver drop
-     - ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - Engine A sends 78.12 frame bytes per cycle with cold keys and 78.09
-       with one QP whose every key check fails (seed 1, each run let go on
-       past its errors). In each run engine B's receive parser drops one
-       request for want of park list room (``RX_PARK_DROP``), the first of
-       its QP with failing keys and the third with cold keys. The sequence
-       NAK and the resend that follow are not in the lossless model, so both
-       runs stop.
    * - Weighted shares off
      - ``top_shares``
      - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
