@@ -50,7 +50,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
      - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``,
+       ``top_send_write_read-1``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 192
        cells, at the 16 park-list entries of one QP or for lack of RX room. A
@@ -61,7 +62,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
        keep the receivers' cells held, so requests are refused with RNR NAKs,
        and in seed 1 engine A also drops a READ response at its park list, so
-       the READ and the WRITEs behind it are sent again.
+       the READ and the WRITEs behind it are sent again. In
+       ``top_send_write_read`` seed 1 engine B drops a request at its park
+       list at cycle 25,374 and sends a sequence NAK. That seed passes when
+       the WQE prefetcher lets its decisions starve slot frees, which only
+       changes the timing of A's fetches.
    * - Answers to resent requests expected again over a lossy link
      - ``top_lossy_random-2``, ``top_lossy_random-3``
      - A requester goes back after a lost response and resends READs and
