@@ -64,9 +64,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        and in seed 1 engine A also drops a READ response at its park list, so
        the READ and the WRITEs behind it are sent again. In
        ``top_send_write_read`` seed 1 engine B drops a request at its park
-       list at cycle 25,374 and sends a sequence NAK. That seed passes when
-       the WQE prefetcher lets its decisions starve slot frees, which only
-       changes the timing of A's fetches.
+       list and sends a sequence NAK. That seed passes when the WQE
+       prefetcher lets its decisions starve slot frees, which only changes
+       the timing of A's fetches.
    * - Answers to resent requests expected again over a lossy link
      - ``top_lossy_random-2``, ``top_lossy_random-3``
      - A requester goes back after a lost response and resends READs and
@@ -140,13 +140,15 @@ The faults and gaps known in the design are listed in the following table.
        themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
        Reading a QP's first WQE when its receive queue doorbell is rung, and
        keeping a read-ahead fill until its entry is free, are not built.
-   * - Finished key checks given up with a refused cell request
-     - Staging asks for a packet's cells before its key checks, about 13
-       cycles of each packet's hold on its cells. Starting the checks first,
-       or alongside the cell request, lost rate in ``sched_key_miss`` (72.0
-       and 72.1 against 78.1), because a refused request throws away checks
-       that had finished. Keeping finished checks across a refusal is not
-       built.
+   * - Key checks repeated by requeued QPs
+     - A packet's key checks start with its cell request, and a context
+       refused cells while they run keeps them for one more request. A QP
+       refused twice is requeued and checks its keys again when it comes
+       back, so under a class's cell cap staging asks about 4.6 times as many
+       checks (11,124 against 2,433 in ``sched_key_miss``, which keeps 78.12
+       frame bytes per cycle). ``top_line_rate`` seed 1 sends 78.13 frame
+       bytes per cycle against 78.10 with the checks after the grant. Keeping
+       finished checks with a requeued QP is not built.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
