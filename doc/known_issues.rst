@@ -18,23 +18,29 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Line rate not met
-     - ``top_line_rate``, ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
-     - The engine sends 72.8 to 73.2 frame bytes per cycle against 78 (seed
-       1). A class stages at most 192 cells, twelve 4 KB packets, and a
-       packet holds its cells for about 680 cycles from grant to release at a
-       400-cycle host: about 30 in staging, 13 of them waiting for key
-       checks, and about 440 for each payload read, of which the host model
-       adds about 38 by interleaving the beats of many reads. The staging
-       limits assume about 600.
-   * - Shares and isolation not measured
-     - ``top_shares``, ``top_isolation_across``, ``top_isolation_within``,
-       ``top_isolation_across_cold_key``
-     - The receiving engine runs out of room for new requests under these
-       loads and answers with sequence NAKs, which the lossless model of
-       these tests does not predict, so each test stops before its window.
-       The small QP's idle latency is measured (median 905, 99th percentile
-       1,751 cycles).
+   * - Line rate with cold or failing keys stopped by a receiver drop
+     - ``top_line_rate_key_miss``, ``top_line_rate_key_fail``
+     - Engine A sends 78.12 frame bytes per cycle with cold keys and 78.09
+       with one QP whose every key check fails (seed 1, each run let go on
+       past its errors). In each run engine B's receive parser drops one
+       request for want of park list room (``RX_PARK_DROP``), the first of
+       its QP with failing keys and the third with cold keys. The sequence
+       NAK and the resend that follow are not in the lossless model, so both
+       runs stop.
+   * - Weighted shares off
+     - ``top_shares``
+     - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
+       against weights of 50, 25, 12.5 and 12.5, while the engine sends
+       78.13 frame bytes per cycle over the window, so the weighting on the
+       transmit side is suspected.
+   * - Throughput with a cold key
+     - ``top_isolation_across_cold_key``
+     - The small QP's 99th-percentile latency stays within 1.29 times its
+       idle latency, but the bulk WRITEs reach 0.70 of line rate against
+       0.95. The receiving engine holds ``tready`` low for less than one
+       cycle in a hundred during the window, so the loss is on the sending
+       engine. The ``KEY_INVALIDATE`` before each small SEND clears every
+       translation line there, which is suspected.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.279 packets a cycle against 0.5. The
@@ -67,15 +73,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        list and sends a sequence NAK. That seed passes when the WQE
        prefetcher lets its decisions starve slot frees, which only changes
        the timing of A's fetches.
-   * - Answers to resent requests expected again over a lossy link
-     - ``top_lossy_random-2``, ``top_lossy_random-3``
-     - A requester goes back after a lost response and resends READs and
-       atomics that the responder had taken but not yet answered, so the
-       responder answers them twice, in the order it took them. Every frame
-       is delivered and every WQE completes, but the model queues the
-       answers of the held requests behind those of the duplicates, takes
-       the first answers as answers from the resource ring and still waits
-       for two (seed 3) or four (seed 2) of them when the run ends.
+   * - READ staging stops after fast retirement
+     - ``top_read_depth-1``
+     - Since reliability loads the lkeys ahead of the responses, READs retire
+       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
+       range after cycle 165,226 while 46 of the 64 QPs still have READs to
+       send. Reliability had retired and credited every READ it was given.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
@@ -83,20 +86,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        bytes a cycle, and the builder's ``a_no_underrun`` assertion fires.
        The neighbours' rate is kept (124.01 bytes a cycle before the READs,
        125.60 while the fence waits).
-   * - READ response placement at the top level
-     - ``top_read64_burst``
-     - Placement keeps up with one 64-byte READ response every two cycles in
-       its unit test (``rel_read_rate``), but at the top level the piece
-       ring's head waits for lkey answers for most of the burst and the
-       retire stage waits on the command channel to the scheduler. Offered
-       one response every two cycles, engine A refuses 26 of 474 response
-       beats and leaves READs incomplete.
-   * - Healthy QPs starved by dead-peer QPs of their class
-     - ``top_dead_peer_class``
-     - WQE slots of QPs that only wait on their peer are not released (design
-       review R2-5), so 512 dead-peer QPs of class 0 take that class's 384
-       slots. Sixteen healthy QPs of class 0 send 78.12 frame bytes per cycle
-       alone and nothing beside them until the dead QPs reach ERROR.
 
 2. Open cases
 =============
@@ -120,18 +109,28 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - QPs of one class waiting on a dead peer
-     - Each class keeps 8 WQE slots and holds at most 384, which protects the
-       other classes (``top_dead_peer``), but dead-peer QPs of one class can
-       still take that class's 384 slots. Releasing the slots of QPs that wait
-       on their peer is not built.
+   * - Narrow races of the WQE slot release
+     - A QP whose WQEs were released is marked refetching until its first
+       range comes back. A range that was still in staging's creation queue
+       when the release was decided, and that reaches reliability only after
+       an acknowledgement has already started the refetch, is appended as a
+       new WQE, and a WQE that the prefetcher announced before the park and
+       that reaches the scheduler after the refetch is linked. Either would
+       send a WQE twice. Both need a response to arrive within the few tens
+       of cycles between the release and its park, and no test produces it.
+   * - Released QP resends from its oldest WQE
+     - A QP whose slots were released resends from the first PSN of its
+       oldest unfinished WQE, so an acknowledgement or NAK of a released QP
+       sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
+       last packets were staged but had not left when it was released waits
+       for its retransmit timeout.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
        first message of a QP after it has been idle has no hint, so it waits a
        whole host read for its WQE. In ``resp_line_rate_one_qp_send`` that
-       wait makes up the peak of 170 cells, within the receive cap of 192,
-       and the QP holds 34 to 51 cells afterwards. Reading three ahead fails
+       wait makes up the peak of 170 cells, and the QP holds 34 to 51 cells
+       afterwards. Reading three ahead fails
        because the table keeps four WQEs per QP: once placement lags the
        commit stage by a message (as it does after that first wait), the WQE
        read for message m+3 arrives while message m-1 still holds the same
@@ -149,6 +148,20 @@ The faults and gaps known in the design are listed in the following table.
        frame bytes per cycle). ``top_line_rate`` seed 1 sends 78.13 frame
        bytes per cycle against 78.10 with the checks after the grant. Keeping
        finished checks with a requeued QP is not built.
+   * - READ placement behind a cold lkey
+     - Reliability checks each READ's and atomic's first lkey as its PSN
+       range arrives, so a response normally finds its key loaded. A
+       response that comes back sooner than a key miss is served still
+       waits at the head of the piece ring and holds the responses of
+       other QPs behind it. Placing other QPs' pieces past a missing head
+       is not built.
+   * - READ retirement commands at the scheduler
+     - A READ sends the scheduler two commands (``RETIRE`` and credit), and
+       the scheduler takes about 0.4 commands a cycle while it stages. The
+       hold queue has one entry for each WQE slot, so retirement never
+       waits for it, but in a long stream of small READs the retired WQEs
+       keep their slots until the scheduler takes their commands, and new
+       WQEs wait for slots.
    * - Atomics parked behind other packets of their QP
      - Atomics to one address run one at a time and in commit order among
        those held by placement lanes. An older atomic that still waits in its
@@ -156,13 +169,13 @@ The faults and gaps known in the design are listed in the following table.
        younger atomic of another QP may run first (specification, section
        10.3).
    * - Read data held back by the payload row skid
-     - A row write that meets the reader on its bank waits in a skid of four
+     - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
        room for every row in flight, so the builder's reads are never refused
-       and a frame is never cut short. Above line rate, with both banks busy
-       every cycle, interleaved beats of many reads fill the skids and hold
-       the read data channel. Three QPs that sent 126 frame bytes a cycle
-       into a MAC without pacing send 90 (``top_fence_rate`` seed 2, before
+       and a frame is never cut short. With both banks busy every cycle,
+       interleaved beats of many reads can still fill a skid and hold the
+       read data channel. Three QPs sending into a MAC without pacing still
+       reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - ``QP_MODIFY`` with a new PSN on a QP with traffic
      - The context cache gathers the dynamic half, reloads the connection
@@ -170,25 +183,25 @@ The faults and gaps known in the design are listed in the following table.
        owners make to the QP's dynamic fields during that host read is lost.
        No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 31 ps to
+     - The whole design meets the clock by the layout estimate with 48 ps to
        spare (``make synth``, slow corner). Under ideal clocks it misses by
-       681 ps, with a total negative slack of 493,944 ps over 3,877
-       endpoints in requester reliability, the responder, scheduler, context
-       cache, DMA engine, receive parser, WQE prefetcher, register file,
-       completion engine and key cache (README, section 3). Each unit alone
-       (``make synth-unit``) meets the clock by the layout estimate except the
-       responder (-337 ps, on the build of a duplicate's job in its placement
-       lanes).
+       618 ps, with a total negative slack of 616,296 ps over 3,112
+       endpoints in the scheduler, DMA engine, responder, context cache,
+       requester reliability, WQE prefetcher, receive parser and key cache
+       (README, section 3). Each unit alone (``make synth-unit``) meets the
+       clock by the layout estimate except the responder (-337 ps, on the
+       build of a duplicate's job in its placement lanes).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
-       logic) is well past the guide of about 600. The scheduler top and
-       rate limiter, the responder top and placement and the WQE prefetcher
-       are between 600 and 700. Lines of logic are counted without comments
-       and blank lines.
+       logic) is well past the guide of about 600, and so is the
+       scheduler's per-slot state (``dn_sched_qp.v``, about 860). The
+       scheduler top and rate limiter, the responder top and placement and
+       the WQE prefetcher are between 600 and 730. Lines of logic are
+       counted without comments and blank lines.
    * - Rate limiter wakes on a wheel of their own
      - The specification (section 8.3) puts rate limiter wakes on the RNR
        delay wheel. The limiter uses a wheel of its own in the scheduler,

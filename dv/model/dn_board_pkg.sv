@@ -294,6 +294,24 @@ package dn_board_pkg;
             break;
           end
         end
+        // A held request's answers are queued only when the engine's answer
+        // shows it committed, so they can land behind the answers to later
+        // duplicates that the engine sends after them. Only such an answer
+        // is matched by its PSN out of queue order.
+        if (next >= 0 && lossy && qp.expected_responses[next].psn != route.psn) begin
+          foreach (qp.held_answers[h]) begin
+            if (qp.held_answers[h].opcode == route.opcode &&
+                qp.held_answers[h].psn == route.psn) begin
+              for (int i = next + 1; i < qp.expected_responses.size(); i++) begin
+                if (qp.expected_responses[i] == qp.held_answers[h]) begin
+                  next = i;
+                  break;
+                end
+              end
+              break;
+            end
+          end
+        end
         if ((next < 0 || qp.expected_responses[next].psn != route.psn) &&
             ring_answer(side, qp, route, data)) begin
           ring_answers[side]++;
@@ -307,6 +325,12 @@ package dn_board_pkg;
         expected = qp.expected_responses[next];
         qp.expected_responses.delete(next);
         qp.response_frames++;
+        foreach (qp.held_answers[h]) begin
+          if (qp.held_answers[h] == expected) begin
+            qp.held_answers.delete(h);
+            break;
+          end
+        end
       end else begin
         if (qp.expected_requests.size() == 0) begin
           void'(engine.build_next(qp.qpn));

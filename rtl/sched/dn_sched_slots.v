@@ -23,6 +23,17 @@ module dn_sched_slots (
     input wire                   retire_valid,
     input wire [`DN_WSLOT_W-1:0] retire_wslot,
 
+    // stale WQEs, freed as they arrive
+    input wire                   stale_valid,
+
+    // park and unpark notices for the prefetcher
+    input wire                   notice_valid,
+    input wire                   notice_unpark,
+    input wire [`DN_CSLOT_W-1:0] notice_cslot,
+    input wire [           15:0] notice_index,
+    input wire [           13:0] notice_qpn,
+    output wire                  notice_space,
+
     // packet uses of a slot ended
     input wire                   use_dec_valid,
     input wire [`DN_WSLOT_W-1:0] use_dec_wslot,
@@ -67,11 +78,15 @@ module dn_sched_slots (
       if (retire_valid) begin
         retired_reg[retire_wslot] <= 1'b1;
       end
+      if (stale_valid) begin
+        retired_reg[arrive_wslot] <= 1'b1;
+      end
       if (free_valid_reg) begin
         free_pending_reg[free_slot_reg] <= 1'b0;
       end
       for (w = 0; w < WSLOTS; w = w + 1) begin
-        if ((retired_reg[w] || (retire_valid && (retire_wslot == w[WSLOT_W-1:0]))) &&
+        if ((retired_reg[w] || (retire_valid && (retire_wslot == w[WSLOT_W-1:0])) ||
+             (stale_valid && (arrive_wslot == w[WSLOT_W-1:0]))) &&
             !free_pending_reg[w] && (use_count_reg[w] == {USE_W{1'b0}}) &&
             !(free_valid_reg && (free_slot_reg == w[WSLOT_W-1:0]))) begin
           free_pending_reg[w] <= 1'b1;
@@ -141,6 +156,43 @@ module dn_sched_slots (
       .rd_data(free_qpn)
   );
 
+  // notices
+  // A notice waits here for a cycle in which no free enters the queue, and
+  // no free is started while it waits.
+  reg                   notice_valid_reg;
+  reg [`DN_WFREE_W-1:0] notice_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      notice_valid_reg <= 1'b0;
+    end else if (notice_valid) begin
+      notice_valid_reg <= 1'b1;
+    end else if (!free_valid_reg) begin
+      notice_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notice_valid) begin
+      notice_reg                  <= {`DN_WFREE_W{1'b0}};
+      notice_reg[`DN_WFREE_QPN]   <= notice_qpn;
+      notice_reg[`DN_WFREE_KIND]  <= notice_unpark ? `DN_WFREEK_UNPARK : `DN_WFREEK_PARK;
+      notice_reg[`DN_WFREE_CSLOT] <= notice_cslot;
+      notice_reg[`DN_WFREE_INDEX] <= notice_index;
+    end
+  end
+
+  assign notice_space = !notice_valid_reg && !notice_valid;
+
+  wire                   notice_push = notice_valid_reg && !free_valid_reg;
+  reg  [`DN_WFREE_W-1:0] free_entry;
+
+  always @(*) begin
+    free_entry                  = {`DN_WFREE_W{1'b0}};
+    free_entry[`DN_WFREE_WSLOT] = free_slot_reg;
+    free_entry[`DN_WFREE_QPN]   = free_qpn;
+  end
+
   // freed slots wait here for the prefetcher
   wire [2:0] wfree_count;
 
@@ -150,19 +202,20 @@ module dn_sched_slots (
   ) u_wfree_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(free_valid_reg),
+      .s_valid(free_valid_reg || notice_push),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({free_qpn, free_slot_reg}),
+      .s_data (free_valid_reg ? free_entry : notice_reg),
       .m_valid(m_wfree_valid),
       .m_ready(m_wfree_ready),
       .m_data (m_wfree_data),
       .count  (wfree_count)
   );
 
-  assign free_take = pick_valid_reg && (wfree_count < 3'd2) && !free_valid_reg;
+  assign free_take = pick_valid_reg && (wfree_count < 3'd2) && !free_valid_reg &&
+                     !notice_valid_reg;
 
 endmodule
