@@ -73,12 +73,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        list and sends a sequence NAK. That seed passes when the WQE
        prefetcher lets its decisions starve slot frees, which only changes
        the timing of A's fetches.
-   * - READ staging stops after fast retirement
-     - ``top_read_depth-1``
-     - Since reliability loads the lkeys ahead of the responses, READs retire
-       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
-       range after cycle 165,226 while 46 of the 64 QPs still have READs to
-       send. Reliability had retired and credited every READ it was given.
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
