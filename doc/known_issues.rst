@@ -56,8 +56,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        but none leaves in 50,000 cycles once the bulk QPs stream.
    * - Requests refused by the receiver under full rate
      - ``top_set_pins``, ``top_write_then_read``, ``top_fence_read``,
-       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``,
-       ``top_send_write_read-1``
+       ``top_rx_cold_qp``, ``top_rate_limit``, ``top_ctx_evict_staged``
      - With pipelined staging the requester sends at close to line rate, and
        the receiving engine refuses new requests at its per-QP cap of 192
        cells, at the 16 park-list entries of one QP or for lack of RX room. A
@@ -66,13 +65,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        the lossless models of these tests do not predict. The first five tests
        passed before staging was pipelined, when the requester sent at about 7
        to 50 bytes a cycle. In ``top_ctx_evict_staged`` the slow host writes
-       keep the receivers' cells held, so requests are refused with RNR NAKs,
-       and in seed 1 engine A also drops a READ response at its park list, so
-       the READ and the WRITEs behind it are sent again. In
-       ``top_send_write_read`` seed 1 engine B drops a request at its park
-       list and sends a sequence NAK. That seed passes when the WQE
-       prefetcher lets its decisions starve slot frees, which only changes
-       the timing of A's fetches.
+       keep B's cells held, so the long QP's WRITEs are refused with RNR NAKs
+       (both seeds).
    * - Transmit underrun beside a fenced QP
      - ``top_fence_rate-2``
      - Engine A's transmit stream drops ``tvalid`` inside a frame at about
