@@ -64,12 +64,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        of that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2),
        which the lossless model does not predict. A park list whose entries
        per QP come from a pool sized to the RX buffer is not built.
-   * - READ staging stops after fast retirement
-     - ``top_read_depth-1``
-     - Since reliability loads the lkeys ahead of the responses, READs retire
-       sooner, and in ``top_read_depth`` seed 1 staging hands reliability no
-       range after cycle 165,226 while 46 of the 64 QPs still have READs to
-       send. Reliability had retired and credited every READ it was given.
    * - READ placement behind the row writer
      - ``top_read64_burst``
      - Offered one 64-byte READ response every two cycles, engine A refuses
@@ -140,13 +134,15 @@ The faults and gaps known in the design are listed in the following table.
        themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
        Reading a QP's first WQE when its receive queue doorbell is rung, and
        keeping a read-ahead fill until its entry is free, are not built.
-   * - Finished key checks given up with a refused cell request
-     - Staging asks for a packet's cells before its key checks, about 13
-       cycles of each packet's hold on its cells. Starting the checks first,
-       or alongside the cell request, lost rate in ``sched_key_miss`` (72.0
-       and 72.1 against 78.1), because a refused request throws away checks
-       that had finished. Keeping finished checks across a refusal is not
-       built.
+   * - Key checks repeated by requeued QPs
+     - A packet's key checks start with its cell request, and a context
+       refused cells while they run keeps them for one more request. A QP
+       refused twice is requeued and checks its keys again when it comes
+       back, so under a class's cell cap staging asks about 4.6 times as many
+       checks (11,124 against 2,433 in ``sched_key_miss``, which keeps 78.12
+       frame bytes per cycle). ``top_line_rate`` seed 1 sends 78.13 frame
+       bytes per cycle against 78.10 with the checks after the grant. Keeping
+       finished checks with a requeued QP is not built.
    * - READ placement behind a cold lkey
      - Reliability checks each READ's and atomic's first lkey as its PSN
        range arrives, so a response normally finds its key loaded. A
