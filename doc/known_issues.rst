@@ -20,10 +20,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Reason
    * - Weighted shares off
      - ``top_shares``
-     - The classes take 40.85, 24.49, 17.86 and 16.80 percent of the bytes
-       against weights of 50, 25, 12.5 and 12.5, while the engine sends
-       78.13 frame bytes per cycle over the window, so the weighting on the
-       transmit side is suspected.
+     - The classes take 43.12, 23.63, 17.44 and 15.81 percent of the bytes
+       (4 QPs a class, seed 1) against weights of 50, 25, 12.5 and 12.5,
+       while the engine sends 78.12 frame bytes per cycle over the window.
+       The weight-4 class has a packet ready at the class arbiter in only
+       56 percent of the cycles. Payload cells are not what holds it back.
+       With the other classes kept to their weighted parts of the shared
+       pool, it held about 120 cells while 80 shared cells stayed free, and
+       it was still ready in only 62 percent of the cycles. Its QPs were on
+       the staging ring about 5 percent of the time, with 1.5 of its 4 QPs
+       in staging contexts.
    * - Throughput with a cold key
      - ``top_isolation_across_cold_key``
      - The small QP's 99th-percentile latency stays within 1.01 times its
