@@ -400,8 +400,8 @@ module dn_key (
                 ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
   // Lines are tagged by translation line number, so regions that share a
-  // line share its copy. An invalidate clears every line, since a line does
-  // not record the keys that used it.
+  // line share its copy. An invalidate clears the lines of the key's range,
+  // or every line when the key's entry is not cached.
   wire [`DN_DATA_W-1:0] line_rdata;
   wire [LINE_TAG_W-1:0] line_tag_rdata;
   wire line_valid;
@@ -420,7 +420,6 @@ module dn_key (
       .install_set    (mtt_install_set),
       .install_tag    (mtt_install_tag),
       .install_data   (mtt_install_data),
-      .hold           (inv_busy & ~inv_mark),
       .compare        (inv_compare),
       .clear          (inv_clear),
       .range_all      (inv_range_all),
@@ -671,6 +670,10 @@ module dn_key (
       .release_index    (g_ctl_reg[CTL_INDEX+:EW]),
       .inv_valid        (inv_mark),
       .inv_key_index    (inv_key_index),
+      .inv_resolve      (inv_clear),
+      .inv_range_all    (inv_range_all),
+      .inv_range_first  (inv_range_first),
+      .inv_range_last   (inv_range_last),
       .m_keyrd_valid    (m_keyrd_valid),
       .m_keyrd_ready    (m_keyrd_ready),
       .m_keyrd_data     (m_keyrd_data),
@@ -690,8 +693,9 @@ module dn_key (
   // Key invalidate command
   // ==========================================================================
   // New lookups are held while the command marks the reads in flight and then
-  // clears the key entry and every translation line, so every lookup
-  // accepted after the command completes reads the host tables again.
+  // clears the key entry and the translation lines of its range, so every
+  // lookup of the key accepted after the command completes reads the host
+  // tables again.
   dn_key_cmd u_cmd (
       .clk         (clk),
       .rst         (rst),

@@ -25,9 +25,7 @@ module dn_key_lines #(
     input wire [     TAG_W-1:0] install_tag,
     input wire [`DN_DATA_W-1:0] install_data,
 
-    // invalidate: lines of a range compared, then dropped, and installs in
-    // between dropped too
-    input wire        hold,
+    // invalidate: lines of a range compared, then dropped
     input wire        compare,
     input wire        clear,
     input wire        range_all,
@@ -66,8 +64,8 @@ module dn_key_lines #(
   // ==========================================================================
   // Line valid bits
   // ==========================================================================
-  // An install while an invalidate is under way may carry a line read before
-  // the command, so it drops its set instead.
+  // The miss table keeps every line read before an invalidate out of the
+  // installs, so an install here is always current and wins over a clear.
   reg [LINES-1:0] valid_reg;
 
   always @(posedge clk) begin
@@ -78,7 +76,7 @@ module dn_key_lines #(
         valid_reg <= valid_reg & ~hit_reg;
       end
       if (install_valid) begin
-        valid_reg[install_set] <= ~hold;
+        valid_reg[install_set] <= 1'b1;
       end
     end
   end

@@ -47,9 +47,13 @@ module dn_key_miss #(
     input wire          release_valid,
     input wire [EW-1:0] release_index,
 
-    // key invalidated
+    // key invalidated, then its translation range known
     input wire        inv_valid,
     input wire [23:0] inv_key_index,
+    input wire        inv_resolve,
+    input wire        inv_range_all,
+    input wire [27:0] inv_range_first,
+    input wire [27:0] inv_range_last,
 
     // host reads
     output wire                   m_keyrd_valid,
@@ -106,6 +110,7 @@ module dn_key_miss #(
   reg mtt_own_reg[0:DEPTH-1];
   reg [EW-1:0] owner_reg[0:DEPTH-1];
   reg no_install_reg[0:DEPTH-1];
+  reg pending_reg[0:DEPTH-1];
   reg kind_mtt_reg[0:DEPTH-1];
   reg [3:0] word_reg[0:DEPTH-1];
   reg [ID_W-1:0] id_reg[0:DEPTH-1];
@@ -126,7 +131,10 @@ module dn_key_miss #(
   // every waiter on a key fill wants the same entry, so the issuer's word serves all
   wire [1:0] fill_mpt_word = word_reg[fill_index][1:0];
   wire [`DN_MPT_W-1:0] fill_mpt = fill_beat[fill_mpt_word*`DN_MPT_W+:`DN_MPT_W];
-  wire fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index];
+  // A fill in the mark cycle is not yet marked, so it is kept out here.
+  wire fill_marked = inv_valid & (fill_mtt | (id_reg[fill_index][23:0] == inv_key_index));
+  wire fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index] &
+      ~pending_reg[fill_index] & ~fill_marked;
 
   // ==========================================================================
   // Free entry, replay selection and merge
@@ -166,6 +174,7 @@ module dn_key_miss #(
         ready_index = i[EW-1:0];
       end
       if (!miss_alone && state_reg[i] == ST_WAIT && issuer_reg[i] && !no_install_reg[i] &&
+          !pending_reg[i] &&
           kind_mtt_reg[i] == miss_mtt && id_reg[i] == miss_id &&
           !(s_keyrd_rsp_valid && fill_index == i[EW-1:0])) begin
         merge_found = 1'b1;
@@ -202,6 +211,34 @@ module dn_key_miss #(
   // ==========================================================================
   // Entry updates
   // ==========================================================================
+  // An invalidate marks every translation read in flight as pending, since
+  // the key's range is known only some cycles later. A pending read installs
+  // nothing and takes no merge. Once the range is known, the reads of lines
+  // in it are barred and the others are released.
+  function line_in_range;
+    input [ID_W-1:0] line_number;
+    begin
+      line_in_range = inv_range_all ||
+          (line_number[27:0] >= inv_range_first && line_number[27:0] <= inv_range_last);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        pending_reg[i] <= 1'b0;
+      end
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (inv_valid && state_reg[i] != ST_FREE && kind_mtt_reg[i]) begin
+          pending_reg[i] <= 1'b1;
+        end else if (inv_resolve || (miss_valid && alloc_index == i[EW-1:0])) begin
+          pending_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (i = 0; i < DEPTH; i = i + 1) begin
@@ -242,12 +279,17 @@ module dn_key_miss #(
       end
     end
 
-    // A translation line may hold entries of any key, so an invalidate bars
-    // every translation read in flight from the cache, and the key reads of
-    // its own key. Their waiters are still answered from the data.
+    // Reads barred by an invalidate still answer their waiters from the data.
     if (inv_valid) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (state_reg[i] != ST_FREE && (kind_mtt_reg[i] || id_reg[i][23:0] == inv_key_index)) begin
+        if (state_reg[i] != ST_FREE && !kind_mtt_reg[i] && id_reg[i][23:0] == inv_key_index) begin
+          no_install_reg[i] <= 1'b1;
+        end
+      end
+    end
+    if (inv_resolve) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (pending_reg[i] && line_in_range(id_reg[i])) begin
           no_install_reg[i] <= 1'b1;
         end
       end
