@@ -28,10 +28,15 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_isolation_across_cold_key``
      - The small QP's 99th-percentile latency stays within 1.01 times its
        idle latency, but the bulk WRITEs reach 0.87 of line rate against
-       0.95 (seed 1). ``KEY_INVALIDATE`` now drops only the translation
-       lines of the named key, or every line when the key's entry is not
-       cached, which raised the rate from 0.70. The remaining loss has not
-       been traced.
+       0.95 (seed 1). The key cache is not the cause. It holds lookups for
+       7 cycles per invalidate and answers every bulk check at once. While
+       the small SEND's context is parked on its cold key (about 1,000
+       cycles), the class selection of the staging engine counts the small
+       class as backlogged with credit, so no class is refilled, class 0
+       runs out of credit and takes almost no QPs although 14 contexts are
+       free. Leaving parked contexts out of that count reaches 1.00 (ratio
+       1.12) but moves the ``top_shares`` class 0 share from 40.9 to 30.6
+       percent, so it was not taken.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.280 packets a cycle against 0.5. The
