@@ -678,6 +678,11 @@ Module              Function
 Pin releases are registered before ``dn_qpc_pins`` sums them, so a slot stays
 pinned for one cycle after its last release notice.
 
+A way whose fill has completed is not taken as a victim until a lookup of its
+QP hits it. With more busy QPs in a set than ways, a miss of another QP could
+otherwise evict the way before the parked request that loaded it replays, and
+that QP would never be answered.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer

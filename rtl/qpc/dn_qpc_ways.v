@@ -115,10 +115,13 @@ module dn_qpc_ways (
   reg  [    QPN_W-1:0] ovf_qpn_reg          [  0:OVF-1];
   reg  [`DN_QPS_W-1:0] slot_state_reg       [0:SLOTS-1];
   reg  [SET_SLOTS-1:0] recent_reg;
+  reg  [SET_SLOTS-1:0] fresh_reg;
   reg  [     SETS-1:0] contended_reg;
   reg  [          5:0] contended_tag_reg    [ 0:SETS-1];
 
   wire [          7:0] tx_set = tx_qpn[7:0];
+  wire [          3:0] tx_way_hit;
+  wire [          3:0] rx_way_hit;
   wire [          7:0] rx_set = rx_qpn[7:0];
 
   assign slot_valid    = slot_valid_reg;
@@ -135,6 +138,7 @@ module dn_qpc_ways (
       slot_valid_reg    <= {SLOTS{1'b0}};
       slot_reserved_reg <= {SLOTS{1'b0}};
       recent_reg        <= {SET_SLOTS{1'b0}};
+      fresh_reg         <= {SET_SLOTS{1'b0}};
       contended_reg     <= {SETS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         slot_state_reg[i] <= `DN_QPS_RESET;
@@ -159,6 +163,29 @@ module dn_qpc_ways (
         slot_reserved_reg[fill_slot] <= 1'b0;
         slot_valid_reg[fill_slot]    <= !fill_err;
         slot_state_reg[fill_slot]    <= fill_state;
+      end
+
+      // fresh fills
+      // A filled way is kept from being a victim until a lookup of its QP hits
+      // it. Otherwise, with more busy QPs than ways, a miss of another QP can
+      // evict the way before the parked request that loaded it replays, and
+      // that QP never gets its context.
+      for (i = 0; i < 4; i = i + 1) begin
+        if (tx_way_hit[i]) begin
+          fresh_reg[{tx_set, i[1:0]}] <= 1'b0;
+        end
+        if (rx_way_hit[i]) begin
+          fresh_reg[{rx_set, i[1:0]}] <= 1'b0;
+        end
+      end
+      if (evict_valid && evict_slot < SET_SLOTS) begin
+        fresh_reg[evict_slot[9:0]] <= 1'b0;
+      end
+      if (alloc_valid && alloc_set) begin
+        fresh_reg[alloc_slot[9:0]] <= 1'b0;
+      end
+      if (fill_done && fill_slot < SET_SLOTS) begin
+        fresh_reg[fill_slot[9:0]] <= !fill_err;
       end
 
       // state changes
@@ -293,13 +320,23 @@ module dn_qpc_ways (
   assign rx_contended_tag = contended_tag_reg[rx_set];
 
   // The other side's hit in this cycle is kept out of the victims, because its
-  // pin lands at the same edge as the eviction would.
+  // pin lands at the same edge as the eviction would. Fresh ways are kept out
+  // as well.
+  wire [3:0] tx_way_fresh = fresh_reg[{tx_set, 2'b00}+:4];
+  wire [3:0] rx_way_fresh = fresh_reg[{rx_set, 2'b00}+:4];
+
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_way_exclude
-      assign tx_way_exclude[g] = rx_st1_valid && (rx_set == tx_set) && tx_way_valid[g] &&
-                                 (tx_way_tags[6*g+:6] == rx_qpn[13:8]);
-      assign rx_way_exclude[g] = tx_st1_valid && (tx_set == rx_set) && rx_way_valid[g] &&
-                                 (rx_way_tags[6*g+:6] == tx_qpn[13:8]);
+      assign tx_way_hit[g] = tx_st1_valid && tx_way_valid[g] &&
+                              (tx_way_tags[6*g+:6] == tx_qpn[13:8]);
+      assign rx_way_hit[g] = rx_st1_valid && rx_way_valid[g] &&
+                              (rx_way_tags[6*g+:6] == rx_qpn[13:8]);
+      assign tx_way_exclude[g] = (rx_st1_valid && (rx_set == tx_set) && tx_way_valid[g] &&
+                                  (tx_way_tags[6*g+:6] == rx_qpn[13:8])) ||
+                                 (tx_way_valid[g] && tx_way_fresh[g]);
+      assign rx_way_exclude[g] = (tx_st1_valid && (tx_set == rx_set) && rx_way_valid[g] &&
+                                  (rx_way_tags[6*g+:6] == tx_qpn[13:8])) ||
+                                 (rx_way_valid[g] && rx_way_fresh[g]);
     end
     for (g = 0; g < OVF; g = g + 1) begin : g_ovf_exclude
       assign tx_ovf_exclude[g] = rx_st1_valid && slot_valid_reg[SET_SLOTS+g] &&
