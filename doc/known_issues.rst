@@ -43,13 +43,28 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
-       DR-14), the small QP's SENDs leave within about 900 cycles when idle,
-       but none leaves in 50,000 cycles once the bulk QPs stream.
+       DR-14), the small QP's SENDs leave within about 900 cycles when idle.
+       Under load the receiving engine used to refuse the small QP's SENDs
+       for good, because another QP's miss evicted the way filled for it
+       before its parked request replayed. A filled way is now kept until a
+       lookup of its QP hits it, and in ``top_isolation_across_one_set``
+       (seed 1) the loaded SENDs leave in time up to WQE index 112 of the
+       small QP, where none did before. The next one reaches engine A's
+       scheduler but is not sent within 50,000 cycles, while every context
+       lookup of the QP on engine A is answered with a hit. Once sent, engine
+       B refuses it for thousands of cycles, because its four ways are
+       pinned or filling for the bulk QPs and short pins have neither
+       overflow entries nor a contended-set rule. Four loaded SENDs time
+       out in that run, and five bulk QPs run out of WRITEs before the
+       window ends. In ``top_isolation_within_one_set`` (seed 1) 3 of the
+       100 loaded SENDs time out, the median is 1,074 cycles and the 99th
+       percentile 48.33 times idle. In both runs engine B's DMA checker
+       reports two write responses counted in one cycle (``a_done_steps``).
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
      - The receiving engine no longer refuses requests in this test, but the
-       small QP's last SEND leaves engine A at cycle 20,422 and the last long
-       WRITE at 17,504 (seed 1; 20,127 and 17,047 in seed 2), where the test
+       small QP's last SEND leaves engine A at cycle 20,375 and the last long
+       WRITE at 17,383 (seed 1; 20,266 and 17,074 in seed 2), where the test
        wants the small QP done first. On engine B the five QPs share the four
        ways of one context set, and its requests hold 187 to 204 RX buffer
        cells at a time, so a new request waits 3 to 66 cycles for room about
