@@ -50,7 +50,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        load and commit) through its one operation port, which carries an
        operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 69.06
        frame bytes a cycle against 78, because at a 400-cycle host its cells
-       in flight stop at the per-QP cap of 144 cells.
+       in flight stop at the per-QP cap of 144 cells. The unit testbench does
+       not limit host reads in flight. At the top level, 0.5 small SENDs a
+       cycle at a 400-cycle host would need about 200 payload reads in flight,
+       against the 96 host read tags that request payload may use, so the
+       host interface bounds that load to about 0.24 packets a cycle.
    * - Small QP stalled with every QP in one context set
      - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
      - With the 16 QPs of each engine in one context set (design review
@@ -211,7 +215,14 @@ The faults and gaps known in the design are listed in the following table.
        context cache, responder, DMA engine, doorbell unit and receive
        parser (README, section 3). Each unit alone (``make synth-unit``)
        meets the clock by the layout estimate except the responder (-337 ps,
-       on the build of a duplicate's job in its placement lanes).
+       on the build of a duplicate's job in its placement lanes). The whole
+       design was not synthesized again after the per-slot send state moved
+       to four banks and the packet table to 256 entries. The scheduler alone
+       then met the clock by the layout estimate with 0.3 ps to spare and
+       missed it by 875 ps under ideal clocks, on the 256-entry pick into the
+       descriptor RAM address. The doorbell unit's path from the prefetcher's
+       ``m_act_ready`` into its fill decision misses by 85 ps in the whole
+       design.
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
