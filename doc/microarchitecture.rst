@@ -801,11 +801,9 @@ advance or error) that meets a committed packet still waiting in that queue
 marks it, and the packet is created already discarded. Its WQE range is still
 sent, because the range belongs to the WQE and not to the packet.
 
-A QP that is parked or waits for credit leaves its context at once through
-``PARK`` or ``CREDIT_PARK``, so it never waits inside the pipeline. A QP
-refused cells or a table entry leaves through ``REQUEUE``, after one more
-request when its key checks were still running (section 14.2). A WQE, resume,
-credit, rewind or error
+A QP that is parked, waits for credit or is refused cells or a table entry
+leaves its context at once through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``, so
+it never waits inside the pipeline. A WQE, resume, credit, rewind or error
 that arrives while the QP is staged finds it queued and does not push it, so
 ``PARK`` and ``CREDIT_PARK`` check again whether the park is still due and
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
@@ -833,11 +831,8 @@ op         Context of the operation taken two cycles earlier   Fixed latency
 =========  ==================================================  ==================
 
 A context has one key check out at a time and at most eight per packet, so 16
-checks can be outstanding and answered in any order. The checks start when the
-cells are requested, so they run during the request's round trip. A context
-refused cells while its checks run keeps them, waits for the last answer and
-asks once more, so no finished check is thrown away. A context refused again,
-or refused a table entry, requeues its QP. A check still out 24
+checks can be outstanding and answered in any order. The checks start once the
+cells are granted, so a refused step costs no checks. A check still out 24
 cycles after it was sent has missed in the key cache, so the context returns
 its cells and its table entry, waits for the answer without them and then asks
 for cells again. A miss therefore holds only its own context.

@@ -1136,18 +1136,6 @@ module dn_sched_stage #(
                      ((rsp_info[FLAG_BASE+`DN_WQEF_FENCE] && (aq[`DN_SQ_RD_OUT] != 5'd0)) ||
                       (is_fetch(rsp_op) && (aq[`DN_SQ_RD_OUT] >= aq_max_rd)));
 
-  // The checks start with the cell request. A context refused cells while
-  // its checks run keeps them and asks once more when they are done, so no
-  // finished check is thrown away. One refused again, or refused before
-  // its checks started, leaves with its QP.
-  function [3:0] refused_state;
-    input [CTX_W-1:0] index;
-    begin
-      refused_state = (key_want_reg[index] || key_wait_reg[index]) && !key_done_reg[index] &&
-                      !key_retry_reg[index] && !key_error_reg[index] ? C_PARKED : C_SETTLE;
-    end
-  endfunction
-
   task automatic go_op;
     input [CTX_W-1:0] index;
     input [`DN_SOP_W-1:0] kind;
@@ -1393,24 +1381,24 @@ module dn_sched_stage #(
         go_op(withdraw_index, `DN_SOP_PARK, 1'b0);
       end else if (alloc_load) begin
         if (!alloc_room) begin
-          state_reg[alloc_index] <= refused_state(alloc_index);
+          state_reg[alloc_index] <= C_SETTLE;
         end else if (alloc_cells) begin
           state_reg[alloc_index] <= C_ALLOC_WAIT;
         end else begin
           state_reg[alloc_index] <= C_CELLS;
         end
-        if (alloc_room) begin
-          key_want_reg[alloc_index] <= !key_done_reg[alloc_index];
-        end
       end
       if (s_alloc_rsp_valid && grant_ctx_valid) begin
         grant_reg[grant_ctx] <= s_alloc_rsp_data[`DN_ALLOCRSP_CELLS];
+        // The checks start once the cells are granted, so a refused step
+        // costs no checks.
         if (grant_ok) begin
-          state_reg[grant_ctx] <= C_CELLS;
+          state_reg[grant_ctx]    <= C_CELLS;
+          key_want_reg[grant_ctx] <= !key_done_reg[grant_ctx];
         end else begin
           pt_drop_valid        <= 1'b1;
           pt_drop_class        <= class_reg[grant_ctx];
-          state_reg[grant_ctx] <= refused_state(grant_ctx);
+          state_reg[grant_ctx] <= C_SETTLE;
         end
       end
       if (dfree_load) begin
