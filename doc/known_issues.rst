@@ -164,14 +164,15 @@ The faults and gaps known in the design are listed in the following table.
        themselves, and one QP's SENDs fall to 29.3 frame bytes per cycle.
        Reading a QP's first WQE when its receive queue doorbell is rung, and
        keeping a read-ahead fill until its entry is free, are not built.
-   * - Key checks repeated by requeued QPs
-     - A packet's key checks start with its cell request, and a context
-       refused cells while they run keeps them for one more request. A QP
-       refused twice is requeued and checks its keys again when it comes
-       back, so under a class's cell cap staging asks about 4.6 times as many
-       checks (11,124 against 2,433 in ``sched_key_miss``, which keeps 78.12
-       frame bytes per cycle). ``top_line_rate`` seed 1 sends 78.13 frame
-       bytes per cycle against 78.10 with the checks after the grant. Keeping
+   * - Key checks after the cell grant
+     - Staging asks for a packet's cells before its key checks, about 13
+       cycles of each packet's hold on its cells. Starting the checks with
+       the cell request and keeping them across one refusal was built and
+       taken out again. It kept ``sched_key_miss`` at 78.12 frame bytes per
+       cycle and ``top_line_rate`` at 78.13, but requeued QPs checked their
+       keys again (11,124 checks against 2,433 in ``sched_key_miss``), and
+       the weighted shares of ``top_shares`` (seed 1) fell from 43.12, 23.63,
+       17.44 and 15.81 percent to 29.32, 31.40, 19.64 and 19.64. Keeping
        finished checks with a requeued QP is not built.
    * - READ placement behind a cold lkey
      - Reliability checks each READ's and atomic's first lkey as its PSN
