@@ -134,6 +134,15 @@ The faults and gaps known in the design are listed in the following table.
        line rate, less than a key fill followed by a translation fill (about
        770 cycles at a 400-cycle host), so a load whose keys are all cold
        reaches the wait at its start.
+   * - Filled context ways kept until their QP hits
+     - A way of the context cache that a fill completes is kept out of the
+       victims until a lookup of its QP hits it, an eviction or a new
+       allocation takes it, or its fill fails. If the request that caused the
+       miss never looks the QP up again (for example a parked receive packet
+       that is dropped, or a prefetch decision that is abandoned), the way
+       stays out of the victims for good, and four such ways would leave
+       their set with no victim. No test produces this. A bound on how long a
+       way may stay kept is not built.
    * - Narrow races of the WQE slot release
      - A QP whose WQEs were released is marked refetching until its first
        range comes back. A range that was still in staging's creation queue
