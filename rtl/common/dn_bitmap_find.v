@@ -16,19 +16,18 @@
 // already read and withdraws it from m_index, and a take in the cycle of the
 // clear counts as before it.
 module dn_bitmap_find #(
-    parameter  N  = 16384,
-    localparam IW = clog2(N)
+    parameter N = 16384
 ) (
-    input  wire          clk,
-    input  wire          rst,
-    output wire          init_done,
-    input  wire          set_valid,
-    input  wire [IW-1:0] set_index,
-    input  wire          clear_valid,
-    input  wire [IW-1:0] clear_index,
-    output wire          m_valid,
-    input  wire          m_ready,
-    output wire [IW-1:0] m_index
+    input  wire                clk,
+    input  wire                rst,
+    output wire                init_done,
+    input  wire                set_valid,
+    input  wire [clog2(N)-1:0] set_index,
+    input  wire                clear_valid,
+    input  wire [clog2(N)-1:0] clear_index,
+    output wire                m_valid,
+    input  wire                m_ready,
+    output wire [clog2(N)-1:0] m_index
 );
 
   function integer clog2;
@@ -40,6 +39,8 @@ module dn_bitmap_find #(
       end
     end
   endfunction
+
+  localparam IW = clog2(N);
 
   // ==========================================================================
   // Sizes

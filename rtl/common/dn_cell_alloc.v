@@ -7,19 +7,17 @@
 // list when freed, so cells are handed out again in the order they were
 // freed.
 module dn_cell_alloc #(
-    parameter  CELLS = 512,
-    localparam CW    = clog2(CELLS),
-    localparam CNTW  = clog2(CELLS + 1)
+    parameter CELLS = 512
 ) (
-    input  wire            clk,
-    input  wire            rst,
-    output wire            init_done,
-    input  wire            alloc_valid,
-    output wire            alloc_ready,
-    output wire [  CW-1:0] alloc_cell,
-    input  wire            free_valid,
-    input  wire [  CW-1:0] free_cell,
-    output wire [CNTW-1:0] free_count
+    input  wire                        clk,
+    input  wire                        rst,
+    output wire                        init_done,
+    input  wire                        alloc_valid,
+    output wire                        alloc_ready,
+    output wire [    clog2(CELLS)-1:0] alloc_cell,
+    input  wire                        free_valid,
+    input  wire [    clog2(CELLS)-1:0] free_cell,
+    output wire [clog2(CELLS + 1)-1:0] free_count
 );
 
   function integer clog2;
@@ -32,6 +30,8 @@ module dn_cell_alloc #(
     end
   endfunction
 
+  localparam CW = clog2(CELLS);
+  localparam CNTW = clog2(CELLS + 1);
   localparam [31:0] LAST_CELL = $unsigned(CELLS - 1);
 
   // ==========================================================================
@@ -63,6 +63,8 @@ module dn_cell_alloc #(
   // ==========================================================================
   // List
   // ==========================================================================
+  wire [CNTW-1:0] list_count;
+
   dn_fifo #(
       .WIDTH(CW),
       .DEPTH(CELLS)
@@ -75,10 +77,11 @@ module dn_cell_alloc #(
       .m_valid(list_valid),
       .m_ready(alloc_valid && init_done_reg),
       .m_data (alloc_cell),
-      .count  (free_count)
+      .count  (list_count)
   );
 
   assign init_done   = init_done_reg;
   assign alloc_ready = list_valid & init_done_reg;
+  assign free_count  = list_count;
 
 endmodule

@@ -6,19 +6,18 @@
 // register gated by rst, so it is low during reset and high in the first
 // cycle after it.
 module dn_fifo #(
-    parameter  WIDTH = 32,
-    parameter  DEPTH = 4,
-    localparam CW    = clog2(DEPTH + 1)
+    parameter WIDTH = 32,
+    parameter DEPTH = 4
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             s_valid,
-    output wire             s_ready,
-    input  wire [WIDTH-1:0] s_data,
-    output wire             m_valid,
-    input  wire             m_ready,
-    output wire [WIDTH-1:0] m_data,
-    output wire [   CW-1:0] count
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        s_valid,
+    output wire                        s_ready,
+    input  wire [           WIDTH-1:0] s_data,
+    output wire                        m_valid,
+    input  wire                        m_ready,
+    output wire [           WIDTH-1:0] m_data,
+    output wire [clog2(DEPTH + 1)-1:0] count
 );
 
   function integer clog2;
@@ -30,6 +29,8 @@ module dn_fifo #(
       end
     end
   endfunction
+
+  localparam CW = clog2(DEPTH + 1);
 
   // Storage of 4,096 bits or more goes to the RAM wrapper
   localparam USE_RAM = (DEPTH * WIDTH >= 4096);

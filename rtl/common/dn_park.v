@@ -15,27 +15,25 @@
 module dn_park #(
     parameter  KEYS    = 16384,
     parameter  ENTRIES = 256,
-    parameter  WIDTH   = 64,
-    localparam KW      = clog2(KEYS),
-    localparam EW      = clog2(ENTRIES)
+    parameter  WIDTH   = 64
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    output wire             init_done,
-    input  wire             s_valid,
-    output wire             s_ready,
-    input  wire [   KW-1:0] s_key,
-    input  wire [WIDTH-1:0] s_data,
-    output wire [   EW-1:0] s_entry,
-    input  wire             head_valid,
-    input  wire [   KW-1:0] head_key,
-    output wire             head_rsp_valid,
-    output wire             head_rsp_empty,
-    output wire [WIDTH-1:0] head_rsp_data,
-    output wire [   EW-1:0] head_rsp_entry,
-    input  wire             pop_valid,
-    input  wire [   KW-1:0] pop_key,
-    output wire [     EW:0] free_count
+    input  wire                      clk,
+    input  wire                      rst,
+    output wire                      init_done,
+    input  wire                      s_valid,
+    output wire                      s_ready,
+    input  wire [   clog2(KEYS)-1:0] s_key,
+    input  wire [         WIDTH-1:0] s_data,
+    output wire [clog2(ENTRIES)-1:0] s_entry,
+    input  wire                      head_valid,
+    input  wire [   clog2(KEYS)-1:0] head_key,
+    output wire                      head_rsp_valid,
+    output wire                      head_rsp_empty,
+    output wire [         WIDTH-1:0] head_rsp_data,
+    output wire [clog2(ENTRIES)-1:0] head_rsp_entry,
+    input  wire                      pop_valid,
+    input  wire [   clog2(KEYS)-1:0] pop_key,
+    output wire [  clog2(ENTRIES):0] free_count
 );
 
   function integer clog2;
@@ -48,6 +46,8 @@ module dn_park #(
     end
   endfunction
 
+  localparam KW = clog2(KEYS);
+  localparam EW = clog2(ENTRIES);
   localparam CNTW = clog2(ENTRIES + 1);
 
   // ==========================================================================

@@ -6,17 +6,16 @@
 // address in one cycle return the old word, so a caller that needs the new
 // one bypasses it.
 module dn_ram_1r1w #(
-    parameter  DEPTH = 256,
-    parameter  WIDTH = 64,
-    localparam AW    = clog2(DEPTH)
+    parameter DEPTH = 256,
+    parameter WIDTH = 64
 ) (
-    input  wire             clk,
-    input  wire             wr_en,
-    input  wire [   AW-1:0] wr_addr,
-    input  wire [WIDTH-1:0] wr_data,
-    input  wire             rd_en,
-    input  wire [   AW-1:0] rd_addr,
-    output wire [WIDTH-1:0] rd_data
+    input  wire                    clk,
+    input  wire                    wr_en,
+    input  wire [clog2(DEPTH)-1:0] wr_addr,
+    input  wire [       WIDTH-1:0] wr_data,
+    input  wire                    rd_en,
+    input  wire [clog2(DEPTH)-1:0] rd_addr,
+    output wire [       WIDTH-1:0] rd_data
 );
 
   // ==========================================================================
@@ -31,6 +30,8 @@ module dn_ram_1r1w #(
       end
     end
   endfunction
+
+  localparam AW = clog2(DEPTH);
 
   // Register file macros of the kit, with their LEF outlines in units of
   // 0.01 square micrometres. One read and one write every cycle can't be built

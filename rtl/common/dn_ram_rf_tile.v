@@ -3,17 +3,16 @@
 // One ASAP7 register file macro picked by its geometry
 // ----------------------------------------------------------------------------
 module dn_ram_rf_tile #(
-    parameter  DEPTH = 128,
-    parameter  WIDTH = 64,
-    localparam AW    = tile_clog2(DEPTH)
+    parameter DEPTH = 128,
+    parameter WIDTH = 64
 ) (
-    input  wire             clk,
-    input  wire             wr_en,
-    input  wire [   AW-1:0] wr_addr,
-    input  wire [WIDTH-1:0] wr_data,
-    input  wire             rd_en,
-    input  wire [   AW-1:0] rd_addr,
-    output wire [WIDTH-1:0] rd_data
+    input  wire                         clk,
+    input  wire                         wr_en,
+    input  wire [tile_clog2(DEPTH)-1:0] wr_addr,
+    input  wire [            WIDTH-1:0] wr_data,
+    input  wire                         rd_en,
+    input  wire [tile_clog2(DEPTH)-1:0] rd_addr,
+    output wire [            WIDTH-1:0] rd_data
 );
 
   function integer tile_clog2;
@@ -25,6 +24,8 @@ module dn_ram_rf_tile #(
       end
     end
   endfunction
+
+  localparam AW = tile_clog2(DEPTH);
 
   // Whole words only, so the write mask is tied high
   wire [WIDTH-1:0] write_mask = {WIDTH{1'b1}};

@@ -6,16 +6,15 @@
 // data, and rdata is undefined after it. The flop array and the macro models
 // hold the last read word, but the macros make no such promise.
 module dn_ram_sp #(
-    parameter  DEPTH = 256,
-    parameter  WIDTH = 64,
-    localparam AW    = clog2(DEPTH)
+    parameter DEPTH = 256,
+    parameter WIDTH = 64
 ) (
-    input  wire             clk,
-    input  wire             en,
-    input  wire             we,
-    input  wire [   AW-1:0] addr,
-    input  wire [WIDTH-1:0] wdata,
-    output wire [WIDTH-1:0] rdata
+    input  wire                    clk,
+    input  wire                    en,
+    input  wire                    we,
+    input  wire [clog2(DEPTH)-1:0] addr,
+    input  wire [       WIDTH-1:0] wdata,
+    output wire [       WIDTH-1:0] rdata
 );
 
   // ==========================================================================
@@ -30,6 +29,8 @@ module dn_ram_sp #(
       end
     end
   endfunction
+
+  localparam AW = clog2(DEPTH);
 
   // Single-port macros of the kit, with their LEF outlines in units of
   // 0.01 square micrometres

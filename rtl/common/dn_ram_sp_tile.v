@@ -3,16 +3,15 @@
 // One single-port ASAP7 macro picked by its geometry
 // ----------------------------------------------------------------------------
 module dn_ram_sp_tile #(
-    parameter  DEPTH = 128,
-    parameter  WIDTH = 64,
-    localparam AW    = tile_clog2(DEPTH)
+    parameter DEPTH = 128,
+    parameter WIDTH = 64
 ) (
-    input  wire             clk,
-    input  wire             en,
-    input  wire             we,
-    input  wire [   AW-1:0] addr,
-    input  wire [WIDTH-1:0] wdata,
-    output wire [WIDTH-1:0] rdata
+    input  wire                         clk,
+    input  wire                         en,
+    input  wire                         we,
+    input  wire [tile_clog2(DEPTH)-1:0] addr,
+    input  wire [            WIDTH-1:0] wdata,
+    output wire [            WIDTH-1:0] rdata
 );
 
   function integer tile_clog2;
@@ -24,6 +23,8 @@ module dn_ram_sp_tile #(
       end
     end
   endfunction
+
+  localparam AW = tile_clog2(DEPTH);
 
   // A geometry that no macro has leaves rdata undriven, which lint and
   // synthesis report.

@@ -6,16 +6,15 @@
 // granted requester only when advance is high, so a grant that is not used
 // keeps its priority.
 module dn_rr_arb #(
-    parameter  N  = 4,
-    localparam IW = clog2(N)
+    parameter N = 4
 ) (
-    input  wire          clk,
-    input  wire          rst,
-    input  wire [ N-1:0] request,
-    input  wire          advance,
-    output wire [ N-1:0] grant,
-    output wire [IW-1:0] grant_index,
-    output wire          grant_valid
+    input  wire                clk,
+    input  wire                rst,
+    input  wire [       N-1:0] request,
+    input  wire                advance,
+    output wire [       N-1:0] grant,
+    output wire [clog2(N)-1:0] grant_index,
+    output wire                grant_valid
 );
 
   function integer clog2;
@@ -27,6 +26,8 @@ module dn_rr_arb #(
       end
     end
   endfunction
+
+  localparam IW = clog2(N);
 
   // ==========================================================================
   // Grant

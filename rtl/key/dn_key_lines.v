@@ -5,25 +5,23 @@
 `include "dn_defs.vh"
 
 module dn_key_lines #(
-    parameter  LINES = 256,
-    localparam SET_W = `DN_KEY_SET_W,
-    localparam TAG_W = `DN_KEY_LINE_TAG_W
+    parameter LINES = 256
 ) (
     input wire clk,
     input wire rst,
 
     // line read, data and tag in the next cycle
-    input  wire                  read_valid,
-    input  wire [     SET_W-1:0] read_set,
-    output wire [`DN_DATA_W-1:0] read_data,
-    output wire [     TAG_W-1:0] read_tag,
-    output reg                   read_line_valid,
+    input  wire                          read_valid,
+    input  wire [     `DN_KEY_SET_W-1:0] read_set,
+    output wire [        `DN_DATA_W-1:0] read_data,
+    output wire [`DN_KEY_LINE_TAG_W-1:0] read_tag,
+    output reg                           read_line_valid,
 
     // fill install, which the caller keeps apart from reads
-    input wire                  install_valid,
-    input wire [     SET_W-1:0] install_set,
-    input wire [     TAG_W-1:0] install_tag,
-    input wire [`DN_DATA_W-1:0] install_data,
+    input wire                          install_valid,
+    input wire [     `DN_KEY_SET_W-1:0] install_set,
+    input wire [`DN_KEY_LINE_TAG_W-1:0] install_tag,
+    input wire [        `DN_DATA_W-1:0] install_data,
 
     // invalidate: lines of a range compared, then dropped
     input wire        compare,
@@ -32,6 +30,9 @@ module dn_key_lines #(
     input wire [27:0] range_first,
     input wire [27:0] range_last
 );
+
+  localparam SET_W = `DN_KEY_SET_W;
+  localparam TAG_W = `DN_KEY_LINE_TAG_W;
 
   // ==========================================================================
   // Line tags in flops, for the invalidate compare

@@ -5,36 +5,35 @@
 `include "dn_defs.vh"
 
 module dn_key_miss #(
-    parameter  ENTRIES = 8,
-    parameter  SHARED  = 8,
-    localparam EW      = clog2(ENTRIES)
+    parameter ENTRIES = 8,
+    parameter SHARED  = 8
 ) (
     input wire clk,
     input wire rst,
 
     // replay toward the arbiter
-    output wire                  replay_valid,
-    input  wire                  replay_take,
-    output wire [        EW-1:0] replay_index,
-    output wire [`DN_KREQ_W-1:0] replay_req,
-    output wire [           1:0] replay_port,
-    output wire                  replay_has_mpt,
-    output wire                  replay_has_mtt,
-    output wire                  replay_err,
-    output wire                  replay_own,
+    output wire                      replay_valid,
+    input  wire                      replay_take,
+    output wire [clog2(ENTRIES)-1:0] replay_index,
+    output wire [    `DN_KREQ_W-1:0] replay_req,
+    output wire [               1:0] replay_port,
+    output wire                      replay_has_mpt,
+    output wire                      replay_has_mtt,
+    output wire                      replay_err,
+    output wire                      replay_own,
 
     // forwarded fill data
-    input  wire [       EW-1:0] fwd_mpt_index,
-    output wire [`DN_MPT_W-1:0] fwd_mpt_data,
-    input  wire [       EW-1:0] fwd_mtt_index,
-    output wire [         63:0] fwd_mtt_data,
+    input  wire [clog2(ENTRIES)-1:0] fwd_mpt_index,
+    output wire [     `DN_MPT_W-1:0] fwd_mpt_data,
+    input  wire [clog2(ENTRIES)-1:0] fwd_mtt_index,
+    output wire [              63:0] fwd_mtt_data,
 
     // miss from the last stage, a new request or a replay that missed again
     output wire                         miss_room,
     output wire                         miss_room_shared,
     input  wire                         miss_valid,
     input  wire                         miss_replay,
-    input  wire [               EW-1:0] miss_index,
+    input  wire [   clog2(ENTRIES)-1:0] miss_index,
     input  wire [       `DN_KREQ_W-1:0] miss_req,
     input  wire [                  1:0] miss_port,
     input  wire                         miss_mtt,
@@ -44,8 +43,8 @@ module dn_key_miss #(
     input  wire [`DN_KEY_FILL_ID_W-1:0] miss_id,
 
     // request answered
-    input wire          release_valid,
-    input wire [EW-1:0] release_index,
+    input wire                      release_valid,
+    input wire [clog2(ENTRIES)-1:0] release_index,
 
     // key invalidated, then its translation range known
     input wire        inv_valid,
@@ -85,6 +84,8 @@ module dn_key_miss #(
       end
     end
   endfunction
+
+  localparam EW = clog2(ENTRIES);
 
   // ==========================================================================
   // Entry states

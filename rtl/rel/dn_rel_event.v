@@ -4,38 +4,34 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_event #(
-    localparam CW     = `DN_CSLOT_W,
-    localparam WW     = `DN_WSLOT_W,
-    localparam TICK_W = `DN_REL_TICK_W
-) (
+module dn_rel_event (
     input  wire                   clk,
     input  wire                   rst,
     output reg  [`DN_NUM_CNT-1:0] cnt_event,
 
     // timers
-    input  wire [TICK_W-1:0] now,
-    input  wire              retx_fire_valid,
-    output wire              retx_fire_ready,
-    input  wire [    CW-1:0] retx_fire_slot,
-    output reg               retx_insert,
-    output wire [TICK_W-1:0] retx_delay,
-    input  wire              wake_fire_valid,
-    output wire              wake_fire_ready,
-    input  wire [    CW-1:0] wake_fire_slot,
-    output reg               wake_insert,
-    output wire [TICK_W-1:0] wake_delay,
-    output wire [    CW-1:0] insert_slot,
-    input  wire              slots_short,
-    input  wire [`DN_CSLOTS-1:0] sched_sending,
+    input  wire [`DN_REL_TICK_W-1:0] now,
+    input  wire                      retx_fire_valid,
+    output wire                      retx_fire_ready,
+    input  wire [   `DN_CSLOT_W-1:0] retx_fire_slot,
+    output reg                       retx_insert,
+    output wire [`DN_REL_TICK_W-1:0] retx_delay,
+    input  wire                      wake_fire_valid,
+    output wire                      wake_fire_ready,
+    input  wire [   `DN_CSLOT_W-1:0] wake_fire_slot,
+    output reg                       wake_insert,
+    output wire [`DN_REL_TICK_W-1:0] wake_delay,
+    output wire [   `DN_CSLOT_W-1:0] insert_slot,
+    input  wire                      slots_short,
+    input  wire [    `DN_CSLOTS-1:0] sched_sending,
 
     // QP error notices, WQE errors found by retirement
-    input  wire          qperr_valid,
-    output wire          qperr_take,
-    input  wire [CW-1:0] qperr_cslot,
-    input  wire          stop_valid,
-    output wire          stop_take,
-    input  wire [CW-1:0] stop_cslot,
+    input  wire                   qperr_valid,
+    output wire                   qperr_take,
+    input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
+    input  wire                   stop_valid,
+    output wire                   stop_take,
+    input  wire [`DN_CSLOT_W-1:0] stop_cslot,
 
     // WQE ranges and response packets
     input  wire                   s_wpsn_valid,
@@ -65,8 +61,8 @@ module dn_rel_event #(
     input  wire                    job_room,
     output wire                    job_atomic,
     output wire [`DN_RX_PID_W-1:0] job_pid,
-    output wire [          CW-1:0] job_cslot,
-    output wire [          WW-1:0] job_wslot,
+    output wire [ `DN_CSLOT_W-1:0] job_cslot,
+    output wire [ `DN_WSLOT_W-1:0] job_wslot,
     output wire [            31:0] job_offset,
     output wire [            11:0] job_source,
     output wire [            12:0] job_length,
@@ -80,6 +76,10 @@ module dn_rel_event #(
     input  wire [`DN_SLOTREQ_W-1:0] s_dyngather_data,
     output reg  [`DN_QPC_DYN_W-1:0] gather_part
 );
+
+  localparam CW = `DN_CSLOT_W;
+  localparam WW = `DN_WSLOT_W;
+  localparam TICK_W = `DN_REL_TICK_W;
 
   // ==========================================================================
   // Sizes and encodings

@@ -5,9 +5,7 @@
 `include "dn_defs.vh"
 
 module dn_rel_hold #(
-    parameter  DEPTH = 32,
-    localparam CW    = `DN_CSLOT_W,
-    localparam WW    = `DN_WSLOT_W
+    parameter DEPTH = 32
 ) (
     input wire clk,
     input wire rst,
@@ -32,14 +30,14 @@ module dn_rel_hold #(
     input wire [`DN_WRNUM_W-1:0] wr_done,
 
     // local failures of a WQE's placement
-    input wire          fail_valid,
-    input wire [CW-1:0] fail_cslot,
-    input wire [WW-1:0] fail_wslot,
-    input wire [   7:0] fail_status,
+    input wire                   fail_valid,
+    input wire [`DN_CSLOT_W-1:0] fail_cslot,
+    input wire [`DN_WSLOT_W-1:0] fail_wslot,
+    input wire [            7:0] fail_status,
 
     // a refill ends the failed mark of a slot
-    input wire          fill_valid,
-    input wire [CW-1:0] fill_cslot,
+    input wire                   fill_valid,
+    input wire [`DN_CSLOT_W-1:0] fill_cslot,
 
     // outputs
     output wire                  m_rcmd_valid,
@@ -52,6 +50,9 @@ module dn_rel_hold #(
     input  wire                  m_relerr_ready,
     output wire [ `DN_CPL_W-1:0] m_relerr_data
 );
+
+  localparam CW = `DN_CSLOT_W;
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Sizes

@@ -4,10 +4,7 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_piece #(
-    localparam CW = `DN_CSLOT_W,
-    localparam WW = `DN_WSLOT_W
-) (
+module dn_rel_piece (
     input wire clk,
     input wire rst,
 
@@ -16,8 +13,8 @@ module dn_rel_piece #(
     output wire                    s_job_ready,
     input  wire                    s_job_atomic,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
-    input  wire [          CW-1:0] s_job_cslot,
-    input  wire [          WW-1:0] s_job_wslot,
+    input  wire [ `DN_CSLOT_W-1:0] s_job_cslot,
+    input  wire [ `DN_WSLOT_W-1:0] s_job_wslot,
     input  wire [            31:0] s_job_offset,
     input  wire [            11:0] s_job_source,
     input  wire [            12:0] s_job_length,
@@ -36,8 +33,8 @@ module dn_rel_piece #(
     output reg                     m_piece_end,
     output reg                     m_piece_atomic,
     output reg  [`DN_RX_PID_W-1:0] m_piece_pid,
-    output reg  [          CW-1:0] m_piece_cslot,
-    output reg  [          WW-1:0] m_piece_wslot,
+    output reg  [ `DN_CSLOT_W-1:0] m_piece_cslot,
+    output reg  [ `DN_WSLOT_W-1:0] m_piece_wslot,
     output reg  [            12:0] m_piece_source,
     output reg  [            12:0] m_piece_length,
     output reg  [            63:0] m_piece_va,
@@ -45,6 +42,9 @@ module dn_rel_piece #(
     output reg  [    `DN_PD_W-1:0] m_piece_pd,
     output reg  [            63:0] m_piece_value
 );
+
+  localparam CW = `DN_CSLOT_W;
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Encodings

@@ -4,10 +4,7 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_place #(
-    localparam CW = `DN_CSLOT_W,
-    localparam WW = `DN_WSLOT_W
-) (
+module dn_rel_place (
     input wire clk,
     input wire rst,
 
@@ -16,8 +13,8 @@ module dn_rel_place #(
     output wire                    s_job_ready,
     input  wire                    s_job_atomic,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
-    input  wire [          CW-1:0] s_job_cslot,
-    input  wire [          WW-1:0] s_job_wslot,
+    input  wire [ `DN_CSLOT_W-1:0] s_job_cslot,
+    input  wire [ `DN_WSLOT_W-1:0] s_job_wslot,
     input  wire [            31:0] s_job_offset,
     input  wire [            11:0] s_job_source,
     input  wire [            12:0] s_job_length,
@@ -57,10 +54,13 @@ module dn_rel_place #(
     output reg                    done_valid,
     output reg [ `DN_WRNUM_W-1:0] done_number,
     output reg                    fail_valid,
-    output reg [          CW-1:0] fail_cslot,
-    output reg [          WW-1:0] fail_wslot,
+    output reg [ `DN_CSLOT_W-1:0] fail_cslot,
+    output reg [ `DN_WSLOT_W-1:0] fail_wslot,
     output reg [             7:0] fail_status
 );
+
+  localparam CW = `DN_CSLOT_W;
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Sizes and encodings

@@ -3,18 +3,17 @@
 // Per-slot state RAM with write-to-read bypass
 // ----------------------------------------------------------------------------
 module dn_rel_ram #(
-    parameter  DEPTH = 256,
-    parameter  WIDTH = 64,
-    localparam AW    = clog2(DEPTH)
+    parameter DEPTH = 256,
+    parameter WIDTH = 64
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             wr_en,
-    input  wire [   AW-1:0] wr_addr,
-    input  wire [WIDTH-1:0] wr_data,
-    input  wire             rd_en,
-    input  wire [   AW-1:0] rd_addr,
-    output wire [WIDTH-1:0] rd_data
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    wr_en,
+    input  wire [clog2(DEPTH)-1:0] wr_addr,
+    input  wire [       WIDTH-1:0] wr_data,
+    input  wire                    rd_en,
+    input  wire [clog2(DEPTH)-1:0] rd_addr,
+    output wire [       WIDTH-1:0] rd_data
 );
 
   function integer clog2;
@@ -26,6 +25,8 @@ module dn_rel_ram #(
       end
     end
   endfunction
+
+  localparam AW = clog2(DEPTH);
 
   wire [WIDTH-1:0] ram_data;
 

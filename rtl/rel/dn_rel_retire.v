@@ -4,10 +4,7 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_retire #(
-    localparam CW = `DN_CSLOT_W,
-    localparam WW = `DN_WSLOT_W
-) (
+module dn_rel_retire (
     input wire clk,
     input wire rst,
 
@@ -17,9 +14,9 @@ module dn_rel_retire #(
     input  wire [`DN_RELREQ_W-1:0] s_req_data,
 
     // WQE errors back to the event stage
-    output wire          stop_valid,
-    input  wire          stop_room,
-    output wire [CW-1:0] stop_cslot,
+    output wire                   stop_valid,
+    input  wire                   stop_room,
+    output wire [`DN_CSLOT_W-1:0] stop_cslot,
 
     // retirements to the hold queue
     output wire                  hold_valid,
@@ -46,6 +43,9 @@ module dn_rel_retire #(
     input  wire [`DN_SLOTREQ_W-1:0] s_dyngather_data,
     output reg  [`DN_QPC_DYN_W-1:0] gather_part
 );
+
+  localparam CW = `DN_CSLOT_W;
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Sizes and layouts

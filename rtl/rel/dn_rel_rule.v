@@ -4,13 +4,10 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_rule #(
-    localparam CW = `DN_CSLOT_W,
-    localparam WW = `DN_WSLOT_W
-) (
+module dn_rel_rule (
     // the event and the QP's word
-    input wire [                2:0] ev_kind_reg,
-    input wire [             CW-1:0] ev_cslot_reg,
+    input wire [            2:0] ev_kind_reg,
+    input wire [`DN_CSLOT_W-1:0] ev_cslot_reg,
     // payload fields that the rulings do not read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [    `DN_WPSN_W-1:0] ev_wpsn_reg,
@@ -36,25 +33,27 @@ module dn_rel_rule #(
     output reg                       link_write,
     output reg                       shift_fetch,
     output reg  [    `DN_RELR_W-1:0] append_range,
-    output wire [             WW-1:0] read_tail,
-    output wire [             WW-1:0] c_slot,
+    output wire [   `DN_WSLOT_W-1:0] read_tail,
+    output wire [   `DN_WSLOT_W-1:0] c_slot,
 
     // retire request, placement job, packet release
-    output wire                      ev_rsp,
-    output wire                      need_req,
-    output reg  [  `DN_RELREQ_W-1:0] req_data,
-    output wire                      read_in_sequence,
-    output wire                      job_atomic,
-    output wire [  `DN_RX_PID_W-1:0] job_pid,
-    output wire [             CW-1:0] job_cslot,
-    output wire [             WW-1:0] job_wslot,
-    output wire [              31:0] job_offset,
-    output wire [              11:0] job_source,
-    output wire [              12:0] job_length,
-    output wire [      `DN_PD_W-1:0] job_pd,
-    output wire [              63:0] job_value,
-    output wire [  `DN_RXDONE_W-1:0] rxdone_data
+    output wire                    ev_rsp,
+    output wire                    need_req,
+    output reg  [`DN_RELREQ_W-1:0] req_data,
+    output wire                    read_in_sequence,
+    output wire                    job_atomic,
+    output wire [`DN_RX_PID_W-1:0] job_pid,
+    output wire [ `DN_CSLOT_W-1:0] job_cslot,
+    output wire [ `DN_WSLOT_W-1:0] job_wslot,
+    output wire [            31:0] job_offset,
+    output wire [            11:0] job_source,
+    output wire [            12:0] job_length,
+    output wire [    `DN_PD_W-1:0] job_pd,
+    output wire [            63:0] job_value,
+    output wire [`DN_RXDONE_W-1:0] rxdone_data
 );
+
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Sizes and encodings

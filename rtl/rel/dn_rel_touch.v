@@ -4,16 +4,14 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_touch #(
-    localparam WW = `DN_WSLOT_W
-) (
+module dn_rel_touch (
     input wire clk,
     input wire rst,
 
     // READ and atomic WQEs as their PSN ranges arrive
-    input wire                s_touch_valid,
-    input wire [      WW-1:0] s_touch_wslot,
-    input wire [`DN_PD_W-1:0] s_touch_pd,
+    input wire                   s_touch_valid,
+    input wire [`DN_WSLOT_W-1:0] s_touch_wslot,
+    input wire [   `DN_PD_W-1:0] s_touch_pd,
 
     // placement's WQE body reads and lkey checks
     input  wire                    s_lwrd_valid,
@@ -39,6 +37,8 @@ module dn_rel_touch #(
     input  wire                    s_lkey_rsp_valid,
     input  wire [  `DN_KRSP_W-1:0] s_lkey_rsp_data
 );
+
+  localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
   // Sizes

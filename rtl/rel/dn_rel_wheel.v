@@ -5,11 +5,9 @@
 `include "dn_defs.vh"
 
 module dn_rel_wheel #(
-    parameter  SLOTS   = `DN_CSLOTS,
-    parameter  BUCKETS = 256,
-    parameter  DELAY_W = 24,
-    localparam SW      = clog2(SLOTS),
-    localparam BW      = clog2(BUCKETS)
+    parameter SLOTS   = `DN_CSLOTS,
+    parameter BUCKETS = 256,
+    parameter DELAY_W = 24
 ) (
     input wire clk,
     input wire rst,
@@ -19,14 +17,14 @@ module dn_rel_wheel #(
 
     // insert a delay in ticks from now, ignored when the slot is already in
     // the wheel
-    input wire               insert_valid,
-    input wire [     SW-1:0] insert_slot,
-    input wire [DELAY_W-1:0] insert_delay,
+    input wire                    insert_valid,
+    input wire [clog2(SLOTS)-1:0] insert_slot,
+    input wire [     DELAY_W-1:0] insert_delay,
 
     // slots whose bucket came round
-    output wire          m_fire_valid,
-    input  wire          m_fire_ready,
-    output wire [SW-1:0] m_fire_slot
+    output wire                    m_fire_valid,
+    input  wire                    m_fire_ready,
+    output wire [clog2(SLOTS)-1:0] m_fire_slot
 );
 
   function integer clog2;
@@ -38,6 +36,9 @@ module dn_rel_wheel #(
       end
     end
   endfunction
+
+  localparam SW = clog2(SLOTS);
+  localparam BW = clog2(BUCKETS);
 
   localparam [1:0] WALK_IDLE = 2'd0;
   localparam [1:0] WALK_READ = 2'd1;

@@ -3,16 +3,15 @@
 // Round-robin pick held until the transfer
 // ----------------------------------------------------------------------------
 module dn_resp_pick #(
-    parameter  N  = 4,
-    localparam IW = clog2(N)
+    parameter N = 4
 ) (
-    input  wire          clk,
-    input  wire          rst,
-    input  wire [ N-1:0] request,
-    input  wire          ready,
-    output wire [ N-1:0] grant,
-    output wire [IW-1:0] grant_index,
-    output wire          grant_valid
+    input  wire                clk,
+    input  wire                rst,
+    input  wire [       N-1:0] request,
+    input  wire                ready,
+    output wire [       N-1:0] grant,
+    output wire [clog2(N)-1:0] grant_index,
+    output wire                grant_valid
 );
 
   function integer clog2;
@@ -24,6 +23,8 @@ module dn_resp_pick #(
       end
     end
   endfunction
+
+  localparam IW = clog2(N);
 
   // ==========================================================================
   // Round robin, held while the picked request waits
