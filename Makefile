@@ -43,13 +43,14 @@ ci:
 	done
 
 check-tools:
-	@for tool in $(TOOLS_FOR_CI) $(VERILATOR) slang verible-verilog-format python3; do \
+	@for tool in $(TOOLS_FOR_CI) $(VERILATOR) slang $(IVERILOG) verible-verilog-format python3; do \
 	    command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 
 versions:
 	@$(TOOLS_VERSIONS)
 	@slang --version
+	@$(IVERILOG) -V 2>&1 | head -n 1
 	@verible-verilog-format --version
 	@rumur --version
 	@tshark --version | head -n 1
@@ -59,6 +60,28 @@ versions:
 # =============================================================================
 LINT_WAIVERS         := $(wildcard rtl/lint/*.vlt)
 SLANG_OPTIONS        := rtl/lint/slang.f
+
+# Strict Verilog-2005 parse and elaboration by Icarus, with no SystemVerilog
+# extension. Debian's package, which .ci/run installs, is version 12 in
+# /usr/bin, while a version 13 build in /usr/local/bin may come first on PATH.
+# Lint calls the Debian one by its path, so a fresh machine and CI give the
+# same verdict. Both versions pass the same lists with no message, and
+# IVERILOG=iverilog on the command line selects the one on PATH.
+IVERILOG             := /usr/bin/iverilog
+IVERILOG_OPTIONS     := -g2005 -t null
+
+# Icarus reads a nested -f list relative to the list that names it, while the
+# build lists name theirs from the repository root, so each build list is
+# flattened into one command file first.
+IVERILOG_LIST        =  awk 'function expand(file, line, word, status) { \
+                            while ((status = (getline line < file)) > 0) { \
+                                if (line ~ /^[ \t]*-f[ \t]/) { split(line, word); expand(word[2]) } \
+                                else print line \
+                            } \
+                            if (status < 0) { print "cannot read " file > "/dev/stderr"; exit 1 } \
+                            close(file) \
+                        } \
+                        BEGIN { expand(ARGV[1]); exit }'
 
 lint:
 	@$(MAKE) --no-print-directory --output-sync=target -j$(JOBS) $(addprefix lint-,$(BUILDS))
@@ -73,6 +96,13 @@ lint-%: FORCE
 	    -f $(SLANG_OPTIONS) -f rtl/$*.f \
 	    > $(BUILD)/lint/$*/slang.log 2>&1 \
 	    || { cat $(BUILD)/lint/$*/slang.log; echo "lint: $* fails slang" >&2; exit 1; }
+	@$(IVERILOG_LIST) rtl/$*.f > $(BUILD)/lint/$*/iverilog.f
+	@$(IVERILOG) $(IVERILOG_OPTIONS) -s $(TOP) -c $(BUILD)/lint/$*/iverilog.f \
+	    > $(BUILD)/lint/$*/iverilog.log 2>&1 \
+	    || { cat $(BUILD)/lint/$*/iverilog.log; echo "lint: $* fails the Verilog-2005 parse" >&2; exit 1; }
+	@if [ -s $(BUILD)/lint/$*/iverilog.log ]; then \
+	    cat $(BUILD)/lint/$*/iverilog.log; echo "lint: $* has Icarus warnings" >&2; exit 1; \
+	fi
 	@echo "lint: $* clean"
 
 # =============================================================================
