@@ -41,7 +41,8 @@ OPERATORS = [
 # where a fault gives a design that does not build rather than a wrong one.
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|"
                          r"`|module|endmodule|function|endfunction|genvar|for\s*\(|//)")
-CONSTANT_FUNCTION = re.compile(r"^\s*function\s+integer\b")
+CONSTANT_FUNCTION = re.compile(r"\bfunction\s+(automatic\s+)?integer\b")
+FUNCTION_END = re.compile(r"\bendfunction\b")
 ELABORATION_NAME = re.compile(r"\bclog2\b")
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|count|credit|full|empty|==|!=")
 
@@ -82,11 +83,13 @@ def candidates(unit):
         with open(os.path.join(ROOT, path)) as handle:
             in_constant_function = False
             for number, text in enumerate(handle, start=1):
-                # The fault is chosen on this same text when the row is written.
-                code = text.split("//")[0].rstrip()
-                if CONSTANT_FUNCTION.match(code):
+                # The line is kept as it stands, line end included, so an operator
+                # at its end still has the white space its pattern asks for. The
+                # fault is chosen on this same text when the row is written.
+                code = text.split("//")[0]
+                if CONSTANT_FUNCTION.search(code):
                     in_constant_function = True
-                elif re.match(r"^\s*endfunction\b", code):
+                if in_constant_function and FUNCTION_END.search(code):
                     in_constant_function = False
                     continue
                 if (in_constant_function or DECLARATION.match(code) or ELABORATION_NAME.search(code)
