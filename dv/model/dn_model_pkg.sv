@@ -717,6 +717,60 @@ package dn_model_pkg;
       qp.cfg = qp_cfg.copy();
     endfunction
 
+    // Status of a QP_MODIFY by the state changes of section 8.1 of the
+    // specification. The expected-PSN bit is taken only from INIT to RTR and
+    // the SQ-PSN bit only from RTR to RTS, and either on another change,
+    // one that keeps the state included, is refused with status 2.
+    function bit [7:0] modify_status(int unsigned qpn, bit [2:0] state, bit set_sq_psn,
+                                     bit set_epsn);
+      dn_model_qp qp;
+      bit         allowed;
+      qp = qp_of(qpn);
+      if (qp == null) begin
+        return 8'd2;
+      end
+      allowed = (qp.state == QPS_RESET && state == QPS_INIT) ||
+                (qp.state == QPS_INIT && state == QPS_RTR) ||
+                (qp.state == QPS_RTR && state == QPS_RTS) ||
+                state == QPS_ERROR || state == QPS_RESET;
+      if (set_epsn && !(qp.state == QPS_INIT && state == QPS_RTR)) begin
+        allowed = 1'b0;
+      end
+      if (set_sq_psn && !(qp.state == QPS_RTR && state == QPS_RTS)) begin
+        allowed = 1'b0;
+      end
+      return allowed ? 8'd0 : 8'd2;
+    endfunction
+
+    // PSNs that an accepted QP_MODIFY sets. Only a QP that has neither sent
+    // nor received a request takes them.
+    function void modify_psns(int unsigned qpn, bit set_sq_psn, bit [23:0] sq_psn, bit set_epsn,
+                              bit [23:0] epsn);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp == null) begin
+        return;
+      end
+      if (set_sq_psn) begin
+        if (qp.sq_built != 0) begin
+          fail($sformatf("QP %0d takes a new SQ PSN after it has sent", qpn));
+        end
+        qp.next_psn   = sq_psn;
+        qp.wire_next  = sq_psn;
+        qp.una_seen   = sq_psn;
+        qp.cfg.sq_psn = sq_psn;
+      end
+      if (set_epsn) begin
+        if (qp.msn != 0 || qp.any_ack) begin
+          fail($sformatf("QP %0d takes a new expected PSN after it has received", qpn));
+        end
+        qp.epsn         = epsn;
+        qp.last_ack_psn = epsn - 24'd1;
+        qp.received_end = epsn - 24'd1;
+        qp.cfg.epsn     = epsn;
+      end
+    endfunction
+
     function void set_state(int unsigned qpn, bit [2:0] state);
       dn_model_qp qp;
       qp = qp_of(qpn);

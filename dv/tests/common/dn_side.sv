@@ -651,6 +651,21 @@ module dn_side
     model.set_state(qpn, state);
   endtask
 
+  // A QP_MODIFY whose status the model predicts. The model takes the new
+  // state and PSNs only when it expects the command to succeed.
+  task automatic modify_qp_status(int unsigned qpn, bit [2:0] state, bit set_sq_psn,
+                                  bit [23:0] sq_psn, bit set_epsn, bit [23:0] epsn,
+                                  output bit [7:0] status, output bit [7:0] expected);
+    bit [31:0] arg1;
+    arg1     = {22'h0, set_epsn, set_sq_psn, 5'h0, state};
+    expected = model.modify_status(qpn, state, set_sq_psn, set_epsn);
+    command(CMD_QP_MODIFY, qpn, arg1, sq_psn, epsn, 0, status);
+    if (expected == 0) begin
+      model.modify_psns(qpn, set_sq_psn, sq_psn, set_epsn, epsn);
+      model.set_state(qpn, state);
+    end
+  endtask
+
   // Rewrites the connection segment in host memory and reloads it.
   task automatic change_connection(int unsigned qpn, dn_qp_config cfg, bit [2:0] state);
     dn_bytes_t line;
