@@ -412,3 +412,16 @@ top_timer_restart.seeds     := 1 2
 TOP_TESTS                   += top_read64_burst
 top_read64_burst.seeds      := 1 2
 top_read64_burst.timeout    := 900
+
+# PSN bits of QP_MODIFY refused outside their state changes
+TOP_TESTS                   += top_modify_psn
+top_modify_psn.seeds        := 1 2
+
+# Atomics of several QPs to one counter, some behind cold-key WRITEs
+TOP_TESTS                   += top_atomic_parked_order
+top_atomic_parked_order.seeds := 1 2
+top_atomic_parked_order.timeout := 600
+
+# A context set still serving after fills that are never looked up
+TOP_TESTS                   += top_ctx_kept_ways
+top_ctx_kept_ways.seeds     := 1 2

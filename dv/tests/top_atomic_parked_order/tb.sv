@@ -1,0 +1,176 @@
+// ----------------------------------------------------------------------------
+// tb.sv
+// Atomics to one counter held behind cold-key WRITEs
+// ----------------------------------------------------------------------------
+// Six QPs on A post FETCH_ADDs to one 8-byte counter on B. Every other QP
+// puts a WRITE through a fresh rkey of B ahead of each atomic, so the atomic
+// waits for that WRITE's key and translation misses while the atomics of
+// the other QPs arrive. Every atomic adds its own bit, so each original
+// value names the atomics that ran before it. The contexts stay loaded from
+// QP_CREATE, so B commits the requests in arrival order, and the model
+// executes the atomics in that order (specification, section 10.3).
+module tb;
+
+  import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
+  import dn_model_pkg::*;
+
+  localparam int unsigned     QPS          = 6;
+  localparam int unsigned     PER_QP       = 8;
+  localparam int unsigned     QP_A         = 170;
+  localparam int unsigned     QP_B         = 770;
+  localparam int unsigned     HOST_LATENCY = 300;
+  localparam int unsigned     MPT_PER_LINE = 4;
+  localparam int unsigned     MTT_PER_LINE = 16;
+  localparam longint unsigned WRITE_BYTES  = 2048;
+  localparam int unsigned     ROUND_CYCLES = 1200;
+
+  dn_harness h ();
+
+  dn_model_region counter;
+
+  // A region of B whose MPT entry and translations sit on lines of their
+  // own, so its first check misses in both caches.
+  function automatic dn_model_region cold_region(longint unsigned length);
+    dn_model_region region;
+    h.b.mpt_next = (h.b.mpt_next + MPT_PER_LINE - 1) / MPT_PER_LINE * MPT_PER_LINE;
+    h.b.mtt_next = (h.b.mtt_next + MTT_PER_LINE - 1) / MTT_PER_LINE * MTT_PER_LINE;
+    region       = h.b.create_region(length);
+    h.b.mpt_next = (h.b.mpt_next + MPT_PER_LINE - 1) / MPT_PER_LINE * MPT_PER_LINE;
+    h.b.mtt_next = (h.b.mtt_next + MTT_PER_LINE - 1) / MTT_PER_LINE * MTT_PER_LINE;
+    h.fill_region(1, region);
+    return region;
+  endfunction
+
+  function automatic dn_send_wqe_t fetch_add(dn_model_region result, int unsigned slot,
+                                             bit [63:0] add);
+    dn_send_wqe_t wqe;
+    wqe          = '{default: 0};
+    wqe.op       = WOP_FETCH_ADD;
+    wqe.flags    = 8'h01;
+    wqe.num_sge  = 1;
+    wqe.raddr    = counter.base_va + 8;
+    wqe.rkey     = counter.key();
+    wqe.swap_add = add;
+    wqe.sge0     = h.sge_of(result, 8 * slot, 8);
+    return wqe;
+  endfunction
+
+  function automatic dn_send_wqe_t cold_write(dn_model_region source, int unsigned slot);
+    dn_send_wqe_t   wqe;
+    dn_model_region target;
+    target       = cold_region(WRITE_BYTES);
+    wqe          = '{default: 0};
+    wqe.op       = WOP_WRITE;
+    wqe.flags    = 8'h00;
+    wqe.num_sge  = 1;
+    wqe.sge0     = h.sge_of(source, WRITE_BYTES * slot, WRITE_BYTES);
+    wqe.raddr    = target.base_va;
+    wqe.rkey     = target.key();
+    return wqe;
+  endfunction
+
+  // Each original value must hold exactly the bits of the atomics that ran
+  // before it, so the values ordered by their bit count form one chain.
+  function automatic void check_chain(dn_model_region results[QPS], bit [63:0] total);
+    bit [63:0]   seen[$];
+    bit [63:0]   added[$];
+    bit [63:0]   value;
+    int unsigned broken;
+    for (int unsigned q = 0; q < QPS; q++) begin
+      for (int unsigned k = 0; k < PER_QP; k++) begin
+        seen.push_back(h.a.mem.read64(results[q].pages[0] + 8 * k));
+        added.push_back(64'h1 << (q + QPS * k));
+      end
+    end
+    broken = 0;
+    for (int unsigned n = 0; n < seen.size(); n++) begin
+      value = 0;
+      for (int unsigned m = 0; m < seen.size(); m++) begin
+        if ($countones(seen[m]) < $countones(seen[n])) begin
+          value |= added[m];
+        end
+      end
+      if (value != seen[n]) begin
+        broken++;
+      end
+    end
+    $display("top_atomic_parked_order: %0d of %0d original values break the chain of one-at-a-time atomics",
+             broken, seen.size());
+    if (broken != 0) begin
+      h.fail("the atomics did not run one at a time, each on the previous result");
+    end
+  endfunction
+
+  initial begin
+    dn_qp_config    cfg_a;
+    dn_qp_config    cfg_b;
+    dn_model_region results[QPS];
+    dn_model_region sources[QPS];
+    dn_bytes_t      zeros;
+    bit [63:0]      value;
+    bit [63:0]      total;
+
+    h.test_name      = "top_atomic_parked_order";
+    h.watchdog_limit = 1_500_000;
+    h.seed_from_simulator();
+    h.open_captures("top_atomic_parked_order");
+    h.a.mem.set_latency(100, 100, 0);
+    h.b.mem.set_latency(HOST_LATENCY, 100, 40);
+
+    h.reset_for(8);
+    h.bring_up();
+    h.a.create_cq(1, 10);
+    h.b.create_cq(1, 10);
+    for (int unsigned q = 0; q < QPS; q++) begin
+      cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'(q * 7000 + 3), 24'(q * 23), 1);
+      cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'(q * 23), 24'(q * 7000 + 3), 1);
+      h.connect(QP_A + q, QP_B + q, cfg_a, cfg_b);
+    end
+
+    // the counter starts at zero
+    counter = h.b.create_region(64);
+    for (int i = 0; i < 64; i++) begin
+      zeros.push_back(8'h00);
+    end
+    h.b.write_virtual(counter.key(), counter.base_va, zeros);
+    for (int unsigned q = 0; q < QPS; q++) begin
+      results[q] = h.a.create_region(8 * PER_QP);
+      sources[q] = h.a.create_region(WRITE_BYTES * PER_QP);
+      h.fill_region(0, results[q]);
+      h.fill_region(0, sources[q]);
+    end
+
+    // atomic k of QP q adds bit q + QPS k, behind a cold WRITE on even QPs
+    // One round at a time, so the WRITEs waiting for their keys stay within
+    // B's RX buffer and no request is dropped.
+    total = 0;
+    for (int unsigned k = 0; k < PER_QP; k++) begin
+      for (int unsigned q = 0; q < QPS; q++) begin
+        value  = 64'h1 << (q + QPS * k);
+        total |= value;
+        if (q % 2 == 0) begin
+          h.a.post_send(QP_A + q, cold_write(sources[q], k));
+        end
+        h.a.post_send(QP_A + q, fetch_add(results[q], k, value));
+      end
+      for (int unsigned q = 0; q < QPS; q++) begin
+        h.a.ring_sq(QP_A + q);
+      end
+      repeat (ROUND_CYCLES) @(posedge h.clk);
+    end
+    h.wait_quiet(600_000);
+
+    // every atomic ran once, one at a time
+    value = h.b.mem.read64(counter.pages[0] + 8);
+    $display("top_atomic_parked_order: counter reads %016x, expected %016x", value, total);
+    if (value != total) begin
+      h.fail($sformatf("counter on B reads %016x, expected %016x", value, total));
+    end
+    check_chain(results, total);
+
+    h.check_counters();
+    h.finish();
+  end
+
+endmodule

@@ -1,0 +1,170 @@
+// ----------------------------------------------------------------------------
+// tb.sv
+// Context set still serving after abandoned fills
+// ----------------------------------------------------------------------------
+// Engine B's context cache has 256 sets of four ways, and QP n falls in set
+// n mod 256. Eight QPs of one set on B are pushed out of the cache by
+// traffic on four other QPs of the set. Each of the eight then receives
+// frames that the specification drops after the QP is known (a bad ICRC, a
+// MAC error, or a QP still in INIT), so any context fill they start is never
+// looked up again. New traffic on the set's QPs, old and freshly created,
+// must still complete within a bound.
+module tb;
+
+  import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
+  import dn_model_pkg::*;
+
+  localparam int unsigned     SETS           = 256;
+  localparam int unsigned     SET            = 9;
+  localparam int unsigned     ABANDONED      = 8;
+  localparam int unsigned     WORKING        = 4;
+  localparam int unsigned     FRESH          = 4;
+  localparam int unsigned     PEER_A         = 300;
+  localparam int unsigned     FRAMES_EACH    = 3;
+  localparam int unsigned     PAYLOAD_BYTES  = 900;
+  localparam int unsigned     FILL_CYCLES    = 1500;
+  localparam int unsigned     HOST_LATENCY   = 200;
+  localparam longint unsigned BOUND_CYCLES   = 150_000;
+  localparam int unsigned     CNT_ICRC_DROP  = 2;
+  localparam int unsigned     CNT_MAC_DROP   = 3;
+  localparam int unsigned     CNT_QP_DROP    = 5;
+  localparam int unsigned     CNT_PARK_DROP  = 6;
+
+  dn_harness h ();
+
+  int unsigned bad_icrc;
+  int unsigned mac_errors;
+  int unsigned not_ready;
+
+  // QP k of the set on B, and its peer on A in a set of its own
+  function automatic int unsigned set_qp(int unsigned k);
+    return SET + SETS * (k + 1);
+  endfunction
+
+  function automatic int unsigned peer_qp(int unsigned k);
+    return PEER_A + k;
+  endfunction
+
+  task automatic make_pair(int unsigned k, bit [2:0] state);
+    dn_qp_config cfg_a;
+    dn_qp_config cfg_b;
+    cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'(k * 4099 + 1), 24'(k * 811 + 2), 1);
+    cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'(k * 811 + 2), 24'(k * 4099 + 1), 1);
+    h.connect(peer_qp(k), set_qp(k), cfg_a, cfg_b, state);
+  endtask
+
+  // A SEND at the expected PSN of B's QP k, sent straight into B's receive
+  // port. kind 0 spoils the ICRC, kind 1 raises the MAC error, kind 2 is a
+  // good frame for a QP in INIT.
+  task automatic inject(int unsigned k, int unsigned kind);
+    dn_roce_packet packet;
+    dn_model_qp    peer;
+    dn_bytes_t     data;
+    peer           = h.a.model.qps[peer_qp(k)];
+    packet         = h.a.model.skeleton(peer);
+    packet.opcode  = OP_SEND_ONLY;
+    packet.psn     = peer.next_psn;
+    packet.ackreq  = 1'b1;
+    packet.payload = h.a.random_bytes(PAYLOAD_BYTES);
+    if (kind == 0) begin
+      data = packet.pack();
+      packet.icrc          = {data[data.size()-4], data[data.size()-3], data[data.size()-2],
+                              data[data.size()-1]} ^ 32'h0000_0100;
+      packet.icrc_override = 1'b1;
+      bad_icrc++;
+    end else if (kind == 1) begin
+      mac_errors++;
+    end else begin
+      not_ready++;
+    end
+    data = packet.pack();
+    h.link.a_to_b.source.send(data, kind == 1);
+  endtask
+
+  task automatic post_round(int unsigned k);
+    h.post_transfer(0, peer_qp(k), set_qp(k), WOP_SEND, h.random.range(1, 5000), 2);
+    h.post_transfer(0, peer_qp(k), set_qp(k), WOP_WRITE, h.random.range(1, 8000), 1);
+    h.post_transfer(1, set_qp(k), peer_qp(k), WOP_WRITE_IMM, h.random.range(1, 5000), 2);
+    h.post_transfer(1, set_qp(k), peer_qp(k), WOP_READ, h.random.range(1, 6000), 1);
+    h.a.ring_sq(peer_qp(k));
+    h.b.ring_sq(set_qp(k));
+  endtask
+
+  task automatic check_drops();
+    bit [31:0] value;
+    int unsigned expected[int unsigned];
+    expected[CNT_ICRC_DROP] = bad_icrc;
+    expected[CNT_MAC_DROP]  = mac_errors;
+    expected[CNT_QP_DROP]   = not_ready;
+    expected[CNT_PARK_DROP] = 0;
+    foreach (expected[n]) begin
+      h.b.read_counter(n, value);
+      $display("top_ctx_kept_ways: B counter %0d reads %0d, expected %0d", n, value, expected[n]);
+      if (value != expected[n]) begin
+        h.fail($sformatf("B counter %0d reads %0d, expected %0d", n, value, expected[n]));
+      end
+    end
+  endtask
+
+  initial begin
+    longint unsigned start;
+    longint unsigned took;
+
+    h.test_name      = "top_ctx_kept_ways";
+    h.watchdog_limit = 2_000_000;
+    h.seed_from_simulator();
+    h.open_captures("top_ctx_kept_ways");
+    h.a.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 40);
+    h.b.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 40);
+
+    h.reset_for(8);
+    h.bring_up();
+    h.a.create_cq(1, 12);
+    h.b.create_cq(1, 12);
+
+    // QPs to abandon, every third one left in INIT
+    for (int unsigned k = 0; k < ABANDONED; k++) begin
+      make_pair(k, (k % 3 == 2) ? QPS_INIT : QPS_RTS);
+    end
+
+    // traffic on four other QPs of the set pushes them out
+    for (int unsigned k = ABANDONED; k < ABANDONED + WORKING; k++) begin
+      make_pair(k, QPS_RTS);
+    end
+    for (int unsigned k = ABANDONED; k < ABANDONED + WORKING; k++) begin
+      post_round(k);
+    end
+    h.wait_quiet(400_000);
+
+    // frames that start a fill and are then dropped
+    for (int unsigned n = 0; n < FRAMES_EACH; n++) begin
+      for (int unsigned k = 0; k < ABANDONED; k++) begin
+        inject(k, (k % 3 == 2) ? 2 : (k + n) % 2);
+        repeat (FILL_CYCLES) @(posedge h.clk);
+      end
+    end
+    repeat (FILL_CYCLES) @(posedge h.clk);
+    check_drops();
+
+    // the set must still take old and new QPs
+    start = h.cycle;
+    for (int unsigned k = ABANDONED + WORKING; k < ABANDONED + WORKING + FRESH; k++) begin
+      make_pair(k, QPS_RTS);
+    end
+    for (int unsigned k = ABANDONED; k < ABANDONED + WORKING + FRESH; k++) begin
+      post_round(k);
+    end
+    h.wait_quiet(BOUND_CYCLES);
+    took = h.cycle - start;
+    $display("top_ctx_kept_ways: traffic of %0d QPs of set %0d done %0d cycles after the abandoned fills, bound %0d",
+             WORKING + FRESH, SET, took, BOUND_CYCLES);
+    if (took > BOUND_CYCLES) begin
+      h.fail($sformatf("set %0d took %0d cycles to serve new traffic, more than %0d", SET, took,
+                       BOUND_CYCLES));
+    end
+
+    h.finish();
+  end
+
+endmodule
