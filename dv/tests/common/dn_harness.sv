@@ -326,6 +326,65 @@ module dn_harness
     end
   end
 
+  // Acknowledgements that reach A and both hosts' reads, for tests that
+  // time a QP's resends against what it was told, or look for fetches
+  typedef struct {
+    bit [23:0]       dqpn;
+    bit [23:0]       psn;
+    bit [7:0]        syndrome;
+    longint unsigned cycle;
+  } dn_ack_arrival_t;
+
+  typedef struct {
+    bit [63:0]       address;
+    int unsigned     lines;
+    longint unsigned cycle;
+  } dn_host_read_t;
+
+  dn_ack_arrival_t a_ack_arrivals[$];
+  dn_host_read_t   a_host_reads[$];
+  dn_host_read_t   b_host_reads[$];
+  bit              a_rx_in_frame = 1'b0;
+
+  always @(posedge clk) begin
+    dn_ack_arrival_t arrival;
+    int unsigned     bth;
+    if (rst) begin
+      a_rx_in_frame = 1'b0;
+    end else if (a_rx_tvalid === 1'b1 && a_rx_tready === 1'b1) begin
+      if (!a_rx_in_frame && meter_log) begin
+        bth = ({a_rx_tdata[12*8+:8], a_rx_tdata[13*8+:8]} == ETHERTYPE_IPV6) ?
+              14 + IPV6_BYTES + UDP_BYTES : 14 + IPV4_BYTES + UDP_BYTES;
+        if (a_rx_tdata[8*bth+:8] == OP_ACKNOWLEDGE) begin
+          arrival.dqpn     = {a_rx_tdata[8*(bth+5)+:8], a_rx_tdata[8*(bth+6)+:8],
+                              a_rx_tdata[8*(bth+7)+:8]};
+          arrival.psn      = {a_rx_tdata[8*(bth+9)+:8], a_rx_tdata[8*(bth+10)+:8],
+                              a_rx_tdata[8*(bth+11)+:8]};
+          arrival.syndrome = a_rx_tdata[8*(bth+12)+:8];
+          arrival.cycle    = cycle;
+          a_ack_arrivals.push_back(arrival);
+        end
+      end
+      a_rx_in_frame = !(a_rx_tlast === 1'b1);
+    end
+  end
+
+  always @(posedge clk) begin
+    dn_host_read_t read;
+    if (!rst && meter_log && a.axi_arvalid === 1'b1 && a.axi_arready === 1'b1) begin
+      read.address = a.axi_araddr;
+      read.lines   = int'(a.axi_arlen) + 1;
+      read.cycle   = cycle;
+      a_host_reads.push_back(read);
+    end
+    if (!rst && meter_log && b.axi_arvalid === 1'b1 && b.axi_arready === 1'b1) begin
+      read.address = b.axi_araddr;
+      read.lines   = int'(b.axi_arlen) + 1;
+      read.cycle   = cycle;
+      b_host_reads.push_back(read);
+    end
+  end
+
   // Restarts the byte counts; the logs are cleared by the caller.
   function automatic void meter_begin();
     a_tx_bytes  = 0;
