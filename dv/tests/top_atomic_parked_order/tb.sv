@@ -24,6 +24,7 @@ module tb;
   localparam int unsigned     MTT_PER_LINE = 16;
   localparam longint unsigned WRITE_BYTES  = 2048;
   localparam int unsigned     ROUND_CYCLES = 1200;
+  localparam int unsigned     LATER_CYCLES = 150;
 
   dn_harness h ();
 
@@ -143,7 +144,8 @@ module tb;
 
     // atomic k of QP q adds bit q + QPS k, behind a cold WRITE on even QPs
     // One round at a time, so the WRITEs waiting for their keys stay within
-    // B's RX buffer and no request is dropped.
+    // B's RX buffer and no request is dropped. The QPs without WRITEs are
+    // rung later, so their atomics arrive while the others wait for keys.
     total = 0;
     for (int unsigned k = 0; k < PER_QP; k++) begin
       for (int unsigned q = 0; q < QPS; q++) begin
@@ -154,7 +156,11 @@ module tb;
         end
         h.a.post_send(QP_A + q, fetch_add(results[q], k, value));
       end
-      for (int unsigned q = 0; q < QPS; q++) begin
+      for (int unsigned q = 0; q < QPS; q += 2) begin
+        h.a.ring_sq(QP_A + q);
+      end
+      repeat (LATER_CYCLES) @(posedge h.clk);
+      for (int unsigned q = 1; q < QPS; q += 2) begin
         h.a.ring_sq(QP_A + q);
       end
       repeat (ROUND_CYCLES) @(posedge h.clk);

@@ -3,12 +3,13 @@
 // Context set still serving after abandoned fills
 // ----------------------------------------------------------------------------
 // Engine B's context cache has 256 sets of four ways, and QP n falls in set
-// n mod 256. Eight QPs of one set on B are pushed out of the cache by
-// traffic on four other QPs of the set. Each of the eight then receives
-// frames that the specification drops after the QP is known (a bad ICRC, a
-// MAC error, or a QP still in INIT), so any context fill they start is never
-// looked up again. New traffic on the set's QPs, old and freshly created,
-// must still complete within a bound.
+// n mod 256. Twelve QPs of one set on B are pushed out of the cache by
+// traffic on four other QPs of the set. Each of the twelve then receives
+// frames that the specification drops (a bad ICRC, a MAC error, a QP still
+// in INIT, or a QP in INIT destroyed right behind its frame), so any
+// context fill they start may never be looked up again. New traffic on the
+// set's QPs, old and freshly created, must still complete within a bound.
+// A fill shows at B's host port as a read of the QP's context line.
 module tb;
 
   import dn_tb_pkg::*;
@@ -17,7 +18,7 @@ module tb;
 
   localparam int unsigned     SETS           = 256;
   localparam int unsigned     SET            = 9;
-  localparam int unsigned     ABANDONED      = 8;
+  localparam int unsigned     ABANDONED      = 12;
   localparam int unsigned     WORKING        = 4;
   localparam int unsigned     FRESH          = 4;
   localparam int unsigned     PEER_A         = 300;
@@ -30,12 +31,16 @@ module tb;
   localparam int unsigned     CNT_MAC_DROP   = 3;
   localparam int unsigned     CNT_QP_DROP    = 5;
   localparam int unsigned     CNT_PARK_DROP  = 6;
+  localparam bit [7:0]        STATUS_BUSY    = 8'd4;
+  localparam int unsigned     BUSY_CYCLES    = 100;
+  localparam int unsigned     BUSY_TRIES     = 100;
 
   dn_harness h ();
 
   int unsigned bad_icrc;
   int unsigned mac_errors;
   int unsigned not_ready;
+  int unsigned busy_answers;
 
   // QP k of the set on B, and its peer on A in a set of its own
   function automatic int unsigned set_qp(int unsigned k);
@@ -54,9 +59,63 @@ module tb;
     h.connect(peer_qp(k), set_qp(k), cfg_a, cfg_b, state);
   endtask
 
+  localparam int unsigned KIND_ICRC    = 0;
+  localparam int unsigned KIND_MAC     = 1;
+  localparam int unsigned KIND_INIT    = 2;
+  localparam int unsigned KIND_DESTROY = 3;
+  localparam int unsigned KINDS        = 4;
+
+  int unsigned injected[KINDS];
+  int unsigned filled[KINDS];
+  bit          destroyed[int unsigned];
+
+  function automatic int unsigned kind_of(int unsigned k, int unsigned n);
+    if (k % 4 >= 2) begin
+      return (n == 0) ? KIND_DESTROY : KIND_INIT;
+    end
+    if (k % 4 == 1) begin
+      return KIND_INIT;
+    end
+    return n % 2;
+  endfunction
+
+  // Reads of B's context line of a QP since a cycle
+  function automatic int unsigned context_reads(int unsigned qpn, longint unsigned since);
+    longint unsigned line;
+    int unsigned     count;
+    line  = h.b.QPC_BASE + QPC_BYTES * qpn;
+    count = 0;
+    foreach (h.b_host_reads[i]) begin
+      if (h.b_host_reads[i].cycle >= since && line >= h.b_host_reads[i].address &&
+          line < h.b_host_reads[i].address + 128 * h.b_host_reads[i].lines) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // QP_DESTROY, tried again while B answers busy
+  task automatic destroy(int unsigned qpn);
+    bit [7:0]    status;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      h.b.command(h.b.CMD_QP_DESTROY, qpn, 0, 0, 0, 0, status);
+      tries++;
+      if (status == STATUS_BUSY) begin
+        busy_answers++;
+        repeat (BUSY_CYCLES) @(posedge h.clk);
+      end
+    end while (status == STATUS_BUSY && tries < BUSY_TRIES);
+    if (status != 0) begin
+      h.fail($sformatf("QP_DESTROY of B's QP %0d ended with status %0d after %0d tries", qpn,
+                       status, tries));
+    end
+  endtask
+
   // A SEND at the expected PSN of B's QP k, sent straight into B's receive
-  // port. kind 0 spoils the ICRC, kind 1 raises the MAC error, kind 2 is a
-  // good frame for a QP in INIT.
+  // port. KIND_ICRC spoils the ICRC, KIND_MAC raises the MAC error, and the
+  // others are good frames for a QP in INIT, or one that no longer exists.
   task automatic inject(int unsigned k, int unsigned kind);
     dn_roce_packet packet;
     dn_model_qp    peer;
@@ -67,19 +126,24 @@ module tb;
     packet.psn     = peer.next_psn;
     packet.ackreq  = 1'b1;
     packet.payload = h.a.random_bytes(PAYLOAD_BYTES);
-    if (kind == 0) begin
+    injected[kind]++;
+    if (kind == KIND_ICRC) begin
       data = packet.pack();
       packet.icrc          = {data[data.size()-4], data[data.size()-3], data[data.size()-2],
                               data[data.size()-1]} ^ 32'h0000_0100;
       packet.icrc_override = 1'b1;
       bad_icrc++;
-    end else if (kind == 1) begin
+    end else if (kind == KIND_MAC) begin
       mac_errors++;
     end else begin
       not_ready++;
     end
     data = packet.pack();
-    h.link.a_to_b.source.send(data, kind == 1);
+    h.link.a_to_b.source.send(data, kind == KIND_MAC);
+    if (kind == KIND_DESTROY) begin
+      destroy(set_qp(k));
+      destroyed[k] = 1'b1;
+    end
   endtask
 
   task automatic post_round(int unsigned k);
@@ -110,6 +174,8 @@ module tb;
   initial begin
     longint unsigned start;
     longint unsigned took;
+    longint unsigned since;
+    int unsigned     kind;
 
     h.test_name      = "top_ctx_kept_ways";
     h.watchdog_limit = 2_000_000;
@@ -123,9 +189,9 @@ module tb;
     h.a.create_cq(1, 12);
     h.b.create_cq(1, 12);
 
-    // QPs to abandon, every third one left in INIT
+    // QPs to abandon, three in four left in INIT
     for (int unsigned k = 0; k < ABANDONED; k++) begin
-      make_pair(k, (k % 3 == 2) ? QPS_INIT : QPS_RTS);
+      make_pair(k, (k % 4 >= 1) ? QPS_INIT : QPS_RTS);
     end
 
     // traffic on four other QPs of the set pushes them out
@@ -137,15 +203,27 @@ module tb;
     end
     h.wait_quiet(400_000);
 
-    // frames that start a fill and are then dropped
+    // frames that may start a fill and are then dropped
+    h.meter_log = 1'b1;
     for (int unsigned n = 0; n < FRAMES_EACH; n++) begin
       for (int unsigned k = 0; k < ABANDONED; k++) begin
-        inject(k, (k % 3 == 2) ? 2 : (k + n) % 2);
+        kind  = kind_of(k, n);
+        since = h.cycle;
+        inject(k, kind);
         repeat (FILL_CYCLES) @(posedge h.clk);
+        if (context_reads(set_qp(k), since) > 0) begin
+          filled[kind]++;
+        end
       end
     end
+    h.meter_log = 1'b0;
     repeat (FILL_CYCLES) @(posedge h.clk);
     check_drops();
+    $display("top_ctx_kept_ways: frames followed by a context read of their QP: bad ICRC %0d of %0d, MAC error %0d of %0d, QP in INIT %0d of %0d, QP destroyed behind it %0d of %0d",
+             filled[KIND_ICRC], injected[KIND_ICRC], filled[KIND_MAC], injected[KIND_MAC],
+             filled[KIND_INIT], injected[KIND_INIT], filled[KIND_DESTROY],
+             injected[KIND_DESTROY]);
+    $display("top_ctx_kept_ways: QP_DESTROY answered busy %0d times", busy_answers);
 
     // the set must still take old and new QPs
     start = h.cycle;
