@@ -425,3 +425,13 @@ top_atomic_parked_order.timeout := 600
 # A context set still serving after fills that are never looked up
 TOP_TESTS                   += top_ctx_kept_ways
 top_ctx_kept_ways.seeds     := 1 2
+
+# Responses racing the release of WQE slots, swept over 160 QPs
+TOP_TESTS                   += top_release_race
+top_release_race.seeds      := 1 2
+top_release_race.timeout    := 1200
+
+# Resend points of QPs whose WQE slots were released
+TOP_TESTS                   += top_release_resend
+top_release_resend.seeds    := 1 2
+top_release_resend.timeout  := 900
