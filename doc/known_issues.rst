@@ -104,6 +104,44 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        all 448 responses without a refusal before the latest changes to the
        receive path, payload buffer, DMA, key cache and reliability's slot
        release were merged.
+   * - PSN bits of ``QP_MODIFY`` taken on any state change
+     - ``top_modify_psn``
+     - The expected-PSN bit must be taken only from INIT to RTR and the
+       SQ-PSN bit only from RTR to RTS, and any other modify that sets
+       either must end with status 2 and leave the QP as it was. In seed 1
+       A's QP 50, in RTS with traffic, is modified to RTS with ARG1 bit 8
+       and ARG2 0x555555. The command ends with status 0, and the QP's next
+       request carries PSN 0x555555 (seed 2 the same). The accepted changes
+       fail as well, in a run with the refused modifies left out (seed 3).
+       B's QP 652,
+       whose line holds SQ PSN 0x123456, is taken to RTS with ARG2 0x000007
+       and completes its first WRITE before A has acknowledged it. B's QP
+       651, modified from RTR to RTS with a new SQ PSN while A sends to it,
+       then NAKs PSN 0x400007 of a request stream it had taken in order.
+   * - Released QP resends below una, from its oldest WQE and late
+     - ``top_release_resend``
+     - Class 0 is kept short of WQE slots, and QPs of class 1 are released
+       while B's answers are held (their WQEs are read again). In seed 1,
+       QP 60 sends a 12-packet WRITE and a 2-packet SEND from PSN 0xfffff8.
+       After ACKs up to PSN 0x000005 reach A, it sends all 14 frames again,
+       where no PSN below una may be sent. QP 61 loses PSN 0x010005 of an
+       8-packet WRITE and, after the sequence NAK of that PSN, resends from
+       0x010000. Rate-limited QPs released with a packet waiting for tokens
+       (ACKs held 1,800 and 2,400 cycles) wait 34,304 and 34,429 cycles for
+       their next frame, against a retransmit timeout of 32,768. Rate-limited
+       QP 79, whose ACK of a whole 4-packet WRITE reaches A after the
+       release, sends the four packets again, and the last two carry other
+       payload than they did the first time.
+   * - WQE sent out of order after a release race
+     - ``top_release_race``
+     - Class 0 is kept short of WQE slots, and 160 QPs of class 1 send a
+       SEND, a WRITE and a SEND with immediate each while B's answers to
+       each QP are held for its own delay, from 400 to 2,785 cycles. In seed
+       1 QP 2095 (answers held 1,825 cycles) sends its SEND with immediate,
+       WQE 2, at PSN 0x06cbc2 where its WRITE, WQE 1, belongs. B answers
+       with a NAK for an invalid request, and WQE 1 completes with status 7.
+       QP 2116 skips PSNs, QP 2067 completes WQE 2 where WQE 1 is due, and
+       two assertions of the reliability checker fail.
 
 2. Open cases
 =============
@@ -141,8 +179,11 @@ The faults and gaps known in the design are listed in the following table.
        miss never looks the QP up again (for example a parked receive packet
        that is dropped, or a prefetch decision that is abandoned), the way
        stays out of the victims for good, and four such ways would leave
-       their set with no victim. No test produces this. A bound on how long a
-       way may stay kept is not built.
+       their set with no victim. A bound on how long a way may stay kept is
+       not built. ``top_ctx_kept_ways`` does not produce it. Frames with a
+       bad ICRC or a MAC error start no context fill, a frame for a QP in
+       INIT fills its way and is looked up again, and ``QP_DESTROY`` right
+       behind such a frame answers busy until the fill has landed.
    * - Narrow races of the WQE slot release
      - A QP whose WQEs were released is marked refetching until its first
        range comes back. A range that was still in staging's creation queue
@@ -151,13 +192,15 @@ The faults and gaps known in the design are listed in the following table.
        new WQE, and a WQE that the prefetcher announced before the park and
        that reaches the scheduler after the refetch is linked. Either would
        send a WQE twice. Both need a response to arrive within the few tens
-       of cycles between the release and its park, and no test produces it.
+       of cycles between the release and its park. ``top_release_race``
+       sweeps the answers across the release and sees a WQE skipped
+       (section 1).
    * - Released QP resends from its oldest WQE
      - A QP whose slots were released resends from the first PSN of its
        oldest unfinished WQE, so an acknowledgement or NAK of a released QP
        sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
        last packets were staged but had not left when it was released waits
-       for its retransmit timeout.
+       for its retransmit timeout (``top_release_resend``).
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
