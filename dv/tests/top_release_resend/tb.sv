@@ -174,6 +174,8 @@ module tb;
     longint unsigned gap;
     longint unsigned last;
     longint unsigned widest;
+    int unsigned     waited;
+    int unsigned     resent_below;
 
     h.test_name      = "top_release_resend";
     h.watchdog_limit = 2_000_000;
@@ -291,7 +293,9 @@ module tb;
     end
 
     // staged packets at the release, resumed without a timeout
-    released = 0;
+    released     = 0;
+    waited       = 0;
+    resent_below = 0;
     for (int unsigned r = 0; r < RATED; r++) begin
       reads   = wqe_reads(RATED_A + r, most);
       widest  = 0;
@@ -317,17 +321,24 @@ module tb;
                RATED_A + r, rated_hold[r], (most >= 2) ? "released" : "not released", widest,
                TIMEOUT_CYCLES, below);
       if (widest >= TIMEOUT_CYCLES / 2) begin
-        h.fail($sformatf("rated QP %0d waited %0d cycles between frames, against a timeout of %0d",
-                         RATED_A + r, widest, TIMEOUT_CYCLES));
+        waited++;
       end
       if (below != 0) begin
-        h.fail($sformatf("rated QP %0d sent %0d frames below the una it had been told",
-                         RATED_A + r, below));
+        resent_below++;
       end
     end
-    $display("top_release_resend: %0d of %0d rated QPs released", released, RATED);
+    $display("top_release_resend: %0d of %0d rated QPs released, %0d waited half a timeout or more, %0d sent frames below una",
+             released, RATED, waited, resent_below);
     if (released == 0) begin
       h.fail("no rated QP was released, so the staged case did not run");
+    end
+    if (waited != 0) begin
+      h.fail($sformatf("%0d rated QPs waited at least half of their timeout of %0d cycles",
+                       waited, TIMEOUT_CYCLES));
+    end
+    if (resent_below != 0) begin
+      h.fail($sformatf("%0d rated QPs sent frames below the una they had been told",
+                       resent_below));
     end
 
     h.finish();
