@@ -126,12 +126,15 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        After ACKs up to PSN 0x000005 reach A, it sends all 14 frames again,
        where no PSN below una may be sent. QP 61 loses PSN 0x010005 of an
        8-packet WRITE and, after the sequence NAK of that PSN, resends from
-       0x010000. Rate-limited QPs released with a packet waiting for tokens
-       (ACKs held 1,800 and 2,400 cycles) wait 34,304 and 34,429 cycles for
-       their next frame, against a retransmit timeout of 32,768. Rate-limited
+       0x010000. Of 12 rate-limited QPs, 11 are released with a packet
+       waiting for tokens. Three of them (ACKs held 1,800, 2,400 and 6,600
+       cycles) wait 34,304 to 34,429 cycles for their next frame, against a
+       retransmit timeout of 32,768, and eight resend below una. Rate-limited
        QP 79, whose ACK of a whole 4-packet WRITE reaches A after the
        release, sends the four packets again, and the last two carry other
-       payload than they did the first time.
+       payload than they did the first time. Seed 2 releases 10 of the 12
+       rate-limited QPs, of which 4 wait about a timeout and 6 resend below
+       una.
    * - WQE sent out of order after a release race
      - ``top_release_race``
      - Class 0 is kept short of WQE slots, and 160 QPs of class 1 send a
@@ -141,7 +144,19 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        WQE 2, at PSN 0x06cbc2 where its WRITE, WQE 1, belongs. B answers
        with a NAK for an invalid request, and WQE 1 completes with status 7.
        QP 2116 skips PSNs, QP 2067 completes WQE 2 where WQE 1 is due, and
-       two assertions of the reliability checker fail.
+       two assertions of the reliability checker fail. Of the 160 QPs, 109
+       had WQEs read again (9, 34, 33 and 33 by quarter of the delay sweep).
+       Seed 2 sends the SEND with immediate in place of the WRITE on QPs
+       2117, 2101 and 2071.
+   * - QP in INIT sends after its send doorbell
+     - ``top_ctx_kept_ways``
+     - The context set of the test still serves new QPs (eight QPs done
+       11,537 cycles after the abandoned fills, seed 1). But four QPs of B
+       in INIT, each with one WRITE posted, send that WRITE as soon as
+       their send doorbell is rung, where a QP sends only in RTS. B then
+       drops A's ACKs as frames for a QP not ready (``RX_QP_DROP`` reads 31
+       against 27), and after the QPs are taken to RTS the WRITE of QP
+       5385 is not completed within 150,000 cycles.
 
 2. Open cases
 =============

@@ -7,7 +7,8 @@
 // traffic on four other QPs of the set. Each of the twelve then receives
 // frames that the specification drops (a bad ICRC, a MAC error, a QP still
 // in INIT, or a QP in INIT destroyed right behind its frame), so any
-// context fill they start may never be looked up again. New traffic on the
+// context fill they start may never be looked up again. Four more QPs of
+// the set have their send doorbell rung while in INIT. New traffic on the
 // set's QPs, old and freshly created, must still complete within a bound.
 // A fill shows at B's host port as a read of the QP's context line.
 module tb;
@@ -21,6 +22,8 @@ module tb;
   localparam int unsigned     ABANDONED      = 12;
   localparam int unsigned     WORKING        = 4;
   localparam int unsigned     FRESH          = 4;
+  localparam int unsigned     RUNG           = 4;
+  localparam int unsigned     RUNG_FIRST     = 20;
   localparam int unsigned     PEER_A         = 300;
   localparam int unsigned     FRAMES_EACH    = 3;
   localparam int unsigned     PAYLOAD_BYTES  = 900;
@@ -51,19 +54,45 @@ module tb;
     return PEER_A + k;
   endfunction
 
-  task automatic make_pair(int unsigned k, bit [2:0] state);
+  task automatic make_pair(int unsigned k, bit [2:0] state, bit [2:0] peer_state = QPS_RTS);
     dn_qp_config cfg_a;
     dn_qp_config cfg_b;
-    cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'(k * 4099 + 1), 24'(k * 811 + 2), 1);
-    cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'(k * 811 + 2), 24'(k * 4099 + 1), 1);
-    h.connect(peer_qp(k), set_qp(k), cfg_a, cfg_b, state);
+    cfg_a      = h.pair_config(PMTU_1024, 1'b0, 24'(k * 4099 + 1), 24'(k * 811 + 2), 1);
+    cfg_b      = h.pair_config(PMTU_1024, 1'b0, 24'(k * 811 + 2), 24'(k * 4099 + 1), 1);
+    cfg_a.dqpn = set_qp(k);
+    cfg_b.dqpn = peer_qp(k);
+    cfg_a.dmac = h.b.model.cfg.mac;
+    cfg_b.dmac = h.a.model.cfg.mac;
+    cfg_a.dip  = {h.b.model.cfg.ipv4, 96'h0};
+    cfg_b.dip  = {h.a.model.cfg.ipv4, 96'h0};
+    fork
+      h.a.create_qp(peer_qp(k), cfg_a, (state == QPS_RTS) ? QPS_RTS : peer_state);
+      h.b.create_qp(set_qp(k), cfg_b, state);
+    join
+  endtask
+
+  // The rung QPs and their peers left out of the quiet check
+  function automatic void set_aside_rung(bit aside);
+    for (int unsigned k = RUNG_FIRST; k < RUNG_FIRST + RUNG; k++) begin
+      h.b.model.qps[set_qp(k)].abandoned  = aside;
+      h.a.model.qps[peer_qp(k)].abandoned = aside;
+    end
+  endfunction
+
+  // INIT to RTS with the PSNs of the QP's line
+  task automatic make_ready(int unsigned k);
+    dn_model_qp qp;
+    qp = h.b.model.qps[set_qp(k)];
+    h.b.modify_qp(set_qp(k), QPS_RTR, 1'b0, 0, 1'b1, qp.cfg.epsn);
+    h.b.modify_qp(set_qp(k), QPS_RTS, 1'b1, qp.cfg.sq_psn, 1'b0, 0);
   endtask
 
   localparam int unsigned KIND_ICRC    = 0;
   localparam int unsigned KIND_MAC     = 1;
   localparam int unsigned KIND_INIT    = 2;
   localparam int unsigned KIND_DESTROY = 3;
-  localparam int unsigned KINDS        = 4;
+  localparam int unsigned KIND_RUNG    = 4;
+  localparam int unsigned KINDS        = 5;
 
   int unsigned injected[KINDS];
   int unsigned filled[KINDS];
@@ -191,7 +220,13 @@ module tb;
 
     // QPs to abandon, three in four left in INIT
     for (int unsigned k = 0; k < ABANDONED; k++) begin
-      make_pair(k, (k % 4 >= 1) ? QPS_INIT : QPS_RTS);
+      make_pair(k, (k % 4 >= 1) ? QPS_INIT : QPS_RTS, QPS_INIT);
+    end
+
+    // QPs in INIT with a WRITE posted, to be rung before they are ready
+    for (int unsigned k = RUNG_FIRST; k < RUNG_FIRST + RUNG; k++) begin
+      make_pair(k, QPS_INIT, QPS_RTS);
+      h.post_transfer(1, set_qp(k), peer_qp(k), WOP_WRITE, h.random.range(1, 4000), 1);
     end
 
     // traffic on four other QPs of the set pushes them out
@@ -216,6 +251,18 @@ module tb;
         end
       end
     end
+    for (int unsigned k = RUNG_FIRST; k < RUNG_FIRST + RUNG; k++) begin
+      since = h.cycle;
+      injected[KIND_RUNG]++;
+      h.b.ring_sq(set_qp(k));
+      repeat (FILL_CYCLES) @(posedge h.clk);
+      if (context_reads(set_qp(k), since) > 0) begin
+        filled[KIND_RUNG]++;
+      end
+      if (h.b.model.qps[set_qp(k)].request_frames != 0) begin
+        h.fail($sformatf("B's QP %0d sent its WRITE while in INIT", set_qp(k)));
+      end
+    end
     h.meter_log = 1'b0;
     repeat (FILL_CYCLES) @(posedge h.clk);
     check_drops();
@@ -223,6 +270,8 @@ module tb;
              filled[KIND_ICRC], injected[KIND_ICRC], filled[KIND_MAC], injected[KIND_MAC],
              filled[KIND_INIT], injected[KIND_INIT], filled[KIND_DESTROY],
              injected[KIND_DESTROY]);
+    $display("top_ctx_kept_ways: send doorbells of QPs in INIT followed by a context read %0d of %0d",
+             filled[KIND_RUNG], injected[KIND_RUNG]);
     $display("top_ctx_kept_ways: QP_DESTROY answered busy %0d times", busy_answers);
 
     // the set must still take old and new QPs
@@ -233,6 +282,7 @@ module tb;
     for (int unsigned k = ABANDONED; k < ABANDONED + WORKING + FRESH; k++) begin
       post_round(k);
     end
+    set_aside_rung(1'b1);
     h.wait_quiet(BOUND_CYCLES);
     took = h.cycle - start;
     $display("top_ctx_kept_ways: traffic of %0d QPs of set %0d done %0d cycles after the abandoned fills, bound %0d",
@@ -241,6 +291,14 @@ module tb;
       h.fail($sformatf("set %0d took %0d cycles to serve new traffic, more than %0d", SET, took,
                        BOUND_CYCLES));
     end
+
+    // the rung QPs made ready and rung again
+    set_aside_rung(1'b0);
+    for (int unsigned k = RUNG_FIRST; k < RUNG_FIRST + RUNG; k++) begin
+      make_ready(k);
+      h.b.ring_sq(set_qp(k));
+    end
+    h.wait_quiet(BOUND_CYCLES);
 
     h.finish();
   end

@@ -12,7 +12,8 @@
 //   the NAKed PSN
 // * rate-limited QPs released with a packet staged and waiting for tokens,
 //   at a sweep of ACK delays, and each must go on without waiting for its
-//   retransmit timeout
+//   retransmit timeout. Their tokens space the packets about 50 ticks
+//   apart, so a gap of half the timeout (256 ticks) counts as a wait.
 //
 // A release shows at the host port as a second read of the QP's WQEs.
 module tb;
