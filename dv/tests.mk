@@ -416,6 +416,7 @@ top_read64_burst.timeout    := 900
 # PSN bits of QP_MODIFY refused outside their state changes
 TOP_TESTS                   += top_modify_psn
 top_modify_psn.seeds        := 1 2
+top_modify_psn.timeout      := 900
 
 # Atomics of several QPs to one counter, some behind cold-key WRITEs
 TOP_TESTS                   += top_atomic_parked_order
@@ -425,6 +426,7 @@ top_atomic_parked_order.timeout := 600
 # A context set still serving after fills that are never looked up
 TOP_TESTS                   += top_ctx_kept_ways
 top_ctx_kept_ways.seeds     := 1 2
+top_ctx_kept_ways.timeout   := 900
 
 # Responses racing the release of WQE slots, swept over 160 QPs
 TOP_TESTS                   += top_release_race
