@@ -264,7 +264,12 @@ The faults and gaps known in the design are listed in the following table.
        those held by placement lanes. An older atomic that still waits in its
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
-       10.3).
+       10.3). ``top_atomic_parked_order`` puts atomics behind WRITEs through
+       cold rkeys, with contexts loaded and with contexts pushed out (11 and
+       7 context loads in seeds 1 and 2), and finds every atomic run one at
+       a time and in PSN order per QP. The commit order of its second phase
+       is not known at the ports, so the older-atomic case is not checked
+       there.
    * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
