@@ -104,6 +104,63 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        all 448 responses without a refusal before the latest changes to the
        receive path, payload buffer, DMA, key cache and reliability's slot
        release were merged.
+   * - PSN bits of ``QP_MODIFY`` taken on any state change
+     - ``top_modify_psn``
+     - The expected-PSN bit must be taken only from INIT to RTR and the
+       SQ-PSN bit only from RTR to RTS, and any other modify that sets
+       either must end with status 2 and leave the QP as it was. In seed 1
+       A's QP 50, in RTS with traffic, is modified to RTS with ARG1 bit 8
+       and ARG2 0x555555. The command ends with status 0, and the QP's next
+       request carries PSN 0x555555 (seed 2 the same). The accepted changes
+       fail as well, in a run with the refused modifies left out (seed 3).
+       B's QP 652,
+       whose line holds SQ PSN 0x123456, is taken to RTS with ARG2 0x000007
+       and completes its first WRITE before A has acknowledged it. B's QP
+       651, modified from RTR to RTS with a new SQ PSN while A sends to it,
+       then NAKs PSN 0x400007 of a request stream it had taken in order.
+   * - Released QP resends below una, from its oldest WQE and late
+     - ``top_release_resend``
+     - Class 0 is kept short of WQE slots, and QPs of class 1 are released
+       while B's answers are held (their WQEs are read again). In seed 1,
+       QP 60 sends a 12-packet WRITE and a 2-packet SEND from PSN 0xfffff8.
+       After ACKs up to PSN 0x000005 reach A, it sends all 14 frames again,
+       where no PSN below una may be sent. QP 61 loses PSN 0x010005 of an
+       8-packet WRITE and, after the sequence NAK of that PSN, resends from
+       0x010000. Of 12 rate-limited QPs, 11 are released with a packet
+       waiting for tokens. Three of them (ACKs held 1,800, 2,400 and 6,600
+       cycles) wait 34,304 to 34,429 cycles for their next frame, against a
+       retransmit timeout of 32,768, and eight resend below una. Rate-limited
+       QP 79, whose ACK of a whole 4-packet WRITE reaches A after the
+       release, sends the four packets again, and the last two carry other
+       payload than they did the first time. Seed 2 releases 10 of the 12
+       rate-limited QPs, of which 4 wait about a timeout and 6 resend below
+       una.
+   * - WQE sent out of order after a release race
+     - ``top_release_race``
+     - Class 0 is kept short of WQE slots, and 160 QPs of class 1 send a
+       SEND, a WRITE and a SEND with immediate each while B's answers to
+       each QP are held for its own delay, from 400 to 2,785 cycles. In seed
+       1 QP 2095 (answers held 1,825 cycles) sends its SEND, WQE 0. When
+       the ACK of the SEND reaches A, the QP sends the SEND again, as a
+       released QP does, then its SEND with immediate, WQE 2, at PSN
+       0x06cbc2, and then its WRITE, WQE 1, at the same PSN. B takes the
+       SEND with immediate, NAKs the WRITE's last packet as an invalid
+       request, and WQE 1 completes with status 7. QP 2116 skips PSNs, QP
+       2067 completes WQE 2 where WQE 1 is due, and two assertions of the
+       reliability checker fail. Of the 160 QPs, 109
+       had WQEs read again (9, 34, 33 and 33 by quarter of the delay sweep).
+       Seed 2 sends the SEND with immediate in place of the WRITE on QPs
+       2117, 2101 and 2071.
+   * - QP in INIT sends after its send doorbell
+     - ``top_ctx_kept_ways``
+     - The context set of the test still serves new QPs (eight QPs done
+       11,537 cycles after the abandoned fills, seed 1). But four QPs of B
+       in INIT, each with one WRITE posted, send that WRITE as soon as
+       their send doorbell is rung, where a QP sends only in RTS. B then
+       drops A's ACKs as frames for a QP not ready (``RX_QP_DROP`` reads 31
+       against 27), and after the QPs are taken to RTS the WRITE of QP
+       5385 is not completed within 150,000 cycles. Seed 2 is the same
+       (11,525 cycles).
 
 2. Open cases
 =============
@@ -141,8 +198,11 @@ The faults and gaps known in the design are listed in the following table.
        miss never looks the QP up again (for example a parked receive packet
        that is dropped, or a prefetch decision that is abandoned), the way
        stays out of the victims for good, and four such ways would leave
-       their set with no victim. No test produces this. A bound on how long a
-       way may stay kept is not built.
+       their set with no victim. A bound on how long a way may stay kept is
+       not built. ``top_ctx_kept_ways`` does not produce it. Frames with a
+       bad ICRC or a MAC error start no context fill, a frame for a QP in
+       INIT fills its way and is looked up again, and ``QP_DESTROY`` right
+       behind such a frame answers busy until the fill has landed.
    * - Narrow races of the WQE slot release
      - A QP whose WQEs were released is marked refetching until its first
        range comes back. A range that was still in staging's creation queue
@@ -151,13 +211,15 @@ The faults and gaps known in the design are listed in the following table.
        new WQE, and a WQE that the prefetcher announced before the park and
        that reaches the scheduler after the refetch is linked. Either would
        send a WQE twice. Both need a response to arrive within the few tens
-       of cycles between the release and its park, and no test produces it.
+       of cycles between the release and its park. ``top_release_race``
+       sweeps the answers across the release and sees a WQE skipped
+       (section 1).
    * - Released QP resends from its oldest WQE
      - A QP whose slots were released resends from the first PSN of its
        oldest unfinished WQE, so an acknowledgement or NAK of a released QP
        sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
        last packets were staged but had not left when it was released waits
-       for its retransmit timeout.
+       for its retransmit timeout (``top_release_resend``).
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
@@ -202,7 +264,12 @@ The faults and gaps known in the design are listed in the following table.
        those held by placement lanes. An older atomic that still waits in its
        QP's park list behind another packet of that QP is not seen, so a
        younger atomic of another QP may run first (specification, section
-       10.3).
+       10.3). ``top_atomic_parked_order`` puts atomics behind WRITEs through
+       cold rkeys, with contexts loaded and with contexts pushed out (11 and
+       7 context loads in seeds 1 and 2), and finds every atomic run one at
+       a time and in PSN order per QP. The commit order of its second phase
+       is not known at the ports, so the older-atomic case is not checked
+       there.
    * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
