@@ -633,6 +633,7 @@
 `define DN_WQEV_FLAGS           57:55
 `define DN_WQEV_CLASS           61:58
 `define DN_WQEV_STALE           62
+`define DN_WQEV_RGEN            63
 
 // WQE slot free, scheduler to prefetcher
 `define DN_WFREE_W              52
@@ -852,6 +853,7 @@
 `define DN_WPSN_FLUSHED         103
 `define DN_WPSN_ERROR           111:104
 `define DN_WPSN_RETRY_CNT       114:112
+`define DN_WPSN_RGEN            115
 `define DN_WPSN_RNR_RETRY       118:116
 `define DN_WPSN_TIMEOUT         124:120
 `define DN_WPSN_SCQN            137:128
@@ -869,6 +871,7 @@
 `define DN_RCMD_INDEX           76:61
 `define DN_RCMD_FAIL            77
 `define DN_RCMD_DROP            78
+`define DN_RCMD_RGEN            79
 `define DN_RCMDK_REWIND         3'd0
 `define DN_RCMDK_ACK_ADVANCE    3'd1
 `define DN_RCMDK_RETIRE         3'd2
@@ -985,7 +988,7 @@
 // -----------------------------------------------------------------------------
 // Requester reliability: retire requests from the event stage
 // -----------------------------------------------------------------------------
-`define DN_RELREQ_W             196
+`define DN_RELREQ_W             197
 `define DN_RELREQ_APPEND        0
 `define DN_RELREQ_CSLOT         11:1
 `define DN_RELREQ_UNA           35:12
@@ -1010,6 +1013,7 @@
 `define DN_RELREQ_RELEASE       193
 `define DN_RELREQ_REFETCH       194
 `define DN_RELREQ_EMPTY         195
+`define DN_RELREQ_RGEN          196
 
 // -----------------------------------------------------------------------------
 // Requester reliability: event kinds, flags and the event stage's QP word
@@ -1028,6 +1032,7 @@
 `define DN_RELF_ARMED           4
 `define DN_RELF_RELEASED        5
 `define DN_RELF_REFETCH         6
+`define DN_RELF_RGEN            7
 // one READ range: WQE slot, first PSN, last PSN
 `define DN_RELR_SLOT            0
 `define DN_RELR_FIRST           9

@@ -403,6 +403,7 @@ module dn_rel_retire #(
     hold_rcmd[`DN_RCMD_INDEX]    = s_list[L_RETIRE+:16];
     hold_rcmd[`DN_RCMD_FAIL]     = s_req_reg[`DN_RELREQ_FORCE];
     hold_rcmd[`DN_RCMD_DROP]     = step_drop;
+    hold_rcmd[`DN_RCMD_RGEN]     = s_req_reg[`DN_RELREQ_RGEN];
     hold_cpl                     = {`DN_CPL_W{1'b0}};
     hold_cpl[`DN_CPL_QPN]        = s_list[L_QPN+:`DN_QPN_W];
     hold_cpl[`DN_CPL_CQN]        = s_list[L_SCQN+:`DN_CQN_W];

@@ -77,6 +77,7 @@ module dn_rel_rule #(
   localparam F_ARMED = `DN_RELF_ARMED;
   localparam F_RELEASED = `DN_RELF_RELEASED;
   localparam F_REFETCH = `DN_RELF_REFETCH;
+  localparam F_RGEN = `DN_RELF_RGEN;
 
   localparam Q_UNA = `DN_RELQ_UNA;
   localparam Q_NEXT = `DN_RELQ_NEXT;
@@ -181,6 +182,13 @@ module dn_rel_rule #(
   wire wpsn_sends = ~wpsn_flushed & (ev_wpsn_reg[`DN_WPSN_ERROR] == 8'd0);
   wire wpsn_read_op = (wpsn_op == `DN_WOP_READ) | (wpsn_op == `DN_WOP_CMP_SWAP) |
                       (wpsn_op == `DN_WOP_FETCH_ADD);
+
+  // A range staged before the scheduler took the last release carries the
+  // release generation before it. It is dropped wherever it arrives, even
+  // after a refetch has begun.
+  wire append = (ev_kind_reg == EV_WPSN);
+  wire stale = append & (ev_wpsn_reg[`DN_WPSN_RGEN] != q[Q_FLAGS+F_RGEN]);
+  wire fresh = append & ~stale;
 
   // ==========================================================================
   // Rulings on the oldest unfinished READ or atomic
@@ -330,7 +338,7 @@ module dn_rel_rule #(
     append_range   = {wpsn_last, wpsn_first, wpsn_slot};
 
     // WQE range appended; READs and atomics also join the READ list
-    if (ev_kind_reg == EV_WPSN && wpsn_read_op && !released) begin
+    if (fresh && wpsn_read_op) begin
       new_reads = reads + {{WW{1'b0}}, 1'b1};
       if (reads == {(WW + 1) {1'b0}}) begin
         new_b = append_range;
@@ -340,7 +348,7 @@ module dn_rel_rule #(
         link_write = 1'b1;
       end
     end
-    if (ev_kind_reg == EV_WPSN && next == una) begin
+    if (fresh && next == una) begin
       new_retry_left = ev_wpsn_reg[`DN_WPSN_RETRY_CNT];
       new_rnr_left   = ev_wpsn_reg[`DN_WPSN_RNR_RETRY];
     end
@@ -421,6 +429,18 @@ module dn_rel_rule #(
       new_flags[F_ERROR] = 1'b1;
     end
 
+    // The resend after a refetch is a restart: an acknowledgement that
+    // overtakes it moves the send point, and it ends at NEXT.
+    if (released && !append && (progress || force_error || do_rewind || do_pause || do_resume)) begin
+      new_flags[F_RECOVER] = 1'b1;
+      new_recover          = next;
+    end
+
+    // a release starts a new generation of ranges
+    if (release_due) begin
+      new_flags[F_RGEN] = ~flags[F_RGEN];
+    end
+
     if (ev_kind_reg == EV_QPERR) begin
       new_flags[F_FLUSH]   = 1'b1;
       new_flags[F_PAUSED]  = 1'b0;
@@ -461,7 +481,7 @@ module dn_rel_rule #(
       q_new[Q_TIMEOUT+:5]   = ev_wpsn_reg[`DN_WPSN_TIMEOUT];
       q_new[Q_PMTU+:3]      = ev_wpsn_reg[`DN_WPSN_PMTU];
       q_new[Q_PD+:PD_W]     = ev_pd_reg;
-      if (wpsn_read_op && !released) begin
+      if (fresh && wpsn_read_op) begin
         q_new[Q_READ_TAIL+:WW] = wpsn_slot;
       end
     end
@@ -470,7 +490,6 @@ module dn_rel_rule #(
   // ==========================================================================
   // Outputs of the decision
   // ==========================================================================
-  wire append = (ev_kind_reg == EV_WPSN);
   wire asks = progress | force_error | do_rewind | do_pause | do_resume |
               (ev_kind_reg == EV_QPERR);
   assign need_req = append | asks | release_due;
@@ -478,17 +497,20 @@ module dn_rel_rule #(
   // The released and refetching flags follow from the request, so the
   // event stage writes them into the QP's word.
   assign released_next = (released | release_due) & ~refetch;
-  assign refetch_next  = (waiting & ~append) | refetch;
+  assign refetch_next  = (waiting & ~fresh) | refetch;
 
   // A released QP fetches its WQEs again for any event that asks for a
-  // retire request, and resends from its oldest WQE instead of rewinding.
-  // A range that was still on its way at the release is dropped again.
+  // retire request, instead of rewinding. The scheduler resends from the
+  // oldest WQE and creates the packets below una discarded. While it
+  // waits for the first refetched range, each move of una raises that
+  // floor through another refetch notice.
   assign refetch = released & asks & ~append;
-  wire release_req = release_due | (released & append);
+  wire raise_floor = waiting & ~released & progress & ~append;
+  wire release_req = release_due | stale;
 
   // Until the first refetched range is appended the list is empty, so the
   // request names no WQE and sends no rewind or advance.
-  wire empty_list = refetch | (waiting & ~append);
+  wire empty_list = refetch | (waiting & ~fresh);
   // A QP that may release its slots is filed for a check after the release
   // wait when it enters the wheel, and again after every check while a
   // class is short. A timer event is the only one that finds the QP out of
@@ -523,8 +545,9 @@ module dn_rel_rule #(
     req_data[`DN_RELREQ_QPN]        = ev_wpsn_reg[`DN_WPSN_QPN];
     req_data[`DN_RELREQ_SCQN]       = ev_wpsn_reg[`DN_WPSN_SCQN];
     req_data[`DN_RELREQ_RELEASE]    = release_req;
-    req_data[`DN_RELREQ_REFETCH]    = refetch;
+    req_data[`DN_RELREQ_REFETCH]    = refetch | raise_floor;
     req_data[`DN_RELREQ_EMPTY]      = empty_list;
+    req_data[`DN_RELREQ_RGEN]       = new_flags[F_RGEN];
   end
 
   // placement job of an in-sequence READ response or atomic acknowledge

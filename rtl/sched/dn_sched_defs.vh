@@ -8,7 +8,7 @@
 // ============================================================================
 // Per-slot send state
 // ============================================================================
-`define DN_SQ_W                 212
+`define DN_SQ_W                 238
 `define DN_SQ_TAIL              8:0
 `define DN_SQ_LIST_VALID        9
 `define DN_SQ_CUR               18:10
@@ -35,6 +35,9 @@
 `define DN_SQ_TIMEOUT           200:196
 `define DN_SQ_SCQN              210:201
 `define DN_SQ_RELEASED          211
+`define DN_SQ_RGEN              212
+`define DN_SQ_SKIP              213
+`define DN_SQ_FLOOR             237:214
 
 // connection fields carried by a connection operation
 `define DN_SCONN_W              44

@@ -423,6 +423,7 @@ module dn_sched_qp #(
   reg                   r1_drop_reg;
   reg                   r1_refetch_reg;
   reg                   r1_fail_reg;
+  reg                   r1_rgen_reg;
   reg [           15:0] r1_index_reg;
   // Only the scheduler's own dynamic fields are read from a fill.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -468,6 +469,7 @@ module dn_sched_qp #(
       r1_refetch_reg <= r_rcmd && rcmd_refetch;
       r1_purge_reg   <= r_purge;
       r1_fail_reg    <= s_rcmd_data[`DN_RCMD_FAIL];
+      r1_rgen_reg    <= s_rcmd_data[`DN_RCMD_RGEN];
       r1_index_reg   <= s_rcmd_data[`DN_RCMD_INDEX];
       r1_fill_reg  <= fill_data[`DN_DYNFILL_DATA];
     end
@@ -726,6 +728,7 @@ module dn_sched_qp #(
       .op_purge      (1'b0),
       .op_refetch    (1'b0),
       .op_fail       (1'b0),
+      .op_rgen       (1'b0),
       .qp            (e_qp),
       .first_rec     (e_first_rec),
       .next_rec      (e_next_rec),
@@ -776,6 +779,7 @@ module dn_sched_qp #(
       .op_purge      (r1_purge_reg),
       .op_refetch    (r1_refetch_reg),
       .op_fail       (r1_fail_reg),
+      .op_rgen       (r1_rgen_reg),
       .qp            (r_qp),
       .first_rec     (r_first_rec),
       .next_rec      (r_next_rec),
@@ -826,6 +830,7 @@ module dn_sched_qp #(
       .op_purge      (1'b0),
       .op_refetch    (1'b0),
       .op_fail       (1'b0),
+      .op_rgen       (1'b0),
       .qp            (w_qp),
       .first_rec     ({`DN_SP_W{1'b0}}),
       .next_rec      ({`DN_SN_W{1'b0}}),

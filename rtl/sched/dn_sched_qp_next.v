@@ -33,6 +33,7 @@ module dn_sched_qp_next (
     input wire                   op_purge,
     input wire                   op_refetch,
     input wire                   op_fail,
+    input wire                   op_rgen,
 
     // records read for it
     input wire [`DN_SQ_W-1:0] qp,
@@ -127,6 +128,9 @@ module dn_sched_qp_next (
             qp_next[`DN_SQ_PSN]       = op_psn;
             qp_next[`DN_SQ_ACK_COUNT] = op_ack_count;
             qp_next[`DN_SQ_RD_OUT]    = qp[`DN_SQ_RD_OUT] + {4'd0, op_rd_inc};
+            if ($signed(op_psn - qp[`DN_SQ_FLOOR]) >= 0) begin
+              qp_next[`DN_SQ_SKIP] = 1'b0;
+            end
             if (op_set_error) begin
               qp_next[`DN_SQ_ERROR] = 1'b1;
             end
@@ -181,8 +185,10 @@ module dn_sched_qp_next (
         end
 
         // A WQE fetched for a QP that has since been parked is freed unseen,
-        // and fetched again after the unpark.
-        `DN_SOP_WQEV: if (op_wqev[`DN_WQEV_STALE] || qp[`DN_SQ_RELEASED]) begin
+        // and fetched again after the unpark. One announced before the park
+        // carries the release generation before it.
+        `DN_SOP_WQEV: if (op_wqev[`DN_WQEV_STALE] || qp[`DN_SQ_RELEASED] ||
+                          (op_wqev[`DN_WQEV_RGEN] != qp[`DN_SQ_RGEN])) begin
           info_write = 1'b1;
           retire_set = 1'b1;
         end else begin
@@ -236,9 +242,11 @@ module dn_sched_qp_next (
           end
         end
 
-        // A refetch of a released QP restores nothing here, because the
-        // send PSN was set back at the release. A failing refetch marks the
-        // QP so that its WQEs come back to reliability without a packet.
+        // A refetch sends again from the oldest WQE's first PSN, which was
+        // set at the release, and its packets below una are created
+        // discarded. A later refetch notice only raises that floor. A
+        // failing refetch marks the QP so that its WQEs come back to
+        // reliability without a packet.
         `DN_SOP_RETIRE: if (op_refetch) begin
           if (qp[`DN_SQ_RELEASED]) begin
             qp_write                = 1'b1;
@@ -247,6 +255,12 @@ module dn_sched_qp_next (
             if (op_fail) begin
               qp_next[`DN_SQ_ERROR] = 1'b1;
             end
+          end
+          if (($signed(qp[`DN_SQ_PSN] - op_psn) < 0) &&
+              (!qp[`DN_SQ_SKIP] || ($signed(qp[`DN_SQ_FLOOR] - op_psn) < 0))) begin
+            qp_write              = 1'b1;
+            qp_next[`DN_SQ_SKIP]  = 1'b1;
+            qp_next[`DN_SQ_FLOOR] = op_psn;
           end
         end else if (!(op_purge && first_rec[`DN_SP_VALID])) begin
           retire_set = 1'b1;
@@ -257,16 +271,21 @@ module dn_sched_qp_next (
             qp_next[`DN_SQ_LIST_VALID] = 1'b0;
           end
           // The first WQE dropped by a release is the oldest, and its first
-          // PSN is where sending resumes after the refetch.
-          if (op_drop && !qp[`DN_SQ_RELEASED]) begin
+          // PSN is where sending resumes after the refetch. Its drop carries
+          // the new release generation, and the drops of ranges that were
+          // on their way carry the same one. Packets already staged are
+          // kept and leave as usual, because no response would come for
+          // them if they were thrown away.
+          if (op_drop && (op_rgen != qp[`DN_SQ_RGEN])) begin
             qp_write                  = 1'b1;
             qp_next[`DN_SQ_RELEASED]  = 1'b1;
+            qp_next[`DN_SQ_RGEN]      = op_rgen;
+            qp_next[`DN_SQ_SKIP]      = 1'b0;
             qp_next[`DN_SQ_GEN]       = qp[`DN_SQ_GEN] + 1'b1;
             qp_next[`DN_SQ_CUR_VALID] = 1'b0;
             qp_next[`DN_SQ_OFFSET]    = 32'd0;
             qp_next[`DN_SQ_PSN]       = op_psn;
             qp_next[`DN_SQ_ACK_COUNT] = 8'd0;
-            disc_valid                = 1'b1;
             park                      = 1'b1;
           end
         end

@@ -919,6 +919,7 @@ module dn_sched_stage #(
       wpsn_of[`DN_WPSN_FLUSHED]   = (kind == `DN_SKIND_FLUSH);
       wpsn_of[`DN_WPSN_ERROR]     = error;
       wpsn_of[`DN_WPSN_RETRY_CNT] = qp[`DN_SQ_RETRY_CNT];
+      wpsn_of[`DN_WPSN_RGEN]      = qp[`DN_SQ_RGEN];
       wpsn_of[`DN_WPSN_RNR_RETRY] = qp[`DN_SQ_RNR_RETRY];
       wpsn_of[`DN_WPSN_TIMEOUT]   = qp[`DN_SQ_TIMEOUT];
       wpsn_of[`DN_WPSN_SCQN]      = qp[`DN_SQ_SCQN];
@@ -964,7 +965,11 @@ module dn_sched_stage #(
     end
   end
 
-  wire fin_stale = stale_reg[fin_ctx_reg] || disc_hit[fin_ctx_reg];
+  // A packet of a refetched QP below the una it was refetched at is
+  // created discarded, so only its range goes out.
+  wire fin_skip = qp_reg[fin_ctx_reg][`DN_SQ_SKIP] &&
+                  ($signed(qp_reg[fin_ctx_reg][`DN_SQ_PSN] - qp_reg[fin_ctx_reg][`DN_SQ_FLOOR]) < 0);
+  wire fin_stale = stale_reg[fin_ctx_reg] || disc_hit[fin_ctx_reg] || fin_skip;
   wire             job_ready;
   wire             fin_reads = (trans_count_reg[fin_ctx_reg] != 4'd0) && !fin_stale;
   wire             fin_go = (!fin_first || wpsn_ready) && (!fin_reads || job_ready);

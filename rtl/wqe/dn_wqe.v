@@ -314,6 +314,8 @@ module dn_wqe (
   reg [CSLOTS-1:0] err_reg;
   reg [CSLOTS-1:0] parked_reg;
   reg [CSLOTS-1:0] keep_reg;
+  // release generation, turned at every park
+  reg [CSLOTS-1:0] rgen_reg;
   reg [CUSE_W-1:0] class_use_reg    [0:CLASSES-1];
 
   // Slot numbers past the last overflow entry never occur, and reads of them
@@ -832,6 +834,7 @@ module dn_wqe (
       err_reg          <= {CSLOTS{1'b0}};
       parked_reg       <= {CSLOTS{1'b0}};
       keep_reg         <= {CSLOTS{1'b0}};
+      rgen_reg         <= {CSLOTS{1'b0}};
       for (i = 0; i < CLASSES; i = i + 1) begin
         class_use_reg[i] <= {CUSE_W{1'b0}};
       end
@@ -855,6 +858,10 @@ module dn_wqe (
       if (f3_valid_reg && f3_in_range_reg && f3_park_reg) begin
         parked_reg[f3_cslot_reg] <= 1'b1;
         keep_reg[f3_cslot_reg]   <= 1'b1;
+        rgen_reg[f3_cslot_reg]   <= ~rgen_reg[f3_cslot_reg];
+      end
+      if (dynfill_write && (dynfill_slot < CSLOTS)) begin
+        rgen_reg[dynfill_slot] <= 1'b0;
       end
       if (unpark_write) begin
         parked_reg[unpark_cslot_reg] <= 1'b0;
@@ -897,6 +904,7 @@ module dn_wqe (
       .load_log         (d_log),
       .load_index       (d_index),
       .load_count       (count),
+      .load_rgen        (flag_of(rgen_reg, d_cslot)),
       .qperr_valid      (s_qperr_valid),
       .qperr_cslot      (qperr_cslot),
       .park_valid       (park_now),

@@ -21,6 +21,7 @@ module dn_wqe_fetch #(
     input  wire [            3:0] load_log,
     input  wire [  `DN_IDX_W-1:0] load_index,
     input  wire [            3:0] load_count,
+    input  wire                   load_rgen,
     // QP error
     input  wire                   qperr_valid,
     input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
@@ -81,6 +82,7 @@ module dn_wqe_fetch #(
   reg [2:0] gen_class_reg;
   reg gen_flushed_reg;
   reg gen_stale_reg;
+  reg gen_rgen_reg;
   reg [`DN_HADDR_W-1:0] gen_base_reg;
   reg [3:0] gen_log_reg;
   reg [`DN_IDX_W-1:0] gen_index_reg;
@@ -108,6 +110,7 @@ module dn_wqe_fetch #(
   reg [  FETCHES-1:0] fe_valid_reg;
   reg [  FETCHES-1:0] fe_flushed_reg;
   reg [  FETCHES-1:0] fe_stale_reg;
+  reg [  FETCHES-1:0] fe_rgen_reg;
   reg [  FETCHES-1:0] fe_youngest_reg;
   reg [  FETCHES-1:0] fe_pred_valid_reg;
   reg [  FETCH_W-1:0] fe_pred_reg       [      0:FETCHES-1];
@@ -161,6 +164,7 @@ module dn_wqe_fetch #(
       gen_class_reg   <= load_class;
       gen_flushed_reg <= load_flushed || (qperr_valid && qperr_cslot == load_cslot);
       gen_stale_reg   <= park_valid && park_cslot == load_cslot;
+      gen_rgen_reg    <= load_rgen;
       gen_base_reg    <= load_base;
       gen_log_reg     <= load_log;
       gen_index_reg   <= load_index;
@@ -413,6 +417,7 @@ module dn_wqe_fetch #(
       m_wqev_data[`DN_WQEV_CLASS] <= {1'b0, fe_class_reg[an_entry_reg]};
       m_wqev_data[`DN_WQEV_STALE] <= fe_stale_reg[an_entry_reg] ||
                                      (park_valid && park_cslot == fe_cslot_reg[an_entry_reg]);
+      m_wqev_data[`DN_WQEV_RGEN] <= fe_rgen_reg[an_entry_reg];
     end
   end
 
@@ -484,6 +489,7 @@ module dn_wqe_fetch #(
       fe_class_reg[fe_free_index] <= gen_class_reg;
       fe_index_reg[fe_free_index] <= gen_index_reg;
       fe_beats_reg[fe_free_index] <= burst_beats;
+      fe_rgen_reg[fe_free_index]  <= gen_rgen_reg;
     end
     if (land) begin
       fe_slot_reg[land_cell]  <= slot_pick;
