@@ -337,6 +337,12 @@ top_slot_reuse.seeds        := 1 2
 top_slot_reuse.timeout      := 600
 top_slot_reuse.check        := python dv/scripts/decode_frames.py --quiet top_slot_reuse_a.pcap && python dv/scripts/decode_frames.py --quiet top_slot_reuse_b.pcap
 
+# Responses and new WQEs inside the windows of a WQE slot release
+TOP_TESTS                   += top_release_window
+top_release_window.seeds    := 1
+top_release_window.timeout  := 900
+top_release_window.check    := python dv/scripts/decode_frames.py --quiet top_release_window_a.pcap && python dv/scripts/decode_frames.py --quiet top_release_window_b.pcap
+
 # Three rate-limited QPs beside bulk WRITEs, a long window, one seed
 TOP_TESTS                   += top_rate_limit
 top_rate_limit.seeds        := 1
