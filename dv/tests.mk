@@ -343,6 +343,12 @@ top_release_window.seeds    := 1
 top_release_window.timeout  := 900
 top_release_window.check    := python dv/scripts/decode_frames.py --quiet top_release_window_a.pcap && python dv/scripts/decode_frames.py --quiet top_release_window_b.pcap
 
+# Resends after a WQE slot release, mid message and with packets staged
+TOP_TESTS                   += top_release_una
+top_release_una.seeds       := 1
+top_release_una.timeout     := 900
+top_release_una.check       := python dv/scripts/decode_frames.py --quiet top_release_una_a.pcap && python dv/scripts/decode_frames.py --quiet top_release_una_b.pcap
+
 # Three rate-limited QPs beside bulk WRITEs, a long window, one seed
 TOP_TESTS                   += top_rate_limit
 top_rate_limit.seeds        := 1
