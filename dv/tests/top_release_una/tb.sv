@@ -8,8 +8,8 @@
 // acknowledgement held, and only the one covering its first four packets is
 // then let through. The refetched SEND must resume at una in the middle of
 // the message, and no packet below una may leave again. The second victim's
-// SEND is released while the transmit port is stalled after its first
-// packets, so the rest are staged and not sent. They must leave as soon as
+// 16-packet SEND is released while the transmit port is stalled after its
+// first packets, so the rest are staged and not sent. They must leave as soon as
 // the port runs again, not after the retransmit timeout. The models check
 // every frame and completion.
 module tb;
@@ -29,6 +29,7 @@ module tb;
   localparam bit [23:0]       MID_PSN        = 24'hff_fffc;
   localparam bit [23:0]       STAGED_PSN     = 24'd5000;
   localparam int unsigned     PACKETS        = 8;
+  localparam int unsigned     STAGED_PACKETS = 16;
   localparam int unsigned     SENT_BEFORE    = 2;
   localparam int unsigned     TICK_CYCLES    = 64;
   localparam int unsigned     ACK_REQ_INTV   = 4;
@@ -38,6 +39,7 @@ module tb;
   localparam int unsigned     RELEASE_GAP    = 400;
   localparam longint unsigned SMALL_BYTES    = 64;
   localparam longint unsigned SEND_BYTES     = 1024 * PACKETS;
+  localparam longint unsigned STAGED_BYTES   = 1024 * STAGED_PACKETS;
 
   dn_harness h ();
 
@@ -237,7 +239,7 @@ module tb;
     // ========================================================================
     // Packets staged but not sent at the release
     // ========================================================================
-    h.post_transfer(0, STAGED_A, STAGED_B, WOP_SEND, SEND_BYTES, 1);
+    h.post_transfer(0, STAGED_A, STAGED_B, WOP_SEND, STAGED_BYTES, 1);
     h.a.ring_sq(STAGED_A);
     wait_sent(STAGED_B, SENT_BEFORE, "the first packets of the second victim");
     h.link.a_to_b.sink.set_backpressure_random(0);
@@ -246,8 +248,8 @@ module tb;
     h.link.a_to_b.sink.set_backpressure_none();
     resumed_at = h.cycle;
     $display("top_release_una: QP %0d released after %0d of %0d packets, port running at cycle %0d",
-             STAGED_A, first_frame, PACKETS, resumed_at);
-    if (first_frame >= PACKETS) begin
+             STAGED_A, first_frame, STAGED_PACKETS, resumed_at);
+    if (first_frame >= STAGED_PACKETS) begin
       h.fail($sformatf("QP %0d sent all its packets before the port stalled", STAGED_A));
     end
     while (h.cycle < resumed_at + RESUME_CYCLES) begin
@@ -257,21 +259,21 @@ module tb;
           seen[int'(h.a_frame_starts[i].psn)] = 1'b1;
         end
       end
-      if (seen.size() == PACKETS) begin
+      if (seen.size() == STAGED_PACKETS) begin
         break;
       end
       repeat (16) @(posedge h.clk);
     end
     $display("top_release_una: QP %0d sent %0d of %0d PSNs within %0d cycles of the port running",
-             STAGED_A, seen.size(), PACKETS, h.cycle - resumed_at);
-    if (seen.size() != PACKETS) begin
+             STAGED_A, seen.size(), STAGED_PACKETS, h.cycle - resumed_at);
+    if (seen.size() != STAGED_PACKETS) begin
       h.fail($sformatf("QP %0d did not send its staged packets within %0d cycles", STAGED_A,
                        RESUME_CYCLES));
     end
 
     // everything answered from here on, a QP at a time
     h.link.b_to_a.set_lossless();
-    void'(let_through(STAGED_A, STAGED_PSN + 24'(2 * PACKETS)));
+    void'(let_through(STAGED_A, STAGED_PSN + 24'(2 * STAGED_PACKETS)));
     repeat (RELEASE_GAP) @(posedge h.clk);
     for (int unsigned q = 0; q < FILL_QPS; q++) begin
       void'(let_through(FILL_A + q, 24'(q * 4000 + 11 + 2 * FILL_WQES)));
