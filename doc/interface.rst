@@ -730,8 +730,9 @@ A sequence-error NAK, a retransmit timeout, or a READ response beyond the
 expected PSN restarts sending at the NAKed PSN, or at the older of the oldest
 unacknowledged PSN and the expected READ response PSN. Sending resumes mid
 message at that PSN without refetching earlier payload. A QP whose slots were
-given back (section 7.1) resends from the first PSN of its oldest unfinished
-WQE instead, and packets below ``UNA_PSN`` go out again as duplicates. A QP
+given back (section 7.1) fetches its WQEs again first and then resumes in the
+same way, so no packet below ``UNA_PSN`` goes out again. Packets it had staged
+but not sent when it gave its slots back are sent as usual. A QP
 restarts once per loss, and then ignores out-of-sequence responses and NAKs
 until ``UNA_PSN`` reaches the highest PSN sent before the restart (rule R5),
 while its timer stays armed. An ACK that arrives during a restart and

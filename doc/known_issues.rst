@@ -143,21 +143,6 @@ The faults and gaps known in the design are listed in the following table.
        stays out of the victims for good, and four such ways would leave
        their set with no victim. No test produces this. A bound on how long a
        way may stay kept is not built.
-   * - Narrow races of the WQE slot release
-     - A QP whose WQEs were released is marked refetching until its first
-       range comes back. A range that was still in staging's creation queue
-       when the release was decided, and that reaches reliability only after
-       an acknowledgement has already started the refetch, is appended as a
-       new WQE, and a WQE that the prefetcher announced before the park and
-       that reaches the scheduler after the refetch is linked. Either would
-       send a WQE twice. Both need a response to arrive within the few tens
-       of cycles between the release and its park, and no test produces it.
-   * - Released QP resends from its oldest WQE
-     - A QP whose slots were released resends from the first PSN of its
-       oldest unfinished WQE, so an acknowledgement or NAK of a released QP
-       sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
-       last packets were staged but had not left when it was released waits
-       for its retransmit timeout.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The

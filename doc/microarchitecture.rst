@@ -1080,7 +1080,7 @@ short, reliability releases the slots of such a QP. The QP keeps what it needs
 to resume in its context: the send PSN of the scheduler is set back to the
 first PSN of its oldest unretired WQE, and reliability keeps that WQE's index
 as the retire index. Its WQEs are fetched again when an acknowledgement, a NAK,
-a timeout or an error needs them.
+a timeout or an error needs them, and sending resumes at ``UNA_PSN``.
 
 17.1 Release
 ------------
@@ -1100,28 +1100,32 @@ releases it when all of the following hold.
   not thrown away.
 * The scheduler has staged every WQE it holds for the QP. The scheduler sends
   the valid bit of each cache slot's current WQE as a level
-  (``sched_sending``). A QP that has sent everything has an acknowledgement
-  request on its last packet, so a response or a timeout is certain to fetch
-  its WQEs again.
+  (``sched_sending``). A QP that has staged everything has an acknowledgement
+  request on its last packet, which the release keeps, so a response or a
+  timeout is certain to fetch its WQEs again.
 
 A QP in recovery after a rewind can be released, because its resend has left
 and it waits again.
 
-A release sets the ``RELEASED`` flag of the QP and sends a retire request with
-its release bit. The retire stage walks the QP's list as it retires WQEs, but
-without completions and without moving the retire index. It sends one
-``RETIRE`` command with the drop bit (``DN_RCMD_DROP``) per WQE through the
-hold queue, each carrying the first PSN of its WQE, and leaves the list empty.
-The scheduler takes the first drop of a QP, which is its oldest WQE, as a
-restart. It moves to the next generation, discards the QP's staged packets,
-clears its current WQE and sets its send PSN to the command's PSN. Every drop
-marks its slot retired, so the slot is freed once no packet uses it. The first
-one also queues a park notice on ``wfree``. WQEs that had not started when the
-QP was released have no range in reliability. The first drop therefore walks the scheduler's list from
-the current WQE to the tail, one WQE every two cycles, and retires each WQE
-whose first packet was never staged. Reliability drops the others, because
-their ranges have reached it or are on their way (a range that arrives for a
-released QP is appended and dropped at once).
+A release sets the ``RELEASED`` flag of the QP, turns its release generation
+and sends a retire request with its release bit. The retire stage walks the
+QP's list as it retires WQEs, but without completions and without moving the
+retire index. It sends one ``RETIRE`` command with the drop bit
+(``DN_RCMD_DROP``) per WQE through the hold queue, each carrying the first PSN
+of its WQE and the new generation (``DN_RCMD_RGEN``), and leaves the list
+empty. A drop whose generation differs from the one in the scheduler's slot
+record is the restart. The scheduler takes its generation, moves to the next
+staging generation, clears its current WQE, sets its send PSN to the command's
+PSN and queues a park notice on ``wfree``. Packets already staged are kept and
+leave as usual, because a packet that was staged but not sent would otherwise
+leave nothing on the wire to bring a response. Every drop marks its slot
+retired, so the slot is freed once no packet uses it.
+
+WQEs that had not started when the QP was released have no range in
+reliability. The restart therefore walks the scheduler's list from the current
+WQE to the tail, one WQE every two cycles, and retires each WQE whose first
+packet was never staged. Reliability drops the others, because their ranges
+have reached it or are on their way.
 
 A parked QP keeps its long pin, because the reliability state and the timer
 wheel entry of a QP are kept per cache slot. Its visits fetch nothing and
@@ -1129,25 +1133,70 @@ clear its active bit. WQE fetches still in flight when the park arrives are
 delivered marked stale, and the scheduler frees a stale WQE's slot without
 linking it. It does the same with any WQE that reaches a released QP.
 
-17.2 Refetch
+17.2 Release generations
+------------------------
+
+A range or a WQE that was on its way when the QP was released can arrive after
+the refetch has begun, because the drops wait in the hold queue behind other
+retirements and an announcement can wait at the scheduler's arrival lane. Each
+is therefore tagged with the release generation it was made in, and one of an
+earlier generation is dropped where it arrives. The three copies of the
+generation are listed in the following table. Each is one bit per cache slot
+and is cleared when the slot is filled.
+
+==================  =============================  ==============================================
+Copy                Turned                         Use
+==================  =============================  ==============================================
+Reliability         When the release is decided    Checked against ``DN_WPSN_RGEN`` of each range
+Scheduler           By the restart drop            Checked against ``DN_RCMD_RGEN`` of each drop
+                                                   and ``DN_WQEV_RGEN`` of each announcement
+Prefetcher          By the park notice             Copied into each fetch as it is issued and
+                                                   sent as ``DN_WQEV_RGEN``
+==================  =============================  ==============================================
+
+A range is staged with the scheduler's generation, so every range staged
+before the restart carries the old one. Reliability appends such a range and
+drops it at once, with a drop of the current generation that only frees its
+slot. It moves ``NEXT`` past its PSNs as any range does, but it joins no READ
+list and does not end the refetching state. An announcement made before the
+park carries the old generation and is freed unseen, even if the refetch has
+already cleared ``RELEASED`` in the scheduler.
+
+One bit is enough, because each path keeps its order. Ranges leave the
+scheduler in commit order and announcements leave the prefetcher in fetch
+order, so every item of one generation arrives before the first item of the
+next. A second release needs the first refetched range to be appended, and
+that range follows every range of the generation before it.
+
+17.3 Refetch
 ------------
 
 Every later event of a released QP that asks for a retire request clears
 ``RELEASED`` and refetches. The request then carries its refetch bit. Its
 ``REWIND`` and ``ACK_ADVANCE`` are dropped, and the retire stage sends one
-``REFETCH`` command with the retire index through the hold queue, behind the
-drops. The scheduler queues an unpark
-notice with that index on ``wfree``. The prefetcher sets the QP's fetch index
-to it, sets its active bit and fetches the WQEs again, holding the pin until
-the first of them is fetched. The scheduler links them and sends from the
-restored send PSN, and their ranges reach reliability on ``wpsn`` as for new
-WQEs. A range appended below ``NEXT`` leaves ``NEXT`` where it is.
+``REFETCH`` command with the retire index and ``UNA_PSN`` through the hold
+queue, behind the drops. The scheduler queues an unpark notice with that
+index on ``wfree``, and it records ``UNA_PSN`` as the QP's resend floor when
+the floor lies past its send PSN. The prefetcher sets the QP's fetch index to
+the retire index, sets its active bit and fetches the WQEs again, holding the
+pin until the first of them is fetched. The scheduler links them and stages
+them from the restored send PSN. A packet below the floor is created
+discarded, so it takes no payload read and never leaves, while its WQE's range
+still reaches reliability on ``wpsn``. Sending therefore resumes at
+``UNA_PSN``, mid message, with the WQE's byte offset derived from the PSN as
+a rewind derives it. The floor is dropped by the first commit that reaches
+it, and every restart clears it. A range appended below ``NEXT`` leaves
+``NEXT`` where it is.
 
 Until the first refetched range is appended the QP is marked refetching. Its
 requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
-forced error is kept in the list word until a WQE arrives. Its retransmit
-timer is filed again for a whole timeout instead of expiring, because the
-resend it would count has not left while the WQEs wait for slots.
+forced error is kept in the list word until a WQE arrives. An event in that
+time that moves ``UNA_PSN`` sends another ``REFETCH`` command, which only
+raises the floor. Its retransmit timer is filed again for a whole timeout
+instead of expiring, because the resend it would count has not left while
+the WQEs wait for slots. The refetch also starts recovery up to ``NEXT``
+(rule R5), so an acknowledgement that overtakes the resend moves the send
+point with ``ACK_ADVANCE`` once the list holds a WQE again.
 
 The cases are listed in the following table.
 
@@ -1155,11 +1204,11 @@ The cases are listed in the following table.
 Event on a released QP      Effect
 ==========================  ===================================================
 Timeout with retries left   Retry counted as for any timeout, WQEs refetched
-                            and resent from the oldest WQE's first PSN
-ACK that moves una          WQEs refetched, packets below una resent as
-                            duplicates, WQEs below una retired on append
-Sequence NAK                Restart from the oldest WQE's first PSN rather
-                            than from the NAKed PSN
+                            and resent from ``UNA_PSN``
+ACK that moves una          WQEs refetched, sending resumes at the new una,
+                            WQEs below it retired on append without a packet
+Sequence NAK                WQEs refetched and resent from the NAKed PSN,
+                            which the NAK's cumulative part makes una
 RNR NAK                     Pause as usual, WQEs refetched and held until the
                             wake
 Retries exhausted           ``REFETCH`` with its fail bit, the scheduler fails
