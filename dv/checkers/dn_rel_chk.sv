@@ -234,6 +234,48 @@ module dn_rel_chk (
   assert property (@(posedge clk) disable iff (rst) restart |-> restart_inside);
 
   // ==========================================================================
+  // Release generations in order
+  // ==========================================================================
+  // Once a range of the generation that the last release's drops carry has
+  // arrived, no range of an earlier generation may follow it.
+  logic drop_rgen_reg[int];
+  bit   current_seen_reg[int];
+
+  wire  range_rgen = s_wpsn_data[`DN_WPSN_RGEN];
+  wire  drop_rgen = m_rcmd_data[`DN_RCMD_RGEN];
+  bit   range_in_generation;
+
+  always @* begin
+    range_in_generation = !current_seen_reg.exists(int'(range_cslot)) ||
+        !current_seen_reg[int'(range_cslot)] ||
+        (range_rgen == drop_rgen_reg[int'(range_cslot)]);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_rgen_reg.delete();
+      current_seen_reg.delete();
+    end else begin
+      if (s_dynfill_valid) begin
+        drop_rgen_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+        current_seen_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+      end
+      if (drop && (!drop_rgen_reg.exists(int'(rcmd_cslot)) ||
+                   drop_rgen_reg[int'(rcmd_cslot)] != drop_rgen)) begin
+        drop_rgen_reg[int'(rcmd_cslot)]    = drop_rgen;
+        current_seen_reg[int'(rcmd_cslot)] = 1'b0;
+      end
+      if (range_take && drop_rgen_reg.exists(int'(range_cslot)) &&
+          range_rgen == drop_rgen_reg[int'(range_cslot)]) begin
+        current_seen_reg[int'(range_cslot)] = 1'b1;
+      end
+    end
+  end
+
+  a_range_generation :
+  assert property (@(posedge clk) disable iff (rst) range_take |-> range_in_generation);
+
+  // ==========================================================================
   // Every WQE completes once, in post order
   // ==========================================================================
   // Completions are kept per QP number, since the two completion queues
