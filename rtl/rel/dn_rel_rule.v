@@ -429,8 +429,8 @@ module dn_rel_rule #(
       new_flags[F_ERROR] = 1'b1;
     end
 
-    // The resend after a refetch is a restart: an acknowledgement that
-    // overtakes it moves the send point, and it ends at NEXT.
+    // The resend after a refetch counts as a restart up to NEXT, so an
+    // acknowledgement that overtakes it moves the send point.
     if (released && !append && (progress || force_error || do_rewind || do_pause || do_resume)) begin
       new_flags[F_RECOVER] = 1'b1;
       new_recover          = next;

@@ -965,11 +965,7 @@ module dn_sched_stage #(
     end
   end
 
-  // A packet of a refetched QP below the una it was refetched at is
-  // created discarded, so only its range goes out.
-  wire fin_skip = qp_reg[fin_ctx_reg][`DN_SQ_SKIP] &&
-                  ($signed(qp_reg[fin_ctx_reg][`DN_SQ_PSN] - qp_reg[fin_ctx_reg][`DN_SQ_FLOOR]) < 0);
-  wire fin_stale = stale_reg[fin_ctx_reg] || disc_hit[fin_ctx_reg] || fin_skip;
+  wire fin_stale = stale_reg[fin_ctx_reg] || disc_hit[fin_ctx_reg];
   wire             job_ready;
   wire             fin_reads = (trans_count_reg[fin_ctx_reg] != 4'd0) && !fin_stale;
   wire             fin_go = (!fin_first || wpsn_ready) && (!fin_reads || job_ready);
@@ -1191,6 +1187,10 @@ module dn_sched_stage #(
         case (track1_kind_reg)
           `DN_SOP_LOAD_QP, `DN_SOP_CONN: begin
             qp_reg[answer_ctx] <= rsp_qp;
+            // A packet of a refetched QP below the una it was refetched at
+            // is created discarded, so only its range goes out.
+            stale_reg[answer_ctx] <= rsp_qp[`DN_SQ_SKIP] &&
+                                     ($signed(rsp_qp[`DN_SQ_PSN] - rsp_qp[`DN_SQ_FLOOR]) < 0);
             if (!rsp_qp[`DN_SQ_CUR_VALID] || (rsp_qp[`DN_SQ_PAUSED] && !rsp_qp[`DN_SQ_ERROR])) begin
               // A parked QP gives up any claim it holds on its class's cells.
               state_reg[answer_ctx] <= C_WITHDRAW;
