@@ -143,6 +143,16 @@ The faults and gaps known in the design are listed in the following table.
        stays out of the victims for good, and four such ways would leave
        their set with no victim. No test produces this. A bound on how long a
        way may stay kept is not built.
+   * - Refetch notices in the hold queue
+     - The hold queue has one entry for each WQE slot, and every retirement
+       or drop in it keeps its slot until it leaves. A ``REFETCH`` command
+       takes an entry without a slot, and a QP that waits for its refetched
+       WQEs sends another one each time una moves, to raise its resend
+       floor. Many released QPs answered while a READ's placement writes
+       hold the queue could fill it, and the retire stage would then wait
+       for room, which the checker reports (``a_hold_room``). No test fills
+       it. Keeping the floor in reliability and sending it once with the
+       first refetched range is not built.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The

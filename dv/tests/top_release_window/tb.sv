@@ -6,39 +6,39 @@
 // link holds, so reliability releases the slots of every QP that only waits
 // on its peer. A READ response placed with a slow host write then holds the
 // retirement queue, so each release reaches the scheduler only when that
-// write returns. Inside that window the victims' acknowledgements are let
-// through, which starts their refetch, and new WQEs are posted. The first
-// victim's new SEND is staged and its range reaches reliability after the
-// refetch began. The others' new WQEs land from the host around the moment
-// the queue drains, at spread times, so some are announced before the park
-// and reach the scheduler after the refetch. Every WQE must still be sent
-// in order and completed exactly once, which the models check.
+// write returns. Inside that window each victim is answered as soon as it is
+// released, which starts its refetch. The first victim then stages a new
+// SEND, whose range reaches reliability after the refetch began. The others'
+// new WQEs are fetched while host read data is held, and each victim's data
+// is let in one cycle later than the one before, counted from the refetch
+// command ahead of its drop, so some are announced before the park and
+// taken after the refetch. Every WQE must still be sent in order and
+// completed exactly once, which the models check.
 module tb;
 
   import dn_tb_pkg::*;
   import dn_roce_pkg::*;
   import dn_model_pkg::*;
 
-  localparam int unsigned     FILL_QPS      = 24;
-  localparam int unsigned     FILL_WQES     = 16;
-  localparam int unsigned     FILL_A        = 200;
-  localparam int unsigned     FILL_B        = 800;
-  localparam int unsigned     STALL_A       = 300;
-  localparam int unsigned     STALL_B       = 900;
-  localparam int unsigned     VICTIMS       = 9;
-  localparam int unsigned     VICTIM_A      = 100;
-  localparam int unsigned     VICTIM_B      = 700;
-  localparam int unsigned     LATE_WQES     = 12;
-  localparam int unsigned     TICK_CYCLES   = 64;
-  localparam int unsigned     READ_CYCLES   = 200;
-  localparam int unsigned     WRITE_CYCLES  = 100;
-  localparam int unsigned     STALL_CYCLES  = 16_000;
-  localparam int unsigned     SPREAD_STEP   = 12;
-  localparam int unsigned     HOLD_CYCLES   = 100_000_000;
-  localparam int unsigned     RELEASE_GAP   = 400;
+  localparam int unsigned     FILL_QPS       = 24;
+  localparam int unsigned     FILL_WQES      = 16;
+  localparam int unsigned     FILL_A         = 200;
+  localparam int unsigned     FILL_B         = 800;
+  localparam int unsigned     STALL_A        = 300;
+  localparam int unsigned     STALL_B        = 900;
+  localparam int unsigned     VICTIMS        = 9;
+  localparam int unsigned     VICTIM_A       = 100;
+  localparam int unsigned     VICTIM_B       = 700;
+  localparam int unsigned     LATE_WQES      = 12;
+  localparam int unsigned     TICK_CYCLES    = 64;
+  localparam int unsigned     READ_CYCLES    = 200;
+  localparam int unsigned     WRITE_CYCLES   = 100;
+  localparam int unsigned     STALL_CYCLES   = 16_000;
+  localparam int unsigned     HOLD_CYCLES    = 100_000_000;
+  localparam int unsigned     RELEASE_GAP    = 400;
   localparam int unsigned     STAGGER_CYCLES = 300;
-  localparam int unsigned     FETCH_LEAD    = 1500;
-  localparam longint unsigned SMALL_BYTES   = 64;
+  localparam int unsigned     FETCH_LEAD     = 1500;
+  localparam longint unsigned SMALL_BYTES    = 64;
 
   dn_harness h ();
 
