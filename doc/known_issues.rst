@@ -153,6 +153,17 @@ The faults and gaps known in the design are listed in the following table.
        for room, which the checker reports (``a_hold_room``). No test fills
        it. Keeping the floor in reliability and sending it once with the
        first refetched range is not built.
+   * - READ staged between a release and its restart
+     - A release keeps the QP's staged packets, and a WQE linked between the
+       release decision and the restart drop is staged and sent, while
+       reliability drops its range as one of an earlier generation. For a
+       SEND or WRITE this only sends the packet again after the refetch. A
+       READ or atomic sent this way is answered for a WQE that reliability
+       does not hold, so its response is taken as out of sequence and costs
+       a retry, and the READ credit counted at its commit is not returned.
+       The QP must have sent everything and then have a new READ linked
+       within the few tens of cycles before the restart, and no test
+       produces it.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
