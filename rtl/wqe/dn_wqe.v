@@ -858,7 +858,7 @@ module dn_wqe (
       if (f3_valid_reg && f3_in_range_reg && f3_park_reg) begin
         parked_reg[f3_cslot_reg] <= 1'b1;
         keep_reg[f3_cslot_reg]   <= 1'b1;
-        rgen_reg[f3_cslot_reg]   <= ~rgen_reg[f3_cslot_reg];
+        rgen_reg[f3_cslot_reg]   <= ~flag_of(rgen_reg, f3_cslot_reg);
       end
       if (dynfill_write && (dynfill_slot < CSLOTS)) begin
         rgen_reg[dynfill_slot] <= 1'b0;
