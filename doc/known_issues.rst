@@ -164,6 +164,15 @@ The faults and gaps known in the design are listed in the following table.
        The QP must have sent everything and then have a new READ linked
        within the few tens of cycles before the restart, and no test
        produces it.
+   * - Refetched packets below una staged one by one
+     - A refetched QP stages its packets from the first PSN of its oldest
+       WQE and creates those below una discarded, so each takes a staging
+       step, its key checks and a cell grant without leaving. A QP released
+       late in a long message therefore takes one staging step for every
+       packet already acknowledged before it sends again. Moving the send
+       point to una in one step, as a rewind does, needs the WQE's first
+       PSN, which the staging engine learns only when it stages the WQE's
+       first packet, and is not built.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
