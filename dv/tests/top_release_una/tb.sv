@@ -147,7 +147,7 @@ module tb;
     longint unsigned acked_at;
     longint unsigned resumed_at;
     int unsigned     below_una;
-    int unsigned     first_frame;
+    int unsigned     sent_before_stall;
     bit              seen[int unsigned];
 
     h.test_name      = "top_release_una";
@@ -243,13 +243,13 @@ module tb;
     h.a.ring_sq(STAGED_A);
     wait_sent(STAGED_B, SENT_BEFORE, "the first packets of the second victim");
     h.link.a_to_b.sink.set_backpressure_random(0);
-    first_frame = sent_count(STAGED_B);
+    sent_before_stall = sent_count(STAGED_B);
     wait_released(STAGED_A);
     h.link.a_to_b.sink.set_backpressure_none();
     resumed_at = h.cycle;
     $display("top_release_una: QP %0d released after %0d of %0d packets, port running at cycle %0d",
-             STAGED_A, first_frame, STAGED_PACKETS, resumed_at);
-    if (first_frame >= STAGED_PACKETS) begin
+             STAGED_A, sent_before_stall, STAGED_PACKETS, resumed_at);
+    if (sent_before_stall >= STAGED_PACKETS) begin
       h.fail($sformatf("QP %0d sent all its packets before the port stalled", STAGED_A));
     end
     while (h.cycle < resumed_at + RESUME_CYCLES) begin
