@@ -339,13 +339,13 @@ top_slot_reuse.check        := python dv/scripts/decode_frames.py --quiet top_sl
 
 # Responses and new WQEs inside the windows of a WQE slot release
 TOP_TESTS                   += top_release_window
-top_release_window.seeds    := 1
+top_release_window.seeds    := 1 2
 top_release_window.timeout  := 900
 top_release_window.check    := python dv/scripts/decode_frames.py --quiet top_release_window_a.pcap && python dv/scripts/decode_frames.py --quiet top_release_window_b.pcap
 
 # Resends after a WQE slot release, mid message and with packets staged
 TOP_TESTS                   += top_release_una
-top_release_una.seeds       := 1
+top_release_una.seeds       := 1 2
 top_release_una.timeout     := 900
 top_release_una.check       := python dv/scripts/decode_frames.py --quiet top_release_una_a.pcap && python dv/scripts/decode_frames.py --quiet top_release_una_b.pcap
 
