@@ -203,23 +203,36 @@ The faults and gaps known in the design are listed in the following table.
        bad ICRC or a MAC error start no context fill, a frame for a QP in
        INIT fills its way and is looked up again, and ``QP_DESTROY`` right
        behind such a frame answers busy until the fill has landed.
-   * - Narrow races of the WQE slot release
-     - A QP whose WQEs were released is marked refetching until its first
-       range comes back. A range that was still in staging's creation queue
-       when the release was decided, and that reaches reliability only after
-       an acknowledgement has already started the refetch, is appended as a
-       new WQE, and a WQE that the prefetcher announced before the park and
-       that reaches the scheduler after the refetch is linked. Either would
-       send a WQE twice. Both need a response to arrive within the few tens
-       of cycles between the release and its park. ``top_release_race``
-       sweeps the answers across the release and sees a WQE skipped
-       (section 1).
-   * - Released QP resends from its oldest WQE
-     - A QP whose slots were released resends from the first PSN of its
-       oldest unfinished WQE, so an acknowledgement or NAK of a released QP
-       sends the packets below ``UNA_PSN`` again as duplicates. A QP whose
-       last packets were staged but had not left when it was released waits
-       for its retransmit timeout (``top_release_resend``).
+   * - Refetch notices in the hold queue
+     - The hold queue has one entry for each WQE slot, and every retirement
+       or drop in it keeps its slot until it leaves. A ``REFETCH`` command
+       takes an entry without a slot, and a QP that waits for its refetched
+       WQEs sends another one each time una moves, to raise its resend
+       floor. Many released QPs answered while a READ's placement writes
+       hold the queue could fill it, and the retire stage would then wait
+       for room, which the checker reports (``a_hold_room``). No test fills
+       it. Keeping the floor in reliability and sending it once with the
+       first refetched range is not built.
+   * - READ staged between a release and its restart
+     - A release keeps the QP's staged packets, and a WQE linked between the
+       release decision and the restart drop is staged and sent, while
+       reliability drops its range as one of an earlier generation. For a
+       SEND or WRITE this only sends the packet again after the refetch. A
+       READ or atomic sent this way is answered for a WQE that reliability
+       does not hold, so its response is taken as out of sequence and costs
+       a retry, and the READ credit counted at its commit is not returned.
+       The QP must have sent everything and then have a new READ linked
+       within the few tens of cycles before the restart, and no test
+       produces it.
+   * - Refetched packets below una staged one by one
+     - A refetched QP stages its packets from the first PSN of its oldest
+       WQE and creates those below una discarded, so each takes a staging
+       step, its key checks and a cell grant without leaving. A QP released
+       late in a long message therefore takes one staging step for every
+       packet already acknowledged before it sends again. Moving the send
+       point to una in one step, as a rewind does, needs the WQE's first
+       PSN, which the staging engine learns only when it stages the WQE's
+       first packet, and is not built.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The

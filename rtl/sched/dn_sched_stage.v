@@ -919,6 +919,7 @@ module dn_sched_stage #(
       wpsn_of[`DN_WPSN_FLUSHED]   = (kind == `DN_SKIND_FLUSH);
       wpsn_of[`DN_WPSN_ERROR]     = error;
       wpsn_of[`DN_WPSN_RETRY_CNT] = qp[`DN_SQ_RETRY_CNT];
+      wpsn_of[`DN_WPSN_RGEN]      = qp[`DN_SQ_RGEN];
       wpsn_of[`DN_WPSN_RNR_RETRY] = qp[`DN_SQ_RNR_RETRY];
       wpsn_of[`DN_WPSN_TIMEOUT]   = qp[`DN_SQ_TIMEOUT];
       wpsn_of[`DN_WPSN_SCQN]      = qp[`DN_SQ_SCQN];
@@ -1186,6 +1187,10 @@ module dn_sched_stage #(
         case (track1_kind_reg)
           `DN_SOP_LOAD_QP, `DN_SOP_CONN: begin
             qp_reg[answer_ctx] <= rsp_qp;
+            // A packet of a refetched QP below the una it was refetched at
+            // is created discarded, so only its range goes out.
+            stale_reg[answer_ctx] <= rsp_qp[`DN_SQ_SKIP] &&
+                                     ($signed(rsp_qp[`DN_SQ_PSN] - rsp_qp[`DN_SQ_FLOOR]) < 0);
             if (!rsp_qp[`DN_SQ_CUR_VALID] || (rsp_qp[`DN_SQ_PAUSED] && !rsp_qp[`DN_SQ_ERROR])) begin
               // A parked QP gives up any claim it holds on its class's cells.
               state_reg[answer_ctx] <= C_WITHDRAW;
