@@ -234,8 +234,12 @@ module dn_dma_chk (
   a_numbers_ordered :
   assert property (@(posedge clk) disable iff (rst) $signed(wr_issued - wr_done) >= 0);
 
+  // The write numbers wrap, so the step is taken at their own width. A wider
+  // difference would read the wrap from all ones to zero as a huge step.
+  typedef logic [`DN_WRNUM_W-1:0] wrnum_t;
+
   a_done_steps :
-  assert property (@(posedge clk) disable iff (rst) (wr_done - $past(wr_done)) <= 1);
+  assert property (@(posedge clk) disable iff (rst) wrnum_t'(wr_done - $past(wr_done)) <= 1);
 
   a_rd_err_room :
   assert property (@(posedge clk) disable iff (rst) rd_err_valid |-> rd_err_room);
