@@ -181,7 +181,7 @@ module dn_qpc_probe #(
   wire [15:0] ovf_empty = ovf_cand & ~ovf_valid;
   wire [3:0] ovf_pick = |ovf_empty ? first16(ovf_empty) : first16(ovf_cand);
   wire use_set = |set_cand && !(is_long && quota_full);
-  wire use_ovf = !use_set && is_long && |ovf_cand;
+  wire use_ovf = !use_set && |ovf_cand;
   wire placed = use_set || use_ovf;
   wire victim_valid = use_set ? way_valid[set_pick] : ovf_valid[ovf_pick];
   wire [`DN_QPN_W-1:0] victim_qpn = use_set ? {way_tags[6*set_pick+:6], qpn_set} :

@@ -93,6 +93,7 @@ module dn_qpc_ways (
   localparam OVF = `DN_QPC_OVERFLOW;
   localparam SLOTS = `DN_CSLOTS;
   localparam QPN_W = `DN_QPN_W;
+  localparam KEEP_TICK_W = 10;
 
   function [3:0] mark_used;
     input [3:0] used;
@@ -115,13 +116,17 @@ module dn_qpc_ways (
   reg  [    QPN_W-1:0] ovf_qpn_reg          [  0:OVF-1];
   reg  [`DN_QPS_W-1:0] slot_state_reg       [0:SLOTS-1];
   reg  [SET_SLOTS-1:0] recent_reg;
-  reg  [SET_SLOTS-1:0] fresh_reg;
+  reg  [    SLOTS-1:0] fresh_reg;
+  reg  [    SLOTS-1:0] fresh_old_reg;
+  reg  [KEEP_TICK_W-1:0] keep_tick_reg;
   reg  [     SETS-1:0] contended_reg;
   reg  [          5:0] contended_tag_reg    [ 0:SETS-1];
 
   wire [          7:0] tx_set = tx_qpn[7:0];
   wire [          3:0] tx_way_hit;
   wire [          3:0] rx_way_hit;
+  wire [      OVF-1:0] tx_ovf_hit;
+  wire [      OVF-1:0] rx_ovf_hit;
   wire [          7:0] rx_set = rx_qpn[7:0];
 
   assign slot_valid    = slot_valid_reg;
@@ -138,7 +143,9 @@ module dn_qpc_ways (
       slot_valid_reg    <= {SLOTS{1'b0}};
       slot_reserved_reg <= {SLOTS{1'b0}};
       recent_reg        <= {SET_SLOTS{1'b0}};
-      fresh_reg         <= {SET_SLOTS{1'b0}};
+      fresh_reg         <= {SLOTS{1'b0}};
+      fresh_old_reg     <= {SLOTS{1'b0}};
+      keep_tick_reg     <= {KEEP_TICK_W{1'b0}};
       contended_reg     <= {SETS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         slot_state_reg[i] <= `DN_QPS_RESET;
@@ -166,26 +173,42 @@ module dn_qpc_ways (
       end
 
       // fresh fills
-      // A filled way is kept from being a victim until a lookup of its QP hits
-      // it. Otherwise, with more busy QPs than ways, a miss of another QP can
-      // evict the way before the parked request that loaded it replays, and
-      // that QP never gets its context.
+      // A filled slot is kept from being a victim until a lookup of its QP
+      // hits it. Otherwise, with more busy QPs than slots, a miss of another
+      // QP can evict the slot before the parked request that loaded it
+      // replays, and that QP never gets its context. The keep also lapses at
+      // the second tick after the fill, so slots whose QP is never looked up
+      // again cannot leave a set or the overflow without a victim.
+      keep_tick_reg <= keep_tick_reg + {{(KEEP_TICK_W - 1) {1'b0}}, 1'b1};
+      if (keep_tick_reg == {KEEP_TICK_W{1'b1}}) begin
+        fresh_reg     <= fresh_reg & ~fresh_old_reg;
+        fresh_old_reg <= fresh_reg & ~fresh_old_reg;
+      end
+      if (fill_done) begin
+        fresh_old_reg[fill_slot] <= 1'b0;
+      end
+
       for (i = 0; i < 4; i = i + 1) begin
         if (tx_way_hit[i]) begin
-          fresh_reg[{tx_set, i[1:0]}] <= 1'b0;
+          fresh_reg[{1'b0, tx_set, i[1:0]}] <= 1'b0;
         end
         if (rx_way_hit[i]) begin
-          fresh_reg[{rx_set, i[1:0]}] <= 1'b0;
+          fresh_reg[{1'b0, rx_set, i[1:0]}] <= 1'b0;
         end
       end
-      if (evict_valid && evict_slot < SET_SLOTS) begin
-        fresh_reg[evict_slot[9:0]] <= 1'b0;
+      for (i = 0; i < OVF; i = i + 1) begin
+        if (tx_ovf_hit[i] || rx_ovf_hit[i]) begin
+          fresh_reg[SET_SLOTS+i] <= 1'b0;
+        end
       end
-      if (alloc_valid && alloc_set) begin
-        fresh_reg[alloc_slot[9:0]] <= 1'b0;
+      if (evict_valid) begin
+        fresh_reg[evict_slot] <= 1'b0;
       end
-      if (fill_done && fill_slot < SET_SLOTS) begin
-        fresh_reg[fill_slot[9:0]] <= !fill_err;
+      if (alloc_valid) begin
+        fresh_reg[alloc_slot] <= 1'b0;
+      end
+      if (fill_done) begin
+        fresh_reg[fill_slot] <= !fill_err;
       end
 
       // state changes
@@ -320,10 +343,10 @@ module dn_qpc_ways (
   assign rx_contended_tag = contended_tag_reg[rx_set];
 
   // The other side's hit in this cycle is kept out of the victims, because its
-  // pin lands at the same edge as the eviction would. Fresh ways are kept out
+  // pin lands at the same edge as the eviction would. Fresh slots are kept out
   // as well.
-  wire [3:0] tx_way_fresh = fresh_reg[{tx_set, 2'b00}+:4];
-  wire [3:0] rx_way_fresh = fresh_reg[{rx_set, 2'b00}+:4];
+  wire [3:0] tx_way_fresh = fresh_reg[{1'b0, tx_set, 2'b00}+:4];
+  wire [3:0] rx_way_fresh = fresh_reg[{1'b0, rx_set, 2'b00}+:4];
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_way_exclude
@@ -339,10 +362,14 @@ module dn_qpc_ways (
                                  (rx_way_valid[g] && rx_way_fresh[g]);
     end
     for (g = 0; g < OVF; g = g + 1) begin : g_ovf_exclude
-      assign tx_ovf_exclude[g] = rx_st1_valid && slot_valid_reg[SET_SLOTS+g] &&
-                                 (ovf_qpn_reg[g] == rx_qpn);
-      assign rx_ovf_exclude[g] = tx_st1_valid && slot_valid_reg[SET_SLOTS+g] &&
-                                 (ovf_qpn_reg[g] == tx_qpn);
+      assign tx_ovf_hit[g] = tx_st1_valid && slot_valid_reg[SET_SLOTS+g] &&
+                             (ovf_qpn_reg[g] == tx_qpn);
+      assign rx_ovf_hit[g] = rx_st1_valid && slot_valid_reg[SET_SLOTS+g] &&
+                             (ovf_qpn_reg[g] == rx_qpn);
+      assign tx_ovf_exclude[g] = rx_ovf_hit[g] ||
+                                 (slot_valid_reg[SET_SLOTS+g] && fresh_reg[SET_SLOTS+g]);
+      assign rx_ovf_exclude[g] = tx_ovf_hit[g] ||
+                                 (slot_valid_reg[SET_SLOTS+g] && fresh_reg[SET_SLOTS+g]);
     end
   endgenerate
 

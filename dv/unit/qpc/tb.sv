@@ -189,6 +189,7 @@ module tb;
   int       wb_served = 0;
   int       merged_misses = 0;
   int       destroy_races = 0;
+  int       kept_ways_runs = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -936,6 +937,78 @@ module tb;
     destroy_races++;
   endtask
 
+  // Four receive lookups fill the ways of one set and are then held in the
+  // cache, so no lookup of their QPs ever hits the filled ways. Long pins hold
+  // every overflow entry. New QPs of the set must still be served once the
+  // keep on the filled ways lapses.
+  task automatic phase_kept_ways();
+    localparam int KEEP_LIMIT = 2048;
+    int status;
+    int slot;
+    int set = 99;
+    int held_tags[4];
+    int long_slot[$];
+    int long_qpn;
+    longint start;
+
+    for (int k = 0; k < 10; k++) create_qp(set + 256 * k);
+
+    // overflow full of long pins
+    for (int k = 0; k < 19; k++) begin
+      long_qpn = pool_sets[1] + 256 * k;
+      lookup(CLI_WCTX, long_qpn, `DN_PIN_LONG, status, slot);
+      if (status != `DN_CTXS_OK) fail($sformatf("long pin of QP %0d refused", long_qpn));
+      else long_slot.push_back(slot);
+    end
+
+    // filled ways whose lookups never replay
+    force dut.rx_replay_valid = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      while (resident(set + 256 * k)) begin
+        lookup(CLI_CCTX, set + 256 * (4 + k), `DN_PIN_NONE, status, slot);
+      end
+      issue(CLI_RCTX, set + 256 * k, `DN_PIN_SHORT, held_tags[k]);
+    end
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      if (!resident(set + 256 * k)) fail($sformatf("held lookup of QP %0d not filled", set + 256 * k));
+    end
+
+    // new QPs of the set are served
+    start = cycle;
+    for (int k = 8; k < 10; k++) begin
+      status = `DN_CTXS_RETRY;
+      while (status == `DN_CTXS_RETRY && cycle - start < KEEP_LIMIT + 500) begin
+        lookup(CLI_SCTX, set + 256 * k, `DN_PIN_SHORT, status, slot);
+        if (status == `DN_CTXS_RETRY) repeat (20) @(posedge clk);
+      end
+      if (status != `DN_CTXS_OK) begin
+        fail($sformatf("set %0d with kept ways did not serve QP %0d in %0d cycles", set,
+                       set + 256 * k, cycle - start));
+      end else begin
+        if (slot >= 1024) fail($sformatf("QP %0d served from the overflow", set + 256 * k));
+        $display("set %0d with kept ways served QP %0d after %0d cycles", set, set + 256 * k,
+                 cycle - start);
+        release_pin(1, slot, `DN_PIN_SHORT);
+      end
+    end
+
+    // the held lookups are answered once they replay
+    release dut.rx_replay_valid;
+    start = cycle;
+    for (int k = 0; k < 4; k++) begin
+      while (outstanding[CLI_RCTX][held_tags[k]].busy && cycle - start < TIMEOUT) @(posedge clk);
+      if (outstanding[CLI_RCTX][held_tags[k]].busy || answer_status[CLI_RCTX][held_tags[k]] !=
+          `DN_CTXS_OK) begin
+        fail($sformatf("held lookup of QP %0d not answered", set + 256 * k));
+      end else begin
+        release_pin(2, answer_slot[CLI_RCTX][held_tags[k]], `DN_PIN_SHORT);
+      end
+    end
+    foreach (long_slot[k]) release_pin(0, long_slot[k], `DN_PIN_LONG);
+    kept_ways_runs++;
+  endtask
+
   // a directed pin released at once
   task automatic release_pin(input int channel, input int slot, input int pin);
     unpin_t item;
@@ -1228,6 +1301,7 @@ module tb;
     phase_wb_serve();
     phase_hit_under_miss();
     phase_destroy_beside_miss();
+    phase_kept_ways();
     $display("directed phases done, errors %0d", errors);
 
     random_phase(15000, 1'b0);
@@ -1264,6 +1338,7 @@ module tb;
     if (wb_served != 1) fail("write-back buffer refill not seen");
     if (merged_misses != 1) fail("merged miss phase not run");
     if (destroy_races != 1) fail("destroy beside a miss phase not run");
+    if (kept_ways_runs != 1) fail("kept ways phase not run");
     $display("ok %0d/%0d/%0d/%0d retry %0d/%0d/%0d/%0d no-qp %0d fills %0d writes %0d conn %0d",
              ok_count[0], ok_count[1], ok_count[2], ok_count[3], retry_count[0], retry_count[1],
              retry_count[2], retry_count[3], noqp_count, fills_seen, writes_seen, conn_checks);
