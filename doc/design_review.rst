@@ -99,8 +99,8 @@ does not pass yet is carried by the known-issues list with its reason.
    * - DR-14
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.
      - High
-     - A 16-entry fully associative overflow takes long pins that a full set refuses.
-     - ``qpc`` unit test, ``top_set_pins``, ``top_ctx_evict_staged``, ``top_isolation_across_one_set``
+     - A 16-entry fully associative overflow takes long pins beyond three ways of a set and any miss that a full set refuses, so the fourth way and the overflow always serve short pins. A refused long pin marks the set contended, and other QPs' long pins wait until it has its entry. A filled slot is kept for its QP for at most 2,048 cycles.
+     - ``qpc`` unit test (overflow, contended set, kept ways that are never looked up), ``top_isolation_across_one_set``, ``top_isolation_within_one_set``, ``top_set_pins``, ``top_ctx_evict_staged``
    * - DR-15
      - A 512-entry READ job pool serves only 32 QPs with 16 READs each.
      - Medium

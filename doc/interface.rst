@@ -1012,6 +1012,29 @@ checks made after it completes. A ``QP_DESTROY`` of a QP that still has work
 in flight is undefined, so software moves the QP to ERROR and waits for its
 flush CQEs first.
 
+10.6 Context sets
+-----------------
+
+The engine keeps the contexts of the QPs it works on in a cache of 256 sets of
+four ways, selected by QPN bits 7:0, and 16 overflow entries that every set
+shares. A QP holds its entry for as long as it has send WQEs in flight (a long
+hold), and for the life of each packet it receives and each response it sends
+(a short hold). Contexts are shared by QPs of one set by the following rules.
+
+* At most three ways of a set are held long. A further long hold takes an
+  overflow entry.
+* Any context load that its set cannot place takes an overflow entry, so a
+  short hold waits only while all four ways of its set and all 16 overflow
+  entries are held.
+* A long hold that finds neither a way nor an overflow entry marks the set as
+  contended. Until that QP has its entry, no other QP of the set starts a long
+  hold, so QPs of a crowded set start sending in turn and none waits for good.
+* A loaded context is kept for the QP that asked for it until the QP uses it,
+  for at most 2,048 cycles.
+
+With all 16 QPs of each of two engines in one set, the isolation targets of
+section 12 are met.
+
 11. Build options
 =================
 

@@ -55,37 +55,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
-   * - Small QP stalled with every QP in one context set
-     - ``top_isolation_across_one_set``, ``top_isolation_within_one_set``
-     - With the 16 QPs of each engine in one context set (design review
-       DR-14), the small QP's SENDs leave within about 900 cycles when idle.
-       Under load the receiving engine used to refuse the small QP's SENDs
-       for good, because another QP's miss evicted the way filled for it
-       before its parked request replayed. A filled way is now kept until a
-       lookup of its QP hits it, and in ``top_isolation_across_one_set``
-       (seed 1) the loaded SENDs leave in time up to WQE index 112 of the
-       small QP, where none did before. The next one reaches engine A's
-       scheduler but is not sent within 50,000 cycles, while every context
-       lookup of the QP on engine A is answered with a hit. Once sent, engine
-       B refuses it for thousands of cycles, because its four ways are
-       pinned or filling for the bulk QPs and short pins have neither
-       overflow entries nor a contended-set rule. Four loaded SENDs time
-       out in that run, and five bulk QPs run out of WRITEs before the
-       window ends. In ``top_isolation_within_one_set`` (seed 1) 3 of the
-       100 loaded SENDs time out, the median is 1,074 cycles and the 99th
-       percentile 48.33 times idle. In both runs engine B's DMA checker
-       reports two write responses counted in one cycle (``a_done_steps``).
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
-     - The receiving engine no longer refuses requests in this test, but the
-       small QP's last SEND leaves engine A at cycle 20,375 and the last long
-       WRITE at 17,383 (seed 1; 20,266 and 17,074 in seed 2), where the test
-       wants the small QP done first. On engine B the five QPs share the four
-       ways of one context set, and its requests hold 187 to 204 RX buffer
-       cells at a time, so a new request waits 3 to 66 cycles for room about
-       a hundred times (2,234 cycles in all in seed 1). The waits hold up
-       engine A's frames, the small QP's among them. Context evictions on B
-       that stall one large QP's packets before commit are suspected.
+     - The small QP's last SEND leaves engine A at cycle 20,067 and the last
+       long WRITE at 17,166 (seed 1), where the test wants the small QP done
+       first. The context cache is not what holds it. Every context lookup of
+       the small QP on A was answered at once from its overflow entry. The
+       test rings the small QP's 16 doorbells 408 cycles apart, from cycle
+       10,803 to 16,951, while the link is not paced, so the long WRITEs send
+       their 801,504 bytes at about 120 frame bytes per cycle. The first SEND
+       reached the scheduler at cycle 11,513 and its cell request was granted
+       at 12,320, and later SENDs left about every 450 cycles, one at a time,
+       behind the two long QPs of the same class. A SEND needs a WQE read and
+       a payload read of 300 cycles each, so the last one, rung 215 cycles
+       before the last long WRITE leaves, cannot leave first.
    * - Requests refused by the park list under context evictions
      - ``top_ctx_evict_staged``
      - While contexts are evicted and loaded again, 16 packets of one QP (seed
@@ -134,15 +117,16 @@ The faults and gaps known in the design are listed in the following table.
        line rate, less than a key fill followed by a translation fill (about
        770 cycles at a 400-cycle host), so a load whose keys are all cold
        reaches the wait at its start.
-   * - Filled context ways kept until their QP hits
-     - A way of the context cache that a fill completes is kept out of the
-       victims until a lookup of its QP hits it, an eviction or a new
-       allocation takes it, or its fill fails. If the request that caused the
-       miss never looks the QP up again (for example a parked receive packet
-       that is dropped, or a prefetch decision that is abandoned), the way
-       stays out of the victims for good, and four such ways would leave
-       their set with no victim. No test produces this. A bound on how long a
-       way may stay kept is not built.
+   * - Short pins of a crowded context set have no turn
+     - A short pin that finds the four ways of its set and all 16 overflow
+       entries pinned, reserved or kept is answered ``RETRY`` and does not
+       mark the set, so it has no priority over the other QPs' next pins.
+       When other QPs keep every such entry pinned without a pause (more than
+       20 QPs of one set with packets in flight on one engine, or fewer when
+       long pins hold overflow entries), one QP's receive packets or staged
+       responses can wait for as long as the others stream. With 16 QPs of
+       each engine in one set every short pin finds an entry
+       (``top_isolation_across_one_set``).
    * - Narrow races of the WQE slot release
      - A QP whose WQEs were released is marked refetching until its first
        range comes back. A range that was still in staging's creation queue

@@ -678,10 +678,31 @@ Module              Function
 Pin releases are registered before ``dn_qpc_pins`` sums them, so a slot stays
 pinned for one cycle after its last release notice.
 
-A way whose fill has completed is not taken as a victim until a lookup of its
-QP hits it. With more busy QPs in a set than ways, a miss of another QP could
-otherwise evict the way before the parked request that loaded it replays, and
-that QP would never be answered.
+A miss is placed in a way of its QP's set when one is free or unpinned. A long
+pin may hold at most three ways of a set, so the fourth way is only ever
+short-pinned. A miss that its set cannot place, or a long pin beyond the three
+ways, takes an overflow entry, and is answered ``RETRY`` when every overflow
+entry is pinned, reserved or kept. A short pin therefore finds a slot while
+any way of its set or any overflow entry is unpinned. Among unpinned ways the
+victim is an empty way, then one not recently used. Overflow entries have no
+recency, and the lowest-numbered candidate is taken.
+
+A set is marked contended by the first long pin that it refuses for want of a
+way or an overflow entry, and the mark holds that QP's tag. While the mark
+stands, a long pin of any other QP of the set is answered ``RETRY``, hit or
+miss, so long-pinned ways drain and the waiting QP takes the next one. The
+mark is cleared when the waiting QP's long pin is granted or the QP is
+destroyed. Short pins ignore the mark. Each lasts one packet, so a way or
+overflow entry that short pins hold frees as soon as its QP pauses.
+
+A slot whose fill has completed is kept from the victims until a lookup of its
+QP hits it. With more busy QPs in a set than slots, a miss of another QP could
+otherwise evict the slot before the parked request that loaded it replays, and
+that QP would never be answered. The request that caused the fill waits in the
+cache's own wait pool and normally replays within tens of cycles. The keep
+also lapses at the second tick of a free-running 1,024-cycle counter after the
+fill, so a slot is kept for at most 2,048 cycles even when no lookup of its QP
+follows.
 
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
