@@ -58,8 +58,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
      - The small QP's last SEND leaves engine A at cycle 20,067 and the last
-       long WRITE at 17,166 (seed 1), where the test wants the small QP done
-       first. The context cache is not what holds it. Every context lookup of
+       long WRITE at 17,166 (seed 1; 19,971 and 16,921 in seed 2), where the
+       test wants the small QP done first. The context cache is not what holds it. Every context lookup of
        the small QP on A was answered at once from its overflow entry. The
        test rings the small QP's 16 doorbells 408 cycles apart, from cycle
        10,803 to 16,951, while the link is not paced, so the long WRITEs send

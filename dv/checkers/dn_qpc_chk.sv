@@ -49,7 +49,10 @@ module dn_qpc_chk (
     input wire [  `DN_CSLOTS-1:0] long_vec,
     input wire [  `DN_CSLOTS-1:0] pinned_vec,
     input wire [  `DN_CSLOTS-1:0] slot_valid,
-    input wire [  `DN_CSLOTS-1:0] slot_reserved
+    input wire [  `DN_CSLOTS-1:0] slot_reserved,
+    input wire [  `DN_CSLOTS-1:0] slot_kept,
+    input wire                    fill_done,
+    input wire [ `DN_CSLOT_W-1:0] fill_slot
 );
 
   // ==========================================================================
@@ -120,6 +123,38 @@ module dn_qpc_chk (
   assert property (short_unpin(s_punpin_valid, s_punpin_data));
   a_cunpin :
   assert property (short_unpin(s_cunpin_valid, s_cunpin_data));
+
+  // ==========================================================================
+  // Kept slots lapse
+  // ==========================================================================
+  // Kept slots are sampled every 1,024 cycles. A keep lasts at most 2,048
+  // cycles, so no keep is seen at three samples in a row, and a new fill of
+  // the slot starts a new keep.
+  reg  [           9:0] sample_count_reg;
+  reg  [`DN_CSLOTS-1:0] kept_once_reg;
+  reg  [`DN_CSLOTS-1:0] kept_twice_reg;
+  wire                  sample = sample_count_reg == 10'd1023;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sample_count_reg <= 10'd0;
+      kept_once_reg    <= '0;
+      kept_twice_reg   <= '0;
+    end else begin
+      sample_count_reg <= sample_count_reg + 10'd1;
+      if (sample) begin
+        kept_once_reg  <= slot_kept;
+        kept_twice_reg <= slot_kept & kept_once_reg;
+      end
+      if (fill_done) begin
+        kept_once_reg[fill_slot]  <= 1'b0;
+        kept_twice_reg[fill_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_keep_lapses :
+  assert property (@(posedge clk) disable iff (rst) sample |-> !(|(slot_kept & kept_twice_reg)));
 
   // ==========================================================================
   // Responses only for outstanding requests

@@ -326,10 +326,12 @@ module dn_qpc (
   // ==========================================================================
   // Slot views, misses and fills
   // ==========================================================================
-  // the set ways of these two are read by the bound checker only
+  // the set ways of the first two and all of the third are read by the bound
+  // checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         SLOTS-1:0] slot_valid;
   wire [         SLOTS-1:0] slot_reserved;
+  wire [         SLOTS-1:0] slot_kept;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         SLOTS-1:0] pinned_vec;
   wire [         SLOTS-1:0] long_vec;
@@ -389,6 +391,7 @@ module dn_qpc (
       .rx_word          (rx_word),
       .slot_valid       (slot_valid),
       .slot_reserved    (slot_reserved),
+      .slot_kept        (slot_kept),
       .pinned_vec       (pinned_vec),
       .wb_live          (wb_live),
       .wb_qpns          (wb_qpns),

@@ -53,6 +53,7 @@ module dn_qpc_ways (
     // slot views
     output wire [                `DN_CSLOTS-1:0] slot_valid,
     output wire [                `DN_CSLOTS-1:0] slot_reserved,
+    output wire [                `DN_CSLOTS-1:0] slot_kept,
     output wire [`DN_QPC_OVERFLOW*`DN_QPN_W-1:0] ovf_qpns,
     // transmit-side set view
     output wire [                           3:0] tx_way_valid,
@@ -131,6 +132,7 @@ module dn_qpc_ways (
 
   assign slot_valid    = slot_valid_reg;
   assign slot_reserved = slot_reserved_reg;
+  assign slot_kept     = fresh_reg;
 
   generate
     for (g = 0; g < OVF; g = g + 1) begin : g_ovf_qpn
