@@ -656,8 +656,9 @@ Module              Function
 ==================  ===========================================================
 ``dn_qpc_select``   Round robin over the clients and parked requests, tag
                     stage registers
-``dn_qpc_ways``     Slot valid, reserved and state bits, way tags, recently
-                    used ways, contended sets and the set views of both sides
+``dn_qpc_ways``     Slot valid, reserved, kept and state bits, way tags,
+                    recently used ways, contended sets and the set views of
+                    both sides
 ``dn_qpc_decide``   Both probes, the grant between them and the granted
                     allocation and eviction
 ``dn_qpc_probe``    Hit, miss, merge, park and victim decision of one side

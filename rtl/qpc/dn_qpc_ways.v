@@ -112,23 +112,23 @@ module dn_qpc_ways (
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  reg  [    SLOTS-1:0] slot_valid_reg;
-  reg  [    SLOTS-1:0] slot_reserved_reg;
-  reg  [    QPN_W-1:0] ovf_qpn_reg          [  0:OVF-1];
-  reg  [`DN_QPS_W-1:0] slot_state_reg       [0:SLOTS-1];
-  reg  [SET_SLOTS-1:0] recent_reg;
-  reg  [    SLOTS-1:0] fresh_reg;
-  reg  [    SLOTS-1:0] fresh_old_reg;
+  reg  [      SLOTS-1:0] slot_valid_reg;
+  reg  [      SLOTS-1:0] slot_reserved_reg;
+  reg  [      QPN_W-1:0] ovf_qpn_reg          [  0:OVF-1];
+  reg  [  `DN_QPS_W-1:0] slot_state_reg       [0:SLOTS-1];
+  reg  [  SET_SLOTS-1:0] recent_reg;
+  reg  [      SLOTS-1:0] fresh_reg;
+  reg  [      SLOTS-1:0] fresh_old_reg;
   reg  [KEEP_TICK_W-1:0] keep_tick_reg;
-  reg  [     SETS-1:0] contended_reg;
-  reg  [          5:0] contended_tag_reg    [ 0:SETS-1];
+  reg  [       SETS-1:0] contended_reg;
+  reg  [            5:0] contended_tag_reg    [ 0:SETS-1];
 
-  wire [          7:0] tx_set = tx_qpn[7:0];
-  wire [          3:0] tx_way_hit;
-  wire [          3:0] rx_way_hit;
-  wire [      OVF-1:0] tx_ovf_hit;
-  wire [      OVF-1:0] rx_ovf_hit;
-  wire [          7:0] rx_set = rx_qpn[7:0];
+  wire [            7:0] tx_set = tx_qpn[7:0];
+  wire [            3:0] tx_way_hit;
+  wire [            3:0] rx_way_hit;
+  wire [        OVF-1:0] tx_ovf_hit;
+  wire [        OVF-1:0] rx_ovf_hit;
+  wire [            7:0] rx_set = rx_qpn[7:0];
 
   assign slot_valid    = slot_valid_reg;
   assign slot_reserved = slot_reserved_reg;

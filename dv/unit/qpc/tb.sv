@@ -174,15 +174,15 @@ module tb;
     bit     auto_release;
     longint issued;
   } request_t;
-  request_t outstanding       [CLIENTS] [256];
-  int       answer_status     [CLIENTS] [256];
-  int       answer_slot       [CLIENTS] [256];
-  int       reads_of          [int];
-  int       outstanding_count [CLIENTS];
+  request_t outstanding        [CLIENTS] [256];
+  int       answer_status      [CLIENTS] [256];
+  int       answer_slot        [CLIENTS] [256];
+  int       reads_of           [int];
+  int       outstanding_count  [CLIENTS];
 
   // statistics
-  int       ok_count          [CLIENTS];
-  int       retry_count       [CLIENTS];
+  int       ok_count           [CLIENTS];
+  int       retry_count        [CLIENTS];
   int       noqp_count = 0;
   int       writes_seen = 0;
   int       fills_seen = 0;
@@ -964,14 +964,13 @@ module tb;
     // filled ways whose lookups never replay
     force dut.rx_replay_valid = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      while (resident(set + 256 * k)) begin
-        lookup(CLI_CCTX, set + 256 * (4 + k), `DN_PIN_NONE, status, slot);
-      end
+      if (resident(set + 256 * k)) fail($sformatf("QP %0d still on chip", set + 256 * k));
       issue(CLI_RCTX, set + 256 * k, `DN_PIN_SHORT, held_tags[k]);
     end
     repeat (200) @(posedge clk);
     for (int k = 0; k < 4; k++) begin
-      if (!resident(set + 256 * k)) fail($sformatf("held lookup of QP %0d not filled", set + 256 * k));
+      if (!resident(set + 256 * k))
+        fail($sformatf("held lookup of QP %0d not filled", set + 256 * k));
     end
 
     // new QPs of the set are served
@@ -983,8 +982,12 @@ module tb;
         if (status == `DN_CTXS_RETRY) repeat (20) @(posedge clk);
       end
       if (status != `DN_CTXS_OK) begin
-        fail($sformatf("set %0d with kept ways did not serve QP %0d in %0d cycles", set,
-                       set + 256 * k, cycle - start));
+        fail($sformatf(
+             "set %0d with kept ways did not serve QP %0d in %0d cycles",
+             set,
+             set + 256 * k,
+             cycle - start
+             ));
       end else begin
         if (slot >= 1024) fail($sformatf("QP %0d served from the overflow", set + 256 * k));
         $display("set %0d with kept ways served QP %0d after %0d cycles", set, set + 256 * k,
