@@ -69,14 +69,17 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        behind the two long QPs of the same class. A SEND needs a WQE read and
        a payload read of 300 cycles each, so the last one, rung 215 cycles
        before the last long WRITE leaves, cannot leave first.
-   * - Requests refused by the park list under context evictions
+   * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
-     - While contexts are evicted and loaded again, 16 packets of one QP (seed
-       1, engine B) wait for its context in the park list before the commit
-       stage, with 59 of its 60 entries in use in one run, so the next request
-       of that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2),
-       which the lossless model does not predict. A park list whose entries
-       per QP come from a pool sized to the RX buffer is not built.
+     - The test wants the long QP's context line written back on each engine
+       between the QP's first and last frame. On B it was written back 7 and
+       6 times (seeds 1 and 2), and no request was refused by the park list,
+       where the RNR NAKs of rule R22 used to end the run. On A it was written
+       back once, outside that window. In seed 1 the long QP's long pin took a
+       way of its set at cycle 86,213, before its first frame at 89,737, and
+       every later context answer of the QP up to cycle 120,000 named the same
+       way. The 24 neighbours of the set did not push the line out while the
+       QP sent.
    * - READ placement behind the row writer
      - ``top_read64_burst``
      - Offered one 64-byte READ response every two cycles, engine A refuses
