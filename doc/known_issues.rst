@@ -59,16 +59,18 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_set_pins``
      - The small QP's last SEND leaves engine A at cycle 20,067 and the last
        long WRITE at 17,166 (seed 1; 19,971 and 16,921 in seed 2), where the
-       test wants the small QP done first. The context cache is not what holds it. Every context lookup of
-       the small QP on A was answered at once from its overflow entry. The
-       test rings the small QP's 16 doorbells 408 cycles apart, from cycle
-       10,803 to 16,951, while the link is not paced, so the long WRITEs send
-       their 801,504 bytes at about 120 frame bytes per cycle. The first SEND
-       reached the scheduler at cycle 11,513 and its cell request was granted
-       at 12,320, and later SENDs left about every 450 cycles, one at a time,
-       behind the two long QPs of the same class. A SEND needs a WQE read and
-       a payload read of 300 cycles each, so the last one, rung 215 cycles
-       before the last long WRITE leaves, cannot leave first.
+       test wants the small QP done first. The context cache is not what
+       holds it. After its first load, every context lookup of the small QP
+       on A hit its overflow entry. The test rings the small QP's 16
+       doorbells 408 cycles apart, from cycle 10,803 to 16,951, while the
+       link is not paced, so the long WRITEs send their 801,504 bytes at about
+       120 frame bytes per cycle. The first SEND reached the scheduler at
+       cycle 11,513, its cell request was made again until cycle 12,320 and
+       its payload read started at 12,331. Later SENDs left about every 450
+       cycles, one at a time, beside the two long QPs of the same class. A
+       SEND needs a WQE read and a payload read of 300 cycles each, so the
+       last one, rung 215 cycles before the last long WRITE leaves, cannot
+       leave first.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine
