@@ -213,6 +213,7 @@ module dn_rnic #(
   // dynamic state scatter and gather
   wire                          dynfill_valid;
   wire [     `DN_DYNFILL_W-1:0] dynfill_data;
+  wire                          dynfill_req;
   wire                          dyngather_valid;
   wire [     `DN_SLOTREQ_W-1:0] dyngather_data;
   wire [      `DN_QPC_DYN_W-1:0] gather_wqe_data;
@@ -537,6 +538,7 @@ module dn_rnic #(
       .m_rconn_rsp_data   (rconn_rsp_data),
       .m_dynfill_valid    (dynfill_valid),
       .m_dynfill_data     (dynfill_data),
+      .m_dynfill_req      (dynfill_req),
       .m_dyngather_valid  (dyngather_valid),
       .m_dyngather_data   (dyngather_data),
       .s_gather_data      (gather_data),
@@ -901,6 +903,7 @@ module dn_rnic #(
       .s_rqpi_rsp_data      (rqpi_rsp_data),
       .s_dynfill_valid      (dynfill_valid),
       .s_dynfill_data       (dynfill_data),
+      .s_dynfill_req        (dynfill_req),
       .s_dyngather_valid    (dyngather_valid),
       .s_dyngather_data     (dyngather_data),
       .m_gather_data        (gather_rxp_data),

@@ -22,6 +22,8 @@ module dn_csr_cmd #(
 
   localparam DW = `DN_AXIL_DATA_W;
   localparam UNITS = `DN_CMD_UNITS;
+  localparam ARG1_SQ_PSN = 8;
+  localparam ARG1_EXP_PSN = 9;
 
   // Units that answer each command
   localparam [UNITS-1:0] UNIT_DB = 1 << `DN_CMDU_DB;
@@ -72,9 +74,18 @@ module dn_csr_cmd #(
     endcase
   end
 
-  // A command write while busy is ignored
+  // PSN bits whose target state never takes them
+  wire [DW-1:0] modify_arg1 = args[1*DW+:DW];
+  wire [`DN_QPS_W-1:0] modify_state = modify_arg1[`DN_QPS_W-1:0];
+  wire psn_misplaced = (op == `DN_CMD_QP_MODIFY) &&
+                       ((modify_arg1[ARG1_EXP_PSN] && modify_state != `DN_QPS_RTR) ||
+                        (modify_arg1[ARG1_SQ_PSN] && modify_state != `DN_QPS_RTS));
+
+  // A command write while busy is ignored. A misplaced PSN bit is refused
+  // here and never broadcast, because the completion unit starts a move to
+  // ERROR or RESET from the broadcast itself.
   assign cmd_write = write & ~busy_reg;
-  assign cmd_start = cmd_write & cmd_known;
+  assign cmd_start = cmd_write & cmd_known & ~psn_misplaced;
 
   // ==========================================================================
   // Answers
@@ -106,7 +117,7 @@ module dn_csr_cmd #(
         pending_reg <= cmd_targets;
         result_reg  <= 8'd0;
       end else if (cmd_write) begin
-        status_reg <= `DN_CMDS_BAD_OP;
+        status_reg <= cmd_known ? `DN_CMDS_BAD_ARG : `DN_CMDS_BAD_OP;
       end else if (busy_reg) begin
         pending_reg <= pending_next;
         result_reg  <= first_error;

@@ -63,6 +63,7 @@ module dn_qpc (
     // dynamic half
     output wire                      m_dynfill_valid,
     output wire [ `DN_DYNFILL_W-1:0] m_dynfill_data,
+    output wire                      m_dynfill_req,
     output wire                      m_dyngather_valid,
     output wire [   `DN_CSLOT_W-1:0] m_dyngather_data,
     input  wire [ `DN_QPC_DYN_W-1:0] s_gather_data,
@@ -206,9 +207,11 @@ module dn_qpc (
   wire                     cmd_refresh_err;
   wire [       SLOT_W-1:0] cmd_slot;
   wire                     cmd_patch;
+  wire                     cmd_patch_req;
   wire [`DN_QPC_DYN_W-1:0] cmd_patch_data;
   wire                     cmd_state_valid;
   wire [    `DN_QPS_W-1:0] cmd_state_value;
+  wire [    `DN_QPS_W-1:0] cmd_state;
   wire                     cmd_unpin_valid;
 
   dn_qpc_cmd u_cmd (
@@ -236,9 +239,11 @@ module dn_qpc (
       .refresh_err      (cmd_refresh_err),
       .slot             (cmd_slot),
       .patch            (cmd_patch),
+      .patch_req        (cmd_patch_req),
       .patch_data       (cmd_patch_data),
       .state_valid      (cmd_state_valid),
       .state_value      (cmd_state_value),
+      .slot_state       (cmd_state),
       .unpin_valid      (cmd_unpin_valid)
   );
 
@@ -335,7 +340,6 @@ module dn_qpc (
   wire [         SLOTS-1:0] long_vec;
   wire [     `DN_QPS_W-1:0] tx_hit_state;
   wire [     `DN_QPS_W-1:0] rx_hit_state;
-  wire [     `DN_QPS_W-1:0] cmd_state;
   wire [     `DN_QPS_W-1:0] evict_state;
 
   // miss table view and fill results
@@ -444,6 +448,7 @@ module dn_qpc (
       .cmd_refresh_ready(cmd_refresh_ready),
       .cmd_req_qpn      (cmd_req_qpn),
       .cmd_patch        (cmd_patch),
+      .cmd_patch_req    (cmd_patch_req),
       .cmd_patch_data   (cmd_patch_data),
       .cmd_refresh_done (cmd_refresh_done),
       .cmd_refresh_err  (cmd_refresh_err),
@@ -456,6 +461,7 @@ module dn_qpc (
       .wb_unlock_index  (wb_unlock_index),
       .m_dynfill_valid  (m_dynfill_valid),
       .m_dynfill_data   (m_dynfill_data),
+      .m_dynfill_req    (m_dynfill_req),
       .m_ctxrd_valid    (m_ctxrd_valid),
       .m_ctxrd_ready    (m_ctxrd_ready),
       .m_ctxrd_data     (m_ctxrd_data),

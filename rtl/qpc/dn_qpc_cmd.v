@@ -36,10 +36,12 @@ module dn_qpc_cmd (
     input  wire                     refresh_err,
     output wire [  `DN_CSLOT_W-1:0] slot,
     output wire                     patch,
+    output wire                     patch_req,
     output wire [`DN_QPC_DYN_W-1:0] patch_data,
     // state and pin release
     output wire                     state_valid,
     output wire [    `DN_QPS_W-1:0] state_value,
+    input  wire [    `DN_QPS_W-1:0] slot_state,
     output wire                     unpin_valid
 );
 
@@ -59,6 +61,9 @@ module dn_qpc_cmd (
   localparam S_RWAIT = 4'd6;
   localparam S_FINISH = 4'd7;
   localparam S_DONE = 4'd8;
+  localparam S_STATE = 4'd9;
+  localparam S_CHECK = 4'd10;
+  localparam S_REFUSE = 4'd11;
 
   localparam ARG1_SQ_PSN = 8;
   localparam ARG1_EXP_PSN = 9;
@@ -71,6 +76,7 @@ module dn_qpc_cmd (
   reg [`DN_QPS_W-1:0] state_arg_reg;
   reg sq_flag_reg;
   reg epsn_flag_reg;
+  reg [`DN_QPS_W-1:0] current_reg;
   reg [`DN_QPN_W-1:0] qpn_reg;
   reg [`DN_PSN_W-1:0] sq_psn_reg;
   reg [`DN_PSN_W-1:0] epsn_reg;
@@ -91,16 +97,22 @@ module dn_qpc_cmd (
   wire psn_patch = sq_flag_reg || epsn_flag_reg;
   wire is_modify = op_reg == `DN_CMD_QP_MODIFY;
 
+  // PSN bits only on INIT to RTR and RTR to RTS
+  wire to_rtr = current_reg == `DN_QPS_INIT && state_arg_reg == `DN_QPS_RTR;
+  wire to_rts = current_reg == `DN_QPS_RTR && state_arg_reg == `DN_QPS_RTS;
+  wire psn_refused = (epsn_flag_reg && !to_rtr) || (sq_flag_reg && !to_rts);
+
   assign req_valid     = state_reg == S_REQ;
   assign req_qpn       = qpn_reg;
   assign gather_valid  = state_reg == S_GATHER;
   assign refresh_valid = state_reg == S_READ;
   assign slot          = slot_reg;
   assign patch         = psn_patch;
+  assign patch_req     = sq_flag_reg;
   assign patch_data    = dyn_reg;
   assign state_valid   = state_reg == S_FINISH;
   assign state_value   = state_arg_reg;
-  assign unpin_valid   = state_reg == S_FINISH;
+  assign unpin_valid   = state_reg == S_FINISH || state_reg == S_REFUSE;
 
   always @(*) begin
     case (op_reg)
@@ -156,11 +168,25 @@ module dn_qpc_cmd (
                 state_reg <= S_REQ;
               end
             end else if (is_modify) begin
-              state_reg <= psn_patch ? S_GATHER : S_READ;
+              state_reg <= psn_patch ? S_STATE : S_READ;
             end else begin
               state_reg <= S_DONE;
             end
           end
+        end
+        S_STATE: begin
+          state_reg <= S_CHECK;
+        end
+        S_CHECK: begin
+          if (psn_refused) begin
+            status_reg <= `DN_CMDS_BAD_ARG;
+            state_reg  <= S_REFUSE;
+          end else begin
+            state_reg <= S_GATHER;
+          end
+        end
+        S_REFUSE: begin
+          state_reg <= S_DONE;
         end
         S_GATHER: begin
           if (gather_grant) begin
@@ -210,13 +236,19 @@ module dn_qpc_cmd (
       sq_psn_reg <= new_arg2[`DN_PSN_W-1:0];
       epsn_reg   <= new_arg3[`DN_PSN_W-1:0];
     end
+    if (state_reg == S_STATE) begin
+      current_reg <= slot_state;
+    end
     if (state_reg == S_GWAIT && gather_data_valid) begin
       dyn_reg <= gather_data;
       if (sq_flag_reg) begin
-        dyn_reg[`DN_DYN_SQ_PSN] <= sq_psn_reg;
+        dyn_reg[`DN_DYN_SQ_PSN]      <= sq_psn_reg;
+        dyn_reg[`DN_DYN_UNA_PSN]     <= sq_psn_reg;
+        dyn_reg[`DN_DYN_RD_RESP_PSN] <= sq_psn_reg;
       end
       if (epsn_flag_reg) begin
-        dyn_reg[`DN_DYN_EPSN] <= epsn_reg;
+        dyn_reg[`DN_DYN_EPSN]    <= epsn_reg;
+        dyn_reg[`DN_DYN_ACK_PSN] <= epsn_reg - 1'b1;
       end
       dyn_reg[`DN_DYN_STATE] <= state_arg_reg;
     end

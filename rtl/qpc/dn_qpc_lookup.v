@@ -35,6 +35,7 @@ module dn_qpc_lookup #(
     input  wire                      cmd_refresh_valid,
     input  wire [     `DN_QPN_W-1:0] cmd_req_qpn,
     input  wire                      cmd_patch,
+    input  wire                      cmd_patch_req,
     input  wire [ `DN_QPC_DYN_W-1:0] cmd_patch_data,
     input  wire [ `DN_QPC_DYN_W-1:0] wb_rd_data,
     input  wire                      m_ctxrd_ready,
@@ -90,6 +91,7 @@ module dn_qpc_lookup #(
     output wire [               2:0] wb_unlock_index,
     output wire                      m_dynfill_valid,
     output wire [ `DN_DYNFILL_W-1:0] m_dynfill_data,
+    output wire                      m_dynfill_req,
     output wire                      m_ctxrd_valid,
     output wire [   `DN_RDREQ_W-1:0] m_ctxrd_data
 );
@@ -337,6 +339,7 @@ module dn_qpc_lookup #(
       .refresh_qpn       (cmd_req_qpn),
       .refresh_slot      (cmd_slot),
       .refresh_patch     (cmd_patch),
+      .refresh_patch_req (cmd_patch_req),
       .refresh_patch_data(cmd_patch_data),
       .refresh_done      (cmd_refresh_done),
       .refresh_err       (cmd_refresh_err),
@@ -353,6 +356,7 @@ module dn_qpc_lookup #(
       .wb_unlock_index   (wb_unlock_index),
       .m_dynfill_valid   (m_dynfill_valid),
       .m_dynfill_data    (m_dynfill_data),
+      .m_dynfill_req     (m_dynfill_req),
       .m_ctxrd_valid     (m_ctxrd_valid),
       .m_ctxrd_ready     (m_ctxrd_ready),
       .m_ctxrd_data      (m_ctxrd_data),

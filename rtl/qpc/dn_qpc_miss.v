@@ -27,6 +27,7 @@ module dn_qpc_miss #(
     input  wire [      `DN_QPN_W-1:0] refresh_qpn,
     input  wire [    `DN_CSLOT_W-1:0] refresh_slot,
     input  wire                       refresh_patch,
+    input  wire                       refresh_patch_req,
     input  wire [  `DN_QPC_DYN_W-1:0] refresh_patch_data,
     output wire                       refresh_done,
     output wire                       refresh_err,
@@ -46,6 +47,7 @@ module dn_qpc_miss #(
     // dynamic half broadcast
     output wire                       m_dynfill_valid,
     output reg  [  `DN_DYNFILL_W-1:0] m_dynfill_data,
+    output reg                        m_dynfill_req,
     // host reads
     output wire                       m_ctxrd_valid,
     input  wire                       m_ctxrd_ready,
@@ -258,6 +260,7 @@ module dn_qpc_miss #(
       m_dynfill_data                    <= {`DN_DYNFILL_W{1'b0}};
       m_dynfill_data[`DN_DYNFILL_CSLOT] <= fill_slot;
       m_dynfill_data[`DN_DYNFILL_DATA]  <= dynfill_dyn;
+      m_dynfill_req                     <= fill_refresh && refresh_patch_req;
     end
   end
 

@@ -42,6 +42,7 @@ module dn_rxp #(
     // dynamic context half
     input  wire                                 s_dynfill_valid,
     input  wire [`DN_CSLOT_W+`DN_QPC_DYN_W-1:0] s_dynfill_data,
+    input  wire                                 s_dynfill_req,
     input  wire                                 s_dyngather_valid,
     input  wire [              `DN_CSLOT_W-1:0] s_dyngather_data,
     output wire [            `DN_QPC_DYN_W-1:0] m_gather_data,
@@ -354,6 +355,7 @@ module dn_rxp #(
       .s_rqpi_rsp_data  (s_rqpi_rsp_data),
       .s_dynfill_valid  (s_dynfill_valid),
       .s_dynfill_data   (s_dynfill_data),
+      .s_dynfill_req    (s_dynfill_req),
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
       .m_gather_data    (m_gather_data),

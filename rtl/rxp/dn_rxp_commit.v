@@ -53,6 +53,7 @@ module dn_rxp_commit #(
     // dynamic context half
     input  wire                     s_dynfill_valid,
     input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
+    input  wire                     s_dynfill_req,
     input  wire                     s_dyngather_valid,
     input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
     output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
@@ -137,7 +138,8 @@ module dn_rxp_commit #(
   // A packet behind a receive WQE take of its own QP waits one cycle, because
   // its state is only known once the take has been answered.
   wire                   take_hazard = s2_valid_reg & s2_take_reg & (s2_cslot_reg == s_pick_cslot);
-  wire                   write_blocked = decide_write & s_dynfill_valid;
+  wire                   fill_take;
+  wire                   write_blocked = decide_write & fill_take;
 
   assign s_pick_ready = init_done & ~s1_valid_reg & ~s_dyngather_valid & ~write_pending_reg &
                         ~write_blocked & ~take_hazard & pair_space & rsp_space & m_rqpi_ready;
@@ -176,13 +178,17 @@ module dn_rxp_commit #(
     fill_masked[`DN_DYN_STATE] = {`DN_QPS_W{1'b0}};
   end
 
+  // A fill for a new SQ PSN leaves the responder segment to this stage, which
+  // kept taking requests while the connection segment was read.
+  assign fill_take = s_dynfill_valid & ~s_dynfill_req;
+
   reg  [     RSEG_W-1:0] write_data_reg;
   reg  [`DN_CSLOT_W-1:0] write_slot_reg;
   wire [     RSEG_W-1:0] s2_segment;
   wire [`DN_CSLOT_W-1:0] s2_slot;
   wire                   s2_write;
-  wire                   pending_write = write_pending_reg & ~s_dynfill_valid;
-  wire                   direct_write = s2_write & ~s_dynfill_valid & ~write_pending_reg;
+  wire                   pending_write = write_pending_reg & ~fill_take;
+  wire                   direct_write = s2_write & ~fill_take & ~write_pending_reg;
   wire [     RSEG_W-1:0] dyn_rdata;
 
   dn_ram_1r1w #(
@@ -190,9 +196,9 @@ module dn_rxp_commit #(
       .WIDTH(RSEG_W)
   ) u_dyn_ram (
       .clk    (clk),
-      .wr_en  (s_dynfill_valid | pending_write | direct_write),
-      .wr_addr(s_dynfill_valid ? fill_slot : (pending_write ? write_slot_reg : s2_slot)),
-      .wr_data(s_dynfill_valid ? fill_segment : (pending_write ? write_data_reg : s2_segment)),
+      .wr_en  (fill_take | pending_write | direct_write),
+      .wr_addr(fill_take ? fill_slot : (pending_write ? write_slot_reg : s2_slot)),
+      .wr_data(fill_take ? fill_segment : (pending_write ? write_data_reg : s2_segment)),
       .rd_en  (s_dyngather_valid | issue),
       .rd_addr(s_dyngather_valid ? s_dyngather_data : s_pick_cslot),
       .rd_data(dyn_rdata)
@@ -202,7 +208,7 @@ module dn_rxp_commit #(
   always @(posedge clk) begin
     if (rst) begin
       write_pending_reg <= 1'b0;
-    end else if (s2_write & s_dynfill_valid) begin
+    end else if (s2_write & fill_take) begin
       write_pending_reg <= 1'b1;
     end else if (pending_write) begin
       write_pending_reg <= 1'b0;
@@ -226,7 +232,7 @@ module dn_rxp_commit #(
       bypass_valid_reg <= 1'b0;
     end else if (s2_write) begin
       bypass_valid_reg <= 1'b1;
-    end else if (s_dynfill_valid && fill_slot == bypass_slot_reg) begin
+    end else if (fill_take && fill_slot == bypass_slot_reg) begin
       bypass_valid_reg <= 1'b0;
     end
   end

@@ -420,14 +420,27 @@ module tb;
   task automatic command_op();
     int op = $urandom_range(9);
     bit [31:0] status_word;
+    bit misplaced;
     for (int n = 0; n < 6; n++) begin
       bit [31:0] d = $urandom;
       write_reg(20'h100 + 4 * n, d, 4'hf);
       value[20'h100+4*n] = d;
     end
-    expect_targets = targets(op);
+    // PSN bits of QP_MODIFY: expected PSN only into RTR, SQ PSN only into RTS
+    if (op == 2 && $urandom_range(1) == 0) begin
+      value[20'h104][9:8] = 2'($urandom);
+      value[20'h104][2:0] = 3'($urandom_range(3));
+      write_reg(20'h104, value[20'h104], 4'hf);
+    end
+    misplaced = op == 2 && ((value[20'h104][9] && value[20'h104][2:0] != 3'd2) ||
+                            (value[20'h104][8] && value[20'h104][2:0] != 3'd3));
+    expect_targets = misplaced ? 0 : targets(op);
     foreach (stub_answer[u]) stub_answer[u] = ($urandom_range(2) == 0) ? 8'($urandom_range(4)) : 0;
     write_reg(20'h118, op, 4'hf);
+    if (misplaced) begin
+      check_read(20'h11c, {16'd0, 8'd2, 8'd0}, "misplaced PSN bit status");
+      return;
+    end
     if (expect_targets == 0) begin
       check_read(20'h11c, {16'd0, 8'd1, 8'd0}, "unknown command status");
       return;

@@ -1063,24 +1063,61 @@ module tb;
   task automatic phase_modify();
     int status;
     int slot;
+    int fills_before;
     int qpn = pool_qpn[5];
     logic [`DN_QPC_W-1:0] line;
 
     lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
     release_pin(1, slot, `DN_PIN_SHORT);
+
+    // PSN bits refused outside INIT to RTR and RTR to RTS
+    fills_before = fills_seen;
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS | (1 << 8) | (1 << 9), 32'h123456, 32'h654321,
+            status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RTS to RTS with PSNs not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS | (1 << 8), 32'h123456, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RTS to RTS with SQ PSN not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_ERROR | (1 << 9), 0, 32'h654321, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RTS to ERROR with expected PSN not refused");
+    if (fills_seen != fills_before) fail("refused modify broadcast a fill");
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
+    if (status != `DN_CTXS_OK) fail("lookup after refused modify");
+    release_pin(1, slot, `DN_PIN_SHORT);
+
+    // RESET, INIT, then RTR with an expected PSN and RTS with an SQ PSN
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RESET, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RESET;
+    if (status != `DN_CMDS_OK) fail("modify to RESET status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_INIT, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_INIT;
+    if (status != `DN_CMDS_OK) fail("modify to INIT status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTR | (1 << 8), 32'h123456, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify INIT to RTR with SQ PSN not refused");
+
     line = host_line[qpn];
     line[`DN_QPC_DIP] = {rng.next64(), rng.next64()};
     line[`DN_QPC_CONN_W+0+:24] = 24'h0;
     host_line[qpn] = line;
     qp_conn[qpn] = line[`DN_QPC_CONN_W-1:0];
-    qp_dyn[qpn][`DN_DYN_SQ_PSN] = 24'h123456;
     qp_dyn[qpn][`DN_DYN_EPSN] = 24'h654321;
+    qp_dyn[qpn][`DN_DYN_ACK_PSN] = 24'h654320;
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RTR;
+    modify_gather = 1'b1;
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTR | (1 << 9), 0, 32'h654321, status);
+    modify_gather = 1'b0;
+    if (status != `DN_CMDS_OK) fail("modify INIT to RTR status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS | (1 << 9), 0, 32'h654321, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RTR to RTS with expected PSN not refused");
+
+    qp_dyn[qpn][`DN_DYN_SQ_PSN] = 24'h123456;
+    qp_dyn[qpn][`DN_DYN_UNA_PSN] = 24'h123456;
+    qp_dyn[qpn][`DN_DYN_RD_RESP_PSN] = 24'h123456;
     qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RTS;
     modify_gather = 1'b1;
-    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS | (1 << 8) | (1 << 9), 32'h123456, 32'h654321,
-            status);
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS | (1 << 8), 32'h123456, 0, status);
     modify_gather = 1'b0;
-    if (status != `DN_CMDS_OK) fail("modify status");
+    if (status != `DN_CMDS_OK) fail("modify RTR to RTS status");
+    if (fills_seen != fills_before + 2) fail("accepted PSN modifies did not broadcast a fill each");
     lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
     if (status != `DN_CTXS_OK) fail("lookup after modify");
     release_pin(1, slot, `DN_PIN_SHORT);

@@ -102,6 +102,7 @@ module tb;
     .m_xunpin_data        (xunpin_data),
     .s_dynfill_valid      (dynfill_valid),
     .s_dynfill_data       (dynfill_data),
+    .s_dynfill_req        (1'b0),
     .s_dyngather_valid    (dyngather_valid),
     .s_dyngather_data     (dyngather_data),
     .m_gather_data        (gather_data),
