@@ -309,6 +309,16 @@ out of range, an object that does not exist, or a QP that already exists for
 ``QP_CREATE``), 3 host memory error while loading, 4 busy. A QP state change
 that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
 
+The PSN bits of ``QP_MODIFY`` are taken only on the changes of section 8.1
+that allow them. Bit 9 is accepted only from INIT to RTR, and it sets
+``EPSN`` to ARG3 and ``ACK_PSN`` to one below it. Bit 8 is accepted only from
+RTR to RTS, and it sets ``SQ_PSN``, ``UNA_PSN`` and ``RD_RESP_PSN`` to ARG2. A
+``QP_MODIFY`` that sets either bit on any other change, including one that
+keeps the state, completes with status 2 and leaves the QP unchanged. The
+fields a bit sets are at rest during the command, because a QP in INIT
+neither sends nor receives and a QP in RTR does not send, so requests that
+arrive at a QP in RTR during the command are kept.
+
 4.3 Counters
 ------------
 
@@ -672,7 +682,10 @@ shared payload pool and each class at most its ``CLASS_LIMIT``.
 
 When ``FLAGS`` bit 5 is set and ``RATE`` is non-zero, a QP gains ``RATE`` × 64
 bytes of tokens every timer tick, up to 16 times that, and sends a packet only
-while its token count is positive. The limiter is left out of the build with
+while its token count is positive. A QP that has run out of tokens waits on a
+wake wheel of the limiter's own and sends again once its count is positive.
+Because that wheel holds nothing else, a rate wake never waits behind a
+retransmit deadline or an RNR delay. The limiter is left out of the build with
 ``RATE_LIMIT_EN`` = 0, and ``FLAGS`` bit 5 is then ignored.
 
 8. Reliability and completion
@@ -683,7 +696,9 @@ while its token count is positive. The limiter is left out of the build with
 
 The QP states are RESET (0), INIT (1), RTR (2), RTS (3) and ERROR (6). The
 allowed ``QP_MODIFY`` changes are RESET to INIT, INIT to RTR, RTR to RTS, and
-any state to ERROR or RESET. A QP receives requests in RTR and RTS, and sends
+any state to ERROR or RESET. A new expected PSN is taken only with the change
+from INIT to RTR, and a new SQ PSN only with the change from RTR to RTS
+(section 4.2). A QP receives requests in RTR and RTS, and sends
 in RTS. A frame for a QP in RESET or INIT, or not created, is dropped and
 counted. A QP in ERROR receives nothing and sends nothing, and flushes every
 WQE.
@@ -746,9 +761,9 @@ with status 10 (transport retry exceeded) or 11 (RNR retry exceeded), and the
 QP goes to ERROR.
 
 The retransmit timer of a QP runs while it has unacknowledged packets and
-expires 2^``TIMEOUT`` ticks after the last progress. The RNR delay and the rate
-limiter wake use a second timer wheel, so a short wake is never held behind a
-long retransmit deadline.
+expires 2^``TIMEOUT`` ticks after the last progress. The RNR delay uses a
+second timer wheel, so a short wake is never held behind a long retransmit
+deadline. Rate limiter wakes use the limiter's own wheel (section 7.5).
 
 8.4 Completion queues
 ---------------------

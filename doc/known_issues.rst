@@ -212,11 +212,6 @@ The faults and gaps known in the design are listed in the following table.
        read data channel. Three QPs sending into a MAC without pacing still
        reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
-   * - ``QP_MODIFY`` with a new PSN on a QP with traffic
-     - The context cache gathers the dynamic half, reloads the connection
-       segment and broadcasts the gathered half with the new PSN. A change the
-       owners make to the QP's dynamic fields during that host read is lost.
-       No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
      - The whole design meets the clock by the layout estimate with 125 ps
        to spare (``make synth``, slow corner). Under ideal clocks it misses
@@ -244,11 +239,6 @@ The faults and gaps known in the design are listed in the following table.
        scheduler top and rate limiter, the responder top and placement and
        the WQE prefetcher are between 600 and 730. Lines of logic are
        counted without comments and blank lines.
-   * - Rate limiter wakes on a wheel of their own
-     - The specification (section 8.3) puts rate limiter wakes on the RNR
-       delay wheel. The limiter uses a wheel of its own in the scheduler,
-       built from the reliability wheel module, so a rate wake still never
-       waits behind a retransmit deadline.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

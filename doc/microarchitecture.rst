@@ -104,8 +104,9 @@ Channel             Form       From        To              Payload              
 ``cunpin``          Notice     cqe         qpc             ``DN_UNPIN``            Short pin after error handling
 ``bconn``           Lookup     build       qpc             slot, 512 bits          Connection segment, fixed latency 2
 ``rconn``           Lookup     resp        qpc             slot, 512 bits          Connection segment, fixed latency 2
-``dynfill``         Broadcast  qpc         wqe, sched,     slot, 512 bits          Dynamic half of a filled line
-                                           rel, rxp
+``dynfill``         Broadcast  qpc         wqe, sched,     slot, 512 bits          Dynamic half of a filled line, which
+                                           rel, rxp        and requester-only      rxp skips when it is marked
+                                                           mark                    requester-only
 ``dyngather``       Broadcast  qpc         wqe, sched,     slot                    Each owner returns its fields on
                                            rel, rxp                                ``m_gather_data`` after
                                                                                    ``DN_DYN_GATHER_LAT`` cycles, other bits zero
@@ -465,10 +466,11 @@ PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
 
-Each of the two timer wheels (retransmit and RNR wake) registers an insert
-before it files the slot, and turns the delay in ticks into a bucket from its
-own time in that cycle, which keeps the bucket arithmetic out of the deciding
-cycle.
+Reliability has two timer wheels, one for retransmit deadlines and one for
+RNR wakes. Rate limiter wakes are on a third wheel in the scheduler (section
+16). Each of the two wheels registers an insert before it files the slot, and
+turns the delay in ticks into a bucket from its own time in that cycle, which
+keeps the bucket arithmetic out of the deciding cycle.
 
 The builder sends the cache slot of every request frame on ``sent`` as its
 last beat leaves. The event stage writes the time into a RAM of its own, one
@@ -677,6 +679,17 @@ Module              Function
 
 Pin releases are registered before ``dn_qpc_pins`` sums them, so a slot stays
 pinned for one cycle after its last release notice.
+
+A ``QP_MODIFY`` with a PSN bit reads the slot's state after its lookup and
+refuses the command, with its short pin released, unless the change is INIT
+to RTR for the expected PSN or RTR to RTS for the SQ PSN. An accepted one
+gathers the dynamic half, reads the connection segment and broadcasts the
+gathered half with the new PSNs on ``dynfill``. The receive commit stage
+keeps taking requests of a QP in RTR during that read, so the fill of a new
+SQ PSN is marked requester-only and the commit stage keeps its own segment.
+The requester owners take it whole, since a QP in RTR sends nothing. The
+fill of a new expected PSN is taken by every owner, because a QP in INIT
+neither sends nor receives.
 
 A way whose fill has completed is not taken as a victim until a lookup of its
 QP hits it. With more busy QPs in a set than ways, a miss of another QP could

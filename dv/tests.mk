@@ -218,6 +218,10 @@ top_read_depth.seeds        := 1 2
 TOP_TESTS                   += top_modify_active
 top_modify_active.seeds     := 1 2
 
+# PSN bits of QP_MODIFY refused or taken while the QPs carry traffic
+TOP_TESTS                   += top_modify_psn_rule
+top_modify_psn_rule.seeds   := 1 2
+
 TOP_TESTS                   += top_set_collide
 top_set_collide.seeds       := 1 2
 top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_set_collide_a.pcap && python dv/scripts/decode_frames.py --quiet top_set_collide_b.pcap
