@@ -197,12 +197,15 @@ The faults and gaps known in the design are listed in the following table.
        waits for it, but in a long stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
-   * - Atomics parked behind other packets of their QP
-     - Atomics to one address run one at a time and in commit order among
-       those held by placement lanes. An older atomic that still waits in its
-       QP's park list behind another packet of that QP is not seen, so a
-       younger atomic of another QP may run first (specification, section
-       10.3).
+   * - Receive path held behind a long-parked atomic
+     - The responder stops taking committed requests while 1,008 requests
+       have been committed since the oldest atomic that still waits behind
+       other requests of its QP, or while 112 later atomics hold tickets, so
+       that its ticket table does not alias. The commit stage, and in time
+       the receive stream, then wait for that one QP (specification, section
+       10.4). At one request every two cycles this needs an atomic held for
+       about 2,000 cycles, and no test produces it. A ticket carried in the
+       park list's record would remove the bound.
    * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have

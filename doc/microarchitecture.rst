@@ -622,6 +622,20 @@ that has its address waits for every older atomic whose key check is still
 outstanding, and for every older or already started atomic to the same 8
 bytes, until that one is freed after its write response.
 
+An atomic that is still in its QP's park list is seen through tickets. Every
+new atomic takes the next ticket as the park list takes it, and
+``dn_resp_atomic`` counts the requests taken, so it knows each atomic's
+commit number without a field of the park list. A table indexed by the low
+10 bits of the commit number returns the ticket when a lane takes the atomic.
+The head ticket moves past tickets whose atomics lanes have taken, one a
+cycle, and a lane's atomic whose ticket is past the head waits. Because those
+atomics hold their lanes, the wait is lifted while every lane holds one, so
+the lanes never all wait for an atomic that needs a lane itself. The park
+list takes no request while 1,008 requests have been committed since the
+head atomic, or while 112 later atomics hold tickets, so the table never
+returns another atomic's ticket and a ticket's age can be read from its
+sign.
+
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
 host).

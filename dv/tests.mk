@@ -335,6 +335,11 @@ TOP_TESTS                   += top_atomic_commit_order
 top_atomic_commit_order.seeds := 1 2
 top_atomic_commit_order.timeout := 600
 
+# Atomics to one counter, some parked behind their QP's cold-key WRITE
+TOP_TESTS                   += top_atomic_parked_commit
+top_atomic_parked_commit.seeds := 1 2
+top_atomic_parked_commit.timeout := 600
+
 # A second round of WQEs on slots the first round freed
 TOP_TESTS                   += top_slot_reuse
 top_slot_reuse.seeds        := 1 2

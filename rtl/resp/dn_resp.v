@@ -136,6 +136,8 @@ module dn_resp #(
   wire rxdone_valid_out;
   wire punpin_valid_out;
   wire rxreq_ready_out;
+  wire atomic_window_full;
+  wire rxreq_valid_in = s_rxreq_valid & ~atomic_window_full;
   wire rspev_ready_out;
   wire [`DN_RXDONE_W-1:0] rxdone_data_out;
   wire [`DN_UNPIN_W-1:0] punpin_data_out;
@@ -150,7 +152,7 @@ module dn_resp #(
   assign m_rsperr_valid      = rsperr_valid_out & ~rst;
   assign m_rxdone_resp_valid = rxdone_valid_out & ~rst;
   assign m_punpin_valid      = punpin_valid_out & ~rst;
-  assign s_rxreq_ready       = rxreq_ready_out & ~rst;
+  assign s_rxreq_ready       = rxreq_ready_out & ~atomic_window_full & ~rst;
   assign s_rspev_ready       = rspev_ready_out & ~rst;
 
   always @* begin
@@ -193,7 +195,7 @@ module dn_resp #(
       .rst                 (rst),
       .init_done           (intake_init),
       .run                 (init_done),
-      .s_rxreq_valid       (s_rxreq_valid),
+      .s_rxreq_valid       (rxreq_valid_in),
       .s_rxreq_ready       (rxreq_ready_out),
       .s_rxreq_data        (s_rxreq_data),
       .s_rspev_valid       (s_rspev_valid),
@@ -636,17 +638,47 @@ module dn_resp #(
   // ==========================================================================
   // Atomics in flight
   // ==========================================================================
+  // new atomics as the park list takes them, and as lanes take them
+  wire [7:0] commit_op = s_rxreq_data[`DN_RXPKT_OPCODE];
+  wire [7:0] handover_op = packet_data[`DN_RXPKT_OPCODE];
+  wire commit_valid = rxreq_valid_in & rxreq_ready_out;
+  wire commit_atomic = (ATOMIC_EN != 0) & (s_rxreq_data[`DN_RXPKT_CLASS] == `DN_RXC_NEW) &
+                       ((commit_op == `DN_OP_CMP_SWAP) | (commit_op == `DN_OP_FETCH_ADD));
+  wire handover_valid = |packet_valid;
+  wire handover_atomic = (ATOMIC_EN != 0) & ~packet_event_only &
+                         (packet_data[`DN_RXPKT_CLASS] == `DN_RXC_NEW) &
+                         ((handover_op == `DN_OP_CMP_SWAP) | (handover_op == `DN_OP_FETCH_ADD));
+  reg [LANE_W-1:0] handover_lane;
+  integer taker;
+
+  always @* begin
+    handover_lane = {LANE_W{1'b0}};
+    for (taker = 0; taker < LANES; taker = taker + 1) begin
+      if (packet_valid[taker]) begin
+        handover_lane = handover_lane | taker[LANE_W-1:0];
+      end
+    end
+  end
+
   dn_resp_atomic #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .LANE_W(LANE_W)
   ) u_atomic (
-      .clk    (clk),
-      .rst    (rst),
-      .pending(atomic_pending),
-      .seq    (atomic_seq),
-      .claim  (atomic_claim),
-      .address(atomic_address),
-      .free   (atomic_free),
-      .turn   (atomic_turn)
+      .clk            (clk),
+      .rst            (rst),
+      .commit_valid   (commit_valid),
+      .commit_atomic  (commit_atomic),
+      .handover_valid (handover_valid),
+      .handover_lane  (handover_lane),
+      .handover_seq   (packet_seq),
+      .handover_atomic(handover_atomic),
+      .pending        (atomic_pending),
+      .seq            (atomic_seq),
+      .claim          (atomic_claim),
+      .address        (atomic_address),
+      .free           (atomic_free),
+      .turn           (atomic_turn),
+      .window_full    (atomic_window_full)
   );
 
   // ==========================================================================
