@@ -193,4 +193,13 @@ module dn_resp_chk (
     end
   end
 
+  // atomic tickets stay within the table and the sign of their age
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_atomic.tickets_out < 128)
+  else $error("more than 127 atomic tickets past the head");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_atomic.head_live |-> dn_resp.u_atomic.window < 1024)
+  else $error("1,024 requests committed past the head atomic");
+
 endmodule

@@ -173,9 +173,27 @@ module dn_resp_atomic #(
   wire head_live = head_reg != tail_reg;
   assign head_pass = head_live & taken_reg[head_reg];
 
-  // The head's number is a cycle old after a move or a first commit, which
-  // the margin below the table size covers.
-  wire [`DN_RSEQ_W-1:0] window = commit_seq_reg - head_seq;
+  // A commit of the ticket the head moves to in the same cycle is passed
+  // around the table, whose read sees the old entry.
+  reg                  head_bypass_reg;
+  reg [`DN_RSEQ_W-1:0] bypass_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_bypass_reg <= 1'b0;
+    end else begin
+      head_bypass_reg <= commit_take & (tail_reg == head_next);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_take) begin
+      bypass_seq_reg <= commit_seq_reg;
+    end
+  end
+
+  wire [`DN_RSEQ_W-1:0] head_commit = head_bypass_reg ? bypass_seq_reg : head_seq;
+  wire [`DN_RSEQ_W-1:0] window = commit_seq_reg - head_commit;
   wire [  TICKET_W-1:0] tickets_out = tail_reg - head_reg;
 
   always @(posedge clk) begin
