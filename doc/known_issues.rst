@@ -197,6 +197,13 @@ The faults and gaps known in the design are listed in the following table.
        waits for it, but in a long stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
+   * - State changes of ``QP_MODIFY`` not checked
+     - Only the PSN bits are checked against the QP's state. A modify
+       without them takes any new state, so a change that section 8.1 of the
+       specification does not allow (for example RTS to INIT) completes with
+       status 0 instead of 2. Testbenches reload a QP's connection segment
+       with a modify that keeps its state, which section 8.1 does not list
+       either.
    * - Receive path held behind a long-parked atomic
      - The responder stops taking committed requests while 1,008 requests
        have been committed since the oldest atomic that still waits behind
