@@ -92,20 +92,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        all 448 responses without a refusal before the latest changes to the
        receive path, payload buffer, DMA, key cache and reliability's slot
        release were merged.
-   * - PSN bits of ``QP_MODIFY`` taken on any state change
-     - ``top_modify_psn``
-     - The expected-PSN bit must be taken only from INIT to RTR and the
-       SQ-PSN bit only from RTR to RTS, and any other modify that sets
-       either must end with status 2 and leave the QP as it was. In seed 1
-       A's QP 50, in RTS with traffic, is modified to RTS with ARG1 bit 8
-       and ARG2 0x555555. The command ends with status 0, and the QP's next
-       request carries PSN 0x555555 (seed 2 the same). The accepted changes
-       fail as well, in a run with the refused modifies left out (seed 3).
-       B's QP 652,
-       whose line holds SQ PSN 0x123456, is taken to RTS with ARG2 0x000007
-       and completes its first WRITE before A has acknowledged it. B's QP
-       651, modified from RTR to RTS with a new SQ PSN while A sends to it,
-       then NAKs PSN 0x400007 of a request stream it had taken in order.
    * - Released QP resends below una, from its oldest WQE and late
      - ``top_release_resend``
      - Class 0 is kept short of WQE slots, and QPs of class 1 are released
@@ -258,17 +244,22 @@ The faults and gaps known in the design are listed in the following table.
        waits for it, but in a long stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
-   * - Atomics parked behind other packets of their QP
-     - Atomics to one address run one at a time and in commit order among
-       those held by placement lanes. An older atomic that still waits in its
-       QP's park list behind another packet of that QP is not seen, so a
-       younger atomic of another QP may run first (specification, section
-       10.3). ``top_atomic_parked_order`` puts atomics behind WRITEs through
-       cold rkeys, with contexts loaded and with contexts pushed out (11 and
-       7 context loads in seeds 1 and 2), and finds every atomic run one at
-       a time and in PSN order per QP. The commit order of its second phase
-       is not known at the ports, so the older-atomic case is not checked
-       there.
+   * - State changes of ``QP_MODIFY`` not checked
+     - Only the PSN bits are checked against the QP's state. A modify
+       without them takes any new state, so a change that section 8.1 of the
+       specification does not allow (for example RTS to INIT) completes with
+       status 0 instead of 2. Testbenches reload a QP's connection segment
+       with a modify that keeps its state, which section 8.1 does not list
+       either.
+   * - Receive path held behind a long-parked atomic
+     - The responder stops taking committed requests while 1,008 requests
+       have been committed since the oldest atomic that still waits behind
+       other requests of its QP, or while 112 later atomics hold tickets, so
+       that its ticket table does not alias. The commit stage, and in time
+       the receive stream, then wait for that one QP (specification, section
+       10.4). At one request every two cycles this needs an atomic held for
+       about 2,000 cycles, and no test produces it. A ticket carried in the
+       park list's record would remove the bound.
    * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have
@@ -278,11 +269,6 @@ The faults and gaps known in the design are listed in the following table.
        read data channel. Three QPs sending into a MAC without pacing still
        reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
-   * - ``QP_MODIFY`` with a new PSN on a QP with traffic
-     - The context cache gathers the dynamic half, reloads the connection
-       segment and broadcasts the gathered half with the new PSN. A change the
-       owners make to the QP's dynamic fields during that host read is lost.
-       No test modifies a PSN while packets flow.
    * - Timing at 320 MHz
      - The whole design meets the clock by the layout estimate with 125 ps
        to spare (``make synth``, slow corner). Under ideal clocks it misses
@@ -310,11 +296,6 @@ The faults and gaps known in the design are listed in the following table.
        scheduler top and rate limiter, the responder top and placement and
        the WQE prefetcher are between 600 and 730. Lines of logic are
        counted without comments and blank lines.
-   * - Rate limiter wakes on a wheel of their own
-     - The specification (section 8.3) puts rate limiter wakes on the RNR
-       delay wheel. The limiter uses a wheel of its own in the scheduler,
-       built from the reliability wheel module, so a rate wake still never
-       waits behind a retransmit deadline.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

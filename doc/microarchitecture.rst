@@ -104,8 +104,9 @@ Channel             Form       From        To              Payload              
 ``cunpin``          Notice     cqe         qpc             ``DN_UNPIN``            Short pin after error handling
 ``bconn``           Lookup     build       qpc             slot, 512 bits          Connection segment, fixed latency 2
 ``rconn``           Lookup     resp        qpc             slot, 512 bits          Connection segment, fixed latency 2
-``dynfill``         Broadcast  qpc         wqe, sched,     slot, 512 bits          Dynamic half of a filled line
-                                           rel, rxp
+``dynfill``         Broadcast  qpc         wqe, sched,     slot, 512 bits          Dynamic half of a filled line, which
+                                           rel, rxp        and requester-only      rxp skips when it is marked
+                                                           mark                    requester-only
 ``dyngather``       Broadcast  qpc         wqe, sched,     slot                    Each owner returns its fields on
                                            rel, rxp                                ``m_gather_data`` after
                                                                                    ``DN_DYN_GATHER_LAT`` cycles, other bits zero
@@ -465,10 +466,11 @@ PSN without a walk of the WQE list. When a READ's last response arrives in
 sequence, the next READ moves up and the one after it is read from the link
 RAM in time for the write-back.
 
-Each of the two timer wheels (retransmit and RNR wake) registers an insert
-before it files the slot, and turns the delay in ticks into a bucket from its
-own time in that cycle, which keeps the bucket arithmetic out of the deciding
-cycle.
+Reliability has two timer wheels, one for retransmit deadlines and one for
+RNR wakes. Rate limiter wakes are on a third wheel in the scheduler (section
+16). Each of the two wheels registers an insert before it files the slot, and
+turns the delay in ticks into a bucket from its own time in that cycle, which
+keeps the bucket arithmetic out of the deciding cycle.
 
 The builder sends the cache slot of every request frame on ``sent`` as its
 last beat leaves. The event stage writes the time into a RAM of its own, one
@@ -620,6 +622,20 @@ that has its address waits for every older atomic whose key check is still
 outstanding, and for every older or already started atomic to the same 8
 bytes, until that one is freed after its write response.
 
+An atomic that is still in its QP's park list is seen through tickets. Every
+new atomic takes the next ticket as the park list takes it, and
+``dn_resp_atomic`` counts the requests taken, so it knows each atomic's
+commit number without a field of the park list. A table indexed by the low
+10 bits of the commit number returns the ticket when a lane takes the atomic.
+The head ticket moves past tickets whose atomics lanes have taken, one a
+cycle, and a lane's atomic whose ticket is past the head waits. Because those
+atomics hold their lanes, the wait is lifted while every lane holds one, so
+the lanes never all wait for an atomic that needs a lane itself. The park
+list takes no request while 1,008 requests have been committed since the
+head atomic, or while 112 later atomics hold tickets, so the table never
+returns another atomic's ticket and a ticket's age can be read from its
+sign.
+
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
 host).
@@ -704,6 +720,17 @@ cache's own wait pool and normally replays within tens of cycles. The keep
 also lapses at the second tick of a free-running 1,024-cycle counter after the
 fill, so a slot is kept for at most 2,048 cycles even when no lookup of its QP
 follows.
+
+A ``QP_MODIFY`` with a PSN bit reads the slot's state after its lookup and
+refuses the command, with its short pin released, unless the change is INIT
+to RTR for the expected PSN or RTR to RTS for the SQ PSN. An accepted one
+gathers the dynamic half, reads the connection segment and broadcasts the
+gathered half with the new PSNs on ``dynfill``. The receive commit stage
+keeps taking requests of a QP in RTR during that read, so the fill of a new
+SQ PSN is marked requester-only and the commit stage keeps its own segment.
+The requester owners take it whole, since a QP in RTR sends nothing. The
+fill of a new expected PSN is taken by every owner, because a QP in INIT
+neither sends nor receives.
 
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
