@@ -1,25 +1,50 @@
 // ----------------------------------------------------------------------------
 // dn_rel_place_chk.sv
-// READ placement release and marker windows
+// READ placement pool, release and marker windows
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rel_place_chk (
-    input wire       clk,
-    input wire       rst,
-    input wire [3:0] loaded_reg,
-    input wire [3:0] done_reg,
-    input wire [7:0] jobs_taken_reg,
-    input wire [7:0] jobs_released_reg,
-    input wire       data_take,
-    input wire       release_pop
+module dn_rel_place_chk #(
+    parameter RECORD_W = 200,
+    parameter R_CSLOT  = 99,
+    parameter R_SEQ    = 130,
+    parameter POOL     = 64
+) (
+    input wire                      clk,
+    input wire                      rst,
+    input wire [               3:0] loaded_reg,
+    input wire [               3:0] done_reg,
+    input wire [               7:0] jobs_taken_reg,
+    input wire [               7:0] jobs_released_reg,
+    input wire [             255:0] released_reg,
+    input wire                      data_take,
+    input wire                      release_pop,
+    input wire [               7:0] release_job,
+    input wire                      push,
+    input wire [      RECORD_W-1:0] piece_record,
+    input wire                      pick,
+    input wire                      pick_valid_reg,
+    input wire                      pool_rsp_valid,
+    input wire                      pool_rsp_empty,
+    input wire [      RECORD_W-1:0] pool_record,
+    input wire [          POOL-1:0] answered_reg,
+    input wire [          POOL-1:0] heads,
+    input wire [               3:0] issue_count,
+    input wire [               1:0] picks_reg,
+    input wire [               2:0] ask_count,
+    input wire                      ask_read_reg,
+    input wire                      head_pop
 );
 
+  // ==========================================================================
+  // Release and marker counts
+  // ==========================================================================
   // The release and marker queues compare counts as signed differences, so
   // the pieces in the row writer and the data jobs in placement must stay
   // below half of each count's range.
   wire [3:0] pieces_in_writer = loaded_reg - done_reg;
   wire [7:0] jobs_in_flight = jobs_taken_reg - jobs_released_reg;
+  wire [7:0] release_ahead = release_job - jobs_released_reg;
 
   a_pieces_in_writer :
   assert property (@(posedge clk) disable iff (rst) pieces_in_writer < 4'd8);
@@ -27,20 +52,104 @@ module dn_rel_place_chk (
   a_jobs_in_flight :
   assert property (@(posedge clk) disable iff (rst) jobs_in_flight < 8'd128);
 
-  // every release answers a data job taken before it
+  // every release answers a data job taken before it and not yet released
   a_release_after_job :
   assert property (@(posedge clk) disable iff (rst)
       release_pop |-> (jobs_in_flight != 8'd0) || data_take);
 
+  a_release_in_window :
+  assert property (@(posedge clk) disable iff (rst)
+      release_pop |-> release_ahead < jobs_in_flight);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (rst)
+      release_pop |-> !released_reg[release_job]);
+
+  // ==========================================================================
+  // Pool lists
+  // ==========================================================================
+  // A picked head is present, and its pool answer lands three cycles after
+  // the pick while the issue queue has room for it.
+  a_pick_found :
+  assert property (@(posedge clk) disable iff (rst) pool_rsp_valid |-> !pool_rsp_empty);
+
+  a_pick_answered :
+  assert property (@(posedge clk) disable iff (rst) pick |-> heads != '0);
+
+  a_pick_lands :
+  assert property (@(posedge clk) disable iff (rst) pick |-> ##3 pool_rsp_valid);
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (rst) 5'(issue_count) + 5'(picks_reg) <= 5'd8);
+
+  a_check_room :
+  assert property (@(posedge clk) disable iff (rst) 4'(ask_count) + 4'(ask_read_reg) <= 4'd4);
+
+  // Every piece that enters the pool leaves it once, and the pieces of one
+  // QP leave in the order they entered.
+  typedef bit [RECORD_W-1:0] record_t;
+  record_t expected[int unsigned][$];
+  int unsigned in_pool;
+
+  always @(posedge clk) begin
+    int unsigned key;
+    if (rst) begin
+      expected.delete();
+      in_pool = 0;
+    end else begin
+      if (pool_rsp_valid && !pool_rsp_empty) begin
+        key = pool_record[R_CSLOT+:`DN_CSLOT_W];
+        if (!expected.exists(key) || expected[key].size() == 0) begin
+          $error("dn_rel_place_chk: a piece of slot %0d left the pool without entering it", key);
+        end else begin
+          if (expected[key][0] !== pool_record) begin
+            $error("dn_rel_place_chk: slot %0d piece of job %0d left out of order, job %0d first",
+                   key, pool_record[R_SEQ+:8], expected[key][0][R_SEQ+:8]);
+          end
+          void'(expected[key].pop_front());
+          in_pool--;
+        end
+      end
+      if (push) begin
+        expected[piece_record[R_CSLOT+:`DN_CSLOT_W]].push_back(piece_record);
+        in_pool++;
+      end
+    end
+  end
+
+  a_pool_bound :
+  assert property (@(posedge clk) disable iff (rst) in_pool <= POOL);
+
 endmodule
 
-bind dn_rel_place dn_rel_place_chk chk (
+bind dn_rel_place dn_rel_place_chk #(
+    .RECORD_W(RECORD_W),
+    .R_CSLOT (R_CSLOT),
+    .R_SEQ   (R_SEQ),
+    .POOL    (POOL)
+) chk (
     .clk              (clk),
     .rst              (rst),
     .loaded_reg       (loaded_reg),
     .done_reg         (done_reg),
     .jobs_taken_reg   (jobs_taken_reg),
     .jobs_released_reg(jobs_released_reg),
+    .released_reg     (released_reg),
     .data_take        (data_take),
-    .release_pop      (release_pop)
+    .release_pop      (release_pop),
+    .release_job      (release_job),
+    .push             (push),
+    .piece_record     (piece_record),
+    .pick             (pick),
+    .pick_valid_reg   (pick_valid_reg),
+    .pool_rsp_valid   (pool_rsp_valid),
+    .pool_rsp_empty   (pool_rsp_empty),
+    .pool_record      (pool_record),
+    .answered_reg     (answered_reg),
+    .heads            (heads),
+    .issue_count      (issue_count),
+    .picks_reg        (picks_reg),
+    .ask_count        (ask_count),
+    .ask_read_reg     (ask_read_reg),
+    .head_pop         (head_pop)
 );

@@ -57,9 +57,9 @@ module dn_rel_touch_chk (
   // ==========================================================================
   // lkey checks
   // ==========================================================================
-  // Placement tags are ring indices, so the touch bit marks a touch alone.
+  // Placement tags are pool entries, so the touch bit marks a touch alone.
   a_place_tag :
-  assert property (s_lkey_valid |-> s_lkey_data[`DN_KREQ_TAG] < 16'd16);
+  assert property (s_lkey_valid |-> s_lkey_data[`DN_KREQ_TAG] < 16'd64);
 
   a_place_check :
   assert property (s_lkey_valid && s_lkey_ready |->

@@ -35,7 +35,8 @@ module dn_park #(
     output wire [   EW-1:0] head_rsp_entry,
     input  wire             pop_valid,
     input  wire [   KW-1:0] pop_key,
-    output wire [     EW:0] free_count
+    output wire [     EW:0] free_count,
+    output wire [ENTRIES-1:0] head_flags
 );
 
   function integer clog2;
@@ -170,6 +171,8 @@ module dn_park #(
       next_valid_reg <= (next_valid_reg & ~push_onehot) | tail_onehot;
     end
   end
+
+  assign head_flags = is_head_reg;
 
   always @(posedge clk) begin
     if (push) begin

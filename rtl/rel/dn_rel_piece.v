@@ -5,6 +5,7 @@
 `include "dn_defs.vh"
 
 module dn_rel_piece #(
+    parameter  SW = 8,
     localparam CW = `DN_CSLOT_W,
     localparam WW = `DN_WSLOT_W
 ) (
@@ -14,6 +15,7 @@ module dn_rel_piece #(
     // data jobs in engine order, the WQE body of each
     input  wire                    s_job_valid,
     output wire                    s_job_ready,
+    input  wire [          SW-1:0] s_job_seq,
     input  wire                    s_job_atomic,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
     input  wire [          CW-1:0] s_job_cslot,
@@ -34,6 +36,7 @@ module dn_rel_piece #(
     output reg  [             1:0] m_piece_kind,
     output reg                     m_piece_fail,
     output reg                     m_piece_end,
+    output reg  [          SW-1:0] m_piece_seq,
     output reg                     m_piece_atomic,
     output reg  [`DN_RX_PID_W-1:0] m_piece_pid,
     output reg  [          CW-1:0] m_piece_cslot,
@@ -54,10 +57,10 @@ module dn_rel_piece #(
 
   localparam SGES = 4;
   localparam [12:0] PAGE_BYTES = 13'd4096;
-  localparam JOB_W = 1 + `DN_RX_PID_W + CW + WW + 13 + 13 + `DN_PD_W + 64;
+  localparam JOB_W = SW + 1 + `DN_RX_PID_W + CW + WW + 13 + 13 + `DN_PD_W + 64;
   localparam SGE_W = 128;
   localparam SGES_W = SGES * SGE_W;
-  localparam WALK_JOB_W = 1 + `DN_RX_PID_W + CW + WW + `DN_PD_W + 64;
+  localparam WALK_JOB_W = SW + 1 + `DN_RX_PID_W + CW + WW + `DN_PD_W + 64;
 
   // ==========================================================================
   // Stage 1: job and SGEs taken
@@ -139,6 +142,7 @@ module dn_rel_piece #(
       end
       offset_1_reg <= s_job_offset;
       job_1_reg <= {
+        s_job_seq,
         s_job_atomic,
         s_job_pid,
         s_job_cslot,
@@ -234,6 +238,7 @@ module dn_rel_piece #(
   reg  [        SGES_W-1:0] walk_sges_reg;
   reg  [     WALK_JOB_W-1:0] walk_job_reg;
 
+  wire [          SW-1:0] start_seq;
   wire                    start_atomic;
   wire [`DN_RX_PID_W-1:0] start_pid;
   wire [          CW-1:0] start_cslot;
@@ -243,7 +248,7 @@ module dn_rel_piece #(
   wire [    `DN_PD_W-1:0] start_pd;
   wire [            63:0] start_value;
 
-  assign {start_atomic, start_pid, start_cslot, start_wslot, start_length,
+  assign {start_seq, start_atomic, start_pid, start_cslot, start_wslot, start_length,
           start_source, start_pd, start_value} = job_4_reg;
 
   // piece size: the SGE, the packet and the page bound it
@@ -297,7 +302,7 @@ module dn_rel_piece #(
       sge_left_reg   <= sge_left_4_reg;
       left_reg       <= start_length;
       source_reg     <= start_source;
-      walk_job_reg   <= {start_atomic, start_pid, start_cslot, start_wslot, start_pd, start_value};
+      walk_job_reg   <= {start_seq, start_atomic, start_pid, start_cslot, start_wslot, start_pd, start_value};
     end else if (next_sge) begin
       index_reg    <= index_reg + 3'd1;
       va_low_reg   <= next_addr[11:0];
@@ -319,7 +324,7 @@ module dn_rel_piece #(
   // records
   always @(posedge clk) begin
     if (emit_end | emit_fail | emit_piece) begin
-      {m_piece_atomic, m_piece_pid, m_piece_cslot, m_piece_wslot, m_piece_pd, m_piece_value} <=
+      {m_piece_seq, m_piece_atomic, m_piece_pid, m_piece_cslot, m_piece_wslot, m_piece_pd, m_piece_value} <=
           walk_job_reg;
     end
     if (emit_end) begin

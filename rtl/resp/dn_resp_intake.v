@@ -217,7 +217,8 @@ module dn_resp_intake #(
       .pop_key       (head_pop_key),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
-      .free_count    ()
+      .free_count    (),
+      .head_flags    ()
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
   );

@@ -71,7 +71,8 @@ module park_harness #(
       .head_rsp_entry(head_rsp_entry),
       .pop_valid     (pop_valid),
       .pop_key       (pop_key),
-      .free_count    (free_count)
+      .free_count    (free_count),
+      .head_flags    ()
   );
 
   // Model: entry numbers per key in order, data per entry, entries in use,

@@ -2,6 +2,9 @@
 +incdir+rtl/common
 dv/tb/dn_tb_pkg.sv
 rtl/common/dn_fifo.v
+rtl/common/dn_cell_alloc.v
+rtl/common/dn_park.v
+rtl/common/dn_rr_arb.v
 rtl/common/dn_skid.v
 rtl/common/dn_ram_1r1w.v
 rtl/common/dn_ram_rf_tile.v
@@ -19,6 +22,9 @@ rtl/rel/dn_rel_place.v
 rtl/rel/dn_rel_touch.v
 rtl/rel/dn_rel.v
 dv/checkers/dn_fifo_chk.sv
+dv/checkers/dn_park_chk.sv
+dv/checkers/dn_rr_arb_chk.sv
+dv/checkers/dn_cell_alloc_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_rel_chk.sv
 dv/checkers/dn_rel_place_chk.sv
