@@ -8,18 +8,19 @@ module dn_rel_place_chk #(
     parameter RECORD_W = 200,
     parameter R_CSLOT  = 99,
     parameter R_SEQ    = 130,
-    parameter POOL     = 64
+    parameter POOL     = 64,
+    parameter SEQ_W    = 10
 ) (
     input wire                      clk,
     input wire                      rst,
     input wire [               3:0] loaded_reg,
     input wire [               3:0] done_reg,
-    input wire [               7:0] jobs_taken_reg,
-    input wire [               7:0] jobs_released_reg,
-    input wire [             255:0] released_reg,
+    input wire [         SEQ_W-1:0] jobs_taken_reg,
+    input wire [         SEQ_W-1:0] jobs_released_reg,
+    input wire [    (1<<SEQ_W)-1:0] released_reg,
     input wire                      data_take,
     input wire                      release_pop,
-    input wire [               7:0] release_job,
+    input wire [         SEQ_W-1:0] release_job,
     input wire                      push,
     input wire [      RECORD_W-1:0] piece_record,
     input wire                      pick,
@@ -43,19 +44,19 @@ module dn_rel_place_chk #(
   // the pieces in the row writer and the data jobs in placement must stay
   // below half of each count's range.
   wire [3:0] pieces_in_writer = loaded_reg - done_reg;
-  wire [7:0] jobs_in_flight = jobs_taken_reg - jobs_released_reg;
-  wire [7:0] release_ahead = release_job - jobs_released_reg;
+  wire [SEQ_W-1:0] jobs_in_flight = jobs_taken_reg - jobs_released_reg;
+  wire [SEQ_W-1:0] release_ahead = release_job - jobs_released_reg;
 
   a_pieces_in_writer :
   assert property (@(posedge clk) disable iff (rst) pieces_in_writer < 4'd8);
 
   a_jobs_in_flight :
-  assert property (@(posedge clk) disable iff (rst) jobs_in_flight < 8'd128);
+  assert property (@(posedge clk) disable iff (rst) jobs_in_flight < (1 << (SEQ_W - 1)));
 
   // every release answers a data job taken before it and not yet released
   a_release_after_job :
   assert property (@(posedge clk) disable iff (rst)
-      release_pop |-> (jobs_in_flight != 8'd0) || data_take);
+      release_pop |-> (jobs_in_flight != '0) || data_take);
 
   a_release_in_window :
   assert property (@(posedge clk) disable iff (rst)
@@ -104,7 +105,7 @@ module dn_rel_place_chk #(
         end else begin
           if (expected[key][0] !== pool_record) begin
             $error("dn_rel_place_chk: slot %0d piece of job %0d left out of order, job %0d first",
-                   key, pool_record[R_SEQ+:8], expected[key][0][R_SEQ+:8]);
+                   key, pool_record[R_SEQ+:SEQ_W], expected[key][0][R_SEQ+:SEQ_W]);
           end
           void'(expected[key].pop_front());
           in_pool--;
@@ -126,7 +127,8 @@ bind dn_rel_place dn_rel_place_chk #(
     .RECORD_W(RECORD_W),
     .R_CSLOT (R_CSLOT),
     .R_SEQ   (R_SEQ),
-    .POOL    (POOL)
+    .POOL    (POOL),
+    .SEQ_W   (JOB_SEQ_W)
 ) chk (
     .clk              (clk),
     .rst              (rst),

@@ -72,9 +72,12 @@ module dn_rel_place #(
   localparam ISSUE_DEPTH = 8;
   localparam SEQ_W = 4;
   localparam RELEASES = 8;
-  localparam MARKERS = 32;
-  localparam JOB_SEQ_W = 8;
+  localparam JOB_SEQ_W = 10;
   localparam JOBS = 1 << JOB_SEQ_W;
+  localparam [JOB_SEQ_W-1:0] JOB_WINDOW = JOBS / 2 - 1;
+  // Every waiting marker belongs to a READ or atomic whose WQE slot is
+  // still held, so a queue of one entry per WQE slot never fills.
+  localparam MARKERS = `DN_WSLOTS;
   localparam TAG_W = CW + WW;
 
   // job record, value in the low bits
@@ -114,21 +117,29 @@ module dn_rel_place #(
   // Jobs, WQE body reads
   // ==========================================================================
   reg  [JOB_SEQ_W-1:0] jobs_taken_reg;
+  reg  [JOB_SEQ_W-1:0] jobs_released_reg;
+  wire                 job_window;
+  wire                 job_room;
   wire                 job_valid;
   wire [    JOB_W-1:0] job_data;
   wire                 pending_room;
   wire                 job_issue;
   wire                 data_take = s_job_valid & s_job_ready;
 
-  // jobs are numbered as they are taken, for the markers
+  // Jobs are numbered as they are taken, for the markers. A job that waits
+  // for its key holds the in-order count back while later jobs are taken,
+  // so taking stops before the numbers in flight reach half their range.
+  assign job_window  = ((jobs_taken_reg - jobs_released_reg) < JOB_WINDOW);
+  assign s_job_ready = job_room & job_window;
+
   dn_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_job_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_job_valid),
-      .s_ready(s_job_ready),
+      .s_valid(s_job_valid & job_window),
+      .s_ready(job_room),
       .s_data({
         jobs_taken_reg,
         s_job_atomic,
@@ -673,7 +684,6 @@ module dn_rel_place #(
   // bit per job number marks the released ones and the count of jobs
   // released in order moves over them.
   reg  [     JOBS-1:0] released_reg;
-  reg  [JOB_SEQ_W-1:0] jobs_released_reg;
   wire                 release_in_order = release_pop & (release_job == jobs_released_reg);
   wire                 released_next = released_reg[jobs_released_reg] | release_in_order;
   wire                 marker_valid;

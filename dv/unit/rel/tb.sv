@@ -259,6 +259,9 @@ module tb;
   rreq_t                   rreqs             [$];
   bit                      write_hold = 0;
   int                      retry_chance = 10;
+  // checks of this lkey are answered no earlier than cold_until
+  longint                  cold_key = -1;
+  longint                  cold_until = 0;
   int                      burst_left = 0;
   longint                  burst_address;
   int                      burst_beat;
@@ -355,7 +358,10 @@ module tb;
 
       // lkey answers out of order, some retried
       if (lkey_valid && lkey_ready) begin
-        kreqs.push_back('{request: lkey_data, due: cycle + env_rand.range(3, 14)});
+        longint due;
+        due = cycle + env_rand.range(3, 14);
+        if (longint'(lkey_data[`DN_KREQ_KEY]) == cold_key && due < cold_until) due = cold_until;
+        kreqs.push_back('{request: lkey_data, due: due});
       end
       begin
         int pick;
@@ -1597,6 +1603,74 @@ module tb;
     check_released("READ rate");
   endtask
 
+  // One QP's lkey stays cold while the READ responses of seven others come
+  // at the event rate. Theirs are placed and released while it waits, and
+  // its own follow once its key is answered.
+  task automatic case_read_pass_cold();
+    localparam int QPS = 8;
+    localparam int READS = 8;
+    localparam int BYTES = 64;
+    localparam int COLD = 1500;
+    int base_slot = 90;
+    int wslot = 420;
+    sge_t sges[int][int][$];
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    int pid_qp[int];
+    longint taken[$];
+    real per_event;
+    int passed;
+    int held;
+    for (int q = 0; q < QPS; q++) begin
+      fill(base_slot + q, 190 + q, 24'(q * 1000 + 500));
+      map_region(32'h9900 + q * 256, 64'he000_0000 + q * 64'h10000, 64'h1000, 1, 30 + q);
+      for (int k = 0; k < READS; k++) begin
+        sges[q][k] = '{'{va: 64'he000_0000 + q * 64'h10000 + k * 128, length: BYTES,
+                         key: 32'h9900 + q * 256}};
+        post_sges(base_slot + q, wslot, k, 24'(q * 1000 + 500 + k), OP_READ, sges[q][k]);
+        wslot++;
+      end
+    end
+    for (int k = 0; k < READS; k++) begin
+      for (int q = 0; q < QPS; q++) begin
+        byte data[$];
+        random_bytes(data, BYTES);
+        expect_bytes(sges[q][k], 0, data);
+        packets.push_back(read_packet(base_slot + q, `DN_OP_READ_RESP_ONLY,
+                                      24'(q * 1000 + 500 + k), data, 58));
+        pid_qp[int'(packets[$][`DN_RXPKT_PID])] = q;
+      end
+    end
+    cold_key   = 32'h9900;
+    cold_until = cycle + COLD;
+    stream(packets, taken);
+    per_event = real'(taken[$] - taken[0]) / real'(taken.size() - 1);
+    $display("READ responses past a cold lkey: %0d in %0d cycles, %.2f cycles per event",
+             taken.size(), taken[$] - taken[0] + 1, per_event);
+    if (per_event > RATE_TARGET) begin
+      fail($sformatf("READ responses past a cold lkey at %.2f cycles per event, target %.1f",
+                     per_event, RATE_TARGET));
+    end
+    while (cycle < cold_until - 8) @(posedge clk);
+    passed = 0;
+    held   = 0;
+    foreach (pid_qp[pid]) begin
+      if (pid_qp[pid] != 0 && pid_live.exists(pid)) passed++;
+      if (pid_qp[pid] == 0 && pid_live.exists(pid)) held++;
+    end
+    $display("cold lkey: %0d responses of other QPs still held, %0d of its own waiting", passed,
+             held);
+    if (passed != 0) fail($sformatf("%0d responses held behind a cold lkey", passed));
+    if (held != READS) fail($sformatf("%0d of %0d cold responses waiting", held, READS));
+    cold_key = -1;
+    settle(1500);
+    for (int q = 0; q < QPS; q++) begin
+      expect_retired(base_slot + q, READS);
+      expect_quiet(base_slot + q);
+    end
+    check_memory("READ past a cold lkey");
+    check_released("READ past a cold lkey");
+  endtask
+
   // ==========================================================================
   // Random: coalesced ACKs on several QPs against the model
   // ==========================================================================
@@ -1697,6 +1771,7 @@ module tb;
     case_rate();
     case_collide();
     case_read_rate();
+    case_read_pass_cold();
     ready_chance = 40;
     case_random(40);
     ready_chance = 70;
