@@ -768,6 +768,33 @@ module dn_rel_place #(
   wire                    row_beat_ready;
   wire [`DN_WRBEAT_W-1:0] row_beat;
   wire [       TAG_W-1:0] row_beat_user;
+  wire                    row_read_valid;
+  wire                    row_read_ready;
+
+  // Row reads go to one RX buffer bank at most every other cycle. A read
+  // wins its bank over the receive port's row write, and the first rows of
+  // small responses all sit in the even bank, so back-to-back reads there
+  // would hold the receive port while responses still arrive.
+  reg  read_fired_reg;
+  reg  read_bank_reg;
+  // the low row bit names the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] read_row = m_rxrd_rel_data[`DN_RXRD_ROW];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire read_bank = read_row[0];
+  wire read_spaced = ~(read_fired_reg & (read_bank == read_bank_reg));
+
+  assign m_rxrd_rel_valid = row_read_valid & read_spaced;
+  assign row_read_ready   = m_rxrd_rel_ready & read_spaced;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_fired_reg <= 1'b0;
+    end else begin
+      read_fired_reg <= m_rxrd_rel_valid & m_rxrd_rel_ready;
+    end
+    read_bank_reg <= read_bank;
+  end
 
   dn_resp_beats #(
       .TAG_W(TAG_W)
@@ -785,8 +812,8 @@ module dn_rel_place #(
       /* verilator lint_off PINCONNECTEMPTY */
       .done_tag             (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .m_rxrd_resp_valid    (m_rxrd_rel_valid),
-      .m_rxrd_resp_ready    (m_rxrd_rel_ready),
+      .m_rxrd_resp_valid    (row_read_valid),
+      .m_rxrd_resp_ready    (row_read_ready),
       .m_rxrd_resp_data     (m_rxrd_rel_data),
       .s_rxrd_resp_rsp_valid(s_rxrd_rel_rsp_valid),
       .s_rxrd_resp_rsp_data (s_rxrd_rel_rsp_data),
