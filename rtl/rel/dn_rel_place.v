@@ -25,8 +25,8 @@ module dn_rel_place #(
     input  wire [            63:0] s_job_value,
 
     // markers of retired READs and atomics
-    input  wire                    s_marker_valid,
-    output wire                    s_marker_ready,
+    input  wire s_marker_valid,
+    output wire s_marker_ready,
 
     // WQE body, lkey translation, RX rows, host writes
     output wire                    m_lwrd_valid,
@@ -274,22 +274,22 @@ module dn_rel_place #(
   // Every piece waits in its QP's list from the walker to the writer. A
   // list's head goes once its lkey is answered, so a piece that waits for a
   // key or translation fill holds back only the pieces of its own QP.
-  wire                pool_init;
-  wire                pool_ready;
-  wire [      PW-1:0] push_entry;
-  wire [    POOL-1:0] heads;
-  wire                pool_rsp_valid;
+  wire pool_init;
+  wire pool_ready;
+  wire [PW-1:0] push_entry;
+  wire [POOL-1:0] heads;
+  wire pool_rsp_valid;
   // a picked head is never missing, the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                pool_rsp_empty;
+  wire pool_rsp_empty;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RECORD_W-1:0] pool_record;
-  reg                 pick_valid_reg;
-  reg  [      PW-1:0] pick_entry_reg;
-  reg  [      CW-1:0] pick_key_reg;
+  reg pick_valid_reg;
+  reg [PW-1:0] pick_entry_reg;
+  reg [CW-1:0] pick_key_reg;
 
-  wire                push = piece_valid & pool_ready;
-  wire                needs_key = (piece_kind == KIND_PIECE) & ~piece_fail;
+  wire push = piece_valid & pool_ready;
+  wire needs_key = (piece_kind == KIND_PIECE) & ~piece_fail;
   wire [RECORD_W-1:0] piece_record = {
     piece_seq,
     piece_kind,
@@ -337,7 +337,7 @@ module dn_rel_place #(
 
   // entry state
   reg [POOL-1:0] answered_reg;
-  reg [  CW-1:0] entry_key_reg[0:POOL-1];
+  reg [CW-1:0] entry_key_reg[0:POOL-1];
 
   wire [2:0] answer_status = s_lkey_rsp_data[`DN_KRSP_STATUS];
   // tags are pool entries
@@ -420,7 +420,7 @@ module dn_rel_place #(
   // check fields, read back for the request and for each retry
   reg              ask_read_reg;
   reg  [   PW-1:0] ask_read_entry_reg;
-  wire [    2:0] ask_count;
+  wire [      2:0] ask_count;
   wire [ASK_W-1:0] ask_fields;
   wire             ask_room = ({1'b0, ask_count} + {3'd0, ask_read_reg}) < ASKS_OUT;
 
@@ -495,9 +495,7 @@ module dn_rel_place #(
       .clk    (clk),
       .wr_en  (answer_done),
       .wr_addr(answer_entry),
-      .wr_data({
-        answer_status, s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT], s_lkey_rsp_data[`DN_KRSP_PA]
-      }),
+      .wr_data({answer_status, s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT], s_lkey_rsp_data[`DN_KRSP_PA]}),
       .rd_en  (pick_valid_reg),
       .rd_addr(pick_entry_reg),
       .rd_data(answer_q)
@@ -509,14 +507,14 @@ module dn_rel_place #(
   // A pick pops its list in the next cycle and reaches the issue queue three
   // cycles after the pick. Picks stop while the queue could not take every
   // one in flight.
-  wire [           3:0] issue_count;
-  reg  [           1:0] picks_reg;
-  wire                  pick_room = ({1'b0, issue_count} + {3'd0, picks_reg}) < ISSUE_DEPTH;
+  wire [3:0] issue_count;
+  reg [1:0] picks_reg;
+  wire pick_room = ({1'b0, issue_count} + {3'd0, picks_reg}) < ISSUE_DEPTH;
   wire [      POOL-1:0] pick_busy = pick_valid_reg ? ({{(POOL - 1) {1'b0}}, 1'b1} << pick_entry_reg) :
                                                      {POOL{1'b0}};
-  wire [      POOL-1:0] ready = heads & answered_reg & ~pick_busy;
-  wire                  pick;
-  wire [        PW-1:0] pick_entry;
+  wire [POOL-1:0] ready = heads & answered_reg & ~pick_busy;
+  wire pick;
+  wire [PW-1:0] pick_entry;
 
   dn_rr_arb #(
       .N(POOL)
@@ -551,12 +549,12 @@ module dn_rel_place #(
     answer_2_reg <= answer_q;
   end
 
-  wire [       2:0] got_status = answer_2_reg[ANSWER_W-1-:3];
-  wire [      21:0] got_left = answer_2_reg[64+:22];
-  wire [      63:0] got_pa = answer_2_reg[63:0];
-  wire [      12:0] got_length = pool_record[R_LENGTH+:13];
-  wire              got_short = (got_left < {9'd0, got_length});
-  reg  [       7:0] got_outcome;
+  wire [ 2:0] got_status = answer_2_reg[ANSWER_W-1-:3];
+  wire [21:0] got_left = answer_2_reg[64+:22];
+  wire [63:0] got_pa = answer_2_reg[63:0];
+  wire [12:0] got_length = pool_record[R_LENGTH+:13];
+  wire        got_short = (got_left < {9'd0, got_length});
+  reg  [ 7:0] got_outcome;
 
   always @* begin
     if (pool_record[R_FAIL]) begin
@@ -596,18 +594,18 @@ module dn_rel_place #(
       .count  (issue_count)
   );
 
-  wire [          63:0] head_value = head_entry[63:0];
-  wire [          12:0] head_length = head_entry[R_LENGTH+:13];
-  wire [          12:0] head_source = head_entry[R_SOURCE+:13];
-  wire [          WW-1:0] head_wslot = head_entry[R_WSLOT+:WW];
-  wire [          CW-1:0] head_cslot = head_entry[R_CSLOT+:CW];
+  wire [63:0] head_value = head_entry[63:0];
+  wire [12:0] head_length = head_entry[R_LENGTH+:13];
+  wire [12:0] head_source = head_entry[R_SOURCE+:13];
+  wire [WW-1:0] head_wslot = head_entry[R_WSLOT+:WW];
+  wire [CW-1:0] head_cslot = head_entry[R_CSLOT+:CW];
   wire [`DN_RX_PID_W-1:0] head_pid = head_entry[R_PID+:`DN_RX_PID_W];
-  wire                  head_atomic = head_entry[R_ATOMIC];
-  wire                  head_ends_job = head_entry[R_END];
-  wire [           1:0] head_kind = head_entry[R_KIND+:2];
-  wire [ JOB_SEQ_W-1:0] head_seq = head_entry[R_SEQ+:JOB_SEQ_W];
-  wire [          63:0] head_pa = head_entry[RECORD_W+:64];
-  wire [           7:0] head_status = head_entry[RECORD_W+64+:8];
+  wire head_atomic = head_entry[R_ATOMIC];
+  wire head_ends_job = head_entry[R_END];
+  wire [1:0] head_kind = head_entry[R_KIND+:2];
+  wire [JOB_SEQ_W-1:0] head_seq = head_entry[R_SEQ+:JOB_SEQ_W];
+  wire [63:0] head_pa = head_entry[RECORD_W+:64];
+  wire [7:0] head_status = head_entry[RECORD_W+64+:8];
 
   // ==========================================================================
   // Head of the issue queue
@@ -615,24 +613,24 @@ module dn_rel_place #(
   // Pieces go to the row writer while earlier ones are still being written.
   // A packet's release waits in the release queue, tagged with the count of
   // pieces loaded before it, until those pieces are done.
-  wire             row_ready;
-  wire             row_done;
-  wire             atomic_busy;
-  wire             row_beat_valid;
-  wire             atomic_step;
-  wire             release_room;
-  reg  [SEQ_W-1:0] loaded_reg;
-  reg  [SEQ_W-1:0] done_reg;
-  wire             row_idle = (loaded_reg == done_reg);
-  wire             write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
-  wire             head_failed = (head_status != `DN_CQS_SUCCESS);
-  wire             head_piece = head_valid & (head_kind == KIND_PIECE);
-  wire             head_room = ~head_ends_job | release_room;
-  wire             writer_free = head_atomic ? row_idle & ~atomic_busy : row_ready & ~atomic_busy;
+  wire row_ready;
+  wire row_done;
+  wire atomic_busy;
+  wire row_beat_valid;
+  wire atomic_step;
+  wire release_room;
+  reg [SEQ_W-1:0] loaded_reg;
+  reg [SEQ_W-1:0] done_reg;
+  wire row_idle = (loaded_reg == done_reg);
+  wire write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
+  wire head_failed = (head_status != `DN_CQS_SUCCESS);
+  wire head_piece = head_valid & (head_kind == KIND_PIECE);
+  wire head_room = ~head_ends_job | release_room;
+  wire writer_free = head_atomic ? row_idle & ~atomic_busy : row_ready & ~atomic_busy;
 
-  wire             fail_take = head_piece & head_failed & head_room & ~write_error;
-  wire             write_take = head_piece & ~head_failed & head_room & writer_free;
-  wire             end_take = head_valid & (head_kind == KIND_END) & release_room;
+  wire fail_take = head_piece & head_failed & head_room & ~write_error;
+  wire write_take = head_piece & ~head_failed & head_room & writer_free;
+  wire end_take = head_valid & (head_kind == KIND_END) & release_room;
 
   assign head_pop = fail_take | write_take | end_take;
 
@@ -775,14 +773,14 @@ module dn_rel_place #(
   // wins its bank over the receive port's row write, and the first rows of
   // small responses all sit in the even bank, so back-to-back reads there
   // would hold the receive port while responses still arrive.
-  reg  read_fired_reg;
-  reg  read_bank_reg;
+  reg                     read_fired_reg;
+  reg                     read_bank_reg;
   // the low row bit names the bank
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] read_row = m_rxrd_rel_data[`DN_RXRD_ROW];
+  wire [             5:0] read_row = m_rxrd_rel_data[`DN_RXRD_ROW];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire read_bank = read_row[0];
-  wire read_spaced = ~(read_fired_reg & (read_bank == read_bank_reg));
+  wire                    read_bank = read_row[0];
+  wire                    read_spaced = ~(read_fired_reg & (read_bank == read_bank_reg));
 
   assign m_rxrd_rel_valid = row_read_valid & read_spaced;
   assign row_read_ready   = m_rxrd_rel_ready & read_spaced;
