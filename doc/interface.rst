@@ -977,6 +977,16 @@ two host reads, so a QP holds many cells only for a short time (for example
 170 while its first SEND at line rate reads its receive WQE, or about 200
 while a WRITE stream waits for a cold key and its translation).
 
+At up to one response every two cycles, requester reliability places a READ
+response or atomic acknowledgement and releases its cells within 108 cycles of
+its first beat at the receive port when its QP context, lkey and translation
+are cached. When the lkey and its translation must be loaded from a host with
+a 400-cycle read latency, the bound is 924 cycles, and 1,740 cycles when the
+check must also wait for a free miss entry of the key cache (derivation in the
+microarchitecture, section 10.3). A response that waits for its lkey or
+translation holds back only the later responses of its own QP, which are
+placed in PSN order.
+
 A request frame that finds too few free cells for itself and the response
 reserve waits at the receive stream, with ``tready`` low, as long as the cells
 held by parked and committed requests would make the room, for at most 1,023

@@ -94,16 +94,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        of that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2),
        which the lossless model does not predict. A park list whose entries
        per QP come from a pool sized to the RX buffer is not built.
-   * - READ placement behind the row writer
-     - ``top_read64_burst``
-     - Offered one 64-byte READ response every two cycles, engine A refuses
-       30 of 478 response beats (28 of 476 in seed 2). No lkey check is
-       retried, but the head of the piece ring waits 240 cycles of the burst
-       for the row writer, whose host write channel refuses beats for 110
-       cycles, and about 90 cycles for key answers. The same placement took
-       all 448 responses without a refusal before the latest changes to the
-       receive path, payload buffer, DMA, key cache and reliability's slot
-       release were merged.
 
 2. Open cases
 =============
@@ -183,13 +173,20 @@ The faults and gaps known in the design are listed in the following table.
        the weighted shares of ``top_shares`` (seed 1) fell from 43.12, 23.63,
        17.44 and 15.81 percent to 29.32, 31.40, 19.64 and 19.64. Keeping
        finished checks with a requeued QP is not built.
-   * - READ placement behind a cold lkey
-     - Reliability checks each READ's and atomic's first lkey as its PSN
-       range arrives, so a response normally finds its key loaded. A
-       response that comes back sooner than a key miss is served still
-       waits at the head of the piece ring and holds the responses of
-       other QPs behind it. Placing other QPs' pieces past a missing head
-       is not built.
+   * - READ completions behind a parked QP
+     - Placement lets the READ responses of other QPs pass one whose lkey
+       or translation is cold, but retired READs and atomics still leave the
+       hold queue in retirement order. Their completions, and the WQE slots
+       they hold, wait for the parked QP's writes (a key fill followed by a
+       translation fill, about 770 cycles at a 400-cycle host). A long wait
+       can leave the scheduler short of WQE slots, which slows new requests
+       but never the responses already sent.
+   * - Placement pool shared by every QP
+     - The 64 entries of the placement pool are shared without a per-QP
+       cap. A QP whose lkey stays cold while 64 of its pieces arrive fills
+       the pool, and the pieces of other QPs then wait at the walker until
+       its fill lands. At one response every two cycles spread over 16 QPs,
+       a cold QP gathers about 24 pieces in the 770 cycles of its fills.
    * - READ retirement commands at the scheduler
      - A READ sends the scheduler two commands (``RETIRE`` and credit), and
        the scheduler takes about 0.4 commands a cycle while it stages. The

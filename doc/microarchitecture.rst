@@ -436,8 +436,9 @@ Event              ``dn_rel_event``,           Takes one WQE range, response, ti
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
 Placement          ``dn_rel_place``,           Splits READ responses and atomic
-                   ``dn_rel_piece``            acknowledgements into pieces, checks their
-                                               lkeys and writes host memory
+                   ``dn_rel_piece``            acknowledgements into pieces, parks each in
+                                               its QP's list until its lkey is answered and
+                                               writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
 Touch              ``dn_rel_touch``            Checks a READ's or atomic's first lkey once
@@ -512,18 +513,42 @@ cycle. It takes the next job in the cycle it sends the last piece of the
 current one, so a one-piece job costs one cycle. The last piece of a job
 carries the job's end, and a job without pieces sends an end record.
 
-Pieces wait in a 16-entry ring, where their lkey checks are asked in order and
-answered by tag, so several checks are outstanding. The head of the ring goes
-to the row writer (``dn_resp_beats``, shared with the responder's host
-writer), which reads the rows of the next piece while the beats of earlier
-ones are still being sent. A one-row piece takes one cycle in the writer.
+Pieces then wait in the placement pool, a park list (``dn_park``) of 64
+entries with one list for each cache slot. A piece takes an entry as it leaves
+the walker, and its lkey check carries the entry number as its tag. Checks are
+asked in the order the pieces arrive and answered in any order, so several are
+outstanding. A check answered with ``DN_KS_RETRY`` is asked again when no new
+check waits. End records and pieces that failed in the walker need no check.
+
+The head of a list is ready once its check is answered. One ready head is
+picked a cycle, round robin over the pool, and its list is popped in the next
+cycle, so the next piece of that QP can be picked two cycles after the last. A
+piece that waits for a key fill, a translation fill or a retried check holds
+back only the later pieces of its own QP, and the pieces of one QP leave the
+pool in the order they arrived, which is PSN order. A picked piece reaches an
+eight-entry issue queue three cycles after its pick, and picks stop while the
+queue could not take every pick in flight.
+
+The head of the issue queue goes to the row writer (``dn_resp_beats``, shared
+with the responder's host writer), which reads the rows of the next piece while
+the beats of earlier ones are still being sent. A one-row piece takes one cycle
+in the writer. Row reads of one RX buffer bank are at least two cycles apart. A
+row read wins its bank over the receive port's row write, and the one row of a
+small response always lies in the even bank, so reads there in consecutive
+cycles would hold the receive port while responses arrive. The rows of a
+larger piece alternate banks and are still read one a cycle.
 
 A packet is released once every piece loaded before its end has sent its last
 beat. The release waits in an eight-entry queue, tagged with the count of
-pieces loaded before it. The marker of a retired READ or atomic skips the
-pieces and waits in a 32-entry queue, tagged with the count of data jobs taken
-before it, until that many jobs have released their packets and the atomic
-writer is idle. The write number read then counts the last write of its WQE.
+pieces loaded before it. Data jobs are numbered as placement takes them. The
+marker of a retired READ or atomic skips the pieces and waits in a queue of one
+entry for each WQE slot, tagged with the number of jobs taken before it, until
+every one of those jobs has released its packet and the atomic writer is idle.
+The write number read then counts the last write of its WQE. Jobs of different
+QPs release out of order, so a bit for each job number marks the released
+ones, and the count of jobs released in order moves over them one a cycle.
+Job numbers are ten bits wide, and placement stops taking jobs while 511 are
+past that count.
 
 The hold queue keeps one retirement for each WQE slot (512). A held
 retirement is a WQE whose slot the scheduler frees only once it has taken the
@@ -540,6 +565,38 @@ touched, and one whose lkey was among the last eight touched is dropped after
 its body read. At most four touches wait for answers (tags with bit 15 set),
 which leaves most of the key cache's shared miss entries to the scheduler.
 
+The wait of a READ response or atomic acknowledgement, from its first beat at
+the receive port until placement releases its packet, is bounded by the sum of
+the terms listed in the following table. The terms hold for a response whose
+QP context is cached, at the rated load of one response every two cycles, with
+a host read latency H and a host write channel that takes placement's beats as
+they come. A response waits for the lkey or translation fills of its own QP
+only, as long as the placement pool has a free entry.
+
+======================================  ========  ============================================
+Term                                    Cycles    Derivation
+======================================  ========  ============================================
+Receive path to the event stage         17        Parse, ICRC, RX buffer write and commit,
+                                                  17 for every response of
+                                                  ``top_read64_burst``
+Event stage                             2         One event every two cycles
+Placement with the lkey and             89        At least 41 through the stages of this
+translation cached                                section with a 3-cycle key answer, and at
+                                                  most 89 in ``rel_read_rate`` with answers
+                                                  after 3 to 14 cycles in any order
+Key fill, then translation fill         2H + 16   Two host reads in turn, each installed in
+                                                  one cycle and replayed in seven
+Check retried for want of a miss        2H + 16   The shared miss entry it waits for is freed
+entry                                             once its own two fills land
+======================================  ========  ============================================
+
+At a 400-cycle host a response is therefore released within 108 cycles of its
+first beat when its lkey and translation are cached, within 924 cycles when
+both must be loaded, and within 1,740 cycles when its check is also retried.
+In ``top_read64_burst`` (H of 60 to 80 cycles) the longest wait from the event
+stage to the release was 181 cycles, below the bound of 284 that a key fill and
+a translation fill give at that latency.
+
 10.4 Rates
 ----------
 
@@ -548,7 +605,9 @@ table. Every output of reliability is ready in every cycle, and the
 testbench's WQE body, lkey, RX row and host write models answer after 2 to 40
 cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
-against two cycles per event by ``rel_read_rate``.
+against two cycles per event by ``rel_read_rate``. The fourth fails above two
+cycles per event, or when a response of another QP is still held as the cold
+lkey is answered.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -559,6 +618,9 @@ Seven ACKs of other QPs behind one ACK that    Taken in 14 cycles
 retires 40 WQEs
 64-byte READ responses of eight QPs offered    2.00 cycles per event over 64 events
 back to back
+The same, with one QP's lkey answered only     2.00 cycles per event over 64 events, the
+after 1,500 cycles                             56 responses of the other QPs released
+                                               before the answer
 =============================================  ===========================================
 
 11. Responder placement

@@ -259,6 +259,10 @@ module tb;
   rreq_t                   rreqs             [$];
   bit                      write_hold = 0;
   int                      retry_chance = 10;
+  // cycle each packet was taken, and the longest wait for its release
+  longint                  pid_taken         [int];
+  longint                  release_wait_max = 0;
+  longint                  release_wait_min = 0;
   // checks of this lkey are answered no earlier than cold_until
   longint                  cold_key = -1;
   longint                  cold_until = 0;
@@ -324,6 +328,7 @@ module tb;
     rreqs.delete();
     burst_left = 0;
     pid_live.delete();
+    pid_taken.delete();
     place_users.delete();
   endtask
 
@@ -439,9 +444,17 @@ module tb;
         void'(wresps.pop_front());
       end
 
-      // packet release
+      // packet release, and its wait from the event stage
+      if (rxrsp_valid && rxrsp_ready) pid_taken[int'(rxrsp_data[`DN_RXPKT_PID])] = cycle;
       if (rxdone_valid) begin
         if (pid_live.exists(int'(rxdone_data))) pid_live.delete(int'(rxdone_data));
+        if (pid_taken.exists(int'(rxdone_data))) begin
+          longint wait_cycles;
+          wait_cycles = cycle - pid_taken[int'(rxdone_data)];
+          if (wait_cycles > release_wait_max) release_wait_max = wait_cycles;
+          if (wait_cycles < release_wait_min) release_wait_min = wait_cycles;
+          pid_taken.delete(int'(rxdone_data));
+        end
       end
 
       lwrd_ready  <= env_rand.percent(80);
@@ -1595,6 +1608,8 @@ module tb;
                      RATE_TARGET));
     end
     settle(1500);
+    $display("READ rate: wait from the event stage to release %0d to %0d cycles",
+             release_wait_min, release_wait_max);
     for (int q = 0; q < QPS; q++) begin
       expect_retired(base_slot + q, READS);
       expect_quiet(base_slot + q);
@@ -1744,6 +1759,8 @@ module tb;
 
     if (read_rate_only) begin
       ready_chance = 100;
+      release_wait_max = 0;
+      release_wait_min = TIMEOUT;
       case_read_rate();
       $display("rx released %0d key answers %0d retried %0d", rxdones, key_answers, key_retries);
       if (errors == 0) $display("PASS");
@@ -1770,6 +1787,8 @@ module tb;
     ready_chance = 100;
     case_rate();
     case_collide();
+    release_wait_max = 0;
+    release_wait_min = TIMEOUT;
     case_read_rate();
     case_read_pass_cold();
     ready_chance = 40;
