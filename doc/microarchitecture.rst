@@ -436,8 +436,8 @@ Event              ``dn_rel_event``,           Takes one WQE range, response, ti
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
 Placement          ``dn_rel_place``,           Splits READ responses and atomic
-                   ``dn_rel_piece``            acknowledgements into pieces, parks each in
-                                               its QP's list until its lkey is answered and
+                   ``dn_rel_piece``,           acknowledgements into pieces, parks each in
+                   ``dn_rel_pool``             its QP's list until its lkey is answered and
                                                writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
@@ -513,8 +513,8 @@ cycle. It takes the next job in the cycle it sends the last piece of the
 current one, so a one-piece job costs one cycle. The last piece of a job
 carries the job's end, and a job without pieces sends an end record.
 
-Pieces then wait in the placement pool, a park list (``dn_park``) of 64
-entries with one list for each cache slot. A piece takes an entry as it leaves
+Pieces then wait in the placement pool (``dn_rel_pool``), a park list
+(``dn_park``) of 64 entries with one list for each cache slot. A piece takes an entry as it leaves
 the walker, and its lkey check carries the entry number as its tag. Checks are
 asked in the order the pieces arrive and answered in any order, so several are
 outstanding. A check answered with ``DN_KS_RETRY`` is asked again when no new

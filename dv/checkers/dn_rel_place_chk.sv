@@ -5,11 +5,9 @@
 `include "dn_defs.vh"
 
 module dn_rel_place_chk #(
-    parameter RECORD_W = 200,
-    parameter R_CSLOT  = 99,
-    parameter R_SEQ    = 130,
-    parameter POOL     = 64,
-    parameter SEQ_W    = 10
+    parameter  POOL    = 64,
+    parameter  SEQ_W   = 10,
+    localparam PIECE_W = `DN_CSLOT_W + SEQ_W + 4 + `DN_RX_PID_W + 26
 ) (
     input wire                      clk,
     input wire                      rst,
@@ -22,19 +20,17 @@ module dn_rel_place_chk #(
     input wire                      release_pop,
     input wire [         SEQ_W-1:0] release_job,
     input wire                      push,
-    input wire [      RECORD_W-1:0] piece_record,
+    input wire [      PIECE_W-1:0] piece_fields,
     input wire                      pick,
-    input wire                      pick_valid_reg,
     input wire                      pool_rsp_valid,
     input wire                      pool_rsp_empty,
-    input wire [      RECORD_W-1:0] pool_record,
-    input wire [          POOL-1:0] answered_reg,
     input wire [          POOL-1:0] heads,
     input wire [               3:0] issue_count,
     input wire [               1:0] picks_reg,
     input wire [               2:0] ask_count,
     input wire                      ask_read_reg,
-    input wire                      head_pop
+    input wire                      head_pop,
+    input wire [      PIECE_W-1:0] head_fields
 );
 
   // ==========================================================================
@@ -74,7 +70,7 @@ module dn_rel_place_chk #(
   a_pick_found :
   assert property (@(posedge clk) disable iff (rst) pool_rsp_valid |-> !pool_rsp_empty);
 
-  a_pick_answered :
+  a_pick_head :
   assert property (@(posedge clk) disable iff (rst) pick |-> heads != '0);
 
   a_pick_lands :
@@ -86,10 +82,10 @@ module dn_rel_place_chk #(
   a_check_room :
   assert property (@(posedge clk) disable iff (rst) 4'(ask_count) + 4'(ask_read_reg) <= 4'd4);
 
-  // Every piece that enters the pool leaves it once, and the pieces of one
-  // QP leave in the order they entered.
-  typedef bit [RECORD_W-1:0] record_t;
-  record_t expected[int unsigned][$];
+  // Every piece that enters the pool leaves the issue queue once, and the
+  // pieces of one QP leave in the order they entered.
+  typedef bit [PIECE_W-1:0] piece_t;
+  piece_t expected[int unsigned][$];
   int unsigned in_pool;
 
   always @(posedge clk) begin
@@ -98,37 +94,35 @@ module dn_rel_place_chk #(
       expected.delete();
       in_pool = 0;
     end else begin
-      if (pool_rsp_valid && !pool_rsp_empty) begin
-        key = pool_record[R_CSLOT+:`DN_CSLOT_W];
+      if (head_pop) begin
+        key = head_fields[PIECE_W-1-:`DN_CSLOT_W];
         if (!expected.exists(key) || expected[key].size() == 0) begin
           $error("dn_rel_place_chk: a piece of slot %0d left the pool without entering it", key);
         end else begin
-          if (expected[key][0] !== pool_record) begin
+          if (expected[key][0] !== head_fields) begin
             $error("dn_rel_place_chk: slot %0d piece of job %0d left out of order, job %0d first",
-                   key, pool_record[R_SEQ+:SEQ_W], expected[key][0][R_SEQ+:SEQ_W]);
+                   key, head_fields[PIECE_W-1-`DN_CSLOT_W-:SEQ_W],
+                   expected[key][0][PIECE_W-1-`DN_CSLOT_W-:SEQ_W]);
           end
           void'(expected[key].pop_front());
           in_pool--;
         end
       end
       if (push) begin
-        expected[piece_record[R_CSLOT+:`DN_CSLOT_W]].push_back(piece_record);
+        expected[piece_fields[PIECE_W-1-:`DN_CSLOT_W]].push_back(piece_fields);
         in_pool++;
       end
     end
   end
 
+  // the pool, the issue queue and the picks in flight between them
   a_pool_bound :
-  assert property (@(posedge clk) disable iff (rst) in_pool <= POOL);
+  assert property (@(posedge clk) disable iff (rst) in_pool <= POOL + 8);
 
 endmodule
 
 bind dn_rel_place dn_rel_place_chk #(
-    .RECORD_W(RECORD_W),
-    .R_CSLOT (R_CSLOT),
-    .R_SEQ   (R_SEQ),
-    .POOL    (POOL),
-    .SEQ_W   (JOB_SEQ_W)
+    .SEQ_W(JOB_SEQ_W)
 ) chk (
     .clk              (clk),
     .rst              (rst),
@@ -140,18 +134,18 @@ bind dn_rel_place dn_rel_place_chk #(
     .data_take        (data_take),
     .release_pop      (release_pop),
     .release_job      (release_job),
-    .push             (push),
-    .piece_record     (piece_record),
-    .pick             (pick),
-    .pick_valid_reg   (pick_valid_reg),
-    .pool_rsp_valid   (pool_rsp_valid),
-    .pool_rsp_empty   (pool_rsp_empty),
-    .pool_record      (pool_record),
-    .answered_reg     (answered_reg),
-    .heads            (heads),
-    .issue_count      (issue_count),
-    .picks_reg        (picks_reg),
-    .ask_count        (ask_count),
-    .ask_read_reg     (ask_read_reg),
-    .head_pop         (head_pop)
+    .push             (piece_valid & piece_ready),
+    .piece_fields     ({piece_cslot, piece_seq, piece_kind, piece_end, piece_atomic, piece_pid,
+                        piece_source, piece_length}),
+    .pick             (u_pool.pick),
+    .pool_rsp_valid   (u_pool.pool_rsp_valid),
+    .pool_rsp_empty   (u_pool.pool_rsp_empty),
+    .heads            (u_pool.heads),
+    .issue_count      (u_pool.issue_count),
+    .picks_reg        (u_pool.picks_reg),
+    .ask_count        (u_pool.ask_count),
+    .ask_read_reg     (u_pool.ask_read_reg),
+    .head_pop         (head_pop),
+    .head_fields      ({head_cslot, head_seq, head_kind, head_ends_job, head_atomic, head_pid,
+                        head_source, head_length})
 );

@@ -36,7 +36,7 @@ module dn_rel_place #(
     input  wire [   `DN_WQE_W-1:0] s_lwrd_rsp_data,
     output wire                    m_lkey_valid,
     input  wire                    m_lkey_ready,
-    output reg  [  `DN_KREQ_W-1:0] m_lkey_data,
+    output wire [  `DN_KREQ_W-1:0] m_lkey_data,
     input  wire                    s_lkey_rsp_valid,
     input  wire [  `DN_KRSP_W-1:0] s_lkey_rsp_data,
     output wire                    m_rxrd_rel_valid,
@@ -66,10 +66,6 @@ module dn_rel_place #(
   // Sizes and field layout
   // ==========================================================================
   localparam QUEUE_DEPTH = 4;
-  localparam POOL = 64;
-  localparam PW = 6;
-  localparam ASKS_OUT = 4;
-  localparam ISSUE_DEPTH = 8;
   localparam SEQ_W = 4;
   localparam RELEASES = 8;
   localparam JOB_SEQ_W = 10;
@@ -91,24 +87,6 @@ module dn_rel_place #(
   localparam J_ATOMIC = J_PID + `DN_RX_PID_W;
   localparam J_SEQ = J_ATOMIC + 1;
   localparam JOB_W = J_SEQ + JOB_SEQ_W;
-
-  // parked piece record, value in the low bits
-  localparam R_LENGTH = 64;
-  localparam R_SOURCE = R_LENGTH + 13;
-  localparam R_WSLOT = R_SOURCE + 13;
-  localparam R_CSLOT = R_WSLOT + WW;
-  localparam R_PID = R_CSLOT + CW;
-  localparam R_ATOMIC = R_PID + `DN_RX_PID_W;
-  localparam R_END = R_ATOMIC + 1;
-  localparam R_FAIL = R_END + 1;
-  localparam R_KIND = R_FAIL + 1;
-  localparam R_SEQ = R_KIND + 2;
-  localparam RECORD_W = R_SEQ + JOB_SEQ_W;
-
-  // lkey check fields, lkey answer, issued piece
-  localparam ASK_W = `DN_KEY_W + 64 + 13 + `DN_PD_W;
-  localparam ANSWER_W = 3 + 22 + 64;
-  localparam ISSUE_W = RECORD_W + 8 + 64;
 
   localparam [1:0] KIND_PIECE = 2'd0;
   localparam [1:0] KIND_END = 2'd1;
@@ -269,343 +247,64 @@ module dn_rel_place #(
   );
 
   // ==========================================================================
-  // Piece pool: one list per QP
+  // Pool: pieces parked per QP until their lkey answers
   // ==========================================================================
-  // Every piece waits in its QP's list from the walker to the writer. A
-  // list's head goes once its lkey is answered, so a piece that waits for a
-  // key or translation fill holds back only the pieces of its own QP.
-  wire pool_init;
-  wire pool_ready;
-  wire [PW-1:0] push_entry;
-  wire [POOL-1:0] heads;
-  wire pool_rsp_valid;
-  // a picked head is never missing, the bound checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire pool_rsp_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RECORD_W-1:0] pool_record;
-  reg pick_valid_reg;
-  reg [PW-1:0] pick_entry_reg;
-  reg [CW-1:0] pick_key_reg;
+  wire                    head_valid;
+  wire                    head_pop;
+  wire [             1:0] head_kind;
+  wire                    head_ends_job;
+  wire [   JOB_SEQ_W-1:0] head_seq;
+  wire                    head_atomic;
+  wire [`DN_RX_PID_W-1:0] head_pid;
+  wire [          CW-1:0] head_cslot;
+  wire [          WW-1:0] head_wslot;
+  wire [            12:0] head_source;
+  wire [            12:0] head_length;
+  wire [            63:0] head_value;
+  wire [            63:0] head_pa;
+  wire [             7:0] head_status;
 
-  wire push = piece_valid & pool_ready;
-  wire needs_key = (piece_kind == KIND_PIECE) & ~piece_fail;
-  wire [RECORD_W-1:0] piece_record = {
-    piece_seq,
-    piece_kind,
-    piece_fail,
-    piece_end,
-    piece_atomic,
-    piece_pid,
-    piece_cslot,
-    piece_wslot,
-    piece_source,
-    piece_length,
-    piece_value
-  };
-
-  assign piece_ready = pool_ready;
-
-  dn_park #(
-      .KEYS   (`DN_CSLOTS),
-      .ENTRIES(POOL),
-      .WIDTH  (RECORD_W)
+  dn_rel_pool #(
+      .SW(JOB_SEQ_W)
   ) u_pool (
-      .clk           (clk),
-      .rst           (rst),
-      .init_done     (pool_init),
-      .s_valid       (piece_valid),
-      .s_ready       (pool_ready),
-      .s_key         (piece_cslot),
-      .s_data        (piece_record),
-      .s_entry       (push_entry),
-      .head_valid    (pick_valid_reg),
-      .head_key      (pick_key_reg),
-      .head_rsp_valid(pool_rsp_valid),
-      .head_rsp_empty(pool_rsp_empty),
-      .head_rsp_data (pool_record),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .head_rsp_entry(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pop_valid     (pick_valid_reg),
-      .pop_key       (pick_key_reg),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .free_count    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .head_flags    (heads)
+      .clk             (clk),
+      .rst             (rst),
+      .s_piece_valid   (piece_valid),
+      .s_piece_ready   (piece_ready),
+      .s_piece_kind    (piece_kind),
+      .s_piece_fail    (piece_fail),
+      .s_piece_end     (piece_end),
+      .s_piece_seq     (piece_seq),
+      .s_piece_atomic  (piece_atomic),
+      .s_piece_pid     (piece_pid),
+      .s_piece_cslot   (piece_cslot),
+      .s_piece_wslot   (piece_wslot),
+      .s_piece_source  (piece_source),
+      .s_piece_length  (piece_length),
+      .s_piece_va      (piece_va),
+      .s_piece_lkey    (piece_lkey),
+      .s_piece_pd      (piece_pd),
+      .s_piece_value   (piece_value),
+      .m_lkey_valid    (m_lkey_valid),
+      .m_lkey_ready    (m_lkey_ready),
+      .m_lkey_data     (m_lkey_data),
+      .s_lkey_rsp_valid(s_lkey_rsp_valid),
+      .s_lkey_rsp_data (s_lkey_rsp_data),
+      .m_issue_valid   (head_valid),
+      .m_issue_ready   (head_pop),
+      .m_issue_kind    (head_kind),
+      .m_issue_end     (head_ends_job),
+      .m_issue_seq     (head_seq),
+      .m_issue_atomic  (head_atomic),
+      .m_issue_pid     (head_pid),
+      .m_issue_cslot   (head_cslot),
+      .m_issue_wslot   (head_wslot),
+      .m_issue_source  (head_source),
+      .m_issue_length  (head_length),
+      .m_issue_value   (head_value),
+      .m_issue_pa      (head_pa),
+      .m_issue_status  (head_status)
   );
-
-  // entry state
-  reg [POOL-1:0] answered_reg;
-  reg [CW-1:0] entry_key_reg[0:POOL-1];
-
-  wire [2:0] answer_status = s_lkey_rsp_data[`DN_KRSP_STATUS];
-  // tags are pool entries
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] answer_tag = s_lkey_rsp_data[`DN_KRSP_TAG];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PW-1:0] answer_entry = answer_tag[PW-1:0];
-  wire answer_retry = s_lkey_rsp_valid & (answer_status == `DN_KS_RETRY);
-  wire answer_done = s_lkey_rsp_valid & (answer_status != `DN_KS_RETRY);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      answered_reg <= {POOL{1'b0}};
-    end else begin
-      if (answer_done) begin
-        answered_reg[answer_entry] <= 1'b1;
-      end
-      if (push) begin
-        answered_reg[push_entry] <= ~needs_key;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push) begin
-      entry_key_reg[push_entry] <= piece_cslot;
-    end
-  end
-
-  // ==========================================================================
-  // lkey checks by pool entry
-  // ==========================================================================
-  // New checks go first and retried ones fill the gaps. An entry is in at
-  // most one of the two queues, so neither fills.
-  wire          new_valid;
-  wire [PW-1:0] new_entry;
-  wire          new_take;
-  wire          retry_valid;
-  wire [PW-1:0] retry_entry;
-  wire          retry_take;
-
-  dn_fifo #(
-      .WIDTH(PW),
-      .DEPTH(POOL)
-  ) u_new_checks (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(push & needs_key),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (push_entry),
-      .m_valid(new_valid),
-      .m_ready(new_take),
-      .m_data (new_entry),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  dn_fifo #(
-      .WIDTH(PW),
-      .DEPTH(POOL)
-  ) u_retry_checks (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(answer_retry),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (answer_entry),
-      .m_valid(retry_valid),
-      .m_ready(retry_take),
-      .m_data (retry_entry),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // check fields, read back for the request and for each retry
-  reg              ask_read_reg;
-  reg  [   PW-1:0] ask_read_entry_reg;
-  wire [      2:0] ask_count;
-  wire [ASK_W-1:0] ask_fields;
-  wire             ask_room = ({1'b0, ask_count} + {3'd0, ask_read_reg}) < ASKS_OUT;
-
-  assign new_take   = new_valid & ask_room & ~rst;
-  assign retry_take = retry_valid & ~new_valid & ask_room & ~rst;
-
-  wire          ask_read = new_take | retry_take;
-  wire [PW-1:0] ask_read_entry = new_valid ? new_entry : retry_entry;
-
-  dn_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(ASK_W)
-  ) u_check_fields (
-      .clk    (clk),
-      .wr_en  (push & needs_key),
-      .wr_addr(push_entry),
-      .wr_data({piece_lkey, piece_va, piece_length, piece_pd}),
-      .rd_en  (ask_read),
-      .rd_addr(ask_read_entry),
-      .rd_data(ask_fields)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ask_read_reg <= 1'b0;
-    end else begin
-      ask_read_reg <= ask_read;
-    end
-    ask_read_entry_reg <= ask_read_entry;
-  end
-
-  wire                ask_valid;
-  wire [PW+ASK_W-1:0] ask_out;
-
-  dn_fifo #(
-      .WIDTH(PW + ASK_W),
-      .DEPTH(ASKS_OUT)
-  ) u_check_out (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(ask_read_reg),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({ask_read_entry_reg, ask_fields}),
-      .m_valid(ask_valid),
-      .m_ready(m_lkey_ready),
-      .m_data (ask_out),
-      .count  (ask_count)
-  );
-
-  assign m_lkey_valid = ask_valid & ~rst;
-
-  always @* begin
-    m_lkey_data                  = {`DN_KREQ_W{1'b0}};
-    m_lkey_data[`DN_KREQ_KEY]    = ask_out[ASK_W-1-:`DN_KEY_W];
-    m_lkey_data[`DN_KREQ_VA]     = ask_out[`DN_PD_W+13+:64];
-    m_lkey_data[`DN_KREQ_LEN]    = {19'd0, ask_out[`DN_PD_W+:13]};
-    m_lkey_data[`DN_KREQ_ACCESS] = 4'd1 << `DN_ACC_LOCAL_WRITE;
-    m_lkey_data[`DN_KREQ_PD]     = ask_out[`DN_PD_W-1:0];
-    m_lkey_data[`DN_KREQ_TAG]    = {{(16 - PW) {1'b0}}, ask_out[ASK_W+:PW]};
-    m_lkey_data[`DN_KREQ_REMOTE] = 1'b0;
-  end
-
-  // answers, read again when their piece leaves the pool
-  wire [ANSWER_W-1:0] answer_q;
-
-  dn_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(ANSWER_W)
-  ) u_answers (
-      .clk    (clk),
-      .wr_en  (answer_done),
-      .wr_addr(answer_entry),
-      .wr_data({answer_status, s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT], s_lkey_rsp_data[`DN_KRSP_PA]}),
-      .rd_en  (pick_valid_reg),
-      .rd_addr(pick_entry_reg),
-      .rd_data(answer_q)
-  );
-
-  // ==========================================================================
-  // Pick of list heads that are answered
-  // ==========================================================================
-  // A pick pops its list in the next cycle and reaches the issue queue three
-  // cycles after the pick. Picks stop while the queue could not take every
-  // one in flight.
-  wire [3:0] issue_count;
-  reg [1:0] picks_reg;
-  wire pick_room = ({1'b0, issue_count} + {3'd0, picks_reg}) < ISSUE_DEPTH;
-  wire [      POOL-1:0] pick_busy = pick_valid_reg ? ({{(POOL - 1) {1'b0}}, 1'b1} << pick_entry_reg) :
-                                                     {POOL{1'b0}};
-  wire [POOL-1:0] ready = heads & answered_reg & ~pick_busy;
-  wire pick;
-  wire [PW-1:0] pick_entry;
-
-  dn_rr_arb #(
-      .N(POOL)
-  ) u_pick (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (ready & {POOL{pick_room & pool_init}}),
-      .advance    (1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index(pick_entry),
-      .grant_valid(pick)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pick_valid_reg <= 1'b0;
-      picks_reg      <= 2'd0;
-    end else begin
-      pick_valid_reg <= pick;
-      picks_reg      <= picks_reg + {1'b0, pick} - {1'b0, pool_rsp_valid};
-    end
-    pick_entry_reg <= pick_entry;
-    pick_key_reg   <= entry_key_reg[pick_entry];
-  end
-
-  // answer read in the cycle of the pop, aligned with the pool's record
-  reg [ANSWER_W-1:0] answer_2_reg;
-
-  always @(posedge clk) begin
-    answer_2_reg <= answer_q;
-  end
-
-  wire [ 2:0] got_status = answer_2_reg[ANSWER_W-1-:3];
-  wire [21:0] got_left = answer_2_reg[64+:22];
-  wire [63:0] got_pa = answer_2_reg[63:0];
-  wire [12:0] got_length = pool_record[R_LENGTH+:13];
-  wire        got_short = (got_left < {9'd0, got_length});
-  reg  [ 7:0] got_outcome;
-
-  always @* begin
-    if (pool_record[R_FAIL]) begin
-      got_outcome = `DN_CQS_LOC_LEN_ERR;
-    end else if (pool_record[R_KIND+:2] != KIND_PIECE) begin
-      got_outcome = `DN_CQS_SUCCESS;
-    end else if (got_status == `DN_KS_HOST_ERR) begin
-      got_outcome = `DN_CQS_FATAL_ERR;
-    end else if (got_status != `DN_KS_OK || got_short) begin
-      got_outcome = `DN_CQS_LOC_PROT_ERR;
-    end else begin
-      got_outcome = `DN_CQS_SUCCESS;
-    end
-  end
-
-  // ==========================================================================
-  // Issue queue
-  // ==========================================================================
-  wire               head_valid;
-  wire               head_pop;
-  wire [ISSUE_W-1:0] head_entry;
-
-  dn_fifo #(
-      .WIDTH(ISSUE_W),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_issue_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(pool_rsp_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({got_outcome, got_pa, pool_record}),
-      .m_valid(head_valid),
-      .m_ready(head_pop),
-      .m_data (head_entry),
-      .count  (issue_count)
-  );
-
-  wire [63:0] head_value = head_entry[63:0];
-  wire [12:0] head_length = head_entry[R_LENGTH+:13];
-  wire [12:0] head_source = head_entry[R_SOURCE+:13];
-  wire [WW-1:0] head_wslot = head_entry[R_WSLOT+:WW];
-  wire [CW-1:0] head_cslot = head_entry[R_CSLOT+:CW];
-  wire [`DN_RX_PID_W-1:0] head_pid = head_entry[R_PID+:`DN_RX_PID_W];
-  wire head_atomic = head_entry[R_ATOMIC];
-  wire head_ends_job = head_entry[R_END];
-  wire [1:0] head_kind = head_entry[R_KIND+:2];
-  wire [JOB_SEQ_W-1:0] head_seq = head_entry[R_SEQ+:JOB_SEQ_W];
-  wire [63:0] head_pa = head_entry[RECORD_W+:64];
-  wire [7:0] head_status = head_entry[RECORD_W+64+:8];
 
   // ==========================================================================
   // Head of the issue queue
