@@ -124,7 +124,7 @@ module dn_rel_pool #(
       .KEYS   (`DN_CSLOTS),
       .ENTRIES(POOL),
       .WIDTH  (RECORD_W)
-  ) u_pool (
+  ) u_lists (
       .clk           (clk),
       .rst           (rst),
       .init_done     (pool_init),
