@@ -180,6 +180,13 @@ when its response has returned. A READ or atomic job records ``wr_issued``
 when it becomes ready and issues its host read only once ``wr_done`` has
 reached it.
 
+Host writes are taken one burst at a time, round robin over the context
+cache, the responder, reliability and the completion engine, except that a
+completion write waits while reliability has a write beat ready. A 64-byte CQE
+takes a whole beat, so an equal share would leave READ response placement no
+room to catch up after a pause, while the completion engine can queue its
+writes.
+
 Each class (the eight request classes and the response class) has its own
 payload read queue of four requests in the DMA engine. ``prd_room`` carries
 one registered bit per class, in class order with the response class as bit 8.
