@@ -187,6 +187,13 @@ The faults and gaps known in the design are listed in the following table.
        the pool, and the pieces of other QPs then wait at the walker until
        its fill lands. At one response every two cycles spread over 16 QPs,
        a cold QP gathers about 24 pieces in the 770 cycles of its fills.
+   * - Row reads of one bank two cycles apart
+     - Placement reads rows of one RX buffer bank at most every other cycle,
+       so that the receive port's row writes are not held by back-to-back
+       reads. The rows of a large piece alternate banks and keep one read a
+       cycle, but a small response whose SGEs split it into several pieces
+       within one row reads that row once for each piece, so it takes two
+       cycles a piece. No test measures that case.
    * - READ retirement commands at the scheduler
      - A READ sends the scheduler two commands (``RETIRE`` and credit), and
        the scheduler takes about 0.4 commands a cycle while it stages. The
