@@ -82,16 +82,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        every later context answer of the QP up to cycle 120,000 named the same
        way. The 24 neighbours of the set did not push the line out while the
        QP sent.
-   * - READ placement behind the row writer
-     - ``top_read64_burst``
-     - Offered one 64-byte READ response every two cycles, engine A refuses
-       30 of 478 response beats (28 of 476 in seed 2). No lkey check is
-       retried, but the head of the piece ring waits 240 cycles of the burst
-       for the row writer, whose host write channel refuses beats for 110
-       cycles, and about 90 cycles for key answers. The same placement took
-       all 448 responses without a refusal before the latest changes to the
-       receive path, payload buffer, DMA, key cache and reliability's slot
-       release were merged.
    * - Released QP resends below una, from its oldest WQE and late
      - ``top_release_resend``
      - Class 0 is kept short of WQE slots, and QPs of class 1 are released
@@ -230,13 +220,27 @@ The faults and gaps known in the design are listed in the following table.
        the weighted shares of ``top_shares`` (seed 1) fell from 43.12, 23.63,
        17.44 and 15.81 percent to 29.32, 31.40, 19.64 and 19.64. Keeping
        finished checks with a requeued QP is not built.
-   * - READ placement behind a cold lkey
-     - Reliability checks each READ's and atomic's first lkey as its PSN
-       range arrives, so a response normally finds its key loaded. A
-       response that comes back sooner than a key miss is served still
-       waits at the head of the piece ring and holds the responses of
-       other QPs behind it. Placing other QPs' pieces past a missing head
-       is not built.
+   * - READ completions behind a parked QP
+     - Placement lets the READ responses of other QPs pass one whose lkey
+       or translation is cold, but retired READs and atomics still leave the
+       hold queue in retirement order. Their completions, and the WQE slots
+       they hold, wait for the parked QP's writes (a key fill followed by a
+       translation fill, about 770 cycles at a 400-cycle host). A long wait
+       can leave the scheduler short of WQE slots, which slows new requests
+       but never the responses already sent.
+   * - Placement pool shared by every QP
+     - The 64 entries of the placement pool are shared without a per-QP
+       cap. A QP whose lkey stays cold while 64 of its pieces arrive fills
+       the pool, and the pieces of other QPs then wait at the walker until
+       its fill lands. At one response every two cycles spread over 16 QPs,
+       a cold QP gathers about 24 pieces in the 770 cycles of its fills.
+   * - Row reads of one bank two cycles apart
+     - Placement reads rows of one RX buffer bank at most every other cycle,
+       so that the receive port's row writes are not held by back-to-back
+       reads. The rows of a large piece alternate banks and keep one read a
+       cycle, but a small response whose SGEs split it into several pieces
+       within one row reads that row once for each piece, so it takes two
+       cycles a piece. No test measures that case.
    * - READ retirement commands at the scheduler
      - A READ sends the scheduler two commands (``RETIRE`` and credit), and
        the scheduler takes about 0.4 commands a cycle while it stages. The

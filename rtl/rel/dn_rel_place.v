@@ -22,8 +22,8 @@ module dn_rel_place (
     input  wire [            63:0] s_job_value,
 
     // markers of retired READs and atomics
-    input  wire                    s_marker_valid,
-    output wire                    s_marker_ready,
+    input  wire s_marker_valid,
+    output wire s_marker_ready,
 
     // WQE body, lkey translation, RX rows, host writes
     output wire                    m_lwrd_valid,
@@ -33,7 +33,7 @@ module dn_rel_place (
     input  wire [   `DN_WQE_W-1:0] s_lwrd_rsp_data,
     output wire                    m_lkey_valid,
     input  wire                    m_lkey_ready,
-    output reg  [  `DN_KREQ_W-1:0] m_lkey_data,
+    output wire [  `DN_KREQ_W-1:0] m_lkey_data,
     input  wire                    s_lkey_rsp_valid,
     input  wire [  `DN_KRSP_W-1:0] s_lkey_rsp_data,
     output wire                    m_rxrd_rel_valid,
@@ -63,34 +63,52 @@ module dn_rel_place (
   localparam WW = `DN_WSLOT_W;
 
   // ==========================================================================
-  // Sizes and encodings
+  // Sizes and field layout
   // ==========================================================================
-  localparam JOB_W = 1 + `DN_RX_PID_W + CW + WW + 32 + 12 + 13 + `DN_PD_W + 64;
   localparam QUEUE_DEPTH = 4;
-  localparam RING = 16;
-  localparam RW = 4;
   localparam SEQ_W = 4;
   localparam RELEASES = 8;
-  localparam MARKERS = 32;
-  localparam JOB_SEQ_W = 8;
+  localparam JOB_SEQ_W = 10;
+  localparam JOBS = 1 << JOB_SEQ_W;
+  localparam [JOB_SEQ_W-1:0] JOB_WINDOW = JOBS / 2 - 1;
+  // Every waiting marker belongs to a READ or atomic whose WQE slot is
+  // still held, so a queue of one entry per WQE slot never fills.
+  localparam MARKERS = `DN_WSLOTS;
   localparam TAG_W = CW + WW;
+
+  // job record, value in the low bits
+  localparam J_PD = 64;
+  localparam J_LENGTH = J_PD + `DN_PD_W;
+  localparam J_SOURCE = J_LENGTH + 13;
+  localparam J_OFFSET = J_SOURCE + 12;
+  localparam J_WSLOT = J_OFFSET + 32;
+  localparam J_CSLOT = J_WSLOT + WW;
+  localparam J_PID = J_CSLOT + CW;
+  localparam J_ATOMIC = J_PID + `DN_RX_PID_W;
+  localparam J_SEQ = J_ATOMIC + 1;
+  localparam JOB_W = J_SEQ + JOB_SEQ_W;
 
   localparam [1:0] KIND_PIECE = 2'd0;
   localparam [1:0] KIND_END = 2'd1;
 
-  localparam [1:0] KEY_NEED = 2'd0;
-  localparam [1:0] KEY_ASKED = 2'd1;
-  localparam [1:0] KEY_ANSWERED = 2'd2;
-
   // ==========================================================================
   // Jobs, WQE body reads
   // ==========================================================================
-  wire             job_valid;
-  wire [JOB_W-1:0] job_data;
-  wire             pending_room;
-  wire             job_issue;
-  wire [   WW-1:0] job_wslot;
-  wire             data_take = s_job_valid & s_job_ready;
+  reg  [JOB_SEQ_W-1:0] jobs_taken_reg;
+  reg  [JOB_SEQ_W-1:0] jobs_released_reg;
+  wire                 job_window;
+  wire                 job_room;
+  wire                 job_valid;
+  wire [    JOB_W-1:0] job_data;
+  wire                 pending_room;
+  wire                 job_issue;
+  wire                 data_take = s_job_valid & s_job_ready;
+
+  // Jobs are numbered as they are taken, for the markers. A job that waits
+  // for its key holds the in-order count back while later jobs are taken,
+  // so taking stops before the numbers in flight reach half their range.
+  assign job_window  = ((jobs_taken_reg - jobs_released_reg) < JOB_WINDOW);
+  assign s_job_ready = job_room & job_window;
 
   dn_fifo #(
       .WIDTH(JOB_W),
@@ -98,9 +116,10 @@ module dn_rel_place (
   ) u_job_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_job_valid),
-      .s_ready(s_job_ready),
+      .s_valid(s_job_valid & job_window),
+      .s_ready(job_room),
       .s_data({
+        jobs_taken_reg,
         s_job_atomic,
         s_job_pid,
         s_job_cslot,
@@ -121,11 +140,9 @@ module dn_rel_place (
 
   // A body read goes out with its job, and the pending queue is as deep as
   // the body queue, so bodies always have room.
-  assign job_issue = job_valid & pending_room & m_lwrd_ready & ~rst;
-
-  assign job_wslot    = job_data[JOB_W-2-`DN_RX_PID_W-CW-:WW];
+  assign job_issue    = job_valid & pending_room & m_lwrd_ready & ~rst;
   assign m_lwrd_valid = job_valid & pending_room & ~rst;
-  assign m_lwrd_data  = job_wslot;
+  assign m_lwrd_data  = job_data[J_WSLOT+:WW];
 
   wire             pending_valid;
   wire             pending_ready;
@@ -179,6 +196,7 @@ module dn_rel_place (
   wire [             1:0] piece_kind;
   wire                    piece_fail;
   wire                    piece_end;
+  wire [   JOB_SEQ_W-1:0] piece_seq;
   wire                    piece_atomic;
   wire [`DN_RX_PID_W-1:0] piece_pid;
   wire [          CW-1:0] piece_cslot;
@@ -190,19 +208,22 @@ module dn_rel_place (
   wire [    `DN_PD_W-1:0] piece_pd;
   wire [            63:0] piece_value;
 
-  dn_rel_piece u_piece (
+  dn_rel_piece #(
+      .SW(JOB_SEQ_W)
+  ) u_piece (
       .clk           (clk),
       .rst           (rst),
       .s_job_valid   (pending_valid),
       .s_job_ready   (pending_ready),
-      .s_job_atomic  (pending_data[JOB_W-1]),
-      .s_job_pid     (pending_data[JOB_W-2-:`DN_RX_PID_W]),
-      .s_job_cslot   (pending_data[JOB_W-2-`DN_RX_PID_W-:CW]),
-      .s_job_wslot   (pending_data[JOB_W-2-`DN_RX_PID_W-CW-:WW]),
-      .s_job_offset  (pending_data[`DN_PD_W+64+25+:32]),
-      .s_job_source  (pending_data[`DN_PD_W+64+13+:12]),
-      .s_job_length  (pending_data[`DN_PD_W+64+:13]),
-      .s_job_pd      (pending_data[64+:`DN_PD_W]),
+      .s_job_seq     (pending_data[J_SEQ+:JOB_SEQ_W]),
+      .s_job_atomic  (pending_data[J_ATOMIC]),
+      .s_job_pid     (pending_data[J_PID+:`DN_RX_PID_W]),
+      .s_job_cslot   (pending_data[J_CSLOT+:CW]),
+      .s_job_wslot   (pending_data[J_WSLOT+:WW]),
+      .s_job_offset  (pending_data[J_OFFSET+:32]),
+      .s_job_source  (pending_data[J_SOURCE+:12]),
+      .s_job_length  (pending_data[J_LENGTH+:13]),
+      .s_job_pd      (pending_data[J_PD+:`DN_PD_W]),
       .s_job_value   (pending_data[63:0]),
       .s_body_valid  (body_valid),
       .s_body_ready  (body_ready),
@@ -212,6 +233,7 @@ module dn_rel_place (
       .m_piece_kind  (piece_kind),
       .m_piece_fail  (piece_fail),
       .m_piece_end   (piece_end),
+      .m_piece_seq   (piece_seq),
       .m_piece_atomic(piece_atomic),
       .m_piece_pid   (piece_pid),
       .m_piece_cslot (piece_cslot),
@@ -225,177 +247,94 @@ module dn_rel_place (
   );
 
   // ==========================================================================
-  // Piece ring: lkey answers by tag, writes in order
+  // Pool: pieces parked per QP until their lkey answers
   // ==========================================================================
-  reg  [            RW:0] head_reg;
-  reg  [            RW:0] tail_reg;
-  reg  [             1:0] kind_reg                            [0:RING-1];
-  reg                     end_reg                             [0:RING-1];
-  reg                     atomic_reg                          [0:RING-1];
-  reg  [`DN_RX_PID_W-1:0] pid_reg                             [0:RING-1];
-  reg  [          CW-1:0] cslot_reg                           [0:RING-1];
-  reg  [          WW-1:0] wslot_reg                           [0:RING-1];
-  reg  [            12:0] source_reg                          [0:RING-1];
-  reg  [            12:0] length_reg                          [0:RING-1];
-  reg  [            63:0] va_reg                              [0:RING-1];
-  reg  [   `DN_KEY_W-1:0] lkey_reg                            [0:RING-1];
-  reg  [    `DN_PD_W-1:0] pd_reg                              [0:RING-1];
-  reg  [            63:0] value_reg                           [0:RING-1];
-  reg  [            63:0] pa_reg                              [0:RING-1];
-  reg  [             1:0] key_reg                             [0:RING-1];
-  reg  [             7:0] status_reg                          [0:RING-1];
+  wire                    head_valid;
+  wire                    head_pop;
+  wire [             1:0] head_kind;
+  wire                    head_ends_job;
+  wire [   JOB_SEQ_W-1:0] head_seq;
+  wire                    head_atomic;
+  wire [`DN_RX_PID_W-1:0] head_pid;
+  wire [          CW-1:0] head_cslot;
+  wire [          WW-1:0] head_wslot;
+  wire [            12:0] head_source;
+  wire [            12:0] head_length;
+  wire [            63:0] head_value;
+  wire [            63:0] head_pa;
+  wire [             7:0] head_status;
 
-  wire [            RW:0] used = tail_reg - head_reg;
-  wire                    ring_room = (used != RING);
-  wire [          RW-1:0] head = head_reg[RW-1:0];
-  wire [          RW-1:0] tail = tail_reg[RW-1:0];
-  wire                    ring_push = piece_valid & ring_room;
-  wire                    ring_pop;
-
-  assign piece_ready = ring_room;
-
-  // oldest entry still waiting for its lkey request
-  reg              ask_valid;
-  reg     [RW-1:0] ask_index;
-  reg     [RW-1:0] probe;
-  reg              ask_held_reg;
-  reg     [RW-1:0] ask_held_index_reg;
-  integer          step;
-
-  // A request that waits keeps its entry, because a retry answer can put an
-  // older entry back in line while the cache is not ready.
-  always @* begin
-    ask_valid = 1'b0;
-    ask_index = head;
-    for (step = RING - 1; step >= 0; step = step - 1) begin
-      probe = head + step[RW-1:0];
-      if ((step < used) && kind_reg[probe] == KIND_PIECE && key_reg[probe] == KEY_NEED) begin
-        ask_valid = 1'b1;
-        ask_index = probe;
-      end
-    end
-    if (ask_held_reg) begin
-      ask_valid = 1'b1;
-      ask_index = ask_held_index_reg;
-    end
-  end
-
-  assign m_lkey_valid = ask_valid & ~rst;
-  wire ask_fire = m_lkey_valid & m_lkey_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ask_held_reg <= 1'b0;
-    end else begin
-      ask_held_reg <= m_lkey_valid & ~m_lkey_ready;
-    end
-    ask_held_index_reg <= ask_index;
-  end
-
-  always @* begin
-    m_lkey_data                  = {`DN_KREQ_W{1'b0}};
-    m_lkey_data[`DN_KREQ_KEY]    = lkey_reg[ask_index];
-    m_lkey_data[`DN_KREQ_VA]     = va_reg[ask_index];
-    m_lkey_data[`DN_KREQ_LEN]    = {19'd0, length_reg[ask_index]};
-    m_lkey_data[`DN_KREQ_ACCESS] = 4'd1 << `DN_ACC_LOCAL_WRITE;
-    m_lkey_data[`DN_KREQ_PD]     = pd_reg[ask_index];
-    m_lkey_data[`DN_KREQ_TAG]    = {12'd0, ask_index};
-    m_lkey_data[`DN_KREQ_REMOTE] = 1'b0;
-  end
-
-  // lkey answers
-  wire [   2:0] answer_status = s_lkey_rsp_data[`DN_KRSP_STATUS];
-  // tags are ring indices
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  15:0] answer_tag = s_lkey_rsp_data[`DN_KRSP_TAG];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RW-1:0] answer_index = answer_tag[RW-1:0];
-  wire [  21:0] answer_left = s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT];
-  wire          answer_short = (answer_left < {9'd0, length_reg[answer_index]});
-
-  always @(posedge clk) begin
-    if (ring_push) begin
-      kind_reg[tail]   <= piece_kind;
-      end_reg[tail]    <= piece_end;
-      atomic_reg[tail] <= piece_atomic;
-      pid_reg[tail]    <= piece_pid;
-      cslot_reg[tail]  <= piece_cslot;
-      wslot_reg[tail]  <= piece_wslot;
-      source_reg[tail] <= piece_source;
-      length_reg[tail] <= piece_length;
-      va_reg[tail]     <= piece_va;
-      lkey_reg[tail]   <= piece_lkey;
-      pd_reg[tail]     <= piece_pd;
-      value_reg[tail]  <= piece_value;
-      key_reg[tail]    <= piece_fail ? KEY_ANSWERED : KEY_NEED;
-      status_reg[tail] <= piece_fail ? `DN_CQS_LOC_LEN_ERR : `DN_CQS_SUCCESS;
-    end
-    if (ask_fire) begin
-      key_reg[ask_index] <= KEY_ASKED;
-    end
-    if (s_lkey_rsp_valid) begin
-      if (answer_status == `DN_KS_RETRY) begin
-        key_reg[answer_index] <= KEY_NEED;
-      end else begin
-        key_reg[answer_index] <= KEY_ANSWERED;
-        pa_reg[answer_index]  <= s_lkey_rsp_data[`DN_KRSP_PA];
-        if (answer_status == `DN_KS_HOST_ERR) begin
-          status_reg[answer_index] <= `DN_CQS_FATAL_ERR;
-        end else if (answer_status != `DN_KS_OK || answer_short) begin
-          status_reg[answer_index] <= `DN_CQS_LOC_PROT_ERR;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      head_reg <= {(RW + 1) {1'b0}};
-      tail_reg <= {(RW + 1) {1'b0}};
-    end else begin
-      if (ring_push) begin
-        tail_reg <= tail_reg + {{RW{1'b0}}, 1'b1};
-      end
-      if (ring_pop) begin
-        head_reg <= head_reg + {{RW{1'b0}}, 1'b1};
-      end
-    end
-  end
+  dn_rel_pool #(
+      .SW(JOB_SEQ_W)
+  ) u_pool (
+      .clk             (clk),
+      .rst             (rst),
+      .s_piece_valid   (piece_valid),
+      .s_piece_ready   (piece_ready),
+      .s_piece_kind    (piece_kind),
+      .s_piece_fail    (piece_fail),
+      .s_piece_end     (piece_end),
+      .s_piece_seq     (piece_seq),
+      .s_piece_atomic  (piece_atomic),
+      .s_piece_pid     (piece_pid),
+      .s_piece_cslot   (piece_cslot),
+      .s_piece_wslot   (piece_wslot),
+      .s_piece_source  (piece_source),
+      .s_piece_length  (piece_length),
+      .s_piece_va      (piece_va),
+      .s_piece_lkey    (piece_lkey),
+      .s_piece_pd      (piece_pd),
+      .s_piece_value   (piece_value),
+      .m_lkey_valid    (m_lkey_valid),
+      .m_lkey_ready    (m_lkey_ready),
+      .m_lkey_data     (m_lkey_data),
+      .s_lkey_rsp_valid(s_lkey_rsp_valid),
+      .s_lkey_rsp_data (s_lkey_rsp_data),
+      .m_issue_valid   (head_valid),
+      .m_issue_ready   (head_pop),
+      .m_issue_kind    (head_kind),
+      .m_issue_end     (head_ends_job),
+      .m_issue_seq     (head_seq),
+      .m_issue_atomic  (head_atomic),
+      .m_issue_pid     (head_pid),
+      .m_issue_cslot   (head_cslot),
+      .m_issue_wslot   (head_wslot),
+      .m_issue_source  (head_source),
+      .m_issue_length  (head_length),
+      .m_issue_value   (head_value),
+      .m_issue_pa      (head_pa),
+      .m_issue_status  (head_status)
+  );
 
   // ==========================================================================
-  // Head of the ring
+  // Head of the issue queue
   // ==========================================================================
   // Pieces go to the row writer while earlier ones are still being written.
   // A packet's release waits in the release queue, tagged with the count of
   // pieces loaded before it, until those pieces are done.
-  wire             row_ready;
-  wire             row_done;
-  wire             atomic_busy;
-  wire             row_beat_valid;
-  wire             atomic_step;
-  wire             release_room;
-  reg  [SEQ_W-1:0] loaded_reg;
-  reg  [SEQ_W-1:0] done_reg;
-  wire             row_idle = (loaded_reg == done_reg);
-  wire             write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
-  wire             head_valid = (used != {(RW + 1) {1'b0}});
-  wire [      1:0] head_kind = kind_reg[head];
-  wire             head_ends_job = end_reg[head];
-  wire             head_answered = (key_reg[head] == KEY_ANSWERED);
-  wire             head_failed = (status_reg[head] != `DN_CQS_SUCCESS);
-  wire             head_piece = head_valid & (head_kind == KIND_PIECE) & head_answered;
-  wire             head_room = ~head_ends_job | release_room;
-  wire             writer_free = atomic_reg[head] ? row_idle & ~atomic_busy :
-                                 row_ready & ~atomic_busy;
+  wire row_ready;
+  wire row_done;
+  wire atomic_busy;
+  wire row_beat_valid;
+  wire atomic_step;
+  wire release_room;
+  reg [SEQ_W-1:0] loaded_reg;
+  reg [SEQ_W-1:0] done_reg;
+  wire row_idle = (loaded_reg == done_reg);
+  wire write_error = s_relwr_rsp_valid & s_relwr_rsp_data[`DN_WRDONE_ERR];
+  wire head_failed = (head_status != `DN_CQS_SUCCESS);
+  wire head_piece = head_valid & (head_kind == KIND_PIECE);
+  wire head_room = ~head_ends_job | release_room;
+  wire writer_free = head_atomic ? row_idle & ~atomic_busy : row_ready & ~atomic_busy;
 
-  wire             fail_take = head_piece & head_failed & head_room & ~write_error;
-  wire             write_take = head_piece & ~head_failed & head_room & writer_free;
-  wire             end_take = head_valid & (head_kind == KIND_END) & release_room;
+  wire fail_take = head_piece & head_failed & head_room & ~write_error;
+  wire write_take = head_piece & ~head_failed & head_room & writer_free;
+  wire end_take = head_valid & (head_kind == KIND_END) & release_room;
 
-  assign ring_pop = fail_take | write_take | end_take;
+  assign head_pop = fail_take | write_take | end_take;
 
-  wire row_load = write_take & ~atomic_reg[head];
-  wire atomic_load = write_take & atomic_reg[head];
+  wire row_load = write_take & ~head_atomic;
+  wire atomic_load = write_take & head_atomic;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -411,32 +350,39 @@ module dn_rel_place (
   wire                    release_push = end_take | ((fail_take | write_take) & head_ends_job);
   wire                    release_valid;
   wire [`DN_RX_PID_W-1:0] release_pid;
+  wire [   JOB_SEQ_W-1:0] release_job;
   wire [       SEQ_W-1:0] release_seq;
   wire [       SEQ_W-1:0] release_behind = done_reg - release_seq;
   wire                    release_pop = release_valid & ~release_behind[SEQ_W-1];
 
   dn_fifo #(
-      .WIDTH(`DN_RX_PID_W + SEQ_W),
+      .WIDTH(`DN_RX_PID_W + JOB_SEQ_W + SEQ_W),
       .DEPTH(RELEASES)
   ) u_release_queue (
       .clk    (clk),
       .rst    (rst),
       .s_valid(release_push),
       .s_ready(release_room),
-      .s_data ({pid_reg[head], loaded_reg + {{(SEQ_W - 1) {1'b0}}, row_load}}),
+      .s_data ({head_pid, head_seq, loaded_reg + {{(SEQ_W - 1) {1'b0}}, row_load}}),
       .m_valid(release_valid),
       .m_ready(release_pop),
-      .m_data ({release_pid, release_seq}),
+      .m_data ({release_pid, release_job, release_seq}),
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // ==========================================================================
+  // Markers
+  // ==========================================================================
   // Markers skip the pieces. Each waits in its own queue, tagged with the
-  // count of data jobs taken before it, until that many jobs have released
-  // their packets.
-  reg  [JOB_SEQ_W-1:0] jobs_taken_reg;
-  reg  [JOB_SEQ_W-1:0] jobs_released_reg;
+  // count of data jobs taken before it, until every one of those jobs has
+  // released its packet. Jobs of different QPs release out of order, so a
+  // bit per job number marks the released ones and the count of jobs
+  // released in order moves over them.
+  reg  [     JOBS-1:0] released_reg;
+  wire                 release_in_order = release_pop & (release_job == jobs_released_reg);
+  wire                 released_next = released_reg[jobs_released_reg] | release_in_order;
   wire                 marker_valid;
   wire [JOB_SEQ_W-1:0] marker_seq;
   wire [JOB_SEQ_W-1:0] marker_behind = jobs_released_reg - marker_seq;
@@ -446,9 +392,16 @@ module dn_rel_place (
     if (rst) begin
       jobs_taken_reg    <= {JOB_SEQ_W{1'b0}};
       jobs_released_reg <= {JOB_SEQ_W{1'b0}};
+      released_reg      <= {JOBS{1'b0}};
     end else begin
-      jobs_taken_reg    <= jobs_taken_reg + {{(JOB_SEQ_W - 1) {1'b0}}, data_take};
-      jobs_released_reg <= jobs_released_reg + {{(JOB_SEQ_W - 1) {1'b0}}, release_pop};
+      jobs_taken_reg <= jobs_taken_reg + {{(JOB_SEQ_W - 1) {1'b0}}, data_take};
+      if (release_pop && !release_in_order) begin
+        released_reg[release_job] <= 1'b1;
+      end
+      if (released_next) begin
+        released_reg[jobs_released_reg] <= 1'b0;
+        jobs_released_reg <= jobs_released_reg + {{(JOB_SEQ_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -474,7 +427,7 @@ module dn_rel_place (
 
   always @(posedge clk) begin
     if (atomic_load) begin
-      atomic_user_reg <= {cslot_reg[head], wslot_reg[head]};
+      atomic_user_reg <= {head_cslot, head_wslot};
     end
   end
 
@@ -500,9 +453,9 @@ module dn_rel_place (
       {fail_cslot, fail_wslot} <= s_relwr_rsp_data[`DN_WRDONE_USER];
       fail_status              <= `DN_CQS_LOC_ACCESS_ERR;
     end else begin
-      fail_cslot  <= cslot_reg[head];
-      fail_wslot  <= wslot_reg[head];
-      fail_status <= status_reg[head];
+      fail_cslot  <= head_cslot;
+      fail_wslot  <= head_wslot;
+      fail_status <= head_status;
     end
   end
 
@@ -512,6 +465,33 @@ module dn_rel_place (
   wire                    row_beat_ready;
   wire [`DN_WRBEAT_W-1:0] row_beat;
   wire [       TAG_W-1:0] row_beat_user;
+  wire                    row_read_valid;
+  wire                    row_read_ready;
+
+  // Row reads go to one RX buffer bank at most every other cycle. A read
+  // wins its bank over the receive port's row write, and the first rows of
+  // small responses all sit in the even bank, so back-to-back reads there
+  // would hold the receive port while responses still arrive.
+  reg                     read_fired_reg;
+  reg                     read_bank_reg;
+  // the low row bit names the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             5:0] read_row = m_rxrd_rel_data[`DN_RXRD_ROW];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    read_bank = read_row[0];
+  wire                    read_spaced = ~(read_fired_reg & (read_bank == read_bank_reg));
+
+  assign m_rxrd_rel_valid = row_read_valid & read_spaced;
+  assign row_read_ready   = m_rxrd_rel_ready & read_spaced;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_fired_reg <= 1'b0;
+    end else begin
+      read_fired_reg <= m_rxrd_rel_valid & m_rxrd_rel_ready;
+    end
+    read_bank_reg <= read_bank;
+  end
 
   dn_resp_beats #(
       .TAG_W(TAG_W)
@@ -520,17 +500,17 @@ module dn_rel_place (
       .rst                  (rst),
       .s_piece_valid        (row_load),
       .s_piece_ready        (row_ready),
-      .s_piece_tag          ({cslot_reg[head], wslot_reg[head]}),
-      .s_piece_pid          (pid_reg[head]),
-      .s_piece_source       (source_reg[head]),
-      .s_piece_address      (pa_reg[head]),
-      .s_piece_length       (length_reg[head]),
+      .s_piece_tag          ({head_cslot, head_wslot}),
+      .s_piece_pid          (head_pid),
+      .s_piece_source       (head_source),
+      .s_piece_address      (head_pa),
+      .s_piece_length       (head_length),
       .done_valid           (row_done),
       /* verilator lint_off PINCONNECTEMPTY */
       .done_tag             (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .m_rxrd_resp_valid    (m_rxrd_rel_valid),
-      .m_rxrd_resp_ready    (m_rxrd_rel_ready),
+      .m_rxrd_resp_valid    (row_read_valid),
+      .m_rxrd_resp_ready    (row_read_ready),
       .m_rxrd_resp_data     (m_rxrd_rel_data),
       .s_rxrd_resp_rsp_valid(s_rxrd_rel_rsp_valid),
       .s_rxrd_resp_rsp_data (s_rxrd_rel_rsp_data),
@@ -548,12 +528,11 @@ module dn_rel_place (
   reg  [2*`DN_DATA_W-1:0] atomic_window_reg;
   reg  [2*`DN_KEEP_W-1:0] atomic_strobe_reg;
 
-  wire [            63:0] head_value = value_reg[head];
-  wire [             2:0] head_skip = source_reg[head][2:0];
+  wire [             2:0] head_skip = head_source[2:0];
   wire [            63:0] head_bytes = head_value >> {head_skip, 3'd0};
-  wire [             7:0] head_mask = (8'd1 << length_reg[head][3:0]) - 8'd1;
-  wire [             6:0] head_lane = pa_reg[head][6:0];
-  wire [             7:0] head_end = {1'b0, head_lane} + {4'd0, length_reg[head][3:0]};
+  wire [             7:0] head_mask = (8'd1 << head_length[3:0]) - 8'd1;
+  wire [             6:0] head_lane = head_pa[6:0];
+  wire [             7:0] head_end = {1'b0, head_lane} + {4'd0, head_length[3:0]};
 
   assign atomic_busy = (atomic_beats_reg != 2'd0);
 
@@ -570,7 +549,7 @@ module dn_rel_place (
   always @(posedge clk) begin
     if (atomic_load) begin
       atomic_beat_reg    <= 1'b0;
-      atomic_address_reg <= {pa_reg[head][63:7], 7'd0};
+      atomic_address_reg <= {head_pa[63:7], 7'd0};
       atomic_window_reg  <= {{(2 * `DN_DATA_W - 64) {1'b0}}, head_bytes} << {head_lane, 3'd0};
       atomic_strobe_reg  <= {{(2 * `DN_KEEP_W - 8) {1'b0}}, head_mask} << head_lane;
     end else if (atomic_step) begin
