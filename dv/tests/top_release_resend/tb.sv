@@ -38,6 +38,7 @@ module tb;
   localparam bit [4:0]        TIMEOUT          = 5'd9;
   localparam longint unsigned TIMEOUT_CYCLES   = longint'(TICK_CYCLES) << TIMEOUT;
   localparam int unsigned     ACK_HOLD         = 5000;
+  localparam int unsigned     LATER_ACK_HOLD   = 9000;
   localparam int unsigned     ACKED_A          = 60;
   localparam int unsigned     ACKED_B          = 660;
   localparam bit [23:0]       ACKED_PSN        = 24'hff_fff8;
@@ -215,6 +216,9 @@ module tb;
     repeat (FILL_CYCLES) @(posedge h.clk);
 
     // released QPs: held ACKs, a lost packet and rate-limited sends
+    // The ACKs after the first are held longer, so the released QP still
+    // has packets above una to resend once the first one has moved una.
+    h.link.b_to_a.delay_match(-1, ACKED_A, -1, LATER_ACK_HOLD, 1, 0);
     h.link.b_to_a.delay_match(-1, ACKED_A, -1, ACK_HOLD, 0, 0);
     h.link.b_to_a.delay_match(-1, NAKED_A, -1, ACK_HOLD, 0, 0);
     h.link.a_to_b.drop_match(-1, NAKED_B, int'(NAKED_PSN) + NAKED_LOST, 0);
