@@ -18,31 +18,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Weighted shares off
-     - ``top_shares``
-     - The classes take 43.12, 23.63, 17.44 and 15.81 percent of the bytes
-       (4 QPs a class, seed 1) against weights of 50, 25, 12.5 and 12.5,
-       while the engine sends 78.12 frame bytes per cycle over the window.
-       The weight-4 class has a packet ready at the class arbiter in only
-       56 percent of the cycles. Payload cells are not what holds it back.
-       With the other classes kept to their weighted parts of the shared
-       pool, it held about 120 cells while 80 shared cells stayed free, and
-       it was still ready in only 62 percent of the cycles. Its QPs were on
-       the staging ring about 5 percent of the time, with 1.5 of its 4 QPs
-       in staging contexts.
-   * - Throughput with a cold key
-     - ``top_isolation_across_cold_key``
-     - The small QP's 99th-percentile latency stays within 1.01 times its
-       idle latency, but the bulk WRITEs reach 0.87 of line rate against
-       0.95 (seed 1). The key cache is not the cause. It holds lookups for
-       7 cycles per invalidate and answers every bulk check at once. While
-       the small SEND's context is parked on its cold key (about 1,000
-       cycles), the class selection of the staging engine counts the small
-       class as backlogged with credit, so no class is refilled, class 0
-       runs out of credit and takes almost no QPs although 14 contexts are
-       free. Leaving parked contexts out of that count reaches 1.00 (ratio
-       1.12) but moves the ``top_shares`` class 0 share from 40.9 to 30.6
-       percent, so it was not taken.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.288 packets a cycle against 0.5. The

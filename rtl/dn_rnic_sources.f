@@ -55,6 +55,7 @@ rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
+rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/pbuf/dn_pbuf.v

@@ -138,6 +138,9 @@ module dn_sched #(
 
   wire                                 use_dec_valid;
   wire [              `DN_WSLOT_W-1:0] use_dec_wslot;
+  wire                                 sent_valid;
+  wire [                          2:0] sent_class;
+  wire [                         13:0] sent_bytes;
   wire                                 disc_valid;
   wire [              `DN_CSLOT_W-1:0] disc_cslot;
   wire                                 disc_kind;
@@ -413,7 +416,10 @@ module dn_sched #(
       .charge_valid     (charge_valid),
       .charge_cslot     (charge_cslot),
       .charge_pay       (charge_pay),
-      .charge_opcode    (charge_opcode)
+      .charge_opcode    (charge_opcode),
+      .sent_valid       (sent_valid),
+      .sent_class       (sent_class),
+      .sent_bytes       (sent_bytes)
   );
 
   // ==========================================================================
@@ -717,7 +723,10 @@ module dn_sched #(
       .m_rjdone_valid (send_rjdone_valid),
       .m_rjdone_data  (send_rjdone_data),
       .use_dec_valid  (use_dec_valid),
-      .use_dec_wslot  (use_dec_wslot)
+      .use_dec_wslot  (use_dec_wslot),
+      .sent_valid     (sent_valid),
+      .sent_class     (sent_class),
+      .sent_bytes     (sent_bytes)
   );
 
   // ==========================================================================

@@ -75,7 +75,12 @@ module dn_sched_send #(
 
     // WQE slot uses ended
     output reg                   use_dec_valid,
-    output reg [`DN_WSLOT_W-1:0] use_dec_wslot
+    output reg [`DN_WSLOT_W-1:0] use_dec_wslot,
+
+    // request packets that left the table
+    output reg        sent_valid,
+    output reg [ 2:0] sent_class,
+    output reg [13:0] sent_bytes
 );
 
   localparam N = PT_ENTRIES;
@@ -424,8 +429,12 @@ module dn_sched_send #(
         rr_reg[k]    <= {`DN_PT_ENTRY_W{1'b0}};
       end
       use_dec_valid <= 1'b0;
+      sent_valid    <= 1'b0;
     end else begin
       use_dec_valid <= 1'b0;
+      sent_valid    <= leave && !resp_reg[leave_entry];
+      sent_class    <= class_reg[leave_entry][2:0];
+      sent_bytes    <= bytes_reg[leave_entry];
 
       // discards and pauses by QP
       for (i = 0; i < N; i = i + 1) begin

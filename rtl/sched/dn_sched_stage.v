@@ -130,7 +130,12 @@ module dn_sched_stage #(
     output wire                   charge_valid,
     output wire [`DN_CSLOT_W-1:0] charge_cslot,
     output wire [           12:0] charge_pay,
-    output wire [            7:0] charge_opcode
+    output wire [            7:0] charge_opcode,
+
+    // request packets that left the packet table
+    input wire        sent_valid,
+    input wire [ 2:0] sent_class,
+    input wire [13:0] sent_bytes
 );
 
   // ==========================================================================
@@ -140,7 +145,8 @@ module dn_sched_stage #(
   localparam CTX_W = 4;
   localparam PIECES = 4;
   localparam TRANS = 8;
-  localparam CREDIT_W = 20;
+  localparam LIMIT_W = 16;
+  localparam STAGE_LIMIT = 1024;
   localparam FRAME_EXTRA = 64;
   localparam FRAME_MAX = 4096 + FRAME_EXTRA;
   localparam SPARE = 2;
@@ -238,10 +244,8 @@ module dn_sched_stage #(
   reg [N-1:0] alloc_mask;
   reg [N-1:0] withdraw_mask;
   reg [N-1:0] dfree_mask;
-  reg [  7:0] class_busy;
 
   always @(*) begin
-    class_busy = 8'd0;
     for (i = 0; i < N; i = i + 1) begin
       free_mask[i]     = (state_reg[i] == C_FREE);
       op_mask[i]       = (state_reg[i] == C_OP);
@@ -250,9 +254,6 @@ module dn_sched_stage #(
       alloc_mask[i]    = (state_reg[i] == C_ALLOC);
       withdraw_mask[i] = (state_reg[i] == C_WITHDRAW);
       dfree_mask[i]    = (state_reg[i] == C_DFREE);
-      if (state_reg[i] != C_FREE) begin
-        class_busy[class_reg[i]] = 1'b1;
-      end
     end
   end
 
@@ -293,25 +294,16 @@ module dn_sched_stage #(
   // ==========================================================================
   // Class selection
   // ==========================================================================
-  // Each backlogged class earns its weight in bytes whenever none has credit
-  // left. A class with a QP in a context counts as backlogged, because that
-  // QP may be back in its ring soon.
-  //
-  // A class pays a full frame when it takes a QP and gets back what its step
-  // did not send when the step ends. Paying at the commit alone would let
-  // every class fill the contexts in turn before any of them paid.
-  reg signed [CREDIT_W-1:0] credit_reg[0:7];
-  reg        [         2:0] rr_reg;
-  reg        [         7:0] eligible;
-  reg        [         7:0] waiting;
-  reg                       pick_valid;
-  reg        [         2:0] pick_class;
-  wire       [     CTX_W:0] free_pick = pick_from(free_mask, {CTX_W{1'b0}});
-  wire                      refund_valid;
-  wire       [         2:0] refund_class;
-  wire       [        13:0] refund_bytes;
-  wire                      return_valid;
-  wire       [         2:0] return_class;
+  wire refund_valid;
+  wire [2:0] refund_class;
+  wire [13:0] refund_bytes;
+  wire return_valid;
+  wire [2:0] return_class;
+  wire new_ctx;
+  wire [2:0] pick_class;
+  wire [CTX_W:0] free_pick = pick_from(free_mask, {CTX_W{1'b0}});
+  wire [CTX_W-1:0] new_index = free_pick[CTX_W-1:0];
+  wire [`DN_CSLOT_W-1:0] new_cslot = ring_head[pick_class*`DN_CSLOT_W+:`DN_CSLOT_W];
 
   // The last SPARE free contexts are kept for QPs that have just woken, so
   // a QP with a new WQE is not held up by the streaming ones.
@@ -323,66 +315,46 @@ module dn_sched_stage #(
     end
   end
 
-  wire spare = (free_count > SPARE[CTX_W:0]);
-
+  // contexts parked on a key miss
+  reg [8*(CTX_W+1)-1:0] parked_count;
   always @(*) begin
-    for (c = 0; c < 8; c = c + 1) begin
-      eligible[c] = ring_valid[c] && (credit_reg[c] > 0) && (ring_wake[c] || spare);
-      waiting[c]  = class_busy[c] && (credit_reg[c] > 0);
-    end
-    pick_valid = 1'b0;
-    pick_class = 3'd0;
-    for (c = 7; c >= 0; c = c - 1) begin
-      if (eligible[(rr_reg+c[2:0])&3'd7]) begin
-        pick_valid = 1'b1;
-        pick_class = rr_reg + c[2:0];
+    parked_count = {(8 * (CTX_W + 1)) {1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (state_reg[i] == C_PARKED) begin
+        parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] =
+            parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] + 1'b1;
       end
     end
   end
-
-  function [CREDIT_W-1:0] weight_of;
-    input [2:0] cls;
-    reg [15:0] value;
-    begin
-      value     = cfg[624+cls*16+:16];
-      weight_of = {{(CREDIT_W - 16) {1'b0}}, (value == 16'd0) ? 16'd1 : value};
-    end
-  endfunction
 
   // The pop and the pick are in the same cycle, so the head taken is the
   // head removed.
-  // A class whose QP is in a context and still has credit holds off the
-  // refill, so a class with one QP keeps its share.
-  wire replenish = !pick_valid && (ring_valid != 8'd0) && (waiting == 8'd0);
-  wire new_ctx = pick_valid && free_pick[CTX_W];
-  wire [CTX_W-1:0] new_index = free_pick[CTX_W-1:0];
-  wire [`DN_CSLOT_W-1:0] new_cslot = ring_head[pick_class*`DN_CSLOT_W+:`DN_CSLOT_W];
+  dn_sched_class #(
+      .PARK_W(CTX_W + 1)
+  ) u_class (
+      .clk         (clk),
+      .rst         (rst),
+      .weights     (cfg[`DN_CFG_WEIGHTS]),
+      .limit       (STAGE_LIMIT[LIMIT_W-1:0]),
+      .ring_valid  (ring_valid),
+      .ring_wake   (ring_wake),
+      .spare       (free_count > SPARE[CTX_W:0]),
+      .room        (free_pick[CTX_W]),
+      .pop         (new_ctx),
+      .pop_class   (pick_class),
+      .refund_valid(refund_valid),
+      .refund_class(refund_class),
+      .refund_bytes(refund_bytes),
+      .return_valid(return_valid),
+      .return_class(return_class),
+      .sent_valid  (sent_valid),
+      .sent_class  (sent_class),
+      .sent_bytes  (sent_bytes),
+      .parked      (parked_count)
+  );
 
   assign ring_pop       = new_ctx;
   assign ring_pop_class = pick_class;
-
-  // Credit is refilled up to two quanta, so a class that missed a turn keeps
-  // its share.
-  always @(posedge clk) begin
-    if (rst) begin
-      rr_reg <= 3'd0;
-      for (c = 0; c < 8; c = c + 1) begin
-        credit_reg[c] <= {CREDIT_W{1'b0}};
-      end
-    end else begin
-      if (new_ctx) begin
-        rr_reg <= pick_class + 1'b1;
-      end
-      for (c = 0; c < 8; c = c + 1) begin
-        credit_reg[c] <= credit_reg[c] +
-            ((replenish && (ring_valid[c] || class_busy[c]) &&
-              (credit_reg[c] <= $signed(weight_of(c[2:0])))) ? $signed(weight_of(c[2:0])) : 0) -
-            ((new_ctx && (pick_class == c[2:0])) ? FRAME_MAX : 0) +
-            ((refund_valid && (refund_class == c[2:0])) ? $signed({6'd0, refund_bytes}) : 0) +
-            ((return_valid && (return_class == c[2:0])) ? FRAME_MAX : 0);
-      end
-    end
-  end
 
   // ==========================================================================
   // State operations

@@ -16,6 +16,7 @@ rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
+rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/rel/dn_rel_wheel.v
