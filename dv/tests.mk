@@ -177,6 +177,11 @@ sched_key_miss.plusargs     := +key_miss_percent=10 +line_rate_only
 UNIT_TESTS                  += sched_plan
 sched_plan.seeds            := 1 2 3
 sched_plan.dut              := dn_sched_plan
+
+# The staging class choice against a model of the rings and class arbiter
+UNIT_TESTS                  += sched_class
+sched_class.seeds           := 1 2 3
+sched_class.dut             := dn_sched_class
 UNIT_TESTS                  += sched_rates
 sched_rates.seeds           := 1
 sched_rates.dut             := dn_sched

@@ -51,6 +51,8 @@ module dn_sched_class #(
   localparam SHARE_W = SCALED_W + SUM_W;
   localparam BOUND_W = LIMIT_W + WEIGHT_W;
   localparam RECENT = 4;
+  localparam UNSEEN = 3;
+  localparam UNSEEN_UNITS = UNSEEN * FRAME_MAX / 64 + 1;
 
   integer c;
   integer d;
@@ -106,9 +108,21 @@ module dn_sched_class #(
   reg [  SUM_W-1:0] sum_next;
   reg [CROSS_W-1:0] cross_reg[0:63];
   reg [SHARE_W-1:0] share_reg[0:7];
+  reg [BOUND_W-1:0] reach_reg[0:7];
   reg [BOUND_W-1:0] bound_reg[0:7];
   reg [       63:0] before_reg;
   reg [        7:0] under_reg;
+  reg [        7:0] roomy_reg;
+
+  // bytes per unit of the active weight, now and after the unseen pops
+  reg [SHARE_W-1:0] share_next[0:7];
+  wire [BOUND_W-1:0] reach_extra = UNSEEN_UNITS[BOUND_W-1:0] * {{(BOUND_W - SUM_W) {1'b0}}, sum_reg};
+
+  always @(*) begin
+    for (c = 0; c < 8; c = c + 1) begin
+      share_next[c] = held_reg[c][AHEAD_W-1:UNIT_SHIFT] * sum_reg;
+    end
+  end
 
   // weight of the active classes
   always @(*) begin
@@ -124,9 +138,11 @@ module dn_sched_class #(
     sum_reg <= sum_next;
     for (c = 0; c < 8; c = c + 1) begin
       held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
-      share_reg[c] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * sum_reg;
+      share_reg[c] <= share_next[c];
+      reach_reg[c] <= {{(BOUND_W - SHARE_W) {1'b0}}, share_next[c]} + reach_extra;
       bound_reg[c] <= limit * weight_of(c[2:0]);
       under_reg[c] <= ({{(BOUND_W - SHARE_W) {1'b0}}, share_reg[c]} < bound_reg[c]);
+      roomy_reg[c] <= (reach_reg[c] < bound_reg[c]);
       for (d = 0; d < 8; d = d + 1) begin
         cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight_of(d[2:0]);
       end
@@ -145,19 +161,27 @@ module dn_sched_class #(
   // Pick
   // ==========================================================================
   // The order is three cycles old, so a class popped in the last RECENT
-  // cycles gives way to any other class that is eligible.
+  // cycles gives way to any other class that is eligible. The limit misses
+  // the last UNSEEN pops, so a class popped in those cycles is eligible
+  // only while it has room for that many more frames.
   reg [7:0] eligible;
   reg [7:0] recent;
+  reg [7:0] unseen;
   reg [7:0] pool;
   reg [7:0] first;
 
   always @(*) begin
     recent = 8'd0;
+    unseen = 8'd0;
     for (c = 0; c < RECENT; c = c + 1) begin
       recent = recent | recent_reg[c*8+:8];
     end
+    for (c = 0; c < UNSEEN; c = c + 1) begin
+      unseen = unseen | recent_reg[c*8+:8];
+    end
     for (c = 0; c < 8; c = c + 1) begin
-      eligible[c] = ring_valid[c] && under_reg[c] && (ring_wake[c] || spare);
+      eligible[c] = ring_valid[c] && under_reg[c] && (roomy_reg[c] || !unseen[c]) &&
+                    (ring_wake[c] || spare);
     end
     pool = ((eligible & ~recent) != 8'd0) ? (eligible & ~recent) : eligible;
     for (c = 0; c < 8; c = c + 1) begin

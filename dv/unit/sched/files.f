@@ -27,5 +27,6 @@ rtl/sched/dn_sched.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_sched_chk.sv
+dv/checkers/dn_sched_class_chk.sv
 dv/checkers/dn_sched_rate_chk.sv
 dv/unit/sched/tb.sv
