@@ -36,6 +36,7 @@
 #define DN_REG_ACK_REQ_INTV     0x0008cu
 #define DN_REG_TIMER_TICK       0x00090u
 #define DN_REG_ACK_COALESCE     0x00094u
+#define DN_REG_STAGE_LIMIT      0x0009cu
 #define DN_REG_CLASS_LIMIT(c)   (0x000a0u + 4u * (c))
 #define DN_REG_CMD_ARG(n)       (0x00100u + 4u * (n))
 #define DN_REG_CMD_OP           0x00118u

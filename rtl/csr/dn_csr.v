@@ -89,6 +89,7 @@ module dn_csr #(
   localparam [AW-1:0] ADDR_ACK_REQ = `DN_REG_ACK_REQ_INTV;
   localparam [AW-1:0] ADDR_TIMER_TICK = `DN_REG_TIMER_TICK;
   localparam [AW-1:0] ADDR_ACK_COAL = `DN_REG_ACK_COALESCE;
+  localparam [AW-1:0] ADDR_STAGE_LIMIT = `DN_REG_STAGE_LIMIT;
   localparam [AW-1:0] ADDR_LIMIT = `DN_REG_CLASS_LIMIT;
   localparam [AW-1:0] ADDR_CMD_ARG = `DN_REG_CMD_ARG;
   localparam [AW-1:0] ADDR_CMD_OP = `DN_REG_CMD_OP;
@@ -115,6 +116,7 @@ module dn_csr #(
   localparam [DW-1:0] RESET_ACK_REQ = {24'd0, `DN_DEF_ACK_REQ_INTV};
   localparam [DW-1:0] RESET_TIMER_TICK = {16'd0, `DN_DEF_TIMER_TICK};
   localparam [DW-1:0] RESET_ACK_COAL = {24'd0, `DN_DEF_ACK_COALESCE};
+  localparam [DW-1:0] RESET_STAGE_LIMIT = {16'd0, `DN_DEF_STAGE_LIMIT};
   localparam [DW-1:0] RESET_LIMIT = {22'd0, `DN_DEF_CLASS_LIMIT};
 
   // ==========================================================================
@@ -251,34 +253,36 @@ module dn_csr #(
   reg     [DW-1:0] ack_req_reg;
   reg     [DW-1:0] timer_tick_reg;
   reg     [DW-1:0] ack_coal_reg;
+  reg     [DW-1:0] stage_limit_reg;
   reg     [DW-1:0] limit_reg      [0:7];
   reg     [DW-1:0] cmd_arg_reg    [0:5];
   integer          i;
 
   always @(posedge clk) begin
     if (rst) begin
-      ctrl_reg       <= {DW{1'b0}};
-      qpc_lo_reg     <= {DW{1'b0}};
-      qpc_hi_reg     <= {DW{1'b0}};
-      mpt_lo_reg     <= {DW{1'b0}};
-      mpt_hi_reg     <= {DW{1'b0}};
-      mtt_lo_reg     <= {DW{1'b0}};
-      mtt_hi_reg     <= {DW{1'b0}};
-      rre_lo_reg     <= {DW{1'b0}};
-      rre_hi_reg     <= {DW{1'b0}};
-      eq_lo_reg      <= {DW{1'b0}};
-      eq_hi_reg      <= {DW{1'b0}};
-      eq_ctrl_reg    <= {DW{1'b0}};
-      eq_ci_reg      <= {DW{1'b0}};
-      mac_lo_reg     <= {DW{1'b0}};
-      mac_hi_reg     <= {DW{1'b0}};
-      ipv4_reg       <= {DW{1'b0}};
-      resp_share_reg <= RESET_RESP_SHARE;
-      cell_cap_reg   <= RESET_CELL_CAP;
-      pass_limit_reg <= RESET_PASS_LIMIT;
-      ack_req_reg    <= RESET_ACK_REQ;
-      timer_tick_reg <= RESET_TIMER_TICK;
-      ack_coal_reg   <= RESET_ACK_COAL;
+      ctrl_reg        <= {DW{1'b0}};
+      qpc_lo_reg      <= {DW{1'b0}};
+      qpc_hi_reg      <= {DW{1'b0}};
+      mpt_lo_reg      <= {DW{1'b0}};
+      mpt_hi_reg      <= {DW{1'b0}};
+      mtt_lo_reg      <= {DW{1'b0}};
+      mtt_hi_reg      <= {DW{1'b0}};
+      rre_lo_reg      <= {DW{1'b0}};
+      rre_hi_reg      <= {DW{1'b0}};
+      eq_lo_reg       <= {DW{1'b0}};
+      eq_hi_reg       <= {DW{1'b0}};
+      eq_ctrl_reg     <= {DW{1'b0}};
+      eq_ci_reg       <= {DW{1'b0}};
+      mac_lo_reg      <= {DW{1'b0}};
+      mac_hi_reg      <= {DW{1'b0}};
+      ipv4_reg        <= {DW{1'b0}};
+      resp_share_reg  <= RESET_RESP_SHARE;
+      cell_cap_reg    <= RESET_CELL_CAP;
+      pass_limit_reg  <= RESET_PASS_LIMIT;
+      ack_req_reg     <= RESET_ACK_REQ;
+      timer_tick_reg  <= RESET_TIMER_TICK;
+      ack_coal_reg    <= RESET_ACK_COAL;
+      stage_limit_reg <= RESET_STAGE_LIMIT;
       for (i = 0; i < 4; i = i + 1) begin
         ipv6_reg[i] <= {DW{1'b0}};
       end
@@ -369,6 +373,9 @@ module dn_csr #(
       if (hit(wr_word, ADDR_ACK_COAL)) begin
         ack_coal_reg <= merge(ack_coal_reg, w_data, wr_bytes, MASK_8);
       end
+      if (hit(wr_word, ADDR_STAGE_LIMIT)) begin
+        stage_limit_reg <= merge(stage_limit_reg, w_data, wr_bytes, MASK_16);
+      end
       for (i = 0; i < 6; i = i + 1) begin
         if (wr_word == ADDR_CMD_ARG[AW-1:2] + i[WORD_W-1:0]) begin
           cmd_arg_reg[i] <= merge(cmd_arg_reg[i], w_data, wr_bytes, {DW{1'b1}});
@@ -412,6 +419,7 @@ module dn_csr #(
     cfg_bundle[`DN_CFG_PASS_LIMIT] = pass_limit_reg[7:0];
     cfg_bundle[`DN_CFG_ACK_REQ_INTV] = ack_req_reg[7:0];
     cfg_bundle[`DN_CFG_ACK_COALESCE] = ack_coal_reg[7:0];
+    cfg_bundle[`DN_CFG_STAGE_LIMIT] = stage_limit_reg[15:0];
     cfg_bundle[`DN_CFG_TIMER_TICK] = timer_tick_reg[15:0];
     cfg_bundle[`DN_CFG_CLASS_LIMITS] = {
       limit_reg[7][9:0],
@@ -611,6 +619,7 @@ module dn_csr #(
     if (hit(rd_word, ADDR_ACK_REQ)) read_value = read_value | ack_req_reg;
     if (hit(rd_word, ADDR_TIMER_TICK)) read_value = read_value | timer_tick_reg;
     if (hit(rd_word, ADDR_ACK_COAL)) read_value = read_value | ack_coal_reg;
+    if (hit(rd_word, ADDR_STAGE_LIMIT)) read_value = read_value | stage_limit_reg;
     if (hit(rd_word, ADDR_CMD_STATUS))
       read_value = read_value | {16'd0, cmd_result, 7'd0, cmd_busy};
     for (i = 0; i < 4; i = i + 1) begin

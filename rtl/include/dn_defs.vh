@@ -415,6 +415,7 @@
 `define DN_REG_ACK_REQ_INTV     20'h0008c
 `define DN_REG_TIMER_TICK       20'h00090
 `define DN_REG_ACK_COALESCE     20'h00094
+`define DN_REG_STAGE_LIMIT      20'h0009c
 `define DN_REG_CLASS_LIMIT      20'h000a0
 `define DN_REG_CMD_ARG          20'h00100
 `define DN_REG_CMD_OP           20'h00118
@@ -451,6 +452,7 @@
 `define DN_DEF_ACK_REQ_INTV     8'd16
 `define DN_DEF_ACK_COALESCE     8'd8
 `define DN_DEF_TIMER_TICK       16'd1024
+`define DN_DEF_STAGE_LIMIT      16'd1024
 
 // counters, index into the counter block
 `define DN_CNT_W                32
@@ -526,6 +528,7 @@
 `define DN_CFG_ACK_COALESCE     799:792
 `define DN_CFG_TIMER_TICK       815:800
 `define DN_CFG_CLASS_LIMITS     895:816
+`define DN_CFG_STAGE_LIMIT      911:896
 
 // ============================================================================
 // Internal channels between units

@@ -103,16 +103,16 @@ module dn_sched_class #(
   // Stage 1 leaves out the contexts parked on a key miss, so a class whose
   // only QP waits on a cold key is idle. Stage 2 forms the cross products of
   // bytes and weights, and stage 3 compares them.
-  reg [AHEAD_W-1:0] held_reg [0:7];
-  reg [  SUM_W-1:0] sum_reg;
-  reg [  SUM_W-1:0] sum_next;
+  reg [AHEAD_W-1:0] held_reg[0:7];
+  reg [SUM_W-1:0] sum_reg;
+  reg [SUM_W-1:0] sum_next;
   reg [CROSS_W-1:0] cross_reg[0:63];
   reg [SHARE_W-1:0] share_reg[0:7];
   reg [BOUND_W-1:0] reach_reg[0:7];
   reg [BOUND_W-1:0] bound_reg[0:7];
-  reg [       63:0] before_reg;
-  reg [        7:0] under_reg;
-  reg [        7:0] roomy_reg;
+  reg [63:0] before_reg;
+  reg [7:0] under_reg;
+  reg [7:0] roomy_reg;
 
   // bytes per unit of the active weight, now and after the unseen pops
   reg [SHARE_W-1:0] share_next[0:7];

@@ -145,8 +145,6 @@ module dn_sched_stage #(
   localparam CTX_W = 4;
   localparam PIECES = 4;
   localparam TRANS = 8;
-  localparam LIMIT_W = 16;
-  localparam STAGE_LIMIT = 1024;
   localparam FRAME_EXTRA = 64;
   localparam FRAME_MAX = 4096 + FRAME_EXTRA;
   localparam SPARE = 2;
@@ -335,7 +333,7 @@ module dn_sched_stage #(
       .clk         (clk),
       .rst         (rst),
       .weights     (cfg[`DN_CFG_WEIGHTS]),
-      .limit       (STAGE_LIMIT[LIMIT_W-1:0]),
+      .limit       (cfg[`DN_CFG_STAGE_LIMIT]),
       .ring_valid  (ring_valid),
       .ring_wake   (ring_wake),
       .spare       (free_count > SPARE[CTX_W:0]),

@@ -136,6 +136,7 @@ module tb;
     add_reg(20'h0008c, 16, 32'hff);
     add_reg(20'h00090, 1024, 32'hffff);
     add_reg(20'h00094, 8, 32'hff);
+    add_reg(20'h0009c, 1024, 32'hffff);
     for (int c = 0; c < 8; c++) add_reg(20'ha0 + 4 * c, 192, 32'h3ff);
     for (int n = 0; n < 6; n++) add_reg(20'h100 + 4 * n, 0, 32'hffffffff);
   endtask
@@ -353,6 +354,7 @@ module tb;
         c[`DN_CFG_ACK_REQ_INTV] != value[20'h8c][7:0] ||
         c[`DN_CFG_TIMER_TICK] != value[20'h90][15:0] ||
         c[`DN_CFG_ACK_COALESCE] != value[20'h94][7:0] ||
+        c[`DN_CFG_STAGE_LIMIT] != value[20'h9c][15:0] ||
         c[`DN_CFG_CLASS_LIMITS] != {value[20'hbc][9:0], value[20'hb8][9:0], value[20'hb4][9:0],
                                     value[20'hb0][9:0], value[20'hac][9:0], value[20'ha8][9:0],
                                     value[20'ha4][9:0], value[20'ha0][9:0]}) begin
