@@ -242,6 +242,7 @@ Offset     Name                    Type  Reset         Description
 0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets
 0x00090    ``TIMER_TICK``          RW    1024          Cycles per timer tick, 16 bits
 0x00094    ``ACK_COALESCE``        RW    8             Responder ACKs at least every this many packets
+0x0009C    ``STAGE_LIMIT``         RW    1024          Staging limit of the active classes in 64-byte units, 16 bits
 0x000A0    ``CLASS_LIMIT`` 0-7     RW    192           Class *c* at 0xA0 + 4c: staging limit in cells, 10 bits
 0x00100    ``CMD_ARG0`` to ``5``   RW    0             Command arguments at 0x100 + 4n
 0x00118    ``CMD_OP``              WO                  Writing bits 3:0 starts a command
@@ -666,6 +667,24 @@ packet ready are served round robin, one packet each. The response class is
 served first whenever it has a packet and has used less than ``RESP_SHARE``/256
 of the recent link bytes. Each QP stages at most ``QP_CELL_CAP`` cells of the
 shared payload pool and each class at most its ``CLASS_LIMIT``.
+
+Packets are staged ahead of the link so that every backlogged class has a
+packet ready when its turn comes. Each class counts its staged-ahead bytes,
+which are the frame bytes of its packets that are planned, being read or ready
+and not yet sent. A packet being planned counts 4,160 bytes until its size is
+known. Among the classes with a QP waiting to be staged, the one with the
+fewest staged-ahead bytes per unit of ``CLASS_WEIGHT`` is staged next, so each
+backlogged class holds a depth in proportion to its weight and is refilled as
+fast as the link drains it. A class is active while it has a QP waiting or
+staged-ahead bytes, and it stages only while its bytes are below its part of
+``STAGE_LIMIT`` × 64 bytes, in proportion to its weight among the active
+classes. The default of 64 KB covers the bandwidth-delay product of line rate
+at a 400-cycle host (about 39 KB), so each class's part covers its weighted
+part of it. A QP may have several packets staged at once, within
+``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
+credit or a rate limiter) stages nothing and stops being active once its
+staged packets are sent. A packet whose key check waits for a host read is
+not counted while it waits.
 
 7.5 Rate limiters
 -----------------

@@ -767,8 +767,10 @@ QP leaves its staging ring until the packet's table entry is created, and its
 index is the tag of every request it makes. A QP is in at most one context,
 because its ``QUEUED`` state keeps it off the rings while it is staged, so the
 PSN, offset and WQE advance of one QP stay in order while many QPs are staged
-at once. Each shared port has its own round-robin arbiter over the contexts
-that wait for it, so a context that waits on one port never holds another.
+at once. A QP goes back to its ring when its packet commits, so it can have
+several packets in the packet table, up to ``QP_CELL_CAP`` cells. Each shared
+port has its own round-robin arbiter over the contexts that wait for it, so a
+context that waits on one port never holds another.
 
 14.1 Steps of a context
 -----------------------
@@ -839,14 +841,47 @@ for cells again. A miss therefore holds only its own context.
 ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
 returns the cells and commits the WQE with its error.
 
-14.3 Class credit and rings
+14.3 Class choice and rings
 ---------------------------
 
-The class pick charges a full frame of 4,160 bytes when it takes a QP, and the
-context gives back what its step did not send when the step ends. A class with
-a QP in a context that still has credit holds off the refill. Without both
-rules every class would fill the contexts in turn before any charge landed,
-and the shares would not follow the weights.
+The class choice (``dn_sched_class``) keeps a count of staged-ahead bytes for
+each request class. A ring pop adds a full frame of 4,160 bytes, the commit
+gives back what the plan did not use (all of it for a WQE without a packet),
+and ``PARK``, ``CREDIT_PARK`` and ``REQUEUE`` give back the whole frame. The
+packet table reports each request packet that leaves it, sent or discarded,
+and its frame bytes are taken off. The count of a class therefore covers its
+contexts and its packets in the table, whose payload may still be on its way.
+
+The class served next is the one with a QP on its ring whose count per unit
+of ``CLASS_WEIGHT`` is lowest. Ratios are compared as cross products of the
+counts in 64-byte units and the weights, so no divide is needed. Equal ratios
+go to the class after the one served last. A class is active while it has a
+QP on its ring or a count above zero, and it is eligible only while its count
+times the sum of the active weights is below ``STAGE_LIMIT`` times its own
+weight. A context parked on a key miss (section 14.2) is left out of its
+class's count, so a class whose only QP waits on a cold key is not active and
+does not shrink the parts of the others.
+
+The choice is pipelined over three register stages after the count. The
+first subtracts the parked contexts and sums the active weights, the second
+forms the 56 cross products and the limit products, and the third compares
+them. The order is therefore three cycles old when a pop uses it, which
+leads to the two rules listed in the following table.
+
+=====================================  ==============================================
+Rule                                   Reason
+=====================================  ==============================================
+A class popped in the last 4 cycles    Its own pops are not yet in the order, so it
+gives way to any other eligible class  would otherwise be served several times in a row
+A class popped in the last 3 cycles    Those pops are not yet in its limit check, so it
+stays eligible only while its count    passes its part by at most one frame
+leaves room for 3 more frames
+=====================================  ==============================================
+
+A backlogged class is normally held at its part of the limit, which the class
+arbiter's turns drain and the choice refills. The default limit of 64 KB
+covers line rate for about 840 cycles, which leaves room for the staging steps
+and the queue of ready packets beside a 400-cycle payload read.
 
 The last two free contexts are kept for QPs from a class's first ring, which
 holds QPs that have just woken with a new WQE. A QP refused cells or a table
