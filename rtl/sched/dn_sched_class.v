@@ -53,6 +53,7 @@ module dn_sched_class #(
   localparam RECENT = 4;
   localparam UNSEEN = 3;
   localparam UNSEEN_UNITS = UNSEEN * FRAME_MAX / 64 + 1;
+  localparam TOTAL_W = SCALED_W + 3;
 
   integer c;
   integer d;
@@ -102,10 +103,13 @@ module dn_sched_class #(
   // ==========================================================================
   // Stage 1 leaves out the contexts parked on a key miss, so a class whose
   // only QP waits on a cold key is idle. Stage 2 forms the cross products of
-  // bytes and weights, and stage 3 compares them.
+  // bytes and weights and the sums, and stage 3 compares them.
   reg [AHEAD_W-1:0] held_reg[0:7];
   reg [SUM_W-1:0] sum_reg;
   reg [SUM_W-1:0] sum_next;
+  reg [TOTAL_W-1:0] total_reg;
+  reg [TOTAL_W-1:0] total_next;
+  reg total_room_reg;
   reg [CROSS_W-1:0] cross_reg[0:63];
   reg [SHARE_W-1:0] share_reg[0:7];
   reg [BOUND_W-1:0] reach_reg[0:7];
@@ -124,18 +128,22 @@ module dn_sched_class #(
     end
   end
 
-  // weight of the active classes
+  // weight of the active classes and bytes of all
   always @(*) begin
-    sum_next = {SUM_W{1'b0}};
+    sum_next   = {SUM_W{1'b0}};
+    total_next = {TOTAL_W{1'b0}};
     for (c = 0; c < 8; c = c + 1) begin
       if (ring_valid[c] || (held_reg[c] != {AHEAD_W{1'b0}})) begin
         sum_next = sum_next + {3'd0, weight_of(c[2:0])};
       end
+      total_next = total_next + {3'd0, held_reg[c][AHEAD_W-1:UNIT_SHIFT]};
     end
   end
 
   always @(posedge clk) begin
     sum_reg <= sum_next;
+    total_reg <= total_next;
+    total_room_reg <= ({{(LIMIT_W - TOTAL_W) {1'b0}}, total_reg} + UNSEEN_UNITS[LIMIT_W-1:0] < limit);
     for (c = 0; c < 8; c = c + 1) begin
       held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
       share_reg[c] <= share_next[c];
@@ -163,7 +171,9 @@ module dn_sched_class #(
   // The order is three cycles old, so a class popped in the last RECENT
   // cycles gives way to any other class that is eligible. The limit misses
   // the last UNSEEN pops, so a class popped in those cycles is eligible
-  // only while it has room for that many more frames.
+  // only while it has room for that many more frames. Any class may also
+  // pass its part while all the counts together leave that room under the
+  // limit, so a class that uses little of its part leaves it to the others.
   reg [7:0] eligible;
   reg [7:0] recent;
   reg [7:0] unseen;
@@ -180,7 +190,8 @@ module dn_sched_class #(
       unseen = unseen | recent_reg[c*8+:8];
     end
     for (c = 0; c < 8; c = c + 1) begin
-      eligible[c] = ring_valid[c] && under_reg[c] && (roomy_reg[c] || !unseen[c]) &&
+      eligible[c] = ring_valid[c] &&
+                    ((under_reg[c] && (roomy_reg[c] || !unseen[c])) || total_room_reg) &&
                     (ring_wake[c] || spare);
     end
     pool = ((eligible & ~recent) != 8'd0) ? (eligible & ~recent) : eligible;

@@ -169,11 +169,17 @@ module tb;
     foreach (recent_pops[k]) begin
       if (recent_pops[k] == p) was_recent = 1;
     end
-    if (ring_qps[p] == 0) fail($sformatf("cycle %0d: class %0d popped with no QP on its ring", cycle, p));
+    if (!ring_valid[p]) fail($sformatf("cycle %0d: class %0d popped with no QP on its ring", cycle, p));
+    if (!pooled) begin
+      longint total = 0;
+      for (int q = 0; q < CLASSES; q++) total += history[LAG%HISTORY][q];
+      if (real'(history[LAG%HISTORY][p]) > share_of(p) + real'(FRAME_MAX) && total > longint'(limit) * UNIT)
+        fail($sformatf("cycle %0d: class %0d popped over its part with %0d bytes staged in all", cycle, p, total));
+    end
     for (int q = 0; q < CLASSES; q++) begin
       bit q_recent = 0;
       bit clear;
-      if (q == p || ring_qps[q] == 0) continue;
+      if (q == p || !ring_valid[q]) continue;
       foreach (recent_pops[k]) begin
         if (recent_pops[k] == q) q_recent = 1;
       end
@@ -302,6 +308,12 @@ module tb;
     weights[c*16+:16] = 16'(class_weight);
   endtask
 
+  // no more pops for a class, whose staged packets still drain
+  task automatic retire_class(int c);
+    ring_qps[c] = 0;
+    gone[c]     = 1;
+  endtask
+
   task automatic measure(int cycles);
     for (int c = 0; c < CLASSES; c++) begin
       drained[c]   = 0;
@@ -319,9 +331,9 @@ module tb;
 
   // Each backlogged class must find a packet ready whenever its own drain
   // wants one and hold on average its weighted part of the limit, or of the
-  // pool when the pool holds staging back. A pop may pass the limit by one
-  // frame and a refund may come late, so a class may hold its part and two
-  // frames (three under the pool, whose room is seen a cycle late).
+  // pool when the pool holds staging back. Under the pool a class may hold
+  // its part and three frames, because the pool's room is seen a cycle late.
+  // Under the limit no class may hold more than the limit and two frames.
   task automatic check_classes(string phase, int first, int last);
     for (int c = first; c <= last; c++) begin
       real average = ahead_sum[c] / real'(window_cycles);
@@ -332,8 +344,11 @@ module tb;
       if (starve > 0.01) fail($sformatf("%s: class %0d had no packet ready in %0.2f%% of its turns", phase, c, 100.0 * starve));
       if (average < part - real'(3 * FRAME_MAX))
         fail($sformatf("%s: class %0d held %0.0f bytes on average against its part of %0.0f", phase, c, average, part));
-      if (real'(ahead_max[c]) > part + real'((pooled ? 3 : 2) * FRAME_MAX))
+      if (pooled && real'(ahead_max[c]) > part + real'(3 * FRAME_MAX))
         fail($sformatf("%s: class %0d held %0d bytes against its part of %0.0f", phase, c, ahead_max[c], part));
+      if (!pooled && ahead_max[c] > longint'(limit) * UNIT + 2 * FRAME_MAX)
+        fail($sformatf("%s: class %0d held %0d bytes against a limit of %0d", phase, c, ahead_max[c],
+                       longint'(limit) * UNIT));
     end
   endtask
 
@@ -388,7 +403,40 @@ module tb;
     check_classes("order", 0, 3);
     pooled = 0;
     limit  = 16'(LIMIT_UNITS);
+    for (int c = 0; c < 4; c++) retire_class(c);
+    for (int k = 0; k < 20000 && held_total() != 0; k++) @(posedge clk);
+    if (held_total() != 0) fail($sformatf("%0d bytes still staged after the order phase", held_total()));
+
+    // A class that stages one small SEND now and then leaves the rest of the
+    // limit to a class that drains at line rate.
+    for (int c = 0; c < 4; c++) gone[c] = 0;
+    set_class(0, 4, 76.0, 4096);
+    set_class(1, 0, 78.0, 4096);
+    gone[1] = 1;
     repeat (WARM_CYCLES) @(posedge clk);
+    fork
+      measure(PHASE_CYCLES);
+      for (int k = 0; k < PHASE_CYCLES / 250; k++) begin
+        ring_qps[1]++;
+        repeat (250) @(posedge clk);
+      end
+    join
+    begin
+      real average;
+      real starve;
+      average = ahead_sum[0] / real'(window_cycles);
+      starve  = (wanted[0] == 0) ? 0.0 : real'(starved[0]) / real'(wanted[0]);
+      $display("light: class 0 drained %0d bytes, ahead %0.0f average, starved %0.2f%%; class 1 %0d pops, ahead %0.0f average",
+               drained[0], average, 100.0 * starve, pops[1], ahead_sum[1] / real'(window_cycles));
+      if (starve > 0.01) fail($sformatf("light: class 0 had no packet ready in %0.2f%% of its turns", 100.0 * starve));
+      if (average < real'(LIMIT_UNITS * UNIT - 4 * FRAME_MAX))
+        fail($sformatf("light: class 0 held %0.0f bytes on average beside a light class", average));
+      if (pops[1] < PHASE_CYCLES / 250 - 2) fail($sformatf("light: class 1 was popped %0d times", pops[1]));
+    end
+    for (int c = 0; c < 2; c++) retire_class(c);
+    for (int k = 0; k < 20000 && held_total() != 0; k++) @(posedge clk);
+    if (held_total() != 0) fail($sformatf("%0d bytes still staged after the light phase", held_total()));
+    for (int c = 0; c < 2; c++) gone[c] = 0;
 
     // four classes weighted 4:2:1:1, drained at their weighted parts of the
     // link, and a fifth drained slowly
