@@ -676,11 +676,13 @@ known. Among the classes with a QP waiting to be staged, the one with the
 fewest staged-ahead bytes per unit of ``CLASS_WEIGHT`` is staged next, so each
 backlogged class holds a depth in proportion to its weight and is refilled as
 fast as the link drains it. A class is active while it has a QP waiting or
-staged-ahead bytes, and it stages only while its bytes are below its part of
+staged-ahead bytes. A class stages while its bytes are below its part of
 ``STAGE_LIMIT`` × 64 bytes, in proportion to its weight among the active
-classes. The default of 64 KB covers the bandwidth-delay product of line rate
-at a 400-cycle host (about 39 KB), so each class's part covers its weighted
-part of it. A QP may have several packets staged at once, within
+classes, or while the bytes of all classes together are below that limit,
+so a class that uses little of its part leaves the rest to the others. The
+default of 64 KB covers the bandwidth-delay product of line rate at a
+400-cycle host (about 39 KB), so each class's part covers its weighted part
+of it. A QP may have several packets staged at once, within
 ``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
 credit or a rate limiter) stages nothing and stops being active once its
 staged packets are sent. A packet whose key check waits for a host read is
