@@ -208,12 +208,18 @@ The faults and gaps known in the design are listed in the following table.
        descriptor RAM address. The doorbell unit's path from the prefetcher's
        ``m_act_ready`` into its fill decision misses by 85 ps in the whole
        design.
+   * - Staging class choice not synthesized
+     - The class choice of request staging (``dn_sched_class``) forms 56
+       cross products of 12-bit counts and 16-bit weights and eight limit
+       products in one register stage, and picks a class from the ring heads
+       in the cycle of the pop. It has not been through synthesis, so its
+       area and its timing at 320 MHz are not known.
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
+     - The scheduler's staging (``dn_sched_stage.v``, about 1,160 lines of
        logic) is well past the guide of about 600, and so is the
        scheduler's per-slot state (``dn_sched_qp.v``, about 860). The
        scheduler top and rate limiter, the responder top and placement and
