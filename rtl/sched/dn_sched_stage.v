@@ -10,7 +10,7 @@ module dn_sched_stage #(
 ) (
     input wire                 clk,
     input wire                 rst,
-    // Only the weights and the acknowledge interval are read here.
+    // Only the weights, the staging limit and the acknowledge interval are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
