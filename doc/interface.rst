@@ -242,7 +242,7 @@ Offset     Name                    Type  Reset         Description
 0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets
 0x00090    ``TIMER_TICK``          RW    1024          Cycles per timer tick, 16 bits
 0x00094    ``ACK_COALESCE``        RW    8             Responder ACKs at least every this many packets
-0x0009C    ``STAGE_LIMIT``         RW    1536          Staging limit of the active classes in 64-byte units, 16 bits
+0x0009C    ``STAGE_LIMIT``         RW    1024          Staging limit of the active classes in 64-byte units, 16 bits
 0x000A0    ``CLASS_LIMIT`` 0-7     RW    192           Class *c* at 0xA0 + 4c: staging limit in cells, 10 bits
 0x00100    ``CMD_ARG0`` to ``5``   RW    0             Command arguments at 0x100 + 4n
 0x00118    ``CMD_OP``              WO                  Writing bits 3:0 starts a command
@@ -680,9 +680,9 @@ staged-ahead bytes. A class stages while its bytes are below its part of
 ``STAGE_LIMIT`` × 64 bytes, in proportion to its weight among the active
 classes, or while the bytes of all classes together are below that limit,
 so a class that uses little of its part leaves the rest to the others. The
-default of 96 KB covers the bandwidth-delay product of line rate at a
-400-cycle host (about 39 KB) with the packets being planned, so each class's
-part covers its weighted part of it. A QP may have several packets staged at once, within
+default of 64 KB covers the bandwidth-delay product of line rate at a
+400-cycle host (about 39 KB), so each class's part covers its weighted part
+of it. A QP may have several packets staged at once, within
 ``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
 credit or a rate limiter) stages nothing and stops being active once its
 staged packets are sent. A packet whose key check waits for a host read is

@@ -883,12 +883,9 @@ leaves room for 3 more frames
 =====================================  ==============================================
 
 A backlogged class is normally held at its part of the limit, which the class
-arbiter's turns drain and the choice refills. The default limit of 96 KB
-covers line rate for about 1,260 cycles. It leaves room for 16 contexts, each
-counted as a full frame while it plans, beside the small packets that wait
-for their payload, so the limit does not hold back staging of small SENDs
-(``sched_rates`` reached 0.260 packets a cycle with a limit of 64 KB and 0.279
-with 96 KB).
+arbiter's turns drain and the choice refills. The default limit of 64 KB
+covers line rate for about 840 cycles, which leaves room for the staging steps
+and the queue of ready packets beside a 400-cycle payload read.
 
 The last two free contexts are kept for QPs from a class's first ring, which
 holds QPs that have just woken with a new WQE. A QP refused cells or a table

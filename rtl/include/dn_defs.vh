@@ -452,7 +452,7 @@
 `define DN_DEF_ACK_REQ_INTV     8'd16
 `define DN_DEF_ACK_COALESCE     8'd8
 `define DN_DEF_TIMER_TICK       16'd1024
-`define DN_DEF_STAGE_LIMIT      16'd1536
+`define DN_DEF_STAGE_LIMIT      16'd1024
 
 // counters, index into the counter block
 `define DN_CNT_W                32

@@ -136,7 +136,7 @@ module tb;
     add_reg(20'h0008c, 16, 32'hff);
     add_reg(20'h00090, 1024, 32'hffff);
     add_reg(20'h00094, 8, 32'hff);
-    add_reg(20'h0009c, 1536, 32'hffff);
+    add_reg(20'h0009c, 1024, 32'hffff);
     for (int c = 0; c < 8; c++) add_reg(20'ha0 + 4 * c, 192, 32'h3ff);
     for (int n = 0; n < 6; n++) add_reg(20'h100 + 4 * n, 0, 32'hffffffff);
   endtask

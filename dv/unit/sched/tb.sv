@@ -1227,7 +1227,7 @@ module tb;
     value[`DN_CFG_PASS_LIMIT] = 8'd4;
     value[`DN_CFG_ACK_REQ_INTV] = 8'd16;
     value[`DN_CFG_RESP_SHARE] = 8'd128;
-    value[`DN_CFG_STAGE_LIMIT] = 16'd1536;
+    value[`DN_CFG_STAGE_LIMIT] = 16'd1024;
     for (int c = 0; c < 8; c++) value[816+10*c+:10] = 10'd192;
     value[624+:16] = 16'(w0);
     value[640+:16] = 16'(w1);
