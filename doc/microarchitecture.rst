@@ -862,15 +862,16 @@ while the counts of all classes together leave room for three more frames
 under ``STAGE_LIMIT``. The second rule lets a class stream at line rate beside
 a class that stages a small SEND now and then, which is active most of the
 time but holds little of its part. While every class needs its part, the
-counts fill the limit and each class is held to its own part. A context parked on a key miss (section 14.2) is left out of its
-class's count, so a class whose only QP waits on a cold key is not active and
-does not shrink the parts of the others.
+counts fill the limit and each class is held to its own part. A context
+parked on a key miss (section 14.2) is left out of its class's count, so a
+class whose only QP waits on a cold key is not active and does not shrink the
+parts of the others.
 
 The choice is pipelined over three register stages after the count. The
 first subtracts the parked contexts, the second forms the 56 cross products,
 the limit products and the sums of the active weights and of all counts, and
-the third compares them. The order is therefore three cycles old when a pop uses it, which
-leads to the two rules listed in the following table.
+the third compares them. The order is therefore three cycles old when a pop
+uses it, which leads to the two rules listed in the following table.
 
 =====================================  ==============================================
 Rule                                   Reason
