@@ -58,14 +58,17 @@ module dn_sched_class #(
   integer c;
   integer d;
 
-  function [WEIGHT_W-1:0] weight_of;
-    input [2:0] cls;
-    reg [WEIGHT_W-1:0] value;
-    begin
-      value     = weights[cls*WEIGHT_W+:WEIGHT_W];
-      weight_of = (value == {WEIGHT_W{1'b0}}) ? {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : value;
+  // weights, zero read as one
+  wire [WEIGHT_W-1:0] weight[0:7];
+
+  genvar g;
+
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_weight
+      assign weight[g] = (weights[g*WEIGHT_W+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
+                         {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weights[g*WEIGHT_W+:WEIGHT_W];
     end
-  endfunction
+  endgenerate
 
   // ==========================================================================
   // Staged-ahead bytes
@@ -134,7 +137,7 @@ module dn_sched_class #(
     total_next = {TOTAL_W{1'b0}};
     for (c = 0; c < 8; c = c + 1) begin
       if (ring_valid[c] || (held_reg[c] != {AHEAD_W{1'b0}})) begin
-        sum_next = sum_next + {3'd0, weight_of(c[2:0])};
+        sum_next = sum_next + {3'd0, weight[c]};
       end
       total_next = total_next + {3'd0, held_reg[c][AHEAD_W-1:UNIT_SHIFT]};
     end
@@ -148,11 +151,11 @@ module dn_sched_class #(
       held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
       share_reg[c] <= share_next[c];
       reach_reg[c] <= {{(BOUND_W - SHARE_W) {1'b0}}, share_next[c]} + reach_extra;
-      bound_reg[c] <= limit * weight_of(c[2:0]);
+      bound_reg[c] <= limit * weight[c];
       under_reg[c] <= ({{(BOUND_W - SHARE_W) {1'b0}}, share_reg[c]} < bound_reg[c]);
       roomy_reg[c] <= (reach_reg[c] < bound_reg[c]);
       for (d = 0; d < 8; d = d + 1) begin
-        cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight_of(d[2:0]);
+        cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight[d];
       end
     end
     // Equal ratios go to the class after the last one popped.
