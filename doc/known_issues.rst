@@ -18,39 +18,21 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Weighted shares off
-     - ``top_shares``
-     - The classes take 43.12, 23.63, 17.44 and 15.81 percent of the bytes
-       (4 QPs a class, seed 1) against weights of 50, 25, 12.5 and 12.5,
-       while the engine sends 78.12 frame bytes per cycle over the window.
-       The weight-4 class has a packet ready at the class arbiter in only
-       56 percent of the cycles. Payload cells are not what holds it back.
-       With the other classes kept to their weighted parts of the shared
-       pool, it held about 120 cells while 80 shared cells stayed free, and
-       it was still ready in only 62 percent of the cycles. Its QPs were on
-       the staging ring about 5 percent of the time, with 1.5 of its 4 QPs
-       in staging contexts.
-   * - Throughput with a cold key
-     - ``top_isolation_across_cold_key``
-     - The small QP's 99th-percentile latency stays within 1.01 times its
-       idle latency, but the bulk WRITEs reach 0.87 of line rate against
-       0.95 (seed 1). The key cache is not the cause. It holds lookups for
-       7 cycles per invalidate and answers every bulk check at once. While
-       the small SEND's context is parked on its cold key (about 1,000
-       cycles), the class selection of the staging engine counts the small
-       class as backlogged with credit, so no class is refilled, class 0
-       runs out of credit and takes almost no QPs although 14 contexts are
-       free. Leaving parked contexts out of that count reaches 1.00 (ratio
-       1.12) but moves the ``top_shares`` class 0 share from 40.9 to 30.6
-       percent, so it was not taken.
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - 64 QPs of 64-byte SENDs reach 0.288 packets a cycle against 0.5. The
+     - 64 QPs of 64-byte SENDs reach 0.260 packets a cycle against 0.5. The
        staging engine sends the three operations of each packet (load, WQE
        load and commit) through its one operation port, which carries an
-       operation in 84% of cycles. One QP of 4,096-byte WRITEs reaches 71.66
-       frame bytes a cycle against 78, because at a 400-cycle host its cells
-       in flight stop at the per-QP cap of 144 cells. The unit testbench does
+       operation in 84% of cycles. The staging limit also holds them back.
+       Each context counts a full frame of 4,160 bytes while it plans, so
+       the default of 64 KB lets about 13 contexts plan beside the packets
+       that wait for their payload. A limit of 96 KB gave 0.279, but then the
+       parts of four backlogged classes exceed the cells they can hold, and
+       ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. One QP
+       of 4,096-byte WRITEs reaches 70.20 frame bytes a cycle against 78,
+       because at a 400-cycle host its cells in flight stop at the per-QP
+       cap of 144 cells. The design before the staging class choice reached
+       0.280 and 69.06 on the same testbench. The unit testbench does
        not limit host reads in flight. At the top level, 0.5 small SENDs a
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
@@ -289,12 +271,18 @@ The faults and gaps known in the design are listed in the following table.
        descriptor RAM address. The doorbell unit's path from the prefetcher's
        ``m_act_ready`` into its fill decision misses by 85 ps in the whole
        design.
+   * - Staging class choice not synthesized
+     - The class choice of request staging (``dn_sched_class``) forms 56
+       cross products of 12-bit counts and 16-bit weights and eight limit
+       products in one register stage, and picks a class from the ring heads
+       in the cycle of the pop. It has not been through synthesis, so its
+       area and its timing at 320 MHz are not known.
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``, about 1,180 lines of
+     - The scheduler's staging (``dn_sched_stage.v``, about 1,160 lines of
        logic) is well past the guide of about 600, and so is the
        scheduler's per-slot state (``dn_sched_qp.v``, about 860). The
        scheduler top and rate limiter, the responder top and placement and

@@ -16,6 +16,7 @@ rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
+rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/rel/dn_rel_wheel.v
@@ -26,5 +27,6 @@ rtl/sched/dn_sched.v
 dv/tb/dn_tb_pkg.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_sched_chk.sv
+dv/checkers/dn_sched_class_chk.sv
 dv/checkers/dn_sched_rate_chk.sv
 dv/unit/sched/tb.sv
