@@ -177,10 +177,15 @@ Signal                    Width  Direction  Description
 ``s_axis_rx_tuser``       1      in         MAC error, sampled with ``tlast``
 ========================  =====  =========  =========================================
 
-The engine can hold ``tready`` low, and the MAC is expected to buffer. The
-engine does not hold ``tready`` low for a per-QP condition, a full completion
-queue or a transmit resource, except that a request waits a bounded time for RX
-buffer room that committed requests are about to free (section 10.4).
+The engine takes a beat in every cycle except for short stalls of its RX
+buffer write, and never holds ``tready`` low for a per-QP condition, a full
+completion queue, a transmit resource or a lack of RX buffer room for a
+request. Outside reset and a fatal error, ``tready`` stays low for at most 4
+consecutive cycles while ``tvalid`` is high (``DN_RX_STALL_MAX``), so the MAC
+must be able to hold 4 beats beyond its own latency. The one exception is a
+response frame that finds its reserved cells taken by earlier responses. Its
+first beat is the last beat the engine took, and the wait ends when
+reliability has placed enough of those responses (section 10.4).
 
 3. Reset and initialization
 ===========================
@@ -852,16 +857,20 @@ its PSN, from that PSN to the end of the entry. A duplicate that matches no
 entry (the entry was reused) is dropped silently, since R10 guarantees that
 the requester has already retired it.
 
-R22. A new request that the park list of section 10.4 refuses is dropped
-before any state change. The first such drop at an expected PSN sends an RNR
-NAK for that PSN with ``MIN_RNR``, and sets the flag of R12 and a second flag
-that only the expected PSN clears, so a QP sends at most one of these NAKs per
-expected PSN. Like every NAK it leaves only after the requests committed
-before it are placed. An RNR NAK is used because a requester still recovering
-from an earlier loss ignores a sequence NAK (R5) but acts on an RNR NAK (R7).
-The RNR retry count is reloaded when una advances (R6), and the NAK
-acknowledges every request placed before it, so a refusal that persists does
-not exhaust it. Duplicates are never refused.
+R22. A new request that the park list of section 10.4 refuses, or that is
+refused for RX room, is dropped before any state change. The first such drop
+at an expected PSN sends an RNR NAK for that PSN with ``MIN_RNR``, and sets the
+flag of R12 and a second flag that only the expected PSN clears, so a QP sends
+at most one of these NAKs per expected PSN. Like every NAK it leaves only after
+the requests committed before it are placed. An RNR NAK is used because a
+requester still recovering from an earlier loss ignores a sequence NAK (R5)
+but acts on an RNR NAK (R7). The RNR retry count is reloaded when una advances
+(R6), and the NAK acknowledges every request placed before it, so refusals
+spread over a QP's messages never exhaust it. Only the same PSN refused more
+than ``RNR_RETRY`` times with nothing of its QP acknowledged in between can,
+which needs the buffer to stay full of other QPs' requests over that many RNR
+delays, and ``RNR_RETRY`` of 7 rules it out. A duplicate is always answered,
+also when it is refused.
 
 9. Errors
 =========
@@ -881,7 +890,7 @@ not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
 Request park list full                            Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
-Request without RX room after its wait            Dropped, ``RX_PARK_DROP``
+Request without RX room                           Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
 Receive queue empty                               RNR NAK, ``EPSN`` unchanged
@@ -968,26 +977,38 @@ follows its CQE.
 10.4 Receive path
 -----------------
 
-The receive stream never waits on one QP's condition. Response packets have
-reserved RX buffer cells (32 of the 256), and the other 224 cells are shared by
-the requests of every QP without a per-QP cap. A request that has been
-committed is never dropped. A committed SEND or WRITE waits only for its key
-checks, its receive WQE and its host writes, each of which ends after at most
-two host reads, so a QP holds many cells only for a short time (for example
-170 while its first SEND at line rate reads its receive WQE, or about 200
-while a WRITE stream waits for a cold key and its translation).
+The receive stream never waits on one QP's condition or on RX buffer room for
+a request. The RX buffer holds 256 cells of 256 bytes. Response packets have
+32 reserved cells, 8 cells carry refused requests to the commit stage, and the
+other 216 cells are shared by the requests of every QP without a per-QP cap. A
+request that has been committed is never dropped. A committed SEND or WRITE
+waits only for its key checks, its receive WQE and its host writes, each of
+which ends after at most two host reads, so a QP holds many cells only for a
+short time (for example 170 while its first SEND at line rate reads its
+receive WQE, or about 200 while a WRITE stream waits for a cold key and its
+translation).
 
-A request frame that finds too few free cells for itself and the response
-reserve waits at the receive stream, with ``tready`` low, as long as the cells
-held by parked and committed requests would make the room, for at most 1,023
-cycles. This covers a burst of QPs whose keys or contexts are not cached. A
-context load can also wait for a pin of the transmit side, and a committed
-READ or atomic for its response to be staged, which is why the wait is
-bounded. A request that those cells cannot help, or whose wait runs out, is
-dropped and counted in ``RX_PARK_DROP``, and its QP sees a sequence NAK at its
-next request. After a wait has run out, every request without room is dropped
-at once until one finds room, so a response behind them waits at most one
-bound.
+A request frame whose first beat finds fewer free cells than its own length
+plus the 32 reserved and 8 refusal cells is refused for room. Its first cell,
+which holds its headers, is stored in a refusal cell, the rest of its beats
+are taken and discarded, and its ICRC is checked over the whole frame as for
+any other frame. The refused request goes to the park list below, where it
+takes a spare entry, and is dropped at the commit stage before any state
+change, with the RNR NAK of rule R22 when it carries the expected PSN. A
+refused duplicate is answered as if it had been stored, because the answer
+needs no payload. A request that finds every refusal cell in use is dropped at
+once. Every refused request is counted once in ``RX_PARK_DROP``.
+
+A response frame may take any free cell and is never dropped for room. A
+response that finds fewer free cells than its length waits at the receive
+stream, with ``tready`` low, until reliability frees cells of earlier
+responses. Reliability's placement waits only on host memory (its lkey checks
+and its data writes), never on a request or on the transmit side, so the wait
+lasts at most as long as reliability takes to place 32 cells of responses.
+That is 64 host write beats behind one key and translation fill, about 850
+cycles at a 400-cycle host whose write channel takes a beat every cycle.
+Because requests always leave the 32 reserved cells free, the wait happens
+only when responses themselves arrive faster than they are placed.
 
 Before the commit stage a packet waits for its QP's context in a park list of
 60 entries, of which one QP may hold at most 16 and requests at most 52, so
@@ -997,11 +1018,14 @@ so a lookup that is retried never holds up the others. A new request that finds
 the park list or its QP's share of it full is dropped at the commit stage
 before any state change and counted in ``RX_PARK_DROP``, and the RNR NAK of
 rule R22 has the sender resend it without waiting for its retransmit timer.
-Four spare entries carry such requests to the commit stage, at most one for
-each QP. A request that arrives while its QP already holds a spare entry, or
-while all four are in use, is dropped at once and counted in ``RX_PARK_DROP``.
-It is resent after the NAK of its QP's earlier request or, when there is none,
-after the sender's retransmit timer.
+Four spare entries carry such requests and requests refused for room to the
+commit stage, at most one for each QP. A spare entry is handed over only after
+the older packets of its QP, so its PSN is compared with the expected PSN that
+they leave. A request that arrives while its QP already holds a spare entry,
+or while all four are in use, is dropped at once and counted in
+``RX_PARK_DROP``. It is resent after the NAK of its QP's earlier request or,
+when there is none, after the sequence NAK of its QP's next request or the
+sender's retransmit timer.
 
 10.5 Context and commands
 -------------------------
@@ -1011,6 +1035,30 @@ packets staged before it may use either value. ``KEY_INVALIDATE`` applies to
 checks made after it completes. A ``QP_DESTROY`` of a QP that still has work
 in flight is undefined, so software moves the QP to ERROR and waits for its
 flush CQEs first.
+
+10.6 Progress between two engines
+---------------------------------
+
+Two engines joined by a link form a cycle: each transmit stream ends in the
+other engine's receive stream, and a committed READ or atomic waits for its
+response to leave on its own engine's transmit stream. The reservations
+alone keep that cycle moving, and no timer or bounded wait is needed for it:
+
+1. A receive stream never waits for room for a request (section 10.4). It
+   stalls only for its buffer write, at most 4 cycles, or for a response whose
+   reserved cells are still held by earlier responses, which reliability frees
+   using host memory alone.
+2. Each engine's transmit stream therefore drains into its peer without
+   depending on the peer's requests, and the payload cells and context pins of
+   the frames it sends are released.
+3. A READ or atomic response is staged from payload cells, host read tags and
+   a link share that the response class keeps for itself (section 7.4), so by
+   step 2 it is built and sent whatever the requests of either engine hold.
+4. A committed request then ends after host memory operations and, for a READ
+   or atomic, the sending of its response, so its RX cells are freed and the
+   later requests of its QP follow it through the placement lanes.
+5. A parked packet whose context load waits for a way pinned by staging gets
+   it when that packet is sent, which step 2 ensures.
 
 11. Build options
 =================

@@ -61,6 +61,7 @@
 `define DN_RX_CELLS         256
 `define DN_RX_CELL_W        8
 `define DN_RX_PID_W         8
+`define DN_RX_STALL_MAX     4
 
 `define DN_TAGS             128
 `define DN_TAG_W            7
