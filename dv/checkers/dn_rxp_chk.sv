@@ -72,6 +72,32 @@ module dn_rxp_chk (
   else $error("reliability row read not answered");
 
   // ==========================================================================
+  // Receive stream: short stalls only, outside a response's reserve wait
+  // ==========================================================================
+  int unsigned stall_cycles;
+
+  always_ff @(posedge clk) begin
+    if (rst || !init_done || s_axis_rx_tready || !s_axis_rx_tvalid ||
+        u_ingress.response_wait) begin
+      stall_cycles <= 0;
+    end else begin
+      stall_cycles <= stall_cycles + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) stall_cycles <= `DN_RX_STALL_MAX)
+  else $error("receive stream held low for more than %0d cycles", `DN_RX_STALL_MAX);
+
+  // a row write that met a read goes on the next cycle
+  assert property (@(posedge clk) disable iff (rst) u_buffer.write_blocked |=> !u_buffer.write_blocked)
+  else $error("row write blocked two cycles in a row");
+
+  // a refused request keeps exactly its header cell
+  assert property (@(posedge clk) disable iff (rst)
+                   u_ingress.last_stored && u_ingress.refused_now |-> u_ingress.cells_now == 5'd1)
+  else $error("refused request stored more than its header cell");
+
+  // ==========================================================================
   // RX cell conservation: a cell is handed out once and returned once
   // ==========================================================================
   logic [ `DN_RX_CELLS-1:0] in_use;

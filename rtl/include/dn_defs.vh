@@ -805,6 +805,7 @@
 `define DN_RXRD_W               14
 `define DN_RXRD_PID             7:0
 `define DN_RXRD_ROW             13:8
+`define DN_RXRD_BANK            8
 
 // response event, receive parser to responder
 `define DN_RSPEV_W              96

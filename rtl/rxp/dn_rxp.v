@@ -97,8 +97,10 @@ module dn_rxp #(
   // ==========================================================================
   // Buffer budget
   // ==========================================================================
-  // Cells kept free for response packets
+  // Cells kept free for response packets, and for the header cells of
+  // requests refused for room
   localparam RESP_RESERVE = 32;
+  localparam REFUSE_CELLS = 8;
   localparam QP_PARKED = 16;
   localparam PARK_ENTRIES = 60;
   localparam PARK_SPARES = 4;
@@ -128,10 +130,6 @@ module dn_rxp #(
   wire                     free_valid;
   wire [`DN_RX_CELL_W-1:0] free_cell;
   wire [  `DN_RX_CELL_W:0] free_count;
-  wire [  `DN_RX_CELL_W:0] committed_cells;
-  wire [  `DN_RX_CELL_W:0] parked_cells;
-  // the two together never pass the 224 request cells
-  wire [  `DN_RX_CELL_W:0] request_cells = committed_cells + parked_cells;
 
   dn_cell_alloc #(
       .CELLS(`DN_RX_CELLS)
@@ -169,14 +167,15 @@ module dn_rxp #(
   wire [ `DN_RX_PID_W-1:0] end_pid;
   wire [    `DN_QPN_W-1:0] end_qpn;
   wire                     end_response;
-  wire [              4:0] end_cells;
+  wire                     end_refused;
   wire [              2:0] end_drop;
   wire                     frame_event;
   wire                     nonroce_event;
   wire                     full_event;
 
   dn_rxp_ingress #(
-      .RESP_RESERVE(RESP_RESERVE)
+      .RESP_RESERVE(RESP_RESERVE),
+      .REFUSE_CELLS(REFUSE_CELLS)
   ) u_ingress (
       .clk             (clk),
       .rst             (rst),
@@ -191,7 +190,6 @@ module dn_rxp #(
       .cell_take       (alloc_valid),
       .alloc_cell      (alloc_cell),
       .free_count      (free_count),
-      .request_cells   (request_cells),
       .m_row_valid     (row_valid),
       .m_row_ready     (row_ready),
       .m_row_cell      (row_cell),
@@ -211,7 +209,7 @@ module dn_rxp #(
       .m_end_pid       (end_pid),
       .m_end_qpn       (end_qpn),
       .m_end_response  (end_response),
-      .m_end_cells     (end_cells),
+      .m_end_refused   (end_refused),
       .m_end_drop      (end_drop),
       .frame_event     (frame_event),
       .nonroce_event   (nonroce_event),
@@ -256,7 +254,6 @@ module dn_rxp #(
   wire [`DN_RX_PID_W-1:0] pick_pid;
   wire [   `DN_QPN_W-1:0] pick_qpn;
   wire                    pick_response;
-  wire [             4:0] pick_cells;
   wire [             1:0] pick_status;
   wire [   `DN_QPS_W-1:0] pick_state;
   wire [ `DN_CSLOT_W-1:0] pick_cslot;
@@ -278,7 +275,7 @@ module dn_rxp #(
       .s_end_pid       (end_pid),
       .s_end_qpn       (end_qpn),
       .s_end_response  (end_response),
-      .s_end_cells     (end_cells),
+      .s_end_refused   (end_refused),
       .s_end_drop      (end_drop),
       .m_drop_valid    (drop_valid),
       .m_drop_pid      (drop_pid),
@@ -293,7 +290,6 @@ module dn_rxp #(
       .m_pick_pid      (pick_pid),
       .m_pick_qpn      (pick_qpn),
       .m_pick_response (pick_response),
-      .m_pick_cells    (pick_cells),
       .m_pick_status   (pick_status),
       .m_pick_state    (pick_state),
       .m_pick_cslot    (pick_cslot),
@@ -301,8 +297,7 @@ module dn_rxp #(
       .m_pick_flags    (pick_flags),
       .m_pick_srqn     (pick_srqn),
       .m_pick_min_rnr  (pick_min_rnr),
-      .m_pick_refused  (pick_refused),
-      .parked_cells    (parked_cells)
+      .m_pick_refused  (pick_refused)
   );
 
   // ==========================================================================
@@ -312,11 +307,7 @@ module dn_rxp #(
   wire [`DN_RX_PID_W-1:0] note_pid;
   wire                    note_drop;
   wire                    note_unpin;
-  wire                    note_charged;
   wire [ `DN_CSLOT_W-1:0] note_cslot;
-  wire                    refund_valid;
-  wire                    refund_ready;
-  wire [             4:0] refund_cells;
   wire                    qp_drop_event;
   wire                    refuse_event;
   wire                    dup_event;
@@ -338,7 +329,6 @@ module dn_rxp #(
       .s_pick_pid       (pick_pid),
       .s_pick_qpn       (pick_qpn),
       .s_pick_response  (pick_response),
-      .s_pick_cells     (pick_cells),
       .s_pick_status    (pick_status),
       .s_pick_state     (pick_state),
       .s_pick_cslot     (pick_cslot),
@@ -372,12 +362,7 @@ module dn_rxp #(
       .m_note_pid       (note_pid),
       .m_note_drop      (note_drop),
       .m_note_unpin     (note_unpin),
-      .m_note_charged   (note_charged),
       .m_note_cslot     (note_cslot),
-      .s_refund_valid   (refund_valid),
-      .s_refund_ready   (refund_ready),
-      .s_refund_cells   (refund_cells),
-      .committed_cells  (committed_cells),
       .qp_drop_event    (qp_drop_event),
       .refuse_event     (refuse_event),
       .dup_event        (dup_event),
@@ -404,7 +389,6 @@ module dn_rxp #(
       .s_note_pid         (note_pid),
       .s_note_drop        (note_drop),
       .s_note_unpin       (note_unpin),
-      .s_note_charged     (note_charged),
       .s_note_cslot       (note_cslot),
       .s_rxdone_resp_valid(s_rxdone_resp_valid),
       .s_rxdone_resp_data (s_rxdone_resp_data),
@@ -412,9 +396,6 @@ module dn_rxp #(
       .s_rxdone_rel_data  (s_rxdone_rel_data),
       .free_valid         (free_valid),
       .free_cell          (free_cell),
-      .m_refund_valid     (refund_valid),
-      .m_refund_ready     (refund_ready),
-      .m_refund_cells     (refund_cells),
       .m_xunpin_valid     (m_xunpin_valid),
       .m_xunpin_data      (m_xunpin_data)
   );

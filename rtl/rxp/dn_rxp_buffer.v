@@ -44,9 +44,18 @@ module dn_rxp_buffer (
   // One row is read a cycle. The two readers alternate when both ask, so
   // neither can hold the port.
   reg  prefer_rel_reg;
+  wire write_blocked;
+  wire blocked_bank;
 
-  wire grant_resp = enable & s_rxrd_resp_valid & (~s_rxrd_rel_valid | ~prefer_rel_reg);
-  wire grant_rel = enable & s_rxrd_rel_valid & (~s_rxrd_resp_valid | prefer_rel_reg);
+  // A row write that met a read on its bank goes first on the next cycle, so
+  // the intake never waits more than one cycle for a row.
+  wire resp_open = s_rxrd_resp_valid &
+                   ~(write_blocked & (s_rxrd_resp_data[`DN_RXRD_BANK] == blocked_bank));
+  wire rel_open = s_rxrd_rel_valid &
+                  ~(write_blocked & (s_rxrd_rel_data[`DN_RXRD_BANK] == blocked_bank));
+
+  wire grant_resp = enable & resp_open & (~rel_open | ~prefer_rel_reg);
+  wire grant_rel = enable & rel_open & (~resp_open | prefer_rel_reg);
 
   assign s_rxrd_resp_ready = grant_resp;
   assign s_rxrd_rel_ready  = grant_rel;
@@ -110,6 +119,9 @@ module dn_rxp_buffer (
   reg [`DN_DATA_W-1:0] hold_data_reg;
 
   wire hold_write = hold_valid_reg & ~(list_valid_reg & (read_bank == hold_bank_reg));
+
+  assign write_blocked = hold_valid_reg & ~hold_write;
+  assign blocked_bank  = hold_bank_reg;
 
   assign s_row_ready = ~hold_valid_reg | hold_write;
 

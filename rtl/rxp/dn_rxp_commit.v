@@ -28,7 +28,6 @@ module dn_rxp_commit #(
     input  wire [`DN_RX_PID_W-1:0] s_pick_pid,
     input  wire [   `DN_QPN_W-1:0] s_pick_qpn,
     input  wire                    s_pick_response,
-    input  wire [             4:0] s_pick_cells,
     input  wire [             1:0] s_pick_status,
     input  wire [   `DN_QPS_W-1:0] s_pick_state,
     input  wire [ `DN_CSLOT_W-1:0] s_pick_cslot,
@@ -75,20 +74,11 @@ module dn_rxp_commit #(
     output reg [`DN_RX_PID_W-1:0] m_note_pid,
     output reg                    m_note_drop,
     output reg                    m_note_unpin,
-    output reg                    m_note_charged,
     output reg [ `DN_CSLOT_W-1:0] m_note_cslot,
-
-    // cell refund of a freed packet
-    input  wire       s_refund_valid,
-    output wire       s_refund_ready,
-    input  wire [4:0] s_refund_cells,
 
     // receive WQE posted behind the one just taken
     output reg                    m_rahead_valid,
     output reg [`DN_RAHEAD_W-1:0] m_rahead_data,
-
-    // cells held by committed new requests of every QP
-    output reg [`DN_RX_CELL_W:0] committed_cells,
 
     // counter pulses
     output reg qp_drop_event,
@@ -261,18 +251,12 @@ module dn_rxp_commit #(
     end
   end
 
-  // cells of committed new requests, refunded when their cells are freed
-  wire refund_take = s_refund_valid & init_done;
-
-  assign s_refund_ready = refund_take;
-
   // ==========================================================================
   // Stage 1: state read, classification, receive WQE take
   // ==========================================================================
   reg [`DN_RX_PID_W-1:0] s1_pid_reg;
   reg [   `DN_QPN_W-1:0] s1_qpn_reg;
   reg                    s1_response_reg;
-  reg [             4:0] s1_cells_reg;
   reg [             1:0] s1_status_reg;
   reg [   `DN_QPS_W-1:0] s1_state_reg;
   reg [ `DN_CSLOT_W-1:0] s1_cslot_reg;
@@ -295,7 +279,6 @@ module dn_rxp_commit #(
       s1_pid_reg      <= s_pick_pid;
       s1_qpn_reg      <= s_pick_qpn;
       s1_response_reg <= s_pick_response;
-      s1_cells_reg    <= s_pick_cells;
       s1_status_reg   <= s_pick_status;
       s1_state_reg    <= s_pick_state;
       s1_cslot_reg    <= s_pick_cslot;
@@ -340,24 +323,10 @@ module dn_rxp_commit #(
                          ((s1_send_first | s1_write_first | s1_read | s1_atomic) &
                           (s1_flags[`DN_RSPF_IN_SEND] | s1_flags[`DN_RSPF_IN_WRITE]));
 
-  // Only a new request is charged. A new request that the park list took into
-  // a spare entry is dropped here, and a duplicate is always answered, because
-  // dropping it would leave only the requester's timer to recover it.
+  // A new request in a spare entry, parked there by the park list or refused
+  // for room at the intake, is dropped here. A duplicate is always answered,
+  // because dropping it would leave only the requester's timer to recover it.
   wire s1_refuse = s1_new & s1_refused_reg;
-  wire s1_charge = s1_valid_reg & ~s1_response_reg & s1_qp_ok & s1_new & ~s1_refuse;
-
-  wire [`DN_RX_CELL_W:0] charge_cells = s1_charge ? {{(`DN_RX_CELL_W - 4) {1'b0}}, s1_cells_reg} :
-                                                    {(`DN_RX_CELL_W + 1) {1'b0}};
-  wire [`DN_RX_CELL_W:0] refund_cells = refund_take ? {{(`DN_RX_CELL_W - 4) {1'b0}}, s_refund_cells} :
-                                                      {(`DN_RX_CELL_W + 1) {1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      committed_cells <= {(`DN_RX_CELL_W + 1) {1'b0}};
-    end else begin
-      committed_cells <= committed_cells + charge_cells - refund_cells;
-    end
-  end
 
   // receive WQE take
   wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_refuse & s1_new &
@@ -436,7 +405,7 @@ module dn_rxp_commit #(
   // ==========================================================================
   // Stages 2 and 3: a take waits one more cycle for its answer
   // ==========================================================================
-  localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 + 1 +
+  localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 +
                        `DN_RXPKT_W + `DN_QPC_DYN_W + `DN_PSN_W + `DN_PSN_W + 1;
 
   wire [STAGE_W-1:0] s1_stage = {
@@ -449,7 +418,6 @@ module dn_rxp_commit #(
     s1_min_rnr_reg,
     s1_qp_ok,
     s1_refuse,
-    s1_charge,
     desc_rdata,
     s1_dyn,
     s1_difference,
@@ -493,15 +461,14 @@ module dn_rxp_commit #(
   wire [              4:0] d_min_rnr;
   wire                     d_qp_ok;
   wire                     d_over;
-  wire                     d_charged;
   wire [  `DN_RXPKT_W-1:0] d_desc;
   wire [`DN_QPC_DYN_W-1:0] d_dyn;
   wire [    `DN_PSN_W-1:0] d_difference;
   wire [    `DN_PSN_W-1:0] d_read_packets;
   wire                     d_bad_sequence;
 
-  assign {d_pid, d_qpn, d_response, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_charged,
-          d_desc, d_dyn, d_difference, d_read_packets, d_bad_sequence} =
+  assign {d_pid, d_qpn, d_response, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
+          d_dyn, d_difference, d_read_packets, d_bad_sequence} =
          s3_valid_reg ? s3_stage_reg : s2_stage_reg;
 
   // ==========================================================================
@@ -684,7 +651,6 @@ module dn_rxp_commit #(
     m_note_pid     <= d_pid;
     m_note_drop    <= ~(accept_new | accept_dup_job | to_responder);
     m_note_unpin   <= pinned & ~(accept_new | accept_dup_job);
-    m_note_charged <= d_charged;
     m_note_cslot   <= d_cslot;
   end
 

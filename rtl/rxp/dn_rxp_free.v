@@ -25,7 +25,6 @@ module dn_rxp_free (
     input wire [`DN_RX_PID_W-1:0] s_note_pid,
     input wire                    s_note_drop,
     input wire                    s_note_unpin,
-    input wire                    s_note_charged,
     input wire [ `DN_CSLOT_W-1:0] s_note_cslot,
 
     // packets released by their consumers
@@ -37,11 +36,6 @@ module dn_rxp_free (
     // cell return
     output reg                     free_valid,
     output reg [`DN_RX_CELL_W-1:0] free_cell,
-
-    // cell refund toward the count of committed cells
-    output reg        m_refund_valid,
-    input  wire       m_refund_ready,
-    output reg  [4:0] m_refund_cells,
 
     // short pin release
     output reg                   m_xunpin_valid,
@@ -55,7 +49,6 @@ module dn_rxp_free (
   reg [              4:0] count_reg   [0:`DN_RX_CELLS-1];
   reg [  `DN_CSLOT_W-1:0] cslot_reg   [0:`DN_RX_CELLS-1];
   reg [ `DN_RX_CELLS-1:0] unpin_reg;
-  reg [ `DN_RX_CELLS-1:0] charged_reg;
   reg [ `DN_RX_CELLS-1:0] pending_reg;
 
 
@@ -113,13 +106,11 @@ module dn_rxp_free (
     pick_pid_reg <= found_pid;
   end
 
-  wire refund_blocked = m_refund_valid & ~m_refund_ready;
-  assign start = ~busy_reg & pick_valid_reg & ~refund_blocked;
+  assign start = ~busy_reg & pick_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       unpin_reg   <= {`DN_RX_CELLS{1'b0}};
-      charged_reg <= {`DN_RX_CELLS{1'b0}};
       pending_reg <= {`DN_RX_CELLS{1'b0}};
     end else begin
       if (start) begin
@@ -128,12 +119,10 @@ module dn_rxp_free (
       if (s_drop_valid) begin
         pending_reg[s_drop_pid] <= 1'b1;
         unpin_reg[s_drop_pid]   <= 1'b0;
-        charged_reg[s_drop_pid] <= 1'b0;
       end
       if (s_note_valid) begin
         pending_reg[s_note_pid] <= s_note_drop;
         unpin_reg[s_note_pid]   <= s_note_unpin;
-        charged_reg[s_note_pid] <= s_note_charged;
       end
       if (s_rxdone_resp_valid) begin
         pending_reg[s_rxdone_resp_data] <= 1'b1;
@@ -148,7 +137,6 @@ module dn_rxp_free (
     if (rst) begin
       busy_reg       <= 1'b0;
       free_valid     <= 1'b0;
-      m_refund_valid <= 1'b0;
       m_xunpin_valid <= 1'b0;
     end else begin
       free_valid     <= start | busy_reg;
@@ -157,11 +145,6 @@ module dn_rxp_free (
         busy_reg <= count_reg[pick_pid_reg] > 5'd1;
       end else if (busy_reg) begin
         busy_reg <= left_reg > 5'd1;
-      end
-      if (start & charged_reg[pick_pid_reg]) begin
-        m_refund_valid <= 1'b1;
-      end else if (m_refund_ready) begin
-        m_refund_valid <= 1'b0;
       end
     end
   end
@@ -178,9 +161,6 @@ module dn_rxp_free (
     end
     if (start) begin
       m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[pick_pid_reg]};
-    end
-    if (start & charged_reg[pick_pid_reg]) begin
-      m_refund_cells <= count_reg[pick_pid_reg];
     end
   end
 

@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_rxp_ingress #(
-    parameter RESP_RESERVE = 32
+    parameter RESP_RESERVE = 32,
+    parameter REFUSE_CELLS = 8
 ) (
     input wire clk,
     input wire rst,
@@ -24,7 +25,6 @@ module dn_rxp_ingress #(
     output wire                     cell_take,
     input  wire [`DN_RX_CELL_W-1:0] alloc_cell,
     input  wire [  `DN_RX_CELL_W:0] free_count,
-    input  wire [  `DN_RX_CELL_W:0] request_cells,
 
     // buffer row write
     output wire                     m_row_valid,
@@ -54,7 +54,7 @@ module dn_rxp_ingress #(
     output wire [`DN_RX_PID_W-1:0] m_end_pid,
     output wire [   `DN_QPN_W-1:0] m_end_qpn,
     output wire                    m_end_response,
-    output wire [             4:0] m_end_cells,
+    output wire                    m_end_refused,
     output wire [             2:0] m_end_drop,
 
     // counter pulses
@@ -334,61 +334,36 @@ module dn_rxp_ingress #(
   reg [`DN_QPN_W-1:0] qpn_reg;
   reg qpn_high_reg;
   reg response_reg;
+  reg refused_reg;
   reg crc_done_reg;
   reg [31:0] tail_reg;
 
   wire first_beat = ~in_frame_reg;
 
   // admission of a new frame
-  wire [`DN_RX_CELL_W:0] request_need = {3'd0, frame_cells} + RESP_RESERVE + 1;
+  wire [`DN_RX_CELL_W:0] request_need = {3'd0, frame_cells} + RESP_RESERVE + REFUSE_CELLS + 1;
+  wire [`DN_RX_CELL_W:0] refuse_need = RESP_RESERVE + 2;
   wire [`DN_RX_CELL_W:0] response_need = {3'd0, frame_cells} + 1;
   wire admit_response = opcode_response & (free_count >= response_need);
   wire admit_request = ~opcode_response & (free_count >= request_need);
+  wire admit_refused = ~opcode_response & ~admit_request & (free_count >= refuse_need);
   wire response_wait = first_beat & roce_frame & opcode_response & ~admit_response;
+  wire store_now = first_beat ? (roce_frame & (admit_response | admit_request | admit_refused)) :
+                                store_reg;
 
-  // A request that finds no room waits while parked and committed requests
-  // hold enough cells to make it, because they wait on host reads and writes
-  // and on context loads. The wait is bounded, since a context can also wait
-  // for a pin of the transmit side and a committed READ or atomic for its
-  // response to be staged, and the frame is dropped when it runs out. After
-  // a wait has run out, requests without room are dropped at once until one
-  // finds room, so the responses behind them wait at most one bound.
-  localparam ROOM_WAIT_W = 10;
-
-  reg [ROOM_WAIT_W-1:0] room_wait_reg;
-  reg room_spent_reg;
-  wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, request_cells};
-  wire request_wait = first_beat & roce_frame & ~opcode_response & ~admit_request &
-                      (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg) &
-                      ~room_spent_reg;
-  wire store_now = first_beat ? (roce_frame & (admit_response | admit_request)) : store_reg;
+  // A request refused for room keeps only its header cell, so the commit
+  // stage can answer it, and the rest of its beats go to the ICRC alone.
+  wire refused_now = first_beat ? admit_refused : refused_reg;
 
   // beat placement
   wire [5:0] index_now = first_beat ? 6'd0 : beat_index_reg;
-  wire row_in_range = index_now < MAX_BEATS;
+  wire row_in_range = refused_now ? (index_now < 6'd2) : (index_now < MAX_BEATS);
   wire write_now = beat_valid_reg & store_now & row_in_range;
   wire need_cell = write_now & ~index_now[0];
 
-  assign beat_advance = beat_valid_reg & ~response_wait & ~request_wait &
-                        (~need_cell | cell_available) &
+  assign beat_advance = beat_valid_reg & ~response_wait & (~need_cell | cell_available) &
                         (~write_now | m_row_ready);
   assign cell_take = beat_advance & need_cell;
-
-  always @(posedge clk) begin
-    if (rst || beat_advance) begin
-      room_wait_reg <= {ROOM_WAIT_W{1'b0}};
-    end else if (beat_valid_reg && request_wait) begin
-      room_wait_reg <= room_wait_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      room_spent_reg <= 1'b0;
-    end else if (beat_advance && first_beat && roce_frame && !opcode_response) begin
-      room_spent_reg <= ~admit_request & ((&room_wait_reg) | room_spent_reg);
-    end
-  end
 
   wire    [`DN_RX_CELL_W-1:0] row_cell = index_now[0] ? cell_reg : alloc_cell;
 
@@ -468,12 +443,14 @@ module dn_rxp_ingress #(
     if (rst) begin
       in_frame_reg   <= 1'b0;
       store_reg      <= 1'b0;
+      refused_reg    <= 1'b0;
       beat_index_reg <= 6'd0;
       crc_done_reg   <= 1'b0;
       count_reg      <= 5'd0;
     end else if (beat_advance) begin
       in_frame_reg   <= ~beat_last_reg;
       store_reg      <= store_now;
+      refused_reg    <= refused_now;
       beat_index_reg <= (index_now == 6'h3f) ? index_now : index_now + 6'd1;
       crc_done_reg   <= (crc_feed & crc_eop_here) | (in_frame_reg & crc_done_reg);
       if (need_cell) begin
@@ -546,19 +523,22 @@ module dn_rxp_ingress #(
     m_link_next  <= alloc_cell;
     m_desc_pid   <= alloc_cell;
     m_desc_data  <= parsed_desc;
+    if (admit_refused) begin
+      m_desc_data[`DN_RXPKT_PAYLOAD_LEN] <= 13'd0;
+    end
   end
 
   // end of frame, waiting for its ICRC
-  localparam RECORD_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 1 + 5 + 32;
+  localparam RECORD_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 1 + 1 + 32;
 
   wire [RECORD_W-1:0] record_in = {
     first_beat ? alloc_cell : pid_reg,
     first_beat ? dest_qpn[`DN_QPN_W-1:0] : qpn_reg,
     first_beat ? (|dest_qpn[23:`DN_QPN_W]) : qpn_high_reg,
     first_beat ? opcode_response : response_reg,
+    refused_now,
     beat_user_reg,
     length_error,
-    cells_now,
     icrc_received
   };
 
@@ -620,19 +600,19 @@ module dn_rxp_ingress #(
   wire [   `DN_QPN_W-1:0] end_qpn;
   wire                    end_qpn_high;
   wire                    end_response;
+  wire                    end_refused;
   wire                    end_mac_error;
   wire                    end_length_error;
-  wire [             4:0] end_cells;
   wire [            31:0] end_icrc;
 
-  assign {end_pid, end_qpn, end_qpn_high, end_response, end_mac_error, end_length_error, end_cells,
+  assign {end_pid, end_qpn, end_qpn_high, end_response, end_refused, end_mac_error, end_length_error,
           end_icrc} = record_out;
 
   assign m_end_valid = pair_ready;
   assign m_end_pid = end_pid;
   assign m_end_qpn = end_qpn;
   assign m_end_response = end_response;
-  assign m_end_cells = end_cells;
+  assign m_end_refused = end_refused;
   assign m_end_drop     = end_mac_error ? DROP_MAC :
                           end_length_error ? DROP_FORMAT :
                           (end_icrc != result_crc) ? DROP_ICRC :

@@ -19,7 +19,7 @@ module dn_rxp_window #(
     input wire [`DN_RX_PID_W-1:0] s_end_pid,
     input wire [   `DN_QPN_W-1:0] s_end_qpn,
     input wire                    s_end_response,
-    input wire [             4:0] s_end_cells,
+    input wire                    s_end_refused,
     input wire [             2:0] s_end_drop,
 
     // frame dropped before the lookup
@@ -40,7 +40,6 @@ module dn_rxp_window #(
     output wire [`DN_RX_PID_W-1:0] m_pick_pid,
     output wire [   `DN_QPN_W-1:0] m_pick_qpn,
     output wire                    m_pick_response,
-    output wire [             4:0] m_pick_cells,
     output wire [             1:0] m_pick_status,
     output wire [   `DN_QPS_W-1:0] m_pick_state,
     output wire [ `DN_CSLOT_W-1:0] m_pick_cslot,
@@ -48,10 +47,7 @@ module dn_rxp_window #(
     output wire [             7:0] m_pick_flags,
     output wire [  `DN_SRQN_W-1:0] m_pick_srqn,
     output wire [             4:0] m_pick_min_rnr,
-    output wire                    m_pick_refused,
-
-    // cells of the requests parked here
-    output reg [`DN_RX_CELL_W:0] parked_cells
+    output wire                    m_pick_refused
 );
 
   // ==========================================================================
@@ -78,7 +74,6 @@ module dn_rxp_window #(
   reg     [   `DN_QPN_W-1:0] qpn_reg        [0:DEPTH-1];
   reg     [       SLOTS-1:0] response_reg;
   reg     [       SLOTS-1:0] refused_reg;
-  reg     [             4:0] cells_reg      [0:DEPTH-1];
   reg     [       ENTRY_W:0] older_reg      [0:DEPTH-1];
   reg     [             1:0] status_reg     [0:DEPTH-1];
   reg     [   `DN_QPS_W-1:0] state_reg      [0:DEPTH-1];
@@ -132,7 +127,6 @@ module dn_rxp_window #(
   assign m_pick_pid      = pid_reg[pick_entry];
   assign m_pick_qpn      = qpn_reg[pick_entry];
   assign m_pick_response = response_all[pick_entry];
-  assign m_pick_cells    = cells_reg[pick_entry];
   assign m_pick_status   = status_reg[pick_entry];
   assign m_pick_state    = state_reg[pick_entry];
   assign m_pick_cslot    = cslot_reg[pick_entry];
@@ -184,8 +178,9 @@ module dn_rxp_window #(
     end
   end
 
-  // A request that finds the list or its QP's share full takes a spare entry
-  // marked refused, so the commit stage drops it with an RNR NAK.
+  // A request that finds the list or its QP's share full, or that the intake
+  // refused for room, takes a spare entry marked refused, so the commit stage
+  // drops it with an RNR NAK.
   // One refused entry per QP is enough, because that NAK covers every later
   // PSN of the QP.
   // Requests leave RESP_ENTRIES of the list to response packets, so a
@@ -195,8 +190,9 @@ module dn_rxp_window #(
   wire end_good = s_end_valid & (s_end_drop == DROP_NONE);
   wire request_room = used_reg < ENTRIES - RESP_ENTRIES;
   wire park_full = ~free_found | (~s_end_response & (~request_room | (same_count >= QP_ENTRIES)));
-  wire insert_normal = end_good & ~park_full;
-  wire insert_spare = end_good & park_full & ~s_end_response & spare_found & ~same_refused;
+  wire insert_normal = end_good & ~park_full & ~s_end_refused;
+  wire insert_spare = end_good & (park_full | s_end_refused) & ~s_end_response & spare_found &
+                      ~same_refused;
   wire insert = insert_normal | insert_spare;
   wire [ENTRY_W-1:0] insert_entry = insert_normal ? free_entry : spare_entry;
 
@@ -209,21 +205,6 @@ module dn_rxp_window #(
       used_reg <= used_reg + 1'b1;
     end else if (pick_normal & ~insert_normal) begin
       used_reg <= used_reg - 1'b1;
-    end
-  end
-
-  wire [`DN_RX_CELL_W:0] park_cells = (insert & ~s_end_response) ?
-                                      {{(`DN_RX_CELL_W - 4) {1'b0}}, s_end_cells} :
-                                      {(`DN_RX_CELL_W + 1) {1'b0}};
-  wire [`DN_RX_CELL_W:0] pick_cells = (pick_fire & ~response_all[pick_entry]) ?
-                                      {{(`DN_RX_CELL_W - 4) {1'b0}}, cells_reg[pick_entry]} :
-                                      {(`DN_RX_CELL_W + 1) {1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      parked_cells <= {(`DN_RX_CELL_W + 1) {1'b0}};
-    end else begin
-      parked_cells <= parked_cells + park_cells - pick_cells;
     end
   end
 
@@ -319,7 +300,6 @@ module dn_rxp_window #(
         qpn_reg[i]      <= s_end_qpn;
         response_reg[i] <= s_end_response;
         refused_reg[i]  <= insert_spare;
-        cells_reg[i]    <= s_end_cells;
         older_reg[i]    <= same_count;
       end else begin
         if (pick_fire && valid_reg[i] && qpn_reg[i] == pick_qpn && older_reg[i] != 0) begin

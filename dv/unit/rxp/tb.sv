@@ -734,8 +734,10 @@ module tb;
   int intake_next = 0;
   int park_drops = 0;
   int refused_seen = 0;
-  // frames the park list took into a spare entry, refused at commit
+  // frames the park list took into a spare entry, refused at commit, and
+  // frames the intake refused for room, which keep only their header cell
   bit refused[int];
+  bit room_refused[int];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -745,6 +747,7 @@ module tb;
         f = sent_frames[intake_next];
         if (u_dut.u_ingress.m_desc_valid) begin
           pid_frame[u_dut.u_ingress.m_desc_pid] = intake_next;
+          if (u_dut.u_ingress.refused_reg) room_refused[intake_next] = 1;
           if (f.bad_port) fail($sformatf("frame %0d with a wrong port was stored", intake_next));
         end else if (u_dut.u_ingress.nonroce_event) begin
           if (!f.bad_port) fail($sformatf("frame %0d counted as not RoCE", intake_next));
@@ -801,6 +804,13 @@ module tb;
   read_job_t rel_wait[$];
   int        resp_held[$];
 
+  // a frame refused for room keeps its first cell, two rows
+  function automatic int stored_rows(int number);
+    int rows;
+    rows = (sent_bytes[number].size() + 127) / 128;
+    return (room_refused.exists(number) && rows > 2) ? 2 : rows;
+  endfunction
+
   task automatic check_row(read_job_t job, logic [`DN_DATA_W-1:0] data);
     dn_bytes_t bytes;
     bytes = sent_bytes[job.number];
@@ -838,7 +848,8 @@ module tb;
             (r.klass == `DN_RXC_NEW && rxreq_data[`DN_RXPKT_RRE_INDEX] != r.rre_index) ||
             rxreq_data[`DN_RXPKT_MSG_FIRST] != r.first || rxreq_data[`DN_RXPKT_MSG_LAST] != r.last ||
             rxreq_data[`DN_RXPKT_MSG_OFFSET] != r.offset ||
-            rxreq_data[`DN_RXPKT_PAYLOAD_LEN] != sent_frames[number].payload ||
+            rxreq_data[`DN_RXPKT_PAYLOAD_LEN] !=
+                (room_refused.exists(number) ? 0 : sent_frames[number].payload) ||
             ((r.klass == `DN_RXC_NEW) && (rxreq_data[`DN_RXPKT_RADDR] != r.raddr ||
                                           rxreq_data[`DN_RXPKT_RKEY] != r.rkey))) begin
           fail($sformatf("request frame %0d (expected %0d): op %h psn %h class %0d rq %0d rre %0d first %0b last %0b off %0d",
@@ -849,7 +860,7 @@ module tb;
         end
       end
       resp_wait.push_back('{pid: rxreq_data[`DN_RXPKT_PID], number: number, row: 0,
-                            rows: (sent_bytes[number].size() + 127) / 128, rel: 0});
+                            rows: stored_rows(number), rel: 0});
     end
     if (!rst && rspev_valid && rspev_ready) begin
       exp_ev_t e;
@@ -1189,10 +1200,9 @@ module tb;
   // One QP's committed requests may take most of the buffer while the
   // responder holds them, and another QP's requests and responses still pass.
   task automatic hold_test();
-    // 4,000-byte frames of 16 cells each, 208 of the 224 request cells
-    localparam int HOLD_FRAMES = 13;
+    // 4,000-byte frames of 16 cells each, 192 of the 216 request cells
+    localparam int HOLD_FRAMES = 12;
     int held_count;
-    longint started;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
     hold_resp = 1;
@@ -1206,39 +1216,52 @@ module tb;
     if (model[21].epsn != HOLD_FRAMES) fail("hold: a request of QP 21 was not committed");
     if (model[22].epsn != 6) fail("hold: QP 22 was blocked");
     if (held_count == 0) fail("hold: nothing held");
-    // A request that finds no room waits at the stream while the held cells
-    // can make it, and goes through once they are released.
-    fork
-      send(request(22, `DN_OP_SEND_ONLY, 6, 4000));
-      begin
-        repeat (300) @(posedge clk);
-        if (rx_tready) fail("hold: a request without room did not wait");
-        if (model[22].epsn != 6) fail("hold: a request without room was committed");
-        hold_resp = 0;
-      end
-    join
-    wait_idle();
-    if (model[22].epsn != 7) fail("hold: the waiting request was not committed");
 
-    // With the buffer held again, a request waits out its bound and is
-    // dropped, the next one is dropped at once, and a request that finds room
-    // afterwards goes through.
+    // With the buffer held, a request without room is refused at once: the
+    // stream takes its beats without a stall, the commit stage answers it with
+    // an RNR NAK, a later PSN of the QP is dropped without a NAK of its own,
+    // a refused duplicate is still answered, and a response still enters.
+    room_test(22, 6);
+    hold_resp = 0;
+    wait_idle();
+    send(request(22, `DN_OP_SEND_ONLY, 6, 4000));
+    wait_idle();
+    if (model[22].epsn != 7) fail("hold: the resent request was not committed");
+
+    // The same again with the buffer held by a second round of QP 21
     hold_resp = 1;
-    for (int i = 0; i < HOLD_FRAMES; i++) begin
+    for (int i = 0; i <= HOLD_FRAMES; i++) begin
       send(request(21, `DN_OP_SEND_ONLY, HOLD_FRAMES + i, 4000));
     end
     wait_idle();
-    started = cycle;
-    send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
-    if (cycle - started < 1000) fail("hold: a request without room did not wait its bound");
-    started = cycle;
-    send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
-    if (cycle - started > 100) fail("hold: a request waited again after a wait ran out");
+    room_test(22, 7);
     hold_resp = 0;
     wait_idle();
     send(request(22, `DN_OP_SEND_ONLY, 7, 4000));
     wait_idle();
     if (model[22].epsn != 8) fail("hold: a request with room was not committed");
+  endtask
+
+  task automatic room_test(int unsigned qpn, bit [23:0] epsn);
+    longint started;
+    int refused_before;
+    int rnr_before;
+    refused_before = refused_seen;
+    rnr_before = expect_count.exists(`DN_CNT_RNR_NAK_SENT) ? expect_count[`DN_CNT_RNR_NAK_SENT] : 0;
+    if (u_dut.u_cell_alloc.free_count >= 16 + RESP_RESERVE + 8 + 1)
+      fail($sformatf("room: %0d cells free, the buffer is not full", u_dut.u_cell_alloc.free_count));
+    started = cycle;
+    send(request(qpn, `DN_OP_SEND_ONLY, epsn, 4000));
+    send(request(qpn, `DN_OP_SEND_ONLY, epsn + 1, 4000));
+    send(request(qpn, `DN_OP_SEND_ONLY, epsn - 1, 4000));
+    send(request(5, `DN_OP_ACK, 24'h500 + epsn, 0));
+    // 3 frames of 32 beats and one of 1, taken in about as many cycles
+    if (cycle - started > 3 * 32 + 1 + 20) fail("room: the stream waited for room");
+    wait_idle();
+    if (model[qpn].epsn != epsn) fail("room: a request without room was committed");
+    if (refused_seen - refused_before != 1) fail("room: the refused request was not dropped at commit");
+    if (expect_count[`DN_CNT_RNR_NAK_SENT] != rnr_before + 1)
+      fail("room: the refused request drew no RNR NAK");
   endtask
 
   // random traffic over several QPs with loss, duplicates and backpressure
@@ -1374,6 +1397,7 @@ module tb;
     park_drops = 0;
     refused_seen = 0;
     refused.delete();
+    room_refused.delete();
     checked_reqs = 0;
     checked_evs = 0;
     checked_rsps = 0;
@@ -1392,10 +1416,7 @@ module tb;
     repeat (100) @(posedge clk);
     if (u_dut.u_cell_alloc.free_count != `DN_RX_CELLS)
       fail($sformatf("%s: %0d cells free at the end", phase, u_dut.u_cell_alloc.free_count));
-    if (u_dut.u_commit.committed_cells != 0)
-      fail($sformatf("%s: %0d committed cells at the end", phase, u_dut.u_commit.committed_cells));
-    if (u_dut.u_window.parked_cells != 0)
-      fail($sformatf("%s: %0d parked cells at the end", phase, u_dut.u_window.parked_cells));
+    if (u_dut.u_window.valid_reg != 0) fail($sformatf("%s: park list not empty at the end", phase));
     expected = 0;
     foreach (sent_frames[i]) begin
       if (sent_frames[i].bad_icrc && !sent_frames[i].mac_error) expect_count[`DN_CNT_RX_ICRC_DROP]++;
