@@ -10,9 +10,11 @@ in it and worked only from the requirements and the plan. They traced concrete
 cases through it (operations meeting on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the plan
 added the cases R2-1 to R2-6, and the model check of the protocol and the
-requester pipeline added CE-1 to CE-3. The change of the receive path that lets
-a request wait for RX room added RX-1 to RX-3. Every finding below was fixed in
-the architecture and the specification, except where the table says otherwise.
+requester pipeline added CE-1 to CE-3. The change of the receive path that let
+a request wait for RX room added RX-1 to RX-3, and their fixes now follow the
+receive path in which a request without room is refused. Every finding below
+was fixed in the architecture and the specification, except where the table
+says otherwise.
 
 2. Findings
 ===========
@@ -137,20 +139,20 @@ does not pass yet is carried by the known-issues list with its reason.
      - RX cells are reserved for response packets, and each QP's requests may hold a capped share of the buffer before commit. Beyond it they are dropped before any state change.
      - ``rxp`` unit test, ``top_rx_cold_qp``, ``top_read64_rx``
    * - RX-1
-     - Every request cell of the RX buffer is held by committed first packets of QPs whose keys and receive WQEs are cold, with the host at 400 cycles. A SEND reads its receive WQE (about 400 cycles) and then its lkey and translation (about 770 cycles, as measured for a cold WRITE key), so the first cells are freed after about 1,200 cycles, and since the key cache keeps ten misses in flight for the responder a further cold QP waits for a second round of fills. A request that waits for room can therefore reach the bound of 1,023 cycles.
+     - Every request cell of the RX buffer is held by committed first packets of QPs whose keys and receive WQEs are cold, with the host at 400 cycles. A SEND reads its receive WQE (about 400 cycles) and then its lkey and translation (about 770 cycles, as measured for a cold WRITE key), so the first cells are freed after about 1,200 cycles, and since the key cache keeps ten misses in flight for the responder a further cold QP waits for a second round of fills.
      - Medium
-     - The wait stays bounded. When it runs out the request is dropped and counted in ``RX_PARK_DROP``, its QP's next request draws a sequence NAK and the sender goes back once (rule R5), and later requests that find no room are dropped at once until one finds room. A longer bound would lengthen the waits of RX-3. Cold WRITE keys alone free their first cells within the bound (``top_isolation_across`` waits 1,341 cycles in all at its start and drops nothing).
-     - ``rxp`` unit test (wait, bound, drop at once after a spent wait), ``top_isolation_across``. A load of cold SENDs only is not tested.
+     - A request that finds no room is refused at its first beat and never holds the receive stream. It keeps only its header cell, and the commit stage answers it with the RNR NAK of rule R22, so the sender resends after the RNR delay. The RNR retry count is reloaded whenever una advances, so refusals spread over a QP's messages never exhaust it (message model). The buffer has 256 cells of 512 bytes, and its 216 request cells hold about 1,280 cycles of 4,096-byte WRITEs at line rate, more than the chain above, so only a load that needs a second round of fills is refused.
+     - ``rxp`` unit test (refusal, RNR NAK, refused duplicate), message model (``make model``), ``top_isolation_across``. A load of cold SENDs only is not tested.
    * - RX-2
-     - Without a per-QP receive cap one QP holds most of the 224 request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
+     - Without a per-QP receive cap one QP holds most of the request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
      - High
-     - Responses keep their 32 reserved cells and are never refused, but they share the stream with requests, so one that arrives behind a waiting request waits with it, at most 1,023 cycles in one episode, because after a wait runs out requests without room are dropped at once until one finds room. Requests of other QPs wait or are dropped the same way. A per-QP cap is not kept, since the targets need one QP to hold about 200 cells while its first WRITE waits for a cold key and translation (``top_shares``).
-     - ``top_isolation_across`` (p99 latency 1.22 times idle), ``top_isolation_within`` (1.30), ``rxp`` unit test
+     - No request waits at the receive stream, so nothing arrives behind one. Responses keep their 32 reserved cells and are never refused. A response waits only when earlier responses hold its reserve, and reliability frees those with host memory alone, never waiting on a request (specification, section 10.4). Requests of other QPs are stored or refused on their own first beat. A per-QP cap is not kept, since the targets need one QP to hold about 51 KB while its first WRITE waits for a cold key and translation (``top_shares``).
+     - ``top_isolation_across``, ``top_isolation_within``, ``rxp`` unit test, bound checker assertion that ``tready`` is low for at most 4 cycles outside a response's wait
    * - RX-3
      - A cycle through transmit. Committed SENDs and WRITEs need only host reads and writes, but a committed READ or atomic hands its job to the response class, which waits for payload cells that the transmit stream frees, a later request of the same QP follows it in lane order, and a parked packet's context load can wait for a way pinned by staging. Two engines whose receive streams both wait for room could each hold up the other's transmit stream.
      - High
-     - The wait is bounded at 1,023 cycles, so such a cycle ends in a drop and a go-back-N resend and never in a deadlock. The wait is only entered while the cells of parked and committed requests could make the room.
-     - None forces the cycle. ``top_send_write_read`` and ``top_ctx_evict_staged`` run both engines under host and link backpressure.
+     - No receive stream waits for request room, so each transmit stream drains into its peer, and the response class's own payload cells, host read tags and link share let every committed READ and atomic send its response. The specification (section 10.6) argues the cycle from these reservations alone, with no timeout or bounded wait in the argument.
+     - ``top_send_write_read`` and ``top_ctx_evict_staged`` run both engines under host and link backpressure, with the stall assertion bound in both engines.
    * - CE-1
      - Model check of the protocol. One lost READ response rewinds the QP on the out-of-sequence response and again on the implied NAK of the ACK behind it, so a retry count of 1 ends in ERROR after one loss.
      - High

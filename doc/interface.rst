@@ -978,15 +978,16 @@ follows its CQE.
 -----------------
 
 The receive stream never waits on one QP's condition or on RX buffer room for
-a request. The RX buffer holds 256 cells of 256 bytes. Response packets have
-32 reserved cells, 8 cells carry refused requests to the commit stage, and the
-other 216 cells are shared by the requests of every QP without a per-QP cap. A
-request that has been committed is never dropped. A committed SEND or WRITE
-waits only for its key checks, its receive WQE and its host writes, each of
-which ends after at most two host reads, so a QP holds many cells only for a
-short time (for example 170 while its first SEND at line rate reads its
-receive WQE, or about 200 while a WRITE stream waits for a cold key and its
-translation).
+a request. The RX buffer holds 256 cells of 512 bytes, and a frame takes
+whole cells. Response packets have 32 reserved cells, 8 cells carry refused
+requests to the commit stage, and the other 216 cells (110,592 bytes, about
+1,400 cycles of line rate) are shared by the requests of every QP without a
+per-QP cap. A request that has been committed is never dropped. A committed
+SEND or WRITE waits only for its key checks, its receive WQE and its host
+writes, each of which ends after at most two host reads, so a QP holds many
+cells only for a short time (for example about 43 KB while its first SEND at
+line rate reads its receive WQE, or about 51 KB while a WRITE stream waits for
+a cold key and its translation).
 
 A request frame whose first beat finds fewer free cells than its own length
 plus the 32 reserved and 8 refusal cells is refused for room. Its first cell,
@@ -1005,7 +1006,7 @@ stream, with ``tready`` low, until reliability frees cells of earlier
 responses. Reliability's placement waits only on host memory (its lkey checks
 and its data writes), never on a request or on the transmit side, so the wait
 lasts at most as long as reliability takes to place 32 cells of responses.
-That is 64 host write beats behind one key and translation fill, about 850
+That is 128 host write beats behind one key and translation fill, about 900
 cycles at a 400-cycle host whose write channel takes a beat every cycle.
 Because requests always leave the 32 reserved cells free, the wait happens
 only when responses themselves arrive faster than they are placed.

@@ -1170,3 +1170,81 @@ QP error                    WQEs refetched flushed and completed as flushes
 
 A QP that is not released is rewound as before, mid message and without
 refetching earlier payload.
+
+18. Receive intake and RX buffer
+================================
+
+The intake takes one beat a cycle from the receive stream into a register and
+parses the headers of a frame's first beat in the cycle it sits there. The
+frame's admission is decided on that beat from the free-cell count of the cell
+allocator and the frame's length in cells. The ICRC is computed over every
+RoCEv2 frame that is admitted or refused, and the frame's record waits for its
+result before the park list sees it.
+
+18.1 Admission
+--------------
+
+Every RoCEv2 frame is admitted as listed in the following table, where
+*cells* is the frame length rounded up to whole 512-byte cells.
+
+==================  ==================================  ===========================================
+Frame               Free cells at its first beat         Result
+==================  ==================================  ===========================================
+Response            At least *cells* + 1                 Stored
+Response            Fewer                                First beat waits, ``tready`` low
+Request             At least *cells* + 41                Stored
+Request             At least 34, fewer than above        Refused: first cell stored, later beats
+                                                         taken for the ICRC only, spare park entry
+Request             Fewer than 34                        Dropped at once, ``RX_PARK_DROP``
+==================  ==================================  ===========================================
+
+A request never makes the intake wait, so the 32 cells that requests leave
+free are there for responses, and the 8 cells between 33 and 41 free cells
+are there for the header cells of refused requests. A refused request keeps
+only its first cell, whose descriptor carries a payload length of zero, and
+the park list puts it in a spare entry, or drops it when its QP already holds
+one or all four are taken. The commit stage then drops a new request with the
+RNR NAK of rule R22 and answers a refused duplicate as usual.
+
+18.2 Buffer
+-----------
+
+The buffer holds 256 cells of 512 bytes in two single-port banks of
+128-byte rows. Row *r* of a frame is in bank *r* mod 2 at the address formed
+by the frame's cell for that row and bit 1 of *r*. The intake writes a row
+through a one-row hold register, and the two readers (responder and
+reliability) take turns on one read a cycle. A hold register that met a read
+on its bank writes on the next cycle, because reads to that bank are refused
+for one cycle, so the intake never waits two cycles in a row for a row. A
+frame's cell list (up to 10 cells) is written in one entry of the
+list RAM at the frame's end, and each cell links to the next for the release
+walk, which frees one cell a cycle.
+
+18.3 Sizing
+-----------
+
+The buffer is sized so that a stream of 4,096-byte WRITEs at line rate fits
+while its first packet waits for the longest chain it can meet before it is
+placed. That chain is a context load followed by a key fill and a translation
+fill, about 400 + 770 cycles at a 400-cycle host. The receive WQE is read by
+the same placement lane at the time of its key check, so it adds no time to
+the chain. The cells are split as listed in the following table.
+
+==================  =====  ===========  ==========================================
+Part                Cells  Bytes        Line-rate time (4,096-byte WRITEs)
+==================  =====  ===========  ==========================================
+Response reserve    32     16,384       About 190 cycles
+Refusal cells       8      4,096        Not used for stored requests
+Request cells       216    110,592      About 1,280 cycles
+Whole buffer        256    131,072      About 1,510 cycles
+==================  =====  ===========  ==========================================
+
+A 4,096-byte WRITE frame of 4,154 bytes takes 9 cells (4,608 bytes) and
+arrives every 53 cycles at line rate, so requests bring in 0.17 cells a cycle
+and the 216 request cells hold about 1,280 cycles. With cells of 256 bytes the
+same frame took 17 cells, and the 224 request cells of that buffer held about
+700 cycles, less than the chain above. A frame of at most 512 bytes takes one
+cell whatever its length, so a flood of 64-byte SENDs (122-byte frames, 0.64 a
+cycle) fills the request cells in about 340 cycles. Such a flood to one QP is
+bounded by its receive WQE reads, and its requests beyond the buffer are
+refused and resent after the RNR NAK.

@@ -53,7 +53,12 @@ run may be placed by a later rule. No ACK, NAK or response leaves while it is
 not yet placed. The receive cap is one committed request that is not yet
 placed, so a new request that arrives meanwhile is dropped and sends an RNR
 NAK (rule R22). The first request may itself be a resend after a fault, so a
-cap drop also meets a recovery in progress. A cap drop is not a fault.
+cap drop also meets a recovery in progress. A request at the expected PSN may
+also be refused for RX room at any time, since the buffer can be full of
+other QPs' requests, and is then dropped with the same RNR NAK. A refused
+duplicate, or a refused request beyond the expected PSN, is handled as if it
+had been stored, so it needs no rule of its own. Neither kind of refusal is a
+fault, and they share one budget.
 
 The link is one FIFO in each direction. Drops, duplicates, reorders and early
 timeouts are faults, and each run may inject at most the fault budget of them.
@@ -85,7 +90,7 @@ RNR retry count                        1
 Fault budget                           3 per run
 Receive cap                            1 committed request not yet placed
 Requests placed late                   The first of a run
-Cap drops                              1 per run
+Cap drops and room refusals            1 per run, either kind
 =====================================  ======================================
 
 2.3 Checks
@@ -106,10 +111,10 @@ Atomic executed once                      A second execution of one atomic is an
                                           target value counts the executions, and the result
                                           returned must equal the value before the atomic.
 Once-per-loss rewind                      Every rewind must be paid for by a distinct fault.
-Cap drops cost no retry                   A cap drop is not a fault, so the rewind check shows
-                                          that it never costs a retry. An RNR NAK sent for a
-                                          cap drop may find the RNR retries spent only after
-                                          a fault.
+Refusals cost no retry                    A cap drop or room refusal is not a fault, so the
+                                          rewind check shows that it never costs a retry. An
+                                          RNR NAK sent for a refusal may find the RNR retries
+                                          spent only after a fault.
 PSN window                                No compared PSN pair is half the PSN space apart.
 Send pointer                              una, send pointer and highest PSN sent stay ordered.
 Deadlock and livelock                     No state without an enabled rule, and completion
@@ -355,8 +360,9 @@ has no fences, several SGEs or MTU segmentation. READ data is an identity
 (WQE and offset), not memory contents, so a READ of data written by an
 earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
 The responder may place the first request of a run late and places every
-other request at its commit, so at most one cap drop happens per run, and
-the limit of one cap RNR NAK per expected PSN is not exercised. It has no
+other request at its commit. At most one cap drop or room refusal happens
+per run, so a resend refused again and the limit of one refusal RNR NAK per
+expected PSN are not exercised. It has no
 park list, no access errors and no QP states other than RTS and ERROR. The timers are
 nondeterministic, and at most three faults are injected per run. Two atomics
 from two QPs to one address (the host-memory ordering of architecture

@@ -93,6 +93,8 @@ var
   qp_error     : boolean;
   retry_left   : 0..RETRY_LIMIT;
   rnr_left     : 0..RNR_LIMIT;
+  -- an RNR retry went to an empty receive queue since una last moved
+  rnr_empty    : boolean;
 
   -- responder; unplaced counts requests taken but not yet placed, which
   -- hold their RX cells
@@ -332,6 +334,7 @@ begin
   if una_psn != old_una then
     retry_left := RETRY_LIMIT;
     rnr_left := RNR_LIMIT;
+    rnr_empty := false;
     if recovering & delta(una_psn, recover_psn) >= 0 then
       recovering := false;
       undefine recover_psn;
@@ -410,10 +413,13 @@ begin
         if rnr_left = 0 then
           -- a duplicated or late RNR may still spend the last retry, as for
           -- a receive queue that was empty
-          assert !m.cap | faults > 0 "a request dropped at the cap moved the QP to ERROR";
+          assert !m.cap | faults > 0 | rnr_empty "a refused request moved the QP to ERROR";
           enter_error();
         else
           rnr_left := rnr_left - 1;
+          if !m.cap then
+            rnr_empty := true;
+          end;
           rnr_paused := true;
           enter_recovery();
         end;
@@ -587,11 +593,14 @@ begin
   end;
 end;
 
--- A new request that finds its QP at the cap is dropped before any state
--- change, and sends an RNR NAK for its PSN, which leaves only after every
--- request taken before it is placed. A sequence NAK would be ignored by a
--- requester that is still recovering. The model explores one cap drop per
--- run, so the RTL's limit of one such NAK per expected PSN is not modelled.
+-- A new request that finds its QP at the cap, or the RX buffer without room,
+-- is dropped before any state change, and sends an RNR NAK for its PSN, which
+-- leaves only after every request taken before it is placed. A sequence NAK
+-- would be ignored by a requester that is still recovering. The model
+-- explores one such refusal per run, so the RTL's limit of one such NAK per
+-- expected PSN is not modelled. A refused duplicate or a refused request
+-- beyond the expected PSN is handled as if it had been stored, so only a
+-- refusal at the expected PSN differs from a delivery.
 procedure responder_cap_drop();
 begin
   ack_slot := SLOT_CAP_RNR;
@@ -658,6 +667,7 @@ ruleset s0: shape_t; s1: shape_t do
     qp_error := false;
     retry_left := RETRY_LIMIT;
     rnr_left := RNR_LIMIT;
+    rnr_empty := false;
 
     epsn := START_PSN;
     nak_sent := false;
@@ -884,6 +894,17 @@ begin
   else
     responder_receive(m, false);
   end;
+end;
+
+-- The buffer may be full of other QPs' requests whenever a request of this
+-- QP arrives, so a refusal for room needs no condition of this QP.
+rule "request refused for room"
+  request_count > 0 & delta(request_link[0].psn, epsn) = 0 & cap_drops < CAP_LIMIT
+==>
+begin
+  request_remove(0);
+  cap_drops := cap_drops + 1;
+  responder_cap_drop();
 end;
 
 rule "request delivered and placed late"

@@ -60,6 +60,9 @@
 `define DN_PKT_MAX_CELLS    20
 `define DN_RX_CELLS         256
 `define DN_RX_CELL_W        8
+`define DN_RX_CELL_BYTES    512
+`define DN_RX_CELL_ROWS     4
+`define DN_RX_PKT_CELLS     10
 `define DN_RX_PID_W         8
 `define DN_RX_STALL_MAX     4
 

@@ -105,7 +105,7 @@ module dn_rxp #(
   localparam PARK_ENTRIES = 60;
   localparam PARK_SPARES = 4;
   localparam PARK_ENTRY_W = 6;
-  localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
+  localparam LIST_W = `DN_RX_PKT_CELLS * `DN_RX_CELL_W;
 
   localparam DROP_ICRC = 3'd1;
   localparam DROP_MAC = 3'd2;
@@ -151,7 +151,7 @@ module dn_rxp #(
   wire                     row_valid;
   wire                     row_ready;
   wire [`DN_RX_CELL_W-1:0] row_cell;
-  wire                     row_bank;
+  wire [              1:0] row_slot;
   wire [   `DN_DATA_W-1:0] row_data;
   wire                     list_valid;
   wire [ `DN_RX_PID_W-1:0] list_pid;
@@ -193,7 +193,7 @@ module dn_rxp #(
       .m_row_valid     (row_valid),
       .m_row_ready     (row_ready),
       .m_row_cell      (row_cell),
-      .m_row_bank      (row_bank),
+      .m_row_slot      (row_slot),
       .m_row_data      (row_data),
       .m_list_valid    (list_valid),
       .m_list_pid      (list_pid),
@@ -226,7 +226,7 @@ module dn_rxp #(
       .s_row_valid          (row_valid),
       .s_row_ready          (row_ready),
       .s_row_cell           (row_cell),
-      .s_row_bank           (row_bank),
+      .s_row_slot           (row_slot),
       .s_row_data           (row_data),
       .s_list_valid         (list_valid),
       .s_list_pid           (list_pid),

@@ -13,13 +13,13 @@ module dn_rxp_buffer (
     input  wire                     s_row_valid,
     output wire                     s_row_ready,
     input  wire [`DN_RX_CELL_W-1:0] s_row_cell,
-    input  wire                     s_row_bank,
+    input  wire [              1:0] s_row_slot,
     input  wire [   `DN_DATA_W-1:0] s_row_data,
 
     // cell list of a stored frame
-    input wire                                       s_list_valid,
-    input wire [                   `DN_RX_PID_W-1:0] s_list_pid,
-    input wire [`DN_PKT_MAX_CELLS*`DN_RX_CELL_W-1:0] s_list_cells,
+    input wire                                      s_list_valid,
+    input wire [                  `DN_RX_PID_W-1:0] s_list_pid,
+    input wire [`DN_RX_PKT_CELLS*`DN_RX_CELL_W-1:0] s_list_cells,
 
     // responder row reads
     input  wire                  s_rxrd_resp_valid,
@@ -36,7 +36,9 @@ module dn_rxp_buffer (
     output reg  [`DN_DATA_W-1:0] m_rxrd_rel_rsp_data
 );
 
-  localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
+  localparam LIST_W = `DN_RX_PKT_CELLS * `DN_RX_CELL_W;
+  localparam BANK_DEPTH = `DN_RX_CELLS * `DN_RX_CELL_ROWS / 2;
+  localparam BANK_W = `DN_RX_CELL_W + 1;
 
   // ==========================================================================
   // Read arbitration
@@ -109,12 +111,14 @@ module dn_rxp_buffer (
   // Stage 2: bank read, writer kept off the reader's bank
   // ==========================================================================
   // Padded to every value of the cell index, so no select runs past the end
-  wire [32*`DN_RX_CELL_W-1:0] list_padded = {{(32 * `DN_RX_CELL_W - LIST_W) {1'b0}}, list_data};
-  wire [`DN_RX_CELL_W-1:0] read_cell = list_padded[list_row_reg[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W];
+  wire [16*`DN_RX_CELL_W-1:0] list_padded = {{(16 * `DN_RX_CELL_W - LIST_W) {1'b0}}, list_data};
+  wire [`DN_RX_CELL_W-1:0] read_cell = list_padded[list_row_reg[5:2]*`DN_RX_CELL_W+:`DN_RX_CELL_W];
   wire read_bank = list_row_reg[0];
+  wire [BANK_W-1:0] read_address = {read_cell, list_row_reg[1]};
 
   reg hold_valid_reg;
   reg [`DN_RX_CELL_W-1:0] hold_cell_reg;
+  reg hold_half_reg;
   reg hold_bank_reg;
   reg [`DN_DATA_W-1:0] hold_data_reg;
 
@@ -136,7 +140,8 @@ module dn_rxp_buffer (
   always @(posedge clk) begin
     if (s_row_ready & s_row_valid) begin
       hold_cell_reg <= s_row_cell;
-      hold_bank_reg <= s_row_bank;
+      hold_half_reg <= s_row_slot[1];
+      hold_bank_reg <= s_row_slot[0];
       hold_data_reg <= s_row_data;
     end
   end
@@ -147,27 +152,28 @@ module dn_rxp_buffer (
   wire                  odd_read = list_valid_reg & read_bank;
   wire                  even_write = hold_write & ~hold_bank_reg;
   wire                  odd_write = hold_write & hold_bank_reg;
+  wire [    BANK_W-1:0] write_address = {hold_cell_reg, hold_half_reg};
 
   dn_ram_sp #(
-      .DEPTH(`DN_RX_CELLS),
+      .DEPTH(BANK_DEPTH),
       .WIDTH(`DN_DATA_W)
   ) u_even_ram (
       .clk  (clk),
       .en   (even_read | even_write),
       .we   (even_write),
-      .addr (even_write ? hold_cell_reg : read_cell),
+      .addr (even_write ? write_address : read_address),
       .wdata(hold_data_reg),
       .rdata(even_rdata)
   );
 
   dn_ram_sp #(
-      .DEPTH(`DN_RX_CELLS),
+      .DEPTH(BANK_DEPTH),
       .WIDTH(`DN_DATA_W)
   ) u_odd_ram (
       .clk  (clk),
       .en   (odd_read | odd_write),
       .we   (odd_write),
-      .addr (odd_write ? hold_cell_reg : read_cell),
+      .addr (odd_write ? write_address : read_address),
       .wdata(hold_data_reg),
       .rdata(odd_rdata)
   );

@@ -30,13 +30,13 @@ module dn_rxp_ingress #(
     output wire                     m_row_valid,
     input  wire                     m_row_ready,
     output wire [`DN_RX_CELL_W-1:0] m_row_cell,
-    output wire                     m_row_bank,
+    output wire [              1:0] m_row_slot,
     output wire [   `DN_DATA_W-1:0] m_row_data,
 
     // cell list of a stored frame
     output reg                                       m_list_valid,
     output reg [                   `DN_RX_PID_W-1:0] m_list_pid,
-    output reg [`DN_PKT_MAX_CELLS*`DN_RX_CELL_W-1:0] m_list_cells,
+    output reg [`DN_RX_PKT_CELLS*`DN_RX_CELL_W-1:0] m_list_cells,
     output reg [                                4:0] m_list_count,
 
     // chain link between consecutive cells
@@ -66,9 +66,9 @@ module dn_rxp_ingress #(
   // ==========================================================================
   // Sizes and encodings
   // ==========================================================================
-  localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
-  localparam MAX_BEATS = 2 * `DN_PKT_MAX_CELLS;
-  localparam MAX_BYTES = `DN_PKT_MAX_CELLS * `DN_CELL_BYTES;
+  localparam LIST_W = `DN_RX_PKT_CELLS * `DN_RX_CELL_W;
+  localparam MAX_BEATS = `DN_RX_CELL_ROWS * `DN_RX_PKT_CELLS;
+  localparam MAX_BYTES = `DN_RX_PKT_CELLS * `DN_RX_CELL_BYTES;
   localparam LEN_W = 14;
   localparam ETH_BYTES = `DN_ETH_HDR_BYTES;
   localparam UDP4_OFFSET = `DN_ETH_HDR_BYTES + `DN_IPV4_HDR_BYTES;
@@ -277,11 +277,11 @@ module dn_rxp_ingress #(
   wire             roce_frame = (is_ipv4 | is_ipv6) & (udp_port == `DN_ROCE_UDP_PORT) &
                                 (bth_flags[3:0] == 4'd0) & opcode_known & ip_length_fits &
                                 (frame_length >= overhead) & (frame_length <= MAX_BYTES);
-  // cells are 256 bytes, so the low byte of the rounded length is dropped
+  // cells are 512 bytes, so the low nine bits of the rounded length are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEN_W-1:0] frame_round = frame_length + (`DN_CELL_BYTES - 1);
+  wire [LEN_W-1:0] frame_round = frame_length + (`DN_RX_CELL_BYTES - 1);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] frame_cells = frame_round[LEN_W-1:8];
+  wire [4:0] frame_cells = frame_round[LEN_W-1:9];
 
   // descriptor of the frame
   reg [`DN_RXPKT_W-1:0] parsed_desc;
@@ -341,9 +341,9 @@ module dn_rxp_ingress #(
   wire first_beat = ~in_frame_reg;
 
   // admission of a new frame
-  wire [`DN_RX_CELL_W:0] request_need = {3'd0, frame_cells} + RESP_RESERVE + REFUSE_CELLS + 1;
+  wire [`DN_RX_CELL_W:0] request_need = {4'd0, frame_cells} + RESP_RESERVE + REFUSE_CELLS + 1;
   wire [`DN_RX_CELL_W:0] refuse_need = RESP_RESERVE + 2;
-  wire [`DN_RX_CELL_W:0] response_need = {3'd0, frame_cells} + 1;
+  wire [`DN_RX_CELL_W:0] response_need = {4'd0, frame_cells} + 1;
   wire admit_response = opcode_response & (free_count >= response_need);
   wire admit_request = ~opcode_response & (free_count >= request_need);
   wire admit_refused = ~opcode_response & ~admit_request & (free_count >= refuse_need);
@@ -357,15 +357,15 @@ module dn_rxp_ingress #(
 
   // beat placement
   wire [5:0] index_now = first_beat ? 6'd0 : beat_index_reg;
-  wire row_in_range = refused_now ? (index_now < 6'd2) : (index_now < MAX_BEATS);
+  wire row_in_range = refused_now ? (index_now < `DN_RX_CELL_ROWS) : (index_now < MAX_BEATS);
   wire write_now = beat_valid_reg & store_now & row_in_range;
-  wire need_cell = write_now & ~index_now[0];
+  wire need_cell = write_now & (index_now[1:0] == 2'd0);
 
   assign beat_advance = beat_valid_reg & ~response_wait & (~need_cell | cell_available) &
                         (~write_now | m_row_ready);
   assign cell_take = beat_advance & need_cell;
 
-  wire    [`DN_RX_CELL_W-1:0] row_cell = index_now[0] ? cell_reg : alloc_cell;
+  wire    [`DN_RX_CELL_W-1:0] row_cell = (index_now[1:0] == 2'd0) ? alloc_cell : cell_reg;
 
   // pseudo-frame masking of the invariant fields
   reg     [   `DN_DATA_W-1:0] masked_first;
@@ -471,14 +471,14 @@ module dn_rxp_ingress #(
       end
       if (need_cell) begin
         cell_reg                                              <= alloc_cell;
-        list_reg[index_now[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W] <= alloc_cell;
+        list_reg[index_now[5:2]*`DN_RX_CELL_W+:`DN_RX_CELL_W] <= alloc_cell;
       end
     end
   end
 
   assign m_row_valid = write_now & (~need_cell | cell_available) & ~response_wait;
   assign m_row_cell  = row_cell;
-  assign m_row_bank  = index_now[0];
+  assign m_row_slot  = index_now[1:0];
   assign m_row_data  = beat_data_reg;
 
   // ==========================================================================
@@ -490,9 +490,9 @@ module dn_rxp_ingress #(
 
   genvar slot;
   generate
-    for (slot = 0; slot < `DN_PKT_MAX_CELLS; slot = slot + 1) begin : g_list
+    for (slot = 0; slot < `DN_RX_PKT_CELLS; slot = slot + 1) begin : g_list
       assign list_now[slot*`DN_RX_CELL_W+:`DN_RX_CELL_W] =
-          (need_cell && index_now[5:1] == slot) ? alloc_cell
+          (need_cell && index_now[5:2] == slot) ? alloc_cell
                                                 : list_reg[slot*`DN_RX_CELL_W+:`DN_RX_CELL_W];
     end
   endgenerate

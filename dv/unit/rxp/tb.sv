@@ -804,11 +804,11 @@ module tb;
   read_job_t rel_wait[$];
   int        resp_held[$];
 
-  // a frame refused for room keeps its first cell, two rows
+  // a frame refused for room keeps its first cell
   function automatic int stored_rows(int number);
     int rows;
     rows = (sent_bytes[number].size() + 127) / 128;
-    return (room_refused.exists(number) && rows > 2) ? 2 : rows;
+    return (room_refused.exists(number) && rows > `DN_RX_CELL_ROWS) ? `DN_RX_CELL_ROWS : rows;
   endfunction
 
   task automatic check_row(read_job_t job, logic [`DN_DATA_W-1:0] data);
@@ -1200,15 +1200,16 @@ module tb;
   // One QP's committed requests may take most of the buffer while the
   // responder holds them, and another QP's requests and responses still pass.
   task automatic hold_test();
-    // 4,000-byte frames of 16 cells each, 192 of the 216 request cells
-    localparam int HOLD_FRAMES = 12;
+    // 4,000-byte frames of 8 cells each, 200 of the 216 request cells, and
+    // a 2,000-byte frame of 4 cells afterwards to fill the buffer
+    localparam int HOLD_FRAMES = 25;
     int held_count;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
     hold_resp = 1;
     for (int i = 0; i < HOLD_FRAMES; i++) send(request(21, `DN_OP_SEND_ONLY, i, 4000));
     for (int i = 0; i < 6; i++) begin
-      send(request(22, `DN_OP_SEND_ONLY, i, 200));
+      send(request(22, `DN_OP_SEND_ONLY, i, 100));
       send(request(5, `DN_OP_ACK, 24'h400 + i, 0));
     end
     wait_idle();
@@ -1216,6 +1217,9 @@ module tb;
     if (model[21].epsn != HOLD_FRAMES) fail("hold: a request of QP 21 was not committed");
     if (model[22].epsn != 6) fail("hold: QP 22 was blocked");
     if (held_count == 0) fail("hold: nothing held");
+    send(request(21, `DN_OP_SEND_ONLY, HOLD_FRAMES, 2000));
+    wait_idle();
+    if (model[21].epsn != HOLD_FRAMES + 1) fail("hold: the filling request was not committed");
 
     // With the buffer held, a request without room is refused at once: the
     // stream takes its beats without a stall, the commit stage answers it with
@@ -1231,7 +1235,7 @@ module tb;
     // The same again with the buffer held by a second round of QP 21
     hold_resp = 1;
     for (int i = 0; i <= HOLD_FRAMES; i++) begin
-      send(request(21, `DN_OP_SEND_ONLY, HOLD_FRAMES + i, 4000));
+      send(request(21, `DN_OP_SEND_ONLY, HOLD_FRAMES + 1 + i, 4000));
     end
     wait_idle();
     room_test(22, 7);
@@ -1248,7 +1252,7 @@ module tb;
     int rnr_before;
     refused_before = refused_seen;
     rnr_before = expect_count.exists(`DN_CNT_RNR_NAK_SENT) ? expect_count[`DN_CNT_RNR_NAK_SENT] : 0;
-    if (u_dut.u_cell_alloc.free_count >= 16 + RESP_RESERVE + 8 + 1)
+    if (u_dut.u_cell_alloc.free_count >= 8 + RESP_RESERVE + 8 + 1)
       fail($sformatf("room: %0d cells free, the buffer is not full", u_dut.u_cell_alloc.free_count));
     started = cycle;
     send(request(qpn, `DN_OP_SEND_ONLY, epsn, 4000));
