@@ -156,3 +156,5 @@ module dn_rxp_chk (
   else $error("second commit write while one is pending");
 
 endmodule
+
+bind dn_rxp dn_rxp_chk u_chk (.*);
