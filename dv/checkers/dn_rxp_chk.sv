@@ -88,6 +88,33 @@ module dn_rxp_chk (
   assert property (@(posedge clk) disable iff (rst) stall_cycles <= `DN_RX_STALL_MAX)
   else $error("receive stream held low for more than %0d cycles", `DN_RX_STALL_MAX);
 
+  // refusal counts and the longest stall, reported at the end
+  int unsigned room_refusals = 0;
+  int unsigned room_drops = 0;
+  int unsigned park_refusals = 0;
+  int unsigned park_drops = 0;
+  int unsigned longest_stall = 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      if (u_ingress.beat_advance && u_ingress.first_beat && u_ingress.roce_frame &&
+          !u_ingress.opcode_response) begin
+        if (u_ingress.admit_refused) room_refusals <= room_refusals + 1;
+        if (!u_ingress.store_now) room_drops <= room_drops + 1;
+      end
+      if (u_window.end_good && !u_window.s_end_response && !u_window.insert_normal) begin
+        if (!u_window.s_end_refused) park_refusals <= park_refusals + 1;
+        if (!u_window.insert_spare) park_drops <= park_drops + 1;
+      end
+      if (stall_cycles > longest_stall) longest_stall <= stall_cycles;
+    end
+  end
+
+  final begin
+    $display("%m: %0d requests refused for room, %0d dropped at once, %0d refused by the park list, %0d dropped without a spare entry, longest stall %0d cycles",
+             room_refusals, room_drops, park_refusals, park_drops, longest_stall);
+  end
+
   // a row write that met a read goes on the next cycle
   assert property (@(posedge clk) disable iff (rst) u_buffer.write_blocked |=> !u_buffer.write_blocked)
   else $error("row write blocked two cycles in a row");
