@@ -996,9 +996,11 @@ are taken and discarded, and its ICRC is checked over the whole frame as for
 any other frame. The refused request goes to the park list below, where it
 takes a spare entry, and is dropped at the commit stage before any state
 change, with the RNR NAK of rule R22 when it carries the expected PSN. A
-refused duplicate is answered as if it had been stored, because the answer
-needs no payload. A request that finds every refusal cell in use is dropped at
-once. Every refused request is counted once in ``RX_PARK_DROP``.
+refused duplicate or out-of-sequence request is handled and counted as if it
+had been stored, because its answer needs no payload. A request that finds
+every refusal cell in use is dropped at once. A refused request that is
+dropped, at once, for want of a spare entry or at the commit stage, is
+counted once in ``RX_PARK_DROP``.
 
 A response frame may take any free cell and is never dropped for room. A
 response that finds fewer free cells than its length waits at the receive

@@ -127,13 +127,33 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - Receive stream held for RX room
-     - A request that finds the RX buffer full waits at the receive stream for
-       up to 1,023 cycles instead of being dropped, so frames of other QPs
-       and responses behind it wait as well (design review RX-2). The 224 request cells hold about 730 cycles of
-       line rate, less than a key fill followed by a translation fill (about
-       770 cycles at a 400-cycle host), so a load whose keys are all cold
-       reaches the wait at its start.
+   * - Resend refused for room again
+     - Rule R22 sends one RNR NAK per expected PSN, so when the resend of a
+       refused request is refused again, it is dropped without a NAK and the
+       sender's retransmit timer recovers it at the cost of a retry. A QP
+       whose RNR retries were spent on an empty receive queue reaches ERROR
+       when its resend at the same PSN is refused for room, as the message
+       model shows. The message model explores room refusals only where they
+       meet a recovery, to keep its state space near its old size.
+   * - Refused requests beyond the spare entries
+     - A request refused for room or by the park list needs one of four spare
+       park entries to reach the commit stage, at most one for each QP, and
+       one of the 8 refusal cells. A refused request that finds neither is
+       dropped without a NAK and recovered by the sequence NAK of its QP's
+       next request or by the sender's timer. Refusals of more than four QPs
+       at once meet this.
+   * - Receive key checks and WQE reads start after commit
+     - A placement lane reads a request's receive WQE and checks its rkey at
+       once, but only after the request is committed and its context is
+       loaded, and a SEND's lkey check waits for its WQE because the lkey is
+       in the WQE. Touching a WRITE's rkey in the key cache when its headers
+       are parsed would overlap a cold context load (about 400 cycles) with
+       the key and translation fill (about 770) and shorten the hold of its
+       cells by up to the context load. It needs a key-cache port for the
+       receive parser and is not built. With the RX buffer of 512-byte cells
+       the 216 request cells hold about 1,280 cycles of line rate, which
+       covers the chain of a context load, a key fill and a translation fill
+       for 4,096-byte WRITEs.
    * - Filled context ways kept until their QP hits
      - A way of the context cache that a fill completes is kept out of the
        victims until a lookup of its QP hits it, an eviction or a new

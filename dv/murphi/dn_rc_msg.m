@@ -897,9 +897,12 @@ begin
 end;
 
 -- The buffer may be full of other QPs' requests whenever a request of this
--- QP arrives, so a refusal for room needs no condition of this QP.
+-- QP arrives. A refusal outside a recovery has the effect of a cap drop in
+-- the rule above, so room refusals are explored where they meet a recovery (after a
+-- fault or an RNR pause), which keeps the state space near its old size.
 rule "request refused for room"
   request_count > 0 & delta(request_link[0].psn, epsn) = 0 & cap_drops < CAP_LIMIT
+  & recovering
 ==>
 begin
   request_remove(0);
