@@ -45,7 +45,7 @@ module dn_rxp_buffer (
   // ==========================================================================
   // One row is read a cycle. The two readers alternate when both ask, so
   // neither can hold the port.
-  reg  prefer_rel_reg;
+  reg prefer_rel_reg;
   wire write_blocked;
   wire blocked_bank;
 
@@ -127,7 +127,7 @@ module dn_rxp_buffer (
   assign write_blocked = hold_valid_reg & ~hold_write;
   assign blocked_bank  = hold_bank_reg;
 
-  assign s_row_ready = ~hold_valid_reg | hold_write;
+  assign s_row_ready   = ~hold_valid_reg | hold_write;
 
   always @(posedge clk) begin
     if (rst) begin

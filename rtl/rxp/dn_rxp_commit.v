@@ -648,10 +648,10 @@ module dn_rxp_commit #(
   // Requests handed to the responder are unpinned there; everything else that
   // holds a pin is unpinned here when its cells are freed.
   always @(posedge clk) begin
-    m_note_pid     <= d_pid;
-    m_note_drop    <= ~(accept_new | accept_dup_job | to_responder);
-    m_note_unpin   <= pinned & ~(accept_new | accept_dup_job);
-    m_note_cslot   <= d_cslot;
+    m_note_pid   <= d_pid;
+    m_note_drop  <= ~(accept_new | accept_dup_job | to_responder);
+    m_note_unpin <= pinned & ~(accept_new | accept_dup_job);
+    m_note_cslot <= d_cslot;
   end
 
 endmodule

@@ -34,10 +34,10 @@ module dn_rxp_ingress #(
     output wire [   `DN_DATA_W-1:0] m_row_data,
 
     // cell list of a stored frame
-    output reg                                       m_list_valid,
-    output reg [                   `DN_RX_PID_W-1:0] m_list_pid,
+    output reg                                      m_list_valid,
+    output reg [                  `DN_RX_PID_W-1:0] m_list_pid,
     output reg [`DN_RX_PKT_CELLS*`DN_RX_CELL_W-1:0] m_list_cells,
-    output reg [                                4:0] m_list_count,
+    output reg [                               4:0] m_list_count,
 
     // chain link between consecutive cells
     output reg                     m_link_valid,
