@@ -979,9 +979,10 @@ follows its CQE.
 
 The receive stream never waits on one QP's condition or on RX buffer room for
 a request. The RX buffer holds 256 cells of 512 bytes, and a frame takes
-whole cells. Response packets have 32 reserved cells, 8 cells carry refused
-requests to the commit stage, and the other 216 cells (110,592 bytes, about
-1,400 cycles of line rate) are shared by the requests of every QP without a
+whole cells. Response packets have 16 reserved cells, 8 cells carry refused
+requests to the commit stage, and the other 232 cells (118,784 bytes, about
+1,370 cycles of 4,096-byte WRITEs at line rate) are shared by the requests of
+every QP without a
 per-QP cap. A request that has been committed is never dropped. A committed
 SEND or WRITE waits only for its key checks, its receive WQE and its host
 writes, each of which ends after at most two host reads, so a QP holds many
@@ -990,7 +991,7 @@ line rate reads its receive WQE, or about 51 KB while a WRITE stream waits for
 a cold key and its translation).
 
 A request frame whose first beat finds fewer free cells than its own length
-plus the 32 reserved and 8 refusal cells is refused for room. Its first cell,
+plus the 16 reserved and 8 refusal cells is refused for room. Its first cell,
 which holds its headers, is stored in a refusal cell, the rest of its beats
 are taken and discarded, and its ICRC is checked over the whole frame as for
 any other frame. The refused request goes to the park list below, where it
@@ -1007,10 +1008,10 @@ response that finds fewer free cells than its length waits at the receive
 stream, with ``tready`` low, until reliability frees cells of earlier
 responses. Reliability's placement waits only on host memory (its lkey checks
 and its data writes), never on a request or on the transmit side, so the wait
-lasts at most as long as reliability takes to place 32 cells of responses.
-That is 128 host write beats behind one key and translation fill, about 900
+lasts at most as long as reliability takes to place 16 cells of responses.
+That is 64 host write beats behind one key and translation fill, about 850
 cycles at a 400-cycle host whose write channel takes a beat every cycle.
-Because requests always leave the 32 reserved cells free, the wait happens
+Because requests always leave the 16 reserved cells free, the wait happens
 only when responses themselves arrive faster than they are placed.
 
 Before the commit stage a packet waits for its QP's context in a park list of

@@ -151,7 +151,7 @@ The faults and gaps known in the design are listed in the following table.
        the key and translation fill (about 770) and shorten the hold of its
        cells by up to the context load. It needs a key-cache port for the
        receive parser and is not built. With the RX buffer of 512-byte cells
-       the 216 request cells hold about 1,280 cycles of line rate, which
+       the 232 request cells hold about 1,370 cycles of line rate, which
        covers the chain of a context load, a key fill and a translation fill
        for 4,096-byte WRITEs.
    * - Filled context ways kept until their QP hits

@@ -1192,14 +1192,14 @@ Frame               Free cells at its first beat         Result
 ==================  ==================================  ===========================================
 Response            At least *cells* + 1                 Stored
 Response            Fewer                                First beat waits, ``tready`` low
-Request             At least *cells* + 41                Stored
-Request             At least 34, fewer than above        Refused: first cell stored, later beats
+Request             At least *cells* + 25                Stored
+Request             At least 18, fewer than above        Refused: first cell stored, later beats
                                                          taken for the ICRC only, spare park entry
-Request             Fewer than 34                        Dropped at once, ``RX_PARK_DROP``
+Request             Fewer than 18                        Dropped at once, ``RX_PARK_DROP``
 ==================  ==================================  ===========================================
 
-A request never makes the intake wait, so the 32 cells that requests leave
-free are there for responses, and the 8 cells between 33 and 41 free cells
+A request never makes the intake wait, so the 16 cells that requests leave
+free are there for responses, and the 8 cells between 17 and 25 free cells
 are there for the header cells of refused requests. A refused request keeps
 only its first cell, whose descriptor carries a payload length of zero, and
 the park list puts it in a spare entry, or drops it when its QP already holds
@@ -1233,18 +1233,20 @@ the chain. The cells are split as listed in the following table.
 ==================  =====  ===========  ==========================================
 Part                Cells  Bytes        Line-rate time (4,096-byte WRITEs)
 ==================  =====  ===========  ==========================================
-Response reserve    32     16,384       About 190 cycles
+Response reserve    16     8,192        About 95 cycles
 Refusal cells       8      4,096        Not used for stored requests
-Request cells       216    110,592      About 1,280 cycles
+Request cells       232    118,784      About 1,370 cycles
 Whole buffer        256    131,072      About 1,510 cycles
 ==================  =====  ===========  ==========================================
 
-A 4,096-byte WRITE frame of 4,154 bytes takes 9 cells (4,608 bytes) and
+The response reserve holds a READ response of the largest MTU (9 cells) and
+the acknowledgements behind it, as many bytes as the 32 cells of 256 bytes
+that the buffer kept before. A 4,096-byte WRITE frame of 4,154 bytes takes 9 cells (4,608 bytes) and
 arrives every 53 cycles at line rate, so requests bring in 0.17 cells a cycle
-and the 216 request cells hold about 1,280 cycles. With cells of 256 bytes the
+and the 232 request cells hold about 1,370 cycles. With cells of 256 bytes the
 same frame took 17 cells, and the 224 request cells of that buffer held about
 700 cycles, less than the chain above. A frame of at most 512 bytes takes one
 cell whatever its length, so a flood of 64-byte SENDs (122-byte frames, 0.64 a
-cycle) fills the request cells in about 340 cycles. Such a flood to one QP is
+cycle) fills the request cells in about 360 cycles. Such a flood to one QP is
 bounded by its receive WQE reads, and its requests beyond the buffer are
 refused and resent after the RNR NAK.

@@ -94,6 +94,7 @@ module dn_rxp_chk (
   int unsigned park_refusals = 0;
   int unsigned park_drops = 0;
   int unsigned longest_stall = 0;
+  int unsigned peak_cells = 0;
 
   always_ff @(posedge clk) begin
     if (!rst) begin
@@ -107,12 +108,14 @@ module dn_rxp_chk (
         if (!u_window.insert_spare) park_drops <= park_drops + 1;
       end
       if (stall_cycles > longest_stall) longest_stall <= stall_cycles;
+      if (init_done && `DN_RX_CELLS - u_cell_alloc.free_count > peak_cells)
+        peak_cells <= `DN_RX_CELLS - u_cell_alloc.free_count;
     end
   end
 
   final begin
-    $display("%m: %0d requests refused for room, %0d dropped at once, %0d refused by the park list, %0d dropped without a spare entry, longest stall %0d cycles",
-             room_refusals, room_drops, park_refusals, park_drops, longest_stall);
+    $display("%m: %0d requests refused for room, %0d dropped at once, %0d refused by the park list, %0d dropped without a spare entry, longest stall %0d cycles, peak %0d cells in use",
+             room_refusals, room_drops, park_refusals, park_drops, longest_stall, peak_cells);
   end
 
   // a row write that met a read goes on the next cycle

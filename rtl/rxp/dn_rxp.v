@@ -99,7 +99,7 @@ module dn_rxp #(
   // ==========================================================================
   // Cells kept free for response packets, and for the header cells of
   // requests refused for room
-  localparam RESP_RESERVE = 32;
+  localparam RESP_RESERVE = 16;
   localparam REFUSE_CELLS = 8;
   localparam QP_PARKED = 16;
   localparam PARK_ENTRIES = 60;

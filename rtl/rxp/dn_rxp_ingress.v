@@ -5,7 +5,7 @@
 `include "dn_defs.vh"
 
 module dn_rxp_ingress #(
-    parameter RESP_RESERVE = 32,
+    parameter RESP_RESERVE = 16,
     parameter REFUSE_CELLS = 8
 ) (
     input wire clk,

@@ -13,7 +13,7 @@ module tb;
   // ==========================================================================
   localparam int CLOCK_NS      = 3;
   localparam int COALESCE      = 4;
-  localparam int RESP_RESERVE  = 32;
+  localparam int RESP_RESERVE  = 16;
   localparam int RANDOM_FRAMES = 1500;
   localparam int RANDOM_QPS    = 6;
   localparam int BAD_QP_INIT   = 40;
@@ -1198,9 +1198,9 @@ module tb;
   // One QP's committed requests may take most of the buffer while the
   // responder holds them, and another QP's requests and responses still pass.
   task automatic hold_test();
-    // 4,000-byte frames of 8 cells each, 200 of the 216 request cells, and
+    // 4,000-byte frames of 8 cells each, 216 of the 232 request cells, and
     // a 2,000-byte frame of 4 cells afterwards to fill the buffer
-    localparam int HOLD_FRAMES = 25;
+    localparam int HOLD_FRAMES = 27;
     int held_count;
     add_qp(21, 24'h0, `DN_QPS_RTS, 100);
     add_qp(22, 24'h0, `DN_QPS_RTS, 100);
