@@ -132,9 +132,10 @@ The faults and gaps known in the design are listed in the following table.
        refused request is refused again, it is dropped without a NAK and the
        sender's retransmit timer recovers it at the cost of a retry. A QP
        whose RNR retries were spent on an empty receive queue reaches ERROR
-       when its resend at the same PSN is refused for room, as the message
-       model shows. The message model explores room refusals only where they
-       meet a recovery, to keep its state space near its old size.
+       when its resend at the same PSN is refused for room, as a first run of
+       the message model showed. The message model now explores room
+       refusals only where they meet a recovery from a fault, to keep its
+       state space near its old size.
    * - Refused requests beyond the spare entries
      - A request refused for room or by the park list needs one of four spare
        park entries to reach the commit stage, at most one for each QP, and

@@ -54,8 +54,10 @@ not yet placed. The receive cap is one committed request that is not yet
 placed, so a new request that arrives meanwhile is dropped and sends an RNR
 NAK (rule R22). The first request may itself be a resend after a fault, so a
 cap drop also meets a recovery in progress. A request at the expected PSN may
-also be refused for RX room at any time, since the buffer can be full of
-other QPs' requests, and is then dropped with the same RNR NAK. A refused
+also be refused for RX room, since the buffer can be full of other QPs'
+requests, and is then dropped with the same RNR NAK. Outside a recovery such
+a refusal does what a cap drop does, so the model refuses for room only a
+request that arrives while the requester recovers from a fault. A refused
 duplicate, or a refused request beyond the expected PSN, is handled as if it
 had been stored, so it needs no rule of its own. Neither kind of refusal is a
 fault, and they share one budget.
@@ -362,7 +364,9 @@ earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
 The responder may place the first request of a run late and places every
 other request at its commit. At most one cap drop or room refusal happens
 per run, so a resend refused again and the limit of one refusal RNR NAK per
-expected PSN are not exercised. It has no
+expected PSN are not exercised, and a room refusal of the resend that
+follows an RNR NAK for an empty receive queue is left out. That refusal can
+spend the last RNR retry, as a first run of the model showed. It has no
 park list, no access errors and no QP states other than RTS and ERROR. The timers are
 nondeterministic, and at most three faults are injected per run. Two atomics
 from two QPs to one address (the host-memory ordering of architecture

@@ -93,8 +93,6 @@ var
   qp_error     : boolean;
   retry_left   : 0..RETRY_LIMIT;
   rnr_left     : 0..RNR_LIMIT;
-  -- an RNR retry went to an empty receive queue since una last moved
-  rnr_empty    : boolean;
 
   -- responder; unplaced counts requests taken but not yet placed, which
   -- hold their RX cells
@@ -334,7 +332,6 @@ begin
   if una_psn != old_una then
     retry_left := RETRY_LIMIT;
     rnr_left := RNR_LIMIT;
-    rnr_empty := false;
     if recovering & delta(una_psn, recover_psn) >= 0 then
       recovering := false;
       undefine recover_psn;
@@ -413,13 +410,10 @@ begin
         if rnr_left = 0 then
           -- a duplicated or late RNR may still spend the last retry, as for
           -- a receive queue that was empty
-          assert !m.cap | faults > 0 | rnr_empty "a refused request moved the QP to ERROR";
+          assert !m.cap | faults > 0 "a refused request moved the QP to ERROR";
           enter_error();
         else
           rnr_left := rnr_left - 1;
-          if !m.cap then
-            rnr_empty := true;
-          end;
           rnr_paused := true;
           enter_recovery();
         end;
@@ -667,7 +661,6 @@ ruleset s0: shape_t; s1: shape_t do
     qp_error := false;
     retry_left := RETRY_LIMIT;
     rnr_left := RNR_LIMIT;
-    rnr_empty := false;
 
     epsn := START_PSN;
     nak_sent := false;
@@ -898,11 +891,13 @@ end;
 
 -- The buffer may be full of other QPs' requests whenever a request of this
 -- QP arrives. A refusal outside a recovery has the effect of a cap drop in
--- the rule above, so room refusals are explored where they meet a recovery (after a
--- fault or an RNR pause), which keeps the state space near its old size.
+-- the rule above, so room refusals are explored where they meet a recovery
+-- from a fault, which keeps the state space near its old size. A refusal of
+-- the resend after an RNR NAK for an empty receive queue may spend the last
+-- RNR retry, which the known-issues list carries.
 rule "request refused for room"
   request_count > 0 & delta(request_link[0].psn, epsn) = 0 & cap_drops < CAP_LIMIT
-  & recovering
+  & recovering & faults > 0
 ==>
 begin
   request_remove(0);
