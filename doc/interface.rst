@@ -982,13 +982,12 @@ a request. The RX buffer holds 256 cells of 512 bytes, and a frame takes
 whole cells. Response packets have 16 reserved cells, 8 cells carry refused
 requests to the commit stage, and the other 232 cells (118,784 bytes, about
 1,370 cycles of 4,096-byte WRITEs at line rate) are shared by the requests of
-every QP without a
-per-QP cap. A request that has been committed is never dropped. A committed
-SEND or WRITE waits only for its key checks, its receive WQE and its host
-writes, each of which ends after at most two host reads, so a QP holds many
-cells only for a short time (for example about 43 KB while its first SEND at
-line rate reads its receive WQE, or about 51 KB while a WRITE stream waits for
-a cold key and its translation).
+every QP without a per-QP cap. A request that has been committed is never
+dropped. A committed SEND or WRITE waits only for its key checks, its receive
+WQE and its host writes, each of which ends after at most two host reads, so
+a QP holds many cells only for a short time (for example about 43 KB while its
+first SEND at line rate reads its receive WQE, or about 51 KB while a WRITE
+stream waits for a cold key and its translation).
 
 A request frame whose first beat finds fewer free cells than its own length
 plus the 16 reserved and 8 refusal cells is refused for room. Its first cell,
@@ -999,9 +998,9 @@ takes a spare entry, and is dropped at the commit stage before any state
 change, with the RNR NAK of rule R22 when it carries the expected PSN. A
 refused duplicate or out-of-sequence request is handled and counted as if it
 had been stored, because its answer needs no payload. A request that finds
-every refusal cell in use is dropped at once. A refused request that is
-dropped, at once, for want of a spare entry or at the commit stage, is
-counted once in ``RX_PARK_DROP``.
+every refusal cell in use is dropped at once. Each refused request that is
+dropped, whether at once, for want of a spare entry or at the commit stage,
+is counted once in ``RX_PARK_DROP``.
 
 A response frame may take any free cell and is never dropped for room. A
 response that finds fewer free cells than its length waits at the receive
