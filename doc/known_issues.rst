@@ -77,23 +77,28 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        reports two write responses counted in one cycle (``a_done_steps``).
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
-     - The receiving engine no longer refuses requests in this test, but the
-       small QP's last SEND leaves engine A at cycle 20,375 and the last long
-       WRITE at 17,383 (seed 1; 20,266 and 17,074 in seed 2), where the test
-       wants the small QP done first. On engine B the five QPs share the four
-       ways of one context set, and its requests hold 187 to 204 RX buffer
-       cells at a time, so a new request waits 3 to 66 cycles for room about
-       a hundred times (2,234 cycles in all in seed 1). The waits hold up
-       engine A's frames, the small QP's among them. Context evictions on B
-       that stall one large QP's packets before commit are suspected.
+     - On engine B the five QPs share the four ways of one context set, and
+       their WRITEs wait in the park list and the placement lanes for context
+       loads that wait in turn for ways pinned by staging. Engine B holds up
+       to 226 of its 256 RX cells (seed 1), and since the receive stream no
+       longer waits for room, two requests are refused for room in each of
+       seeds 1 and 2 and answered with the RNR NAK of rule R22, which the
+       lossless model does not predict. Before the stream stopped waiting,
+       the small QP's last SEND left engine A at cycle 20,375 and the last
+       long WRITE at 17,383 (seed 1), where the test wants the small QP done
+       first. Context evictions on B that stall one large QP's packets
+       before commit are suspected.
    * - Requests refused by the park list under context evictions
      - ``top_ctx_evict_staged``
-     - While contexts are evicted and loaded again, 16 packets of one QP (seed
-       1, engine B) wait for its context in the park list before the commit
-       stage, with 59 of its 60 entries in use in one run, so the next request
-       of that QP is refused with the RNR NAK of rule R22 (seeds 1 and 2),
-       which the lossless model does not predict. A park list whose entries
-       per QP come from a pool sized to the RX buffer is not built.
+     - While contexts are evicted and loaded again, packets of one QP wait
+       for its context in the park list before the commit stage, and more
+       than its 16 entries arrive, so its next request is refused with the
+       RNR NAK of rule R22, which the lossless model does not predict. Engine
+       B refuses 6 requests in the park list in seed 1 and 21 in seed 2, of
+       which 4 and 20 find the QP's spare entry taken. The receive stream no
+       longer slows the sender while the buffer is full, so more packets
+       reach the park list than before. A park list whose entries per QP
+       come from a pool sized to the RX buffer is not built.
    * - READ placement behind the row writer
      - ``top_read64_burst``
      - Offered one 64-byte READ response every two cycles, engine A refuses
