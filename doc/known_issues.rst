@@ -81,9 +81,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        their WRITEs wait in the park list and the placement lanes for context
        loads that wait in turn for ways pinned by staging. Engine B holds up
        to 226 of its 256 RX cells (seed 1), and since the receive stream no
-       longer waits for room, two requests are refused for room in each of
-       seeds 1 and 2 and answered with the RNR NAK of rule R22, which the
-       lossless model does not predict. Before the stream stopped waiting,
+       longer waits for room, two requests are refused for room (seed 1)
+       and answered with the RNR NAK of rule R22, which the lossless model
+       does not predict. Before the stream stopped waiting,
        the small QP's last SEND left engine A at cycle 20,375 and the last
        long WRITE at 17,383 (seed 1), where the test wants the small QP done
        first. Context evictions on B that stall one large QP's packets
@@ -94,8 +94,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        for its context in the park list before the commit stage, and more
        than its 16 entries arrive, so its next request is refused with the
        RNR NAK of rule R22, which the lossless model does not predict. Engine
-       B refuses 6 requests in the park list in seed 1 and 21 in seed 2, of
-       which 4 and 20 find the QP's spare entry taken. The receive stream no
+       B refuses 6 requests in the park list in seed 1, of which 4 find the
+       QP's spare entry taken. The receive stream no
        longer slows the sender while the buffer is full, so more packets
        reach the park list than before. A park list whose entries per QP
        come from a pool sized to the RX buffer is not built.
