@@ -95,9 +95,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        than its 16 entries arrive, so its next request is refused with the
        RNR NAK of rule R22, which the lossless model does not predict. Engine
        B refuses 6 requests in the park list in seed 1, of which 4 find the
-       QP's spare entry taken. The receive stream no
-       longer slows the sender while the buffer is full, so more packets
-       reach the park list than before. A park list whose entries per QP
+       QP's spare entry taken. The receive stream no longer slows the sender
+       while the buffer is full, so more packets reach the park list than
+       before. A park list whose entries per QP
        come from a pool sized to the RX buffer is not built.
    * - READ placement behind the row writer
      - ``top_read64_burst``
