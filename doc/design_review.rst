@@ -142,12 +142,12 @@ does not pass yet is carried by the known-issues list with its reason.
      - Every request cell of the RX buffer is held by committed first packets of QPs whose keys and receive WQEs are cold, with the host at 400 cycles. A SEND reads its receive WQE (about 400 cycles) and then its lkey and translation (about 770 cycles, as measured for a cold WRITE key), so the first cells are freed after about 1,200 cycles, and since the key cache keeps ten misses in flight for the responder a further cold QP waits for a second round of fills.
      - Medium
      - A request that finds no room is refused at its first beat and never holds the receive stream. It keeps only its header cell, and the commit stage answers it with the RNR NAK of rule R22, so the sender resends after the RNR delay. The RNR retry count is reloaded whenever una advances, so refusals spread over a QP's messages never exhaust it (message model). The buffer has 256 cells of 512 bytes, and its 232 request cells hold about 1,370 cycles of 4,096-byte WRITEs at line rate, more than the chain above, so only a load that needs a second round of fills is refused.
-     - ``rxp`` unit test (refusal, RNR NAK, refused duplicate), message model (``make model``), ``top_isolation_across``. A load of cold SENDs only is not tested.
+     - ``rxp`` unit test (refusal, RNR NAK, refused duplicate), message model (``make model``), ``top_isolation_across`` (no request refused, at most 146 cells in use on the receiving engine). A load of cold SENDs only is not tested.
    * - RX-2
      - Without a per-QP receive cap one QP holds most of the request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
      - High
      - No request waits at the receive stream, so nothing arrives behind one. Responses keep their 16 reserved cells (8 KB, as many bytes as the 32 cells of 256 bytes before) and are never refused. A response waits only when earlier responses hold its reserve, and reliability frees those with host memory alone, never waiting on a request (specification, section 10.4). Requests of other QPs are stored or refused on their own first beat. A per-QP cap is not kept, since the targets need one QP to hold about 51 KB while its first WRITE waits for a cold key and translation (``top_shares``).
-     - ``top_isolation_across``, ``top_isolation_within``, ``rxp`` unit test, bound checker assertion that ``tready`` is low for at most 4 cycles outside a response's wait
+     - ``top_isolation_across`` (p99 latency 1.21 times idle), ``top_isolation_within`` (1.24), ``rxp`` unit test, bound checker assertion that ``tready`` is low for at most 4 cycles outside a response's wait (longest stall seen 1 cycle)
    * - RX-3
      - A cycle through transmit. Committed SENDs and WRITEs need only host reads and writes, but a committed READ or atomic hands its job to the response class, which waits for payload cells that the transmit stream frees, a later request of the same QP follows it in lane order, and a parked packet's context load can wait for a way pinned by staging. Two engines whose receive streams both wait for room could each hold up the other's transmit stream.
      - High
