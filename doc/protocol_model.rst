@@ -231,16 +231,13 @@ The following table gives the results measured by ``make model`` on one core
 =================  =============  ==============  ========  ========
 Model              States         Rules fired     Time      Result
 =================  =============  ==============  ========  ========
-``dn_rc_msg``      7,206,145      27,479,317      237 s     No error
-``dn_req_pipe``    187,080        878,821         10 s      No error
+``dn_rc_msg``      7,206,145      27,479,317      226 s     No error
+``dn_req_pipe``    187,080        878,821         15 s      No error
 =================  =============  ==============  ========  ========
 
 The message model includes the receive cap and the room refusals of rule
-R22. The time of its last run is processor time, since it ran on a machine
-whose load average was near 75 on eight cores and took 1,995 s of wall time,
-past the 300 s limit of ``make model``. Without the room refusals it had
-4,209,544 states and ran in 129 s, and without the cap 2,337,801 states in
-62 s. On a machine whose load average was
+R22. Without the room refusals it had 4,209,544 states and ran in 129 s, and
+without the cap 2,337,801 states in 62 s. On a machine whose load average was
 near 80 on eight cores the same run needed 497 s, past the 300 s limit of
 ``make model``.
 
