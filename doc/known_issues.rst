@@ -39,31 +39,28 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        host interface bounds that load to about 0.24 packets a cycle.
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
-     - The small QP's last SEND leaves engine A at cycle 20,067 and the last
-       long WRITE at 17,166 (seed 1; 19,971 and 16,921 in seed 2), where the
-       test wants the small QP done first. The context cache is not what
-       holds it. After its first load, every context lookup of the small QP
-       on A hit its overflow entry. The test rings the small QP's 16
-       doorbells 408 cycles apart, from cycle 10,803 to 16,951, while the
-       link is not paced, so the long WRITEs send their 801,504 bytes at about
-       120 frame bytes per cycle. The first SEND reached the scheduler at
-       cycle 11,513, its cell request was made again until cycle 12,320 and
-       its payload read started at 12,331. Later SENDs left about every 450
-       cycles, one at a time, beside the two long QPs of the same class. A
-       SEND needs a WQE read and a payload read of 300 cycles each, so the
-       last one, rung 215 cycles before the last long WRITE leaves, cannot
-       leave first.
-   * - Long QP not evicted on the sending engine
+     - On engine B the five QPs share the four ways of one context set, and
+       their WRITEs wait in the park list and the placement lanes for context
+       loads that wait in turn for ways pinned by staging. Engine B holds up
+       to 226 of its 256 RX cells (seed 1), and since the receive stream no
+       longer waits for room, two requests are refused for room (seed 1)
+       and answered with the RNR NAK of rule R22, which the lossless model
+       does not predict. Before the stream stopped waiting,
+       the small QP's last SEND left engine A at cycle 20,375 and the last
+       long WRITE at 17,383 (seed 1), where the test wants the small QP done
+       first. Context evictions on B that stall one large QP's packets
+       before commit are suspected.
+   * - Requests refused by the park list under context evictions
      - ``top_ctx_evict_staged``
-     - The test wants the long QP's context line written back on each engine
-       between the QP's first and last frame. On B it was written back 7 and
-       6 times (seeds 1 and 2), and no request was refused by the park list,
-       where the RNR NAKs of rule R22 used to end the run. On A it was written
-       back once, outside that window. In seed 1 the long QP's long pin took a
-       way of its set at cycle 86,213, before its first frame at 89,737, and
-       every later context answer of the QP up to cycle 120,000 named the same
-       way. The 24 neighbours of the set did not push the line out while the
-       QP sent.
+     - While contexts are evicted and loaded again, packets of one QP wait
+       for its context in the park list before the commit stage, and more
+       than its 16 entries arrive, so its next request is refused with the
+       RNR NAK of rule R22, which the lossless model does not predict. Engine
+       B refuses 6 requests in the park list in seed 1, of which 4 find the
+       QP's spare entry taken. The receive stream no longer slows the sender
+       while the buffer is full, so more packets reach the park list than
+       before. A park list whose entries per QP
+       come from a pool sized to the RX buffer is not built.
    * - Released QP resends below una, from its oldest WQE and late
      - ``top_release_resend``
      - Class 0 is kept short of WQE slots, and QPs of class 1 are released
@@ -130,13 +127,6 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - Receive stream held for RX room
-     - A request that finds the RX buffer full waits at the receive stream for
-       up to 1,023 cycles instead of being dropped, so frames of other QPs
-       and responses behind it wait as well (design review RX-2). The 224 request cells hold about 730 cycles of
-       line rate, less than a key fill followed by a translation fill (about
-       770 cycles at a 400-cycle host), so a load whose keys are all cold
-       reaches the wait at its start.
    * - Short pins of a crowded context set have no turn
      - A short pin that finds the four ways of its set and all 16 overflow
        entries pinned, reserved or kept is answered ``RETRY`` and does not
@@ -177,6 +167,34 @@ The faults and gaps known in the design are listed in the following table.
        point to una in one step, as a rewind does, needs the WQE's first
        PSN, which the staging engine learns only when it stages the WQE's
        first packet, and is not built.
+   * - Resend refused for room again
+     - Rule R22 sends one RNR NAK per expected PSN, so when the resend of a
+       refused request is refused again, it is dropped without a NAK and the
+       sender's retransmit timer recovers it at the cost of a retry. A QP
+       whose RNR retries were spent on an empty receive queue reaches ERROR
+       when its resend at the same PSN is refused for room, as a first run of
+       the message model showed. The message model now explores room
+       refusals only where they meet a recovery from a fault, to keep its
+       state space near its old size.
+   * - Refused requests beyond the spare entries
+     - A request refused for room or by the park list needs one of four spare
+       park entries to reach the commit stage, at most one for each QP, and
+       one of the 8 refusal cells. A refused request that finds neither is
+       dropped without a NAK and recovered by the sequence NAK of its QP's
+       next request or by the sender's timer. Refusals of more than four QPs
+       at once meet this.
+   * - Receive key checks and WQE reads start after commit
+     - A placement lane reads a request's receive WQE and checks its rkey at
+       once, but only after the request is committed and its context is
+       loaded, and a SEND's lkey check waits for its WQE because the lkey is
+       in the WQE. Touching a WRITE's rkey in the key cache when its headers
+       are parsed would overlap a cold context load (about 400 cycles) with
+       the key and translation fill (about 770) and shorten the hold of its
+       cells by up to the context load. It needs a key-cache port for the
+       receive parser and is not built. With the RX buffer of 512-byte cells
+       the 232 request cells hold about 1,370 cycles of line rate, which
+       covers the chain of a context load, a key fill and a translation fill
+       for 4,096-byte WRITEs.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The

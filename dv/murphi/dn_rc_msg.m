@@ -410,7 +410,7 @@ begin
         if rnr_left = 0 then
           -- a duplicated or late RNR may still spend the last retry, as for
           -- a receive queue that was empty
-          assert !m.cap | faults > 0 "a request dropped at the cap moved the QP to ERROR";
+          assert !m.cap | faults > 0 "a refused request moved the QP to ERROR";
           enter_error();
         else
           rnr_left := rnr_left - 1;
@@ -587,11 +587,14 @@ begin
   end;
 end;
 
--- A new request that finds its QP at the cap is dropped before any state
--- change, and sends an RNR NAK for its PSN, which leaves only after every
--- request taken before it is placed. A sequence NAK would be ignored by a
--- requester that is still recovering. The model explores one cap drop per
--- run, so the RTL's limit of one such NAK per expected PSN is not modelled.
+-- A new request that finds its QP at the cap, or the RX buffer without room,
+-- is dropped before any state change, and sends an RNR NAK for its PSN, which
+-- leaves only after every request taken before it is placed. A sequence NAK
+-- would be ignored by a requester that is still recovering. The model
+-- explores one such refusal per run, so the RTL's limit of one such NAK per
+-- expected PSN is not modelled. A refused duplicate or a refused request
+-- beyond the expected PSN is handled as if it had been stored, so only a
+-- refusal at the expected PSN differs from a delivery.
 procedure responder_cap_drop();
 begin
   ack_slot := SLOT_CAP_RNR;
@@ -884,6 +887,22 @@ begin
   else
     responder_receive(m, false);
   end;
+end;
+
+-- The buffer may be full of other QPs' requests whenever a request of this
+-- QP arrives. A refusal outside a recovery has the effect of a cap drop in
+-- the rule above, so room refusals are explored where they meet a recovery
+-- from a fault, which keeps the state space near its old size. A refusal of
+-- the resend after an RNR NAK for an empty receive queue may spend the last
+-- RNR retry, which the known-issues list carries.
+rule "request refused for room"
+  request_count > 0 & delta(request_link[0].psn, epsn) = 0 & cap_drops < CAP_LIMIT
+  & recovering & faults > 0
+==>
+begin
+  request_remove(0);
+  cap_drops := cap_drops + 1;
+  responder_cap_drop();
 end;
 
 rule "request delivered and placed late"

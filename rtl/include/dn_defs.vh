@@ -60,7 +60,11 @@
 `define DN_PKT_MAX_CELLS    20
 `define DN_RX_CELLS         256
 `define DN_RX_CELL_W        8
+`define DN_RX_CELL_BYTES    512
+`define DN_RX_CELL_ROWS     4
+`define DN_RX_PKT_CELLS     10
 `define DN_RX_PID_W         8
+`define DN_RX_STALL_MAX     4
 
 `define DN_TAGS             128
 `define DN_TAG_W            7
@@ -808,6 +812,7 @@
 `define DN_RXRD_W               14
 `define DN_RXRD_PID             7:0
 `define DN_RXRD_ROW             13:8
+`define DN_RXRD_BANK            8
 
 // response event, receive parser to responder
 `define DN_RSPEV_W              96

@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_rxp_ingress #(
-    parameter RESP_RESERVE = 32
+    parameter RESP_RESERVE = 16,
+    parameter REFUSE_CELLS = 8
 ) (
     input wire clk,
     input wire rst,
@@ -24,20 +25,19 @@ module dn_rxp_ingress #(
     output wire                     cell_take,
     input  wire [`DN_RX_CELL_W-1:0] alloc_cell,
     input  wire [  `DN_RX_CELL_W:0] free_count,
-    input  wire [  `DN_RX_CELL_W:0] request_cells,
 
     // buffer row write
     output wire                     m_row_valid,
     input  wire                     m_row_ready,
     output wire [`DN_RX_CELL_W-1:0] m_row_cell,
-    output wire                     m_row_bank,
+    output wire [              1:0] m_row_slot,
     output wire [   `DN_DATA_W-1:0] m_row_data,
 
     // cell list of a stored frame
-    output reg                                       m_list_valid,
-    output reg [                   `DN_RX_PID_W-1:0] m_list_pid,
-    output reg [`DN_PKT_MAX_CELLS*`DN_RX_CELL_W-1:0] m_list_cells,
-    output reg [                                4:0] m_list_count,
+    output reg                                      m_list_valid,
+    output reg [                  `DN_RX_PID_W-1:0] m_list_pid,
+    output reg [`DN_RX_PKT_CELLS*`DN_RX_CELL_W-1:0] m_list_cells,
+    output reg [                               4:0] m_list_count,
 
     // chain link between consecutive cells
     output reg                     m_link_valid,
@@ -54,7 +54,7 @@ module dn_rxp_ingress #(
     output wire [`DN_RX_PID_W-1:0] m_end_pid,
     output wire [   `DN_QPN_W-1:0] m_end_qpn,
     output wire                    m_end_response,
-    output wire [             4:0] m_end_cells,
+    output wire                    m_end_refused,
     output wire [             2:0] m_end_drop,
 
     // counter pulses
@@ -66,9 +66,9 @@ module dn_rxp_ingress #(
   // ==========================================================================
   // Sizes and encodings
   // ==========================================================================
-  localparam LIST_W = `DN_PKT_MAX_CELLS * `DN_RX_CELL_W;
-  localparam MAX_BEATS = 2 * `DN_PKT_MAX_CELLS;
-  localparam MAX_BYTES = `DN_PKT_MAX_CELLS * `DN_CELL_BYTES;
+  localparam LIST_W = `DN_RX_PKT_CELLS * `DN_RX_CELL_W;
+  localparam MAX_BEATS = `DN_RX_CELL_ROWS * `DN_RX_PKT_CELLS;
+  localparam MAX_BYTES = `DN_RX_PKT_CELLS * `DN_RX_CELL_BYTES;
   localparam LEN_W = 14;
   localparam ETH_BYTES = `DN_ETH_HDR_BYTES;
   localparam UDP4_OFFSET = `DN_ETH_HDR_BYTES + `DN_IPV4_HDR_BYTES;
@@ -277,11 +277,11 @@ module dn_rxp_ingress #(
   wire             roce_frame = (is_ipv4 | is_ipv6) & (udp_port == `DN_ROCE_UDP_PORT) &
                                 (bth_flags[3:0] == 4'd0) & opcode_known & ip_length_fits &
                                 (frame_length >= overhead) & (frame_length <= MAX_BYTES);
-  // cells are 256 bytes, so the low byte of the rounded length is dropped
+  // cells are 512 bytes, so the low nine bits of the rounded length are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEN_W-1:0] frame_round = frame_length + (`DN_CELL_BYTES - 1);
+  wire [LEN_W-1:0] frame_round = frame_length + (`DN_RX_CELL_BYTES - 1);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] frame_cells = frame_round[LEN_W-1:8];
+  wire [4:0] frame_cells = frame_round[LEN_W-1:9];
 
   // descriptor of the frame
   reg [`DN_RXPKT_W-1:0] parsed_desc;
@@ -334,63 +334,38 @@ module dn_rxp_ingress #(
   reg [`DN_QPN_W-1:0] qpn_reg;
   reg qpn_high_reg;
   reg response_reg;
+  reg refused_reg;
   reg crc_done_reg;
   reg [31:0] tail_reg;
 
   wire first_beat = ~in_frame_reg;
 
   // admission of a new frame
-  wire [`DN_RX_CELL_W:0] request_need = {3'd0, frame_cells} + RESP_RESERVE + 1;
-  wire [`DN_RX_CELL_W:0] response_need = {3'd0, frame_cells} + 1;
+  wire [`DN_RX_CELL_W:0] request_need = {4'd0, frame_cells} + RESP_RESERVE + REFUSE_CELLS + 1;
+  wire [`DN_RX_CELL_W:0] refuse_need = RESP_RESERVE + 2;
+  wire [`DN_RX_CELL_W:0] response_need = {4'd0, frame_cells} + 1;
   wire admit_response = opcode_response & (free_count >= response_need);
   wire admit_request = ~opcode_response & (free_count >= request_need);
+  wire admit_refused = ~opcode_response & ~admit_request & (free_count >= refuse_need);
   wire response_wait = first_beat & roce_frame & opcode_response & ~admit_response;
+  wire store_now = first_beat ? (roce_frame & (admit_response | admit_request | admit_refused)) :
+                                store_reg;
 
-  // A request that finds no room waits while parked and committed requests
-  // hold enough cells to make it, because they wait on host reads and writes
-  // and on context loads. The wait is bounded, since a context can also wait
-  // for a pin of the transmit side and a committed READ or atomic for its
-  // response to be staged, and the frame is dropped when it runs out. After
-  // a wait has run out, requests without room are dropped at once until one
-  // finds room, so the responses behind them wait at most one bound.
-  localparam ROOM_WAIT_W = 10;
-
-  reg [ROOM_WAIT_W-1:0] room_wait_reg;
-  reg room_spent_reg;
-  wire [`DN_RX_CELL_W+1:0] room_coming = {1'b0, free_count} + {1'b0, request_cells};
-  wire request_wait = first_beat & roce_frame & ~opcode_response & ~admit_request &
-                      (room_coming >= {1'b0, request_need}) & ~(&room_wait_reg) &
-                      ~room_spent_reg;
-  wire store_now = first_beat ? (roce_frame & (admit_response | admit_request)) : store_reg;
+  // A request refused for room keeps only its header cell, so the commit
+  // stage can answer it, and the rest of its beats go to the ICRC alone.
+  wire refused_now = first_beat ? admit_refused : refused_reg;
 
   // beat placement
   wire [5:0] index_now = first_beat ? 6'd0 : beat_index_reg;
-  wire row_in_range = index_now < MAX_BEATS;
+  wire row_in_range = refused_now ? (index_now < `DN_RX_CELL_ROWS) : (index_now < MAX_BEATS);
   wire write_now = beat_valid_reg & store_now & row_in_range;
-  wire need_cell = write_now & ~index_now[0];
+  wire need_cell = write_now & (index_now[1:0] == 2'd0);
 
-  assign beat_advance = beat_valid_reg & ~response_wait & ~request_wait &
-                        (~need_cell | cell_available) &
+  assign beat_advance = beat_valid_reg & ~response_wait & (~need_cell | cell_available) &
                         (~write_now | m_row_ready);
   assign cell_take = beat_advance & need_cell;
 
-  always @(posedge clk) begin
-    if (rst || beat_advance) begin
-      room_wait_reg <= {ROOM_WAIT_W{1'b0}};
-    end else if (beat_valid_reg && request_wait) begin
-      room_wait_reg <= room_wait_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      room_spent_reg <= 1'b0;
-    end else if (beat_advance && first_beat && roce_frame && !opcode_response) begin
-      room_spent_reg <= ~admit_request & ((&room_wait_reg) | room_spent_reg);
-    end
-  end
-
-  wire    [`DN_RX_CELL_W-1:0] row_cell = index_now[0] ? cell_reg : alloc_cell;
+  wire    [`DN_RX_CELL_W-1:0] row_cell = (index_now[1:0] == 2'd0) ? alloc_cell : cell_reg;
 
   // pseudo-frame masking of the invariant fields
   reg     [   `DN_DATA_W-1:0] masked_first;
@@ -468,12 +443,14 @@ module dn_rxp_ingress #(
     if (rst) begin
       in_frame_reg   <= 1'b0;
       store_reg      <= 1'b0;
+      refused_reg    <= 1'b0;
       beat_index_reg <= 6'd0;
       crc_done_reg   <= 1'b0;
       count_reg      <= 5'd0;
     end else if (beat_advance) begin
       in_frame_reg   <= ~beat_last_reg;
       store_reg      <= store_now;
+      refused_reg    <= refused_now;
       beat_index_reg <= (index_now == 6'h3f) ? index_now : index_now + 6'd1;
       crc_done_reg   <= (crc_feed & crc_eop_here) | (in_frame_reg & crc_done_reg);
       if (need_cell) begin
@@ -494,14 +471,14 @@ module dn_rxp_ingress #(
       end
       if (need_cell) begin
         cell_reg                                              <= alloc_cell;
-        list_reg[index_now[5:1]*`DN_RX_CELL_W+:`DN_RX_CELL_W] <= alloc_cell;
+        list_reg[index_now[5:2]*`DN_RX_CELL_W+:`DN_RX_CELL_W] <= alloc_cell;
       end
     end
   end
 
   assign m_row_valid = write_now & (~need_cell | cell_available) & ~response_wait;
   assign m_row_cell  = row_cell;
-  assign m_row_bank  = index_now[0];
+  assign m_row_slot  = index_now[1:0];
   assign m_row_data  = beat_data_reg;
 
   // ==========================================================================
@@ -513,9 +490,9 @@ module dn_rxp_ingress #(
 
   genvar slot;
   generate
-    for (slot = 0; slot < `DN_PKT_MAX_CELLS; slot = slot + 1) begin : g_list
+    for (slot = 0; slot < `DN_RX_PKT_CELLS; slot = slot + 1) begin : g_list
       assign list_now[slot*`DN_RX_CELL_W+:`DN_RX_CELL_W] =
-          (need_cell && index_now[5:1] == slot) ? alloc_cell
+          (need_cell && index_now[5:2] == slot) ? alloc_cell
                                                 : list_reg[slot*`DN_RX_CELL_W+:`DN_RX_CELL_W];
     end
   endgenerate
@@ -546,19 +523,22 @@ module dn_rxp_ingress #(
     m_link_next  <= alloc_cell;
     m_desc_pid   <= alloc_cell;
     m_desc_data  <= parsed_desc;
+    if (admit_refused) begin
+      m_desc_data[`DN_RXPKT_PAYLOAD_LEN] <= 13'd0;
+    end
   end
 
   // end of frame, waiting for its ICRC
-  localparam RECORD_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 1 + 5 + 32;
+  localparam RECORD_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 1 + 1 + 32;
 
   wire [RECORD_W-1:0] record_in = {
     first_beat ? alloc_cell : pid_reg,
     first_beat ? dest_qpn[`DN_QPN_W-1:0] : qpn_reg,
     first_beat ? (|dest_qpn[23:`DN_QPN_W]) : qpn_high_reg,
     first_beat ? opcode_response : response_reg,
+    refused_now,
     beat_user_reg,
     length_error,
-    cells_now,
     icrc_received
   };
 
@@ -620,19 +600,19 @@ module dn_rxp_ingress #(
   wire [   `DN_QPN_W-1:0] end_qpn;
   wire                    end_qpn_high;
   wire                    end_response;
+  wire                    end_refused;
   wire                    end_mac_error;
   wire                    end_length_error;
-  wire [             4:0] end_cells;
   wire [            31:0] end_icrc;
 
-  assign {end_pid, end_qpn, end_qpn_high, end_response, end_mac_error, end_length_error, end_cells,
+  assign {end_pid, end_qpn, end_qpn_high, end_response, end_refused, end_mac_error, end_length_error,
           end_icrc} = record_out;
 
   assign m_end_valid = pair_ready;
   assign m_end_pid = end_pid;
   assign m_end_qpn = end_qpn;
   assign m_end_response = end_response;
-  assign m_end_cells = end_cells;
+  assign m_end_refused = end_refused;
   assign m_end_drop     = end_mac_error ? DROP_MAC :
                           end_length_error ? DROP_FORMAT :
                           (end_icrc != result_crc) ? DROP_ICRC :
