@@ -218,6 +218,9 @@ top_read_depth.seeds        := 1 2
 TOP_TESTS                   += top_modify_active
 top_modify_active.seeds     := 1 2
 
+TOP_TESTS                   += top_send_rts_only
+top_send_rts_only.seeds     := 1 2
+
 TOP_TESTS                   += top_set_collide
 top_set_collide.seeds       := 1 2
 top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_set_collide_a.pcap && python dv/scripts/decode_frames.py --quiet top_set_collide_b.pcap

@@ -480,7 +480,9 @@ module dn_rnic #(
       .s_cmd_valid     (cmd_valid),
       .s_cmd_data      (cmd_data),
       .cmd_done        (cmd_done[`DN_CMDU_DB]),
-      .cmd_status      (cmd_status[8*`DN_CMDU_DB+:8])
+      .cmd_status      (cmd_status[8*`DN_CMDU_DB+:8]),
+      .qpc_cmd_done    (cmd_done[`DN_CMDU_QPC]),
+      .qpc_cmd_status  (cmd_status[8*`DN_CMDU_QPC+:8])
   );
 
   // ==========================================================================

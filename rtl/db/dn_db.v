@@ -38,7 +38,9 @@ module dn_db (
     input  wire [   `DN_CMD_W-1:0] s_cmd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                    cmd_done,
-    output wire [             7:0] cmd_status
+    output wire [             7:0] cmd_status,
+    input  wire                    qpc_cmd_done,
+    input  wire [             7:0] qpc_cmd_status
 );
 
   localparam QPN_W = `DN_QPN_W;
@@ -113,6 +115,53 @@ module dn_db (
   assign cmd_status = status_reg;
 
   // ==========================================================================
+  // QP state changes
+  // ==========================================================================
+  // QP_MODIFY is answered by the context cache alone. Its new state reaches
+  // the send bits only once the cache has answered it with success, because
+  // a visit of the QP that is answered after its send bit is set must
+  // already see the new state.
+  wire             cmd_qp_modify;
+  // only the state bits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     31:0] cmd_arg1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             mode_ready;
+  reg              modify_wait_reg;
+  reg              mode_pending_reg;
+  reg  [QPN_W-1:0] modify_qpn_reg;
+  reg              modify_sends_reg;
+
+  assign cmd_arg1      = s_cmd_data[`DN_CMD_ARG1];
+  assign cmd_qp_modify = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY &&
+                         cmd_arg0 < `DN_NUM_QP;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      modify_wait_reg  <= 1'b0;
+      mode_pending_reg <= 1'b0;
+    end else begin
+      if (cmd_qp_modify) begin
+        modify_wait_reg <= 1'b1;
+      end else if (qpc_cmd_done) begin
+        modify_wait_reg <= 1'b0;
+      end
+      if (modify_wait_reg && qpc_cmd_done && qpc_cmd_status == `DN_CMDS_OK) begin
+        mode_pending_reg <= 1'b1;
+      end else if (mode_ready) begin
+        mode_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_qp_modify) begin
+      modify_qpn_reg   <= cmd_arg0[QPN_W-1:0];
+      modify_sends_reg <= cmd_arg1[`DN_QPS_W-1:0] == `DN_QPS_RTS;
+    end
+  end
+
+  // ==========================================================================
   // Doorbell dispatch
   // ==========================================================================
   wire [1:0] dbell_kind;
@@ -147,6 +196,10 @@ module dn_db (
       .s_create_ready(sq_create_ready),
       .s_create_qpn  (create_qn_reg),
       .create_idle   (sq_create_idle),
+      .s_mode_valid  (mode_pending_reg),
+      .s_mode_ready  (mode_ready),
+      .s_mode_qpn    (modify_qpn_reg),
+      .s_mode_sends  (modify_sends_reg),
       .m_act_valid   (m_act_valid),
       .m_act_ready   (m_act_ready),
       .m_act_data    (m_act_data),

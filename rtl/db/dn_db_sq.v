@@ -16,6 +16,10 @@ module dn_db_sq (
     output wire                    s_create_ready,
     input  wire [   `DN_QPN_W-1:0] s_create_qpn,
     output wire                    create_idle,
+    input  wire                    s_mode_valid,
+    output wire                    s_mode_ready,
+    input  wire [   `DN_QPN_W-1:0] s_mode_qpn,
+    input  wire                    s_mode_sends,
     output wire                    m_act_valid,
     input  wire                    m_act_ready,
     output wire [   `DN_ACT_W-1:0] m_act_data,
@@ -27,16 +31,19 @@ module dn_db_sq (
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  // Sixteen indices share a RAM row, so the clear after reset walks 1,024
-  // rows and every update is a read-modify-write of its row.
+  // Sixteen QPs share a RAM row, so the clear after reset walks 1,024
+  // rows and every update is a read-modify-write of its row. A QP's lane
+  // holds its producer index and, above it, its send bit.
   localparam QPN_W = `DN_QPN_W;
   localparam IDX_W = `DN_IDX_W;
+  localparam LANE_BITS = IDX_W + 1;
+  localparam SENDS_BIT = IDX_W;
   localparam LANE_W = 4;
   localparam LANES = 1 << LANE_W;
   localparam ROW_W = QPN_W - LANE_W;
   localparam ROWS = 1 << ROW_W;
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
-  localparam ROW_BITS = LANES * IDX_W;
+  localparam ROW_BITS = LANES * LANE_BITS;
   localparam SET_DEPTH = 4;
   localparam SET_CW = 3;
   localparam [SET_CW-1:0] SET_ROOM = SET_DEPTH;
@@ -125,16 +132,22 @@ module dn_db_sq (
   wire                set_room;
   wire [  SET_CW-1:0] set_count;
   wire                create_take;
+  wire                mode_take;
   wire                sq_take;
   reg                 clear_pending_reg;
   reg  [   QPN_W-1:0] clear_qpn_reg;
   reg                 s1_valid_reg;
   reg                 s1_create_reg;
+  reg                 s1_mode_reg;
+  reg                 s1_sends_reg;
   reg  [   QPN_W-1:0] s1_qpn_reg;
   reg  [   IDX_W-1:0] s1_pi_reg;
   wire [ROW_BITS-1:0] s1_ram_row;
   wire [ROW_BITS-1:0] s1_row;
   wire [   IDX_W-1:0] s1_old_pi;
+  wire                s1_old_sends;
+  reg  [   IDX_W-1:0] s1_new_pi;
+  reg                 s1_new_sends;
   reg  [ROW_BITS-1:0] s1_new_row;
 
   // Room in the set queue for every doorbell already in the pipeline
@@ -143,7 +156,9 @@ module dn_db_sq (
 
   assign create_take = s_create_valid & ready_all & ~clear_pending_reg;
   assign s_create_ready = create_take;
-  assign sq_take = s_sq_valid & ready_all & ~s_create_valid & set_room;
+  assign mode_take = s_mode_valid & ready_all & ~s_create_valid & set_room;
+  assign s_mode_ready = mode_take;
+  assign sq_take = s_sq_valid & ready_all & ~s_create_valid & ~s_mode_valid & set_room;
   assign s_sq_ready = sq_take;
   assign create_idle = ~clear_pending_reg & ~s1_valid_reg & ~s2_valid_reg;
 
@@ -155,8 +170,9 @@ module dn_db_sq (
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_row),
       .wr_data(ram_wr_data),
-      .rd_en  (sq_take | create_take),
-      .rd_addr(create_take ? s_create_qpn[QPN_W-1:LANE_W] : s_sq_qpn[QPN_W-1:LANE_W]),
+      .rd_en  (sq_take | create_take | mode_take),
+      .rd_addr(create_take ? s_create_qpn[QPN_W-1:LANE_W] :
+               mode_take ? s_mode_qpn[QPN_W-1:LANE_W] : s_sq_qpn[QPN_W-1:LANE_W]),
       .rd_data(s1_ram_row)
   );
 
@@ -164,13 +180,15 @@ module dn_db_sq (
     if (rst) begin
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= sq_take | create_take;
+      s1_valid_reg <= sq_take | create_take | mode_take;
     end
   end
 
   always @(posedge clk) begin
     s1_create_reg <= create_take;
-    s1_qpn_reg    <= create_take ? s_create_qpn : s_sq_qpn;
+    s1_mode_reg   <= mode_take;
+    s1_sends_reg  <= s_mode_sends;
+    s1_qpn_reg    <= create_take ? s_create_qpn : mode_take ? s_mode_qpn : s_sq_qpn;
     s1_pi_reg     <= create_take ? {IDX_W{1'b0}} : s_sq_pi;
   end
 
@@ -184,11 +202,20 @@ module dn_db_sq (
       last_row_reg,
       last_data_reg
   );
-  assign s1_old_pi = s1_row[s1_qpn_reg[LANE_W-1:0]*IDX_W+:IDX_W];
+  assign s1_old_pi    = s1_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+:IDX_W];
+  assign s1_old_sends = s1_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+SENDS_BIT];
 
+  // lane update
   always @* begin
+    if (s1_mode_reg) begin
+      s1_new_pi    = s1_old_pi;
+      s1_new_sends = s1_sends_reg;
+    end else begin
+      s1_new_pi    = s1_pi_reg;
+      s1_new_sends = s1_old_sends & ~s1_create_reg;
+    end
     s1_new_row = s1_row;
-    s1_new_row[s1_qpn_reg[LANE_W-1:0]*IDX_W+:IDX_W] = s1_pi_reg;
+    s1_new_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+:LANE_BITS] = {s1_new_sends, s1_new_pi};
   end
 
   always @(posedge clk) begin
@@ -199,11 +226,13 @@ module dn_db_sq (
     end
   end
 
-  // A doorbell that repeats the index leaves the active bit alone
+  // A doorbell that repeats the index leaves the active bit alone. Entering
+  // RTS always sets it, and a visit with nothing to fetch clears it again.
   always @(posedge clk) begin
-    s2_set_reg      <= s1_valid_reg & ~s1_create_reg & (s1_pi_reg != s1_old_pi);
+    s2_set_reg <= s1_valid_reg & ~s1_create_reg &
+                  (s1_mode_reg ? s1_sends_reg : (s1_pi_reg != s1_old_pi));
     s2_qpn_reg      <= s1_qpn_reg;
-    s2_pi_reg       <= s1_pi_reg;
+    s2_pi_reg       <= s1_new_pi;
     s2_row_data_reg <= s1_new_row;
   end
 
@@ -304,7 +333,8 @@ module dn_db_sq (
       last_data_reg
   );
 
-  wire [IDX_W-1:0] second_pi = second_row[second_qpn_reg[LANE_W-1:0]*IDX_W+:IDX_W];
+  wire [IDX_W-1:0] second_pi = second_row[second_qpn_reg[LANE_W-1:0]*LANE_BITS+:IDX_W];
+  wire second_sends = second_row[second_qpn_reg[LANE_W-1:0]*LANE_BITS+SENDS_BIT];
 
   // ==========================================================================
   // Actreq pipeline
@@ -325,7 +355,8 @@ module dn_db_sq (
       a1_valid_reg <= actreq_take;
       a2_set_reg <= a1_valid_reg && a1_op_reg == `DN_ACTOP_SET;
       a2_clear_reg <= a1_valid_reg && (a1_op_reg == `DN_ACTOP_CLEAR_BUDGET ||
-          (a1_op_reg == `DN_ACTOP_CLEAR_IF_PI && a1_pi_reg == second_pi));
+          (a1_op_reg == `DN_ACTOP_CLEAR_IF_PI && a1_pi_reg == second_pi) ||
+          (a1_op_reg == `DN_ACTOP_CLEAR_IDLE && a1_pi_reg == second_pi && !second_sends));
     end
   end
 

@@ -562,6 +562,7 @@
 `define DN_ACTOP_CLEAR_IF_PI    2'd0
 `define DN_ACTOP_CLEAR_BUDGET   2'd1
 `define DN_ACTOP_SET            2'd2
+`define DN_ACTOP_CLEAR_IDLE     2'd3
 
 // receive WQE take, commit stage to doorbell manager: the doorbell manager
 // holds each RQ's and SRQ's producer and consumer index and hands out the next

@@ -584,15 +584,23 @@ module dn_wqe (
 
   wire [3:0] count_open = (class_avail_min < depth_room_min) ? class_avail_min : depth_room_min;
 
-  assign count = d_parked ? 4'd0 : count_open;
-
-  wire count_zero = d_parked || (room_qp_small == 4'd0) || (class_room_small == 4'd0) ||
-                    (avail_small == 4'd0);
-  wire fetch_all = !d_parked && !avail_big && (count == avail_small);
-  wire budget_full = !d_parked && !fetch_all && !room_qp_big && (count == room_qp_small);
   wire d_flushed = (d_state == `DN_QPS_ERROR) || flag_of(
       err_reg, d_cslot
   ) || d_flush_reg || (s_qperr_valid && qperr_cslot == d_cslot);
+
+  // send gate
+  // A QP that is neither in RTS nor flushing fetches nothing. Its active bit
+  // is cleared only while the doorbell manager has not seen it enter RTS, so
+  // a visit answered just before the change cannot drop its doorbells.
+  wire d_held = d_ok && !d_flushed && (d_state != `DN_QPS_RTS);
+
+  assign count = (d_parked || d_held) ? 4'd0 : count_open;
+
+  wire count_zero = d_parked || d_held || (room_qp_small == 4'd0) ||
+                    (class_room_small == 4'd0) || (avail_small == 4'd0);
+  wire fetch_all = !d_parked && !d_held && !avail_big && (count == avail_small);
+  wire budget_full = !d_parked && !d_held && !fetch_all && !room_qp_big &&
+                     (count == room_qp_small);
   wire load_ready;
   wire [3:0] actreq_count;
   wire [3:0] unpin_count;
@@ -799,11 +807,12 @@ module dn_wqe (
   // An unpark write holds the decision, so at most two requests come in a
   // cycle.
   wire set_push = f3_freed && flag_of(budget_clear_reg, f3_cslot_reg);
-  wire clear_push = (d_act && (d_parked ? parked_now : (fetch_all || budget_full))) ||
+  wire clear_push = (d_act && (d_parked ? parked_now : (d_held || fetch_all || budget_full))) ||
                     (d_go && d_noqp);
   wire [`DN_ACTREQ_W-1:0] set_req = {16'd0, f3_qpn_reg, `DN_ACTOP_SET};
   wire [`DN_ACTREQ_W-1:0] unpark_req = {16'd0, unpark_qpn_reg, `DN_ACTOP_SET};
-  wire [1:0] clear_op = (d_act && !fetch_all) ? `DN_ACTOP_CLEAR_BUDGET : `DN_ACTOP_CLEAR_IF_PI;
+  wire [1:0] clear_op = (d_held && !d_parked) ? `DN_ACTOP_CLEAR_IDLE :
+                       (d_act && !fetch_all) ? `DN_ACTOP_CLEAR_BUDGET : `DN_ACTOP_CLEAR_IF_PI;
   wire [`DN_ACTREQ_W-1:0] clear_req = {d_pi_reg, d_qpn_reg, clear_op};
   wire later_push = unpark_write || clear_push;
   wire [`DN_ACTREQ_W-1:0] later_req = unpark_write ? unpark_req : clear_req;

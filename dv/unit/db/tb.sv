@@ -79,7 +79,9 @@ module tb;
       .s_cmd_valid     (cmd_valid),
       .s_cmd_data      (cmd_data),
       .cmd_done        (cmd_done),
-      .cmd_status      (cmd_status)
+      .cmd_status      (cmd_status),
+      .qpc_cmd_done    (1'b0),
+      .qpc_cmd_status  (8'd0)
   );
 
   // ==========================================================================
