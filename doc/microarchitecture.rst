@@ -691,6 +691,32 @@ index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``,
 whose writes are registered before its two copies. A read in the cycle of such a
 write takes the index from the decision stage's bypass.
 
+A visit fetches only for a QP in RTS or in ERROR, whose WQEs are fetched to
+be flushed. A visit of a QP in another state fetches nothing, releases its
+pin and asks the doorbell manager to clear the active bit. The doorbell
+manager keeps a send bit beside each SQ producer index, and the clear is
+done only when the send bit is clear and the producer index is still the
+one the visit carried. The send bit is written when the context cache
+answers a ``QP_MODIFY`` with success, set for RTS and cleared for any other
+state, and ``QP_CREATE`` clears it. A change to RTS also sets the active
+bit, so the WQEs of doorbells rung before RTS are fetched without a new
+doorbell. Because the send bit is set first, a visit answered with the old
+state just before the change cannot clear the active bit after it has been
+set. A QP in RTS with nothing to fetch is visited once more, and the
+producer index compare then clears its bit.
+
+The ``actreq`` operations are listed in the following table.
+
+================  =============================================================
+Operation         Effect on the active bit
+================  =============================================================
+``CLEAR_IF_PI``   Cleared if the producer index equals the one carried
+``CLEAR_BUDGET``  Cleared
+``SET``           Set
+``CLEAR_IDLE``    Cleared if the producer index equals the one carried and
+                  the send bit is clear
+================  =============================================================
+
 The room of each class is registered from the class counts of the cycle before.
 The decision takes the previous decision's count off that room, whatever its
 class, so a class never goes past its reserve or its cap. A free that the

@@ -29,7 +29,9 @@ module dn_db_chk (
     input logic                    qperr_queue_ready,
     input logic                    set_queue_push,
     input logic                    set_queue_ready,
-    input logic                    cmd_done
+    input logic                    cmd_done,
+    input logic                    modify_start,
+    input logic                    mode_pending
 );
 
   // The antecedents name rst as well, because disable iff reads its current
@@ -51,6 +53,11 @@ module dn_db_chk (
       s_dbell_data
   ))
   else $error("dn_db: doorbell source broke the handshake");
+
+  // a state change must reach the send bits before the next modify
+  mode_taken_in_time :
+  assert property (@(posedge clk) disable iff (rst) !rst && modify_start |-> !mode_pending)
+  else $error("dn_db: QP_MODIFY arrived while the last state change still waits");
 
   actreq_held :
   assert property (@(posedge clk) disable iff (rst)
@@ -170,5 +177,7 @@ bind dn_db dn_db_chk dn_db_chk_inst (
     .qperr_queue_ready(u_rq.u_qperr_queue.s_ready),
     .set_queue_push   (u_sq.s2_valid_reg & u_sq.s2_set_reg),
     .set_queue_ready  (u_sq.u_set_queue.s_ready),
-    .cmd_done         (cmd_done)
+    .cmd_done         (cmd_done),
+    .modify_start     (cmd_qp_modify),
+    .mode_pending     (mode_pending_reg)
 );
