@@ -279,3 +279,8 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
+   * - Send bit left clear after a failed reload on entry to RTS
+     - The doorbell manager sets a QP's send bit and active bit only when the
+       context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
+       ends with status 3 still writes the new state, so the QP's WQEs posted
+       before it are fetched only after its next send doorbell.
