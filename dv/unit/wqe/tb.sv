@@ -154,6 +154,7 @@ module tb;
     int          fetch_start;
     bit          active;
     bit          in_error;
+    bit          sends;
     longint      error_cycle;
     int          held;
     int          retry_pct;
@@ -173,6 +174,8 @@ module tb;
   int sets_seen = 0;
   int budget_clears = 0;
   int pi_clears = 0;
+  int idle_clears = 0;
+  int held_answers = 0;
   int retries_sent = 0;
   int gathers_done = 0;
   int body_checks = 0;
@@ -247,6 +250,12 @@ module tb;
             sets_seen++;
             qp[q].active = 1'b1;
           end
+          `DN_ACTOP_CLEAR_IDLE: begin
+            idle_clears++;
+            if (int'(req[`DN_ACTREQ_PI]) == (qp[q].pi & 16'hffff) && !qp[q].sends) begin
+              qp[q].active = 1'b0;
+            end
+          end
           default: fail("unknown active request");
         endcase
       end
@@ -316,7 +325,10 @@ module tb;
           end else begin
             rsp[`DN_CTXRSP_STATUS]    = `DN_CTXS_OK;
             rsp[`DN_CTXRSP_CSLOT]     = 11'(qp[q].cslot);
-            rsp[`DN_CTXRSP_STATE]     = qp[q].in_error ? `DN_QPS_ERROR : `DN_QPS_RTS;
+            rsp[`DN_CTXRSP_STATE]     = qp[q].in_error ? `DN_QPS_ERROR :
+                                        qp[q].sends ? `DN_QPS_RTS :
+                                        q[0] ? `DN_QPS_RTR : `DN_QPS_INIT;
+            if (!qp[q].in_error && !qp[q].sends) held_answers++;
             conn[`DN_QPC_SQ_BASE]     = qp[q].base;
             conn[`DN_QPC_SQ_LOG]      = 4'(qp[q].log_size);
             conn[`DN_QPC_CLASS]       = 3'(qp[q].cls);
@@ -373,6 +385,7 @@ module tb;
           if (beats < 1 || beats > 4) fail("burst length");
           if ((addr >> 9) != ((addr + 128 * beats - 1) >> 9)) fail("burst crosses 512 bytes");
           if (slot + beats > (1 << qp[q].log_size)) fail("burst runs past the ring end");
+          if (!qp[q].sends && !qp[q].in_error) fail($sformatf("QP %0d fetched outside RTS", q));
           // the index is the one after everything already fetched for this QP
           item.q     = q;
           item.index = qp[q].fetch_start;
@@ -641,6 +654,7 @@ module tb;
       qp[q].fetch_start     = qp[q].pi;
       qp[q].active          = 1'b0;
       qp[q].in_error        = 1'b0;
+      qp[q].sends           = 1'b1;
       qp[q].held            = 0;
       qp[q].retry_pct       = rng.percent(10) ? 30 : 0;
       cslot_qp[qp[q].cslot] = q;
@@ -811,6 +825,32 @@ module tb;
     ctx_delay_max = 30;
     $display("stale visits done: announced %0d pi clears %0d errors %0d", announced, pi_clears,
              errors);
+
+    // QPs outside RTS fetch nothing and stop being visited, and their posts
+    // are fetched once they enter RTS, which sets their active bits
+    for (int q = 0; q < QPS; q += 4) qp[q].sends = 1'b0;
+    doorbells = 1'b1;
+    repeat (6000) @(posedge clk);
+    doorbells = 1'b0;
+    repeat (3000) @(posedge clk);
+    begin
+      automatic int answers_before = held_answers;
+      automatic int kept = 0;
+      repeat (2000) @(posedge clk);
+      if (held_answers != answers_before)
+        fail($sformatf("%0d visits to QPs outside RTS with nothing new posted",
+                       held_answers - answers_before));
+      for (int q = 0; q < QPS; q += 4) begin
+        if (qp[q].active) fail($sformatf("QP %0d outside RTS is still active", q));
+        if (qp[q].pi != qp[q].next_announce) kept++;
+        qp[q].sends  = 1'b1;
+        qp[q].active = 1'b1;
+      end
+      if (kept == 0) fail("no QP outside RTS was left with a post");
+      drain();
+      $display("outside RTS done: %0d QPs kept posts, %0d answers, %0d idle clears, errors %0d",
+               kept, held_answers, idle_clears, errors);
+    end
 
     // QPs in ERROR keep being served, later posts included
     hold_min = 5;
