@@ -60,7 +60,8 @@ module tb;
   endtask
 
   initial begin
-    dn_model_qp qp;
+    dn_model_qp      qp;
+    longint unsigned sent_before;
 
     h.test_name      = "top_send_rts_only";
     h.watchdog_limit = 2_000_000;
@@ -104,6 +105,18 @@ module tb;
         h.fail($sformatf("A's QP %0d sent nothing after RTS", qpn_a(k)));
       end
     end
+
+    // RTS to RESET, then a WRITE posted and rung that must stay unsent
+    sent_before = h.a.model.qps[qpn_a(0)].request_frames;
+    h.a.modify_qp(qpn_a(0), QPS_RESET, 1'b0, 0, 1'b0, 0);
+    h.post_transfer(0, qpn_a(0), qpn_b(0), WOP_WRITE, h.random.range(1, 3000), 1);
+    h.a.ring_sq(qpn_a(0));
+    repeat (HOLD_CYCLES) @(posedge h.clk);
+    if (h.a.model.qps[qpn_a(0)].request_frames != sent_before) begin
+      h.fail($sformatf("A's QP %0d sent %0d request frames while in RESET", qpn_a(0),
+                       h.a.model.qps[qpn_a(0)].request_frames - sent_before));
+    end
+    h.a.model.qps[qpn_a(0)].abandoned = 1'b1;
 
     h.check_counters();
     h.finish();
