@@ -685,8 +685,8 @@ The QP states are RESET (0), INIT (1), RTR (2), RTS (3) and ERROR (6). The
 allowed ``QP_MODIFY`` changes are RESET to INIT, INIT to RTR, RTR to RTS, and
 any state to ERROR or RESET. A QP receives requests in RTR and RTS, and sends
 in RTS. Send doorbells rung for a QP that is not in RTS are kept, and its WQEs
-are fetched when it enters RTS. A frame for a QP in RESET or INIT, or not created, is dropped and
-counted. A QP in ERROR receives nothing and sends nothing, and flushes every
+are fetched when it enters RTS, or flushed when it enters ERROR. A frame for a
+QP in RESET or INIT, or not created, is dropped and counted. A QP in ERROR receives nothing and sends nothing, and flushes every
 WQE.
 
 8.2 Responder

@@ -694,16 +694,16 @@ write takes the index from the decision stage's bypass.
 A visit fetches only for a QP in RTS or in ERROR, whose WQEs are fetched to
 be flushed. A visit of a QP in another state fetches nothing, releases its
 pin and asks the doorbell manager to clear the active bit. The doorbell
-manager keeps a send bit beside each SQ producer index, and the clear is
-done only when the send bit is clear and the producer index is still the
-one the visit carried. The send bit is written when the context cache
-answers a ``QP_MODIFY`` with success, set for RTS and cleared for any other
-state, and ``QP_CREATE`` clears it. A change to RTS also sets the active
-bit, so the WQEs of doorbells rung before RTS are fetched without a new
-doorbell. Because the send bit is set first, a visit answered with the old
-state just before the change cannot clear the active bit after it has been
-set. A QP in RTS with nothing to fetch is visited once more, and the
-producer index compare then clears its bit.
+manager keeps a fetch bit beside each SQ producer index, and the clear is
+done only when the fetch bit is clear and the producer index is still the
+one the visit carried. The fetch bit is written when the context cache
+answers a ``QP_MODIFY`` with success, set for RTS and ERROR and cleared for
+any other state, and ``QP_CREATE`` clears it. A change to RTS or ERROR also
+sets the active bit, so the WQEs of doorbells rung before it are fetched
+without a new doorbell. Because the fetch bit is set first, a visit
+answered with the old state just before the change cannot clear the active
+bit after it has been set. A QP with nothing to fetch is visited once more,
+and the producer index compare then clears its bit.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -714,7 +714,7 @@ Operation         Effect on the active bit
 ``CLEAR_BUDGET``  Cleared
 ``SET``           Set
 ``CLEAR_IDLE``    Cleared if the producer index equals the one carried and
-                  the send bit is clear
+                  the fetch bit is clear
 ================  =============================================================
 
 The room of each class is registered from the class counts of the cycle before.

@@ -54,7 +54,7 @@ module dn_db_chk (
   ))
   else $error("dn_db: doorbell source broke the handshake");
 
-  // a state change must reach the send bits before the next modify
+  // a state change must reach the fetch bits before the next modify
   mode_taken_in_time :
   assert property (@(posedge clk) disable iff (rst) !rst && modify_start |-> !mode_pending)
   else $error("dn_db: QP_MODIFY arrived while the last state change still waits");

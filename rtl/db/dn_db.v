@@ -118,9 +118,10 @@ module dn_db (
   // QP state changes
   // ==========================================================================
   // QP_MODIFY is answered by the context cache alone. Its new state reaches
-  // the send bits only once the cache has answered it with success, because
-  // a visit of the QP that is answered after its send bit is set must
-  // already see the new state.
+  // the fetch bits only once the cache has answered it with success, because
+  // a visit of the QP that is answered after its fetch bit is set must
+  // already see the new state. A QP fetches in RTS, and in ERROR to flush.
+  wire [`DN_QPS_W-1:0] modify_state;
   wire             cmd_qp_modify;
   // only the state bits are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,9 +131,10 @@ module dn_db (
   reg              modify_wait_reg;
   reg              mode_pending_reg;
   reg  [QPN_W-1:0] modify_qpn_reg;
-  reg              modify_sends_reg;
+  reg              modify_fetch_reg;
 
   assign cmd_arg1      = s_cmd_data[`DN_CMD_ARG1];
+  assign modify_state  = cmd_arg1[`DN_QPS_W-1:0];
   assign cmd_qp_modify = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY &&
                          cmd_arg0 < `DN_NUM_QP;
 
@@ -157,7 +159,7 @@ module dn_db (
   always @(posedge clk) begin
     if (cmd_qp_modify) begin
       modify_qpn_reg   <= cmd_arg0[QPN_W-1:0];
-      modify_sends_reg <= cmd_arg1[`DN_QPS_W-1:0] == `DN_QPS_RTS;
+      modify_fetch_reg <= (modify_state == `DN_QPS_RTS) || (modify_state == `DN_QPS_ERROR);
     end
   end
 
@@ -199,7 +201,7 @@ module dn_db (
       .s_mode_valid  (mode_pending_reg),
       .s_mode_ready  (mode_ready),
       .s_mode_qpn    (modify_qpn_reg),
-      .s_mode_sends  (modify_sends_reg),
+      .s_mode_fetch  (modify_fetch_reg),
       .m_act_valid   (m_act_valid),
       .m_act_ready   (m_act_ready),
       .m_act_data    (m_act_data),

@@ -19,7 +19,7 @@ module dn_db_sq (
     input  wire                    s_mode_valid,
     output wire                    s_mode_ready,
     input  wire [   `DN_QPN_W-1:0] s_mode_qpn,
-    input  wire                    s_mode_sends,
+    input  wire                    s_mode_fetch,
     output wire                    m_act_valid,
     input  wire                    m_act_ready,
     output wire [   `DN_ACT_W-1:0] m_act_data,
@@ -33,11 +33,11 @@ module dn_db_sq (
   // ==========================================================================
   // Sixteen QPs share a RAM row, so the clear after reset walks 1,024
   // rows and every update is a read-modify-write of its row. A QP's lane
-  // holds its producer index and, above it, its send bit.
+  // holds its producer index and, above it, its fetch bit.
   localparam QPN_W = `DN_QPN_W;
   localparam IDX_W = `DN_IDX_W;
   localparam LANE_BITS = IDX_W + 1;
-  localparam SENDS_BIT = IDX_W;
+  localparam FETCH_BIT = IDX_W;
   localparam LANE_W = 4;
   localparam LANES = 1 << LANE_W;
   localparam ROW_W = QPN_W - LANE_W;
@@ -139,15 +139,15 @@ module dn_db_sq (
   reg                 s1_valid_reg;
   reg                 s1_create_reg;
   reg                 s1_mode_reg;
-  reg                 s1_sends_reg;
+  reg                 s1_fetch_reg;
   reg  [   QPN_W-1:0] s1_qpn_reg;
   reg  [   IDX_W-1:0] s1_pi_reg;
   wire [ROW_BITS-1:0] s1_ram_row;
   wire [ROW_BITS-1:0] s1_row;
   wire [   IDX_W-1:0] s1_old_pi;
-  wire                s1_old_sends;
+  wire                s1_old_fetch;
   reg  [   IDX_W-1:0] s1_new_pi;
-  reg                 s1_new_sends;
+  reg                 s1_new_fetch;
   reg  [ROW_BITS-1:0] s1_new_row;
 
   // Room in the set queue for every doorbell already in the pipeline
@@ -187,7 +187,7 @@ module dn_db_sq (
   always @(posedge clk) begin
     s1_create_reg <= create_take;
     s1_mode_reg   <= mode_take;
-    s1_sends_reg  <= s_mode_sends;
+    s1_fetch_reg  <= s_mode_fetch;
     s1_qpn_reg    <= create_take ? s_create_qpn : mode_take ? s_mode_qpn : s_sq_qpn;
     s1_pi_reg     <= create_take ? {IDX_W{1'b0}} : s_sq_pi;
   end
@@ -203,19 +203,19 @@ module dn_db_sq (
       last_data_reg
   );
   assign s1_old_pi    = s1_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+:IDX_W];
-  assign s1_old_sends = s1_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+SENDS_BIT];
+  assign s1_old_fetch = s1_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+FETCH_BIT];
 
   // lane update
   always @* begin
     if (s1_mode_reg) begin
       s1_new_pi    = s1_old_pi;
-      s1_new_sends = s1_sends_reg;
+      s1_new_fetch = s1_fetch_reg;
     end else begin
       s1_new_pi    = s1_pi_reg;
-      s1_new_sends = s1_old_sends & ~s1_create_reg;
+      s1_new_fetch = s1_old_fetch & ~s1_create_reg;
     end
     s1_new_row = s1_row;
-    s1_new_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+:LANE_BITS] = {s1_new_sends, s1_new_pi};
+    s1_new_row[s1_qpn_reg[LANE_W-1:0]*LANE_BITS+:LANE_BITS] = {s1_new_fetch, s1_new_pi};
   end
 
   always @(posedge clk) begin
@@ -227,10 +227,11 @@ module dn_db_sq (
   end
 
   // A doorbell that repeats the index leaves the active bit alone. Entering
-  // RTS always sets it, and a visit with nothing to fetch clears it again.
+  // RTS or ERROR always sets it, and a visit with nothing to fetch clears it
+  // again.
   always @(posedge clk) begin
     s2_set_reg <= s1_valid_reg & ~s1_create_reg &
-                  (s1_mode_reg ? s1_sends_reg : (s1_pi_reg != s1_old_pi));
+                  (s1_mode_reg ? s1_fetch_reg : (s1_pi_reg != s1_old_pi));
     s2_qpn_reg      <= s1_qpn_reg;
     s2_pi_reg       <= s1_new_pi;
     s2_row_data_reg <= s1_new_row;
@@ -334,7 +335,7 @@ module dn_db_sq (
   );
 
   wire [IDX_W-1:0] second_pi = second_row[second_qpn_reg[LANE_W-1:0]*LANE_BITS+:IDX_W];
-  wire second_sends = second_row[second_qpn_reg[LANE_W-1:0]*LANE_BITS+SENDS_BIT];
+  wire second_fetch = second_row[second_qpn_reg[LANE_W-1:0]*LANE_BITS+FETCH_BIT];
 
   // ==========================================================================
   // Actreq pipeline
@@ -356,7 +357,7 @@ module dn_db_sq (
       a2_set_reg <= a1_valid_reg && a1_op_reg == `DN_ACTOP_SET;
       a2_clear_reg <= a1_valid_reg && (a1_op_reg == `DN_ACTOP_CLEAR_BUDGET ||
           (a1_op_reg == `DN_ACTOP_CLEAR_IF_PI && a1_pi_reg == second_pi) ||
-          (a1_op_reg == `DN_ACTOP_CLEAR_IDLE && a1_pi_reg == second_pi && !second_sends));
+          (a1_op_reg == `DN_ACTOP_CLEAR_IDLE && a1_pi_reg == second_pi && !second_fetch));
     end
   end
 

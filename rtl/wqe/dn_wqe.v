@@ -590,8 +590,9 @@ module dn_wqe (
 
   // send gate
   // A QP that is neither in RTS nor flushing fetches nothing. Its active bit
-  // is cleared only while the doorbell manager has not seen it enter RTS, so
-  // a visit answered just before the change cannot drop its doorbells.
+  // is cleared only while the doorbell manager has not seen it enter RTS or
+  // ERROR, so a visit answered just before the change cannot drop its
+  // doorbells.
   wire d_held = d_ok && !d_flushed && (d_state != `DN_QPS_RTS);
 
   assign count = (d_parked || d_held) ? 4'd0 : count_open;
