@@ -279,8 +279,16 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
-   * - Send bit left clear after a failed reload on entry to RTS
-     - The doorbell manager sets a QP's send bit and active bit only when the
+   * - Fetch bit left clear after a failed reload on entry to RTS
+     - The doorbell manager sets a QP's fetch bit and active bit only when the
        context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
        ends with status 3 still writes the new state, so the QP's WQEs posted
        before it are fetched only after its next send doorbell.
+   * - No flush CQE for WQEs rung before RTS and flushed from INIT
+     - A QP in INIT whose SQ doorbell was rung is moved to ERROR. The
+       prefetcher then fetches its WQE as flushed, but no flush CQE is
+       written within 1,000,000 cycles, where the model expects one with
+       status 4 (A's QP 5533 in a run of ``top_send_rts_only`` with one more
+       QP taken from INIT to ERROR, seeds 1 and 2). The WQEs of a QP moved
+       to ERROR from RTS are flushed (``top_error_flush``). The phase is left
+       out of the test until the flush path takes a QP that never sent.
