@@ -94,16 +94,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        had WQEs read again (9, 34, 33 and 33 by quarter of the delay sweep).
        Seed 2 sends the SEND with immediate in place of the WRITE on QPs
        2117, 2101 and 2071.
-   * - QP in INIT sends after its send doorbell
-     - ``top_ctx_kept_ways``
-     - The context set of the test still serves new QPs (eight QPs done
-       11,537 cycles after the abandoned fills, seed 1). But four QPs of B
-       in INIT, each with one WRITE posted, send that WRITE as soon as
-       their send doorbell is rung, where a QP sends only in RTS. B then
-       drops A's ACKs as frames for a QP not ready (``RX_QP_DROP`` reads 31
-       against 27), and after the QPs are taken to RTS the WRITE of QP
-       5385 is not completed within 150,000 cycles. Seed 2 is the same
-       (11,525 cycles).
 
 2. Open cases
 =============
@@ -336,3 +326,16 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
+   * - Fetch bit left clear after a failed reload on entry to RTS
+     - The doorbell manager sets a QP's fetch bit and active bit only when the
+       context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
+       ends with status 3 still writes the new state, so the QP's WQEs posted
+       before it are fetched only after its next send doorbell.
+   * - No flush CQE for WQEs rung before RTS and flushed from INIT
+     - A QP in INIT whose SQ doorbell was rung is moved to ERROR. The
+       prefetcher then fetches its WQE as flushed, but no flush CQE is
+       written within 1,000,000 cycles, where the model expects one with
+       status 4 (A's QP 5533 in a run of ``top_send_rts_only`` with one more
+       QP taken from INIT to ERROR, seeds 1 and 2). The WQEs of a QP moved
+       to ERROR from RTS are flushed (``top_error_flush``). The phase is left
+       out of the test until the flush path takes a QP that never sent.
