@@ -39,6 +39,7 @@ module tb;
   localparam longint unsigned TIMEOUT_CYCLES   = longint'(TICK_CYCLES) << TIMEOUT;
   localparam int unsigned     ACK_HOLD         = 5000;
   localparam int unsigned     LATER_ACK_HOLD   = 9000;
+  localparam int unsigned     SEND_LAG         = 2000;
   localparam int unsigned     ACKED_A          = 60;
   localparam int unsigned     ACKED_B          = 660;
   localparam bit [23:0]       ACKED_PSN        = 24'hff_fff8;
@@ -216,8 +217,12 @@ module tb;
     repeat (FILL_CYCLES) @(posedge h.clk);
 
     // released QPs: held ACKs, a lost packet and rate-limited sends
-    // The ACKs after the first are held longer, so the released QP still
-    // has packets above una to resend once the first one has moved una.
+    // The SEND behind the WRITE reaches B late, so B acknowledges the WRITE
+    // alone first. The ACKs after that one are held longer, so the released
+    // QP still has packets above una to resend once the first one has moved
+    // una into the middle of its work.
+    h.link.a_to_b.delay_match(-1, ACKED_B, int'(ACKED_PSN + 24'd12), SEND_LAG, 0, 0);
+    h.link.a_to_b.delay_match(-1, ACKED_B, int'(ACKED_PSN + 24'd13), SEND_LAG, 0, 0);
     h.link.b_to_a.delay_match(-1, ACKED_A, -1, LATER_ACK_HOLD, 1, 0);
     h.link.b_to_a.delay_match(-1, ACKED_A, -1, ACK_HOLD, 0, 0);
     h.link.b_to_a.delay_match(-1, NAKED_A, -1, ACK_HOLD, 0, 0);
