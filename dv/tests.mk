@@ -257,6 +257,10 @@ TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
 top_shares.timeout          := 900
 
+TOP_TESTS                   += top_shares_one_qp
+top_shares_one_qp.seeds     := 1
+top_shares_one_qp.timeout   := 900
+
 TOP_TESTS                   += top_isolation_across
 top_isolation_across.seeds  := 1
 top_isolation_across.timeout := 900

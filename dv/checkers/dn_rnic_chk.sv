@@ -4,7 +4,10 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rnic_chk (
+module dn_rnic_chk #(
+    // The specification's MAC FIFO figure, in cycles
+    parameter int RX_STALL_LIMIT = 16
+) (
     input logic                       clk,
     input logic                       rst,
     input logic                       engine_init_done,
@@ -35,6 +38,7 @@ module dn_rnic_chk (
     input logic [     `DN_DATA_W-1:0] m_axis_tx_tdata,
     input logic [     `DN_KEEP_W-1:0] m_axis_tx_tkeep,
     input logic                       m_axis_tx_tlast,
+    input logic                       s_axis_rx_tvalid,
     input logic                       s_axis_rx_tready
 );
 
@@ -64,6 +68,32 @@ module dn_rnic_chk (
   rx_closed_after_fatal :
   assert property (@(posedge clk) disable iff (rst) fatal |-> !s_axis_rx_tready)
   else $error("dn_rnic: receive stream open after a fatal error");
+
+  // ==========================================================================
+  // Receive stream stalls
+  // ==========================================================================
+  // A request without RX room is dropped rather than held at the port, so
+  // tready may fall only for as long as the MAC's FIFO covers.
+  int unsigned rx_stall_reg;
+  int unsigned rx_stall_longest_reg = 0;
+
+  always @(posedge clk) begin
+    if (rst || !engine_init_done || fatal || !s_axis_rx_tvalid || s_axis_rx_tready) begin
+      rx_stall_reg <= 0;
+    end else begin
+      rx_stall_reg <= rx_stall_reg + 1;
+      if (rx_stall_reg + 1 > rx_stall_longest_reg) begin
+        rx_stall_longest_reg <= rx_stall_reg + 1;
+      end
+    end
+  end
+
+  // once per stall
+  rx_stall_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_stall_reg != RX_STALL_LIMIT + 1)
+  else $error("dn_rnic: receive stream holds tready low against a valid beat for over %0d cycles",
+              RX_STALL_LIMIT);
 
   // ==========================================================================
   // Commands seen on the register port
@@ -484,6 +514,8 @@ module dn_rnic_chk (
   final begin
     $display("%m: %0d request frames and %0d CQEs checked at the ports", requests_checked_reg,
              cqes_checked_reg);
+    $display("%m: longest receive stall against a valid beat %0d cycles, limit %0d",
+             rx_stall_longest_reg, RX_STALL_LIMIT);
   end
 
   cqe_once_in_post_order :
@@ -524,5 +556,6 @@ bind dn_rnic dn_rnic_chk dn_rnic_chk_inst (
     .m_axis_tx_tdata (m_axis_tx_tdata),
     .m_axis_tx_tkeep (m_axis_tx_tkeep),
     .m_axis_tx_tlast (m_axis_tx_tlast),
+    .s_axis_rx_tvalid(s_axis_rx_tvalid),
     .s_axis_rx_tready(s_axis_rx_tready)
 );

@@ -732,8 +732,13 @@ module dn_harness
   localparam int unsigned CNT_TX_FRAMES  = 0;
   localparam int unsigned CNT_RX_FRAMES  = 1;
   localparam int unsigned CNT_RX_QP_DROP = 5;
+  localparam int unsigned CNT_PARK_DROP  = 6;
   localparam int unsigned CNT_CQE        = 13;
   localparam int unsigned CNT_INTERRUPT  = 14;
+
+  // Counters of requests the receiver dropped, with their names
+  localparam int unsigned DROP_COUNTERS[1]      = '{CNT_PARK_DROP};
+  localparam string       DROP_COUNTER_NAMES[1] = '{"RX_PARK_DROP"};
 
   longint unsigned a_frames_base = 0;
   longint unsigned b_frames_base = 0;
@@ -801,6 +806,25 @@ module dn_harness
           $error("%s: %s counter %0d reads %0d, expected %0d", test_name, side ? "B" : "A", n,
                  value, expected);
         end
+      end
+    end
+  endtask
+
+  // Requests dropped at each engine's receive port, summed over the drop
+  // counters and printed one line a counter.
+  task automatic report_drops(output longint unsigned dropped[2]);
+    bit [31:0] value;
+    for (int side = 0; side < 2; side++) begin
+      dropped[side] = 0;
+      foreach (DROP_COUNTERS[n]) begin
+        if (side) begin
+          b.read_counter(DROP_COUNTERS[n], value);
+        end else begin
+          a.read_counter(DROP_COUNTERS[n], value);
+        end
+        dropped[side] += value;
+        $display("%s: %s dropped %0d requests (%s)", test_name, side ? "B" : "A", value,
+                 DROP_COUNTER_NAMES[n]);
       end
     end
   endtask

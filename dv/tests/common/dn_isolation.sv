@@ -160,6 +160,7 @@ module dn_isolation
     real             rate;
     real             fraction;
     bit              failed;
+    longint unsigned dropped[2];
 
     h.test_name      = NAME;
     h.watchdog_limit = 1_500_000;
@@ -270,6 +271,7 @@ module dn_isolation
     end
 
     // The bulk WRITEs are left running; what was sent is checked.
+    h.report_drops(dropped);
     h.drain_cqs();
     h.board.report();
     if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0)

@@ -19,12 +19,13 @@ module tb;
   dn_harness h ();
 
   initial begin
-    dn_qp_config    cfg_a;
-    dn_qp_config    cfg_b;
-    dn_model_region source[QPS];
-    dn_model_region target[QPS];
-    dn_send_wqe_t   wqe;
-    real            rate;
+    dn_qp_config     cfg_a;
+    dn_qp_config     cfg_b;
+    dn_model_region  source[QPS];
+    dn_model_region  target[QPS];
+    dn_send_wqe_t    wqe;
+    real             rate;
+    longint unsigned dropped[2];
 
     h.test_name      = "top_line_rate";
     h.watchdog_limit = 1_500_000;
@@ -81,6 +82,7 @@ module tb;
     end
 
     h.wait_quiet(600_000);
+    h.report_drops(dropped);
     h.check_counters();
     h.finish();
   end
