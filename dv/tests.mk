@@ -416,3 +416,11 @@ top_timer_restart.seeds     := 1 2
 TOP_TESTS                   += top_read64_burst
 top_read64_burst.seeds      := 1 2
 top_read64_burst.timeout    := 900
+
+TOP_TESTS                   += top_rx_cold_bidir
+top_rx_cold_bidir.seeds     := 1 2
+top_rx_cold_bidir.timeout   := 1800
+
+TOP_TESTS                   += top_read_cold_lkey
+top_read_cold_lkey.seeds    := 1 2
+top_read_cold_lkey.timeout  := 900

@@ -338,6 +338,370 @@ module dn_harness
   endfunction
 
   // ==========================================================================
+  // READ response placement on either engine
+  // ==========================================================================
+  // With place_meter set, every READ response that reaches an engine is timed
+  // from the first cycle its first beat is offered at the receive port to
+  // the host write that places the last of its payload bytes. The test names
+  // each READ it posts with note_read, in post order, and the READ requests
+  // seen on the transmit port give each response PSN its place in the
+  // message. A byte written by a host write is charged to the oldest
+  // response still waiting for it, since one buffer may take many READs.
+  typedef struct {
+    bit [23:0]       first_psn;
+    int unsigned     count;
+    int unsigned     slot;
+    longint unsigned offset;
+  } dn_read_segment_t;
+
+  typedef struct {
+    int unsigned     side;
+    int unsigned     qpn;
+    longint unsigned arrival;
+    longint unsigned remaining;
+  } dn_place_wait_t;
+
+  typedef struct {
+    int unsigned id;
+    bit [127:0]  mask;
+  } dn_line_wait_t;
+
+  bit               place_meter = 1'b0;
+  dn_send_wqe_t     read_wqes[2][int unsigned][$];
+  int unsigned      read_cursor[2][int unsigned];
+  int unsigned      read_local[2][int unsigned];
+  dn_read_segment_t read_segments[2][int unsigned][$];
+  bit               responses_seen[longint unsigned];
+  dn_place_wait_t   place_waiting[int unsigned];
+  dn_line_wait_t    line_waiting[2][longint unsigned][$];
+  int unsigned      place_next_id   = 0;
+  longint unsigned  place_waits[2][$];
+  longint unsigned  placed_bytes[2][int unsigned];
+  longint unsigned  place_repeats   = 0;
+  longint unsigned  place_unmatched = 0;
+
+  bit               tx_in_frame[2];
+  bit               rx_in_frame[2];
+  bit               rx_offered[2];
+  longint unsigned  host_lines[2][$];
+  bit [127:0]       host_strobes[2][$];
+
+  // A READ that side's qpn posts, named in post order.
+  function automatic void note_read(int side, int unsigned qpn, dn_send_wqe_t wqe);
+    dn_model_qp qp;
+    qp = side ? b.model.qps[qpn] : a.model.qps[qpn];
+    read_wqes[side][qpn].push_back(wqe);
+    read_local[side][int'(qp.cfg.dqpn)] = qpn;
+    if (!read_cursor[side].exists(qpn)) begin
+      read_cursor[side][qpn] = 0;
+    end
+    if (!placed_bytes[side].exists(qpn)) begin
+      placed_bytes[side][qpn] = 0;
+    end
+  endfunction
+
+  function automatic longint unsigned wqe_length(dn_send_wqe_t wqe);
+    longint unsigned length;
+    length = 0;
+    for (int unsigned n = 0; n < wqe.num_sge && n < MAX_SGE; n++) begin
+      length += wqe_sge(wqe, n).length;
+    end
+    return length;
+  endfunction
+
+  function automatic int unsigned mtu_of(int side, int unsigned qpn);
+    dn_model_qp qp;
+    qp = side ? b.model.qps[qpn] : a.model.qps[qpn];
+    return pmtu_bytes(qp.cfg.pmtu);
+  endfunction
+
+  // A READ request leaving side. A PSN inside an earlier request of the QP
+  // is a resend of that READ from its middle; any other starts the next READ.
+  function automatic void note_read_request(int side, bit [23:0] dqpn, bit [23:0] psn,
+                                            bit [63:0] va, bit [31:0] length);
+    int unsigned      qpn;
+    int unsigned      mtu;
+    dn_read_segment_t segment;
+    dn_send_wqe_t     wqe;
+    int               distance;
+    if (!read_local[side].exists(int'(dqpn))) begin
+      return;
+    end
+    qpn          = read_local[side][int'(dqpn)];
+    mtu          = mtu_of(side, qpn);
+    segment.slot = read_cursor[side][qpn];
+    if (read_segments[side].exists(qpn)) begin
+      for (int i = read_segments[side][qpn].size() - 1; i >= 0; i--) begin
+        distance = psn_diff(psn, read_segments[side][qpn][i].first_psn);
+        if (distance >= 0 && distance < int'(read_segments[side][qpn][i].count)) begin
+          segment.slot = read_segments[side][qpn][i].slot;
+          break;
+        end
+      end
+    end
+    if (segment.slot >= read_wqes[side][qpn].size()) begin
+      place_unmatched++;
+      return;
+    end
+    wqe = read_wqes[side][qpn][segment.slot];
+    if (va < wqe.raddr || va > wqe.raddr + wqe_length(wqe)) begin
+      place_unmatched++;
+      return;
+    end
+    if (segment.slot == read_cursor[side][qpn]) begin
+      read_cursor[side][qpn]++;
+    end
+    segment.first_psn = psn;
+    segment.count     = packet_count(length, mtu);
+    segment.offset    = va - wqe.raddr;
+    read_segments[side][qpn].push_back(segment);
+  endfunction
+
+  // A READ response offered to side: its payload bytes become waiters on
+  // the host lines they land in.
+  function automatic void note_read_response(int side, bit [23:0] qpn_bits, bit [23:0] psn);
+    int unsigned      qpn;
+    longint unsigned  key;
+    dn_read_segment_t segment;
+    dn_send_wqe_t     wqe;
+    dn_sge_t          sges[$];
+    dn_chunk_t        chunks[$];
+    dn_model_engine   model;
+    string            why;
+    bit               found;
+    int               distance;
+    int unsigned      mtu;
+    int unsigned      id;
+    longint unsigned  start;
+    longint unsigned  length;
+    longint unsigned  sge_start;
+    longint unsigned  skip;
+    longint unsigned  take;
+    longint unsigned  address;
+    longint unsigned  line;
+    int unsigned      first;
+    int unsigned      count;
+    dn_line_wait_t    entry;
+
+    qpn = int'(qpn_bits);
+    key = (longint'(side) << 48) | (longint'(qpn) << 24) | longint'(psn);
+    if (responses_seen.exists(key)) begin
+      place_repeats++;
+      return;
+    end
+    responses_seen[key] = 1'b1;
+    found = 1'b0;
+    if (read_segments[side].exists(qpn)) begin
+      for (int i = read_segments[side][qpn].size() - 1; i >= 0; i--) begin
+        distance = psn_diff(psn, read_segments[side][qpn][i].first_psn);
+        if (distance >= 0 && distance < int'(read_segments[side][qpn][i].count)) begin
+          segment = read_segments[side][qpn][i];
+          found   = 1'b1;
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      place_unmatched++;
+      return;
+    end
+    model  = side ? b.model : a.model;
+    wqe    = read_wqes[side][qpn][segment.slot];
+    mtu    = mtu_of(side, qpn);
+    start  = segment.offset + longint'(distance) * mtu;
+    length = wqe_length(wqe) - start;
+    if (length > mtu) begin
+      length = mtu;
+    end
+    if (length == 0) begin
+      return;
+    end
+
+    id = place_next_id++;
+    place_waiting[id] = '{side: side, qpn: qpn, arrival: cycle, remaining: length};
+
+    // SGE pieces of the payload, then their host lines
+    model.send_sges(wqe, sges);
+    sge_start = 0;
+    foreach (sges[n]) begin
+      if (start + length > sge_start && start < sge_start + sges[n].length) begin
+        skip = (start > sge_start) ? start - sge_start : 0;
+        take = sges[n].length - skip;
+        if (sge_start + skip + take > start + length) begin
+          take = start + length - sge_start - skip;
+        end
+        if (!model.translate(sges[n].lkey, sges[n].addr + skip, take, 0, 1'b0,
+                             model.qps[qpn].cfg.pd, chunks, why)) begin
+          fail($sformatf("READ response of QP %0d PSN %06x: %s", qpn, psn, why));
+          continue;
+        end
+        foreach (chunks[c]) begin
+          address = chunks[c].addr;
+          while (address < chunks[c].addr + chunks[c].length) begin
+            line  = address & ~64'd127;
+            first = int'(address - line);
+            count = 128 - first;
+            if (address + count > chunks[c].addr + chunks[c].length) begin
+              count = int'(chunks[c].addr + chunks[c].length - address);
+            end
+            entry.id   = id;
+            entry.mask = ({128{1'b1}} >> (128 - count)) << first;
+            line_waiting[side][line].push_back(entry);
+            address += count;
+          end
+        end
+      end
+      sge_start += sges[n].length;
+    end
+  endfunction
+
+  // One host write beat on side, charged to the oldest waiters first.
+  function automatic void place_beat(int side, longint unsigned line, bit [127:0] strobe);
+    dn_line_wait_t waits[$];
+    dn_line_wait_t kept[$];
+    dn_line_wait_t entry;
+    bit [127:0]    left;
+    bit [127:0]    hit;
+    int unsigned   id;
+    if (!line_waiting[side].exists(line)) begin
+      return;
+    end
+    waits = line_waiting[side][line];
+    left  = strobe;
+    foreach (waits[i]) begin
+      entry = waits[i];
+      hit   = entry.mask & left;
+      if (hit != 0) begin
+        id          = entry.id;
+        left       &= ~hit;
+        entry.mask &= ~hit;
+        place_waiting[id].remaining -= $countones(hit);
+        placed_bytes[side][place_waiting[id].qpn] += $countones(hit);
+        if (place_waiting[id].remaining == 0) begin
+          place_waits[side].push_back(cycle - place_waiting[id].arrival);
+          place_waiting.delete(id);
+        end
+      end
+      if (entry.mask != 0) begin
+        kept.push_back(entry);
+      end
+    end
+    if (kept.size() == 0) begin
+      line_waiting[side].delete(line);
+    end else begin
+      line_waiting[side][line] = kept;
+    end
+  endfunction
+
+  function automatic int unsigned bth_offset(bit [1023:0] data);
+    return ({data[12*8+:8], data[13*8+:8]} == ETHERTYPE_IPV6) ? 14 + IPV6_BYTES + UDP_BYTES :
+                                                               14 + IPV4_BYTES + UDP_BYTES;
+  endfunction
+
+  function automatic bit [31:0] field_of(bit [1023:0] data, int unsigned offset,
+                                         int unsigned bytes);
+    bit [31:0] value;
+    value = 0;
+    for (int unsigned i = 0; i < bytes; i++) begin
+      value = (value << 8) | 32'(data[8*(offset+i)+:8]);
+    end
+    return value;
+  endfunction
+
+  // Frame starts and host write beats of one side
+  task automatic place_sample(int side, logic tx_valid, logic tx_ready, logic [1023:0] tx_data,
+                              logic tx_last, logic rx_valid, logic rx_ready,
+                              logic [1023:0] rx_data, logic rx_last, logic aw_valid,
+                              logic aw_ready, logic [63:0] aw_addr, logic [7:0] aw_len,
+                              logic w_valid, logic w_ready, logic [127:0] w_strobe);
+    int unsigned bth;
+    bit [7:0]    opcode;
+    if (tx_valid === 1'b1 && tx_ready === 1'b1) begin
+      if (!tx_in_frame[side]) begin
+        bth    = bth_offset(tx_data);
+        opcode = tx_data[8*bth+:8];
+        if (opcode == OP_READ_REQUEST) begin
+          note_read_request(side, 24'(field_of(tx_data, bth + 5, 3)),
+                            24'(field_of(tx_data, bth + 9, 3)),
+                            {field_of(tx_data, bth + 12, 4), field_of(tx_data, bth + 16, 4)},
+                            field_of(tx_data, bth + 24, 4));
+        end
+      end
+      tx_in_frame[side] = !(tx_last === 1'b1);
+    end
+    if (rx_valid === 1'b1) begin
+      if (!rx_in_frame[side] && !rx_offered[side]) begin
+        rx_offered[side] = 1'b1;
+        bth    = bth_offset(rx_data);
+        opcode = rx_data[8*bth+:8];
+        if (opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE,
+                           OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) begin
+          note_read_response(side, 24'(field_of(rx_data, bth + 5, 3)),
+                             24'(field_of(rx_data, bth + 9, 3)));
+        end
+      end
+      if (rx_ready === 1'b1) begin
+        rx_in_frame[side] = !(rx_last === 1'b1);
+        rx_offered[side]  = 1'b0;
+      end
+    end
+    if (aw_valid === 1'b1 && aw_ready === 1'b1) begin
+      for (int unsigned beat = 0; beat <= aw_len; beat++) begin
+        host_lines[side].push_back((aw_addr & ~64'd127) + 128 * beat);
+      end
+    end
+    if (w_valid === 1'b1 && w_ready === 1'b1) begin
+      host_strobes[side].push_back(w_strobe);
+    end
+    while (host_lines[side].size() > 0 && host_strobes[side].size() > 0) begin
+      place_beat(side, host_lines[side].pop_front(), host_strobes[side].pop_front());
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (place_meter && !rst) begin
+      place_sample(0, a_tx_tvalid, a_tx_tready, a_tx_tdata, a_tx_tlast, a_rx_tvalid, a_rx_tready,
+                   a_rx_tdata, a_rx_tlast, a.axi_awvalid, a.axi_awready, a.axi_awaddr,
+                   a.axi_awlen, a.axi_wvalid, a.axi_wready, a.axi_wstrb);
+      place_sample(1, b_tx_tvalid, b_tx_tready, b_tx_tdata, b_tx_tlast, b_rx_tvalid, b_rx_tready,
+                   b_rx_tdata, b_rx_tlast, b.axi_awvalid, b.axi_awready, b.axi_awaddr,
+                   b.axi_awlen, b.axi_wvalid, b.axi_wready, b.axi_wstrb);
+    end
+  end
+
+  // Nearest-rank percentile of a sample set
+  function automatic longint unsigned percentile_of(longint unsigned samples[$], int unsigned pct);
+    longint unsigned sorted[$];
+    int unsigned     rank;
+    if (samples.size() == 0) begin
+      return 0;
+    end
+    sorted = samples;
+    sorted.sort();
+    rank = (sorted.size() * pct + 99) / 100;
+    if (rank == 0) begin
+      rank = 1;
+    end
+    return sorted[rank - 1];
+  endfunction
+
+  // Waits of each engine and of both, and responses still unplaced
+  function automatic void place_report();
+    longint unsigned both[$];
+    for (int side = 0; side < 2; side++) begin
+      $display("%s: %s placed %0d READ responses, wait max %0d p99 %0d median %0d cycles",
+               test_name, side ? "B" : "A", place_waits[side].size(),
+               percentile_of(place_waits[side], 100), percentile_of(place_waits[side], 99),
+               percentile_of(place_waits[side], 50));
+      both = {both, place_waits[side]};
+    end
+    $display("%s: both engines, %0d READ responses, wait max %0d p99 %0d cycles", test_name,
+             both.size(), percentile_of(both, 100), percentile_of(both, 99));
+    $display("%s: %0d READ responses arrived again, %0d frames matched no READ, %0d responses wait",
+             test_name, place_repeats, place_unmatched, place_waiting.size());
+  endfunction
+
+  // ==========================================================================
   // Seeds
   // ==========================================================================
   dn_rand          random    = new(SEED + 5);
@@ -710,6 +1074,9 @@ module dn_harness
           added = 0;
           while (unsent + added < high && a.sq_free(qpns[i]) > 0) begin
             a.post_send(qpns[i], wqes[i]);
+            if (place_meter && wqes[i].op == WOP_READ) begin
+              note_read(0, qpns[i], wqes[i]);
+            end
             added++;
           end
           if (added > 0) begin
