@@ -338,7 +338,7 @@ module dn_harness
   endfunction
 
   // ==========================================================================
-  // READ response placement on either engine
+  // Response waits on either engine
   // ==========================================================================
   // With place_meter set, every READ response that reaches an engine is timed
   // from the first cycle its first beat is offered at the receive port to
@@ -380,11 +380,26 @@ module dn_harness
   longint unsigned  place_repeats   = 0;
   longint unsigned  place_unmatched = 0;
 
+  // ACK to send CQE: each SEND or WRITE is timed from the first ACK or NAK
+  // that covers its last PSN to the host write of its CQE.
+  typedef struct {
+    int unsigned index;
+    bit [23:0]   last_psn;
+  } dn_ack_wait_t;
+
+  int unsigned      message_count[2][int unsigned];
+  bit [23:0]        message_high[2][int unsigned];
+  dn_ack_wait_t     unacked[2][int unsigned][$];
+  longint unsigned  acked_at[2][longint unsigned];
+  longint unsigned  ack_waits[2][$];
+  int unsigned      peer_local[2][int unsigned];
+
   bit               tx_in_frame[2];
   bit               rx_in_frame[2];
   bit               rx_offered[2];
   longint unsigned  host_lines[2][$];
   bit [127:0]       host_strobes[2][$];
+  bit [1023:0]      host_data[2][$];
 
   // A READ that side's qpn posts, named in post order.
   function automatic void note_read(int side, int unsigned qpn, dn_send_wqe_t wqe);
@@ -593,6 +608,105 @@ module dn_harness
     end
   endfunction
 
+  // Local QP of side whose peer is dqpn, or -1
+  function automatic int local_of(int side, bit [23:0] dqpn);
+    dn_model_engine model;
+    if (peer_local[side].exists(int'(dqpn))) begin
+      return int'(peer_local[side][int'(dqpn)]);
+    end
+    model = side ? b.model : a.model;
+    foreach (model.qps[q]) begin
+      if (model.qps[q].cfg.dqpn == dqpn) begin
+        peer_local[side][int'(dqpn)] = q;
+        return int'(q);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The last packet of a new message leaving side takes the QP's next WQE
+  // index. READs and atomics complete on their responses, not on an ACK.
+  function automatic void note_message_end(int side, bit [7:0] opcode, bit [23:0] dqpn,
+                                           bit [23:0] psn, bit [31:0] length);
+    int           qpn;
+    bit [23:0]    last;
+    dn_ack_wait_t entry;
+    qpn = local_of(side, dqpn);
+    if (qpn < 0) begin
+      return;
+    end
+    last = psn;
+    if (opcode == OP_READ_REQUEST) begin
+      last = psn + 24'(packet_count(length, mtu_of(side, qpn)) - 1);
+    end
+    if (message_count[side].exists(qpn) && psn_diff(psn, message_high[side][qpn]) <= 0) begin
+      return;
+    end
+    if (!message_count[side].exists(qpn)) begin
+      message_count[side][qpn] = 0;
+    end
+    message_high[side][qpn] = last;
+    if (!(opcode inside {OP_READ_REQUEST, OP_COMPARE_SWAP, OP_FETCH_ADD})) begin
+      entry.index    = message_count[side][qpn] % 65536;
+      entry.last_psn = last;
+      unacked[side][qpn].push_back(entry);
+    end
+    message_count[side][qpn]++;
+  endfunction
+
+  // An ACK covers its PSN, a NAK the PSNs before it.
+  function automatic void note_ack(int side, bit [23:0] qpn_bits, bit [23:0] psn,
+                                   bit [7:0] syndrome);
+    int unsigned qpn;
+    bit [23:0]   covered;
+    qpn     = int'(qpn_bits);
+    covered = (syndrome[7:5] == 3'b000) ? psn : psn - 24'd1;
+    if (!unacked[side].exists(qpn)) begin
+      return;
+    end
+    while (unacked[side][qpn].size() > 0 &&
+           psn_diff(unacked[side][qpn][0].last_psn, covered) <= 0) begin
+      acked_at[side][(longint'(qpn) << 16) | longint'(unacked[side][qpn][0].index)] = cycle;
+      void'(unacked[side][qpn].pop_front());
+    end
+  endfunction
+
+  // Send CQEs in a host write beat of side
+  function automatic void note_cqe_beat(int side, longint unsigned line, bit [127:0] strobe,
+                                        bit [1023:0] data);
+    bit [511:0]      cqe;
+    longint unsigned address;
+    longint unsigned key;
+    bit              in_ring;
+    for (int half = 0; half < 2; half++) begin
+      if (strobe[64*half+:64] != {64{1'b1}}) begin
+        continue;
+      end
+      address = line + 64 * half;
+      in_ring = 1'b0;
+      if (side) begin
+        foreach (b.cqs[c]) begin
+          in_ring |= address >= b.cqs[c].base &&
+                     address < b.cqs[c].base + (64'(CQE_BYTES) << b.cqs[c].log_entries);
+        end
+      end else begin
+        foreach (a.cqs[c]) begin
+          in_ring |= address >= a.cqs[c].base &&
+                     address < a.cqs[c].base + (64'(CQE_BYTES) << a.cqs[c].log_entries);
+        end
+      end
+      cqe = data[512*half+:512];
+      if (!in_ring || !cqe[64]) begin
+        continue;
+      end
+      key = (longint'(cqe[23:0]) << 16) | longint'(cqe[63:48]);
+      if (acked_at[side].exists(key)) begin
+        ack_waits[side].push_back(cycle - acked_at[side][key]);
+        acked_at[side].delete(key);
+      end
+    end
+  endfunction
+
   function automatic int unsigned bth_offset(bit [1023:0] data);
     return ({data[12*8+:8], data[13*8+:8]} == ETHERTYPE_IPV6) ? 14 + IPV6_BYTES + UDP_BYTES :
                                                                14 + IPV4_BYTES + UDP_BYTES;
@@ -613,9 +727,12 @@ module dn_harness
                               logic tx_last, logic rx_valid, logic rx_ready,
                               logic [1023:0] rx_data, logic rx_last, logic aw_valid,
                               logic aw_ready, logic [63:0] aw_addr, logic [7:0] aw_len,
-                              logic w_valid, logic w_ready, logic [127:0] w_strobe);
-    int unsigned bth;
-    bit [7:0]    opcode;
+                              logic w_valid, logic w_ready, logic [127:0] w_strobe,
+                              logic [1023:0] w_data);
+    int unsigned     bth;
+    bit [7:0]        opcode;
+    longint unsigned line;
+    bit [127:0]      strobe;
     if (tx_valid === 1'b1 && tx_ready === 1'b1) begin
       if (!tx_in_frame[side]) begin
         bth    = bth_offset(tx_data);
@@ -625,6 +742,12 @@ module dn_harness
                             24'(field_of(tx_data, bth + 9, 3)),
                             {field_of(tx_data, bth + 12, 4), field_of(tx_data, bth + 16, 4)},
                             field_of(tx_data, bth + 24, 4));
+        end
+        if (opcode inside {OP_SEND_LAST, OP_SEND_LAST_IMM, OP_SEND_ONLY, OP_SEND_ONLY_IMM,
+                           OP_WRITE_LAST, OP_WRITE_LAST_IMM, OP_WRITE_ONLY, OP_WRITE_ONLY_IMM,
+                           OP_READ_REQUEST, OP_COMPARE_SWAP, OP_FETCH_ADD}) begin
+          note_message_end(side, opcode, 24'(field_of(tx_data, bth + 5, 3)),
+                           24'(field_of(tx_data, bth + 9, 3)), field_of(tx_data, bth + 24, 4));
         end
       end
       tx_in_frame[side] = !(tx_last === 1'b1);
@@ -639,6 +762,10 @@ module dn_harness
           note_read_response(side, 24'(field_of(rx_data, bth + 5, 3)),
                              24'(field_of(rx_data, bth + 9, 3)));
         end
+        if (opcode == OP_ACKNOWLEDGE) begin
+          note_ack(side, 24'(field_of(rx_data, bth + 5, 3)), 24'(field_of(rx_data, bth + 9, 3)),
+                   8'(field_of(rx_data, bth + 12, 1)));
+        end
       end
       if (rx_ready === 1'b1) begin
         rx_in_frame[side] = !(rx_last === 1'b1);
@@ -652,9 +779,13 @@ module dn_harness
     end
     if (w_valid === 1'b1 && w_ready === 1'b1) begin
       host_strobes[side].push_back(w_strobe);
+      host_data[side].push_back(w_data);
     end
     while (host_lines[side].size() > 0 && host_strobes[side].size() > 0) begin
-      place_beat(side, host_lines[side].pop_front(), host_strobes[side].pop_front());
+      line   = host_lines[side].pop_front();
+      strobe = host_strobes[side].pop_front();
+      place_beat(side, line, strobe);
+      note_cqe_beat(side, line, strobe, host_data[side].pop_front());
     end
   endtask
 
@@ -662,10 +793,10 @@ module dn_harness
     if (place_meter && !rst) begin
       place_sample(0, a_tx_tvalid, a_tx_tready, a_tx_tdata, a_tx_tlast, a_rx_tvalid, a_rx_tready,
                    a_rx_tdata, a_rx_tlast, a.axi_awvalid, a.axi_awready, a.axi_awaddr,
-                   a.axi_awlen, a.axi_wvalid, a.axi_wready, a.axi_wstrb);
+                   a.axi_awlen, a.axi_wvalid, a.axi_wready, a.axi_wstrb, a.axi_wdata);
       place_sample(1, b_tx_tvalid, b_tx_tready, b_tx_tdata, b_tx_tlast, b_rx_tvalid, b_rx_tready,
                    b_rx_tdata, b_rx_tlast, b.axi_awvalid, b.axi_awready, b.axi_awaddr,
-                   b.axi_awlen, b.axi_wvalid, b.axi_wready, b.axi_wstrb);
+                   b.axi_awlen, b.axi_wvalid, b.axi_wready, b.axi_wstrb, b.axi_wdata);
     end
   end
 
@@ -699,6 +830,16 @@ module dn_harness
              both.size(), percentile_of(both, 100), percentile_of(both, 99));
     $display("%s: %0d READ responses arrived again, %0d frames matched no READ, %0d responses wait",
              test_name, place_repeats, place_unmatched, place_waiting.size());
+    both = {};
+    for (int side = 0; side < 2; side++) begin
+      $display("%s: %s wrote %0d send CQEs after their ACKs, wait max %0d p99 %0d median %0d cycles",
+               test_name, side ? "B" : "A", ack_waits[side].size(),
+               percentile_of(ack_waits[side], 100), percentile_of(ack_waits[side], 99),
+               percentile_of(ack_waits[side], 50));
+      both = {both, ack_waits[side]};
+    end
+    $display("%s: both engines, %0d ACKs to send CQEs, wait max %0d p99 %0d cycles", test_name,
+             both.size(), percentile_of(both, 100), percentile_of(both, 99));
   endfunction
 
   // ==========================================================================
