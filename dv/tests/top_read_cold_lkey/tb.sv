@@ -2,10 +2,10 @@
 // tb.sv
 // READ placement of 15 QPs beside one QP with a cold lkey
 // ----------------------------------------------------------------------------
-// Fifteen QPs on A keep 64 KB READs from B in flight, and their placement
-// rate on A's host port is measured alone and then while a sixteenth QP
-// reads 512 bytes at a time into a buffer whose lkey A drops before each of
-// its READs. The send-side lkey check loads the key again, so it is dropped
+// Fifteen QPs on A keep two 16 KB READs each from B in flight, and their
+// placement rate on A's host port is measured alone and then while a
+// sixteenth QP reads 512 bytes at a time into a buffer whose lkey A drops
+// before each of its READs. The send-side lkey check loads the key again, so it is dropped
 // once more as soon as the READ request leaves A, before its response can
 // arrive. The cold QP's responses take a tiny part of the link, so by the
 // isolation rule of the specification the other QPs must keep their rate,
@@ -17,14 +17,15 @@ module tb;
   import dn_model_pkg::*;
 
   localparam int unsigned     WARM_QPS        = 15;
-  localparam longint unsigned WARM_BYTES      = 65536;
+  localparam longint unsigned WARM_BYTES      = 16384;
+  localparam bit [3:0]        WARM_DEPTH      = 4'd2;
   localparam longint unsigned COLD_BYTES      = 512;
   localparam int unsigned     COLD_SLOTS      = 64;
   localparam int unsigned     BACKLOG_LOW     = 4;
   localparam int unsigned     BACKLOG_HIGH    = 8;
   localparam int unsigned     HOST_LATENCY    = 400;
   localparam int unsigned     LINE_MILLIBYTES = 78125;
-  localparam int unsigned     WARM_CYCLES     = 8000;
+  localparam int unsigned     WARM_CYCLES     = 20_000;
   localparam int unsigned     WINDOW_CYCLES   = 60_000;
   localparam int unsigned     STEP_LIMIT      = 100_000;
   localparam real             KEPT_FRACTION   = 0.95;
@@ -36,10 +37,12 @@ module tb;
 
   dn_harness h ();
 
-  dn_model_region cold_source;
-  dn_model_region cold_landing;
-  bit             cold_run   = 1'b0;
-  int unsigned    cold_reads = 0;
+  dn_model_region  cold_source;
+  dn_model_region  cold_landing;
+  bit              cold_run   = 1'b0;
+  int unsigned     cold_reads = 0;
+  longint unsigned cold_sent[$];
+  longint unsigned cold_spans[$];
 
   // Bytes the warm QPs placed on A so far
   function automatic longint unsigned warm_placed();
@@ -88,9 +91,11 @@ module tb;
   // One small READ at a time, its lkey dropped before the doorbell and
   // again once the request has left, the next one after its data is placed
   task automatic cold_loop();
-    dn_send_wqe_t wqe;
-    int unsigned  cursor;
-    int unsigned  waited;
+    dn_send_wqe_t    wqe;
+    int unsigned     cursor;
+    int unsigned     waited;
+    longint unsigned rung;
+    longint unsigned sent;
     while (cold_run) begin
       h.a.command_ok(KEY_INVALIDATE, cold_landing.key() >> 8, 0, 0, 0, 0);
       wqe         = '{default: 0};
@@ -104,6 +109,7 @@ module tb;
       h.note_read(0, COLD_A, wqe);
       cursor = h.read_cursor[0][COLD_A];
       h.a.ring_sq(COLD_A);
+      rung = h.cycle;
 
       waited = 0;
       while (h.read_cursor[0][COLD_A] == cursor) begin
@@ -114,6 +120,7 @@ module tb;
           return;
         end
       end
+      sent = h.cycle;
       h.a.command_ok(KEY_INVALIDATE, cold_landing.key() >> 8, 0, 0, 0, 0);
 
       waited = 0;
@@ -125,6 +132,8 @@ module tb;
           return;
         end
       end
+      cold_sent.push_back(sent - rung);
+      cold_spans.push_back(h.cycle - sent);
       cold_reads++;
     end
   endtask
@@ -157,7 +166,8 @@ module tb;
     for (int unsigned q = 0; q <= WARM_QPS; q++) begin
       cfg_a = h.pair_config(PMTU_4096, 1'b0, 24'(q * 6007 + 3), 24'(q * 11), 1);
       cfg_b = h.pair_config(PMTU_4096, 1'b0, 24'(q * 11), 24'(q * 6007 + 3), 1);
-      cfg_a.class_id = 3'(q % 8);
+      cfg_a.class_id    = 3'(q % 8);
+      cfg_a.max_rd_atom = (q < WARM_QPS) ? WARM_DEPTH : 4'd15;
       h.connect(QPN_A + q, QPN_B + q, cfg_a, cfg_b);
     end
     h.commit_on_answers();
@@ -213,6 +223,9 @@ module tb;
     cold_run      = 1'b0;
     h.backlog_run = 1'b0;
     h.wait_quiet(400_000);
+    $display("top_read_cold_lkey: cold READs from doorbell to request max %0d median %0d cycles, from request to placed data max %0d median %0d cycles",
+             h.percentile_of(cold_sent, 100), h.percentile_of(cold_sent, 50),
+             h.percentile_of(cold_spans, 100), h.percentile_of(cold_spans, 50));
     h.place_report();
     h.report_drops(dropped);
     h.finish();
