@@ -29,7 +29,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        pool, it held about 120 cells while 80 shared cells stayed free, and
        it was still ready in only 62 percent of the cycles. Its QPs were on
        the staging ring about 5 percent of the time, with 1.5 of its 4 QPs
-       in staging contexts.
+       in staging contexts. Engine B also holds ``s_axis_rx_tready`` low
+       for 264 cycles as the streams start on cold keys, past the bound of
+       the top-level checker.
    * - Throughput with a cold key
      - ``top_isolation_across_cold_key``
      - The small QP's 99th-percentile latency stays within 1.01 times its
@@ -104,6 +106,44 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        all 448 responses without a refusal before the latest changes to the
        receive path, payload buffer, DMA, key cache and reliability's slot
        release were merged.
+   * - Receive stream held past the stall bound
+     - ``top_rx_cold_bidir``, ``top_isolation_across``,
+       ``top_isolation_within``
+     - The top-level checker lets ``s_axis_rx_tready`` stay low against a
+       valid beat for at most 16 cycles, the MAC FIFO figure that the
+       specification will give once a request without RX room is dropped at
+       once. Today such a request waits at the receive stream for up to
+       1,023 cycles (specification, section 10.4). In
+       ``top_rx_cold_bidir`` (seed 1) each engine starts two 32 KB WRITEs,
+       two 8 KB SENDs and a 16 KB READ on each of 16 QPs, with keys neither
+       engine has touched, uncached receive WQEs and a 400-cycle host.
+       Engine A then holds ``tready`` low for 309 cycles and engine B for
+       314. With the bound lifted the run passes, neither engine drops a
+       request, and READ responses are placed at most 686 cycles (99th
+       percentile 541) after their first beat. In both isolation tests
+       (seed 1) engine B holds ``tready`` low for 210 cycles as the bulk
+       WRITE streams start on cold keys. With the bound lifted they pass
+       with latency ratios of 1.21 and 1.24, full throughput and no drop.
+   * - Responses held at the receive stream behind a cold lkey
+     - ``top_read_cold_lkey``
+     - Fifteen QPs of engine A keep two 16 KB READs each in flight from B,
+       and a sixteenth reads 512 bytes at a time into a buffer whose lkey A
+       drops before each READ and again once the request has left. The
+       receive stream must not wait on one QP's condition (specification,
+       section 10.4), but in seed 1 engine A holds ``tready`` low against
+       READ response beats four times, for up to 45 cycles, while the cold
+       QP's responses wait for their key. The other QPs keep 0.995 of their
+       placement rate (71.18 against 71.54 bytes a cycle), within the 5%
+       margin, and each cold READ takes a median of 3,854 cycles from its
+       request to its placed data.
+   * - Weighted shares off with one QP a class
+     - ``top_shares_one_qp``
+     - With one QP in each class the classes take 47.93, 26.00, 13.03 and
+       13.04 percent of the bytes (seed 1) against weights of 50, 25, 12.5
+       and 12.5, each 4.0 to 4.3 percent of its weight away, while the
+       engine sends 78.12 frame bytes per cycle. Engine B also holds
+       ``s_axis_rx_tready`` low for 251 cycles as the streams start on cold
+       keys, past the bound of the top-level checker.
 
 2. Open cases
 =============
