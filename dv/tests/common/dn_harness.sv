@@ -380,8 +380,8 @@ module dn_harness
   longint unsigned  place_repeats   = 0;
   longint unsigned  place_unmatched = 0;
 
-  // ACK to send CQE: each SEND or WRITE is timed from the first ACK or NAK
-  // that covers its last PSN to the host write of its CQE.
+  // Each SEND or WRITE is also timed from the first ACK or NAK that covers
+  // its last PSN to the host write of its CQE.
   typedef struct {
     int unsigned index;
     bit [23:0]   last_psn;
@@ -431,7 +431,7 @@ module dn_harness
   endfunction
 
   // A READ request leaving side. A PSN inside an earlier request of the QP
-  // is a resend of that READ from its middle; any other starts the next READ.
+  // resends that READ from its middle, and any other starts the next READ.
   function automatic void note_read_request(int side, bit [23:0] dqpn, bit [23:0] psn,
                                             bit [63:0] va, bit [31:0] length);
     int unsigned      qpn;
@@ -472,8 +472,8 @@ module dn_harness
     read_segments[side][qpn].push_back(segment);
   endfunction
 
-  // A READ response offered to side: its payload bytes become waiters on
-  // the host lines they land in.
+  // A READ response offered to side, whose payload bytes wait on the host
+  // lines they land in
   function automatic void note_read_response(int side, bit [23:0] qpn_bits, bit [23:0] psn);
     int unsigned      qpn;
     longint unsigned  key;

@@ -51,8 +51,8 @@ module tb;
     return side ? QPN_B + pair : QPN_A + pair;
   endfunction
 
-  // Buffers for one WQE: the local one filled, the remote one with room for
-  // the data and a tail the transfer must leave alone.
+  // Buffers for one WQE. The remote one holds 64 bytes past the data, which
+  // the transfer must leave alone.
   function automatic work_t new_work(int side, int unsigned pair, bit [7:0] op,
                                      longint unsigned length);
     work_t work;
