@@ -108,7 +108,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        release were merged.
    * - Receive stream held past the stall bound
      - ``top_rx_cold_bidir``, ``top_isolation_across``,
-       ``top_isolation_within``
+       ``top_isolation_within``, ``top_isolation_across_cold_key``,
+       ``top_isolation_across_one_set``, ``top_set_pins``
      - The top-level checker lets ``s_axis_rx_tready`` stay low against a
        valid beat for at most 16 cycles, the MAC FIFO figure that the
        specification will give once a request without RX room is dropped at
@@ -124,6 +125,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        (seed 1) engine B holds ``tready`` low for 210 cycles as the bulk
        WRITE streams start on cold keys. With the bound lifted they pass
        with latency ratios of 1.21 and 1.24, full throughput and no drop.
+       Engine B holds ``tready`` low for 210 cycles in
+       ``top_isolation_across_cold_key``, for 766 in
+       ``top_isolation_across_one_set`` and for 158 in ``top_set_pins``
+       (seed 1), whose runs now stop at the checker's errors before their
+       own checks.
    * - Responses held at the receive stream behind a cold lkey
      - ``top_read_cold_lkey``
      - Fifteen QPs of engine A keep two 16 KB READs each in flight from B,
