@@ -109,7 +109,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Receive stream held past the stall bound
      - ``top_rx_cold_bidir``, ``top_isolation_across``,
        ``top_isolation_within``, ``top_isolation_across_cold_key``,
-       ``top_isolation_across_one_set``, ``top_set_pins``
+       ``top_isolation_across_one_set``, ``top_isolation_within_one_set``,
+       ``top_set_pins``
      - The top-level checker lets ``s_axis_rx_tready`` stay low against a
        valid beat for at most 16 cycles, the MAC FIFO figure that the
        specification will give once a request without RX room is dropped at
@@ -119,17 +120,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        two 8 KB SENDs and a 16 KB READ on each of 16 QPs, with keys neither
        engine has touched, uncached receive WQEs and a 400-cycle host.
        Engine A then holds ``tready`` low for 309 cycles and engine B for
-       314. With the bound lifted the run passes, neither engine drops a
-       request, and READ responses are placed at most 686 cycles (99th
-       percentile 541) after their first beat. In both isolation tests
+       314 (304 and 302 in seed 2). With the bound lifted both seeds pass,
+       neither engine drops a request, and READ responses are placed at
+       most 686 cycles (99th percentile 541) after their first beat. In both isolation tests
        (seed 1) engine B holds ``tready`` low for 210 cycles as the bulk
        WRITE streams start on cold keys. With the bound lifted they pass
        with latency ratios of 1.21 and 1.24, full throughput and no drop.
        Engine B holds ``tready`` low for 210 cycles in
-       ``top_isolation_across_cold_key``, for 766 in
-       ``top_isolation_across_one_set`` and for 158 in ``top_set_pins``
-       (seed 1), whose runs now stop at the checker's errors before their
-       own checks.
+       ``top_isolation_across_cold_key``, for 766 in both one-set tests and
+       for 158 in ``top_set_pins`` (seed 1), whose runs now stop at the
+       checker's errors before their own checks.
    * - Responses held at the receive stream behind a cold lkey
      - ``top_read_cold_lkey``
      - Fifteen QPs of engine A keep two 16 KB READs each in flight from B,
