@@ -136,12 +136,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        and a sixteenth reads 512 bytes at a time into a buffer whose lkey A
        drops before each READ and again once the request has left. The
        receive stream must not wait on one QP's condition (specification,
-       section 10.4), but in seed 1 engine A holds ``tready`` low against
-       READ response beats four times, for up to 45 cycles, while the cold
-       QP's responses wait for their key. The other QPs keep 0.995 of their
+       section 10.4), but engine A holds ``tready`` low against READ
+       response beats four times, for up to 45 cycles, while the cold QP's
+       responses wait for their key. The other QPs keep 0.995 of their
        placement rate (71.18 against 71.54 bytes a cycle), within the 5%
        margin, and each cold READ takes a median of 3,854 cycles from its
-       request to its placed data.
+       request to its placed data. Seeds 1 and 2 give the same figures.
    * - Weighted shares off with one QP a class
      - ``top_shares_one_qp``
      - With one QP in each class the classes take 47.93, 26.00, 13.03 and
