@@ -110,7 +110,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - ``top_rx_cold_bidir``, ``top_isolation_across``,
        ``top_isolation_within``, ``top_isolation_across_cold_key``,
        ``top_isolation_across_one_set``, ``top_isolation_within_one_set``,
-       ``top_set_pins``
+       ``top_set_pins``, ``top_rate_limit``
      - The top-level checker lets ``s_axis_rx_tready`` stay low against a
        valid beat for at most 16 cycles, the MAC FIFO figure that the
        specification will give once a request without RX room is dropped at
@@ -127,9 +127,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        WRITE streams start on cold keys. With the bound lifted they pass
        with latency ratios of 1.21 and 1.24, full throughput and no drop.
        Engine B holds ``tready`` low for 210 cycles in
-       ``top_isolation_across_cold_key``, for 766 in both one-set tests and
-       for 158 in ``top_set_pins`` (seed 1), whose runs now stop at the
-       checker's errors before their own checks.
+       ``top_isolation_across_cold_key``, for 766 in both one-set tests, for
+       158 in ``top_set_pins`` and for 164 in ``top_rate_limit`` (seed 1),
+       whose runs now stop at the checker's errors before their own checks.
    * - Responses held at the receive stream behind a cold lkey
      - ``top_read_cold_lkey``
      - Fifteen QPs of engine A keep two 16 KB READs each in flight from B,
