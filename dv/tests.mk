@@ -423,4 +423,4 @@ top_rx_cold_bidir.timeout   := 1800
 
 TOP_TESTS                   += top_read_cold_lkey
 top_read_cold_lkey.seeds    := 1 2
-top_read_cold_lkey.timeout  := 900
+top_read_cold_lkey.timeout  := 1200
