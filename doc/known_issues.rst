@@ -137,7 +137,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        drops before each READ and again once the request has left. The
        receive stream must not wait on one QP's condition (specification,
        section 10.4), but engine A holds ``tready`` low against READ
-       response beats four times, for up to 45 cycles, while the cold QP's
+       response beats six times, for up to 45 cycles, while the cold QP's
        responses wait for their key. The other QPs keep 0.995 of their
        placement rate (71.18 against 71.54 bytes a cycle), within the 5%
        margin, and each cold READ takes a median of 3,854 cycles from its
