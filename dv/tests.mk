@@ -269,6 +269,10 @@ TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
 top_shares.timeout          := 900
 
+TOP_TESTS                   += top_shares_one_qp
+top_shares_one_qp.seeds     := 1
+top_shares_one_qp.timeout   := 900
+
 TOP_TESTS                   += top_isolation_across
 top_isolation_across.seeds  := 1
 top_isolation_across.timeout := 900
@@ -466,3 +470,13 @@ top_release_race.timeout    := 1200
 TOP_TESTS                   += top_release_resend
 top_release_resend.seeds    := 1 2
 top_release_resend.timeout  := 900
+
+# Cold keys and cold receive WQEs both ways, with READs both ways
+TOP_TESTS                   += top_rx_cold_bidir
+top_rx_cold_bidir.seeds     := 1 2
+top_rx_cold_bidir.timeout   := 1800
+
+# One QP's READ responses on a cold lkey beside 15 others
+TOP_TESTS                   += top_read_cold_lkey
+top_read_cold_lkey.seeds    := 1 2
+top_read_cold_lkey.timeout  := 1200

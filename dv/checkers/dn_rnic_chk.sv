@@ -4,7 +4,10 @@
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
-module dn_rnic_chk (
+module dn_rnic_chk #(
+    // The specification's MAC FIFO figure, in cycles
+    parameter int RX_STALL_LIMIT = `DN_RX_STALL_MAX
+) (
     input logic                       clk,
     input logic                       rst,
     input logic                       engine_init_done,
@@ -35,7 +38,10 @@ module dn_rnic_chk (
     input logic [     `DN_DATA_W-1:0] m_axis_tx_tdata,
     input logic [     `DN_KEEP_W-1:0] m_axis_tx_tkeep,
     input logic                       m_axis_tx_tlast,
-    input logic                       s_axis_rx_tready
+    input logic                       s_axis_rx_tvalid,
+    input logic                       s_axis_rx_tready,
+    input logic [     `DN_DATA_W-1:0] s_axis_rx_tdata,
+    input logic                       s_axis_rx_tlast
 );
 
   localparam int BEAT_BYTES = `DN_DATA_W / 8;
@@ -64,6 +70,69 @@ module dn_rnic_chk (
   rx_closed_after_fatal :
   assert property (@(posedge clk) disable iff (rst) fatal |-> !s_axis_rx_tready)
   else $error("dn_rnic: receive stream open after a fatal error");
+
+  // ==========================================================================
+  // Receive stream stalls
+  // ==========================================================================
+  // A request without RX room is dropped rather than held at the port, so
+  // tready may fall only for as long as the MAC's FIFO covers. A response
+  // frame may wait longer, for reliability to free the response reserve.
+  localparam logic [7:0] OP_RESPONSE_FIRST = 8'h0d;
+  localparam logic [7:0] OP_RESPONSE_LAST  = 8'h12;
+
+  function automatic logic response_frame(logic [`DN_DATA_W-1:0] data);
+    logic [15:0] ether_type;
+    int unsigned bth;
+    ether_type = {data[12*8+:8], data[13*8+:8]};
+    if (ether_type == 16'h86dd) begin
+      bth = 14 + 40 + 8;
+    end else begin
+      bth = 14 + 4 * int'(data[14*8+:4]) + 8;
+    end
+    return data[bth*8+:8] >= OP_RESPONSE_FIRST && data[bth*8+:8] <= OP_RESPONSE_LAST;
+  endfunction
+
+  logic        rx_first_reg;
+  logic        rx_response_reg;
+  int unsigned rx_stall_reg;
+  int unsigned rx_stall_longest_reg = 0;
+  int unsigned rx_response_stall_longest_reg = 0;
+
+  wire rx_held_response = rx_first_reg ? response_frame(s_axis_rx_tdata) : rx_response_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_first_reg    <= 1'b1;
+      rx_response_reg <= 1'b0;
+    end else if (s_axis_rx_tvalid && s_axis_rx_tready) begin
+      rx_first_reg <= s_axis_rx_tlast;
+      if (rx_first_reg) begin
+        rx_response_reg <= response_frame(s_axis_rx_tdata);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || !engine_init_done || fatal || !s_axis_rx_tvalid || s_axis_rx_tready) begin
+      rx_stall_reg <= 0;
+    end else begin
+      rx_stall_reg <= rx_stall_reg + 1;
+      if (rx_held_response) begin
+        if (rx_stall_reg + 1 > rx_response_stall_longest_reg) begin
+          rx_response_stall_longest_reg <= rx_stall_reg + 1;
+        end
+      end else if (rx_stall_reg + 1 > rx_stall_longest_reg) begin
+        rx_stall_longest_reg <= rx_stall_reg + 1;
+      end
+    end
+  end
+
+  // once per stall
+  rx_stall_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_stall_reg != RX_STALL_LIMIT + 1 || rx_held_response)
+  else $error("dn_rnic: receive stream holds tready low against a valid beat for over %0d cycles",
+              RX_STALL_LIMIT);
 
   // ==========================================================================
   // Commands seen on the register port
@@ -484,6 +553,10 @@ module dn_rnic_chk (
   final begin
     $display("%m: %0d request frames and %0d CQEs checked at the ports", requests_checked_reg,
              cqes_checked_reg);
+    $display("%m: longest receive stall against a valid beat %0d cycles, limit %0d",
+             rx_stall_longest_reg, RX_STALL_LIMIT);
+    $display("%m: longest receive stall against a response beat %0d cycles",
+             rx_response_stall_longest_reg);
   end
 
   cqe_once_in_post_order :
@@ -524,5 +597,8 @@ bind dn_rnic dn_rnic_chk dn_rnic_chk_inst (
     .m_axis_tx_tdata (m_axis_tx_tdata),
     .m_axis_tx_tkeep (m_axis_tx_tkeep),
     .m_axis_tx_tlast (m_axis_tx_tlast),
-    .s_axis_rx_tready(s_axis_rx_tready)
+    .s_axis_rx_tvalid(s_axis_rx_tvalid),
+    .s_axis_rx_tready(s_axis_rx_tready),
+    .s_axis_rx_tdata (s_axis_rx_tdata),
+    .s_axis_rx_tlast (s_axis_rx_tlast)
 );

@@ -397,6 +397,511 @@ module dn_harness
   endfunction
 
   // ==========================================================================
+  // Response waits on either engine
+  // ==========================================================================
+  // With place_meter set, every READ response that reaches an engine is timed
+  // from the first cycle its first beat is offered at the receive port to
+  // the host write that places the last of its payload bytes. The test names
+  // each READ it posts with note_read, in post order, and the READ requests
+  // seen on the transmit port give each response PSN its place in the
+  // message. A byte written by a host write is charged to the oldest
+  // response still waiting for it, since one buffer may take many READs.
+  typedef struct {
+    bit [23:0]       first_psn;
+    int unsigned     count;
+    int unsigned     slot;
+    longint unsigned offset;
+  } dn_read_segment_t;
+
+  typedef struct {
+    int unsigned     side;
+    int unsigned     qpn;
+    longint unsigned arrival;
+    longint unsigned remaining;
+  } dn_place_wait_t;
+
+  typedef struct {
+    int unsigned id;
+    bit [127:0]  mask;
+  } dn_line_wait_t;
+
+  bit               place_meter = 1'b0;
+  dn_send_wqe_t     read_wqes[2][int unsigned][$];
+  int unsigned      read_cursor[2][int unsigned];
+  int unsigned      read_local[2][int unsigned];
+  dn_read_segment_t read_segments[2][int unsigned][$];
+  bit               responses_seen[longint unsigned];
+  dn_place_wait_t   place_waiting[int unsigned];
+  dn_line_wait_t    line_waiting[2][longint unsigned][$];
+  int unsigned      place_next_id   = 0;
+  longint unsigned  place_waits[2][$];
+  longint unsigned  placed_bytes[2][int unsigned];
+  longint unsigned  place_repeats   = 0;
+  longint unsigned  place_unmatched = 0;
+
+  // Each SEND or WRITE is also timed from the first ACK or NAK that covers
+  // its last PSN to the host write of its CQE.
+  typedef struct {
+    int unsigned index;
+    bit [23:0]   last_psn;
+  } dn_ack_wait_t;
+
+  int unsigned      message_count[2][int unsigned];
+  bit [23:0]        message_high[2][int unsigned];
+  dn_ack_wait_t     unacked[2][int unsigned][$];
+  longint unsigned  acked_at[2][longint unsigned];
+  longint unsigned  ack_waits[2][$];
+  int unsigned      peer_local[2][int unsigned];
+
+  bit               tx_in_frame[2];
+  bit               rx_in_frame[2];
+  bit               rx_offered[2];
+  longint unsigned  host_lines[2][$];
+  bit [127:0]       host_strobes[2][$];
+  bit [1023:0]      host_data[2][$];
+
+  // A READ that side's qpn posts, named in post order.
+  function automatic void note_read(int side, int unsigned qpn, dn_send_wqe_t wqe);
+    dn_model_qp qp;
+    qp = side ? b.model.qps[qpn] : a.model.qps[qpn];
+    read_wqes[side][qpn].push_back(wqe);
+    read_local[side][int'(qp.cfg.dqpn)] = qpn;
+    if (!read_cursor[side].exists(qpn)) begin
+      read_cursor[side][qpn] = 0;
+    end
+    if (!placed_bytes[side].exists(qpn)) begin
+      placed_bytes[side][qpn] = 0;
+    end
+  endfunction
+
+  function automatic longint unsigned wqe_length(dn_send_wqe_t wqe);
+    longint unsigned length;
+    length = 0;
+    for (int unsigned n = 0; n < wqe.num_sge && n < MAX_SGE; n++) begin
+      length += wqe_sge(wqe, n).length;
+    end
+    return length;
+  endfunction
+
+  function automatic int unsigned mtu_of(int side, int unsigned qpn);
+    dn_model_qp qp;
+    qp = side ? b.model.qps[qpn] : a.model.qps[qpn];
+    return pmtu_bytes(qp.cfg.pmtu);
+  endfunction
+
+  // A READ request leaving side. A PSN inside an earlier request of the QP
+  // resends that READ from its middle, and any other starts the next READ.
+  function automatic void note_read_request(int side, bit [23:0] dqpn, bit [23:0] psn,
+                                            bit [63:0] va, bit [31:0] length);
+    int unsigned      qpn;
+    int unsigned      mtu;
+    dn_read_segment_t segment;
+    dn_send_wqe_t     wqe;
+    int               distance;
+    if (!read_local[side].exists(int'(dqpn))) begin
+      return;
+    end
+    qpn          = read_local[side][int'(dqpn)];
+    mtu          = mtu_of(side, qpn);
+    segment.slot = read_cursor[side][qpn];
+    if (read_segments[side].exists(qpn)) begin
+      for (int i = read_segments[side][qpn].size() - 1; i >= 0; i--) begin
+        distance = psn_diff(psn, read_segments[side][qpn][i].first_psn);
+        if (distance >= 0 && distance < int'(read_segments[side][qpn][i].count)) begin
+          segment.slot = read_segments[side][qpn][i].slot;
+          break;
+        end
+      end
+    end
+    if (segment.slot >= read_wqes[side][qpn].size()) begin
+      place_unmatched++;
+      return;
+    end
+    wqe = read_wqes[side][qpn][segment.slot];
+    if (va < wqe.raddr || va > wqe.raddr + wqe_length(wqe)) begin
+      place_unmatched++;
+      return;
+    end
+    if (segment.slot == read_cursor[side][qpn]) begin
+      read_cursor[side][qpn]++;
+    end
+    segment.first_psn = psn;
+    segment.count     = packet_count(length, mtu);
+    segment.offset    = va - wqe.raddr;
+    read_segments[side][qpn].push_back(segment);
+  endfunction
+
+  // A READ response offered to side, whose payload bytes wait on the host
+  // lines they land in
+  function automatic void note_read_response(int side, bit [23:0] qpn_bits, bit [23:0] psn);
+    int unsigned      qpn;
+    longint unsigned  key;
+    dn_read_segment_t segment;
+    dn_send_wqe_t     wqe;
+    dn_sge_t          sges[$];
+    dn_chunk_t        chunks[$];
+    dn_model_engine   model;
+    string            why;
+    bit               found;
+    int               distance;
+    int unsigned      mtu;
+    int unsigned      id;
+    longint unsigned  start;
+    longint unsigned  length;
+    longint unsigned  sge_start;
+    longint unsigned  skip;
+    longint unsigned  take;
+    longint unsigned  address;
+    longint unsigned  line;
+    int unsigned      first;
+    int unsigned      count;
+    dn_line_wait_t    entry;
+
+    qpn = int'(qpn_bits);
+    key = (longint'(side) << 48) | (longint'(qpn) << 24) | longint'(psn);
+    if (responses_seen.exists(key)) begin
+      place_repeats++;
+      return;
+    end
+    responses_seen[key] = 1'b1;
+    found = 1'b0;
+    if (read_segments[side].exists(qpn)) begin
+      for (int i = read_segments[side][qpn].size() - 1; i >= 0; i--) begin
+        distance = psn_diff(psn, read_segments[side][qpn][i].first_psn);
+        if (distance >= 0 && distance < int'(read_segments[side][qpn][i].count)) begin
+          segment = read_segments[side][qpn][i];
+          found   = 1'b1;
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      place_unmatched++;
+      return;
+    end
+    model  = side ? b.model : a.model;
+    wqe    = read_wqes[side][qpn][segment.slot];
+    mtu    = mtu_of(side, qpn);
+    start  = segment.offset + longint'(distance) * mtu;
+    length = wqe_length(wqe) - start;
+    if (length > mtu) begin
+      length = mtu;
+    end
+    if (length == 0) begin
+      return;
+    end
+
+    id = place_next_id++;
+    place_waiting[id] = '{side: side, qpn: qpn, arrival: cycle, remaining: length};
+
+    // SGE pieces of the payload, then their host lines
+    model.send_sges(wqe, sges);
+    sge_start = 0;
+    foreach (sges[n]) begin
+      if (start + length > sge_start && start < sge_start + sges[n].length) begin
+        skip = (start > sge_start) ? start - sge_start : 0;
+        take = sges[n].length - skip;
+        if (sge_start + skip + take > start + length) begin
+          take = start + length - sge_start - skip;
+        end
+        if (!model.translate(sges[n].lkey, sges[n].addr + skip, take, 0, 1'b0,
+                             model.qps[qpn].cfg.pd, chunks, why)) begin
+          fail($sformatf("READ response of QP %0d PSN %06x: %s", qpn, psn, why));
+          continue;
+        end
+        foreach (chunks[c]) begin
+          address = chunks[c].addr;
+          while (address < chunks[c].addr + chunks[c].length) begin
+            line  = address & ~64'd127;
+            first = int'(address - line);
+            count = 128 - first;
+            if (address + count > chunks[c].addr + chunks[c].length) begin
+              count = int'(chunks[c].addr + chunks[c].length - address);
+            end
+            entry.id   = id;
+            entry.mask = ({128{1'b1}} >> (128 - count)) << first;
+            line_waiting[side][line].push_back(entry);
+            address += count;
+          end
+        end
+      end
+      sge_start += sges[n].length;
+    end
+  endfunction
+
+  // One host write beat on side, charged to the oldest waiters first.
+  function automatic void place_beat(int side, longint unsigned line, bit [127:0] strobe);
+    dn_line_wait_t waits[$];
+    dn_line_wait_t kept[$];
+    dn_line_wait_t entry;
+    bit [127:0]    left;
+    bit [127:0]    hit;
+    int unsigned   id;
+    if (!line_waiting[side].exists(line)) begin
+      return;
+    end
+    waits = line_waiting[side][line];
+    left  = strobe;
+    foreach (waits[i]) begin
+      entry = waits[i];
+      hit   = entry.mask & left;
+      if (hit != 0) begin
+        id          = entry.id;
+        left       &= ~hit;
+        entry.mask &= ~hit;
+        place_waiting[id].remaining -= $countones(hit);
+        placed_bytes[side][place_waiting[id].qpn] += $countones(hit);
+        if (place_waiting[id].remaining == 0) begin
+          place_waits[side].push_back(cycle - place_waiting[id].arrival);
+          place_waiting.delete(id);
+        end
+      end
+      if (entry.mask != 0) begin
+        kept.push_back(entry);
+      end
+    end
+    if (kept.size() == 0) begin
+      line_waiting[side].delete(line);
+    end else begin
+      line_waiting[side][line] = kept;
+    end
+  endfunction
+
+  // Local QP of side whose peer is dqpn, or -1
+  function automatic int local_of(int side, bit [23:0] dqpn);
+    dn_model_engine model;
+    if (peer_local[side].exists(int'(dqpn))) begin
+      return int'(peer_local[side][int'(dqpn)]);
+    end
+    model = side ? b.model : a.model;
+    foreach (model.qps[q]) begin
+      if (model.qps[q].cfg.dqpn == dqpn) begin
+        peer_local[side][int'(dqpn)] = q;
+        return int'(q);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The last packet of a new message leaving side takes the QP's next WQE
+  // index. READs and atomics complete on their responses, not on an ACK.
+  function automatic void note_message_end(int side, bit [7:0] opcode, bit [23:0] dqpn,
+                                           bit [23:0] psn, bit [31:0] length);
+    int           qpn;
+    bit [23:0]    last;
+    dn_ack_wait_t entry;
+    qpn = local_of(side, dqpn);
+    if (qpn < 0) begin
+      return;
+    end
+    last = psn;
+    if (opcode == OP_READ_REQUEST) begin
+      last = psn + 24'(packet_count(length, mtu_of(side, qpn)) - 1);
+    end
+    if (message_count[side].exists(qpn) && psn_diff(psn, message_high[side][qpn]) <= 0) begin
+      return;
+    end
+    if (!message_count[side].exists(qpn)) begin
+      message_count[side][qpn] = 0;
+    end
+    message_high[side][qpn] = last;
+    if (!(opcode inside {OP_READ_REQUEST, OP_COMPARE_SWAP, OP_FETCH_ADD})) begin
+      entry.index    = message_count[side][qpn] % 65536;
+      entry.last_psn = last;
+      unacked[side][qpn].push_back(entry);
+    end
+    message_count[side][qpn]++;
+  endfunction
+
+  // An ACK covers its PSN, a NAK the PSNs before it.
+  function automatic void note_ack(int side, bit [23:0] qpn_bits, bit [23:0] psn,
+                                   bit [7:0] syndrome);
+    int unsigned qpn;
+    bit [23:0]   covered;
+    qpn     = int'(qpn_bits);
+    covered = (syndrome[7:5] == 3'b000) ? psn : psn - 24'd1;
+    if (!unacked[side].exists(qpn)) begin
+      return;
+    end
+    while (unacked[side][qpn].size() > 0 &&
+           psn_diff(unacked[side][qpn][0].last_psn, covered) <= 0) begin
+      acked_at[side][(longint'(qpn) << 16) | longint'(unacked[side][qpn][0].index)] = cycle;
+      void'(unacked[side][qpn].pop_front());
+    end
+  endfunction
+
+  // Send CQEs in a host write beat of side
+  function automatic void note_cqe_beat(int side, longint unsigned line, bit [127:0] strobe,
+                                        bit [1023:0] data);
+    bit [511:0]      cqe;
+    longint unsigned address;
+    longint unsigned key;
+    bit              in_ring;
+    for (int half = 0; half < 2; half++) begin
+      if (strobe[64*half+:64] != {64{1'b1}}) begin
+        continue;
+      end
+      address = line + 64 * half;
+      in_ring = 1'b0;
+      if (side) begin
+        foreach (b.cqs[c]) begin
+          in_ring |= address >= b.cqs[c].base &&
+                     address < b.cqs[c].base + (64'(CQE_BYTES) << b.cqs[c].log_entries);
+        end
+      end else begin
+        foreach (a.cqs[c]) begin
+          in_ring |= address >= a.cqs[c].base &&
+                     address < a.cqs[c].base + (64'(CQE_BYTES) << a.cqs[c].log_entries);
+        end
+      end
+      cqe = data[512*half+:512];
+      if (!in_ring || !cqe[64]) begin
+        continue;
+      end
+      key = (longint'(cqe[23:0]) << 16) | longint'(cqe[63:48]);
+      if (acked_at[side].exists(key)) begin
+        ack_waits[side].push_back(cycle - acked_at[side][key]);
+        acked_at[side].delete(key);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned bth_offset(bit [1023:0] data);
+    return ({data[12*8+:8], data[13*8+:8]} == ETHERTYPE_IPV6) ? 14 + IPV6_BYTES + UDP_BYTES :
+                                                               14 + IPV4_BYTES + UDP_BYTES;
+  endfunction
+
+  function automatic bit [31:0] field_of(bit [1023:0] data, int unsigned offset,
+                                         int unsigned bytes);
+    bit [31:0] value;
+    value = 0;
+    for (int unsigned i = 0; i < bytes; i++) begin
+      value = (value << 8) | 32'(data[8*(offset+i)+:8]);
+    end
+    return value;
+  endfunction
+
+  // Frame starts and host write beats of one side
+  task automatic place_sample(int side, logic tx_valid, logic tx_ready, logic [1023:0] tx_data,
+                              logic tx_last, logic rx_valid, logic rx_ready,
+                              logic [1023:0] rx_data, logic rx_last, logic aw_valid,
+                              logic aw_ready, logic [63:0] aw_addr, logic [7:0] aw_len,
+                              logic w_valid, logic w_ready, logic [127:0] w_strobe,
+                              logic [1023:0] w_data);
+    int unsigned     bth;
+    bit [7:0]        opcode;
+    longint unsigned line;
+    bit [127:0]      strobe;
+    if (tx_valid === 1'b1 && tx_ready === 1'b1) begin
+      if (!tx_in_frame[side]) begin
+        bth    = bth_offset(tx_data);
+        opcode = tx_data[8*bth+:8];
+        if (opcode == OP_READ_REQUEST) begin
+          note_read_request(side, 24'(field_of(tx_data, bth + 5, 3)),
+                            24'(field_of(tx_data, bth + 9, 3)),
+                            {field_of(tx_data, bth + 12, 4), field_of(tx_data, bth + 16, 4)},
+                            field_of(tx_data, bth + 24, 4));
+        end
+        if (opcode inside {OP_SEND_LAST, OP_SEND_LAST_IMM, OP_SEND_ONLY, OP_SEND_ONLY_IMM,
+                           OP_WRITE_LAST, OP_WRITE_LAST_IMM, OP_WRITE_ONLY, OP_WRITE_ONLY_IMM,
+                           OP_READ_REQUEST, OP_COMPARE_SWAP, OP_FETCH_ADD}) begin
+          note_message_end(side, opcode, 24'(field_of(tx_data, bth + 5, 3)),
+                           24'(field_of(tx_data, bth + 9, 3)), field_of(tx_data, bth + 24, 4));
+        end
+      end
+      tx_in_frame[side] = !(tx_last === 1'b1);
+    end
+    if (rx_valid === 1'b1) begin
+      if (!rx_in_frame[side] && !rx_offered[side]) begin
+        rx_offered[side] = 1'b1;
+        bth    = bth_offset(rx_data);
+        opcode = rx_data[8*bth+:8];
+        if (opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE,
+                           OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) begin
+          note_read_response(side, 24'(field_of(rx_data, bth + 5, 3)),
+                             24'(field_of(rx_data, bth + 9, 3)));
+        end
+        if (opcode == OP_ACKNOWLEDGE) begin
+          note_ack(side, 24'(field_of(rx_data, bth + 5, 3)), 24'(field_of(rx_data, bth + 9, 3)),
+                   8'(field_of(rx_data, bth + 12, 1)));
+        end
+      end
+      if (rx_ready === 1'b1) begin
+        rx_in_frame[side] = !(rx_last === 1'b1);
+        rx_offered[side]  = 1'b0;
+      end
+    end
+    if (aw_valid === 1'b1 && aw_ready === 1'b1) begin
+      for (int unsigned beat = 0; beat <= aw_len; beat++) begin
+        host_lines[side].push_back((aw_addr & ~64'd127) + 128 * beat);
+      end
+    end
+    if (w_valid === 1'b1 && w_ready === 1'b1) begin
+      host_strobes[side].push_back(w_strobe);
+      host_data[side].push_back(w_data);
+    end
+    while (host_lines[side].size() > 0 && host_strobes[side].size() > 0) begin
+      line   = host_lines[side].pop_front();
+      strobe = host_strobes[side].pop_front();
+      place_beat(side, line, strobe);
+      note_cqe_beat(side, line, strobe, host_data[side].pop_front());
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (place_meter && !rst) begin
+      place_sample(0, a_tx_tvalid, a_tx_tready, a_tx_tdata, a_tx_tlast, a_rx_tvalid, a_rx_tready,
+                   a_rx_tdata, a_rx_tlast, a.axi_awvalid, a.axi_awready, a.axi_awaddr,
+                   a.axi_awlen, a.axi_wvalid, a.axi_wready, a.axi_wstrb, a.axi_wdata);
+      place_sample(1, b_tx_tvalid, b_tx_tready, b_tx_tdata, b_tx_tlast, b_rx_tvalid, b_rx_tready,
+                   b_rx_tdata, b_rx_tlast, b.axi_awvalid, b.axi_awready, b.axi_awaddr,
+                   b.axi_awlen, b.axi_wvalid, b.axi_wready, b.axi_wstrb, b.axi_wdata);
+    end
+  end
+
+  // Nearest-rank percentile of a sample set
+  function automatic longint unsigned percentile_of(longint unsigned samples[$], int unsigned pct);
+    longint unsigned sorted[$];
+    int unsigned     rank;
+    if (samples.size() == 0) begin
+      return 0;
+    end
+    sorted = samples;
+    sorted.sort();
+    rank = (sorted.size() * pct + 99) / 100;
+    if (rank == 0) begin
+      rank = 1;
+    end
+    return sorted[rank - 1];
+  endfunction
+
+  // Waits of each engine and of both, and responses still unplaced
+  function automatic void place_report();
+    longint unsigned both[$];
+    for (int side = 0; side < 2; side++) begin
+      $display("%s: %s placed %0d READ responses, wait max %0d p99 %0d median %0d cycles",
+               test_name, side ? "B" : "A", place_waits[side].size(),
+               percentile_of(place_waits[side], 100), percentile_of(place_waits[side], 99),
+               percentile_of(place_waits[side], 50));
+      both = {both, place_waits[side]};
+    end
+    $display("%s: both engines, %0d READ responses, wait max %0d p99 %0d cycles", test_name,
+             both.size(), percentile_of(both, 100), percentile_of(both, 99));
+    $display("%s: %0d READ responses arrived again, %0d frames matched no READ, %0d responses wait",
+             test_name, place_repeats, place_unmatched, place_waiting.size());
+    both = {};
+    for (int side = 0; side < 2; side++) begin
+      $display("%s: %s wrote %0d send CQEs after their ACKs, wait max %0d p99 %0d median %0d cycles",
+               test_name, side ? "B" : "A", ack_waits[side].size(),
+               percentile_of(ack_waits[side], 100), percentile_of(ack_waits[side], 99),
+               percentile_of(ack_waits[side], 50));
+      both = {both, ack_waits[side]};
+    end
+    $display("%s: both engines, %0d ACKs to send CQEs, wait max %0d p99 %0d cycles", test_name,
+             both.size(), percentile_of(both, 100), percentile_of(both, 99));
+  endfunction
+
+  // ==========================================================================
   // Seeds
   // ==========================================================================
   dn_rand          random    = new(SEED + 5);
@@ -769,6 +1274,9 @@ module dn_harness
           added = 0;
           while (unsent + added < high && a.sq_free(qpns[i]) > 0) begin
             a.post_send(qpns[i], wqes[i]);
+            if (place_meter && wqes[i].op == WOP_READ) begin
+              note_read(0, qpns[i], wqes[i]);
+            end
             added++;
           end
           if (added > 0) begin
@@ -791,8 +1299,13 @@ module dn_harness
   localparam int unsigned CNT_TX_FRAMES  = 0;
   localparam int unsigned CNT_RX_FRAMES  = 1;
   localparam int unsigned CNT_RX_QP_DROP = 5;
+  localparam int unsigned CNT_PARK_DROP  = 6;
   localparam int unsigned CNT_CQE        = 13;
   localparam int unsigned CNT_INTERRUPT  = 14;
+
+  // Counters of requests the receiver dropped, with their names
+  localparam int unsigned DROP_COUNTERS[1]      = '{CNT_PARK_DROP};
+  localparam string       DROP_COUNTER_NAMES[1] = '{"RX_PARK_DROP"};
 
   longint unsigned a_frames_base = 0;
   longint unsigned b_frames_base = 0;
@@ -860,6 +1373,25 @@ module dn_harness
           $error("%s: %s counter %0d reads %0d, expected %0d", test_name, side ? "B" : "A", n,
                  value, expected);
         end
+      end
+    end
+  endtask
+
+  // Requests dropped at each engine's receive port, summed over the drop
+  // counters and printed one line a counter.
+  task automatic report_drops(output longint unsigned dropped[2]);
+    bit [31:0] value;
+    for (int side = 0; side < 2; side++) begin
+      dropped[side] = 0;
+      foreach (DROP_COUNTERS[n]) begin
+        if (side) begin
+          b.read_counter(DROP_COUNTERS[n], value);
+        end else begin
+          a.read_counter(DROP_COUNTERS[n], value);
+        end
+        dropped[side] += value;
+        $display("%s: %s dropped %0d requests (%s)", test_name, side ? "B" : "A", value,
+                 DROP_COUNTER_NAMES[n]);
       end
     end
   endtask
