@@ -1237,6 +1237,13 @@ a rewind derives it. The floor is dropped by the first commit that reaches
 it, and every restart clears it. A range appended below ``NEXT`` leaves
 ``NEXT`` where it is.
 
+A refetched WQE whose last PSN lies below ``UNA_PSN`` retires as its range is
+appended, while the scheduler may still be creating its discarded packets.
+Its request therefore also sends an ``ACK_ADVANCE`` to the PSN after the
+range, ahead of the ``RETIRE``. The scheduler moves to the next WQE at its
+first PSN and never reads the retired slot again, which could otherwise be
+freed and filled with another QP's WQE while it is still the current one.
+
 Until the first refetched range is appended the QP is marked refetching. Its
 requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
 forced error is kept in the list word until a WQE arrives. An event in that

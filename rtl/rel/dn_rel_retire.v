@@ -268,6 +268,7 @@ module dn_rel_retire (
   reg s_bypass_reg;
   reg s_link_bypass_reg;
   reg s_forced_reg;
+  reg s_found_empty_reg;
   reg [W_W-1:0] s_record_reg;
 
   wire [W_W-1:0] record = s_bypass_reg ? s_record_reg : w_rdata;
@@ -284,13 +285,23 @@ module dn_rel_retire (
   wire s_any = (s_count != {(WW + 1) {1'b0}});
   wire s_one = (s_count == {{WW{1'b0}}, 1'b1});
   wire [PW-1:0] s_una = s_req_reg[`DN_RELREQ_UNA];
+  // an advance on an append goes to the end of the appended range
+  wire [PW-1:0] s_cmd_psn = s_req_reg[`DN_RELREQ_APPEND] ?
+                            s_req_reg[`DN_RELREQ_LAST] + {{(PW - 1) {1'b0}}, 1'b1} : s_una;
   wire s_release = s_req_reg[`DN_RELREQ_RELEASE];
   wire s_refetch = s_req_reg[`DN_RELREQ_REFETCH];
+
+  // A rewind or advance that finds the list empty would name a slot that an
+  // earlier request retired and that may hold another QP's WQE by now. The
+  // scheduler has not reached una in that case, so the request raises its
+  // resend floor to una with a refetch notice instead.
+  wire s_restart = s_req_reg[`DN_RELREQ_REWIND] | s_req_reg[`DN_RELREQ_ADVANCE];
+  wire s_raise = s_found_empty_reg & s_restart;
   wire [3:0] s_cmds = {
     s_req_reg[`DN_RELREQ_RESUME],
     s_req_reg[`DN_RELREQ_PAUSE],
-    s_req_reg[`DN_RELREQ_REWIND],
-    s_req_reg[`DN_RELREQ_ADVANCE]
+    s_req_reg[`DN_RELREQ_REWIND] & ~s_found_empty_reg,
+    s_req_reg[`DN_RELREQ_ADVANCE] & ~s_found_empty_reg
   };
 
   reg step_retire;
@@ -343,7 +354,7 @@ module dn_rel_retire (
   wire empties = step_retire & s_one;
   wire ends = ~step_retire | empties;
   wire need_cmd = ends & (s_cmds != 4'd0);
-  wire notice = ends & s_refetch;
+  wire notice = ends & (s_refetch | s_raise);
   wire hold_push = step_retire | notice;
   wire marker_need = step_retire & rec_read & ~step_drop;
   wire step_room = (~hold_push | (hold_room & (~marker_need | marker_room) & (~step_stop |
@@ -471,6 +482,7 @@ module dn_rel_retire (
       s_link_bypass_reg     <= h_link_bypass;
       s_record_reg          <= append_record;
       s_forced_reg          <= 1'b0;
+      s_found_empty_reg     <= h_empty_in & ~h_append;
     end else begin
       if (s_valid_reg && s_dynfill_valid && fill_cslot == s_cslot_reg) begin
         s_stale_reg <= 1'b1;
@@ -492,7 +504,7 @@ module dn_rel_retire (
   reg [B_W-1:0] bundle_in;
 
   always @* begin
-    bundle_in = {s_cmds, s_list[L_QPN+:`DN_QPN_W], s_cslot_reg, s_una, s_head};
+    bundle_in = {s_cmds, s_list[L_QPN+:`DN_QPN_W], s_cslot_reg, s_cmd_psn, s_head};
   end
 
   wire bundle_valid;

@@ -189,6 +189,11 @@ module dn_rel_rule (
   wire stale = append & (ev_wpsn_reg[`DN_WPSN_RGEN] != q[Q_FLAGS+F_RGEN]);
   wire fresh = append & ~stale;
 
+  // A refetched WQE that una has passed retires as it is appended, while
+  // the scheduler may still be walking its discarded packets. An advance to
+  // the end of its range moves the scheduler on before the slot is freed.
+  wire passed = fresh & wpsn_sends & older(wpsn_last, una) & ~flags[F_ERROR] & ~flags[F_FLUSH];
+
   // ==========================================================================
   // Rulings on the oldest unfinished READ or atomic
   // ==========================================================================
@@ -447,7 +452,7 @@ module dn_rel_rule (
     end
 
     // progress: an advance where una moves in recovery, then the timer
-    do_advance = progress & new_flags[F_RECOVER] & ~do_rewind;
+    do_advance = (progress & new_flags[F_RECOVER] & ~do_rewind) | passed;
     if (!older(new_una, new_recover)) begin
       new_flags[F_RECOVER] = 1'b0;
     end
