@@ -109,22 +109,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        payload than they did the first time. Seed 2 releases 10 of the 12
        rate-limited QPs, of which 4 wait about a timeout and 6 resend below
        una.
-   * - WQE sent out of order after a release race
-     - ``top_release_race``
-     - Class 0 is kept short of WQE slots, and 160 QPs of class 1 send a
-       SEND, a WRITE and a SEND with immediate each while B's answers to
-       each QP are held for its own delay, from 400 to 2,785 cycles. In seed
-       1 QP 2095 (answers held 1,825 cycles) sends its SEND, WQE 0. When
-       the ACK of the SEND reaches A, the QP sends the SEND again, as a
-       released QP does, then its SEND with immediate, WQE 2, at PSN
-       0x06cbc2, and then its WRITE, WQE 1, at the same PSN. B takes the
-       SEND with immediate, NAKs the WRITE's last packet as an invalid
-       request, and WQE 1 completes with status 7. QP 2116 skips PSNs, QP
-       2067 completes WQE 2 where WQE 1 is due, and two assertions of the
-       reliability checker fail. Of the 160 QPs, 109
-       had WQEs read again (9, 34, 33 and 33 by quarter of the delay sweep).
-       Seed 2 sends the SEND with immediate in place of the WRITE on QPs
-       2117, 2101 and 2071.
    * - QP in INIT sends after its send doorbell
      - ``top_ctx_kept_ways``
      - The context set of the test still serves new QPs (eight QPs done
