@@ -1244,6 +1244,12 @@ range, ahead of the ``RETIRE``. The scheduler moves to the next WQE at its
 first PSN and never reads the retired slot again, which could otherwise be
 freed and filled with another QP's WQE while it is still the current one.
 
+Until the rest of the refetched WQEs are appended, the list can be empty
+while una lies below ``NEXT``. A ``REWIND`` or ``ACK_ADVANCE`` asked for in
+that time would name a slot retired by an earlier request, and the scheduler
+has not yet reached una. The retire stage therefore sends a ``REFETCH``
+command with una in its place, which only raises the resend floor.
+
 Until the first refetched range is appended the QP is marked refetching. Its
 requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
 forced error is kept in the list word until a WQE arrives. An event in that
