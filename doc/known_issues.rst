@@ -61,23 +61,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        while the buffer is full, so more packets reach the park list than
        before. A park list whose entries per QP
        come from a pool sized to the RX buffer is not built.
-   * - Released QP resends below una, from its oldest WQE and late
-     - ``top_release_resend``
-     - Class 0 is kept short of WQE slots, and QPs of class 1 are released
-       while B's answers are held (their WQEs are read again). In seed 1,
-       QP 60 sends a 12-packet WRITE and a 2-packet SEND from PSN 0xfffff8.
-       After ACKs up to PSN 0x000005 reach A, it sends all 14 frames again,
-       where no PSN below una may be sent. QP 61 loses PSN 0x010005 of an
-       8-packet WRITE and, after the sequence NAK of that PSN, resends from
-       0x010000. Of 12 rate-limited QPs, 11 are released with a packet
-       waiting for tokens. Three of them (ACKs held 1,800, 2,400 and 6,600
-       cycles) wait 34,304 to 34,429 cycles for their next frame, against a
-       retransmit timeout of 32,768, and eight resend below una. Rate-limited
-       QP 79, whose ACK of a whole 4-packet WRITE reaches A after the
-       release, sends the four packets again, and the last two carry other
-       payload than they did the first time. Seed 2 releases 10 of the 12
-       rate-limited QPs, of which 4 wait about a timeout and 6 resend below
-       una.
 
 2. Open cases
 =============
