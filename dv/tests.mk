@@ -219,6 +219,7 @@ top_write_then_read.seeds   := 1 2
 
 TOP_TESTS                   += top_read_depth
 top_read_depth.seeds        := 1 2
+top_read_depth.timeout      := 1200
 
 TOP_TESTS                   += top_modify_active
 top_modify_active.seeds     := 1 2
