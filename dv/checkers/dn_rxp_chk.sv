@@ -184,6 +184,9 @@ module dn_rxp_chk (
   assert property (@(posedge clk) disable iff (rst)
                    u_commit.write_pending_reg |-> !u_commit.decide_write)
   else $error("second commit write while one is pending");
+  assert property (@(posedge clk) disable iff (rst)
+                   u_commit.s3_valid_reg && u_commit.decide_hold |-> !u_commit.s2_valid_reg)
+  else $error("packet behind a waiting decision");
 
 endmodule
 

@@ -432,14 +432,26 @@ module dn_rxp_commit #(
   };
   reg [STAGE_W-1:0] s2_stage_reg;
   reg [STAGE_W-1:0] s3_stage_reg;
+  reg s3_took_reg;
+  reg s3_fresh_reg;
+  reg [`DN_IDX_W-1:0] taken_index_reg;
+  reg taken_empty_reg;
+
+  // A packet issued behind a take can reach its decision in the cycle after
+  // a commit write was put off by a fill. It waits in stage 3 until the
+  // pending write is done, because the RAM takes one write per cycle.
+  wire decide_hold = write_pending_reg;
+  wire s3_load = s2_valid_reg & (s2_take_reg | decide_hold);
 
   always @(posedge clk) begin
     if (rst) begin
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
+      s3_fresh_reg <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
-      s3_valid_reg <= s2_valid_reg & s2_take_reg;
+      s3_valid_reg <= s3_load | (s3_valid_reg & decide_hold);
+      s3_fresh_reg <= s3_load;
     end
   end
 
@@ -449,14 +461,28 @@ module dn_rxp_commit #(
       s2_take_reg  <= s1_take;
       s2_cslot_reg <= s1_cslot_reg;
     end
-    if (s2_valid_reg & s2_take_reg) begin
+    if (s3_load) begin
       s3_stage_reg <= s2_stage_reg;
+      s3_took_reg  <= s2_take_reg;
     end
   end
 
-  // decision inputs, from stage 3 after a take, else from stage 2
-  wire                     decide_valid = s3_valid_reg | (s2_valid_reg & ~s2_take_reg);
-  wire                     decide_took = s3_valid_reg;
+  // take answer, kept while the decision waits
+  wire [`DN_IDX_W-1:0] taken_index = s3_fresh_reg ? s_rqpi_rsp_data[`DN_PIRSP_INDEX] :
+                                                    taken_index_reg;
+  wire taken_empty = s3_fresh_reg ? s_rqpi_rsp_data[`DN_PIRSP_EMPTY] : taken_empty_reg;
+
+  always @(posedge clk) begin
+    if (s3_fresh_reg) begin
+      taken_index_reg <= s_rqpi_rsp_data[`DN_PIRSP_INDEX];
+      taken_empty_reg <= s_rqpi_rsp_data[`DN_PIRSP_EMPTY];
+    end
+  end
+
+  // decision inputs, from stage 3 after a take or a wait, else from stage 2
+  wire                     decide_arrived = s3_valid_reg | (s2_valid_reg & ~s2_take_reg);
+  wire                     decide_valid = decide_arrived & ~decide_hold;
+  wire                     decide_took = s3_valid_reg & s3_took_reg;
 
   wire [ `DN_RX_PID_W-1:0] d_pid;
   wire [    `DN_QPN_W-1:0] d_qpn;
@@ -515,8 +541,8 @@ module dn_rxp_commit #(
       .d_difference  (d_difference),
       .d_read_packets(d_read_packets),
       .d_bad_sequence(d_bad_sequence),
-      .taken_index   (s_rqpi_rsp_data[`DN_PIRSP_INDEX]),
-      .taken_empty   (s_rqpi_rsp_data[`DN_PIRSP_EMPTY]),
+      .taken_index   (taken_index),
+      .taken_empty   (taken_empty),
       .ack_coalesce  (cfg[`DN_CFG_ACK_COALESCE]),
       .request       (request),
       .usable        (usable),
