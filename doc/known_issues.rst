@@ -293,6 +293,12 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
+   * - Commit writes put off by a fill are not reached in the unit test
+     - The ``rxp`` unit test fills a QP's context only while setting it up,
+       so a commit write that meets a fill, and a decision held behind it,
+       are reached only by top-level tests such as ``top_ctx_thrash``. The
+       test also reads the take answer in the cycle of the decision, which a
+       held take would no longer match.
    * - Fetch bit left clear after a failed reload on entry to RTS
      - The doorbell manager sets a QP's fetch bit and active bit only when the
        context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that

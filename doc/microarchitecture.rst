@@ -244,6 +244,10 @@ is evicted only when its pin count is zero, so no owner is working on it.
 A slot can be evicted in the cycle after its fill is broadcast, before any
 client has used it. An owner that applies a fill later than the cycle it
 arrives must still answer a gather of that slot with the filled fields.
+The receive commit stage writes its segment RAM through one port, and a fill
+goes first. A state write that meets a fill waits in a one-entry buffer, and
+a decision that arrives while it waits is held in the stage's third register
+until the buffered write is done.
 The RQ and SRQ consumer indices are not in the line. The doorbell manager
 keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
