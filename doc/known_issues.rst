@@ -152,6 +152,12 @@ The faults and gaps known in the design are listed in the following table.
        the 232 request cells hold about 1,370 cycles of line rate, which
        covers the chain of a context load, a key fill and a translation fill
        for 4,096-byte WRITEs.
+   * - Eviction gather beside a put-off commit write
+     - The receive commit stage puts off a QP's state write for a cycle or two
+       when a context fill takes its RAM port. A gather for an eviction reads
+       only the RAM, so a gather that comes within those cycles of the QP's
+       last unpin could write back the state from before that write. No test
+       has been seen to produce it, and no assertion covers it.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
