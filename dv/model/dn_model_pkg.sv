@@ -718,9 +718,10 @@ package dn_model_pkg;
     endfunction
 
     // Status of a QP_MODIFY by the state changes of section 8.1 of the
-    // specification. The expected-PSN bit is taken only from INIT to RTR and
-    // the SQ-PSN bit only from RTR to RTS, and either on another change,
-    // one that keeps the state included, is refused with status 2.
+    // specification, where a modify that keeps the state is a reload. The
+    // expected-PSN bit is taken only from INIT to RTR and the SQ-PSN bit only
+    // from RTR to RTS, and either on another change, one that keeps the state
+    // included, is refused with status 2.
     function bit [7:0] modify_status(int unsigned qpn, bit [2:0] state, bit set_sq_psn,
                                      bit set_epsn);
       dn_model_qp qp;
@@ -732,7 +733,7 @@ package dn_model_pkg;
       allowed = (qp.state == QPS_RESET && state == QPS_INIT) ||
                 (qp.state == QPS_INIT && state == QPS_RTR) ||
                 (qp.state == QPS_RTR && state == QPS_RTS) ||
-                state == QPS_ERROR || state == QPS_RESET;
+                state == QPS_ERROR || state == QPS_RESET || state == qp.state;
       if (set_epsn && !(qp.state == QPS_INIT && state == QPS_RTR)) begin
         allowed = 1'b0;
       end

@@ -102,6 +102,12 @@ module dn_qpc_cmd (
   wire to_rts = current_reg == `DN_QPS_RTR && state_arg_reg == `DN_QPS_RTS;
   wire psn_refused = (epsn_flag_reg && !to_rtr) || (sq_flag_reg && !to_rts);
 
+  // State changes of section 8.1, and a reload that keeps the state
+  wire to_init = current_reg == `DN_QPS_RESET && state_arg_reg == `DN_QPS_INIT;
+  wire to_any = state_arg_reg == `DN_QPS_ERROR || state_arg_reg == `DN_QPS_RESET;
+  wire reload = state_arg_reg == current_reg;
+  wire change_refused = !(to_init || to_rtr || to_rts || to_any || reload);
+
   assign req_valid     = state_reg == S_REQ;
   assign req_qpn       = qpn_reg;
   assign gather_valid  = state_reg == S_GATHER;
@@ -168,7 +174,7 @@ module dn_qpc_cmd (
                 state_reg <= S_REQ;
               end
             end else if (is_modify) begin
-              state_reg <= psn_patch ? S_STATE : S_READ;
+              state_reg <= S_STATE;
             end else begin
               state_reg <= S_DONE;
             end
@@ -178,11 +184,11 @@ module dn_qpc_cmd (
           state_reg <= S_CHECK;
         end
         S_CHECK: begin
-          if (psn_refused) begin
+          if (psn_refused || change_refused) begin
             status_reg <= `DN_CMDS_BAD_ARG;
             state_reg  <= S_REFUSE;
           end else begin
-            state_reg <= S_GATHER;
+            state_reg <= psn_patch ? S_GATHER : S_READ;
           end
         end
         S_REFUSE: begin
