@@ -221,6 +221,7 @@ module dn_rnic #(
   wire [      `DN_QPC_DYN_W-1:0] gather_rel_data;
   wire [      `DN_QPC_DYN_W-1:0] gather_rxp_data;
   wire [      `DN_QPC_DYN_W-1:0] gather_data;
+  wire [          `DN_CSLOT_W:0] commit_held;
 
   // Each owner returns zeros outside its own fields, so an OR assembles the line.
   assign gather_data = gather_wqe_data | gather_sched_data | gather_rel_data | gather_rxp_data;
@@ -544,6 +545,7 @@ module dn_rnic #(
       .m_dyngather_valid  (dyngather_valid),
       .m_dyngather_data   (dyngather_data),
       .s_gather_data      (gather_data),
+      .commit_held        (commit_held),
       .s_qpst_valid       (qpst_valid),
       .s_qpst_ready       (qpst_ready),
       .s_qpst_data        (qpst_data),
@@ -909,6 +911,7 @@ module dn_rnic #(
       .s_dyngather_valid    (dyngather_valid),
       .s_dyngather_data     (dyngather_data),
       .m_gather_data        (gather_rxp_data),
+      .write_held           (commit_held),
       .s_qperr_valid        (qperr_valid),
       .s_qperr_data         (qperr_data),
       .m_rxreq_valid        (rxreq_valid),

@@ -11,6 +11,7 @@ dv/checkers/dn_key_chk.sv
 dv/checkers/dn_park_chk.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_qpc_chk.sv
+dv/checkers/dn_qpc_held_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_ram_sp_chk.sv
 dv/checkers/dn_rel_chk.sv

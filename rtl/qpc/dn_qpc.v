@@ -67,6 +67,7 @@ module dn_qpc (
     output wire                      m_dyngather_valid,
     output wire [   `DN_CSLOT_W-1:0] m_dyngather_data,
     input  wire [ `DN_QPC_DYN_W-1:0] s_gather_data,
+    input  wire [     `DN_CSLOT_W:0] commit_held,
     // QP state changes
     input  wire                      s_qpst_valid,
     output wire                      s_qpst_ready,
@@ -353,6 +354,18 @@ module dn_qpc (
   wire [`DN_QPC_CONN_W-1:0] fill_conn;
 
   // ==========================================================================
+  // Commit write held by a fill
+  // ==========================================================================
+  // The receive commit stage can put off a QP's state write past its last
+  // unpin. Its slot counts as pinned until the write lands, so no eviction
+  // gathers it, and a command gather waits as well.
+  wire              held_valid = commit_held[SLOT_W];
+  wire [SLOT_W-1:0] held_slot = commit_held[SLOT_W-1:0];
+  wire [ SLOTS-1:0] held_vec = {{(SLOTS - 1) {1'b0}}, held_valid} << held_slot;
+  wire [ SLOTS-1:0] busy_vec = pinned_vec | held_vec;
+  wire              cmd_gather_hold = held_valid || m_dynfill_valid;
+
+  // ==========================================================================
   // Probes, slot state and misses
   // ==========================================================================
   wire                      tx_grant;
@@ -396,7 +409,7 @@ module dn_qpc (
       .slot_valid       (slot_valid),
       .slot_reserved    (slot_reserved),
       .slot_kept        (slot_kept),
-      .pinned_vec       (pinned_vec),
+      .pinned_vec       (busy_vec),
       .wb_live          (wb_live),
       .wb_qpns          (wb_qpns),
       .wb_free_any      (wb_free_any),
@@ -584,6 +597,7 @@ module dn_qpc (
       .evict_wb_index   (wb_free_index),
       .evict_state      (evict_state),
       .cmd_valid        (cmd_gather_valid),
+      .cmd_hold         (cmd_gather_hold),
       .cmd_grant        (cmd_gather_grant),
       .cmd_slot         (cmd_slot),
       .cmd_state        (cmd_state),

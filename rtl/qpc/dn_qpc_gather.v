@@ -14,6 +14,7 @@ module dn_qpc_gather (
     input  wire [    `DN_QPS_W-1:0] evict_state,
     // command gather, taken when no eviction is
     input  wire                     cmd_valid,
+    input  wire                     cmd_hold,
     output wire                     cmd_grant,
     input  wire [  `DN_CSLOT_W-1:0] cmd_slot,
     input  wire [    `DN_QPS_W-1:0] cmd_state,
@@ -36,7 +37,7 @@ module dn_qpc_gather (
   reg [          2:0] gather_wb_reg;
   reg [`DN_QPS_W-1:0] gather_state_reg;
 
-  assign cmd_grant         = cmd_valid && !evict_valid;
+  assign cmd_grant         = cmd_valid && !evict_valid && !cmd_hold;
   assign m_dyngather_valid = m_dyngather_valid_reg && !rst;
 
   always @(posedge clk) begin

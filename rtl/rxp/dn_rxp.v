@@ -46,6 +46,7 @@ module dn_rxp #(
     input  wire                                 s_dyngather_valid,
     input  wire [              `DN_CSLOT_W-1:0] s_dyngather_data,
     output wire [            `DN_QPC_DYN_W-1:0] m_gather_data,
+    output wire [                `DN_CSLOT_W:0] write_held,
 
     // QP error notice
     // Packets are checked against the state that their context lookup
@@ -349,6 +350,7 @@ module dn_rxp #(
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
       .m_gather_data    (m_gather_data),
+      .write_held       (write_held),
       .m_rxreq_valid    (m_rxreq_valid),
       .m_rxreq_ready    (m_rxreq_ready),
       .m_rxreq_data     (m_rxreq_data),

@@ -56,6 +56,8 @@ module dn_rxp_commit #(
     input  wire                     s_dyngather_valid,
     input  wire [  `DN_CSLOT_W-1:0] s_dyngather_data,
     output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
+    // slot of a put-off state write, above its valid bit
+    output wire [    `DN_CSLOT_W:0] write_held,
 
     // committed requests and response events
     output wire                   m_rxreq_valid,
@@ -211,6 +213,8 @@ module dn_rxp_commit #(
       write_data_reg <= s2_segment;
     end
   end
+
+  assign write_held = {write_pending_reg, write_slot_reg};
 
   // newest committed state, read around the RAM
   reg                   bypass_valid_reg;

@@ -19,4 +19,5 @@ rtl/qpc/dn_qpc_answer.v
 rtl/qpc/dn_qpc_lookup.v
 rtl/qpc/dn_qpc.v
 dv/checkers/dn_qpc_chk.sv
+dv/checkers/dn_qpc_held_chk.sv
 dv/unit/qpc/tb.sv

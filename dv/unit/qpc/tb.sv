@@ -62,6 +62,7 @@ module tb;
   wire                       m_dyngather_valid;
   wire  [   `DN_CSLOT_W-1:0] m_dyngather_data;
   logic [ `DN_QPC_DYN_W-1:0] s_gather_data;
+  logic [     `DN_CSLOT_W:0] commit_held = '0;
   logic                      s_qpst_valid;
   wire                       s_qpst_ready;
   logic [    `DN_QPST_W-1:0] s_qpst_data;
@@ -130,6 +131,7 @@ module tb;
       .m_dyngather_valid(m_dyngather_valid),
       .m_dyngather_data (m_dyngather_data),
       .s_gather_data    (s_gather_data),
+      .commit_held      (commit_held),
       .s_qpst_valid     (s_qpst_valid),
       .s_qpst_ready     (s_qpst_ready),
       .s_qpst_data      (s_qpst_data),
@@ -342,6 +344,8 @@ module tb;
   logic                     gather_pipe_valid    [3];
   logic [`DN_QPC_DYN_W-1:0] gather_pipe_data     [3];
   bit                       modify_gather = 1'b0;
+  int                       held_watch_slot = -1;
+  int                       held_watch_gathers = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -376,6 +380,10 @@ module tb;
         automatic int slot = int'(m_dyngather_data);
         automatic logic [`DN_QPC_DYN_W-1:0] dyn = slot_dyn[slot];
         gather_pipe_data[0] <= dyn & ~state_mask();
+        if (commit_held[`DN_CSLOT_W] && commit_held[`DN_CSLOT_W-1:0] == 11'(slot)) begin
+          fail($sformatf("gather of slot %0d while its commit write is held", slot));
+        end
+        if (slot == held_watch_slot) held_watch_gathers++;
         if (short_pins[slot] != 0 || long_pins[slot] != 0) begin
           if (!modify_gather) fail($sformatf("gather of pinned slot %0d", slot));
         end
@@ -1204,14 +1212,121 @@ module tb;
     line[`DN_QPC_DMAC] = 48'(rng.next64());
     host_line[qpn] = line;
     qp_conn[qpn] = line[`DN_QPC_CONN_W-1:0];
-    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTR, 0, 0, status);
-    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RTR;
-    if (status != `DN_CMDS_OK) fail("modify of a QP off chip");
+    command(`DN_CMD_QP_MODIFY, qpn, int'(qp_dyn[qpn][`DN_DYN_STATE]), 0, 0, status);
+    if (status != `DN_CMDS_OK) fail("reload of a QP off chip");
     lookup(CLI_RCTX, qpn, `DN_PIN_NONE, status, slot);
     if (status != `DN_CTXS_OK) fail("lookup after second modify");
 
     command(`DN_CMD_QP_MODIFY, 15000, `DN_QPS_RTS, 0, 0, status);
     if (status != `DN_CMDS_BAD_ARG) fail("modify of a missing QP");
+  endtask
+
+  // state changes outside section 8.1 refused, a reload in the same state taken
+  task automatic phase_state_rule();
+    int status;
+    int slot;
+    int fills_before;
+    int qpn = pool_qpn[8];
+    int refused_from_rts[] = '{`DN_QPS_INIT, `DN_QPS_RTR, 4, 5, 7};
+    logic [`DN_QPC_W-1:0] line;
+
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
+    release_pin(1, slot, `DN_PIN_SHORT);
+    if (qp_dyn[qpn][`DN_DYN_STATE] != `DN_QPS_RTS) fail("state rule QP not in RTS");
+
+    // a refused change reloads nothing
+    line = host_line[qpn];
+    line[`DN_QPC_DMAC] = 48'(rng.next64());
+    host_line[qpn] = line;
+    fills_before = fills_seen;
+    foreach (refused_from_rts[k]) begin
+      command(`DN_CMD_QP_MODIFY, qpn, refused_from_rts[k], 0, 0, status);
+      if (status != `DN_CMDS_BAD_ARG) begin
+        fail($sformatf("modify RTS to %0d not refused", refused_from_rts[k]));
+      end
+    end
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
+    if (status != `DN_CTXS_OK) fail("lookup after refused state changes");
+    release_pin(1, slot, `DN_PIN_SHORT);
+
+    // the same state reloads the segment
+    qp_conn[qpn] = line[`DN_QPC_CONN_W-1:0];
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
+    if (status != `DN_CMDS_OK) fail("reload in RTS refused");
+
+    // ERROR, then only ERROR, RESET or a reload
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_ERROR, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_ERROR;
+    if (status != `DN_CMDS_OK) fail("modify RTS to ERROR status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify ERROR to RTS not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_ERROR, 0, 0, status);
+    if (status != `DN_CMDS_OK) fail("reload in ERROR refused");
+
+    // RESET to INIT only, INIT to RTR only, RTR to RTS only
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RESET, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RESET;
+    if (status != `DN_CMDS_OK) fail("modify ERROR to RESET status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTR, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RESET to RTR not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RESET to RTS not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_INIT, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_INIT;
+    if (status != `DN_CMDS_OK) fail("modify RESET to INIT status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify INIT to RTS not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTR, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RTR;
+    if (status != `DN_CMDS_OK) fail("modify INIT to RTR status");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_INIT, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("modify RTR to INIT not refused");
+    command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
+    qp_dyn[qpn][`DN_DYN_STATE] = `DN_QPS_RTS;
+    if (status != `DN_CMDS_OK) fail("modify RTR to RTS status");
+    if (fills_seen != fills_before) fail("state change without PSN bits broadcast a fill");
+
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
+    if (status != `DN_CTXS_OK) fail("lookup after state changes");
+    release_pin(1, slot, `DN_PIN_SHORT);
+  endtask
+
+  // A slot whose commit write is held is no victim. Misses of the other QPs
+  // of its set replace every other way until the hold ends.
+  task automatic phase_commit_held();
+    int status;
+    int slot;
+    int held;
+    int set = pool_sets[3];
+    int qpn = set;
+
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, held);
+    if (status != `DN_CTXS_OK || held >= 1024) fail("held QP not in a way");
+    held_watch_slot    = held;
+    held_watch_gathers = 0;
+    commit_held <= {1'b1, 11'(held)};
+    release_pin(1, held, `DN_PIN_SHORT);
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 1; k < POOL_PER_SET; k++) begin
+        lookup(CLI_SCTX, set + 256 * k, `DN_PIN_NONE, status, slot);
+        if (status != `DN_CTXS_OK) fail("miss beside a held slot");
+      end
+    end
+    if (held_watch_gathers != 0) fail("held slot gathered");
+    lookup(CLI_SCTX, qpn, `DN_PIN_NONE, status, slot);
+    if (status != `DN_CTXS_OK || slot != held) fail("held QP moved while its write was held");
+
+    // released, the slot is a victim again
+    commit_held <= '0;
+    @(posedge clk);
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 1; k < POOL_PER_SET; k++) begin
+        lookup(CLI_SCTX, set + 256 * k, `DN_PIN_NONE, status, slot);
+        if (status != `DN_CTXS_OK) fail("miss after the hold");
+      end
+    end
+    if (held_watch_gathers == 0) fail("slot never evicted after its hold");
+    held_watch_slot = -1;
   endtask
 
   // software's connection segment in the host table survives an eviction
@@ -1337,6 +1452,8 @@ module tb;
     phase_basic();
     phase_overflow();
     phase_modify();
+    phase_state_rule();
+    phase_commit_held();
     phase_conn_kept();
     phase_wb_serve();
     phase_hit_under_miss();
