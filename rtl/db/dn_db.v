@@ -118,9 +118,11 @@ module dn_db (
   // QP state changes
   // ==========================================================================
   // QP_MODIFY is answered by the context cache alone. Its new state reaches
-  // the fetch bits only once the cache has answered it with success, because
-  // a visit of the QP that is answered after its fetch bit is set must
-  // already see the new state. A QP fetches in RTS, and in ERROR to flush.
+  // the fetch bits only once the cache has answered it, because a visit of
+  // the QP that is answered after its fetch bit is set must already see the
+  // new state. The cache writes the state on success and also when the
+  // reload met a host memory error, so both answers set the bits. A QP
+  // fetches in RTS, and in ERROR to flush.
   wire [`DN_QPS_W-1:0] modify_state;
   wire             cmd_qp_modify;
   // only the state bits are read
@@ -132,6 +134,9 @@ module dn_db (
   reg              mode_pending_reg;
   reg  [QPN_W-1:0] modify_qpn_reg;
   reg              modify_fetch_reg;
+
+  wire             state_written = qpc_cmd_status == `DN_CMDS_OK ||
+                                   qpc_cmd_status == `DN_CMDS_HOST_ERR;
 
   assign cmd_arg1      = s_cmd_data[`DN_CMD_ARG1];
   assign modify_state  = cmd_arg1[`DN_QPS_W-1:0];
@@ -148,7 +153,7 @@ module dn_db (
       end else if (qpc_cmd_done) begin
         modify_wait_reg <= 1'b0;
       end
-      if (modify_wait_reg && qpc_cmd_done && qpc_cmd_status == `DN_CMDS_OK) begin
+      if (modify_wait_reg && qpc_cmd_done && state_written) begin
         mode_pending_reg <= 1'b1;
       end else if (mode_ready) begin
         mode_pending_reg <= 1'b0;

@@ -51,6 +51,8 @@ module tb;
   wire                     cmd_done;
   wire  [             7:0] cmd_status;
   wire                     init_done;
+  logic                    qpc_done = 1'b0;
+  logic [             7:0] qpc_status = 8'd0;
 
   dn_db dut (
       .clk             (clk),
@@ -80,8 +82,8 @@ module tb;
       .s_cmd_data      (cmd_data),
       .cmd_done        (cmd_done),
       .cmd_status      (cmd_status),
-      .qpc_cmd_done    (1'b0),
-      .qpc_cmd_status  (8'd0)
+      .qpc_cmd_done    (qpc_done),
+      .qpc_cmd_status  (qpc_status)
   );
 
   // ==========================================================================
@@ -132,6 +134,11 @@ module tb;
   bit                      quiet_rq = 0;
   bit                      early_doorbell = 0;
   int                      quiet_rq_left = 0;
+  // visits of this QP find it outside RTS and ERROR
+  int                      idle_qp = -1;
+  int                      idle_acts = 0;
+  bit                      directed_doorbell = 0;
+  logic [ `DN_DBELL_W-1:0] directed_data;
 
   task automatic model_reset();
     foreach (qp_list[i]) begin
@@ -220,11 +227,15 @@ module tb;
             $error("act QP %0d index %0d, model %0d", q, pi, sq_pi[q]);
           end
         end
+        if (q == idle_qp) idle_acts++;
         if (!visiting[q]) begin
           automatic actreq_t r;
           visiting[q] = 1;
           r.due = cycle + $urandom_range(20);
-          if (traffic_on && $urandom_range(9) == 0) begin
+          if (q == idle_qp) begin
+            r.data = {pi[15:0], q[13:0], `DN_ACTOP_CLEAR_IDLE};
+            actreq_queue.push_back(r);
+          end else if (traffic_on && $urandom_range(9) == 0) begin
             r.data = {16'd0, q[13:0], `DN_ACTOP_CLEAR_BUDGET};
             actreq_queue.push_back(r);
             blocked[q] = 1;
@@ -309,6 +320,10 @@ module tb;
         early_doorbell = 0;
         dbell_valid <= 1'b1;
         dbell_data  <= {16'd3, 14'd1, `DN_DBK_SQ};
+      end else if (directed_doorbell && !(dbell_valid && !dbell_ready)) begin
+        directed_doorbell = 0;
+        dbell_valid <= 1'b1;
+        dbell_data  <= directed_data;
       end else if (!(dbell_valid && !dbell_ready)) begin
         dbell_valid <= 1'b0;
         if (traffic_on && $urandom_range(2) == 0) begin
@@ -464,6 +479,65 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Directed modifies: the fetch bit follows the state the context cache
+  // wrote, which it does for status 0 and 3 and not for a refusal
+  // ==========================================================================
+  task automatic modify(input int qpn, input int state, input int status);
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_data <= '0;
+    cmd_data[`DN_CMD_OP] <= `DN_CMD_QP_MODIFY;
+    cmd_data[`DN_CMD_ARG0] <= qpn;
+    cmd_data[`DN_CMD_ARG1] <= state;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    qpc_done   <= 1'b1;
+    qpc_status <= status[7:0];
+    @(posedge clk);
+    qpc_done <= 1'b0;
+  endtask
+
+  task automatic expect_visits(input string label, input bit visited);
+    int seen = idle_acts;
+    repeat (200) @(posedge clk);
+    if ((idle_acts != seen) != visited) begin
+      errors++;
+      $error("%s: %0d visits of QP %0d, expected %s", label, idle_acts - seen, idle_qp,
+             visited ? "some" : "none");
+    end
+  endtask
+
+  task automatic modify_case();
+    int q = qp_list[5];
+    traffic_on = 0;
+    repeat (500) @(posedge clk);
+    idle_qp = q;
+
+    // a doorbell in INIT is kept, its visit clears the active bit
+    modify(q, `DN_QPS_INIT, `DN_CMDS_OK);
+    directed_data     = {16'(sq_pi[q] + 1), q[13:0], `DN_DBK_SQ};
+    directed_doorbell = 1;
+    expect_visits("doorbell in INIT", 1'b1);
+    expect_visits("idle QP in INIT", 1'b0);
+
+    // refused and busy answers leave the bits alone
+    modify(q, `DN_QPS_RTS, `DN_CMDS_BAD_ARG);
+    expect_visits("refused modify to RTS", 1'b0);
+    modify(q, `DN_QPS_RTS, `DN_CMDS_BUSY);
+    expect_visits("busy modify to RTS", 1'b0);
+
+    // a reload that failed still wrote RTS, so the kept doorbell is fetched
+    modify(q, `DN_QPS_RTS, `DN_CMDS_HOST_ERR);
+    idle_qp = -1;
+    repeat (200) @(posedge clk);
+    if (consumed[q] != sq_pi[q]) begin
+      errors++;
+      $error("QP %0d not fetched after a modify to RTS with status 3", q);
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -500,6 +574,7 @@ module tb;
       traffic_on = 1;
       repeat (QUIET_CYCLES) @(posedge clk);
       if (round == ROUNDS - 1) begin
+        modify_case();
         drain_and_check("final");
       end else if (round == 0) begin
         drain_and_check("round 0");
