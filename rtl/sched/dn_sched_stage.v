@@ -1164,7 +1164,7 @@ module dn_sched_stage #(
             if (!rsp_qp[`DN_SQ_CUR_VALID] || (rsp_qp[`DN_SQ_PAUSED] && !rsp_qp[`DN_SQ_ERROR])) begin
               // A parked QP gives up any claim it holds on its class's cells.
               state_reg[answer_ctx] <= C_WITHDRAW;
-            end else if (!rsp_qp[`DN_SQ_CONN_VALID] && !rsp_qp[`DN_SQ_ERROR]) begin
+            end else if (!rsp_qp[`DN_SQ_CONN_VALID]) begin
               state_reg[answer_ctx] <= C_CONN;
             end else begin
               go_op(answer_ctx, `DN_SOP_LOAD_WQE, 1'b0);
