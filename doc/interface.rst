@@ -314,6 +314,11 @@ The status codes are 0 success, 1 unknown operation, 2 bad argument (a number
 out of range, an object that does not exist, or a QP that already exists for
 ``QP_CREATE``), 3 host memory error while loading, 4 busy. A QP state change
 that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
+A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
+error gives status 3. Its new state is written all the same, and sends rung
+earlier are then handled as in that state, but the connection segment and the
+PSNs of bits 8 and 9 keep their old values. The error moves the QP on to
+ERROR (section 9.2).
 
 The PSN bits of ``QP_MODIFY`` are taken only on the changes of section 8.1
 that allow them. Bit 9 is accepted only from INIT to RTR, and it sets
@@ -722,13 +727,16 @@ retransmit deadline or an RNR delay. The limiter is left out of the build with
 
 The QP states are RESET (0), INIT (1), RTR (2), RTS (3) and ERROR (6). The
 allowed ``QP_MODIFY`` changes are RESET to INIT, INIT to RTR, RTR to RTS, and
-any state to ERROR or RESET. A new expected PSN is taken only with the change
-from INIT to RTR, and a new SQ PSN only with the change from RTR to RTS
-(section 4.2). A QP receives requests in RTR and RTS, and sends in RTS. Send
-doorbells rung for a QP that is not in RTS are kept, and its WQEs are fetched
-when it enters RTS, or flushed when it enters ERROR. A frame for a QP in RESET
-or INIT, or not created, is dropped and counted. A QP in ERROR receives
-nothing and sends nothing, and flushes every WQE.
+any state to ERROR or RESET. A ``QP_MODIFY`` that names the QP's present state
+is allowed as well, without the PSN bits, and only reloads the connection
+segment. Every other change, and a new state that is not one of the five,
+completes with status 2 and changes nothing. A new expected PSN is taken only
+with the change from INIT to RTR, and a new SQ PSN only with the change from
+RTR to RTS (section 4.2). A QP receives requests in RTR and RTS, and sends in
+RTS. Send doorbells rung for a QP that is not in RTS are kept, and its WQEs are
+fetched when it enters RTS, or flushed when it enters ERROR. A frame for a QP
+in RESET or INIT, or not created, is dropped and counted. A QP in ERROR
+receives nothing and sends nothing, and flushes every WQE.
 
 8.2 Responder
 -------------

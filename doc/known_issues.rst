@@ -152,12 +152,6 @@ The faults and gaps known in the design are listed in the following table.
        the 232 request cells hold about 1,370 cycles of line rate, which
        covers the chain of a context load, a key fill and a translation fill
        for 4,096-byte WRITEs.
-   * - Eviction gather beside a put-off commit write
-     - The receive commit stage puts off a QP's state write for a cycle or two
-       when a context fill takes its RAM port. A gather for an eviction reads
-       only the RAM, so a gather that comes within those cycles of the QP's
-       last unpin could write back the state from before that write. No test
-       has been seen to produce it, and no assertion covers it.
    * - Receive WQEs read two ahead
      - The commit stage hints the responder to read up to two receive WQEs
        ahead of each take, using the producer index in the take's answer. The
@@ -211,13 +205,6 @@ The faults and gaps known in the design are listed in the following table.
        waits for it, but in a long stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
-   * - State changes of ``QP_MODIFY`` not checked
-     - Only the PSN bits are checked against the QP's state. A modify
-       without them takes any new state, so a change that section 8.1 of the
-       specification does not allow (for example RTS to INIT) completes with
-       status 0 instead of 2. Testbenches reload a QP's connection segment
-       with a modify that keeps its state, which section 8.1 does not list
-       either.
    * - Receive path held behind a long-parked atomic
      - The responder stops taking committed requests while 1,008 requests
        have been committed since the oldest atomic that still waits behind
@@ -305,16 +292,3 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
-   * - Fetch bit left clear after a failed reload on entry to RTS
-     - The doorbell manager sets a QP's fetch bit and active bit only when the
-       context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
-       ends with status 3 still writes the new state, so the QP's WQEs posted
-       before it are fetched only after its next send doorbell.
-   * - No flush CQE for WQEs rung before RTS and flushed from INIT
-     - A QP in INIT whose SQ doorbell was rung is moved to ERROR. The
-       prefetcher then fetches its WQE as flushed, but no flush CQE is
-       written within 1,000,000 cycles, where the model expects one with
-       status 4 (A's QP 5533 in a run of ``top_send_rts_only`` with one more
-       QP taken from INIT to ERROR, seeds 1 and 2). The WQEs of a QP moved
-       to ERROR from RTS are flushed (``top_error_flush``). The phase is left
-       out of the test until the flush path takes a QP that never sent.

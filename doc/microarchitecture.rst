@@ -110,6 +110,7 @@ Channel             Form       From        To              Payload              
 ``dyngather``       Broadcast  qpc         wqe, sched,     slot                    Each owner returns its fields on
                                            rel, rxp                                ``m_gather_data`` after
                                                                                    ``DN_DYN_GATHER_LAT`` cycles, other bits zero
+``commit_held``     Level      rxp         qpc             slot and valid bit      Commit state write put off by a fill
 ``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
 ``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
                                            sched, rxp,                             most one notice in any 16 cycles
@@ -245,9 +246,14 @@ A slot can be evicted in the cycle after its fill is broadcast, before any
 client has used it. An owner that applies a fill later than the cycle it
 arrives must still answer a gather of that slot with the filled fields.
 The receive commit stage writes its segment RAM through one port, and a fill
-goes first. A state write that meets a fill waits in a one-entry buffer, and
-a decision that arrives while it waits is held in the stage's third register
-until the buffered write is done.
+goes first. A state write that meets a fill waits in a one-entry buffer, and a
+decision that arrives while it waits is held in the stage's third register
+until the buffered write is done. The packet's pin can be released while the
+write waits, and a gather would then read the state from before it. The commit
+stage therefore reports the waiting write's slot on ``commit_held``, and the
+context cache counts that slot as pinned, so no eviction takes it. A command
+gather waits while any write is held or a fill is broadcast, because the fill
+can put off a write of the command's own QP.
 The RQ and SRQ consumer indices are not in the line. The doorbell manager
 keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
@@ -794,16 +800,18 @@ also lapses at the second tick of a free-running 1,024-cycle counter after the
 fill, so a slot is kept for at most 2,048 cycles even when no lookup of its QP
 follows.
 
-A ``QP_MODIFY`` with a PSN bit reads the slot's state after its lookup and
-refuses the command, with its short pin released, unless the change is INIT
-to RTR for the expected PSN or RTR to RTS for the SQ PSN. An accepted one
-gathers the dynamic half, reads the connection segment and broadcasts the
-gathered half with the new PSNs on ``dynfill``. The receive commit stage
-keeps taking requests of a QP in RTR during that read, so the fill of a new
-SQ PSN is marked requester-only and the commit stage keeps its own segment.
-The requester owners take it whole, since a QP in RTR sends nothing. The
-fill of a new expected PSN is taken by every owner, because a QP in INIT
-neither sends nor receives.
+A ``QP_MODIFY`` reads the slot's state after its lookup and refuses the
+command, with its short pin released, unless the change is one that section
+8.1 of the specification allows or keeps the state. A PSN bit is refused
+unless the change is INIT to RTR for the expected PSN or RTR to RTS for the SQ
+PSN. An accepted modify without PSN bits only reloads the connection segment
+and writes the state. An accepted one with a PSN bit gathers the dynamic half,
+reads the connection segment and broadcasts the gathered half with the new
+PSNs on ``dynfill``. The receive commit stage keeps taking requests of a QP in
+RTR during that read, so the fill of a new SQ PSN is marked requester-only and
+the commit stage keeps its own segment. The requester owners take it whole,
+since a QP in RTR sends nothing. The fill of a new expected PSN is taken by
+every owner, because a QP in INIT neither sends nor receives.
 
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
@@ -819,7 +827,8 @@ pin and asks the doorbell manager to clear the active bit. The doorbell
 manager keeps a fetch bit beside each SQ producer index, and the clear is
 done only when the fetch bit is clear and the producer index is still the
 one the visit carried. The fetch bit is written when the context cache
-answers a ``QP_MODIFY`` with success, set for RTS and ERROR and cleared for
+answers a ``QP_MODIFY`` with status 0 or 3, the two answers after which the
+cache has written the new state. It is set for RTS and ERROR and cleared for
 any other state, and ``QP_CREATE`` clears it. A change to RTS or ERROR also
 sets the active bit, so the WQEs of doorbells rung before it are fetched
 without a new doorbell. Because the fetch bit is set first, a visit
