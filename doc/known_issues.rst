@@ -286,6 +286,18 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
+   * - Send WQEs rung outside RTS before an error
+     - The doorbell manager sets a QP's fetch and active bits when a
+       ``QP_MODIFY`` to RTS or ERROR completes, but not when an error moves
+       the QP to ERROR. A QP in INIT or RTR whose send doorbell was rung,
+       and which then reaches ERROR by an error (a responder error in RTR,
+       a host memory error on its context, or a failed reload on the change
+       from INIT to RTR), flushes those WQEs only after its next send
+       doorbell, where section 8.5 of the specification wants them flushed
+       at once. Setting the bits on the ``qperr`` notice would need the
+       notice to be ordered against a later ``QP_MODIFY`` to RESET, which
+       clears them, and is not built. It was found by reading the design,
+       and no test covers it.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,
