@@ -590,6 +590,7 @@ module tb;
   int bconn_slot_pipe[3];
   bit bconn_pipe[3];
   int conn_checks = 0;
+  int directed_bconn = -1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -615,7 +616,13 @@ module tb;
       s_bconn_valid <= 1'b0;
       s_rconn_valid <= rng.percent(30);
       s_rconn_data  <= 11'(rng.below(`DN_CSLOTS));
-      if (traffic && rng.percent(40)) begin
+      if (directed_bconn >= 0) begin
+        s_bconn_valid <= 1'b1;
+        s_bconn_data  <= 11'(directed_bconn);
+        bconn_pipe[0] = 1'b1;
+        bconn_slot_pipe[0] = directed_bconn;
+        directed_bconn = -1;
+      end else if (traffic && rng.percent(40)) begin
         automatic int slot = rng.below(`DN_CSLOTS);
         if (long_pins[slot] != 0 || short_pins[slot] != 0) begin
           s_bconn_valid <= 1'b1;
@@ -1221,6 +1228,19 @@ module tb;
     if (status != `DN_CMDS_BAD_ARG) fail("modify of a missing QP");
   endtask
 
+  // one connection segment read of a pinned QP, compared with the model
+  task automatic check_conn(input int qpn, input string label);
+    int status;
+    int slot;
+    int checks;
+    lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
+    checks = conn_checks;
+    directed_bconn = slot;
+    repeat (6) @(posedge clk);
+    if (conn_checks != checks + 1) fail($sformatf("%s: connection segment not read", label));
+    release_pin(1, slot, `DN_PIN_SHORT);
+  endtask
+
   // state changes outside section 8.1 refused, a reload in the same state taken
   task automatic phase_state_rule();
     int status;
@@ -1248,11 +1268,13 @@ module tb;
     lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
     if (status != `DN_CTXS_OK) fail("lookup after refused state changes");
     release_pin(1, slot, `DN_PIN_SHORT);
+    check_conn(qpn, "after refused changes");
 
     // the same state reloads the segment
     qp_conn[qpn] = line[`DN_QPC_CONN_W-1:0];
     command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_RTS, 0, 0, status);
     if (status != `DN_CMDS_OK) fail("reload in RTS refused");
+    check_conn(qpn, "after a reload");
 
     // ERROR, then only ERROR, RESET or a reload
     command(`DN_CMD_QP_MODIFY, qpn, `DN_QPS_ERROR, 0, 0, status);
