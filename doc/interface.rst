@@ -315,10 +315,9 @@ out of range, an object that does not exist, or a QP that already exists for
 ``QP_CREATE``), 3 host memory error while loading, 4 busy. A QP state change
 that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
 A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
-error gives status 3. Its new state is written all the same, and sends rung
-earlier are then handled as in that state, but the connection segment and the
-PSNs of bits 8 and 9 keep their old values. The error moves the QP on to
-ERROR (section 9.2).
+error gives status 3. Its new state is still written, so a move to RTS fetches
+the WQEs rung before it, but the connection segment and the PSNs of bits 8 and
+9 keep their old values. The error then moves the QP to ERROR (section 9.2).
 
 The PSN bits of ``QP_MODIFY`` are taken only on the changes of section 8.1
 that allow them. Bit 9 is accepted only from INIT to RTR, and it sets

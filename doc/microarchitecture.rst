@@ -801,8 +801,8 @@ fill, so a slot is kept for at most 2,048 cycles even when no lookup of its QP
 follows.
 
 A ``QP_MODIFY`` reads the slot's state after its lookup and refuses the
-command, with its short pin released, unless the change is one that section
-8.1 of the specification allows or keeps the state. A PSN bit is refused
+command, with its short pin released, unless section 8.1 of the specification
+allows the change, a reload in the same state included. A PSN bit is refused
 unless the change is INIT to RTR for the expected PSN or RTR to RTS for the SQ
 PSN. An accepted modify without PSN bits only reloads the connection segment
 and writes the state. An accepted one with a PSN bit gathers the dynamic half,
