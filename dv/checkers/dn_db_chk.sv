@@ -27,6 +27,7 @@ module dn_db_chk (
     input logic                    flush_queue_ready,
     input logic                    s_qperr_valid,
     input logic                    qperr_queue_ready,
+    input logic                    err_set_ready,
     input logic                    set_queue_push,
     input logic                    set_queue_ready,
     input logic                    cmd_done,
@@ -91,6 +92,11 @@ module dn_db_chk (
   assert property (@(posedge clk) disable iff (rst)
       !rst && init_done && s_qperr_valid |-> qperr_queue_ready)
   else $error("dn_db: qperr notice lost, queue full");
+
+  err_set_room :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && init_done && s_qperr_valid |-> err_set_ready)
+  else $error("dn_db: active bit set of an error lost, queue full");
 
   set_room :
   assert property (@(posedge clk) disable iff (rst) set_queue_push |-> set_queue_ready)
@@ -175,6 +181,7 @@ bind dn_db dn_db_chk dn_db_chk_inst (
     .flush_queue_ready(u_rq.u_flush_queue.s_ready),
     .s_qperr_valid    (s_qperr_valid),
     .qperr_queue_ready(u_rq.u_qperr_queue.s_ready),
+    .err_set_ready    (u_err_set_queue.s_ready),
     .set_queue_push   (u_sq.s2_valid_reg & u_sq.s2_set_reg),
     .set_queue_ready  (u_sq.u_set_queue.s_ready),
     .cmd_done         (cmd_done),

@@ -44,6 +44,7 @@ module dn_db (
 );
 
   localparam QPN_W = `DN_QPN_W;
+  localparam ERR_SET_DEPTH = 4;
 
   // ==========================================================================
   // Commands
@@ -186,10 +187,52 @@ module dn_db (
                                           (init_done & ~rst));
 
   // ==========================================================================
+  // Active bit of a QP that enters ERROR
+  // ==========================================================================
+  // An error leaves the fetch bit of the QP's old state, so send WQEs rung
+  // in INIT or RTR would wait for the next doorbell. The error notice sets
+  // the active bit ahead of the prefetcher's requests, and the visit then
+  // finds the QP in ERROR and flushes them.
+  wire                    sq_init_done;
+  wire                    rq_init_done;
+  wire                    err_set_valid;
+  wire [       QPN_W-1:0] err_set_qpn;
+  wire                    sq_actreq_valid;
+  wire                    sq_actreq_ready;
+  wire [`DN_ACTREQ_W-1:0] sq_actreq_data;
+
+  dn_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(ERR_SET_DEPTH)
+  ) u_err_set_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid & sq_init_done),
+      // a notice cannot wait; the bound checker asserts the room
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_qperr_data[`DN_QPERR_QPN]),
+      .m_valid(err_set_valid),
+      .m_ready(sq_actreq_ready),
+      .m_data (err_set_qpn),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  assign sq_actreq_valid = err_set_valid | s_actreq_valid;
+  assign sq_actreq_data  = err_set_valid ? {{`DN_IDX_W{1'b0}}, err_set_qpn, `DN_ACTOP_SET} :
+                                           s_actreq_data;
+  assign s_actreq_ready  = sq_actreq_ready & ~err_set_valid;
+
+  // ==========================================================================
   // Send queues and active bits
   // ==========================================================================
-  wire sq_init_done;
-  wire rq_init_done;
 
   dn_db_sq u_sq (
       .clk           (clk),
@@ -210,9 +253,9 @@ module dn_db (
       .m_act_valid   (m_act_valid),
       .m_act_ready   (m_act_ready),
       .m_act_data    (m_act_data),
-      .s_actreq_valid(s_actreq_valid),
-      .s_actreq_ready(s_actreq_ready),
-      .s_actreq_data (s_actreq_data)
+      .s_actreq_valid(sq_actreq_valid),
+      .s_actreq_ready(sq_actreq_ready),
+      .s_actreq_data (sq_actreq_data)
   );
 
   // ==========================================================================

@@ -138,6 +138,7 @@ module tb;
   int                      idle_qp = -1;
   int                      idle_acts = 0;
   bit                      directed_doorbell = 0;
+  int                      directed_qperr = -1;
   logic [ `DN_DBELL_W-1:0] directed_data;
 
   task automatic model_reset();
@@ -360,7 +361,11 @@ module tb;
         rqpi_data  <= {1'($urandom_range(4) != 0), srq ? `DN_PIK_SRQ : `DN_PIK_RQ, q[13:0]};
       end
       qperr_valid <= 1'b0;
-      if (quiet_rq_left > 0) begin
+      if (directed_qperr >= 0) begin
+        qperr_valid    <= 1'b1;
+        qperr_data     <= {11'd0, 14'(directed_qperr)};
+        directed_qperr = -1;
+      end else if (quiet_rq_left > 0) begin
         quiet_rq_left <= quiet_rq_left - 1;
         if (quiet_rq_left == 1) quiet_rq <= 0;
       end else if (traffic_on && $urandom_range(400) == 0) begin
@@ -534,6 +539,22 @@ module tb;
     if (consumed[q] != sq_pi[q]) begin
       errors++;
       $error("QP %0d not fetched after a modify to RTS with status 3", q);
+    end
+
+    // an error notice of a QP in RTR wakes it, so its kept doorbell is flushed
+    q = qp_list[6];
+    idle_qp = q;
+    modify(q, `DN_QPS_RTR, `DN_CMDS_OK);
+    directed_data     = {16'(sq_pi[q] + 1), q[13:0], `DN_DBK_SQ};
+    directed_doorbell = 1;
+    expect_visits("doorbell in RTR", 1'b1);
+    expect_visits("idle QP in RTR", 1'b0);
+    idle_qp = -1;
+    directed_qperr = q;
+    repeat (200) @(posedge clk);
+    if (consumed[q] != sq_pi[q]) begin
+      errors++;
+      $error("QP %0d not visited after its error notice", q);
     end
   endtask
 
