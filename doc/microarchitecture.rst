@@ -821,20 +821,23 @@ index, modulo 2^16. The fetch index of every slot is kept in ``dn_wqe_index``,
 whose writes are registered before its two copies. A read in the cycle of such a
 write takes the index from the decision stage's bypass.
 
-A visit fetches only for a QP in RTS or in ERROR, whose WQEs are fetched to
-be flushed. A visit of a QP in another state fetches nothing, releases its
-pin and asks the doorbell manager to clear the active bit. The doorbell
-manager keeps a fetch bit beside each SQ producer index, and the clear is
-done only when the fetch bit is clear and the producer index is still the
-one the visit carried. The fetch bit is written when the context cache
-answers a ``QP_MODIFY`` with status 0 or 3, the two answers after which the
-cache has written the new state. It is set for RTS and ERROR and cleared for
-any other state, and ``QP_CREATE`` clears it. A change to RTS or ERROR also
-sets the active bit, so the WQEs of doorbells rung before it are fetched
-without a new doorbell. Because the fetch bit is set first, a visit
-answered with the old state just before the change cannot clear the active
-bit after it has been set. A QP with nothing to fetch is visited once more,
-and the producer index compare then clears its bit.
+A visit fetches only for a QP in RTS or in ERROR, whose WQEs are fetched to be
+flushed. A visit of a QP in another state fetches nothing, releases its pin
+and asks the doorbell manager to clear the active bit. The doorbell manager
+keeps a fetch bit beside each SQ producer index, and the clear is done only
+when the fetch bit is clear and the producer index is still the one the visit
+carried. The fetch bit is written when the context cache answers a
+``QP_MODIFY`` with status 0 or 3, the two answers after which the cache has
+written the new state. It is set for RTS and ERROR and cleared for any other
+state, and ``QP_CREATE`` clears it. A change to RTS or ERROR also sets the
+active bit, so the WQEs of doorbells rung before it are fetched without a new
+doorbell. Because the fetch bit is set first, a visit answered with the old
+state just before the change cannot clear the active bit after it has been
+set. A ``qperr`` notice sets the active bit as well, ahead of the prefetcher's
+own requests, because a QP that an error moves to ERROR keeps the fetch bit of
+its old state. The visit then finds the QP in ERROR and flushes the WQEs rung
+before the error. A QP with nothing to fetch is visited once more, and the
+producer index compare then clears its bit.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -1152,7 +1155,8 @@ A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
 notice, at most one in any 16 cycles. The doorbell manager answers every
 notice with one receive flush range, which may be empty, and sends a further
-range for each receive doorbell of a QP in ERROR. Ranges take one of four
+range for each receive doorbell of a QP in ERROR. It also sets the QP's active
+bit, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival
 order as one flush CQE a cycle.
 
