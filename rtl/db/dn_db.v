@@ -131,6 +131,7 @@ module dn_db (
   wire [     31:0] cmd_arg1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire             mode_ready;
+  wire             err_set_valid;
   reg              modify_wait_reg;
   reg              mode_pending_reg;
   reg  [QPN_W-1:0] modify_qpn_reg;
@@ -156,7 +157,7 @@ module dn_db (
       end
       if (modify_wait_reg && qpc_cmd_done && state_written) begin
         mode_pending_reg <= 1'b1;
-      end else if (mode_ready) begin
+      end else if (mode_ready && !err_set_valid) begin
         mode_pending_reg <= 1'b0;
       end
     end
@@ -187,19 +188,19 @@ module dn_db (
                                           (init_done & ~rst));
 
   // ==========================================================================
-  // Active bit of a QP that enters ERROR
+  // Fetch and active bits of a QP that enters ERROR
   // ==========================================================================
   // An error leaves the fetch bit of the QP's old state, so send WQEs rung
   // in INIT or RTR would wait for the next doorbell. The error notice sets
-  // the active bit ahead of the prefetcher's requests, and the visit then
-  // finds the QP in ERROR and flushes them.
-  wire                    sq_init_done;
-  wire                    rq_init_done;
-  wire                    err_set_valid;
-  wire [       QPN_W-1:0] err_set_qpn;
-  wire                    sq_actreq_valid;
-  wire                    sq_actreq_ready;
-  wire [`DN_ACTREQ_W-1:0] sq_actreq_data;
+  // both bits as a modify to ERROR does, ahead of a modify's answer, and the
+  // visit then finds the QP in ERROR and flushes them. The fetch bit keeps a
+  // clear request of a visit that read the old state from undoing the set.
+  wire             sq_init_done;
+  wire             rq_init_done;
+  wire [QPN_W-1:0] err_set_qpn;
+  wire             mode_valid;
+  wire [QPN_W-1:0] mode_qpn;
+  wire             mode_fetch;
 
   dn_fifo #(
       .WIDTH(QPN_W),
@@ -216,7 +217,7 @@ module dn_db (
       // slang lint_on empty-output-connection
       .s_data (s_qperr_data[`DN_QPERR_QPN]),
       .m_valid(err_set_valid),
-      .m_ready(sq_actreq_ready),
+      .m_ready(mode_ready),
       .m_data (err_set_qpn),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
@@ -225,10 +226,9 @@ module dn_db (
       // slang lint_on empty-output-connection
   );
 
-  assign sq_actreq_valid = err_set_valid | s_actreq_valid;
-  assign sq_actreq_data  = err_set_valid ? {{`DN_IDX_W{1'b0}}, err_set_qpn, `DN_ACTOP_SET} :
-                                           s_actreq_data;
-  assign s_actreq_ready  = sq_actreq_ready & ~err_set_valid;
+  assign mode_valid = err_set_valid | mode_pending_reg;
+  assign mode_qpn   = err_set_valid ? err_set_qpn : modify_qpn_reg;
+  assign mode_fetch = err_set_valid | modify_fetch_reg;
 
   // ==========================================================================
   // Send queues and active bits
@@ -246,16 +246,16 @@ module dn_db (
       .s_create_ready(sq_create_ready),
       .s_create_qpn  (create_qn_reg),
       .create_idle   (sq_create_idle),
-      .s_mode_valid  (mode_pending_reg),
+      .s_mode_valid  (mode_valid),
       .s_mode_ready  (mode_ready),
-      .s_mode_qpn    (modify_qpn_reg),
-      .s_mode_fetch  (modify_fetch_reg),
+      .s_mode_qpn    (mode_qpn),
+      .s_mode_fetch  (mode_fetch),
       .m_act_valid   (m_act_valid),
       .m_act_ready   (m_act_ready),
       .m_act_data    (m_act_data),
-      .s_actreq_valid(sq_actreq_valid),
-      .s_actreq_ready(sq_actreq_ready),
-      .s_actreq_data (sq_actreq_data)
+      .s_actreq_valid(s_actreq_valid),
+      .s_actreq_ready(s_actreq_ready),
+      .s_actreq_data (s_actreq_data)
   );
 
   // ==========================================================================

@@ -549,12 +549,21 @@ module tb;
     directed_doorbell = 1;
     expect_visits("doorbell in RTR", 1'b1);
     expect_visits("idle QP in RTR", 1'b0);
-    idle_qp = -1;
+    // a clear from a visit that read RTR lands after the notice
     directed_qperr = q;
+    begin
+      actreq_t r;
+      r.due  = cycle + 3;
+      r.data = {16'(sq_pi[q]), q[13:0], `DN_ACTOP_CLEAR_IDLE};
+      actreq_queue.push_back(r);
+    end
+    expect_visits("error notice of a QP in RTR", 1'b1);
+    expect_visits("QP in ERROR after a stale clear", 1'b1);
+    idle_qp = -1;
     repeat (200) @(posedge clk);
     if (consumed[q] != sq_pi[q]) begin
       errors++;
-      $error("QP %0d not visited after its error notice", q);
+      $error("QP %0d not flushed after its error notice", q);
     end
   endtask
 
