@@ -286,17 +286,6 @@ The faults and gaps known in the design are listed in the following table.
        a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
        receive CQEs from an SRQ are not checked. That both memory images
        match the model needs the model, so the testbench checks it.
-   * - Error notice beside a visit that clears the active bit
-     - A QP that an error moves to ERROR from INIT or RTR keeps its fetch bit
-       clear, and the ``qperr`` notice sets its active bit so that the WQEs
-       rung before the error are flushed. A visit of the QP that read its
-       state just before the error, and whose ``CLEAR_IDLE`` request still
-       waits in the prefetcher's request queue when the notice arrives, can
-       clear the bit again after the notice set it. Those WQEs are then
-       flushed only after the next send doorbell. The window is the few
-       cycles that the request queue takes to drain, after a doorbell rung
-       just before the error. Passing the notice's set through the same
-       queue would order it behind that request, and is not built.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,

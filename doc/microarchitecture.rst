@@ -833,11 +833,13 @@ state, and ``QP_CREATE`` clears it. A change to RTS or ERROR also sets the
 active bit, so the WQEs of doorbells rung before it are fetched without a new
 doorbell. Because the fetch bit is set first, a visit answered with the old
 state just before the change cannot clear the active bit after it has been
-set. A ``qperr`` notice sets the active bit as well, ahead of the prefetcher's
-own requests, because a QP that an error moves to ERROR keeps the fetch bit of
-its old state. The visit then finds the QP in ERROR and flushes the WQEs rung
-before the error. A QP with nothing to fetch is visited once more, and the
-producer index compare then clears its bit.
+set. A ``qperr`` notice sets both bits as a change to ERROR does, ahead of a
+modify's answer that waits at the same time, because a QP that an error moves
+to ERROR would keep the fetch bit of its old state. The visit then finds the
+QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
+visit that read the old state finds the fetch bit set. A QP with nothing to
+fetch is visited once more, and the producer index compare then clears its
+bit.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -1155,8 +1157,8 @@ A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
 notice, at most one in any 16 cycles. The doorbell manager answers every
 notice with one receive flush range, which may be empty, and sends a further
-range for each receive doorbell of a QP in ERROR. It also sets the QP's active
-bit, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
+range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
+and active bits, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival
 order as one flush CQE a cycle.
 
