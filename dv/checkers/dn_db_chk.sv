@@ -96,7 +96,7 @@ module dn_db_chk (
   err_set_room :
   assert property (@(posedge clk) disable iff (rst)
       !rst && init_done && s_qperr_valid |-> err_set_ready)
-  else $error("dn_db: active bit set of an error lost, queue full");
+  else $error("dn_db: fetch and active set of an error notice lost, queue full");
 
   set_room :
   assert property (@(posedge clk) disable iff (rst) set_queue_push |-> set_queue_ready)
