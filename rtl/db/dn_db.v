@@ -44,6 +44,7 @@ module dn_db (
 );
 
   localparam QPN_W = `DN_QPN_W;
+  localparam ERR_SET_DEPTH = 4;
 
   // ==========================================================================
   // Commands
@@ -118,9 +119,11 @@ module dn_db (
   // QP state changes
   // ==========================================================================
   // QP_MODIFY is answered by the context cache alone. Its new state reaches
-  // the fetch bits only once the cache has answered it with success, because
-  // a visit of the QP that is answered after its fetch bit is set must
-  // already see the new state. A QP fetches in RTS, and in ERROR to flush.
+  // the fetch bits only once the cache has answered it, because a visit of
+  // the QP that is answered after its fetch bit is set must already see the
+  // new state. The cache writes the state on success and also when the
+  // reload met a host memory error, so both answers set the bits. A QP
+  // fetches in RTS, and in ERROR to flush.
   wire [`DN_QPS_W-1:0] modify_state;
   wire             cmd_qp_modify;
   // only the state bits are read
@@ -128,10 +131,14 @@ module dn_db (
   wire [     31:0] cmd_arg1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire             mode_ready;
+  wire             err_set_valid;
   reg              modify_wait_reg;
   reg              mode_pending_reg;
   reg  [QPN_W-1:0] modify_qpn_reg;
   reg              modify_fetch_reg;
+
+  wire             state_written = qpc_cmd_status == `DN_CMDS_OK ||
+                                   qpc_cmd_status == `DN_CMDS_HOST_ERR;
 
   assign cmd_arg1      = s_cmd_data[`DN_CMD_ARG1];
   assign modify_state  = cmd_arg1[`DN_QPS_W-1:0];
@@ -148,9 +155,9 @@ module dn_db (
       end else if (qpc_cmd_done) begin
         modify_wait_reg <= 1'b0;
       end
-      if (modify_wait_reg && qpc_cmd_done && qpc_cmd_status == `DN_CMDS_OK) begin
+      if (modify_wait_reg && qpc_cmd_done && state_written) begin
         mode_pending_reg <= 1'b1;
-      end else if (mode_ready) begin
+      end else if (mode_ready && !err_set_valid) begin
         mode_pending_reg <= 1'b0;
       end
     end
@@ -181,11 +188,51 @@ module dn_db (
                                           (init_done & ~rst));
 
   // ==========================================================================
+  // Fetch and active bits of a QP that enters ERROR
+  // ==========================================================================
+  // An error leaves the fetch bit of the QP's old state, so send WQEs rung
+  // in INIT or RTR would wait for the next doorbell. The error notice sets
+  // both bits as a modify to ERROR does, ahead of a modify's answer, and the
+  // visit then finds the QP in ERROR and flushes them. The fetch bit keeps a
+  // clear request of a visit that read the old state from undoing the set.
+  wire             sq_init_done;
+  wire             rq_init_done;
+  wire [QPN_W-1:0] err_set_qpn;
+  wire             mode_valid;
+  wire [QPN_W-1:0] mode_qpn;
+  wire             mode_fetch;
+
+  dn_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(ERR_SET_DEPTH)
+  ) u_err_set_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid & sq_init_done),
+      // a notice cannot wait; the bound checker asserts the room
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (s_qperr_data[`DN_QPERR_QPN]),
+      .m_valid(err_set_valid),
+      .m_ready(mode_ready),
+      .m_data (err_set_qpn),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  assign mode_valid = err_set_valid | mode_pending_reg;
+  assign mode_qpn   = err_set_valid ? err_set_qpn : modify_qpn_reg;
+  assign mode_fetch = err_set_valid | modify_fetch_reg;
+
+  // ==========================================================================
   // Send queues and active bits
   // ==========================================================================
-  wire sq_init_done;
-  wire rq_init_done;
-
   dn_db_sq u_sq (
       .clk           (clk),
       .rst           (rst),
@@ -198,10 +245,10 @@ module dn_db (
       .s_create_ready(sq_create_ready),
       .s_create_qpn  (create_qn_reg),
       .create_idle   (sq_create_idle),
-      .s_mode_valid  (mode_pending_reg),
+      .s_mode_valid  (mode_valid),
       .s_mode_ready  (mode_ready),
-      .s_mode_qpn    (modify_qpn_reg),
-      .s_mode_fetch  (modify_fetch_reg),
+      .s_mode_qpn    (mode_qpn),
+      .s_mode_fetch  (mode_fetch),
       .m_act_valid   (m_act_valid),
       .m_act_ready   (m_act_ready),
       .m_act_data    (m_act_data),
