@@ -44,7 +44,12 @@ module dn_rel_chk (
     input wire                     number_push,
     input wire                     number_room,
     input wire                     hold_push,
-    input wire                     hold_room
+    input wire                     hold_room,
+    input wire [   `DN_RCMD_W-1:0] hold_rcmd,
+    input wire                     notice_pop,
+    input wire [   `DN_RCMD_W-1:0] notice_rcmd,
+    input wire [              7:0] notices,
+    input wire [              7:0] notice_limit
 );
 
   // ==========================================================================
@@ -129,6 +134,39 @@ module dn_rel_chk (
   // for each slot and the retire stage never waits for it
   a_hold_room :
   assert property (@(posedge clk) disable iff (rst) hold_push |-> hold_room);
+
+  // ==========================================================================
+  // Refetch notices in the hold queue
+  // ==========================================================================
+  // A release sends one refetch notice, and the next release of the QP
+  // needs a range that the scheduler staged after taking it, so a QP has at
+  // most one notice in the queue. The count stays within the entries kept
+  // for notices.
+  bit notice_waiting_reg[int];
+
+  wire notice_push = hold_push && hold_room && hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH;
+  wire [10:0] notice_push_cslot = hold_rcmd[`DN_RCMD_CSLOT];
+  wire [10:0] notice_pop_cslot = notice_rcmd[`DN_RCMD_CSLOT];
+  bit notice_second;
+
+  always @* begin
+    notice_second = notice_waiting_reg.exists(int'(notice_push_cslot));
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      notice_waiting_reg.delete();
+    end else begin
+      if (notice_pop) notice_waiting_reg.delete(int'(notice_pop_cslot));
+      if (notice_push) notice_waiting_reg[int'(notice_push_cslot)] = 1'b1;
+    end
+  end
+
+  a_notice_once :
+  assert property (@(posedge clk) disable iff (rst) notice_push |-> !notice_second);
+
+  a_notice_bound :
+  assert property (@(posedge clk) disable iff (rst) notices <= notice_limit);
 
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
@@ -232,6 +270,40 @@ module dn_rel_chk (
 
   a_restart_inside :
   assert property (@(posedge clk) disable iff (rst) restart |-> restart_inside);
+
+  // ==========================================================================
+  // READ credits
+  // ==========================================================================
+  // Each READ or atomic range returns its credit once, whether it retires
+  // or is dropped, so no credit comes without a range that owes it.
+  int credit_owed_reg[int];
+
+  wire [3:0] range_op = s_wpsn_data[`DN_WPSN_OP];
+  wire range_read = (range_op == `DN_WOP_READ) || (range_op == `DN_WOP_CMP_SWAP) ||
+                    (range_op == `DN_WOP_FETCH_ADD);
+  wire credit = rcmd_take && rcmd_kind == `DN_RCMDK_CREDIT;
+  bit credit_owed;
+
+  always @* begin
+    credit_owed = credit_owed_reg.exists(int'(rcmd_cslot)) &&
+        credit_owed_reg[int'(rcmd_cslot)] > 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_owed_reg.delete();
+    end else begin
+      if (s_dynfill_valid) credit_owed_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+      if (credit && credit_owed) credit_owed_reg[int'(rcmd_cslot)]--;
+      if (range_take && range_read) begin
+        if (!credit_owed_reg.exists(int'(range_cslot))) credit_owed_reg[int'(range_cslot)] = 0;
+        credit_owed_reg[int'(range_cslot)]++;
+      end
+    end
+  end
+
+  a_credit_owed :
+  assert property (@(posedge clk) disable iff (rst) credit |-> credit_owed);
 
   // ==========================================================================
   // Release generations in order
@@ -368,5 +440,10 @@ bind dn_rel dn_rel_chk chk (
     .number_push       (u_hold.done_valid),
     .number_room       (u_hold.u_number_queue.s_ready),
     .hold_push         (u_hold.s_hold_valid),
-    .hold_room         (u_hold.s_hold_ready)
+    .hold_room         (u_hold.s_hold_ready),
+    .hold_rcmd         (u_hold.s_hold_rcmd),
+    .notice_pop        (u_hold.notice_out),
+    .notice_rcmd       (u_hold.head_rcmd),
+    .notices           (u_hold.notices_reg),
+    .notice_limit      (8'(HOLD_NOTICES))
 );

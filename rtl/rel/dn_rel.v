@@ -90,8 +90,10 @@ module dn_rel (
   localparam WW = `DN_WSLOT_W;
   localparam TICK_W = `DN_REL_TICK_W;
   // Every held retirement is a WQE whose slot the scheduler frees only on
-  // its RETIRE, so a queue of one entry per WQE slot never fills.
-  localparam HOLD_DEPTH = `DN_WSLOTS;
+  // its RETIRE, and at most HOLD_NOTICES refetch notices wait beside them,
+  // so a queue of one entry per WQE slot and one per notice never fills.
+  localparam HOLD_NOTICES = 16;
+  localparam HOLD_DEPTH = `DN_WSLOTS + HOLD_NOTICES;
   localparam REQ_DEPTH = 8;
 
   assign init_done = ~rst;
@@ -341,6 +343,8 @@ module dn_rel (
   wire                    hold_cpl_valid;
   wire                    hold_error;
   wire                    hold_wait;
+  wire                    hold_credit;
+  wire                    notice_room;
   wire                    marker_valid;
   wire                    marker_room;
   wire                    cmd_valid;
@@ -363,6 +367,8 @@ module dn_rel (
       .hold_cpl_valid   (hold_cpl_valid),
       .hold_error       (hold_error),
       .hold_wait        (hold_wait),
+      .hold_credit      (hold_credit),
+      .notice_room      (notice_room),
       .marker_valid     (marker_valid),
       .marker_room      (marker_room),
       .m_cmd_valid      (cmd_valid),
@@ -507,7 +513,8 @@ module dn_rel (
   // Retirement hold and outputs
   // ==========================================================================
   dn_rel_hold #(
-      .DEPTH(HOLD_DEPTH)
+      .DEPTH  (HOLD_DEPTH),
+      .NOTICES(HOLD_NOTICES)
   ) u_hold (
       .clk             (clk),
       .rst             (rst),
@@ -518,6 +525,8 @@ module dn_rel (
       .s_hold_cpl_valid(hold_cpl_valid),
       .s_hold_error    (hold_error),
       .s_hold_wait     (hold_wait),
+      .s_hold_credit   (hold_credit),
+      .notice_room     (notice_room),
       .s_rcmd_valid    (cmd_valid),
       .s_rcmd_ready    (cmd_room),
       .s_rcmd_data     (cmd_data),

@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_rel_hold #(
-    parameter DEPTH = 32
+    parameter DEPTH   = 32,
+    parameter NOTICES = 4
 ) (
     input wire clk,
     input wire rst,
@@ -18,6 +19,8 @@ module dn_rel_hold #(
     input  wire                  s_hold_cpl_valid,
     input  wire                  s_hold_error,
     input  wire                  s_hold_wait,
+    input  wire                  s_hold_credit,
+    output wire                  notice_room,
 
     // commands that need no hold
     input  wire                  s_rcmd_valid,
@@ -57,8 +60,9 @@ module dn_rel_hold #(
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam ENTRY_W = `DN_RCMD_W + `DN_CPL_W + 3;
+  localparam ENTRY_W = `DN_RCMD_W + `DN_CPL_W + 4;
   localparam FAILS = 4;
+  localparam NOTICE_W = 8;
 
   // ==========================================================================
   // Hold queue and write numbers
@@ -75,7 +79,7 @@ module dn_rel_hold #(
       .rst    (rst),
       .s_valid(s_hold_valid),
       .s_ready(s_hold_ready),
-      .s_data ({s_hold_wait, s_hold_error, s_hold_cpl_valid, s_hold_cpl, s_hold_rcmd}),
+      .s_data ({s_hold_credit, s_hold_wait, s_hold_error, s_hold_cpl_valid, s_hold_cpl, s_hold_rcmd}),
       .m_valid(head_valid),
       .m_ready(head_pop),
       .m_data (head_entry),
@@ -89,6 +93,7 @@ module dn_rel_hold #(
   wire                   head_cpl_valid = head_entry[`DN_RCMD_W+`DN_CPL_W];
   wire                   head_error = head_entry[`DN_RCMD_W+`DN_CPL_W+1];
   wire                   head_wait = head_entry[`DN_RCMD_W+`DN_CPL_W+2];
+  wire                   head_credit = head_entry[`DN_RCMD_W+`DN_CPL_W+3];
   wire [         CW-1:0] head_cslot = head_rcmd[`DN_RCMD_CSLOT];
   wire [         WW-1:0] head_wslot = head_rcmd[`DN_RCMD_WSLOT];
 
@@ -208,7 +213,7 @@ module dn_rel_hold #(
   wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & rcmd_room & scpl_clear &
                           relerr_clear;
   wire second_step = head_ready & credit_step & ~s_rcmd_valid & rcmd_room;
-  wire credit = head_wait;
+  wire credit = head_wait | head_credit;
 
   assign head_pop     = (first_step & ~credit) | second_step;
   assign s_rcmd_ready = rcmd_room;
@@ -255,6 +260,28 @@ module dn_rel_hold #(
       end
     end
   end
+
+  // ==========================================================================
+  // Refetch notices
+  // ==========================================================================
+  // A retirement holds its WQE slot until it leaves, but a refetch notice
+  // holds none. The queue keeps NOTICES entries beyond the slots for them,
+  // and the retire stage sends a notice only while one of those is free.
+  wire notice_in = s_hold_valid & s_hold_ready &
+                   (s_hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
+  wire notice_out = head_pop & (head_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
+  reg [NOTICE_W-1:0] notices_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      notices_reg <= {NOTICE_W{1'b0}};
+    end else begin
+      notices_reg <= notices_reg + {{(NOTICE_W - 1) {1'b0}}, notice_in} -
+                     {{(NOTICE_W - 1) {1'b0}}, notice_out};
+    end
+  end
+
+  assign notice_room = (notices_reg < NOTICES);
 
   // ==========================================================================
   // Output queues

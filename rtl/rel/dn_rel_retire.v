@@ -26,6 +26,8 @@ module dn_rel_retire (
     output wire                  hold_cpl_valid,
     output wire                  hold_error,
     output wire                  hold_wait,
+    output wire                  hold_credit,
+    input  wire                  notice_room,
 
     // marker jobs of retired READs and atomics
     output wire          marker_valid,
@@ -285,18 +287,18 @@ module dn_rel_retire (
   wire s_any = (s_count != {(WW + 1) {1'b0}});
   wire s_one = (s_count == {{WW{1'b0}}, 1'b1});
   wire [PW-1:0] s_una = s_req_reg[`DN_RELREQ_UNA];
-  // an advance on an append goes to the end of the appended range
-  wire [PW-1:0] s_cmd_psn = s_req_reg[`DN_RELREQ_APPEND] ?
-                            s_req_reg[`DN_RELREQ_LAST] + {{(PW - 1) {1'b0}}, 1'b1} : s_una;
+  // An advance on an append that una has passed goes to the end of the
+  // appended range, and one on a range that una has entered goes to una.
+  wire s_passed = s_req_reg[`DN_RELREQ_APPEND] & older(s_req_reg[`DN_RELREQ_LAST], s_una);
+  wire [PW-1:0] s_cmd_psn = s_passed ? s_req_reg[`DN_RELREQ_LAST] + {{(PW - 1) {1'b0}}, 1'b1} :
+                            s_una;
   wire s_release = s_req_reg[`DN_RELREQ_RELEASE];
   wire s_refetch = s_req_reg[`DN_RELREQ_REFETCH];
 
   // A rewind or advance that finds the list empty would name a slot that an
   // earlier request retired and that may hold another QP's WQE by now. The
-  // scheduler has not reached una in that case, so the request raises its
-  // resend floor to una with a refetch notice instead.
-  wire s_restart = s_req_reg[`DN_RELREQ_REWIND] | s_req_reg[`DN_RELREQ_ADVANCE];
-  wire s_raise = s_found_empty_reg & s_restart;
+  // scheduler has not reached una in that case, so the command is left out,
+  // and the next range appended takes an advance to una instead.
   wire [3:0] s_cmds = {
     s_req_reg[`DN_RELREQ_RESUME],
     s_req_reg[`DN_RELREQ_PAUSE],
@@ -354,11 +356,11 @@ module dn_rel_retire (
   wire empties = step_retire & s_one;
   wire ends = ~step_retire | empties;
   wire need_cmd = ends & (s_cmds != 4'd0);
-  wire notice = ends & (s_refetch | s_raise);
+  wire notice = ends & s_refetch;
   wire hold_push = step_retire | notice;
   wire marker_need = step_retire & rec_read & ~step_drop;
   wire step_room = (~hold_push | (hold_room & (~marker_need | marker_room) & (~step_stop |
-                   stop_room))) & (~need_cmd | cmd_room);
+                   stop_room))) & (~notice | notice_room) & (~need_cmd | cmd_room);
   wire step_fire = s_valid_reg & step_room & ~(ends & s_dynfill_valid & ~s_stale_reg &
                    (fill_cslot != s_cslot_reg));
 
@@ -400,6 +402,9 @@ module dn_rel_retire (
                           (rec_signaled | (step_status != 8'd0));
   assign hold_error     = step_error;
   assign hold_wait      = marker_need;
+  // A READ or atomic dropped by a release or as stale was counted against
+  // the QP's READ credit at its commit, so its drop returns the credit.
+  assign hold_credit    = step_retire & step_drop & rec_read & ~rec_flushed & (rec_error == 8'd0);
   assign marker_valid   = step_fire & marker_need;
   assign stop_valid     = step_fire & step_retire & step_stop;
   assign stop_cslot     = s_cslot_reg;

@@ -194,15 +194,32 @@ module dn_rel_rule (
   // the end of its range moves the scheduler on before the slot is freed.
   wire passed = fresh & wpsn_sends & older(wpsn_last, una) & ~flags[F_ERROR] & ~flags[F_FLUSH];
 
+  // The resend floor is kept here as UNA_PSN while the refetched WQEs wait
+  // for their slots. A refetched range that una has entered takes an
+  // advance to una, which moves the scheduler past the packets acknowledged
+  // meanwhile.
+  wire entered = fresh & wpsn_sends & older(wpsn_first, una) & ~older(wpsn_last, una) &
+                 ~flags[F_ERROR] & ~flags[F_FLUSH];
+
+  // The packets of a stale range were sent before the refetch that resends
+  // them, so the recovery of rule R5 is stretched over them.
+  wire [PW-1:0] stale_end = wpsn_last + {{(PW - 1) {1'b0}}, 1'b1};
+  wire stale_sent = stale & wpsn_sends & ~flags[F_ERROR] & ~flags[F_FLUSH];
+
   // ==========================================================================
   // Rulings on the oldest unfinished READ or atomic
   // ==========================================================================
-  // responses for PSNs never sent and duplicates are dropped
+  // Responses for PSNs never sent and duplicates are dropped. So is a READ
+  // response or atomic acknowledgement while no READ or atomic is open: it
+  // answers a READ staged between a release and its restart, whose range
+  // was dropped as stale, and the refetch sends that READ again.
+  wire b_valid = (reads != {(WW + 1) {1'b0}});
   wire ev_duplicate = older(ev_psn, una);
   wire ev_unsent = ~older(ev_psn, next);
-  wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~flags[F_ERROR] & ~flags[F_FLUSH];
+  wire ev_orphan = ev_is_read & ~b_valid;
+  wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~ev_orphan & ~flags[F_ERROR] &
+                   ~flags[F_FLUSH];
 
-  wire b_valid = (reads != {(WW + 1) {1'b0}});
   wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
                                 b_first;
   wire read_match = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected);
@@ -440,6 +457,11 @@ module dn_rel_rule (
       new_recover          = next;
     end
 
+    if (stale_sent && (!new_flags[F_RECOVER] || older(new_recover, stale_end))) begin
+      new_flags[F_RECOVER] = 1'b1;
+      new_recover          = stale_end;
+    end
+
     // a release starts a new generation of ranges
     if (release_due) begin
       new_flags[F_RGEN] = ~flags[F_RGEN];
@@ -452,7 +474,7 @@ module dn_rel_rule (
     end
 
     // progress: an advance where una moves in recovery, then the timer
-    do_advance = (progress & new_flags[F_RECOVER] & ~do_rewind) | passed;
+    do_advance = (progress & new_flags[F_RECOVER] & ~do_rewind) | passed | entered;
     if (!older(new_una, new_recover)) begin
       new_flags[F_RECOVER] = 1'b0;
     end
@@ -505,11 +527,10 @@ module dn_rel_rule (
 
   // A released QP fetches its WQEs again for any event that asks for a
   // retire request, instead of rewinding. The scheduler resends from the
-  // oldest WQE and creates the packets below una discarded. While it
-  // waits for the first refetched range, each move of una raises that
-  // floor through another refetch notice.
+  // oldest WQE and creates the packets below una discarded. That one
+  // refetch notice is the only one per release, and una moving while the
+  // QP waits for its first refetched range is sent with the ranges.
   assign refetch = released & asks & ~append;
-  wire raise_floor = waiting & ~released & progress & ~append;
   wire release_req = release_due | stale;
 
   // Until the first refetched range is appended the list is empty, so the
@@ -549,7 +570,7 @@ module dn_rel_rule (
     req_data[`DN_RELREQ_QPN]        = ev_wpsn_reg[`DN_WPSN_QPN];
     req_data[`DN_RELREQ_SCQN]       = ev_wpsn_reg[`DN_WPSN_SCQN];
     req_data[`DN_RELREQ_RELEASE]    = release_req;
-    req_data[`DN_RELREQ_REFETCH]    = refetch | raise_floor;
+    req_data[`DN_RELREQ_REFETCH]    = refetch;
     req_data[`DN_RELREQ_EMPTY]      = empty_list;
     req_data[`DN_RELREQ_RGEN]       = new_flags[F_RGEN];
   end

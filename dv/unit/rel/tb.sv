@@ -51,6 +51,8 @@ module tb;
   wire  [`DN_QPC_DYN_W-1:0] gather_data;
   logic                     qperr_valid;
   logic [  `DN_QPERR_W-1:0] qperr_data;
+  logic [`DN_NUM_CLASS-1:0] wqe_short = '0;
+  logic [   `DN_CSLOTS-1:0] sched_sending = '0;
 
   wire                      rxrd_valid;
   logic                     rxrd_ready;
@@ -101,7 +103,8 @@ module tb;
       .m_rcmd_data         (rcmd_data),
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
-      .wqe_short           (8'h00),
+      .wqe_short           (wqe_short),
+      .sched_sending       (sched_sending),
       .m_lwrd_valid        (lwrd_valid),
       .m_lwrd_ready        (lwrd_ready),
       .m_lwrd_data         (lwrd_data),
@@ -146,6 +149,8 @@ module tb;
     int          cslot;
     logic [23:0] psn;
     int          wslot;
+    bit          drop;
+    bit          rgen;
   } rcmd_t;
 
   typedef struct {
@@ -184,7 +189,8 @@ module tb;
       if (rcmd_valid && rcmd_ready) begin
         rcmds.push_back('{kind: int'(rcmd_data[`DN_RCMD_KIND]),
                         cslot: int'(rcmd_data[`DN_RCMD_CSLOT]), psn: rcmd_data[`DN_RCMD_PSN],
-                        wslot: int'(rcmd_data[`DN_RCMD_WSLOT])});
+                        wslot: int'(rcmd_data[`DN_RCMD_WSLOT]),
+                        drop: rcmd_data[`DN_RCMD_DROP], rgen: rcmd_data[`DN_RCMD_RGEN]});
       end
       if (scpl_valid && scpl_ready) begin
         scpls.push_back(
@@ -505,6 +511,8 @@ module tb;
   localparam int OP_CMP_SWAP_CODE = 5;
   localparam int OP_FETCH_ADD_CODE = 6;
   int qpn_of[int];
+  // release generation that the scheduler stages ranges with
+  bit post_rgen = 1'b0;
 
   function automatic bit psn_older(logic [23:0] a, logic [23:0] b);
     logic [23:0] d = a - b;
@@ -560,6 +568,7 @@ module tb;
     w[`DN_WPSN_SCQN]      = 10'(scqn_of(cslot));
     w[`DN_WPSN_PMTU]      = `DN_PMTU_1024;
     w[`DN_WPSN_MSG_LEN]   = 32'(msg_len);
+    w[`DN_WPSN_RGEN]      = post_rgen;
     @(posedge clk);
     wpsn_valid <= 1'b1;
     wpsn_data  <= w;
@@ -1730,6 +1739,144 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Slot release, refetch and ranges of the old generation
+  // ==========================================================================
+  // A frame leaves just after the QP's ranges arm its timer, and the class
+  // stays short until the QP has been quiet for the release wait.
+  task automatic release_quiet_qp(int cslot);
+    @(posedge clk);
+    sent_valid <= 1'b1;
+    sent_data  <= `DN_SENT_W'(cslot);
+    @(posedge clk);
+    sent_valid <= 1'b0;
+    repeat (48 * TICK_CYCLES) @(posedge clk);
+    wqe_short <= '0;
+    settle();
+  endtask
+
+  // the first count WQEs of the QP dropped in post order, READs with credit
+  task automatic expect_dropped(int cslot, int count, bit rgen);
+    for (int i = 0; i < count; i++) begin
+      wqe_t e;
+      int   found = -1;
+      e = posted[cslot].pop_front();
+      foreach (rcmds[j]) begin
+        if (rcmds[j].kind == `DN_RCMDK_RETIRE && rcmds[j].cslot == cslot) begin
+          found = j;
+          break;
+        end
+      end
+      if (found < 0 || rcmds[found].wslot != e.wslot || !rcmds[found].drop ||
+          rcmds[found].psn != e.first || rcmds[found].rgen != rgen) begin
+        fail($sformatf("slot %0d: drop of WQE slot %0d at %h generation %0d missing", cslot,
+                       e.wslot, e.first, rgen));
+      end else begin
+        rcmds.delete(found);
+      end
+      expect_credit(cslot, e);
+    end
+  endtask
+
+  function automatic int commands_of(int cslot, int kind);
+    int count = 0;
+    foreach (rcmds[j]) if (rcmds[j].cslot == cslot && rcmds[j].kind == kind) count++;
+    return count;
+  endfunction
+
+  // Una moves four times while the released QP waits for its refetched
+  // WQEs. One refetch notice carries the floor, and the refetched ranges
+  // take the later una as advances: the first is passed, the second entered.
+  task automatic case_refetch_floor();
+    int s = 30;
+    int notices;
+    fill(s, 130, 24'h005000);
+    wqe_short <= 8'h01;
+    post(s, 300, 0, 24'h005000, 4, OP_WRITE, 1, 3, 3, 8);
+    post(s, 301, 1, 24'h005004, 4, OP_WRITE, 1, 3, 3, 8);
+    release_quiet_qp(s);
+    expect_dropped(s, 2, 1'b1);
+    expect_quiet(s);
+    ack(s, 24'h005001);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_REFETCH, 24'h005002);
+    expect_quiet(s);
+    for (int k = 2; k < 6; k++) ack(s, 24'h005000 + 24'(k));
+    settle();
+    notices = commands_of(s, `DN_RCMDK_REFETCH);
+    if (notices != 0) fail($sformatf("refetch floor: %0d more refetch notices while una moved",
+                                     notices));
+    expect_quiet(s);
+    post_rgen = 1'b1;
+    post(s, 302, 0, 24'h005000, 4, OP_WRITE, 1, 3, 3, 8);
+    post(s, 303, 1, 24'h005004, 4, OP_WRITE, 1, 3, 3, 8);
+    post_rgen = 1'b0;
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h005004);
+    expect_retired(s, 1);
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h005006);
+    expect_quiet(s);
+    ack(s, 24'h005007);
+    settle();
+    rcmds = rcmds.find(x) with (x.cslot != s || x.kind != `DN_RCMDK_ACK_ADVANCE);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    $display("refetch floor: %0d refetch notices after the first for four moves of una",
+             notices);
+  endtask
+
+  // A READ staged between the release and its restart arrives with the old
+  // generation. Its drop returns the READ credit, and its response finds no
+  // READ open, so it neither rewinds nor refetches. The refetched READ is
+  // then answered and completes.
+  task automatic case_stale_read();
+    int s = 31;
+    int rewinds_then;
+    sge_t sges[$];
+    byte data[$];
+    fill(s, 131, 24'h006000);
+    map_region(32'h7700, 64'hd000_0000, 64'h1000, 1, 9);
+    sges = '{'{va: 64'hd000_0010, length: 64, key: 32'h7700}};
+    wqe_short <= 8'h01;
+    post(s, 310, 0, 24'h006000, 2, OP_WRITE, 1, 3, 3, 8);
+    release_quiet_qp(s);
+    expect_dropped(s, 1, 1'b1);
+    expect_quiet(s);
+    post_sges(s, 311, 1, 24'h006002, OP_READ, sges, 3, 8);
+    settle();
+    expect_dropped(s, 1, 1'b1);
+    expect_quiet(s);
+    rewinds_then = retransmits;
+    random_bytes(data, 64);
+    read_response(s, `DN_OP_READ_RESP_ONLY, 24'h006002, data, 58);
+    settle();
+    expect_quiet(s);
+    if (retransmits != rewinds_then) fail("stale READ: its response cost a retry");
+    check_released("stale READ response");
+    ack(s, 24'h006001);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_REFETCH, 24'h006002);
+    expect_quiet(s);
+    post_rgen = 1'b1;
+    post(s, 312, 0, 24'h006000, 2, OP_WRITE, 1, 3, 3, 8);
+    post_sges(s, 313, 1, 24'h006002, OP_READ, sges, 3, 8);
+    post_rgen = 1'b0;
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h006002);
+    expect_retired(s, 1);
+    expect_bytes(sges, 0, data);
+    read_response(s, `DN_OP_READ_RESP_ONLY, 24'h006002, data, 58);
+    settle(400);
+    rcmds = rcmds.find(x) with (x.cslot != s || x.kind != `DN_RCMDK_ACK_ADVANCE);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    if (retransmits != rewinds_then) fail("stale READ: the refetched READ cost a retry");
+    check_memory("stale READ");
+    check_released("stale READ");
+    $display("stale READ: %0d retries counted for its response and the refetched READ",
+             retransmits - rewinds_then);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1793,6 +1940,8 @@ module tb;
     case_read_pass_cold();
     ready_chance = 40;
     case_random(40);
+    case_refetch_floor();
+    case_stale_read();
     ready_chance = 70;
     case_reset();
 
