@@ -221,6 +221,8 @@ module dn_rel (
   wire                     req_room;
   wire [ `DN_RELREQ_W-1:0] req_data;
   wire                     event_job_valid;
+  wire [  `DN_CSLOT_W-1:0] crowd_cslot;
+  wire                     crowded;
   wire                     job_room;
   wire                     job_atomic;
   wire [ `DN_RX_PID_W-1:0] job_pid;
@@ -284,6 +286,8 @@ module dn_rel (
       .job_length       (job_length),
       .job_pd           (job_pd),
       .job_value        (job_value),
+      .crowd_cslot      (crowd_cslot),
+      .crowded          (crowded),
       .s_dynfill_valid  (s_dynfill_valid),
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
@@ -437,6 +441,8 @@ module dn_rel (
       .s_job_length        (job_length),
       .s_job_pd            (job_pd),
       .s_job_value         (job_value),
+      .crowd_cslot         (crowd_cslot),
+      .crowded             (crowded),
       .s_marker_valid      (marker_valid),
       .s_marker_ready      (marker_room),
       .m_lwrd_valid        (place_lwrd_valid),

@@ -69,6 +69,10 @@ module dn_rel_event (
     output wire [    `DN_PD_W-1:0] job_pd,
     output wire [            63:0] job_value,
 
+    // share of the placement pool held by the event's QP
+    output wire [ `DN_CSLOT_W-1:0] crowd_cslot,
+    input  wire                    crowded,
+
     // dynamic context fields
     input  wire                     s_dynfill_valid,
     input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
@@ -181,6 +185,10 @@ module dn_rel_event (
   reg [`DN_RXPKT_W-1:0] ev_pkt_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [PD_W-1:0] ev_pd_reg;
+
+  // The pool answers for the QP of the event being read, so the answer is
+  // ready in the deciding cycle, and again in each cycle the event waits.
+  assign crowd_cslot = start ? select_cslot : ev_cslot_reg;
 
   always @(posedge clk) begin
     if (start) begin
@@ -337,6 +345,7 @@ module dn_rel_event (
       .sent_time       (sent_time),
       .slots_short     (slots_short),
       .sending         ((ev_cslot_reg < `DN_CSLOTS) && sched_sending[ev_cslot_reg]),
+      .crowded         (crowded),
       .q_new           (q_new),
       .new_flags       (new_flags),
       .new_deadline    (new_deadline),

@@ -21,6 +21,10 @@ module dn_rel_place (
     input  wire [    `DN_PD_W-1:0] s_job_pd,
     input  wire [            63:0] s_job_value,
 
+    // share of the placement pool held by the event stage's QP
+    input  wire [ `DN_CSLOT_W-1:0] crowd_cslot,
+    output wire                    crowded,
+
     // markers of retired READs and atomics
     input  wire s_marker_valid,
     output wire s_marker_ready,
@@ -285,6 +289,8 @@ module dn_rel_place (
       .s_piece_lkey    (piece_lkey),
       .s_piece_pd      (piece_pd),
       .s_piece_value   (piece_value),
+      .crowd_cslot     (crowd_cslot),
+      .crowded         (crowded),
       .m_lkey_valid    (m_lkey_valid),
       .m_lkey_ready    (m_lkey_ready),
       .m_lkey_data     (m_lkey_data),

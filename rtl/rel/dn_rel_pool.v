@@ -28,6 +28,10 @@ module dn_rel_pool #(
     input  wire [    `DN_PD_W-1:0] s_piece_pd,
     input  wire [            63:0] s_piece_value,
 
+    // QP asked about by the event stage, and whether it crowds the pool
+    input  wire [ `DN_CSLOT_W-1:0] crowd_cslot,
+    output reg                     crowded,
+
     // lkey checks, tagged by pool entry
     output wire                  m_lkey_valid,
     input  wire                  m_lkey_ready,
@@ -61,6 +65,8 @@ module dn_rel_pool #(
   localparam PW = 6;
   localparam ASKS_OUT = 4;
   localparam ISSUE_DEPTH = 8;
+  localparam RESERVE = 24;
+  localparam SHARE = 16;
 
   // parked piece record, value in the low bits
   localparam R_LENGTH = 64;
@@ -93,6 +99,7 @@ module dn_rel_pool #(
   wire [PW-1:0] push_entry;
   wire [POOL-1:0] heads;
   wire pool_rsp_valid;
+  wire [PW:0] free_count;
   // a picked head is never missing, the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
   wire pool_rsp_empty;
@@ -143,13 +150,12 @@ module dn_rel_pool #(
       /* verilator lint_on PINCONNECTEMPTY */
       .pop_valid     (pick_valid_reg),
       .pop_key       (pick_key_reg),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .free_count    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .free_count    (free_count),
       .head_flags    (heads)
   );
 
   // entry state
+  integer index;
   reg [POOL-1:0] answered_reg;
   reg [CW-1:0] entry_key_reg[0:POOL-1];
 
@@ -178,6 +184,44 @@ module dn_rel_pool #(
   always @(posedge clk) begin
     if (push) begin
       entry_key_reg[push_entry] <= s_piece_cslot;
+    end
+  end
+
+  // ==========================================================================
+  // Share of the pool held by one QP
+  // ==========================================================================
+  // The walker sends pieces in job order, so a piece that found no entry
+  // would hold every QP behind it. While RESERVE or fewer entries are free,
+  // the event stage therefore refuses the responses of a QP that holds
+  // SHARE or more, and a QP whose lkey stays cold cannot take the last
+  // entries from the others.
+  reg [POOL-1:0] used_reg;
+  reg [PW:0] held;
+  reg [POOL-1:0] held_match;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      used_reg <= {POOL{1'b0}};
+    end else begin
+      used_reg <= (used_reg & ~(pick_valid_reg ? ({{(POOL - 1) {1'b0}}, 1'b1} << pick_entry_reg) :
+                                {POOL{1'b0}})) |
+                  (push ? ({{(POOL - 1) {1'b0}}, 1'b1} << push_entry) : {POOL{1'b0}});
+    end
+  end
+
+  always @* begin
+    held = {(PW + 1) {1'b0}};
+    for (index = 0; index < POOL; index = index + 1) begin
+      held_match[index] = used_reg[index] & (entry_key_reg[index] == crowd_cslot);
+      held = held + {{PW{1'b0}}, held_match[index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      crowded <= 1'b0;
+    end else begin
+      crowded <= (free_count <= RESERVE) & (held >= SHARE);
     end
   end
 

@@ -1695,6 +1695,131 @@ module tb;
     check_released("READ past a cold lkey");
   endtask
 
+  // One QP whose lkey stays cold streams a 64-packet READ, and four QPs of
+  // 64-byte READs follow. Once the pool is down to its reserve of 24 entries,
+  // the cold QP's responses are refused, so it waits with at most 40 of its
+  // own plus the jobs past the event stage (9), and every other response is
+  // released before the cold answer. The cold QP then rewinds once to its
+  // first refused response, which is sent again from there.
+  task automatic case_pool_share();
+    localparam int OTHERS = 4;
+    localparam int READS = 16;
+    localparam int BYTES = 64;
+    localparam int PACKETS = 64;
+    localparam int COLD = 3000;
+    localparam int HELD_LIMIT = 40 + 9;
+    int cold_slot = 40;
+    int base_slot = 41;
+    int wslot = 440;
+    logic [23:0] cold_first = 24'h007000;
+    sge_t cold_sges[$];
+    sge_t sges[int][int][$];
+    byte message[$];
+    byte part[$];
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    int pid_qp[int];
+    longint taken[$];
+    real per_event;
+    int passed;
+    int held;
+    int refused;
+    int rewinds;
+    int rewinds_then;
+    logic [23:0] resume;
+    fill(cold_slot, 140, cold_first);
+    map_region(32'ha100, 64'h1_0000_0000, 64'h10000, 1, 50);
+    cold_sges = '{'{va: 64'h1_0000_0000, length: PACKETS * PMTU_BYTES, key: 32'ha100}};
+    post_sges(cold_slot, wslot, 0, cold_first, OP_READ, cold_sges);
+    wslot++;
+    for (int q = 0; q < OTHERS; q++) begin
+      fill(base_slot + q, 141 + q, 24'(q * 1000 + 600));
+      map_region(32'ha200 + q * 256, 64'hf000_0000 + q * 64'h10000, 64'h1000, 1, 51 + q);
+      for (int k = 0; k < READS; k++) begin
+        sges[q][k] = '{'{va: 64'hf000_0000 + q * 64'h10000 + k * 128, length: BYTES,
+                         key: 32'ha200 + q * 256}};
+        post_sges(base_slot + q, wslot, k, 24'(q * 1000 + 600 + k), OP_READ, sges[q][k]);
+        wslot++;
+      end
+    end
+    random_bytes(message, PACKETS * PMTU_BYTES);
+    for (int k = 0; k < PACKETS; k++) begin
+      logic [7:0] opcode;
+      opcode = (k == 0) ? `DN_OP_READ_RESP_FIRST :
+               (k == PACKETS - 1) ? `DN_OP_READ_RESP_LAST : `DN_OP_READ_RESP_MIDDLE;
+      part = message[k*PMTU_BYTES+:PMTU_BYTES];
+      expect_bytes(cold_sges, k * PMTU_BYTES, part);
+      packets.push_back(read_packet(cold_slot, opcode, cold_first + 24'(k), part, 58));
+      pid_qp[int'(packets[$][`DN_RXPKT_PID])] = -1;
+    end
+    for (int k = 0; k < OTHERS * READS; k++) begin
+      byte data[$];
+      int q = k % OTHERS;
+      int r = k / OTHERS;
+      random_bytes(data, BYTES);
+      expect_bytes(sges[q][r], 0, data);
+      packets.push_back(read_packet(base_slot + q, `DN_OP_READ_RESP_ONLY,
+                                    24'(q * 1000 + 600 + r), data, 58));
+      pid_qp[int'(packets[$][`DN_RXPKT_PID])] = q;
+    end
+    rewinds_then = retransmits;
+    cold_key   = 32'ha100;
+    cold_until = cycle + COLD;
+    stream(packets, taken);
+    per_event = real'(taken[$] - taken[0]) / real'(taken.size() - 1);
+    while (cycle < cold_until - 8) @(posedge clk);
+    passed  = 0;
+    held    = 0;
+    refused = 0;
+    foreach (pid_qp[pid]) begin
+      if (pid_qp[pid] >= 0 && pid_live.exists(pid)) passed++;
+      if (pid_qp[pid] < 0 && pid_live.exists(pid)) held++;
+    end
+    refused = PACKETS - held;
+    $display("pool share: %0d responses in %0d cycles, %.2f cycles per event", taken.size(),
+             taken[$] - taken[0] + 1, per_event);
+    $display("pool share: cold QP waits with %0d, %0d refused, %0d of other QPs still held",
+             held, refused, passed);
+    if (per_event > RATE_TARGET) begin
+      fail($sformatf("pool share: %.2f cycles per event, target %.1f", per_event, RATE_TARGET));
+    end
+    if (passed != 0) fail($sformatf("pool share: %0d responses held behind a cold QP", passed));
+    if (held > HELD_LIMIT) fail($sformatf("pool share: cold QP waits with %0d of %0d", held,
+                                          HELD_LIMIT));
+    if (refused == 0) fail("pool share: no cold response refused");
+    cold_key = -1;
+    settle(1500);
+    for (int q = 0; q < OTHERS; q++) begin
+      expect_retired(base_slot + q, READS);
+      expect_quiet(base_slot + q);
+    end
+    rewinds = commands_of(cold_slot, `DN_RCMDK_REWIND);
+    resume  = cold_first;
+    foreach (rcmds[j]) begin
+      if (rcmds[j].cslot == cold_slot && rcmds[j].kind == `DN_RCMDK_REWIND) resume = rcmds[j].psn;
+    end
+    if (rewinds != 1) fail($sformatf("pool share: %0d rewinds of the cold QP", rewinds));
+    if (resume != cold_first + 24'(held))
+      fail($sformatf("pool share: rewind to %h after %0d placed responses", resume, held));
+    rcmds = rcmds.find(x) with (x.cslot != cold_slot || x.kind != `DN_RCMDK_REWIND);
+    packets = {};
+    for (int k = int'(resume - cold_first); k < PACKETS; k++) begin
+      logic [7:0] opcode;
+      opcode = (k == 0) ? `DN_OP_READ_RESP_FIRST :
+               (k == PACKETS - 1) ? `DN_OP_READ_RESP_LAST : `DN_OP_READ_RESP_MIDDLE;
+      part = message[k*PMTU_BYTES+:PMTU_BYTES];
+      packets.push_back(read_packet(cold_slot, opcode, cold_first + 24'(k), part, 58));
+    end
+    if (packets.size() != 0) stream(packets, taken);
+    settle(2000);
+    rcmds = rcmds.find(x) with (x.cslot != cold_slot || x.kind != `DN_RCMDK_ACK_ADVANCE);
+    expect_retired(cold_slot, 1);
+    expect_quiet(cold_slot);
+    if (retransmits - rewinds_then != 1)
+      fail($sformatf("pool share: %0d retries for one refusal", retransmits - rewinds_then));
+    check_memory("pool share");
+    check_released("pool share");
+  endtask
+
   // ==========================================================================
   // Random: coalesced ACKs on several QPs against the model
   // ==========================================================================
@@ -1938,6 +2063,7 @@ module tb;
     release_wait_min = TIMEOUT;
     case_read_rate();
     case_read_pass_cold();
+    case_pool_share();
     ready_chance = 40;
     case_random(40);
     case_refetch_floor();
