@@ -94,27 +94,35 @@ The faults and gaps known in the design are listed in the following table.
        responses can wait for as long as the others stream. With 16 QPs of
        each engine in one set every short pin finds an entry
        (``top_isolation_across_one_set``).
-   * - Refetch notices in the hold queue
-     - The hold queue has one entry for each WQE slot, and every retirement
-       or drop in it keeps its slot until it leaves. A ``REFETCH`` command
-       takes an entry without a slot, and a QP that waits for its refetched
-       WQEs sends another one each time una moves, to raise its resend
-       floor. Many released QPs answered while a READ's placement writes
-       hold the queue could fill it, and the retire stage would then wait
-       for room, which the checker reports (``a_hold_room``). No test fills
-       it. Keeping the floor in reliability and sending it once with the
-       first refetched range is not built.
-   * - READ staged between a release and its restart
-     - A release keeps the QP's staged packets, and a WQE linked between the
-       release decision and the restart drop is staged and sent, while
-       reliability drops its range as one of an earlier generation. For a
-       SEND or WRITE this only sends the packet again after the refetch. A
-       READ or atomic sent this way is answered for a WQE that reliability
-       does not hold, so its response is taken as out of sequence and costs
-       a retry, and the READ credit counted at its commit is not returned.
-       The QP must have sent everything and then have a new READ linked
-       within the few tens of cycles before the restart, and no test
-       produces it.
+   * - Refetch notices wait for one of 16 entries
+     - The hold queue keeps 16 entries for refetch notices beside its one
+       for each WQE slot. When 16 notices are queued, as when more than 16
+       released QPs are answered while a READ's placement writes hold the
+       queue, the retire stage waits for one to leave, and the retirements
+       of every QP behind it wait too. The queue drains without the retire
+       stage, so the wait ends, but it is not confined to the QPs that
+       refetch. No test queues more than a few notices.
+   * - Packets below a moved una sent after a refetch
+     - The ``REFETCH`` command carries ``UNA_PSN`` as the resend floor, and
+       una moving while the refetched WQEs wait for slots reaches the
+       scheduler only as the ``ACK_ADVANCE`` of the first refetched range
+       that una has entered or passed. Packets between the two floors that
+       are staged before that advance arrives, a few tens of cycles after
+       the range leaves the scheduler, are sent again and acknowledged as
+       duplicates. A ``REWIND`` asked for while the list is empty is left
+       out, as the floor raise it replaced did not rewind either, and the
+       retransmit timer recovers a loss met in that time.
+   * - Placement pool share not exact
+     - A QP that holds 16 or more of the 64 placement entries has its
+       responses refused while 24 or fewer are free, but the jobs already
+       past the event stage (up to nine) still bring their pieces, up to
+       eight each when a response spans four SGEs and their page
+       boundaries. QPs that hold fewer than 16 are never refused, so three
+       cold QPs, or many cold QPs below the share, can still fill the pool
+       and hold the walker. Each refusal costs the QP one rewind and one
+       retry, and its resent READ is refused again while its lkey stays
+       cold and its share is full. One cold QP on one-piece responses waited
+       with 47 entries in the unit test.
    * - Refetched packets below una staged one by one
      - A refetched QP stages its packets from the first PSN of its oldest
        WQE and creates those below una discarded, so each takes a staging
@@ -191,12 +199,6 @@ The faults and gaps known in the design are listed in the following table.
        translation fill, about 770 cycles at a 400-cycle host). A long wait
        can leave the scheduler short of WQE slots, which slows new requests
        but never the responses already sent.
-   * - Placement pool shared by every QP
-     - The 64 entries of the placement pool are shared without a per-QP
-       cap. A QP whose lkey stays cold while 64 of its pieces arrive fills
-       the pool, and the pieces of other QPs then wait at the walker until
-       its fill lands. At one response every two cycles spread over 16 QPs,
-       a cold QP gathers about 24 pieces in the 770 cycles of its fills.
    * - Row reads of one bank two cycles apart
      - Placement reads rows of one RX buffer bank at most every other cycle,
        so that the receive port's row writes are not held by back-to-back
@@ -207,8 +209,9 @@ The faults and gaps known in the design are listed in the following table.
    * - READ retirement commands at the scheduler
      - A READ sends the scheduler two commands (``RETIRE`` and credit), and
        the scheduler takes about 0.4 commands a cycle while it stages. The
-       hold queue has one entry for each WQE slot, so retirement never
-       waits for it, but in a long stream of small READs the retired WQEs
+       hold queue has one entry for each WQE slot beside those kept for
+       refetch notices, so retirement never waits for it, but in a long
+       stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
    * - State changes of ``QP_MODIFY`` not checked

@@ -336,6 +336,14 @@ are sent as duplicates, which the responder acknowledges.
 R21. After ERROR, returning payload reads are dropped and staged packets are
 discarded.
 
+R23. A READ or atomic whose range reliability drops, at a release or as a
+range of an earlier release generation, returns its READ credit after its
+drop, exactly as a retired one does after its ``RETIRE``. A READ response or
+atomic acknowledgement that arrives while the QP has no READ or atomic open
+is dropped. It moves no PSN, asks no rewind and costs no retry, because the
+READ it answers was staged between a release and its restart and is sent
+again by the refetch.
+
 8. Notes on the response and reliability channels
 =================================================
 
@@ -563,10 +571,30 @@ ones, and the count of jobs released in order moves over them one a cycle.
 Job numbers are ten bits wide, and placement stops taking jobs while 511 are
 past that count.
 
-The hold queue keeps one retirement for each WQE slot (512). A held
-retirement is a WQE whose slot the scheduler frees only once it has taken the
-``RETIRE``, so the queue never fills (the checker asserts this), and a slow
-command channel backs up into the hold queue instead of the retire stage.
+The hold queue keeps one retirement for each WQE slot (512) and 16 refetch
+notices. A held retirement is a WQE whose slot the scheduler frees only once
+it has taken the ``RETIRE``. A notice holds no slot, so the retire stage sends
+one only while fewer than 16 are queued, and it waits otherwise. A release
+sends one notice, and the QP's next release needs a range that the scheduler
+staged after taking it, so each QP has at most one notice queued. The queue
+therefore never fills (the checker asserts this and both notice bounds), and
+a slow command channel backs up into the hold queue instead of the retire
+stage. Because the queue drains without the retire stage, a retire stage
+that waits for a notice entry only delays the requests behind it.
+
+The walker sends pieces in job order, so a piece that found the pool full
+would hold the pieces of every QP behind it. While 24 or fewer of the 64
+entries are free, the event stage therefore refuses the in-sequence READ
+responses and atomic acknowledgements of a QP that holds 16 or more entries.
+A refused response is released at once and is treated as lost, so the QP's
+next response beyond it asks the rewind of rule R5. The rewind costs one
+retry, and the responses taken before the refusal have refilled the
+retries. The pool answers for the QP of
+the event being read, from a register of the QP that each entry holds, so
+the answer lags the pool by one cycle. Jobs that have passed the event stage
+(at most four in the job queue and five in the walker) still bring their
+pieces, so a QP whose lkey stays cold holds at most 40 entries plus those
+pieces, one for each job when each response falls into one SGE and page.
 
 The touch stage reads the WQE body of every READ and atomic whose PSN range
 arrives and asks the key cache to check the first SGE's lkey for one byte.
@@ -584,7 +612,8 @@ the terms listed in the following table. The terms hold for a response whose
 QP context is cached, at the rated load of one response every two cycles, with
 a host read latency H and a host write channel that takes placement's beats as
 they come. A response waits for the lkey or translation fills of its own QP
-only, as long as the placement pool has a free entry.
+only, as long as the placement pool has a free entry, which the share rule
+above keeps for a QP that is not itself over its share.
 
 ======================================  ========  ============================================
 Term                                    Cycles    Derivation
@@ -620,7 +649,9 @@ cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
 against two cycles per event by ``rel_read_rate``. The fourth fails above two
 cycles per event, or when a response of another QP is still held as the cold
-lkey is answered.
+lkey is answered. The fifth fails on the same terms, when the cold QP waits
+with more than 49 responses (40 entries and nine jobs past the event stage),
+or when it does not rewind exactly once to its first refused response.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -634,6 +665,10 @@ back to back
 The same, with one QP's lkey answered only     2.00 cycles per event over 64 events, the
 after 1,500 cycles                             56 responses of the other QPs released
                                                before the answer
+A 64-packet READ on an lkey answered only      2.00 cycles per event over 128 events, the
+after 3,000 cycles, then 64 64-byte READ       cold QP waiting with 47 and 17 refused,
+responses of four other QPs                    the 64 other responses released before
+                                               the answer
 =============================================  ===========================================
 
 11. Responder placement
@@ -1350,6 +1385,17 @@ list and does not end the refetching state. An announcement made before the
 park carries the old generation and is freed unseen, even if the refetch has
 already cleared ``RELEASED`` in the scheduler.
 
+A range staged between the release decision and the restart drop is one of
+these, and its packets are sent, because the restart keeps staged packets. A
+READ or atomic among them was counted against the QP's READ credit at its
+commit, so its drop returns the credit (rule R23). Its response finds no READ
+open, since a QP is released only without one and no later range joins the
+READ list until the refetch, and it is dropped. The refetch sends the READ
+again with the same PSN, and a response to the first copy that arrives once
+the refetched range is appended is taken as the response to the second. A
+stale range also stretches the QP's recovery (rule R5) to its last PSN, so a
+response beyond the first copy's lost response asks no second rewind.
+
 One bit is enough, because each path keeps its order. Ranges leave the
 scheduler in commit order and announcements leave the prefetcher in fetch
 order, so every item of one generation arrives before the first item of the
@@ -1386,14 +1432,18 @@ freed and filled with another QP's WQE while it is still the current one.
 Until the rest of the refetched WQEs are appended, the list can be empty
 while una lies below ``NEXT``. A ``REWIND`` or ``ACK_ADVANCE`` asked for in
 that time would name a slot retired by an earlier request, and the scheduler
-has not yet reached una. The retire stage therefore sends a ``REFETCH``
-command with una in its place, which only raises the resend floor.
+has not yet reached una, so the retire stage leaves the command out.
 
 Until the first refetched range is appended the QP is marked refetching. Its
 requests name no WQE, so they carry no ``REWIND`` or ``ACK_ADVANCE``, and a
 forced error is kept in the list word until a WQE arrives. An event in that
-time that moves ``UNA_PSN`` sends another ``REFETCH`` command, which only
-raises the floor. Its retransmit timer is filed again for a whole timeout
+time that moves ``UNA_PSN`` sends no command. The floor is kept in
+reliability as ``UNA_PSN`` instead, so the ``REFETCH`` is the only notice of
+a release. A refetched range whose first PSN lies below ``UNA_PSN`` and whose
+last PSN does not takes an ``ACK_ADVANCE`` to ``UNA_PSN`` as it is appended,
+which moves the scheduler past the packets acknowledged since the
+``REFETCH``. Packets between the two that were staged before the advance
+arrives leave as duplicates. Its retransmit timer is filed again for a whole timeout
 instead of expiring, because the resend it would count has not left while
 the WQEs wait for slots. The refetch also starts recovery up to ``NEXT``
 (rule R5), so an acknowledgement that overtakes the resend moves the send
