@@ -75,16 +75,18 @@ module dn_rel_hold #(
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_hold_queue (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(s_hold_valid),
       .s_ready(s_hold_ready),
-      .s_data ({s_hold_credit, s_hold_wait, s_hold_error, s_hold_cpl_valid, s_hold_cpl, s_hold_rcmd}),
+      .s_data({
+        s_hold_credit, s_hold_wait, s_hold_error, s_hold_cpl_valid, s_hold_cpl, s_hold_rcmd
+      }),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data (head_entry),
+      .m_data(head_entry),
       /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
+      .count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -267,8 +269,7 @@ module dn_rel_hold #(
   // A retirement holds its WQE slot until it leaves, but a refetch notice
   // holds none. The queue keeps NOTICES entries beyond the slots for them,
   // and the retire stage sends a notice only while one of those is free.
-  wire notice_in = s_hold_valid & s_hold_ready &
-                   (s_hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
+  wire notice_in = s_hold_valid & s_hold_ready & (s_hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
   wire notice_out = head_pop & (head_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
   reg [NOTICE_W-1:0] notices_reg;
 

@@ -22,8 +22,8 @@ module dn_rel_place (
     input  wire [            63:0] s_job_value,
 
     // share of the placement pool held by the event stage's QP
-    input  wire [ `DN_CSLOT_W-1:0] crowd_cslot,
-    output wire                    crowded,
+    input  wire [`DN_CSLOT_W-1:0] crowd_cslot,
+    output wire                   crowded,
 
     // markers of retired READs and atomics
     input  wire s_marker_valid,

@@ -29,8 +29,8 @@ module dn_rel_pool #(
     input  wire [            63:0] s_piece_value,
 
     // QP asked about by the event stage, and whether it crowds the pool
-    input  wire [ `DN_CSLOT_W-1:0] crowd_cslot,
-    output reg                     crowded,
+    input  wire [`DN_CSLOT_W-1:0] crowd_cslot,
+    output reg                    crowded,
 
     // lkey checks, tagged by pool entry
     output wire                  m_lkey_valid,
@@ -198,14 +198,14 @@ module dn_rel_pool #(
   reg [POOL-1:0] used_reg;
   reg [PW:0] held;
   reg [POOL-1:0] held_match;
+  wire [POOL-1:0] push_mask = {{(POOL - 1) {1'b0}}, push} << push_entry;
+  wire [POOL-1:0] pop_mask = {{(POOL - 1) {1'b0}}, pick_valid_reg} << pick_entry_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       used_reg <= {POOL{1'b0}};
     end else begin
-      used_reg <= (used_reg & ~(pick_valid_reg ? ({{(POOL - 1) {1'b0}}, 1'b1} << pick_entry_reg) :
-                                {POOL{1'b0}})) |
-                  (push ? ({{(POOL - 1) {1'b0}}, 1'b1} << push_entry) : {POOL{1'b0}});
+      used_reg <= (used_reg & ~pop_mask) | push_mask;
     end
   end
 
