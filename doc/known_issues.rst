@@ -101,25 +101,24 @@ The faults and gaps known in the design are listed in the following table.
        queue, the retire stage waits for one to leave, and the retirements
        of every QP behind it wait too. The queue drains without the retire
        stage, so the wait ends, but it is not confined to the QPs that
-       refetch. No test queues more than a few notices.
+       refetch.
    * - Packets below a moved una sent after a refetch
      - The ``REFETCH`` command carries ``UNA_PSN`` as the resend floor, and
        una moving while the refetched WQEs wait for slots reaches the
        scheduler only as the ``ACK_ADVANCE`` of the first refetched range
        that una has entered or passed. Packets between the two floors that
-       are staged before that advance arrives, a few tens of cycles after
-       the range leaves the scheduler, are sent again and acknowledged as
-       duplicates. A ``REWIND`` asked for while the list is empty is left
-       out, as the floor raise it replaced did not rewind either, and the
+       are staged before that advance has come back through the event and
+       retire stages are sent again and acknowledged as duplicates. A
+       ``REWIND`` asked for while the list is empty is left out, as the
+       floor raise it replaced did not rewind either, and the
        retransmit timer recovers a loss met in that time.
    * - Placement pool share not exact
      - A QP that holds 16 or more of the 64 placement entries has its
        responses refused while 24 or fewer are free, but the jobs already
        past the event stage (up to nine) still bring their pieces, up to
        eight each when a response spans four SGEs and their page
-       boundaries. QPs that hold fewer than 16 are never refused, so three
-       cold QPs, or many cold QPs below the share, can still fill the pool
-       and hold the walker. Each refusal costs the QP one rewind and one
+       boundaries. QPs that hold fewer than 16 are never refused, so four or
+       more cold QPs can still fill the pool and hold the walker. Each refusal costs the QP one rewind and one
        retry, and its resent READ is refused again while its lkey stays
        cold and its share is full. One cold QP on one-piece responses waited
        with 47 entries in the unit test.
