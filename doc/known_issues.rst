@@ -121,7 +121,7 @@ The faults and gaps known in the design are listed in the following table.
        more cold QPs can still fill the pool and hold the walker. Each refusal costs the QP one rewind and one
        retry, and its resent READ is refused again while its lkey stays
        cold and its share is full. One cold QP on one-piece responses waited
-       with 47 entries in the unit test.
+       with 47 or 48 responses in the unit test.
    * - Refetched packets below una staged one by one
      - A refetched QP stages its packets from the first PSN of its oldest
        WQE and creates those below una discarded, so each takes a staging

@@ -666,9 +666,9 @@ The same, with one QP's lkey answered only     2.00 cycles per event over 64 eve
 after 1,500 cycles                             56 responses of the other QPs released
                                                before the answer
 A 64-packet READ on an lkey answered only      2.00 cycles per event over 128 events, the
-after 3,000 cycles, then 64 64-byte READ       cold QP waiting with 47 and 17 refused,
-responses of four other QPs                    the 64 other responses released before
-                                               the answer
+after 3,000 cycles, then 64 64-byte READ       cold QP waiting with 47 or 48 responses
+responses of four other QPs                    and the rest refused, the 64 other
+                                               responses released before the answer
 =============================================  ===========================================
 
 11. Responder placement
