@@ -188,7 +188,9 @@ module dn_rel_event (
 
   // The pool answers for the QP of the event being read, so the answer is
   // ready in the deciding cycle, and again in each cycle the event waits.
-  assign crowd_cslot = start ? select_cslot : ev_cslot_reg;
+  // Only a response reads the answer, so the response port's slot is asked
+  // for directly, which keeps the event selection off the pool's compare.
+  assign crowd_cslot = p1_valid_reg ? ev_cslot_reg : s_rxrsp_data[`DN_RXPKT_CSLOT];
 
   always @(posedge clk) begin
     if (start) begin
