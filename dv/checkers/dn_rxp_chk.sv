@@ -12,9 +12,13 @@ module dn_rxp_chk (
     input logic                    s_axis_rx_tready,
     input logic                    m_rqpi_valid,
     input logic                    s_rqpi_rsp_valid,
+    input logic                    pick_valid,
+    input logic                    pick_ready,
+    input logic [`DN_RX_PID_W-1:0] pick_pid,
     input logic                    m_rctx_valid,
     input logic                    m_rctx_ready,
     input logic [`DN_CTXREQ_W-1:0] m_rctx_data,
+    input logic                    s_rctx_rsp_valid,
     input logic                    m_rxreq_valid,
     input logic                    m_rxreq_ready,
     input logic [ `DN_RXPKT_W-1:0] m_rxreq_data,
@@ -91,8 +95,7 @@ module dn_rxp_chk (
   // refusal counts and the longest stall, reported at the end
   int unsigned room_refusals = 0;
   int unsigned room_drops = 0;
-  int unsigned park_refusals = 0;
-  int unsigned park_drops = 0;
+  int unsigned room_naks = 0;
   int unsigned longest_stall = 0;
   int unsigned peak_cells = 0;
 
@@ -103,10 +106,7 @@ module dn_rxp_chk (
         if (u_ingress.admit_refused) room_refusals <= room_refusals + 1;
         if (!u_ingress.store_now) room_drops <= room_drops + 1;
       end
-      if (u_window.end_good && !u_window.s_end_response && !u_window.insert_normal) begin
-        if (!u_window.s_end_refused) park_refusals <= park_refusals + 1;
-        if (!u_window.insert_spare) park_drops <= park_drops + 1;
-      end
+      if (u_commit.refuse_nak) room_naks <= room_naks + 1;
       if (stall_cycles > longest_stall) longest_stall <= stall_cycles;
       if (init_done && `DN_RX_CELLS - u_cell_alloc.free_count > peak_cells)
         peak_cells <= `DN_RX_CELLS - u_cell_alloc.free_count;
@@ -114,9 +114,33 @@ module dn_rxp_chk (
   end
 
   final begin
-    $display("%m: %0d requests refused for room, %0d dropped at once, %0d refused by the park list, %0d dropped without a spare entry, longest stall %0d cycles, peak %0d cells in use",
-             room_refusals, room_drops, park_refusals, park_drops, longest_stall, peak_cells);
+    $display("%m: %0d requests refused for room, %0d dropped at once, %0d RNR NAKs for room, longest stall %0d cycles, peak %0d cells in use",
+             room_refusals, room_drops, room_naks, longest_stall, peak_cells);
   end
+
+  // ==========================================================================
+  // Park list entries and the hand-over
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (rst)
+                   u_window.insert |-> !u_window.valid_reg[u_window.insert_entry])
+  else $error("park entry of packet %0d taken twice", u_window.s_end_pid);
+  assert property (@(posedge clk) disable iff (rst)
+                   u_window.pick |-> u_window.valid_reg[u_window.pick_entry] &&
+                                     u_window.head_reg[u_window.pick_entry] &&
+                                     u_window.ready_reg[u_window.pick_entry])
+  else $error("park list picked an entry that is not a ready head");
+  assert property (@(posedge clk) disable iff (rst)
+                   s_rctx_rsp_valid |-> u_window.valid_reg[u_window.answer_entry] &&
+                                        !u_window.pending_reg[u_window.answer_entry] &&
+                                        !u_window.ready_reg[u_window.answer_entry])
+  else $error("context answer for a park entry without a lookup");
+  assert property (@(posedge clk) disable iff (rst) (u_window.head_reg & ~u_window.valid_reg) == 0 &&
+                   (u_window.tail_reg & ~u_window.valid_reg) == 0)
+  else $error("park list head or tail flag on a free entry");
+  assert property (@(posedge clk) disable iff (rst) pick_valid && !pick_ready |=> pick_valid && $stable(
+      pick_pid
+  ))
+  else $error("pick changed before the commit stage took it");
 
   // a row write that met a read goes on the next cycle
   assert property (@(posedge clk) disable iff (rst) u_buffer.write_blocked |=> !u_buffer.write_blocked)

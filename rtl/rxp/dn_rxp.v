@@ -102,17 +102,12 @@ module dn_rxp #(
   // requests refused for room
   localparam RESP_RESERVE = 16;
   localparam REFUSE_CELLS = 8;
-  localparam QP_PARKED = 16;
-  localparam PARK_ENTRIES = 60;
-  localparam PARK_SPARES = 4;
-  localparam PARK_ENTRY_W = 6;
   localparam LIST_W = `DN_RX_PKT_CELLS * `DN_RX_CELL_W;
 
   localparam DROP_ICRC = 3'd1;
   localparam DROP_MAC = 3'd2;
   localparam DROP_FORMAT = 3'd3;
   localparam DROP_QP = 3'd4;
-  localparam DROP_PARK = 3'd5;
 
   // ==========================================================================
   // Reset sequencing
@@ -265,10 +260,8 @@ module dn_rxp #(
   wire                    pick_refused;
 
   dn_rxp_window #(
-      .ENTRIES   (PARK_ENTRIES),
-      .SPARES    (PARK_SPARES),
-      .ENTRY_W   (PARK_ENTRY_W),
-      .QP_ENTRIES(QP_PARKED)
+      .ENTRIES(`DN_RX_CELLS),
+      .ENTRY_W(`DN_RX_PID_W)
   ) u_window (
       .clk             (clk),
       .rst             (rst),
@@ -447,9 +440,7 @@ module dn_rxp #(
             window_drop & (drop_kind == DROP_QP), qp_drop_event, 1'b0
         );
       end else if (counter == `DN_CNT_RX_PARK_DROP) begin : g_park
-        assign sources[counter*3+:3] = slot_sources(
-            window_drop & (drop_kind == DROP_PARK), refuse_event, full_event
-        );
+        assign sources[counter*3+:3] = slot_sources(refuse_event, full_event, 1'b0);
       end else if (counter == `DN_CNT_RX_DUP) begin : g_dup
         assign sources[counter*3+:3] = slot_sources(dup_event, 1'b0, 1'b0);
       end else if (counter == `DN_CNT_RX_SEQ_NAK) begin : g_seq

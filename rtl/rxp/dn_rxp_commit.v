@@ -329,9 +329,9 @@ module dn_rxp_commit #(
                          ((s1_send_first | s1_write_first | s1_read | s1_atomic) &
                           (s1_flags[`DN_RSPF_IN_SEND] | s1_flags[`DN_RSPF_IN_WRITE]));
 
-  // A new request in a spare entry, parked there by the park list or refused
-  // for room at the intake, is dropped here. A duplicate is always answered,
-  // because dropping it would leave only the requester's timer to recover it.
+  // A new request that the intake refused for room is dropped here. A refused
+  // duplicate is always answered, because dropping it would leave only the
+  // requester's timer to recover it.
   wire s1_refuse = s1_new & s1_refused_reg;
 
   // receive WQE take
@@ -508,7 +508,7 @@ module dn_rxp_commit #(
   // ==========================================================================
   wire                     request;
   wire                     usable;
-  wire                     cap_nak;
+  wire                     refuse_nak;
   wire                     is_new;
   wire                     is_duplicate;
   wire                     queue_empty;
@@ -546,7 +546,7 @@ module dn_rxp_commit #(
       .ack_coalesce  (cfg[`DN_CFG_ACK_COALESCE]),
       .request       (request),
       .usable        (usable),
-      .cap_nak       (cap_nak),
+      .refuse_nak    (refuse_nak),
       .is_new        (is_new),
       .is_duplicate  (is_duplicate),
       .queue_empty   (queue_empty),
@@ -673,7 +673,7 @@ module dn_rxp_commit #(
       refuse_event  <= request & d_qp_ok & d_over;
       dup_event     <= usable & is_duplicate;
       seq_nak_event <= usable & ~is_new & ~is_duplicate & ~nak_sent;
-      rnr_event     <= (usable & is_new & ~d_bad_sequence & queue_empty) | cap_nak;
+      rnr_event     <= (usable & is_new & ~d_bad_sequence & queue_empty) | refuse_nak;
     end
   end
 

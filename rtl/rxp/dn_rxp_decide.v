@@ -30,7 +30,7 @@ module dn_rxp_decide (
     // outcome
     output wire                     request,
     output wire                     usable,
-    output wire                     cap_nak,
+    output wire                     refuse_nak,
     output wire                     is_new,
     output wire                     is_duplicate,
     output wire                     queue_empty,
@@ -82,7 +82,7 @@ module dn_rxp_decide (
 
   assign request = decide_valid & ~d_response;
   assign usable = request & d_qp_ok & ~d_over;
-  assign cap_nak = request & d_qp_ok & d_over & ~flags[`DN_RSPF_CAP_NAK];
+  assign refuse_nak = request & d_qp_ok & d_over;
   assign accept_new = usable & is_new & ~d_bad_sequence & ~queue_empty;
   assign accept_dup_job = usable & is_duplicate & (op_read | op_atomic);
   assign to_responder = decide_valid & d_response & d_qp_ok;
@@ -107,13 +107,13 @@ module dn_rxp_decide (
     request_data[`DN_RXPKT_CLASS] = `DN_RXC_NEW;
     request_data[`DN_RXPKT_SRQ]   = d_srq;
 
-    // The first request refused for an expected PSN sends an RNR NAK. A
-    // sequence NAK would be ignored by a requester that is still
-    // recovering from an earlier loss, and leave the drop to its timer.
-    if (cap_nak) begin
+    // Every refused arrival of the expected PSN sends an RNR NAK, so a resend
+    // that is refused again is resent after the RNR delay and not after the
+    // requester's timer. A sequence NAK would be ignored by a requester that
+    // is still recovering from an earlier loss.
+    if (refuse_nak) begin
       write_state                    = 1'b1;
       next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
-      next_flags[`DN_RSPF_CAP_NAK]   = 1'b1;
       event_valid                    = 1'b1;
       event_data[`DN_RSPEV_KIND]     = `DN_RSPK_RNR;
       event_data[`DN_RSPEV_PSN]      = epsn;
@@ -140,7 +140,6 @@ module dn_rxp_decide (
           write_state                   = 1'b1;
           next_dyn[`DN_DYN_EPSN]        = epsn + (op_read ? d_read_packets : 24'd1);
           next_flags[`DN_RSPF_NAK_SENT] = 1'b0;
-          next_flags[`DN_RSPF_CAP_NAK]  = 1'b0;
 
           // receive WQE of the message
           if (decide_took) begin

@@ -5,11 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_rxp_window #(
-    parameter ENTRIES      = 32,
-    parameter SPARES       = 4,
-    parameter ENTRY_W      = 6,
-    parameter QP_ENTRIES   = 4,
-    parameter RESP_ENTRIES = 8
+    parameter ENTRIES = 256,
+    parameter ENTRY_W = 8
 ) (
     input wire clk,
     input wire rst,
@@ -35,178 +32,66 @@ module dn_rxp_window #(
     input  wire [`DN_CTXRSP_W-1:0] s_rctx_rsp_data,
 
     // packet to the commit stage
-    output wire                    m_pick_valid,
+    output reg                     m_pick_valid,
     input  wire                    m_pick_ready,
-    output wire [`DN_RX_PID_W-1:0] m_pick_pid,
-    output wire [   `DN_QPN_W-1:0] m_pick_qpn,
-    output wire                    m_pick_response,
-    output wire [             1:0] m_pick_status,
-    output wire [   `DN_QPS_W-1:0] m_pick_state,
-    output wire [ `DN_CSLOT_W-1:0] m_pick_cslot,
-    output wire [             2:0] m_pick_pmtu,
-    output wire [             7:0] m_pick_flags,
-    output wire [  `DN_SRQN_W-1:0] m_pick_srqn,
-    output wire [             4:0] m_pick_min_rnr,
-    output wire                    m_pick_refused
+    output reg  [`DN_RX_PID_W-1:0] m_pick_pid,
+    output reg  [   `DN_QPN_W-1:0] m_pick_qpn,
+    output reg                     m_pick_response,
+    output reg  [             1:0] m_pick_status,
+    output reg  [   `DN_QPS_W-1:0] m_pick_state,
+    output reg  [ `DN_CSLOT_W-1:0] m_pick_cslot,
+    output reg  [             2:0] m_pick_pmtu,
+    output reg  [             7:0] m_pick_flags,
+    output reg  [  `DN_SRQN_W-1:0] m_pick_srqn,
+    output reg  [             4:0] m_pick_min_rnr,
+    output reg                     m_pick_refused
 );
 
   // ==========================================================================
-  // Encodings
+  // Sizes
   // ==========================================================================
-  localparam STEP_LOOKUP = 2'd0;
-  localparam STEP_WAIT = 2'd1;
-  localparam STEP_READY = 2'd2;
-
   localparam DROP_NONE = 3'd0;
-  localparam DROP_PARK = 3'd5;
-
-  localparam SLOTS = ENTRIES + SPARES;
-  // Arrays take a power-of-two depth so that no read index can pass their
-  // end; entries from SLOTS up are never used.
-  localparam DEPTH = 1 << ENTRY_W;
+  localparam TAG_W = 8;
+  localparam INFO_W = `DN_QPN_W + 2;
+  localparam CTX_W = 2 + `DN_QPS_W + `DN_CSLOT_W + 3 + 8 + `DN_SRQN_W + 5;
 
   // ==========================================================================
-  // Entries
+  // Entry state
   // ==========================================================================
-  reg     [       SLOTS-1:0] valid_reg;
-  reg     [             1:0] step_reg       [0:DEPTH-1];
-  reg     [`DN_RX_PID_W-1:0] pid_reg        [0:DEPTH-1];
-  reg     [   `DN_QPN_W-1:0] qpn_reg        [0:DEPTH-1];
-  reg     [       SLOTS-1:0] response_reg;
-  reg     [       SLOTS-1:0] refused_reg;
-  reg     [       ENTRY_W:0] older_reg      [0:DEPTH-1];
-  reg     [             1:0] status_reg     [0:DEPTH-1];
-  reg     [   `DN_QPS_W-1:0] state_reg      [0:DEPTH-1];
-  reg     [ `DN_CSLOT_W-1:0] cslot_reg      [0:DEPTH-1];
-  reg     [             2:0] pmtu_reg       [0:DEPTH-1];
-  reg     [             7:0] flags_reg      [0:DEPTH-1];
-  reg     [  `DN_SRQN_W-1:0] srqn_reg       [0:DEPTH-1];
-  reg     [             4:0] min_rnr_reg    [0:DEPTH-1];
+  // An entry is named by the packet's first RX cell, which the packet holds
+  // until after its commit, so every stored packet has an entry of its own.
+  reg     [    ENTRIES-1:0] valid_reg;
+  reg     [    ENTRIES-1:0] head_reg;
+  reg     [    ENTRIES-1:0] tail_reg;
+  reg     [    ENTRIES-1:0] next_valid_reg;
+  reg     [    ENTRIES-1:0] pending_reg;
+  reg     [    ENTRIES-1:0] ready_reg;
+  reg     [  `DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
 
-  integer                    i;
+  integer                   i;
 
   // ==========================================================================
-  // Pick of the oldest ready packet of a QP
+  // Insertion at the tail of the QP's list
   // ==========================================================================
-  // Picks and lookups go round robin over the entries, so an entry whose
-  // lookup is retried never starves the entries above it.
-  reg     [       SLOTS-1:0] pick_request;
-  reg     [       SLOTS-1:0] lookup_request;
-  wire                       pick_found;
-  wire    [     ENTRY_W-1:0] pick_entry;
+  reg     [    ENTRIES-1:0] tail_match;
+  reg     [    ENTRY_W-1:0] tail_entry;
 
   always @* begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      pick_request[i]   = valid_reg[i] && step_reg[i] == STEP_READY && older_reg[i] == 0;
-      lookup_request[i] = valid_reg[i] && step_reg[i] == STEP_LOOKUP;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      tail_match[i] = tail_reg[i] && (qpn_reg[i] == s_end_qpn);
     end
   end
-
-  wire pick_fire = pick_found & m_pick_ready;
-
-  dn_rr_arb #(
-      .N(SLOTS)
-  ) u_pick_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (pick_request),
-      .advance    (pick_fire),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .grant_index(pick_entry),
-      .grant_valid(pick_found)
-  );
-
-  wire [DEPTH-1:0] response_all = {{(DEPTH - SLOTS) {1'b0}}, response_reg};
-  wire [DEPTH-1:0] refused_all = {{(DEPTH - SLOTS) {1'b0}}, refused_reg};
-
-  assign m_pick_valid    = pick_found;
-  assign m_pick_pid      = pid_reg[pick_entry];
-  assign m_pick_qpn      = qpn_reg[pick_entry];
-  assign m_pick_response = response_all[pick_entry];
-  assign m_pick_status   = status_reg[pick_entry];
-  assign m_pick_state    = state_reg[pick_entry];
-  assign m_pick_cslot    = cslot_reg[pick_entry];
-  assign m_pick_pmtu     = pmtu_reg[pick_entry];
-  assign m_pick_flags    = flags_reg[pick_entry];
-  assign m_pick_srqn     = srqn_reg[pick_entry];
-  assign m_pick_min_rnr  = min_rnr_reg[pick_entry];
-  assign m_pick_refused  = refused_all[pick_entry];
-
-  wire [`DN_QPN_W-1:0] pick_qpn = qpn_reg[pick_entry];
-
-  // ==========================================================================
-  // Insertion
-  // ==========================================================================
-  reg                  free_found;
-  reg  [  ENTRY_W-1:0] free_entry;
-  reg                  spare_found;
-  reg  [  ENTRY_W-1:0] spare_entry;
-  reg  [    ENTRY_W:0] same_count;
-  reg                  same_refused;
 
   always @* begin
-    free_found   = 1'b0;
-    free_entry   = {ENTRY_W{1'b0}};
-    spare_found  = 1'b0;
-    spare_entry  = {ENTRY_W{1'b0}};
-    same_count   = {(ENTRY_W + 1) {1'b0}};
-    same_refused = 1'b0;
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        free_found = 1'b1;
-        free_entry = i[ENTRY_W-1:0];
-      end
-    end
-    for (i = SLOTS - 1; i >= ENTRIES; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        spare_found = 1'b1;
-        spare_entry = i[ENTRY_W-1:0];
-      end
-    end
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (valid_reg[i] && qpn_reg[i] == s_end_qpn &&
-          !(pick_fire && pick_entry == i[ENTRY_W-1:0])) begin
-        same_count = same_count + 1'b1;
-        if (refused_reg[i]) begin
-          same_refused = 1'b1;
-        end
-      end
+    tail_entry = {ENTRY_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      tail_entry = tail_entry | (i[ENTRY_W-1:0] & {ENTRY_W{tail_match[i]}});
     end
   end
 
-  // A request that finds the list or its QP's share full, or that the intake
-  // refused for room, takes a spare entry marked refused, so the commit stage
-  // drops it with an RNR NAK.
-  // One refused entry per QP is enough, because that NAK covers every later
-  // PSN of the QP.
-  // Requests leave RESP_ENTRIES of the list to response packets, so a
-  // response is never dropped for entries that requests hold.
-  reg [ENTRY_W:0] used_reg;
-
-  wire end_good = s_end_valid & (s_end_drop == DROP_NONE);
-  wire request_room = used_reg < ENTRIES - RESP_ENTRIES;
-  wire park_full = ~free_found | (~s_end_response & (~request_room | (same_count >= QP_ENTRIES)));
-  wire insert_normal = end_good & ~park_full & ~s_end_refused;
-  wire insert_spare = end_good & (park_full | s_end_refused) & ~s_end_response & spare_found &
-                      ~same_refused;
-  wire insert = insert_normal | insert_spare;
-  wire [ENTRY_W-1:0] insert_entry = insert_normal ? free_entry : spare_entry;
-
-  wire pick_normal = pick_fire & (pick_entry < ENTRIES);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      used_reg <= {(ENTRY_W + 1) {1'b0}};
-    end else if (insert_normal & ~pick_normal) begin
-      used_reg <= used_reg + 1'b1;
-    end else if (pick_normal & ~insert_normal) begin
-      used_reg <= used_reg - 1'b1;
-    end
-  end
+  wire               insert = s_end_valid & (s_end_drop == DROP_NONE);
+  wire [ENTRY_W-1:0] insert_entry = s_end_pid[ENTRY_W-1:0];
+  wire               tail_found = (tail_match != {ENTRIES{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -218,25 +103,103 @@ module dn_rxp_window #(
 
   always @(posedge clk) begin
     m_drop_pid  <= s_end_pid;
-    m_drop_kind <= end_good ? DROP_PARK : s_end_drop;
+    m_drop_kind <= s_end_drop;
   end
 
   // ==========================================================================
-  // Lookup issue
+  // Pick of a QP's oldest packet with its context
   // ==========================================================================
-  wire                 lookup_found;
-  wire [  ENTRY_W-1:0] lookup_entry;
-  reg  [  ENTRY_W-1:0] request_entry_reg;
-  reg  [`DN_QPN_W-1:0] request_qpn_reg;
-  wire                 request_load;
+  // A pick reads the entry's records in the cycle it is made and hands them
+  // over two cycles later, so a pick is made only when the hand-over register
+  // will be free by then.
+  reg                  read_valid_reg;
+  reg  [  ENTRY_W-1:0] read_entry_reg;
+  reg                  read_next_reg;
+  wire                 pick_fire = m_pick_valid & m_pick_ready;
+  wire                 pick_room = ~read_valid_reg & (~m_pick_valid | pick_fire);
+  wire [  ENTRIES-1:0] pick_request = valid_reg & head_reg & ready_reg;
+  wire                 pick_found;
+  wire [  ENTRY_W-1:0] pick_entry;
+  wire                 pick = pick_found & pick_room;
 
   dn_rr_arb #(
-      .N(SLOTS)
+      .N(ENTRIES)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (pick_request),
+      .advance    (pick),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .grant_index(pick_entry),
+      .grant_valid(pick_found)
+  );
+
+  // A pick that empties the list in the cycle of an insert to it leaves the
+  // inserted entry alone in the list, so it becomes the head. The link
+  // written into the picked entry is never followed.
+  wire               pick_tail = pick & tail_reg[pick_entry];
+  wire               pick_takes_tail = pick_tail & tail_match[pick_entry];
+  wire               insert_head = ~tail_found | pick_takes_tail;
+  wire               insert_links = insert & tail_found;
+  wire               pick_has_next = next_valid_reg[pick_entry];
+
+  // successor pointers
+  wire [ENTRY_W-1:0] next_entry;
+
+  dn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .wr_en  (insert_links),
+      .wr_addr(tail_entry),
+      .wr_data(insert_entry),
+      .rd_en  (pick),
+      .rd_addr(pick_entry),
+      .rd_data(next_entry)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick) begin
+      read_entry_reg <= pick_entry;
+      read_next_reg  <= pick_has_next;
+    end
+  end
+
+  // The successor becomes the head once its pointer has been read, so the
+  // QP has no head for that one cycle and no second pick can be made.
+  wire               promote = read_valid_reg & read_next_reg;
+
+  // ==========================================================================
+  // Context lookup issue
+  // ==========================================================================
+  // Lookups go round robin over the entries, so an entry whose lookup is
+  // retried never holds up the others.
+  wire               lookup_found;
+  wire [ENTRY_W-1:0] lookup_entry;
+  wire               lookup_load;
+  reg  [ENTRY_W-1:0] request_entry_reg;
+  reg  [`DN_QPN_W-1:0] request_qpn_reg;
+
+  dn_rr_arb #(
+      .N(ENTRIES)
   ) u_lookup_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (lookup_request),
-      .advance    (request_load),
+      .request    (pending_reg),
+      .advance    (lookup_load),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .grant      (),
@@ -246,7 +209,7 @@ module dn_rxp_window #(
       .grant_valid(lookup_found)
   );
 
-  assign request_load = lookup_found & (~m_rctx_valid | m_rctx_ready);
+  assign lookup_load = lookup_found & (~m_rctx_valid | m_rctx_ready);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -257,67 +220,131 @@ module dn_rxp_window #(
   end
 
   always @(posedge clk) begin
-    if (request_load) begin
+    if (lookup_load) begin
       request_entry_reg <= lookup_entry;
       request_qpn_reg   <= qpn_reg[lookup_entry];
     end
   end
 
-  assign m_rctx_data = {{(8 - ENTRY_W) {1'b0}}, request_entry_reg, `DN_PIN_SHORT, request_qpn_reg};
+  wire [TAG_W-1:0] request_tag = request_entry_reg;
+
+  assign m_rctx_data = {request_tag, `DN_PIN_SHORT, request_qpn_reg};
 
   // ==========================================================================
-  // Entry updates
+  // Context answer
   // ==========================================================================
-  // The tag is the entry number, so its upper bits are zero. Only the MTU,
-  // flags, SRQN and RNR delay of the connection segment are needed here.
+  // The tag is the entry number. Only the MTU, flags, SRQN and RNR delay of
+  // the connection segment are needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  `DN_CTXRSP_W-1:0] response_data = s_rctx_rsp_data;
-  wire [               7:0] response_tag = response_data[`DN_CTXRSP_TAG];
-  wire [`DN_QPC_CONN_W-1:0] response_conn = response_data[`DN_CTXRSP_CONN];
+  wire [  `DN_CTXRSP_W-1:0] answer_data = s_rctx_rsp_data;
+  wire [       TAG_W-1:0] answer_tag = answer_data[`DN_CTXRSP_TAG];
+  wire [`DN_QPC_CONN_W-1:0] answer_conn = answer_data[`DN_CTXRSP_CONN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       ENTRY_W-1:0] response_entry = response_tag[ENTRY_W-1:0];
-  wire [               1:0] response_status = response_data[`DN_CTXRSP_STATUS];
+  wire [       ENTRY_W-1:0] answer_entry = answer_tag[ENTRY_W-1:0];
+  wire [               1:0] answer_status = answer_data[`DN_CTXRSP_STATUS];
+  wire                      answer_retry = answer_status == `DN_CTXS_RETRY;
+  wire                      answer_take = s_rctx_rsp_valid & ~answer_retry;
 
+  wire [             CTX_W-1:0] answer_record = {
+    answer_status,
+    answer_data[`DN_CTXRSP_STATE],
+    answer_data[`DN_CTXRSP_CSLOT],
+    answer_conn[`DN_QPC_PMTU],
+    answer_conn[`DN_QPC_FLAGS],
+    answer_conn[`DN_QPC_SRQN],
+    answer_conn[`DN_QPC_MIN_RNR]
+  };
+
+  // ==========================================================================
+  // Entry records
+  // ==========================================================================
+  wire [INFO_W-1:0] info_record = {s_end_qpn, s_end_response, s_end_refused};
+  wire [INFO_W-1:0] info_read;
+  wire [ CTX_W-1:0] ctx_read;
+
+  dn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(INFO_W)
+  ) u_info_ram (
+      .clk    (clk),
+      .wr_en  (insert),
+      .wr_addr(insert_entry),
+      .wr_data(info_record),
+      .rd_en  (pick),
+      .rd_addr(pick_entry),
+      .rd_data(info_read)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(CTX_W)
+  ) u_ctx_ram (
+      .clk    (clk),
+      .wr_en  (answer_take),
+      .wr_addr(answer_entry),
+      .wr_data(answer_record),
+      .rd_en  (pick),
+      .rd_addr(pick_entry),
+      .rd_data(ctx_read)
+  );
+
+  // ==========================================================================
+  // Hand-over register
+  // ==========================================================================
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= {SLOTS{1'b0}};
-    end else begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (pick_fire && pick_entry == i[ENTRY_W-1:0]) begin
-          valid_reg[i] <= 1'b0;
-        end else if (insert && insert_entry == i[ENTRY_W-1:0]) begin
-          valid_reg[i] <= 1'b1;
-        end
-      end
+      m_pick_valid <= 1'b0;
+    end else if (read_valid_reg) begin
+      m_pick_valid <= 1'b1;
+    end else if (pick_fire) begin
+      m_pick_valid <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (insert && insert_entry == i[ENTRY_W-1:0]) begin
-        step_reg[i]     <= STEP_LOOKUP;
-        pid_reg[i]      <= s_end_pid;
-        qpn_reg[i]      <= s_end_qpn;
-        response_reg[i] <= s_end_response;
-        refused_reg[i]  <= insert_spare;
-        older_reg[i]    <= same_count;
-      end else begin
-        if (pick_fire && valid_reg[i] && qpn_reg[i] == pick_qpn && older_reg[i] != 0) begin
-          older_reg[i] <= older_reg[i] - 1'b1;
-        end
-        if (request_load && lookup_entry == i[ENTRY_W-1:0]) begin
-          step_reg[i] <= STEP_WAIT;
-        end else if (s_rctx_rsp_valid && response_entry == i[ENTRY_W-1:0]) begin
-          step_reg[i]    <= (response_status == `DN_CTXS_RETRY) ? STEP_LOOKUP : STEP_READY;
-          status_reg[i]  <= response_status;
-          state_reg[i]   <= s_rctx_rsp_data[`DN_CTXRSP_STATE];
-          cslot_reg[i]   <= s_rctx_rsp_data[`DN_CTXRSP_CSLOT];
-          pmtu_reg[i]    <= response_conn[`DN_QPC_PMTU];
-          flags_reg[i]   <= response_conn[`DN_QPC_FLAGS];
-          srqn_reg[i]    <= response_conn[`DN_QPC_SRQN];
-          min_rnr_reg[i] <= response_conn[`DN_QPC_MIN_RNR];
-        end
-      end
+    if (read_valid_reg) begin
+      m_pick_pid <= read_entry_reg;
+      {m_pick_qpn, m_pick_response, m_pick_refused} <= info_read;
+      {m_pick_status, m_pick_state, m_pick_cslot, m_pick_pmtu, m_pick_flags, m_pick_srqn,
+       m_pick_min_rnr} <= ctx_read;
+    end
+  end
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
+  wire [ENTRIES-1:0] entry_one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+  wire [ENTRIES-1:0] insert_onehot = insert ? (entry_one << insert_entry) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] pick_onehot = pick ? (entry_one << pick_entry) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] promote_onehot = promote ? (entry_one << next_entry) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] link_onehot = insert_links ? tail_match : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] load_onehot = lookup_load ? (entry_one << lookup_entry) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] answer_onehot = s_rctx_rsp_valid ? (entry_one << answer_entry) :
+                                                        {ENTRIES{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg      <= {ENTRIES{1'b0}};
+      head_reg       <= {ENTRIES{1'b0}};
+      tail_reg       <= {ENTRIES{1'b0}};
+      next_valid_reg <= {ENTRIES{1'b0}};
+      pending_reg    <= {ENTRIES{1'b0}};
+      ready_reg      <= {ENTRIES{1'b0}};
+    end else begin
+      valid_reg <= (valid_reg & ~pick_onehot) | insert_onehot;
+      head_reg <= (head_reg & ~pick_onehot) | promote_onehot |
+          (insert_head ? insert_onehot : {ENTRIES{1'b0}});
+      tail_reg <= (tail_reg & ~pick_onehot & ~link_onehot) | insert_onehot;
+      next_valid_reg <= (next_valid_reg & ~insert_onehot) | link_onehot;
+      pending_reg <= (pending_reg & ~load_onehot) | insert_onehot |
+          (answer_retry ? answer_onehot : {ENTRIES{1'b0}});
+      ready_reg <= (ready_reg & ~insert_onehot) | (answer_retry ? {ENTRIES{1'b0}} : answer_onehot);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert) begin
+      qpn_reg[insert_entry] <= s_end_qpn;
     end
   end
 

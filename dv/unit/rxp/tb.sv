@@ -409,6 +409,8 @@ module tb;
       a.due = cycle + (rng.percent(rctx_miss_percent) ? rng.range(40, 120) : rng.range(1, 8));
       ctx_answers.push_back(a);
     end
+    // the context cache is reset with the engine
+    if (rst) ctx_answers.delete();
     foreach (ctx_answers[i]) begin
       if (ctx_answers[i].due <= cycle) begin
         rctx_rsp_valid <= 1;
@@ -501,7 +503,6 @@ module tb;
     bit          in_send;
     bit          in_write;
     bit          nak_sent;
-    bit          cap_nak;
     int          ack_count;
     bit [3:0]    rre_tail;
     bit [15:0]   wqe;
@@ -591,20 +592,16 @@ module tb;
     end
     s = model[f.qpn];
     diff = int'({{8{1'b0}}, f.psn - s.epsn});
-    // A new request that the park list took into a spare entry is dropped.
-    // The first one dropped at an expected PSN sends an RNR NAK with the QP's
-    // delay.
+    // A new request that the intake refused for room is dropped, and every
+    // such drop at the expected PSN sends an RNR NAK with the QP's delay.
     if (diff == 0 && refused.exists(number)) begin
       expect_count[`DN_CNT_RX_PARK_DROP]++;
-      if (!s.cap_nak) begin
-        e = '{qpn: f.qpn, kind: `DN_RSPK_RNR, psn: s.epsn, msn: s.msn,
-              syndrome: {3'b001, 5'd12}, rre: 0};
-        exp_evs.push_back(e);
-        expect_count[`DN_CNT_RNR_NAK_SENT]++;
-        s.nak_sent = 1;
-        s.cap_nak  = 1;
-        model[f.qpn] = s;
-      end
+      e = '{qpn: f.qpn, kind: `DN_RSPK_RNR, psn: s.epsn, msn: s.msn,
+            syndrome: {3'b001, 5'd12}, rre: 0};
+      exp_evs.push_back(e);
+      expect_count[`DN_CNT_RNR_NAK_SENT]++;
+      s.nak_sent = 1;
+      model[f.qpn] = s;
       return;
     end
     send_first = op_in(f.opcode, `DN_OP_SEND_FIRST, `DN_OP_SEND_ONLY, `DN_OP_SEND_ONLY_IMM);
@@ -654,7 +651,6 @@ module tb;
         end
         s.epsn += packets;
         s.nak_sent = 0;
-        s.cap_nak = 0;
         if (took) begin
           r.rq_index = index;
           s.wqe = index;
@@ -733,8 +729,8 @@ module tb;
   int intake_next = 0;
   int park_drops = 0;
   int refused_seen = 0;
-  // frames the park list took into a spare entry, refused at commit, and
   // frames the intake refused for room, which keep only their header cell
+  // and are refused at commit
   bit refused[int];
   bit room_refused[int];
 
@@ -757,7 +753,9 @@ module tb;
         end
         intake_next++;
       end
-      if (u_dut.u_window.insert_spare) refused[pid_frame[u_dut.u_window.s_end_pid]] = 1;
+      if (u_dut.u_window.insert && u_dut.u_window.s_end_refused) begin
+        refused[pid_frame[u_dut.u_window.s_end_pid]] = 1;
+      end
       if (u_dut.u_window.m_drop_valid) begin
         int number;
         frame_t f;
@@ -991,7 +989,7 @@ module tb;
     logic [`DN_QPC_DYN_W-1:0] dyn;
     rstate_t s;
     qp_table[qpn] = '{cslot: cslot_of(qpn), state: state, pmtu: pmtu, srq: 0};
-    s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, cap_nak: 0, ack_count: 0,
+    s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, ack_count: 0,
           rre_tail: 0, wqe: 0, offset: 0, va: 0, rkey: 0};
     model[qpn] = s;
     rq_producer[queue_key(0, qpn)] = posted;
@@ -1178,22 +1176,39 @@ module tb;
     wait_idle();
   endtask
 
-  // One QP's packets arrive faster than its context lookups are answered, so
-  // the park list refuses those past the QP's share with an RNR NAK, and the
-  // sender resends them.
+  // Packets of two QPs arrive faster than their context lookups are
+  // answered. Each stored packet has a park entry, so none is refused, the
+  // park list holds far more than the 60 entries it once had, and every
+  // request is committed in PSN order.
+  int park_peak = 0;
+
+  always @(posedge clk) begin
+    if ($countones(u_dut.u_window.valid_reg) > park_peak) begin
+      park_peak <= $countones(u_dut.u_window.valid_reg);
+    end
+  end
+
   task automatic park_test();
-    localparam int PARK_FRAMES = 24;
-    add_qp(23, 24'h0, `DN_QPS_RTS, 100);
+    localparam int PARK_FRAMES = 120;
+    int drops_before;
+    int peak;
+    drops_before = park_drops;
+    add_qp(23, 24'h0, `DN_QPS_RTS, 200);
+    add_qp(24, 24'h0, `DN_QPS_RTS, 200);
     rctx_miss_percent = 100;
-    for (int i = 0; i < PARK_FRAMES; i++) send(request(23, `DN_OP_SEND_ONLY, i, 64));
-    wait_idle();
-    rctx_miss_percent = 0;
-    if (model[23].epsn == PARK_FRAMES) fail("park: no request was refused");
-    for (int i = model[23].epsn; i < PARK_FRAMES; i++) begin
-      send(request(23, `DN_OP_SEND_ONLY, i, 64, i == PARK_FRAMES - 1));
+    park_peak = 0;
+    for (int i = 0; i < PARK_FRAMES; i++) begin
+      send(request(23, `DN_OP_SEND_ONLY, i, 64));
+      send(request(24, `DN_OP_WRITE_ONLY, i, 64));
     end
     wait_idle();
-    if (model[23].epsn != PARK_FRAMES) fail("park: resent requests not committed");
+    rctx_miss_percent = 0;
+    peak = park_peak;
+    $display("park: at most %0d packets parked", peak);
+    if (peak <= 64) fail($sformatf("park: only %0d packets were parked at once", peak));
+    if (park_drops != drops_before) fail("park: a request was dropped");
+    if (model[23].epsn != PARK_FRAMES || model[24].epsn != PARK_FRAMES)
+      fail("park: parked requests not committed");
   endtask
 
   // One QP's committed requests may take most of the buffer while the
