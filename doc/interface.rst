@@ -340,7 +340,7 @@ Index  Name                       Counts
 3      ``RX_MAC_DROP``            Frames dropped for a MAC error
 4      ``RX_NONROCE_DROP``        Frames dropped as not RoCEv2 on UDP port 4791
 5      ``RX_QP_DROP``             Frames dropped for a QP not in RTR or RTS
-6      ``RX_PARK_DROP``           Frames dropped for lack of RX room or park entry
+6      ``RX_PARK_DROP``           Requests dropped for lack of RX room
 7      ``RX_DUP``                 Duplicate requests answered again
 8      ``RX_SEQ_NAK``             Sequence-error NAKs sent
 9      ``RNR_NAK_SENT``           RNR NAKs sent
@@ -895,20 +895,24 @@ its PSN, from that PSN to the end of the entry. A duplicate that matches no
 entry (the entry was reused) is dropped silently, since R10 guarantees that
 the requester has already retired it.
 
-R22. A new request that the park list of section 10.4 refuses, or that is
-refused for RX room, is dropped before any state change. The first such drop
-at an expected PSN sends an RNR NAK for that PSN with ``MIN_RNR``, and sets the
-flag of R12 and a second flag that only the expected PSN clears, so a QP sends
-at most one of these NAKs per expected PSN. Like every NAK it leaves only after
-the requests committed before it are placed. An RNR NAK is used because a
-requester still recovering from an earlier loss ignores a sequence NAK (R5)
-but acts on an RNR NAK (R7). The RNR retry count is reloaded when una advances
-(R6), and the NAK acknowledges every request placed before it, so refusals
-spread over a QP's messages never exhaust it. Only the same PSN refused more
-than ``RNR_RETRY`` times with nothing of its QP acknowledged in between can,
-which needs the buffer to stay full of other QPs' requests over that many RNR
-delays, and ``RNR_RETRY`` of 7 rules it out. A duplicate is always answered,
-also when it is refused.
+R22. A new request that is refused for RX room (section 10.4) is dropped
+before any state change. Every such drop at the expected PSN sends an RNR NAK
+for that PSN with ``MIN_RNR`` and sets the flag of R12, so the requests behind
+it are dropped without a sequence NAK, and a resend that is refused again
+draws a NAK of its own instead of waiting for the retransmit timer. Like every
+NAK it leaves only after the requests committed before it are placed. An RNR
+NAK is used because a requester still recovering from an earlier loss ignores
+a sequence NAK (R5) but acts on an RNR NAK (R7). Each NAK that the requester
+acts on costs one RNR retry, and the count is reloaded when una advances (R6).
+The NAK acknowledges every request placed before it, so refusals spread over a
+QP's messages never exhaust the count. Only the same PSN refused more than
+``RNR_RETRY`` times with nothing of its QP acknowledged in between can, which
+needs the buffer to stay full of other QPs' requests at each of that many
+resends, and ``RNR_RETRY`` of 7 rules it out. Recovery by the retransmit timer
+would instead spend transport retries, whose count has no unlimited value. Two
+copies of the expected PSN refused within one RNR delay each draw a NAK, and
+the requester ignores one that reaches it while it is paused (R7). A duplicate
+is always answered, also when it is refused.
 
 9. Errors
 =========
@@ -927,7 +931,6 @@ Not IPv4 or IPv6, not UDP port 4791, BTH version  Dropped, ``RX_NONROCE_DROP``
 not 0, or shorter than its headers
 Bad ICRC                                          Dropped, ``RX_ICRC_DROP``
 QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
-Request park list full                            Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request without RX room                           Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
@@ -1046,14 +1049,13 @@ A request frame whose first beat finds fewer free cells than its own length
 plus the 16 reserved and 8 refusal cells is refused for room. Its first cell,
 which holds its headers, is stored in a refusal cell, the rest of its beats
 are taken and discarded, and its ICRC is checked over the whole frame as for
-any other frame. The refused request goes to the park list below, where it
-takes a spare entry, and is dropped at the commit stage before any state
-change, with the RNR NAK of rule R22 when it carries the expected PSN. A
-refused duplicate or out-of-sequence request is handled and counted as if it
-had been stored, because its answer needs no payload. A request that finds
-every refusal cell in use is dropped at once. Each refused request that is
-dropped, whether at once, for want of a spare entry or at the commit stage,
-is counted once in ``RX_PARK_DROP``.
+any other frame. The refused request is parked like a stored one (below) and
+is dropped at the commit stage before any state change, with the RNR NAK of
+rule R22 when it carries the expected PSN. A refused duplicate or
+out-of-sequence request is handled and counted as if it had been stored,
+because its answer needs no payload. A request that finds every refusal cell
+in use is dropped at once. Each refused request that is dropped, at once or at
+the commit stage, is counted once in ``RX_PARK_DROP``.
 
 A response frame may take any free cell and is never dropped for room. A
 response that finds fewer free cells than its length waits at the receive
@@ -1066,22 +1068,15 @@ cycles at a 400-cycle host whose write channel takes a beat every cycle.
 Because requests always leave the 16 reserved cells free, the wait happens
 only when responses themselves arrive faster than they are placed.
 
-Before the commit stage a packet waits for its QP's context in a park list of
-60 entries, of which one QP may hold at most 16 and requests at most 52, so
-that a response packet is never dropped for entries that requests hold. Context
-lookups and the handover to the commit stage go round robin over the entries,
-so a lookup that is retried never holds up the others. A new request that finds
-the park list or its QP's share of it full is dropped at the commit stage
-before any state change and counted in ``RX_PARK_DROP``, and the RNR NAK of
-rule R22 has the sender resend it without waiting for its retransmit timer.
-Four spare entries carry such requests and requests refused for room to the
-commit stage, at most one for each QP. A spare entry is handed over only after
-the older packets of its QP, so its PSN is compared with the expected PSN that
-they leave. A request that arrives while its QP already holds a spare entry,
-or while all four are in use, is dropped at once and counted in
-``RX_PARK_DROP``. It is resent after the NAK of its QP's earlier request or,
-when there is none, after the sequence NAK of its QP's next request or the
-sender's retransmit timer.
+Before the commit stage a packet waits for its QP's context in the park list.
+The list has an entry for each of the 256 RX cells, and a stored or refused
+packet takes the entry of its first cell, which it holds until after its
+commit. The park list therefore never refuses a packet, and one QP may hold
+any number of its entries. Each packet's context lookup is made on its own,
+and the packets of one QP are handed to the commit stage in arrival order.
+Context lookups and the handover go round robin over the entries, so a lookup
+that is retried never holds up the others, and a packet that waits for its
+context holds back only the later packets of its own QP.
 
 10.5 Context and commands
 -------------------------

@@ -1444,7 +1444,7 @@ Response            At least *cells* + 1                 Stored
 Response            Fewer                                First beat waits, ``tready`` low
 Request             At least *cells* + 25                Stored
 Request             At least 18, fewer than above        Refused: first cell stored, later beats
-                                                         taken for the ICRC only, spare park entry
+                                                         taken for the ICRC only, parked as refused
 Request             Fewer than 18                        Dropped at once, ``RX_PARK_DROP``
 ==================  ==================================  ===========================================
 
@@ -1452,9 +1452,8 @@ A request never makes the intake wait, so the 16 cells that requests leave
 free are there for responses, and the 8 cells between 17 and 25 free cells
 are there for the header cells of refused requests. A refused request keeps
 only its first cell, whose descriptor carries a payload length of zero, and
-the park list puts it in a spare entry, or drops it when its QP already holds
-one or all four are taken. The commit stage then drops a new request with the
-RNR NAK of rule R22 and answers a refused duplicate as usual.
+is parked with a refused mark. The commit stage then drops a new request with
+the RNR NAK of rule R22 and answers a refused duplicate as usual.
 
 18.2 Buffer
 -----------
@@ -1500,3 +1499,41 @@ cell whatever its length, so a flood of 64-byte SENDs (122-byte frames, 0.64 a
 cycle) fills the request cells in about 360 cycles. Such a flood to one QP is
 bounded by its receive WQE reads, and its requests beyond the buffer are
 refused and resent after the RNR NAK.
+
+18.4 Park list
+--------------
+
+The park list (``dn_rxp_window``) holds every stored or refused packet from
+its frame end to its commit. Its 256 entries are named by the packet's first
+RX cell, so the cell allocator serves as its free list and a packet always
+finds its entry free. The entries of one QP form a list in arrival order,
+linked through a successor RAM, and each entry keeps the flags listed in the
+following table.
+
+==========  ===========================================================
+Flag        Set while
+==========  ===========================================================
+Valid       The entry holds a packet
+Head        The packet is the oldest parked packet of its QP
+Tail        The packet is the newest parked packet of its QP
+Next        The entry's successor pointer has been written
+Pending     The context lookup is still to be issued
+Ready       The context answer has arrived
+==========  ===========================================================
+
+A frame end finds its QP's tail by comparing its QPN with the QPN of every
+tail entry in one cycle, and writes its entry number into the tail's successor
+pointer. A packet that finds no tail is the head of its QP. The QPN and the
+response and refused marks are written to a record RAM at the frame end, and
+the status, state, slot, MTU, flags, SRQN and RNR delay of the context answer
+to a second RAM when the answer arrives. A ``RETRY`` answer sets Pending
+again.
+
+Lookups are issued round robin over the pending entries, one a cycle, with the
+entry number as the tag. Picks go round robin over the entries that are both
+head and ready. A pick reads the two record RAMs and the successor pointer,
+and the packet reaches the commit stage from a register two cycles later, so
+the list makes one pick every two cycles, the commit stage's own rate. The
+successor becomes the head in the cycle after the pick, once its pointer has
+been read. A pick that takes a QP's last entry in the cycle of a new arrival
+of that QP makes the new entry the head.

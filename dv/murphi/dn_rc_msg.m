@@ -591,10 +591,10 @@ end;
 -- is dropped before any state change, and sends an RNR NAK for its PSN, which
 -- leaves only after every request taken before it is placed. A sequence NAK
 -- would be ignored by a requester that is still recovering. The model
--- explores one such refusal per run, so the RTL's limit of one such NAK per
--- expected PSN is not modelled. A refused duplicate or a refused request
--- beyond the expected PSN is handled as if it had been stored, so only a
--- refusal at the expected PSN differs from a delivery.
+-- explores one such refusal per run, so a resend that is refused again, which
+-- draws a NAK of its own, is not explored. A refused duplicate or a refused
+-- request beyond the expected PSN is handled as if it had been stored, so only
+-- a refusal at the expected PSN differs from a delivery.
 procedure responder_cap_drop();
 begin
   ack_slot := SLOT_CAP_RNR;
