@@ -39,28 +39,32 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        host interface bounds that load to about 0.24 packets a cycle.
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
-     - On engine B the five QPs share the four ways of one context set, and
-       their WRITEs wait in the park list and the placement lanes for context
-       loads that wait in turn for ways pinned by staging. Engine B holds up
-       to 226 of its 256 RX cells (seed 1), and since the receive stream no
-       longer waits for room, two requests are refused for room (seed 1)
-       and answered with the RNR NAK of rule R22, which the lossless model
-       does not predict. Before the stream stopped waiting,
-       the small QP's last SEND left engine A at cycle 20,375 and the last
-       long WRITE at 17,383 (seed 1), where the test wants the small QP done
-       first. Context evictions on B that stall one large QP's packets
-       before commit are suspected.
-   * - Requests refused by the park list under context evictions
+     - Each of the small QP's 16 SENDs on A carries a new lkey, which misses
+       in the key cache, and staging checks the small QP's keys one packet at
+       a time, so every SEND waits for an MPT fill at A's 300-cycle host
+       before it leaves. The WQEs reach staging about 408 cycles apart, as
+       they are rung, but the SENDs leave about 560 cycles apart, so the last
+       one leaves at cycle 20,765, about 3,400 cycles after its WQE arrived and
+       after the last long WRITE at 19,031 (seed 1; 21,540 and 19,181 in seed
+       2). Checking the key of a QP's next WQE while its current packet
+       stages is not built. The park list on B holds no packet longer than
+       279 cycles, so context evictions on B do not hold the WRITEs before
+       commit. B holds up to 227 of its 256 RX cells after commit and refuses
+       two requests for room in each seed (seed 1: QP 603 at PSN 0x8b9 at
+       cycle 12,649 and QP 91 at PSN 0x13 at 13,102, with 31 and 30 cells
+       free; seed 2: QP 91 at PSN 0xd at 12,584 and QP 603 at PSN 0x8be at
+       13,037, 31 free). Each is answered with the RNR NAK of rule R22 and
+       resent, which the lossless model does not predict.
+   * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
-     - While contexts are evicted and loaded again, packets of one QP wait
-       for its context in the park list before the commit stage, and more
-       than its 16 entries arrive, so its next request is refused with the
-       RNR NAK of rule R22, which the lossless model does not predict. Engine
-       B refuses 6 requests in the park list in seed 1, of which 4 find the
-       QP's spare entry taken. The receive stream no longer slows the sender
-       while the buffer is full, so more packets reach the park list than
-       before. A park list whose entries per QP
-       come from a pool sized to the RX buffer is not built.
+     - The test wants the long QP's context line written back on each engine
+       between the QP's first and last frame. A QP holds its context entry
+       with a long pin for as long as it has send WQEs in flight
+       (specification, section 10.6), so on A the long QP's line cannot leave
+       the cache while the QP sends. On A it was written back twice, outside
+       that window, and on B 9 times (seeds 1 and 2). No request was refused
+       for room or dropped at either engine, and the data, completions and
+       counters match the model.
 
 2. Open cases
 =============
@@ -124,22 +128,20 @@ The faults and gaps known in the design are listed in the following table.
        point to una in one step, as a rewind does, needs the WQE's first
        PSN, which the staging engine learns only when it stages the WQE's
        first packet, and is not built.
-   * - Resend refused for room again
-     - Rule R22 sends one RNR NAK per expected PSN, so when the resend of a
-       refused request is refused again, it is dropped without a NAK and the
-       sender's retransmit timer recovers it at the cost of a retry. A QP
-       whose RNR retries were spent on an empty receive queue reaches ERROR
-       when its resend at the same PSN is refused for room, as a first run of
-       the message model showed. The message model now explores room
-       refusals only where they meet a recovery from a fault, to keep its
-       state space near its old size.
-   * - Refused requests beyond the spare entries
-     - A request refused for room or by the park list needs one of four spare
-       park entries to reach the commit stage, at most one for each QP, and
-       one of the 8 refusal cells. A refused request that finds neither is
-       dropped without a NAK and recovered by the sequence NAK of its QP's
-       next request or by the sender's timer. Refusals of more than four QPs
-       at once meet this.
+   * - Room refusal after spent RNR retries
+     - Every refusal for room at the expected PSN sends an RNR NAK (rule
+       R22), which costs an RNR retry. A QP whose RNR retries were spent on
+       an empty receive queue therefore reaches ERROR when its resend at the
+       same PSN is refused for room, unless ``RNR_RETRY`` is 7, as a first
+       run of the message model showed. The message model explores room
+       refusals only where they meet a recovery from a fault, and one a run,
+       so a resend refused again is not explored.
+   * - Refused requests beyond the refusal cells
+     - A request refused for room needs one of the 8 refusal cells to reach
+       the commit stage. A refused request that finds none is dropped at once
+       without a NAK and recovered by the sequence NAK of its QP's next
+       request or by the sender's timer. More than 8 refused requests held at
+       once meet this.
    * - Receive key checks and WQE reads start after commit
      - A placement lane reads a request's receive WQE and checks its rkey at
        once, but only after the request is committed and its context is
