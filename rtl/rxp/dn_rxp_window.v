@@ -60,21 +60,21 @@ module dn_rxp_window #(
   // ==========================================================================
   // An entry is named by the packet's first RX cell, which the packet holds
   // until after its commit, so every stored packet has an entry of its own.
-  reg     [    ENTRIES-1:0] valid_reg;
-  reg     [    ENTRIES-1:0] head_reg;
-  reg     [    ENTRIES-1:0] tail_reg;
-  reg     [    ENTRIES-1:0] next_valid_reg;
-  reg     [    ENTRIES-1:0] pending_reg;
-  reg     [    ENTRIES-1:0] ready_reg;
-  reg     [  `DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
+  reg     [  ENTRIES-1:0] valid_reg;
+  reg     [  ENTRIES-1:0] head_reg;
+  reg     [  ENTRIES-1:0] tail_reg;
+  reg     [  ENTRIES-1:0] next_valid_reg;
+  reg     [  ENTRIES-1:0] pending_reg;
+  reg     [  ENTRIES-1:0] ready_reg;
+  reg     [`DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
 
-  integer                   i;
+  integer                 i;
 
   // ==========================================================================
   // Insertion at the tail of the QP's list
   // ==========================================================================
-  reg     [    ENTRIES-1:0] tail_match;
-  reg     [    ENTRY_W-1:0] tail_entry;
+  reg     [  ENTRIES-1:0] tail_match;
+  reg     [  ENTRY_W-1:0] tail_entry;
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -112,15 +112,15 @@ module dn_rxp_window #(
   // A pick reads the entry's records in the cycle it is made and hands them
   // over two cycles later, so a pick is made only when the hand-over register
   // will be free by then.
-  reg                  read_valid_reg;
-  reg  [  ENTRY_W-1:0] read_entry_reg;
-  reg                  read_next_reg;
-  wire                 pick_fire = m_pick_valid & m_pick_ready;
-  wire                 pick_room = ~read_valid_reg & (~m_pick_valid | pick_fire);
-  wire [  ENTRIES-1:0] pick_request = valid_reg & head_reg & ready_reg;
-  wire                 pick_found;
-  wire [  ENTRY_W-1:0] pick_entry;
-  wire                 pick = pick_found & pick_room;
+  reg                read_valid_reg;
+  reg  [ENTRY_W-1:0] read_entry_reg;
+  reg                read_next_reg;
+  wire               pick_fire = m_pick_valid & m_pick_ready;
+  wire               pick_room = ~read_valid_reg & (~m_pick_valid | pick_fire);
+  wire [ENTRIES-1:0] pick_request = valid_reg & head_reg & ready_reg;
+  wire               pick_found;
+  wire [ENTRY_W-1:0] pick_entry;
+  wire               pick = pick_found & pick_room;
 
   dn_rr_arb #(
       .N(ENTRIES)
@@ -180,17 +180,17 @@ module dn_rxp_window #(
 
   // The successor becomes the head once its pointer has been read, so the
   // QP has no head for that one cycle and no second pick can be made.
-  wire               promote = read_valid_reg & read_next_reg;
+  wire                 promote = read_valid_reg & read_next_reg;
 
   // ==========================================================================
   // Context lookup issue
   // ==========================================================================
   // Lookups go round robin over the entries, so an entry whose lookup is
   // retried never holds up the others.
-  wire               lookup_found;
-  wire [ENTRY_W-1:0] lookup_entry;
-  wire               lookup_load;
-  reg  [ENTRY_W-1:0] request_entry_reg;
+  wire                 lookup_found;
+  wire [  ENTRY_W-1:0] lookup_entry;
+  wire                 lookup_load;
+  reg  [  ENTRY_W-1:0] request_entry_reg;
   reg  [`DN_QPN_W-1:0] request_qpn_reg;
 
   dn_rr_arb #(
@@ -236,16 +236,16 @@ module dn_rxp_window #(
   // The tag is the entry number. Only the MTU, flags, SRQN and RNR delay of
   // the connection segment are needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  `DN_CTXRSP_W-1:0] answer_data = s_rctx_rsp_data;
-  wire [       TAG_W-1:0] answer_tag = answer_data[`DN_CTXRSP_TAG];
+  wire [`DN_CTXRSP_W-1:0] answer_data = s_rctx_rsp_data;
+  wire [TAG_W-1:0] answer_tag = answer_data[`DN_CTXRSP_TAG];
   wire [`DN_QPC_CONN_W-1:0] answer_conn = answer_data[`DN_CTXRSP_CONN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       ENTRY_W-1:0] answer_entry = answer_tag[ENTRY_W-1:0];
-  wire [               1:0] answer_status = answer_data[`DN_CTXRSP_STATUS];
-  wire                      answer_retry = answer_status == `DN_CTXS_RETRY;
-  wire                      answer_take = s_rctx_rsp_valid & ~answer_retry;
+  wire [ENTRY_W-1:0] answer_entry = answer_tag[ENTRY_W-1:0];
+  wire [1:0] answer_status = answer_data[`DN_CTXRSP_STATUS];
+  wire answer_retry = answer_status == `DN_CTXS_RETRY;
+  wire answer_take = s_rctx_rsp_valid & ~answer_retry;
 
-  wire [             CTX_W-1:0] answer_record = {
+  wire [CTX_W-1:0] answer_record = {
     answer_status,
     answer_data[`DN_CTXRSP_STATE],
     answer_data[`DN_CTXRSP_CSLOT],
@@ -260,7 +260,7 @@ module dn_rxp_window #(
   // ==========================================================================
   wire [INFO_W-1:0] info_record = {s_end_qpn, s_end_response, s_end_refused};
   wire [INFO_W-1:0] info_read;
-  wire [ CTX_W-1:0] ctx_read;
+  wire [CTX_W-1:0] ctx_read;
 
   dn_ram_1r1w #(
       .DEPTH(ENTRIES),
