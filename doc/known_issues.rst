@@ -40,11 +40,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
      - Each of the small QP's 16 SENDs on A carries a new lkey, which misses
-       in the key cache, and staging checks the small QP's keys one packet at
-       a time, so every SEND waits for an MPT fill at A's 300-cycle host
-       before it leaves. The WQEs reach staging about 408 cycles apart, as
-       they are rung, but the SENDs leave about 560 cycles apart, so the last
-       one leaves at cycle 20,765, about 3,400 cycles after its WQE arrived and
+       in the key cache. Staging holds a QP in one context until its packet
+       commits (microarchitecture, section 14), so the small QP's key checks
+       run one SEND at a time, and every SEND waits for an MPT fill, and some
+       for an MTT fill, at A's 300-cycle host before the next one is
+       checked. The WQEs reach staging about 400 cycles apart, as they are
+       rung, but the SENDs leave about 525 cycles apart, so the last one
+       leaves at cycle 20,765, about 3,400 cycles after its WQE arrived and
        after the last long WRITE at 19,031 (seed 1; 21,540 and 19,181 in seed
        2). Checking the key of a QP's next WQE while its current packet
        stages is not built. The park list on B holds no packet longer than
