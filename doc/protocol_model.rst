@@ -364,8 +364,8 @@ has no fences, several SGEs or MTU segmentation. READ data is an identity
 earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
 The responder may place the first request of a run late and places every
 other request at its commit. At most one cap drop or room refusal happens
-per run, so a resend refused again and the limit of one refusal RNR NAK per
-expected PSN are not exercised, and a room refusal of the resend that
+per run, so a resend refused again, which draws an RNR NAK of its own, is
+not exercised, and a room refusal of the resend that
 follows an RNR NAK for an empty receive queue is left out. That refusal can
 spend the last RNR retry, as a first run of the model showed. It has no
 park list, no access errors and no QP states other than RTS and ERROR. The timers are
