@@ -1280,6 +1280,15 @@ module tb;
     if (refused_seen - refused_before != 1) fail("room: the refused request was not dropped at commit");
     if (expect_count[`DN_CNT_RNR_NAK_SENT] != rnr_before + 1)
       fail("room: the refused request drew no RNR NAK");
+
+    // its resend, refused again while the buffer is still held, draws an RNR
+    // NAK of its own
+    send(request(qpn, `DN_OP_SEND_ONLY, epsn, 4000));
+    wait_idle();
+    if (model[qpn].epsn != epsn) fail("room: a resend without room was committed");
+    if (refused_seen - refused_before != 2) fail("room: the refused resend was not dropped at commit");
+    if (expect_count[`DN_CNT_RNR_NAK_SENT] != rnr_before + 2)
+      fail("room: the refused resend drew no RNR NAK");
   endtask
 
   // random traffic over several QPs with loss, duplicates and backpressure
