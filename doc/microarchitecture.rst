@@ -1531,9 +1531,13 @@ again.
 
 Lookups are issued round robin over the pending entries, one a cycle, with the
 entry number as the tag. Picks go round robin over the entries that are both
-head and ready. A pick reads the two record RAMs and the successor pointer,
-and the packet reaches the commit stage from a register two cycles later, so
-the list makes one pick every two cycles, the commit stage's own rate. The
-successor becomes the head in the cycle after the pick, once its pointer has
-been read. A pick that takes a QP's last entry in the cycle of a new arrival
-of that QP makes the new entry the head.
+head and ready. Both choices are made by a two-level arbiter
+(``dn_rxp_arb``), round robin over 16 groups of 16 entries and within each
+group, so that no arbitration spans all 256 entries in one carry chain.
+
+A pick reads the two record RAMs and the successor pointer, and the packet
+reaches the commit stage from a register two cycles later, so the list makes
+one pick every two cycles, the commit stage's own rate. The successor becomes
+the head in the cycle after the pick, once its pointer has been read. A pick
+that takes a QP's last entry in the cycle of a new arrival of that QP makes
+the new entry the head.

@@ -74,6 +74,7 @@ rtl/rxp/dn_rxp_commit.v
 rtl/rxp/dn_rxp_decide.v
 rtl/rxp/dn_rxp_free.v
 rtl/rxp/dn_rxp_ingress.v
+rtl/rxp/dn_rxp_arb.v
 rtl/rxp/dn_rxp_window.v
 rtl/resp/dn_resp.v
 rtl/resp/dn_resp_ahead.v

@@ -130,6 +130,10 @@ module dn_rxp_chk (
                                      u_window.ready_reg[u_window.pick_entry])
   else $error("park list picked an entry that is not a ready head");
   assert property (@(posedge clk) disable iff (rst)
+                   u_window.lookup_load |-> u_window.valid_reg[u_window.lookup_entry] &&
+                                            u_window.pending_reg[u_window.lookup_entry])
+  else $error("park list looked up an entry without a pending lookup");
+  assert property (@(posedge clk) disable iff (rst)
                    s_rctx_rsp_valid |-> u_window.valid_reg[u_window.answer_entry] &&
                                         !u_window.pending_reg[u_window.answer_entry] &&
                                         !u_window.ready_reg[u_window.answer_entry])

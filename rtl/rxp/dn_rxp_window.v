@@ -122,18 +122,13 @@ module dn_rxp_window #(
   wire [ENTRY_W-1:0] pick_entry;
   wire               pick = pick_found & pick_room;
 
-  dn_rr_arb #(
+  dn_rxp_arb #(
       .N(ENTRIES)
   ) u_pick_arb (
       .clk        (clk),
       .rst        (rst),
       .request    (pick_request),
       .advance    (pick),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
       .grant_index(pick_entry),
       .grant_valid(pick_found)
   );
@@ -193,18 +188,13 @@ module dn_rxp_window #(
   reg  [  ENTRY_W-1:0] request_entry_reg;
   reg  [`DN_QPN_W-1:0] request_qpn_reg;
 
-  dn_rr_arb #(
+  dn_rxp_arb #(
       .N(ENTRIES)
   ) u_lookup_arb (
       .clk        (clk),
       .rst        (rst),
       .request    (pending_reg),
       .advance    (lookup_load),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
       .grant_index(lookup_entry),
       .grant_valid(lookup_found)
   );

@@ -14,6 +14,7 @@ rtl/common/macros/fakeregfile_32x46.v
 rtl/common/macros/fakeregfile_64x64.v
 rtl/rxp/dn_rxp_ingress.v
 rtl/rxp/dn_rxp_buffer.v
+rtl/rxp/dn_rxp_arb.v
 rtl/rxp/dn_rxp_window.v
 rtl/rxp/dn_rxp_commit.v
 rtl/rxp/dn_rxp_decide.v
