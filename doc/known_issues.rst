@@ -255,7 +255,10 @@ The faults and gaps known in the design are listed in the following table.
        missed it by 875 ps under ideal clocks, on the 256-entry pick into the
        descriptor RAM address. The doorbell unit's path from the prefetcher's
        ``m_act_ready`` into its fill decision misses by 85 ps in the whole
-       design.
+       design. The receive parser alone, with its park list of 256 entries,
+       meets the clock by the layout estimate with 32 ps to spare and misses
+       by 276 ps under ideal clocks, only in its commit stage, from the
+       receive WQE take answer into the write data of its state RAM.
    * - Staging class choice not synthesized
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
