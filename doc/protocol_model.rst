@@ -248,6 +248,7 @@ Larger sizes were also run once, from copies with edited constants, outside
 Model              Change                                          States         Time      Result
 =================  ==============================================  =============  ========  ========
 ``dn_rc_msg``      Ring 2, retry count 2                           3,332,319      88 s      No error
+``dn_rc_msg``      Two cap drops or room refusals a run            11,738,282     364 s     No error
 ``dn_req_pipe``    3 cells, 3 tags, 3 staged packets               227,665        15 s      No error
 ``dn_req_pipe``    3 WQEs, 1 slot, fault budget 2                  152,184        10 s      No error
 ``dn_req_pipe``    3 WQEs, 2 slots, fault budget 2                 about 9.8 M    600 s     Stopped
@@ -364,8 +365,9 @@ has no fences, several SGEs or MTU segmentation. READ data is an identity
 earlier WRITE is not checked. A corrupted frame is the same as a dropped one.
 The responder may place the first request of a run late and places every
 other request at its commit. At most one cap drop or room refusal happens
-per run, so a resend refused again, which draws an RNR NAK of its own, is
-not exercised, and a room refusal of the resend that
+per run in ``make model``, so a resend refused again, which draws an RNR NAK
+of its own, is exercised only by the run with two refusals in section 4, and
+a room refusal of the resend that
 follows an RNR NAK for an empty receive queue is left out. That refusal can
 spend the last RNR retry, as a first run of the model showed. It has no
 park list, no access errors and no QP states other than RTS and ERROR. The timers are
