@@ -136,8 +136,8 @@ The faults and gaps known in the design are listed in the following table.
        an empty receive queue therefore reaches ERROR when its resend at the
        same PSN is refused for room, unless ``RNR_RETRY`` is 7, as a first
        run of the message model showed. The message model explores room
-       refusals only where they meet a recovery from a fault, and ``make
-       model`` one a run. A copy allowing two a run, so that a resend is
+       refusals only where they meet a recovery from a fault, one a run in
+       ``make model``. A copy that allows two a run, so that a resend can be
        refused again, explored 11,738,282 states without an error.
    * - Refused requests beyond the refusal cells
      - A request refused for room needs one of the 8 refusal cells to reach
