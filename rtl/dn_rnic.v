@@ -342,6 +342,8 @@ module dn_rnic #(
   // receive path
   wire                          rahead_valid;
   wire [      `DN_RAHEAD_W-1:0] rahead_data;
+  wire                          ktouch_valid;
+  wire [        `DN_KREQ_W-1:0] ktouch_data;
   wire                          rxreq_valid;
   wire                          rxreq_ready;
   wire [       `DN_RXPKT_W-1:0] rxreq_data;
@@ -634,6 +636,8 @@ module dn_rnic #(
       .s_lkey_data      (lkey_data),
       .m_lkey_rsp_valid (lkey_rsp_valid),
       .m_lkey_rsp_data  (lkey_rsp_data),
+      .s_touch_valid    (ktouch_valid),
+      .s_touch_data     (ktouch_data),
       .m_keyrd_valid    (keyrd_valid),
       .m_keyrd_ready    (keyrd_ready),
       .m_keyrd_data     (keyrd_data),
@@ -914,6 +918,8 @@ module dn_rnic #(
       .m_rxreq_valid        (rxreq_valid),
       .m_rxreq_ready        (rxreq_ready),
       .m_rxreq_data         (rxreq_data),
+      .m_touch_valid        (ktouch_valid),
+      .m_touch_data         (ktouch_data),
       .m_rahead_valid       (rahead_valid),
       .m_rahead_data        (rahead_data),
       .m_rxrsp_valid        (rxrsp_valid),

@@ -8,6 +8,7 @@ dv/checkers/dn_dma_chk.sv
 dv/checkers/dn_fifo_chk.sv
 dv/checkers/dn_icrc_chk.sv
 dv/checkers/dn_key_chk.sv
+dv/checkers/dn_key_hold_chk.sv
 dv/checkers/dn_park_chk.sv
 dv/checkers/dn_pbuf_chk.sv
 dv/checkers/dn_qpc_chk.sv

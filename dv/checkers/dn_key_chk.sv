@@ -39,8 +39,16 @@ module dn_key_chk (
     input wire                   miss_room,
     input wire                   miss_room_shared,
     input wire                   read_issue,
-    input wire                   read_queue_room
+    input wire                   read_queue_room,
+    input wire                   s_touch_valid,
+    input wire                   touch_room,
+    input wire                   touch_take,
+    input wire                   port_take,
+    input wire [            3:0] touch_held
 );
+
+  // miss entries open to touches (microarchitecture, section 9.4)
+  localparam int TOUCH_LIMIT = 4;
 
   // ==========================================================================
   // Handshakes hold until taken
@@ -131,6 +139,38 @@ module dn_key_chk (
   // no lookup starts while an invalidate marks and clears
   a_inv_quiet :
   assert property (@(posedge clk) disable iff (rst) inv_busy |-> !a_take);
+
+  // ==========================================================================
+  // Touches
+  // ==========================================================================
+  // a touch takes only a cycle that no port or replay asks for
+  a_touch_idle :
+  assert property (@(posedge clk) disable iff (rst) touch_take |-> !port_take);
+
+  // touches hold at most their share of the miss table
+  a_touch_held :
+  assert property (@(posedge clk) disable iff (rst) touch_held <= TOUCH_LIMIT);
+
+  // a touch never raises a port's ready
+  a_touch_no_ready :
+  assert property (@(posedge clk) disable iff (rst)
+    touch_take |-> !s_skey_ready && !s_pkey_ready && !s_lkey_ready);
+
+  int touches_offered = 0;
+  int touches_dropped = 0;
+
+  always @(posedge clk) begin
+    if (!rst && s_touch_valid) begin
+      touches_offered++;
+      if (!touch_room) touches_dropped++;
+    end
+  end
+
+  final begin
+    if (touches_offered != 0)
+      $display("%m: %0d touches offered, %0d dropped on a full queue", touches_offered,
+               touches_dropped);
+  end
 
   // ==========================================================================
   // Answers only for open requests, commands answered once
@@ -237,5 +277,10 @@ bind dn_key dn_key_chk chk (
     .miss_room        (miss_room),
     .miss_room_shared (miss_room_shared),
     .read_issue       (u_miss.read_valid_reg),
-    .read_queue_room  (u_miss.u_read_queue.s_ready)
+    .read_queue_room  (u_miss.u_read_queue.s_ready),
+    .s_touch_valid    (s_touch_valid),
+    .touch_room       (touch_room),
+    .touch_take       (touch_take),
+    .port_take        (port_take),
+    .touch_held       (touch_held_reg)
 );

@@ -34,6 +34,10 @@ module dn_key (
     output wire                  m_lkey_rsp_valid,
     output wire [`DN_KRSP_W-1:0] m_lkey_rsp_data,
 
+    // receive parser touches, never answered
+    input wire                  s_touch_valid,
+    input wire [`DN_KREQ_W-1:0] s_touch_data,
+
     // key and translation fills
     output wire                   m_keyrd_valid,
     input  wire                   m_keyrd_ready,
@@ -57,6 +61,13 @@ module dn_key (
   localparam SHARED_ENTRIES = 8;
   localparam ENTRIES = 10;
   localparam EW = 4;
+  localparam COUNT_W = 4;
+
+  // Touches hold at most four miss entries, and take one only while three
+  // shared entries are free, so the ports that wait for answers keep two.
+  localparam TOUCH_DEPTH = 4;
+  localparam [COUNT_W-1:0] TOUCH_ENTRIES = 4'd4;
+  localparam [COUNT_W-1:0] TOUCH_SPARE = 4'd2;
   localparam SLOTS = `DN_KEY_ENTRIES;
   localparam SLOT_W = `DN_KEY_SLOT_W;
   localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
@@ -69,6 +80,7 @@ module dn_key (
   localparam [1:0] PORT_S = 2'd0;
   localparam [1:0] PORT_P = 2'd1;
   localparam [1:0] PORT_L = 2'd2;
+  localparam [1:0] PORT_T = 2'd3;
 
   localparam [21:0] PAGE_4K = 22'd4096;
   localparam [21:0] PAGE_2M = 22'd2097152;
@@ -127,7 +139,9 @@ module dn_key (
   wire [63:0] fwd_mtt_data;
   wire miss_room;
   wire miss_room_shared;
-  reg miss_valid;
+  wire [COUNT_W-1:0] miss_shared_free;
+  wire miss_join;
+  wire miss_valid;
   reg [63:0] miss_addr;
   reg [3:0] miss_word;
   reg [ID_W-1:0] miss_id;
@@ -163,7 +177,13 @@ module dn_key (
   wire [3:0] arb_grant;
   wire [1:0] arb_index;
   wire arb_valid;
-  wire a_take = arb_valid & accept_enable;
+  wire touch_valid;
+  wire [`DN_KREQ_W-1:0] touch_data;
+
+  // A touch is taken only in a cycle that no other port or replay asks for.
+  wire port_take = arb_valid & accept_enable;
+  wire touch_take = touch_valid & ~arb_valid & accept_enable;
+  wire a_take = port_take | touch_take;
 
   dn_rr_arb #(
       .N(4)
@@ -171,7 +191,7 @@ module dn_key (
       .clk        (clk),
       .rst        (rst),
       .request    (arb_request),
-      .advance    (a_take),
+      .advance    (port_take),
       .grant      (arb_grant),
       .grant_index(arb_index),
       .grant_valid(arb_valid)
@@ -181,6 +201,32 @@ module dn_key (
   assign s_skey_ready = arb_grant[1] & accept_enable;
   assign s_pkey_ready = arb_grant[2] & accept_enable;
   assign s_lkey_ready = arb_grant[3] & accept_enable;
+
+  // ==========================================================================
+  // Touch queue
+  // ==========================================================================
+  // A touch only warms the caches, so one that finds the queue full is
+  // dropped and the receive parser never waits.
+  wire touch_room;
+
+  dn_fifo #(
+      .WIDTH(`DN_KREQ_W),
+      .DEPTH(TOUCH_DEPTH)
+  ) u_touch_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_touch_valid & touch_room),
+      .s_ready(touch_room),
+      .s_data (s_touch_data),
+      .m_valid(touch_valid),
+      .m_ready(touch_take),
+      .m_data (touch_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
 
   reg [CTL_W-1:0] a_ctl;
 
@@ -210,6 +256,11 @@ module dn_key (
         a_ctl[CTL_PORT+:2]    = PORT_L;
       end
     endcase
+    if (!arb_valid) begin
+      a_ctl                 = {CTL_W{1'b0}};
+      a_ctl[`DN_KREQ_W-1:0] = touch_data;
+      a_ctl[CTL_PORT+:2]    = PORT_T;
+    end
   end
 
   // the slot is the low index bits
@@ -332,7 +383,8 @@ module dn_key (
   wire                 d_page_2m;
 
   dn_key_region #(
-      .CTL_W(CTL_W)
+      .CTL_W   (CTL_W),
+      .CTL_PORT(CTL_PORT)
   ) u_region (
       .clk            (clk),
       .rst            (rst),
@@ -527,6 +579,11 @@ module dn_key (
   wire        g_replay = g_ctl_reg[CTL_REPLAY];
   wire [ 1:0] g_port = g_ctl_reg[CTL_PORT+:2];
 
+  // miss entries held by touches
+  reg  [COUNT_W-1:0] touch_held_reg;
+  wire               touch_room_miss = miss_room_shared & (touch_held_reg < TOUCH_ENTRIES) &
+                                       (miss_shared_free > TOUCH_SPARE);
+
   reg         g_respond;
   reg         g_miss;
   reg         g_miss_mtt;
@@ -574,15 +631,22 @@ module dn_key (
 
     // a new request that finds no entry open to its port is answered with a
     // retry
-    if (g_miss && !g_replay && !((g_port == PORT_P) ? miss_room : miss_room_shared)) begin
+    if (g_miss && !g_replay && !((g_port == PORT_P) ? miss_room :
+                                 (g_port == PORT_T) ? touch_room_miss : miss_room_shared)) begin
       g_miss    = 1'b0;
       g_respond = 1'b1;
       g_status  = `DN_KS_RETRY;
     end
   end
 
+  // A new touch whose miss would join a read in flight is ended there, since
+  // that read already warms the entry.
+  wire g_touch = g_port == PORT_T;
+  wire touch_joins = g_miss & g_touch & ~g_replay & miss_join;
+
+  assign miss_valid = g_miss & ~touch_joins;
+
   always @* begin
-    miss_valid    = g_miss;
     release_valid = g_respond & g_replay;
     if (g_miss_mtt) begin
       miss_addr = g_mtt_addr_reg;
@@ -628,6 +692,16 @@ module dn_key (
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_held_reg <= {COUNT_W{1'b0}};
+    end else if (miss_valid && g_touch && !g_replay) begin
+      touch_held_reg <= touch_held_reg + 1'b1;
+    end else if (release_valid && g_touch) begin
+      touch_held_reg <= touch_held_reg - 1'b1;
+    end
+  end
+
   assign m_skey_rsp_valid = rsp_valid_reg[0];
   assign m_pkey_rsp_valid = rsp_valid_reg[1];
   assign m_lkey_rsp_valid = rsp_valid_reg[2];
@@ -656,6 +730,8 @@ module dn_key (
       .fwd_mtt_data     (fwd_mtt_data),
       .miss_room        (miss_room),
       .miss_room_shared (miss_room_shared),
+      .shared_free      (miss_shared_free),
+      .miss_join        (miss_join),
       .miss_valid       (miss_valid),
       .miss_replay      (g_replay),
       .miss_index       (g_ctl_reg[CTL_INDEX+:EW]),

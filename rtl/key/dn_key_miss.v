@@ -31,6 +31,8 @@ module dn_key_miss #(
     // miss from the last stage, a new request or a replay that missed again
     output wire                         miss_room,
     output wire                         miss_room_shared,
+    output wire [       clog2(SHARED):0] shared_free,
+    output wire                         miss_join,
     input  wire                         miss_valid,
     input  wire                         miss_replay,
     input  wire [   clog2(ENTRIES)-1:0] miss_index,
@@ -147,6 +149,7 @@ module dn_key_miss #(
   reg [EW-1:0] ready_index;
   reg merge_found;
   reg [EW-1:0] merge_index;
+  reg [clog2(SHARED):0] free_shared_count;
   reg [ENTRIES-1:0] wake;
   integer i;
 
@@ -162,12 +165,14 @@ module dn_key_miss #(
     ready_index = {EW{1'b0}};
     merge_found = 1'b0;
     merge_index = {EW{1'b0}};
+    free_shared_count = {(clog2(SHARED) + 1) {1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (state_reg[i] == ST_FREE) begin
         free_found = 1'b1;
         free_index = i[EW-1:0];
         if (i < SHARED) begin
           free_shared_found = 1'b1;
+          free_shared_count = free_shared_count + 1'b1;
         end
       end
       if (state_reg[i] == ST_READY) begin
@@ -194,6 +199,8 @@ module dn_key_miss #(
   // free entry is taken, so that port fills the shared entries first.
   assign miss_room        = free_found;
   assign miss_room_shared = free_shared_found;
+  assign shared_free      = free_shared_count;
+  assign miss_join        = merge_found;
   assign replay_valid   = ready_found;
   assign replay_index   = ready_index;
   assign replay_req     = req_reg[ready_index];

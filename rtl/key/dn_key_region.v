@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_key_region #(
-    parameter CTL_W = `DN_KREQ_W + 1
+    parameter CTL_W    = `DN_KREQ_W + 2,
+    parameter CTL_PORT = `DN_KREQ_W
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -24,6 +25,8 @@ module dn_key_region #(
     output wire [         31:0] d_entry,
     output wire                 d_page_2m
 );
+
+  localparam [1:0] PORT_TOUCH = 2'd3;
 
   // ==========================================================================
   // Stage C: key, PD and access checks, offsets
@@ -69,13 +72,16 @@ module dn_key_region #(
   wire [ 7:0] c_key_tag = c_key[`DN_KEY_TAG];
   wire        c_remote = c_ctl_reg[`DN_KREQ_REMOTE];
   wire        c_page_2m = c_mpt_reg[`DN_MPT_PAGE_2M];
+  wire        c_touch = (c_ctl_reg[CTL_PORT+:2] == PORT_TOUCH);
 
   // A local request asks for local write only; remote rights count only
-  // for a remote request.
+  // for a remote request. A touch comes from the receive parser before the
+  // QP context is known, so it has no PD or rights to check and only warms
+  // the translation line of a valid key.
   wire [ 3:0] c_need = c_remote ? c_want : {3'b000, c_want[`DN_ACC_LOCAL_WRITE]};
   wire        c_bad_key = ~c_access[`DN_ACC_VALID] | (c_mpt_reg[`DN_MPT_KEY_TAG] != c_key_tag);
-  wire        c_bad_pd = (c_mpt_reg[`DN_MPT_PD] != c_ctl_reg[`DN_KREQ_PD]);
-  wire        c_bad_access = |(c_need & ~c_access[3:0]);
+  wire        c_bad_pd = ~c_touch & (c_mpt_reg[`DN_MPT_PD] != c_ctl_reg[`DN_KREQ_PD]);
+  wire        c_bad_access = ~c_touch & (|(c_need & ~c_access[3:0]));
 
   reg  [ 2:0] c_status;
 

@@ -62,6 +62,10 @@ module dn_rxp #(
     input  wire                   m_rxreq_ready,
     output wire [`DN_RXPKT_W-1:0] m_rxreq_data,
 
+    // rkey touch of a parsed request
+    output wire                  m_touch_valid,
+    output wire [`DN_KREQ_W-1:0] m_touch_data,
+
     // receive WQE posted behind one just taken
     output wire                    m_rahead_valid,
     output wire [`DN_RAHEAD_W-1:0] m_rahead_data,
@@ -206,6 +210,8 @@ module dn_rxp #(
       .m_desc_valid    (desc_valid),
       .m_desc_pid      (desc_pid),
       .m_desc_data     (desc_data),
+      .m_touch_valid   (m_touch_valid),
+      .m_touch_data    (m_touch_data),
       .m_end_valid     (end_valid),
       .m_end_pid       (end_pid),
       .m_end_qpn       (end_qpn),

@@ -49,6 +49,10 @@ module dn_rxp_ingress #(
     output reg [`DN_RX_PID_W-1:0] m_desc_pid,
     output reg [ `DN_RXPKT_W-1:0] m_desc_data,
 
+    // rkey touch of a parsed request
+    output reg                  m_touch_valid,
+    output reg [`DN_KREQ_W-1:0] m_touch_data,
+
     // stored frame end, ICRC checked
     output wire                    m_end_valid,
     output wire [`DN_RX_PID_W-1:0] m_end_pid,
@@ -75,6 +79,7 @@ module dn_rxp_ingress #(
   localparam UDP6_OFFSET = `DN_ETH_HDR_BYTES + `DN_IPV6_HDR_BYTES;
   localparam EXT_OFFSET = `DN_UDP_HDR_BYTES + `DN_BTH_BYTES;
   localparam PSEUDO_START = 6;
+  localparam [31:0] ATOMIC_BYTES = 32'd8;
 
   localparam DROP_NONE = 3'd0;
   localparam DROP_ICRC = 3'd1;
@@ -320,6 +325,17 @@ module dn_rxp_ingress #(
     end
   end
 
+  // key touch of the request's remote region
+  reg [`DN_KREQ_W-1:0] parsed_touch;
+
+  always @* begin
+    parsed_touch                  = {`DN_KREQ_W{1'b0}};
+    parsed_touch[`DN_KREQ_KEY]    = ext_rkey;
+    parsed_touch[`DN_KREQ_VA]     = ext_va;
+    parsed_touch[`DN_KREQ_LEN]    = has_atomic ? ATOMIC_BYTES : ext_dmalen;
+    parsed_touch[`DN_KREQ_REMOTE] = 1'b1;
+  end
+
   // ==========================================================================
   // Frame state
   // ==========================================================================
@@ -502,6 +518,7 @@ module dn_rxp_ingress #(
       m_list_valid  <= 1'b0;
       m_link_valid  <= 1'b0;
       m_desc_valid  <= 1'b0;
+      m_touch_valid <= 1'b0;
       frame_event   <= 1'b0;
       nonroce_event <= 1'b0;
       full_event    <= 1'b0;
@@ -509,6 +526,7 @@ module dn_rxp_ingress #(
       m_list_valid  <= last_stored;
       m_link_valid  <= beat_advance & need_cell & ~first_beat;
       m_desc_valid  <= beat_advance & first_beat & store_now;
+      m_touch_valid <= beat_advance & first_beat & roce_frame & (has_reth | has_atomic);
       frame_event   <= beat_advance & beat_last_reg;
       nonroce_event <= beat_advance & first_beat & ~roce_frame;
       full_event    <= beat_advance & first_beat & roce_frame & ~store_now;
@@ -523,6 +541,7 @@ module dn_rxp_ingress #(
     m_link_next  <= alloc_cell;
     m_desc_pid   <= alloc_cell;
     m_desc_data  <= parsed_desc;
+    m_touch_data <= parsed_touch;
     if (admit_refused) begin
       m_desc_data[`DN_RXPKT_PAYLOAD_LEN] <= 13'd0;
     end

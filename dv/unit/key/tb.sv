@@ -18,6 +18,13 @@ module tb;
   // miss table size and hit latency from accept to answer, as documented
   localparam int MISS_ENTRIES = 8;
   localparam int HIT_LATENCY = 7;
+  // touch queue depth, miss entries open to touches, and shared entries a
+  // touch leaves free, as documented
+  localparam int TOUCH_QUEUE = 4;
+  localparam int TOUCH_ENTRIES = 4;
+  localparam int TOUCH_SPARE = 2;
+  localparam int TOUCH_KEYS = 40;
+  localparam int TOUCH_KEY = 7700;
 
   // ==========================================================================
   // Clock, reset and design
@@ -40,6 +47,9 @@ module tb;
   wire  [`DN_RDREQ_W-1:0] keyrd_data;
   logic                   keyrd_rsp_valid;
   logic [`DN_RDDAT_W-1:0] keyrd_rsp_data;
+
+  logic                   touch_valid;
+  logic [ `DN_KREQ_W-1:0] touch_data;
 
   logic                   cmd_valid;
   logic [  `DN_CMD_W-1:0] cmd_data;
@@ -66,6 +76,8 @@ module tb;
       .s_lkey_data      (req_data[2]),
       .m_lkey_rsp_valid (rsp_valid[2]),
       .m_lkey_rsp_data  (rsp_data[2]),
+      .s_touch_valid    (touch_valid),
+      .s_touch_data     (touch_data),
       .m_keyrd_valid    (keyrd_valid),
       .m_keyrd_ready    (keyrd_ready),
       .m_keyrd_data     (keyrd_data),
@@ -282,6 +294,9 @@ module tb;
   longint                  answer_cycle           [PORTS] [int];
   bit                      keep_answer_cycles = 0;
   int                      serial = 0;
+  bit                      touches_on = 0;
+  logic   [`DN_KREQ_W-1:0] touch_queue            [$];
+  int                      touches_sent = 0;
 
   // per-request figures kept while a measurement runs
   bit                      measuring = 0;
@@ -351,8 +366,9 @@ module tb;
               latency_count++;
             end
             if (got == `DN_KS_RETRY) begin
-              // the table holds one open request per entry, and this one too
-              if (accepted_open() < MISS_ENTRIES + 1) begin
+              // the table holds one open request per entry, and this one too,
+              // less the entries that touches may hold
+              if (accepted_open() < MISS_ENTRIES + 1 - (touches_on ? TOUCH_ENTRIES : 0)) begin
                 fail($sformatf(
                      "port %0d tag %0d: retry with %0d requests open", p, tag, accepted_open()));
               end
@@ -384,6 +400,21 @@ module tb;
             open_list[p].delete(tag);
           end
         end
+      end
+    end
+  end
+
+  // touches go out one a cycle and are never answered
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_valid <= 1'b0;
+      touch_queue.delete();
+    end else begin
+      touch_valid <= 1'b0;
+      if (touch_queue.size() != 0) begin
+        touch_valid <= 1'b1;
+        touch_data  <= touch_queue.pop_front();
+        touches_sent++;
       end
     end
   end
@@ -517,6 +548,11 @@ module tb;
     make_region(7503, 8'ha0, 8'h8f, 0, 64'h0000_0a80_0000_0000, 64'h4000, 32'd6620, PD_A);
     // region of 256 pages spread over sets 0 to 15
     make_region(7200, 8'h7d, 8'h8f, 0, 64'h0000_0a40_0000_0000, 64'h10_0000, 32'd8192, PD_A);
+    // cold keys for the touch cases, each in a translation line of its own
+    for (int i = 0; i < TOUCH_KEYS; i++) begin
+      make_region(TOUCH_KEY + i, 8'(8'hc0 + i), 8'h8f, 0,
+                  64'h0000_0c00_0000_0000 + (64'(i) << 32), 64'h4000, 32'(11488 + 16 * i), PD_A);
+    end
     // keys sharing translation lines and key slots
     for (int i = 0; i < 24; i++) begin
       make_region(1000 + i * 2048 * (i % 3) + i, 8'(i * 7 + 1), 8'h8f, i % 4 == 3,
@@ -926,6 +962,176 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Touches from the receive parser
+  // ==========================================================================
+  // A touch carries the rkey, address and length of a request and no PD,
+  // rights or tag, as the parser sends it.
+  function automatic logic [`DN_KREQ_W-1:0] touch_of(logic [`DN_KREQ_W-1:0] r);
+    logic [`DN_KREQ_W-1:0] t = r;
+    t[`DN_KREQ_PD]     = '0;
+    t[`DN_KREQ_ACCESS] = '0;
+    t[`DN_KREQ_TAG]    = '0;
+    t[`DN_KREQ_REMOTE] = 1'b1;
+    return t;
+  endfunction
+
+  task automatic touch(logic [`DN_KREQ_W-1:0] r);
+    touch_queue.push_back(touch_of(r));
+  endtask
+
+  task automatic wait_quiet(int cycles);
+    int waited = 0;
+    while (touch_queue.size() != 0 || fills.size() != 0 || waited < cycles) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail("touch fills did not settle");
+        return;
+      end
+    end
+  endtask
+
+  // Touches of four cold keys read each key and its translation line. The
+  // lookups that follow are hits, answered at the hit latency with no host
+  // read, and no touch is answered on any port.
+  task automatic touch_warms();
+    int reads_then;
+    int answers_then;
+    drain();
+    reads_then   = fill_count;
+    answers_then = answers;
+    for (int i = 0; i < 4; i++) touch(page_req(TOUCH_KEY + i, 1, 32));
+    wait_quiet(200);
+    if (answers != answers_then) fail($sformatf("%0d touches answered", answers - answers_then));
+    if (fill_count - reads_then != 8) begin
+      fail($sformatf("four touches of cold keys made %0d host reads, want 8",
+                     fill_count - reads_then));
+    end
+    reads_then = fill_count;
+    start_measure();
+    for (int i = 0; i < 4; i++) push(1, page_req(TOUCH_KEY + i, 1, 64));
+    drain();
+    measuring = 0;
+    $display("touch_warms: %0d host reads after the touches, latency at most %0d",
+             fill_count - reads_then, latency_max);
+    if (fill_count != reads_then) fail("a lookup after its touch read the host");
+    if (latency_max > HIT_LATENCY) begin
+      fail($sformatf("lookup after a touch took %0d cycles, hit latency %0d", latency_max,
+                     HIT_LATENCY));
+    end
+  endtask
+
+  // Touches that fail a check fill only the cache. Lookups that follow are
+  // answered as the tables say, whatever the touches found.
+  task automatic touch_silent();
+    int answers_then;
+    drain();
+    answers_then = answers;
+    touch(make_req({24'(TOUCH_KEY + 4), 8'hc4 ^ 8'h01}, 64'h0000_0c04_0000_0010, 32'd64, 4'h0,
+                   16'h0, 1));
+    touch(make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0010, 32'd64, 4'h0, 16'h0, 1));
+    touch(make_req({24'd304, 8'h88}, 64'h0000_6000_0000_0010, 32'd64, 4'h0, 16'h0, 1));
+    touch(make_req({24'(TOUCH_KEY + 5), 8'hc5}, 64'h0000_0c05_0000_3ff0, 32'd64, 4'h0, 16'h0, 1));
+    touch(make_req({24'd303, 8'h77}, 64'h0000_5000_0000_0010, 32'd64, 4'h0, 16'h0, 1));
+    wait_quiet(200);
+    if (answers != answers_then) fail($sformatf("%0d touches answered", answers - answers_then));
+    push(0, make_req({24'(TOUCH_KEY + 4), 8'hc4}, 64'h0000_0c04_0000_0010, 32'd64, 4'h1, PD_A,
+                     0));
+    push(1, make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0010, 32'd8, 4'h1, PD_A, 0));
+    push(1, make_req({24'd301, 8'h55}, 64'h0000_3000_0000_0010, 32'd8, 4'h2, 16'h0009, 1));
+    push(2, make_req({24'd304, 8'h88}, 64'h0000_6000_0000_0010, 32'd8, 4'h1, PD_A, 0));
+    push(2, make_req({24'(TOUCH_KEY + 5), 8'hc5}, 64'h0000_0c05_0000_3ff0, 32'd64, 4'h1, PD_A,
+                     0));
+    push(0, make_req({24'd303, 8'h77}, 64'h0000_5000_0000_0010, 32'd8, 4'h1, PD_A, 0));
+    drain();
+  endtask
+
+  // While the ports ask in every cycle, touches are not taken and the queue
+  // keeps only its first four. The hits are still taken one a cycle.
+  task automatic touch_queue_drop();
+    int     reads_then;
+    longint span;
+    drain();
+    push(0, make_req({24'd100, 8'h11}, 64'h0000_7000_0000_1800, 32'd8, 4'h1, PD_A, 0));
+    drain();
+    ready_chance = 100;
+    gap_chance   = 0;
+    reads_then   = fill_count;
+    start_measure();
+    for (int i = 0; i < 150; i++) begin
+      push(i % PORTS, make_req(
+           {24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000, 32'd8, 4'h1,
+           PD_A, 0));
+    end
+    repeat (6) @(posedge clk);
+    for (int i = 0; i < 20; i++) touch(page_req(TOUCH_KEY + 8 + i % 8, i / 8, 0));
+    drain();
+    measuring = 0;
+    span = accept_log[$] - accept_log[0] + 1;
+    wait_quiet(200);
+    $display("touch_queue_drop: 150 hits over %0d cycles, %0d host reads for 20 touches", span,
+             fill_count - reads_then);
+    if (span != 150) fail($sformatf("150 hits beside touches took %0d cycles to accept", span));
+    if (fill_count - reads_then > 2 * TOUCH_QUEUE) begin
+      fail($sformatf("touches past a full queue made %0d host reads, at most %0d kept",
+                     fill_count - reads_then, TOUCH_QUEUE));
+    end
+    ready_chance = 80;
+    gap_chance   = 30;
+  endtask
+
+  // Touches held in the host take at most their four miss entries, and the
+  // scheduler's port then takes the other four shared entries before it is
+  // told to retry. A touch that would leave fewer than three shared entries
+  // free takes none.
+  task automatic touch_share();
+    int reads_then;
+    int retries_then;
+    drain();
+    ready_chance = 100;
+    gap_chance   = 0;
+    host_hold    = 1;
+    reads_then   = fill_count;
+    retries_then = retries;
+    for (int i = 0; i < 8; i++) touch(page_req(TOUCH_KEY + 16 + i, 0, 0));
+    repeat (60) @(posedge clk);
+    if (fill_count - reads_then != TOUCH_ENTRIES) begin
+      fail($sformatf("eight held touches made %0d host reads, want %0d", fill_count - reads_then,
+                     TOUCH_ENTRIES));
+    end
+    for (int i = 0; i < MISS_ENTRIES - TOUCH_ENTRIES; i++) push(0, page_req(TOUCH_KEY + 24 + i, 0, 0));
+    wait_open(MISS_ENTRIES - TOUCH_ENTRIES);
+    repeat (20) @(posedge clk);
+    if (retries != retries_then) fail("a scheduler miss was retried beside four touches");
+    push(0, page_req(TOUCH_KEY + 28, 0, 0));
+    repeat (40) @(posedge clk);
+    if (retries == retries_then) fail("touches took more than their share of the miss table");
+    $display("touch_share: %0d host reads held, %0d retries", fill_count - reads_then,
+             retries - retries_then);
+    host_hold = 0;
+    drain();
+    wait_quiet(100);
+
+    // six misses held leave two shared entries, which a touch does not take
+    host_hold  = 1;
+    reads_then = fill_count;
+    for (int i = 0; i < 6; i++) push(0, page_req(TOUCH_KEY + 30 + i, 0, 0));
+    wait_open(6);
+    repeat (20) @(posedge clk);
+    touch(page_req(TOUCH_KEY + 36, 0, 0));
+    repeat (40) @(posedge clk);
+    if (fill_count - reads_then != 6) begin
+      fail($sformatf("a touch beside six held misses made %0d host reads, want none",
+                     fill_count - reads_then - 6));
+    end
+    host_hold = 0;
+    drain();
+    wait_quiet(100);
+    ready_chance = 80;
+    gap_chance   = 30;
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
   dn_rand draw = new(1);
@@ -967,6 +1173,7 @@ module tb;
   task automatic random_phase(int count);
     for (int i = 0; i < count; i++) begin
       push(draw.below(PORTS), random_req());
+      if (touches_on && draw.percent(40)) touch(random_req());
       if (draw.percent(40)) @(posedge clk);
       while (send_queue[0].size() + send_queue[1].size() + send_queue[2].size() > 12) begin
         @(posedge clk);
@@ -1005,7 +1212,7 @@ module tb;
   // ==========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     draw.reseed(longint'(seed));
     host_rand.reseed(longint'(seed) * 3 + 1);
     port_rand.reseed(longint'(seed) * 7 + 2);
@@ -1016,6 +1223,8 @@ module tb;
     end
     cmd_valid = 1'b0;
     cmd_data = '0;
+    touch_valid = 1'b0;
+    touch_data = '0;
     keyrd_ready = 1'b0;
     keyrd_rsp_valid = 1'b0;
     keyrd_rsp_data = '0;
@@ -1033,9 +1242,15 @@ module tb;
     fills_under_hits();
     late_region();
     invalidate_in_flight();
+    touches_on = 1;
+    touch_warms();
+    touch_silent();
+    touch_queue_drop();
+    touch_share();
 
     ready_chance = 50;
     gap_chance   = 50;
+    touches_on = 0;
     random_phase(1500);
 
     // reset in the middle of traffic, then run again
@@ -1045,6 +1260,16 @@ module tb;
     gap_chance   = 5;
     random_phase(1500);
     drain();
+
+    // random touches beside the lookups
+    touches_on   = 1;
+    ready_chance = 70;
+    gap_chance   = 30;
+    random_phase(1500);
+    drain();
+    wait_quiet(100);
+    touches_on = 0;
+    $display("touches sent %0d", touches_sent);
 
     $display("answers %0d retries %0d fills %0d", answers, retries, fill_count);
     for (int s = 0; s < 8; s++) $display("  status %0d: %0d", s, status_seen[s]);
