@@ -1032,6 +1032,26 @@ a QP holds many cells only for a short time (for example about 43 KB while its
 first SEND at line rate reads its receive WQE, or about 51 KB while a WRITE
 stream waits for a cold key and its translation).
 
+The rkey of every WRITE, READ and atomic request is touched in the key cache
+as soon as the request's headers are parsed, before its ICRC is checked and
+before its QP's context is looked up. A touch starts the fill of the key entry
+and of the translation entries of the request's first address, so the key
+check made at placement finds them cached. A touch changes nothing but the
+contents of the key and translation caches. A request of a QP that is not in
+RTR or RTS, a frame with a bad ICRC, a request refused or dropped for room and
+a duplicate change no QP state, counter, answer or completion through their
+touch, and every request is decided by the key check at placement, which
+checks the PD and the access rights. A touch is a hint that the engine may
+drop at any time, so no result depends on it.
+
+The touch shortens the wait of a WRITE whose context, key and translation are
+all cold from about 1,170 cycles (a context load, then a key fill and a
+translation fill, at a 400-cycle host) to about 770, because the fills overlap
+the context load. The request cells are still sized for the whole 1,170
+cycles, in which one QP's stream of 4,096-byte WRITEs at line rate brings
+about 199 cells (102 KB) of the 232, so one QP's stream still fits when its
+touch is dropped.
+
 At up to one response every two cycles, requester reliability places a READ
 response or atomic acknowledgement and releases its cells within 108 cycles of
 its first beat at the receive port when its QP context, lkey and translation

@@ -140,18 +140,29 @@ The faults and gaps known in the design are listed in the following table.
        dropped without a NAK and recovered by the sequence NAK of its QP's
        next request or by the sender's timer. Refusals of more than four QPs
        at once meet this.
-   * - Receive key checks and WQE reads start after commit
-     - A placement lane reads a request's receive WQE and checks its rkey at
-       once, but only after the request is committed and its context is
-       loaded, and a SEND's lkey check waits for its WQE because the lkey is
-       in the WQE. Touching a WRITE's rkey in the key cache when its headers
-       are parsed would overlap a cold context load (about 400 cycles) with
-       the key and translation fill (about 770) and shorten the hold of its
-       cells by up to the context load. It needs a key-cache port for the
-       receive parser and is not built. With the RX buffer of 512-byte cells
-       the 232 request cells hold about 1,370 cycles of line rate, which
-       covers the chain of a context load, a key fill and a translation fill
-       for 4,096-byte WRITEs.
+   * - Receive WQE reads start after commit
+     - The rkey of a WRITE, READ or atomic is touched in the key cache when
+       its headers are parsed, but a SEND's receive WQE is still read by its
+       placement lane only after the request is committed and its context is
+       loaded, and its lkey check waits for the WQE because the lkey is in the
+       WQE. A read-ahead hint from the parser cannot be formed there, because
+       the responder's read-ahead unit needs the QP's cache slot, its RQ or
+       SRQ and the consumer index, which are known only after the context
+       lookup and the commit stage's take. A cold SEND therefore still waits
+       for its context load, its WQE read and its key fills in turn (about
+       1,200 cycles from commit, design review finding RX-1).
+   * - Touches only in idle key-cache cycles
+     - A touch is taken only in a cycle that no port or replay asks for, and
+       its queue keeps the oldest four, so while the ports ask in most cycles
+       newer touches are dropped (613 of 654 in the random phase of the
+       ``key`` unit test, seed 1). A touch fills only the translation line of
+       the request's first address, so a long WRITE that crosses lines fills
+       the later ones at placement. In ``top_rx_cold_bidir`` the QP contexts
+       are warm from sending, so the touch overlaps no context load and the
+       mean hold of a WRITE frame stays about 710 cycles (715 and 720 without,
+       704 and 721 with touches, seed 1). A peer can send requests with any
+       rkey and so make the engine read key and translation entries it names,
+       which changes only the contents of the caches.
    * - Eviction gather beside a put-off commit write
      - The receive commit stage puts off a QP's state write for a cycle or two
        when a context fill takes its RAM port. A gather for an eviction reads

@@ -357,7 +357,8 @@ last PSN equal to the current send PSN and consumes no PSN.
 ===================================
 
 ``dn_key`` answers the ``skey``, ``pkey`` and ``lkey`` lookups from two
-direct-mapped caches. The key cache holds 2,048 MPT entries, placed by key
+direct-mapped caches, and takes touches from the receive parser that only
+warm them (section 9.4). The key cache holds 2,048 MPT entries, placed by key
 index bits 10:0 and tagged with bits 23:11. The translation cache holds 256
 lines of 16 MTT entries, which is one 128-byte host beat. A line is placed by
 bits 7:0 of its line number (the MTT index divided by 16) and tagged with the
@@ -431,6 +432,61 @@ When the key's entry is not cached, or its range passes the 32-bit entry
 index, every line is cleared. Lookups that wait on a marked read are still
 answered from its data, because they were taken before the command
 completed, and later misses do not join it.
+
+9.4 Touches
+-----------
+
+The receive parser sends a touch for every WRITE, READ and atomic request in
+the cycle after it parses the request's first beat, before the ICRC is known
+and before the QP's context is looked up. A touch carries the rkey, the
+address and the DMA length (8 bytes for an atomic) and has no tag, PD or
+rights. It passes the same seven stages as a lookup, skips the PD and access
+checks, and is never answered. A touch that misses the key entry or the
+translation line takes a miss table entry like a lookup, so the fill is
+installed and the touch is replayed until both are cached, after which its
+entry is freed. A touch therefore leaves the caches as a lookup of the same
+key and address would, and changes nothing else. The touch port has the
+figures listed in the following table.
+
+=====================================  ======================================
+Figure                                 Value
+=====================================  ======================================
+Touch queue                            4 entries, a touch that finds it full
+                                       is dropped
+Arbitration                            Taken only in a cycle that no port
+                                       and no replay asks for
+Miss entries held by touches           At most 4, all of them shared
+Shared entries a new touch leaves      At least 2
+free
+Touch whose miss meets a read in       Ended at once, without an entry
+flight for the same key or line
+=====================================  ======================================
+
+Because a touch waits for an idle cycle and never holds the parser, the
+receive stream never waits for the key cache, and the hit latency and the
+lookup rate of the ports are those of section 9.1. A touch that is dropped
+or told that no entry is free only leaves its key cold, and the key check at
+placement then makes the fill itself. A request whose touch came before a
+``KEY_INVALIDATE`` is checked after the command against the host tables,
+because the command marks the touch's reads in flight as it marks any other.
+
+The touch overlaps the key and translation fills of a cold rkey with the
+context load that the request waits for in the park list. At a 400-cycle host
+the context load takes about 400 cycles and the key fill and translation fill
+about 770, so the first WRITE of a cold QP with a cold rkey is placed about
+770 cycles after it arrives instead of about 1,170. The touches of the later
+WRITEs of that QP meet the reads of the first and end at once. Four miss
+entries cover the cold rkeys of four QPs at once, which at line rate is every
+cold QP whose first WRITE arrives within one fill time of another (a
+4,096-byte WRITE arrives every 53 cycles, so about 14 WRITEs arrive within
+770 cycles). A touch beyond the four finds no entry and leaves its key to
+the check at placement, which is where every key was filled before touches.
+Touches hold at most four of the eight shared entries and never take one of
+the last two that are free, so the scheduler's and reliability's ports always
+have at least four of them, and the responder keeps its own two. A port's
+check that was told to retry found no shared entry free, and the first entries
+to free after it are never taken by a touch, so the bound of section 10.3 for
+a retried lkey check holds with touches.
 10. Requester reliability pipeline
 ==================================
 
@@ -1426,6 +1482,8 @@ refetching earlier payload.
 
 The intake takes one beat a cycle from the receive stream into a register and
 parses the headers of a frame's first beat in the cycle it sits there. The
+rkey touch of a WRITE, READ or atomic request leaves the intake in the next
+cycle, whether the frame is stored, refused or dropped (section 9.4). The
 frame's admission is decided on that beat from the free-cell count of the cell
 allocator and the frame's length in cells. The ICRC is computed over every
 RoCEv2 frame that is admitted or refused, and the frame's record waits for its
@@ -1500,3 +1558,26 @@ cell whatever its length, so a flood of 64-byte SENDs (122-byte frames, 0.64 a
 cycle) fills the request cells in about 360 cycles. Such a flood to one QP is
 bounded by its receive WQE reads, and its requests beyond the buffer are
 refused and resent after the RNR NAK.
+
+The rkey touch (section 9.4) overlaps a WRITE's key and translation fills with
+its context load, so the chain of a WRITE whose touch found a miss entry is
+about 770 cycles, the longer of the two. The request cells are still sized for
+the chain without the touch, because a touch may be dropped and because a
+SEND's lkey is known only from its receive WQE, so a cold SEND waits for its
+context load, its WQE read and then its key and translation fills (about
+1,200 cycles from commit, design review finding RX-1). No QP has a cap on
+request cells. One QP's WRITE stream at line rate holds the cells that arrive
+during its chain, as listed in the following table.
+
+======================================  ==============  ===================
+Chain at a 400-cycle host               Cycles          Cells of one QP
+======================================  ==============  ===================
+Key and translation fills, touched      About 770       About 131 (67 KB)
+Context load, then both fills           About 1,170     About 199 (102 KB)
+Request cells of the buffer             About 1,370     232 (118,784 bytes)
+======================================  ==============  ===================
+
+In ``top_rx_cold_qp`` (seed 1) engine A takes B's WRITEs through cold rkeys
+beside B's READs. The touch lowers the mean hold of a WRITE frame from parse
+to release from 326 to 258 cycles, the longest from 494 to 433, and the peak
+of cells held by WRITEs from 46 to 36.
