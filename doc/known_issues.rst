@@ -148,21 +148,25 @@ The faults and gaps known in the design are listed in the following table.
        WQE. A read-ahead hint from the parser cannot be formed there, because
        the responder's read-ahead unit needs the QP's cache slot, its RQ or
        SRQ and the consumer index, which are known only after the context
-       lookup and the commit stage's take. A cold SEND therefore still waits
-       for its context load, its WQE read and its key fills in turn (about
-       1,200 cycles from commit, design review finding RX-1).
+       lookup and the commit stage's take. A WQE read before the producer
+       index shows it posted could also return a WQE that software has not
+       yet written, and the table would keep it. A cold SEND therefore still
+       waits for its context load, its WQE read and its key fills in turn
+       (about 1,200 cycles from commit, design review finding RX-1).
    * - Touches only in idle key-cache cycles
      - A touch is taken only in a cycle that no port or replay asks for, and
        its queue keeps the oldest four, so while the ports ask in most cycles
        newer touches are dropped (613 of 654 in the random phase of the
        ``key`` unit test, seed 1). A touch fills only the translation line of
        the request's first address, so a long WRITE that crosses lines fills
-       the later ones at placement. In ``top_rx_cold_bidir`` the QP contexts
-       are warm from sending, so the touch overlaps no context load and the
-       mean hold of a WRITE frame stays about 710 cycles (715 and 720 without,
-       704 and 721 with touches, seed 1). A peer can send requests with any
-       rkey and so make the engine read key and translation entries it names,
-       which changes only the contents of the caches.
+       the later ones at placement. In ``top_rx_cold_bidir`` (seed 1) the
+       mean hold of a WRITE frame stays about 710 cycles (715 and 720 on the
+       two engines without touches, 704 and 721 with them), probably because
+       the QPs' contexts are already loaded by their own sending, so the
+       touch overlaps little of a context load. Its two rounds end in 30,832
+       and 30,000 cycles against 32,428 and 32,540. A peer can send requests
+       with any rkey and so make the engine read the key and translation
+       entries it names, which changes only the contents of the caches.
    * - Eviction gather beside a put-off commit write
      - The receive commit stage puts off a QP's state write for a cycle or two
        when a context fill takes its RAM port. A gather for an eviction reads
