@@ -44,7 +44,11 @@ module dn_key_chk (
     input wire                   touch_room,
     input wire                   touch_take,
     input wire                   port_take,
-    input wire [            3:0] touch_held
+    input wire [            3:0] touch_held,
+    input wire                   g_touch_new,
+    input wire                   g_touch_miss,
+    input wire                   g_touch_join,
+    input wire                   g_touch_retry
 );
 
   // miss entries open to touches (microarchitecture, section 9.4)
@@ -158,18 +162,31 @@ module dn_key_chk (
 
   int touches_offered = 0;
   int touches_dropped = 0;
+  int touches_done = 0;
+  int touches_missed = 0;
+  int touches_joined = 0;
+  int touches_refused = 0;
 
   always @(posedge clk) begin
-    if (!rst && s_touch_valid) begin
-      touches_offered++;
-      if (!touch_room) touches_dropped++;
+    if (!rst) begin
+      if (s_touch_valid) begin
+        touches_offered++;
+        if (!touch_room) touches_dropped++;
+      end
+      if (g_touch_new) begin
+        touches_done++;
+        if (g_touch_miss) touches_missed++;
+        if (g_touch_join) touches_joined++;
+        if (g_touch_retry) touches_refused++;
+      end
     end
   end
 
   final begin
     if (touches_offered != 0)
-      $display("%m: %0d touches offered, %0d dropped on a full queue", touches_offered,
-               touches_dropped);
+      $display("%m: %0d touches offered, %0d dropped on a full queue, %0d looked up, %0d took a miss entry, %0d met a read in flight, %0d found no entry",
+               touches_offered, touches_dropped, touches_done, touches_missed, touches_joined,
+               touches_refused);
   end
 
   // ==========================================================================
@@ -282,5 +299,9 @@ bind dn_key dn_key_chk chk (
     .touch_room       (touch_room),
     .touch_take       (touch_take),
     .port_take        (port_take),
-    .touch_held       (touch_held_reg)
+    .touch_held       (touch_held_reg),
+    .g_touch_new      (g_valid_reg && g_touch && !g_replay),
+    .g_touch_miss     (miss_valid),
+    .g_touch_join     (touch_joins),
+    .g_touch_retry    (g_respond && g_status == `DN_KS_RETRY)
 );
