@@ -476,17 +476,17 @@ the context load takes about 400 cycles and the key fill and translation fill
 about 770, so the first WRITE of a cold QP with a cold rkey is placed about
 770 cycles after it arrives instead of about 1,170. The touches of the later
 WRITEs of that QP meet the reads of the first and end at once. Four miss
-entries cover the cold rkeys of four QPs at once, which at line rate is every
-cold QP whose first WRITE arrives within one fill time of another (a
+entries let the rkeys of four QPs be filled at once. At line rate a
 4,096-byte WRITE arrives every 53 cycles, so about 14 WRITEs arrive within
-770 cycles). A touch beyond the four finds no entry and leaves its key to
-the check at placement, which is where every key was filled before touches.
-Touches hold at most four of the eight shared entries and never take one of
+one fill time, and when more than four of them are the first WRITEs of QPs
+with cold rkeys, the touches beyond the four find no entry and leave their
+keys to the check at placement, as without touches. Touches hold at most four of the eight shared entries and never take one of
 the last two that are free, so the scheduler's and reliability's ports always
 have at least four of them, and the responder keeps its own two. A port's
 check that was told to retry found no shared entry free, and the first entries
 to free after it are never taken by a touch, so the bound of section 10.3 for
 a retried lkey check holds with touches.
+
 10. Requester reliability pipeline
 ==================================
 
