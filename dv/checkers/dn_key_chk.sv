@@ -44,19 +44,15 @@ module dn_key_chk (
     input wire                   touch_room,
     input wire                   touch_take,
     input wire                   port_take,
-    input wire                   miss_valid,
-    input wire                   miss_replay,
-    input wire                   miss_touch,
-    input wire [            3:0] alloc_index,
+    input wire [            3:0] touch_held,
     input wire                   g_touch_new,
     input wire                   g_touch_miss,
     input wire                   g_touch_join,
     input wire                   g_touch_retry
 );
 
-  // miss entries kept for touches, the last four of fourteen
-  // (microarchitecture, section 9.4)
-  localparam int TOUCH_FIRST = 10;
+  // miss entries open to touches (microarchitecture, section 9.4)
+  localparam int TOUCH_LIMIT = 4;
 
   // ==========================================================================
   // Handshakes hold until taken
@@ -155,10 +151,9 @@ module dn_key_chk (
   a_touch_idle :
   assert property (@(posedge clk) disable iff (rst) touch_take |-> !port_take);
 
-  // a touch takes only an entry kept for touches, and a port never takes one
-  a_touch_entry :
-  assert property (@(posedge clk) disable iff (rst)
-    miss_valid && !miss_replay |-> (alloc_index >= TOUCH_FIRST) == miss_touch);
+  // touches hold at most their share of the miss table
+  a_touch_held :
+  assert property (@(posedge clk) disable iff (rst) touch_held <= TOUCH_LIMIT);
 
   // a touch never raises a port's ready
   a_touch_no_ready :
@@ -304,10 +299,7 @@ bind dn_key dn_key_chk chk (
     .touch_room       (touch_room),
     .touch_take       (touch_take),
     .port_take        (port_take),
-    .miss_valid       (miss_valid),
-    .miss_replay      (g_replay),
-    .miss_touch       (g_touch),
-    .alloc_index      (u_miss.alloc_index),
+    .touch_held       (touch_held_reg),
     .g_touch_new      (g_valid_reg && g_touch && !g_replay),
     .g_touch_miss     (miss_valid),
     .g_touch_join     (touch_joins),

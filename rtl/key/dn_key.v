@@ -57,13 +57,17 @@ module dn_key (
   // ==========================================================================
   // Eight miss entries are shared by the three ports and two more are kept
   // for the responder's port, so the requester's misses never leave the
-  // receive path without one. The last four are kept for touches, so a
-  // touch never takes an entry that a port waits for.
+  // receive path without one.
   localparam SHARED_ENTRIES = 8;
-  localparam TOUCH_ENTRIES = 4;
-  localparam ENTRIES = 14;
+  localparam ENTRIES = 10;
   localparam EW = 4;
+  localparam COUNT_W = 4;
+
+  // Touches hold at most four miss entries, and take one only while three
+  // shared entries are free, so the ports that wait for answers keep two.
   localparam TOUCH_DEPTH = 4;
+  localparam [COUNT_W-1:0] TOUCH_ENTRIES = 4'd4;
+  localparam [COUNT_W-1:0] TOUCH_SPARE = 4'd2;
   localparam SLOTS = `DN_KEY_ENTRIES;
   localparam SLOT_W = `DN_KEY_SLOT_W;
   localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
@@ -135,7 +139,7 @@ module dn_key (
   wire [63:0] fwd_mtt_data;
   wire miss_room;
   wire miss_room_shared;
-  wire miss_room_touch;
+  wire [COUNT_W-1:0] miss_shared_free;
   wire miss_join;
   wire miss_valid;
   reg [63:0] miss_addr;
@@ -575,6 +579,11 @@ module dn_key (
   wire        g_replay = g_ctl_reg[CTL_REPLAY];
   wire [ 1:0] g_port = g_ctl_reg[CTL_PORT+:2];
 
+  // miss entries held by touches
+  reg  [COUNT_W-1:0] touch_held_reg;
+  wire               touch_room_miss = miss_room_shared & (touch_held_reg < TOUCH_ENTRIES) &
+                                       (miss_shared_free > TOUCH_SPARE);
+
   reg         g_respond;
   reg         g_miss;
   reg         g_miss_mtt;
@@ -623,7 +632,7 @@ module dn_key (
     // a new request that finds no entry open to its port is answered with a
     // retry
     if (g_miss && !g_replay && !((g_port == PORT_P) ? miss_room :
-                                 (g_port == PORT_T) ? miss_room_touch : miss_room_shared)) begin
+                                 (g_port == PORT_T) ? touch_room_miss : miss_room_shared)) begin
       g_miss    = 1'b0;
       g_respond = 1'b1;
       g_status  = `DN_KS_RETRY;
@@ -683,6 +692,16 @@ module dn_key (
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_held_reg <= {COUNT_W{1'b0}};
+    end else if (miss_valid && g_touch && !g_replay) begin
+      touch_held_reg <= touch_held_reg + 1'b1;
+    end else if (release_valid && g_touch) begin
+      touch_held_reg <= touch_held_reg - 1'b1;
+    end
+  end
+
   assign m_skey_rsp_valid = rsp_valid_reg[0];
   assign m_pkey_rsp_valid = rsp_valid_reg[1];
   assign m_lkey_rsp_valid = rsp_valid_reg[2];
@@ -692,8 +711,7 @@ module dn_key (
 
   dn_key_miss #(
       .ENTRIES(ENTRIES),
-      .SHARED (SHARED_ENTRIES),
-      .TOUCHES(TOUCH_ENTRIES)
+      .SHARED (SHARED_ENTRIES)
   ) u_miss (
       .clk              (clk),
       .rst              (rst),
@@ -712,11 +730,10 @@ module dn_key (
       .fwd_mtt_data     (fwd_mtt_data),
       .miss_room        (miss_room),
       .miss_room_shared (miss_room_shared),
-      .miss_room_touch  (miss_room_touch),
+      .shared_free      (miss_shared_free),
       .miss_join        (miss_join),
       .miss_valid       (miss_valid),
       .miss_replay      (g_replay),
-      .miss_touch       (g_touch),
       .miss_index       (g_ctl_reg[CTL_INDEX+:EW]),
       .miss_req         (g_ctl_reg[`DN_KREQ_W-1:0]),
       .miss_port        (g_port),

@@ -6,8 +6,7 @@
 
 module dn_key_miss #(
     parameter ENTRIES = 8,
-    parameter SHARED  = 8,
-    parameter TOUCHES = 0
+    parameter SHARED  = 8
 ) (
     input wire clk,
     input wire rst,
@@ -32,11 +31,10 @@ module dn_key_miss #(
     // miss from the last stage, a new request or a replay that missed again
     output wire                         miss_room,
     output wire                         miss_room_shared,
-    output wire                         miss_room_touch,
+    output wire [       clog2(SHARED):0] shared_free,
     output wire                         miss_join,
     input  wire                         miss_valid,
     input  wire                         miss_replay,
-    input  wire                         miss_touch,
     input  wire [   clog2(ENTRIES)-1:0] miss_index,
     input  wire [       `DN_KREQ_W-1:0] miss_req,
     input  wire [                  1:0] miss_port,
@@ -151,8 +149,7 @@ module dn_key_miss #(
   reg [EW-1:0] ready_index;
   reg merge_found;
   reg [EW-1:0] merge_index;
-  reg free_touch_found;
-  reg [EW-1:0] free_touch_index;
+  reg [clog2(SHARED):0] free_shared_count;
   reg [ENTRIES-1:0] wake;
   integer i;
 
@@ -168,19 +165,15 @@ module dn_key_miss #(
     ready_index = {EW{1'b0}};
     merge_found = 1'b0;
     merge_index = {EW{1'b0}};
-    free_touch_found = 1'b0;
-    free_touch_index = {EW{1'b0}};
+    free_shared_count = {(clog2(SHARED) + 1) {1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (state_reg[i] == ST_FREE && i < ENTRIES - TOUCHES) begin
+      if (state_reg[i] == ST_FREE) begin
         free_found = 1'b1;
         free_index = i[EW-1:0];
         if (i < SHARED) begin
           free_shared_found = 1'b1;
+          free_shared_count = free_shared_count + 1'b1;
         end
-      end
-      if (state_reg[i] == ST_FREE && i >= ENTRIES - TOUCHES) begin
-        free_touch_found = 1'b1;
-        free_touch_index = i[EW-1:0];
       end
       if (state_reg[i] == ST_READY) begin
         ready_found = 1'b1;
@@ -202,12 +195,11 @@ module dn_key_miss #(
     end
   end
 
-  // Entries from SHARED up are kept for the responder's port, and the last
-  // TOUCHES entries for touches. The lowest free entry is taken, so the
-  // responder's port fills the shared entries first.
+  // Entries from SHARED up are kept for the responder's port. The lowest
+  // free entry is taken, so that port fills the shared entries first.
   assign miss_room        = free_found;
   assign miss_room_shared = free_shared_found;
-  assign miss_room_touch  = free_touch_found;
+  assign shared_free      = free_shared_count;
   assign miss_join        = merge_found;
   assign replay_valid   = ready_found;
   assign replay_index   = ready_index;
@@ -221,8 +213,7 @@ module dn_key_miss #(
   assign fwd_mpt_data   = mpt_data_reg[fwd_mpt_index];
   assign fwd_mtt_data   = mtt_data_reg[fwd_mtt_index];
 
-  wire [EW-1:0] alloc_index = miss_replay ? miss_index :
-                              miss_touch ? free_touch_index : free_index;
+  wire [EW-1:0] alloc_index = miss_replay ? miss_index : free_index;
   wire          read_issue = miss_valid & ~merge_found;
 
   // ==========================================================================

@@ -18,10 +18,12 @@ module tb;
   // miss table size and hit latency from accept to answer, as documented
   localparam int MISS_ENTRIES = 8;
   localparam int HIT_LATENCY = 7;
-  // touch queue depth and miss entries kept for touches, as documented
+  // touch queue depth, miss entries open to touches, and shared entries a
+  // touch leaves free, as documented
   localparam int TOUCH_QUEUE = 4;
   localparam int TOUCH_ENTRIES = 4;
-  localparam int TOUCH_KEYS = 48;
+  localparam int TOUCH_SPARE = 2;
+  localparam int TOUCH_KEYS = 40;
   localparam int TOUCH_KEY = 7700;
 
   // ==========================================================================
@@ -364,8 +366,9 @@ module tb;
               latency_count++;
             end
             if (got == `DN_KS_RETRY) begin
-              // the table holds one open request per entry, and this one too
-              if (accepted_open() < MISS_ENTRIES + 1) begin
+              // the table holds one open request per entry, and this one too,
+              // less the entries that touches may hold
+              if (accepted_open() < MISS_ENTRIES + 1 - (touches_on ? TOUCH_ENTRIES : 0)) begin
                 fail($sformatf(
                      "port %0d tag %0d: retry with %0d requests open", p, tag, accepted_open()));
               end
@@ -1077,10 +1080,10 @@ module tb;
     gap_chance   = 30;
   endtask
 
-  // Touches held in the host take only the four miss entries kept for them,
-  // so the scheduler's port still takes all eight shared entries before it
-  // is told to retry. With the shared entries all held, a touch still takes
-  // one of its own.
+  // Touches held in the host take at most their four miss entries, and the
+  // scheduler's port then takes the other four shared entries before it is
+  // told to retry. A touch that would leave fewer than three shared entries
+  // free takes none.
   task automatic touch_share();
     int reads_then;
     int retries_then;
@@ -1096,29 +1099,30 @@ module tb;
       fail($sformatf("eight held touches made %0d host reads, want %0d", fill_count - reads_then,
                      TOUCH_ENTRIES));
     end
-    for (int i = 0; i < MISS_ENTRIES; i++) push(0, page_req(TOUCH_KEY + 24 + i, 0, 0));
-    wait_open(MISS_ENTRIES);
+    for (int i = 0; i < MISS_ENTRIES - TOUCH_ENTRIES; i++) push(0, page_req(TOUCH_KEY + 24 + i, 0, 0));
+    wait_open(MISS_ENTRIES - TOUCH_ENTRIES);
     repeat (20) @(posedge clk);
     if (retries != retries_then) fail("a scheduler miss was retried beside four touches");
-    push(0, page_req(TOUCH_KEY + 32, 0, 0));
+    push(0, page_req(TOUCH_KEY + 28, 0, 0));
     repeat (40) @(posedge clk);
-    if (retries == retries_then) fail("a ninth scheduler miss was not told to retry");
+    if (retries == retries_then) fail("touches took more than their share of the miss table");
     $display("touch_share: %0d host reads held, %0d retries", fill_count - reads_then,
              retries - retries_then);
     host_hold = 0;
     drain();
     wait_quiet(100);
 
+    // six misses held leave two shared entries, which a touch does not take
     host_hold  = 1;
     reads_then = fill_count;
-    for (int i = 0; i < MISS_ENTRIES; i++) push(0, page_req(TOUCH_KEY + 33 + i, 0, 0));
-    wait_open(MISS_ENTRIES);
+    for (int i = 0; i < 6; i++) push(0, page_req(TOUCH_KEY + 30 + i, 0, 0));
+    wait_open(6);
     repeat (20) @(posedge clk);
-    touch(page_req(TOUCH_KEY + 41, 0, 0));
+    touch(page_req(TOUCH_KEY + 36, 0, 0));
     repeat (40) @(posedge clk);
-    if (fill_count - reads_then != MISS_ENTRIES + 1) begin
-      fail($sformatf("a touch beside %0d held misses made %0d host reads, want 1", MISS_ENTRIES,
-                     fill_count - reads_then - MISS_ENTRIES));
+    if (fill_count - reads_then != 6) begin
+      fail($sformatf("a touch beside six held misses made %0d host reads, want none",
+                     fill_count - reads_then - 6));
     end
     host_hold = 0;
     drain();
