@@ -153,18 +153,22 @@ The faults and gaps known in the design are listed in the following table.
        yet written, and the table would keep it. A cold SEND therefore still
        waits for its context load, its WQE read and its key fills in turn
        (about 1,200 cycles from commit, design review finding RX-1).
-   * - Touches only in idle key-cache cycles
+   * - Touches dropped, and their share of the miss table
      - A touch is taken only in a cycle that no port or replay asks for, and
        its queue keeps the oldest four, so while the ports ask in most cycles
        newer touches are dropped (613 of 654 in the random phase of the
        ``key`` unit test, seed 1). A touch fills only the translation line of
        the request's first address, so a long WRITE that crosses lines fills
-       the later ones at placement. In ``top_rx_cold_bidir`` (seed 1) the
-       mean hold of a WRITE frame stays about 710 cycles (715 and 720 on the
-       two engines without touches, 704 and 721 with them), probably because
-       the QPs' contexts are already loaded by their own sending, so the
-       touch overlaps little of a context load. Its two rounds end in 30,832
-       and 30,000 cycles against 32,428 and 32,540. A peer can send requests
+       the later ones at placement. In ``top_rx_cold_bidir`` (seed 1) 56 of
+       each engine's 96 touches find no free shared miss entry, so the mean
+       hold of a WRITE frame stays about 710 cycles (715 and 720 on the two
+       engines without touches, 704 and 721 with them), while the two rounds
+       end in 30,832 and 30,000 cycles against 32,428 and 32,540. The touches
+       that do hold shared entries delay some of reliability's lkey checks,
+       so the 99th percentile of the READ response wait rises from 552 to 602
+       cycles while its maximum falls from 679 to 647. Entries of their own
+       for touches shortened the hold but lengthened the READ response wait
+       further (microarchitecture, section 9.4). A peer can send requests
        with any rkey and so make the engine read the key and translation
        entries it names, which changes only the contents of the caches.
    * - Eviction gather beside a put-off commit write

@@ -487,6 +487,22 @@ check that was told to retry found no shared entry free, and the first entries
 to free after it are never taken by a touch, so the bound of section 10.3 for
 a retried lkey check holds with touches.
 
+Touches share the eight entries and have none of their own. The figures of
+``top_rx_cold_bidir`` (seed 1) for three choices are listed in the following
+table. With four entries kept for touches, more touches found an entry and
+WRITE frames were held for less time, but the requests were then placed while
+READ responses were, which lengthened the READ response wait beyond the
+version without touches.
+
+=======================  ==============  ==================  ==================
+Touch entries            Touches with    Mean WRITE frame    READ response wait
+                         an entry        hold, A and B       max (99th pct.)
+=======================  ==============  ==================  ==================
+No touches               None            715 and 720         679 (552)
+Up to 4 shared           40 of 96        704 and 721         647 (602)
+4 of their own           72 of 96        613 and 615         1,089 (928)
+=======================  ==============  ==================  ==================
+
 10. Requester reliability pipeline
 ==================================
 
