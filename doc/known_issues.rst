@@ -164,11 +164,14 @@ The faults and gaps known in the design are listed in the following table.
        hold of a WRITE frame stays about 710 cycles (715 and 720 on the two
        engines without touches, 704 and 721 with them), while the two rounds
        end in 30,832 and 30,000 cycles against 32,428 and 32,540. The touches
-       that do hold shared entries delay some of reliability's lkey checks,
-       so the 99th percentile of the READ response wait rises from 552 to 602
-       cycles while its maximum falls from 679 to 647. Entries of their own
-       for touches shortened the hold but lengthened the READ response wait
-       further (microarchitecture, section 9.4). A peer can send requests
+       that do hold shared entries can delay reliability's lkey checks. The
+       99th percentile of the READ response wait rises from 552 to 602 cycles
+       while its maximum falls from 679 to 647, and in seed 2 the 99th
+       percentile falls from 639 to 547 while the maximum rises from 683 to
+       726 (rounds of 31,352 and 29,569 cycles against 32,148 and 32,724).
+       Entries of their own for touches shortened the hold but lengthened the
+       READ response wait further (microarchitecture, section 9.4). A peer
+       can send requests
        with any rkey and so make the engine read the key and translation
        entries it names, which changes only the contents of the caches.
    * - Eviction gather beside a put-off commit write
