@@ -83,9 +83,14 @@ report_design_area                > $out_dir/area.txt
 report_cell_usage                 > $out_dir/cells.txt
 report_memories                   > $out_dir/memories.txt
 report_estimate -path_count 4     > $out_dir/estimate.txt
-report_checks -path_count 5       > $out_dir/paths.txt
-report_checks -path_count 100 -format end > $out_dir/endpoints.txt
-report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/violations.txt
+# Paths are timed at the period of the constraints, also where a clock that
+# is out of reach made synthesis aim at a longer one
+report_checks -path_count 5 -as_given > $out_dir/paths.txt
+report_checks -path_count 100 -format end -as_given > $out_dir/endpoints.txt
+report_checks -slack_max 0 -path_count 10000000 -format end -as_given > $out_dir/violations.txt
+report_checks -path_count 10000000 -format end -as_given > $out_dir/slacks.txt
+set ideal_slack [worst_slack -as_given]
+set ideal_tns   [total_negative_slack -as_given]
 report_check_types                > $out_dir/limits.txt
 report_self_check                 > $out_dir/self_check.txt
 
@@ -132,6 +137,10 @@ foreach line [read_lines $out_dir/paths.txt] {
     }
 }
 
+if {[llength $paths] == 0} {
+    error "paths.txt has no path"
+}
+
 set results [dict create]
 foreach line [read_lines $out_dir/results.txt] {
     if {[regexp {^(cells|registers|area|worst slack|total negative slack) (\S+)$} $line -> name value]} {
@@ -147,21 +156,40 @@ if {$estimate_slack eq "none"} {
     error "estimate.txt has no path"
 }
 
-# Failing endpoints by the first instance below the top, worst first
-set units [dict create]
-foreach line [read_lines $out_dir/violations.txt] {
-    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
-        set unit [lindex [split $end .] 0]
-        if {![string match u_* $unit]} {
-            set unit (top)
+# Endpoints by the first instance below the top, worst first, with the count
+# of those that fail
+proc endpoints_by_unit {file_name} {
+    set units [dict create]
+    foreach line [read_lines $file_name] {
+        if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+            set unit [lindex [split $end .] 0]
+            if {![string match u_* $unit]} {
+                set unit (top)
+            }
+            if {![dict exists $units $unit]} {
+                dict set units $unit [list $slack 0 $start $end]
+            }
+            if {$slack < 0} {
+                dict set units $unit [lreplace [dict get $units $unit] 1 1 \
+                    [expr {[lindex [dict get $units $unit] 1] + 1}]]
+            }
+        } elseif {$line ne "" && ![string match "#*" $line] && $line ne "no path is found"} {
+            error "[file tail $file_name]: line not understood: $line"
         }
-        if {![dict exists $units $unit]} {
-            dict set units $unit [list $slack 0 $start $end]
-        }
-        dict set units $unit [lreplace [dict get $units $unit] 1 1 \
-            [expr {[lindex [dict get $units $unit] 1] + 1}]]
-    } elseif {$line ne "" && ![string match "#*" $line] && $line ne "no path is found"} {
-        error "violations.txt: line not understood: $line"
+    }
+    return $units
+}
+
+set units [endpoints_by_unit $out_dir/violations.txt]
+set all_units [endpoints_by_unit $out_dir/slacks.txt]
+if {[dict size $all_units] == 0} {
+    error "slacks.txt has no endpoint"
+}
+set failing 0
+dict for {unit figures} $all_units {
+    incr failing [lindex $figures 1]
+    if {[lindex $figures 1] > 0 && ![dict exists $units $unit]} {
+        error "violations.txt has no endpoint of $unit"
     }
 }
 
@@ -171,8 +199,9 @@ puts $channel [format "%-22s %s" cells [dict get $results cells]]
 puts $channel [format "%-22s %s" registers [dict get $results registers]]
 puts $channel [format "%-22s %s" "area (um2)" [dict get $results area]]
 puts $channel [format "%-22s %s" "slack estimate (ps)" $estimate_slack]
-puts $channel [format "%-22s %s" "slack ideal (ps)" [dict get $results "worst slack"]]
-puts $channel [format "%-22s %s" "TNS ideal (ps)" [dict get $results "total negative slack"]]
+puts $channel [format "%-22s %.4f" "slack ideal (ps)" $ideal_slack]
+puts $channel [format "%-22s %.4f" "TNS ideal (ps)" $ideal_tns]
+puts $channel [format "%-22s %d" "failing ends ideal" $failing]
 foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal clocks" $paths] {
     puts $channel ""
     puts $channel "Worst paths $title"
@@ -182,9 +211,9 @@ foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal
     }
 }
 puts $channel ""
-puts $channel "Failing endpoints by unit, under ideal clocks"
-puts $channel [format "%-12s %-10s %8s  %-40s %s" unit slack count start end]
-foreach unit [lsort [dict keys $units]] {
-    puts $channel [format "%-12s %-10s %8d  %-40s %s" $unit {*}[dict get $units $unit]]
+puts $channel "Worst endpoint of each unit and its failing endpoints, under ideal clocks"
+puts $channel [format "%-12s %-10s %8s  %-40s %s" unit slack failing start end]
+foreach unit [lsort [dict keys $all_units]] {
+    puts $channel [format "%-12s %-10s %8d  %-40s %s" $unit {*}[dict get $all_units $unit]]
 }
 close $channel
