@@ -116,9 +116,12 @@ module dn_pbuf #(
   wire                     skid_block;
 
   reg     [     ROW_W-1:0] skid_row_reg                                [0:2*SKID_DEPTH-1];
-  // Each bank's queue has an array of its own, which keeps both in flops.
-  reg     [`DN_DATA_W-1:0] skid_even_data_reg                          [0:SKID_DEPTH-1];
-  reg     [`DN_DATA_W-1:0] skid_odd_data_reg                           [0:SKID_DEPTH-1];
+  // Each bank's queue data is one packed word of all its entries. Synthesis
+  // builds an unpacked array written by index as a memory, and these are too
+  // large for that but are read in the cycle they are picked, so they stay in
+  // flops.
+  reg     [SKID_DEPTH*`DN_DATA_W-1:0] skid_even_data_reg;
+  reg     [SKID_DEPTH*`DN_DATA_W-1:0] skid_odd_data_reg;
   reg     [   SKID_AW-1:0] skid_head_reg                               [             0:1];
   reg     [   SKID_AW-1:0] skid_tail_reg                               [             0:1];
   reg     [     SKID_AW:0] skid_count_reg                              [             0:1];
@@ -166,8 +169,8 @@ module dn_pbuf #(
         bank_en[b]    = 1'b1;
         bank_we[b]    = 1'b1;
         bank_addr[b]  = skid_row_reg[{b[0], skid_head_reg[b]}][ROW_W-1:1];
-        bank_wdata[b] = b[0] ? skid_odd_data_reg[skid_head_reg[b]] :
-                                 skid_even_data_reg[skid_head_reg[b]];
+        bank_wdata[b] = b[0] ? skid_odd_data_reg[skid_head_reg[b]*`DN_DATA_W+:`DN_DATA_W] :
+                                 skid_even_data_reg[skid_head_reg[b]*`DN_DATA_W+:`DN_DATA_W];
         skid_pop[b]   = 1'b1;
         skid_push[b]  = s_prow_valid && (write_bank == b[0]);
       end else if (s_prow_valid && (write_bank == b[0])) begin
@@ -206,10 +209,10 @@ module dn_pbuf #(
       end
     end
     if (skid_push[0]) begin
-      skid_even_data_reg[skid_tail_reg[0]] <= s_prow_data[`DN_PROW_DATA];
+      skid_even_data_reg[skid_tail_reg[0]*`DN_DATA_W+:`DN_DATA_W] <= s_prow_data[`DN_PROW_DATA];
     end
     if (skid_push[1]) begin
-      skid_odd_data_reg[skid_tail_reg[1]] <= s_prow_data[`DN_PROW_DATA];
+      skid_odd_data_reg[skid_tail_reg[1]*`DN_DATA_W+:`DN_DATA_W] <= s_prow_data[`DN_PROW_DATA];
     end
   end
 
@@ -290,9 +293,9 @@ module dn_pbuf #(
     if (rd1_write_reg) begin
       rd1_forward_data = rd1_write_data_reg;
     end else if (rd1_bank_reg == BANK_ODD[0]) begin
-      rd1_forward_data = skid_odd_data_reg[rd1_entry_reg];
+      rd1_forward_data = skid_odd_data_reg[rd1_entry_reg*`DN_DATA_W+:`DN_DATA_W];
     end else begin
-      rd1_forward_data = skid_even_data_reg[rd1_entry_reg];
+      rd1_forward_data = skid_even_data_reg[rd1_entry_reg*`DN_DATA_W+:`DN_DATA_W];
     end
   end
 
