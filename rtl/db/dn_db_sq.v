@@ -282,10 +282,18 @@ module dn_db_sq (
   reg  [         1:0] out_count_reg;
   reg                 f1_valid_reg;
   wire                out_pop;
+  wire [         2:0] out_held;
+  wire                room_if_pop;
+  wire                room_if_kept;
   wire                out_room;
 
+  // Room is worked out from flops for both outcomes of the pop, so the late
+  // act ready only picks one of the two.
   assign out_pop        = m_act_valid & m_act_ready;
-  assign out_room       = ({1'b0, out_count_reg} + {2'b00, f1_valid_reg} - {2'b00, out_pop}) < 3'd2;
+  assign out_held       = {1'b0, out_count_reg} + {2'b00, f1_valid_reg};
+  assign room_if_pop    = out_held < 3'd3;
+  assign room_if_kept   = out_held < 3'd2;
+  assign out_room       = out_pop ? room_if_pop : room_if_kept;
 
   assign fill_want      = bitmap_valid & out_room & ready_all;
   assign s_actreq_ready = ready_all & ~(fill_want & turn_fill_reg);
