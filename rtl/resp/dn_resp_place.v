@@ -359,8 +359,15 @@ module dn_resp_place #(
   wire scan_done;
   wire scan_found;
 
-  wire [`DN_HADDR_W-1:0] ring_start = ring_base +
-                                      {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0};
+  // The ring start is registered, which takes the configuration's base off
+  // the write and read paths. It is first read in the ring or scan steps,
+  // two cycles or more after the take that sets the QP.
+  reg  [`DN_HADDR_W-1:0] ring_start_reg;
+  wire [`DN_HADDR_W-1:0] ring_start = ring_start_reg;
+
+  always @(posedge clk) begin
+    ring_start_reg <= ring_base + {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0};
+  end
 
   dn_resp_scan u_scan (
       .clk       (clk),
