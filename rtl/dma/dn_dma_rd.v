@@ -192,19 +192,31 @@ module dn_dma_rd (
   reg     [         REQ_CLASSES-1:0] class_refilled_credit;
   reg     [         REQ_CLASSES-1:0] class_eligible;
   reg     [         REQ_CLASSES-1:0] class_backlog;
+  reg     [REQ_CLASSES*CREDIT_W-1:0] quantum_next;
   reg     [REQ_CLASSES*CREDIT_W-1:0] quantum;
   wire                               starved;
   integer                            k;
+
+  // The quanta are registered from the weights, so a new weight counts from
+  // the cycle after it is written and the configuration stays off the grant.
+  always @* begin
+    for (k = 0; k < REQ_CLASSES; k = k + 1) begin
+      quantum_next[k*CREDIT_W+:CREDIT_W] = {3'd0, cfg[624+16*k+7+:9]};
+      if (cfg[624+16*k+7+:9] == 9'd0) begin
+        quantum_next[k*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    quantum <= quantum_next;
+  end
 
   assign starved = ((class_valid[REQ_CLASSES-1:0] & class_has_credit) == {REQ_CLASSES{1'b0}}) &
                    (class_backlog != {REQ_CLASSES{1'b0}});
 
   always @* begin
     for (k = 0; k < REQ_CLASSES; k = k + 1) begin
-      quantum[k*CREDIT_W+:CREDIT_W] = {3'd0, cfg[624+16*k+7+:9]};
-      if (cfg[624+16*k+7+:9] == 9'd0) begin
-        quantum[k*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
-      end
       class_backlog[k] = class_valid[k];
       class_has_credit[k] = ~credit_reg[k*CREDIT_W+CREDIT_W-1] &
                             (credit_reg[k*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}});
