@@ -406,14 +406,34 @@ module dn_wqe (
   wire [CSLOT_W-1:0] fetched_write_slot = init_done ? d_cslot : clear_slot_reg;
   wire [CSLOT_W-1:0] freed_write_slot = init_done ? f3_cslot_reg : clear_slot_reg;
 
+  // Fetched count writes reach both copies a cycle after the decision, which
+  // keeps the wide write fan-out of the tiled RAMs off the fetch count. A read
+  // issued while such a write lands takes the write's data instead.
+  reg fetched_landing_reg;
+  reg [CSLOT_W-1:0] fetched_landing_slot_reg;
+  reg [USE_W-1:0] fetched_landing_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetched_landing_reg <= 1'b0;
+    end else begin
+      fetched_landing_reg <= fetched_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    fetched_landing_slot_reg <= fetched_write_slot;
+    fetched_landing_data_reg <= fetched_write_data;
+  end
+
   dn_ram_1r1w #(
       .DEPTH(CSLOTS),
       .WIDTH(USE_W)
   ) u_d_fetched_ram (
       .clk    (clk),
-      .wr_en  (fetched_write),
-      .wr_addr(fetched_write_slot),
-      .wr_data(fetched_write_data),
+      .wr_en  (fetched_landing_reg),
+      .wr_addr(fetched_landing_slot_reg),
+      .wr_data(fetched_landing_data_reg),
       .rd_en  (c_pop && c_in_range),
       .rd_addr(c_cslot),
       .rd_data(d_fetched_rdata)
@@ -437,9 +457,9 @@ module dn_wqe (
       .WIDTH(USE_W)
   ) u_f_fetched_ram (
       .clk    (clk),
-      .wr_en  (fetched_write),
-      .wr_addr(fetched_write_slot),
-      .wr_data(fetched_write_data),
+      .wr_en  (fetched_landing_reg),
+      .wr_addr(fetched_landing_slot_reg),
+      .wr_data(fetched_landing_data_reg),
       .rd_en  (f2_valid_reg && f2_in_range),
       .rd_addr(f2_cslot),
       .rd_data(f_fetched_rdata)
@@ -464,6 +484,8 @@ module dn_wqe (
   reg d_freed_bypass_reg;
   reg [USE_W-1:0] d_fetched_reg;
   reg [USE_W-1:0] d_freed_reg;
+  wire d_fetched_same = d_write && (d_cslot == c_cslot);
+  wire d_fetched_landing = fetched_landing_reg && (fetched_landing_slot_reg == c_cslot);
   wire [USE_W-1:0] d_fetched_now = (d_first_reg && !d_fetched_bypass_reg) ? d_fetched_rdata :
                                                                              d_fetched_reg;
   wire [USE_W-1:0] d_freed_now = (d_first_reg && !d_freed_bypass_reg) ? d_freed_rdata : d_freed_reg;
@@ -474,6 +496,8 @@ module dn_wqe (
   reg f_freed_bypass_reg;
   reg [USE_W-1:0] f_fetched_hold_reg;
   reg [USE_W-1:0] f_freed_hold_reg;
+  wire f_fetched_same = d_write && (d_cslot == f2_cslot);
+  wire f_fetched_landing = fetched_landing_reg && (fetched_landing_slot_reg == f2_cslot);
   wire [USE_W-1:0] f_fetched_now = f_fetched_bypass_reg ? f_fetched_hold_reg : f_fetched_rdata;
   wire [USE_W-1:0] f_freed_now = f_freed_bypass_reg ? f_freed_hold_reg : f_freed_rdata;
   wire [USE_W-1:0] use_f = f3_in_range_reg ? f_fetched_now - f_freed_now : {USE_W{1'b0}};
@@ -693,9 +717,9 @@ module dn_wqe (
                                                                      fidx_late_index;
       d_parked_reg <= flag_of(parked_reg, c_cslot) || (park_now && f3_cslot_reg == c_cslot);
       d_in_range_reg <= c_in_range;
-      d_fetched_bypass_reg <= d_write && (d_cslot == c_cslot);
+      d_fetched_bypass_reg <= d_fetched_same || d_fetched_landing;
       d_freed_bypass_reg <= freed_write && (f3_cslot_reg == c_cslot);
-      d_fetched_reg <= fetched_write_data;
+      d_fetched_reg <= d_fetched_same ? fetched_write_data : fetched_landing_data_reg;
       d_freed_reg <= freed_write_data;
     end else begin
       d_first_reg   <= 1'b0;
@@ -744,9 +768,9 @@ module dn_wqe (
       f3_cslot_reg         <= f2_cslot;
       f3_class_reg         <= f2_class;
       f3_in_range_reg      <= f2_in_range;
-      f_fetched_bypass_reg <= d_write && (d_cslot == f2_cslot);
+      f_fetched_bypass_reg <= f_fetched_same || f_fetched_landing;
       f_freed_bypass_reg   <= freed_write && (f3_cslot_reg == f2_cslot);
-      f_fetched_hold_reg   <= fetched_write_data;
+      f_fetched_hold_reg   <= f_fetched_same ? fetched_write_data : fetched_landing_data_reg;
       f_freed_hold_reg     <= freed_write_data;
     end
   end
