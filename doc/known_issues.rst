@@ -237,27 +237,36 @@ The faults and gaps known in the design are listed in the following table.
        reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 125 ps
-       to spare (``make synth``, slow corner). Under ideal clocks it misses
-       by 582 ps, with a total negative slack of 256,119 ps over 831
-       endpoints in the scheduler, WQE prefetcher, requester reliability,
-       context cache, responder, DMA engine, doorbell unit and receive
-       parser (README, section 3). Each unit alone (``make synth-unit``)
-       meets the clock by the layout estimate except the responder (-337 ps,
-       on the build of a duplicate's job in its placement lanes). The whole
-       design was not synthesized again after the per-slot send state moved
-       to four banks and the packet table to 256 entries. The scheduler alone
-       then met the clock by the layout estimate with 0.3 ps to spare and
-       missed it by 875 ps under ideal clocks, on the 256-entry pick into the
-       descriptor RAM address. The doorbell unit's path from the prefetcher's
-       ``m_act_ready`` into its fill decision misses by 85 ps in the whole
-       design.
-   * - Staging class choice not synthesized
+     - Synthesis of the whole design (``make synth``, slow corner) last
+       finished on an earlier RTL, where the design met the clock by the
+       layout estimate with 125 ps to spare and missed it by 582 ps under
+       ideal clocks. On the current RTL the run was ended three times when
+       the host ran out of memory, at up to 10.7 GB, so the whole design's
+       figures are not known. Each unit alone (``make synth-unit``, README,
+       section 3) meets the clock by the layout estimate except the
+       scheduler, which misses by 66 ps on the pick of a free slot in its
+       per-slot state. Under ideal clocks these units miss, worst first:
+       requester reliability by 1,250 ps from ``s_rxrsp_valid`` to the read
+       address of its QP RAM, the scheduler by 860 ps from the send table's
+       valid bits through the 256-entry pick to the descriptor RAM's read
+       address, the receive parser by 464 ps within its window, the
+       responder by 410 ps from a lane's path MTU to a duplicate READ job's
+       address, the doorbell unit by 341 ps from ``m_act_ready`` to the read
+       address of its producer-index copy, the context cache by 157 ps from
+       the select stage's request to the gather state, the builder by 103 ps
+       from ``m_pbrd_ready`` to its frame queue count, the WQE prefetcher by
+       65 ps from the burst generator's ring size to the burst address, the
+       completion engine by 37 ps from ``wr_done`` and the payload buffer by
+       25 ps from the read row to the skid entry it forwards.
+   * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
        products in one register stage, and picks a class from the ring heads
-       in the cycle of the pop. It has not been through synthesis, so its
-       area and its timing at 320 MHz are not known.
+       in the cycle of the pop. Synthesized with the scheduler alone
+       (``make synth-unit``), it misses the clock by 42 ps by the layout
+       estimate and by 544 ps under ideal clocks, on paths from the
+       configured weights and staging limit to the limit products. Its area is not reported apart from
+       the scheduler's, which is 95,844 um2 in all.
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
