@@ -73,7 +73,7 @@ module dn_resp_scan (
       entry    = beat_data[slot*`DN_RRE_W+:`DN_RRE_W];
       flags    = entry[`DN_RRE_FLAGS];
       distance = psn - entry[`DN_RRE_PSN];
-      packets  = ({1'b0, entry[`DN_RRE_LEN]} + pmtu_less_one) >> pmtu_shift;
+      packets  = (({1'b0, entry[`DN_RRE_LEN]} + pmtu_less_one) >> 7) >> pmtu;
       if (entry[`DN_RRE_LEN] == {`DN_LEN_W{1'b0}}) begin
         packets = {{`DN_LEN_W{1'b0}}, 1'b1};
       end
@@ -134,7 +134,10 @@ module dn_resp_scan (
   // Job answering the duplicate from its entry
   // ==========================================================================
   // A READ is answered from the duplicate's PSN to the end of its entry.
-  wire [`DN_HADDR_W-1:0] skip_bytes = {{(`DN_HADDR_W - `DN_PSN_W) {1'b0}}, skip_reg} << pmtu_shift;
+  // The shifts by the path MTU take its three bits after a fixed shift of
+  // seven, which leaves eight places to choose from.
+  wire [`DN_HADDR_W-1:0] skip_bytes = {{(`DN_HADDR_W - `DN_PSN_W - 7) {1'b0}}, skip_reg, 7'd0} <<
+      pmtu;
   wire [  `DN_MSN_W-1:0] entry_msn = {entry_reg[RRE_MSN_HIGH_AT+:8], entry_reg[RRE_MSN_LOW_AT+:16]};
 
   always @(posedge clk) begin
