@@ -352,6 +352,13 @@ module dn_resp_place #(
   wire settled = ~settle_lag[SEQ_W-1];
   wire atomic_misaligned = (packet_reg[`DN_RXPKT_RADDR] & 64'd7) != 64'd0;
 
+  // The fetch-and-add sum picks its high half by the carry of the low half,
+  // because synthesis had built the whole sum as one ripple chain.
+  wire [32:0] sum_low = {1'b0, original_reg[31:0]} + {1'b0, swap_add[31:0]};
+  wire [31:0] sum_high = original_reg[63:32] + swap_add[63:32];
+  wire [31:0] sum_high_carry = original_reg[63:32] + swap_add[63:32] + 32'd1;
+  wire [63:0] atomic_sum = {sum_low[32] ? sum_high_carry : sum_high, sum_low[31:0]};
+
   // ==========================================================================
   // Ring scan of a duplicate READ or atomic
   // ==========================================================================
@@ -802,7 +809,7 @@ module dn_resp_place #(
     end
     if (step_reg == STEP_ATOMIC_SUM) begin
       result_reg <= op_cmp_swap ? ((original_reg == compare) ? swap_add : original_reg) :
-                                  (original_reg + swap_add);
+                                  atomic_sum;
     end
     if (step_reg == STEP_MARK) begin
       settle_mark_reg <= wr_issued;

@@ -113,12 +113,17 @@ module dn_resp_ring (
   wire [SEQ_W-1:0] lag = wr_done - mark_reg;
   wire settled = ~lag[SEQ_W-1];
   wire hit = hit_valid_reg & (cache_rdata[`DN_RRE_W+:TAG_W] == qpn_reg[`DN_QPN_W-1:5]);
-  // entries are 32-byte aligned
+  // Entries are 32-byte aligned. The address is registered, which keeps the
+  // configured ring base and the sum off the fetch request. It is first read
+  // in the fetch step, two cycles or more after the take.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`DN_HADDR_W-1:0] entry_address = ring_base +
-      {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn_reg, 9'd0} +
-      {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, index_reg, 5'd0};
+  reg [`DN_HADDR_W-1:0] entry_address;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    entry_address <= ring_base + {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn_reg, 9'd0} +
+        {{(`DN_HADDR_W - `DN_RRE_IDX_W - 5) {1'b0}}, index_reg, 5'd0};
+  end
   wire [1:0] quarter = entry_address[6:5];
 
   assign s_ring_ready  = (step_reg == STEP_IDLE);
