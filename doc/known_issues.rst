@@ -237,27 +237,26 @@ The faults and gaps known in the design are listed in the following table.
        reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - Timing at 320 MHz
-     - Synthesis of the whole design (``make synth``, slow corner) last
-       finished on an earlier RTL, where the design met the clock by the
-       layout estimate with 125 ps to spare and missed it by 582 ps under
-       ideal clocks. On the current RTL the run was ended three times when
-       the host ran out of memory, at up to 10.7 GB, so the whole design's
-       figures are not known. Each unit alone (``make synth-unit``, README,
-       section 3) meets the clock by the layout estimate except the
-       scheduler, which misses by 66 ps on the pick of a free slot in its
-       per-slot state. Under ideal clocks these units miss, worst first:
-       requester reliability by 1,250 ps from ``s_rxrsp_valid`` to the read
-       address of its QP RAM, the scheduler by 860 ps from the send table's
-       valid bits through the 256-entry pick to the descriptor RAM's read
-       address, the receive parser by 464 ps within its window, the
-       responder by 410 ps from a lane's path MTU to a duplicate READ job's
-       address, the doorbell unit by 341 ps from ``m_act_ready`` to the read
-       address of its producer-index copy, the context cache by 157 ps from
-       the select stage's request to the gather state, the builder by 103 ps
-       from ``m_pbrd_ready`` to its frame queue count, the WQE prefetcher by
-       65 ps from the burst generator's ring size to the burst address, the
-       completion engine by 37 ps from ``wr_done`` and the payload buffer by
-       25 ps from the read row to the skid entry it forwards.
+     - The whole design (``make synth``, slow corner, README, section 3)
+       misses the clock by 79 ps by the layout estimate, on a responder
+       lane's fetch-and-add sum, and by 762 ps under ideal clocks, with a
+       total negative slack of 1,922,707 ps over 9,373 endpoints. By unit,
+       with the worst slack under ideal clocks and its path: the scheduler
+       -762 ps, from the send table's read counts through the pick to the
+       descriptor RAM's read address; the responder -628 ps, from a lane's
+       step to the receive WQE answer; the receive parser -516 ps, within
+       its window's age table; the DMA engine -340 ps, from the responder's
+       ring entry index to its read address; requester reliability -333 ps,
+       from its QP RAM's last address to the wake wheel's insert delay; the
+       context cache -307 ps, from the responder's read-ahead to the read
+       address of its connection RAM; the doorbell unit -104 ps, from the
+       scheduler's response context through ``actreq`` to the read address
+       of its producer-index copy; and the key cache -99 ps, from an entry's
+       length to the end address of ``KEY_INVALIDATE``. That run took the
+       RTL before the responder registered its ring entry address and split
+       its fetch-and-add sum. Each unit alone (``make synth-unit``) meets the
+       clock by the layout estimate except the scheduler, which misses by
+       66 ps on the pick of a free slot in its per-slot state.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
