@@ -139,7 +139,21 @@ module dn_resp_rwqe #(
   reg              answer_live_reg;
 
   // A drop or fill of the entry in the lookup cycle makes the answer a miss,
-  // so a lane never takes a word that is being replaced.
+  // so a lane never takes a word that is being replaced. Each lane's entry is
+  // checked beside the pick, which then only selects one lane's result.
+  reg [  LANES-1:0] lane_live;
+  reg [INDEX_W-1:0] lane_index;
+  integer           check;
+
+  always @* begin
+    for (check = 0; check < LANES; check = check + 1) begin
+      lane_index = s_lookup_key[check*KEY_W+:INDEX_W];
+      lane_live[check] = valid_reg[lane_index] &
+                         ~(drop_match & (drop_index == lane_index)) &
+                         ~(fill_write & (fill_index == lane_index));
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       answer_reg <= 1'b0;
@@ -147,10 +161,8 @@ module dn_resp_rwqe #(
       answer_reg <= any;
     end
     answer_lane_reg <= lane;
-    answer_tag_reg <= lookup_key[KEY_W-1:INDEX_W];
-    answer_live_reg <= valid_reg[lookup_index] &
-                       ~(drop_match & (drop_index == lookup_index)) &
-                       ~(fill_write & (fill_index == lookup_index)) & ~clear;
+    answer_tag_reg  <= lookup_key[KEY_W-1:INDEX_W];
+    answer_live_reg <= lane_live[lane] & ~clear;
   end
 
   genvar index;
