@@ -238,25 +238,24 @@ The faults and gaps known in the design are listed in the following table.
        its READs).
    * - Timing at 320 MHz
      - The whole design (``make synth``, slow corner, README, section 3)
-       misses the clock by 79 ps by the layout estimate, on a responder
-       lane's fetch-and-add sum, and by 762 ps under ideal clocks, with a
-       total negative slack of 1,922,707 ps over 9,373 endpoints. By unit,
-       with the worst slack under ideal clocks and its path: the scheduler
-       -762 ps, from the send table's read counts through the pick to the
-       descriptor RAM's read address; the responder -628 ps, from a lane's
-       step to the receive WQE answer; the receive parser -516 ps, within
-       its window's age table; the DMA engine -340 ps, from the responder's
-       ring entry index to its read address; requester reliability -333 ps,
-       from its QP RAM's last address to the wake wheel's insert delay; the
-       context cache -307 ps, from the responder's read-ahead to the read
-       address of its connection RAM; the doorbell unit -104 ps, from the
-       scheduler's response context through ``actreq`` to the read address
-       of its producer-index copy; and the key cache -99 ps, from an entry's
-       length to the end address of ``KEY_INVALIDATE``. That run took the
-       RTL before the responder registered its ring entry address and split
-       its fetch-and-add sum. Each unit alone (``make synth-unit``) meets the
-       clock by the layout estimate except the scheduler, which misses by
-       66 ps on the pick of a free slot in its per-slot state.
+       meets the clock by the layout estimate with 38 ps to spare. Under
+       ideal clocks it misses by 760 ps, with a total negative slack of
+       2,282,669 ps over 12,560 endpoints. By unit, with the worst slack
+       under ideal clocks and its path: the scheduler -760 ps, from the send
+       table's valid bits through the pick to the descriptor RAM's read
+       address; the responder -575 ps, from the ring entry index to its
+       registered ring entry address; the receive parser -468 ps, within its
+       window; requester reliability -457 ps, from its error queue to the
+       read address of its QP RAM; the context cache -334 ps, from the
+       responder's read-ahead hints to the read address of its connection
+       RAM; the doorbell unit -195 ps, from the context cache's command stage
+       to the read address of its producer-index copy; the key cache -39 ps,
+       from a 2 MB page entry to its count of known pages; and the DMA engine
+       -16 ps, between its class credits. That run took the RTL before the
+       responder's receive WQE cache checked each lane's entry beside its
+       pick. Each unit alone (``make synth-unit``) meets the clock by the
+       layout estimate except the scheduler, which misses by 66 ps on the
+       pick of a free slot in its per-slot state.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
