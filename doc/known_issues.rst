@@ -250,7 +250,7 @@ The faults and gaps known in the design are listed in the following table.
        responder's read-ahead hints to the read address of its connection
        RAM; the doorbell unit -195 ps, from the context cache's command stage
        to the read address of its producer-index copy; the key cache -39 ps,
-       from a 2 MB page entry to its count of known pages; and the DMA engine
+       from a 2 MB page entry to its pages-known flag; and the DMA engine
        -16 ps, between its class credits. That run took the RTL before the
        responder's receive WQE cache checked each lane's entry beside its
        pick. Each unit alone (``make synth-unit``) meets the clock by the
