@@ -253,30 +253,38 @@ The faults and gaps known in the design are listed in the following table.
        reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
        its READs).
    * - Timing at 320 MHz
-     - The whole design meets the clock by the layout estimate with 125 ps
-       to spare (``make synth``, slow corner). Under ideal clocks it misses
-       by 582 ps, with a total negative slack of 256,119 ps over 831
-       endpoints in the scheduler, WQE prefetcher, requester reliability,
-       context cache, responder, DMA engine, doorbell unit and receive
-       parser (README, section 3). Each unit alone (``make synth-unit``)
-       meets the clock by the layout estimate except the responder (-337 ps,
-       on the build of a duplicate's job in its placement lanes). The whole
-       design was not synthesized again after the per-slot send state moved
-       to four banks and the packet table to 256 entries. The scheduler alone
-       then met the clock by the layout estimate with 0.3 ps to spare and
-       missed it by 875 ps under ideal clocks, on the 256-entry pick into the
-       descriptor RAM address. The doorbell unit's path from the prefetcher's
-       ``m_act_ready`` into its fill decision misses by 85 ps in the whole
-       design. The receive parser alone, with its park list of 256 entries,
-       meets the clock by the layout estimate with 32 ps to spare and misses
-       by 276 ps under ideal clocks, only in its commit stage, from the
-       receive WQE take answer into the write data of its state RAM.
-   * - Staging class choice not synthesized
+     - The whole design (``make synth``, slow corner, README, section 3)
+       meets the clock by the layout estimate with 38 ps to spare. Under
+       ideal clocks it misses by 760 ps, with a total negative slack of
+       2,282,669 ps over 12,560 endpoints. By unit, with the worst slack
+       under ideal clocks and its path: the scheduler -760 ps, from the send
+       table's valid bits through the pick to the descriptor RAM's read
+       address; the responder -575 ps, from the ring entry index to its
+       registered ring entry address; the receive parser -468 ps, within its
+       window; requester reliability -457 ps, from its error queue to the
+       read address of its QP RAM; the context cache -334 ps, from the
+       responder's read-ahead hints to the read address of its connection
+       RAM; the doorbell unit -195 ps, from the context cache's command stage
+       to the read address of its producer-index copy; the key cache -39 ps,
+       from a 2 MB page entry to its pages-known flag; and the DMA engine
+       -16 ps, between its class credits. That run took the RTL before the
+       responder's receive WQE cache checked each lane's entry beside its
+       pick. Each unit alone (``make synth-unit``) meets the clock by the
+       layout estimate except the scheduler, which misses by 66 ps on the
+       pick of a free slot in its per-slot state. The receive parser alone,
+       with its park list of 256 entries, meets the clock by the layout
+       estimate with 32 ps to spare and misses by 276 ps under ideal clocks,
+       only in its commit stage, from the receive WQE take answer into the
+       write data of its state RAM.
+   * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
        products in one register stage, and picks a class from the ring heads
-       in the cycle of the pop. It has not been through synthesis, so its
-       area and its timing at 320 MHz are not known.
+       in the cycle of the pop. Synthesized with the scheduler alone
+       (``make synth-unit``), it misses the clock by 42 ps by the layout
+       estimate and by 544 ps under ideal clocks, on paths from the
+       configured weights and staging limit to the limit products. Its area is not reported apart from
+       the scheduler's, which is 95,844 um2 in all.
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
@@ -284,10 +292,10 @@ The faults and gaps known in the design are listed in the following table.
    * - Files over the split guide
      - The scheduler's staging (``dn_sched_stage.v``, about 1,160 lines of
        logic) is well past the guide of about 600, and so is the
-       scheduler's per-slot state (``dn_sched_qp.v``, about 860). The
-       scheduler top and rate limiter, the responder top and placement and
-       the WQE prefetcher are between 600 and 730. Lines of logic are
-       counted without comments and blank lines.
+       scheduler's per-slot state (``dn_sched_qp.v``, about 860). The WQE
+       prefetcher (``dn_wqe.v``) holds about 760. The scheduler top and rate
+       limiter and the responder top and placement are between 600 and 730.
+       Lines of logic are counted without comments and blank lines.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

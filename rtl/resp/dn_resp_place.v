@@ -352,6 +352,13 @@ module dn_resp_place #(
   wire settled = ~settle_lag[SEQ_W-1];
   wire atomic_misaligned = (packet_reg[`DN_RXPKT_RADDR] & 64'd7) != 64'd0;
 
+  // The fetch-and-add sum picks its high half by the carry of the low half,
+  // because synthesis had built the whole sum as one ripple chain.
+  wire [32:0] sum_low = {1'b0, original_reg[31:0]} + {1'b0, swap_add[31:0]};
+  wire [31:0] sum_high = original_reg[63:32] + swap_add[63:32];
+  wire [31:0] sum_high_carry = original_reg[63:32] + swap_add[63:32] + 32'd1;
+  wire [63:0] atomic_sum = {sum_low[32] ? sum_high_carry : sum_high, sum_low[31:0]};
+
   // ==========================================================================
   // Ring scan of a duplicate READ or atomic
   // ==========================================================================
@@ -359,8 +366,15 @@ module dn_resp_place #(
   wire scan_done;
   wire scan_found;
 
-  wire [`DN_HADDR_W-1:0] ring_start = ring_base +
-                                      {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0};
+  // The ring start is registered, which takes the configuration's base off
+  // the write and read paths. It is first read in the ring or scan steps,
+  // two cycles or more after the take that sets the QP.
+  reg  [`DN_HADDR_W-1:0] ring_start_reg;
+  wire [`DN_HADDR_W-1:0] ring_start = ring_start_reg;
+
+  always @(posedge clk) begin
+    ring_start_reg <= ring_base + {{(`DN_HADDR_W - `DN_QPN_W - 9) {1'b0}}, qpn, 9'd0};
+  end
 
   dn_resp_scan u_scan (
       .clk       (clk),
@@ -795,7 +809,7 @@ module dn_resp_place #(
     end
     if (step_reg == STEP_ATOMIC_SUM) begin
       result_reg <= op_cmp_swap ? ((original_reg == compare) ? swap_add : original_reg) :
-                                  (original_reg + swap_add);
+                                  atomic_sum;
     end
     if (step_reg == STEP_MARK) begin
       settle_mark_reg <= wr_issued;
