@@ -204,6 +204,8 @@ module dn_sched_stage #(
   reg [          N-1:0] front_reg;
   reg [          N-1:0] wake_reg;
   reg [          N-1:0] stale_reg;
+  // the plan has given back what the packet does not use
+  reg [          N-1:0] sized_reg;
   reg [          1:0] kind_reg     [0:N-1];
   reg [          7:0] error_reg    [0:N-1];
 
@@ -303,11 +305,17 @@ module dn_sched_stage #(
   // ==========================================================================
   // Class selection
   // ==========================================================================
+  localparam AHEAD_W = 18;
+
+  wire plan_refund_valid;
+  wire [2:0] plan_refund_class;
+  wire [13:0] plan_refund_bytes;
   wire refund_valid;
   wire [2:0] refund_class;
   wire [13:0] refund_bytes;
   wire return_valid;
   wire [2:0] return_class;
+  wire [13:0] return_bytes;
   wire new_ctx;
   wire [2:0] pick_class;
   wire [CTX_W:0] free_pick = pick_from(free_mask, {CTX_W{1'b0}});
@@ -324,14 +332,23 @@ module dn_sched_stage #(
     end
   end
 
-  // contexts parked on a key miss
-  reg [8*(CTX_W+1)-1:0] parked_count;
+  // bytes still counted for the contexts parked on a key miss
+  function [13:0] held_bytes;
+    input sized;
+    input [12:0] pay;
+    begin
+      held_bytes = sized ? {1'b0, pay} + FRAME_EXTRA[13:0] : FRAME_MAX[13:0];
+    end
+  endfunction
+
+  reg [8*AHEAD_W-1:0] parked_bytes;
   always @(*) begin
-    parked_count = {(8 * (CTX_W + 1)) {1'b0}};
+    parked_bytes = {(8 * AHEAD_W) {1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (state_reg[i] == C_PARKED) begin
-        parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] =
-            parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] + 1'b1;
+        parked_bytes[class_reg[i]*AHEAD_W+:AHEAD_W] =
+            parked_bytes[class_reg[i]*AHEAD_W+:AHEAD_W] +
+            {{(AHEAD_W - 14) {1'b0}}, held_bytes(sized_reg[i], pay_reg[i])};
       end
     end
   end
@@ -339,7 +356,7 @@ module dn_sched_stage #(
   // The pop and the pick are in the same cycle, so the head taken is the
   // head removed.
   dn_sched_class #(
-      .PARK_W(CTX_W + 1)
+      .PARK_W(AHEAD_W)
   ) u_class (
       .clk         (clk),
       .rst         (rst),
@@ -351,15 +368,19 @@ module dn_sched_stage #(
       .room        (free_pick[CTX_W]),
       .pop         (new_ctx),
       .pop_class   (pick_class),
+      .plan_valid  (plan_refund_valid),
+      .plan_class  (plan_refund_class),
+      .plan_bytes  (plan_refund_bytes),
       .refund_valid(refund_valid),
       .refund_class(refund_class),
       .refund_bytes(refund_bytes),
       .return_valid(return_valid),
       .return_class(return_class),
+      .return_bytes(return_bytes),
       .sent_valid  (sent_valid),
       .sent_class  (sent_class),
       .sent_bytes  (sent_bytes),
-      .parked      (parked_count)
+      .parked      (parked_bytes)
   );
 
   assign ring_pop       = new_ctx;
@@ -536,7 +557,7 @@ module dn_sched_stage #(
   reg  [CTX_W-1:0] swrd_ctx_reg;
   reg  [CTX_W-1:0] body_rr_reg;
   wire [  CTX_W:0] body_pick = pick_from(body_mask, body_rr_reg);
-  wire             body_load = !swrd_valid_reg && body_pick[CTX_W];
+  wire             body_load = (!swrd_valid_reg || m_swrd_ready) && body_pick[CTX_W];
   wire             body_ctx_valid;
   wire [CTX_W-1:0] body_ctx;
 
@@ -773,7 +794,7 @@ module dn_sched_stage #(
   wire [      CTX_W:0] alloc_wake_pick = pick_from(alloc_mask & wake_reg, alloc_rr_reg);
   wire [      CTX_W:0] alloc_pick = alloc_wake_pick[CTX_W] ? alloc_wake_pick :
                                     pick_from(alloc_mask, alloc_rr_reg);
-  wire                 alloc_free = !alloc_valid_reg;
+  wire                 alloc_free = !alloc_valid_reg || m_alloc_ready;
   wire                 withdraw_load = alloc_free && withdraw_pick[CTX_W];
   wire                 alloc_load = alloc_free && !withdraw_pick[CTX_W] && alloc_pick[CTX_W];
   wire [    CTX_W-1:0] alloc_index = alloc_pick[CTX_W-1:0];
@@ -965,7 +986,7 @@ module dn_sched_stage #(
   // ==========================================================================
   // One context at a time offers its packet. The offer starts only when its
   // range and its read job have room, and both only grow while it waits.
-  wire             fin_load = !fin_valid_reg && finish_valid;
+  wire             fin_load = (!fin_valid_reg || fin_end) && finish_valid;
 
   // A discard of the QP that meets a committed packet not yet in the table
   // marks it, and the packet is created already discarded, so a restart
@@ -988,12 +1009,12 @@ module dn_sched_stage #(
     if (rst) begin
       fin_valid_reg <= 1'b0;
     end else begin
+      if (fin_end) begin
+        fin_valid_reg <= 1'b0;
+      end
       if (fin_load) begin
         fin_valid_reg <= 1'b1;
         fin_ctx_reg   <= finish_ctx;
-      end
-      if (fin_end) begin
-        fin_valid_reg <= 1'b0;
       end
     end
   end
@@ -1126,13 +1147,22 @@ module dn_sched_stage #(
       // slang lint_on empty-output-connection
   );
 
-  assign refund_valid = commit_answer && commit_rsp_ok;
+  // A planned packet gives back the rest of its frame as soon as its size is
+  // known, and a step that ends without a packet gives back what it still
+  // holds.
+  assign plan_refund_valid = plan_valid && (plan_kind == `DN_SKIND_PACKET);
+  assign plan_refund_class = class_reg[plan_ctx];
+  assign plan_refund_bytes = FRAME_MAX[13:0] - {1'b0, plan_pay} - FRAME_EXTRA[13:0];
+
+  assign refund_valid = commit_answer && commit_rsp_ok &&
+                        !(commit_is_packet && sized_reg[commit_answer_ctx]);
   assign refund_class = class_reg[commit_answer_ctx];
   assign refund_bytes = commit_is_packet ?
                         FRAME_MAX[13:0] - {1'b0, pay_reg[commit_answer_ctx]} - FRAME_EXTRA[13:0] :
-                        FRAME_MAX[13:0];
+                        held_bytes(sized_reg[commit_answer_ctx], pay_reg[commit_answer_ctx]);
   assign return_valid = op_taken && !op_answer;
   assign return_class = class_reg[op_ctx_reg];
+  assign return_bytes = held_bytes(sized_reg[op_ctx_reg], pay_reg[op_ctx_reg]);
 
   assign charge_valid  = commit_answer && commit_rsp_ok && commit_is_packet;
   assign charge_cslot  = cslot_reg[commit_answer_ctx];
@@ -1185,6 +1215,7 @@ module dn_sched_stage #(
         cells_reg[new_index] <= 5'd0;
         wake_reg[new_index]  <= ring_wake[pick_class];
         stale_reg[new_index] <= 1'b0;
+        sized_reg[new_index] <= 1'b0;
         go_op(new_index, `DN_SOP_LOAD_QP, 1'b0);
       end
 
@@ -1285,6 +1316,7 @@ module dn_sched_stage #(
         new_offset_reg[plan_ctx]  <= plan_new_offset;
         opcode_reg[plan_ctx]      <= plan_opcode;
         pieces_reg[plan_ctx]      <= plan_pieces;
+        sized_reg[plan_ctx]       <= (plan_kind == `DN_SKIND_PACKET);
         for (r = 0; r < PIECES; r = r + 1) begin
           piece_va_reg[{plan_ctx, r[1:0]}]  <= plan_piece[r*PIECE_W+:64];
           piece_len_reg[{plan_ctx, r[1:0]}] <= plan_piece[r*PIECE_W+64+:13];
