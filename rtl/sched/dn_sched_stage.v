@@ -6,7 +6,7 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched_stage #(
-    parameter CONTEXTS = 16
+    parameter CONTEXTS = 32
 ) (
     input wire                 clk,
     input wire                 rst,
@@ -150,8 +150,18 @@ module dn_sched_stage #(
   // ==========================================================================
   // Sizes and states
   // ==========================================================================
+  function integer clog2;
+    input integer value;
+    begin
+      clog2 = 1;
+      while ((1 << clog2) < value) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
   localparam N = CONTEXTS;
-  localparam CTX_W = 4;
+  localparam CTX_W = clog2(CONTEXTS);
   localparam PIECES = 4;
   localparam TRANS = 8;
   localparam FRAME_EXTRA = 64;
@@ -606,6 +616,9 @@ module dn_sched_stage #(
   // ==========================================================================
   // Packet plan
   // ==========================================================================
+  wire                      size_valid;
+  wire [         CTX_W-1:0] size_ctx;
+  wire [              12:0] size_pay;
   wire                      plan_valid;
   wire [         CTX_W-1:0] plan_ctx;
   wire [               1:0] plan_kind;
@@ -636,6 +649,9 @@ module dn_sched_stage #(
       .in_offset     (body_qp[`DN_SQ_OFFSET]),
       .in_pmtu       (pmtu_of(body_qp[`DN_SQ_PMTU])),
       .in_op         (info_reg[body_ctx][`DN_SW_OP]),
+      .size_valid    (size_valid),
+      .size_ctx      (size_ctx),
+      .size_pay      (size_pay),
       .out_valid     (plan_valid),
       .out_ctx       (plan_ctx),
       .out_kind      (plan_kind),
@@ -702,7 +718,9 @@ module dn_sched_stage #(
         skey_data_reg[`DN_KREQ_VA]  <= key_piece[`DN_SPIECE_VA] + {51'd0, key_done};
         skey_data_reg[`DN_KREQ_LEN] <= {19'd0, key_piece[`DN_SPIECE_LEN] - key_done};
         skey_data_reg[`DN_KREQ_PD]  <= qp_reg[kpick_ctx_reg][`DN_SQ_PD];
-        skey_data_reg[`DN_KREQ_TAG] <= {9'd0, trans_count_reg[kpick_ctx_reg][2:0], kpick_ctx_reg};
+        skey_data_reg[`DN_KREQ_TAG] <= {
+          {(13 - CTX_W) {1'b0}}, trans_count_reg[kpick_ctx_reg][2:0], kpick_ctx_reg
+        };
       end
     end
   end
@@ -1095,7 +1113,7 @@ module dn_sched_stage #(
   wire [CTX_W-1:0] read_done_ctx;
 
   dn_sched_read #(
-      .CONTEXTS(N)
+      .CTX_W(CTX_W)
   ) u_read (
       .clk          (clk),
       .rst          (rst),
@@ -1150,9 +1168,9 @@ module dn_sched_stage #(
   // A planned packet gives back the rest of its frame as soon as its size is
   // known, and a step that ends without a packet gives back what it still
   // holds.
-  assign plan_refund_valid = plan_valid && (plan_kind == `DN_SKIND_PACKET);
-  assign plan_refund_class = class_reg[plan_ctx];
-  assign plan_refund_bytes = FRAME_MAX[13:0] - {1'b0, plan_pay} - FRAME_EXTRA[13:0];
+  assign plan_refund_valid = size_valid;
+  assign plan_refund_class = class_reg[size_ctx];
+  assign plan_refund_bytes = FRAME_MAX[13:0] - {1'b0, size_pay} - FRAME_EXTRA[13:0];
 
   assign refund_valid = commit_answer && commit_rsp_ok &&
                         !(commit_is_packet && sized_reg[commit_answer_ctx]);
@@ -1304,7 +1322,11 @@ module dn_sched_stage #(
         swap_reg[body_ctx]  <= s_swrd_rsp_data[`DN_WQE_SWAP_ADD];
       end
 
-      // plans
+      // sizes and plans
+      if (size_valid) begin
+        sized_reg[size_ctx] <= 1'b1;
+        pay_reg[size_ctx]   <= size_pay;
+      end
       if (plan_valid) begin
         kind_reg[plan_ctx]        <= plan_kind;
         error_reg[plan_ctx]       <= plan_error;
@@ -1316,7 +1338,6 @@ module dn_sched_stage #(
         new_offset_reg[plan_ctx]  <= plan_new_offset;
         opcode_reg[plan_ctx]      <= plan_opcode;
         pieces_reg[plan_ctx]      <= plan_pieces;
-        sized_reg[plan_ctx]       <= (plan_kind == `DN_SKIND_PACKET);
         for (r = 0; r < PIECES; r = r + 1) begin
           piece_va_reg[{plan_ctx, r[1:0]}]  <= plan_piece[r*PIECE_W+:64];
           piece_len_reg[{plan_ctx, r[1:0]}] <= plan_piece[r*PIECE_W+64+:13];
