@@ -18,25 +18,23 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Staging rates of small SENDs and of one QP
+   * - Staging rate of small SENDs
      - ``sched_rates``
-     - 64 QPs of 64-byte SENDs reach 0.260 packets a cycle against 0.5. The
-       staging engine sends the three operations of each packet (load, WQE
-       load and commit) through its one operation port, which carries an
-       operation in 84% of cycles. The staging limit also holds them back.
-       Each context counts a full frame of 4,160 bytes while it plans, so
-       the default of 64 KB lets about 13 contexts plan beside the packets
-       that wait for their payload. A limit of 96 KB gave 0.279, but then the
-       parts of four backlogged classes exceed the cells they can hold, and
-       ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. One QP
-       of 4,096-byte WRITEs reaches 70.20 frame bytes a cycle against 78,
-       because at a 400-cycle host its cells in flight stop at the per-QP
-       cap of 144 cells. The design before the staging class choice reached
-       0.280 and 69.06 on the same testbench. The unit testbench does
-       not limit host reads in flight. At the top level, 0.5 small SENDs a
-       cycle at a 400-cycle host would need about 200 payload reads in flight,
-       against the 96 host read tags that request payload may use, so the
-       host interface bounds that load to about 0.24 packets a cycle.
+     - 64 QPs of 64-byte SENDs reach 0.380 packets a cycle against 0.5. Each
+       packet costs one operation on each of the staging engine's two ports
+       to the per-slot state, but the testbench posts a QP's next WQE in the
+       cycle in which it queues that QP's acknowledge and retirement, so the
+       arrival meets the command lane on the same bank. New WQEs are offered
+       in 98% of cycles and taken in 38%, and the rings hold no QP in 58% of
+       cycles. The command lane would have to take an operation in every
+       cycle at 0.5 packets a cycle, because each packet brings it two. The
+       staging limit then holds the class at about 44 KB of its 64 KB. One
+       QP of 4,096-byte WRITEs reaches 78.10 frame bytes a cycle. The unit
+       testbench does not limit host reads in flight. At the top level, 0.5
+       small SENDs a cycle at a 400-cycle host would need about 200 payload
+       reads in flight, against the 96 host read tags that request payload
+       may use, so the host interface bounds that load to about 0.24 packets
+       a cycle.
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
      - On engine B the five QPs share the four ways of one context set, and
@@ -73,12 +71,6 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Request staging bound by the staging engine's operation port
-     - The per-slot send state takes three operations a cycle in three lanes,
-       but the staging engine still sends three operations a packet through
-       one port, so staging reaches about one packet every 3.6 cycles for
-       small SENDs (``sched_rates``). The WQE load could be folded into the
-       QP load, whose answer would then carry the current WQE's records.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
