@@ -909,7 +909,7 @@ flight, holds no cells.
 14. Request staging
 ===================
 
-The scheduler stages request packets in a table of 32 contexts
+The scheduler stages request packets in a table of 16 contexts
 (``dn_sched_stage``). A context holds one packet of one QP from the moment the
 QP leaves its staging ring until the packet's table entry is created, and its
 index is the tag of every request it makes. A QP is in at most one context,
@@ -986,17 +986,17 @@ Port       Match                                               Order
 =========  ==================================================  ==================
 op         Context of the load taken four cycles earlier       Fixed latency
 commit     Context of the commit taken two cycles earlier      Fixed latency
-``sctx``   ``DN_CTXREQ_TAG`` bits 4:0 hold the context         Any
+``sctx``   ``DN_CTXREQ_TAG`` bits 3:0 hold the context         Any
 ``swrd``   Queue of contexts in request order                  In order
-``skey``   ``DN_KREQ_TAG`` bits 4:0 hold the context, bits     Any
-           7:5 the check number within the packet
+``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
+           6:4 the check number within the packet
 ``alloc``  Queue of contexts in request order                  In order
 =========  ==================================================  ==================
 
 Only ``LOAD_QP`` and ``CONN`` are answered on the operation port. ``REQUEUE``,
 ``PARK`` and ``CREDIT_PARK`` end their context when the port takes them.
 
-A context has one key check out at a time and at most eight per packet, so 32
+A context has one key check out at a time and at most eight per packet, so 16
 checks can be outstanding and answered in any order. The checks start once the
 cells are granted, so a refused step costs no checks. A check still out 24
 cycles after it was sent has missed in the key cache, so the context returns

@@ -132,14 +132,14 @@
 `define DN_STRANS_ROW           82:77
 
 // payload read job of one staged packet
-`define DN_SREAD_W              215
-`define DN_SREAD_CTX            4:0
-`define DN_SREAD_COUNT          8:5
-`define DN_SREAD_CELLS_LOW      9
-`define DN_SREAD_CELLS          188:9
-`define DN_SREAD_ENTRY          196:189
-`define DN_SREAD_QPN            210:197
-`define DN_SREAD_CLASS          213:211
-`define DN_SREAD_AFTER_WPSN     214
+`define DN_SREAD_W              214
+`define DN_SREAD_CTX            3:0
+`define DN_SREAD_COUNT          7:4
+`define DN_SREAD_CELLS_LOW      8
+`define DN_SREAD_CELLS          187:8
+`define DN_SREAD_ENTRY          195:188
+`define DN_SREAD_QPN            209:196
+`define DN_SREAD_CLASS          212:210
+`define DN_SREAD_AFTER_WPSN     213
 
 `endif

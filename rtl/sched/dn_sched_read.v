@@ -6,7 +6,7 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched_read #(
-    parameter CTX_W = 5,
+    parameter CTX_W = 4,
     parameter DEPTH = 4
 ) (
     input wire clk,

@@ -6,7 +6,7 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched_stage #(
-    parameter CONTEXTS = 32
+    parameter CONTEXTS = 16
 ) (
     input wire                 clk,
     input wire                 rst,
