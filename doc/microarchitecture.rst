@@ -953,8 +953,9 @@ Create              Packet table entry, WQE range for a first packet,      ``wps
 A packet therefore costs one operation on each of the two ports of the
 per-slot state (section 14.6). ``CONN`` answers as a load does, so a context
 that fetched its connection fields goes on to the readiness checks from that
-answer. Every port takes a request in every cycle, so a step that waits on a
-port waits only for the contexts ahead of it.
+answer. The operation, commit, body, cell and key ports and the packet
+creation take a request in every cycle, so a step that waits on one of them
+waits only for the contexts ahead of it.
 
 Committed contexts create their packets and send their WQE ranges in commit
 order through one queue, so the packets and ranges of a QP keep their PSN

@@ -155,7 +155,8 @@ module dn_sched_class #(
     total_reg <= total_next;
     total_room_reg <= ({{(LIMIT_W - TOTAL_W) {1'b0}}, total_reg} + UNSEEN_UNITS[LIMIT_W-1:0] < limit);
     for (c = 0; c < 8; c = c + 1) begin
-      held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W];
+      held_reg[c]  <= (ahead_reg[c] > parked[c*PARK_W+:PARK_W]) ?
+                      ahead_reg[c] - parked[c*PARK_W+:PARK_W] : {AHEAD_W{1'b0}};
       share_reg[c] <= share_next[c];
       reach_reg[c] <= {{(BOUND_W - SHARE_W) {1'b0}}, share_next[c]} + reach_extra;
       bound_reg[c] <= limit * weight[c];

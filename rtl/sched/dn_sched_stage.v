@@ -351,15 +351,59 @@ module dn_sched_stage #(
     end
   endfunction
 
+  // The sum takes two register stages, each context's bytes and then groups
+  // of four, to keep it off the class choice. A context leaves the sum two
+  // cycles after it leaves its park, which is no later than its bytes leave
+  // the count through its next operation.
+  localparam GROUPS = (N + 3) / 4;
+
+  reg [          13:0] park_bytes_reg [0:N-1];
+  reg [           2:0] park_class_reg [0:N-1];
+  reg [     AHEAD_W-1:0] park_group_reg [0:8*GROUPS-1];
+  reg [     AHEAD_W-1:0] group_sum;
+  reg [     AHEAD_W-1:0] class_sum;
   reg [8*AHEAD_W-1:0] parked_bytes;
+  integer pc;
+  integer pg;
+  integer pi;
+  integer pr;
+  integer sc;
+  integer sg;
+
+  reg [     AHEAD_W-1:0] group_next [0:8*GROUPS-1];
+
   always @(*) begin
-    parked_bytes = {(8 * AHEAD_W) {1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (state_reg[i] == C_PARKED) begin
-        parked_bytes[class_reg[i]*AHEAD_W+:AHEAD_W] =
-            parked_bytes[class_reg[i]*AHEAD_W+:AHEAD_W] +
-            {{(AHEAD_W - 14) {1'b0}}, held_bytes(sized_reg[i], pay_reg[i])};
+    for (pc = 0; pc < 8; pc = pc + 1) begin
+      for (pg = 0; pg < GROUPS; pg = pg + 1) begin
+        group_sum = {AHEAD_W{1'b0}};
+        for (pi = 4 * pg; pi < 4 * pg + 4; pi = pi + 1) begin
+          if ((pi < N) && (park_class_reg[pi] == pc[2:0])) begin
+            group_sum = group_sum + {{(AHEAD_W - 14) {1'b0}}, park_bytes_reg[pi]};
+          end
+        end
+        group_next[pc*GROUPS+pg] = group_sum;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (pr = 0; pr < N; pr = pr + 1) begin
+      park_bytes_reg[pr] <= (!rst && (state_reg[pr] == C_PARKED)) ?
+                            held_bytes(sized_reg[pr], pay_reg[pr]) : 14'd0;
+      park_class_reg[pr] <= class_reg[pr];
+    end
+    for (pr = 0; pr < 8 * GROUPS; pr = pr + 1) begin
+      park_group_reg[pr] <= rst ? {AHEAD_W{1'b0}} : group_next[pr];
+    end
+  end
+
+  always @(*) begin
+    for (sc = 0; sc < 8; sc = sc + 1) begin
+      class_sum = {AHEAD_W{1'b0}};
+      for (sg = 0; sg < GROUPS; sg = sg + 1) begin
+        class_sum = class_sum + park_group_reg[sc*GROUPS+sg];
+      end
+      parked_bytes[sc*AHEAD_W+:AHEAD_W] = class_sum;
     end
   end
 
