@@ -698,14 +698,9 @@ so a class that uses little of its part leaves the rest to the others. The
 default of 64 KB covers the bandwidth-delay product of line rate at a
 400-cycle host (about 39 KB), so each class's part covers its weighted part
 of it. A QP may have several packets staged at once, within
-``QP_CELL_CAP``. A QP holds each cell from its staging until the frame has
-been sent, which takes the host's read latency and about 140 cycles more, so
-one QP alone reaches line rate only while ``QP_CELL_CAP`` cells of 256 bytes
-cover line rate for that time. The bandwidth-delay product alone is not
-enough. The default of 144 cells covers a host of up to about 340 cycles,
-and a 400-cycle host needs about 162. A class whose QPs all wait (for a
-cold key, a fence, READ credit or a rate limiter) stages nothing and stops
-being active once its staged packets are sent. A packet whose key check waits for a host read is
+``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
+credit or a rate limiter) stages nothing and stops being active once its
+staged packets are sent. A packet whose key check waits for a host read is
 not counted while it waits.
 
 7.5 Rate limiters

@@ -20,33 +20,23 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
      - Reason
    * - Staging rates of small SENDs and of one QP
      - ``sched_rates``
-     - 64 QPs of 64-byte SENDs reach 0.313 packets a cycle against 0.5. Each
-       packet costs one operation on each of the staging engine's two ports
-       to the per-slot state, and the 16 contexts are now the bound. A
-       context lives about 45 cycles (load and commit 10, body and plan 11,
-       cells and key checks 15, creation and payload reads 8), and two are
-       kept for QPs with a new WQE. With 32 contexts the same testbench
-       reached 0.380, but the context arrays would then pass the 4,096 bits
-       that the flow allows outside the RAM wrappers (the records alone take
-       7,616), and their many read ports rule out a RAM. Beyond that, at 0.5
-       packets a cycle and a payload read of about 420 cycles, class 0 would
-       hold about 210 one-cell packets, above its ``CLASS_LIMIT`` of 192
-       cells, and the packet table, where one class can hold about 222
-       entries, would be nearly full. With 32 contexts and a class limit of
-       400 cells the staging limit held the class at about 53 KB and the
-       rate stayed at 0.380, because each packet counts its 128 frame bytes
-       for about 420 cycles. The command lane would also have to take an
-       operation in every cycle, because each packet brings it an
-       acknowledge and a retirement. One QP of 4,096-byte WRITEs reaches
-       69.78 frame bytes a cycle against 78, because at a 400-cycle host its
-       cells in flight stop at the default ``QP_CELL_CAP`` of 144 cells,
-       which covers a host of about 340 cycles (interface specification,
-       section 7.4). A cap of 160 cells gave 77.58 and one of 176 cells gave
-       78.10. The unit testbench does not limit host reads in flight. At the
-       top level, 0.5 small SENDs a cycle at a 400-cycle host would need
-       about 200 payload reads in flight, against the 96 host read tags that
-       request payload may use, so the host interface bounds that load to
-       about 0.24 packets a cycle.
+     - 64 QPs of 64-byte SENDs reach 0.260 packets a cycle against 0.5. The
+       staging engine sends the three operations of each packet (load, WQE
+       load and commit) through its one operation port, which carries an
+       operation in 84% of cycles. The staging limit also holds them back.
+       Each context counts a full frame of 4,160 bytes while it plans, so
+       the default of 64 KB lets about 13 contexts plan beside the packets
+       that wait for their payload. A limit of 96 KB gave 0.279, but then the
+       parts of four backlogged classes exceed the cells they can hold, and
+       ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. One QP
+       of 4,096-byte WRITEs reaches 70.20 frame bytes a cycle against 78,
+       because at a 400-cycle host its cells in flight stop at the per-QP
+       cap of 144 cells. The design before the staging class choice reached
+       0.280 and 69.06 on the same testbench. The unit testbench does
+       not limit host reads in flight. At the top level, 0.5 small SENDs a
+       cycle at a 400-cycle host would need about 200 payload reads in flight,
+       against the 96 host read tags that request payload may use, so the
+       host interface bounds that load to about 0.24 packets a cycle.
    * - Small QP of a shared context set finishes late
      - ``top_set_pins``
      - On engine B the five QPs share the four ways of one context set, and
@@ -83,6 +73,12 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
+   * - Request staging bound by the staging engine's operation port
+     - The per-slot send state takes three operations a cycle in three lanes,
+       but the staging engine still sends three operations a packet through
+       one port, so staging reaches about one packet every 3.6 cycles for
+       small SENDs (``sched_rates``). The WQE load could be folded into the
+       QP load, whose answer would then carry the current WQE's records.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

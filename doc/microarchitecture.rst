@@ -916,11 +916,7 @@ index is the tag of every request it makes. A QP is in at most one context,
 because its ``QUEUED`` state keeps it off the rings while it is staged, so the
 PSN, offset and WQE advance of one QP stay in order while many QPs are staged
 at once. A QP goes back to its ring when its packet commits, so it can have
-several packets in the packet table, up to ``QP_CELL_CAP`` cells. A cell is
-held from the cell request through the key checks, the commit, the payload
-read, the landing of the payload and the frame's wait and send, which is
-about 540 cycles for a 4,096-byte frame at a 400-cycle host. This sets the
-rule for ``QP_CELL_CAP`` in the interface specification, section 7.4. Each shared
+several packets in the packet table, up to ``QP_CELL_CAP`` cells. Each shared
 port has its own round-robin arbiter over the contexts that wait for it, so a
 context that waits on one port never holds another.
 
@@ -933,29 +929,20 @@ packet that is sent.
 ==================  =====================================================  ==============================
 Step                Work                                                   Port
 ==================  =====================================================  ==============================
-Load                ``LOAD_QP`` on the operation port, answered with the   op, ``sctx``
-                    record and the current WQE's information and range,
-                    then the connection fields through ``sctx`` and
-                    ``CONN`` when ``CONN_VALID`` is clear
-Ready               Readiness checks on the load's answer (error and       none
+Load                ``LOAD_QP`` on the operation port, then the            op, ``sctx``
+                    connection fields through ``sctx`` and ``CONN`` when
+                    ``CONN_VALID`` is clear
+WQE                 ``LOAD_WQE``, then the readiness checks (error and     op
                     flush, fence, READ and atomic credit)
 Body                WQE body read, answered in order                       ``swrd``
 Plan                Length, opcode, PSN span and pieces, six pipeline      none
-                    stages in ``dn_sched_plan``, the payload size from
-                    the third
+                    stages in ``dn_sched_plan``
 Cells               Packet table entry held and cells requested            ``alloc``
 Keys                One check per piece and per page part of a piece       ``skey``
-Commit              ``COMMIT`` with the generation check                   commit
+Commit              ``COMMIT`` with the generation check                   op
 Create              Packet table entry, WQE range for a first packet,      ``wpsn``, read queue
                     payload read job
 ==================  =====================================================  ==============================
-
-A packet therefore costs one operation on each of the two ports of the
-per-slot state (section 14.6). ``CONN`` answers as a load does, so a context
-that fetched its connection fields goes on to the readiness checks from that
-answer. The operation, commit, body, cell and key ports and the packet
-creation take a request in every cycle, so a step that waits on one of them
-waits only for the contexts ahead of it.
 
 Committed contexts create their packets and send their WQE ranges in commit
 order through one queue, so the packets and ranges of a QP keep their PSN
@@ -985,17 +972,13 @@ following table.
 =========  ==================================================  ==================
 Port       Match                                               Order
 =========  ==================================================  ==================
-op         Context of the load taken four cycles earlier       Fixed latency
-commit     Context of the commit taken two cycles earlier      Fixed latency
+op         Context of the operation taken two cycles earlier   Fixed latency
 ``sctx``   ``DN_CTXREQ_TAG`` bits 3:0 hold the context         Any
 ``swrd``   Queue of contexts in request order                  In order
 ``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
            6:4 the check number within the packet
 ``alloc``  Queue of contexts in request order                  In order
 =========  ==================================================  ==================
-
-Only ``LOAD_QP`` and ``CONN`` are answered on the operation port. ``REQUEUE``,
-``PARK`` and ``CREDIT_PARK`` end their context when the port takes them.
 
 A context has one key check out at a time and at most eight per packet, so 16
 checks can be outstanding and answered in any order. The checks start once the
@@ -1010,12 +993,9 @@ returns the cells and commits the WQE with its error.
 ---------------------------
 
 The class choice (``dn_sched_class``) keeps a count of staged-ahead bytes for
-each request class. A ring pop adds a full frame of 4,160 bytes. When the plan
-knows the payload size, in its third stage, it gives back what the frame does
-not use, so a context counts a full frame for about 15 cycles and not for its
-whole stay. A step that ends without a packet gives back what it still holds,
-at its commit or through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``: the whole
-frame before the plan has sized it, and the packet's frame bytes after. The
+each request class. A ring pop adds a full frame of 4,160 bytes, the commit
+gives back what the plan did not use (all of it for a WQE without a packet),
+and ``PARK``, ``CREDIT_PARK`` and ``REQUEUE`` give back the whole frame. The
 packet table reports each request packet that leaves it, sent or discarded,
 and its frame bytes are taken off. The count of a class therefore covers its
 contexts and its packets in the table, whose payload may still be on its way.
@@ -1033,8 +1013,7 @@ time but holds little of its part. While every class needs its part, the
 counts fill the limit and each class is held to its own part. A context
 parked on a key miss (section 14.2) is left out of its class's count, so a
 class whose only QP waits on a cold key is not active and does not shrink the
-parts of the others. A parked context is left out by the bytes that it
-still holds, which is its packet's frame bytes once the plan has sized it.
+parts of the others.
 
 The choice is pipelined over three register stages after the count. The
 first subtracts the parked contexts, the second forms the 56 cross products,
@@ -1086,12 +1065,9 @@ only.
 ------------------
 
 A created packet's translations and cells go to a read queue of four jobs
-(``dn_sched_read``), which sends one ``prd`` request a cycle. The job behind
-the current one is taken from the queue early and its first translation read,
-so jobs of one read each leave at one a cycle. A later translation of a job
-is read in the cycle of its part's last read and costs one cycle. The reads
-of a first packet wait until its WQE range has left on ``wpsn``, so
-reliability knows the range before the packet can be sent. Reads of many packets are in
+(``dn_sched_read``), which sends one ``prd`` request a cycle. The reads of a
+first packet wait until its WQE range has left on ``wpsn``, so reliability
+knows the range before the packet can be sent. Reads of many packets are in
 flight at once and land in any order, counted per entry.
 
 Every payload read carries its QP in ``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN``
@@ -1111,53 +1087,40 @@ uses, retirement and free slot search in ``dn_sched_slots``, its WQE tables in
 ------------------------
 
 The per-slot records are split into four banks by the low two bits of the
-slot, and four lanes take operations on them. A 64-byte SEND costs five
-operations (its load on the engine lane, its commit on the commit lane,
-acknowledge and retirement on the command lane, and its arrival), so one
-packet every two cycles needs two and a half operations a cycle, and each
-lane at most one. The lanes are listed in the following table.
+slot, and three lanes take operations on them. A 64-byte SEND costs six
+operations (load, WQE load and commit on the engine lane, acknowledge and
+retirement on the command lane, and its arrival), so the lanes together take
+the three operations a cycle that one packet every two cycles needs. The
+lanes are listed in the following table.
 
 =============  ===============================================  ========
 Lane           Operations                                       Priority
 =============  ===============================================  ========
 Command        Fills                                            1
-Commit         Commits of the staging engine                    2
-Engine         Loads, connection fields, ``REQUEUE``, ``PARK``  3
-               and ``CREDIT_PARK`` of the staging engine, and
-               the rate limiter's wakes
-Command        QP errors and reliability commands               4
-Arrival        New WQEs                                         5
+Engine         Operations of the staging engine and the rate    2
+               limiter's wakes
+Command        QP errors and reliability commands               3
+Arrival        New WQEs                                         4
 =============  ===============================================  ========
 
 Each bank takes one operation a cycle, and a lane whose bank is taken by a
 lane of higher priority or by a gather waits. An operation reads its record
 in its first cycle and writes it in its second. The record written by any
 lane ahead is forwarded, so operations on one QP follow each other without a
-gap. An operation of the commit or command lane waits one cycle only when a
-lane ahead writes a WQE table word that it reads: the link written for a new
-WQE, which only its own QP reads, or the range and information of the same
-WQE slot.
-
-A load or ``CONN`` registers its record in its second cycle and reads the
-current WQE's information and range with it in its third, so the record
-read never drives a table address in the same cycle. A range or information
-word written in the cycle of that read is taken from a bypass, so the engine
-lane never waits. The answer leaves in the fourth cycle. A load holds the
-current WQE slot for its context exactly when the context goes on to the
-readiness checks, which is when the QP has a current WQE, is not parked
-unless in error, and has its connection fields or is in error.
+gap. An operation waits one cycle only when a lane ahead writes a WQE table
+word that it reads: the link written for a new WQE, which only its own QP
+reads, or the range and information of the same WQE slot.
 
 The valid bits of the WQE ranges and links are flops, so a new WQE clears
 them without a RAM write. Ranges are then written only by commits and links
-only by arrivals. The ranges have one copy read by the engine lane and one
-read by the command lane, and the links one read by the commit lane and one
-read by the command lane. The owner QP of each WQE slot is kept in
-``dn_sched_slots``, so freeing a slot takes no operation.
+only by arrivals, and each of the two tables has one copy read by the engine
+lane and one read by the command lane. The owner QP of each WQE slot is kept
+in ``dn_sched_slots``, so freeing a slot takes no operation.
 
-The lanes can push four QPs into the rings in one cycle, and the rings take
-one a cycle. An empty queue of 16 entries passes the first push straight
+The lanes can push three QPs into the rings in one cycle, and the rings take
+one a cycle. An empty queue of eight entries passes the first push straight
 on and keeps the others, and the lanes take new operations only while it
-holds eight or fewer.
+holds two or fewer.
 
 The context cache has no ready on ``dynfill``, so a fill must be taken in the
 cycle after it is queued. A fill writes its three fields without reading the

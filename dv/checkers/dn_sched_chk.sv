@@ -207,41 +207,29 @@ module dn_sched_qp_chk (
     input logic                   r_grant,
     input logic                   r_fill,
     input logic                   e_grant,
-    input logic                   e_answer,
-    input logic                   c_grant,
     input logic                   w_grant,
     input logic [            1:0] r_bank,
     input logic [            1:0] e_bank,
-    input logic [            1:0] c_bank,
     input logic [            1:0] w_bank,
     input logic                   gather_valid,
     input logic [            1:0] gather_bank,
     input logic                   r1_valid,
     input logic                   e1_valid,
-    input logic                   c1_valid,
     input logic                   w1_valid,
     input logic [`DN_CSLOT_W-1:0] r1_cslot,
     input logic [`DN_CSLOT_W-1:0] e1_cslot,
-    input logic [`DN_CSLOT_W-1:0] c1_cslot,
     input logic [`DN_CSLOT_W-1:0] w1_cslot,
-    input logic [            4:0] push_count,
-    input logic                   rsp_valid,
-    input logic                   commit_rsp_valid
+    input logic [            3:0] push_count,
+    input logic                   rsp_valid
 );
 
   // one operation a bank
   a_lanes_re_bank :
   assert property (@(posedge clk) disable iff (rst) r_grant && e_grant |-> r_bank != e_bank);
-  a_lanes_rc_bank :
-  assert property (@(posedge clk) disable iff (rst) r_grant && c_grant |-> r_bank != c_bank);
   a_lanes_rw_bank :
   assert property (@(posedge clk) disable iff (rst) r_grant && w_grant |-> r_bank != w_bank);
-  a_lanes_ec_bank :
-  assert property (@(posedge clk) disable iff (rst) e_grant && c_grant |-> e_bank != c_bank);
   a_lanes_ew_bank :
   assert property (@(posedge clk) disable iff (rst) e_grant && w_grant |-> e_bank != w_bank);
-  a_lanes_cw_bank :
-  assert property (@(posedge clk) disable iff (rst) c_grant && w_grant |-> c_bank != w_bank);
 
   // A gather holds its bank's read port, which only a fill does not need.
   a_gather_r_bank :
@@ -249,67 +237,47 @@ module dn_sched_qp_chk (
     gather_valid && r_grant && !r_fill |-> r_bank != gather_bank);
   a_gather_e_bank :
   assert property (@(posedge clk) disable iff (rst) gather_valid && e_grant |-> e_bank != gather_bank);
-  a_gather_c_bank :
-  assert property (@(posedge clk) disable iff (rst) gather_valid && c_grant |-> c_bank != gather_bank);
   a_gather_w_bank :
   assert property (@(posedge clk) disable iff (rst) gather_valid && w_grant |-> w_bank != gather_bank);
 
   // Forwarding picks one lane, so lanes in flight hold different slots.
   a_slots_re :
   assert property (@(posedge clk) disable iff (rst) r1_valid && e1_valid |-> r1_cslot != e1_cslot);
-  a_slots_rc :
-  assert property (@(posedge clk) disable iff (rst) r1_valid && c1_valid |-> r1_cslot != c1_cslot);
   a_slots_rw :
   assert property (@(posedge clk) disable iff (rst) r1_valid && w1_valid |-> r1_cslot != w1_cslot);
-  a_slots_ec :
-  assert property (@(posedge clk) disable iff (rst) e1_valid && c1_valid |-> e1_cslot != c1_cslot);
   a_slots_ew :
   assert property (@(posedge clk) disable iff (rst) e1_valid && w1_valid |-> e1_cslot != w1_cslot);
-  a_slots_cw :
-  assert property (@(posedge clk) disable iff (rst) c1_valid && w1_valid |-> c1_cslot != w1_cslot);
 
   // The ring push queue never overflows.
   a_push_queue :
-  assert property (@(posedge clk) disable iff (rst) push_count <= 5'd16);
+  assert property (@(posedge clk) disable iff (rst) push_count <= 4'd8);
 
-  // Loads and connections answer four cycles after the engine lane takes
-  // them, and commits two cycles after the commit lane takes them.
+  // The engine's answers come two cycles after its operation is taken.
   a_engine_answer :
-  assert property (@(posedge clk) disable iff (rst) e_grant && e_answer |=> ##3 rsp_valid);
+  assert property (@(posedge clk) disable iff (rst) e_grant |=> ##1 rsp_valid);
   a_engine_answer_only :
-  assert property (@(posedge clk) disable iff (rst)
-    rsp_valid |-> $past(e_grant && e_answer, 4));
-  a_commit_answer :
-  assert property (@(posedge clk) disable iff (rst) c_grant |=> ##1 commit_rsp_valid);
-  a_commit_answer_only :
-  assert property (@(posedge clk) disable iff (rst) commit_rsp_valid |-> $past(c_grant, 2));
+  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> $past(e_grant, 2));
 
 endmodule
 
 bind dn_sched_qp dn_sched_qp_chk u_qp_chk (
-    .clk             (clk),
-    .rst             (rst),
-    .r_grant         (r_grant),
-    .r_fill          (r_fill),
-    .e_grant         (e_grant),
-    .e_answer        ((op_kind == `DN_SOP_LOAD_QP) || (op_kind == `DN_SOP_CONN)),
-    .c_grant         (c_grant),
-    .w_grant         (w_grant),
-    .r_bank          (r_bank),
-    .e_bank          (e_bank),
-    .c_bank          (c_bank),
-    .w_bank          (w_bank),
-    .gather_valid    (s_dyngather_valid),
-    .gather_bank     (gather_bank),
-    .r1_valid        (r1_valid_reg),
-    .e1_valid        (e1_valid_reg),
-    .c1_valid        (c1_valid_reg),
-    .w1_valid        (w1_valid_reg),
-    .r1_cslot        (r1_cslot_reg),
-    .e1_cslot        (e1_cslot_reg),
-    .c1_cslot        (c1_cslot_reg),
-    .w1_cslot        (w1_cslot_reg),
-    .push_count      (u_push.count_reg),
-    .rsp_valid       (rsp_valid),
-    .commit_rsp_valid(commit_rsp_valid)
+    .clk         (clk),
+    .rst         (rst),
+    .r_grant     (r_grant),
+    .r_fill      (r_fill),
+    .e_grant     (e_grant),
+    .w_grant     (w_grant),
+    .r_bank      (r_bank),
+    .e_bank      (e_bank),
+    .w_bank      (w_bank),
+    .gather_valid(s_dyngather_valid),
+    .gather_bank (gather_bank),
+    .r1_valid    (r1_valid_reg),
+    .e1_valid    (e1_valid_reg),
+    .w1_valid    (w1_valid_reg),
+    .r1_cslot    (r1_cslot_reg),
+    .e1_cslot    (e1_cslot_reg),
+    .w1_cslot    (w1_cslot_reg),
+    .push_count  (u_push.count_reg),
+    .rsp_valid   (rsp_valid)
 );

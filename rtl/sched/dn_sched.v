@@ -119,30 +119,22 @@ module dn_sched #(
   wire [              `DN_WSLOT_W-1:0] op_wslot;
   wire [                          7:0] op_gen;
   wire [                         31:0] op_offset;
+  wire [                `DN_PSN_W-1:0] op_psn;
+  wire                                 op_done;
+  wire                                 op_packet;
   wire                                 op_release;
+  wire                                 op_set_error;
+  wire                                 op_rd_inc;
+  wire [                          7:0] op_ack_count;
+  wire                                 op_first_write;
   wire                                 op_front;
+  wire [                `DN_PSN_W-1:0] op_last_psn;
   wire [              `DN_SCONN_W-1:0] op_conn;
   wire                                 rsp_valid;
+  wire                                 rsp_ok;
   wire [                 `DN_SQ_W-1:0] rsp_qp;
   wire [                 `DN_SW_W-1:0] rsp_info;
   wire [                 `DN_SP_W-1:0] rsp_first;
-
-  wire                                 commit_valid;
-  wire                                 commit_ready;
-  wire [              `DN_CSLOT_W-1:0] commit_cslot;
-  wire [              `DN_WSLOT_W-1:0] commit_wslot;
-  wire [                          7:0] commit_gen;
-  wire [                         31:0] commit_offset;
-  wire [                `DN_PSN_W-1:0] commit_psn;
-  wire                                 commit_done;
-  wire                                 commit_packet;
-  wire                                 commit_set_error;
-  wire                                 commit_rd_inc;
-  wire [                          7:0] commit_ack_count;
-  wire                                 commit_first_write;
-  wire [                `DN_PSN_W-1:0] commit_last_psn;
-  wire                                 commit_rsp_valid;
-  wire                                 commit_rsp_ok;
 
   wire                                 use_dec_valid;
   wire [              `DN_WSLOT_W-1:0] use_dec_wslot;
@@ -298,29 +290,22 @@ module dn_sched #(
       .op_wslot         (op_wslot),
       .op_gen           (op_gen),
       .op_offset        (op_offset),
+      .op_psn           (op_psn),
+      .op_done          (op_done),
+      .op_packet        (op_packet),
       .op_release       (op_release),
+      .op_set_error     (op_set_error),
+      .op_rd_inc        (op_rd_inc),
+      .op_ack_count     (op_ack_count),
+      .op_first_write   (op_first_write),
       .op_front         (op_front),
+      .op_last_psn      (op_last_psn),
       .op_conn          (op_conn),
       .rsp_valid        (rsp_valid),
+      .rsp_ok           (rsp_ok),
       .rsp_qp           (rsp_qp),
       .rsp_info         (rsp_info),
       .rsp_first        (rsp_first),
-      .commit_valid      (commit_valid),
-      .commit_ready      (commit_ready),
-      .commit_cslot      (commit_cslot),
-      .commit_wslot      (commit_wslot),
-      .commit_gen        (commit_gen),
-      .commit_offset     (commit_offset),
-      .commit_psn        (commit_psn),
-      .commit_done       (commit_done),
-      .commit_packet     (commit_packet),
-      .commit_set_error  (commit_set_error),
-      .commit_rd_inc     (commit_rd_inc),
-      .commit_ack_count  (commit_ack_count),
-      .commit_first_write(commit_first_write),
-      .commit_last_psn   (commit_last_psn),
-      .commit_rsp_valid  (commit_rsp_valid),
-      .commit_rsp_ok     (commit_rsp_ok),
       .ring_valid       (ring_valid),
       .ring_head        (ring_head),
       .ring_wake        (ring_wake),
@@ -358,29 +343,22 @@ module dn_sched #(
       .op_wslot         (op_wslot),
       .op_gen           (op_gen),
       .op_offset        (op_offset),
+      .op_psn           (op_psn),
+      .op_done          (op_done),
+      .op_packet        (op_packet),
       .op_release       (stage_op_release),
+      .op_set_error     (op_set_error),
+      .op_rd_inc        (op_rd_inc),
+      .op_ack_count     (op_ack_count),
+      .op_first_write   (op_first_write),
       .op_front         (stage_op_front),
+      .op_last_psn      (op_last_psn),
       .op_conn          (op_conn),
       .rsp_valid        (rsp_valid),
+      .rsp_ok           (rsp_ok),
       .rsp_qp           (rsp_qp),
       .rsp_info         (rsp_info),
       .rsp_first        (rsp_first),
-      .commit_valid      (commit_valid),
-      .commit_ready      (commit_ready),
-      .commit_cslot      (commit_cslot),
-      .commit_wslot      (commit_wslot),
-      .commit_gen        (commit_gen),
-      .commit_offset     (commit_offset),
-      .commit_psn        (commit_psn),
-      .commit_done       (commit_done),
-      .commit_packet     (commit_packet),
-      .commit_set_error  (commit_set_error),
-      .commit_rd_inc     (commit_rd_inc),
-      .commit_ack_count  (commit_ack_count),
-      .commit_first_write(commit_first_write),
-      .commit_last_psn   (commit_last_psn),
-      .commit_rsp_valid  (commit_rsp_valid),
-      .commit_rsp_ok     (commit_rsp_ok),
       .m_sctx_valid     (req_sctx_valid),
       .m_sctx_ready     (req_sctx_ready),
       .m_sctx_data      (req_sctx_data),

@@ -4,7 +4,7 @@
 // ----------------------------------------------------------------------------
 
 module dn_sched_class #(
-    parameter PARK_W = 18
+    parameter PARK_W = 5
 ) (
     input wire clk,
     input wire rst,
@@ -21,24 +21,19 @@ module dn_sched_class #(
     output wire       pop,
     output reg  [2:0] pop_class,
 
-    // sizes known by the plan
-    input wire        plan_valid,
-    input wire [ 2:0] plan_class,
-    input wire [13:0] plan_bytes,
-    // steps settled
+    // plans settled
     input wire        refund_valid,
     input wire [ 2:0] refund_class,
     input wire [13:0] refund_bytes,
     input wire        return_valid,
     input wire [ 2:0] return_class,
-    input wire [13:0] return_bytes,
 
     // packets that left the packet table
     input wire        sent_valid,
     input wire [ 2:0] sent_class,
     input wire [13:0] sent_bytes,
 
-    // bytes of the contexts parked on a key miss, per class
+    // contexts parked on a key miss, per class
     input wire [8*PARK_W-1:0] parked
 );
 
@@ -78,9 +73,8 @@ module dn_sched_class #(
   // ==========================================================================
   // Staged-ahead bytes
   // ==========================================================================
-  // A pop charges a full frame, and the plan gives back what the packet does
-  // not use once its size is known. A step without a packet gives back the
-  // rest when it settles, and a packet's frame bytes leave with it.
+  // A pop charges a full frame, and the commit or the requeue gives back
+  // what the plan did not use. The rest leaves with the packet.
   reg [AHEAD_W-1:0] ahead_reg[0:7];
   reg [2:0] rr_reg;
   reg [RECENT*8-1:0] recent_reg;
@@ -100,9 +94,8 @@ module dn_sched_class #(
       for (c = 0; c < 8; c = c + 1) begin
         ahead_reg[c] <= ahead_reg[c] +
             ((pop && (pop_class == c[2:0])) ? FRAME_MAX[AHEAD_W-1:0] : {AHEAD_W{1'b0}}) -
-            ((plan_valid && (plan_class == c[2:0])) ? {4'd0, plan_bytes} : {AHEAD_W{1'b0}}) -
             ((refund_valid && (refund_class == c[2:0])) ? {4'd0, refund_bytes} : {AHEAD_W{1'b0}}) -
-            ((return_valid && (return_class == c[2:0])) ? {4'd0, return_bytes} : {AHEAD_W{1'b0}}) -
+            ((return_valid && (return_class == c[2:0])) ? FRAME_MAX[AHEAD_W-1:0] : {AHEAD_W{1'b0}}) -
             ((sent_valid && (sent_class == c[2:0])) ? {4'd0, sent_bytes} : {AHEAD_W{1'b0}});
       end
     end
@@ -155,8 +148,7 @@ module dn_sched_class #(
     total_reg <= total_next;
     total_room_reg <= ({{(LIMIT_W - TOTAL_W) {1'b0}}, total_reg} + UNSEEN_UNITS[LIMIT_W-1:0] < limit);
     for (c = 0; c < 8; c = c + 1) begin
-      held_reg[c]  <= (ahead_reg[c] > parked[c*PARK_W+:PARK_W]) ?
-                      ahead_reg[c] - parked[c*PARK_W+:PARK_W] : {AHEAD_W{1'b0}};
+      held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
       share_reg[c] <= share_next[c];
       reach_reg[c] <= {{(BOUND_W - SHARE_W) {1'b0}}, share_next[c]} + reach_extra;
       bound_reg[c] <= limit * weight[c];

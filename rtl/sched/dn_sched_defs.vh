@@ -135,7 +135,6 @@
 `define DN_SREAD_W              214
 `define DN_SREAD_CTX            3:0
 `define DN_SREAD_COUNT          7:4
-`define DN_SREAD_CELLS_LOW      8
 `define DN_SREAD_CELLS          187:8
 `define DN_SREAD_ENTRY          195:188
 `define DN_SREAD_QPN            209:196

@@ -22,11 +22,6 @@ module dn_sched_plan #(
     input wire [          2:0] in_pmtu,
     input wire [          3:0] in_op,
 
-    // payload size, three cycles after the body
-    output wire                          size_valid,
-    output wire [               CTX_W-1:0] size_ctx,
-    output wire [                   12:0] size_pay,
-
     // plan, a fixed number of cycles later
     output reg                           out_valid,
     output reg  [               CTX_W-1:0] out_ctx,
@@ -190,10 +185,6 @@ module dn_sched_plan #(
       s3_key_reg[s]  <= s2_key_reg[s];
     end
   end
-
-  assign size_valid = s3_valid_reg;
-  assign size_ctx   = s3_ctx_reg;
-  assign size_pay   = s3_pay_reg;
 
   // ==========================================================================
   // Stage 4, overlap of the window with each SGE

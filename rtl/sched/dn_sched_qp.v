@@ -49,31 +49,22 @@ module dn_sched_qp #(
     input  wire [`DN_WSLOT_W-1:0] op_wslot,
     input  wire [            7:0] op_gen,
     input  wire [           31:0] op_offset,
+    input  wire [  `DN_PSN_W-1:0] op_psn,
+    input  wire                   op_done,
+    input  wire                   op_packet,
     input  wire                   op_release,
+    input  wire                   op_set_error,
+    input  wire                   op_rd_inc,
+    input  wire [            7:0] op_ack_count,
+    input  wire                   op_first_write,
     input  wire                   op_front,
+    input  wire [  `DN_PSN_W-1:0] op_last_psn,
     input  wire [`DN_SCONN_W-1:0] op_conn,
     output reg                    rsp_valid,
+    output reg                    rsp_ok,
     output reg  [   `DN_SQ_W-1:0] rsp_qp,
     output reg  [   `DN_SW_W-1:0] rsp_info,
     output reg  [   `DN_SP_W-1:0] rsp_first,
-
-    // commits from the staging engine
-    input  wire                   commit_valid,
-    output wire                   commit_ready,
-    input  wire [`DN_CSLOT_W-1:0] commit_cslot,
-    input  wire [`DN_WSLOT_W-1:0] commit_wslot,
-    input  wire [            7:0] commit_gen,
-    input  wire [           31:0] commit_offset,
-    input  wire [  `DN_PSN_W-1:0] commit_psn,
-    input  wire                   commit_done,
-    input  wire                   commit_packet,
-    input  wire                   commit_set_error,
-    input  wire                   commit_rd_inc,
-    input  wire [            7:0] commit_ack_count,
-    input  wire                   commit_first_write,
-    input  wire [  `DN_PSN_W-1:0] commit_last_psn,
-    output reg                    commit_rsp_valid,
-    output reg                    commit_rsp_ok,
 
     // staging rings, one per request class
     output wire [            `DN_NUM_CLASS-1:0] ring_valid,
@@ -115,7 +106,7 @@ module dn_sched_qp #(
   localparam CSLOT_W = `DN_CSLOT_W;
 
   // The per-slot records are split into banks by the low slot bits, and each
-  // of the four lanes below takes one operation a cycle on any bank that
+  // of the three lanes below takes one operation a cycle on any bank that
   // the other lanes leave free.
   localparam BANKS = 4;
   localparam BANK_W = 2;
@@ -263,9 +254,8 @@ module dn_sched_qp #(
   // ==========================================================================
   // Lane requests
   // ==========================================================================
-  // The engine lane takes the staging engine's loads and requeues, the commit
-  // lane its commits, the command lane fills, QP errors and reliability
-  // commands, and the arrival lane new WQEs.
+  // The engine lane takes the staging engine's operations, the command lane
+  // fills, QP errors and reliability commands, and the arrival lane new WQEs.
   reg                  r_valid;
   reg  [`DN_SOP_W-1:0] r_kind;
   reg  [  CSLOT_W-1:0] r_cslot;
@@ -343,12 +333,10 @@ module dn_sched_qp #(
   // banks and rows
   wire [ BANK_W-1:0] r_bank = r_cslot[BANK_W-1:0];
   wire [ BANK_W-1:0] e_bank = op_cslot[BANK_W-1:0];
-  wire [ BANK_W-1:0] c_bank = commit_cslot[BANK_W-1:0];
   wire [ BANK_W-1:0] w_bank = w_cslot[BANK_W-1:0];
   wire [ BANK_W-1:0] gather_bank = s_dyngather_data[BANK_W-1:0];
   wire [ ROW_AW-1:0] r_row = r_cslot[SLOT_AW-1:BANK_W];
   wire [ ROW_AW-1:0] e_row = op_cslot[SLOT_AW-1:BANK_W];
-  wire [ ROW_AW-1:0] c_row = commit_cslot[SLOT_AW-1:BANK_W];
   wire [ ROW_AW-1:0] w_row = w_cslot[SLOT_AW-1:BANK_W];
   wire [ ROW_AW-1:0] gather_row = s_dyngather_data[SLOT_AW-1:BANK_W];
 
@@ -363,9 +351,6 @@ module dn_sched_qp #(
   reg  [`DN_SOP_W-1:0] e1_kind_reg;
   reg  [  CSLOT_W-1:0] e1_cslot_reg;
   reg  [  WSLOT_W-1:0] e1_wslot_reg;
-  reg                  c1_valid_reg;
-  reg  [  CSLOT_W-1:0] c1_cslot_reg;
-  reg  [  WSLOT_W-1:0] c1_wslot_reg;
   reg                  w1_valid_reg;
   reg  [  CSLOT_W-1:0] w1_cslot_reg;
   reg  [  WSLOT_W-1:0] w1_wslot_reg;
@@ -376,29 +361,39 @@ module dn_sched_qp #(
   // Records are forwarded from the lanes ahead, so an operation waits only
   // on the WQE tables. A new WQE links the old tail of its own QP, and a
   // commit writes the range of its own slot. Links and slot records are read
-  // only by their own QP, so other QPs pass. The engine lane reads its
-  // tables two cycles after its grant, through a bypass, and never waits.
+  // only by their own QP, so other QPs pass.
   function reads_next;
     input [`DN_SOP_W-1:0] kind;
     begin
-      reads_next = (kind == `DN_SOP_REWIND) || (kind == `DN_SOP_ACK_ADVANCE);
+      reads_next = (kind == `DN_SOP_COMMIT) || (kind == `DN_SOP_REWIND) ||
+                   (kind == `DN_SOP_ACK_ADVANCE);
     end
   endfunction
 
-  wire c1_range_write = c1_valid_reg;
+  function reads_slot;
+    input [`DN_SOP_W-1:0] kind;
+    begin
+      reads_slot = (kind == `DN_SOP_LOAD_WQE) || (kind == `DN_SOP_COMMIT) ||
+                   (kind == `DN_SOP_REWIND) || (kind == `DN_SOP_ACK_ADVANCE);
+    end
+  endfunction
+
+  wire e1_range_write = e1_valid_reg && (e1_kind_reg == `DN_SOP_COMMIT);
 
   wire r_hazard = ((reads_next(r_kind) || r_purge) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
-                  ((reads_next(r_kind) || r_purge) &&
-                   ((c1_range_write && (c1_wslot_reg == r_wslot)) ||
+                  ((reads_slot(r_kind) || r_purge) &&
+                   ((e1_range_write && (e1_wslot_reg == r_wslot)) ||
                     (w1_valid_reg && (w1_wslot_reg == r_wslot))));
-  wire c_hazard = (w1_valid_reg && ((w1_cslot_reg == commit_cslot) || (w1_wslot_reg == commit_wslot))) ||
-                  (c1_range_write && (c1_wslot_reg == commit_wslot));
+  wire e_hazard = (reads_next(op_kind) && w1_valid_reg && (w1_cslot_reg == op_cslot)) ||
+                  (reads_slot(op_kind) &&
+                   ((e1_range_write && (e1_wslot_reg == op_wslot)) ||
+                    (w1_valid_reg && (w1_wslot_reg == op_wslot))));
 
   // ==========================================================================
   // Grants
   // ==========================================================================
-  // One operation a bank, fills first, then commits, which finish work
-  // that already holds cells, then the engine lane. A fill writes its fields
+  // One operation a bank, fills first and then the engine lane, which
+  // carries half of a packet's operations. A fill writes its fields
   // without reading the slot, so it needs neither the read port nor the
   // hazard check and is taken in every cycle after initialization. The
   // context cache cannot hold a fill, and this keeps the queue at one entry
@@ -406,24 +401,19 @@ module dn_sched_qp #(
   // latency, so they take their bank's read port first.
   wire push_room;
   wire fill_grant = init_done_reg && r_fill;
-  wire c_grant = init_done_reg && commit_valid && !c_hazard && push_room &&
-                 !(s_dyngather_valid && (gather_bank == c_bank)) && !(fill_grant && (r_bank == c_bank));
-  wire e_grant = init_done_reg && op_valid && push_room &&
-                 !(s_dyngather_valid && (gather_bank == e_bank)) && !(fill_grant && (r_bank == e_bank)) &&
-                 !(c_grant && (c_bank == e_bank));
+  wire e_grant = init_done_reg && op_valid && !e_hazard && push_room &&
+                 !(s_dyngather_valid && (gather_bank == e_bank)) && !(fill_grant && (r_bank == e_bank));
   wire r_grant = fill_grant ||
                  (init_done_reg && r_valid && !r_hazard && push_room &&
-                  !(s_dyngather_valid && (gather_bank == r_bank)) && !(c_grant && (c_bank == r_bank)) &&
-                  !(e_grant && (e_bank == r_bank)));
+                  !(s_dyngather_valid && (gather_bank == r_bank)) && !(e_grant && (e_bank == r_bank)));
   wire w_grant = init_done_reg && s_wqev_valid && push_room &&
                  !(s_dyngather_valid && (gather_bank == w_bank)) && !(r_grant && (r_bank == w_bank)) &&
-                 !(c_grant && (c_bank == w_bank)) && !(e_grant && (e_bank == w_bank));
+                 !(e_grant && (e_bank == w_bank));
 
   assign fill_take    = r_grant && r_fill;
   assign qperr_take   = r_grant && r_qperr;
   assign s_rcmd_ready = r_grant && r_rcmd;
   assign op_ready     = e_grant;
-  assign commit_ready = c_grant;
   assign s_wqev_ready = w_grant;
 
   // ==========================================================================
@@ -441,19 +431,17 @@ module dn_sched_qp #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [            7:0] e1_gen_reg;
   reg [           31:0] e1_offset_reg;
+  reg [  `DN_PSN_W-1:0] e1_psn_reg;
+  reg                   e1_done_reg;
+  reg                   e1_packet_reg;
   reg                   e1_release_reg;
+  reg                   e1_set_error_reg;
+  reg                   e1_rd_inc_reg;
+  reg [            7:0] e1_ack_count_reg;
+  reg                   e1_first_write_reg;
   reg                   e1_front_reg;
+  reg [  `DN_PSN_W-1:0] e1_last_psn_reg;
   reg [`DN_SCONN_W-1:0] e1_conn_reg;
-  reg [            7:0] c1_gen_reg;
-  reg [           31:0] c1_offset_reg;
-  reg [  `DN_PSN_W-1:0] c1_psn_reg;
-  reg                   c1_done_reg;
-  reg                   c1_packet_reg;
-  reg                   c1_set_error_reg;
-  reg                   c1_rd_inc_reg;
-  reg [            7:0] c1_ack_count_reg;
-  reg                   c1_first_write_reg;
-  reg [  `DN_PSN_W-1:0] c1_last_psn_reg;
   // Records keep every field, and each operation reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [ `DN_WQEV_W-1:0] w1_wqev_reg;
@@ -463,12 +451,10 @@ module dn_sched_qp #(
     if (rst) begin
       r1_valid_reg <= 1'b0;
       e1_valid_reg <= 1'b0;
-      c1_valid_reg <= 1'b0;
       w1_valid_reg <= 1'b0;
     end else begin
       r1_valid_reg <= r_grant;
       e1_valid_reg <= e_grant;
-      c1_valid_reg <= c_grant;
       w1_valid_reg <= w_grant;
     end
   end
@@ -493,23 +479,17 @@ module dn_sched_qp #(
       e1_wslot_reg       <= op_wslot;
       e1_gen_reg         <= op_gen;
       e1_offset_reg      <= op_offset;
+      e1_psn_reg         <= op_psn;
+      e1_done_reg        <= op_done;
+      e1_packet_reg      <= op_packet;
       e1_release_reg     <= op_release;
+      e1_set_error_reg   <= op_set_error;
+      e1_rd_inc_reg      <= op_rd_inc;
+      e1_ack_count_reg   <= op_ack_count;
+      e1_first_write_reg <= op_first_write;
       e1_front_reg       <= op_front;
+      e1_last_psn_reg    <= op_last_psn;
       e1_conn_reg        <= op_conn;
-    end
-    if (c_grant) begin
-      c1_cslot_reg       <= commit_cslot;
-      c1_wslot_reg       <= commit_wslot;
-      c1_gen_reg         <= commit_gen;
-      c1_offset_reg      <= commit_offset;
-      c1_psn_reg         <= commit_psn;
-      c1_done_reg        <= commit_done;
-      c1_packet_reg      <= commit_packet;
-      c1_set_error_reg   <= commit_set_error;
-      c1_rd_inc_reg      <= commit_rd_inc;
-      c1_ack_count_reg   <= commit_ack_count;
-      c1_first_write_reg <= commit_first_write;
-      c1_last_psn_reg    <= commit_last_psn;
     end
     if (w_grant) begin
       w1_cslot_reg <= w_cslot;
@@ -525,15 +505,12 @@ module dn_sched_qp #(
   wire                r_qp_write;
   wire [`DN_SQ_W-1:0] e_qp_next;
   wire                e_qp_write;
-  wire [`DN_SQ_W-1:0] c_qp_next;
-  wire                c_qp_write;
   wire [`DN_SQ_W-1:0] w_qp_next;
   wire                w_qp_write;
   wire [`DN_SQ_W-1:0] bank_rd_data[0:BANKS-1];
 
   wire                r1_write = r1_valid_reg && r_qp_write;
   wire                e1_write = e1_valid_reg && e_qp_write;
-  wire                c1_write = c1_valid_reg && c_qp_write;
   wire                w1_write = w1_valid_reg && w_qp_write;
 
   genvar b;
@@ -544,32 +521,27 @@ module dn_sched_qp #(
       wire               g_here = s_dyngather_valid && (gather_bank == ID);
       wire               r_here = r_grant && !r_fill && (r_bank == ID);
       wire               e_here = e_grant && (e_bank == ID);
-      wire               c_here = c_grant && (c_bank == ID);
       wire               w_here = w_grant && (w_bank == ID);
       wire               r1_here = r1_write && (r1_cslot_reg[BANK_W-1:0] == ID);
       wire               e1_here = e1_write && (e1_cslot_reg[BANK_W-1:0] == ID);
-      wire               c1_here = c1_write && (c1_cslot_reg[BANK_W-1:0] == ID);
       wire               w1_here = w1_write && (w1_cslot_reg[BANK_W-1:0] == ID);
-      wire [ ROW_AW-1:0] rd_addr = g_here ? gather_row : r_here ? r_row : e_here ? e_row :
-                                   c_here ? c_row : w_row;
+      wire [ ROW_AW-1:0] rd_addr = g_here ? gather_row : r_here ? r_row : e_here ? e_row : w_row;
       wire [ ROW_AW-1:0] wr_addr = init_busy_reg ? init_addr_reg :
                                    r1_here ? r1_cslot_reg[SLOT_AW-1:BANK_W] :
                                    e1_here ? e1_cslot_reg[SLOT_AW-1:BANK_W] :
-                                   c1_here ? c1_cslot_reg[SLOT_AW-1:BANK_W] :
                                    w1_cslot_reg[SLOT_AW-1:BANK_W];
       wire [`DN_SQ_W-1:0] wr_data = init_busy_reg ? {`DN_SQ_W{1'b0}} :
-                                    r1_here ? r_qp_next : e1_here ? e_qp_next :
-                                    c1_here ? c_qp_next : w_qp_next;
+                                    r1_here ? r_qp_next : e1_here ? e_qp_next : w_qp_next;
 
       dn_ram_1r1w #(
           .DEPTH(ROWS),
           .WIDTH(`DN_SQ_W)
       ) u_qp_ram (
           .clk    (clk),
-          .wr_en  (init_busy_reg || r1_here || e1_here || c1_here || w1_here),
+          .wr_en  (init_busy_reg || r1_here || e1_here || w1_here),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
-          .rd_en  (g_here || r_here || e_here || c_here || w_here),
+          .rd_en  (g_here || r_here || e_here || w_here),
           .rd_addr(rd_addr),
           .rd_data(bank_rd_data[b])
       );
@@ -580,11 +552,9 @@ module dn_sched_qp #(
   // Lanes in the second stage hold different slots, so at most one matches.
   reg                r_fwd_reg;
   reg                e_fwd_reg;
-  reg                c_fwd_reg;
   reg                w_fwd_reg;
   reg [`DN_SQ_W-1:0] r_fwd_qp_reg;
   reg [`DN_SQ_W-1:0] e_fwd_qp_reg;
-  reg [`DN_SQ_W-1:0] c_fwd_qp_reg;
   reg [`DN_SQ_W-1:0] w_fwd_qp_reg;
 
   function [`DN_SQ_W-1:0] fwd_pick;
@@ -594,8 +564,6 @@ module dn_sched_qp #(
         fwd_pick = r_qp_next;
       end else if (e1_write && (e1_cslot_reg == cslot)) begin
         fwd_pick = e_qp_next;
-      end else if (c1_write && (c1_cslot_reg == cslot)) begin
-        fwd_pick = c_qp_next;
       end else begin
         fwd_pick = w_qp_next;
       end
@@ -606,7 +574,7 @@ module dn_sched_qp #(
     input [CSLOT_W-1:0] cslot;
     begin
       fwd_hit = (r1_write && (r1_cslot_reg == cslot)) || (e1_write && (e1_cslot_reg == cslot)) ||
-                (c1_write && (c1_cslot_reg == cslot)) || (w1_write && (w1_cslot_reg == cslot));
+                (w1_write && (w1_cslot_reg == cslot));
     end
   endfunction
 
@@ -614,12 +582,10 @@ module dn_sched_qp #(
     if (rst) begin
       r_fwd_reg <= 1'b0;
       e_fwd_reg <= 1'b0;
-      c_fwd_reg <= 1'b0;
       w_fwd_reg <= 1'b0;
     end else begin
       r_fwd_reg <= r_grant && fwd_hit(r_cslot);
       e_fwd_reg <= e_grant && fwd_hit(op_cslot);
-      c_fwd_reg <= c_grant && fwd_hit(commit_cslot);
       w_fwd_reg <= w_grant && fwd_hit(w_cslot);
     end
     if (r_grant) begin
@@ -628,9 +594,6 @@ module dn_sched_qp #(
     if (e_grant) begin
       e_fwd_qp_reg <= fwd_pick(op_cslot);
     end
-    if (c_grant) begin
-      c_fwd_qp_reg <= fwd_pick(commit_cslot);
-    end
     if (w_grant) begin
       w_fwd_qp_reg <= fwd_pick(w_cslot);
     end
@@ -638,63 +601,22 @@ module dn_sched_qp #(
 
   wire [`DN_SQ_W-1:0] r_qp = r_fwd_reg ? r_fwd_qp_reg : bank_rd_data[r1_cslot_reg[BANK_W-1:0]];
   wire [`DN_SQ_W-1:0] e_qp = e_fwd_reg ? e_fwd_qp_reg : bank_rd_data[e1_cslot_reg[BANK_W-1:0]];
-  wire [`DN_SQ_W-1:0] c_qp = c_fwd_reg ? c_fwd_qp_reg : bank_rd_data[c1_cslot_reg[BANK_W-1:0]];
   wire [`DN_SQ_W-1:0] w_qp = w_fwd_reg ? w_fwd_qp_reg : bank_rd_data[w1_cslot_reg[BANK_W-1:0]];
-
-  // ==========================================================================
-  // Engine lane, later stages
-  // ==========================================================================
-  // A load or a connection answers with the record and the current WQE's
-  // information and range. The WQE tables are read in the third cycle, from
-  // the registered record, to keep the record read off their address.
-  wire               e_use_inc;
-  wire               e_use_dec;
-  reg                e2_valid_reg;
-  reg                e2_answer_reg;
-  reg [`DN_SQ_W-1:0] e2_qp_reg;
-  reg [ WSLOT_W-1:0] e2_wslot_reg;
-  reg                e2_use_inc_reg;
-  reg                e2_use_dec_reg;
-  reg                e3_answer_reg;
-  reg [`DN_SQ_W-1:0] e3_qp_reg;
-  reg [ WSLOT_W-1:0] e3_wslot_reg;
-
-  wire e1_answer = (e1_kind_reg == `DN_SOP_LOAD_QP) || (e1_kind_reg == `DN_SOP_CONN);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      e2_valid_reg   <= 1'b0;
-      e2_answer_reg  <= 1'b0;
-      e2_use_inc_reg <= 1'b0;
-      e2_use_dec_reg <= 1'b0;
-      e3_answer_reg  <= 1'b0;
-    end else begin
-      e2_valid_reg   <= e1_valid_reg;
-      e2_answer_reg  <= e1_valid_reg && e1_answer;
-      e2_use_inc_reg <= e1_valid_reg && e_use_inc;
-      e2_use_dec_reg <= e1_valid_reg && e_use_dec;
-      e3_answer_reg  <= e2_answer_reg;
-    end
-    e2_qp_reg    <= e_qp_next;
-    e2_wslot_reg <= e1_answer ? e_qp_next[`DN_SQ_CUR] : e1_wslot_reg;
-    e3_qp_reg    <= e2_qp_reg;
-    e3_wslot_reg <= e2_wslot_reg;
-  end
 
   // ==========================================================================
   // WQE tables
   // ==========================================================================
-  wire                c_first_write;
+  wire                e_first_write;
   // The valid bit of a written range is always set, and it is kept in flops.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`DN_SP_W-1:0] c_first_data;
+  wire [`DN_SP_W-1:0] e_first_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                w_next_write;
   wire [ WSLOT_W-1:0] w_next_addr;
   wire [`DN_SW_W-1:0] info_rd_data;
   wire [`DN_SP_W-1:0] e_first_rec;
   wire [`DN_SP_W-1:0] r_first_rec;
-  wire [`DN_SN_W-1:0] c_next_rec;
+  wire [`DN_SN_W-1:0] e_next_rec;
   wire [`DN_SN_W-1:0] r_next_rec;
 
   dn_sched_qp_tables u_tables (
@@ -711,18 +633,15 @@ module dn_sched_qp #(
       }),
       .link_valid  (w1_valid_reg && w_next_write),
       .link_wslot  (w_next_addr),
-      .range_valid (c1_valid_reg && c_first_write),
-      .range_wslot (c1_wslot_reg),
-      .range_data  (c_first_data[`DN_SP_W-2:0]),
-      .e_rd_en     (e2_answer_reg),
-      .e_rd_wslot  (e2_wslot_reg),
-      .e_wslot     (e3_wslot_reg),
+      .range_valid (e1_valid_reg && e_first_write),
+      .range_wslot (e1_wslot_reg),
+      .range_data  (e_first_data[`DN_SP_W-2:0]),
+      .e_rd_en     (e_grant),
+      .e_rd_wslot  (op_wslot),
+      .e_wslot     (e1_wslot_reg),
       .e_info      (info_rd_data),
       .e_first_rec (e_first_rec),
-      .c_rd_en     (c_grant),
-      .c_rd_wslot  (commit_wslot),
-      .c_wslot     (c1_wslot_reg),
-      .c_next_rec  (c_next_rec),
+      .e_next_rec  (e_next_rec),
       .r_rd_en     (r_grant),
       .r_rd_wslot  (r_wslot),
       .r_wslot     (r1_wslot_reg),
@@ -734,9 +653,9 @@ module dn_sched_qp #(
   // Operation results
   // ==========================================================================
   wire e_push;
-  wire c_push;
-  wire c_ok;
-  wire c_use_dec;
+  wire e_ok;
+  wire e_use_inc;
+  wire e_use_dec;
   wire r_push;
   wire r_retire;
   wire r_park;
@@ -747,15 +666,14 @@ module dn_sched_qp #(
   // Each lane's copy decides only the operations that lane takes, so the
   // outputs of other kinds stay unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               e_unused_ok;
-  wire               e_unused_first_write;
-  wire [`DN_SP_W-1:0] e_unused_first_data;
   wire               e_unused_next_write;
   wire [WSLOT_W-1:0] e_unused_next_addr;
   wire               e_unused_info_write;
   wire               e_unused_retire;
   wire               e_unused_park;
   wire               e_unused_unpark;
+  wire               w_unused_park;
+  wire               w_unused_unpark;
   wire               e_unused_disc_valid;
   wire [CSLOT_W-1:0] e_unused_disc_cslot;
   wire               e_unused_disc_kind;
@@ -763,20 +681,6 @@ module dn_sched_qp #(
   wire               e_unused_pause_valid;
   wire [CSLOT_W-1:0] e_unused_pause_cslot;
   wire               e_unused_pause_set;
-  wire               c_unused_next_write;
-  wire [WSLOT_W-1:0] c_unused_next_addr;
-  wire               c_unused_info_write;
-  wire               c_unused_use_inc;
-  wire               c_unused_retire;
-  wire               c_unused_park;
-  wire               c_unused_unpark;
-  wire               c_unused_disc_valid;
-  wire [CSLOT_W-1:0] c_unused_disc_cslot;
-  wire               c_unused_disc_kind;
-  wire [`DN_PSN_W-1:0] c_unused_disc_psn;
-  wire               c_unused_pause_valid;
-  wire [CSLOT_W-1:0] c_unused_pause_cslot;
-  wire               c_unused_pause_set;
   wire               r_unused_ok;
   wire               r_unused_first_write;
   wire [`DN_SP_W-1:0] r_unused_first_data;
@@ -786,8 +690,6 @@ module dn_sched_qp #(
   wire               r_unused_use_inc;
   wire               r_unused_use_dec;
   wire               w_unused_ok;
-  wire               w_unused_park;
-  wire               w_unused_unpark;
   wire               w_unused_first_write;
   wire [`DN_SP_W-1:0] w_unused_first_data;
   wire               w_unused_info_write;
@@ -810,15 +712,15 @@ module dn_sched_qp #(
       .op_engine     (1'b1),
       .op_gen        (e1_gen_reg),
       .op_offset     (e1_offset_reg),
-      .op_psn        ({`DN_PSN_W{1'b0}}),
-      .op_done       (1'b0),
-      .op_packet     (1'b0),
+      .op_psn        (e1_psn_reg),
+      .op_done       (e1_done_reg),
+      .op_packet     (e1_packet_reg),
       .op_release    (e1_release_reg),
-      .op_set_error  (1'b0),
-      .op_rd_inc     (1'b0),
-      .op_ack_count  (8'd0),
-      .op_first_write(1'b0),
-      .op_last_psn   ({`DN_PSN_W{1'b0}}),
+      .op_set_error  (e1_set_error_reg),
+      .op_rd_inc     (e1_rd_inc_reg),
+      .op_ack_count  (e1_ack_count_reg),
+      .op_first_write(e1_first_write_reg),
+      .op_last_psn   (e1_last_psn_reg),
       .op_conn       (e1_conn_reg),
       .op_wqev       ({`DN_WQEV_W{1'b0}}),
       .op_fill       (512'd0),
@@ -828,14 +730,14 @@ module dn_sched_qp #(
       .op_fail       (1'b0),
       .op_rgen       (1'b0),
       .qp            (e_qp),
-      .first_rec     ({`DN_SP_W{1'b0}}),
-      .next_rec      ({`DN_SN_W{1'b0}}),
+      .first_rec     (e_first_rec),
+      .next_rec      (e_next_rec),
       .qp_next       (e_qp_next),
       .qp_write      (e_qp_write),
       .push          (e_push),
-      .ok            (e_unused_ok),
-      .first_write   (e_unused_first_write),
-      .first_data    (e_unused_first_data),
+      .ok            (e_ok),
+      .first_write   (e_first_write),
+      .first_data    (e_first_data),
       .next_write    (e_unused_next_write),
       .next_addr     (e_unused_next_addr),
       .info_write    (e_unused_info_write),
@@ -851,57 +753,6 @@ module dn_sched_qp #(
       .pause_valid   (e_unused_pause_valid),
       .pause_cslot   (e_unused_pause_cslot),
       .pause_set     (e_unused_pause_set)
-  );
-
-  dn_sched_qp_next u_c_next (
-      .op_valid      (c1_valid_reg),
-      .op_kind       (`DN_SOP_COMMIT),
-      .op_cslot      (c1_cslot_reg),
-      .op_wslot      (c1_wslot_reg),
-      .op_engine     (1'b1),
-      .op_gen        (c1_gen_reg),
-      .op_offset     (c1_offset_reg),
-      .op_psn        (c1_psn_reg),
-      .op_done       (c1_done_reg),
-      .op_packet     (c1_packet_reg),
-      .op_release    (1'b0),
-      .op_set_error  (c1_set_error_reg),
-      .op_rd_inc     (c1_rd_inc_reg),
-      .op_ack_count  (c1_ack_count_reg),
-      .op_first_write(c1_first_write_reg),
-      .op_last_psn   (c1_last_psn_reg),
-      .op_conn       ({`DN_SCONN_W{1'b0}}),
-      .op_wqev       ({`DN_WQEV_W{1'b0}}),
-      .op_fill       (512'd0),
-      .op_drop       (1'b0),
-      .op_purge      (1'b0),
-      .op_refetch    (1'b0),
-      .op_fail       (1'b0),
-      .op_rgen       (1'b0),
-      .qp            (c_qp),
-      .first_rec     ({`DN_SP_W{1'b0}}),
-      .next_rec      (c_next_rec),
-      .qp_next       (c_qp_next),
-      .qp_write      (c_qp_write),
-      .push          (c_push),
-      .ok            (c_ok),
-      .first_write   (c_first_write),
-      .first_data    (c_first_data),
-      .next_write    (c_unused_next_write),
-      .next_addr     (c_unused_next_addr),
-      .info_write    (c_unused_info_write),
-      .use_inc       (c_unused_use_inc),
-      .use_dec       (c_use_dec),
-      .retire_set    (c_unused_retire),
-      .park          (c_unused_park),
-      .unpark        (c_unused_unpark),
-      .disc_valid    (c_unused_disc_valid),
-      .disc_cslot    (c_unused_disc_cslot),
-      .disc_kind     (c_unused_disc_kind),
-      .disc_psn      (c_unused_disc_psn),
-      .pause_valid   (c_unused_pause_valid),
-      .pause_cslot   (c_unused_pause_cslot),
-      .pause_set     (c_unused_pause_set)
   );
 
   dn_sched_qp_next u_r_next (
@@ -1007,23 +858,21 @@ module dn_sched_qp #(
   );
 
   // ==========================================================================
-  // Engine and commit answers
+  // Engine responses
   // ==========================================================================
   always @(posedge clk) begin
     if (rst) begin
-      rsp_valid        <= 1'b0;
-      commit_rsp_valid <= 1'b0;
+      rsp_valid <= 1'b0;
     end else begin
-      rsp_valid        <= e3_answer_reg;
-      commit_rsp_valid <= c1_valid_reg;
+      rsp_valid <= e1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    rsp_qp        <= e3_qp_reg;
-    rsp_info      <= info_rd_data;
-    rsp_first     <= e_first_rec;
-    commit_rsp_ok <= c_ok;
+    rsp_ok    <= e_ok;
+    rsp_qp    <= e_qp_next;
+    rsp_info  <= info_rd_data;
+    rsp_first <= e_first_rec;
   end
 
   // ==========================================================================
@@ -1090,9 +939,6 @@ module dn_sched_qp #(
       if (e1_write && (e1_cslot_reg < CSLOTS)) begin
         sending[e1_cslot_reg] <= e_qp_next[`DN_SQ_CUR_VALID];
       end
-      if (c1_write && (c1_cslot_reg < CSLOTS)) begin
-        sending[c1_cslot_reg] <= c_qp_next[`DN_SQ_CUR_VALID];
-      end
       if (w1_write && (w1_cslot_reg < CSLOTS)) begin
         sending[w1_cslot_reg] <= w_qp_next[`DN_SQ_CUR_VALID];
       end
@@ -1135,12 +981,10 @@ module dn_sched_qp #(
       .arrive_valid (w1_valid_reg),
       .arrive_wslot (w1_wslot_reg),
       .arrive_qpn   (w1_wqev_reg[`DN_WQEV_QPN]),
-      .use_valid    (e2_valid_reg),
-      .use_wslot    (e2_wslot_reg),
-      .use_inc      (e2_use_inc_reg),
-      .use_dec      (e2_use_dec_reg),
-      .commit_use_valid(c1_valid_reg && c_use_dec),
-      .commit_use_wslot(c1_wslot_reg),
+      .use_valid    (e1_valid_reg),
+      .use_wslot    (e1_wslot_reg),
+      .use_inc      (e_use_inc),
+      .use_dec      (e_use_dec),
       .retire_valid (r1_valid_reg && r_retire),
       .retire_wslot (r1_wslot_reg),
       .stale_valid  (w1_valid_reg && w_stale),
@@ -1177,14 +1021,10 @@ module dn_sched_qp #(
       .b_front(e1_front_reg),
       .b_class(e_qp_next[`DN_SQ_CLASS]),
       .b_cslot(e1_cslot_reg),
-      .c_valid(c1_valid_reg && c_push),
-      .c_front(1'b0),
-      .c_class(c_qp_next[`DN_SQ_CLASS]),
-      .c_cslot(c1_cslot_reg),
-      .d_valid(w1_valid_reg && w_push),
-      .d_front(1'b1),
-      .d_class(w_qp_next[`DN_SQ_CLASS]),
-      .d_cslot(w1_cslot_reg),
+      .c_valid(w1_valid_reg && w_push),
+      .c_front(1'b1),
+      .c_class(w_qp_next[`DN_SQ_CLASS]),
+      .c_cslot(w1_cslot_reg),
       .room   (push_room),
       .m_valid(ring_push_valid),
       .m_front(ring_push_front),

@@ -74,19 +74,6 @@ module dn_sched_qp_next (
 
   wire [          4:0] pmtu_shift = {2'b00, qp[`DN_SQ_PMTU]} + 5'd7;
 
-  // A load whose QP goes on to its WQE holds the WQE slot, by the same rule
-  // that the staging context applies to the answer.
-  function goes_on;
-    // Only the state bits of the record are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input [`DN_SQ_W-1:0] record;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      goes_on = record[`DN_SQ_CUR_VALID] && (!record[`DN_SQ_PAUSED] || record[`DN_SQ_ERROR]) &&
-                (record[`DN_SQ_CONN_VALID] || record[`DN_SQ_ERROR]);
-    end
-  endfunction
-
   always @(*) begin
     qp_next       = qp;
     qp_write      = 1'b0;
@@ -115,8 +102,8 @@ module dn_sched_qp_next (
 
     if (op_valid) begin
       case (op_kind)
-        `DN_SOP_LOAD_QP: begin
-          use_inc = op_engine && goes_on(qp);
+        `DN_SOP_LOAD_WQE: begin
+          use_inc = op_engine;
         end
 
         `DN_SOP_CONN: begin
@@ -129,7 +116,6 @@ module dn_sched_qp_next (
           qp_next[`DN_SQ_RNR_RETRY]  = op_conn[`DN_SCONN_RNR_RETRY];
           qp_next[`DN_SQ_TIMEOUT]    = op_conn[`DN_SCONN_TIMEOUT];
           qp_next[`DN_SQ_SCQN]       = op_conn[`DN_SCONN_SCQN];
-          use_inc                    = op_engine && goes_on(qp_next);
         end
 
         `DN_SOP_COMMIT: begin

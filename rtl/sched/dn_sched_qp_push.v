@@ -8,7 +8,7 @@ module dn_sched_qp_push (
     input wire clk,
     input wire rst,
 
-    // pushes of the four lanes, in the order they are kept
+    // pushes of the three lanes, in the order they are kept
     input wire                   a_valid,
     input wire                   a_front,
     input wire [            2:0] a_class,
@@ -21,10 +21,6 @@ module dn_sched_qp_push (
     input wire                   c_front,
     input wire [            2:0] c_class,
     input wire [`DN_CSLOT_W-1:0] c_cslot,
-    input wire                   d_valid,
-    input wire                   d_front,
-    input wire [            2:0] d_class,
-    input wire [`DN_CSLOT_W-1:0] d_cslot,
 
     // the lanes may take new operations
     output wire room,
@@ -38,10 +34,10 @@ module dn_sched_qp_push (
 
   localparam CSLOT_W = `DN_CSLOT_W;
   localparam ENTRY_W = 1 + 3 + CSLOT_W;
-  localparam DEPTH = 16;
-  localparam AW = 4;
-  // Two cycles of operations can push eight QPs.
-  localparam ROOM_LEFT = DEPTH - 8;
+  localparam DEPTH = 8;
+  localparam AW = 3;
+  // Two cycles of operations can push six QPs.
+  localparam ROOM_LEFT = DEPTH - 6;
 
   reg  [ENTRY_W-1:0] queue_reg[0:DEPTH-1];
   reg  [     AW-1:0] rd_reg;
@@ -51,19 +47,15 @@ module dn_sched_qp_push (
   wire [ENTRY_W-1:0] a_entry = {a_front, a_class, a_cslot};
   wire [ENTRY_W-1:0] b_entry = {b_front, b_class, b_cslot};
   wire [ENTRY_W-1:0] c_entry = {c_front, c_class, c_cslot};
-  wire [ENTRY_W-1:0] d_entry = {d_front, d_class, d_cslot};
   wire [     AW-1:0] b_at = wr_reg + {{(AW - 1) {1'b0}}, a_valid};
   wire [     AW-1:0] c_at = b_at + {{(AW - 1) {1'b0}}, b_valid};
-  wire [     AW-1:0] d_at = c_at + {{(AW - 1) {1'b0}}, c_valid};
-  wire [       AW:0] count_in = {{AW{1'b0}}, a_valid} + {{AW{1'b0}}, b_valid} +
-                                {{AW{1'b0}}, c_valid} + {{AW{1'b0}}, d_valid};
+  wire [       AW:0] count_in = {{AW{1'b0}}, a_valid} + {{AW{1'b0}}, b_valid} + {{AW{1'b0}}, c_valid};
 
   // An empty queue hands its first push straight to the rings.
   wire               held = count_reg != {(AW + 1) {1'b0}};
-  wire [ENTRY_W-1:0] head = held ? queue_reg[rd_reg] : a_valid ? a_entry : b_valid ? b_entry :
-                            c_valid ? c_entry : d_entry;
+  wire [ENTRY_W-1:0] head = held ? queue_reg[rd_reg] : a_valid ? a_entry : b_valid ? b_entry : c_entry;
 
-  assign m_valid = held || a_valid || b_valid || c_valid || d_valid;
+  assign m_valid = held || a_valid || b_valid || c_valid;
   assign {m_front, m_class, m_cslot} = head;
   assign room = count_reg <= ROOM_LEFT[AW:0];
 
@@ -90,9 +82,6 @@ module dn_sched_qp_push (
     end
     if (c_valid) begin
       queue_reg[c_at] <= c_entry;
-    end
-    if (d_valid) begin
-      queue_reg[d_at] <= d_entry;
     end
   end
 

@@ -21,19 +21,13 @@ module dn_sched_qp_tables (
     input wire [`DN_WSLOT_W-1:0] range_wslot,
     input wire [ `DN_SP_W-2:0] range_data,
 
-    // engine lane, read in its third cycle with the current WQE of the
-    // record and used in the fourth
+    // engine lane, read with the grant and used in the second cycle
     input  wire                   e_rd_en,
     input  wire [`DN_WSLOT_W-1:0] e_rd_wslot,
     input  wire [`DN_WSLOT_W-1:0] e_wslot,
     output wire [   `DN_SW_W-1:0] e_info,
     output wire [   `DN_SP_W-1:0] e_first_rec,
-
-    // commit lane, read with the grant and used in the second cycle
-    input  wire                   c_rd_en,
-    input  wire [`DN_WSLOT_W-1:0] c_rd_wslot,
-    input  wire [`DN_WSLOT_W-1:0] c_wslot,
-    output wire [   `DN_SN_W-1:0] c_next_rec,
+    output wire [   `DN_SN_W-1:0] e_next_rec,
 
     // command lane
     input  wire                   r_rd_en,
@@ -79,9 +73,8 @@ module dn_sched_qp_tables (
   // ==========================================================================
   wire [RANGE_W-1:0] e_range;
   wire [RANGE_W-1:0] r_range;
-  wire [ LINK_W-1:0] c_link;
+  wire [ LINK_W-1:0] e_link;
   wire [ LINK_W-1:0] r_link;
-  wire [ `DN_SW_W-1:0] e_info_word;
 
   dn_ram_1r1w #(
       .DEPTH(WSLOTS),
@@ -93,7 +86,7 @@ module dn_sched_qp_tables (
       .wr_data(arrive_info),
       .rd_en  (e_rd_en),
       .rd_addr(e_rd_wslot),
-      .rd_data(e_info_word)
+      .rd_data(e_info)
   );
 
   dn_ram_1r1w #(
@@ -125,14 +118,14 @@ module dn_sched_qp_tables (
   dn_ram_1r1w #(
       .DEPTH(WSLOTS),
       .WIDTH(LINK_W)
-  ) u_c_link_ram (
+  ) u_e_link_ram (
       .clk    (clk),
       .wr_en  (link_valid),
       .wr_addr(link_wslot),
       .wr_data(arrive_wslot),
-      .rd_en  (c_rd_en),
-      .rd_addr(c_rd_wslot),
-      .rd_data(c_link)
+      .rd_en  (e_rd_en),
+      .rd_addr(e_rd_wslot),
+      .rd_data(e_link)
   );
 
   dn_ram_1r1w #(
@@ -148,34 +141,10 @@ module dn_sched_qp_tables (
       .rd_data(r_link)
   );
 
-  // Engine lane bypass
-  // The engine lane reads its slot without a hazard wait, so a range or an
-  // information word written in the cycle of its read is taken from here.
-  reg                  e_range_hit_reg;
-  reg                  e_info_hit_reg;
-  reg  [RANGE_W-1:0]   e_range_new_reg;
-  reg  [ `DN_SW_W-1:0] e_info_new_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      e_range_hit_reg <= 1'b0;
-      e_info_hit_reg  <= 1'b0;
-    end else begin
-      e_range_hit_reg <= e_rd_en && range_valid && (range_wslot == e_rd_wslot);
-      e_info_hit_reg  <= e_rd_en && arrive_valid && (arrive_wslot == e_rd_wslot);
-    end
-    e_range_new_reg <= range_data;
-    e_info_new_reg  <= arrive_info;
-  end
-
-  wire [RANGE_W-1:0] e_range_now = e_range_hit_reg ? e_range_new_reg : e_range;
-
-  assign e_info = e_info_hit_reg ? e_info_new_reg : e_info_word;
-
   // A clear valid bit reads as an empty record, as a cleared word did.
-  assign e_first_rec = range_valid_reg[e_wslot] ? {1'b1, e_range_now} : {`DN_SP_W{1'b0}};
+  assign e_first_rec = range_valid_reg[e_wslot] ? {1'b1, e_range} : {`DN_SP_W{1'b0}};
   assign r_first_rec = range_valid_reg[r_wslot] ? {1'b1, r_range} : {`DN_SP_W{1'b0}};
-  assign c_next_rec  = link_valid_reg[c_wslot] ? {1'b1, c_link} : {`DN_SN_W{1'b0}};
+  assign e_next_rec  = link_valid_reg[e_wslot] ? {1'b1, e_link} : {`DN_SN_W{1'b0}};
   assign r_next_rec  = link_valid_reg[r_wslot] ? {1'b1, r_link} : {`DN_SN_W{1'b0}};
 
 endmodule

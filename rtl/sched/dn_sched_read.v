@@ -6,15 +6,15 @@
 `include "dn_sched_defs.vh"
 
 module dn_sched_read #(
-    parameter CTX_W = 4,
-    parameter DEPTH = 4
+    parameter CONTEXTS = 16,
+    parameter DEPTH    = 4
 ) (
     input wire clk,
     input wire rst,
 
     // translations, eight per context
     input wire                    trans_wr_en,
-    input wire [       CTX_W+2:0] trans_wr_addr,
+    input wire [             6:0] trans_wr_addr,
     input wire [`DN_STRANS_W-1:0] trans_wr_data,
 
     // read jobs, one per staged packet
@@ -30,7 +30,7 @@ module dn_sched_read #(
 
     // a job's translations are no longer needed
     output reg       done_valid,
-    output reg [CTX_W-1:0] done_ctx,
+    output reg [3:0] done_ctx,
 
     // payload reads
     output wire                    m_prd_valid,
@@ -38,14 +38,13 @@ module dn_sched_read #(
     output wire [`DN_PRDREQ_W-1:0] m_prd_data
 );
 
-  localparam CONTEXTS = 1 << CTX_W;
   localparam TRANS = 8;
 
   // ==========================================================================
   // Translation RAM and job queue
   // ==========================================================================
   reg                     fetch_reg;
-  reg  [       CTX_W+2:0] fetch_addr;
+  reg  [             6:0] fetch_addr;
   wire [`DN_STRANS_W-1:0] fetched;
 
   dn_ram_1r1w #(
@@ -87,10 +86,8 @@ module dn_sched_read #(
   // ==========================================================================
   // Current job
   // ==========================================================================
-  // The job behind the current one is taken early and its first translation
-  // read, so a job of one read follows the one before it without a gap. A
-  // later translation of the current job is read in the cycle of its part's
-  // last read and costs one cycle, and it has the RAM first.
+  // A translation is read from the RAM in the cycle before its first payload
+  // read, so each translation costs one cycle more than its reads.
   reg                     busy_reg;
   reg                     loading_reg;
   // The range flag of a job is read at the head of the queue only.
@@ -104,14 +101,6 @@ module dn_sched_read #(
   reg                     prd_valid_reg;
   reg  [`DN_PRDREQ_W-1:0] prd_data_reg;
 
-  // next job
-  reg                     next_valid_reg;
-  reg                     next_loading_reg;
-  reg  [ `DN_SREAD_W-1:0] next_job_reg;
-  reg  [            63:0] next_pa_reg;
-  reg  [             5:0] next_row_reg;
-  reg  [             5:0] next_rows_left_reg;
-
   wire [`DN_CELL_W-1:0] grant_cell[0:31];
 
   genvar g;
@@ -120,7 +109,7 @@ module dn_sched_read #(
   generate
     for (g = 0; g < 32; g = g + 1) begin : g_cell
       if (g < `DN_PKT_MAX_CELLS) begin : g_real
-        assign grant_cell[g] = job_reg[`DN_SREAD_CELLS_LOW+g*`DN_CELL_W+:`DN_CELL_W];
+        assign grant_cell[g] = job_reg[8+g*`DN_CELL_W+:`DN_CELL_W];
       end else begin : g_pad
         assign grant_cell[g] = {`DN_CELL_W{1'b0}};
       end
@@ -159,67 +148,48 @@ module dn_sched_read #(
     end
   endfunction
 
-  wire [ 63:0] fetched_pa = fetched[`DN_STRANS_PA] & ~64'd127;
-  wire [  5:0] fetched_row = fetched[`DN_STRANS_ROW];
-  wire [  5:0] fetched_rows = rows_of(fetched[6:0], fetched[`DN_STRANS_LEN]);
-
   wire [2:0] room = 3'd4 - {1'b0, pa_reg[8:7]};
   wire [2:0] beats = ({3'd0, room} < rows_left_reg) ? room : rows_left_reg[2:0];
   wire       step = busy_reg && !loading_reg && (!prd_valid_reg || m_prd_ready) &&
                     prd_room[job_reg[`DN_SREAD_CLASS]];
   wire       part_end = ({3'd0, beats} == rows_left_reg);
   wire       job_end = part_end && ({1'b0, trans_reg} + 4'd1 == job_reg[`DN_SREAD_COUNT]);
-  wire       part_fetch = step && part_end && !job_end;
-  wire       promote = (!busy_reg || (step && job_end)) && next_valid_reg;
 
   // A first packet's reads wait until its WQE range has left, so reliability
   // knows the range before the packet can be sent.
-  assign head_take = (!next_valid_reg || promote) && !part_fetch && head_valid &&
-                     !(head_data[`DN_SREAD_AFTER_WPSN] && wpsn_busy);
+  assign head_take = !busy_reg && head_valid && !(head_data[`DN_SREAD_AFTER_WPSN] && wpsn_busy);
 
   always @(*) begin
-    fetch_reg  = head_take || part_fetch;
-    fetch_addr = part_fetch ? {job_reg[`DN_SREAD_CTX], trans_reg + 3'd1} :
-                              {head_data[`DN_SREAD_CTX], 3'd0};
+    fetch_reg  = head_take || (step && part_end && !job_end);
+    fetch_addr = head_take ? {head_data[`DN_SREAD_CTX], 3'd0} :
+                             {job_reg[`DN_SREAD_CTX], trans_reg + 3'd1};
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg         <= 1'b0;
-      loading_reg      <= 1'b0;
-      next_valid_reg   <= 1'b0;
-      next_loading_reg <= 1'b0;
-      prd_valid_reg    <= 1'b0;
-      done_valid       <= 1'b0;
-      done_ctx         <= {CTX_W{1'b0}};
+      busy_reg      <= 1'b0;
+      loading_reg   <= 1'b0;
+      prd_valid_reg <= 1'b0;
+      done_valid    <= 1'b0;
+      done_ctx      <= 4'd0;
     end else begin
       done_valid <= 1'b0;
       if (prd_valid_reg && m_prd_ready) begin
         prd_valid_reg <= 1'b0;
       end
 
-      // next job and its first translation
-      if (next_loading_reg) begin
-        next_loading_reg   <= 1'b0;
-        next_pa_reg        <= fetched_pa;
-        next_row_reg       <= fetched_row;
-        next_rows_left_reg <= fetched_rows;
-      end
-      if (promote) begin
-        next_valid_reg <= 1'b0;
-      end
       if (head_take) begin
-        next_valid_reg   <= 1'b1;
-        next_loading_reg <= 1'b1;
-        next_job_reg     <= head_data;
+        busy_reg    <= 1'b1;
+        loading_reg <= 1'b1;
+        job_reg     <= head_data;
+        trans_reg   <= 3'd0;
       end
 
-      // later translations of the current job
       if (loading_reg) begin
         loading_reg   <= 1'b0;
-        pa_reg        <= fetched_pa;
-        row_reg       <= fetched_row;
-        rows_left_reg <= fetched_rows;
+        pa_reg        <= fetched[`DN_STRANS_PA] & ~64'd127;
+        row_reg       <= fetched[`DN_STRANS_ROW];
+        rows_left_reg <= rows_of(fetched[6:0], fetched[`DN_STRANS_LEN]);
       end
 
       if (step) begin
@@ -244,17 +214,6 @@ module dn_sched_read #(
           trans_reg   <= trans_reg + 1'b1;
           loading_reg <= 1'b1;
         end
-      end
-
-      // The next job becomes current with the translation it holds, or
-      // with the one arriving in this cycle.
-      if (promote) begin
-        busy_reg      <= 1'b1;
-        job_reg       <= next_job_reg;
-        trans_reg     <= 3'd0;
-        pa_reg        <= next_loading_reg ? fetched_pa : next_pa_reg;
-        row_reg       <= next_loading_reg ? fetched_row : next_row_reg;
-        rows_left_reg <= next_loading_reg ? fetched_rows : next_rows_left_reg;
       end
     end
   end

@@ -13,15 +13,11 @@ module dn_sched_slots (
     input wire [`DN_WSLOT_W-1:0] arrive_wslot,
     input wire [           13:0] arrive_qpn,
 
-    // uses taken and given back by the engine lane
+    // uses taken and given back by staging
     input wire                   use_valid,
     input wire [`DN_WSLOT_W-1:0] use_wslot,
     input wire                   use_inc,
     input wire                   use_dec,
-
-    // uses given back by the commit lane
-    input wire                   commit_use_valid,
-    input wire [`DN_WSLOT_W-1:0] commit_use_wslot,
 
     // WQEs retired by reliability
     input wire                   retire_valid,
@@ -74,7 +70,6 @@ module dn_sched_slots (
         use_count_reg[w] <= use_count_reg[w] +
                             {{(USE_W - 1) {1'b0}}, (use_valid && use_inc && (use_wslot == w[WSLOT_W-1:0]))} -
                             {{(USE_W - 1) {1'b0}}, (use_valid && use_dec && (use_wslot == w[WSLOT_W-1:0]))} -
-                            {{(USE_W - 1) {1'b0}}, (commit_use_valid && (commit_use_wslot == w[WSLOT_W-1:0]))} -
                             {{(USE_W - 1) {1'b0}}, (use_dec_valid && (use_dec_wslot == w[WSLOT_W-1:0]))};
       end
       if (arrive_valid) begin

@@ -22,7 +22,7 @@ module dn_sched_stage #(
     output wire                                 ring_pop,
     output wire [                          2:0] ring_pop_class,
 
-    // loads and requeues
+    // state operations
     output reg                    op_valid,
     input  wire                   op_ready,
     output reg  [  `DN_SOP_W-1:0] op_kind,
@@ -30,31 +30,22 @@ module dn_sched_stage #(
     output reg  [`DN_WSLOT_W-1:0] op_wslot,
     output reg  [            7:0] op_gen,
     output reg  [           31:0] op_offset,
+    output reg  [  `DN_PSN_W-1:0] op_psn,
+    output reg                    op_done,
+    output reg                    op_packet,
     output reg                    op_release,
+    output reg                    op_set_error,
+    output reg                    op_rd_inc,
+    output reg  [            7:0] op_ack_count,
+    output reg                    op_first_write,
     output reg                    op_front,
+    output reg  [  `DN_PSN_W-1:0] op_last_psn,
     output reg  [`DN_SCONN_W-1:0] op_conn,
     input  wire                   rsp_valid,
+    input  wire                   rsp_ok,
     input  wire [   `DN_SQ_W-1:0] rsp_qp,
     input  wire [   `DN_SW_W-1:0] rsp_info,
     input  wire [   `DN_SP_W-1:0] rsp_first,
-
-    // commits
-    output reg                    commit_valid,
-    input  wire                   commit_ready,
-    output reg  [`DN_CSLOT_W-1:0] commit_cslot,
-    output reg  [`DN_WSLOT_W-1:0] commit_wslot,
-    output reg  [            7:0] commit_gen,
-    output reg  [           31:0] commit_offset,
-    output reg  [  `DN_PSN_W-1:0] commit_psn,
-    output reg                    commit_done,
-    output reg                    commit_packet,
-    output reg                    commit_set_error,
-    output reg                    commit_rd_inc,
-    output reg  [            7:0] commit_ack_count,
-    output reg                    commit_first_write,
-    output reg  [  `DN_PSN_W-1:0] commit_last_psn,
-    input  wire                   commit_rsp_valid,
-    input  wire                   commit_rsp_ok,
 
     // connection segment
     output wire                    m_sctx_valid,
@@ -150,18 +141,8 @@ module dn_sched_stage #(
   // ==========================================================================
   // Sizes and states
   // ==========================================================================
-  function integer clog2;
-    input integer value;
-    begin
-      clog2 = 1;
-      while ((1 << clog2) < value) begin
-        clog2 = clog2 + 1;
-      end
-    end
-  endfunction
-
   localparam N = CONTEXTS;
-  localparam CTX_W = clog2(CONTEXTS);
+  localparam CTX_W = 4;
   localparam PIECES = 4;
   localparam TRANS = 8;
   localparam FRAME_EXTRA = 64;
@@ -214,8 +195,6 @@ module dn_sched_stage #(
   reg [          N-1:0] front_reg;
   reg [          N-1:0] wake_reg;
   reg [          N-1:0] stale_reg;
-  // the plan has given back what the packet does not use
-  reg [          N-1:0] sized_reg;
   reg [          1:0] kind_reg     [0:N-1];
   reg [          7:0] error_reg    [0:N-1];
 
@@ -258,7 +237,6 @@ module dn_sched_stage #(
   // per-state masks
   reg [N-1:0] free_mask;
   reg [N-1:0] op_mask;
-  reg [N-1:0] commit_mask;
   reg [N-1:0] conn_mask;
   reg [N-1:0] body_mask;
   reg [N-1:0] alloc_mask;
@@ -268,8 +246,7 @@ module dn_sched_stage #(
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       free_mask[i]     = (state_reg[i] == C_FREE);
-      op_mask[i]       = (state_reg[i] == C_OP) && (opk_reg[i] != `DN_SOP_COMMIT);
-      commit_mask[i]   = (state_reg[i] == C_OP) && (opk_reg[i] == `DN_SOP_COMMIT);
+      op_mask[i]       = (state_reg[i] == C_OP);
       conn_mask[i]     = (state_reg[i] == C_CONN);
       body_mask[i]     = (state_reg[i] == C_BODY);
       alloc_mask[i]    = (state_reg[i] == C_ALLOC);
@@ -315,17 +292,11 @@ module dn_sched_stage #(
   // ==========================================================================
   // Class selection
   // ==========================================================================
-  localparam AHEAD_W = 18;
-
-  wire plan_refund_valid;
-  wire [2:0] plan_refund_class;
-  wire [13:0] plan_refund_bytes;
   wire refund_valid;
   wire [2:0] refund_class;
   wire [13:0] refund_bytes;
   wire return_valid;
   wire [2:0] return_class;
-  wire [13:0] return_bytes;
   wire new_ctx;
   wire [2:0] pick_class;
   wire [CTX_W:0] free_pick = pick_from(free_mask, {CTX_W{1'b0}});
@@ -342,75 +313,22 @@ module dn_sched_stage #(
     end
   end
 
-  // bytes still counted for the contexts parked on a key miss
-  function [13:0] held_bytes;
-    input sized;
-    input [12:0] pay;
-    begin
-      held_bytes = sized ? {1'b0, pay} + FRAME_EXTRA[13:0] : FRAME_MAX[13:0];
-    end
-  endfunction
-
-  // The sum takes two register stages, each context's bytes and then groups
-  // of four, to keep it off the class choice. A context leaves the sum two
-  // cycles after it leaves its park, which is no later than its bytes leave
-  // the count through its next operation.
-  localparam GROUPS = (N + 3) / 4;
-
-  reg [          13:0] park_bytes_reg [0:N-1];
-  reg [           2:0] park_class_reg [0:N-1];
-  reg [     AHEAD_W-1:0] park_group_reg [0:8*GROUPS-1];
-  reg [     AHEAD_W-1:0] group_sum;
-  reg [     AHEAD_W-1:0] class_sum;
-  reg [8*AHEAD_W-1:0] parked_bytes;
-  integer pc;
-  integer pg;
-  integer pi;
-  integer pr;
-  integer sc;
-  integer sg;
-
-  reg [     AHEAD_W-1:0] group_next [0:8*GROUPS-1];
-
+  // contexts parked on a key miss
+  reg [8*(CTX_W+1)-1:0] parked_count;
   always @(*) begin
-    for (pc = 0; pc < 8; pc = pc + 1) begin
-      for (pg = 0; pg < GROUPS; pg = pg + 1) begin
-        group_sum = {AHEAD_W{1'b0}};
-        for (pi = 4 * pg; pi < 4 * pg + 4; pi = pi + 1) begin
-          if ((pi < N) && (park_class_reg[pi] == pc[2:0])) begin
-            group_sum = group_sum + {{(AHEAD_W - 14) {1'b0}}, park_bytes_reg[pi]};
-          end
-        end
-        group_next[pc*GROUPS+pg] = group_sum;
+    parked_count = {(8 * (CTX_W + 1)) {1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (state_reg[i] == C_PARKED) begin
+        parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] =
+            parked_count[class_reg[i]*(CTX_W+1)+:(CTX_W+1)] + 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (pr = 0; pr < N; pr = pr + 1) begin
-      park_bytes_reg[pr] <= (!rst && (state_reg[pr] == C_PARKED)) ?
-                            held_bytes(sized_reg[pr], pay_reg[pr]) : 14'd0;
-      park_class_reg[pr] <= class_reg[pr];
-    end
-    for (pr = 0; pr < 8 * GROUPS; pr = pr + 1) begin
-      park_group_reg[pr] <= rst ? {AHEAD_W{1'b0}} : group_next[pr];
-    end
-  end
-
-  always @(*) begin
-    for (sc = 0; sc < 8; sc = sc + 1) begin
-      class_sum = {AHEAD_W{1'b0}};
-      for (sg = 0; sg < GROUPS; sg = sg + 1) begin
-        class_sum = class_sum + park_group_reg[sc*GROUPS+sg];
-      end
-      parked_bytes[sc*AHEAD_W+:AHEAD_W] = class_sum;
     end
   end
 
   // The pop and the pick are in the same cycle, so the head taken is the
   // head removed.
   dn_sched_class #(
-      .PARK_W(AHEAD_W)
+      .PARK_W(CTX_W + 1)
   ) u_class (
       .clk         (clk),
       .rst         (rst),
@@ -422,19 +340,15 @@ module dn_sched_stage #(
       .room        (free_pick[CTX_W]),
       .pop         (new_ctx),
       .pop_class   (pick_class),
-      .plan_valid  (plan_refund_valid),
-      .plan_class  (plan_refund_class),
-      .plan_bytes  (plan_refund_bytes),
       .refund_valid(refund_valid),
       .refund_class(refund_class),
       .refund_bytes(refund_bytes),
       .return_valid(return_valid),
       .return_class(return_class),
-      .return_bytes(return_bytes),
       .sent_valid  (sent_valid),
       .sent_class  (sent_class),
       .sent_bytes  (sent_bytes),
-      .parked      (parked_bytes)
+      .parked      (parked_count)
   );
 
   assign ring_pop       = new_ctx;
@@ -443,117 +357,84 @@ module dn_sched_stage #(
   // ==========================================================================
   // State operations
   // ==========================================================================
-  // Loads answer exactly four cycles after the engine lane takes them and
-  // commits two cycles after the commit lane takes them, so the context of
-  // each answer is known from a short shift.
-  localparam LOAD_LATENCY = 4;
-  localparam COMMIT_LATENCY = 2;
-
+  // The operation port answers exactly two cycles after it takes an
+  // operation, so the context of each answer is known from a short shift.
   reg  [  CTX_W-1:0] op_rr_reg;
   reg  [  CTX_W-1:0] op_ctx_reg;
-  reg  [LOAD_LATENCY-1:0] load_track_reg;
-  reg  [LOAD_LATENCY*CTX_W-1:0] load_ctx_reg;
+  reg                track0_valid_reg;
+  reg  [  CTX_W-1:0] track0_ctx_reg;
+  reg  [`DN_SOP_W-1:0] track0_kind_reg;
+  reg                track1_valid_reg;
+  reg  [  CTX_W-1:0] track1_ctx_reg;
+  reg  [`DN_SOP_W-1:0] track1_kind_reg;
   wire [    CTX_W:0] op_pick = pick_from(op_mask, op_rr_reg);
   wire               op_load = (!op_valid || op_ready) && op_pick[CTX_W];
   wire [  CTX_W-1:0] op_index = op_pick[CTX_W-1:0];
   wire               op_taken = op_valid && op_ready;
-  wire               op_answer = (op_kind == `DN_SOP_LOAD_QP) || (op_kind == `DN_SOP_CONN);
+  wire               op_answer = (op_kind == `DN_SOP_LOAD_QP) || (op_kind == `DN_SOP_CONN) ||
+                                 (op_kind == `DN_SOP_LOAD_WQE) || (op_kind == `DN_SOP_COMMIT);
 
   // fields of the picked context
   // Records keep every field, and each step reads only some.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   `DN_SQ_W-1:0] oq = qp_reg[op_index];
+  wire [   `DN_SW_W-1:0] oinfo = info_reg[op_index];
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   ofirst = !first_reg[op_index][`DN_SP_VALID];
+  wire                   ofetch = is_fetch(oinfo[`DN_SW_OP]);
+  wire                   olast = last_reg[op_index];
+  wire [            7:0] oack = oq[`DN_SQ_ACK_COUNT];
+  wire                   oackreq = olast || ofetch || (oack + 1'b1 >= cfg[`DN_CFG_ACK_REQ_INTV]);
 
   always @(posedge clk) begin
     if (rst) begin
-      op_valid       <= 1'b0;
-      op_rr_reg      <= {CTX_W{1'b0}};
-      op_kind        <= `DN_SOP_LOAD_QP;
-      op_wslot       <= {`DN_WSLOT_W{1'b0}};
-      op_front       <= 1'b0;
-      load_track_reg <= {LOAD_LATENCY{1'b0}};
+      op_valid         <= 1'b0;
+      op_rr_reg        <= {CTX_W{1'b0}};
+      op_kind          <= `DN_SOP_LOAD_QP;
+      op_wslot         <= {`DN_WSLOT_W{1'b0}};
+      op_front         <= 1'b0;
+      track0_valid_reg <= 1'b0;
+      track1_valid_reg <= 1'b0;
     end else begin
-      load_track_reg <= {load_track_reg[LOAD_LATENCY-2:0], op_taken && op_answer};
-      load_ctx_reg   <= {load_ctx_reg[(LOAD_LATENCY-1)*CTX_W-1:0], op_ctx_reg};
+      track0_valid_reg <= op_taken && op_answer;
+      track0_ctx_reg   <= op_ctx_reg;
+      track0_kind_reg  <= op_kind;
+      track1_valid_reg <= track0_valid_reg;
+      track1_ctx_reg   <= track0_ctx_reg;
+      track1_kind_reg  <= track0_kind_reg;
       if (op_taken) begin
         op_valid <= 1'b0;
       end
       if (op_load) begin
-        op_valid   <= 1'b1;
-        op_rr_reg  <= op_index + 1'b1;
-        op_ctx_reg <= op_index;
-        op_kind    <= opk_reg[op_index];
-        op_cslot   <= cslot_reg[op_index];
+        op_valid       <= 1'b1;
+        op_rr_reg      <= op_index + 1'b1;
+        op_ctx_reg     <= op_index;
+        op_kind        <= opk_reg[op_index];
+        op_cslot       <= cslot_reg[op_index];
         // A load comes before the context holds its QP's record.
-        op_wslot   <= (opk_reg[op_index] == `DN_SOP_LOAD_QP) ? {`DN_WSLOT_W{1'b0}} : oq[`DN_SQ_CUR];
-        op_gen     <= oq[`DN_SQ_GEN];
-        op_release <= release_reg[op_index];
-        op_front   <= front_reg[op_index] && ofirst;
-        op_conn    <= conn_reg[op_index];
-        op_offset  <= (opk_reg[op_index] == `DN_SOP_CREDIT_PARK) ? {27'd0, oq[`DN_SQ_RD_OUT]} : 32'd0;
-      end
-    end
-  end
-
-  // commits
-  reg  [  CTX_W-1:0] commit_rr_reg;
-  reg  [  CTX_W-1:0] commit_ctx_reg;
-  reg  [COMMIT_LATENCY-1:0] commit_track_reg;
-  reg  [COMMIT_LATENCY*CTX_W-1:0] commit_track_ctx_reg;
-  wire [    CTX_W:0] commit_pick = pick_from(commit_mask, commit_rr_reg);
-  wire               commit_load = (!commit_valid || commit_ready) && commit_pick[CTX_W];
-  wire [  CTX_W-1:0] commit_index = commit_pick[CTX_W-1:0];
-  wire               commit_taken = commit_valid && commit_ready;
-
-  // Records keep every field, and each step reads only some.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   `DN_SQ_W-1:0] cq = qp_reg[commit_index];
-  wire [   `DN_SW_W-1:0] cinfo = info_reg[commit_index];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                   cfirst = !first_reg[commit_index][`DN_SP_VALID];
-  wire                   cfetch = is_fetch(cinfo[`DN_SW_OP]);
-  wire                   clast = last_reg[commit_index];
-  wire [            7:0] cack = cq[`DN_SQ_ACK_COUNT];
-  wire                   cackreq = clast || cfetch || (cack + 1'b1 >= cfg[`DN_CFG_ACK_REQ_INTV]);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      commit_valid     <= 1'b0;
-      commit_rr_reg    <= {CTX_W{1'b0}};
-      commit_track_reg <= {COMMIT_LATENCY{1'b0}};
-    end else begin
-      commit_track_reg     <= {commit_track_reg[COMMIT_LATENCY-2:0], commit_taken};
-      commit_track_ctx_reg <= {commit_track_ctx_reg[(COMMIT_LATENCY-1)*CTX_W-1:0], commit_ctx_reg};
-      if (commit_taken) begin
-        commit_valid <= 1'b0;
-      end
-      if (commit_load) begin
-        commit_valid       <= 1'b1;
-        commit_rr_reg      <= commit_index + 1'b1;
-        commit_ctx_reg     <= commit_index;
-        commit_cslot       <= cslot_reg[commit_index];
-        commit_wslot       <= cq[`DN_SQ_CUR];
-        commit_gen         <= cq[`DN_SQ_GEN];
-        commit_offset      <= 32'd0;
-        commit_psn         <= cq[`DN_SQ_PSN];
-        commit_done        <= 1'b1;
-        commit_packet      <= 1'b0;
-        commit_set_error   <= (kind_reg[commit_index] == `DN_SKIND_ERROR);
-        commit_rd_inc      <= 1'b0;
-        commit_ack_count   <= cack;
-        commit_first_write <= 1'b0;
-        commit_last_psn    <= cq[`DN_SQ_PSN];
-        if (kind_reg[commit_index] == `DN_SKIND_PACKET) begin
-          commit_offset      <= new_offset_reg[commit_index];
-          commit_psn         <= cq[`DN_SQ_PSN] + span_reg[commit_index];
-          commit_done        <= clast;
-          commit_packet      <= 1'b1;
-          commit_rd_inc      <= cfetch && cfirst;
-          commit_ack_count   <= cackreq ? 8'd0 : cack + 1'b1;
-          commit_first_write <= cfirst;
-          commit_last_psn    <= cq[`DN_SQ_PSN] + wqe_span_reg[commit_index] - 1'b1;
+        op_wslot       <= (opk_reg[op_index] == `DN_SOP_LOAD_QP) ? {`DN_WSLOT_W{1'b0}} : oq[`DN_SQ_CUR];
+        op_gen         <= oq[`DN_SQ_GEN];
+        op_release     <= release_reg[op_index];
+        op_front       <= front_reg[op_index] && ofirst;
+        op_conn        <= conn_reg[op_index];
+        op_offset      <= (opk_reg[op_index] == `DN_SOP_CREDIT_PARK) ? {27'd0, oq[`DN_SQ_RD_OUT]} : 32'd0;
+        op_psn         <= oq[`DN_SQ_PSN];
+        op_done        <= 1'b1;
+        op_packet      <= 1'b0;
+        op_set_error   <= (kind_reg[op_index] == `DN_SKIND_ERROR);
+        op_rd_inc      <= 1'b0;
+        op_ack_count   <= oack;
+        op_first_write <= 1'b0;
+        op_last_psn    <= oq[`DN_SQ_PSN];
+        if (kind_reg[op_index] == `DN_SKIND_PACKET) begin
+          op_offset      <= new_offset_reg[op_index];
+          op_psn         <= oq[`DN_SQ_PSN] + span_reg[op_index];
+          op_done        <= olast;
+          op_packet      <= 1'b1;
+          op_rd_inc      <= ofetch && ofirst;
+          op_ack_count   <= oackreq ? 8'd0 : oack + 1'b1;
+          op_first_write <= ofirst;
+          op_last_psn    <= oq[`DN_SQ_PSN] + wqe_span_reg[op_index] - 1'b1;
         end
       end
     end
@@ -611,7 +492,7 @@ module dn_sched_stage #(
   reg  [CTX_W-1:0] swrd_ctx_reg;
   reg  [CTX_W-1:0] body_rr_reg;
   wire [  CTX_W:0] body_pick = pick_from(body_mask, body_rr_reg);
-  wire             body_load = (!swrd_valid_reg || m_swrd_ready) && body_pick[CTX_W];
+  wire             body_load = !swrd_valid_reg && body_pick[CTX_W];
   wire             body_ctx_valid;
   wire [CTX_W-1:0] body_ctx;
 
@@ -660,9 +541,6 @@ module dn_sched_stage #(
   // ==========================================================================
   // Packet plan
   // ==========================================================================
-  wire                      size_valid;
-  wire [         CTX_W-1:0] size_ctx;
-  wire [              12:0] size_pay;
   wire                      plan_valid;
   wire [         CTX_W-1:0] plan_ctx;
   wire [               1:0] plan_kind;
@@ -693,9 +571,6 @@ module dn_sched_stage #(
       .in_offset     (body_qp[`DN_SQ_OFFSET]),
       .in_pmtu       (pmtu_of(body_qp[`DN_SQ_PMTU])),
       .in_op         (info_reg[body_ctx][`DN_SW_OP]),
-      .size_valid    (size_valid),
-      .size_ctx      (size_ctx),
-      .size_pay      (size_pay),
       .out_valid     (plan_valid),
       .out_ctx       (plan_ctx),
       .out_kind      (plan_kind),
@@ -762,9 +637,7 @@ module dn_sched_stage #(
         skey_data_reg[`DN_KREQ_VA]  <= key_piece[`DN_SPIECE_VA] + {51'd0, key_done};
         skey_data_reg[`DN_KREQ_LEN] <= {19'd0, key_piece[`DN_SPIECE_LEN] - key_done};
         skey_data_reg[`DN_KREQ_PD]  <= qp_reg[kpick_ctx_reg][`DN_SQ_PD];
-        skey_data_reg[`DN_KREQ_TAG] <= {
-          {(13 - CTX_W) {1'b0}}, trans_count_reg[kpick_ctx_reg][2:0], kpick_ctx_reg
-        };
+        skey_data_reg[`DN_KREQ_TAG] <= {9'd0, trans_count_reg[kpick_ctx_reg][2:0], kpick_ctx_reg};
       end
     end
   end
@@ -856,7 +729,7 @@ module dn_sched_stage #(
   wire [      CTX_W:0] alloc_wake_pick = pick_from(alloc_mask & wake_reg, alloc_rr_reg);
   wire [      CTX_W:0] alloc_pick = alloc_wake_pick[CTX_W] ? alloc_wake_pick :
                                     pick_from(alloc_mask, alloc_rr_reg);
-  wire                 alloc_free = !alloc_valid_reg || m_alloc_ready;
+  wire                 alloc_free = !alloc_valid_reg;
   wire                 withdraw_load = alloc_free && withdraw_pick[CTX_W];
   wire                 alloc_load = alloc_free && !withdraw_pick[CTX_W] && alloc_pick[CTX_W];
   wire [    CTX_W-1:0] alloc_index = alloc_pick[CTX_W-1:0];
@@ -1048,7 +921,7 @@ module dn_sched_stage #(
   // ==========================================================================
   // One context at a time offers its packet. The offer starts only when its
   // range and its read job have room, and both only grow while it waits.
-  wire             fin_load = (!fin_valid_reg || fin_end) && finish_valid;
+  wire             fin_load = !fin_valid_reg && finish_valid;
 
   // A discard of the QP that meets a committed packet not yet in the table
   // marks it, and the packet is created already discarded, so a restart
@@ -1071,12 +944,12 @@ module dn_sched_stage #(
     if (rst) begin
       fin_valid_reg <= 1'b0;
     end else begin
-      if (fin_end) begin
-        fin_valid_reg <= 1'b0;
-      end
       if (fin_load) begin
         fin_valid_reg <= 1'b1;
         fin_ctx_reg   <= finish_ctx;
+      end
+      if (fin_end) begin
+        fin_valid_reg <= 1'b0;
       end
     end
   end
@@ -1157,7 +1030,7 @@ module dn_sched_stage #(
   wire [CTX_W-1:0] read_done_ctx;
 
   dn_sched_read #(
-      .CTX_W(CTX_W)
+      .CONTEXTS(N)
   ) u_read (
       .clk          (clk),
       .rst          (rst),
@@ -1180,11 +1053,10 @@ module dn_sched_stage #(
   // ==========================================================================
   // Commit answers
   // ==========================================================================
-  wire                answer = rsp_valid && load_track_reg[LOAD_LATENCY-1];
-  wire [   CTX_W-1:0] answer_ctx = load_ctx_reg[(LOAD_LATENCY-1)*CTX_W+:CTX_W];
-  wire                commit_answer = commit_rsp_valid && commit_track_reg[COMMIT_LATENCY-1];
-  wire [   CTX_W-1:0] commit_answer_ctx = commit_track_ctx_reg[(COMMIT_LATENCY-1)*CTX_W+:CTX_W];
-  wire                commit_is_packet = (kind_reg[commit_answer_ctx] == `DN_SKIND_PACKET);
+  wire                answer = rsp_valid && track1_valid_reg;
+  wire                commit_answer = answer && (track1_kind_reg == `DN_SOP_COMMIT);
+  wire [   CTX_W-1:0] answer_ctx = track1_ctx_reg;
+  wire                commit_packet = (kind_reg[answer_ctx] == `DN_SKIND_PACKET);
 
   dn_fifo #(
       .WIDTH(CTX_W),
@@ -1192,13 +1064,13 @@ module dn_sched_stage #(
   ) u_finish_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(commit_answer && commit_rsp_ok && (kind_reg[commit_answer_ctx] != `DN_SKIND_SKIP)),
+      .s_valid(commit_answer && rsp_ok && (kind_reg[answer_ctx] != `DN_SKIND_SKIP)),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (commit_answer_ctx),
+      .s_data (answer_ctx),
       .m_valid(finish_valid),
       .m_ready(fin_load),
       .m_data (finish_ctx),
@@ -1209,39 +1081,31 @@ module dn_sched_stage #(
       // slang lint_on empty-output-connection
   );
 
-  // A planned packet gives back the rest of its frame as soon as its size is
-  // known, and a step that ends without a packet gives back what it still
-  // holds.
-  assign plan_refund_valid = size_valid;
-  assign plan_refund_class = class_reg[size_ctx];
-  assign plan_refund_bytes = FRAME_MAX[13:0] - {1'b0, size_pay} - FRAME_EXTRA[13:0];
-
-  assign refund_valid = commit_answer && commit_rsp_ok &&
-                        !(commit_is_packet && sized_reg[commit_answer_ctx]);
-  assign refund_class = class_reg[commit_answer_ctx];
-  assign refund_bytes = commit_is_packet ?
-                        FRAME_MAX[13:0] - {1'b0, pay_reg[commit_answer_ctx]} - FRAME_EXTRA[13:0] :
-                        held_bytes(sized_reg[commit_answer_ctx], pay_reg[commit_answer_ctx]);
+  assign refund_valid = commit_answer && rsp_ok;
+  assign refund_class = class_reg[answer_ctx];
+  assign refund_bytes = commit_packet ? FRAME_MAX[13:0] - {1'b0, pay_reg[answer_ctx]} - FRAME_EXTRA[13:0] :
+                        FRAME_MAX[13:0];
   assign return_valid = op_taken && !op_answer;
   assign return_class = class_reg[op_ctx_reg];
-  assign return_bytes = held_bytes(sized_reg[op_ctx_reg], pay_reg[op_ctx_reg]);
 
-  assign charge_valid  = commit_answer && commit_rsp_ok && commit_is_packet;
-  assign charge_cslot  = cslot_reg[commit_answer_ctx];
-  assign charge_pay    = pay_reg[commit_answer_ctx];
-  assign charge_opcode = opcode_reg[commit_answer_ctx];
+  assign charge_valid  = commit_answer && rsp_ok && commit_packet;
+  assign charge_cslot  = cslot_reg[answer_ctx];
+  assign charge_pay    = pay_reg[answer_ctx];
+  assign charge_opcode = opcode_reg[answer_ctx];
 
   // ==========================================================================
   // Context steps
   // ==========================================================================
-  // The load's answer carries the current WQE's records, so the readiness
-  // checks are made on it directly.
+  // Records keep every field, and each step reads only some.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_SQ_W-1:0] aq = qp_reg[answer_ctx];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] rsp_op = rsp_info[`DN_SW_OP];
   wire rsp_first_time = !rsp_first[`DN_SP_VALID];
-  wire [4:0] rsp_max_rd = (rsp_qp[`DN_SQ_MAX_RD] == 4'd0) ? 5'd1 : {1'b0, rsp_qp[`DN_SQ_MAX_RD]};
+  wire [4:0] aq_max_rd = (aq[`DN_SQ_MAX_RD] == 4'd0) ? 5'd1 : {1'b0, aq[`DN_SQ_MAX_RD]};
   wire credit_wait = rsp_first_time &&
-                     ((rsp_info[FLAG_BASE+`DN_WQEF_FENCE] && (rsp_qp[`DN_SQ_RD_OUT] != 5'd0)) ||
-                      (is_fetch(rsp_op) && (rsp_qp[`DN_SQ_RD_OUT] >= rsp_max_rd)));
+                     ((rsp_info[FLAG_BASE+`DN_WQEF_FENCE] && (aq[`DN_SQ_RD_OUT] != 5'd0)) ||
+                      (is_fetch(rsp_op) && (aq[`DN_SQ_RD_OUT] >= aq_max_rd)));
 
   task automatic go_op;
     input [CTX_W-1:0] index;
@@ -1277,7 +1141,6 @@ module dn_sched_stage #(
         cells_reg[new_index] <= 5'd0;
         wake_reg[new_index]  <= ring_wake[pick_class];
         stale_reg[new_index] <= 1'b0;
-        sized_reg[new_index] <= 1'b0;
         go_op(new_index, `DN_SOP_LOAD_QP, 1'b0);
       end
 
@@ -1285,60 +1148,66 @@ module dn_sched_stage #(
       if (op_load) begin
         state_reg[op_index] <= C_OP_WAIT;
       end
-      if (commit_load) begin
-        state_reg[commit_index] <= C_OP_WAIT;
-      end
       if (op_taken && !op_answer) begin
         state_reg[op_ctx_reg] <= C_FREE;
       end
 
-      // loads, with the records of the current WQE
+      // operation answers
       if (answer) begin
-        qp_reg[answer_ctx] <= rsp_qp;
-        // A packet of a refetched QP below the una it was refetched at is
-        // created discarded, so only its range goes out.
-        stale_reg[answer_ctx] <= rsp_qp[`DN_SQ_SKIP] &&
-                                 ($signed(rsp_qp[`DN_SQ_PSN] - rsp_qp[`DN_SQ_FLOOR]) < 0);
-        info_reg[answer_ctx]  <= rsp_info;
-        first_reg[answer_ctx] <= rsp_first;
-        if (!rsp_qp[`DN_SQ_CUR_VALID] || (rsp_qp[`DN_SQ_PAUSED] && !rsp_qp[`DN_SQ_ERROR])) begin
-          // A parked QP gives up any claim it holds on its class's cells.
-          state_reg[answer_ctx] <= C_WITHDRAW;
-        end else if (!rsp_qp[`DN_SQ_CONN_VALID] && !rsp_qp[`DN_SQ_ERROR]) begin
-          state_reg[answer_ctx] <= C_CONN;
-        end else if (rsp_qp[`DN_SQ_ERROR] || rsp_info[`DN_SW_FLUSHED]) begin
-          // A WQE whose range reliability already holds is completed from
-          // that range, so it is passed over without a second one.
-          kind_reg[answer_ctx] <= rsp_first_time ? `DN_SKIND_FLUSH : `DN_SKIND_SKIP;
-          go_op(answer_ctx, `DN_SOP_COMMIT, 1'b0);
-        end else if (credit_wait) begin
-          go_op(answer_ctx, `DN_SOP_CREDIT_PARK, 1'b1);
-        end else begin
-          state_reg[answer_ctx] <= C_BODY;
-        end
-      end
+        case (track1_kind_reg)
+          `DN_SOP_LOAD_QP, `DN_SOP_CONN: begin
+            qp_reg[answer_ctx] <= rsp_qp;
+            // A packet of a refetched QP below the una it was refetched at
+            // is created discarded, so only its range goes out.
+            stale_reg[answer_ctx] <= rsp_qp[`DN_SQ_SKIP] &&
+                                     ($signed(rsp_qp[`DN_SQ_PSN] - rsp_qp[`DN_SQ_FLOOR]) < 0);
+            if (!rsp_qp[`DN_SQ_CUR_VALID] || (rsp_qp[`DN_SQ_PAUSED] && !rsp_qp[`DN_SQ_ERROR])) begin
+              // A parked QP gives up any claim it holds on its class's cells.
+              state_reg[answer_ctx] <= C_WITHDRAW;
+            end else if (!rsp_qp[`DN_SQ_CONN_VALID] && !rsp_qp[`DN_SQ_ERROR]) begin
+              state_reg[answer_ctx] <= C_CONN;
+            end else begin
+              go_op(answer_ctx, `DN_SOP_LOAD_WQE, 1'b0);
+            end
+          end
 
-      // commits
-      if (commit_answer) begin
-        if (commit_rsp_ok) begin
-          if (kind_reg[commit_answer_ctx] == `DN_SKIND_SKIP) begin
-            state_reg[commit_answer_ctx] <= C_FREE;
-          end else begin
-            state_reg[commit_answer_ctx] <= C_DONE;
+          `DN_SOP_LOAD_WQE: begin
+            info_reg[answer_ctx]  <= rsp_info;
+            first_reg[answer_ctx] <= rsp_first;
+            // A WQE whose range reliability already holds is completed from
+            // that range, so it is passed over without a second one.
+            if (aq[`DN_SQ_ERROR] || rsp_info[`DN_SW_FLUSHED]) begin
+              kind_reg[answer_ctx] <= rsp_first_time ? `DN_SKIND_FLUSH : `DN_SKIND_SKIP;
+              go_op(answer_ctx, `DN_SOP_COMMIT, 1'b0);
+            end else if (credit_wait) begin
+              go_op(answer_ctx, `DN_SOP_CREDIT_PARK, 1'b1);
+            end else begin
+              state_reg[answer_ctx] <= C_BODY;
+            end
           end
-        end else if (commit_is_packet && (cells_reg[commit_answer_ctx] != 5'd0)) begin
-          // A step that lost to a rewind returns its cells first.
-          state_reg[commit_answer_ctx]      <= C_DFREE;
-          opk_reg[commit_answer_ctx]        <= `DN_SOP_REQUEUE;
-          release_reg[commit_answer_ctx]    <= 1'b0;
-          park_after_reg[commit_answer_ctx] <= 1'b0;
-        end else begin
-          if (commit_is_packet) begin
-            pt_unhold_valid <= 1'b1;
-            pt_unhold_class <= class_reg[commit_answer_ctx];
+
+          default: begin
+            if (rsp_ok) begin
+              if (kind_reg[answer_ctx] == `DN_SKIND_SKIP) begin
+                state_reg[answer_ctx] <= C_FREE;
+              end else begin
+                state_reg[answer_ctx] <= C_DONE;
+              end
+            end else if (commit_packet && (cells_reg[answer_ctx] != 5'd0)) begin
+              // A step that lost to a rewind returns its cells first.
+              state_reg[answer_ctx]      <= C_DFREE;
+              opk_reg[answer_ctx]        <= `DN_SOP_REQUEUE;
+              release_reg[answer_ctx]    <= 1'b0;
+              park_after_reg[answer_ctx] <= 1'b0;
+            end else begin
+              if (commit_packet) begin
+                pt_unhold_valid <= 1'b1;
+                pt_unhold_class <= class_reg[answer_ctx];
+              end
+              go_op(answer_ctx, `DN_SOP_REQUEUE, 1'b0);
+            end
           end
-          go_op(commit_answer_ctx, `DN_SOP_REQUEUE, 1'b0);
-        end
+        endcase
       end
 
       // connection segments
@@ -1366,11 +1235,7 @@ module dn_sched_stage #(
         swap_reg[body_ctx]  <= s_swrd_rsp_data[`DN_WQE_SWAP_ADD];
       end
 
-      // sizes and plans
-      if (size_valid) begin
-        sized_reg[size_ctx] <= 1'b1;
-        pay_reg[size_ctx]   <= size_pay;
-      end
+      // plans
       if (plan_valid) begin
         kind_reg[plan_ctx]        <= plan_kind;
         error_reg[plan_ctx]       <= plan_error;

@@ -7,7 +7,7 @@ module tb;
 
   localparam int CLASSES = 8;
   localparam int CONTEXTS = 16;
-  localparam int PARK_W = 18;
+  localparam int PARK_W = 5;
   localparam int FRAME_MAX = 4160;
   localparam int LIMIT_UNITS = 1024;
   localparam int UNIT = 64;
@@ -37,7 +37,6 @@ module tb;
   logic [               13:0] refund_bytes;
   logic                       return_valid;
   logic [                2:0] return_class;
-  wire  [               13:0] return_bytes = 14'(FRAME_MAX);
   logic                       sent_valid;
   logic [                2:0] sent_class;
   logic [               13:0] sent_bytes;
@@ -56,15 +55,11 @@ module tb;
       .room        (room),
       .pop         (pop),
       .pop_class   (pop_class),
-      .plan_valid  (1'b0),
-      .plan_class  (3'd0),
-      .plan_bytes  (14'd0),
       .refund_valid(refund_valid),
       .refund_class(refund_class),
       .refund_bytes(refund_bytes),
       .return_valid(return_valid),
       .return_class(return_class),
-      .return_bytes(return_bytes),
       .sent_valid  (sent_valid),
       .sent_class  (sent_class),
       .sent_bytes  (sent_bytes),
@@ -131,13 +126,12 @@ module tb;
     return value;
   endfunction
 
-  // bytes of the parked contexts, each still counting a full frame
   function automatic int parked_of(int c);
-    int bytes = 0;
+    int count = 0;
     foreach (contexts[k]) begin
-      if (contexts[k].cls == c && contexts[k].park) bytes += FRAME_MAX;
+      if (contexts[k].cls == c && contexts[k].park) count++;
     end
-    return bytes;
+    return count;
   endfunction
 
   // weighted part of the limit among the classes that are on a ring or hold
