@@ -77,8 +77,19 @@ The faults and gaps known in the design are listed in the following table.
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
        one port, so staging reaches about one packet every 3.6 cycles for
-       small SENDs (``sched_rates``). The WQE load could be folded into the
-       QP load, whose answer would then carry the current WQE's records.
+       small SENDs (``sched_rates``). An engine whose loads answer with the
+       current WQE's records and whose commits take a port and lane of their
+       own, with the packet size given back to the class count from the
+       plan's third stage and one payload read job taken a cycle, reached
+       0.313 packets a cycle with 16 contexts and 0.380 with 32, whose
+       context arrays would pass the 4,096 bits that synthesis allows
+       outside the RAM wrappers. That engine keeps a full 32 KB quantum of
+       4,096-byte frames ready for one QP a class, and in the one-QP-a-class
+       phase of ``top_shares`` (seed 1) the responder then held up to 226 of
+       its 256 RX cells and refused a WRITE for room, where it holds at most
+       189 behind the present engine. The faster engine waits for a
+       responder that places such bursts of one QP without filling its RX
+       buffer.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
