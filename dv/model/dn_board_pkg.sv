@@ -68,6 +68,7 @@ package dn_board_pkg;
     longint unsigned bytes_checked[2];
     longint unsigned naks_checked[2];
     longint unsigned resends_checked[2];
+    longint unsigned refusals_checked[2];
     longint unsigned bad_checksum_taken[2];
     bit              lossy;
 
@@ -312,6 +313,17 @@ package dn_board_pkg;
             end
           end
         end
+        // A refused request is answered only after its resend.
+        if (!lossy && qp.refused && psn_diff(route.psn, qp.resent_end) >= 0) begin
+          mismatch($sformatf("%s QP %0d sent %s PSN %06x, but refused PSN %06x and has been sent again only up to %06x",
+                             side_name[side], qp.qpn, opcode_name(route.opcode), route.psn,
+                             qp.refused_psn, qp.resent_end));
+          return;
+        end
+        if (!lossy && route.opcode != OP_ACKNOWLEDGE) begin
+          qp.any_answer      = 1'b1;
+          qp.last_answer_psn = route.psn;
+        end
         if ((next < 0 || qp.expected_responses[next].psn != route.psn) &&
             ring_answer(side, qp, route, data)) begin
           ring_answers[side]++;
@@ -332,6 +344,9 @@ package dn_board_pkg;
           end
         end
       end else begin
+        if ((qp.rewind_due || qp.resending) && observe_resend(side, qp, route, data)) begin
+          return;
+        end
         if (qp.expected_requests.size() == 0) begin
           void'(engine.build_next(qp.qpn));
         end
@@ -341,11 +356,140 @@ package dn_board_pkg;
           return;
         end
         expected = qp.expected_requests.pop_front();
+        qp.unacked.push_back(expected);
+        qp.sent_end = engine.last_psn_of(qp, expected) + 24'd1;
       end
-      void'(same_frame(side, expected, data));
+      void'(same_frame(side, expected, data, qp.ackreq_free && !is_response(route.opcode)));
       if (!lossy) begin
         peer.receive(expected);
       end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Resend after an RNR NAK on a lossless link
+    // ------------------------------------------------------------------------
+    // Until the engine takes the NAK it may still send new PSNs. Its first
+    // frame that does not carry the next new PSN must be the NAKed one, not
+    // before the RNR delay, and the resend then runs on in PSN order through
+    // every frame sent before (go-back-N). A later RNR NAK during the resend
+    // moves the rewind to its own PSN. AckReq is not compared from the first
+    // rewind on, since resent frames move the engine's AckReq count. Returns
+    // 0 for a new frame, which the caller checks.
+    function bit observe_resend(int side, dn_model_qp qp, dn_route_t route, dn_bytes_t data);
+      dn_model_engine engine;
+      dn_roce_packet  expected;
+      engine = engines[side];
+      if (qp.rewind_due && route.psn == qp.rewind_psn) begin
+        if (engine.now < qp.rewind_after) begin
+          mismatch($sformatf("%s QP %0d resent PSN %06x %0d cycles before the end of its RNR delay",
+                             side_name[side], qp.qpn, route.psn,
+                             qp.rewind_after - engine.now));
+        end
+        qp.rewind_due  = 1'b0;
+        qp.resending   = 1'b1;
+        qp.resend_psn  = route.psn;
+        qp.ackreq_free = 1'b1;
+        qp.rnr_resends++;
+      end else if (!(qp.resending && route.psn == qp.resend_psn)) begin
+        if (!qp.resending && route.psn == qp.sent_end) begin
+          return 1'b0;
+        end
+        mismatch($sformatf("%s QP %0d sent %s PSN %06x, where the model expects %s",
+                           side_name[side], qp.qpn, opcode_name(route.opcode), route.psn,
+                           qp.resending ?
+                               $sformatf("its resend to go on at PSN %06x", qp.resend_psn) :
+                               $sformatf("new PSN %06x or the resend from the NAKed PSN %06x",
+                                         qp.sent_end, qp.rewind_psn)));
+        return 1'b1;
+      end
+      expected = null;
+      foreach (qp.unacked[i]) begin
+        if (qp.unacked[i].psn == route.psn) begin
+          expected = qp.unacked[i];
+          break;
+        end
+      end
+      if (expected == null) begin
+        mismatch($sformatf("%s QP %0d resent PSN %06x, which it has no unacknowledged frame for",
+                           side_name[side], qp.qpn, route.psn));
+        qp.resending = 1'b0;
+        return 1'b1;
+      end
+      qp.resend_psn = engines[side].last_psn_of(qp, expected) + 24'd1;
+      if (qp.resend_psn == qp.sent_end) begin
+        qp.resending = 1'b0;
+      end
+      qp.resent_frames++;
+      resends_checked[side]++;
+      void'(same_frame(side, expected, data, 1'b1));
+      engines[1 - side].receive(expected);
+      return 1'b1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // RNR NAK of rule R22 on a lossless link
+    // ------------------------------------------------------------------------
+    // The responder may drop a new request that finds no RX room or that the
+    // park list refuses. The first such drop at an expected PSN sends an RNR
+    // NAK with MIN_RNR for that PSN, which acknowledges every request before
+    // it, and at most one goes out per expected PSN. The model executed the
+    // refused request and those behind it when they were first sent, so it
+    // keeps their answers and takes their resend without executing them
+    // again. Until the resend reaches a PSN, nothing at or beyond it may be
+    // acknowledged or answered.
+    function void observe_refusal(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
+      dn_model_engine engine;
+      dn_roce_packet  nak;
+      dn_roce_packet  kept[$];
+      bit [23:0]      psn;
+      string          why;
+
+      engine = engines[side];
+      psn    = seen.psn;
+      why    = "";
+      if (seen.aeth_syndrome != {3'b001, qp.cfg.min_rnr}) begin
+        why = $sformatf("only an RNR NAK with MIN_RNR %0d is allowed", qp.cfg.min_rnr);
+      end else if (!qp.msn_before.exists(int'(psn))) begin
+        why = "no request the QP received starts at that PSN";
+      end else if (qp.any_refusal && psn_diff(psn, qp.refused_psn) <= 0) begin
+        why = $sformatf("the QP sent one at PSN %06x already", qp.refused_psn);
+      end else if (psn_diff(psn, qp.last_ack_psn) <= 0) begin
+        why = $sformatf("the QP acknowledged PSN %06x before", qp.last_ack_psn);
+      end else if (qp.any_answer && psn_diff(psn, qp.last_answer_psn) <= 0) begin
+        why = $sformatf("the QP answered PSN %06x before", qp.last_answer_psn);
+      end else if (qp.refused && psn_diff(psn, qp.resent_end) >= 0) begin
+        why = $sformatf("the QP refused PSN %06x and has been sent again only up to %06x",
+                        qp.refused_psn, qp.resent_end);
+      end
+      if (why != "") begin
+        mismatch($sformatf("%s QP %0d sent NAK syndrome %02x PSN %06x, which rule R22 does not allow: %s",
+                           side_name[side], qp.qpn, seen.aeth_syndrome, psn, why));
+        return;
+      end
+      check_answer_order(side, qp, psn - 24'd1);
+
+      qp.refusals++;
+      qp.refusal_frames += qp.executed - qp.start_index[int'(psn)];
+      qp.refused      = 1'b1;
+      qp.any_refusal  = 1'b1;
+      qp.refused_psn  = psn;
+      qp.resent_end   = psn;
+      qp.any_ack      = 1'b1;
+      qp.last_ack_psn = psn - 24'd1;
+      foreach (qp.expected_responses[i]) begin
+        if (!(qp.expected_responses[i].opcode == OP_ACKNOWLEDGE &&
+              psn_diff(qp.expected_responses[i].psn, psn) < 0)) begin
+          kept.push_back(qp.expected_responses[i]);
+        end
+      end
+      qp.expected_responses = kept;
+      qp.response_frames++;
+      refusals_checked[side]++;
+
+      nak               = engine.make_ack(qp, psn, qp.msn_before[int'(psn)]);
+      nak.aeth_syndrome = seen.aeth_syndrome;
+      void'(same_frame(side, nak, data));
+      engines[1 - side].receive(nak);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -528,16 +672,23 @@ package dn_board_pkg;
       string          why;
 
       engine = engines[side];
-      if (lossy) begin
-        ack = new();
-        if (!ack.unpack(data, why)) begin
-          mismatch($sformatf("%s sent a bad ACK frame (%s)", side_name[side], why));
-          return;
-        end
-        if (ack.aeth_syndrome[7:5] != 3'b000) begin
+      ack    = new();
+      if (!ack.unpack(data, why)) begin
+        mismatch($sformatf("%s sent a bad ACK frame (%s)", side_name[side], why));
+        return;
+      end
+      if (ack.aeth_syndrome[7:5] != 3'b000) begin
+        if (lossy) begin
           observe_nak(side, qp, ack, data);
-          return;
+        end else begin
+          observe_refusal(side, qp, ack, data);
         end
+        return;
+      end
+      if (!lossy && qp.refused && psn_diff(route.psn, qp.resent_end) >= 0) begin
+        mismatch($sformatf("%s QP %0d ACKs PSN %06x, but refused PSN %06x and has been sent again only up to %06x",
+                           side_name[side], qp.qpn, route.psn, qp.refused_psn, qp.resent_end));
+        return;
       end
       acks_checked[side]++;
       if (qp.commit_on_ack) begin
@@ -755,6 +906,9 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+        end else begin
+          $display("board %s: %0d RNR NAKs of rule R22 and %0d resent requests checked",
+                   side_name[side], refusals_checked[side], resends_checked[side]);
         end
         if (bad_checksum_taken[side] != 0) begin
           $display("board %s: %0d frames taken with an IPv4 header checksum the link corrupted",

@@ -616,6 +616,33 @@ package dn_model_pkg;
     bit [23:0]          received_end;
     bit [23:0]          received_before;
 
+    // Lossless refusals of rule R22, requester side: frames sent and not yet
+    // acknowledged, the RNR NAK's rewind still to come and the resend under way
+    dn_roce_packet      unacked[$];
+    bit [23:0]          sent_end;
+    bit                 rewind_due;
+    bit [23:0]          rewind_psn;
+    longint unsigned    rewind_after;
+    bit                 resending;
+    bit [23:0]          resend_psn;
+    bit                 ackreq_free;
+    int unsigned        rnr_resends;
+
+    // Lossless refusals of rule R22, responder side. The model executes each
+    // request once, when it is first sent, so a refused request and the ones
+    // behind it are not executed again when they are resent.
+    bit [23:0]          msn_before[int unsigned];
+    int unsigned        start_index[int unsigned];
+    int unsigned        executed;
+    bit                 refused;
+    bit                 any_refusal;
+    bit [23:0]          refused_psn;
+    bit [23:0]          resent_end;
+    bit [23:0]          last_answer_psn;
+    bit                 any_answer;
+    int unsigned        refusals;
+    int unsigned        refusal_frames;
+
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
 
@@ -690,6 +717,7 @@ package dn_model_pkg;
       qp.received_end = qp_cfg.epsn - 24'd1;
       qp.wire_next    = qp_cfg.sq_psn;
       qp.una_seen     = qp_cfg.sq_psn;
+      qp.sent_end     = qp_cfg.sq_psn;
       qp.rnr_left     = qp_cfg.rnr_retry;
       qps[qpn]        = qp;
       by_dqpn[qp_cfg.dqpn] = qpn;
@@ -758,6 +786,7 @@ package dn_model_pkg;
         qp.next_psn   = sq_psn;
         qp.wire_next  = sq_psn;
         qp.una_seen   = sq_psn;
+        qp.sent_end   = sq_psn;
         qp.cfg.sq_psn = sq_psn;
       end
       if (set_epsn) begin
@@ -801,6 +830,10 @@ package dn_model_pkg;
       qp.held_answers       = {};
       qp.naks_allowed       = {};
       qp.held.delete();
+      qp.unacked            = {};
+      qp.rewind_due         = 1'b0;
+      qp.resending          = 1'b0;
+      qp.refused            = 1'b0;
       flush_posted(qp);
     endfunction
 
@@ -1361,6 +1394,10 @@ package dn_model_pkg;
         requester_receive_lossy(qp, packet);
         return;
       end
+      if (packet.opcode == OP_ACKNOWLEDGE && packet.aeth_syndrome[7:5] == 3'b001) begin
+        requester_refused(qp, packet);
+        return;
+      end
       if (packet.aeth_syndrome[7:5] != 3'b000 && has_aeth(packet.opcode)) begin
         fail($sformatf("QP %0d: NAK or RNR syndrome %02x at PSN %06x, which a lossless test never expects", qp.qpn, packet.aeth_syndrome, packet.psn));
         return;
@@ -1369,6 +1406,8 @@ package dn_model_pkg;
       case (packet.opcode)
         OP_ACKNOWLEDGE: begin
           acknowledge(qp, packet.psn);
+          note_una(qp, covered_by_ack(qp, packet.psn));
+          prune_unacked(qp, packet.psn);
         end
 
         OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE, OP_READ_RESPONSE_LAST,
@@ -1386,9 +1425,11 @@ package dn_model_pkg;
           send_sges(work.wqe, sges);
           scatter(qp, sges, longint'(psn_diff(packet.psn, work.first_psn)) * mtu,
                   packet.payload);
+          note_una(qp, packet.psn);
           if (packet.opcode inside {OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) begin
             work.done = 1'b1;
             acknowledge(qp, packet.psn);
+            prune_unacked(qp, packet.psn);
           end
         end
 
@@ -1408,12 +1449,83 @@ package dn_model_pkg;
           scatter(qp, sges, 0, orig);
           work.done = 1'b1;
           acknowledge(qp, packet.psn);
+          note_una(qp, packet.psn);
+          prune_unacked(qp, packet.psn);
         end
 
         default: begin
           fail($sformatf("QP %0d: opcode %02x is not a response", qp.qpn, packet.opcode));
         end
       endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Requester: refusals of rule R22 on a lossless link
+    // ------------------------------------------------------------------------
+    // Last PSN of a request frame
+    function bit [23:0] last_psn_of(dn_model_qp qp, dn_roce_packet packet);
+      if (packet.opcode == OP_READ_REQUEST) begin
+        return packet.psn + 24'(packet_count(packet.reth_dmalen, pmtu_bytes(qp.cfg.pmtu)) - 1);
+      end
+      return packet.psn;
+    endfunction
+
+    // Frames sent are kept until they are acknowledged, for their resend.
+    function void prune_unacked(dn_model_qp qp, bit [23:0] psn);
+      while (qp.unacked.size() > 0 && psn_diff(last_psn_of(qp, qp.unacked[0]), psn) <= 0) begin
+        void'(qp.unacked.pop_front());
+      end
+    endfunction
+
+    // An RNR NAK acknowledges what precedes its PSN, costs an RNR retry and
+    // pauses the QP for 2^code timer ticks, after which it resends from
+    // that PSN (section 8.3 of the specification, rules R2, R6 and R7). The
+    // board checks the resend against the frames kept in unacked.
+    function void requester_refused(dn_model_qp qp, dn_roce_packet packet);
+      longint unsigned ticks;
+      qp.rnr_naks_taken++;
+      acknowledge(qp, packet.psn - 24'd1);
+      note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
+      prune_unacked(qp, packet.psn - 24'd1);
+      if (qp.rnr_left == 0) begin
+        fail_oldest(qp, 8'd11);
+        return;
+      end else if (qp.rnr_left != 7) begin
+        qp.rnr_left--;
+      end
+      ticks           = longint'(1) << packet.aeth_syndrome[4:0];
+      qp.rewind_due   = 1'b1;
+      qp.rewind_psn   = packet.psn;
+      qp.rewind_after = now + (ticks - 1) * cfg.timer_tick;
+    endfunction
+
+    // Requests refused by rule R22 at this engine, the frames that its
+    // RX_PARK_DROP count may include, and the resends of its requesters
+    function int unsigned refusals();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].refusals;
+      end
+      return total;
+    endfunction
+
+    function int unsigned refusal_frames();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].refusal_frames;
+      end
+      return total;
+    endfunction
+
+    function int unsigned rnr_resends();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].rnr_resends;
+      end
+      return total;
     endfunction
 
 
@@ -1923,8 +2035,21 @@ package dn_model_pkg;
           return;
         end
       end else if (packet.psn != qp.epsn) begin
+        if (psn_diff(packet.psn, qp.epsn) < 0 && qp.refused) begin
+          responder_resend(qp, packet);
+          return;
+        end
         fail($sformatf("QP %0d: request PSN %06x, expected %06x; the model does not predict duplicates or sequence errors", qp.qpn, packet.psn, qp.epsn));
         return;
+      end else begin
+        // A refused QP's engine drops every new request until the resend
+        // reaches it, and sees it again in the resend.
+        if (qp.refused) begin
+          qp.refusal_frames++;
+        end
+        qp.msn_before[int'(packet.psn)]  = qp.msn;
+        qp.start_index[int'(packet.psn)] = qp.executed;
+        qp.executed++;
       end
 
       case (packet.opcode)
@@ -2005,6 +2130,24 @@ package dn_model_pkg;
       count_new_packet(qp, packet);
     endfunction
 
+    // A request resent after a refusal was executed when it was first sent.
+    // The refusal ends when the resend reaches the model's expected PSN.
+    function void responder_resend(dn_model_qp qp, dn_roce_packet packet);
+      bit [23:0] next;
+      if (psn_diff(packet.psn, qp.refused_psn) < 0) begin
+        fail($sformatf("QP %0d: request PSN %06x resent below the refused PSN %06x", qp.qpn,
+                       packet.psn, qp.refused_psn));
+        return;
+      end
+      next = last_psn_of(qp, packet) + 24'd1;
+      if (psn_diff(next, qp.resent_end) > 0) begin
+        qp.resent_end = next;
+      end
+      if (qp.resent_end == qp.epsn) begin
+        qp.refused = 1'b0;
+      end
+    endfunction
+
     // Executes the held requests from the expected PSN through psn, in order.
     // The answers queued here are listed in held_answers, because the engine
     // may have sent answers to later duplicates before them.
@@ -2080,7 +2223,8 @@ package dn_model_pkg;
         end
         if (qps[q].sq_built != qps[q].sq_doorbell || qps[q].pending.size() != 0 ||
             qps[q].expected_requests.size() != 0 || qps[q].expected_responses.size() != 0 ||
-            qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0) begin
+            qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0 ||
+            qps[q].rewind_due || qps[q].resending || qps[q].refused) begin
           return 1'b0;
         end
       end
@@ -2100,6 +2244,18 @@ package dn_model_pkg;
           return $sformatf("QP %0d: %0d WQEs not completed, oldest %0d (PSN %06x to %06x)", q,
                            qps[q].pending.size(), qps[q].pending[0].index,
                            qps[q].pending[0].first_psn, qps[q].pending[0].last_psn);
+        end
+        if (qps[q].rewind_due) begin
+          return $sformatf("QP %0d: no resend from PSN %06x after its RNR NAK", q,
+                           qps[q].rewind_psn);
+        end
+        if (qps[q].resending) begin
+          return $sformatf("QP %0d: resend stopped at PSN %06x before %06x", q,
+                           qps[q].resend_psn, qps[q].sent_end);
+        end
+        if (qps[q].refused) begin
+          return $sformatf("QP %0d: refused at PSN %06x and resent only to %06x of %06x", q,
+                           qps[q].refused_psn, qps[q].resent_end, qps[q].epsn);
         end
         if (qps[q].expected_requests.size() != 0) begin
           return $sformatf("QP %0d: %0d request frames not seen, next %s", q,

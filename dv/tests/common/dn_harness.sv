@@ -1300,6 +1300,8 @@ module dn_harness
   localparam int unsigned CNT_RX_FRAMES  = 1;
   localparam int unsigned CNT_RX_QP_DROP = 5;
   localparam int unsigned CNT_PARK_DROP  = 6;
+  localparam int unsigned CNT_RNR_NAK    = 9;
+  localparam int unsigned CNT_RETRANSMIT = 10;
   localparam int unsigned CNT_CQE        = 13;
   localparam int unsigned CNT_INTERRUPT  = 14;
 
@@ -1369,6 +1371,29 @@ module dn_harness
                                           : a.event_writes - a_events_base;
           default:        expected = 0;
         endcase
+        // Refusals of rule R22 on a lossless link, as the model accepted
+        // them. A request dropped at once while its QP waits for its resend
+        // is counted too, so RX_PARK_DROP lies between the NAKs and the
+        // frames the model saw dropped. Whether a resend after an RNR NAK
+        // counts as a rewind the specification leaves open, so RETRANSMIT
+        // may read zero or the number of such resends.
+        if (!board.lossy && n == CNT_RNR_NAK) begin
+          expected = board.engines[side].refusals();
+        end else if (!board.lossy && n == CNT_PARK_DROP) begin
+          if (value < board.engines[side].refusals() ||
+              value > board.engines[side].refusal_frames()) begin
+            $error("%s: %s counter %0d reads %0d, expected %0d to %0d", test_name,
+                   side ? "B" : "A", n, value, board.engines[side].refusals(),
+                   board.engines[side].refusal_frames());
+          end
+          continue;
+        end else if (!board.lossy && n == CNT_RETRANSMIT) begin
+          if (value != 0 && value != board.engines[side].rnr_resends()) begin
+            $error("%s: %s counter %0d reads %0d, expected 0 or %0d", test_name,
+                   side ? "B" : "A", n, value, board.engines[side].rnr_resends());
+          end
+          continue;
+        end
         if (value != 32'(expected)) begin
           $error("%s: %s counter %0d reads %0d, expected %0d", test_name, side ? "B" : "A", n,
                  value, expected);
@@ -1378,7 +1403,8 @@ module dn_harness
   endtask
 
   // Requests dropped at each engine's receive port, summed over the drop
-  // counters and printed one line a counter.
+  // counters and printed one line a counter, then the refusal check of a
+  // test that stops with traffic still running.
   task automatic report_drops(output longint unsigned dropped[2]);
     bit [31:0] value;
     for (int side = 0; side < 2; side++) begin
@@ -1392,6 +1418,41 @@ module dn_harness
         dropped[side] += value;
         $display("%s: %s dropped %0d requests (%s)", test_name, side ? "B" : "A", value,
                  DROP_COUNTER_NAMES[n]);
+      end
+    end
+    check_refusals(1'b0);
+  endtask
+
+  // Requests each receiver refused by rule R22, from its counters, printed
+  // as "rx refusals A=n B=m". On a lossless link the RNR NAKs must be the
+  // ones the model accepted, and every accepted one must have been counted.
+  // Once traffic has ended (settled) the counts must agree exactly; while
+  // it runs, refusals the model has not seen yet may already be counted.
+  task automatic check_refusals(bit settled);
+    bit [31:0]   drops[2];
+    bit [31:0]   naks[2];
+    int unsigned accepted;
+    int unsigned frames;
+    a.read_counter(CNT_PARK_DROP, drops[0]);
+    b.read_counter(CNT_PARK_DROP, drops[1]);
+    a.read_counter(CNT_RNR_NAK, naks[0]);
+    b.read_counter(CNT_RNR_NAK, naks[1]);
+    $display("%s: rx refusals A=%0d B=%0d", test_name, drops[0], drops[1]);
+    $display("%s: RNR NAKs sent A=%0d B=%0d, of rule R22 in the model A=%0d B=%0d", test_name,
+             naks[0], naks[1], board.engines[0].refusals(), board.engines[1].refusals());
+    if (board.lossy) begin
+      return;
+    end
+    for (int side = 0; side < 2; side++) begin
+      accepted = board.engines[side].refusals();
+      frames   = board.engines[side].refusal_frames();
+      if (settled ? naks[side] != accepted : naks[side] < accepted) begin
+        fail($sformatf("%s sent %0d RNR NAKs by its counter, the model accepted %0d", side ? "B" : "A",
+                       naks[side], accepted));
+      end
+      if (drops[side] < accepted || (settled && drops[side] > frames)) begin
+        fail($sformatf("%s dropped %0d requests by its counter, the model accepted %0d refusals covering %0d frames",
+                       side ? "B" : "A", drops[side], accepted, frames));
       end
     end
   endtask
@@ -1411,6 +1472,7 @@ module dn_harness
     if (!board.idle()) begin
       $error("%s: work left at the end: %s", test_name, board.busy_reason());
     end
+    check_refusals(board.idle());
     differ = a.compare_memory() + b.compare_memory() + a.check_connections() +
              b.check_connections();
     if (differ != 0) begin

@@ -274,7 +274,8 @@ module dn_isolation
     h.report_drops(dropped);
     h.drain_cqs();
     h.board.report();
-    if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0)
+    if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0 ||
+        h.failures != 0)
     begin
       $error("%s: %0d mismatches", NAME, h.board.mismatches);
     end else begin

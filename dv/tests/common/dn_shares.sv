@@ -148,7 +148,7 @@ module dn_shares
     h.report_drops(dropped);
     h.drain_cqs();
     h.board.report();
-    mismatches += h.board.mismatches + h.a.model.errors + h.b.model.errors;
+    mismatches += h.board.mismatches + h.a.model.errors + h.b.model.errors + h.failures;
   endtask
 
   initial begin
