@@ -37,30 +37,17 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
-   * - Small QP of a shared context set finishes late
-     - ``top_set_pins``
-     - On engine B the five QPs share the four ways of one context set, and
-       their WRITEs wait in the park list and the placement lanes for context
-       loads that wait in turn for ways pinned by staging. Engine B holds up
-       to 226 of its 256 RX cells (seed 1), and since the receive stream no
-       longer waits for room, two requests are refused for room (seed 1)
-       and answered with the RNR NAK of rule R22, which the lossless model
-       does not predict. Before the stream stopped waiting,
-       the small QP's last SEND left engine A at cycle 20,375 and the last
-       long WRITE at 17,383 (seed 1), where the test wants the small QP done
-       first. Context evictions on B that stall one large QP's packets
-       before commit are suspected.
-   * - Requests refused by the park list under context evictions
+   * - Long QP's context not evicted on A while it sends
      - ``top_ctx_evict_staged``
-     - While contexts are evicted and loaded again, packets of one QP wait
-       for its context in the park list before the commit stage, and more
-       than its 16 entries arrive, so its next request is refused with the
-       RNR NAK of rule R22, which the lossless model does not predict. Engine
-       B refuses 6 requests in the park list in seed 1, of which 4 find the
-       QP's spare entry taken. The receive stream no longer slows the sender
-       while the buffer is full, so more packets reach the park list than
-       before. A park list whose entries per QP
-       come from a pool sized to the RX buffer is not built.
+     - The test rings doorbells on 24 QPs of the context set of A's QP 77
+       while QP 77 sends a 256 KB WRITE and a 256 KB SEND, and expects QP
+       77's line to be written back on A between its first and last frame.
+       In seed 1 A wrote the line back once and in seed 2 twice, and none of
+       these fell between the first frame (cycle 90,701 in seed 1) and the
+       last (cycle 139,319). B's line was written back 12 times (seed 1).
+       Every frame, CQE and counter matches the model, which follows the
+       RNR NAKs of rule R22 that B sends (3 in each seed, with 68 and 70
+       requests counted in ``RX_PARK_DROP``).
 
 2. Open cases
 =============
@@ -294,11 +281,17 @@ The faults and gaps known in the design are listed in the following table.
    * - Invariants of the requirements in the checkers
      - Contiguous PSNs and completion of each WQE once in post order are
        asserted in the reliability and completion checkers, and at the
-       top-level ports by the top-level checker. At the ports a resend is
-       checked to lie inside the window of rule R1, not to start at the PSN
-       a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
-       receive CQEs from an SRQ are not checked. That both memory images
-       match the model needs the model, so the testbench checks it.
+       top-level ports by the top-level checker. At the ports a resend must
+       lie inside the window of rule R1, and after a sequence NAK or RNR NAK
+       that the QP acts on, its first frame that goes back must start at
+       the NAKed PSN, after an RNR NAK no earlier than the RNR delay. The
+       ports do not show una, so a NAK is not followed when a READ or atomic
+       before its PSN still lacks its last response, and the rewind may go
+       back as far as the checker's bound on una when the QP's retransmit
+       timer may have expired unseen. Send CQEs may skip the indices of
+       unsignaled WQEs, and receive CQEs from an SRQ are not checked. That
+       both memory images match the model needs the model, so the testbench
+       checks it.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,

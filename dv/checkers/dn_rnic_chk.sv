@@ -32,7 +32,15 @@ module dn_rnic_chk #(
     input logic [     `DN_KEEP_W-1:0] m_axi_wstrb,
     input logic                       m_axi_bready,
     input logic                       m_axi_arvalid,
+    input logic                       m_axi_arready,
+    input logic [  `DN_AXI_ID_W-1:0]  m_axi_arid,
+    input logic [    `DN_HADDR_W-1:0] m_axi_araddr,
+    input logic [                7:0] m_axi_arlen,
+    input logic [                2:0] m_axi_arsize,
+    input logic                       m_axi_rvalid,
     input logic                       m_axi_rready,
+    input logic [  `DN_AXI_ID_W-1:0]  m_axi_rid,
+    input logic [     `DN_DATA_W-1:0] m_axi_rdata,
     input logic                       m_axis_tx_tvalid,
     input logic                       m_axis_tx_tready,
     input logic [     `DN_DATA_W-1:0] m_axis_tx_tdata,
@@ -41,7 +49,9 @@ module dn_rnic_chk #(
     input logic                       s_axis_rx_tvalid,
     input logic                       s_axis_rx_tready,
     input logic [     `DN_DATA_W-1:0] s_axis_rx_tdata,
-    input logic                       s_axis_rx_tlast
+    input logic [     `DN_KEEP_W-1:0] s_axis_rx_tkeep,
+    input logic                       s_axis_rx_tlast,
+    input logic                       s_axis_rx_tuser
 );
 
   localparam int BEAT_BYTES = `DN_DATA_W / 8;
@@ -360,6 +370,10 @@ module dn_rnic_chk #(
     end
     if (tx_request_end) begin
       requests_checked_reg++;
+      rewind_peer_reg   = int'(tx_dqpn);
+      rewind_psn_reg    = tx_psn;
+      rewind_target_reg = tx_rewind_target;
+      nak_tx(int'(tx_dqpn), tx_opcode, tx_psn, tx_dmalen);
     end
     if (tx_request_end && tx_psn_ok) begin
       known = tx_qp_reg.exists(int'(tx_dqpn));
@@ -383,6 +397,515 @@ module dn_rnic_chk #(
       tx_request_end |-> tx_window_ok)
   else $error("dn_rnic: request to QP %0d resends PSN %06x, outside the window of rule R1",
               tx_dqpn, tx_psn);
+
+  // ==========================================================================
+  // Resend after a NAK
+  // ==========================================================================
+  // A sequence NAK or RNR NAK that the receive port takes restarts the QP at
+  // the NAKed PSN (specification, section 8.3, rules R2, R5 and R7). Frames
+  // of the QP already on their way out may still continue its sequence, or
+  // skip forward over PSNs an ACK covered, so the rule holds for the first
+  // frame of the QP that goes back: it must start at the NAKed PSN, and after
+  // an RNR NAK no earlier than 2^code - 1 timer ticks after it. A later RNR
+  // NAK replaces the target, and the frame then may still go back to the
+  // earlier one, whose rewind the scheduler may have taken already.
+  //
+  // A NAK is followed only when the requester acts on it. A NAK behind una is
+  // a duplicate and one at or beyond the highest PSN sent an error (rule R3).
+  // A sequence NAK is ignored while the QP recovers from an earlier restart,
+  // until una passes the highest PSN sent before it (rule R5), and an RNR
+  // NAK while the QP is paused for an earlier one (rule R7). The ports do not
+  // show una, so the checker keeps a bound below it from the ACKs, NAKs and
+  // in-sequence responses it takes. Where the target does not show at the
+  // ports the NAK is not followed. That is the case when a READ or atomic
+  // before the NAKed PSN still lacks its last response, since the rewind then
+  // goes to that READ's next expected response (rule R2). When a timeout may
+  // have fired unseen, because no frame of the QP left for 2^TIMEOUT - 1
+  // ticks, the rewind may also go to any PSN from the bound on una to the
+  // NAKed PSN. Only frames whose ICRC is good and that carry no MAC error
+  // count. The local QP of a NAK is tied to the peer QP that the transmit
+  // frames name by the DQPN of its context line, read on the host port.
+  localparam logic [19:0] REG_QPC_BASE_LO = 20'h00010;
+  localparam logic [19:0] REG_QPC_BASE_HI = 20'h00014;
+  localparam logic [19:0] REG_TIMER_TICK  = 20'h00090;
+  localparam int          QPC_LINE_BYTES  = 128;
+  localparam int          QPC_ENTRIES     = 16384;
+  localparam int          CTX_DQPN_BYTE   = 40;
+  localparam int          CTX_PMTU_BYTE   = 44;
+  localparam int          CTX_TIMEOUT_BYTE = 56;
+  localparam logic [7:0]  SYNDROME_SEQ_NAK = 8'h60;
+  localparam logic [31:0] CRC32_POLY      = 32'hEDB8_8320;
+
+  typedef struct {
+    logic [23:0]     una;
+    bit              recovering;
+    logic [23:0]     recover_high;
+    bit              paused;
+    bit              owed;
+    logic [23:0]     target;
+    bit              rnr;
+    bit              loose;
+    longint unsigned earliest;
+    bit              prior_owed;
+    logic [23:0]     prior_target;
+    logic [23:0]     last_end;
+    logic [23:0]     high_end;
+    longint unsigned last_progress;
+    logic [23:0]     reads[$];
+    logic [23:0]     read_next;
+  } nak_qp_t;
+
+  typedef struct {
+    logic [`DN_AXI_ID_W-1:0] id;
+    logic [63:0]             address;
+    int unsigned             beats;
+    int unsigned             size;
+  } host_read_t;
+
+  longint unsigned cycle_reg = 0;
+  logic [63:0]     qpc_base_reg;
+  longint unsigned timer_tick_reg;
+  host_read_t      host_read_queue[$];
+  int unsigned     peer_of_reg[int unsigned];
+  int unsigned     mtu_of_reg[int unsigned];
+  int unsigned     timeout_of_reg[int unsigned];
+  nak_qp_t         nak_qp_reg[int unsigned];
+  byte unsigned    rx_frame_bytes[$];
+  bit              rx_collect_reg;
+  bit              rx_mac_error_reg;
+  logic [31:0]     crc_table[256];
+  longint unsigned naks_followed_reg = 0;
+  longint unsigned rewinds_checked_reg = 0;
+
+  // +nak_trace=N prints what the checker takes for peer QP N
+  int              nak_trace = -1;
+  initial begin
+    if (!$value$plusargs("nak_trace=%d", nak_trace)) begin
+      nak_trace = -1;
+    end
+  end
+
+  initial begin
+    logic [31:0] crc;
+    for (int value = 0; value < 256; value++) begin
+      crc = 32'(value);
+      for (int step = 0; step < 8; step++) begin
+        crc = crc[0] ? ((crc >> 1) ^ CRC32_POLY) : (crc >> 1);
+      end
+      crc_table[value] = crc;
+    end
+  end
+
+  // Path MTU of a peer QP from its context line, else the one its frames show
+  function automatic int unsigned peer_mtu(int unsigned peer);
+    if (mtu_of_reg.exists(peer)) begin
+      return mtu_of_reg[peer];
+    end
+    if (tx_qp_reg.exists(peer) && tx_qp_reg[peer].mtu != 0) begin
+      return tx_qp_reg[peer].mtu;
+    end
+    return 1024;
+  endfunction
+
+  // Verdict on a request frame of a QP that owes a rewind
+  function automatic int unsigned rewind_verdict(int unsigned peer, logic [23:0] psn);
+    nak_qp_t qp;
+    if (!nak_qp_reg.exists(peer)) begin
+      return 0;
+    end
+    qp = nak_qp_reg[peer];
+    if (qp.owed && psn == qp.target) begin
+      return (qp.rnr && cycle_reg < qp.earliest) ? 2 : 0;
+    end
+    if ((qp.prior_owed && psn == qp.prior_target) || !(qp.owed || qp.prior_owed) ||
+        psn_diff(psn, qp.last_end) >= 0) begin
+      return 0;
+    end
+    if (qp.owed && qp.loose && psn_diff(psn, qp.una) >= 0 &&
+        psn_diff(psn, qp.target) <= 0) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  int unsigned tx_rewind_verdict;
+  logic [23:0] tx_rewind_target;
+  logic [23:0] rewind_psn_reg;
+  logic [23:0] rewind_target_reg;
+  int unsigned rewind_peer_reg;
+  always_comb begin
+    tx_rewind_verdict = 0;
+    tx_rewind_target  = '0;
+    if (tx_request_end) begin
+      tx_rewind_verdict = rewind_verdict(int'(tx_dqpn), tx_psn);
+      if (nak_qp_reg.exists(int'(tx_dqpn))) begin
+        tx_rewind_target = nak_qp_reg[int'(tx_dqpn)].target;
+      end
+    end
+  end
+
+  function automatic bit timeout_possible(int unsigned peer, nak_qp_t qp);
+    longint unsigned ticks;
+    if (!timeout_of_reg.exists(peer)) begin
+      return 1'b1;
+    end
+    if (timeout_of_reg[peer] == 0) begin
+      return 1'b0;
+    end
+    ticks = (longint'(1) << timeout_of_reg[peer]) - 1;
+    return cycle_reg - qp.last_progress >= ticks * timer_tick_reg;
+  endfunction
+
+  // A raised bound on una ends recovery and any rewind it overtakes
+  function automatic void raise_una(ref nak_qp_t qp, input logic [23:0] una);
+    if (psn_diff(una, qp.una) <= 0) begin
+      return;
+    end
+    qp.una           = una;
+    qp.last_progress = cycle_reg;
+    if (qp.recovering && psn_diff(qp.una, qp.recover_high) > 0) begin
+      qp.recovering = 1'b0;
+    end
+    if (qp.owed && psn_diff(qp.una, qp.target) > 0) begin
+      qp.owed = 1'b0;
+      qp.paused = 1'b0;
+    end
+    if (qp.prior_owed && psn_diff(qp.una, qp.prior_target) > 0) begin
+      qp.prior_owed = 1'b0;
+    end
+  endfunction
+
+  // A restart whose target the ports do not show (an implied NAK or an
+  // out-of-sequence response) ends the rewinds owed, unless the QP already
+  // recovers and ignores it (rule R5).
+  function automatic void implied_restart(ref nak_qp_t qp);
+    if (!qp.recovering) begin
+      qp.owed       = 1'b0;
+      qp.prior_owed = 1'b0;
+      qp.paused     = 1'b0;
+      start_recovery(qp);
+    end
+  endfunction
+
+  function automatic void start_recovery(ref nak_qp_t qp);
+    if (!qp.recovering || psn_diff(qp.high_end - 24'd1, qp.recover_high) > 0) begin
+      qp.recover_high = qp.high_end - 24'd1;
+    end
+    qp.recovering = 1'b1;
+  endfunction
+
+  // Request frame leaving the transmit port
+  function automatic void nak_tx(int unsigned peer, logic [7:0] opcode, logic [23:0] psn,
+                                 logic [31:0] dmalen);
+    nak_qp_t     qp;
+    logic [23:0] next;
+    if (nak_qp_reg.exists(peer)) begin
+      qp = nak_qp_reg[peer];
+    end else begin
+      qp.una          = psn;
+      qp.recovering   = 1'b0;
+      qp.recover_high = psn;
+      qp.paused       = 1'b0;
+      qp.owed       = 1'b0;
+      qp.target       = psn;
+      qp.rnr          = 1'b0;
+      qp.loose        = 1'b0;
+      qp.earliest     = 0;
+      qp.prior_owed = 1'b0;
+      qp.prior_target = psn;
+      qp.last_end     = psn;
+      qp.high_end     = psn;
+      qp.reads        = {};
+      qp.read_next    = psn;
+    end
+    if (qp.owed && psn == qp.target) begin
+      qp.owed       = 1'b0;
+      qp.prior_owed = 1'b0;
+      qp.paused       = 1'b0;
+      rewinds_checked_reg++;
+    end else if (qp.prior_owed && psn == qp.prior_target) begin
+      qp.prior_owed = 1'b0;
+    end else if ((qp.owed || qp.prior_owed) && psn_diff(psn, qp.last_end) < 0) begin
+      qp.owed       = 1'b0;
+      qp.prior_owed = 1'b0;
+      qp.paused       = 1'b0;
+    end
+    if (psn_diff(psn, qp.last_end) < 0) begin
+      start_recovery(qp);
+    end
+    if (opcode inside {8'h0C, 8'h13, 8'h14} && psn_diff(psn, qp.high_end) >= 0) begin
+      if (qp.reads.size() == 0) begin
+        qp.read_next = psn;
+      end
+      qp.reads.push_back(psn);
+    end
+    next = psn + ((opcode == 8'h0C) ? 24'(packets_of(dmalen, peer_mtu(peer))) : 24'd1);
+    qp.last_end = next;
+    if (psn_diff(next, qp.high_end) > 0) begin
+      qp.high_end = next;
+    end
+    qp.last_progress = cycle_reg;
+    if (int'(peer) == nak_trace) begin
+      $display("%m: cycle %0d sent %02x PSN %06x, una %06x, last end %06x, owed %0d at %06x",
+               cycle_reg, opcode, psn, qp.una, qp.last_end, qp.owed, qp.target);
+    end
+    nak_qp_reg[peer] = qp;
+  endfunction
+
+  // Good response frame taken at the receive port
+  function automatic void nak_rx(int unsigned peer, logic [7:0] opcode, logic [23:0] psn,
+                                 logic [7:0] syndrome);
+    nak_qp_t     qp;
+    bit          read_before;
+    bit          sequence_nak;
+    bit          rnr_nak;
+    logic [23:0] cap;
+    if (!nak_qp_reg.exists(peer)) begin
+      return;
+    end
+    qp = nak_qp_reg[peer];
+    if (psn_diff(psn, qp.una) < 0 || psn_diff(psn, qp.high_end) >= 0) begin
+      if (int'(peer) == nak_trace) begin
+        $display("%m: cycle %0d ignored %02x PSN %06x syndrome %02x outside %06x to %06x",
+                 cycle_reg, opcode, psn, syndrome, qp.una, qp.high_end);
+      end
+      return;
+    end
+    read_before = qp.reads.size() != 0 && psn_diff(qp.reads[0], psn) < 0;
+    cap         = read_before ? qp.reads[0] : psn;
+
+    case (opcode)
+      // ACK or NAK, whose cumulative part stops at an unfinished READ
+      8'h11: begin
+        sequence_nak = (syndrome == SYNDROME_SEQ_NAK);
+        rnr_nak      = (syndrome[7:5] == 3'b001);
+        if (syndrome[7:5] == 3'b000) begin
+          if (qp.reads.size() != 0 && psn_diff(qp.reads[0], psn) <= 0) begin
+            raise_una(qp, qp.reads[0]);
+            implied_restart(qp);
+          end else begin
+            raise_una(qp, psn + 24'd1);
+          end
+        end else if (sequence_nak || rnr_nak) begin
+          raise_una(qp, cap);
+          if (rnr_nak && qp.paused) begin
+            // rule R7
+          end else if ((sequence_nak || read_before) && qp.recovering) begin
+            // rule R5
+          end else if (read_before) begin
+            implied_restart(qp);
+          end else begin
+            qp.prior_owed = qp.owed;
+            qp.prior_target = qp.target;
+            qp.owed       = 1'b1;
+            qp.target       = psn;
+            qp.rnr          = rnr_nak;
+            qp.loose        = timeout_possible(peer, qp);
+            qp.earliest     = cycle_reg +
+                ((longint'(1) << syndrome[4:0]) - 1) * timer_tick_reg;
+            qp.paused       = rnr_nak;
+            start_recovery(qp);
+            naks_followed_reg++;
+          end
+        end else begin
+          // an error NAK ends the QP
+          qp.owed       = 1'b0;
+          qp.prior_owed = 1'b0;
+        end
+      end
+
+      // READ responses and atomic acknowledgements, in sequence at the
+      // oldest unfinished READ's next expected response (rule R8)
+      8'h0D, 8'h0E, 8'h0F, 8'h10, 8'h12: begin
+        if (qp.reads.size() == 0 || psn_diff(psn, qp.read_next) < 0) begin
+          // duplicate
+        end else if (psn == qp.read_next) begin
+          raise_una(qp, psn + 24'd1);
+          qp.read_next = psn + 24'd1;
+          if (opcode inside {8'h0F, 8'h10, 8'h12}) begin
+            void'(qp.reads.pop_front());
+            if (qp.reads.size() != 0) begin
+              qp.read_next = qp.reads[0];
+            end
+          end
+        end else begin
+          implied_restart(qp);
+        end
+      end
+      default: ;
+    endcase
+    if (int'(peer) == nak_trace) begin
+      $display("%m: cycle %0d took %02x PSN %06x syndrome %02x, una %06x, recovering %0d, owed %0d at %06x",
+               cycle_reg, opcode, psn, syndrome, qp.una, qp.recovering, qp.owed, qp.target);
+    end
+    nak_qp_reg[peer] = qp;
+  endfunction
+
+  // Checks a received response frame and hands its fields on
+  function automatic void rx_response_end(const ref byte unsigned bytes[$], input bit mac_error);
+    int unsigned ip_end;
+    int unsigned udp;
+    int unsigned bth;
+    bit          ipv6;
+    logic [31:0] crc;
+    logic [31:0] icrc;
+    byte unsigned value;
+    logic [7:0]  opcode;
+    int unsigned local_qpn;
+    if (mac_error || bytes.size() < 14 + 20 + 8 + BTH_BYTES + ICRC_BYTES) begin
+      return;
+    end
+    if ({bytes[12], bytes[13]} == 16'h86DD) begin
+      ipv6   = 1'b1;
+      udp    = 14 + 40;
+      ip_end = 14 + 40 + int'({bytes[18], bytes[19]});
+      if (bytes[14][7:4] != 4'd6 || bytes[20] != 8'd17) begin
+        return;
+      end
+    end else if ({bytes[12], bytes[13]} == 16'h0800) begin
+      ipv6   = 1'b0;
+      udp    = 14 + 4 * int'(bytes[14][3:0]);
+      ip_end = 14 + int'({bytes[16], bytes[17]});
+      if (bytes[14][7:4] != 4'd4 || bytes[23] != 8'd17) begin
+        return;
+      end
+    end else begin
+      return;
+    end
+    bth = udp + 8;
+    if (ip_end > bytes.size() || ip_end < bth + BTH_BYTES + 4 + ICRC_BYTES ||
+        {bytes[udp+2], bytes[udp+3]} != 16'd4791 || bytes[bth+1][3:0] != 4'd0) begin
+      return;
+    end
+
+    // ICRC with the variant fields as ones (specification, section 6)
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < 8; i++) begin
+      crc = (crc >> 8) ^ crc_table[crc[7:0] ^ 8'hFF];
+    end
+    for (int unsigned i = 14; i < ip_end - ICRC_BYTES; i++) begin
+      value = bytes[i];
+      if (ipv6) begin
+        if (i == 14) begin
+          value = value | 8'h0F;
+        end else if ((i >= 15 && i <= 17) || i == 21) begin
+          value = 8'hFF;
+        end
+      end else if (i == 15 || i == 22 || i == 24 || i == 25) begin
+        value = 8'hFF;
+      end
+      if (i == udp + 6 || i == udp + 7 || i == bth + 4) begin
+        value = 8'hFF;
+      end
+      crc = (crc >> 8) ^ crc_table[crc[7:0] ^ value];
+    end
+    icrc = {bytes[ip_end-1], bytes[ip_end-2], bytes[ip_end-3], bytes[ip_end-4]};
+    if (~crc != icrc) begin
+      return;
+    end
+
+    opcode    = bytes[bth];
+    local_qpn = int'({bytes[bth+5], bytes[bth+6], bytes[bth+7]});
+    if (peer_of_reg.exists(local_qpn)) begin
+      nak_rx(peer_of_reg[local_qpn], opcode, {bytes[bth+9], bytes[bth+10], bytes[bth+11]},
+             (opcode == 8'h0E) ? 8'h00 : bytes[bth+BTH_BYTES]);
+    end
+  endfunction
+
+  // Connection fields of a context line read from the QP table
+  function automatic void context_beat(logic [63:0] address, int unsigned size,
+                                       logic [`DN_DATA_W-1:0] data);
+    logic [63:0] line_base;
+    int unsigned qpn;
+    int unsigned offset;
+    if (address < qpc_base_reg ||
+        address >= qpc_base_reg + 64'(QPC_LINE_BYTES) * QPC_ENTRIES) begin
+      return;
+    end
+    qpn       = int'((address - qpc_base_reg) / QPC_LINE_BYTES);
+    line_base = qpc_base_reg + 64'(qpn) * QPC_LINE_BYTES;
+    offset    = int'(address - line_base);
+    if (offset > CTX_DQPN_BYTE || offset + size <= CTX_TIMEOUT_BYTE) begin
+      return;
+    end
+    peer_of_reg[qpn] = int'({data[8*(CTX_DQPN_BYTE+2)+:8], data[8*(CTX_DQPN_BYTE+1)+:8],
+                             data[8*CTX_DQPN_BYTE+:8]});
+    case (data[8*CTX_PMTU_BYTE+:3])
+      3'd3:    mtu_of_reg[peer_of_reg[qpn]] = 1024;
+      3'd4:    mtu_of_reg[peer_of_reg[qpn]] = 2048;
+      3'd5:    mtu_of_reg[peer_of_reg[qpn]] = 4096;
+      default: mtu_of_reg.delete(peer_of_reg[qpn]);
+    endcase
+    timeout_of_reg[peer_of_reg[qpn]] = int'(data[8*CTX_TIMEOUT_BYTE+:5]);
+  endfunction
+
+  // A local QP created, destroyed or given new PSNs starts afresh
+  function automatic void forget_local(int unsigned qpn);
+    if (peer_of_reg.exists(qpn)) begin
+      nak_qp_reg.delete(peer_of_reg[qpn]);
+      peer_of_reg.delete(qpn);
+    end
+  endfunction
+
+  task automatic nak_update();
+    host_read_t request;
+    logic [63:0] address;
+    cycle_reg++;
+
+    // host reads, beats matched by ID in order
+    if (m_axi_arvalid && m_axi_arready) begin
+      request = '{id: m_axi_arid, address: m_axi_araddr >> m_axi_arsize << m_axi_arsize,
+                  beats: int'(m_axi_arlen) + 1, size: 1 << m_axi_arsize};
+      host_read_queue.push_back(request);
+    end
+    if (m_axi_rvalid && m_axi_rready) begin
+      foreach (host_read_queue[i]) begin
+        if (host_read_queue[i].id == m_axi_rid) begin
+          address = host_read_queue[i].address;
+          context_beat(address, host_read_queue[i].size, m_axi_rdata);
+          host_read_queue[i].address = address + 64'(host_read_queue[i].size);
+          host_read_queue[i].beats--;
+          if (host_read_queue[i].beats == 0) begin
+            host_read_queue.delete(i);
+          end
+          break;
+        end
+      end
+    end
+
+    // response frames at the receive port
+    if (s_axis_rx_tvalid && s_axis_rx_tready) begin
+      if (rx_first_reg) begin
+        rx_frame_bytes   = {};
+        rx_collect_reg   = response_frame(s_axis_rx_tdata);
+        rx_mac_error_reg = 1'b0;
+      end
+      if (rx_collect_reg) begin
+        for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+          if (s_axis_rx_tkeep[lane]) begin
+            rx_frame_bytes.push_back(s_axis_rx_tdata[8*lane+:8]);
+          end
+        end
+        rx_mac_error_reg |= s_axis_rx_tuser;
+        if (s_axis_rx_tlast) begin
+          rx_response_end(rx_frame_bytes, rx_mac_error_reg);
+          rx_frame_bytes = {};
+        end
+      end
+    end
+  endtask
+
+  tx_resend_at_nak :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_request_end |-> tx_rewind_verdict != 1)
+  else $error("dn_rnic: request to QP %0d goes back to PSN %06x after a NAK named PSN %06x",
+              rewind_peer_reg, rewind_psn_reg, rewind_target_reg);
+
+  tx_resend_after_rnr_delay :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_request_end |-> tx_rewind_verdict != 2)
+  else $error("dn_rnic: request to QP %0d resends PSN %06x before the RNR delay has passed",
+              rewind_peer_reg, rewind_psn_reg);
 
   // ==========================================================================
   // CQEs on the host write port
@@ -442,8 +965,18 @@ module dn_rnic_chk #(
       tx_qp_reg.delete();
       tx_in_frame_reg <= 1'b0;
       tx_bytes_reg    <= 0;
+      qpc_base_reg    = '0;
+      timer_tick_reg  = 1024;
+      host_read_queue = {};
+      peer_of_reg.delete();
+      mtu_of_reg.delete();
+      timeout_of_reg.delete();
+      nak_qp_reg.delete();
+      rx_frame_bytes  = {};
+      rx_collect_reg  = 1'b0;
     end else begin
       tx_update();
+      nak_update();
 
       // register port
       if (s_axil_awvalid && s_axil_awready) begin
@@ -457,7 +990,17 @@ module dn_rnic_chk #(
         data    = reg_data_queue.pop_front();
         if (address >= REG_CMD_ARG0 && address < REG_CMD_OP) begin
           command_arg_reg[(address-REG_CMD_ARG0)/4] = data;
+        end else if (address == REG_QPC_BASE_LO) begin
+          qpc_base_reg[31:0] = data;
+        end else if (address == REG_QPC_BASE_HI) begin
+          qpc_base_reg[63:32] = data;
+        end else if (address == REG_TIMER_TICK) begin
+          timer_tick_reg = longint'(data[15:0]);
         end else if (address == REG_CMD_OP) begin
+          if (int'(data[3:0]) inside {CMD_QP_CREATE, CMD_QP_DESTROY} ||
+              (int'(data[3:0]) == CMD_QP_MODIFY && command_arg_reg[1][9:8] != 2'b00)) begin
+            forget_local(int'(command_arg_reg[0][23:0]));
+          end
           case (int'(data[3:0]))
             CMD_QP_CREATE: begin
               next_index_reg[0][int'(command_arg_reg[0][23:0])] = 16'd0;
@@ -557,6 +1100,8 @@ module dn_rnic_chk #(
              rx_stall_longest_reg, RX_STALL_LIMIT);
     $display("%m: longest receive stall against a response beat %0d cycles",
              rx_response_stall_longest_reg);
+    $display("%m: %0d NAKs followed to the transmit port, %0d resends seen at their PSN",
+             naks_followed_reg, rewinds_checked_reg);
   end
 
   cqe_once_in_post_order :
@@ -591,7 +1136,15 @@ bind dn_rnic dn_rnic_chk dn_rnic_chk_inst (
     .m_axi_wstrb     (m_axi_wstrb),
     .m_axi_bready    (m_axi_bready),
     .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_arid      (m_axi_arid),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_arlen     (m_axi_arlen),
+    .m_axi_arsize    (m_axi_arsize),
+    .m_axi_rvalid    (m_axi_rvalid),
     .m_axi_rready    (m_axi_rready),
+    .m_axi_rid       (m_axi_rid),
+    .m_axi_rdata     (m_axi_rdata),
     .m_axis_tx_tvalid(m_axis_tx_tvalid),
     .m_axis_tx_tready(m_axis_tx_tready),
     .m_axis_tx_tdata (m_axis_tx_tdata),
@@ -600,5 +1153,7 @@ bind dn_rnic dn_rnic_chk dn_rnic_chk_inst (
     .s_axis_rx_tvalid(s_axis_rx_tvalid),
     .s_axis_rx_tready(s_axis_rx_tready),
     .s_axis_rx_tdata (s_axis_rx_tdata),
-    .s_axis_rx_tlast (s_axis_rx_tlast)
+    .s_axis_rx_tkeep (s_axis_rx_tkeep),
+    .s_axis_rx_tlast (s_axis_rx_tlast),
+    .s_axis_rx_tuser (s_axis_rx_tuser)
 );

@@ -101,6 +101,7 @@ module tb;
     expect_true(status == dma_errors, $sformatf("DMA_ERROR counter still rising (%0d, then %0d)",
                                                 dma_errors, status));
     h.a.mem.report();
+    h.check_refusals(1'b0);
 
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);

@@ -92,6 +92,7 @@ module tb;
                 "the neighbour's WRITE did not complete with success");
     h.a.mem.report();
 
+    h.check_refusals(1'b0);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;

@@ -241,9 +241,10 @@ module tb;
 
     // The bulk WRITEs are left running, and what was sent is checked.
     h.drain_cqs();
+    h.check_refusals(1'b0);
     h.board.report();
-    if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0)
-    begin
+    if (failed || h.board.mismatches != 0 || h.a.model.errors != 0 || h.b.model.errors != 0 ||
+        h.failures != 0) begin
       $error("top_rate_limit: %0d mismatches", h.board.mismatches);
     end else begin
       $display("PASS");
