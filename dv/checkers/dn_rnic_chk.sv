@@ -207,6 +207,13 @@ module dn_rnic_chk #(
   } tx_qp_t;
 
   tx_qp_t      tx_qp_reg[int unsigned];
+
+  // verdict of the rewind check, and the request it judged last for its message
+  int unsigned tx_rewind_verdict;
+  logic [23:0] tx_rewind_target;
+  int unsigned rewind_peer_reg;
+  logic [23:0] rewind_psn_reg;
+  logic [23:0] rewind_target_reg;
   bit          tx_in_frame_reg;
   int unsigned tx_bytes_reg;
   int unsigned tx_bth_reg;
@@ -528,11 +535,6 @@ module dn_rnic_chk #(
     return 1;
   endfunction
 
-  int unsigned tx_rewind_verdict;
-  logic [23:0] tx_rewind_target;
-  logic [23:0] rewind_psn_reg;
-  logic [23:0] rewind_target_reg;
-  int unsigned rewind_peer_reg;
   always_comb begin
     tx_rewind_verdict = 0;
     tx_rewind_target  = '0;
