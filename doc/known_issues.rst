@@ -47,7 +47,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        last (cycle 139,319). B's line was written back 12 times (seed 1).
        Every frame, CQE and counter matches the model, which follows the
        RNR NAKs of rule R22 that B sends (3 in each seed, with 68 and 70
-       requests counted in ``RX_PARK_DROP``).
+       requests counted in ``RX_PARK_DROP``). By section 10.6 of the
+       specification a QP keeps its context entry while it has send WQEs in
+       flight, so A may write the line back during the transfer only after
+       the QP gives its WQE slots back (section 7.1). Whether the test's
+       load still makes it do so is not settled.
 
 2. Open cases
 =============
