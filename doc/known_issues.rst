@@ -37,26 +37,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
-   * - Small QP of a shared context set finishes late
-     - ``top_set_pins``
-     - Each of the small QP's 16 SENDs on A carries a new lkey, which misses
-       in the key cache. Staging holds a QP in one context until its packet
-       commits (microarchitecture, section 14), so the small QP's key checks
-       run one SEND at a time, and every SEND waits for an MPT fill, and some
-       for an MTT fill, at A's 300-cycle host before the next one is
-       checked. The WQEs reach staging about 400 cycles apart, as they are
-       rung, but the SENDs leave about 525 cycles apart, so the last one
-       leaves at cycle 20,765, about 3,400 cycles after its WQE arrived and
-       after the last long WRITE at 19,031 (seed 1; 21,540 and 19,181 in seed
-       2). Checking the key of a QP's next WQE while its current packet
-       stages is not built. The park list on B holds no packet longer than
-       279 cycles, so context evictions on B do not hold the WRITEs before
-       commit. B holds up to 227 of its 256 RX cells after commit and refuses
-       two requests for room in each seed (seed 1: QP 603 at PSN 0x8b9 at
-       cycle 12,649 and QP 91 at PSN 0x13 at 13,102, with 31 and 30 cells
-       free; seed 2: QP 91 at PSN 0xd at 12,584 and QP 603 at PSN 0x8be at
-       13,037, 31 free). Each is answered with the RNR NAK of rule R22 and
-       resent, which the lossless model does not predict.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine
@@ -332,11 +312,17 @@ The faults and gaps known in the design are listed in the following table.
    * - Invariants of the requirements in the checkers
      - Contiguous PSNs and completion of each WQE once in post order are
        asserted in the reliability and completion checkers, and at the
-       top-level ports by the top-level checker. At the ports a resend is
-       checked to lie inside the window of rule R1, not to start at the PSN
-       a NAK named. Send CQEs may skip the indices of unsignaled WQEs, and
-       receive CQEs from an SRQ are not checked. That both memory images
-       match the model needs the model, so the testbench checks it.
+       top-level ports by the top-level checker. At the ports a resend must
+       lie inside the window of rule R1, and after a sequence NAK or RNR NAK
+       that the QP acts on, its first frame that goes back must start at
+       the NAKed PSN, after an RNR NAK no earlier than the RNR delay. The
+       ports do not show una, so a NAK is not followed when a READ or atomic
+       before its PSN still lacks its last response, and the rewind may go
+       back as far as the checker's bound on una when the QP's retransmit
+       timer may have expired unseen. Send CQEs may skip the indices of
+       unsignaled WQEs, and receive CQEs from an SRQ are not checked. That
+       both memory images match the model needs the model, so the testbench
+       checks it.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,
