@@ -62,6 +62,30 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        before. A park list whose entries per QP
        come from a pool sized to the RX buffer is not built.
 
+   * - QP state changes outside section 8.1 of the specification
+     - ``top_modify_state_rule``
+     - A's QP 110 is taken from INIT to RESET and then modified to RTR
+       without PSN bits. Section 8.1 of the specification does not allow the
+       change, so the command must end with status 2 and leave the QP in
+       RESET, but it ends with status 0 (seeds 1 and 2). INIT to RTS, RTR to
+       INIT, RTS to INIT and RTS to RTR end with status 0 as well, and the
+       allowed INIT to RTR and RTR to RTS that follow end with status 2,
+       because the QP has already moved. Only the PSN bits of ``QP_MODIFY``
+       are checked against the QP's state. A run of seed 1 with the refused
+       changes left out passes. Testbenches reload a QP's connection segment
+       with a modify that keeps its state, which section 8.1 does not list
+       either, so the test leaves that case out.
+   * - No flush CQE for WQEs rung in INIT and flushed
+     - ``top_flush_from_init``
+     - Four QPs of A in INIT have six WQEs each rung and four receive WQEs
+       posted, and are moved to ERROR, after which three more WQEs and one
+       receive WQE are posted on each. The model expects nine send CQEs with
+       status 4 in post order on each QP, and A writes none of them within
+       300,000 cycles (seed 2), while the five receive flush CQEs and the QP
+       error event of each QP are written. The WQEs of a QP moved to ERROR
+       from RTS are flushed (``top_error_flush``), and the two QPs rung in
+       INIT and then moved to RTR and RTS send their WQEs.
+
 2. Open cases
 =============
 
@@ -211,13 +235,6 @@ The faults and gaps known in the design are listed in the following table.
        waits for it, but in a long stream of small READs the retired WQEs
        keep their slots until the scheduler takes their commands, and new
        WQEs wait for slots.
-   * - State changes of ``QP_MODIFY`` not checked
-     - Only the PSN bits are checked against the QP's state. A modify
-       without them takes any new state, so a change that section 8.1 of the
-       specification does not allow (for example RTS to INIT) completes with
-       status 0 instead of 2. Testbenches reload a QP's connection segment
-       with a modify that keeps its state, which section 8.1 does not list
-       either.
    * - Receive path held behind a long-parked atomic
      - The responder stops taking committed requests while 1,008 requests
        have been committed since the oldest atomic that still waits behind
@@ -310,11 +327,3 @@ The faults and gaps known in the design are listed in the following table.
        context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
        ends with status 3 still writes the new state, so the QP's WQEs posted
        before it are fetched only after its next send doorbell.
-   * - No flush CQE for WQEs rung before RTS and flushed from INIT
-     - A QP in INIT whose SQ doorbell was rung is moved to ERROR. The
-       prefetcher then fetches its WQE as flushed, but no flush CQE is
-       written within 1,000,000 cycles, where the model expects one with
-       status 4 (A's QP 5533 in a run of ``top_send_rts_only`` with one more
-       QP taken from INIT to ERROR, seeds 1 and 2). The WQEs of a QP moved
-       to ERROR from RTS are flushed (``top_error_flush``). The phase is left
-       out of the test until the flush path takes a QP that never sent.

@@ -481,3 +481,14 @@ top_rx_cold_bidir.timeout   := 1800
 TOP_TESTS                   += top_read_cold_lkey
 top_read_cold_lkey.seeds    := 1 2
 top_read_cold_lkey.timeout  := 1200
+
+# Allowed and refused QP state changes, idle and with traffic
+TOP_TESTS                   += top_modify_state_rule
+top_modify_state_rule.seeds := 1 2
+top_modify_state_rule.timeout := 900
+
+# Doorbells rung in INIT, then flushed in ERROR or sent in RTS
+TOP_TESTS                   += top_flush_from_init
+top_flush_from_init.seeds   := 1 2
+top_flush_from_init.timeout := 900
+
