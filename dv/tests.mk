@@ -492,3 +492,7 @@ TOP_TESTS                   += top_flush_from_init
 top_flush_from_init.seeds   := 1 2
 top_flush_from_init.timeout := 900
 
+# Requests refused for RX room and their resends refused again
+TOP_TESTS                   += top_resend_refused
+top_resend_refused.seeds    := 1 2
+top_resend_refused.timeout  := 1200
