@@ -86,6 +86,24 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        from RTS are flushed (``top_error_flush``), and the two QPs rung in
        INIT and then moved to RTR and RTS send their WQEs.
 
+   * - Other QPs' READ responses held behind a cold QP's pieces
+     - ``top_placement_pool_cap``
+     - Fifteen QPs of A keep 16 KB READs with 1 KB responses in flight
+       while a sixteenth reads 64 KB at a time through four SGEs that each
+       start 512 bytes before a page boundary. Its lkey is dropped once its
+       requests have left, and A's host answers reads after 1,200 cycles.
+       A response of the fifteen QPs, whose lkeys and translations are
+       cached, must be placed within 108 cycles of its first beat
+       (specification, section 10.4). Before the bursts the longest such
+       wait is 72 cycles, during them 1,406 cycles with 322 responses over
+       108 (seed 1, and 1,644 cycles with 523 in seed 2), and after them
+       172 cycles with one response over 108 (149 in seed 2). The fifteen
+       QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
+       after the bursts (seed 1), and the specification states no rate for
+       this case. The cold QP's pieces fill the placement pool, which has no
+       per-QP cap (Placement pool shared by every QP, below). The wait over
+       108 cycles after the bursts, when no lkey is cold, is not explained.
+
 2. Open cases
 =============
 

@@ -492,6 +492,11 @@ TOP_TESTS                   += top_flush_from_init
 top_flush_from_init.seeds   := 1 2
 top_flush_from_init.timeout := 900
 
+# Other QPs' READ placement beside bursts on a cold lkey
+TOP_TESTS                   += top_placement_pool_cap
+top_placement_pool_cap.seeds := 1 2
+top_placement_pool_cap.timeout := 1200
+
 # Requests refused for RX room and their resends refused again
 TOP_TESTS                   += top_resend_refused
 top_resend_refused.seeds    := 1 2
