@@ -81,10 +81,10 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        posted, and are moved to ERROR, after which three more WQEs and one
        receive WQE are posted on each. The model expects nine send CQEs with
        status 4 in post order on each QP, and A writes none of them within
-       300,000 cycles (seed 2), while the five receive flush CQEs and the QP
-       error event of each QP are written. The WQEs of a QP moved to ERROR
-       from RTS are flushed (``top_error_flush``), and the two QPs rung in
-       INIT and then moved to RTR and RTS send their WQEs.
+       300,000 cycles (seeds 1 and 2), while the five receive flush CQEs and
+       the QP error event of each QP are written. The WQEs of a QP moved to
+       ERROR from RTS are flushed (``top_error_flush``), and the two QPs rung
+       in INIT and then moved to RTR and RTS send their WQEs.
 
    * - Other QPs' READ responses held behind a cold QP's pieces
      - ``top_placement_pool_cap``
@@ -103,6 +103,23 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        this case. The cold QP's pieces fill the placement pool, which has no
        per-QP cap (Placement pool shared by every QP, below). The wait over
        108 cycles after the bursts, when no lkey is cold, is not explained.
+
+   * - READs and atomics linked around a WQE slot release
+     - ``top_release_read_restart``
+     - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
+       WRITEs whose answers B holds for 2,500 cycles on a link that loses
+       nothing, and 148 of them are released (seed 1). Each is given a READ
+       or atomic 200 to 2,108 cycles after its last request left, and a
+       further READ and WRITE 4,000 cycles later, with one READ or atomic
+       allowed in flight. A's QP 2005, given its READ 260 cycles after its
+       last request, never sends the later READ within 1,500,000 cycles, as
+       if the first READ's credit were not returned (QP 2056 at 872 cycles
+       in seed 2). A counts 21 rewinds and 16 timer expiries where the model
+       expects none, seven QPs given their READ 740 to 1,376 cycles after
+       their last request restart once, 13,799 bytes of A's host memory
+       differ from the model (seed 1), and reliability's checker fails
+       ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
+       a release and its restart, below.
 
 2. Open cases
 =============
@@ -155,8 +172,8 @@ The faults and gaps known in the design are listed in the following table.
        does not hold, so its response is taken as out of sequence and costs
        a retry, and the READ credit counted at its commit is not returned.
        The QP must have sent everything and then have a new READ linked
-       within the few tens of cycles before the restart, and no test
-       produces it.
+       within the few tens of cycles before the restart, which
+       ``top_release_read_restart`` sweeps over 160 QPs (section 1).
    * - Refetched packets below una staged one by one
      - A refetched QP stages its packets from the first PSN of its oldest
        WQE and creates those below una discarded, so each takes a staging
@@ -345,3 +362,16 @@ The faults and gaps known in the design are listed in the following table.
        context cache ends a ``QP_MODIFY`` to RTS with status 0. A modify that
        ends with status 3 still writes the new state, so the QP's WQEs posted
        before it are fetched only after its next send doorbell.
+   * - WRITE sent again at a new PSN after an ACK during a restart
+     - In a run of ``top_release_read_restart`` with a retransmit timeout of
+       2^7 ticks of 64 cycles (seed 1), A's QP 2001 sent a 729-byte WRITE at
+       PSN 0x10EA3 and was given a READ 212 cycles later. B's ACK of 0x10EA3
+       reached A about 11,800 cycles after the WRITE, just after the QP's
+       timer had expired and its resend from 0x10EA1 had begun. The QP then
+       sent the same WRITE again at PSN 0x10EA4, where its READ belongs, and
+       the READ at 0x10EA5, and reliability's checker failed
+       ``a_range_contiguous`` and ``a_restart_inside``. An ACK that arrives
+       during a restart moves the send point past the PSNs it covers
+       (specification, section 8.3), so the WRITE must not leave again. The
+       test now uses a timeout of 2^10 ticks, which B's answers do not
+       reach, and no test produces the case.

@@ -497,6 +497,11 @@ TOP_TESTS                   += top_placement_pool_cap
 top_placement_pool_cap.seeds := 1 2
 top_placement_pool_cap.timeout := 1200
 
+# READs and atomics linked around a WQE slot release, swept over 160 QPs
+TOP_TESTS                   += top_release_read_restart
+top_release_read_restart.seeds := 1 2
+top_release_read_restart.timeout := 1200
+
 # Requests refused for RX room and their resends refused again
 TOP_TESTS                   += top_resend_refused
 top_resend_refused.seeds    := 1 2
