@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // tb.sv
-// READ placement of 15 QPs beside bursts on a cold lkey
+// Other QPs' READ placement beside a cold-lkey burst
 // ----------------------------------------------------------------------------
 // Fifteen QPs on A keep two 16 KB READs each from B in flight. A sixteenth
 // QP sends bursts of two 64 KB READs whose 1 KB responses land through four
