@@ -1183,6 +1183,22 @@ module dn_harness
     join
   endtask
 
+  // A connected pair whose two QPs stop in states of their own, for tests
+  // that change the states with QP_MODIFY.
+  task automatic connect_states(int unsigned qpn_a, int unsigned qpn_b, dn_qp_config cfg_a,
+                                dn_qp_config cfg_b, bit [2:0] state_a, bit [2:0] state_b);
+    cfg_a.dqpn = qpn_b;
+    cfg_b.dqpn = qpn_a;
+    cfg_a.dmac = b.model.cfg.mac;
+    cfg_b.dmac = a.model.cfg.mac;
+    cfg_a.dip  = cfg_a.ipv6() ? b.model.cfg.ipv6 : {b.model.cfg.ipv4, 96'h0};
+    cfg_b.dip  = cfg_b.ipv6() ? a.model.cfg.ipv6 : {a.model.cfg.ipv4, 96'h0};
+    fork
+      a.create_qp(qpn_a, cfg_a, state_a);
+      b.create_qp(qpn_b, cfg_b, state_b);
+    join
+  endtask
+
   function automatic dn_qp_config pair_config(bit [2:0] pmtu, bit ipv6, bit [23:0] sq_psn,
                                               bit [23:0] epsn, int unsigned cqn);
     dn_qp_config cfg;

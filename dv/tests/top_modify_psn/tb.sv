@@ -46,21 +46,6 @@ module tb;
   // ==========================================================================
   // Steps
   // ==========================================================================
-  // The two QPs of a pair may stop in different states.
-  task automatic connect_states(int unsigned qpn_a, int unsigned qpn_b, dn_qp_config cfg_a,
-                                dn_qp_config cfg_b, bit [2:0] state_a, bit [2:0] state_b);
-    cfg_a.dqpn = qpn_b;
-    cfg_b.dqpn = qpn_a;
-    cfg_a.dmac = h.b.model.cfg.mac;
-    cfg_b.dmac = h.a.model.cfg.mac;
-    cfg_a.dip  = {h.b.model.cfg.ipv4, 96'h0};
-    cfg_b.dip  = {h.a.model.cfg.ipv4, 96'h0};
-    fork
-      h.a.create_qp(qpn_a, cfg_a, state_a);
-      h.b.create_qp(qpn_b, cfg_b, state_b);
-    join
-  endtask
-
   task automatic modify(int side, int unsigned qpn, bit [2:0] state, bit set_sq_psn,
                         bit [23:0] sq_psn, bit set_epsn, bit [23:0] epsn);
     bit [7:0] status;
@@ -146,12 +131,12 @@ module tb;
     // A's expected PSN is the one B's modify will set, not B's line
     cfg_a = h.pair_config(PMTU_2048, 1'b0, 24'h40_0000, RTR_NEW_SQ_PSN, 1);
     cfg_b = h.pair_config(PMTU_2048, 1'b0, RTR_LINE_SQ_PSN, 24'h40_0000, 1);
-    connect_states(RTR_A, RTR_B, cfg_a, cfg_b, QPS_RTS, QPS_RTR);
+    h.connect_states(RTR_A, RTR_B, cfg_a, cfg_b, QPS_RTS, QPS_RTR);
 
     // B's line holds PSNs that neither peer uses
     cfg_a = h.pair_config(PMTU_1024, 1'b0, INIT_NEW_EPSN, INIT_NEW_SQ_PSN, 1);
     cfg_b = h.pair_config(PMTU_1024, 1'b0, INIT_LINE_SQ_PSN, INIT_LINE_EPSN, 1);
-    connect_states(INIT_A, INIT_B, cfg_a, cfg_b, QPS_RTS, QPS_INIT);
+    h.connect_states(INIT_A, INIT_B, cfg_a, cfg_b, QPS_RTS, QPS_INIT);
 
     for (int unsigned round = 0; round < ROUNDS; round++) begin
       traffic(round);

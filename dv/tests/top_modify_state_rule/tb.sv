@@ -77,20 +77,6 @@ module tb;
     endcase
   endfunction
 
-  task automatic connect_states(int unsigned qpn_a, int unsigned qpn_b, dn_qp_config cfg_a,
-                                dn_qp_config cfg_b, bit [2:0] state_a, bit [2:0] state_b);
-    cfg_a.dqpn = qpn_b;
-    cfg_b.dqpn = qpn_a;
-    cfg_a.dmac = h.b.model.cfg.mac;
-    cfg_b.dmac = h.a.model.cfg.mac;
-    cfg_a.dip  = {h.b.model.cfg.ipv4, 96'h0};
-    cfg_b.dip  = {h.a.model.cfg.ipv4, 96'h0};
-    fork
-      h.a.create_qp(qpn_a, cfg_a, state_a);
-      h.b.create_qp(qpn_b, cfg_b, state_b);
-    join
-  endtask
-
   // A modify whose status the model predicts, and which the test means to be
   // allowed (wanted 0) or refused (wanted 2). The PSN bits are those of
   // software's own INIT to RTR and RTR to RTS.
@@ -272,23 +258,23 @@ module tb;
     end
     cfg_a = h.pair_config(PMTU_2048, 1'b0, 24'hff_ff00, 24'h00_4321, 1);
     cfg_b = h.pair_config(PMTU_2048, 1'b0, 24'h00_4321, 24'hff_ff00, 1);
-    connect_states(CHAIN_A, CHAIN_B, cfg_a, cfg_b, QPS_INIT, QPS_RTS);
+    h.connect_states(CHAIN_A, CHAIN_B, cfg_a, cfg_b, QPS_INIT, QPS_RTS);
     cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'h01_0000, 24'h02_0000, 1);
     cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'h02_0000, 24'h01_0000, 1);
     h.connect(BUSY_A, BUSY_B, cfg_a, cfg_b);
     cfg_a = h.pair_config(PMTU_2048, 1'b0, 24'h30_0000, 24'h31_0000, 1);
     cfg_b = h.pair_config(PMTU_2048, 1'b0, 24'h31_0000, 24'h30_0000, 1);
-    connect_states(RTR_A, RTR_B, cfg_a, cfg_b, QPS_RTS, QPS_RTR);
+    h.connect_states(RTR_A, RTR_B, cfg_a, cfg_b, QPS_RTS, QPS_RTR);
     cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'h40_0000, 24'h41_0000, 1);
     cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'h41_0000, 24'h40_0000, 1);
-    connect_states(INIT_A, INIT_B, cfg_a, cfg_b, QPS_RTS, QPS_INIT);
+    h.connect_states(INIT_A, INIT_B, cfg_a, cfg_b, QPS_RTS, QPS_INIT);
     for (int unsigned k = 0; k < 2; k++) begin
       cfg_a = h.pair_config(PMTU_1024, 1'b0, 24'(24'h50_0000 + k * 24'h1000), 24'(k * 99 + 5), 1);
       cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'(k * 99 + 5), 24'(24'h50_0000 + k * 24'h1000), 1);
       cfg_a.timeout     = 5'd0;
       cfg_a.slot_budget = 8'(HELD_WQES + LATE_WQES);
       cfg_a.prefetch    = 4'd15;
-      connect_states(SENDER_A + k, SENDER_B + k, cfg_a, cfg_b, QPS_RTS,
+      h.connect_states(SENDER_A + k, SENDER_B + k, cfg_a, cfg_b, QPS_RTS,
                      k ? QPS_RTR : QPS_RTS);
     end
     for (int unsigned n = 0; n < LONE_COUNT; n++) begin
