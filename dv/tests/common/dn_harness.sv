@@ -385,6 +385,32 @@ module dn_harness
     end
   end
 
+  // Slots of A's send ring of qpn that A's host reads fetched more than once
+  function automatic int unsigned refetched_slots(int unsigned qpn);
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned line;
+    int unsigned     count[int unsigned];
+    int unsigned     again;
+    base = a.rings[qpn].sq_base;
+    size = longint'(SEND_WQE_BYTES) << a.rings[qpn].sq_log;
+    foreach (a_host_reads[i]) begin
+      for (int unsigned l = 0; l < a_host_reads[i].lines; l++) begin
+        line = a_host_reads[i].address + 128 * l;
+        if (line >= base && line < base + size) begin
+          count[int'((line - base) / SEND_WQE_BYTES)]++;
+        end
+      end
+    end
+    again = 0;
+    foreach (count[slot]) begin
+      if (count[slot] > 1) begin
+        again++;
+      end
+    end
+    return again;
+  endfunction
+
   // Restarts the byte counts; the logs are cleared by the caller.
   function automatic void meter_begin();
     a_tx_bytes  = 0;
@@ -982,6 +1008,22 @@ module dn_harness
     sge.length = 32'(length);
     sge.lkey   = region.key();
     return sge;
+  endfunction
+
+  // A signaled FETCH_ADD whose original value lands in 8-byte slot of result
+  function automatic dn_send_wqe_t fetch_add_wqe(dn_model_region result, int unsigned slot,
+                                                 bit [63:0] raddr, bit [31:0] rkey,
+                                                 bit [63:0] add);
+    dn_send_wqe_t wqe;
+    wqe          = '{default: 0};
+    wqe.op       = WOP_FETCH_ADD;
+    wqe.flags    = 8'h01;
+    wqe.num_sge  = 1;
+    wqe.raddr    = raddr;
+    wqe.rkey     = rkey;
+    wqe.swap_add = add;
+    wqe.sge0     = sge_of(result, 8 * slot, 8);
+    return wqe;
   endfunction
 
   // One WQE from side's qpn to the peer's peer_qpn with fresh buffers on both

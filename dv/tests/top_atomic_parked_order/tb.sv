@@ -62,16 +62,7 @@ module tb;
 
   function automatic dn_send_wqe_t fetch_add(dn_model_region result, int unsigned slot,
                                              bit [63:0] add);
-    dn_send_wqe_t wqe;
-    wqe          = '{default: 0};
-    wqe.op       = WOP_FETCH_ADD;
-    wqe.flags    = 8'h01;
-    wqe.num_sge  = 1;
-    wqe.raddr    = counter.base_va + 8;
-    wqe.rkey     = counter.key();
-    wqe.swap_add = add;
-    wqe.sge0     = h.sge_of(result, 8 * slot, 8);
-    return wqe;
+    return h.fetch_add_wqe(result, slot, counter.base_va + 8, counter.key(), add);
   endfunction
 
   function automatic dn_send_wqe_t cold_write(dn_model_region source, int unsigned slot);

@@ -77,32 +77,6 @@ module tb;
     h.b.ring_rq(RACER_B + r);
   endtask
 
-  // Lines of the racer's send ring read more than once
-  function automatic int unsigned refetched(int unsigned r);
-    longint unsigned base;
-    longint unsigned size;
-    longint unsigned line;
-    int unsigned     count[int unsigned];
-    int unsigned     again;
-    base = h.a.rings[RACER_A + r].sq_base;
-    size = longint'(SEND_WQE_BYTES) << h.a.rings[RACER_A + r].sq_log;
-    foreach (h.a_host_reads[i]) begin
-      for (int unsigned l = 0; l < h.a_host_reads[i].lines; l++) begin
-        line = h.a_host_reads[i].address + 128 * l;
-        if (line >= base && line < base + size) begin
-          count[int'((line - base) / SEND_WQE_BYTES)]++;
-        end
-      end
-    end
-    again = 0;
-    foreach (count[slot]) begin
-      if (count[slot] > 1) begin
-        again++;
-      end
-    end
-    return again;
-  endfunction
-
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -182,7 +156,7 @@ module tb;
       qp        = h.a.model.qps[RACER_A + r];
       resent   += qp.resent_frames;
       restarts += qp.restarts;
-      if (refetched(r) > 0) begin
+      if (h.refetched_slots(RACER_A + r) > 0) begin
         released++;
         by_hold[r * 4 / RACERS]++;
       end

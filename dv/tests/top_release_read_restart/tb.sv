@@ -83,32 +83,6 @@ module tb;
     return DELAY_FIRST + DELAY_STEP * r;
   endfunction
 
-  // Lines of the racer's send ring read more than once
-  function automatic int unsigned refetched(int unsigned r);
-    longint unsigned base;
-    longint unsigned size;
-    longint unsigned line;
-    int unsigned     count[int unsigned];
-    int unsigned     again;
-    base = h.a.rings[RACER_A + r].sq_base;
-    size = longint'(SEND_WQE_BYTES) << h.a.rings[RACER_A + r].sq_log;
-    foreach (h.a_host_reads[i]) begin
-      for (int unsigned l = 0; l < h.a_host_reads[i].lines; l++) begin
-        line = h.a_host_reads[i].address + 128 * l;
-        if (line >= base && line < base + size) begin
-          count[int'((line - base) / SEND_WQE_BYTES)]++;
-        end
-      end
-    end
-    again = 0;
-    foreach (count[slot]) begin
-      if (count[slot] > 1) begin
-        again++;
-      end
-    end
-    return again;
-  endfunction
-
   // Every rung WQE of the racer has left A
   function automatic bit all_sent(int unsigned r);
     dn_model_qp qp;
@@ -246,7 +220,7 @@ module tb;
       qp        = h.a.model.qps[RACER_A + r];
       resent   += qp.resent_frames;
       restarts += qp.restarts;
-      if (refetched(r) > 0) begin
+      if (h.refetched_slots(RACER_A + r) > 0) begin
         released++;
         by_delay[r * 4 / RACERS]++;
       end
@@ -258,7 +232,7 @@ module tb;
       end
       if (qp.restarts != 0 || qp.resent_frames != 0) begin
         $display("top_release_read_restart: QP %0d, delay %0d cycles, %0d restarts, %0d frames resent, %0d WQEs fetched again",
-                 RACER_A + r, sweep_delay(r), qp.restarts, qp.resent_frames, refetched(r));
+                 RACER_A + r, sweep_delay(r), qp.restarts, qp.resent_frames, h.refetched_slots(RACER_A + r));
       end
     end
     h.a.read_counter(CNT_RETRANSMIT, rewinds[0]);
