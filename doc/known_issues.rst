@@ -111,12 +111,12 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        nothing, and 148 of them are released (seed 1). Each is given a READ
        or atomic 200 to 2,108 cycles after its last request left, and a
        further READ and WRITE 4,000 cycles later, with one READ or atomic
-       allowed in flight. A's QP 2005, given its READ 260 cycles after its
-       last request, never sends the later READ within 1,500,000 cycles, as
-       if the first READ's credit were not returned (QP 2056 at 872 cycles
-       in seed 2). A counts 21 rewinds and 16 timer expiries where the model
-       expects none, seven QPs given their READ 740 to 1,376 cycles after
-       their last request restart once, 13,799 bytes of A's host memory
+       allowed in flight. Ten QPs given their READ 260 to 1,748 cycles
+       after their last request (A's QP 2005 first) never send the later
+       READ and WRITE within 1,500,000 cycles, as if the first READ's credit
+       were not returned (seed 1, and QP 2056 at 872 cycles in seed 2). A
+       counts 21 rewinds and 16 timer expiries where the model expects none,
+       seven of those QPs restart once, 13,799 bytes of A's host memory
        differ from the model (seed 1), and reliability's checker fails
        ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
        a release and its restart, below.
