@@ -48,6 +48,65 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        refused for room or dropped at either engine, and the data,
        completions and counters match the model.
 
+   * - QP state changes outside section 8.1 of the specification
+     - ``top_modify_state_rule``
+     - A's QP 110 is taken from INIT to RESET and then modified to RTR
+       without PSN bits. Section 8.1 of the specification does not allow the
+       change, so the command must end with status 2 and leave the QP in
+       RESET, but it ends with status 0 (seeds 1 and 2). INIT to RTS, RTR to
+       INIT, RTS to INIT and RTS to RTR end with status 0 as well, and the
+       allowed INIT to RTR and RTR to RTS that follow end with status 2,
+       because the QP has already moved. Only the PSN bits of ``QP_MODIFY``
+       are checked against the QP's state. A run of seed 1 with the refused
+       changes left out passes. Testbenches reload a QP's connection segment
+       with a modify that keeps its state, which section 8.1 does not list
+       either, so the test leaves that case out.
+   * - No flush CQE for WQEs rung in INIT and flushed
+     - ``top_flush_from_init``
+     - Four QPs of A in INIT have six WQEs each rung and four receive WQEs
+       posted, and are moved to ERROR, after which three more WQEs and one
+       receive WQE are posted on each. The model expects nine send CQEs with
+       status 4 in post order on each QP, and A writes none of them within
+       300,000 cycles (seeds 1 and 2), while the five receive flush CQEs and
+       the QP error event of each QP are written. The WQEs of a QP moved to
+       ERROR from RTS are flushed (``top_error_flush``), and the two QPs rung
+       in INIT and then moved to RTR and RTS send their WQEs.
+
+   * - Other QPs' READ responses held behind a cold QP's pieces
+     - ``top_placement_pool_cap``
+     - Fifteen QPs of A keep 16 KB READs with 1 KB responses in flight
+       while a sixteenth reads 64 KB at a time through four SGEs that each
+       start 512 bytes before a page boundary. Its lkey is dropped once its
+       requests have left, and A's host answers reads after 1,200 cycles.
+       A response of the fifteen QPs, whose lkeys and translations are
+       cached, must be placed within 108 cycles of its first beat
+       (specification, section 10.4). Before the bursts the longest such
+       wait is 72 cycles, during them 1,406 cycles with 322 responses over
+       108 (seed 1, and 1,644 cycles with 523 in seed 2), and after them
+       172 cycles with one response over 108 (149 in seed 2). The fifteen
+       QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
+       after the bursts (seed 1), and the specification states no rate for
+       this case. The cold QP's pieces fill the placement pool, which has no
+       per-QP cap (Placement pool shared by every QP, below). The wait over
+       108 cycles after the bursts, when no lkey is cold, is not explained.
+
+   * - READs and atomics linked around a WQE slot release
+     - ``top_release_read_restart``
+     - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
+       WRITEs whose answers B holds for 2,500 cycles on a link that loses
+       nothing, and 148 of them are released (seed 1). Each is given a READ
+       or atomic 200 to 2,108 cycles after its last request left, and a
+       further READ and WRITE 4,000 cycles later, with one READ or atomic
+       allowed in flight. Ten QPs given their READ 260 to 1,748 cycles
+       after their last request (A's QP 2005 first) never send the later
+       READ and WRITE within 1,500,000 cycles, as if the first READ's credit
+       were not returned (seed 1, and QP 2056 at 872 cycles in seed 2). A
+       counts 21 rewinds and 16 timer expiries where the model expects none,
+       seven of those QPs restart once, 13,799 bytes of A's host memory
+       differ from the model (seed 1), and reliability's checker fails
+       ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
+       a release and its restart, below.
+
 2. Open cases
 =============
 
@@ -329,3 +388,16 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
+   * - WRITE sent again at a new PSN after an ACK during a restart
+     - In a run of ``top_release_read_restart`` with a retransmit timeout of
+       2^7 ticks of 64 cycles (seed 1), A's QP 2001 sent a 729-byte WRITE at
+       PSN 0x10EA3 and was given a READ 212 cycles later. B's ACK of 0x10EA3
+       reached A about 11,800 cycles after the WRITE, just after the QP's
+       timer had expired and its resend from 0x10EA1 had begun. The QP then
+       sent the same WRITE again at PSN 0x10EA4, where its READ belongs, and
+       the READ at 0x10EA5, and reliability's checker failed
+       ``a_range_contiguous`` and ``a_restart_inside``. An ACK that arrives
+       during a restart moves the send point past the PSNs it covers
+       (specification, section 8.3), so the WRITE must not leave again. The
+       test now uses a timeout of 2^10 ticks, which B's answers do not
+       reach, and no test produces the case.

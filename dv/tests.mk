@@ -481,3 +481,28 @@ top_rx_cold_bidir.timeout   := 1800
 TOP_TESTS                   += top_read_cold_lkey
 top_read_cold_lkey.seeds    := 1 2
 top_read_cold_lkey.timeout  := 1200
+
+# Allowed and refused QP state changes, idle and with traffic
+TOP_TESTS                   += top_modify_state_rule
+top_modify_state_rule.seeds := 1 2
+top_modify_state_rule.timeout := 900
+
+# Doorbells rung in INIT, then flushed in ERROR or sent in RTS
+TOP_TESTS                   += top_flush_from_init
+top_flush_from_init.seeds   := 1 2
+top_flush_from_init.timeout := 900
+
+# Other QPs' READ placement beside bursts on a cold lkey
+TOP_TESTS                   += top_placement_pool_cap
+top_placement_pool_cap.seeds := 1 2
+top_placement_pool_cap.timeout := 1200
+
+# READs and atomics linked around a WQE slot release, swept over 160 QPs
+TOP_TESTS                   += top_release_read_restart
+top_release_read_restart.seeds := 1 2
+top_release_read_restart.timeout := 1200
+
+# Requests refused for RX room and their resends refused again
+TOP_TESTS                   += top_resend_refused
+top_resend_refused.seeds    := 1 2
+top_resend_refused.timeout  := 1200
