@@ -60,19 +60,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        refused for room or dropped at either engine, and the data,
        completions and counters match the model.
 
-   * - QP state changes outside section 8.1 of the specification
-     - ``top_modify_state_rule``
-     - A's QP 110 is taken from INIT to RESET and then modified to RTR
-       without PSN bits. Section 8.1 of the specification does not allow the
-       change, so the command must end with status 2 and leave the QP in
-       RESET, but it ends with status 0 (seeds 1 and 2). INIT to RTS, RTR to
-       INIT, RTS to INIT and RTS to RTR end with status 0 as well, and the
-       allowed INIT to RTR and RTR to RTS that follow end with status 2,
-       because the QP has already moved. Only the PSN bits of ``QP_MODIFY``
-       are checked against the QP's state. A run of seed 1 with the refused
-       changes left out passes. Testbenches reload a QP's connection segment
-       with a modify that keeps its state, which section 8.1 does not list
-       either, so the test leaves that case out.
    * - No flush CQE for WQEs rung in INIT and flushed
      - ``top_flush_from_init``
      - Four QPs of A in INIT have six WQEs each rung and four receive WQEs
