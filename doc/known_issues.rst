@@ -60,17 +60,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        refused for room or dropped at either engine, and the data,
        completions and counters match the model.
 
-   * - No flush CQE for WQEs rung in INIT and flushed
-     - ``top_flush_from_init``
-     - Four QPs of A in INIT have six WQEs each rung and four receive WQEs
-       posted, and are moved to ERROR, after which three more WQEs and one
-       receive WQE are posted on each. The model expects nine send CQEs with
-       status 4 in post order on each QP, and A writes none of them within
-       300,000 cycles (seeds 1 and 2), while the five receive flush CQEs and
-       the QP error event of each QP are written. The WQEs of a QP moved to
-       ERROR from RTS are flushed (``top_error_flush``), and the two QPs rung
-       in INIT and then moved to RTR and RTS send their WQEs.
-
    * - Other QPs' READ responses held behind a cold QP's pieces
      - ``top_placement_pool_cap``
      - Fifteen QPs of A keep 16 KB READs with 1 KB responses in flight
