@@ -74,9 +74,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        172 cycles with one response over 108 (149 in seed 2). The fifteen
        QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
        after the bursts (seed 1), and the specification states no rate for
-       this case. The cold QP's pieces fill the placement pool, which has no
-       per-QP cap (Placement pool shared by every QP, below). The wait over
-       108 cycles after the bursts, when no lkey is cold, is not explained.
+       this case. These figures were taken before the placement pool gave
+       each QP a share. With the share, the cold QP's responses are refused
+       and resent while its lkey stays cold, and in seed 1 a response of
+       the fifteen QPs waited up to 2,371 cycles during the bursts and 190
+       after them. Retired READs leave the hold queue in retirement order,
+       so the cold QP's writes still hold the others' completions (READ
+       completions behind a parked QP, below).
 
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
@@ -92,8 +96,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        counts 21 rewinds and 16 timer expiries where the model expects none,
        seven of those QPs restart once, 13,799 bytes of A's host memory
        differ from the model (seed 1), and reliability's checker fails
-       ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
-       a release and its restart, below.
+       ``a_restart_inside`` (seeds 1 and 2). Those figures were taken
+       before reliability returned the READ credit of a dropped range. With
+       that change no QP stalls, but in seed 1 reliability's checker fails
+       ``a_range_contiguous`` and QPs 2087, 2112, 2113 and 2131 of A reach
+       ERROR with status 10 (transport retry exceeded) on a link that loses
+       nothing. The case of a WRITE sent again at a new PSN during a
+       restart (section 2) is suspected.
 
 2. Open cases
 =============
