@@ -345,6 +345,8 @@ module dn_rnic #(
   wire [      `DN_RAHEAD_W-1:0] rahead_data;
   wire                          ktouch_valid;
   wire [        `DN_KREQ_W-1:0] ktouch_data;
+  wire                          wtouch_valid;
+  wire [        `DN_KREQ_W-1:0] wtouch_data;
   wire                          rxreq_valid;
   wire                          rxreq_ready;
   wire [       `DN_RXPKT_W-1:0] rxreq_data;
@@ -589,6 +591,8 @@ module dn_rnic #(
       .m_wqerd_data     (wqerd_data),
       .s_wqerd_rsp_valid(wqerd_rsp_valid),
       .s_wqerd_rsp_data (wqerd_rsp_data),
+      .m_touch_valid    (wtouch_valid),
+      .m_touch_data     (wtouch_data),
       .m_wqev_valid     (wqev_valid),
       .m_wqev_ready     (wqev_ready),
       .m_wqev_data      (wqev_data),
@@ -640,6 +644,8 @@ module dn_rnic #(
       .m_lkey_rsp_data  (lkey_rsp_data),
       .s_touch_valid    (ktouch_valid),
       .s_touch_data     (ktouch_data),
+      .s_wtouch_valid   (wtouch_valid),
+      .s_wtouch_data    (wtouch_data),
       .m_keyrd_valid    (keyrd_valid),
       .m_keyrd_ready    (keyrd_ready),
       .m_keyrd_data     (keyrd_data),

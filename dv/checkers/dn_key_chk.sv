@@ -42,6 +42,11 @@ module dn_key_chk (
     input wire                   read_queue_room,
     input wire                   s_touch_valid,
     input wire                   touch_room,
+    input wire                   s_wtouch_valid,
+    input wire                   wtouch_room,
+    input wire                   rtouch_valid,
+    input wire                   wtouch_valid,
+    input wire                   wtouch_pick,
     input wire                   touch_take,
     input wire                   port_take,
     input wire [            3:0] touch_held,
@@ -160,6 +165,29 @@ module dn_key_chk (
   assert property (@(posedge clk) disable iff (rst)
     touch_take |-> !s_skey_ready && !s_pkey_ready && !s_lkey_ready);
 
+  // Two waiting queues are taken in turn. The first take after reset has no
+  // turn to check.
+  logic last_pick_reg;
+  logic last_known_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_known_reg <= 1'b0;
+    end else if (touch_take) begin
+      last_known_reg <= 1'b1;
+      last_pick_reg  <= wtouch_pick;
+    end
+  end
+
+  a_touch_turn :
+  assert property (@(posedge clk) disable iff (rst)
+    touch_take && rtouch_valid && wtouch_valid && last_known_reg |-> wtouch_pick != last_pick_reg);
+
+  // a take names a queue that holds a touch
+  a_touch_pick :
+  assert property (@(posedge clk) disable iff (rst)
+    touch_take |-> (wtouch_pick ? wtouch_valid : rtouch_valid));
+
   int touches_offered = 0;
   int touches_dropped = 0;
   int touches_done = 0;
@@ -172,6 +200,10 @@ module dn_key_chk (
       if (s_touch_valid) begin
         touches_offered++;
         if (!touch_room) touches_dropped++;
+      end
+      if (s_wtouch_valid) begin
+        touches_offered++;
+        if (!wtouch_room) touches_dropped++;
       end
       if (g_touch_new) begin
         touches_done++;
@@ -297,6 +329,11 @@ bind dn_key dn_key_chk chk (
     .read_queue_room  (u_miss.u_read_queue.s_ready),
     .s_touch_valid    (s_touch_valid),
     .touch_room       (touch_room),
+    .s_wtouch_valid   (s_wtouch_valid),
+    .wtouch_room      (wtouch_room),
+    .rtouch_valid     (rtouch_valid),
+    .wtouch_valid     (wtouch_valid),
+    .wtouch_pick      (wtouch_pick),
     .touch_take       (touch_take),
     .port_take        (port_take),
     .touch_held       (touch_held_reg),

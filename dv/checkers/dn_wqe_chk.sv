@@ -29,6 +29,7 @@ module dn_wqe_chk (
     input wire [ `DN_RDREQ_W-1:0] m_wqerd_data,
     input wire                    s_wqerd_rsp_valid,
     input wire [ `DN_RDDAT_W-1:0] s_wqerd_rsp_data,
+    input wire                    m_touch_valid,
     input wire [             7:0] visit_busy_reg,
     input wire [            15:0] fetch_valid,
     input wire                    spare_valid,
@@ -69,7 +70,11 @@ module dn_wqe_chk (
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !s_act_ready && !s_wfree_ready &&
                                   !m_actreq_valid && !m_wctx_valid && !m_wqev_valid &&
-                                  !m_wqerd_valid);
+                                  !m_wqerd_valid && !m_touch_valid);
+
+  // a key touch follows a landing beat, one at most
+  a_touch_landed :
+  assert property (@(posedge clk) disable iff (rst) m_touch_valid |-> $past(s_wqerd_rsp_valid));
 
   // ==========================================================================
   // Responses only for outstanding requests

@@ -38,6 +38,10 @@ module dn_key (
     input wire                  s_touch_valid,
     input wire [`DN_KREQ_W-1:0] s_touch_data,
 
+    // prefetcher touches, never answered
+    input wire                  s_wtouch_valid,
+    input wire [`DN_KREQ_W-1:0] s_wtouch_data,
+
     // key and translation fills
     output wire                   m_keyrd_valid,
     input  wire                   m_keyrd_ready,
@@ -179,6 +183,7 @@ module dn_key (
   wire arb_valid;
   wire touch_valid;
   wire [`DN_KREQ_W-1:0] touch_data;
+  wire wtouch_pick;
 
   // A touch is taken only in a cycle that no other port or replay asks for.
   wire port_take = arb_valid & accept_enable;
@@ -203,11 +208,16 @@ module dn_key (
   assign s_lkey_ready = arb_grant[3] & accept_enable;
 
   // ==========================================================================
-  // Touch queue
+  // Touch queues
   // ==========================================================================
-  // A touch only warms the caches, so one that finds the queue full is
-  // dropped and the receive parser never waits.
-  wire touch_room;
+  // A touch only warms the caches, so one that finds its queue full is
+  // dropped and neither the receive parser nor the prefetcher ever waits.
+  wire                  touch_room;
+  wire                  rtouch_valid;
+  wire [`DN_KREQ_W-1:0] rtouch_data;
+  wire                  wtouch_room;
+  wire                  wtouch_valid;
+  wire [`DN_KREQ_W-1:0] wtouch_data;
 
   dn_fifo #(
       .WIDTH(`DN_KREQ_W),
@@ -218,15 +228,49 @@ module dn_key (
       .s_valid(s_touch_valid & touch_room),
       .s_ready(touch_room),
       .s_data (s_touch_data),
-      .m_valid(touch_valid),
-      .m_ready(touch_take),
-      .m_data (touch_data),
+      .m_valid(rtouch_valid),
+      .m_ready(touch_take & ~wtouch_pick),
+      .m_data (rtouch_data),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
   );
+
+  dn_fifo #(
+      .WIDTH(`DN_KREQ_W),
+      .DEPTH(TOUCH_DEPTH)
+  ) u_wtouch_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_wtouch_valid & wtouch_room),
+      .s_ready(wtouch_room),
+      .s_data (s_wtouch_data),
+      .m_valid(wtouch_valid),
+      .m_ready(touch_take & wtouch_pick),
+      .m_data (wtouch_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // round robin between the two queues
+  reg wtouch_turn_reg;
+
+  assign wtouch_pick = wtouch_valid & (~rtouch_valid | wtouch_turn_reg);
+  assign touch_valid  = rtouch_valid | wtouch_valid;
+  assign touch_data   = wtouch_pick ? wtouch_data : rtouch_data;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wtouch_turn_reg <= 1'b0;
+    end else if (touch_take) begin
+      wtouch_turn_reg <= ~wtouch_pick;
+    end
+  end
 
   reg [CTL_W-1:0] a_ctl;
 

@@ -67,6 +67,9 @@ module dn_wqe (
     output wire [  `DN_RDREQ_W-1:0] m_wqerd_data,
     input  wire                     s_wqerd_rsp_valid,
     input  wire [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data,
+    // key cache touches
+    output wire                     m_touch_valid,
+    output wire [   `DN_KREQ_W-1:0] m_touch_data,
     // classes short of slots
     output reg  [`DN_NUM_CLASS-1:0] slot_short
 );
@@ -131,6 +134,7 @@ module dn_wqe (
   wire wqev_valid;
   wire swrd_rsp_valid;
   wire lwrd_rsp_valid;
+  wire touch_valid;
 
   assign m_wctx_valid     = m_wctx_valid_reg && !rst;
   assign m_wunpin_valid   = unpin_valid && !rst;
@@ -138,6 +142,7 @@ module dn_wqe (
   assign m_wqerd_valid    = wqerd_valid && !rst;
   assign m_wqev_valid     = wqev_valid && !rst;
   assign m_swrd_rsp_valid = swrd_rsp_valid && !rst;
+  assign m_touch_valid    = touch_valid && !rst;
   assign m_lwrd_rsp_valid = lwrd_rsp_valid && !rst;
 
   // ==========================================================================
@@ -965,7 +970,9 @@ module dn_wqe (
       .s_lwrd_ready     (s_lwrd_ready),
       .s_lwrd_data      (s_lwrd_data),
       .m_lwrd_rsp_valid (lwrd_rsp_valid),
-      .m_lwrd_rsp_data  (m_lwrd_rsp_data)
+      .m_lwrd_rsp_data  (m_lwrd_rsp_data),
+      .m_touch_valid    (touch_valid),
+      .m_touch_data     (m_touch_data)
   );
 
 endmodule

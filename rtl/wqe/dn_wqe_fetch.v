@@ -57,7 +57,10 @@ module dn_wqe_fetch #(
     output wire                   s_lwrd_ready,
     input  wire [`DN_WSLOT_W-1:0] s_lwrd_data,
     output reg                    m_lwrd_rsp_valid,
-    output reg  [  `DN_WQE_W-1:0] m_lwrd_rsp_data
+    output reg  [  `DN_WQE_W-1:0] m_lwrd_rsp_data,
+    // key cache touches, never answered
+    output reg                    m_touch_valid,
+    output reg  [ `DN_KREQ_W-1:0] m_touch_data
 );
 
   // ==========================================================================
@@ -328,6 +331,54 @@ module dn_wqe_fetch #(
       .rd_addr(owner_rd_slot),
       .rd_data(owner_rd_data)
   );
+
+  // ==========================================================================
+  // lkey touch of a landing SEND or WRITE
+  // ==========================================================================
+  // A touch that repeats the last one's key and 64 KB window is not sent, so
+  // the WQEs of one buffer leave the touch queue to other keys.
+  localparam WINDOW_LOG = 16;
+
+  wire [              3:0] land_op = land_data[3:0];
+  wire [              7:0] land_sges = land_data[`DN_WQE_NUM_SGE];
+  wire [             63:0] land_va = land_data[`DN_WQE_SGE_BASE+:64];
+  wire [             31:0] land_length = land_data[`DN_WQE_SGE_BASE+64+:32];
+  wire [             31:0] land_lkey = land_data[`DN_WQE_SGE_BASE+96+:32];
+  wire [63-WINDOW_LOG:0]   land_window = land_va[63:WINDOW_LOG];
+
+  reg                      last_valid_reg;
+  reg  [             31:0] last_lkey_reg;
+  reg  [63-WINDOW_LOG:0]   last_window_reg;
+
+  wire land_gathers = (land_op == `DN_WOP_SEND) | (land_op == `DN_WOP_SEND_IMM) |
+                      (land_op == `DN_WOP_WRITE) | (land_op == `DN_WOP_WRITE_IMM);
+  wire land_repeat = last_valid_reg & (last_lkey_reg == land_lkey) &
+                     (last_window_reg == land_window);
+  wire land_touch = land & ~land_err & land_gathers & (land_sges != 8'd0) &
+                    (land_length != 32'd0) & ~land_repeat;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_touch_valid  <= 1'b0;
+      last_valid_reg <= 1'b0;
+    end else begin
+      m_touch_valid <= land_touch;
+      if (land_touch) begin
+        last_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (land_touch) begin
+      last_lkey_reg                 <= land_lkey;
+      last_window_reg               <= land_window;
+      m_touch_data                  <= {`DN_KREQ_W{1'b0}};
+      m_touch_data[`DN_KREQ_KEY]    <= land_lkey;
+      m_touch_data[`DN_KREQ_VA]     <= land_va;
+      m_touch_data[`DN_KREQ_LEN]    <= land_length;
+    end
+  end
 
   // ==========================================================================
   // Body read responses

@@ -23,7 +23,7 @@ module tb;
   localparam int TOUCH_QUEUE = 4;
   localparam int TOUCH_ENTRIES = 4;
   localparam int TOUCH_SPARE = 2;
-  localparam int TOUCH_KEYS = 40;
+  localparam int TOUCH_KEYS = 44;
   localparam int TOUCH_KEY = 7700;
 
   // ==========================================================================
@@ -50,6 +50,8 @@ module tb;
 
   logic                   touch_valid;
   logic [ `DN_KREQ_W-1:0] touch_data;
+  logic                   wtouch_valid;
+  logic [ `DN_KREQ_W-1:0] wtouch_data;
 
   logic                   cmd_valid;
   logic [  `DN_CMD_W-1:0] cmd_data;
@@ -78,6 +80,8 @@ module tb;
       .m_lkey_rsp_data  (rsp_data[2]),
       .s_touch_valid    (touch_valid),
       .s_touch_data     (touch_data),
+      .s_wtouch_valid   (wtouch_valid),
+      .s_wtouch_data    (wtouch_data),
       .m_keyrd_valid    (keyrd_valid),
       .m_keyrd_ready    (keyrd_ready),
       .m_keyrd_data     (keyrd_data),
@@ -296,6 +300,10 @@ module tb;
   int                      serial = 0;
   bit                      touches_on = 0;
   logic   [`DN_KREQ_W-1:0] touch_queue            [$];
+  logic   [`DN_KREQ_W-1:0] wtouch_queue           [$];
+  bit                      take_watch = 0;
+  bit                      take_from_prefetcher   [$];
+  bit                      take_contended         [$];
   int                      touches_sent = 0;
 
   // per-request figures kept while a measurement runs
@@ -416,6 +424,28 @@ module tb;
         touch_data  <= touch_queue.pop_front();
         touches_sent++;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wtouch_valid <= 1'b0;
+      wtouch_queue.delete();
+    end else begin
+      wtouch_valid <= 1'b0;
+      if (wtouch_queue.size() != 0) begin
+        wtouch_valid <= 1'b1;
+        wtouch_data  <= wtouch_queue.pop_front();
+        touches_sent++;
+      end
+    end
+  end
+
+  // queue of each touch taken
+  always @(posedge clk) begin
+    if (!rst && take_watch && dut.touch_take) begin
+      take_from_prefetcher.push_back(dut.wtouch_pick);
+      take_contended.push_back(dut.rtouch_valid && dut.wtouch_valid);
     end
   end
 
@@ -979,9 +1009,18 @@ module tb;
     touch_queue.push_back(touch_of(r));
   endtask
 
+  // The prefetcher's touch carries the lkey, address and length of a WQE's
+  // first SGE.
+  task automatic wtouch(logic [`DN_KREQ_W-1:0] r);
+    logic [`DN_KREQ_W-1:0] t = touch_of(r);
+    t[`DN_KREQ_REMOTE] = 1'b0;
+    wtouch_queue.push_back(t);
+  endtask
+
   task automatic wait_quiet(int cycles);
     int waited = 0;
-    while (touch_queue.size() != 0 || fills.size() != 0 || waited < cycles) begin
+    while (touch_queue.size() != 0 || wtouch_queue.size() != 0 || fills.size() != 0 ||
+           waited < cycles) begin
       @(posedge clk);
       waited++;
       if (waited > 20000) begin
@@ -1131,6 +1170,68 @@ module tb;
     gap_chance   = 30;
   endtask
 
+  // Touches from the prefetcher warm the caches as the parser's do. While
+  // the ports ask in every cycle both touch queues fill, and the idle cycles
+  // that follow take them in turn, four from each.
+  task automatic touch_fair();
+    int reads_then;
+    int answers_then;
+    int taken_prefetcher;
+    drain();
+    reads_then   = fill_count;
+    answers_then = answers;
+    for (int i = 0; i < 2; i++) begin
+      touch(page_req(TOUCH_KEY + 40 + i, 1, 32));
+      wtouch(page_req(TOUCH_KEY + 42 + i, 2, 64));
+    end
+    wait_quiet(200);
+    if (answers != answers_then) fail($sformatf("%0d touches answered", answers - answers_then));
+    if (fill_count - reads_then != 8) begin
+      fail($sformatf("four touches of cold keys from two queues made %0d host reads, want 8",
+                     fill_count - reads_then));
+    end
+    reads_then = fill_count;
+    for (int i = 0; i < 4; i++) push(i % PORTS, page_req(TOUCH_KEY + 40 + i, 1 + i / 2, 96));
+    drain();
+    if (fill_count != reads_then) fail("a lookup after a prefetcher touch read the host");
+
+    ready_chance = 100;
+    gap_chance   = 0;
+    take_watch   = 1;
+    take_from_prefetcher.delete();
+    take_contended.delete();
+    for (int i = 0; i < 150; i++) begin
+      push(i % PORTS, make_req(
+           {24'd100, 8'h11}, 64'h0000_7000_0000_1800 + 64'(i * 397) % 64'h2_f000, 32'd8, 4'h1,
+           PD_A, 0));
+    end
+    repeat (6) @(posedge clk);
+    for (int i = 0; i < 2 * TOUCH_QUEUE; i++) begin
+      touch(page_req(TOUCH_KEY + 40 + i % 2, 1, 0));
+      wtouch(page_req(TOUCH_KEY + 42 + i % 2, 2, 0));
+    end
+    drain();
+    wait_quiet(100);
+    take_watch       = 0;
+    taken_prefetcher = 0;
+    foreach (take_from_prefetcher[k]) begin
+      if (take_from_prefetcher[k]) taken_prefetcher++;
+      if (k > 0 && take_contended[k] && take_contended[k-1] &&
+          take_from_prefetcher[k] == take_from_prefetcher[k-1]) begin
+        fail($sformatf("touch %0d taken from the queue of the touch before it", k));
+      end
+    end
+    $display("touch_fair: %0d touches taken, %0d from the prefetcher", take_from_prefetcher.size(),
+             taken_prefetcher);
+    if (take_from_prefetcher.size() != 2 * TOUCH_QUEUE || taken_prefetcher != TOUCH_QUEUE) begin
+      fail($sformatf("full queues gave %0d touches, %0d from the prefetcher, want %0d and %0d",
+                     take_from_prefetcher.size(), taken_prefetcher, 2 * TOUCH_QUEUE,
+                     TOUCH_QUEUE));
+    end
+    ready_chance = 80;
+    gap_chance   = 30;
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -1173,7 +1274,10 @@ module tb;
   task automatic random_phase(int count);
     for (int i = 0; i < count; i++) begin
       push(draw.below(PORTS), random_req());
-      if (touches_on && draw.percent(40)) touch(random_req());
+      if (touches_on && draw.percent(40)) begin
+        if (draw.percent(50)) touch(random_req());
+        else wtouch(random_req());
+      end
       if (draw.percent(40)) @(posedge clk);
       while (send_queue[0].size() + send_queue[1].size() + send_queue[2].size() > 12) begin
         @(posedge clk);
@@ -1225,6 +1329,8 @@ module tb;
     cmd_data = '0;
     touch_valid = 1'b0;
     touch_data = '0;
+    wtouch_valid = 1'b0;
+    wtouch_data = '0;
     keyrd_ready = 1'b0;
     keyrd_rsp_valid = 1'b0;
     keyrd_rsp_data = '0;
@@ -1247,6 +1353,7 @@ module tb;
     touch_silent();
     touch_queue_drop();
     touch_share();
+    touch_fair();
 
     ready_chance = 50;
     gap_chance   = 50;

@@ -67,6 +67,8 @@ module tb;
   logic                     s_wqerd_rsp_valid;
   logic [  `DN_RDDAT_W-1:0] s_wqerd_rsp_data;
   wire  [`DN_NUM_CLASS-1:0] slot_short;
+  wire                      m_touch_valid;
+  wire  [   `DN_KREQ_W-1:0] m_touch_data;
 
   dn_wqe dut (
       .clk              (clk),
@@ -114,6 +116,8 @@ module tb;
       .m_wqerd_data     (m_wqerd_data),
       .s_wqerd_rsp_valid(s_wqerd_rsp_valid),
       .s_wqerd_rsp_data (s_wqerd_rsp_data),
+      .m_touch_valid    (m_touch_valid),
+      .m_touch_data     (m_touch_data),
       .slot_short       (slot_short)
   );
 
@@ -200,6 +204,13 @@ module tb;
     body[`DN_WQE_IMM]   = {16'(q), 16'(index)};
     body[`DN_WQE_RADDR] = {32'(index * 977), 32'(q)};
     body[1023:960]      = {32'(q), 32'(index)};
+    // first SGE, pairs of WQEs share a key and buffer
+    body[`DN_WQE_NUM_SGE] = 8'((q + index / 3) % 3);
+    body[`DN_WQE_SGE_BASE+:128] = {
+      32'(q * 4096 + index / 2),
+      32'((index % 5 == 4) ? 0 : 64 * (index % 7) + 1),
+      64'h0000_0300_0000_0000 + (64'(q) << 24) + 64'(index / 2) * 64'h1_0000 + 64'(index % 2) * 64
+    };
     return body;
   endfunction
 
@@ -420,6 +431,51 @@ module tb;
           s_wqerd_rsp_data  <= beat;
           bursts[pick].sent++;
           if (bursts[pick].sent == bursts[pick].beats) bursts.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Key touches
+  // ==========================================================================
+  // A landed SEND or WRITE with a first SGE of some length is touched in the
+  // next cycle, unless its key and 64 KB window repeat the last touch's.
+  int                      touches_seen = 0;
+  bit                      touch_due = 1'b0;
+  logic [`DN_KREQ_W-1:0]   touch_want;
+  bit                      touch_last_valid = 1'b0;
+  logic [31:0]             touch_last_key;
+  logic [47:0]             touch_last_window;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_due        = 1'b0;
+      touch_last_valid = 1'b0;
+    end else begin
+      if (m_touch_valid !== touch_due) begin
+        fail($sformatf("key touch %0b, want %0b", m_touch_valid, touch_due));
+      end else if (touch_due) begin
+        touches_seen++;
+        if (m_touch_data !== touch_want) fail("key touch carries the wrong key, address or length");
+      end
+      touch_due = 1'b0;
+      if (s_wqerd_rsp_valid) begin
+        automatic logic [`DN_WQE_W-1:0] body = s_wqerd_rsp_data[`DN_RDDAT_DATA];
+        automatic logic [127:0] sge = body[`DN_WQE_SGE_BASE+:128];
+        automatic logic [3:0] op = body[3:0];
+        if ((op == `DN_WOP_SEND || op == `DN_WOP_SEND_IMM || op == `DN_WOP_WRITE ||
+             op == `DN_WOP_WRITE_IMM) && body[`DN_WQE_NUM_SGE] != 0 && sge[`DN_SGE_LEN] != 0 &&
+            !(touch_last_valid && touch_last_key == sge[`DN_SGE_LKEY] &&
+              touch_last_window == sge[63:16])) begin
+          touch_due                   = 1'b1;
+          touch_want                  = '0;
+          touch_want[`DN_KREQ_KEY]    = sge[`DN_SGE_LKEY];
+          touch_want[`DN_KREQ_VA]     = sge[`DN_SGE_ADDR];
+          touch_want[`DN_KREQ_LEN]    = sge[`DN_SGE_LEN];
+          touch_last_valid            = 1'b1;
+          touch_last_key              = sge[`DN_SGE_LKEY];
+          touch_last_window           = sge[63:16];
         end
       end
     end
@@ -925,9 +981,10 @@ module tb;
     park_phase(5);
 
     $display(
-        "announced %0d flushed %0d sets %0d budget clears %0d pi clears %0d retries %0d gathers %0d bodies %0d",
+        "announced %0d flushed %0d sets %0d budget clears %0d pi clears %0d retries %0d gathers %0d bodies %0d touches %0d",
         announced, flushed_seen, sets_seen, budget_clears, pi_clears, retries_sent, gathers_done,
-        body_checks);
+        body_checks, touches_seen);
+    if (touches_seen == 0) fail("no key touch was sent");
     if (errors != 0) $error("FAIL: %0d errors", errors);
     else $display("PASS");
     $finish;
