@@ -1054,6 +1054,17 @@ touch, and every request is decided by the key check at placement, which
 checks the PD and the access rights. A touch is a hint that the engine may
 drop at any time, so no result depends on it.
 
+The lkey of the first SGE of every SEND and WRITE WQE is touched in the same
+way when the WQE is fetched, so the lkey check made when the WQE is staged
+finds the key and its translation cached. The receive parser's touches and
+the WQE prefetcher's wait in queues of their own, which the key cache takes in
+turn and only in cycles in which no lookup asks. Together the touches hold at
+most four of the key cache's miss entries and never one of the last two that
+are free. Neither the receive stream nor the WQE fetch ever waits for a touch,
+and a touch that finds its queue full is dropped. A QP whose SENDs each carry
+a new lkey is therefore not held to one SEND per key fill (figures in the
+microarchitecture, section 9.4).
+
 The touch shortens the wait of a WRITE whose context, key and translation are
 all cold from about 1,170 cycles (a context load, then a key fill and a
 translation fill, at a 400-cycle host) to about 770, because the fills overlap

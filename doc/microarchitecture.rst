@@ -371,8 +371,8 @@ last PSN equal to the current send PSN and consumes no PSN.
 ===================================
 
 ``dn_key`` answers the ``skey``, ``pkey`` and ``lkey`` lookups from two
-direct-mapped caches, and takes touches from the receive parser that only
-warm them (section 9.4). The key cache holds 2,048 MPT entries, placed by key
+direct-mapped caches, and takes touches from the receive parser and the WQE
+prefetcher that only warm them (section 9.4). The key cache holds 2,048 MPT entries, placed by key
 index bits 10:0 and tagged with bits 23:11. The translation cache holds 256
 lines of 16 MTT entries, which is one 128-byte host beat. A line is placed by
 bits 7:0 of its line number (the MTT index divided by 16) and tagged with the
@@ -459,16 +459,32 @@ checks, and is never answered. A touch that misses the key entry or the
 translation line takes a miss table entry like a lookup, so the fill is
 installed and the touch is replayed until both are cached, after which its
 entry is freed. A touch therefore leaves the caches as a lookup of the same
-key and address would, and changes nothing else. The touch port has the
-figures listed in the following table.
+key and address would, and changes nothing else.
+
+The WQE prefetcher sends a touch in the cycle after a SEND or WRITE WQE lands
+in its slot buffer, when the WQE's first SGE has a nonzero length. The touch
+carries that SGE's lkey, address and length, so the key check that staging
+makes for the WQE's first packet finds the key entry and the translation line
+cached. A WQE whose lkey and 64 KB window of addresses are those of the
+previous touch is not touched again, because the earlier touch already warms
+them. READs and atomics are touched by requester reliability instead (section
+10.3).
+
+Each source has its own touch queue. In an idle cycle the key cache takes the
+head of one queue, and when both hold a touch it takes them in turn, so
+neither source can keep the other's touches out. Both sources share the miss
+entries that touches may hold. The touch port has the figures listed in the
+following table.
 
 =====================================  ======================================
 Figure                                 Value
 =====================================  ======================================
-Touch queue                            4 entries, a touch that finds it full
-                                       is dropped
+Touch queues                           4 entries for the receive parser and
+                                       4 for the prefetcher, a touch that
+                                       finds its queue full is dropped
 Arbitration                            Taken only in a cycle that no port
-                                       and no replay asks for
+                                       and no replay asks for, the two
+                                       queues in turn
 Miss entries held by touches           At most 4, all of them shared
 Shared entries a new touch leaves      At least 2
 free
@@ -476,11 +492,12 @@ Touch whose miss meets a read in       Ended at once, without an entry
 flight for the same key or line
 =====================================  ======================================
 
-Because a touch waits for an idle cycle and never holds the parser, the
-receive stream never waits for the key cache, and the hit latency and the
-lookup rate of the ports are those of section 9.1. A touch that is dropped
-or told that no entry is free only leaves its key cold, and the key check at
-placement then makes the fill itself. A request whose touch came before a
+Because a touch waits for an idle cycle and never holds the parser or the
+prefetcher, neither the receive stream nor the WQE fetch ever waits for the
+key cache, and the hit latency and the lookup rate of the ports are those of
+section 9.1. A touch that is dropped or told that no entry is free only leaves
+its key cold, and the key check at placement or staging then makes the fill
+itself. A request whose touch came before a
 ``KEY_INVALIDATE`` is checked after the command against the host tables,
 because the command marks the touch's reads in flight as it marks any other.
 
@@ -494,7 +511,28 @@ entries let the rkeys of four QPs be filled at once. At line rate a
 4,096-byte WRITE arrives every 53 cycles, so about 14 WRITEs arrive within
 one fill time, and when more than four of them are the first WRITEs of QPs
 with cold rkeys, the touches beyond the four find no entry and leave their
-keys to the check at placement, as without touches. Touches hold at most four of the eight shared entries and never take one of
+keys to the check at placement, as without touches.
+
+Staging holds a QP in one context until its packet commits (section 14), so
+the key checks of one QP's WQEs are made one after another. Without the
+prefetcher's touch, every WQE with a cold lkey waits for a key fill at
+staging, and a QP whose SENDs each carry a new lkey sends one packet per fill
+time instead of one per doorbell. The touch starts the fill when the WQE is
+fetched, which is normally several hundred cycles before staging checks the
+key. The figures of ``top_set_pins`` for the last of the small QP's 16 SENDs
+on A, each with a new lkey, are listed in the following table against the end
+of the long WRITEs of the same context set.
+
+=============================  ==================  ==================
+Case                           Seed 1              Seed 2
+=============================  ==================  ==================
+Last small SEND, no touch      Cycle 20,728        Cycle 20,742
+Last small SEND, touched       Cycle 18,478        Cycle 18,572
+Last long WRITE, no touch      Cycle 19,732        Cycle 18,766
+Last long WRITE, touched       Cycle 18,809        Cycle 19,431
+=============================  ==================  ==================
+
+Touches hold at most four of the eight shared entries and never take one of
 the last two that are free, so the scheduler's and reliability's ports always
 have at least four of them, and the responder keeps its own two. A port's
 check that was told to retry found no shared entry free, and the first entries

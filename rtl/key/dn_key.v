@@ -261,8 +261,8 @@ module dn_key (
   reg wtouch_turn_reg;
 
   assign wtouch_pick = wtouch_valid & (~rtouch_valid | wtouch_turn_reg);
-  assign touch_valid  = rtouch_valid | wtouch_valid;
-  assign touch_data   = wtouch_pick ? wtouch_data : rtouch_data;
+  assign touch_valid = rtouch_valid | wtouch_valid;
+  assign touch_data  = wtouch_pick ? wtouch_data : rtouch_data;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -339,16 +339,16 @@ module dn_wqe_fetch #(
   // the WQEs of one buffer leave the touch queue to other keys.
   localparam WINDOW_LOG = 16;
 
-  wire [              3:0] land_op = land_data[3:0];
-  wire [              7:0] land_sges = land_data[`DN_WQE_NUM_SGE];
-  wire [             63:0] land_va = land_data[`DN_WQE_SGE_BASE+:64];
-  wire [             31:0] land_length = land_data[`DN_WQE_SGE_BASE+64+:32];
-  wire [             31:0] land_lkey = land_data[`DN_WQE_SGE_BASE+96+:32];
-  wire [63-WINDOW_LOG:0]   land_window = land_va[63:WINDOW_LOG];
+  wire [3:0] land_op = land_data[3:0];
+  wire [7:0] land_sges = land_data[`DN_WQE_NUM_SGE];
+  wire [63:0] land_va = land_data[`DN_WQE_SGE_BASE+:64];
+  wire [31:0] land_length = land_data[`DN_WQE_SGE_BASE+64+:32];
+  wire [31:0] land_lkey = land_data[`DN_WQE_SGE_BASE+96+:32];
+  wire [63-WINDOW_LOG:0] land_window = land_va[63:WINDOW_LOG];
 
-  reg                      last_valid_reg;
-  reg  [             31:0] last_lkey_reg;
-  reg  [63-WINDOW_LOG:0]   last_window_reg;
+  reg last_valid_reg;
+  reg [31:0] last_lkey_reg;
+  reg [63-WINDOW_LOG:0] last_window_reg;
 
   wire land_gathers = (land_op == `DN_WOP_SEND) | (land_op == `DN_WOP_SEND_IMM) |
                       (land_op == `DN_WOP_WRITE) | (land_op == `DN_WOP_WRITE_IMM);
@@ -371,12 +371,12 @@ module dn_wqe_fetch #(
 
   always @(posedge clk) begin
     if (land_touch) begin
-      last_lkey_reg                 <= land_lkey;
-      last_window_reg               <= land_window;
-      m_touch_data                  <= {`DN_KREQ_W{1'b0}};
-      m_touch_data[`DN_KREQ_KEY]    <= land_lkey;
-      m_touch_data[`DN_KREQ_VA]     <= land_va;
-      m_touch_data[`DN_KREQ_LEN]    <= land_length;
+      last_lkey_reg              <= land_lkey;
+      last_window_reg            <= land_window;
+      m_touch_data               <= {`DN_KREQ_W{1'b0}};
+      m_touch_data[`DN_KREQ_KEY] <= land_lkey;
+      m_touch_data[`DN_KREQ_VA]  <= land_va;
+      m_touch_data[`DN_KREQ_LEN] <= land_length;
     end
   end
 
