@@ -37,18 +37,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
-   * - Small QP of a shared context set finishes late
-     - ``top_set_pins``
-     - Each of the small QP's 16 SENDs on A carries a new lkey, which misses
-       in the key cache. Staging holds a QP in one context until its packet
-       commits (microarchitecture, section 14), so the small QP's key checks
-       run one SEND at a time, and every SEND waits for a key fill at A's
-       300-cycle host before the next one is checked. The WQEs reach staging
-       about 400 cycles apart, as they are rung, but the SENDs leave about
-       525 cycles apart, so the last one leaves at cycle 20,728, after the
-       last long WRITE at 19,732 (seed 1; 20,742 and 18,766 in seed 2). Checking the key of a QP's
-       next WQE while its current packet stages is not built. B refuses a
-       few requests for room (3 in seed 1), which the model follows.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine
