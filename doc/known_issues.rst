@@ -344,7 +344,8 @@ The faults and gaps known in the design are listed in the following table.
        logic) is well past the guide of about 600, and so is the
        scheduler's per-slot state (``dn_sched_qp.v``, about 860). The WQE
        prefetcher (``dn_wqe.v``) holds about 760. The scheduler top and rate
-       limiter and the responder top and placement are between 600 and 730.
+       limiter, the responder top and placement and the key cache top
+       (``dn_key.v``, about 630) are between 600 and 730.
        Lines of logic are counted without comments and blank lines.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined

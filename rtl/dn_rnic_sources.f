@@ -43,6 +43,7 @@ rtl/key/dn_key.v
 rtl/key/dn_key_miss.v
 rtl/key/dn_key_lines.v
 rtl/key/dn_key_cmd.v
+rtl/key/dn_key_touch.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v

@@ -183,7 +183,6 @@ module dn_key (
   wire arb_valid;
   wire touch_valid;
   wire [`DN_KREQ_W-1:0] touch_data;
-  wire wtouch_pick;
 
   // A touch is taken only in a cycle that no other port or replay asks for.
   wire port_take = arb_valid & accept_enable;
@@ -210,67 +209,33 @@ module dn_key (
   // ==========================================================================
   // Touch queues
   // ==========================================================================
-  // A touch only warms the caches, so one that finds its queue full is
-  // dropped and neither the receive parser nor the prefetcher ever waits.
-  wire                  touch_room;
-  wire                  rtouch_valid;
-  wire [`DN_KREQ_W-1:0] rtouch_data;
-  wire                  wtouch_room;
-  wire                  wtouch_valid;
-  wire [`DN_KREQ_W-1:0] wtouch_data;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire touch_room;
+  wire wtouch_room;
+  wire rtouch_valid;
+  wire wtouch_valid;
+  wire wtouch_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  dn_fifo #(
-      .WIDTH(`DN_KREQ_W),
+  dn_key_touch #(
       .DEPTH(TOUCH_DEPTH)
-  ) u_touch_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_touch_valid & touch_room),
-      .s_ready(touch_room),
-      .s_data (s_touch_data),
-      .m_valid(rtouch_valid),
-      .m_ready(touch_take & ~wtouch_pick),
-      .m_data (rtouch_data),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+  ) u_touch (
+      .clk           (clk),
+      .rst           (rst),
+      .s_touch_valid (s_touch_valid),
+      .s_touch_data  (s_touch_data),
+      .touch_room    (touch_room),
+      .s_wtouch_valid(s_wtouch_valid),
+      .s_wtouch_data (s_wtouch_data),
+      .wtouch_room   (wtouch_room),
+      .touch_valid   (touch_valid),
+      .touch_take    (touch_take),
+      .touch_data    (touch_data),
+      .rtouch_valid  (rtouch_valid),
+      .wtouch_valid  (wtouch_valid),
+      .wtouch_pick   (wtouch_pick)
   );
-
-  dn_fifo #(
-      .WIDTH(`DN_KREQ_W),
-      .DEPTH(TOUCH_DEPTH)
-  ) u_wtouch_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_wtouch_valid & wtouch_room),
-      .s_ready(wtouch_room),
-      .s_data (s_wtouch_data),
-      .m_valid(wtouch_valid),
-      .m_ready(touch_take & wtouch_pick),
-      .m_data (wtouch_data),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-  );
-
-  // round robin between the two queues
-  reg wtouch_turn_reg;
-
-  assign wtouch_pick = wtouch_valid & (~rtouch_valid | wtouch_turn_reg);
-  assign touch_valid = rtouch_valid | wtouch_valid;
-  assign touch_data  = wtouch_pick ? wtouch_data : rtouch_data;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wtouch_turn_reg <= 1'b0;
-    end else if (touch_take) begin
-      wtouch_turn_reg <= ~wtouch_pick;
-    end
-  end
 
   reg [CTL_W-1:0] a_ctl;
 

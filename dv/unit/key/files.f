@@ -10,6 +10,7 @@ rtl/common/dn_ram_rf_tile.v
 rtl/key/dn_key_miss.v
 rtl/key/dn_key_lines.v
 rtl/key/dn_key_cmd.v
+rtl/key/dn_key_touch.v
 rtl/key/dn_key_region.v
 rtl/key/dn_key.v
 dv/checkers/dn_fifo_chk.sv
