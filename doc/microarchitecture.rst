@@ -555,6 +555,10 @@ Up to 4 shared           40 of 96        704 and 721         647 (602)
 4 of their own           72 of 96        613 and 615         1,089 (928)
 =======================  ==============  ==================  ==================
 
+With the prefetcher's touches added to the shared entries, the same test
+gave a mean WRITE frame hold of 719 and 755 cycles and a READ response wait of
+at most 564 cycles (534 at the 99th percentile).
+
 10. Requester reliability pipeline
 ==================================
 
