@@ -1054,9 +1054,10 @@ touch, and every request is decided by the key check at placement, which
 checks the PD and the access rights. A touch is a hint that the engine may
 drop at any time, so no result depends on it.
 
-The lkey of the first SGE of every SEND and WRITE WQE is touched in the same
-way when the WQE is fetched, so the lkey check made when the WQE is staged
-finds the key and its translation cached. The receive parser's touches and
+The lkey of the first SGE of a SEND or WRITE WQE is touched in the same way
+when the WQE is fetched, unless the prefetcher's previous touch named the same
+key and 64 KB window of addresses. The lkey check made when the WQE is staged
+then finds the key and its translation cached. The receive parser's touches and
 the WQE prefetcher's wait in queues of their own, which the key cache takes in
 turn and only in cycles in which no lookup asks. Together the touches hold at
 most four of the key cache's miss entries and never one of the last two that
