@@ -38,6 +38,10 @@ module dn_key (
     input wire                  s_touch_valid,
     input wire [`DN_KREQ_W-1:0] s_touch_data,
 
+    // prefetcher touches, never answered
+    input wire                  s_wtouch_valid,
+    input wire [`DN_KREQ_W-1:0] s_wtouch_data,
+
     // key and translation fills
     output wire                   m_keyrd_valid,
     input  wire                   m_keyrd_ready,
@@ -203,29 +207,34 @@ module dn_key (
   assign s_lkey_ready = arb_grant[3] & accept_enable;
 
   // ==========================================================================
-  // Touch queue
+  // Touch queues
   // ==========================================================================
-  // A touch only warms the caches, so one that finds the queue full is
-  // dropped and the receive parser never waits.
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire touch_room;
+  wire wtouch_room;
+  wire rtouch_valid;
+  wire wtouch_valid;
+  wire wtouch_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  dn_fifo #(
-      .WIDTH(`DN_KREQ_W),
+  dn_key_touch #(
       .DEPTH(TOUCH_DEPTH)
-  ) u_touch_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_touch_valid & touch_room),
-      .s_ready(touch_room),
-      .s_data (s_touch_data),
-      .m_valid(touch_valid),
-      .m_ready(touch_take),
-      .m_data (touch_data),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+  ) u_touch (
+      .clk           (clk),
+      .rst           (rst),
+      .s_touch_valid (s_touch_valid),
+      .s_touch_data  (s_touch_data),
+      .touch_room    (touch_room),
+      .s_wtouch_valid(s_wtouch_valid),
+      .s_wtouch_data (s_wtouch_data),
+      .wtouch_room   (wtouch_room),
+      .touch_valid   (touch_valid),
+      .touch_take    (touch_take),
+      .touch_data    (touch_data),
+      .rtouch_valid  (rtouch_valid),
+      .wtouch_valid  (wtouch_valid),
+      .wtouch_pick   (wtouch_pick)
   );
 
   reg [CTL_W-1:0] a_ctl;
