@@ -483,6 +483,7 @@ module dn_rnic_chk #(
   logic [31:0]     crc_table[256];
   longint unsigned naks_followed_reg = 0;
   longint unsigned rewinds_checked_reg = 0;
+  longint unsigned rnr_ignored_reg = 0;
 
   // +nak_trace=N prints what the checker takes for peer QP N
   int              nak_trace = -1;
@@ -691,7 +692,12 @@ module dn_rnic_chk #(
         end else if (sequence_nak || rnr_nak) begin
           raise_una(qp, cap);
           if (rnr_nak && qp.paused) begin
-            // rule R7
+            // Rule R7. A second RNR NAK at the same PSN, for a resend refused
+            // again or a second copy refused within one RNR delay, is ignored
+            // here, and the resend is still owed at the first one's PSN. Near
+            // the end of the pause the requester may act on it instead, which
+            // only delays the resend to the same PSN.
+            rnr_ignored_reg++;
           end else if ((sequence_nak || read_before) && qp.recovering) begin
             // rule R5
           end else if (read_before) begin
@@ -1104,6 +1110,7 @@ module dn_rnic_chk #(
              rx_response_stall_longest_reg);
     $display("%m: %0d NAKs followed to the transmit port, %0d resends seen at their PSN",
              naks_followed_reg, rewinds_checked_reg);
+    $display("%m: %0d RNR NAKs taken while paused for an earlier one", rnr_ignored_reg);
   end
 
   cqe_once_in_post_order :

@@ -429,10 +429,11 @@ package dn_board_pkg;
     // ------------------------------------------------------------------------
     // RNR NAK of rule R22 on a lossless link
     // ------------------------------------------------------------------------
-    // The responder may drop a new request that finds no RX room or that the
-    // park list refuses. The first such drop at an expected PSN sends an RNR
-    // NAK with MIN_RNR for that PSN, which acknowledges every request before
-    // it, and at most one goes out per expected PSN. The model executed the
+    // The responder may drop a new request that finds no RX room. Every such
+    // drop at the expected PSN sends an RNR NAK with MIN_RNR for that PSN,
+    // which acknowledges every request before it, so a PSN draws at most one
+    // NAK per copy that reached the QP while it could be expected. A resend
+    // refused again therefore draws a NAK of its own. The model executed the
     // refused request and those behind it when they were first sent, so it
     // keeps their answers and takes their resend without executing them
     // again. Until the resend reaches a PSN, nothing at or beyond it may be
@@ -443,16 +444,23 @@ package dn_board_pkg;
       dn_roce_packet  kept[$];
       bit [23:0]      psn;
       string          why;
+      int unsigned    arrivals;
+      int unsigned    naks;
 
-      engine = engines[side];
-      psn    = seen.psn;
-      why    = "";
+      engine   = engines[side];
+      psn      = seen.psn;
+      why      = "";
+      arrivals = qp.expected_arrivals.exists(int'(psn)) ? qp.expected_arrivals[int'(psn)] : 0;
+      naks     = qp.rnr_naks_at.exists(int'(psn)) ? qp.rnr_naks_at[int'(psn)] : 0;
       if (seen.aeth_syndrome != {3'b001, qp.cfg.min_rnr}) begin
         why = $sformatf("only an RNR NAK with MIN_RNR %0d is allowed", qp.cfg.min_rnr);
       end else if (!qp.msn_before.exists(int'(psn))) begin
         why = "no request the QP received starts at that PSN";
-      end else if (qp.any_refusal && psn_diff(psn, qp.refused_psn) <= 0) begin
+      end else if (qp.any_refusal && psn_diff(psn, qp.refused_psn) < 0) begin
         why = $sformatf("the QP sent one at PSN %06x already", qp.refused_psn);
+      end else if (naks >= arrivals) begin
+        why = $sformatf("%0d copies reached the QP while it could expect that PSN, and %0d RNR NAKs were sent for it",
+                        arrivals, naks);
       end else if (psn_diff(psn, qp.last_ack_psn) <= 0) begin
         why = $sformatf("the QP acknowledged PSN %06x before", qp.last_ack_psn);
       end else if (qp.any_answer && psn_diff(psn, qp.last_answer_psn) <= 0) begin
@@ -469,6 +477,10 @@ package dn_board_pkg;
       check_answer_order(side, qp, psn - 24'd1);
 
       qp.refusals++;
+      if (naks != 0) begin
+        qp.repeat_refusals++;
+      end
+      qp.rnr_naks_at[int'(psn)] = naks + 1;
       qp.refusal_frames += qp.executed - qp.start_index[int'(psn)];
       qp.refused      = 1'b1;
       qp.any_refusal  = 1'b1;
@@ -909,6 +921,9 @@ package dn_board_pkg;
         end else begin
           $display("board %s: %0d RNR NAKs of rule R22 and %0d resent requests checked",
                    side_name[side], refusals_checked[side], resends_checked[side]);
+          $display("board %s: %0d RNR NAKs repeated a PSN, %0d were ignored in a pause and %0d came near its end",
+                   side_name[side], engines[side].repeat_refusals(),
+                   engines[1 - side].rnr_naks_ignored(), engines[1 - side].rnr_naks_unsure());
         end
         if (bad_checksum_taken[side] != 0) begin
           $display("board %s: %0d frames taken with an IPv4 header checksum the link corrupted",

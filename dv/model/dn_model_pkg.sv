@@ -627,6 +627,8 @@ package dn_model_pkg;
     bit [23:0]          resend_psn;
     bit                 ackreq_free;
     int unsigned        rnr_resends;
+    int unsigned        rnr_naks_ignored;
+    int unsigned        rnr_naks_unsure;
 
     // Lossless refusals of rule R22, responder side. The model executes each
     // request once, when it is first sent, so a refused request and the ones
@@ -642,6 +644,12 @@ package dn_model_pkg;
     bit                 any_answer;
     int unsigned        refusals;
     int unsigned        refusal_frames;
+    int unsigned        repeat_refusals;
+
+    // Copies of each PSN that reached the QP while they could be its
+    // expected PSN, and the RNR NAKs of rule R22 sent for each
+    int unsigned        expected_arrivals[int unsigned];
+    int unsigned        rnr_naks_at[int unsigned];
 
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
@@ -1482,12 +1490,33 @@ package dn_model_pkg;
     // pauses the QP for 2^code timer ticks, after which it resends from
     // that PSN (section 8.3 of the specification, rules R2, R6 and R7). The
     // board checks the resend against the frames kept in unacked.
+    //
+    // A second RNR NAK at the PSN the QP waits to resend is ignored while the
+    // QP is paused (rule R7). It left the responder before the earliest end
+    // of the pause, so it reaches the requester within the pause, behind the
+    // first over the same link. One that left later may find the pause over
+    // and be acted on, which the ports do not show until the resend. Either
+    // reading is taken, since both resend from the same PSN, and the resend
+    // is held to the earlier delay. With a limited RNR retry count such a
+    // NAK leaves the remaining retries undecided, which is a failure.
     function void requester_refused(dn_model_qp qp, dn_roce_packet packet);
       longint unsigned ticks;
       qp.rnr_naks_taken++;
       acknowledge(qp, packet.psn - 24'd1);
       note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
       prune_unacked(qp, packet.psn - 24'd1);
+      if (qp.rewind_due && packet.psn == qp.rewind_psn) begin
+        if (now < qp.rewind_after) begin
+          qp.rnr_naks_ignored++;
+          return;
+        end
+        qp.rnr_naks_unsure++;
+        if (qp.rnr_left != 7) begin
+          fail($sformatf("QP %0d: RNR NAK at PSN %06x near the end of the pause for the last one, so the RNR retries left are undecided",
+                         qp.qpn, packet.psn));
+        end
+        return;
+      end
       if (qp.rnr_left == 0) begin
         fail_oldest(qp, 8'd11);
         return;
@@ -1525,6 +1554,35 @@ package dn_model_pkg;
       total = 0;
       foreach (qps[q]) begin
         total += qps[q].rnr_resends;
+      end
+      return total;
+    endfunction
+
+    // RNR NAKs that reached a requester near the end of its pause, which
+    // may or may not have been acted on
+    function int unsigned rnr_naks_unsure();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].rnr_naks_unsure;
+      end
+      return total;
+    endfunction
+
+    function int unsigned rnr_naks_ignored();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].rnr_naks_ignored;
+      end
+      return total;
+    endfunction
+
+    function int unsigned repeat_refusals();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].repeat_refusals;
       end
       return total;
     endfunction
@@ -2047,6 +2105,8 @@ package dn_model_pkg;
         // reaches it, and sees it again in the resend.
         if (qp.refused) begin
           qp.refusal_frames++;
+        end else begin
+          note_expected_arrival(qp, packet.psn);
         end
         qp.msn_before[int'(packet.psn)]  = qp.msn;
         qp.start_index[int'(packet.psn)] = qp.executed;
@@ -2132,20 +2192,32 @@ package dn_model_pkg;
     endfunction
 
     // A request resent after a refusal was executed when it was first sent.
-    // The refusal ends when the resend reaches the model's expected PSN.
+    // The resend counts only where it goes on from the last PSN resent, since
+    // a frame of an earlier pass that follows a later RNR NAK is dropped
+    // behind the refused PSN. The refusal ends when the resend reaches the
+    // model's expected PSN.
     function void responder_resend(dn_model_qp qp, dn_roce_packet packet);
-      bit [23:0] next;
       if (psn_diff(packet.psn, qp.refused_psn) < 0) begin
         fail($sformatf("QP %0d: request PSN %06x resent below the refused PSN %06x", qp.qpn,
                        packet.psn, qp.refused_psn));
         return;
       end
-      next = last_psn_of(qp, packet) + 24'd1;
-      if (psn_diff(next, qp.resent_end) > 0) begin
-        qp.resent_end = next;
+      if (packet.psn != qp.resent_end) begin
+        return;
       end
+      note_expected_arrival(qp, packet.psn);
+      qp.resent_end = last_psn_of(qp, packet) + 24'd1;
       if (qp.resent_end == qp.epsn) begin
         qp.refused = 1'b0;
+      end
+    endfunction
+
+    // Each copy that may find its PSN expected may draw an RNR NAK of rule R22
+    function void note_expected_arrival(dn_model_qp qp, bit [23:0] psn);
+      if (qp.expected_arrivals.exists(int'(psn))) begin
+        qp.expected_arrivals[int'(psn)]++;
+      end else begin
+        qp.expected_arrivals[int'(psn)] = 1;
       end
     endfunction
 

@@ -1372,11 +1372,15 @@ module dn_harness
           default:        expected = 0;
         endcase
         // Refusals of rule R22 on a lossless link, as the model accepted
-        // them. A request dropped at once while its QP waits for its resend
-        // is counted too, so RX_PARK_DROP lies between the NAKs and the
-        // frames the model saw dropped. Whether a resend after an RNR NAK
-        // counts as a rewind the specification leaves open, so RETRANSMIT
-        // may read zero or the number of such resends.
+        // them. Every refused copy at the expected PSN sends a NAK, repeated
+        // PSNs included, so RNR_NAK_SENT equals the NAKs the model accepted.
+        // A request dropped behind a refused one is counted too, so
+        // RX_PARK_DROP lies between the NAKs and the frames the model saw
+        // dropped. Whether a resend after an RNR NAK counts as a rewind the
+        // specification leaves open, so RETRANSMIT may read zero or the
+        // number of such resends. A NAK ignored in a pause rewinds nothing,
+        // and one that came near the end of a pause may have added a rewind
+        // whose resend did not show at the port.
         if (!board.lossy && n == CNT_RNR_NAK) begin
           expected = board.engines[side].refusals();
         end else if (!board.lossy && n == CNT_PARK_DROP) begin
@@ -1388,9 +1392,12 @@ module dn_harness
           end
           continue;
         end else if (!board.lossy && n == CNT_RETRANSMIT) begin
-          if (value != 0 && value != board.engines[side].rnr_resends()) begin
-            $error("%s: %s counter %0d reads %0d, expected 0 or %0d", test_name,
-                   side ? "B" : "A", n, value, board.engines[side].rnr_resends());
+          if (value != 0 && (value < board.engines[side].rnr_resends() ||
+                             value > board.engines[side].rnr_resends() +
+                                     board.engines[side].rnr_naks_unsure())) begin
+            $error("%s: %s counter %0d reads %0d, expected 0 or %0d to %0d", test_name,
+                   side ? "B" : "A", n, value, board.engines[side].rnr_resends(),
+                   board.engines[side].rnr_resends() + board.engines[side].rnr_naks_unsure());
           end
           continue;
         end
