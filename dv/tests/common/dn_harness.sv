@@ -1400,6 +1400,7 @@ module dn_harness
   task automatic check_counters();
     bit [31:0]       value;
     longint unsigned expected;
+    longint unsigned extra;
     longint unsigned events;
     longint unsigned interrupts;
     for (int side = 0; side < 2; side++) begin
@@ -1436,9 +1437,10 @@ module dn_harness
         // RX_PARK_DROP lies between the NAKs and the frames the model saw
         // dropped. Whether a resend after an RNR NAK counts as a rewind the
         // specification leaves open, so RETRANSMIT may read zero or the
-        // number of such resends. A NAK ignored in a pause rewinds nothing,
-        // and one that came near the end of a pause may have added a rewind
-        // whose resend did not show at the port.
+        // number of such resends. A NAK at the PSN a paused requester waits
+        // to resend rewinds nothing when it arrives within the pause, but the
+        // receive port may hold it past the pause's end, and then it may add
+        // a rewind whose resend does not show at the port.
         if (!board.lossy && n == CNT_RNR_NAK) begin
           expected = board.engines[side].refusals();
         end else if (!board.lossy && n == CNT_PARK_DROP) begin
@@ -1450,12 +1452,12 @@ module dn_harness
           end
           continue;
         end else if (!board.lossy && n == CNT_RETRANSMIT) begin
+          extra = board.engines[side].rnr_naks_ignored() + board.engines[side].rnr_naks_unsure();
           if (value != 0 && (value < board.engines[side].rnr_resends() ||
-                             value > board.engines[side].rnr_resends() +
-                                     board.engines[side].rnr_naks_unsure())) begin
+                             value > board.engines[side].rnr_resends() + extra)) begin
             $error("%s: %s counter %0d reads %0d, expected 0 or %0d to %0d", test_name,
                    side ? "B" : "A", n, value, board.engines[side].rnr_resends(),
-                   board.engines[side].rnr_resends() + board.engines[side].rnr_naks_unsure());
+                   board.engines[side].rnr_resends() + extra);
           end
           continue;
         end
