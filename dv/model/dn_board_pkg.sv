@@ -457,7 +457,7 @@ package dn_board_pkg;
       end else if (!qp.msn_before.exists(int'(psn))) begin
         why = "no request the QP received starts at that PSN";
       end else if (qp.any_refusal && psn_diff(psn, qp.refused_psn) < 0) begin
-        why = $sformatf("the QP sent one at PSN %06x already", qp.refused_psn);
+        why = $sformatf("the QP sent one at the later PSN %06x already", qp.refused_psn);
       end else if (naks >= arrivals) begin
         why = $sformatf("%0d copies reached the QP while it could expect that PSN, and %0d RNR NAKs were sent for it",
                         arrivals, naks);

@@ -1492,13 +1492,13 @@ package dn_model_pkg;
     // board checks the resend against the frames kept in unacked.
     //
     // A second RNR NAK at the PSN the QP waits to resend is ignored while the
-    // QP is paused (rule R7). It left the responder before the earliest end
-    // of the pause, so it reaches the requester within the pause, behind the
-    // first over the same link. One that left later may find the pause over
-    // and be acted on, which the ports do not show until the resend. Either
-    // reading is taken, since both resend from the same PSN, and the resend
-    // is held to the earlier delay. With a limited RNR retry count such a
-    // NAK leaves the remaining retries undecided, which is a failure.
+    // QP is paused (rule R7). One that left the responder before the earliest
+    // end of the pause is taken as ignored. One that left later may find the
+    // pause over and be acted on, which the ports do not show until the
+    // resend. Either reading is taken, since both resend from the same PSN,
+    // and the resend is held to the earlier delay. With a limited RNR retry
+    // count such a NAK leaves the remaining retries undecided, which is a
+    // failure.
     function void requester_refused(dn_model_qp qp, dn_roce_packet packet);
       longint unsigned ticks;
       qp.rnr_naks_taken++;
