@@ -56,7 +56,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        with a long pin for as long as it has send WQEs in flight
        (specification, section 10.6), so on A the long QP's line cannot leave
        the cache while the QP sends. On A it was written back twice, outside
-       that window, and on B 5 and 9 times (seeds 1 and 2). No request was
+       that window, and on B 12 and 10 times (seeds 1 and 2). No request was
        refused for room or dropped at either engine, and the data,
        completions and counters match the model.
 
