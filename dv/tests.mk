@@ -506,3 +506,8 @@ top_release_read_restart.timeout := 1200
 TOP_TESTS                   += top_resend_refused
 top_resend_refused.seeds    := 1 2
 top_resend_refused.timeout  := 1200
+
+# Resends refused again on a link that loses nothing, followed by the model
+TOP_TESTS                   += top_resend_refused_lossless
+top_resend_refused_lossless.seeds := 1 2
+top_resend_refused_lossless.timeout := 1200
