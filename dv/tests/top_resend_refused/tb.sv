@@ -6,11 +6,10 @@
 // never loaded, on a slow host, so committed WRITEs hold B's RX cells while
 // their keys and translations are filled and later requests are refused for
 // room (rule R22). The RNR delay is two short ticks, so a refused request is
-// often sent again while the buffer is still full and refused once more. The
-// specification allows the second refusal to go without a NAK, in which case
-// the sender's timer recovers it, so the test reports the timer expiries, RNR
-// NAKs and refusals, and fails only when a QP reaches ERROR or its work does
-// not complete.
+// often sent again while the buffer is still full and refused once more, and
+// each refusal draws an RNR NAK of its own. The test runs the lossy model,
+// reports the timer expiries, RNR NAKs and refusals, and fails when a QP
+// reaches ERROR or its work does not complete.
 module tb;
 
   import dn_tb_pkg::*;
