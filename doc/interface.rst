@@ -242,7 +242,7 @@ Offset     Name                    Type  Reset         Description
 0x00050    ``IPV6_0`` to ``_3``    RW    0             Local IPv6 address, 16 octets, first in bits 7:0
 0x00060    ``CLASS_WEIGHT`` 0-7    RW    4096          Class *c* at 0x60 + 4c: DRR quantum in bytes, 16 bits
 0x00080    ``RESP_SHARE``          RW    128           Response class share of the link in 1/256, 8 bits
-0x00084    ``QP_CELL_CAP``         RW    144           Per-QP cap on shared payload cells, 10 bits
+0x00084    ``QP_CELL_CAP``         RW    176           Per-QP cap on shared payload cells, 10 bits
 0x00088    ``PASS_LIMIT``          RW    4             Admission passes allowed, 8 bits
 0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets
 0x00090    ``TIMER_TICK``          RW    1024          Cycles per timer tick, 16 bits

@@ -450,7 +450,7 @@
 // defaults
 `define DN_DEF_CLASS_WEIGHT     16'd4096
 `define DN_DEF_RESP_SHARE       8'd128
-`define DN_DEF_QP_CELL_CAP      10'd144
+`define DN_DEF_QP_CELL_CAP      10'd176
 `define DN_DEF_CLASS_LIMIT      10'd192
 `define DN_DEF_PASS_LIMIT       8'd4
 `define DN_DEF_ACK_REQ_INTV     8'd16

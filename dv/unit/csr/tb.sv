@@ -131,7 +131,7 @@ module tb;
     for (int a = 'h50; a <= 'h5c; a += 4) add_reg(a, 0, 32'hffffffff);
     for (int c = 0; c < 8; c++) add_reg(20'h60 + 4 * c, 4096, 32'hffff);
     add_reg(20'h00080, 128, 32'hff);
-    add_reg(20'h00084, 144, 32'h3ff);
+    add_reg(20'h00084, 176, 32'h3ff);
     add_reg(20'h00088, 4, 32'hff);
     add_reg(20'h0008c, 16, 32'hff);
     add_reg(20'h00090, 1024, 32'hffff);

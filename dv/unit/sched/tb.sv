@@ -1223,7 +1223,7 @@ module tb;
   function automatic logic [`DN_CFG_W-1:0] make_cfg(int w0, int w1, int w2, int w3);
     logic [`DN_CFG_W-1:0] value;
     value = '0;
-    value[`DN_CFG_QP_CELL_CAP] = 10'd144;
+    value[`DN_CFG_QP_CELL_CAP] = `DN_DEF_QP_CELL_CAP;
     value[`DN_CFG_PASS_LIMIT] = 8'd4;
     value[`DN_CFG_ACK_REQ_INTV] = 8'd16;
     value[`DN_CFG_RESP_SHARE] = 8'd128;
