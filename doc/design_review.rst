@@ -91,7 +91,7 @@ does not pass yet is carried by the known-issues list with its reason.
    * - DR-12
      - Two packets staged per QP caps one QP at about 20 bytes a cycle, so one QP per class cannot hold the 4:2:1:1 shares.
      - High
-     - Stage ahead by bytes up to the per-QP cap (default 144 cells).
+     - Stage ahead by bytes up to the per-QP cap (default 176 cells).
      - ``top_shares``
    * - DR-13
      - The single-port payload and RX buffers need 1.24 accesses a cycle at line rate.

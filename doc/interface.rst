@@ -702,7 +702,13 @@ so a class that uses little of its part leaves the rest to the others. The
 default of 64 KB covers the bandwidth-delay product of line rate at a
 400-cycle host (about 39 KB), so each class's part covers its weighted part
 of it. A QP may have several packets staged at once, within
-``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
+``QP_CELL_CAP``. A cell is held about 540 cycles from its grant to its
+release at a 400-cycle host, so one QP of 4,096-byte-MTU WRITEs at 78 frame
+bytes a cycle holds about 162 cells. The default cap of 176 cells (44 KB) is
+that figure rounded up to whole packets of 16 cells, and it is below the
+default ``CLASS_LIMIT`` of 192 cells. A QP at its cap uses only its class's
+cells and the shared pool, so the reserved cells of the response class stay
+free. A class whose QPs all wait (for a cold key, a fence, READ
 credit or a rate limiter) stages nothing and stops being active once its
 staged packets are sent. A packet whose key check waits for a host read is
 not counted while it waits.

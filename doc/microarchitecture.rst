@@ -1005,6 +1005,28 @@ Read latency after acceptance  2 cycles
 Read refused when              a write arrives for a bank with 8 entries
 =============================  ==========================================
 
+The 512 cells of 256 bytes are divided as listed in the following table, with
+16 reserved cells for each request class. A request class takes its own
+reserve first and then shared cells, up to its ``CLASS_LIMIT``, and one QP
+holds at most ``QP_CELL_CAP`` cells. The response class takes its reserve and
+then shared cells, up to 192, with no per-QP cap.
+
+======================  =====  ===========
+Part                    Cells  Bytes
+======================  =====  ===========
+Request class reserves  128    32,768
+Response reserve        64     16,384
+Shared pool             320    81,920
+Whole buffer            512    131,072
+======================  =====  ===========
+
+The default cap of 176 cells lets one QP of 4,096-byte-MTU WRITEs reach line
+rate at a 400-cycle host. Each packet takes 16 cells, which are held about
+540 cycles from grant to release, so the QP holds about 162 cells at 78 frame
+bytes a cycle, and the cap rounds this up to 11 packets. The cap is below the
+default class limit of 192, and no request class takes a cell of the response
+reserve, so a QP at its cap leaves that reserve intact.
+
 Each admission class keeps one waiter, which is the first QP refused for room
 while no other QP of the class waits, and the size of its request. Later
 requests of the class may pass the waiter ``PASS_LIMIT`` times, after which a
