@@ -18,7 +18,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
    * - Item
      - Test
      - Reason
-   * - Staging rates of small SENDs and of one QP
+   * - Staging rate of small SENDs
      - ``sched_rates``
      - 64 QPs of 64-byte SENDs reach 0.260 packets a cycle against 0.5. The
        staging engine sends the three operations of each packet (load, WQE
@@ -28,12 +28,10 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        the default of 64 KB lets about 13 contexts plan beside the packets
        that wait for their payload. A limit of 96 KB gave 0.279, but then the
        parts of four backlogged classes exceed the cells they can hold, and
-       ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. One QP
-       of 4,096-byte WRITEs reaches 70.20 frame bytes a cycle against 78,
-       because at a 400-cycle host its cells in flight stop at the per-QP
-       cap of 144 cells. The design before the staging class choice reached
-       0.280 and 69.06 on the same testbench. The unit testbench does
-       not limit host reads in flight. At the top level, 0.5 small SENDs a
+       ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. The
+       design before the staging class choice reached 0.280 on the same
+       testbench. The unit testbench does not limit host reads in flight.
+       At the top level, 0.5 small SENDs a
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
