@@ -242,7 +242,7 @@ Offset     Name                    Type  Reset         Description
 0x00050    ``IPV6_0`` to ``_3``    RW    0             Local IPv6 address, 16 octets, first in bits 7:0
 0x00060    ``CLASS_WEIGHT`` 0-7    RW    4096          Class *c* at 0x60 + 4c: DRR quantum in bytes, 16 bits
 0x00080    ``RESP_SHARE``          RW    128           Response class share of the link in 1/256, 8 bits
-0x00084    ``QP_CELL_CAP``         RW    144           Per-QP cap on shared payload cells, 10 bits
+0x00084    ``QP_CELL_CAP``         RW    176           Per-QP cap on shared payload cells, 10 bits
 0x00088    ``PASS_LIMIT``          RW    4             Admission passes allowed, 8 bits
 0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets
 0x00090    ``TIMER_TICK``          RW    1024          Cycles per timer tick, 16 bits
@@ -702,7 +702,13 @@ so a class that uses little of its part leaves the rest to the others. The
 default of 64 KB covers the bandwidth-delay product of line rate at a
 400-cycle host (about 39 KB), so each class's part covers its weighted part
 of it. A QP may have several packets staged at once, within
-``QP_CELL_CAP``. A class whose QPs all wait (for a cold key, a fence, READ
+``QP_CELL_CAP``. A cell is held about 540 cycles from its grant to its
+release at a 400-cycle host, so one QP of 4,096-byte-MTU WRITEs at 78 frame
+bytes a cycle holds about 162 cells. The default cap of 176 cells (44 KB) is
+that figure rounded up to whole packets of 16 cells, and it is below the
+default ``CLASS_LIMIT`` of 192 cells. A QP at its cap uses only its class's
+cells and the shared pool, so the reserved cells of the response class stay
+free. A class whose QPs all wait (for a cold key, a fence, READ
 credit or a rate limiter) stages nothing and stops being active once its
 staged packets are sent. A packet whose key check waits for a host read is
 not counted while it waits.
