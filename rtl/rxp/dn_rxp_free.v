@@ -71,12 +71,20 @@ module dn_rxp_free (
   reg [`DN_RX_CELL_W-1:0] cell_reg;
   reg [4:0] left_reg;
 
+  localparam GROUP_W = 4;
+  localparam GROUP = 1 << GROUP_W;
+  localparam GROUPS = `DN_RX_CELLS / GROUP;
+
+  reg [GROUPS-1:0] group_any;
+  reg [GROUP_W-1:0] group_first[0:GROUPS-1];
   reg found;
+  reg [`DN_RX_PID_W-GROUP_W-1:0] found_group;
   reg [`DN_RX_PID_W-1:0] found_pid;
   reg pick_valid_reg;
   reg [`DN_RX_PID_W-1:0] pick_pid_reg;
   wire start;
   integer i;
+  integer g;
 
   // The search over the pending packets is registered, and the packet picked
   // in the cycle before is left out of it, because if it starts now its
@@ -86,15 +94,28 @@ module dn_rxp_free (
                                    ~({`DN_RX_CELLS{pick_valid_reg}} &
                                      ({{(`DN_RX_CELLS - 1) {1'b0}}, 1'b1} << pick_pid_reg));
 
+  // Lowest pending packet, found in groups of 16 to keep the encoder shallow
   always @* begin
-    found     = 1'b0;
-    found_pid = {`DN_RX_PID_W{1'b0}};
-    for (i = `DN_RX_CELLS - 1; i >= 0; i = i - 1) begin
-      if (search[i]) begin
-        found     = 1'b1;
-        found_pid = i[`DN_RX_PID_W-1:0];
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_any[g]   = |search[g*GROUP+:GROUP];
+      group_first[g] = {GROUP_W{1'b0}};
+      for (i = GROUP - 1; i >= 0; i = i - 1) begin
+        if (search[g*GROUP+i]) begin
+          group_first[g] = i[GROUP_W-1:0];
+        end
       end
     end
+  end
+
+  always @* begin
+    found       = |group_any;
+    found_group = {(`DN_RX_PID_W - GROUP_W) {1'b0}};
+    for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+      if (group_any[g]) begin
+        found_group = g[`DN_RX_PID_W-GROUP_W-1:0];
+      end
+    end
+    found_pid = {found_group, group_first[found_group]};
   end
 
   always @(posedge clk) begin
