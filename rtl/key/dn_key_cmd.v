@@ -115,7 +115,8 @@ module dn_key_cmd (
   // with a range past the 32-bit entry index, every line is cleared.
   reg entry_known_reg;
   reg [63:0] entry_va_reg;
-  reg [63:0] entry_length_reg;
+  reg [63:0] entry_last_reg;
+  reg entry_empty_reg;
   reg entry_page_2m_reg;
   reg [31:0] entry_base_reg;
   reg end_known_reg;
@@ -128,7 +129,7 @@ module dn_key_cmd (
 
   // the offsets inside a page and the entries inside a line are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [64:0] end_va = {1'b0, entry_va_reg} + {1'b0, entry_length_reg} - 65'd1;
+  wire [64:0] end_va = {1'b0, entry_va_reg} + {1'b0, entry_last_reg};
   wire [63:0] end_page = entry_page_2m_reg ? {21'd0, end_va_reg[63:21]} :
       {12'd0, end_va_reg[63:12]};
   wire [63:0] first_page = entry_page_2m_reg ? {21'd0, entry_va_reg[63:21]} :
@@ -145,12 +146,13 @@ module dn_key_cmd (
     end
     if (state_reg == ST_ENTRY) begin
       entry_va_reg      <= entry[`DN_MPT_BASE_VA];
-      entry_length_reg  <= entry[`DN_MPT_LENGTH];
+      entry_last_reg    <= entry[`DN_MPT_LENGTH] - 64'd1;
+      entry_empty_reg   <= entry[`DN_MPT_LENGTH] == 64'd0;
       entry_page_2m_reg <= entry[`DN_MPT_PAGE_2M];
       entry_base_reg    <= entry[`DN_MPT_MTT_BASE];
     end
     if (state_reg == ST_PAGES) begin
-      end_known_reg <= entry_known_reg && (entry_length_reg != 64'd0);
+      end_known_reg <= entry_known_reg && !entry_empty_reg;
       end_va_reg    <= end_va;
     end
     if (state_reg == ST_COUNT) begin
