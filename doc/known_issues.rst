@@ -287,28 +287,24 @@ The faults and gaps known in the design are listed in the following table.
        its READs).
    * - Timing at 320 MHz
      - The whole design (``make synth``, slow corner, README, section 3)
-       meets the clock by the layout estimate with 38 ps to spare. Under
-       ideal clocks it misses by 760 ps, with a total negative slack of
-       2,282,669 ps over 12,560 endpoints. By unit, with the worst slack
-       under ideal clocks and its path: the scheduler -760 ps, from the send
-       table's valid bits through the pick to the descriptor RAM's read
-       address; the responder -575 ps, from the ring entry index to its
-       registered ring entry address; the receive parser -468 ps, within its
-       window; requester reliability -457 ps, from its error queue to the
-       read address of its QP RAM; the context cache -334 ps, from the
+       missed the clock by 168 ps by the layout estimate, on the receive
+       parser's free-list pick and the key cache's ``KEY_INVALIDATE`` end
+       address. Both paths were changed after the run and meet the estimate
+       in their units alone, but the whole design was not synthesized again.
+       Under ideal clocks it misses by 853 ps, with a total negative slack
+       of 4,887,150 ps over 12,039 endpoints. By unit, with the worst slack
+       under ideal clocks: the scheduler -853 ps, from the send table's
+       valid bits through the 256-entry pick to a packet's class and size;
+       requester reliability -485 ps, from its wake wheel to the read
+       address of its QP RAM; the context cache -389 ps, from the
        responder's read-ahead hints to the read address of its connection
-       RAM; the doorbell unit -195 ps, from the context cache's command stage
-       to the read address of its producer-index copy; the key cache -39 ps,
-       from a 2 MB page entry to its pages-known flag; and the DMA engine
-       -16 ps, between its class credits. That run took the RTL before the
-       responder's receive WQE cache checked each lane's entry beside its
-       pick. Each unit alone (``make synth-unit``) meets the clock by the
-       layout estimate except the scheduler, which misses by 66 ps on the
-       pick of a free slot in its per-slot state. The receive parser alone,
-       with its park list of 256 entries, meets the clock by the layout
-       estimate with 32 ps to spare and misses by 276 ps under ideal clocks,
-       only in its commit stage, from the receive WQE take answer into the
-       write data of its state RAM.
+       RAM; the responder -351 ps, between its placement lanes; the DMA
+       engine -193 ps, from a placement lane to its write order queue; and
+       the doorbell unit -175 ps, from the scheduler's response context to
+       its second QPN. The receive parser alone misses the ideal clock by
+       256 ps, from the receive WQE take answer into its commit stage's state
+       RAM. The scheduler alone misses the layout estimate by 66 ps on the
+       pick of a free slot in its per-slot state.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
