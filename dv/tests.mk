@@ -502,6 +502,12 @@ TOP_TESTS                   += top_release_read_restart
 top_release_read_restart.seeds := 1 2
 top_release_read_restart.timeout := 1200
 
+# The same sweep with a retransmit timeout that B's held answers outlast
+TOP_TESTS                   += top_release_read_restart_fast_timer
+top_release_read_restart_fast_timer.seeds := 1 2
+top_release_read_restart_fast_timer.timeout := 1200
+top_release_read_restart_fast_timer.plusargs := +fast_timer
+
 # Requests refused for RX room and their resends refused again
 TOP_TESTS                   += top_resend_refused
 top_resend_refused.seeds    := 1 2

@@ -13,6 +13,9 @@
 // have one READ or atomic outstanding, so a READ credit that is not given
 // back stops its next READ. Every WQE must complete once as the model says,
 // within the time limit, and no rewind or timer expiry may be counted.
+// With +fast_timer the racers' retransmit timeout is 2^7 ticks, which B's
+// held answers outlast, so timer expiries and resends are allowed and the
+// ACKs of a restart's first PSNs reach A while it resends.
 module tb;
 
   import dn_tb_pkg::*;
@@ -42,6 +45,7 @@ module tb;
   localparam int unsigned     GROUP_CYCLES   = 150;
   // far past B's slowest answer, so no timer expiry is due
   localparam bit [4:0]        TIMEOUT        = 5'd10;
+  localparam bit [4:0]        FAST_TIMEOUT   = 5'd7;
   localparam int unsigned     CNT_RETRANSMIT = 10;
   localparam int unsigned     CNT_TIMEOUT    = 11;
 
@@ -57,6 +61,7 @@ module tb;
 
   int unsigned     step[RACERS];
   longint unsigned since[RACERS];
+  bit              fast_timer;
 
   // ==========================================================================
   // Set-up
@@ -150,7 +155,8 @@ module tb;
     bit [31:0]       timeouts[2];
     dn_model_qp      qp;
 
-    h.test_name      = "top_release_read_restart";
+    fast_timer       = $test$plusargs("fast_timer");
+    h.test_name      = fast_timer ? "top_release_read_restart_fast_timer" : "top_release_read_restart";
     h.watchdog_limit = 3_000_000;
     h.seed_from_simulator();
     h.link.a_to_b.sink.set_backpressure_rate(LINE_MILLIBYTES);
@@ -171,7 +177,7 @@ module tb;
       make_pair(FILLER_A + f, FILLER_B + f, 3'd0, 24'(f * 97), FILLER_TIMEOUT);
     end
     for (int unsigned r = 0; r < RACERS; r++) begin
-      make_pair(RACER_A + r, RACER_B + r, 3'd1, racer_psn(r), TIMEOUT);
+      make_pair(RACER_A + r, RACER_B + r, 3'd1, racer_psn(r), fast_timer ? FAST_TIMEOUT : TIMEOUT);
     end
     h.commit_on_answers();
 
@@ -250,7 +256,7 @@ module tb;
       h.fail($sformatf("%0d racers did not finish their work", stalled));
     end
     for (int side = 0; side < 2; side++) begin
-      if (rewinds[side] != 0 || timeouts[side] != 0) begin
+      if (!fast_timer && (rewinds[side] != 0 || timeouts[side] != 0)) begin
         h.fail($sformatf("%s counts %0d rewinds and %0d timer expiries on a link that loses nothing",
                          side ? "B" : "A", rewinds[side], timeouts[side]));
       end
