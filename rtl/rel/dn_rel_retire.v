@@ -290,8 +290,6 @@ module dn_rel_retire (
   // An advance on an append that una has passed goes to the end of the
   // appended range, and one on a range that una has entered goes to una.
   wire s_passed = s_req_reg[`DN_RELREQ_APPEND] & older(s_req_reg[`DN_RELREQ_LAST], s_una);
-  wire [PW-1:0] s_cmd_psn = s_passed ? s_req_reg[`DN_RELREQ_LAST] + {{(PW - 1) {1'b0}}, 1'b1} :
-                            s_una;
   wire s_release = s_req_reg[`DN_RELREQ_RELEASE];
   wire s_refetch = s_req_reg[`DN_RELREQ_REFETCH];
 
@@ -354,6 +352,17 @@ module dn_rel_retire (
   // WQE's RETIRE, so the scheduler reads the slot before it frees it.
   wire cmd_room;
   wire empties = step_retire & s_one;
+
+  // While refetched ranges are still on their way, an acknowledgement can
+  // take una past the end of the last WQE in the list. A command that
+  // empties the list then goes to the end of the WQE it names, because the
+  // scheduler starts that WQE's successor at the command's PSN. The
+  // successor's range takes the advance to una as it is appended.
+  wire [PW-1:0] rec_end = rec_last + {{(PW - 1) {1'b0}}, 1'b1};
+  wire rec_sends = ~rec_flushed & (rec_error == 8'd0);
+  wire s_beyond = empties & rec_sends & older(rec_end, s_una);
+  wire [PW-1:0] s_cmd_psn = s_passed ? s_req_reg[`DN_RELREQ_LAST] + {{(PW - 1) {1'b0}}, 1'b1} :
+                            s_beyond ? rec_end : s_una;
   wire ends = ~step_retire | empties;
   wire need_cmd = ends & (s_cmds != 4'd0);
   wire notice = ends & s_refetch;
