@@ -1534,7 +1534,12 @@ arrives leave as duplicates. Its retransmit timer is filed again for a whole tim
 instead of expiring, because the resend it would count has not left while
 the WQEs wait for slots. The refetch also starts recovery up to ``NEXT``
 (rule R5), so an acknowledgement that overtakes the resend moves the send
-point with ``ACK_ADVANCE`` once the list holds a WQE again.
+point with ``ACK_ADVANCE`` once the list holds a WQE again. Such an
+acknowledgement can take una past the last WQE in the list while later
+refetched ranges are still on their way. The scheduler starts the successor
+of the WQE that a command names at the command's PSN, so a command that
+empties the list goes to the end of that WQE instead of to una. The
+successor's range then takes the advance to una as it is appended.
 
 The cases are listed in the following table.
 
