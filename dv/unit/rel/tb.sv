@@ -1949,6 +1949,41 @@ module tb;
              notices);
   endtask
 
+  // An acknowledgement during the resend after a refetch covers the first
+  // refetched WQE and the next one, whose range has not come back yet. The
+  // advance goes to the end of the first, where the scheduler starts the
+  // second, and the second's range takes the advance to una.
+  task automatic case_refetch_overtaken();
+    int s = 32;
+    fill(s, 132, 24'h007000);
+    wqe_short <= 8'h01;
+    post(s, 320, 0, 24'h007000, 2, OP_WRITE, 1, 3, 3, 8);
+    post(s, 321, 1, 24'h007002, 1, OP_WRITE, 1, 3, 3, 8);
+    release_quiet_qp(s);
+    expect_dropped(s, 2, 1'b1);
+    expect_quiet(s);
+    ack(s, 24'h007000);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_REFETCH, 24'h007001);
+    expect_quiet(s);
+    post_rgen = 1'b1;
+    post(s, 322, 0, 24'h007000, 2, OP_WRITE, 1, 3, 3, 8);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h007001);
+    expect_quiet(s);
+    ack(s, 24'h007002);
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h007002);
+    expect_retired(s, 1);
+    expect_quiet(s);
+    post(s, 323, 1, 24'h007002, 1, OP_WRITE, 1, 3, 3, 8);
+    post_rgen = 1'b0;
+    settle();
+    expect_rcmd(s, `DN_RCMDK_ACK_ADVANCE, 24'h007003);
+    expect_retired(s, 1);
+    expect_quiet(s);
+  endtask
+
   // A READ staged between the release and its restart arrives with the old
   // generation. Its drop returns the READ credit, and its response finds no
   // READ open, so it neither rewinds nor refetches. The refetched READ is
@@ -2067,6 +2102,7 @@ module tb;
     ready_chance = 40;
     case_random(40);
     case_refetch_floor();
+    case_refetch_overtaken();
     case_stale_read();
     ready_chance = 70;
     case_reset();
