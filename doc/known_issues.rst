@@ -381,9 +381,10 @@ The faults and gaps known in the design are listed in the following table.
        buffer's bound checker does not assert these, so the simulator does
        not run them.
    * - Invariants of the requirements in the checkers
-     - Contiguous PSNs and completion of each WQE once in post order are
-       asserted in the reliability and completion checkers, and at the
-       top-level ports by the top-level checker. At the ports a resend must
+     - Contiguous PSNs, one PSN range for every WQE however often its range
+       is sent, and completion of each WQE once in post order are asserted
+       in the reliability and completion checkers, and at the top-level
+       ports by the top-level checker. At the ports a resend must
        lie inside the window of rule R1, and after a sequence NAK or RNR NAK
        that the QP acts on, its first frame that goes back must start at
        the NAKed PSN, after an RNR NAK no earlier than the RNR delay. The
