@@ -274,39 +274,51 @@ module dn_rel_chk (
   // ==========================================================================
   // One PSN range per WQE
   // ==========================================================================
-  // A WQE's range may reach reliability more than once, after a release or
-  // as a stale copy, but always with the PSNs it was first given. A range of
-  // another WQE index in the same slot is a new WQE. Flushed and failed
-  // ranges carry the send PSN and are left out.
+  // A WQE's range may reach reliability more than once, as a stale copy or
+  // refetched into another WQE slot after a release, but always with the
+  // PSNs it was first given. The WQE index names it until it retires.
+  // Flushed and failed ranges carry the send PSN and are left out.
   typedef struct {
-    logic [15:0] index;
     logic [23:0] first;
     logic [23:0] last;
   } given_t;
 
   given_t given_reg[int][int];
+  int     index_of_reg[int][int];
 
   wire [8:0] range_wslot = s_wpsn_data[`DN_WPSN_WSLOT];
   wire [15:0] range_index = s_wpsn_data[`DN_WPSN_INDEX];
+  wire retired = retire && !m_rcmd_data[`DN_RCMD_DROP];
   bit range_same;
 
   always @* begin
     range_same = 1'b1;
     if (given_reg.exists(int'(range_cslot)) &&
-        given_reg[int'(range_cslot)].exists(int'(range_wslot)) &&
-        given_reg[int'(range_cslot)][int'(range_wslot)].index == range_index) begin
-      range_same = given_reg[int'(range_cslot)][int'(range_wslot)].first == range_first &&
-          given_reg[int'(range_cslot)][int'(range_wslot)].last == range_last;
+        given_reg[int'(range_cslot)].exists(int'(range_index))) begin
+      range_same = given_reg[int'(range_cslot)][int'(range_index)].first == range_first &&
+          given_reg[int'(range_cslot)][int'(range_index)].last == range_last;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       given_reg.delete();
+      index_of_reg.delete();
     end else begin
-      if (s_dynfill_valid) given_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
-      if (range_take && !range_flushed) begin
-        given_reg[int'(range_cslot)][int'(range_wslot)] = '{range_index, range_first, range_last};
+      if (s_dynfill_valid) begin
+        given_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+        index_of_reg.delete(int'(s_dynfill_data[`DN_DYNFILL_CSLOT]));
+      end
+      if (retired && index_of_reg.exists(int'(rcmd_cslot)) &&
+          index_of_reg[int'(rcmd_cslot)].exists(int'(rcmd_wslot))) begin
+        given_reg[int'(rcmd_cslot)].delete(index_of_reg[int'(rcmd_cslot)][int'(rcmd_wslot)]);
+        index_of_reg[int'(rcmd_cslot)].delete(int'(rcmd_wslot));
+      end
+      if (range_take) begin
+        index_of_reg[int'(range_cslot)][int'(range_wslot)] = int'(range_index);
+        if (!range_flushed) begin
+          given_reg[int'(range_cslot)][int'(range_index)] = '{range_first, range_last};
+        end
       end
     end
   end
