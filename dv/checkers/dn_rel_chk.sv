@@ -311,7 +311,9 @@ module dn_rel_chk (
       end
       if (retired && index_of_reg.exists(int'(rcmd_cslot)) &&
           index_of_reg[int'(rcmd_cslot)].exists(int'(rcmd_wslot))) begin
-        given_reg[int'(rcmd_cslot)].delete(index_of_reg[int'(rcmd_cslot)][int'(rcmd_wslot)]);
+        if (given_reg.exists(int'(rcmd_cslot))) begin
+          given_reg[int'(rcmd_cslot)].delete(index_of_reg[int'(rcmd_cslot)][int'(rcmd_wslot)]);
+        end
         index_of_reg[int'(rcmd_cslot)].delete(int'(rcmd_wslot));
       end
       if (range_take) begin
