@@ -119,6 +119,20 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
        a release and its restart, below.
 
+   * - Release sweep with a retransmit timeout that B's answers outlast
+     - ``top_release_read_restart_fast_timer``
+     - The sweep of ``top_release_read_restart`` runs with a retransmit
+       timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
+       B holds their answers. Within the run's first ten errors the swept
+       READ or atomic (WQE index 2) of three QPs completes with status 10
+       (transport retry exceeded), which the model never expects, and their
+       later WQEs are flushed (A's QPs 2149, 2151 and 2157 in seed 1, and
+       2077, 2085 and 2105 in seed 2). Reliability's checker fails
+       ``a_range_contiguous`` as those WQEs are flushed. Seven retries
+       without progress take at least 57,344 cycles, far past B's hold of
+       2,500 cycles, so the responses to the resent READ or atomic are not
+       taken. No WRITE is sent again at a new PSN in either seed.
+
 2. Open cases
 =============
 
@@ -401,16 +415,3 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
-   * - WRITE sent again at a new PSN after an ACK during a restart
-     - In a run of ``top_release_read_restart`` with a retransmit timeout of
-       2^7 ticks of 64 cycles (seed 1), A's QP 2001 sent a 729-byte WRITE at
-       PSN 0x10EA3 and was given a READ 212 cycles later. B's ACK of 0x10EA3
-       reached A about 11,800 cycles after the WRITE, just after the QP's
-       timer had expired and its resend from 0x10EA1 had begun. The QP then
-       sent the same WRITE again at PSN 0x10EA4, where its READ belongs, and
-       the READ at 0x10EA5, and reliability's checker failed
-       ``a_range_contiguous`` and ``a_restart_inside``. An ACK that arrives
-       during a restart moves the send point past the PSNs it covers
-       (specification, section 8.3), so the WRITE must not leave again. The
-       test now uses a timeout of 2^10 ticks, which B's answers do not
-       reach, and no test produces the case.
