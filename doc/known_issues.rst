@@ -117,11 +117,13 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        seven of those QPs restart once, 13,799 bytes of A's host memory
        differ from the model (seed 1), and reliability's checker fails
        ``a_restart_inside`` (seeds 1 and 2). The case is READ staged between
-       a release and its restart, below. On the current tree seed 1 stops at
-       its tenth error near cycle 1,097,600 instead. The swept READ or atomic
-       of A's QPs 2087, 2112, 2113 and 2131 completes with status 10
-       (transport retry exceeded), their later WQEs are flushed, and
-       reliability's checker fails ``a_range_contiguous`` as they are.
+       a release and its restart, below. On the current tree both seeds stop
+       at their tenth error instead, near cycle 1,097,600 in seed 1 and
+       1,095,300 in seed 2. The swept READ or atomic of A's QPs 2087, 2112,
+       2113 and 2131 (seed 1, and 2058, 2063, 2067 and 2139 in seed 2)
+       completes with status 10 (transport retry exceeded), their later WQEs
+       are flushed, and reliability's checker fails ``a_range_contiguous``
+       as they are.
 
    * - Release sweep with a retransmit timeout that B's answers outlast
      - ``top_release_read_restart_fast_timer``
