@@ -83,12 +83,31 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        seven of those QPs restart once, 13,799 bytes of A's host memory
        differ from the model (seed 1), and reliability's checker fails
        ``a_restart_inside`` (seeds 1 and 2). Those figures were taken
-       before reliability returned the READ credit of a dropped range. With
-       that change no QP stalls, but in seed 1 reliability's checker fails
-       ``a_range_contiguous`` and QPs 2087, 2112, 2113 and 2131 of A reach
-       ERROR with status 10 (transport retry exceeded) on a link that loses
-       nothing. The case of a WRITE sent again at a new PSN during a
-       restart (section 2) is suspected.
+       before reliability returned the READ credit of a dropped range. On
+       the current tree both seeds stop at their tenth error instead, near
+       cycle 1,097,600 in seed 1 and 1,095,300 in seed 2. The swept READ or
+       atomic of A's QPs 2087, 2112, 2113 and 2131 (seed 1, and 2058, 2063,
+       2067 and 2139 in seed 2) completes with status 10 (transport retry
+       exceeded) on a link that loses nothing, their later WQEs are flushed,
+       and reliability's checker fails ``a_range_contiguous`` as they are.
+       Reliability now drops a READ response that arrives while it holds no
+       open READ of the QP, and the responses to the resent READ or atomic
+       are never taken, so a drop of that kind is suspected but was not
+       confirmed.
+
+   * - Release sweep with a retransmit timeout that B's answers outlast
+     - ``top_release_read_restart_fast_timer``
+     - The sweep of ``top_release_read_restart`` runs with a retransmit
+       timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
+       B holds their answers. Within the run's first ten errors the swept
+       READ or atomic (WQE index 2) of three QPs completes with status 10
+       (transport retry exceeded), which the model never expects, and their
+       later WQEs are flushed (A's QPs 2149, 2151 and 2157 in seed 1, and
+       2077, 2085 and 2105 in seed 2). Reliability's checker fails
+       ``a_range_contiguous`` as those WQEs are flushed. Seven retries
+       without progress take at least 57,344 cycles, far past B's hold of
+       2,500 cycles, so the responses to the resent READ or atomic are not
+       taken. No WRITE is sent again at a new PSN in either seed.
 
 2. Open cases
 =============
@@ -349,9 +368,10 @@ The faults and gaps known in the design are listed in the following table.
        buffer's bound checker does not assert these, so the simulator does
        not run them.
    * - Invariants of the requirements in the checkers
-     - Contiguous PSNs and completion of each WQE once in post order are
-       asserted in the reliability and completion checkers, and at the
-       top-level ports by the top-level checker. At the ports a resend must
+     - Contiguous PSNs, one PSN range for every WQE however often its range
+       is sent, and completion of each WQE once in post order are asserted
+       in the reliability and completion checkers, and at the top-level
+       ports by the top-level checker. At the ports a resend must
        lie inside the window of rule R1, and after a sequence NAK or RNR NAK
        that the QP acts on, its first frame that goes back must start at
        the NAKed PSN, after an RNR NAK no earlier than the RNR delay. The
@@ -368,16 +388,3 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
-   * - WRITE sent again at a new PSN after an ACK during a restart
-     - In a run of ``top_release_read_restart`` with a retransmit timeout of
-       2^7 ticks of 64 cycles (seed 1), A's QP 2001 sent a 729-byte WRITE at
-       PSN 0x10EA3 and was given a READ 212 cycles later. B's ACK of 0x10EA3
-       reached A about 11,800 cycles after the WRITE, just after the QP's
-       timer had expired and its resend from 0x10EA1 had begun. The QP then
-       sent the same WRITE again at PSN 0x10EA4, where its READ belongs, and
-       the READ at 0x10EA5, and reliability's checker failed
-       ``a_range_contiguous`` and ``a_restart_inside``. An ACK that arrives
-       during a restart moves the send point past the PSNs it covers
-       (specification, section 8.3), so the WRITE must not leave again. The
-       test now uses a timeout of 2^10 ticks, which B's answers do not
-       reach, and no test produces the case.
