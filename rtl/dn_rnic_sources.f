@@ -46,6 +46,9 @@ rtl/key/dn_key_cmd.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_banks.v
+rtl/sched/dn_sched_qp_gather.v
+rtl/sched/dn_sched_qp_lanes.v
 rtl/sched/dn_sched_qp_next.v
 rtl/sched/dn_sched_qp_tables.v
 rtl/sched/dn_sched_qp_push.v

@@ -196,61 +196,6 @@ module dn_sched_qp #(
       // slang lint_on empty-output-connection
   );
 
-  // Fills still queued, oldest first. A gather of a slot whose fill has not
-  // reached the state RAM returns the queued fields, because the context
-  // cache may evict a slot in the cycles right after filling it.
-  localparam FILL_FIELDS_W = `DN_PSN_W + 16 + 32;
-
-  reg  [            1:0] pend_valid_reg;
-  reg  [    CSLOT_W-1:0] pend_slot_reg   [0:1];
-  reg  [FILL_FIELDS_W-1:0] pend_fields_reg [0:1];
-
-  wire [    CSLOT_W-1:0] fill_in_slot = s_dynfill_data[`DN_DYNFILL_CSLOT];
-  // Only the scheduler's own dynamic fields are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [            511:0] fill_in_dyn = s_dynfill_data[`DN_DYNFILL_DATA];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FILL_FIELDS_W-1:0] fill_in_fields = {
-    fill_in_dyn[`DN_DYN_TOKENS], fill_in_dyn[`DN_DYN_SQ_SEND], fill_in_dyn[`DN_DYN_SQ_PSN]
-  };
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pend_valid_reg <= 2'b00;
-    end else begin
-      case ({s_dynfill_valid, fill_take})
-        2'b01: begin
-          pend_valid_reg     <= {1'b0, pend_valid_reg[1]};
-          pend_slot_reg[0]   <= pend_slot_reg[1];
-          pend_fields_reg[0] <= pend_fields_reg[1];
-        end
-        2'b10: begin
-          if (!pend_valid_reg[0]) begin
-            pend_valid_reg[0]  <= 1'b1;
-            pend_slot_reg[0]   <= fill_in_slot;
-            pend_fields_reg[0] <= fill_in_fields;
-          end else begin
-            pend_valid_reg[1]  <= 1'b1;
-            pend_slot_reg[1]   <= fill_in_slot;
-            pend_fields_reg[1] <= fill_in_fields;
-          end
-        end
-        2'b11: begin
-          if (pend_valid_reg[1]) begin
-            pend_slot_reg[0]   <= pend_slot_reg[1];
-            pend_fields_reg[0] <= pend_fields_reg[1];
-            pend_slot_reg[1]   <= fill_in_slot;
-            pend_fields_reg[1] <= fill_in_fields;
-          end else begin
-            pend_slot_reg[0]   <= fill_in_slot;
-            pend_fields_reg[0] <= fill_in_fields;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
   // ==========================================================================
   // Lane requests
   // ==========================================================================
@@ -507,101 +452,56 @@ module dn_sched_qp #(
   wire                e_qp_write;
   wire [`DN_SQ_W-1:0] w_qp_next;
   wire                w_qp_write;
-  wire [`DN_SQ_W-1:0] bank_rd_data[0:BANKS-1];
+  wire [`DN_SQ_W-1:0] r_qp;
+  wire [`DN_SQ_W-1:0] e_qp;
+  wire [`DN_SQ_W-1:0] w_qp;
+  wire [`DN_SQ_W-1:0] gather_bank_qp;
 
   wire                r1_write = r1_valid_reg && r_qp_write;
   wire                e1_write = e1_valid_reg && e_qp_write;
   wire                w1_write = w1_valid_reg && w_qp_write;
 
-  genvar b;
-
-  generate
-    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      localparam [BANK_W-1:0] ID = b;
-      wire               g_here = s_dyngather_valid && (gather_bank == ID);
-      wire               r_here = r_grant && !r_fill && (r_bank == ID);
-      wire               e_here = e_grant && (e_bank == ID);
-      wire               w_here = w_grant && (w_bank == ID);
-      wire               r1_here = r1_write && (r1_cslot_reg[BANK_W-1:0] == ID);
-      wire               e1_here = e1_write && (e1_cslot_reg[BANK_W-1:0] == ID);
-      wire               w1_here = w1_write && (w1_cslot_reg[BANK_W-1:0] == ID);
-      wire [ ROW_AW-1:0] rd_addr = g_here ? gather_row : r_here ? r_row : e_here ? e_row : w_row;
-      wire [ ROW_AW-1:0] wr_addr = init_busy_reg ? init_addr_reg :
-                                   r1_here ? r1_cslot_reg[SLOT_AW-1:BANK_W] :
-                                   e1_here ? e1_cslot_reg[SLOT_AW-1:BANK_W] :
-                                   w1_cslot_reg[SLOT_AW-1:BANK_W];
-      wire [`DN_SQ_W-1:0] wr_data = init_busy_reg ? {`DN_SQ_W{1'b0}} :
-                                    r1_here ? r_qp_next : e1_here ? e_qp_next : w_qp_next;
-
-      dn_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(`DN_SQ_W)
-      ) u_qp_ram (
-          .clk    (clk),
-          .wr_en  (init_busy_reg || r1_here || e1_here || w1_here),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data),
-          .rd_en  (g_here || r_here || e_here || w_here),
-          .rd_addr(rd_addr),
-          .rd_data(bank_rd_data[b])
-      );
-    end
-  endgenerate
-
-  // record forwarding
-  // Lanes in the second stage hold different slots, so at most one matches.
-  reg                r_fwd_reg;
-  reg                e_fwd_reg;
-  reg                w_fwd_reg;
-  reg [`DN_SQ_W-1:0] r_fwd_qp_reg;
-  reg [`DN_SQ_W-1:0] e_fwd_qp_reg;
-  reg [`DN_SQ_W-1:0] w_fwd_qp_reg;
-
-  function [`DN_SQ_W-1:0] fwd_pick;
-    input [CSLOT_W-1:0] cslot;
-    begin
-      if (r1_write && (r1_cslot_reg == cslot)) begin
-        fwd_pick = r_qp_next;
-      end else if (e1_write && (e1_cslot_reg == cslot)) begin
-        fwd_pick = e_qp_next;
-      end else begin
-        fwd_pick = w_qp_next;
-      end
-    end
-  endfunction
-
-  function fwd_hit;
-    input [CSLOT_W-1:0] cslot;
-    begin
-      fwd_hit = (r1_write && (r1_cslot_reg == cslot)) || (e1_write && (e1_cslot_reg == cslot)) ||
-                (w1_write && (w1_cslot_reg == cslot));
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst) begin
-      r_fwd_reg <= 1'b0;
-      e_fwd_reg <= 1'b0;
-      w_fwd_reg <= 1'b0;
-    end else begin
-      r_fwd_reg <= r_grant && fwd_hit(r_cslot);
-      e_fwd_reg <= e_grant && fwd_hit(op_cslot);
-      w_fwd_reg <= w_grant && fwd_hit(w_cslot);
-    end
-    if (r_grant) begin
-      r_fwd_qp_reg <= fwd_pick(r_cslot);
-    end
-    if (e_grant) begin
-      e_fwd_qp_reg <= fwd_pick(op_cslot);
-    end
-    if (w_grant) begin
-      w_fwd_qp_reg <= fwd_pick(w_cslot);
-    end
-  end
-
-  wire [`DN_SQ_W-1:0] r_qp = r_fwd_reg ? r_fwd_qp_reg : bank_rd_data[r1_cslot_reg[BANK_W-1:0]];
-  wire [`DN_SQ_W-1:0] e_qp = e_fwd_reg ? e_fwd_qp_reg : bank_rd_data[e1_cslot_reg[BANK_W-1:0]];
-  wire [`DN_SQ_W-1:0] w_qp = w_fwd_reg ? w_fwd_qp_reg : bank_rd_data[w1_cslot_reg[BANK_W-1:0]];
+  dn_sched_qp_banks #(
+      .BANKS (BANKS),
+      .BANK_W(BANK_W),
+      .ROWS  (ROWS),
+      .ROW_AW(ROW_AW)
+  ) u_banks (
+      .clk         (clk),
+      .rst         (rst),
+      .init_busy   (init_busy_reg),
+      .init_addr   (init_addr_reg),
+      .gather_valid(s_dyngather_valid),
+      .gather_slot (s_dyngather_data),
+      .gather_bank (gather_bank),
+      .gather_row  (gather_row),
+      .gather_qp   (gather_bank_qp),
+      .r_grant     (r_grant),
+      .r_fill      (r_fill),
+      .r_cslot     (r_cslot),
+      .r_bank      (r_bank),
+      .r_row       (r_row),
+      .e_grant     (e_grant),
+      .e_cslot     (op_cslot),
+      .e_bank      (e_bank),
+      .e_row       (e_row),
+      .w_grant     (w_grant),
+      .w_cslot     (w_cslot),
+      .w_bank      (w_bank),
+      .w_row       (w_row),
+      .r1_write    (r1_write),
+      .r1_cslot    (r1_cslot_reg),
+      .r_qp_next   (r_qp_next),
+      .e1_write    (e1_write),
+      .e1_cslot    (e1_cslot_reg),
+      .e_qp_next   (e_qp_next),
+      .w1_write    (w1_write),
+      .w1_cslot    (w1_cslot_reg),
+      .w_qp_next   (w_qp_next),
+      .r_qp        (r_qp),
+      .e_qp        (e_qp),
+      .w_qp        (w_qp)
+  );
 
   // ==========================================================================
   // WQE tables
@@ -663,198 +563,72 @@ module dn_sched_qp #(
   wire w_stale;
   wire w_push;
 
-  // Each lane's copy decides only the operations that lane takes, so the
-  // outputs of other kinds stay unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               e_unused_next_write;
-  wire [WSLOT_W-1:0] e_unused_next_addr;
-  wire               e_unused_info_write;
-  wire               e_unused_retire;
-  wire               e_unused_park;
-  wire               e_unused_unpark;
-  wire               w_unused_park;
-  wire               w_unused_unpark;
-  wire               e_unused_disc_valid;
-  wire [CSLOT_W-1:0] e_unused_disc_cslot;
-  wire               e_unused_disc_kind;
-  wire [`DN_PSN_W-1:0] e_unused_disc_psn;
-  wire               e_unused_pause_valid;
-  wire [CSLOT_W-1:0] e_unused_pause_cslot;
-  wire               e_unused_pause_set;
-  wire               r_unused_ok;
-  wire               r_unused_first_write;
-  wire [`DN_SP_W-1:0] r_unused_first_data;
-  wire               r_unused_next_write;
-  wire [WSLOT_W-1:0] r_unused_next_addr;
-  wire               r_unused_info_write;
-  wire               r_unused_use_inc;
-  wire               r_unused_use_dec;
-  wire               w_unused_ok;
-  wire               w_unused_first_write;
-  wire [`DN_SP_W-1:0] w_unused_first_data;
-  wire               w_unused_info_write;
-  wire               w_unused_use_inc;
-  wire               w_unused_use_dec;
-  wire               w_unused_disc_valid;
-  wire [CSLOT_W-1:0] w_unused_disc_cslot;
-  wire               w_unused_disc_kind;
-  wire [`DN_PSN_W-1:0] w_unused_disc_psn;
-  wire               w_unused_pause_valid;
-  wire [CSLOT_W-1:0] w_unused_pause_cslot;
-  wire               w_unused_pause_set;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dn_sched_qp_next u_e_next (
-      .op_valid      (e1_valid_reg),
-      .op_kind       (e1_kind_reg),
-      .op_cslot      (e1_cslot_reg),
-      .op_wslot      (e1_wslot_reg),
-      .op_engine     (1'b1),
-      .op_gen        (e1_gen_reg),
-      .op_offset     (e1_offset_reg),
-      .op_psn        (e1_psn_reg),
-      .op_done       (e1_done_reg),
-      .op_packet     (e1_packet_reg),
-      .op_release    (e1_release_reg),
-      .op_set_error  (e1_set_error_reg),
-      .op_rd_inc     (e1_rd_inc_reg),
-      .op_ack_count  (e1_ack_count_reg),
-      .op_first_write(e1_first_write_reg),
-      .op_last_psn   (e1_last_psn_reg),
-      .op_conn       (e1_conn_reg),
-      .op_wqev       ({`DN_WQEV_W{1'b0}}),
-      .op_fill       (512'd0),
-      .op_drop       (1'b0),
-      .op_purge      (1'b0),
-      .op_refetch    (1'b0),
-      .op_fail       (1'b0),
-      .op_rgen       (1'b0),
-      .qp            (e_qp),
-      .first_rec     (e_first_rec),
-      .next_rec      (e_next_rec),
-      .qp_next       (e_qp_next),
-      .qp_write      (e_qp_write),
-      .push          (e_push),
-      .ok            (e_ok),
-      .first_write   (e_first_write),
-      .first_data    (e_first_data),
-      .next_write    (e_unused_next_write),
-      .next_addr     (e_unused_next_addr),
-      .info_write    (e_unused_info_write),
-      .use_inc       (e_use_inc),
-      .use_dec       (e_use_dec),
-      .retire_set    (e_unused_retire),
-      .park          (e_unused_park),
-      .unpark        (e_unused_unpark),
-      .disc_valid    (e_unused_disc_valid),
-      .disc_cslot    (e_unused_disc_cslot),
-      .disc_kind     (e_unused_disc_kind),
-      .disc_psn      (e_unused_disc_psn),
-      .pause_valid   (e_unused_pause_valid),
-      .pause_cslot   (e_unused_pause_cslot),
-      .pause_set     (e_unused_pause_set)
-  );
-
-  dn_sched_qp_next u_r_next (
-      .op_valid      (r1_valid_reg),
-      .op_kind       (r1_kind_reg),
-      .op_cslot      (r1_cslot_reg),
-      .op_wslot      (r1_wslot_reg),
-      .op_engine     (1'b0),
-      .op_gen        (8'd0),
-      .op_offset     (32'd0),
-      .op_psn        (r1_psn_reg),
-      .op_done       (1'b0),
-      .op_packet     (1'b0),
-      .op_release    (1'b0),
-      .op_set_error  (1'b0),
-      .op_rd_inc     (1'b0),
-      .op_ack_count  (8'd0),
-      .op_first_write(1'b0),
-      .op_last_psn   ({`DN_PSN_W{1'b0}}),
-      .op_conn       ({`DN_SCONN_W{1'b0}}),
-      .op_wqev       ({`DN_WQEV_W{1'b0}}),
-      .op_fill       (r1_fill_reg),
-      .op_drop       (r1_drop_reg),
-      .op_purge      (r1_purge_reg),
-      .op_refetch    (r1_refetch_reg),
-      .op_fail       (r1_fail_reg),
-      .op_rgen       (r1_rgen_reg),
-      .qp            (r_qp),
-      .first_rec     (r_first_rec),
-      .next_rec      (r_next_rec),
-      .qp_next       (r_qp_next),
-      .qp_write      (r_qp_write),
-      .push          (r_push),
-      .ok            (r_unused_ok),
-      .first_write   (r_unused_first_write),
-      .first_data    (r_unused_first_data),
-      .next_write    (r_unused_next_write),
-      .next_addr     (r_unused_next_addr),
-      .info_write    (r_unused_info_write),
-      .use_inc       (r_unused_use_inc),
-      .use_dec       (r_unused_use_dec),
-      .retire_set    (r_retire),
-      .park          (r_park),
-      .unpark        (r_unpark),
+  dn_sched_qp_lanes u_lanes (
+      .e1_valid      (e1_valid_reg),
+      .e1_kind       (e1_kind_reg),
+      .e1_cslot      (e1_cslot_reg),
+      .e1_wslot      (e1_wslot_reg),
+      .e1_gen        (e1_gen_reg),
+      .e1_offset     (e1_offset_reg),
+      .e1_psn        (e1_psn_reg),
+      .e1_done       (e1_done_reg),
+      .e1_packet     (e1_packet_reg),
+      .e1_release    (e1_release_reg),
+      .e1_set_error  (e1_set_error_reg),
+      .e1_rd_inc     (e1_rd_inc_reg),
+      .e1_ack_count  (e1_ack_count_reg),
+      .e1_first_write(e1_first_write_reg),
+      .e1_last_psn   (e1_last_psn_reg),
+      .e1_conn       (e1_conn_reg),
+      .e_qp          (e_qp),
+      .e_first_rec   (e_first_rec),
+      .e_next_rec    (e_next_rec),
+      .e_qp_next     (e_qp_next),
+      .e_qp_write    (e_qp_write),
+      .e_push        (e_push),
+      .e_ok          (e_ok),
+      .e_first_write (e_first_write),
+      .e_first_data  (e_first_data),
+      .e_use_inc     (e_use_inc),
+      .e_use_dec     (e_use_dec),
+      .r1_valid      (r1_valid_reg),
+      .r1_kind       (r1_kind_reg),
+      .r1_cslot      (r1_cslot_reg),
+      .r1_wslot      (r1_wslot_reg),
+      .r1_psn        (r1_psn_reg),
+      .r1_fill       (r1_fill_reg),
+      .r1_drop       (r1_drop_reg),
+      .r1_purge      (r1_purge_reg),
+      .r1_refetch    (r1_refetch_reg),
+      .r1_fail       (r1_fail_reg),
+      .r1_rgen       (r1_rgen_reg),
+      .r_qp          (r_qp),
+      .r_first_rec   (r_first_rec),
+      .r_next_rec    (r_next_rec),
+      .r_qp_next     (r_qp_next),
+      .r_qp_write    (r_qp_write),
+      .r_push        (r_push),
+      .r_retire      (r_retire),
+      .r_park        (r_park),
+      .r_unpark      (r_unpark),
       .disc_valid    (disc_valid),
       .disc_cslot    (disc_cslot),
       .disc_kind     (disc_kind),
       .disc_psn      (disc_psn),
       .pause_valid   (pause_valid),
       .pause_cslot   (pause_cslot),
-      .pause_set     (pause_set)
-  );
-
-  dn_sched_qp_next u_w_next (
-      .op_valid      (w1_valid_reg),
-      .op_kind       (`DN_SOP_WQEV),
-      .op_cslot      (w1_cslot_reg),
-      .op_wslot      (w1_wslot_reg),
-      .op_engine     (1'b0),
-      .op_gen        (8'd0),
-      .op_offset     (32'd0),
-      .op_psn        ({`DN_PSN_W{1'b0}}),
-      .op_done       (1'b0),
-      .op_packet     (1'b0),
-      .op_release    (1'b0),
-      .op_set_error  (1'b0),
-      .op_rd_inc     (1'b0),
-      .op_ack_count  (8'd0),
-      .op_first_write(1'b0),
-      .op_last_psn   ({`DN_PSN_W{1'b0}}),
-      .op_conn       ({`DN_SCONN_W{1'b0}}),
-      .op_wqev       (w1_wqev_reg),
-      .op_fill       (512'd0),
-      .op_drop       (1'b0),
-      .op_purge      (1'b0),
-      .op_refetch    (1'b0),
-      .op_fail       (1'b0),
-      .op_rgen       (1'b0),
-      .qp            (w_qp),
-      .first_rec     ({`DN_SP_W{1'b0}}),
-      .next_rec      ({`DN_SN_W{1'b0}}),
-      .qp_next       (w_qp_next),
-      .qp_write      (w_qp_write),
-      .push          (w_push),
-      .ok            (w_unused_ok),
-      .first_write   (w_unused_first_write),
-      .first_data    (w_unused_first_data),
-      .next_write    (w_next_write),
-      .next_addr     (w_next_addr),
-      .info_write    (w_unused_info_write),
-      .use_inc       (w_unused_use_inc),
-      .use_dec       (w_unused_use_dec),
-      .retire_set    (w_stale),
-      .park          (w_unused_park),
-      .unpark        (w_unused_unpark),
-      .disc_valid    (w_unused_disc_valid),
-      .disc_cslot    (w_unused_disc_cslot),
-      .disc_kind     (w_unused_disc_kind),
-      .disc_psn      (w_unused_disc_psn),
-      .pause_valid   (w_unused_pause_valid),
-      .pause_cslot   (w_unused_pause_cslot),
-      .pause_set     (w_unused_pause_set)
+      .pause_set     (pause_set),
+      .w1_valid      (w1_valid_reg),
+      .w1_cslot      (w1_cslot_reg),
+      .w1_wslot      (w1_wslot_reg),
+      .w1_wqev       (w1_wqev_reg),
+      .w_qp          (w_qp),
+      .w_qp_next     (w_qp_next),
+      .w_qp_write    (w_qp_write),
+      .w_push        (w_push),
+      .w_next_write  (w_next_write),
+      .w_next_addr   (w_next_addr),
+      .w_stale       (w_stale)
   );
 
   // ==========================================================================
@@ -878,50 +652,16 @@ module dn_sched_qp #(
   // ==========================================================================
   // Gather
   // ==========================================================================
-  // Only the scheduler's own dynamic fields are gathered.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [`DN_SQ_W-1:0] gather_qp_reg;
-  reg [`DN_SQ_W-1:0] gather_hit_qp_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [       511:0] gather_data_reg;
-  reg                gather_hit_reg;
-  reg [ BANK_W-1:0] gather_bank_reg;
-
-  // An operation writing the gathered slot in the cycle of the gather read
-  // is seen by the read only through this bypass.
-  wire gather_in_hit = s_dynfill_valid && (fill_in_slot == s_dyngather_data);
-  wire gather_pend_hit1 = pend_valid_reg[1] && (pend_slot_reg[1] == s_dyngather_data);
-  wire gather_pend_hit0 = pend_valid_reg[0] && (pend_slot_reg[0] == s_dyngather_data);
-  reg                     gather_fill_hit_reg;
-  reg [FILL_FIELDS_W-1:0] gather_fill_reg;
-
-  always @(posedge clk) begin
-    gather_fill_hit_reg <= gather_in_hit || gather_pend_hit1 || gather_pend_hit0;
-    gather_fill_reg     <= gather_in_hit ? fill_in_fields :
-                           gather_pend_hit1 ? pend_fields_reg[1] : pend_fields_reg[0];
-  end
-
-  always @(posedge clk) begin
-    gather_hit_reg    <= fwd_hit(s_dyngather_data);
-    gather_hit_qp_reg <= fwd_pick(s_dyngather_data);
-    gather_bank_reg   <= gather_bank;
-    gather_qp_reg     <= gather_hit_reg ? gather_hit_qp_reg : bank_rd_data[gather_bank_reg];
-    if (gather_fill_hit_reg) begin
-      gather_qp_reg[`DN_SQ_PSN]        <= gather_fill_reg[`DN_PSN_W-1:0];
-      gather_qp_reg[`DN_SQ_SEND_INDEX] <= gather_fill_reg[`DN_PSN_W+:16];
-      gather_qp_reg[`DN_SQ_TOKENS]     <= gather_fill_reg[`DN_PSN_W+16+:32];
-    end
-    if (rst) begin
-      gather_data_reg <= 512'd0;
-    end else begin
-      gather_data_reg                  <= 512'd0;
-      gather_data_reg[`DN_DYN_SQ_PSN]  <= gather_qp_reg[`DN_SQ_PSN];
-      gather_data_reg[`DN_DYN_SQ_SEND] <= gather_qp_reg[`DN_SQ_SEND_INDEX];
-      gather_data_reg[`DN_DYN_TOKENS]  <= gather_qp_reg[`DN_SQ_TOKENS];
-    end
-  end
-
-  assign m_gather_data = gather_data_reg;
+  dn_sched_qp_gather u_gather (
+      .clk             (clk),
+      .rst             (rst),
+      .s_dynfill_data  (s_dynfill_data),
+      .s_dynfill_valid (s_dynfill_valid),
+      .fill_take       (fill_take),
+      .s_dyngather_data(s_dyngather_data),
+      .bank_qp         (gather_bank_qp),
+      .m_gather_data   (m_gather_data)
+  );
 
   // ==========================================================================
   // Slots with WQEs still to send

@@ -9,6 +9,9 @@ rtl/common/dn_cell_alloc.v
 rtl/pbuf/dn_pbuf_admit.v
 rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_banks.v
+rtl/sched/dn_sched_qp_gather.v
+rtl/sched/dn_sched_qp_lanes.v
 rtl/sched/dn_sched_qp_next.v
 rtl/sched/dn_sched_qp_tables.v
 rtl/sched/dn_sched_qp_push.v
