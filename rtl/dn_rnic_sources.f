@@ -59,6 +59,10 @@ rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
+rtl/sched/dn_sched_stage_ctx.v
+rtl/sched/dn_sched_stage_cells.v
+rtl/sched/dn_sched_stage_issue.v
+rtl/sched/dn_sched_stage_finish.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/pbuf/dn_pbuf.v

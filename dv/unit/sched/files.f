@@ -20,6 +20,10 @@ rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
+rtl/sched/dn_sched_stage_ctx.v
+rtl/sched/dn_sched_stage_cells.v
+rtl/sched/dn_sched_stage_issue.v
+rtl/sched/dn_sched_stage_finish.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/rel/dn_rel_wheel.v
