@@ -301,12 +301,12 @@ The faults and gaps known in the design are listed in the following table.
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
        their blockage. Units with ``fakeram`` macros route clean.
    * - Files over the split guide
-     - The scheduler's staging (``dn_sched_stage.v``, about 1,160 lines of
-       logic) is well past the guide of about 600, and so is the
-       scheduler's per-slot state (``dn_sched_qp.v``, about 860). The WQE
-       prefetcher (``dn_wqe.v``) holds about 760. The scheduler top and rate
-       limiter and the responder top and placement are between 600 and 730.
-       Lines of logic are counted without comments and blank lines.
+     - The WQE prefetcher (``dn_wqe.v``) holds about 760 lines of logic,
+       past the guide of about 600. The scheduler top and rate limiter and
+       the responder top and placement are between 600 and 730, and the
+       scheduler's per-slot state (``dn_sched_qp.v``) and staging top
+       (``dn_sched_stage.v``) hold about 630 and 610. Lines of logic are
+       counted without comments and blank lines.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
        values inside the design are not seen in ``make test``.

@@ -1203,6 +1203,24 @@ class's bit must be low once its queue has room for fewer than two reads.
 The per-QP state module keeps its rings in ``dn_sched_ring``, its WQE slot
 uses, retirement and free slot search in ``dn_sched_slots``, its WQE tables in
 ``dn_sched_qp_tables`` and its queue of ring pushes in ``dn_sched_qp_push``.
+Its record banks with the forwarding between lanes are placed in
+``dn_sched_qp_banks``, the next records of its three lanes in
+``dn_sched_qp_lanes``, and the gathered dynamic fields with the bypass of
+queued fills in ``dn_sched_qp_gather``.
+
+The staging module is split along its stages, as the following table shows.
+
+==========================  ====================================================
+Module                      Contains
+==========================  ====================================================
+``dn_sched_stage``          Ports and the connections between the stages
+``dn_sched_stage_ctx``      Context table and the steps of every context
+``dn_sched_stage_cells``    Class choice, cell requests, cell returns and
+                            commit answers
+``dn_sched_stage_issue``    State operations, connection segments, WQE bodies,
+                            packet plans and key checks
+``dn_sched_stage_finish``   WQE PSN ranges, packet creation and payload reads
+==========================  ====================================================
 
 14.6 Per-slot send state
 ------------------------
