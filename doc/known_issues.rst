@@ -305,7 +305,7 @@ The faults and gaps known in the design are listed in the following table.
        past the guide of about 600. The scheduler top and rate limiter and
        the responder top and placement are between 600 and 730, and the
        scheduler's per-slot state (``dn_sched_qp.v``) and staging top
-       (``dn_sched_stage.v``) hold about 630 and 610. Lines of logic are
+       (``dn_sched_stage.v``) hold about 630 and 620. Lines of logic are
        counted without comments and blank lines.
    * - X propagation in tests
      - Tests start the design from a random two-state value, so undefined
