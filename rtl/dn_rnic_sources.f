@@ -47,6 +47,9 @@ rtl/key/dn_key_touch.v
 rtl/sched/dn_sched.v
 rtl/sched/dn_sched_mux.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_banks.v
+rtl/sched/dn_sched_qp_gather.v
+rtl/sched/dn_sched_qp_lanes.v
 rtl/sched/dn_sched_qp_next.v
 rtl/sched/dn_sched_qp_tables.v
 rtl/sched/dn_sched_qp_push.v
@@ -57,6 +60,10 @@ rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
+rtl/sched/dn_sched_stage_ctx.v
+rtl/sched/dn_sched_stage_cells.v
+rtl/sched/dn_sched_stage_issue.v
+rtl/sched/dn_sched_stage_finish.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/pbuf/dn_pbuf.v

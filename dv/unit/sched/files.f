@@ -9,6 +9,9 @@ rtl/common/dn_cell_alloc.v
 rtl/pbuf/dn_pbuf_admit.v
 rtl/pbuf/dn_pbuf.v
 rtl/sched/dn_sched_qp.v
+rtl/sched/dn_sched_qp_banks.v
+rtl/sched/dn_sched_qp_gather.v
+rtl/sched/dn_sched_qp_lanes.v
 rtl/sched/dn_sched_qp_next.v
 rtl/sched/dn_sched_qp_tables.v
 rtl/sched/dn_sched_qp_push.v
@@ -17,6 +20,10 @@ rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
+rtl/sched/dn_sched_stage_ctx.v
+rtl/sched/dn_sched_stage_cells.v
+rtl/sched/dn_sched_stage_issue.v
+rtl/sched/dn_sched_stage_finish.v
 rtl/sched/dn_sched_stage.v
 rtl/sched/dn_sched_rate.v
 rtl/rel/dn_rel_wheel.v
