@@ -346,9 +346,7 @@ R23. A READ or atomic whose range reliability drops, at a release or as a
 range of an earlier release generation, returns its READ credit after its
 drop, exactly as a retired one does after its ``RETIRE``. A READ response or
 atomic acknowledgement that arrives while the QP has no READ or atomic open
-is dropped. It moves no PSN, asks no rewind and costs no retry, because the
-READ it answers was staged between a release and its restart and is sent
-again by the refetch.
+is out of sequence and asks a rewind, like any other.
 
 8. Notes on the response and reliability channels
 =================================================
@@ -1559,11 +1557,14 @@ these, and its packets are sent, because the restart keeps staged packets. A
 READ or atomic among them was counted against the QP's READ credit at its
 commit, so its drop returns the credit (rule R23). Its response finds no READ
 open, since a QP is released only without one and no later range joins the
-READ list until the refetch, and it is dropped. The refetch sends the READ
-again with the same PSN, and a response to the first copy that arrives once
-the refetched range is appended is taken as the response to the second. A
-stale range also stretches the QP's recovery (rule R5) to its last PSN, so a
-response beyond the first copy's lost response asks no second rewind.
+READ list until the refetch, so it is out of sequence and costs a rewind and
+a retry. The refetch sends the READ again with the same PSN, and a response
+to the first copy that arrives once the refetched range is appended is taken
+as the response to the second. A stale range also stretches the QP's
+recovery (rule R5) to its last PSN, so a response beyond the first copy's
+lost response asks no second rewind. Dropping the response without a rewind
+was tried, and in ``top_release_read_restart`` (seed 1) the resent READs of
+four QPs were then never answered in time and reached ERROR with status 10.
 
 One bit is enough, because each path keeps its order. Ranges leave the
 scheduler in commit order and announcements leave the prefetcher in fetch

@@ -210,16 +210,13 @@ module dn_rel_rule (
   // ==========================================================================
   // Rulings on the oldest unfinished READ or atomic
   // ==========================================================================
-  // Responses for PSNs never sent and duplicates are dropped. So is a READ
-  // response or atomic acknowledgement while no READ or atomic is open: it
-  // answers a READ staged between a release and its restart, whose range
-  // was dropped as stale, and the refetch sends that READ again.
+  // Responses for PSNs never sent and duplicates are dropped. A READ
+  // response or atomic acknowledgement while no READ or atomic is open is
+  // out of sequence and rewinds, like any other.
   wire b_valid = (reads != {(WW + 1) {1'b0}});
   wire ev_duplicate = older(ev_psn, una);
   wire ev_unsent = ~older(ev_psn, next);
-  wire ev_orphan = ev_is_read & ~b_valid;
-  wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~ev_orphan & ~flags[F_ERROR] &
-                   ~flags[F_FLUSH];
+  wire ev_usable = ev_rsp & ~ev_duplicate & ~ev_unsent & ~flags[F_ERROR] & ~flags[F_FLUSH];
 
   wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
                                 b_first;
