@@ -85,6 +85,7 @@ module dn_rxp_free (
   wire start;
   integer i;
   integer g;
+  integer h;
 
   // The search over the pending packets is registered, and the packet picked
   // in the cycle before is left out of it, because if it starts now its
@@ -110,9 +111,9 @@ module dn_rxp_free (
   always @* begin
     found       = |group_any;
     found_group = {(`DN_RX_PID_W - GROUP_W) {1'b0}};
-    for (g = GROUPS - 1; g >= 0; g = g - 1) begin
-      if (group_any[g]) begin
-        found_group = g[`DN_RX_PID_W-GROUP_W-1:0];
+    for (h = GROUPS - 1; h >= 0; h = h - 1) begin
+      if (group_any[h]) begin
+        found_group = h[`DN_RX_PID_W-GROUP_W-1:0];
       end
     end
     found_pid = {found_group, group_first[found_group]};
