@@ -84,26 +84,25 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        differ from the model (seed 1), and reliability's checker fails
        ``a_restart_inside`` (seeds 1 and 2). Those figures were taken
        before reliability returned the READ credit of a dropped range. On
-       the current tree both seeds stop at their tenth error instead, near
-       cycle 1,097,600 in seed 1 and 1,095,300 in seed 2. The swept READ or
-       atomic of A's QPs 2087, 2112, 2113 and 2131 (seed 1, and 2058, 2063,
-       2067 and 2139 in seed 2) completes with status 10 (transport retry
-       exceeded) on a link that loses nothing, their later WQEs are flushed,
-       and reliability's checker fails ``a_range_contiguous`` as they are.
-       Reliability now drops a READ response that arrives while it holds no
-       open READ of the QP, and the responses to the resent READ or atomic
-       are never taken, so a drop of that kind is suspected but was not
-       confirmed.
+       the current tree no QP stalls. In seed 1 A counts 11 rewinds and 11
+       timer expiries on a link that loses nothing, and everything else
+       matches the model. In seed 2 the WRITE at WQE index 1 of A's QP 2074
+       completes with status 10 (transport retry exceeded), its later WQEs
+       are flushed, and reliability's checker fails ``a_range_contiguous``
+       as they are. A reliability that dropped a READ response arriving while
+       it held no open READ of the QP sent four QPs of each seed to ERROR in
+       this test, and now such a response rewinds as before. Why the
+       responses of resent requests are not taken was not found.
 
    * - Release sweep with a retransmit timeout that B's answers outlast
      - ``top_release_read_restart_fast_timer``
      - The sweep of ``top_release_read_restart`` runs with a retransmit
        timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
        B holds their answers. Within the run's first ten errors the swept
-       READ or atomic (WQE index 2) of three QPs completes with status 10
-       (transport retry exceeded), which the model never expects, and their
-       later WQEs are flushed (A's QPs 2149, 2151 and 2157 in seed 1, and
-       2077, 2085 and 2105 in seed 2). Reliability's checker fails
+       READ or atomic (WQE index 2) of three or four QPs completes with
+       status 10 (transport retry exceeded), which the model never expects,
+       and their later WQEs are flushed (A's QPs 2074, 2095, 2098 and 2117
+       in seed 1, and 2045, 2051 and 2110 in seed 2). Reliability's checker fails
        ``a_range_contiguous`` as those WQEs are flushed. Seven retries
        without progress take at least 57,344 cycles, far past B's hold of
        2,500 cycles, so the responses to the resent READ or atomic are not
