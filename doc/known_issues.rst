@@ -35,18 +35,6 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        cycle at a 400-cycle host would need about 200 payload reads in flight,
        against the 96 host read tags that request payload may use, so the
        host interface bounds that load to about 0.24 packets a cycle.
-   * - READ data of one QP wrong in a burst of injected responses
-     - ``top_read64_burst-1``
-     - The testbench answers 448 READs of 64 QPs itself, one response every
-       two cycles. In seed 1 engine A writes the CQE of QP 2407's READ at WQE
-       index 6 (PSN 0x001b65) at cycle 73,945, before the model has placed
-       that READ, the model then waits for it until the end, and 7 or more
-       bytes of A's host memory from 0x101034e181 differ from the model. Seed
-       2 passes. Seed 1 also passes on the same tree without the state check
-       of ``QP_MODIFY``, which only moves the timing of the bring-up, so a
-       fault in READ response placement or retirement that depends on timing
-       is suspected. Its cause was not found, and until it is, a READ may
-       complete with wrong data.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine

@@ -62,6 +62,16 @@ module tb;
     return packet.pack();
   endfunction
 
+  // every READ request of A is matched in the model
+  function automatic bit requests_matched();
+    for (int unsigned i = 0; i < PAIRS; i++) begin
+      if (h.a.model.qps[QPN_A + i].sq_built != READS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     dn_qp_config     cfg_a;
     dn_qp_config     cfg_b;
@@ -121,6 +131,18 @@ module tb;
       if (waited > 200_000) begin
         $fatal(1, "top_read64_burst: %0d of %0d READ requests left A in %0d cycles",
                h.a_frame_starts.size(), PAIRS * READS, waited);
+      end
+    end
+
+    // A frame start is logged at its first beat, but the model takes the
+    // request only when the link has passed the whole frame. A response
+    // ahead of that would find no READ in the model and be dropped there.
+    while (!requests_matched()) begin
+      @(posedge h.clk);
+      waited++;
+      if (waited > 200_000) begin
+        $fatal(1, "top_read64_burst: the model has not matched every READ request in %0d cycles",
+               waited);
       end
     end
 
