@@ -982,8 +982,10 @@ Status  Name                            Cause
 
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
-carries syndrome 6. An error while placing received data or a READ response
-is handled by the rules of section 9.1 and the local access error above.
+carries syndrome 6. A send WQE whose fetch is answered with an error response
+was never read, so its CQE carries status 4 and ``OPCODE`` 0. An error while
+placing received data or a READ response is handled by the rules of section
+9.1 and the local access error above.
 
 An error on a global table (MPT or MTT fill of a key shared by several QPs, an
 event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set

@@ -544,6 +544,7 @@ package dn_model_pkg;
 
     // requester
     dn_send_wqe_t    sq[int unsigned];
+    bit              sq_unread[int unsigned];
     int unsigned     sq_doorbell;
     int unsigned     sq_built;
     bit [23:0]       next_psn;
@@ -894,11 +895,22 @@ package dn_model_pkg;
       flush(qp);
     endfunction
 
+    // A send WQE whose fetch returned an error was never read, so its flush
+    // CQE carries OPCODE 0 (specification, section 9.2).
+    function void fail_fetch(int unsigned qpn, int unsigned index);
+      dn_model_qp qp;
+      qp = qp_of(qpn);
+      if (qp != null) begin
+        qp.sq_unread[index % 65536] = 1'b1;
+        set_state(qpn, QPS_ERROR);
+      end
+    endfunction
+
     function void flush_send(dn_model_qp qp, int unsigned index, dn_send_wqe_t wqe);
       dn_cqe_t cqe;
       cqe           = '{default: 0};
       cqe.qpn       = 24'(qp.qpn);
-      cqe.opcode    = wqe.op;
+      cqe.opcode    = qp.sq_unread.exists(index % 65536) ? 8'd0 : wqe.op;
       cqe.status    = CQE_FLUSHED;
       cqe.wqe_index = 16'(index);
       cqe.flags     = 8'h01;

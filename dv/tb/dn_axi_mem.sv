@@ -108,6 +108,7 @@ module dn_axi_mem
   int unsigned     b_valid_percent       = 100;
   int unsigned     read_limit            = 256;
   bit              expect_violations     = 0;
+  bit [7:0]        error_byte            = 8'h00;
   error_range_t    error_ranges[$];
 
   longint unsigned cycle                 = 0;
@@ -427,7 +428,7 @@ module dn_axi_mem
     r_lock_serial = burst.serial;
     s_axi_rvalid <= 1'b1;
     s_axi_rid    <= ID_WIDTH'(burst.id);
-    s_axi_rdata  <= burst.error ? '0 : read_line(addr);
+    s_axi_rdata  <= burst.error ? {DATA_BYTES{error_byte}} : read_line(addr);
     s_axi_rresp  <= burst.error ? RESP_SLVERR : RESP_OKAY;
     s_axi_rlast  <= (burst.beat == burst.len);
   endfunction

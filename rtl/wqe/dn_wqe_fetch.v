@@ -294,7 +294,10 @@ module dn_wqe_fetch #(
   wire [  FETCH_W-1:0] land_entry = land_user[FETCH_W-1:0];
   wire [          1:0] land_beat = s_wqerd_rsp_data[`DN_RDDAT_BEAT];
   wire                 land_err = s_wqerd_rsp_data[`DN_RDDAT_ERR];
-  wire [`DN_WQE_W-1:0] land_data = s_wqerd_rsp_data[`DN_RDDAT_DATA];
+  // A beat that returned an error lands as a zero WQE, so the flush
+  // completion of its entry carries OP 0 instead of the error data.
+  wire [`DN_WQE_W-1:0] land_data = land_err ? {`DN_WQE_W{1'b0}} :
+                                              s_wqerd_rsp_data[`DN_RDDAT_DATA];
   assign land = s_wqerd_rsp_valid;
 
   genvar g;
