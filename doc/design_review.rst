@@ -96,7 +96,7 @@ does not pass yet is carried by the known-issues list with its reason.
    * - DR-13
      - The single-port payload and RX buffers need 1.24 accesses a cycle at line rate.
      - High
-     - Even and odd rows in separate banks, with a four-row writer skid per bank that holds back the reader when full.
+     - Even and odd rows in separate banks, with a 32-row writer skid per bank. The builder starts a frame's row reads only while both skids have room for all of them.
      - ``pbuf`` unit test, ``top_line_rate``
    * - DR-14
      - Three big QPs and the small QP share a context cache set, and the small QP's long pin is refused for the whole transfer.

@@ -294,15 +294,6 @@ The faults and gaps known in the design are listed in the following table.
        10.4). At one request every two cycles this needs an atomic held for
        about 2,000 cycles, and no test produces it. A ticket carried in the
        park list's record would remove the bound.
-   * - Read data held back by the payload row skid
-     - A row write that meets the reader on its bank waits in a skid of eight
-       rows, and the DMA engine takes a read beat only while both skids have
-       room for every row in flight, so the builder's reads are never refused
-       and a frame is never cut short. With both banks busy every cycle,
-       interleaved beats of many reads can still fill a skid and hold the
-       read data channel. Three QPs sending into a MAC without pacing still
-       reach 126.21 frame bytes a cycle (``top_fence_rate`` seed 2, before
-       its READs).
    * - Timing at 320 MHz
      - The whole design (``make synth``, slow corner, README, section 3)
        missed the clock by 168 ps by the layout estimate, on the receive

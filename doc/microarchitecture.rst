@@ -172,7 +172,7 @@ Channel             Form       From        To              Payload              
 ``wqe_short``       Level      wqe         rel             8 bits, one per class   Class has fewer than 16 WQE slots of room
 ``sched_sending``   Level      sched       rel             1,040 bits, one per     QP in the cache slot has WQEs still to stage
                                                            cache slot
-``prow_room``       Level      pbuf        dma             1 bit                   Row skids can take one more read beat
+``frame_room``      Level      pbuf        build           1 bit                   Row skids can take a whole frame's row reads
 ==================  =========  ==========  ==============  ======================  ==============================================
 
 The DMA engine also exports two write number counters, ``wr_issued`` and
@@ -1014,36 +1014,36 @@ landing WQE beat takes the head of that queue.
 The payload buffer holds each cell as two rows of ``DN_DATA_W`` bits, with even
 rows in one single-port bank and odd rows in the other. A row read from the
 builder that is taken always wins its bank, so its answer comes exactly two
-cycles later. A row write on ``prow`` cannot wait, so a write that meets a read
-of its own bank, or older writes still queued for it, is placed in that bank's
-skid of eight entries. A queued write leaves its skid in the next cycle in which
-the bank is not read. A read of a row that is still queued takes the queued
-data.
+cycles later. A row write on ``prow`` cannot wait, and the DMA engine takes
+every read beat, so a write that meets a read of its own bank, or older writes
+still queued for it, is placed in that bank's skid of 32 entries. A queued
+write leaves its skid in the next cycle in which the bank is not read. A read
+of a row that is still queued takes the queued data.
 
-Interleaved DMA beats of several payload reads can send many writes in a row
-to the bank being read. The DMA engine therefore takes a read beat only while
-``prow_room`` is high. A beat's row reaches the payload buffer two cycles
-after the beat, behind at most two rows already on their way, so
-``prow_room`` is high while the fuller skid, counting the row arriving in that
-cycle, holds at most six entries. The builder's row reads are then never
-refused, and a frame never waits for a row once its first beat has left.
+A skid gains an entry only in a cycle in which a taken read holds its bank,
+and a frame reads each of its rows once, so it reads at most 20 rows of each
+bank (one per cell). The builder starts a frame's row reads only while
+``frame_room`` is high, which is while both skids hold at most 11
+entries. A skid therefore never holds more than 31 entries, the builder's
+later row reads are never refused, and a frame never waits for a row once its
+first beat has left. Interleaved read beats that aim many writes at one bank
+delay the start of the next frame instead.
 
-A writer that did not honour ``prow_room`` would still lose no row.
-``s_pbrd_ready`` is deasserted in any cycle in which a write arrives for a
-bank whose skid is full, and that bank then writes its oldest queued row. The
-condition uses only the skid counts and the registered ``prow`` beat, not the
-read address.
+A writer that outran this bound would still lose no row. ``s_pbrd_ready`` is
+deasserted in any cycle in which a write arrives for a bank whose skid is
+full, and that bank then writes its oldest queued row. The condition uses only
+the skid counts and the registered ``prow`` beat, not the read address.
 
 The skid limits that verification relies on are listed in the following table.
 
-=============================  ==========================================
-Quantity                       Value
-=============================  ==========================================
-Skid entries per bank          8
-Read latency after acceptance  2 cycles
-``prow_room`` high when        fuller skid plus arriving row is at most 6
-Read refused when              a write arrives for a bank with 8 entries
-=============================  ==========================================
+===============================  ==========================================
+Quantity                         Value
+===============================  ==========================================
+Skid entries per bank            32
+Read latency after acceptance    2 cycles
+``frame_room`` high when         both skids hold at most 11 entries
+Read refused when                a write arrives for a bank with 32 entries
+===============================  ==========================================
 
 The 512 cells of 256 bytes are divided as listed in the following table, with
 16 reserved cells for each request class. A request class takes its own

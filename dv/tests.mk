@@ -265,6 +265,10 @@ top_payload_read_error.seeds := 1 2
 TOP_TESTS                   += top_wqe_fetch_error
 top_wqe_fetch_error.seeds   := 1 2
 
+TOP_TESTS                   += top_read_data_rready
+top_read_data_rready.seeds  := 1
+top_read_data_rready.timeout := 900
+
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900

@@ -301,7 +301,6 @@ module dn_rnic #(
   wire                          prow_valid;
   wire [        `DN_PROW_W-1:0] prow_data;
   wire [       `DN_NUM_CLASS:0]  prd_room;
-  wire                          prow_room;
 
   // host writes
   wire                          ctxwr_valid;
@@ -332,6 +331,7 @@ module dn_rnic #(
   wire                          pkt_valid;
   wire                          pkt_ready;
   wire [         `DN_PKT_W-1:0] pkt_data;
+  wire                          pbrd_frame_room;
   wire                          pbrd_valid;
   wire                          pbrd_ready;
   wire [        `DN_PBRD_W-1:0] pbrd_data;
@@ -736,7 +736,7 @@ module dn_rnic #(
       .init_done       (init_done_pbuf),
       .s_prow_valid    (prow_valid),
       .s_prow_data     (prow_data),
-      .prow_room       (prow_room),
+      .frame_room      (pbrd_frame_room),
       .s_pbrd_valid    (pbrd_valid),
       .s_pbrd_ready    (pbrd_ready),
       .s_pbrd_data     (pbrd_data),
@@ -796,7 +796,6 @@ module dn_rnic #(
       .m_prow_valid     (prow_valid),
       .m_prow_data      (prow_data),
       .prd_room         (prd_room),
-      .prow_room        (prow_room),
       .s_ctxwr_valid    (ctxwr_valid),
       .s_ctxwr_ready    (ctxwr_ready),
       .s_ctxwr_data     (ctxwr_data),
@@ -868,6 +867,7 @@ module dn_rnic #(
       .m_bconn_data    (bconn_data),
       .s_bconn_rsp_valid(bconn_rsp_valid),
       .s_bconn_rsp_data(bconn_rsp_data),
+      .pbrd_frame_room (pbrd_frame_room),
       .m_pbrd_valid    (pbrd_valid),
       .m_pbrd_ready    (pbrd_ready),
       .m_pbrd_data     (pbrd_data),

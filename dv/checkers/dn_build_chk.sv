@@ -30,7 +30,8 @@ module dn_build_chk (
     input logic                  crc_queue_push,
     input logic                  crc_queue_ready,
     input logic [           5:0] reserved,
-    input logic [           4:0] read_cell_index
+    input logic [           4:0] read_cell_index,
+    input logic                  row_mid_frame
 );
 
   localparam int CREDITS = 32;
@@ -64,6 +65,10 @@ module dn_build_chk (
 
   a_bconn_latency :
   assert property (@(posedge clk) disable iff (rst) m_bconn_valid |-> ##2 s_bconn_rsp_valid);
+
+  // only a frame's first row read waits for the payload buffer
+  a_pbrd_mid_frame :
+  assert property (@(posedge clk) disable iff (rst) row_mid_frame |-> m_pbrd_ready);
 
   a_pbrd_latency :
   assert property (@(posedge clk) disable iff (rst) m_pbrd_valid |-> ##2 s_pbrd_rsp_valid);
@@ -172,5 +177,6 @@ bind dn_build dn_build_chk chk (
     .crc_queue_push   (out.crc_valid),
     .crc_queue_ready  (out.crc_queue_ready),
     .reserved         (seq.reserved_reg),
-    .read_cell_index  (seq.cell_index)
+    .read_cell_index  (seq.cell_index),
+    .row_mid_frame    (seq.s_frame_valid && seq.row_phase && !seq.start_reg)
 );

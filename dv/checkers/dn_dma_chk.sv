@@ -10,7 +10,6 @@ module dn_dma_chk (
     input logic                     init_done,
     input logic                     engine_init_done,
     input logic                     rd_accept_room,
-    input logic                     prow_room,
     input logic                     s_prd_valid,
     input logic                     s_prd_ready,
     input logic [ `DN_PRDREQ_W-1:0] s_prd_data,
@@ -147,13 +146,10 @@ module dn_dma_chk (
   a_b_expected :
   assert property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bready |-> order_valid);
 
-  // rready falls only while read error notices back up or the row skid is full
+  // rready falls only while read error notices back up
   a_rready_held :
   assert property (@(posedge clk) disable iff (rst)
-    init_done && engine_init_done && rd_accept_room && prow_room |-> m_axi_rready);
-
-  a_rready_room :
-  assert property (@(posedge clk) disable iff (rst) m_axi_rready |-> prow_room);
+    init_done && engine_init_done && rd_accept_room |-> m_axi_rready);
 
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -277,7 +273,6 @@ bind dn_dma dn_dma_chk chk (
     .init_done(init_done),
     .engine_init_done(engine_init_done),
     .rd_accept_room(rd_accept_room),
-    .prow_room(prow_room),
     .s_prd_valid(s_prd_valid),
     .s_prd_ready(s_prd_ready),
     .s_prd_data(s_prd_data),

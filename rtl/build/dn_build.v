@@ -24,6 +24,7 @@ module dn_build (
   input  wire [`DN_QPC_CONN_W-1:0] s_bconn_rsp_data,
 
   // payload rows, fixed latency 2
+  input  wire                  pbrd_frame_room,
   output wire                  m_pbrd_valid,
   input  wire                  m_pbrd_ready,
   output wire [`DN_PBRD_W-1:0] m_pbrd_data,
@@ -164,6 +165,7 @@ module dn_build (
       .s_frame_cells       (frame_cells),
       .s_frame_cslot       (frame_cslot),
       .credit_return       (credit_return),
+      .pbrd_frame_room     (pbrd_frame_room),
       .m_pbrd_valid        (m_pbrd_valid),
       .m_pbrd_ready        (m_pbrd_ready),
       .m_pbrd_data         (m_pbrd_data),

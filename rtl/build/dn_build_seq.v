@@ -31,6 +31,7 @@ module dn_build_seq #(
   input wire credit_return,
 
   // payload row reads and read_cell release
+  input  wire                  pbrd_frame_room,
   output wire                  m_pbrd_valid,
   input  wire                  m_pbrd_ready,
   output wire [`DN_PBRD_W-1:0] m_pbrd_data,
@@ -108,7 +109,9 @@ module dn_build_seq #(
   wire                frame_done = beat_last & (final_row | ~row_phase);
 
   wire                credit_ok = (reserved_reg < CREDITS[CREDIT_W-1:0]);
-  wire                pbrd_ok = ~row_phase | m_pbrd_ready;
+  // A frame's first row read waits for the payload buffer's frame room, so
+  // its later row reads are never refused.
+  wire                pbrd_ok = ~row_phase | (m_pbrd_ready & (~start_reg | pbrd_frame_room));
   wire                issue = s_frame_valid & credit_ok & pbrd_ok;
 
   assign s_frame_ready = issue & frame_done;

@@ -50,7 +50,6 @@ module dn_dma (
   output wire                     m_prow_valid,
   output wire [   `DN_PROW_W-1:0] m_prow_data,
   output wire [  `DN_NUM_CLASS:0] prd_room,
-  input  wire                     prow_room,
 
   // context write-back
   input  wire                    s_ctxwr_valid,
@@ -183,7 +182,6 @@ module dn_dma (
       .m_prow_valid   (m_prow_valid),
       .m_prow_data    (m_prow_data),
       .prd_room       (prd_room),
-      .prow_room      (prow_room),
       .err_valid      (rd_err_valid),
       .err_client     (rd_err_client),
       .err_user       (rd_err_user),

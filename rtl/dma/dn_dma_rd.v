@@ -28,7 +28,6 @@ module dn_dma_rd (
   output reg                      m_prow_valid,
   output reg  [   `DN_PROW_W-1:0] m_prow_data,
   output reg  [  `DN_NUM_CLASS:0] prd_room,
-  input  wire                     prow_room,
 
   // error of a read, client and user field
   output reg        err_valid,
@@ -497,10 +496,9 @@ module dn_dma_rd (
     end
   end
 
-  // Held low while error notices back up, or while the payload buffer's row
-  // skid could not take another beat. A row write that found its skid full
-  // would cost the builder a row read, and the frame being sent a beat.
-  assign m_axi_rready = enable & err_room & prow_room & ~rst;
+  // Held low only while error notices back up. The payload buffer takes a row
+  // in every cycle, so payload beats never hold the channel.
+  assign m_axi_rready = enable & err_room & ~rst;
 
   // ==========================================================================
   // Read data, stage 2: steering

@@ -10,7 +10,7 @@ module dn_pbuf #(
     parameter CLASS_RESERVE = 16,
     parameter RESP_RESERVE  = 64,
     parameter RESP_LIMIT    = 192,
-    parameter SKID_DEPTH    = 8
+    parameter SKID_DEPTH    = 32
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -20,9 +20,9 @@ module dn_pbuf #(
     // payload row writes from the DMA engine
     input  wire                  s_prow_valid,
     input  wire [`DN_PROW_W-1:0] s_prow_data,
-    output wire                  prow_room,
 
     // payload row reads from the builder
+    output wire                  frame_room,
     input  wire                  s_pbrd_valid,
     output wire                  s_pbrd_ready,
     input  wire [`DN_PBRD_W-1:0] s_pbrd_data,
@@ -63,6 +63,8 @@ module dn_pbuf #(
   localparam ROW_W = CELL_AW + 1;
   localparam SKID_AW = clog2(SKID_DEPTH);
   localparam BANK_ODD = 1;
+  localparam FRAME_ROWS = `DN_PKT_MAX_CELLS;
+  localparam FRAME_LIMIT = (SKID_DEPTH > FRAME_ROWS) ? SKID_DEPTH - 1 - FRAME_ROWS : 0;
 
   // ==========================================================================
   // Admission
@@ -103,9 +105,8 @@ module dn_pbuf #(
   // then it queues behind them. A taken read always wins its bank, which keeps
   // the read latency fixed.
   //
-  // Interleaved DMA beats can aim every write at the bank being read, so a
-  // full skid that is about to take one more write refuses the read for that
-  // cycle, and its bank drains one entry instead. Ready looks only at the
+  // A full skid that is about to take one more write refuses the read for
+  // that cycle, and its bank drains one entry instead. Ready looks only at the
   // skid counts and the registered write, not at the read address, to keep
   // it off the builder's row address path.
   wire    [     ROW_W-1:0] write_row = s_prow_data[ROW_W-1:0];
@@ -136,18 +137,19 @@ module dn_pbuf #(
 
   integer                  b;
 
-  // Room for the DMA engine to take one more read beat. Its row arrives two
-  // cycles after the beat, behind the one arriving now and one more in
-  // flight, so the fuller skid must keep room for all three.
-  wire [SKID_AW:0] skid_fuller = (skid_count_reg[1] > skid_count_reg[0]) ? skid_count_reg[1] :
-                                                                            skid_count_reg[0];
+  // Frame start room
+  // A skid gains an entry only in a cycle in which a taken read holds its
+  // bank, and a frame reads at most FRAME_ROWS rows of each bank. The builder
+  // starts a frame's row reads only while both skids hold at most FRAME_LIMIT
+  // entries, so no skid passes SKID_DEPTH - 1, and no read is ever refused.
+  localparam [SKID_AW:0] START_LIMIT = FRAME_LIMIT;
 
-  localparam [SKID_AW:0] ROOM_LIMIT = SKID_DEPTH - 2;
+  assign frame_room = (SKID_DEPTH > FRAME_ROWS) &&
+                      (skid_count_reg[0] <= START_LIMIT) &&
+                      (skid_count_reg[1] <= START_LIMIT);
 
-  assign prow_room = (skid_fuller + {{SKID_AW{1'b0}}, s_prow_valid}) <= ROOM_LIMIT;
-
-  // Read refusal on a full skid. A writer that honours prow_room never
-  // meets it.
+  // Read refusal on a full skid, which a builder that honours frame_room
+  // never meets.
   assign skid_block   = s_prow_valid &&
                         (skid_count_reg[write_bank] == SKID_DEPTH[SKID_AW:0]);
   assign s_pbrd_ready = admit_init_done && !skid_block;

@@ -66,6 +66,7 @@ module tb;
       .m_bconn_data     (m_bconn_data),
       .s_bconn_rsp_valid(s_bconn_rsp_valid),
       .s_bconn_rsp_data (s_bconn_rsp_data),
+      .pbrd_frame_room  (1'b1),
       .m_pbrd_valid     (m_pbrd_valid),
       .m_pbrd_ready     (1'b1),
       .m_pbrd_data      (m_pbrd_data),

@@ -37,7 +37,6 @@ module tb;
   wire                      prow_valid;
   wire  [   `DN_PROW_W-1:0] prow_data;
   wire  [`DN_NUM_CLASS:0]    prd_room;
-  logic                     prow_room;
   logic [              3:0] wr_valid;
   wire  [              3:0] wr_ready;
   logic [ `DN_WRBEAT_W-1:0] wr_data       [4];
@@ -122,7 +121,6 @@ module tb;
       .m_prow_valid     (prow_valid),
       .m_prow_data      (prow_data),
       .prd_room         (prd_room),
-      .prow_room        (prow_room),
       .s_ctxwr_valid    (wr_valid[0]),
       .s_ctxwr_ready    (wr_ready[0]),
       .s_ctxwr_data     (wr_data[0]),
@@ -246,26 +244,13 @@ module tb;
     end
   end
 
-  // payload buffer row room, low now and then
-  always @(posedge clk) begin
-    if (rst) begin
-      prow_room <= 1'b1;
-    end else begin
-      prow_room <= ($urandom_range(99) < 90);
-    end
-  end
-
   // read data: any due burst, beats of different IDs interleaved
   always @(posedge clk) begin
     if (rst) begin
       rvalid <= 1'b0;
     end else begin
-      if (rvalid && !rready && prow_room && !dmaerr_valid && !notice_recent) begin
+      if (rvalid && !rready && !dmaerr_valid && !notice_recent) begin
         $error("rready low after initialization with no error notice waiting");
-        errors++;
-      end
-      if (rvalid && rready && !prow_room) begin
-        $error("read beat taken while the payload buffer had no row room");
         errors++;
       end
       // a beat that was not taken is held
