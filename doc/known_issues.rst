@@ -294,6 +294,11 @@ The faults and gaps known in the design are listed in the following table.
        10.4). At one request every two cycles this needs an atomic held for
        about 2,000 cycles, and no test produces it. A ticket carried in the
        park list's record would remove the bound.
+   * - Payload row skids not synthesized at 32 rows
+     - Each payload buffer bank's skid holds 32 rows of ``DN_DATA_W`` bits in
+       flops, and a row read searches all 32 entries for a queued write. The
+       payload buffer has not been synthesized at this depth, so its area and
+       the timing of that search are not known.
    * - Timing at 320 MHz
      - The whole design (``make synth``, slow corner, README, section 3)
        missed the clock by 168 ps by the layout estimate, on the receive
