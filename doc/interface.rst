@@ -131,9 +131,9 @@ Byte *k* of a 128-byte beat is ``data[8k+7:8k]``. No burst crosses a 512-byte
 boundary, so a burst is one to four beats. ``ARID`` is a tag from 0 to 127, and a
 tag is never reused before the last beat of its burst has arrived. Read data of
 different IDs may interleave at beat granularity and may return in any order.
-``m_axi_rready`` and ``m_axi_bready`` are held high after initialization,
-except while the engine's own error reports back up after a burst of error
-responses. All writes use ``AWID`` 0, so write responses return in issue
+``m_axi_rready`` is held high after initialization, except while the
+engine's own error reports back up after a burst of error responses.
+``m_axi_bready`` is high whenever a write response is due. All writes use ``AWID`` 0, so write responses return in issue
 order. Write data of a burst may be
 presented before, with or after its address. The engine keeps at most 128 reads
 outstanding. A response other than OKAY is handled as section 9 states.
@@ -209,7 +209,8 @@ is in RESET and not created, every CQ and SRQ is destroyed, every counter is
 zero and the engine is disabled (``CTRL.ENABLE`` = 0). A reset in mid-traffic
 discards all work in flight without writing to host memory after ``rst`` rises.
 Frames that were partly sent are cut without ``tlast``, and the MAC must drop
-them.
+them. The register master and the MAC's transmit side must be reset with the
+engine.
 
 4. Registers
 ============
@@ -244,9 +245,9 @@ Offset     Name                    Type  Reset         Description
 0x00080    ``RESP_SHARE``          RW    128           Response class share of the link in 1/256, 8 bits
 0x00084    ``QP_CELL_CAP``         RW    176           Per-QP cap on shared payload cells, 10 bits
 0x00088    ``PASS_LIMIT``          RW    4             Admission passes allowed, 8 bits
-0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets
+0x0008C    ``ACK_REQ_INTV``        RW    16            Requester sets AckReq every this many packets, 8 bits
 0x00090    ``TIMER_TICK``          RW    1024          Cycles per timer tick, 16 bits
-0x00094    ``ACK_COALESCE``        RW    8             Responder ACKs at least every this many packets
+0x00094    ``ACK_COALESCE``        RW    8             Responder ACKs at least every this many packets, 8 bits
 0x0009C    ``STAGE_LIMIT``         RW    1024          Staging limit of the active classes in 64-byte units, 16 bits
 0x000A0    ``CLASS_LIMIT`` 0-7     RW    192           Class *c* at 0xA0 + 4c: staging limit in cells, 10 bits
 0x00100    ``CMD_ARG0`` to ``5``   RW    0             Command arguments at 0x100 + 4n
@@ -261,6 +262,7 @@ Offset     Name                    Type  Reset         Description
 0x02000    ``VECTOR`` 0-63         RW    0             Interrupt vector table (section 4.4)
 =========  ======================  ====  ============  ===================================================
 
+Bits outside a register's fields read as zero and ignore writes.
 Configuration registers may be written at any time, and a new value applies
 from the next packet that uses it. The table bases, the local addresses and
 ``TIMER_TICK`` must be written before ``CTRL.ENABLE`` is set.
@@ -277,7 +279,11 @@ move backwards and never run more than the ring size ahead of the engine's
 consumer index. For ``DB_SRQ`` the queue number is the SRQ number. For
 ``DB_CQ`` the queue number is the CQ number and bits 31:16 are the new consumer
 index. ``DB_CQ_ARM`` also arms the CQ for one interrupt, for any completion or,
-with bit 14 set, only for a solicited receive completion or an error.
+with bit 14 set, only for a solicited receive completion or an error. An
+arming is used up when the CQE that fires its interrupt is written. A second
+arming before that only sets whether the CQ waits for a solicited completion,
+and an arming after that CQE, even before its interrupt message has left, arms
+the CQ for a further interrupt.
 
 4.2 Commands
 ------------
@@ -312,7 +318,9 @@ Op    Command             Arguments
 
 The status codes are 0 success, 1 unknown operation, 2 bad argument (a number
 out of range, an object that does not exist, or a QP that already exists for
-``QP_CREATE``), 3 host memory error while loading, 4 busy. A QP state change
+``QP_CREATE``), 3 host memory error while loading, 4 busy. Busy is given to a
+``QP_DESTROY`` of a QP whose context is still in use by a packet or WQE in
+flight, and software repeats the command. A QP state change
 that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
 A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
 error gives status 3. Its new state is still written, so a move to RTS fetches
@@ -348,7 +356,8 @@ Index  Name                       Counts
 7      ``RX_DUP``                 Duplicate requests answered again
 8      ``RX_SEQ_NAK``             Sequence-error NAKs sent
 9      ``RNR_NAK_SENT``           RNR NAKs sent
-10     ``RETRANSMIT``             Rewinds (go-back-N restarts)
+10     ``RETRANSMIT``             Rewinds (go-back-N restarts), the resend after
+                                  an RNR delay included
 11     ``TIMEOUT``                Retransmission timer expiries
 12     ``CQ_OVERFLOW``            Completions dropped on a full CQ
 13     ``CQE``                    CQEs written
@@ -417,7 +426,9 @@ Bits       Field                 Meaning
 439:432    ``SRQN``              SRQ number when bit 4 of ``FLAGS`` is set
 442:440    ``RETRY_CNT``         Transport retries, 0 to 7
 446:444    ``RNR_RETRY``         RNR retries, 7 means unlimited
-452:448    ``TIMEOUT``           Retransmit timeout of 2^TIMEOUT timer ticks, 0 disables
+452:448    ``TIMEOUT``           Retransmit timeout of 2^TIMEOUT timer ticks, 0 disables.
+                                 2^TIMEOUT x ``TIMER_TICK`` must be at least 256
+                                 cycles, or the retries run out before a resend leaves
 460:456    ``MIN_RNR``           RNR delay code sent in RNR NAKs
 467:464    ``MAX_RD_ATOM``       READ and atomic requests outstanding, 0 means 1
 479:472    ``SLOT_BUDGET``       WQE buffer slots this QP may hold, 0 means 1
@@ -428,7 +439,10 @@ Bits       Field                 Meaning
 The requester and responder segments are listed in the following table, with
 bit positions counted from byte 64. Software initializes them before
 ``QP_CREATE``, normally to zero except the PSNs and ``STATE``, and may read
-them after ``QP_DESTROY``.
+them after ``QP_DESTROY``. ``RETRY_LEFT`` and ``RNR_LEFT`` are taken from the
+line at every context load, and reloaded from ``RETRY_CNT`` and ``RNR_RETRY``
+when a WQE is sent on a QP with nothing unacknowledged and whenever
+``UNA_PSN`` advances.
 
 =========  ====================  =========================================================
 Bits       Field                 Meaning
@@ -481,7 +495,8 @@ Bits       Field           Meaning
 =========  ==============  ===============================================================
 
 An SGE is 16 bytes: a 64-bit local address (bits 63:0), a 32-bit length (bits
-95:64) and a 32-bit lkey (bits 127:96). The message length is the sum of the SGE
+95:64) and a 32-bit lkey (bits 127:96). The lkey of an SGE of length 0 is not
+checked. The message length is the sum of the SGE
 lengths and may be 0 to 2^31 bytes. A READ places the response data into its
 SGEs. An atomic has one SGE of 8 bytes, which receives the original remote
 value, and ``RADDR`` must be 8-byte aligned. An unsignaled WQE that completes
@@ -507,13 +522,15 @@ Bits       Field           Meaning
 47:40      ``STATUS``      Completion status (section 9.2)
 63:48      ``WQE_IDX``     Queue index of the completed WQE (SQ, RQ or SRQ index)
 71:64      ``FLAGS``       Bit 0 send queue, bit 1 immediate valid, bit 2 SRQ
-127:96     ``BYTE_LEN``    Bytes received (receive) or message length (READ)
+127:96     ``BYTE_LEN``    Bytes received (receive) or message length (READ), 0 in
+                           other send completions
 159:128    ``IMM``         Immediate data, host order
 199:192    ``SRQN``        SRQ number when bit 2 of ``FLAGS`` is set
 511        ``PHASE``       1 on the first pass through the ring, inverted each wrap
 =========  ==============  ===============================================================
 
-A CQE names its WQE by queue index, never by contents, so software keeps its own
+A CQE is written as one 64-byte write with every byte strobed, and its
+reserved bits are zero. A CQE names its WQE by queue index, never by contents, so software keeps its own
 table of work request identifiers. The ring must be zeroed before
 ``CQ_CREATE``. Software finds new CQEs by the phase bit and returns them with
 ``DB_CQ``.
@@ -562,7 +579,12 @@ reads or writes it.
 An event queue entry is 16 bytes: bits 7:0 event type (1 CQ error, 2 QP error,
 3 fatal error), bits 15:8 a syndrome (the CQE status for a QP error), bits 55:32
 the QP or CQ number, and bit 127 the phase bit with the same rule as the CQE. An
-event is followed by an interrupt message on the ``EQ_CTRL`` vector.
+event is followed by an interrupt message on the ``EQ_CTRL`` vector. A QP error
+event carries the status of the error that moved the QP to ERROR: 4 for
+``QP_MODIFY``, the CQE status of the row of section 9.1 for an error found by
+the responder, and that of section 9.2 otherwise. Events wait while the event
+queue is full, and none is written over an entry that ``EQ_CI`` has not
+passed.
 
 6. Wire formats
 ===============
@@ -638,6 +660,7 @@ Opcode           Name                    Headers after BTH
 The syndrome's top three bits are 000 for an ACK, 001 for an RNR NAK (low five
 bits the delay code) and 011 for a NAK, whose low five bits are 0 PSN sequence
 error, 1 invalid request, 2 remote access error and 3 remote operational error.
+The MSN counts the messages the responder has completed, modulo 2^24.
 
 7. Transmit operation
 =====================
@@ -667,7 +690,7 @@ request's PSN follows the READ's last response PSN. An atomic takes one PSN.
 The requester sets AckReq on the last packet of every message and on every
 ``ACK_REQ_INTV`` packets. Immediate data travels on the last packet of the
 message. The solicited bit is set on the last packet of a SEND whose WQE asks
-for a solicited event.
+for a solicited event, and never on a WRITE with immediate.
 
 7.3 Readiness and fences
 ------------------------
@@ -706,7 +729,8 @@ of it. A QP may have several packets staged at once, within
 release at a 400-cycle host, so one QP of 4,096-byte-MTU WRITEs at 78 frame
 bytes a cycle holds about 162 cells. The default cap of 176 cells (44 KB) is
 that figure rounded up to whole packets of 16 cells, and it is below the
-default ``CLASS_LIMIT`` of 192 cells. A QP at its cap uses only its class's
+default ``CLASS_LIMIT`` of 192 cells. ``QP_CELL_CAP`` and ``CLASS_LIMIT`` must be at least 20 cells, the most one
+packet takes. A QP at its cap uses only its class's
 cells and the shared pool, so the reserved cells of the response class stay
 free. A class whose QPs all wait (for a cold key, a fence, READ
 credit or a rate limiter) stages nothing and stops being active once its
@@ -741,13 +765,14 @@ RTR to RTS (section 4.2). A QP receives requests in RTR and RTS, and sends in
 RTS. Send doorbells rung for a QP that is not in RTS are kept, and its WQEs are
 fetched when it enters RTS, or flushed when it enters ERROR. A frame for a QP
 in RESET or INIT, or not created, is dropped and counted. A QP in ERROR
-receives nothing and sends nothing, and flushes every WQE.
+receives nothing and sends nothing new, and flushes every WQE. Packets that
+were already staged when it entered ERROR may still be sent.
 
 8.2 Responder
 -------------
 
 The responder classifies each request against ``EPSN``. A request with the
-expected PSN is new and is executed. A request with a PSN up to 2^23 - 1 behind
+expected PSN is new and is executed. A request with a PSN up to 2^23 behind
 ``EPSN`` is a duplicate: a SEND or WRITE is acknowledged again and not placed
 again, a READ is answered again from its ring entry, and an atomic is answered
 with its stored original value. A request ahead of ``EPSN`` is out of sequence:
@@ -760,7 +785,8 @@ responder sends an RNR NAK with ``MIN_RNR`` and leaves ``EPSN`` unchanged. The
 responder sends an ACK for the last packet of every message whose packet had
 AckReq set, for any packet with AckReq set, and at least every
 ``ACK_COALESCE`` new packets. An ACK covers only packets whose placement writes
-have been issued. An ACK is never sent ahead of an earlier READ response of
+have been issued, which means that their write addresses have been accepted
+at the host memory port. An ACK is never sent ahead of an earlier READ response of
 the same QP.
 
 The RQ and SRQ consumer indices are kept on chip for every queue, beside the
@@ -792,7 +818,9 @@ restarts once per loss, and then ignores out-of-sequence responses and NAKs
 until ``UNA_PSN`` reaches the highest PSN sent before the restart (rule R5),
 while its timer stays armed. An ACK that arrives during a restart and
 acknowledges PSNs the restart has not yet resent moves the send point past
-them.
+them. Packets staged before an ACK that covers them may still be sent until
+the scheduler has taken the new ``UNA_PSN``, and a packet already in the
+builder is always sent. The responder acknowledges them as duplicates.
 
 Each restart that does not follow progress costs one of ``RETRY_CNT`` retries,
 and any ACK that moves ``UNA_PSN`` forward refills them. An RNR NAK pauses the
@@ -814,10 +842,14 @@ completion is written only after the write responses of all host writes it
 covers have returned. An interrupt message is sent when the CQ is armed and
 either the moderation count of CQEs has been written since the last interrupt
 or the moderation time has passed since the first of them, and only after that
-CQE's write response. Arming covers one interrupt. A CQE that finds the CQ full
+CQE's write response. Arming covers one interrupt. The moderation time is checked by a sweep
+that visits one CQ at least every 16 cycles, so its interrupt may come up to
+one timer tick plus 16,384 cycles after the time has passed. A CQE that finds
+the CQ full
 (producer index minus ``DB_CQ`` index equal to the ring size) is dropped and
 counted, the CQ goes into error and stays there until destroyed, and a CQ error
-event is written.
+event is written. Later CQEs to a CQ in error are dropped and counted in
+``CQ_OVERFLOW`` as well.
 
 8.5 Errors and flush
 --------------------
@@ -882,7 +914,9 @@ R10. A new READ or atomic is sent only while fewer unretired READ and atomic
 WQEs precede it than the responder has ring entries. Resending a READ or
 atomic already sent needs no further credit.
 
-R11. The retransmit timer restarts with every packet sent. A response that
+R11. The retransmit timer restarts with every packet sent. A packet counts as
+sent when it is handed to the builder, so the timer may expire before the
+frame reaches the MAC. A response that
 moves una in the same cycle as a timer expiry cancels that expiry.
 
 Responder rules
@@ -948,13 +982,24 @@ Request without RX room                           Dropped, ``RX_PARK_DROP``, RNR
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
 Receive queue empty                               RNR NAK, ``EPSN`` unchanged
-Invalid opcode or opcode order, length over the   NAK invalid request, QP to ERROR, CQE 7 on
-receive WQE, WRITE or READ longer than 2^31       the receive WQE if one was taken
-rkey, PD, range or access fails, or the QP's      NAK remote access error, QP to ERROR
-remote write, read or atomic enable is clear
-Host memory error while placing                   NAK remote operational error, QP to ERROR
+Invalid opcode or opcode order, WRITE or READ     NAK invalid request, QP to ERROR, CQE 7 on
+longer than 2^31                                  the receive WQE if one was taken
+SEND longer than its receive WQE                  NAK invalid request, QP to ERROR, CQE 1 on
+                                                  the receive WQE
+rkey, PD, range or access fails, or the QP's      NAK remote access error, QP to ERROR, CQE 8
+remote write, read or atomic enable is clear      on the receive WQE if one was taken
+lkey, PD, range or access of a SEND's receive     NAK remote access error, QP to ERROR, CQE 3
+WQE fails                                         on the receive WQE
+Host memory error while placing                   NAK remote operational error, QP to ERROR,
+                                                  CQE 6 on the receive WQE if one was taken
 Response with unexpected PSN                      Ignored, or implied NAK (section 8.3)
 ================================================  =============================================
+
+A request that breaks several rows is answered by the check that is made
+first. The commit stage checks the opcode, the opcode order and the length
+against 2^31, placement then checks the QP's remote enables, for a SEND the
+length against its receive WQE, and then the keys piece by piece in address
+order. A host memory error ends the request where it occurs.
 
 9.2 Completion status
 ---------------------
@@ -985,13 +1030,15 @@ payload read or CQE write moves that QP to ERROR, and its QP error event
 carries syndrome 6. An error while placing received data or a READ response
 is handled by the rules of section 9.1 and the local access error above.
 
-An error on a global table (MPT or MTT fill of a key shared by several QPs, an
-event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
+An error on a global table (any MPT or MTT fill, whether or not several QPs
+share the key, an event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
 and stays set until reset, and one fatal event is written if the event queue
 still works. The engine then stops. The receive stream holds ``tready`` low,
 and no host memory request is started other than the completion engine's CQE,
 event and interrupt writes. Transfers already started complete, and the
-register port stays open. Software must reset the engine to recover.
+register port stays open. Packets already staged may still be sent, and WQEs
+in flight are left without a completion. Software must reset the engine to
+recover.
 
 10. Ordering
 ============
@@ -1057,7 +1104,9 @@ contents of the key and translation caches. A request of a QP that is not in
 RTR or RTS, a frame with a bad ICRC, a request refused or dropped for room and
 a duplicate change no QP state, counter, answer or completion through their
 touch, and every request is decided by the key check at placement, which
-checks the PD and the access rights. A touch is a hint that the engine may
+checks the PD and the access rights. That check is made page by page as the request is
+placed, so a request that meets ``KEY_INVALIDATE`` between its pages is placed
+in part before its NAK. A touch is a hint that the engine may
 drop at any time, so no result depends on it.
 
 The lkey of the first SGE of a SEND or WRITE WQE is touched in the same way
@@ -1198,7 +1247,10 @@ Parameter           Default  Effect when 0
 ===============
 
 The engine is specified to meet the figures listed in the following table,
-measured at the top level by the tests named in the project README.
+measured at the top level by the tests named in the project README. A share
+is within 3% of its own weight, so a class weighted 1 of 8 takes 12.5 ±0.375
+percent of the bytes. The isolation latency is the nearest-rank 99th
+percentile of 100 SENDs under load, against the median of 40 idle SENDs.
 
 ==========================================  ==============================================
 Target                                      Figure

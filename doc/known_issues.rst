@@ -332,6 +332,11 @@ The faults and gaps known in the design are listed in the following table.
        estimate and by 544 ps under ideal clocks, on paths from the
        configured weights and staging limit to the limit products. Its area is not reported apart from
        the scheduler's, which is 95,844 um2 in all.
+   * - Release sign-off not built
+     - There is no ``make pnr`` of the whole design, no equivalence proof of
+       a routed netlist against the RTL and no gate-level test of the
+       synthesized netlist started from unknown values. Only single units go
+       through the router (``make pnr-unit``).
    * - Routing with register-file macros
      - Units whose RAMs map to the ``fakeregfile`` macros do not route
        (``make pnr-unit``), because the macros' M4 supply stripes reach past
