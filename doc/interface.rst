@@ -133,10 +133,10 @@ tag is never reused before the last beat of its burst has arrived. Read data of
 different IDs may interleave at beat granularity and may return in any order.
 ``m_axi_rready`` is held high after initialization, except while the
 engine's own error reports back up after a burst of error responses.
-``m_axi_bready`` is high whenever a write response is due. All writes use ``AWID`` 0, so write responses return in issue
-order. Write data of a burst may be
-presented before, with or after its address. The engine keeps at most 128 reads
-outstanding. A response other than OKAY is handled as section 9 states.
+``m_axi_bready`` is high whenever a write response is due. All writes use
+``AWID`` 0, so write responses return in issue order. Write data of a burst
+may be presented before, with or after its address. The engine keeps at most
+128 reads outstanding. A response other than OKAY is handled as section 9 states.
 
 2.3 Transmit stream
 -------------------
