@@ -333,6 +333,11 @@ TOP_TESTS                   += top_access_flags
 top_access_flags.seeds      := 1 2
 top_access_flags.timeout    := 600
 
+# Solicited arming of a receive CQ
+TOP_TESTS                   += top_solicited_arm
+top_solicited_arm.seeds     := 1
+top_solicited_arm.timeout   := 600
+
 # The line-rate load with every tenth message through keys never used
 # before, and with one QP whose every lkey check fails. One seed each.
 TOP_TESTS                   += top_line_rate_key_miss

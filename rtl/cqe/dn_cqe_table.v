@@ -51,10 +51,10 @@ module dn_cqe_table (
   localparam ENTRY_W = 152;
   localparam BASE_W = 58;
 
-  // The shared completion payload has no solicited bit, so it is taken from
-  // the top bit of FLAGS, which no CQE flag uses.
-  localparam CPL_SOLICITED = 63;
+  // The solicited bit travels in the top bit of FLAGS, which no CQE flag
+  // uses, and is cleared in the CQE.
   localparam CPL_FLAGS_LO = 56;
+  localparam CPL_SOLICITED = CPL_FLAGS_LO + `DN_CPLF_SOLICITED;
 
   localparam [2:0] OP_ALLOC = 3'd0;
   localparam [2:0] OP_CQDB = 3'd1;

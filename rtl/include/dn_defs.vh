@@ -803,6 +803,7 @@
 `define DN_RXPKT_MSG_LAST       434
 `define DN_RXPKT_SRQ            435
 `define DN_RXPKT_MSG_OFFSET     467:436
+`define DN_RXPKT_SOLICITED      468
 
 // committed request classes
 `define DN_RXC_NEW              2'd0

@@ -55,7 +55,7 @@ module dn_resp_intake #(
   // A parked record is the packet's used fields, its commit number and the
   // event merged with it. An event with no packet of its own parks alone,
   // with its QP, slot and ring index in the packet fields.
-  localparam PACKET_USED = 468;
+  localparam PACKET_USED = 469;
   localparam EVENT_USED = 59;
   localparam RECORD_W = 2 + EVENT_USED + `DN_RSEQ_W + PACKET_USED;
   localparam ENTRIES = `DN_RX_CELLS;

@@ -273,8 +273,10 @@ module dn_resp_release #(
   wire [7:0] receive_opcode = op_write_imm ? `DN_CQE_OP_RECV_WRITE_IMM :
                               op_send_imm ? `DN_CQE_OP_RECV_IMM : `DN_CQE_OP_RECV;
   wire request_srq = r1_packet_reg[`DN_RXPKT_SRQ];
+  wire request_solicited = r1_packet_reg[`DN_RXPKT_SOLICITED];
   wire [7:0] receive_flags = ({7'd0, op_send_imm | op_write_imm} << `DN_CQEF_IMM) |
-                             ({7'd0, request_srq} << `DN_CQEF_SRQ);
+                             ({7'd0, request_srq} << `DN_CQEF_SRQ) |
+                             ({7'd0, request_solicited} << `DN_CPLF_SOLICITED);
   reg [`DN_CPL_W-1:0] cpl_in;
 
   always @* begin

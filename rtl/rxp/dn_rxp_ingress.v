@@ -152,10 +152,11 @@ module dn_rxp_ingress #(
   )};
   wire [15:0] udp_port = {byte_at(udp_hdr, 2), byte_at(udp_hdr, 3)};
   wire [7:0] opcode = byte_at(udp_hdr, 8);
-  // solicited event and migration request are not used by the responder
+  // the migration request is not used by the responder
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] bth_flags = byte_at(udp_hdr, 9);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire solicited = bth_flags[7];
   wire [23:0] dest_qpn = {byte_at(udp_hdr, 13), byte_at(udp_hdr, 14), byte_at(udp_hdr, 15)};
   wire ack_request = udp_hdr[8*16+7];
   wire [23:0] psn = {byte_at(udp_hdr, 17), byte_at(udp_hdr, 18), byte_at(udp_hdr, 19)};
@@ -299,6 +300,7 @@ module dn_rxp_ingress #(
     parsed_desc[`DN_RXPKT_PAYLOAD_OFF] = {5'd0, header_length[6:0]};
     parsed_desc[`DN_RXPKT_PAYLOAD_LEN] = payload_length[12:0];
     parsed_desc[`DN_RXPKT_ACKREQ]      = ack_request;
+    parsed_desc[`DN_RXPKT_SOLICITED]   = solicited & ~opcode_response;
     if (has_reth | has_atomic) begin
       parsed_desc[`DN_RXPKT_RADDR] = ext_va;
       parsed_desc[`DN_RXPKT_RKEY]  = ext_rkey;
