@@ -956,6 +956,11 @@ Host memory error while placing                   NAK remote operational error, 
 Response with unexpected PSN                      Ignored, or implied NAK (section 8.3)
 ================================================  =============================================
 
+An invalid opcode, an opcode out of order and a length over 2^31 are judged
+only at the expected PSN. Such a request ahead of it is out of sequence, and
+one behind it is a duplicate (section 8.2), so an unknown opcode there is
+acknowledged again as a SEND or WRITE would be.
+
 9.2 Completion status
 ---------------------
 

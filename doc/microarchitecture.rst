@@ -804,6 +804,15 @@ request overlap the writes of the current one. Key checks carry the lane
 number as their tag and may be answered in any order, so a lane whose key
 check misses or is told to retry holds only its own QP.
 
+A READ checks its rkey over its whole length, with remote read access, before
+it writes its ring entry, so a READ whose check fails sends no response and
+is released with a remote access error like a WRITE or atomic. A request that
+the commit stage found invalid (an unknown opcode, an opcode out of order or
+a length over 2^31) carries the class ``DN_RXC_INVALID``. It takes no receive
+WQE and leaves ``EPSN`` as it was, and its lane releases it without a write.
+The release stage answers both with a NAK at the request's PSN and sends the
+error to the completion engine, which moves the QP to ERROR (section 15).
+
 Each active QP has one turn to look up its list head, held by the wake queue
 or by one lane. A lane that takes a request passes the turn back to the wake
 queue at once, or after the release of the lane it follows. A lane that finds

@@ -333,6 +333,11 @@ TOP_TESTS                   += top_access_flags
 top_access_flags.seeds      := 1 2
 top_access_flags.timeout    := 600
 
+# Receive-side invalid requests and READ key failures
+TOP_TESTS                   += top_rx_invalid_request
+top_rx_invalid_request.seeds := 1
+top_rx_invalid_request.timeout := 600
+
 # Solicited arming of a receive CQ
 TOP_TESTS                   += top_solicited_arm
 top_solicited_arm.seeds     := 1

@@ -44,6 +44,7 @@
 `define DN_PD_W             16
 `define DN_KEY_W            32
 `define DN_LEN_W            32
+`define DN_MAX_MSG_BYTES    32'h8000_0000
 
 `define DN_CSLOTS           1040
 `define DN_CSLOT_W          11
@@ -809,6 +810,7 @@
 `define DN_RXC_NEW              2'd0
 `define DN_RXC_DUP              2'd1
 `define DN_RXC_RNR              2'd2
+`define DN_RXC_INVALID          2'd3
 
 // RX buffer row read: packet and row within it
 `define DN_RXRD_W               14

@@ -217,6 +217,7 @@ module dn_resp_place #(
   wire is_duplicate = (packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_DUP);
   wire [12:0] payload = packet_reg[`DN_RXPKT_PAYLOAD_LEN];
   wire [`DN_LEN_W-1:0] message_offset = packet_reg[`DN_RXPKT_MSG_OFFSET];
+  wire [`DN_LEN_W-1:0] read_length = packet_reg[`DN_RXPKT_DMALEN];
   wire [`DN_IDX_W-1:0] rwqe_index = packet_reg[`DN_RXPKT_RQ_INDEX];
   wire [`DN_QPN_W-1:0] qpn = event_only_reg ? event_reg[`DN_RSPEV_QPN] : packet_reg[`DN_RXPKT_QPN];
   wire [`DN_PSN_W-1:0] psn = packet_reg[`DN_RXPKT_PSN];
@@ -428,6 +429,7 @@ module dn_resp_place #(
     key_request[`DN_KREQ_LEN] = span_reg;
     key_request[`DN_KREQ_ACCESS] = local_reg ? (4'd1 << `DN_ACC_LOCAL_WRITE) :
                                    atomic_key ? (4'd1 << `DN_ACC_REM_ATOMIC) :
+                                   op_read ? (4'd1 << `DN_ACC_REM_READ) :
                                    (4'd1 << `DN_ACC_REM_WRITE);
     key_request[`DN_KREQ_PD] = pd_reg;
     key_request[`DN_KREQ_TAG] = LANE;
@@ -549,7 +551,7 @@ module dn_resp_place #(
             end else if (op_send) begin
               step_reg <= STEP_ADDRESS;
             end else if (op_read) begin
-              step_reg <= STEP_RING;
+              step_reg <= (read_length != {`DN_LEN_W{1'b0}}) ? STEP_KEY : STEP_RING;
             end else if (op_atomic) begin
               if ((ATOMIC_EN == 0) || atomic_misaligned) begin
                 error_reg <= ERROR_INVALID;
@@ -629,6 +631,8 @@ module dn_resp_place #(
               step_reg  <= STEP_RELEASE;
             end else if (atomic_key) begin
               step_reg <= STEP_ORDER;
+            end else if (op_read) begin
+              step_reg <= STEP_RING;
             end else begin
               step_reg <= STEP_WRITE;
             end
@@ -755,7 +759,8 @@ module dn_resp_place #(
     if (step_reg == STEP_CONN_WAIT && s_conn_valid) begin
       va_reg      <= packet_reg[`DN_RXPKT_RADDR] + (op_atomic ? 64'd0 : {32'd0, message_offset});
       left_reg    <= op_atomic ? 13'd8 : payload;
-      span_reg    <= op_atomic ? 32'd8 : {{(`DN_LEN_W - 13) {1'b0}}, payload};
+      span_reg    <= op_atomic ? 32'd8 : op_read ? read_length :
+                                             {{(`DN_LEN_W - 13) {1'b0}}, payload};
       source_reg  <= {1'b0, packet_reg[`DN_RXPKT_PAYLOAD_OFF]};
       key_reg     <= packet_reg[`DN_RXPKT_RKEY];
       local_reg   <= op_send;

@@ -116,7 +116,9 @@ module dn_resp_release #(
   wire [`DN_RXPKT_W-1:0] packet = s_release_packet[lane*`DN_RXPKT_W+:`DN_RXPKT_W];
   wire [`DN_RSPEV_W-1:0] event_data = s_release_event[lane*`DN_RSPEV_W+:`DN_RSPEV_W];
   wire event_only = s_release_event_only[lane];
-  wire [2:0] error = s_release_error[3*lane+:3];
+  // a request the commit stage found invalid is refused here
+  wire invalid = packet[`DN_RXPKT_CLASS] == `DN_RXC_INVALID;
+  wire [2:0] error = invalid ? ERROR_INVALID : s_release_error[3*lane+:3];
   wire take = any & room;
 
   assign s_release_ready = take ? grant : {LANES{1'b0}};
@@ -176,7 +178,7 @@ module dn_resp_release #(
   wire op_write_imm = (op == `DN_OP_WRITE_LAST_IMM) | (op == `DN_OP_WRITE_ONLY_IMM);
   wire op_job = (op == `DN_OP_READ_REQ) | (op == `DN_OP_CMP_SWAP) | (op == `DN_OP_FETCH_ADD);
   wire is_new = (r1_packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_NEW);
-  wire takes_rwqe = op_send | op_write_imm;
+  wire takes_rwqe = (op_send | op_write_imm) & is_new;
   wire [12:0] payload = r1_packet_reg[`DN_RXPKT_PAYLOAD_LEN];
   wire [`DN_QPN_W-1:0] qpn = r1_event_only_reg ? r1_event_reg[`DN_RSPEV_QPN]
                                                : r1_packet_reg[`DN_RXPKT_QPN];

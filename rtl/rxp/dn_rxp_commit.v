@@ -328,10 +328,15 @@ module dn_rxp_commit #(
   wire s1_write_imm = (s1_op == `DN_OP_WRITE_LAST_IMM) | (s1_op == `DN_OP_WRITE_ONLY_IMM);
 
   wire s1_new = (s1_difference == {`DN_PSN_W{1'b0}});
+  wire s1_known = s1_send_first | s1_send_next | s1_write_first | s1_write_next | s1_read |
+                  s1_atomic;
   wire s1_bad_sequence = (s1_send_next & ~s1_flags[`DN_RSPF_IN_SEND]) |
                          (s1_write_next & ~s1_flags[`DN_RSPF_IN_WRITE]) |
                          ((s1_send_first | s1_write_first | s1_read | s1_atomic) &
                           (s1_flags[`DN_RSPF_IN_SEND] | s1_flags[`DN_RSPF_IN_WRITE]));
+  wire s1_too_long = (s1_write_first | s1_read) &
+                     (desc_rdata[`DN_RXPKT_DMALEN] > `DN_MAX_MSG_BYTES);
+  wire s1_invalid = ~s1_known | s1_bad_sequence | s1_too_long;
 
   // A new request that the intake refused for room is dropped here. A refused
   // duplicate is always answered, because dropping it would leave only the
@@ -340,7 +345,7 @@ module dn_rxp_commit #(
 
   // receive WQE take
   wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_refuse & s1_new &
-                 ~s1_bad_sequence & (s1_send_first | s1_write_imm);
+                 ~s1_invalid & (s1_send_first | s1_write_imm);
 
   wire [`DN_QPN_W-1:0] s1_queue = s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} :
                                                s1_qpn_reg;
@@ -432,7 +437,7 @@ module dn_rxp_commit #(
     s1_dyn,
     s1_difference,
     s1_read_packets,
-    s1_bad_sequence
+    s1_invalid
   };
   reg [STAGE_W-1:0] s2_stage_reg;
   reg [STAGE_W-1:0] s3_stage_reg;
@@ -501,10 +506,10 @@ module dn_rxp_commit #(
   wire [`DN_QPC_DYN_W-1:0] d_dyn;
   wire [    `DN_PSN_W-1:0] d_difference;
   wire [    `DN_PSN_W-1:0] d_read_packets;
-  wire                     d_bad_sequence;
+  wire                     d_invalid;
 
   assign {d_pid, d_qpn, d_response, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
-          d_dyn, d_difference, d_read_packets, d_bad_sequence} =
+          d_dyn, d_difference, d_read_packets, d_invalid} =
          s3_valid_reg ? s3_stage_reg : s2_stage_reg;
 
   // ==========================================================================
@@ -544,7 +549,7 @@ module dn_rxp_commit #(
       .d_dyn         (d_dyn),
       .d_difference  (d_difference),
       .d_read_packets(d_read_packets),
-      .d_bad_sequence(d_bad_sequence),
+      .d_invalid     (d_invalid),
       .taken_index   (taken_index),
       .taken_empty   (taken_empty),
       .ack_coalesce  (cfg[`DN_CFG_ACK_COALESCE]),
@@ -677,7 +682,7 @@ module dn_rxp_commit #(
       refuse_event  <= request & d_qp_ok & d_over;
       dup_event     <= usable & is_duplicate;
       seq_nak_event <= usable & ~is_new & ~is_duplicate & ~nak_sent;
-      rnr_event     <= (usable & is_new & ~d_bad_sequence & queue_empty) | refuse_nak;
+      rnr_event     <= (usable & is_new & ~d_invalid & queue_empty) | refuse_nak;
     end
   end
 

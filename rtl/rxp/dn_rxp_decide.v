@@ -20,7 +20,7 @@ module dn_rxp_decide (
     input wire [`DN_QPC_DYN_W-1:0] d_dyn,
     input wire [    `DN_PSN_W-1:0] d_difference,
     input wire [    `DN_PSN_W-1:0] d_read_packets,
-    input wire                     d_bad_sequence,
+    input wire                     d_invalid,
 
     // receive WQE take answer and ACK coalescing count
     input wire [`DN_IDX_W-1:0] taken_index,
@@ -83,7 +83,7 @@ module dn_rxp_decide (
   assign request = decide_valid & ~d_response;
   assign usable = request & d_qp_ok & ~d_over;
   assign refuse_nak = request & d_qp_ok & d_over;
-  assign accept_new = usable & is_new & ~d_bad_sequence & ~queue_empty;
+  assign accept_new = usable & is_new & ~queue_empty;
   assign accept_dup_job = usable & is_duplicate & (op_read | op_atomic);
   assign to_responder = decide_valid & d_response & d_qp_ok;
 
@@ -122,11 +122,13 @@ module dn_rxp_decide (
 
     if (usable) begin
       if (is_new) begin
-        if (d_bad_sequence) begin
-          event_valid                    = 1'b1;
-          event_data[`DN_RSPEV_KIND]     = `DN_RSPK_NAK;
-          event_data[`DN_RSPEV_PSN]      = epsn;
-          event_data[`DN_RSPEV_SYNDROME] = {`DN_AETH_NAK, `DN_NAK_INV_REQ};
+        if (d_invalid) begin
+          // The responder refuses the request at its release with a NAK
+          // and moves the QP to ERROR. The flag drops later requests
+          // without a sequence NAK meanwhile.
+          write_state                    = 1'b1;
+          next_flags[`DN_RSPF_NAK_SENT]  = 1'b1;
+          request_data[`DN_RXPKT_CLASS]  = `DN_RXC_INVALID;
         end else if (queue_empty) begin
           // The refusal sets the sequence NAK flag too, so the rest of the
           // refused message is dropped without a sequence NAK of its own.

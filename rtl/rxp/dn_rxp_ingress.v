@@ -204,7 +204,6 @@ module dn_rxp_ingress #(
   wire [63:0] atomic_ack_data = {ext_word1, ext_rkey};
 
   // opcode table
-  reg opcode_known;
   reg opcode_response;
   reg [5:0] ext_bytes;
   reg has_reth;
@@ -215,7 +214,6 @@ module dn_rxp_ingress #(
   reg has_atomic_ack;
 
   always @* begin
-    opcode_known    = 1'b1;
     opcode_response = 1'b0;
     ext_bytes       = 6'd0;
     has_reth        = 1'b0;
@@ -260,8 +258,10 @@ module dn_rxp_ingress #(
         ext_bytes  = `DN_ATOMICETH_BYTES;
         has_atomic = 1'b1;
       end
+      // An unknown opcode is a request without extension headers, which the
+      // commit stage answers as an invalid request at the expected PSN.
       default: begin
-        opcode_known = 1'b0;
+        ext_bytes = 6'd0;
       end
     endcase
   end
@@ -281,7 +281,7 @@ module dn_rxp_ingress #(
                                             : (ip_length < MAX_BYTES - ETH_BYTES);
 
   wire             roce_frame = (is_ipv4 | is_ipv6) & (udp_port == `DN_ROCE_UDP_PORT) &
-                                (bth_flags[3:0] == 4'd0) & opcode_known & ip_length_fits &
+                                (bth_flags[3:0] == 4'd0) & ip_length_fits &
                                 (frame_length >= overhead) & (frame_length <= MAX_BYTES);
   // cells are 512 bytes, so the low nine bits of the rounded length are dropped
   /* verilator lint_off UNUSEDSIGNAL */

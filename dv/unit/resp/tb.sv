@@ -369,6 +369,9 @@ module tb;
       if (key_data[`DN_KREQ_REMOTE] && key_data[`DN_KREQ_KEY] == ATOMIC_RKEY) begin
         if (key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_ATOMIC) || key_data[`DN_KREQ_LEN] != 8)
           fail("atomic rkey check without remote atomic access on 8 bytes");
+      end else if (key_data[`DN_KREQ_REMOTE] && key_data[`DN_KREQ_KEY] >= read_rkey(0, 0)) begin
+        if (key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_READ))
+          fail("READ rkey check without remote read");
       end else if (key_data[`DN_KREQ_REMOTE] &&
                    key_data[`DN_KREQ_ACCESS] != (4'd1 << `DN_ACC_REM_WRITE))
         fail("rkey check without remote write");
@@ -376,7 +379,8 @@ module tb;
         fail("lkey check without local write");
       key_checks++;
       if (key_data[`DN_KREQ_REMOTE] ? (key_data[`DN_KREQ_KEY] != GOOD_RKEY &&
-                                       key_data[`DN_KREQ_KEY] != ATOMIC_RKEY) :
+                                       key_data[`DN_KREQ_KEY] != ATOMIC_RKEY &&
+                                       key_data[`DN_KREQ_KEY] < read_rkey(0, 0)) :
           (key_data[`DN_KREQ_KEY] != GOOD_LKEY && key_data[`DN_KREQ_KEY] != SLOW_LKEY)) begin
         a.data[`DN_KRSP_STATUS] = `DN_KS_BAD_KEY;
       end else if (key_data[`DN_KREQ_KEY] == SLOW_LKEY) begin

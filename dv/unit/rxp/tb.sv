@@ -628,10 +628,11 @@ module tb;
         fail($sformatf("frame %0d: receive WQE take %0b not expected", number, took));
       end
       if (bad) begin
-        e.kind = `DN_RSPK_NAK;
-        e.psn = s.epsn;
-        e.syndrome = {3'b011, 5'd1};
-        exp_evs.push_back(e);
+        // The responder refuses it with an invalid request NAK and moves the
+        // QP to ERROR, and the QP drops what follows without a NAK.
+        r.klass = `DN_RXC_INVALID;
+        s.nak_sent = 1;
+        exp_reqs.push_back(r);
       end else if (took && empty) begin
         // The RNR NAK sets the sequence NAK flag, so the rest of the refused
         // message is dropped without a NAK of its own.
