@@ -1001,6 +1001,11 @@ against 2^31, placement then checks the QP's remote enables, for a SEND the
 length against its receive WQE, and then the keys piece by piece in address
 order. A host memory error ends the request where it occurs.
 
+An invalid opcode, an opcode out of order and a length over 2^31 are judged
+only at the expected PSN. Such a request ahead of it is out of sequence, and
+one behind it is a duplicate (section 8.2), so an unknown opcode there is
+acknowledged again as a SEND or WRITE would be.
+
 9.2 Completion status
 ---------------------
 
@@ -1033,7 +1038,8 @@ placing received data or a READ response is handled by the rules of section
 9.1 and the local access error above.
 
 An error on a global table (any MPT or MTT fill, whether or not several QPs
-share the key, an event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
+share the key, an event queue entry or an interrupt message) is fatal.
+``STATUS.FATAL`` is set
 and stays set until reset, and one fatal event is written if the event queue
 still works. The engine then stops. The receive stream holds ``tready`` low,
 and no host memory request is started other than the completion engine's CQE,
