@@ -1039,9 +1039,8 @@ placing received data or a READ response is handled by the rules of section
 
 An error on a global table (any MPT or MTT fill, whether or not several QPs
 share the key, an event queue entry or an interrupt message) is fatal.
-``STATUS.FATAL`` is set
-and stays set until reset, and one fatal event is written if the event queue
-still works. The engine then stops. The receive stream holds ``tready`` low,
+``STATUS.FATAL`` is set and stays set until reset, and one fatal event is
+written if the event queue still works. The engine then stops. The receive stream holds ``tready`` low,
 and no host memory request is started other than the completion engine's CQE,
 event and interrupt writes. Transfers already started complete, and the
 register port stays open. Packets already staged may still be sent, and WQEs
