@@ -387,3 +387,10 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
+   * - Send index during resends
+     - The scheduler's send index (``SQ_SEND``) is set by the commit that
+       ends a WQE and is not moved back by a rewind or a release, because
+       the command lane that takes those does not read the WQE's SQ index.
+       A QP destroyed or evicted while it resends writes back the index
+       after the newest WQE it has sent. An idle QP writes back its
+       producer index.

@@ -1144,7 +1144,10 @@ field the READ count that the context saw. A commit that loses to a rewind retur
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
 packet, and the first two send their range on ``wpsn``. A WQE flushed after its
 first packet was staged is skipped instead, because reliability already holds
-its range and completes it from there.
+its range and completes it from there. A commit that ends a WQE, with or
+without a packet, sets the QP's send index (``SQ_SEND``) to the SQ index after
+that WQE, which it reads from the WQE's slot record. A rewind leaves the send
+index as it was.
 
 14.2 Tags and answers
 ---------------------

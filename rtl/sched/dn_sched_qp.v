@@ -580,6 +580,7 @@ module dn_sched_qp #(
       .e1_first_write(e1_first_write_reg),
       .e1_last_psn   (e1_last_psn_reg),
       .e1_conn       (e1_conn_reg),
+      .e_sq_index    (info_rd_data[`DN_SW_INDEX]),
       .e_qp          (e_qp),
       .e_first_rec   (e_first_rec),
       .e_next_rec    (e_next_rec),

@@ -24,6 +24,7 @@ module dn_sched_qp_next (
     input wire                   op_first_write,
     input wire [  `DN_PSN_W-1:0] op_last_psn,
     input wire [`DN_SCONN_W-1:0] op_conn,
+    input wire [           15:0] op_sq_index,
     // Records keep every field, and each operation reads only some.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ `DN_WQEV_W-1:0] op_wqev,
@@ -135,7 +136,8 @@ module dn_sched_qp_next (
               qp_next[`DN_SQ_ERROR] = 1'b1;
             end
             if (op_done) begin
-              qp_next[`DN_SQ_OFFSET] = 32'd0;
+              qp_next[`DN_SQ_OFFSET]     = 32'd0;
+              qp_next[`DN_SQ_SEND_INDEX] = op_sq_index + 1'b1;
               if (next_rec[`DN_SN_VALID]) begin
                 qp_next[`DN_SQ_CUR] = next_rec[`DN_SN_SLOT];
               end else begin
