@@ -1261,7 +1261,13 @@ and its packet table entry in user bits 7:0, so a host memory error on the
 read moves that QP alone to ERROR. This holds for request packets and for
 READ responses. A read answered with an error also marks every request packet
 of its QP in the packet table as discarded, so no frame leaves with data that
-was never read. A read is started only for a class whose ``prd_room`` bit is
+was never read. A response packet whose read failed returns its cells through
+the discard path and is then sent as a NAK remote operational error at its own
+PSN, without payload. Every later packet of the same response job is
+discarded, also those staged after the error, because the NAK keeps its entry
+until the job's last packet is staged and each new packet behind a failed one
+is created discarded. The response job's done notice is sent by whichever
+packet ends the job, sent or discarded. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
 

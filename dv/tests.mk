@@ -262,6 +262,9 @@ top_dma_error.seeds         := 1 2
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2
 
+TOP_TESTS                   += top_read_resp_error
+top_read_resp_error.seeds   := 1
+
 TOP_TESTS                   += top_destroy_sq_send
 top_destroy_sq_send.seeds   := 1
 

@@ -49,7 +49,10 @@ module dn_sched_chk #(
     input logic [  PT_ENTRIES-1:0] pt_valid,
     input logic [  PT_ENTRIES-1:0] pt_has_prev,
     input logic [  PT_ENTRIES-1:0] pt_next_valid,
-    input logic                    skid_hold
+    input logic                    skid_hold,
+    input logic                    sent_job_done,
+    input logic                    disc_job_done,
+    input logic                    disc_done_hold
 );
 
   // ==========================================================================
@@ -148,6 +151,19 @@ module dn_sched_chk #(
   a_dfree_owner :
   assert property (@(posedge clk) disable iff (rst) skid_hold |=> m_dfree_valid);
 
+  // ==========================================================================
+  // Response job ends
+  // ==========================================================================
+  // A discarded last packet waits at most a cycle, so the next one never
+  // finds it still waiting.
+  a_job_end_kept :
+  assert property (@(posedge clk) disable iff (rst)
+    disc_job_done |-> !(disc_done_hold && sent_job_done));
+
+  a_job_end_sent :
+  assert property (@(posedge clk) disable iff (rst)
+    disc_done_hold || sent_job_done |-> m_rjdone_valid);
+
 endmodule
 
 bind dn_sched dn_sched_chk #(
@@ -195,7 +211,10 @@ bind dn_sched dn_sched_chk #(
     .pt_valid      (u_send.valid_reg),
     .pt_has_prev   (u_send.has_prev_reg),
     .pt_next_valid (u_send.next_valid_reg),
-    .skid_hold     (owner_send_reg)
+    .skid_hold     (owner_send_reg),
+    .sent_job_done (u_send.sent_job_done),
+    .disc_job_done (u_send.disc_job_done),
+    .disc_done_hold(u_send.disc_done_reg)
 );
 
 // ============================================================================

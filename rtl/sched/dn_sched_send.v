@@ -102,6 +102,9 @@ module dn_sched_send #(
   reg     [          N-1:0] paused_reg;
   reg     [          N-1:0] job_last_reg;
   reg     [          N-1:0] resp_reg;
+  reg     [          N-1:0] nak_reg;
+  reg     [          N-1:0] empty_reg;
+  reg     [          N-1:0] closed_reg;
   reg     [`DN_RRE_IDX_W-1:0] rre_reg    [     0:N-1];
   reg     [`DN_CSLOT_W-1:0] cslot_reg      [     0:N-1];
   reg     [`DN_WSLOT_W-1:0] wslot_reg      [     0:N-1];
@@ -165,7 +168,7 @@ module dn_sched_send #(
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       ready[i]    = valid_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0) &&
-                    !paused_reg[i] && !discard_reg[i];
+                    !paused_reg[i] && !discard_reg[i] && (!nak_reg[i] || closed_reg[i]);
       tail_hit[i] = valid_reg[i] && !next_valid_reg[i] && (cslot_reg[i] == create_cslot) &&
                     (resp_reg[i] == (create_class == `DN_CLASS_RESP));
     end
@@ -289,6 +292,7 @@ module dn_sched_send #(
   reg [`DN_PT_ENTRY_W-1:0] disc_entry_reg;
   reg [4:0] disc_left_reg;
   reg [4:0] disc_index_reg;
+  reg [`DN_QPN_W-1:0] disc_qpn_reg;
   reg [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] disc_cells_reg;
   wire [`DN_CELL_W-1:0] disc_cell[0:31];
   wire disc_start = !pick && !disc_busy_reg && disc_pick_valid;
@@ -323,8 +327,9 @@ module dn_sched_send #(
       end
       if (disc_read_reg) begin
         disc_cells_reg <= desc_rd_data[`DN_PKT_CELLS];
-        disc_left_reg  <= desc_rd_data[`DN_PKT_NUM_CELLS];
+        disc_left_reg  <= empty_reg[disc_entry_reg] ? 5'd0 : desc_rd_data[`DN_PKT_NUM_CELLS];
         disc_index_reg <= 5'd0;
+        disc_qpn_reg   <= desc_rd_data[`DN_PKT_QPN];
       end else if (disc_busy_reg && (disc_left_reg != 5'd0) && m_dfree_ready) begin
         disc_left_reg  <= disc_left_reg - 1'b1;
         disc_index_reg <= disc_index_reg + 1'b1;
@@ -385,37 +390,87 @@ module dn_sched_send #(
     end
   end
 
+  // A response whose payload read failed leaves as a NAK at its PSN, with
+  // no payload, since its cells went back through the discard path.
+  // Only the MSN of the response's own AETH is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             31:0] desc_aeth = desc_rd_data[`DN_PKT_AETH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [    `DN_PKT_W-1:0] nak_desc;
+
+  always @(*) begin
+    nak_desc                      = desc_rd_data;
+    nak_desc[`DN_PKT_OPCODE]      = `DN_OP_ACK;
+    nak_desc[`DN_PKT_PAYLOAD_LEN] = 13'd0;
+    nak_desc[`DN_PKT_NUM_PIECES]  = 3'd0;
+    nak_desc[`DN_PKT_NUM_CELLS]   = 5'd0;
+    nak_desc[`DN_PKT_AETH]        = {`DN_AETH_NAK, `DN_NAK_REM_OP, desc_aeth[23:0]};
+  end
+
   always @(posedge clk) begin
     if (inflight_reg) begin
-      out_data_reg <= desc_rd_data;
+      out_data_reg <= nak_reg[inflight_entry_reg] ? nak_desc : desc_rd_data;
     end
   end
 
   assign m_pkt_valid = out_valid_reg;
   assign m_pkt_data  = out_data_reg;
 
-  // A response job is done once its last packet is with the builder.
-  assign m_rjdone_valid = out_valid_reg && m_pkt_ready && out_job_last_reg;
+  // A response job is done once its last packet is with the builder, or
+  // once that packet's discard has returned its cells. A discarded one waits
+  // a cycle when it meets a sent one.
+  wire                     sent_job_done = out_valid_reg && m_pkt_ready && out_job_last_reg;
+  reg                      disc_done_reg;
+  reg [`DN_RRE_IDX_W-1:0]  disc_done_rre_reg;
+  reg [      `DN_QPN_W-1:0] disc_done_qpn_reg;
+
+  assign m_rjdone_valid = sent_job_done || disc_done_reg;
   assign m_rjdone_data  = {
     {(`DN_RJDONE_W - `DN_QPN_W - `DN_RRE_IDX_W - 1) {1'b0}},
     1'b1,
-    out_rre_reg,
-    out_data_reg[`DN_PKT_QPN]
+    sent_job_done ? out_rre_reg : disc_done_rre_reg,
+    sent_job_done ? out_data_reg[`DN_PKT_QPN] : disc_done_qpn_reg
   };
 
   // ==========================================================================
   // Table updates
   // ==========================================================================
   // An entry leaves when it is sent or when its discard has returned every
-  // cell, and its successor becomes the head of its QP.
+  // cell, and its successor becomes the head of its QP. A NAK stays after
+  // its discard and is sent.
   // A discard that finishes holds off the pick, so one entry leaves a cycle.
-  wire         leave = pick || disc_finish;
+  wire         disc_keep = disc_finish && nak_reg[disc_entry_reg];
+  wire         leave = pick || (disc_finish && !disc_keep);
   wire [`DN_PT_ENTRY_W-1:0] leave_entry = pick ? pick_entry : disc_entry_reg;
   wire [N-1:0] leave_mask = leave ? ({{(N - 1) {1'b0}}, 1'b1} << leave_entry) : {N{1'b0}};
   wire         tail_found = |(tail_hit & ~leave_mask);
+  wire         disc_job_done = leave && !pick && resp_reg[leave_entry] && job_last_reg[leave_entry];
   wire [`DN_PT_ENTRY_W-1:0] prd_entry = s_prddone_data[`DN_PT_ENTRY_W-1:0];
-  wire         read_error = s_prddone_valid && s_prddone_data[`DN_PRDDONE_ERR] && !resp_reg[prd_entry];
+  wire         read_failed = s_prddone_valid && s_prddone_data[`DN_PRDDONE_ERR];
+  wire         read_error = read_failed && !resp_reg[prd_entry];
   wire [`DN_CSLOT_W-1:0] read_error_cslot = cslot_reg[prd_entry];
+
+  // Response failures. The first failed packet of a response job becomes a
+  // NAK, and every later packet of the job is discarded, including those
+  // staged after the failure behind a failed tail. The NAK holds its place
+  // until the job's last packet is staged, so that chain stays unbroken.
+  wire                   resp_error = read_failed && resp_reg[prd_entry] && !discard_reg[prd_entry] &&
+                                      !nak_reg[prd_entry];
+  wire [  `DN_PSN_W-1:0] resp_error_psn = psn_reg[prd_entry*`DN_PSN_W+:`DN_PSN_W];
+  wire                   create_resp = (create_class == `DN_CLASS_RESP);
+  wire                   create_at_error = resp_error && create_resp && (create_cslot == read_error_cslot);
+  wire                   create_failed = create_resp &&
+                                         (create_at_error || |(tail_hit & ~leave_mask & (discard_reg | nak_reg)));
+  reg  [          N-1:0] fail_hit;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      fail_hit[i] = resp_error && valid_reg[i] && resp_reg[i] && (cslot_reg[i] == read_error_cslot) &&
+                    ($signed(psn_reg[i*`DN_PSN_W+:`DN_PSN_W] - resp_error_psn) >= 0);
+    end
+  end
+
+  wire fail_closed = |(fail_hit & job_last_reg) || (create_at_error && create_job_last);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -424,6 +479,10 @@ module dn_sched_send #(
       next_valid_reg <= {N{1'b0}};
       discard_reg    <= {N{1'b0}};
       paused_reg     <= {N{1'b0}};
+      nak_reg        <= {N{1'b0}};
+      empty_reg      <= {N{1'b0}};
+      closed_reg     <= {N{1'b0}};
+      disc_done_reg  <= 1'b0;
       for (k = 0; k < NCLASS; k = k + 1) begin
         count_reg[k] <= {CNT_W{1'b0}};
         rr_reg[k]    <= {`DN_PT_ENTRY_W{1'b0}};
@@ -455,6 +514,35 @@ module dn_sched_send #(
         end
       end
 
+      // a kept NAK has no cells left
+      if (disc_keep) begin
+        discard_reg[disc_entry_reg] <= 1'b0;
+        empty_reg[disc_entry_reg]   <= 1'b1;
+      end
+
+      // response failures
+      for (i = 0; i < N; i = i + 1) begin
+        if (fail_hit[i]) begin
+          discard_reg[i] <= 1'b1;
+          nak_reg[i]     <= (i[`DN_PT_ENTRY_W-1:0] == prd_entry);
+          closed_reg[i]  <= fail_closed;
+        end
+        if (create_valid && create_failed && create_job_last && nak_reg[i] && valid_reg[i] &&
+            resp_reg[i] && (cslot_reg[i] == create_cslot)) begin
+          closed_reg[i] <= 1'b1;
+        end
+      end
+
+      // discarded last packets of response jobs
+      if (disc_done_reg && !sent_job_done) begin
+        disc_done_reg <= 1'b0;
+      end
+      if (disc_job_done) begin
+        disc_done_reg     <= 1'b1;
+        disc_done_rre_reg <= rre_reg[leave_entry];
+        disc_done_qpn_reg <= disc_qpn_reg;
+      end
+
       // payload landed
       if (s_prddone_valid) begin
         reads_reg[prd_entry] <= reads_reg[prd_entry] - 1'b1;
@@ -479,8 +567,11 @@ module dn_sched_send #(
         valid_reg[create_entry]      <= 1'b1;
         has_prev_reg[create_entry]   <= tail_found;
         next_valid_reg[create_entry] <= 1'b0;
-        discard_reg[create_entry]    <= create_discard;
+        discard_reg[create_entry]    <= create_discard || create_failed;
         paused_reg[create_entry]     <= 1'b0;
+        nak_reg[create_entry]        <= 1'b0;
+        empty_reg[create_entry]      <= 1'b0;
+        closed_reg[create_entry]     <= 1'b0;
         job_last_reg[create_entry]   <= create_job_last;
         resp_reg[create_entry]       <= (create_class == `DN_CLASS_RESP);
         rre_reg[create_entry]        <= create_rre;
