@@ -241,6 +241,10 @@ top_ctx_thrash.seeds        := 1 2
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
 
+TOP_TESTS                   += top_credit_park
+top_credit_park.seeds       := 1
+top_credit_park.timeout     := 1200
+
 TOP_TESTS                   += top_budget_wakeup
 top_budget_wakeup.seeds     := 1 2
 

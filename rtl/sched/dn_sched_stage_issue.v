@@ -328,7 +328,9 @@ module dn_sched_stage_issue #(
         op_ack_count <= oack;
         op_first_write <= 1'b0;
         op_last_psn <= oq[`DN_SQ_PSN];
-        if (kind_at[op_index] == `DN_SKIND_PACKET) begin
+        // The kind is left from the context's last plan, so only a commit
+        // reads it.
+        if ((opk_at[op_index] == `DN_SOP_COMMIT) && (kind_at[op_index] == `DN_SKIND_PACKET)) begin
           op_offset      <= new_offset_at[op_index];
           op_psn         <= oq[`DN_SQ_PSN] + span_at[op_index];
           op_done        <= olast;
