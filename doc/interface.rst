@@ -982,7 +982,9 @@ Status  Name                            Cause
 
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
-carries syndrome 6. An error while placing received data or a READ response
+carries syndrome 6. When the failed payload read is a READ response's, a NAK
+remote operational error at that response's PSN is sent in its place, and no
+later response packet of that READ is sent. An error while placing received data or a READ response
 is handled by the rules of section 9.1 and the local access error above.
 
 An error on a global table (MPT or MTT fill of a key shared by several QPs, an
