@@ -174,6 +174,14 @@ sched_key_miss.seeds        := 1
 sched_key_miss.dut          := dn_sched
 sched_key_miss.timeout      := 900
 sched_key_miss.plusargs     := +key_miss_percent=10 +line_rate_only
+
+# The same testbench with one key check answered with a host memory error
+UNIT_TESTS                  += sched_key_error
+sched_key_error.seeds       := 1
+sched_key_error.dut         := dn_sched
+sched_key_error.timeout     := 600
+sched_key_error.plusargs    := +key_error_only
+
 UNIT_TESTS                  += sched_plan
 sched_plan.seeds            := 1 2 3
 sched_plan.dut              := dn_sched_plan
@@ -268,6 +276,9 @@ top_payload_read_error.seeds := 1 2
 
 TOP_TESTS                   += top_read_resp_error
 top_read_resp_error.seeds   := 1
+
+TOP_TESTS                   += top_key_fill_error
+top_key_fill_error.seeds    := 1
 
 TOP_TESTS                   += top_destroy_sq_send
 top_destroy_sq_send.seeds   := 1

@@ -470,7 +470,7 @@ module dn_sched_stage_ctx #(
         end else if (krsp_status != `DN_KS_OK || trans_count_reg[krsp_ctx] == TRANS[3:0]) begin
           key_error_reg[krsp_ctx] <= 1'b1;
           kind_reg[krsp_ctx] <= `DN_SKIND_ERROR;
-          error_reg[krsp_ctx]     <= (krsp_status == `DN_KS_HOST_ERR) ? `DN_CQS_LOC_ACCESS_ERR :
+          error_reg[krsp_ctx]     <= (krsp_status == `DN_KS_HOST_ERR) ? `DN_CQS_FATAL_ERR :
                                      `DN_CQS_LOC_PROT_ERR;
         end else begin
           trans_count_reg[krsp_ctx] <= trans_count_reg[krsp_ctx] + 1'b1;

@@ -414,6 +414,8 @@ module tb;
   // returns, and checks that hit pass it.
   int       key_miss_percent;
   int       key_miss_cold;
+  // Checks of this key are answered with a host memory error.
+  int       host_error_key;
   int       key_miss_latency;
   int       key_checks;
   int       key_misses;
@@ -446,6 +448,8 @@ module tb;
           misses_left--;
           r.data[`DN_KRSP_STATUS] = `DN_KS_RETRY;
           r.due = cycle + 200;
+        end else if (int'(m_skey_data[`DN_KREQ_KEY]) == host_error_key) begin
+          r.data[`DN_KRSP_STATUS] = `DN_KS_HOST_ERR;
         end else begin
           r.data[`DN_KRSP_STATUS]    = `DN_KS_OK;
           r.data[`DN_KRSP_PA]        = va;
@@ -617,6 +621,7 @@ module tb;
   } range_t;
 
   range_t                  ranges      [MAX_QP] [$];
+  int                      range_errors[MAX_QP] [$];
   int                      wpsns;
   logic   [`DN_RCMD_W-1:0] rcmd_queue  [     $];
   bit                      auto_retire;
@@ -633,6 +638,9 @@ module tb;
         q    = m_wpsn_data[`DN_WPSN_CSLOT];
         slot = m_wpsn_data[`DN_WPSN_WSLOT];
         wpsns++;
+        if (q < MAX_QP && m_wpsn_data[`DN_WPSN_ERROR] != 8'd0) begin
+          range_errors[q].push_back(int'(m_wpsn_data[`DN_WPSN_ERROR]));
+        end
         if (q >= MAX_QP || posts[q].size() == 0) begin
           fail("PSN range for a QP with nothing posted");
         end else begin
@@ -1251,6 +1259,7 @@ module tb;
     qps[q].offset    = 0;
     posts[q].delete();
     ranges[q].delete();
+    range_errors[q].delete();
     // context fill with the first send PSN
     @(posedge clk);
     s_dynfill_valid                   <= 1'b1;
@@ -2065,6 +2074,31 @@ module tb;
     if (sends_seen != 1) fail("fenced SEND did not leave after every READ completed");
   endtask
 
+  // An lkey whose MPT or MTT fill failed ends its WQE with the fatal status
+  // (specification, section 9.2).
+  task automatic test_key_host_error();
+    wqe_t w;
+    do_reset();
+    cfg           = make_cfg(4096, 4096, 4096, 4096);
+    stall_percent = 0;
+    host_latency  = 60;
+    pace_milli    = 0;
+    auto_retire   = 0;
+    setup_qp(0, 0, `DN_PMTU_1024, 0);
+    relaxed[0]     = 1;
+    host_error_key = 32'h0000_2277;
+    w              = make_wqe(`DN_WOP_SEND, 500, 1, 0);
+    w.key[0]       = host_error_key;
+    post_wqe(0, w);
+    repeat (3000) @(posedge clk);
+    host_error_key = -1;
+    if (range_errors[0].size() != 1 || range_errors[0][0] != `DN_CQS_FATAL_ERR) begin
+      fail($sformatf("WQE whose key fill failed ended with %0d errors, first status %0d, expected %0d",
+                     range_errors[0].size(), (range_errors[0].size() > 0) ? range_errors[0][0] : 0,
+                     `DN_CQS_FATAL_ERR));
+    end
+  endtask
+
   // A reset in mid-traffic, and a WQE waiting in the first cycle after it
   task automatic test_reset();
     bit early;
@@ -2135,6 +2169,7 @@ module tb;
     cycle             = 0;
     miss_key          = -1;
     misses_left       = 0;
+    host_error_key    = -1;
     key_miss_latency  = 400;
     key_checks        = 0;
     key_misses        = 0;
@@ -2164,6 +2199,9 @@ module tb;
     if ($test$plusargs("line_rate_only")) begin
       test_line_rate();
       end_phase("line rate");
+    end else if ($test$plusargs("key_error_only")) begin
+      test_key_host_error();
+      end_phase("key host error");
     end else if ($test$plusargs("rates_only")) begin
       test_rates();
       end_phase("rates");
@@ -2181,13 +2219,16 @@ module tb;
       end_phase("fence");
       test_reset();
       end_phase("reset");
+      test_key_host_error();
+      end_phase("key host error");
       test_isolation();
       end_phase("isolation");
       test_line_rate();
       end_phase("line rate");
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
-        !$test$plusargs("shares_only") && !$test$plusargs("rates_only")) begin
+        !$test$plusargs("shares_only") && !$test$plusargs("rates_only") &&
+        !$test$plusargs("key_error_only")) begin
       test_responses();
       end_phase("responses");
       test_resp_share(128, 0);
@@ -2196,7 +2237,8 @@ module tb;
       end_phase("response shares");
     end
     if (!$test$plusargs("line_rate_only") && !$test$plusargs("basic_only") &&
-        !$test$plusargs("resp_only") && !$test$plusargs("rates_only")) begin
+        !$test$plusargs("resp_only") && !$test$plusargs("rates_only") &&
+        !$test$plusargs("key_error_only")) begin
       test_shares(200000, 192, 192, 192);
       test_shares(200000, 192, 128, 64);
       end_phase("shares");
