@@ -108,6 +108,16 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        2,500 cycles, so the responses to the resent READ or atomic are not
        taken. No WRITE is sent again at a new PSN in either seed.
 
+   * - Key check never answered after a failed MPT fill
+     - ``top_key_fill_error``
+     - A SEND's lkey has its MPT entry read answered with an error response.
+       ``STATUS.FATAL`` is set and the fatal event is written, but the key
+       cache never answers the scheduler's check that waits on that fill, so
+       the WQE never completes and no CQE with status 12 is written within
+       20,000 cycles. An MTT fill error behaves the same. The scheduler's
+       status for an answer of ``DN_KS_HOST_ERR`` is checked by
+       ``sched_key_error``.
+
 2. Open cases
 =============
 
@@ -396,3 +406,10 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
+   * - Send index during resends
+     - The scheduler's send index (``SQ_SEND``) is set by the commit that
+       ends a WQE and is not moved back by a rewind or a release, because
+       the command lane that takes those does not read the WQE's SQ index.
+       A QP destroyed or evicted while it resends writes back the index
+       after the newest WQE it has sent. An idle QP writes back its
+       producer index.

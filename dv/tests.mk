@@ -174,6 +174,14 @@ sched_key_miss.seeds        := 1
 sched_key_miss.dut          := dn_sched
 sched_key_miss.timeout      := 900
 sched_key_miss.plusargs     := +key_miss_percent=10 +line_rate_only
+
+# The same testbench with one key check answered with a host memory error
+UNIT_TESTS                  += sched_key_error
+sched_key_error.seeds       := 1
+sched_key_error.dut         := dn_sched
+sched_key_error.timeout     := 600
+sched_key_error.plusargs    := +key_error_only
+
 UNIT_TESTS                  += sched_plan
 sched_plan.seeds            := 1 2 3
 sched_plan.dut              := dn_sched_plan
@@ -241,6 +249,10 @@ top_ctx_thrash.seeds        := 1 2
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
 
+TOP_TESTS                   += top_credit_park
+top_credit_park.seeds       := 1
+top_credit_park.timeout     := 1200
+
 TOP_TESTS                   += top_budget_wakeup
 top_budget_wakeup.seeds     := 1 2
 
@@ -268,6 +280,15 @@ top_wqe_fetch_error.seeds   := 1 2
 TOP_TESTS                   += top_read_data_rready
 top_read_data_rready.seeds  := 1
 top_read_data_rready.timeout := 900
+
+TOP_TESTS                   += top_read_resp_error
+top_read_resp_error.seeds   := 1
+
+TOP_TESTS                   += top_key_fill_error
+top_key_fill_error.seeds    := 1
+
+TOP_TESTS                   += top_destroy_sq_send
+top_destroy_sq_send.seeds   := 1
 
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
