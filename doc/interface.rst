@@ -1025,13 +1025,11 @@ Requests of one QP are placed in PSN order. A READ or atomic executes only
 after every earlier WRITE of its QP has reached host memory. Atomics from any
 QPs to the same 8 bytes execute one at a time in commit order, each reading the
 previous one's result. This holds for an atomic that waits behind earlier
-requests of its QP as well. The one exception is when each of the responder's
-16 placement lanes holds a later atomic while an earlier one still waits behind
-other requests of its QP. The later atomics then keep the commit order among
-themselves but may execute ahead of the earlier one, because otherwise no lane
-would be left to place the requests it waits for. WRITEs of different QPs to
-the same bytes land in a free order. A receive completion follows the data it
-covers, and an interrupt follows its CQE.
+requests of its QP as well. Requests committed after such an atomic never take
+the last of the responder's 16 placement lanes, so the requests it waits
+behind always find a lane. WRITEs of different QPs to the same bytes land in a
+free order. A receive completion follows the data it covers, and an interrupt
+follows its CQE.
 
 10.4 Receive path
 -----------------

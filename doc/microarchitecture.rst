@@ -854,10 +854,14 @@ new atomic takes the next ticket as the park list takes it, and
 commit number without a field of the park list. A table indexed by the low
 10 bits of the commit number returns the ticket when a lane takes the atomic.
 The head ticket moves past tickets whose atomics lanes have taken, one a
-cycle, and a lane's atomic whose ticket is past the head waits. Because those
-atomics hold their lanes, the wait is lifted while every lane holds one, so
-the lanes never all wait for an atomic that needs a lane itself. The park
-list takes no request while 1,008 requests have been committed since the
+cycle, and a lane's atomic whose ticket is past the head waits. The intake
+marks each lane whose request was committed after the head atomic, and it
+refuses a list head committed after the head atomic while every other lane is
+marked. The refused head stays in the list, and its turn goes back to the wake
+queue, or to the lane ahead as for an empty list. The oldest request in a
+lane is then never later than the head atomic and waits for nothing that
+needs a lane, so the lanes never all wait for an atomic that needs a lane
+itself. The park list takes no request while 1,008 requests have been committed since the
 head atomic, or while 112 later atomics hold tickets, so the table never
 returns another atomic's ticket and a ticket's age can be read from its
 sign.

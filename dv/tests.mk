@@ -130,6 +130,12 @@ resp_park.seeds             := 1
 resp_park.dut               := dn_resp
 resp_park.plusargs          := +park
 
+# The same testbench, lanes filled behind an atomic parked behind its QP
+UNIT_TESTS                  += resp_atomic_lanes
+resp_atomic_lanes.seeds     := 1 2
+resp_atomic_lanes.dut       := dn_resp
+resp_atomic_lanes.plusargs  := +atomic_lanes
+
 # The same testbench at line rate over 64 QPs and a 400-cycle host: 4 KB
 # WRITEs with a tenth of key checks answered after a host miss, and 4 KB
 # SENDs whose first packets read their receive WQEs from the host

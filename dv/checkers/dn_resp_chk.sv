@@ -193,6 +193,12 @@ module dn_resp_chk (
     end
   end
 
+  // one lane is always free or holds a request no later than the oldest
+  // parked atomic
+  assert property (@(posedge clk) disable iff (rst)
+                   !(&dn_resp.u_intake.later_reg))
+  else $error("every lane holds a request later than the oldest parked atomic");
+
   // atomic tickets stay within the table and the sign of their age
   assert property (@(posedge clk) disable iff (rst)
                    dn_resp.u_atomic.tickets_out < 128)

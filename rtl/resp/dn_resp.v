@@ -185,6 +185,8 @@ module dn_resp #(
   wire                         dup_valid;
   wire [        `DN_QPN_W-1:0] dup_qpn;
   wire                         dup_room;
+  wire                         oldest_valid;
+  wire [       `DN_RSEQ_W-1:0] oldest_seq;
 
   dn_resp_intake #(
       .LANES (LANES),
@@ -213,6 +215,8 @@ module dn_resp #(
       .release_valid       (pop_valid),
       .release_lane        (pop_lane),
       .behind              (behind),
+      .oldest_valid        (oldest_valid),
+      .oldest_seq          (oldest_seq),
       .query_cslot         (drop_cslot),
       .query_active        (drop_active)
   );
@@ -678,6 +682,8 @@ module dn_resp #(
       .address        (atomic_address),
       .free           (atomic_free),
       .turn           (atomic_turn),
+      .oldest_valid   (oldest_valid),
+      .oldest_seq     (oldest_seq),
       .window_full    (atomic_window_full)
   );
 

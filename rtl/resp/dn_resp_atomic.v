@@ -33,6 +33,10 @@ module dn_resp_atomic #(
     input  wire [                LANES-1:0] free,
     output wire [                LANES-1:0] turn,
 
+    // commit number of the oldest atomic still parked
+    output wire                  oldest_valid,
+    output wire [`DN_RSEQ_W-1:0] oldest_seq,
+
     // the park list may take no request while this is set
     output reg window_full
 );
@@ -196,6 +200,9 @@ module dn_resp_atomic #(
   wire [`DN_RSEQ_W-1:0] window = commit_seq_reg - head_commit;
   wire [  TICKET_W-1:0] tickets_out = tail_reg - head_reg;
 
+  assign oldest_valid = head_live;
+  assign oldest_seq   = head_commit;
+
   always @(posedge clk) begin
     if (rst) begin
       window_full <= 1'b0;
@@ -222,12 +229,10 @@ module dn_resp_atomic #(
   // ==========================================================================
   // Older atomics still parked
   // ==========================================================================
-  // A lane's atomic waits while an older one is still in the park list. If
-  // every lane held such an atomic, none would be left to take the packets
-  // ahead of the parked one, so the wait is lifted while every lane holds a
-  // later atomic, and those then keep only the order among lanes.
+  // A lane's atomic waits while an older one is still in the park list. The
+  // intake keeps one lane for requests no later than the oldest parked
+  // atomic, so the requests that atomic waits behind always find a lane.
   wire [LANES-1:0] behind_parked;
-  wire [LANES-1:0] holds_atomic = pending | valid_reg;
 
   genvar index;
   genvar other;
@@ -237,16 +242,6 @@ module dn_resp_atomic #(
       assign behind_parked[index] = head_live & (ahead != {TICKET_W{1'b0}}) & ~ahead[TICKET_W-1];
     end
   endgenerate
-
-  reg parked_wait_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      parked_wait_reg <= 1'b0;
-    end else begin
-      parked_wait_reg <= ~&(holds_atomic & behind_parked);
-    end
-  end
 
   // ==========================================================================
   // Turn in commit order
@@ -276,8 +271,7 @@ module dn_resp_atomic #(
       end
       assign turn[index] = valid_reg[index] &
                            (started_reg[index] |
-                            ((blocker == {LANES{1'b0}}) &
-                             ~(parked_wait_reg & behind_parked[index])));
+                            ((blocker == {LANES{1'b0}}) & ~behind_parked[index]));
     end
   endgenerate
 

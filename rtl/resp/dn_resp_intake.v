@@ -44,6 +44,10 @@ module dn_resp_intake #(
     input  wire [LANE_W-1:0] release_lane,
     output wire [ LANES-1:0] behind,
 
+    // commit number of the oldest atomic still parked
+    input wire                  oldest_valid,
+    input wire [`DN_RSEQ_W-1:0] oldest_seq,
+
     // whether a slot still has parked work or a lane
     input  wire [DROPS*`DN_CSLOT_W-1:0] query_cslot,
     output wire [            DROPS-1:0] query_active
@@ -314,6 +318,8 @@ module dn_resp_intake #(
   reg     [      LANES-1:0] keep_reg;
   reg     [      LANES-1:0] rewake_reg;
   reg     [`DN_CSLOT_W-1:0] rewake_key_reg  [0:LANES-1];
+  reg     [ `DN_RSEQ_W-1:0] lane_seq_reg    [0:LANES-1];
+  reg     [      LANES-1:0] later_reg;
   reg     [      LANES-1:0] pushed_reg;
   reg     [      LANES-1:0] lane_free;
   reg     [      LANES-1:0] lane_want;
@@ -400,11 +406,74 @@ module dn_resp_intake #(
     lookup_lane_2_reg <= lookup_lane_1_reg;
   end
 
-  wire answer = lookup_2_reg & head_rsp_valid;
-  wire [LANE_W-1:0] answer_lane = lookup_lane_2_reg;
-  wire answer_pushed = pushed_reg[answer_lane] | push_hit[answer_lane];
-  wire answer_deliver = answer & ~head_rsp_empty;
-  wire answer_ahead = ahead_now[answer_lane];
+  wire                  answer = lookup_2_reg & head_rsp_valid;
+  wire [    LANE_W-1:0] answer_lane = lookup_lane_2_reg;
+  wire                  answer_pushed = pushed_reg[answer_lane] | push_hit[answer_lane];
+  wire                  answer_ahead = ahead_now[answer_lane];
+
+  // ==========================================================================
+  // Lane kept for the oldest parked atomic
+  // ==========================================================================
+  // A parked atomic waits behind older requests of its QP, and every later
+  // atomic waits for it. A head committed after the oldest parked atomic is
+  // therefore refused when every other lane holds such a request, and its
+  // turn goes back to the queue. The last lane then only takes requests no
+  // later than that atomic, and the oldest of those always runs. The
+  // threshold is a cycle old and only moves forward, so the refusal errs
+  // towards keeping the lane.
+  reg                   oldest_valid_reg;
+  reg  [`DN_RSEQ_W-1:0] oldest_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      oldest_valid_reg <= 1'b0;
+    end else begin
+      oldest_valid_reg <= oldest_valid;
+    end
+    oldest_seq_reg <= oldest_seq;
+  end
+
+  wire [`DN_RSEQ_W-1:0] head_seq = head_rsp_data[PACKET_USED+:`DN_RSEQ_W];
+  // only the sign of the commit number difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_RSEQ_W-1:0] head_age = head_seq - oldest_seq_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire head_later = oldest_valid_reg & (head_age != {`DN_RSEQ_W{1'b0}}) & ~head_age[`DN_RSEQ_W-1];
+  wire [LANES-1:0] answer_onehot = {{(LANES - 1) {1'b0}}, 1'b1} << answer_lane;
+  wire answer_refuse = head_later & (&(later_reg | answer_onehot));
+  wire answer_deliver = answer & ~head_rsp_empty & ~answer_refuse;
+  wire answer_refused = answer & ~head_rsp_empty & answer_refuse;
+  wire [LANES-1:0] still_later;
+
+  genvar held;
+  generate
+    for (held = 0; held < LANES; held = held + 1) begin : g_later
+      // only the sign of the commit number difference is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`DN_RSEQ_W-1:0] age = lane_seq_reg[held] - oldest_seq_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign still_later[held] = oldest_valid_reg & (age != {`DN_RSEQ_W{1'b0}}) &
+                                 ~age[`DN_RSEQ_W-1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (rst) begin
+        later_reg[lane] <= 1'b0;
+      end else if (answer_deliver && answer_lane == lane[LANE_W-1:0]) begin
+        later_reg[lane] <= head_later;
+      end else if (release_valid && release_lane == lane[LANE_W-1:0]) begin
+        later_reg[lane] <= 1'b0;
+      end else begin
+        later_reg[lane] <= later_reg[lane] & still_later[lane];
+      end
+      if (answer_deliver && answer_lane == lane[LANE_W-1:0]) begin
+        lane_seq_reg[lane] <= head_seq;
+      end
+    end
+  end
+
 
   // The delivered head leaves the list at once, so the next lookup of the
   // slot, which comes at least three cycles later, finds the packet behind.
@@ -454,17 +523,20 @@ module dn_resp_intake #(
             lane_state_reg[3*lane+:3] <= LANE_BUSY;
             pend_reg[lane]            <= answer_ahead;
             rewake_reg[lane]          <= ~answer_ahead;
+          end else if (answer_refused) begin
+            lane_state_reg[3*lane+:3] <= LANE_FREE;
+            rewake_reg[lane]          <= ~answer_ahead;
           end else if (answer_pushed) begin
             lane_state_reg[3*lane+:3] <= LANE_WANT;
           end else begin
             lane_state_reg[3*lane+:3] <= LANE_FREE;
           end
         end
-        // An empty answer behind a held packet gives the turn to the lane
-        // that holds it, which looks again after its release. A lane kept
-        // waiting for packets that have not arrived would hold a lane that
-        // other QPs need.
-        if (answer && head_rsp_empty && !answer_pushed && answer_ahead &&
+        // An empty or refused answer behind a held packet gives the turn to
+        // the lane that holds it, which looks again after its release. A
+        // lane kept waiting for packets that have not arrived would hold a
+        // lane that other QPs need.
+        if (((answer && head_rsp_empty && !answer_pushed) || answer_refused) && answer_ahead &&
             ahead_lane_reg[answer_lane] == lane[LANE_W-1:0]) begin
           keep_reg[lane] <= 1'b1;
         end
@@ -482,7 +554,7 @@ module dn_resp_intake #(
         lane_key_reg[lane]   <= wake_key;
         ahead_lane_reg[lane] <= wake_ahead;
       end
-      if ((answer_deliver && answer_lane == lane[LANE_W-1:0]) ||
+      if ((answer && !head_rsp_empty && answer_lane == lane[LANE_W-1:0]) ||
           (pend_reg[lane] && !ahead_now[lane])) begin
         rewake_key_reg[lane] <= lane_key_reg[lane];
       end
@@ -522,7 +594,7 @@ module dn_resp_intake #(
   endgenerate
 
   assign m_packet_data        = head_packet;
-  assign m_packet_seq         = head_rsp_data[PACKET_USED+:`DN_RSEQ_W];
+  assign m_packet_seq         = head_seq;
   assign m_packet_event_only  = head_rsp_data[RECORD_W-1];
   assign m_packet_event_valid = head_rsp_data[RECORD_W-2];
   assign m_packet_event       = head_event_full;

@@ -1524,6 +1524,31 @@ module tb;
     expect64(counter, 64'd6);
   endtask
 
+  // QP 100 holds two lanes with a SEND on a slow lkey and a WRITE, and its
+  // atomic waits behind them in the park list. Twelve QPs then each send an
+  // atomic and a WRITE, so every lane the SEND and WRITE free is wanted by a
+  // later atomic or by a WRITE that follows one. Every request must still be
+  // placed and answered, and QP 100's atomic must read its counter first.
+  task automatic lane_reservation_case();
+    rwqe_t w;
+    bit [63:0] counter;
+    slow_key_retries = 0;
+    slow_key_limit = 150;
+    w = random_rwqe(100, 0, 256, 0);
+    for (int k = 0; k < w.count; k++) w.key[k] = SLOW_LKEY;
+    send_message(100, w, 256, 0, next_index(100));
+    write_message(100, 64'h1_0000_0000 + 100 * 64'h100_0000, 500, 0, 0);
+    for (int qpn = 100; qpn <= 112; qpn++) begin
+      counter = 64'h0_3000_2000 + 64'(qpn) * 64;
+      write64(counter, 64'(qpn) * 1000);
+      atomic_request(qpn, `DN_OP_FETCH_ADD, 24'hb00, 0, counter, 64'd0, 64'd1, 64'(qpn) * 1000);
+      expect64(counter, 64'(qpn) * 1000 + 1);
+      if (qpn != 100) write_message(qpn, 64'h1_0000_0000 + qpn * 64'h100_0000, 300, 0, 0);
+    end
+    drain();
+    slow_key_limit = 0;
+  endtask
+
   // with atomics left out of the build an atomic is an invalid request
   task automatic atomic_refused();
     logic [`DN_RXPKT_W-1:0] p;
@@ -1995,6 +2020,20 @@ module tb;
       else $display("FAIL resp seed %0d: %0d errors", seed, errors);
       $finish;
     end
+
+    // the lane kept for the oldest parked atomic runs as its own test,
+    // resp_atomic_lanes
+`ifndef DN_NO_ATOMIC
+    if ($test$plusargs("atomic_lanes")) begin
+      phase_start = errors;
+      lane_reservation_case();
+      check_phase("lanes behind a parked atomic");
+      $display("phase lanes behind a parked atomic: %0d errors", errors - phase_start);
+      if (errors == 0) $display("PASS resp seed %0d", seed);
+      else $display("FAIL resp seed %0d: %0d errors", seed, errors);
+      $finish;
+    end
+`endif
 
     phase_start = errors;
     mixed_traffic(MESSAGES, 0);
