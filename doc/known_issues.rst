@@ -294,6 +294,19 @@ The faults and gaps known in the design are listed in the following table.
        10.4). At one request every two cycles this needs an atomic held for
        about 2,000 cycles, and no test produces it. A ticket carried in the
        park list's record would remove the bound.
+   * - NAK after an ACK for a failed placement write
+     - A placement write that host memory fails is answered with a NAK
+       remote operational error for the PSN of the packet that issued it,
+       even when an ACK covering that PSN has already left. The requester
+       then sees a NAK for a PSN it has retired. The responder keeps no
+       record of the ACKs that have left, so it cannot tell the two cases
+       apart.
+   * - Placement write errors of more than four QPs
+     - The responder holds each QP with a failed placement write in one of
+       four entries until the QP's error notice has come. A fifth QP failing
+       in that time is not recorded, and the bound checker fails. A QP
+       already in ERROR whose drop entry has left gets no second notice, so
+       its entry is kept until ``QP_CREATE`` or a move to RESET of the QP.
    * - Read data held back by the payload row skid
      - A row write that meets the reader on its bank waits in a skid of eight
        rows, and the DMA engine takes a read beat only while both skids have

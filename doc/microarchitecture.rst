@@ -88,6 +88,8 @@ Channel             Form       From        To              Payload              
                                                            ``DN_PIRSP``            with the producer index, fixed latency 2
 ``rqflush``         Stream     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR,
                                                                                    one range per error, which may be empty
+``rqnote``          Stream     resp        db              ``DN_RQNOTE``           RQ WQEs whose CQEs resp has handed on,
+                                                                                   and each ``qperr`` notice after them
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
 ``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
@@ -223,9 +225,9 @@ user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
 ``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its
 own tag below that field. The DMA engine keeps the user bits with the tag, and
 on an error response it names the owner in the ``dmaerr`` notice. Key fills
-are always fatal. Errors on the responder's reads and on reliability's READ
-response writes that name no QP are reported by those units themselves. The
-completion engine takes every notice as soon as it is initialized, and marks
+are always fatal. Errors on the responder's reads that name no QP, on the
+responder's writes and on reliability's READ response writes are reported by
+those units themselves. The completion engine takes every notice as soon as it is initialized, and marks
 the QP of a notice that names one in a pending bitmap, which feeds its error
 pipeline. Taking a notice therefore never waits on host memory. Read and write
 errors can come together at two a cycle, so the DMA engine holds
@@ -257,7 +259,12 @@ can put off a write of the command's own QP.
 The RQ and SRQ consumer indices are not in the line. The doorbell manager
 keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
-its context. The
+its context. For an RQ it also keeps the index past the last WQE whose CQE
+the responder has handed to the completion engine, named on ``rqnote``. The
+responder sends each ``qperr`` notice on ``rqnote`` after the WQEs it named
+before the notice, and hands over no RQ CQE of the QP after it, so the
+error's flush range starts at that index and covers a WQE that a request
+took but never completed. The
 owners are listed in the following table.
 
 =================================  ==========
@@ -866,6 +873,19 @@ head atomic, or while 112 later atomics hold tickets, so the table never
 returns another atomic's ticket and a ticket's age can be read from its
 sign.
 
+A receive CQE leaves the release stage once every host write issued before
+its packet's release has its response. The responder reads the error flag of
+its own write responses, and the DMA engine only counts those errors. A
+failed write names its QP in its user bits, and a queue holding the packet of
+each write in flight gives the PSN. The failure becomes a NAK remote
+operational error for that PSN and a marker in the completion queue. The
+first queued CQE of the QP that waited for the failed write leaves as the QP's
+error with status 6 (local access error), or the marker does when there is no
+such CQE, and so moves the QP to ERROR. Later releases of the QP and its other
+CQEs that waited for the write are dropped, and the doorbell manager flushes
+their receive WQEs. Each failure holds one of four entries until its marker
+has left and the QP's error notice has come.
+
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
 host).
@@ -1347,7 +1367,8 @@ a QP already in ERROR starts nothing.
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
 notice, at most one in any 16 cycles. The doorbell manager answers every
-notice with one receive flush range, which may be empty, and sends a further
+notice, as the responder passes it on, with one receive flush range, which
+may be empty, and sends a further
 range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
 and active bits, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival

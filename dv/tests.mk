@@ -262,8 +262,17 @@ top_rnr_retry.seeds         := 1 2
 TOP_TESTS                   += top_error_flush
 top_error_flush.seeds       := 1 2
 
+# QP moved to ERROR at a sweep of delays after a SEND took its receive WQE
+TOP_TESTS                   += top_error_flush_taken
+top_error_flush_taken.seeds := 1
+top_error_flush_taken.timeout := 1200
+
 TOP_TESTS                   += top_dma_error
 top_dma_error.seeds         := 1 2
+
+# Host memory errors on the responder's placement writes of a SEND and a WRITE
+TOP_TESTS                   += top_placement_write_error
+top_placement_write_error.seeds := 1 2
 
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2

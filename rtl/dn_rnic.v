@@ -154,6 +154,9 @@ module dn_rnic #(
   wire                          rqflush_valid;
   wire                          rqflush_ready;
   wire [        `DN_RQFL_W-1:0] rqflush_data;
+  wire                          rqnote_valid;
+  wire                          rqnote_ready;
+  wire [      `DN_RQNOTE_W-1:0] rqnote_data;
 
   // interrupt vectors
   wire                          vec_valid;
@@ -481,6 +484,9 @@ module dn_rnic #(
       .m_rqflush_valid (rqflush_valid),
       .m_rqflush_ready (rqflush_ready),
       .m_rqflush_data  (rqflush_data),
+      .s_rqnote_valid  (rqnote_valid),
+      .s_rqnote_ready  (rqnote_ready),
+      .s_rqnote_data   (rqnote_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),
       .s_cmd_valid     (cmd_valid),
@@ -1018,6 +1024,9 @@ module dn_rnic #(
       .m_rsperr_valid       (rsperr_valid),
       .m_rsperr_ready       (rsperr_ready),
       .m_rsperr_data        (rsperr_data),
+      .m_rqnote_valid       (rqnote_valid),
+      .m_rqnote_ready       (rqnote_ready),
+      .m_rqnote_data        (rqnote_data),
       .s_qperr_valid        (qperr_valid),
       .s_qperr_data         (qperr_data)
   );

@@ -100,6 +100,7 @@ rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
+rtl/resp/dn_resp_fail.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_event.v
 rtl/rel/dn_rel_rule.v

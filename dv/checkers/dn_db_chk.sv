@@ -26,7 +26,6 @@ module dn_db_chk (
     input logic                    flush_push,
     input logic                    flush_queue_ready,
     input logic                    s_qperr_valid,
-    input logic                    qperr_queue_ready,
     input logic                    err_set_ready,
     input logic                    set_queue_push,
     input logic                    set_queue_ready,
@@ -88,11 +87,6 @@ module dn_db_chk (
   // ==========================================================================
   // Queues that cannot push back
   // ==========================================================================
-  qperr_room :
-  assert property (@(posedge clk) disable iff (rst)
-      !rst && init_done && s_qperr_valid |-> qperr_queue_ready)
-  else $error("dn_db: qperr notice lost, queue full");
-
   err_set_room :
   assert property (@(posedge clk) disable iff (rst)
       !rst && init_done && s_qperr_valid |-> err_set_ready)
@@ -180,7 +174,6 @@ bind dn_db dn_db_chk dn_db_chk_inst (
     .flush_push       (u_rq.r1_valid_reg & u_rq.flush),
     .flush_queue_ready(u_rq.u_flush_queue.s_ready),
     .s_qperr_valid    (s_qperr_valid),
-    .qperr_queue_ready(u_rq.u_qperr_queue.s_ready),
     .err_set_ready    (u_err_set_queue.s_ready),
     .set_queue_push   (u_sq.s2_valid_reg & u_sq.s2_set_reg),
     .set_queue_ready  (u_sq.u_set_queue.s_ready),

@@ -199,6 +199,19 @@ module dn_resp_chk (
                    !(&dn_resp.u_intake.later_reg))
   else $error("every lane holds a request later than the oldest parked atomic");
 
+  // placement write errors and QP error notices are never lost
+  assert property (@(posedge clk) disable iff (rst)
+                   !dn_resp.u_release.u_fail.overflow)
+  else $error("a placement write error found no free entry");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.u_fail.write_first |-> dn_resp.u_release.u_fail.write_room)
+  else $error("a host write found its packet queue full");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.s_qperr_valid |-> dn_resp.u_release.notice_room)
+  else $error("a QP error notice found the notice queue full");
+
   // atomic tickets stay within the table and the sign of their age
   assert property (@(posedge clk) disable iff (rst)
                    dn_resp.u_atomic.tickets_out < 128)

@@ -5,29 +5,30 @@
 `include "dn_defs.vh"
 
 module dn_db_rq (
-    input  wire                   clk,
-    input  wire                   rst,
-    output wire                   init_done,
-    input  wire                   s_rqpi_valid,
-    output wire                   s_rqpi_ready,
-    input  wire [`DN_PIREQ_W-1:0] s_rqpi_data,
-    output wire                   m_rqpi_rsp_valid,
-    output wire [`DN_PIRSP_W-1:0] m_rqpi_rsp_data,
-    input  wire                   s_db_valid,
-    output wire                   s_db_ready,
-    input  wire                   s_db_srq,
-    input  wire [  `DN_QPN_W-1:0] s_db_qn,
-    input  wire [  `DN_IDX_W-1:0] s_db_pi,
-    input  wire                   s_qperr_valid,
-    input  wire [  `DN_QPN_W-1:0] s_qperr_qpn,
-    input  wire                   s_create_valid,
-    output wire                   s_create_ready,
-    input  wire                   s_create_srq,
-    input  wire [  `DN_QPN_W-1:0] s_create_qn,
-    output wire                   create_idle,
-    output wire                   m_rqflush_valid,
-    input  wire                   m_rqflush_ready,
-    output wire [ `DN_RQFL_W-1:0] m_rqflush_data
+    input  wire                    clk,
+    input  wire                    rst,
+    output wire                    init_done,
+    input  wire                    s_rqpi_valid,
+    output wire                    s_rqpi_ready,
+    input  wire [ `DN_PIREQ_W-1:0] s_rqpi_data,
+    output wire                    m_rqpi_rsp_valid,
+    output wire [ `DN_PIRSP_W-1:0] m_rqpi_rsp_data,
+    input  wire                    s_db_valid,
+    output wire                    s_db_ready,
+    input  wire                    s_db_srq,
+    input  wire [   `DN_QPN_W-1:0] s_db_qn,
+    input  wire [   `DN_IDX_W-1:0] s_db_pi,
+    input  wire                    s_note_valid,
+    output wire                    s_note_ready,
+    input  wire [`DN_RQNOTE_W-1:0] s_note_data,
+    input  wire                    s_create_valid,
+    output wire                    s_create_ready,
+    input  wire                    s_create_srq,
+    input  wire [   `DN_QPN_W-1:0] s_create_qn,
+    output wire                    create_idle,
+    output wire                    m_rqflush_valid,
+    input  wire                    m_rqflush_ready,
+    output wire [  `DN_RQFL_W-1:0] m_rqflush_data
 );
 
   // ==========================================================================
@@ -41,20 +42,22 @@ module dn_db_rq (
   localparam ROW_W = QPN_W - LANE_W;
   localparam ROWS = 1 << ROW_W;
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
-  localparam ENTRY_W = 2 * IDX_W + 1;
+  localparam ENTRY_W = 3 * IDX_W + 1;
   localparam ROW_BITS = LANES * ENTRY_W;
   localparam SRQ_W = 2 * IDX_W;
-  localparam QPERR_DEPTH = 8;
+  localparam NOTE_DEPTH = 4;
   localparam FLUSH_DEPTH = 4;
   localparam FLUSH_CW = 3;
 
-  // entry fields: error, producer index, consumer index
-  localparam ERR_BIT = 2 * IDX_W;
+  // entry fields: error, completed index, producer index, consumer index
+  localparam ERR_BIT = 3 * IDX_W;
+  localparam DONE_LOW = 2 * IDX_W;
 
-  localparam [1:0] OP_TAKE = 2'd0;
-  localparam [1:0] OP_DOORBELL = 2'd1;
-  localparam [1:0] OP_ERROR = 2'd2;
-  localparam [1:0] OP_CREATE = 2'd3;
+  localparam [2:0] OP_TAKE = 3'd0;
+  localparam [2:0] OP_DOORBELL = 3'd1;
+  localparam [2:0] OP_ERROR = 3'd2;
+  localparam [2:0] OP_CREATE = 3'd3;
+  localparam [2:0] OP_DONE = 3'd4;
 
   // ==========================================================================
   // Clear after reset
@@ -79,32 +82,33 @@ module dn_db_rq (
   assign init_done = walk_done_reg;
 
   // ==========================================================================
-  // Error notices
+  // Responder notices
   // ==========================================================================
-  // qperr has no ready, so notices wait here for a free pipeline cycle
-  wire             qperr_queue_valid;
-  wire             qperr_valid;
-  wire [QPN_W-1:0] qperr_qpn;
-  wire             qperr_go;
-  wire             flush_room;
+  // The responder names each receive WQE whose CQE it has handed to the
+  // completion engine, and passes each QP error notice on after the WQEs it
+  // named before the notice. An error's flush range therefore starts at the
+  // first WQE without a CQE.
+  wire                    note_room;
+  wire                    note_queue_valid;
+  wire [`DN_RQNOTE_W-1:0] note;
+  wire                    note_error;
+  wire                    qperr_valid;
+  wire                    note_done_valid;
+  wire                    note_go;
+  wire                    flush_room;
 
   dn_fifo #(
-      .WIDTH(QPN_W),
-      .DEPTH(QPERR_DEPTH)
-  ) u_qperr_queue (
+      .WIDTH(`DN_RQNOTE_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_note_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_qperr_valid & walk_done_reg),
-      // a notice cannot wait; the bound checker asserts the room
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
-      .s_data (s_qperr_qpn),
-      .m_valid(qperr_queue_valid),
-      .m_ready(qperr_go),
-      .m_data (qperr_qpn),
+      .s_valid(s_note_valid & walk_done_reg),
+      .s_ready(note_room),
+      .s_data (s_note_data),
+      .m_valid(note_queue_valid),
+      .m_ready(note_go),
+      .m_data (note),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
@@ -113,7 +117,10 @@ module dn_db_rq (
   );
 
   // an error always sends a flush range, so it waits for room like a doorbell
-  assign qperr_valid = qperr_queue_valid & flush_room;
+  assign s_note_ready    = note_room & walk_done_reg;
+  assign note_error      = note[`DN_RQNOTE_ERROR];
+  assign qperr_valid     = note_queue_valid & note_error & flush_room;
+  assign note_done_valid = note_queue_valid & ~note_error;
 
   // ==========================================================================
   // Operation select
@@ -124,16 +131,17 @@ module dn_db_rq (
   wire             create_go;
   wire             db_go;
   reg              r0_valid;
-  reg  [      1:0] r0_op;
+  reg  [      2:0] r0_op;
   reg              r0_srq;
   reg              r0_take;
   reg  [QPN_W-1:0] r0_qn;
   reg  [IDX_W-1:0] r0_pi;
+  wire             note_ok = qperr_valid | note_done_valid;
 
   assign take_go        = s_rqpi_valid & ready_all;
   assign create_go      = ~s_rqpi_valid & s_create_valid & ready_all;
-  assign qperr_go       = ~s_rqpi_valid & ~s_create_valid & qperr_valid & ready_all;
-  assign db_go          = ~s_rqpi_valid & ~s_create_valid & ~qperr_valid & s_db_valid & ready_all &
+  assign note_go        = ~s_rqpi_valid & ~s_create_valid & note_ok & ready_all;
+  assign db_go          = ~s_rqpi_valid & ~s_create_valid & ~note_ok & s_db_valid & ready_all &
                           (s_db_srq | flush_room);
 
   assign s_rqpi_ready   = ready_all;
@@ -141,7 +149,7 @@ module dn_db_rq (
   assign s_db_ready     = db_go;
 
   always @* begin
-    r0_valid = take_go | create_go | qperr_go | db_go;
+    r0_valid = take_go | create_go | note_go | db_go;
     r0_op    = OP_TAKE;
     r0_srq   = 1'b0;
     r0_take  = 1'b0;
@@ -154,9 +162,10 @@ module dn_db_rq (
       r0_op  = OP_CREATE;
       r0_srq = s_create_srq;
       r0_qn  = s_create_qn;
-    end else if (qperr_go) begin
-      r0_op = OP_ERROR;
-      r0_qn = qperr_qpn;
+    end else if (note_go) begin
+      r0_op = note_error ? OP_ERROR : OP_DONE;
+      r0_qn = note[`DN_RQNOTE_QPN];
+      r0_pi = note[`DN_RQNOTE_INDEX];
     end else if (db_go) begin
       r0_op  = OP_DOORBELL;
       r0_srq = s_db_srq;
@@ -232,7 +241,7 @@ module dn_db_rq (
   // Read stage
   // ==========================================================================
   reg             r1_valid_reg;
-  reg [      1:0] r1_op_reg;
+  reg [      2:0] r1_op_reg;
   reg             r1_srq_reg;
   reg             r1_take_reg;
   reg [QPN_W-1:0] r1_qn_reg;
@@ -270,6 +279,7 @@ module dn_db_rq (
   reg  [ROW_BITS-1:0] rq_row_next;
   wire [   IDX_W-1:0] cur_pi;
   wire [   IDX_W-1:0] cur_ci;
+  wire [   IDX_W-1:0] cur_done;
   wire                cur_err;
 
   assign r1_row          = r1_qn_reg[QPN_W-1:LANE_W];
@@ -291,12 +301,13 @@ module dn_db_rq (
     end else begin
       srq_entry = srq_ram_entry;
     end
-    entry = r1_srq_reg ? {1'b0, srq_entry} : rq_row[r1_lane*ENTRY_W+:ENTRY_W];
+    entry = r1_srq_reg ? {{(IDX_W + 1) {1'b0}}, srq_entry} : rq_row[r1_lane*ENTRY_W+:ENTRY_W];
   end
 
-  assign cur_err = entry[ERR_BIT];
-  assign cur_pi  = entry[ERR_BIT-1:IDX_W];
-  assign cur_ci  = entry[IDX_W-1:0];
+  assign cur_err  = entry[ERR_BIT];
+  assign cur_done = entry[ERR_BIT-1:DONE_LOW];
+  assign cur_pi   = entry[DONE_LOW-1:IDX_W];
+  assign cur_ci   = entry[IDX_W-1:0];
 
   always @* begin
     entry_next  = entry;
@@ -311,20 +322,28 @@ module dn_db_rq (
         end
       end
       OP_DOORBELL: begin
-        entry_next[ERR_BIT-1:IDX_W] = r1_pi_reg;
-        write_entry                 = !r1_srq_reg || r1_srq_in_range;
+        entry_next[DONE_LOW-1:IDX_W] = r1_pi_reg;
+        write_entry                  = !r1_srq_reg || r1_srq_in_range;
         if (!r1_srq_reg && cur_err && cur_ci != r1_pi_reg) begin
-          entry_next[IDX_W-1:0] = r1_pi_reg;
-          flush                 = 1'b1;
+          entry_next[IDX_W-1:0]          = r1_pi_reg;
+          entry_next[ERR_BIT-1:DONE_LOW] = r1_pi_reg;
+          flush                          = 1'b1;
         end
       end
       // The range may be empty. The completion engine then learns that no
-      // receive WQE is left to flush before it posts the error event.
+      // receive WQE is left to flush before it posts the error event. It
+      // starts at the first WQE without a CQE, so a WQE that a request took
+      // before the error and whose CQE was never handed over is flushed.
       OP_ERROR: begin
-        entry_next[ERR_BIT]   = 1'b1;
-        entry_next[IDX_W-1:0] = cur_pi;
-        write_entry           = 1'b1;
-        flush                 = 1'b1;
+        entry_next[ERR_BIT]            = 1'b1;
+        entry_next[IDX_W-1:0]          = cur_pi;
+        entry_next[ERR_BIT-1:DONE_LOW] = cur_pi;
+        write_entry                    = 1'b1;
+        flush                          = 1'b1;
+      end
+      OP_DONE: begin
+        entry_next[ERR_BIT-1:DONE_LOW] = r1_pi_reg + 1'b1;
+        write_entry                    = !cur_err;
       end
       default: begin
         entry_next  = {ENTRY_W{1'b0}};
@@ -375,13 +394,14 @@ module dn_db_rq (
   wire [`DN_RQFL_W-1:0] flush_range;
   wire                  r1_may_flush = r1_valid_reg &&
                                        (r1_op_reg == OP_DOORBELL || r1_op_reg == OP_ERROR);
+  wire                  r1_error = r1_op_reg == OP_ERROR;
 
   assign flush_room = ({1'b0, flush_count} + {{FLUSH_CW{1'b0}}, r1_may_flush}) <
                       FLUSH_DEPTH[FLUSH_CW:0];
 
   assign flush_range[`DN_RQFL_QPN] = r1_qn_reg;
-  assign flush_range[`DN_RQFL_CI]  = cur_ci;
-  assign flush_range[`DN_RQFL_PI]  = entry_next[ERR_BIT-1:IDX_W];
+  assign flush_range[`DN_RQFL_CI]  = r1_error ? cur_done : cur_ci;
+  assign flush_range[`DN_RQFL_PI]  = entry_next[DONE_LOW-1:IDX_W];
 
   dn_fifo #(
       .WIDTH(`DN_RQFL_W),

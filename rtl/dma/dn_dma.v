@@ -272,9 +272,9 @@ module dn_dma (
   // Error notices
   // ==========================================================================
   // The owner is decided here from the client and the user field. Key fills
-  // are global. The responder reports errors on its own reads, and
-  // reliability on its placement writes, unless the transfer names a QP, so
-  // those notices only count.
+  // are global. The responder reports errors on its own reads unless the
+  // transfer names a QP, and on all its writes, and reliability on its
+  // placement writes, so those notices only count.
   reg [ERR_W-1:0] rd_err_notice;
   reg [ERR_W-1:0] wr_err_notice;
 
@@ -296,7 +296,8 @@ module dn_dma (
     wr_err_notice[`DN_DMAERR_WRITE]  = 1'b1;
     wr_err_notice[`DN_DMAERR_USER]   = {4'd0, wr_err_user};
     wr_err_notice[`DN_DMAERR_QPN]    = wr_err_user[`DN_WRUSER_QPN];
-    if ({1'b0, wr_err_client} == `DN_DMAC_RELWR) begin
+    if (({1'b0, wr_err_client} == `DN_DMAC_RELWR) ||
+        ({1'b0, wr_err_client} == `DN_DMAC_RSPWR)) begin
       wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else if (wr_err_user[`DN_WRUSER_QPV]) begin
       wr_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;

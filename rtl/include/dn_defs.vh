@@ -586,12 +586,20 @@
 `define DN_PIRSP_PI             32:17
 
 // receive flush range, doorbell manager to completion engine: indices from
-// consumer to producer of a QP in ERROR, sent on the error and on every later
-// RQ doorbell
+// the first receive WQE without a CQE to the producer of a QP in ERROR, sent
+// on the error, and from consumer to producer on every later RQ doorbell
 `define DN_RQFL_W               46
 `define DN_RQFL_QPN             13:0
 `define DN_RQFL_CI              29:14
 `define DN_RQFL_PI              45:30
+
+// receive queue notice, responder to doorbell manager: a receive WQE whose
+// CQE was handed to the completion engine, or a QP error, in the order the
+// responder saw them
+`define DN_RQNOTE_W             31
+`define DN_RQNOTE_QPN           13:0
+`define DN_RQNOTE_INDEX         29:14
+`define DN_RQNOTE_ERROR         30
 
 // context lookup request: qpn, pin kind, client tag
 `define DN_CTXREQ_W             24

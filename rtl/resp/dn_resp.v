@@ -68,17 +68,12 @@ module dn_resp #(
     input  wire [`DN_RDDAT_W-1:0] s_rsprd_rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // host writes
+    // host writes, tracked by the write numbers, and their responses
     output wire                    m_rspwr_valid,
     input  wire                    m_rspwr_ready,
     output wire [`DN_WRBEAT_W-1:0] m_rspwr_data,
-    // write completion is tracked by the write numbers
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    s_rspwr_rsp_valid,
     input  wire [`DN_WRDONE_W-1:0] s_rspwr_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
     input  wire [ `DN_WRNUM_W-1:0] wr_issued,
     input  wire [ `DN_WRNUM_W-1:0] wr_done,
 
@@ -103,7 +98,12 @@ module dn_resp #(
     output wire [`DN_CPL_W-1:0] m_rcpl_data,
     output wire                 m_rsperr_valid,
     input  wire                 m_rsperr_ready,
-    output wire [`DN_CPL_W-1:0] m_rsperr_data
+    output wire [`DN_CPL_W-1:0] m_rsperr_data,
+
+    // receive WQEs with a CQE and QP errors, to the doorbell manager
+    output wire                    m_rqnote_valid,
+    input  wire                    m_rqnote_ready,
+    output wire [`DN_RQNOTE_W-1:0] m_rqnote_data
 );
 
   // ==========================================================================
@@ -130,9 +130,11 @@ module dn_resp #(
   wire pkey_valid_out;
   wire rsprd_valid_out;
   wire rspwr_valid_out;
+  wire host_go;
   wire rjob_valid_out;
   wire rcpl_valid_out;
   wire rsperr_valid_out;
+  wire rqnote_valid_out;
   wire rxdone_valid_out;
   wire punpin_valid_out;
   wire rxreq_ready_out;
@@ -146,10 +148,11 @@ module dn_resp #(
   assign m_rconn_valid       = rconn_valid_out & ~rst;
   assign m_pkey_valid        = pkey_valid_out & ~rst;
   assign m_rsprd_valid       = rsprd_valid_out & ~rst;
-  assign m_rspwr_valid       = rspwr_valid_out & ~rst;
+  assign m_rspwr_valid       = rspwr_valid_out & host_go & ~rst;
   assign m_rjob_valid        = rjob_valid_out & ~rst;
   assign m_rcpl_valid        = rcpl_valid_out & ~rst;
   assign m_rsperr_valid      = rsperr_valid_out & ~rst;
+  assign m_rqnote_valid      = rqnote_valid_out & ~rst;
   assign m_rxdone_resp_valid = rxdone_valid_out & ~rst;
   assign m_punpin_valid      = punpin_valid_out & ~rst;
   assign s_rxreq_ready       = rxreq_ready_out & ~atomic_window_full & ~rst;
@@ -601,6 +604,8 @@ module dn_resp #(
   // ==========================================================================
   wire              write_taken;
   wire [LANE_W-1:0] write_lane;
+  wire [LANE_W-1:0] host_lane;
+  wire              host_room;
 
   dn_resp_hostwr #(
       .LANES (LANES),
@@ -628,9 +633,30 @@ module dn_resp #(
       .write_taken          (write_taken),
       .write_lane           (write_lane),
       .m_rspwr_valid        (rspwr_valid_out),
-      .m_rspwr_ready        (m_rspwr_ready),
-      .m_rspwr_data         (m_rspwr_data)
+      .m_rspwr_ready        (m_rspwr_ready & host_go),
+      .m_rspwr_data         (m_rspwr_data),
+      .m_rspwr_lane         (host_lane)
   );
+
+  // packet of each host write, named at its first beat, which waits for room
+  // to name it
+  reg                    host_open_reg;
+  wire                   host_fire = rspwr_valid_out & m_rspwr_ready & host_go;
+  // the PSN and slot of the writing lane's packet are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_RXPKT_W-1:0] host_packet = release_packet[host_lane*`DN_RXPKT_W+:`DN_RXPKT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   host_first = host_fire & ~host_open_reg;
+
+  assign host_go = host_open_reg | host_room;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      host_open_reg <= 1'b0;
+    end else if (host_fire) begin
+      host_open_reg <= ~m_rspwr_data[`DN_WRBEAT_LAST];
+    end
+  end
 
   // a ring entry written to the host also fills the entry cache
   wire ring_fill = write_taken & write_ring[write_lane];
@@ -688,6 +714,23 @@ module dn_resp #(
   );
 
   // ==========================================================================
+  // QP resets
+  // ==========================================================================
+  // QP_CREATE and a move to RESET end what is kept of a QP's failed writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cmd_state = s_cmd_data[`DN_CMD_ARG1];
+  wire [31:0] cmd_qpn = s_cmd_data[`DN_CMD_ARG0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] cmd_op = s_cmd_data[`DN_CMD_OP];
+  wire qp_clear_valid;
+  wire [`DN_QPN_W-1:0] qp_clear_qpn;
+
+  assign qp_clear_valid = s_cmd_valid & ((cmd_op == `DN_CMD_QP_CREATE) |
+                                         ((cmd_op == `DN_CMD_QP_MODIFY) &
+                                          (cmd_state[2:0] == `DN_QPS_RESET)));
+  assign qp_clear_qpn = cmd_qpn[`DN_QPN_W-1:0];
+
+  // ==========================================================================
   // Release, completions and errors
   // ==========================================================================
   wire                     update_valid;
@@ -715,6 +758,12 @@ module dn_resp #(
       .rst                   (rst),
       .wr_issued             (wr_issued),
       .wr_done               (wr_done),
+      .write_first           (host_first),
+      .write_room            (host_room),
+      .write_psn             (host_packet[`DN_RXPKT_PSN]),
+      .write_cslot           (host_packet[`DN_RXPKT_CSLOT]),
+      .s_wrrsp_valid         (s_rspwr_rsp_valid),
+      .s_wrrsp_data          (s_rspwr_rsp_data),
       .s_release_valid       (release_valid),
       .s_release_ready       (release_ready),
       .s_release_packet      (release_packet),
@@ -735,6 +784,8 @@ module dn_resp #(
       .drop_active           (drop_active),
       .s_qperr_valid         (s_qperr_valid),
       .s_qperr_data          (s_qperr_data),
+      .qp_clear_valid        (qp_clear_valid),
+      .qp_clear_qpn          (qp_clear_qpn),
       .rxdone_valid          (rxdone_valid_out),
       .rxdone_data           (rxdone_data_out),
       .punpin_valid          (punpin_valid_out),
@@ -745,6 +796,9 @@ module dn_resp #(
       .m_rsperr_valid        (rsperr_valid_out),
       .m_rsperr_ready        (m_rsperr_ready),
       .m_rsperr_data         (m_rsperr_data),
+      .m_rqnote_valid        (rqnote_valid_out),
+      .m_rqnote_ready        (m_rqnote_ready),
+      .m_rqnote_data         (m_rqnote_data),
       .m_update_valid        (update_valid),
       .m_update_ready        (update_ready),
       .m_update_qpn          (update_qpn),

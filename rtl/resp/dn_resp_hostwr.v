@@ -39,7 +39,8 @@ module dn_resp_hostwr #(
     // host writes
     output wire                    m_rspwr_valid,
     input  wire                    m_rspwr_ready,
-    output wire [`DN_WRBEAT_W-1:0] m_rspwr_data
+    output wire [`DN_WRBEAT_W-1:0] m_rspwr_data,
+    output wire [      LANE_W-1:0] m_rspwr_lane
 );
 
   // ==========================================================================
@@ -147,6 +148,7 @@ module dn_resp_hostwr #(
   assign m_rspwr_valid = lane_write | beat_valid;
   assign m_rspwr_data  = lane_write ? s_write_data[write_lane*`DN_WRBEAT_W+:`DN_WRBEAT_W] :
                                       beat_owned;
+  assign m_rspwr_lane  = lane_write ? write_lane : beat_lane;
   assign beat_ready    = m_rspwr_ready & ~lane_write;
   assign write_taken   = m_rspwr_ready & lane_write;
   assign s_write_ready = write_taken ? write_grant : {LANES{1'b0}};

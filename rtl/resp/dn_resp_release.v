@@ -14,6 +14,14 @@ module dn_resp_release #(
     input wire [`DN_WRNUM_W-1:0] wr_issued,
     input wire [`DN_WRNUM_W-1:0] wr_done,
 
+    // host writes by first beat, and their responses
+    input  wire                    write_first,
+    output wire                    write_room,
+    input  wire [   `DN_PSN_W-1:0] write_psn,
+    input  wire [ `DN_CSLOT_W-1:0] write_cslot,
+    input  wire                    s_wrrsp_valid,
+    input  wire [`DN_WRDONE_W-1:0] s_wrrsp_data,
+
     // finished packets of the lanes
     input  wire [            LANES-1:0] s_release_valid,
     output wire [            LANES-1:0] s_release_ready,
@@ -42,6 +50,8 @@ module dn_resp_release #(
     input  wire [            DROPS-1:0] drop_active,
     input  wire                         s_qperr_valid,
     input  wire [      `DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                         qp_clear_valid,
+    input  wire [        `DN_QPN_W-1:0] qp_clear_qpn,
 
     // packet cells and pin
     output reg                    rxdone_valid,
@@ -56,6 +66,11 @@ module dn_resp_release #(
     output wire                 m_rsperr_valid,
     input  wire                 m_rsperr_ready,
     output wire [`DN_CPL_W-1:0] m_rsperr_data,
+
+    // receive WQEs with a CQE and QP errors, in order, to the doorbell manager
+    output wire                    m_rqnote_valid,
+    input  wire                    m_rqnote_ready,
+    output wire [`DN_RQNOTE_W-1:0] m_rqnote_data,
 
     // response state updates
     output wire                     m_update_valid,
@@ -83,6 +98,9 @@ module dn_resp_release #(
   localparam ERROR_DEPTH = 4;
   localparam UPDATE_DEPTH = 4;
   localparam DRAIN_W = 6;
+  localparam COUNT_W = 6;
+  localparam NOTE_DEPTH = 4;
+  localparam NOTE_W = 3;
 
   localparam ERROR_NONE = 3'd0;
   localparam ERROR_LENGTH = 3'd1;
@@ -189,8 +207,16 @@ module dn_resp_release #(
   reg [`DN_QPN_W-1:0] err_qpn_reg[0:DROPS-1];
   reg [`DN_CSLOT_W-1:0] err_cslot_reg[0:DROPS-1];
   reg [DRAIN_W-1:0] err_drain_reg[0:DROPS-1];
+  reg [COUNT_W-1:0] err_tail_reg[0:DROPS-1];
+  reg [DROPS-1:0] err_tail_left;
+  wire [COUNT_W-1:0] cpl_pushed;
+  wire [COUNT_W-1:0] cpl_popped;
   reg [DROPS-1:0] err_hit;
   reg [DROPS-1:0] err_notice_hit;
+  reg [DROPS-1:0] err_new_hit;
+  reg [DROPS-1:0] err_head_hit;
+  wire [`DN_QPN_W-1:0] fail_new_qpn;
+  wire [`DN_QPN_W-1:0] cpl_qpn;
   reg [DROPS-1:0] err_free_first;
   reg err_free_found;
   integer slot;
@@ -203,6 +229,9 @@ module dn_resp_release #(
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
       err_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == qpn);
       err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == notice_qpn);
+      err_new_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == fail_new_qpn);
+      err_head_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cpl_qpn);
+      err_tail_left[slot] = err_tail_reg[slot] != cpl_popped;
       if (!err_valid_reg[slot] && !err_free_found) begin
         err_free_first[slot] = 1'b1;
         err_free_found       = 1'b1;
@@ -210,7 +239,8 @@ module dn_resp_release #(
     end
   end
 
-  wire dropped = r1_dropped_reg | (|err_hit);
+  wire release_failed;
+  wire dropped = r1_dropped_reg | (|err_hit) | release_failed;
   wire local_error = r1_valid_reg & ~r1_event_only_reg & ~dropped & (r1_error_reg != ERROR_NONE);
   wire completes = r1_valid_reg & ~r1_event_only_reg & ~dropped & (r1_error_reg == ERROR_NONE) &
                    is_new & r1_packet_reg[`DN_RXPKT_MSG_LAST] & takes_rwqe;
@@ -218,7 +248,8 @@ module dn_resp_release #(
 
   // An entry stays while its QP's slot still holds parked work, and after
   // the QP error notice for as long as the commit stage may still be sending
-  // packets of the QP that were committed before the error.
+  // packets of the QP that were committed before the error, and until every
+  // completion queued before the notice has left the completion queue.
   always @(posedge clk) begin
     if (rst) begin
       err_valid_reg <= {DROPS{1'b0}};
@@ -226,7 +257,7 @@ module dn_resp_release #(
     end else begin
       for (slot = 0; slot < DROPS; slot = slot + 1) begin
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
-            err_drain_reg[slot] == {DRAIN_W{1'b0}}) begin
+            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot]) begin
           err_valid_reg[slot] <= 1'b0;
         end
         if (s_qperr_valid & err_notice_hit[slot]) begin
@@ -244,12 +275,14 @@ module dn_resp_release #(
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
       if (s_qperr_valid & (err_notice_hit[slot] | (notice_enter & err_free_first[slot]))) begin
         err_drain_reg[slot] <= {DRAIN_W{1'b1}};
+        err_tail_reg[slot]  <= cpl_pushed;
       end else if (err_drain_reg[slot] != {DRAIN_W{1'b0}}) begin
         err_drain_reg[slot] <= err_drain_reg[slot] - 1'b1;
       end
       if (local_error & err_free_first[slot]) begin
         err_qpn_reg[slot]   <= qpn;
         err_cslot_reg[slot] <= cslot;
+        err_tail_reg[slot]  <= cpl_pushed;
       end else if (notice_enter & err_free_first[slot]) begin
         err_qpn_reg[slot]   <= notice_qpn;
         err_cslot_reg[slot] <= s_qperr_data[`DN_QPERR_CSLOT];
@@ -290,45 +323,194 @@ module dn_resp_release #(
     cpl_in[`DN_CPL_SRQN]     = request_srq ? r1_srqn_reg : {`DN_SRQN_W{1'b0}};
   end
 
-  wire                     cpl_valid;
-  wire [`DN_CPL_W+SEQ_W:0] cpl_out;
-  wire [              4:0] cpl_count;
-  wire                     cpl_ripe;
-  wire                     cpl_marker;
-  wire                     rcpl_out;
-  wire                     rsperr_pop;
+  wire                       cpl_valid;
+  wire [`DN_CPL_W+SEQ_W+1:0] cpl_out;
+  wire [                4:0] cpl_count;
+  wire                       cpl_ripe;
+  wire                       cpl_marker;
+  wire                       rcpl_out;
+  wire                       rsperr_pop;
+
+  // ==========================================================================
+  // Placement write errors
+  // ==========================================================================
+  wire                       fail_valid;
+  wire                       fail_ready;
+  wire [      `DN_QPN_W-1:0] fail_qpn;
+  wire [    `DN_CSLOT_W-1:0] fail_cslot;
+  wire [      `DN_PSN_W-1:0] fail_psn;
+  wire [          SEQ_W-1:0] fail_mark;
+  wire                       head_failed;
+  wire                       head_first;
+  wire [                2:0] update_count;
+  wire                       cpl_pop;
+  wire                       cpl_push;
+  wire [      `DN_CPL_W-1:0] error_head;
+  wire                       cpl_fail_marker;
+  wire [          SEQ_W-1:0] cpl_number;
+  // the checker reads the overflow flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       fail_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dn_resp_fail u_fail (
+      .clk           (clk),
+      .rst           (rst),
+      .write_first   (write_first),
+      .write_room    (write_room),
+      .write_psn     (write_psn),
+      .write_cslot   (write_cslot),
+      .s_rsp_valid   (s_wrrsp_valid),
+      .s_rsp_data    (s_wrrsp_data),
+      .wr_done       (wr_done),
+      .release_qpn   (qpn),
+      .release_failed(release_failed),
+      .head_qpn      (cpl_qpn),
+      .head_mark     (cpl_number),
+      .head_marker   (cpl_fail_marker),
+      .head_failed   (head_failed),
+      .head_first    (head_first),
+      .head_pop      (cpl_pop),
+      .m_fail_valid  (fail_valid),
+      .m_fail_ready  (fail_ready),
+      .m_fail_qpn    (fail_qpn),
+      .m_fail_cslot  (fail_cslot),
+      .m_fail_psn    (fail_psn),
+      .m_fail_mark   (fail_mark),
+      .s_qperr_valid (s_qperr_valid),
+      .s_qperr_qpn   (notice_qpn),
+      .new_qpn       (fail_new_qpn),
+      .new_known     (|err_new_hit),
+      .head_known    (|err_head_hit),
+      .clear_valid   (qp_clear_valid),
+      .clear_qpn     (qp_clear_qpn),
+      .overflow      (fail_overflow)
+  );
+
+  // A failure sends its NAK and its marker once stage 1 is empty, and no
+  // release is taken while it waits.
+  assign fail_ready = ~r1_valid_reg & (cpl_count < CPL_DEPTH) & (update_count < UPDATE_DEPTH);
+  wire fail_push = fail_valid & fail_ready;
+
+  reg [`DN_CPL_W-1:0] fail_in;
+
+  always @* begin
+    fail_in                 = {`DN_CPL_W{1'b0}};
+    fail_in[`DN_CPL_QPN]    = fail_qpn;
+    fail_in[`DN_CPL_STATUS] = `DN_CQS_LOC_ACCESS_ERR;
+  end
 
   // The write number is taken after the packet's last beat has been issued.
   // An error leaves a marker here and its completion in the error queue, so
-  // it is sent after every earlier receive completion.
+  // it is sent after every earlier receive completion. A placement write
+  // error leaves a marker of its own.
+  wire [`DN_CPL_W+SEQ_W+1:0] cpl_entry = fail_push ? {1'b1, 1'b0, fail_mark, fail_in} :
+                                                     {1'b0, local_error, wr_issued, cpl_in};
+
   dn_fifo #(
-      .WIDTH(`DN_CPL_W + SEQ_W + 1),
+      .WIDTH(`DN_CPL_W + SEQ_W + 2),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(completes | local_error),
+      .s_valid(cpl_push),
       // room is checked before the release is taken
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({local_error, wr_issued, cpl_in}),
+      .s_data (cpl_entry),
       .m_valid(cpl_valid),
-      .m_ready((rcpl_out & m_rcpl_ready) | rsperr_pop),
+      .m_ready(cpl_pop),
       .m_data (cpl_out),
       .count  (cpl_count)
   );
 
-  wire [SEQ_W-1:0] cpl_number = cpl_out[`DN_CPL_W+:SEQ_W];
-  wire [SEQ_W-1:0] cpl_wait = wr_done - cpl_number;
+  // The write count is read a cycle late, so a failed write is known before
+  // any completion that waited for it is ripe.
+  reg [SEQ_W-1:0] cpl_done_reg;
 
-  assign cpl_ripe     = cpl_valid & ~cpl_wait[SEQ_W-1];
-  assign cpl_marker   = cpl_out[`DN_CPL_W+SEQ_W];
-  assign rcpl_out     = cpl_ripe & ~cpl_marker;
+  always @(posedge clk) begin
+    cpl_done_reg <= wr_done;
+  end
+
+  wire [SEQ_W-1:0] cpl_wait = cpl_done_reg - cpl_number;
+
+  assign cpl_number      = cpl_out[`DN_CPL_W+:SEQ_W];
+  assign cpl_qpn         = cpl_out[`DN_CPL_QPN];
+  assign cpl_ripe        = cpl_valid & ~cpl_wait[SEQ_W-1];
+  assign cpl_marker      = cpl_out[`DN_CPL_W+SEQ_W];
+  assign cpl_fail_marker = cpl_out[`DN_CPL_W+SEQ_W+1];
+
+  // queue head against the drop set
+  // only the SRQ flag is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] cpl_flags = cpl_out[`DN_CPL_FLAGS];
+  wire [7:0] error_head_flags = error_head[`DN_CPL_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire head_rq = ~cpl_flags[`DN_CQEF_SRQ];
+  wire head_noticed = |(err_head_hit & ~err_local_reg);
+  wire error_rq = (error_head[`DN_CPL_OPCODE] == 8'd0) | ~error_head_flags[`DN_CQEF_SRQ];
+  wire note_room;
+  reg offer_hold_reg;
+
+  // An RQ CQE still queued when its QP's error notice comes is dropped, and
+  // the doorbell manager flushes its WQE. A CQE already offered is handed
+  // over whatever comes meanwhile.
+  wire notice_drop = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & head_noticed & head_rq &
+                     ~offer_hold_reg;
+  wire marker_drop = cpl_ripe & cpl_marker & head_noticed & error_rq & ~offer_hold_reg;
+
+  // The first completion that waited for a failed write, or the failure's
+  // marker when there is none, becomes the QP's error. The others are
+  // dropped.
+  wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
+  wire fail_drop = cpl_ripe & ~cpl_marker & ((head_failed & ~head_first) |
+                                              (cpl_fail_marker & ~head_failed));
+  reg [`DN_CPL_W-1:0] fail_error;
+
+  always @* begin
+    fail_error                 = cpl_out[`DN_CPL_W-1:0];
+    fail_error[`DN_CPL_STATUS] = `DN_CQS_LOC_ACCESS_ERR;
+  end
+
+  assign rcpl_out = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & ~head_failed & ~notice_drop &
+                    note_room;
   assign m_rcpl_valid = rcpl_out;
-  assign m_rcpl_data  = cpl_out[`DN_CPL_W-1:0];
+  assign m_rcpl_data = cpl_out[`DN_CPL_W-1:0];
+  assign cpl_pop = (rcpl_out & m_rcpl_ready) | rsperr_pop | fail_drop | notice_drop | marker_drop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offer_hold_reg <= 1'b0;
+    end else begin
+      offer_hold_reg <= (rcpl_out & ~m_rcpl_ready) | (m_rsperr_valid & ~m_rsperr_ready);
+    end
+  end
+
+  // completion queue positions, to hold a drop entry until the completions
+  // queued before its notice have left
+  reg [COUNT_W-1:0] cpl_pushed_reg;
+  reg [COUNT_W-1:0] cpl_popped_reg;
+  assign cpl_push = completes | local_error | fail_push;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_pushed_reg <= {COUNT_W{1'b0}};
+      cpl_popped_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (cpl_push) begin
+        cpl_pushed_reg <= cpl_pushed_reg + 1'b1;
+      end
+      if (cpl_pop) begin
+        cpl_popped_reg <= cpl_popped_reg + 1'b1;
+      end
+    end
+  end
+
+  assign cpl_pushed = cpl_pushed_reg + {{(COUNT_W - 1) {1'b0}}, cpl_push};
+  assign cpl_popped = cpl_popped_reg;
 
   // ==========================================================================
   // Errors after commit: the QP goes to ERROR with a NAK
@@ -393,13 +575,105 @@ module dn_resp_release #(
       // slang lint_on empty-output-connection
       .s_data (error_in),
       .m_valid(error_head_valid),
-      .m_ready(rsperr_pop),
-      .m_data (m_rsperr_data),
+      .m_ready((rsperr_pop & ~fail_report) | marker_drop),
+      .m_data (error_head),
       .count  (error_count)
   );
 
-  assign m_rsperr_valid = cpl_ripe & cpl_marker & error_head_valid;
-  assign rsperr_pop     = m_rsperr_valid & m_rsperr_ready;
+  assign m_rsperr_valid = (cpl_ripe & cpl_marker & error_head_valid & ~marker_drop & note_room) |
+                          fail_report;
+  assign m_rsperr_data = fail_report ? fail_error : error_head;
+  assign rsperr_pop = m_rsperr_valid & m_rsperr_ready;
+
+  // ==========================================================================
+  // Receive queue notices
+  // ==========================================================================
+  // Every RQ WQE whose CQE leaves here is named to the doorbell manager, and
+  // every QP error notice follows the WQEs named before it, so the flush range
+  // of the error starts at the first WQE without a CQE.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] rsperr_flags = m_rsperr_data[`DN_CPL_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rsperr_rq = (m_rsperr_data[`DN_CPL_OPCODE] != 8'd0) & ~rsperr_flags[`DN_CQEF_SRQ];
+  wire done_push = (rcpl_out & m_rcpl_ready & head_rq) | (rsperr_pop & rsperr_rq);
+  wire [`DN_IDX_W-1:0] done_index = rsperr_pop ? m_rsperr_data[`DN_CPL_INDEX] :
+                                                 cpl_out[`DN_CPL_INDEX];
+  wire done_valid;
+  wire done_pop;
+  wire [`DN_IDX_W+`DN_QPN_W-1:0] done_head;
+  reg [NOTE_W-1:0] done_pushed_reg;
+  reg [NOTE_W-1:0] done_sent_reg;
+
+  dn_fifo #(
+      .WIDTH(`DN_IDX_W + `DN_QPN_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_done_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(done_push),
+      .s_ready(note_room),
+      .s_data ({done_index, cpl_qpn}),
+      .m_valid(done_valid),
+      .m_ready(done_pop),
+      .m_data (done_head),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // An error notice waits for the WQEs named up to its own cycle, and for
+  // one whose CQE is offered then.
+  wire offer_rq = (rcpl_out & head_rq) | (m_rsperr_valid & rsperr_rq);
+  wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};
+  wire [NOTE_W-1:0] notice_tag = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, offer_rq};
+  wire notice_valid;
+  wire notice_pop;
+  wire [`DN_QPN_W+NOTE_W-1:0] notice_head;
+  // the bound checker asserts that a notice always finds room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire notice_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dn_fifo #(
+      .WIDTH(`DN_QPN_W + NOTE_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_notice_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid),
+      .s_ready(notice_room),
+      .s_data ({notice_tag, notice_qpn}),
+      .m_valid(notice_valid),
+      .m_ready(notice_pop),
+      .m_data (notice_head),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_pushed_reg <= {NOTE_W{1'b0}};
+      done_sent_reg   <= {NOTE_W{1'b0}};
+    end else begin
+      done_pushed_reg <= done_pushed;
+      if (done_pop) begin
+        done_sent_reg <= done_sent_reg + 1'b1;
+      end
+    end
+  end
+
+  wire notice_turn = notice_valid & (notice_head[`DN_QPN_W+:NOTE_W] == done_sent_reg);
+
+  assign notice_pop = notice_turn & m_rqnote_ready;
+  assign done_pop = ~notice_turn & done_valid & m_rqnote_ready;
+  assign m_rqnote_valid = notice_turn | done_valid;
+  assign m_rqnote_data = notice_turn ?
+      {1'b1, {`DN_IDX_W{1'b0}}, notice_head[`DN_QPN_W-1:0]} : {1'b0, done_head};
 
   // ==========================================================================
   // Response state update
@@ -438,8 +712,24 @@ module dn_resp_release #(
     dup_done,
     wr_issued
   };
+  // a placement write error becomes a NAK remote operational error for the
+  // packet that issued the write, which keeps the QP's MSN
+  wire [UPDATE_W-1:0] fail_update = {
+    fail_qpn,
+    fail_cslot,
+    1'b1,
+    {`DN_AETH_NAK, `DN_NAK_REM_OP},
+    fail_psn,
+    {`DN_MSN_W{1'b0}},
+    1'b0,
+    1'b0,
+    {`DN_RRE_IDX_W{1'b0}},
+    1'b0,
+    {`DN_RJOB_W{1'b0}},
+    1'b0,
+    wr_issued
+  };
   wire [UPDATE_W-1:0] update_out;
-  wire [2:0] update_count;
 
   dn_fifo #(
       .WIDTH(UPDATE_W),
@@ -447,14 +737,14 @@ module dn_resp_release #(
   ) u_update_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(update_push),
+      .s_valid(update_push | fail_push),
       // room is checked before the release is taken
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (update_in),
+      .s_data (fail_push ? fail_update : update_in),
       .m_valid(m_update_valid),
       .m_ready(m_update_ready),
       .m_data (update_out),
@@ -469,7 +759,7 @@ module dn_resp_release #(
   // Every queue keeps room for the packet in stage 1 and the one taken now,
   // and a packet that reports an error needs a free drop entry.
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
-                (update_count <= UPDATE_DEPTH - 2) &
+                (update_count <= UPDATE_DEPTH - 2) & ~fail_valid &
                 ((error == ERROR_NONE) | (err_free_found & ~r1_valid_reg));
 
 endmodule

@@ -174,21 +174,25 @@ module dn_harness
     link.b_to_a.keep_observed = 1'b1;
   end
 
-  // RNR NAKs that B sent, by destination QP, counted once a test sets
-  // count_rnr_naks
+  // RNR NAKs and other NAKs that B sent, by destination QP, counted once a
+  // test sets count_rnr_naks
   bit          count_rnr_naks = 1'b0;
   int unsigned b_rnr_naks[int unsigned];
+  bit    [7:0] b_naks[int unsigned][$];
 
   function automatic void count_rnr_nak(dn_bytes_t data);
     dn_roce_packet packet;
     string         why;
     packet = new();
-    if (packet.unpack(data, why) && has_aeth(packet.opcode) &&
-        packet.aeth_syndrome[7:5] == 3'b001) begin
-      if (b_rnr_naks.exists(int'(packet.dqpn))) begin
-        b_rnr_naks[int'(packet.dqpn)]++;
-      end else begin
-        b_rnr_naks[int'(packet.dqpn)] = 1;
+    if (packet.unpack(data, why) && has_aeth(packet.opcode)) begin
+      if (packet.aeth_syndrome[7:5] == 3'b001) begin
+        if (b_rnr_naks.exists(int'(packet.dqpn))) begin
+          b_rnr_naks[int'(packet.dqpn)]++;
+        end else begin
+          b_rnr_naks[int'(packet.dqpn)] = 1;
+        end
+      end else if (packet.aeth_syndrome[7:5] == 3'b011) begin
+        b_naks[int'(packet.dqpn)].push_back(packet.aeth_syndrome);
       end
     end
   endfunction

@@ -46,6 +46,9 @@ module tb;
   wire  [  `DN_RQFL_W-1:0] rqflush_data;
   logic                    qperr_valid;
   logic [ `DN_QPERR_W-1:0] qperr_data;
+  logic                    rqnote_valid;
+  wire                     rqnote_ready;
+  logic [`DN_RQNOTE_W-1:0] rqnote_data;
   logic                    cmd_valid;
   logic [   `DN_CMD_W-1:0] cmd_data;
   wire                     cmd_done;
@@ -76,6 +79,9 @@ module tb;
       .m_rqflush_valid (rqflush_valid),
       .m_rqflush_ready (rqflush_ready),
       .m_rqflush_data  (rqflush_data),
+      .s_rqnote_valid  (rqnote_valid),
+      .s_rqnote_ready  (rqnote_ready),
+      .s_rqnote_data   (rqnote_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),
       .s_cmd_valid     (cmd_valid),
@@ -100,6 +106,9 @@ module tb;
   held_t       sq_history[int] [$];
   int unsigned rq_pi     [int];
   int unsigned rq_ci     [int];
+  // receive WQEs whose CQEs the responder has named, and its error notices
+  int unsigned rq_done   [int];
+  int          note_errors[$];
   bit          rq_err    [int];
   int unsigned srq_pi    [int];
   int unsigned srq_ci    [int];
@@ -147,6 +156,7 @@ module tb;
       sq_history[qp_list[i]].delete();
       rq_pi[qp_list[i]]    = 0;
       rq_ci[qp_list[i]]    = 0;
+      rq_done[qp_list[i]]  = 0;
       rq_err[qp_list[i]]   = 0;
       consumed[qp_list[i]] = 0;
       blocked[qp_list[i]]  = 0;
@@ -159,6 +169,7 @@ module tb;
     actreq_queue.delete();
     rsp_expect.delete();
     flush_expect.delete();
+    note_errors.delete();
   endtask
 
   function automatic int pick_qp();
@@ -175,6 +186,7 @@ module tb;
       actreq_valid <= 1'b0;
       rqpi_valid   <= 1'b0;
       qperr_valid  <= 1'b0;
+      rqnote_valid <= 1'b0;
       act_ready    <= 1'b0;
       rqflush_ready <= 1'b0;
     end else begin
@@ -196,7 +208,8 @@ module tb;
             rq_pi[q] = pi;
             if (rq_err[q] && rq_ci[q] != pi) begin
               flush_expect.push_back({pi[15:0], rq_ci[q][15:0], q[13:0]});
-              rq_ci[q] = pi;
+              rq_ci[q]   = pi;
+              rq_done[q] = pi;
             end
           end
           default: begin
@@ -269,12 +282,22 @@ module tb;
           else rq_ci[q] = (ci + 1) & 16'hffff;
         end
       end
-      // every error sends its range, an empty one included
+      // The responder sends each error after the WQEs it named before it.
+      // Every error sends its range from the first WQE not named, an empty
+      // one included.
       if (qperr_valid) begin
-        automatic int q = qperr_data[`DN_QPERR_QPN];
-        rq_err[q] = 1;
-        flush_expect.push_back({rq_pi[q][15:0], rq_ci[q][15:0], q[13:0]});
-        rq_ci[q] = rq_pi[q];
+        note_errors.push_back(int'(qperr_data[`DN_QPERR_QPN]));
+      end
+      if (rqnote_valid && rqnote_ready) begin
+        automatic int q = rqnote_data[`DN_RQNOTE_QPN];
+        if (rqnote_data[`DN_RQNOTE_ERROR]) begin
+          rq_err[q] = 1;
+          flush_expect.push_back({rq_pi[q][15:0], rq_done[q][15:0], q[13:0]});
+          rq_ci[q]   = rq_pi[q];
+          rq_done[q] = rq_pi[q];
+        end else begin
+          rq_done[q] = (rq_done[q] + 1) & 16'hffff;
+        end
       end
 
       // responses
@@ -360,6 +383,20 @@ module tb;
         rqpi_valid <= 1'b1;
         rqpi_data  <= {1'($urandom_range(4) != 0), srq ? `DN_PIK_SRQ : `DN_PIK_RQ, q[13:0]};
       end
+      if (!(rqnote_valid && !rqnote_ready)) begin
+        rqnote_valid <= 1'b0;
+        if (note_errors.size() != 0) begin
+          automatic int q = note_errors.pop_front();
+          rqnote_valid <= 1'b1;
+          rqnote_data  <= {1'b1, 16'd0, q[13:0]};
+        end else if ($urandom_range(3) == 0) begin
+          automatic int q = pick_qp();
+          if (!rq_err[q] && rq_done[q] != rq_ci[q]) begin
+            rqnote_valid <= 1'b1;
+            rqnote_data  <= {1'b0, rq_done[q][15:0], q[13:0]};
+          end
+        end
+      end
       qperr_valid <= 1'b0;
       if (directed_qperr >= 0) begin
         qperr_valid    <= 1'b1;
@@ -416,6 +453,7 @@ module tb;
       sq_pi[qp_list[i]]    = 0;
       rq_pi[qp_list[i]]    = 0;
       rq_ci[qp_list[i]]    = 0;
+      rq_done[qp_list[i]]  = 0;
       rq_err[qp_list[i]]   = 0;
       consumed[qp_list[i]] = 0;
     end

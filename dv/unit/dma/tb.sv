@@ -737,7 +737,8 @@ module tb;
   function automatic logic [1:0] expected_owner(input logic [`DN_DMAERR_W-1:0] n);
     logic [23:0] user = n[`DN_DMAERR_USER];
     if (n[`DN_DMAERR_WRITE]) begin
-      if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RELWR) return `DN_DMAO_CLIENT;
+      if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RELWR || n[`DN_DMAERR_CLIENT] == `DN_DMAC_RSPWR)
+        return `DN_DMAO_CLIENT;
       return user[`DN_WRUSER_QPV] ? `DN_DMAO_QP : `DN_DMAO_FATAL;
     end
     if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_KEYRD) return `DN_DMAO_FATAL;

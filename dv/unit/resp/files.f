@@ -19,6 +19,7 @@ rtl/resp/dn_resp_ahead.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
+rtl/resp/dn_resp_fail.v
 rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_rwqe.v
 rtl/resp/dn_resp_entry.v

@@ -77,6 +77,7 @@ module tb;
   logic [  `DN_WRBEAT_W-1:0] wr_data;
   logic [   `DN_WRNUM_W-1:0] wr_issued;
   logic [   `DN_WRNUM_W-1:0] wr_done;
+  logic                      wr_rsp_valid;
   logic                      unpin_valid;
   logic [   `DN_UNPIN_W-1:0] unpin_data;
   logic                      job_valid;
@@ -90,6 +91,8 @@ module tb;
   logic                      cmd_valid;
   logic [     `DN_CMD_W-1:0] cmd_data;
   logic                      rjdone_valid;
+  logic                      rqnote_valid;
+  logic [  `DN_RQNOTE_W-1:0] rqnote_data;
   logic [  `DN_RJDONE_W-1:0] rjdone_data;
 
   dn_resp u_dut (
@@ -134,7 +137,7 @@ module tb;
       .m_rspwr_valid        (wr_valid),
       .m_rspwr_ready        (wr_ready),
       .m_rspwr_data         (wr_data),
-      .s_rspwr_rsp_valid    (1'b0),
+      .s_rspwr_rsp_valid    (wr_rsp_valid),
       .s_rspwr_rsp_data     ('0),
       .wr_issued            (wr_issued),
       .wr_done              (wr_done),
@@ -152,7 +155,10 @@ module tb;
       .m_rcpl_data          (cpl_data),
       .m_rsperr_valid       (err_valid),
       .m_rsperr_ready       (1'b1),
-      .m_rsperr_data        (err_data)
+      .m_rsperr_data        (err_data),
+      .m_rqnote_valid       (rqnote_valid),
+      .m_rqnote_ready       (1'b1),
+      .m_rqnote_data        (rqnote_data)
   );
 
   bind dn_resp dn_resp_chk u_chk (.*);
@@ -200,6 +206,7 @@ module tb;
 
   always @(posedge clk) begin
     wr_ready <= !rng.percent(bp);
+    wr_rsp_valid <= 0;
     if (rst) begin
       wr_issued <= 0;
       wr_done   <= 0;
@@ -245,7 +252,8 @@ module tb;
       end
       if (done_due.size() != 0 && done_due[0] <= cycle) begin
         void'(done_due.pop_front());
-        wr_done <= wr_done + 1;
+        wr_done      <= wr_done + 1;
+        wr_rsp_valid <= 1;
         done_count++;
         while (pending_write.size() != 0 && pending_write[0] <= done_count) begin
           memory[pending_address.pop_front()] = pending_value.pop_front();
