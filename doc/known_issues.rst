@@ -309,6 +309,19 @@ The faults and gaps known in the design are listed in the following table.
        flops, and a row read searches all 32 entries for a queued write. The
        payload buffer has not been synthesized at this depth, so its area and
        the timing of that search are not known.
+   * - NAK after an ACK for a failed placement write
+     - A placement write that host memory fails is answered with a NAK
+       remote operational error for the PSN of the packet that issued it,
+       even when an ACK covering that PSN has already left. The requester
+       then sees a NAK for a PSN it has retired. The responder keeps no
+       record of the ACKs that have left, so it cannot tell the two cases
+       apart.
+   * - Placement write errors of more than four QPs
+     - The responder holds each QP with a failed placement write in one of
+       four entries until the QP's error notice has come. A fifth QP failing
+       in that time is not recorded, and the bound checker fails. A QP
+       already in ERROR whose drop entry has left gets no second notice, so
+       its entry is kept until ``QP_CREATE`` or a move to RESET of the QP.
    * - Timing at 320 MHz
      - The whole design (``make synth``, slow corner, README, section 3)
        missed the clock by 168 ps by the layout estimate, on the receive
