@@ -672,8 +672,11 @@ for a solicited event.
 7.3 Readiness and fences
 ------------------------
 
-Before a WQE is sent its lkeys are checked for the PD, range and access, and a
-READ or atomic also waits for a free READ/atomic credit (``MAX_RD_ATOM``). A
+Before a WQE's first packet is sent, the lkey of every SGE of nonzero length
+is checked for the PD, range and access over the SGE's whole length, and the
+local buffer of a READ or atomic needs local write. An SGE of length 0 is not
+checked. A WQE that fails the check sends nothing. A READ or atomic also waits
+for a free READ/atomic credit (``MAX_RD_ATOM``). A
 fenced WQE waits until every earlier READ and atomic of its QP has completed.
 None of these waits holds up another QP.
 

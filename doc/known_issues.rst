@@ -387,3 +387,16 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
+   * - OP of a send CQE for an unknown OP
+     - The scheduler and reliability carry four bits of ``OP``, so the CQE
+       of a WQE with an unknown ``OP`` above 15 (0x33, for example) names
+       only its low four bits, where specification, section 5.4 asks for
+       the WQE's ``OP``. The status is 2 as required. ``top_wqe_checks``
+       does not compare the opcode of those CQEs.
+   * - Piece check failing after a WQE's first packet
+     - The whole-WQE check passes before the first packet, so a piece check
+       of a later packet fails only when the region was changed or
+       invalidated while the WQE was in flight, or on a host error in a
+       translation fill. Staging then commits the WQE with the error and
+       sends its range a second time, after reliability already holds the
+       first one, so the WQE can complete twice. No test reaches this.

@@ -1120,6 +1120,7 @@ WQE                 ``LOAD_WQE``, then the readiness checks (error and     op
 Body                WQE body read, answered in order                       ``swrd``
 Plan                Length, opcode, PSN span and pieces, six pipeline      none
                     stages in ``dn_sched_plan``
+WQE keys            Whole SGE checks before a WQE's first packet           ``skey``
 Cells               Packet table entry held and cells requested            ``alloc``
 Keys                One check per piece and per page part of a piece       ``skey``
 Commit              ``COMMIT`` with the generation check                   op
@@ -1159,7 +1160,9 @@ op         Context of the operation taken two cycles earlier   Fixed latency
 ``sctx``   ``DN_CTXREQ_TAG`` bits 3:0 hold the context         Any
 ``swrd``   Queue of contexts in request order                  In order
 ``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
-           6:4 the check number within the packet
+           6:4 the check number within the packet, or bit 7
+           is set and bits 5:4 hold the SGE of a whole-WQE
+           check
 ``alloc``  Queue of contexts in request order                  In order
 =========  ==================================================  ==================
 
@@ -1171,6 +1174,20 @@ its cells and its table entry, waits for the answer without them and then asks
 for cells again. A miss therefore holds only its own context.
 ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
 returns the cells and commits the WQE with its error.
+
+The checks of a packet's pieces cover only the part of the WQE that the packet
+gathers, and a READ or atomic has no pieces. The plan therefore also lists the
+SGEs of nonzero length to be checked whole, with their full length, for the
+first packet of a message longer than one packet and for every READ or
+atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
+queues these lists (eight WQEs) and sends their checks on ``skey`` in cycles
+that no piece check uses. Each body read holds room in the queue until its
+plan comes out, so the plan pipeline never stalls. A context with whole checks
+out waits in the cells step without asking for cells. When a check fails, the
+WQE commits with status 3 (status 12 for a host error) and nothing of it is
+sent, and a ``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is
+staged only after the first one committed, so it needs no further whole
+check.
 
 14.3 Class choice and rings
 ---------------------------

@@ -262,6 +262,10 @@ top_dma_error.seeds         := 1 2
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2
 
+TOP_TESTS                   += top_wqe_checks
+top_wqe_checks.seeds        := 1 2
+top_wqe_checks.timeout      := 900
+
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900

@@ -58,6 +58,7 @@ rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
+rtl/sched/dn_sched_wqe_keys.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage_ctx.v

@@ -70,6 +70,7 @@ package dn_model_pkg;
   localparam bit [2:0] QPS_ERROR          = 3'd6;
 
   // completion status
+  localparam bit [7:0] CQE_LOCAL_QP_OP    = 8'd2;
   localparam bit [7:0] CQE_FLUSHED        = 8'd4;
 
   // AETH
@@ -498,6 +499,8 @@ package dn_model_pkg;
     bit [23:0]       last_psn;
     bit              done;
     bit [23:0]       response_next;
+    // nonzero for a WQE that fails without a frame
+    bit [7:0]        status;
   endclass
 
   // ==========================================================================
@@ -1239,6 +1242,23 @@ package dn_model_pkg;
         return 0;
       end
       wqe  = qp.sq[qp.sq_built];
+      // An unknown OP or more than four SGEs completes with status 2 and
+      // sends nothing (specification, section 9.2).
+      // The failure completes in post order, after the WQEs in flight.
+      if (!(wqe.op inside {WOP_SEND, WOP_SEND_IMM, WOP_WRITE, WOP_WRITE_IMM, WOP_READ,
+                           WOP_CMP_SWAP, WOP_FETCH_ADD}) || wqe.num_sge > MAX_SGE) begin
+        work           = new();
+        work.index     = qp.sq_built;
+        work.wqe       = wqe;
+        work.first_psn = qp.next_psn;
+        work.last_psn  = qp.next_psn - 24'd1;
+        work.done      = 1'b1;
+        work.status    = CQE_LOCAL_QP_OP;
+        qp.sq_built    = (qp.sq_built + 1) % 65536;
+        qp.pending.push_back(work);
+        retire(qp);
+        return 0;
+      end
       mtu  = pmtu_bytes(qp.cfg.pmtu);
       work = new();
       work.index     = qp.sq_built;
@@ -1351,6 +1371,19 @@ package dn_model_pkg;
       while (qp.pending.size() > 0 && qp.pending[0].done) begin
         work = qp.pending.pop_front();
         qp.send_completions++;
+        if (work.status != 8'd0) begin
+          cqe           = '{default: 0};
+          cqe.qpn       = 24'(qp.qpn);
+          cqe.opcode    = work.wqe.op;
+          cqe.status    = work.status;
+          cqe.wqe_index = 16'(work.index);
+          cqe.flags     = 8'h01;
+          qp.expected_send_cqes.push_back(cqe);
+          qp.state       = QPS_ERROR;
+          qp.error_since = now;
+          flush(qp);
+          return;
+        end
         if (work.wqe.flags[WQEF_SIGNALED]) begin
           cqe                = '{default: 0};
           cqe.qpn            = 24'(qp.qpn);

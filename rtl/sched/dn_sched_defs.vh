@@ -108,6 +108,8 @@
 // The response engine sets the top bit of its context and key tags.
 `define DN_CTXRSP_TAG_TOP       23
 `define DN_KRSP_TAG_TOP         104
+// Whole-WQE checks of the staging engine set bit 7 of their key tags.
+`define DN_KRSP_TAG_WQE         96
 
 // ============================================================================
 // Staging contexts

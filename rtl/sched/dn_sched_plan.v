@@ -14,13 +14,12 @@ module dn_sched_plan #(
     // body and send state of one context
     input wire             in_valid,
     input wire [CTX_W-1:0] in_ctx,
-    // Only the SGE list and the SGE count are read from the body.
+    // Only the OP, the SGE count and the SGE list are read from the body.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_WQE_W-1:0] in_body,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [         31:0] in_offset,
     input wire [          2:0] in_pmtu,
-    input wire [          3:0] in_op,
 
     // plan, a fixed number of cycles later
     output reg                           out_valid,
@@ -36,7 +35,12 @@ module dn_sched_plan #(
     output reg  [                    7:0] out_opcode,
     output reg  [                    2:0] out_pieces,
     output reg  [`DN_SPIECE_W*4-1:0]      out_piece,
-    output reg  [                    4:0] out_cells
+    output reg  [                    4:0] out_cells,
+
+    // SGEs to check whole before the WQE's first packet
+    output reg  [                    3:0] out_check,
+    output reg                            out_check_write,
+    output reg  [ `DN_WQE_SGE_W*4-1:0]    out_check_sge
 );
 
   localparam PIECES = 4;
@@ -51,12 +55,11 @@ module dn_sched_plan #(
   reg [ CTX_W-1:0] s1_ctx_reg;
   reg [      31:0] s1_offset_reg;
   reg [       2:0] s1_pmtu_reg;
-  reg [       3:0] s1_op_reg;
+  reg [       7:0] s1_op_reg;
+  reg              s1_many_reg;
   reg [      63:0] s1_addr_reg  [0:PIECES-1];
   reg [      31:0] s1_len_reg   [0:PIECES-1];
   reg [      31:0] s1_key_reg   [0:PIECES-1];
-
-  wire [2:0] num_sge = (in_body[`DN_WQE_NUM_SGE] > 8'd4) ? 3'd4 : in_body[18:16];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -71,18 +74,22 @@ module dn_sched_plan #(
     s1_ctx_reg    <= in_ctx;
     s1_offset_reg <= in_offset;
     s1_pmtu_reg   <= in_pmtu;
-    s1_op_reg     <= in_op;
+    s1_op_reg     <= in_body[`DN_WQE_OP];
+    s1_many_reg   <= (in_body[`DN_WQE_NUM_SGE] > 8'd4);
     for (s = 0; s < PIECES; s = s + 1) begin
       s1_addr_reg[s] <= in_body[`DN_WQE_SGE_BASE+s*`DN_WQE_SGE_W+:64];
-      s1_len_reg[s]  <= (s < num_sge) ? in_body[`DN_WQE_SGE_BASE+s*`DN_WQE_SGE_W+64+:32] : 32'd0;
+      s1_len_reg[s]  <= (s < in_body[`DN_WQE_NUM_SGE]) ?
+                        in_body[`DN_WQE_SGE_BASE+s*`DN_WQE_SGE_W+64+:32] : 32'd0;
       s1_key_reg[s]  <= in_body[`DN_WQE_SGE_BASE+s*`DN_WQE_SGE_W+96+:32];
     end
   end
 
-  wire s1_send  = (s1_op_reg == `DN_WOP_SEND) || (s1_op_reg == `DN_WOP_SEND_IMM);
-  wire s1_write = (s1_op_reg == `DN_WOP_WRITE) || (s1_op_reg == `DN_WOP_WRITE_IMM);
-  wire s1_read  = (s1_op_reg == `DN_WOP_READ);
-  wire s1_atom  = (s1_op_reg == `DN_WOP_CMP_SWAP) || (s1_op_reg == `DN_WOP_FETCH_ADD);
+  // OP decode over all eight bits
+  wire s1_send  = (s1_op_reg == {4'd0, `DN_WOP_SEND}) || (s1_op_reg == {4'd0, `DN_WOP_SEND_IMM});
+  wire s1_write = (s1_op_reg == {4'd0, `DN_WOP_WRITE}) || (s1_op_reg == {4'd0, `DN_WOP_WRITE_IMM});
+  wire s1_read  = (s1_op_reg == {4'd0, `DN_WOP_READ});
+  wire s1_atom  = (s1_op_reg == {4'd0, `DN_WOP_CMP_SWAP}) ||
+                  (s1_op_reg == {4'd0, `DN_WOP_FETCH_ADD});
 
   // ==========================================================================
   // Stage 2, SGE starts and message length
@@ -96,6 +103,7 @@ module dn_sched_plan #(
   reg              s2_bad_op_reg;
   reg [      31:0] s2_start_reg [0:PIECES];
   reg [      63:0] s2_addr_reg  [0:PIECES-1];
+  reg [      31:0] s2_len_reg   [0:PIECES-1];
   reg [      31:0] s2_key_reg   [0:PIECES-1];
 
   wire [31:0] sum01 = s1_len_reg[0] + s1_len_reg[1];
@@ -112,9 +120,9 @@ module dn_sched_plan #(
     s2_ctx_reg      <= s1_ctx_reg;
     s2_offset_reg   <= s1_offset_reg;
     s2_shift_reg    <= {1'b0, s1_pmtu_reg} + 4'd7;
-    s2_op_reg       <= s1_op_reg;
+    s2_op_reg       <= s1_op_reg[3:0];
     s2_fetch_reg    <= s1_read || s1_atom;
-    s2_bad_op_reg   <= !(s1_send || s1_write || s1_read || (s1_atom && `DN_ATOMIC_EN));
+    s2_bad_op_reg   <= s1_many_reg || !(s1_send || s1_write || s1_read || (s1_atom && `DN_ATOMIC_EN));
     s2_start_reg[0] <= 32'd0;
     s2_start_reg[1] <= s1_len_reg[0];
     s2_start_reg[2] <= sum01;
@@ -122,6 +130,7 @@ module dn_sched_plan #(
     s2_start_reg[4] <= sum01 + s1_len_reg[2] + s1_len_reg[3];
     for (s = 0; s < PIECES; s = s + 1) begin
       s2_addr_reg[s] <= s1_addr_reg[s];
+      s2_len_reg[s]  <= s1_len_reg[s];
       s2_key_reg[s]  <= s1_key_reg[s];
     end
   end
@@ -139,6 +148,7 @@ module dn_sched_plan #(
   reg              s3_fetch_reg;
   reg              s3_bad_op_reg;
   reg              s3_skip_reg;
+  reg              s3_whole_reg;
   reg [      31:0] s3_remaining_reg;
   reg [      31:0] s3_end_reg;
   reg [      12:0] s3_pay_reg;
@@ -146,6 +156,7 @@ module dn_sched_plan #(
   reg [      31:0] s3_span_total_reg;
   reg [      31:0] s3_start_reg [0:PIECES];
   reg [      63:0] s3_addr_reg  [0:PIECES-1];
+  reg [      31:0] s3_len_reg   [0:PIECES-1];
   reg [      31:0] s3_key_reg   [0:PIECES-1];
 
   wire [31:0] s2_mtu = 32'd1 << s2_shift_reg;
@@ -172,6 +183,7 @@ module dn_sched_plan #(
     s3_fetch_reg      <= s2_fetch_reg;
     s3_bad_op_reg     <= s2_bad_op_reg;
     s3_skip_reg       <= !s2_fetch_reg && (s2_total != 32'd0) && (s2_offset_reg >= s2_total);
+    s3_whole_reg      <= s2_fetch_reg || ((s2_offset_reg == 32'd0) && !s2_fits);
     s3_remaining_reg  <= s2_remaining;
     s3_end_reg        <= s2_fits ? s2_total : s2_offset_reg + s2_mtu;
     s3_pay_reg        <= s2_fetch_reg ? 13'd0 : s2_fits ? s2_remaining[12:0] : s2_mtu[12:0];
@@ -182,6 +194,7 @@ module dn_sched_plan #(
     end
     for (s = 0; s < PIECES; s = s + 1) begin
       s3_addr_reg[s] <= s2_addr_reg[s];
+      s3_len_reg[s]  <= s2_len_reg[s];
       s3_key_reg[s]  <= s2_key_reg[s];
     end
   end
@@ -196,6 +209,7 @@ module dn_sched_plan #(
   reg              s4_fetch_reg;
   reg              s4_bad_op_reg;
   reg              s4_skip_reg;
+  reg              s4_whole_reg;
   reg [      12:0] s4_pay_reg;
   reg              s4_last_reg;
   reg [      31:0] s4_total_reg;
@@ -206,6 +220,7 @@ module dn_sched_plan #(
   reg [      31:0] s4_to_reg    [0:PIECES-1];
   reg [      31:0] s4_base_reg  [0:PIECES-1];
   reg [      63:0] s4_addr_reg  [0:PIECES-1];
+  reg [      31:0] s4_len_reg   [0:PIECES-1];
   reg [      31:0] s4_key_reg   [0:PIECES-1];
   reg [      31:0] from_pos     [0:PIECES-1];
   reg [      31:0] to_pos       [0:PIECES-1];
@@ -237,6 +252,7 @@ module dn_sched_plan #(
     s4_fetch_reg      <= s3_fetch_reg;
     s4_bad_op_reg     <= s3_bad_op_reg;
     s4_skip_reg       <= s3_skip_reg;
+    s4_whole_reg      <= s3_whole_reg;
     s4_pay_reg        <= s3_pay_reg;
     s4_last_reg       <= s3_last_reg;
     s4_total_reg      <= s3_start_reg[PIECES];
@@ -248,6 +264,7 @@ module dn_sched_plan #(
       s4_to_reg[s]     <= to_pos[s];
       s4_base_reg[s]   <= s3_start_reg[s];
       s4_addr_reg[s]   <= s3_addr_reg[s];
+      s4_len_reg[s]    <= s3_len_reg[s];
       s4_key_reg[s]    <= s3_key_reg[s];
     end
   end
@@ -262,6 +279,7 @@ module dn_sched_plan #(
   reg              s5_fetch_reg;
   reg              s5_bad_op_reg;
   reg              s5_skip_reg;
+  reg              s5_whole_reg;
   reg [      12:0] s5_pay_reg;
   reg              s5_last_reg;
   reg [      31:0] s5_total_reg;
@@ -271,6 +289,7 @@ module dn_sched_plan #(
   reg [      12:0] s5_take_reg  [0:PIECES-1];
   reg [      31:0] s5_into_reg  [0:PIECES-1];
   reg [      63:0] s5_addr_reg  [0:PIECES-1];
+  reg [      31:0] s5_len_reg   [0:PIECES-1];
   reg [      31:0] s5_key_reg   [0:PIECES-1];
   // A piece is never longer than the path MTU.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,6 +317,7 @@ module dn_sched_plan #(
     s5_fetch_reg      <= s4_fetch_reg;
     s5_bad_op_reg     <= s4_bad_op_reg;
     s5_skip_reg       <= s4_skip_reg;
+    s5_whole_reg      <= s4_whole_reg;
     s5_pay_reg        <= s4_pay_reg;
     s5_last_reg       <= s4_last_reg;
     s5_total_reg      <= s4_total_reg;
@@ -308,6 +328,7 @@ module dn_sched_plan #(
       s5_take_reg[s] <= take_full[s][12:0];
       s5_into_reg[s] <= s4_from_reg[s] - s4_base_reg[s];
       s5_addr_reg[s] <= s4_addr_reg[s];
+      s5_len_reg[s]  <= s4_len_reg[s];
       s5_key_reg[s]  <= s4_key_reg[s];
     end
   end
@@ -410,6 +431,17 @@ module dn_sched_plan #(
   end
 
   wire s5_atom = (s5_op_reg == `DN_WOP_CMP_SWAP) || (s5_op_reg == `DN_WOP_FETCH_ADD);
+
+  // Whole SGE checks are needed where the packet's own pieces do not cover
+  // the WQE: the first packet of a longer message, and the local buffer of
+  // a READ or atomic, which needs local write. SGEs of length 0 are left out.
+  reg [PIECES-1:0] check;
+
+  always @(*) begin
+    for (s = 0; s < PIECES; s = s + 1) begin
+      check[s] = s5_whole_reg && (s5_len_reg[s] != 32'd0);
+    end
+  end
   wire [`DN_PSN_W-1:0] s5_span_left = (s5_span_left_reg == 32'd0) ? 24'd1 : s5_span_left_reg[`DN_PSN_W-1:0];
   wire [`DN_PSN_W-1:0] s5_span_total = (s5_span_total_reg == 32'd0) ? 24'd1 : s5_span_total_reg[`DN_PSN_W-1:0];
 
@@ -435,14 +467,22 @@ module dn_sched_plan #(
     out_new_offset <= s5_fetch_reg ? 32'd0 : s5_offset_reg + {19'd0, s5_pay_reg};
     out_kind       <= `DN_SKIND_PACKET;
     out_error      <= 8'd0;
+    out_check      <= check;
     if (s5_bad_op_reg) begin
       out_kind  <= `DN_SKIND_ERROR;
       out_error <= `DN_CQS_LOC_QP_OP_ERR;
+      out_check <= 4'd0;
     end else if (s5_skip_reg) begin
-      out_kind <= `DN_SKIND_SKIP;
+      out_kind  <= `DN_SKIND_SKIP;
+      out_check <= 4'd0;
     end else if (row_cells[6:1] > MAX_CELLS[5:0]) begin
       out_kind  <= `DN_SKIND_ERROR;
       out_error <= `DN_CQS_LOC_LEN_ERR;
+      out_check <= 4'd0;
+    end
+    out_check_write <= s5_fetch_reg;
+    for (s = 0; s < PIECES; s = s + 1) begin
+      out_check_sge[s*`DN_WQE_SGE_W+:`DN_WQE_SGE_W] <= {s5_key_reg[s], s5_len_reg[s], s5_addr_reg[s]};
     end
   end
 

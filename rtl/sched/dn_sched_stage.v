@@ -262,6 +262,9 @@ module dn_sched_stage #(
   wire                       withdraw_load;
   wire [              N-1:0] withdraw_mask;
   wire [    N*`DN_PSN_W-1:0] wqe_span_table;
+  wire [              N-1:0] wqe_key_done;
+  wire [            N*8-1:0] wqe_key_error_table;
+  wire [              N-1:0] wqe_key_hold;
 
   dn_sched_stage_ctx #(
       .CONTEXTS(CONTEXTS),
@@ -352,6 +355,9 @@ module dn_sched_stage #(
       .track1_kind(track1_kind),
       .withdraw_index(withdraw_index),
       .withdraw_load(withdraw_load),
+      .wqe_key_done(wqe_key_done),
+      .wqe_key_error_table(wqe_key_error_table),
+      .wqe_key_hold(wqe_key_hold),
       .alloc_mask(alloc_mask),
       .body_mask(body_mask),
       .cells_table(cells_table),
@@ -580,7 +586,10 @@ module dn_sched_stage #(
       .sctx_rsp_ctx(sctx_rsp_ctx),
       .track1_ctx(track1_ctx),
       .track1_kind(track1_kind),
-      .track1_valid(track1_valid)
+      .track1_valid(track1_valid),
+      .wqe_key_hold(wqe_key_hold),
+      .wqe_key_done(wqe_key_done),
+      .wqe_key_error_table(wqe_key_error_table)
   );
 
   dn_sched_stage_finish #(

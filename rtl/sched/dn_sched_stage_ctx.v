@@ -121,6 +121,9 @@ module dn_sched_stage_ctx #(
     input  wire [                                `DN_SOP_W-1:0] track1_kind,
     input  wire [                                    CTX_W-1:0] withdraw_index,
     input  wire                                                 withdraw_load,
+    input  wire [                                 CONTEXTS-1:0] wqe_key_done,
+    input  wire [                               CONTEXTS*8-1:0] wqe_key_error_table,
+    input  wire [                                 CONTEXTS-1:0] wqe_key_hold,
     output reg  [                                 CONTEXTS-1:0] alloc_mask,
     output reg  [                                 CONTEXTS-1:0] body_mask,
     output wire [                               CONTEXTS*5-1:0] cells_table,
@@ -265,7 +268,7 @@ module dn_sched_stage_ctx #(
       op_mask[i]       = (state_reg[i] == C_OP);
       conn_mask[i]     = (state_reg[i] == C_CONN);
       body_mask[i]     = (state_reg[i] == C_BODY);
-      alloc_mask[i]    = (state_reg[i] == C_ALLOC);
+      alloc_mask[i]    = (state_reg[i] == C_ALLOC) && !wqe_key_hold[i];
       withdraw_mask[i] = (state_reg[i] == C_WITHDRAW);
       dfree_mask[i]    = (state_reg[i] == C_DFREE);
     end
@@ -517,6 +520,17 @@ module dn_sched_stage_ctx #(
               key_want_reg[r] <= 1'b0;
               go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
                     !key_error_reg[r]);
+            end
+          end
+          // A failed whole-WQE check sends nothing of the WQE.
+          C_ALLOC: begin
+            if (wqe_key_done[r] && (wqe_key_error_table[r*8+:8] != 8'd0)) begin
+              kind_reg[r]  <= `DN_SKIND_ERROR;
+              error_reg[r] <= wqe_key_error_table[r*8+:8];
+              cells_reg[r] <= 5'd0;
+              go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
+            end else if (wqe_key_done[r]) begin
+              go_op(r[CTX_W-1:0], `DN_SOP_REQUEUE, 1'b1);
             end
           end
           C_SETTLE: begin

@@ -171,7 +171,10 @@ module dn_sched_stage_issue #(
     output wire [                 CTX_W-1:0] sctx_rsp_ctx,
     output wire [                 CTX_W-1:0] track1_ctx,
     output wire [             `DN_SOP_W-1:0] track1_kind,
-    output wire                              track1_valid
+    output wire                              track1_valid,
+    output wire [              CONTEXTS-1:0] wqe_key_hold,
+    output wire [              CONTEXTS-1:0] wqe_key_done,
+    output wire [            CONTEXTS*8-1:0] wqe_key_error_table
 );
 
   localparam N = CONTEXTS;
@@ -394,7 +397,8 @@ module dn_sched_stage_issue #(
   reg [CTX_W-1:0] swrd_ctx_reg;
   reg [CTX_W-1:0] body_rr_reg;
   assign body_pick = pick_from(body_mask, body_rr_reg);
-  assign body_load = !swrd_valid_reg && body_pick[CTX_W];
+  wire wqe_key_room;
+  assign body_load = !swrd_valid_reg && body_pick[CTX_W] && wqe_key_room;
   wire body_ctx_valid;
 
   always @(posedge clk) begin
@@ -447,6 +451,10 @@ module dn_sched_stage_issue #(
   wire [`DN_SQ_W-1:0] body_qp = qp_at[body_ctx];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [                3:0] plan_check;
+  wire                       plan_check_write;
+  wire [`DN_WQE_SGE_W*4-1:0] plan_check_sge;
+
   dn_sched_plan #(
       .CTX_W(CTX_W)
   ) u_plan (
@@ -457,7 +465,6 @@ module dn_sched_stage_issue #(
       .in_body       (s_swrd_rsp_data),
       .in_offset     (body_qp[`DN_SQ_OFFSET]),
       .in_pmtu       (pmtu_of(body_qp[`DN_SQ_PMTU])),
-      .in_op         (info_at[body_ctx][`DN_SW_OP]),
       .out_valid     (plan_valid),
       .out_ctx       (plan_ctx),
       .out_kind      (plan_kind),
@@ -471,7 +478,43 @@ module dn_sched_stage_issue #(
       .out_opcode    (plan_opcode),
       .out_pieces    (plan_pieces),
       .out_piece     (plan_piece),
-      .out_cells     (plan_cells)
+      .out_cells     (plan_cells),
+      .out_check     (plan_check),
+      .out_check_write(plan_check_write),
+      .out_check_sge (plan_check_sge)
+  );
+
+  // ==========================================================================
+  // Whole-WQE key checks
+  // ==========================================================================
+  wire                       wqe_key_valid;
+  wire                       wqe_key_take;
+  wire [     `DN_KREQ_W-1:0] wqe_key_data;
+  wire                       wqe_key_answer = s_skey_rsp_valid &&
+                                              s_skey_rsp_data[`DN_KRSP_TAG_WQE];
+
+  dn_sched_wqe_keys #(
+      .CONTEXTS(CONTEXTS),
+      .CTX_W   (CTX_W)
+  ) u_wqe_keys (
+      .clk        (clk),
+      .rst        (rst),
+      .body_load  (body_load),
+      .room       (wqe_key_room),
+      .plan_valid (plan_valid),
+      .plan_ctx   (plan_ctx),
+      .plan_check (plan_check),
+      .plan_write (plan_check_write),
+      .plan_sge   (plan_check_sge),
+      .plan_pd    (qp_at[plan_ctx][`DN_SQ_PD]),
+      .req_valid  (wqe_key_valid),
+      .req_take   (wqe_key_take),
+      .req_data   (wqe_key_data),
+      .rsp_valid  (wqe_key_answer),
+      .rsp_data   (s_skey_rsp_data),
+      .hold       (wqe_key_hold),
+      .done       (wqe_key_done),
+      .error_table(wqe_key_error_table)
   );
 
   // ==========================================================================
@@ -487,6 +530,8 @@ module dn_sched_stage_issue #(
   reg                   kpick_valid_reg;
   reg  [     CTX_W-1:0] kpick_ctx_reg;
   wire                  key_move = kpick_valid_reg && (!skey_valid_reg || m_skey_ready);
+  // Piece checks go first, because their contexts hold cells.
+  assign wqe_key_take = wqe_key_valid && !kpick_valid_reg && (!skey_valid_reg || m_skey_ready);
   wire [       CTX_W:0] key_pick = pick_from(key_want, key_rr_reg);
   assign key_load  = (!kpick_valid_reg || key_move) && key_pick[CTX_W];
   assign key_index = key_pick[CTX_W-1:0];
@@ -517,6 +562,10 @@ module dn_sched_stage_issue #(
         kpick_ctx_reg   <= key_index;
         key_rr_reg      <= key_index + 1'b1;
       end
+      if (wqe_key_take) begin
+        skey_valid_reg <= 1'b1;
+        skey_data_reg  <= wqe_key_data;
+      end
       if (key_move) begin
         skey_valid_reg              <= 1'b1;
         skey_data_reg               <= {`DN_KREQ_W{1'b0}};
@@ -545,7 +594,7 @@ module dn_sched_stage_issue #(
     if (rst) begin
       kr1_valid_reg <= 1'b0;
     end else begin
-      kr1_valid_reg <= s_skey_rsp_valid;
+      kr1_valid_reg <= s_skey_rsp_valid && !s_skey_rsp_data[`DN_KRSP_TAG_WQE];
     end
     kr1_data_reg <= s_skey_rsp_data;
   end

@@ -18,6 +18,7 @@ rtl/sched/dn_sched_qp_push.v
 rtl/sched/dn_sched_slots.v
 rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_plan.v
+rtl/sched/dn_sched_wqe_keys.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage_ctx.v

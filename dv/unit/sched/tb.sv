@@ -431,9 +431,12 @@ module tb;
         longint unsigned va;
         va = m_skey_data[`DN_KREQ_VA];
 
-        // rights asked for: none for a local gather, remote read for a READ response
+        // rights asked for: none for a local gather, local write at most for
+        // a whole-WQE check, remote read for a READ response
         if (m_skey_data[`DN_KREQ_ACCESS] !=
-            (m_skey_data[`DN_KREQ_REMOTE] ? (4'd1 << `DN_ACC_REM_READ) : 4'd0)) begin
+            (m_skey_data[`DN_KREQ_REMOTE] ? (4'd1 << `DN_ACC_REM_READ) : 4'd0) &&
+            !(m_skey_data[`DN_KREQ_TAG] & 16'h0080 &&
+              m_skey_data[`DN_KREQ_ACCESS] == (4'd1 << `DN_ACC_LOCAL_WRITE))) begin
           fail($sformatf("key check asks for rights %h, remote %0b",
                          m_skey_data[`DN_KREQ_ACCESS], m_skey_data[`DN_KREQ_REMOTE]));
         end

@@ -20,7 +20,6 @@ module tb;
   logic [        `DN_WQE_W-1:0] in_body;
   logic [                 31:0] in_offset;
   logic [                  2:0] in_pmtu;
-  logic [                  3:0] in_op;
   wire                          out_valid;
   wire  [                  3:0] out_ctx;
   wire  [                  1:0] out_kind;
@@ -35,6 +34,9 @@ module tb;
   wire  [                  2:0] out_pieces;
   wire  [`DN_SPIECE_W*4-1:0]    out_piece;
   wire  [                  4:0] out_cells;
+  wire  [                  3:0] out_check;
+  wire                          out_check_write;
+  wire  [`DN_WQE_SGE_W*4-1:0]   out_check_sge;
 
   dn_sched_plan #(
       .CTX_W(4)
@@ -46,7 +48,6 @@ module tb;
       .in_body       (in_body),
       .in_offset     (in_offset),
       .in_pmtu       (in_pmtu),
-      .in_op         (in_op),
       .out_valid     (out_valid),
       .out_ctx       (out_ctx),
       .out_kind      (out_kind),
@@ -60,7 +61,10 @@ module tb;
       .out_opcode    (out_opcode),
       .out_pieces    (out_pieces),
       .out_piece     (out_piece),
-      .out_cells     (out_cells)
+      .out_cells     (out_cells),
+      .out_check     (out_check),
+      .out_check_write(out_check_write),
+      .out_check_sge (out_check_sge)
   );
 
   initial clk = 1'b0;
@@ -86,6 +90,9 @@ module tb;
     int unsigned row [4];
     int unsigned key [4];
     int unsigned cells;
+    bit [3:0]    check;
+    bit          check_write;
+    bit [127:0]  sge [4];
   } plan_t;
 
   dn_rand rng;
@@ -100,7 +107,7 @@ module tb;
   endfunction
 
   function automatic plan_t model(int unsigned ctx, logic [`DN_WQE_W-1:0] body,
-                                  bit [31:0] offset, int unsigned pmtu, int unsigned op);
+                                  bit [31:0] offset, int unsigned pmtu);
     plan_t       p;
     int unsigned sges;
     int unsigned mtu;
@@ -116,7 +123,9 @@ module tb;
     int unsigned first_row;
     int unsigned lead;
 
+    int unsigned op;
     p.ctx    = ctx;
+    op       = int'(body[7:0]);
     sges     = (body[23:16] > 4) ? 4 : int'(body[23:16]);
     mtu      = 1 << (pmtu + 7);
     fetch    = (op == `DN_WOP_READ) || (op == `DN_WOP_CMP_SWAP) || (op == `DN_WOP_FETCH_ADD);
@@ -185,9 +194,10 @@ module tb;
     for (int n = 0; n < p.pieces; n++) p.row[n] += first_row;
     p.cells = (first_row + rows + 1) / 2;
 
-    // kind
+    // kind, with status 2 for an unknown OP or more than four SGEs
     p.error = 0;
-    if (!(send || op == `DN_WOP_WRITE || op == `DN_WOP_WRITE_IMM || op == `DN_WOP_READ ||
+    if (body[23:16] > 4 ||
+        !(send || op == `DN_WOP_WRITE || op == `DN_WOP_WRITE_IMM || op == `DN_WOP_READ ||
           (atomic && `DN_ATOMIC_EN))) begin
       p.kind  = `DN_SKIND_ERROR;
       p.error = `DN_CQS_LOC_QP_OP_ERR;
@@ -198,6 +208,18 @@ module tb;
       p.error = `DN_CQS_LOC_LEN_ERR;
     end else begin
       p.kind = `DN_SKIND_PACKET;
+    end
+
+    // Every SGE of nonzero length is checked whole with the first packet of
+    // a message longer than one packet, and with every READ or atomic.
+    p.check       = '0;
+    p.check_write = fetch;
+    for (int s = 0; s < 4; s++) begin
+      p.sge[s] = body[512+128*s+:128];
+      if (s >= sges) p.sge[s][95:64] = 0;
+      if (p.kind == `DN_SKIND_PACKET && p.sge[s][95:64] != 0 &&
+          (fetch || (offset == 0 && p.total > mtu)))
+        p.check[s] = 1'b1;
     end
     return p;
   endfunction
@@ -222,7 +244,8 @@ module tb;
         if (out_ctx != 4'(p.ctx)) fail($sformatf("context %0d, model %0d", out_ctx, p.ctx));
         if (out_kind != 2'(p.kind) || out_error != 8'(p.error))
           fail($sformatf("kind %0d error %0d, model %0d %0d", out_kind, out_error, p.kind, p.error));
-        if (p.kind != `DN_SKIND_SKIP) begin
+        // A step without a packet reads only its kind and status.
+        if (p.kind == `DN_SKIND_PACKET) begin
           if (out_total != p.total) fail($sformatf("total %0d, model %0d", out_total, p.total));
           if (out_pay != 13'(p.pay) || out_last != p.last)
             fail($sformatf("payload %0d last %0b, model %0d %0b", out_pay, out_last, p.pay, p.last));
@@ -247,6 +270,16 @@ module tb;
           if (out_cells != 5'(p.cells))
             fail($sformatf("%0d cells, model %0d", out_cells, p.cells));
         end
+        if (out_check != p.check)
+          fail($sformatf("whole checks %b, model %b", out_check, p.check));
+        if (p.check != 0 && out_check_write != p.check_write)
+          fail($sformatf("whole check local write %b, model %b", out_check_write,
+                         p.check_write));
+        for (int s = 0; s < 4; s++) begin
+          if (p.check[s] && out_check_sge[s*128+:128] != p.sge[s])
+            fail($sformatf("whole check %0d of SGE %h, model %h", s, out_check_sge[s*128+:128],
+                           p.sge[s]));
+        end
       end
     end
   end
@@ -254,9 +287,11 @@ module tb;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  function automatic logic [`DN_WQE_W-1:0] random_body(int unsigned sges, int unsigned limit);
+  function automatic logic [`DN_WQE_W-1:0] random_body(int unsigned op, int unsigned sges,
+                                                       int unsigned limit);
     logic [`DN_WQE_W-1:0] body;
     body        = '0;
+    body[7:0]   = 8'(op);
     body[23:16] = 8'(sges);
     for (int s = 0; s < 4; s++) begin
       body[512+128*s+:64]    = rng.next64();
@@ -272,7 +307,7 @@ module tb;
     int unsigned          mtu;
     bit [31:0]            total;
     bit [31:0]            offset;
-    body  = random_body(sges, limit);
+    body  = random_body(op, sges, limit);
     pmtu  = rng.range(`DN_PMTU_1024, `DN_PMTU_4096);
     mtu   = 1 << (pmtu + 7);
     total = 0;
@@ -288,9 +323,8 @@ module tb;
     in_body   <= body;
     in_offset <= offset;
     in_pmtu   <= 3'(pmtu);
-    in_op     <= 4'(op);
     #1;
-    expected.push_back(model(in_ctx, body, offset, pmtu, op));
+    expected.push_back(model(in_ctx, body, offset, pmtu));
     @(posedge clk);
     in_valid <= 1'b0;
     repeat (rng.range(0, 1)) @(posedge clk);
@@ -308,13 +342,14 @@ module tb;
     in_body    = '0;
     in_offset  = '0;
     in_pmtu    = 3'(`DN_PMTU_1024);
-    in_op      = '0;
     rst        = 1'b1;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     for (int n = 0; n < PLANS; n++) begin
-      case (rng.range(0, 5))
+      case (rng.range(0, 7))
         0: plan(rng.range(0, 7), rng.range(0, 5), 8000);
+        6: plan(rng.range(0, 255), rng.range(0, 6), 8000);
+        7: plan(rng.range(0, 6), rng.range(0, 255), 8000);
         1: plan(`DN_WOP_SEND, 1, 64);
         2: plan(`DN_WOP_WRITE, 1, 70000);
         3: plan(rng.range(0, 3), 4, 3000);
