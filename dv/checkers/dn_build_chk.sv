@@ -34,7 +34,7 @@ module dn_build_chk (
 );
 
   localparam int CREDITS = 32;
-  localparam int CELL_SLOTS = 18;
+  localparam int CELL_SLOTS = `DN_PKT_MAX_CELLS;
 
   // ==========================================================================
   // Handshakes
@@ -126,9 +126,19 @@ module dn_build_chk (
   assert property (@(posedge clk) disable iff (rst)
     s_pkt_valid && s_pkt_ready |-> s_pkt_data[`DN_PKT_NUM_PIECES] <= 3'd4);
 
+  // Every piece starts on a new row and may lead and end with a part row,
+  // and a packet may start on the second row of its first cell. A packet of
+  // P bytes in n pieces therefore takes at most ceil(P/128) + 2n rows.
+  function automatic int unsigned cells_allowed(input logic [`DN_PKT_W-1:0] pkt);
+    int unsigned rows;
+    rows = (int'(pkt[`DN_PKT_PAYLOAD_LEN]) + 127) / 128 + 2 * int'(pkt[`DN_PKT_NUM_PIECES]);
+    return (rows + 1) / 2;
+  endfunction
+
   a_cells_bound :
   assert property (@(posedge clk) disable iff (rst)
-    s_pkt_valid && s_pkt_ready |-> s_pkt_data[`DN_PKT_NUM_CELLS] <= CELL_SLOTS);
+    s_pkt_valid && s_pkt_ready |-> s_pkt_data[`DN_PKT_NUM_CELLS] <= CELL_SLOTS &&
+      s_pkt_data[`DN_PKT_NUM_CELLS] <= cells_allowed(s_pkt_data));
 
   a_read_cell_listed :
   assert property (@(posedge clk) disable iff (rst) m_pbrd_valid |-> read_cell_index < CELL_SLOTS);
