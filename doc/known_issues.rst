@@ -400,3 +400,9 @@ The faults and gaps known in the design are listed in the following table.
        translation fill. Staging then commits the WQE with the error and
        sends its range a second time, after reliability already holds the
        first one, so the WQE can complete twice. No test reaches this.
+   * - Status of a WQE whose payload read failed
+     - A host memory error on a payload read moves the QP to ERROR with
+       syndrome 6, and the WQE whose read failed then completes with
+       status 4 (flushed), where specification, section 9.2 gives status 6
+       for a host memory error on a local buffer (``top_range_cut``, which
+       accepts either).

@@ -266,6 +266,10 @@ TOP_TESTS                   += top_wqe_checks
 top_wqe_checks.seeds        := 1 2
 top_wqe_checks.timeout      := 900
 
+TOP_TESTS                   += top_range_cut
+top_range_cut.seeds         := 1 2
+top_range_cut.timeout       := 600
+
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900

@@ -215,10 +215,16 @@ module dn_rel_chk (
     retire_in_order = order_reg.exists(int'(rcmd_cslot)) &&
         order_reg[int'(rcmd_cslot)].size() != 0 &&
         order_reg[int'(rcmd_cslot)][0].wslot == int'(rcmd_wslot);
+    // A flushed or failed range consumes no PSN and carries the send PSN,
+    // which lies inside a WQE cut short by an error or flush. It may
+    // therefore go back as far as the oldest unretired WQE's first PSN.
     range_contiguous = !next_psn_reg.exists(int'(range_cslot)) ||
         next_psn_reg[int'(range_cslot)] == range_first ||
         (resume_psn_reg.exists(int'(range_cslot)) &&
-         resume_psn_reg[int'(range_cslot)] == range_first);
+         resume_psn_reg[int'(range_cslot)] == range_first) ||
+        (range_flushed && !psn_older(next_psn_reg[int'(range_cslot)], range_first) &&
+         (!order_reg.exists(int'(range_cslot)) || order_reg[int'(range_cslot)].size() == 0 ||
+          !psn_older(range_first, order_reg[int'(range_cslot)][0].first)));
     // A restart goes to a PSN between the oldest unretired WQE and the
     // next PSN to be used, both included.
     restart_inside = 1'b1;
