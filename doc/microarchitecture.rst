@@ -1120,7 +1120,8 @@ WQE                 ``LOAD_WQE``, then the readiness checks (error and     op
 Body                WQE body read, answered in order                       ``swrd``
 Plan                Length, opcode, PSN span and pieces, six pipeline      none
                     stages in ``dn_sched_plan``
-WQE keys            Whole SGE checks before a WQE's first packet           ``skey``
+WQE keys            Whole SGE checks for a WQE's first packet, beside the  ``skey``
+                    cells and keys steps
 Cells               Packet table entry held and cells requested            ``alloc``
 Keys                One check per piece and per page part of a piece       ``skey``
 Commit              ``COMMIT`` with the generation check                   op
@@ -1180,14 +1181,15 @@ gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-queues these lists (eight WQEs) and sends their checks on ``skey`` in cycles
+queues these lists (seven WQEs) and sends their checks on ``skey`` in cycles
 that no piece check uses. Each body read holds room in the queue until its
-plan comes out, so the plan pipeline never stalls. A context with whole checks
-out waits in the cells step without asking for cells. When a check fails, the
-WQE commits with status 3 (status 12 for a host error) and nothing of it is
-sent, and a ``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is
-staged only after the first one committed, so it needs no further whole
-check.
+plan comes out, so the plan pipeline never stalls. The whole checks run beside
+the cell request and the piece checks, and the packet commits only once all
+of them have passed. Their outcome is taken like a piece check's: a check
+still out after 24 cycles returns the context's cells, a failure commits the
+WQE with status 3 (status 12 for a host error) so nothing of it is sent, and
+``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is staged only
+after the first one committed, so it needs no further whole check.
 
 14.3 Class choice and rings
 ---------------------------

@@ -264,7 +264,8 @@ module dn_sched_stage #(
   wire [    N*`DN_PSN_W-1:0] wqe_span_table;
   wire [              N-1:0] wqe_key_done;
   wire [            N*8-1:0] wqe_key_error_table;
-  wire [              N-1:0] wqe_key_hold;
+  wire [              N-1:0] wqe_key_busy;
+  wire [              N-1:0] wqe_key_late;
 
   dn_sched_stage_ctx #(
       .CONTEXTS(CONTEXTS),
@@ -357,7 +358,8 @@ module dn_sched_stage #(
       .withdraw_load(withdraw_load),
       .wqe_key_done(wqe_key_done),
       .wqe_key_error_table(wqe_key_error_table),
-      .wqe_key_hold(wqe_key_hold),
+      .wqe_key_busy(wqe_key_busy),
+      .wqe_key_late(wqe_key_late),
       .alloc_mask(alloc_mask),
       .body_mask(body_mask),
       .cells_table(cells_table),
@@ -587,7 +589,8 @@ module dn_sched_stage #(
       .track1_ctx(track1_ctx),
       .track1_kind(track1_kind),
       .track1_valid(track1_valid),
-      .wqe_key_hold(wqe_key_hold),
+      .wqe_key_busy(wqe_key_busy),
+      .wqe_key_late(wqe_key_late),
       .wqe_key_done(wqe_key_done),
       .wqe_key_error_table(wqe_key_error_table)
   );

@@ -123,7 +123,8 @@ module dn_sched_stage_ctx #(
     input  wire                                                 withdraw_load,
     input  wire [                                 CONTEXTS-1:0] wqe_key_done,
     input  wire [                               CONTEXTS*8-1:0] wqe_key_error_table,
-    input  wire [                                 CONTEXTS-1:0] wqe_key_hold,
+    input  wire [                                 CONTEXTS-1:0] wqe_key_busy,
+    input  wire [                                 CONTEXTS-1:0] wqe_key_late,
     output reg  [                                 CONTEXTS-1:0] alloc_mask,
     output reg  [                                 CONTEXTS-1:0] body_mask,
     output wire [                               CONTEXTS*5-1:0] cells_table,
@@ -268,11 +269,26 @@ module dn_sched_stage_ctx #(
       op_mask[i]       = (state_reg[i] == C_OP);
       conn_mask[i]     = (state_reg[i] == C_CONN);
       body_mask[i]     = (state_reg[i] == C_BODY);
-      alloc_mask[i]    = (state_reg[i] == C_ALLOC) && !wqe_key_hold[i];
+      // A step without cells (a READ or atomic) asks only once its whole
+      // checks have passed, because it could not give back a table entry.
+      alloc_mask[i]    = (state_reg[i] == C_ALLOC) && !key_error_reg[i] && !key_retry_reg[i] &&
+                         !wqe_key_done[i] && !(wqe_key_busy[i] && (cells_reg[i] == 5'd0));
       withdraw_mask[i] = (state_reg[i] == C_WITHDRAW);
       dfree_mask[i]    = (state_reg[i] == C_DFREE);
     end
   end
+
+  // whole-WQE checks out, or answered and not yet taken in
+  wire [N-1:0] whole_open;
+
+  genvar slot;
+
+  generate
+    for (slot = 0; slot < N; slot = slot + 1) begin : g_whole
+      assign whole_open[slot] = wqe_key_busy[slot] ||
+                                (wqe_key_done[slot] && !key_error_reg[slot] && !key_retry_reg[slot]);
+    end
+  endgenerate
 
   // ==========================================================================
   // Context steps
@@ -484,11 +500,11 @@ module dn_sched_stage_ctx #(
             if (kr_piece_index + 1'b1 == pieces_reg[krsp_ctx]) begin
               key_done_reg[krsp_ctx] <= 1'b1;
             end else begin
-              key_want_reg[krsp_ctx] <= 1'b1;
+              key_want_reg[krsp_ctx] <= !key_error_reg[krsp_ctx] && !key_retry_reg[krsp_ctx];
             end
           end else begin
             check_done_reg[krsp_ctx] <= kr_done + kr_part;
-            key_want_reg[krsp_ctx]   <= 1'b1;
+            key_want_reg[krsp_ctx]   <= !key_error_reg[krsp_ctx] && !key_retry_reg[krsp_ctx];
           end
         end
       end
@@ -497,44 +513,61 @@ module dn_sched_stage_ctx #(
       // checks. A check still out after LONG_WAIT cycles missed in the key
       // cache, so its cells go back and are asked for again when it is
       // answered, to avoid holding them for a host round trip.
+      //
+      // The whole-WQE checks of a first packet run beside the piece checks.
+      // Their outcome joins the piece checks' once all of them are answered,
+      // and no step leaves staging while one is out.
       for (r = 0; r < N; r = r + 1) begin
+        if (wqe_key_done[r] && ((state_reg[r] == C_ALLOC) || (state_reg[r] == C_ALLOC_WAIT) ||
+                                (state_reg[r] == C_CELLS) || (state_reg[r] == C_PARKED) ||
+                                (state_reg[r] == C_SETTLE))) begin
+          key_want_reg[r] <= 1'b0;
+          if (wqe_key_error_table[r*8+:8] != 8'd0) begin
+            key_error_reg[r] <= 1'b1;
+            kind_reg[r]      <= `DN_SKIND_ERROR;
+            error_reg[r]     <= wqe_key_error_table[r*8+:8];
+          end else begin
+            key_retry_reg[r] <= 1'b1;
+          end
+        end
         case (state_reg[r])
           C_CELLS: begin
-            if (key_done_reg[r]) begin
+            if (key_done_reg[r] && !wqe_key_busy[r] && !wqe_key_done[r]) begin
               go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
-            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r]) begin
+            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r] &&
+                         !key_want_reg[r] && !whole_open[r]) begin
               state_reg[r]      <= C_DFREE;
               opk_reg[r]        <= key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE;
               release_reg[r]    <= !key_error_reg[r];
               park_after_reg[r] <= 1'b0;
               key_want_reg[r]   <= 1'b0;
-            end else if (key_wait_reg[r] && (key_age_reg[r] >= LONG_WAIT[4:0])) begin
+            end else if ((key_wait_reg[r] && (key_age_reg[r] >= LONG_WAIT[4:0])) ||
+                         wqe_key_late[r]) begin
               state_reg[r]      <= C_DFREE;
               park_after_reg[r] <= 1'b1;
             end
           end
           C_PARKED: begin
-            if (key_done_reg[r]) begin
+            if (key_done_reg[r] && !wqe_key_busy[r] && !wqe_key_done[r]) begin
               state_reg[r] <= C_ALLOC;
-            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r]) begin
+            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r] &&
+                         !key_want_reg[r] && !whole_open[r]) begin
               key_want_reg[r] <= 1'b0;
               go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
                     !key_error_reg[r]);
             end
           end
-          // A failed whole-WQE check sends nothing of the WQE.
+          // A whole-WQE check that fails before cells are asked for
           C_ALLOC: begin
-            if (wqe_key_done[r] && (wqe_key_error_table[r*8+:8] != 8'd0)) begin
-              kind_reg[r]  <= `DN_SKIND_ERROR;
-              error_reg[r] <= wqe_key_error_table[r*8+:8];
+            if (key_error_reg[r]) begin
               cells_reg[r] <= 5'd0;
               go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
-            end else if (wqe_key_done[r]) begin
+            end else if (key_retry_reg[r]) begin
               go_op(r[CTX_W-1:0], `DN_SOP_REQUEUE, 1'b1);
             end
           end
           C_SETTLE: begin
-            if (!key_wait_reg[r]) begin
+            if (!key_wait_reg[r] && !key_want_reg[r] && !whole_open[r]) begin
               key_want_reg[r] <= 1'b0;
               go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
                     !key_error_reg[r]);

@@ -172,7 +172,8 @@ module dn_sched_stage_issue #(
     output wire [                 CTX_W-1:0] track1_ctx,
     output wire [             `DN_SOP_W-1:0] track1_kind,
     output wire                              track1_valid,
-    output wire [              CONTEXTS-1:0] wqe_key_hold,
+    output wire [              CONTEXTS-1:0] wqe_key_busy,
+    output wire [              CONTEXTS-1:0] wqe_key_late,
     output wire [              CONTEXTS-1:0] wqe_key_done,
     output wire [            CONTEXTS*8-1:0] wqe_key_error_table
 );
@@ -512,7 +513,8 @@ module dn_sched_stage_issue #(
       .req_data   (wqe_key_data),
       .rsp_valid  (wqe_key_answer),
       .rsp_data   (s_skey_rsp_data),
-      .hold       (wqe_key_hold),
+      .busy       (wqe_key_busy),
+      .late       (wqe_key_late),
       .done       (wqe_key_done),
       .error_table(wqe_key_error_table)
   );

@@ -8,7 +8,8 @@
 module dn_sched_wqe_keys #(
     parameter CONTEXTS = 16,
     parameter CTX_W    = 4,
-    parameter JOBS     = 8
+    parameter JOBS     = 7,
+    parameter LATE     = 24
 ) (
     input wire clk,
     input wire rst,
@@ -38,14 +39,25 @@ module dn_sched_wqe_keys #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // per-context results
-    output wire [  CONTEXTS-1:0] hold,
+    output wire [  CONTEXTS-1:0] busy,
+    output wire [  CONTEXTS-1:0] late,
     output wire [  CONTEXTS-1:0] done,
     output wire [CONTEXTS*8-1:0] error_table
 );
 
+  function integer clog2;
+    input integer value;
+    begin
+      clog2 = 1;
+      while ((1 << clog2) < value) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
   localparam N = CONTEXTS;
   localparam JOB_W = CTX_W + 4 + 1 + 16 + 4 * `DN_WQE_SGE_W;
-  localparam COUNT_W = 4;
+  localparam COUNT_W = clog2(JOBS + 1);
 
   integer i;
 
@@ -146,6 +158,7 @@ module dn_sched_wqe_keys #(
   wire [     CTX_W-1:0] rsp_ctx = rsp_data[89+:CTX_W];
   wire [           2:0] rsp_status = rsp_data[`DN_KRSP_STATUS];
   reg  [           2:0] out_reg  [0:N-1];
+  reg  [           4:0] age_reg  [0:N-1];
   reg  [         N-1:0] retry_reg;
   reg  [           7:0] error_reg[0:N-1];
 
@@ -153,13 +166,20 @@ module dn_sched_wqe_keys #(
     if (rst) begin
       for (i = 0; i < N; i = i + 1) begin
         out_reg[i]   <= 3'd0;
+        age_reg[i]   <= 5'd0;
         error_reg[i] <= 8'd0;
       end
       retry_reg <= {N{1'b0}};
     end else begin
+      for (i = 0; i < N; i = i + 1) begin
+        if ((out_reg[i] != 3'd0) && (age_reg[i] != 5'd31)) begin
+          age_reg[i] <= age_reg[i] + 1'b1;
+        end
+      end
       if (plan_valid) begin
         out_reg[plan_ctx]   <= {2'd0, plan_check[0]} + {2'd0, plan_check[1]} +
                                {2'd0, plan_check[2]} + {2'd0, plan_check[3]};
+        age_reg[plan_ctx]   <= 5'd0;
         retry_reg[plan_ctx] <= 1'b0;
         error_reg[plan_ctx] <= 8'd0;
       end
@@ -180,9 +200,9 @@ module dn_sched_wqe_keys #(
 
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_result
-      assign done[entry] = (out_reg[entry] == 3'd0) &&
-                           (retry_reg[entry] || (error_reg[entry] != 8'd0));
-      assign hold[entry] = (out_reg[entry] != 3'd0) || done[entry];
+      assign busy[entry] = (out_reg[entry] != 3'd0);
+      assign late[entry] = busy[entry] && (age_reg[entry] >= LATE[4:0]);
+      assign done[entry] = !busy[entry] && (retry_reg[entry] || (error_reg[entry] != 8'd0));
       assign error_table[entry*8+:8] = error_reg[entry];
     end
   endgenerate
