@@ -426,3 +426,22 @@ The faults and gaps known in the design are listed in the following table.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.
+   * - OP of a send CQE for an unknown OP
+     - The scheduler and reliability carry four bits of ``OP``, so the CQE
+       of a WQE with an unknown ``OP`` above 15 (0x33, for example) names
+       only its low four bits, where specification, section 5.4 asks for
+       the WQE's ``OP``. The status is 2 as required. ``top_wqe_checks``
+       does not compare the opcode of those CQEs.
+   * - Piece check failing after a WQE's first packet
+     - The whole-WQE check passes before the first packet, so a piece check
+       of a later packet fails only when the region was changed or
+       invalidated while the WQE was in flight, or on a host error in a
+       translation fill. Staging then commits the WQE with the error and
+       sends its range a second time, after reliability already holds the
+       first one, so the WQE can complete twice. No test reaches this.
+   * - Status of a WQE whose payload read failed
+     - A host memory error on a payload read moves the QP to ERROR with
+       syndrome 6, and the WQE whose read failed then completes with
+       status 4 (flushed), where specification, section 9.2 gives status 6
+       for a host memory error on a local buffer (``top_range_cut``, which
+       accepts either).
