@@ -170,15 +170,16 @@ The faults and gaps known in the design are listed in the following table.
        floor raise it replaced did not rewind either, and the
        retransmit timer recovers a loss met in that time.
    * - Placement pool share not exact
-     - A QP that holds 16 or more of the 64 placement entries has its
-       responses refused while 24 or fewer are free, but the jobs already
-       past the event stage (up to nine) still bring their pieces, up to
-       eight each when a response spans four SGEs and their page
-       boundaries. QPs that hold fewer than 16 are never refused, so four or
-       more cold QPs can still fill the pool and hold the walker. Each refusal costs the QP one rewind and one
-       retry, and its resent READ is refused again while its lkey stays
-       cold and its share is full. One cold QP on one-piece responses waited
-       with 47 or 48 responses in the unit test.
+     - A QP that holds 16 or more of the 64 placement entries has its jobs
+       parked while 24 or fewer are free, but the jobs already past the park
+       (up to 21) still bring their pieces, up to eight each when a response
+       spans four SGEs and their page boundaries. QPs that hold fewer than 16
+       are never parked, so four or more cold QPs can still fill the pool and
+       hold the walker, and a crowded QP that finds all eight park slots held
+       is not parked either. Parked responses keep their RX
+       cells, so a cold QP's long READ at line rate can fill the RX buffer
+       and hold the receive stream until its lkey is answered (specification,
+       section 10.4).
    * - Refetched packets below una staged one by one
      - A refetched QP stages its packets from the first PSN of its oldest
        WQE and creates those below una discarded, so each takes a staging

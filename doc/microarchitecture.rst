@@ -574,9 +574,9 @@ Event              ``dn_rel_event``,           Takes one WQE range, response, ti
 Retire             ``dn_rel_retire``           Appends WQE ranges and retires WQEs in post
                                                order, sends the scheduler its commands
 Placement          ``dn_rel_place``,           Splits READ responses and atomic
-                   ``dn_rel_piece``,           acknowledgements into pieces, parks each in
-                   ``dn_rel_pool``             its QP's list until its lkey is answered and
-                                               writes host memory
+                   ``dn_rel_jobs``,            acknowledgements into pieces, parks each in
+                   ``dn_rel_piece``,           its QP's list until its lkey is answered and
+                   ``dn_rel_pool``             writes host memory
 Hold               ``dn_rel_hold``             Holds a READ's or atomic's ``RETIRE``, credit
                                                and completion until its writes are back
 Touch              ``dn_rel_touch``            Checks a READ's or atomic's first lkey once
@@ -702,17 +702,23 @@ that waits for a notice entry only delays the requests behind it.
 
 The walker sends pieces in job order, so a piece that found the pool full
 would hold the pieces of every QP behind it. While 24 or fewer of the 64
-entries are free, the event stage therefore refuses the in-sequence READ
-responses and atomic acknowledgements of a QP that holds 16 or more entries.
-A refused response is released at once and is treated as lost, so the QP's
-next response beyond it asks the rewind of rule R5. The rewind costs one
-retry, and the responses taken before the refusal have refilled the
-retries. The pool answers for the QP of
-the event being read, from a register of the QP that each entry holds, so
-the answer lags the pool by one cycle. Jobs that have passed the event stage
-(at most four in the job queue and five in the walker) still bring their
-pieces, so a QP whose lkey stays cold holds at most 40 entries plus those
-pieces, one for each job when each response falls into one SGE and page.
+entries are free, the job of a QP that holds 16 or more entries therefore
+waits before the walker (``dn_rel_jobs``), and its response keeps its RX
+cells. The pool answers for the QP of the event being read, from a register
+of the QP that each entry holds, so the answer lags the pool by one cycle.
+A QP whose job is parked takes one of eight slots and keeps it until its
+last parked job has left for the walker, so every later job of that QP is
+parked behind it and the QP's jobs stay in PSN order. The park list has one
+entry for each RX cell, and every parked job holds the cells of its
+response, so it never refuses a job. One slot with parked jobs is asked
+about each cycle, round robin, and pops one job in the next cycle when the
+pool answers that its QP is under its share. Popped jobs go to the walker
+ahead of the jobs that were not parked. A crowded QP that finds all eight
+slots taken has its jobs sent to the walker as if it were under its share.
+Jobs that have passed the park (at most four in the queue of jobs that were
+not parked, eight popped jobs, four in the body read queue and five in the
+walker) still bring their pieces, one for each job when each response falls
+into one SGE and page.
 
 The touch stage reads the WQE body of every READ and atomic whose PSN range
 arrives and asks the key cache to check the first SGE's lkey for one byte.
@@ -767,9 +773,9 @@ cycles. The test fails when the first figure exceeds two cycles per event, or
 when the second exceeds two cycles per acknowledgement. The third is checked
 against two cycles per event by ``rel_read_rate``. The fourth fails above two
 cycles per event, or when a response of another QP is still held as the cold
-lkey is answered. The fifth fails on the same terms, when the cold QP waits
-with more than 49 responses (40 entries and nine jobs past the event stage),
-or when it does not rewind exactly once to its first refused response.
+lkey is answered. The fifth fails on the same terms, when a response of the
+cold QP is released before its answer, or when the cold QP rewinds or spends
+a retry.
 
 =============================================  ===========================================
 Measurement                                    Figure
@@ -784,9 +790,9 @@ The same, with one QP's lkey answered only     2.00 cycles per event over 64 eve
 after 1,500 cycles                             56 responses of the other QPs released
                                                before the answer
 A 64-packet READ on an lkey answered only      2.00 cycles per event over 128 events, the
-after 3,000 cycles, then 64 64-byte READ       cold QP waiting with 47 or 48 responses
-responses of four other QPs                    and the rest refused, the 64 other
-                                               responses released before the answer
+after 3,000 cycles, then 64 64-byte READ       cold QP waiting with all 64 responses and
+responses of four other QPs                    none refused, the 64 other responses
+                                               released before the answer
 =============================================  ===========================================
 
 11. Responder placement

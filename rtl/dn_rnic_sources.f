@@ -107,6 +107,7 @@ rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_pool.v
+rtl/rel/dn_rel_jobs.v
 rtl/rel/dn_rel_place.v
 rtl/rel/dn_rel_touch.v
 rtl/rel/dn_rel_ram.v

@@ -16,6 +16,7 @@ dv/checkers/dn_qpc_held_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_ram_sp_chk.sv
 dv/checkers/dn_rel_chk.sv
+dv/checkers/dn_rel_jobs_chk.sv
 dv/checkers/dn_rel_place_chk.sv
 dv/checkers/dn_rel_touch_chk.sv
 dv/checkers/dn_resp_chk.sv

@@ -32,9 +32,7 @@ module dn_rel_place_chk #(
     input wire                      head_pop,
     input wire [      PIECE_W-1:0] head_fields,
     input wire                      pool_pop,
-    input wire [`DN_CSLOT_W-1:0]    pool_pop_key,
-    input wire [`DN_CSLOT_W-1:0]    job_cslot,
-    input wire [`DN_CSLOT_W-1:0]    crowd_cslot
+    input wire [`DN_CSLOT_W-1:0]    pool_pop_key
 );
 
   // ==========================================================================
@@ -126,45 +124,29 @@ module dn_rel_place_chk #(
   // ==========================================================================
   // Share of the pool held by one QP
   // ==========================================================================
-  // While 24 or fewer entries are free, no job is taken for a QP that holds
-  // 16 or more. The event stage decides on the pool of the cycle before
-  // the job is taken, for the QP it asked about in that cycle.
-  localparam int RESERVE = 24;
-  localparam int SHARE = 16;
-
   int held_reg[int];
-  int used_reg;
-  bit crowded_reg;
   int held_peak_reg = 0;
 
   always @(posedge clk) begin
+    int unsigned key;
     if (rst) begin
       held_reg.delete();
-      used_reg      = 0;
-      crowded_reg  <= 1'b0;
     end else begin
-      crowded_reg <= (POOL - used_reg <= RESERVE) && held_reg.exists(int'(crowd_cslot)) &&
-                     held_reg[int'(crowd_cslot)] >= SHARE;
       if (pool_pop) begin
         held_reg[int'(pool_pop_key)]--;
-        used_reg--;
       end
       if (push) begin
-        if (!held_reg.exists(int'(piece_fields[PIECE_W-1-:`DN_CSLOT_W]))) begin
-          held_reg[int'(piece_fields[PIECE_W-1-:`DN_CSLOT_W])] = 0;
+        key = piece_fields[PIECE_W-1-:`DN_CSLOT_W];
+        if (!held_reg.exists(int'(key))) begin
+          held_reg[int'(key)] = 0;
         end
-        held_reg[int'(piece_fields[PIECE_W-1-:`DN_CSLOT_W])]++;
-        used_reg++;
-        if (held_reg[int'(piece_fields[PIECE_W-1-:`DN_CSLOT_W])] > held_peak_reg) begin
-          held_peak_reg = held_reg[int'(piece_fields[PIECE_W-1-:`DN_CSLOT_W])];
+        held_reg[int'(key)]++;
+        if (held_reg[int'(key)] > held_peak_reg) begin
+          held_peak_reg = held_reg[int'(key)];
         end
       end
     end
   end
-
-  a_pool_share :
-  assert property (@(posedge clk) disable iff (rst) data_take |->
-      ($past(crowd_cslot) == job_cslot) && !crowded_reg);
 
   final $display("%m: most pool entries held by one QP %0d", held_peak_reg);
 
@@ -198,7 +180,5 @@ bind dn_rel_place dn_rel_place_chk #(
     .head_fields      ({head_cslot, head_seq, head_kind, head_ends_job, head_atomic, head_pid,
                         head_source, head_length}),
     .pool_pop         (u_pool.pick_valid_reg),
-    .pool_pop_key     (u_pool.pick_key_reg),
-    .job_cslot        (s_job_cslot),
-    .crowd_cslot      (crowd_cslot)
+    .pool_pop_key     (u_pool.pick_key_reg)
 );

@@ -222,7 +222,6 @@ module dn_rel (
   wire [ `DN_RELREQ_W-1:0] req_data;
   wire                     event_job_valid;
   wire [  `DN_CSLOT_W-1:0] crowd_cslot;
-  wire                     crowded;
   wire                     job_room;
   wire                     job_atomic;
   wire [ `DN_RX_PID_W-1:0] job_pid;
@@ -287,7 +286,6 @@ module dn_rel (
       .job_pd           (job_pd),
       .job_value        (job_value),
       .crowd_cslot      (crowd_cslot),
-      .crowded          (crowded),
       .s_dynfill_valid  (s_dynfill_valid),
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
@@ -442,7 +440,6 @@ module dn_rel (
       .s_job_pd            (job_pd),
       .s_job_value         (job_value),
       .crowd_cslot         (crowd_cslot),
-      .crowded             (crowded),
       .s_marker_valid      (marker_valid),
       .s_marker_ready      (marker_room),
       .m_lwrd_valid        (place_lwrd_valid),

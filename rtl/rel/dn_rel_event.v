@@ -69,9 +69,8 @@ module dn_rel_event (
     output wire [    `DN_PD_W-1:0] job_pd,
     output wire [            63:0] job_value,
 
-    // share of the placement pool held by the event's QP
+    // QP of the event, asked about its placement pool share
     output wire [ `DN_CSLOT_W-1:0] crowd_cslot,
-    input  wire                    crowded,
 
     // dynamic context fields
     input  wire                     s_dynfill_valid,
@@ -188,8 +187,9 @@ module dn_rel_event (
 
   // The pool answers for the QP of the event being read, so the answer is
   // ready in the deciding cycle, and again in each cycle the event waits.
-  // Only a response reads the answer, so the response port's slot is asked
-  // for directly, which keeps the event selection off the pool's compare.
+  // Only a response's job reads the answer, so the response port's slot is
+  // asked for directly, which keeps the event selection off the pool's
+  // compare.
   assign crowd_cslot = p1_valid_reg ? ev_cslot_reg : s_rxrsp_data[`DN_RXPKT_CSLOT];
 
   always @(posedge clk) begin
@@ -347,7 +347,6 @@ module dn_rel_event (
       .sent_time       (sent_time),
       .slots_short     (slots_short),
       .sending         ((ev_cslot_reg < `DN_CSLOTS) && sched_sending[ev_cslot_reg]),
-      .crowded         (crowded),
       .q_new           (q_new),
       .new_flags       (new_flags),
       .new_deadline    (new_deadline),

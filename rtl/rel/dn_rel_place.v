@@ -21,9 +21,8 @@ module dn_rel_place (
     input  wire [    `DN_PD_W-1:0] s_job_pd,
     input  wire [            63:0] s_job_value,
 
-    // share of the placement pool held by the event stage's QP
+    // QP of the event stage, whose jobs park while it crowds the pool
     input  wire [`DN_CSLOT_W-1:0] crowd_cslot,
-    output wire                   crowded,
 
     // markers of retired READs and atomics
     input  wire s_marker_valid,
@@ -106,6 +105,7 @@ module dn_rel_place (
   wire [    JOB_W-1:0] job_data;
   wire                 pending_room;
   wire                 job_issue;
+  wire                 crowded;
   wire                 data_take = s_job_valid & s_job_ready;
 
   // Jobs are numbered as they are taken, for the markers. A job that waits
@@ -114,15 +114,18 @@ module dn_rel_place (
   assign job_window  = ((jobs_taken_reg - jobs_released_reg) < JOB_WINDOW);
   assign s_job_ready = job_room & job_window;
 
-  dn_fifo #(
-      .WIDTH(JOB_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_job_queue (
+  wire pick_crowded;
+  wire [CW-1:0] pick_cslot;
+
+  dn_rel_jobs #(
+      .WIDTH(JOB_W)
+  ) u_jobs (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_job_valid & job_window),
-      .s_ready(job_room),
-      .s_data({
+      .s_job_valid(s_job_valid & job_window),
+      .s_job_ready(job_room),
+      .s_job_cslot(s_job_cslot),
+      .s_job_data({
         jobs_taken_reg,
         s_job_atomic,
         s_job_pid,
@@ -134,12 +137,12 @@ module dn_rel_place (
         s_job_pd,
         s_job_value
       }),
-      .m_valid(job_valid),
-      .m_ready(job_issue),
-      .m_data(job_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .crowded(crowded),
+      .pick_cslot(pick_cslot),
+      .pick_crowded(pick_crowded),
+      .m_job_valid(job_valid),
+      .m_job_ready(job_issue),
+      .m_job_data(job_data)
   );
 
   // A body read goes out with its job, and the pending queue is as deep as
@@ -291,6 +294,8 @@ module dn_rel_place (
       .s_piece_value   (piece_value),
       .crowd_cslot     (crowd_cslot),
       .crowded         (crowded),
+      .pick_cslot      (pick_cslot),
+      .pick_crowded    (pick_crowded),
       .m_lkey_valid    (m_lkey_valid),
       .m_lkey_ready    (m_lkey_ready),
       .m_lkey_data     (m_lkey_data),

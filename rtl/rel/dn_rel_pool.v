@@ -28,9 +28,12 @@ module dn_rel_pool #(
     input  wire [    `DN_PD_W-1:0] s_piece_pd,
     input  wire [            63:0] s_piece_value,
 
-    // QP asked about by the event stage, and whether it crowds the pool
+    // QPs asked about by the event stage and by the job park, and whether
+    // each crowds the pool
     input  wire [`DN_CSLOT_W-1:0] crowd_cslot,
     output reg                    crowded,
+    input  wire [`DN_CSLOT_W-1:0] pick_cslot,
+    output reg                    pick_crowded,
 
     // lkey checks, tagged by pool entry
     output wire                  m_lkey_valid,
@@ -192,12 +195,14 @@ module dn_rel_pool #(
   // ==========================================================================
   // The walker sends pieces in job order, so a piece that found no entry
   // would hold every QP behind it. While RESERVE or fewer entries are free,
-  // the event stage therefore refuses the responses of a QP that holds
-  // SHARE or more, and a QP whose lkey stays cold cannot take the last
-  // entries from the others.
+  // the jobs of a QP that holds SHARE or more are therefore parked before
+  // the walker, and a QP whose lkey stays cold cannot take the last entries
+  // from the others.
   reg [POOL-1:0] used_reg;
   reg [PW:0] held;
   reg [POOL-1:0] held_match;
+  reg [PW:0] pick_held;
+  reg [POOL-1:0] pick_match;
   wire [POOL-1:0] push_mask = {{(POOL - 1) {1'b0}}, push} << push_entry;
   wire [POOL-1:0] pop_mask = {{(POOL - 1) {1'b0}}, pick_valid_reg} << pick_entry_reg;
 
@@ -217,11 +222,21 @@ module dn_rel_pool #(
     end
   end
 
+  always @* begin
+    pick_held = {(PW + 1) {1'b0}};
+    for (index = 0; index < POOL; index = index + 1) begin
+      pick_match[index] = used_reg[index] & (entry_key_reg[index] == pick_cslot);
+      pick_held = pick_held + {{PW{1'b0}}, pick_match[index]};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      crowded <= 1'b0;
+      crowded      <= 1'b0;
+      pick_crowded <= 1'b0;
     end else begin
-      crowded <= (free_count <= RESERVE) & (held >= SHARE);
+      crowded      <= (free_count <= RESERVE) & (held >= SHARE);
+      pick_crowded <= (free_count <= RESERVE) & (pick_held >= SHARE);
     end
   end
 

@@ -19,7 +19,6 @@ module dn_rel_rule (
     input wire [`DN_REL_TICK_W-1:0] sent_time,
     input wire                       slots_short,
     input wire                       sending,
-    input wire                       crowded,
 
     // new word, timers and READ list links
     output reg  [    `DN_RELQ_W-1:0] q_new,
@@ -220,9 +219,7 @@ module dn_rel_rule (
 
   wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
                                 b_first;
-  // A QP crowding the placement pool has its response refused as if it
-  // were lost, and its next response beyond it rewinds to it.
-  wire read_match = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected) & ~crowded;
+  wire read_match = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected);
 
   // First PSN not covered by the event's cumulative part. A response out of
   // sequence covers nothing, because the response that would have

@@ -1697,17 +1697,15 @@ module tb;
 
   // One QP whose lkey stays cold streams a 64-packet READ, and four QPs of
   // 64-byte READs follow. Once the pool is down to its reserve of 24 entries,
-  // the cold QP's responses are refused, so it waits with at most 40 of its
-  // own plus the jobs past the event stage (9), and every other response is
-  // released before the cold answer. The cold QP then rewinds once to its
-  // first refused response, which is sent again from there.
+  // the cold QP's jobs wait in its park list, so every one of its responses
+  // is kept, every other response is released before the cold answer, and
+  // the cold READ then completes without a rewind or a retry.
   task automatic case_pool_share();
     localparam int OTHERS = 4;
     localparam int READS = 16;
     localparam int BYTES = 64;
     localparam int PACKETS = 64;
     localparam int COLD = 3000;
-    localparam int HELD_LIMIT = 40 + 9;
     int cold_slot = 40;
     int base_slot = 41;
     int wslot = 440;
@@ -1725,7 +1723,6 @@ module tb;
     int refused;
     int rewinds;
     int rewinds_then;
-    logic [23:0] resume;
     fill(cold_slot, 140, cold_first);
     map_region(32'ha100, 64'h1_0000_0000, 64'h10000, 1, 50);
     cold_sges = '{'{va: 64'h1_0000_0000, length: PACKETS * PMTU_BYTES, key: 32'ha100}};
@@ -1783,39 +1780,21 @@ module tb;
       fail($sformatf("pool share: %.2f cycles per event, target %.1f", per_event, RATE_TARGET));
     end
     if (passed != 0) fail($sformatf("pool share: %0d responses held behind a cold QP", passed));
-    if (held > HELD_LIMIT) fail($sformatf("pool share: cold QP waits with %0d of %0d", held,
-                                          HELD_LIMIT));
-    if (refused == 0) fail("pool share: no cold response refused");
+    if (held != PACKETS) fail($sformatf("pool share: cold QP waits with %0d of %0d", held,
+                                        PACKETS));
     cold_key = -1;
-    settle(1500);
+    settle(3000);
     for (int q = 0; q < OTHERS; q++) begin
       expect_retired(base_slot + q, READS);
       expect_quiet(base_slot + q);
     end
     rewinds = commands_of(cold_slot, `DN_RCMDK_REWIND);
-    resume  = cold_first;
-    foreach (rcmds[j]) begin
-      if (rcmds[j].cslot == cold_slot && rcmds[j].kind == `DN_RCMDK_REWIND) resume = rcmds[j].psn;
-    end
-    if (rewinds != 1) fail($sformatf("pool share: %0d rewinds of the cold QP", rewinds));
-    if (resume != cold_first + 24'(held))
-      fail($sformatf("pool share: rewind to %h after %0d placed responses", resume, held));
-    rcmds = rcmds.find(x) with (x.cslot != cold_slot || x.kind != `DN_RCMDK_REWIND);
-    packets = {};
-    for (int k = int'(resume - cold_first); k < PACKETS; k++) begin
-      logic [7:0] opcode;
-      opcode = (k == 0) ? `DN_OP_READ_RESP_FIRST :
-               (k == PACKETS - 1) ? `DN_OP_READ_RESP_LAST : `DN_OP_READ_RESP_MIDDLE;
-      part = message[k*PMTU_BYTES+:PMTU_BYTES];
-      packets.push_back(read_packet(cold_slot, opcode, cold_first + 24'(k), part, 58));
-    end
-    if (packets.size() != 0) stream(packets, taken);
-    settle(2000);
-    rcmds = rcmds.find(x) with (x.cslot != cold_slot || x.kind != `DN_RCMDK_ACK_ADVANCE);
+    if (rewinds != 0) fail($sformatf("pool share: %0d rewinds of the cold QP", rewinds));
     expect_retired(cold_slot, 1);
     expect_quiet(cold_slot);
-    if (retransmits - rewinds_then != 1)
-      fail($sformatf("pool share: %0d retries for one refusal", retransmits - rewinds_then));
+    if (retransmits != rewinds_then)
+      fail($sformatf("pool share: %0d retries on a link that lost nothing",
+                     retransmits - rewinds_then));
     check_memory("pool share");
     check_released("pool share");
   endtask

@@ -19,6 +19,7 @@ rtl/rel/dn_rel_retire.v
 rtl/rel/dn_rel_hold.v
 rtl/rel/dn_rel_piece.v
 rtl/rel/dn_rel_pool.v
+rtl/rel/dn_rel_jobs.v
 rtl/rel/dn_rel_place.v
 rtl/rel/dn_rel_touch.v
 rtl/rel/dn_rel.v
@@ -28,6 +29,7 @@ dv/checkers/dn_rr_arb_chk.sv
 dv/checkers/dn_cell_alloc_chk.sv
 dv/checkers/dn_ram_1r1w_chk.sv
 dv/checkers/dn_rel_chk.sv
+dv/checkers/dn_rel_jobs_chk.sv
 dv/checkers/dn_rel_place_chk.sv
 dv/checkers/dn_rel_touch_chk.sv
 dv/unit/rel/tb.sv
