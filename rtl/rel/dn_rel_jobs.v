@@ -207,14 +207,14 @@ module dn_rel_jobs #(
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         slot_parked_reg[slot] <= slot_parked_reg[slot] +
-            {{(COUNT_W - 1) {1'b0}}, park_push && (park_slot == slot)} -
-            {{(COUNT_W - 1) {1'b0}}, pop_valid && (pop_slot == slot)};
+            {{(COUNT_W - 1) {1'b0}}, park_push && (park_slot == slot[SLOT_W-1:0])} -
+            {{(COUNT_W - 1) {1'b0}}, pop_valid && (pop_slot == slot[SLOT_W-1:0])};
         slot_held_reg[slot] <= slot_held_reg[slot] +
-            {{(COUNT_W - 1) {1'b0}}, park_push && (park_slot == slot)} -
-            {{(COUNT_W - 1) {1'b0}}, out_take && (out_slot == slot)};
-        if (park_push && park_slot == slot) begin
+            {{(COUNT_W - 1) {1'b0}}, park_push && (park_slot == slot[SLOT_W-1:0])} -
+            {{(COUNT_W - 1) {1'b0}}, out_take && (out_slot == slot[SLOT_W-1:0])};
+        if (park_push && park_slot == slot[SLOT_W-1:0]) begin
           slot_valid_reg[slot] <= 1'b1;
-        end else if (out_take && out_slot == slot &&
+        end else if (out_take && out_slot == slot[SLOT_W-1:0] &&
                      slot_held_reg[slot] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
           slot_valid_reg[slot] <= 1'b0;
         end
