@@ -966,11 +966,13 @@ in the following table, and move the QP to ERROR.
 Status  Name                            Cause
 ======  ==============================  ===================================================
 0       Success
-1       Local length error              SGE lengths do not fit the message
+1       Local length error              SGE lengths do not fit the message, or a READ's
+                                        responses carry more or fewer bytes than it
 2       Local QP operation error        Unknown ``OP`` or more than 4 SGEs
 3       Local protection error          lkey, PD, range or access check fails
 4       Flushed                         QP in ERROR
-5       Bad response                    Response opcode not expected
+5       Bad response                    Response opcode not expected for the WQE and
+                                        PSN it answers
 6       Local access error              Host memory error on a local buffer
 7       Remote invalid request          NAK invalid request
 8       Remote access error             NAK remote access error
@@ -979,6 +981,15 @@ Status  Name                            Cause
 11      RNR retry exceeded              RNR retries exhausted
 12      Fatal error                     Host memory error on a global table
 ======  ==============================  ===================================================
+
+A READ response or atomic acknowledge at the PSN that its WQE expects next is
+checked against that WQE. An atomic acknowledge for a READ, a READ response
+for an atomic, and a READ response whose opcode does not fit its PSN's place
+in the READ give status 5. A READ response before the READ's last PSN that
+does not carry one PMTU, and a last response that does not end the message
+exactly, give status 1. The response is not written in either case. A READ
+resent from its middle is answered from a FIRST or ONLY response at that
+PSN (rule R9).
 
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event

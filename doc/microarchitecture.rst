@@ -720,6 +720,18 @@ not parked, eight popped jobs, four in the body read queue and five in the
 walker) still bring their pieces, one for each job when each response falls
 into one SGE and page.
 
+A READ response or atomic acknowledgement at the PSN its oldest unfinished
+WQE expects is checked against that WQE in the event stage. An atomic WQE
+takes only an atomic acknowledgement. A READ takes FIRST or MIDDLE before
+its last PSN and LAST or ONLY at it, and FIRST at its first PSN, since a READ
+resent from its middle is answered from a FIRST or ONLY response. A READ
+response before the last PSN must carry one PMTU. A response that fails
+these checks acknowledges the SEND and WRITE WQEs before it, takes no job
+and ends the QP on its WQE with status 5 for the opcode or 1 for the
+length. The walker checks the last response of a READ against the message
+length from the SGE sums, and one that does not end the message exactly is
+failed whole with status 1, so none of its bytes are written.
+
 The touch stage reads the WQE body of every READ and atomic whose PSN range
 arrives and asks the key cache to check the first SGE's lkey for one byte.
 The answer is dropped, and a miss leaves the key and its page loaded by the

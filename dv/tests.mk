@@ -250,6 +250,10 @@ top_late_ack.seeds          := 1 2
 TOP_TESTS                   += top_read_loss
 top_read_loss.seeds         := 1 2
 
+TOP_TESTS                   += top_read_bad_response
+top_read_bad_response.seeds := 1 2
+top_read_bad_response.timeout := 1200
+
 TOP_TESTS                   += top_rnr_retry
 top_rnr_retry.seeds         := 1 2
 

@@ -92,6 +92,18 @@ package dn_board_pkg;
     bit              aside[2][int unsigned];
     dn_bytes_t       aside_frames[2][$];
 
+    // Responses that the link rewrites (rewrite_match of dn_link_channel), by
+    // the side that sends them. On a lossless link the peer model is given
+    // the rewritten packet.
+    typedef struct {
+      bit [7:0]    opcode;
+      int unsigned dqpn;
+      bit [23:0]   psn;
+      bit [7:0]    new_opcode;
+      int unsigned cut;
+    } rewrite_t;
+    rewrite_t        rewrites[2][$];
+
     // +board_trace=N prints every frame that a QP numbered N on either side
     // sends or is delivered, with the cycle, for finding a first divergence.
     int              trace_qpn = -1;
@@ -104,6 +116,25 @@ package dn_board_pkg;
       if (!$value$plusargs("board_trace=%d", trace_qpn)) begin
         trace_qpn = -1;
       end
+    endfunction
+
+    function void rewrite(int side, bit [7:0] opcode, int unsigned dqpn, bit [23:0] psn,
+                          bit [7:0] new_opcode, int unsigned cut);
+      rewrites[side].push_back('{opcode, dqpn, psn, new_opcode, cut});
+    endfunction
+
+    function dn_roce_packet rewritten(int side, dn_roce_packet packet);
+      dn_roce_packet other;
+      for (int r = 0; r < rewrites[side].size(); r++) begin
+        if (rewrites[side][r].opcode == packet.opcode && rewrites[side][r].psn == packet.psn &&
+            24'(rewrites[side][r].dqpn) == packet.dqpn) begin
+          other = packet.copy();
+          rewrite_response(other, rewrites[side][r].new_opcode, rewrites[side][r].cut);
+          rewrites[side].delete(r);
+          return other;
+        end
+      end
+      return packet;
     endfunction
 
     function void trace(string what, int side, dn_bytes_t data);
@@ -361,7 +392,7 @@ package dn_board_pkg;
       end
       void'(same_frame(side, expected, data, qp.ackreq_free && !is_response(route.opcode)));
       if (!lossy) begin
-        peer.receive(expected);
+        peer.receive(rewritten(side, expected));
       end
     endfunction
 

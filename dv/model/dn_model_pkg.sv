@@ -1422,15 +1422,18 @@ package dn_model_pkg;
         OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE, OP_READ_RESPONSE_LAST,
         OP_READ_RESPONSE_ONLY: begin
           work = find_work(qp, packet.psn);
-          if (work == null || work.wqe.op != WOP_READ) begin
+          if (work == null) begin
             fail($sformatf("QP %0d: READ response PSN %06x matches no READ", qp.qpn,
                            packet.psn));
+            return;
+          end
+          mtu = pmtu_bytes(qp.cfg.pmtu);
+          if (response_error(qp, work, packet, mtu)) begin
             return;
           end
           if (packet.opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_ONLY}) begin
             acknowledge(qp, packet.psn - 24'd1);
           end
-          mtu = pmtu_bytes(qp.cfg.pmtu);
           send_sges(work.wqe, sges);
           scatter(qp, sges, longint'(psn_diff(packet.psn, work.first_psn)) * mtu,
                   packet.payload);
@@ -1444,9 +1447,12 @@ package dn_model_pkg;
 
         OP_ATOMIC_ACKNOWLEDGE: begin
           work = find_work(qp, packet.psn);
-          if (work == null || !(work.wqe.op inside {WOP_CMP_SWAP, WOP_FETCH_ADD})) begin
+          if (work == null) begin
             fail($sformatf("QP %0d: atomic ACK PSN %06x matches no atomic", qp.qpn,
                            packet.psn));
+            return;
+          end
+          if (response_error(qp, work, packet, pmtu_bytes(qp.cfg.pmtu))) begin
             return;
           end
           acknowledge(qp, packet.psn - 24'd1);
@@ -1466,6 +1472,52 @@ package dn_model_pkg;
           fail($sformatf("QP %0d: opcode %02x is not a response", qp.qpn, packet.opcode));
         end
       endcase
+    endfunction
+
+    // A response at the PSN its WQE expects next must have the opcode of that
+    // WQE and place (specification, sections 5.2 and 9.2). A READ resent from
+    // its middle starts again with FIRST or ONLY. Every response but a READ's
+    // last carries a full PMTU, and the last ends the message exactly. The
+    // WQE then completes with status 5 for an opcode, or 1 for a length, the
+    // response writes nothing, and the QP goes to ERROR.
+    function bit response_error(dn_model_qp qp, dn_model_work work, dn_roce_packet packet,
+                                int unsigned mtu);
+      bit          at_first;
+      bit          at_last;
+      bit          fits;
+      bit [7:0]    status;
+      longint unsigned offset;
+      at_first = (packet.psn == work.first_psn);
+      at_last  = (packet.psn == work.last_psn);
+      if (work.wqe.op inside {WOP_CMP_SWAP, WOP_FETCH_ADD}) begin
+        fits = (packet.opcode == OP_ATOMIC_ACKNOWLEDGE);
+      end else if (work.wqe.op != WOP_READ) begin
+        fail($sformatf("QP %0d: response %s PSN %06x falls in a SEND or WRITE", qp.qpn,
+                       opcode_name(packet.opcode), packet.psn));
+        return 1'b1;
+      end else if (at_last) begin
+        fits = (packet.opcode == OP_READ_RESPONSE_ONLY) ||
+               (packet.opcode == OP_READ_RESPONSE_LAST && !at_first);
+      end else begin
+        fits = (packet.opcode == OP_READ_RESPONSE_FIRST) ||
+               (packet.opcode == OP_READ_RESPONSE_MIDDLE && !at_first);
+      end
+      status = 8'd0;
+      if (!fits) begin
+        status = 8'd5;
+      end else if (work.wqe.op == WOP_READ) begin
+        offset = longint'(psn_diff(packet.psn, work.first_psn)) * mtu;
+        if ((!at_last && packet.payload.size() != mtu) ||
+            (at_last && offset + packet.payload.size() != work.length)) begin
+          status = 8'd1;
+        end
+      end
+      if (status == 8'd0) begin
+        return 1'b0;
+      end
+      acknowledge(qp, packet.psn - 24'd1);
+      fail_oldest(qp, status);
+      return 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 // ----------------------------------------------------------------------------
 module dn_link_channel
   import dn_tb_pkg::*;
+  import dn_roce_pkg::*;
 #(
   parameter int              DATA_BYTES = 128,
   parameter longint unsigned SEED       = 1
@@ -40,6 +41,8 @@ module dn_link_channel
     bit              drop;
     int unsigned     delay;
     int unsigned     matched;
+    int              rewrite;
+    int unsigned     cut;
   } match_rule_t;
 
   // --------------------------------------------------------------------------
@@ -68,6 +71,7 @@ module dn_link_channel
   longint unsigned released_held     = 0;
   longint unsigned rule_dropped      = 0;
   longint unsigned rule_delayed      = 0;
+  longint unsigned rule_rewritten    = 0;
   longint unsigned last_late_cycle   = 0;
 
   delayed_t        delay_queue[$];
@@ -138,14 +142,14 @@ module dn_link_channel
   function automatic void drop_match(int opcode, int unsigned dqpn, int psn,
                                      int unsigned skip = 0);
     match_rule_t rule;
-    rule = '{opcode, dqpn, psn, skip, 1, 1'b1, 0, 0};
+    rule = '{opcode, dqpn, psn, skip, 1, 1'b1, 0, 0, -1, 0};
     rules.push_back(rule);
   endfunction
 
   // Drops every frame for dqpn from now on, as a peer that never answers.
   function automatic void drop_all(int unsigned dqpn);
     match_rule_t rule;
-    rule = '{-1, dqpn, -1, 0, 0, 1'b1, 0, 0};
+    rule = '{-1, dqpn, -1, 0, 0, 1'b1, 0, 0, -1, 0};
     rules.push_back(rule);
   endfunction
 
@@ -155,7 +159,7 @@ module dn_link_channel
                                       int unsigned cycles, int unsigned skip = 0,
                                       int unsigned count = 1);
     match_rule_t rule;
-    rule = '{opcode, dqpn, psn, skip, count, 1'b0, cycles, 0};
+    rule = '{opcode, dqpn, psn, skip, count, 1'b0, cycles, 0, -1, 0};
     rules.push_back(rule);
   endfunction
 
@@ -165,6 +169,15 @@ module dn_link_channel
     foreach (late_queue[i]) begin
       late_queue[i].due = cycle;
     end
+  endfunction
+
+  // The first frame that matches is sent with the new opcode and cut bytes
+  // taken off its payload (rewrite_response in dn_roce_pkg).
+  function automatic void rewrite_match(int opcode, int unsigned dqpn, int psn,
+                                        bit [7:0] new_opcode, int unsigned cut = 0);
+    match_rule_t rule;
+    rule = '{opcode, dqpn, psn, 0, 1, 1'b0, 0, 0, int'(new_opcode), cut};
+    rules.push_back(rule);
   endfunction
 
   // Frames that each rule has acted on so far
@@ -216,14 +229,18 @@ module dn_link_channel
     frame.data[position / 8] = frame.data[position / 8] ^ byte'(1 << (position % 8));
   endfunction
 
-  // Returns the first rule that takes this frame: 1 drop, 2 delay, 0 none.
-  function automatic int unsigned apply_rules(dn_frame frame, output int unsigned delay);
+  // Returns the first rule that takes this frame: 1 drop, 2 delay, 3 rewrite,
+  // 0 none.
+  function automatic int unsigned apply_rules(dn_frame frame, output int unsigned delay,
+                                              output int rewrite, output int unsigned cut);
     int unsigned bth;
     bit [7:0]    opcode;
     bit [23:0]   dqpn;
     bit [23:0]   psn;
 
-    delay = 0;
+    delay   = 0;
+    rewrite = -1;
+    cut     = 0;
     if (rules.size() == 0 || frame.data.size() < 14) begin
       return 0;
     end
@@ -247,7 +264,12 @@ module dn_link_channel
       if (rules[r].matched <= rules[r].skip) begin
         continue;
       end
-      delay = rules[r].delay;
+      delay   = rules[r].delay;
+      rewrite = rules[r].rewrite;
+      cut     = rules[r].cut;
+      if (rewrite >= 0) begin
+        return 3;
+      end
       return rules[r].drop ? 1 : 2;
     end
     return 0;
@@ -260,13 +282,30 @@ module dn_link_channel
     bit          twice;
     int unsigned action;
     int unsigned delay;
+    int          rewrite;
+    int unsigned cut;
+    dn_roce_packet packet;
+    string         why;
 
     number = int'(frames_in);
     frames_in++;
     if (keep_observed) begin
       observed.push_back(arrived);
     end
-    action = apply_rules(arrived, delay);
+    action = apply_rules(arrived, delay, rewrite, cut);
+    if (action == 3) begin
+      packet = new();
+      if (!packet.unpack(arrived.data, why)) begin
+        $error("%m: a frame to rewrite does not unpack (%s)", why);
+      end
+      rewrite_response(packet, 8'(rewrite), cut);
+      frame        = arrived.copy();
+      frame.data   = packet.pack();
+      frame.number = number;
+      rule_rewritten++;
+      push_delayed(frame, cycle + latency);
+      return;
+    end
     if (action == 1) begin
       dropped++;
       rule_dropped++;

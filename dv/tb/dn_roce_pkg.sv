@@ -765,4 +765,33 @@ package dn_roce_pkg;
     endfunction
   endclass
 
+  // --------------------------------------------------------------------------
+  // Response rewritten by a peer that answers wrongly
+  // --------------------------------------------------------------------------
+  // The packet takes the given opcode, and cut bytes are taken off the end
+  // of its payload. An atomic acknowledge carries no payload, and a READ
+  // response made from one carries its original value as 8 bytes.
+  function automatic void rewrite_response(dn_roce_packet packet, bit [7:0] opcode,
+                                           int unsigned cut);
+    if (opcode == OP_ATOMIC_ACKNOWLEDGE && packet.opcode != OP_ATOMIC_ACKNOWLEDGE) begin
+      packet.atomic_orig = 64'h0;
+      for (int i = 0; i < 8 && i < packet.payload.size(); i++) begin
+        packet.atomic_orig[8*i+:8] = packet.payload[i];
+      end
+      packet.payload = {};
+    end else if (opcode != OP_ATOMIC_ACKNOWLEDGE && packet.opcode == OP_ATOMIC_ACKNOWLEDGE) begin
+      packet.payload = {};
+      for (int i = 0; i < 8; i++) begin
+        packet.payload.push_back(packet.atomic_orig[8*i+:8]);
+      end
+    end
+    packet.opcode = opcode;
+    if (cut >= packet.payload.size()) begin
+      packet.payload = {};
+    end else if (cut != 0) begin
+      packet.payload = packet.payload[0:packet.payload.size()-1-cut];
+    end
+    packet.icrc_override = 1'b0;
+  endfunction
+
 endpackage

@@ -1042,11 +1042,12 @@
 `define DN_RELF_RELEASED        5
 `define DN_RELF_REFETCH         6
 `define DN_RELF_RGEN            7
-// one READ range: WQE slot, first PSN, last PSN
+// one READ range: WQE slot, first PSN, last PSN, atomic
 `define DN_RELR_SLOT            0
 `define DN_RELR_FIRST           9
 `define DN_RELR_LAST            33
-`define DN_RELR_W               57
+`define DN_RELR_ATOMIC          57
+`define DN_RELR_W               58
 // QP word; B is the oldest unfinished READ or atomic, C the next
 `define DN_RELQ_UNA             0
 `define DN_RELQ_NEXT            24
@@ -1065,8 +1066,8 @@
 `define DN_RELQ_READS           188
 `define DN_RELQ_READ_TAIL       198
 `define DN_RELQ_B               207
-`define DN_RELQ_C               264
-`define DN_RELQ_W               321
+`define DN_RELQ_C               265
+`define DN_RELQ_W               323
 
 // -----------------------------------------------------------------------------
 // Builder: frame owner and request frame sent

@@ -224,6 +224,7 @@ module dn_rel (
   wire [  `DN_CSLOT_W-1:0] crowd_cslot;
   wire                     job_room;
   wire                     job_atomic;
+  wire                     job_last;
   wire [ `DN_RX_PID_W-1:0] job_pid;
   wire [           CW-1:0] job_cslot;
   wire [           WW-1:0] job_wslot;
@@ -277,6 +278,7 @@ module dn_rel (
       .job_valid        (event_job_valid),
       .job_room         (job_room),
       .job_atomic       (job_atomic),
+      .job_last         (job_last),
       .job_pid          (job_pid),
       .job_cslot        (job_cslot),
       .job_wslot        (job_wslot),
@@ -431,6 +433,7 @@ module dn_rel (
       .s_job_valid         (event_job_valid),
       .s_job_ready         (job_room),
       .s_job_atomic        (job_atomic),
+      .s_job_last          (job_last),
       .s_job_pid           (job_pid),
       .s_job_cslot         (job_cslot),
       .s_job_wslot         (job_wslot),

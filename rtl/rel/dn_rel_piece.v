@@ -15,6 +15,7 @@ module dn_rel_piece #(
     output wire                    s_job_ready,
     input  wire [          SW-1:0] s_job_seq,
     input  wire                    s_job_atomic,
+    input  wire                    s_job_last,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
     input  wire [ `DN_CSLOT_W-1:0] s_job_cslot,
     input  wire [ `DN_WSLOT_W-1:0] s_job_wslot,
@@ -76,6 +77,10 @@ module dn_rel_piece #(
   reg  [     JOB_W-1:0] job_3_reg;
   reg  [          31:0] offset_1_reg;
   reg  [          31:0] offset_2_reg;
+  reg                   last_1_reg;
+  reg                   last_2_reg;
+  reg                   short_3_reg;
+  reg                   short_4_reg;
   reg                   valid_1_reg;
   reg                   valid_2_reg;
   reg                   valid_3_reg;
@@ -142,6 +147,7 @@ module dn_rel_piece #(
         sges_1_reg[SGE_W*sge+96+:32] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+96+:32];
       end
       offset_1_reg <= s_job_offset;
+      last_1_reg   <= s_job_last & ~s_job_atomic;
       job_1_reg <= {
         s_job_seq,
         s_job_atomic,
@@ -172,6 +178,7 @@ module dn_rel_piece #(
     if (advance_1) begin
       sges_2_reg   <= sges_1_reg;
       offset_2_reg <= offset_1_reg;
+      last_2_reg   <= last_1_reg;
       job_2_reg    <= job_1_reg;
       sum_reg[1]   <= {1'b0, length_1[0]};
       sum_reg[2]   <= {1'b0, length_1[0]} + {1'b0, length_1[1]};
@@ -199,8 +206,14 @@ module dn_rel_piece #(
     end
   end
 
+  // The last response of a READ must end the message exactly. One that
+  // does not is failed whole, so none of its bytes are written.
+  wire [12:0] length_2 = job_2_reg[64+`DN_PD_W+13+:13];
+  wire [32:0] end_2 = {1'b0, offset_2_reg} + {20'd0, length_2};
+
   always @(posedge clk) begin
     if (advance_2) begin
+      short_3_reg     <= last_2_reg & (end_2 != sum_reg[SGES]);
       sges_3_reg      <= sges_2_reg;
       job_3_reg      <= job_2_reg;
       found_index_reg <= found_index;
@@ -216,6 +229,7 @@ module dn_rel_piece #(
   always @(posedge clk) begin
     if (advance_3) begin
       sges_4_reg     <= sges_3_reg;
+      short_4_reg    <= short_3_reg;
       job_4_reg      <= job_3_reg;
       index_4_reg    <= found_index_reg;
       va_4_reg       <= sges_3_reg[SGE_W*start_index+:64] + {32'd0, inside_reg};
@@ -229,6 +243,7 @@ module dn_rel_piece #(
   // A piece never crosses a page, so the address above the page offset moves
   // up by one at most. That sum is kept ready, and a piece costs a 13-bit add.
   reg                     walking_reg;
+  reg                     short_reg;
   reg  [             2:0] index_reg;
   reg  [            11:0] va_low_reg;
   reg  [            51:0] va_high_reg;
@@ -266,10 +281,12 @@ module dn_rel_piece #(
   // what the walk does in this cycle
   wire        out_free = ~m_piece_valid | m_piece_ready;
   wire        step = walking_reg & out_free;
-  wire        emit_end = step & (left_reg == 13'd0);
-  wire        emit_fail = step & (left_reg != 13'd0) & ~sge_valid;
-  wire        next_sge = step & (left_reg != 13'd0) & sge_valid & (sge_left_reg == 32'd0);
-  wire        emit_piece = step & (left_reg != 13'd0) & sge_valid & (sge_left_reg != 32'd0);
+  wire        emit_end = step & ~short_reg & (left_reg == 13'd0);
+  wire        emit_fail = step & (short_reg | ((left_reg != 13'd0) & ~sge_valid));
+  wire        next_sge = step & ~short_reg & (left_reg != 13'd0) & sge_valid &
+                         (sge_left_reg == 32'd0);
+  wire        emit_piece = step & ~short_reg & (left_reg != 13'd0) & sge_valid &
+                           (sge_left_reg != 32'd0);
   wire        piece_last = (size == left_reg);
   wire        walk_done = emit_end | emit_fail | (emit_piece & piece_last);
 
@@ -296,6 +313,7 @@ module dn_rel_piece #(
   always @(posedge clk) begin
     if (advance_4) begin
       walk_sges_reg  <= sges_4_reg;
+      short_reg      <= short_4_reg;
       index_reg      <= index_4_reg;
       va_low_reg     <= va_4_reg[11:0];
       va_high_reg    <= va_4_reg[63:12];

@@ -12,6 +12,7 @@ module dn_rel_place (
     input  wire                    s_job_valid,
     output wire                    s_job_ready,
     input  wire                    s_job_atomic,
+    input  wire                    s_job_last,
     input  wire [`DN_RX_PID_W-1:0] s_job_pid,
     input  wire [ `DN_CSLOT_W-1:0] s_job_cslot,
     input  wire [ `DN_WSLOT_W-1:0] s_job_wslot,
@@ -88,7 +89,8 @@ module dn_rel_place (
   localparam J_CSLOT = J_WSLOT + WW;
   localparam J_PID = J_CSLOT + CW;
   localparam J_ATOMIC = J_PID + `DN_RX_PID_W;
-  localparam J_SEQ = J_ATOMIC + 1;
+  localparam J_LAST = J_ATOMIC + 1;
+  localparam J_SEQ = J_LAST + 1;
   localparam JOB_W = J_SEQ + JOB_SEQ_W;
 
   localparam [1:0] KIND_PIECE = 2'd0;
@@ -127,6 +129,7 @@ module dn_rel_place (
       .s_job_cslot(s_job_cslot),
       .s_job_data({
         jobs_taken_reg,
+        s_job_last,
         s_job_atomic,
         s_job_pid,
         s_job_cslot,
@@ -224,6 +227,7 @@ module dn_rel_place (
       .s_job_ready   (pending_ready),
       .s_job_seq     (pending_data[J_SEQ+:JOB_SEQ_W]),
       .s_job_atomic  (pending_data[J_ATOMIC]),
+      .s_job_last    (pending_data[J_LAST]),
       .s_job_pid     (pending_data[J_PID+:`DN_RX_PID_W]),
       .s_job_cslot   (pending_data[J_CSLOT+:CW]),
       .s_job_wslot   (pending_data[J_WSLOT+:WW]),

@@ -42,6 +42,7 @@ module dn_rel_rule (
     output reg  [`DN_RELREQ_W-1:0] req_data,
     output wire                    read_in_sequence,
     output wire                    job_atomic,
+    output wire                    job_last,
     output wire [`DN_RX_PID_W-1:0] job_pid,
     output wire [ `DN_CSLOT_W-1:0] job_cslot,
     output wire [ `DN_WSLOT_W-1:0] job_wslot,
@@ -100,6 +101,7 @@ module dn_rel_rule (
   localparam R_SLOT = `DN_RELR_SLOT;
   localparam R_FIRST = `DN_RELR_FIRST;
   localparam R_LAST = `DN_RELR_LAST;
+  localparam R_ATOMIC = `DN_RELR_ATOMIC;
   localparam R_W = `DN_RELR_W;
   localparam DELAY_CAP = 22;
   localparam [2:0] RNR_UNLIMITED = 3'd7;
@@ -150,6 +152,7 @@ module dn_rel_rule (
   wire [      WW-1:0] b_slot = b_range[R_SLOT+:WW];
   wire [      PW-1:0] b_first = b_range[R_FIRST+:PW];
   wire [      PW-1:0] b_last = b_range[R_LAST+:PW];
+  wire                b_atomic = b_range[R_ATOMIC];
   assign c_slot = c_range[R_SLOT+:WW];
 
   wire [      PW-1:0] ev_psn = ev_pkt_reg[`DN_RXPKT_PSN];
@@ -179,8 +182,8 @@ module dn_rel_rule (
   wire wpsn_flushed = ev_wpsn_reg[`DN_WPSN_FLUSHED];
   // a flushed WQE and one failed by the scheduler send nothing
   wire wpsn_sends = ~wpsn_flushed & (ev_wpsn_reg[`DN_WPSN_ERROR] == 8'd0);
-  wire wpsn_read_op = (wpsn_op == `DN_WOP_READ) | (wpsn_op == `DN_WOP_CMP_SWAP) |
-                      (wpsn_op == `DN_WOP_FETCH_ADD);
+  wire wpsn_atomic_op = (wpsn_op == `DN_WOP_CMP_SWAP) | (wpsn_op == `DN_WOP_FETCH_ADD);
+  wire wpsn_read_op = (wpsn_op == `DN_WOP_READ) | wpsn_atomic_op;
 
   // A range staged before the scheduler took the last release carries the
   // release generation before it. It is dropped wherever it arrives, even
@@ -219,7 +222,23 @@ module dn_rel_rule (
 
   wire [PW-1:0] read_expected = (!older(rdpsn, b_first) && !older(b_last, rdpsn)) ? rdpsn :
                                 b_first;
-  wire read_match = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected);
+  wire read_at_expected = ev_usable & ev_is_read & b_valid & (ev_psn == read_expected);
+
+  // Response opcode and length against the WQE. A READ resent from its
+  // middle is answered from a FIRST or ONLY response at that PSN.
+  wire at_first = (ev_psn == b_first);
+  wire at_last = (ev_psn == b_last);
+  wire op_first = (ev_opcode == `DN_OP_READ_RESP_FIRST);
+  wire op_middle = (ev_opcode == `DN_OP_READ_RESP_MIDDLE);
+  wire op_last = (ev_opcode == `DN_OP_READ_RESP_LAST);
+  wire op_only = (ev_opcode == `DN_OP_READ_RESP_ONLY);
+  wire read_opcode_fits = at_last ? (op_only | (op_last & ~at_first)) :
+                          (op_first | (op_middle & ~at_first));
+  wire opcode_fits = b_atomic ? ev_is_atomic : read_opcode_fits;
+  wire [12:0] pmtu_bytes = 13'd1 << ({1'b0, pmtu} + 4'd7);
+  wire short_middle = ~b_atomic & ~at_last & (ev_pkt_reg[`DN_RXPKT_PAYLOAD_LEN] != pmtu_bytes);
+  wire response_bad = read_at_expected & (~opcode_fits | short_middle);
+  wire read_match = read_at_expected & ~response_bad;
 
   // First PSN not covered by the event's cumulative part. A response out of
   // sequence covers nothing, because the response that would have
@@ -231,7 +250,7 @@ module dn_rel_rule (
     if (ev_usable) begin
       if (ev_plain_ack) begin
         limit = psn_plus;
-      end else if (ev_is_ack || read_match) begin
+      end else if (ev_is_ack || read_at_expected) begin
         limit = ev_psn;
       end
     end
@@ -353,7 +372,7 @@ module dn_rel_rule (
     new_reads      = reads;
     new_b          = b_range;
     new_c          = c_range;
-    append_range   = {wpsn_last, wpsn_first, wpsn_slot};
+    append_range   = {wpsn_atomic_op, wpsn_last, wpsn_first, wpsn_slot};
 
     // WQE range appended; READs and atomics also join the READ list
     if (fresh && wpsn_read_op) begin
@@ -376,6 +395,12 @@ module dn_rel_rule (
       new_reads = reads - {{WW{1'b0}}, 1'b1};
       new_b     = c_range;
       shift_fetch = (reads > {{(WW - 1) {1'b0}}, 2'd2});
+    end
+
+    // a response the WQE does not expect ends the QP on that WQE
+    if (response_bad) begin
+      force_error  = 1'b1;
+      force_status = opcode_fits ? `DN_CQS_LOC_LEN_ERR : `DN_CQS_BAD_RESP_ERR;
     end
 
     // remote errors end the QP on the oldest WQE
@@ -578,6 +603,7 @@ module dn_rel_rule (
   wire [31:0] job_scaled = {8'd0, job_packets} << job_shift;
 
   assign job_atomic = ev_is_atomic;
+  assign job_last   = at_last;
   assign job_pid    = ev_pkt_reg[`DN_RXPKT_PID];
   assign job_cslot  = ev_cslot_reg;
   assign job_wslot  = b_slot;

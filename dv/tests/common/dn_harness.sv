@@ -157,6 +157,14 @@ module dn_harness
     end
   endfunction
 
+  // B answers a request of A at psn with the first frame of that opcode to
+  // A's QP dqpn rewritten, on the link and for A's model.
+  function automatic void rewrite_b_answer(bit [7:0] opcode, int unsigned dqpn, bit [23:0] psn,
+                                           bit [7:0] new_opcode, int unsigned cut = 0);
+    link.b_to_a.rewrite_match(int'(opcode), dqpn, int'(psn), new_opcode, cut);
+    board.rewrite(1, opcode, dqpn, psn, new_opcode, cut);
+  endfunction
+
   // A responder may drop a request at its per-QP receive cap on any QP, so
   // both models commit requests only as the engines' answers show them
   // committed. Called after every QP is connected.
@@ -1389,6 +1397,9 @@ module dn_harness
     b_irq_base    = b.interrupt_writes;
   endfunction
 
+  // frames a test expects dropped for QPs it sent to ERROR, by side
+  longint unsigned error_drops[2] = '{0, 0};
+
   function automatic longint unsigned stale_frames(int side);
     return side ? b_stale : a_stale;
   endfunction
@@ -1424,7 +1435,7 @@ module dn_harness
           CNT_RX_FRAMES:  expected = stale_frames(side) +
                                      (side ? link.a_to_b.sink.frame_count - a_frames_base
                                            : link.b_to_a.sink.frame_count - b_frames_base);
-          CNT_RX_QP_DROP: expected = stale_frames(side);
+          CNT_RX_QP_DROP: expected = stale_frames(side) + error_drops[side];
           CNT_CQE:        expected = board.cqes_checked[side];
           CNT_INTERRUPT:  expected = side ? b.event_writes - b_events_base
                                           : a.event_writes - a_events_base;
