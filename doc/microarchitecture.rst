@@ -712,8 +712,9 @@ parked behind it and the QP's jobs stay in PSN order. The park list has one
 entry for each RX cell, and every parked job holds the cells of its
 response, so it never refuses a job. One slot with parked jobs is asked
 about each cycle, round robin, and pops one job in the next cycle when the
-pool answers that its QP is under its share. Popped jobs go to the walker
-ahead of the jobs that were not parked. A crowded QP that finds all eight
+pool answers that its QP is under its share. Jobs that were not parked go
+to the walker ahead of popped ones, because a QP's jobs that passed are
+older than any of its parked jobs. A crowded QP that finds all eight
 slots taken has its jobs sent to the walker as if it were under its share.
 Jobs that have passed the park (at most four in the queue of jobs that were
 not parked, eight popped jobs, four in the body read queue and five in the

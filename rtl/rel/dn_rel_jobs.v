@@ -231,7 +231,8 @@ module dn_rel_jobs #(
   // ==========================================================================
   // Parked jobs out, and jobs that pass
   // ==========================================================================
-  // parked jobs first
+  // A job that passed is older than every parked job of its QP, so it goes
+  // first. A QP's later jobs pass only once its last parked job has left.
   wire [WIDTH-1:0] out_data;
 
   dn_fifo #(
@@ -272,9 +273,9 @@ module dn_rel_jobs #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign out_take    = out_valid & m_job_ready;
-  assign bypass_take = bypass_valid & ~out_valid & m_job_ready;
+  assign bypass_take = bypass_valid & m_job_ready;
+  assign out_take    = out_valid & ~bypass_valid & m_job_ready;
   assign m_job_valid = out_valid | bypass_valid;
-  assign m_job_data  = out_valid ? out_data : bypass_data;
+  assign m_job_data  = bypass_valid ? bypass_data : out_data;
 
 endmodule
