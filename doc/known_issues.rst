@@ -61,12 +61,30 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
        after the bursts (seed 1), and the specification states no rate for
        this case. These figures were taken before the placement pool gave
-       each QP a share. With the share, the cold QP's responses are refused
-       and resent while its lkey stays cold, and in seed 1 a response of
-       the fifteen QPs waited up to 2,371 cycles during the bursts and 190
-       after them. Retired READs leave the hold queue in retirement order,
-       so the cold QP's writes still hold the others' completions (READ
-       completions behind a parked QP, below).
+       each QP a share. With the share, the cold QP's jobs beyond it wait in
+       the park before the walker while its lkey stays cold, and a response
+       of the fifteen QPs waited up to 2,371 cycles during the bursts and
+       150 after them (seed 1, and 1,464 and 201 in seed 2). Retired READs
+       leave the hold queue in retirement order, so the cold QP's writes
+       still hold the others' completions (READ completions behind a parked
+       QP, below).
+
+   * - Cached READ responses of 4,096 bytes placed after 108 cycles
+     - ``top_read_cached_wait-1``
+     - Two QPs of A read 4,096-byte responses with their context, lkey and
+       translations cached, while a third receives SENDs of 16 to 64 KB from
+       B through cold receive WQEs (seed 1). From a response's first beat at
+       A's receive port to the host write of its last payload byte, the
+       longest wait is 150 cycles and the median 120, and 20 of the 26
+       responses exceed the 108 cycles of the specification, section 10.4.
+       Placement's part, from the event stage's take to the release of the
+       packet, is at most 113 cycles and 71 at the median. The rest is the
+       frame itself, whose 33 beats take about 54 cycles at line rate before
+       the ICRC lets the response reach the event stage. The terms of the
+       microarchitecture, section 10.3, were measured on 64-byte responses,
+       and a 4,096-byte response's 32 host write beats take 32 cycles more.
+       Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
+       No change to the order of placement's issue was tried.
 
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``

@@ -254,6 +254,10 @@ TOP_TESTS                   += top_read_bad_response
 top_read_bad_response.seeds := 1 2
 top_read_bad_response.timeout := 1200
 
+TOP_TESTS                   += top_read_cached_wait
+top_read_cached_wait.seeds  := 1 2
+top_read_cached_wait.timeout := 1200
+
 TOP_TESTS                   += top_rnr_retry
 top_rnr_retry.seeds         := 1 2
 
