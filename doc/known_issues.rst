@@ -61,12 +61,30 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
        after the bursts (seed 1), and the specification states no rate for
        this case. These figures were taken before the placement pool gave
-       each QP a share. With the share, the cold QP's responses are refused
-       and resent while its lkey stays cold, and in seed 1 a response of
-       the fifteen QPs waited up to 2,371 cycles during the bursts and 190
-       after them. Retired READs leave the hold queue in retirement order,
-       so the cold QP's writes still hold the others' completions (READ
-       completions behind a parked QP, below).
+       each QP a share. With the share, the cold QP's jobs beyond it wait in
+       the park before the walker while its lkey stays cold, and a response
+       of the fifteen QPs waited up to 2,371 cycles during the bursts and
+       150 after them (seed 1, and 1,464 and 201 in seed 2). Retired READs
+       leave the hold queue in retirement order, so the cold QP's writes
+       still hold the others' completions (READ completions behind a parked
+       QP, below).
+
+   * - Cached READ responses of 4,096 bytes placed after 108 cycles
+     - ``top_read_cached_wait-1``
+     - Two QPs of A read 4,096-byte responses with their context, lkey and
+       translations cached, while a third receives SENDs of 16 to 64 KB from
+       B through cold receive WQEs (seed 1). From a response's first beat at
+       A's receive port to the host write of its last payload byte, the
+       longest wait is 150 cycles and the median 120, and 20 of the 26
+       responses exceed the 108 cycles of the specification, section 10.4.
+       Placement's part, from the event stage's take to the release of the
+       packet, is at most 113 cycles and 71 at the median. The rest is the
+       frame itself, whose 33 beats take about 54 cycles at line rate before
+       the ICRC lets the response reach the event stage. The terms of the
+       microarchitecture, section 10.3, were measured on 64-byte responses,
+       and a 4,096-byte response's 32 host write beats take 32 cycles more.
+       Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
+       No change to the order of placement's issue was tried.
 
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
@@ -180,15 +198,16 @@ The faults and gaps known in the design are listed in the following table.
        floor raise it replaced did not rewind either, and the
        retransmit timer recovers a loss met in that time.
    * - Placement pool share not exact
-     - A QP that holds 16 or more of the 64 placement entries has its
-       responses refused while 24 or fewer are free, but the jobs already
-       past the event stage (up to nine) still bring their pieces, up to
-       eight each when a response spans four SGEs and their page
-       boundaries. QPs that hold fewer than 16 are never refused, so four or
-       more cold QPs can still fill the pool and hold the walker. Each refusal costs the QP one rewind and one
-       retry, and its resent READ is refused again while its lkey stays
-       cold and its share is full. One cold QP on one-piece responses waited
-       with 47 or 48 responses in the unit test.
+     - A QP that holds 16 or more of the 64 placement entries has its jobs
+       parked while 24 or fewer are free, but the jobs already past the park
+       (up to 21) still bring their pieces, up to eight each when a response
+       spans four SGEs and their page boundaries. QPs that hold fewer than 16
+       are never parked, so four or more cold QPs can still fill the pool and
+       hold the walker, and a crowded QP that finds all eight park slots held
+       is not parked either. Parked responses keep their RX
+       cells, so a cold QP's long READ at line rate can fill the RX buffer
+       and hold the receive stream until its lkey is answered (specification,
+       section 10.4).
    * - Refetched packets below una staged one by one
      - A refetched QP stages its packets from the first PSN of its oldest
        WQE and creates those below una discarded, so each takes a staging

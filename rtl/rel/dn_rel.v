@@ -222,9 +222,9 @@ module dn_rel (
   wire [ `DN_RELREQ_W-1:0] req_data;
   wire                     event_job_valid;
   wire [  `DN_CSLOT_W-1:0] crowd_cslot;
-  wire                     crowded;
   wire                     job_room;
   wire                     job_atomic;
+  wire                     job_last;
   wire [ `DN_RX_PID_W-1:0] job_pid;
   wire [           CW-1:0] job_cslot;
   wire [           WW-1:0] job_wslot;
@@ -278,6 +278,7 @@ module dn_rel (
       .job_valid        (event_job_valid),
       .job_room         (job_room),
       .job_atomic       (job_atomic),
+      .job_last         (job_last),
       .job_pid          (job_pid),
       .job_cslot        (job_cslot),
       .job_wslot        (job_wslot),
@@ -287,7 +288,6 @@ module dn_rel (
       .job_pd           (job_pd),
       .job_value        (job_value),
       .crowd_cslot      (crowd_cslot),
-      .crowded          (crowded),
       .s_dynfill_valid  (s_dynfill_valid),
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
@@ -433,6 +433,7 @@ module dn_rel (
       .s_job_valid         (event_job_valid),
       .s_job_ready         (job_room),
       .s_job_atomic        (job_atomic),
+      .s_job_last          (job_last),
       .s_job_pid           (job_pid),
       .s_job_cslot         (job_cslot),
       .s_job_wslot         (job_wslot),
@@ -442,7 +443,6 @@ module dn_rel (
       .s_job_pd            (job_pd),
       .s_job_value         (job_value),
       .crowd_cslot         (crowd_cslot),
-      .crowded             (crowded),
       .s_marker_valid      (marker_valid),
       .s_marker_ready      (marker_room),
       .m_lwrd_valid        (place_lwrd_valid),
