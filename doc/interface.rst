@@ -311,8 +311,11 @@ Op    Command             Arguments
 ====  ==================  ============================================================
 
 The status codes are 0 success, 1 unknown operation, 2 bad argument (a number
-out of range, an object that does not exist, or a QP that already exists for
-``QP_CREATE``), 3 host memory error while loading, 4 busy. A QP state change
+out of range, an object that does not exist, or a QP or SRQ that already
+exists for ``QP_CREATE`` or ``SRQ_CREATE``), 3 host memory error while loading,
+4 busy. A create that ends with status 2 or 3 changes nothing. The producer
+indices keep their values, and a ``QP_CREATE`` whose load meets a host memory
+error leaves the QP uncreated and writes no event. A QP state change
 that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
 A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
 error gives status 3. Its new state is still written, so a move to RTS fetches
@@ -982,7 +985,8 @@ Status  Name                            Cause
 
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
-carries syndrome 6. An error while placing received data or a READ response
+carries syndrome 6. The load of a ``QP_CREATE`` is the exception of section
+4.2. An error while placing received data or a READ response
 is handled by the rules of section 9.1 and the local access error above.
 
 An error on a global table (MPT or MTT fill of a key shared by several QPs, an

@@ -960,6 +960,18 @@ the commit stage keeps its own segment. The requester owners take it whole,
 since a QP in RTR sends nothing. The fill of a new expected PSN is taken by
 every owner, because a QP in INIT neither sends nor receives.
 
+A ``QP_CREATE`` is refused with status 2 when the QP's valid bit is set or
+the QP holds a slot, a miss entry or a write-back entry. Otherwise it loads
+the line through a miss entry whose read names no QP, so the DMA engine only
+counts an error on it, and it replays when that fill lands. The replay is
+answered from the fill's result. The valid bit is set only after a fill
+without error, and a failed fill answers status 3 with nothing left behind.
+The doorbell manager resets the QP's producer indices only after the cache
+has answered the create with status 0, and it treats an ``SRQ_CREATE`` the
+same way with the responder's answer. The responder keeps a valid bit per
+SRQ and refuses a create of an SRQ that exists and a destroy of one that
+does not.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer

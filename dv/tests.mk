@@ -259,6 +259,9 @@ top_error_flush.seeds       := 1 2
 TOP_TESTS                   += top_dma_error
 top_dma_error.seeds         := 1 2
 
+TOP_TESTS                   += top_cmd_refuse
+top_cmd_refuse.seeds        := 1
+
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2
 

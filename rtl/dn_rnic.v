@@ -488,7 +488,9 @@ module dn_rnic #(
       .cmd_done        (cmd_done[`DN_CMDU_DB]),
       .cmd_status      (cmd_status[8*`DN_CMDU_DB+:8]),
       .qpc_cmd_done    (cmd_done[`DN_CMDU_QPC]),
-      .qpc_cmd_status  (cmd_status[8*`DN_CMDU_QPC+:8])
+      .qpc_cmd_status  (cmd_status[8*`DN_CMDU_QPC+:8]),
+      .resp_cmd_done   (cmd_done[`DN_CMDU_RESP]),
+      .resp_cmd_status (cmd_status[8*`DN_CMDU_RESP+:8])
   );
 
   // ==========================================================================

@@ -51,7 +51,9 @@ module dn_rnic_chk #(
     input logic [     `DN_DATA_W-1:0] s_axis_rx_tdata,
     input logic [     `DN_KEEP_W-1:0] s_axis_rx_tkeep,
     input logic                       s_axis_rx_tlast,
-    input logic                       s_axis_rx_tuser
+    input logic                       s_axis_rx_tuser,
+    input logic                       qpc_cmd_done,
+    input logic [                7:0] qpc_cmd_status
 );
 
   localparam int BEAT_BYTES = `DN_DATA_W / 8;
@@ -149,9 +151,10 @@ module dn_rnic_chk #(
   // ==========================================================================
   // Register writes pair their address and data in order. CQ_CREATE gives
   // the CQ rings whose writes are CQEs, and QP_CREATE restarts a QP's
-  // indices at zero. A QP_CREATE or QP_MODIFY, which may set the send PSN
-  // or the path MTU, starts the PSN check of every QP afresh, because the
-  // frames name the peer QP and not the local one.
+  // indices at zero once the context cache has answered it with status 0.
+  // A QP_CREATE or QP_MODIFY, which may set the send PSN or the path MTU,
+  // starts the PSN check of every QP afresh, because the frames name the
+  // peer QP and not the local one.
   localparam logic [19:0] REG_CMD_ARG0 = 20'h00100;
   localparam logic [19:0] REG_CMD_OP = 20'h00118;
   localparam logic [19:0] REG_DB_CQ = 20'h0100C;
@@ -172,6 +175,8 @@ module dn_rnic_chk #(
   logic [19:0] reg_address_queue[$];
   logic [31:0] reg_data_queue[$];
   logic [31:0] command_arg_reg[6];
+  int          qp_command_reg;
+  int unsigned qp_command_qpn_reg;
   cq_ring_t    cq_reg[int unsigned];
 
   // A full CQ drops the next CQE by design, so the order check stops once
@@ -966,6 +971,7 @@ module dn_rnic_chk #(
       host_data_queue   = {};
       host_strobe_queue = {};
       cq_reg.delete();
+      qp_command_reg = 0;
       next_index_reg[0].delete();
       next_index_reg[1].delete();
       flushing_reg.delete();
@@ -1011,24 +1017,25 @@ module dn_rnic_chk #(
           end
           case (int'(data[3:0]))
             CMD_QP_CREATE: begin
-              next_index_reg[0][int'(command_arg_reg[0][23:0])] = 16'd0;
-              next_index_reg[1][int'(command_arg_reg[0][23:0])] = 16'd0;
-              flushing_reg.delete(int'(command_arg_reg[0][23:0]));
+              qp_command_reg     = CMD_QP_CREATE;
+              qp_command_qpn_reg = int'(command_arg_reg[0][23:0]);
               tx_qp_reg.delete();
             end
-            CMD_QP_MODIFY: tx_qp_reg.delete();
             CMD_QP_DESTROY: begin
-              next_index_reg[0].delete(int'(command_arg_reg[0][23:0]));
-              next_index_reg[1].delete(int'(command_arg_reg[0][23:0]));
-              flushing_reg.delete(int'(command_arg_reg[0][23:0]));
+              qp_command_reg     = CMD_QP_DESTROY;
+              qp_command_qpn_reg = int'(command_arg_reg[0][23:0]);
             end
+            CMD_QP_MODIFY: tx_qp_reg.delete();
+            // a CQ that exists is refused and keeps its ring
             CMD_CQ_CREATE: begin
-              cq_reg[int'(command_arg_reg[0])] = '{
-                  base: {command_arg_reg[2], command_arg_reg[1]},
-                  entries: 1 << command_arg_reg[3][3:0],
-                  written: 0,
-                  consumer: 0
-              };
+              if (!cq_reg.exists(int'(command_arg_reg[0]))) begin
+                cq_reg[int'(command_arg_reg[0])] = '{
+                    base: {command_arg_reg[2], command_arg_reg[1]},
+                    entries: 1 << command_arg_reg[3][3:0],
+                    written: 0,
+                    consumer: 0
+                };
+              end
             end
             CMD_CQ_DESTROY: cq_reg.delete(int'(command_arg_reg[0]));
             default: ;
@@ -1038,6 +1045,20 @@ module dn_rnic_chk #(
             cq_reg[int'(data[13:0])].consumer = int'(data[31:16]);
           end
         end
+      end
+
+      // QP commands that took effect
+      if (qpc_cmd_done && qp_command_reg != 0) begin
+        if (qpc_cmd_status == 8'd0 && qp_command_reg == CMD_QP_CREATE) begin
+          next_index_reg[0][qp_command_qpn_reg] = 16'd0;
+          next_index_reg[1][qp_command_qpn_reg] = 16'd0;
+          flushing_reg.delete(qp_command_qpn_reg);
+        end else if (qpc_cmd_status == 8'd0) begin
+          next_index_reg[0].delete(qp_command_qpn_reg);
+          next_index_reg[1].delete(qp_command_qpn_reg);
+          flushing_reg.delete(qp_command_qpn_reg);
+        end
+        qp_command_reg = 0;
       end
 
       // host writes, data in address order
@@ -1164,5 +1185,7 @@ bind dn_rnic dn_rnic_chk dn_rnic_chk_inst (
     .s_axis_rx_tdata (s_axis_rx_tdata),
     .s_axis_rx_tkeep (s_axis_rx_tkeep),
     .s_axis_rx_tlast (s_axis_rx_tlast),
-    .s_axis_rx_tuser (s_axis_rx_tuser)
+    .s_axis_rx_tuser (s_axis_rx_tuser),
+    .qpc_cmd_done    (cmd_done[`DN_CMDU_QPC]),
+    .qpc_cmd_status  (cmd_status[8*`DN_CMDU_QPC+:8])
 );

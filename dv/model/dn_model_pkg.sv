@@ -779,6 +779,31 @@ package dn_model_pkg;
       return allowed ? 8'd0 : 8'd2;
     endfunction
 
+    // Status of QP_CREATE by section 4.2 of the specification: 2 for a QPN
+    // out of range or a QP that exists, 3 when the load of its context line
+    // meets a host memory error. Only software's QPs are known, so the test
+    // says whether the load fails.
+    function bit [7:0] create_qp_status(int unsigned qpn, bit load_error);
+      if (qpn >= 16384 || qps.exists(qpn)) begin
+        return 8'd2;
+      end
+      return load_error ? 8'd3 : 8'd0;
+    endfunction
+
+    // Status of SRQ_CREATE and SRQ_DESTROY, 2 for an SRQ that exists and one
+    // that does not. A destroy that succeeds forgets the SRQ.
+    function bit [7:0] create_srq_status(int unsigned srqn);
+      return srqs.exists(srqn) ? 8'd2 : 8'd0;
+    endfunction
+
+    function bit [7:0] destroy_srq_status(int unsigned srqn);
+      if (!srqs.exists(srqn)) begin
+        return 8'd2;
+      end
+      srqs.delete(srqn);
+      return 8'd0;
+    endfunction
+
     // PSNs that an accepted QP_MODIFY sets. Only a QP that has neither sent
     // nor received a request takes them.
     function void modify_psns(int unsigned qpn, bit set_sq_psn, bit [23:0] sq_psn, bit set_epsn,

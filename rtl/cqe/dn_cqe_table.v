@@ -332,7 +332,8 @@ module dn_cqe_table (
       end
       OP_CREATE: begin
         command_done                  = 1'b1;
-        write_entry                   = 1'b1;
+        command_status                = cq_valid ? `DN_CMDS_BAD_ARG : `DN_CMDS_OK;
+        write_entry                   = !cq_valid;
         entry_next                    = {ENTRY_W{1'b0}};
         entry_next[E_VALID]           = 1'b1;
         entry_next[E_LOG_LO+:4]       = cmd_arg3[3:0];

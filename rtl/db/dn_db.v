@@ -40,7 +40,9 @@ module dn_db (
     output wire                    cmd_done,
     output wire [             7:0] cmd_status,
     input  wire                    qpc_cmd_done,
-    input  wire [             7:0] qpc_cmd_status
+    input  wire [             7:0] qpc_cmd_status,
+    input  wire                    resp_cmd_done,
+    input  wire [             7:0] resp_cmd_status
 );
 
   localparam QPN_W = `DN_QPN_W;
@@ -51,6 +53,8 @@ module dn_db (
   // ==========================================================================
   // QP_CREATE resets the send and receive indices and clears the active bit,
   // SRQ_CREATE resets the SRQ's indices; other commands are not for this unit.
+  // The reset waits for the unit that owns the object, the context cache or
+  // the responder, and is skipped when that unit refuses the create.
   wire             cmd_qp_create;
   wire             cmd_srq_create;
   wire             cmd_in_range;
@@ -59,6 +63,7 @@ module dn_db (
   reg              rq_create_pending_reg;
   reg              rq_create_srq_reg;
   reg  [QPN_W-1:0] create_qn_reg;
+  reg              owner_wait_reg;
   reg              waiting_reg;
   reg              done_reg;
   reg  [      7:0] status_reg;
@@ -72,10 +77,14 @@ module dn_db (
   assign cmd_srq_create = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_SRQ_CREATE;
   assign cmd_in_range   = cmd_qp_create ? (cmd_arg0 < `DN_NUM_QP) : (cmd_arg0 < `DN_NUM_SRQ);
 
+  wire       owner_done = rq_create_srq_reg ? resp_cmd_done : qpc_cmd_done;
+  wire [7:0] owner_status = rq_create_srq_reg ? resp_cmd_status : qpc_cmd_status;
+
   always @(posedge clk) begin
     if (rst) begin
       sq_create_pending_reg <= 1'b0;
       rq_create_pending_reg <= 1'b0;
+      owner_wait_reg        <= 1'b0;
       waiting_reg           <= 1'b0;
       done_reg              <= 1'b0;
       status_reg            <= 8'd0;
@@ -85,10 +94,16 @@ module dn_db (
         done_reg   <= 1'b1;
         status_reg <= `DN_CMDS_BAD_ARG;
       end else if (cmd_qp_create || cmd_srq_create) begin
-        sq_create_pending_reg <= cmd_qp_create;
-        rq_create_pending_reg <= 1'b1;
-        waiting_reg           <= 1'b1;
-        status_reg            <= `DN_CMDS_OK;
+        owner_wait_reg <= 1'b1;
+        status_reg     <= `DN_CMDS_OK;
+      end else if (owner_wait_reg) begin
+        if (owner_done) begin
+          owner_wait_reg        <= 1'b0;
+          sq_create_pending_reg <= !rq_create_srq_reg && owner_status == `DN_CMDS_OK;
+          rq_create_pending_reg <= owner_status == `DN_CMDS_OK;
+          waiting_reg           <= owner_status == `DN_CMDS_OK;
+          done_reg              <= owner_status != `DN_CMDS_OK;
+        end
       end else begin
         if (sq_create_ready) begin
           sq_create_pending_reg <= 1'b0;

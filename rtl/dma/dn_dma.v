@@ -274,7 +274,8 @@ module dn_dma (
   // The owner is decided here from the client and the user field. Key fills
   // are global. The responder reports errors on its own reads, and
   // reliability on its placement writes, unless the transfer names a QP, so
-  // those notices only count.
+  // those notices only count. The context cache answers the load of a
+  // QP_CREATE itself, and that load names no QP.
   reg [ERR_W-1:0] rd_err_notice;
   reg [ERR_W-1:0] wr_err_notice;
 
@@ -285,7 +286,7 @@ module dn_dma (
     rd_err_notice[`DN_DMAERR_QPN]    = rd_err_user[`DN_RDUSER_QPN];
     if (rd_err_client != `DN_DMAC_KEYRD && rd_err_user[`DN_RDUSER_QPV]) begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_QP;
-    end else if (rd_err_client == `DN_DMAC_RSPRD) begin
+    end else if (rd_err_client == `DN_DMAC_RSPRD || rd_err_client == `DN_DMAC_CTXRD) begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_CLIENT;
     end else begin
       rd_err_notice[`DN_DMAERR_OWNER] = `DN_DMAO_FATAL;

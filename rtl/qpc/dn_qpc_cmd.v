@@ -165,6 +165,9 @@ module dn_qpc_cmd (
             if (rsp_status == `DN_CTXS_NO_QP) begin
               status_reg <= `DN_CMDS_BAD_ARG;
               state_reg  <= S_DONE;
+            end else if (rsp_status == `DN_CTXS_HOST_ERR) begin
+              status_reg <= `DN_CMDS_HOST_ERR;
+              state_reg  <= S_DONE;
             end else if (rsp_status == `DN_CTXS_RETRY) begin
               // a destroy of a pinned QP is refused, other ops try again
               if (op_reg == `DN_CMD_QP_DESTROY) begin

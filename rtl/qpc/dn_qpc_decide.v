@@ -49,6 +49,10 @@ module dn_qpc_decide #(
     input  wire [                       WBS-1:0] wb_live,
     input  wire [             WBS*`DN_QPN_W-1:0] wb_qpns,
     input  wire                                  wb_free_any,
+    input  wire [                           2:0] alloc_mshr,
+    input  wire                                  fill_done,
+    input  wire [                           2:0] fill_mshr,
+    input  wire                                  fill_err,
     output wire                                  tx_grant,
     output wire                                  tx_want,
     output wire                                  tx_respond,
@@ -85,6 +89,7 @@ module dn_qpc_decide #(
     output wire [                 `DN_QPN_W-1:0] alloc_qpn,
     output wire                                  alloc_wb_hit,
     output wire [                           2:0] alloc_wb_index,
+    output wire                                  alloc_create,
     output wire                                  any_evict,
     output wire [               `DN_CSLOT_W-1:0] evict_slot,
     output wire                                  wb_alloc,
@@ -134,6 +139,9 @@ module dn_qpc_decide #(
   wire [       2:0] rx_wb_index;
 
   reg               prio_tx_reg;
+  reg               create_loaded_reg;
+  reg               create_failed_reg;
+  reg  [       2:0] create_mshr_reg;
 
   assign tx_grant = tx_want && (!rx_want || prio_tx_reg);
   assign rx_grant = rx_want && !tx_grant;
@@ -149,6 +157,8 @@ module dn_qpc_decide #(
       .req_pin        (tx_pin),
       .req_qpn        (tx_qpn),
       .valid_bit      (tx_word[tx_qpn[6:0]]),
+      .create_loaded  (create_loaded_reg),
+      .create_failed  (create_failed_reg),
       .way_valid      (tx_way_valid),
       .way_reserved   (tx_way_reserved),
       .way_pinned     (tx_way_pinned),
@@ -208,6 +218,8 @@ module dn_qpc_decide #(
       .req_pin        (rx_pin),
       .req_qpn        (rx_qpn),
       .valid_bit      (rx_word[rx_qpn[6:0]]),
+      .create_loaded  (1'b0),
+      .create_failed  (1'b0),
       .way_valid      (rx_way_valid),
       .way_reserved   (rx_way_reserved),
       .way_pinned     (rx_way_pinned),
@@ -283,6 +295,36 @@ module dn_qpc_decide #(
   assign wb_alloc_qpn  = evict_qpn;
   assign wb_lock       = any_alloc && alloc_wb_hit;
   assign wb_lock_index = alloc_wb_index;
+
+  // ==========================================================================
+  // Create load
+  // ==========================================================================
+  // A create that misses loads the line and waits on its own miss. The fill
+  // result of that miss is its answer, because a failed fill leaves nothing
+  // for the replay to find.
+  wire tx_create = tx_st1_valid && tx_op == `DN_QPCOP_CREATE;
+
+  assign alloc_create = tx_create && tx_alloc;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      create_loaded_reg <= 1'b0;
+      create_failed_reg <= 1'b0;
+    end else if (alloc_create) begin
+      create_loaded_reg <= 1'b1;
+      create_failed_reg <= 1'b0;
+    end else if (tx_create && tx_respond) begin
+      create_loaded_reg <= 1'b0;
+    end else if (create_loaded_reg && fill_done && fill_mshr == create_mshr_reg) begin
+      create_failed_reg <= fill_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_create) begin
+      create_mshr_reg <= alloc_mshr;
+    end
+  end
 
   // bitmap read-modify-write, only commands change it
   wire [127:0] tx_bit = {127'd0, 1'b1} << tx_qpn[6:0];

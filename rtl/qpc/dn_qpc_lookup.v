@@ -148,6 +148,7 @@ module dn_qpc_lookup #(
   wire [      QPN_W-1:0] alloc_qpn;
   wire                   alloc_wb_hit;
   wire [            2:0] alloc_wb_index;
+  wire                   alloc_create;
 
   // ==========================================================================
   // Probe decisions
@@ -197,6 +198,10 @@ module dn_qpc_lookup #(
       .wb_live           (wb_live),
       .wb_qpns           (wb_qpns),
       .wb_free_any       (wb_free_any),
+      .alloc_mshr        (alloc_mshr),
+      .fill_done         (fill_done),
+      .fill_mshr         (fill_mshr),
+      .fill_err          (fill_err),
       .tx_grant          (tx_grant),
       .tx_want           (tx_want),
       .tx_respond        (tx_respond),
@@ -233,6 +238,7 @@ module dn_qpc_lookup #(
       .alloc_qpn         (alloc_qpn),
       .alloc_wb_hit      (alloc_wb_hit),
       .alloc_wb_index    (alloc_wb_index),
+      .alloc_create      (alloc_create),
       .any_evict         (any_evict),
       .evict_slot        (evict_slot),
       .wb_alloc          (wb_alloc),
@@ -332,6 +338,7 @@ module dn_qpc_lookup #(
       .alloc_slot        (alloc_slot),
       .alloc_wb_hit      (alloc_wb_hit),
       .alloc_wb_index    (alloc_wb_index),
+      .alloc_create      (alloc_create),
       .mshr_valid        (mshr_valid),
       .mshr_qpns         (mshr_qpns),
       .mshr_free         (mshr_free),

@@ -16,6 +16,7 @@ module dn_qpc_miss #(
     input  wire [    `DN_CSLOT_W-1:0] alloc_slot,
     input  wire                       alloc_wb_hit,
     input  wire [                2:0] alloc_wb_index,
+    input  wire                       alloc_create,
     // lookup view
     output wire [          MSHRS-1:0] mshr_valid,
     output wire [MSHRS*`DN_QPN_W-1:0] mshr_qpns,
@@ -76,6 +77,7 @@ module dn_qpc_miss #(
   reg [ MSHRS-1:0] mshr_valid_reg;
   reg [ MSHRS-1:0] mshr_issued_reg;
   reg [ MSHRS-1:0] mshr_wb_hit_reg;
+  reg [ MSHRS-1:0] mshr_create_reg;
   reg [ QPN_W-1:0] mshr_qpn_reg     [0:MSHRS-1];
   reg [SLOT_W-1:0] mshr_slot_reg    [0:MSHRS-1];
   reg [       2:0] mshr_wb_index_reg[0:MSHRS-1];
@@ -105,6 +107,7 @@ module dn_qpc_miss #(
       mshr_valid_reg  <= {MSHRS{1'b0}};
       mshr_issued_reg <= {MSHRS{1'b0}};
       mshr_wb_hit_reg <= {MSHRS{1'b0}};
+      mshr_create_reg <= {MSHRS{1'b0}};
       for (i = 0; i < MSHRS; i = i + 1) begin
         mshr_delay_reg[i] <= 3'd0;
       end
@@ -119,6 +122,7 @@ module dn_qpc_miss #(
         mshr_valid_reg[mshr_free_index]    <= 1'b1;
         mshr_issued_reg[mshr_free_index]   <= 1'b0;
         mshr_wb_hit_reg[mshr_free_index]   <= alloc_wb_hit;
+        mshr_create_reg[mshr_free_index]   <= alloc_create;
         mshr_qpn_reg[mshr_free_index]      <= alloc_qpn;
         mshr_slot_reg[mshr_free_index]     <= alloc_slot;
         mshr_wb_index_reg[mshr_free_index] <= alloc_wb_index;
@@ -164,10 +168,11 @@ module dn_qpc_miss #(
   wire [      3:0] read_id = read_mshr ? {1'b0, mshr_read_index} : REFRESH_ID;
   reg  [     23:0] read_user;
 
-  // owner QP above the read number
+  // Owner QP above the read number. The load of a create names no owner,
+  // so an error on it raises no event for a QP that does not exist yet.
   always @(*) begin
     read_user                 = {20'd0, read_id};
-    read_user[`DN_RDUSER_QPV] = 1'b1;
+    read_user[`DN_RDUSER_QPV] = !(read_mshr && mshr_create_reg[mshr_read_index]);
     read_user[`DN_RDUSER_QPN] = read_qpn;
   end
 

@@ -16,6 +16,9 @@ module dn_qpc_probe #(
     input  wire [                1:0] req_pin,
     input  wire [      `DN_QPN_W-1:0] req_qpn,
     input  wire                       valid_bit,
+    // create whose own load has landed
+    input  wire                       create_loaded,
+    input  wire                       create_failed,
     // ways of the set
     input  wire [                3:0] way_valid,
     input  wire [                3:0] way_reserved,
@@ -202,11 +205,17 @@ module dn_qpc_probe #(
 
   wire long_refused = is_long && set_hit && !hit_long && quota_full;
   wire miss = req_valid && !set_hit && !ovf_any;
-  wire valid_eff = valid_bit || req_create;
+
+  // A create loads only a QP that is nowhere in the engine, and is answered
+  // on its replay after that load.
+  wire create_answer = req_create && create_loaded;
+  wire create_exists = req_create && !create_loaded &&
+                       (valid_bit || set_hit || ovf_any || mshr_hit || wb_hit);
+  wire may_load = req_create ? !create_answer && !create_exists : valid_bit;
 
   assign want_alloc = (hit && req_destroy && !hit_pinned) ||
                       (hit && !req_destroy && !contended_block && long_refused && !hit_pinned) ||
-                      (miss && !mshr_hit && !req_destroy && valid_eff && !contended_block && placed);
+                      (miss && !mshr_hit && !req_destroy && may_load && !contended_block && placed);
 
   assign mark_way = evict_hit ? hit_way : set_pick;
 
@@ -225,69 +234,76 @@ module dn_qpc_probe #(
     mark_recent     = 1'b0;
     set_contended   = 1'b0;
     clear_contended = 1'b0;
-    bitmap_set      = req_valid && req_create;
+    bitmap_set      = 1'b0;
     bitmap_clear    = 1'b0;
 
-    if (!req_valid) begin
-      bitmap_set = 1'b0;
-    end else if (req_destroy) begin
-      if (hit) begin
-        if (hit_pinned) begin
-          respond = 1'b1;
-          status  = `DN_CTXS_RETRY;
-        end else if (grant && wb_free) begin
-          evict = 1'b1;
-          park  = 1'b1;
-        end else begin
-          park = 1'b1;
-        end
-      end else if (mshr_hit) begin
-        respond = 1'b1;
-        status  = `DN_CTXS_RETRY;
-      end else if (wb_hit) begin
-        park = 1'b1;
-      end else if (!valid_bit) begin
+    if (req_valid) begin
+      if (create_answer) begin
+        respond    = 1'b1;
+        status     = create_failed ? `DN_CTXS_HOST_ERR : `DN_CTXS_OK;
+        bitmap_set = !create_failed;
+      end else if (create_exists) begin
         respond = 1'b1;
         status  = `DN_CTXS_NO_QP;
-      end else begin
-        respond         = 1'b1;
-        bitmap_clear    = 1'b1;
-        clear_contended = own_waiter;
-      end
-    end else if (hit) begin
-      if (contended_block) begin
+      end else if (req_destroy) begin
+        if (hit) begin
+          if (hit_pinned) begin
+            respond = 1'b1;
+            status  = `DN_CTXS_RETRY;
+          end else if (grant && wb_free) begin
+            evict = 1'b1;
+            park  = 1'b1;
+          end else begin
+            park = 1'b1;
+          end
+        end else if (mshr_hit) begin
+          respond = 1'b1;
+          status  = `DN_CTXS_RETRY;
+        end else if (wb_hit) begin
+          park = 1'b1;
+        end else if (!valid_bit) begin
+          respond = 1'b1;
+          status  = `DN_CTXS_NO_QP;
+        end else begin
+          respond         = 1'b1;
+          bitmap_clear    = 1'b1;
+          clear_contended = own_waiter;
+        end
+      end else if (hit) begin
+        if (contended_block) begin
+          respond = 1'b1;
+          status  = `DN_CTXS_RETRY;
+        end else if (long_refused) begin
+          respond = 1'b1;
+          status  = `DN_CTXS_RETRY;
+          evict   = grant && wb_free && !hit_pinned;
+        end else begin
+          respond         = 1'b1;
+          pin             = req_pin != `DN_PIN_NONE;
+          state_write     = req_state;
+          mark_recent     = set_hit;
+          clear_contended = is_long && own_waiter;
+        end
+      end else if (mshr_hit) begin
+        merge = 1'b1;
+      end else if (!may_load) begin
+        respond = 1'b1;
+        status  = `DN_CTXS_NO_QP;
+      end else if (contended_block) begin
         respond = 1'b1;
         status  = `DN_CTXS_RETRY;
-      end else if (long_refused) begin
-        respond = 1'b1;
-        status  = `DN_CTXS_RETRY;
-        evict   = grant && wb_free && !hit_pinned;
+      end else if (!placed) begin
+        respond       = 1'b1;
+        status        = `DN_CTXS_RETRY;
+        set_contended = is_long && !contended;
+      end else if (grant && mshr_free && (!victim_valid || wb_free)) begin
+        alloc       = 1'b1;
+        evict       = victim_valid;
+        park        = 1'b1;
+        mark_recent = use_set;
       end else begin
-        respond         = 1'b1;
-        pin             = req_pin != `DN_PIN_NONE;
-        state_write     = req_state;
-        mark_recent     = set_hit;
-        clear_contended = is_long && own_waiter;
+        park = 1'b1;
       end
-    end else if (mshr_hit) begin
-      merge = 1'b1;
-    end else if (!valid_eff) begin
-      respond = 1'b1;
-      status  = `DN_CTXS_NO_QP;
-    end else if (contended_block) begin
-      respond = 1'b1;
-      status  = `DN_CTXS_RETRY;
-    end else if (!placed) begin
-      respond       = 1'b1;
-      status        = `DN_CTXS_RETRY;
-      set_contended = is_long && !contended;
-    end else if (grant && mshr_free && (!victim_valid || wb_free)) begin
-      alloc       = 1'b1;
-      evict       = victim_valid;
-      park        = 1'b1;
-      mark_recent = use_set;
-    end else begin
-      park = 1'b1;
     end
   end
 

@@ -48,24 +48,49 @@ module dn_resp_conn #(
   // Commands: shared receive queue table
   // ==========================================================================
   wire [`DN_CMD_OP_W-1:0] cmd_op = s_cmd_data[`DN_CMD_OP];
-  // SRQN, log size and the ring base above its 64-byte alignment
+  // log size and the ring base above its 64-byte alignment
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
   wire [31:0] cmd_arg1 = s_cmd_data[`DN_CMD_ARG1];
   wire [31:0] cmd_arg3 = s_cmd_data[`DN_CMD_ARG3];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
   wire [`DN_SRQN_W-1:0] cmd_srqn = cmd_arg0[`DN_SRQN_W-1:0];
   wire [3:0] cmd_log = cmd_arg3[3:0];
   wire srq_command = (cmd_op == `DN_CMD_SRQ_CREATE) | (cmd_op == `DN_CMD_SRQ_DESTROY);
-  wire srq_create = s_cmd_valid & (cmd_op == `DN_CMD_SRQ_CREATE) & (SRQ_EN != 0);
 
+  // SRQs created and not destroyed
+  reg [`DN_NUM_SRQ-1:0] srq_valid_reg;
+  wire srq_exists = (cmd_arg0 < `DN_NUM_SRQ) & srq_valid_reg[cmd_srqn];
+  wire srq_create = s_cmd_valid & (cmd_op == `DN_CMD_SRQ_CREATE) & (SRQ_EN != 0) &
+                    (cmd_arg0 < `DN_NUM_SRQ) & ~srq_exists;
+  wire srq_destroy = s_cmd_valid & (cmd_op == `DN_CMD_SRQ_DESTROY) & (SRQ_EN != 0) & srq_exists;
+  wire srq_refused = s_cmd_valid & srq_command & ~srq_create & ~srq_destroy;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      srq_valid_reg <= {`DN_NUM_SRQ{1'b0}};
+    end else if (srq_create) begin
+      srq_valid_reg[cmd_srqn] <= 1'b1;
+    end else if (srq_destroy) begin
+      srq_valid_reg[cmd_srqn] <= 1'b0;
+    end
+  end
+
+  // status 2 for a number out of range, an SRQ_CREATE of an SRQ that exists
+  // or an SRQ_DESTROY of one that does not
   always @(posedge clk) begin
     if (rst) begin
       cmd_done   <= 1'b0;
       cmd_status <= `DN_CMDS_OK;
     end else begin
-      cmd_done   <= s_cmd_valid;
-      cmd_status <= (s_cmd_valid & srq_command & (SRQ_EN == 0)) ? `DN_CMDS_BAD_OP : `DN_CMDS_OK;
+      cmd_done <= s_cmd_valid;
+      if (s_cmd_valid & srq_command & (SRQ_EN == 0)) begin
+        cmd_status <= `DN_CMDS_BAD_OP;
+      end else if (srq_refused) begin
+        cmd_status <= `DN_CMDS_BAD_ARG;
+      end else begin
+        cmd_status <= `DN_CMDS_OK;
+      end
     end
   end
 

@@ -60,6 +60,7 @@ module dn_side
   localparam bit [3:0]  CMD_QP_DESTROY   = 4'd3;
   localparam bit [3:0]  CMD_CQ_CREATE    = 4'd5;
   localparam bit [3:0]  CMD_SRQ_CREATE   = 4'd7;
+  localparam bit [3:0]  CMD_SRQ_DESTROY  = 4'd8;
 
   localparam int unsigned INIT_CYCLES    = 2048;
   localparam int unsigned COMMAND_CYCLES = 100000;

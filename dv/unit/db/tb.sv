@@ -53,6 +53,8 @@ module tb;
   wire                     init_done;
   logic                    qpc_done = 1'b0;
   logic [             7:0] qpc_status = 8'd0;
+  logic                    resp_done = 1'b0;
+  logic [             7:0] resp_status = 8'd0;
 
   dn_db dut (
       .clk             (clk),
@@ -83,7 +85,9 @@ module tb;
       .cmd_done        (cmd_done),
       .cmd_status      (cmd_status),
       .qpc_cmd_done    (qpc_done),
-      .qpc_cmd_status  (qpc_status)
+      .qpc_cmd_status  (qpc_status),
+      .resp_cmd_done   (resp_done),
+      .resp_cmd_status (resp_status)
   );
 
   // ==========================================================================
@@ -381,8 +385,14 @@ module tb;
   // ==========================================================================
   // Commands
   // ==========================================================================
-  task automatic command(input int op, input int arg0, input int expect_status);
+  // A create in range is answered by the unit that owns the object (the
+  // context cache or the responder) with owner_status a few cycles later.
+  task automatic command(input int op, input int arg0, input int expect_status,
+                         input int owner_status = 0);
     int waited = 0;
+    bit owned;
+    owned = (op == `DN_CMD_QP_CREATE && arg0 < `DN_NUM_QP) ||
+            (op == `DN_CMD_SRQ_CREATE && arg0 < `DN_NUM_SRQ);
     @(posedge clk);
     cmd_valid <= 1'b1;
     cmd_data <= '0;
@@ -390,6 +400,19 @@ module tb;
     cmd_data[`DN_CMD_ARG0] <= arg0;
     @(posedge clk);
     cmd_valid <= 1'b0;
+    if (owned) begin
+      repeat (4) @(posedge clk);
+      if (op == `DN_CMD_QP_CREATE) begin
+        qpc_done   <= 1'b1;
+        qpc_status <= owner_status[7:0];
+      end else begin
+        resp_done   <= 1'b1;
+        resp_status <= owner_status[7:0];
+      end
+      @(posedge clk);
+      qpc_done  <= 1'b0;
+      resp_done <= 1'b0;
+    end
     while (!cmd_done) begin
       @(posedge clk);
       waited++;
@@ -426,6 +449,15 @@ module tb;
     end
     command(`DN_CMD_QP_CREATE, 16384, 2);
     command(`DN_CMD_SRQ_CREATE, 256, 2);
+  endtask
+
+  // Creates that the owning unit refuses (status 2 for an object that
+  // exists) leave every index as it was, with traffic running. The refusal
+  // itself is the owner's answer, so this unit answers 0.
+  task automatic refused_creates();
+    command(`DN_CMD_QP_CREATE, qp_list[1], 0, 2);
+    command(`DN_CMD_QP_CREATE, qp_list[6], 0, 3);
+    command(`DN_CMD_SRQ_CREATE, srq_list[1], 0, 2);
   endtask
 
   // Every QP whose index moved past what was consumed must have been handed
@@ -599,7 +631,9 @@ module tb;
       end
       create_all();
       traffic_on = 1;
-      repeat (TRAFFIC_CYCLES) @(posedge clk);
+      repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
+      refused_creates();
+      repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
       race_case();
       traffic_on = 1;
       repeat (QUIET_CYCLES) @(posedge clk);

@@ -1068,6 +1068,8 @@ module tb;
     if (status != `DN_CMDS_BAD_ARG) fail("create out of range");
     command(`DN_CMD_CQ_CREATE, 1, 0, 0, 0, status);
     if (status != `DN_CMDS_OK) fail("foreign command");
+    command(`DN_CMD_QP_CREATE, qpn, 0, 0, 0, status);
+    if (status != `DN_CMDS_BAD_ARG) fail("create of a QP that exists");
 
     // hit after fill, pin and release
     lookup(CLI_SCTX, qpn, `DN_PIN_SHORT, status, slot);
@@ -1469,7 +1471,7 @@ module tb;
     first_access(CLI_RCTX);
 
     for (int k = 0; k < POOL; k++) create_qp(pool_qpn[k]);
-    for (int k = 0; k < 24; k++) create_qp(pool_sets[1] + 256 * k);
+    for (int k = POOL_PER_SET; k < 24; k++) create_qp(pool_sets[1] + 256 * k);
 
     phase_basic();
     phase_overflow();
