@@ -986,7 +986,9 @@ Status  Name                            Cause
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
 carries syndrome 6. The load of a ``QP_CREATE`` is the exception of section
-4.2. An error while placing received data or a READ response
+4.2. After an error on a write-back the engine keeps the line it could not
+write and loads the QP from that copy, never from the stale one in the QP
+table, until the line is back on chip or the QP is destroyed. An error while placing received data or a READ response
 is handled by the rules of section 9.1 and the local access error above.
 
 An error on a global table (MPT or MTT fill of a key shared by several QPs, an

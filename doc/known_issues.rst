@@ -136,6 +136,13 @@ The faults and gaps known in the design are listed in the following table.
        189 behind the present engine. The faster engine waits for a
        responder that places such bursts of one QP without filling its RX
        buffer.
+   * - Write-back entries kept after a failed write
+     - An entry whose context write is answered with an error stays in the
+       write-back buffer of eight until a fill takes its data, a newer
+       eviction of its QP hides it or the QP is destroyed. A fill that took
+       the entry before the error response arrived does not free it, so it
+       waits for the next eviction of that QP. Eight entries held this way
+       would stop every eviction.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -972,6 +972,14 @@ same way with the responder's answer. The responder keeps a valid bit per
 SRQ and refuses a create of an SRQ that exists and a destroy of one that
 does not.
 
+A write-back entry is freed when its write response arrives. An entry whose
+write is answered with an error holds the only good copy of the dynamic half,
+so it stays and serves the QP's misses. It is freed after a fill has taken its
+data without error, when a newer eviction of the QP hides it, or when the QP
+is destroyed, in which case the destroy drops it instead of waiting. The error
+response wakes the parked requests, so a destroy parked on the entry sees it.
+While such entries wait, fewer remain for evictions.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer

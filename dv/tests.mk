@@ -238,6 +238,9 @@ top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_se
 TOP_TESTS                   += top_ctx_thrash
 top_ctx_thrash.seeds        := 1 2
 
+TOP_TESTS                   += top_ctx_wb_error
+top_ctx_wb_error.seeds      := 1 2
+
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
 

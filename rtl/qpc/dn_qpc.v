@@ -150,6 +150,7 @@ module dn_qpc (
   wire [              2:0] wb_free_index;
   wire [          WBS-1:0] wb_live;
   wire [    WBS*QPN_W-1:0] wb_qpns;
+  wire [          WBS-1:0] wb_failed;
   wire                     wb_capture;
   wire [              2:0] wb_capture_index;
   wire [`DN_QPC_DYN_W-1:0] capture_data;
@@ -157,9 +158,13 @@ module dn_qpc (
   wire [              2:0] wb_lock_index;
   wire                     wb_unlock;
   wire [              2:0] wb_unlock_index;
+  wire                     wb_unlock_err;
+  wire                     wb_drop;
+  wire [              2:0] wb_drop_index;
   wire [              2:0] wb_rd_index;
   wire [`DN_QPC_DYN_W-1:0] wb_rd_data;
   wire                     wb_free_event;
+  wire                     wb_fail_event;
 
   dn_qpc_wb #(
       .ENTRIES(WBS)
@@ -173,6 +178,7 @@ module dn_qpc (
       .free_index       (wb_free_index),
       .live             (wb_live),
       .qpns             (wb_qpns),
+      .failed           (wb_failed),
       .capture_valid    (wb_capture),
       .capture_index    (wb_capture_index),
       .capture_data     (capture_data),
@@ -180,9 +186,13 @@ module dn_qpc (
       .lock_index       (wb_lock_index),
       .unlock_valid     (wb_unlock),
       .unlock_index     (wb_unlock_index),
+      .unlock_err       (wb_unlock_err),
+      .drop_valid       (wb_drop),
+      .drop_index       (wb_drop_index),
       .rd_index         (wb_rd_index),
       .rd_data          (wb_rd_data),
       .free_event       (wb_free_event),
+      .fail_event       (wb_fail_event),
       .m_ctxwr_valid    (ctxwr_valid),
       .m_ctxwr_ready    (m_ctxwr_ready),
       .m_ctxwr_data     (m_ctxwr_data),
@@ -412,6 +422,7 @@ module dn_qpc (
       .pinned_vec       (busy_vec),
       .wb_live          (wb_live),
       .wb_qpns          (wb_qpns),
+      .wb_failed        (wb_failed),
       .wb_free_any      (wb_free_any),
       .tx_grant         (tx_grant),
       .tx_want          (tx_want),
@@ -440,6 +451,8 @@ module dn_qpc (
       .wb_alloc_qpn     (wb_alloc_qpn),
       .wb_lock          (wb_lock),
       .wb_lock_index    (wb_lock_index),
+      .wb_drop          (wb_drop),
+      .wb_drop_index    (wb_drop_index),
       .bitmap_wr_en     (bitmap_wr_en),
       .bitmap_wr_addr   (bitmap_wr_addr),
       .bitmap_wr_data   (bitmap_wr_data),
@@ -475,6 +488,7 @@ module dn_qpc (
       .wb_rd_data       (wb_rd_data),
       .wb_unlock        (wb_unlock),
       .wb_unlock_index  (wb_unlock_index),
+      .wb_unlock_err    (wb_unlock_err),
       .m_dynfill_valid  (m_dynfill_valid),
       .m_dynfill_data   (m_dynfill_data),
       .m_dynfill_req    (m_dynfill_req),
@@ -485,7 +499,8 @@ module dn_qpc (
       .s_ctxrd_rsp_data (s_ctxrd_rsp_data)
   );
 
-  wire resource_event = fill_done || wb_free_event;
+  // a failed write-back wakes a destroy parked on its entry
+  wire resource_event = fill_done || wb_free_event || wb_fail_event;
 
   // ==========================================================================
   // Waiter pools

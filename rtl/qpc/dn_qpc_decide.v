@@ -48,6 +48,7 @@ module dn_qpc_decide #(
     input  wire                                  mshr_free,
     input  wire [                       WBS-1:0] wb_live,
     input  wire [             WBS*`DN_QPN_W-1:0] wb_qpns,
+    input  wire [                       WBS-1:0] wb_failed,
     input  wire                                  wb_free_any,
     input  wire [                           2:0] alloc_mshr,
     input  wire                                  fill_done,
@@ -96,6 +97,8 @@ module dn_qpc_decide #(
     output wire [                 `DN_QPN_W-1:0] wb_alloc_qpn,
     output wire                                  wb_lock,
     output wire [                           2:0] wb_lock_index,
+    output wire                                  wb_drop,
+    output wire [                           2:0] wb_drop_index,
     output wire                                  bitmap_wr_en,
     output wire [                           6:0] bitmap_wr_addr,
     output wire [                         127:0] bitmap_wr_data
@@ -107,8 +110,8 @@ module dn_qpc_decide #(
   // ==========================================================================
   // Probes
   // ==========================================================================
-  // The receive side never changes state or the bitmap, and the raw hits
-  // stay inside the probes.
+  // The receive side never changes state, the bitmap or the write-back
+  // buffer, and the raw hits stay inside the probes.
   // slang lint_off unused-but-set-net
   /* verilator lint_off UNUSEDSIGNAL */
   wire              tx_hit;
@@ -116,6 +119,7 @@ module dn_qpc_decide #(
   wire              rx_state_write;
   wire              rx_bitmap_set;
   wire              rx_bitmap_clear;
+  wire              rx_wb_drop;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-net
   wire [SLOT_W-1:0] tx_alloc_slot;
@@ -176,6 +180,7 @@ module dn_qpc_decide #(
       .mshr_free      (mshr_free),
       .wb_live        (wb_live),
       .wb_qpns        (wb_qpns),
+      .wb_failed      (wb_failed),
       .wb_free        (wb_free_any),
       .contended      (tx_contended),
       .contended_tag  (tx_contended_tag),
@@ -198,6 +203,7 @@ module dn_qpc_decide #(
       .evict_qpn      (tx_evict_qpn),
       .wb_hit         (tx_wb_hit),
       .wb_index       (tx_wb_index),
+      .wb_drop        (wb_drop),
       .state_write    (tx_state_write),
       .mark_recent    (tx_mark),
       .mark_way       (tx_mark_way),
@@ -237,6 +243,7 @@ module dn_qpc_decide #(
       .mshr_free      (mshr_free),
       .wb_live        (wb_live),
       .wb_qpns        (wb_qpns),
+      .wb_failed      (wb_failed),
       .wb_free        (wb_free_any),
       .contended      (rx_contended),
       .contended_tag  (rx_contended_tag),
@@ -259,6 +266,7 @@ module dn_qpc_decide #(
       .evict_qpn      (rx_evict_qpn),
       .wb_hit         (rx_wb_hit),
       .wb_index       (rx_wb_index),
+      .wb_drop        (rx_wb_drop),
       .state_write    (rx_state_write),
       .mark_recent    (rx_mark),
       .mark_way       (rx_mark_way),
@@ -295,6 +303,7 @@ module dn_qpc_decide #(
   assign wb_alloc_qpn  = evict_qpn;
   assign wb_lock       = any_alloc && alloc_wb_hit;
   assign wb_lock_index = alloc_wb_index;
+  assign wb_drop_index = tx_wb_index;
 
   // ==========================================================================
   // Create load

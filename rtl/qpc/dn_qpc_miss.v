@@ -45,6 +45,7 @@ module dn_qpc_miss #(
     input  wire [  `DN_QPC_DYN_W-1:0] wb_rd_data,
     output wire                       wb_unlock,
     output wire [                2:0] wb_unlock_index,
+    output wire                       wb_unlock_err,
     // dynamic half broadcast
     output wire                       m_dynfill_valid,
     output reg  [  `DN_DYNFILL_W-1:0] m_dynfill_data,
@@ -244,6 +245,7 @@ module dn_qpc_miss #(
   assign wb_rd_index     = mshr_wb_index_reg[fill_mshr];
   assign wb_unlock       = fill_done && fill_wb_hit;
   assign wb_unlock_index = mshr_wb_index_reg[fill_mshr];
+  assign wb_unlock_err   = fill_err_reg;
 
   // ==========================================================================
   // Dynamic half broadcast

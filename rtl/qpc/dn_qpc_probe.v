@@ -39,6 +39,7 @@ module dn_qpc_probe #(
     input  wire                       mshr_free,
     input  wire [            WBS-1:0] wb_live,
     input  wire [  WBS*`DN_QPN_W-1:0] wb_qpns,
+    input  wire [            WBS-1:0] wb_failed,
     input  wire                       wb_free,
     // contended set
     input  wire                       contended,
@@ -64,6 +65,7 @@ module dn_qpc_probe #(
     output wire [      `DN_QPN_W-1:0] evict_qpn,
     output wire                       wb_hit,
     output wire [                2:0] wb_index,
+    output reg                        wb_drop,
     output reg                        state_write,
     output reg                        mark_recent,
     output wire [                1:0] mark_way,
@@ -152,6 +154,8 @@ module dn_qpc_probe #(
   assign wb_hit     = |wb_match;
   assign wb_index   = first8(wb_match);
 
+  wire wb_hit_failed = |(wb_match & wb_failed);
+
   wire hit_pinned = set_hit ? |(way_hit & (way_pinned | way_exclude)) :
                               |(ovf_hit & (ovf_pinned | ovf_exclude));
   wire hit_long = set_hit ? |(way_hit & way_long) : 1'b1;
@@ -236,6 +240,7 @@ module dn_qpc_probe #(
     clear_contended = 1'b0;
     bitmap_set      = 1'b0;
     bitmap_clear    = 1'b0;
+    wb_drop         = 1'b0;
 
     if (req_valid) begin
       if (create_answer) begin
@@ -259,15 +264,17 @@ module dn_qpc_probe #(
         end else if (mshr_hit) begin
           respond = 1'b1;
           status  = `DN_CTXS_RETRY;
-        end else if (wb_hit) begin
+        end else if (wb_hit && !wb_hit_failed) begin
           park = 1'b1;
         end else if (!valid_bit) begin
           respond = 1'b1;
           status  = `DN_CTXS_NO_QP;
         end else begin
+          // the kept line of a failed write-back goes with the QP
           respond         = 1'b1;
           bitmap_clear    = 1'b1;
           clear_contended = own_waiter;
+          wb_drop         = wb_hit_failed;
         end
       end else if (hit) begin
         if (contended_block) begin

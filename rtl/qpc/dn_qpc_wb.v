@@ -18,6 +18,7 @@ module dn_qpc_wb #(
     // lookup view
     output wire [          ENTRIES-1:0] live,
     output wire [ENTRIES*`DN_QPN_W-1:0] qpns,
+    output wire [          ENTRIES-1:0] failed,
     // gathered dynamic half
     input  wire                         capture_valid,
     input  wire [                  2:0] capture_index,
@@ -27,16 +28,20 @@ module dn_qpc_wb #(
     input  wire [                  2:0] lock_index,
     input  wire                         unlock_valid,
     input  wire [                  2:0] unlock_index,
+    input  wire                         unlock_err,
+    // destroyed QP whose write-back failed
+    input  wire                         drop_valid,
+    input  wire [                  2:0] drop_index,
     input  wire [                  2:0] rd_index,
     output wire [    `DN_QPC_DYN_W-1:0] rd_data,
     output wire                         free_event,
+    output wire                         fail_event,
     // host write
     output reg                          m_ctxwr_valid,
     input  wire                         m_ctxwr_ready,
     output reg  [     `DN_WRBEAT_W-1:0] m_ctxwr_data,
     input  wire                         s_ctxwr_rsp_valid,
-    // the entry number is the low bits of the user field; an error response
-    // reaches the completion engine from the DMA engine
+    // the entry number is the low bits of the user field
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `DN_WRDONE_W-1:0] s_ctxwr_rsp_data
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,6 +55,7 @@ module dn_qpc_wb #(
   reg     [      ENTRIES-1:0] data_reg_valid;
   reg     [      ENTRIES-1:0] written_reg;
   reg     [      ENTRIES-1:0] locked_reg;
+  reg     [      ENTRIES-1:0] failed_reg;
   reg     [    `DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
   reg     [`DN_QPC_DYN_W-1:0] data_reg       [0:ENTRIES-1];
 
@@ -66,6 +72,7 @@ module dn_qpc_wb #(
   assign free_any   = !(&valid_reg);
   assign free_index = first_free;
   assign live       = live_reg;
+  assign failed     = failed_reg;
   assign rd_data    = data_reg[rd_index];
 
   genvar g;
@@ -92,14 +99,22 @@ module dn_qpc_wb #(
   // Write response and release
   // ==========================================================================
   wire [2:0] done_index = s_ctxwr_rsp_data[2:0];
+  wire done_err = s_ctxwr_rsp_data[`DN_WRDONE_ERR];
   wire [ENTRIES-1:0] lock_vec = lock_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << lock_index) :
+                                             {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] drop_vec = drop_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << drop_index) :
                                              {ENTRIES{1'b0}};
 
   // An entry being locked by a new miss this cycle stays, because the miss
-  // will take its data when the fill returns.
-  wire [ENTRIES-1:0] release_vec = valid_reg & written_reg & ~locked_reg & ~lock_vec;
+  // will take its data when the fill returns. An entry whose write failed
+  // holds the only good copy of its line. It stays and serves the QP's
+  // misses until a fill has taken its data, a newer eviction of the QP
+  // hides it or the QP is destroyed, so the stale host copy is never loaded.
+  wire [ENTRIES-1:0] kept_vec = failed_reg & live_reg & ~drop_vec;
+  wire [ENTRIES-1:0] release_vec = valid_reg & written_reg & ~locked_reg & ~lock_vec & ~kept_vec;
 
   assign free_event = |release_vec;
+  assign fail_event = s_ctxwr_rsp_valid && done_err;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -108,6 +123,7 @@ module dn_qpc_wb #(
       data_reg_valid  <= {ENTRIES{1'b0}};
       written_reg     <= {ENTRIES{1'b0}};
       locked_reg      <= {ENTRIES{1'b0}};
+      failed_reg      <= {ENTRIES{1'b0}};
       order_head_reg  <= 3'd0;
       order_tail_reg  <= 3'd0;
       order_count_reg <= 4'd0;
@@ -118,6 +134,7 @@ module dn_qpc_wb #(
           live_reg[i]       <= 1'b0;
           data_reg_valid[i] <= 1'b0;
           written_reg[i]    <= 1'b0;
+          failed_reg[i]     <= 1'b0;
         end
         // a newer eviction of the same QP hides the older entry
         if (alloc_valid && valid_reg[i] && qpn_reg[i] == alloc_qpn) begin
@@ -131,6 +148,7 @@ module dn_qpc_wb #(
         data_reg_valid[first_free] <= 1'b0;
         written_reg[first_free]    <= 1'b0;
         locked_reg[first_free]     <= 1'b0;
+        failed_reg[first_free]     <= 1'b0;
         order_reg[order_tail_reg]  <= first_free;
         order_tail_reg             <= order_tail_reg + 3'd1;
       end
@@ -141,10 +159,14 @@ module dn_qpc_wb #(
 
       if (s_ctxwr_rsp_valid) begin
         written_reg[done_index] <= 1'b1;
+        failed_reg[done_index]  <= done_err;
       end
 
       if (unlock_valid) begin
         locked_reg[unlock_index] <= 1'b0;
+        if (!unlock_err) begin
+          failed_reg[unlock_index] <= 1'b0;
+        end
       end
       if (lock_valid) begin
         locked_reg[lock_index] <= 1'b1;
