@@ -311,12 +311,12 @@ Op    Command             Arguments
 ====  ==================  ============================================================
 
 The status codes are 0 success, 1 unknown operation, 2 bad argument (a number
-out of range, an object that does not exist, or a QP or SRQ that already
-exists for ``QP_CREATE`` or ``SRQ_CREATE``), 3 host memory error while loading,
-4 busy. A create that ends with status 2 or 3 changes nothing. The producer
-indices keep their values, and a ``QP_CREATE`` whose load meets a host memory
-error leaves the QP uncreated and writes no event. A QP state change
-that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
+out of range, an object that does not exist, or an object that already exists
+for its create command), 3 host memory error while loading, 4 busy. A create
+that ends with status 2 or 3 changes nothing. The producer indices keep their
+values, and a ``QP_CREATE`` whose load meets a host memory error leaves the QP
+uncreated and writes no event. A QP state change that section 8.1 does not
+allow gives status 2 and leaves the QP unchanged.
 A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
 error gives status 3. Its new state is still written, so a move to RTS fetches
 the WQEs rung before it, but the connection segment and the PSNs of bits 8 and
@@ -988,8 +988,9 @@ payload read or CQE write moves that QP to ERROR, and its QP error event
 carries syndrome 6. The load of a ``QP_CREATE`` is the exception of section
 4.2. After an error on a write-back the engine keeps the line it could not
 write and loads the QP from that copy, never from the stale one in the QP
-table, until the line is back on chip or the QP is destroyed. An error while placing received data or a READ response
-is handled by the rules of section 9.1 and the local access error above.
+table, until the line is back on chip or the QP is destroyed. An error while
+placing received data or a READ response is handled by the rules of section
+9.1 and the local access error above.
 
 An error on a global table (MPT or MTT fill of a key shared by several QPs, an
 event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set

@@ -970,7 +970,7 @@ The doorbell manager resets the QP's producer indices only after the cache
 has answered the create with status 0, and it treats an ``SRQ_CREATE`` the
 same way with the responder's answer. The responder keeps a valid bit per
 SRQ and refuses a create of an SRQ that exists and a destroy of one that
-does not.
+does not, and the completion engine refuses a ``CQ_CREATE`` of a valid CQ.
 
 A write-back entry is freed when its write response arrives. An entry whose
 write is answered with an error holds the only good copy of the dynamic half,
