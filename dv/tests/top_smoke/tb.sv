@@ -162,8 +162,6 @@ module tb;
   task automatic small_traffic(int unsigned first_qpn, int unsigned wqes);
     dn_qp_config cfg_a;
     dn_qp_config cfg_b;
-    h.a.create_cq(1, 10);
-    h.b.create_cq(1, 10);
     for (int unsigned i = 0; i < 4; i++) begin
       cfg_a = h.pair_config(3'(PMTU_1024 + i % 3), i % 2, 24'(100 * i), 24'(7 * i), 1);
       cfg_b = h.pair_config(3'(PMTU_1024 + i % 3), i % 2, 24'(7 * i), 24'(100 * i), 1);
@@ -240,6 +238,8 @@ module tb;
 
     // traffic and counters
     h.bring_up();
+    h.a.create_cq(1, 10);
+    h.b.create_cq(1, 10);
     small_traffic(40, 4);
     h.wait_quiet(300_000);
     h.check_counters();
@@ -256,6 +256,8 @@ module tb;
       check_reset_values(side);
     end
     h.bring_up();
+    h.a.create_cq(1, 10);
+    h.b.create_cq(1, 10);
     small_traffic(240, 3);
     h.wait_quiet(300_000);
     h.check_counters();
