@@ -68,6 +68,17 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        so the cold QP's writes still hold the others' completions (READ
        completions behind a parked QP, below).
 
+   * - Receive WQE of a cut message not flushed
+     - ``top_reset_one-1``
+     - After B is reset, A's QP 176 is moved to ERROR. Its receive CQEs 0
+       to 4 were written with success, and the flush CQEs start at index 6,
+       so receive WQE 5 never completes and the port checker fails
+       ``cqe_once_in_post_order``. The models report no mismatch. The WQE
+       was most likely taken by a SEND that the reset cut, and the flush
+       starts after the consumer index of the doorbell manager's receive
+       queue. Seed 1 passes on the design before the create commands waited
+       for their owning unit, whose timing differs, and seed 2 passes.
+
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
      - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
