@@ -317,11 +317,14 @@ Op    Command             Arguments
 ====  ==================  ============================================================
 
 The status codes are 0 success, 1 unknown operation, 2 bad argument (a number
-out of range, an object that does not exist, or a QP that already exists for
-``QP_CREATE``), 3 host memory error while loading, 4 busy. Busy is given to a
-``QP_DESTROY`` of a QP whose context is still in use by a packet or WQE in
-flight, and software repeats the command. A QP state change
-that section 8.1 does not allow gives status 2 and leaves the QP unchanged.
+out of range, an object that does not exist, or an object that already exists
+for its create command), 3 host memory error while loading, 4 busy. A create
+that ends with status 2 or 3 changes nothing. The producer indices keep their
+values, and a ``QP_CREATE`` whose load meets a host memory error leaves the QP
+uncreated and writes no event. Busy is given to a ``QP_DESTROY`` of a QP whose
+context is still in use by a packet or WQE in flight, and software repeats the
+command. A QP state change that section 8.1 does not allow gives status 2 and
+leaves the QP unchanged.
 A ``QP_MODIFY`` whose reload of the connection segment meets a host memory
 error gives status 3. Its new state is still written, so a move to RTS fetches
 the WQEs rung before it, but the connection segment and the PSNs of bits 8 and
@@ -1046,12 +1049,16 @@ PSN (rule R9).
 
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
-carries syndrome 6. A send WQE whose fetch is answered with an error response
-was never read, so its CQE carries status 4 and ``OPCODE`` 0. When the failed
-payload read is a READ response's, a NAK remote operational error at that
-response's PSN is sent in its place, and no later response packet of that
-READ is sent. An error while placing received data or a READ response is
-handled by the rules of section 9.1 and the local access error above.
+carries syndrome 6. The load of a ``QP_CREATE`` is the exception of section
+4.2. After an error on a write-back the engine keeps the line it could not
+write and loads the QP from that copy, never from the stale one in the QP
+table, until the line is back on chip or the QP is destroyed. A send WQE whose
+fetch is answered with an error response was never read, so its CQE carries
+status 4 and ``OPCODE`` 0. When the failed payload read is a READ response's,
+a NAK remote operational error at that response's PSN is sent in its place,
+and no later response packet of that READ is sent. An error while placing
+received data or a READ response is handled by the rules of section 9.1 and
+the local access error above.
 
 An error on a global table (any MPT or MTT fill, whether or not several QPs
 share the key, an event queue entry or an interrupt message) is fatal.

@@ -86,6 +86,17 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
        No change to the order of placement's issue was tried.
 
+   * - Receive WQE of a cut message not flushed
+     - ``top_reset_one-1``
+     - After B is reset, A's QP 176 is moved to ERROR. Its receive CQEs 0
+       to 4 were written with success, and the flush CQEs start at index 6,
+       so receive WQE 5 never completes and the port checker fails
+       ``cqe_once_in_post_order``. The models report no mismatch. The WQE
+       was most likely taken by a SEND that the reset cut, and the flush
+       starts after the consumer index of the doorbell manager's receive
+       queue. Seed 1 passes on the design before the create commands waited
+       for their owning unit, whose timing differs, and seed 2 passes.
+
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
      - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
@@ -164,6 +175,13 @@ The faults and gaps known in the design are listed in the following table.
        189 behind the present engine. The faster engine waits for a
        responder that places such bursts of one QP without filling its RX
        buffer.
+   * - Write-back entries kept after a failed write
+     - An entry whose context write is answered with an error stays in the
+       write-back buffer of eight until a fill takes its data, a newer
+       eviction of its QP hides it or the QP is destroyed. A fill that took
+       the entry before the error response arrived does not free it, so it
+       waits for the next eviction of that QP. Eight entries held this way
+       would stop every eviction.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -1012,6 +1012,26 @@ the commit stage keeps its own segment. The requester owners take it whole,
 since a QP in RTR sends nothing. The fill of a new expected PSN is taken by
 every owner, because a QP in INIT neither sends nor receives.
 
+A ``QP_CREATE`` is refused with status 2 when the QP's valid bit is set or
+the QP holds a slot, a miss entry or a write-back entry. Otherwise it loads
+the line through a miss entry whose read names no QP, so the DMA engine only
+counts an error on it, and it replays when that fill lands. The replay is
+answered from the fill's result. The valid bit is set only after a fill
+without error, and a failed fill answers status 3 with nothing left behind.
+The doorbell manager resets the QP's producer indices only after the cache
+has answered the create with status 0, and it treats an ``SRQ_CREATE`` the
+same way with the responder's answer. The responder keeps a valid bit per
+SRQ and refuses a create of an SRQ that exists and a destroy of one that
+does not, and the completion engine refuses a ``CQ_CREATE`` of a valid CQ.
+
+A write-back entry is freed when its write response arrives. An entry whose
+write is answered with an error holds the only good copy of the dynamic half,
+so it stays and serves the QP's misses. It is freed after a fill has taken its
+data without error, when a newer eviction of the QP hides it, or when the QP
+is destroyed, in which case the destroy drops it instead of waiting. The error
+response wakes the parked requests, so a destroy parked on the entry sees it.
+While such entries wait, fewer remain for evictions.
+
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
 index the QP has already reached, and such a visit fetches nothing. A producer

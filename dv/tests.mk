@@ -252,6 +252,9 @@ top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_se
 TOP_TESTS                   += top_ctx_thrash
 top_ctx_thrash.seeds        := 1 2
 
+TOP_TESTS                   += top_ctx_wb_error
+top_ctx_wb_error.seeds      := 1 2
+
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
 
@@ -293,6 +296,9 @@ top_dma_error.seeds         := 1 2
 # Host memory errors on the responder's placement writes of a SEND and a WRITE
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2
+
+TOP_TESTS                   += top_cmd_refuse
+top_cmd_refuse.seeds        := 1
 
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2

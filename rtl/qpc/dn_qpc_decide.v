@@ -48,7 +48,12 @@ module dn_qpc_decide #(
     input  wire                                  mshr_free,
     input  wire [                       WBS-1:0] wb_live,
     input  wire [             WBS*`DN_QPN_W-1:0] wb_qpns,
+    input  wire [                       WBS-1:0] wb_failed,
     input  wire                                  wb_free_any,
+    input  wire [                           2:0] alloc_mshr,
+    input  wire                                  fill_done,
+    input  wire [                           2:0] fill_mshr,
+    input  wire                                  fill_err,
     output wire                                  tx_grant,
     output wire                                  tx_want,
     output wire                                  tx_respond,
@@ -85,12 +90,15 @@ module dn_qpc_decide #(
     output wire [                 `DN_QPN_W-1:0] alloc_qpn,
     output wire                                  alloc_wb_hit,
     output wire [                           2:0] alloc_wb_index,
+    output wire                                  alloc_create,
     output wire                                  any_evict,
     output wire [               `DN_CSLOT_W-1:0] evict_slot,
     output wire                                  wb_alloc,
     output wire [                 `DN_QPN_W-1:0] wb_alloc_qpn,
     output wire                                  wb_lock,
     output wire [                           2:0] wb_lock_index,
+    output wire                                  wb_drop,
+    output wire [                           2:0] wb_drop_index,
     output wire                                  bitmap_wr_en,
     output wire [                           6:0] bitmap_wr_addr,
     output wire [                         127:0] bitmap_wr_data
@@ -102,8 +110,8 @@ module dn_qpc_decide #(
   // ==========================================================================
   // Probes
   // ==========================================================================
-  // The receive side never changes state or the bitmap, and the raw hits
-  // stay inside the probes.
+  // The receive side never changes state, the bitmap or the write-back
+  // buffer, and the raw hits stay inside the probes.
   // slang lint_off unused-but-set-net
   /* verilator lint_off UNUSEDSIGNAL */
   wire              tx_hit;
@@ -111,6 +119,7 @@ module dn_qpc_decide #(
   wire              rx_state_write;
   wire              rx_bitmap_set;
   wire              rx_bitmap_clear;
+  wire              rx_wb_drop;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-net
   wire [SLOT_W-1:0] tx_alloc_slot;
@@ -134,6 +143,9 @@ module dn_qpc_decide #(
   wire [       2:0] rx_wb_index;
 
   reg               prio_tx_reg;
+  reg               create_loaded_reg;
+  reg               create_failed_reg;
+  reg  [       2:0] create_mshr_reg;
 
   assign tx_grant = tx_want && (!rx_want || prio_tx_reg);
   assign rx_grant = rx_want && !tx_grant;
@@ -149,6 +161,8 @@ module dn_qpc_decide #(
       .req_pin        (tx_pin),
       .req_qpn        (tx_qpn),
       .valid_bit      (tx_word[tx_qpn[6:0]]),
+      .create_loaded  (create_loaded_reg),
+      .create_failed  (create_failed_reg),
       .way_valid      (tx_way_valid),
       .way_reserved   (tx_way_reserved),
       .way_pinned     (tx_way_pinned),
@@ -166,6 +180,7 @@ module dn_qpc_decide #(
       .mshr_free      (mshr_free),
       .wb_live        (wb_live),
       .wb_qpns        (wb_qpns),
+      .wb_failed      (wb_failed),
       .wb_free        (wb_free_any),
       .contended      (tx_contended),
       .contended_tag  (tx_contended_tag),
@@ -188,6 +203,7 @@ module dn_qpc_decide #(
       .evict_qpn      (tx_evict_qpn),
       .wb_hit         (tx_wb_hit),
       .wb_index       (tx_wb_index),
+      .wb_drop        (wb_drop),
       .state_write    (tx_state_write),
       .mark_recent    (tx_mark),
       .mark_way       (tx_mark_way),
@@ -208,6 +224,8 @@ module dn_qpc_decide #(
       .req_pin        (rx_pin),
       .req_qpn        (rx_qpn),
       .valid_bit      (rx_word[rx_qpn[6:0]]),
+      .create_loaded  (1'b0),
+      .create_failed  (1'b0),
       .way_valid      (rx_way_valid),
       .way_reserved   (rx_way_reserved),
       .way_pinned     (rx_way_pinned),
@@ -225,6 +243,7 @@ module dn_qpc_decide #(
       .mshr_free      (mshr_free),
       .wb_live        (wb_live),
       .wb_qpns        (wb_qpns),
+      .wb_failed      (wb_failed),
       .wb_free        (wb_free_any),
       .contended      (rx_contended),
       .contended_tag  (rx_contended_tag),
@@ -247,6 +266,7 @@ module dn_qpc_decide #(
       .evict_qpn      (rx_evict_qpn),
       .wb_hit         (rx_wb_hit),
       .wb_index       (rx_wb_index),
+      .wb_drop        (rx_wb_drop),
       .state_write    (rx_state_write),
       .mark_recent    (rx_mark),
       .mark_way       (rx_mark_way),
@@ -283,6 +303,37 @@ module dn_qpc_decide #(
   assign wb_alloc_qpn  = evict_qpn;
   assign wb_lock       = any_alloc && alloc_wb_hit;
   assign wb_lock_index = alloc_wb_index;
+  assign wb_drop_index = tx_wb_index;
+
+  // ==========================================================================
+  // Create load
+  // ==========================================================================
+  // A create that misses loads the line and waits on its own miss. The fill
+  // result of that miss is its answer, because a failed fill leaves nothing
+  // for the replay to find.
+  wire tx_create = tx_st1_valid && tx_op == `DN_QPCOP_CREATE;
+
+  assign alloc_create = tx_create && tx_alloc;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      create_loaded_reg <= 1'b0;
+      create_failed_reg <= 1'b0;
+    end else if (alloc_create) begin
+      create_loaded_reg <= 1'b1;
+      create_failed_reg <= 1'b0;
+    end else if (tx_create && tx_respond) begin
+      create_loaded_reg <= 1'b0;
+    end else if (create_loaded_reg && fill_done && fill_mshr == create_mshr_reg) begin
+      create_failed_reg <= fill_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_create) begin
+      create_mshr_reg <= alloc_mshr;
+    end
+  end
 
   // bitmap read-modify-write, only commands change it
   wire [127:0] tx_bit = {127'd0, 1'b1} << tx_qpn[6:0];

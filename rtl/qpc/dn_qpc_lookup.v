@@ -21,6 +21,7 @@ module dn_qpc_lookup #(
     input  wire [    `DN_CSLOTS-1:0] pinned_vec,
     input  wire [           WBS-1:0] wb_live,
     input  wire [ WBS*`DN_QPN_W-1:0] wb_qpns,
+    input  wire [           WBS-1:0] wb_failed,
     input  wire                      wb_free_any,
     input  wire                      tx_rd_en,
     input  wire [               7:0] tx_rd_set,
@@ -71,6 +72,8 @@ module dn_qpc_lookup #(
     output wire [     `DN_QPN_W-1:0] wb_alloc_qpn,
     output wire                      wb_lock,
     output wire [               2:0] wb_lock_index,
+    output wire                      wb_drop,
+    output wire [               2:0] wb_drop_index,
     output wire                      bitmap_wr_en,
     output wire [               6:0] bitmap_wr_addr,
     output wire [             127:0] bitmap_wr_data,
@@ -90,6 +93,7 @@ module dn_qpc_lookup #(
     output wire [               2:0] wb_rd_index,
     output wire                      wb_unlock,
     output wire [               2:0] wb_unlock_index,
+    output wire                      wb_unlock_err,
     output wire                      m_dynfill_valid,
     output wire [ `DN_DYNFILL_W-1:0] m_dynfill_data,
     output wire                      m_dynfill_req,
@@ -148,6 +152,7 @@ module dn_qpc_lookup #(
   wire [      QPN_W-1:0] alloc_qpn;
   wire                   alloc_wb_hit;
   wire [            2:0] alloc_wb_index;
+  wire                   alloc_create;
 
   // ==========================================================================
   // Probe decisions
@@ -196,7 +201,12 @@ module dn_qpc_lookup #(
       .mshr_free         (mshr_free),
       .wb_live           (wb_live),
       .wb_qpns           (wb_qpns),
+      .wb_failed         (wb_failed),
       .wb_free_any       (wb_free_any),
+      .alloc_mshr        (alloc_mshr),
+      .fill_done         (fill_done),
+      .fill_mshr         (fill_mshr),
+      .fill_err          (fill_err),
       .tx_grant          (tx_grant),
       .tx_want           (tx_want),
       .tx_respond        (tx_respond),
@@ -233,12 +243,15 @@ module dn_qpc_lookup #(
       .alloc_qpn         (alloc_qpn),
       .alloc_wb_hit      (alloc_wb_hit),
       .alloc_wb_index    (alloc_wb_index),
+      .alloc_create      (alloc_create),
       .any_evict         (any_evict),
       .evict_slot        (evict_slot),
       .wb_alloc          (wb_alloc),
       .wb_alloc_qpn      (wb_alloc_qpn),
       .wb_lock           (wb_lock),
       .wb_lock_index     (wb_lock_index),
+      .wb_drop           (wb_drop),
+      .wb_drop_index     (wb_drop_index),
       .bitmap_wr_en      (bitmap_wr_en),
       .bitmap_wr_addr    (bitmap_wr_addr),
       .bitmap_wr_data    (bitmap_wr_data)
@@ -332,6 +345,7 @@ module dn_qpc_lookup #(
       .alloc_slot        (alloc_slot),
       .alloc_wb_hit      (alloc_wb_hit),
       .alloc_wb_index    (alloc_wb_index),
+      .alloc_create      (alloc_create),
       .mshr_valid        (mshr_valid),
       .mshr_qpns         (mshr_qpns),
       .mshr_free         (mshr_free),
@@ -356,6 +370,7 @@ module dn_qpc_lookup #(
       .wb_rd_data        (wb_rd_data),
       .wb_unlock         (wb_unlock),
       .wb_unlock_index   (wb_unlock_index),
+      .wb_unlock_err     (wb_unlock_err),
       .m_dynfill_valid   (m_dynfill_valid),
       .m_dynfill_data    (m_dynfill_data),
       .m_dynfill_req     (m_dynfill_req),
