@@ -52,6 +52,7 @@ module tb;
     bit [127:0]      entry;
     bit              found;
     bit              event_seen;
+    bit [7:0]        b_status[int unsigned];
 
     h.test_name      = "top_read_resp_error";
     h.watchdog_limit = 600_000;
@@ -83,6 +84,13 @@ module tb;
     end
     repeat (30_000) @(posedge h.clk);
 
+    // B's CQEs by QP, since the order between QPs is free
+    while (h.b.take_cqe(ERROR_CQ, cqe)) begin
+      if (!b_status.exists(int'(cqe[0]) + 256 * int'(cqe[1]))) begin
+        b_status[int'(cqe[0]) + 256 * int'(cqe[1])] = cqe[5];
+      end
+    end
+
     for (int unsigned r = 0; r < READS; r++) begin
       // frames A sent for this READ
       naks      = 0;
@@ -104,14 +112,11 @@ module tb;
                                        naks, read_psn[r]));
 
       // the requester's READ fails with the remote operational error
-      found = h.b.take_cqe(ERROR_CQ, cqe);
-      while (found && cqe[0] != 8'(PEER_BASE + r)) begin
-        found = h.b.take_cqe(ERROR_CQ, cqe);
-      end
-      expect_true(found && cqe[5] == 8'(REM_OP_CQS),
+      found = b_status.exists(PEER_BASE + r);
+      expect_true(found && b_status[PEER_BASE + r] == 8'(REM_OP_CQS),
                   $sformatf("B's QP %0d READ CQE %s, expected status %0d", PEER_BASE + r,
-                            found ? $sformatf("has status %0d", cqe[5]) : "missing",
-                            REM_OP_CQS));
+                            found ? $sformatf("has status %0d", b_status[PEER_BASE + r]) :
+                                    "missing", REM_OP_CQS));
 
       // A's QP error event, with syndrome 6
       event_seen = 1'b0;
