@@ -49,6 +49,10 @@ SIM_COMPILE          =  $(SIM_TOOL) sim \
 # Lines of the simulator's log that mean an error, a fatal or a failed assertion
 SIM_FAIL_REGEX       := ^(ERROR|FATAL): |assertion failed|: error:
 
+# Exit status of a run that ended on errors of the design or the testbench.
+# Any other status is a crash of the simulator.
+SIM_ERROR_STATUS     := 1
+
 # =============================================================================
 # Verilator run of one test
 # =============================================================================
