@@ -250,6 +250,10 @@ top_late_ack.seeds          := 1 2
 TOP_TESTS                   += top_read_loss
 top_read_loss.seeds         := 1 2
 
+# A first request that is a READ, its last response lost and asked again
+TOP_TESTS                   += top_read_timer_rerequest
+top_read_timer_rerequest.seeds := 1 2
+
 TOP_TESTS                   += top_rnr_retry
 top_rnr_retry.seeds         := 1 2
 

@@ -188,15 +188,23 @@ module dn_rnic_chk #(
   // Per peer QP, new PSNs are taken without a gap. A request that does not
   // take the next new PSN resends one taken before, from a retransmission
   // restart, and must lie inside the window of rule R1. A READ takes one
-  // PSN per response packet, so its count needs the path MTU, which the
-  // first or middle packets of the QP's messages show. Until one is seen,
-  // the next new PSN after a READ is one of five.
+  // PSN per response packet, so its count needs the path MTU. It is taken
+  // from the QP's context line as the engine reads it from the QP table,
+  // else from the first or middle packets of the QP's messages, else from a
+  // re-request of the READ, whose PSN offset and shortened length give it
+  // (rule R9). Until one of these is seen, the next new PSN after a READ is
+  // one of five.
+  //
+  // A READ sent again from inside a READ whose path MTU is known must carry
+  // the remaining address and length of the response it starts at (rule R9).
+  // The last READS_KEPT new READs of each peer QP are kept for this.
   localparam int TX_BTH_V4 = 42;
   localparam int TX_BTH_V6 = 62;
   localparam int BTH_BYTES = 12;
   localparam int RETH_BYTES = 16;
   localparam int ICRC_BYTES = 4;
   localparam int PSN_WINDOW = 1 << 23;
+  localparam int READS_KEPT = 16;
 
   typedef struct {
     logic [23:0] next_new;
@@ -207,6 +215,18 @@ module dn_rnic_chk #(
   } tx_qp_t;
 
   tx_qp_t      tx_qp_reg[int unsigned];
+
+  // path MTU of each peer QP from its context line
+  int unsigned mtu_of_reg[int unsigned];
+
+  typedef struct {
+    logic [23:0] first;
+    logic [63:0] address;
+    logic [31:0] length;
+    int unsigned mtu;
+  } tx_read_t;
+
+  tx_read_t    tx_reads_reg[int unsigned][$];
 
   // verdict of the rewind check, and the request it judged last for its message
   int unsigned tx_rewind_verdict;
@@ -221,6 +241,7 @@ module dn_rnic_chk #(
   logic [23:0] tx_dqpn_reg;
   logic [23:0] tx_psn_reg;
   logic [31:0] tx_dmalen_reg;
+  logic [63:0] tx_va_reg;
   bit          tx_roce_reg;
 
   function automatic int psn_diff(logic [23:0] a, logic [23:0] b);
@@ -257,6 +278,7 @@ module dn_rnic_chk #(
   logic [23:0] tx_dqpn;
   logic [23:0] tx_psn;
   logic [31:0] tx_dmalen;
+  logic [63:0] tx_va;
   bit          tx_roce;
   always_comb begin
     if (tx_in_frame_reg) begin
@@ -265,6 +287,7 @@ module dn_rnic_chk #(
       tx_dqpn   = tx_dqpn_reg;
       tx_psn    = tx_psn_reg;
       tx_dmalen = tx_dmalen_reg;
+      tx_va     = tx_va_reg;
       tx_roce   = tx_roce_reg;
     end else begin
       tx_bth    = ({tx_byte(12), tx_byte(13)} == 16'h86DD) ? TX_BTH_V6 : TX_BTH_V4;
@@ -273,6 +296,9 @@ module dn_rnic_chk #(
       tx_psn    = {tx_byte(tx_bth + 9), tx_byte(tx_bth + 10), tx_byte(tx_bth + 11)};
       tx_dmalen = {tx_byte(tx_bth + 24), tx_byte(tx_bth + 25), tx_byte(tx_bth + 26),
                    tx_byte(tx_bth + 27)};
+      tx_va     = {tx_byte(tx_bth + 12), tx_byte(tx_bth + 13), tx_byte(tx_bth + 14),
+                   tx_byte(tx_bth + 15), tx_byte(tx_bth + 16), tx_byte(tx_bth + 17),
+                   tx_byte(tx_bth + 18), tx_byte(tx_bth + 19)};
       tx_roce   = ({tx_byte(12), tx_byte(13)} inside {16'h0800, 16'h86DD});
     end
   end
@@ -282,24 +308,69 @@ module dn_rnic_chk #(
   // Verdict on the frame whose last beat is taken this cycle
   bit          tx_psn_ok;
   bit          tx_window_ok;
+  bit          tx_rerequest_ok;
   int unsigned tx_mtu_seen;
+  tx_read_t    tx_rerequest_of;
   always_comb begin
-    tx_psn_ok    = 1'b1;
-    tx_window_ok = 1'b1;
-    tx_mtu_seen  = 0;
+    tx_psn_ok       = 1'b1;
+    tx_window_ok    = 1'b1;
+    tx_rerequest_ok = 1'b1;
+    tx_mtu_seen     = 0;
+    tx_rerequest_of = '{first: '0, address: '0, length: '0, mtu: 0};
     if (tx_request_end) begin
       if (tx_opcode inside {8'h00, 8'h01, 8'h06, 8'h07}) begin
         tx_mtu_seen = tx_bytes_reg + tx_beat_bytes - tx_bth - BTH_BYTES - ICRC_BYTES -
             ((tx_opcode == 8'h06) ? RETH_BYTES : 0);
       end
       if (tx_qp_reg.exists(int'(tx_dqpn))) begin
-        tx_psn_ok = psn_before_new(tx_qp_reg[int'(tx_dqpn)], tx_psn, tx_window_ok);
+        tx_psn_ok = psn_before_new(tx_qp_reg[int'(tx_dqpn)], tx_opcode, tx_psn, tx_dmalen,
+                                   tx_window_ok);
+      end
+      if (tx_opcode == 8'h0C && tx_reads_reg.exists(int'(tx_dqpn))) begin
+        tx_rerequest_ok = rerequest_matches(tx_reads_reg[int'(tx_dqpn)], tx_psn, tx_va,
+                                            tx_dmalen, tx_rerequest_of);
       end
     end
   end
 
+  // Path MTU of a READ re-request from its PSN offset and the length it
+  // leaves out, or 0 when no MTU fits
+  function automatic int unsigned rerequest_mtu(tx_qp_t qp, logic [7:0] opcode,
+                                                logic [23:0] psn, logic [31:0] dmalen);
+    logic [23:0] offset;
+    offset = psn - qp.read_first;
+    if (opcode != 8'h0C || offset == 0) begin
+      return 0;
+    end
+    for (int unsigned mtu = 256; mtu <= 4096; mtu *= 2) begin
+      if (int'(offset) < packets_of(qp.read_length, mtu) &&
+          longint'(qp.read_length) - longint'(dmalen) == longint'(offset) * mtu) begin
+        return mtu;
+      end
+    end
+    return 0;
+  endfunction
+
+  // 1 when a READ frame sent again from inside a kept READ starts at a
+  // response's address with the remaining length, or falls in no kept READ
+  function automatic bit rerequest_matches(tx_read_t reads[$], logic [23:0] psn,
+                                           logic [63:0] address, logic [31:0] length,
+                                           output tx_read_t read);
+    int offset;
+    for (int index = reads.size() - 1; index >= 0; index--) begin
+      read   = reads[index];
+      offset = psn_diff(psn, read.first);
+      if (read.mtu != 0 && offset >= 0 && offset < packets_of(read.length, read.mtu)) begin
+        return address == read.address + 64'(offset * read.mtu) &&
+            longint'(length) == longint'(read.length) - longint'(offset) * read.mtu;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // 1 when psn is the next new PSN or one taken before inside the window
-  function automatic bit psn_before_new(tx_qp_t qp, logic [23:0] psn, output bit in_window);
+  function automatic bit psn_before_new(tx_qp_t qp, logic [7:0] opcode, logic [23:0] psn,
+                                        logic [31:0] dmalen, output bit in_window);
     int distance;
     in_window = 1'b1;
     if (qp.exact) begin
@@ -312,20 +383,26 @@ module dn_rnic_chk #(
         return 1'b1;
       end
     end
+    if (rerequest_mtu(qp, opcode, psn, dmalen) != 0) begin
+      return 1'b1;
+    end
     distance  = psn_diff(psn, qp.read_first + 24'(packets_of(qp.read_length, 4096)));
     in_window = (distance > -PSN_WINDOW);
     return distance < 0;
   endfunction
 
   // Next new PSN after a frame the verdict let pass
-  function automatic tx_qp_t tx_advance(tx_qp_t qp, bit known, logic [7:0] opcode,
-                                        logic [23:0] psn, logic [31:0] dmalen,
-                                        int unsigned mtu_seen);
+  function automatic tx_qp_t tx_advance(int unsigned peer, tx_qp_t qp, bit known,
+                                        logic [7:0] opcode, logic [23:0] psn,
+                                        logic [31:0] dmalen, int unsigned mtu_seen);
     tx_qp_t      next;
     logic [23:0] last;
     bit          taken_before;
+    int unsigned mtu_implied;
     next = qp;
-    if (mtu_seen != 0) begin
+    if (mtu_of_reg.exists(peer)) begin
+      next.mtu = mtu_of_reg[peer];
+    end else if (mtu_seen != 0) begin
       next.mtu = mtu_seen;
     end
     taken_before = 1'b0;
@@ -339,6 +416,18 @@ module dn_rnic_chk #(
             taken_before = 1'b0;
           end
         end
+      end
+    end
+
+    // a re-request fixes the open READ's span when nothing else gave the MTU
+    if (known && !qp.exact && taken_before) begin
+      mtu_implied = rerequest_mtu(qp, opcode, psn, dmalen);
+      if (next.mtu == 0) begin
+        next.mtu = mtu_implied;
+      end
+      if (next.mtu != 0) begin
+        next.next_new = qp.read_first + 24'(packets_of(qp.read_length, next.mtu));
+        next.exact    = 1'b1;
       end
     end
     if (taken_before) begin
@@ -371,6 +460,7 @@ module dn_rnic_chk #(
         tx_dqpn_reg   <= tx_dqpn;
         tx_psn_reg    <= tx_psn;
         tx_dmalen_reg <= tx_dmalen;
+        tx_va_reg     <= tx_va;
       end
       tx_in_frame_reg <= !m_axis_tx_tlast;
       tx_bytes_reg    <= m_axis_tx_tlast ? 0 : tx_bytes_reg + tx_beat_bytes;
@@ -389,15 +479,45 @@ module dn_rnic_chk #(
       end else begin
         qp = '{next_new: tx_psn, exact: 1'b1, read_first: 24'd0, read_length: 32'd0, mtu: 0};
       end
-      tx_qp_reg[int'(tx_dqpn)] = tx_advance(qp, known, tx_opcode, tx_psn, tx_dmalen,
-                                            tx_mtu_seen);
+      tx_qp_reg[int'(tx_dqpn)] = tx_advance(int'(tx_dqpn), qp, known, tx_opcode, tx_psn,
+                                            tx_dmalen, tx_mtu_seen);
+      keep_read(int'(tx_dqpn), known ? qp : tx_qp_reg[int'(tx_dqpn)], known, tx_opcode, tx_psn,
+                tx_va, tx_dmalen);
     end
   endtask
+
+  // Keeps a READ that takes new PSNs, with the path MTU once it is known
+  function automatic void keep_read(int unsigned peer, tx_qp_t previous, bit known,
+                                    logic [7:0] opcode, logic [23:0] psn,
+                                    logic [63:0] address, logic [31:0] length);
+    tx_read_t read;
+    if (opcode != 8'h0C || (known && previous.exact && psn_diff(psn, previous.next_new) < 0)) begin
+      return;
+    end
+    if (known && !previous.exact) begin
+      return;
+    end
+    read = '{first: psn, address: address, length: length, mtu: tx_qp_reg[peer].mtu};
+    tx_reads_reg[peer].push_back(read);
+    if (tx_reads_reg[peer].size() > READS_KEPT) begin
+      void'(tx_reads_reg[peer].pop_front());
+    end
+  endfunction
 
   tx_psn_no_gap :
   assert property (@(posedge clk) disable iff (rst)
       tx_request_end |-> tx_psn_ok)
   else $error("dn_rnic: request to QP %0d skips new PSNs with PSN %06x", tx_dqpn, tx_psn);
+
+  tx_read_rerequest_range :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_request_end |-> tx_rerequest_ok)
+  else $error("dn_rnic: READ to QP %0d at PSN %06x asks for %0d bytes at %016x, the READ from PSN %06x leaves %0d at %016x",
+              tx_dqpn, tx_psn, tx_dmalen, tx_va, tx_rerequest_of.first,
+              longint'(tx_rerequest_of.length) -
+                  longint'(psn_diff(tx_psn, tx_rerequest_of.first)) * tx_rerequest_of.mtu,
+              tx_rerequest_of.address +
+                  64'(psn_diff(tx_psn, tx_rerequest_of.first) * tx_rerequest_of.mtu));
 
   tx_psn_in_window :
   assert property (@(posedge clk) disable iff (rst)
@@ -474,7 +594,6 @@ module dn_rnic_chk #(
   longint unsigned timer_tick_reg;
   host_read_t      host_read_queue[$];
   int unsigned     peer_of_reg[int unsigned];
-  int unsigned     mtu_of_reg[int unsigned];
   int unsigned     timeout_of_reg[int unsigned];
   nak_qp_t         nak_qp_reg[int unsigned];
   byte unsigned    rx_frame_bytes[$];
@@ -971,6 +1090,7 @@ module dn_rnic_chk #(
       flushing_reg.delete();
       cq_overflow_reg = 1'b0;
       tx_qp_reg.delete();
+      tx_reads_reg.delete();
       tx_in_frame_reg <= 1'b0;
       tx_bytes_reg    <= 0;
       qpc_base_reg    = '0;
@@ -1015,8 +1135,12 @@ module dn_rnic_chk #(
               next_index_reg[1][int'(command_arg_reg[0][23:0])] = 16'd0;
               flushing_reg.delete(int'(command_arg_reg[0][23:0]));
               tx_qp_reg.delete();
+              tx_reads_reg.delete();
             end
-            CMD_QP_MODIFY: tx_qp_reg.delete();
+            CMD_QP_MODIFY: begin
+              tx_qp_reg.delete();
+              tx_reads_reg.delete();
+            end
             CMD_QP_DESTROY: begin
               next_index_reg[0].delete(int'(command_arg_reg[0][23:0]));
               next_index_reg[1].delete(int'(command_arg_reg[0][23:0]));
