@@ -203,6 +203,7 @@ test-runs: $(TEST_RESULTS)
 $(TEST_RESULTS): FORCE
 	@TEST_TIMEOUT=$(RUN_TIMEOUT) \
 	    SIM_FAIL_REGEX='$(SIM_FAIL_REGEX)' \
+	    SIM_ERROR_STATUS='$(SIM_ERROR_STATUS)' \
 	    KNOWN_LIST=$(abspath $(KNOWN_LIST)) \
 	    PATH=$(abspath $(VENV))/bin:$$PATH \
 	    dv/run_test.sh $(TEST_NAME) $(TEST_SEED) $(TEST_DIR) $(@D) -- $(SIM_RUN)

@@ -8,18 +8,24 @@ Dulnain-RNIC Known Issues
 Every test that fails is listed in the following table with its reason. A test
 named in the Test column is expected to fail, and ``make test`` reports it as
 XFAIL without failing. A name of the form ``NAME-SEED`` lists one seed of a test
-whose other seeds pass. The list is kept true: a listed test that passes fails
-``make test``.
+whose other seeds pass. The Failure column gives the texts of the error lines
+that the test prints when it fails for the reason given. A listed run is XFAIL
+only when it ends on errors reported by the test or its checkers, every error
+line holds one of those texts and at least one such line is present, so a
+time-out, a crash of the simulator or any other error still fails. The list
+is kept true: a listed test that passes fails ``make test``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 50
+   :widths: 18 20 27 35
 
    * - Item
      - Test
+     - Failure
      - Reason
    * - Staging rate of small SENDs
      - ``sched_rates``
+     - ``64-byte SENDs under one packet every two cycles``
      - 64 QPs of 64-byte SENDs reach 0.260 packets a cycle against 0.5. The
        staging engine sends the three operations of each packet (load, WQE
        load and commit) through its one operation port, which carries an
@@ -37,6 +43,8 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        host interface bounds that load to about 0.24 packets a cycle.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
+     - ``QP 77 was never evicted on A while it was sending``,
+       ``top_ctx_evict_staged: 0 mismatches``
      - The test wants the long QP's context line written back on each engine
        between the QP's first and last frame. A QP holds its context entry
        with a long pin for as long as it has send WQEs in flight
@@ -48,6 +56,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
 
    * - Other QPs' READ responses held behind a cold QP's pieces
      - ``top_placement_pool_cap``
+     - ``during the bursts a response of another QP waited``,
+       ``after the bursts a response of another QP waited``,
+       ``top_placement_pool_cap: 0 mismatches``
      - Fifteen QPs of A keep 16 KB READs with 1 KB responses in flight
        while a sixteenth reads 64 KB at a time through four SGEs that each
        start 512 bytes before a page boundary. Its lkey is dropped once its
@@ -70,6 +81,9 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
 
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
+     - ``timer expiries on a link that loses nothing``,
+       ``CQE differs in``, ``dn_rel_chk.sv:264:``,
+       ``top_release_read_restart: 0 mismatches``
      - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
        WRITEs whose answers B holds for 2,500 cycles on a link that loses
        nothing, and 148 of them are released (seed 1). Each is given a READ
@@ -96,6 +110,7 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
 
    * - Release sweep with a retransmit timeout that B's answers outlast
      - ``top_release_read_restart_fast_timer``
+     - ``CQE differs in``, ``dn_rel_chk.sv:264:``
      - The sweep of ``top_release_read_restart`` runs with a retransmit
        timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
        B holds their answers. Within the run's first ten errors the swept

@@ -1,7 +1,9 @@
 # -----------------------------------------------------------------------------
 # known_issues.py
-# Lists the tests named in the known-issues tables
+# Lists the known failures of the known-issues tables
 # -----------------------------------------------------------------------------
+# Prints one line for each test and expected failure text, the two separated
+# by a tab.
 
 import io
 import re
@@ -11,6 +13,7 @@ from docutils import nodes
 from docutils.core import publish_doctree
 
 TEST_COLUMN = "Test"
+FAILURE_COLUMN = "Failure"
 NAME_PATTERN = re.compile(r"[A-Za-z0-9_.-]+")
 SEPARATOR_PATTERN = re.compile(r"[\s,]*")
 
@@ -52,6 +55,26 @@ def cell_names(entry, where):
     return names
 
 
+def cell_texts(entry, where):
+    texts = []
+    for paragraph in entry.children:
+        if isinstance(paragraph, nodes.system_message) and paragraph["level"] < 2:
+            continue
+        if not isinstance(paragraph, nodes.paragraph):
+            fail(f"{where}: the {FAILURE_COLUMN} cell holds more than failure texts")
+        for part in paragraph.children:
+            if isinstance(part, nodes.literal):
+                text = part.astext()
+                if not text.strip() or "\n" in text or "\t" in text:
+                    fail(f"{where}: the failure text '{text}' must be one line without tabs")
+                texts.append(text)
+            elif isinstance(part, nodes.Text) and SEPARATOR_PATTERN.fullmatch(part.astext()):
+                continue
+            else:
+                fail(f"{where}: cannot read '{paragraph.astext()}' as ``failure text`` items")
+    return texts
+
+
 def table_names(table):
     groups = list(table.findall(nodes.tgroup))
     if len(groups) != 1:
@@ -61,21 +84,29 @@ def table_names(table):
         return []
 
     header = [entry.astext().strip() for entry in row_entries(heads[0].children[0])]
-    if header.count(TEST_COLUMN) > 1:
-        fail(f"line {line_of(table)}: the column {TEST_COLUMN} appears twice")
+    for title in (TEST_COLUMN, FAILURE_COLUMN):
+        if header.count(title) > 1:
+            fail(f"line {line_of(table)}: the column {title} appears twice")
     if TEST_COLUMN not in header:
         return []
+    if FAILURE_COLUMN not in header:
+        fail(f"line {line_of(table)}: a table with a {TEST_COLUMN} column needs a {FAILURE_COLUMN} column")
     column = header.index(TEST_COLUMN)
+    failure_column = header.index(FAILURE_COLUMN)
 
-    names = []
+    failures = []
     for body in groups[0].findall(nodes.tbody):
         for row in body.children:
             where = f"line {line_of(row)}"
             entries = row_entries(row)
             if len(entries) != len(header):
                 fail(f"{where}: {len(entries)} cells for {len(header)} columns")
-            names += cell_names(entries[column], where)
-    return names
+            names = cell_names(entries[column], where)
+            texts = cell_texts(entries[failure_column], where)
+            if names and not texts:
+                fail(f"{where}: no failure text for {' '.join(names)}")
+            failures += [(name, text) for name in names for text in texts]
+    return failures
 
 
 def main():
@@ -105,16 +136,16 @@ def main():
     if messages.getvalue():
         fail(f"{path} does not parse cleanly:\n{messages.getvalue().rstrip()}")
 
-    names = []
+    failures = []
     for table in document.findall(nodes.table):
-        names += table_names(table)
+        failures += table_names(table)
 
-    unknown = sorted(set(names) - listed_tests)
+    unknown = sorted({name for name, _ in failures} - listed_tests)
     if unknown:
         fail(f"{path} names tests that are not in the test list: {' '.join(unknown)}")
 
-    for name in sorted(set(names)):
-        print(name)
+    for name, text in sorted(set(failures)):
+        print(f"{name}\t{text}")
 
 
 if __name__ == "__main__":

@@ -33,6 +33,7 @@ cd "$run_dir"
 
 # Simulate
 reason=""
+kind=""
 if [ ! -f "$root/$test_dir/files.f" ]; then
     reason="$test_dir/files.f is missing"
 else
@@ -42,8 +43,10 @@ else
         reason="timed out after ${TEST_TIMEOUT} s"
     elif [ $status -ne 0 ]; then
         reason="simulator exited $status"
+        [ "$status" = "${SIM_ERROR_STATUS:-}" ] && kind=errors
     elif grep -qE -- "$SIM_FAIL_REGEX|FAIL" sim.log; then
         reason="log reports a failure"
+        kind=errors
     elif ! grep -qE '^PASS([^[:alnum:]_]|$)' sim.log; then
         reason="log has no PASS line"
     fi
@@ -51,20 +54,51 @@ fi
 
 # Optional decode step on what the test wrote
 if [ -z "$reason" ] && [ -n "${TEST_CHECK:-}" ]; then
-    timeout --kill-after=10 "$TEST_TIMEOUT" bash -c "$TEST_CHECK" > check.log 2>&1 < /dev/null \
-        || reason="check failed (check.log)"
+    if ! timeout --kill-after=10 "$TEST_TIMEOUT" bash -c "$TEST_CHECK" > check.log 2>&1 < /dev/null; then
+        reason="check failed (check.log)"
+        kind=check
+    fi
 fi
+
+# Expected failure texts of this test and of this seed
+expected=expected_failures.txt
+if [ -r "$KNOWN_LIST" ]; then
+    awk -F '\t' -v name="$name" -v run="$name-$seed" \
+        '($1 == name || $1 == run) && $2 != "" { print $2 }' "$KNOWN_LIST" > "$expected"
+fi
+
+# A run fails as listed when it ends on errors that the test reported, at least
+# one error line holds a listed text, and no error line lacks one.
+known_failure() {
+    local errors
+    [ -s "$expected" ] || return 1
+    case $kind in
+        errors)
+            errors=$(grep -E -- "$SIM_FAIL_REGEX" sim.log)
+            [ -n "$errors" ] && ! grep -vF -f "$expected" <<< "$errors" > /dev/null
+            ;;
+        check)
+            grep -qF -f "$expected" check.log
+            ;;
+        *)
+            return 1
+            ;;
+    esac
+}
 
 # Verdict against the known-issues list
 if [ ! -r "$KNOWN_LIST" ]; then
     verdict=FAIL
     reason="${reason:+$reason, }no list of known issues"
-elif grep -qxF -e "$name" -e "$name-$seed" "$KNOWN_LIST"; then
+elif [ -s "$expected" ]; then
     if [ -z "$reason" ]; then
         verdict=XPASS
         reason="listed as a known issue but passed"
-    else
+    elif known_failure; then
         verdict=XFAIL
+    else
+        verdict=FAIL
+        reason="$reason, not the failure listed as a known issue ($expected)"
     fi
 elif [ -z "$reason" ]; then
     verdict=PASS
