@@ -82,8 +82,8 @@ is kept true: a listed test that passes fails ``make test``.
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
      - ``timer expiries on a link that loses nothing``,
-       ``CQE differs in``, ``dn_rel_chk.sv:264:``,
-       ``top_release_read_restart: 0 mismatches``
+       ``top_release_read_restart: 0 mismatches``, ``A CQ 1 CQE qp``,
+       ``dn_rel_chk.sv:264:``
      - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
        WRITEs whose answers B holds for 2,500 cycles on a link that loses
        nothing, and 148 of them are released (seed 1). Each is given a READ
@@ -110,7 +110,7 @@ is kept true: a listed test that passes fails ``make test``.
 
    * - Release sweep with a retransmit timeout that B's answers outlast
      - ``top_release_read_restart_fast_timer``
-     - ``CQE differs in``, ``dn_rel_chk.sv:264:``
+     - ``A CQ 1 CQE qp``, ``dn_rel_chk.sv:264:``
      - The sweep of ``top_release_read_restart`` runs with a retransmit
        timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
        B holds their answers. Within the run's first ten errors the swept
