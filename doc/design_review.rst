@@ -142,7 +142,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Every request cell of the RX buffer is held by committed first packets of QPs whose keys and receive WQEs are cold, with the host at 400 cycles. A SEND reads its receive WQE (about 400 cycles) and then its lkey and translation (about 770 cycles, as measured for a cold WRITE key), so the first cells are freed after about 1,200 cycles, and since the key cache keeps ten misses in flight for the responder a further cold QP waits for a second round of fills.
      - Medium
      - A request that finds no room is refused at its first beat and never holds the receive stream. It keeps only its header cell, and the commit stage answers it with the RNR NAK of rule R22, so the sender resends after the RNR delay. The RNR retry count is reloaded whenever una advances, so refusals spread over a QP's messages never exhaust it (message model). The buffer has 256 cells of 512 bytes, and its 232 request cells hold about 1,370 cycles of 4,096-byte WRITEs at line rate, more than the chain above, so only a load that needs a second round of fills is refused.
-     - ``rxp`` unit test (refusal, RNR NAK, refused duplicate), message model (``make model``), ``top_isolation_across`` (no request refused, at most 146 cells in use on the receiving engine), ``top_set_pins`` (requests refused for room, each RNR NAK followed to its resend by the model and the top-level checker, ``RX_PARK_DROP`` and ``RNR_NAK_SENT`` checked against the model). A load of cold SENDs only is not tested.
+     - ``rxp`` unit test (refusal, RNR NAK, refused duplicate), message model (``make model``), ``top_isolation_across`` (no request refused, at most 139 cells in use on the receiving engine, seed 1), ``top_set_pins`` (requests refused for room, each RNR NAK followed to its resend by the model and the top-level checker, ``RX_PARK_DROP`` and ``RNR_NAK_SENT`` checked against the model). A load of cold SENDs only is not tested.
    * - RX-2
      - Without a per-QP receive cap one QP holds most of the request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
      - High

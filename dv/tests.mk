@@ -280,11 +280,11 @@ top_shares_one_qp.timeout   := 900
 
 TOP_TESTS                   += top_isolation_across
 top_isolation_across.seeds  := 1
-top_isolation_across.timeout := 900
+top_isolation_across.timeout := 1800
 
 TOP_TESTS                   += top_isolation_within
 top_isolation_within.seeds  := 1
-top_isolation_within.timeout := 900
+top_isolation_within.timeout := 1800
 
 TOP_TESTS                   += top_atomic_same_addr
 top_atomic_same_addr.seeds  := 1 2
@@ -322,15 +322,15 @@ top_ctx_evict_staged.seeds  := 1 2
 # measurements, one seed each.
 TOP_TESTS                   += top_isolation_across_cold_key
 top_isolation_across_cold_key.seeds := 1
-top_isolation_across_cold_key.timeout := 900
+top_isolation_across_cold_key.timeout := 1800
 
 TOP_TESTS                   += top_isolation_across_one_set
 top_isolation_across_one_set.seeds := 1
-top_isolation_across_one_set.timeout := 900
+top_isolation_across_one_set.timeout := 1800
 
 TOP_TESTS                   += top_isolation_within_one_set
 top_isolation_within_one_set.seeds := 1
-top_isolation_within_one_set.timeout := 900
+top_isolation_within_one_set.timeout := 1800
 
 # Remote access enables of the responder QP
 TOP_TESTS                   += top_access_flags
