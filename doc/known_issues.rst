@@ -107,6 +107,8 @@ is kept true: a listed test that passes fails ``make test``.
 
    * - Cached READ responses of 4,096 bytes placed after 108 cycles
      - ``top_read_cached_wait-1``
+     - ``a cached READ response waited``,
+       ``top_read_cached_wait: 0 mismatches``
      - Two QPs of A read 4,096-byte responses with their context, lkey and
        translations cached, while a third receives SENDs of 16 to 64 KB from
        B through cold receive WQEs (seed 1). From a response's first beat at
@@ -179,6 +181,7 @@ is kept true: a listed test that passes fails ``make test``.
 
    * - Key check never answered after a failed MPT fill
      - ``top_key_fill_error``
+     - ``no CQE for the SEND whose lkey fill failed``
      - A SEND's lkey has its MPT entry read answered with an error response.
        ``STATUS.FATAL`` is set and the fatal event is written, but the key
        cache never answers the scheduler's check that waits on that fill, so

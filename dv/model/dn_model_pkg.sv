@@ -853,8 +853,9 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Flush in ERROR
     // ------------------------------------------------------------------------
-    // Every send WQE not yet completed, then every posted receive WQE not yet
-    // taken, completes with status 4 in post order. Frames not yet sent,
+    // Every send WQE not yet completed, then the receive WQE of a cut SEND and
+    // every posted receive WQE not yet taken, completes with status 4 in post
+    // order. Frames not yet sent,
     // responses still owed and held requests are forgotten, since a QP in
     // ERROR sends and receives nothing.
     function void flush(dn_model_qp qp);
@@ -872,6 +873,13 @@ package dn_model_pkg;
       qp.rewind_due         = 1'b0;
       qp.resending          = 1'b0;
       qp.refused            = 1'b0;
+
+      // A receive WQE taken by a SEND that the error cut short is flushed
+      // ahead of the posted ones (specification, section 8.5).
+      if (qp.in_send && !uses_srq(qp)) begin
+        flush_recv(qp, qp.recv_index);
+      end
+      qp.in_send = 1'b0;
       flush_posted(qp);
     endfunction
 
