@@ -19,15 +19,18 @@ set_clock_uncertainty -setup $clock_jitter [get_clocks clk]
 # =============================================================================
 # Shares of the period taken by the logic on the far side of a port. The max
 # share is its latest input arrival and its output setup need, and the min
-# share its shortest path, which bounds hold on both sides.
+# share its earliest input change and the output hold it needs.
 
-# Outside logic registers within 40% of a cycle of the boundary
+# Outside logic, as the interface specification states it
 set outside_max_share  0.40
-set outside_min_share  0.10
+set outside_min_share  0.00
 
-# A neighbouring unit, seen only when a unit is built alone
-set unit_max_share     0.40
-set unit_min_share     0.10
+# A neighbouring unit, seen only when a unit is built alone. The two sides of
+# a boundary take half the period each, so a path passed at both sides fits
+# one cycle. The far side may be a flop with no logic after it, so its
+# minimum delay is zero, which leaves the hold margin to this side.
+set unit_max_share     0.50
+set unit_min_share     0.00
 
 # Top-level interfaces, found by name, so a unit built alone may have none
 #                      pattern          max share           min share
