@@ -50,6 +50,23 @@ Group               Protocol      Use
 ``s_axis_rx_*``     AXI4-Stream   Frames from the MAC, FCS removed
 ==================  ============  =============================================
 
+The integrator must meet the port timing in the following table, which
+synthesis and layout assume. Times are measured at the engine's pins from the
+rising edge of ``clk`` (period 3,125 ps), with no skew between the engine's
+clock and that of the logic outside.
+
+==================  ==============  ==============  ==============  ==============
+Group               Latest input    Earliest input  Output setup    Output hold
+                    arrival         change          before the      the far side
+                                                    next edge       needs
+==================  ==============  ==============  ==============  ==============
+``rst``             1,562 ps        0 ps            n/a             n/a
+``s_axil_*``        1,250 ps        0 ps            1,250 ps        0 ps
+``m_axi_*``         1,250 ps        0 ps            1,250 ps        0 ps
+``m_axis_tx_*``     1,250 ps        0 ps            1,250 ps        0 ps
+``s_axis_rx_*``     1,250 ps        0 ps            1,250 ps        0 ps
+==================  ==============  ==============  ==============  ==============
+
 2.1 Register port
 -----------------
 

@@ -294,40 +294,58 @@ The faults and gaps known in the design are listed in the following table.
        10.4). At one request every two cycles this needs an atomic held for
        about 2,000 cycles, and no test produces it. A ticket carried in the
        park list's record would remove the bound.
-   * - Payload row skids not synthesized at 32 rows
+   * - Payload row skid search at 32 rows
      - Each payload buffer bank's skid holds 32 rows of ``DN_DATA_W`` bits in
-       flops, and a row read searches all 32 entries for a queued write. The
-       payload buffer has not been synthesized at this depth, so its area and
-       the timing of that search are not known.
+       flops, and a row read searches all 32 entries for a queued write.
+       Synthesized alone (``make synth-unit``), the payload buffer takes
+       95,673 um2, and the search meets the layout estimate by 17 ps but
+       misses the clock by 231 ps under ideal clocks, from the read row
+       (``s_pbrd_data``) to the entry it finds.
    * - Timing at 320 MHz
-     - The whole design (``make synth``, slow corner, README, section 3)
-       missed the clock by 168 ps by the layout estimate, on the receive
-       parser's free-list pick and the key cache's ``KEY_INVALIDATE`` end
-       address. Both paths were changed after the run and meet the estimate
-       in their units alone, but the whole design was not synthesized again.
-       Under ideal clocks it misses by 853 ps, with a total negative slack
-       of 4,887,150 ps over 12,039 endpoints. By unit, with the worst slack
-       under ideal clocks: the scheduler -853 ps, from the send table's
-       valid bits through the 256-entry pick to a packet's class and size;
-       requester reliability -485 ps, from its wake wheel to the read
-       address of its QP RAM; the context cache -389 ps, from the
-       responder's read-ahead hints to the read address of its connection
-       RAM; the responder -351 ps, between its placement lanes; the DMA
-       engine -193 ps, from a placement lane to its write order queue; and
-       the doorbell unit -175 ps, from the scheduler's response context to
-       its second QPN. The receive parser alone misses the ideal clock by
-       256 ps, from the receive WQE take answer into its commit stage's state
-       RAM. The scheduler alone misses the layout estimate by 66 ps on the
-       pick of a free slot in its per-slot state.
+     - Every unit built alone (``make synth-unit``, slow corner, README,
+       section 3) but the register file misses the clock by the layout
+       estimate. In each, the worst path by the estimate runs from an input
+       port to an output port through valid and ready logic. The half-period
+       port budgets leave such a path only the clock jitter, so it fails by
+       its own delay, and only timing of the assembled engine can clear it.
+       The worst of these paths are the following:
+
+       * the scheduler, -484 ps, ``s_rcmd_data`` to ``s_wqev_ready``
+       * the context cache, -339 ps, ``s_sctx_valid`` to ``s_sctx_ready``
+       * the responder, -329 ps, ``s_rspev_data`` to ``s_rxreq_ready``
+       * the DMA engine, -196 ps, ``s_ctxwr_valid`` to ``s_ctxwr_ready``
+       * the completion engine, -153 ps, ``s_rcpl_valid`` to
+         ``s_rsperr_ready``
+       * the receive parser, -144 ps, ``s_rxrd_resp_data`` to
+         ``s_rxrd_rel_ready``
+       * the payload buffer, -108 ps, ``s_prow_valid`` to ``s_pbrd_ready``
+       * the key cache, -107 ps, ``s_lkey_valid`` to ``s_lkey_ready``
+       * the doorbell unit, -99 ps, ``s_dbell_data`` to ``s_dbell_ready``
+       * requester reliability, -85 ps, ``s_dynfill_valid`` to
+         ``s_rxrsp_ready``
+       * the WQE prefetcher, -78 ps, ``s_wfree_valid`` to ``s_wfree_ready``
+       * the builder, -52 ps, ``m_pbrd_ready`` to ``m_pbrd_valid``
+
+       Of the paths that start or end at a register, the scheduler's misses
+       the estimate by 168 ps, from its send table's round to the response
+       credit, and the context cache's by 6 ps, from ``commit_held`` to its
+       gather state. Under ideal clocks requester reliability misses by
+       1,671 ps, from ``s_wpsn_valid`` to the read address of its QP RAM,
+       the scheduler by 916 ps, from the send table's valid bits through the
+       256-entry pick to the read address of its descriptor RAM, the
+       responder by 856 ps, from ``m_rspwr_ready`` to the count of its host
+       write row queue, and the doorbell unit by 786 ps, from ``m_act_ready`` to its second QPN. The
+       whole design has not been synthesized on this RTL or under these
+       constraints.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
        products in one register stage, and picks a class from the ring heads
        in the cycle of the pop. Synthesized with the scheduler alone
-       (``make synth-unit``), it misses the clock by 42 ps by the layout
-       estimate and by 544 ps under ideal clocks, on paths from the
-       configured weights and staging limit to the limit products. Its area is not reported apart from
-       the scheduler's, which is 95,844 um2 in all.
+       (``make synth-unit``), it misses the clock by 149 ps by the layout
+       estimate and by 583 ps under ideal clocks, on paths from the
+       configured weights to the cross products. Its area is not reported
+       apart from the scheduler's, which is 95,980 um2 in all.
    * - Release sign-off not built
      - There is no ``make pnr`` of the whole design, no equivalence proof of
        a routed netlist against the RTL and no gate-level test of the
