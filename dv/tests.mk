@@ -273,6 +273,10 @@ TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1
 top_line_rate.timeout       := 900
 
+TOP_TESTS                   += top_send_rate
+top_send_rate.seeds         := 1
+top_send_rate.timeout       := 900
+
 TOP_TESTS                   += top_shares
 top_shares.seeds            := 1
 top_shares.timeout          := 900
