@@ -1018,6 +1018,11 @@ against 2^31, placement then checks the QP's remote enables, for a SEND the
 length against its receive WQE, and then the keys piece by piece in address
 order. A host memory error ends the request where it occurs.
 
+An invalid opcode, an opcode out of order and a length over 2^31 are judged
+only at the expected PSN. Such a request ahead of it is out of sequence, and
+one behind it is a duplicate (section 8.2), so an unknown opcode there is
+acknowledged again as a SEND or WRITE would be.
+
 9.2 Completion status
 ---------------------
 
@@ -1045,16 +1050,18 @@ Status  Name                            Cause
 A host memory error response on a QP's context fill or write-back, WQE fetch,
 payload read or CQE write moves that QP to ERROR, and its QP error event
 carries syndrome 6. A send WQE whose fetch is answered with an error response
-was never read, so its CQE carries status 4 and ``OPCODE`` 0. An error while
-placing received data or a READ response is handled by the rules of section
-9.1 and the local access error above.
+was never read, so its CQE carries status 4 and ``OPCODE`` 0. When the failed
+payload read is a READ response's, a NAK remote operational error at that
+response's PSN is sent in its place, and no later response packet of that
+READ is sent. An error while placing received data or a READ response is
+handled by the rules of section 9.1 and the local access error above.
 
 An error on a global table (any MPT or MTT fill, whether or not several QPs
-share the key, an event queue entry or an interrupt message) is fatal. ``STATUS.FATAL`` is set
-and stays set until reset, and one fatal event is written if the event queue
-still works. The engine then stops. The receive stream holds ``tready`` low,
-and no host memory request is started other than the completion engine's CQE,
-event and interrupt writes. Transfers already started complete, and the
+share the key, an event queue entry or an interrupt message) is fatal.
+``STATUS.FATAL`` is set and stays set until reset, and one fatal event is
+written if the event queue still works. The engine then stops. The receive
+stream holds ``tready`` low, and no host memory request is started other than
+the completion engine's CQE, event and interrupt writes. Transfers already started complete, and the
 register port stays open. Packets already staged may still be sent, and WQEs
 in flight are left without a completion. Software must reset the engine to
 recover.

@@ -804,6 +804,15 @@ request overlap the writes of the current one. Key checks carry the lane
 number as their tag and may be answered in any order, so a lane whose key
 check misses or is told to retry holds only its own QP.
 
+A READ checks its rkey over its whole length, with remote read access, before
+it writes its ring entry, so a READ whose check fails sends no response and
+is released with a remote access error like a WRITE or atomic. A request that
+the commit stage found invalid (an unknown opcode, an opcode out of order or
+a length over 2^31) carries the class ``DN_RXC_INVALID``. It takes no receive
+WQE and leaves ``EPSN`` as it was, and its lane releases it without a write.
+The release stage answers both with a NAK at the request's PSN and sends the
+error to the completion engine, which moves the QP to ERROR (section 15).
+
 Each active QP has one turn to look up its list head, held by the wake queue
 or by one lane. A lane that takes a request passes the turn back to the wake
 queue at once, or after the release of the lane it follows. A lane that finds
@@ -1144,7 +1153,10 @@ field the READ count that the context saw. A commit that loses to a rewind retur
 cells and requeues the QP. A flushed, failed or skipped WQE commits without a
 packet, and the first two send their range on ``wpsn``. A WQE flushed after its
 first packet was staged is skipped instead, because reliability already holds
-its range and completes it from there.
+its range and completes it from there. A commit that ends a WQE, with or
+without a packet, sets the QP's send index (``SQ_SEND``) to the SQ index after
+that WQE, which it reads from the WQE's slot record. A rewind leaves the send
+index as it was.
 
 14.2 Tags and answers
 ---------------------
@@ -1258,7 +1270,13 @@ and its packet table entry in user bits 7:0, so a host memory error on the
 read moves that QP alone to ERROR. This holds for request packets and for
 READ responses. A read answered with an error also marks every request packet
 of its QP in the packet table as discarded, so no frame leaves with data that
-was never read. A read is started only for a class whose ``prd_room`` bit is
+was never read. A response packet whose read failed returns its cells through
+the discard path and is then sent as a NAK remote operational error at its own
+PSN, without payload. Every later packet of the same response job is
+discarded, also those staged after the error, because the NAK keeps its entry
+until the job's last packet is staged and each new packet behind a failed one
+is created discarded. The response job's done notice is sent by whichever
+packet ends the job, sent or discarded. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
 

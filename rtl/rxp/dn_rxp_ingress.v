@@ -152,10 +152,11 @@ module dn_rxp_ingress #(
   )};
   wire [15:0] udp_port = {byte_at(udp_hdr, 2), byte_at(udp_hdr, 3)};
   wire [7:0] opcode = byte_at(udp_hdr, 8);
-  // solicited event and migration request are not used by the responder
+  // the migration request is not used by the responder
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] bth_flags = byte_at(udp_hdr, 9);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire solicited = bth_flags[7];
   wire [23:0] dest_qpn = {byte_at(udp_hdr, 13), byte_at(udp_hdr, 14), byte_at(udp_hdr, 15)};
   wire ack_request = udp_hdr[8*16+7];
   wire [23:0] psn = {byte_at(udp_hdr, 17), byte_at(udp_hdr, 18), byte_at(udp_hdr, 19)};
@@ -203,7 +204,6 @@ module dn_rxp_ingress #(
   wire [63:0] atomic_ack_data = {ext_word1, ext_rkey};
 
   // opcode table
-  reg opcode_known;
   reg opcode_response;
   reg [5:0] ext_bytes;
   reg has_reth;
@@ -214,7 +214,6 @@ module dn_rxp_ingress #(
   reg has_atomic_ack;
 
   always @* begin
-    opcode_known    = 1'b1;
     opcode_response = 1'b0;
     ext_bytes       = 6'd0;
     has_reth        = 1'b0;
@@ -259,8 +258,10 @@ module dn_rxp_ingress #(
         ext_bytes  = `DN_ATOMICETH_BYTES;
         has_atomic = 1'b1;
       end
+      // An unknown opcode is a request without extension headers, which the
+      // commit stage answers as an invalid request at the expected PSN.
       default: begin
-        opcode_known = 1'b0;
+        ext_bytes = 6'd0;
       end
     endcase
   end
@@ -280,7 +281,7 @@ module dn_rxp_ingress #(
                                             : (ip_length < MAX_BYTES - ETH_BYTES);
 
   wire             roce_frame = (is_ipv4 | is_ipv6) & (udp_port == `DN_ROCE_UDP_PORT) &
-                                (bth_flags[3:0] == 4'd0) & opcode_known & ip_length_fits &
+                                (bth_flags[3:0] == 4'd0) & ip_length_fits &
                                 (frame_length >= overhead) & (frame_length <= MAX_BYTES);
   // cells are 512 bytes, so the low nine bits of the rounded length are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,6 +300,7 @@ module dn_rxp_ingress #(
     parsed_desc[`DN_RXPKT_PAYLOAD_OFF] = {5'd0, header_length[6:0]};
     parsed_desc[`DN_RXPKT_PAYLOAD_LEN] = payload_length[12:0];
     parsed_desc[`DN_RXPKT_ACKREQ]      = ack_request;
+    parsed_desc[`DN_RXPKT_SOLICITED]   = solicited & ~opcode_response;
     if (has_reth | has_atomic) begin
       parsed_desc[`DN_RXPKT_RADDR] = ext_va;
       parsed_desc[`DN_RXPKT_RKEY]  = ext_rkey;
