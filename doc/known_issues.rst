@@ -31,10 +31,14 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        ``top_shares`` fell to 42.38, 28.82, 14.35 and 14.45 percent. The
        design before the staging class choice reached 0.280 on the same
        testbench. The unit testbench does not limit host reads in flight.
-       At the top level, 0.5 small SENDs a
-       cycle at a 400-cycle host would need about 200 payload reads in flight,
-       against the 96 host read tags that request payload may use, so the
-       host interface bounds that load to about 0.24 packets a cycle.
+       At the top level (``top_send_rate``, seed 1), 64 QPs posting 64-byte
+       SENDs continuously to a 400-cycle host reach 0.049 packets a cycle
+       over 20,000 cycles. The sending engine keeps 34 host reads in flight
+       on average and at most 77, against the 96 tags that request payload
+       may use, and a frame takes 0.95 payload reads and 0.76 send WQE
+       reads. The top-level rate is therefore bound neither by the read tags
+       nor by the operation port, which its three operations a packet fill in
+       15% of cycles at that rate. What bounds it has not been established.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine
