@@ -31,16 +31,31 @@ module tb;
   longint unsigned reads_taken = 0;
   longint signed   reads_peak  = 0;
   longint unsigned reads_by_kind[3] = '{0, 0, 0};
+  int unsigned     kind_of_id[256];
+  longint signed   open_by_kind[3]  = '{0, 0, 0};
+  longint unsigned open_sum[3]      = '{0, 0, 0};
+
+  // Staging contexts of A in use, those waiting for a WQE body, and the
+  // prefetcher's WQE fetches in flight
+  localparam int unsigned     CONTEXTS      = 16;
+  localparam int unsigned     FETCHES       = 16;
+  localparam bit [3:0]        CONTEXT_FREE  = 4'd0;
+  localparam bit [3:0]        CONTEXT_BODY  = 4'd6;
+  longint unsigned contexts_sum = 0;
+  longint unsigned body_sum     = 0;
+  longint unsigned fetches_sum  = 0;
 
   // Payload, send WQE or other (contexts, keys, translations)
   function automatic int unsigned read_kind(bit [63:0] address);
     for (int unsigned q = 0; q < QPS; q++) begin
-      foreach (source[q].pages[p]) begin
-        if (address[63:12] == source[q].pages[p][63:12]) begin
-          return 0;
+      if (source[q] != null) begin
+        foreach (source[q].pages[p]) begin
+          if (address[63:12] == source[q].pages[p][63:12]) begin
+            return 0;
+          end
         end
       end
-      if (address >= h.a.rings[QPN_A + q].sq_base &&
+      if (h.a.rings.exists(QPN_A + q) && address >= h.a.rings[QPN_A + q].sq_base &&
           address < h.a.rings[QPN_A + q].sq_base + (SEND_WQE_BYTES << h.a.rings[QPN_A + q].sq_log)) begin
         return 1;
       end
@@ -49,16 +64,31 @@ module tb;
   endfunction
 
   always @(posedge h.clk) begin
+    if (h.a.axi_rvalid && h.a.axi_rready && h.a.axi_rlast) begin
+      open_by_kind[kind_of_id[h.a.axi_rid]]--;
+    end
+    if (h.a.axi_arvalid && h.a.axi_arready) begin
+      kind_of_id[h.a.axi_arid] = read_kind(h.a.axi_araddr);
+      open_by_kind[kind_of_id[h.a.axi_arid]]++;
+    end
     reads_open <= reads_open + longint'(h.a.axi_arvalid && h.a.axi_arready) -
                   longint'(h.a.axi_rvalid && h.a.axi_rready && h.a.axi_rlast);
     if (in_window) begin
       reads_sum   <= reads_sum + longint'(reads_open);
       reads_taken <= reads_taken + longint'(h.a.axi_arvalid && h.a.axi_arready);
       if (h.a.axi_arvalid && h.a.axi_arready) begin
-        reads_by_kind[read_kind(h.a.axi_araddr)]++;
+        reads_by_kind[kind_of_id[h.a.axi_arid]]++;
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        open_sum[k] += longint'(open_by_kind[k]);
       end
       if (reads_open > reads_peak) begin
         reads_peak <= reads_open;
+      end
+      fetches_sum += longint'($countones(h.a.rnic.u_wqe.u_fetch.fe_valid_reg));
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        contexts_sum += longint'(h.a.rnic.u_sched.u_stage.u_ctx.state_reg[c] != CONTEXT_FREE);
+        body_sum     += longint'(h.a.rnic.u_sched.u_stage.u_ctx.state_reg[c] == CONTEXT_BODY);
       end
     end
   end
@@ -160,9 +190,17 @@ module tb;
     $display("top_send_rate: %0d frames in %0d cycles, %0d host reads (%0.3f a cycle, %0.2f a frame), at most %0d in flight, %0.0f cycles each by Little's law",
              frames, cycles, reads_taken, read_rate, real'(reads_taken) / real'(frames),
              reads_peak, reads_mean / read_rate);
+    $display("top_send_rate: %0.1f of %0d staging contexts in use, %0.1f waiting for a WQE body, %0.0f cycles a packet in a context",
+             real'(contexts_sum) / real'(cycles), CONTEXTS, real'(body_sum) / real'(cycles),
+             real'(contexts_sum) / real'(frames));
     $display("top_send_rate: host reads a frame %0.2f payload, %0.2f send WQE, %0.2f other",
              real'(reads_by_kind[0]) / real'(frames), real'(reads_by_kind[1]) / real'(frames),
              real'(reads_by_kind[2]) / real'(frames));
+    $display("top_send_rate: host reads in flight %0.1f payload, %0.1f send WQE, %0.1f other",
+             real'(open_sum[0]) / real'(cycles), real'(open_sum[1]) / real'(cycles),
+             real'(open_sum[2]) / real'(cycles));
+    $display("top_send_rate: %0.1f of %0d WQE fetches in flight", real'(fetches_sum) / real'(cycles),
+             FETCHES);
 
     h.wait_quiet(200_000);
     h.report_drops(dropped);
