@@ -50,10 +50,10 @@ Group               Protocol      Use
 ``s_axis_rx_*``     AXI4-Stream   Frames from the MAC, FCS removed
 ==================  ============  =============================================
 
-The integrator must meet the port timing in the following table, which
-synthesis and layout assume. Times are measured at the engine's pins from the
-rising edge of ``clk`` (period 3,125 ps), with no skew between the engine's
-clock and that of the logic outside.
+Synthesis and layout time the engine against the port timing in the
+following table, and the logic outside must keep within it. Times are measured
+at the engine's pins from the rising edge of ``clk`` (period 3,125 ps), with no
+skew between the engine's clock and that of the logic outside.
 
 ==================  ==============  ==============  ==============  ==============
 Group               Latest input    Earliest input  Output setup    Output hold
