@@ -712,8 +712,11 @@ for a solicited event, and never on a WRITE with immediate.
 7.3 Readiness and fences
 ------------------------
 
-Before a WQE is sent its lkeys are checked for the PD, range and access, and a
-READ or atomic also waits for a free READ/atomic credit (``MAX_RD_ATOM``). A
+Before a WQE's first packet is sent, the lkey of every SGE of nonzero length
+is checked for the PD, range and access over the SGE's whole length, and the
+local buffer of a READ or atomic needs local write. An SGE of length 0 is not
+checked. A WQE that fails the check sends nothing. A READ or atomic also waits
+for a free READ/atomic credit (``MAX_RD_ATOM``). A
 fenced WQE waits until every earlier READ and atomic of its QP has completed.
 None of these waits holds up another QP.
 
@@ -1098,13 +1101,11 @@ Requests of one QP are placed in PSN order. A READ or atomic executes only
 after every earlier WRITE of its QP has reached host memory. Atomics from any
 QPs to the same 8 bytes execute one at a time in commit order, each reading the
 previous one's result. This holds for an atomic that waits behind earlier
-requests of its QP as well. The one exception is when each of the responder's
-16 placement lanes holds a later atomic while an earlier one still waits behind
-other requests of its QP. The later atomics then keep the commit order among
-themselves but may execute ahead of the earlier one, because otherwise no lane
-would be left to place the requests it waits for. WRITEs of different QPs to
-the same bytes land in a free order. A receive completion follows the data it
-covers, and an interrupt follows its CQE.
+requests of its QP as well. Requests committed after such an atomic never take
+the last of the responder's 16 placement lanes, so the requests it waits
+behind always find a lane. WRITEs of different QPs to the same bytes land in a
+free order. A receive completion follows the data it covers, and an interrupt
+follows its CQE.
 
 10.4 Receive path
 -----------------

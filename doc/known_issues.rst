@@ -315,6 +315,19 @@ The faults and gaps known in the design are listed in the following table.
        95,673 um2, and the search meets the layout estimate by 17 ps but
        misses the clock by 231 ps under ideal clocks, from the read row
        (``s_pbrd_data``) to the entry it finds.
+   * - NAK after an ACK for a failed placement write
+     - A placement write that host memory fails is answered with a NAK
+       remote operational error for the PSN of the packet that issued it,
+       even when an ACK covering that PSN has already left. The requester
+       then sees a NAK for a PSN it has retired. The responder keeps no
+       record of the ACKs that have left, so it cannot tell the two cases
+       apart.
+   * - Placement write errors of more than four QPs
+     - The responder holds each QP with a failed placement write in one of
+       four entries until the QP's error notice has come. A fifth QP failing
+       in that time is not recorded, and the bound checker fails. A QP
+       already in ERROR whose drop entry has left gets no second notice, so
+       its entry is kept until ``QP_CREATE`` or a move to RESET of the QP.
    * - Timing at 320 MHz
      - Every unit built alone (``make synth-unit``, slow corner, README,
        section 3) but the register file misses the clock by the layout
@@ -435,3 +448,22 @@ The faults and gaps known in the design are listed in the following table.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.
+   * - OP of a send CQE for an unknown OP
+     - The scheduler and reliability carry four bits of ``OP``, so the CQE
+       of a WQE with an unknown ``OP`` above 15 (0x33, for example) names
+       only its low four bits, where specification, section 5.4 asks for
+       the WQE's ``OP``. The status is 2 as required. ``top_wqe_checks``
+       does not compare the opcode of those CQEs.
+   * - Piece check failing after a WQE's first packet
+     - The whole-WQE check passes before the first packet, so a piece check
+       of a later packet fails only when the region was changed or
+       invalidated while the WQE was in flight, or on a host error in a
+       translation fill. Staging then commits the WQE with the error and
+       sends its range a second time, after reliability already holds the
+       first one, so the WQE can complete twice. No test reaches this.
+   * - Status of a WQE whose payload read failed
+     - A host memory error on a payload read moves the QP to ERROR with
+       syndrome 6, and the WQE whose read failed then completes with
+       status 4 (flushed), where specification, section 9.2 gives status 6
+       for a host memory error on a local buffer (``top_range_cut``, which
+       accepts either).

@@ -88,6 +88,8 @@ Channel             Form       From        To              Payload              
                                                            ``DN_PIRSP``            with the producer index, fixed latency 2
 ``rqflush``         Stream     db          cqe             ``DN_RQFL``             Receive WQEs to flush for a QP in ERROR,
                                                                                    one range per error, which may be empty
+``rqnote``          Stream     resp        db              ``DN_RQNOTE``           RQ WQEs whose CQEs resp has handed on,
+                                                                                   and each ``qperr`` notice after them
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
 ``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
@@ -223,9 +225,9 @@ user bits (``DN_RDUSER_QPV`` and ``DN_RDUSER_QPN`` for reads,
 ``DN_WRUSER_QPV`` and ``DN_WRUSER_QPN`` for writes), and a client keeps its
 own tag below that field. The DMA engine keeps the user bits with the tag, and
 on an error response it names the owner in the ``dmaerr`` notice. Key fills
-are always fatal. Errors on the responder's reads and on reliability's READ
-response writes that name no QP are reported by those units themselves. The
-completion engine takes every notice as soon as it is initialized, and marks
+are always fatal. Errors on the responder's reads that name no QP, on the
+responder's writes and on reliability's READ response writes are reported by
+those units themselves. The completion engine takes every notice as soon as it is initialized, and marks
 the QP of a notice that names one in a pending bitmap, which feeds its error
 pipeline. Taking a notice therefore never waits on host memory. Read and write
 errors can come together at two a cycle, so the DMA engine holds
@@ -257,7 +259,12 @@ can put off a write of the command's own QP.
 The RQ and SRQ consumer indices are not in the line. The doorbell manager
 keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
-its context. The
+its context. For an RQ it also keeps the index past the last WQE whose CQE
+the responder has handed to the completion engine, named on ``rqnote``. The
+responder sends each ``qperr`` notice on ``rqnote`` after the WQEs it named
+before the notice, and hands over no RQ CQE of the QP after it, so the
+error's flush range starts at that index and covers a WQE that a request
+took but never completed. The
 owners are listed in the following table.
 
 =================================  ==========
@@ -863,13 +870,30 @@ new atomic takes the next ticket as the park list takes it, and
 commit number without a field of the park list. A table indexed by the low
 10 bits of the commit number returns the ticket when a lane takes the atomic.
 The head ticket moves past tickets whose atomics lanes have taken, one a
-cycle, and a lane's atomic whose ticket is past the head waits. Because those
-atomics hold their lanes, the wait is lifted while every lane holds one, so
-the lanes never all wait for an atomic that needs a lane itself. The park
-list takes no request while 1,008 requests have been committed since the
+cycle, and a lane's atomic whose ticket is past the head waits. The intake
+marks each lane whose request was committed after the head atomic, and it
+refuses a list head committed after the head atomic while every other lane is
+marked. The refused head stays in the list, and its turn goes back to the wake
+queue, or to the lane ahead as for an empty list. The oldest request in a
+lane is then never later than the head atomic and waits for nothing that
+needs a lane, so the lanes never all wait for an atomic that needs a lane
+itself. The park list takes no request while 1,008 requests have been committed since the
 head atomic, or while 112 later atomics hold tickets, so the table never
 returns another atomic's ticket and a ticket's age can be read from its
 sign.
+
+A receive CQE leaves the release stage once every host write issued before
+its packet's release has its response. The responder reads the error flag of
+its own write responses, and the DMA engine only counts those errors. A
+failed write names its QP in its user bits, and a queue holding the packet of
+each write in flight gives the PSN. The failure becomes a NAK remote
+operational error for that PSN and a marker in the completion queue. The
+first queued CQE of the QP that waited for the failed write leaves as the QP's
+error with status 6 (local access error), or the marker does when there is no
+such CQE, and so moves the QP to ERROR. Later releases of the QP and its other
+CQEs that waited for the write are dropped, and the doorbell manager flushes
+their receive WQEs. Each failure holds one of four entries until its marker
+has left and the QP's error notice has come.
 
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
@@ -1129,6 +1153,8 @@ WQE                 ``LOAD_WQE``, then the readiness checks (error and     op
 Body                WQE body read, answered in order                       ``swrd``
 Plan                Length, opcode, PSN span and pieces, six pipeline      none
                     stages in ``dn_sched_plan``
+WQE keys            Whole SGE checks for a WQE's first packet, beside the  ``skey``
+                    cells and keys steps
 Cells               Packet table entry held and cells requested            ``alloc``
 Keys                One check per piece and per page part of a piece       ``skey``
 Commit              ``COMMIT`` with the generation check                   op
@@ -1171,7 +1197,9 @@ op         Context of the operation taken two cycles earlier   Fixed latency
 ``sctx``   ``DN_CTXREQ_TAG`` bits 3:0 hold the context         Any
 ``swrd``   Queue of contexts in request order                  In order
 ``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
-           6:4 the check number within the packet
+           6:4 the check number within the packet, or bit 7
+           is set and bits 5:4 hold the SGE of a whole-WQE
+           check
 ``alloc``  Queue of contexts in request order                  In order
 =========  ==================================================  ==================
 
@@ -1183,6 +1211,21 @@ its cells and its table entry, waits for the answer without them and then asks
 for cells again. A miss therefore holds only its own context.
 ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
 returns the cells and commits the WQE with its error.
+
+The checks of a packet's pieces cover only the part of the WQE that the packet
+gathers, and a READ or atomic has no pieces. The plan therefore also lists the
+SGEs of nonzero length to be checked whole, with their full length, for the
+first packet of a message longer than one packet and for every READ or
+atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
+queues these lists (seven WQEs) and sends their checks on ``skey`` in cycles
+that no piece check uses. Each body read holds room in the queue until its
+plan comes out, so the plan pipeline never stalls. The whole checks run beside
+the cell request and the piece checks, and the packet commits only once all
+of them have passed. Their outcome is taken like a piece check's: a check
+still out after 24 cycles returns the context's cells, a failure commits the
+WQE with status 3 (status 12 for a host error) so nothing of it is sent, and
+``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is staged only
+after the first one committed, so it needs no further whole check.
 
 14.3 Class choice and rings
 ---------------------------
@@ -1361,7 +1404,8 @@ a QP already in ERROR starts nothing.
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
 notice, at most one in any 16 cycles. The doorbell manager answers every
-notice with one receive flush range, which may be empty, and sends a further
+notice, as the responder passes it on, with one receive flush range, which
+may be empty, and sends a further
 range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
 and active bits, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival

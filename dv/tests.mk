@@ -130,6 +130,12 @@ resp_park.seeds             := 1
 resp_park.dut               := dn_resp
 resp_park.plusargs          := +park
 
+# The same testbench, lanes filled behind an atomic parked behind its QP
+UNIT_TESTS                  += resp_atomic_lanes
+resp_atomic_lanes.seeds     := 1 2
+resp_atomic_lanes.dut       := dn_resp
+resp_atomic_lanes.plusargs  := +atomic_lanes
+
 # The same testbench at line rate over 64 QPs and a 400-cycle host: 4 KB
 # WRITEs with a tenth of key checks answered after a host miss, and 4 KB
 # SENDs whose first packets read their receive WQEs from the host
@@ -268,8 +274,17 @@ top_rnr_retry.seeds         := 1 2
 TOP_TESTS                   += top_error_flush
 top_error_flush.seeds       := 1 2
 
+# QP moved to ERROR at a sweep of delays after a SEND took its receive WQE
+TOP_TESTS                   += top_error_flush_taken
+top_error_flush_taken.seeds := 1
+top_error_flush_taken.timeout := 1200
+
 TOP_TESTS                   += top_dma_error
 top_dma_error.seeds         := 1 2
+
+# Host memory errors on the responder's placement writes of a SEND and a WRITE
+TOP_TESTS                   += top_placement_write_error
+top_placement_write_error.seeds := 1 2
 
 TOP_TESTS                   += top_payload_read_error
 top_payload_read_error.seeds := 1 2
@@ -289,6 +304,14 @@ top_key_fill_error.seeds    := 1
 
 TOP_TESTS                   += top_destroy_sq_send
 top_destroy_sq_send.seeds   := 1
+
+TOP_TESTS                   += top_wqe_checks
+top_wqe_checks.seeds        := 1 2
+top_wqe_checks.timeout      := 900
+
+TOP_TESTS                   += top_range_cut
+top_range_cut.seeds         := 1 2
+top_range_cut.timeout       := 600
 
 TOP_TESTS                   += top_line_rate
 top_line_rate.seeds         := 1

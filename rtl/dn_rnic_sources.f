@@ -58,6 +58,7 @@ rtl/sched/dn_sched_ring.v
 rtl/sched/dn_sched_resp.v
 rtl/sched/dn_sched_send.v
 rtl/sched/dn_sched_plan.v
+rtl/sched/dn_sched_wqe_keys.v
 rtl/sched/dn_sched_read.v
 rtl/sched/dn_sched_class.v
 rtl/sched/dn_sched_stage_ctx.v
@@ -100,6 +101,7 @@ rtl/resp/dn_resp_scan.v
 rtl/resp/dn_resp_state.v
 rtl/resp/dn_resp_beats.v
 rtl/resp/dn_resp_hostwr.v
+rtl/resp/dn_resp_fail.v
 rtl/rel/dn_rel.v
 rtl/rel/dn_rel_event.v
 rtl/rel/dn_rel_rule.v

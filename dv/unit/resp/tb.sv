@@ -77,6 +77,7 @@ module tb;
   logic [  `DN_WRBEAT_W-1:0] wr_data;
   logic [   `DN_WRNUM_W-1:0] wr_issued;
   logic [   `DN_WRNUM_W-1:0] wr_done;
+  logic                      wr_rsp_valid;
   logic                      unpin_valid;
   logic [   `DN_UNPIN_W-1:0] unpin_data;
   logic                      job_valid;
@@ -90,6 +91,8 @@ module tb;
   logic                      cmd_valid;
   logic [     `DN_CMD_W-1:0] cmd_data;
   logic                      rjdone_valid;
+  logic                      rqnote_valid;
+  logic [  `DN_RQNOTE_W-1:0] rqnote_data;
   logic [  `DN_RJDONE_W-1:0] rjdone_data;
 
   dn_resp u_dut (
@@ -134,7 +137,7 @@ module tb;
       .m_rspwr_valid        (wr_valid),
       .m_rspwr_ready        (wr_ready),
       .m_rspwr_data         (wr_data),
-      .s_rspwr_rsp_valid    (1'b0),
+      .s_rspwr_rsp_valid    (wr_rsp_valid),
       .s_rspwr_rsp_data     ('0),
       .wr_issued            (wr_issued),
       .wr_done              (wr_done),
@@ -152,7 +155,10 @@ module tb;
       .m_rcpl_data          (cpl_data),
       .m_rsperr_valid       (err_valid),
       .m_rsperr_ready       (1'b1),
-      .m_rsperr_data        (err_data)
+      .m_rsperr_data        (err_data),
+      .m_rqnote_valid       (rqnote_valid),
+      .m_rqnote_ready       (1'b1),
+      .m_rqnote_data        (rqnote_data)
   );
 
   bind dn_resp dn_resp_chk u_chk (.*);
@@ -200,6 +206,7 @@ module tb;
 
   always @(posedge clk) begin
     wr_ready <= !rng.percent(bp);
+    wr_rsp_valid <= 0;
     if (rst) begin
       wr_issued <= 0;
       wr_done   <= 0;
@@ -245,7 +252,8 @@ module tb;
       end
       if (done_due.size() != 0 && done_due[0] <= cycle) begin
         void'(done_due.pop_front());
-        wr_done <= wr_done + 1;
+        wr_done      <= wr_done + 1;
+        wr_rsp_valid <= 1;
         done_count++;
         while (pending_write.size() != 0 && pending_write[0] <= done_count) begin
           memory[pending_address.pop_front()] = pending_value.pop_front();
@@ -1528,6 +1536,31 @@ module tb;
     expect64(counter, 64'd6);
   endtask
 
+  // QP 100 holds two lanes with a SEND on a slow lkey and a WRITE, and its
+  // atomic waits behind them in the park list. Twelve QPs then each send an
+  // atomic and a WRITE, so every lane the SEND and WRITE free is wanted by a
+  // later atomic or by a WRITE that follows one. Every request must still be
+  // placed and answered, and QP 100's atomic must read its counter first.
+  task automatic lane_reservation_case();
+    rwqe_t w;
+    bit [63:0] counter;
+    slow_key_retries = 0;
+    slow_key_limit = 150;
+    w = random_rwqe(100, 0, 256, 0);
+    for (int k = 0; k < w.count; k++) w.key[k] = SLOW_LKEY;
+    send_message(100, w, 256, 0, next_index(100));
+    write_message(100, 64'h1_0000_0000 + 100 * 64'h100_0000, 500, 0, 0);
+    for (int qpn = 100; qpn <= 112; qpn++) begin
+      counter = 64'h0_3000_2000 + 64'(qpn) * 64;
+      write64(counter, 64'(qpn) * 1000);
+      atomic_request(qpn, `DN_OP_FETCH_ADD, 24'hb00, 0, counter, 64'd0, 64'd1, 64'(qpn) * 1000);
+      expect64(counter, 64'(qpn) * 1000 + 1);
+      if (qpn != 100) write_message(qpn, 64'h1_0000_0000 + qpn * 64'h100_0000, 300, 0, 0);
+    end
+    drain();
+    slow_key_limit = 0;
+  endtask
+
   // with atomics left out of the build an atomic is an invalid request
   task automatic atomic_refused();
     logic [`DN_RXPKT_W-1:0] p;
@@ -1999,6 +2032,20 @@ module tb;
       else $display("FAIL resp seed %0d: %0d errors", seed, errors);
       $finish;
     end
+
+    // the lane kept for the oldest parked atomic runs as its own test,
+    // resp_atomic_lanes
+`ifndef DN_NO_ATOMIC
+    if ($test$plusargs("atomic_lanes")) begin
+      phase_start = errors;
+      lane_reservation_case();
+      check_phase("lanes behind a parked atomic");
+      $display("phase lanes behind a parked atomic: %0d errors", errors - phase_start);
+      if (errors == 0) $display("PASS resp seed %0d", seed);
+      else $display("FAIL resp seed %0d: %0d errors", seed, errors);
+      $finish;
+    end
+`endif
 
     phase_start = errors;
     mixed_traffic(MESSAGES, 0);
