@@ -34,11 +34,11 @@ whose other seeds pass. The list is kept true: a listed test that passes fails
        At the top level (``top_send_rate``, seed 1), 64 QPs posting 64-byte
        SENDs continuously to a 400-cycle host reach 0.049 packets a cycle
        over 20,000 cycles. The bound there is the WQE prefetcher's 16
-       fetches, of which 15.3 are in flight on average. A frame takes 0.76
-       send WQE reads, so 15.0 WQE reads in flight at 404 cycles each carry
+       fetches, of which 15.4 are in flight on average. A frame takes 0.77
+       send WQE reads, so 15.1 WQE reads in flight at 404 cycles each carry
        0.049 packets a cycle. The sending engine keeps 34 host reads in
-       flight on average and at most 77, against the 96 tags that request
-       payload may use, and 2.3 of its 16 staging contexts are in use.
+       flight on average and at most 75, against the 96 tags that request
+       payload may use, and 2.4 of its 16 staging contexts are in use.
    * - Long QP not evicted on the sending engine
      - ``top_ctx_evict_staged``
      - The test wants the long QP's context line written back on each engine
