@@ -361,9 +361,11 @@ The faults and gaps known in the design are listed in the following table.
        the scheduler by 916 ps, from the send table's valid bits through the
        256-entry pick to the read address of its descriptor RAM, the
        responder by 856 ps, from ``m_rspwr_ready`` to the count of its host
-       write row queue, and the doorbell unit by 786 ps, from ``m_act_ready`` to its second QPN. The
-       whole design has not been synthesized on this RTL or under these
-       constraints.
+       write row queue, and the doorbell unit by 786 ps, from
+       ``m_act_ready`` to its second QPN. Routed alone (``make pnr-unit``),
+       the builder misses setup by 260 ps at the slow corner, from ``rst``
+       to ``m_sent_valid``. The whole design has not been synthesized on
+       this RTL or under these constraints.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit
