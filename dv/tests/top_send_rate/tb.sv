@@ -25,25 +25,26 @@ module tb;
   dn_model_region target[QPS];
 
   // Host reads of A in flight at its port, summed over the window
-  bit              in_window   = 1'b0;
-  longint signed   reads_open  = 0;
-  longint unsigned reads_sum   = 0;
-  longint unsigned reads_taken = 0;
-  longint signed   reads_peak  = 0;
+  bit              in_window        = 1'b0;
+  longint signed   reads_open       = 0;
+  longint unsigned reads_sum        = 0;
+  longint unsigned reads_taken      = 0;
+  longint signed   reads_peak       = 0;
   longint unsigned reads_by_kind[3] = '{0, 0, 0};
   int unsigned     kind_of_id[256];
   longint signed   open_by_kind[3]  = '{0, 0, 0};
   longint unsigned open_sum[3]      = '{0, 0, 0};
 
   // Staging contexts of A in use, those waiting for a WQE body, and the
-  // prefetcher's WQE fetches in flight
+  // prefetcher's WQE fetches in flight. The two state codes are C_FREE and
+  // C_BODY_WAIT of the staging context table.
   localparam int unsigned     CONTEXTS      = 16;
   localparam int unsigned     FETCHES       = 16;
   localparam bit [3:0]        CONTEXT_FREE  = 4'd0;
   localparam bit [3:0]        CONTEXT_BODY  = 4'd6;
-  longint unsigned contexts_sum = 0;
-  longint unsigned body_sum     = 0;
-  longint unsigned fetches_sum  = 0;
+  longint unsigned contexts_sum     = 0;
+  longint unsigned body_sum         = 0;
+  longint unsigned fetches_sum      = 0;
 
   // Payload, send WQE or other (contexts, keys, translations)
   function automatic int unsigned read_kind(bit [63:0] address);
