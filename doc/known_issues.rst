@@ -128,17 +128,6 @@ is kept true: a listed test that passes fails ``make test``.
        Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
        No change to the order of placement's issue was tried.
 
-   * - Receive WQE of a cut message not flushed
-     - ``top_reset_one-1``
-     - After B is reset, A's QP 176 is moved to ERROR. Its receive CQEs 0
-       to 4 were written with success, and the flush CQEs start at index 6,
-       so receive WQE 5 never completes and the port checker fails
-       ``cqe_once_in_post_order``. The models report no mismatch. The WQE
-       was most likely taken by a SEND that the reset cut, and the flush
-       starts after the consumer index of the doorbell manager's receive
-       queue. Seed 1 passes on the design before the create commands waited
-       for their owning unit, whose timing differs, and seed 2 passes.
-
    * - READs and atomics linked around a WQE slot release
      - ``top_release_read_restart``
      - ``timer expiries on a link that loses nothing``,
