@@ -387,3 +387,10 @@ The faults and gaps known in the design are listed in the following table.
        are reached only by top-level tests such as ``top_ctx_thrash``. The
        test also reads the take answer in the cycle of the decision, which a
        held take would no longer match.
+   * - Key entries placed by index alone
+     - The key cache is direct-mapped by key index bits 10:0
+       (microarchitecture, section 9), so two keys in use whose indices
+       differ by a multiple of 2,048 evict each other's entry, and each
+       lookup of one after the other waits for a key fill. The translation
+       lines are kept in four-way sets by least recent use, and the key
+       entries are not.

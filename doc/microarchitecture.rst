@@ -369,13 +369,26 @@ last PSN equal to the current send PSN and consumes no PSN.
 ===================================
 
 ``dn_key`` answers the ``skey``, ``pkey`` and ``lkey`` lookups from two
-direct-mapped caches, and takes touches from the receive parser and the WQE
-prefetcher that only warm them (section 9.4). The key cache holds 2,048 MPT entries, placed by key
-index bits 10:0 and tagged with bits 23:11. The translation cache holds 256
-lines of 16 MTT entries, which is one 128-byte host beat. A line is placed by
-bits 7:0 of its line number (the MTT index divided by 16) and tagged with the
-remaining 20 bits. A line is named by its place in the translation table and
-not by a key, so regions whose entries share a line share one copy of it.
+caches, and takes touches from the receive parser and the WQE prefetcher that
+only warm them (section 9.4). The key cache is direct-mapped and holds 2,048
+MPT entries, placed by key index bits 10:0 and tagged with bits 23:11. The
+translation cache holds 256 lines of 16 MTT entries, which is one 128-byte
+host beat, in 64 sets of four ways. A line is named by its place in the
+translation table and not by a key, so regions whose entries share a line
+share one copy of it. The set of a line is bits 5:0 of its line number (the
+MTT index divided by 16) XOR bits 11:6, and the tag is bits 27:6. Folding in
+bits 11:6 spreads regions that lie a multiple of 64 lines (4 MB of 4 KB
+pages) apart over the sets, where the low bits alone would place the lines
+that their streams use at one time in one set.
+
+Each way has its own line RAM, and the tags, valid bits and order of use are
+kept in flops. A lookup reads the set in all four ways and compares the four
+tags in the next stage. Every set keeps the order of use of its ways. A hit makes its way the
+most recent, and a fill takes the way that already holds its line, else an
+empty way, else the least recently used one. A line is therefore evicted only
+after four other lines of its set have been used since its own last use,
+whatever the layout of the regions. The ``key`` unit test checks that a line
+used after every three other lines of its set is never read again.
 
 9.1 Lookups
 -----------
@@ -415,11 +428,12 @@ shared entries first and the two kept for it after them, so misses of the
 requester never leave the receive path without an entry. The requester issues
 a retried check again later and parks only the QP that made the check.
 
-A fill is written into its cache in the cycle after it lands. A translation
-fill takes the line RAM port from the line read, so the first five stages
-hold for that cycle, and a key fill keeps the arbiter idle for that cycle. A
-fill is never dropped. A fill with a host error is not installed, and its
-waiters are answered with ``DN_KS_HOST_ERR``.
+A key fill is written into its cache in the cycle after it lands and keeps
+the arbiter idle for that cycle. A translation fill picks its way in the
+cycle after it lands and is written in the cycle after that. The write takes
+the line RAM port from the line read, so the first five stages hold for that
+cycle. A fill is never dropped. A fill with a host error is not installed,
+and its waiters are answered with ``DN_KS_HOST_ERR``.
 
 9.3 Invalid entries and invalidation
 ------------------------------------
@@ -436,13 +450,13 @@ translation read in flight and every key read of the named key, and a marked
 read is not installed when it lands. It also reads the key's cached entry,
 from which the next four cycles work out the translation lines the key uses,
 from the line of its translation base to the line of the entry for its last
-byte. The sixth compares the tag of every line, kept in flops beside the line
-RAM, with that range, and the seventh clears the key's entry and the lines
-inside the range. A line install between the first and the seventh cycle
-drops its line instead, because it may carry a line read before the command.
-When the key's entry is not cached, or its range passes the 32-bit entry
-index, every line is cleared. Lookups that wait on a marked read are still
-answered from its data, because they were taken before the command
+byte. The sixth compares the line number of every line, rebuilt from its tag
+and set, with that range, and the seventh clears the key's entry and the
+lines inside the range. A line install between the first and the seventh
+cycle drops its line instead, because it may carry a line read before the
+command. When the key's entry is not cached, or its range passes the 32-bit
+entry index, every line is cleared. Lookups that wait on a marked read are
+still answered from its data, because they were taken before the command
 completed, and later misses do not join it.
 
 9.4 Touches

@@ -53,7 +53,10 @@ module dn_key_chk (
     input wire                   g_touch_new,
     input wire                   g_touch_miss,
     input wire                   g_touch_join,
-    input wire                   g_touch_retry
+    input wire                   g_touch_retry,
+    input wire                   line_write,
+    input wire [`DN_KEY_WAYS-1:0] line_way_hit,
+    input wire [             7:0] install_ages
 );
 
   // miss entries open to touches (microarchitecture, section 9.4)
@@ -119,9 +122,28 @@ module dn_key_chk (
   a_mpt_port :
   assert property (@(posedge clk) disable iff (rst) !(a_take && mpt_install_valid));
   a_line_port :
-  assert property (@(posedge clk) disable iff (rst) !(e_read && mtt_install_valid));
+  assert property (@(posedge clk) disable iff (rst) !(e_read && line_write));
   a_line_freeze :
-  assert property (@(posedge clk) disable iff (rst) !(a_take && mtt_install_valid));
+  assert property (@(posedge clk) disable iff (rst) !(a_take && line_write));
+
+  // a translation fill is written in the cycle after its way is chosen
+  a_line_write :
+  assert property (@(posedge clk) disable iff (rst) mtt_install_valid |=> line_write);
+
+  // a line is held by one way of its set at most
+  a_line_one_way :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(line_way_hit));
+
+  // the order of use of the set that takes a fill names each way once
+  a_install_ages :
+  assert property (@(posedge clk) disable iff (rst)
+    mtt_install_valid |->
+      $onehot({install_ages[1:0] == 2'd0, install_ages[3:2] == 2'd0,
+               install_ages[5:4] == 2'd0, install_ages[7:6] == 2'd0}) &&
+      $onehot({install_ages[1:0] == 2'd1, install_ages[3:2] == 2'd1,
+               install_ages[5:4] == 2'd1, install_ages[7:6] == 2'd1}) &&
+      $onehot({install_ages[1:0] == 2'd2, install_ages[3:2] == 2'd2,
+               install_ages[5:4] == 2'd2, install_ages[7:6] == 2'd2}));
 
   // every fill that is not barred by an invalidate is installed
   a_fill_installed :
@@ -340,5 +362,8 @@ bind dn_key dn_key_chk chk (
     .g_touch_new      (g_valid_reg && g_touch && !g_replay),
     .g_touch_miss     (miss_valid),
     .g_touch_join     (touch_joins),
-    .g_touch_retry    (g_respond && g_status == `DN_KS_RETRY)
+    .g_touch_retry    (g_respond && g_status == `DN_KS_RETRY),
+    .line_write       (line_write),
+    .line_way_hit     (u_lines.way_hit),
+    .install_ages     (u_lines.install_ages)
 );

@@ -964,9 +964,12 @@
 `define DN_KEY_SLOT_W           11
 `define DN_KEY_MPT_TAG_W        13
 
-// translation lines of 16 entries, set and tag split the line number
-`define DN_KEY_SET_W            8
-`define DN_KEY_LINE_TAG_W       20
+// translation lines of 16 entries in sets of 4 ways, set and tag split the
+// line number
+`define DN_KEY_LINE_W           28
+`define DN_KEY_WAYS             4
+`define DN_KEY_SET_W            6
+`define DN_KEY_LINE_TAG_W       22
 
 // a fill is named by its key index or by its translation line number
 `define DN_KEY_FILL_ID_W        28

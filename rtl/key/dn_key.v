@@ -77,8 +77,7 @@ module dn_key (
   localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
   localparam MPT_RAM_W = `DN_MPT_W + MPT_TAG_W;
   localparam LINES = `DN_MTT_ENTRIES / 16;
-  localparam SET_W = `DN_KEY_SET_W;
-  localparam LINE_TAG_W = `DN_KEY_LINE_TAG_W;
+  localparam LINE_W = `DN_KEY_LINE_W;
   localparam ID_W = `DN_KEY_FILL_ID_W;
 
   localparam [1:0] PORT_S = 2'd0;
@@ -163,16 +162,17 @@ module dn_key (
   wire [MPT_TAG_W-1:0] mpt_install_tag;
   wire [`DN_MPT_W-1:0] mpt_install_data;
   wire mtt_install_valid;
-  wire [SET_W-1:0] mtt_install_set;
-  wire [LINE_TAG_W-1:0] mtt_install_tag;
+  wire [LINE_W-1:0] mtt_install_line;
   wire [`DN_DATA_W-1:0] mtt_install_data;
 
   // ==========================================================================
   // Stage A: arbitration and key reads
   // ==========================================================================
-  // A translation install takes the line RAM port from stage E, so stages A
-  // to E hold for that cycle. Every fill is written in the cycle after it lands.
-  wire freeze = mtt_install_valid;
+  // A translation line write takes the line RAM port from stage E, so stages
+  // A to E hold for that cycle. A translation fill picks its way in the cycle
+  // after it lands and is written in the cycle after that.
+  wire line_write;
+  wire freeze = line_write;
   wire accept_enable = ~rst & init_done_reg & ~inv_busy & ~mpt_install_valid & ~freeze;
 
   // The arbiter sees every request and only its grant is gated, so the
@@ -456,36 +456,34 @@ module dn_key (
   wire [63:0] e_remaining = {e_remaining_high[31:0], e_remaining_low_reg};
   wire e_outside = e_below_reg | e_remaining_high[32];
 
-  wire [SET_W-1:0] e_set = e_entry_reg[4+:SET_W];
   wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
                 ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
   // Lines are tagged by translation line number, so regions that share a
   // line share its copy. An invalidate clears the lines of the key's range,
   // or every line when the key's entry is not cached.
-  wire [`DN_DATA_W-1:0] line_rdata;
-  wire [LINE_TAG_W-1:0] line_tag_rdata;
-  wire line_valid;
+  wire [63:0] line_word;
+  wire line_hit;
 
   dn_key_lines #(
       .LINES(LINES)
   ) u_lines (
-      .clk            (clk),
-      .rst            (rst),
-      .read_valid     (e_read),
-      .read_set       (e_set),
-      .read_data      (line_rdata),
-      .read_tag       (line_tag_rdata),
-      .read_line_valid(line_valid),
-      .install_valid  (mtt_install_valid),
-      .install_set    (mtt_install_set),
-      .install_tag    (mtt_install_tag),
-      .install_data   (mtt_install_data),
-      .compare        (inv_compare),
-      .clear          (inv_clear),
-      .range_all      (inv_range_all),
-      .range_first    (inv_range_first),
-      .range_last     (inv_range_last)
+      .clk          (clk),
+      .rst          (rst),
+      .read_valid   (e_read),
+      .read_line    (e_entry_reg[4+:LINE_W]),
+      .read_word    (e_entry_reg[3:0]),
+      .read_hit     (line_hit),
+      .read_data    (line_word),
+      .install_valid(mtt_install_valid),
+      .install_line (mtt_install_line),
+      .install_data (mtt_install_data),
+      .write_busy   (line_write),
+      .compare      (inv_compare),
+      .clear        (inv_clear),
+      .range_all    (inv_range_all),
+      .range_first  (inv_range_first),
+      .range_last   (inv_range_last)
   );
 
   // ==========================================================================
@@ -523,12 +521,11 @@ module dn_key (
   wire [31:0] f_key = f_ctl_reg[`DN_KREQ_KEY];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] f_key_index = f_key[`DN_KEY_INDEX];
-  wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] |
-                    (line_valid & (line_tag_rdata == f_entry_reg[31:4+SET_W]));
+  wire f_line_hit = f_ctl_reg[CTL_HAS_MTT] | line_hit;
 
   assign fwd_mtt_index = f_ctl_reg[CTL_INDEX+:EW];
 
-  wire [63:0] f_word = f_ctl_reg[CTL_HAS_MTT] ? fwd_mtt_data : line_rdata[f_entry_reg[3:0]*64+:64];
+  wire [63:0] f_word = f_ctl_reg[CTL_HAS_MTT] ? fwd_mtt_data : line_word;
   wire [63:0] f_length = {32'd0, f_ctl_reg[`DN_KREQ_LEN]};
   wire f_outside = f_outside_reg | (f_length > f_remaining_reg);
 
@@ -769,8 +766,7 @@ module dn_key (
       .mpt_install_tag  (mpt_install_tag),
       .mpt_install_data (mpt_install_data),
       .mtt_install_valid(mtt_install_valid),
-      .mtt_install_set  (mtt_install_set),
-      .mtt_install_tag  (mtt_install_tag),
+      .mtt_install_line (mtt_install_line),
       .mtt_install_data (mtt_install_data)
   );
 

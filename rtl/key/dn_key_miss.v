@@ -72,8 +72,7 @@ module dn_key_miss #(
     output reg [ `DN_KEY_MPT_TAG_W-1:0] mpt_install_tag,
     output reg [         `DN_MPT_W-1:0] mpt_install_data,
     output reg                          mtt_install_valid,
-    output reg [     `DN_KEY_SET_W-1:0] mtt_install_set,
-    output reg [`DN_KEY_LINE_TAG_W-1:0] mtt_install_tag,
+    output reg [    `DN_KEY_LINE_W-1:0] mtt_install_line,
     output reg [        `DN_DATA_W-1:0] mtt_install_data
 );
 
@@ -344,8 +343,7 @@ module dn_key_miss #(
       mpt_install_slot <= fill_id[0+:`DN_KEY_SLOT_W];
       mpt_install_tag  <= fill_id[`DN_KEY_SLOT_W+:`DN_KEY_MPT_TAG_W];
       mpt_install_data <= fill_mpt;
-      mtt_install_set  <= fill_id[0+:`DN_KEY_SET_W];
-      mtt_install_tag  <= fill_id[`DN_KEY_SET_W+:`DN_KEY_LINE_TAG_W];
+      mtt_install_line <= fill_id[0+:`DN_KEY_LINE_W];
       mtt_install_data <= fill_beat;
     end
   end

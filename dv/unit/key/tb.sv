@@ -25,6 +25,10 @@ module tb;
   localparam int TOUCH_SPARE = 2;
   localparam int TOUCH_KEYS = 44;
   localparam int TOUCH_KEY = 7700;
+  localparam int KEPT_KEY = 7800;
+  localparam int KEPT_LINE = 1600;
+  localparam int KEPT_STRIDE = 4096;
+  localparam int KEPT_OTHERS = 12;
 
   // ==========================================================================
   // Clock, reset and design
@@ -227,6 +231,8 @@ module tb;
   int     latency_low = 4;
   int     latency_high = 40;
   longint slow_line = -1;
+  longint watch_line = -1;
+  int     watch_count = 0;
   int     fill_count = 0;
   // held reads stay queued until released, and are then answered newest first
   bit     host_hold = 0;
@@ -249,6 +255,7 @@ module tb;
         f.beat = host_beat(f.addr);
         f.err  = host_error.exists(longint'(f.addr));
         if (longint'(f.addr) == slow_line) f.due = cycle + 600;
+        if (longint'(f.addr) == watch_line) watch_count++;
         fills.push_back(f);
         fill_count++;
       end
@@ -946,6 +953,37 @@ module tb;
     ready_chance = 80;
   endtask
 
+  // A line stays cached while fewer than four other lines are used between
+  // its uses. The other lines share the low 12 bits of the kept line's
+  // number, so they all compete for its place in the cache.
+  task automatic kept_line();
+    drain();
+    make_region(KEPT_KEY, 8'hd0, 8'h8f, 0, 64'h0000_0d00_0000_0000, 64'h1000, 32'(16 * KEPT_LINE),
+                PD_A);
+    for (int k = 1; k <= KEPT_OTHERS; k++) begin
+      make_region(KEPT_KEY + k, 8'(8'hd0 + k), 8'h8f, 0, 64'h0000_0d00_0000_0000 + (64'(k) << 32),
+                  64'h1000, 32'(16 * (KEPT_LINE + KEPT_STRIDE * k)), PD_A);
+    end
+    push(0, page_req(KEPT_KEY, 0, 0));
+    drain();
+    watch_line  = longint'(MTT_BASE + 64'(KEPT_LINE) * 128);
+    watch_count = 0;
+    for (int k = 1; k <= KEPT_OTHERS; k++) begin
+      push(k % PORTS, page_req(KEPT_KEY + k, 0, 0));
+      drain();
+      if (k % 3 == 0) begin
+        push(0, page_req(KEPT_KEY, 0, 8 * k));
+        drain();
+      end
+    end
+    $display("kept_line: %0d reads of the kept line over %0d other lines", watch_count, KEPT_OTHERS);
+    if (watch_count != 0) begin
+      fail($sformatf("line used between every three others was read again %0d times",
+                     watch_count));
+    end
+    watch_line = -1;
+  endtask
+
   // A region written into a translation line that is already cached, with no
   // invalidate, is seen at its first lookup. So is one whose line is still
   // being read from before the region was written.
@@ -1346,6 +1384,7 @@ module tb;
     merged_misses();
     shared_line();
     fills_under_hits();
+    kept_line();
     late_region();
     invalidate_in_flight();
     touches_on = 1;
