@@ -2,6 +2,8 @@
 // dn_isolation.sv
 // Small-SEND latency beside 1 MiB WRITE streams
 // ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
 module dn_isolation
   import dn_tb_pkg::*;
   import dn_roce_pkg::*;
@@ -20,8 +22,12 @@ module dn_isolation
   // Load and measurement
   // ==========================================================================
   localparam int unsigned     BIG_QPS         = 15;
-  localparam int unsigned     BIG_WQES        = 4;
+  localparam int unsigned     BIG_POSTED      = 2;
   localparam longint unsigned BIG_BYTES       = 1 << 20;
+  localparam longint unsigned BIG_REGION      = 4 << 20;
+  localparam longint unsigned PAGE_BYTES      = 4096;
+  localparam int unsigned     PAGE_HEAD_BYTES = 256;
+  localparam int unsigned     POST_INTERVAL   = 64;
   localparam longint unsigned SMALL_BYTES     = 64;
   localparam int unsigned     IDLE_SAMPLES    = 40;
   localparam int unsigned     LOADED_SAMPLES  = 100;
@@ -30,6 +36,7 @@ module dn_isolation
   localparam int unsigned     HOST_LATENCY    = 400;
   localparam int unsigned     WARM_FRAMES     = 64;
   localparam int unsigned     WARM_CYCLES     = 4000;
+  localparam longint unsigned WARM_BYTES      = longint'(`DN_MTT_ENTRIES) * PAGE_BYTES;
   localparam int unsigned     LINE_MILLIBYTES = 78125;
   localparam real             LINE_RATE       = 78.125;
   localparam real             RATE_FRACTION   = 0.95;
@@ -44,6 +51,10 @@ module dn_isolation
 
   dn_model_region  small_source;
   dn_model_region  small_target;
+  dn_model_region  big_source[BIG_QPS];
+  dn_model_region  big_target[BIG_QPS];
+  int unsigned     big_posted[BIG_QPS];
+  bit              big_run;
   longint unsigned idle_latency[$];
   longint unsigned loaded_latency[$];
 
@@ -130,6 +141,48 @@ module dn_isolation
     latency = started - rung;
   endtask
 
+  // Random bytes at the head of every page of a bulk source, so a WRITE
+  // read through a wrong translation carries data the model does not expect.
+  // Filling whole 4 MB regions would take most of the run.
+  function automatic void mark_pages(dn_model_region region);
+    for (longint unsigned page = 0; page < region.length / PAGE_BYTES; page++) begin
+      h.a.write_virtual(region.key(), region.base_va + page * PAGE_BYTES,
+                        h.a.random_bytes(PAGE_HEAD_BYTES));
+    end
+  endfunction
+
+  // Keeps BIG_POSTED WRITEs of every bulk QP unsent, each from the next MiB
+  // of its own region, until big_run is cleared.
+  task automatic keep_bulk_posted();
+    dn_send_wqe_t    wqe;
+    longint unsigned offset;
+    int unsigned     qpn;
+    int unsigned     added;
+    while (big_run) begin
+      for (int unsigned q = 0; q < BIG_QPS; q++) begin
+        qpn   = BIG_QPN_A + QPN_STEP * q;
+        added = 0;
+        while (h.unsent_wqes(qpn) + added < BIG_POSTED && h.a.sq_free(qpn) > 0) begin
+          offset      = (longint'(big_posted[q]) * BIG_BYTES) % BIG_REGION;
+          wqe         = '{default: 0};
+          wqe.op      = WOP_WRITE;
+          wqe.flags   = 8'h01;
+          wqe.num_sge = 1;
+          wqe.sge0    = h.sge_of(big_source[q], offset, BIG_BYTES);
+          wqe.raddr   = big_target[q].base_va + offset;
+          wqe.rkey    = big_target[q].key();
+          h.a.post_send(qpn, wqe);
+          big_posted[q]++;
+          added++;
+        end
+        if (added != 0) begin
+          h.a.ring_sq(qpn);
+        end
+      end
+      repeat (POST_INTERVAL) @(posedge h.clk);
+    end
+  endtask
+
   task automatic take_samples(int unsigned count, ref longint unsigned samples[$]);
     longint unsigned latency;
     for (int unsigned n = 0; n < count; n++) begin
@@ -148,9 +201,6 @@ module dn_isolation
   initial begin
     dn_qp_config     cfg_a;
     dn_qp_config     cfg_b;
-    dn_model_region  big_source;
-    dn_model_region  big_target[BIG_QPS];
-    dn_send_wqe_t    wqe;
     dn_recv_wqe_t    rwqe;
     longint unsigned idle_p99;
     longint unsigned idle_median;
@@ -198,10 +248,12 @@ module dn_isolation
       h.b.post_recv(SMALL_QPN_B, rwqe);
     end
     h.b.ring_rq(SMALL_QPN_B);
-    big_source = h.a.create_region(BIG_BYTES);
-    h.fill_region(0, big_source);
+    // every bulk QP streams from its own 4 MB of 4 KB pages into its own
     for (int unsigned q = 0; q < BIG_QPS; q++) begin
-      big_target[q] = h.b.create_region(BIG_BYTES);
+      big_source[q] = h.a.create_region(BIG_REGION);
+      big_target[q] = h.b.create_region(BIG_REGION);
+      mark_pages(big_source[q]);
+      big_posted[q] = 0;
     end
 
     // idle latency, alone on the engine
@@ -212,30 +264,26 @@ module dn_isolation
     $display("%s: idle latency median %0d p99 %0d cycles over %0d SENDs", NAME, idle_median,
              idle_p99, IDLE_SAMPLES);
 
-    // bulk load, measured once it is steady
-    for (int unsigned w = 0; w < BIG_WQES; w++) begin
-      for (int unsigned q = 0; q < BIG_QPS; q++) begin
-        wqe         = '{default: 0};
-        wqe.op      = WOP_WRITE;
-        wqe.flags   = 8'h01;
-        wqe.num_sge = 1;
-        wqe.sge0    = h.sge_of(big_source, 0, BIG_BYTES);
-        wqe.raddr   = big_target[q].base_va;
-        wqe.rkey    = big_target[q].key();
-        h.a.post_send(BIG_QPN_A + QPN_STEP * q, wqe);
-      end
-    end
-    for (int unsigned q = 0; q < BIG_QPS; q++) begin
-      h.a.ring_sq(BIG_QPN_A + QPN_STEP * q);
-    end
+    // Bulk load, measured once the streams have sent as many pages as the
+    // translation cache holds, so that the cache is in its steady state.
+    big_run = 1'b1;
+    fork
+      keep_bulk_posted();
+    join_none
     h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + WARM_FRAMES);
-    repeat (WARM_CYCLES) @(posedge h.clk);
+    h.meter_begin();
+    while (h.a_tx_bytes < WARM_BYTES) begin
+      repeat (WARM_CYCLES) @(posedge h.clk);
+      h.drain_cqs();
+    end
+    $display("%s: bulk streams warmed for %0d cycles", NAME, h.meter_cycles());
     h.meter_begin();
     take_samples(LOADED_SAMPLES, loaded_latency);
     rate          = real'(h.a_tx_bytes) / real'(h.meter_cycles());
     fraction      = rate / LINE_RATE;
     loaded_p99    = percentile(loaded_latency, 99);
     loaded_median = percentile(loaded_latency, 50);
+    big_run       = 1'b0;
 
     // The load counts only while every bulk QP still has a WRITE unsent.
     failed = 1'b0;
