@@ -147,7 +147,7 @@ does not pass yet is carried by the known-issues list with its reason.
      - Without a per-QP receive cap one QP holds most of the request cells, and a request of another QP or a response (ACK, READ response) arrives behind a request that waits for room.
      - High
      - No request waits at the receive stream, so nothing arrives behind one. Responses keep their 16 reserved cells (8 KB, as many bytes as the 32 cells of 256 bytes before) and are never refused. A response waits only when earlier responses hold its reserve, and reliability frees those with host memory alone, never waiting on a request (specification, section 10.4). Requests of other QPs are stored or refused on their own first beat. A per-QP cap is not kept, since the targets need one QP to hold about 51 KB while its first WRITE waits for a cold key and translation (``top_shares``).
-     - ``top_isolation_across`` (p99 latency 1.20 times idle), ``top_isolation_within`` (1.25), ``rxp`` unit test, bound checker assertion that ``tready`` is low for at most 4 cycles outside a response's wait (longest stall seen 1 cycle)
+     - ``top_isolation_across`` (p99 latency 1.20 times idle), ``top_isolation_within`` (1.28), ``rxp`` unit test, bound checker assertion that ``tready`` is low for at most 4 cycles outside a response's wait (longest stall seen 1 cycle)
    * - RX-3
      - A cycle through transmit. Committed SENDs and WRITEs need only host reads and writes, but a committed READ or atomic hands its job to the response class, which waits for payload cells that the transmit stream frees, a later request of the same QP follows it in lane order, and a parked packet's context load can wait for a way pinned by staging. Two engines whose receive streams both wait for room could each hold up the other's transmit stream.
      - High
