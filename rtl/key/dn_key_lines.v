@@ -17,8 +17,8 @@ module dn_key_lines #(
     output wire                      read_hit,
     output wire [              63:0] read_data,
 
-    // fill install, way chosen now and written in the next cycle, which
-    // the caller keeps apart from reads
+    // fill install, its way chosen here and written in the next cycle, in
+    // which the caller holds its reads
     input  wire                      install_valid,
     input  wire [`DN_KEY_LINE_W-1:0] install_line,
     input  wire [    `DN_DATA_W-1:0] install_data,
