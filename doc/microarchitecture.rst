@@ -539,10 +539,15 @@ of the long WRITEs of the same context set.
 Case                           Seed 1              Seed 2
 =============================  ==================  ==================
 Last small SEND, no touch      Cycle 20,728        Cycle 20,742
-Last small SEND, touched       Cycle 18,478        Cycle 18,572
+Last small SEND, touched       Cycle 18,576        Cycle 18,521
 Last long WRITE, no touch      Cycle 19,732        Cycle 18,766
-Last long WRITE, touched       Cycle 18,809        Cycle 19,431
+Last long WRITE, touched       Cycle 20,953        Cycle 18,981
 =============================  ==================  ==================
+
+The rows without a touch were measured with a direct-mapped translation
+cache of 256 lines. In the touched run of seed 1, B refused a third
+WRITE for room and the long QPs resent it after the RNR delay, which ends
+their WRITEs later.
 
 Touches hold at most four of the eight shared entries and never take one of
 the last two that are free, so the scheduler's and reliability's ports always
@@ -568,8 +573,8 @@ Up to 4 shared           40 of 96        704 and 721         647 (602)
 =======================  ==============  ==================  ==================
 
 With the prefetcher's touches added to the shared entries, the same test
-gave a mean WRITE frame hold of 719 and 755 cycles and a READ response wait of
-at most 564 cycles (534 at the 99th percentile).
+gave a mean WRITE frame hold of 723 and 723 cycles and a READ response wait of
+at most 596 cycles (564 at the 99th percentile).
 
 10. Requester reliability pipeline
 ==================================
