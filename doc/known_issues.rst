@@ -538,3 +538,10 @@ The faults and gaps known in the design are listed in the following table.
        status 4 (flushed), where specification, section 9.2 gives status 6
        for a host memory error on a local buffer (``top_range_cut``, which
        accepts either).
+   * - Key entries placed by index alone
+     - The key cache is direct-mapped by key index bits 10:0
+       (microarchitecture, section 9), so two keys in use whose indices
+       differ by a multiple of 2,048 evict each other's entry, and each
+       lookup of one after the other waits for a key fill. The translation
+       lines are kept in four-way sets by least recent use, and the key
+       entries are not.
