@@ -46,7 +46,7 @@ is kept true: a listed test that passes fails ``make test``.
        flight on average and at most 75, against the 96 tags that request
        payload may use, and 2.4 of its 16 staging contexts are in use.
    * - Context lines of the long QPs not seen evicted with packets staged
-     - ``top_ctx_evict_staged-2``
+     - ``top_ctx_evict_staged``
      - ``no frame of a long QP left between its line's write-back``,
        ``top_ctx_evict_staged: 0 mismatches``
      - The test needs a frame of a long QP that leaves after a write-back of
@@ -54,35 +54,15 @@ is kept true: a listed test that passes fails ``make test``.
        back, which shows that the line was evicted with the QP's packets
        staged. The responder holds its line only for each packet and
        response, and the requester holds it long while it has send WQEs in
-       flight (specification, section 10.6). A's line was written back at
+       flight (specification, section 10.6). In seed 2 A's line was written back at
        cycles 14,994 and 134,347, before the QP's first frame (89,798) and
        after its last (120,596). B's line was written back five times, three
        of them at cycles 91,337, 116,019 and 121,758 while the QP sent
        (93,920 to 134,294), but each time the data of the next read came
        back (92,996, 117,696 and 134,261) before the QP's next frame left.
        The data, completions and counters match the model.
-   * - Neighbour QPs of a crowded context set lose their PSN sequence
-     - ``top_ctx_evict_staged-1``
-     - ``sent NAK syndrome 60 PSN 000692, which rule R22 does not allow``,
-       ``with no WQE left to send``,
-       ``not quiet after 2500000 cycles: A QP 2125``,
-       ``no frame of a long QP left between its line's write-back``,
-       ``A counter 10 reads 5, expected 0 or 4 to 4``,
-       ``B counter 8 reads 1, expected 0``,
-       ``work left at the end: A QP 2125``, ``B host memory``
-     - The 24 neighbours of each engine ring doorbells for small messages
-       until the long QP has sent everything, so 25 QPs of one set stay busy
-       on each engine. B's QP 1869 sends a sequence NAK for PSN 000692 on a
-       link that loses nothing, and A's QP 1613 answers with PSNs 000692 to
-       000694 for which the model has no WQE left. A's QP 2125 keeps two
-       WQEs uncompleted (the oldest at index 18, PSN 00092d) for 2,500,000
-       cycles, A counts 5 rewinds against the model's 4, B sends one
-       sequence NAK where the model expects none, and a byte of B's host
-       memory differs from the model. The run stops at its tenth error. As
-       in seed 2, no frame of a long QP leaves between a write-back of its
-       line and the return of the line's data (A's line written back twice,
-       B's 14 times).
-
+       Seed 1 fails the same check, with the data, completions and counters
+       matching the model.
    * - Other QPs' READ responses held behind a cold QP's pieces
      - ``top_placement_pool_cap``
      - ``during the bursts a response of another QP waited``,
@@ -194,6 +174,16 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
+   * - Lost PSN sequence in a crowded context set, not reproduced
+     - ``top_ctx_evict_staged`` seed 1 was first run on the design before
+       the credit park, lkey check, placement lane, response park and
+       four-way translation changes. There B's QP 1869 sent a sequence NAK
+       on a link that loses nothing, A's QP 1613 sent PSNs 000692 to 000694
+       for which the model had no WQE left, A's QP 2125 kept two WQEs
+       uncompleted for 2,500,000 cycles, and one byte of B's host memory
+       differed from the model. On the current design the same seed shows
+       none of this. Which change removed it was not found, so the fault may
+       still be reachable.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
