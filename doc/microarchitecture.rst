@@ -440,7 +440,9 @@ the arbiter idle for that cycle. A translation fill picks its way in the
 cycle after it lands and is written in the cycle after that. The write takes
 the line RAM port from the line read, so the first five stages hold for that
 cycle. A fill is never dropped. A fill with a host error is not installed,
-and its waiters are answered with ``DN_KS_HOST_ERR``.
+and its waiters are answered with ``DN_KS_HOST_ERR``. After a fatal error the
+DMA engine starts no fill, so a lookup that misses then is answered with
+``DN_KS_HOST_ERR`` at once instead of taking an entry.
 
 9.3 Invalid entries and invalidation
 ------------------------------------

@@ -635,6 +635,7 @@ module dn_rnic #(
       .rst              (rst),
       .cfg              (cfg),
       .init_done        (init_done_key),
+      .halt             (fatal),
       .s_skey_valid     (skey_valid),
       .s_skey_ready     (skey_ready),
       .s_skey_data      (skey_data),

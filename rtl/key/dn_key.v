@@ -12,6 +12,7 @@ module dn_key (
     input  wire [`DN_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                 init_done,
+    input  wire                 halt,
 
     // scheduler lookups
     input  wire                  s_skey_valid,
@@ -642,6 +643,15 @@ module dn_key (
       g_miss    = 1'b0;
       g_respond = 1'b1;
       g_status  = `DN_KS_RETRY;
+    end
+
+    // After a fatal error no fill is read, so a miss is answered as a host
+    // error instead of waiting for a read that never starts.
+    if (g_miss && halt) begin
+      g_miss     = 1'b0;
+      g_miss_mtt = 1'b0;
+      g_respond  = 1'b1;
+      g_status   = `DN_KS_HOST_ERR;
     end
   end
 

@@ -67,6 +67,7 @@ module tb;
       .rst              (rst),
       .cfg              (cfg),
       .init_done        (init_done),
+      .halt             (1'b0),
       .s_skey_valid     (req_valid[0]),
       .s_skey_ready     (req_ready[0]),
       .s_skey_data      (req_data[0]),
