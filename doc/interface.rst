@@ -1083,9 +1083,11 @@ share the key, an event queue entry or an interrupt message) is fatal.
 written if the event queue still works. The engine then stops. The receive
 stream holds ``tready`` low, and no host memory request is started other than
 the completion engine's CQE, event and interrupt writes. Transfers already started complete, and the
-register port stays open. Packets already staged may still be sent, and WQEs
-in flight are left without a completion. Software must reset the engine to
-recover.
+register port stays open. A key or translation lookup that misses after the
+error is answered as a host memory error, so a WQE whose lkey check meets it
+completes with status 12. Packets already staged may still be sent, and other
+WQEs in flight may be left without a completion. Software must reset the
+engine to recover.
 
 10. Ordering
 ============

@@ -152,17 +152,6 @@ is kept true: a listed test that passes fails ``make test``.
        2,500 cycles, so the responses to the resent READ or atomic are not
        taken. No WRITE is sent again at a new PSN in either seed.
 
-   * - Key check never answered after a failed MPT fill
-     - ``top_key_fill_error``
-     - ``no CQE for the SEND whose lkey fill failed``
-     - A SEND's lkey has its MPT entry read answered with an error response.
-       ``STATUS.FATAL`` is set and the fatal event is written, but the key
-       cache never answers the scheduler's check that waits on that fill, so
-       the WQE never completes and no CQE with status 12 is written within
-       20,000 cycles. An MTT fill error behaves the same. The scheduler's
-       status for an answer of ``DN_KS_HOST_ERR`` is checked by
-       ``sched_key_error``.
-
 2. Open cases
 =============
 
