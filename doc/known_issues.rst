@@ -507,8 +507,10 @@ The faults and gaps known in the design are listed in the following table.
    * - Piece check failing after a WQE's first packet
      - The whole-WQE check passes before the first packet, so a piece check
        of a later packet fails only when the region was changed or
-       invalidated while the WQE was in flight, or on a host error in a
-       translation fill. Staging then commits the WQE with the error and
+       invalidated while the WQE was in flight, on a host error in a
+       translation fill, or on a miss after a fatal error, which the key
+       cache answers as a host error. Staging then commits the WQE with the
+       error and
        sends its range a second time, after reliability already holds the
        first one, so the WQE can complete twice. No test reaches this.
    * - Status of a WQE whose payload read failed
