@@ -728,7 +728,8 @@ module tb;
     end
     if (n[`DN_DMAERR_CLIENT] == `DN_DMAC_KEYRD) return `DN_DMAO_FATAL;
     if (user[`DN_RDUSER_QPV]) return `DN_DMAO_QP;
-    return (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RSPRD) ? `DN_DMAO_CLIENT : `DN_DMAO_FATAL;
+    return (n[`DN_DMAERR_CLIENT] == `DN_DMAC_RSPRD || n[`DN_DMAERR_CLIENT] == `DN_DMAC_CTXRD) ?
+        `DN_DMAO_CLIENT : `DN_DMAO_FATAL;
   endfunction
 
   function automatic logic [13:0] expected_qpn(input logic [`DN_DMAERR_W-1:0] n);
