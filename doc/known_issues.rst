@@ -108,50 +108,6 @@ is kept true: a listed test that passes fails ``make test``.
        Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
        No change to the order of placement's issue was tried.
 
-   * - READs and atomics linked around a WQE slot release
-     - ``top_release_read_restart``
-     - ``timer expiries on a link that loses nothing``,
-       ``top_release_read_restart: 0 mismatches``, ``A CQ 1 CQE qp``,
-       ``dn_rel_chk.sv:264:``
-     - While class 0 is short of WQE slots, 160 QPs of class 1 each send two
-       WRITEs whose answers B holds for 2,500 cycles on a link that loses
-       nothing, and 148 of them are released (seed 1). Each is given a READ
-       or atomic 200 to 2,108 cycles after its last request left, and a
-       further READ and WRITE 4,000 cycles later, with one READ or atomic
-       allowed in flight. Ten QPs given their READ 260 to 1,748 cycles
-       after their last request (A's QP 2005 first) never send the later
-       READ and WRITE within 1,500,000 cycles, as if the first READ's credit
-       were not returned (seed 1, and QP 2056 at 872 cycles in seed 2). A
-       counts 21 rewinds and 16 timer expiries where the model expects none,
-       seven of those QPs restart once, 13,799 bytes of A's host memory
-       differ from the model (seed 1), and reliability's checker fails
-       ``a_restart_inside`` (seeds 1 and 2). Those figures were taken
-       before reliability returned the READ credit of a dropped range. On
-       the current tree no QP stalls. In seed 1 A counts 11 rewinds and 11
-       timer expiries on a link that loses nothing, and everything else
-       matches the model. In seed 2 the WRITE at WQE index 1 of A's QP 2074
-       completes with status 10 (transport retry exceeded), its later WQEs
-       are flushed, and reliability's checker fails ``a_range_contiguous``
-       as they are. A reliability that dropped a READ response arriving while
-       it held no open READ of the QP sent four QPs of each seed to ERROR in
-       this test, and now such a response rewinds as before. Why the
-       responses of resent requests are not taken was not found.
-
-   * - Release sweep with a retransmit timeout that B's answers outlast
-     - ``top_release_read_restart_fast_timer``
-     - ``A CQ 1 CQE qp``, ``dn_rel_chk.sv:264:``
-     - The sweep of ``top_release_read_restart`` runs with a retransmit
-       timeout of 2^7 ticks of 64 cycles, so the racers' timers expire while
-       B holds their answers. Within the run's first ten errors the swept
-       READ or atomic (WQE index 2) of three or four QPs completes with
-       status 10 (transport retry exceeded), which the model never expects,
-       and their later WQEs are flushed (A's QPs 2074, 2095, 2098 and 2117
-       in seed 1, and 2045, 2051 and 2110 in seed 2). Reliability's checker fails
-       ``a_range_contiguous`` as those WQEs are flushed. Seven retries
-       without progress take at least 57,344 cycles, far past B's hold of
-       2,500 cycles, so the responses to the resent READ or atomic are not
-       taken. No WRITE is sent again at a new PSN in either seed.
-
 2. Open cases
 =============
 
