@@ -147,7 +147,7 @@ module dn_sched_wqe_keys #(
     req_data[`DN_KREQ_KEY]    = sge[127:96];
     req_data[`DN_KREQ_VA]     = sge[63:0];
     req_data[`DN_KREQ_LEN]    = sge[95:64];
-    req_data[`DN_KREQ_ACCESS] = {3'd0, job_write};
+    req_data[`DN_KREQ_ACCESS] = {3'd0, job_write} << `DN_ACC_LOCAL_WRITE;
     req_data[`DN_KREQ_PD]     = job_pd;
     req_data[`DN_KREQ_TAG]    = {8'd0, 1'b1, 1'b0, pick, job_ctx};
   end
@@ -155,7 +155,11 @@ module dn_sched_wqe_keys #(
   // ==========================================================================
   // Answers
   // ==========================================================================
-  wire [     CTX_W-1:0] rsp_ctx = rsp_data[89+:CTX_W];
+  // the tag's upper bits name the SGE and the check kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          15:0] rsp_tag = rsp_data[`DN_KRSP_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     CTX_W-1:0] rsp_ctx = rsp_tag[CTX_W-1:0];
   wire [           2:0] rsp_status = rsp_data[`DN_KRSP_STATUS];
   reg  [           2:0] out_reg  [0:N-1];
   reg  [           4:0] age_reg  [0:N-1];
