@@ -390,7 +390,8 @@ Index  Name                       Counts
 
 The vector table has 64 entries of 16 bytes at 0x02000 + 16v. Each entry is a
 message address (two words, 4-byte aligned), a 32-bit message value and a
-control word whose bit 0 masks the vector. An interrupt message is a 4-byte host
+control word whose bit 0 masks the vector. The control word keeps bits 31:1 as
+written, and they have no effect. An interrupt message is a 4-byte host
 write of the value to the address. A masked vector sends nothing, and the
 interrupt is lost.
 
@@ -1086,7 +1087,8 @@ the completion engine's CQE, event and interrupt writes. Transfers already start
 register port stays open. A key or translation lookup that misses after the
 error is answered as a host memory error, so a WQE whose lkey check meets it
 completes with status 12. Packets already staged may still be sent, and other
-WQEs in flight may be left without a completion. Software must reset the
+WQEs in flight may be left without a completion. Requests received before the
+stop may be answered with a NAK remote operational error. Software must reset the
 engine to recover.
 
 10. Ordering
@@ -1294,7 +1296,8 @@ Parameter           Default  Effect when 0
 ===============
 
 The engine is specified to meet the figures listed in the following table,
-measured at the top level by the tests named in the project README. A share
+measured at the top level by the tests named in the project README, with the
+MAC taking frames at line rate, 78.125 bytes a cycle on average. A share
 is within 3% of its own weight, so a class weighted 1 of 8 takes 12.5 ±0.375
 percent of the bytes. The isolation latency is the nearest-rank 99th
 percentile of 100 SENDs under load, against the median of 40 idle SENDs.
