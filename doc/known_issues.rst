@@ -129,6 +129,17 @@ The faults and gaps known in the design are listed in the following table.
        differed from the model. On the current design the same seed shows
        none of this. Which change removed it was not found, so the fault may
        still be reachable.
+   * - Receive stream held with contexts thrashing on a lossy link
+     - A test that ran context thrash (``top_ctx_thrash``) over a link that
+       loses frames, and is not in the suite, failed on two of its seeds.
+       In one, B's receive port held ``tready`` low against a valid beat
+       for 10,046 cycles, where specification, section 2.4 allows 4. B's
+       receive path had refused 10 requests for room and dropped 316 at
+       once, sent no RNR NAK for room, and held at most 255 cells. Some of
+       B's QPs then completed WQEs with status 10 and flushed. In the other,
+       B's QPs completed with status 10 and then 4. Whether the second is a
+       fault or the test's load exceeding its retry limits was not found,
+       and the cause of the first was not located.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
