@@ -107,6 +107,41 @@ is kept true: a listed test that passes fails ``make test``.
        and a 4,096-byte response's 32 host write beats take 32 cycles more.
        Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
        No change to the order of placement's issue was tried.
+   * - Transport retries exhausted with contexts thrashing on a lossy link
+     - ``top_ctx_thrash_lossy-2``, ``top_ctx_thrash_lossy-4``
+     - ``is not expected``,
+       ``CQE differs in status``,
+       ``goes back to PSN``,
+       ``not quiet after``,
+       ``work left at the end``,
+       ``mismatches``
+     - 24 QP pairs in one context set, with host writes answered after up
+       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
+       that drops, reorders and corrupts 1% of frames each way, with a
+       retransmit timeout of 8,192 cycles and seven retries. Seeds 2 and 4
+       complete a WQE of one or two QPs with status 10 (transport retry
+       exceeded) and flush the rest, where the model expects success. Both
+       receive paths refused 46 to 64 requests for room and dropped up to
+       seven at once in these runs. In seed 4 the checker also saw a
+       requester go back to PSN 000007 after a NAK named 00000b. Whether
+       the resends of those QPs were refused at every try, or a resend was
+       lost in the engine, was not found. Another run of this kind, with
+       other rates and not kept in the suite, also saw B's receive port hold
+       ``tready`` low against a valid beat for 10,046 cycles, where
+       specification, section 2.4 allows 4. This test has not shown that.
+   * - Duplicate atomic not answered with contexts thrashing on a lossy link
+     - ``top_ctx_thrash_lossy-3``
+     - ``ahead of its ATOMIC_ACKNOWLEDGE``,
+       ``not quiet after``,
+       ``work left at the end``,
+       ``mismatches``
+     - In seed 3, B sends a FETCH_ADD to A's QP 4101 at PSN 000010 three
+       times (the first answer lost on the link). A answers two of them and
+       then ACKs PSNs up to 00001e, while the model expects a third atomic
+       acknowledgement at 000010 first (rule R14). The model counts every
+       delivered duplicate as taken, so a duplicate that the receive path
+       dropped for room would also show this. Which of the two happens was
+       not found.
 
 2. Open cases
 =============
@@ -129,17 +164,6 @@ The faults and gaps known in the design are listed in the following table.
        differed from the model. On the current design the same seed shows
        none of this. Which change removed it was not found, so the fault may
        still be reachable.
-   * - Receive stream held with contexts thrashing on a lossy link
-     - A test that ran context thrash (``top_ctx_thrash``) over a link that
-       loses frames, and is not in the suite, failed on two of its seeds.
-       In one, B's receive port held ``tready`` low against a valid beat
-       for 10,046 cycles, where specification, section 2.4 allows 4. B's
-       receive path had refused 10 requests for room and dropped 316 at
-       once, sent no RNR NAK for room, and held at most 255 cells. Some of
-       B's QPs then completed WQEs with status 10 and flushed. In the other,
-       B's QPs completed with status 10 and then 4. Whether the second is a
-       fault or the test's load exceeding its retry limits was not found,
-       and the cause of the first was not located.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through

@@ -252,6 +252,11 @@ top_set_collide.check       := python dv/scripts/decode_frames.py --quiet top_se
 TOP_TESTS                   += top_ctx_thrash
 top_ctx_thrash.seeds        := 1 2
 
+# Context thrash over a link that drops, reorders and corrupts frames
+TOP_TESTS                   += top_ctx_thrash_lossy
+top_ctx_thrash_lossy.seeds  := 1 2 3 4
+top_ctx_thrash_lossy.timeout := 1200
+
 TOP_TESTS                   += top_ctx_wb_error
 top_ctx_wb_error.seeds      := 1 2
 
