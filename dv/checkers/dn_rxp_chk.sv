@@ -123,12 +123,23 @@ module dn_rxp_chk (
   // ==========================================================================
   assert property (@(posedge clk) disable iff (rst)
                    u_window.insert |-> !u_window.valid_reg[u_window.insert_entry])
-  else $error("park entry of packet %0d taken twice", u_window.s_end_pid);
+  else $error("park entry of packet %0d taken twice", u_window.s_start_pid);
   assert property (@(posedge clk) disable iff (rst)
                    u_window.pick |-> u_window.valid_reg[u_window.pick_entry] &&
                                      u_window.head_reg[u_window.pick_entry] &&
                                      u_window.ready_reg[u_window.pick_entry])
   else $error("park list picked an entry that is not a ready head");
+  assert property (@(posedge clk) disable iff (rst)
+                   u_window.pick |-> u_window.checked_reg[u_window.pick_entry] ||
+                                     u_window.response_reg[u_window.pick_entry])
+  else $error("park list picked a request before its frame end was checked");
+  assert property (@(posedge clk) disable iff (rst)
+                   u_window.verdict |-> !u_window.checked_reg[u_window.verdict_entry])
+  else $error("frame end for a park entry that is already checked");
+  assert property (@(posedge clk) disable iff (rst)
+                   m_rxrsp_valid |-> u_window.checked_reg[m_rxrsp_data[`DN_RXPKT_PID]] &&
+                                     !u_window.bad_reg[m_rxrsp_data[`DN_RXPKT_PID]])
+  else $error("response passed to reliability before its frame end was checked good");
   assert property (@(posedge clk) disable iff (rst)
                    u_window.lookup_load |-> u_window.valid_reg[u_window.lookup_entry] &&
                                             u_window.pending_reg[u_window.lookup_entry])

@@ -164,11 +164,14 @@ module dn_rxp #(
   wire                     desc_valid;
   wire [ `DN_RX_PID_W-1:0] desc_pid;
   wire [  `DN_RXPKT_W-1:0] desc_data;
+  wire                     start_valid;
+  wire [ `DN_RX_PID_W-1:0] start_pid;
+  wire [    `DN_QPN_W-1:0] start_qpn;
+  wire                     start_response;
+  wire                     start_refused;
   wire                     end_valid;
   wire [ `DN_RX_PID_W-1:0] end_pid;
-  wire [    `DN_QPN_W-1:0] end_qpn;
-  wire                     end_response;
-  wire                     end_refused;
+  wire                     end_parked;
   wire [              2:0] end_drop;
   wire                     frame_event;
   wire                     nonroce_event;
@@ -206,13 +209,16 @@ module dn_rxp #(
       .m_desc_valid    (desc_valid),
       .m_desc_pid      (desc_pid),
       .m_desc_data     (desc_data),
+      .m_start_valid   (start_valid),
+      .m_start_pid     (start_pid),
+      .m_start_qpn     (start_qpn),
+      .m_start_response(start_response),
+      .m_start_refused (start_refused),
       .m_touch_valid   (m_touch_valid),
       .m_touch_data    (m_touch_data),
       .m_end_valid     (end_valid),
       .m_end_pid       (end_pid),
-      .m_end_qpn       (end_qpn),
-      .m_end_response  (end_response),
-      .m_end_refused   (end_refused),
+      .m_end_parked    (end_parked),
       .m_end_drop      (end_drop),
       .frame_event     (frame_event),
       .nonroce_event   (nonroce_event),
@@ -250,8 +256,12 @@ module dn_rxp #(
   // Park list before commit
   // ==========================================================================
   wire                    drop_valid;
+  wire                    drop_free;
   wire [`DN_RX_PID_W-1:0] drop_pid;
   wire [             2:0] drop_kind;
+  wire [`DN_RX_PID_W-1:0] verdict_pid;
+  wire                    verdict_checked;
+  wire                    verdict_bad;
   wire                    pick_valid;
   wire                    pick_ready;
   wire [`DN_RX_PID_W-1:0] pick_pid;
@@ -265,6 +275,8 @@ module dn_rxp #(
   wire [  `DN_SRQN_W-1:0] pick_srqn;
   wire [             4:0] pick_min_rnr;
   wire                    pick_refused;
+  wire                    pick_checked;
+  wire                    pick_bad;
 
   dn_rxp_window #(
       .ENTRIES(`DN_RX_CELLS),
@@ -272,15 +284,22 @@ module dn_rxp #(
   ) u_window (
       .clk             (clk),
       .rst             (rst),
+      .s_start_valid   (start_valid),
+      .s_start_pid     (start_pid),
+      .s_start_qpn     (start_qpn),
+      .s_start_response(start_response),
+      .s_start_refused (start_refused),
       .s_end_valid     (end_valid),
       .s_end_pid       (end_pid),
-      .s_end_qpn       (end_qpn),
-      .s_end_response  (end_response),
-      .s_end_refused   (end_refused),
+      .s_end_parked    (end_parked),
       .s_end_drop      (end_drop),
       .m_drop_valid    (drop_valid),
+      .m_drop_free     (drop_free),
       .m_drop_pid      (drop_pid),
       .m_drop_kind     (drop_kind),
+      .verdict_pid     (verdict_pid),
+      .verdict_checked (verdict_checked),
+      .verdict_bad     (verdict_bad),
       .m_rctx_valid    (m_rctx_valid),
       .m_rctx_ready    (m_rctx_ready),
       .m_rctx_data     (m_rctx_data),
@@ -298,18 +317,23 @@ module dn_rxp #(
       .m_pick_flags    (pick_flags),
       .m_pick_srqn     (pick_srqn),
       .m_pick_min_rnr  (pick_min_rnr),
-      .m_pick_refused  (pick_refused)
+      .m_pick_refused  (pick_refused),
+      .m_pick_checked  (pick_checked),
+      .m_pick_bad      (pick_bad)
   );
 
   // ==========================================================================
   // Commit
   // ==========================================================================
+  wire                    rspdrop_valid;
+  wire [`DN_RX_PID_W-1:0] rspdrop_pid;
   wire                    note_valid;
   wire [`DN_RX_PID_W-1:0] note_pid;
   wire                    note_drop;
   wire                    note_unpin;
   wire [ `DN_CSLOT_W-1:0] note_cslot;
   wire                    qp_drop_event;
+  wire                    rsp_qp_drop_event;
   wire                    refuse_event;
   wire                    dup_event;
   wire                    seq_nak_event;
@@ -338,6 +362,11 @@ module dn_rxp #(
       .s_pick_srqn      (pick_srqn),
       .s_pick_min_rnr   (pick_min_rnr),
       .s_pick_refused   (pick_refused),
+      .s_pick_checked   (pick_checked),
+      .s_pick_bad       (pick_bad),
+      .m_verdict_pid    (verdict_pid),
+      .s_verdict_checked(verdict_checked),
+      .s_verdict_bad    (verdict_bad),
       .m_rqpi_valid     (m_rqpi_valid),
       .m_rqpi_ready     (m_rqpi_ready),
       .m_rqpi_data      (m_rqpi_data),
@@ -361,12 +390,15 @@ module dn_rxp #(
       .m_rxrsp_valid    (m_rxrsp_valid),
       .m_rxrsp_ready    (m_rxrsp_ready),
       .m_rxrsp_data     (m_rxrsp_data),
+      .m_rspdrop_valid  (rspdrop_valid),
+      .m_rspdrop_pid    (rspdrop_pid),
       .m_note_valid     (note_valid),
       .m_note_pid       (note_pid),
       .m_note_drop      (note_drop),
       .m_note_unpin     (note_unpin),
       .m_note_cslot     (note_cslot),
       .qp_drop_event    (qp_drop_event),
+      .rsp_qp_drop_event(rsp_qp_drop_event),
       .refuse_event     (refuse_event),
       .dup_event        (dup_event),
       .seq_nak_event    (seq_nak_event),
@@ -386,13 +418,15 @@ module dn_rxp #(
       .s_list_valid       (list_valid),
       .s_list_pid         (list_pid),
       .s_list_count       (list_count),
-      .s_drop_valid       (drop_valid),
+      .s_drop_valid       (drop_free),
       .s_drop_pid         (drop_pid),
       .s_note_valid       (note_valid),
       .s_note_pid         (note_pid),
       .s_note_drop        (note_drop),
       .s_note_unpin       (note_unpin),
       .s_note_cslot       (note_cslot),
+      .s_rspdrop_valid    (rspdrop_valid),
+      .s_rspdrop_pid      (rspdrop_pid),
       .s_rxdone_resp_valid(s_rxdone_resp_valid),
       .s_rxdone_resp_data (s_rxdone_resp_data),
       .s_rxdone_rel_valid (s_rxdone_rel_valid),
@@ -445,7 +479,7 @@ module dn_rxp #(
         );
       end else if (counter == `DN_CNT_RX_QP_DROP) begin : g_qp
         assign sources[counter*3+:3] = slot_sources(
-            window_drop & (drop_kind == DROP_QP), qp_drop_event, 1'b0
+            window_drop & (drop_kind == DROP_QP), qp_drop_event, rsp_qp_drop_event
         );
       end else if (counter == `DN_CNT_RX_PARK_DROP) begin : g_park
         assign sources[counter*3+:3] = slot_sources(refuse_event, full_event, 1'b0);

@@ -43,9 +43,9 @@ module dn_rxp_buffer (
   // ==========================================================================
   // Read arbitration
   // ==========================================================================
-  // One row is read a cycle. The two readers alternate when both ask, so
-  // neither can hold the port.
-  reg prefer_rel_reg;
+  // One row is read a cycle, and reliability's reads go first. They place
+  // READ responses, which have a latency bound, and come no faster than
+  // response rows arrive, so the responder takes the cycles left over.
   wire write_blocked;
   wire blocked_bank;
 
@@ -56,19 +56,11 @@ module dn_rxp_buffer (
   wire rel_open = s_rxrd_rel_valid &
                   ~(write_blocked & (s_rxrd_rel_data[`DN_RXRD_BANK] == blocked_bank));
 
-  wire grant_resp = enable & resp_open & (~rel_open | ~prefer_rel_reg);
-  wire grant_rel = enable & rel_open & (~resp_open | prefer_rel_reg);
+  wire grant_rel = enable & rel_open;
+  wire grant_resp = enable & resp_open & ~rel_open;
 
   assign s_rxrd_resp_ready = grant_resp;
   assign s_rxrd_rel_ready  = grant_rel;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      prefer_rel_reg <= 1'b0;
-    end else if (grant_resp | grant_rel) begin
-      prefer_rel_reg <= grant_resp;
-    end
-  end
 
   wire [`DN_RXRD_W-1:0] read_request = grant_rel ? s_rxrd_rel_data : s_rxrd_resp_data;
 

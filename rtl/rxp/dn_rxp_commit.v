@@ -39,6 +39,13 @@ module dn_rxp_commit #(
     input  wire [  `DN_SRQN_W-1:0] s_pick_srqn,
     input  wire [             4:0] s_pick_min_rnr,
     input  wire                    s_pick_refused,
+    input  wire                    s_pick_checked,
+    input  wire                    s_pick_bad,
+
+    // end result of the response at the head of the response queue
+    output wire [`DN_RX_PID_W-1:0] m_verdict_pid,
+    input  wire                    s_verdict_checked,
+    input  wire                    s_verdict_bad,
 
     // receive queue producer index
     output wire                   m_rqpi_valid,
@@ -72,6 +79,10 @@ module dn_rxp_commit #(
     input  wire                   m_rxrsp_ready,
     output wire [`DN_RXPKT_W-1:0] m_rxrsp_data,
 
+    // response dropped at the head of the response queue
+    output reg                    m_rspdrop_valid,
+    output reg [`DN_RX_PID_W-1:0] m_rspdrop_pid,
+
     // packet record for the free engine
     output reg                    m_note_valid,
     output reg [`DN_RX_PID_W-1:0] m_note_pid,
@@ -85,6 +96,7 @@ module dn_rxp_commit #(
 
     // counter pulses
     output reg qp_drop_event,
+    output reg rsp_qp_drop_event,
     output reg refuse_event,
     output reg dup_event,
     output reg seq_nak_event,
@@ -98,6 +110,11 @@ module dn_rxp_commit #(
   localparam RSEG_W = `DN_QPC_DYN_W - RSEG_LOW;
   localparam OUT_DEPTH = 8;
   localparam OUT_LIMIT = OUT_DEPTH - 3;
+  // Seven entries keep the response queue in flops, which pass a word in one
+  // cycle.
+  localparam RSP_DEPTH = 7;
+  localparam RSP_LIMIT = RSP_DEPTH - 3;
+  localparam RSP_W = `DN_RXPKT_W + 3;
   localparam PAIR_W = 1 + `DN_RXPKT_W + 1 + `DN_RSPEV_W;
   // Receive WQEs read ahead. The table holds four per QP, and two of them
   // may belong to messages still in progress in the QP's two lanes.
@@ -275,6 +292,8 @@ module dn_rxp_commit #(
   reg [  `DN_SRQN_W-1:0] s1_srqn_reg;
   reg [             4:0] s1_min_rnr_reg;
   reg                    s1_refused_reg;
+  reg                    s1_checked_reg;
+  reg                    s1_bad_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -297,6 +316,8 @@ module dn_rxp_commit #(
       s1_srqn_reg     <= s_pick_srqn;
       s1_min_rnr_reg  <= s_pick_min_rnr;
       s1_refused_reg  <= s_pick_refused;
+      s1_checked_reg  <= s_pick_checked;
+      s1_bad_reg      <= s_pick_bad;
     end
   end
 
@@ -344,7 +365,7 @@ module dn_rxp_commit #(
   wire s1_refuse = s1_new & s1_refused_reg;
 
   // receive WQE take
-  wire s1_take = s1_valid_reg & ~s1_response_reg & s1_qp_ok & ~s1_refuse & s1_new &
+  wire s1_take = s1_valid_reg & ~s1_response_reg & ~s1_bad_reg & s1_qp_ok & ~s1_refuse & s1_new &
                  ~s1_invalid & (s1_send_first | s1_write_imm);
 
   wire [`DN_QPN_W-1:0] s1_queue = s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} :
@@ -420,13 +441,15 @@ module dn_rxp_commit #(
   // ==========================================================================
   // Stages 2 and 3: a take waits one more cycle for its answer
   // ==========================================================================
-  localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 +
+  localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 +
                        `DN_RXPKT_W + `DN_QPC_DYN_W + `DN_PSN_W + `DN_PSN_W + 1;
 
   wire [STAGE_W-1:0] s1_stage = {
     s1_pid_reg,
     s1_qpn_reg,
     s1_response_reg,
+    s1_checked_reg,
+    s1_bad_reg,
     s1_status_reg,
     s1_cslot_reg,
     s1_srq_reg,
@@ -496,6 +519,8 @@ module dn_rxp_commit #(
   wire [ `DN_RX_PID_W-1:0] d_pid;
   wire [    `DN_QPN_W-1:0] d_qpn;
   wire                     d_response;
+  wire                     d_checked;
+  wire                     d_bad;
   wire [              1:0] d_status;
   wire [  `DN_CSLOT_W-1:0] d_cslot;
   wire                     d_srq;
@@ -508,7 +533,7 @@ module dn_rxp_commit #(
   wire [    `DN_PSN_W-1:0] d_read_packets;
   wire                     d_invalid;
 
-  assign {d_pid, d_qpn, d_response, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
+  assign {d_pid, d_qpn, d_response, d_checked, d_bad, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
           d_dyn, d_difference, d_read_packets, d_invalid} =
          s3_valid_reg ? s3_stage_reg : s2_stage_reg;
 
@@ -534,8 +559,11 @@ module dn_rxp_commit #(
   wire [  `DN_RSPEV_W-1:0] event_data;
   wire [  `DN_RXPKT_W-1:0] request_data;
 
+  // A request whose frame failed its end checks is freed without a decision.
+  wire decide_checked = decide_valid & ~d_bad;
+
   dn_rxp_decide u_decide (
-      .decide_valid  (decide_valid),
+      .decide_valid  (decide_checked),
       .decide_took   (decide_took),
       .d_pid         (d_pid),
       .d_qpn         (d_qpn),
@@ -630,6 +658,16 @@ module dn_rxp_commit #(
       .count  (pair_count)
   );
 
+  // ==========================================================================
+  // Response queue
+  // ==========================================================================
+  // Every response is queued with its delivery bit, which is clear when its
+  // QP is not in RTR or RTS, and with the result of its frame end when that
+  // was known at the pick. The head leaves once its frame end has been
+  // checked, to reliability when it is delivered and good, and to the free
+  // engine otherwise. A head picked before its frame end has its result read
+  // from the park list into a register, which is used when it names the same
+  // packet.
   reg [`DN_RXPKT_W-1:0] response_data;
 
   always @* begin
@@ -638,30 +676,81 @@ module dn_rxp_commit #(
     response_data[`DN_RXPKT_CSLOT] = d_cslot;
   end
 
-  wire [3:0] rsp_count;
+  wire                    rsp_push = decide_valid & d_response;
+  wire                    head_valid;
+  wire                    head_pop;
+  wire [       RSP_W-1:0] head_data;
+  wire [             2:0] rsp_count;
+  wire                    head_settled = head_data[RSP_W-1];
+  wire                    head_settled_bad = head_data[RSP_W-2];
+  wire                    head_deliver = head_data[RSP_W-3];
+  wire [`DN_RX_PID_W-1:0] head_pid = head_data[`DN_RXPKT_PID];
 
   dn_fifo #(
-      .WIDTH(`DN_RXPKT_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(to_responder),
+      .s_valid(rsp_push),
       // room is checked by count before a packet issues
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (response_data),
-      .m_valid(m_rxrsp_valid),
-      .m_ready(m_rxrsp_ready),
-      .m_data (m_rxrsp_data),
+      .s_data ({d_checked, d_bad, to_responder, response_data}),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head_data),
       .count  (rsp_count)
   );
 
+  reg                    verdict_checked_reg;
+  reg                    verdict_bad_reg;
+  reg [`DN_RX_PID_W-1:0] verdict_pid_reg;
+
+  assign m_verdict_pid = head_pid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_checked_reg <= 1'b0;
+    end else begin
+      verdict_checked_reg <= head_valid & ~head_pop & s_verdict_checked;
+    end
+  end
+
+  always @(posedge clk) begin
+    verdict_bad_reg <= s_verdict_bad;
+    verdict_pid_reg <= head_pid;
+  end
+
+  wire head_checked = head_valid &
+                      (head_settled | (verdict_checked_reg & (verdict_pid_reg == head_pid)));
+  wire head_bad = head_settled ? head_settled_bad : verdict_bad_reg;
+  wire head_pass = head_checked & head_deliver & ~head_bad;
+  wire head_drop = head_checked & ~head_pass;
+
+  assign m_rxrsp_valid = head_pass;
+  assign m_rxrsp_data  = head_data[`DN_RXPKT_W-1:0];
+  assign head_pop      = head_drop | (head_pass & m_rxrsp_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rspdrop_valid   <= 1'b0;
+      rsp_qp_drop_event <= 1'b0;
+    end else begin
+      m_rspdrop_valid   <= head_drop;
+      rsp_qp_drop_event <= head_drop & ~head_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_rspdrop_pid <= head_pid;
+  end
+
   assign pair_space = pair_count <= OUT_LIMIT;
-  assign rsp_space  = rsp_count <= OUT_LIMIT;
+  assign rsp_space  = rsp_count <= RSP_LIMIT;
 
   // ==========================================================================
   // Packet record and counters
@@ -678,7 +767,7 @@ module dn_rxp_commit #(
       rnr_event     <= 1'b0;
     end else begin
       m_note_valid  <= decide_valid;
-      qp_drop_event <= decide_valid & ~d_qp_ok;
+      qp_drop_event <= decide_checked & ~d_response & ~d_qp_ok;
       refuse_event  <= request & d_qp_ok & d_over;
       dup_event     <= usable & is_duplicate;
       seq_nak_event <= usable & ~is_new & ~is_duplicate & ~nak_sent;
@@ -690,7 +779,7 @@ module dn_rxp_commit #(
   // holds a pin is unpinned here when its cells are freed.
   always @(posedge clk) begin
     m_note_pid   <= d_pid;
-    m_note_drop  <= ~(accept_new | accept_dup_job | to_responder);
+    m_note_drop  <= ~(accept_new | accept_dup_job | rsp_push);
     m_note_unpin <= pinned & ~(accept_new | accept_dup_job);
     m_note_cslot <= d_cslot;
   end

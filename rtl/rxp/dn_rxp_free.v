@@ -27,6 +27,10 @@ module dn_rxp_free (
     input wire                    s_note_unpin,
     input wire [ `DN_CSLOT_W-1:0] s_note_cslot,
 
+    // response dropped at the head of the response queue
+    input wire                    s_rspdrop_valid,
+    input wire [`DN_RX_PID_W-1:0] s_rspdrop_pid,
+
     // packets released by their consumers
     input wire                    s_rxdone_resp_valid,
     input wire [`DN_RX_PID_W-1:0] s_rxdone_resp_data,
@@ -145,6 +149,9 @@ module dn_rxp_free (
       if (s_note_valid) begin
         pending_reg[s_note_pid] <= s_note_drop;
         unpin_reg[s_note_pid]   <= s_note_unpin;
+      end
+      if (s_rspdrop_valid) begin
+        pending_reg[s_rspdrop_pid] <= 1'b1;
       end
       if (s_rxdone_resp_valid) begin
         pending_reg[s_rxdone_resp_data] <= 1'b1;

@@ -49,6 +49,13 @@ module dn_rxp_ingress #(
     output reg [`DN_RX_PID_W-1:0] m_desc_pid,
     output reg [ `DN_RXPKT_W-1:0] m_desc_data,
 
+    // park entry of a stored frame, taken at its first beat
+    output reg                    m_start_valid,
+    output reg [`DN_RX_PID_W-1:0] m_start_pid,
+    output reg [   `DN_QPN_W-1:0] m_start_qpn,
+    output reg                    m_start_response,
+    output reg                    m_start_refused,
+
     // rkey touch of a parsed request
     output reg                  m_touch_valid,
     output reg [`DN_KREQ_W-1:0] m_touch_data,
@@ -56,9 +63,7 @@ module dn_rxp_ingress #(
     // stored frame end, ICRC checked
     output wire                    m_end_valid,
     output wire [`DN_RX_PID_W-1:0] m_end_pid,
-    output wire [   `DN_QPN_W-1:0] m_end_qpn,
-    output wire                    m_end_response,
-    output wire                    m_end_refused,
+    output wire                    m_end_parked,
     output wire [             2:0] m_end_drop,
 
     // counter pulses
@@ -158,6 +163,7 @@ module dn_rxp_ingress #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire solicited = bth_flags[7];
   wire [23:0] dest_qpn = {byte_at(udp_hdr, 13), byte_at(udp_hdr, 14), byte_at(udp_hdr, 15)};
+  wire qpn_high = |dest_qpn[23:`DN_QPN_W];
   wire ack_request = udp_hdr[8*16+7];
   wire [23:0] psn = {byte_at(udp_hdr, 17), byte_at(udp_hdr, 18), byte_at(udp_hdr, 19)};
   wire [1:0] pad = bth_flags[5:4];
@@ -349,9 +355,7 @@ module dn_rxp_ingress #(
   reg [LIST_W-1:0] list_reg;
   reg [4:0] count_reg;
   reg [LEN_W-1:0] length_reg;
-  reg [`DN_QPN_W-1:0] qpn_reg;
   reg qpn_high_reg;
-  reg response_reg;
   reg refused_reg;
   reg crc_done_reg;
   reg [31:0] tail_reg;
@@ -483,9 +487,7 @@ module dn_rxp_ingress #(
       if (first_beat) begin
         pid_reg      <= alloc_cell;
         length_reg   <= frame_length;
-        qpn_reg      <= dest_qpn[`DN_QPN_W-1:0];
-        qpn_high_reg <= |dest_qpn[23:`DN_QPN_W];
-        response_reg <= opcode_response;
+        qpn_high_reg <= qpn_high;
       end
       if (need_cell) begin
         cell_reg                                              <= alloc_cell;
@@ -520,6 +522,7 @@ module dn_rxp_ingress #(
       m_list_valid  <= 1'b0;
       m_link_valid  <= 1'b0;
       m_desc_valid  <= 1'b0;
+      m_start_valid <= 1'b0;
       m_touch_valid <= 1'b0;
       frame_event   <= 1'b0;
       nonroce_event <= 1'b0;
@@ -528,6 +531,7 @@ module dn_rxp_ingress #(
       m_list_valid  <= last_stored;
       m_link_valid  <= beat_advance & need_cell & ~first_beat;
       m_desc_valid  <= beat_advance & first_beat & store_now;
+      m_start_valid <= beat_advance & first_beat & store_now & ~qpn_high;
       m_touch_valid <= beat_advance & first_beat & roce_frame & (has_reth | has_atomic);
       frame_event   <= beat_advance & beat_last_reg;
       nonroce_event <= beat_advance & first_beat & ~roce_frame;
@@ -542,6 +546,10 @@ module dn_rxp_ingress #(
     m_link_cell  <= cell_reg;
     m_link_next  <= alloc_cell;
     m_desc_pid   <= alloc_cell;
+    m_start_pid      <= alloc_cell;
+    m_start_qpn      <= dest_qpn[`DN_QPN_W-1:0];
+    m_start_response <= opcode_response;
+    m_start_refused  <= admit_refused;
     m_desc_data  <= parsed_desc;
     m_touch_data <= parsed_touch;
     if (admit_refused) begin
@@ -550,24 +558,26 @@ module dn_rxp_ingress #(
   end
 
   // end of frame, waiting for its ICRC
-  localparam RECORD_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 1 + 1 + 32;
+  localparam RECORD_W = `DN_RX_PID_W + 1 + 1 + 1 + 32;
 
   wire [RECORD_W-1:0] record_in = {
     first_beat ? alloc_cell : pid_reg,
-    first_beat ? dest_qpn[`DN_QPN_W-1:0] : qpn_reg,
-    first_beat ? (|dest_qpn[23:`DN_QPN_W]) : qpn_high_reg,
-    first_beat ? opcode_response : response_reg,
-    refused_now,
+    first_beat ? qpn_high : qpn_high_reg,
     beat_user_reg,
     length_error,
     icrc_received
   };
 
+  // A result usually meets its record at the head of the record queue and is
+  // used as it arrives. It waits in the result queue behind older results,
+  // or when the ICRC ended before the frame's last beat.
   wire record_valid;
   wire [RECORD_W-1:0] record_out;
   wire result_valid;
   wire [31:0] result_crc;
-  wire pair_ready = record_valid & result_valid;
+  wire result_direct = crc_valid & ~result_valid;
+  wire pair_ready = record_valid & (result_valid | crc_valid);
+  wire [31:0] pair_crc = result_valid ? result_crc : crc_value;
 
   dn_fifo #(
       .WIDTH(RECORD_W),
@@ -599,7 +609,7 @@ module dn_rxp_ingress #(
   ) u_result_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(crc_valid),
+      .s_valid(crc_valid & ~(result_direct & record_valid)),
       // the ICRC answers within a few beats, so fewer than eight frames wait
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
@@ -608,7 +618,7 @@ module dn_rxp_ingress #(
       // slang lint_on empty-output-connection
       .s_data (crc_value),
       .m_valid(result_valid),
-      .m_ready(pair_ready),
+      .m_ready(pair_ready & result_valid),
       .m_data (result_crc),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
@@ -618,25 +628,19 @@ module dn_rxp_ingress #(
   );
 
   wire [`DN_RX_PID_W-1:0] end_pid;
-  wire [   `DN_QPN_W-1:0] end_qpn;
   wire                    end_qpn_high;
-  wire                    end_response;
-  wire                    end_refused;
   wire                    end_mac_error;
   wire                    end_length_error;
   wire [            31:0] end_icrc;
 
-  assign {end_pid, end_qpn, end_qpn_high, end_response, end_refused, end_mac_error, end_length_error,
-          end_icrc} = record_out;
+  assign {end_pid, end_qpn_high, end_mac_error, end_length_error, end_icrc} = record_out;
 
   assign m_end_valid = pair_ready;
   assign m_end_pid = end_pid;
-  assign m_end_qpn = end_qpn;
-  assign m_end_response = end_response;
-  assign m_end_refused = end_refused;
+  assign m_end_parked = ~end_qpn_high;
   assign m_end_drop     = end_mac_error ? DROP_MAC :
                           end_length_error ? DROP_FORMAT :
-                          (end_icrc != result_crc) ? DROP_ICRC :
+                          (end_icrc != pair_crc) ? DROP_ICRC :
                           end_qpn_high ? DROP_QP : DROP_NONE;
 
 endmodule

@@ -11,18 +11,29 @@ module dn_rxp_window #(
     input wire clk,
     input wire rst,
 
-    // stored frame end
+    // stored frame start
+    input wire                    s_start_valid,
+    input wire [`DN_RX_PID_W-1:0] s_start_pid,
+    input wire [   `DN_QPN_W-1:0] s_start_qpn,
+    input wire                    s_start_response,
+    input wire                    s_start_refused,
+
+    // stored frame end, ICRC checked
     input wire                    s_end_valid,
     input wire [`DN_RX_PID_W-1:0] s_end_pid,
-    input wire [   `DN_QPN_W-1:0] s_end_qpn,
-    input wire                    s_end_response,
-    input wire                    s_end_refused,
+    input wire                    s_end_parked,
     input wire [             2:0] s_end_drop,
 
-    // frame dropped before the lookup
+    // frame dropped at its end, and freed there when it was never parked
     output reg                    m_drop_valid,
+    output reg                    m_drop_free,
     output reg [`DN_RX_PID_W-1:0] m_drop_pid,
     output reg [             2:0] m_drop_kind,
+
+    // end result of a parked packet
+    input  wire [`DN_RX_PID_W-1:0] verdict_pid,
+    output wire                    verdict_checked,
+    output wire                    verdict_bad,
 
     // context lookup
     output reg                     m_rctx_valid,
@@ -44,7 +55,9 @@ module dn_rxp_window #(
     output reg  [             7:0] m_pick_flags,
     output reg  [  `DN_SRQN_W-1:0] m_pick_srqn,
     output reg  [             4:0] m_pick_min_rnr,
-    output reg                     m_pick_refused
+    output reg                     m_pick_refused,
+    output reg                     m_pick_checked,
+    output reg                     m_pick_bad
 );
 
   // ==========================================================================
@@ -66,6 +79,9 @@ module dn_rxp_window #(
   reg     [  ENTRIES-1:0] next_valid_reg;
   reg     [  ENTRIES-1:0] pending_reg;
   reg     [  ENTRIES-1:0] ready_reg;
+  reg     [  ENTRIES-1:0] response_reg;
+  reg     [  ENTRIES-1:0] checked_reg;
+  reg     [  ENTRIES-1:0] bad_reg;
   reg     [`DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
 
   integer                 i;
@@ -78,7 +94,7 @@ module dn_rxp_window #(
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      tail_match[i] = tail_reg[i] && (qpn_reg[i] == s_end_qpn);
+      tail_match[i] = tail_reg[i] && (qpn_reg[i] == s_start_qpn);
     end
   end
 
@@ -89,15 +105,27 @@ module dn_rxp_window #(
     end
   end
 
-  wire               insert = s_end_valid & (s_end_drop == DROP_NONE);
-  wire [ENTRY_W-1:0] insert_entry = s_end_pid[ENTRY_W-1:0];
+  wire               insert = s_start_valid;
+  wire [ENTRY_W-1:0] insert_entry = s_start_pid[ENTRY_W-1:0];
   wire               tail_found = (tail_match != {ENTRIES{1'b0}});
+
+  // ==========================================================================
+  // Frame end
+  // ==========================================================================
+  // A parked packet is marked checked at its frame end, and bad when the
+  // frame is to be dropped. It then leaves the list in its turn, and the
+  // commit stage frees it.
+  wire               end_bad = s_end_drop != DROP_NONE;
+  wire               verdict = s_end_valid & s_end_parked;
+  wire [ENTRY_W-1:0] verdict_entry = s_end_pid[ENTRY_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
       m_drop_valid <= 1'b0;
+      m_drop_free  <= 1'b0;
     end else begin
-      m_drop_valid <= s_end_valid & ~insert;
+      m_drop_valid <= s_end_valid & end_bad;
+      m_drop_free  <= s_end_valid & ~s_end_parked;
     end
   end
 
@@ -105,6 +133,9 @@ module dn_rxp_window #(
     m_drop_pid  <= s_end_pid;
     m_drop_kind <= s_end_drop;
   end
+
+  assign verdict_checked = checked_reg[verdict_pid[ENTRY_W-1:0]];
+  assign verdict_bad     = checked_reg[verdict_pid[ENTRY_W-1:0]] & bad_reg[verdict_pid[ENTRY_W-1:0]];
 
   // ==========================================================================
   // Pick of a QP's oldest packet with its context
@@ -115,22 +146,42 @@ module dn_rxp_window #(
   reg                read_valid_reg;
   reg  [ENTRY_W-1:0] read_entry_reg;
   reg                read_next_reg;
+  reg                read_checked_reg;
+  reg                read_bad_reg;
   wire               pick_fire = m_pick_valid & m_pick_ready;
   wire               pick_room = ~read_valid_reg & (~m_pick_valid | pick_fire);
-  wire [ENTRIES-1:0] pick_request = valid_reg & head_reg & ready_reg;
-  wire               pick_found;
-  wire [ENTRY_W-1:0] pick_entry;
+  wire [ENTRIES-1:0] pick_ready_head = valid_reg & head_reg & ready_reg;
+  wire               checked_found;
+  wire [ENTRY_W-1:0] checked_entry;
+  wire               early_found;
+  wire [ENTRY_W-1:0] early_entry;
+  wire               pick_found = checked_found | early_found;
+  wire [ENTRY_W-1:0] pick_entry = checked_found ? checked_entry : early_entry;
   wire               pick = pick_found & pick_room;
 
+  // Checked packets go first. A response may also leave before its frame
+  // end, because the commit stage changes no state for it and holds it until
+  // the end is checked. Requests wait for the check.
   dn_rxp_arb #(
       .N(ENTRIES)
   ) u_pick_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (pick_request),
-      .advance    (pick),
-      .grant_index(pick_entry),
-      .grant_valid(pick_found)
+      .request    (pick_ready_head & checked_reg),
+      .advance    (pick & checked_found),
+      .grant_index(checked_entry),
+      .grant_valid(checked_found)
+  );
+
+  dn_rxp_arb #(
+      .N(ENTRIES)
+  ) u_early_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (pick_ready_head & response_reg & ~checked_reg),
+      .advance    (pick & ~checked_found),
+      .grant_index(early_entry),
+      .grant_valid(early_found)
   );
 
   // A pick that empties the list in the cycle of an insert to it leaves the
@@ -170,6 +221,8 @@ module dn_rxp_window #(
     if (pick) begin
       read_entry_reg <= pick_entry;
       read_next_reg  <= pick_has_next;
+      read_checked_reg <= checked_reg[pick_entry];
+      read_bad_reg     <= checked_reg[pick_entry] & bad_reg[pick_entry];
     end
   end
 
@@ -248,7 +301,7 @@ module dn_rxp_window #(
   // ==========================================================================
   // Entry records
   // ==========================================================================
-  wire [INFO_W-1:0] info_record = {s_end_qpn, s_end_response, s_end_refused};
+  wire [INFO_W-1:0] info_record = {s_start_qpn, s_start_response, s_start_refused};
   wire [INFO_W-1:0] info_read;
   wire [CTX_W-1:0] ctx_read;
 
@@ -294,6 +347,8 @@ module dn_rxp_window #(
   always @(posedge clk) begin
     if (read_valid_reg) begin
       m_pick_pid <= read_entry_reg;
+      m_pick_checked <= read_checked_reg;
+      m_pick_bad     <= read_bad_reg;
       {m_pick_qpn, m_pick_response, m_pick_refused} <= info_read;
       {m_pick_status, m_pick_state, m_pick_cslot, m_pick_pmtu, m_pick_flags, m_pick_srqn,
        m_pick_min_rnr} <= ctx_read;
@@ -311,6 +366,7 @@ module dn_rxp_window #(
   wire [ENTRIES-1:0] load_onehot = lookup_load ? (entry_one << lookup_entry) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] answer_onehot = s_rctx_rsp_valid ? (entry_one << answer_entry) :
                                                         {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] verdict_onehot = verdict ? (entry_one << verdict_entry) : {ENTRIES{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -320,6 +376,7 @@ module dn_rxp_window #(
       next_valid_reg <= {ENTRIES{1'b0}};
       pending_reg    <= {ENTRIES{1'b0}};
       ready_reg      <= {ENTRIES{1'b0}};
+      checked_reg    <= {ENTRIES{1'b0}};
     end else begin
       valid_reg <= (valid_reg & ~pick_onehot) | insert_onehot;
       head_reg <= (head_reg & ~pick_onehot) | promote_onehot |
@@ -329,12 +386,17 @@ module dn_rxp_window #(
       pending_reg <= (pending_reg & ~load_onehot) | insert_onehot |
           (answer_retry ? answer_onehot : {ENTRIES{1'b0}});
       ready_reg <= (ready_reg & ~insert_onehot) | (answer_retry ? {ENTRIES{1'b0}} : answer_onehot);
+      checked_reg <= (checked_reg & ~insert_onehot) | verdict_onehot;
     end
   end
 
   always @(posedge clk) begin
     if (insert) begin
-      qpn_reg[insert_entry] <= s_end_qpn;
+      qpn_reg[insert_entry]      <= s_start_qpn;
+      response_reg[insert_entry] <= s_start_response;
+    end
+    if (verdict) begin
+      bad_reg[verdict_entry] <= end_bad;
     end
   end
 

@@ -754,8 +754,8 @@ module tb;
         end
         intake_next++;
       end
-      if (u_dut.u_window.insert && u_dut.u_window.s_end_refused) begin
-        refused[pid_frame[u_dut.u_window.s_end_pid]] = 1;
+      if (u_dut.u_window.insert && u_dut.u_window.s_start_refused) begin
+        refused[pid_frame[u_dut.u_window.s_start_pid]] = 1;
       end
       if (u_dut.u_window.m_drop_valid) begin
         int number;
@@ -772,15 +772,24 @@ module tb;
         if (f.bad_icrc && u_dut.u_window.m_drop_kind != 3'd1 && !f.mac_error)
           fail($sformatf("frame %0d: bad ICRC not dropped for it", number));
       end
+      // A request reaches the decision only once its frame end is checked,
+      // and one that failed is freed there without a decision. A response
+      // may reach it earlier and is held in the response queue until then.
       if (u_dut.u_commit.decide_valid) begin
         int number;
+        bit bad;
         number = pid_frame[u_dut.u_commit.d_pid];
-        if (sent_frames[number].bad_icrc || sent_frames[number].mac_error)
-          fail($sformatf("frame %0d with a bad ICRC or MAC error reached commit", number));
-        if (u_dut.u_commit.d_over) refused_seen++;
-        model_commit(number, u_dut.u_commit.decide_took, u_dut.u_commit.queue_empty,
-                     rqpi_rsp_data[15:0]);
-        frame_done[number] = 1;
+        bad = sent_frames[number].bad_icrc || sent_frames[number].mac_error;
+        if (u_dut.u_commit.d_bad && !bad)
+          fail($sformatf("frame %0d with a good ICRC marked bad at commit", number));
+        if (bad && !u_dut.u_commit.d_bad && !u_dut.u_commit.d_response)
+          fail($sformatf("request frame %0d with a bad ICRC or MAC error reached commit", number));
+        if (!bad) begin
+          if (u_dut.u_commit.d_over) refused_seen++;
+          model_commit(number, u_dut.u_commit.decide_took, u_dut.u_commit.queue_empty,
+                       rqpi_rsp_data[15:0]);
+          frame_done[number] = 1;
+        end
       end
     end
   end
