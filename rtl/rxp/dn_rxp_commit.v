@@ -560,7 +560,7 @@ module dn_rxp_commit #(
   wire [  `DN_RXPKT_W-1:0] request_data;
 
   // A request whose frame failed its end checks is freed without a decision.
-  wire decide_checked = decide_valid & ~d_bad;
+  wire                     decide_checked = decide_valid & ~d_bad;
 
   dn_rxp_decide u_decide (
       .decide_valid  (decide_checked),

@@ -540,18 +540,18 @@ module dn_rxp_ingress #(
   end
 
   always @(posedge clk) begin
-    m_list_pid   <= first_beat ? alloc_cell : pid_reg;
-    m_list_cells <= list_now;
-    m_list_count <= cells_now;
-    m_link_cell  <= cell_reg;
-    m_link_next  <= alloc_cell;
-    m_desc_pid   <= alloc_cell;
+    m_list_pid       <= first_beat ? alloc_cell : pid_reg;
+    m_list_cells     <= list_now;
+    m_list_count     <= cells_now;
+    m_link_cell      <= cell_reg;
+    m_link_next      <= alloc_cell;
+    m_desc_pid       <= alloc_cell;
     m_start_pid      <= alloc_cell;
     m_start_qpn      <= dest_qpn[`DN_QPN_W-1:0];
     m_start_response <= opcode_response;
     m_start_refused  <= admit_refused;
-    m_desc_data  <= parsed_desc;
-    m_touch_data <= parsed_touch;
+    m_desc_data      <= parsed_desc;
+    m_touch_data     <= parsed_touch;
     if (admit_refused) begin
       m_desc_data[`DN_RXPKT_PAYLOAD_LEN] <= 13'd0;
     end

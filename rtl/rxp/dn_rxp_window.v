@@ -135,7 +135,7 @@ module dn_rxp_window #(
   end
 
   assign verdict_checked = checked_reg[verdict_pid[ENTRY_W-1:0]];
-  assign verdict_bad     = checked_reg[verdict_pid[ENTRY_W-1:0]] & bad_reg[verdict_pid[ENTRY_W-1:0]];
+  assign verdict_bad = checked_reg[verdict_pid[ENTRY_W-1:0]] & bad_reg[verdict_pid[ENTRY_W-1:0]];
 
   // ==========================================================================
   // Pick of a QP's oldest packet with its context
@@ -219,8 +219,8 @@ module dn_rxp_window #(
 
   always @(posedge clk) begin
     if (pick) begin
-      read_entry_reg <= pick_entry;
-      read_next_reg  <= pick_has_next;
+      read_entry_reg   <= pick_entry;
+      read_next_reg    <= pick_has_next;
       read_checked_reg <= checked_reg[pick_entry];
       read_bad_reg     <= checked_reg[pick_entry] & bad_reg[pick_entry];
     end
@@ -348,7 +348,7 @@ module dn_rxp_window #(
     if (read_valid_reg) begin
       m_pick_pid <= read_entry_reg;
       m_pick_checked <= read_checked_reg;
-      m_pick_bad     <= read_bad_reg;
+      m_pick_bad <= read_bad_reg;
       {m_pick_qpn, m_pick_response, m_pick_refused} <= info_read;
       {m_pick_status, m_pick_state, m_pick_cslot, m_pick_pmtu, m_pick_flags, m_pick_srqn,
        m_pick_min_rnr} <= ctx_read;
