@@ -97,16 +97,28 @@ is kept true: a listed test that passes fails ``make test``.
        translations cached, while a third receives SENDs of 16 to 64 KB from
        B through cold receive WQEs (seed 1). From a response's first beat at
        A's receive port to the host write of its last payload byte, the
-       longest wait is 150 cycles and the median 120, and 20 of the 26
+       longest wait is 140 cycles and the median 108, and 10 of the 26
        responses exceed the 108 cycles of the specification, section 10.4.
-       Placement's part, from the event stage's take to the release of the
-       packet, is at most 113 cycles and 71 at the median. The rest is the
-       frame itself, whose 33 beats take about 54 cycles at line rate before
-       the ICRC lets the response reach the event stage. The terms of the
-       microarchitecture, section 10.3, were measured on 64-byte responses,
-       and a 4,096-byte response's 32 host write beats take 32 cycles more.
-       Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
-       No change to the order of placement's issue was tried.
+       The frame's 33 beats and the 7 cycles from its last beat to the event
+       stage take 40 of these, and the rest is placement's. It takes about 30
+       cycles from the event stage to the response's first RX row read and
+       32 to read its rows, and up to 71 and 60 while the responder places
+       the SENDs on the same host write channel. Seed 2 (one QP at PMTU
+       2,048) places every response within 77 cycles.
+   * - Cached READ responses of the sweep placed after 108 cycles
+     - ``top_read_cached_sweep-1``, ``top_read_cached_sweep-3``
+     - ``over the bound of 108``,
+       ``top_read_cached_sweep: 0 mismatches``
+     - The sweep of the same case as above (specification, section 10.4)
+       places some responses after the bound. Seed 1 (four QPs at PMTU
+       4,096, READs alone) places 47 responses with a longest wait of 109
+       cycles, a median of 105 and 15 over 108. Seed 3 (three QPs at PMTU
+       4,096 beside SENDs through cold receive WQEs) places 35 with a
+       longest wait of 156, a median of 109 and 19 over 108. Each response
+       reaches reliability's event stage 7 cycles after its last beat, so
+       the excess is in placement, as in ``top_read_cached_wait`` seed 1.
+       Seeds 2 and 4 (PMTU 2,048 and 1,024) place every response within the
+       bound.
 
 2. Open cases
 =============
@@ -347,10 +359,10 @@ The faults and gaps known in the design are listed in the following table.
        * the DMA engine, -196 ps, ``s_ctxwr_valid`` to ``s_ctxwr_ready``
        * the completion engine, -153 ps, ``s_rcpl_valid`` to
          ``s_rsperr_ready``
-       * the receive parser, -144 ps, ``s_rxrd_resp_data`` to
-         ``s_rxrd_rel_ready``
        * the payload buffer, -108 ps, ``s_prow_valid`` to ``s_pbrd_ready``
        * the key cache, -107 ps, ``s_lkey_valid`` to ``s_lkey_ready``
+       * the receive parser, -103 ps, ``s_rxrd_rel_data`` to
+         ``s_rxrd_resp_ready``
        * the doorbell unit, -99 ps, ``s_dbell_data`` to ``s_dbell_ready``
        * requester reliability, -85 ps, ``s_dynfill_valid`` to
          ``s_rxrsp_ready``

@@ -783,8 +783,15 @@ above keeps for a QP that is not itself over its share.
 ======================================  ========  ============================================
 Term                                    Cycles    Derivation
 ======================================  ========  ============================================
-Receive path to the event stage         17        Parse, ICRC, RX buffer write and commit,
-                                                  17 for every response of
+Frame beats                             1 to 33   One beat a cycle from the first beat to the
+                                                  last, 33 for a 4,096-byte response
+Receive path to the event stage         7 to 13   From the last beat, the ICRC check and the
+                                                  commit stage's response queue. At most 7
+                                                  for the 4,096-byte responses of
+                                                  ``top_read_cached_wait``, whose lookup and
+                                                  commit overlap the frame, 9 or 10 for its
+                                                  responses of four or five beats, and 13
+                                                  for every single-beat response of
                                                   ``top_read64_burst``
 Event stage                             2         One event every two cycles
 Placement with the lkey and             89        At least 41 through the stages of this
@@ -1777,8 +1784,10 @@ rkey touch of a WRITE, READ or atomic request leaves the intake in the next
 cycle, whether the frame is stored, refused or dropped (section 9.4). The
 frame's admission is decided on that beat from the free-cell count of the cell
 allocator and the frame's length in cells. The ICRC is computed over every
-RoCEv2 frame that is admitted or refused, and the frame's record waits for its
-result before the park list sees it.
+RoCEv2 frame that is admitted or refused. A stored frame is parked at its first
+beat, so its context lookup overlaps the rest of the frame, and its frame end
+marks the parked packet checked once the ICRC result is known, five cycles
+after the last beat.
 
 18.1 Admission
 --------------
@@ -1810,8 +1819,10 @@ the RNR NAK of rule R22 and answers a refused duplicate as usual.
 The buffer holds 256 cells of 512 bytes in two single-port banks of
 128-byte rows. Row *r* of a frame is in bank *r* mod 2 at the address formed
 by the frame's cell for that row and bit 1 of *r*. The intake writes a row
-through a one-row hold register, and the two readers (responder and
-reliability) take turns on one read a cycle. A hold register that met a read
+through a one-row hold register, and the two readers share one read a cycle.
+Reliability's reads go first, because they place READ responses under a
+latency bound, and they are never more than the response rows that arrive.
+The responder takes the other cycles. A hold register that met a read
 on its bank writes on the next cycle, because reads to that bank are refused
 for one cycle, so the intake never waits two cycles in a row for a row. A
 frame's cell list (up to 10 cells) is written in one entry of the
@@ -1876,7 +1887,8 @@ of cells held by WRITEs from 46 to 36.
 --------------
 
 The park list (``dn_rxp_window``) holds every stored or refused packet from
-its frame end to its commit. Its 256 entries are named by the packet's first
+its first beat to its commit. A frame whose QPN is out of range is not parked
+and is dropped at its frame end. Its 256 entries are named by the packet's first
 RX cell, so the cell allocator serves as its free list and a packet always
 finds its entry free. The entries of one QP form a list in arrival order,
 linked through a successor RAM, and each entry keeps the flags listed in the
@@ -1891,21 +1903,26 @@ Tail        The packet is the newest parked packet of its QP
 Next        The entry's successor pointer has been written
 Pending     The context lookup is still to be issued
 Ready       The context answer has arrived
+Checked     The frame end has been checked
+Bad         The frame end failed (ICRC, MAC error or length)
 ==========  ===========================================================
 
-A frame end finds its QP's tail by comparing its QPN with the QPN of every
+A first beat finds its QP's tail by comparing its QPN with the QPN of every
 tail entry in one cycle, and writes its entry number into the tail's successor
 pointer. A packet that finds no tail is the head of its QP. The QPN and the
-response and refused marks are written to a record RAM at the frame end, and
+response and refused marks are written to a record RAM at the first beat, and
 the status, state, slot, MTU, flags, SRQN and RNR delay of the context answer
 to a second RAM when the answer arrives. A ``RETRY`` answer sets Pending
 again.
 
 Lookups are issued round robin over the pending entries, one a cycle, with the
-entry number as the tag. Picks go round robin over the entries that are both
-head and ready. Both choices are made by a two-level arbiter
-(``dn_rxp_arb``), round robin over 16 groups of 16 entries and within each
-group, so that no arbitration spans all 256 entries in one carry chain.
+entry number as the tag. Picks go round robin over the entries that are head,
+ready and checked. When there is none, a response that is head and ready is
+picked before its frame end, because the commit stage changes no state for a
+response. A request is never picked before its frame end. Each choice is made
+by a two-level arbiter (``dn_rxp_arb``), round robin over 16 groups of 16
+entries and within each group, so that no arbitration spans all 256 entries in
+one carry chain.
 
 A pick reads the two record RAMs and the successor pointer, and the packet
 reaches the commit stage from a register two cycles later, so the list makes
@@ -1913,3 +1930,16 @@ one pick every two cycles, the commit stage's own rate. The successor becomes
 the head in the cycle after the pick, once its pointer has been read. A pick
 that takes a QP's last entry in the cycle of a new arrival of that QP makes
 the new entry the head.
+
+A bad packet is counted at its frame end and leaves the list in its turn. Its
+context lookup has changed nothing but the contents of the context cache, and
+its short pin is released when its cells are freed. The commit stage frees a
+bad request without a decision, so it changes no QP state. Every response goes into the commit stage's response queue of seven
+entries, which holds its head until the head's frame end is checked. A good
+response of a QP in RTR or RTS then goes to reliability, and any other is
+freed there and, when its frame was good, counted in ``RX_QP_DROP``. No cell of
+a packet is freed before its frame end, because the intake may still be
+writing it. A head picked after its frame end carries the result, and one
+picked earlier reads it from the park list one cycle after reaching the head.
+The time from a response's last beat to reliability's event stage is a term of
+the wait in section 10.3.
