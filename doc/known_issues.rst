@@ -454,12 +454,6 @@ The faults and gaps known in the design are listed in the following table.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.
-   * - OP of a send CQE for an unknown OP
-     - The scheduler and reliability carry four bits of ``OP``, so the CQE
-       of a WQE with an unknown ``OP`` above 15 (0x33, for example) names
-       only its low four bits, where specification, section 5.4 asks for
-       the WQE's ``OP``. The status is 2 as required. ``top_wqe_checks``
-       does not compare the opcode of those CQEs.
    * - Piece check failing after a WQE's first packet
      - The whole-WQE check passes before the first packet, so a piece check
        of a later packet fails only when the region was changed or

@@ -341,7 +341,7 @@ module dn_rel_chk (
   // or is dropped, so no credit comes without a range that owes it.
   int credit_owed_reg[int];
 
-  wire [3:0] range_op = s_wpsn_data[`DN_WPSN_OP];
+  wire [`DN_WOP_W-1:0] range_op = s_wpsn_data[`DN_WPSN_OP];
   wire range_read = (range_op == `DN_WOP_READ) || (range_op == `DN_WOP_CMP_SWAP) ||
                     (range_op == `DN_WOP_FETCH_ADD);
   wire credit = rcmd_take && rcmd_kind == `DN_RCMDK_CREDIT;

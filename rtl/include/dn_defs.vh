@@ -197,15 +197,15 @@
 `define DN_SGE_LKEY         127:96
 
 // work request opcodes
-`define DN_WOP_W            4
-`define DN_WOP_SEND         4'd0
-`define DN_WOP_SEND_IMM     4'd1
-`define DN_WOP_WRITE        4'd2
-`define DN_WOP_WRITE_IMM    4'd3
-`define DN_WOP_READ         4'd4
-`define DN_WOP_CMP_SWAP     4'd5
-`define DN_WOP_FETCH_ADD    4'd6
-`define DN_WOP_MAX          4'd6
+`define DN_WOP_W            8
+`define DN_WOP_SEND         8'd0
+`define DN_WOP_SEND_IMM     8'd1
+`define DN_WOP_WRITE        8'd2
+`define DN_WOP_WRITE_IMM    8'd3
+`define DN_WOP_READ         8'd4
+`define DN_WOP_CMP_SWAP     8'd5
+`define DN_WOP_FETCH_ADD    8'd6
+`define DN_WOP_MAX          8'd6
 
 // ============================================================================
 // Receive WQE, 64 bytes: four SGEs, a zero length ends the list
@@ -640,17 +640,17 @@
 `define DN_QPERR_CSLOT          24:14
 
 // new WQE, prefetcher to scheduler
-`define DN_WQEV_W               64
+`define DN_WQEV_W               68
 `define DN_WQEV_QPN             13:0
 `define DN_WQEV_CSLOT           24:14
 `define DN_WQEV_WSLOT           33:25
 `define DN_WQEV_INDEX           49:34
 `define DN_WQEV_FLUSHED         50
-`define DN_WQEV_OP              54:51
-`define DN_WQEV_FLAGS           57:55
-`define DN_WQEV_CLASS           61:58
-`define DN_WQEV_STALE           62
-`define DN_WQEV_RGEN            63
+`define DN_WQEV_OP              58:51
+`define DN_WQEV_FLAGS           61:59
+`define DN_WQEV_CLASS           65:62
+`define DN_WQEV_STALE           66
+`define DN_WQEV_RGEN            67
 
 // WQE slot free, scheduler to prefetcher
 `define DN_WFREE_W              52
@@ -868,14 +868,14 @@
 `define DN_WPSN_INDEX           49:34
 `define DN_WPSN_FIRST_PSN       73:50
 `define DN_WPSN_LAST_PSN        97:74
-`define DN_WPSN_OP              101:98
-`define DN_WPSN_SIGNALED        102
-`define DN_WPSN_FLUSHED         103
-`define DN_WPSN_ERROR           111:104
-`define DN_WPSN_RETRY_CNT       114:112
-`define DN_WPSN_RGEN            115
-`define DN_WPSN_RNR_RETRY       118:116
-`define DN_WPSN_TIMEOUT         124:120
+`define DN_WPSN_OP              105:98
+`define DN_WPSN_SIGNALED        106
+`define DN_WPSN_FLUSHED         107
+`define DN_WPSN_ERROR           115:108
+`define DN_WPSN_RETRY_CNT       118:116
+`define DN_WPSN_RGEN            119
+`define DN_WPSN_RNR_RETRY       122:120
+`define DN_WPSN_TIMEOUT         127:123
 `define DN_WPSN_SCQN            137:128
 `define DN_WPSN_PMTU            142:140
 `define DN_WPSN_MSG_LEN         175:144
@@ -1011,7 +1011,7 @@
 // -----------------------------------------------------------------------------
 // Requester reliability: retire requests from the event stage
 // -----------------------------------------------------------------------------
-`define DN_RELREQ_W             197
+`define DN_RELREQ_W             201
 `define DN_RELREQ_APPEND        0
 `define DN_RELREQ_CSLOT         11:1
 `define DN_RELREQ_UNA           35:12
@@ -1026,17 +1026,17 @@
 `define DN_RELREQ_INDEX         74:59
 `define DN_RELREQ_FIRST         98:75
 `define DN_RELREQ_LAST          122:99
-`define DN_RELREQ_OP            126:123
-`define DN_RELREQ_SIGNALED      127
-`define DN_RELREQ_FLUSHED       128
-`define DN_RELREQ_ERROR         136:129
-`define DN_RELREQ_LENGTH        168:137
-`define DN_RELREQ_QPN           182:169
-`define DN_RELREQ_SCQN          192:183
-`define DN_RELREQ_RELEASE       193
-`define DN_RELREQ_REFETCH       194
-`define DN_RELREQ_EMPTY         195
-`define DN_RELREQ_RGEN          196
+`define DN_RELREQ_OP            130:123
+`define DN_RELREQ_SIGNALED      131
+`define DN_RELREQ_FLUSHED       132
+`define DN_RELREQ_ERROR         140:133
+`define DN_RELREQ_LENGTH        172:141
+`define DN_RELREQ_QPN           186:173
+`define DN_RELREQ_SCQN          196:187
+`define DN_RELREQ_RELEASE       197
+`define DN_RELREQ_REFETCH       198
+`define DN_RELREQ_EMPTY         199
+`define DN_RELREQ_RGEN          200
 
 // -----------------------------------------------------------------------------
 // Requester reliability: event kinds, flags and the event stage's QP word

@@ -481,7 +481,7 @@ module dn_rel (
   // ==========================================================================
   // A READ's or atomic's lkey is checked once as its PSN range arrives, so
   // the key cache has loaded it before the first response needs it.
-  wire [3:0] touch_op = s_wpsn_data[`DN_WPSN_OP];
+  wire [`DN_WOP_W-1:0] touch_op = s_wpsn_data[`DN_WPSN_OP];
   wire touch_valid = s_wpsn_valid & s_wpsn_ready & ~s_wpsn_data[`DN_WPSN_FLUSHED] &
                      (s_wpsn_data[`DN_WPSN_ERROR] == 8'd0) &
                      ((touch_op == `DN_WOP_READ) | (touch_op == `DN_WOP_CMP_SWAP) |

@@ -75,7 +75,7 @@ module dn_rel_retire (
   localparam W_FIRST = 16;
   localparam W_LAST = W_FIRST + PW;
   localparam W_OP = W_LAST + PW;
-  localparam W_SIGNALED = W_OP + 4;
+  localparam W_SIGNALED = W_OP + `DN_WOP_W;
   localparam W_FLUSHED = W_SIGNALED + 1;
   localparam W_ERROR = W_FLUSHED + 1;
   localparam W_LENGTH = W_ERROR + 8;
@@ -95,7 +95,7 @@ module dn_rel_retire (
   endfunction
 
   function is_read_op;
-    input [3:0] op;
+    input [`DN_WOP_W-1:0] op;
     begin
       is_read_op = (op == `DN_WOP_READ) | (op == `DN_WOP_CMP_SWAP) | (op == `DN_WOP_FETCH_ADD);
     end
@@ -276,7 +276,7 @@ module dn_rel_retire (
   wire [W_W-1:0] record = s_bypass_reg ? s_record_reg : w_rdata;
   wire [WW-1:0] record_next = s_link_bypass_reg ? s_req_reg[`DN_RELREQ_WSLOT] : n_rdata;
   wire [PW-1:0] rec_last = record[W_LAST+:PW];
-  wire [3:0] rec_op = record[W_OP+:4];
+  wire [`DN_WOP_W-1:0] rec_op = record[W_OP+:`DN_WOP_W];
   wire rec_signaled = record[W_SIGNALED];
   wire rec_flushed = record[W_FLUSHED];
   wire [7:0] rec_error = record[W_ERROR+:8];
@@ -432,7 +432,7 @@ module dn_rel_retire (
     hold_cpl                     = {`DN_CPL_W{1'b0}};
     hold_cpl[`DN_CPL_QPN]        = s_list[L_QPN+:`DN_QPN_W];
     hold_cpl[`DN_CPL_CQN]        = s_list[L_SCQN+:`DN_CQN_W];
-    hold_cpl[`DN_CPL_OPCODE]     = {4'd0, rec_op};
+    hold_cpl[`DN_CPL_OPCODE]     = rec_op;
     hold_cpl[`DN_CPL_STATUS]     = step_status;
     hold_cpl[`DN_CPL_INDEX]      = record[W_INDEX+:16];
     hold_cpl[`DN_CPL_FLAGS]      = 8'd1 << `DN_CQEF_SEND;

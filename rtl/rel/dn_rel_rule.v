@@ -175,7 +175,7 @@ module dn_rel_rule (
   wire ev_nak = ev_rsp & ev_is_ack & (ev_syndrome == `DN_AETH_NAK);
   wire [PW-1:0] psn_plus = ev_psn + {{(PW - 1) {1'b0}}, 1'b1};
 
-  wire [3:0] wpsn_op = ev_wpsn_reg[`DN_WPSN_OP];
+  wire [`DN_WOP_W-1:0] wpsn_op = ev_wpsn_reg[`DN_WPSN_OP];
   wire [PW-1:0] wpsn_first = ev_wpsn_reg[`DN_WPSN_FIRST_PSN];
   wire [PW-1:0] wpsn_last = ev_wpsn_reg[`DN_WPSN_LAST_PSN];
   wire [WW-1:0] wpsn_slot = ev_wpsn_reg[`DN_WPSN_WSLOT];

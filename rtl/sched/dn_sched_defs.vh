@@ -53,12 +53,13 @@
 // Per-WQE-slot records
 // ============================================================================
 // information written when the WQE arrives
-`define DN_SW_W                 38
+`define DN_SW_W                 42
 `define DN_SW_QPN               13:0
 `define DN_SW_INDEX             29:14
-`define DN_SW_OP                33:30
-`define DN_SW_FLAGS             36:34
-`define DN_SW_FLUSHED           37
+`define DN_SW_OP                37:30
+`define DN_SW_FLAGS             40:38
+`define DN_SW_FLAGS_LOW         38
+`define DN_SW_FLUSHED           41
 
 // PSN range, written when the first packet is staged
 `define DN_SP_W                 49

@@ -51,15 +51,15 @@ module dn_sched_plan #(
   // ==========================================================================
   // Stage 1, inputs
   // ==========================================================================
-  reg              s1_valid_reg;
-  reg [ CTX_W-1:0] s1_ctx_reg;
-  reg [      31:0] s1_offset_reg;
-  reg [       2:0] s1_pmtu_reg;
-  reg [       7:0] s1_op_reg;
-  reg              s1_many_reg;
-  reg [      63:0] s1_addr_reg  [0:PIECES-1];
-  reg [      31:0] s1_len_reg   [0:PIECES-1];
-  reg [      31:0] s1_key_reg   [0:PIECES-1];
+  reg                 s1_valid_reg;
+  reg [    CTX_W-1:0] s1_ctx_reg;
+  reg [         31:0] s1_offset_reg;
+  reg [          2:0] s1_pmtu_reg;
+  reg [`DN_WOP_W-1:0] s1_op_reg;
+  reg                 s1_many_reg;
+  reg [         63:0] s1_addr_reg  [0:PIECES-1];
+  reg [         31:0] s1_len_reg   [0:PIECES-1];
+  reg [         31:0] s1_key_reg   [0:PIECES-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -85,26 +85,25 @@ module dn_sched_plan #(
   end
 
   // OP decode over all eight bits
-  wire s1_send  = (s1_op_reg == {4'd0, `DN_WOP_SEND}) || (s1_op_reg == {4'd0, `DN_WOP_SEND_IMM});
-  wire s1_write = (s1_op_reg == {4'd0, `DN_WOP_WRITE}) || (s1_op_reg == {4'd0, `DN_WOP_WRITE_IMM});
-  wire s1_read  = (s1_op_reg == {4'd0, `DN_WOP_READ});
-  wire s1_atom  = (s1_op_reg == {4'd0, `DN_WOP_CMP_SWAP}) ||
-                  (s1_op_reg == {4'd0, `DN_WOP_FETCH_ADD});
+  wire s1_send  = (s1_op_reg == `DN_WOP_SEND) || (s1_op_reg == `DN_WOP_SEND_IMM);
+  wire s1_write = (s1_op_reg == `DN_WOP_WRITE) || (s1_op_reg == `DN_WOP_WRITE_IMM);
+  wire s1_read  = (s1_op_reg == `DN_WOP_READ);
+  wire s1_atom  = (s1_op_reg == `DN_WOP_CMP_SWAP) || (s1_op_reg == `DN_WOP_FETCH_ADD);
 
   // ==========================================================================
   // Stage 2, SGE starts and message length
   // ==========================================================================
-  reg              s2_valid_reg;
-  reg [ CTX_W-1:0] s2_ctx_reg;
-  reg [      31:0] s2_offset_reg;
-  reg [       3:0] s2_shift_reg;
-  reg [       3:0] s2_op_reg;
-  reg              s2_fetch_reg;
-  reg              s2_bad_op_reg;
-  reg [      31:0] s2_start_reg [0:PIECES];
-  reg [      63:0] s2_addr_reg  [0:PIECES-1];
-  reg [      31:0] s2_len_reg   [0:PIECES-1];
-  reg [      31:0] s2_key_reg   [0:PIECES-1];
+  reg                 s2_valid_reg;
+  reg [    CTX_W-1:0] s2_ctx_reg;
+  reg [         31:0] s2_offset_reg;
+  reg [          3:0] s2_shift_reg;
+  reg [`DN_WOP_W-1:0] s2_op_reg;
+  reg                 s2_fetch_reg;
+  reg                 s2_bad_op_reg;
+  reg [         31:0] s2_start_reg [0:PIECES];
+  reg [         63:0] s2_addr_reg  [0:PIECES-1];
+  reg [         31:0] s2_len_reg   [0:PIECES-1];
+  reg [         31:0] s2_key_reg   [0:PIECES-1];
 
   wire [31:0] sum01 = s1_len_reg[0] + s1_len_reg[1];
 
@@ -120,7 +119,7 @@ module dn_sched_plan #(
     s2_ctx_reg      <= s1_ctx_reg;
     s2_offset_reg   <= s1_offset_reg;
     s2_shift_reg    <= {1'b0, s1_pmtu_reg} + 4'd7;
-    s2_op_reg       <= s1_op_reg[3:0];
+    s2_op_reg       <= s1_op_reg;
     s2_fetch_reg    <= s1_read || s1_atom;
     s2_bad_op_reg   <= s1_many_reg || !(s1_send || s1_write || s1_read || (s1_atom && `DN_ATOMIC_EN));
     s2_start_reg[0] <= 32'd0;
@@ -140,24 +139,24 @@ module dn_sched_plan #(
   // ==========================================================================
   // Stage 3, this packet's window
   // ==========================================================================
-  reg              s3_valid_reg;
-  reg [ CTX_W-1:0] s3_ctx_reg;
-  reg [      31:0] s3_offset_reg;
-  reg [       3:0] s3_shift_reg;
-  reg [       3:0] s3_op_reg;
-  reg              s3_fetch_reg;
-  reg              s3_bad_op_reg;
-  reg              s3_skip_reg;
-  reg              s3_whole_reg;
-  reg [      31:0] s3_remaining_reg;
-  reg [      31:0] s3_end_reg;
-  reg [      12:0] s3_pay_reg;
-  reg              s3_last_reg;
-  reg [      31:0] s3_span_total_reg;
-  reg [      31:0] s3_start_reg [0:PIECES];
-  reg [      63:0] s3_addr_reg  [0:PIECES-1];
-  reg [      31:0] s3_len_reg   [0:PIECES-1];
-  reg [      31:0] s3_key_reg   [0:PIECES-1];
+  reg                 s3_valid_reg;
+  reg [    CTX_W-1:0] s3_ctx_reg;
+  reg [         31:0] s3_offset_reg;
+  reg [          3:0] s3_shift_reg;
+  reg [`DN_WOP_W-1:0] s3_op_reg;
+  reg                 s3_fetch_reg;
+  reg                 s3_bad_op_reg;
+  reg                 s3_skip_reg;
+  reg                 s3_whole_reg;
+  reg [         31:0] s3_remaining_reg;
+  reg [         31:0] s3_end_reg;
+  reg [         12:0] s3_pay_reg;
+  reg                 s3_last_reg;
+  reg [         31:0] s3_span_total_reg;
+  reg [         31:0] s3_start_reg [0:PIECES];
+  reg [         63:0] s3_addr_reg  [0:PIECES-1];
+  reg [         31:0] s3_len_reg   [0:PIECES-1];
+  reg [         31:0] s3_key_reg   [0:PIECES-1];
 
   wire [31:0] s2_mtu = 32'd1 << s2_shift_reg;
   wire [31:0] s2_remaining = s2_total - s2_offset_reg;
@@ -202,28 +201,28 @@ module dn_sched_plan #(
   // ==========================================================================
   // Stage 4, overlap of the window with each SGE
   // ==========================================================================
-  reg              s4_valid_reg;
-  reg [ CTX_W-1:0] s4_ctx_reg;
-  reg [      31:0] s4_offset_reg;
-  reg [       3:0] s4_op_reg;
-  reg              s4_fetch_reg;
-  reg              s4_bad_op_reg;
-  reg              s4_skip_reg;
-  reg              s4_whole_reg;
-  reg [      12:0] s4_pay_reg;
-  reg              s4_last_reg;
-  reg [      31:0] s4_total_reg;
-  reg [      31:0] s4_span_left_reg;
-  reg [      31:0] s4_span_total_reg;
-  reg [PIECES-1:0] s4_use_reg;
-  reg [      31:0] s4_from_reg  [0:PIECES-1];
-  reg [      31:0] s4_to_reg    [0:PIECES-1];
-  reg [      31:0] s4_base_reg  [0:PIECES-1];
-  reg [      63:0] s4_addr_reg  [0:PIECES-1];
-  reg [      31:0] s4_len_reg   [0:PIECES-1];
-  reg [      31:0] s4_key_reg   [0:PIECES-1];
-  reg [      31:0] from_pos     [0:PIECES-1];
-  reg [      31:0] to_pos       [0:PIECES-1];
+  reg                 s4_valid_reg;
+  reg [    CTX_W-1:0] s4_ctx_reg;
+  reg [         31:0] s4_offset_reg;
+  reg [`DN_WOP_W-1:0] s4_op_reg;
+  reg                 s4_fetch_reg;
+  reg                 s4_bad_op_reg;
+  reg                 s4_skip_reg;
+  reg                 s4_whole_reg;
+  reg [         12:0] s4_pay_reg;
+  reg                 s4_last_reg;
+  reg [         31:0] s4_total_reg;
+  reg [         31:0] s4_span_left_reg;
+  reg [         31:0] s4_span_total_reg;
+  reg [   PIECES-1:0] s4_use_reg;
+  reg [         31:0] s4_from_reg  [0:PIECES-1];
+  reg [         31:0] s4_to_reg    [0:PIECES-1];
+  reg [         31:0] s4_base_reg  [0:PIECES-1];
+  reg [         63:0] s4_addr_reg  [0:PIECES-1];
+  reg [         31:0] s4_len_reg   [0:PIECES-1];
+  reg [         31:0] s4_key_reg   [0:PIECES-1];
+  reg [         31:0] from_pos     [0:PIECES-1];
+  reg [         31:0] to_pos       [0:PIECES-1];
 
   // Spans are PSN counts, so only their low bits are kept.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -272,25 +271,25 @@ module dn_sched_plan #(
   // ==========================================================================
   // Stage 5, piece lengths and offsets into their SGEs
   // ==========================================================================
-  reg              s5_valid_reg;
-  reg [ CTX_W-1:0] s5_ctx_reg;
-  reg [      31:0] s5_offset_reg;
-  reg [       3:0] s5_op_reg;
-  reg              s5_fetch_reg;
-  reg              s5_bad_op_reg;
-  reg              s5_skip_reg;
-  reg              s5_whole_reg;
-  reg [      12:0] s5_pay_reg;
-  reg              s5_last_reg;
-  reg [      31:0] s5_total_reg;
-  reg [      31:0] s5_span_left_reg;
-  reg [      31:0] s5_span_total_reg;
-  reg [PIECES-1:0] s5_use_reg;
-  reg [      12:0] s5_take_reg  [0:PIECES-1];
-  reg [      31:0] s5_into_reg  [0:PIECES-1];
-  reg [      63:0] s5_addr_reg  [0:PIECES-1];
-  reg [      31:0] s5_len_reg   [0:PIECES-1];
-  reg [      31:0] s5_key_reg   [0:PIECES-1];
+  reg                 s5_valid_reg;
+  reg [    CTX_W-1:0] s5_ctx_reg;
+  reg [         31:0] s5_offset_reg;
+  reg [`DN_WOP_W-1:0] s5_op_reg;
+  reg                 s5_fetch_reg;
+  reg                 s5_bad_op_reg;
+  reg                 s5_skip_reg;
+  reg                 s5_whole_reg;
+  reg [         12:0] s5_pay_reg;
+  reg                 s5_last_reg;
+  reg [         31:0] s5_total_reg;
+  reg [         31:0] s5_span_left_reg;
+  reg [         31:0] s5_span_total_reg;
+  reg [   PIECES-1:0] s5_use_reg;
+  reg [         12:0] s5_take_reg  [0:PIECES-1];
+  reg [         31:0] s5_into_reg  [0:PIECES-1];
+  reg [         63:0] s5_addr_reg  [0:PIECES-1];
+  reg [         31:0] s5_len_reg   [0:PIECES-1];
+  reg [         31:0] s5_key_reg   [0:PIECES-1];
   // A piece is never longer than the path MTU.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [      31:0] take_full    [0:PIECES-1];
@@ -343,14 +342,14 @@ module dn_sched_plan #(
   reg [13:0] piece_end;
   reg [ 6:0] row_cells;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ 5:0] row_pos;
-  reg [ 2:0] count;
+  reg [               5:0] row_pos;
+  reg [               2:0] count;
   reg [`DN_SPIECE_W*4-1:0] pieces;
-  reg [`DN_SPIECE_W-1:0] piece;
-  reg [7:0] opcode;
-  wire s5_send = (s5_op_reg == `DN_WOP_SEND) || (s5_op_reg == `DN_WOP_SEND_IMM);
-  wire s5_imm = (s5_op_reg == `DN_WOP_SEND_IMM) || (s5_op_reg == `DN_WOP_WRITE_IMM);
-  wire s5_first = (s5_offset_reg == 32'd0);
+  reg [  `DN_SPIECE_W-1:0] piece;
+  reg [               7:0] opcode;
+  wire                      s5_send = (s5_op_reg == `DN_WOP_SEND) || (s5_op_reg == `DN_WOP_SEND_IMM);
+  wire                      s5_imm = (s5_op_reg == `DN_WOP_SEND_IMM) || (s5_op_reg == `DN_WOP_WRITE_IMM);
+  wire                      s5_first = (s5_offset_reg == 32'd0);
 
   // Pieces are the SGEs that overlap the window, packed in SGE order, each
   // starting on the row after the previous piece's last row.

@@ -67,7 +67,10 @@ module dn_sched_qp_next (
     output reg                   pause_set
 );
 
-  localparam WQEV_CLASS_LOW = 58;
+  // classes 0 to 7 use the low three bits of the class field
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] wqev_class = op_wqev[`DN_WQEV_CLASS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [         31:0] rewind_offset;
   reg  [`DN_PSN_W-1:0] rewind_delta;
@@ -201,7 +204,7 @@ module dn_sched_qp_next (
           qp_next[`DN_SQ_TAIL]       = op_wslot;
           qp_next[`DN_SQ_LIST_VALID] = 1'b1;
           qp_next[`DN_SQ_QPN]        = op_wqev[`DN_WQEV_QPN];
-          qp_next[`DN_SQ_CLASS]      = op_wqev[WQEV_CLASS_LOW+:3];
+          qp_next[`DN_SQ_CLASS]      = wqev_class[2:0];
           next_write                 = qp[`DN_SQ_LIST_VALID];
           if (!qp[`DN_SQ_CUR_VALID]) begin
             qp_next[`DN_SQ_CUR]       = op_wslot;

@@ -175,7 +175,7 @@ module dn_sched_stage_ctx #(
   localparam N = CONTEXTS;
   localparam TRANS = 8;
   localparam LONG_WAIT = 24;
-  localparam FLAG_BASE = 34;
+  localparam FLAG_BASE = `DN_SW_FLAGS_LOW;
   localparam PIECE_W = `DN_SPIECE_W;
   localparam CELLS_W = `DN_PKT_MAX_CELLS * `DN_CELL_W;
   localparam [3:0] C_FREE = 4'd0;
@@ -199,7 +199,7 @@ module dn_sched_stage_ctx #(
   integer r;
 
   function is_fetch;
-    input [3:0] wop;
+    input [`DN_WOP_W-1:0] wop;
     begin
       is_fetch = (wop == `DN_WOP_READ) || (wop == `DN_WOP_CMP_SWAP) || (wop == `DN_WOP_FETCH_ADD);
     end
@@ -297,7 +297,7 @@ module dn_sched_stage_ctx #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_SQ_W-1:0] aq = qp_reg[answer_ctx];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] rsp_op = rsp_info[`DN_SW_OP];
+  wire [`DN_WOP_W-1:0] rsp_op = rsp_info[`DN_SW_OP];
   wire rsp_first_time = !rsp_first[`DN_SP_VALID];
   wire [4:0] aq_max_rd = (aq[`DN_SQ_MAX_RD] == 4'd0) ? 5'd1 : {1'b0, aq[`DN_SQ_MAX_RD]};
   wire credit_wait = rsp_first_time &&

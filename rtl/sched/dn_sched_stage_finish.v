@@ -159,14 +159,14 @@ module dn_sched_stage_finish #(
   localparam N = CONTEXTS;
   localparam TRANS = 8;
   localparam FRAME_EXTRA = 64;
-  localparam FLAG_BASE = 34;
+  localparam FLAG_BASE = `DN_SW_FLAGS_LOW;
   localparam CELLS_W = `DN_PKT_MAX_CELLS * `DN_CELL_W;
 
   integer i;
   integer p;
 
   function is_fetch;
-    input [3:0] wop;
+    input [`DN_WOP_W-1:0] wop;
     begin
       is_fetch = (wop == `DN_WOP_READ) || (wop == `DN_WOP_CMP_SWAP) || (wop == `DN_WOP_FETCH_ADD);
     end
@@ -360,7 +360,7 @@ module dn_sched_stage_finish #(
   wire [              `DN_SQ_W-1:0] fq = qp_at[fin_ctx_reg];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              `DN_SW_W-1:0] finfo = info_at[fin_ctx_reg];
-  wire [                       3:0] fop = finfo[`DN_SW_OP];
+  wire [             `DN_WOP_W-1:0] fop = finfo[`DN_SW_OP];
   wire                              fsend = (fop == `DN_WOP_SEND) || (fop == `DN_WOP_SEND_IMM);
   wire                              flast = last[fin_ctx_reg];
   wire [                      31:0] foffset = fq[`DN_SQ_OFFSET];

@@ -199,7 +199,7 @@ module dn_sched_stage_issue #(
   endfunction
 
   function is_fetch;
-    input [3:0] wop;
+    input [`DN_WOP_W-1:0] wop;
     begin
       is_fetch = (wop == `DN_WOP_READ) || (wop == `DN_WOP_CMP_SWAP) || (wop == `DN_WOP_FETCH_ADD);
     end

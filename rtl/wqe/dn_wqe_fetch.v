@@ -124,7 +124,7 @@ module dn_wqe_fetch #(
   reg [          2:0] fe_beats_reg      [      0:FETCHES-1];
   reg [          2:0] fe_landed_reg     [      0:FETCHES-1];
   reg [  WSLOT_W-1:0] fe_slot_reg       [0:FETCHES*BEATS-1];
-  reg [          3:0] fe_op_reg         [0:FETCHES*BEATS-1];
+  reg [`DN_WOP_W-1:0] fe_op_reg         [0:FETCHES*BEATS-1];
   reg [          2:0] fe_flags_reg      [0:FETCHES*BEATS-1];
 
   reg [  FETCH_W-1:0] fe_free_index;
@@ -342,7 +342,7 @@ module dn_wqe_fetch #(
   // the WQEs of one buffer leave the touch queue to other keys.
   localparam WINDOW_LOG = 16;
 
-  wire [3:0] land_op = land_data[3:0];
+  wire [`DN_WOP_W-1:0] land_op = land_data[`DN_WQE_OP];
   wire [7:0] land_sges = land_data[`DN_WQE_NUM_SGE];
   wire [63:0] land_va = land_data[`DN_WQE_SGE_BASE+:64];
   wire [31:0] land_length = land_data[`DN_WQE_SGE_BASE+64+:32];
@@ -547,7 +547,7 @@ module dn_wqe_fetch #(
     end
     if (land) begin
       fe_slot_reg[land_cell]  <= slot_pick;
-      fe_op_reg[land_cell]    <= land_data[3:0];
+      fe_op_reg[land_cell]    <= land_data[`DN_WQE_OP];
       fe_flags_reg[land_cell] <= land_data[`DN_WQEF_SOLICITED+8:8];
     end
   end

@@ -326,7 +326,7 @@ module tb;
         s_wqev_data[`DN_WQEV_CSLOT] <= 11'(p.qp);
         s_wqev_data[`DN_WQEV_WSLOT] <= 9'(p.wslot);
         s_wqev_data[`DN_WQEV_INDEX] <= 16'(w.index);
-        s_wqev_data[`DN_WQEV_OP]    <= 4'(w.op);
+        s_wqev_data[`DN_WQEV_OP]    <= 8'(w.op);
         s_wqev_data[`DN_WQEV_FLAGS] <= 3'(w.flags);
         s_wqev_data[`DN_WQEV_CLASS] <= 4'(qps[p.qp].cls);
       end

@@ -542,7 +542,7 @@ module tb;
           end
           qp[q].next_announce++;
           if (int'(ev[`DN_WQEV_CSLOT]) != qp[q].cslot) fail("announcement slot");
-          if (ev[`DN_WQEV_OP] != body[3:0] || ev[`DN_WQEV_FLAGS] != body[10:8] ||
+          if (ev[`DN_WQEV_OP] != body[`DN_WQE_OP] || ev[`DN_WQEV_FLAGS] != body[10:8] ||
               int'(ev[`DN_WQEV_CLASS]) != qp[q].cls) begin
             fail($sformatf("QP %0d index %0d announcement fields", q, index));
           end
