@@ -327,6 +327,10 @@ TOP_TESTS                   += top_wqe_checks
 top_wqe_checks.seeds        := 1 2
 top_wqe_checks.timeout      := 900
 
+# Send WQEs whose unknown OP is above 15
+TOP_TESTS                   += top_wqe_op_high
+top_wqe_op_high.seeds       := 1 2
+
 TOP_TESTS                   += top_range_cut
 top_range_cut.seeds         := 1 2
 top_range_cut.timeout       := 600
