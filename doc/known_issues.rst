@@ -454,6 +454,15 @@ The faults and gaps known in the design are listed in the following table.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.
+   * - SRQ WQE of a message cut by a QP error
+     - A SEND of several packets takes its SRQ WQE with its first packet.
+       When its QP moves to ERROR before the commit stage has taken the
+       message's last packet, no later packet of the message reaches the
+       responder's release stage, and the WQE gets no CQE. The doorbell
+       manager's flush covers RQ WQEs only, and the index of the message's
+       WQE is kept only in the commit stage's responder segment
+       (``RCV_WQE``), which the error path does not read. The WQE is lost to
+       software. No test produces this case.
    * - Piece check failing after a WQE's first packet
      - The whole-WQE check passes before the first packet, so a piece check
        of a later packet fails only when the region was changed or

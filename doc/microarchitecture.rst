@@ -264,7 +264,9 @@ the responder has handed to the completion engine, named on ``rqnote``. The
 responder sends each ``qperr`` notice on ``rqnote`` after the WQEs it named
 before the notice, and hands over no RQ CQE of the QP after it, so the
 error's flush range starts at that index and covers a WQE that a request
-took but never completed. The
+took but never completed. An SRQ WQE has no such range, because other QPs
+take the later WQEs of the same SRQ. The responder's release stage therefore
+completes it on the QP that took it (section 11). The
 owners are listed in the following table.
 
 =================================  ==========
@@ -934,6 +936,17 @@ such CQE, and so moves the QP to ERROR. Later releases of the QP and its other
 CQEs that waited for the write are dropped, and the doorbell manager flushes
 their receive WQEs. Each failure holds one of four entries until its marker
 has left and the QP's error notice has come.
+
+An SRQ WQE left its queue for good when the commit stage took it, so it is
+never dropped without a CQE. When the last packet of a message that took an
+SRQ WQE is released dropped (its QP is in the drop set, its lane dropped it
+or an earlier write of the QP failed), the release stage queues a flush CQE
+for the WQE in place of its receive CQE. A queued CQE of an SRQ WQE that
+waited for a failed write, and is not the QP's error, leaves as a flush CQE
+too. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ flag and
+SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a QP's own
+error opens keeps the SRQ index of the error CQE when the error came before
+the message's last packet, so that the last packet adds no second CQE.
 
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle

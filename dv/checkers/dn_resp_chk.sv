@@ -81,7 +81,8 @@ module dn_resp_chk (
   else $error("slot wake queue overflow");
 
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_release.completes |-> dn_resp.u_release.u_cpl_fifo.s_ready)
+                   dn_resp.u_release.completes || dn_resp.u_release.srq_flush |->
+                   dn_resp.u_release.u_cpl_fifo.s_ready)
   else $error("completion queue overflow");
 
   assert property (@(posedge clk) disable iff (rst)

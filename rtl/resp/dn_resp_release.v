@@ -210,6 +210,8 @@ module dn_resp_release #(
   reg [`DN_CSLOT_W-1:0] err_cslot_reg[0:DROPS-1];
   reg [DRAIN_W-1:0] err_drain_reg[0:DROPS-1];
   reg [COUNT_W-1:0] err_tail_reg[0:DROPS-1];
+  reg [DROPS-1:0] err_srq_reg;
+  reg [`DN_IDX_W-1:0] err_srq_index_reg[0:DROPS-1];
   reg [DROPS-1:0] err_tail_left;
   wire [COUNT_W-1:0] cpl_pushed;
   wire [COUNT_W-1:0] cpl_popped;
@@ -243,9 +245,28 @@ module dn_resp_release #(
 
   wire release_failed;
   wire dropped = r1_dropped_reg | (|err_hit) | release_failed;
+  wire request_srq = r1_packet_reg[`DN_RXPKT_SRQ];
+  wire [`DN_IDX_W-1:0] rwqe_index = r1_packet_reg[`DN_RXPKT_RQ_INDEX];
+  wire message_last = r1_packet_reg[`DN_RXPKT_MSG_LAST];
   wire local_error = r1_valid_reg & ~r1_event_only_reg & ~dropped & (r1_error_reg != ERROR_NONE);
   wire completes = r1_valid_reg & ~r1_event_only_reg & ~dropped & (r1_error_reg == ERROR_NONE) &
-                   is_new & r1_packet_reg[`DN_RXPKT_MSG_LAST] & takes_rwqe;
+                   is_new & message_last & takes_rwqe;
+
+  // An SRQ WQE has left its queue for good once a request took it, so a
+  // dropped last packet completes its WQE as flushed on the QP. The doorbell
+  // manager's flush covers RQ WQEs only. A WQE that the QP's own error
+  // already completed is left alone.
+  reg [DROPS-1:0] srq_done_hit;
+
+  always @* begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      srq_done_hit[slot] = err_hit[slot] & err_srq_reg[slot] &
+                           (err_srq_index_reg[slot] == rwqe_index);
+    end
+  end
+
+  wire srq_flush = r1_valid_reg & ~r1_event_only_reg & dropped & is_new & message_last &
+                   takes_rwqe & request_srq & ~(|srq_done_hit);
   wire notice_enter = s_qperr_valid & ~(|err_notice_hit) & ~local_error;
 
   // An entry stays while its QP's slot still holds parked work, and after
@@ -282,12 +303,15 @@ module dn_resp_release #(
         err_drain_reg[slot] <= err_drain_reg[slot] - 1'b1;
       end
       if (local_error & err_free_first[slot]) begin
-        err_qpn_reg[slot]   <= qpn;
-        err_cslot_reg[slot] <= cslot;
-        err_tail_reg[slot]  <= cpl_pushed;
+        err_qpn_reg[slot]       <= qpn;
+        err_cslot_reg[slot]     <= cslot;
+        err_tail_reg[slot]      <= cpl_pushed;
+        err_srq_reg[slot]       <= takes_rwqe & request_srq & ~message_last;
+        err_srq_index_reg[slot] <= rwqe_index;
       end else if (notice_enter & err_free_first[slot]) begin
         err_qpn_reg[slot]   <= notice_qpn;
         err_cslot_reg[slot] <= s_qperr_data[`DN_QPERR_CSLOT];
+        err_srq_reg[slot]   <= 1'b0;
       end
     end
   end
@@ -307,7 +331,6 @@ module dn_resp_release #(
   // ==========================================================================
   wire [7:0] receive_opcode = op_write_imm ? `DN_CQE_OP_RECV_WRITE_IMM :
                               op_send_imm ? `DN_CQE_OP_RECV_IMM : `DN_CQE_OP_RECV;
-  wire request_srq = r1_packet_reg[`DN_RXPKT_SRQ];
   wire request_solicited = r1_packet_reg[`DN_RXPKT_SOLICITED];
   wire [7:0] receive_flags = ({7'd0, op_send_imm | op_write_imm} << `DN_CQEF_IMM) |
                              ({7'd0, request_srq} << `DN_CQEF_SRQ) |
@@ -315,16 +338,22 @@ module dn_resp_release #(
   reg [`DN_CPL_W-1:0] cpl_in;
 
   always @* begin
-    cpl_in                   = {`DN_CPL_W{1'b0}};
-    cpl_in[`DN_CPL_QPN]      = qpn;
-    cpl_in[`DN_CPL_CQN]      = r1_cqn_reg;
-    cpl_in[`DN_CPL_OPCODE]   = receive_opcode;
-    cpl_in[`DN_CPL_STATUS]   = `DN_CQS_SUCCESS;
-    cpl_in[`DN_CPL_INDEX]    = r1_packet_reg[`DN_RXPKT_RQ_INDEX];
-    cpl_in[`DN_CPL_FLAGS]    = receive_flags;
-    cpl_in[`DN_CPL_BYTE_LEN] = r1_packet_reg[`DN_RXPKT_MSG_OFFSET] + {19'd0, payload};
-    cpl_in[`DN_CPL_IMM]      = r1_packet_reg[`DN_RXPKT_IMM];
-    cpl_in[`DN_CPL_SRQN]     = request_srq ? r1_srqn_reg : {`DN_SRQN_W{1'b0}};
+    cpl_in                = {`DN_CPL_W{1'b0}};
+    cpl_in[`DN_CPL_QPN]   = qpn;
+    cpl_in[`DN_CPL_CQN]   = r1_cqn_reg;
+    cpl_in[`DN_CPL_INDEX] = rwqe_index;
+    cpl_in[`DN_CPL_SRQN]  = request_srq ? r1_srqn_reg : {`DN_SRQN_W{1'b0}};
+    if (srq_flush) begin
+      cpl_in[`DN_CPL_OPCODE] = `DN_CQE_OP_RECV;
+      cpl_in[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
+      cpl_in[`DN_CPL_FLAGS]  = 8'd1 << `DN_CQEF_SRQ;
+    end else begin
+      cpl_in[`DN_CPL_OPCODE]   = receive_opcode;
+      cpl_in[`DN_CPL_STATUS]   = `DN_CQS_SUCCESS;
+      cpl_in[`DN_CPL_FLAGS]    = receive_flags;
+      cpl_in[`DN_CPL_BYTE_LEN] = r1_packet_reg[`DN_RXPKT_MSG_OFFSET] + {19'd0, payload};
+      cpl_in[`DN_CPL_IMM]      = r1_packet_reg[`DN_RXPKT_IMM];
+    end
   end
 
   wire                       cpl_valid;
@@ -468,21 +497,31 @@ module dn_resp_release #(
 
   // The first completion that waited for a failed write, or the failure's
   // marker when there is none, becomes the QP's error. The others are
-  // dropped.
+  // dropped, except those of SRQ WQEs, which leave as flushed.
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
-  wire fail_drop = cpl_ripe & ~cpl_marker & ((head_failed & ~head_first) |
+  wire fail_flush = head_failed & ~head_first & ~head_rq;
+  wire fail_drop = cpl_ripe & ~cpl_marker & ((head_failed & ~head_first & head_rq) |
                                               (cpl_fail_marker & ~head_failed));
   reg [`DN_CPL_W-1:0] fail_error;
+  reg [`DN_CPL_W-1:0] rcpl_data;
 
   always @* begin
     fail_error                 = cpl_out[`DN_CPL_W-1:0];
     fail_error[`DN_CPL_STATUS] = `DN_CQS_LOC_ACCESS_ERR;
+    rcpl_data                  = cpl_out[`DN_CPL_W-1:0];
+    if (fail_flush) begin
+      rcpl_data[`DN_CPL_OPCODE]   = `DN_CQE_OP_RECV;
+      rcpl_data[`DN_CPL_STATUS]   = `DN_CQS_WR_FLUSH_ERR;
+      rcpl_data[`DN_CPL_FLAGS]    = 8'd1 << `DN_CQEF_SRQ;
+      rcpl_data[`DN_CPL_BYTE_LEN] = 32'd0;
+      rcpl_data[`DN_CPL_IMM]      = 32'd0;
+    end
   end
 
-  assign rcpl_out = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & ~head_failed & ~notice_drop &
-                    note_room;
+  assign rcpl_out = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & (~head_failed | fail_flush) &
+                    ~notice_drop & note_room;
   assign m_rcpl_valid = rcpl_out;
-  assign m_rcpl_data = cpl_out[`DN_CPL_W-1:0];
+  assign m_rcpl_data = rcpl_data;
   assign cpl_pop = (rcpl_out & m_rcpl_ready) | rsperr_pop | fail_drop | notice_drop | marker_drop;
 
   always @(posedge clk) begin
@@ -497,7 +536,7 @@ module dn_resp_release #(
   // queued before its notice have left
   reg [COUNT_W-1:0] cpl_pushed_reg;
   reg [COUNT_W-1:0] cpl_popped_reg;
-  assign cpl_push = completes | local_error | fail_push;
+  assign cpl_push = completes | srq_flush | local_error | fail_push;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -672,7 +672,7 @@ module tb;
         cpl_t want;
         want = expected_cpl_list[qpn].pop_front();
         if (cpl_data[`DN_CPL_OPCODE] != want.opcode || cpl_data[`DN_CPL_CQN] != CQN ||
-            cpl_data[`DN_CPL_STATUS] != 0 || cpl_data[`DN_CPL_INDEX] != want.index ||
+            cpl_data[`DN_CPL_STATUS] != want.status || cpl_data[`DN_CPL_INDEX] != want.index ||
             cpl_data[`DN_CPL_BYTE_LEN] != want.length ||
             cpl_data[`DN_CPL_FLAGS] != ((want.has_imm ? 8'h02 : 8'h00) | (want.srq ? 8'h04 : 8'h00)) ||
             cpl_data[`DN_CPL_SRQN] != (want.srq ? SRQN : 0) ||
@@ -1627,17 +1627,25 @@ module tb;
   // ==========================================================================
   // QP 70's SEND waits on a key that never resolves, with more of its packets
   // parked behind it. The error notice drops them all and releases their pins,
-  // while QP 71 keeps going.
+  // while QP 71 keeps going. QP 61's SEND took SRQ WQE 30 and waits on the
+  // same key, so its error notice completes that WQE as flushed.
   task automatic qperr_case();
     rwqe_t w;
+    rwqe_t srq_wqe;
+    cpl_t flush;
     int index;
     int early;
+    int srq_base;
     slow_key_retries = 0;
     slow_key_limit = 1 << 30;
     w = random_rwqe(70, 5, 600, 0);
     for (int k = 0; k < w.count; k++) w.key[k] = SLOW_LKEY;
     index = next_index(70);
     send_message(70, w, 600, 0, index, 0);
+    srq_wqe = random_rwqe(61, 6, 300, 0);
+    for (int k = 0; k < srq_wqe.count; k++) srq_wqe.key[k] = SLOW_LKEY;
+    srq_base = released_of(61);
+    send_message(61, srq_wqe, 300, 1, 30, 0, 1);
     for (int i = 0; i < 3; i++) begin
       logic [`DN_RXPKT_W-1:0] p;
       int pid;
@@ -1653,10 +1661,18 @@ module tb;
     repeat (400) @(posedge clk);
     early = released_of(70);
     if (early != 0) fail($sformatf("QP 70: %0d packets released before the error", early));
+    if (released_of(61) != srq_base) fail("QP 61: its SEND released before the error");
+    flush = '{opcode: `DN_CQE_OP_RECV, status: `DN_CQS_WR_FLUSH_ERR, index: 16'd30,
+              length: 0, imm: 0, has_imm: 0, srq: 1};
+    expected_cpl_list[61].push_back(flush);
+    expected_cpls++;
     qp_error_notice(70);
+    repeat (20) @(posedge clk);
+    qp_error_notice(61);
     drain();
     if (released_of(70) != 4)
       fail($sformatf("QP 70: %0d of 4 parked packets released after the error", released_of(70)));
+    if (released_of(61) != srq_base + 1) fail("QP 61: its SEND not released after the error");
     slow_key_limit = 0;
   endtask
 
