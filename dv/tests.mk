@@ -371,6 +371,11 @@ TOP_TESTS                   += top_srq_order
 top_srq_order.seeds         := 1 2
 top_srq_order.check         := python dv/scripts/decode_frames.py --quiet top_srq_order_a.pcap && python dv/scripts/decode_frames.py --quiet top_srq_order_b.pcap
 
+# SRQ WQEs taken by SENDs at a sweep of delays before their QPs move to ERROR
+TOP_TESTS                   += top_srq_error_taken
+top_srq_error_taken.seeds   := 1 2
+top_srq_error_taken.timeout := 1200
+
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
 
