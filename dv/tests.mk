@@ -338,6 +338,10 @@ TOP_TESTS                   += top_wqe_checks
 top_wqe_checks.seeds        := 1 2
 top_wqe_checks.timeout      := 900
 
+# Send WQEs whose unknown OP is above 15
+TOP_TESTS                   += top_wqe_op_high
+top_wqe_op_high.seeds       := 1 2
+
 TOP_TESTS                   += top_range_cut
 top_range_cut.seeds         := 1 2
 top_range_cut.timeout       := 600
@@ -377,6 +381,11 @@ top_atomic_dup.check        := python dv/scripts/decode_frames.py --quiet top_at
 TOP_TESTS                   += top_srq_order
 top_srq_order.seeds         := 1 2
 top_srq_order.check         := python dv/scripts/decode_frames.py --quiet top_srq_order_a.pcap && python dv/scripts/decode_frames.py --quiet top_srq_order_b.pcap
+
+# SRQ WQEs taken by SENDs at a sweep of delays before their QPs move to ERROR
+TOP_TESTS                   += top_srq_error_taken
+top_srq_error_taken.seeds   := 1 2
+top_srq_error_taken.timeout := 1200
 
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
