@@ -24,9 +24,11 @@ module dn_rel_place_chk #(
     input wire                      pick,
     input wire                      pool_rsp_valid,
     input wire                      pool_rsp_empty,
+    input wire [    $clog2(POOL)-1:0] pool_rsp_entry,
+    input wire [    $clog2(POOL)-1:0] pick_entry_reg,
     input wire [          POOL-1:0] heads,
     input wire [               3:0] issue_count,
-    input wire [               1:0] picks_reg,
+    input wire                      pick_valid_reg,
     input wire [               2:0] ask_count,
     input wire                      ask_read_reg,
     input wire                      head_pop,
@@ -67,8 +69,8 @@ module dn_rel_place_chk #(
   // ==========================================================================
   // Pool lists
   // ==========================================================================
-  // A picked head is present, and its pool answer lands three cycles after
-  // the pick while the issue queue has room for it.
+  // A picked head is present, its list answers three cycles after the pick,
+  // and the issue queue has room for the picked piece.
   a_pick_found :
   assert property (@(posedge clk) disable iff (rst) pool_rsp_valid |-> !pool_rsp_empty);
 
@@ -78,8 +80,13 @@ module dn_rel_place_chk #(
   a_pick_lands :
   assert property (@(posedge clk) disable iff (rst) pick |-> ##3 pool_rsp_valid);
 
+  // the entry picked, whose record is read by its number, heads its list
+  a_pick_is_head :
+  assert property (@(posedge clk) disable iff (rst)
+      pool_rsp_valid |-> pool_rsp_entry == $past(pick_entry_reg, 2));
+
   a_issue_room :
-  assert property (@(posedge clk) disable iff (rst) 5'(issue_count) + 5'(picks_reg) <= 5'd8);
+  assert property (@(posedge clk) disable iff (rst) 5'(issue_count) + 5'(pick_valid_reg) <= 5'd8);
 
   a_check_room :
   assert property (@(posedge clk) disable iff (rst) 4'(ask_count) + 4'(ask_read_reg) <= 4'd4);
@@ -171,9 +178,11 @@ bind dn_rel_place dn_rel_place_chk #(
     .pick             (u_pool.pick),
     .pool_rsp_valid   (u_pool.pool_rsp_valid),
     .pool_rsp_empty   (u_pool.pool_rsp_empty),
+    .pool_rsp_entry   (u_pool.u_lists.head_rsp_entry),
+    .pick_entry_reg   (u_pool.pick_entry_reg),
     .heads            (u_pool.heads),
     .issue_count      (u_pool.issue_count),
-    .picks_reg        (u_pool.picks_reg),
+    .pick_valid_reg   (u_pool.pick_valid_reg),
     .ask_count        (u_pool.ask_count),
     .ask_read_reg     (u_pool.ask_read_reg),
     .head_pop         (head_pop),

@@ -65,39 +65,26 @@ module dn_rel_piece #(
   localparam WALK_JOB_W = SW + 1 + `DN_RX_PID_W + CW + WW + `DN_PD_W + 64;
 
   // ==========================================================================
-  // Stage 1: job and SGEs taken
+  // Stage 1: job, SGEs and prefix sums of their lengths
   // ==========================================================================
   // Every stage holds its job until the next one takes it, and the walk
   // takes the next job in the cycle it sends the last record of this one.
   reg  [    SGES_W-1:0] sges_1_reg;
-  reg  [    SGES_W-1:0] sges_2_reg;
-  reg  [    SGES_W-1:0] sges_3_reg;
   reg  [     JOB_W-1:0] job_1_reg;
-  reg  [     JOB_W-1:0] job_2_reg;
-  reg  [     JOB_W-1:0] job_3_reg;
   reg  [          31:0] offset_1_reg;
-  reg  [          31:0] offset_2_reg;
   reg                   last_1_reg;
-  reg                   last_2_reg;
-  reg                   short_3_reg;
-  reg                   short_4_reg;
   reg                   valid_1_reg;
-  reg                   valid_2_reg;
-  reg                   valid_3_reg;
   reg  [          32:0] sum_reg           [1:SGES];
-  reg  [           2:0] found_index_reg;
-  reg  [          31:0] inside_reg;
-  reg  [    SGES_W-1:0] sges_4_reg;
-  reg  [     JOB_W-1:0] job_4_reg;
-  reg                   valid_4_reg;
-  reg  [           2:0] index_4_reg;
-  reg  [          63:0] va_4_reg;
-  reg  [          31:0] sge_left_4_reg;
+  reg  [    SGES_W-1:0] sges_2_reg;
+  reg  [     JOB_W-1:0] job_2_reg;
+  reg                   short_2_reg;
+  reg                   valid_2_reg;
+  reg  [           2:0] index_2_reg;
+  reg  [          63:0] va_2_reg;
+  reg  [          31:0] sge_left_2_reg;
 
   wire                  walk_take;
-  wire                  advance_4 = valid_4_reg & walk_take;
-  wire                  advance_3 = valid_3_reg & (~valid_4_reg | advance_4);
-  wire                  advance_2 = valid_2_reg & (~valid_3_reg | advance_3);
+  wire                  advance_2 = valid_2_reg & walk_take;
   wire                  advance_1 = valid_1_reg & (~valid_2_reg | advance_2);
   wire                  start = s_job_valid & s_body_valid & (~valid_1_reg | advance_1);
 
@@ -105,15 +92,22 @@ module dn_rel_piece #(
   assign s_body_ready = start;
 
   // SGEs at or past NUM_SGE count as empty
-  wire [7:0] sge_count = s_body_data[`DN_WQE_NUM_SGE];
+  wire [ 7:0] sge_count = s_body_data[`DN_WQE_NUM_SGE];
+  wire [31:0] length_0  [0:SGES-1];
   integer sge;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < SGES; lane = lane + 1) begin : g_length
+      assign length_0[lane] = (lane < sge_count) ?
+          s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*lane+64+:32] : 32'd0;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       valid_1_reg <= 1'b0;
       valid_2_reg <= 1'b0;
-      valid_3_reg <= 1'b0;
-      valid_4_reg <= 1'b0;
     end else begin
       if (start) begin
         valid_1_reg <= 1'b1;
@@ -125,16 +119,6 @@ module dn_rel_piece #(
       end else if (advance_2) begin
         valid_2_reg <= 1'b0;
       end
-      if (advance_2) begin
-        valid_3_reg <= 1'b1;
-      end else if (advance_3) begin
-        valid_3_reg <= 1'b0;
-      end
-      if (advance_3) begin
-        valid_4_reg <= 1'b1;
-      end else if (advance_4) begin
-        valid_4_reg <= 1'b0;
-      end
     end
   end
 
@@ -142,10 +126,14 @@ module dn_rel_piece #(
     if (start) begin
       for (sge = 0; sge < SGES; sge = sge + 1) begin
         sges_1_reg[SGE_W*sge+:64] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+:64];
-        sges_1_reg[SGE_W*sge+64+:32] <= (sge < sge_count) ?
-            s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+64+:32] : 32'd0;
+        sges_1_reg[SGE_W*sge+64+:32] <= length_0[sge];
         sges_1_reg[SGE_W*sge+96+:32] <= s_body_data[`DN_WQE_SGE_BASE+`DN_WQE_SGE_W*sge+96+:32];
       end
+      sum_reg[1]   <= {1'b0, length_0[0]};
+      sum_reg[2]   <= {1'b0, length_0[0]} + {1'b0, length_0[1]};
+      sum_reg[3]   <= {1'b0, length_0[0]} + {1'b0, length_0[1]} + {1'b0, length_0[2]};
+      sum_reg[4]   <= ({1'b0, length_0[0]} + {1'b0, length_0[1]}) +
+          ({1'b0, length_0[2]} + {1'b0, length_0[3]});
       offset_1_reg <= s_job_offset;
       last_1_reg   <= s_job_last & ~s_job_atomic;
       job_1_reg <= {
@@ -163,82 +151,57 @@ module dn_rel_piece #(
   end
 
   // ==========================================================================
-  // Stage 2: prefix sums of the SGE lengths
+  // Stage 2: SGE that holds the message offset, address and length left
   // ==========================================================================
-  wire [31:0] length_1[0:SGES-1];
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < SGES; lane = lane + 1) begin : g_length
-      assign length_1[lane] = sges_1_reg[SGE_W*lane+64+:32];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (advance_1) begin
-      sges_2_reg   <= sges_1_reg;
-      offset_2_reg <= offset_1_reg;
-      last_2_reg   <= last_1_reg;
-      job_2_reg    <= job_1_reg;
-      sum_reg[1]   <= {1'b0, length_1[0]};
-      sum_reg[2]   <= {1'b0, length_1[0]} + {1'b0, length_1[1]};
-      sum_reg[3]   <= {1'b0, length_1[0]} + {1'b0, length_1[1]} + {1'b0, length_1[2]};
-      sum_reg[4]   <= ({1'b0, length_1[0]} + {1'b0, length_1[1]}) +
-          ({1'b0, length_1[2]} + {1'b0, length_1[3]});
-    end
-  end
-
-  // ==========================================================================
-  // Stage 3: SGE that holds the message offset
-  // ==========================================================================
-  reg [ 2:0] found_index;
-  reg [31:0] found_sum;
+  // Every SGE's address and length left are formed beside the search, and
+  // the SGE found picks one. An offset past every SGE leaves index 4.
+  reg [2:0] found_index;
   integer level;
 
   always @* begin
     found_index = 3'd0;
-    found_sum   = 32'd0;
     for (level = 1; level <= SGES; level = level + 1) begin
-      if ({1'b0, offset_2_reg} >= sum_reg[level]) begin
+      if ({1'b0, offset_1_reg} >= sum_reg[level]) begin
         found_index = level[2:0];
-        found_sum   = sum_reg[level][31:0];
       end
     end
   end
 
+  wire [31:0] inside_1  [0:SGES-1];
+  wire [63:0] va_1      [0:SGES-1];
+  wire [31:0] sge_left_1[0:SGES-1];
+
+  generate
+    for (lane = 0; lane < SGES; lane = lane + 1) begin : g_lane
+      if (lane == 0) begin : g_first
+        assign inside_1[lane] = offset_1_reg;
+      end else begin : g_later
+        assign inside_1[lane] = offset_1_reg - sum_reg[lane][31:0];
+      end
+      assign va_1[lane]       = sges_1_reg[SGE_W*lane+:64] + {32'd0, inside_1[lane]};
+      assign sge_left_1[lane] = sges_1_reg[SGE_W*lane+64+:32] - inside_1[lane];
+    end
+  endgenerate
+
   // The last response of a READ must end the message exactly. One that
   // does not is failed whole, so none of its bytes are written.
-  wire [12:0] length_2 = job_2_reg[64+`DN_PD_W+13+:13];
-  wire [32:0] end_2 = {1'b0, offset_2_reg} + {20'd0, length_2};
+  wire [ 1:0] start_index = found_index[1:0];
+  wire [12:0] length_1 = job_1_reg[64+`DN_PD_W+13+:13];
+  wire [32:0] end_1 = {1'b0, offset_1_reg} + {20'd0, length_1};
 
   always @(posedge clk) begin
-    if (advance_2) begin
-      short_3_reg     <= last_2_reg & (end_2 != sum_reg[SGES]);
-      sges_3_reg      <= sges_2_reg;
-      job_3_reg      <= job_2_reg;
-      found_index_reg <= found_index;
-      inside_reg      <= offset_2_reg - found_sum;
+    if (advance_1) begin
+      sges_2_reg     <= sges_1_reg;
+      short_2_reg    <= last_1_reg & (end_1 != sum_reg[SGES]);
+      job_2_reg      <= job_1_reg;
+      index_2_reg    <= found_index;
+      va_2_reg       <= va_1[start_index];
+      sge_left_2_reg <= sge_left_1[start_index];
     end
   end
 
   // ==========================================================================
-  // Stage 4: address and length left in the first SGE
-  // ==========================================================================
-  wire [1:0] start_index = found_index_reg[1:0];
-
-  always @(posedge clk) begin
-    if (advance_3) begin
-      sges_4_reg     <= sges_3_reg;
-      short_4_reg    <= short_3_reg;
-      job_4_reg      <= job_3_reg;
-      index_4_reg    <= found_index_reg;
-      va_4_reg       <= sges_3_reg[SGE_W*start_index+:64] + {32'd0, inside_reg};
-      sge_left_4_reg <= sges_3_reg[SGE_W*start_index+64+:32] - inside_reg;
-    end
-  end
-
-  // ==========================================================================
-  // Stage 5: walk over SGEs and pages
+  // Stage 3: walk over SGEs and pages
   // ==========================================================================
   // A piece never crosses a page, so the address above the page offset moves
   // up by one at most. That sum is kept ready, and a piece costs a 13-bit add.
@@ -265,7 +228,7 @@ module dn_rel_piece #(
   wire [            63:0] start_value;
 
   assign {start_seq, start_atomic, start_pid, start_cslot, start_wslot, start_length,
-          start_source, start_pd, start_value} = job_4_reg;
+          start_source, start_pd, start_value} = job_2_reg;
 
   // piece size: the SGE, the packet and the page bound it
   wire        sge_valid = (index_reg < SGES);
@@ -297,7 +260,7 @@ module dn_rel_piece #(
       walking_reg   <= 1'b0;
       m_piece_valid <= 1'b0;
     end else begin
-      if (advance_4) begin
+      if (advance_2) begin
         walking_reg <= 1'b1;
       end else if (walk_done) begin
         walking_reg <= 1'b0;
@@ -311,14 +274,14 @@ module dn_rel_piece #(
   end
 
   always @(posedge clk) begin
-    if (advance_4) begin
-      walk_sges_reg  <= sges_4_reg;
-      short_reg      <= short_4_reg;
-      index_reg      <= index_4_reg;
-      va_low_reg     <= va_4_reg[11:0];
-      va_high_reg    <= va_4_reg[63:12];
-      va_up_reg      <= va_4_reg[63:12] + 52'd1;
-      sge_left_reg   <= sge_left_4_reg;
+    if (advance_2) begin
+      walk_sges_reg  <= sges_2_reg;
+      short_reg      <= short_2_reg;
+      index_reg      <= index_2_reg;
+      va_low_reg     <= va_2_reg[11:0];
+      va_high_reg    <= va_2_reg[63:12];
+      va_up_reg      <= va_2_reg[63:12] + 52'd1;
+      sge_left_reg   <= sge_left_2_reg;
       left_reg       <= start_length;
       source_reg     <= start_source;
       walk_job_reg   <= {start_seq, start_atomic, start_pid, start_cslot, start_wslot, start_pd, start_value};

@@ -175,9 +175,16 @@ module dn_rel_place (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire                 body_valid;
+  // A body that finds the queue empty goes to the walker in the cycle it
+  // arrives, and waits in the queue only while the walker is busy.
+  wire                 queued_body_valid;
+  wire [`DN_WQE_W-1:0] queued_body_data;
+  wire [          2:0] queued_bodies;
   wire                 body_ready;
-  wire [`DN_WQE_W-1:0] body_data;
+  wire                 body_alone = s_lwrd_rsp_valid & (queued_bodies == 3'd0);
+  wire                 body_valid = queued_body_valid | body_alone;
+  wire [`DN_WQE_W-1:0] body_data = queued_body_valid ? queued_body_data : s_lwrd_rsp_data;
+  wire                 body_direct = body_alone & body_ready;
 
   dn_fifo #(
       .WIDTH(`DN_WQE_W),
@@ -185,17 +192,15 @@ module dn_rel_place (
   ) u_body_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_lwrd_rsp_valid),
+      .s_valid(s_lwrd_rsp_valid & ~body_direct),
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .s_data (s_lwrd_rsp_data),
-      .m_valid(body_valid),
-      .m_ready(body_ready),
-      .m_data (body_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_valid(queued_body_valid),
+      .m_ready(body_ready & queued_body_valid),
+      .m_data (queued_body_data),
+      .count  (queued_bodies)
   );
 
   // ==========================================================================

@@ -96,18 +96,22 @@ module dn_rel_pool #(
   // ==========================================================================
   // Every piece waits in its QP's list from the walker to the writer. A
   // list's head goes once its lkey is answered, so a piece that waits for a
-  // key or translation fill holds back only the pieces of its own QP.
+  // key or translation fill holds back only the pieces of its own QP. The
+  // lists keep the order only, and each record is read by its entry.
   wire pool_init;
   wire pool_ready;
   wire [PW-1:0] push_entry;
   wire [POOL-1:0] heads;
-  wire pool_rsp_valid;
   wire [PW:0] free_count;
   // a picked head is never missing, the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
+  wire pool_rsp_valid;
   wire pool_rsp_empty;
+  wire pool_rsp_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RECORD_W-1:0] pool_record;
+  wire pick;
+  wire [PW-1:0] pick_entry;
   reg pick_valid_reg;
   reg [PW-1:0] pick_entry_reg;
   reg [CW-1:0] pick_key_reg;
@@ -133,7 +137,7 @@ module dn_rel_pool #(
   dn_park #(
       .KEYS   (`DN_CSLOTS),
       .ENTRIES(POOL),
-      .WIDTH  (RECORD_W)
+      .WIDTH  (1)
   ) u_lists (
       .clk           (clk),
       .rst           (rst),
@@ -141,13 +145,13 @@ module dn_rel_pool #(
       .s_valid       (s_piece_valid),
       .s_ready       (pool_ready),
       .s_key         (s_piece_cslot),
-      .s_data        (piece_record),
+      .s_data        (1'b0),
       .s_entry       (push_entry),
       .head_valid    (pick_valid_reg),
       .head_key      (pick_key_reg),
       .head_rsp_valid(pool_rsp_valid),
       .head_rsp_empty(pool_rsp_empty),
-      .head_rsp_data (pool_record),
+      .head_rsp_data (pool_rsp_data),
       /* verilator lint_off PINCONNECTEMPTY */
       .head_rsp_entry(),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -155,6 +159,19 @@ module dn_rel_pool #(
       .pop_key       (pick_key_reg),
       .free_count    (free_count),
       .head_flags    (heads)
+  );
+
+  dn_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(push_entry),
+      .wr_data(piece_record),
+      .rd_en  (pick),
+      .rd_addr(pick_entry),
+      .rd_data(pool_record)
   );
 
   // entry state
@@ -243,14 +260,19 @@ module dn_rel_pool #(
   // ==========================================================================
   // lkey checks by pool entry
   // ==========================================================================
-  // New checks go first and retried ones fill the gaps. An entry is in at
-  // most one of the two queues, so neither fills.
-  wire          new_valid;
-  wire [PW-1:0] new_entry;
-  wire          new_take;
-  wire          retry_valid;
-  wire [PW-1:0] retry_entry;
-  wire          retry_take;
+  // A piece that finds no check waiting asks the key cache as it enters the
+  // pool, and a register holds that check until the key cache takes it.
+  // Otherwise new checks go first and retried ones fill the gaps. An entry
+  // is in at most one of the two queues, so neither fills.
+  wire                direct_valid;
+  reg                 held_valid_reg;
+  reg  [PW+ASK_W-1:0] held_reg;
+  wire                new_valid;
+  wire [      PW-1:0] new_entry;
+  wire                new_take;
+  wire                retry_valid;
+  wire [      PW-1:0] retry_entry;
+  wire                retry_take;
 
   dn_fifo #(
       .WIDTH(PW),
@@ -258,7 +280,7 @@ module dn_rel_pool #(
   ) u_new_checks (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(push & needs_key),
+      .s_valid(push & needs_key & ~direct_valid),
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -340,25 +362,49 @@ module dn_rel_pool #(
       /* verilator lint_on PINCONNECTEMPTY */
       .s_data ({ask_read_entry_reg, ask_fields}),
       .m_valid(ask_valid),
-      .m_ready(m_lkey_ready),
+      .m_ready(m_lkey_ready & ~held_valid_reg),
       .m_data (ask_out),
       .count  (ask_count)
   );
 
-  assign m_lkey_valid = ask_valid & ~rst;
+  wire [PW+ASK_W-1:0] ask_direct = {
+    push_entry, s_piece_lkey, s_piece_va, s_piece_length, s_piece_pd
+  };
+
+  assign direct_valid = push & needs_key & ~new_valid & ~retry_valid & ~ask_read_reg & ~ask_valid &
+                        ~held_valid_reg;
+  assign m_lkey_valid = (held_valid_reg | ask_valid | direct_valid) & ~rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_valid_reg <= 1'b0;
+    end else if (m_lkey_ready) begin
+      held_valid_reg <= 1'b0;
+    end else if (direct_valid) begin
+      held_valid_reg <= 1'b1;
+    end
+    if (direct_valid) begin
+      held_reg <= ask_direct;
+    end
+  end
+
+  wire [PW+ASK_W-1:0] ask = held_valid_reg ? held_reg : ask_valid ? ask_out : ask_direct;
 
   always @* begin
     m_lkey_data                  = {`DN_KREQ_W{1'b0}};
-    m_lkey_data[`DN_KREQ_KEY]    = ask_out[ASK_W-1-:`DN_KEY_W];
-    m_lkey_data[`DN_KREQ_VA]     = ask_out[`DN_PD_W+13+:64];
-    m_lkey_data[`DN_KREQ_LEN]    = {19'd0, ask_out[`DN_PD_W+:13]};
+    m_lkey_data[`DN_KREQ_KEY]    = ask[ASK_W-1-:`DN_KEY_W];
+    m_lkey_data[`DN_KREQ_VA]     = ask[`DN_PD_W+13+:64];
+    m_lkey_data[`DN_KREQ_LEN]    = {19'd0, ask[`DN_PD_W+:13]};
     m_lkey_data[`DN_KREQ_ACCESS] = 4'd1 << `DN_ACC_LOCAL_WRITE;
-    m_lkey_data[`DN_KREQ_PD]     = ask_out[`DN_PD_W-1:0];
-    m_lkey_data[`DN_KREQ_TAG]    = {{(16 - PW) {1'b0}}, ask_out[ASK_W+:PW]};
+    m_lkey_data[`DN_KREQ_PD]     = ask[`DN_PD_W-1:0];
+    m_lkey_data[`DN_KREQ_TAG]    = {{(16 - PW) {1'b0}}, ask[ASK_W+:PW]};
     m_lkey_data[`DN_KREQ_REMOTE] = 1'b0;
   end
 
   // answers, read again when their piece leaves the pool
+  wire [ANSWER_W-1:0] answer_in = {
+    answer_status, s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT], s_lkey_rsp_data[`DN_KRSP_PA]
+  };
   wire [ANSWER_W-1:0] answer_q;
 
   dn_ram_1r1w #(
@@ -368,26 +414,42 @@ module dn_rel_pool #(
       .clk    (clk),
       .wr_en  (answer_done),
       .wr_addr(answer_entry),
-      .wr_data({answer_status, s_lkey_rsp_data[`DN_KRSP_PAGE_LEFT], s_lkey_rsp_data[`DN_KRSP_PA]}),
-      .rd_en  (pick_valid_reg),
-      .rd_addr(pick_entry_reg),
+      .wr_data(answer_in),
+      .rd_en  (pick),
+      .rd_addr(pick_entry),
       .rd_data(answer_q)
   );
+
+  // A head can be picked in the cycle its answer arrives. The RAM read in
+  // that cycle misses the answer, so the answer is kept for one cycle and
+  // used in place of the read.
+  reg                answer_done_reg;
+  reg [      PW-1:0] answer_entry_reg;
+  reg [ANSWER_W-1:0] answer_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      answer_done_reg <= 1'b0;
+    end else begin
+      answer_done_reg <= answer_done;
+    end
+    answer_entry_reg <= answer_entry;
+    answer_reg       <= answer_in;
+  end
 
   // ==========================================================================
   // Pick of list heads that are answered
   // ==========================================================================
-  // A pick pops its list in the next cycle and reaches the issue queue three
-  // cycles after the pick. Picks stop while the queue could not take every
-  // one in flight.
+  // A pick reads the piece's record and answer at once and pops its list in
+  // the next cycle, when the piece is offered for issue. Picks stop while the
+  // issue queue could not take every pick in flight.
   wire [3:0] issue_count;
-  reg [1:0] picks_reg;
-  wire pick_room = ({1'b0, issue_count} + {3'd0, picks_reg}) < ISSUE_DEPTH;
+  wire pick_room = ({1'b0, issue_count} + {4'd0, pick_valid_reg}) < ISSUE_DEPTH;
   wire [      POOL-1:0] pick_busy = pick_valid_reg ? ({{(POOL - 1) {1'b0}}, 1'b1} << pick_entry_reg) :
                                                      {POOL{1'b0}};
-  wire [POOL-1:0] ready = heads & answered_reg & ~pick_busy;
-  wire pick;
-  wire [PW-1:0] pick_entry;
+  wire [POOL-1:0] answer_mask = answer_done ? ({{(POOL - 1) {1'b0}}, 1'b1} << answer_entry) :
+                                              {POOL{1'b0}};
+  wire [POOL-1:0] ready = heads & (answered_reg | answer_mask) & ~pick_busy;
 
   dn_rr_arb #(
       .N(POOL)
@@ -406,28 +468,21 @@ module dn_rel_pool #(
   always @(posedge clk) begin
     if (rst) begin
       pick_valid_reg <= 1'b0;
-      picks_reg      <= 2'd0;
     end else begin
       pick_valid_reg <= pick;
-      picks_reg      <= picks_reg + {1'b0, pick} - {1'b0, pool_rsp_valid};
     end
     pick_entry_reg <= pick_entry;
     pick_key_reg   <= entry_key_reg[pick_entry];
   end
 
-  // answer read in the cycle of the pop, aligned with the pool's record
-  reg [ANSWER_W-1:0] answer_2_reg;
-
-  always @(posedge clk) begin
-    answer_2_reg <= answer_q;
-  end
-
-  wire [ 2:0] got_status = answer_2_reg[ANSWER_W-1-:3];
-  wire [21:0] got_left = answer_2_reg[64+:22];
-  wire [63:0] got_pa = answer_2_reg[63:0];
+  wire [ANSWER_W-1:0] got_answer = (answer_done_reg && answer_entry_reg == pick_entry_reg) ?
+                                   answer_reg : answer_q;
+  wire [2:0] got_status = got_answer[ANSWER_W-1-:3];
+  wire [21:0] got_left = got_answer[64+:22];
+  wire [63:0] got_pa = got_answer[63:0];
   wire [12:0] got_length = pool_record[R_LENGTH+:13];
-  wire        got_short = (got_left < {9'd0, got_length});
-  reg  [ 7:0] got_outcome;
+  wire got_short = (got_left < {9'd0, got_length});
+  reg [7:0] got_outcome;
 
   always @* begin
     if (pool_record[R_FAIL]) begin
@@ -446,7 +501,15 @@ module dn_rel_pool #(
   // ==========================================================================
   // Issue queue
   // ==========================================================================
-  wire [ISSUE_W-1:0] issue_entry;
+  // A picked piece that finds the queue empty is offered at once, and waits
+  // in the queue only while the writer does not take it.
+  wire               queued_valid;
+  wire [ISSUE_W-1:0] queued_entry;
+  wire [ISSUE_W-1:0] picked_entry = {got_outcome, got_pa, pool_record};
+  wire               picked_alone = pick_valid_reg & (issue_count == 4'd0);
+  wire [ISSUE_W-1:0] issue_entry = queued_valid ? queued_entry : picked_entry;
+
+  assign m_issue_valid = queued_valid | picked_alone;
 
   dn_fifo #(
       .WIDTH(ISSUE_W),
@@ -454,14 +517,14 @@ module dn_rel_pool #(
   ) u_issue_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(pool_rsp_valid),
+      .s_valid(pick_valid_reg & ~(picked_alone & m_issue_ready)),
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({got_outcome, got_pa, pool_record}),
-      .m_valid(m_issue_valid),
-      .m_ready(m_issue_ready),
-      .m_data (issue_entry),
+      .s_data (picked_entry),
+      .m_valid(queued_valid),
+      .m_ready(m_issue_ready & queued_valid),
+      .m_data (queued_entry),
       .count  (issue_count)
   );
 
