@@ -178,7 +178,13 @@ module dn_key (
 
   // The arbiter sees every request and only its grant is gated, so the
   // request select does not wait for reset and the holds to settle.
-  wire [3:0] arb_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid};
+  // Reliability's lookups go first, because a READ response is placed
+  // within a bound from its first beat. After a taken lookup of that port
+  // the others have one cycle of their own, so they are never shut out.
+  reg        lkey_first_reg;
+  wire [3:0] all_request = {s_lkey_valid, s_pkey_valid, s_skey_valid, replay_valid};
+  wire       lkey_first = s_lkey_valid & lkey_first_reg;
+  wire [3:0] arb_request = lkey_first ? 4'b1000 : all_request;
   wire [3:0] arb_grant;
   wire [1:0] arb_index;
   wire arb_valid;
@@ -201,6 +207,14 @@ module dn_key (
       .grant_index(arb_index),
       .grant_valid(arb_valid)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lkey_first_reg <= 1'b1;
+    end else if (port_take) begin
+      lkey_first_reg <= ~(arb_grant[3] & (all_request[2:0] != 3'b000));
+    end
+  end
 
   assign replay_take  = arb_grant[0] & accept_enable;
   assign s_skey_ready = arb_grant[1] & accept_enable;
