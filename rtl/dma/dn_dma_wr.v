@@ -94,15 +94,18 @@ module dn_dma_wr (
       .grant_valid(arb_valid)
   );
 
-  // Completion writes yield to READ response writes. A 64-byte CQE takes a
-  // whole beat, so an equal share left placement no room to catch up after
-  // a pause, while the completion engine can queue its writes.
+  // Completion and responder writes yield to READ response writes at a
+  // burst boundary. A READ response must be placed within a bound measured
+  // from its first beat, while the responder's bound has slack, and
+  // reliability writes no faster than its responses arrive. A 64-byte CQE
+  // takes a whole beat, and the completion engine can queue its writes.
   wire       rel_waiting = |(s_wr_valid & (4'd1 << `DN_DMAC_RELWR));
-  wire [3:0] cqe_yield = (4'd1 << `DN_DMAC_CQEWR) & {4{rel_waiting}};
+  wire [3:0] rel_first = ((4'd1 << `DN_DMAC_CQEWR) | (4'd1 << `DN_DMAC_RSPWR)) &
+                         {4{rel_waiting}};
 
   // after a fatal error only the completion engine starts writes, so the
   // fatal event can still reach the event queue
-  assign allowed = halt ? (4'd1 << `DN_DMAC_CQEWR) : (4'hf & ~cqe_yield);
+  assign allowed = halt ? (4'd1 << `DN_DMAC_CQEWR) : (4'hf & ~rel_first);
 
   wire [             1:0] client = locked_reg ? owner_reg : arb_index;
   wire [`DN_WRBEAT_W-1:0] beat = s_wr_data[client*`DN_WRBEAT_W+:`DN_WRBEAT_W];
