@@ -278,6 +278,17 @@ module tb;
   int                      burst_user;
   int                      key_answers = 0;
   int                      key_retries = 0;
+  // With prompt models every port is ready and an lkey is answered as a key
+  // cache hit, 7 cycles after its request is taken (microarchitecture,
+  // section 9.1).
+  bit                      prompt_models = 1'b0;
+  localparam int           KEY_HIT_CYCLES = 7;
+  // cycles of the first lkey check taken and answered and of the first and
+  // last host write beats, while one response is placed at a time
+  longint                  key_taken_at = 0;
+  longint                  key_answered_at = 0;
+  longint                  first_beat_at = 0;
+  longint                  last_beat_at = 0;
   dn_rand                  env_rand = new(7);
 
   function automatic int scqn_of(int cslot);
@@ -370,9 +381,10 @@ module tb;
       // lkey answers out of order, some retried
       if (lkey_valid && lkey_ready) begin
         longint due;
-        due = cycle + env_rand.range(3, 14);
+        due = cycle + (prompt_models ? KEY_HIT_CYCLES - 1 : env_rand.range(3, 14));
         if (longint'(lkey_data[`DN_KREQ_KEY]) == cold_key && due < cold_until) due = cold_until;
         kreqs.push_back('{request: lkey_data, due: due});
+        if (key_taken_at == 0) key_taken_at = cycle;
       end
       begin
         int pick;
@@ -385,6 +397,7 @@ module tb;
           retry = env_rand.percent(retry_chance);
           lkey_rsp_valid <= 1'b1;
           lkey_rsp_data  <= key_answer(kreqs[pick].request, retry);
+          if (key_answered_at == 0) key_answered_at = cycle + 1;
           if (retry) key_retries++;
           key_answers++;
           kreqs.delete(pick);
@@ -416,6 +429,8 @@ module tb;
       if (relwr_valid && relwr_ready) begin
         longint base;
         int beats;
+        if (first_beat_at == 0) first_beat_at = cycle;
+        last_beat_at = cycle;
         if (burst_left == 0) begin
           beats         = int'(relwr_data[`DN_WRBEAT_BEATS]);
           burst_address = longint'(relwr_data[`DN_WRBEAT_ADDR]);
@@ -463,10 +478,10 @@ module tb;
         end
       end
 
-      lwrd_ready  <= env_rand.percent(80);
-      lkey_ready  <= env_rand.percent(80);
-      rxrd_ready  <= env_rand.percent(80);
-      relwr_ready <= env_rand.percent(75);
+      lwrd_ready  <= prompt_models | env_rand.percent(80);
+      lkey_ready  <= prompt_models | env_rand.percent(80);
+      rxrd_ready  <= prompt_models | env_rand.percent(80);
+      relwr_ready <= prompt_models | env_rand.percent(75);
     end
   end
 
@@ -966,7 +981,8 @@ module tb;
   endtask
 
   task automatic post_sges(int cslot, int wslot, int index, logic [23:0] first, int op,
-                           sge_t sges[$], int retry = 3, int timeout_code = 0);
+                           sge_t sges[$], int retry = 3, int timeout_code = 0,
+                           int pmtu = PMTU_BYTES);
     logic [`DN_WQE_W-1:0] body = '0;
     int total = 0;
     int packets;
@@ -979,7 +995,7 @@ module tb;
       total += sges[i].length;
     end
     wqe_body[wslot] = body;
-    packets = (op == OP_READ && total > 0) ? (total + PMTU_BYTES - 1) / PMTU_BYTES : 1;
+    packets = (op == OP_READ && total > 0) ? (total + pmtu - 1) / pmtu : 1;
     place_users[int'({11'(cslot), 9'(wslot)})] = 1;
     post(cslot, wslot, index, first, packets, op, 1, retry, 3, timeout_code, 0, 0, total);
   endtask
@@ -1627,6 +1643,64 @@ module tb;
     check_released("READ rate");
   endtask
 
+  // READ responses of 4,096 and 64 bytes, one at a time, with every port
+  // ready and every lkey answered as a cache hit. A response must be placed
+  // and released within 108 cycles of its first beat (specification, section
+  // 10.4). The frame's 33 beats take 32 cycles after the first, and the
+  // receive path to the event stage is allotted 8 more (microarchitecture,
+  // section 10.3), which leaves placement 68 cycles from the event stage's
+  // take.
+  task automatic case_read_cached();
+    localparam int READS = 6;
+    localparam longint PLACE_BOUND = 68;
+    int base_slot = 90;
+    int wslot = 420;
+    int sizes[2] = '{4096, 64};
+    sge_t sges[$];
+    logic [`DN_RXPKT_W-1:0] packets[$];
+    longint taken[$];
+    prompt_models = 1'b1;
+    retry_chance  = 0;
+    fill(base_slot, 190, 24'd9000);
+    map_region(32'h7a00, 64'he000_0000, 64'h8000, 1, 30);
+    for (int k = 0; k < READS; k++) begin
+      sges.push_back('{va: 64'he000_0000 + k * 64'h1000, length: sizes[k % 2], key: 32'h7a00});
+      post_sges(base_slot, wslot + k, k, 24'(9000 + k), OP_READ, '{sges[k]}, 3, 0, 4096);
+    end
+    // the touches of the posted READs are answered before the first response
+    settle(200);
+    for (int k = 0; k < READS; k++) begin
+      byte data[$];
+      random_bytes(data, sizes[k % 2]);
+      expect_bytes('{sges[k]}, 0, data);
+      packets = '{read_packet(base_slot, `DN_OP_READ_RESP_ONLY, 24'(9000 + k), data, 58)};
+      release_wait_max = 0;
+      release_wait_min = TIMEOUT;
+      key_taken_at     = 0;
+      key_answered_at  = 0;
+      first_beat_at    = 0;
+      last_beat_at     = 0;
+      stream(packets, taken);
+      settle(150);
+      $display("cached READ: %0d bytes released %0d cycles after the event stage took it",
+               sizes[k % 2], release_wait_max);
+      $display("cached READ: lkey asked at %0d, answered at %0d, write beats %0d to %0d",
+               key_taken_at - taken[0], key_answered_at - taken[0], first_beat_at - taken[0],
+               last_beat_at - taken[0]);
+      if (release_wait_max > PLACE_BOUND) begin
+        fail($sformatf("cached READ response of %0d bytes released after %0d cycles, bound %0d",
+                       sizes[k % 2], release_wait_max, PLACE_BOUND));
+      end
+    end
+    settle(400);
+    expect_retired(base_slot, READS);
+    expect_quiet(base_slot);
+    check_memory("cached READ");
+    check_released("cached READ");
+    prompt_models = 1'b0;
+    retry_chance  = 10;
+  endtask
+
   // One QP's lkey stays cold while the READ responses of seven others come
   // at the event rate. Theirs are placed and released while it waits, and
   // its own follow once its key is answered.
@@ -2048,6 +2122,7 @@ module tb;
       release_wait_max = 0;
       release_wait_min = TIMEOUT;
       case_read_rate();
+      case_read_cached();
       $display("rx released %0d key answers %0d retried %0d", rxdones, key_answers, key_retries);
       if (errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", errors);
@@ -2083,6 +2158,8 @@ module tb;
     case_refetch_floor();
     case_refetch_overtaken();
     case_stale_read();
+    ready_chance = 100;
+    case_read_cached();
     ready_chance = 70;
     case_reset();
 
