@@ -74,20 +74,17 @@ is kept true: a listed test that passes fails ``make test``.
        requests have left, and A's host answers reads after 1,200 cycles.
        A response of the fifteen QPs, whose lkeys and translations are
        cached, must be placed within 108 cycles of its first beat
-       (specification, section 10.4). Before the bursts the longest such
-       wait is 72 cycles, during them 1,406 cycles with 322 responses over
-       108 (seed 1, and 1,644 cycles with 523 in seed 2), and after them
-       172 cycles with one response over 108 (149 in seed 2). The fifteen
-       QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
-       after the bursts (seed 1), and the specification states no rate for
-       this case. These figures were taken before the placement pool gave
-       each QP a share. With the share, the cold QP's jobs beyond it wait in
-       the park before the walker while its lkey stays cold, and a response
-       of the fifteen QPs waited up to 2,371 cycles during the bursts and
-       150 after them (seed 1, and 1,464 and 201 in seed 2). Retired READs
-       leave the hold queue in retirement order, so the cold QP's writes
-       still hold the others' completions (READ completions behind a parked
-       QP, below).
+       (specification, section 10.4). The cold QP's jobs beyond its share of
+       the placement pool wait in the park before the walker while its lkey
+       stays cold. Before the bursts the longest such wait is 62 cycles,
+       during them 1,284 cycles with 134 responses over 108 (seed 1, and
+       1,275 cycles with 149 in seed 2), and after them 199 cycles with two
+       responses over 108 (156 cycles in seed 2). The fifteen QPs place
+       37.84, 32.51 and 37.96 bytes a cycle before, during and after the
+       bursts (seed 1), and the specification states no rate for this case.
+       Retired READs leave the hold queue in retirement order, so the cold
+       QP's writes still hold the others' completions (READ completions
+       behind a parked QP, below).
 
    * - Cached READ responses of 4,096 bytes placed after 108 cycles
      - ``top_read_cached_wait-1``
@@ -97,16 +94,17 @@ is kept true: a listed test that passes fails ``make test``.
        translations cached, while a third receives SENDs of 16 to 64 KB from
        B through cold receive WQEs (seed 1). From a response's first beat at
        A's receive port to the host write of its last payload byte, the
-       longest wait is 150 cycles and the median 120, and 20 of the 26
+       longest wait is 140 cycles and the median 108, and 7 of the 26
        responses exceed the 108 cycles of the specification, section 10.4.
-       Placement's part, from the event stage's take to the release of the
-       packet, is at most 113 cycles and 71 at the median. The rest is the
-       frame itself, whose 33 beats take about 54 cycles at line rate before
-       the ICRC lets the response reach the event stage. The terms of the
-       microarchitecture, section 10.3, were measured on 64-byte responses,
-       and a 4,096-byte response's 32 host write beats take 32 cycles more.
-       Seed 2 (one QP at PMTU 2,048) places every response within 89 cycles.
-       No change to the order of placement's issue was tried.
+       A response that meets none of the responder's writes takes 51 cycles
+       to reach the event stage, 32 of them the frame's beats and 19 the
+       receive path after its last beat, and 57 more to its last write
+       beat. The terms of the microarchitecture, section 10.3, add up to 110
+       cycles to the release. The slowest responses meet the responder's
+       placement of the SENDs and wait up to 17 cycles for the rest of a
+       responder write burst and up to 26 cycles for row reads of the RX
+       buffer, which alternate between the responder and reliability.
+       Seed 2 (one QP at PMTU 2,048) places every response within 77 cycles.
 
 2. Open cases
 =============

@@ -186,10 +186,13 @@ reached it.
 
 Host writes are taken one burst at a time, round robin over the context
 cache, the responder, reliability and the completion engine, except that a
-completion write waits while reliability has a write beat ready. A 64-byte CQE
-takes a whole beat, so an equal share would leave READ response placement no
-room to catch up after a pause, while the completion engine can queue its
-writes.
+responder or completion write waits while reliability has a write beat ready.
+A READ response is placed within a bound counted from its first beat, while
+the responder's bound has slack, and reliability writes no faster than its
+responses arrive. A 64-byte CQE takes a whole beat, and the completion engine
+can queue its writes. A burst keeps the write path from its first beat to its
+last, so reliability can still wait for the rest of a responder burst whose
+beats are spaced out.
 
 Each class (the eight request classes and the response class) has its own
 payload read queue of four requests in the DMA engine. ``prd_room`` carries
@@ -403,7 +406,10 @@ used after every three other lines of its set is never read again.
 A lookup passes seven stages: arbitration and key read, key tag check,
 key, PD and access checks, range check, line read, line check with word
 select, and the answer. The three ports and the replays of the miss table
-share one round-robin arbiter, and answers return out of order by tag. The
+share one round-robin arbiter, and answers return out of order by tag.
+Reliability's lookups go ahead of the others whenever they wait, except in
+the cycle after one of them was taken while another port waited, so the
+scheduler, the responder and the replays keep at least every second cycle. The
 figures that the unit test checks are listed in the following table.
 
 =====================================  ======================================
@@ -672,29 +678,36 @@ hold queue when its last write was issued.
 10.3 Placement
 --------------
 
-The piece walker is a pipeline of five stages. The first takes a job with its
-WQE body, the second adds up the SGE lengths, the third finds the SGE that
-holds the job's message offset, the fourth forms the address and the length
-left in that SGE, and the fifth walks the SGEs and pages and sends one piece a
-cycle. It takes the next job in the cycle it sends the last piece of the
-current one, so a one-piece job costs one cycle. The last piece of a job
-carries the job's end, and a job without pieces sends an end record.
+The piece walker is a pipeline of three stages. The first takes a job with its
+WQE body and adds up the SGE lengths, the second finds the SGE that holds the
+job's message offset and picks that SGE's address and length left from those
+formed for every SGE beside the search, and the third walks the SGEs and pages
+and sends one piece a cycle. It takes the next job in the cycle it sends the
+last piece of the current one, so a one-piece job costs one cycle. The last
+piece of a job carries the job's end, and a job without pieces sends an end
+record. A WQE body that arrives while the walker can take it goes to the
+first stage at once, and waits in the four-entry body queue only otherwise.
 
 Pieces then wait in the placement pool (``dn_rel_pool``), a park list
-(``dn_park``) of 64 entries with one list for each cache slot. A piece takes an entry as it leaves
-the walker, and its lkey check carries the entry number as its tag. Checks are
-asked in the order the pieces arrive and answered in any order, so several are
+(``dn_park``) of 64 entries with one list for each cache slot. The lists keep
+the order, and each piece's record and lkey answer are kept in RAMs indexed
+by its entry. A piece takes an entry as it leaves the walker, and its lkey
+check carries the entry number as its tag. A piece that finds no check
+waiting asks the key cache in the cycle it enters the pool. Checks are asked
+in the order the pieces arrive and answered in any order, so several are
 outstanding. A check answered with ``DN_KS_RETRY`` is asked again when no new
 check waits. End records and pieces that failed in the walker need no check.
 
-The head of a list is ready once its check is answered. One ready head is
-picked a cycle, round robin over the pool, and its list is popped in the next
-cycle, so the next piece of that QP can be picked two cycles after the last. A
-piece that waits for a key fill, a translation fill or a retried check holds
-back only the later pieces of its own QP, and the pieces of one QP leave the
-pool in the order they arrived, which is PSN order. A picked piece reaches an
-eight-entry issue queue three cycles after its pick, and picks stop while the
-queue could not take every pick in flight.
+The head of a list is ready once its check is answered, from the cycle the
+answer arrives. One ready head is picked a cycle, round robin over the pool.
+The pick reads the piece's record and answer, and the piece enters an
+eight-entry issue queue in the next cycle, as its list is popped. The answer
+of the pick's own cycle is taken from a register in place of the RAM read,
+which misses it. The next piece of that QP can be picked two cycles after the
+last. A piece that waits for a key fill, a translation fill or a retried check
+holds back only the later pieces of its own QP, and the pieces of one QP leave
+the pool in the order they arrived, which is PSN order. Picks stop while the
+issue queue could not take the pick in flight.
 
 The head of the issue queue goes to the row writer (``dn_resp_beats``, shared
 with the responder's host writer), which reads the rows of the next piece while
@@ -745,7 +758,7 @@ to the walker ahead of popped ones, because a QP's jobs that passed are
 older than any of its parked jobs. A crowded QP that finds all eight
 slots taken has its jobs sent to the walker as if it were under its share.
 Jobs that have passed the park (at most four in the queue of jobs that were
-not parked, eight popped jobs, four in the body read queue and five in the
+not parked, eight popped jobs, four in the body read queue and three in the
 walker) still bring their pieces, one for each job when each response falls
 into one SGE and page.
 
@@ -772,37 +785,58 @@ its body read. At most four touches wait for answers (tags with bit 15 set),
 which leaves most of the key cache's shared miss entries to the scheduler.
 
 The wait of a READ response or atomic acknowledgement, from its first beat at
-the receive port until placement releases its packet, is bounded by the sum of
-the terms listed in the following table. The terms hold for a response whose
-QP context is cached, at the rated load of one response every two cycles, with
-a host read latency H and a host write channel that takes placement's beats as
-they come. A response waits for the lkey or translation fills of its own QP
-only, as long as the placement pool has a free entry, which the share rule
-above keeps for a QP that is not itself over its share.
+the receive port until placement releases its packet, is the sum of the terms
+listed in the following table. The terms hold for a 4,096-byte response whose
+QP context is cached, with a host read latency H and a host write channel that
+takes placement's beats as they come. Each figure is the longest seen for
+such a response that met no write or row read of the responder. A response
+waits for the lkey or translation fills of its own QP only, as long as the
+placement pool has a free entry, which the share rule above keeps for a QP
+that is not itself over its share.
 
 ======================================  ========  ============================================
 Term                                    Cycles    Derivation
 ======================================  ========  ============================================
-Receive path to the event stage         17        Parse, ICRC, RX buffer write and commit,
-                                                  17 for every response of
-                                                  ``top_read64_burst``
-Event stage                             2         One event every two cycles
-Placement with the lkey and             89        At least 41 through the stages of this
-translation cached                                section with a 3-cycle key answer, and at
-                                                  most 89 in ``rel_read_rate`` with answers
-                                                  after 3 to 14 cycles in any order
+Frame beats                             32        33 beats of 128 bytes, one a cycle at the
+                                                  receive port of ``top_read_cached_wait``
+Receive path to the event stage         19        From the last beat: parse, ICRC, RX buffer
+                                                  write and commit, in
+                                                  ``top_read_cached_wait`` (17 for every
+                                                  64-byte response of ``top_read64_burst``)
+Event stage to the pick of the first    16        Job, WQE body read and walker (8), the key
+piece, lkey and translation cached                cache's hit (7) and the pick (1), in
+                                                  ``top_read_cached_wait`` and the cached case
+                                                  of ``rel_read_rate``
+Row reads and write channel             9         From the pick to the last write beat, less
+                                                  the write beats, in
+                                                  ``top_read_cached_wait``
+Write beats                             32        4,096 bytes in beats of 128 bytes, one a
+                                                  cycle
+Release                                 2         From the last write beat, in
+                                                  ``top_read_cached_wait``
 Key fill, then translation fill         2H + 16   Two host reads in turn, each installed in
                                                   one cycle and replayed in seven
 Check retried for want of a miss        2H + 16   The shared miss entry it waits for is freed
 entry                                             once its own two fills land
 ======================================  ========  ============================================
 
-At a 400-cycle host a response is therefore released within 108 cycles of its
-first beat when its lkey and translation are cached, within 924 cycles when
-both must be loaded, and within 1,740 cycles when its check is also retried.
-In ``top_read64_burst`` (H of 60 to 80 cycles) the longest wait from the event
-stage to the release was 181 cycles, below the bound of 284 that a key fill and
-a translation fill give at that latency.
+A 4,096-byte response whose lkey and translation are cached is therefore
+released within 110 cycles of its first beat, two more than the bound of the
+specification, section 10.4. At a 400-cycle host it is released within 926
+cycles when both must be loaded, and within 1,742 cycles when its check is
+also retried. A 64-byte response has one frame beat and one write beat and
+reaches the event stage 17 cycles after its beat, so its cached figure is 45
+cycles. Of the bound of 108 cycles, placement is allotted 68 from the event
+stage's take to the release of a 4,096-byte response, which leaves 32 cycles
+for the frame's beats and 8 for the receive path after its last beat.
+
+At the rated load of one 64-byte response every two cycles, responses also
+wait for each other. ``rel_read_rate`` releases every response within 85
+cycles of the event stage's take, with lkey answers after 3 to 14 cycles in
+any order, and in ``top_read64_burst`` (a 60-cycle host) the longest wait from
+the event stage to the release is 27 cycles. A response that meets the
+responder's host writes waits for the rest of a responder burst (section 3),
+and its row reads share the RX buffer banks with the responder's.
 
 10.4 Rates
 ----------
@@ -835,6 +869,14 @@ after 3,000 cycles, then 64 64-byte READ       cold QP waiting with all 64 respo
 responses of four other QPs                    none refused, the 64 other responses
                                                released before the answer
 =============================================  ===========================================
+
+The unit test also places READ responses of 4,096 and 64 bytes of one QP, one
+at a time, with every port ready and every lkey answered 7 cycles after its
+check is taken, as a key cache hit does. It fails when a response is released
+more than 68 cycles after the event stage's take (section 10.3). In
+``rel_read_rate`` a 4,096-byte response asks for its lkey 9 cycles after the
+take, has its answer at 16, sends its write beats from cycle 27 to cycle 58
+and is released at 62. A 64-byte response is released at 30.
 
 11. Responder placement
 =======================
