@@ -279,6 +279,12 @@ TOP_TESTS                   += top_read_cached_wait
 top_read_cached_wait.seeds  := 1 2
 top_read_cached_wait.timeout := 1200
 
+# The seed picks the shape, so the plusarg is expanded for each run
+TOP_TESTS                   += top_read_cached_sweep
+top_read_cached_sweep.seeds := 1 2 3 4
+top_read_cached_sweep.timeout := 1200
+top_read_cached_sweep.plusargs = +sweep_seed=$(TEST_SEED)
+
 # A first request that is a READ, its last response lost and asked again
 TOP_TESTS                   += top_read_timer_rerequest
 top_read_timer_rerequest.seeds := 1 2
