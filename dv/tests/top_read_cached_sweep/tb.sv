@@ -60,20 +60,23 @@ module tb;
     bit              placed;
   } response_t;
 
-  bit              metering   = 1'b0;
+  bit              metering        = 1'b0;
   response_t       responses[$];
   int unsigned     by_arrival[longint unsigned];
   int unsigned     tracked[int unsigned];
   longint unsigned first_remaining[int unsigned];
-  bit              in_frame   = 1'b0;
-  bit              offered    = 1'b0;
-  int              current    = -1;
-  longint unsigned send_messages = 0;
-  longint unsigned first_send    = 0;
-  longint unsigned last_send     = 0;
-  longint unsigned stall_cycles  = 0;
-  longint unsigned stall_run     = 0;
-  longint unsigned stall_longest = 0;
+  bit              in_frame        = 1'b0;
+  bit              offered         = 1'b0;
+  int              current         = -1;
+  longint unsigned send_messages   = 0;
+  longint unsigned first_send      = 0;
+  longint unsigned last_send       = 0;
+  longint unsigned stall_cycles    = 0;
+  longint unsigned stall_run       = 0;
+  longint unsigned stall_longest   = 0;
+  longint unsigned beats_taken     = 0;
+  longint unsigned beats_to_last   = 0;
+  longint unsigned beats_ahead     = 0;
 
   // Frame starts, first and last beats of A's received READ responses
   always @(posedge h.clk) begin
@@ -88,6 +91,9 @@ module tb;
         if (opcode inside {OP_READ_RESPONSE_FIRST, OP_READ_RESPONSE_MIDDLE,
                            OP_READ_RESPONSE_LAST, OP_READ_RESPONSE_ONLY}) begin
           current = responses.size();
+          if (current == 0) begin
+            beats_ahead = beats_taken;
+          end
           responses.push_back('{qpn: h.field_of(h.a_rx_tdata, bth + 5, 3),
                                 psn: 24'(h.field_of(h.a_rx_tdata, bth + 9, 3)),
                                 offered: h.cycle, default: 0});
@@ -101,11 +107,13 @@ module tb;
         end
       end
       if (h.a_rx_tready === 1'b1) begin
+        beats_taken++;
         if (current >= 0 && !in_frame) begin
           responses[current].taken = h.cycle;
         end
         if (current >= 0 && h.a_rx_tlast === 1'b1) begin
           responses[current].last_beat = h.cycle;
+          beats_to_last                = beats_taken;
         end
         in_frame  = !(h.a_rx_tlast === 1'b1);
         offered   = 1'b0;
@@ -316,8 +324,9 @@ module tb;
              PLACE_BOUND);
     $display("%s: %0d response frames carried no payload bytes to time", NAME, untimed);
     if (responses.size() > 0) begin
-      $display("%s: responses arrived from cycle %0d to %0d", NAME, responses[0].offered,
-               responses[$].offered);
+      $display("%s: responses arrived from cycle %0d to %0d, the port taking %0d beats in the %0d cycles to the last one's end",
+               NAME, responses[0].offered, responses[$].offered, beats_to_last - beats_ahead,
+               responses[$].last_beat - responses[0].offered + 1);
     end
     $display("%s: %0d first or only SEND frames from cycle %0d to %0d", NAME, send_messages,
              first_send, last_send);
