@@ -4,11 +4,12 @@
 // ----------------------------------------------------------------------------
 // One to four QPs of A warm their lkey and every page of their landing buffer
 // with ten 8 KB READs, then read into it again in six READs of up to three
-// PMTUs each. B answers at once, and its frames reach A at line rate. With
-// the context, lkey and translation cached, every response must be placed
-// and its cells released within 108 cycles of its first beat at A's receive
-// port (specification, section 10.4), at a host read latency of 400 cycles
-// and write responses after 20 with the write channel always ready.
+// PMTUs each. B answers at once, and its frames reach A at up to line rate,
+// a beat in about 61% of cycles. With the context, lkey and translation
+// cached, every response must be placed and its cells released within 108
+// cycles of its first beat at A's receive port (specification, section
+// 10.4), at a host read latency of 400 cycles and write responses after 20
+// with the write channel always ready.
 //
 // A response is timed from the first cycle its first beat is offered at the
 // receive port to the host write beat that carries the last of its payload
