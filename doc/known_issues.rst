@@ -114,18 +114,18 @@ is kept true: a listed test that passes fails ``make test``.
        cached, and B's responses reach A at up to line rate. From a response's
        first beat at A's receive port to the host write of its last payload
        byte, each must take at most 108 cycles (specification, section 10.4).
-       With four QPs at PMTU 4,096 and READs alone (seed 1), 29 of 47 responses
-       exceed it, at most 122 cycles and 118 at the median. Each 4,096-byte
+       With four QPs at PMTU 4,096 and READs alone (seed 1), 13 of 47 responses
+       exceed it, at most 110 cycles and 105 at the median. Each 4,096-byte
        response arrives in 32 or 33 cycles, its first payload write follows its
-       last beat by 57 cycles, and its 32 write beats take 31 more, so it is
-       placed 120 to 122 cycles after its first beat. With three QPs at PMTU
+       last beat by 45 or 46 cycles, and its 32 write beats take 31 more, so it
+       is placed 108 to 110 cycles after its first beat. With three QPs at PMTU
        4,096 beside a QP that receives 16 to 64 KB SENDs through cold receive
-       WQEs (seed 3), 29 of 35 responses exceed it, at most 202 cycles and 129
-       at the median. There a response arrives in up to 58 cycles, its first
-       payload write follows its last beat by 56 to 126 cycles, and its write
-       beats span up to 59 cycles. One QP at PMTU 2,048 (seed 2) places every
-       response within 88 cycles, and two QPs at PMTU 1,024 beside the SENDs
-       (seed 4) within 73. A's receive port took a beat in 52% of the cycles
+       WQEs (seed 3), 16 of 35 responses exceed it, at most 156 cycles and 108
+       at the median. There a response arrives in up to 56 cycles, its first
+       payload write follows its last beat by 45 to 64 cycles, and its write
+       beats span up to 54 cycles. One QP at PMTU 2,048 (seed 2) places every
+       response within 76 cycles, and two QPs at PMTU 1,024 beside the SENDs
+       (seed 4) within 61. A's receive port took a beat in 52% of the cycles
        from the first response to the last in seed 1, 26% in seed 2, 62% in
        seed 3 and 44% in seed 4, and it never held ``tready`` low for more than
        one cycle, so no response waited for cells. The data, completions and
