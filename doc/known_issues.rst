@@ -74,20 +74,17 @@ is kept true: a listed test that passes fails ``make test``.
        requests have left, and A's host answers reads after 1,200 cycles.
        A response of the fifteen QPs, whose lkeys and translations are
        cached, must be placed within 108 cycles of its first beat
-       (specification, section 10.4). Before the bursts the longest such
-       wait is 72 cycles, during them 1,406 cycles with 322 responses over
-       108 (seed 1, and 1,644 cycles with 523 in seed 2), and after them
-       172 cycles with one response over 108 (149 in seed 2). The fifteen
-       QPs place 37.84, 30.03 and 37.94 bytes a cycle before, during and
-       after the bursts (seed 1), and the specification states no rate for
-       this case. These figures were taken before the placement pool gave
-       each QP a share. With the share, the cold QP's jobs beyond it wait in
-       the park before the walker while its lkey stays cold, and a response
-       of the fifteen QPs waited up to 2,371 cycles during the bursts and
-       150 after them (seed 1, and 1,464 and 201 in seed 2). Retired READs
-       leave the hold queue in retirement order, so the cold QP's writes
-       still hold the others' completions (READ completions behind a parked
-       QP, below).
+       (specification, section 10.4). The cold QP's jobs beyond its share of
+       the placement pool wait in the park before the walker while its lkey
+       stays cold. Before the bursts the longest such wait is 62 cycles,
+       during them 1,284 cycles with 134 responses over 108 (seed 1, and
+       1,275 cycles with 149 in seed 2), and after them 199 cycles with two
+       responses over 108 (156 cycles in seed 2). The fifteen QPs place
+       37.84, 32.51 and 37.96 bytes a cycle before, during and after the
+       bursts (seed 1), and the specification states no rate for this case.
+       Retired READs leave the hold queue in retirement order, so the cold
+       QP's writes still hold the others' completions (READ completions
+       behind a parked QP, below).
 
    * - Cached READ responses of 4,096 bytes placed after 108 cycles
      - ``top_read_cached_wait-1``
