@@ -76,46 +76,16 @@ is kept true: a listed test that passes fails ``make test``.
        cached, must be placed within 108 cycles of its first beat
        (specification, section 10.4). The cold QP's jobs beyond its share of
        the placement pool wait in the park before the walker while its lkey
-       stays cold. Before the bursts the longest such wait is 62 cycles,
-       during them 1,284 cycles with 134 responses over 108 (seed 1, and
-       1,275 cycles with 149 in seed 2), and after them 199 cycles with two
-       responses over 108 (156 cycles in seed 2). The fifteen QPs place
-       37.84, 32.51 and 37.96 bytes a cycle before, during and after the
+       stays cold. Before the bursts the longest such wait is 50 cycles,
+       during them 1,265 cycles with 157 responses over 108 (seed 1, and
+       1,263 cycles with 124 in seed 2), and after them 179 cycles with two
+       responses over 108 (178 cycles with one in seed 2). The fifteen QPs
+       place 37.83, 32.51 and 37.96 bytes a cycle before, during and after the
        bursts (seed 1), and the specification states no rate for this case.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
 
-   * - Cached READ responses of 4,096 bytes placed after 108 cycles
-     - ``top_read_cached_wait-1``
-     - ``a cached READ response waited``,
-       ``top_read_cached_wait: 0 mismatches``
-     - Two QPs of A read 4,096-byte responses with their context, lkey and
-       translations cached, while a third receives SENDs of 16 to 64 KB from
-       B through cold receive WQEs (seed 1). From a response's first beat at
-       A's receive port to the host write of its last payload byte, the
-       longest wait is 140 cycles and the median 108, and 10 of the 26
-       responses exceed the 108 cycles of the specification, section 10.4.
-       The frame's 33 beats and the 7 cycles from its last beat to the event
-       stage take 40 of these, and the rest is placement's. It takes about 30
-       cycles from the event stage to the response's first RX row read and
-       32 to read its rows, and up to 71 and 60 while the responder places
-       the SENDs on the same host write channel. Seed 2 (one QP at PMTU
-       2,048) places every response within 77 cycles.
-   * - Cached READ responses of the sweep placed after 108 cycles
-     - ``top_read_cached_sweep-1``, ``top_read_cached_sweep-3``
-     - ``over the bound of 108``,
-       ``top_read_cached_sweep: 0 mismatches``
-     - The sweep of the same case as above (specification, section 10.4)
-       places some responses after the bound. Seed 1 (four QPs at PMTU
-       4,096, READs alone) places 47 responses with a longest wait of 109
-       cycles, a median of 105 and 15 over 108. Seed 3 (three QPs at PMTU
-       4,096 beside SENDs through cold receive WQEs) places 35 with a
-       longest wait of 156, a median of 109 and 19 over 108. Each response
-       reaches reliability's event stage 7 cycles after its last beat, so
-       the excess is in placement, as in ``top_read_cached_wait`` seed 1.
-       Seeds 2 and 4 (PMTU 2,048 and 1,024) place every response within the
-       bound.
    * - Transport retries exhausted with contexts thrashing on a lossy link
      - ``top_ctx_thrash_lossy-2``, ``top_ctx_thrash_lossy-4``
      - ``is not expected``,

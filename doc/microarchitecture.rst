@@ -825,11 +825,11 @@ entry                                             once its own two fills land
 ======================================  ========  ============================================
 
 A 4,096-byte response whose lkey and translation are cached is therefore
-released within 110 cycles of its first beat, two more than the bound of the
-specification, section 10.4. At a 400-cycle host it is released within 926
-cycles when both must be loaded, and within 1,742 cycles when its check is
+released within 98 cycles of its first beat, against the bound of 108 cycles
+of the specification, section 10.4. At a 400-cycle host it is released within
+914 cycles when both must be loaded, and within 1,730 cycles when its check is
 also retried. A 64-byte response has one frame beat and one write beat and
-reaches the event stage 17 cycles after its beat, so its cached figure is 45
+reaches the event stage 13 cycles after its beat, so its cached figure is 41
 cycles. Of the bound of 108 cycles, placement is allotted 68 from the event
 stage's take to the release of a 4,096-byte response, which leaves 32 cycles
 for the frame's beats and 8 for the receive path after its last beat.
@@ -840,7 +840,11 @@ cycles of the event stage's take, with lkey answers after 3 to 14 cycles in
 any order, and in ``top_read64_burst`` (a 60-cycle host) the longest wait from
 the event stage to the release is 27 cycles. A response that meets the
 responder's host writes waits for the rest of a responder burst (section 3),
-and its row reads share the RX buffer banks with the responder's.
+and its row reads go ahead of the responder's. In ``top_read_cached_sweep``,
+4,096-byte responses beside a QP that receives 16 to 64 KB SENDs, whose
+frames stretch the responses' frames at the receive port, are placed within
+108 cycles of their first beat (seed 3), and within 97 cycles with READs
+alone (seed 1).
 
 10.4 Rates
 ----------
