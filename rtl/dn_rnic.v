@@ -380,6 +380,11 @@ module dn_rnic #(
   wire [        `DN_RJOB_W-1:0] rjob_data;
   wire                          rjdone_valid;
   wire [      `DN_RJDONE_W-1:0] rjdone_data;
+  wire                          rrefuse_valid;
+  wire                          rrefuse_ready;
+  wire [         `DN_QPN_W-1:0] rrefuse_data;
+  wire                          rspknown_valid;
+  wire [         `DN_QPN_W-1:0] rspknown_data;
 
   // payload cell admission
   wire                          alloc_valid;
@@ -720,6 +725,9 @@ module dn_rnic #(
       .s_rjob_data      (rjob_data),
       .m_rjdone_valid   (rjdone_valid),
       .m_rjdone_data    (rjdone_data),
+      .m_rrefuse_valid  (rrefuse_valid),
+      .m_rrefuse_ready  (rrefuse_ready),
+      .m_rrefuse_data   (rrefuse_data),
       .s_dynfill_valid  (dynfill_valid),
       .s_dynfill_data   (dynfill_data),
       .s_dyngather_valid(dyngather_valid),
@@ -1021,6 +1029,9 @@ module dn_rnic #(
       .m_rjob_data          (rjob_data),
       .s_rjdone_valid       (rjdone_valid),
       .s_rjdone_data        (rjdone_data),
+      .s_rrefuse_valid      (rrefuse_valid),
+      .s_rrefuse_ready      (rrefuse_ready),
+      .s_rrefuse_data       (rrefuse_data),
       .m_rcpl_valid         (rcpl_valid),
       .m_rcpl_ready         (rcpl_ready),
       .m_rcpl_data          (rcpl_data),
@@ -1031,7 +1042,9 @@ module dn_rnic #(
       .m_rqnote_ready       (rqnote_ready),
       .m_rqnote_data        (rqnote_data),
       .s_qperr_valid        (qperr_valid),
-      .s_qperr_data         (qperr_data)
+      .s_qperr_data         (qperr_data),
+      .s_rspknown_valid     (rspknown_valid),
+      .s_rspknown_data      (rspknown_data)
   );
 
   // ==========================================================================
@@ -1144,6 +1157,8 @@ module dn_rnic #(
       .m_qpst_data      (qpst_data),
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
+      .m_rspknown_valid (rspknown_valid),
+      .m_rspknown_data  (rspknown_data),
       .m_cqewr_valid    (cqewr_valid),
       .m_cqewr_ready    (cqewr_ready),
       .m_cqewr_data     (cqewr_data),

@@ -201,8 +201,13 @@ module dn_resp_chk (
 
   // placement write errors and QP error notices are never lost
   assert property (@(posedge clk) disable iff (rst)
-                   !dn_resp.u_release.u_fail.overflow)
-  else $error("a placement write error found no free entry");
+                   !dn_resp.u_release.u_fail.lost)
+  else $error("a placement write error found its queue full");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   $countones(dn_resp.u_release.u_fail.live_reg) ==
+                   dn_resp.u_release.u_cpl_fifo.count)
+  else $error("completion queue marks out of step with the queue");
 
   assert property (@(posedge clk) disable iff (rst)
                    dn_resp.u_release.u_fail.write_first |-> dn_resp.u_release.u_fail.write_room)

@@ -44,6 +44,9 @@ module dn_sched_chk #(
     input logic                    m_dfree_ready,
     input logic [  `DN_CELL_W-1:0] m_dfree_data,
     input logic                    m_rjdone_valid,
+    input logic                    m_rrefuse_valid,
+    input logic                    m_rrefuse_ready,
+    input logic [   `DN_QPN_W-1:0] m_rrefuse_data,
     input logic                    dynfill_valid,
     input logic                    fill_ready,
     input logic [  PT_ENTRIES-1:0] pt_valid,
@@ -74,6 +77,7 @@ module dn_sched_chk #(
   `DN_STREAM_HOLD(a_rcmd_hold, s_rcmd_valid, s_rcmd_ready, s_rcmd_data)
   `DN_STREAM_HOLD(a_alloc_hold, m_alloc_valid, m_alloc_ready, m_alloc_data)
   `DN_STREAM_HOLD(a_dfree_hold, m_dfree_valid, m_dfree_ready, m_dfree_data)
+  `DN_STREAM_HOLD(a_rrefuse_hold, m_rrefuse_valid, m_rrefuse_ready, m_rrefuse_data)
 
   `undef DN_STREAM_HOLD
 
@@ -206,6 +210,9 @@ bind dn_sched dn_sched_chk #(
     .m_dfree_ready (m_dfree_ready),
     .m_dfree_data  (m_dfree_data),
     .m_rjdone_valid(m_rjdone_valid),
+    .m_rrefuse_valid(m_rrefuse_valid),
+    .m_rrefuse_ready(m_rrefuse_ready),
+    .m_rrefuse_data (m_rrefuse_data),
     .dynfill_valid (s_dynfill_valid),
     .fill_ready    (u_qp.fill_ready),
     .pt_valid      (u_send.valid_reg),

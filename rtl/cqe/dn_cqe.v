@@ -54,6 +54,8 @@ module dn_cqe (
     output wire [  `DN_QPST_W-1:0] m_qpst_data,
     output wire                    m_qperr_valid,
     output wire [ `DN_QPERR_W-1:0] m_qperr_data,
+    output wire                    m_rspknown_valid,
+    output wire [   `DN_QPN_W-1:0] m_rspknown_data,
     output wire                    m_cqewr_valid,
     input  wire                    m_cqewr_ready,
     output wire [`DN_WRBEAT_W-1:0] m_cqewr_data,
@@ -120,6 +122,7 @@ module dn_cqe (
   wire             flush_ready;
   wire [CPL_W-1:0] flush_data;
   wire             error_open;
+  wire             rsperr_open;
   wire             relerr_take;
   wire             rsperr_take;
   wire             rsperr_write;
@@ -141,8 +144,14 @@ module dn_cqe (
   wire [CPL_W-1:0] intake_data;
 
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
-  assign intake_request = {qpev_valid, s_rsperr_valid & error_open, s_relerr_valid & error_open,
-                           flush_valid, s_rcpl_valid, s_scpl_valid} & {6{init_done & ~rst}};
+  assign intake_request = {
+    qpev_valid,
+    s_rsperr_valid & error_open & rsperr_open,
+    s_relerr_valid & error_open,
+    flush_valid,
+    s_rcpl_valid,
+    s_scpl_valid
+  } & {6{init_done & ~rst}};
 
   dn_rr_arb #(
       .N(6)
@@ -335,6 +344,7 @@ module dn_cqe (
       .rst             (rst),
       .init_done       (error_init_done),
       .error_open      (error_open),
+      .rsperr_open     (rsperr_open),
       .relerr_take     (relerr_take),
       .s_relerr_data   (s_relerr_data),
       .rsperr_take     (rsperr_take),
@@ -361,6 +371,8 @@ module dn_cqe (
       .m_qpst_data     (m_qpst_data),
       .m_qperr_valid   (m_qperr_valid),
       .m_qperr_data    (m_qperr_data),
+      .m_known_valid   (m_rspknown_valid),
+      .m_known_qpn     (m_rspknown_data),
       .m_flush_valid   (flush_valid),
       .m_flush_ready   (flush_ready),
       .m_flush_data    (flush_data),

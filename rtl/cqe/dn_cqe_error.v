@@ -9,6 +9,7 @@ module dn_cqe_error (
     input  wire                    rst,
     output wire                    init_done,
     output wire                    error_open,
+    output wire                    rsperr_open,
     input  wire                    relerr_take,
     // slang lint_off unused-port
     /* verilator lint_off UNUSEDSIGNAL */
@@ -56,6 +57,8 @@ module dn_cqe_error (
     output wire [  `DN_QPST_W-1:0] m_qpst_data,
     output wire                    m_qperr_valid,
     output wire [ `DN_QPERR_W-1:0] m_qperr_data,
+    output reg                     m_known_valid,
+    output reg  [   `DN_QPN_W-1:0] m_known_qpn,
     output wire                    m_flush_valid,
     input  wire                    m_flush_ready,
     output wire [   `DN_CPL_W-1:0] m_flush_data,
@@ -232,6 +235,7 @@ module dn_cqe_error (
   end
 
   reg                  e1_valid_reg;
+  reg                  e1_rsp_reg;
   reg                  e1_set_reg;
   reg  [    QPN_W-1:0] e1_qpn_reg;
   reg  [          7:0] e1_status_reg;
@@ -268,6 +272,7 @@ module dn_cqe_error (
   end
 
   always @(posedge clk) begin
+    e1_rsp_reg    <= e_rsp_go & ~e_cmd_go;
     e1_set_reg    <= e0_set;
     e1_qpn_reg    <= e0_qpn;
     e1_status_reg <= e0_status;
@@ -684,6 +689,49 @@ module dn_cqe_error (
 
   assign m_flush_valid = range_valid_reg;
   assign m_flush_data  = flush_cpl;
+
+  // ==========================================================================
+  // Responder errors of QPs already in ERROR
+  // ==========================================================================
+  // Such an error gets no notice, so the responder is told of it instead,
+  // once every error taken before it has sent its notice or has found no
+  // context. One waits at a time, and responder errors wait meanwhile.
+  reg  known_wait_reg;
+  reg  notice_due;
+  wire known_set = e1_valid_reg & e1_rsp_reg & already;
+  wire known_go;
+
+  always @* begin
+    notice_due = (work_count != 3'd0) | (e1_valid_reg & e1_set_reg & ~already);
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (state_reg[k] == E_ISSUE || state_reg[k] == E_WAIT || state_reg[k] == E_DONE) begin
+        notice_due = 1'b1;
+      end
+    end
+  end
+
+  assign known_go    = known_wait_reg & ~notice_due;
+  assign rsperr_open = ~known_wait_reg & ~(e1_valid_reg & e1_rsp_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      known_wait_reg <= 1'b0;
+      m_known_valid  <= 1'b0;
+    end else begin
+      m_known_valid <= known_go;
+      if (known_set) begin
+        known_wait_reg <= 1'b1;
+      end else if (known_go) begin
+        known_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (known_set) begin
+      m_known_qpn <= e1_qpn_reg;
+    end
+  end
 
   // ==========================================================================
   // Events

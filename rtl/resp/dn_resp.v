@@ -81,9 +81,11 @@ module dn_resp #(
     output wire                   m_punpin_valid,
     output reg  [`DN_UNPIN_W-1:0] m_punpin_data,
 
-    // QP error notice
+    // QP error notice, and errors sent for a QP already in ERROR
     input wire                   s_qperr_valid,
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input wire                   s_rspknown_valid,
+    input wire [  `DN_QPN_W-1:0] s_rspknown_data,
 
     // response jobs
     output wire                    m_rjob_valid,
@@ -91,6 +93,11 @@ module dn_resp #(
     output wire [  `DN_RJOB_W-1:0] m_rjob_data,
     input  wire                    s_rjdone_valid,
     input  wire [`DN_RJDONE_W-1:0] s_rjdone_data,
+
+    // READs refused by their key at response staging
+    input  wire                    s_rrefuse_valid,
+    output wire                    s_rrefuse_ready,
+    input  wire [   `DN_QPN_W-1:0] s_rrefuse_data,
 
     // completions and errors
     output wire                 m_rcpl_valid,
@@ -141,6 +148,7 @@ module dn_resp #(
   wire atomic_window_full;
   wire rxreq_valid_in = s_rxreq_valid & ~atomic_window_full;
   wire rspev_ready_out;
+  wire rrefuse_ready_out;
   wire [`DN_RXDONE_W-1:0] rxdone_data_out;
   wire [`DN_UNPIN_W-1:0] punpin_data_out;
 
@@ -157,6 +165,7 @@ module dn_resp #(
   assign m_punpin_valid      = punpin_valid_out & ~rst;
   assign s_rxreq_ready       = rxreq_ready_out & ~atomic_window_full & ~rst;
   assign s_rspev_ready       = rspev_ready_out & ~rst;
+  assign s_rrefuse_ready     = rrefuse_ready_out & ~rst;
 
   always @* begin
     m_rxdone_resp_data = rxdone_data_out;
@@ -716,7 +725,8 @@ module dn_resp #(
   // ==========================================================================
   // QP resets
   // ==========================================================================
-  // QP_CREATE and a move to RESET end what is kept of a QP's failed writes
+  // QP_CREATE, QP_DESTROY and a move to RESET end what is kept of a QP's
+  // failures
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] cmd_state = s_cmd_data[`DN_CMD_ARG1];
   wire [31:0] cmd_qpn = s_cmd_data[`DN_CMD_ARG0];
@@ -726,6 +736,7 @@ module dn_resp #(
   wire [`DN_QPN_W-1:0] qp_clear_qpn;
 
   assign qp_clear_valid = s_cmd_valid & ((cmd_op == `DN_CMD_QP_CREATE) |
+                                         (cmd_op == `DN_CMD_QP_DESTROY) |
                                          ((cmd_op == `DN_CMD_QP_MODIFY) &
                                           (cmd_state[2:0] == `DN_QPS_RESET)));
   assign qp_clear_qpn = cmd_qpn[`DN_QPN_W-1:0];
@@ -786,6 +797,11 @@ module dn_resp #(
       .s_qperr_data          (s_qperr_data),
       .qp_clear_valid        (qp_clear_valid),
       .qp_clear_qpn          (qp_clear_qpn),
+      .s_known_valid         (s_rspknown_valid),
+      .s_known_qpn           (s_rspknown_data),
+      .s_refuse_valid        (s_rrefuse_valid),
+      .s_refuse_ready        (rrefuse_ready_out),
+      .s_refuse_qpn          (s_rrefuse_data),
       .rxdone_valid          (rxdone_valid_out),
       .rxdone_data           (rxdone_data_out),
       .punpin_valid          (punpin_valid_out),

@@ -1,12 +1,13 @@
 // ----------------------------------------------------------------------------
 // dn_resp_fail.v
-// Placement write errors of the responder
+// Placement write errors and refused READs of the responder
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
 
 module dn_resp_fail #(
     parameter FAILS  = 4,
-    parameter FAIL_W = 2
+    parameter SLOTS  = 16,
+    parameter SLOT_W = 4
 ) (
     input wire clk,
     input wire rst,
@@ -22,39 +23,50 @@ module dn_resp_fail #(
     input wire [`DN_WRDONE_W-1:0] s_rsp_data,
     input wire [ `DN_WRNUM_W-1:0] wr_done,
 
-    // QP of the packet being released
+    // READ refused by its key as a response packet is staged
+    input  wire                 s_refuse_valid,
+    output wire                 s_refuse_ready,
+    input  wire [`DN_QPN_W-1:0] s_refuse_qpn,
+
+    // QP of the packet being released, and the release stage's hold
     input  wire [`DN_QPN_W-1:0] release_qpn,
     output wire                 release_failed,
+    output wire                 hold,
 
-    // completion at the head of the release stage's queue
-    input  wire [  `DN_QPN_W-1:0] head_qpn,
-    input  wire [`DN_WRNUM_W-1:0] head_mark,
-    input  wire                   head_marker,
+    // every push to the completion queue, and every pop
+    input  wire                   cpl_push,
+    input  wire [  `DN_QPN_W-1:0] cpl_push_qpn,
+    input  wire [`DN_WRNUM_W-1:0] cpl_push_mark,
+    input  wire                   cpl_push_receive,
+    input  wire                   cpl_push_failure,
+    input  wire                   cpl_pop,
     output wire                   head_failed,
     output wire                   head_first,
-    input  wire                   head_pop,
 
-    // NAK and error marker of a new failure, taken together
-    output wire                   m_fail_valid,
-    input  wire                   m_fail_ready,
-    output wire [  `DN_QPN_W-1:0] m_fail_qpn,
-    output wire [`DN_CSLOT_W-1:0] m_fail_cslot,
-    output wire [  `DN_PSN_W-1:0] m_fail_psn,
-    output wire [`DN_WRNUM_W-1:0] m_fail_mark,
+    // NAK and error marker of a failure, pushed together
+    input  wire                   fail_room,
+    input  wire                   nak_room,
+    output wire                   fail_push,
+    output wire                   fail_nak,
+    output wire [  `DN_QPN_W-1:0] fail_qpn,
+    output wire [`DN_CSLOT_W-1:0] fail_cslot,
+    output wire [  `DN_PSN_W-1:0] fail_psn,
+    output wire [  `DN_CQS_W-1:0] fail_status,
 
-    // QP error notice, and whether the release stage already drops a QP
+    // QP error notices, errors of QPs already in ERROR, and the drop set
     input  wire                 s_qperr_valid,
     input  wire [`DN_QPN_W-1:0] s_qperr_qpn,
-    output wire [`DN_QPN_W-1:0] new_qpn,
-    input  wire                 new_known,
-    input  wire                 head_known,
+    input  wire                 s_known_valid,
+    input  wire [`DN_QPN_W-1:0] s_known_qpn,
+    output wire [`DN_QPN_W-1:0] alloc_qpn,
+    input  wire                 alloc_known,
 
-    // QP created again or moved to RESET
+    // QP created, destroyed or moved to RESET
     input wire                 clear_valid,
     input wire [`DN_QPN_W-1:0] clear_qpn,
 
-    // a failure found no free entry
-    output reg overflow
+    // a failure found its queue full
+    output reg lost
 );
 
   // ==========================================================================
@@ -63,18 +75,26 @@ module dn_resp_fail #(
   localparam SEQ_W = `DN_WRNUM_W;
   localparam WRITE_W = `DN_PSN_W + `DN_CSLOT_W;
   localparam WRITES = 128;
+  localparam COUNT_W = 8;
+  localparam RECORD_W = `DN_QPN_W + `DN_PSN_W + `DN_CSLOT_W;
 
   // ==========================================================================
   // Packet of each write in flight
   // ==========================================================================
-  // Host memory answers writes in issue order. The DMA engine holds at most
-  // 64 writes, so the queue never fills there, and a write waits for room
-  // where nothing bounds them.
-  wire [WRITE_W-1:0] write_head;
+  // Host memory answers writes in issue order. Writes in flight and failures
+  // waiting for an entry share one budget of WRITES, so neither queue can
+  // overflow and a failure never finds its queue full.
+  wire [  WRITE_W-1:0] write_head;
   // the bound checker reads the queue state
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               write_head_valid;
+  wire                 write_head_valid;
+  wire                 write_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [  COUNT_W-1:0] write_count;
+  wire [  COUNT_W-1:0] wait_count;
+  wire [COUNT_W+1-1:0] budget = {1'b0, write_count} + {1'b0, wait_count};
+
+  assign write_room = write_ready & (budget < WRITES);
 
   dn_fifo #(
       .WIDTH(WRITE_W),
@@ -83,22 +103,18 @@ module dn_resp_fail #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(write_first),
-      .s_ready(write_room),
+      .s_ready(write_ready),
       .s_data ({write_psn, write_cslot}),
       .m_valid(write_head_valid),
       .m_ready(s_rsp_valid),
       .m_data (write_head),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .count  (write_count)
   );
 
   // The response and the write count move in one cycle, so a failure is
   // registered with the count that includes it. The release stage reads its
-  // completions against a count one cycle late, and so sees the failure
-  // before any completion that waited for the failed write.
+  // completions against a count two cycles late, so the completions that
+  // waited for a failed write are marked before any of them is ripe.
   // the user field's low bits carry nothing for the responder
   /* verilator lint_off UNUSEDSIGNAL */
   wire [19:0] rsp_user = s_rsp_data[`DN_WRDONE_USER];
@@ -123,120 +139,232 @@ module dn_resp_fail #(
   end
 
   // ==========================================================================
+  // Completion queue marks
+  // ==========================================================================
+  // Each completion queue slot is shadowed here. A new failure marks at once
+  // every queued receive completion of its QP that waited for the failed
+  // write. The first of them in queue order becomes the QP's error, unless
+  // the QP already failed, and the others are dropped. No failure therefore
+  // needs an entry to judge the head of the queue.
+  reg     [    SLOTS-1:0] live_reg;
+  reg     [    SLOTS-1:0] receive_reg;
+  reg     [    SLOTS-1:0] failed_reg;
+  reg     [    SLOTS-1:0] first_reg;
+  reg     [`DN_QPN_W-1:0] slot_qpn_reg [0:SLOTS-1];
+  reg     [    SEQ_W-1:0] slot_mark_reg[0:SLOTS-1];
+  reg     [   SLOT_W-1:0] push_slot_reg;
+  reg     [   SLOT_W-1:0] pop_slot_reg;
+  reg     [    SLOTS-1:0] waited;
+  reg     [    SLOTS-1:0] earlier;
+  reg     [    SEQ_W-1:0] lag;
+  integer                 slot;
+
+  // QP of the new failure already holds an entry
+  wire                    new_held;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      lag = slot_mark_reg[slot] - new_done_reg;
+      waited[slot] = live_reg[slot] & receive_reg[slot] & (slot_qpn_reg[slot] == new_qpn_reg) &
+          ~lag[SEQ_W-1];
+      earlier[slot] = live_reg[slot] & failed_reg[slot] & (slot_qpn_reg[slot] == new_qpn_reg);
+    end
+  end
+
+  // a completion pushed in the failure's own cycle
+  wire [SEQ_W-1:0] push_lag = cpl_push_mark - new_done_reg;
+  wire push_match = new_valid_reg & cpl_push & (cpl_push_qpn == new_qpn_reg);
+  wire push_waited = push_match & cpl_push_receive & ~push_lag[SEQ_W-1];
+  wire already = new_held | (|earlier) | (push_match & cpl_push_failure);
+
+  // first waited slot in queue order, from the head
+  wire [SLOTS-1:0] from_head = {SLOTS{1'b1}} << pop_slot_reg;
+  wire [SLOTS-1:0] late = waited & from_head;
+  wire [SLOTS-1:0] order = (|late) ? late : waited;
+  wire [SLOTS-1:0] lowest = order & (~order + 1'b1);
+  wire [SLOTS-1:0] mark_first = (new_valid_reg & ~already) ? lowest : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] mark_failed = new_valid_reg ? waited : {SLOTS{1'b0}};
+  wire push_first = cpl_push_failure | (push_waited & ~already & ~(|waited));
+  wire push_failed = cpl_push_failure | push_waited;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      live_reg      <= {SLOTS{1'b0}};
+      push_slot_reg <= {SLOT_W{1'b0}};
+      pop_slot_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      if (cpl_pop) begin
+        live_reg[pop_slot_reg] <= 1'b0;
+        pop_slot_reg           <= pop_slot_reg + 1'b1;
+      end
+      if (cpl_push) begin
+        live_reg[push_slot_reg] <= 1'b1;
+        push_slot_reg           <= push_slot_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      failed_reg <= {SLOTS{1'b0}};
+      first_reg  <= {SLOTS{1'b0}};
+    end else begin
+      failed_reg <= failed_reg | mark_failed;
+      first_reg  <= first_reg | mark_first;
+      if (cpl_push) begin
+        failed_reg[push_slot_reg] <= push_failed;
+        first_reg[push_slot_reg]  <= push_first;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_push) begin
+      receive_reg[push_slot_reg]   <= cpl_push_receive;
+      slot_qpn_reg[push_slot_reg]  <= cpl_push_qpn;
+      slot_mark_reg[push_slot_reg] <= cpl_push_mark;
+    end
+  end
+
+  assign head_failed = failed_reg[pop_slot_reg];
+  assign head_first  = first_reg[pop_slot_reg];
+
+  // ==========================================================================
+  // Failures waiting for an entry
+  // ==========================================================================
+  // A failure of a QP that holds no entry waits here for its NAK and marker.
+  // Releases are held meanwhile, so no completion of a waiting QP is queued
+  // unmarked.
+  wire                wait_push = new_valid_reg & ~new_held;
+  wire                wait_valid;
+  wire                wait_pop;
+  wire                wait_room;
+  wire [RECORD_W-1:0] wait_head;
+
+  dn_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(WRITES)
+  ) u_wait_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wait_push),
+      .s_ready(wait_room),
+      .s_data ({new_qpn_reg, new_psn_reg, new_cslot_reg}),
+      .m_valid(wait_valid),
+      .m_ready(wait_pop),
+      .m_data (wait_head),
+      .count  (wait_count)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lost <= 1'b0;
+    end else begin
+      lost <= wait_push & ~wait_room;
+    end
+  end
+
+  wire [  `DN_QPN_W-1:0] wait_qpn = wait_head[RECORD_W-1-:`DN_QPN_W];
+  wire [  `DN_PSN_W-1:0] wait_psn = wait_head[`DN_CSLOT_W+:`DN_PSN_W];
+  wire [`DN_CSLOT_W-1:0] wait_cslot = wait_head[`DN_CSLOT_W-1:0];
+
+  // one refused READ waits at a time, and staging waits for room
+  reg                    refuse_valid_reg;
+  reg  [  `DN_QPN_W-1:0] refuse_qpn_reg;
+  wire                   refuse_take;
+  wire                   refuse_done;
+
+  assign s_refuse_ready = ~refuse_valid_reg & ~rst;
+  assign refuse_take    = s_refuse_valid & s_refuse_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refuse_valid_reg <= 1'b0;
+    end else if (refuse_take) begin
+      refuse_valid_reg <= 1'b1;
+    end else if (refuse_done) begin
+      refuse_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refuse_take) begin
+      refuse_qpn_reg <= s_refuse_qpn;
+    end
+  end
+
+  // ==========================================================================
   // Failed QPs
   // ==========================================================================
-  // An entry drops the QP's later releases. It sends one NAK and one marker
-  // through the completion queue, converts the first completion that waited
-  // for a failed write into the QP's error and drops the rest. It is freed
-  // once its marker has left the queue and the release stage drops the QP
-  // itself. A QP already in ERROR gets no second notice, so the release
-  // stage's drop set is checked as the entry is made and as its marker
-  // leaves, and a command that creates or resets the QP ends the wait.
-  reg     [      FAILS-1:0] valid_reg;
-  reg     [      FAILS-1:0] pushed_reg;
-  reg     [      FAILS-1:0] reported_reg;
-  reg     [      FAILS-1:0] popped_reg;
-  reg     [      FAILS-1:0] noticed_reg;
-  reg     [  `DN_QPN_W-1:0] qpn_reg      [0:FAILS-1];
-  reg     [      SEQ_W-1:0] done_reg     [0:FAILS-1];
-  reg     [  `DN_PSN_W-1:0] psn_reg      [0:FAILS-1];
-  reg     [`DN_CSLOT_W-1:0] cslot_reg    [0:FAILS-1];
-  reg     [      FAILS-1:0] new_hit;
-  reg     [      FAILS-1:0] release_hit;
-  reg     [      FAILS-1:0] head_hit;
-  reg     [      FAILS-1:0] notice_hit;
-  reg     [      FAILS-1:0] clear_hit;
-  reg     [      FAILS-1:0] free_first;
-  reg                       free_found;
-  reg     [      FAILS-1:0] push_first;
-  reg                       push_found;
-  reg     [     FAIL_W-1:0] push_index;
-  integer                   entry;
+  // An entry drops the QP's later releases from its NAK and marker on. It is
+  // freed once the release stage drops the QP itself or the QP's error is
+  // settled elsewhere: a QP error notice, a command that creates, destroys
+  // or resets the QP, or the completion engine's answer that the QP was
+  // already in ERROR. The marker always reaches the completion engine, so
+  // one of these always comes.
+  reg     [    FAILS-1:0] valid_reg;
+  reg     [    FAILS-1:0] noticed_reg;
+  reg     [`DN_QPN_W-1:0] qpn_reg     [0:FAILS-1];
+  reg     [    FAILS-1:0] new_hit;
+  reg     [    FAILS-1:0] release_hit;
+  reg     [    FAILS-1:0] wait_hit;
+  reg     [    FAILS-1:0] refuse_hit;
+  reg     [    FAILS-1:0] notice_hit;
+  reg     [    FAILS-1:0] known_hit;
+  reg     [    FAILS-1:0] clear_hit;
+  reg     [    FAILS-1:0] free_first;
+  reg                     free_found;
+  integer                 entry;
 
   always @* begin
     free_first = {FAILS{1'b0}};
     free_found = 1'b0;
-    push_first = {FAILS{1'b0}};
-    push_found = 1'b0;
-    push_index = {FAIL_W{1'b0}};
     for (entry = 0; entry < FAILS; entry = entry + 1) begin
       new_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == new_qpn_reg);
       release_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == release_qpn);
-      head_hit[entry] = valid_reg[entry] & ~popped_reg[entry] & (qpn_reg[entry] == head_qpn);
+      wait_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == wait_qpn);
+      refuse_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == refuse_qpn_reg);
       notice_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == s_qperr_qpn);
+      known_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == s_known_qpn);
       clear_hit[entry] = valid_reg[entry] & (qpn_reg[entry] == clear_qpn);
       if (!valid_reg[entry] && !free_found) begin
         free_first[entry] = 1'b1;
         free_found        = 1'b1;
       end
-      if (valid_reg[entry] && !pushed_reg[entry] && !push_found) begin
-        push_first[entry] = 1'b1;
-        push_found        = 1'b1;
-        push_index        = entry[FAIL_W-1:0];
-      end
     end
   end
 
-  wire             allocate = new_valid_reg & ~(|new_hit);
-  wire             fail_take = m_fail_valid & m_fail_ready;
+  assign new_held = |new_hit;
 
-  // only the sign of the write number difference is used
-  reg  [SEQ_W-1:0] head_lag;
-  reg              head_waited;
-  reg              head_reported;
+  // A waiting write failure goes first. A refused READ sends no NAK, since
+  // staging has sent it, so it does not wait for the update queue.
+  wire wait_merge = wait_valid & (|wait_hit);
+  wire refuse_merge = refuse_valid_reg & (|refuse_hit);
+  wire wait_go = wait_valid & ~(|wait_hit) & free_found & fail_room & nak_room;
+  wire refuse_go = refuse_valid_reg & ~(|refuse_hit) & free_found & fail_room & ~wait_go;
+  wire allocate = wait_go | refuse_go;
 
-  always @* begin
-    head_lag      = {SEQ_W{1'b0}};
-    head_reported = 1'b0;
-    for (entry = 0; entry < FAILS; entry = entry + 1) begin
-      if (head_hit[entry]) begin
-        head_lag      = head_mark - done_reg[entry];
-        head_reported = reported_reg[entry];
-      end
-    end
-    head_waited = ~head_lag[SEQ_W-1];
-  end
+  assign alloc_qpn = wait_go ? wait_qpn : refuse_qpn_reg;
 
-  // a completion waited for the failed write when its mark is past it
-  assign head_failed    = (|head_hit) & (head_marker | head_waited);
-  assign head_first     = head_failed & ~head_reported;
-  assign release_failed = |release_hit;
+  assign wait_pop    = wait_merge | wait_go;
+  assign refuse_done = refuse_merge | refuse_go;
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg    <= {FAILS{1'b0}};
-      pushed_reg   <= {FAILS{1'b0}};
-      reported_reg <= {FAILS{1'b0}};
-      popped_reg   <= {FAILS{1'b0}};
-      noticed_reg  <= {FAILS{1'b0}};
-      overflow     <= 1'b0;
+      valid_reg   <= {FAILS{1'b0}};
+      noticed_reg <= {FAILS{1'b0}};
     end else begin
-      overflow <= allocate & ~free_found;
       for (entry = 0; entry < FAILS; entry = entry + 1) begin
-        if (valid_reg[entry] && popped_reg[entry] && noticed_reg[entry]) begin
+        if (valid_reg[entry] && noticed_reg[entry]) begin
           valid_reg[entry] <= 1'b0;
         end
-        if (fail_take && push_first[entry]) begin
-          pushed_reg[entry] <= 1'b1;
-        end
-        if (head_pop && head_hit[entry] && head_failed) begin
-          reported_reg[entry] <= 1'b1;
-          if (head_marker) begin
-            popped_reg[entry] <= 1'b1;
-          end
-          if (head_known) begin
-            noticed_reg[entry] <= 1'b1;
-          end
-        end
-        if ((s_qperr_valid && notice_hit[entry]) || (clear_valid && clear_hit[entry])) begin
+        if ((s_qperr_valid && notice_hit[entry]) || (s_known_valid && known_hit[entry]) ||
+            (clear_valid && clear_hit[entry])) begin
           noticed_reg[entry] <= 1'b1;
         end
         if (allocate && free_first[entry]) begin
-          valid_reg[entry]    <= 1'b1;
-          pushed_reg[entry]   <= 1'b0;
-          reported_reg[entry] <= 1'b0;
-          popped_reg[entry]   <= 1'b0;
-          noticed_reg[entry]  <= new_known;
+          valid_reg[entry]   <= 1'b1;
+          noticed_reg[entry] <= alloc_known;
         end
       end
     end
@@ -245,19 +373,18 @@ module dn_resp_fail #(
   always @(posedge clk) begin
     for (entry = 0; entry < FAILS; entry = entry + 1) begin
       if (allocate && free_first[entry]) begin
-        qpn_reg[entry]   <= new_qpn_reg;
-        done_reg[entry]  <= new_done_reg;
-        psn_reg[entry]   <= new_psn_reg;
-        cslot_reg[entry] <= new_cslot_reg;
+        qpn_reg[entry] <= alloc_qpn;
       end
     end
   end
 
-  assign new_qpn      = new_qpn_reg;
-  assign m_fail_valid = push_found;
-  assign m_fail_qpn   = qpn_reg[push_index];
-  assign m_fail_cslot = cslot_reg[push_index];
-  assign m_fail_psn   = psn_reg[push_index];
-  assign m_fail_mark  = done_reg[push_index];
+  assign release_failed = |release_hit;
+  assign hold           = new_valid_reg | wait_valid | refuse_valid_reg;
+  assign fail_push      = allocate;
+  assign fail_nak       = wait_go;
+  assign fail_qpn       = alloc_qpn;
+  assign fail_cslot     = wait_cslot;
+  assign fail_psn       = wait_psn;
+  assign fail_status    = wait_go ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_REM_ACCESS_ERR;
 
 endmodule

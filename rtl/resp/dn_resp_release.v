@@ -52,6 +52,13 @@ module dn_resp_release #(
     input  wire [      `DN_QPERR_W-1:0] s_qperr_data,
     input  wire                         qp_clear_valid,
     input  wire [        `DN_QPN_W-1:0] qp_clear_qpn,
+    input  wire                         s_known_valid,
+    input  wire [        `DN_QPN_W-1:0] s_known_qpn,
+
+    // READs refused by their key at response staging
+    input  wire                         s_refuse_valid,
+    output wire                         s_refuse_ready,
+    input  wire [        `DN_QPN_W-1:0] s_refuse_qpn,
 
     // packet cells and pin
     output reg                    rxdone_valid,
@@ -217,7 +224,7 @@ module dn_resp_release #(
   reg [DROPS-1:0] err_notice_hit;
   reg [DROPS-1:0] err_new_hit;
   reg [DROPS-1:0] err_head_hit;
-  wire [`DN_QPN_W-1:0] fail_new_qpn;
+  wire [`DN_QPN_W-1:0] fail_alloc_qpn;
   wire [`DN_QPN_W-1:0] cpl_qpn;
   reg [DROPS-1:0] err_free_first;
   reg err_free_found;
@@ -231,7 +238,7 @@ module dn_resp_release #(
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
       err_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == qpn);
       err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == notice_qpn);
-      err_new_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == fail_new_qpn);
+      err_new_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == fail_alloc_qpn);
       err_head_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cpl_qpn);
       err_tail_left[slot] = err_tail_reg[slot] != cpl_popped;
       if (!err_valid_reg[slot] && !err_free_found) begin
@@ -336,14 +343,15 @@ module dn_resp_release #(
   wire                       rsperr_pop;
 
   // ==========================================================================
-  // Placement write errors
+  // Placement write errors and refused READs
   // ==========================================================================
-  wire                       fail_valid;
-  wire                       fail_ready;
+  wire                       fail_push;
+  wire                       fail_nak;
+  wire                       fail_hold;
   wire [      `DN_QPN_W-1:0] fail_qpn;
   wire [    `DN_CSLOT_W-1:0] fail_cslot;
   wire [      `DN_PSN_W-1:0] fail_psn;
-  wire [          SEQ_W-1:0] fail_mark;
+  wire [      `DN_CQS_W-1:0] fail_status;
   wire                       head_failed;
   wire                       head_first;
   wire [                2:0] update_count;
@@ -352,64 +360,87 @@ module dn_resp_release #(
   wire [      `DN_CPL_W-1:0] error_head;
   wire                       cpl_fail_marker;
   wire [          SEQ_W-1:0] cpl_number;
-  // the checker reads the overflow flag
+  wire [`DN_CPL_W+SEQ_W+1:0] cpl_entry;
+  // the checker reads the lost flag
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       fail_overflow;
+  wire                       fail_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  dn_resp_fail u_fail (
-      .clk           (clk),
-      .rst           (rst),
-      .write_first   (write_first),
-      .write_room    (write_room),
-      .write_psn     (write_psn),
-      .write_cslot   (write_cslot),
-      .s_rsp_valid   (s_wrrsp_valid),
-      .s_rsp_data    (s_wrrsp_data),
-      .wr_done       (wr_done),
-      .release_qpn   (qpn),
-      .release_failed(release_failed),
-      .head_qpn      (cpl_qpn),
-      .head_mark     (cpl_number),
-      .head_marker   (cpl_fail_marker),
-      .head_failed   (head_failed),
-      .head_first    (head_first),
-      .head_pop      (cpl_pop),
-      .m_fail_valid  (fail_valid),
-      .m_fail_ready  (fail_ready),
-      .m_fail_qpn    (fail_qpn),
-      .m_fail_cslot  (fail_cslot),
-      .m_fail_psn    (fail_psn),
-      .m_fail_mark   (fail_mark),
-      .s_qperr_valid (s_qperr_valid),
-      .s_qperr_qpn   (notice_qpn),
-      .new_qpn       (fail_new_qpn),
-      .new_known     (|err_new_hit),
-      .head_known    (|err_head_hit),
-      .clear_valid   (qp_clear_valid),
-      .clear_qpn     (qp_clear_qpn),
-      .overflow      (fail_overflow)
-  );
-
   // A failure sends its NAK and its marker once stage 1 is empty, and no
-  // release is taken while it waits.
-  assign fail_ready = ~r1_valid_reg & (cpl_count < CPL_DEPTH) & (update_count < UPDATE_DEPTH);
-  wire fail_push = fail_valid & fail_ready;
+  // release is taken while one waits.
+  wire fail_room = ~r1_valid_reg & (cpl_count < CPL_DEPTH);
+  wire nak_room = update_count < UPDATE_DEPTH;
+
+  dn_resp_fail #(
+      .SLOTS (CPL_DEPTH),
+      .SLOT_W(4)
+  ) u_fail (
+      .clk             (clk),
+      .rst             (rst),
+      .write_first     (write_first),
+      .write_room      (write_room),
+      .write_psn       (write_psn),
+      .write_cslot     (write_cslot),
+      .s_rsp_valid     (s_wrrsp_valid),
+      .s_rsp_data      (s_wrrsp_data),
+      .wr_done         (wr_done),
+      .s_refuse_valid  (s_refuse_valid),
+      .s_refuse_ready  (s_refuse_ready),
+      .s_refuse_qpn    (s_refuse_qpn),
+      .release_qpn     (qpn),
+      .release_failed  (release_failed),
+      .hold            (fail_hold),
+      .cpl_push        (cpl_push),
+      .cpl_push_qpn    (cpl_entry[`DN_CPL_QPN]),
+      .cpl_push_mark   (cpl_entry[`DN_CPL_W+:SEQ_W]),
+      .cpl_push_receive(completes),
+      .cpl_push_failure(fail_push),
+      .cpl_pop         (cpl_pop),
+      .head_failed     (head_failed),
+      .head_first      (head_first),
+      .fail_room       (fail_room),
+      .nak_room        (nak_room),
+      .fail_push       (fail_push),
+      .fail_nak        (fail_nak),
+      .fail_qpn        (fail_qpn),
+      .fail_cslot      (fail_cslot),
+      .fail_psn        (fail_psn),
+      .fail_status     (fail_status),
+      .s_qperr_valid   (s_qperr_valid),
+      .s_qperr_qpn     (notice_qpn),
+      .s_known_valid   (s_known_valid),
+      .s_known_qpn     (s_known_qpn),
+      .alloc_qpn       (fail_alloc_qpn),
+      .alloc_known     (|err_new_hit),
+      .clear_valid     (qp_clear_valid),
+      .clear_qpn       (qp_clear_qpn),
+      .lost            (fail_lost)
+  );
 
   reg [`DN_CPL_W-1:0] fail_in;
 
   always @* begin
     fail_in                 = {`DN_CPL_W{1'b0}};
     fail_in[`DN_CPL_QPN]    = fail_qpn;
-    fail_in[`DN_CPL_STATUS] = `DN_CQS_LOC_ACCESS_ERR;
+    fail_in[`DN_CPL_STATUS] = fail_status;
+  end
+
+  // The write count is read two cycles late, so a failed write has marked
+  // the completions that waited for it before any of them is ripe.
+  reg [SEQ_W-1:0] cpl_seen_reg;
+  reg [SEQ_W-1:0] cpl_done_reg;
+
+  always @(posedge clk) begin
+    cpl_seen_reg <= wr_done;
+    cpl_done_reg <= cpl_seen_reg;
   end
 
   // The write number is taken after the packet's last beat has been issued.
   // An error leaves a marker here and its completion in the error queue, so
   // it is sent after every earlier receive completion. A placement write
-  // error leaves a marker of its own.
-  wire [`DN_CPL_W+SEQ_W+1:0] cpl_entry = fail_push ? {1'b1, 1'b0, fail_mark, fail_in} :
-                                                     {1'b0, local_error, wr_issued, cpl_in};
+  // error or a refused READ leaves a marker of its own.
+  assign cpl_entry = fail_push ? {1'b1, 1'b0, cpl_done_reg, fail_in} :
+                                 {1'b0, local_error, wr_issued, cpl_in};
 
   dn_fifo #(
       .WIDTH(`DN_CPL_W + SEQ_W + 2),
@@ -430,14 +461,6 @@ module dn_resp_release #(
       .m_data (cpl_out),
       .count  (cpl_count)
   );
-
-  // The write count is read a cycle late, so a failed write is known before
-  // any completion that waited for it is ripe.
-  reg [SEQ_W-1:0] cpl_done_reg;
-
-  always @(posedge clk) begin
-    cpl_done_reg <= wr_done;
-  end
 
   wire [SEQ_W-1:0] cpl_wait = cpl_done_reg - cpl_number;
 
@@ -466,17 +489,18 @@ module dn_resp_release #(
                      ~offer_hold_reg;
   wire marker_drop = cpl_ripe & cpl_marker & head_noticed & error_rq & ~offer_hold_reg;
 
-  // The first completion that waited for a failed write, or the failure's
-  // marker when there is none, becomes the QP's error. The others are
-  // dropped.
+  // The first completion that waited for a failed write becomes the QP's
+  // error, and the others are dropped. A failure's marker is always sent as
+  // an error too, so the completion engine answers every failure, with a
+  // QP error notice or as a repeat for a QP already in ERROR.
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
-  wire fail_drop = cpl_ripe & ~cpl_marker & ((head_failed & ~head_first) |
-                                              (cpl_fail_marker & ~head_failed));
+  wire fail_drop = cpl_ripe & ~cpl_marker & head_failed & ~head_first;
   reg [`DN_CPL_W-1:0] fail_error;
 
   always @* begin
     fail_error                 = cpl_out[`DN_CPL_W-1:0];
-    fail_error[`DN_CPL_STATUS] = `DN_CQS_LOC_ACCESS_ERR;
+    fail_error[`DN_CPL_STATUS] = cpl_fail_marker ? cpl_out[`DN_CPL_STATUS] :
+                                                   `DN_CQS_LOC_ACCESS_ERR;
   end
 
   assign rcpl_out = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & ~head_failed & ~notice_drop &
@@ -741,14 +765,14 @@ module dn_resp_release #(
   ) u_update_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(update_push | fail_push),
+      .s_valid(update_push | fail_nak),
       // room is checked before the release is taken
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data (fail_push ? fail_update : update_in),
+      .s_data (fail_nak ? fail_update : update_in),
       .m_valid(m_update_valid),
       .m_ready(m_update_ready),
       .m_data (update_out),
@@ -763,7 +787,7 @@ module dn_resp_release #(
   // Every queue keeps room for the packet in stage 1 and the one taken now,
   // and a packet that reports an error needs a free drop entry.
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
-                (update_count <= UPDATE_DEPTH - 2) & ~fail_valid &
+                (update_count <= UPDATE_DEPTH - 2) & ~fail_hold &
                 ((error == ERROR_NONE) | (err_free_found & ~r1_valid_reg));
 
 endmodule

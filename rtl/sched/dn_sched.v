@@ -78,6 +78,9 @@ module dn_sched #(
     input  wire [  `DN_RJOB_W-1:0] s_rjob_data,
     output wire                    m_rjdone_valid,
     output wire [`DN_RJDONE_W-1:0] m_rjdone_data,
+    output wire                    m_rrefuse_valid,
+    input  wire                    m_rrefuse_ready,
+    output wire [   `DN_QPN_W-1:0] m_rrefuse_data,
 
     // reliability
     output wire                  m_wpsn_valid,
@@ -502,6 +505,9 @@ module dn_sched #(
       .drop_valid       (drop_valid),
       .drop_data        (drop_data),
       .drop_ready       (drop_ready),
+      .m_refuse_valid   (m_rrefuse_valid),
+      .m_refuse_ready   (m_rrefuse_ready),
+      .m_refuse_qpn     (m_rrefuse_data),
       .m_ctx_valid      (resp_sctx_valid),
       .m_ctx_ready      (resp_sctx_ready),
       .m_ctx_data       (resp_sctx_data),

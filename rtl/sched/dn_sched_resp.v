@@ -19,6 +19,11 @@ module dn_sched_resp (
     output reg  [`DN_RJDONE_W-1:0] drop_data,
     input  wire                    drop_ready,
 
+    // READs refused by their key, for the responder's QP error
+    output reg                     m_refuse_valid,
+    input  wire                    m_refuse_ready,
+    output wire [   `DN_QPN_W-1:0] m_refuse_qpn,
+
     // short pins and connection segments
     output wire                    m_ctx_valid,
     input  wire                    m_ctx_ready,
@@ -90,6 +95,7 @@ module dn_sched_resp (
   localparam [3:0] R_NEXT = 4'd10;
   localparam [3:0] R_BACKOFF = 4'd11;
   localparam [3:0] R_DROP = 4'd12;
+  localparam [3:0] R_REFUSE = 4'd13;
 
   reg [3:0] state_reg;
   reg [3:0] resume_reg;
@@ -244,6 +250,7 @@ module dn_sched_resp (
   reg                    create_valid_reg;
 
   assign s_rjob_ready  = (state_reg == R_IDLE) && !rst;
+  assign m_refuse_qpn  = job_reg[`DN_RJOB_QPN];
   assign m_ctx_valid   = ctx_valid_reg;
   assign m_ctx_data    = {CTX_TAG, `DN_PIN_SHORT, job_reg[`DN_RJOB_QPN]};
   assign m_key_valid   = key_valid_reg;
@@ -310,6 +317,7 @@ module dn_sched_resp (
       prd_valid_reg    <= 1'b0;
       create_valid_reg <= 1'b0;
       drop_valid       <= 1'b0;
+      m_refuse_valid   <= 1'b0;
       conn_valid_reg   <= 1'b0;
       nak_reg          <= 1'b0;
     end else begin
@@ -417,9 +425,10 @@ module dn_sched_resp (
               state_reg   <= R_BACKOFF;
             end else if ((krsp_status != `DN_KS_OK) || (trans_count_reg == TRANS[2:0])) begin
               // A READ the key refuses is answered with a remote access NAK
-              // at the PSN of the packet that failed, and the job ends.
-              nak_reg   <= 1'b1;
-              state_reg <= R_PLAN;
+              // at the PSN of the packet that failed, and the job ends. The
+              // responder takes the QP to ERROR first.
+              m_refuse_valid <= 1'b1;
+              state_reg      <= R_REFUSE;
             end else begin
               trans_pa_reg[trans_count_reg[1:0]]  <= krsp_pa;
               trans_len_reg[trans_count_reg[1:0]] <= key_part;
@@ -525,6 +534,14 @@ module dn_sched_resp (
             ctx_valid_reg   <= (resume_reg == R_PIN);
             alloc_valid_reg <= (resume_reg == R_ALLOC);
             state_reg       <= resume_reg;
+          end
+        end
+
+        R_REFUSE: begin
+          if (m_refuse_ready) begin
+            m_refuse_valid <= 1'b0;
+            nak_reg        <= 1'b1;
+            state_reg      <= R_PLAN;
           end
         end
 

@@ -113,6 +113,8 @@ module tb;
       .m_qpst_data      (qpst_data),
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
+      .m_rspknown_valid (),
+      .m_rspknown_data  (),
       .m_cqewr_valid    (cqewr_valid),
       .m_cqewr_ready    (cqewr_ready),
       .m_cqewr_data     (cqewr_data),
