@@ -326,12 +326,6 @@ The faults and gaps known in the design are listed in the following table.
        then sees a NAK for a PSN it has retired. The responder keeps no
        record of the ACKs that have left, so it cannot tell the two cases
        apart.
-   * - Placement write errors of more than four QPs
-     - The responder holds each QP with a failed placement write in one of
-       four entries until the QP's error notice has come. A fifth QP failing
-       in that time is not recorded, and the bound checker fails. A QP
-       already in ERROR whose drop entry has left gets no second notice, so
-       its entry is kept until ``QP_CREATE`` or a move to RESET of the QP.
    * - Timing at 320 MHz
      - Every unit built alone (``make synth-unit``, slow corner, README,
        section 3) but the register file misses the clock by the layout
@@ -433,14 +427,6 @@ The faults and gaps known in the design are listed in the following table.
        unsignaled WQEs, and receive CQEs from an SRQ are not checked. That
        both memory images match the model needs the model, so the testbench
        checks it.
-   * - READ key failures found only at response staging
-     - A READ checks its rkey over its whole range at placement, but only the
-       translation of its first page. A translation entry of a later page
-       that is invalid, or a key changed after a ``KEY_INVALIDATE`` while the
-       READ waits, fails the check made as a response packet is staged.
-       Staging then sends a remote access NAK at that packet's PSN after the
-       packets before it, and the responder QP stays in RTS without an event
-       or flush. No test produces either case.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,

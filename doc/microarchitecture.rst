@@ -157,6 +157,7 @@ Channel             Form       From        To              Payload              
 ``rjob``            Stream     resp        sched           ``DN_RJOB``             Response jobs, PSN order per QP, one job
                                                                                    per QP until its last ``rjdone``
 ``rjdone``          Notice     sched       resp            ``DN_RJDONE``           Response job handed to the builder
+``rrefuse``         Stream     sched       resp            QPN                     READ refused by its key at staging
 ``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
 ``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit,
                                                                                    drop and refetch (section 17)
@@ -164,6 +165,8 @@ Channel             Form       From        To              Payload              
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
+``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error of a QP already in ERROR,
+                                                                                   after every earlier ``qperr`` notice
 ``dmaerr``          Stream     dma         cqe             ``DN_DMAERR``           Error response on a transfer, with its
                                                                                    owner (a QP, its client, or fatal)
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
@@ -926,14 +929,41 @@ A receive CQE leaves the release stage once every host write issued before
 its packet's release has its response. The responder reads the error flag of
 its own write responses, and the DMA engine only counts those errors. A
 failed write names its QP in its user bits, and a queue holding the packet of
-each write in flight gives the PSN. The failure becomes a NAK remote
-operational error for that PSN and a marker in the completion queue. The
-first queued CQE of the QP that waited for the failed write leaves as the QP's
-error with status 6 (local access error), or the marker does when there is no
-such CQE, and so moves the QP to ERROR. Later releases of the QP and its other
-CQEs that waited for the write are dropped, and the doorbell manager flushes
-their receive WQEs. Each failure holds one of four entries until its marker
-has left and the QP's error notice has come.
+each write in flight gives the PSN. ``dn_resp_fail`` handles the failure in
+the following steps.
+
+1. In the cycle after the response it marks every queued receive CQE of the
+   QP that waited for the failed write. It keeps the QP and write number of
+   each of the 16 completion queue slots for this. The first marked CQE in
+   queue order is marked as the QP's error, unless the QP has failed
+   already. The release stage reads write numbers two cycles late, so no
+   CQE is ripe before it is marked.
+2. At the queue head the CQE marked as the error leaves with status 6 (local
+   access error) and moves the QP to ERROR. The other marked CQEs are
+   dropped, and the doorbell manager flushes their receive WQEs.
+3. The failure waits in a queue for one of four entries, unless its QP holds
+   an entry already. No release is taken while a failure waits, so no CQE of
+   a waiting QP is queued unmarked. Writes in flight and waiting failures
+   share the 128 places of the write queue, so a failure never finds the
+   queue full.
+4. The entry sends a NAK remote operational error for the PSN and an error
+   marker through the completion queue once stage 1 is empty. From then on
+   it drops the QP's releases. The marker always leaves as an error, so the
+   completion engine answers every entry with the QP error notice or, for a
+   QP already in ERROR, on ``rspknown`` (section 15).
+5. The entry is freed by that answer, by a drop set entry of the QP, or by a
+   command that creates, destroys or resets the QP. None of these waits for
+   the release stage, so a waiting failure always gets an entry.
+
+A READ checks its rkey over its whole length at placement, but only the
+translation of its first page. Response staging checks the translation of
+every packet, so a later page whose entry is invalid, or a key invalidated
+while the READ waits, is found there. Staging then hands the QP to the
+responder on ``rrefuse``, waits until it is taken, and sends a NAK remote
+access error at the packet's PSN. The responder holds one refused READ at a
+time and treats it as a failure that sends no NAK of its own. It takes an
+entry and sends a marker with status 8 (remote access error), so the QP moves
+to ERROR with its event and receive flush.
 
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
@@ -1459,7 +1489,10 @@ responder errors enter through the completion intake, so the failing WQE's
 CQE is queued behind every earlier completion of its QP. Host memory errors
 that name a QP mark it in a pending bitmap, and ``QP_MODIFY`` to ERROR comes
 from the command stream. Every error passes a per-QP error bit, so an error of
-a QP already in ERROR starts nothing.
+a QP already in ERROR starts nothing. Such an error from the responder is
+named back to it on ``rspknown``, once no error taken before it still waits
+to send its notice. One answer is held at a time, and the intake takes no
+responder error meanwhile.
 
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
