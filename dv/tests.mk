@@ -411,6 +411,11 @@ TOP_TESTS                   += top_rx_invalid_request
 top_rx_invalid_request.seeds := 1
 top_rx_invalid_request.timeout := 600
 
+# READs refused at their second page by an invalid translation entry
+TOP_TESTS                   += top_read_key_later_page
+top_read_key_later_page.seeds := 1 2
+top_read_key_later_page.timeout := 600
+
 # Solicited arming of a receive CQ
 TOP_TESTS                   += top_solicited_arm
 top_solicited_arm.seeds     := 1
