@@ -301,6 +301,16 @@ top_dma_error.seeds         := 1 2
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2
 
+# Placement write errors of eight QPs within about 120 cycles, and with
+# +burst two more waves of 16 while the earlier QPs stay in ERROR
+TOP_TESTS                   += top_placement_write_error_many
+top_placement_write_error_many.seeds := 1 2
+
+TOP_TESTS                   += top_placement_write_error_many_burst
+top_placement_write_error_many_burst.seeds := 1 2
+top_placement_write_error_many_burst.timeout := 1200
+top_placement_write_error_many_burst.plusargs := +burst
+
 TOP_TESTS                   += top_cmd_refuse
 top_cmd_refuse.seeds        := 1
 

@@ -57,6 +57,7 @@ module dn_axi_mem
   localparam logic [1:0]  BURST_INCR    = 2'b01;
   localparam logic [1:0]  RESP_OKAY     = 2'b00;
   localparam logic [1:0]  RESP_SLVERR   = 2'b10;
+  localparam logic [1:0]  RESP_DECERR   = 2'b11;
 
   typedef bit [DATA_BYTES*8-1:0] line_t;
 
@@ -68,6 +69,7 @@ module dn_axi_mem
     int unsigned     beat;
     longint unsigned due;
     bit              error;
+    bit              decode;
   } burst_t;
 
   typedef struct {
@@ -75,6 +77,7 @@ module dn_axi_mem
     int unsigned     id;
     longint unsigned due;
     bit              error;
+    bit              decode;
   } response_t;
 
   typedef struct {
@@ -88,6 +91,7 @@ module dn_axi_mem
     longint unsigned highest;
     bit              on_read;
     bit              on_write;
+    bit              decode;
   } error_range_t;
 
   // --------------------------------------------------------------------------
@@ -164,12 +168,14 @@ module dn_axi_mem
   endfunction
 
   function automatic void add_error_range(longint unsigned lowest, longint unsigned highest,
-                                          bit on_read = 1'b1, bit on_write = 1'b1);
+                                          bit on_read = 1'b1, bit on_write = 1'b1,
+                                          bit decode = 1'b0);
     error_range_t item;
     item.lowest   = lowest;
     item.highest  = highest;
     item.on_read  = on_read;
     item.on_write = on_write;
+    item.decode   = decode;
     error_ranges.push_back(item);
   endfunction
 
@@ -299,6 +305,19 @@ module dn_axi_mem
     return 1'b0;
   endfunction
 
+  // DECERR when the first range that a failing burst touches asks for it
+  function automatic bit in_decode_range(longint unsigned addr, int unsigned len, bit is_write);
+    longint unsigned last;
+    last = addr + (len + 1) * DATA_BYTES - 1;
+    foreach (error_ranges[i]) begin
+      if ((is_write ? error_ranges[i].on_write : error_ranges[i].on_read) &&
+          addr <= error_ranges[i].highest && last >= error_ranges[i].lowest) begin
+        return error_ranges[i].decode;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void check_request(string channel, longint unsigned addr,
                                         int unsigned len, int unsigned size,
                                         logic [1:0] burst);
@@ -340,6 +359,7 @@ module dn_axi_mem
     burst.beat   = 0;
     burst.due    = draw_due(read_latency);
     burst.error  = in_error_range(burst.addr, burst.len, 1'b0);
+    burst.decode = in_decode_range(burst.addr, burst.len, 1'b0);
     read_queue.push_back(burst);
     read_busy[burst.id] = 1'b1;
     reads++;
@@ -429,7 +449,7 @@ module dn_axi_mem
     s_axi_rvalid <= 1'b1;
     s_axi_rid    <= ID_WIDTH'(burst.id);
     s_axi_rdata  <= burst.error ? {DATA_BYTES{error_byte}} : read_line(addr);
-    s_axi_rresp  <= burst.error ? RESP_SLVERR : RESP_OKAY;
+    s_axi_rresp  <= !burst.error ? RESP_OKAY : burst.decode ? RESP_DECERR : RESP_SLVERR;
     s_axi_rlast  <= (burst.beat == burst.len);
   endfunction
 
@@ -449,6 +469,7 @@ module dn_axi_mem
     burst.beat   = 0;
     burst.due    = 0;
     burst.error  = in_error_range(burst.addr, burst.len, 1'b1);
+    burst.decode = in_decode_range(burst.addr, burst.len, 1'b1);
     write_queue.push_back(burst);
     writes++;
   endfunction
@@ -478,6 +499,7 @@ module dn_axi_mem
         response.id     = write_queue[0].id;
         response.due    = draw_due(write_latency);
         response.error  = write_queue[0].error;
+        response.decode = write_queue[0].decode;
         b_queue.push_back(response);
         void'(write_queue.pop_front());
       end else begin
@@ -587,7 +609,8 @@ module dn_axi_mem
           b_serial = b_queue[index].serial;
           s_axi_bvalid <= 1'b1;
           s_axi_bid    <= ID_WIDTH'(b_queue[index].id);
-          s_axi_bresp  <= b_queue[index].error ? RESP_SLVERR : RESP_OKAY;
+          s_axi_bresp  <= !b_queue[index].error ? RESP_OKAY :
+                          b_queue[index].decode ? RESP_DECERR : RESP_SLVERR;
         end else begin
           s_axi_bvalid <= 1'b0;
         end
