@@ -934,10 +934,10 @@ the following steps.
 
 1. In the cycle after the response it marks every queued receive CQE of the
    QP that waited for the failed write. It keeps the QP and write number of
-   each of the 16 completion queue slots for this. The first marked CQE in
-   queue order is marked as the QP's error, unless the QP has failed
-   already. The release stage reads write numbers two cycles late, so no
-   CQE is ripe before it is marked.
+   each of the 16 completion queue slots for this. The first of these CQEs
+   in queue order is marked as the QP's error, unless the QP has failed
+   already. The release stage reads write numbers two cycles late, so none
+   of them is ripe before it is marked.
 2. At the queue head the CQE marked as the error leaves with status 6 (local
    access error) and moves the QP to ERROR. The other marked CQEs are
    dropped, and the doorbell manager flushes their receive WQEs.
