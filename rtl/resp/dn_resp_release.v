@@ -102,6 +102,7 @@ module dn_resp_release #(
   // ==========================================================================
   localparam SEQ_W = `DN_WRNUM_W;
   localparam CPL_DEPTH = 16;
+  localparam CPL_SLOT_W = 4;
   localparam ERROR_DEPTH = 4;
   localparam UPDATE_DEPTH = 4;
   localparam DRAIN_W = 6;
@@ -373,7 +374,7 @@ module dn_resp_release #(
 
   dn_resp_fail #(
       .SLOTS (CPL_DEPTH),
-      .SLOT_W(4)
+      .SLOT_W(CPL_SLOT_W)
   ) u_fail (
       .clk             (clk),
       .rst             (rst),
