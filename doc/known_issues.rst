@@ -119,6 +119,26 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
+   * - SEND released after its placement write error
+     - A placement write error drops its QP's later releases from the moment
+       it has an entry. When the response of a SEND's failed write comes back
+       before the SEND's last packet is released, that release is dropped
+       too, so the SEND's receive WQE is flushed with status 4 instead of
+       completing with status 6 (specification, section 9.1). The QP still
+       sends its NAK and moves to ERROR with syndrome 6. No release is taken
+       while a failure waits for an entry, which makes this likelier when
+       more than four QPs fail at once. With eight, 16 and 16 QPs whose
+       300-byte SENDs failed in three bursts, the last SEND of the second
+       and third burst was flushed this way.
+   * - Error CQE offered as its own QP's notice comes
+     - A ``qperr`` notice waits in the responder for an error CQE of its own
+       QP that is offered at the notice's arrival. The completion engine
+       takes that CQE only while its error queue has room, and the queue
+       drains only as the flush ranges of earlier notices arrive, which wait
+       behind this notice. A QP whose error CQE is offered just as another
+       error of the same QP is noticed, with four other QP errors waiting for
+       their flush and two more queued, would hold the notices of every QP.
+       No test produces it.
    * - Lost PSN sequence in a crowded context set, not reproduced
      - ``top_ctx_evict_staged`` seed 1 was first run on the design before
        the credit park, lkey check, placement lane, response park and

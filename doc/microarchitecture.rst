@@ -165,8 +165,9 @@ Channel             Form       From        To              Payload              
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
-``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error of a QP already in ERROR,
-                                                                                   after every earlier ``qperr`` notice
+``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error without a CQE of a QP
+                                                                                   already in ERROR, after every earlier
+                                                                                   ``qperr`` notice
 ``dmaerr``          Stream     dma         cqe             ``DN_DMAERR``           Error response on a transfer, with its
                                                                                    owner (a QP, its client, or fatal)
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
@@ -1489,10 +1490,12 @@ responder errors enter through the completion intake, so the failing WQE's
 CQE is queued behind every earlier completion of its QP. Host memory errors
 that name a QP mark it in a pending bitmap, and ``QP_MODIFY`` to ERROR comes
 from the command stream. Every error passes a per-QP error bit, so an error of
-a QP already in ERROR starts nothing. Such an error from the responder is
-named back to it on ``rspknown``, once no error taken before it still waits
-to send its notice. One answer is held at a time, and the intake takes no
-responder error meanwhile.
+a QP already in ERROR starts nothing. Such an error from the responder that
+carries no CQE is named back to it on ``rspknown``, once no error taken
+before it still waits to send its notice. One answer is held at a time, and
+the intake takes no responder error without a CQE meanwhile. A responder
+error with a CQE is never held there, because a ``qperr`` notice may be
+waiting in the responder for its receive WQE to be handed on.
 
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``

@@ -146,7 +146,7 @@ module dn_cqe (
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
   assign intake_request = {
     qpev_valid,
-    s_rsperr_valid & error_open & rsperr_open,
+    s_rsperr_valid & error_open & (rsperr_open | rsperr_write),
     s_relerr_valid & error_open,
     flush_valid,
     s_rcpl_valid,

@@ -272,7 +272,7 @@ module dn_cqe_error (
   end
 
   always @(posedge clk) begin
-    e1_rsp_reg    <= e_rsp_go & ~e_cmd_go;
+    e1_rsp_reg    <= e_rsp_go & ~e_cmd_go & (s_rsperr_data[`DN_CPL_OPCODE] == 8'd0);
     e1_set_reg    <= e0_set;
     e1_qpn_reg    <= e0_qpn;
     e1_status_reg <= e0_status;
@@ -695,7 +695,9 @@ module dn_cqe_error (
   // ==========================================================================
   // Such an error gets no notice, so the responder is told of it instead,
   // once every error taken before it has sent its notice or has found no
-  // context. One waits at a time, and responder errors wait meanwhile.
+  // context. Only errors without a CQE are answered, one at a time, and
+  // they wait meanwhile. An error with a CQE never waits here, because a
+  // notice may wait for its receive WQE to be handed on.
   reg  known_wait_reg;
   reg  notice_due;
   wire known_set = e1_valid_reg & e1_rsp_reg & already;
