@@ -125,11 +125,12 @@ The faults and gaps known in the design are listed in the following table.
        before the SEND's last packet is released, that release is dropped
        too, so the SEND's receive WQE is flushed with status 4 instead of
        completing with status 6 (specification, section 9.1). The QP still
-       sends its NAK and moves to ERROR with syndrome 6. No release is taken
-       while a failure waits for an entry, which makes this likelier when
-       more than four QPs fail at once. With eight, 16 and 16 QPs whose
-       300-byte SENDs failed in three bursts, the last SEND of the second
-       and third burst was flushed this way.
+       sends its NAK and moves to ERROR with syndrome 6. This happens when
+       the SEND's later writes wait behind other writes. With eight, 16 and
+       16 QPs whose 300-byte SENDs failed in three bursts while host memory
+       held its write responses, the last SEND of the second and third
+       burst was released about 800 cycles after its failed write came back,
+       and its WQE was flushed this way.
    * - Error CQE offered as its own QP's notice comes
      - A ``qperr`` notice waits in the responder for an error CQE of its own
        QP that is offered at the notice's arrival. The completion engine
