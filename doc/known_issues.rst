@@ -133,6 +133,27 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
+   * - SEND released after its placement write error
+     - A placement write error drops its QP's later releases from the moment
+       it has an entry. When the response of a SEND's failed write comes back
+       before the SEND's last packet is released, that release is dropped
+       too, so the SEND's receive WQE is flushed with status 4 instead of
+       completing with status 6 (specification, section 9.1). The QP still
+       sends its NAK and moves to ERROR with syndrome 6. This happens when
+       the SEND's later writes wait behind other writes. With eight, 16 and
+       16 QPs whose 300-byte SENDs failed in three bursts while host memory
+       held its write responses, the last SEND of the second and third
+       burst was released about 800 cycles after its failed write came back,
+       and its WQE was flushed this way.
+   * - Error CQE offered as its own QP's notice comes
+     - A ``qperr`` notice waits in the responder for an error CQE of its own
+       QP that is offered at the notice's arrival. The completion engine
+       takes that CQE only while its error queue has room, and the queue
+       drains only as the flush ranges of earlier notices arrive, which wait
+       behind this notice. A QP whose error CQE is offered just as another
+       error of the same QP is noticed, with four other QP errors waiting for
+       their flush and two more queued, would hold the notices of every QP.
+       No test produces it.
    * - Lost PSN sequence in a crowded context set, not reproduced
      - ``top_ctx_evict_staged`` seed 1 was first run on the design before
        the credit park, lkey check, placement lane, response park and
@@ -340,12 +361,6 @@ The faults and gaps known in the design are listed in the following table.
        then sees a NAK for a PSN it has retired. The responder keeps no
        record of the ACKs that have left, so it cannot tell the two cases
        apart.
-   * - Placement write errors of more than four QPs
-     - The responder holds each QP with a failed placement write in one of
-       four entries until the QP's error notice has come. A fifth QP failing
-       in that time is not recorded, and the bound checker fails. A QP
-       already in ERROR whose drop entry has left gets no second notice, so
-       its entry is kept until ``QP_CREATE`` or a move to RESET of the QP.
    * - Timing at 320 MHz
      - Every unit built alone (``make synth-unit``, slow corner, README,
        section 3) but the register file misses the clock by the layout
@@ -447,14 +462,6 @@ The faults and gaps known in the design are listed in the following table.
        unsignaled WQEs, and receive CQEs from an SRQ are not checked. That
        both memory images match the model needs the model, so the testbench
        checks it.
-   * - READ key failures found only at response staging
-     - A READ checks its rkey over its whole range at placement, but only the
-       translation of its first page. A translation entry of a later page
-       that is invalid, or a key changed after a ``KEY_INVALIDATE`` while the
-       READ waits, fails the check made as a response packet is staged.
-       Staging then sends a remote access NAK at that packet's PSN after the
-       packets before it, and the responder QP stays in RTS without an event
-       or flush. No test produces either case.
    * - Commit writes put off by a fill are not reached in the unit test
      - The ``rxp`` unit test fills a QP's context only while setting it up,
        so a commit write that meets a fill, and a decision held behind it,

@@ -312,6 +312,16 @@ top_dma_error.seeds         := 1 2
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2
 
+# Placement write errors of eight QPs within about 120 cycles, and with
+# +burst two more waves of 16 while the earlier QPs stay in ERROR
+TOP_TESTS                   += top_placement_write_error_many
+top_placement_write_error_many.seeds := 1 2
+
+TOP_TESTS                   += top_placement_write_error_many_burst
+top_placement_write_error_many_burst.seeds := 1 2
+top_placement_write_error_many_burst.timeout := 1200
+top_placement_write_error_many_burst.plusargs := +burst
+
 TOP_TESTS                   += top_cmd_refuse
 top_cmd_refuse.seeds        := 1
 
@@ -430,6 +440,11 @@ top_access_flags.timeout    := 600
 TOP_TESTS                   += top_rx_invalid_request
 top_rx_invalid_request.seeds := 1
 top_rx_invalid_request.timeout := 600
+
+# READs refused at their second page by an invalid translation entry
+TOP_TESTS                   += top_read_key_later_page
+top_read_key_later_page.seeds := 1 2
+top_read_key_later_page.timeout := 600
 
 # Solicited arming of a receive CQ
 TOP_TESTS                   += top_solicited_arm
