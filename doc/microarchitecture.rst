@@ -681,6 +681,12 @@ una is past its last PSN, and otherwise takes the request's forced error once.
 A retired READ or atomic also sends a marker to placement, which tells the
 hold queue when its last write was issued.
 
+A key check that fails on a later packet of a WQE, after its first packet
+left, reaches the retire stage as a failed range in the slot of the list's
+last WQE. That range is not appended. Its error is written into the record
+the list already holds, so the WQE completes once, with that status, when it
+reaches the head, and the QP then stops as for any failed WQE.
+
 10.3 Placement
 --------------
 

@@ -210,6 +210,8 @@ module dn_rel_chk (
   bit retire_in_order;
   bit range_contiguous;
   bit restart_inside;
+  bit range_merges;
+  bit range_in_tail;
 
   always @* begin
     retire_in_order = order_reg.exists(int'(rcmd_cslot)) &&
@@ -225,6 +227,12 @@ module dn_rel_chk (
         (range_flushed && !psn_older(next_psn_reg[int'(range_cslot)], range_first) &&
          (!order_reg.exists(int'(range_cslot)) || order_reg[int'(range_cslot)].size() == 0 ||
           !psn_older(range_first, order_reg[int'(range_cslot)][0].first)));
+    // A range in the slot of the QP's last WQE names that WQE again. Only a
+    // failed one may, and its error joins the WQE already held.
+    range_in_tail = order_reg.exists(int'(range_cslot)) &&
+        order_reg[int'(range_cslot)].size() != 0 &&
+        order_reg[int'(range_cslot)][$].wslot == int'(s_wpsn_data[`DN_WPSN_WSLOT]);
+    range_merges = range_in_tail && (s_wpsn_data[`DN_WPSN_ERROR] != 8'd0);
     // A restart goes to a PSN between the oldest unretired WQE and the
     // next PSN to be used, both included.
     restart_inside = 1'b1;
@@ -252,8 +260,10 @@ module dn_rel_chk (
       if (retire && retire_in_order) begin
         void'(order_reg[int'(rcmd_cslot)].pop_front());
       end
-      if (range_take) begin
+      if (range_take && !range_merges) begin
         order_reg[int'(range_cslot)].push_back('{int'(s_wpsn_data[`DN_WPSN_WSLOT]), range_first});
+      end
+      if (range_take) begin
         next_psn_reg[int'(range_cslot)] = range_flushed ? range_first : range_last + 24'd1;
         if (resume_psn_reg.exists(int'(range_cslot)) &&
             resume_psn_reg[int'(range_cslot)] == range_first) begin
@@ -265,6 +275,9 @@ module dn_rel_chk (
 
   a_retire_order :
   assert property (@(posedge clk) disable iff (rst) retire |-> retire_in_order);
+
+  a_range_slot_held :
+  assert property (@(posedge clk) disable iff (rst) range_take && range_in_tail |-> range_merges);
 
   a_range_contiguous :
   assert property (@(posedge clk) disable iff (rst) range_take |-> range_contiguous);

@@ -189,6 +189,13 @@ module dn_rel_retire (
   wire [WW-1:0] h_tail_in = h_list_in[L_TAIL+:WW];
   wire h_empty_in = (h_count_in == {(WW + 1) {1'b0}});
 
+  // A WQE whose later packet fails its key check after its first packet
+  // left is named again by a failed range in its own slot. The range takes
+  // the error into the record the list already holds, so the WQE completes
+  // once, with the error, when it reaches the head.
+  wire h_merge = h_append & ~h_empty_in & (h_wslot == h_tail_in) &
+                 (h_req_reg[`DN_RELREQ_ERROR] != 8'd0);
+
   wire [W_W-1:0] append_record = {
     h_req_reg[`DN_RELREQ_LENGTH],
     h_req_reg[`DN_RELREQ_ERROR],
@@ -204,7 +211,7 @@ module dn_rel_retire (
 
   always @* begin
     h_list = h_list_in;
-    if (h_append) begin
+    if (h_append && !h_merge) begin
       h_list[L_TAIL+:WW]     = h_wslot;
       h_list[L_COUNT+:WW+1]  = h_count_in + {{WW{1'b0}}, 1'b1};
       h_list[L_QPN+:`DN_QPN_W] = h_req_reg[`DN_RELREQ_QPN];
@@ -221,8 +228,9 @@ module dn_rel_retire (
   // The head record is written in this cycle when the list was empty, and
   // the head's link when it held one WQE, so both are taken from the
   // request rather than from the RAMs.
-  wire h_record_bypass = h_append & h_empty_in;
-  wire h_link_bypass = h_append & (h_count_in == {{WW{1'b0}}, 1'b1});
+  wire h_one_in = (h_count_in == {{WW{1'b0}}, 1'b1});
+  wire h_record_bypass = h_append & (h_empty_in | (h_merge & h_one_in));
+  wire h_link_bypass = h_append & ~h_merge & h_one_in;
 
   // ==========================================================================
   // WQE records and links
@@ -252,7 +260,7 @@ module dn_rel_retire (
       .WIDTH(WW)
   ) u_next_ram (
       .clk    (clk),
-      .wr_en  (head_go & h_append & ~h_empty_in & ~rst),
+      .wr_en  (head_go & h_append & ~h_empty_in & ~h_merge & ~rst),
       .wr_addr(h_tail_in),
       .wr_data(h_wslot),
       .rd_en  (record_read),

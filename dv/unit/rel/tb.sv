@@ -1194,6 +1194,30 @@ module tb;
     check_released("lkey failure");
   endtask
 
+  // A WRITE whose later packet fails its key check after the first packet
+  // left: the failed range in the WQE's own slot completes it once with
+  // status 3, and the flushed SEND behind it completes once with status 4.
+  task automatic case_failed_later_packet();
+    int s = 18;
+    fill(s, 118, 24'd1200);
+    post(s, 120, 0, 24'd1200, 4, OP_WRITE, 0, 3, 3, 0);
+    post(s, 120, 0, 24'd1201, 1, OP_WRITE, 0, 3, 3, 0, 0, `DN_CQS_LOC_PROT_ERR);
+    void'(posted[s].pop_back());
+    ack(s, 24'd1200);
+    settle();
+    expect_error(s, `DN_CQS_LOC_PROT_ERR);
+    expect_quiet(s);
+    qperr_valid <= 1'b1;
+    qperr_data  <= {11'(s), 14'(118)};
+    @(posedge clk);
+    qperr_valid <= 1'b0;
+    post(s, 121, 1, 24'd1201, 1, OP_SEND, 1, 3, 3, 0, 1);
+    settle();
+    expect_retired(s, 1, `DN_CQS_WR_FLUSH_ERR);
+    expect_quiet(s);
+    if (posted[s].size() != 0) fail("failed later packet: WQEs left uncompleted");
+  endtask
+
   // a host write error on a READ's placement: status 6
   task automatic case_write_error();
     int s = 11;
@@ -2140,6 +2164,7 @@ module tb;
     case_read_place();
     case_atomic();
     case_lkey_fail();
+    case_failed_later_packet();
     case_write_error();
     case_rnr_past_read();
     case_rnr_at_read();
