@@ -352,6 +352,12 @@ top_wqe_checks.timeout      := 900
 TOP_TESTS                   += top_wqe_op_high
 top_wqe_op_high.seeds       := 1 2
 
+# A SEND and a WRITE whose one SGE reaches a page with an invalid
+# translation entry after its first packet's bytes
+TOP_TESTS                   += top_key_page_invalid
+top_key_page_invalid.seeds  := 1 2
+top_key_page_invalid.timeout := 600
+
 TOP_TESTS                   += top_range_cut
 top_range_cut.seeds         := 1 2
 top_range_cut.timeout       := 600
