@@ -358,6 +358,12 @@ TOP_TESTS                   += top_key_page_invalid
 top_key_page_invalid.seeds  := 1 2
 top_key_page_invalid.timeout := 600
 
+# A SEND and a WRITE of 200,000 bytes whose source key is invalidated while
+# A's MAC holds their staged packets
+TOP_TESTS                   += top_key_invalidate_mid_wqe
+top_key_invalidate_mid_wqe.seeds := 1 2
+top_key_invalidate_mid_wqe.timeout := 900
+
 TOP_TESTS                   += top_range_cut
 top_range_cut.seeds         := 1 2
 top_range_cut.timeout       := 600
