@@ -332,6 +332,12 @@ module dn_resp_place #(
   wire [12:0] piece_length = (page_wide < span_reg) ? page_left_reg[12:0] : span_reg[12:0];
   wire [KS_W-1:0] key_status = s_key_data[`DN_KRSP_STATUS];
 
+  // A READ is checked one page at a time over its whole length, so the
+  // translation entry of every page it reads is checked before its ring
+  // entry is written.
+  wire [21:0] key_page_left = s_key_data[`DN_KRSP_PAGE_LEFT];
+  wire read_more = op_read & ({{(`DN_LEN_W - 22) {1'b0}}, key_page_left} < span_reg);
+
   wire piece_fire = m_piece_valid & m_piece_ready;
   wire [12:0] left_after = left_reg - piece_length;
   wire [`DN_LEN_W-1:0] span_after = span_reg - {{(`DN_LEN_W - 13) {1'b0}}, piece_length};
@@ -631,6 +637,8 @@ module dn_resp_place #(
               step_reg  <= STEP_RELEASE;
             end else if (atomic_key) begin
               step_reg <= STEP_ORDER;
+            end else if (read_more) begin
+              step_reg <= STEP_KEY;
             end else if (op_read) begin
               step_reg <= STEP_RING;
             end else begin
@@ -793,6 +801,10 @@ module dn_resp_place #(
       key_pa_reg    <= s_key_data[`DN_KRSP_PA];
       page_left_reg <= s_key_data[`DN_KRSP_PAGE_LEFT];
       backoff_reg   <= {BACKOFF_W{1'b1}};
+      if (key_status == `DN_KS_OK && read_more) begin
+        va_reg   <= va_reg + {42'd0, key_page_left};
+        span_reg <= span_reg - {10'd0, key_page_left};
+      end
     end else if (backoff_reg != {BACKOFF_W{1'b0}}) begin
       backoff_reg <= backoff_reg - 1'b1;
     end
