@@ -119,41 +119,6 @@ is kept true: a listed test that passes fails ``make test``.
        the excess is in placement, as in ``top_read_cached_wait`` seed 1.
        Seeds 2 and 4 (PMTU 2,048 and 1,024) place every response within the
        bound.
-   * - Transport retries exhausted with contexts thrashing on a lossy link
-     - ``top_ctx_thrash_lossy-2``, ``top_ctx_thrash_lossy-4``
-     - ``is not expected``,
-       ``CQE differs in status``,
-       ``goes back to PSN``,
-       ``not quiet after``,
-       ``work left at the end``,
-       ``mismatches``
-     - 24 QP pairs in one context set, with host writes answered after up
-       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
-       that drops, reorders and corrupts 1% of frames each way, with a
-       retransmit timeout of 8,192 cycles and seven retries. Seeds 2 and 4
-       complete a WQE of one or two QPs with status 10 (transport retry
-       exceeded) and flush the rest, where the model expects success. Both
-       receive paths refused 46 to 64 requests for room and dropped up to
-       seven at once in these runs. In seed 4 the checker also saw a
-       requester go back to PSN 000007 after a NAK named 00000b. Whether
-       the resends of those QPs were refused at every try, or a resend was
-       lost in the engine, was not found. Another run of this kind, with
-       other rates and not kept in the suite, also saw B's receive port hold
-       ``tready`` low against a valid beat for 10,046 cycles, where
-       specification, section 2.4 allows 4. This test has not shown that.
-   * - Duplicate atomic not answered with contexts thrashing on a lossy link
-     - ``top_ctx_thrash_lossy-3``
-     - ``ahead of its ATOMIC_ACKNOWLEDGE``,
-       ``not quiet after``,
-       ``work left at the end``,
-       ``mismatches``
-     - In seed 3, B sends a FETCH_ADD to A's QP 4101 at PSN 000010 three
-       times (the first answer lost on the link). A answers two of them and
-       then ACKs PSNs up to 00001e, while the model expects a third atomic
-       acknowledgement at 000010 first (rule R14). The model counts every
-       delivered duplicate as taken, so a duplicate that the receive path
-       dropped for room would also show this. Which of the two happens was
-       not found.
 
 2. Open cases
 =============
@@ -205,6 +170,20 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
+   * - Duplicate jobs behind response staging
+     - The responder's state keeps four duplicate READ or atomic jobs and
+       eight duplicates in flight, and the park list stops the commit stage
+       while both are full. Duplicate jobs and ACKs go through a job queue of
+       four to the scheduler's one response staging engine, which also takes
+       the ring answers. When that engine waits for a short pin of a crowded
+       context set whose entries are held by packets parked behind the commit
+       stage, and the job queue is full, the commit stage and the responses
+       parked behind it wait until a QP error frees the duplicate jobs. A
+       response then waits at the receive port far beyond the bound of
+       specification, section 10.4, and QPs whose answers wait behind it can
+       exhaust their transport retries. A full ring answer queue does not
+       hold back duplicate jobs and ACKs (microarchitecture, section 11), and
+       no test fills the job queue itself.
    * - Short pins of a crowded context set have no turn
      - A short pin that finds the four ways of its set and all 16 overflow
        entries pinned, reserved or kept is answered ``RETRY`` and does not

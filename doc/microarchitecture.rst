@@ -955,6 +955,21 @@ SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a QP's own
 error opens keeps the SRQ index of the error CQE when the error came before
 the message's last packet, so that the last packet adds no second CQE.
 
+Answers leave the responder's state (``dn_resp_state``) one job per QP at a
+time. Each QP's state word holds its pending ACK or NAK, its count of ring
+entries to answer and a chain of duplicate jobs, and a pending bitmap names
+the QPs with work. An issue answers a QP's duplicate jobs first, then its ring
+entries, then its ACK. Duplicate jobs and ACKs go to a job queue of four, and
+ring entries to a ring queue of four, whose entries are read and turned into
+READ responses or atomic acknowledgements one at a time. Updates from the
+release stage take the state before issues, except an update that carries a
+duplicate job while the four duplicate slots are full. That update waits, and
+issues, which free the slots, take its cycles. An issue needs room in the job
+queue only. A QP whose next answer is a ring entry while the ring queue is
+full keeps its state and is found again on the next pass of the bitmap, so
+duplicate jobs and ACKs of other QPs never wait behind ring answers that wait
+for response staging.
+
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
 host).

@@ -73,6 +73,7 @@ module dn_resp_state (
   localparam STATE_W = 1 + 8 + `DN_PSN_W + `DN_MSN_W + `DN_RRE_IDX_W + COUNT_W + 1 + SEQ_W + 1 +
                        DUP_W + `DN_CSLOT_W;
   localparam JOB_DEPTH = 4;
+  localparam [2:0] JOB_FULL = JOB_DEPTH;
   localparam FLIGHTS = 8;
   localparam DONE_DEPTH = 4;
 
@@ -115,6 +116,9 @@ module dn_resp_state (
   wire [`DN_QPN_W-1:0] find_index;
   wire                 job_room;
   wire                 dup_room;
+  wire [          2:0] job_count;
+  wire [          2:0] ring_count;
+  wire                 ring_space;
 
   dn_fifo #(
       .WIDTH(`DN_QPN_W),
@@ -143,8 +147,13 @@ module dn_resp_state (
   wire run = init_done;
   wire drop_take = run & s_qperr_valid;
   assign done_take = run & ~s_qperr_valid & done_valid;
+  // An update that carries a duplicate job waits while the four duplicate
+  // slots are full, and only an issue frees a slot, so the issue takes the
+  // cycles of such an update instead of waiting behind it.
+  wire update_wait = s_update_valid & ~dup_room;
   wire update_take = run & ~s_qperr_valid & ~done_valid & s_update_valid & dup_room;
-  wire issue_take = run & ~s_qperr_valid & ~done_valid & ~s_update_valid & find_valid & job_room;
+  wire issue_take = run & ~s_qperr_valid & ~done_valid & (~s_update_valid | update_wait) &
+                    find_valid & job_room;
   wire op_valid = drop_take | done_take | update_take | issue_take;
   wire [1:0] op = drop_take ? OP_DROP : done_take ? OP_DONE : update_take ? OP_UPDATE : OP_ISSUE;
   wire [`DN_QPN_W-1:0] op_qpn = drop_take ? s_qperr_data[`DN_QPERR_QPN] :
@@ -430,6 +439,7 @@ module dn_resp_state (
   reg nx_ack_valid;
   reg emit_dup;
   reg emit_ring;
+  reg ring_skip;
   reg emit_ack;
   reg [DUPS-1:0] free_dup;
   reg link_dup;
@@ -445,6 +455,7 @@ module dn_resp_state (
      nx_ack_psn, nx_ack_syndrome, nx_ack_valid} = state;
     emit_dup = 1'b0;
     emit_ring = 1'b0;
+    ring_skip = 1'b0;
     emit_ack = 1'b0;
     free_dup = {DUPS{1'b0}};
     link_dup = 1'b0;
@@ -500,10 +511,13 @@ module dn_resp_state (
             nx_dup_slot  = dup_next_reg[st_dup_slot];
             nx_busy      = 1'b1;
           end else if (st_count != {COUNT_W{1'b0}}) begin
-            emit_ring = 1'b1;
-            nx_head   = st_head + 1'b1;
-            nx_count  = st_count - 1'b1;
-            nx_busy   = 1'b1;
+            ring_skip = ~ring_space;
+            emit_ring = ring_space;
+            if (ring_space) begin
+              nx_head  = st_head + 1'b1;
+              nx_count = st_count - 1'b1;
+              nx_busy  = 1'b1;
+            end
           end else if (st_ack_valid && !ack_held) begin
             emit_ack     = 1'b1;
             nx_ack_valid = 1'b0;
@@ -535,7 +549,7 @@ module dn_resp_state (
   assign dup_link_slot = s1_dup_slot_reg;
 
   wire pending = nx_dup_valid | (nx_count != {COUNT_W{1'b0}}) | nx_ack_valid;
-  wire set_pending = s1_valid_reg & (s1_op_reg != OP_ISSUE) & ~nx_busy & pending;
+  wire set_pending = s1_valid_reg & ((s1_op_reg != OP_ISSUE) | ring_skip) & ~nx_busy & pending;
 
   // ==========================================================================
   // Pending bitmap
@@ -573,9 +587,6 @@ module dn_resp_state (
     ack_job[`DN_RJOB_AETH] = {st_ack_syndrome, st_ack_msn};
   end
 
-  wire [2:0] job_count;
-  wire [2:0] ring_count;
-
   dn_fifo #(
       .WIDTH(`DN_RJOB_W),
       .DEPTH(JOB_DEPTH)
@@ -603,7 +614,7 @@ module dn_resp_state (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s1_valid_reg & emit_ring),
-      // room is checked when the issue is taken
+      // room is checked in the issue's second stage
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
@@ -616,6 +627,10 @@ module dn_resp_state (
       .count  (ring_count)
   );
 
-  assign job_room = (job_count <= JOB_DEPTH - 2) & (ring_count <= JOB_DEPTH - 2);
+  // An issue needs room in the job queue only. A ring entry found with the
+  // ring queue full is left for the next pass, so that duplicate jobs and
+  // ACKs still leave while the ring answers wait for response staging.
+  assign job_room   = (job_count <= JOB_DEPTH - 2);
+  assign ring_space = (ring_count != JOB_FULL);
 
 endmodule
