@@ -88,7 +88,10 @@ module dn_rnic_chk #(
   // ==========================================================================
   // A request without RX room is dropped rather than held at the port, so
   // tready may fall only for as long as the MAC's FIFO covers. A response
-  // frame may wait longer, for reliability to free the response reserve.
+  // frame may wait longer, for reliability to free the response reserve,
+  // and it waits with its first beat taken (specification, section 2.4).
+  // The beat then held at the port is the response's second beat, or the
+  // next frame's first beat when the response has one beat.
   localparam logic [7:0] OP_RESPONSE_FIRST = 8'h0d;
   localparam logic [7:0] OP_RESPONSE_LAST  = 8'h12;
 
@@ -105,22 +108,20 @@ module dn_rnic_chk #(
   endfunction
 
   logic        rx_first_reg;
-  logic        rx_response_reg;
+  logic        rx_took_response_reg;
   int unsigned rx_stall_reg;
   int unsigned rx_stall_longest_reg = 0;
   int unsigned rx_response_stall_longest_reg = 0;
 
-  wire rx_held_response = rx_first_reg ? response_frame(s_axis_rx_tdata) : rx_response_reg;
+  wire rx_held_response = rx_took_response_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      rx_first_reg    <= 1'b1;
-      rx_response_reg <= 1'b0;
+      rx_first_reg         <= 1'b1;
+      rx_took_response_reg <= 1'b0;
     end else if (s_axis_rx_tvalid && s_axis_rx_tready) begin
-      rx_first_reg <= s_axis_rx_tlast;
-      if (rx_first_reg) begin
-        rx_response_reg <= response_frame(s_axis_rx_tdata);
-      end
+      rx_first_reg         <= s_axis_rx_tlast;
+      rx_took_response_reg <= rx_first_reg && response_frame(s_axis_rx_tdata);
     end
   end
 
