@@ -78,6 +78,9 @@ package dn_board_pkg;
     longint unsigned staged_after_error[2];
     longint unsigned ring_answers[2];
 
+    // duplicate READs and atomics taken as dropped at the receive port
+    longint unsigned duplicates_dropped[2];
+
     // receive CQEs seen before the ACK that lets the model commit their data
     int              early_side[$];
     int unsigned     early_cqn[$];
@@ -303,6 +306,12 @@ package dn_board_pkg;
       end
 
       if (is_response(route.opcode)) begin
+        if (lossy && qp.dropped_duplicate.exists(int'(route.psn))) begin
+          qp.dropped_duplicate.delete(int'(route.psn));
+          mismatch($sformatf("%s QP %0d sent %s PSN %06x after an ACK beyond that duplicate",
+                             side_name[side], qp.qpn, opcode_name(route.opcode), route.psn));
+          return;
+        end
         // A READ or atomic response shows that its request and every
         // request before it were committed.
         if (qp.commit_on_ack) begin
@@ -772,27 +781,47 @@ package dn_board_pkg;
     // takes it after every request that reached it earlier. An ACK beyond
     // the highest of those PSNs was therefore decided while the answer was
     // pending, and one up to it may have been on its way already.
+    //
+    // On a lossy link a duplicate may also find the receive port without
+    // room and be dropped at once (specification, section 10.4), and the
+    // responder then never takes it. Such an ACK ends the expectation of the
+    // duplicate's answer instead. The drop must show in RX_PARK_DROP, and an
+    // answer that still comes before another copy of the request is
+    // delivered was held past the ACK after all.
     function void check_answer_order(int side, dn_model_qp qp, bit [23:0] psn);
       dn_model_answer answer;
       dn_roce_packet  response;
+      dn_roce_packet  kept[$];
       bit             ahead;
+      bit             dropped;
       foreach (qp.expected_responses[i]) begin
         response = qp.expected_responses[i];
-        if (response.opcode == OP_ACKNOWLEDGE) begin
-          continue;
+        dropped  = 1'b0;
+        if (response.opcode != OP_ACKNOWLEDGE) begin
+          if ($cast(answer, response)) begin
+            ahead   = psn_diff(psn, answer.received_end) > 0;
+            dropped = ahead && lossy;
+          end else begin
+            ahead = psn_diff(response.psn, psn) <= 0;
+          end
+          if (ahead && !dropped) begin
+            mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
+                               side_name[side], qp.qpn, psn, opcode_name(response.opcode),
+                               response.psn));
+            return;
+          end
         end
-        if ($cast(answer, response)) begin
-          ahead = psn_diff(psn, answer.received_end) > 0;
+        if (dropped) begin
+          qp.dropped_duplicate[int'(response.psn)] = 1'b1;
+          if (response.opcode inside {OP_ATOMIC_ACKNOWLEDGE, OP_READ_RESPONSE_FIRST,
+                                      OP_READ_RESPONSE_ONLY}) begin
+            duplicates_dropped[side]++;
+          end
         end else begin
-          ahead = psn_diff(response.psn, psn) <= 0;
-        end
-        if (ahead) begin
-          mismatch($sformatf("%s QP %0d ACKs PSN %06x ahead of its %s PSN %06x",
-                             side_name[side], qp.qpn, psn, opcode_name(response.opcode),
-                             response.psn));
-          return;
+          kept.push_back(response);
         end
       end
+      qp.expected_responses = kept;
     endfunction
 
     // A NAK must be one the responder model allowed, once.
@@ -949,6 +978,8 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
+          $display("board %s: %0d duplicate READs and atomics taken as dropped for room",
+                   side_name[side], duplicates_dropped[side]);
         end else begin
           $display("board %s: %0d RNR NAKs of rule R22 and %0d resent requests checked",
                    side_name[side], refusals_checked[side], resends_checked[side]);

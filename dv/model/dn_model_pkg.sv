@@ -607,6 +607,10 @@ package dn_model_pkg;
     int unsigned        duplicates;
     bit [63:0]          atomic_orig[int unsigned];
 
+    // Response PSNs of duplicates taken as dropped at the receive port,
+    // until another copy of their request is delivered
+    bit                 dropped_duplicate[int unsigned];
+
     // receive WQE of the message in progress, from the RQ or the SRQ
     dn_recv_wqe_t       recv_wqe;
 
@@ -1958,6 +1962,9 @@ package dn_model_pkg;
                            1'b1, qp.cfg.pd);
       count = entry.count - skip;
       for (int unsigned i = 0; i < count; i++) begin
+        qp.dropped_duplicate.delete(int'(request.psn + 24'(i)));
+      end
+      for (int unsigned i = 0; i < count; i++) begin
         answer              = new();
         answer.received_end = qp.received_before;
         packet              = skeleton(qp, answer);
@@ -1992,6 +1999,7 @@ package dn_model_pkg;
                        qp.qpn, request.psn));
         return;
       end
+      qp.dropped_duplicate.delete(int'(request.psn));
       answer               = new();
       answer.received_end  = qp.received_before;
       packet               = skeleton(qp, answer);

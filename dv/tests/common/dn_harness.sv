@@ -1523,6 +1523,13 @@ module dn_harness
     $display("%s: RNR NAKs sent A=%0d B=%0d, of rule R22 in the model A=%0d B=%0d", test_name,
              naks[0], naks[1], board.engines[0].refusals(), board.engines[1].refusals());
     if (board.lossy) begin
+      // a duplicate whose answer the model gave up for a drop at the port
+      for (int side = 0; side < 2; side++) begin
+        if (board.duplicates_dropped[side] > drops[side]) begin
+          fail($sformatf("%s left %0d duplicates unanswered, but its counter shows %0d requests dropped for room",
+                         side ? "B" : "A", board.duplicates_dropped[side], drops[side]));
+        end
+      end
       return;
     end
     for (int side = 0; side < 2; side++) begin
