@@ -387,6 +387,11 @@ TOP_TESTS                   += top_srq_error_taken
 top_srq_error_taken.seeds   := 1 2
 top_srq_error_taken.timeout := 1200
 
+# SRQ WQEs taken by SENDs of several packets cut by their QPs' errors
+TOP_TESTS                   += top_srq_error_cut
+top_srq_error_cut.seeds     := 1 2
+top_srq_error_cut.timeout   := 1200
+
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
 
