@@ -59,6 +59,7 @@ module tb;
   // Cases
   // ==========================================================================
   // cut: packets sent before the QP_MODIFY, or the packet whose write fails
+  // counted from 0
   typedef struct {
     int unsigned packets;
     int unsigned cut;
@@ -423,13 +424,13 @@ module tb;
                                     receive_index[qb], receive_status[qb])};
       end
       if (cases[c].write_fails) begin
-        $display("%s: QP %0d, SEND of %0d packets, write of packet %0d fails, rest %s: %s%s",
-                 name, qb, cases[c].packets, cases[c].cut,
+        $display("%s: QP %0d, write of packet %0d of %0d fails, rest %s: %s%s",
+                 name, qb, cases[c].cut + 1, cases[c].packets,
                  cases[c].hold ? "held" : "at once",
                  acked[qa] ? "acknowledged" : "not acknowledged", answer);
       end else begin
-        $display("%s: QP %0d, SEND of %0d packets, ERROR %0d cycles after packet %0d: %s%s",
-                 name, qb, cases[c].packets, cases[c].delay, cases[c].cut,
+        $display("%s: QP %0d, ERROR %0d cycles after %0d of %0d packets: %s%s",
+                 name, qb, cases[c].delay, cases[c].cut, cases[c].packets,
                  acked[qa] ? "acknowledged" : "not acknowledged", answer);
       end
     end
@@ -516,10 +517,14 @@ module tb;
       end
       if (problems != "") begin
         bad++;
+        problems = $sformatf("QP %0d, %s %0d of %0d packets: %s", qb,
+                             cases[c].write_fails ? "write failed on packet" : "ERROR after",
+                             cases[c].write_fails ? cases[c].cut + 1 : cases[c].cut,
+                             cases[c].packets, problems.substr(2, problems.len() - 1));
         if (bad <= REPORTED) begin
-          fail($sformatf("QP %0d, SEND of %0d packets, %s %0d: %s", qb, cases[c].packets,
-                         cases[c].write_fails ? "write failed on packet" : "ERROR after packet",
-                         cases[c].cut, problems.substr(2, problems.len() - 1)));
+          fail(problems);
+        end else begin
+          $display("%s: %s", name, problems);
         end
       end
     end
