@@ -346,6 +346,9 @@ module dn_rnic #(
   // receive path
   wire                          rahead_valid;
   wire [      `DN_RAHEAD_W-1:0] rahead_data;
+  wire                          rxcut_valid;
+  wire                          rxcut_ready;
+  wire [       `DN_RXCUT_W-1:0] rxcut_data;
   wire                          ktouch_valid;
   wire [        `DN_KREQ_W-1:0] ktouch_data;
   wire                          wtouch_valid;
@@ -940,6 +943,9 @@ module dn_rnic #(
       .m_touch_data         (ktouch_data),
       .m_rahead_valid       (rahead_valid),
       .m_rahead_data        (rahead_data),
+      .m_cut_valid          (rxcut_valid),
+      .m_cut_ready          (rxcut_ready),
+      .m_cut_data           (rxcut_data),
       .m_rxrsp_valid        (rxrsp_valid),
       .m_rxrsp_ready        (rxrsp_ready),
       .m_rxrsp_data         (rxrsp_data),
@@ -984,6 +990,9 @@ module dn_rnic #(
       .s_rxreq_data         (rxreq_data),
       .s_rahead_valid       (rahead_valid),
       .s_rahead_data        (rahead_data),
+      .s_cut_valid          (rxcut_valid),
+      .s_cut_ready          (rxcut_ready),
+      .s_cut_data           (rxcut_data),
       .s_rspev_valid        (rspev_valid),
       .s_rspev_ready        (rspev_ready),
       .s_rspev_data         (rspev_data),

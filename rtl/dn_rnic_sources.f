@@ -89,6 +89,7 @@ rtl/resp/dn_resp.v
 rtl/resp/dn_resp_ahead.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_conn.v
+rtl/resp/dn_resp_cut.v
 rtl/resp/dn_resp_intake.v
 rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_entry.v

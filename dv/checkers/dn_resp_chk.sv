@@ -62,6 +62,9 @@ module dn_resp_chk (
   else $error("error completion changed before it was taken");
   assert property (stream_holds(m_rconn_valid, m_rconn_ready, m_rconn_data))
   else $error("connection read changed before it was taken");
+  assert property (stream_holds(dn_resp.u_cut.m_cpl_valid, dn_resp.u_cut.m_cpl_ready,
+                                dn_resp.u_cut.m_cpl_data))
+  else $error("cut WQE's flush completion changed before it was taken");
 
   // nothing is offered while in reset
   assert property (@(posedge clk) rst |-> !m_rspwr_valid && !m_rjob_valid && !m_rcpl_valid &&
@@ -81,7 +84,8 @@ module dn_resp_chk (
   else $error("slot wake queue overflow");
 
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_release.completes || dn_resp.u_release.srq_flush |->
+                   dn_resp.u_release.completes || dn_resp.u_release.srq_flush ||
+                   dn_resp.u_release.cut_push |->
                    dn_resp.u_release.u_cpl_fifo.s_ready)
   else $error("completion queue overflow");
 

@@ -65,6 +65,14 @@ module dn_rxp_chk (
                                                  !s_rxrd_rel_ready)
   else $error("input accepted before init_done");
 
+  // QP error notices and the SRQ WQEs they cut
+  assert property (@(posedge clk) disable iff (rst) u_commit.s_qperr_valid |-> u_commit.notice_room)
+  else $error("QP error notice found the commit stage's notice queue full");
+  assert property (stream_holds(u_commit.m_cut_valid, u_commit.m_cut_ready, u_commit.m_cut_data))
+  else $error("cut WQE changed before it was taken");
+  assert property (@(posedge clk) disable iff (rst) u_commit.cut_found |-> !u_commit.m_cut_valid)
+  else $error("a cut WQE found the output still held");
+
   // fixed-latency lookup and row reads answer on time
   assert property (@(posedge clk) disable iff (rst) m_rqpi_valid |-> ##2 s_rqpi_rsp_valid)
   else $error("receive WQE take not answered two cycles later");

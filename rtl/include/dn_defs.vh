@@ -329,6 +329,7 @@
 `define DN_RSPF_ACK_PEND    1
 `define DN_RSPF_IN_SEND     2
 `define DN_RSPF_IN_WRITE    3
+`define DN_RSPF_SRQ_WQE     5
 
 // ============================================================================
 // Memory key table entry (MPT), 32 bytes
@@ -601,6 +602,12 @@
 `define DN_RQNOTE_QPN           13:0
 `define DN_RQNOTE_INDEX         29:14
 `define DN_RQNOTE_ERROR         30
+
+// SRQ WQE of a message cut by its QP's error, commit stage to responder
+`define DN_RXCUT_W              41
+`define DN_RXCUT_QPN            13:0
+`define DN_RXCUT_CSLOT          24:14
+`define DN_RXCUT_INDEX          40:25
 
 // context lookup request: qpn, pin kind, client tag
 `define DN_CTXREQ_W             24

@@ -31,6 +31,9 @@ module dn_resp #(
     input  wire [ `DN_RXPKT_W-1:0] s_rxreq_data,
     input  wire                    s_rahead_valid,
     input  wire [`DN_RAHEAD_W-1:0] s_rahead_data,
+    input  wire                    s_cut_valid,
+    output wire                    s_cut_ready,
+    input  wire [ `DN_RXCUT_W-1:0] s_cut_data,
     input  wire                    s_rspev_valid,
     output wire                    s_rspev_ready,
     input  wire [ `DN_RSPEV_W-1:0] s_rspev_data,
@@ -114,7 +117,7 @@ module dn_resp #(
   localparam DROPS = 8;
   localparam SOURCES = LANES + 2;
   localparam SOURCE_W = 5;
-  localparam CONNS = LANES + 1;
+  localparam CONNS = LANES + 2;
   localparam CONN_W = 5;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
@@ -490,6 +493,8 @@ module dn_resp #(
 
   wire [CONNS-1:0] conn_ready_all;
   wire [CONNS-1:0] conn_rsp_valid_all;
+  wire             cut_conn_valid;
+  wire [`DN_SLOTREQ_W-1:0] cut_conn_data;
 
   assign conn_ready           = conn_ready_all[LANES-1:0];
   assign ahead_conn_ready     = conn_ready_all[LANES];
@@ -507,9 +512,9 @@ module dn_resp #(
       .s_cmd_data       (s_cmd_data),
       .cmd_done         (cmd_done_out),
       .cmd_status       (cmd_status_out),
-      .s_conn_valid     ({ahead_conn_valid, conn_valid}),
+      .s_conn_valid     ({cut_conn_valid, ahead_conn_valid, conn_valid}),
       .s_conn_ready     (conn_ready_all),
-      .s_conn_data      ({ahead_conn_data, conn_data}),
+      .s_conn_data      ({cut_conn_data, ahead_conn_data, conn_data}),
       .m_conn_rsp_valid (conn_rsp_valid_all),
       .m_rconn_valid    (rconn_valid_out),
       .m_rconn_ready    (m_rconn_ready),
@@ -517,6 +522,31 @@ module dn_resp #(
       .s_rconn_rsp_valid(s_rconn_rsp_valid),
       .s_rconn_rsp_data (s_rconn_rsp_data),
       .srq_entry        (srq_entry)
+  );
+
+  // ==========================================================================
+  // SRQ WQEs cut by a QP error
+  // ==========================================================================
+  wire                 cut_cpl_valid;
+  wire                 cut_cpl_ready;
+  wire [`DN_CPL_W-1:0] cut_cpl_data;
+  wire                 cut_busy;
+
+  dn_resp_cut u_cut (
+      .clk         (clk),
+      .rst         (rst),
+      .s_cut_valid (s_cut_valid),
+      .s_cut_ready (s_cut_ready),
+      .s_cut_data  (s_cut_data),
+      .m_conn_valid(cut_conn_valid),
+      .m_conn_ready(conn_ready_all[LANES+1]),
+      .m_conn_data (cut_conn_data),
+      .s_conn_valid(conn_rsp_valid_all[LANES+1]),
+      .s_conn_data (s_rconn_rsp_data),
+      .m_cpl_valid (cut_cpl_valid),
+      .m_cpl_ready (cut_cpl_ready),
+      .m_cpl_data  (cut_cpl_data),
+      .busy        (cut_busy)
   );
 
   // ==========================================================================
@@ -778,6 +808,10 @@ module dn_resp #(
       .s_release_job         (release_job),
       .pop_valid             (pop_valid),
       .pop_lane              (pop_lane),
+      .s_cut_valid           (cut_cpl_valid),
+      .s_cut_ready           (cut_cpl_ready),
+      .s_cut_data            (cut_cpl_data),
+      .cut_hold              (s_cut_valid | cut_busy),
       .drop_valid            (drop_valid),
       .drop_qpn              (drop_qpn),
       .drop_cslot            (drop_cslot),

@@ -43,6 +43,12 @@ module dn_resp_release #(
     output wire              pop_valid,
     output wire [LANE_W-1:0] pop_lane,
 
+    // flush CQE of an SRQ WQE cut by its QP's error, and a cut on its way
+    input  wire                 s_cut_valid,
+    output wire                 s_cut_ready,
+    input  wire [`DN_CPL_W-1:0] s_cut_data,
+    input  wire                 cut_hold,
+
     // QPs whose work is dropped, and whether their slots still hold work
     output wire [            DROPS-1:0] drop_valid,
     output wire [  DROPS*`DN_QPN_W-1:0] drop_qpn,
@@ -267,12 +273,32 @@ module dn_resp_release #(
 
   wire srq_flush = r1_valid_reg & ~r1_event_only_reg & dropped & is_new & message_last &
                    takes_rwqe & request_srq & ~(|srq_done_hit);
+
+  // The same holds for the WQE of a message that its QP's error cut before
+  // the last packet. Its flush CQE enters the queue while stage 1 is empty.
+  wire [`DN_QPN_W-1:0] cut_qpn = s_cut_data[`DN_CPL_QPN];
+  wire [`DN_IDX_W-1:0] cut_index = s_cut_data[`DN_CPL_INDEX];
+  reg [DROPS-1:0] cut_done_hit;
+
+  always @* begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      cut_done_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn) &
+                           err_srq_reg[slot] & (err_srq_index_reg[slot] == cut_index);
+    end
+  end
+
+  wire fail_push;
+  wire [4:0] cpl_count;
+
+  assign s_cut_ready = ~r1_valid_reg & ~fail_push & (cpl_count < CPL_DEPTH);
+  wire cut_push = s_cut_valid & s_cut_ready & ~(|cut_done_hit);
   wire notice_enter = s_qperr_valid & ~(|err_notice_hit) & ~local_error;
 
   // An entry stays while its QP's slot still holds parked work, and after
   // the QP error notice for as long as the commit stage may still be sending
-  // packets of the QP that were committed before the error, and until every
-  // completion queued before the notice has left the completion queue.
+  // packets of the QP that were committed before the error, until every
+  // completion queued before the notice has left the completion queue, and
+  // while a cut WQE is on its way here.
   always @(posedge clk) begin
     if (rst) begin
       err_valid_reg <= {DROPS{1'b0}};
@@ -280,7 +306,7 @@ module dn_resp_release #(
     end else begin
       for (slot = 0; slot < DROPS; slot = slot + 1) begin
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
-            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot]) begin
+            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_hold) begin
           err_valid_reg[slot] <= 1'b0;
         end
         if (s_qperr_valid & err_notice_hit[slot]) begin
@@ -358,7 +384,6 @@ module dn_resp_release #(
 
   wire                       cpl_valid;
   wire [`DN_CPL_W+SEQ_W+1:0] cpl_out;
-  wire [                4:0] cpl_count;
   wire                       cpl_ripe;
   wire                       cpl_marker;
   wire                       rcpl_out;
@@ -423,7 +448,7 @@ module dn_resp_release #(
   // A failure sends its NAK and its marker once stage 1 is empty, and no
   // release is taken while it waits.
   assign fail_ready = ~r1_valid_reg & (cpl_count < CPL_DEPTH) & (update_count < UPDATE_DEPTH);
-  wire fail_push = fail_valid & fail_ready;
+  assign fail_push  = fail_valid & fail_ready;
 
   reg [`DN_CPL_W-1:0] fail_in;
 
@@ -438,7 +463,8 @@ module dn_resp_release #(
   // it is sent after every earlier receive completion. A placement write
   // error leaves a marker of its own.
   wire [`DN_CPL_W+SEQ_W+1:0] cpl_entry = fail_push ? {1'b1, 1'b0, fail_mark, fail_in} :
-                                                     {1'b0, local_error, wr_issued, cpl_in};
+                                         cut_push ? {1'b0, 1'b0, wr_issued, s_cut_data} :
+                                                    {1'b0, local_error, wr_issued, cpl_in};
 
   dn_fifo #(
       .WIDTH(`DN_CPL_W + SEQ_W + 2),
@@ -536,7 +562,7 @@ module dn_resp_release #(
   // queued before its notice have left
   reg [COUNT_W-1:0] cpl_pushed_reg;
   reg [COUNT_W-1:0] cpl_popped_reg;
-  assign cpl_push = completes | srq_flush | local_error | fail_push;
+  assign cpl_push = completes | srq_flush | local_error | fail_push | cut_push;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -802,7 +828,7 @@ module dn_resp_release #(
   // Every queue keeps room for the packet in stage 1 and the one taken now,
   // and a packet that reports an error needs a free drop entry.
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
-                (update_count <= UPDATE_DEPTH - 2) & ~fail_valid &
+                (update_count <= UPDATE_DEPTH - 2) & ~fail_valid & ~s_cut_valid &
                 ((error == ERROR_NONE) | (err_free_found & ~r1_valid_reg));
 
 endmodule

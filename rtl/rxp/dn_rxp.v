@@ -49,14 +49,13 @@ module dn_rxp #(
     output wire [                `DN_CSLOT_W:0] write_held,
 
     // QP error notice
-    // Packets are checked against the state that their context lookup
-    // returned, and the error notice is not read by this unit.
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                   s_qperr_valid,
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
+
+    // SRQ WQE of a message cut by its QP's error
+    output wire                   m_cut_valid,
+    input  wire                   m_cut_ready,
+    output wire [`DN_RXCUT_W-1:0] m_cut_data,
 
     // committed requests
     output wire                   m_rxreq_valid,
@@ -384,6 +383,11 @@ module dn_rxp #(
       .m_rxreq_data     (m_rxreq_data),
       .m_rahead_valid   (m_rahead_valid),
       .m_rahead_data    (m_rahead_data),
+      .s_qperr_valid    (s_qperr_valid),
+      .s_qperr_data     (s_qperr_data),
+      .m_cut_valid      (m_cut_valid),
+      .m_cut_ready      (m_cut_ready),
+      .m_cut_data       (m_cut_data),
       .m_rspev_valid    (m_rspev_valid),
       .m_rspev_ready    (m_rspev_ready),
       .m_rspev_data     (m_rspev_data),

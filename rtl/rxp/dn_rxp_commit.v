@@ -94,6 +94,15 @@ module dn_rxp_commit #(
     output reg                    m_rahead_valid,
     output reg [`DN_RAHEAD_W-1:0] m_rahead_data,
 
+    // QP error notice
+    input wire                   s_qperr_valid,
+    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+
+    // SRQ WQE of a message cut by its QP's error
+    output reg                   m_cut_valid,
+    input  wire                  m_cut_ready,
+    output reg [`DN_RXCUT_W-1:0] m_cut_data,
+
     // counter pulses
     output reg qp_drop_event,
     output reg rsp_qp_drop_event,
@@ -119,6 +128,8 @@ module dn_rxp_commit #(
   // Receive WQEs read ahead. The table holds four per QP, and two of them
   // may belong to messages still in progress in the QP's two lanes.
   localparam AHEAD = 2;
+  localparam NOTICE_DEPTH = 4;
+  localparam NOTICE_W = `DN_QPN_W + `DN_CSLOT_W;
 
   // ==========================================================================
   // Initialization
@@ -150,11 +161,59 @@ module dn_rxp_commit #(
   wire                   fill_take;
   wire                   write_blocked = decide_write & fill_take;
 
+  wire cut_issue;
+
   assign s_pick_ready = init_done & ~s1_valid_reg & ~s_dyngather_valid & ~write_pending_reg &
-                        ~write_blocked & ~take_hazard & pair_space & rsp_space & m_rqpi_ready;
+                        ~write_blocked & ~take_hazard & pair_space & rsp_space & m_rqpi_ready &
+                        ~cut_issue;
 
   wire issue = s_pick_valid & s_pick_ready;
   wire pick_srq = (SRQ_EN != 0) & s_pick_flags[`DN_QPCF_SRQ];
+
+  // ==========================================================================
+  // QP error notices
+  // ==========================================================================
+  // A SEND of several packets holds its SRQ WQE from its first packet on.
+  // When its QP enters ERROR first, the rest of the message may never come,
+  // so each notice reads the QP's segment through the issue stage like a
+  // packet, ahead of the picks. The decision ends a SEND in progress that
+  // took an SRQ WQE and hands the WQE's index to the responder. An RQ WQE is
+  // left to the doorbell manager's flush range.
+  wire                   notice_valid;
+  wire                   notice_pop;
+  wire [   NOTICE_W-1:0] notice_data;
+  // the bound checker asserts that a notice always finds room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   notice_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  `DN_QPN_W-1:0] notice_qpn = notice_data[NOTICE_W-1:`DN_CSLOT_W];
+  wire [`DN_CSLOT_W-1:0] notice_cslot = notice_data[`DN_CSLOT_W-1:0];
+  reg                    cut_busy_reg;
+
+  dn_fifo #(
+      .WIDTH(NOTICE_W),
+      .DEPTH(NOTICE_DEPTH)
+  ) u_notice_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid & (SRQ_EN != 0)),
+      .s_ready(notice_room),
+      .s_data ({s_qperr_data[`DN_QPERR_QPN], s_qperr_data[`DN_QPERR_CSLOT]}),
+      .m_valid(notice_valid),
+      .m_ready(notice_pop),
+      .m_data (notice_data),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  wire cut_hazard = s2_valid_reg & s2_take_reg & (s2_cslot_reg == notice_cslot);
+  assign cut_issue = notice_valid & ~cut_busy_reg & ~m_cut_valid & init_done & ~s1_valid_reg &
+                   ~s_dyngather_valid & ~write_pending_reg & ~write_blocked & ~cut_hazard;
+
+  assign notice_pop = cut_issue;
 
   // ==========================================================================
   // Descriptor, dynamic state and cell counter RAMs
@@ -208,8 +267,8 @@ module dn_rxp_commit #(
       .wr_en  (fill_take | pending_write | direct_write),
       .wr_addr(fill_take ? fill_slot : (pending_write ? write_slot_reg : s2_slot)),
       .wr_data(fill_take ? fill_segment : (pending_write ? write_data_reg : s2_segment)),
-      .rd_en  (s_dyngather_valid | issue),
-      .rd_addr(s_dyngather_valid ? s_dyngather_data : s_pick_cslot),
+      .rd_en  (s_dyngather_valid | issue | cut_issue),
+      .rd_addr(s_dyngather_valid ? s_dyngather_data : (cut_issue ? notice_cslot : s_pick_cslot)),
       .rd_data(dyn_rdata)
   );
 
@@ -294,23 +353,26 @@ module dn_rxp_commit #(
   reg                    s1_refused_reg;
   reg                    s1_checked_reg;
   reg                    s1_bad_reg;
+  reg                    s1_cut_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       s1_valid_reg <= 1'b0;
+      s1_cut_reg   <= 1'b0;
     end else begin
-      s1_valid_reg <= issue;
+      s1_valid_reg <= issue | cut_issue;
+      s1_cut_reg   <= cut_issue;
     end
   end
 
   always @(posedge clk) begin
-    if (issue) begin
+    if (issue | cut_issue) begin
       s1_pid_reg      <= s_pick_pid;
-      s1_qpn_reg      <= s_pick_qpn;
+      s1_qpn_reg      <= cut_issue ? notice_qpn : s_pick_qpn;
       s1_response_reg <= s_pick_response;
       s1_status_reg   <= s_pick_status;
       s1_state_reg    <= s_pick_state;
-      s1_cslot_reg    <= s_pick_cslot;
+      s1_cslot_reg    <= cut_issue ? notice_cslot : s_pick_cslot;
       s1_pmtu_reg     <= s_pick_pmtu;
       s1_srq_reg      <= pick_srq;
       s1_srqn_reg     <= s_pick_srqn;
@@ -365,7 +427,7 @@ module dn_rxp_commit #(
   wire s1_refuse = s1_new & s1_refused_reg;
 
   // receive WQE take
-  wire s1_take = s1_valid_reg & ~s1_response_reg & ~s1_bad_reg & s1_qp_ok & ~s1_refuse & s1_new &
+  wire s1_take = s1_valid_reg & ~s1_cut_reg & ~s1_response_reg & ~s1_bad_reg & s1_qp_ok & ~s1_refuse & s1_new &
                  ~s1_invalid & (s1_send_first | s1_write_imm);
 
   wire [`DN_QPN_W-1:0] s1_queue = s1_srq_reg ? {{(`DN_QPN_W - `DN_SRQN_W) {1'b0}}, s1_srqn_reg} :
@@ -442,9 +504,10 @@ module dn_rxp_commit #(
   // Stages 2 and 3: a take waits one more cycle for its answer
   // ==========================================================================
   localparam STAGE_W = `DN_RX_PID_W + `DN_QPN_W + 1 + 1 + 1 + 2 + `DN_CSLOT_W + 1 + 5 + 1 + 1 +
-                       `DN_RXPKT_W + `DN_QPC_DYN_W + `DN_PSN_W + `DN_PSN_W + 1;
+                       `DN_RXPKT_W + `DN_QPC_DYN_W + `DN_PSN_W + `DN_PSN_W + 1 + 1;
 
   wire [STAGE_W-1:0] s1_stage = {
+    s1_cut_reg,
     s1_pid_reg,
     s1_qpn_reg,
     s1_response_reg,
@@ -513,9 +576,10 @@ module dn_rxp_commit #(
 
   // decision inputs, from stage 3 after a take or a wait, else from stage 2
   wire                     decide_arrived = s3_valid_reg | (s2_valid_reg & ~s2_take_reg);
-  wire                     decide_valid = decide_arrived & ~decide_hold;
+  wire                     decide_any = decide_arrived & ~decide_hold;
   wire                     decide_took = s3_valid_reg & s3_took_reg;
 
+  wire                     d_cut;
   wire [ `DN_RX_PID_W-1:0] d_pid;
   wire [    `DN_QPN_W-1:0] d_qpn;
   wire                     d_response;
@@ -533,13 +597,14 @@ module dn_rxp_commit #(
   wire [    `DN_PSN_W-1:0] d_read_packets;
   wire                     d_invalid;
 
-  assign {d_pid, d_qpn, d_response, d_checked, d_bad, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
+  assign {d_cut, d_pid, d_qpn, d_response, d_checked, d_bad, d_status, d_cslot, d_srq, d_min_rnr, d_qp_ok, d_over, d_desc,
           d_dyn, d_difference, d_read_packets, d_invalid} =
          s3_valid_reg ? s3_stage_reg : s2_stage_reg;
 
   // ==========================================================================
   // Decision
   // ==========================================================================
+  wire                     decide_valid = decide_any & ~d_cut;
   wire                     request;
   wire                     usable;
   wire                     refuse_nak;
@@ -598,10 +663,54 @@ module dn_rxp_commit #(
       .request_data  (request_data)
   );
 
-  assign decide_write = decide_valid & write_state;
+  // cut of a SEND in progress
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`DN_QPC_DYN_W-1:0] cut_dyn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+  wire [              7:0] cut_flags = d_dyn[`DN_DYN_RESP_FLAGS];
+  wire                     cut_decide = decide_any & d_cut;
+  wire                     cut_found = cut_decide & cut_flags[`DN_RSPF_IN_SEND] &
+                                       cut_flags[`DN_RSPF_SRQ_WQE];
+
+  always @* begin
+    cut_dyn                      = d_dyn;
+    cut_dyn[`DN_DYN_RESP_FLAGS] = cut_flags & ~(8'd1 << `DN_RSPF_IN_SEND);
+  end
+
+  assign decide_write = (decide_valid & write_state) | cut_found;
   assign s2_write     = decide_write;
   assign s2_slot      = d_cslot;
-  assign s2_segment   = next_dyn[`DN_QPC_DYN_W-1:RSEG_LOW];
+  assign s2_segment   = cut_found ? cut_dyn[`DN_QPC_DYN_W-1:RSEG_LOW] :
+                                    next_dyn[`DN_QPC_DYN_W-1:RSEG_LOW];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_busy_reg <= 1'b0;
+      m_cut_valid  <= 1'b0;
+    end else begin
+      if (cut_issue) begin
+        cut_busy_reg <= 1'b1;
+      end else if (cut_decide) begin
+        cut_busy_reg <= 1'b0;
+      end
+      if (cut_found) begin
+        m_cut_valid <= 1'b1;
+      end else if (m_cut_ready) begin
+        m_cut_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cut_found) begin
+      m_cut_data                  <= {`DN_RXCUT_W{1'b0}};
+      m_cut_data[`DN_RXCUT_QPN]   <= d_qpn;
+      m_cut_data[`DN_RXCUT_CSLOT] <= d_cslot;
+      m_cut_data[`DN_RXCUT_INDEX] <= d_dyn[`DN_DYN_RCV_WQE];
+    end
+  end
 
   // ==========================================================================
   // Outputs

@@ -147,6 +147,7 @@ module dn_rxp_decide (
           if (decide_took) begin
             request_data[`DN_RXPKT_RQ_INDEX] = taken_index;
             next_dyn[`DN_DYN_RCV_WQE]        = taken_index;
+            next_flags[`DN_RSPF_SRQ_WQE]     = d_srq;
           end else if (op_send_next) begin
             request_data[`DN_RXPKT_RQ_INDEX] = saved_index;
           end

@@ -15,6 +15,7 @@ rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeram7_256x256.v
 rtl/resp/dn_resp_pick.v
 rtl/resp/dn_resp_conn.v
+rtl/resp/dn_resp_cut.v
 rtl/resp/dn_resp_ahead.v
 rtl/resp/dn_resp_atomic.v
 rtl/resp/dn_resp_beats.v

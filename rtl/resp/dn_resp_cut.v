@@ -1,0 +1,95 @@
+// ----------------------------------------------------------------------------
+// dn_resp_cut.v
+// Flush CQE of an SRQ WQE cut by a QP error
+// ----------------------------------------------------------------------------
+`include "dn_defs.vh"
+
+module dn_resp_cut (
+    input wire clk,
+    input wire rst,
+
+    // SRQ WQE of a message cut by its QP's error
+    input  wire                   s_cut_valid,
+    output wire                   s_cut_ready,
+    input  wire [`DN_RXCUT_W-1:0] s_cut_data,
+
+    // connection segment of the QP, answered two cycles later
+    output wire                      m_conn_valid,
+    input  wire                      m_conn_ready,
+    output wire [ `DN_SLOTREQ_W-1:0] m_conn_data,
+    input  wire                      s_conn_valid,
+    // only the receive CQ and the SRQ number are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`DN_QPC_CONN_W-1:0] s_conn_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // flush CQE to the release stage
+    output reg                  m_cpl_valid,
+    input  wire                 m_cpl_ready,
+    output reg  [`DN_CPL_W-1:0] m_cpl_data,
+
+    // a cut is held here
+    output wire                 busy
+);
+
+  // ==========================================================================
+  // One cut at a time
+  // ==========================================================================
+  reg                   busy_reg;
+  reg                   asked_reg;
+  reg [`DN_RXCUT_W-1:0] cut_reg;
+
+  assign s_cut_ready  = ~busy_reg;
+  assign busy         = busy_reg;
+  assign m_conn_valid = busy_reg & ~asked_reg;
+  assign m_conn_data  = cut_reg[`DN_RXCUT_CSLOT];
+
+  wire cut_take = s_cut_valid & s_cut_ready;
+  wire cpl_done = m_cpl_valid & m_cpl_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg    <= 1'b0;
+      asked_reg   <= 1'b0;
+      m_cpl_valid <= 1'b0;
+    end else begin
+      if (cut_take) begin
+        busy_reg  <= 1'b1;
+        asked_reg <= 1'b0;
+      end else if (cpl_done) begin
+        busy_reg <= 1'b0;
+      end
+      if (m_conn_valid & m_conn_ready) begin
+        asked_reg <= 1'b1;
+      end
+      if (s_conn_valid) begin
+        m_cpl_valid <= 1'b1;
+      end else if (cpl_done) begin
+        m_cpl_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cut_take) begin
+      cut_reg <= s_cut_data;
+    end
+  end
+
+  // ==========================================================================
+  // Flush CQE
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (s_conn_valid) begin
+      m_cpl_data                  <= {`DN_CPL_W{1'b0}};
+      m_cpl_data[`DN_CPL_QPN]     <= cut_reg[`DN_RXCUT_QPN];
+      m_cpl_data[`DN_CPL_CQN]     <= s_conn_data[`DN_QPC_RCQN];
+      m_cpl_data[`DN_CPL_OPCODE]  <= `DN_CQE_OP_RECV;
+      m_cpl_data[`DN_CPL_STATUS]  <= `DN_CQS_WR_FLUSH_ERR;
+      m_cpl_data[`DN_CPL_INDEX]   <= cut_reg[`DN_RXCUT_INDEX];
+      m_cpl_data[`DN_CPL_FLAGS]   <= 8'd1 << `DN_CQEF_SRQ;
+      m_cpl_data[`DN_CPL_SRQN]    <= s_conn_data[`DN_QPC_SRQN];
+    end
+  end
+
+endmodule
