@@ -604,10 +604,12 @@
 `define DN_RQNOTE_ERROR         30
 
 // SRQ WQE of a message cut by its QP's error, commit stage to responder
-`define DN_RXCUT_W              41
+`define DN_RXCUT_W              97
 `define DN_RXCUT_QPN            13:0
 `define DN_RXCUT_CSLOT          24:14
 `define DN_RXCUT_INDEX          40:25
+`define DN_RXCUT_EPSN           64:41
+`define DN_RXCUT_OFFSET         96:65
 
 // context lookup request: qpn, pin kind, client tag
 `define DN_CTXREQ_W             24

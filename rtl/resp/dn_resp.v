@@ -273,6 +273,7 @@ module dn_resp #(
   wire [                3*LANES-1:0] release_error;
   wire [        LANES*`DN_CQN_W-1:0] release_cqn;
   wire [       LANES*`DN_SRQN_W-1:0] release_srqn;
+  wire [                LANES*3-1:0] release_pmtu;
   wire [                  LANES-1:0] release_job_valid;
   wire [       LANES*`DN_RJOB_W-1:0] release_job;
   // the source and tag sit in the low bits of the user field
@@ -380,6 +381,7 @@ module dn_resp #(
           .m_release_error      (release_error[3*lane+:3]),
           .m_release_cqn        (release_cqn[lane*`DN_CQN_W+:`DN_CQN_W]),
           .m_release_srqn       (release_srqn[lane*`DN_SRQN_W+:`DN_SRQN_W]),
+          .m_release_pmtu       (release_pmtu[lane*3+:3]),
           .m_release_job_valid  (release_job_valid[lane]),
           .m_release_job        (release_job[lane*`DN_RJOB_W+:`DN_RJOB_W])
       );
@@ -530,6 +532,8 @@ module dn_resp #(
   wire                 cut_cpl_valid;
   wire                 cut_cpl_ready;
   wire [`DN_CPL_W-1:0] cut_cpl_data;
+  wire [`DN_PSN_W-1:0] cut_cpl_first;
+  wire [`DN_PSN_W-1:0] cut_cpl_span;
   wire                 cut_busy;
 
   dn_resp_cut u_cut (
@@ -546,6 +550,8 @@ module dn_resp #(
       .m_cpl_valid (cut_cpl_valid),
       .m_cpl_ready (cut_cpl_ready),
       .m_cpl_data  (cut_cpl_data),
+      .m_cpl_first (cut_cpl_first),
+      .m_cpl_span  (cut_cpl_span),
       .busy        (cut_busy)
   );
 
@@ -804,6 +810,7 @@ module dn_resp #(
       .s_release_error       (release_error),
       .s_release_cqn         (release_cqn),
       .s_release_srqn        (release_srqn),
+      .s_release_pmtu        (release_pmtu),
       .s_release_job_valid   (release_job_valid),
       .s_release_job         (release_job),
       .pop_valid             (pop_valid),
@@ -811,6 +818,8 @@ module dn_resp #(
       .s_cut_valid           (cut_cpl_valid),
       .s_cut_ready           (cut_cpl_ready),
       .s_cut_data            (cut_cpl_data),
+      .s_cut_first           (cut_cpl_first),
+      .s_cut_span            (cut_cpl_span),
       .cut_hold              (s_cut_valid | cut_busy),
       .drop_valid            (drop_valid),
       .drop_qpn              (drop_qpn),

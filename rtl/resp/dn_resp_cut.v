@@ -18,15 +18,18 @@ module dn_resp_cut (
     input  wire                      m_conn_ready,
     output wire [ `DN_SLOTREQ_W-1:0] m_conn_data,
     input  wire                      s_conn_valid,
-    // only the receive CQ and the SRQ number are read
+    // only the receive CQ, the SRQ number and the PMTU are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`DN_QPC_CONN_W-1:0] s_conn_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // flush CQE to the release stage
+    // flush CQE to the release stage, with the PSNs of the message's packets
+    // committed before the cut, as the first and the distance to the last
     output reg                  m_cpl_valid,
     input  wire                 m_cpl_ready,
     output reg  [`DN_CPL_W-1:0] m_cpl_data,
+    output reg  [`DN_PSN_W-1:0] m_cpl_first,
+    output reg  [`DN_PSN_W-1:0] m_cpl_span,
 
     // a cut is held here
     output wire                 busy
@@ -79,6 +82,23 @@ module dn_resp_cut (
   // ==========================================================================
   // Flush CQE
   // ==========================================================================
+  // Every packet before the last carries one PMTU, so the offset counts the
+  // packets committed, and at least the first one was.
+  wire [`DN_PSN_W-1:0] cut_epsn = cut_reg[`DN_RXCUT_EPSN];
+  wire [         31:0] cut_offset = cut_reg[`DN_RXCUT_OFFSET];
+  wire [          3:0] mtu_shift = {1'b0, s_conn_data[`DN_QPC_PMTU]} + 4'd7;
+  // a message of at most 2^31 bytes has fewer than 2^24 packets
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         31:0] cut_packets = cut_offset >> mtu_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (s_conn_valid) begin
+      m_cpl_first <= cut_epsn - cut_packets[`DN_PSN_W-1:0];
+      m_cpl_span  <= cut_packets[`DN_PSN_W-1:0] - 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (s_conn_valid) begin
       m_cpl_data                  <= {`DN_CPL_W{1'b0}};

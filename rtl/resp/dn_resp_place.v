@@ -115,6 +115,7 @@ module dn_resp_place #(
     output wire [            2:0] m_release_error,
     output wire [  `DN_CQN_W-1:0] m_release_cqn,
     output wire [ `DN_SRQN_W-1:0] m_release_srqn,
+    output wire [            2:0] m_release_pmtu,
     output wire                   m_release_job_valid,
     output wire [ `DN_RJOB_W-1:0] m_release_job
 );
@@ -493,6 +494,7 @@ module dn_resp_place #(
   assign m_release_error = error_reg;
   assign m_release_cqn = cqn_reg;
   assign m_release_srqn = srqn_reg;
+  assign m_release_pmtu = pmtu_reg;
   assign m_release_job_valid = scan_found;
 
   wire release_fire = m_release_valid & m_release_ready;

@@ -36,6 +36,7 @@ module dn_resp_release #(
     input  wire [          3*LANES-1:0] s_release_error,
     input  wire [  LANES*`DN_CQN_W-1:0] s_release_cqn,
     input  wire [ LANES*`DN_SRQN_W-1:0] s_release_srqn,
+    input  wire [          3*LANES-1:0] s_release_pmtu,
     input  wire [            LANES-1:0] s_release_job_valid,
     input  wire [ LANES*`DN_RJOB_W-1:0] s_release_job,
 
@@ -47,6 +48,8 @@ module dn_resp_release #(
     input  wire                 s_cut_valid,
     output wire                 s_cut_ready,
     input  wire [`DN_CPL_W-1:0] s_cut_data,
+    input  wire [`DN_PSN_W-1:0] s_cut_first,
+    input  wire [`DN_PSN_W-1:0] s_cut_span,
     input  wire                 cut_hold,
 
     // QPs whose work is dropped, and whether their slots still hold work
@@ -107,6 +110,7 @@ module dn_resp_release #(
   localparam COUNT_W = 6;
   localparam NOTE_DEPTH = 4;
   localparam NOTE_W = 3;
+  localparam FAILED = 4;
 
   localparam ERROR_NONE = 3'd0;
   localparam ERROR_LENGTH = 3'd1;
@@ -161,6 +165,7 @@ module dn_resp_release #(
   reg [            2:0] r1_error_reg;
   reg [  `DN_CQN_W-1:0] r1_cqn_reg;
   reg [ `DN_SRQN_W-1:0] r1_srqn_reg;
+  reg [            2:0] r1_pmtu_reg;
   reg                   r1_job_valid_reg;
   reg [ `DN_RJOB_W-1:0] r1_job_reg;
 
@@ -186,6 +191,7 @@ module dn_resp_release #(
       r1_error_reg       <= error;
       r1_cqn_reg         <= s_release_cqn[lane*`DN_CQN_W+:`DN_CQN_W];
       r1_srqn_reg        <= s_release_srqn[lane*`DN_SRQN_W+:`DN_SRQN_W];
+      r1_pmtu_reg        <= s_release_pmtu[3*lane+:3];
       r1_job_valid_reg   <= s_release_job_valid[lane];
       r1_job_reg         <= s_release_job[lane*`DN_RJOB_W+:`DN_RJOB_W];
     end
@@ -219,6 +225,7 @@ module dn_resp_release #(
   reg [DROPS-1:0] err_srq_reg;
   reg [`DN_IDX_W-1:0] err_srq_index_reg[0:DROPS-1];
   reg [DROPS-1:0] err_tail_left;
+  reg [DROPS-1:0] err_passed_reg;
   wire [COUNT_W-1:0] cpl_pushed;
   wire [COUNT_W-1:0] cpl_popped;
   reg [DROPS-1:0] err_hit;
@@ -241,7 +248,7 @@ module dn_resp_release #(
       err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == notice_qpn);
       err_new_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == fail_new_qpn);
       err_head_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cpl_qpn);
-      err_tail_left[slot] = err_tail_reg[slot] != cpl_popped;
+      err_tail_left[slot] = ~err_passed_reg[slot] & (err_tail_reg[slot] != cpl_popped);
       if (!err_valid_reg[slot] && !err_free_found) begin
         err_free_first[slot] = 1'b1;
         err_free_found       = 1'b1;
@@ -292,19 +299,39 @@ module dn_resp_release #(
 
   assign s_cut_ready = ~r1_valid_reg & ~fail_push & (cpl_count < CPL_DEPTH);
   wire cut_push = s_cut_valid & s_cut_ready & ~(|cut_done_hit);
+
+  // a failed placement write of the message itself gives status 6
+  wire flush_failed;
+  wire cut_failed;
+  reg [`DN_CPL_W-1:0] cut_cpl;
+
+  always @* begin
+    cut_cpl                 = s_cut_data;
+    cut_cpl[`DN_CPL_STATUS] = cut_failed ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_WR_FLUSH_ERR;
+  end
   wire notice_enter = s_qperr_valid & ~(|err_notice_hit) & ~local_error;
 
   // An entry stays while its QP's slot still holds parked work, and after
   // the QP error notice for as long as the commit stage may still be sending
   // packets of the QP that were committed before the error, until every
   // completion queued before the notice has left the completion queue, and
-  // while a cut WQE is on its way here.
+  // while a cut WQE is on its way here. Completions queued after the notice
+  // can move the pop count past the entry's tail while it drains, so the
+  // tail is marked passed once the count reaches it.
   always @(posedge clk) begin
     if (rst) begin
-      err_valid_reg <= {DROPS{1'b0}};
-      err_local_reg <= {DROPS{1'b0}};
+      err_valid_reg  <= {DROPS{1'b0}};
+      err_local_reg  <= {DROPS{1'b0}};
+      err_passed_reg <= {DROPS{1'b0}};
     end else begin
       for (slot = 0; slot < DROPS; slot = slot + 1) begin
+        if (err_tail_reg[slot] == cpl_popped) begin
+          err_passed_reg[slot] <= 1'b1;
+        end
+        if ((s_qperr_valid & (err_notice_hit[slot] | (notice_enter & err_free_first[slot]))) |
+            (local_error & err_free_first[slot])) begin
+          err_passed_reg[slot] <= 1'b0;
+        end
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
             err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_hold) begin
           err_valid_reg[slot] <= 1'b0;
@@ -371,7 +398,7 @@ module dn_resp_release #(
     cpl_in[`DN_CPL_SRQN]  = request_srq ? r1_srqn_reg : {`DN_SRQN_W{1'b0}};
     if (srq_flush) begin
       cpl_in[`DN_CPL_OPCODE] = `DN_CQE_OP_RECV;
-      cpl_in[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
+      cpl_in[`DN_CPL_STATUS] = flush_failed ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_WR_FLUSH_ERR;
       cpl_in[`DN_CPL_FLAGS]  = 8'd1 << `DN_CQEF_SRQ;
     end else begin
       cpl_in[`DN_CPL_OPCODE]   = receive_opcode;
@@ -445,6 +472,77 @@ module dn_resp_release #(
       .overflow      (fail_overflow)
   );
 
+  // ==========================================================================
+  // Failed packets of the QPs
+  // ==========================================================================
+  // The last four failures are kept by QP and PSN of the packet, with the
+  // one waiting to be sent. An SRQ WQE completed in place of its message
+  // names the failure when the failed packet lies in the message, which
+  // the packet's PSN and offset or the cut's PSNs give.
+  reg [FAILED-1:0] failed_valid_reg;
+  reg [`DN_QPN_W-1:0] failed_qpn_reg[0:FAILED-1];
+  reg [`DN_PSN_W-1:0] failed_psn_reg[0:FAILED-1];
+  reg [1:0] failed_next_reg;
+  integer failed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      failed_valid_reg <= {FAILED{1'b0}};
+      failed_next_reg  <= 2'd0;
+    end else begin
+      for (failed = 0; failed < FAILED; failed = failed + 1) begin
+        if (qp_clear_valid && failed_qpn_reg[failed] == qp_clear_qpn) begin
+          failed_valid_reg[failed] <= 1'b0;
+        end
+      end
+      if (fail_push) begin
+        failed_valid_reg[failed_next_reg] <= 1'b1;
+        failed_next_reg                   <= failed_next_reg + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fail_push) begin
+      failed_qpn_reg[failed_next_reg] <= fail_qpn;
+      failed_psn_reg[failed_next_reg] <= fail_psn;
+    end
+  end
+
+  wire [3:0] flush_shift = {1'b0, r1_pmtu_reg} + 4'd7;
+  // a message of at most 2^31 bytes has fewer than 2^24 packets
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] flush_before = r1_packet_reg[`DN_RXPKT_MSG_OFFSET] >> flush_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`DN_PSN_W-1:0] flush_span = flush_before[`DN_PSN_W-1:0];
+  wire [`DN_PSN_W-1:0] flush_first = r1_packet_reg[`DN_RXPKT_PSN] - flush_span;
+  wire [`DN_PSN_W-1:0] fail_flush_lag = fail_psn - flush_first;
+  wire [`DN_PSN_W-1:0] fail_cut_lag = fail_psn - s_cut_first;
+  reg [`DN_PSN_W-1:0] failed_flush_lag;
+  reg [`DN_PSN_W-1:0] failed_cut_lag;
+  reg flush_found;
+  reg cut_found;
+
+  always @* begin
+    flush_found = fail_valid & (fail_qpn == qpn) & (fail_flush_lag <= flush_span);
+    cut_found   = fail_valid & (fail_qpn == cut_qpn) & (fail_cut_lag <= s_cut_span);
+    for (failed = 0; failed < FAILED; failed = failed + 1) begin
+      failed_flush_lag = failed_psn_reg[failed] - flush_first;
+      failed_cut_lag   = failed_psn_reg[failed] - s_cut_first;
+      if (failed_valid_reg[failed] && failed_qpn_reg[failed] == qpn &&
+          failed_flush_lag <= flush_span) begin
+        flush_found = 1'b1;
+      end
+      if (failed_valid_reg[failed] && failed_qpn_reg[failed] == cut_qpn &&
+          failed_cut_lag <= s_cut_span) begin
+        cut_found = 1'b1;
+      end
+    end
+  end
+
+  assign flush_failed = flush_found;
+  assign cut_failed   = cut_found;
+
   // A failure sends its NAK and its marker once stage 1 is empty, and no
   // release is taken while it waits.
   assign fail_ready = ~r1_valid_reg & (cpl_count < CPL_DEPTH) & (update_count < UPDATE_DEPTH);
@@ -463,7 +561,7 @@ module dn_resp_release #(
   // it is sent after every earlier receive completion. A placement write
   // error leaves a marker of its own.
   wire [`DN_CPL_W+SEQ_W+1:0] cpl_entry = fail_push ? {1'b1, 1'b0, fail_mark, fail_in} :
-                                         cut_push ? {1'b0, 1'b0, wr_issued, s_cut_data} :
+                                         cut_push ? {1'b0, 1'b0, wr_issued, cut_cpl} :
                                                     {1'b0, local_error, wr_issued, cpl_in};
 
   dn_fifo #(

@@ -709,6 +709,8 @@ module dn_rxp_commit #(
       m_cut_data[`DN_RXCUT_QPN]   <= d_qpn;
       m_cut_data[`DN_RXCUT_CSLOT] <= d_cslot;
       m_cut_data[`DN_RXCUT_INDEX] <= d_dyn[`DN_DYN_RCV_WQE];
+      m_cut_data[`DN_RXCUT_EPSN]  <= d_dyn[`DN_DYN_EPSN];
+      m_cut_data[`DN_RXCUT_OFFSET] <= d_dyn[`DN_DYN_RCV_OFFSET];
     end
   end
 
