@@ -119,6 +119,18 @@ is kept true: a listed test that passes fails ``make test``.
        the excess is in placement, as in ``top_read_cached_wait`` seed 1.
        Seeds 2 and 4 (PMTU 2,048 and 1,024) place every response within the
        bound.
+   * - SEND completed with success after its last packet's write failed
+     - ``top_srq_error_cut-2``
+     - ``completed with status 0, expected 6``,
+       ``cut QPs did not complete their SRQ WQEs``
+     - In seed 2, QP 821 receives a SEND of eight packets whose last packet's
+       placement write of the line at offset 256 fails, with the packets
+       sent at once. B sends the NAK remote operational error, but the SRQ
+       WQE completes with status 0, where specification, section 9.1 gives
+       status 6. The receive CQE of the last packet left the release stage
+       without being taken as the QP's error, so it did not wait for the
+       failed write or was not matched to it. Which of the two happens was
+       not found. Every other cut of both seeds completes as required.
    * - Transport retries exhausted with contexts thrashing on a lossy link
      - ``top_ctx_thrash_lossy-2``, ``top_ctx_thrash_lossy-4``
      - ``is not expected``,
@@ -501,15 +513,24 @@ The faults and gaps known in the design are listed in the following table.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.
-   * - SRQ WQE of a message cut by a QP error
-     - A SEND of several packets takes its SRQ WQE with its first packet.
-       When its QP moves to ERROR before the commit stage has taken the
-       message's last packet, no later packet of the message reaches the
-       responder's release stage, and the WQE gets no CQE. The doorbell
-       manager's flush covers RQ WQEs only, and the index of the message's
-       WQE is kept only in the commit stage's responder segment
-       (``RCV_WQE``), which the error path does not read. The WQE is lost to
-       software. No test produces this case.
+   * - SRQ WQE of a message cut without a QP error
+     - The commit stage ends a SEND in progress and completes its SRQ WQE
+       only on a ``qperr`` notice. A ``QP_MODIFY`` to RESET or a
+       ``QP_DESTROY`` of a QP in RTR or RTS with such a SEND leaves the WQE
+       without a CQE, and a move to RESET keeps ``IN_SEND`` set in the
+       responder segment (specification, section 10.5, leaves a destroy with
+       work in flight undefined). No test produces this case.
+   * - Cut read by the notice's cache slot
+     - The commit stage reads the segment of the slot that a ``qperr``
+       notice names, and the completion engine's context lookup for the
+       notice holds no pin. A QP evicted between that lookup and the notice
+       has its SEND's SRQ WQE left without a CQE, and the slot's new QP could
+       have its own SEND cut. No test produces this case.
+   * - Status of a cut SRQ WQE after more than four write failures
+     - A flush CQE of an SRQ WQE takes status 6 when the release stage still
+       holds the failed placement write of its message among the last four.
+       With more failures between the write and the completion it takes
+       status 4. No test produces this case.
    * - Piece check failing after a WQE's first packet
      - The whole-WQE check passes before the first packet, so a piece check
        of a later packet fails only when the region was changed or

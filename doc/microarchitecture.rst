@@ -90,6 +90,8 @@ Channel             Form       From        To              Payload              
                                                                                    one range per error, which may be empty
 ``rqnote``          Stream     resp        db              ``DN_RQNOTE``           RQ WQEs whose CQEs resp has handed on,
                                                                                    and each ``qperr`` notice after them
+``rxcut``           Stream     rxp         resp            ``DN_RXCUT``            SRQ WQE of a SEND that a ``qperr``
+                                                                                   notice cut, with its ``EPSN`` and offset
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
 ``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
@@ -954,6 +956,31 @@ too. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ flag and
 SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a QP's own
 error opens keeps the SRQ index of the error CQE when the error came before
 the message's last packet, so that the last packet adds no second CQE.
+
+A SEND of several packets takes its SRQ WQE with its first packet, and after
+a QP error its later packets may never come. The commit stage therefore
+queues every ``qperr`` notice (four entries) and sends it through its issue
+stage like a packet, ahead of the picks, so that it reads the QP's segment
+after every decision before it. When ``IN_SEND`` and ``SRQ_WQE`` are set
+(``SRQ_WQE`` is the responder flag, bit 5, written with each take), the
+decision clears ``IN_SEND`` and sends the WQE index, ``EPSN`` and
+``RCV_OFFSET`` on ``rxcut``. A later packet of the message is then out of
+order and takes no WQE, and a last packet committed before the notice has
+already cleared ``IN_SEND``, so each WQE gets either the cut or its last
+packet's CQE. RQ WQEs are left to the doorbell manager's flush range.
+``dn_resp_cut`` reads the QP's connection segment for the receive CQ, SRQN
+and PMTU and hands a flush CQE to the release stage, which queues it while
+its stage 1 is empty. The cut is dropped there when a drop entry holds the
+WQE's index as that of the QP's error CQE, and drop entries are kept while a
+cut is on its way. A drop entry waits for the completions queued before its
+notice by the queue's pop count, and marks its tail passed once the count
+reaches it, so that the cut's own CQE and later ones do not hold it.
+
+The release stage keeps the QPN and PSN of the last four failed placement
+writes. A flush CQE of an SRQ WQE carries status 6 in place of 4 when one of
+them lies in the WQE's message. For a dropped last packet the message starts
+``MSG_OFFSET`` divided by the PMTU packets before it, and for a cut it spans
+the packets before ``EPSN`` that ``RCV_OFFSET`` counts.
 
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle
