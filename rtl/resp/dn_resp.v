@@ -31,6 +31,9 @@ module dn_resp #(
     input  wire [ `DN_RXPKT_W-1:0] s_rxreq_data,
     input  wire                    s_rahead_valid,
     input  wire [`DN_RAHEAD_W-1:0] s_rahead_data,
+    input  wire                    s_cut_valid,
+    output wire                    s_cut_ready,
+    input  wire [ `DN_RXCUT_W-1:0] s_cut_data,
     input  wire                    s_rspev_valid,
     output wire                    s_rspev_ready,
     input  wire [ `DN_RSPEV_W-1:0] s_rspev_data,
@@ -121,7 +124,7 @@ module dn_resp #(
   localparam DROPS = 8;
   localparam SOURCES = LANES + 2;
   localparam SOURCE_W = 5;
-  localparam CONNS = LANES + 1;
+  localparam CONNS = LANES + 2;
   localparam CONN_W = 5;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
@@ -279,6 +282,7 @@ module dn_resp #(
   wire [                3*LANES-1:0] release_error;
   wire [        LANES*`DN_CQN_W-1:0] release_cqn;
   wire [       LANES*`DN_SRQN_W-1:0] release_srqn;
+  wire [                LANES*3-1:0] release_pmtu;
   wire [                  LANES-1:0] release_job_valid;
   wire [       LANES*`DN_RJOB_W-1:0] release_job;
   // the source and tag sit in the low bits of the user field
@@ -386,6 +390,7 @@ module dn_resp #(
           .m_release_error      (release_error[3*lane+:3]),
           .m_release_cqn        (release_cqn[lane*`DN_CQN_W+:`DN_CQN_W]),
           .m_release_srqn       (release_srqn[lane*`DN_SRQN_W+:`DN_SRQN_W]),
+          .m_release_pmtu       (release_pmtu[lane*3+:3]),
           .m_release_job_valid  (release_job_valid[lane]),
           .m_release_job        (release_job[lane*`DN_RJOB_W+:`DN_RJOB_W])
       );
@@ -499,6 +504,8 @@ module dn_resp #(
 
   wire [CONNS-1:0] conn_ready_all;
   wire [CONNS-1:0] conn_rsp_valid_all;
+  wire             cut_conn_valid;
+  wire [`DN_SLOTREQ_W-1:0] cut_conn_data;
 
   assign conn_ready           = conn_ready_all[LANES-1:0];
   assign ahead_conn_ready     = conn_ready_all[LANES];
@@ -516,9 +523,9 @@ module dn_resp #(
       .s_cmd_data       (s_cmd_data),
       .cmd_done         (cmd_done_out),
       .cmd_status       (cmd_status_out),
-      .s_conn_valid     ({ahead_conn_valid, conn_valid}),
+      .s_conn_valid     ({cut_conn_valid, ahead_conn_valid, conn_valid}),
       .s_conn_ready     (conn_ready_all),
-      .s_conn_data      ({ahead_conn_data, conn_data}),
+      .s_conn_data      ({cut_conn_data, ahead_conn_data, conn_data}),
       .m_conn_rsp_valid (conn_rsp_valid_all),
       .m_rconn_valid    (rconn_valid_out),
       .m_rconn_ready    (m_rconn_ready),
@@ -526,6 +533,35 @@ module dn_resp #(
       .s_rconn_rsp_valid(s_rconn_rsp_valid),
       .s_rconn_rsp_data (s_rconn_rsp_data),
       .srq_entry        (srq_entry)
+  );
+
+  // ==========================================================================
+  // SRQ WQEs cut by a QP error
+  // ==========================================================================
+  wire                 cut_cpl_valid;
+  wire                 cut_cpl_ready;
+  wire [`DN_CPL_W-1:0] cut_cpl_data;
+  wire [`DN_PSN_W-1:0] cut_cpl_first;
+  wire [`DN_PSN_W-1:0] cut_cpl_span;
+  wire                 cut_busy;
+
+  dn_resp_cut u_cut (
+      .clk         (clk),
+      .rst         (rst),
+      .s_cut_valid (s_cut_valid),
+      .s_cut_ready (s_cut_ready),
+      .s_cut_data  (s_cut_data),
+      .m_conn_valid(cut_conn_valid),
+      .m_conn_ready(conn_ready_all[LANES+1]),
+      .m_conn_data (cut_conn_data),
+      .s_conn_valid(conn_rsp_valid_all[LANES+1]),
+      .s_conn_data (s_rconn_rsp_data),
+      .m_cpl_valid (cut_cpl_valid),
+      .m_cpl_ready (cut_cpl_ready),
+      .m_cpl_data  (cut_cpl_data),
+      .m_cpl_first (cut_cpl_first),
+      .m_cpl_span  (cut_cpl_span),
+      .busy        (cut_busy)
   );
 
   // ==========================================================================
@@ -785,10 +821,17 @@ module dn_resp #(
       .s_release_error       (release_error),
       .s_release_cqn         (release_cqn),
       .s_release_srqn        (release_srqn),
+      .s_release_pmtu        (release_pmtu),
       .s_release_job_valid   (release_job_valid),
       .s_release_job         (release_job),
       .pop_valid             (pop_valid),
       .pop_lane              (pop_lane),
+      .s_cut_valid           (cut_cpl_valid),
+      .s_cut_ready           (cut_cpl_ready),
+      .s_cut_data            (cut_cpl_data),
+      .s_cut_first           (cut_cpl_first),
+      .s_cut_span            (cut_cpl_span),
+      .cut_hold              (s_cut_valid | cut_busy),
       .drop_valid            (drop_valid),
       .drop_qpn              (drop_qpn),
       .drop_cslot            (drop_cslot),
