@@ -98,6 +98,22 @@ is kept true: a listed test that passes fails ``make test``.
        without being taken as the QP's error, so it did not wait for the
        failed write or was not matched to it. Which of the two happens was
        not found. Every other cut of both seeds completes as required.
+   * - SEND or WRITE sent up to an invalid page of its SGE
+     - ``top_key_page_invalid``
+     - ``in ERROR sent``,
+       ``fails its lkey check over the whole SGE sends nothing``,
+       ``, the model ``,
+       ``mismatches``
+     - Four QPs each post a SEND or WRITE of 3,000 bytes from one SGE whose
+       page 2 has its translation entry's valid bit clear, starting 1,500
+       to 2,533 bytes before that page, then a SEND of 100 bytes. Each WQE
+       completes once with status 3, the next is flushed and the QP error
+       event is written, but each QP first sends the packets that lie in
+       the valid page (a SEND_FIRST or RDMA_WRITE_FIRST, and on some QPs a
+       MIDDLE), and B's host memory holds the WRITEs' bytes where the model
+       has none (seeds 1 and 2). The whole-WQE check covers only the first
+       page's translation (Whole-WQE check over the first page's
+       translation only, below).
 
 2. Open cases
 =============
@@ -484,15 +500,21 @@ The faults and gaps known in the design are listed in the following table.
        holds the failed placement write of its message among the last four.
        With more failures between the write and the completion it takes
        status 4. No test produces this case.
-   * - Piece check failing after a WQE's first packet
-     - The whole-WQE check passes before the first packet, so a piece check
-       of a later packet fails only when the region was changed or
-       invalidated while the WQE was in flight, on a host error in a
-       translation fill, or on a miss after a fatal error, which the key
-       cache answers as a host error. Staging then commits the WQE with the
-       error and
-       sends its range a second time, after reliability already holds the
-       first one, so the WQE can complete twice. No test reaches this.
+   * - Whole-WQE check over the first page's translation only
+     - The whole-WQE lkey check looks up each SGE once, at its first byte,
+       so it checks the range, PD and rights over the whole SGE but only the
+       translation entry of its first page (microarchitecture, section 14.2).
+       A SEND or WRITE whose SGE reaches a page with a clear valid bit sends
+       its packets up to that page, where specification, sections 5.5 and
+       7.3 ask that it send nothing. Its piece check then fails, and the WQE
+       completes once with status 3. A walk of every page before the first
+       packet, one lookup a page, was tried and brought
+       ``top_line_rate_key_fail`` to 77.87 and ``top_line_rate_key_miss`` to
+       76.52 frame bytes a cycle against 78, and
+       ``top_isolation_across_cold_key`` to 1.74 times idle against 1.5, so
+       it is not in the design. A lookup that checks every valid bit of a
+       translation line at once would need far fewer steps and was not
+       tried.
    * - Status of a WQE whose payload read failed
      - A host memory error on a payload read moves the QP to ERROR with
        syndrome 6, and the WQE whose read failed then completes with
