@@ -102,7 +102,7 @@ is kept true: a listed test that passes fails ``make test``.
      - ``top_key_page_invalid``
      - ``in ERROR sent``,
        ``fails its lkey check over the whole SGE sends nothing``,
-       ``, the model ``,
+       ``B host memory``,
        ``mismatches``
      - Four QPs each post a SEND or WRITE of 3,000 bytes from one SGE whose
        page 2 has its translation entry's valid bit clear, starting 1,500
