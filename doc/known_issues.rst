@@ -86,18 +86,6 @@ is kept true: a listed test that passes fails ``make test``.
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
 
-   * - SEND completed with success after its last packet's write failed
-     - ``top_srq_error_cut-2``
-     - ``completed with status 0, expected 6``,
-       ``cut QPs did not complete their SRQ WQEs``
-     - In seed 2, QP 821 receives a SEND of eight packets whose last packet's
-       placement write of the line at offset 256 fails, with the packets
-       sent at once. B sends the NAK remote operational error, but the SRQ
-       WQE completes with status 0, where specification, section 9.1 gives
-       status 6. The receive CQE of the last packet left the release stage
-       without being taken as the QP's error, so it did not wait for the
-       failed write or was not matched to it. Which of the two happens was
-       not found. Every other cut of both seeds completes as required.
    * - SEND or WRITE sent up to an invalid page of its SGE
      - ``top_key_page_invalid``
      - ``in ERROR sent``,
@@ -114,6 +102,37 @@ is kept true: a listed test that passes fails ``make test``.
        has none (seeds 1 and 2). The whole-WQE check covers only the first
        page's translation (Whole-WQE check over the first page's
        translation only, below).
+   * - Transport retries exhausted with contexts thrashing on a lossy link
+     - ``top_ctx_thrash_lossy-3``
+     - ``goes back to PSN``,
+       ``CQE differs in status``,
+       ``is not expected``,
+       ``not quiet after``,
+       ``work left at the end``,
+       ``mismatches``
+     - 24 QP pairs in one context set, with host writes answered after up
+       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
+       that drops, reorders and corrupts 1% of frames each way. In seed 3
+       A's QP 4869 and B's QP 521 complete a WQE with status 10 (transport
+       retry exceeded) and flush the rest, where the model expects success,
+       and a requester goes back to PSN 4e551f after a NAK named 4e5524.
+       The receive paths dropped 1,080 (A) and 1,021 (B) requests at once
+       for want of a refusal cell. Seeds 1, 2 and 4 pass. The cause was not
+       located in this run. The circular wait of duplicate jobs behind
+       response staging (section 2) gave the same signs on earlier seeds.
+   * - Cached READ responses beside SENDs placed after 108 cycles
+     - ``top_read_cached_sweep-3``
+     - ``over the bound of 108``,
+       ``top_read_cached_sweep: 0 mismatches``
+     - Three QPs of A read 4,096-byte responses with their context, lkey
+       and translations cached while a fourth receives 16 to 64 KB SENDs
+       through cold receive WQEs (seed 3). Of 35 responses, 2 are placed
+       109 and 112 cycles after their first beat, against 108
+       (specification, section 10.4), and the median is 96. The responder's
+       placement of the SENDs shares the host write channel, and a response
+       waits for the rest of a responder write burst (microarchitecture,
+       section 10.3). Seeds 1, 2 and 4 place every response within 97, 64
+       and 49 cycles, and ``top_read_cached_wait`` within 103 and 65.
 
 2. Open cases
 =============

@@ -855,8 +855,8 @@ responder's host writes waits for the rest of a responder burst (section 3),
 and its row reads go ahead of the responder's. In ``top_read_cached_sweep``,
 4,096-byte responses beside a QP that receives 16 to 64 KB SENDs, whose
 frames stretch the responses' frames at the receive port, are placed within
-108 cycles of their first beat (seed 3), and within 97 cycles with READs
-alone (seed 1).
+112 cycles of their first beat (seed 3, two of 35 over the bound), and within
+97 cycles with READs alone (seed 1).
 
 10.4 Rates
 ----------
