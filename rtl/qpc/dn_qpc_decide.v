@@ -43,6 +43,7 @@ module dn_qpc_decide #(
     input  wire [          `DN_QPC_OVERFLOW-1:0] ovf_reserved,
     input  wire [          `DN_QPC_OVERFLOW-1:0] ovf_pinned,
     input  wire [`DN_QPC_OVERFLOW*`DN_QPN_W-1:0] ovf_qpns,
+    input  wire [          `DN_QPC_OVERFLOW-1:0] ovf_long,
     input  wire [                     MSHRS-1:0] mshr_valid,
     input  wire [           MSHRS*`DN_QPN_W-1:0] mshr_qpns,
     input  wire                                  mshr_free,
@@ -147,6 +148,17 @@ module dn_qpc_decide #(
   reg               create_failed_reg;
   reg  [       2:0] create_mshr_reg;
 
+  // overflow entries held long, from the registered pin counts
+  reg     [4:0] ovf_long_count;
+  integer       i;
+
+  always @(*) begin
+    ovf_long_count = 5'd0;
+    for (i = 0; i < `DN_QPC_OVERFLOW; i = i + 1) begin
+      ovf_long_count = ovf_long_count + {4'd0, ovf_long[i]};
+    end
+  end
+
   assign tx_grant = tx_want && (!rx_want || prio_tx_reg);
   assign rx_grant = rx_want && !tx_grant;
 
@@ -175,6 +187,8 @@ module dn_qpc_decide #(
       .ovf_pinned     (ovf_pinned),
       .ovf_exclude    (tx_ovf_exclude),
       .ovf_qpns       (ovf_qpns),
+      .ovf_long       (ovf_long),
+      .ovf_long_count (ovf_long_count),
       .mshr_valid     (mshr_valid),
       .mshr_qpns      (mshr_qpns),
       .mshr_free      (mshr_free),
@@ -238,6 +252,8 @@ module dn_qpc_decide #(
       .ovf_pinned     (ovf_pinned),
       .ovf_exclude    (rx_ovf_exclude),
       .ovf_qpns       (ovf_qpns),
+      .ovf_long       (ovf_long),
+      .ovf_long_count (ovf_long_count),
       .mshr_valid     (mshr_valid),
       .mshr_qpns      (mshr_qpns),
       .mshr_free      (mshr_free),

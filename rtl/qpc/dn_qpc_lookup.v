@@ -196,6 +196,7 @@ module dn_qpc_lookup #(
       .ovf_reserved      (slot_reserved[SLOTS-1:SET_SLOTS]),
       .ovf_pinned        (pinned_vec[SLOTS-1:SET_SLOTS]),
       .ovf_qpns          (ovf_qpns),
+      .ovf_long          (long_vec[SLOTS-1:SET_SLOTS]),
       .mshr_valid        (mshr_valid),
       .mshr_qpns         (mshr_qpns),
       .mshr_free         (mshr_free),

@@ -33,6 +33,8 @@ module dn_qpc_probe #(
     input  wire [               15:0] ovf_pinned,
     input  wire [               15:0] ovf_exclude,
     input  wire [   16*`DN_QPN_W-1:0] ovf_qpns,
+    input  wire [               15:0] ovf_long,
+    input  wire [                4:0] ovf_long_count,
     // misses and write-backs
     input  wire [          MSHRS-1:0] mshr_valid,
     input  wire [MSHRS*`DN_QPN_W-1:0] mshr_qpns,
@@ -79,6 +81,9 @@ module dn_qpc_probe #(
   // Constants
   // ==========================================================================
   localparam LONG_WAYS_MAX = 3;
+  // Three overflow entries are never held long, so a crowded set's long
+  // holds can't take every entry that its short holds could load into.
+  localparam LONG_OVF_MAX = 13;
 
   // ==========================================================================
   // Encoders
@@ -171,6 +176,11 @@ module dn_qpc_probe #(
   wire own_waiter = contended && (contended_tag == qpn_tag);
   wire contended_block = is_long && contended && !own_waiter;
 
+  // The count includes the hit entry only when it is held long already, and
+  // such a hit is never refused.
+  wire ovf_quota_full = ovf_long_count >= LONG_OVF_MAX;
+  wire ovf_refused = is_long && !set_hit && ovf_any && !(|(ovf_hit & ovf_long)) && ovf_quota_full;
+
   // ==========================================================================
   // Placement
   // ==========================================================================
@@ -188,7 +198,8 @@ module dn_qpc_probe #(
   wire [15:0] ovf_empty = ovf_cand & ~ovf_valid;
   wire [3:0] ovf_pick = |ovf_empty ? first16(ovf_empty) : first16(ovf_cand);
   wire use_set = |set_cand && !(is_long && quota_full);
-  wire use_ovf = !use_set && |ovf_cand;
+  wire way_room = |set_cand && !quota_full;
+  wire use_ovf = !use_set && |ovf_cand && !(is_long && ovf_quota_full);
   wire placed = use_set || use_ovf;
   wire victim_valid = use_set ? way_valid[set_pick] : ovf_valid[ovf_pick];
   wire [`DN_QPN_W-1:0] victim_qpn = use_set ? {way_tags[6*set_pick+:6], qpn_set} :
@@ -219,6 +230,8 @@ module dn_qpc_probe #(
 
   assign want_alloc = (hit && req_destroy && !hit_pinned) ||
                       (hit && !req_destroy && !contended_block && long_refused && !hit_pinned) ||
+                      (hit && !req_destroy && !contended_block && ovf_refused && !hit_pinned &&
+                       way_room) ||
                       (miss && !mshr_hit && !req_destroy && may_load && !contended_block && placed);
 
   assign mark_way = evict_hit ? hit_way : set_pick;
@@ -284,6 +297,13 @@ module dn_qpc_probe #(
           respond = 1'b1;
           status  = `DN_CTXS_RETRY;
           evict   = grant && wb_free && !hit_pinned;
+        end else if (ovf_refused) begin
+          // An unpinned entry is evicted when a way can take the long pin, so
+          // the reload lands there. Otherwise the QP waits its turn.
+          respond       = 1'b1;
+          status        = `DN_CTXS_RETRY;
+          evict         = grant && wb_free && !hit_pinned && way_room;
+          set_contended = !contended && !way_room;
         end else begin
           respond         = 1'b1;
           pin             = req_pin != `DN_PIN_NONE;
