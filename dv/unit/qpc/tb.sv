@@ -963,17 +963,24 @@ module tb;
     int set = 99;
     int held_tags[4];
     int long_slot[$];
+    int short_slot[$];
     int long_qpn;
     longint start;
 
     for (int k = 0; k < 10; k++) create_qp(set + 256 * k);
 
-    // overflow full of long pins
-    for (int k = 0; k < 19; k++) begin
+    // overflow full, 13 entries by long pins and three by short ones
+    for (int k = 0; k < 16; k++) begin
       long_qpn = pool_sets[1] + 256 * k;
       lookup(CLI_WCTX, long_qpn, `DN_PIN_LONG, status, slot);
       if (status != `DN_CTXS_OK) fail($sformatf("long pin of QP %0d refused", long_qpn));
       else long_slot.push_back(slot);
+    end
+    for (int k = 16; k < 20; k++) begin
+      long_qpn = pool_sets[1] + 256 * k;
+      lookup(CLI_SCTX, long_qpn, `DN_PIN_SHORT, status, slot);
+      if (status != `DN_CTXS_OK) fail($sformatf("short pin of QP %0d refused", long_qpn));
+      else short_slot.push_back(slot);
     end
 
     // filled ways whose lookups never replay
@@ -1024,6 +1031,7 @@ module tb;
       end
     end
     foreach (long_slot[k]) release_pin(0, long_slot[k], `DN_PIN_LONG);
+    foreach (short_slot[k]) release_pin(1, short_slot[k], `DN_PIN_SHORT);
     kept_ways_runs++;
   endtask
 
@@ -1101,8 +1109,8 @@ module tb;
     if (status != `DN_CTXS_OK) fail("lookup after remote state change");
   endtask
 
-  // three long pins fill a set's quota, sixteen more fill the overflow, and
-  // the next long pin finds the set contended
+  // three long pins fill a set's quota, 13 more the overflow's, and the next
+  // long pin finds the set contended
   task automatic phase_overflow();
     int status;
     int slot;
@@ -1110,8 +1118,10 @@ module tb;
     int held_qpn[$];
     int set = pool_sets[1];
     int waiter;
+    int fourth;
+    int spare;
 
-    for (int k = 0; k < 19; k++) begin
+    for (int k = 0; k < 16; k++) begin
       automatic int qpn = set + 256 * k;
       lookup(CLI_WCTX, qpn, `DN_PIN_LONG, status, slot);
       if (status != `DN_CTXS_OK) fail($sformatf("long pin %0d refused", k));
@@ -1121,15 +1131,20 @@ module tb;
       held_qpn.push_back(qpn);
     end
 
-    // short pins still find the fourth way
+    // short pins still find the fourth way and the overflow kept from long pins
     lookup(CLI_SCTX, set + 256 * 20, `DN_PIN_SHORT, status, slot);
     if (status != `DN_CTXS_OK || slot >= 1024) fail("short pin beside three long pins");
+    fourth = slot;
+    spare  = set + 256 * 23;
+    lookup(CLI_SCTX, spare, `DN_PIN_SHORT, status, slot);
+    if (status != `DN_CTXS_OK || slot < 1024) fail("short pin beside 13 long overflow entries");
     release_pin(1, slot, `DN_PIN_SHORT);
+    release_pin(1, fourth, `DN_PIN_SHORT);
 
     // the refused long pin marks the set contended
     waiter = set + 256 * 21;
     lookup(CLI_WCTX, waiter, `DN_PIN_LONG, status, slot);
-    if (status != `DN_CTXS_RETRY) fail("long pin past the overflow should retry");
+    if (status != `DN_CTXS_RETRY) fail("long pin past the overflow limit should retry");
     lookup(CLI_WCTX, held_qpn[0], `DN_PIN_LONG, status, slot);
     if (status != `DN_CTXS_RETRY) fail("long pin in a contended set should retry");
     lookup(CLI_WCTX, set + 256 * 22, `DN_PIN_LONG, status, slot);
@@ -1148,6 +1163,16 @@ module tb;
     lookup(CLI_WCTX, held_qpn[1], `DN_PIN_LONG, status, slot);
     if (status != `DN_CTXS_OK) fail("long pin after the waiter got its way");
     release_pin(0, slot, `DN_PIN_LONG);
+
+    // A QP in an overflow entry without a long pin waits for the limit too,
+    // and gets its pin there once an overflow entry's long pin ends.
+    lookup(CLI_WCTX, spare, `DN_PIN_LONG, status, slot);
+    if (status != `DN_CTXS_RETRY) fail("long pin on an overflow entry past the limit should retry");
+    release_pin(0, held_slot[3], `DN_PIN_LONG);
+    repeat (5) @(posedge clk);
+    lookup(CLI_WCTX, spare, `DN_PIN_LONG, status, slot);
+    if (status != `DN_CTXS_OK || slot < 1024) fail("long pin on an overflow entry below the limit");
+    held_slot[3] = slot;
 
     for (int k = 0; k < held_slot.size(); k++) release_pin(0, held_slot[k], `DN_PIN_LONG);
   endtask
