@@ -1240,12 +1240,13 @@ hold), and for the life of each packet it receives and each response it sends
 (a short hold). Contexts are shared by QPs of one set by the following rules.
 
 * At most three ways of a set are held long. A further long hold takes an
-  overflow entry.
+  overflow entry, and at most 13 of the 16 overflow entries are held long.
 * Any context load that its set cannot place takes an overflow entry, so a
   short hold waits only while all four ways of its set and all 16 overflow
-  entries are held.
-* A long hold that finds neither a way nor an overflow entry marks the set as
-  contended. Until that QP has its entry, no other QP of the set starts a long
+  entries are held. At least the fourth way and three overflow entries are
+  then held short.
+* A long hold that finds neither a way nor an overflow entry that it may hold
+  long marks the set as contended. Until that QP has its entry, no other QP of the set starts a long
   hold, so QPs of a crowded set start sending in turn and none waits for good.
 * A loaded context is kept for the QP that asked for it until the QP uses it,
   for at most 2,048 cycles.

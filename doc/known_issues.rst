@@ -54,15 +54,17 @@ is kept true: a listed test that passes fails ``make test``.
        back, which shows that the line was evicted with the QP's packets
        staged. The responder holds its line only for each packet and
        response, and the requester holds it long while it has send WQEs in
-       flight (specification, section 10.6). In seed 2 A's line was written back at
-       cycles 14,994 and 134,347, before the QP's first frame (89,798) and
-       after its last (120,596). B's line was written back five times, three
-       of them at cycles 91,337, 116,019 and 121,758 while the QP sent
-       (93,920 to 134,294), but each time the data of the next read came
-       back (92,996, 117,696 and 134,261) before the QP's next frame left.
-       The data, completions and counters match the model.
-       Seed 1 fails the same check, with the data, completions and counters
-       matching the model.
+       flight (specification, section 10.6). In seed 2 A's line was written
+       back at cycles 15,138 and 140,718, before the QP's first frame
+       (91,068) and after its last (139,041). B's line was written back four
+       times, two of them at cycles 110,599 and 111,403 while the QP sent
+       (103,546 to 140,124), but each time the data of the next read came
+       back (111,328 and 114,431) before the QP's next frame left. The data,
+       completions and counters match the model, and B's six RNR NAKs for
+       requests refused for room are those of rule R22 that the model
+       expects. Seed 1 fails the same check, with the data, completions and
+       counters matching the model.
+
    * - Other QPs' READ responses held behind a cold QP's pieces
      - ``top_placement_pool_cap``
      - ``during the bursts a response of another QP waited``,
@@ -102,24 +104,6 @@ is kept true: a listed test that passes fails ``make test``.
        has none (seeds 1 and 2). The whole-WQE check covers only the first
        page's translation (Whole-WQE check over the first page's
        translation only, below).
-   * - Transport retries exhausted with contexts thrashing on a lossy link
-     - ``top_ctx_thrash_lossy-3``
-     - ``goes back to PSN``,
-       ``CQE differs in status``,
-       ``is not expected``,
-       ``not quiet after``,
-       ``work left at the end``,
-       ``mismatches``
-     - 24 QP pairs in one context set, with host writes answered after up
-       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
-       that drops, reorders and corrupts 1% of frames each way. In seed 3
-       A's QP 4869 and B's QP 521 complete a WQE with status 10 (transport
-       retry exceeded) and flush the rest, where the model expects success,
-       and a requester goes back to PSN 4e551f after a NAK named 4e5524.
-       The receive paths dropped 1,080 (A) and 1,021 (B) requests at once
-       for want of a refusal cell. Seeds 1, 2 and 4 pass. The cause was not
-       located in this run. The circular wait of duplicate jobs behind
-       response staging (section 2) gave the same signs on earlier seeds.
    * - Cached READ responses beside SENDs placed after 108 cycles
      - ``top_read_cached_sweep-3``
      - ``over the bound of 108``,
@@ -166,16 +150,6 @@ The faults and gaps known in the design are listed in the following table.
        error of the same QP is noticed, with four other QP errors waiting for
        their flush and two more queued, would hold the notices of every QP.
        No test produces it.
-   * - Lost PSN sequence in a crowded context set, not reproduced
-     - ``top_ctx_evict_staged`` seed 1 was first run on the design before
-       the credit park, lkey check, placement lane, response park and
-       four-way translation changes. There B's QP 1869 sent a sequence NAK
-       on a link that loses nothing, A's QP 1613 sent PSNs 000692 to 000694
-       for which the model had no WQE left, A's QP 2125 kept two WQEs
-       uncompleted for 2,500,000 cycles, and one byte of B's host memory
-       differed from the model. On the current design the same seed shows
-       none of this. Which change removed it was not found, so the fault may
-       still be reachable.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
@@ -223,12 +197,15 @@ The faults and gaps known in the design are listed in the following table.
      - A short pin that finds the four ways of its set and all 16 overflow
        entries pinned, reserved or kept is answered ``RETRY`` and does not
        mark the set, so it has no priority over the other QPs' next pins.
-       When other QPs keep every such entry pinned without a pause (more than
-       20 QPs of one set with packets in flight on one engine, or fewer when
-       long pins hold overflow entries), one QP's receive packets or staged
-       responses can wait for as long as the others stream. With 16 QPs of
-       each engine in one set every short pin finds an entry
-       (``top_isolation_across_one_set``).
+       Long pins hold at most three ways of a set and 13 overflow entries,
+       so the fourth way and at least three overflow entries are then held
+       by other QPs' short pins. When those QPs keep them pinned without a
+       pause, one QP's receive packets or staged responses can wait for as
+       long as the others stream. The waiting packets hold their RX cells,
+       so other QPs' requests are then refused with an RNR NAK and, once
+       every refusal cell is in use, dropped at once, which their requesters
+       recover from through a sequence NAK. With 16 QPs of each engine in one
+       set every short pin finds an entry (``top_isolation_across_one_set``).
    * - Refetch notices wait for one of 16 entries
      - The hold queue keeps 16 entries for refetch notices beside its one
        for each WQE slot. When 16 notices are queued, as when more than 16

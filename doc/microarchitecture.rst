@@ -1143,8 +1143,19 @@ any way of its set or any overflow entry is unpinned. Among unpinned ways the
 victim is an empty way, then one not recently used. Overflow entries have no
 recency, and the lowest-numbered candidate is taken.
 
+Long pins may hold at most 13 of the 16 overflow entries, counted over every
+set from the registered pin counts. A long miss is not placed in the overflow
+while 13 entries are held long, and a long pin that hits an overflow entry not
+yet held long is answered ``RETRY`` in that case. Three overflow entries and
+the fourth way of each set are therefore free of long pins, and a short pin
+never waits for long pins alone. The requester QPs of one crowded set keep
+their long pins for as long as they have WQEs in flight, and without the limit
+they could hold every entry that a receiving QP of the set can load into, while
+that QP's packets fill the RX buffer.
+
 A set is marked contended by the first long pin that it refuses for want of a
-way or an overflow entry, and the mark holds that QP's tag. While the mark
+way or an overflow entry, or for the overflow limit, and the mark holds that
+QP's tag. While the mark
 stands, a long pin of any other QP of the set is answered ``RETRY``, hit or
 miss, so long-pinned ways drain and the waiting QP takes the next one. The
 mark is cleared when the waiting QP's long pin is granted or the QP is
