@@ -1246,8 +1246,9 @@ hold), and for the life of each packet it receives and each response it sends
   entries are held. At least the fourth way and three overflow entries are
   then held short.
 * A long hold that finds neither a way nor an overflow entry that it may hold
-  long marks the set as contended. Until that QP has its entry, no other QP of the set starts a long
-  hold, so QPs of a crowded set start sending in turn and none waits for good.
+  long marks the set as contended. Until that QP has its entry, no other QP
+  of the set starts a long hold, so QPs of a crowded set start sending in
+  turn and none waits for good.
 * A loaded context is kept for the QP that asked for it until the QP uses it,
   for at most 2,048 cycles.
 
