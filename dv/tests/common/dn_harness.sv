@@ -1271,11 +1271,14 @@ module dn_harness
     return cfg;
   endfunction
 
+  // CQs whose CQEs the test takes and checks itself, by side
+  bit own_cqs[2][int unsigned];
+
   // Takes every new CQE of both engines and checks it against the model.
   task automatic drain_cqs();
     dn_bytes_t   data;
     int unsigned keys[$];
-    foreach (a.cqs[c]) keys.push_back(c);
+    foreach (a.cqs[c]) if (!own_cqs[0].exists(c)) keys.push_back(c);
     foreach (keys[i]) begin
       while (a.take_cqe(keys[i], data)) begin
         board.check_cqe(0, keys[i], data);
@@ -1283,7 +1286,7 @@ module dn_harness
       a.return_cqes(keys[i]);
     end
     keys = {};
-    foreach (b.cqs[c]) keys.push_back(c);
+    foreach (b.cqs[c]) if (!own_cqs[1].exists(c)) keys.push_back(c);
     foreach (keys[i]) begin
       while (b.take_cqe(keys[i], data)) begin
         board.check_cqe(1, keys[i], data);

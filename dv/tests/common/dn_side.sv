@@ -571,12 +571,14 @@ module dn_side
 
   // A region of length bytes starting offset bytes into its first page. With
   // scatter set, its pages sit in host memory in reverse order with gaps.
+  // Without compare, the final memory compare leaves its bytes out.
   function automatic dn_model_region create_region(longint unsigned length,
                                                    longint unsigned offset = 0,
                                                    bit page_2m = 1'b0,
                                                    bit scatter = 1'b1,
                                                    bit [7:0] access = 8'h8f,
-                                                   bit [15:0] pd = 16'd1);
+                                                   bit [15:0] pd = 16'd1,
+                                                   bit compare = 1'b1);
     dn_model_region  region;
     longint unsigned page;
     int unsigned     count;
@@ -609,7 +611,9 @@ module dn_side
     end
     mem.write_bytes(MPT_BASE + MPT_BYTES * region.index, region.mpt_bytes());
     model.add_region(region);
-    check_region(region);
+    if (compare) begin
+      check_region(region);
+    end
     return region;
   endfunction
 
