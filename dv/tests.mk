@@ -652,3 +652,18 @@ top_resend_refused.timeout  := 1200
 TOP_TESTS                   += top_resend_refused_lossless
 top_resend_refused_lossless.seeds := 1 2
 top_resend_refused_lossless.timeout := 1200
+
+# Sixteen QP pairs that fail in waves beside model-checked traffic, by host
+# memory errors and QP_MODIFY to ERROR, by key failures and unknown OPs, and
+# with invalid pages inside send SGEs
+TOP_TESTS                   += top_error_soak
+top_error_soak.seeds        := 1 2
+top_error_soak.timeout      := 600
+
+TOP_TESTS                   += top_key_error_soak
+top_key_error_soak.seeds    := 1 2
+top_key_error_soak.timeout  := 600
+
+TOP_TESTS                   += top_key_page_soak
+top_key_page_soak.seeds     := 1 2
+top_key_page_soak.timeout   := 600
