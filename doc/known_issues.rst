@@ -133,6 +133,68 @@ is kept true: a listed test that passes fails ``make test``.
        waits for the rest of a responder write burst (microarchitecture,
        section 10.3). Seeds 1, 2 and 4 place every response within 97, 64
        and 49 cycles, and ``top_read_cached_wait`` within 103 and 65.
+   * - Completions of QPs that fail under load
+     - ``top_error_soak``
+     - ``after its QP error event``,
+       ``of an SRQ WQE carries SRQN``,
+       ``mismatches``
+     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
+       WRITEs, READs and atomics beside six model-checked pairs, and fail
+       in four waves by QP_MODIFY to ERROR or by host memory errors on
+       placement writes, payload reads, WQE reads and context write-backs.
+       A completes a send WQE with success after the QP error event of its
+       QP (seed 1, QP 3077 index 4 after QP_MODIFY, QP 261 index 7 after a
+       failed payload read; seed 2, QP 517 index 5 and QP 1029 indices 7
+       and 8), where specification, section 8.5, writes the event after
+       every earlier completion and flushes the WQEs still outstanding. B
+       completes receive index 1 of SRQ QP 3337 with success after its
+       event (seed 1). SRQ WQEs that a QP_MODIFY of B cut complete with
+       status 4 and the SRQ flag but SRQN 0 (SRQ indices 3 and 8 of QP
+       3337), where section 5.4 gives the SRQ number. The model-checked
+       pairs and the other failing pairs match.
+   * - Duplicate flushes after an unknown OP or a failed lkey check under load
+     - ``top_key_error_soak``
+     - ``dn_cqe: send completion``,
+       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
+       ``is the next it may complete``,
+       ``of an SRQ WQE carries SRQN``,
+       ``the rest never flushed``,
+       ``out of post order or twice``,
+       ``carries syndrome 4, expected 2``,
+       ``after the error, expected the flush status 4``,
+       ``mismatches``
+     - The failing pairs of ``top_error_soak`` fail instead by lkey and
+       rkey invalidation, a remote range with an invalid page and a send
+       WQE whose OP is above 15. A QP with an OP above 15 under load (QP
+       773 in seeds 1 and 2) never writes the status 2 CQE, stays out of
+       ERROR until the test's QP_MODIFY, and then flushes SQ indices 12 to
+       21 twice, so the event carries syndrome 4 (specification, sections
+       8.5 and 9.2). In seed 1 the lkey of QP 1285 is invalidated and A
+       writes status 3 for two of its WQEs, where one error CQE is allowed,
+       the SRQ flush CQEs carry SRQN 0 as above, and the healthy SRQ QP
+       completes 15 of its 90 SENDs because SRQ WQEs were lost.
+   * - Invalid page inside a send SGE under load
+     - ``top_key_page_soak``
+     - ``dn_cqe: send completion``,
+       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
+       ``dn_rel_chk.sv:474: [ProcAssertFail]``,
+       ``is the next it may complete``,
+       ``is on CQ 1, the QP uses CQ 2``,
+       ``is not expected``,
+       ``out of post order or twice``,
+       ``carries syndrome 4, expected 3``,
+       ``expected 3``,
+       ``sends nothing``,
+       ``after its QP error event``,
+       ``mismatches``
+     - ``top_key_error_soak`` with four pairs whose failing WQE has an SGE
+       that reaches a page with a clear valid bit. QP 773 (seed 1) sends
+       frames of that WQE (index 12), which specification, section 7.3,
+       forbids, never completes it with status 3, stays out of ERROR until
+       the test's QP_MODIFY and flushes indices 13 to 21 twice. B writes
+       flush CQEs of SRQ WQEs 20 and 22 of QP 3081 on CQ 1, where the QP's
+       receive CQ is 2. QP 5 with an OP above 15 (seed 2) repeats its
+       flushes as in ``top_key_error_soak``.
 
 2. Open cases
 =============
