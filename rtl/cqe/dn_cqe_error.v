@@ -79,7 +79,7 @@ module dn_cqe_error (
   localparam WORDS = 128;
   localparam [WORD_BITS-1:0] LAST_WORD = 7'd127;
   localparam WORK_W = QPN_W + 8;
-  localparam FLUSH_W = QPN_W + 2 * IDX_W;
+  localparam FLUSH_W = `DN_RQFL_W;
   localparam ENTRIES = 4;
   localparam CSLOT_W = `DN_CSLOT_W;
   localparam GAP_W = 5;
@@ -367,6 +367,7 @@ module dn_cqe_error (
   reg     [               7:0] status_reg                                      [  0:ENTRIES-1];
   reg     [         IDX_W-1:0] ci_reg                                          [  0:ENTRIES-1];
   reg     [         IDX_W-1:0] pi_reg                                          [  0:ENTRIES-1];
+  reg     [       ENTRIES-1:0] failed_reg;
   reg     [     `DN_CQN_W-1:0] cqn_reg                                         [  0:ENTRIES-1];
   reg     [       ENTRIES-1:0] drop_reg;
   reg     [               1:0] ring_head_reg;
@@ -625,6 +626,7 @@ module dn_cqe_error (
       qpn_reg[{1'b1, ring_tail_reg}] <= rqfl[`DN_RQFL_QPN];
       ci_reg[ring_tail_reg]          <= rqfl[`DN_RQFL_CI];
       pi_reg[ring_tail_reg]          <= rqfl[`DN_RQFL_PI];
+      failed_reg[ring_tail_reg]      <= rqfl[`DN_RQFL_FAILED];
     end
     if (rsp_take && rsp_tag[2]) begin
       cqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_RCQN];
@@ -643,6 +645,7 @@ module dn_cqe_error (
   reg  [`DN_CQN_W-1:0] range_cqn_reg;
   reg  [    IDX_W-1:0] range_ci_reg;
   reg  [    IDX_W-1:0] range_pi_reg;
+  reg                  range_failed_reg;
   wire                 range_last;
 
   assign range_last = m_flush_valid & m_flush_ready & (range_ci_reg + 1'b1 == range_pi_reg);
@@ -667,12 +670,14 @@ module dn_cqe_error (
 
   always @(posedge clk) begin
     if (flush_release) begin
-      range_qpn_reg <= qpn_reg[{1'b1, ring_head_reg}];
-      range_cqn_reg <= cqn_reg[ring_head_reg];
-      range_ci_reg  <= ci_reg[ring_head_reg];
-      range_pi_reg  <= pi_reg[ring_head_reg];
+      range_qpn_reg    <= qpn_reg[{1'b1, ring_head_reg}];
+      range_cqn_reg    <= cqn_reg[ring_head_reg];
+      range_ci_reg     <= ci_reg[ring_head_reg];
+      range_pi_reg     <= pi_reg[ring_head_reg];
+      range_failed_reg <= failed_reg[ring_head_reg];
     end else if (m_flush_valid && m_flush_ready) begin
-      range_ci_reg <= range_ci_reg + 1'b1;
+      range_ci_reg     <= range_ci_reg + 1'b1;
+      range_failed_reg <= 1'b0;
     end
   end
 
@@ -683,7 +688,7 @@ module dn_cqe_error (
     flush_cpl[`DN_CPL_QPN]    = range_qpn_reg;
     flush_cpl[`DN_CPL_CQN]    = range_cqn_reg;
     flush_cpl[`DN_CPL_OPCODE] = `DN_CQE_OP_RECV;
-    flush_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
+    flush_cpl[`DN_CPL_STATUS] = range_failed_reg ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_WR_FLUSH_ERR;
     flush_cpl[`DN_CPL_INDEX]  = range_ci_reg;
   end
 

@@ -136,6 +136,7 @@ module dn_db_rq (
   reg              r0_take;
   reg  [QPN_W-1:0] r0_qn;
   reg  [IDX_W-1:0] r0_pi;
+  reg              r0_failed;
   wire             note_ok = qperr_valid | note_done_valid;
 
   assign take_go        = s_rqpi_valid & ready_all;
@@ -149,12 +150,13 @@ module dn_db_rq (
   assign s_db_ready     = db_go;
 
   always @* begin
-    r0_valid = take_go | create_go | note_go | db_go;
-    r0_op    = OP_TAKE;
-    r0_srq   = 1'b0;
-    r0_take  = 1'b0;
-    r0_qn    = s_rqpi_data[`DN_PIREQ_QN];
-    r0_pi    = {IDX_W{1'b0}};
+    r0_valid  = take_go | create_go | note_go | db_go;
+    r0_op     = OP_TAKE;
+    r0_srq    = 1'b0;
+    r0_take   = 1'b0;
+    r0_qn     = s_rqpi_data[`DN_PIREQ_QN];
+    r0_pi     = {IDX_W{1'b0}};
+    r0_failed = 1'b0;
     if (take_go) begin
       r0_srq  = (s_rqpi_data[`DN_PIREQ_KIND] == `DN_PIK_SRQ);
       r0_take = s_rqpi_data[`DN_PIREQ_TAKE];
@@ -163,9 +165,10 @@ module dn_db_rq (
       r0_srq = s_create_srq;
       r0_qn  = s_create_qn;
     end else if (note_go) begin
-      r0_op = note_error ? OP_ERROR : OP_DONE;
-      r0_qn = note[`DN_RQNOTE_QPN];
-      r0_pi = note[`DN_RQNOTE_INDEX];
+      r0_op     = note_error ? OP_ERROR : OP_DONE;
+      r0_qn     = note[`DN_RQNOTE_QPN];
+      r0_pi     = note[`DN_RQNOTE_INDEX];
+      r0_failed = note[`DN_RQNOTE_FAILED];
     end else if (db_go) begin
       r0_op  = OP_DOORBELL;
       r0_srq = s_db_srq;
@@ -246,6 +249,7 @@ module dn_db_rq (
   reg             r1_take_reg;
   reg [QPN_W-1:0] r1_qn_reg;
   reg [IDX_W-1:0] r1_pi_reg;
+  reg             r1_failed_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -256,11 +260,12 @@ module dn_db_rq (
   end
 
   always @(posedge clk) begin
-    r1_op_reg   <= r0_op;
-    r1_srq_reg  <= r0_srq;
-    r1_take_reg <= r0_take;
-    r1_qn_reg   <= r0_qn;
-    r1_pi_reg   <= r0_pi;
+    r1_op_reg     <= r0_op;
+    r1_srq_reg    <= r0_srq;
+    r1_take_reg   <= r0_take;
+    r1_qn_reg     <= r0_qn;
+    r1_pi_reg     <= r0_pi;
+    r1_failed_reg <= r0_failed;
   end
 
   // ==========================================================================
@@ -402,6 +407,10 @@ module dn_db_rq (
   assign flush_range[`DN_RQFL_QPN] = r1_qn_reg;
   assign flush_range[`DN_RQFL_CI]  = r1_error ? cur_done : cur_ci;
   assign flush_range[`DN_RQFL_PI]  = entry_next[DONE_LOW-1:IDX_W];
+
+  // An error's range that starts at the WQE whose placement write failed
+  // gives that WQE status 6.
+  assign flush_range[`DN_RQFL_FAILED] = r1_error & r1_failed_reg & (cur_done == r1_pi_reg);
 
   dn_fifo #(
       .WIDTH(`DN_RQFL_W),

@@ -589,19 +589,23 @@
 
 // receive flush range, doorbell manager to completion engine: indices from
 // the first receive WQE without a CQE to the producer of a QP in ERROR, sent
-// on the error, and from consumer to producer on every later RQ doorbell
-`define DN_RQFL_W               46
+// on the error, and from consumer to producer on every later RQ doorbell.
+// FAILED gives the first WQE of an error's range status 6.
+`define DN_RQFL_W               47
 `define DN_RQFL_QPN             13:0
 `define DN_RQFL_CI              29:14
 `define DN_RQFL_PI              45:30
+`define DN_RQFL_FAILED          46
 
 // receive queue notice, responder to doorbell manager: a receive WQE whose
 // CQE was handed to the completion engine, or a QP error, in the order the
-// responder saw them
-`define DN_RQNOTE_W             31
+// responder saw them. An error with FAILED names in INDEX the RQ WQE whose
+// placement write failed.
+`define DN_RQNOTE_W             32
 `define DN_RQNOTE_QPN           13:0
 `define DN_RQNOTE_INDEX         29:14
 `define DN_RQNOTE_ERROR         30
+`define DN_RQNOTE_FAILED        31
 
 // SRQ WQE of a message cut by its QP's error, commit stage to responder
 `define DN_RXCUT_W              97

@@ -687,11 +687,19 @@ module dn_resp #(
   // to name it
   reg                    host_open_reg;
   wire                   host_fire = rspwr_valid_out & m_rspwr_ready & host_go;
-  // the PSN and slot of the writing lane's packet are used
+  // the PSN, slot and receive WQE of the writing lane's packet are used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_RXPKT_W-1:0] host_packet = release_packet[host_lane*`DN_RXPKT_W+:`DN_RXPKT_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   host_first = host_fire & ~host_open_reg;
+
+  // RQ WQE taken by the message of the writing packet
+  wire [            7:0] host_opcode = host_packet[`DN_RXPKT_OPCODE];
+  wire                   host_rq_wqe = (host_packet[`DN_RXPKT_CLASS] == `DN_RXC_NEW) &
+                                       ~host_packet[`DN_RXPKT_SRQ] &
+                                       ((host_opcode <= `DN_OP_SEND_ONLY_IMM) |
+                                        (host_opcode == `DN_OP_WRITE_LAST_IMM) |
+                                        (host_opcode == `DN_OP_WRITE_ONLY_IMM));
 
   assign host_go = host_open_reg | host_room;
 
@@ -809,6 +817,8 @@ module dn_resp #(
       .write_room            (host_room),
       .write_psn             (host_packet[`DN_RXPKT_PSN]),
       .write_cslot           (host_packet[`DN_RXPKT_CSLOT]),
+      .write_rwqe_valid      (host_rq_wqe),
+      .write_rwqe_index      (host_packet[`DN_RXPKT_RQ_INDEX]),
       .s_wrrsp_valid         (s_rspwr_rsp_valid),
       .s_wrrsp_data          (s_rspwr_rsp_data),
       .s_release_valid       (release_valid),

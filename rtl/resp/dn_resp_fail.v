@@ -17,6 +17,8 @@ module dn_resp_fail #(
     output wire                   write_room,
     input  wire [  `DN_PSN_W-1:0] write_psn,
     input  wire [`DN_CSLOT_W-1:0] write_cslot,
+    input  wire                   write_rwqe_valid,
+    input  wire [  `DN_IDX_W-1:0] write_rwqe_index,
 
     // write responses of the responder, in issue order
     input wire                    s_rsp_valid,
@@ -28,9 +30,12 @@ module dn_resp_fail #(
     output wire                 s_refuse_ready,
     input  wire [`DN_QPN_W-1:0] s_refuse_qpn,
 
-    // QP of the packet being released, and the release stage's hold
+    // QP of the packet being released, its latest failed PSN, and the
+    // release stage's hold
     input  wire [`DN_QPN_W-1:0] release_qpn,
     output wire                 release_failed,
+    output wire                 release_psn_valid,
+    output wire [`DN_PSN_W-1:0] release_psn,
     output wire                 hold,
 
     // every push to the completion queue, and every pop
@@ -56,10 +61,19 @@ module dn_resp_fail #(
     // QP error notices, errors of QPs already in ERROR, and the drop set
     input  wire                 s_qperr_valid,
     input  wire [`DN_QPN_W-1:0] s_qperr_qpn,
+    output wire                 notice_psn_valid,
+    output wire [`DN_PSN_W-1:0] notice_psn,
+    output wire                 notice_rwqe_valid,
+    output wire [`DN_IDX_W-1:0] notice_rwqe_index,
     input  wire                 s_known_valid,
     input  wire [`DN_QPN_W-1:0] s_known_qpn,
     output wire [`DN_QPN_W-1:0] alloc_qpn,
     input  wire                 alloc_known,
+
+    // every write failure as it leaves the wait queue
+    output wire                 record_valid,
+    output wire [`DN_QPN_W-1:0] record_qpn,
+    output wire [`DN_PSN_W-1:0] record_psn,
 
     // QP created, destroyed or moved to RESET
     input wire                 clear_valid,
@@ -73,10 +87,11 @@ module dn_resp_fail #(
   // Sizes
   // ==========================================================================
   localparam SEQ_W = `DN_WRNUM_W;
-  localparam WRITE_W = `DN_PSN_W + `DN_CSLOT_W;
+  localparam RWQE_W = 1 + `DN_IDX_W;
+  localparam WRITE_W = RWQE_W + `DN_PSN_W + `DN_CSLOT_W;
   localparam WRITES = 128;
   localparam COUNT_W = 8;
-  localparam RECORD_W = `DN_QPN_W + `DN_PSN_W + `DN_CSLOT_W;
+  localparam RECORD_W = RWQE_W + `DN_QPN_W + `DN_PSN_W + `DN_CSLOT_W;
 
   // ==========================================================================
   // Packet of each write in flight
@@ -104,7 +119,7 @@ module dn_resp_fail #(
       .rst    (rst),
       .s_valid(write_first),
       .s_ready(write_ready),
-      .s_data ({write_psn, write_cslot}),
+      .s_data ({write_rwqe_valid, write_rwqe_index, write_psn, write_cslot}),
       .m_valid(write_head_valid),
       .m_ready(s_rsp_valid),
       .m_data (write_head),
@@ -125,6 +140,8 @@ module dn_resp_fail #(
   reg [`DN_QPN_W-1:0] new_qpn_reg;
   reg [`DN_PSN_W-1:0] new_psn_reg;
   reg [`DN_CSLOT_W-1:0] new_cslot_reg;
+  reg new_rwqe_valid_reg;
+  reg [`DN_IDX_W-1:0] new_rwqe_index_reg;
   reg [SEQ_W-1:0] new_done_reg;
 
   always @(posedge clk) begin
@@ -134,7 +151,7 @@ module dn_resp_fail #(
       new_valid_reg <= rsp_failed;
     end
     new_qpn_reg <= rsp_user[`DN_WRUSER_QPN];
-    {new_psn_reg, new_cslot_reg} <= write_head;
+    {new_rwqe_valid_reg, new_rwqe_index_reg, new_psn_reg, new_cslot_reg} <= write_head;
     new_done_reg <= wr_done;
   end
 
@@ -186,6 +203,12 @@ module dn_resp_fail #(
   wire [SLOTS-1:0] mark_failed = new_valid_reg ? waited : {SLOTS{1'b0}};
   wire push_first = cpl_push_failure | (push_waited & ~already & ~(|waited));
   wire push_failed = cpl_push_failure | push_waited;
+
+  // The failure's own marker becomes the QP's error when no queued CQE
+  // waited for the write. The SEND that issued the write has then released
+  // no CQE, and its RQ WQE opens the QP's receive flush range, so the range's
+  // first CQE is told to carry status 6.
+  wire lone = ~already & ~(|waited) & ~push_waited;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -249,7 +272,8 @@ module dn_resp_fail #(
       .rst    (rst),
       .s_valid(wait_push),
       .s_ready(wait_room),
-      .s_data ({new_qpn_reg, new_psn_reg, new_cslot_reg}),
+      .s_data ({new_rwqe_valid_reg & lone, new_rwqe_index_reg, new_qpn_reg, new_psn_reg,
+                new_cslot_reg}),
       .m_valid(wait_valid),
       .m_ready(wait_pop),
       .m_data (wait_head),
@@ -264,7 +288,9 @@ module dn_resp_fail #(
     end
   end
 
-  wire [  `DN_QPN_W-1:0] wait_qpn = wait_head[RECORD_W-1-:`DN_QPN_W];
+  wire                   wait_rwqe_valid = wait_head[RECORD_W-1];
+  wire [  `DN_IDX_W-1:0] wait_rwqe_index = wait_head[RECORD_W-2-:`DN_IDX_W];
+  wire [  `DN_QPN_W-1:0] wait_qpn = wait_head[`DN_PSN_W+`DN_CSLOT_W+:`DN_QPN_W];
   wire [  `DN_PSN_W-1:0] wait_psn = wait_head[`DN_CSLOT_W+:`DN_PSN_W];
   wire [`DN_CSLOT_W-1:0] wait_cslot = wait_head[`DN_CSLOT_W-1:0];
 
@@ -305,6 +331,10 @@ module dn_resp_fail #(
   reg     [    FAILS-1:0] valid_reg;
   reg     [    FAILS-1:0] noticed_reg;
   reg     [`DN_QPN_W-1:0] qpn_reg     [0:FAILS-1];
+  reg     [    FAILS-1:0] psn_valid_reg;
+  reg     [`DN_PSN_W-1:0] psn_reg     [0:FAILS-1];
+  reg     [    FAILS-1:0] rwqe_valid_reg;
+  reg     [`DN_IDX_W-1:0] rwqe_index_reg[0:FAILS-1];
   reg     [    FAILS-1:0] new_hit;
   reg     [    FAILS-1:0] release_hit;
   reg     [    FAILS-1:0] wait_hit;
@@ -370,13 +400,66 @@ module dn_resp_fail #(
     end
   end
 
+  // Each entry keeps the PSN of its QP's latest failed write, which lies in
+  // the QP's latest message with writes.
   always @(posedge clk) begin
     for (entry = 0; entry < FAILS; entry = entry + 1) begin
       if (allocate && free_first[entry]) begin
-        qpn_reg[entry] <= alloc_qpn;
+        qpn_reg[entry]        <= alloc_qpn;
+        psn_valid_reg[entry]  <= wait_go;
+        psn_reg[entry]        <= wait_psn;
+        rwqe_valid_reg[entry] <= wait_go & wait_rwqe_valid;
+        rwqe_index_reg[entry] <= wait_rwqe_index;
+      end
+      if (wait_merge && wait_hit[entry]) begin
+        psn_valid_reg[entry] <= 1'b1;
+        psn_reg[entry]       <= wait_psn;
       end
     end
   end
+
+  // ==========================================================================
+  // Failed PSNs and receive WQEs by QP
+  // ==========================================================================
+  reg                 release_psn_found;
+  reg [`DN_PSN_W-1:0] release_psn_any;
+  reg                 notice_psn_found;
+  reg [`DN_PSN_W-1:0] notice_psn_any;
+  reg                 notice_rwqe_found;
+  reg [`DN_IDX_W-1:0] notice_rwqe_any;
+
+  always @* begin
+    release_psn_found = 1'b0;
+    release_psn_any   = {`DN_PSN_W{1'b0}};
+    notice_psn_found  = 1'b0;
+    notice_psn_any    = {`DN_PSN_W{1'b0}};
+    notice_rwqe_found = 1'b0;
+    notice_rwqe_any   = {`DN_IDX_W{1'b0}};
+    for (entry = 0; entry < FAILS; entry = entry + 1) begin
+      if (release_hit[entry] && psn_valid_reg[entry]) begin
+        release_psn_found = 1'b1;
+        release_psn_any   = psn_reg[entry];
+      end
+      if (notice_hit[entry] && psn_valid_reg[entry]) begin
+        notice_psn_found = 1'b1;
+        notice_psn_any   = psn_reg[entry];
+      end
+      if (notice_hit[entry] && rwqe_valid_reg[entry]) begin
+        notice_rwqe_found = 1'b1;
+        notice_rwqe_any   = rwqe_index_reg[entry];
+      end
+    end
+  end
+
+  assign release_psn_valid = release_psn_found;
+  assign release_psn       = release_psn_any;
+  assign notice_psn_valid  = notice_psn_found;
+  assign notice_psn        = notice_psn_any;
+  assign notice_rwqe_valid = notice_rwqe_found;
+  assign notice_rwqe_index = notice_rwqe_any;
+  assign record_valid      = wait_pop;
+  assign record_qpn        = wait_qpn;
+  assign record_psn        = wait_psn;
 
   assign release_failed = |release_hit;
   assign hold           = new_valid_reg | wait_valid | refuse_valid_reg;

@@ -19,6 +19,8 @@ module dn_resp_release #(
     output wire                    write_room,
     input  wire [   `DN_PSN_W-1:0] write_psn,
     input  wire [ `DN_CSLOT_W-1:0] write_cslot,
+    input  wire                    write_rwqe_valid,
+    input  wire [   `DN_IDX_W-1:0] write_rwqe_index,
     input  wire                    s_wrrsp_valid,
     input  wire [`DN_WRDONE_W-1:0] s_wrrsp_data,
 
@@ -118,7 +120,6 @@ module dn_resp_release #(
   localparam COUNT_W = 6;
   localparam NOTE_DEPTH = 4;
   localparam NOTE_W = 3;
-  localparam FAILED = 4;
 
   localparam ERROR_NONE = 3'd0;
   localparam ERROR_LENGTH = 3'd1;
@@ -234,14 +235,28 @@ module dn_resp_release #(
   reg [`DN_IDX_W-1:0] err_srq_index_reg[0:DROPS-1];
   reg [DROPS-1:0] err_tail_left;
   reg [DROPS-1:0] err_passed_reg;
+  reg [DROPS-1:0] err_fail_valid_reg;
+  reg [`DN_PSN_W-1:0] err_fail_psn_reg[0:DROPS-1];
   wire [COUNT_W-1:0] cpl_pushed;
   wire [COUNT_W-1:0] cpl_popped;
   reg [DROPS-1:0] err_hit;
   reg [DROPS-1:0] err_notice_hit;
   reg [DROPS-1:0] err_new_hit;
   reg [DROPS-1:0] err_head_hit;
+  reg [DROPS-1:0] err_record_hit;
+  reg [DROPS-1:0] err_cut_hit;
   wire [`DN_QPN_W-1:0] fail_alloc_qpn;
   wire [`DN_QPN_W-1:0] cpl_qpn;
+  wire record_valid;
+  wire [`DN_QPN_W-1:0] record_qpn;
+  wire [`DN_PSN_W-1:0] record_psn;
+  wire release_psn_valid;
+  wire [`DN_PSN_W-1:0] release_psn;
+  wire notice_psn_valid;
+  wire [`DN_PSN_W-1:0] notice_psn;
+  wire notice_rwqe_valid;
+  wire [`DN_IDX_W-1:0] notice_rwqe_index;
+  wire [`DN_QPN_W-1:0] cut_qpn = s_cut_data[`DN_CPL_QPN];
   reg [DROPS-1:0] err_free_first;
   reg err_free_found;
   integer slot;
@@ -256,6 +271,8 @@ module dn_resp_release #(
       err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == notice_qpn);
       err_new_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == fail_alloc_qpn);
       err_head_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cpl_qpn);
+      err_record_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == record_qpn);
+      err_cut_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn);
       err_tail_left[slot] = ~err_passed_reg[slot] & (err_tail_reg[slot] != cpl_popped);
       if (!err_valid_reg[slot] && !err_free_found) begin
         err_free_first[slot] = 1'b1;
@@ -291,14 +308,13 @@ module dn_resp_release #(
 
   // The same holds for the WQE of a message that its QP's error cut before
   // the last packet. Its flush CQE enters the queue while stage 1 is empty.
-  wire [`DN_QPN_W-1:0] cut_qpn = s_cut_data[`DN_CPL_QPN];
   wire [`DN_IDX_W-1:0] cut_index = s_cut_data[`DN_CPL_INDEX];
   reg [DROPS-1:0] cut_done_hit;
 
   always @* begin
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
-      cut_done_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn) &
-                           err_srq_reg[slot] & (err_srq_index_reg[slot] == cut_index);
+      cut_done_hit[slot] = err_cut_hit[slot] & err_srq_reg[slot] &
+                           (err_srq_index_reg[slot] == cut_index);
     end
   end
 
@@ -373,6 +389,24 @@ module dn_resp_release #(
         err_qpn_reg[slot]   <= notice_qpn;
         err_cslot_reg[slot] <= s_qperr_data[`DN_QPERR_CSLOT];
         err_srq_reg[slot]   <= 1'b0;
+      end
+    end
+  end
+
+  // Each entry keeps the PSN of its QP's latest failed placement write, taken
+  // from the failure entry at the notice or from a later failure.
+  always @(posedge clk) begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      if ((local_error | notice_enter) & err_free_first[slot]) begin
+        err_fail_valid_reg[slot] <= notice_enter & notice_psn_valid;
+        err_fail_psn_reg[slot]   <= notice_psn;
+      end else if (s_qperr_valid & err_notice_hit[slot] & notice_psn_valid) begin
+        err_fail_valid_reg[slot] <= 1'b1;
+        err_fail_psn_reg[slot]   <= notice_psn;
+      end
+      if (record_valid & err_record_hit[slot]) begin
+        err_fail_valid_reg[slot] <= 1'b1;
+        err_fail_psn_reg[slot]   <= record_psn;
       end
     end
   end
@@ -462,6 +496,8 @@ module dn_resp_release #(
       .write_room      (write_room),
       .write_psn       (write_psn),
       .write_cslot     (write_cslot),
+      .write_rwqe_valid(write_rwqe_valid),
+      .write_rwqe_index(write_rwqe_index),
       .s_rsp_valid     (s_wrrsp_valid),
       .s_rsp_data      (s_wrrsp_data),
       .wr_done         (wr_done),
@@ -470,6 +506,8 @@ module dn_resp_release #(
       .s_refuse_qpn    (s_refuse_qpn),
       .release_qpn     (qpn),
       .release_failed  (release_failed),
+      .release_psn_valid(release_psn_valid),
+      .release_psn     (release_psn),
       .hold            (fail_hold),
       .cpl_push        (cpl_push),
       .cpl_push_qpn    (cpl_entry[`DN_CPL_QPN]),
@@ -489,10 +527,17 @@ module dn_resp_release #(
       .fail_status     (fail_status),
       .s_qperr_valid   (s_qperr_valid),
       .s_qperr_qpn     (notice_qpn),
+      .notice_psn_valid(notice_psn_valid),
+      .notice_psn      (notice_psn),
+      .notice_rwqe_valid(notice_rwqe_valid),
+      .notice_rwqe_index(notice_rwqe_index),
       .s_known_valid   (s_known_valid),
       .s_known_qpn     (s_known_qpn),
       .alloc_qpn       (fail_alloc_qpn),
       .alloc_known     (|err_new_hit),
+      .record_valid    (record_valid),
+      .record_qpn      (record_qpn),
+      .record_psn      (record_psn),
       .clear_valid     (qp_clear_valid),
       .clear_qpn       (qp_clear_qpn),
       .lost            (fail_lost)
@@ -501,40 +546,10 @@ module dn_resp_release #(
   // ==========================================================================
   // Failed packets of the QPs
   // ==========================================================================
-  // The last four failures are kept by QP and PSN of the packet, with the
-  // one being sent. An SRQ WQE completed in place of its message
-  // names the failure when the failed packet lies in the message, which
-  // the packet's PSN and offset or the cut's PSNs give.
-  reg [FAILED-1:0] failed_valid_reg;
-  reg [`DN_QPN_W-1:0] failed_qpn_reg[0:FAILED-1];
-  reg [`DN_PSN_W-1:0] failed_psn_reg[0:FAILED-1];
-  reg [1:0] failed_next_reg;
-  integer failed;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      failed_valid_reg <= {FAILED{1'b0}};
-      failed_next_reg  <= 2'd0;
-    end else begin
-      for (failed = 0; failed < FAILED; failed = failed + 1) begin
-        if (qp_clear_valid && failed_qpn_reg[failed] == qp_clear_qpn) begin
-          failed_valid_reg[failed] <= 1'b0;
-        end
-      end
-      if (fail_push) begin
-        failed_valid_reg[failed_next_reg] <= 1'b1;
-        failed_next_reg                   <= failed_next_reg + 2'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fail_push) begin
-      failed_qpn_reg[failed_next_reg] <= fail_qpn;
-      failed_psn_reg[failed_next_reg] <= fail_psn;
-    end
-  end
-
+  // An SRQ WQE completed in place of its message names a failure when its
+  // QP's latest failed PSN lies in the message, which the packet's PSN and
+  // offset or the cut's PSNs give. The PSN is held by the QP's failure entry
+  // until its notice and by its drop entry after it.
   wire [3:0] flush_shift = {1'b0, r1_pmtu_reg} + 4'd7;
   // a message of at most 2^31 bytes has fewer than 2^24 packets
   /* verilator lint_off UNUSEDSIGNAL */
@@ -542,25 +557,23 @@ module dn_resp_release #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`DN_PSN_W-1:0] flush_span = flush_before[`DN_PSN_W-1:0];
   wire [`DN_PSN_W-1:0] flush_first = r1_packet_reg[`DN_RXPKT_PSN] - flush_span;
-  wire [`DN_PSN_W-1:0] fail_flush_lag = fail_psn - flush_first;
-  wire [`DN_PSN_W-1:0] fail_cut_lag = fail_psn - s_cut_first;
-  reg [`DN_PSN_W-1:0] failed_flush_lag;
-  reg [`DN_PSN_W-1:0] failed_cut_lag;
+  wire [`DN_PSN_W-1:0] release_flush_lag = release_psn - flush_first;
+  wire [`DN_PSN_W-1:0] record_cut_lag = record_psn - s_cut_first;
+  reg [`DN_PSN_W-1:0] entry_flush_lag;
+  reg [`DN_PSN_W-1:0] entry_cut_lag;
   reg flush_found;
   reg cut_found;
 
   always @* begin
-    flush_found = fail_push & (fail_qpn == qpn) & (fail_flush_lag <= flush_span);
-    cut_found   = fail_push & (fail_qpn == cut_qpn) & (fail_cut_lag <= s_cut_span);
-    for (failed = 0; failed < FAILED; failed = failed + 1) begin
-      failed_flush_lag = failed_psn_reg[failed] - flush_first;
-      failed_cut_lag   = failed_psn_reg[failed] - s_cut_first;
-      if (failed_valid_reg[failed] && failed_qpn_reg[failed] == qpn &&
-          failed_flush_lag <= flush_span) begin
+    flush_found = release_psn_valid & (release_flush_lag <= flush_span);
+    cut_found   = record_valid & (record_qpn == cut_qpn) & (record_cut_lag <= s_cut_span);
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      entry_flush_lag = err_fail_psn_reg[slot] - flush_first;
+      entry_cut_lag   = err_fail_psn_reg[slot] - s_cut_first;
+      if (err_hit[slot] && err_fail_valid_reg[slot] && entry_flush_lag <= flush_span) begin
         flush_found = 1'b1;
       end
-      if (failed_valid_reg[failed] && failed_qpn_reg[failed] == cut_qpn &&
-          failed_cut_lag <= s_cut_span) begin
+      if (err_cut_hit[slot] && err_fail_valid_reg[slot] && entry_cut_lag <= s_cut_span) begin
         cut_found = 1'b1;
       end
     end
@@ -825,21 +838,21 @@ module dn_resp_release #(
   wire [NOTE_W-1:0] notice_tag = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, offer_rq};
   wire notice_valid;
   wire notice_pop;
-  wire [`DN_QPN_W+NOTE_W-1:0] notice_head;
+  wire [1+`DN_IDX_W+`DN_QPN_W+NOTE_W-1:0] notice_head;
   // the bound checker asserts that a notice always finds room
   /* verilator lint_off UNUSEDSIGNAL */
   wire notice_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dn_fifo #(
-      .WIDTH(`DN_QPN_W + NOTE_W),
+      .WIDTH(1 + `DN_IDX_W + `DN_QPN_W + NOTE_W),
       .DEPTH(NOTE_DEPTH)
   ) u_notice_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
       .s_ready(notice_room),
-      .s_data ({notice_tag, notice_qpn}),
+      .s_data ({notice_rwqe_valid, notice_rwqe_index, notice_tag, notice_qpn}),
       .m_valid(notice_valid),
       .m_ready(notice_pop),
       .m_data (notice_head),
@@ -867,8 +880,13 @@ module dn_resp_release #(
   assign notice_pop = notice_turn & m_rqnote_ready;
   assign done_pop = ~notice_turn & done_valid & m_rqnote_ready;
   assign m_rqnote_valid = notice_turn | done_valid;
+  // A notice names the RQ WQE whose write failed when that failure is the
+  // QP's error, and the WQE then takes status 6 if the flush range starts
+  // with it.
   assign m_rqnote_data = notice_turn ?
-      {1'b1, {`DN_IDX_W{1'b0}}, notice_head[`DN_QPN_W-1:0]} : {1'b0, done_head};
+      {notice_head[`DN_QPN_W+NOTE_W+`DN_IDX_W], 1'b1, notice_head[`DN_QPN_W+NOTE_W+:`DN_IDX_W],
+       notice_head[`DN_QPN_W-1:0]} :
+      {2'b00, done_head};
 
   // ==========================================================================
   // Response state update

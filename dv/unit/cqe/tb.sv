@@ -291,6 +291,7 @@ module tb;
   // while flush_hold is set
   int unsigned           flush_ci_of  [int];
   int unsigned           flush_pi_of  [int];
+  bit                    flush_failed_of[int];
   logic [`DN_RQFL_W-1:0] flush_queue  [$];
   bit                    flush_hold = 1'b0;
 
@@ -305,6 +306,7 @@ module tb;
         range[`DN_RQFL_QPN] = 14'(q);
         range[`DN_RQFL_CI]  = 16'(flush_ci_of.exists(q) ? flush_ci_of[q] : 0);
         range[`DN_RQFL_PI]  = 16'(flush_pi_of.exists(q) ? flush_pi_of[q] : 0);
+        range[`DN_RQFL_FAILED] = flush_failed_of.exists(q) && flush_failed_of[q];
         flush_queue.push_back(range);
       end
       if (!rqflush_valid || rqflush_ready) begin
@@ -600,10 +602,12 @@ module tb;
     repeat (20) @(posedge clk);
 
     // QP error: state change once, broadcast with the slot, then receive
-    // flush of indices 5 to 7 in order on the receive CQ, then the event
+    // flush of indices 5 to 7 in order on the receive CQ, the first marked
+    // failed with status 6, then the event
     rcqn_of[77] = CQ_B;
     flush_ci_of[77] = 5;
     flush_pi_of[77] = 8;
+    flush_failed_of[77] = 1'b1;
     flush_hold = 1'b1;
     ring_cq(CQ_B, 5, 0);
     relerr_valid <= 1'b1;
@@ -624,7 +628,7 @@ module tb;
     check_no_eqe(eq_n);
     flush_hold = 1'b0;
     repeat (200) @(posedge clk);
-    for (int i = 0; i < 3; i++) check_cqe(BASE_B, LOG_B, 5 + i, 77, 5 + i, 4, 1, "flush");
+    for (int i = 0; i < 3; i++) check_cqe(BASE_B, LOG_B, 5 + i, 77, 5 + i, i == 0 ? 6 : 4, 1, "flush");
     check_eqe(eq_n++, `DN_EV_QP_ERROR, `DN_CQS_RETRY_EXC_ERR, 77);
     expect_true(event_beat.exists(77) && last_cqe_beat.exists(77) &&
                 event_beat[77] > last_cqe_beat[77], "QP error event ahead of its flush CQEs");

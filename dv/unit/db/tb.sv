@@ -296,7 +296,9 @@ module tb;
         automatic int q = rqnote_data[`DN_RQNOTE_QPN];
         if (rqnote_data[`DN_RQNOTE_ERROR]) begin
           rq_err[q] = 1;
-          flush_expect.push_back({rq_pi[q][15:0], rq_done[q][15:0], q[13:0]});
+          flush_expect.push_back({rqnote_data[`DN_RQNOTE_FAILED] &&
+                                  rqnote_data[`DN_RQNOTE_INDEX] == rq_done[q][15:0],
+                                  rq_pi[q][15:0], rq_done[q][15:0], q[13:0]});
           rq_ci[q]   = rq_pi[q];
           rq_done[q] = rq_pi[q];
         end else begin
@@ -392,7 +394,10 @@ module tb;
         if (note_errors.size() != 0) begin
           automatic int q = note_errors.pop_front();
           rqnote_valid <= 1'b1;
-          rqnote_data  <= {1'b1, 16'd0, q[13:0]};
+          // some errors name the first WQE without a CQE as failed, some
+          // the WQE after it
+          rqnote_data  <= {1'($urandom_range(1)), 1'b1,
+                           16'(rq_done[q] + ($urandom_range(3) == 0 ? 1 : 0)), q[13:0]};
         end else if ($urandom_range(3) == 0) begin
           automatic int q = pick_qp();
           if (!rq_err[q] && rq_done[q] != rq_ci[q]) begin
