@@ -406,6 +406,8 @@ module dn_rnic #(
   wire                          rcmd_valid;
   wire                          rcmd_ready;
   wire [        `DN_RCMD_W-1:0] rcmd_data;
+  wire                          rdfail_valid;
+  wire [       `DN_WSLOT_W-1:0] rdfail_wslot;
 
   // completions and errors
   wire                          scpl_valid;
@@ -723,6 +725,8 @@ module dn_rnic #(
       .s_rcmd_valid     (rcmd_valid),
       .s_rcmd_ready     (rcmd_ready),
       .s_rcmd_data      (rcmd_data),
+      .m_rdfail_valid   (rdfail_valid),
+      .m_rdfail_data    (rdfail_wslot),
       .s_rjob_valid     (rjob_valid),
       .s_rjob_ready     (rjob_ready),
       .s_rjob_data      (rjob_data),
@@ -1083,6 +1087,8 @@ module dn_rnic #(
       .m_rcmd_valid        (rcmd_valid),
       .m_rcmd_ready        (rcmd_ready),
       .m_rcmd_data         (rcmd_data),
+      .s_rdfail_valid      (rdfail_valid),
+      .s_rdfail_data       (rdfail_wslot),
       .s_sent_valid        (sent_valid),
       .s_sent_data         (sent_data),
       .wqe_short           (wqe_short),

@@ -35,6 +35,8 @@ module dn_rel (
     output wire                  m_rcmd_valid,
     input  wire                  m_rcmd_ready,
     output wire [`DN_RCMD_W-1:0] m_rcmd_data,
+    input  wire                   s_rdfail_valid,
+    input  wire [`DN_WSLOT_W-1:0] s_rdfail_data,
 
     // request frames sent
     input wire                  s_sent_valid,
@@ -382,7 +384,9 @@ module dn_rel (
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
       .s_dyngather_data (s_dyngather_data),
-      .gather_part      (retire_gather)
+      .gather_part      (retire_gather),
+      .s_rdfail_valid   (s_rdfail_valid),
+      .s_rdfail_data    (s_rdfail_data)
   );
 
   // ==========================================================================

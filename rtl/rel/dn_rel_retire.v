@@ -43,7 +43,11 @@ module dn_rel_retire (
     input  wire [`DN_DYNFILL_W-1:0] s_dynfill_data,
     input  wire                     s_dyngather_valid,
     input  wire [`DN_SLOTREQ_W-1:0] s_dyngather_data,
-    output reg  [`DN_QPC_DYN_W-1:0] gather_part
+    output reg  [`DN_QPC_DYN_W-1:0] gather_part,
+
+    // WQE of a request packet whose payload read failed
+    input wire                   s_rdfail_valid,
+    input wire [`DN_WSLOT_W-1:0] s_rdfail_data
 );
 
   localparam CW = `DN_CSLOT_W;
@@ -312,6 +316,10 @@ module dn_rel_retire (
     s_req_reg[`DN_RELREQ_ADVANCE] & ~s_found_empty_reg
   };
 
+  // WQE slots whose payload read failed
+  reg [WSLOTS-1:0] read_failed_reg;
+  wire head_read_failed = read_failed_reg[s_head];
+
   reg step_retire;
   reg step_drop;
   reg step_error;
@@ -336,7 +344,7 @@ module dn_rel_retire (
         step_status = s_list[L_PSTATUS+:8];
       end else if (s_req_reg[`DN_RELREQ_FLUSH] || rec_flushed) begin
         step_retire = 1'b1;
-        step_status = `DN_CQS_WR_FLUSH_ERR;
+        step_status = head_read_failed ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_WR_FLUSH_ERR;
       end else if (s_list[L_STOPPED]) begin
         step_retire = 1'b0;
       end else if (rec_error != 8'd0) begin
@@ -408,6 +416,22 @@ module dn_rel_retire (
     if (ends && s_req_reg[`DN_RELREQ_EMPTY] && !s_any && s_req_reg[`DN_RELREQ_FORCE]) begin
       s_list_next[L_PEND]        = 1'b1;
       s_list_next[L_PSTATUS+:8]  = s_req_reg[`DN_RELREQ_STATUS];
+    end
+  end
+
+  // The payload read error has moved the QP to ERROR by the completion
+  // engine, so the WQE is found here as its QP flushes. A retirement clears
+  // the slot's mark and wins over a mark in the same cycle.
+  always @(posedge clk) begin
+    if (rst) begin
+      read_failed_reg <= {WSLOTS{1'b0}};
+    end else begin
+      if (s_rdfail_valid) begin
+        read_failed_reg[s_rdfail_data] <= 1'b1;
+      end
+      if (step_fire && step_retire) begin
+        read_failed_reg[s_head] <= 1'b0;
+      end
     end
   end
 

@@ -89,6 +89,8 @@ module dn_sched #(
     input  wire                  s_rcmd_valid,
     output wire                  s_rcmd_ready,
     input  wire [`DN_RCMD_W-1:0] s_rcmd_data,
+    output wire                   m_rdfail_valid,
+    output wire [`DN_WSLOT_W-1:0] m_rdfail_data,
 
     // cells from the payload buffer
     output wire                      m_alloc_valid,
@@ -732,7 +734,9 @@ module dn_sched #(
       .use_dec_wslot  (use_dec_wslot),
       .sent_valid     (sent_valid),
       .sent_class     (sent_class),
-      .sent_bytes     (sent_bytes)
+      .sent_bytes     (sent_bytes),
+      .rdfail_valid   (m_rdfail_valid),
+      .rdfail_wslot   (m_rdfail_data)
   );
 
   // ==========================================================================

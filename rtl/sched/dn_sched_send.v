@@ -80,7 +80,11 @@ module dn_sched_send #(
     // request packets that left the table
     output reg        sent_valid,
     output reg [ 2:0] sent_class,
-    output reg [13:0] sent_bytes
+    output reg [13:0] sent_bytes,
+
+    // WQE of a request packet whose payload read failed
+    output reg                   rdfail_valid,
+    output reg [`DN_WSLOT_W-1:0] rdfail_wslot
 );
 
   localparam N = PT_ENTRIES;
@@ -449,6 +453,18 @@ module dn_sched_send #(
   wire         read_failed = s_prddone_valid && s_prddone_data[`DN_PRDDONE_ERR];
   wire         read_error = read_failed && !resp_reg[prd_entry];
   wire [`DN_CSLOT_W-1:0] read_error_cslot = cslot_reg[prd_entry];
+
+  // Reliability gives the WQE of a failed read status 6 when its QP is
+  // flushed. A packet already discarded may belong to a WQE that has
+  // retired, whose slot may hold another WQE by now, so it names none.
+  always @(posedge clk) begin
+    if (rst) begin
+      rdfail_valid <= 1'b0;
+    end else begin
+      rdfail_valid <= read_error && valid_reg[prd_entry] && !discard_reg[prd_entry];
+    end
+    rdfail_wslot <= wslot_reg[prd_entry];
+  end
 
   // Response failures. The first failed packet of a response job becomes a
   // NAK, and every later packet of the job is discarded, including those

@@ -51,6 +51,8 @@ module tb;
   wire  [`DN_QPC_DYN_W-1:0] gather_data;
   logic                     qperr_valid;
   logic [  `DN_QPERR_W-1:0] qperr_data;
+  logic                     rdfail_valid;
+  logic [  `DN_WSLOT_W-1:0] rdfail_wslot;
   logic [`DN_NUM_CLASS-1:0] wqe_short = '0;
   logic [   `DN_CSLOTS-1:0] sched_sending = '0;
 
@@ -132,7 +134,9 @@ module tb;
       .s_dyngather_data    (dyngather_data),
       .m_gather_data       (gather_data),
       .s_qperr_valid       (qperr_valid),
-      .s_qperr_data        (qperr_data)
+      .s_qperr_data        (qperr_data),
+      .s_rdfail_valid      (rdfail_valid),
+      .s_rdfail_data       (rdfail_wslot)
   );
 
   initial begin
@@ -1218,6 +1222,38 @@ module tb;
     if (posted[s].size() != 0) fail("failed later packet: WQEs left uncompleted");
   endtask
 
+  // A payload read of the second of three WRITEs fails, and the completion
+  // engine moves the QP to ERROR: the flush gives that WQE status 6 and the
+  // others status 4. A WRITE that reuses the slot later is flushed with 4.
+  task automatic case_payload_read_error();
+    int s = 33;
+    fill(s, 133, 24'd3300);
+    post(s, 330, 0, 24'd3300, 2, OP_WRITE, 1, 3, 3, 0);
+    post(s, 331, 1, 24'd3302, 3, OP_WRITE, 0, 3, 3, 0);
+    post(s, 332, 2, 24'd3305, 1, OP_WRITE, 0, 3, 3, 0);
+    settle(20);
+    @(posedge clk);
+    rdfail_valid <= 1'b1;
+    rdfail_wslot <= 9'd331;
+    @(posedge clk);
+    rdfail_valid <= 1'b0;
+    settle(20);
+    expect_quiet(s);
+    qperr_valid <= 1'b1;
+    qperr_data  <= {11'(s), 14'(133)};
+    @(posedge clk);
+    qperr_valid <= 1'b0;
+    settle();
+    expect_retired(s, 1, 4);
+    expect_retired(s, 1, 6);
+    expect_retired(s, 1, 4);
+    post(s, 331, 3, 24'd3306, 1, OP_WRITE, 1, 3, 3, 0, 1);
+    settle();
+    expect_retired(s, 1, 4);
+    expect_quiet(s);
+    if (posted[s].size() != 0) fail("payload read error: WQEs left uncompleted");
+  endtask
+
   // a host write error on a READ's placement: status 6
   task automatic case_write_error();
     int s = 11;
@@ -2136,6 +2172,8 @@ module tb;
     dyngather_data = '0;
     qperr_valid = 1'b0;
     qperr_data = '0;
+    rdfail_valid = 1'b0;
+    rdfail_wslot = '0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
@@ -2165,6 +2203,7 @@ module tb;
     case_atomic();
     case_lkey_fail();
     case_failed_later_packet();
+    case_payload_read_error();
     case_write_error();
     case_rnr_past_read();
     case_rnr_at_read();

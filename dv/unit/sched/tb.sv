@@ -60,6 +60,11 @@ module tb;
   logic [   `DN_CSLOT_W-1:0] s_dyngather_data;
   wire  [             511:0] m_gather_data;
   logic                      s_qperr_valid;
+  wire                       rdfail_valid;
+  // no payload read fails here, so the slot is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire  [   `DN_WSLOT_W-1:0] rdfail_wslot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [   `DN_QPERR_W-1:0] s_qperr_data;
   logic                      s_rjob_valid;
   wire                       s_rjob_ready;
@@ -152,6 +157,8 @@ module tb;
       .s_rcmd_valid     (s_rcmd_valid),
       .s_rcmd_ready     (s_rcmd_ready),
       .s_rcmd_data      (s_rcmd_data),
+      .m_rdfail_valid   (rdfail_valid),
+      .m_rdfail_data    (rdfail_wslot),
       .m_alloc_valid    (alloc_valid),
       .m_alloc_ready    (alloc_ready),
       .m_alloc_data     (alloc_data),
@@ -526,6 +533,13 @@ module tb;
         s_sctx_rsp_data[`DN_CTXRSP_CONN]   <= conn;
         if (q >= 0 && sctx_req[`DN_CTXREQ_PIN] == `DN_PIN_SHORT) short_pins++;
       end
+    end
+  end
+
+  // every payload read lands without an error, so no WQE is named failed
+  always @(posedge clk) begin
+    if (!rst && rdfail_valid) begin
+      fail("a failed payload read was named with none failing");
     end
   end
 
