@@ -322,6 +322,15 @@ top_placement_write_error_many_burst.seeds := 1 2
 top_placement_write_error_many_burst.timeout := 1200
 top_placement_write_error_many_burst.plusargs := +burst
 
+# Placement write errors on the first packets of SENDs of 12 QPs, failing
+# together before the rest of any SEND, with RQs and with one SRQ
+TOP_TESTS                   += top_placement_write_error_send
+top_placement_write_error_send.seeds := 1 2
+
+TOP_TESTS                   += top_placement_write_error_send_srq
+top_placement_write_error_send_srq.seeds := 1 2
+top_placement_write_error_send_srq.plusargs := +srq
+
 TOP_TESTS                   += top_cmd_refuse
 top_cmd_refuse.seeds        := 1
 

@@ -8,7 +8,8 @@
 // WQE completes once with an error, the WRITE behind it is flushed, and the
 // checkers hold on the PSN ranges that follow a cut WQE. Both pairs are set
 // aside, because the model predicts neither cut. The WQE whose payload read
-// failed may complete with status 6 or, as the QP is then in ERROR, 4.
+// failed completes with status 6 and the one moved to ERROR with status 4
+// (specification, sections 8.5 and 9.2).
 module tb;
 
   import dn_tb_pkg::*;
@@ -47,7 +48,7 @@ module tb;
         $display("top_range_cut: QP %0d CQE for WQE %0d with status %0d", qpn,
                  {cqe[7], cqe[6]}, cqe[5]);
         expect_true(cqe[0] == 8'(qpn) && {cqe[7], cqe[6]} == 16'(count) &&
-                    (cqe[5] == wanted || cqe[5] == FLUSHED),
+                    cqe[5] == wanted,
                     $sformatf("QP %0d CQE %0d names QP %0d WQE %0d status %0d, expected status %0d",
                               qpn, count, cqe[0], {cqe[7], cqe[6]}, cqe[5], wanted));
         count++;
