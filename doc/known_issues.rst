@@ -145,18 +145,6 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - SEND released after its placement write error
-     - A placement write error drops its QP's later releases from the moment
-       it has an entry. When the response of a SEND's failed write comes back
-       before the SEND's last packet is released, that release is dropped
-       too, so the SEND's receive WQE is flushed with status 4 instead of
-       completing with status 6 (specification, section 9.1). The QP still
-       sends its NAK and moves to ERROR with syndrome 6. This happens when
-       the SEND's later writes wait behind other writes. With eight, 16 and
-       16 QPs whose 300-byte SENDs failed in three bursts while host memory
-       held its write responses, the last SEND of the second and third
-       burst was released about 800 cycles after its failed write came back,
-       and its WQE was flushed this way.
    * - Error CQE offered as its own QP's notice comes
      - A ``qperr`` notice waits in the responder for an error CQE of its own
        QP that is offered at the notice's arrival. The completion engine
@@ -514,11 +502,6 @@ The faults and gaps known in the design are listed in the following table.
        notice holds no pin. A QP evicted between that lookup and the notice
        has its SEND's SRQ WQE left without a CQE, and the slot's new QP could
        have its own SEND cut. No test produces this case.
-   * - Status of a cut SRQ WQE after more than four write failures
-     - A flush CQE of an SRQ WQE takes status 6 when the release stage still
-       holds the failed placement write of its message among the last four.
-       With more failures between the write and the completion it takes
-       status 4. No test produces this case.
    * - Whole-WQE check over the first page's translation only
      - The whole-WQE lkey check looks up each SGE once, at its first byte,
        so it checks the range, PD and rights over the whole SGE but only the
@@ -534,12 +517,15 @@ The faults and gaps known in the design are listed in the following table.
        it is not in the design. A lookup that checks every valid bit of a
        translation line at once would need far fewer steps and was not
        tried.
-   * - Status of a WQE whose payload read failed
-     - A host memory error on a payload read moves the QP to ERROR with
-       syndrome 6, and the WQE whose read failed then completes with
-       status 4 (flushed), where specification, section 9.2 gives status 6
-       for a host memory error on a local buffer (``top_range_cut``, which
-       accepts either).
+   * - Error CQE of a failed payload read among the send flush CQEs
+     - A WQE whose payload read failed completes with status 6 as
+       reliability flushes its QP, after the completion engine's ``qperr``
+       notice. Its CQE therefore follows the flush CQEs of earlier
+       outstanding WQEs of the QP, and it can be written after the QP error
+       event, where specification, section 8.5 writes the error CQE first
+       and the event after it. ``top_range_cut`` and
+       ``top_payload_read_error`` check the status and the event but not
+       their order.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

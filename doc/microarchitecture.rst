@@ -163,6 +163,8 @@ Channel             Form       From        To              Payload              
 ``wpsn``            Stream     sched       rel             ``DN_WPSN``             WQE PSN ranges, post order per QP
 ``rcmd``            Stream     rel         sched           ``DN_RCMD``             Rewind, ack advance, retire, pause, credit,
                                                                                    drop and refetch (section 17)
+``rdfail``          Notice     sched       rel             WQE slot                WQE of a request packet whose payload read
+                                                                                   failed
 ``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
@@ -683,6 +685,13 @@ una is past its last PSN, and otherwise takes the request's forced error once.
 A retired READ or atomic also sends a marker to placement, which tells the
 hold queue when its last write was issued.
 
+The scheduler names on ``rdfail`` the WQE slot of each request packet whose
+payload read failed, and the retire stage keeps one mark per WQE slot. The
+read error moves the QP to ERROR through the completion engine, so a marked
+WQE is reached as its QP flushes, and it retires with status 6 in place of 4.
+Every retirement clears the slot's mark. A packet already discarded names no
+slot, because its WQE may have retired and its slot may hold a new WQE.
+
 A key check that fails on a later packet of a WQE, after its first packet
 left, reaches the retire stage as a failed range in the slot of the list's
 last WQE. That range is not appended. Its error is written into the record
@@ -1014,6 +1023,15 @@ the following steps.
    command that creates, destroys or resets the QP. None of these waits for
    the release stage, so a waiting failure always gets an entry.
 
+When no queued CQE waited for the failed write, the marker is the QP's
+error, and the message that issued the write has not released its last
+packet. Every later release of the QP is dropped, so that message gets no
+CQE of its own. When it took an RQ WQE, the write queue's record names the
+WQE, the failure entry passes the index on ``rqnote`` with the QP's
+``qperr`` notice, and the doorbell manager marks the error's flush range if
+it starts at that WQE. The completion engine then writes the range's first
+flush CQE with status 6, ahead of the QP error event.
+
 A READ checks its rkey over its whole length at placement, but only the
 translation of its first page. Response staging checks the translation of
 every packet, so a later page whose entry is invalid, or a key invalidated
@@ -1054,11 +1072,15 @@ cut is on its way. A drop entry waits for the completions queued before its
 notice by the queue's pop count, and marks its tail passed once the count
 reaches it, so that the cut's own CQE and later ones do not hold it.
 
-The release stage keeps the QPN and PSN of the last four failed placement
-writes. A flush CQE of an SRQ WQE carries status 6 in place of 4 when one of
-them lies in the WQE's message. For a dropped last packet the message starts
-``MSG_OFFSET`` divided by the PMTU packets before it, and for a cut it spans
-the packets before ``EPSN`` that ``RCV_OFFSET`` counts.
+Each failure entry keeps the PSN of its QP's latest failed placement write
+and hands it to the QP's drop entry with the ``qperr`` notice. A failure of
+a QP that already holds a drop entry updates that entry. A QP's writes are
+issued in PSN order, and a message is released before the next one writes,
+so the latest failure lies in the latest message with writes. A flush CQE of
+an SRQ WQE carries status 6 in place of 4 when that PSN lies in the WQE's
+message. For a dropped last packet the message starts ``MSG_OFFSET`` divided
+by the PMTU packets before it, and for a cut it spans the packets before
+``EPSN`` that ``RCV_OFFSET`` counts.
 
 Answers leave the responder's state (``dn_resp_state``) one job per QP at a
 time. Each QP's state word holds its pending ACK or NAK, its count of ring
@@ -1513,12 +1535,13 @@ and its packet table entry in user bits 7:0, so a host memory error on the
 read moves that QP alone to ERROR. This holds for request packets and for
 READ responses. A read answered with an error also marks every request packet
 of its QP in the packet table as discarded, so no frame leaves with data that
-was never read. A response packet whose read failed returns its cells through
-the discard path and is then sent as a NAK remote operational error at its own
-PSN, without payload. Every later packet of the same response job is
-discarded, also those staged after the error, because the NAK keeps its entry
-until the job's last packet is staged and each new packet behind a failed one
-is created discarded. The response job's done notice is sent by whichever
+was never read, and a request packet's failed read names its WQE slot to
+reliability on ``rdfail`` (section 10.2). A response packet whose read failed
+returns its cells through the discard path and is then sent as a NAK remote
+operational error at its own PSN, without payload. Every later packet of the
+same response job is discarded, also those staged after the error, because
+the NAK keeps its entry until the job's last packet is staged and each new
+packet behind a failed one is created discarded. The response job's done notice is sent by whichever
 packet ends the job, sent or discarded. A read is started only for a class whose ``prd_room`` bit is
 high. The scheduler holds one started read in its output register, so a
 class's bit must be low once its queue has room for fewer than two reads.
@@ -1614,7 +1637,8 @@ may be empty, and sends a further
 range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
 and active bits, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival
-order as one flush CQE a cycle.
+order as one flush CQE a cycle. The first CQE of a range that the doorbell
+manager marked failed carries status 6 (section 11).
 
 The states of an error entry are listed in the following table.
 
