@@ -3,9 +3,10 @@
 // Host memory errors on the responder's placement writes
 // ----------------------------------------------------------------------------
 // B's host fails one line of a SEND's receive buffer, then one line in the
-// middle of a WRITE of several packets. B must write no successful receive
-// completion for the failed data, move each QP to ERROR, and answer the WRITE
-// with a NAK remote operational error (specification, section 9.1).
+// middle of a WRITE of several packets. Each QP has two receive WQEs. B must
+// move each QP to ERROR, answer the WRITE with a NAK remote operational error,
+// complete the SEND's receive WQE with status 6 and flush every other receive
+// WQE with status 4 (specification, sections 8.5 and 9.1).
 module tb;
 
   import dn_tb_pkg::*;
@@ -50,22 +51,25 @@ module tb;
     end
   endfunction
 
-  // receive CQEs of one CQ of B: every one must be an error or a flush
+  // receive CQEs of one CQ of B: WQE 0 with first_status, then WQE 1 flushed
   task automatic check_receive_cqes(input int unsigned cqn, input int unsigned qpn,
-                                    input string what);
+                                    input string what, input bit [7:0] first_status);
     dn_bytes_t   cqe;
     int unsigned seen;
+    bit [7:0]    wanted;
     seen = 0;
     while (h.b.take_cqe(cqn, cqe)) begin
-      seen++;
+      wanted = (seen == 0) ? first_status : 8'd4;
       $display("top_placement_write_error: %s: CQE of QP %0d, WQE %0d, status %0d", what,
                {cqe[2], cqe[1], cqe[0]}, {cqe[7], cqe[6]}, cqe[5]);
       expect_true({cqe[2], cqe[1], cqe[0]} == 24'(PEER + qpn),
                   $sformatf("%s: a CQE of QP %0d", what, {cqe[2], cqe[1], cqe[0]}));
-      expect_true(cqe[5] != 8'd0, $sformatf("%s: receive WQE %0d completed with success",
-                                            what, {cqe[7], cqe[6]}));
+      expect_true({cqe[7], cqe[6]} == 16'(seen) && cqe[5] == wanted,
+                  $sformatf("%s: CQE %0d names receive WQE %0d with status %0d, expected WQE %0d with status %0d",
+                            what, seen, {cqe[7], cqe[6]}, cqe[5], seen, wanted));
+      seen++;
     end
-    expect_true(seen <= 2, $sformatf("%s: %0d CQEs for two receive WQEs", what, seen));
+    expect_true(seen == 2, $sformatf("%s: %0d CQEs for two receive WQEs", what, seen));
   endtask
 
   initial begin
@@ -112,7 +116,7 @@ module tb;
     h.a.ring_sq(SEND_QP);
     repeat (20_000) @(posedge h.clk);
     $display("top_placement_write_error: SEND of %0d bytes, line %h failed", length, line);
-    check_receive_cqes(SEND_CQ, SEND_QP, "SEND");
+    check_receive_cqes(SEND_CQ, SEND_QP, "SEND", 8'd6);
     expect_true(error_events(SEND_QP) == 1,
                 $sformatf("%0d QP error events for B's QP %0d", error_events(SEND_QP),
                           PEER + SEND_QP));
@@ -137,7 +141,7 @@ module tb;
     expect_true(h.b_naks.exists(WRITE_QP) && h.b_naks[WRITE_QP].size() != 0 &&
                 h.b_naks[WRITE_QP][0] == {3'b011, 5'd3},
                 "B sent no NAK remote operational error for the WRITE");
-    check_receive_cqes(WRITE_CQ, WRITE_QP, "WRITE");
+    check_receive_cqes(WRITE_CQ, WRITE_QP, "WRITE", 8'd4);
     expect_true(error_events(WRITE_QP) == 1,
                 $sformatf("%0d QP error events for B's QP %0d", error_events(WRITE_QP),
                           PEER + WRITE_QP));
