@@ -388,6 +388,7 @@ module dn_rnic #(
   wire [         `DN_QPN_W-1:0] rrefuse_data;
   wire                          rspknown_valid;
   wire [         `DN_QPN_W-1:0] rspknown_data;
+  wire                          dupdrop_valid;
 
   // payload cell admission
   wire                          alloc_valid;
@@ -973,7 +974,8 @@ module dn_rnic #(
       .s_rxdone_resp_valid  (rxdone_resp_valid),
       .s_rxdone_resp_data   (rxdone_resp_data),
       .s_rxdone_rel_valid   (rxdone_rel_valid),
-      .s_rxdone_rel_data    (rxdone_rel_data)
+      .s_rxdone_rel_data    (rxdone_rel_data),
+      .s_dupdrop_valid      (dupdrop_valid)
   );
 
   // ==========================================================================
@@ -1053,7 +1055,8 @@ module dn_rnic #(
       .s_qperr_valid        (qperr_valid),
       .s_qperr_data         (qperr_data),
       .s_rspknown_valid     (rspknown_valid),
-      .s_rspknown_data      (rspknown_data)
+      .s_rspknown_data      (rspknown_data),
+      .m_dupdrop_valid      (dupdrop_valid)
   );
 
   // ==========================================================================

@@ -20,6 +20,7 @@ dv/checkers/dn_rel_jobs_chk.sv
 dv/checkers/dn_rel_place_chk.sv
 dv/checkers/dn_rel_touch_chk.sv
 dv/checkers/dn_resp_chk.sv
+dv/checkers/dn_resp_state_chk.sv
 dv/checkers/dn_rnic_chk.sv
 dv/checkers/dn_rr_arb_chk.sv
 dv/checkers/dn_rxp_chk.sv

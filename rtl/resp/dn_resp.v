@@ -113,7 +113,10 @@ module dn_resp #(
     // receive WQEs with a CQE and QP errors, to the doorbell manager
     output wire                    m_rqnote_valid,
     input  wire                    m_rqnote_ready,
-    output wire [`DN_RQNOTE_W-1:0] m_rqnote_data
+    output wire [`DN_RQNOTE_W-1:0] m_rqnote_data,
+
+    // duplicate READ or atomic dropped, counted in RX_PARK_DROP
+    output wire m_dupdrop_valid
 );
 
   // ==========================================================================
@@ -912,6 +915,7 @@ module dn_resp #(
       .s_dup_valid           (dup_valid),
       .s_dup_qpn             (dup_qpn),
       .flight_room           (dup_room),
+      .m_dupdrop_valid       (m_dupdrop_valid),
       .s_update_mark         (update_mark),
       .s_rjdone_valid        (s_rjdone_valid),
       .s_rjdone_data         (s_rjdone_data),

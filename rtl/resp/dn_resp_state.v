@@ -31,6 +31,9 @@ module dn_resp_state (
     input  wire [`DN_QPN_W-1:0] s_dup_qpn,
     output wire                 flight_room,
 
+    // duplicate job dropped for want of a slot
+    output reg m_dupdrop_valid,
+
     // job handed to the builder, and QP error
     input wire                    s_rjdone_valid,
     // the ring index is known from the state
@@ -115,7 +118,6 @@ module dn_resp_state (
   wire                 find_valid;
   wire [`DN_QPN_W-1:0] find_index;
   wire                 job_room;
-  wire                 dup_room;
   wire [          2:0] job_count;
   wire [          2:0] ring_count;
   wire                 ring_space;
@@ -147,13 +149,13 @@ module dn_resp_state (
   wire run = init_done;
   wire drop_take = run & s_qperr_valid;
   assign done_take = run & ~s_qperr_valid & done_valid;
-  // An update that carries a duplicate job waits while the four duplicate
-  // slots are full, and only an issue frees a slot, so the issue takes the
-  // cycles of such an update instead of waiting behind it.
-  wire update_wait = s_update_valid & ~dup_room;
-  wire update_take = run & ~s_qperr_valid & ~done_valid & s_update_valid & dup_room;
-  wire issue_take = run & ~s_qperr_valid & ~done_valid & (~s_update_valid | update_wait) &
-                    find_valid & job_room;
+  // Updates never wait. Slots are freed only by issues, which wait for
+  // response staging, and staging may wait for a context pin held by a
+  // packet behind the commit stage. A duplicate job that finds the four
+  // slots full is therefore dropped unanswered, and the requester's timer
+  // sends the duplicate again.
+  wire update_take = run & ~s_qperr_valid & ~done_valid & s_update_valid;
+  wire issue_take = run & ~s_qperr_valid & ~done_valid & ~s_update_valid & find_valid & job_room;
   wire op_valid = drop_take | done_take | update_take | issue_take;
   wire [1:0] op = drop_take ? OP_DROP : done_take ? OP_DONE : update_take ? OP_UPDATE : OP_ISSUE;
   wire [`DN_QPN_W-1:0] op_qpn = drop_take ? s_qperr_data[`DN_QPERR_QPN] :
@@ -189,8 +191,16 @@ module dn_resp_state (
   end
 
   // a job is parked when its update is taken; stage 1 keeps or frees it
-  assign dup_room = ~s_update_job_valid | dup_free_found;
-  wire dup_park = update_take & s_update_job_valid;
+  wire dup_park = update_take & s_update_job_valid & dup_free_found;
+  wire dup_drop = update_take & s_update_job_valid & ~dup_free_found;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_dupdrop_valid <= 1'b0;
+    end else begin
+      m_dupdrop_valid <= dup_drop;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

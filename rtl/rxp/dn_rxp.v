@@ -96,7 +96,10 @@ module dn_rxp #(
     input wire                    s_rxdone_resp_valid,
     input wire [`DN_RX_PID_W-1:0] s_rxdone_resp_data,
     input wire                    s_rxdone_rel_valid,
-    input wire [`DN_RX_PID_W-1:0] s_rxdone_rel_data
+    input wire [`DN_RX_PID_W-1:0] s_rxdone_rel_data,
+
+    // duplicate READ or atomic dropped by the responder
+    input wire s_dupdrop_valid
 );
 
   // ==========================================================================
@@ -486,7 +489,7 @@ module dn_rxp #(
             window_drop & (drop_kind == DROP_QP), qp_drop_event, rsp_qp_drop_event
         );
       end else if (counter == `DN_CNT_RX_PARK_DROP) begin : g_park
-        assign sources[counter*3+:3] = slot_sources(refuse_event, full_event, 1'b0);
+        assign sources[counter*3+:3] = slot_sources(refuse_event, full_event, s_dupdrop_valid);
       end else if (counter == `DN_CNT_RX_DUP) begin : g_dup
         assign sources[counter*3+:3] = slot_sources(dup_event, 1'b0, 1'b0);
       end else if (counter == `DN_CNT_RX_SEQ_NAK) begin : g_seq

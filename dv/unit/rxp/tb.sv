@@ -135,7 +135,8 @@ module tb;
     .s_rxdone_resp_valid  (done_resp_valid),
     .s_rxdone_resp_data   (done_resp_data),
     .s_rxdone_rel_valid   (done_rel_valid),
-    .s_rxdone_rel_data    (done_rel_data)
+    .s_rxdone_rel_data    (done_rel_data),
+    .s_dupdrop_valid      (1'b0)
   );
 
   // ==========================================================================
