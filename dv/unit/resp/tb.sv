@@ -82,6 +82,7 @@ module tb;
   logic [   `DN_UNPIN_W-1:0] unpin_data;
   logic                      job_valid;
   logic                      job_ready;
+  logic                      dup_drop;
   logic [    `DN_RJOB_W-1:0] job_data;
   logic                      cpl_valid;
   logic                      cpl_ready;
@@ -166,7 +167,8 @@ module tb;
       .m_rsperr_data        (err_data),
       .m_rqnote_valid       (rqnote_valid),
       .m_rqnote_ready       (1'b1),
-      .m_rqnote_data        (rqnote_data)
+      .m_rqnote_data        (rqnote_data),
+      .m_dupdrop_valid      (dup_drop)
   );
 
   bind dn_resp dn_resp_chk u_chk (.*);
@@ -174,6 +176,12 @@ module tb;
   dn_rand rng;
   int     errors = 0;
   int     bp = 20;
+  bit     job_hold = 0;
+  int     dup_drops = 0;
+
+  always @(posedge clk) begin
+    if (!rst && dup_drop) dup_drops++;
+  end
 
   // line-rate runs use a fixed host latency and send a share of key checks
   // to the host
@@ -639,7 +647,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    job_ready    <= !rng.percent(bp);
+    job_ready    <= !job_hold && !rng.percent(bp);
     cpl_ready    <= !rng.percent(bp);
     rjdone_valid <= 0;
     if (rst) begin
@@ -1383,6 +1391,75 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Duplicates while response staging takes no job
+  // ==========================================================================
+  // With the job port held, the job queue and the four duplicate slots fill,
+  // and every later duplicate READ is dropped without an answer. Requests
+  // keep being taken and released meanwhile, and the parked duplicates are
+  // answered once the port is let go.
+  localparam int HELD_QPS = 12;
+  localparam int HELD_BASE = 80;
+
+  task automatic duplicates_held();
+    logic [`DN_RXPKT_W-1:0] p;
+    int pid;
+    int qpn;
+    int drops_before;
+    int dropped;
+    bit [63:0] va;
+    bit [23:0] msn[HELD_QPS];
+
+    // one READ on each QP, answered at once
+    for (int n = 0; n < HELD_QPS; n++) begin
+      qpn = HELD_BASE + n;
+      new_pid(pid, 80);
+      p = request_packet(pid, qpn, `DN_OP_READ_REQ, 24'hb00, 0);
+      p[`DN_RXPKT_RADDR] = 64'h2_6000_0000 + n * 4096;
+      p[`DN_RXPKT_RKEY] = read_rkey(qpn, 0);
+      p[`DN_RXPKT_DMALEN] = 1024;
+      p[`DN_RXPKT_RRE_INDEX] = 0;
+      offer(p, 1, `DN_RSPK_READ, 4'd0);
+      msn[n] = qp_msn[qpn] - 1;
+    end
+    for (int n = 0; n < HELD_QPS; n++) wait_jobs(HELD_BASE + n);
+
+    // a duplicate of each READ while no job leaves
+    job_hold = 1;
+    drops_before = dup_drops;
+    for (int n = 0; n < HELD_QPS; n++) begin
+      qpn = HELD_BASE + n;
+      va  = 64'h2_6000_0000 + n * 4096;
+      new_pid(pid, 80);
+      p = request_packet(pid, qpn, `DN_OP_READ_REQ, 24'hb00, 1);
+      p[`DN_RXPKT_RADDR] = va;
+      p[`DN_RXPKT_RKEY] = read_rkey(qpn, 0);
+      p[`DN_RXPKT_DMALEN] = 1024;
+      offer(p, 0, `DN_RSPK_READ, 4'd0);
+      expect_duplicate(qpn, `DN_RSPK_READ, 24'hb00, 0, msn[n], va, 1024, read_rkey(qpn, 0),
+                       64'd0);
+      repeat (100) @(posedge clk);
+    end
+
+    // the commit path still moves
+    write_message(HELD_BASE + HELD_QPS, 64'h1_9200_0000, 2000, 0, 0);
+    for (int i = 0; i < 20000 && released != sent_requests; i++) @(posedge clk);
+    if (released != sent_requests)
+      fail($sformatf("job port held: %0d of %0d packets released", released, sent_requests));
+
+    // Slots are freed only by issues, so the drops are the latest duplicates.
+    dropped = dup_drops - drops_before;
+    if (dropped == 0 || dropped > HELD_QPS - 4)
+      fail($sformatf("job port held: %0d of %0d duplicates dropped", dropped, HELD_QPS));
+    for (int n = HELD_QPS - dropped; n < HELD_QPS; n++) begin
+      expected_jobs[HELD_BASE+n].delete();
+    end
+    $display("job port held: %0d of %0d duplicate READs dropped", dropped, HELD_QPS);
+
+    job_hold = 0;
+    for (int n = 0; n <= HELD_QPS; n++) wait_jobs(HELD_BASE + n);
+  endtask
+
+  // ==========================================================================
   // Duplicates answered from the ring
   // ==========================================================================
   // A duplicate READ in the middle of its entry is answered from its PSN to
@@ -1483,6 +1560,8 @@ module tb;
     end
     wait_jobs(58);
     done_delay = 0;
+
+    duplicates_held();
 
 `ifndef DN_NO_ATOMIC
     // fetch and add, then its duplicate, then a compare and swap
