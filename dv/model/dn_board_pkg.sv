@@ -783,8 +783,9 @@ package dn_board_pkg;
     // pending, and one up to it may have been on its way already.
     //
     // On a lossy link a duplicate may also find the receive port without
-    // room and be dropped at once (specification, section 10.4), and the
-    // responder then never takes it. Such an ACK ends the expectation of the
+    // room and be dropped at once (specification, section 10.4), or find
+    // the responder's duplicate slots full and be dropped there (rule R15),
+    // and it is then never answered. Such an ACK ends the expectation of the
     // duplicate's answer instead. The drop must show in RX_PARK_DROP, and an
     // answer that still comes before another copy of the request is
     // delivered was held past the ACK after all.
@@ -957,6 +958,13 @@ package dn_board_pkg;
       return engines[0].idle() && engines[1].idle() && early_side.size() == 0;
     endfunction
 
+    // answers left to duplicates at the end count as dropped duplicates
+    function void give_up_answers();
+      for (int side = 0; side < 2; side++) begin
+        duplicates_dropped[side] += engines[side].give_up_answers();
+      end
+    endfunction
+
     function string busy_reason();
       if (early_side.size() != 0) begin
         return $sformatf("%0d receive CQEs seen ahead of the ACKs for their data",
@@ -978,7 +986,7 @@ package dn_board_pkg;
         if (lossy) begin
           $display("board %s: %0d resent requests and %0d NAKs checked", side_name[side],
                    resends_checked[side], naks_checked[side]);
-          $display("board %s: %0d duplicate READs and atomics taken as dropped for room",
+          $display("board %s: %0d duplicate READs and atomics taken as dropped",
                    side_name[side], duplicates_dropped[side]);
         end else begin
           $display("board %s: %0d RNR NAKs of rule R22 and %0d resent requests checked",

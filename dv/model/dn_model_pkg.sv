@@ -2427,13 +2427,57 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Quiescence
     // ------------------------------------------------------------------------
+    // On a lossy link the responder may drop a duplicate READ or atomic
+    // that finds its duplicate slots full (specification, rule R15). An
+    // answer still expected only for duplicates does not keep the engine
+    // busy, because a requester that needs it keeps its WQE pending and
+    // resends.
+    function bit answers_only(dn_model_qp qp);
+      dn_model_answer answer;
+      if (!lossy) begin
+        return 1'b0;
+      end
+      foreach (qp.expected_responses[i]) begin
+        if (!$cast(answer, qp.expected_responses[i])) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function bit responses_due(dn_model_qp qp);
+      return qp.expected_responses.size() != 0 && !answers_only(qp);
+    endfunction
+
+    // Gives up the answers left to duplicates once traffic has ended, and
+    // returns how many duplicates they answered
+    function int unsigned give_up_answers();
+      int unsigned given_up;
+      given_up = 0;
+      foreach (qps[q]) begin
+        if (qps[q].expected_responses.size() == 0 || !answers_only(qps[q])) begin
+          continue;
+        end
+        foreach (qps[q].expected_responses[i]) begin
+          qps[q].dropped_duplicate[int'(qps[q].expected_responses[i].psn)] = 1'b1;
+          if (qps[q].expected_responses[i].opcode inside {OP_ATOMIC_ACKNOWLEDGE,
+                                                          OP_READ_RESPONSE_FIRST,
+                                                          OP_READ_RESPONSE_ONLY}) begin
+            given_up++;
+          end
+        end
+        qps[q].expected_responses.delete();
+      end
+      return given_up;
+    endfunction
+
     function bit idle();
       foreach (qps[q]) begin
         if (qps[q].abandoned) begin
           continue;
         end
         if (qps[q].sq_built != qps[q].sq_doorbell || qps[q].pending.size() != 0 ||
-            qps[q].expected_requests.size() != 0 || qps[q].expected_responses.size() != 0 ||
+            qps[q].expected_requests.size() != 0 || responses_due(qps[q]) ||
             qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0 ||
             qps[q].rewind_due || qps[q].resending || qps[q].refused) begin
           return 1'b0;
@@ -2473,7 +2517,7 @@ package dn_model_pkg;
                            qps[q].expected_requests.size(),
                            qps[q].expected_requests[0].describe());
         end
-        if (qps[q].expected_responses.size() != 0) begin
+        if (responses_due(qps[q])) begin
           return $sformatf("QP %0d: %0d response frames not seen, next %s", q,
                            qps[q].expected_responses.size(),
                            qps[q].expected_responses[0].describe());

@@ -1523,7 +1523,8 @@ module dn_harness
     $display("%s: RNR NAKs sent A=%0d B=%0d, of rule R22 in the model A=%0d B=%0d", test_name,
              naks[0], naks[1], board.engines[0].refusals(), board.engines[1].refusals());
     if (board.lossy) begin
-      // a duplicate whose answer the model gave up for a drop at the port
+      // a duplicate whose answer the model gave up, dropped for room at the
+      // port or for a full set of duplicate slots in the responder
       for (int side = 0; side < 2; side++) begin
         if (board.duplicates_dropped[side] > drops[side]) begin
           fail($sformatf("%s left %0d duplicates unanswered, but its counter shows %0d requests dropped for room",
@@ -1560,6 +1561,9 @@ module dn_harness
     drain_cqs();
     if (!board.idle()) begin
       $error("%s: work left at the end: %s", test_name, board.busy_reason());
+    end
+    if (board.lossy) begin
+      board.give_up_answers();
     end
     check_refusals(board.idle());
     differ = a.compare_memory() + b.compare_memory() + a.check_connections() +
