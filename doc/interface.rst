@@ -372,7 +372,8 @@ Index  Name                       Counts
 3      ``RX_MAC_DROP``            Frames dropped for a MAC error
 4      ``RX_NONROCE_DROP``        Frames dropped as not RoCEv2 on UDP port 4791
 5      ``RX_QP_DROP``             Frames dropped for a QP not in RTR or RTS
-6      ``RX_PARK_DROP``           Requests dropped for lack of RX room
+6      ``RX_PARK_DROP``           Requests dropped for lack of RX room or of a
+                                  duplicate answer slot (rule R15)
 7      ``RX_DUP``                 Duplicate requests answered again
 8      ``RX_SEQ_NAK``             Sequence-error NAKs sent
 9      ``RNR_NAK_SENT``           RNR NAKs sent
@@ -799,7 +800,8 @@ The responder classifies each request against ``EPSN``. A request with the
 expected PSN is new and is executed. A request with a PSN up to 2^23 behind
 ``EPSN`` is a duplicate: a SEND or WRITE is acknowledged again and not placed
 again, a READ is answered again from its ring entry, and an atomic is answered
-with its stored original value. A request ahead of ``EPSN`` is out of sequence:
+with its stored original value (rule R15 gives the one case in which a
+duplicate READ or atomic is dropped instead). A request ahead of ``EPSN`` is out of sequence:
 the first one sends a sequence-error NAK carrying ``EPSN``, and it and every
 later one is dropped until the expected PSN arrives.
 
@@ -964,7 +966,11 @@ R15. A duplicate SEND or WRITE is answered with an ACK unless a NAK is
 pending. A duplicate READ or atomic is answered from the ring entry holding
 its PSN, from that PSN to the end of the entry. A duplicate that matches no
 entry (the entry was reused) is dropped silently, since R10 guarantees that
-the requester has already retired it.
+the requester has already retired it. A duplicate READ or atomic that arrives
+while four duplicate answers of the engine still wait for response staging is
+dropped without an answer and counted in ``RX_PARK_DROP``. The requester's
+retransmit timer sends it again, and an ACK or NAK of its QP is not held for
+it (R14).
 
 R22. A new request that is refused for RX room (section 10.4) is dropped
 before any state change. Every such drop at the expected PSN sends an RNR NAK
@@ -982,8 +988,8 @@ needs the buffer to stay full of other QPs' requests at each of that many
 resends, and ``RNR_RETRY`` of 7 rules it out. Recovery by the retransmit timer
 would instead spend transport retries, whose count has no unlimited value. Two
 copies of the expected PSN refused within one RNR delay each draw a NAK, and
-the requester ignores one that reaches it while it is paused (R7). A duplicate
-is always answered, also when it is refused.
+the requester ignores one that reaches it while it is paused (R7). A refused
+duplicate is answered as if it had been stored (R15).
 
 9. Errors
 =========
@@ -1005,6 +1011,8 @@ QP not created or not in RTR, RTS                 Dropped, ``RX_QP_DROP``
 Request without RX room                           Dropped, ``RX_PARK_DROP``, RNR NAK (rule R22)
 Request out of sequence                           First one NAK PSN sequence error, all dropped
 Duplicate request                                 Answered again, ``RX_DUP``
+Duplicate READ or atomic while four duplicate     Dropped, ``RX_DUP`` and ``RX_PARK_DROP``
+answers wait                                      (rule R15)
 Receive queue empty                               RNR NAK, ``EPSN`` unchanged
 Invalid opcode or opcode order, WRITE or READ     NAK invalid request, QP to ERROR, CQE 7 on
 longer than 2^31                                  the receive WQE if one was taken

@@ -102,24 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        has none (seeds 1 and 2). The whole-WQE check covers only the first
        page's translation (Whole-WQE check over the first page's
        translation only, below).
-   * - Transport retries exhausted with contexts thrashing on a lossy link
-     - ``top_ctx_thrash_lossy-3``
-     - ``goes back to PSN``,
-       ``CQE differs in status``,
-       ``is not expected``,
-       ``not quiet after``,
-       ``work left at the end``,
-       ``mismatches``
-     - 24 QP pairs in one context set, with host writes answered after up
-       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
-       that drops, reorders and corrupts 1% of frames each way. In seed 3
-       A's QP 4869 and B's QP 521 complete a WQE with status 10 (transport
-       retry exceeded) and flush the rest, where the model expects success,
-       and a requester goes back to PSN 4e551f after a NAK named 4e5524.
-       The receive paths dropped 1,080 (A) and 1,021 (B) requests at once
-       for want of a refusal cell. Seeds 1, 2 and 4 pass. The cause was not
-       located in this run. The circular wait of duplicate jobs behind
-       response staging (section 2) gave the same signs on earlier seeds.
    * - Cached READ responses beside SENDs placed after 108 cycles
      - ``top_read_cached_sweep-3``
      - ``over the bound of 108``,
@@ -205,20 +187,6 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - Duplicate jobs behind response staging
-     - The responder's state keeps four duplicate READ or atomic jobs and
-       eight duplicates in flight, and the park list stops the commit stage
-       while both are full. Duplicate jobs and ACKs go through a job queue of
-       four to the scheduler's one response staging engine, which also takes
-       the ring answers. When that engine waits for a short pin of a crowded
-       context set whose entries are held by packets parked behind the commit
-       stage, and the job queue is full, the commit stage and the responses
-       parked behind it wait until a QP error frees the duplicate jobs. A
-       response then waits at the receive port far beyond the bound of
-       specification, section 10.4, and QPs whose answers wait behind it can
-       exhaust their transport retries. A full ring answer queue does not
-       hold back duplicate jobs and ACKs (microarchitecture, section 11), and
-       no test fills the job queue itself.
    * - Short pins of a crowded context set have no turn
      - A short pin that finds the four ways of its set and all 16 overflow
        entries pinned, reserved or kept is answered ``RETRY`` and does not
@@ -228,7 +196,12 @@ The faults and gaps known in the design are listed in the following table.
        long pins hold overflow entries), one QP's receive packets or staged
        responses can wait for as long as the others stream. With 16 QPs of
        each engine in one set every short pin finds an entry
-       (``top_isolation_across_one_set``).
+       (``top_isolation_across_one_set``). With 24 (``top_ctx_thrash_lossy``,
+       seed 3) the responder's job queue and its four duplicate slots stayed
+       full for up to 4,793 cycles on A and 2,907 on B while response
+       staging waited for its pins, and 25 and 11 duplicate READs or atomics
+       were dropped unanswered (specification, rule R15). Every WQE still
+       completed as the model expects.
    * - Refetch notices wait for one of 16 entries
      - The hold queue keeps 16 entries for refetch notices beside its one
        for each WQE slot. When 16 notices are queued, as when more than 16

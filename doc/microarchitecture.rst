@@ -170,6 +170,9 @@ Channel             Form       From        To              Payload              
 ``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error without a CQE of a QP
                                                                                    already in ERROR, after every earlier
                                                                                    ``qperr`` notice
+``dupdrop``         Notice     resp        rxp             None                    Duplicate READ or atomic dropped for a
+                                                                                   full set of duplicate slots, counted in
+                                                                                   ``RX_PARK_DROP``
 ``dmaerr``          Stream     dma         cqe             ``DN_DMAERR``           Error response on a transfer, with its
                                                                                    owner (a QP, its client, or fatal)
 ``prd_room``        Level      dma         sched           9 bits, one per class   Class's payload read queue has room
@@ -1067,9 +1070,15 @@ the QPs with work. An issue answers a QP's duplicate jobs first, then its ring
 entries, then its ACK. Duplicate jobs and ACKs go to a job queue of four, and
 ring entries to a ring queue of four, whose entries are read and turned into
 READ responses or atomic acknowledgements one at a time. Updates from the
-release stage take the state before issues, except an update that carries a
-duplicate job while the four duplicate slots are full. That update waits, and
-issues, which free the slots, take its cycles. An issue needs room in the job
+release stage take the state before issues and never wait. An update whose
+duplicate job finds the four duplicate slots full drops the job, sends no
+answer and counts the request in ``RX_PARK_DROP`` (specification, rule R15).
+The slots are freed only by issues, and an issue waits for room in the job
+queue, which response staging empties. Staging can wait for a short pin of a
+crowded context set whose entries are held by packets parked behind the
+commit stage. The intake in turn stops the commit stage while all eight
+duplicates in flight wait for their updates, so an update that waited for a
+slot would close that loop. An issue needs room in the job
 queue only. A QP whose next answer is a ring entry while the ring queue is
 full keeps its state and is found again on the next pass of the bitmap, so
 duplicate jobs and ACKs of other QPs never wait behind ring answers that wait
