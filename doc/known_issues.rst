@@ -229,20 +229,6 @@ The faults and gaps known in the design are listed in the following table.
        staging reads after each context load, so the first packet after a load
        is sent whatever the token count. Its bytes are charged, so the long-run
        rate is kept.
-   * - Duplicate jobs behind response staging
-     - The responder's state keeps four duplicate READ or atomic jobs and
-       eight duplicates in flight, and the park list stops the commit stage
-       while both are full. Duplicate jobs and ACKs go through a job queue of
-       four to the scheduler's one response staging engine, which also takes
-       the ring answers. When that engine waits for a short pin of a crowded
-       context set whose entries are held by packets parked behind the commit
-       stage, and the job queue is full, the commit stage and the responses
-       parked behind it wait until a QP error frees the duplicate jobs. A
-       response then waits at the receive port far beyond the bound of
-       specification, section 10.4, and QPs whose answers wait behind it can
-       exhaust their transport retries. A full ring answer queue does not
-       hold back duplicate jobs and ACKs (microarchitecture, section 11), and
-       no test fills the job queue itself.
    * - Short pins of a crowded context set have no turn
      - A short pin that finds the four ways of its set and all 16 overflow
        entries pinned, reserved or kept is answered ``RETRY`` and does not
@@ -256,6 +242,9 @@ The faults and gaps known in the design are listed in the following table.
        every refusal cell is in use, dropped at once, which their requesters
        recover from through a sequence NAK. With 16 QPs of each engine in one
        set every short pin finds an entry (``top_isolation_across_one_set``).
+       While response staging waits for such a pin, the responder's four
+       duplicate slots can fill, and further duplicate READs or atomics are
+       then dropped unanswered (specification, rule R15).
    * - Refetch notices wait for one of 16 entries
      - The hold queue keeps 16 entries for refetch notices beside its one
        for each WQE slot. When 16 notices are queued, as when more than 16
