@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_resp_beats #(
-    parameter TAG_W = 4
+    parameter TAG_W        = 4,
+    parameter WHOLE_BURSTS = 0
 ) (
     input wire clk,
     input wire rst,
@@ -162,6 +163,7 @@ module dn_resp_beats #(
 
   wire                  row_valid;
   wire [`DN_DATA_W-1:0] row_data;
+  wire [           3:0] rows_queued;
 
   dn_fifo #(
       .WIDTH(`DN_DATA_W),
@@ -180,11 +182,7 @@ module dn_resp_beats #(
       .m_valid(row_valid),
       .m_ready(row_pop),
       .m_data (row_data),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .count  (rows_queued)
   );
 
   // ==========================================================================
@@ -287,7 +285,42 @@ module dn_resp_beats #(
     beat_data[`DN_WRBEAT_LAST]  = burst_first ? (burst_beats == 3'd1) : (burst_left_reg == 3'd1);
   end
 
-  assign m_beat_valid = beat_ready_inputs;
+  // Whole bursts
+  // With WHOLE_BURSTS set, a burst starts only once its rows are queued, one
+  // a beat to the 512-byte boundary, one more for a shift and one less for a
+  // held row. A started burst holds the host write channel, and a row it had
+  // still to read could lose the RX buffer read port to reliability, whose
+  // writes then waited behind the gap. A row reaches the head of the queue
+  // three cycles after it arrives, so at least three rows are asked for, or
+  // the rest of the piece with every row that old.
+  reg  [6:0] rows_left_reg;
+  reg  [1:0] rows_arrived_reg;
+  wire [6:0] shape_first_row = shape_window[7] ? 7'd0 : shape_window[6:0];
+  wire [3:0] rows_settled = rows_queued - {3'd0, rows_arrived_reg[0]} -
+                            {3'd0, rows_arrived_reg[1]};
+  wire [3:0] burst_rows = {1'b0, to_boundary} + {3'd0, high_needed} - {3'd0, low_valid_reg};
+  wire [3:0] flow_rows = 4'd3 + {3'd0, high_needed} - {3'd0, low_valid_reg};
+  wire       rows_at_hand = ((rows_queued >= burst_rows) & (rows_queued >= flow_rows)) |
+                            ({3'd0, rows_settled} >= rows_left_reg);
+  wire       burst_open = ~burst_first | rows_at_hand | (WHOLE_BURSTS == 0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rows_arrived_reg <= 2'd0;
+    end else begin
+      rows_arrived_reg <= {rows_arrived_reg[0], s_rxrd_resp_rsp_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (shape_take) begin
+      rows_left_reg <= {1'b0, shape_last_row} - shape_first_row + 7'd1;
+    end else begin
+      rows_left_reg <= rows_left_reg - {6'd0, row_pop};
+    end
+  end
+
+  assign m_beat_valid = beat_ready_inputs & burst_open;
   assign m_beat_tag   = tag_reg;
   assign m_beat_data  = beat_data;
 
