@@ -66,6 +66,21 @@ module dn_resp_chk (
                                 dn_resp.u_cut.m_cpl_data))
   else $error("cut WQE's flush completion changed before it was taken");
 
+  // A placement burst holds the host write channel from its first beat, so
+  // its later beats must follow in every cycle
+  logic burst_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      burst_open <= 1'b0;
+    end else if (m_rspwr_valid && m_rspwr_ready) begin
+      burst_open <= !m_rspwr_data[`DN_WRBEAT_LAST];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) burst_open |-> m_rspwr_valid)
+  else $error("placement burst left a cycle without a beat");
+
   // nothing is offered while in reset
   assert property (@(posedge clk) rst |-> !m_rspwr_valid && !m_rjob_valid && !m_rcpl_valid &&
                                           !m_rsperr_valid && !m_rsprd_valid && !m_pkey_valid)
