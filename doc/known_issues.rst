@@ -120,19 +120,6 @@ is kept true: a listed test that passes fails ``make test``.
        for want of a refusal cell. Seeds 1, 2 and 4 pass. The cause was not
        located in this run. The circular wait of duplicate jobs behind
        response staging (section 2) gave the same signs on earlier seeds.
-   * - Cached READ responses beside SENDs placed after 108 cycles
-     - ``top_read_cached_sweep-3``
-     - ``over the bound of 108``,
-       ``top_read_cached_sweep: 0 mismatches``
-     - Three QPs of A read 4,096-byte responses with their context, lkey
-       and translations cached while a fourth receives 16 to 64 KB SENDs
-       through cold receive WQEs (seed 3). Of 35 responses, 2 are placed
-       109 and 112 cycles after their first beat, against 108
-       (specification, section 10.4), and the median is 96. The responder's
-       placement of the SENDs shares the host write channel, and a response
-       waits for the rest of a responder write burst (microarchitecture,
-       section 10.3). Seeds 1, 2 and 4 place every response within 97, 64
-       and 49 cycles, and ``top_read_cached_wait`` within 103 and 65.
 
 2. Open cases
 =============
