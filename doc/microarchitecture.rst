@@ -197,8 +197,9 @@ A READ response is placed within a bound counted from its first beat, while
 the responder's bound has slack, and reliability writes no faster than its
 responses arrive. A 64-byte CQE takes a whole beat, and the completion engine
 can queue its writes. A burst keeps the write path from its first beat to its
-last, so reliability can still wait for the rest of a responder burst whose
-beats are spaced out.
+last, so reliability can still wait for the rest of a responder burst. The
+responder offers a burst's first beat only once the rows of all its beats are
+queued (section 11), which keeps that wait to at most three cycles.
 
 Each class (the eight request classes and the response class) has its own
 payload read queue of four requests in the DMA engine. ``prd_room`` carries
@@ -830,6 +831,9 @@ Write beats                             32        4,096 bytes in beats of 128 by
                                                   cycle
 Release                                 2         From the last write beat, in
                                                   ``top_read_cached_wait``
+Rest of a responder write burst         3         Three beats of a four-beat burst, whose
+                                                  rows are all queued before its first
+                                                  beat (section 11)
 Key fill, then translation fill         2H + 16   Two host reads in turn, each installed in
                                                   one cycle and replayed in seven
 Check retried for want of a miss        2H + 16   The shared miss entry it waits for is freed
@@ -837,8 +841,9 @@ entry                                             once its own two fills land
 ======================================  ========  ============================================
 
 A 4,096-byte response whose lkey and translation are cached is therefore
-released within 98 cycles of its first beat, against the bound of 108 cycles
-of the specification, section 10.4. At a 400-cycle host it is released within
+released within 98 cycles of its first beat when it meets no responder write,
+and within 101 when it does, against the bound of 108 cycles of the
+specification, section 10.4. At a 400-cycle host it is released within
 914 cycles when both must be loaded, and within 1,730 cycles when its check is
 also retried. A 64-byte response has one frame beat and one write beat and
 reaches the event stage 13 cycles after its beat, so its cached figure is 41
@@ -852,11 +857,34 @@ cycles of the event stage's take, with lkey answers after 3 to 14 cycles in
 any order, and in ``top_read64_burst`` (a 60-cycle host) the longest wait from
 the event stage to the release is 27 cycles. A response that meets the
 responder's host writes waits for the rest of a responder burst (section 3),
-and its row reads go ahead of the responder's. In ``top_read_cached_sweep``,
-4,096-byte responses beside a QP that receives 16 to 64 KB SENDs, whose
-frames stretch the responses' frames at the receive port, are placed within
-112 cycles of their first beat (seed 3, two of 35 over the bound), and within
-97 cycles with READs alone (seed 1).
+and its row reads go ahead of the responder's.
+
+The responses of ``top_read_cached_sweep`` are timed from their first beat at
+the receive port to their last write beat. Its results are listed in the
+following table.
+
+=========================================  ======  ===========  ================
+Load                                       Seed    Responses    Longest (median)
+=========================================  ======  ===========  ================
+Four QPs, PMTU 4,096, READs alone          1       47           99 (93)
+One QP, PMTU 2,048, READs alone            2       12           64 (63)
+Three QPs, PMTU 4,096, beside a QP that    3       35           98 (96)
+receives 16 to 64 KB SENDs through cold
+receive WQEs
+Two QPs, PMTU 1,024, beside the SENDs      4       27           49 (48)
+One to four QPs, PMTU 1,024 to 4,096,      5-16    12 to 50     98
+READs alone
+=========================================  ======  ===========  ================
+
+In seed 3, reliability's write beats waited for the rest of a responder burst
+in 2 cycles of the run. The test reports the slowest response (QP 302, PSN
+002732) with its last frame beat 34 cycles after its first, its first write
+beat at 67 and its last at 98. The receive port held ``tready`` low twice
+within that frame, for row writes that met a row read of their bank, and
+the rest follows the terms above: 7 cycles to the event stage, 16 to the
+pick and 9 to the first write beat, which met no responder burst.
+``top_read_cached_wait`` places its responses within 97 and 65 cycles
+(seeds 1 and 2).
 
 10.4 Rates
 ----------
@@ -960,6 +988,17 @@ the piece's RX buffer rows, and the second stage shifts them into write beats.
 The rows of the next piece are read while the beats of the current one are
 sent, so the engine sends one beat a cycle across pieces, and a lane may
 release its request the cycle after the last beat of its last piece is taken.
+A burst is started only once the rows of all its beats are in the row queue:
+one for each beat up to the next 512-byte boundary, one more when the piece's
+bytes are shifted across rows, and one less when a row is already held. At
+least three rows are asked for, with the same adjustments, because a row
+reaches the head of the queue three cycles after it arrives, or else every
+row left in the piece, each queued at least that long. Reliability's row
+reads go ahead of the responder's, so a burst that started with rows still
+unread would hold the host write channel while those reads waited. Without this rule, the READ
+responses of ``top_read_cached_sweep`` (seed 3) waited up to 11 cycles in a
+row behind such bursts, and two of 35 were placed 109 and 112 cycles after
+their first beat.
 
 Atomics are numbered in commit order when they enter the park list. An atomic
 that has its address waits for every older atomic whose key check is still
