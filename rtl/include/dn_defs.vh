@@ -725,7 +725,7 @@
 `define DN_WRNUM_W              16
 
 // key lookup request and response
-`define DN_KREQ_W               176
+`define DN_KREQ_W               183
 `define DN_KREQ_KEY             31:0
 `define DN_KREQ_VA              95:32
 `define DN_KREQ_LEN             127:96
@@ -733,6 +733,8 @@
 `define DN_KREQ_PD              147:132
 `define DN_KREQ_TAG             163:148
 `define DN_KREQ_REMOTE          164
+`define DN_KREQ_LINE_CHECK      165
+`define DN_KREQ_STEP            182:166
 `define DN_KRSP_W               105
 `define DN_KRSP_STATUS          2:0
 `define DN_KRSP_PA              66:3

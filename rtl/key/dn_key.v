@@ -141,6 +141,7 @@ module dn_key (
   wire [`DN_MPT_W-1:0] fwd_mpt_data;
   wire [EW-1:0] fwd_mtt_index;
   wire [63:0] fwd_mtt_data;
+  wire [15:0] fwd_mtt_valid;
   wire miss_room;
   wire miss_room_shared;
   wire [COUNT_W-1:0] miss_shared_free;
@@ -404,6 +405,8 @@ module dn_key (
   wire [         31:0] d_length_high;
   wire [         32:0] d_remaining_low;
   wire [         31:0] d_entry;
+  wire [         31:0] d_first;
+  wire [         31:0] d_last;
   wire                 d_page_2m;
 
   dn_key_region #(
@@ -425,6 +428,8 @@ module dn_key (
       .d_length_high  (d_length_high),
       .d_remaining_low(d_remaining_low),
       .d_entry        (d_entry),
+      .d_first        (d_first),
+      .d_last         (d_last),
       .d_page_2m      (d_page_2m)
   );
 
@@ -441,6 +446,8 @@ module dn_key (
   reg [31:0] e_remaining_low_reg;
   reg e_remaining_borrow_reg;
   reg [31:0] e_entry_reg;
+  reg [31:0] e_first_reg;
+  reg [31:0] e_last_reg;
   reg e_page_2m_reg;
 
   always @(posedge clk) begin
@@ -462,6 +469,8 @@ module dn_key (
       e_remaining_low_reg    <= d_remaining_low[31:0];
       e_remaining_borrow_reg <= d_remaining_low[32];
       e_entry_reg            <= d_entry;
+      e_first_reg            <= d_first;
+      e_last_reg             <= d_last;
       e_page_2m_reg          <= d_page_2m;
     end
   end
@@ -471,6 +480,18 @@ module dn_key (
   wire [63:0] e_remaining = {e_remaining_high[31:0], e_remaining_low_reg};
   wire e_outside = e_below_reg | e_remaining_high[32];
 
+  // entries of the read line that the request covers
+  wire [3:0] e_low = (e_first_reg[31:4] == e_entry_reg[31:4]) ? e_first_reg[3:0] : 4'd0;
+  wire [3:0] e_high = (e_last_reg[31:4] == e_entry_reg[31:4]) ? e_last_reg[3:0] : 4'd15;
+  reg [15:0] e_cover;
+  integer e_word;
+
+  always @* begin
+    for (e_word = 0; e_word < 16; e_word = e_word + 1) begin
+      e_cover[e_word] = (e_word[3:0] >= e_low) && (e_word[3:0] <= e_high);
+    end
+  end
+
   wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
                 ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
@@ -478,6 +499,7 @@ module dn_key (
   // line share its copy. An invalidate clears the lines of the key's range,
   // or every line when the key's entry is not cached.
   wire [63:0] line_word;
+  wire [15:0] line_valid_bits;
   wire line_hit;
 
   dn_key_lines #(
@@ -490,6 +512,7 @@ module dn_key (
       .read_word    (e_entry_reg[3:0]),
       .read_hit     (line_hit),
       .read_data    (line_word),
+      .read_valid_bits(line_valid_bits),
       .install_valid(mtt_install_valid),
       .install_line (mtt_install_line),
       .install_data (mtt_install_data),
@@ -511,6 +534,7 @@ module dn_key (
   reg             f_outside_reg;
   reg [     63:0] f_remaining_reg;
   reg [     31:0] f_entry_reg;
+  reg [     15:0] f_cover_reg;
   reg             f_page_2m_reg;
 
   always @(posedge clk) begin
@@ -528,6 +552,7 @@ module dn_key (
     f_outside_reg   <= e_outside;
     f_remaining_reg <= e_remaining;
     f_entry_reg     <= e_entry_reg;
+    f_cover_reg     <= e_cover;
     f_page_2m_reg   <= e_page_2m_reg;
   end
 
@@ -541,6 +566,8 @@ module dn_key (
   assign fwd_mtt_index = f_ctl_reg[CTL_INDEX+:EW];
 
   wire [63:0] f_word = f_ctl_reg[CTL_HAS_MTT] ? fwd_mtt_data : line_word;
+  wire [15:0] f_valid_bits = f_ctl_reg[CTL_HAS_MTT] ? fwd_mtt_valid : line_valid_bits;
+  wire f_all_valid = &(f_valid_bits | ~f_cover_reg);
   wire [63:0] f_length = {32'd0, f_ctl_reg[`DN_KREQ_LEN]};
   wire f_outside = f_outside_reg | (f_length > f_remaining_reg);
 
@@ -558,6 +585,7 @@ module dn_key (
   reg [2:0] g_status_reg;
   reg g_outside_reg;
   reg g_line_hit_reg;
+  reg g_all_valid_reg;
   // the page offset bits of a translation entry are flags
   /* verilator lint_off UNUSEDSIGNAL */
   reg [63:0] g_word_reg;
@@ -584,6 +612,7 @@ module dn_key (
     g_status_reg   <= f_status_reg;
     g_outside_reg  <= f_outside;
     g_line_hit_reg <= f_line_hit;
+    g_all_valid_reg <= f_all_valid;
     g_word_reg     <= f_word;
     g_entry_reg    <= f_entry_reg;
     g_page_2m_reg  <= f_page_2m_reg;
@@ -636,7 +665,7 @@ module dn_key (
       end else if (!g_line_hit_reg) begin
         g_miss     = 1'b1;
         g_miss_mtt = 1'b1;
-      end else if (!g_word_reg[`DN_MTT_VALID]) begin
+      end else if (!g_all_valid_reg) begin
         if (g_ctl_reg[CTL_HAS_MTT] && g_ctl_reg[CTL_OWN]) begin
           g_respond = 1'b1;
           g_status  = `DN_KS_BAD_KEY;
@@ -758,6 +787,7 @@ module dn_key (
       .fwd_mpt_data     (fwd_mpt_data),
       .fwd_mtt_index    (fwd_mtt_index),
       .fwd_mtt_data     (fwd_mtt_data),
+      .fwd_mtt_valid    (fwd_mtt_valid),
       .miss_room        (miss_room),
       .miss_room_shared (miss_room_shared),
       .shared_free      (miss_shared_free),

@@ -16,6 +16,7 @@ module dn_key_lines #(
     input  wire [               3:0] read_word,
     output wire                      read_hit,
     output wire [              63:0] read_data,
+    output wire [              15:0] read_valid_bits,
 
     // fill install, its way chosen here and written in the next cycle, in
     // which the caller holds its reads
@@ -262,6 +263,7 @@ module dn_key_lines #(
   reg  [WAYS*TAG_W-1:0] read_ways_tag_reg;
   wire [      WAYS-1:0] way_hit;
   wire [   WAYS*64-1:0] way_word;
+  wire [   WAYS*16-1:0] way_valid_bits;
   wire [`DN_DATA_W-1:0] way_rdata           [0:WAYS-1];
 
   always @(posedge clk) begin
@@ -283,11 +285,16 @@ module dn_key_lines #(
   end
 
   genvar g;
+  genvar entry;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : g_way
       assign way_hit[g] = read_valid_reg & read_ways_valid_reg[g] &
           (read_ways_tag_reg[g*TAG_W+:TAG_W] == read_tag_reg);
       assign way_word[g*64+:64] = way_rdata[g][read_word_reg*64+:64];
+
+      for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
+        assign way_valid_bits[g*16+entry] = way_rdata[g][entry*64+`DN_MTT_VALID];
+      end
 
       dn_ram_sp #(
           .DEPTH(SETS),
@@ -305,22 +312,26 @@ module dn_key_lines #(
 
   // one way at most holds a line
   reg     [     63:0] hit_word;
+  reg     [     15:0] hit_valid_bits;
   reg     [WAY_W-1:0] hit_way;
   integer             hit_index;
 
   always @* begin
-    hit_word = 64'd0;
-    hit_way  = {WAY_W{1'b0}};
+    hit_word       = 64'd0;
+    hit_valid_bits = 16'd0;
+    hit_way        = {WAY_W{1'b0}};
     for (hit_index = 0; hit_index < WAYS; hit_index = hit_index + 1) begin
       if (way_hit[hit_index]) begin
-        hit_word = hit_word | way_word[hit_index*64+:64];
-        hit_way  = hit_way | hit_index[WAY_W-1:0];
+        hit_word       = hit_word | way_word[hit_index*64+:64];
+        hit_valid_bits = hit_valid_bits | way_valid_bits[hit_index*16+:16];
+        hit_way        = hit_way | hit_index[WAY_W-1:0];
       end
     end
   end
 
-  assign read_hit  = |way_hit;
-  assign read_data = hit_word;
+  assign read_hit        = |way_hit;
+  assign read_data       = hit_word;
+  assign read_valid_bits = hit_valid_bits;
 
   always @(posedge clk) begin
     if (rst) begin

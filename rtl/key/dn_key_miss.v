@@ -27,6 +27,7 @@ module dn_key_miss #(
     output wire [     `DN_MPT_W-1:0] fwd_mpt_data,
     input  wire [clog2(ENTRIES)-1:0] fwd_mtt_index,
     output wire [              63:0] fwd_mtt_data,
+    output wire [              15:0] fwd_mtt_valid,
 
     // miss from the last stage, a new request or a replay that missed again
     output wire                         miss_room,
@@ -118,6 +119,7 @@ module dn_key_miss #(
   reg [ID_W-1:0] id_reg[0:DEPTH-1];
   reg [`DN_MPT_W-1:0] mpt_data_reg[0:DEPTH-1];
   reg [63:0] mtt_data_reg[0:DEPTH-1];
+  reg [15:0] mtt_valid_reg[0:DEPTH-1];
 
   // ==========================================================================
   // Fill decode
@@ -133,6 +135,14 @@ module dn_key_miss #(
   // every waiter on a key fill wants the same entry, so the issuer's word serves all
   wire [1:0] fill_mpt_word = word_reg[fill_index][1:0];
   wire [`DN_MPT_W-1:0] fill_mpt = fill_beat[fill_mpt_word*`DN_MPT_W+:`DN_MPT_W];
+  reg [15:0] fill_valid_bits;
+  integer entry;
+
+  always @* begin
+    for (entry = 0; entry < 16; entry = entry + 1) begin
+      fill_valid_bits[entry] = fill_beat[entry*64+`DN_MTT_VALID];
+    end
+  end
   // A fill in the mark cycle is not yet marked, so it is kept out here.
   wire fill_marked = inv_valid & (fill_mtt | (id_reg[fill_index][23:0] == inv_key_index));
   wire fill_install = s_keyrd_rsp_valid & ~fill_err & ~no_install_reg[fill_index] &
@@ -211,6 +221,7 @@ module dn_key_miss #(
 
   assign fwd_mpt_data   = mpt_data_reg[fwd_mpt_index];
   assign fwd_mtt_data   = mtt_data_reg[fwd_mtt_index];
+  assign fwd_mtt_valid  = mtt_valid_reg[fwd_mtt_index];
 
   wire [EW-1:0] alloc_index = miss_replay ? miss_index : free_index;
   wire          read_issue = miss_valid & ~merge_found;
@@ -315,7 +326,8 @@ module dn_key_miss #(
           has_mpt_reg[i] <= 1'b1;
         end
         if (kind_mtt_reg[i]) begin
-          mtt_data_reg[i] <= fill_beat[word_reg[i]*64+:64];
+          mtt_data_reg[i]  <= fill_beat[word_reg[i]*64+:64];
+          mtt_valid_reg[i] <= fill_valid_bits;
         end else begin
           mpt_data_reg[i] <= fill_mpt;
         end

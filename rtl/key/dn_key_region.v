@@ -23,10 +23,30 @@ module dn_key_region #(
     output wire [         31:0] d_length_high,
     output wire [         32:0] d_remaining_low,
     output wire [         31:0] d_entry,
+    output wire [         31:0] d_first,
+    output wire [         31:0] d_last,
     output wire                 d_page_2m
 );
 
   localparam [1:0] PORT_TOUCH = 2'd3;
+
+  // ==========================================================================
+  // Stage B: pages past the first
+  // ==========================================================================
+  // Counted from the request alone for both page sizes, so stage C only
+  // picks one by the entry's page size.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] b_va = b_ctl[`DN_KREQ_VA];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] b_len = b_ctl[`DN_KREQ_LEN];
+  // the offsets inside the last page are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] b_end_4k = {21'd0, b_va[11:0]} + {1'b0, b_len} - 33'd1;
+  wire [32:0] b_end_2m = {12'd0, b_va[20:0]} + {1'b0, b_len} - 33'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        b_spans = b_ctl[`DN_KREQ_LINE_CHECK] && (b_len != 32'd0);
+  wire [20:0] b_span_4k = b_spans ? b_end_4k[32:12] : 21'd0;
+  wire [11:0] b_span_2m = b_spans ? b_end_2m[32:21] : 12'd0;
 
   // ==========================================================================
   // Stage C: key, PD and access checks, offsets
@@ -38,6 +58,8 @@ module dn_key_region #(
   reg [`DN_MPT_W-1:0] c_mpt_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                 c_hit_reg;
+  reg [         20:0] c_span_4k_reg;
+  reg [         11:0] c_span_2m_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -49,9 +71,11 @@ module dn_key_region #(
 
   always @(posedge clk) begin
     if (!freeze) begin
-      c_ctl_reg <= b_ctl;
-      c_mpt_reg <= b_mpt;
-      c_hit_reg <= b_hit;
+      c_ctl_reg     <= b_ctl;
+      c_mpt_reg     <= b_mpt;
+      c_hit_reg     <= b_hit;
+      c_span_4k_reg <= b_span_4k;
+      c_span_2m_reg <= b_span_2m;
     end
   end
 
@@ -104,6 +128,12 @@ module dn_key_region #(
   wire [     31:0] c_page_4k = c_va[43:12] - c_base[43:12];
   wire [     31:0] c_page_big = c_va[52:21] - c_base[52:21];
 
+  // A line check reads the line of the entry 16 times its step past the
+  // first, or of the last entry when that lies nearer.
+  wire [     20:0] c_span = c_page_2m ? {9'd0, c_span_2m_reg} : c_span_4k_reg;
+  wire [     20:0] c_step = {c_ctl_reg[`DN_KREQ_STEP], 4'd0};
+  wire [     20:0] c_reach = (c_step < c_span) ? c_step : c_span;
+
   // ==========================================================================
   // Stage D: room left in the region, translation entry index
   // ==========================================================================
@@ -117,6 +147,8 @@ module dn_key_region #(
   reg  [     31:0] d_page_reg;
   reg  [     63:0] d_length_reg;
   reg  [     31:0] d_mtt_first_reg;
+  reg  [     20:0] d_span_reg;
+  reg  [     20:0] d_reach_reg;
   reg              d_page_2m_reg;
 
   always @(posedge clk) begin
@@ -138,6 +170,8 @@ module dn_key_region #(
       d_page_reg          <= c_page_2m ? c_page_big : c_page_4k;
       d_length_reg        <= c_mpt_reg[`DN_MPT_LENGTH];
       d_mtt_first_reg     <= c_mpt_reg[`DN_MPT_MTT_BASE];
+      d_span_reg          <= c_span;
+      d_reach_reg         <= c_reach;
       d_page_2m_reg       <= c_page_2m;
     end
   end
@@ -149,7 +183,9 @@ module dn_key_region #(
   assign d_offset_high = {1'b0, d_va[63:32]} - {1'b0, d_base_high_reg} -
                                    {32'd0, d_offset_borrow_reg};
   assign d_remaining_low = {1'b0, d_length_reg[31:0]} - {1'b0, d_offset_low_reg};
-  assign d_entry = d_mtt_first_reg + d_page_reg;
+  assign d_first = d_mtt_first_reg + d_page_reg;
+  assign d_last = d_mtt_first_reg + d_page_reg + {11'd0, d_span_reg};
+  assign d_entry = d_mtt_first_reg + d_page_reg + {11'd0, d_reach_reg};
 
   assign d_valid = d_valid_reg;
   assign d_ctl = d_ctl_reg;

@@ -25,6 +25,7 @@ module tb;
   localparam int TOUCH_SPARE = 2;
   localparam int TOUCH_KEYS = 44;
   localparam int TOUCH_KEY = 7700;
+  localparam int LINE_KEY = 7900;
   localparam int KEPT_KEY = 7800;
   localparam int KEPT_LINE = 1600;
   localparam int KEPT_STRIDE = 4096;
@@ -173,9 +174,14 @@ module tb;
     logic            [64:0] end_offset;
     longint unsigned        page_bytes;
     logic            [31:0] entry;
+    logic            [31:0] first;
+    logic            [31:0] last;
+    logic            [31:0] span;
+    logic            [31:0] reach;
     logic            [63:0] mtt_line;
     logic            [63:0] word;
     longint unsigned        mpt_line;
+    bit                     all_valid;
     a = '{status: `DN_KS_OK, pa: 64'd0, left: 22'd0};
     mpt_line = (MPT_BASE + 64'(index) * 32) & ~64'd127;
     if (host_error.exists(mpt_line)) begin
@@ -195,15 +201,34 @@ module tb;
     end else if (va < m.base || end_offset > {1'b0, m.length}) begin
       a.status = `DN_KS_BOUNDS;
     end else begin
+      // A line check covers every entry of the SGE that lies in the line of
+      // the entry 16 times its step past the first, or of the last entry.
       page_bytes = m.page_2m ? 64'd2097152 : 64'd4096;
-      entry = m.mtt_first + 32'((va / page_bytes) - (m.base / page_bytes));
+      first = m.mtt_first + 32'((va / page_bytes) - (m.base / page_bytes));
+      span = 0;
+      if (r[`DN_KREQ_LINE_CHECK] && len != 0) begin
+        span = 32'(((va % page_bytes) + len - 1) / page_bytes);
+      end
+      reach = 32'(r[`DN_KREQ_STEP]) * 16;
+      if (reach > span) reach = span;
+      last  = first + span;
+      entry = first + reach;
       mtt_line = MTT_BASE + {28'd0, entry[31:4], 7'd0};
       if (host_error.exists(mtt_line)) begin
         a.status = `DN_KS_HOST_ERR;
         return a;
       end
+      all_valid = 1;
+      for (int e = 0; e < 16; e++) begin
+        logic [31:0] covered = {entry[31:4], 4'(e)};
+        logic [63:0] other;
+        if (covered >= first && covered <= last) begin
+          other = host_mtt.exists(longint'(covered)) ? host_mtt[longint'(covered)] : 64'd0;
+          if (!other[0]) all_valid = 0;
+        end
+      end
       word = host_mtt.exists(longint'(entry)) ? host_mtt[longint'(entry)] : 64'd0;
-      if (!word[0]) begin
+      if (!all_valid) begin
         a.status = `DN_KS_BAD_KEY;
       end else begin
         a.pa   = (word & ~(page_bytes - 1)) | (va & (page_bytes - 1));
@@ -336,6 +361,15 @@ module tb;
     r[`DN_KREQ_ACCESS] = access;
     r[`DN_KREQ_PD]     = pd;
     r[`DN_KREQ_REMOTE] = remote;
+    return r;
+  endfunction
+
+  function automatic logic [`DN_KREQ_W-1:0] line_req(logic [31:0] key, logic [63:0] va,
+                                                     logic [31:0] len, logic [3:0] access,
+                                                     logic [15:0] pd, int step);
+    logic [`DN_KREQ_W-1:0] r = make_req(key, va, len, access, pd, 0);
+    r[`DN_KREQ_LINE_CHECK] = 1'b1;
+    r[`DN_KREQ_STEP]       = 17'(step);
     return r;
   endfunction
 
@@ -584,6 +618,11 @@ module tb;
     make_region(7500, 8'h8e, 8'h8f, 0, 64'h0000_0a50_0000_0000, 64'h4000, 32'd6600, PD_A);
     // region at the end of line 413, whose start is written later
     make_region(7503, 8'ha0, 8'h8f, 0, 64'h0000_0a80_0000_0000, 64'h4000, 32'd6620, PD_A);
+    // region of 256 pages whose lines start at its page 8, with page 100
+    // invalid, for the line checks
+    make_region(LINE_KEY, 8'hb1, 8'h8f, 0, 64'h0000_0e00_0000_0800, 64'h10_0000, 32'd20008,
+                PD_A);
+    host_mtt[20008+100] = 64'h0000_0077_0000_0000;
     // region of 256 pages spread over sets 0 to 15
     make_region(7200, 8'h7d, 8'h8f, 0, 64'h0000_0a40_0000_0000, 64'h10_0000, 32'd8192, PD_A);
     // cold keys for the touch cases, each in a translation line of its own
@@ -648,6 +687,41 @@ module tb;
     push(1, make_req({24'd303, 8'h77}, 64'h0000_5000_0000_0010, 32'd1, 4'h1, PD_A, 0));
     push(1, make_req({24'd304, 8'h88}, 64'h0000_6000_0000_0010, 32'd1, 4'h1, PD_A, 0));
     push(1, make_req({24'd777, 8'h00}, 64'h0, 32'd1, 4'h0, 16'h0, 0));
+    drain();
+  endtask
+
+  // Line checks walk an SGE one translation line a step, from step 0 to
+  // the step past its last line, and each step covers the SGE's entries in
+  // its line only.
+  task automatic walk(int p, logic [31:0] key, logic [63:0] va, logic [31:0] len,
+                      logic [15:0] pd, bit page_2m);
+    int pages = int'(((va % 4096) + len - 1) / 4096);
+    for (int step = 0; step <= (pages + 15) / 16; step++) begin
+      push(p, line_req(key, va, len, 4'h1, pd, step));
+    end
+  endtask
+
+  task automatic line_checks();
+    logic [31:0] kline = {24'(LINE_KEY), 8'hb1};
+    logic [63:0] bline = 64'h0000_0e00_0000_0800;
+    // whole region, the invalid page in its seventh line
+    walk(0, kline, bline, 32'h10_0000, PD_A, 0);
+    // ends in page 99, starts in page 101, covers only page 100
+    walk(1, kline, bline + 64'h7ff, 32'(99 * 4096 - 64'h7ff), PD_A, 0);
+    walk(2, kline, bline + 64'h6_5000, 32'h8_0000, PD_A, 0);
+    walk(0, kline, bline + 64'h6_4010, 32'd16, PD_A, 0);
+    // lines that hold the entries of two SGEs' ends
+    walk(1, kline, bline + 64'h5_8000, 32'h1_0000, PD_A, 0);
+    walk(2, kline, bline + 64'h6_5000, 32'h1000, PD_A, 0);
+    // key 302 has its third page invalid, which a first-page check misses
+    push(0, make_req({24'd302, 8'h66}, 64'h0000_4000_0000_0010, 32'h3000, 4'h1, PD_A, 0));
+    walk(0, {24'd302, 8'h66}, 64'h0000_4000_0000_0010, 32'h3000, PD_A, 0);
+    walk(0, {24'd302, 8'h66}, 64'h0000_4000_0000_0010, 32'h1ff0, PD_A, 0);
+    // 2 MB pages walked at the 4 KB stride, steps past the last line
+    walk(1, {24'd2148, 8'h22}, 64'h0000_0400_0010_0000, 32'h0050_0000, PD_A, 1);
+    // steps of an SGE that fails its range or rights
+    walk(2, kline, bline + 64'hf_f000, 32'h2000, PD_A, 0);
+    walk(2, kline, bline, 32'h2_0000, 16'h0009, 0);
     drain();
   endtask
 
@@ -1293,6 +1367,12 @@ module tb;
       va = m.base + (64'(draw.below(64)) << 12) - 64'(draw.below(2));
     end
     len = 32'(draw.below(9000));
+    if (draw.percent(25)) begin
+      if (draw.percent(30)) len = 32'(draw.below(200000));
+      return line_req({index[23:0], draw.percent(95) ? key_tag[k] : key_tag[k] ^ 8'h01}, va, len,
+                      4'(draw.below(2)), draw.percent(95) ? m.pd : m.pd ^ 16'h1,
+                      draw.below(4));
+    end
     return make_req(
         {
           index[23:0], draw.percent(95) ? key_tag[k] : key_tag[k] ^ 8'h01
@@ -1377,6 +1457,7 @@ module tb;
 
     reset_with_early_request();
     directed_checks();
+    line_checks();
     miss_does_not_block();
     full_table();
     invalidate_checks();
