@@ -85,23 +85,6 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
-
-   * - SEND or WRITE sent up to an invalid page of its SGE
-     - ``top_key_page_invalid``
-     - ``in ERROR sent``,
-       ``fails its lkey check over the whole SGE sends nothing``,
-       ``B host memory``,
-       ``mismatches``
-     - Four QPs each post a SEND or WRITE of 3,000 bytes from one SGE whose
-       page 2 has its translation entry's valid bit clear, starting 1,500
-       to 2,533 bytes before that page, then a SEND of 100 bytes. Each WQE
-       completes once with status 3, the next is flushed and the QP error
-       event is written, but each QP first sends the packets that lie in
-       the valid page (a SEND_FIRST or RDMA_WRITE_FIRST, and on some QPs a
-       MIDDLE), and B's host memory holds the WRITEs' bytes where the model
-       has none (seeds 1 and 2). The whole-WQE check covers only the first
-       page's translation (Whole-WQE check over the first page's
-       translation only, below).
    * - Transport retries exhausted with contexts thrashing on a lossy link
      - ``top_ctx_thrash_lossy-3``
      - ``goes back to PSN``,
@@ -447,7 +430,7 @@ The faults and gaps known in the design are listed in the following table.
      - The WQE prefetcher (``dn_wqe.v``) holds about 760 lines of logic,
        past the guide of about 600. The scheduler top and rate limiter, the
        responder top and placement and the key cache top (``dn_key.v``, about
-       630) are between 600 and 730, and the scheduler's per-slot state
+       670) are between 600 and 730, and the scheduler's per-slot state
        (``dn_sched_qp.v``) and staging top (``dn_sched_stage.v``) hold about
        630 and 620. Lines of logic are counted without comments and blank
        lines.
@@ -519,21 +502,6 @@ The faults and gaps known in the design are listed in the following table.
        holds the failed placement write of its message among the last four.
        With more failures between the write and the completion it takes
        status 4. No test produces this case.
-   * - Whole-WQE check over the first page's translation only
-     - The whole-WQE lkey check looks up each SGE once, at its first byte,
-       so it checks the range, PD and rights over the whole SGE but only the
-       translation entry of its first page (microarchitecture, section 14.2).
-       A SEND or WRITE whose SGE reaches a page with a clear valid bit sends
-       its packets up to that page, where specification, sections 5.5 and
-       7.3 ask that it send nothing. Its piece check then fails, and the WQE
-       completes once with status 3. A walk of every page before the first
-       packet, one lookup a page, was tried and brought
-       ``top_line_rate_key_fail`` to 77.87 and ``top_line_rate_key_miss`` to
-       76.52 frame bytes a cycle against 78, and
-       ``top_isolation_across_cold_key`` to 1.74 times idle against 1.5, so
-       it is not in the design. A lookup that checks every valid bit of a
-       translation line at once would need far fewer steps and was not
-       tried.
    * - Status of a WQE whose payload read failed
      - A host memory error on a payload read moves the QP to ERROR with
        syndrome 6, and the WQE whose read failed then completes with

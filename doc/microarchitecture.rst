@@ -599,6 +599,45 @@ With the prefetcher's touches added to the shared entries, the same test
 gave a mean WRITE frame hold of 723 and 723 cycles and a READ response wait of
 at most 596 cycles (564 at the 99th percentile).
 
+9.5 Line checks
+---------------
+
+A lookup with ``DN_KREQ_LINE_CHECK`` set checks every translation entry of
+its range that lies in one translation line, so a range of many pages is
+checked with one lookup a line instead of one a page. Its key, PD, access
+and range checks are those of any lookup. Stage D forms three entry indices:
+the first entry of the range, the last entry (that of the range's last byte)
+and the read entry, which is the first entry plus 16 times ``DN_KREQ_STEP``
+or the last entry, whichever is lower. Stage E reads the line of the read
+entry and marks the entries of that line that lie between the first and the
+last. Stage F takes the valid bits of all 16 entries of the line, from the
+line store or from the fill that a replay carries, and the lookup passes
+only when every marked bit is set. A marked entry with its valid bit clear is
+handled as an invalid word (section 9.3), so it is read again on its own
+before the lookup is answered with ``DN_KS_BAD_KEY``. The address and page
+room of the answer are those of the read entry. A lookup without the bit
+marks its first entry only.
+
+A range is covered by steps 0 to *S*, where *S* is the number of 4 KB pages
+that the range reaches past its first page, divided by 16 and rounded up.
+The read entries of two steps in a row are at most 16 apart, so every line
+from that of the first entry to that of the last is read. The count does not
+depend on where a region's entries start within a line, which the requester
+does not know, so a range inside one line may take two steps. In a region of
+2 MB pages the later steps read the last entry's line again. The numbers of
+steps are listed in the following table.
+
+==================================  =====
+Range, 4 KB pages                   Steps
+==================================  =====
+Inside one page                     1
+32 KB from a page boundary          2
+1 MiB from a page boundary          17
+==================================  =====
+
+The prefetcher's touch (section 9.4) warms only the line of an SGE's first
+page, so the steps of a cold SGE's later lines fill their lines themselves.
+
 10. Requester reliability pipeline
 ==================================
 
@@ -1398,8 +1437,8 @@ op         Context of the operation taken two cycles earlier   Fixed latency
 ``swrd``   Queue of contexts in request order                  In order
 ``skey``   ``DN_KREQ_TAG`` bits 3:0 hold the context, bits     Any
            6:4 the check number within the packet, or bit 7
-           is set and bits 5:4 hold the SGE of a whole-WQE
-           check
+           is set, bits 5:4 hold the SGE and bits 10:8 the
+           step tag of a whole-WQE check
 ``alloc``  Queue of contexts in request order                  In order
 =========  ==================================================  ==================
 
@@ -1417,13 +1456,26 @@ gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-queues these lists (seven WQEs) and sends their checks on ``skey`` in cycles
-that no piece check uses. Each body read holds room in the queue until its
-plan comes out, so the plan pipeline never stalls. The whole checks run beside
-the cell request and the piece checks, and the packet commits only once all
-of them have passed. Their outcome is taken like a piece check's: a check
-still out after 24 cycles returns the context's cells, a failure commits the
-WQE with status 3 (status 12 for a host error) so nothing of it is sent, and
+queues these lists (seven WQEs) and checks each SGE by line checks (section
+9.5), sending its steps in order from 0 to its last. Each body read holds room
+in the queue until its plan comes out, so the plan pipeline never stalls.
+
+The steps are sent on ``skey`` in cycles that no piece check uses. The WQE at
+the head of the queue sends its first step itself and moves to one of two
+walkers only when it has more, so a WQE of one step never waits for a walker.
+The head and the walkers take turns when more than one has a step ready. A
+walker keeps at most four steps out, each under a step tag of its own, so one
+WQE holds at most four miss entries of the key cache. A walker whose steps
+wait on fills holds neither the port nor the WQEs behind it, because the head
+and the other walker go on. A WQE of several steps waits at the head only
+while both walkers are in use. A walker is freed once it has sent its last
+step, or at once when a step of its WQE fails.
+
+The whole checks run beside the cell request and the piece checks, and the
+packet commits only once every step has passed. Their outcome is taken like a
+piece check's. A context whose steps have been out for 24 cycles without an
+answer has missed, so it returns its cells. A failed step commits the WQE
+with status 3 (status 12 for a host error), so nothing of it is sent, and
 ``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is staged only
 after the first one committed, so it needs no further whole check.
 

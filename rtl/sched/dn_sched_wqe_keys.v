@@ -9,7 +9,9 @@ module dn_sched_wqe_keys #(
     parameter CONTEXTS = 16,
     parameter CTX_W    = 4,
     parameter JOBS     = 7,
-    parameter LATE     = 24
+    parameter LATE     = 24,
+    parameter WALKERS  = 2,
+    parameter WINDOW   = 4
 ) (
     input wire clk,
     input wire rst,
@@ -56,16 +58,28 @@ module dn_sched_wqe_keys #(
   endfunction
 
   localparam N = CONTEXTS;
-  localparam JOB_W = CTX_W + 4 + 1 + 16 + 4 * `DN_WQE_SGE_W;
+  localparam SGE_W = `DN_WQE_SGE_W;
+  localparam STEP_W = 17;
+  localparam JOB_W = CTX_W + 4 + 1 + 16 + 4 * SGE_W + 4 * STEP_W;
   localparam COUNT_W = clog2(JOBS + 1);
+  localparam WALK_W = clog2(WALKERS);
 
   integer i;
+  integer w;
+
+  // step tags out, outcome so far, cycles without an answer
+  reg [WINDOW-1:0] out_reg    [0:N-1];
+  reg [       7:0] error_reg  [0:N-1];
+  reg [       4:0] wait_reg   [0:N-1];
+  reg [     N-1:0] pending_reg;
+  reg [     N-1:0] retry_reg;
 
   // ==========================================================================
   // Job queue and reservations
   // ==========================================================================
-  // A body read reserves one job entry until its plan comes out, so a plan
-  // always finds room and the plan pipeline never stalls.
+  // A body read reserves one job until its plan comes out, so a plan always
+  // finds room and the plan pipeline never stalls. Jobs being walked are
+  // held in the walkers and need no room.
   reg  [COUNT_W-1:0] flight_reg;
   wire [COUNT_W-1:0] queued;
   wire               job_valid;
@@ -84,6 +98,24 @@ module dn_sched_wqe_keys #(
     end
   end
 
+  // Last step of each SGE, one step for each 16 pages of 4 KB past its first
+  // page and one more for the line of its last page. The key cache holds a
+  // step of a 2 MB region at the SGE's last page.
+  reg [4*STEP_W-1:0] plan_last_step;
+  // the offset inside the last page is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [      32:0] plan_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [      20:0] plan_pages;
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      plan_end   = {21'd0, plan_sge[i*SGE_W+:12]} + {1'b0, plan_sge[i*SGE_W+64+:32]} - 33'd1;
+      plan_pages = plan_end[32:12];
+      plan_last_step[i*STEP_W+:STEP_W] = plan_pages[20:4] + {16'd0, (plan_pages[3:0] != 4'd0)};
+    end
+  end
+
   dn_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(JOBS)
@@ -96,7 +128,7 @@ module dn_sched_wqe_keys #(
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({plan_sge, plan_pd, plan_write, plan_check, plan_ctx}),
+      .s_data ({plan_last_step, plan_sge, plan_pd, plan_write, plan_check, plan_ctx}),
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data (job),
@@ -104,91 +136,225 @@ module dn_sched_wqe_keys #(
   );
 
   // ==========================================================================
-  // Requests, one SGE of the head job at a time
+  // Walkers
   // ==========================================================================
-  wire [           CTX_W-1:0] job_ctx = job[0+:CTX_W];
-  wire [                 3:0] job_check = job[CTX_W+:4];
-  wire                        job_write = job[CTX_W+4];
-  wire [                15:0] job_pd = job[CTX_W+5+:16];
-  wire [`DN_WQE_SGE_W*4-1:0] job_sge = job[CTX_W+21+:4*`DN_WQE_SGE_W];
-  reg  [                 3:0] sent_reg;
-  wire [                 3:0] left = job_check & ~sent_reg;
-  reg  [                 1:0] pick;
-  reg  [                 3:0] pick_bit;
+  // Each walker sends the line steps of one job, SGE by SGE, and keeps at
+  // most WINDOW of them out. The queue head sends its first step itself and
+  // goes to a free walker only when it has more, so a job of one step never
+  // waits for a walker. The walkers and the head take the port in turn, so a
+  // walker whose steps wait on fills holds neither the port nor the other
+  // jobs.
+  localparam HEAD = WALKERS;
+  localparam CANDIDATES = WALKERS + 1;
+  localparam PICK_W = clog2(CANDIDATES);
+  localparam [PICK_W:0] CANDIDATE_COUNT = CANDIDATES;
+
+  reg  [ WALKERS-1:0] walk_valid_reg;
+  reg  [  JOB_W-1:0] walk_job_reg  [0:WALKERS-1];
+  reg  [ STEP_W-1:0] walk_step_reg [0:WALKERS-1];
+  reg  [ PICK_W-1:0] turn_reg;
+
+  reg  [  JOB_W-1:0] cand_job      [0:CANDIDATES-1];
+  reg  [ STEP_W-1:0] cand_step     [0:CANDIDATES-1];
+  reg  [  CTX_W-1:0] cand_ctx      [0:CANDIDATES-1];
+  reg  [        3:0] cand_check    [0:CANDIDATES-1];
+  reg  [        1:0] cand_sge      [0:CANDIDATES-1];
+  reg  [CANDIDATES-1:0] cand_ready;
+  reg  [ WALKERS-1:0] walk_failed;
+
+  // free walker for the rest of the head's job
+  reg  [  WALK_W-1:0] load_index;
+  reg                 load_found;
+  reg                 head_single;
 
   always @(*) begin
-    pick = 2'd0;
-    for (i = 3; i >= 0; i = i - 1) begin
-      if (left[i]) begin
-        pick = i[1:0];
+    for (w = 0; w < CANDIDATES; w = w + 1) begin
+      if (w == HEAD) begin
+        cand_job[w]  = job;
+        cand_step[w] = {STEP_W{1'b0}};
+      end else begin
+        cand_job[w]  = walk_job_reg[w];
+        cand_step[w] = walk_step_reg[w];
+      end
+      cand_ctx[w]   = cand_job[w][0+:CTX_W];
+      cand_check[w] = cand_job[w][CTX_W+:4];
+      cand_sge[w]   = 2'd0;
+      for (i = 3; i >= 0; i = i - 1) begin
+        if (cand_check[w][i]) begin
+          cand_sge[w] = i[1:0];
+        end
       end
     end
-    pick_bit = 4'd1 << pick;
+
+    load_index = {WALK_W{1'b0}};
+    load_found = 1'b0;
+    for (w = WALKERS - 1; w >= 0; w = w - 1) begin
+      if (!walk_valid_reg[w]) begin
+        load_index = w[WALK_W-1:0];
+        load_found = 1'b1;
+      end
+    end
+
+    // one SGE whose first step is its last
+    head_single = (cand_check[HEAD] == (4'd1 << cand_sge[HEAD])) &&
+                  (job[CTX_W+21+4*SGE_W+cand_sge[HEAD]*STEP_W+:STEP_W] == {STEP_W{1'b0}});
+
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      walk_failed[w] = walk_valid_reg[w] &&
+                       (retry_reg[cand_ctx[w]] || (error_reg[cand_ctx[w]] != 8'd0));
+      cand_ready[w]  = walk_valid_reg[w] && !walk_failed[w] && !(&out_reg[cand_ctx[w]]);
+    end
+    cand_ready[HEAD] = job_valid && (load_found || head_single);
   end
 
-  assign req_valid = job_valid;
-  assign job_pop   = req_take && ((left & ~pick_bit) == 4'd0);
+  // round robin from the candidate after the last one served
+  reg [PICK_W-1:0] pick;
+  reg              pick_found;
+  reg [  PICK_W:0] candidate;
+
+  always @(*) begin
+    pick       = {PICK_W{1'b0}};
+    pick_found = 1'b0;
+    for (w = CANDIDATES - 1; w >= 0; w = w - 1) begin
+      candidate = {1'b0, turn_reg} + w[PICK_W:0];
+      if (candidate >= CANDIDATE_COUNT) begin
+        candidate = candidate - CANDIDATE_COUNT;
+      end
+      if (cand_ready[candidate[PICK_W-1:0]]) begin
+        pick       = candidate[PICK_W-1:0];
+        pick_found = 1'b1;
+      end
+    end
+  end
+
+  wire pick_head = (pick == HEAD[PICK_W-1:0]);
+
+  assign req_valid = pick_found;
+  assign job_pop   = req_take && pick_head;
+
+  // the step picked and the SGE it belongs to
+  wire [  JOB_W-1:0] pick_job = cand_job[pick];
+  wire [  CTX_W-1:0] pick_ctx = cand_ctx[pick];
+  wire [        3:0] pick_check = cand_check[pick];
+  wire [        1:0] pick_sge = cand_sge[pick];
+  wire [ STEP_W-1:0] pick_step = cand_step[pick];
+  wire               pick_write = pick_job[CTX_W+4];
+  wire [       15:0] pick_pd = pick_job[CTX_W+5+:16];
+  wire [  SGE_W-1:0] sge = pick_job[CTX_W+21+pick_sge*SGE_W+:SGE_W];
+  wire [ STEP_W-1:0] sge_last_step = pick_job[CTX_W+21+4*SGE_W+pick_sge*STEP_W+:STEP_W];
+  wire               sge_ends = (pick_step == sge_last_step);
+  wire [        3:0] pick_left = pick_check & ~(4'd1 << pick_sge);
+  wire               pick_over = sge_ends && (pick_left == 4'd0);
+  wire [WINDOW-1:0]  pick_out = out_reg[pick_ctx];
+  wire [WALK_W-1:0]  pick_walker = pick_head ? load_index : pick[WALK_W-1:0];
+  wire               walker_write = req_take && !(pick_head && pick_over);
+  reg  [        2:0] step_tag;
+
+  always @(*) begin
+    step_tag = 3'd0;
+    for (i = WINDOW - 1; i >= 0; i = i - 1) begin
+      if (!pick_out[i]) begin
+        step_tag = i[2:0];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      sent_reg <= 4'd0;
-    end else if (job_pop) begin
-      sent_reg <= 4'd0;
-    end else if (req_take) begin
-      sent_reg <= sent_reg | pick_bit;
+      walk_valid_reg <= {WALKERS{1'b0}};
+      turn_reg       <= {PICK_W{1'b0}};
+    end else begin
+      // A failed job stops at once, since its remaining steps cannot change
+      // the outcome.
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (walk_failed[w]) begin
+          walk_valid_reg[w] <= 1'b0;
+        end
+      end
+      if (req_take) begin
+        turn_reg <= (pick == HEAD[PICK_W-1:0]) ? {PICK_W{1'b0}} : pick + 1'b1;
+      end
+      if (walker_write) begin
+        walk_valid_reg[pick_walker] <= !pick_over;
+      end
     end
   end
 
-  // The tag is the context, the SGE and the whole-check bit.
-  wire [`DN_WQE_SGE_W-1:0] sge = job_sge[pick*`DN_WQE_SGE_W+:`DN_WQE_SGE_W];
+  always @(posedge clk) begin
+    if (walker_write) begin
+      walk_job_reg[pick_walker] <= pick_job;
+      if (sge_ends) begin
+        walk_job_reg[pick_walker][CTX_W+:4] <= pick_left;
+        walk_step_reg[pick_walker]          <= {STEP_W{1'b0}};
+      end else begin
+        walk_step_reg[pick_walker] <= pick_step + 1'b1;
+      end
+    end
+  end
 
+  // The tag is the context, the SGE, the whole-check bit and the step tag.
   always @(*) begin
-    req_data                  = {`DN_KREQ_W{1'b0}};
-    req_data[`DN_KREQ_KEY]    = sge[127:96];
-    req_data[`DN_KREQ_VA]     = sge[63:0];
-    req_data[`DN_KREQ_LEN]    = sge[95:64];
-    req_data[`DN_KREQ_ACCESS] = {3'd0, job_write} << `DN_ACC_LOCAL_WRITE;
-    req_data[`DN_KREQ_PD]     = job_pd;
-    req_data[`DN_KREQ_TAG]    = {8'd0, 1'b1, 1'b0, pick, job_ctx};
+    req_data                      = {`DN_KREQ_W{1'b0}};
+    req_data[`DN_KREQ_KEY]        = sge[127:96];
+    req_data[`DN_KREQ_VA]         = sge[63:0];
+    req_data[`DN_KREQ_LEN]        = sge[95:64];
+    req_data[`DN_KREQ_ACCESS]     = {3'd0, pick_write} << `DN_ACC_LOCAL_WRITE;
+    req_data[`DN_KREQ_PD]         = pick_pd;
+    req_data[`DN_KREQ_TAG]        = {5'd0, step_tag, 1'b1, 1'b0, pick_sge, pick_ctx};
+    req_data[`DN_KREQ_LINE_CHECK] = 1'b1;
+    req_data[`DN_KREQ_STEP]       = pick_step;
   end
 
   // ==========================================================================
   // Answers
   // ==========================================================================
-  // the tag's upper bits name the SGE and the check kind
+  // the tag's upper bits name the step, the SGE and the check kind
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          15:0] rsp_tag = rsp_data[`DN_KRSP_TAG];
+  wire [     15:0] rsp_tag = rsp_data[`DN_KRSP_TAG];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     CTX_W-1:0] rsp_ctx = rsp_tag[CTX_W-1:0];
-  wire [           2:0] rsp_status = rsp_data[`DN_KRSP_STATUS];
-  reg  [           2:0] out_reg  [0:N-1];
-  reg  [           4:0] age_reg  [0:N-1];
-  reg  [         N-1:0] retry_reg;
-  reg  [           7:0] error_reg[0:N-1];
+  wire [CTX_W-1:0] rsp_ctx = rsp_tag[CTX_W-1:0];
+  wire [      2:0] rsp_step = rsp_tag[10:8];
+  wire [      2:0] rsp_status = rsp_data[`DN_KRSP_STATUS];
+
 
   always @(posedge clk) begin
     if (rst) begin
       for (i = 0; i < N; i = i + 1) begin
-        out_reg[i]   <= 3'd0;
-        age_reg[i]   <= 5'd0;
+        out_reg[i]   <= {WINDOW{1'b0}};
+        wait_reg[i]  <= 5'd0;
         error_reg[i] <= 8'd0;
       end
-      retry_reg <= {N{1'b0}};
+      pending_reg <= {N{1'b0}};
+      retry_reg   <= {N{1'b0}};
     end else begin
       for (i = 0; i < N; i = i + 1) begin
-        if ((out_reg[i] != 3'd0) && (age_reg[i] != 5'd31)) begin
-          age_reg[i] <= age_reg[i] + 1'b1;
+        if ((out_reg[i] != {WINDOW{1'b0}}) && (wait_reg[i] != 5'd31)) begin
+          wait_reg[i] <= wait_reg[i] + 1'b1;
+        end
+        out_reg[i] <= (out_reg[i] &
+                       ~({{(WINDOW - 1) {1'b0}}, rsp_valid && (rsp_ctx == i[CTX_W-1:0])} <<
+                         rsp_step)) |
+                      ({{(WINDOW - 1) {1'b0}}, req_take && (pick_ctx == i[CTX_W-1:0])} <<
+                       step_tag);
+      end
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (walk_failed[w]) begin
+          pending_reg[cand_ctx[w]] <= 1'b0;
         end
       end
-      if (plan_valid) begin
-        out_reg[plan_ctx]   <= {2'd0, plan_check[0]} + {2'd0, plan_check[1]} +
-                               {2'd0, plan_check[2]} + {2'd0, plan_check[3]};
-        age_reg[plan_ctx]   <= 5'd0;
-        retry_reg[plan_ctx] <= 1'b0;
-        error_reg[plan_ctx] <= 8'd0;
+      if (req_take && pick_over) begin
+        pending_reg[pick_ctx] <= 1'b0;
       end
+      if (plan_valid) begin
+        pending_reg[plan_ctx] <= plan_check != 4'd0;
+        wait_reg[plan_ctx]    <= 5'd0;
+        retry_reg[plan_ctx]   <= 1'b0;
+        error_reg[plan_ctx]   <= 8'd0;
+      end
+      // A context is late once its steps have been out LATE cycles without
+      // an answer, which only a miss takes.
       if (rsp_valid) begin
-        out_reg[rsp_ctx] <= out_reg[rsp_ctx] - 1'b1;
+        wait_reg[rsp_ctx] <= 5'd0;
         if (rsp_status == `DN_KS_RETRY) begin
           retry_reg[rsp_ctx] <= 1'b1;
         end else if (rsp_status == `DN_KS_HOST_ERR) begin
@@ -204,8 +370,8 @@ module dn_sched_wqe_keys #(
 
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_result
-      assign busy[entry] = (out_reg[entry] != 3'd0);
-      assign late[entry] = busy[entry] && (age_reg[entry] >= LATE[4:0]);
+      assign busy[entry] = pending_reg[entry] || (out_reg[entry] != {WINDOW{1'b0}});
+      assign late[entry] = (out_reg[entry] != {WINDOW{1'b0}}) && (wait_reg[entry] >= LATE[4:0]);
       assign done[entry] = !busy[entry] && (retry_reg[entry] || (error_reg[entry] != 8'd0));
       assign error_table[entry*8+:8] = error_reg[entry];
     end

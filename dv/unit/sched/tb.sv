@@ -422,6 +422,8 @@ module tb;
   int       key_miss_latency;
   int       key_checks;
   int       key_misses;
+  // next line step of each context and SGE
+  int       whole_step [int];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -444,6 +446,26 @@ module tb;
               m_skey_data[`DN_KREQ_ACCESS] == (4'd1 << `DN_ACC_LOCAL_WRITE))) begin
           fail($sformatf("key check asks for rights %h, remote %0b",
                          m_skey_data[`DN_KREQ_ACCESS], m_skey_data[`DN_KREQ_REMOTE]));
+        end
+
+        // Whole-WQE checks walk each SGE one translation line a step, from
+        // step 0 to the step of its last 4 KB page's line.
+        if (m_skey_data[`DN_KREQ_TAG] & 16'h0080) begin
+          int whole;
+          int step;
+          longint unsigned pages;
+          whole = int'(m_skey_data[`DN_KREQ_TAG] & 16'h00ff);
+          step  = int'(m_skey_data[`DN_KREQ_STEP]);
+          pages = ((va % 4096) + longint'(m_skey_data[`DN_KREQ_LEN]) - 1) / 4096;
+          if (!m_skey_data[`DN_KREQ_LINE_CHECK]) begin
+            fail("whole-WQE check without the line check");
+          end else if (longint'(step) > (pages + 15) / 16) begin
+            fail($sformatf("whole-WQE check step %0d past the last line of %0d pages", step,
+                           pages + 1));
+          end else if (step != 0 && (!whole_step.exists(whole) || whole_step[whole] != step)) begin
+            fail($sformatf("whole-WQE check step %0d out of order", step));
+          end
+          whole_step[whole] = step + 1;
         end
 
         r.data = '0;
