@@ -502,6 +502,18 @@ The faults and gaps known in the design are listed in the following table.
        holds the failed placement write of its message among the last four.
        With more failures between the write and the completion it takes
        status 4. No test produces this case.
+   * - WRITEs refused for room in the one-QP-a-class phase of ``top_shares``
+     - In the phase of ``top_shares`` with one QP a class (seed 1), B's
+       responder held up to 226 of its 256 RX cells and refused two WRITEs
+       for room. It answered them by RNR NAK (rule R22), A sent them again and
+       the data matched the model. The design before the whole-WQE line
+       checks (microarchitecture, section 14.2) held at most 180 cells in the
+       same run and refused none. The shares of the phase were 50.10, 25.02,
+       12.52 and 12.36 percent, within the target. The cause was not located.
+       The line checks move the commit of a WQE's first packet by a few
+       cycles, and the responder fills in the same way behind the faster
+       staging engine (Request staging bound by the staging engine's
+       operation port, above).
    * - Status of a WQE whose payload read failed
      - A host memory error on a payload read moves the QP to ERROR with
        syndrome 6, and the WQE whose read failed then completes with

@@ -1456,9 +1456,10 @@ gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-queues these lists (seven WQEs) and checks each SGE by line checks (section
-9.5), sending its steps in order from 0 to its last. Each body read holds room
-in the queue until its plan comes out, so the plan pipeline never stalls.
+queues these lists (seven WQEs) and checks each SGE by the line checks of
+section 9.5, sending its steps in order from the first to the last. Each body
+read holds room in the queue until its plan comes out, so the plan pipeline
+never stalls.
 
 The steps are sent on ``skey`` in cycles that no piece check uses. The WQE at
 the head of the queue sends its first step itself and moves to one of two
