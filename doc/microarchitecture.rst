@@ -1464,8 +1464,10 @@ never stalls.
 The steps are sent on ``skey`` in cycles that no piece check uses. The WQE at
 the head of the queue sends its first step itself and moves to one of two
 walkers only when it has more, so a WQE of one step never waits for a walker.
-The head and the walkers take turns when more than one has a step ready. A
-walker keeps at most four steps out, each under a step tag of its own, so one
+The head and the walkers take turns when more than one has a step ready. The
+queue keeps for each SGE only whether its first step is its last, which holds
+its seven WQEs in flops, and a walker works out the last steps of the SGEs
+when it takes a WQE. A walker keeps at most four steps out, each under a step tag of its own, so one
 WQE holds at most four miss entries of the key cache. A walker whose steps
 wait on fills holds neither the port nor the WQEs behind it, because the head
 and the other walker go on. A WQE of several steps waits at the head only

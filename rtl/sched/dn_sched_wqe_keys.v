@@ -60,7 +60,7 @@ module dn_sched_wqe_keys #(
   localparam N = CONTEXTS;
   localparam SGE_W = `DN_WQE_SGE_W;
   localparam STEP_W = 17;
-  localparam JOB_W = CTX_W + 4 + 1 + 16 + 4 * SGE_W + 4 * STEP_W;
+  localparam JOB_W = CTX_W + 4 + 1 + 16 + 4 * SGE_W + 4;
   localparam COUNT_W = clog2(JOBS + 1);
   localparam WALK_W = clog2(WALKERS);
 
@@ -98,21 +98,30 @@ module dn_sched_wqe_keys #(
     end
   end
 
-  // Last step of each SGE, one step for each 16 pages of 4 KB past its first
+  // Last step of an SGE, one step for each 16 pages of 4 KB past its first
   // page and one more for the line of its last page. The key cache holds a
   // step of a 2 MB region at the SGE's last page.
-  reg [4*STEP_W-1:0] plan_last_step;
-  // the offset inside the last page is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [      32:0] plan_end;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [      20:0] plan_pages;
+  function [STEP_W-1:0] last_step_of;
+    input [11:0] offset;
+    input [31:0] length;
+    // the offset inside the last page is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [32:0] end_byte;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      end_byte     = {21'd0, offset} + {1'b0, length} - 33'd1;
+      last_step_of = end_byte[32:16] + {16'd0, (end_byte[15:12] != 4'd0)};
+    end
+  endfunction
+
+  // The queue keeps only whether each SGE ends in its first step, which is
+  // all the head needs, so its seven jobs stay below the RAM size.
+  reg [3:0] plan_one_step;
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
-      plan_end   = {21'd0, plan_sge[i*SGE_W+:12]} + {1'b0, plan_sge[i*SGE_W+64+:32]} - 33'd1;
-      plan_pages = plan_end[32:12];
-      plan_last_step[i*STEP_W+:STEP_W] = plan_pages[20:4] + {16'd0, (plan_pages[3:0] != 4'd0)};
+      plan_one_step[i] = (last_step_of(plan_sge[i*SGE_W+:12], plan_sge[i*SGE_W+64+:32]) ==
+                          {STEP_W{1'b0}});
     end
   end
 
@@ -128,7 +137,7 @@ module dn_sched_wqe_keys #(
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({plan_last_step, plan_sge, plan_pd, plan_write, plan_check, plan_ctx}),
+      .s_data ({plan_one_step, plan_sge, plan_pd, plan_write, plan_check, plan_ctx}),
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data (job),
@@ -152,6 +161,7 @@ module dn_sched_wqe_keys #(
   reg  [ WALKERS-1:0] walk_valid_reg;
   reg  [  JOB_W-1:0] walk_job_reg  [0:WALKERS-1];
   reg  [ STEP_W-1:0] walk_step_reg [0:WALKERS-1];
+  reg  [4*STEP_W-1:0] walk_last_reg [0:WALKERS-1];
   reg  [ PICK_W-1:0] turn_reg;
 
   reg  [  JOB_W-1:0] cand_job      [0:CANDIDATES-1];
@@ -166,6 +176,7 @@ module dn_sched_wqe_keys #(
   reg  [  WALK_W-1:0] load_index;
   reg                 load_found;
   reg                 head_single;
+  reg  [         3:0] head_one_step;
 
   always @(*) begin
     for (w = 0; w < CANDIDATES; w = w + 1) begin
@@ -196,8 +207,9 @@ module dn_sched_wqe_keys #(
     end
 
     // one SGE whose first step is its last
+    head_one_step = job[CTX_W+21+4*SGE_W+:4];
     head_single = (cand_check[HEAD] == (4'd1 << cand_sge[HEAD])) &&
-                  (job[CTX_W+21+4*SGE_W+cand_sge[HEAD]*STEP_W+:STEP_W] == {STEP_W{1'b0}});
+                  head_one_step[cand_sge[HEAD]];
 
     for (w = 0; w < WALKERS; w = w + 1) begin
       walk_failed[w] = walk_valid_reg[w] &&
@@ -241,8 +253,9 @@ module dn_sched_wqe_keys #(
   wire               pick_write = pick_job[CTX_W+4];
   wire [       15:0] pick_pd = pick_job[CTX_W+5+:16];
   wire [  SGE_W-1:0] sge = pick_job[CTX_W+21+pick_sge*SGE_W+:SGE_W];
-  wire [ STEP_W-1:0] sge_last_step = pick_job[CTX_W+21+4*SGE_W+pick_sge*STEP_W+:STEP_W];
-  wire               sge_ends = (pick_step == sge_last_step);
+  wire [4*STEP_W-1:0] pick_last = walk_last_reg[pick[WALK_W-1:0]];
+  wire               sge_ends = pick_head ? head_one_step[pick_sge] :
+                                            (pick_step == pick_last[pick_sge*STEP_W+:STEP_W]);
   wire [        3:0] pick_left = pick_check & ~(4'd1 << pick_sge);
   wire               pick_over = sge_ends && (pick_left == 4'd0);
   wire [WINDOW-1:0]  pick_out = out_reg[pick_ctx];
@@ -281,6 +294,12 @@ module dn_sched_wqe_keys #(
   end
 
   always @(posedge clk) begin
+    if (walker_write && pick_head) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        walk_last_reg[pick_walker][i*STEP_W+:STEP_W] <=
+            last_step_of(pick_job[CTX_W+21+i*SGE_W+:12], pick_job[CTX_W+21+i*SGE_W+64+:32]);
+      end
+    end
     if (walker_write) begin
       walk_job_reg[pick_walker] <= pick_job;
       if (sge_ends) begin
