@@ -83,6 +83,13 @@ UNIT_TESTS                  += cqe
 cqe.seeds                   := 1 2 3
 cqe.dut                     := dn_cqe
 
+# The same testbench, an error CQE of a noticed QP offered while every
+# error entry waits for its flush and the work queue is full
+UNIT_TESTS                  += cqe_error_room
+cqe_error_room.seeds        := 1 2
+cqe_error_room.dut          := dn_cqe
+cqe_error_room.plusargs     := +error_room_only
+
 UNIT_TESTS                  += csr
 csr.seeds                   := 1 2 3
 csr.dut                     := dn_csr

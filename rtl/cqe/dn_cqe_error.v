@@ -10,6 +10,7 @@ module dn_cqe_error (
     output wire                    init_done,
     output wire                    error_open,
     output wire                    rsperr_open,
+    output wire                    rsperr_held_open,
     input  wire                    relerr_take,
     // slang lint_off unused-port
     /* verilator lint_off UNUSEDSIGNAL */
@@ -714,6 +715,30 @@ module dn_cqe_error (
 
   assign known_go    = known_wait_reg & ~notice_due;
   assign rsperr_open = ~known_wait_reg & ~(e1_valid_reg & e1_rsp_reg);
+
+  // ==========================================================================
+  // Responder error CQEs of QPs whose error is held
+  // ==========================================================================
+  // A notice can wait in the responder for an error CQE of its own QP, and
+  // the work queue drains only as the notices ahead pass there. Such a CQE
+  // is therefore taken while the work queue is full, whenever an error entry
+  // still holds its QP. Its error bit is set, so it normally adds no work.
+  // It may take the fourth queue entry only if a reset has cleared the bit
+  // meanwhile, and the count check keeps that to one at a time.
+  reg held_match;
+
+  always @* begin
+    held_match = 1'b0;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (state_reg[k] != E_FREE && qpn_reg[k] == s_rsperr_data[`DN_CPL_QPN]) begin
+        held_match = 1'b1;
+      end
+    end
+  end
+
+  assign rsperr_held_open = open & ~e_cmd_go & held_match &
+      ((work_count + {2'b00, e1_valid_reg}) < 3'd4) &
+      (s_rsperr_data[`DN_CPL_OPCODE] != 8'd0);
 
   always @(posedge clk) begin
     if (rst) begin

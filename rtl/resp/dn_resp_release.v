@@ -816,9 +816,11 @@ module dn_resp_release #(
   );
 
   // An error notice waits for the WQEs named up to its own cycle, and for
-  // one of its own QP whose CQE is offered then. An error CQE of another QP
-  // is not waited for, because the completion engine may take it only once
-  // this notice's flush has freed an error entry.
+  // one of its own QP whose CQE is offered then. The completion engine takes
+  // an error CQE of that QP even with its error queue full, because it still
+  // holds the QP's error. An error CQE of another QP is not waited for,
+  // because the completion engine may take it only once this notice's flush
+  // has freed an error entry.
   wire offer_rq = ((rcpl_out & head_rq & (cpl_qpn == notice_qpn)) |
                    (m_rsperr_valid & rsperr_rq & (m_rsperr_data[`DN_CPL_QPN] == notice_qpn)));
   wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};

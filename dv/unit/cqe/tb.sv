@@ -491,6 +491,53 @@ module tb;
     end
   endtask
 
+  // The responder may hold a QP's error notice until an error CQE of that QP
+  // is taken. Four QPs' errors wait for their flush ranges and three more fill
+  // the work queue, and the CQE of a noticed QP must still be taken.
+  bit error_room_only = 1'b0;
+  initial error_room_only = $test$plusargs("error_room_only");
+
+  task automatic error_room();
+    automatic bit seen[int];
+    int noticed;
+    int waited = 0;
+    for (int q = 200; q < 207; q++) rcqn_of[q] = CQ_B;
+    flush_hold = 1'b1;
+    for (int q = 200; q < 207; q++) send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'(q));
+    repeat (300) @(posedge clk);
+    expect_true(qperr_seen.size() == 4,
+                $sformatf("%0d notices with every flush held, expected 4", qperr_seen.size()));
+    noticed = int'(qperr_seen[0][`DN_QPERR_QPN]);
+
+    rsperr_valid <= 1'b1;
+    rsperr_data  <= '0;
+    rsperr_data[`DN_CPL_QPN]    <= 14'(noticed);
+    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    rsperr_data[`DN_CPL_OPCODE] <= `DN_CQE_OP_RECV;
+    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_LOC_ACCESS_ERR;
+    rsperr_data[`DN_CPL_INDEX]  <= 16'd3;
+    @(negedge clk);
+    while (!rsperr_ready && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(rsperr_ready, "error CQE of a noticed QP not taken while the error queue is full");
+    flush_hold = 1'b0;
+    while (!rsperr_ready) @(negedge clk);
+    @(posedge clk);
+    rsperr_valid <= 1'b0;
+
+    repeat (1500) @(posedge clk);
+    check_cqe(BASE_B, LOG_B, 0, noticed, 3, `DN_CQS_LOC_ACCESS_ERR, 1, "error CQE of a noticed QP");
+    expect_true(qpst_seen.size() == 7,
+                $sformatf("%0d state changes for 7 QP errors", qpst_seen.size()));
+    for (int n = 0; n < 7; n++) begin
+      automatic int q = event_number(n);
+      expect_true(q >= 200 && q < 207 && !seen.exists(q), $sformatf("event %0d names %0d", n, q));
+      seen[q] = 1'b1;
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -541,6 +588,13 @@ module tb;
             3, 0);
     command(`DN_CMD_CQ_CREATE, 1024, 0, 0, 0, 0, 2);
     command(`DN_CMD_CQ_DESTROY, 5, 0, 0, 0, 0, 2);
+
+    if (error_room_only) begin
+      error_room();
+      if (errors == 0) $display("PASS %0d beats, %0d lookups", beats, lookups);
+      else $display("FAIL %0d errors", errors);
+      $finish;
+    end
 
     // a CQE waits until every earlier host write has its response
     wr_issued <= 16'd50;
