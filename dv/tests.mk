@@ -118,6 +118,13 @@ UNIT_TESTS                  += qpc
 qpc.seeds                   := 1 2 3
 qpc.dut                     := dn_qpc
 
+# The same testbench, context writes that fail after their lines were
+# refilled, and one that fails with its QP idle
+UNIT_TESTS                  += qpc_wb_error
+qpc_wb_error.seeds          := 1 2
+qpc_wb_error.dut            := dn_qpc
+qpc_wb_error.plusargs       := +wb_error_only
+
 UNIT_TESTS                  += rel
 rel.seeds                   := 1 2 3
 rel.dut                     := dn_rel

@@ -147,6 +147,10 @@ module dn_qpc (
   wire                     wb_alloc;
   wire [        QPN_W-1:0] wb_alloc_qpn;
   wire                     wb_free_any;
+  wire                     wb_free_spare;
+  wire                     wb_reload_valid;
+  wire                     wb_reload_ready;
+  wire [        QPN_W-1:0] wb_reload_qpn;
   wire [              2:0] wb_free_index;
   wire [          WBS-1:0] wb_live;
   wire [    WBS*QPN_W-1:0] wb_qpns;
@@ -175,6 +179,7 @@ module dn_qpc (
       .alloc_valid      (wb_alloc),
       .alloc_qpn        (wb_alloc_qpn),
       .free_any         (wb_free_any),
+      .free_spare       (wb_free_spare),
       .free_index       (wb_free_index),
       .live             (wb_live),
       .qpns             (wb_qpns),
@@ -193,6 +198,9 @@ module dn_qpc (
       .rd_data          (wb_rd_data),
       .free_event       (wb_free_event),
       .fail_event       (wb_fail_event),
+      .reload_valid     (wb_reload_valid),
+      .reload_ready     (wb_reload_ready),
+      .reload_qpn       (wb_reload_qpn),
       .m_ctxwr_valid    (ctxwr_valid),
       .m_ctxwr_ready    (m_ctxwr_ready),
       .m_ctxwr_data     (m_ctxwr_data),
@@ -303,6 +311,9 @@ module dn_qpc (
       .s_qpst_valid   (s_qpst_valid),
       .s_qpst_ready   (s_qpst_ready),
       .s_qpst_data    (s_qpst_data),
+      .reload_valid   (wb_reload_valid),
+      .reload_ready   (wb_reload_ready),
+      .reload_qpn     (wb_reload_qpn),
       .s_rctx_valid   (s_rctx_valid),
       .s_rctx_ready   (s_rctx_ready),
       .s_rctx_data    (s_rctx_data),
@@ -424,6 +435,7 @@ module dn_qpc (
       .wb_qpns          (wb_qpns),
       .wb_failed        (wb_failed),
       .wb_free_any      (wb_free_any),
+      .wb_free_spare    (wb_free_spare),
       .tx_grant         (tx_grant),
       .tx_want          (tx_want),
       .tx_respond       (tx_respond),

@@ -41,6 +41,7 @@ module dn_qpc_probe #(
     input  wire [  WBS*`DN_QPN_W-1:0] wb_qpns,
     input  wire [            WBS-1:0] wb_failed,
     input  wire                       wb_free,
+    input  wire                       wb_spare,
     // contended set
     input  wire                       contended,
     input  wire [                5:0] contended_tag,
@@ -155,6 +156,11 @@ module dn_qpc_probe #(
   assign wb_index   = first8(wb_match);
 
   wire wb_hit_failed = |(wb_match & wb_failed);
+
+  // The last free write-back entry is kept for the victims of misses that
+  // load a kept line. Every eviction could otherwise stop once all entries
+  // hold failed writes, since only such a miss frees one.
+  wire wb_room = wb_hit_failed ? wb_free : wb_spare;
 
   wire hit_pinned = set_hit ? |(way_hit & (way_pinned | way_exclude)) :
                               |(ovf_hit & (ovf_pinned | ovf_exclude));
@@ -283,7 +289,7 @@ module dn_qpc_probe #(
         end else if (long_refused) begin
           respond = 1'b1;
           status  = `DN_CTXS_RETRY;
-          evict   = grant && wb_free && !hit_pinned;
+          evict   = grant && wb_spare && !hit_pinned;
         end else begin
           respond         = 1'b1;
           pin             = req_pin != `DN_PIN_NONE;
@@ -303,7 +309,7 @@ module dn_qpc_probe #(
         respond       = 1'b1;
         status        = `DN_CTXS_RETRY;
         set_contended = is_long && !contended;
-      end else if (grant && mshr_free && (!victim_valid || wb_free)) begin
+      end else if (grant && mshr_free && (!victim_valid || wb_room)) begin
         alloc       = 1'b1;
         evict       = victim_valid;
         park        = 1'b1;

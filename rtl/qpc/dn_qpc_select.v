@@ -28,6 +28,9 @@ module dn_qpc_select #(
     input  wire                    s_qpst_valid,
     output wire                    s_qpst_ready,
     input  wire [  `DN_QPST_W-1:0] s_qpst_data,
+    input  wire                    reload_valid,
+    output wire                    reload_ready,
+    input  wire [   `DN_QPN_W-1:0] reload_qpn,
     // receive-side client
     input  wire                    s_rctx_valid,
     output wire                    s_rctx_ready,
@@ -104,7 +107,9 @@ module dn_qpc_select #(
   reg  [2:0] tx_last_reg;
   reg        tx_last_replay_reg;
 
-  wire [4:0] tx_new = {s_qpst_valid, cmd_valid, s_cctx_valid, s_sctx_valid, s_wctx_valid};
+  // a kept line's reload shares the state change's turn and yields to it
+  wire       state_turn = s_qpst_valid || reload_valid;
+  wire [4:0] tx_new = {state_turn, cmd_valid, s_cctx_valid, s_sctx_valid, s_wctx_valid};
   wire [2:0] tx_pick = pick5(tx_new, tx_last_reg);
   wire       tx_any_new = (|tx_new) && tx_room && init_done && !rst;
   wire       tx_take_new = tx_any_new && !tx_take_replay;
@@ -119,14 +124,18 @@ module dn_qpc_select #(
       3'd2: tx_new_req = pack_req(`DN_QPCSRC_CCTX, s_cctx_data);
       3'd3: tx_new_req = {`DN_QPCSRC_CMD, cmd_op, cmd_pin, 8'd0, cmd_qpn};
       default: begin
-        tx_new_req = {
-          `DN_QPCSRC_QPST,
-          `DN_QPCOP_STATE,
-          `DN_PIN_NONE,
-          5'd0,
-          s_qpst_data[`DN_QPST_STATE],
-          s_qpst_data[`DN_QPST_QPN]
-        };
+        if (s_qpst_valid) begin
+          tx_new_req = {
+            `DN_QPCSRC_QPST,
+            `DN_QPCOP_STATE,
+            `DN_PIN_NONE,
+            5'd0,
+            s_qpst_data[`DN_QPST_STATE],
+            s_qpst_data[`DN_QPST_QPN]
+          };
+        end else begin
+          tx_new_req = {`DN_QPCSRC_QPST, `DN_QPCOP_LOOKUP, `DN_PIN_NONE, 8'd0, reload_qpn};
+        end
       end
     endcase
   end
@@ -135,7 +144,8 @@ module dn_qpc_select #(
   assign s_sctx_ready = tx_take_new && (tx_pick == 3'd1);
   assign s_cctx_ready = tx_take_new && (tx_pick == 3'd2);
   assign cmd_ready    = tx_take_new && (tx_pick == 3'd3);
-  assign s_qpst_ready = tx_take_new && (tx_pick == 3'd4);
+  assign s_qpst_ready = tx_take_new && (tx_pick == 3'd4) && s_qpst_valid;
+  assign reload_ready = tx_take_new && (tx_pick == 3'd4) && !s_qpst_valid;
   wire [`DN_QPCREQ_W-1:0] tx_sel_req = tx_take_replay ? tx_replay_req : tx_new_req;
 
   assign tx_rd_qpn = tx_sel_req[`DN_QPCREQ_QPN];

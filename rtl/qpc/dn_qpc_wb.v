@@ -14,6 +14,7 @@ module dn_qpc_wb #(
     input  wire                         alloc_valid,
     input  wire [        `DN_QPN_W-1:0] alloc_qpn,
     output wire                         free_any,
+    output wire                         free_spare,
     output wire [                  2:0] free_index,
     // lookup view
     output wire [          ENTRIES-1:0] live,
@@ -36,6 +37,10 @@ module dn_qpc_wb #(
     output wire [    `DN_QPC_DYN_W-1:0] rd_data,
     output wire                         free_event,
     output wire                         fail_event,
+    // reload of a kept line
+    output wire                         reload_valid,
+    input  wire                         reload_ready,
+    output wire [        `DN_QPN_W-1:0] reload_qpn,
     // host write
     output reg                          m_ctxwr_valid,
     input  wire                         m_ctxwr_ready,
@@ -56,20 +61,26 @@ module dn_qpc_wb #(
   reg     [      ENTRIES-1:0] written_reg;
   reg     [      ENTRIES-1:0] locked_reg;
   reg     [      ENTRIES-1:0] failed_reg;
+  reg     [      ENTRIES-1:0] taken_reg;
+  reg     [      ENTRIES-1:0] ask_reg;
   reg     [    `DN_QPN_W-1:0] qpn_reg        [0:ENTRIES-1];
   reg     [`DN_QPC_DYN_W-1:0] data_reg       [0:ENTRIES-1];
 
   reg     [              2:0] first_free;
+  reg     [              3:0] free_count;
   integer                     i;
 
   always @(*) begin
     first_free = 3'd0;
+    free_count = 4'd0;
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (!valid_reg[i]) first_free = i[2:0];
+      free_count = free_count + {3'd0, !valid_reg[i]};
     end
   end
 
   assign free_any   = !(&valid_reg);
+  assign free_spare = free_count >= 4'd2;
   assign free_index = first_free;
   assign live       = live_reg;
   assign failed     = failed_reg;
@@ -110,11 +121,53 @@ module dn_qpc_wb #(
   // holds the only good copy of its line. It stays and serves the QP's
   // misses until a fill has taken its data, a newer eviction of the QP
   // hides it or the QP is destroyed, so the stale host copy is never loaded.
+  // A fill that took the data before the error came leaves nothing to keep.
   wire [ENTRIES-1:0] kept_vec = failed_reg & live_reg & ~drop_vec;
   wire [ENTRIES-1:0] release_vec = valid_reg & written_reg & ~locked_reg & ~lock_vec & ~kept_vec;
 
   assign free_event = |release_vec;
   assign fail_event = s_ctxwr_rsp_valid && done_err;
+
+  // ==========================================================================
+  // Reload of kept lines
+  // ==========================================================================
+  // A kept entry asks for a lookup of its QP, whose miss loads the line from
+  // the entry and so frees it. The ask is repeated every 1,024 cycles while
+  // the entry is kept, because a lookup answered RETRY or a fill that fails
+  // leaves it kept.
+  reg  [        9:0] tick_reg;
+  reg  [        2:0] ask_index;
+  wire [ENTRIES-1:0] waiting_vec = valid_reg & failed_reg & live_reg & ~locked_reg;
+  wire [ENTRIES-1:0] ask_vec = waiting_vec & ask_reg;
+  wire               tick = tick_reg == 10'd0;
+
+  always @(*) begin
+    ask_index = 3'd0;
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ask_vec[i]) ask_index = i[2:0];
+    end
+  end
+
+  assign reload_valid = |ask_vec;
+  assign reload_qpn   = qpn_reg[ask_index];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg <= 10'd0;
+      ask_reg  <= {ENTRIES{1'b0}};
+    end else begin
+      tick_reg <= tick_reg + 10'd1;
+      if (tick) begin
+        ask_reg <= ask_reg | waiting_vec;
+      end
+      if (reload_valid && reload_ready) begin
+        ask_reg[ask_index] <= 1'b0;
+      end
+      if (s_ctxwr_rsp_valid && done_err) begin
+        ask_reg[done_index] <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -124,6 +177,7 @@ module dn_qpc_wb #(
       written_reg     <= {ENTRIES{1'b0}};
       locked_reg      <= {ENTRIES{1'b0}};
       failed_reg      <= {ENTRIES{1'b0}};
+      taken_reg       <= {ENTRIES{1'b0}};
       order_head_reg  <= 3'd0;
       order_tail_reg  <= 3'd0;
       order_count_reg <= 4'd0;
@@ -149,6 +203,7 @@ module dn_qpc_wb #(
         written_reg[first_free]    <= 1'b0;
         locked_reg[first_free]     <= 1'b0;
         failed_reg[first_free]     <= 1'b0;
+        taken_reg[first_free]      <= 1'b0;
         order_reg[order_tail_reg]  <= first_free;
         order_tail_reg             <= order_tail_reg + 3'd1;
       end
@@ -159,13 +214,14 @@ module dn_qpc_wb #(
 
       if (s_ctxwr_rsp_valid) begin
         written_reg[done_index] <= 1'b1;
-        failed_reg[done_index]  <= done_err;
+        failed_reg[done_index]  <= done_err && !taken_reg[done_index];
       end
 
       if (unlock_valid) begin
         locked_reg[unlock_index] <= 1'b0;
         if (!unlock_err) begin
           failed_reg[unlock_index] <= 1'b0;
+          taken_reg[unlock_index]  <= 1'b1;
         end
       end
       if (lock_valid) begin

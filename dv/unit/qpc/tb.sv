@@ -230,6 +230,9 @@ module tb;
   int write_ready_pct = 80;
   int write_latency = 20;
   bit host_hold = 1'b0;
+  bit fail_write[int];
+  bit write_failed[int];
+  int failed_writes = 0;
 
   function automatic logic [`DN_QPC_W-1:0] new_line(int qpn, int state);
     logic [`DN_QPC_W-1:0] line;
@@ -329,10 +332,16 @@ module tb;
       m_ctxwr_ready <= rng.percent(write_ready_pct);
       if (writes.size() != 0 && writes[0].due <= cycle) begin
         automatic logic [`DN_QPC_W-1:0] line = host_line[writes[0].qpn];
+        automatic bit failing = fail_write.exists(writes[0].qpn);
         line[`DN_QPC_W-1:`DN_QPC_CONN_W] = writes[0].dyn;
-        host_line[writes[0].qpn] = line;
+        if (!failing) host_line[writes[0].qpn] = line;
+        else begin
+          failed_writes++;
+          write_failed[writes[0].qpn] = 1'b1;
+        end
         s_ctxwr_rsp_valid <= 1'b1;
         s_ctxwr_rsp_data  <= `DN_WRDONE_W'(writes[0].user);
+        s_ctxwr_rsp_data[`DN_WRDONE_ERR] <= failing;
         void'(writes.pop_front());
       end
     end
@@ -1399,6 +1408,88 @@ module tb;
     repeat (3200) @(posedge clk);
   endtask
 
+  // evicts a QP of a set by looking up others of the set
+  task automatic evict_from_set(input int qpn, input int set, input int others);
+    int status;
+    int slot;
+    for (int n = 0; n < 4 * others && resident(qpn); n++) begin
+      lookup(CLI_CCTX, set + 256 * (1 + n % others), `DN_PIN_NONE, status, slot);
+    end
+    if (resident(qpn)) fail($sformatf("could not evict QP %0d", qpn));
+  endtask
+
+  // Context writes of one QP in each of nine sets fail. The first eight are
+  // refilled from the write-back buffer before their error responses come,
+  // and the ninth is left alone. No entry may stay in the buffer, so later
+  // evictions go on, and the ninth line is loaded again without a lookup.
+  task automatic phase_wb_error();
+    localparam int SETS = 8;
+    localparam int OTHERS = 5;
+    int status;
+    int slot;
+    int lone = 30;
+    int waited;
+    for (int set = 20; set < 31; set++) begin
+      for (int k = 0; k <= OTHERS; k++) create_qp(set + 256 * k);
+    end
+    write_latency   = 3000;
+    write_ready_pct = 100;
+    for (int set = 20; set < 20 + SETS; set++) begin
+      fail_write[set] = 1'b1;
+      lookup(CLI_SCTX, set, `DN_PIN_SHORT, status, slot);
+      release_pin(1, slot, `DN_PIN_SHORT);
+      evict_from_set(set, set, OTHERS);
+      lookup(CLI_SCTX, set, `DN_PIN_SHORT, status, slot);
+      if (status != `DN_CTXS_OK) fail($sformatf("refill of QP %0d status %0d", set, status));
+      if (write_failed.exists(set)) fail($sformatf("write-back of QP %0d failed before its refill", set));
+      release_pin(1, slot, `DN_PIN_SHORT);
+    end
+    repeat (write_latency + 200) @(posedge clk);
+    if (failed_writes != SETS) fail($sformatf("%0d failed write-backs, expected %0d", failed_writes, SETS));
+
+    // evictions of other sets still go
+    write_latency = 20;
+    for (int k = 0; k <= OTHERS; k++) begin
+      lookup(CLI_SCTX, 28 + 256 * k, `DN_PIN_NONE, status, slot);
+      if (status != `DN_CTXS_OK) fail($sformatf("lookup of QP %0d after the failed writes", 28 + 256 * k));
+    end
+    for (int k = 0; k <= OTHERS; k++) begin
+      lookup(CLI_SCTX, 29 + 256 * k, `DN_PIN_NONE, status, slot);
+      if (status != `DN_CTXS_OK) fail($sformatf("lookup of QP %0d after the failed writes", 29 + 256 * k));
+    end
+
+    // a kept line that no lookup asks for is loaded again
+    fail_write[lone] = 1'b1;
+    lookup(CLI_SCTX, lone, `DN_PIN_SHORT, status, slot);
+    release_pin(1, slot, `DN_PIN_SHORT);
+    evict_from_set(lone, lone, OTHERS);
+    waited = 0;
+    while (failed_writes == SETS && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    waited = 0;
+    while (!resident(lone) && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!resident(lone)) fail($sformatf("kept line of QP %0d not loaded again", lone));
+
+    // the newest state of every QP is written back at its destroy
+    fail_write.delete();
+    for (int set = 20; set < 31; set++) begin
+      for (int k = 0; k <= OTHERS; k++) destroy_qp(set + 256 * k);
+    end
+    repeat (500) @(posedge clk);
+    for (int set = 20; set < 31; set++) begin
+      for (int k = 0; k <= OTHERS; k++) begin
+        automatic int qpn = set + 256 * k;
+        if (host_line[qpn][`DN_QPC_W-1:`DN_QPC_CONN_W] !== qp_dyn[qpn])
+          fail($sformatf("host line of QP %0d differs after destroy", qpn));
+      end
+    end
+  endtask
+
   task automatic random_phase(input int cycles, input bit slow_writes);
     write_ready_pct = slow_writes ? 10 : 80;
     write_latency   = slow_writes ? 150 : 20;
@@ -1469,6 +1560,13 @@ module tb;
     // an access is presented in the first cycle after reset
     repeat (5) @(posedge clk);
     first_access(CLI_RCTX);
+
+    if ($test$plusargs("wb_error_only")) begin
+      phase_wb_error();
+      if (errors != 0) $error("FAIL: %0d errors", errors);
+      else $display("PASS");
+      $finish;
+    end
 
     for (int k = 0; k < POOL; k++) create_qp(pool_qpn[k]);
     for (int k = POOL_PER_SET; k < 24; k++) create_qp(pool_sets[1] + 256 * k);
