@@ -274,6 +274,9 @@ top_ctx_thrash_lossy.timeout := 1200
 TOP_TESTS                   += top_ctx_wb_error
 top_ctx_wb_error.seeds      := 1 2
 
+TOP_TESTS                   += top_ctx_wb_error_idle
+top_ctx_wb_error_idle.seeds := 1 2
+
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
 
