@@ -157,15 +157,6 @@ The faults and gaps known in the design are listed in the following table.
        held its write responses, the last SEND of the second and third
        burst was released about 800 cycles after its failed write came back,
        and its WQE was flushed this way.
-   * - Error CQE offered as its own QP's notice comes
-     - A ``qperr`` notice waits in the responder for an error CQE of its own
-       QP that is offered at the notice's arrival. The completion engine
-       takes that CQE only while its error queue has room, and the queue
-       drains only as the flush ranges of earlier notices arrive, which wait
-       behind this notice. A QP whose error CQE is offered just as another
-       error of the same QP is noticed, with four other QP errors waiting for
-       their flush and two more queued, would hold the notices of every QP.
-       No test produces it.
    * - Lost PSN sequence in a crowded context set, not reproduced
      - ``top_ctx_evict_staged`` seed 1 was first run on the design before
        the credit park, lkey check, placement lane, response park and
@@ -193,13 +184,6 @@ The faults and gaps known in the design are listed in the following table.
        189 behind the present engine. The faster engine waits for a
        responder that places such bursts of one QP without filling its RX
        buffer.
-   * - Write-back entries kept after a failed write
-     - An entry whose context write is answered with an error stays in the
-       write-back buffer of eight until a fill takes its data, a newer
-       eviction of its QP hides it or the QP is destroyed. A fill that took
-       the entry before the error response arrived does not free it, so it
-       waits for the next eviction of that QP. Eight entries held this way
-       would stop every eviction.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

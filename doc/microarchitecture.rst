@@ -1187,11 +1187,24 @@ does not, and the completion engine refuses a ``CQ_CREATE`` of a valid CQ.
 
 A write-back entry is freed when its write response arrives. An entry whose
 write is answered with an error holds the only good copy of the dynamic half,
-so it stays and serves the QP's misses. It is freed after a fill has taken its
-data without error, when a newer eviction of the QP hides it, or when the QP
-is destroyed, in which case the destroy drops it instead of waiting. The error
-response wakes the parked requests, so a destroy parked on the entry sees it.
-While such entries wait, fewer remain for evictions.
+so it is kept and serves the QP's misses. An entry whose data a fill has
+already taken without error is freed at its response whatever the response
+says, because the line is back on chip. A kept entry is freed after a fill has
+taken its data without error, when a newer eviction of the QP hides it, or
+when the QP is destroyed, in which case the destroy drops it instead of
+waiting. The error response wakes the parked requests, so a destroy parked on
+the entry sees it.
+
+A kept entry does not wait for a client to look up its QP. At its error
+response, and again every 1,024 cycles while it is kept, it asks for a lookup
+of its QP without a pin. The lookup shares the turn of ``qpst`` state changes
+and yields to them, and its answer goes to no client. Its miss loads the line
+from the entry, which frees it. The last free entry is kept for the victims of
+misses that load a kept line. Other evictions, the refused long pins
+included, need two free entries, and a destroy needs one. Kept entries can
+therefore never take the whole buffer, and seven remain for ordinary
+evictions. A QP whose line can never be written is loaded again after each of
+its evictions, at the cost of one context read and one write each time.
 
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
 back out of order, so a visit can carry an older producer index than the fetch
@@ -1615,6 +1628,15 @@ range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
 and active bits, so the prefetcher visits the QP and flushes its send WQEs. Ranges take one of four
 flush entries, which look up the receive CQ and release the ranges in arrival
 order as one flush CQE a cycle.
+
+New errors wait for an error entry in a work queue of four, which takes
+errors while it holds fewer than three. It drains only as error entries are
+freed by the flush ranges of earlier notices, and the responder passes a
+notice on only after an error CQE of the same QP that was offered at the
+notice's arrival. The intake therefore also takes a responder error with a
+CQE while the work queue is full, when an error entry in use holds its QP.
+That QP's error bit is set, so the error adds no work. The fourth queue entry
+is left for the case where a reset has cleared the bit meanwhile.
 
 The states of an error entry are listed in the following table.
 
