@@ -184,6 +184,22 @@ The faults and gaps known in the design are listed in the following table.
        189 behind the present engine. The faster engine waits for a
        responder that places such bursts of one QP without filling its RX
        buffer.
+   * - Lines that can never be written loaded again after each eviction
+     - A write-back entry kept after a failed write asks for its QP's line
+       to be loaded again, and that load frees it. A QP whose line can never
+       be written therefore returns to its set after every eviction, and
+       each return costs a context read, a write and a way of the set. In
+       ``top_ctx_wb_error_idle`` ten idle lines of QPs in ERROR failed 46
+       and 48 write-backs over two rounds of traffic in their sets (seeds 1
+       and 2). This lasts until software destroys the QP.
+   * - Error CQE of a held QP with the work queue full not reached at the top level
+     - The completion engine takes a responder error CQE while its work
+       queue is full when an error entry still holds the CQE's QP, so that a
+       notice of that QP waiting for the CQE in the responder cannot hold
+       every later notice. Only the unit test ``cqe_error_room`` offers such
+       a CQE. No top-level test fills the work queue while a responder error
+       CQE is offered, so the case is not seen with the responder and the
+       doorbell manager in the loop.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -1119,7 +1119,8 @@ Module              Function
 ``dn_qpc_probe``    Hit, miss, merge, park and victim decision of one side
 ``dn_qpc_miss``     Miss entries, context reads, fills and ``dynfill``
 ``dn_qpc_gather``   ``dyngather`` for evictions and commands, line capture
-``dn_qpc_wb``       Write-back buffer and context writes
+``dn_qpc_wb``       Write-back buffer, context writes and reloads of kept
+                    lines
 ``dn_qpc_wait``     Parked requests of one side
 ``dn_qpc_pins``     Short and long pin counts per slot
 ``dn_qpc_cmd``      ``QP_CREATE``, ``QP_MODIFY`` and ``QP_DESTROY``
@@ -1201,9 +1202,9 @@ of its QP without a pin. The lookup shares the turn of ``qpst`` state changes
 and yields to them, and its answer goes to no client. Its miss loads the line
 from the entry, which frees it. The last free entry is kept for the victims of
 misses that load a kept line. Other evictions, the refused long pins
-included, need two free entries, and a destroy needs one. Kept entries can
-therefore never take the whole buffer, and seven remain for ordinary
-evictions. A QP whose line can never be written is loaded again after each of
+included, need two free entries, and a destroy needs one. Ordinary evictions
+therefore use at most seven entries, and a miss that loads a kept line finds
+an entry for its victim once every such miss before it has filled. A QP whose line can never be written is loaded again after each of
 its evictions, at the cost of one context read and one write each time.
 
 The prefetcher visits a QP once for every ``act`` entry. Context answers come
