@@ -102,24 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        has none (seeds 1 and 2). The whole-WQE check covers only the first
        page's translation (Whole-WQE check over the first page's
        translation only, below).
-   * - Transport retries exhausted with contexts thrashing on a lossy link
-     - ``top_ctx_thrash_lossy-3``
-     - ``goes back to PSN``,
-       ``CQE differs in status``,
-       ``is not expected``,
-       ``not quiet after``,
-       ``work left at the end``,
-       ``mismatches``
-     - 24 QP pairs in one context set, with host writes answered after up
-       to 700 cycles, send random WQEs of up to 9,000 bytes over a link
-       that drops, reorders and corrupts 1% of frames each way. In seed 3
-       A's QP 4869 and B's QP 521 complete a WQE with status 10 (transport
-       retry exceeded) and flush the rest, where the model expects success,
-       and a requester goes back to PSN 4e551f after a NAK named 4e5524.
-       The receive paths dropped 1,080 (A) and 1,021 (B) requests at once
-       for want of a refusal cell. Seeds 1, 2 and 4 pass. The cause was not
-       located in this run. The circular wait of duplicate jobs behind
-       response staging (section 2) gave the same signs on earlier seeds.
    * - Cached READ responses beside SENDs placed after 108 cycles
      - ``top_read_cached_sweep-3``
      - ``over the bound of 108``,
@@ -157,6 +139,15 @@ The faults and gaps known in the design are listed in the following table.
        held its write responses, the last SEND of the second and third
        burst was released about 800 cycles after its failed write came back,
        and its WQE was flushed this way.
+   * - Retries exhausted in a lossy context thrash, not reproduced
+     - ``top_ctx_thrash_lossy`` seed 3 failed on the design before the
+       context cache reloaded kept write-back lines and kept its last
+       write-back entry for them. A's QP 4869 and B's QP 521 completed a WQE
+       with status 10 and flushed the rest, where the model expected
+       success, and a requester went back to PSN 4e551f after a NAK named
+       4e5524. The seed passes on the current design. The cause was not
+       located, and the change may only have moved the timing, so the fault
+       may still be reachable.
    * - Lost PSN sequence in a crowded context set, not reproduced
      - ``top_ctx_evict_staged`` seed 1 was first run on the design before
        the credit park, lkey check, placement lane, response park and
