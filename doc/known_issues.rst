@@ -161,15 +161,6 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Error CQE offered as its own QP's notice comes
-     - A ``qperr`` notice waits in the responder for an error CQE of its own
-       QP that is offered at the notice's arrival. The completion engine
-       takes that CQE only while its error queue has room, and the queue
-       drains only as the flush ranges of earlier notices arrive, which wait
-       behind this notice. A QP whose error CQE is offered just as another
-       error of the same QP is noticed, with four other QP errors waiting for
-       their flush and two more queued, would hold the notices of every QP.
-       No test produces it.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
@@ -187,13 +178,22 @@ The faults and gaps known in the design are listed in the following table.
        189 behind the present engine. The faster engine waits for a
        responder that places such bursts of one QP without filling its RX
        buffer.
-   * - Write-back entries kept after a failed write
-     - An entry whose context write is answered with an error stays in the
-       write-back buffer of eight until a fill takes its data, a newer
-       eviction of its QP hides it or the QP is destroyed. A fill that took
-       the entry before the error response arrived does not free it, so it
-       waits for the next eviction of that QP. Eight entries held this way
-       would stop every eviction.
+   * - Lines that can never be written loaded again after each eviction
+     - A write-back entry kept after a failed write asks for its QP's line
+       to be loaded again, and that load frees it. A QP whose line can never
+       be written therefore returns to its set after every eviction, and
+       each return costs a context read, a write and a way of the set. In
+       ``top_ctx_wb_error_idle`` ten idle lines of QPs in ERROR failed 46
+       and 48 write-backs over two rounds of traffic in their sets (seeds 1
+       and 2). This lasts until software destroys the QP.
+   * - Error CQE of a held QP with the work queue full not reached at the top level
+     - The completion engine takes a responder error CQE while its work
+       queue is full when an error entry still holds the CQE's QP, so that a
+       notice of that QP waiting for the CQE in the responder cannot hold
+       every later notice. Only the unit test ``cqe_error_room`` offers such
+       a CQE. No top-level test fills the work queue while a responder error
+       CQE is offered, so the case is not seen with the responder and the
+       doorbell manager in the loop.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

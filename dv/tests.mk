@@ -83,6 +83,13 @@ UNIT_TESTS                  += cqe
 cqe.seeds                   := 1 2 3
 cqe.dut                     := dn_cqe
 
+# The same testbench, an error CQE of a noticed QP offered while every
+# error entry waits for its flush and the work queue is full
+UNIT_TESTS                  += cqe_error_room
+cqe_error_room.seeds        := 1 2
+cqe_error_room.dut          := dn_cqe
+cqe_error_room.plusargs     := +error_room_only
+
 UNIT_TESTS                  += csr
 csr.seeds                   := 1 2 3
 csr.dut                     := dn_csr
@@ -110,6 +117,13 @@ pbuf.dut                    := dn_pbuf
 UNIT_TESTS                  += qpc
 qpc.seeds                   := 1 2 3
 qpc.dut                     := dn_qpc
+
+# The same testbench, context writes that fail after their lines were
+# refilled, and one that fails with its QP idle
+UNIT_TESTS                  += qpc_wb_error
+qpc_wb_error.seeds          := 1 2
+qpc_wb_error.dut            := dn_qpc
+qpc_wb_error.plusargs       := +wb_error_only
 
 UNIT_TESTS                  += rel
 rel.seeds                   := 1 2 3
@@ -259,6 +273,9 @@ top_ctx_thrash_lossy.timeout := 1200
 
 TOP_TESTS                   += top_ctx_wb_error
 top_ctx_wb_error.seeds      := 1 2
+
+TOP_TESTS                   += top_ctx_wb_error_idle
+top_ctx_wb_error_idle.seeds := 1 2
 
 TOP_TESTS                   += top_fence_read
 top_fence_read.seeds        := 1 2
