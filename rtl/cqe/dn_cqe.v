@@ -82,7 +82,7 @@ module dn_cqe (
   localparam OUT_DEPTH = 8;
   localparam [3:0] OUT_ROOM = OUT_DEPTH - 2;
 
-  // Errors are found with the context and need no pin, so no unpin is sent
+  // The receive commit stage releases an error's pin, so no unpin is sent here
   assign m_cunpin_valid = 1'b0;
   assign m_cunpin_data  = {`DN_UNPIN_W{1'b0}};
 

@@ -426,10 +426,13 @@ module dn_cqe_error (
     end
   end
 
+  // An error's lookup pins the line, so the slot that its notice names still
+  // holds the QP when the receive commit stage reads it. The commit stage
+  // releases the pin once it has read the slot for the notice.
   always @(posedge clk) begin
     if (cctx_load) begin
       cctx_data_reg[`DN_CTXREQ_QPN] <= qpn_reg[issue_pick];
-      cctx_data_reg[`DN_CTXREQ_PIN] <= `DN_PIN_NONE;
+      cctx_data_reg[`DN_CTXREQ_PIN] <= issue_pick[2] ? `DN_PIN_NONE : `DN_PIN_SHORT;
       cctx_data_reg[`DN_CTXREQ_TAG] <= {5'd0, issue_pick};
     end
   end
@@ -455,6 +458,9 @@ module dn_cqe_error (
   reg  [      GAP_W-1:0] gap_reg;
   reg  [    ENTRIES-1:0] answer_ok_reg;
   reg  [    CSLOT_W-1:0] answer_cslot_reg[0:ENTRIES-1];
+  reg  [  `DN_CQN_W-1:0] answer_rcqn_reg [0:ENTRIES-1];
+  reg  [ `DN_SRQN_W-1:0] answer_srqn_reg [0:ENTRIES-1];
+  reg  [            2:0] answer_pmtu_reg [0:ENTRIES-1];
   reg  [            1:0] notify_pick;
   reg                    notify_any;
   wire                   notify_go;
@@ -561,6 +567,9 @@ module dn_cqe_error (
     if (err_answer) begin
       answer_ok_reg[rsp_tag[1:0]]    <= rsp_status == `DN_CTXS_OK;
       answer_cslot_reg[rsp_tag[1:0]] <= s_cctx_rsp_data[`DN_CTXRSP_CSLOT];
+      answer_rcqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_RCQN];
+      answer_srqn_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_SRQN];
+      answer_pmtu_reg[rsp_tag[1:0]]  <= rsp_conn[`DN_QPC_PMTU];
     end
   end
 
@@ -613,6 +622,9 @@ module dn_cqe_error (
     if (notify_go) begin
       qperr_data_reg[`DN_QPERR_QPN]   <= qpn_reg[{1'b0, notify_pick}];
       qperr_data_reg[`DN_QPERR_CSLOT] <= answer_cslot_reg[notify_pick];
+      qperr_data_reg[`DN_QPERR_RCQN]  <= answer_rcqn_reg[notify_pick];
+      qperr_data_reg[`DN_QPERR_SRQN]  <= answer_srqn_reg[notify_pick];
+      qperr_data_reg[`DN_QPERR_PMTU]  <= answer_pmtu_reg[notify_pick];
     end
   end
 

@@ -643,10 +643,14 @@
 `define DN_QPST_QPN             13:0
 `define DN_QPST_STATE           16:14
 
-// error notice broadcast to the units that drop a QP's work
-`define DN_QPERR_W              25
+// error notice broadcast to the units that drop a QP's work, with the
+// connection fields of a cut SRQ WQE's flush CQE
+`define DN_QPERR_W              46
 `define DN_QPERR_QPN            13:0
 `define DN_QPERR_CSLOT          24:14
+`define DN_QPERR_RCQN           34:25
+`define DN_QPERR_SRQN           42:35
+`define DN_QPERR_PMTU           45:43
 
 // new WQE, prefetcher to scheduler
 `define DN_WQEV_W               68

@@ -58,7 +58,10 @@ module dn_resp_release #(
     output wire [DROPS*`DN_CSLOT_W-1:0] drop_cslot,
     input  wire [            DROPS-1:0] drop_active,
     input  wire                         s_qperr_valid,
+    // the connection fields are for the commit stage's cuts
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `DN_QPERR_W-1:0] s_qperr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                         qp_clear_valid,
     input  wire [        `DN_QPN_W-1:0] qp_clear_qpn,
     input  wire                         s_known_valid,

@@ -248,6 +248,7 @@ module tb;
   int                     rcqn_of     [int];
   bit                     no_qp       [int];
   int                     lookups = 0;
+  wire  [            7:0] lookup_tag = cctx_data[`DN_CTXREQ_TAG];
   logic [ `DN_QPST_W-1:0] qpst_seen   [$];
   logic [`DN_QPERR_W-1:0] qperr_seen  [$];
 
@@ -262,9 +263,11 @@ module tb;
         c.req = cctx_data;
         ctx_queue.push_back(c);
         lookups++;
-        if (cctx_data[`DN_CTXREQ_PIN] != `DN_PIN_NONE) begin
+        // an error's lookup pins its slot for the commit stage, a flush's does not
+        if (cctx_data[`DN_CTXREQ_PIN] != (lookup_tag[2] ? `DN_PIN_NONE : `DN_PIN_SHORT)) begin
           errors++;
-          $error("context lookup with a pin");
+          $error("context lookup with pin kind %0d for tag %0d", cctx_data[`DN_CTXREQ_PIN],
+                 lookup_tag);
         end
       end
       if (ctx_queue.size() != 0 && ctx_queue[0].due <= cycle) begin
@@ -619,8 +622,10 @@ module tb;
     repeat (200) @(posedge clk);
     expect_true(qpst_seen.size() == 1 && qpst_seen[0] == {`DN_QPS_ERROR, 14'd77},
                 "QP error state not sent exactly once");
-    expect_true(qperr_seen.size() == 1 && qperr_seen[0] == {11'd82, 14'd77},
-                "QP error broadcast missing or wrong slot");
+    expect_true(qperr_seen.size() == 1 && qperr_seen[0][`DN_QPERR_QPN] == 14'd77 &&
+                qperr_seen[0][`DN_QPERR_CSLOT] == 11'd82 &&
+                qperr_seen[0][`DN_QPERR_RCQN] == `DN_CQN_W'(CQ_B),
+                "QP error broadcast missing or wrong slot or receive CQ");
     check_no_eqe(eq_n);
     flush_hold = 1'b0;
     repeat (200) @(posedge clk);
