@@ -603,13 +603,16 @@
 `define DN_RQNOTE_INDEX         29:14
 `define DN_RQNOTE_ERROR         30
 
-// SRQ WQE of a message cut by its QP's error, commit stage to responder
-`define DN_RXCUT_W              97
+// SRQ WQE of a message cut by its QP's error, commit stage to responder,
+// with the receive CQ, SRQ and PMTU that the error notice carried
+`define DN_RXCUT_W              107
 `define DN_RXCUT_QPN            13:0
-`define DN_RXCUT_CSLOT          24:14
-`define DN_RXCUT_INDEX          40:25
-`define DN_RXCUT_EPSN           64:41
-`define DN_RXCUT_OFFSET         96:65
+`define DN_RXCUT_INDEX          29:14
+`define DN_RXCUT_EPSN           53:30
+`define DN_RXCUT_OFFSET         85:54
+`define DN_RXCUT_RCQN           95:86
+`define DN_RXCUT_SRQN           103:96
+`define DN_RXCUT_PMTU           106:104
 
 // context lookup request: qpn, pin kind, client tag
 `define DN_CTXREQ_W             24

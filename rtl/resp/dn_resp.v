@@ -124,7 +124,7 @@ module dn_resp #(
   localparam DROPS = 8;
   localparam SOURCES = LANES + 2;
   localparam SOURCE_W = 5;
-  localparam CONNS = LANES + 2;
+  localparam CONNS = LANES + 1;
   localparam CONN_W = 5;
   localparam SRQ_ADDR_W = `DN_HADDR_W - 6;
   localparam SRQ_ENTRY_W = SRQ_ADDR_W + 4;
@@ -504,8 +504,6 @@ module dn_resp #(
 
   wire [CONNS-1:0] conn_ready_all;
   wire [CONNS-1:0] conn_rsp_valid_all;
-  wire             cut_conn_valid;
-  wire [`DN_SLOTREQ_W-1:0] cut_conn_data;
 
   assign conn_ready           = conn_ready_all[LANES-1:0];
   assign ahead_conn_ready     = conn_ready_all[LANES];
@@ -523,9 +521,9 @@ module dn_resp #(
       .s_cmd_data       (s_cmd_data),
       .cmd_done         (cmd_done_out),
       .cmd_status       (cmd_status_out),
-      .s_conn_valid     ({cut_conn_valid, ahead_conn_valid, conn_valid}),
+      .s_conn_valid     ({ahead_conn_valid, conn_valid}),
       .s_conn_ready     (conn_ready_all),
-      .s_conn_data      ({cut_conn_data, ahead_conn_data, conn_data}),
+      .s_conn_data      ({ahead_conn_data, conn_data}),
       .m_conn_rsp_valid (conn_rsp_valid_all),
       .m_rconn_valid    (rconn_valid_out),
       .m_rconn_ready    (m_rconn_ready),
@@ -551,11 +549,6 @@ module dn_resp #(
       .s_cut_valid (s_cut_valid),
       .s_cut_ready (s_cut_ready),
       .s_cut_data  (s_cut_data),
-      .m_conn_valid(cut_conn_valid),
-      .m_conn_ready(conn_ready_all[LANES+1]),
-      .m_conn_data (cut_conn_data),
-      .s_conn_valid(conn_rsp_valid_all[LANES+1]),
-      .s_conn_data (s_rconn_rsp_data),
       .m_cpl_valid (cut_cpl_valid),
       .m_cpl_ready (cut_cpl_ready),
       .m_cpl_data  (cut_cpl_data),

@@ -13,16 +13,6 @@ module dn_resp_cut (
     output wire                   s_cut_ready,
     input  wire [`DN_RXCUT_W-1:0] s_cut_data,
 
-    // connection segment of the QP, answered two cycles later
-    output wire                      m_conn_valid,
-    input  wire                      m_conn_ready,
-    output wire [ `DN_SLOTREQ_W-1:0] m_conn_data,
-    input  wire                      s_conn_valid,
-    // only the receive CQ, the SRQ number and the PMTU are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`DN_QPC_CONN_W-1:0] s_conn_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-
     // flush CQE to the release stage, with the PSNs of the message's packets
     // committed before the cut, as the first and the distance to the last
     output reg                  m_cpl_valid,
@@ -38,44 +28,18 @@ module dn_resp_cut (
   // ==========================================================================
   // One cut at a time
   // ==========================================================================
-  reg                   busy_reg;
-  reg                   asked_reg;
-  reg [`DN_RXCUT_W-1:0] cut_reg;
-
-  assign s_cut_ready  = ~busy_reg;
-  assign busy         = busy_reg;
-  assign m_conn_valid = busy_reg & ~asked_reg;
-  assign m_conn_data  = cut_reg[`DN_RXCUT_CSLOT];
-
   wire cut_take = s_cut_valid & s_cut_ready;
-  wire cpl_done = m_cpl_valid & m_cpl_ready;
+
+  assign s_cut_ready = ~m_cpl_valid;
+  assign busy        = m_cpl_valid;
 
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg    <= 1'b0;
-      asked_reg   <= 1'b0;
       m_cpl_valid <= 1'b0;
-    end else begin
-      if (cut_take) begin
-        busy_reg  <= 1'b1;
-        asked_reg <= 1'b0;
-      end else if (cpl_done) begin
-        busy_reg <= 1'b0;
-      end
-      if (m_conn_valid & m_conn_ready) begin
-        asked_reg <= 1'b1;
-      end
-      if (s_conn_valid) begin
-        m_cpl_valid <= 1'b1;
-      end else if (cpl_done) begin
-        m_cpl_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cut_take) begin
-      cut_reg <= s_cut_data;
+    end else if (cut_take) begin
+      m_cpl_valid <= 1'b1;
+    end else if (m_cpl_ready) begin
+      m_cpl_valid <= 1'b0;
     end
   end
 
@@ -84,31 +48,31 @@ module dn_resp_cut (
   // ==========================================================================
   // Every packet before the last carries one PMTU, so the offset counts the
   // packets committed, and at least the first one was.
-  wire [`DN_PSN_W-1:0] cut_epsn = cut_reg[`DN_RXCUT_EPSN];
-  wire [         31:0] cut_offset = cut_reg[`DN_RXCUT_OFFSET];
-  wire [          3:0] mtu_shift = {1'b0, s_conn_data[`DN_QPC_PMTU]} + 4'd7;
+  wire [`DN_PSN_W-1:0] cut_epsn = s_cut_data[`DN_RXCUT_EPSN];
+  wire [         31:0] cut_offset = s_cut_data[`DN_RXCUT_OFFSET];
+  wire [          3:0] mtu_shift = {1'b0, s_cut_data[`DN_RXCUT_PMTU]} + 4'd7;
   // a message of at most 2^31 bytes has fewer than 2^24 packets
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         31:0] cut_packets = cut_offset >> mtu_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (s_conn_valid) begin
+    if (cut_take) begin
       m_cpl_first <= cut_epsn - cut_packets[`DN_PSN_W-1:0];
       m_cpl_span  <= cut_packets[`DN_PSN_W-1:0] - 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (s_conn_valid) begin
+    if (cut_take) begin
       m_cpl_data                  <= {`DN_CPL_W{1'b0}};
-      m_cpl_data[`DN_CPL_QPN]     <= cut_reg[`DN_RXCUT_QPN];
-      m_cpl_data[`DN_CPL_CQN]     <= s_conn_data[`DN_QPC_RCQN];
+      m_cpl_data[`DN_CPL_QPN]     <= s_cut_data[`DN_RXCUT_QPN];
+      m_cpl_data[`DN_CPL_CQN]     <= s_cut_data[`DN_RXCUT_RCQN];
       m_cpl_data[`DN_CPL_OPCODE]  <= `DN_CQE_OP_RECV;
       m_cpl_data[`DN_CPL_STATUS]  <= `DN_CQS_WR_FLUSH_ERR;
-      m_cpl_data[`DN_CPL_INDEX]   <= cut_reg[`DN_RXCUT_INDEX];
+      m_cpl_data[`DN_CPL_INDEX]   <= s_cut_data[`DN_RXCUT_INDEX];
       m_cpl_data[`DN_CPL_FLAGS]   <= 8'd1 << `DN_CQEF_SRQ;
-      m_cpl_data[`DN_CPL_SRQN]    <= s_conn_data[`DN_QPC_SRQN];
+      m_cpl_data[`DN_CPL_SRQN]    <= s_cut_data[`DN_RXCUT_SRQN];
     end
   end
 

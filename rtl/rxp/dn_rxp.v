@@ -331,6 +331,8 @@ module dn_rxp #(
   wire                    note_drop;
   wire                    note_unpin;
   wire [ `DN_CSLOT_W-1:0] note_cslot;
+  wire                    release_valid;
+  wire [ `DN_CSLOT_W-1:0] release_cslot;
   wire                    qp_drop_event;
   wire                    rsp_qp_drop_event;
   wire                    refuse_event;
@@ -388,6 +390,8 @@ module dn_rxp #(
       .m_cut_valid      (m_cut_valid),
       .m_cut_ready      (m_cut_ready),
       .m_cut_data       (m_cut_data),
+      .m_release_valid  (release_valid),
+      .m_release_cslot  (release_cslot),
       .m_rspev_valid    (m_rspev_valid),
       .m_rspev_ready    (m_rspev_ready),
       .m_rspev_data     (m_rspev_data),
@@ -431,6 +435,8 @@ module dn_rxp #(
       .s_note_cslot       (note_cslot),
       .s_rspdrop_valid    (rspdrop_valid),
       .s_rspdrop_pid      (rspdrop_pid),
+      .s_release_valid    (release_valid),
+      .s_release_cslot    (release_cslot),
       .s_rxdone_resp_valid(s_rxdone_resp_valid),
       .s_rxdone_resp_data (s_rxdone_resp_data),
       .s_rxdone_rel_valid (s_rxdone_rel_valid),

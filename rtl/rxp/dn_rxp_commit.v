@@ -103,6 +103,10 @@ module dn_rxp_commit #(
     input  wire                  m_cut_ready,
     output reg [`DN_RXCUT_W-1:0] m_cut_data,
 
+    // pin of a QP error notice, released once its slot has been read
+    output reg                   m_release_valid,
+    output reg [`DN_CSLOT_W-1:0] m_release_cslot,
+
     // counter pulses
     output reg qp_drop_event,
     output reg rsp_qp_drop_event,
@@ -129,7 +133,8 @@ module dn_rxp_commit #(
   // may belong to messages still in progress in the QP's two lanes.
   localparam AHEAD = 2;
   localparam NOTICE_DEPTH = 4;
-  localparam NOTICE_W = `DN_QPN_W + `DN_CSLOT_W;
+  localparam CONN_FIELDS_W = `DN_CQN_W + `DN_SRQN_W + 3;
+  localparam NOTICE_W = CONN_FIELDS_W + `DN_QPN_W + `DN_CSLOT_W;
 
   // ==========================================================================
   // Initialization
@@ -179,6 +184,11 @@ module dn_rxp_commit #(
   // packet, ahead of the picks. The decision ends a SEND in progress that
   // took an SRQ WQE and hands the WQE's index to the responder. An RQ WQE is
   // left to the doorbell manager's flush range.
+  //
+  // The completion engine's lookup for the error pinned the slot that the
+  // notice names, so the slot still holds the QP here. The decision releases
+  // that pin, and the cut carries the notice's receive CQ, SRQ and PMTU
+  // because the slot may hold another QP by the time the responder uses them.
   wire                   notice_valid;
   wire                   notice_pop;
   wire [   NOTICE_W-1:0] notice_data;
@@ -186,9 +196,11 @@ module dn_rxp_commit #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   notice_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  `DN_QPN_W-1:0] notice_qpn = notice_data[NOTICE_W-1:`DN_CSLOT_W];
-  wire [`DN_CSLOT_W-1:0] notice_cslot = notice_data[`DN_CSLOT_W-1:0];
-  reg                    cut_busy_reg;
+  wire [CONN_FIELDS_W-1:0] notice_conn = notice_data[NOTICE_W-1:`DN_QPN_W+`DN_CSLOT_W];
+  wire [    `DN_QPN_W-1:0] notice_qpn = notice_data[`DN_QPN_W+`DN_CSLOT_W-1:`DN_CSLOT_W];
+  wire [  `DN_CSLOT_W-1:0] notice_cslot = notice_data[`DN_CSLOT_W-1:0];
+  reg                      cut_busy_reg;
+  reg  [CONN_FIELDS_W-1:0] cut_conn_reg;
 
   dn_fifo #(
       .WIDTH(NOTICE_W),
@@ -198,7 +210,11 @@ module dn_rxp_commit #(
       .rst    (rst),
       .s_valid(s_qperr_valid & (SRQ_EN != 0)),
       .s_ready(notice_room),
-      .s_data ({s_qperr_data[`DN_QPERR_QPN], s_qperr_data[`DN_QPERR_CSLOT]}),
+      .s_data ({s_qperr_data[`DN_QPERR_RCQN],
+                s_qperr_data[`DN_QPERR_SRQN],
+                s_qperr_data[`DN_QPERR_PMTU],
+                s_qperr_data[`DN_QPERR_QPN],
+                s_qperr_data[`DN_QPERR_CSLOT]}),
       .m_valid(notice_valid),
       .m_ready(notice_pop),
       .m_data (notice_data),
@@ -214,6 +230,12 @@ module dn_rxp_commit #(
                    ~s_dyngather_valid & ~write_pending_reg & ~write_blocked & ~cut_hazard;
 
   assign notice_pop = cut_issue;
+
+  always @(posedge clk) begin
+    if (cut_issue) begin
+      cut_conn_reg <= notice_conn;
+    end
+  end
 
   // ==========================================================================
   // Descriptor, dynamic state and cell counter RAMs
@@ -705,13 +727,23 @@ module dn_rxp_commit #(
 
   always @(posedge clk) begin
     if (cut_found) begin
-      m_cut_data                  <= {`DN_RXCUT_W{1'b0}};
-      m_cut_data[`DN_RXCUT_QPN]   <= d_qpn;
-      m_cut_data[`DN_RXCUT_CSLOT] <= d_cslot;
-      m_cut_data[`DN_RXCUT_INDEX] <= d_dyn[`DN_DYN_RCV_WQE];
-      m_cut_data[`DN_RXCUT_EPSN]  <= d_dyn[`DN_DYN_EPSN];
+      m_cut_data[`DN_RXCUT_QPN]    <= d_qpn;
+      m_cut_data[`DN_RXCUT_INDEX]  <= d_dyn[`DN_DYN_RCV_WQE];
+      m_cut_data[`DN_RXCUT_EPSN]   <= d_dyn[`DN_DYN_EPSN];
       m_cut_data[`DN_RXCUT_OFFSET] <= d_dyn[`DN_DYN_RCV_OFFSET];
+      {m_cut_data[`DN_RXCUT_RCQN], m_cut_data[`DN_RXCUT_SRQN], m_cut_data[`DN_RXCUT_PMTU]}
+          <= cut_conn_reg;
     end
+  end
+
+  // notice pin release, at once in a build without SRQs
+  always @(posedge clk) begin
+    if (rst) begin
+      m_release_valid <= 1'b0;
+    end else begin
+      m_release_valid <= (SRQ_EN != 0) ? cut_decide : s_qperr_valid;
+    end
+    m_release_cslot <= (SRQ_EN != 0) ? d_cslot : s_qperr_data[`DN_QPERR_CSLOT];
   end
 
   // ==========================================================================

@@ -31,6 +31,10 @@ module dn_rxp_free (
     input wire                    s_rspdrop_valid,
     input wire [`DN_RX_PID_W-1:0] s_rspdrop_pid,
 
+    // pin of a QP error notice, released by the commit stage
+    input wire                   s_release_valid,
+    input wire [`DN_CSLOT_W-1:0] s_release_cslot,
+
     // packets released by their consumers
     input wire                    s_rxdone_resp_valid,
     input wire [`DN_RX_PID_W-1:0] s_rxdone_resp_data,
@@ -132,7 +136,8 @@ module dn_rxp_free (
     pick_pid_reg <= found_pid;
   end
 
-  assign start = ~busy_reg & pick_valid_reg;
+  // A notice's release takes the unpin port, so no packet starts in its cycle
+  assign start = ~busy_reg & pick_valid_reg & ~s_release_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -169,7 +174,7 @@ module dn_rxp_free (
       m_xunpin_valid <= 1'b0;
     end else begin
       free_valid     <= start | busy_reg;
-      m_xunpin_valid <= start & unpin_reg[pick_pid_reg];
+      m_xunpin_valid <= (start & unpin_reg[pick_pid_reg]) | s_release_valid;
       if (start) begin
         busy_reg <= count_reg[pick_pid_reg] > 5'd1;
       end else if (busy_reg) begin
@@ -188,7 +193,9 @@ module dn_rxp_free (
       cell_reg  <= next_reg[cell_reg];
       left_reg  <= left_reg - 5'd1;
     end
-    if (start) begin
+    if (s_release_valid) begin
+      m_xunpin_data <= {`DN_PIN_SHORT, s_release_cslot};
+    end else if (start) begin
       m_xunpin_data <= {`DN_PIN_SHORT, cslot_reg[pick_pid_reg]};
     end
   end

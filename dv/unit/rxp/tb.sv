@@ -52,6 +52,11 @@ module tb;
   logic                     dyngather_valid;
   logic [  `DN_CSLOT_W-1:0] dyngather_data;
   logic [`DN_QPC_DYN_W-1:0] gather_data;
+  logic                     qperr_valid;
+  logic [  `DN_QPERR_W-1:0] qperr_data;
+  logic                     cut_valid;
+  logic                     cut_ready;
+  logic [  `DN_RXCUT_W-1:0] cut_data;
   logic                     rxreq_valid;
   logic                     rxreq_ready;
   logic [  `DN_RXPKT_W-1:0] rxreq_data;
@@ -106,16 +111,16 @@ module tb;
     .s_dyngather_valid    (dyngather_valid),
     .s_dyngather_data     (dyngather_data),
     .m_gather_data        (gather_data),
-    .s_qperr_valid        (1'b0),
-    .s_qperr_data         ('0),
+    .s_qperr_valid        (qperr_valid),
+    .s_qperr_data         (qperr_data),
     .m_rxreq_valid        (rxreq_valid),
     .m_rxreq_ready        (rxreq_ready),
     .m_rxreq_data         (rxreq_data),
     .m_rahead_valid       (rahead_valid),
     .m_rahead_data        (rahead_data),
-    .m_cut_valid          (),
-    .m_cut_ready          (1'b1),
-    .m_cut_data           (),
+    .m_cut_valid          (cut_valid),
+    .m_cut_ready          (cut_ready),
+    .m_cut_data           (cut_data),
     .m_rxrsp_valid        (rxrsp_valid),
     .m_rxrsp_ready        (rxrsp_ready),
     .m_rxrsp_data         (rxrsp_data),
@@ -380,6 +385,11 @@ module tb;
 
   function automatic int unsigned cslot_of(int unsigned qpn);
     return qpn % 1040;
+  endfunction
+
+  // a QP's slot, which a test may move as an eviction and fill do
+  function automatic int unsigned slot_of(int unsigned qpn);
+    return qp_table.exists(qpn) ? qp_table[qpn].cslot : cslot_of(qpn);
   endfunction
 
   always @(posedge clk) begin
@@ -853,7 +863,7 @@ module tb;
         if (r.number != number || rxreq_data[`DN_RXPKT_OPCODE] != r.opcode ||
             rxreq_data[`DN_RXPKT_PSN] != r.psn || rxreq_data[`DN_RXPKT_QPN] != r.qpn ||
             rxreq_data[`DN_RXPKT_CLASS] != r.klass ||
-            rxreq_data[`DN_RXPKT_CSLOT] != cslot_of(r.qpn) ||
+            rxreq_data[`DN_RXPKT_CSLOT] != slot_of(r.qpn) ||
             rxreq_data[`DN_RXPKT_RQ_INDEX] != r.rq_index ||
             (r.klass == `DN_RXC_NEW && rxreq_data[`DN_RXPKT_RRE_INDEX] != r.rre_index) ||
             rxreq_data[`DN_RXPKT_MSG_FIRST] != r.first || rxreq_data[`DN_RXPKT_MSG_LAST] != r.last ||
@@ -882,7 +892,7 @@ module tb;
         if (rspev_data[`DN_RSPEV_QPN] != e.qpn || rspev_data[`DN_RSPEV_KIND] != e.kind ||
             rspev_data[`DN_RSPEV_PSN] != e.psn || rspev_data[`DN_RSPEV_MSN] != e.msn ||
             rspev_data[`DN_RSPEV_SYNDROME] != e.syndrome ||
-            rspev_data[`DN_RSPEV_CSLOT] != cslot_of(e.qpn) ||
+            rspev_data[`DN_RSPEV_CSLOT] != slot_of(e.qpn) ||
             rspev_data[`DN_RSPEV_RRE_INDEX] != e.rre) begin
           fail($sformatf("event qp %0d kind %0d psn %h msn %h syn %h rre %0d, expected qp %0d kind %0d psn %h msn %h syn %h rre %0d",
                          rspev_data[`DN_RSPEV_QPN], rspev_data[`DN_RSPEV_KIND],
@@ -962,14 +972,14 @@ module tb;
         if (job.row == job.rows - 1 && !hold_resp) begin
           done_resp_valid <= 1;
           done_resp_data  <= job.pid;
-          pins[cslot_of(sent_frames[job.number].qpn)]--;
+          pins[slot_of(sent_frames[job.number].qpn)]--;
         end
       end else if (!hold_resp && resp_held.size() != 0) begin
         int pid;
         pid = resp_held.pop_front();
         done_resp_valid <= 1;
         done_resp_data  <= pid;
-        pins[cslot_of(sent_frames[pid_frame[pid]].qpn)]--;
+        pins[slot_of(sent_frames[pid_frame[pid]].qpn)]--;
       end
       if (rd_rel_rsp_valid) begin
         read_job_t job;
@@ -998,10 +1008,12 @@ module tb;
   // Setup of QPs through the fill broadcast
   // ==========================================================================
   task automatic add_qp(int unsigned qpn, bit [23:0] epsn, bit [2:0] state, int unsigned posted,
-                        bit [2:0] pmtu = `DN_PMTU_1024);
+                        bit [2:0] pmtu = `DN_PMTU_1024, bit srq = 0, int slot = -1);
     logic [`DN_QPC_DYN_W-1:0] dyn;
     rstate_t s;
-    qp_table[qpn] = '{cslot: cslot_of(qpn), state: state, pmtu: pmtu, srq: 0};
+    int unsigned cslot;
+    cslot = (slot < 0) ? cslot_of(qpn) : slot;
+    qp_table[qpn] = '{cslot: cslot, state: state, pmtu: pmtu, srq: srq};
     s = '{epsn: epsn, msn: 0, in_send: 0, in_write: 0, nak_sent: 0, ack_count: 0,
           rre_tail: 0, wqe: 0, offset: 0, va: 0, rkey: 0};
     model[qpn] = s;
@@ -1013,9 +1025,20 @@ module tb;
     dyn[`DN_DYN_SQ_PSN] = 24'habcdef;
     @(posedge clk);
     dynfill_valid <= 1;
-    dynfill_data  <= {dyn, cslot_of(qpn)[10:0]};
+    dynfill_data  <= {dyn, cslot[10:0]};
     @(posedge clk);
     dynfill_valid <= 0;
+  endtask
+
+  // Dynamic state of a slot, read as the context cache does on an eviction
+  task automatic gather_slot(int unsigned slot, output logic [`DN_QPC_DYN_W-1:0] line);
+    @(posedge clk);
+    dyngather_valid <= 1;
+    dyngather_data  <= slot[10:0];
+    @(posedge clk);
+    dyngather_valid <= 0;
+    repeat (2) @(posedge clk);
+    #1 line = gather_data;
   endtask
 
   // ==========================================================================
@@ -1226,6 +1249,99 @@ module tb;
 
   // One QP's committed requests may take most of the buffer while the
   // responder holds them, and another QP's requests and responses still pass.
+  // ==========================================================================
+  // Cut of an SRQ SEND by a QP error notice
+  // ==========================================================================
+  logic [`DN_RXCUT_W-1:0] cuts_seen[$];
+
+  always @(posedge clk) begin
+    cut_ready <= rng.percent(60);
+    if (!rst && cut_valid && cut_ready) cuts_seen.push_back(cut_data);
+  end
+
+  task automatic notice(int unsigned qpn, int unsigned slot, bit [9:0] rcqn, bit [7:0] srqn,
+                        bit [2:0] pmtu);
+    @(posedge clk);
+    qperr_valid <= 1;
+    qperr_data  <= '0;
+    qperr_data[`DN_QPERR_QPN]   <= qpn[13:0];
+    qperr_data[`DN_QPERR_CSLOT] <= slot[10:0];
+    qperr_data[`DN_QPERR_RCQN]  <= rcqn;
+    qperr_data[`DN_QPERR_SRQN]  <= srqn;
+    qperr_data[`DN_QPERR_PMTU]  <= pmtu;
+    @(posedge clk);
+    qperr_valid <= 0;
+    repeat (16) @(posedge clk);
+  endtask
+
+  // QP 60 takes an SRQ WQE with the first packet of a SEND, and its line is
+  // evicted and filled again into an overflow slot. QP 61 is then filled into
+  // QP 60's old slot and takes the next SRQ WQE. A notice for QP 60 names the
+  // slot that the completion engine's pinned lookup gave. The cut must carry
+  // QP 60's WQE, PSN and offset with the notice's CQ, SRQ and PMTU, release
+  // the pin, and leave QP 61's SEND going on in the old slot.
+  task automatic cut_test();
+    localparam int unsigned MOVED = 1030;
+    logic [`DN_QPC_DYN_W-1:0] line;
+    logic [`DN_RXCUT_W-1:0] cut;
+    int unsigned key;
+    int unsigned taken;
+    int waited;
+    key = queue_key(1, 3);
+    rq_producer[key] = 8;
+    rq_consumer[key] = 0;
+    add_qp(60, 24'h300, `DN_QPS_RTS, 0, `DN_PMTU_1024, 1);
+    send(request(60, `DN_OP_SEND_FIRST, 24'h300, 1024, 1));
+    wait_idle();
+    taken = last_taken[key];
+
+    gather_slot(qp_table[60].cslot, line);
+    @(posedge clk);
+    dynfill_valid <= 1;
+    dynfill_data  <= {line, 11'(MOVED)};
+    @(posedge clk);
+    dynfill_valid <= 0;
+    qp_table[60].cslot = MOVED;
+
+    add_qp(61, 24'h500, `DN_QPS_RTS, 0, `DN_PMTU_1024, 1, cslot_of(60));
+    send(request(61, `DN_OP_SEND_FIRST, 24'h500, 1024, 1));
+    wait_idle();
+
+    pins[MOVED]++;
+    qp_table[60].state = `DN_QPS_ERROR;
+    notice(60, MOVED, 10'd77, 8'd3, `DN_PMTU_1024);
+    for (waited = 0; waited < 200 && cuts_seen.size() == 0; waited++) @(posedge clk);
+    if (cuts_seen.size() != 1) begin
+      fail($sformatf("cut: %0d cuts for QP 60's notice", cuts_seen.size()));
+    end else begin
+      cut = cuts_seen.pop_front();
+      if (cut[`DN_RXCUT_QPN] != 60 || cut[`DN_RXCUT_INDEX] != 16'(taken) ||
+          cut[`DN_RXCUT_EPSN] != 24'h301 || cut[`DN_RXCUT_OFFSET] != 1024 ||
+          cut[`DN_RXCUT_RCQN] != 10'd77 || cut[`DN_RXCUT_SRQN] != 8'd3 ||
+          cut[`DN_RXCUT_PMTU] != `DN_PMTU_1024)
+        fail($sformatf("cut: QP %0d, WQE %0d, EPSN %h, offset %0d, CQ %0d, SRQ %0d, PMTU %0d, expected QP 60, WQE %0d, EPSN 301, offset 1024, CQ 77, SRQ 3, PMTU %0d",
+                       cut[`DN_RXCUT_QPN], cut[`DN_RXCUT_INDEX], cut[`DN_RXCUT_EPSN],
+                       cut[`DN_RXCUT_OFFSET], cut[`DN_RXCUT_RCQN], cut[`DN_RXCUT_SRQN],
+                       cut[`DN_RXCUT_PMTU], taken, `DN_PMTU_1024));
+    end
+    if (pins[MOVED] != 0) fail($sformatf("cut: the notice's slot holds %0d pins", pins[MOVED]));
+    model[60].in_send = 0;
+
+    send(request(61, `DN_OP_SEND_MIDDLE, 24'h501, 1024));
+    send(request(61, `DN_OP_SEND_LAST, 24'h502, 100, 1));
+    send(request(60, `DN_OP_SEND_MIDDLE, 24'h301, 1024));
+    wait_idle();
+    if (model[61].epsn != 24'h503) fail("cut: QP 61's SEND did not go on in the old slot");
+
+    // a notice of a QP with no SEND in progress cuts nothing and still unpins
+    pins[cslot_of(60)]++;
+    qp_table[61].state = `DN_QPS_ERROR;
+    notice(61, cslot_of(60), 10'd77, 8'd3, `DN_PMTU_1024);
+    repeat (50) @(posedge clk);
+    if (cuts_seen.size() != 0) fail("cut: a notice of a QP between messages cut a WQE");
+    if (pins[cslot_of(60)] != 0) fail("cut: the second notice's slot stays pinned");
+  endtask
+
   task automatic hold_test();
     // 4,000-byte frames of 8 cells each, 216 of the 232 request cells, and
     // a 2,000-byte frame of 4 cells afterwards to fill the buffer
@@ -1478,13 +1594,7 @@ module tb;
     // dynamic state returned on a gather matches the model
     foreach (model[qpn]) begin
       logic [`DN_QPC_DYN_W-1:0] g;
-      @(posedge clk);
-      dyngather_valid <= 1;
-      dyngather_data  <= cslot_of(qpn);
-      @(posedge clk);
-      dyngather_valid <= 0;
-      repeat (2) @(posedge clk);
-      #1 g = gather_data;
+      gather_slot(qp_table[qpn].cslot, g);
       if (g[`DN_DYN_EPSN] != model[qpn].epsn || g[`DN_DYN_MSN] != model[qpn].msn ||
           g[`DN_DYN_RRE_TAIL] != model[qpn].rre_tail || g[255:0] != 0 || g[`DN_DYN_STATE] != 0)
         fail($sformatf("%s: gather of QP %0d: epsn %h msn %h, expected %h %h", phase, qpn,
@@ -1501,6 +1611,7 @@ module tb;
     cfg[`DN_CFG_ACK_COALESCE] = COALESCE;
     dynfill_valid = 0;
     dyngather_valid = 0;
+    qperr_valid = 0;
     rd_resp_valid = 0;
     rd_rel_valid = 0;
     rst = 1;
@@ -1516,6 +1627,7 @@ module tb;
     directed_tests();
     hold_test();
     park_test();
+    cut_test();
     final_checks("directed");
     clear_models();
     model.delete();
