@@ -414,6 +414,12 @@ TOP_TESTS                   += top_srq_error_cut
 top_srq_error_cut.seeds     := 1 2
 top_srq_error_cut.timeout   := 1200
 
+# SRQ SENDs cut by QP errors in one context set whose lines are evicted
+# throughout, the errors queued beside those of two further QPs
+TOP_TESTS                   += top_srq_error_evict
+top_srq_error_evict.seeds   := 1 2
+top_srq_error_evict.timeout := 1200
+
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
 
