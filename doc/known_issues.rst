@@ -485,12 +485,14 @@ The faults and gaps known in the design are listed in the following table.
        without a CQE, and a move to RESET keeps ``IN_SEND`` set in the
        responder segment (specification, section 10.5, leaves a destroy with
        work in flight undefined). No test produces this case.
-   * - Cut read by the notice's cache slot
-     - The commit stage reads the segment of the slot that a ``qperr``
-       notice names, and the completion engine's context lookup for the
-       notice holds no pin. A QP evicted between that lookup and the notice
-       has its SEND's SRQ WQE left without a CQE, and the slot's new QP could
-       have its own SEND cut. No test produces this case.
+   * - Notice slot used after its pin is released
+     - The short pin of a ``qperr`` notice's slot is released once the
+       receive commit stage has read the slot for the notice. The
+       scheduler's per-slot state and rate limiter, reliability's event stage
+       and the responder's drop entries queue the notice and use its slot
+       later, and no bound on that delay against the release is shown. A slot
+       evicted and filled with another QP in between would have the new QP's
+       work dropped or held. No test produces this case.
    * - Status of a cut SRQ WQE after more than four write failures
      - A flush CQE of an SRQ WQE takes status 6 when the release stage still
        holds the failed placement write of its message among the last four.

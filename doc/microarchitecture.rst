@@ -91,19 +91,22 @@ Channel             Form       From        To              Payload              
 ``rqnote``          Stream     resp        db              ``DN_RQNOTE``           RQ WQEs whose CQEs resp has handed on,
                                                                                    and each ``qperr`` notice after them
 ``rxcut``           Stream     rxp         resp            ``DN_RXCUT``            SRQ WQE of a SEND that a ``qperr``
-                                                                                   notice cut, with its ``EPSN`` and offset
+                                                                                   notice cut, with its ``EPSN``, offset and
+                                                                                   the notice's receive CQ, SRQN and PMTU
 ``wctx``            Lookup     wqe         qpc             ``DN_CTXREQ``,          Long pin, out of order by tag
                                                            ``DN_CTXRSP``
 ``sctx``            Lookup     sched       qpc             as ``wctx``             Short pin for responses, no pin for a
                                                                                    request QP's settings, out of order
 ``rctx``            Lookup     rxp         qpc             as ``wctx``             Short pin per received packet, out of order
-``cctx``            Lookup     cqe         qpc             as ``wctx``             Error and flush, out of order
+``cctx``            Lookup     cqe         qpc             as ``wctx``             Short pin for an error, no pin for a
+                                                                                   flush, out of order
 ``wunpin``          Notice     wqe         qpc             ``DN_UNPIN``            Long pin released
 ``bunpin``          Notice     build       qpc             ``DN_UNPIN``            Short pin released after the last beat
 ``sent``            Notice     build       rel             ``DN_SENT_W`` bits      Cache slot of a request frame, after its
                                                            of cache slot           last beat
-``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, or of a
-                                                                                   response packet once rel is done
+``xunpin``          Notice     rxp         qpc             ``DN_UNPIN``            Short pin of a dropped packet, of a
+                                                                                   response packet once rel is done, or of
+                                                                                   a ``qperr`` notice once read
 ``punpin``          Notice     resp        qpc             ``DN_UNPIN``            Short pin after placement
 ``cunpin``          Notice     cqe         qpc             ``DN_UNPIN``            Short pin after error handling
 ``bconn``           Lookup     build       qpc             slot, 512 bits          Connection segment, fixed latency 2
@@ -117,8 +120,8 @@ Channel             Form       From        To              Payload              
 ``commit_held``     Level      rxp         qpc             slot and valid bit      Commit state write put off by a fill
 ``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
 ``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
-                                           sched, rxp,                             most one notice in any 16 cycles
-                                           resp, rel
+                                           sched, rxp,                             most one notice in any 16 cycles, its
+                                           resp, rel                               slot pinned until rxp has read it
 ``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
 ``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
                                                            ``DN_WQE_W``
@@ -1046,13 +1049,21 @@ decision clears ``IN_SEND`` and sends the WQE index, ``EPSN`` and
 order and takes no WQE, and a last packet committed before the notice has
 already cleared ``IN_SEND``, so each WQE gets either the cut or its last
 packet's CQE. RQ WQEs are left to the doorbell manager's flush range.
-``dn_resp_cut`` reads the QP's connection segment for the receive CQ, SRQN
-and PMTU and hands a flush CQE to the release stage, which queues it while
-its stage 1 is empty. The cut is dropped there when a drop entry holds the
-WQE's index as that of the QP's error CQE, and drop entries are kept while a
-cut is on its way. A drop entry waits for the completions queued before its
-notice by the queue's pop count, and marks its tail passed once the count
-reaches it, so that the cut's own CQE and later ones do not hold it.
+
+The segment is read from the cache slot that the notice names. The
+completion engine's context lookup for the error takes a short pin, so that
+slot is never evicted before the commit stage has read it. The commit stage
+releases the pin on ``xunpin`` when it decides the notice, in a cycle in which
+the release engine starts no packet, and a build without SRQs releases it as
+the notice arrives. The notice also carries the receive CQ, SRQN and PMTU of
+that lookup, and the cut hands them on, because the slot may hold another QP
+by the time the responder builds the CQE. ``dn_resp_cut`` hands the flush
+CQE to the release stage, which queues it while its stage 1 is empty. The cut
+is dropped there when a drop entry holds the WQE's index as that of the QP's
+error CQE, and drop entries are kept while a cut is on its way. A drop entry
+waits for the completions queued before its notice by the queue's pop count,
+and marks its tail passed once the count reaches it, so that the cut's own
+CQE and later ones do not hold it.
 
 The release stage keeps the QPN and PSN of the last four failed placement
 writes. A flush CQE of an SRQ WQE carries status 6 in place of 4 when one of
@@ -1618,8 +1629,9 @@ error with a CQE is never held there, because a ``qperr`` notice may be
 waiting in the responder for its receive WQE to be handed on.
 
 A new error takes one of four error entries. It sends the state change on
-``qpst``, looks up the context on ``cctx`` and then sends the ``qperr``
-notice, at most one in any 16 cycles. The doorbell manager answers every
+``qpst``, looks up the context on ``cctx`` with a short pin and then sends the
+``qperr`` notice, at most one in any 16 cycles. The receive commit stage
+releases the pin once it has read the notice's slot (section 11). The doorbell manager answers every
 notice, as the responder passes it on, with one receive flush range, which
 may be empty, and sends a further
 range for each receive doorbell of a QP in ERROR. It also sets the QP's fetch
