@@ -494,12 +494,6 @@ The faults and gaps known in the design are listed in the following table.
        without a CQE, and a move to RESET keeps ``IN_SEND`` set in the
        responder segment (specification, section 10.5, leaves a destroy with
        work in flight undefined). No test produces this case.
-   * - Cut read by the notice's cache slot
-     - The commit stage reads the segment of the slot that a ``qperr``
-       notice names, and the completion engine's context lookup for the
-       notice holds no pin. A QP evicted between that lookup and the notice
-       has its SEND's SRQ WQE left without a CQE, and the slot's new QP could
-       have its own SEND cut. No test produces this case.
    * - Error CQE of a failed payload read among the send flush CQEs
      - A WQE whose payload read failed completes with status 6 as
        reliability flushes its QP, after the completion engine's ``qperr``
@@ -521,6 +515,14 @@ The faults and gaps known in the design are listed in the following table.
        cycles, and the responder fills in the same way behind the faster
        staging engine (Request staging bound by the staging engine's
        operation port, above).
+   * - Notice slot used after its pin is released
+     - The short pin of a ``qperr`` notice's slot is released once the
+       receive commit stage has read the slot for the notice. The
+       scheduler's per-slot state and rate limiter, reliability's event stage
+       and the responder's drop entries queue the notice and use its slot
+       later, and no bound on that delay against the release is shown. A slot
+       evicted and filled with another QP in between would have the new QP's
+       work dropped or held. No test produces this case.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

@@ -607,13 +607,16 @@
 `define DN_RQNOTE_ERROR         30
 `define DN_RQNOTE_FAILED        31
 
-// SRQ WQE of a message cut by its QP's error, commit stage to responder
-`define DN_RXCUT_W              97
+// SRQ WQE of a message cut by its QP's error, commit stage to responder,
+// with the receive CQ, SRQ and PMTU that the error notice carried
+`define DN_RXCUT_W              107
 `define DN_RXCUT_QPN            13:0
-`define DN_RXCUT_CSLOT          24:14
-`define DN_RXCUT_INDEX          40:25
-`define DN_RXCUT_EPSN           64:41
-`define DN_RXCUT_OFFSET         96:65
+`define DN_RXCUT_INDEX          29:14
+`define DN_RXCUT_EPSN           53:30
+`define DN_RXCUT_OFFSET         85:54
+`define DN_RXCUT_RCQN           95:86
+`define DN_RXCUT_SRQN           103:96
+`define DN_RXCUT_PMTU           106:104
 
 // context lookup request: qpn, pin kind, client tag
 `define DN_CTXREQ_W             24
@@ -647,10 +650,14 @@
 `define DN_QPST_QPN             13:0
 `define DN_QPST_STATE           16:14
 
-// error notice broadcast to the units that drop a QP's work
-`define DN_QPERR_W              25
+// error notice broadcast to the units that drop a QP's work, with the
+// connection fields of a cut SRQ WQE's flush CQE
+`define DN_QPERR_W              46
 `define DN_QPERR_QPN            13:0
 `define DN_QPERR_CSLOT          24:14
+`define DN_QPERR_RCQN           34:25
+`define DN_QPERR_SRQN           42:35
+`define DN_QPERR_PMTU           45:43
 
 // new WQE, prefetcher to scheduler
 `define DN_WQEV_W               68
