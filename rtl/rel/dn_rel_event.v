@@ -123,34 +123,34 @@ module dn_rel_event (
   // ==========================================================================
   // Event selection
   // ==========================================================================
+  // An event taken from the ports waits one cycle in the read stage, whose
+  // registered slot addresses the QP RAM, and then decides in P1.
+  reg                    r_valid_reg;
   reg                    p1_valid_reg;
   reg                    p1_first_reg;
   reg                    wb_valid_reg;
   reg  [         CW-1:0] wb_cslot_reg;
   reg  [        Q_W-1:0] wb_word_reg;
   reg                    wb_patch_reg;
+  reg                    gather_read_reg;
   wire                   p1_fire;
 
   wire [         CW-1:0] fill_cslot = s_dynfill_data[`DN_DYNFILL_CSLOT];
   wire [         CW-1:0] gather_cslot = s_dyngather_data[CW-1:0];
 
-  // A fill takes the write port first, so a waiting write-back holds the
-  // next event back. A gather takes the read port.
-  wire                   wb_write = wb_valid_reg & ~s_dynfill_valid;
-  wire                   p0_open = ~p1_valid_reg & (~wb_valid_reg | wb_write) &
-                                   ~s_dyngather_valid & ~rst;
+  wire                   select_open = ~r_valid_reg & ~rst;
   wire                   first_two = qperr_valid | stop_valid;
 
-  assign qperr_take      = p0_open & qperr_valid;
-  assign stop_take       = p0_open & ~qperr_valid & stop_valid;
-  assign s_wpsn_ready    = p0_open & ~first_two & s_wpsn_valid;
-  assign s_rxrsp_ready   = p0_open & ~first_two & ~s_wpsn_valid & s_rxrsp_valid;
-  assign wake_fire_ready = p0_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid;
-  assign retx_fire_ready = p0_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid &
+  assign qperr_take      = select_open & qperr_valid;
+  assign stop_take       = select_open & ~qperr_valid & stop_valid;
+  assign s_wpsn_ready    = select_open & ~first_two & s_wpsn_valid;
+  assign s_rxrsp_ready   = select_open & ~first_two & ~s_wpsn_valid & s_rxrsp_valid;
+  assign wake_fire_ready = select_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid;
+  assign retx_fire_ready = select_open & ~first_two & ~s_wpsn_valid & ~s_rxrsp_valid &
                            ~wake_fire_valid;
 
-  wire start = p0_open & (first_two | s_wpsn_valid | s_rxrsp_valid | wake_fire_valid |
-                          retx_fire_valid);
+  wire start = select_open & (first_two | s_wpsn_valid | s_rxrsp_valid | wake_fire_valid |
+                              retx_fire_valid);
 
   reg [2:0] select_kind;
   reg [CW-1:0] select_cslot;
@@ -177,6 +177,33 @@ module dn_rel_event (
     end
   end
 
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+  // The read waits while P1 holds an event, while a gather has the read
+  // port, and while a write-back is kept off the write port by a fill, so
+  // it never misses the word of the event ahead.
+  reg  [           2:0] r_kind_reg;
+  reg  [        CW-1:0] r_cslot_reg;
+  reg  [`DN_WPSN_W-1:0] r_wpsn_reg;
+  reg  [`DN_RXPKT_W-1:0] r_pkt_reg;
+  reg  [      PD_W-1:0] r_pd_reg;
+  reg  [        CW-1:0] q_read_cslot_reg;
+
+  wire read_try = r_valid_reg & ~p1_valid_reg & ~gather_read_reg;
+  wire read_ok  = read_try & (~wb_valid_reg | ~s_dynfill_valid);
+
+  always @(posedge clk) begin
+    if (start) begin
+      r_kind_reg  <= select_kind;
+      r_cslot_reg <= select_cslot;
+      r_wpsn_reg  <= s_wpsn_data;
+      r_pd_reg    <= wpsn_pd;
+      r_pkt_reg   <= s_rxrsp_data;
+    end
+    q_read_cslot_reg <= s_dyngather_valid ? gather_cslot : start ? select_cslot : r_cslot_reg;
+  end
+
   reg [2:0] ev_kind_reg;
   reg [CW-1:0] ev_cslot_reg;
   // payload fields that the stage does not read
@@ -188,18 +215,17 @@ module dn_rel_event (
 
   // The pool answers for the QP of the event being read, so the answer is
   // ready in the deciding cycle, and again in each cycle the event waits.
-  // Only a response's job reads the answer, so the response port's slot is
-  // asked for directly, which keeps the event selection off the pool's
-  // compare.
-  assign crowd_cslot = p1_valid_reg ? ev_cslot_reg : s_rxrsp_data[`DN_RXPKT_CSLOT];
+  assign crowd_cslot = p1_valid_reg ? ev_cslot_reg : r_cslot_reg;
 
+  // An empty P1 takes the read stage's event whether or not it reads, so
+  // the payload enable comes from a register.
   always @(posedge clk) begin
-    if (start) begin
-      ev_kind_reg  <= select_kind;
-      ev_cslot_reg <= select_cslot;
-      ev_wpsn_reg  <= s_wpsn_data;
-      ev_pd_reg    <= wpsn_pd;
-      ev_pkt_reg   <= s_rxrsp_data;
+    if (!p1_valid_reg) begin
+      ev_kind_reg  <= r_kind_reg;
+      ev_cslot_reg <= r_cslot_reg;
+      ev_wpsn_reg  <= r_wpsn_reg;
+      ev_pd_reg    <= r_pd_reg;
+      ev_pkt_reg   <= r_pkt_reg;
     end
   end
 
@@ -224,19 +250,22 @@ module dn_rel_event (
     fill_word[Q_FLAGS+F_FLUSH] = fill_dyn[`DN_DYN_STATE] == `DN_QPS_ERROR;
   end
 
+  // A fill takes the write port first, so a waiting write-back holds the
+  // next read back.
+  wire           wb_write = wb_valid_reg & ~s_dynfill_valid;
   wire [R_W-1:0] link_rdata;
   wire [Q_W-1:0] wb_final = wb_patch_reg ? {link_rdata, wb_word_reg[Q_C-1:0]} : wb_word_reg;
 
   wire           q_wr_en = s_dynfill_valid | wb_write;
   wire [ CW-1:0] q_wr_addr = s_dynfill_valid ? fill_cslot : wb_cslot_reg;
   wire [Q_W-1:0] q_wr_data = s_dynfill_valid ? fill_word : wb_final;
-  wire           q_rd_en = start | s_dyngather_valid;
-  wire [ CW-1:0] q_rd_addr = s_dyngather_valid ? gather_cslot : select_cslot;
+  wire           q_rd_en = gather_read_reg | read_try;
   wire [Q_W-1:0] q_view;
 
   dn_rel_ram #(
-      .DEPTH(CSLOTS),
-      .WIDTH(Q_W)
+      .DEPTH      (CSLOTS),
+      .WIDTH      (Q_W),
+      .WRITE_STAGE(1)
   ) u_qp_ram (
       .clk    (clk),
       .rst    (rst),
@@ -244,7 +273,7 @@ module dn_rel_event (
       .wr_addr(q_wr_addr),
       .wr_data(q_wr_data),
       .rd_en  (q_rd_en),
-      .rd_addr(q_rd_addr),
+      .rd_addr(q_read_cslot_reg),
       .rd_data(q_view)
   );
 
@@ -279,8 +308,8 @@ module dn_rel_event (
       .wr_en  (sent_valid),
       .wr_addr(sent_cslot),
       .wr_data(now),
-      .rd_en  (start),
-      .rd_addr(select_cslot),
+      .rd_en  (read_try),
+      .rd_addr(r_cslot_reg),
       .rd_data(sent_view)
   );
 
@@ -295,25 +324,23 @@ module dn_rel_event (
   // ==========================================================================
   // Gather, fixed latency
   // ==========================================================================
-  reg gather_1_reg;
-
+  // The slot is read in the cycle after the request, and the fields leave
+  // unregistered in the cycle after that, for the top to register.
   always @(posedge clk) begin
     if (rst) begin
-      gather_1_reg <= 1'b0;
+      gather_read_reg <= 1'b0;
     end else begin
-      gather_1_reg <= s_dyngather_valid;
+      gather_read_reg <= s_dyngather_valid;
     end
   end
 
-  always @(posedge clk) begin
-    if (gather_1_reg) begin
-      gather_part                      <= {`DN_QPC_DYN_W{1'b0}};
-      gather_part[`DN_DYN_UNA_PSN]     <= q_view[Q_UNA+:PW];
-      gather_part[`DN_DYN_RETRY_LEFT]  <= q_view[Q_RETRY_LEFT+:3];
-      gather_part[`DN_DYN_RNR_LEFT]    <= q_view[Q_RNR_LEFT+:3];
-      gather_part[`DN_DYN_RD_RESP_PSN] <= q_view[Q_RDPSN+:PW];
-      gather_part[`DN_DYN_REQ_FLAGS]   <= q_view[Q_FLAGS+:8];
-    end
+  always @* begin
+    gather_part                      = {`DN_QPC_DYN_W{1'b0}};
+    gather_part[`DN_DYN_UNA_PSN]     = q_view[Q_UNA+:PW];
+    gather_part[`DN_DYN_RETRY_LEFT]  = q_view[Q_RETRY_LEFT+:3];
+    gather_part[`DN_DYN_RNR_LEFT]    = q_view[Q_RNR_LEFT+:3];
+    gather_part[`DN_DYN_RD_RESP_PSN] = q_view[Q_RDPSN+:PW];
+    gather_part[`DN_DYN_REQ_FLAGS]   = q_view[Q_FLAGS+:8];
   end
 
   // ==========================================================================
@@ -431,6 +458,7 @@ module dn_rel_event (
 
   always @(posedge clk) begin
     if (rst) begin
+      r_valid_reg  <= 1'b0;
       p1_valid_reg <= 1'b0;
       p1_first_reg <= 1'b0;
       wb_valid_reg <= 1'b0;
@@ -439,8 +467,14 @@ module dn_rel_event (
       cnt_event    <= {`DN_NUM_CNT{1'b0}};
     end else begin
       cnt_event    <= {`DN_NUM_CNT{1'b0}};
-      p1_first_reg <= start;
+      p1_first_reg <= read_ok;
       if (start) begin
+        r_valid_reg <= 1'b1;
+      end else if (read_ok) begin
+        r_valid_reg <= 1'b0;
+      end
+
+      if (read_ok) begin
         p1_valid_reg <= 1'b1;
         stale_reg    <= 1'b0;
       end else if (p1_fire) begin
