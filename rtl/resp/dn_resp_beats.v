@@ -5,7 +5,8 @@
 `include "dn_defs.vh"
 
 module dn_resp_beats #(
-    parameter TAG_W = 4
+    parameter TAG_W        = 4,
+    parameter OUTPUT_SLICE = 0
 ) (
     input wire clk,
     input wire rst,
@@ -287,13 +288,48 @@ module dn_resp_beats #(
     beat_data[`DN_WRBEAT_LAST]  = burst_first ? (burst_beats == 3'd1) : (burst_left_reg == 3'd1);
   end
 
-  assign m_beat_valid = beat_ready_inputs;
-  assign m_beat_tag   = tag_reg;
-  assign m_beat_data  = beat_data;
+  wire beat_ready;
+  wire beat_fire = beat_ready_inputs & beat_ready;
+  wire piece_end = (beat_reg == beats_reg - 7'd1);
 
-  wire beat_fire = m_beat_valid & m_beat_ready;
+  assign last_beat = beat_fire & piece_end;
 
-  assign last_beat = beat_fire & (beat_reg == beats_reg - 7'd1);
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+  // With the slice, the ready of the beat output stops at a register slice,
+  // and a piece is done only when its last beat leaves the slice.
+  wire             done_next;
+  wire [TAG_W-1:0] done_tag_next;
+
+  generate
+    if (OUTPUT_SLICE) begin : g_slice
+      wire slice_last;
+
+      dn_skid #(
+          .WIDTH(1 + TAG_W + `DN_WRBEAT_W)
+      ) u_slice (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(beat_ready_inputs),
+          .s_ready(beat_ready),
+          .s_data ({piece_end, tag_reg, beat_data}),
+          .m_valid(m_beat_valid),
+          .m_ready(m_beat_ready),
+          .m_data ({slice_last, m_beat_tag, m_beat_data})
+      );
+
+      assign done_next     = m_beat_valid & m_beat_ready & slice_last;
+      assign done_tag_next = m_beat_tag;
+    end else begin : g_direct
+      assign m_beat_valid  = beat_ready_inputs;
+      assign m_beat_tag    = tag_reg;
+      assign m_beat_data   = beat_data;
+      assign beat_ready    = m_beat_ready;
+      assign done_next     = last_beat;
+      assign done_tag_next = tag_reg;
+    end
+  endgenerate
 
   // the low row pops when it is loaded or sent, the high row when it moves
   // down
@@ -309,7 +345,7 @@ module dn_resp_beats #(
       burst_left_reg <= 3'd0;
       done_valid     <= 1'b0;
     end else begin
-      done_valid <= last_beat;
+      done_valid <= done_next;
       if (shape_take) begin
         busy_reg <= 1'b1;
       end else if (last_beat) begin
@@ -331,8 +367,8 @@ module dn_resp_beats #(
   end
 
   always @(posedge clk) begin
-    if (last_beat) begin
-      done_tag <= tag_reg;
+    if (done_next) begin
+      done_tag <= done_tag_next;
     end
     if (shape_take) begin
       beat_reg       <= 7'd0;

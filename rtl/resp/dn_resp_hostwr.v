@@ -74,7 +74,8 @@ module dn_resp_hostwr #(
   // A piece is done the cycle after its last beat, which is when the lane
   // that gave it may release its packet.
   dn_resp_beats #(
-      .TAG_W(LANE_W)
+      .TAG_W       (LANE_W),
+      .OUTPUT_SLICE(1)
   ) u_write (
       .clk                  (clk),
       .rst                  (rst),

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/common
 rtl/common/dn_fifo.v
+rtl/common/dn_skid.v
 rtl/common/dn_ram_1r1w.v
 rtl/common/dn_ram_rf_tile.v
 rtl/common/dn_ram_sp.v
