@@ -110,13 +110,13 @@ is kept true: a listed test that passes fails ``make test``.
        ``top_read_cached_sweep: 0 mismatches``
      - Three QPs of A read 4,096-byte responses with their context, lkey
        and translations cached while a fourth receives 16 to 64 KB SENDs
-       through cold receive WQEs (seed 3). Of 35 responses, 2 are placed
-       109 and 112 cycles after their first beat, against 108
-       (specification, section 10.4), and the median is 96. The responder's
+       through cold receive WQEs (seed 3). Of 35 responses, 1 is placed
+       109 cycles after its first beat, against 108 (specification,
+       section 10.4), and the median is 97. The responder's
        placement of the SENDs shares the host write channel, and a response
        waits for the rest of a responder write burst (microarchitecture,
-       section 10.3). Seeds 1, 2 and 4 place every response within 97, 64
-       and 49 cycles, and ``top_read_cached_wait`` within 103 and 65.
+       section 10.3). Seeds 1, 2 and 4 place every response within 98, 66
+       and 50 cycles, and ``top_read_cached_wait`` within 107 and 66.
    * - Completions of QPs that fail under load
      - ``top_error_soak``
      - ``after its QP error event``,
@@ -425,7 +425,7 @@ The faults and gaps known in the design are listed in the following table.
 
        * the scheduler, -484 ps, ``s_rcmd_data`` to ``s_wqev_ready``
        * the context cache, -339 ps, ``s_sctx_valid`` to ``s_sctx_ready``
-       * the responder, -329 ps, ``s_rspev_data`` to ``s_rxreq_ready``
+       * the responder, -263 ps, ``s_rspev_data`` to ``s_rxreq_ready``
        * the DMA engine, -196 ps, ``s_ctxwr_valid`` to ``s_ctxwr_ready``
        * the completion engine, -153 ps, ``s_rcpl_valid`` to
          ``s_rsperr_ready``
@@ -433,25 +433,29 @@ The faults and gaps known in the design are listed in the following table.
        * the key cache, -107 ps, ``s_lkey_valid`` to ``s_lkey_ready``
        * the receive parser, -103 ps, ``s_rxrd_rel_data`` to
          ``s_rxrd_resp_ready``
-       * the doorbell unit, -99 ps, ``s_dbell_data`` to ``s_dbell_ready``
-       * requester reliability, -85 ps, ``s_dynfill_valid`` to
-         ``s_rxrsp_ready``
+       * the doorbell unit, -79 ps, ``s_dbell_data`` to ``s_dbell_ready``
        * the WQE prefetcher, -78 ps, ``s_wfree_valid`` to ``s_wfree_ready``
+       * requester reliability, -60 ps, ``s_wpsn_valid`` to
+         ``s_wpsn_ready``
        * the builder, -52 ps, ``m_pbrd_ready`` to ``m_pbrd_valid``
 
        Of the paths that start or end at a register, the scheduler's misses
        the estimate by 168 ps, from its send table's round to the response
        credit, and the context cache's by 6 ps, from ``commit_held`` to its
-       gather state. Under ideal clocks requester reliability misses by
-       1,671 ps, from ``s_wpsn_valid`` to the read address of its QP RAM,
-       the scheduler by 916 ps, from the send table's valid bits through the
-       256-entry pick to the read address of its descriptor RAM, the
-       responder by 856 ps, from ``m_rspwr_ready`` to the count of its host
-       write row queue, and the doorbell unit by 786 ps, from
-       ``m_act_ready`` to its second QPN. Routed alone (``make pnr-unit``),
-       the builder misses setup by 260 ps at the slow corner, from ``rst``
-       to ``m_sent_valid``. The whole design has not been synthesized on
-       this RTL or under these constraints.
+       gather state. Under ideal clocks the scheduler misses by 916 ps, from
+       the send table's valid bits through the 256-entry pick to the read
+       address of its descriptor RAM. Requester reliability misses by
+       897 ps, from the lkey answer (``s_lkey_rsp_data``) through the
+       placement pool's pick to the picked key, and its event stage by
+       252 ps, from ``p1_first_reg`` through the rulings to the RNR wake
+       wheel's delay. The responder misses by 569 ps, from ``s_rspev_data``
+       to the intake's active bits, with 10,399 endpoints failing in its
+       intake, lanes, ring, receive WQE, state and cut stages. The doorbell
+       unit meets the ideal clock on every path that starts or ends at a
+       register, with 22 ps to spare in its RQ flush queue. Routed alone
+       (``make pnr-unit``), the builder misses setup by 260 ps at the slow
+       corner, from ``rst`` to ``m_sent_valid``. The whole design has not
+       been synthesized on this RTL or under these constraints.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) forms 56
        cross products of 12-bit counts and 16-bit weights and eight limit

@@ -631,14 +631,20 @@ Touch              ``dn_rel_touch``            Checks a READ's or atomic's first
 10.1 Event stage
 ----------------
 
-The event stage reads the QP's state word in one cycle and decides in the
-next. The rulings of the deciding cycle are in ``dn_rel_rule``, and the layout
-of the state word is defined in ``dn_defs.vh``. The word it writes back
-reaches the RAM one cycle later, and an event of the same QP that reads it in
-that cycle takes the written word through a bypass. A fill takes the write
-port first and a gather the read port, and the stage waits for them. An event
-leaves the decision only when the retire request queue, the placement job
-queue and the packet release queue it needs have room.
+The event stage registers the event it takes, reads the QP's state word in
+the next cycle from that registered slot, and decides in the cycle after. The
+read address and the write of the state RAM come from registers, because
+they drive every tile of the RAM. The rulings of the deciding cycle are in
+``dn_rel_rule``, and the layout of the state word is defined in
+``dn_defs.vh``. The word it writes back reaches the RAM one cycle later, and
+an event of the same QP that reads it in that cycle takes the written word
+through a bypass. The next event is taken while one decides, so the stage
+still takes one event every two cycles. A fill takes the write port first and
+a gather the read port, and the read waits for them. A gather reads the slot
+in the cycle after its request, and its fields leave for the top's register
+in the cycle after that. An event leaves the decision only when the retire
+request queue, the placement job queue and the packet release queue it needs
+have room.
 
 The state word keeps the oldest unfinished READ or atomic of the QP and the
 one after it, and a link RAM indexed by WQE slot holds the rest in post order.
@@ -673,7 +679,8 @@ commands, which the retire stage sends in the order ``ACK_ADVANCE``,
 The retire stage keeps each QP's WQE list (head, tail, count, retire index)
 and one record per WQE slot. Its list RAM and the event stage's state RAM are
 each a ``dn_rel_ram``, which passes a word written in a read's cycle to that
-read. It loads a request's list word, reads the head record in the next cycle
+read. The state RAM's instance also registers each write before the array
+and passes the registered word to a read as well. It loads a request's list word, reads the head record in the next cycle
 and then retires one WQE per cycle. Requests of different QPs overlap, so a
 request that retires one WQE takes two cycles. A request of the QP whose list
 is being written waits for that write.
@@ -828,7 +835,7 @@ Receive path to the event stage         7         From the last beat, the ICRC c
                                                   lookup and commit overlap the frame (13 for
                                                   every single-beat response of
                                                   ``top_read64_burst``)
-Event stage to the pick of the first    16        Job, WQE body read and walker (8), the key
+Event stage to the pick of the first    17        Job, WQE body read and walker (9), the key
 piece, lkey and translation cached                cache's hit (7) and the pick (1), in
                                                   ``top_read_cached_wait`` and the cached case
                                                   of ``rel_read_rate``
@@ -846,7 +853,7 @@ entry                                             once its own two fills land
 ======================================  ========  ============================================
 
 A 4,096-byte response whose lkey and translation are cached is therefore
-released within 98 cycles of its first beat, against the bound of 108 cycles
+released within 99 cycles of its first beat, against the bound of 108 cycles
 of the specification, section 10.4. At a 400-cycle host it is released within
 914 cycles when both must be loaded, and within 1,730 cycles when its check is
 also retried. A 64-byte response has one frame beat and one write beat and
@@ -856,7 +863,7 @@ stage's take to the release of a 4,096-byte response, which leaves 32 cycles
 for the frame's beats and 8 for the receive path after its last beat.
 
 At the rated load of one 64-byte response every two cycles, responses also
-wait for each other. ``rel_read_rate`` releases every response within 85
+wait for each other. ``rel_read_rate`` releases every response within 69
 cycles of the event stage's take, with lkey answers after 3 to 14 cycles in
 any order, and in ``top_read64_burst`` (a 60-cycle host) the longest wait from
 the event stage to the release is 27 cycles. A response that meets the
@@ -864,8 +871,8 @@ responder's host writes waits for the rest of a responder burst (section 3),
 and its row reads go ahead of the responder's. In ``top_read_cached_sweep``,
 4,096-byte responses beside a QP that receives 16 to 64 KB SENDs, whose
 frames stretch the responses' frames at the receive port, are placed within
-112 cycles of their first beat (seed 3, two of 35 over the bound), and within
-97 cycles with READs alone (seed 1).
+109 cycles of their first beat (seed 3, one of 35 over the bound), and within
+98 cycles with READs alone (seed 1).
 
 10.4 Rates
 ----------
@@ -903,9 +910,9 @@ The unit test also places READ responses of 4,096 and 64 bytes of one QP, one
 at a time, with every port ready and every lkey answered 7 cycles after its
 check is taken, as a key cache hit does. It fails when a response is released
 more than 68 cycles after the event stage's take (section 10.3). In
-``rel_read_rate`` a 4,096-byte response asks for its lkey 9 cycles after the
-take, has its answer at 16, sends its write beats from cycle 27 to cycle 58
-and is released at 62. A 64-byte response is released at 30.
+``rel_read_rate`` a 4,096-byte response asks for its lkey 10 cycles after the
+take, has its answer at 17, sends its write beats from cycle 28 to cycle 59
+and is released at 63. A 64-byte response is released at 31.
 
 11. Responder placement
 =======================
@@ -969,6 +976,9 @@ the piece's RX buffer rows, and the second stage shifts them into write beats.
 The rows of the next piece are read while the beats of the current one are
 sent, so the engine sends one beat a cycle across pieces, and a lane may
 release its request the cycle after the last beat of its last piece is taken.
+The beats leave the engine through a two-entry register slice, so the host
+write ready ends at the slice. A beat's QP is named before the slice, and a
+piece counts as done only once its last beat leaves the slice.
 
 Atomics are numbered in commit order when they enter the park list. An atomic
 that has its address waits for every older atomic whose key check is still
@@ -1253,6 +1263,17 @@ QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
 bit.
+
+The doorbell manager keeps two copies of the SQ producer indices, one read by
+SQ doorbells and one by ``actreq`` operations and the active bitmap's finds.
+SQ doorbells and ``actreq`` operations each pass a register slice before the
+read of their copy, because a read address drives every tile of the copy.
+The ``act`` output holds three entries, and the bitmap is searched only while
+the entries and the find in flight number fewer than three, a count taken
+from registers alone. The consumer can then take one entry every cycle
+without its ready reaching the search. The entries behind the head take the
+index of every later doorbell of their QP, and the head holds still once
+presented.
 
 The ``actreq`` operations are listed in the following table.
 
