@@ -75,7 +75,8 @@ module dn_resp_hostwr #(
   // that gave it may release its packet.
   dn_resp_beats #(
       .TAG_W       (LANE_W),
-      .WHOLE_BURSTS(1)
+      .WHOLE_BURSTS(1),
+      .OUTPUT_SLICE(1)
   ) u_write (
       .clk                  (clk),
       .rst                  (rst),
