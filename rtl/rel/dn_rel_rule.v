@@ -209,6 +209,12 @@ module dn_rel_rule (
   wire [PW-1:0] stale_end = wpsn_last + {{(PW - 1) {1'b0}}, 1'b1};
   wire stale_sent = stale & wpsn_sends & ~flags[F_ERROR] & ~flags[F_FLUSH];
 
+  // Only a READ or atomic that is sent joins the READ list. The list links
+  // live in the slots of its READs, and a flushed or failed one, or any
+  // range of a QP that has stopped, may have its slot freed and taken by
+  // another QP while the link written there is still read.
+  wire read_join = fresh & wpsn_read_op & wpsn_sends & ~flags[F_ERROR] & ~flags[F_FLUSH];
+
   // ==========================================================================
   // Rulings on the oldest unfinished READ or atomic
   // ==========================================================================
@@ -375,7 +381,7 @@ module dn_rel_rule (
     append_range   = {wpsn_atomic_op, wpsn_last, wpsn_first, wpsn_slot};
 
     // WQE range appended; READs and atomics also join the READ list
-    if (fresh && wpsn_read_op) begin
+    if (read_join) begin
       new_reads = reads + {{WW{1'b0}}, 1'b1};
       if (reads == {(WW + 1) {1'b0}}) begin
         new_b = append_range;
@@ -529,7 +535,7 @@ module dn_rel_rule (
       q_new[Q_TIMEOUT+:5]   = ev_wpsn_reg[`DN_WPSN_TIMEOUT];
       q_new[Q_PMTU+:3]      = ev_wpsn_reg[`DN_WPSN_PMTU];
       q_new[Q_PD+:PD_W]     = ev_pd_reg;
-      if (fresh && wpsn_read_op) begin
+      if (read_join) begin
         q_new[Q_READ_TAIL+:WW] = wpsn_slot;
       end
     end
