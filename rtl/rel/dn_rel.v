@@ -68,6 +68,8 @@ module dn_rel (
     output wire                 m_relerr_valid,
     input  wire                 m_relerr_ready,
     output wire [`DN_CPL_W-1:0] m_relerr_data,
+    output wire                 m_reldone_valid,
+    output wire [`DN_QPN_W-1:0] m_reldone_data,
 
     // dynamic context fields
     input  wire                     s_dynfill_valid,
@@ -175,10 +177,7 @@ module dn_rel (
   // ==========================================================================
   wire                   qperr_valid;
   wire                   qperr_take;
-  // the slot names the QP
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_QPERR_W-1:0] qperr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dn_fifo #(
       .WIDTH(`DN_QPERR_W),
@@ -257,6 +256,7 @@ module dn_rel (
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),
       .qperr_cslot      (qperr_data[`DN_QPERR_CSLOT]),
+      .qperr_qpn        (qperr_data[`DN_QPERR_QPN]),
       .stop_valid       (stop_valid),
       .stop_take        (stop_take),
       .stop_cslot       (stop_cslot),
@@ -348,6 +348,8 @@ module dn_rel (
   wire                    hold_error;
   wire                    hold_wait;
   wire                    hold_credit;
+  wire                    hold_mark;
+  wire                    hold_bare;
   wire                    notice_room;
   wire                    marker_valid;
   wire                    marker_room;
@@ -372,6 +374,8 @@ module dn_rel (
       .hold_error       (hold_error),
       .hold_wait        (hold_wait),
       .hold_credit      (hold_credit),
+      .hold_mark        (hold_mark),
+      .hold_bare        (hold_bare),
       .notice_room      (notice_room),
       .marker_valid     (marker_valid),
       .marker_room      (marker_room),
@@ -532,6 +536,8 @@ module dn_rel (
       .s_hold_error    (hold_error),
       .s_hold_wait     (hold_wait),
       .s_hold_credit   (hold_credit),
+      .s_hold_mark     (hold_mark),
+      .s_hold_bare     (hold_bare),
       .notice_room     (notice_room),
       .s_rcmd_valid    (cmd_valid),
       .s_rcmd_ready    (cmd_room),
@@ -553,7 +559,9 @@ module dn_rel (
       .m_scpl_data     (m_scpl_data),
       .m_relerr_valid  (m_relerr_valid),
       .m_relerr_ready  (m_relerr_ready),
-      .m_relerr_data   (m_relerr_data)
+      .m_relerr_data   (m_relerr_data),
+      .m_reldone_valid (m_reldone_valid),
+      .m_reldone_qpn   (m_reldone_data)
   );
 
   // ==========================================================================

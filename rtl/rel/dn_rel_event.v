@@ -29,6 +29,7 @@ module dn_rel_event (
     input  wire                   qperr_valid,
     output wire                   qperr_take,
     input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
+    input  wire [  `DN_QPN_W-1:0] qperr_qpn,
     input  wire                   stop_valid,
     output wire                   stop_take,
     input  wire [`DN_CSLOT_W-1:0] stop_cslot,
@@ -199,6 +200,9 @@ module dn_rel_event (
       ev_cslot_reg <= select_cslot;
       ev_wpsn_reg  <= s_wpsn_data;
       ev_pd_reg    <= wpsn_pd;
+      if (qperr_valid) begin
+        ev_wpsn_reg[`DN_WPSN_QPN] <= qperr_qpn;
+      end
       ev_pkt_reg   <= s_rxrsp_data;
     end
   end
