@@ -208,14 +208,15 @@ module dn_rel_hold #(
     out_cpl    = head_cpl;
     out_scpl   = head_cpl_valid;
     out_relerr = head_error;
-    if (found) begin
+    if (slot_failed && !head_bare && !head_rcmd[`DN_RCMD_DROP] &&
+        (head_rcmd[`DN_RCMD_KIND] != `DN_RCMDK_REFETCH)) begin
+      out_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
+      out_scpl                = 1'b1;
+      out_relerr              = 1'b0;
+    end else if (found) begin
       out_cpl[`DN_CPL_STATUS] = match_status;
       out_scpl                = 1'b0;
       out_relerr              = 1'b1;
-    end else if (slot_failed && !head_error && !head_bare && !head_rcmd[`DN_RCMD_DROP] &&
-                 (head_rcmd[`DN_RCMD_KIND] != `DN_RCMDK_REFETCH)) begin
-      out_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
-      out_scpl                = 1'b1;
     end
   end
 
