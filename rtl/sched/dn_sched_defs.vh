@@ -8,7 +8,7 @@
 // ============================================================================
 // Per-slot send state
 // ============================================================================
-`define DN_SQ_W                 238
+`define DN_SQ_W                 239
 `define DN_SQ_TAIL              8:0
 `define DN_SQ_LIST_VALID        9
 `define DN_SQ_CUR               18:10
@@ -38,6 +38,7 @@
 `define DN_SQ_RGEN              212
 `define DN_SQ_SKIP              213
 `define DN_SQ_FLOOR             237:214
+`define DN_SQ_FAILED            238
 
 // connection fields carried by a connection operation
 `define DN_SCONN_W              44

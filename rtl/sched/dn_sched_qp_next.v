@@ -136,7 +136,7 @@ module dn_sched_qp_next (
               qp_next[`DN_SQ_SKIP] = 1'b0;
             end
             if (op_set_error) begin
-              qp_next[`DN_SQ_ERROR] = 1'b1;
+              qp_next[`DN_SQ_FAILED] = 1'b1;
             end
             if (op_done) begin
               qp_next[`DN_SQ_OFFSET]     = 32'd0;
@@ -284,6 +284,7 @@ module dn_sched_qp_next (
           if (op_drop && (op_rgen != qp[`DN_SQ_RGEN])) begin
             qp_write                  = 1'b1;
             qp_next[`DN_SQ_RELEASED]  = 1'b1;
+            qp_next[`DN_SQ_FAILED]    = 1'b0;
             qp_next[`DN_SQ_RGEN]      = op_rgen;
             qp_next[`DN_SQ_SKIP]      = 1'b0;
             qp_next[`DN_SQ_GEN]       = qp[`DN_SQ_GEN] + 1'b1;

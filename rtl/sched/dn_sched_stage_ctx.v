@@ -299,6 +299,7 @@ module dn_sched_stage_ctx #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`DN_WOP_W-1:0] rsp_op = rsp_info[`DN_SW_OP];
   wire rsp_first_time = !rsp_first[`DN_SP_VALID];
+  wire rsp_first_empty = (rsp_first[`DN_SP_LAST] + 1'b1 == rsp_first[`DN_SP_PSN]);
   wire [4:0] aq_max_rd = (aq[`DN_SQ_MAX_RD] == 4'd0) ? 5'd1 : {1'b0, aq[`DN_SQ_MAX_RD]};
   wire credit_wait = rsp_first_time &&
                      ((rsp_info[FLAG_BASE+`DN_WQEF_FENCE] && (aq[`DN_SQ_RD_OUT] != 5'd0)) ||
@@ -375,8 +376,12 @@ module dn_sched_stage_ctx #(
             info_reg[answer_ctx]  <= rsp_info;
             first_reg[answer_ctx] <= rsp_first;
             // A WQE whose range reliability already holds is completed from
-            // that range, so it is passed over without a second one.
-            if (aq[`DN_SQ_ERROR] || rsp_info[`DN_SW_FLUSHED]) begin
+            // that range, so it is passed over without a second one. After a
+            // WQE of the QP failed here, a rewind sends the earlier WQEs
+            // again, and passes over the failed one and the flushed ones,
+            // whose ranges hold no PSN.
+            if (aq[`DN_SQ_ERROR] || rsp_info[`DN_SW_FLUSHED] ||
+                (aq[`DN_SQ_FAILED] && (rsp_first_time || rsp_first_empty))) begin
               kind_reg[answer_ctx] <= rsp_first_time ? `DN_SKIND_FLUSH : `DN_SKIND_SKIP;
               go_op(answer_ctx, `DN_SOP_COMMIT, 1'b0);
             end else if (credit_wait) begin

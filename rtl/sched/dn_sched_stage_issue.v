@@ -332,6 +332,13 @@ module dn_sched_stage_issue #(
         op_ack_count <= oack;
         op_first_write <= 1'b0;
         op_last_psn <= oq[`DN_SQ_PSN];
+        // A failed or flushed WQE records its range as holding no PSN, so a
+        // rewind that walks it again sends no second range.
+        if ((opk_at[op_index] == `DN_SOP_COMMIT) && ((kind_at[op_index] == `DN_SKIND_ERROR) ||
+                                                    (kind_at[op_index] == `DN_SKIND_FLUSH))) begin
+          op_first_write <= ofirst;
+          op_last_psn    <= oq[`DN_SQ_PSN] - 1'b1;
+        end
         // The kind is left from the context's last plan, so only a commit
         // reads it.
         if ((opk_at[op_index] == `DN_SOP_COMMIT) && (kind_at[op_index] == `DN_SKIND_PACKET)) begin
