@@ -649,6 +649,14 @@ module dn_resp_release #(
   // repeat for a QP already in ERROR.
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
   wire fail_flush = head_failed & ~head_first & ~head_rq;
+
+  // An SRQ CQE still queued when its QP's error notice comes leaves as
+  // flushed, as an RQ CQE is dropped and flushed, so no success follows the
+  // QP's event. One already offered as a success is handed over as it is.
+  reg  late_flush_reg;
+  wire late_flush = head_noticed & ~head_rq & ~cpl_marker & ~cpl_fail_marker &
+                    (cpl_out[`DN_CPL_STATUS] == `DN_CQS_SUCCESS) &
+                    (~offer_hold_reg | late_flush_reg);
   wire fail_drop = cpl_ripe & ~cpl_marker & head_failed & ~head_first & head_rq;
   reg [`DN_CPL_W-1:0] fail_error;
   reg [`DN_CPL_W-1:0] rcpl_data;
@@ -658,7 +666,7 @@ module dn_resp_release #(
     fail_error[`DN_CPL_STATUS] = cpl_fail_marker ? cpl_out[`DN_CPL_STATUS] :
                                                    `DN_CQS_LOC_ACCESS_ERR;
     rcpl_data                  = cpl_out[`DN_CPL_W-1:0];
-    if (fail_flush) begin
+    if (fail_flush || late_flush) begin
       rcpl_data[`DN_CPL_OPCODE]   = `DN_CQE_OP_RECV;
       rcpl_data[`DN_CPL_STATUS]   = `DN_CQS_WR_FLUSH_ERR;
       rcpl_data[`DN_CPL_FLAGS]    = 8'd1 << `DN_CQEF_SRQ;
@@ -678,6 +686,14 @@ module dn_resp_release #(
       offer_hold_reg <= 1'b0;
     end else begin
       offer_hold_reg <= (rcpl_out & ~m_rcpl_ready) | (m_rsperr_valid & ~m_rsperr_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_flush_reg <= 1'b0;
+    end else begin
+      late_flush_reg <= rcpl_out & ~m_rcpl_ready & late_flush;
     end
   end
 
