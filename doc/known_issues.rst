@@ -117,68 +117,55 @@ is kept true: a listed test that passes fails ``make test``.
        waits for the rest of a responder write burst (microarchitecture,
        section 10.3). Seeds 1, 2 and 4 place every response within 97, 64
        and 49 cycles, and ``top_read_cached_wait`` within 103 and 65.
-   * - Completions of QPs that fail under load
+   * - SRQ WQEs cut by a QP error flushed without their SRQ number
      - ``top_error_soak``
-     - ``after its QP error event``,
-       ``of an SRQ WQE carries SRQN``,
+     - ``of an SRQ WQE carries SRQN``,
        ``mismatches``
      - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
        WRITEs, READs and atomics beside six model-checked pairs, and fail
        in four waves by QP_MODIFY to ERROR or by host memory errors on
        placement writes, payload reads, WQE reads and context write-backs.
-       A completes a send WQE with success after the QP error event of its
-       QP (seed 1, QP 3077 index 4 after QP_MODIFY, QP 261 index 7 after a
-       failed payload read; seed 2, QP 517 index 5 and QP 1029 indices 7
-       and 8), where specification, section 8.5, writes the event after
-       every earlier completion and flushes the WQEs still outstanding. B
-       completes receive index 1 of SRQ QP 3337 with success after its
-       event (seed 1). SRQ WQEs that a QP_MODIFY of B cut complete with
-       status 4 and the SRQ flag but SRQN 0 (SRQ indices 3 and 8 of QP
-       3337), where section 5.4 gives the SRQ number. The model-checked
-       pairs and the other failing pairs match.
-   * - Duplicate flushes after an unknown OP or a failed lkey check under load
-     - ``top_key_error_soak``
-     - ``dn_cqe: send completion``,
-       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
-       ``is the next it may complete``,
+       SRQ WQEs that a QP_MODIFY of B cut complete with status 4 and the
+       SRQ flag but SRQN 0 (SRQ indices 3 and 8 of QP 3337 in seed 1, 23
+       and 28 in seed 2), where specification, section 5.4, gives the SRQ
+       number. Every other completion, event and byte of the failing pairs
+       and the model-checked pairs matches.
+   * - SRQ WQEs cut by a QP error flushed to the wrong CQ
+     - ``top_key_error_soak-1``
+     - ``is on CQ 1, the QP uses CQ 2``,
+       ``is not expected``,
+       ``not quiet 30000 cycles after the SRQ refill``,
        ``of an SRQ WQE carries SRQN``,
        ``the rest never flushed``,
-       ``out of post order or twice``,
-       ``carries syndrome 4, expected 2``,
-       ``after the error, expected the flush status 4``,
+       ``have no CQE at the end``,
        ``mismatches``
      - The failing pairs of ``top_error_soak`` fail instead by lkey and
        rkey invalidation, a remote range with an invalid page and a send
-       WQE whose OP is above 15. A QP with an OP above 15 under load (QP
-       773 in seeds 1 and 2) never writes the status 2 CQE, stays out of
-       ERROR until the test's QP_MODIFY, and then flushes SQ indices 12 to
-       21 twice, so the event carries syndrome 4 (specification, sections
-       8.5 and 9.2). In seed 1 the lkey of QP 1285 is invalidated and A
-       writes status 3 for two of its WQEs, where one error CQE is allowed,
-       the SRQ flush CQEs carry SRQN 0 as above, and the healthy SRQ QP
-       completes 15 of its 90 SENDs because SRQ WQEs were lost.
+       WQE whose OP is above 15. B writes the flush CQEs of SRQ WQEs 23,
+       27, 28 and 29, which a QP_MODIFY of B cut from QP 3081, on CQ 1
+       with SRQN 0, where the QP's receive CQ is 2 (seed 1). The test
+       misses them on the QP's own CQ, so it posts four SENDs too many for
+       the healthy SRQ QP, which then waits for SRQ WQEs with RNR NAKs and
+       never flushes its last four. Cut SRQ WQEs of QPs 3337 and 3593 carry
+       SRQN 0 as in ``top_error_soak``. Seed 2 passes.
    * - Invalid page inside a send SGE under load
      - ``top_key_page_soak``
-     - ``dn_cqe: send completion``,
-       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
-       ``dn_rel_chk.sv:474: [ProcAssertFail]``,
-       ``is the next it may complete``,
+     - ``sends nothing``,
        ``is on CQ 1, the QP uses CQ 2``,
        ``is not expected``,
-       ``out of post order or twice``,
-       ``carries syndrome 4, expected 3``,
-       ``expected 3``,
-       ``sends nothing``,
-       ``after its QP error event``,
+       ``not quiet 30000 cycles after the SRQ refill``,
+       ``of an SRQ WQE carries SRQN``,
        ``mismatches``
      - ``top_key_error_soak`` with four pairs whose failing WQE has an SGE
-       that reaches a page with a clear valid bit. QP 773 (seed 1) sends
-       frames of that WQE (index 12), which specification, section 7.3,
-       forbids, never completes it with status 3, stays out of ERROR until
-       the test's QP_MODIFY and flushes indices 13 to 21 twice. B writes
-       flush CQEs of SRQ WQEs 20 and 22 of QP 3081 on CQ 1, where the QP's
-       receive CQ is 2. QP 5 with an OP above 15 (seed 2) repeats its
-       flushes as in ``top_key_error_soak``.
+       that reaches a page with a clear valid bit. QP 773 sends one frame
+       of that WQE (index 12) in both seeds, QP 2309 one of index 6 (seed
+       1) and QP 2821 ten of index 12 (seed 2), which specification,
+       section 7.3, forbids. Each such WQE then completes once with status
+       3, the rest of its SQ is flushed once and the QP error event carries
+       syndrome 3. The whole-WQE check covers only the first page's
+       translation (Whole-WQE check over the first page's translation
+       only, below). In seed 1 B also writes the flush CQEs of cut SRQ WQEs
+       21 to 23 of QP 3081 on CQ 1, as in ``top_key_error_soak-1``.
 
 2. Open cases
 =============
@@ -212,6 +199,15 @@ The faults and gaps known in the design are listed in the following table.
        error of the same QP is noticed, with four other QP errors waiting for
        their flush and two more queued, would hold the notices of every QP.
        No test produces it.
+   * - QP error event behind another QP's error CQE in reliability
+     - A QP's event waits until reliability has handed on every completion
+       ahead of its answer to the ``qperr`` notice in the hold queue. An
+       error CQE of another QP there waits for the completion engine's error
+       pipeline, which takes it only while fewer than three errors wait for
+       one of the four error entries, and those entries are freed by events.
+       Four QPs whose events wait this way, three more errors waiting for an
+       entry and a full error queue in reliability ahead of their answers
+       would stop the error pipeline. No test produces it.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through

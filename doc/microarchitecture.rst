@@ -166,6 +166,8 @@ Channel             Form       From        To              Payload              
 ``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
+``reldone``         Notice     rel         cqe             QPN                     ``qperr`` notice taken, after every send
+                                                                                   completion retired before it
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error without a CQE of a QP
                                                                                    already in ERROR, after every earlier
@@ -640,6 +642,9 @@ queue and the packet release queue it needs have room.
 
 The state word keeps the oldest unfinished READ or atomic of the QP and the
 one after it, and a link RAM indexed by WQE slot holds the rest in post order.
+Only a READ or atomic that is sent while the QP has not stopped joins the
+list. A flushed or failed one may give its slot back while a link written
+there would still be read, and the slot may then hold another QP's READ.
 Every WQE ahead of the oldest unfinished READ is a SEND or WRITE that ends
 before it, so an acknowledgement that reaches that READ moves una to its first
 PSN without a walk of the WQE list. When a READ's last response arrives in
@@ -688,6 +693,16 @@ left, reaches the retire stage as a failed range in the slot of the list's
 last WQE. That range is not appended. Its error is written into the record
 the list already holds, so the WQE completes once, with that status, when it
 reaches the head, and the QP then stops as for any failed WQE.
+
+The request of a ``qperr`` notice marks its last hold entry, or takes an
+entry of its own when it retires and refetches nothing. The hold queue sends
+the QPN of a marked entry on ``reldone`` once the completion engine has taken
+every completion ahead of it. Of the error queue it waits only for errors of
+the same QP, because an error of another QP may wait there for an error
+entry that this QP's event frees. After an error of a slot has left the hold
+queue, every later completion of the slot leaves as a flush, errors included,
+so a READ whose placement failed and a later WQE that failed in staging give
+one error CQE.
 
 10.3 Placement
 --------------
@@ -1026,14 +1041,17 @@ to ERROR with its event and receive flush.
 
 An SRQ WQE left its queue for good when the commit stage took it, so it is
 never dropped without a CQE. When the last packet of a message that took an
-SRQ WQE is released dropped (its QP is in the drop set, its lane dropped it
-or an earlier write of the QP failed), the release stage queues a flush CQE
-for the WQE in place of its receive CQE. A queued CQE of an SRQ WQE that
-waited for a failed write, and is not the QP's error, leaves as a flush CQE
-too. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ flag and
-SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a QP's own
-error opens keeps the SRQ index of the error CQE when the error came before
-the message's last packet, so that the last packet adds no second CQE.
+SRQ WQE is released dropped (its QP is in the drop set, its lane dropped it or
+an earlier write of the QP failed), the release stage queues a flush CQE for
+the WQE in place of its receive CQE. A queued CQE of an SRQ WQE that waited
+for a failed write, and is not the QP's error, leaves as a flush CQE too. A
+queued successful CQE of an SRQ WQE whose QP's error notice has come leaves as
+a flush CQE as well, as a queued RQ CQE is dropped and flushed, unless it was
+offered before the notice. A flush CQE of an SRQ WQE has status 4, opcode
+0x80, the SRQ flag and SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop
+entry that a QP's own error opens keeps the SRQ index of the error CQE when
+the error came before the message's last packet, so that the last packet adds
+no second CQE.
 
 A SEND of several packets takes its SRQ WQE with its first packet, and after
 a QP error its later packets may never come. The commit stage therefore
@@ -1381,19 +1399,25 @@ marks it, and the packet is created already discarded. Its WQE range is still
 sent, because the range belongs to the WQE and not to the packet.
 
 A QP that is parked, waits for credit or is refused cells or a table entry
-leaves its context at once through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``, so
-it never waits inside the pipeline. A WQE, resume, credit, rewind or error
+leaves its context at once through ``PARK``, ``CREDIT_PARK`` or ``REQUEUE``,
+so it never waits inside the pipeline. A WQE, resume, credit, rewind or error
 that arrives while the QP is staged finds it queued and does not push it, so
 ``PARK`` and ``CREDIT_PARK`` check again whether the park is still due and
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
-field the READ count that the context saw. A commit that loses to a rewind returns its
-cells and requeues the QP. A flushed, failed or skipped WQE commits without a
-packet, and the first two send their range on ``wpsn``. A WQE flushed after its
-first packet was staged is skipped instead, because reliability already holds
-its range and completes it from there. A commit that ends a WQE, with or
-without a packet, sets the QP's send index (``SQ_SEND``) to the SQ index after
-that WQE, which it reads from the WQE's slot record. A rewind leaves the send
-index as it was.
+field the READ count that the context saw. A commit that loses to a rewind
+returns its cells and requeues the QP. A flushed, failed or skipped WQE
+commits without a packet, and the first two send their range on ``wpsn``. A
+WQE flushed after its first packet was staged is skipped instead, because
+reliability already holds its range and completes it from there. A failed or
+flushed WQE records a first PSN with an empty range as it commits, so a rewind
+that walks it again skips it. A WQE that fails in staging marks its QP failed
+(``SQ_FAILED``), not in error. Later WQEs that have not started are then
+flushed, but a rewind still sends the earlier WQEs again, because they
+complete before the failed one. A release clears the mark, and the failed WQE
+fails again when it is refetched. A commit that ends a WQE, with or without a
+packet, sets the QP's send index (``SQ_SEND``) to the SQ index after that WQE,
+which it reads from the WQE's slot record. A rewind leaves the send index as
+it was.
 
 14.2 Tags and answers
 ---------------------
@@ -1646,8 +1670,15 @@ therefore follows the error CQE, every earlier completion and the receive
 flush CQEs of the QP in the intake, which writes in arrival order. A QP whose
 context lookup failed gets no notice and no range, and its event leaves at
 once. Send flush CQEs come from reliability after its notice and can be
-written before or after the event. Every event is followed by an interrupt
-message on the event queue's vector.
+written before or after the event.
+
+A success that reliability retired before the notice may still wait in its
+hold queue behind other QPs' READs. The completion engine therefore keeps the
+QPN of every notice sent in one of eight places until reliability answers it
+on ``reldone``, and holds the QP's event at the intake until then. Each of
+the four error entries has at most one notice out and one more event may
+wait at the intake, so the places never fill. Every event is followed by an
+interrupt message on the event queue's vector.
 
 16. Rate limiters
 =================
