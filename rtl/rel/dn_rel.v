@@ -179,7 +179,10 @@ module dn_rel (
   // ==========================================================================
   wire                   qperr_valid;
   wire                   qperr_take;
+  // the notice's receive CQ, SRQN and PMTU are the responder's
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_QPERR_W-1:0] qperr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dn_fifo #(
       .WIDTH(`DN_QPERR_W),
