@@ -536,17 +536,20 @@ module dn_resp_place #(
             step_reg    <= s_packet_event_only ? STEP_RELEASE : STEP_CONN;
           end
         end
+        // A dropped packet still reads its connection, because the flush
+        // CQE of an SRQ WQE that its release may queue takes the receive CQ,
+        // SRQN and PMTU from it.
         STEP_CONN: begin
-          if (qp_dropped) begin
-            dropped_reg <= 1'b1;
-            step_reg    <= STEP_RELEASE;
-          end else if (m_conn_ready) begin
+          if (m_conn_ready) begin
             step_reg <= STEP_CONN_WAIT;
           end
         end
         STEP_CONN_WAIT: begin
           if (s_conn_valid) begin
-            if (is_duplicate & (op_read | op_atomic)) begin
+            if (qp_dropped) begin
+              dropped_reg <= 1'b1;
+              step_reg    <= STEP_RELEASE;
+            end else if (is_duplicate & (op_read | op_atomic)) begin
               step_reg <= STEP_ORDER;
             end else if (~is_new) begin
               step_reg <= STEP_RELEASE;
