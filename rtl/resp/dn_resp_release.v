@@ -262,13 +262,17 @@ module dn_resp_release #(
   wire [`DN_QPN_W-1:0] cut_qpn = s_cut_data[`DN_CPL_QPN];
   reg [DROPS-1:0] err_free_first;
   reg err_free_found;
+  reg [DROPS-1:0] err_free_second;
+  reg err_second_found;
   integer slot;
 
   wire [`DN_QPN_W-1:0] notice_qpn = s_qperr_data[`DN_QPERR_QPN];
 
   always @* begin
-    err_free_first = {DROPS{1'b0}};
-    err_free_found = 1'b0;
+    err_free_first   = {DROPS{1'b0}};
+    err_free_found   = 1'b0;
+    err_free_second  = {DROPS{1'b0}};
+    err_second_found = 1'b0;
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
       err_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == qpn);
       err_notice_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == notice_qpn);
@@ -277,6 +281,10 @@ module dn_resp_release #(
       err_record_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == record_qpn);
       err_cut_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn);
       err_tail_left[slot] = ~err_passed_reg[slot] & (err_tail_reg[slot] != cpl_popped);
+      if (!err_valid_reg[slot] && err_free_found && !err_second_found) begin
+        err_free_second[slot] = 1'b1;
+        err_second_found      = 1'b1;
+      end
       if (!err_valid_reg[slot] && !err_free_found) begin
         err_free_first[slot] = 1'b1;
         err_free_found       = 1'b1;
@@ -336,7 +344,18 @@ module dn_resp_release #(
     cut_cpl                 = s_cut_data;
     cut_cpl[`DN_CPL_STATUS] = cut_failed ? `DN_CQS_LOC_ACCESS_ERR : `DN_CQS_WR_FLUSH_ERR;
   end
-  wire notice_enter = s_qperr_valid & ~(|err_notice_hit) & ~local_error;
+
+  // A notice that meets a new error opens the second free entry, or joins
+  // the error's entry when both name one QP, so no notice is lost.
+  wire [DROPS-1:0] local_open = local_error ? err_free_first : {DROPS{1'b0}};
+  wire notice_same = s_qperr_valid & local_error & (qpn == notice_qpn);
+  wire notice_enter = s_qperr_valid & ~(|err_notice_hit) & ~notice_same &
+                      (local_error ? err_second_found : err_free_found);
+  wire [DROPS-1:0] notice_new = ~notice_enter ? {DROPS{1'b0}} :
+                                local_error ? err_free_second : err_free_first;
+  wire [DROPS-1:0] notice_open = ~s_qperr_valid ? {DROPS{1'b0}} :
+                                 err_notice_hit | notice_new | (notice_same ? local_open :
+                                                                {DROPS{1'b0}});
 
   // An entry stays while its QP's slot still holds parked work, and after
   // the QP error notice for as long as the commit stage may still be sending
@@ -355,40 +374,36 @@ module dn_resp_release #(
         if (err_tail_reg[slot] == cpl_popped) begin
           err_passed_reg[slot] <= 1'b1;
         end
-        if ((s_qperr_valid & (err_notice_hit[slot] | (notice_enter & err_free_first[slot]))) |
-            (local_error & err_free_first[slot])) begin
+        if (notice_open[slot] | local_open[slot]) begin
           err_passed_reg[slot] <= 1'b0;
         end
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
             err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_hold) begin
           err_valid_reg[slot] <= 1'b0;
         end
-        if (s_qperr_valid & err_notice_hit[slot]) begin
-          err_local_reg[slot] <= 1'b0;
-        end
-        if ((local_error | notice_enter) & err_free_first[slot]) begin
+        if (local_open[slot] | notice_new[slot]) begin
           err_valid_reg[slot] <= 1'b1;
-          err_local_reg[slot] <= local_error;
         end
+        err_local_reg[slot] <= (err_local_reg[slot] | local_open[slot]) & ~notice_open[slot];
       end
     end
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
-      if (s_qperr_valid & (err_notice_hit[slot] | (notice_enter & err_free_first[slot]))) begin
+      if (notice_open[slot]) begin
         err_drain_reg[slot] <= {DRAIN_W{1'b1}};
         err_tail_reg[slot]  <= cpl_pushed;
       end else if (err_drain_reg[slot] != {DRAIN_W{1'b0}}) begin
         err_drain_reg[slot] <= err_drain_reg[slot] - 1'b1;
       end
-      if (local_error & err_free_first[slot]) begin
+      if (local_open[slot]) begin
         err_qpn_reg[slot]       <= qpn;
         err_cslot_reg[slot]     <= cslot;
         err_tail_reg[slot]      <= cpl_pushed;
         err_srq_reg[slot]       <= takes_rwqe & request_srq & ~message_last;
         err_srq_index_reg[slot] <= rwqe_index;
-      end else if (notice_enter & err_free_first[slot]) begin
+      end else if (notice_new[slot]) begin
         err_qpn_reg[slot]   <= notice_qpn;
         err_cslot_reg[slot] <= s_qperr_data[`DN_QPERR_CSLOT];
         err_srq_reg[slot]   <= 1'b0;
@@ -400,10 +415,10 @@ module dn_resp_release #(
   // from the failure entry at the notice or from a later failure.
   always @(posedge clk) begin
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
-      if ((local_error | notice_enter) & err_free_first[slot]) begin
-        err_fail_valid_reg[slot] <= notice_enter & notice_psn_valid;
+      if (local_open[slot] | notice_new[slot]) begin
+        err_fail_valid_reg[slot] <= notice_open[slot] & notice_psn_valid;
         err_fail_psn_reg[slot]   <= notice_psn;
-      end else if (s_qperr_valid & err_notice_hit[slot] & notice_psn_valid) begin
+      end else if (notice_open[slot] & notice_psn_valid) begin
         err_fail_valid_reg[slot] <= 1'b1;
         err_fail_psn_reg[slot]   <= notice_psn;
       end
@@ -665,6 +680,20 @@ module dn_resp_release #(
   // repeat for a QP already in ERROR.
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
   wire fail_flush = head_failed & ~head_first & ~head_rq;
+
+  // An SRQ success still queued when its QP's error notice comes leaves as
+  // a flush, as a queued RQ CQE is dropped and flushed, because the QP error
+  // event may be written before it. A CQE already offered keeps the form it
+  // was offered in.
+  reg notice_flush_reg;
+  wire head_success = cpl_out[`DN_CPL_STATUS] == `DN_CQS_SUCCESS;
+  wire notice_flush = ~head_rq & head_success & ~head_failed &
+                      (offer_hold_reg ? notice_flush_reg : head_noticed);
+  wire head_flush = fail_flush | notice_flush;
+
+  always @(posedge clk) begin
+    notice_flush_reg <= notice_flush;
+  end
   wire fail_drop = cpl_ripe & ~cpl_marker & head_failed & ~head_first & head_rq;
   reg [`DN_CPL_W-1:0] fail_error;
   reg [`DN_CPL_W-1:0] rcpl_data;
@@ -674,7 +703,7 @@ module dn_resp_release #(
     fail_error[`DN_CPL_STATUS] = cpl_fail_marker ? cpl_out[`DN_CPL_STATUS] :
                                                    `DN_CQS_LOC_ACCESS_ERR;
     rcpl_data                  = cpl_out[`DN_CPL_W-1:0];
-    if (fail_flush) begin
+    if (head_flush) begin
       rcpl_data[`DN_CPL_OPCODE]   = `DN_CQE_OP_RECV;
       rcpl_data[`DN_CPL_STATUS]   = `DN_CQS_WR_FLUSH_ERR;
       rcpl_data[`DN_CPL_FLAGS]    = 8'd1 << `DN_CQEF_SRQ;
@@ -798,29 +827,33 @@ module dn_resp_release #(
   // ==========================================================================
   // Every RQ WQE whose CQE leaves here is named to the doorbell manager, and
   // every QP error notice follows the WQEs named before it, so the flush range
-  // of the error starts at the first WQE without a CQE.
+  // of the error starts at the first WQE without a CQE. Receive CQEs of SRQ
+  // WQEs pass the same queue unnamed, so a notice also follows the SRQ CQE
+  // of its QP that was offered as it came, and with it the QP error event.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] rsperr_flags = m_rsperr_data[`DN_CPL_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
   wire rsperr_rq = (m_rsperr_data[`DN_CPL_OPCODE] != 8'd0) & ~rsperr_flags[`DN_CQEF_SRQ];
-  wire done_push = (rcpl_out & m_rcpl_ready & head_rq) | (rsperr_pop & rsperr_rq);
+  wire done_push = (rcpl_out & m_rcpl_ready) | (rsperr_pop & rsperr_rq);
+  wire done_named = rsperr_pop | head_rq;
   wire [`DN_IDX_W-1:0] done_index = rsperr_pop ? m_rsperr_data[`DN_CPL_INDEX] :
                                                  cpl_out[`DN_CPL_INDEX];
   wire done_valid;
   wire done_pop;
-  wire [`DN_IDX_W+`DN_QPN_W-1:0] done_head;
+  wire [`DN_IDX_W+`DN_QPN_W:0] done_head;
+  wire done_head_named = done_head[`DN_IDX_W+`DN_QPN_W];
   reg [NOTE_W-1:0] done_pushed_reg;
   reg [NOTE_W-1:0] done_sent_reg;
 
   dn_fifo #(
-      .WIDTH(`DN_IDX_W + `DN_QPN_W),
+      .WIDTH(1 + `DN_IDX_W + `DN_QPN_W),
       .DEPTH(NOTE_DEPTH)
   ) u_done_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(done_push),
       .s_ready(note_room),
-      .s_data ({done_index, cpl_qpn}),
+      .s_data ({done_named, done_index, cpl_qpn}),
       .m_valid(done_valid),
       .m_ready(done_pop),
       .m_data (done_head),
@@ -831,16 +864,16 @@ module dn_resp_release #(
       // slang lint_on empty-output-connection
   );
 
-  // An error notice waits for the WQEs named up to its own cycle, and for
-  // one of its own QP whose CQE is offered then. The completion engine takes
-  // an error CQE of that QP even with its error queue full, because it still
-  // holds the QP's error. An error CQE of another QP is not waited for,
-  // because the completion engine may take it only once this notice's flush
-  // has freed an error entry.
-  wire offer_rq = ((rcpl_out & head_rq & (cpl_qpn == notice_qpn)) |
-                   (m_rsperr_valid & rsperr_rq & (m_rsperr_data[`DN_CPL_QPN] == notice_qpn)));
+  // An error notice waits for the WQEs named up to its own cycle, and for a
+  // receive or error CQE of its own QP that is offered then. The completion
+  // engine takes an error CQE of that QP even with its error queue full,
+  // because it still holds the QP's error. An error CQE of another QP is not
+  // waited for, because the completion engine may take it only once this
+  // notice's flush has freed an error entry.
+  wire offer_own = ((rcpl_out & (cpl_qpn == notice_qpn)) |
+                    (m_rsperr_valid & rsperr_rq & (m_rsperr_data[`DN_CPL_QPN] == notice_qpn)));
   wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};
-  wire [NOTE_W-1:0] notice_tag = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, offer_rq};
+  wire [NOTE_W-1:0] notice_tag = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, offer_own};
   wire notice_valid;
   wire notice_pop;
   wire [1+`DN_IDX_W+`DN_QPN_W+NOTE_W-1:0] notice_head;
@@ -883,15 +916,15 @@ module dn_resp_release #(
   wire notice_turn = notice_valid & (notice_head[`DN_QPN_W+:NOTE_W] == done_sent_reg);
 
   assign notice_pop = notice_turn & m_rqnote_ready;
-  assign done_pop = ~notice_turn & done_valid & m_rqnote_ready;
-  assign m_rqnote_valid = notice_turn | done_valid;
+  assign done_pop = ~notice_turn & done_valid & (m_rqnote_ready | ~done_head_named);
+  assign m_rqnote_valid = notice_turn | (done_valid & done_head_named);
   // A notice names the RQ WQE whose write failed when that failure is the
   // QP's error, and the WQE then takes status 6 if the flush range starts
   // with it.
   assign m_rqnote_data = notice_turn ?
       {notice_head[`DN_QPN_W+NOTE_W+`DN_IDX_W], 1'b1, notice_head[`DN_QPN_W+NOTE_W+:`DN_IDX_W],
        notice_head[`DN_QPN_W-1:0]} :
-      {2'b00, done_head};
+      {2'b00, done_head[`DN_IDX_W+`DN_QPN_W-1:0]};
 
   // ==========================================================================
   // Response state update
@@ -974,10 +1007,11 @@ module dn_resp_release #(
           m_update_ring_index,
           m_update_job_valid, m_update_job, m_update_dup, m_update_mark} = update_out;
 
-  // Every queue keeps room for the packet in stage 1 and the one taken now,
-  // and a packet that reports an error needs a free drop entry.
+  // Every queue keeps room for the packet in stage 1 and the one taken now.
+  // A packet that reports an error needs a free drop entry, and a second one
+  // is kept for a notice that may come as the error enters.
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
                 (update_count <= UPDATE_DEPTH - 2) & ~fail_hold & ~s_cut_valid &
-                ((error == ERROR_NONE) | (err_free_found & ~r1_valid_reg));
+                ((error == ERROR_NONE) | (err_second_found & ~r1_valid_reg));
 
 endmodule
