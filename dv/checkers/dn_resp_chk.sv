@@ -237,6 +237,10 @@ module dn_resp_chk (
                    dn_resp.u_release.s_qperr_valid |-> dn_resp.u_release.notice_room)
   else $error("a QP error notice found the notice queue full");
 
+  assert property (@(posedge clk) disable iff (rst)
+                   dn_resp.u_release.s_qperr_valid |-> |dn_resp.u_release.notice_open)
+  else $error("a QP error notice found no drop entry");
+
   // atomic tickets stay within the table and the sign of their age
   assert property (@(posedge clk) disable iff (rst)
                    dn_resp.u_atomic.tickets_out < 128)
