@@ -446,6 +446,18 @@ TOP_TESTS                   += top_srq_error_evict
 top_srq_error_evict.seeds   := 1 2
 top_srq_error_evict.timeout := 1200
 
+# SRQ SENDs whose receive CQEs wait on slow host writes as their QPs move to
+# ERROR, none completed with success after the QP error event
+TOP_TESTS                   += top_srq_error_event
+top_srq_error_event.seeds   := 1 2
+top_srq_error_event.timeout := 1200
+
+# SRQ SENDs dropped after their QPs' errors by lanes that last placed WRITEs
+# of QPs on another CQ, each flush on its QP's receive CQ with the SRQN
+TOP_TESTS                   += top_srq_error_lanes
+top_srq_error_lanes.seeds   := 1 2
+top_srq_error_lanes.timeout := 1200
+
 TOP_TESTS                   += top_rx_cold_qp
 top_rx_cold_qp.seeds        := 1 2
 
