@@ -90,51 +90,57 @@ is kept true: a listed test that passes fails ``make test``.
    * - Completions of QPs that fail under load
      - ``top_error_soak``
      - ``after its QP error event``,
-       ``of an SRQ WQE carries SRQN``,
+       ``after the error, expected the flush status 4``,
        ``mismatches``
      - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
        WRITEs, READs and atomics beside six model-checked pairs, and fail
        in four waves by QP_MODIFY to ERROR or by host memory errors on
        placement writes, payload reads, WQE reads and context write-backs.
-       A completes a send WQE with success after the QP error event of its
-       QP (seed 1, QP 3077 index 4 after QP_MODIFY, QP 261 index 7 after a
-       failed payload read; seed 2, QP 517 index 5 and QP 1029 indices 7
-       and 8), where specification, section 8.5, writes the event after
-       every earlier completion and flushes the WQEs still outstanding. B
-       completes receive index 1 of SRQ QP 3337 with success after its
-       event (seed 1). SRQ WQEs that a QP_MODIFY of B cut complete with
-       status 4 and the SRQ flag but SRQN 0 (SRQ indices 3 and 8 of QP
-       3337), where section 5.4 gives the SRQ number. The model-checked
-       pairs and the other failing pairs match.
+       A completes send WQEs with success after the QP error event of its
+       QP (seed 1, QP 5 index 0 after QP_MODIFY of both engines, QP 261
+       indices 7, 8, 9 and 11 after a failed payload read, QP 1029 indices
+       5 and 6 after QP_MODIFY of A), where specification, section 8.5,
+       writes the event after every earlier completion and flushes the
+       WQEs still outstanding. In seed 2 A completes a later send WQE with
+       status 6 after the error CQE of its QP (QP 773 index 2 after a failed
+       READ response placement, QP 1029 index 12 after a failed payload
+       read), where that section gives every other outstanding WQE a flush
+       CQE with status 4. The completions of B, the model-checked pairs and
+       the other failing pairs match.
    * - Duplicate flushes after an unknown OP or a failed lkey check under load
      - ``top_key_error_soak``
      - ``dn_cqe: send completion``,
        ``dn_rel_chk.sv:277: [ProcAssertFail]``,
+       ``dn_rel_chk.sv:474: [ProcAssertFail]``,
        ``is the next it may complete``,
-       ``of an SRQ WQE carries SRQN``,
        ``the rest never flushed``,
        ``out of post order or twice``,
        ``carries syndrome 4, expected 2``,
        ``after the error, expected the flush status 4``,
+       ``after its QP error event``,
+       ``have no CQE at the end``,
        ``mismatches``
      - The failing pairs of ``top_error_soak`` fail instead by lkey and
        rkey invalidation, a remote range with an invalid page and a send
        WQE whose OP is above 15. A QP with an OP above 15 under load (QP
-       773 in seeds 1 and 2) never writes the status 2 CQE, stays out of
-       ERROR until the test's QP_MODIFY, and then flushes SQ indices 12 to
-       21 twice, so the event carries syndrome 4 (specification, sections
-       8.5 and 9.2). In seed 1 the lkey of QP 1285 is invalidated and A
-       writes status 3 for two of its WQEs, where one error CQE is allowed,
-       the SRQ flush CQEs carry SRQN 0 as above, and the healthy SRQ QP
-       completes 15 of its 90 SENDs because SRQ WQEs were lost.
+       773 in seed 2) never writes the status 2 CQE, stays out of ERROR
+       until the test's QP_MODIFY, and then flushes SQ indices 12 to 21
+       twice, so the event carries syndrome 4 (specification, sections 8.5
+       and 9.2). In seed 2 the lkey of QP 517 is invalidated and A writes
+       status 3 for a second WQE, where one error CQE is allowed, and A
+       completes SQ index 6 of QP 3333 with success after its QP error
+       event. The healthy SRQ QP completes its first 15 SENDs but none of
+       the 77 posted after the cleanup, and the 77 SRQ WQEs left for them
+       end without a CQE. Its cause is not traced. Seed 1 ends on the
+       checkers of reliability and the completion engine, which see send
+       completions with opcode 2 and a send completion of QP 2309 that
+       goes back in its queue.
    * - Invalid page inside a send SGE under load
      - ``top_key_page_soak``
      - ``dn_cqe: send completion``,
        ``dn_rel_chk.sv:277: [ProcAssertFail]``,
        ``dn_rel_chk.sv:474: [ProcAssertFail]``,
        ``is the next it may complete``,
-       ``is on CQ 1, the QP uses CQ 2``,
-       ``is not expected``,
        ``out of post order or twice``,
        ``carries syndrome 4, expected 3``,
        ``expected 3``,
@@ -142,13 +148,18 @@ is kept true: a listed test that passes fails ``make test``.
        ``after its QP error event``,
        ``mismatches``
      - ``top_key_error_soak`` with four pairs whose failing WQE has an SGE
-       that reaches a page with a clear valid bit. QP 773 (seed 1) sends
-       frames of that WQE (index 12), which specification, section 7.3,
-       forbids, never completes it with status 3, stays out of ERROR until
-       the test's QP_MODIFY and flushes indices 13 to 21 twice. B writes
-       flush CQEs of SRQ WQEs 20 and 22 of QP 3081 on CQ 1, where the QP's
-       receive CQ is 2. QP 5 with an OP above 15 (seed 2) repeats its
-       flushes as in ``top_key_error_soak``.
+       that reaches a page with a clear valid bit. Such a pair (QPs 261 and
+       2309 in seed 1, 773 and 2053 in seed 2) never completes that WQE
+       with status 3, stays out of ERROR until the test's QP_MODIFY and
+       then completes send WQEs out of post order or twice, so its event
+       carries syndrome 4 (specification, sections 7.3, 8.5 and 9.2). QP 5
+       with an OP above 15 (seed 2) repeats its flushes as in
+       ``top_key_error_soak``. Both seeds end at their tenth error, on the
+       checkers of reliability and the completion engine. With the error
+       limit raised, the later checks show A completing send WQEs with
+       success after their QPs' error events (seed 2, QPs 1285 and 3333)
+       and the healthy SRQ QP stalled after its first 15 SENDs as in
+       ``top_key_error_soak``. B's completions match.
 
 2. Open cases
 =============

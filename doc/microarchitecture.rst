@@ -282,7 +282,10 @@ the responder has handed to the completion engine, named on ``rqnote``. The
 responder sends each ``qperr`` notice on ``rqnote`` after the WQEs it named
 before the notice, and hands over no RQ CQE of the QP after it, so the
 error's flush range starts at that index and covers a WQE that a request
-took but never completed. An SRQ WQE has no such range, because other QPs
+took but never completed. Receive CQEs of SRQ WQEs pass the same queue
+unnamed, so a notice that comes while a receive CQE of its QP is offered
+also waits until the completion engine has taken that CQE, and the QP error
+event follows it. An SRQ WQE has no such range, because other QPs
 take the later WQEs of the same SRQ. The responder's release stage therefore
 completes it on the QP that took it (section 11). The
 owners are listed in the following table.
@@ -1118,12 +1121,18 @@ An SRQ WQE left its queue for good when the commit stage took it, so it is
 never dropped without a CQE. When the last packet of a message that took an
 SRQ WQE is released dropped (its QP is in the drop set, its lane dropped it
 or an earlier write of the QP failed), the release stage queues a flush CQE
-for the WQE in place of its receive CQE. A queued CQE of an SRQ WQE that
-waited for a failed write, and is not the QP's error, leaves as a flush CQE
-too. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ flag and
-SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a QP's own
-error opens keeps the SRQ index of the error CQE when the error came before
-the message's last packet, so that the last packet adds no second CQE.
+for the WQE in place of its receive CQE. A lane reads the connection segment
+of a packet that it drops as of any other, because that CQE takes the
+receive CQ, SRQN and PMTU from the lane and the lane's previous packet may
+belong to another QP. A queued CQE of an SRQ WQE that waited for a failed
+write, and is not the QP's error, leaves as a flush CQE too. So does a
+success of an SRQ WQE that is still queued when its QP's error notice comes,
+as a queued RQ CQE is then dropped, because its data writes can outlast the
+path of the QP error event. A CQE already offered to the completion engine
+keeps its form. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ
+flag and SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a
+QP's own error opens keeps the SRQ index of the error CQE when the error came
+before the message's last packet, so that the last packet adds no second CQE.
 
 A SEND of several packets takes its SRQ WQE with its first packet, and after
 a QP error its later packets may never come. The commit stage therefore
@@ -1150,7 +1159,10 @@ is dropped there when a drop entry holds the WQE's index as that of the QP's
 error CQE, and drop entries are kept while a cut is on its way. A drop entry
 waits for the completions queued before its notice by the queue's pop count,
 and marks its tail passed once the count reaches it, so that the cut's own
-CQE and later ones do not hold it.
+CQE and later ones do not hold it. Every notice opens a drop entry or finds
+its QP's entry. A release that reports an error is taken only while two
+entries are free, so a notice that arrives as the error enters takes the
+second one, or joins the error's entry when both name one QP.
 
 Each failure entry keeps the PSN of its QP's latest failed placement write
 and hands it to the QP's drop entry with the ``qperr`` notice. A failure of
