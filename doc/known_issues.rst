@@ -87,79 +87,24 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
-   * - SRQ WQEs cut by a QP error flushed without their SRQ number
-     - ``top_error_soak``
-     - ``after its QP error event``,
-       ``after the error, expected the flush status 4``,
+   * - Failed payload read and SRQ order in the error soak
+     - ``top_error_soak-2``
+     - ``after the error, expected the flush status 4``,
+       ``against queue order``,
        ``mismatches``
      - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
        WRITEs, READs and atomics beside six model-checked pairs, and fail
        in four waves by QP_MODIFY to ERROR or by host memory errors on
        placement writes, payload reads, WQE reads and context write-backs.
-       A completes send WQEs with success after the QP error event of its
-       QP (seed 1, QP 5 index 0 after QP_MODIFY of both engines, QP 261
-       indices 7, 8, 9 and 11 after a failed payload read, QP 1029 indices
-       5 and 6 after QP_MODIFY of A), where specification, section 8.5,
-       writes the event after every earlier completion and flushes the
-       WQEs still outstanding. In seed 2 A completes a later send WQE with
-       status 6 after the error CQE of its QP (QP 773 index 2 after a failed
-       READ response placement, QP 1029 index 12 after a failed payload
-       read), where that section gives every other outstanding WQE a flush
-       CQE with status 4. The completions of B, the model-checked pairs and
-       the other failing pairs match.
-   * - Duplicate flushes after an unknown OP or a failed lkey check under load
-     - ``top_key_error_soak``
-     - ``dn_cqe: send completion``,
-       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
-       ``dn_rel_chk.sv:474: [ProcAssertFail]``,
-       ``is the next it may complete``,
-       ``the rest never flushed``,
-       ``out of post order or twice``,
-       ``carries syndrome 4, expected 2``,
-       ``after the error, expected the flush status 4``,
-       ``after its QP error event``,
-       ``have no CQE at the end``,
-       ``mismatches``
-     - The failing pairs of ``top_error_soak`` fail instead by lkey and
-       rkey invalidation, a remote range with an invalid page and a send
-       WQE whose OP is above 15. A QP with an OP above 15 under load (QP
-       773 in seed 2) never writes the status 2 CQE, stays out of ERROR
-       until the test's QP_MODIFY, and then flushes SQ indices 12 to 21
-       twice, so the event carries syndrome 4 (specification, sections 8.5
-       and 9.2). In seed 2 the lkey of QP 517 is invalidated and A writes
-       status 3 for a second WQE, where one error CQE is allowed, and A
-       completes SQ index 6 of QP 3333 with success after its QP error
-       event. The healthy SRQ QP completes its first 15 SENDs but none of
-       the 77 posted after the cleanup, and the 77 SRQ WQEs left for them
-       end without a CQE. Its cause is not traced. Seed 1 ends on the
-       checkers of reliability and the completion engine, which see send
-       completions with opcode 2 and a send completion of QP 2309 that
-       goes back in its queue.
-   * - Invalid page inside a send SGE under load
-     - ``top_key_page_soak``
-     - ``dn_cqe: send completion``,
-       ``dn_rel_chk.sv:277: [ProcAssertFail]``,
-       ``dn_rel_chk.sv:474: [ProcAssertFail]``,
-       ``is the next it may complete``,
-       ``out of post order or twice``,
-       ``carries syndrome 4, expected 3``,
-       ``expected 3``,
-       ``sends nothing``,
-       ``after its QP error event``,
-       ``mismatches``
-     - ``top_key_error_soak`` with four pairs whose failing WQE has an SGE
-       that reaches a page with a clear valid bit. Such a pair (QPs 261 and
-       2309 in seed 1, 773 and 2053 in seed 2) never completes that WQE
-       with status 3, stays out of ERROR until the test's QP_MODIFY and
-       then completes send WQEs out of post order or twice, so its event
-       carries syndrome 4 (specification, sections 7.3, 8.5 and 9.2). QP 5
-       with an OP above 15 (seed 2) repeats its flushes as in
-       ``top_key_error_soak``. Both seeds end at their tenth error, on the
-       checkers of reliability and the completion engine. With the error
-       limit raised, the later checks show A completing send WQEs with
-       success after their QPs' error events (seed 2, QPs 1285 and 3333)
-       and the healthy SRQ QP stalled after its first 15 SENDs as in
-       ``top_key_error_soak``. B's completions match.
+       In seed 2, A's QP 1029 completes SQ index 12, whose payload read
+       failed, with status 6 after the flush CQEs of its earlier
+       outstanding WQEs, where specification, section 8.5, writes the error
+       CQE first (Error CQE of a failed payload read among the send flush
+       CQEs, below). B's QP 3337, moved to ERROR by QP_MODIFY, writes the
+       CQE of SRQ index 20 after that of index 24, where section 8.2 writes
+       receive completions in the order the WQEs were taken. Seed 1 passes,
+       and ``top_key_error_soak`` and ``top_key_page_soak`` pass at both
+       seeds.
 
 2. Open cases
 =============
