@@ -102,7 +102,8 @@ is kept true: a listed test that passes fails ``make test``.
        CQE first (Error CQE of a failed payload read among the send flush
        CQEs, below). B's QP 3337, moved to ERROR by QP_MODIFY, writes the
        CQE of SRQ index 20 after that of index 24, where section 8.2 writes
-       receive completions in the order the WQEs were taken. Seed 1 passes,
+       receive completions in the order the WQEs were taken (Cut of an SRQ
+       SEND ahead of the QP's earlier packets, below). Seed 1 passes,
        and ``top_key_error_soak`` and ``top_key_page_soak`` pass at both
        seeds.
 
@@ -492,6 +493,17 @@ The faults and gaps known in the design are listed in the following table.
        later, and no bound on that delay against the release is shown. A slot
        evicted and filled with another QP in between would have the new QP's
        work dropped or held. No test produces this case.
+   * - Cut of an SRQ SEND ahead of the QP's earlier packets
+     - A ``qperr`` notice cuts the SRQ SEND in progress at the commit stage,
+       and ``dn_resp_cut`` queues its flush CQE as soon as release stage 1
+       is empty. Packets of the same QP committed before the notice may
+       still wait in the intake's queue or a lane, and the flush CQEs of the
+       SRQ WQEs they took are queued after the cut, so the QP's receive CQEs
+       leave out of the order its WQEs were taken (``top_error_soak`` seed
+       2, QP 3337, SRQ index 20 after 24). Holding the cut in its QP's drop
+       entry until the slot has no waiting work, or queueing it in the
+       intake behind the QP's packets, would keep the order and is not
+       built.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices
