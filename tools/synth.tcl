@@ -89,6 +89,9 @@ report_checks -path_count 5 -as_given > $out_dir/paths.txt
 report_checks -path_count 100 -format end -as_given > $out_dir/endpoints.txt
 report_checks -slack_max 0 -path_count 10000000 -format end -as_given > $out_dir/violations.txt
 report_checks -path_count 10000000 -format end -as_given > $out_dir/slacks.txt
+# Paths from register to register alone, which no port budget reaches
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_count 5 -as_given > $out_dir/registers.txt
 set ideal_slack [worst_slack -as_given]
 set ideal_tns   [total_negative_slack -as_given]
 report_check_types                > $out_dir/limits.txt
@@ -125,21 +128,27 @@ foreach line [concat [read_lines $out_dir/estimate.txt] {{}}] {
 }
 set estimate_paths [lrange [lsort -real -index 0 $estimate_paths] 0 4]
 
-set paths {}
-foreach line [read_lines $out_dir/paths.txt] {
-    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} {
-        set depth 0
-    } elseif {[regexp {^Startpoint (\S+),} $line -> start]} {
-    } elseif {[string match "* -> *" $line]} {
-        incr depth
-    } elseif {[regexp {arrival at} $line]} {
-        lappend paths [list $slack $depth $start $end]
+# Paths of a full report, with their depth in cells
+proc read_paths {file_name} {
+    set paths {}
+    foreach line [read_lines $file_name] {
+        if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} {
+            set depth 0
+        } elseif {[regexp {^Startpoint (\S+),} $line -> start]} {
+        } elseif {[string match "* -> *" $line]} {
+            incr depth
+        } elseif {[regexp {arrival at} $line]} {
+            lappend paths [list $slack $depth $start $end]
+        }
     }
+    if {[llength $paths] == 0} {
+        error "[file tail $file_name] has no path"
+    }
+    return $paths
 }
 
-if {[llength $paths] == 0} {
-    error "paths.txt has no path"
-}
+set paths [read_paths $out_dir/paths.txt]
+set register_paths [read_paths $out_dir/registers.txt]
 
 set results [dict create]
 foreach line [read_lines $out_dir/results.txt] {
@@ -200,9 +209,11 @@ puts $channel [format "%-22s %s" registers [dict get $results registers]]
 puts $channel [format "%-22s %s" "area (um2)" [dict get $results area]]
 puts $channel [format "%-22s %s" "slack estimate (ps)" $estimate_slack]
 puts $channel [format "%-22s %.4f" "slack ideal (ps)" $ideal_slack]
+puts $channel [format "%-22s %s" "slack reg ideal (ps)" [lindex $register_paths 0 0]]
 puts $channel [format "%-22s %.4f" "TNS ideal (ps)" $ideal_tns]
 puts $channel [format "%-22s %d" "failing ends ideal" $failing]
-foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal clocks" $paths] {
+foreach {title list} [list "by the layout estimate" $estimate_paths "under ideal clocks" $paths \
+                         "from register to register under ideal clocks" $register_paths] {
     puts $channel ""
     puts $channel "Worst paths $title"
     puts $channel [format "%-10s %5s  %-40s %s" slack depth start end]
