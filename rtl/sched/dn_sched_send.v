@@ -93,6 +93,9 @@ module dn_sched_send #(
   localparam CREDIT_W = 20;
   localparam CNT_W = `DN_PT_ENTRY_W + 1;
   localparam PICK_PAD = 16;
+  localparam GROUP_W = 4;
+  localparam GROUP_SIZE = 1 << GROUP_W;
+  localparam GROUPS = N / GROUP_SIZE;
 
   genvar g;
 
@@ -123,6 +126,7 @@ module dn_sched_send #(
   reg     [      CNT_W-1:0] shared_used;
 
   integer                   i;
+  integer                   j;
   integer                   k;
 
   // entries above the class reserves
@@ -136,17 +140,42 @@ module dn_sched_send #(
   end
 
   // ==========================================================================
+  // Lowest entry of a set
+  // ==========================================================================
+  // Searched in groups of 16 and then over the groups, so no search runs
+  // along all 256 entries in one chain.
+  function [`DN_PT_ENTRY_W-1:0] lowest_entry;
+    input [N-1:0] bits;
+    reg [GROUPS-1:0] group_hit;
+    reg [GROUPS*GROUP_W-1:0] group_first;
+    integer group;
+    integer entry;
+    begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        group_hit[group] = |bits[group*GROUP_SIZE+:GROUP_SIZE];
+        group_first[group*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
+        for (entry = GROUP_SIZE - 1; entry >= 0; entry = entry - 1) begin
+          if (bits[group*GROUP_SIZE+entry]) begin
+            group_first[group*GROUP_W+:GROUP_W] = entry[GROUP_W-1:0];
+          end
+        end
+      end
+      lowest_entry = {`DN_PT_ENTRY_W{1'b0}};
+      for (group = GROUPS - 1; group >= 0; group = group - 1) begin
+        if (group_hit[group]) begin
+          lowest_entry = {group[`DN_PT_ENTRY_W-GROUP_W-1:0], group_first[group*GROUP_W+:GROUP_W]};
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Free entry and class reserves
   // ==========================================================================
   // Two staging engines each check for room before they create, so a shared
   // entry is given only while two are left.
   always @(*) begin
-    pt_free_entry = {`DN_PT_ENTRY_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        pt_free_entry = i[`DN_PT_ENTRY_W-1:0];
-      end
-    end
+    pt_free_entry = lowest_entry(~valid_reg);
   end
 
   generate
@@ -160,8 +189,6 @@ module dn_sched_send #(
   // Readiness
   // ==========================================================================
   reg [N-1:0] ready;
-  reg [N-1:0] class_ready[0:NCLASS-1];
-  reg [N-1:0] class_round[0:NCLASS-1];
   reg [N-1:0] tail_hit;
   reg [N-1:0] seen_reg;
   reg [N-1:0] phase_reg;
@@ -176,39 +203,136 @@ module dn_sched_send #(
       tail_hit[i] = valid_reg[i] && !next_valid_reg[i] && (cslot_reg[i] == create_cslot) &&
                     (resp_reg[i] == (create_class == `DN_CLASS_RESP));
     end
+  end
+
+  // ==========================================================================
+  // Group winners
+  // ==========================================================================
+  // The round robin of each class takes two cycles. Each group of 16 entries
+  // registers its lowest entry in the pool, and the group that holds the
+  // class's turn also its lowest entry at or after the turn. A pick always
+  // follows a cycle without one, so the winners it reads include the last
+  // pick. An entry joins in the cycle after it becomes ready, as it did
+  // through seen_reg, and with the phase that seen_reg then gives it.
+  reg [`DN_PT_ENTRY_W-1:0] rr_reg[0:NCLASS-1];
+  reg [N-1:0] class_hit;
+  reg [N-1:0] round_hit;
+  reg [N-1:0] pool;
+  reg [GROUP_SIZE-1:0] turn_bits;
+  reg [NCLASS-1:0] class_any_next;
+  reg [NCLASS-1:0] round_any_next;
+  reg [NCLASS*GROUPS-1:0] group_any_next;
+  reg [GROUP_W-1:0] group_low_next[0:NCLASS*GROUPS-1];
+  reg [NCLASS-1:0] turn_any_next;
+  reg [GROUP_W-1:0] turn_low_next[0:NCLASS-1];
+
+  always @(*) begin
     for (k = 0; k < NCLASS; k = k + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        class_ready[k][i] = ready[i] && seen_reg[i] && (class_reg[i] == k[`DN_CLASS_W-1:0]);
-        class_round[k][i] = class_ready[k][i] && (phase_reg[i] == round_reg[k]);
+        class_hit[i] = ready[i] && (class_reg[i] == k[`DN_CLASS_W-1:0]);
+        round_hit[i] = class_hit[i] && seen_reg[i] && (phase_reg[i] == round_reg[k]);
       end
+      class_any_next[k] = |class_hit;
+      round_any_next[k] = |round_hit;
+      pool = round_any_next[k] ? round_hit : class_hit;
+
+      for (j = 0; j < GROUPS; j = j + 1) begin
+        group_any_next[k*GROUPS+j] = |pool[j*GROUP_SIZE+:GROUP_SIZE];
+        group_low_next[k*GROUPS+j] = {GROUP_W{1'b0}};
+        for (i = GROUP_SIZE - 1; i >= 0; i = i - 1) begin
+          if (pool[j*GROUP_SIZE+i]) begin
+            group_low_next[k*GROUPS+j] = i[GROUP_W-1:0];
+          end
+        end
+      end
+
+      turn_bits = pool[rr_reg[k][`DN_PT_ENTRY_W-1:GROUP_W]*GROUP_SIZE+:GROUP_SIZE];
+      turn_any_next[k] = 1'b0;
+      turn_low_next[k] = {GROUP_W{1'b0}};
+      for (i = GROUP_SIZE - 1; i >= 0; i = i - 1) begin
+        if (turn_bits[i] && (i >= rr_reg[k][GROUP_W-1:0])) begin
+          turn_any_next[k] = 1'b1;
+          turn_low_next[k] = i[GROUP_W-1:0];
+        end
+      end
+    end
+  end
+
+  reg [NCLASS-1:0] class_any_reg;
+  reg [NCLASS-1:0] round_any_reg;
+  reg [NCLASS*GROUPS-1:0] group_any_reg;
+  reg [GROUP_W-1:0] group_low_reg[0:NCLASS*GROUPS-1];
+  reg [NCLASS-1:0] turn_any_reg;
+  reg [GROUP_W-1:0] turn_low_reg[0:NCLASS-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      class_any_reg <= {NCLASS{1'b0}};
+      round_any_reg <= {NCLASS{1'b0}};
+      group_any_reg <= {(NCLASS * GROUPS) {1'b0}};
+      turn_any_reg  <= {NCLASS{1'b0}};
+    end else begin
+      class_any_reg <= class_any_next;
+      round_any_reg <= round_any_next;
+      group_any_reg <= group_any_next;
+      turn_any_reg  <= turn_any_next;
+    end
+    for (k = 0; k < NCLASS * GROUPS; k = k + 1) begin
+      group_low_reg[k] <= group_low_next[k];
+    end
+    for (k = 0; k < NCLASS; k = k + 1) begin
+      turn_low_reg[k] <= turn_low_next[k];
     end
   end
 
   // ==========================================================================
   // Round robin within each class
   // ==========================================================================
-  reg     [`DN_PT_ENTRY_W-1:0] rr_reg    [0:NCLASS-1];
-  reg     [`DN_PT_ENTRY_W-1:0] rr_pick   [0:PICK_PAD-1];
-  reg     [NCLASS-1:0] class_any;
-  reg     [     N-1:0] class_pool;
-  integer              j;
+  // The first entry at or after the turn, else the lowest entry. Each
+  // group's winner is checked against its entry's readiness beside the
+  // choice.
+  reg [`DN_PT_ENTRY_W-1:0] rr_pick[0:PICK_PAD-1];
+  reg [PICK_PAD-1:0] rr_ready;
+  reg [`DN_PT_ENTRY_W-1:0] after_pick;
+  reg [`DN_PT_ENTRY_W-1:0] wrap_pick;
+  reg after_any;
+  reg after_ready;
+  reg wrap_ready;
+  reg [`DN_PT_ENTRY_W-1:0] candidate;
 
   always @(*) begin
     for (k = 0; k < PICK_PAD; k = k + 1) begin
-      rr_pick[k] = {`DN_PT_ENTRY_W{1'b0}};
+      rr_pick[k]  = {`DN_PT_ENTRY_W{1'b0}};
+      rr_ready[k] = 1'b0;
     end
     for (k = 0; k < NCLASS; k = k + 1) begin
-      class_any[k] = |class_ready[k];
-      class_pool   = (|class_round[k]) ? class_round[k] : class_ready[k];
-      for (j = N - 1; j >= 0; j = j - 1) begin
-        if (class_pool[j]) begin
-          rr_pick[k] = j[`DN_PT_ENTRY_W-1:0];
+      after_any   = 1'b0;
+      after_pick  = {`DN_PT_ENTRY_W{1'b0}};
+      after_ready = 1'b0;
+      wrap_pick   = {`DN_PT_ENTRY_W{1'b0}};
+      wrap_ready  = 1'b0;
+      for (j = GROUPS - 1; j >= 0; j = j - 1) begin
+        candidate = {j[`DN_PT_ENTRY_W-GROUP_W-1:0], group_low_reg[k*GROUPS+j]};
+        if (group_any_reg[k*GROUPS+j]) begin
+          wrap_pick  = candidate;
+          wrap_ready = ready[candidate];
+        end
+        if (group_any_reg[k*GROUPS+j] && (j > rr_reg[k][`DN_PT_ENTRY_W-1:GROUP_W])) begin
+          after_any   = 1'b1;
+          after_pick  = candidate;
+          after_ready = ready[candidate];
         end
       end
-      for (j = N - 1; j >= 0; j = j - 1) begin
-        if ((j >= rr_reg[k]) && class_pool[j]) begin
-          rr_pick[k] = j[`DN_PT_ENTRY_W-1:0];
-        end
+      candidate = {rr_reg[k][`DN_PT_ENTRY_W-1:GROUP_W], turn_low_reg[k]};
+      if (turn_any_reg[k]) begin
+        rr_pick[k]  = candidate;
+        rr_ready[k] = ready[candidate];
+      end else if (after_any) begin
+        rr_pick[k]  = after_pick;
+        rr_ready[k] = after_ready;
+      end else begin
+        rr_pick[k]  = wrap_pick;
+        rr_ready[k] = wrap_ready;
       end
     end
   end
@@ -225,7 +349,7 @@ module dn_sched_send #(
   reg [7:0] class_ok;
   reg req_pick_valid;
   reg [2:0] req_pick;
-  wire resp_first = class_any[8] && ((resp_credit_reg >= 0) || (class_any[7:0] == 8'd0));
+  wire resp_first = class_any_reg[8] && ((resp_credit_reg >= 0) || (class_any_reg[7:0] == 8'd0));
   wire [15:0] weight[0:7];
 
   generate
@@ -236,7 +360,7 @@ module dn_sched_send #(
 
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
-      class_ok[k] = class_any[k] && (credit_reg[k] > 0);
+      class_ok[k] = class_any_reg[k] && (credit_reg[k] > 0);
     end
     req_pick_valid = 1'b0;
     req_pick       = 3'd0;
@@ -251,23 +375,28 @@ module dn_sched_send #(
   // ==========================================================================
   // Pick, one packet every two cycles
   // ==========================================================================
+  // An entry that stopped being ready since its group registered it, by a
+  // discard or a pause, is not taken, and the winners are formed again.
   reg out_valid_reg;
   reg [`DN_PKT_W-1:0] out_data_reg;
   reg inflight_reg;
   reg [`DN_PT_ENTRY_W-1:0] inflight_entry_reg;
+  reg [3:0] inflight_class_reg;
   reg out_job_last_reg;
   reg [`DN_RRE_IDX_W-1:0] out_rre_reg;
   wire out_free = !out_valid_reg || m_pkt_ready;
   wire pick_slot = !inflight_reg && out_free;
   wire disc_finish;
-  wire pick = pick_slot && !disc_finish && (resp_first || req_pick_valid);
+  wire pick_try = pick_slot && !disc_finish && (resp_first || req_pick_valid);
   wire [3:0] pick_class = resp_first ? 4'd8 : {1'b0, req_pick};
   wire [`DN_PT_ENTRY_W-1:0] pick_entry = rr_pick[pick_class];
-  wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any[7:0] != 8'd0);
+  wire pick = pick_try && rr_ready[pick_class];
+  wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any_reg[7:0] != 8'd0);
 
   // Each class serves in rounds. An entry that becomes ready joins the next
   // round, so every QP with a ready packet is served once before any QP is
-  // served twice, whatever the entry numbers.
+  // served twice, whatever the entry numbers. A pick from an empty round
+  // starts the next one.
   always @(posedge clk) begin
     if (rst) begin
       seen_reg  <= {N{1'b0}};
@@ -279,8 +408,8 @@ module dn_sched_send #(
           phase_reg[i] <= !round_pad[class_reg[i]];
         end
       end
-      if (pick) begin
-        round_reg[pick_class] <= phase_reg[pick_entry];
+      if (pick && !round_any_reg[pick_class]) begin
+        round_reg[pick_class] <= !round_reg[pick_class];
       end
     end
   end
@@ -299,19 +428,15 @@ module dn_sched_send #(
   reg [`DN_QPN_W-1:0] disc_qpn_reg;
   reg [`DN_PKT_MAX_CELLS*`DN_CELL_W-1:0] disc_cells_reg;
   wire [`DN_CELL_W-1:0] disc_cell[0:31];
-  wire disc_start = !pick && !disc_busy_reg && disc_pick_valid;
+  wire disc_start = !pick_try && !disc_busy_reg && disc_pick_valid;
   wire [`DN_PKT_W-1:0] desc_rd_data;
 
   always @(*) begin
-    disc_pick_valid = 1'b0;
-    disc_pick       = {`DN_PT_ENTRY_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < N; i = i + 1) begin
       disc_ready[i] = valid_reg[i] && discard_reg[i] && !has_prev_reg[i] && (reads_reg[i] == 6'd0);
-      if (disc_ready[i]) begin
-        disc_pick_valid = 1'b1;
-        disc_pick       = i[`DN_PT_ENTRY_W-1:0];
-      end
     end
+    disc_pick_valid = |disc_ready;
+    disc_pick       = lowest_entry(disc_ready);
   end
 
   assign disc_finish = disc_busy_reg && !disc_read_reg &&
@@ -369,8 +494,8 @@ module dn_sched_send #(
       .wr_en  (create_valid),
       .wr_addr(create_entry),
       .wr_data(create_desc),
-      .rd_en  (pick || disc_start),
-      .rd_addr(pick ? pick_entry : disc_pick),
+      .rd_en  (pick_try || disc_start),
+      .rd_addr(pick_try ? pick_entry : disc_pick),
       .rd_data(desc_rd_data)
   );
 
@@ -383,6 +508,7 @@ module dn_sched_send #(
       inflight_reg <= pick;
       if (pick) begin
         inflight_entry_reg <= pick_entry;
+        inflight_class_reg <= pick_class;
       end
       if (inflight_reg) begin
         out_job_last_reg <= job_last_reg[inflight_entry_reg];
@@ -446,6 +572,7 @@ module dn_sched_send #(
   wire         disc_keep = disc_finish && nak_reg[disc_entry_reg];
   wire         leave = pick || (disc_finish && !disc_keep);
   wire [`DN_PT_ENTRY_W-1:0] leave_entry = pick ? pick_entry : disc_entry_reg;
+  wire [`DN_CLASS_W-1:0] leave_class = pick ? pick_class : class_reg[disc_entry_reg];
   wire [N-1:0] leave_mask = leave ? ({{(N - 1) {1'b0}}, 1'b1} << leave_entry) : {N{1'b0}};
   wire         tail_found = |(tail_hit & ~leave_mask);
   wire         disc_job_done = leave && !pick && resp_reg[leave_entry] && job_last_reg[leave_entry];
@@ -508,7 +635,7 @@ module dn_sched_send #(
     end else begin
       use_dec_valid <= 1'b0;
       sent_valid    <= leave && !resp_reg[leave_entry];
-      sent_class    <= class_reg[leave_entry][2:0];
+      sent_class    <= leave_class[2:0];
       sent_bytes    <= bytes_reg[leave_entry];
 
       // discards and pauses by QP
@@ -614,7 +741,7 @@ module dn_sched_send #(
                         {{(CNT_W - 1) {1'b0}}, (unhold_valid && ({1'b0, unhold_class} == k[`DN_CLASS_W-1:0]))} -
                         {{(CNT_W - 1) {1'b0}}, (drop_valid && ({1'b0, drop_class} == k[`DN_CLASS_W-1:0]))} -
                         {{(CNT_W - 1) {1'b0}}, (return_valid && ({1'b0, return_class} == k[`DN_CLASS_W-1:0]))} -
-                        {{(CNT_W - 1) {1'b0}}, (leave && (class_reg[leave_entry] == k[`DN_CLASS_W-1:0]))};
+                        {{(CNT_W - 1) {1'b0}}, (leave && (leave_class == k[`DN_CLASS_W-1:0]))};
       end
     end
   end
@@ -622,7 +749,10 @@ module dn_sched_send #(
   // ==========================================================================
   // Credits
   // ==========================================================================
-  wire [13:0] pick_bytes = bytes_reg[pick_entry];
+  // The credits of a pick are charged in the cycle after it, which takes the
+  // byte count and the share product off the pick path. No pick or refill
+  // reads the credits in that cycle.
+  wire [13:0] pick_bytes = bytes_reg[inflight_entry_reg];
   // The share is in 256ths, so the low byte of the product is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [21:0] resp_earn = pick_bytes * cfg[`DN_CFG_RESP_SHARE];
@@ -641,20 +771,23 @@ module dn_sched_send #(
       // cost it its share.
       if (replenish) begin
         for (k = 0; k < 8; k = k + 1) begin
-          if ((class_any[k] || (count_reg[k] != {CNT_W{1'b0}})) && (credit_reg[k] <= $signed(
+          if ((class_any_reg[k] || (count_reg[k] != {CNT_W{1'b0}})) && (credit_reg[k] <= $signed(
                   {4'd0, weight[k]}
               ))) begin
             credit_reg[k] <= credit_reg[k] + $signed({4'd0, weight[k]});
           end
         end
       end
-      if (pick) begin
-        if (pick_class == 4'd8) begin
+      if (pick && (pick_class != 4'd8)) begin
+        class_rr_reg <= req_pick + 1'b1;
+      end
+      if (inflight_reg) begin
+        if (inflight_class_reg == 4'd8) begin
           resp_credit_reg <= resp_credit_reg - $signed({6'd0, pick_bytes}) +
               $signed({6'd0, resp_earn[21:8]});
         end else begin
-          credit_reg[req_pick] <= credit_reg[req_pick] - $signed({6'd0, pick_bytes});
-          class_rr_reg         <= req_pick + 1'b1;
+          credit_reg[inflight_class_reg[2:0]] <= credit_reg[inflight_class_reg[2:0]] -
+              $signed({6'd0, pick_bytes});
           if (resp_credit_reg < $signed(20'd16384)) begin
             resp_credit_reg <= resp_credit_reg + $signed({6'd0, resp_earn[21:8]});
           end
