@@ -54,21 +54,27 @@ module dn_sched_class #(
   localparam UNSEEN = 3;
   localparam UNSEEN_UNITS = UNSEEN * FRAME_MAX / 64 + 1;
   localparam TOTAL_W = SCALED_W + 3;
+  localparam SUM_LOW_W = 10;
 
   integer c;
   integer d;
 
-  // weights, zero read as one
-  wire [WEIGHT_W-1:0] weight[0:7];
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  // The weights and the limit change only by register writes, so they are
+  // taken into flops here and the products of the order start at flops. A
+  // write reaches the order one cycle later. A weight of zero reads as one.
+  reg [WEIGHT_W-1:0] weight[0:7];
+  reg [LIMIT_W-1:0] limit_reg;
 
-  genvar g;
-
-  generate
-    for (g = 0; g < 8; g = g + 1) begin : g_weight
-      assign weight[g] = (weights[g*WEIGHT_W+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
-                         {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weights[g*WEIGHT_W+:WEIGHT_W];
+  always @(posedge clk) begin
+    limit_reg <= limit;
+    for (c = 0; c < 8; c = c + 1) begin
+      weight[c] <= (weights[c*WEIGHT_W+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
+                   {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weights[c*WEIGHT_W+:WEIGHT_W];
     end
-  endgenerate
+  end
 
   // ==========================================================================
   // Staged-ahead bytes
@@ -106,54 +112,84 @@ module dn_sched_class #(
   // ==========================================================================
   // Stage 1 leaves out the contexts parked on a key miss, so a class whose
   // only QP waits on a cold key is idle. Stage 2 forms the cross products of
-  // bytes and weights and the sums, and stage 3 compares them.
+  // bytes and weights, the sums, the bytes per unit of the active weight in
+  // two halves, and each limit product less the room that the unseen pops
+  // need. Stage 3 compares them, and adds the halves within its compares.
   reg [AHEAD_W-1:0] held_reg[0:7];
+  reg [7:0] waiting_reg;
   reg [SUM_W-1:0] sum_reg;
   reg [SUM_W-1:0] sum_next;
   reg [TOTAL_W-1:0] total_reg;
   reg [TOTAL_W-1:0] total_next;
   reg total_room_reg;
   reg [CROSS_W-1:0] cross_reg[0:63];
-  reg [SHARE_W-1:0] share_reg[0:7];
-  reg [BOUND_W-1:0] reach_reg[0:7];
+  reg [SCALED_W+SUM_LOW_W-1:0] share_low_reg[0:7];
+  reg [SHARE_W-SUM_LOW_W-1:0] share_high_reg[0:7];
+  reg [BOUND_W:0] room_reg[0:7];
   reg [BOUND_W-1:0] bound_reg[0:7];
+  reg [LIMIT_W+7:0] bound_high_reg[0:7];
+  reg [LIMIT_W+7:0] bound_low_reg[0:7];
   reg [63:0] before_reg;
   reg [7:0] under_reg;
   reg [7:0] roomy_reg;
 
-  // bytes per unit of the active weight, now and after the unseen pops
-  reg [SHARE_W-1:0] share_next[0:7];
+  // room for the unseen pops
   wire [BOUND_W-1:0] reach_extra = UNSEEN_UNITS[BOUND_W-1:0] * {{(BOUND_W - SUM_W) {1'b0}}, sum_reg};
+
+  // bytes per unit of the active weight, against the limit product and the
+  // room left after the unseen pops
+  reg [BOUND_W:0] under_gap[0:7];
+  reg [BOUND_W:0] roomy_gap[0:7];
 
   always @(*) begin
     for (c = 0; c < 8; c = c + 1) begin
-      share_next[c] = held_reg[c][AHEAD_W-1:UNIT_SHIFT] * sum_reg;
+      under_gap[c] = {1'b0, bound_reg[c]} -
+                     {{(BOUND_W + 1 - SHARE_W) {1'b0}}, share_high_reg[c], {SUM_LOW_W{1'b0}}} -
+                     {{(BOUND_W + 1 - SCALED_W - SUM_LOW_W) {1'b0}}, share_low_reg[c]} -
+                     {{BOUND_W{1'b0}}, 1'b1};
+      roomy_gap[c] = room_reg[c] -
+                     {{(BOUND_W + 1 - SHARE_W) {1'b0}}, share_high_reg[c], {SUM_LOW_W{1'b0}}} -
+                     {{(BOUND_W + 1 - SCALED_W - SUM_LOW_W) {1'b0}}, share_low_reg[c]} -
+                     {{BOUND_W{1'b0}}, 1'b1};
     end
   end
 
-  // weight of the active classes and bytes of all
+  // Weight of the active classes and bytes of all. The ring bits come late
+  // in the cycle, so the sum takes them one cycle later, which moves the
+  // parts for one cycle when a class wakes or goes idle.
   always @(*) begin
     sum_next   = {SUM_W{1'b0}};
     total_next = {TOTAL_W{1'b0}};
     for (c = 0; c < 8; c = c + 1) begin
-      if (ring_valid[c] || (held_reg[c] != {AHEAD_W{1'b0}})) begin
+      if (waiting_reg[c] || (held_reg[c] != {AHEAD_W{1'b0}})) begin
         sum_next = sum_next + {3'd0, weight[c]};
       end
       total_next = total_next + {3'd0, held_reg[c][AHEAD_W-1:UNIT_SHIFT]};
     end
   end
 
+  // The limit products change only with the configuration, so each is
+  // formed over two cycles from two halves of its weight.
   always @(posedge clk) begin
+    for (c = 0; c < 8; c = c + 1) begin
+      bound_high_reg[c] <= limit_reg * weight[c][WEIGHT_W-1:8];
+      bound_low_reg[c]  <= limit_reg * weight[c][7:0];
+      bound_reg[c]      <= {bound_high_reg[c], 8'd0} + {8'd0, bound_low_reg[c]};
+    end
+  end
+
+  always @(posedge clk) begin
+    waiting_reg <= ring_valid;
     sum_reg <= sum_next;
     total_reg <= total_next;
-    total_room_reg <= ({{(LIMIT_W - TOTAL_W) {1'b0}}, total_reg} + UNSEEN_UNITS[LIMIT_W-1:0] < limit);
+    total_room_reg <= ({{(LIMIT_W - TOTAL_W) {1'b0}}, total_reg} + UNSEEN_UNITS[LIMIT_W-1:0] < limit_reg);
     for (c = 0; c < 8; c = c + 1) begin
-      held_reg[c]  <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
-      share_reg[c] <= share_next[c];
-      reach_reg[c] <= {{(BOUND_W - SHARE_W) {1'b0}}, share_next[c]} + reach_extra;
-      bound_reg[c] <= limit * weight[c];
-      under_reg[c] <= ({{(BOUND_W - SHARE_W) {1'b0}}, share_reg[c]} < bound_reg[c]);
-      roomy_reg[c] <= (reach_reg[c] < bound_reg[c]);
+      held_reg[c]       <= ahead_reg[c] - parked[c*PARK_W+:PARK_W] * FRAME_MAX[AHEAD_W-1:0];
+      share_low_reg[c]  <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * sum_reg[SUM_LOW_W-1:0];
+      share_high_reg[c] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * sum_reg[SUM_W-1:SUM_LOW_W];
+      room_reg[c]       <= {1'b0, bound_reg[c]} - {1'b0, reach_extra};
+      under_reg[c]      <= !under_gap[c][BOUND_W];
+      roomy_reg[c]      <= !roomy_gap[c][BOUND_W];
       for (d = 0; d < 8; d = d + 1) begin
         cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight[d];
       end
