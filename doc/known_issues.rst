@@ -382,7 +382,7 @@ The faults and gaps known in the design are listed in the following table.
        its own delay, and only timing of the assembled engine can clear it.
        The worst of these paths are the following:
 
-       * the scheduler, -484 ps, ``s_rcmd_data`` to ``s_wqev_ready``
+       * the scheduler, -525 ps, ``s_rcmd_data`` to ``s_wqev_ready``
        * the context cache, -339 ps, ``s_sctx_valid`` to ``s_sctx_ready``
        * the responder, -329 ps, ``s_rspev_data`` to ``s_rxreq_ready``
        * the DMA engine, -196 ps, ``s_ctxwr_valid`` to ``s_ctxwr_ready``
@@ -399,27 +399,37 @@ The faults and gaps known in the design are listed in the following table.
        * the builder, -52 ps, ``m_pbrd_ready`` to ``m_pbrd_valid``
 
        Of the paths that start or end at a register, the scheduler's misses
-       the estimate by 168 ps, from its send table's round to the response
-       credit, and the context cache's by 6 ps, from ``commit_held`` to its
+       the estimate by 378 ps, from the PSN of its per-slot state's first
+       lane stage (``u_qp.r1_psn_reg``) to the discard marks of its packet
+       table, and the context cache's by 6 ps, from ``commit_held`` to its
        gather state. Under ideal clocks requester reliability misses by
        1,671 ps, from ``s_wpsn_valid`` to the read address of its QP RAM,
-       the scheduler by 916 ps, from the send table's valid bits through the
-       256-entry pick to the read address of its descriptor RAM, the
-       responder by 856 ps, from ``m_rspwr_ready`` to the count of its host
-       write row queue, and the doorbell unit by 786 ps, from
-       ``m_act_ready`` to its second QPN. Routed alone (``make pnr-unit``),
-       the builder misses setup by 260 ps at the slow corner, from ``rst``
-       to ``m_sent_valid``. The whole design has not been synthesized on
+       the responder by 856 ps, from ``m_rspwr_ready`` to the count of its
+       host write row queue, and the doorbell unit by 786 ps, from
+       ``m_act_ready`` to its second QPN.
+
+       From register to register under ideal clocks the scheduler misses by
+       595 ps, in the free slot search of its per-slot state
+       (``u_qp.u_slots.free_valid_reg`` to ``pick_reg``). Paths in its
+       rings, the staging issue stage, the whole-WQE key checks, the rate
+       limiter and the create and discard inputs of the packet table also
+       miss, by up to 353 ps. The packet table's pick and credits and the
+       products of the staging class choice meet the clock. Because the
+       scheduler's port-to-port paths are out of reach, synthesis aims the
+       whole unit at a longer period, so its register paths move by a few
+       hundred picoseconds between runs of nearly the same RTL.
+
+       Routed alone (``make pnr-unit``), the builder misses setup by 260 ps
+       at the slow corner, from ``rst`` to ``m_sent_valid``. The whole design has not been synthesized on
        this RTL or under these constraints.
    * - Staging class choice timing
-     - The class choice of request staging (``dn_sched_class``) forms 56
-       cross products of 12-bit counts and 16-bit weights and eight limit
-       products in one register stage, and picks a class from the ring heads
-       in the cycle of the pop. Synthesized with the scheduler alone
-       (``make synth-unit``), it misses the clock by 149 ps by the layout
-       estimate and by 583 ps under ideal clocks, on paths from the
-       configured weights to the cross products. Its area is not reported
-       apart from the scheduler's, which is 95,980 um2 in all.
+     - The class choice of request staging (``dn_sched_class``) picks a
+       class from the ring heads in the cycle of the pop. Synthesized with
+       the scheduler alone (``make synth-unit``), its products and compares
+       meet the clock under ideal clocks, but the pick misses by 102 ps, on
+       paths from the rings' valid bits (``u_qp.u_ring.ring_valid_reg``)
+       through the pick to the staged-ahead counts. Its area is not reported
+       apart from the scheduler's, which is 97,151 um2 in all.
    * - Release sign-off not built
      - There is no ``make pnr`` of the whole design, no equivalence proof of
        a routed netlist against the RTL and no gate-level test of the

@@ -1590,10 +1590,12 @@ class whose only QP waits on a cold key is not active and does not shrink the
 parts of the others.
 
 The choice is pipelined over three register stages after the count. The
-first subtracts the parked contexts, the second forms the 56 cross products,
-the limit products and the sums of the active weights and of all counts, and
-the third compares them. The order is therefore three cycles old when a pop
-uses it, which leads to the two rules listed in the following table.
+first subtracts the parked contexts. The second forms the 56 cross products,
+the sums of the active weights and of all counts, each count times the sum of
+the active weights in two halves, and each limit product less the room of
+three frames. The third adds the halves within its compares. The order is
+therefore three cycles old when a pop uses it, which leads to the two rules
+listed in the following table.
 
 =====================================  ==============================================
 Rule                                   Reason
@@ -1604,6 +1606,15 @@ A class popped in the last 3 cycles    Those pops are not yet in its limit check
 stays eligible only while its count    passes its part by at most one frame
 leaves room for 3 more frames
 =====================================  ==============================================
+
+The weights and ``STAGE_LIMIT`` are copied into registers of the class choice,
+so every product starts at a register. Because they change only by register
+writes, each limit product is formed over two cycles from the two bytes of its
+weight. A write therefore reaches the cross products one cycle later and the
+limit products three cycles later. The ring bits arrive
+late in the cycle, so the sum of the active weights takes a class's ring one
+cycle after its count. A class that wakes or goes idle therefore moves the
+other parts one cycle late.
 
 A backlogged class is normally held at its part of the limit, which the class
 arbiter's turns drain and the choice refills. The default limit of 64 KB
@@ -1629,6 +1640,31 @@ created, and the class counts include held entries, so a created packet always
 finds a free entry. Within a class the table serves in rounds. An entry that
 becomes ready joins the next round, so every QP with a ready packet is sent
 once before any QP is sent twice.
+
+The table sends at most one packet every two cycles, and its pick is spread
+over both cycles, so no search spans all 256 entries in one cycle. The two
+steps are listed in the following table.
+
+========  ==================================================================
+Cycle     Work
+========  ==================================================================
+First     Each class registers, for each group of 16 entries, the lowest
+          entry of its pool, and for the group that holds its turn the
+          lowest entry at or after the turn
+Second    Each class takes the first winner from its turn on, the class
+          arbiter chooses a class, the chosen entry's readiness is checked
+          and the descriptor RAM is read
+========  ==================================================================
+
+The pool of a class is its current round, or every ready entry once the round
+is empty. A pick is always followed by a cycle without one, so the winners in
+use always include the previous pick, and an entry can be picked from the
+cycle after it became ready. An entry that a discard or a pause took out after
+its group registered it fails the check, and the pick is made again in the
+next cycle from new winners. The byte credits of the class arbiter are charged
+in the cycle after the pick, in which neither a pick nor a refill reads them.
+The free entry for a new packet and the next discarded entry are each found
+in one cycle by the same search in groups of 16.
 
 Every other packet with an odd number of rows starts on the second row of its
 first cell, which costs no cell. Even and odd rows are separate payload buffer
