@@ -64,15 +64,16 @@ module dn_sched_class #(
   // ==========================================================================
   // The weights and the limit change only by register writes, so they are
   // taken into flops here and the products of the order start at flops. A
-  // write reaches the order one cycle later. A weight of zero reads as one.
-  reg [WEIGHT_W-1:0] weight[0:7];
+  // write reaches the cross products one cycle later and the limit products
+  // three cycles later. A weight of zero reads as one.
+  reg [WEIGHT_W-1:0] weight_reg[0:7];
   reg [LIMIT_W-1:0] limit_reg;
 
   always @(posedge clk) begin
     limit_reg <= limit;
     for (c = 0; c < 8; c = c + 1) begin
-      weight[c] <= (weights[c*WEIGHT_W+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
-                   {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weights[c*WEIGHT_W+:WEIGHT_W];
+      weight_reg[c] <= (weights[c*WEIGHT_W+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
+                       {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weights[c*WEIGHT_W+:WEIGHT_W];
     end
   end
 
@@ -162,7 +163,7 @@ module dn_sched_class #(
     total_next = {TOTAL_W{1'b0}};
     for (c = 0; c < 8; c = c + 1) begin
       if (waiting_reg[c] || (held_reg[c] != {AHEAD_W{1'b0}})) begin
-        sum_next = sum_next + {3'd0, weight[c]};
+        sum_next = sum_next + {3'd0, weight_reg[c]};
       end
       total_next = total_next + {3'd0, held_reg[c][AHEAD_W-1:UNIT_SHIFT]};
     end
@@ -172,8 +173,8 @@ module dn_sched_class #(
   // formed over two cycles from two halves of its weight.
   always @(posedge clk) begin
     for (c = 0; c < 8; c = c + 1) begin
-      bound_high_reg[c] <= limit_reg * weight[c][WEIGHT_W-1:8];
-      bound_low_reg[c]  <= limit_reg * weight[c][7:0];
+      bound_high_reg[c] <= limit_reg * weight_reg[c][WEIGHT_W-1:8];
+      bound_low_reg[c]  <= limit_reg * weight_reg[c][7:0];
       bound_reg[c]      <= {bound_high_reg[c], 8'd0} + {8'd0, bound_low_reg[c]};
     end
   end
@@ -191,7 +192,7 @@ module dn_sched_class #(
       under_reg[c]      <= !under_gap[c][BOUND_W];
       roomy_reg[c]      <= !roomy_gap[c][BOUND_W];
       for (d = 0; d < 8; d = d + 1) begin
-        cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight[d];
+        cross_reg[c*8+d] <= held_reg[c][AHEAD_W-1:UNIT_SHIFT] * weight_reg[d];
       end
     end
     // Equal ratios go to the class after the last one popped.
