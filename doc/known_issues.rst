@@ -348,7 +348,7 @@ The faults and gaps known in the design are listed in the following table.
        its own delay, and only timing of the assembled engine can clear it.
        The worst of these paths are the following:
 
-       * the scheduler, -484 ps, ``s_rcmd_data`` to ``s_wqev_ready``
+       * the scheduler, -525 ps, ``s_rcmd_data`` to ``s_wqev_ready``
        * the context cache, -339 ps, ``s_sctx_valid`` to ``s_sctx_ready``
        * the responder, -263 ps, ``s_rspev_data`` to ``s_rxreq_ready``
        * the DMA engine, -196 ps, ``s_ctxwr_valid`` to ``s_ctxwr_ready``
@@ -365,11 +365,10 @@ The faults and gaps known in the design are listed in the following table.
        * the builder, -52 ps, ``m_pbrd_ready`` to ``m_pbrd_valid``
 
        Of the paths that start or end at a register, the scheduler's misses
-       the estimate by 168 ps, from its send table's round to the response
-       credit, and the context cache's by 6 ps, from ``commit_held`` to its
-       gather state. Under ideal clocks the scheduler misses by 916 ps, from
-       the send table's valid bits through the 256-entry pick to the read
-       address of its descriptor RAM. Requester reliability misses by
+       the estimate by 378 ps, from the PSN of its per-slot state's first
+       lane stage (``u_qp.r1_psn_reg``) to the discard marks of its packet
+       table, and the context cache's by 6 ps, from ``commit_held`` to its
+       gather state. Under ideal clocks requester reliability misses by
        897 ps, from the lkey answer (``s_lkey_rsp_data``) through the
        placement pool's pick to the picked key, and its event stage by
        252 ps, from ``p1_first_reg`` through the rulings to the RNR wake
@@ -377,19 +376,31 @@ The faults and gaps known in the design are listed in the following table.
        to the intake's active bits, with 10,399 endpoints failing in its
        intake, lanes, ring, receive WQE, state and cut stages. The doorbell
        unit meets the ideal clock on every path that starts or ends at a
-       register, with 22 ps to spare in its RQ flush queue. Routed alone
-       (``make pnr-unit``), the builder misses setup by 260 ps at the slow
-       corner, from ``rst`` to ``m_sent_valid``. The whole design has not
-       been synthesized on this RTL or under these constraints.
+       register, with 22 ps to spare in its RQ flush queue.
+
+       From register to register under ideal clocks the scheduler misses by
+       595 ps, in the free slot search of its per-slot state
+       (``u_qp.u_slots.free_valid_reg`` to ``pick_reg``). Paths in its
+       rings, the staging issue stage, the whole-WQE key checks, the rate
+       limiter and the create and discard inputs of the packet table also
+       miss, by up to 353 ps. The packet table's pick and credits and the
+       products of the staging class choice meet the clock. Because the
+       scheduler's port-to-port paths are out of reach, synthesis aims the
+       whole unit at a longer period, so its register paths move by a few
+       hundred picoseconds between runs of nearly the same RTL.
+
+       Routed alone (``make pnr-unit``), the builder misses setup by 260 ps
+       at the slow corner, from ``rst`` to ``m_sent_valid``. The whole
+       design has not been synthesized on this RTL or under these
+       constraints.
    * - Staging class choice timing
-     - The class choice of request staging (``dn_sched_class``) forms 56
-       cross products of 12-bit counts and 16-bit weights and eight limit
-       products in one register stage, and picks a class from the ring heads
-       in the cycle of the pop. Synthesized with the scheduler alone
-       (``make synth-unit``), it misses the clock by 149 ps by the layout
-       estimate and by 583 ps under ideal clocks, on paths from the
-       configured weights to the cross products. Its area is not reported
-       apart from the scheduler's, which is 95,980 um2 in all.
+     - The class choice of request staging (``dn_sched_class``) picks a
+       class from the ring heads in the cycle of the pop. Synthesized with
+       the scheduler alone (``make synth-unit``), its products and compares
+       meet the clock under ideal clocks, but the pick misses by 102 ps, on
+       paths from the rings' valid bits (``u_qp.u_ring.ring_valid_reg``)
+       through the pick to the staged-ahead counts. Its area is not reported
+       apart from the scheduler's, which is 97,151 um2 in all.
    * - Release sign-off not built
      - There is no ``make pnr`` of the whole design, no equivalence proof of
        a routed netlist against the RTL and no gate-level test of the
