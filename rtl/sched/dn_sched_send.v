@@ -391,6 +391,8 @@ module dn_sched_send #(
   wire [3:0] pick_class = resp_first ? 4'd8 : {1'b0, req_pick};
   wire [`DN_PT_ENTRY_W-1:0] pick_entry = rr_pick[pick_class];
   wire pick = pick_try && rr_ready[pick_class];
+  wire [PICK_PAD-1:0] round_any_pad = {{(PICK_PAD - NCLASS) {1'b0}}, round_any_reg};
+  wire round_flip = pick && !round_any_pad[pick_class];
   wire replenish = pick_slot && !resp_first && !req_pick_valid && (class_any_reg[7:0] != 8'd0);
 
   // Each class serves in rounds. An entry that becomes ready joins the next
@@ -408,8 +410,10 @@ module dn_sched_send #(
           phase_reg[i] <= !round_pad[class_reg[i]];
         end
       end
-      if (pick && !round_any_reg[pick_class]) begin
-        round_reg[pick_class] <= !round_reg[pick_class];
+      for (k = 0; k < NCLASS; k = k + 1) begin
+        if (round_flip && (pick_class == k[3:0])) begin
+          round_reg[k] <= !round_reg[k];
+        end
       end
     end
   end

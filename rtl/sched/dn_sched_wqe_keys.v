@@ -157,6 +157,7 @@ module dn_sched_wqe_keys #(
   localparam CANDIDATES = WALKERS + 1;
   localparam PICK_W = clog2(CANDIDATES);
   localparam [PICK_W:0] CANDIDATE_COUNT = CANDIDATES;
+  localparam SLOTS = 1 << PICK_W;
 
   reg  [ WALKERS-1:0] walk_valid_reg;
   reg  [  JOB_W-1:0] walk_job_reg  [0:WALKERS-1];
@@ -164,12 +165,13 @@ module dn_sched_wqe_keys #(
   reg  [4*STEP_W-1:0] walk_last_reg [0:WALKERS-1];
   reg  [ PICK_W-1:0] turn_reg;
 
-  reg  [  JOB_W-1:0] cand_job      [0:CANDIDATES-1];
-  reg  [ STEP_W-1:0] cand_step     [0:CANDIDATES-1];
-  reg  [  CTX_W-1:0] cand_ctx      [0:CANDIDATES-1];
-  reg  [        3:0] cand_check    [0:CANDIDATES-1];
-  reg  [        1:0] cand_sge      [0:CANDIDATES-1];
-  reg  [CANDIDATES-1:0] cand_ready;
+  // padded to a power of two so that every pick value reads an entry
+  reg  [  JOB_W-1:0] cand_job      [0:SLOTS-1];
+  reg  [ STEP_W-1:0] cand_step     [0:SLOTS-1];
+  reg  [  CTX_W-1:0] cand_ctx      [0:SLOTS-1];
+  reg  [        3:0] cand_check    [0:SLOTS-1];
+  reg  [        1:0] cand_sge      [0:SLOTS-1];
+  reg  [   SLOTS-1:0] cand_ready;
   reg  [ WALKERS-1:0] walk_failed;
 
   // free walker for the rest of the head's job
@@ -217,6 +219,15 @@ module dn_sched_wqe_keys #(
       cand_ready[w]  = walk_valid_reg[w] && !walk_failed[w] && !(&out_reg[cand_ctx[w]]);
     end
     cand_ready[HEAD] = job_valid && (load_found || head_single);
+
+    for (w = CANDIDATES; w < SLOTS; w = w + 1) begin
+      cand_job[w]   = {JOB_W{1'b0}};
+      cand_step[w]  = {STEP_W{1'b0}};
+      cand_ctx[w]   = {CTX_W{1'b0}};
+      cand_check[w] = 4'd0;
+      cand_sge[w]   = 2'd0;
+      cand_ready[w] = 1'b0;
+    end
   end
 
   // round robin from the candidate after the last one served
