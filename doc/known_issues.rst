@@ -118,15 +118,17 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - QP error event behind another QP's error CQE in reliability
+   * - QP error event written before an earlier success after a bounded wait
      - A QP's event waits until reliability has handed on every completion
-       ahead of its answer to the ``qperr`` notice in the hold queue. An
-       error CQE of another QP there waits for the completion engine's error
-       pipeline, which takes it only while fewer than three errors wait for
-       one of the four error entries, and those entries are freed by events.
-       Four QPs whose events wait this way, three more errors waiting for an
-       entry and a full error queue in reliability ahead of their answers
-       would stop the error pipeline. No test produces it.
+       ahead of its answer to the ``qperr`` notice in the hold queue, for at
+       most 256 cycles. An error CQE of another QP there waits for the
+       completion engine's error pipeline, which takes it only while fewer
+       than three errors wait for one of the four error entries, and those
+       entries are freed by events. When four QPs' events wait this way, as
+       with the 512 QPs of ``top_dead_peer_class`` that exhaust their
+       retries together, the events leave after the bound, and a success of
+       such a QP still behind the other QP's error CQE is then written after
+       its event (specification, section 8.5).
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through

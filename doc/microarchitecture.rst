@@ -1903,8 +1903,11 @@ hold queue behind other QPs' READs. The completion engine therefore keeps the
 QPN of every notice sent in one of eight places until reliability answers it
 on ``reldone``, and holds the QP's event at the intake until then. Each of
 the four error entries has at most one notice out and one more event may
-wait at the intake, so the places never fill. Every event is followed by an
-interrupt message on the event queue's vector.
+wait at the intake, so the places never fill. The hold lasts at most 256
+cycles. An error CQE of another QP ahead of the answer in the hold queue
+enters the completion engine only while an error entry is free, and the
+entries are freed by events, so an unbounded hold could stop every error.
+Every event is followed by an interrupt message on the event queue's vector.
 
 16. Rate limiters
 =================

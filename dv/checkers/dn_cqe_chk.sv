@@ -56,6 +56,7 @@ module dn_cqe_chk (
     input logic [   `DN_QPN_W-1:0] qpev_qpn,
     input logic                    s_reldone_valid,
     input logic [   `DN_QPN_W-1:0] s_reldone_data,
+    input logic                    intake_event_offer,
     input logic                    intake_event_take,
     input logic [   `DN_QPN_W-1:0] intake_event_qpn,
     input logic                    notice_room,
@@ -267,9 +268,21 @@ module dn_cqe_chk (
     end
   end
 
+  // unless it has been offered for the 256 cycles that bound the wait
+  int unsigned event_offered;
+
+  always @(posedge clk) begin
+    if (rst || !intake_event_offer || intake_event_take) begin
+      event_offered <= 0;
+    end else begin
+      event_offered <= event_offered + 1;
+    end
+  end
+
   event_after_answer :
   assert property (@(posedge clk) disable iff (rst)
-      intake_event_take |-> !answer_awaited.exists(int'(intake_event_qpn)))
+      intake_event_take |-> !answer_awaited.exists(int'(intake_event_qpn)) ||
+                            event_offered >= 256)
   else $error("dn_cqe: QP error event of QP %0d ahead of reliability's answer", intake_event_qpn);
 
   notice_placed :
@@ -347,6 +360,7 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .qpev_qpn       (u_error.m_qpev_data[`DN_CPL_QPN]),
     .s_reldone_valid(s_reldone_valid),
     .s_reldone_data (s_reldone_data),
+    .intake_event_offer(qpev_valid),
     .intake_event_take(qpev_valid && qpev_ready),
     .intake_event_qpn(qpev_data[`DN_CPL_QPN]),
     .notice_room    (|notice_free),

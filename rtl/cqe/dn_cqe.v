@@ -84,6 +84,7 @@ module dn_cqe (
   localparam OUT_DEPTH = 8;
   localparam [3:0] OUT_ROOM = OUT_DEPTH - 2;
   localparam NOTICES = 8;
+  localparam EVENT_WAIT_W = 8;
 
   // The receive commit stage releases an error's pin, so no unpin is sent here
   assign m_cunpin_valid = 1'b0;
@@ -142,6 +143,21 @@ module dn_cqe (
       end
     end
     notice_free = ~notice_used_reg & ~(~notice_used_reg - {{(NOTICES - 1) {1'b0}}, 1'b1});
+  end
+
+  // The wait is bounded. An error CQE of another QP ahead of the answer in
+  // reliability's hold queue enters only while an error entry is free, and
+  // the entries are freed by events, so an unbounded wait could hold every
+  // error for good. An event held EVENT_WAIT cycles goes without its answer.
+  reg  [EVENT_WAIT_W:0] qpev_held_reg;
+  wire                  qpev_hold = qpev_wait & ~qpev_held_reg[EVENT_WAIT_W];
+
+  always @(posedge clk) begin
+    if (rst || !qpev_valid || qpev_ready) begin
+      qpev_held_reg <= {(EVENT_WAIT_W + 1) {1'b0}};
+    end else if (qpev_hold) begin
+      qpev_held_reg <= qpev_held_reg + 1'b1;
+    end
   end
 
   assign notice_take  = notice_free & {NOTICES{qperr_sent}};
@@ -203,7 +219,7 @@ module dn_cqe (
 
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
   assign intake_request = {
-    qpev_valid & ~qpev_wait,
+    qpev_valid & ~qpev_hold,
     s_rsperr_valid & ((error_open & (rsperr_open | rsperr_write)) | rsperr_held_open),
     s_relerr_valid & error_open,
     flush_valid,
