@@ -154,32 +154,12 @@ module dn_db_sq (
   assign set_room = ({1'b0, set_count} + {{SET_CW{1'b0}}, s1_valid_reg} +
       {{SET_CW{1'b0}}, s2_valid_reg}) < {1'b0, SET_ROOM};
 
-  // Doorbells are registered first, because their QPN addresses the RAM.
-  wire             sq_skid_ready;
-  wire             sq_valid;
-  wire [QPN_W-1:0] sq_qpn;
-  wire [IDX_W-1:0] sq_pi;
-
-  dn_skid #(
-      .WIDTH(QPN_W + IDX_W)
-  ) u_sq_skid (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_sq_valid & ready_all),
-      .s_ready(sq_skid_ready),
-      .s_data ({s_sq_qpn, s_sq_pi}),
-      .m_valid(sq_valid),
-      .m_ready(sq_take),
-      .m_data ({sq_qpn, sq_pi})
-  );
-
-  assign s_sq_ready = sq_skid_ready & ready_all;
-
   assign create_take = s_create_valid & ready_all & ~clear_pending_reg;
   assign s_create_ready = create_take;
   assign mode_take = s_mode_valid & ready_all & ~s_create_valid & set_room;
   assign s_mode_ready = mode_take;
-  assign sq_take = sq_valid & ready_all & ~s_create_valid & ~s_mode_valid & set_room;
+  assign sq_take = s_sq_valid & ready_all & ~s_create_valid & ~s_mode_valid & set_room;
+  assign s_sq_ready = sq_take;
   assign create_idle = ~clear_pending_reg & ~s1_valid_reg & ~s2_valid_reg;
 
   dn_ram_1r1w #(
@@ -192,7 +172,7 @@ module dn_db_sq (
       .wr_data(ram_wr_data),
       .rd_en  (sq_take | create_take | mode_take),
       .rd_addr(create_take ? s_create_qpn[QPN_W-1:LANE_W] :
-               mode_take ? s_mode_qpn[QPN_W-1:LANE_W] : sq_qpn[QPN_W-1:LANE_W]),
+               mode_take ? s_mode_qpn[QPN_W-1:LANE_W] : s_sq_qpn[QPN_W-1:LANE_W]),
       .rd_data(s1_ram_row)
   );
 
@@ -208,8 +188,8 @@ module dn_db_sq (
     s1_create_reg <= create_take;
     s1_mode_reg   <= mode_take;
     s1_fetch_reg  <= s_mode_fetch;
-    s1_qpn_reg    <= create_take ? s_create_qpn : mode_take ? s_mode_qpn : sq_qpn;
-    s1_pi_reg     <= create_take ? {IDX_W{1'b0}} : sq_pi;
+    s1_qpn_reg    <= create_take ? s_create_qpn : mode_take ? s_mode_qpn : s_sq_qpn;
+    s1_pi_reg     <= create_take ? {IDX_W{1'b0}} : s_sq_pi;
   end
 
   assign s1_row = newest_row(
@@ -290,15 +270,8 @@ module dn_db_sq (
   // ==========================================================================
   // Read port of the second copy: actreq and act fill
   // ==========================================================================
-  // Both the actreq port and the act ready are registered before the choice
-  // of this port's reader, because the read address drives every tile of
-  // the RAM.
   wire                fill_want;
   wire                fill_take;
-  wire                actreq_skid_ready;
-  wire                actreq_valid;
-  wire                actreq_ready;
-  wire [`DN_ACTREQ_W-1:0] actreq_data;
   wire                actreq_take;
   reg                 turn_fill_reg;
   wire                bitmap_valid;
@@ -309,39 +282,31 @@ module dn_db_sq (
   reg  [         1:0] out_count_reg;
   reg                 f1_valid_reg;
   wire                out_pop;
+  wire [         2:0] out_held;
+  wire                room_if_pop;
+  wire                room_if_kept;
   wire                out_room;
 
-  dn_skid #(
-      .WIDTH(`DN_ACTREQ_W)
-  ) u_actreq_skid (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_actreq_valid & ready_all),
-      .s_ready(actreq_skid_ready),
-      .s_data (s_actreq_data),
-      .m_valid(actreq_valid),
-      .m_ready(actreq_ready),
-      .m_data (actreq_data)
-  );
+  // Room is worked out from flops for both outcomes of the pop, so the late
+  // act ready only picks one of the two.
+  assign out_pop        = m_act_valid & m_act_ready;
+  assign out_held       = {1'b0, out_count_reg} + {2'b00, f1_valid_reg};
+  assign room_if_pop    = out_held < 3'd3;
+  assign room_if_kept   = out_held < 3'd2;
+  assign out_room       = out_pop ? room_if_pop : room_if_kept;
 
-  // The output holds three entries, so room counted from flops alone keeps
-  // one fill a cycle going while the consumer pops every cycle.
-  assign out_pop       = m_act_valid & m_act_ready;
-  assign out_room      = ({1'b0, out_count_reg} + {2'b00, f1_valid_reg}) < 3'd3;
-
-  assign s_actreq_ready = actreq_skid_ready & ready_all;
-  assign fill_want     = bitmap_valid & out_room & ready_all;
-  assign actreq_ready  = ready_all & ~(fill_want & turn_fill_reg);
-  assign actreq_take   = actreq_valid & actreq_ready;
-  assign fill_take     = fill_want & ~actreq_take;
-  assign actreq_qpn    = actreq_data[`DN_ACTREQ_QPN];
-  assign second_rd_row = actreq_take ? actreq_qpn[QPN_W-1:LANE_W] : bitmap_index[QPN_W-1:LANE_W];
+  assign fill_want      = bitmap_valid & out_room & ready_all;
+  assign s_actreq_ready = ready_all & ~(fill_want & turn_fill_reg);
+  assign actreq_take    = s_actreq_valid & s_actreq_ready;
+  assign fill_take      = fill_want & ~actreq_take;
+  assign actreq_qpn     = s_actreq_data[`DN_ACTREQ_QPN];
+  assign second_rd_row  = actreq_take ? actreq_qpn[QPN_W-1:LANE_W] : bitmap_index[QPN_W-1:LANE_W];
 
   // Whoever lost a contested cycle goes first in the next
   always @(posedge clk) begin
     if (rst) begin
       turn_fill_reg <= 1'b0;
-    end else if (fill_want && actreq_valid) begin
+    end else if (fill_want && s_actreq_valid) begin
       turn_fill_reg <= ~turn_fill_reg;
     end
   end
@@ -405,8 +370,8 @@ module dn_db_sq (
   end
 
   always @(posedge clk) begin
-    a1_op_reg  <= actreq_data[`DN_ACTREQ_OP];
-    a1_pi_reg  <= actreq_data[`DN_ACTREQ_PI];
+    a1_op_reg  <= s_actreq_data[`DN_ACTREQ_OP];
+    a1_pi_reg  <= s_actreq_data[`DN_ACTREQ_PI];
     a2_qpn_reg <= second_qpn_reg;
   end
 
@@ -484,16 +449,11 @@ module dn_db_sq (
   // ==========================================================================
   // Active QP output
   // ==========================================================================
-  // Three entries. The entries behind the head are refreshed by later
-  // doorbells of their QP until they move to the head, and the head holds
-  // still once presented.
-  reg  [QPN_W-1:0] out_qpn_0_reg;
-  reg  [QPN_W-1:0] out_qpn_1_reg;
-  reg  [QPN_W-1:0] out_qpn_2_reg;
-  reg  [IDX_W-1:0] out_pi_0_reg;
-  reg  [IDX_W-1:0] out_pi_1_reg;
-  reg  [IDX_W-1:0] out_pi_2_reg;
-  wire [      1:0] out_kept = out_count_reg - {1'b0, out_pop};
+  // Two entries. The second is refreshed by later doorbells of its QP until
+  // it moves to the head, and the head holds still once presented.
+  reg              out_valid_reg[0:1];
+  reg  [QPN_W-1:0] out_qpn_reg  [0:1];
+  reg  [IDX_W-1:0] out_pi_reg   [0:1];
   wire             f1_push;
 
   always @(posedge clk) begin
@@ -508,9 +468,18 @@ module dn_db_sq (
 
   always @(posedge clk) begin
     if (rst) begin
-      out_count_reg <= 2'd0;
+      out_count_reg    <= 2'd0;
+      out_valid_reg[0] <= 1'b0;
+      out_valid_reg[1] <= 1'b0;
     end else begin
-      out_count_reg <= out_kept + {1'b0, f1_push};
+      out_count_reg <= out_count_reg + {1'b0, f1_push} - {1'b0, out_pop};
+      if (out_pop) begin
+        out_valid_reg[0] <= out_valid_reg[1] | (f1_push & ~out_valid_reg[1]);
+        out_valid_reg[1] <= out_valid_reg[1] & f1_push;
+      end else if (f1_push) begin
+        out_valid_reg[0] <= 1'b1;
+        out_valid_reg[1] <= out_valid_reg[0];
+      end
     end
   end
 
@@ -525,44 +494,37 @@ module dn_db_sq (
     end
   endfunction
 
-  wire [IDX_W-1:0] out_pi_1_now = snooped_pi(
-      out_qpn_1_reg, out_pi_1_reg, s2_valid_reg, s2_qpn_reg, s2_pi_reg
-  );
-  wire [IDX_W-1:0] out_pi_2_now = snooped_pi(
-      out_qpn_2_reg, out_pi_2_reg, s2_valid_reg, s2_qpn_reg, s2_pi_reg
-  );
-
-  // Each entry takes the one behind it on a pop, and the new QP lands in
-  // the first entry left empty.
   always @(posedge clk) begin
-    if (f1_push && out_kept == 2'd0) begin
-      out_qpn_0_reg <= second_qpn_reg;
-      out_pi_0_reg  <= second_pi;
-    end else if (out_pop) begin
-      out_qpn_0_reg <= out_qpn_1_reg;
-      out_pi_0_reg  <= out_pi_1_now;
-    end
-
-    if (f1_push && out_kept == 2'd1) begin
-      out_qpn_1_reg <= second_qpn_reg;
-      out_pi_1_reg  <= second_pi;
-    end else if (out_pop) begin
-      out_qpn_1_reg <= out_qpn_2_reg;
-      out_pi_1_reg  <= out_pi_2_now;
+    if (out_pop) begin
+      if (out_valid_reg[1]) begin
+        out_qpn_reg[0] <= out_qpn_reg[1];
+        out_pi_reg[0] <= snooped_pi(
+            out_qpn_reg[1], out_pi_reg[1], s2_valid_reg, s2_qpn_reg, s2_pi_reg
+        );
+      end else begin
+        out_qpn_reg[0] <= second_qpn_reg;
+        out_pi_reg[0]  <= second_pi;
+      end
+      out_qpn_reg[1] <= second_qpn_reg;
+      out_pi_reg[1]  <= second_pi;
     end else begin
-      out_pi_1_reg <= out_pi_1_now;
-    end
-
-    if (f1_push && out_kept == 2'd2) begin
-      out_qpn_2_reg <= second_qpn_reg;
-      out_pi_2_reg  <= second_pi;
-    end else begin
-      out_pi_2_reg <= out_pi_2_now;
+      out_pi_reg[1] <= snooped_pi(
+          out_qpn_reg[1], out_pi_reg[1], s2_valid_reg, s2_qpn_reg, s2_pi_reg
+      );
+      if (f1_push) begin
+        if (out_valid_reg[0]) begin
+          out_qpn_reg[1] <= second_qpn_reg;
+          out_pi_reg[1]  <= second_pi;
+        end else begin
+          out_qpn_reg[0] <= second_qpn_reg;
+          out_pi_reg[0]  <= second_pi;
+        end
+      end
     end
   end
 
-  assign m_act_valid             = out_count_reg != 2'd0;
-  assign m_act_data[`DN_ACT_QPN] = out_qpn_0_reg;
-  assign m_act_data[`DN_ACT_PI]  = out_pi_0_reg;
+  assign m_act_valid             = out_valid_reg[0];
+  assign m_act_data[`DN_ACT_QPN] = out_qpn_reg[0];
+  assign m_act_data[`DN_ACT_PI]  = out_pi_reg[0];
 
 endmodule

@@ -5,7 +5,6 @@ rtl/common/macros/fakeregfile_64x64.v
 rtl/common/dn_ram_rf_tile.v
 rtl/common/dn_ram_1r1w.v
 rtl/common/dn_fifo.v
-rtl/common/dn_skid.v
 rtl/common/dn_bitmap_find.v
 rtl/db/dn_db_sq.v
 rtl/db/dn_db_rq.v
