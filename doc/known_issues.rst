@@ -360,7 +360,7 @@ The faults and gaps known in the design are listed in the following table.
        * the key cache, -107 ps, ``s_lkey_valid`` to ``s_lkey_ready``
        * the receive parser, -103 ps, ``s_rxrd_rel_data`` to
          ``s_rxrd_resp_ready``
-       * the doorbell unit, -79 ps, ``s_dbell_data`` to ``s_dbell_ready``
+       * the doorbell unit, -99 ps, ``s_dbell_data`` to ``s_dbell_ready``
        * the WQE prefetcher, -78 ps, ``s_wfree_valid`` to ``s_wfree_ready``
        * requester reliability, -60 ps, ``s_wpsn_valid`` to
          ``s_wpsn_ready``
@@ -377,8 +377,12 @@ The faults and gaps known in the design are listed in the following table.
        wheel's delay. The responder misses by 569 ps, from ``s_rspev_data``
        to the intake's active bits, with 10,399 endpoints failing in its
        intake, lanes, ring, receive WQE, state and cut stages. The doorbell
-       unit meets the ideal clock on every path that starts or ends at a
-       register, with 22 ps to spare in its RQ flush queue.
+       unit misses by 786 ps, from ``m_act_ready`` to its second QPN. A
+       register slice before its SQ producer index reads and an ``act``
+       queue whose room is counted from registers met the clock there, but
+       ``top_isolation_across`` then moved 0.85 of line rate and
+       ``top_line_rate_key_miss`` 77.99 frame bytes a cycle, so it is not in
+       the design.
 
        From register to register under ideal clocks the scheduler misses by
        595 ps, in the free slot search of its per-slot state

@@ -1401,17 +1401,6 @@ visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
 bit.
 
-The doorbell manager keeps two copies of the SQ producer indices, one read by
-SQ doorbells and one by ``actreq`` operations and the active bitmap's finds.
-SQ doorbells and ``actreq`` operations each pass a register slice before the
-read of their copy, because a read address drives every tile of the copy.
-The ``act`` output holds three entries, and the bitmap is searched only while
-the entries and the find in flight number fewer than three, a count taken
-from registers alone. The consumer can then take one entry every cycle
-without its ready reaching the search. The entries behind the head take the
-index of every later doorbell of their QP, and the head holds still once
-presented.
-
 The ``actreq`` operations are listed in the following table.
 
 ================  =============================================================
