@@ -88,7 +88,7 @@ is kept true: a listed test that passes fails ``make test``.
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
    * - Failed payload read and SRQ order in the error soak
-     - ``top_error_soak-2``
+     - ``top_error_soak``
      - ``after the error, expected the flush status 4``,
        ``against queue order``,
        ``mismatches``
@@ -96,16 +96,16 @@ is kept true: a listed test that passes fails ``make test``.
        WRITEs, READs and atomics beside six model-checked pairs, and fail
        in four waves by QP_MODIFY to ERROR or by host memory errors on
        placement writes, payload reads, WQE reads and context write-backs.
-       In seed 2, A's QP 1029 completes SQ index 12, whose payload read
-       failed, with status 6 after the flush CQEs of its earlier
-       outstanding WQEs, where specification, section 8.5, writes the error
-       CQE first (Error CQE of a failed payload read among the send flush
-       CQEs, below). B's QP 3337, moved to ERROR by QP_MODIFY, writes the
-       CQE of SRQ index 20 after that of index 24, where section 8.2 writes
-       receive completions in the order the WQEs were taken (Cut of an SRQ
-       SEND ahead of the QP's earlier packets, below). Seed 1 passes,
-       and ``top_key_error_soak`` and ``top_key_page_soak`` pass at both
-       seeds.
+       A's QP 261 (seed 1) and QP 1029 (seed 2) complete SQ index 12, whose
+       payload read failed, with status 6 after the flush CQEs of their
+       earlier outstanding WQEs, where specification, section 8.5, writes
+       the error CQE first (Error CQE of a failed payload read among the
+       send flush CQEs, below). In seed 2 B's QP 3337, moved to ERROR by
+       QP_MODIFY, writes the CQE of SRQ index 20 after that of index 24,
+       where section 8.2 writes receive completions in the order the WQEs
+       were taken (Cut of an SRQ SEND ahead of the QP's earlier packets,
+       below). ``top_key_error_soak`` and ``top_key_page_soak`` pass at
+       both seeds.
 
 2. Open cases
 =============
