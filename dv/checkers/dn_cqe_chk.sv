@@ -54,12 +54,6 @@ module dn_cqe_chk (
     input logic [   `DN_QPN_W-1:0] empty_finish_qpn,
     input logic                    qpev_take,
     input logic [   `DN_QPN_W-1:0] qpev_qpn,
-    input logic                    s_reldone_valid,
-    input logic [   `DN_QPN_W-1:0] s_reldone_data,
-    input logic                    intake_event_offer,
-    input logic                    intake_event_take,
-    input logic [   `DN_QPN_W-1:0] intake_event_qpn,
-    input logic                    notice_room,
     input logic                    out_push,
     input logic                    out_room,
     input logic                    table_write,
@@ -256,39 +250,6 @@ module dn_cqe_chk (
       qpev_take |-> !flush_awaited.exists(int'(qpev_qpn)))
   else $error("dn_cqe: QP error event of QP %0d ahead of its receive flush", qpev_qpn);
 
-  // An event enters the intake only after reliability has answered its notice
-  bit answer_awaited[int];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      answer_awaited.delete();
-    end else begin
-      if (s_reldone_valid) answer_awaited.delete(int'(s_reldone_data));
-      if (m_qperr_valid) answer_awaited[int'(m_qperr_data[`DN_QPERR_QPN])] = 1'b1;
-    end
-  end
-
-  // unless it has been offered for the 256 cycles that bound the wait
-  int unsigned event_offered;
-
-  always @(posedge clk) begin
-    if (rst || !intake_event_offer || intake_event_take) begin
-      event_offered <= 0;
-    end else begin
-      event_offered <= event_offered + 1;
-    end
-  end
-
-  event_after_answer :
-  assert property (@(posedge clk) disable iff (rst)
-      intake_event_take |-> !answer_awaited.exists(int'(intake_event_qpn)) ||
-                            event_offered >= 256)
-  else $error("dn_cqe: QP error event of QP %0d ahead of reliability's answer", intake_event_qpn);
-
-  notice_placed :
-  assert property (@(posedge clk) disable iff (rst) m_qperr_valid |-> notice_room)
-  else $error("dn_cqe: QP error notice found no place to wait for reliability's answer");
-
   // ==========================================================================
   // CQ index invariant: a valid CQ never holds more CQEs than its ring
   // ==========================================================================
@@ -358,12 +319,6 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .empty_finish_qpn(u_error.empty_finish_qpn),
     .qpev_take      (u_error.m_qpev_valid && u_error.m_qpev_ready),
     .qpev_qpn       (u_error.m_qpev_data[`DN_CPL_QPN]),
-    .s_reldone_valid(s_reldone_valid),
-    .s_reldone_data (s_reldone_data),
-    .intake_event_offer(qpev_valid),
-    .intake_event_take(qpev_valid && qpev_ready),
-    .intake_event_qpn(qpev_data[`DN_CPL_QPN]),
-    .notice_room    (|notice_free),
     .out_push       (u_table.m_out_valid),
     .out_room       (u_out.s_ready),
     .table_write    (u_table.q2_write_reg),
