@@ -420,8 +420,6 @@ module dn_rnic #(
   wire                          relerr_valid;
   wire                          relerr_ready;
   wire [         `DN_CPL_W-1:0] relerr_data;
-  wire                          reldone_valid;
-  wire [         `DN_QPN_W-1:0] reldone_data;
   wire                          rsperr_valid;
   wire                          rsperr_ready;
   wire [         `DN_CPL_W-1:0] rsperr_data;
@@ -1119,8 +1117,6 @@ module dn_rnic #(
       .m_relerr_valid      (relerr_valid),
       .m_relerr_ready      (relerr_ready),
       .m_relerr_data       (relerr_data),
-      .m_reldone_valid     (reldone_valid),
-      .m_reldone_data      (reldone_data),
       .s_dynfill_valid     (dynfill_valid),
       .s_dynfill_data      (dynfill_data),
       .s_dyngather_valid   (dyngather_valid),
@@ -1150,8 +1146,6 @@ module dn_rnic #(
       .s_relerr_valid   (relerr_valid),
       .s_relerr_ready   (relerr_ready),
       .s_relerr_data    (relerr_data),
-      .s_reldone_valid  (reldone_valid),
-      .s_reldone_data   (reldone_data),
       .s_rsperr_valid   (rsperr_valid),
       .s_rsperr_ready   (rsperr_ready),
       .s_rsperr_data    (rsperr_data),

@@ -25,8 +25,6 @@ module dn_cqe (
     input  wire                    s_relerr_valid,
     output wire                    s_relerr_ready,
     input  wire [   `DN_CPL_W-1:0] s_relerr_data,
-    input  wire                    s_reldone_valid,
-    input  wire [   `DN_QPN_W-1:0] s_reldone_data,
     input  wire                    s_rsperr_valid,
     output wire                    s_rsperr_ready,
     input  wire [   `DN_CPL_W-1:0] s_rsperr_data,
@@ -83,8 +81,6 @@ module dn_cqe (
   localparam OUT_W = 600;
   localparam OUT_DEPTH = 8;
   localparam [3:0] OUT_ROOM = OUT_DEPTH - 2;
-  localparam NOTICES = 8;
-  localparam EVENT_WAIT_W = 8;
 
   // The receive commit stage releases an error's pin, so no unpin is sent here
   assign m_cunpin_valid = 1'b0;
@@ -110,78 +106,6 @@ module dn_cqe (
   end
 
   // ==========================================================================
-  // QP error notices awaiting reliability
-  // ==========================================================================
-  // Reliability answers a notice once every send completion it retired
-  // before the notice has reached the intake, and the QP's event waits for
-  // that answer. Each of the four error entries has at most one notice out
-  // and one more event may wait at the intake, so eight places never fill.
-  reg  [      NOTICES-1:0] notice_used_reg;
-  reg  [      NOTICES-1:0] notice_done_reg;
-  reg  [    `DN_QPN_W-1:0] notice_qpn_reg [0:NOTICES-1];
-  reg  [      NOTICES-1:0] notice_free;
-  reg  [      NOTICES-1:0] notice_answer;
-  reg  [      NOTICES-1:0] notice_event;
-  reg                      qpev_wait;
-  wire                     qperr_sent;
-  wire [    `DN_QPN_W-1:0] qperr_qpn;
-  wire                     qpev_valid;
-  wire                     qpev_ready;
-  wire [        CPL_W-1:0] qpev_data;
-  wire [      NOTICES-1:0] notice_take;
-  wire [      NOTICES-1:0] notice_leave;
-  integer                  n;
-
-  always @* begin
-    qpev_wait = 1'b0;
-    for (n = 0; n < NOTICES; n = n + 1) begin
-      notice_answer[n] = s_reldone_valid & notice_used_reg[n] & ~notice_done_reg[n] &
-                         (notice_qpn_reg[n] == s_reldone_data);
-      notice_event[n]  = notice_used_reg[n] & (notice_qpn_reg[n] == qpev_data[`DN_CPL_QPN]);
-      if (notice_event[n] && !notice_done_reg[n]) begin
-        qpev_wait = 1'b1;
-      end
-    end
-    notice_free = ~notice_used_reg & ~(~notice_used_reg - {{(NOTICES - 1) {1'b0}}, 1'b1});
-  end
-
-  // The wait is bounded. An error CQE of another QP ahead of the answer in
-  // reliability's hold queue enters only while an error entry is free, and
-  // the entries are freed by events, so an unbounded wait could hold every
-  // error for good. An event held EVENT_WAIT cycles goes without its answer.
-  reg  [EVENT_WAIT_W:0] qpev_held_reg;
-  wire                  qpev_hold = qpev_wait & ~qpev_held_reg[EVENT_WAIT_W];
-
-  always @(posedge clk) begin
-    if (rst || !qpev_valid || qpev_ready) begin
-      qpev_held_reg <= {(EVENT_WAIT_W + 1) {1'b0}};
-    end else if (qpev_hold) begin
-      qpev_held_reg <= qpev_held_reg + 1'b1;
-    end
-  end
-
-  assign notice_take  = notice_free & {NOTICES{qperr_sent}};
-  assign notice_leave = notice_event & {NOTICES{qpev_valid & qpev_ready}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      notice_used_reg <= {NOTICES{1'b0}};
-      notice_done_reg <= {NOTICES{1'b0}};
-    end else begin
-      notice_used_reg <= (notice_used_reg & ~notice_leave) | notice_take;
-      notice_done_reg <= (notice_done_reg | notice_answer) & ~notice_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (n = 0; n < NOTICES; n = n + 1) begin
-      if (notice_take[n]) begin
-        notice_qpn_reg[n] <= qperr_qpn;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Completion intake
   // ==========================================================================
   // Each completion records the write number current when it arrives and
@@ -203,6 +127,9 @@ module dn_cqe (
   wire             relerr_take;
   wire             rsperr_take;
   wire             rsperr_write;
+  wire             qpev_valid;
+  wire             qpev_ready;
+  wire [CPL_W-1:0] qpev_data;
   wire [      5:0] intake_request;
   wire [      5:0] intake_grant;
   // the grant vector selects, so the index is left unread
@@ -219,7 +146,7 @@ module dn_cqe (
 
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
   assign intake_request = {
-    qpev_valid & ~qpev_hold,
+    qpev_valid,
     s_rsperr_valid & ((error_open & (rsperr_open | rsperr_write)) | rsperr_held_open),
     s_relerr_valid & error_open,
     flush_valid,
@@ -460,8 +387,6 @@ module dn_cqe (
   );
 
   assign init_done = table_init_done & error_init_done;
-  assign qperr_sent = m_qperr_valid;
-  assign qperr_qpn  = m_qperr_data[`DN_QPERR_QPN];
 
   // ==========================================================================
   // Counters

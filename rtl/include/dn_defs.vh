@@ -1033,7 +1033,7 @@
 // -----------------------------------------------------------------------------
 // Requester reliability: retire requests from the event stage
 // -----------------------------------------------------------------------------
-`define DN_RELREQ_W             202
+`define DN_RELREQ_W             201
 `define DN_RELREQ_APPEND        0
 `define DN_RELREQ_CSLOT         11:1
 `define DN_RELREQ_UNA           35:12
@@ -1059,7 +1059,6 @@
 `define DN_RELREQ_REFETCH       198
 `define DN_RELREQ_EMPTY         199
 `define DN_RELREQ_RGEN          200
-`define DN_RELREQ_QPERR         201
 
 // -----------------------------------------------------------------------------
 // Requester reliability: event kinds, flags and the event stage's QP word

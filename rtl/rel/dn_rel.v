@@ -70,8 +70,6 @@ module dn_rel (
     output wire                 m_relerr_valid,
     input  wire                 m_relerr_ready,
     output wire [`DN_CPL_W-1:0] m_relerr_data,
-    output wire                 m_reldone_valid,
-    output wire [`DN_QPN_W-1:0] m_reldone_data,
 
     // dynamic context fields
     input  wire                     s_dynfill_valid,
@@ -179,7 +177,7 @@ module dn_rel (
   // ==========================================================================
   wire                   qperr_valid;
   wire                   qperr_take;
-  // the notice's receive CQ, SRQN and PMTU are the responder's
+  // only the slot is read here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_QPERR_W-1:0] qperr_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,7 +259,6 @@ module dn_rel (
       .qperr_valid      (qperr_valid),
       .qperr_take       (qperr_take),
       .qperr_cslot      (qperr_data[`DN_QPERR_CSLOT]),
-      .qperr_qpn        (qperr_data[`DN_QPERR_QPN]),
       .stop_valid       (stop_valid),
       .stop_take        (stop_take),
       .stop_cslot       (stop_cslot),
@@ -353,8 +350,6 @@ module dn_rel (
   wire                    hold_error;
   wire                    hold_wait;
   wire                    hold_credit;
-  wire                    hold_mark;
-  wire                    hold_bare;
   wire                    notice_room;
   wire                    marker_valid;
   wire                    marker_room;
@@ -379,8 +374,6 @@ module dn_rel (
       .hold_error       (hold_error),
       .hold_wait        (hold_wait),
       .hold_credit      (hold_credit),
-      .hold_mark        (hold_mark),
-      .hold_bare        (hold_bare),
       .notice_room      (notice_room),
       .marker_valid     (marker_valid),
       .marker_room      (marker_room),
@@ -543,8 +536,6 @@ module dn_rel (
       .s_hold_error    (hold_error),
       .s_hold_wait     (hold_wait),
       .s_hold_credit   (hold_credit),
-      .s_hold_mark     (hold_mark),
-      .s_hold_bare     (hold_bare),
       .notice_room     (notice_room),
       .s_rcmd_valid    (cmd_valid),
       .s_rcmd_ready    (cmd_room),
@@ -566,9 +557,7 @@ module dn_rel (
       .m_scpl_data     (m_scpl_data),
       .m_relerr_valid  (m_relerr_valid),
       .m_relerr_ready  (m_relerr_ready),
-      .m_relerr_data   (m_relerr_data),
-      .m_reldone_valid (m_reldone_valid),
-      .m_reldone_qpn   (m_reldone_data)
+      .m_relerr_data   (m_relerr_data)
   );
 
   // ==========================================================================

@@ -29,7 +29,6 @@ module dn_rel_event (
     input  wire                   qperr_valid,
     output wire                   qperr_take,
     input  wire [`DN_CSLOT_W-1:0] qperr_cslot,
-    input  wire [  `DN_QPN_W-1:0] qperr_qpn,
     input  wire                   stop_valid,
     output wire                   stop_take,
     input  wire [`DN_CSLOT_W-1:0] stop_cslot,
@@ -201,9 +200,6 @@ module dn_rel_event (
       r_wpsn_reg  <= s_wpsn_data;
       r_pd_reg    <= wpsn_pd;
       r_pkt_reg   <= s_rxrsp_data;
-      if (qperr_valid) begin
-        r_wpsn_reg[`DN_WPSN_QPN] <= qperr_qpn;
-      end
     end
     q_read_cslot_reg <= s_dyngather_valid ? gather_cslot : start ? select_cslot : r_cslot_reg;
   end

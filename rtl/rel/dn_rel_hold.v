@@ -20,8 +20,6 @@ module dn_rel_hold #(
     input  wire                  s_hold_error,
     input  wire                  s_hold_wait,
     input  wire                  s_hold_credit,
-    input  wire                  s_hold_mark,
-    input  wire                  s_hold_bare,
     output wire                  notice_room,
 
     // commands that need no hold
@@ -53,11 +51,7 @@ module dn_rel_hold #(
     output wire [ `DN_CPL_W-1:0] m_scpl_data,
     output wire                  m_relerr_valid,
     input  wire                  m_relerr_ready,
-    output wire [ `DN_CPL_W-1:0] m_relerr_data,
-
-    // QP error notices passed, after the QP's completions ahead of them
-    output reg                   m_reldone_valid,
-    output reg  [ `DN_QPN_W-1:0] m_reldone_qpn
+    output wire [ `DN_CPL_W-1:0] m_relerr_data
 );
 
   localparam CW = `DN_CSLOT_W;
@@ -66,7 +60,7 @@ module dn_rel_hold #(
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam ENTRY_W = `DN_RCMD_W + `DN_CPL_W + 6;
+  localparam ENTRY_W = `DN_RCMD_W + `DN_CPL_W + 4;
   localparam FAILS = 4;
   localparam NOTICE_W = 8;
 
@@ -86,14 +80,7 @@ module dn_rel_hold #(
       .s_valid(s_hold_valid),
       .s_ready(s_hold_ready),
       .s_data({
-        s_hold_bare,
-        s_hold_mark,
-        s_hold_credit,
-        s_hold_wait,
-        s_hold_error,
-        s_hold_cpl_valid,
-        s_hold_cpl,
-        s_hold_rcmd
+        s_hold_credit, s_hold_wait, s_hold_error, s_hold_cpl_valid, s_hold_cpl, s_hold_rcmd
       }),
       .m_valid(head_valid),
       .m_ready(head_pop),
@@ -109,9 +96,6 @@ module dn_rel_hold #(
   wire                   head_error = head_entry[`DN_RCMD_W+`DN_CPL_W+1];
   wire                   head_wait = head_entry[`DN_RCMD_W+`DN_CPL_W+2];
   wire                   head_credit = head_entry[`DN_RCMD_W+`DN_CPL_W+3];
-  wire                   head_mark = head_entry[`DN_RCMD_W+`DN_CPL_W+4];
-  wire                   head_bare = head_entry[`DN_RCMD_W+`DN_CPL_W+5];
-  wire [  `DN_QPN_W-1:0] head_qpn = head_cpl[`DN_CPL_QPN];
   wire [         CW-1:0] head_cslot = head_rcmd[`DN_RCMD_CSLOT];
   wire [         WW-1:0] head_wslot = head_rcmd[`DN_RCMD_WSLOT];
 
@@ -208,7 +192,7 @@ module dn_rel_hold #(
     out_cpl    = head_cpl;
     out_scpl   = head_cpl_valid;
     out_relerr = head_error;
-    if (slot_failed && !head_bare && !head_rcmd[`DN_RCMD_DROP] &&
+    if (slot_failed && !head_rcmd[`DN_RCMD_DROP] &&
         (head_rcmd[`DN_RCMD_KIND] != `DN_RCMDK_REFETCH)) begin
       out_cpl[`DN_CPL_STATUS] = `DN_CQS_WR_FLUSH_ERR;
       out_scpl                = 1'b1;
@@ -229,18 +213,8 @@ module dn_rel_hold #(
   wire scpl_clear = ~out_scpl | (scpl_room & ~m_relerr_valid);
   wire relerr_clear = ~out_relerr | (relerr_room & ~m_scpl_valid);
   wire direct_push = s_rcmd_valid & rcmd_room;
-
-  // A marked entry waits until the completion engine has taken every
-  // completion ahead of it. Only errors of its own QP are waited for in the
-  // error queue, because an error of another QP may wait there for this
-  // QP's event to free an error entry.
-  wire [1:0] relerr_count;
-  reg  [`DN_QPN_W-1:0] relerr_last_qpn_reg;
-  wire relerr_own = (m_relerr_valid & (m_relerr_data[`DN_CPL_QPN] == head_qpn)) |
-                    ((relerr_count == 2'd2) & (relerr_last_qpn_reg == head_qpn));
-  wire mark_clear = ~head_mark | (~m_scpl_valid & ~relerr_own);
-  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & (rcmd_room | head_bare) &
-                          scpl_clear & relerr_clear & mark_clear;
+  wire       first_step = head_ready & ~credit_step & ~s_rcmd_valid & rcmd_room & scpl_clear &
+                          relerr_clear;
   wire second_step = head_ready & credit_step & ~s_rcmd_valid & rcmd_room;
   wire credit = head_wait | head_credit;
 
@@ -296,9 +270,8 @@ module dn_rel_hold #(
   // A retirement holds its WQE slot until it leaves, but a refetch notice
   // holds none. The queue keeps NOTICES entries beyond the slots for them,
   // and the retire stage sends a notice only while one of those is free.
-  wire notice_in = s_hold_valid & s_hold_ready &
-                   ((s_hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH) | s_hold_bare);
-  wire notice_out = head_pop & ((head_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH) | head_bare);
+  wire notice_in = s_hold_valid & s_hold_ready & (s_hold_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
+  wire notice_out = head_pop & (head_rcmd[`DN_RCMD_KIND] == `DN_RCMDK_REFETCH);
   reg [NOTICE_W-1:0] notices_reg;
 
   always @(posedge clk) begin
@@ -334,7 +307,7 @@ module dn_rel_hold #(
   ) u_rcmd_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(direct_push | (first_step & ~head_bare) | second_step),
+      .s_valid(direct_push | first_step | second_step),
       .s_ready(rcmd_room),
       .s_data (rcmd_in),
       .m_valid(m_rcmd_valid),
@@ -374,30 +347,9 @@ module dn_rel_hold #(
       .m_valid(m_relerr_valid),
       .m_ready(m_relerr_ready),
       .m_data (m_relerr_data),
-      .count  (relerr_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  always @(posedge clk) begin
-    if (first_step && out_relerr) begin
-      relerr_last_qpn_reg <= out_cpl[`DN_CPL_QPN];
-    end
-  end
-
-  // ==========================================================================
-  // QP error notices passed
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (rst) begin
-      m_reldone_valid <= 1'b0;
-    end else begin
-      m_reldone_valid <= first_step & head_mark;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (first_step && head_mark) begin
-      m_reldone_qpn <= head_qpn;
-    end
-  end
 
 endmodule

@@ -27,8 +27,6 @@ module dn_rel_retire (
     output wire                  hold_error,
     output wire                  hold_wait,
     output wire                  hold_credit,
-    output wire                  hold_mark,
-    output wire                  hold_bare,
     input  wire                  notice_room,
 
     // marker jobs of retired READs and atomics
@@ -384,16 +382,10 @@ module dn_rel_retire (
   wire ends = ~step_retire | empties;
   wire need_cmd = ends & (s_cmds != 4'd0);
   wire notice = ends & s_refetch;
-
-  // The last entry of a QP error notice's request carries a mark, which the
-  // hold queue answers once every completion ahead of it has been taken.
-  // With nothing retired or refetched the mark takes an entry of its own.
-  wire mark = ends & s_req_reg[`DN_RELREQ_QPERR];
-  wire bare = mark & ~step_retire & ~notice;
-  wire hold_push = step_retire | notice | mark;
+  wire hold_push = step_retire | notice;
   wire marker_need = step_retire & rec_read & ~step_drop;
   wire step_room = (~hold_push | (hold_room & (~marker_need | marker_room) & (~step_stop |
-                   stop_room))) & (~(notice | bare) | notice_room) & (~need_cmd | cmd_room);
+                   stop_room))) & (~notice | notice_room) & (~need_cmd | cmd_room);
   wire step_fire = s_valid_reg & step_room & ~(ends & s_dynfill_valid & ~s_stale_reg &
                    (fill_cslot != s_cslot_reg));
 
@@ -454,8 +446,6 @@ module dn_rel_retire (
   // A READ or atomic dropped by a release or as stale was counted against
   // the QP's READ credit at its commit, so its drop returns the credit.
   assign hold_credit    = step_retire & step_drop & rec_read & ~rec_flushed & (rec_error == 8'd0);
-  assign hold_mark      = mark;
-  assign hold_bare      = bare;
   assign marker_valid   = step_fire & marker_need;
   assign stop_valid     = step_fire & step_retire & step_stop;
   assign stop_cslot     = s_cslot_reg;
@@ -472,8 +462,7 @@ module dn_rel_retire (
     hold_rcmd[`DN_RCMD_DROP]     = step_drop;
     hold_rcmd[`DN_RCMD_RGEN]     = s_req_reg[`DN_RELREQ_RGEN];
     hold_cpl                     = {`DN_CPL_W{1'b0}};
-    hold_cpl[`DN_CPL_QPN]        = step_retire ? s_list[L_QPN+:`DN_QPN_W] :
-                                   s_req_reg[`DN_RELREQ_QPN];
+    hold_cpl[`DN_CPL_QPN]        = s_list[L_QPN+:`DN_QPN_W];
     hold_cpl[`DN_CPL_CQN]        = s_list[L_SCQN+:`DN_CQN_W];
     hold_cpl[`DN_CPL_OPCODE]     = rec_op;
     hold_cpl[`DN_CPL_STATUS]     = step_status;

@@ -601,7 +601,6 @@ module dn_rel_rule (
     req_data[`DN_RELREQ_REFETCH]    = refetch;
     req_data[`DN_RELREQ_EMPTY]      = empty_list;
     req_data[`DN_RELREQ_RGEN]       = new_flags[F_RGEN];
-    req_data[`DN_RELREQ_QPERR]      = (ev_kind_reg == EV_QPERR);
   end
 
   // placement job of an in-sequence READ response or atomic acknowledge

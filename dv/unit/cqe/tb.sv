@@ -56,8 +56,6 @@ module tb;
   wire  [  `DN_QPST_W-1:0] qpst_data;
   wire                     qperr_valid;
   wire  [ `DN_QPERR_W-1:0] qperr_data;
-  logic [             3:0] reldone_valid;
-  logic [  `DN_QPN_W-1:0] reldone_data [0:3];
   wire                     cqewr_valid;
   logic                    cqewr_ready;
   wire  [`DN_WRBEAT_W-1:0] cqewr_data;
@@ -68,17 +66,6 @@ module tb;
   wire  [   `DN_VEC_W-1:0] vec_data;
   logic                    vec_rsp_valid;
   logic [`DN_VECRSP_W-1:0] vec_rsp_data;
-
-  // reliability answers each QP error notice a few cycles later
-  always @(posedge clk) begin
-    if (rst) begin
-      reldone_valid <= '0;
-    end else begin
-      reldone_valid <= {reldone_valid[2:0], qperr_valid};
-    end
-    reldone_data[0] <= qperr_data[`DN_QPERR_QPN];
-    for (int i = 1; i < 4; i++) reldone_data[i] <= reldone_data[i - 1];
-  end
 
   dn_cqe dut (
       .clk              (clk),
@@ -97,8 +84,6 @@ module tb;
       .s_relerr_valid   (relerr_valid),
       .s_relerr_ready   (relerr_ready),
       .s_relerr_data    (relerr_data),
-      .s_reldone_valid  (reldone_valid[3]),
-      .s_reldone_data   (reldone_data[3]),
       .s_rsperr_valid   (rsperr_valid),
       .s_rsperr_ready   (rsperr_ready),
       .s_rsperr_data    (rsperr_data),

@@ -128,8 +128,6 @@ module tb;
       .m_relerr_valid      (relerr_valid),
       .m_relerr_ready      (relerr_ready),
       .m_relerr_data       (relerr_data),
-      .m_reldone_valid     (),
-      .m_reldone_data      (),
       .s_dynfill_valid     (dynfill_valid),
       .s_dynfill_data      (dynfill_data),
       .s_dyngather_valid   (dyngather_valid),
