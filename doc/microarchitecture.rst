@@ -171,8 +171,6 @@ Channel             Form       From        To              Payload              
 ``scpl``            Stream     rel         cqe             ``DN_CPL``              Send completions, post order per QP
 ``rcpl``            Stream     resp        cqe             ``DN_CPL``              Receive completions, post order per QP
 ``relerr``          Stream     rel         cqe             ``DN_CPL``              Error that moves a QP to ERROR
-``reldone``         Notice     rel         cqe             QPN                     ``qperr`` notice taken, after every send
-                                                                                   completion retired before it
 ``rsperr``          Stream     resp        cqe             ``DN_CPL``              Error that moves a QP to ERROR
 ``rspknown``        Notice     cqe         resp            QPN                     ``rsperr`` error without a CQE of a QP
                                                                                    already in ERROR, after every earlier
@@ -759,15 +757,9 @@ last WQE. That range is not appended. Its error is written into the record
 the list already holds, so the WQE completes once, with that status, when it
 reaches the head, and the QP then stops as for any failed WQE.
 
-The request of a ``qperr`` notice marks its last hold entry, or takes an
-entry of its own when it retires and refetches nothing. The hold queue sends
-the QPN of a marked entry on ``reldone`` once the completion engine has taken
-every completion ahead of it. Of the error queue it waits only for errors of
-the same QP, because an error of another QP may wait there for an error
-entry that this QP's event frees. After an error of a slot has left the hold
-queue, every later completion of the slot leaves as a flush, errors included,
-so a READ whose placement failed and a later WQE that failed in staging give
-one error CQE.
+After an error of a slot has left the hold queue, every later completion of
+the slot leaves as a flush, errors included, so a READ whose placement failed
+and a later WQE that failed in staging give one error CQE.
 
 10.3 Placement
 --------------
@@ -1888,15 +1880,9 @@ once. Send flush CQEs come from reliability after its notice and can be
 written before or after the event.
 
 A success that reliability retired before the notice may still wait in its
-hold queue behind other QPs' READs. The completion engine therefore keeps the
-QPN of every notice sent in one of eight places until reliability answers it
-on ``reldone``, and holds the QP's event at the intake until then. Each of
-the four error entries has at most one notice out and one more event may
-wait at the intake, so the places never fill. The hold lasts at most 256
-cycles. An error CQE of another QP ahead of the answer in the hold queue
-enters the completion engine only while an error entry is free, and the
-entries are freed by events, so an unbounded hold could stop every error.
-Every event is followed by an interrupt message on the event queue's vector.
+hold queue behind other QPs' READs, and it is then written after the event
+(known issues). Every event is followed by an interrupt message on the event
+queue's vector.
 
 16. Rate limiters
 =================
