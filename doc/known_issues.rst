@@ -38,12 +38,12 @@ is kept true: a listed test that passes fails ``make test``.
        design before the staging class choice reached 0.280 on the same
        testbench. The unit testbench does not limit host reads in flight.
        At the top level (``top_send_rate``, seed 1), 64 QPs posting 64-byte
-       SENDs continuously to a 400-cycle host reach 0.048 packets a cycle
-       (970 frames in 20,148 cycles). The bound there is the WQE
+       SENDs continuously to a 400-cycle host reach 0.049 packets a cycle
+       (980 frames in 20,112 cycles). The bound there is the WQE
        prefetcher's 16 fetches, of which 15.2 are in flight on average. A
-       frame takes 0.77 send WQE reads, so 14.9 WQE reads in flight at 405
-       cycles each carry 0.048 packets a cycle. The sending engine keeps 33
-       host reads in flight on average and at most 82, against the 96 tags
+       frame takes 0.75 send WQE reads, so 14.9 WQE reads in flight at 406
+       cycles each carry 0.049 packets a cycle. The sending engine keeps 34
+       host reads in flight on average and at most 90, against the 96 tags
        that request payload may use.
    * - Context lines of the long QPs not seen evicted with packets staged
      - ``top_ctx_evict_staged``

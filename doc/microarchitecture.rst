@@ -939,7 +939,7 @@ Load                                       Seed    Responses    Longest (median)
 =========================================  ======  ===========  ================
 Four QPs, PMTU 4,096, READs alone          1       47           98 (95)
 One QP, PMTU 2,048, READs alone            2       12           66 (64)
-Three QPs, PMTU 4,096, beside a QP that    3       35           101 (97)
+Three QPs, PMTU 4,096, beside a QP that    3       35           100 (96)
 receives 16 to 64 KB SENDs through cold
 receive WQEs
 Two QPs, PMTU 1,024, beside the SENDs      4       27           50 (49)
@@ -948,12 +948,12 @@ READs alone
 =========================================  ======  ===========  ================
 
 In seed 3 the test reports the slowest response (QP 302, PSN 002732) with
-its last frame beat 34 cycles after its first, its first write beat at 70
-and its last at 101. The receive port held ``tready`` low twice within that
-frame, for row writes that met a row read of their bank, and the first write
-beat came 3 cycles after the sum of the terms above, within the term for the
-rest of a responder burst. ``top_read_cached_wait`` places its responses
-within 99 and 65 cycles (seeds 1 and 2).
+its last frame beat 35 cycles after its first, its first write beat at 69
+and its last at 100. The receive port held ``tready`` low three times within
+that frame, for row writes that met a row read of their bank, and the first
+write beat came one cycle after the sum of the terms above, within the term
+for the rest of a responder burst. ``top_read_cached_wait`` places its
+responses within 98 and 65 cycles (seeds 1 and 2).
 
 10.4 Rates
 ----------
