@@ -177,7 +177,7 @@ module dn_rel (
   // ==========================================================================
   wire                   qperr_valid;
   wire                   qperr_take;
-  // only the slot is read here
+  // the slot names the QP
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_QPERR_W-1:0] qperr_data;
   /* verilator lint_on UNUSEDSIGNAL */

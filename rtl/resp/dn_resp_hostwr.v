@@ -71,8 +71,8 @@ module dn_resp_hostwr #(
 
   assign s_piece_ready = writer_ready ? piece_grant : {LANES{1'b0}};
 
-  // A piece is done the cycle after its last beat, which is when the lane
-  // that gave it may release its packet.
+  // A piece is done the cycle after its last beat leaves the output slice,
+  // which is when the lane that gave it may release its packet.
   dn_resp_beats #(
       .TAG_W       (LANE_W),
       .WHOLE_BURSTS(1),
