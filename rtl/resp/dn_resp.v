@@ -544,7 +544,6 @@ module dn_resp #(
   wire [`DN_CPL_W-1:0] cut_cpl_data;
   wire [`DN_PSN_W-1:0] cut_cpl_first;
   wire [`DN_PSN_W-1:0] cut_cpl_span;
-  wire                 cut_busy;
 
   dn_resp_cut u_cut (
       .clk         (clk),
@@ -556,8 +555,7 @@ module dn_resp #(
       .m_cpl_ready (cut_cpl_ready),
       .m_cpl_data  (cut_cpl_data),
       .m_cpl_first (cut_cpl_first),
-      .m_cpl_span  (cut_cpl_span),
-      .busy        (cut_busy)
+      .m_cpl_span  (cut_cpl_span)
   );
 
   // ==========================================================================
@@ -837,7 +835,8 @@ module dn_resp #(
       .s_cut_data            (cut_cpl_data),
       .s_cut_first           (cut_cpl_first),
       .s_cut_span            (cut_cpl_span),
-      .cut_hold              (s_cut_valid | cut_busy),
+      .cut_arrive_valid      (s_cut_valid),
+      .cut_arrive_qpn        (s_cut_data[`DN_RXCUT_QPN]),
       .drop_valid            (drop_valid),
       .drop_qpn              (drop_qpn),
       .drop_cslot            (drop_cslot),

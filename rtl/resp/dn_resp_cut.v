@@ -19,10 +19,7 @@ module dn_resp_cut (
     input  wire                 m_cpl_ready,
     output reg  [`DN_CPL_W-1:0] m_cpl_data,
     output reg  [`DN_PSN_W-1:0] m_cpl_first,
-    output reg  [`DN_PSN_W-1:0] m_cpl_span,
-
-    // a cut is held here
-    output wire                 busy
+    output reg  [`DN_PSN_W-1:0] m_cpl_span
 );
 
   // ==========================================================================
@@ -31,7 +28,6 @@ module dn_resp_cut (
   wire cut_take = s_cut_valid & s_cut_ready;
 
   assign s_cut_ready = ~m_cpl_valid;
-  assign busy        = m_cpl_valid;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -52,7 +52,8 @@ module dn_resp_release #(
     input  wire [`DN_CPL_W-1:0] s_cut_data,
     input  wire [`DN_PSN_W-1:0] s_cut_first,
     input  wire [`DN_PSN_W-1:0] s_cut_span,
-    input  wire                 cut_hold,
+    input  wire                 cut_arrive_valid,
+    input  wire [`DN_QPN_W-1:0] cut_arrive_qpn,
 
     // QPs whose work is dropped, and whether their slots still hold work
     output wire [            DROPS-1:0] drop_valid,
@@ -248,6 +249,7 @@ module dn_resp_release #(
   reg [DROPS-1:0] err_head_hit;
   reg [DROPS-1:0] err_record_hit;
   reg [DROPS-1:0] err_cut_hit;
+  reg [DROPS-1:0] err_arrive_hit;
   wire [`DN_QPN_W-1:0] fail_alloc_qpn;
   wire [`DN_QPN_W-1:0] cpl_qpn;
   wire record_valid;
@@ -280,6 +282,7 @@ module dn_resp_release #(
       err_head_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cpl_qpn);
       err_record_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == record_qpn);
       err_cut_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn);
+      err_arrive_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_arrive_qpn);
       err_tail_left[slot] = ~err_passed_reg[slot] & (err_tail_reg[slot] != cpl_popped);
       if (!err_valid_reg[slot] && err_free_found && !err_second_found) begin
         err_free_second[slot] = 1'b1;
@@ -318,7 +321,9 @@ module dn_resp_release #(
                    takes_rwqe & request_srq & ~(|srq_done_hit);
 
   // The same holds for the WQE of a message that its QP's error cut before
-  // the last packet. Its flush CQE enters the queue while stage 1 is empty.
+  // the last packet. Its flush CQE waits until every packet of the QP
+  // committed before the cut has been released, so that the CQEs of the
+  // QP's earlier messages go first, and then enters while stage 1 is empty.
   wire [`DN_IDX_W-1:0] cut_index = s_cut_data[`DN_CPL_INDEX];
   reg [DROPS-1:0] cut_done_hit;
 
@@ -332,7 +337,25 @@ module dn_resp_release #(
   wire fail_push;
   wire [4:0] cpl_count;
 
-  assign s_cut_ready = ~r1_valid_reg & ~fail_push & (cpl_count < CPL_DEPTH);
+  reg cut_waits;
+
+  always @* begin
+    cut_waits = 1'b0;
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      if (err_cut_hit[slot] &&
+          (drop_active[slot] || err_drain_reg[slot] != {DRAIN_W{1'b0}})) begin
+        cut_waits = 1'b1;
+      end
+    end
+  end
+
+  wire cut_clear = s_cut_valid & ~cut_waits;
+
+  // an entry is kept while a cut of its QP is on its way
+  wire [DROPS-1:0] cut_keep = (s_cut_valid ? err_cut_hit : {DROPS{1'b0}}) |
+                              (cut_arrive_valid ? err_arrive_hit : {DROPS{1'b0}});
+
+  assign s_cut_ready = ~cut_waits & ~r1_valid_reg & ~fail_push & (cpl_count < CPL_DEPTH);
   wire cut_push = s_cut_valid & s_cut_ready & ~(|cut_done_hit);
 
   // a failed placement write of the message itself gives status 6
@@ -378,7 +401,7 @@ module dn_resp_release #(
           err_passed_reg[slot] <= 1'b0;
         end
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
-            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_hold) begin
+            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_keep[slot]) begin
           err_valid_reg[slot] <= 1'b0;
         end
         if (local_open[slot] | notice_new[slot]) begin
@@ -666,11 +689,11 @@ module dn_resp_release #(
   wire note_room;
   reg offer_hold_reg;
 
-  // An RQ CQE still queued when its QP's error notice comes is dropped, and
-  // the doorbell manager flushes its WQE. A CQE already offered is handed
-  // over whatever comes meanwhile.
+  // A queued success was acknowledged before its QP's error notice, so it
+  // completes as usual. Only a failed RQ CQE of a noticed QP is dropped, and
+  // the doorbell manager flushes its WQE.
   wire notice_drop = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & head_noticed & head_rq &
-                     ~offer_hold_reg;
+                     head_failed & ~offer_hold_reg;
   wire marker_drop = cpl_ripe & cpl_marker & head_noticed & error_rq & ~offer_hold_reg;
 
   // The first completion that waited for a failed write becomes the QP's
@@ -681,19 +704,7 @@ module dn_resp_release #(
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
   wire fail_flush = head_failed & ~head_first & ~head_rq;
 
-  // An SRQ success still queued when its QP's error notice comes leaves as
-  // a flush, as a queued RQ CQE is dropped and flushed, because the QP error
-  // event may be written before it. A CQE already offered keeps the form it
-  // was offered in.
-  reg notice_flush_reg;
-  wire head_success = cpl_out[`DN_CPL_STATUS] == `DN_CQS_SUCCESS;
-  wire notice_flush = ~head_rq & head_success & ~head_failed &
-                      (offer_hold_reg ? notice_flush_reg : head_noticed);
-  wire head_flush = fail_flush | notice_flush;
-
-  always @(posedge clk) begin
-    notice_flush_reg <= notice_flush;
-  end
+  wire head_flush = fail_flush;
   wire fail_drop = cpl_ripe & ~cpl_marker & head_failed & ~head_first & head_rq;
   reg [`DN_CPL_W-1:0] fail_error;
   reg [`DN_CPL_W-1:0] rcpl_data;
@@ -864,33 +875,28 @@ module dn_resp_release #(
       // slang lint_on empty-output-connection
   );
 
-  // An error notice waits for the WQEs named up to its own cycle, and for a
-  // receive or error CQE of its own QP that is offered then. The completion
-  // engine takes an error CQE of that QP even with its error queue full,
-  // because it still holds the QP's error. An error CQE of another QP is not
-  // waited for, because the completion engine may take it only once this
-  // notice's flush has freed an error entry.
-  wire offer_own = ((rcpl_out & (cpl_qpn == notice_qpn)) |
-                    (m_rsperr_valid & rsperr_rq & (m_rsperr_data[`DN_CPL_QPN] == notice_qpn)));
+  // An error notice leaves once every completion queued before it has left
+  // the completion queue, and after the WQEs named up to then, so the flush
+  // range starts past every acknowledged message of the QP and the flush
+  // CQEs follow its receive CQEs.
   wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};
-  wire [NOTE_W-1:0] notice_tag = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, offer_own};
   wire notice_valid;
   wire notice_pop;
-  wire [1+`DN_IDX_W+`DN_QPN_W+NOTE_W-1:0] notice_head;
+  wire [1+`DN_IDX_W+`DN_QPN_W-1:0] notice_head;
   // the bound checker asserts that a notice always finds room
   /* verilator lint_off UNUSEDSIGNAL */
   wire notice_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dn_fifo #(
-      .WIDTH(1 + `DN_IDX_W + `DN_QPN_W + NOTE_W),
+      .WIDTH(1 + `DN_IDX_W + `DN_QPN_W),
       .DEPTH(NOTE_DEPTH)
   ) u_notice_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
       .s_ready(notice_room),
-      .s_data ({notice_rwqe_valid, notice_rwqe_index, notice_tag, notice_qpn}),
+      .s_data ({notice_rwqe_valid, notice_rwqe_index, notice_qpn}),
       .m_valid(notice_valid),
       .m_ready(notice_pop),
       .m_data (notice_head),
@@ -913,7 +919,41 @@ module dn_resp_release #(
     end
   end
 
-  wire notice_turn = notice_valid & (notice_head[`DN_QPN_W+:NOTE_W] == done_sent_reg);
+  // queued completions of the head notice's QP
+  wire [`DN_QPN_W-1:0] notice_head_qpn = notice_head[`DN_QPN_W-1:0];
+  reg notice_waits;
+
+  always @* begin
+    notice_waits = 1'b0;
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      if (err_valid_reg[slot] && !err_local_reg[slot] && err_qpn_reg[slot] == notice_head_qpn &&
+          err_tail_left[slot]) begin
+        notice_waits = 1'b1;
+      end
+    end
+  end
+
+  reg notice_armed_reg;
+  reg [NOTE_W-1:0] notice_tag_reg;
+  wire notice_arm = notice_valid & ~notice_armed_reg & ~notice_waits;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      notice_armed_reg <= 1'b0;
+    end else if (notice_pop) begin
+      notice_armed_reg <= 1'b0;
+    end else if (notice_arm) begin
+      notice_armed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (notice_arm) begin
+      notice_tag_reg <= done_pushed;
+    end
+  end
+
+  wire notice_turn = notice_valid & notice_armed_reg & (notice_tag_reg == done_sent_reg);
 
   assign notice_pop = notice_turn & m_rqnote_ready;
   assign done_pop = ~notice_turn & done_valid & (m_rqnote_ready | ~done_head_named);
@@ -922,8 +962,8 @@ module dn_resp_release #(
   // QP's error, and the WQE then takes status 6 if the flush range starts
   // with it.
   assign m_rqnote_data = notice_turn ?
-      {notice_head[`DN_QPN_W+NOTE_W+`DN_IDX_W], 1'b1, notice_head[`DN_QPN_W+NOTE_W+:`DN_IDX_W],
-       notice_head[`DN_QPN_W-1:0]} :
+      {notice_head[`DN_QPN_W+`DN_IDX_W], 1'b1, notice_head[`DN_QPN_W+:`DN_IDX_W],
+       notice_head_qpn} :
       {2'b00, done_head[`DN_IDX_W+`DN_QPN_W-1:0]};
 
   // ==========================================================================
@@ -1011,7 +1051,7 @@ module dn_resp_release #(
   // A packet that reports an error needs a free drop entry, and a second one
   // is kept for a notice that may come as the error enters.
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
-                (update_count <= UPDATE_DEPTH - 2) & ~fail_hold & ~s_cut_valid &
+                (update_count <= UPDATE_DEPTH - 2) & ~fail_hold & ~cut_clear &
                 ((error == ERROR_NONE) | (err_second_found & ~r1_valid_reg));
 
 endmodule

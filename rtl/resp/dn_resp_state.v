@@ -474,11 +474,15 @@ module dn_resp_state (
                (s1_ack_syndrome_reg[7:5] == `DN_AETH_ACK) & ack_age[`DN_PSN_W-1];
 
     case (s1_op_reg)
-      // a QP error drops every response except the NAK that reports it
+      // A QP error drops the QP's ring answers and duplicate jobs. A pending
+      // ACK or NAK is kept, because the release stage completes every
+      // message that it acknowledged before the error. An ACK behind a
+      // dropped ring answer would pass that READ, so it goes too.
       OP_DROP: begin
         nx_dup_valid  = 1'b0;
         nx_count      = {COUNT_W{1'b0}};
-        nx_ack_valid  = st_ack_valid & (st_ack_syndrome[7:5] == `DN_AETH_NAK);
+        nx_ack_valid  = st_ack_valid & ((st_ack_syndrome[7:5] == `DN_AETH_NAK) |
+                                        (st_count == {COUNT_W{1'b0}}));
         free_dup      = chain_mask;
       end
       OP_DONE: begin
