@@ -279,13 +279,12 @@ keeps them beside the producer indices for every queue, so the commit stage
 takes receive WQEs in queue order and a QP in ERROR can be flushed without
 its context. For an RQ it also keeps the index past the last WQE whose CQE
 the responder has handed to the completion engine, named on ``rqnote``. The
-responder sends each ``qperr`` notice on ``rqnote`` after the WQEs it named
-before the notice, and hands over no RQ CQE of the QP after it, so the
-error's flush range starts at that index and covers a WQE that a request
-took but never completed. Receive CQEs of SRQ WQEs pass the same queue
-unnamed, so a notice that comes while a receive CQE of its QP is offered
-also waits until the completion engine has taken that CQE, and the QP error
-event follows it. An SRQ WQE has no such range, because other QPs
+responder holds each ``qperr`` notice until every completion queued before
+it has left, sends it on ``rqnote`` after the WQEs named by then, and hands
+over no RQ CQE of the QP after it. The error's flush range therefore starts
+past every message that the responder acknowledged before the error, covers
+a WQE that a request took but never completed, and is written after the
+QP's receive CQEs. An SRQ WQE has no such range, because other QPs
 take the later WQEs of the same SRQ. The responder's release stage therefore
 completes it on the QP that took it (section 11). The
 owners are listed in the following table.
@@ -1152,11 +1151,12 @@ for the WQE in place of its receive CQE. A lane reads the connection segment
 of a packet that it drops as of any other, because that CQE takes the
 receive CQ, SRQN and PMTU from the lane and the lane's previous packet may
 belong to another QP. A queued CQE of an SRQ WQE that waited for a failed
-write, and is not the QP's error, leaves as a flush CQE too. So does a
-success of an SRQ WQE that is still queued when its QP's error notice comes,
-as a queued RQ CQE is then dropped, because its data writes can outlast the
-path of the QP error event. A CQE already offered to the completion engine
-keeps its form. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ
+write, and is not the QP's error, leaves as a flush CQE too. A success that
+is still queued when its QP's error notice comes keeps its form, for an RQ
+or an SRQ WQE, because its message was acknowledged. The last packet of
+every message asks for an ACK, the release stage passes it to the response
+state with the success, and the response state keeps a pending ACK at the
+notice. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ
 flag and SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a
 QP's own error opens keeps the SRQ index of the error CQE when the error came
 before the message's last packet, so that the last packet adds no second CQE.
@@ -1181,9 +1181,13 @@ the release engine starts no packet, and a build without SRQs releases it as
 the notice arrives. The notice also carries the receive CQ, SRQN and PMTU of
 that lookup, and the cut hands them on, because the slot may hold another QP
 by the time the responder builds the CQE. ``dn_resp_cut`` hands the flush
-CQE to the release stage, which queues it while its stage 1 is empty. The cut
-is dropped there when a drop entry holds the WQE's index as that of the QP's
-error CQE, and drop entries are kept while a cut is on its way. A drop entry
+CQE to the release stage. Packets of the QP committed before the cut may
+still wait in the intake or a lane, so the cut waits until the QP's drop
+entry finds its slot without parked work or a lane and its drain count has
+run out, and then enters while stage 1 is empty. Releases go on meanwhile.
+The cut is dropped there when a drop entry holds the WQE's index as that of
+the QP's error CQE, and a drop entry is kept while a cut of its QP is on its
+way. A drop entry
 waits for the completions queued before its notice by the queue's pop count,
 and marks its tail passed once the count reaches it, so that the cut's own
 CQE and later ones do not hold it. Every notice opens a drop entry or finds
@@ -1205,8 +1209,10 @@ Answers leave the responder's state (``dn_resp_state``) one job per QP at a
 time. Each QP's state word holds its pending ACK or NAK, its count of ring
 entries to answer and a chain of duplicate jobs, and a pending bitmap names
 the QPs with work. An issue answers a QP's duplicate jobs first, then its ring
-entries, then its ACK. Duplicate jobs and ACKs go to a job queue of four, and
-ring entries to a ring queue of four, whose entries are read and turned into
+entries, then its ACK. A ``qperr`` notice drops the QP's duplicate jobs and
+ring entries and keeps its pending ACK or NAK, except an ACK behind a dropped
+ring entry, which would pass that READ. Duplicate jobs and ACKs go to a job
+queue of four, and ring entries to a ring queue of four, whose entries are read and turned into
 READ responses or atomic acknowledgements one at a time. Updates from the
 release stage take the state before issues and never wait. An update whose
 duplicate job finds the four duplicate slots full drops the job, sends no

@@ -95,6 +95,9 @@ module tb;
   logic                      rqnote_valid;
   logic [  `DN_RQNOTE_W-1:0] rqnote_data;
   logic [  `DN_RJDONE_W-1:0] rjdone_data;
+  logic                      cut_valid = 0;
+  logic                      cut_ready;
+  logic [   `DN_RXCUT_W-1:0] cut_data = '0;
 
   dn_resp u_dut (
       .clk                  (clk),
@@ -110,9 +113,9 @@ module tb;
       .s_rxreq_data         (rxreq_data),
       .s_rahead_valid       (rahead_valid),
       .s_rahead_data        (rahead_data),
-      .s_cut_valid          (1'b0),
-      .s_cut_ready          (),
-      .s_cut_data           ('0),
+      .s_cut_valid          (cut_valid),
+      .s_cut_ready          (cut_ready),
+      .s_cut_data           (cut_data),
       .s_rspev_valid        (rspev_valid),
       .s_rspev_ready        (rspev_ready),
       .s_rspev_data         (rspev_data),
@@ -1763,6 +1766,106 @@ module tb;
     slow_key_limit = 0;
   endtask
 
+  // ==========================================================================
+  // Messages acknowledged before a QP error
+  // ==========================================================================
+  // Each receive WQE named to the doorbell manager, and each QP error
+  // notice as -1, in the order they leave
+  int rq_notes[int][$];
+
+  always @(posedge clk) begin
+    if (!rst && rqnote_valid) begin
+      rq_notes[int'(rqnote_data[`DN_RQNOTE_QPN])].push_back(
+          rqnote_data[`DN_RQNOTE_ERROR] ? -1 : int'(rqnote_data[`DN_RQNOTE_INDEX]));
+    end
+  end
+
+  task automatic wait_released(int qpn, int count);
+    for (int i = 0; i < 20000 && released_of(qpn) < count; i++) @(posedge clk);
+    if (released_of(qpn) < count) fail($sformatf("QP %0d: message not released", qpn));
+  endtask
+
+  // With write responses 3,000 cycles late, a SEND on an RQ, a SEND on the
+  // SRQ and a WRITE with immediate are released and acknowledged, and then
+  // their QPs' error notices come. Each completes with success, and the
+  // notice names the RQ WQEs after them.
+  task automatic acked_case();
+    rwqe_t w;
+    int rq_index;
+    int write_index;
+    int base[int];
+    host_latency = 3000;
+    rq_notes.delete();
+    for (int qpn = 73; qpn <= 74; qpn++) base[qpn] = released_of(qpn);
+    base[60] = released_of(60);
+    w = random_rwqe(73, 7, 200, 0);
+    rq_index = next_index(73);
+    send_message(73, w, 200, 0, rq_index);
+    w = random_rwqe(60, 8, 200, 0);
+    send_message(60, w, 200, 1, 31, 1, 1);
+    write_index = next_index(74);
+    write_message(74, 64'h1_7400_0000, 200, 1, write_index);
+    foreach (base[qpn]) wait_released(qpn, base[qpn] + 1);
+    repeat (80) @(posedge clk);
+    qp_error_notice(73);
+    repeat (20) @(posedge clk);
+    qp_error_notice(60);
+    repeat (20) @(posedge clk);
+    qp_error_notice(74);
+    drain();
+    host_latency = 0;
+    foreach (rq_notes[qpn]) begin
+      $display("QP %0d receive queue notes %p", qpn, rq_notes[qpn]);
+    end
+    if (rq_notes[73].size() != 2 || rq_notes[73][0] != rq_index || rq_notes[73][1] != -1)
+      fail($sformatf("QP 73: notes %p, expected RQ index %0d and then the error notice",
+                     rq_notes[73], rq_index));
+    if (rq_notes[74].size() != 2 || rq_notes[74][0] != write_index || rq_notes[74][1] != -1)
+      fail($sformatf("QP 74: notes %p, expected RQ index %0d and then the error notice",
+                     rq_notes[74], write_index));
+  endtask
+
+  // ==========================================================================
+  // SRQ cut behind an earlier SEND of its QP
+  // ==========================================================================
+  // QP 62's SEND waits 3,000 cycles for its SRQ WQE 32 when the QP's error
+  // notice comes, and the commit stage then cuts the SEND that took WQE 33.
+  // WQE 32 must complete as flushed ahead of the cut's flush of WQE 33.
+  task automatic cut_order_case();
+    rwqe_t w;
+    cpl_t flush;
+    int base;
+    host_latency = 3000;
+    w = random_rwqe(62, 9, 300, 0);
+    base = released_of(62);
+    send_message(62, w, 300, 0, 32, 0, 1);
+    flush = '{opcode: `DN_CQE_OP_RECV, status: `DN_CQS_WR_FLUSH_ERR, index: 16'd32,
+              length: 0, imm: 0, has_imm: 0, srq: 1};
+    expected_cpl_list[62].push_back(flush);
+    flush.index = 16'd33;
+    expected_cpl_list[62].push_back(flush);
+    expected_cpls += 2;
+    repeat (200) @(posedge clk);
+    qp_error_notice(62);
+    repeat (30) @(negedge clk);
+    cut_valid <= 1;
+    cut_data <= '0;
+    cut_data[`DN_RXCUT_QPN] <= 62;
+    cut_data[`DN_RXCUT_INDEX] <= 33;
+    cut_data[`DN_RXCUT_EPSN] <= 24'h302;
+    cut_data[`DN_RXCUT_OFFSET] <= 2048;
+    cut_data[`DN_RXCUT_RCQN] <= CQN;
+    cut_data[`DN_RXCUT_SRQN] <= SRQN;
+    cut_data[`DN_RXCUT_PMTU] <= 3;
+    @(posedge clk);
+    while (!cut_ready) @(posedge clk);
+    @(negedge clk);
+    cut_valid <= 0;
+    drain();
+    host_latency = 0;
+    if (released_of(62) != base + 1) fail("QP 62: its SEND not released after the error");
+  endtask
+
   // reset in mid-traffic, and a request in the first cycle after it
   task automatic reset_case(int seed);
     logic [`DN_RXPKT_W-1:0] p;
@@ -2196,6 +2299,16 @@ module tb;
     qperr_case();
     check_phase("QP error with parked work");
     $display("phase QP error with parked work: %0d errors", errors - phase_start);
+
+    phase_start = errors;
+    acked_case();
+    check_phase("messages acknowledged before a QP error");
+    $display("phase messages acknowledged before a QP error: %0d errors", errors - phase_start);
+
+    phase_start = errors;
+    cut_order_case();
+    check_phase("SRQ cut behind an earlier SEND");
+    $display("phase SRQ cut behind an earlier SEND: %0d errors", errors - phase_start);
 
     phase_start = errors;
     reset_case(int'(seed));
