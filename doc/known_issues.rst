@@ -100,9 +100,7 @@ is kept true: a listed test that passes fails ``make test``.
        specification, section 8.5, writes the error CQE first (Error CQE of
        a failed payload read among the send flush CQEs, below). Seed 2
        passes on the present design. On an earlier build it showed the
-       same fault on QP 1029 and B's QP 3337 writing the CQE of SRQ index 20
-       after that of index 24 (Cut of an SRQ SEND ahead of the QP's earlier
-       packets, below), so both faults depend on timing.
+       same fault on QP 1029, so the fault depends on timing.
    * - Request dropped at a full receive buffer in the key soaks
      - ``top_key_error_soak-2``, ``top_key_page_soak-2``
      - ``sent NAK syndrome 60``,
@@ -523,17 +521,20 @@ The faults and gaps known in the design are listed in the following table.
        later, and no bound on that delay against the release is shown. A slot
        evicted and filled with another QP in between would have the new QP's
        work dropped or held. No test produces this case.
-   * - Cut of an SRQ SEND ahead of the QP's earlier packets
-     - A ``qperr`` notice cuts the SRQ SEND in progress at the commit stage,
-       and ``dn_resp_cut`` queues its flush CQE as soon as release stage 1
-       is empty. Packets of the same QP committed before the notice may
-       still wait in the intake's queue or a lane, and the flush CQEs of the
-       SRQ WQEs they took are queued after the cut, so the QP's receive CQEs
-       leave out of the order its WQEs were taken (``top_error_soak`` seed
-       2, QP 3337, SRQ index 20 after 24). Holding the cut in its QP's drop
-       entry until the slot has no waiting work, or queueing it in the
-       intake behind the QP's packets, would keep the order and is not
-       built.
+   * - Success without an ACK behind a dropped READ answer
+     - A ``qperr`` notice drops the QP's ring entries in the response state,
+       and with them an ACK that waits behind one, because it would pass
+       that READ. A SEND released after such a READ and before the notice
+       still completes its receive WQE with success, though no ACK covers
+       it. No test produces this case.
+   * - QP error notice behind an error CQE of another QP
+     - The responder holds a ``qperr`` notice until every completion queued
+       before it has left. An error CQE of another QP among them enters the
+       completion engine only while its work queue has room, and the work
+       queue drains only as error entries are freed, each after its QP's
+       receive flush, which follows the QP's notice. With every error entry
+       held by a QP whose notice waits in this way and the work queue full,
+       the two would wait for each other. No test produces this case.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices
