@@ -447,10 +447,22 @@ top_srq_error_evict.seeds   := 1 2
 top_srq_error_evict.timeout := 1200
 
 # SRQ SENDs whose receive CQEs wait on slow host writes as their QPs move to
-# ERROR, none completed with success after the QP error event
+# ERROR, each completed with success exactly when its ACK left
 TOP_TESTS                   += top_srq_error_event
 top_srq_error_event.seeds   := 1 2
 top_srq_error_event.timeout := 1200
+
+# Messages placed and acknowledged before their QPs move to ERROR, by
+# QP_MODIFY or by a remote access error on the next request
+TOP_TESTS                   += top_error_after_ack
+top_error_after_ack.seeds   := 1 2
+top_error_after_ack.timeout := 1200
+
+# An SRQ SEND cut by its QP's error behind the QP's earlier SEND, whose SRQ
+# WQE read is slow
+TOP_TESTS                   += top_srq_cut_order
+top_srq_cut_order.seeds     := 1 2
+top_srq_cut_order.timeout   := 1200
 
 # SRQ SENDs dropped after their QPs' errors by lanes that last placed WRITEs
 # of QPs on another CQ, each flush on its QP's receive CQ with the SRQN

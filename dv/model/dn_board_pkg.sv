@@ -280,6 +280,7 @@ package dn_board_pkg;
         return;
       end
       qp = engine.qps[engine.by_dqpn[int'(route.dqpn)]];
+      note_coverage(side, qp, route, data);
       if (aside[side].exists(qp.qpn)) begin
         aside_frames[side].push_back(data);
         return;
@@ -402,6 +403,27 @@ package dn_board_pkg;
       void'(same_frame(side, expected, data, qp.ackreq_free && !is_response(route.opcode)));
       if (!lossy) begin
         peer.receive(rewritten(side, expected));
+      end
+    endfunction
+
+    // Receive WQEs that the frame acknowledges, in any state of the QP. An
+    // ACK covers its PSN, and a NAK, READ response or atomic acknowledge the
+    // PSNs before it.
+    function void note_coverage(int side, dn_model_qp qp, dn_route_t route, dn_bytes_t data);
+      dn_roce_packet seen;
+      string         why;
+      if (!is_response(route.opcode)) begin
+        return;
+      end
+      if (route.opcode == OP_ACKNOWLEDGE) begin
+        seen = new();
+        if (!seen.unpack(data, why)) begin
+          return;
+        end
+        engines[side].note_covered(qp, (seen.aeth_syndrome[7:5] == 3'b000) ? route.psn :
+                                                                           route.psn - 24'd1);
+      end else begin
+        engines[side].note_covered(qp, route.psn - 24'd1);
       end
     endfunction
 
@@ -919,6 +941,18 @@ package dn_board_pkg;
         return;
       end
       wanted = send ? qp.expected_send_cqes.pop_front() : qp.expected_recv_cqes.pop_front();
+      if (wanted.ack_decides && psn_diff(wanted.last_psn, qp.covered_psn) > 0) begin
+        if (seen.status == CQE_FLUSHED) begin
+          wanted.status         = CQE_FLUSHED;
+          wanted.opcode_free    = 1'b1;
+          wanted.check_byte_len = 1'b0;
+          wanted.flags[CQEF_IMM] = 1'b0;
+          qp.flushed_uncovered  = 1'b1;
+          qp.flushed_psn        = wanted.last_psn;
+        end else begin
+          qp.success_unacked.push_back(wanted.last_psn);
+        end
+      end
       diff   = "";
       if (!wanted.opcode_free && seen.opcode != wanted.opcode) diff = {diff, " opcode"};
       if (seen.status != wanted.status) diff = {diff, " status"};

@@ -122,6 +122,9 @@ package dn_model_pkg;
     bit [31:0] imm;
     bit [7:0]  srqn;
     bit        phase;
+    // receive success of a QP gone to ERROR, decided by the engine's ACKs
+    bit        ack_decides;
+    bit [23:0] last_psn;
   } dn_cqe_t;
 
   typedef struct {
@@ -573,6 +576,14 @@ package dn_model_pkg;
     bit [23:0]       last_ack_psn;
     bit              any_ack;
 
+    // Highest PSN that an ACK, NAK or response of the engine has covered,
+    // in any state, and the last PSN of the newest receive WQE flushed
+    // while no such frame covered it
+    bit [23:0]       covered_psn;
+    bit              flushed_uncovered;
+    bit [23:0]       flushed_psn;
+    bit [23:0]       success_unacked[$];
+
     // predictions not yet matched
     dn_roce_packet   expected_requests[$];
     dn_roce_packet   expected_responses[$];
@@ -730,6 +741,7 @@ package dn_model_pkg;
       qp.epsn         = qp_cfg.epsn;
       qp.msn          = 0;
       qp.last_ack_psn = qp_cfg.epsn - 24'd1;
+      qp.covered_psn  = qp_cfg.epsn - 24'd1;
       qp.received_end = qp_cfg.epsn - 24'd1;
       qp.wire_next    = qp_cfg.sq_psn;
       qp.una_seen     = qp_cfg.sq_psn;
@@ -837,6 +849,7 @@ package dn_model_pkg;
         end
         qp.epsn         = epsn;
         qp.last_ack_psn = epsn - 24'd1;
+        qp.covered_psn  = epsn - 24'd1;
         qp.received_end = epsn - 24'd1;
         qp.cfg.epsn     = epsn;
       end
@@ -859,9 +872,12 @@ package dn_model_pkg;
     // ------------------------------------------------------------------------
     // Every send WQE not yet completed, then the receive WQE of a cut SEND and
     // every posted receive WQE not yet taken, completes with status 4 in post
-    // order. Frames not yet sent,
-    // responses still owed and held requests are forgotten, since a QP in
-    // ERROR sends and receives nothing.
+    // order. A receive WQE whose message the engine has acknowledged keeps
+    // its own CQE (specification, section 8.5). An ACK may still leave after
+    // the error, so a success not yet covered is decided by the engine's
+    // frames when its CQE is checked. Frames not yet sent, responses still
+    // owed and held requests are forgotten, since a QP in ERROR sends and
+    // receives nothing.
     function void flush(dn_model_qp qp);
       dn_model_work work;
       while (qp.pending.size() > 0) begin
@@ -878,13 +894,35 @@ package dn_model_pkg;
       qp.resending          = 1'b0;
       qp.refused            = 1'b0;
 
-      // A receive WQE taken by a SEND that the error cut short is flushed
-      // ahead of the posted ones (specification, section 8.5).
-      if (qp.in_send && !uses_srq(qp)) begin
+      foreach (qp.expected_recv_cqes[i]) begin
+        if (qp.expected_recv_cqes[i].status == 8'd0 &&
+            psn_diff(qp.expected_recv_cqes[i].last_psn, qp.covered_psn) > 0) begin
+          qp.expected_recv_cqes[i].ack_decides = 1'b1;
+        end
+      end
+
+      // the receive WQE of a SEND that the error cut short
+      if (qp.in_send) begin
         flush_recv(qp, qp.recv_index);
       end
       qp.in_send = 1'b0;
       flush_posted(qp);
+    endfunction
+
+    // An ACK, NAK or response with an AETH that the engine sent for the QP
+    function void note_covered(dn_model_qp qp, bit [23:0] psn);
+      if (psn_diff(psn, qp.covered_psn) > 0) begin
+        qp.covered_psn = psn;
+      end
+      while (qp.success_unacked.size() > 0 &&
+             psn_diff(qp.success_unacked[0], qp.covered_psn) <= 0) begin
+        void'(qp.success_unacked.pop_front());
+      end
+      if (qp.flushed_uncovered && psn_diff(qp.flushed_psn, qp.covered_psn) <= 0) begin
+        fail($sformatf("QP %0d acknowledged PSN %06x after it flushed the receive WQE of the message ending at PSN %06x",
+                       qp.qpn, psn, qp.flushed_psn));
+        qp.flushed_uncovered = 1'b0;
+      end
     endfunction
 
     function void flush_posted(dn_model_qp qp);
@@ -968,6 +1006,10 @@ package dn_model_pkg;
       cqe.wqe_index   = 16'(index);
       cqe.flags       = 8'h00;
       cqe.opcode_free = 1'b1;
+      if (uses_srq(qp)) begin
+        cqe.flags[CQEF_SRQ] = 1'b1;
+        cqe.srqn            = qp.cfg.srqn;
+      end
       qp.expected_recv_cqes.push_back(cqe);
       qp.recv_completions++;
     endfunction
@@ -2098,7 +2140,7 @@ package dn_model_pkg;
     endfunction
 
     function void recv_completion(dn_model_qp qp, bit [7:0] opcode, longint unsigned length,
-                                  bit immediate, bit [31:0] imm);
+                                  bit immediate, bit [31:0] imm, bit [23:0] last_psn);
       dn_cqe_t cqe;
       cqe                = '{default: 0};
       cqe.qpn            = 24'(qp.qpn);
@@ -2113,6 +2155,7 @@ package dn_model_pkg;
       cqe.byte_len       = 32'(length);
       cqe.check_byte_len = 1'b1;
       cqe.imm            = immediate ? imm : 32'h0;
+      cqe.last_psn       = last_psn;
       qp.expected_recv_cqes.push_back(cqe);
       qp.recv_completions++;
     endfunction
@@ -2296,7 +2339,7 @@ package dn_model_pkg;
           qp.in_send = 1'b0;
           qp.msn     = qp.msn + 24'd1;
           recv_completion(qp, has_immdt(packet.opcode) ? CQE_OP_RECV_IMM : CQE_OP_RECV,
-                          qp.recv_offset, has_immdt(packet.opcode), packet.immdt);
+                          qp.recv_offset, has_immdt(packet.opcode), packet.immdt, packet.psn);
         end
       end else begin
         if (first) begin
@@ -2321,7 +2364,8 @@ package dn_model_pkg;
               return;
             end
             qp.recv_index = index;
-            recv_completion(qp, CQE_OP_WRITE_IMM, qp.write_length, 1'b1, packet.immdt);
+            recv_completion(qp, CQE_OP_WRITE_IMM, qp.write_length, 1'b1, packet.immdt,
+                            packet.psn);
           end
         end
       end
@@ -2479,7 +2523,8 @@ package dn_model_pkg;
         if (qps[q].sq_built != qps[q].sq_doorbell || qps[q].pending.size() != 0 ||
             qps[q].expected_requests.size() != 0 || responses_due(qps[q]) ||
             qps[q].expected_send_cqes.size() != 0 || qps[q].expected_recv_cqes.size() != 0 ||
-            qps[q].rewind_due || qps[q].resending || qps[q].refused) begin
+            qps[q].rewind_due || qps[q].resending || qps[q].refused ||
+            qps[q].success_unacked.size() != 0) begin
           return 1'b0;
         end
       end
@@ -2526,6 +2571,10 @@ package dn_model_pkg;
           return $sformatf("QP %0d: %0d send CQEs not seen, next %s", q,
                            qps[q].expected_send_cqes.size(),
                            describe_cqe(qps[q].expected_send_cqes[0]));
+        end
+        if (qps[q].success_unacked.size() != 0) begin
+          return $sformatf("QP %0d: completed the receive WQE of the message ending at PSN %06x with success after its error, and no ACK covers it",
+                           q, qps[q].success_unacked[0]);
         end
         if (qps[q].expected_recv_cqes.size() != 0) begin
           return $sformatf("QP %0d: %0d receive CQEs not seen, next %s", q,

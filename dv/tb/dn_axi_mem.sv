@@ -94,6 +94,12 @@ module dn_axi_mem
     bit              decode;
   } error_range_t;
 
+  typedef struct {
+    longint unsigned lowest;
+    longint unsigned highest;
+    int unsigned     extra;
+  } delay_range_t;
+
   // --------------------------------------------------------------------------
   // Storage, settings and statistics
   // --------------------------------------------------------------------------
@@ -114,6 +120,7 @@ module dn_axi_mem
   bit              expect_violations     = 0;
   bit [7:0]        error_byte            = 8'h00;
   error_range_t    error_ranges[$];
+  delay_range_t    read_delays[$];
 
   longint unsigned cycle                 = 0;
   longint unsigned reads                 = 0;
@@ -181,6 +188,20 @@ module dn_axi_mem
 
   function automatic void clear_error_ranges();
     error_ranges = {};
+  endfunction
+
+  // Reads that touch lowest to highest are answered extra cycles later.
+  function automatic void add_read_delay(longint unsigned lowest, longint unsigned highest,
+                                         int unsigned extra);
+    delay_range_t item;
+    item.lowest  = lowest;
+    item.highest = highest;
+    item.extra   = extra;
+    read_delays.push_back(item);
+  endfunction
+
+  function automatic void clear_read_delays();
+    read_delays = {};
   endfunction
 
   function automatic void reseed(longint unsigned seed);
@@ -339,6 +360,17 @@ module dn_axi_mem
     end
   endfunction
 
+  function automatic int unsigned read_delay_of(longint unsigned addr, int unsigned len);
+    longint unsigned last;
+    last = addr + (len + 1) * DATA_BYTES - 1;
+    foreach (read_delays[i]) begin
+      if (addr <= read_delays[i].highest && last >= read_delays[i].lowest) begin
+        return read_delays[i].extra;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic longint unsigned draw_due(int unsigned latency);
     return cycle + latency + random.range(0, jitter);
   endfunction
@@ -357,7 +389,7 @@ module dn_axi_mem
     burst.addr   = s_axi_araddr;
     burst.len    = (s_axi_arlen > MAX_LEN) ? MAX_LEN : s_axi_arlen;
     burst.beat   = 0;
-    burst.due    = draw_due(read_latency);
+    burst.due    = draw_due(read_latency + read_delay_of(burst.addr, burst.len));
     burst.error  = in_error_range(burst.addr, burst.len, 1'b0);
     burst.decode = in_decode_range(burst.addr, burst.len, 1'b0);
     read_queue.push_back(burst);

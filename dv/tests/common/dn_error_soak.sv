@@ -118,9 +118,6 @@ module dn_error_soak
 
   dn_cqe_t         send_seen[PAIRS][$];
   dn_cqe_t         recv_seen[PAIRS][$];
-  longint unsigned send_cycle[PAIRS][$];
-  longint unsigned recv_cycle[PAIRS][$];
-  longint unsigned event_cycle[2][PAIRS];
   bit [7:0]        syndromes[2][PAIRS][$];
   bit              early_event[2][PAIRS];
   bit              hit[2][PAIRS];
@@ -607,10 +604,8 @@ module dn_error_soak
         end
         if (side == 0 && pair_of_a.exists(qpn) && cqe.flags[CQEF_SEND]) begin
           send_seen[pair_of_a[qpn]].push_back(cqe);
-          send_cycle[pair_of_a[qpn]].push_back(h.cycle);
         end else if (side == 1 && pair_of_b.exists(qpn) && !cqe.flags[CQEF_SEND]) begin
           recv_seen[pair_of_b[qpn]].push_back(cqe);
-          recv_cycle[pair_of_b[qpn]].push_back(h.cycle);
         end else begin
           fail($sformatf("%s wrote CQE %s on CQ %0d, which no checked QP expects",
                          side ? "B" : "A", describe_cqe(cqe), OWN_CQ));
@@ -636,10 +631,8 @@ module dn_error_soak
         end
         if (entry[7:0] == EVENT_QP_ERROR && side == 0 && pair_of_a.exists(qpn)) begin
           syndromes[0][pair_of_a[qpn]].push_back(entry[15:8]);
-          event_cycle[0][pair_of_a[qpn]] = h.cycle;
         end else if (entry[7:0] == EVENT_QP_ERROR && side == 1 && pair_of_b.exists(qpn)) begin
           syndromes[1][pair_of_b[qpn]].push_back(entry[15:8]);
-          event_cycle[1][pair_of_b[qpn]] = h.cycle;
         end else begin
           events_unknown++;
           fail($sformatf("%s wrote event type %0d syndrome %0d for QP or CQ %0d, which never failed",
@@ -1124,27 +1117,6 @@ module dn_error_soak
         fail($sformatf("%s: %s's QP error event carries syndrome %0d, expected %s",
                        pair_name(p), side ? "B" : "A", syndromes[side][p][0],
                        list_text(syndrome[side])));
-      end
-    end
-
-    // CQEs are found by polling, so a success found a poll after the event
-    // may have been written just before it.
-    if (p != SRQ_PAIR) begin
-      for (int i = 0; i < send_seen[p].size(); i++) begin
-        if (send_seen[p][i].status == 0 && syndromes[0][p].size() != 0 &&
-            send_cycle[p][i] > event_cycle[0][p] + POLL_CYCLES) begin
-          fail($sformatf("%s: A completed SQ index %0d with success near cycle %0d, after its QP error event near cycle %0d",
-                         pair_name(p), send_seen[p][i].wqe_index, send_cycle[p][i],
-                         event_cycle[0][p]));
-        end
-      end
-      for (int i = 0; i < recv_seen[p].size(); i++) begin
-        if (recv_seen[p][i].status == 0 && syndromes[1][p].size() != 0 &&
-            recv_cycle[p][i] > event_cycle[1][p] + POLL_CYCLES) begin
-          fail($sformatf("%s: B completed receive index %0d with success near cycle %0d, after its QP error event near cycle %0d",
-                         pair_name(p), recv_seen[p][i].wqe_index, recv_cycle[p][i],
-                         event_cycle[1][p]));
-        end
       end
     end
 

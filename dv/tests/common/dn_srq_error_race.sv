@@ -55,11 +55,9 @@ module dn_srq_error_race
   int          last_index[int unsigned];
   int unsigned owner[int unsigned];
   int unsigned events[int unsigned];
-  longint      event_order[int unsigned];
   int unsigned send_cqes[int unsigned];
   int unsigned send_errors[int unsigned];
-  longint      success_order[int unsigned][$];
-  int unsigned success_index[int unsigned][$];
+  bit [23:0]   first_psn[int unsigned];
 
   function automatic void fail(string message);
     errors++;
@@ -106,10 +104,8 @@ module dn_srq_error_race
   function automatic void check_receive(dn_cqe_t cqe);
     int unsigned qpn;
     int unsigned index;
-    longint      order;
     qpn   = int'(cqe.qpn);
     index = int'(cqe.wqe_index);
-    order = (receive_taken < cqe_writes.size()) ? cqe_writes[receive_taken] : -1;
     receive_taken++;
     if (!failing_b(qpn) && qpn != HEALTHY_B) begin
       fail($sformatf("B wrote CQE %s on CQ %0d, which belongs to none of the SRQ QPs",
@@ -143,8 +139,6 @@ module dn_srq_error_race
                        successes[qpn], qpn));
       end
       successes[qpn]++;
-      success_order[qpn].push_back(order);
-      success_index[qpn].push_back(index);
     end else begin
       if (cqe.status != CQE_FLUSHED || cqe.opcode != CQE_OP_RECV || cqe.byte_len != 0) begin
         fail($sformatf("B's CQE %s of QP %0d is neither a success nor a flush", describe_cqe(cqe),
@@ -187,7 +181,6 @@ module dn_srq_error_race
                        entry[7:0], entry[15:8], qpn));
       end else begin
         events[qpn]++;
-        event_order[qpn] = (event_taken < event_writes.size()) ? event_writes[event_taken] : -1;
       end
       event_taken++;
     end
@@ -282,6 +275,7 @@ module dn_srq_error_race
     longint unsigned start;
     longint unsigned waited;
     string           missing;
+    int              acked;
 
     h.test_name      = NAME;
     h.watchdog_limit = 2_000_000;
@@ -318,6 +312,7 @@ module dn_srq_error_race
         cfg_a.timeout = 5'd0;
       end
       h.connect(qa, qb, cfg_a, cfg_b);
+      first_psn[qb] = cfg_a.sq_psn;
       h.board.set_aside(0, qa);
       h.board.set_aside(1, qb);
       successes[qb]  = 0;
@@ -395,25 +390,21 @@ module dn_srq_error_race
     end
     wait_quiet("the refill");
 
-    // One event per failing QP, written after every success of the QP
+    // One event per failing QP, in any place among its CQEs. A SEND completes
+    // with success exactly when an ACK of B has covered its PSN, before or
+    // after the error (specification, section 8.5).
     for (int unsigned q = 0; q < FAILING; q++) begin
       qb = FAIL_B + q;
-      $display("%s: QP %0d of B: %0d of %0d SENDs completed with success, %0d SRQ WQEs flushed, %0d events",
-               NAME, qb, successes[qb], SENDS, flushes[qb], events[qb]);
+      acked = psn_diff(h.b.model.qps[qb].covered_psn, first_psn[qb]) + 1;
+      acked = (acked < 0) ? 0 : (acked > int'(SENDS)) ? int'(SENDS) : acked;
+      $display("%s: QP %0d of B: %0d of %0d SENDs completed with success, %0d acknowledged, %0d SRQ WQEs flushed, %0d events",
+               NAME, qb, successes[qb], SENDS, acked, flushes[qb], events[qb]);
       if (events[qb] != 1) begin
         fail($sformatf("B wrote %0d QP error events for QP %0d, expected one", events[qb], qb));
-        continue;
       end
-      for (int i = 0; i < success_order[qb].size(); i++) begin
-        if (success_order[qb][i] < 0 || event_order[qb] < 0) begin
-          fail($sformatf("the write of a CQE or event of QP %0d was not seen on B's host port",
-                         qb));
-          break;
-        end
-        if (success_order[qb][i] > event_order[qb]) begin
-          fail($sformatf("B wrote the success CQE of QP %0d for SRQ index %0d after its QP error event",
-                         qb, success_index[qb][i]));
-        end
+      if (int'(successes[qb]) != acked) begin
+        fail($sformatf("QP %0d of B completed %0d SENDs with success, and its ACKs covered %0d",
+                       qb, successes[qb], acked));
       end
     end
     if (receive_taken != cqe_writes.size() || event_taken != event_writes.size()) begin

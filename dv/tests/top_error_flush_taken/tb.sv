@@ -5,7 +5,8 @@
 // For each delay d from 0 to 300 cycles in steps of 12, a fresh QP pair is
 // connected with three receive WQEs posted on B. A sends one SEND of 0 or 200
 // bytes, and d cycles after B's receive port takes its frame, B's QP is
-// moved to ERROR. WQE 0 must complete with success or a flush, and then WQEs
+// moved to ERROR. WQE 0 must complete with success if an ACK of B covers the
+// SEND, before or after the error, and with a flush otherwise, and then WQEs
 // 1 and 2 with a flush, exactly once each and in post order (specification,
 // sections 8.2 and 8.5).
 module tb;
@@ -43,6 +44,8 @@ module tb;
     int unsigned    waited;
     bit [15:0]      index;
     bit [7:0]       status;
+    bit [7:0]       first_status;
+    bit             acked;
 
     h.test_name      = "top_error_flush_taken";
     h.watchdog_limit = 2_000_000;
@@ -96,6 +99,9 @@ module tb;
           expect_true(status == 8'd4 || (seen == 0 && status == 8'd0),
                       $sformatf("d %0d: WQE %0d completes with status %0d", step * STEP,
                                 index, status));
+          if (seen == 0) begin
+            first_status = status;
+          end
           seen++;
         end else begin
           @(posedge h.clk);
@@ -106,6 +112,14 @@ module tb;
                length, seen);
       expect_true(seen == 3, $sformatf("d %0d: %0d CQEs for three receive WQEs", step * STEP,
                                        seen));
+
+      // an ACK may still leave after the CQEs
+      repeat (2000) @(posedge h.clk);
+      acked = psn_diff(h.b.model.qps[qb].covered_psn, cfg_a.sq_psn) >= 0;
+      expect_true(seen == 0 || (first_status == 8'd0) == acked,
+                  $sformatf("d %0d: WQE 0 completes with status %0d, and B %s the SEND",
+                            step * STEP, first_status,
+                            acked ? "acknowledged" : "did not acknowledge"));
       h.b.return_cqes(CQ);
     end
 

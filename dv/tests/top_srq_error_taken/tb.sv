@@ -12,7 +12,8 @@
 // further QPs complete at most one each and the healthy QP's SENDs all
 // complete with success and draw no RNR NAK (specification, sections 8.2 and
 // 8.5). A further QP whose SEND B acknowledged took an SRQ WQE, so it must
-// complete one. The models see none of this traffic.
+// complete one with success, and one whose SEND B never acknowledged may
+// complete only a flush. The models see none of this traffic.
 module tb;
 
   import dn_tb_pkg::*;
@@ -47,6 +48,7 @@ module tb;
   int unsigned completed[int unsigned];
   // per QP of B: receive CQEs, and per QP of A: ACKs, RNR NAKs and send CQEs
   int unsigned receive_cqes[int unsigned];
+  int unsigned receive_successes[int unsigned];
   bit [23:0]   send_psn[int unsigned];
   bit          acked[int unsigned];
   int unsigned rnr_naks[int unsigned];
@@ -116,6 +118,11 @@ module tb;
     end
     completed[int'(index)] = qb;
     receive_cqes[qb]++;
+    if (status == 8'd0) begin
+      receive_successes[qb]++;
+    end else if (status != 8'd4) begin
+      fail($sformatf("QP %0d completed SRQ WQE %0d with status %0d", qb, index, status));
+    end
     if (qb != HEALTHY_B && receive_cqes[qb] > 1) begin
       fail($sformatf("QP %0d, which received one SEND, completed %0d SRQ WQEs", qb,
                      receive_cqes[qb]));
@@ -236,6 +243,7 @@ module tb;
       send_cqes[qa]    = 0;
       send_errors[qa]  = 0;
       receive_cqes[qb] = 0;
+      receive_successes[qb] = 0;
     end
     repeat (2000) @(posedge h.clk);
 
@@ -302,10 +310,16 @@ module tb;
                      rnr_naks[HEALTHY_A] - rnr_before, park_after - park_before));
     end
 
-    // every SRQ WQE once, and one for every acknowledged SEND
+    // every SRQ WQE once, and a success for exactly the acknowledged SENDs
     for (int unsigned step = 0; step < STEPS; step++) begin
       if (acked[FIRST_A + step] && receive_cqes[FIRST_B + step] == 0) begin
         fail($sformatf("d %0d: B acknowledged the SEND of QP %0d and completed no SRQ WQE for it",
+                       step * STEP, FIRST_B + step));
+      end else if (acked[FIRST_A + step] && receive_successes[FIRST_B + step] == 0) begin
+        fail($sformatf("d %0d: B acknowledged the SEND of QP %0d and flushed its SRQ WQE",
+                       step * STEP, FIRST_B + step));
+      end else if (!acked[FIRST_A + step] && receive_successes[FIRST_B + step] != 0) begin
+        fail($sformatf("d %0d: B completed the SEND of QP %0d with success without an ACK",
                        step * STEP, FIRST_B + step));
       end
     end
