@@ -280,8 +280,8 @@ takes receive WQEs in queue order and a QP in ERROR can be flushed without
 its context. For an RQ it also keeps the index past the last WQE whose CQE
 the responder has handed to the completion engine, named on ``rqnote``. The
 responder holds each ``qperr`` notice until every completion queued before
-it has left, sends it on ``rqnote`` after the WQEs named by then, and hands
-over no RQ CQE of the QP after it. The error's flush range therefore starts
+it has left and the QP's slot holds no parked work, sends it on ``rqnote``
+after the WQEs named by then, and hands over no RQ CQE of the QP after it. The error's flush range therefore starts
 past every message that the responder acknowledged before the error, covers
 a WQE that a request took but never completed, and is written after the
 QP's receive CQEs. An SRQ WQE has no such range, because other QPs
@@ -1185,6 +1185,9 @@ CQE to the release stage. Packets of the QP committed before the cut may
 still wait in the intake or a lane, so the cut waits until the QP's drop
 entry finds its slot without parked work or a lane and its drain count has
 run out, and then enters while stage 1 is empty. Releases go on meanwhile.
+The QP's notice waits for the same condition, and the completion engine
+frees the QP's error entry only after the flush that the notice starts, so
+no more notices arrive while cuts wait than the commit stage can queue.
 The cut is dropped there when a drop entry holds the WQE's index as that of
 the QP's error CQE, and a drop entry is kept while a cut of its QP is on its
 way. A drop entry

@@ -878,7 +878,10 @@ module dn_resp_release #(
   // An error notice leaves once every completion queued before it has left
   // the completion queue, and after the WQEs named up to then, so the flush
   // range starts past every acknowledged message of the QP and the flush
-  // CQEs follow its receive CQEs.
+  // CQEs follow its receive CQEs. It also waits while the QP's slot holds
+  // parked work, as a cut does. The completion engine frees the QP's error
+  // entry only after the flush, so no more notices come while cuts wait
+  // than the commit stage can queue.
   wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};
   wire notice_valid;
   wire notice_pop;
@@ -927,7 +930,8 @@ module dn_resp_release #(
     notice_waits = 1'b0;
     for (slot = 0; slot < DROPS; slot = slot + 1) begin
       if (err_valid_reg[slot] && !err_local_reg[slot] && err_qpn_reg[slot] == notice_head_qpn &&
-          err_tail_left[slot]) begin
+          (err_tail_left[slot] || drop_active[slot] ||
+           err_drain_reg[slot] != {DRAIN_W{1'b0}})) begin
         notice_waits = 1'b1;
       end
     end
