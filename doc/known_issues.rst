@@ -116,31 +116,6 @@ is kept true: a listed test that passes fails ``make test``.
        resend from that PSN differs from the model. Which QPs held the cells
        was not traced. Seed 1 of both tests passes.
 
-   * - Acknowledged receive WQE flushed at a QP error
-     - ``top_error_after_ack``
-     - ``CQE differs in status``,
-       ``mismatches``
-     - A SEND or WRITE with immediate of 200 bytes is placed and
-       acknowledged, B's host answers the placement write 3,000 cycles
-       later, and 72 cycles after the ACK has reached A, ``QP_MODIFY`` moves
-       B's QP to ERROR. The receive WQE that the message took completes with
-       status 4 (RQ index 0 and SRQ index 0), where specification, section
-       8.5, completes it with status 0 ahead of the flushes of indices 1 and
-       2. The case in which a WRITE with a failing rkey moves the QP to ERROR
-       after the acknowledged SEND passes.
-   * - Flush of a cut SRQ SEND ahead of the QP's earlier SEND
-     - ``top_srq_cut_order``
-     - ``CQE differs in index``,
-       ``mismatches``
-     - A SEND of 200 bytes and one of 48 KB reach a QP of B on an SRQ whose
-       ring reads take 5,000 cycles more, and the QP goes to ERROR after 1,
-       2, 4 or 8 packets of the long SEND. In every case the flush CQE of
-       SRQ index i+1, taken by the long SEND, is written ahead of that of
-       index i, taken by the short one, where specification, section 8.2,
-       writes them in the order the QP took them (Cut of an SRQ SEND ahead
-       of the QP's earlier packets, below). The healthy QP completes the
-       WQEs left.
-
 2. Open cases
 =============
 
