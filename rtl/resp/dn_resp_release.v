@@ -839,8 +839,7 @@ module dn_resp_release #(
   // Every RQ WQE whose CQE leaves here is named to the doorbell manager, and
   // every QP error notice follows the WQEs named before it, so the flush range
   // of the error starts at the first WQE without a CQE. Receive CQEs of SRQ
-  // WQEs pass the same queue unnamed, so a notice also follows the SRQ CQE
-  // of its QP that was offered as it came, and with it the QP error event.
+  // WQEs pass the same queue unnamed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] rsperr_flags = m_rsperr_data[`DN_CPL_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
