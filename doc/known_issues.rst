@@ -87,20 +87,6 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
-   * - Failed payload read in the error soak
-     - ``top_error_soak-1``
-     - ``after the error, expected the flush status 4``,
-       ``mismatches``
-     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
-       WRITEs, READs and atomics beside six model-checked pairs, and fail
-       in four waves by QP_MODIFY to ERROR or by host memory errors on
-       placement writes, payload reads, WQE reads and context write-backs.
-       A's QP 261 completes SQ index 12, whose payload read failed, with
-       status 6 after the flush CQEs of its earlier outstanding WQEs, where
-       specification, section 8.5, writes the error CQE first (Error CQE of
-       a failed payload read among the send flush CQEs, below). Seed 2
-       passes on the present design. On an earlier build it showed the
-       same fault on QP 1029, so the fault depends on timing.
    * - Request dropped at a full receive buffer in the key soaks
      - ``top_key_error_soak-2``, ``top_key_page_soak-2``
      - ``sent NAK syndrome 60``,
