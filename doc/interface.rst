@@ -881,12 +881,13 @@ event is written. Later CQEs to a CQ in error are dropped and counted in
 --------------------
 
 When a QP goes to ERROR, by an error in section 9 or by ``QP_MODIFY``, the
-engine writes the error CQE of the WQE that failed, if any, then a flush CQE
-(status 4) for every other outstanding send WQE in post order up to the SQ
+engine writes, in post order, the error CQE of the WQE that failed, if any,
+and a flush CQE (status 4) for every other outstanding send WQE up to the SQ
 producer index, and for every posted receive WQE up to the RQ producer index,
-including WQEs posted after the error. It also writes a QP error event, after
-the error CQE and every earlier completion of the QP. Flush CQEs can be
-written before or after the event. Other QPs keep running at full rate.
+including WQEs posted after the error. A receive WQE taken by a message that
+the engine has acknowledged is not flushed, and completes with its own status.
+It also writes a QP error event, which can be written before or after the QP's
+CQEs. Other QPs keep running at full rate.
 
 8.6 Protocol rules
 ------------------
