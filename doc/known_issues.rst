@@ -129,19 +129,6 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Success CQE written after the QP error event
-     - A success that reliability retired before a QP's ``qperr`` notice may
-       still wait in its hold queue behind other QPs' READs, while the QP's
-       event leaves the completion engine at once, so the success is written
-       after the event, where specification, section 8.5, writes the event
-       after every earlier completion. Holding the event until reliability
-       had handed on every completion ahead of the notice was built and
-       taken out again. An error CQE of another QP ahead of the notice in
-       the hold queue enters the completion engine only while an error entry
-       is free, and the entries are freed by events, so with 512 QPs
-       exhausting their retries at once (``top_dead_peer_class``) every
-       error stopped. Writing such an error CQE without an error entry and
-       starting its QP's error later would break the cycle and is not built.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through

@@ -1880,8 +1880,8 @@ once. Send flush CQEs come from reliability after its notice and can be
 written before or after the event.
 
 A success that reliability retired before the notice may still wait in its
-hold queue behind other QPs' READs, and it is then written after the event
-(known issues). Every event is followed by an interrupt message on the event
+hold queue behind other QPs' READs, and it is then written after the event,
+which specification, section 8.5, allows. Every event is followed by an interrupt message on the event
 queue's vector.
 
 16. Rate limiters
