@@ -146,7 +146,12 @@ venv:
 TESTS                := $(UNIT_TESTS) $(TOP_TESTS)
 test_dir             =  $(if $(filter $(1),$(UNIT_TESTS)),dv/unit/$(1),dv/tests/$(1))
 test_dut             =  $(or $($(1).dut),$(if $(filter $(1),$(TOP_TESTS)),$(TOP)))
-TEST_RUNS            := $(foreach test,$(TESTS),$(addprefix $(test)-,$($(test).seeds)))
+# Runs start in order of their time-outs, longest first, so that no long run
+# is left to the end of a parallel make test.
+LONG_LIMITS          := 1800 1200 900
+TESTS_BY_LENGTH      := $(foreach limit,$(LONG_LIMITS),$(foreach test,$(TESTS),$(if $(filter $(limit),$($(test).timeout)),$(test)))) \
+                        $(foreach test,$(TESTS),$(if $(filter $(LONG_LIMITS),$($(test).timeout)),,$(test)))
+TEST_RUNS            := $(foreach test,$(TESTS_BY_LENGTH),$(addprefix $(test)-,$($(test).seeds)))
 ALL_RUNS             := $(foreach test,$(UNIT_TESTS) $(TOP_TESTS),$(addprefix $(test)-,$($(test).seeds)))
 TEST_RESULTS         := $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TEST_RUNS)))
 
