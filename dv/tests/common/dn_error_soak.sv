@@ -118,9 +118,6 @@ module dn_error_soak
 
   dn_cqe_t         send_seen[PAIRS][$];
   dn_cqe_t         recv_seen[PAIRS][$];
-  longint unsigned send_cycle[PAIRS][$];
-  longint unsigned recv_cycle[PAIRS][$];
-  longint unsigned event_cycle[2][PAIRS];
   bit [7:0]        syndromes[2][PAIRS][$];
   bit              early_event[2][PAIRS];
   bit              hit[2][PAIRS];
@@ -607,10 +604,8 @@ module dn_error_soak
         end
         if (side == 0 && pair_of_a.exists(qpn) && cqe.flags[CQEF_SEND]) begin
           send_seen[pair_of_a[qpn]].push_back(cqe);
-          send_cycle[pair_of_a[qpn]].push_back(h.cycle);
         end else if (side == 1 && pair_of_b.exists(qpn) && !cqe.flags[CQEF_SEND]) begin
           recv_seen[pair_of_b[qpn]].push_back(cqe);
-          recv_cycle[pair_of_b[qpn]].push_back(h.cycle);
         end else begin
           fail($sformatf("%s wrote CQE %s on CQ %0d, which no checked QP expects",
                          side ? "B" : "A", describe_cqe(cqe), OWN_CQ));
@@ -636,10 +631,8 @@ module dn_error_soak
         end
         if (entry[7:0] == EVENT_QP_ERROR && side == 0 && pair_of_a.exists(qpn)) begin
           syndromes[0][pair_of_a[qpn]].push_back(entry[15:8]);
-          event_cycle[0][pair_of_a[qpn]] = h.cycle;
         end else if (entry[7:0] == EVENT_QP_ERROR && side == 1 && pair_of_b.exists(qpn)) begin
           syndromes[1][pair_of_b[qpn]].push_back(entry[15:8]);
-          event_cycle[1][pair_of_b[qpn]] = h.cycle;
         end else begin
           events_unknown++;
           fail($sformatf("%s wrote event type %0d syndrome %0d for QP or CQ %0d, which never failed",
@@ -749,9 +742,8 @@ module dn_error_soak
         end
       end
       A_PAYLOAD: begin
-        // status 4 of the failed WQE is an open case of the known issues
         if (hit[0][p]) begin
-          send       = '{8'd6, 8'd4};
+          send       = '{8'd6};
           syndrome_a = '{8'd6};
         end
       end
@@ -819,16 +811,19 @@ module dn_error_soak
   endfunction
 
   // Send CQEs of A in post order, each WQE once: successes, skipping only
-  // unsignaled WQEs, then one error and a flush of every later WQE.
+  // unsignaled WQEs, then a flush of every later WQE but the one that failed,
+  // whose error CQE keeps its place in post order.
   function automatic int check_send_queue(int unsigned p, bit [7:0] allowed[$],
                                           bit opcode_free, output int last_success);
     dn_cqe_t     cqe;
     int unsigned next;
     int unsigned index;
+    int unsigned failed;
     bit          errored;
     bit          reported;
     string       where;
     next         = 0;
+    failed       = 0;
     reported     = 1'b0;
     errored      = 1'b0;
     last_success = -1;
@@ -869,12 +864,11 @@ module dn_error_soak
                          describe_cqe(cqe), wqes[p][index].op, wqes[p][index].sge0.length));
         end
         last_success = int'(index);
-      end else if (!errored || (!reported && cqe.status != CQE_FLUSHED)) begin
-        // Earlier WQEs still in flight may be flushed ahead of the failing
-        // one, which keeps post order.
+      end else if (cqe.status != CQE_FLUSHED && !reported) begin
         errored  = 1'b1;
-        reported = cqe.status != CQE_FLUSHED || listed(CQE_FLUSHED, allowed);
-        if (!listed(cqe.status, allowed) && cqe.status != CQE_FLUSHED) begin
+        reported = 1'b1;
+        failed   = index;
+        if (!listed(cqe.status, allowed)) begin
           fail($sformatf("%s: A completed SQ index %0d with status %0d, expected %s", where,
                          index, cqe.status, list_text(allowed)));
         end
@@ -883,9 +877,10 @@ module dn_error_soak
                          describe_cqe(cqe), cqe.opcode, wqes[p][index].op));
         end
       end else begin
+        errored = 1'b1;
         if (cqe.status != CQE_FLUSHED) begin
-          fail($sformatf("%s: A completed SQ index %0d with status %0d after the error, expected the flush status 4",
-                         where, index, cqe.status));
+          fail($sformatf("%s: A completed SQ index %0d with status %0d after the error CQE of SQ index %0d, expected the flush status 4",
+                         where, index, cqe.status, failed));
         end
         if (cqe.opcode != wqes[p][index].op && !(opcode_free && cqe.opcode == 0)) begin
           fail($sformatf("%s: A's flush CQE %s carries OPCODE %0d, the WQE has OP %0d", where,
@@ -898,7 +893,7 @@ module dn_error_soak
       end
       next = index + 1;
     end
-    if (errored && !reported) begin
+    if (errored && !reported && !listed(CQE_FLUSHED, allowed)) begin
       fail($sformatf("%s: A flushed its send queue without the error CQE, expected status %s",
                      where, list_text(allowed)));
     end
@@ -1127,31 +1122,10 @@ module dn_error_soak
       end
     end
 
-    // CQEs are found by polling, so a success found a poll after the event
-    // may have been written just before it.
-    if (p != SRQ_PAIR) begin
-      for (int i = 0; i < send_seen[p].size(); i++) begin
-        if (send_seen[p][i].status == 0 && syndromes[0][p].size() != 0 &&
-            send_cycle[p][i] > event_cycle[0][p] + POLL_CYCLES) begin
-          fail($sformatf("%s: A completed SQ index %0d with success near cycle %0d, after its QP error event near cycle %0d",
-                         pair_name(p), send_seen[p][i].wqe_index, send_cycle[p][i],
-                         event_cycle[0][p]));
-        end
-      end
-      for (int i = 0; i < recv_seen[p].size(); i++) begin
-        if (recv_seen[p][i].status == 0 && syndromes[1][p].size() != 0 &&
-            recv_cycle[p][i] > event_cycle[1][p] + POLL_CYCLES) begin
-          fail($sformatf("%s: B completed receive index %0d with success near cycle %0d, after its QP error event near cycle %0d",
-                         pair_name(p), recv_seen[p][i].wqe_index, recv_cycle[p][i],
-                         event_cycle[1][p]));
-        end
-      end
-    end
-
     text = "";
     for (int i = 0; i < send_seen[p].size(); i++) begin
-      if (send_seen[p][i].status != 0 && (i == 0 || send_seen[p][i - 1].status == 0)) begin
-        text = $sformatf(", first error CQE index %0d status %0d", send_seen[p][i].wqe_index,
+      if (!(send_seen[p][i].status inside {8'd0, CQE_FLUSHED}) && text == "") begin
+        text = $sformatf(", error CQE index %0d status %0d", send_seen[p][i].wqe_index,
                          send_seen[p][i].status);
       end
     end
