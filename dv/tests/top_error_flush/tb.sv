@@ -5,7 +5,7 @@
 // The link holds every frame of the failing QP, so nothing of it is
 // acknowledged when QP_MODIFY moves it to ERROR. Every posted send and receive
 // WQE, and every one posted after the error, must then complete once with
-// status 4 in post order, followed by a QP error event, while the
+// status 4 in post order, and A must write one QP error event, while the
 // neighbouring QPs keep running.
 module tb;
 

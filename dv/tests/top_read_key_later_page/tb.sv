@@ -214,7 +214,7 @@ module tb;
       end
     end
 
-    // the flushes, then one QP error event of syndrome 8 for each QP
+    // the flushes and one QP error event of syndrome 8 for each QP
     h.wait_quiet(100_000);
     while (h.board.aside_frames[1].size() > 0) begin
       data = h.board.aside_frames[1].pop_front();
