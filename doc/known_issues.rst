@@ -87,36 +87,21 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
-   * - Failed payload read in the error soak
-     - ``top_error_soak-1``
-     - ``after the error, expected the flush status 4``,
-       ``mismatches``
-     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
-       WRITEs, READs and atomics beside six model-checked pairs, and fail
-       in four waves by QP_MODIFY to ERROR or by host memory errors on
-       placement writes, payload reads, WQE reads and context write-backs.
-       A's QP 261 completes SQ index 12, whose payload read failed, with
-       status 6 after the flush CQEs of its earlier outstanding WQEs, where
-       specification, section 8.5, writes the error CQE first (Error CQE of
-       a failed payload read among the send flush CQEs, below). Seed 2
-       passes on the present design. On an earlier build it showed the
-       same fault on QP 1029 and B's QP 3337 writing the CQE of SRQ index 20
-       after that of index 24 (Cut of an SRQ SEND ahead of the QP's earlier
-       packets, below), so both faults depend on timing.
    * - Request dropped at a full receive buffer in the key soaks
      - ``top_key_error_soak-2``, ``top_key_page_soak-2``
      - ``sent NAK syndrome 60``,
        ``differs from the model``
-     - The failing pairs of ``top_error_soak`` fail instead by lkey and
-       rkey invalidation, remote ranges and send SGEs that reach an invalid
-       page, and send WQEs whose OP is above 15. In seed 2 B's receive
-       buffer held up to 242 of its 256 cells, B refused 12 requests for
-       room and dropped 6 at once for want of a refusal cell (Refused
-       requests beyond the refusal cells, below). B's QP 603, of a
-       model-checked pair, then sent a sequence NAK at PSN 005215 on a link
-       that loses nothing, which the board's model does not allow, and A's
-       resend from that PSN differs from the model. Which QPs held the cells
-       was not traced. Seed 1 of both tests passes.
+     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
+       WRITEs, READs and atomics beside six model-checked pairs, and fail in
+       four waves by QP_MODIFY to ERROR, lkey and rkey invalidation, remote
+       ranges and send SGEs that reach an invalid page, and send WQEs whose OP
+       is above 15. In seed 2 B's receive buffer held up to 242 of its 256
+       cells, B refused 12 requests for room and dropped 6 at once for want of
+       a refusal cell (Refused requests beyond the refusal cells, below). B's
+       QP 603, of a model-checked pair, then sent a sequence NAK at PSN 005215
+       on a link that loses nothing, which the board's model does not allow,
+       and A's resend from that PSN differs from the model. Which QPs held the
+       cells was not traced. Seed 1 of both tests passes.
 
 2. Open cases
 =============
@@ -494,15 +479,6 @@ The faults and gaps known in the design are listed in the following table.
        without a CQE, and a move to RESET keeps ``IN_SEND`` set in the
        responder segment (specification, section 10.5, leaves a destroy with
        work in flight undefined). No test produces this case.
-   * - Error CQE of a failed payload read among the send flush CQEs
-     - A WQE whose payload read failed completes with status 6 as
-       reliability flushes its QP, after the completion engine's ``qperr``
-       notice. Its CQE therefore follows the flush CQEs of earlier
-       outstanding WQEs of the QP, and it can be written after the QP error
-       event, where specification, section 8.5 writes the error CQE first
-       and the event after it. ``top_range_cut`` and
-       ``top_payload_read_error`` check the status and the event but not
-       their order.
    * - WRITEs refused for room in the one-QP-a-class phase of ``top_shares``
      - In the phase of ``top_shares`` with one QP a class (seed 1), B's
        responder held up to 226 of its 256 RX cells and refused two WRITEs
