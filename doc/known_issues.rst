@@ -91,16 +91,17 @@ is kept true: a listed test that passes fails ``make test``.
      - ``top_key_error_soak-2``, ``top_key_page_soak-2``
      - ``sent NAK syndrome 60``,
        ``differs from the model``
-     - The failing pairs of ``top_error_soak`` fail instead by lkey and
-       rkey invalidation, remote ranges and send SGEs that reach an invalid
-       page, and send WQEs whose OP is above 15. In seed 2 B's receive
-       buffer held up to 242 of its 256 cells, B refused 12 requests for
-       room and dropped 6 at once for want of a refusal cell (Refused
-       requests beyond the refusal cells, below). B's QP 603, of a
-       model-checked pair, then sent a sequence NAK at PSN 005215 on a link
-       that loses nothing, which the board's model does not allow, and A's
-       resend from that PSN differs from the model. Which QPs held the cells
-       was not traced. Seed 1 of both tests passes.
+     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
+       WRITEs, READs and atomics beside six model-checked pairs, and fail in
+       four waves by QP_MODIFY to ERROR, lkey and rkey invalidation, remote
+       ranges and send SGEs that reach an invalid page, and send WQEs whose OP
+       is above 15. In seed 2 B's receive buffer held up to 242 of its 256
+       cells, B refused 12 requests for room and dropped 6 at once for want of
+       a refusal cell (Refused requests beyond the refusal cells, below). B's
+       QP 603, of a model-checked pair, then sent a sequence NAK at PSN 005215
+       on a link that loses nothing, which the board's model does not allow,
+       and A's resend from that PSN differs from the model. Which QPs held the
+       cells was not traced. Seed 1 of both tests passes.
 
 2. Open cases
 =============
@@ -113,19 +114,6 @@ The faults and gaps known in the design are listed in the following table.
 
    * - Item
      - Reason
-   * - Success CQE written after the QP error event
-     - A success that reliability retired before a QP's ``qperr`` notice may
-       still wait in its hold queue behind other QPs' READs, while the QP's
-       event leaves the completion engine at once, so the success is written
-       after the event, where specification, section 8.5, writes the event
-       after every earlier completion. Holding the event until reliability
-       had handed on every completion ahead of the notice was built and
-       taken out again. An error CQE of another QP ahead of the notice in
-       the hold queue enters the completion engine only while an error entry
-       is free, and the entries are freed by events, so with 512 QPs
-       exhausting their retries at once (``top_dead_peer_class``) every
-       error stopped. Writing such an error CQE without an error entry and
-       starting its QP's error later would break the cycle and is not built.
    * - Request staging bound by the staging engine's operation port
      - The per-slot send state takes three operations a cycle in three lanes,
        but the staging engine still sends three operations a packet through
@@ -478,15 +466,6 @@ The faults and gaps known in the design are listed in the following table.
        without a CQE, and a move to RESET keeps ``IN_SEND`` set in the
        responder segment (specification, section 10.5, leaves a destroy with
        work in flight undefined). No test produces this case.
-   * - Error CQE of a failed payload read among the send flush CQEs
-     - A WQE whose payload read failed completes with status 6 as
-       reliability flushes its QP, after the completion engine's ``qperr``
-       notice. Its CQE therefore follows the flush CQEs of earlier
-       outstanding WQEs of the QP, and it can be written after the QP error
-       event, where specification, section 8.5 writes the error CQE first
-       and the event after it. ``top_range_cut`` and
-       ``top_payload_read_error`` check the status and the event but not
-       their order.
    * - WRITEs refused for room in the one-QP-a-class phase of ``top_shares``
      - In the phase of ``top_shares`` with one QP a class (seed 1), B's
        responder held up to 226 of its 256 RX cells and refused two WRITEs

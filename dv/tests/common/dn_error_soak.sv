@@ -742,9 +742,8 @@ module dn_error_soak
         end
       end
       A_PAYLOAD: begin
-        // status 4 of the failed WQE is an open case of the known issues
         if (hit[0][p]) begin
-          send       = '{8'd6, 8'd4};
+          send       = '{8'd6};
           syndrome_a = '{8'd6};
         end
       end
@@ -812,16 +811,19 @@ module dn_error_soak
   endfunction
 
   // Send CQEs of A in post order, each WQE once: successes, skipping only
-  // unsignaled WQEs, then one error and a flush of every later WQE.
+  // unsignaled WQEs, then a flush of every later WQE but the one that failed,
+  // whose error CQE keeps its place in post order.
   function automatic int check_send_queue(int unsigned p, bit [7:0] allowed[$],
                                           bit opcode_free, output int last_success);
     dn_cqe_t     cqe;
     int unsigned next;
     int unsigned index;
+    int unsigned failed;
     bit          errored;
     bit          reported;
     string       where;
     next         = 0;
+    failed       = 0;
     reported     = 1'b0;
     errored      = 1'b0;
     last_success = -1;
@@ -862,12 +864,11 @@ module dn_error_soak
                          describe_cqe(cqe), wqes[p][index].op, wqes[p][index].sge0.length));
         end
         last_success = int'(index);
-      end else if (!errored || (!reported && cqe.status != CQE_FLUSHED)) begin
-        // Earlier WQEs still in flight may be flushed ahead of the failing
-        // one, which keeps post order.
+      end else if (cqe.status != CQE_FLUSHED && !reported) begin
         errored  = 1'b1;
-        reported = cqe.status != CQE_FLUSHED || listed(CQE_FLUSHED, allowed);
-        if (!listed(cqe.status, allowed) && cqe.status != CQE_FLUSHED) begin
+        reported = 1'b1;
+        failed   = index;
+        if (!listed(cqe.status, allowed)) begin
           fail($sformatf("%s: A completed SQ index %0d with status %0d, expected %s", where,
                          index, cqe.status, list_text(allowed)));
         end
@@ -876,9 +877,10 @@ module dn_error_soak
                          describe_cqe(cqe), cqe.opcode, wqes[p][index].op));
         end
       end else begin
+        errored = 1'b1;
         if (cqe.status != CQE_FLUSHED) begin
-          fail($sformatf("%s: A completed SQ index %0d with status %0d after the error, expected the flush status 4",
-                         where, index, cqe.status));
+          fail($sformatf("%s: A completed SQ index %0d with status %0d after the error CQE of SQ index %0d, expected the flush status 4",
+                         where, index, cqe.status, failed));
         end
         if (cqe.opcode != wqes[p][index].op && !(opcode_free && cqe.opcode == 0)) begin
           fail($sformatf("%s: A's flush CQE %s carries OPCODE %0d, the WQE has OP %0d", where,
@@ -891,7 +893,7 @@ module dn_error_soak
       end
       next = index + 1;
     end
-    if (errored && !reported) begin
+    if (errored && !reported && !listed(CQE_FLUSHED, allowed)) begin
       fail($sformatf("%s: A flushed its send queue without the error CQE, expected status %s",
                      where, list_text(allowed)));
     end
@@ -1122,8 +1124,8 @@ module dn_error_soak
 
     text = "";
     for (int i = 0; i < send_seen[p].size(); i++) begin
-      if (send_seen[p][i].status != 0 && (i == 0 || send_seen[p][i - 1].status == 0)) begin
-        text = $sformatf(", first error CQE index %0d status %0d", send_seen[p][i].wqe_index,
+      if (!(send_seen[p][i].status inside {8'd0, CQE_FLUSHED}) && text == "") begin
+        text = $sformatf(", error CQE index %0d status %0d", send_seen[p][i].wqe_index,
                          send_seen[p][i].status);
       end
     end
