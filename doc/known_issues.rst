@@ -121,6 +121,7 @@ is kept true: a listed test that passes fails ``make test``.
    * - Acknowledged receive WQE flushed at a QP error
      - ``top_error_after_ack``
      - ``CQE differs in status``,
+       ``CQE differs in opcode status``,
        ``mismatches``
      - A SEND or WRITE with immediate of 200 bytes is placed and
        acknowledged, B's host answers the placement write 3,000 cycles
@@ -142,6 +143,24 @@ is kept true: a listed test that passes fails ``make test``.
        writes them in the order the QP took them (Cut of an SRQ SEND ahead
        of the QP's earlier packets, below). The healthy QP completes the
        WQEs left.
+
+   * - Receive WQEs of SENDs at a QP error completed against their ACKs
+     - ``top_error_flush_taken``, ``top_srq_error_taken``,
+       ``top_srq_error_event``
+     - ``WQE 0 completes with status``,
+       ``with success without an ACK``,
+       ``and flushed its SRQ WQE``,
+       ``SENDs with success, and its ACKs covered``
+     - A SEND is placed as its QP moves to ERROR by ``QP_MODIFY``, and the
+       receive WQE it took must complete with success exactly when B's ACK
+       covers it, before or after the error (specification, section 8.5).
+       In ``top_error_flush_taken`` (seed 1) WQE 0 completes with success
+       24 cycles after the SEND, where B never sent its ACK. In
+       ``top_srq_error_taken`` (seed 1) QP 803 completes its SRQ WQE with
+       success without an ACK, and QP 808 flushes it after the ACK. In
+       ``top_srq_error_event`` (seed 1) the four failing QPs of B complete
+       0, 0, 2 and 4 SENDs with success where their ACKs covered 5, 3, 5
+       and 7 (Acknowledged receive WQE flushed at a QP error, above).
 
 2. Open cases
 =============
