@@ -235,6 +235,8 @@ module dn_rnic #(
   wire [        `DN_QPST_W-1:0] qpst_data;
   wire                          qperr_valid;
   wire [       `DN_QPERR_W-1:0] qperr_data;
+  wire                          qperr_room_resp;
+  wire                          qperr_room_rel;
 
   // WQEs
   wire                          wqev_valid;
@@ -1058,6 +1060,7 @@ module dn_rnic #(
       .m_rqnote_data        (rqnote_data),
       .s_qperr_valid        (qperr_valid),
       .s_qperr_data         (qperr_data),
+      .qperr_room           (qperr_room_resp),
       .s_rspknown_valid     (rspknown_valid),
       .s_rspknown_data      (rspknown_data),
       .m_dupdrop_valid      (dupdrop_valid)
@@ -1123,7 +1126,8 @@ module dn_rnic #(
       .s_dyngather_data    (dyngather_data),
       .m_gather_data       (gather_rel_data),
       .s_qperr_valid       (qperr_valid),
-      .s_qperr_data        (qperr_data)
+      .s_qperr_data        (qperr_data),
+      .qperr_room          (qperr_room_rel)
   );
 
   // ==========================================================================
@@ -1175,6 +1179,7 @@ module dn_rnic #(
       .m_qpst_data      (qpst_data),
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
+      .qperr_room       (qperr_room_resp & qperr_room_rel),
       .m_rspknown_valid (rspknown_valid),
       .m_rspknown_data  (rspknown_data),
       .m_cqewr_valid    (cqewr_valid),

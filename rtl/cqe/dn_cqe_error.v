@@ -58,6 +58,7 @@ module dn_cqe_error (
     output wire [  `DN_QPST_W-1:0] m_qpst_data,
     output wire                    m_qperr_valid,
     output wire [ `DN_QPERR_W-1:0] m_qperr_data,
+    input  wire                    qperr_room,
     output reg                     m_known_valid,
     output reg  [   `DN_QPN_W-1:0] m_known_qpn,
     output wire                    m_flush_valid,
@@ -448,7 +449,10 @@ module dn_cqe_error (
   // An answered error entry stays allocated until its event goes out, and
   // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
   // notices wait here, and each qperr receiver sees at most one notice in
-  // any QPERR_GAP cycles.
+  // any QPERR_GAP cycles. Reliability and the responder may hold notices
+  // longer than that, so a notice also waits for room in both their queues.
+  // The gap is longer than the path to those queues, so their room is
+  // current when it is read.
   //
   // The doorbell manager answers every notice with one receive flush range
   // of the QP, so the entry then holds its event until that range has left
@@ -497,7 +501,7 @@ module dn_cqe_error (
   reg                 qpev_valid_reg;
   reg [`DN_CPL_W-1:0] qpev_data_reg;
 
-  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}});
+  assign notify_go = notify_any & (gap_reg == {GAP_W{1'b0}}) & qperr_room;
 
   // flush ranges finished this cycle: the last CQE of a range, and a range
   // that is empty or dropped when it is released

@@ -79,8 +79,9 @@ module dn_rel (
     output reg  [`DN_QPC_DYN_W-1:0] m_gather_data,
 
     // QP error notice
-    input wire                   s_qperr_valid,
-    input wire [`DN_QPERR_W-1:0] s_qperr_data
+    input  wire                   s_qperr_valid,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                   qperr_room
 );
 
 
@@ -189,10 +190,7 @@ module dn_rel (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
-      // one QP error at a time passes the completion engine
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .s_ready(qperr_room),
       .s_data (s_qperr_data),
       .m_valid(qperr_valid),
       .m_ready(qperr_take),

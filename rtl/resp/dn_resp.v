@@ -87,6 +87,7 @@ module dn_resp #(
     // QP error notice, and errors sent for a QP already in ERROR
     input wire                   s_qperr_valid,
     input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                  qperr_room,
     input wire                   s_rspknown_valid,
     input wire [  `DN_QPN_W-1:0] s_rspknown_data,
 
@@ -843,6 +844,7 @@ module dn_resp #(
       .drop_active           (drop_active),
       .s_qperr_valid         (s_qperr_valid),
       .s_qperr_data          (s_qperr_data),
+      .qperr_room            (qperr_room),
       .qp_clear_valid        (qp_clear_valid),
       .qp_clear_qpn          (qp_clear_qpn),
       .s_known_valid         (s_rspknown_valid),

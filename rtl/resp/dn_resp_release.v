@@ -65,6 +65,7 @@ module dn_resp_release #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `DN_QPERR_W-1:0] s_qperr_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    output wire                         qperr_room,
     input  wire                         qp_clear_valid,
     input  wire [        `DN_QPN_W-1:0] qp_clear_qpn,
     input  wire                         s_known_valid,
@@ -885,10 +886,6 @@ module dn_resp_release #(
   wire notice_valid;
   wire notice_pop;
   wire [1+`DN_IDX_W+`DN_QPN_W-1:0] notice_head;
-  // the bound checker asserts that a notice always finds room
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire notice_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dn_fifo #(
       .WIDTH(1 + `DN_IDX_W + `DN_QPN_W),
@@ -897,7 +894,7 @@ module dn_resp_release #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
-      .s_ready(notice_room),
+      .s_ready(qperr_room),
       .s_data ({notice_rwqe_valid, notice_rwqe_index, notice_qpn}),
       .m_valid(notice_valid),
       .m_ready(notice_pop),

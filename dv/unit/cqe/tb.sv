@@ -113,6 +113,7 @@ module tb;
       .m_qpst_data      (qpst_data),
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
+      .qperr_room       (1'b1),
       .m_rspknown_valid (),
       .m_rspknown_data  (),
       .m_cqewr_valid    (cqewr_valid),
