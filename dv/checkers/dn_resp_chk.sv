@@ -234,7 +234,7 @@ module dn_resp_chk (
   else $error("a host write found its packet queue full");
 
   assert property (@(posedge clk) disable iff (rst)
-                   dn_resp.u_release.s_qperr_valid |-> dn_resp.u_release.notice_room)
+                   dn_resp.u_release.s_qperr_valid |-> dn_resp.u_release.qperr_room)
   else $error("a QP error notice found the notice queue full");
 
   assert property (@(posedge clk) disable iff (rst)
