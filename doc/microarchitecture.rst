@@ -121,7 +121,8 @@ Channel             Form       From        To              Payload              
 ``qpst``            Stream     cqe         qpc             ``DN_QPST``             QP state change
 ``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
                                            sched, rxp,                             most one notice in any 16 cycles, its
-                                           resp, rel                               slot pinned until rxp has read it
+                                           resp, rel                               slot pinned until rxp has read it.
+                                                                                   rel and resp return queue room
 ``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
 ``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
                                                            ``DN_WQE_W``
@@ -1848,7 +1849,9 @@ waiting in the responder for its receive WQE to be handed on.
 
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` with a short pin and then sends the
-``qperr`` notice, at most one in any 16 cycles. The receive commit stage
+``qperr`` notice, at most one in any 16 cycles and only while reliability's
+and the responder's notice queues both have room, because either can hold a
+notice for longer than that. The receive commit stage
 releases the pin once it has read the notice's slot (section 11). The doorbell manager answers every
 notice, as the responder passes it on, with one receive flush range, which
 may be empty, and sends a further
