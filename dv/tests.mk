@@ -307,6 +307,10 @@ top_read_cached_sweep.seeds := 1 2 3 4
 top_read_cached_sweep.timeout := 1200
 top_read_cached_sweep.plusargs = +sweep_seed=$(TEST_SEED)
 
+TOP_TESTS                   += top_read_cached_flood
+top_read_cached_flood.seeds := 1 2 3 4
+top_read_cached_flood.timeout := 1800
+
 # A first request that is a READ, its last response lost and asked again
 TOP_TESTS                   += top_read_timer_rerequest
 top_read_timer_rerequest.seeds := 1 2

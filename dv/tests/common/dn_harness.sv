@@ -444,6 +444,8 @@ module dn_harness
   // seen on the transmit port give each response PSN its place in the
   // message. A byte written by a host write is charged to the oldest
   // response still waiting for it, since one buffer may take many READs.
+  // The cycle at which the bytes of a response's first page are all written
+  // is kept in place_first_page by response id.
   typedef struct {
     bit [23:0]       first_psn;
     int unsigned     count;
@@ -456,11 +458,13 @@ module dn_harness
     int unsigned     qpn;
     longint unsigned arrival;
     longint unsigned remaining;
+    longint unsigned first_page;
   } dn_place_wait_t;
 
   typedef struct {
     int unsigned id;
     bit [127:0]  mask;
+    bit          first_page;
   } dn_line_wait_t;
 
   bit               place_meter = 1'b0;
@@ -470,6 +474,7 @@ module dn_harness
   dn_read_segment_t read_segments[2][int unsigned][$];
   bit               responses_seen[longint unsigned];
   dn_place_wait_t   place_waiting[int unsigned];
+  longint unsigned  place_first_page[int unsigned];
   dn_line_wait_t    line_waiting[2][longint unsigned][$];
   int unsigned      place_next_id   = 0;
   longint unsigned  place_waits[2][$];
@@ -581,6 +586,7 @@ module dn_harness
     dn_model_engine   model;
     string            why;
     bit               found;
+    bit               first_chunk;
     int               distance;
     int unsigned      mtu;
     int unsigned      id;
@@ -630,11 +636,13 @@ module dn_harness
     end
 
     id = place_next_id++;
-    place_waiting[id] = '{side: side, qpn: qpn, arrival: cycle, remaining: length};
+    place_waiting[id] = '{side: side, qpn: qpn, arrival: cycle, remaining: length,
+                          first_page: 0};
 
     // SGE pieces of the payload, then their host lines
     model.send_sges(wqe, sges);
-    sge_start = 0;
+    sge_start   = 0;
+    first_chunk = 1'b1;
     foreach (sges[n]) begin
       if (start + length > sge_start && start < sge_start + sges[n].length) begin
         skip = (start > sge_start) ? start - sge_start : 0;
@@ -648,6 +656,9 @@ module dn_harness
           continue;
         end
         foreach (chunks[c]) begin
+          if (first_chunk) begin
+            place_waiting[id].first_page = chunks[c].length;
+          end
           address = chunks[c].addr;
           while (address < chunks[c].addr + chunks[c].length) begin
             line  = address & ~64'd127;
@@ -656,11 +667,13 @@ module dn_harness
             if (address + count > chunks[c].addr + chunks[c].length) begin
               count = int'(chunks[c].addr + chunks[c].length - address);
             end
-            entry.id   = id;
-            entry.mask = ({128{1'b1}} >> (128 - count)) << first;
+            entry.id         = id;
+            entry.mask       = ({128{1'b1}} >> (128 - count)) << first;
+            entry.first_page = first_chunk;
             line_waiting[side][line].push_back(entry);
             address += count;
           end
+          first_chunk = 1'b0;
         end
       end
       sge_start += sges[n].length;
@@ -689,6 +702,12 @@ module dn_harness
         entry.mask &= ~hit;
         place_waiting[id].remaining -= $countones(hit);
         placed_bytes[side][place_waiting[id].qpn] += $countones(hit);
+        if (entry.first_page) begin
+          place_waiting[id].first_page -= $countones(hit);
+          if (place_waiting[id].first_page == 0) begin
+            place_first_page[id] = cycle;
+          end
+        end
         if (place_waiting[id].remaining == 0) begin
           place_waits[side].push_back(cycle - place_waiting[id].arrival);
           place_waiting.delete(id);
