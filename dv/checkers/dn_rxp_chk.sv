@@ -165,9 +165,11 @@ module dn_rxp_chk (
   ))
   else $error("pick changed before the commit stage took it");
 
-  // a row write that met a read goes on the next cycle
-  assert property (@(posedge clk) disable iff (rst) u_buffer.write_blocked |=> !u_buffer.write_blocked)
-  else $error("row write blocked two cycles in a row");
+  // a row write never meets a read of its bank
+  assert property (@(posedge clk) disable iff (rst)
+                   !(u_buffer.hold_valid_reg && u_buffer.list_valid_reg &&
+                     u_buffer.read_bank == u_buffer.hold_bank_reg))
+  else $error("row write met a read of its bank");
 
   // a refused request keeps exactly its header cell
   assert property (@(posedge clk) disable iff (rst)

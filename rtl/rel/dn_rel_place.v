@@ -488,10 +488,9 @@ module dn_rel_place (
   wire                    row_read_valid;
   wire                    row_read_ready;
 
-  // Row reads go to one RX buffer bank at most every other cycle. A read
-  // wins its bank over the receive port's row write, and the first rows of
-  // small responses all sit in the even bank, so back-to-back reads there
-  // would hold the receive port while responses still arrive.
+  // Row reads go to one RX buffer bank at most every other cycle. The one
+  // row of a small response always sits in the even bank, so a run of small
+  // responses still leaves that bank to the responder's reads in between.
   reg                     read_fired_reg;
   reg                     read_bank_reg;
   // the low row bit names the bank

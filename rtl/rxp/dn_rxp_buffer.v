@@ -46,15 +46,16 @@ module dn_rxp_buffer (
   // One row is read a cycle, and reliability's reads go first. They place
   // READ responses, which have a latency bound, and come no faster than
   // response rows arrive, so the responder takes the cycles left over.
-  wire write_blocked;
-  wire blocked_bank;
-
-  // A row write that met a read on its bank goes first on the next cycle, so
-  // the intake never waits more than one cycle for a row.
+  //
+  // A row taken from the intake is written in the next cycle, while a read
+  // granted now is in stage 2, so no read is granted on that row's bank. The
+  // intake then never waits for the buffer, and a frame's beats are not held
+  // at the receive port while the responder drains a backlog of rows.
+  wire intake_bank = s_row_slot[0];
   wire resp_open = s_rxrd_resp_valid &
-                   ~(write_blocked & (s_rxrd_resp_data[`DN_RXRD_BANK] == blocked_bank));
+                   ~(s_row_valid & (s_rxrd_resp_data[`DN_RXRD_BANK] == intake_bank));
   wire rel_open = s_rxrd_rel_valid &
-                  ~(write_blocked & (s_rxrd_rel_data[`DN_RXRD_BANK] == blocked_bank));
+                  ~(s_row_valid & (s_rxrd_rel_data[`DN_RXRD_BANK] == intake_bank));
 
   wire grant_rel = enable & rel_open;
   wire grant_resp = enable & resp_open & ~rel_open;
@@ -100,7 +101,7 @@ module dn_rxp_buffer (
   end
 
   // ==========================================================================
-  // Stage 2: bank read, writer kept off the reader's bank
+  // Stage 2: bank read and row write
   // ==========================================================================
   // Padded to every value of the cell index, so no select runs past the end
   wire [16*`DN_RX_CELL_W-1:0] list_padded = {{(16 * `DN_RX_CELL_W - LIST_W) {1'b0}}, list_data};
@@ -114,23 +115,18 @@ module dn_rxp_buffer (
   reg hold_bank_reg;
   reg [`DN_DATA_W-1:0] hold_data_reg;
 
-  wire hold_write = hold_valid_reg & ~(list_valid_reg & (read_bank == hold_bank_reg));
-
-  assign write_blocked = hold_valid_reg & ~hold_write;
-  assign blocked_bank  = hold_bank_reg;
-
-  assign s_row_ready   = ~hold_valid_reg | hold_write;
+  assign s_row_ready = 1'b1;
 
   always @(posedge clk) begin
     if (rst) begin
       hold_valid_reg <= 1'b0;
-    end else if (s_row_ready) begin
+    end else begin
       hold_valid_reg <= s_row_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (s_row_ready & s_row_valid) begin
+    if (s_row_valid) begin
       hold_cell_reg <= s_row_cell;
       hold_half_reg <= s_row_slot[1];
       hold_bank_reg <= s_row_slot[0];
@@ -142,8 +138,8 @@ module dn_rxp_buffer (
   wire [`DN_DATA_W-1:0] odd_rdata;
   wire                  even_read = list_valid_reg & ~read_bank;
   wire                  odd_read = list_valid_reg & read_bank;
-  wire                  even_write = hold_write & ~hold_bank_reg;
-  wire                  odd_write = hold_write & hold_bank_reg;
+  wire                  even_write = hold_valid_reg & ~hold_bank_reg;
+  wire                  odd_write = hold_valid_reg & hold_bank_reg;
   wire [    BANK_W-1:0] write_address = {hold_cell_reg, hold_half_reg};
 
   dn_ram_sp #(
