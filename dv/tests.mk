@@ -311,6 +311,11 @@ TOP_TESTS                   += top_read_cached_flood
 top_read_cached_flood.seeds := 1 2 3 4
 top_read_cached_flood.timeout := 1800
 
+# READ response frames at the receive port while the responder drains SENDs
+TOP_TESTS                   += top_read_flood_port
+top_read_flood_port.seeds   := 1 2
+top_read_flood_port.timeout := 1800
+
 # A first request that is a READ, its last response lost and asked again
 TOP_TESTS                   += top_read_timer_rerequest
 top_read_timer_rerequest.seeds := 1 2
