@@ -318,8 +318,8 @@ The faults and gaps known in the design are listed in the following table.
        but never the responses already sent.
    * - Row reads of one bank two cycles apart
      - Placement reads rows of one RX buffer bank at most every other cycle,
-       so that the receive port's row writes are not held by back-to-back
-       reads. The rows of a large piece alternate banks and keep one read a
+       so that a run of small responses leaves the even bank to the
+       responder's reads. The rows of a large piece alternate banks and keep one read a
        cycle, but a small response whose SGEs split it into several pieces
        within one row reads that row once for each piece, so it takes two
        cycles a piece. No test measures that case.

@@ -798,11 +798,13 @@ issue queue could not take the pick in flight.
 The head of the issue queue goes to the row writer (``dn_resp_beats``, shared
 with the responder's host writer), which reads the rows of the next piece while
 the beats of earlier ones are still being sent. A one-row piece takes one cycle
-in the writer. Row reads of one RX buffer bank are at least two cycles apart. A
-row read wins its bank over the receive port's row write, and the one row of a
-small response always lies in the even bank, so reads there in consecutive
-cycles would hold the receive port while responses arrive. The rows of a
-larger piece alternate banks and are still read one a cycle.
+in the writer. Row reads of one RX buffer bank are at least two cycles apart.
+The one row of a small response always lies in the even bank, so a run of
+small responses leaves that bank to the responder's reads in between. The
+rows of a larger piece alternate banks and are still read one a cycle. A row
+read never takes the bank of the row that the receive port writes next
+(section 18.2), so a response frame arrives at one beat a cycle while both
+readers work.
 
 A packet is released once every piece loaded before its end has sent its last
 beat. The release waits in an eight-entry queue, tagged with the count of
@@ -937,9 +939,9 @@ following table.
 =========================================  ======  ===========  ================
 Load                                       Seed    Responses    Longest (median)
 =========================================  ======  ===========  ================
-Four QPs, PMTU 4,096, READs alone          1       47           98 (95)
+Four QPs, PMTU 4,096, READs alone          1       47           99 (94)
 One QP, PMTU 2,048, READs alone            2       12           66 (64)
-Three QPs, PMTU 4,096, beside a QP that    3       35           100 (96)
+Three QPs, PMTU 4,096, beside a QP that    3       35           99 (95)
 receives 16 to 64 KB SENDs through cold
 receive WQEs
 Two QPs, PMTU 1,024, beside the SENDs      4       27           50 (49)
@@ -947,12 +949,16 @@ One to four QPs, PMTU 1,024 to 4,096,      5-16    12 to 50     98
 READs alone
 =========================================  ======  ===========  ================
 
-In seed 3 the test reports the slowest response (QP 302, PSN 002732) with
-its last frame beat 35 cycles after its first, its first write beat at 69
-and its last at 100. The receive port held ``tready`` low three times within
-that frame, for row writes that met a row read of their bank, and the first
-write beat came one cycle after the sum of the terms above, within the term
-for the rest of a responder burst. ``top_read_cached_wait`` places its
+In seed 3 the test reports the slowest response (QP 302, PSN 002730) with
+its last frame beat 32 cycles after its first, its first write beat at 67
+and its last at 99. The receive port kept ``tready`` high for every beat of
+the run, since no row read takes the bank of the row being written.
+``top_read_flood_port`` places the READ responses of two to four warm QPs
+beside 24 SENDs of 16 to 64 KB into a fresh 8 MB region through cold receive
+WQEs, and it fails when the receive port holds any
+beat of a READ response frame or a response is placed later than 108 cycles.
+Seeds 1 and 2 hold no beat and place every response within 99 and 67
+cycles. ``top_read_cached_wait`` places its
 responses within 98 and 65 cycles (seeds 1 and 2).
 
 10.4 Rates
@@ -2206,9 +2212,11 @@ by the frame's cell for that row and bit 1 of *r*. The intake writes a row
 through a one-row hold register, and the two readers share one read a cycle.
 Reliability's reads go first, because they place READ responses under a
 latency bound, and they are never more than the response rows that arrive.
-The responder takes the other cycles. A hold register that met a read
-on its bank writes on the next cycle, because reads to that bank are refused
-for one cycle, so the intake never waits two cycles in a row for a row. A
+The responder takes the other cycles. A row that the intake offers is
+written from the hold register in the next cycle, when a read granted in the
+same cycle as the offer is in its bank stage, so no read is granted on the
+offered row's bank. The intake therefore never waits for the buffer, and
+neither reader holds the receive port. A
 frame's cell list (up to 10 cells) is written in one entry of the
 list RAM at the frame's end, and each cell links to the next for the release
 walk, which frees one cell a cycle.
