@@ -959,7 +959,7 @@ WQEs, and it fails when the receive port holds any
 beat of a READ response frame or a response is placed later than 108 cycles.
 Seeds 1 and 2 hold no beat and place every response within 99 and 67
 cycles. ``top_read_cached_wait`` places its
-responses within 98 and 65 cycles (seeds 1 and 2).
+responses within 100 and 67 cycles (seeds 1 and 2).
 
 10.4 Rates
 ----------
