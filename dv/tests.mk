@@ -307,8 +307,9 @@ top_read_cached_sweep.seeds := 1 2 3 4
 top_read_cached_sweep.timeout := 1200
 top_read_cached_sweep.plusargs = +sweep_seed=$(TEST_SEED)
 
+# Cached READs beside 24 SENDs into a fresh region, the seed picking the shape
 TOP_TESTS                   += top_read_cached_flood
-top_read_cached_flood.seeds := 1 2 3 4
+top_read_cached_flood.seeds := 1 10 13 17
 top_read_cached_flood.timeout := 1800
 
 # A first request that is a READ, its last response lost and asked again

@@ -63,11 +63,19 @@ module tb;
   longint unsigned stall_cycles  = 0;
   longint unsigned stall_run     = 0;
   longint unsigned stall_longest = 0;
+  longint unsigned write_beats   = 0;
+  longint unsigned beats_before[longint unsigned];
 
   // Frame starts, first and last beats of A's received READ responses
   always @(posedge h.clk) begin
     int unsigned bth;
     bit [7:0]    opcode;
+    if (metering) begin
+      beats_before[h.cycle] = write_beats;
+      if (h.a.axi_wvalid === 1'b1 && h.a.axi_wready === 1'b1) begin
+        write_beats++;
+      end
+    end
     if (metering && h.a_rx_tvalid === 1'b1) begin
       if (!in_frame && !offered) begin
         offered = 1'b1;
@@ -200,6 +208,7 @@ module tb;
     longint unsigned place_waits[$];
     longint unsigned page_cycles;
     longint unsigned place_cycles;
+    longint unsigned other_beats;
     int unsigned     page_over;
     int unsigned     place_over;
     int unsigned     unplaced;
@@ -295,10 +304,18 @@ module tb;
       if (place_cycles > PLACE_BOUND) begin
         place_over++;
       end
-      $display("%s: QP %0d PSN %06x %0d bytes, first beat %0d, taken +%0d, last beat +%0d, first page +%0d, last write +%0d",
+      // host write beats of anything else in the response's wait
+      other_beats = 0;
+      if (beats_before.exists(responses[i].offered) &&
+          beats_before.exists(responses[i].last_write + 1)) begin
+        other_beats = beats_before[responses[i].last_write + 1] -
+                      beats_before[responses[i].offered] - (responses[i].bytes + 127) / 128;
+      end
+      $display("%s: QP %0d PSN %06x %0d bytes, first beat %0d, taken +%0d, last beat +%0d, first page +%0d, last write +%0d, %0d other write beats",
                NAME, responses[i].qpn, responses[i].psn, responses[i].bytes, responses[i].offered,
                responses[i].taken - responses[i].offered,
-               responses[i].last_beat - responses[i].offered, page_cycles, place_cycles);
+               responses[i].last_beat - responses[i].offered, page_cycles, place_cycles,
+               other_beats);
     end
     $display("%s: %0d READ responses, first page written max %0d median %0d cycles, %0d over %0d",
              NAME, page_waits.size(), h.percentile_of(page_waits, 100),
