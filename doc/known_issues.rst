@@ -117,6 +117,21 @@ is kept true: a listed test that passes fails ``make test``.
        that loses nothing, which the board's model does not allow, and A's
        resend from that PSN differs from the model. Which QPs held the cells
        was not traced. Seed 1 of both tests passes.
+   * - Request dropped at once beside cached READ responses
+     - ``top_read_cached_flood-401``
+     - ``sent NAK syndrome 60``,
+       ``is not expected``,
+       ``differs from the model``
+     - Two warm QPs of PMTU 4,096 read beside the 24 SENDs. A's receive
+       buffer held up to 242 of its 256 cells, and A refused 4 requests for
+       room and dropped 1 at once for want of a refusal cell. The other
+       refusal cells were most likely held by READ responses, which may take
+       any free cell (Refused requests beyond the refusal cells, below). The SEND_FIRST at PSN 0111a2 of QP 308 was
+       dropped without a NAK, and the next packets drew a sequence NAK at
+       that PSN where rule R22 asks for an RNR NAK (specification, section
+       8.6). B's resend from that PSN and a CQE of QP 808 then differ from
+       the model, and the run stops at the error limit before the READs are
+       timed. The other seeds pass.
 
 2. Open cases
 =============

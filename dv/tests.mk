@@ -309,7 +309,7 @@ top_read_cached_sweep.plusargs = +sweep_seed=$(TEST_SEED)
 
 # Cached READs beside 24 SENDs into a fresh region, the seed picking the shape
 TOP_TESTS                   += top_read_cached_flood
-top_read_cached_flood.seeds := 1 10 13 17
+top_read_cached_flood.seeds := 1 10 13 401
 top_read_cached_flood.timeout := 1800
 
 # A first request that is a READ, its last response lost and asked again
