@@ -69,6 +69,7 @@ package dn_board_pkg;
     longint unsigned naks_checked[2];
     longint unsigned resends_checked[2];
     longint unsigned refusals_checked[2];
+    longint unsigned drops_checked[2];
     longint unsigned bad_checksum_taken[2];
     bit              lossy;
 
@@ -447,11 +448,16 @@ package dn_board_pkg;
                              side_name[side], qp.qpn, route.psn,
                              qp.rewind_after - engine.now));
         end
-        qp.rewind_due  = 1'b0;
-        qp.resending   = 1'b1;
-        qp.resend_psn  = route.psn;
-        qp.ackreq_free = 1'b1;
-        qp.rnr_resends++;
+        qp.rewind_due   = 1'b0;
+        qp.resending    = 1'b1;
+        qp.resend_psn   = route.psn;
+        qp.ackreq_free  = 1'b1;
+        qp.recovery_end = qp.sent_end;
+        if (qp.rewind_on_sequence) begin
+          qp.sequence_resends++;
+        end else begin
+          qp.rnr_resends++;
+        end
       end else if (!(qp.resending && route.psn == qp.resend_psn)) begin
         if (!qp.resending && route.psn == qp.sent_end) begin
           return 1'b0;
@@ -502,8 +508,6 @@ package dn_board_pkg;
     // acknowledged or answered.
     function void observe_refusal(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
       dn_model_engine engine;
-      dn_roce_packet  nak;
-      dn_roce_packet  kept[$];
       bit [23:0]      psn;
       string          why;
       int unsigned    arrivals;
@@ -514,6 +518,9 @@ package dn_board_pkg;
       why      = "";
       arrivals = qp.expected_arrivals.exists(int'(psn)) ? qp.expected_arrivals[int'(psn)] : 0;
       naks     = qp.rnr_naks_at.exists(int'(psn)) ? qp.rnr_naks_at[int'(psn)] : 0;
+      if (qp.seq_nak_at.exists(int'(psn))) begin
+        arrivals--;
+      end
       if (seen.aeth_syndrome != {3'b001, qp.cfg.min_rnr}) begin
         why = $sformatf("only an RNR NAK with MIN_RNR %0d is allowed", qp.cfg.min_rnr);
       end else if (!qp.msn_before.exists(int'(psn))) begin
@@ -544,6 +551,18 @@ package dn_board_pkg;
       end
       qp.rnr_naks_at[int'(psn)] = naks + 1;
       qp.refusal_frames += qp.executed - qp.start_index[int'(psn)];
+      refusals_checked[side]++;
+      take_nak(side, qp, seen, data);
+    endfunction
+
+    // The NAK of a refusal or of a drop at once stops the QP at its PSN
+    // until the resend reaches it, acknowledges what precedes it, and
+    // reaches the requester's model.
+    function void take_nak(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
+      dn_roce_packet nak;
+      dn_roce_packet kept[$];
+      bit [23:0]     psn;
+      psn             = seen.psn;
       qp.refused      = 1'b1;
       qp.any_refusal  = 1'b1;
       qp.refused_psn  = psn;
@@ -558,12 +577,64 @@ package dn_board_pkg;
       end
       qp.expected_responses = kept;
       qp.response_frames++;
-      refusals_checked[side]++;
 
-      nak               = engine.make_ack(qp, psn, qp.msn_before[int'(psn)]);
+      nak               = engines[side].make_ack(qp, psn, qp.msn_before[int'(psn)]);
       nak.aeth_syndrome = seen.aeth_syndrome;
       void'(same_frame(side, nak, data));
       engines[1 - side].receive(nak);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Sequence NAK after a request dropped at once on a lossless link
+    // ------------------------------------------------------------------------
+    // A request that finds every refusal cell in use is dropped at once
+    // without a NAK of its own (specification, section 10.4), so the next
+    // request of its QP is out of sequence and draws a sequence NAK at the
+    // dropped PSN (rule R12). The ports do not show the drop itself. The NAK
+    // is taken as one exactly when its PSN starts a request that reached the
+    // QP while it could expect it, a later request has reached the QP since,
+    // nothing at or beyond it has been acknowledged or answered, and no NAK
+    // at that PSN or at a PSN the resend has not yet passed left before,
+    // since the flag of rule R12 would still be set. Every such drop is
+    // counted in RX_PARK_DROP and every such NAK in RX_SEQ_NAK, which the
+    // harness checks.
+    function void observe_drop(int side, dn_model_qp qp, dn_roce_packet seen, dn_bytes_t data);
+      bit [23:0]   psn;
+      string       why;
+      int unsigned arrivals;
+      psn      = seen.psn;
+      why      = "";
+      arrivals = qp.expected_arrivals.exists(int'(psn)) ? qp.expected_arrivals[int'(psn)] : 0;
+      if (!qp.msn_before.exists(int'(psn))) begin
+        why = "no request the QP received starts at that PSN";
+      end else if (arrivals == 0) begin
+        why = "no copy of that PSN reached the QP while it could expect it";
+      end else if (qp.rnr_naks_at.exists(int'(psn)) || qp.seq_nak_at.exists(int'(psn))) begin
+        why = "the QP sent a NAK at that PSN before, and no copy of it has been taken since";
+      end else if (qp.any_refusal && psn_diff(psn, qp.refused_psn) < 0) begin
+        why = $sformatf("the QP sent a NAK at the later PSN %06x already", qp.refused_psn);
+      end else if (qp.refused && psn_diff(psn, qp.resent_end) >= 0) begin
+        why = $sformatf("the QP NAKed PSN %06x and has been sent again only up to %06x",
+                        qp.refused_psn, qp.resent_end);
+      end else if (!qp.any_arrival || psn_diff(qp.last_arrival_psn, psn) <= 0) begin
+        why = "no later request has reached the QP";
+      end else if (psn_diff(psn, qp.last_ack_psn) <= 0) begin
+        why = $sformatf("the QP acknowledged PSN %06x before", qp.last_ack_psn);
+      end else if (qp.any_answer && psn_diff(psn, qp.last_answer_psn) <= 0) begin
+        why = $sformatf("the QP answered PSN %06x before", qp.last_answer_psn);
+      end
+      if (why != "") begin
+        mismatch($sformatf("%s QP %0d sent NAK syndrome %02x PSN %06x, which no request dropped at once explains: %s",
+                           side_name[side], qp.qpn, seen.aeth_syndrome, psn, why));
+        return;
+      end
+      check_answer_order(side, qp, psn - 24'd1);
+
+      qp.seq_nak_at[int'(psn)] = 1'b1;
+      qp.drops_at_once++;
+      qp.drop_frames += qp.executed - qp.start_index[int'(psn)];
+      drops_checked[side]++;
+      take_nak(side, qp, seen, data);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -754,6 +825,8 @@ package dn_board_pkg;
       if (ack.aeth_syndrome[7:5] != 3'b000) begin
         if (lossy) begin
           observe_nak(side, qp, ack, data);
+        end else if (ack.aeth_syndrome == 8'h60) begin
+          observe_drop(side, qp, ack, data);
         end else begin
           observe_refusal(side, qp, ack, data);
         end
@@ -1028,6 +1101,11 @@ package dn_board_pkg;
           $display("board %s: %0d RNR NAKs repeated a PSN, %0d were ignored in a pause and %0d came near its end",
                    side_name[side], engines[side].repeat_refusals(),
                    engines[1 - side].rnr_naks_ignored(), engines[1 - side].rnr_naks_unsure());
+          if (drops_checked[side] != 0) begin
+            $display("board %s: %0d sequence NAKs after requests dropped at once checked, %0d resends on them, %0d ignored in a recovery",
+                     side_name[side], drops_checked[side], engines[1 - side].sequence_resends(),
+                     engines[1 - side].sequence_naks_ignored());
+          end
         end
         if (bad_checksum_taken[side] != 0) begin
           $display("board %s: %0d frames taken with an IPv4 header checksum the link corrupted",

@@ -670,6 +670,23 @@ package dn_model_pkg;
     int unsigned        expected_arrivals[int unsigned];
     int unsigned        rnr_naks_at[int unsigned];
 
+    // Requests dropped at once for want of a refusal cell on a lossless
+    // link, responder side. Each shows as the sequence NAK that the next
+    // request draws at its PSN.
+    bit                 seq_nak_at[int unsigned];
+    int unsigned        drops_at_once;
+    int unsigned        drop_frames;
+    bit                 any_arrival;
+    bit [23:0]          last_arrival_psn;
+
+    // Sequence NAKs after such a drop, requester side, and the recovery of
+    // rule R5 that makes it ignore one
+    bit                 rewind_on_sequence;
+    bit                 recovering;
+    bit [23:0]          recovery_end;
+    int unsigned        sequence_resends;
+    int unsigned        sequence_naks_ignored;
+
     // left out of the quiescence check, for a QP whose peer never answers
     bit                 abandoned;
 
@@ -1531,6 +1548,10 @@ package dn_model_pkg;
         requester_refused(qp, packet);
         return;
       end
+      if (packet.opcode == OP_ACKNOWLEDGE && packet.aeth_syndrome == 8'h60) begin
+        requester_out_of_sequence(qp, packet);
+        return;
+      end
       if (packet.aeth_syndrome[7:5] != 3'b000 && has_aeth(packet.opcode)) begin
         fail($sformatf("QP %0d: NAK or RNR syndrome %02x at PSN %06x, which a lossless test never expects", qp.qpn, packet.aeth_syndrome, packet.psn));
         return;
@@ -1699,10 +1720,48 @@ package dn_model_pkg;
       end else if (qp.rnr_left != 7) begin
         qp.rnr_left--;
       end
-      ticks           = longint'(1) << packet.aeth_syndrome[4:0];
-      qp.rewind_due   = 1'b1;
-      qp.rewind_psn   = packet.psn;
-      qp.rewind_after = now + (ticks - 1) * cfg.timer_tick;
+      ticks                 = longint'(1) << packet.aeth_syndrome[4:0];
+      qp.rewind_due         = 1'b1;
+      qp.rewind_psn         = packet.psn;
+      qp.rewind_after       = now + (ticks - 1) * cfg.timer_tick;
+      qp.rewind_on_sequence = 1'b0;
+      start_recovery(qp);
+    endfunction
+
+    // Rule R5 recovery lasts until una reaches the highest PSN sent before
+    // the rewind. The board moves recovery_end up to sent_end when the
+    // resend starts, because the engine may send new PSNs until it takes
+    // the NAK.
+    function void start_recovery(dn_model_qp qp);
+      qp.recovering   = 1'b1;
+      qp.recovery_end = qp.sent_end;
+    endfunction
+
+    function void check_recovery(dn_model_qp qp);
+      if (qp.recovering && psn_diff(qp.una_seen, qp.recovery_end - 24'd1) >= 0) begin
+        qp.recovering = 1'b0;
+      end
+    endfunction
+
+    // A sequence NAK on a lossless link follows a request that the peer
+    // dropped at once for want of a refusal cell. Its cumulative part is
+    // applied first (rule R2). A QP still recovering after that ignores it
+    // (rule R5), and is left to its retransmit timer. Otherwise the QP
+    // resends from the NAKed PSN at once.
+    function void requester_out_of_sequence(dn_model_qp qp, dn_roce_packet packet);
+      acknowledge(qp, packet.psn - 24'd1);
+      note_una(qp, covered_by_ack(qp, packet.psn - 24'd1));
+      prune_unacked(qp, packet.psn - 24'd1);
+      check_recovery(qp);
+      if (qp.recovering || qp.rewind_due || qp.resending) begin
+        qp.sequence_naks_ignored++;
+        return;
+      end
+      qp.rewind_due         = 1'b1;
+      qp.rewind_psn         = packet.psn;
+      qp.rewind_after       = now;
+      qp.rewind_on_sequence = 1'b1;
+      start_recovery(qp);
     endfunction
 
     // Requests refused by rule R22 at this engine, the frames that its
@@ -1721,6 +1780,45 @@ package dn_model_pkg;
       total = 0;
       foreach (qps[q]) begin
         total += qps[q].refusal_frames;
+      end
+      return total;
+    endfunction
+
+    // Requests this engine dropped at once, the frames its RX_PARK_DROP
+    // count may include for them, and the resends its requesters made on
+    // the sequence NAKs that followed
+    function int unsigned drops_at_once();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].drops_at_once;
+      end
+      return total;
+    endfunction
+
+    function int unsigned drop_frames();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].drop_frames;
+      end
+      return total;
+    endfunction
+
+    function int unsigned sequence_resends();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].sequence_resends;
+      end
+      return total;
+    endfunction
+
+    function int unsigned sequence_naks_ignored();
+      int unsigned total;
+      total = 0;
+      foreach (qps[q]) begin
+        total += qps[q].sequence_naks_ignored;
       end
       return total;
     endfunction
@@ -2462,7 +2560,9 @@ package dn_model_pkg;
                                 OP_ACKNOWLEDGE, OP_ATOMIC_ACKNOWLEDGE}) begin
         requester_receive(qp, packet);
       end else begin
-        qp.received_before = qp.received_end;
+        qp.received_before  = qp.received_end;
+        qp.any_arrival      = 1'b1;
+        qp.last_arrival_psn = packet.psn;
         responder_receive(qp, packet);
         note_received(qp, packet);
       end

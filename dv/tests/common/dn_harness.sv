@@ -1392,6 +1392,7 @@ module dn_harness
   localparam int unsigned CNT_RX_FRAMES  = 1;
   localparam int unsigned CNT_RX_QP_DROP = 5;
   localparam int unsigned CNT_PARK_DROP  = 6;
+  localparam int unsigned CNT_SEQ_NAK    = 8;
   localparam int unsigned CNT_RNR_NAK    = 9;
   localparam int unsigned CNT_RETRANSMIT = 10;
   localparam int unsigned CNT_CQE        = 13;
@@ -1438,6 +1439,8 @@ module dn_harness
     bit [31:0]       value;
     longint unsigned expected;
     longint unsigned extra;
+    longint unsigned least;
+    longint unsigned most;
     longint unsigned events;
     longint unsigned interrupts;
     for (int side = 0; side < 2; side++) begin
@@ -1478,23 +1481,30 @@ module dn_harness
         // to resend rewinds nothing when it arrives within the pause, but the
         // receive port may hold it past the pause's end, and then it may add
         // a rewind whose resend does not show at the port.
+        //
+        // A request dropped at once shows as the sequence NAK of its QP's
+        // next request, which the model accepted, and adds one to
+        // RX_PARK_DROP. The requester's resend on that NAK is a rewind.
         if (!board.lossy && n == CNT_RNR_NAK) begin
           expected = board.engines[side].refusals();
+        end else if (!board.lossy && n == CNT_SEQ_NAK) begin
+          expected = board.engines[side].drops_at_once();
         end else if (!board.lossy && n == CNT_PARK_DROP) begin
-          if (value < board.engines[side].refusals() ||
-              value > board.engines[side].refusal_frames()) begin
+          least = board.engines[side].refusals() + board.engines[side].drops_at_once();
+          most  = board.engines[side].refusal_frames() + board.engines[side].drop_frames();
+          if (value < least || value > most) begin
             $error("%s: %s counter %0d reads %0d, expected %0d to %0d", test_name,
-                   side ? "B" : "A", n, value, board.engines[side].refusals(),
-                   board.engines[side].refusal_frames());
+                   side ? "B" : "A", n, value, least, most);
           end
           continue;
         end else if (!board.lossy && n == CNT_RETRANSMIT) begin
           extra = board.engines[side].rnr_naks_ignored() + board.engines[side].rnr_naks_unsure();
-          if (value != 0 && (value < board.engines[side].rnr_resends() ||
-                             value > board.engines[side].rnr_resends() + extra)) begin
-            $error("%s: %s counter %0d reads %0d, expected 0 or %0d to %0d", test_name,
-                   side ? "B" : "A", n, value, board.engines[side].rnr_resends(),
-                   board.engines[side].rnr_resends() + extra);
+          least = board.engines[side].sequence_resends();
+          if (value != least && (value < least + board.engines[side].rnr_resends() ||
+                                 value > least + board.engines[side].rnr_resends() + extra)) begin
+            $error("%s: %s counter %0d reads %0d, expected %0d or %0d to %0d", test_name,
+                   side ? "B" : "A", n, value, least, least + board.engines[side].rnr_resends(),
+                   least + board.engines[side].rnr_resends() + extra);
           end
           continue;
         end
@@ -1537,6 +1547,7 @@ module dn_harness
     bit [31:0]   naks[2];
     int unsigned accepted;
     int unsigned frames;
+    int unsigned at_once;
     a.read_counter(CNT_PARK_DROP, drops[0]);
     b.read_counter(CNT_PARK_DROP, drops[1]);
     a.read_counter(CNT_RNR_NAK, naks[0]);
@@ -1558,13 +1569,16 @@ module dn_harness
     for (int side = 0; side < 2; side++) begin
       accepted = board.engines[side].refusals();
       frames   = board.engines[side].refusal_frames();
+      at_once  = board.engines[side].drops_at_once();
       if (settled ? naks[side] != accepted : naks[side] < accepted) begin
         fail($sformatf("%s sent %0d RNR NAKs by its counter, the model accepted %0d", side ? "B" : "A",
                        naks[side], accepted));
       end
-      if (drops[side] < accepted || (settled && drops[side] > frames)) begin
-        fail($sformatf("%s dropped %0d requests by its counter, the model accepted %0d refusals covering %0d frames",
-                       side ? "B" : "A", drops[side], accepted, frames));
+      if (drops[side] < accepted + at_once ||
+          (settled && drops[side] > frames + board.engines[side].drop_frames())) begin
+        fail($sformatf("%s dropped %0d requests by its counter, the model accepted %0d refusals covering %0d frames and %0d drops at once covering %0d",
+                       side ? "B" : "A", drops[side], accepted, frames, at_once,
+                       board.engines[side].drop_frames()));
       end
     end
   endtask
