@@ -87,36 +87,6 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
-   * - Request dropped at a full receive buffer in the key soaks
-     - ``top_key_error_soak-2``, ``top_key_page_soak-2``
-     - ``sent NAK syndrome 60``,
-       ``differs from the model``
-     - Sixteen QP pairs, four of them on one SRQ of B, send random SENDs,
-       WRITEs, READs and atomics beside six model-checked pairs, and fail in
-       four waves by QP_MODIFY to ERROR, lkey and rkey invalidation, remote
-       ranges and send SGEs that reach an invalid page, and send WQEs whose OP
-       is above 15. In seed 2 B's receive buffer held up to 242 of its 256
-       cells, B refused 12 requests for room and dropped 6 at once for want of
-       a refusal cell (Refused requests beyond the refusal cells, below). B's
-       QP 603, of a model-checked pair, then sent a sequence NAK at PSN 005215
-       on a link that loses nothing, which the board's model does not allow,
-       and A's resend from that PSN differs from the model. Which QPs held the
-       cells was not traced. Seed 1 of both tests passes.
-   * - Request dropped at once beside cached READ responses
-     - ``top_read_cached_flood-401``
-     - ``sent NAK syndrome 60``,
-       ``is not expected``,
-       ``differs from the model``
-     - Two warm QPs of PMTU 4,096 read beside the 24 SENDs. A's receive
-       buffer held up to 242 of its 256 cells, and A refused 4 requests for
-       room and dropped 1 at once for want of a refusal cell. The other
-       refusal cells were most likely held by READ responses, which may take
-       any free cell (Refused requests beyond the refusal cells, below). The
-       SEND_FIRST at PSN 0111a2 of QP 308 was dropped without a NAK, and the next packets drew a sequence NAK at
-       that PSN where rule R22 asks for an RNR NAK (specification, section
-       8.6). B's resend from that PSN and a CQE of QP 808 then differ from
-       the model, and the run stops at the error limit before the READs are
-       timed. The other seeds pass.
 
 2. Open cases
 =============
