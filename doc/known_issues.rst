@@ -87,6 +87,20 @@ is kept true: a listed test that passes fails ``make test``.
        Retired READs leave the hold queue in retirement order, so the cold
        QP's writes still hold the others' completions (READ completions
        behind a parked QP, below).
+   * - Sender's timer after a request dropped at once
+     - ``top_drop_at_once_lossless``
+     - ``with no WQE left to send``
+     - Forty QPs of A send bulk WRITEs to forty QPs of B that share one
+       context set, on a slow host. In seed 1 B refused 854 requests for room
+       and dropped 202 at once. A request dropped at once while its QP waits
+       for the resend after an RNR NAK draws no NAK of its own, because the
+       flag of rule R12 is still set, and a QP whose last request is dropped
+       at once has no later request to draw one. The sender's retransmit
+       timer then recovers the QP (specification, section 8.3). The board
+       follows sequence NAKs after drops at once but not a rewind by the
+       timer, so at about cycle 2,495,000, some 2^14 ticks of 64 cycles
+       after the traffic stalled, A's QP 4213 resends WRITE packets that the
+       board takes as new frames with no WQE left to send.
 
 2. Open cases
 =============

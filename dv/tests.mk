@@ -719,6 +719,11 @@ TOP_TESTS                   += top_resend_refused_lossless
 top_resend_refused_lossless.seeds := 1 2
 top_resend_refused_lossless.timeout := 1200
 
+# Requests dropped at once at a full receive buffer on a link that loses nothing
+TOP_TESTS                   += top_drop_at_once_lossless
+top_drop_at_once_lossless.seeds := 1
+top_drop_at_once_lossless.timeout := 1200
+
 # Sixteen QP pairs that fail in waves beside model-checked traffic, by host
 # memory errors and QP_MODIFY to ERROR, by key failures and unknown OPs, and
 # with invalid pages inside send SGEs
