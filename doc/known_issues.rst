@@ -92,11 +92,11 @@ is kept true: a listed test that passes fails ``make test``.
      - ``with no WQE left to send``
      - Forty QPs of A send bulk WRITEs to forty QPs of B that share one
        context set, on a slow host. In seed 1 B refused 854 requests for room
-       and dropped 202 at once. B's QP 4213 sent an RNR NAK at PSN 019231
-       in cycle 178,378, and A resent PSNs 019231 to 019240 from cycle
-       181,120. The resent 019231 drew no answer, as a copy dropped at once
-       while the flag of rule R12 is still set draws no NAK. A's retransmit
-       timer then rewound the QP in cycle 1,247,476, 2^14 ticks of 64 cycles
+       and dropped 202 at once. B's QP 8028 sent an RNR NAK at PSN 019231
+       in cycle 178,378, and A's QP 4213 resent PSNs 019231 to 019240 from
+       cycle 181,120. The resent 019231 drew no answer, which fits a copy
+       dropped at once while the flag of rule R12 is still set, since such a
+       copy draws no NAK. A's retransmit timer then rewound the QP in cycle 1,247,476, 2^14 ticks of 64 cycles
        after its last frame (specification, section 8.3), which is specified
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
