@@ -945,8 +945,6 @@ Three QPs, PMTU 4,096, beside a QP that    3       35           99 (95)
 receives 16 to 64 KB SENDs through cold
 receive WQEs
 Two QPs, PMTU 1,024, beside the SENDs      4       27           50 (49)
-One to four QPs, PMTU 1,024 to 4,096,      5-16    12 to 50     98
-READs alone
 =========================================  ======  ===========  ================
 
 In seed 3 the test reports the slowest response (QP 302, PSN 002730) with
