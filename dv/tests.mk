@@ -492,6 +492,17 @@ TOP_TESTS                   += top_isolation_within_one_set
 top_isolation_within_one_set.seeds := 1
 top_isolation_within_one_set.timeout := 1800
 
+# The isolation loads measured from 8,000 cycles after the first WRITEs, with
+# a cold translation cache, a MAC taking a beat in 61% of cycles and WQEs that
+# start up to 16 bytes into each MiB.
+TOP_TESTS                   += top_isolation_across_start
+top_isolation_across_start.seeds := 1
+top_isolation_across_start.timeout := 1800
+
+TOP_TESTS                   += top_isolation_within_start
+top_isolation_within_start.seeds := 1
+top_isolation_within_start.timeout := 1800
+
 # Remote access enables of the responder QP
 TOP_TESTS                   += top_access_flags
 top_access_flags.seeds      := 1 2

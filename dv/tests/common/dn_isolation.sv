@@ -15,7 +15,20 @@ module dn_isolation
   parameter real       RATIO_LIMIT  = 1.5,
   parameter bit        CHECK_RATE   = 1'b1,
   parameter int        QPN_STEP     = 1,
-  parameter bit        COLD_KEY     = 1'b0
+  parameter bit        COLD_KEY     = 1'b0,
+
+  // Load from the first WRITE: the window opens LOAD_DELAY cycles after the
+  // bulk QPs are first rung, without the wait for a warm translation cache.
+  parameter bit        FROM_START   = 1'b0,
+  parameter int        LOAD_DELAY   = 8000,
+  parameter int        MAC_PERCENT  = 0,
+  parameter int        PEER_CYCLES  = 0,
+  parameter int        WQE_SPAN     = 4,
+  parameter int        WQE_SLIP     = 0,
+  parameter longint    SMALL_REGION = 64,
+  parameter int        GAP_MIN      = 1,
+  parameter int        GAP_MAX      = 127,
+  parameter bit        CHECK_EVERY  = 1'b0
 ) ();
 
   // ==========================================================================
@@ -31,7 +44,6 @@ module dn_isolation
   localparam longint unsigned SMALL_BYTES     = 64;
   localparam int unsigned     IDLE_SAMPLES    = 40;
   localparam int unsigned     LOADED_SAMPLES  = 100;
-  localparam int unsigned     GAP_MAX         = 127;
   localparam int unsigned     SAMPLE_LIMIT    = 50_000;
   localparam int unsigned     HOST_LATENCY    = 400;
   localparam int unsigned     WARM_FRAMES     = 64;
@@ -163,7 +175,10 @@ module dn_isolation
         qpn   = BIG_QPN_A + QPN_STEP * q;
         added = 0;
         while (h.unsent_wqes(qpn) + added < BIG_POSTED && h.a.sq_free(qpn) > 0) begin
-          offset      = (longint'(big_posted[q]) * BIG_BYTES) % BIG_REGION;
+          offset      = longint'(big_posted[q] % WQE_SPAN) * BIG_BYTES;
+          if (WQE_SLIP != 0) begin
+            offset += longint'(h.random.range(0, WQE_SLIP));
+          end
           wqe         = '{default: 0};
           wqe.op      = WOP_WRITE;
           wqe.flags   = 8'h01;
@@ -188,7 +203,7 @@ module dn_isolation
     for (int unsigned n = 0; n < count; n++) begin
       take_sample(latency);
       samples.push_back(latency);
-      repeat (h.random.range(1, GAP_MAX)) @(posedge h.clk);
+      repeat (h.random.range(GAP_MIN, GAP_MAX)) @(posedge h.clk);
       if (n % 16 == 15) begin
         h.drain_cqs();
       end
@@ -211,15 +226,24 @@ module dn_isolation
     real             fraction;
     bit              failed;
     longint unsigned dropped[2];
+    int unsigned     sending;
+    int unsigned     peer_qpn;
+    longint unsigned qp_bytes;
+    string           silent;
 
     h.test_name      = NAME;
-    h.watchdog_limit = 1_500_000;
+    h.watchdog_limit = FROM_START ? 6_000_000 : 1_500_000;
     h.seed_from_simulator();
 
     // 400-cycle host on both sides, the MAC at 200 Gb/s
     h.a.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 0);
     h.b.mem.set_latency(HOST_LATENCY, HOST_LATENCY, 0);
-    h.link.a_to_b.sink.set_backpressure_rate(LINE_MILLIBYTES);
+    if (MAC_PERCENT != 0) begin
+      h.link.a_to_b.sink.set_backpressure_random(MAC_PERCENT);
+    end else begin
+      h.link.a_to_b.sink.set_backpressure_rate(LINE_MILLIBYTES);
+    end
+    h.link.b_to_a.set_latency(PEER_CYCLES);
 
     h.reset_for(8);
     h.bring_up();
@@ -239,7 +263,7 @@ module dn_isolation
     h.connect(SMALL_QPN_A, SMALL_QPN_B, cfg_a, cfg_b);
 
     // buffers; the small SENDs all carry the same bytes into one buffer
-    small_source = h.a.create_region(SMALL_BYTES);
+    small_source = h.a.create_region(SMALL_REGION);
     small_target = h.b.create_region(SMALL_BYTES);
     h.fill_region(0, small_source);
     for (int unsigned n = 0; n < IDLE_SAMPLES + LOADED_SAMPLES; n++) begin
@@ -265,18 +289,24 @@ module dn_isolation
              idle_p99, IDLE_SAMPLES);
 
     // Bulk load, measured once the streams have sent as many pages as the
-    // translation cache holds, so that the cache is in its steady state.
+    // translation cache holds, so that the cache is in its steady state, or
+    // from a fixed delay after the first doorbells with a cold cache.
     big_run = 1'b1;
     fork
       keep_bulk_posted();
     join_none
-    h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + WARM_FRAMES);
-    h.meter_begin();
-    while (h.a_tx_bytes < WARM_BYTES) begin
-      repeat (WARM_CYCLES) @(posedge h.clk);
-      h.drain_cqs();
+    if (FROM_START) begin
+      repeat (LOAD_DELAY) @(posedge h.clk);
+      $display("%s: window opens %0d cycles after the load starts", NAME, LOAD_DELAY);
+    end else begin
+      h.link.a_to_b.sink.wait_frames(h.link.a_to_b.sink.frame_count + WARM_FRAMES);
+      h.meter_begin();
+      while (h.a_tx_bytes < WARM_BYTES) begin
+        repeat (WARM_CYCLES) @(posedge h.clk);
+        h.drain_cqs();
+      end
+      $display("%s: bulk streams warmed for %0d cycles", NAME, h.meter_cycles());
     end
-    $display("%s: bulk streams warmed for %0d cycles", NAME, h.meter_cycles());
     h.meter_begin();
     take_samples(LOADED_SAMPLES, loaded_latency);
     rate          = real'(h.a_tx_bytes) / real'(h.meter_cycles());
@@ -316,6 +346,29 @@ module dn_isolation
       $error("%s: throughput is %0.2f of line rate, below %0.2f", NAME, fraction,
              RATE_FRACTION);
       failed = 1'b1;
+    end
+
+    // frame bytes of every bulk QP in the window
+    if (CHECK_EVERY) begin
+      silent = "";
+      sending = 0;
+      for (int unsigned q = 0; q < BIG_QPS; q++) begin
+        peer_qpn = BIG_QPN_B + QPN_STEP * q;
+        qp_bytes = h.a_bytes_by_dqpn.exists(peer_qpn) ? h.a_bytes_by_dqpn[peer_qpn] : 0;
+        $display("%s: bulk QP %0d sent %0d frame bytes in the window", NAME,
+                 BIG_QPN_A + QPN_STEP * q, qp_bytes);
+        if (qp_bytes == 0) begin
+          silent = $sformatf("%s %0d", silent, BIG_QPN_A + QPN_STEP * q);
+        end else begin
+          sending++;
+        end
+      end
+      $display("%s: %0d of %0d bulk QPs sent frames in the window", NAME, sending, BIG_QPS);
+      if (sending != BIG_QPS) begin
+        $error("%s: %0d bulk QPs sent no frame inside the window (QP%s)", NAME,
+               BIG_QPS - sending, silent);
+        failed = 1'b1;
+      end
     end
 
     // The bulk WRITEs are left running; what was sent is checked.
