@@ -68,7 +68,9 @@ module dn_isolation
   int unsigned     big_posted[BIG_QPS];
   bit              big_run;
   longint unsigned idle_latency[$];
+  longint unsigned idle_rung[$];
   longint unsigned loaded_latency[$];
+  longint unsigned loaded_rung[$];
 
   // ==========================================================================
   // Helpers
@@ -198,9 +200,11 @@ module dn_isolation
     end
   endtask
 
-  task automatic take_samples(int unsigned count, ref longint unsigned samples[$]);
+  task automatic take_samples(int unsigned count, ref longint unsigned samples[$],
+                              ref longint unsigned rung[$]);
     longint unsigned latency;
     for (int unsigned n = 0; n < count; n++) begin
+      rung.push_back(h.meter_cycles());
       take_sample(latency);
       samples.push_back(latency);
       repeat (h.random.range(GAP_MIN, GAP_MAX)) @(posedge h.clk);
@@ -282,7 +286,7 @@ module dn_isolation
 
     // idle latency, alone on the engine
     h.meter_log = 1'b1;
-    take_samples(IDLE_SAMPLES, idle_latency);
+    take_samples(IDLE_SAMPLES, idle_latency, idle_rung);
     idle_p99    = percentile(idle_latency, 99);
     idle_median = percentile(idle_latency, 50);
     $display("%s: idle latency median %0d p99 %0d cycles over %0d SENDs", NAME, idle_median,
@@ -308,7 +312,7 @@ module dn_isolation
       $display("%s: bulk streams warmed for %0d cycles", NAME, h.meter_cycles());
     end
     h.meter_begin();
-    take_samples(LOADED_SAMPLES, loaded_latency);
+    take_samples(LOADED_SAMPLES, loaded_latency, loaded_rung);
     rate          = real'(h.a_tx_bytes) / real'(h.meter_cycles());
     fraction      = rate / LINE_RATE;
     loaded_p99    = percentile(loaded_latency, 99);
@@ -332,6 +336,12 @@ module dn_isolation
              loaded_median, loaded_p99, LOADED_SAMPLES);
     $display("%s: %0d frame bytes in %0d cycles, %0.2f bytes per cycle", NAME, h.a_tx_bytes,
              h.meter_cycles(), rate);
+    foreach (loaded_latency[n]) begin
+      if (real'(loaded_latency[n]) > RATIO_LIMIT * real'(idle_median)) begin
+        $display("%s: loaded SEND %0d, rung %0d cycles into the window, took %0d cycles", NAME,
+                 n, loaded_rung[n], loaded_latency[n]);
+      end
+    end
     $display("%s_p99_ratio = %0.2f", FIGURE, ratio);
     if (CHECK_RATE) begin
       $display("%s_throughput = %0.2f", FIGURE, fraction);
