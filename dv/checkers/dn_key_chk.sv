@@ -50,6 +50,9 @@ module dn_key_chk (
     input wire                   touch_take,
     input wire                   port_take,
     input wire [            3:0] touch_held,
+    input wire                   line_check,
+    input wire                   line_room,
+    input wire [            3:0] line_held,
     input wire                   g_touch_new,
     input wire                   g_touch_miss,
     input wire                   g_touch_join,
@@ -61,6 +64,7 @@ module dn_key_chk (
 
   // miss entries open to touches (microarchitecture, section 9.4)
   localparam int TOUCH_LIMIT = 4;
+  localparam int LINE_LIMIT = 4;
 
   // ==========================================================================
   // Handshakes hold until taken
@@ -155,8 +159,8 @@ module dn_key_chk (
   assert property (@(posedge clk) disable iff (rst) read_issue |-> read_queue_room);
 
   // a retry is answered only when the miss table had no entry open to the
-  // port, which is any entry for the responder's port and a shared one for
-  // the others
+  // port, which is any entry for the responder's port, a shared one within
+  // the line checks' share for a line check and a shared one for the others
   wire [2:0] answer_status = m_skey_rsp_valid ? m_skey_rsp_data[`DN_KRSP_STATUS] :
                              m_pkey_rsp_valid ? m_pkey_rsp_data[`DN_KRSP_STATUS] :
                                                 m_lkey_rsp_data[`DN_KRSP_STATUS];
@@ -165,7 +169,12 @@ module dn_key_chk (
   a_retry_full :
   assert property (@(posedge clk) disable iff (rst)
     answer_any && answer_status == `DN_KS_RETRY |->
-      (m_pkey_rsp_valid ? !$past(miss_room) : !$past(miss_room_shared)));
+      (m_pkey_rsp_valid ? !$past(miss_room) :
+       $past(line_check) ? !$past(line_room) : !$past(miss_room_shared)));
+
+  // line checks hold at most their share of the miss table
+  a_line_held :
+  assert property (@(posedge clk) disable iff (rst) line_held <= LINE_LIMIT);
 
   // no lookup starts while an invalidate marks and clears
   a_inv_quiet :
@@ -359,6 +368,9 @@ bind dn_key dn_key_chk chk (
     .touch_take       (touch_take),
     .port_take        (port_take),
     .touch_held       (touch_held_reg),
+    .line_check       (g_line_check),
+    .line_room        (line_room_miss),
+    .line_held        (line_held_reg),
     .g_touch_new      (g_valid_reg && g_touch && !g_replay),
     .g_touch_miss     (miss_valid),
     .g_touch_join     (touch_joins),

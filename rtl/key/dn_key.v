@@ -73,6 +73,12 @@ module dn_key (
   localparam TOUCH_DEPTH = 4;
   localparam [COUNT_W-1:0] TOUCH_ENTRIES = 4'd4;
   localparam [COUNT_W-1:0] TOUCH_SPARE = 4'd2;
+
+  // Line checks of whole WQEs follow the same rule, so the piece checks of
+  // packets in flight and the first checks of other QPs keep two shared
+  // entries whatever the walks ask for.
+  localparam [COUNT_W-1:0] LINE_ENTRIES = 4'd4;
+  localparam [COUNT_W-1:0] LINE_SPARE = 4'd2;
   localparam SLOTS = `DN_KEY_ENTRIES;
   localparam SLOT_W = `DN_KEY_SLOT_W;
   localparam MPT_TAG_W = `DN_KEY_MPT_TAG_W;
@@ -164,6 +170,7 @@ module dn_key (
   wire [MPT_TAG_W-1:0] mpt_install_tag;
   wire [`DN_MPT_W-1:0] mpt_install_data;
   wire mtt_install_valid;
+  wire mtt_install_ahead;
   wire [LINE_W-1:0] mtt_install_line;
   wire [`DN_DATA_W-1:0] mtt_install_data;
 
@@ -495,6 +502,10 @@ module dn_key (
   wire e_read = e_valid_reg & e_hit_reg & (e_status_reg == `DN_KS_OK) &
                 ~e_ctl_reg[CTL_HAS_MTT] & ~e_ctl_reg[CTL_ERR] & ~freeze;
 
+  // later steps of a whole-WQE check
+  wire e_ahead = e_ctl_reg[`DN_KREQ_LINE_CHECK] & (e_ctl_reg[`DN_KREQ_STEP] != 17'd0) &
+                 (e_ctl_reg[CTL_PORT+:2] == PORT_S);
+
   // Lines are tagged by translation line number, so regions that share a
   // line share its copy. An invalidate clears the lines of the key's range,
   // or every line when the key's entry is not cached.
@@ -510,12 +521,14 @@ module dn_key (
       .read_valid   (e_read),
       .read_line    (e_entry_reg[4+:LINE_W]),
       .read_word    (e_entry_reg[3:0]),
+      .read_ahead   (e_ahead),
       .read_hit     (line_hit),
       .read_data    (line_word),
       .read_valid_bits(line_valid_bits),
       .install_valid(mtt_install_valid),
       .install_line (mtt_install_line),
       .install_data (mtt_install_data),
+      .install_ahead(mtt_install_ahead),
       .write_busy   (line_write),
       .compare      (inv_compare),
       .clear        (inv_clear),
@@ -634,6 +647,12 @@ module dn_key (
   wire               touch_room_miss = miss_room_shared & (touch_held_reg < TOUCH_ENTRIES) &
                                        (miss_shared_free > TOUCH_SPARE);
 
+  // miss entries held by line checks
+  reg  [COUNT_W-1:0] line_held_reg;
+  wire               g_line_check = g_ctl_reg[`DN_KREQ_LINE_CHECK] & (g_port == PORT_S);
+  wire               line_room_miss = miss_room_shared & (line_held_reg < LINE_ENTRIES) &
+                                      (miss_shared_free > LINE_SPARE);
+
   reg         g_respond;
   reg         g_miss;
   reg         g_miss_mtt;
@@ -682,7 +701,8 @@ module dn_key (
     // a new request that finds no entry open to its port is answered with a
     // retry
     if (g_miss && !g_replay && !((g_port == PORT_P) ? miss_room :
-                                 (g_port == PORT_T) ? touch_room_miss : miss_room_shared)) begin
+                                 (g_port == PORT_T) ? touch_room_miss :
+                                 g_line_check ? line_room_miss : miss_room_shared)) begin
       g_miss    = 1'b0;
       g_respond = 1'b1;
       g_status  = `DN_KS_RETRY;
@@ -761,6 +781,16 @@ module dn_key (
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      line_held_reg <= {COUNT_W{1'b0}};
+    end else if (miss_valid && g_line_check && !g_replay) begin
+      line_held_reg <= line_held_reg + 1'b1;
+    end else if (release_valid && g_line_check) begin
+      line_held_reg <= line_held_reg - 1'b1;
+    end
+  end
+
   assign m_skey_rsp_valid = rsp_valid_reg[0];
   assign m_pkey_rsp_valid = rsp_valid_reg[1];
   assign m_lkey_rsp_valid = rsp_valid_reg[2];
@@ -821,7 +851,8 @@ module dn_key (
       .mpt_install_data (mpt_install_data),
       .mtt_install_valid(mtt_install_valid),
       .mtt_install_line (mtt_install_line),
-      .mtt_install_data (mtt_install_data)
+      .mtt_install_data (mtt_install_data),
+      .mtt_install_ahead(mtt_install_ahead)
   );
 
   // ==========================================================================

@@ -14,6 +14,7 @@ module dn_key_lines #(
     input  wire                      read_valid,
     input  wire [`DN_KEY_LINE_W-1:0] read_line,
     input  wire [               3:0] read_word,
+    input  wire                      read_ahead,
     output wire                      read_hit,
     output wire [              63:0] read_data,
     output wire [              15:0] read_valid_bits,
@@ -23,6 +24,7 @@ module dn_key_lines #(
     input  wire                      install_valid,
     input  wire [`DN_KEY_LINE_W-1:0] install_line,
     input  wire [    `DN_DATA_W-1:0] install_data,
+    input  wire                      install_ahead,
     output wire                      write_busy,
 
     // invalidate: lines of a range compared, then dropped
@@ -75,6 +77,35 @@ module dn_key_lines #(
     end
   endfunction
 
+  // The way made the oldest, the ways that were older moving up by one.
+  function [AGES_W-1:0] drop_way;
+    input [AGES_W-1:0] ages;
+    input [WAY_W-1:0] used;
+    integer v;
+    begin
+      drop_way = ages;
+      for (v = 0; v < WAYS; v = v + 1) begin
+        if (v[WAY_W-1:0] == used) begin
+          drop_way[v*WAY_W+:WAY_W] = OLDEST;
+        end else if (ages[v*WAY_W+:WAY_W] > ages[used*WAY_W+:WAY_W]) begin
+          drop_way[v*WAY_W+:WAY_W] = ages[v*WAY_W+:WAY_W] - 1'b1;
+        end else begin
+          drop_way[v*WAY_W+:WAY_W] = ages[v*WAY_W+:WAY_W];
+        end
+      end
+    end
+  endfunction
+
+  // a written way's order of use
+  function [AGES_W-1:0] write_way;
+    input [AGES_W-1:0] ages;
+    input [WAY_W-1:0] used;
+    input ahead;
+    begin
+      write_way = ahead ? drop_way(ages, used) : use_way(ages, used);
+    end
+  endfunction
+
   wire    [      SET_W-1:0] read_set = set_of(read_line[2*SET_W-1:0]);
   wire    [      TAG_W-1:0] read_tag = read_line[LINE_W-1:SET_W];
   wire    [      SET_W-1:0] install_set = set_of(install_line[2*SET_W-1:0]);
@@ -103,6 +134,7 @@ module dn_key_lines #(
   reg     [      SET_W-1:0] write_set_reg;
   reg     [      WAY_W-1:0] write_way_reg;
   reg     [      TAG_W-1:0] write_tag_reg;
+  reg                       write_ahead_reg;
   reg     [ `DN_DATA_W-1:0] write_data_reg;
 
   assign write_busy = write_valid_reg;
@@ -144,7 +176,9 @@ module dn_key_lines #(
   end
 
   // A hit makes its way the most recent one cycle after the compare, and a
-  // write makes its own way the most recent after that.
+  // write makes its own way the most recent after that. A line read ahead of
+  // its packets by a whole-WQE check is written as the oldest way and its
+  // hits leave the order alone, so it never pushes out a line in use.
   reg     [SETS*AGES_W-1:0] ages_next;
   reg     [     AGES_W-1:0] set_ages;
   integer                   set;
@@ -157,7 +191,7 @@ module dn_key_lines #(
         set_ages = use_way(set_ages, used_way_reg);
       end
       if (write_valid_reg && write_set_reg == set[SET_W-1:0]) begin
-        set_ages = use_way(set_ages, write_way_reg);
+        set_ages = write_way(set_ages, write_way_reg, write_ahead_reg);
       end
       ages_next[set*AGES_W+:AGES_W] = set_ages;
     end
@@ -188,8 +222,8 @@ module dn_key_lines #(
   wire [AGES_W-1:0] install_ages_used = install_after_use ? use_way(
       install_ages_held, used_way_reg
   ) : install_ages_held;
-  wire [AGES_W-1:0] install_ages = install_after_write ? use_way(
-      install_ages_used, write_way_reg
+  wire [AGES_W-1:0] install_ages = install_after_write ? write_way(
+      install_ages_used, write_way_reg, write_ahead_reg
   ) : install_ages_used;
   wire [WAYS-1:0] install_ways_held = valid_reg[install_set*WAYS+:WAYS];
   wire [WAYS*TAG_W-1:0] install_tags_held = tag_bits_reg[install_set*WAYS*TAG_W+:WAYS*TAG_W];
@@ -248,6 +282,7 @@ module dn_key_lines #(
       write_set_reg  <= install_set;
       write_way_reg  <= install_way;
       write_tag_reg  <= install_tag;
+      write_ahead_reg <= install_ahead;
       write_data_reg <= install_data;
     end
   end
@@ -256,6 +291,7 @@ module dn_key_lines #(
   // Line data, one RAM per way
   // ==========================================================================
   reg                   read_valid_reg;
+  reg                   read_ahead_reg;
   reg  [     TAG_W-1:0] read_tag_reg;
   reg  [           3:0] read_word_reg;
   reg  [     SET_W-1:0] read_set_reg;
@@ -277,6 +313,7 @@ module dn_key_lines #(
   always @(posedge clk) begin
     if (read_valid) begin
       read_tag_reg        <= read_tag;
+      read_ahead_reg      <= read_ahead;
       read_word_reg       <= read_word;
       read_set_reg        <= read_set;
       read_ways_valid_reg <= valid_reg[read_set*WAYS+:WAYS];
@@ -337,7 +374,7 @@ module dn_key_lines #(
     if (rst) begin
       used_valid_reg <= 1'b0;
     end else begin
-      used_valid_reg <= read_hit;
+      used_valid_reg <= read_hit & ~read_ahead_reg;
     end
   end
 

@@ -74,7 +74,8 @@ module dn_key_miss #(
     output reg [         `DN_MPT_W-1:0] mpt_install_data,
     output reg                          mtt_install_valid,
     output reg [    `DN_KEY_LINE_W-1:0] mtt_install_line,
-    output reg [        `DN_DATA_W-1:0] mtt_install_data
+    output reg [        `DN_DATA_W-1:0] mtt_install_data,
+    output reg                          mtt_install_ahead
 );
 
   function integer clog2;
@@ -340,6 +341,14 @@ module dn_key_miss #(
   // ==========================================================================
   wire [ID_W-1:0] fill_id = id_reg[fill_index];
 
+  // line read by a later step of a whole-WQE check
+  // only the line check bit and the step are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DN_KREQ_W-1:0] fill_req = req_reg[fill_index];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fill_ahead = (port_reg[fill_index] == 2'd0) && fill_req[`DN_KREQ_LINE_CHECK] &&
+                    (fill_req[`DN_KREQ_STEP] != 17'd0);
+
   always @(posedge clk) begin
     if (rst) begin
       mpt_install_valid <= 1'b0;
@@ -357,6 +366,7 @@ module dn_key_miss #(
       mpt_install_data <= fill_mpt;
       mtt_install_line <= fill_id[0+:`DN_KEY_LINE_W];
       mtt_install_data <= fill_beat;
+      mtt_install_ahead <= fill_ahead;
     end
   end
 
