@@ -285,8 +285,7 @@ module dn_sched_stage_ctx #(
 
   generate
     for (slot = 0; slot < N; slot = slot + 1) begin : g_whole
-      assign whole_open[slot] = wqe_key_busy[slot] ||
-                                (wqe_key_done[slot] && !key_error_reg[slot] && !key_retry_reg[slot]);
+      assign whole_open[slot] = wqe_key_busy[slot] || (wqe_key_done[slot] && !key_error_reg[slot]);
     end
   endgenerate
 
@@ -526,14 +525,10 @@ module dn_sched_stage_ctx #(
         if (wqe_key_done[r] && ((state_reg[r] == C_ALLOC) || (state_reg[r] == C_ALLOC_WAIT) ||
                                 (state_reg[r] == C_CELLS) || (state_reg[r] == C_PARKED) ||
                                 (state_reg[r] == C_SETTLE))) begin
-          key_want_reg[r] <= 1'b0;
-          if (wqe_key_error_table[r*8+:8] != 8'd0) begin
-            key_error_reg[r] <= 1'b1;
-            kind_reg[r]      <= `DN_SKIND_ERROR;
-            error_reg[r]     <= wqe_key_error_table[r*8+:8];
-          end else begin
-            key_retry_reg[r] <= 1'b1;
-          end
+          key_want_reg[r]  <= 1'b0;
+          key_error_reg[r] <= 1'b1;
+          kind_reg[r]      <= `DN_SKIND_ERROR;
+          error_reg[r]     <= wqe_key_error_table[r*8+:8];
         end
         case (state_reg[r])
           C_CELLS: begin

@@ -429,8 +429,10 @@ module tb;
   int       key_miss_latency;
   int       key_checks;
   int       key_misses;
-  // next line step of each context and SGE
+  // next line step of each context and SGE, and the steps answered with a
+  // retry, which are sent again
   int       whole_step [int];
+  int       whole_retried [int][$];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -456,10 +458,12 @@ module tb;
         end
 
         // Whole-WQE checks walk each SGE one translation line a step, from
-        // step 0 to the step of its last 4 KB page's line.
+        // step 0 to the step of its last 4 KB page's line. A walk goes on from
+        // a retried step.
         if (m_skey_data[`DN_KREQ_TAG] & 16'h0080) begin
           int whole;
           int step;
+          int found[$];
           longint unsigned pages;
           whole = int'(m_skey_data[`DN_KREQ_TAG] & 16'h00ff);
           step  = int'(m_skey_data[`DN_KREQ_STEP]);
@@ -469,10 +473,21 @@ module tb;
           end else if (longint'(step) > (pages + 15) / 16) begin
             fail($sformatf("whole-WQE check step %0d past the last line of %0d pages", step,
                            pages + 1));
-          end else if (step != 0 && (!whole_step.exists(whole) || whole_step[whole] != step)) begin
-            fail($sformatf("whole-WQE check step %0d out of order", step));
+          end else begin
+            if (whole_retried.exists(whole)) begin
+              found = whole_retried[whole].find_first_index(x) with (x == step);
+            end
+            if (found.size() != 0) begin
+              whole_retried[whole].delete(found[0]);
+            end else if (step != 0 &&
+                         (!whole_step.exists(whole) || whole_step[whole] != step)) begin
+              fail($sformatf("whole-WQE check step %0d out of order", step));
+            end
           end
           whole_step[whole] = step + 1;
+          if (int'(m_skey_data[`DN_KREQ_KEY]) == miss_key && misses_left > 0) begin
+            whole_retried[whole].push_back(step);
+          end
         end
 
         r.data = '0;
