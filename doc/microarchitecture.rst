@@ -458,8 +458,12 @@ the same key index or the same translation line instead of issuing its own.
 A new lookup that misses while no entry open to its port is free is answered
 with ``DN_KS_RETRY``, and no other lookup is. The responder's port takes the
 shared entries first and the two kept for it after them, so misses of the
-requester never leave the receive path without an entry. The requester issues
-a retried check again later and parks only the QP that made the check.
+requester never leave the receive path without an entry. Line checks
+(section 9.5) hold at most four shared entries and take one only while three
+or more are free, as touches do, so the piece checks of packets and the
+first checks of other QPs find an entry whatever the whole-WQE walks ask
+for. The requester issues a retried check again later and parks only the QP
+that made the check.
 
 A key fill is written into its cache in the cycle after it lands and keeps
 the arbiter idle for that cycle. A translation fill picks its way in the
@@ -649,6 +653,11 @@ Inside one page                     1
 
 The prefetcher's touch (section 9.4) warms only the line of an SGE's first
 page, so the steps of a cold SGE's later lines fill their lines themselves.
+A line filled for a step past step 0 is installed as the oldest way of its
+set, and a hit of such a step leaves the order of use as it was. Packets
+reach those lines many thousand cycles later, so the walks never push out
+lines that packets of other QPs are using, and a walk's line is the first to
+go when its set takes the next fill.
 
 10. Requester reliability pipeline
 ==================================
@@ -1595,31 +1604,33 @@ gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-queues these lists (seven WQEs) and checks each SGE by the line checks of
-section 9.5, sending its steps in order from the first to the last. Each body
-read holds room in the queue until its plan comes out, so the plan pipeline
-never stalls.
+holds these lists in seven job slots and checks each SGE by the line checks
+of section 9.5, sending its steps in order from the first to the last. Each
+body read holds a slot until its plan comes out, so the plan pipeline never
+stalls.
 
-The steps are sent on ``skey`` in cycles that no piece check uses. The WQE at
-the head of the queue sends its first step itself and moves to one of two
-walkers only when it has more, so a WQE of one step never waits for a walker.
-The head and the walkers take turns when more than one has a step ready. The
-queue keeps for each SGE only whether its first step is its last, which holds
-its seven WQEs in flops, and a walker works out the last steps of the SGEs
-when it takes a WQE. A walker keeps at most four steps out, each under a step tag of its own, so one
-WQE holds at most four miss entries of the key cache. A walker whose steps
-wait on fills holds neither the port nor the WQEs behind it, because the head
-and the other walker go on. A WQE of several steps waits at the head only
-while both walkers are in use. A walker is freed once it has sent its last
-step, or at once when a step of its WQE fails.
+Every WQE is walked in its own slot from its plan to its last answer, and
+the slots with a step ready take the ``skey`` port in turn, in cycles that no
+piece check uses. A slot keeps at most four steps out, each under a step tag
+of its own, and works out the last steps of its SGEs when it takes its WQE.
+A slot whose steps wait on fills therefore holds neither the port nor any
+other WQE, and a WQE of one step never waits behind a long walk. A slot is
+freed once its last step is answered, or at once when a step of its WQE
+fails.
+
+A step answered with ``DN_KS_RETRY`` found no miss entry free for line
+checks. Its slot goes back to that step, keeps the steps before it as
+passed, and sends again after 64 cycles, so a walk never starts over. The
+context is counted as late from the first retry on, so it returns its cells
+while the walk waits.
 
 The whole checks run beside the cell request and the piece checks, and the
 packet commits only once every step has passed. Their outcome is taken like a
 piece check's. A context whose steps have been out for 24 cycles without an
 answer has missed, so it returns its cells. A failed step commits the WQE
-with status 3 (status 12 for a host error), so nothing of it is sent, and
-``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is staged only
-after the first one committed, so it needs no further whole check.
+with status 3 (status 12 for a host error), so nothing of it is sent. A
+later packet of the WQE is staged only after the first one committed, so it
+needs no further whole check.
 
 14.3 Class choice and rings
 ---------------------------
