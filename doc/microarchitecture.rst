@@ -1604,13 +1604,12 @@ gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-holds these lists in seven job slots and checks each SGE by the line checks
-of section 9.5, sending its steps in order from the first to the last. Each
-body read holds a slot until its plan comes out, so the plan pipeline never
-stalls.
+holds these lists in one job slot for each context and checks each SGE by
+the line checks of section 9.5, sending its steps in order from the first to
+the last. A context has at most one list, so a plan always finds its slot
+free and the plan pipeline and the body reads never wait for room.
 
-Every WQE is walked in its own slot from its plan to its last answer, and
-the slots with a step ready take the ``skey`` port in turn, in cycles that no
+The slots with a step ready take the ``skey`` port in turn, in cycles that no
 piece check uses. A slot keeps at most four steps out, each under a step tag
 of its own, and works out the last steps of its SGEs when it takes its WQE.
 A slot whose steps wait on fills therefore holds neither the port nor any

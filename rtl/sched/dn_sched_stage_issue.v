@@ -407,8 +407,7 @@ module dn_sched_stage_issue #(
   reg [CTX_W-1:0] swrd_ctx_reg;
   reg [CTX_W-1:0] body_rr_reg;
   assign body_pick = pick_from(body_mask, body_rr_reg);
-  wire wqe_key_room;
-  assign body_load = !swrd_valid_reg && body_pick[CTX_W] && wqe_key_room;
+  assign body_load = !swrd_valid_reg && body_pick[CTX_W];
   wire body_ctx_valid;
 
   always @(posedge clk) begin
@@ -509,8 +508,6 @@ module dn_sched_stage_issue #(
   ) u_wqe_keys (
       .clk        (clk),
       .rst        (rst),
-      .body_load  (body_load),
-      .room       (wqe_key_room),
       .plan_valid (plan_valid),
       .plan_ctx   (plan_ctx),
       .plan_check (plan_check),

@@ -8,17 +8,12 @@
 module dn_sched_wqe_keys #(
     parameter CONTEXTS = 16,
     parameter CTX_W    = 4,
-    parameter JOBS     = 7,
     parameter LATE     = 24,
     parameter WINDOW   = 4,
     parameter HOLD     = 64
 ) (
     input wire clk,
     input wire rst,
-
-    // body reads in flight, each holding room for one job
-    input  wire body_load,
-    output wire room,
 
     // checks of one plan
     input wire                       plan_valid,
@@ -61,9 +56,7 @@ module dn_sched_wqe_keys #(
   localparam SGE_W = `DN_WQE_SGE_W;
   localparam STEP_W = 17;
   localparam POS_W = 2 + STEP_W;
-  localparam COUNT_W = clog2(JOBS + 1);
-  localparam SLOT_W = clog2(JOBS);
-  localparam SLOTS = 1 << SLOT_W;
+  localparam SLOTS = CONTEXTS;
   localparam TAG_W = clog2(WINDOW);
   localparam HOLD_W = clog2(HOLD + 1);
   localparam [HOLD_W-1:0] HOLD_CYCLES = HOLD;
@@ -75,7 +68,6 @@ module dn_sched_wqe_keys #(
   reg [WINDOW-1:0] out_reg    [0:N-1];
   reg [       7:0] error_reg  [0:N-1];
   reg [       4:0] wait_reg   [0:N-1];
-  reg [     N-1:0] pending_reg;
   reg [     N-1:0] retried_reg;
 
   // Last step of an SGE, one step for each 16 pages of 4 KB past its first
@@ -111,12 +103,10 @@ module dn_sched_wqe_keys #(
   // ==========================================================================
   // Job slots
   // ==========================================================================
-  // Every job is walked in a slot of its own from its plan to its last
-  // answer, so a job whose steps wait on fills holds up no other job. A body
-  // read reserves a slot until its plan comes out, so a plan always finds one
-  // and the plan pipeline never stalls.
+  // Every context walks its own job from its plan to its last answer, so a
+  // job whose steps wait on fills holds up no other job and a plan always
+  // finds its slot free.
   reg  [     SLOTS-1:0] slot_valid_reg;
-  reg  [     CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
   reg                   slot_write_reg  [0:SLOTS-1];
   reg  [          15:0] slot_pd_reg     [0:SLOTS-1];
   reg  [   4*SGE_W-1:0] slot_sge_reg    [0:SLOTS-1];
@@ -129,32 +119,7 @@ module dn_sched_wqe_keys #(
   // SGE and step sent under each step tag
   reg  [     POS_W-1:0] slot_pos_reg    [0:SLOTS*WINDOW-1];
 
-  reg  [   COUNT_W-1:0] flight_reg;
-  reg  [   COUNT_W-1:0] used;
-  reg  [    SLOT_W-1:0] free_slot;
   wire                  job_push = plan_valid && (plan_check != 4'd0);
-
-  always @(*) begin
-    used      = {COUNT_W{1'b0}};
-    free_slot = {SLOT_W{1'b0}};
-    for (s = JOBS - 1; s >= 0; s = s - 1) begin
-      used = used + {{(COUNT_W - 1) {1'b0}}, slot_valid_reg[s]};
-      if (!slot_valid_reg[s]) begin
-        free_slot = s[SLOT_W-1:0];
-      end
-    end
-  end
-
-  assign room = ({1'b0, flight_reg} + {1'b0, used}) < JOBS;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flight_reg <= {COUNT_W{1'b0}};
-    end else begin
-      flight_reg <= flight_reg + {{(COUNT_W - 1) {1'b0}}, body_load} -
-                    {{(COUNT_W - 1) {1'b0}}, plan_valid};
-    end
-  end
 
   // slot state
   reg [SLOTS-1:0] slot_failed;
@@ -163,11 +128,11 @@ module dn_sched_wqe_keys #(
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_failed[s] = slot_valid_reg[s] && (error_reg[slot_ctx_reg[s]] != 8'd0);
+      slot_failed[s] = slot_valid_reg[s] && (error_reg[s] != 8'd0);
       slot_ready[s]  = slot_valid_reg[s] && !slot_failed[s] && !slot_sent_reg[s] &&
-                       (slot_hold_reg[s] == {HOLD_W{1'b0}}) && !(&out_reg[slot_ctx_reg[s]]);
+                       (slot_hold_reg[s] == {HOLD_W{1'b0}}) && !(&out_reg[s]);
       slot_free[s]   = slot_failed[s] || (slot_valid_reg[s] && slot_sent_reg[s] &&
-                                          (out_reg[slot_ctx_reg[s]] == {WINDOW{1'b0}}));
+                                          (out_reg[s] == {WINDOW{1'b0}}));
     end
   end
 
@@ -175,16 +140,16 @@ module dn_sched_wqe_keys #(
   // Step pick
   // ==========================================================================
   // round robin from the slot after the last one served
-  reg  [SLOT_W-1:0] turn_reg;
-  reg  [SLOT_W-1:0] pick;
+  reg  [CTX_W-1:0] turn_reg;
+  reg  [CTX_W-1:0] pick;
   reg               pick_found;
-  reg  [SLOT_W-1:0] candidate;
+  reg  [CTX_W-1:0] candidate;
 
   always @(*) begin
-    pick       = {SLOT_W{1'b0}};
+    pick       = {CTX_W{1'b0}};
     pick_found = 1'b0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      candidate = turn_reg + s[SLOT_W-1:0];
+      candidate = turn_reg + s[CTX_W-1:0];
       if (slot_ready[candidate]) begin
         pick       = candidate;
         pick_found = 1'b1;
@@ -195,7 +160,7 @@ module dn_sched_wqe_keys #(
   assign req_valid = pick_found;
 
   // the step picked, the SGE it belongs to and the step after it
-  wire [     CTX_W-1:0] pick_ctx = slot_ctx_reg[pick];
+  wire [     CTX_W-1:0] pick_ctx = pick;
   wire [           3:0] pick_check = slot_check_reg[pick];
   wire [           1:0] pick_sge = slot_at_reg[pick];
   wire [    STEP_W-1:0] pick_step = slot_step_reg[pick];
@@ -254,11 +219,11 @@ module dn_sched_wqe_keys #(
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_retry[s] = rsp_retry && slot_valid_reg[s] && !slot_failed[s] &&
-                      (slot_ctx_reg[s] == rsp_ctx);
-      retry_pos[s]  = slot_pos_reg[{s[SLOT_W-1:0], rsp_step}];
+                      (rsp_ctx == s[CTX_W-1:0]);
+      retry_pos[s]  = slot_pos_reg[{s[CTX_W-1:0], rsp_step}];
       next_pos[s]   = {slot_at_reg[s], slot_step_reg[s]};
       next_sent[s]  = slot_sent_reg[s];
-      if (req_take && (pick == s[SLOT_W-1:0])) begin
+      if (req_take && (pick == s[CTX_W-1:0])) begin
         if (!sge_ends) begin
           next_pos[s] = {pick_sge, pick_step + 1'b1};
         end else if (pick_left != 4'd0) begin
@@ -275,7 +240,7 @@ module dn_sched_wqe_keys #(
     if (rst) begin
       slot_valid_reg <= {SLOTS{1'b0}};
       slot_sent_reg  <= {SLOTS{1'b0}};
-      turn_reg       <= {SLOT_W{1'b0}};
+      turn_reg       <= {CTX_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_hold_reg[s] <= {HOLD_W{1'b0}};
       end
@@ -303,24 +268,23 @@ module dn_sched_wqe_keys #(
         end
       end
       if (job_push) begin
-        slot_valid_reg[free_slot] <= 1'b1;
-        slot_sent_reg[free_slot]  <= 1'b0;
-        slot_hold_reg[free_slot]  <= {HOLD_W{1'b0}};
-        slot_at_reg[free_slot]    <= first_sge(plan_check);
-        slot_step_reg[free_slot]  <= {STEP_W{1'b0}};
+        slot_valid_reg[plan_ctx] <= 1'b1;
+        slot_sent_reg[plan_ctx]  <= 1'b0;
+        slot_hold_reg[plan_ctx]  <= {HOLD_W{1'b0}};
+        slot_at_reg[plan_ctx]    <= first_sge(plan_check);
+        slot_step_reg[plan_ctx]  <= {STEP_W{1'b0}};
       end
     end
   end
 
   always @(posedge clk) begin
     if (job_push) begin
-      slot_ctx_reg[free_slot]   <= plan_ctx;
-      slot_write_reg[free_slot] <= plan_write;
-      slot_pd_reg[free_slot]    <= plan_pd;
-      slot_sge_reg[free_slot]   <= plan_sge;
-      slot_check_reg[free_slot] <= plan_check;
+      slot_write_reg[plan_ctx] <= plan_write;
+      slot_pd_reg[plan_ctx]    <= plan_pd;
+      slot_sge_reg[plan_ctx]   <= plan_sge;
+      slot_check_reg[plan_ctx] <= plan_check;
       for (i = 0; i < 4; i = i + 1) begin
-        slot_last_reg[free_slot][i*STEP_W+:STEP_W] <=
+        slot_last_reg[plan_ctx][i*STEP_W+:STEP_W] <=
             last_step_of(plan_sge[i*SGE_W+:12], plan_sge[i*SGE_W+64+:32]);
       end
     end
@@ -337,7 +301,6 @@ module dn_sched_wqe_keys #(
         wait_reg[i]  <= 5'd0;
         error_reg[i] <= 8'd0;
       end
-      pending_reg <= {N{1'b0}};
       retried_reg <= {N{1'b0}};
     end else begin
       for (i = 0; i < N; i = i + 1) begin
@@ -350,13 +313,7 @@ module dn_sched_wqe_keys #(
                       ({{(WINDOW - 1) {1'b0}}, req_take && (pick_ctx == i[CTX_W-1:0])} <<
                        step_tag);
       end
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (slot_free[s]) begin
-          pending_reg[slot_ctx_reg[s]] <= 1'b0;
-        end
-      end
       if (plan_valid) begin
-        pending_reg[plan_ctx] <= plan_check != 4'd0;
         wait_reg[plan_ctx]    <= 5'd0;
         retried_reg[plan_ctx] <= 1'b0;
         error_reg[plan_ctx]   <= 8'd0;
@@ -380,7 +337,7 @@ module dn_sched_wqe_keys #(
 
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_result
-      assign busy[entry] = pending_reg[entry] || (out_reg[entry] != {WINDOW{1'b0}});
+      assign busy[entry] = slot_valid_reg[entry] || (out_reg[entry] != {WINDOW{1'b0}});
       assign late[entry] = busy[entry] &&
                            (retried_reg[entry] ||
                             ((out_reg[entry] != {WINDOW{1'b0}}) && (wait_reg[entry] >= LATE[4:0])));
