@@ -459,7 +459,7 @@ A new lookup that misses while no entry open to its port is free is answered
 with ``DN_KS_RETRY``, and no other lookup is. The responder's port takes the
 shared entries first and the two kept for it after them, so misses of the
 requester never leave the receive path without an entry. Line checks
-(section 9.5) hold at most four shared entries and take one only while three
+(section 9.5) hold at most six shared entries and take one only while three
 or more are free, as touches do, so the piece checks of packets and the
 first checks of other QPs find an entry whatever the whole-WQE walks ask
 for. The requester issues a retried check again later and parks only the QP

@@ -64,7 +64,7 @@ module dn_key_chk (
 
   // miss entries open to touches (microarchitecture, section 9.4)
   localparam int TOUCH_LIMIT = 4;
-  localparam int LINE_LIMIT = 4;
+  localparam int LINE_LIMIT = 6;
 
   // ==========================================================================
   // Handshakes hold until taken

@@ -74,10 +74,10 @@ module dn_key (
   localparam [COUNT_W-1:0] TOUCH_ENTRIES = 4'd4;
   localparam [COUNT_W-1:0] TOUCH_SPARE = 4'd2;
 
-  // Line checks of whole WQEs follow the same rule, so the piece checks of
-  // packets in flight and the first checks of other QPs keep two shared
-  // entries whatever the walks ask for.
-  localparam [COUNT_W-1:0] LINE_ENTRIES = 4'd4;
+  // Line checks of whole WQEs hold at most six and follow the same spare
+  // rule, so the piece checks of packets in flight and the first checks of
+  // other QPs keep two shared entries whatever the walks ask for.
+  localparam [COUNT_W-1:0] LINE_ENTRIES = 4'd6;
   localparam [COUNT_W-1:0] LINE_SPARE = 4'd2;
   localparam SLOTS = `DN_KEY_ENTRIES;
   localparam SLOT_W = `DN_KEY_SLOT_W;
