@@ -10,7 +10,8 @@ module dn_sched_wqe_keys #(
     parameter CTX_W    = 4,
     parameter LATE     = 24,
     parameter WINDOW   = 4,
-    parameter HOLD     = 64
+    parameter HOLD     = 64,
+    parameter ENTRIES  = 6
 ) (
     input wire clk,
     input wire rst,
@@ -60,6 +61,8 @@ module dn_sched_wqe_keys #(
   localparam TAG_W = clog2(WINDOW);
   localparam HOLD_W = clog2(HOLD + 1);
   localparam [HOLD_W-1:0] HOLD_CYCLES = HOLD;
+  localparam OUT_W = clog2(SLOTS * WINDOW + 1);
+  localparam [OUT_W-1:0] OUT_LIMIT = ENTRIES;
 
   integer i;
   integer s;
@@ -139,21 +142,54 @@ module dn_sched_wqe_keys #(
   // ==========================================================================
   // Step pick
   // ==========================================================================
-  // round robin from the slot after the last one served
-  reg  [CTX_W-1:0] turn_reg;
+  // The oldest slot with a step ready is served. Fills for line checks are
+  // few, so walks taken in turn would all finish late together. Served by
+  // age, the oldest walk finishes first and its QP starts sending while the
+  // younger walks still wait.
+  reg  [SLOTS-1:0] older_reg [0:SLOTS-1];
+  reg  [SLOTS-1:0] pick_hot;
   reg  [CTX_W-1:0] pick;
   reg               pick_found;
-  reg  [CTX_W-1:0] candidate;
+
+  // Steps out of every slot together are held to the miss entries that line
+  // checks may take, so an entry freed by a fill goes to the oldest walk.
+  reg  [OUT_W-1:0] steps_out_reg;
+  wire             steps_room = (steps_out_reg < OUT_LIMIT);
 
   always @(*) begin
     pick       = {CTX_W{1'b0}};
-    pick_found = 1'b0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      candidate = turn_reg + s[CTX_W-1:0];
-      if (slot_ready[candidate]) begin
-        pick       = candidate;
-        pick_found = 1'b1;
+    pick_found = steps_room && (|slot_ready);
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      pick_hot[s] = slot_ready[s] && !(|(slot_ready & older_reg[s]));
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (pick_hot[s]) begin
+        pick = pick | s[CTX_W-1:0];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      steps_out_reg <= {OUT_W{1'b0}};
+    end else if (req_take && !rsp_valid) begin
+      steps_out_reg <= steps_out_reg + 1'b1;
+    end else if (rsp_valid && !req_take) begin
+      steps_out_reg <= steps_out_reg - 1'b1;
+    end
+  end
+
+  // slot age order
+  always @(posedge clk) begin
+    if (rst) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        older_reg[s] <= {SLOTS{1'b0}};
+      end
+    end else if (job_push) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        older_reg[s][plan_ctx] <= 1'b0;
+      end
+      older_reg[plan_ctx] <= slot_valid_reg & ~({{(SLOTS - 1) {1'b0}}, 1'b1} << plan_ctx);
     end
   end
 
@@ -240,14 +276,10 @@ module dn_sched_wqe_keys #(
     if (rst) begin
       slot_valid_reg <= {SLOTS{1'b0}};
       slot_sent_reg  <= {SLOTS{1'b0}};
-      turn_reg       <= {CTX_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_hold_reg[s] <= {HOLD_W{1'b0}};
       end
     end else begin
-      if (req_take) begin
-        turn_reg <= pick + 1'b1;
-      end
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (slot_hold_reg[s] != {HOLD_W{1'b0}}) begin
           slot_hold_reg[s] <= slot_hold_reg[s] - 1'b1;
