@@ -175,6 +175,7 @@ module dn_sched_stage_ctx #(
   localparam N = CONTEXTS;
   localparam TRANS = 8;
   localparam LONG_WAIT = 24;
+  localparam [5:0] AGAIN = 6'd63;
   localparam FLAG_BASE = `DN_SW_FLAGS_LOW;
   localparam PIECE_W = `DN_SPIECE_W;
   localparam CELLS_W = `DN_PKT_MAX_CELLS * `DN_CELL_W;
@@ -254,6 +255,9 @@ module dn_sched_stage_ctx #(
   reg [          N-1:0] key_error_reg;
   reg [          N-1:0] park_after_reg;
   reg [            4:0] key_age_reg    [       0:N-1];
+  // packet whose WQE was walked whole, and its wait before it tries again
+  reg [          N-1:0] whole_reg;
+  reg [            5:0] again_reg      [       0:N-1];
   reg [            2:0] check_piece_reg[       0:N-1];
   reg [           12:0] check_done_reg [       0:N-1];
   reg [            3:0] trans_count_reg[       0:N-1];
@@ -325,6 +329,7 @@ module dn_sched_stage_ctx #(
       end
       key_want_reg    <= {N{1'b0}};
       key_wait_reg    <= {N{1'b0}};
+      whole_reg       <= {N{1'b0}};
       pt_unhold_valid <= 1'b0;
       pt_drop_valid   <= 1'b0;
     end else begin
@@ -467,6 +472,8 @@ module dn_sched_stage_ctx #(
         key_done_reg[plan_ctx]    <= (plan_pieces == 3'd0);
         key_retry_reg[plan_ctx]   <= 1'b0;
         key_error_reg[plan_ctx]   <= 1'b0;
+        whole_reg[plan_ctx]       <= 1'b0;
+        again_reg[plan_ctx]       <= 6'd0;
         if (plan_kind != `DN_SKIND_PACKET) begin
           cells_reg[plan_ctx] <= 5'd0;
           go_op(plan_ctx, `DN_SOP_COMMIT, 1'b0);
@@ -481,6 +488,22 @@ module dn_sched_stage_ctx #(
           key_age_reg[r] <= key_age_reg[r] + 1'b1;
         end
       end
+
+      // A packet whose WQE was walked whole keeps its context when a piece
+      // check is retried or its cells are refused, and tries again after
+      // AGAIN cycles, because a requeued QP would walk its WQE again.
+      for (r = 0; r < N; r = r + 1) begin
+        if (wqe_key_busy[r]) begin
+          whole_reg[r] <= 1'b1;
+        end
+        if (again_reg[r] != 6'd0) begin
+          again_reg[r] <= again_reg[r] - 1'b1;
+        end
+        if (whole_reg[r] && key_retry_reg[r] && !key_wait_reg[r] && (again_reg[r] == 6'd0)) begin
+          key_retry_reg[r] <= 1'b0;
+          key_want_reg[r]  <= (state_reg[r] == C_PARKED) && !key_error_reg[r];
+        end
+      end
       if (key_load) begin
         key_want_reg[key_index] <= 1'b0;
         key_wait_reg[key_index] <= 1'b1;
@@ -490,6 +513,7 @@ module dn_sched_stage_ctx #(
         key_wait_reg[krsp_ctx] <= 1'b0;
         if (krsp_status == `DN_KS_RETRY) begin
           key_retry_reg[krsp_ctx] <= 1'b1;
+          again_reg[krsp_ctx]     <= AGAIN;
         end else if (krsp_status != `DN_KS_OK || trans_count_reg[krsp_ctx] == TRANS[3:0]) begin
           key_error_reg[krsp_ctx] <= 1'b1;
           kind_reg[krsp_ctx] <= `DN_SKIND_ERROR;
@@ -534,15 +558,15 @@ module dn_sched_stage_ctx #(
           C_CELLS: begin
             if (key_done_reg[r] && !wqe_key_busy[r] && !wqe_key_done[r]) begin
               go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
-            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r] &&
-                         !key_want_reg[r] && !whole_open[r]) begin
+            end else if (((key_retry_reg[r] && !whole_reg[r]) || key_error_reg[r]) &&
+                         !key_wait_reg[r] && !key_want_reg[r] && !whole_open[r]) begin
               state_reg[r]      <= C_DFREE;
               opk_reg[r]        <= key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE;
               release_reg[r]    <= !key_error_reg[r];
               park_after_reg[r] <= 1'b0;
               key_want_reg[r]   <= 1'b0;
             end else if ((key_wait_reg[r] && (key_age_reg[r] >= LONG_WAIT[4:0])) ||
-                         wqe_key_late[r]) begin
+                         wqe_key_late[r] || (key_retry_reg[r] && whole_reg[r])) begin
               state_reg[r]      <= C_DFREE;
               park_after_reg[r] <= 1'b1;
             end
@@ -550,8 +574,8 @@ module dn_sched_stage_ctx #(
           C_PARKED: begin
             if (key_done_reg[r] && !wqe_key_busy[r] && !wqe_key_done[r]) begin
               state_reg[r] <= C_ALLOC;
-            end else if ((key_retry_reg[r] || key_error_reg[r]) && !key_wait_reg[r] &&
-                         !key_want_reg[r] && !whole_open[r]) begin
+            end else if (((key_retry_reg[r] && !whole_reg[r]) || key_error_reg[r]) &&
+                         !key_wait_reg[r] && !key_want_reg[r] && !whole_open[r]) begin
               key_want_reg[r] <= 1'b0;
               go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
                     !key_error_reg[r]);
@@ -562,12 +586,17 @@ module dn_sched_stage_ctx #(
             if (key_error_reg[r]) begin
               cells_reg[r] <= 5'd0;
               go_op(r[CTX_W-1:0], `DN_SOP_COMMIT, 1'b0);
-            end else if (key_retry_reg[r]) begin
+            end else if (key_retry_reg[r] && !whole_reg[r]) begin
               go_op(r[CTX_W-1:0], `DN_SOP_REQUEUE, 1'b1);
             end
           end
           C_SETTLE: begin
-            if (!key_wait_reg[r] && !key_want_reg[r] && !whole_open[r]) begin
+            if (whole_reg[r] && !key_error_reg[r]) begin
+              if (!key_wait_reg[r] && !key_want_reg[r] && !key_retry_reg[r] && !whole_open[r] &&
+                  (again_reg[r] == 6'd0)) begin
+                state_reg[r] <= C_ALLOC;
+              end
+            end else if (!key_wait_reg[r] && !key_want_reg[r] && !whole_open[r]) begin
               key_want_reg[r] <= 1'b0;
               go_op(r[CTX_W-1:0], key_error_reg[r] ? `DN_SOP_COMMIT : `DN_SOP_REQUEUE,
                     !key_error_reg[r]);
@@ -585,6 +614,7 @@ module dn_sched_stage_ctx #(
       end else if (alloc_load) begin
         if (!alloc_room) begin
           state_reg[alloc_index] <= C_SETTLE;
+          again_reg[alloc_index] <= AGAIN;
         end else if (alloc_cells) begin
           state_reg[alloc_index] <= C_ALLOC_WAIT;
         end else begin
@@ -602,6 +632,7 @@ module dn_sched_stage_ctx #(
           pt_drop_valid        <= 1'b1;
           pt_drop_class        <= class_reg[grant_ctx];
           state_reg[grant_ctx] <= C_SETTLE;
+          again_reg[grant_ctx] <= AGAIN;
         end
       end
       if (dfree_load) begin
