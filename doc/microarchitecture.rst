@@ -1597,7 +1597,11 @@ cycles after it was sent has missed in the key cache, so the context returns
 its cells and its table entry, waits for the answer without them and then asks
 for cells again. A miss therefore holds only its own context.
 ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
-returns the cells and commits the WQE with its error.
+returns the cells and commits the WQE with its error. A packet whose WQE is
+checked whole (below) keeps its context instead. A retried piece check
+returns its cells and is sent again after 63 cycles, and a refused cell or
+table request is made again after 63 cycles, because a requeued QP would
+walk its whole WQE again.
 
 The checks of a packet's pieces cover only the part of the WQE that the packet
 gathers, and a READ or atomic has no pieces. The plan therefore also lists the
@@ -1609,16 +1613,23 @@ the line checks of section 9.5, sending its steps in order from the first to
 the last. A context has at most one list, so a plan always finds its slot
 free and the plan pipeline and the body reads never wait for room.
 
-The slots with a step ready take the ``skey`` port in turn, in cycles that no
-piece check uses. A slot keeps at most four steps out, each under a step tag
-of its own, and works out the last steps of its SGEs when it takes its WQE.
-A slot whose steps wait on fills therefore holds neither the port nor any
-other WQE, and a WQE of one step never waits behind a long walk. A slot is
+The oldest slot with a step ready takes the ``skey`` port, in cycles that no
+piece check uses, and an age matrix keeps the order of the slots' plans. A
+slot keeps at most four steps out, each under a step tag of its own, and
+works out the last steps of its SGEs when it takes its WQE. A slot whose
+steps wait on fills therefore holds neither the port nor any other WQE, and
+a WQE of one step never waits behind a long walk. Line checks have only a
+few miss entries (section 9.2), so walks served in turn would share the
+fills and all finish late together. Served by age, the oldest walk finishes
+first and its QP sends while the younger walks still fill. A slot is
 freed once its last step is answered, or at once when a step of its WQE
 fails.
 
-A step answered with ``DN_KS_RETRY`` found no miss entry free for line
-checks. Its slot goes back to that step, keeps the steps before it as
+The slots together keep at most six steps out, the number of miss entries
+that line checks may hold, so a fill that frees an entry lets the oldest
+walk send its next step and the younger ones are not sent only to be
+retried. A step answered with ``DN_KS_RETRY`` found no miss entry free for
+line checks. Its slot goes back to that step, keeps the steps before it as
 passed, and sends again after 64 cycles, so a walk never starts over. The
 context is counted as late from the first retry on, so it returns its cells
 while the walk waits.
@@ -1691,8 +1702,9 @@ and the queue of ready packets beside a 400-cycle payload read.
 
 The last two free contexts are kept for QPs from a class's first ring, which
 holds QPs that have just woken with a new WQE. A QP refused cells or a table
-entry for the first packet of a WQE is requeued into the first ring again, and
-contexts of QPs from the first ring ask for cells first.
+entry for the first packet of a WQE is requeued into the first ring again,
+unless the packet's WQE is checked whole (section 14.2), and contexts of QPs
+from the first ring ask for cells first.
 
 14.4 Packet table entries
 -------------------------
