@@ -499,7 +499,9 @@ module dn_sched_stage_ctx #(
         if (again_reg[r] != 6'd0) begin
           again_reg[r] <= again_reg[r] - 1'b1;
         end
-        if (whole_reg[r] && key_retry_reg[r] && !key_wait_reg[r] && (again_reg[r] == 6'd0)) begin
+        if (whole_reg[r] && key_retry_reg[r] && !key_wait_reg[r] && (again_reg[r] == 6'd0) &&
+            ((state_reg[r] == C_PARKED) || (state_reg[r] == C_ALLOC) ||
+             (state_reg[r] == C_SETTLE))) begin
           key_retry_reg[r] <= 1'b0;
           key_want_reg[r]  <= (state_reg[r] == C_PARKED) && !key_error_reg[r];
         end
