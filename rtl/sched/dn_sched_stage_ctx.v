@@ -289,7 +289,8 @@ module dn_sched_stage_ctx #(
 
   generate
     for (slot = 0; slot < N; slot = slot + 1) begin : g_whole
-      assign whole_open[slot] = wqe_key_busy[slot] || (wqe_key_done[slot] && !key_error_reg[slot]);
+      assign whole_open[slot] = wqe_key_busy[slot] ||
+                                (wqe_key_done[slot] && !key_error_reg[slot] && !key_retry_reg[slot]);
     end
   endgenerate
 
@@ -551,10 +552,15 @@ module dn_sched_stage_ctx #(
         if (wqe_key_done[r] && ((state_reg[r] == C_ALLOC) || (state_reg[r] == C_ALLOC_WAIT) ||
                                 (state_reg[r] == C_CELLS) || (state_reg[r] == C_PARKED) ||
                                 (state_reg[r] == C_SETTLE))) begin
-          key_want_reg[r]  <= 1'b0;
-          key_error_reg[r] <= 1'b1;
-          kind_reg[r]      <= `DN_SKIND_ERROR;
-          error_reg[r]     <= wqe_key_error_table[r*8+:8];
+          key_want_reg[r] <= 1'b0;
+          whole_reg[r]    <= 1'b0;
+          if (wqe_key_error_table[r*8+:8] != 8'd0) begin
+            key_error_reg[r] <= 1'b1;
+            kind_reg[r]      <= `DN_SKIND_ERROR;
+            error_reg[r]     <= wqe_key_error_table[r*8+:8];
+          end else begin
+            key_retry_reg[r] <= 1'b1;
+          end
         end
         case (state_reg[r])
           C_CELLS: begin

@@ -72,6 +72,7 @@ module dn_sched_wqe_keys #(
   reg [       7:0] error_reg  [0:N-1];
   reg [       4:0] wait_reg   [0:N-1];
   reg [     N-1:0] retried_reg;
+  reg [     N-1:0] dropped_reg;
 
   // Last step of an SGE, one step for each 16 pages of 4 KB past its first
   // page and one more for the line of its last page. The key cache holds a
@@ -131,7 +132,7 @@ module dn_sched_wqe_keys #(
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_failed[s] = slot_valid_reg[s] && (error_reg[s] != 8'd0);
+      slot_failed[s] = slot_valid_reg[s] && ((error_reg[s] != 8'd0) || dropped_reg[s]);
       slot_ready[s]  = slot_valid_reg[s] && !slot_failed[s] && !slot_sent_reg[s] &&
                        (slot_hold_reg[s] == {HOLD_W{1'b0}}) && !(&out_reg[s]);
       slot_free[s]   = slot_failed[s] || (slot_valid_reg[s] && slot_sent_reg[s] &&
@@ -251,6 +252,9 @@ module dn_sched_wqe_keys #(
   reg  [   POS_W-1:0] next_pos       [0:SLOTS-1];
   reg  [   SLOTS-1:0] next_sent;
   reg  [   SLOTS-1:0] slot_rewind;
+  // jobs of at most two steps an SGE
+  reg  [   SLOTS-1:0] slot_short;
+  reg  [  4*STEP_W-1:0] short_last;
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -269,6 +273,13 @@ module dn_sched_wqe_keys #(
         end
       end
       slot_rewind[s] = slot_retry[s] && (next_sent[s] || (retry_pos[s] < next_pos[s]));
+      short_last     = slot_last_reg[s];
+      slot_short[s]  = 1'b1;
+      for (i = 0; i < 4; i = i + 1) begin
+        if (slot_check_reg[s][i] && (short_last[i*STEP_W+:STEP_W] > 17'd1)) begin
+          slot_short[s] = 1'b0;
+        end
+      end
     end
   end
 
@@ -334,6 +345,7 @@ module dn_sched_wqe_keys #(
         error_reg[i] <= 8'd0;
       end
       retried_reg <= {N{1'b0}};
+      dropped_reg <= {N{1'b0}};
     end else begin
       for (i = 0; i < N; i = i + 1) begin
         if ((out_reg[i] != {WINDOW{1'b0}}) && (wait_reg[i] != 5'd31)) begin
@@ -348,14 +360,23 @@ module dn_sched_wqe_keys #(
       if (plan_valid) begin
         wait_reg[plan_ctx]    <= 5'd0;
         retried_reg[plan_ctx] <= 1'b0;
+        dropped_reg[plan_ctx] <= 1'b0;
         error_reg[plan_ctx]   <= 8'd0;
       end
       // A context is late once its steps have been out LATE cycles without
-      // an answer, which only a miss takes, or once a step was retried.
+      // an answer, which only a miss takes, or once a step was retried. A
+      // short job whose first step is retried has nothing to keep and little
+      // to redo, so it is dropped and its QP is requeued, which frees the
+      // context for a QP that can send. A long job keeps its context and its
+      // place in the age order.
       if (rsp_valid) begin
         wait_reg[rsp_ctx] <= 5'd0;
         if (rsp_status == `DN_KS_RETRY) begin
           retried_reg[rsp_ctx] <= 1'b1;
+          if (slot_retry[rsp_ctx] && slot_short[rsp_ctx] &&
+              (retry_pos[rsp_ctx] == {first_sge(slot_check_reg[rsp_ctx]), {STEP_W{1'b0}}})) begin
+            dropped_reg[rsp_ctx] <= 1'b1;
+          end
         end else if (rsp_status == `DN_KS_HOST_ERR) begin
           error_reg[rsp_ctx] <= `DN_CQS_FATAL_ERR;
         end else if (rsp_status != `DN_KS_OK) begin
@@ -373,7 +394,7 @@ module dn_sched_wqe_keys #(
       assign late[entry] = busy[entry] &&
                            (retried_reg[entry] ||
                             ((out_reg[entry] != {WINDOW{1'b0}}) && (wait_reg[entry] >= LATE[4:0])));
-      assign done[entry] = !busy[entry] && (error_reg[entry] != 8'd0);
+      assign done[entry] = !busy[entry] && ((error_reg[entry] != 8'd0) || dropped_reg[entry]);
       assign error_table[entry*8+:8] = error_reg[entry];
     end
   endgenerate
