@@ -1632,7 +1632,10 @@ retried. A step answered with ``DN_KS_RETRY`` found no miss entry free for
 line checks. Its slot goes back to that step, keeps the steps before it as
 passed, and sends again after 64 cycles, so a walk never starts over. The
 context is counted as late from the first retry on, so it returns its cells
-while the walk waits.
+while the walk waits. A job of at most two steps for each SGE whose first
+step is retried has passed nothing and costs little to redo. It is dropped
+instead, and its QP is requeued, so the context goes to a QP that can send.
+A longer job keeps its context and its place in the age order.
 
 The whole checks run beside the cell request and the piece checks, and the
 packet commits only once every step has passed. Their outcome is taken like a
