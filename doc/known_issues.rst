@@ -23,19 +23,6 @@ is kept true: a listed test that passes fails ``make test``.
      - Test
      - Failure
      - Reason
-   * - Line rate of bulk WRITEs from a cold start
-     - ``top_isolation_across_start``
-     - ``throughput is``,
-       ``top_isolation_across_start: 0 mismatches``
-     - The small QP meets its latency target (1.24 times idle, seed 1) and
-       every bulk QP sends in the window, but the 15 bulk QPs move 62.73
-       frame bytes a cycle, 0.80 of line rate against 0.95. Each first
-       packet waits in staging while its WQE's 17 line checks fill their
-       lines, and those checks share six miss entries of the key cache, so
-       the staged contexts of the class are held by walks while the QPs that
-       already stream wait for a context. A walk's progress is kept while it
-       waits for a miss entry, but a WQE requeued after its walk passed (for
-       cells refused) walks again when it is staged next.
    * - Staging rate of small SENDs
      - ``sched_rates``
      - ``64-byte SENDs under one packet every two cycles``
