@@ -458,8 +458,12 @@ the same key index or the same translation line instead of issuing its own.
 A new lookup that misses while no entry open to its port is free is answered
 with ``DN_KS_RETRY``, and no other lookup is. The responder's port takes the
 shared entries first and the two kept for it after them, so misses of the
-requester never leave the receive path without an entry. The requester issues
-a retried check again later and parks only the QP that made the check.
+requester never leave the receive path without an entry. Line checks
+(section 9.5) hold at most six shared entries and take one only while three
+or more are free, as touches do, so the piece checks of packets and the
+first checks of other QPs find an entry whatever the whole-WQE walks ask
+for. The requester issues a retried check again later and parks only the QP
+that made the check.
 
 A key fill is written into its cache in the cycle after it lands and keeps
 the arbiter idle for that cycle. A translation fill picks its way in the
@@ -649,6 +653,11 @@ Inside one page                     1
 
 The prefetcher's touch (section 9.4) warms only the line of an SGE's first
 page, so the steps of a cold SGE's later lines fill their lines themselves.
+A line filled for a step past step 0 is installed as the oldest way of its
+set, and a hit of such a step leaves the order of use as it was. Packets
+reach those lines many thousand cycles later, so the walks never push out
+lines that packets of other QPs are using, and a walk's line is the first to
+go when its set takes the next fill.
 
 10. Requester reliability pipeline
 ==================================
@@ -1602,38 +1611,53 @@ cycles after it was sent has missed in the key cache, so the context returns
 its cells and its table entry, waits for the answer without them and then asks
 for cells again. A miss therefore holds only its own context.
 ``DN_KS_RETRY`` returns the cells and requeues the QP, and an error status
-returns the cells and commits the WQE with its error.
+returns the cells and commits the WQE with its error. A packet whose WQE is
+checked whole (below) keeps its context instead. A retried piece check
+returns its cells and is sent again after 63 cycles, and a refused cell or
+table request is made again after 63 cycles, because a requeued QP would
+walk its whole WQE again.
 
 The checks of a packet's pieces cover only the part of the WQE that the packet
 gathers, and a READ or atomic has no pieces. The plan therefore also lists the
 SGEs of nonzero length to be checked whole, with their full length, for the
 first packet of a message longer than one packet and for every READ or
 atomic, whose checks ask for local write. The module ``dn_sched_wqe_keys``
-queues these lists (seven WQEs) and checks each SGE by the line checks of
-section 9.5, sending its steps in order from the first to the last. Each body
-read holds room in the queue until its plan comes out, so the plan pipeline
-never stalls.
+holds these lists in one job slot for each context and checks each SGE by
+the line checks of section 9.5, sending its steps in order from the first to
+the last. A context has at most one list, so a plan always finds its slot
+free and the plan pipeline and the body reads never wait for room.
 
-The steps are sent on ``skey`` in cycles that no piece check uses. The WQE at
-the head of the queue sends its first step itself and moves to one of two
-walkers only when it has more, so a WQE of one step never waits for a walker.
-The head and the walkers take turns when more than one has a step ready. The
-queue keeps for each SGE only whether its first step is its last, which holds
-its seven WQEs in flops, and a walker works out the last steps of the SGEs
-when it takes a WQE. A walker keeps at most four steps out, each under a step tag of its own, so one
-WQE holds at most four miss entries of the key cache. A walker whose steps
-wait on fills holds neither the port nor the WQEs behind it, because the head
-and the other walker go on. A WQE of several steps waits at the head only
-while both walkers are in use. A walker is freed once it has sent its last
-step, or at once when a step of its WQE fails.
+The oldest slot with a step ready takes the ``skey`` port, in cycles that no
+piece check uses, and an age matrix keeps the order of the slots' plans. A
+slot keeps at most four steps out, each under a step tag of its own, and
+works out the last steps of its SGEs when it takes its WQE. A slot whose
+steps wait on fills therefore holds neither the port nor any other WQE, and
+a WQE of one step never waits behind a long walk. Line checks have only a
+few miss entries (section 9.2), so walks served in turn would share the
+fills and all finish late together. Served by age, the oldest walk finishes
+first and its QP sends while the younger walks still fill. A slot is
+freed once its last step is answered, or at once when a step of its WQE
+fails.
+
+The slots together keep at most six steps out, the number of miss entries
+that line checks may hold, so a fill that frees an entry lets the oldest
+walk send its next step and the younger ones are not sent only to be
+retried. A step answered with ``DN_KS_RETRY`` found no miss entry free for
+line checks. Its slot goes back to that step, keeps the steps before it as
+passed, and sends again after 64 cycles, so a walk never starts over. The
+context is counted as late from the first retry on, so it returns its cells
+while the walk waits. A job of at most two steps for each SGE whose first
+step is retried has passed nothing and costs little to redo. It is dropped
+instead, and its QP is requeued, so the context goes to a QP that can send.
+A longer job keeps its context and its place in the age order.
 
 The whole checks run beside the cell request and the piece checks, and the
 packet commits only once every step has passed. Their outcome is taken like a
 piece check's. A context whose steps have been out for 24 cycles without an
 answer has missed, so it returns its cells. A failed step commits the WQE
-with status 3 (status 12 for a host error), so nothing of it is sent, and
-``DN_KS_RETRY`` requeues the QP. A later packet of the WQE is staged only
-after the first one committed, so it needs no further whole check.
+with status 3 (status 12 for a host error), so nothing of it is sent. A
+later packet of the WQE is staged only after the first one committed, so it
+needs no further whole check.
 
 14.3 Class choice and rings
 ---------------------------
@@ -1695,8 +1719,9 @@ and the queue of ready packets beside a 400-cycle payload read.
 
 The last two free contexts are kept for QPs from a class's first ring, which
 holds QPs that have just woken with a new WQE. A QP refused cells or a table
-entry for the first packet of a WQE is requeued into the first ring again, and
-contexts of QPs from the first ring ask for cells first.
+entry for the first packet of a WQE is requeued into the first ring again,
+unless the packet's WQE is checked whole (section 14.2), and contexts of QPs
+from the first ring ask for cells first.
 
 14.4 Packet table entries
 -------------------------
