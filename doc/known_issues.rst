@@ -96,37 +96,12 @@ is kept true: a listed test that passes fails ``make test``.
        in cycle 178,378, and A's QP 4213 resent PSNs 019231 to 019240 from
        cycle 181,120. The resent 019231 drew no answer, which fits a copy
        dropped at once while the flag of rule R12 is still set, since such a
-       copy draws no NAK. A's retransmit timer then rewound the QP in cycle 1,247,476, 2^14 ticks of 64 cycles
-       after its last frame (specification, section 8.3), which is specified
+       copy draws no NAK. A's retransmit timer then rewound the QP in cycle
+       1,247,476, 2^14 ticks of 64 cycles after its last frame
+       (specification, section 8.3), which is specified
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - Bulk WRITEs held at their lkey checks from a cold start, across classes
-     - ``top_isolation_across_start``
-     - ``throughput is``,
-       ``bulk QPs sent no frame inside the window``,
-       ``top_isolation_across_start: 0 mismatches``
-     - Fifteen QPs of class 0 each keep two 1 MiB WRITEs unsent, from
-       their own cold 4 MB regions, while the MAC takes a beat in 61% of
-       cycles. The window opens 8,000 cycles after their first doorbells
-       and lasts for the small QP's 100 SENDs, which are in class 1. In
-       seed 1 only QPs 212 and 214 sent frames in the 108,615 cycles of the
-       window, and A moved 7.38 frame bytes a cycle (0.09 of line rate).
-       Seeds 2 and 3 had 3 QPs sending, at 0.18 and 0.35 of line rate. The
-       WQEs of the other QPs wait at their lkey checks over the whole SGE,
-       which section 7.3 of the specification allows to hold up no other
-       QP. The small QP's 99th percentile stays within 1.14 times the idle
-       median of 905 cycles, because the starved QPs take little of the
-       link.
-   * - Bulk WRITEs held at their lkey checks from a cold start, one class
-     - ``top_isolation_within_start``
-     - ``bulk QPs sent no frame inside the window``,
-       ``top_isolation_within_start: 0 mismatches``
-     - The load is that of ``top_isolation_across_start`` with the small QP in
-       class 0. In seed 1 no bulk QP sent a frame in the 108,290 cycles of
-       the window. Seeds 2 and 3 had 2 and 3 QPs sending, at 14.30 and
-       37.05 frame bytes a cycle. The small QP's 99th percentile stays
-       within 1.17 times idle.
 
 2. Open cases
 =============
