@@ -394,6 +394,14 @@ The faults and gaps known in the design are listed in the following table.
        at the slow corner, from ``rst`` to ``m_sent_valid``. The whole
        design has not been synthesized on this RTL or under these
        constraints.
+
+       The figures above are from the units before three later changes,
+       which have not been synthesized. The whole-WQE key checks keep one
+       job slot for each staging context, with an age matrix and the SGEs of
+       every slot in registers (8,192 bits), and the RX buffer's read grant
+       now depends on the row that the receive intake offers in the same
+       cycle. The completion engine's ``qperr`` notice also waits for the
+       queue room of reliability and the responder.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) picks a
        class from the ring heads in the cycle of the pop. Synthesized with
@@ -478,12 +486,15 @@ The faults and gaps known in the design are listed in the following table.
        work in flight undefined). No test produces this case.
    * - WRITEs refused for room in the one-QP-a-class phase of ``top_shares``
      - In the phase of ``top_shares`` with one QP a class (seed 1), B's
-       responder held up to 226 of its 256 RX cells and refused two WRITEs
-       for room. It answered them by RNR NAK (rule R22), A sent them again and
-       the data matched the model. The design before the whole-WQE line
-       checks (microarchitecture, section 14.2) held at most 180 cells in the
-       same run and refused none. The shares of the phase were 50.10, 25.02,
-       12.52 and 12.36 percent, within the target. The cause was not located.
+       responder held up to 226 of its 256 RX cells and refused three
+       requests for room. It sent two RNR NAKs (rule R22), A sent the WRITEs
+       again and the data matched the model. The design before the whole-WQE
+       line checks (microarchitecture, section 14.2) held at most 180 cells
+       in the same run and refused none. The shares of the phase were 49.60,
+       25.19, 12.63 and 12.58 percent, within the target. In the isolation
+       loads measured from a cold start (seed 1) B held up to 227 cells and
+       refused 35 and 37 requests, while the WRITEs' rkey translations were
+       filled, and both isolation targets were met. The cause was not located.
        The line checks move the commit of a WQE's first packet by a few
        cycles, and the responder fills in the same way behind the faster
        staging engine (Request staging bound by the staging engine's
