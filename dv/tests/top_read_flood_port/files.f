@@ -13,4 +13,5 @@ dv/model/dn_model_pkg.sv
 dv/model/dn_board_pkg.sv
 dv/tests/common/dn_side.sv
 dv/tests/common/dn_harness.sv
+dv/tests/common/dn_read_flood.sv
 dv/tests/top_read_flood_port/tb.sv
