@@ -1193,9 +1193,10 @@ its first beat at the receive port when its QP context, lkey and translation
 are cached. When the lkey and its translation must be loaded from a host with
 a 400-cycle read latency, the bound is 924 cycles, and 1,740 cycles when the
 check must also wait for a free miss entry of the key cache (derivation in the
-microarchitecture, section 10.3). A response that waits for its lkey or
-translation holds back only the later responses of its own QP, which are
-placed in PSN order.
+microarchitecture, section 10.3). Each of these bounds grows by the cycles in
+which the MAC holds tvalid low within the response's frame. A response that
+waits for its lkey or translation holds back only the later responses of its
+own QP, which are placed in PSN order.
 
 A request frame whose first beat finds fewer free cells than its own length
 plus the 16 reserved and 8 refusal cells is refused for room. Its first cell,

@@ -215,16 +215,6 @@ The faults and gaps known in the design are listed in the following table.
        refusals only where they meet a recovery from a fault, one a run in
        ``make model``. A copy that allows two a run, so that a resend can be
        refused again, explored 11,738,282 states without an error.
-   * - Cached READ bound with idle cycles inside a response frame
-     - The bound of 108 cycles for a cached READ response (specification,
-       section 10.4) is derived with the frame's 32 beats arriving one a
-       cycle (microarchitecture, section 10.3). When the MAC leaves idle
-       cycles between the beats of a frame, the last beat comes later and
-       the response is placed later by the same number of cycles. A variant
-       of ``top_read_cached_flood`` with 39% idle cycles inside frames, run
-       by hand and not kept, placed 4,096-byte responses up to 135 and 136
-       cycles after their first beat (seeds 5 and 13). The specification
-       does not say whether the bound assumes back-to-back beats.
    * - Refused requests beyond the refusal cells
      - A request refused for room needs one of the 8 refusal cells to reach
        the commit stage. A refused request that finds none is dropped at once
