@@ -102,6 +102,38 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
+   * - READ not asked again while a later READ or atomic waits for credit
+     - ``top_read_resend_credit``
+     - ``did not recover from its lost READ response``,
+       ``status 10 index 0``, ``status 4 index``, ``mismatches``
+     - Each case posts a READ with READs or atomics behind it on a QP with
+       one READ/atomic credit (``MAX_RD_ATOM`` 1 or 0), and the link loses
+       one response of the READ once. In all six cases of seeds 1 and 2 the
+       READ is never requested again at the lost PSN, neither after the
+       out-of-sequence responses nor after a timeout, though ``RETRANSMIT``
+       counts 7 rewinds. After 7 or 8 timeouts of 4,096 cycles the READ
+       completes with status 10, about 30,500 cycles after the doorbell, and
+       the WQEs behind it are flushed with status 4. This holds for a first,
+       middle, last or only response lost, with one to three READs or
+       atomics behind. A run ends at its tenth error, so the log of
+       ``make test`` shows the first two cases.
+   * - Success without an ACK behind a dropped READ answer
+     - ``top_error_read_answer_dropped``
+     - ``but no ACK covering PSN``,
+       ``with success after its error, and no ACK covers it``,
+       ``top_error_read_answer_dropped: 0 mismatches``
+     - A ``qperr`` notice drops the QP's ring entries in the response state,
+       and with them an ACK that waits behind one, because it would pass
+       that READ. A SEND released after such a READ and before the notice
+       still completes its receive WQE with success, though no ACK covers
+       it. In case 0 (seeds 1 and 2) A sends a READ of 16 KB, a READ of
+       2,048 bytes and a SEND of 200 bytes (PSN 069a05), and B's QP goes to
+       ERROR about 300 cycles later. The first READ's responses leave about
+       10,000 cycles after the doorbell, but the second READ's response and
+       the SEND's ACK never leave, and the SEND's receive WQE completes with
+       status 0 before receive WQEs 1 and 2 are flushed. In case 1, with
+       the single READ's answer under way at the error, the ACK leaves after
+       its responses and the success is correct.
 
 2. Open cases
 =============
@@ -507,12 +539,6 @@ The faults and gaps known in the design are listed in the following table.
        later, and no bound on that delay against the release is shown. A slot
        evicted and filled with another QP in between would have the new QP's
        work dropped or held. No test produces this case.
-   * - Success without an ACK behind a dropped READ answer
-     - A ``qperr`` notice drops the QP's ring entries in the response state,
-       and with them an ACK that waits behind one, because it would pass
-       that READ. A SEND released after such a READ and before the notice
-       still completes its receive WQE with success, though no ACK covers
-       it. No test produces this case.
    * - QP error notice behind an error CQE of another QP
      - The responder holds a ``qperr`` notice until every completion queued
        before it has left. An error CQE of another QP among them enters the

@@ -321,6 +321,12 @@ top_read_flood_port.timeout := 1800
 TOP_TESTS                   += top_read_timer_rerequest
 top_read_timer_rerequest.seeds := 1 2
 
+# A lost READ response with READs or atomics behind it that wait for the one
+# READ/atomic credit, asked again by a rewind
+TOP_TESTS                   += top_read_resend_credit
+top_read_resend_credit.seeds := 1 2
+top_read_resend_credit.timeout := 900
+
 TOP_TESTS                   += top_rnr_retry
 top_rnr_retry.seeds         := 1 2
 
@@ -467,6 +473,12 @@ top_srq_error_event.timeout := 1200
 TOP_TESTS                   += top_error_after_ack
 top_error_after_ack.seeds   := 1 2
 top_error_after_ack.timeout := 1200
+
+# A SEND behind READs whose answers its QP's error drops, completed with
+# success exactly when its ACK left, beside one READ whose answer is under way
+TOP_TESTS                   += top_error_read_answer_dropped
+top_error_read_answer_dropped.seeds := 1 2
+top_error_read_answer_dropped.timeout := 600
 
 # An SRQ SEND cut by its QP's error behind the QP's earlier SEND, whose SRQ
 # WQE read is slow
