@@ -990,6 +990,42 @@ package dn_model_pkg;
       flush(qp);
     endfunction
 
+    // The QP's next receive WQE completes with status and the QP goes to
+    // ERROR, for a responder error that takes a receive WQE (specification,
+    // section 9.1), such as a SEND longer than its receive WQE. The
+    // specification gives no opcode or length for such a CQE, so only the
+    // QP, status, index and flags are compared.
+    function void fail_next_recv(int unsigned qpn, bit [7:0] status);
+      dn_model_qp  qp;
+      dn_cqe_t     cqe;
+      int unsigned index;
+      qp = qp_of(qpn);
+      if (qp == null) begin
+        return;
+      end
+      if (qp.state == QPS_ERROR || qp.in_send || qp.in_write) begin
+        fail($sformatf("QP %0d cannot fail a new message in state %0d", qpn, qp.state));
+        return;
+      end
+      if (!take_recv_wqe(qp, index)) begin
+        return;
+      end
+      cqe             = '{default: 0};
+      cqe.qpn         = 24'(qpn);
+      cqe.status      = status;
+      cqe.wqe_index   = 16'(index);
+      cqe.opcode_free = 1'b1;
+      if (uses_srq(qp)) begin
+        cqe.flags[CQEF_SRQ] = 1'b1;
+        cqe.srqn            = qp.cfg.srqn;
+      end
+      qp.expected_recv_cqes.push_back(cqe);
+      qp.recv_completions++;
+      qp.state       = QPS_ERROR;
+      qp.error_since = now;
+      flush(qp);
+    endfunction
+
     // A send WQE whose fetch returned an error was never read, so its flush
     // CQE carries OPCODE 0 (specification, section 9.2).
     function void fail_fetch(int unsigned qpn, int unsigned index);

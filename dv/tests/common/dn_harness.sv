@@ -1427,6 +1427,11 @@ module dn_harness
   // frames a test expects dropped for QPs it sent to ERROR, by side
   longint unsigned error_drops[2] = '{0, 0};
 
+  // Frames a test put into a receive port by hand, and frames the link
+  // dropped on their way to it, by receiving side
+  longint unsigned hand_frames[2] = '{0, 0};
+  longint unsigned link_drops[2]  = '{0, 0};
+
   function automatic longint unsigned stale_frames(int side);
     return side ? b_stale : a_stale;
   endfunction
@@ -1461,7 +1466,7 @@ module dn_harness
         case (n)
           CNT_TX_FRAMES:  expected = side ? link.b_to_a.sink.frame_count - b_frames_base
                                           : link.a_to_b.sink.frame_count - a_frames_base;
-          CNT_RX_FRAMES:  expected = stale_frames(side) +
+          CNT_RX_FRAMES:  expected = stale_frames(side) + hand_frames[side] - link_drops[side] +
                                      (side ? link.a_to_b.sink.frame_count - a_frames_base
                                            : link.b_to_a.sink.frame_count - b_frames_base);
           CNT_RX_QP_DROP: expected = stale_frames(side) + error_drops[side];
