@@ -335,6 +335,12 @@ top_error_flush_taken.timeout := 1200
 TOP_TESTS                   += top_dma_error
 top_dma_error.seeds         := 1 2
 
+# Remote access NAKs to WRITEs of 40 QPs, with oversized SENDs to three more
+# among them, then a healthy QP's WQEs of every kind and SENDs to it
+TOP_TESTS                   += top_error_burst_responder
+top_error_burst_responder.seeds := 1 3 5
+top_error_burst_responder.timeout := 900
+
 # Host memory errors on the responder's placement writes of a SEND and a WRITE
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2
