@@ -139,14 +139,37 @@ The faults and gaps known in the design are listed in the following table.
        ``top_ctx_wb_error_idle`` ten idle lines of QPs in ERROR failed 46
        and 48 write-backs over two rounds of traffic in their sets (seeds 1
        and 2). This lasts until software destroys the QP.
-   * - Error CQE of a held QP with the work queue full not reached at the top level
-     - The completion engine takes a responder error CQE while its work
-       queue is full when an error entry still holds the CQE's QP, so that a
-       notice of that QP waiting for the CQE in the responder cannot hold
-       every later notice. Only the unit test ``cqe_error_room`` offers such
-       a CQE. No top-level test fills the work queue while a responder error
-       CQE is offered, so the case is not seen with the responder and the
-       doorbell manager in the loop.
+   * - Responder errors with every error entry held not reached at the top level
+     - The completion engine takes every responder error into a work queue
+       of its own, so that the notices waiting in the responder behind it
+       can pass and free the error entries. Only the unit test
+       ``cqe_error_room`` offers responder errors, with and without a CQE,
+       while every error entry waits for its flush range and the other work
+       queue is full. No top-level test offers one in that state, so the
+       case is not seen with the responder and the doorbell manager in the
+       loop.
+   * - Reliability error held behind error entries that wait for reliability
+     - A reliability error enters the completion engine only while the work
+       queue of reliability, host memory and command errors has room, and
+       that queue drains as error entries send their notices. A notice waits
+       for room in reliability's notice queue of four, which reliability's
+       event stage empties. While a reliability error waits, reliability's
+       hold queue passes no send completion behind it, so once 16 refetch
+       notices wait there its retire stage stops, then its event stage, and
+       no notice leaves its queue. If four notices fill that queue while the
+       work queue is full and all four error entries wait to send their
+       notices, the engine, reliability and the waiting error wait for each
+       other. It needs a burst of reliability errors of many QPs while 16 or
+       more other QPs release WQEs. No test produces this case.
+   * - ``QP_MODIFY`` to ERROR replaced while it waits
+     - The completion engine keeps one QP command at a time. A move to
+       ERROR waits for room in the work queue of reliability, host memory
+       and command errors, and a later ``QP_CREATE`` or ``QP_MODIFY`` seen
+       meanwhile replaces it. The first QP then gets no notice, flush or QP
+       error event. Software that waits for each command's completion
+       still issues the next one long before the work queue drains when
+       many QPs fail at once. No test issues QP commands while that queue is
+       full.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
@@ -513,14 +536,6 @@ The faults and gaps known in the design are listed in the following table.
        that READ. A SEND released after such a READ and before the notice
        still completes its receive WQE with success, though no ACK covers
        it. No test produces this case.
-   * - QP error notice behind an error CQE of another QP
-     - The responder holds a ``qperr`` notice until every completion queued
-       before it has left. An error CQE of another QP among them enters the
-       completion engine only while its work queue has room, and the work
-       queue drains only as error entries are freed, each after its QP's
-       receive flush, which follows the QP's notice. With every error entry
-       held by a QP whose notice waits in this way and the work queue full,
-       the two would wait for each other. No test produces this case.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

@@ -1871,10 +1871,12 @@ that name a QP mark it in a pending bitmap, and ``QP_MODIFY`` to ERROR comes
 from the command stream. Every error passes a per-QP error bit, so an error of
 a QP already in ERROR starts nothing. Such an error from the responder that
 carries no CQE is named back to it on ``rspknown``, once no error taken
-before it still waits to send its notice. One answer is held at a time, and
-the intake takes no responder error without a CQE meanwhile. A responder
-error with a CQE is never held there, because a ``qperr`` notice may be
-waiting in the responder for its receive WQE to be handed on.
+before it still waits to send its notice or to find its context. Every new
+error takes a seven-bit ticket in pipeline order, and each answer keeps the
+next ticket, so the answer waits only for the queued and unanswered errors
+with earlier tickets. Answers wait in a queue of eight, so the intake keeps
+taking responder errors meanwhile, and an answer for a QP that already has
+one there is merged into it with the later ticket.
 
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` with a short pin and then sends the
@@ -1890,14 +1892,24 @@ flush entries, which look up the receive CQ and release the ranges in arrival
 order as one flush CQE a cycle. The first CQE of a range that the doorbell
 manager marked failed carries status 6 (section 11).
 
-New errors wait for an error entry in a work queue of four, which takes
-errors while it holds fewer than three. It drains only as error entries are
-freed by the flush ranges of earlier notices, and the responder passes a
-notice on only after an error CQE of the same QP that was offered at the
-notice's arrival. The intake therefore also takes a responder error with a
-CQE while the work queue is full, when an error entry in use holds its QP.
-That QP's error bit is set, so the error adds no work. The fourth queue entry
-is left for the case where a reset has cleared the bit meanwhile.
+New errors wait for an error entry in one of two work queues, and the
+entries take the queue heads in turn. The work queues drain only as error
+entries are freed by the flush ranges of earlier notices. The responder
+passes a notice on only once every completion and error queued before it
+there has been taken, whatever its QP (section 11), so a responder error
+that waited for an entry could hold the very notices that free the entries.
+Responder errors therefore have a work queue of their own, and the intake
+takes them without regard to the other work queue or a pending
+``QP_MODIFY``. The responder keeps a drop entry (at most seven) or a failure
+entry (four) for each QP whose error it has sent until the QP's notice comes
+back. The receive CQEs that become the errors of placement write failures
+still waiting for a failure entry are among the 16 that its completion queue
+holds.
+At most 27 responder errors therefore wait for an entry, and the queue
+holds 32. The checker asserts that no responder error ever waits for room in
+this queue or in the answer queue. Reliability and host memory errors and
+``QP_MODIFY`` share a queue of three, which takes errors while it holds
+fewer than three with the error in the pipeline counted.
 
 The states of an error entry are listed in the following table.
 

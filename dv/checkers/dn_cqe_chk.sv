@@ -42,6 +42,12 @@ module dn_cqe_chk (
     input logic [ `DN_QPERR_W-1:0] m_qperr_data,
     input logic                    work_push,
     input logic                    work_room,
+    input logic                    rsp_work_push,
+    input logic                    rsp_work_room,
+    input logic                    s_rsperr_valid,
+    input logic [   `DN_CPL_W-1:0] s_rsperr_data,
+    input logic                    rsperr_work_open,
+    input logic                    rsperr_known_open,
     input logic                    cq_event_push,
     input logic                    cq_event_room,
     input logic                    message_push,
@@ -219,6 +225,21 @@ module dn_cqe_chk (
   assert property (@(posedge clk) disable iff (rst) work_push |-> work_room)
   else $error("dn_cqe: QP error lost, error work queue full");
 
+  rsp_work_room_held :
+  assert property (@(posedge clk) disable iff (rst) rsp_work_push |-> rsp_work_room)
+  else $error("dn_cqe: QP error lost, responder work queue full");
+
+  // The responder holds a drop or failure entry for each QP whose error it
+  // has sent and whose notice has not come back, which bounds its work
+  // queue, and answers are merged by QP. A responder error that waits for
+  // room could hold the notices that free the error entries.
+  rsperr_never_held :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rsperr_valid && init_done |-> rsperr_work_open &&
+      (s_rsperr_data[`DN_CPL_OPCODE] != 8'd0 || rsperr_known_open))
+  else $error("dn_cqe: responder error of QP %0d held for room in the error queues",
+              s_rsperr_data[`DN_CPL_QPN]);
+
   cq_event_room_held :
   assert property (@(posedge clk) disable iff (rst) cq_event_push |-> cq_event_room)
   else $error("dn_cqe: CQ error event lost, event queue full");
@@ -307,6 +328,12 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .m_qperr_data   (m_qperr_data),
     .work_push      (u_error.u_work.s_valid),
     .work_room      (u_error.u_work.s_ready),
+    .rsp_work_push  (u_error.u_rsp_work.s_valid),
+    .rsp_work_room  (u_error.u_rsp_work.s_ready),
+    .s_rsperr_valid (s_rsperr_valid),
+    .s_rsperr_data  (s_rsperr_data),
+    .rsperr_work_open(u_error.rsp_room),
+    .rsperr_known_open(u_error.known_room),
     .cq_event_push  (u_error.u_event.u_cq_events.s_valid),
     .cq_event_room  (u_error.u_event.u_cq_events.s_ready),
     .message_push   (u_write.u_messages.s_valid),

@@ -124,7 +124,6 @@ module dn_cqe (
   wire [CPL_W-1:0] flush_data;
   wire             error_open;
   wire             rsperr_open;
-  wire             rsperr_held_open;
   wire             relerr_take;
   wire             rsperr_take;
   wire             rsperr_write;
@@ -148,7 +147,7 @@ module dn_cqe (
   assign rsperr_write = s_rsperr_data[`DN_CPL_OPCODE] != 8'd0;
   assign intake_request = {
     qpev_valid,
-    s_rsperr_valid & ((error_open & (rsperr_open | rsperr_write)) | rsperr_held_open),
+    s_rsperr_valid & rsperr_open,
     s_relerr_valid & error_open,
     flush_valid,
     s_rcpl_valid,
@@ -347,7 +346,6 @@ module dn_cqe (
       .init_done       (error_init_done),
       .error_open      (error_open),
       .rsperr_open     (rsperr_open),
-      .rsperr_held_open(rsperr_held_open),
       .relerr_take     (relerr_take),
       .s_relerr_data   (s_relerr_data),
       .rsperr_take     (rsperr_take),

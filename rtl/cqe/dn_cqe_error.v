@@ -10,7 +10,6 @@ module dn_cqe_error (
     output wire                    init_done,
     output wire                    error_open,
     output wire                    rsperr_open,
-    output wire                    rsperr_held_open,
     input  wire                    relerr_take,
     // slang lint_off unused-port
     /* verilator lint_off UNUSEDSIGNAL */
@@ -80,7 +79,11 @@ module dn_cqe_error (
   localparam WORD_BITS = 7;
   localparam WORDS = 128;
   localparam [WORD_BITS-1:0] LAST_WORD = 7'd127;
-  localparam WORK_W = QPN_W + 8;
+  localparam TICKET_W = 7;
+  localparam WORK_W = TICKET_W + 8 + QPN_W;
+  localparam OTHER_DEPTH = 3;
+  localparam RSP_DEPTH = 32;
+  localparam KNOWNS = 8;
   localparam FLUSH_W = `DN_RQFL_W;
   localparam ENTRIES = 4;
   localparam CSLOT_W = `DN_CSLOT_W;
@@ -93,6 +96,17 @@ module dn_cqe_error (
   localparam [2:0] E_DONE = 3'd3;
   localparam [2:0] E_HELD = 3'd4;
   localparam [2:0] E_EVENT = 3'd5;
+
+  // ticket order, valid while fewer than 64 tickets are in use
+  function earlier;
+    input [TICKET_W-1:0] ticket;
+    input [TICKET_W-1:0] mark;
+    reg [TICKET_W-1:0] lag;
+    begin
+      lag     = mark - ticket;
+      earlier = (lag != {TICKET_W{1'b0}}) & ~lag[TICKET_W-1];
+    end
+  endfunction
 
   // ==========================================================================
   // Per-QP error bits, cleared after reset
@@ -181,7 +195,9 @@ module dn_cqe_error (
   // ==========================================================================
   // Error bit pipeline
   // ==========================================================================
-  wire work_room;
+  wire other_room;
+  wire rsp_room;
+  wire known_room;
   wire e_cmd_go;
   wire e_rel_go;
   wire e_rsp_go;
@@ -193,13 +209,19 @@ module dn_cqe_error (
   wire open = walk_done_reg & ~rst;
   wire flush_release;
 
-  // reliability and responder errors are taken by the completion intake
-  assign error_open = open & ~cmd_pending_reg & work_room;
-  assign e_cmd_go   = open & cmd_pending_reg & (~cmd_set_reg | work_room);
-  assign e_rel_go   = relerr_take;
-  assign e_rsp_go   = rsperr_take;
-  assign e_dma_go   = error_open & ~relerr_take & ~rsperr_take & dmaerr_valid;
-  assign dmaerr_pop = e_dma_go;
+  // Reliability and responder errors are taken by the completion intake. A
+  // responder error never waits for the command or the other work queue,
+  // because notices that free the error entries may wait in the responder
+  // behind it.
+  wire rsperr_bare = s_rsperr_data[`DN_CPL_OPCODE] == 8'd0;
+
+  assign error_open  = open & ~cmd_pending_reg & other_room;
+  assign rsperr_open = open & ~e_cmd_go & rsp_room & (~rsperr_bare | known_room);
+  assign e_cmd_go    = open & cmd_pending_reg & (~cmd_set_reg | other_room);
+  assign e_rel_go    = relerr_take;
+  assign e_rsp_go    = rsperr_take;
+  assign e_dma_go    = error_open & ~relerr_take & ~rsperr_take & dmaerr_valid;
+  assign dmaerr_pop  = e_dma_go;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -238,6 +260,7 @@ module dn_cqe_error (
 
   reg                  e1_valid_reg;
   reg                  e1_rsp_reg;
+  reg                  e1_from_rsp_reg;
   reg                  e1_set_reg;
   reg  [    QPN_W-1:0] e1_qpn_reg;
   reg  [          7:0] e1_status_reg;
@@ -274,12 +297,13 @@ module dn_cqe_error (
   end
 
   always @(posedge clk) begin
-    e1_rsp_reg    <= e_rsp_go & ~e_cmd_go & (s_rsperr_data[`DN_CPL_OPCODE] == 8'd0);
-    e1_set_reg    <= e0_set;
-    e1_qpn_reg    <= e0_qpn;
-    e1_status_reg <= e0_status;
-    last_word_reg <= e1_qpn_reg[QPN_W-1:7];
-    last_bits_reg <= bits_next;
+    e1_rsp_reg      <= e_rsp_go & ~e_cmd_go & rsperr_bare;
+    e1_from_rsp_reg <= e_rsp_go & ~e_cmd_go;
+    e1_set_reg      <= e0_set;
+    e1_qpn_reg      <= e0_qpn;
+    e1_status_reg   <= e0_status;
+    last_word_reg   <= e1_qpn_reg[QPN_W-1:7];
+    last_bits_reg   <= bits_next;
   end
 
   assign bits      = (last_valid_reg && last_word_reg == e1_qpn_reg[QPN_W-1:7]) ? last_bits_reg :
@@ -291,32 +315,103 @@ module dn_cqe_error (
   // ==========================================================================
   // New errors: state change, then context lookup
   // ==========================================================================
-  wire              work_valid;
-  wire [WORK_W-1:0] work;
-  wire              work_pop;
-  wire [       2:0] work_count;
-  reg               qpst_sent_reg;
+  // Responder errors queue apart from the others, so that neither kind waits
+  // for room that only the other's notices can free. Every new error takes a
+  // ticket in the order the pipeline passes it, and the older of the two
+  // queue heads goes first.
+  wire                work_new;
+  reg  [TICKET_W-1:0] ticket_reg;
+  wire                other_valid;
+  wire [  WORK_W-1:0] other_work;
+  wire                other_pop;
+  wire [         1:0] other_count;
+  wire                rsp_valid;
+  wire [  WORK_W-1:0] rsp_work;
+  wire                rsp_pop;
+  wire [         5:0] rsp_count;
+  wire                e1_other = e1_valid_reg & ~e1_from_rsp_reg;
+  wire                e1_rsp = e1_valid_reg & e1_from_rsp_reg;
 
-  assign work_room = (work_count + {2'b00, e1_valid_reg}) < 3'd3;
+  assign work_new   = e1_valid_reg & e1_set_reg & ~already;
+  assign other_room = ({1'b0, other_count} + {2'b00, e1_other}) < OTHER_DEPTH;
+  assign rsp_room   = ({1'b0, rsp_count} + {6'd0, e1_rsp}) < RSP_DEPTH;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ticket_reg <= {TICKET_W{1'b0}};
+    end else if (work_new) begin
+      ticket_reg <= ticket_reg + 1'b1;
+    end
+  end
 
   dn_fifo #(
       .WIDTH(WORK_W),
-      .DEPTH(4)
+      .DEPTH(OTHER_DEPTH)
   ) u_work (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(e1_valid_reg & e1_set_reg & ~already),
+      .s_valid(work_new & ~e1_from_rsp_reg),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({e1_status_reg, e1_qpn_reg}),
-      .m_valid(work_valid),
-      .m_ready(work_pop),
-      .m_data (work),
-      .count  (work_count)
+      .s_data ({ticket_reg, e1_status_reg, e1_qpn_reg}),
+      .m_valid(other_valid),
+      .m_ready(other_pop),
+      .m_data (other_work),
+      .count  (other_count)
   );
+
+  dn_fifo #(
+      .WIDTH(WORK_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_work (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(work_new & e1_from_rsp_reg),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data ({ticket_reg, e1_status_reg, e1_qpn_reg}),
+      .m_valid(rsp_valid),
+      .m_ready(rsp_pop),
+      .m_data (rsp_work),
+      .count  (rsp_count)
+  );
+
+  // The head is chosen a cycle ahead of its state change, so the change is
+  // not swapped while it waits.
+  reg               head_valid_reg;
+  reg               head_rsp_reg;
+  reg               qpst_sent_reg;
+  wire              work_valid;
+  wire [WORK_W-1:0] work;
+  wire              work_pop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_valid_reg <= 1'b0;
+    end else if (work_pop) begin
+      head_valid_reg <= 1'b0;
+    end else if (!head_valid_reg && (other_valid || rsp_valid)) begin
+      head_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!head_valid_reg) begin
+      head_rsp_reg <= rsp_valid & (~other_valid | earlier(rsp_work[WORK_W-1-:TICKET_W],
+                                                          other_work[WORK_W-1-:TICKET_W]));
+    end
+  end
+
+  assign work_valid = head_valid_reg;
+  assign work       = head_rsp_reg ? rsp_work : other_work;
+  assign other_pop  = work_pop & ~head_rsp_reg;
+  assign rsp_pop    = work_pop & head_rsp_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -367,6 +462,7 @@ module dn_cqe_error (
   reg     [               2:0] state_reg                                       [0:2*ENTRIES-1];
   reg     [         QPN_W-1:0] qpn_reg                                         [0:2*ENTRIES-1];
   reg     [               7:0] status_reg                                      [  0:ENTRIES-1];
+  reg     [      TICKET_W-1:0] entry_ticket_reg                                [  0:ENTRIES-1];
   reg     [         IDX_W-1:0] ci_reg                                          [  0:ENTRIES-1];
   reg     [         IDX_W-1:0] pi_reg                                          [  0:ENTRIES-1];
   reg     [       ENTRIES-1:0] failed_reg;
@@ -636,8 +732,9 @@ module dn_cqe_error (
 
   always @(posedge clk) begin
     if (err_alloc) begin
-      qpn_reg[err_pick]    <= work[QPN_W-1:0];
-      status_reg[err_pick[1:0]] <= work[WORK_W-1:QPN_W];
+      qpn_reg[err_pick]               <= work[QPN_W-1:0];
+      status_reg[err_pick[1:0]]       <= work[QPN_W+:8];
+      entry_ticket_reg[err_pick[1:0]] <= work[WORK_W-1-:TICKET_W];
     end
     if (flush_alloc) begin
       qpn_reg[{1'b1, ring_tail_reg}] <= rqfl[`DN_RQFL_QPN];
@@ -715,69 +812,82 @@ module dn_cqe_error (
   // ==========================================================================
   // Responder errors of QPs already in ERROR
   // ==========================================================================
-  // Such an error gets no notice, so the responder is told of it instead,
-  // once every error taken before it has sent its notice or has found no
-  // context. Only errors without a CQE are answered, one at a time, and
-  // they wait meanwhile. An error with a CQE never waits here, because a
-  // notice may wait for its receive WQE to be handed on.
-  reg  known_wait_reg;
-  reg  notice_due;
-  wire known_set = e1_valid_reg & e1_rsp_reg & already;
-  wire known_go;
+  // Such an error gets no notice, so the responder is told of it on
+  // rspknown instead, once no error with an earlier ticket still waits to
+  // send its notice or to find its context. The answers wait in a queue of
+  // their own, so errors behind them are still taken. An answer for a QP
+  // that already waits there is merged into it with the later ticket, which
+  // keeps one answer for each QP.
+  reg  [      KNOWNS-1:0] known_valid_reg;
+  reg  [       QPN_W-1:0] known_qpn_reg                                   [0:KNOWNS-1];
+  reg  [    TICKET_W-1:0] known_ticket_reg                                [0:KNOWNS-1];
+  reg  [             2:0] known_head_reg;
+  reg  [             2:0] known_tail_reg;
+  reg  [             3:0] known_count_reg;
+  reg  [      KNOWNS-1:0] known_hit;
+  reg                     known_waits;
+  wire [    TICKET_W-1:0] known_mark = known_ticket_reg[known_head_reg];
+  wire                    known_set = e1_valid_reg & e1_rsp_reg & already;
+  wire                    known_go;
+  wire                    known_merge;
+  wire                    known_push;
 
   always @* begin
-    notice_due = (work_count != 3'd0) | (e1_valid_reg & e1_set_reg & ~already);
+    for (k = 0; k < KNOWNS; k = k + 1) begin
+      known_hit[k] = known_valid_reg[k] && known_qpn_reg[k] == e1_qpn_reg &&
+          !(known_go && k[2:0] == known_head_reg);
+    end
+  end
+
+  always @* begin
+    known_waits = (other_valid & earlier(other_work[WORK_W-1-:TICKET_W], known_mark)) |
+        (rsp_valid & earlier(rsp_work[WORK_W-1-:TICKET_W], known_mark));
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      if (state_reg[k] == E_ISSUE || state_reg[k] == E_WAIT || state_reg[k] == E_DONE) begin
-        notice_due = 1'b1;
+      if ((state_reg[k] == E_ISSUE || state_reg[k] == E_WAIT || state_reg[k] == E_DONE) &&
+          earlier(entry_ticket_reg[k], known_mark)) begin
+        known_waits = 1'b1;
       end
     end
   end
 
-  assign known_go    = known_wait_reg & ~notice_due;
-  assign rsperr_open = ~known_wait_reg & ~(e1_valid_reg & e1_rsp_reg);
-
-  // ==========================================================================
-  // Responder error CQEs of QPs whose error is held
-  // ==========================================================================
-  // A notice can wait in the responder for an error CQE of its own QP, and
-  // the work queue drains only as the notices ahead pass there. Such a CQE
-  // is therefore taken while the work queue is full, whenever an error entry
-  // still holds its QP. Its error bit is set, so it normally adds no work.
-  // It may take the fourth queue entry only if a reset has cleared the bit
-  // meanwhile, and the count check keeps that to one at a time.
-  reg held_match;
-
-  always @* begin
-    held_match = 1'b0;
-    for (k = 0; k < ENTRIES; k = k + 1) begin
-      if (state_reg[k] != E_FREE && qpn_reg[k] == s_rsperr_data[`DN_CPL_QPN]) begin
-        held_match = 1'b1;
-      end
-    end
-  end
-
-  assign rsperr_held_open = open & ~e_cmd_go & held_match &
-      ((work_count + {2'b00, e1_valid_reg}) < 3'd4) &
-      (s_rsperr_data[`DN_CPL_OPCODE] != 8'd0);
+  assign known_go    = known_valid_reg[known_head_reg] & ~known_waits;
+  assign known_merge = known_set & (|known_hit);
+  assign known_push  = known_set & ~(|known_hit);
+  assign known_room  = (known_count_reg + {3'd0, e1_valid_reg & e1_rsp_reg}) < KNOWNS;
 
   always @(posedge clk) begin
     if (rst) begin
-      known_wait_reg <= 1'b0;
-      m_known_valid  <= 1'b0;
+      known_valid_reg <= {KNOWNS{1'b0}};
+      known_head_reg  <= 3'd0;
+      known_tail_reg  <= 3'd0;
+      known_count_reg <= 4'd0;
+      m_known_valid   <= 1'b0;
     end else begin
-      m_known_valid <= known_go;
-      if (known_set) begin
-        known_wait_reg <= 1'b1;
-      end else if (known_go) begin
-        known_wait_reg <= 1'b0;
+      m_known_valid   <= known_go;
+      known_count_reg <= known_count_reg + {3'd0, known_push} - {3'd0, known_go};
+      if (known_go) begin
+        known_valid_reg[known_head_reg] <= 1'b0;
+        known_head_reg                  <= known_head_reg + 3'd1;
+      end
+      if (known_push) begin
+        known_valid_reg[known_tail_reg] <= 1'b1;
+        known_tail_reg                  <= known_tail_reg + 3'd1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (known_set) begin
-      m_known_qpn <= e1_qpn_reg;
+    if (known_go) begin
+      m_known_qpn <= known_qpn_reg[known_head_reg];
+    end
+    if (known_push) begin
+      known_qpn_reg[known_tail_reg]    <= e1_qpn_reg;
+      known_ticket_reg[known_tail_reg] <= ticket_reg;
+    end
+    for (k = 0; k < KNOWNS; k = k + 1) begin
+      if (known_merge && known_hit[k]) begin
+        known_ticket_reg[k] <= ticket_reg;
+      end
     end
   end
 

@@ -56,6 +56,8 @@ module tb;
   wire  [  `DN_QPST_W-1:0] qpst_data;
   wire                     qperr_valid;
   wire  [ `DN_QPERR_W-1:0] qperr_data;
+  wire                     rspknown_valid;
+  wire  [   `DN_QPN_W-1:0] rspknown_data;
   wire                     cqewr_valid;
   logic                    cqewr_ready;
   wire  [`DN_WRBEAT_W-1:0] cqewr_data;
@@ -114,8 +116,8 @@ module tb;
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
       .qperr_room       (1'b1),
-      .m_rspknown_valid (),
-      .m_rspknown_data  (),
+      .m_rspknown_valid (rspknown_valid),
+      .m_rspknown_data  (rspknown_data),
       .m_cqewr_valid    (cqewr_valid),
       .m_cqewr_ready    (cqewr_ready),
       .m_cqewr_data     (cqewr_data),
@@ -252,6 +254,9 @@ module tb;
   wire  [            7:0] lookup_tag = cctx_data[`DN_CTXREQ_TAG];
   logic [ `DN_QPST_W-1:0] qpst_seen   [$];
   logic [`DN_QPERR_W-1:0] qperr_seen  [$];
+  longint                 qperr_cycle [int];
+  int                     known_seen  [$];
+  longint                 known_cycle [int];
 
   always @(posedge clk) begin
     cctx_ready     <= $urandom_range(2) != 0;
@@ -286,7 +291,14 @@ module tb;
         cctx_rsp_data[`DN_CTXRSP_CONN] <= conn;
       end
       if (qpst_valid && qpst_ready) qpst_seen.push_back(qpst_data);
-      if (qperr_valid) qperr_seen.push_back(qperr_data);
+      if (qperr_valid) begin
+        qperr_seen.push_back(qperr_data);
+        qperr_cycle[int'(qperr_data[`DN_QPERR_QPN])] = cycle;
+      end
+      if (rspknown_valid) begin
+        known_seen.push_back(int'(rspknown_data));
+        known_cycle[int'(rspknown_data)] = cycle;
+      end
     end
   end
 
@@ -497,51 +509,77 @@ module tb;
     end
   endtask
 
-  // The responder may hold a QP's error notice until an error CQE of that QP
-  // is taken. Four QPs' errors wait for their flush ranges and three more fill
-  // the work queue, and the CQE of a noticed QP must still be taken.
+  // The responder holds each QP error notice until every error queued before
+  // it there has been taken, of its own QP or of another. Four QPs' errors
+  // wait for their flush ranges and three more fill the work queue, and
+  // every responder error must still be taken: a CQE of a noticed QP, a CQE
+  // and an error without one of two new QPs, and an error without a CQE of a
+  // QP still waiting in the work queue. The last is answered on rspknown,
+  // and only after that QP's notice.
   bit error_room_only = 1'b0;
   initial error_room_only = $test$plusargs("error_room_only");
 
+  task automatic offer_rsperr(input int qpn, input bit receive, input int status, input int idx,
+                              input string what);
+    int waited = 0;
+    rsperr_valid <= 1'b1;
+    rsperr_data  <= '0;
+    rsperr_data[`DN_CPL_QPN]    <= 14'(qpn);
+    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    rsperr_data[`DN_CPL_OPCODE] <= receive ? `DN_CQE_OP_RECV : 8'd0;
+    rsperr_data[`DN_CPL_STATUS] <= 8'(status);
+    rsperr_data[`DN_CPL_INDEX]  <= 16'(idx);
+    @(negedge clk);
+    while (!rsperr_ready && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(rsperr_ready, $sformatf("%s not taken while the error queue is full", what));
+    @(posedge clk);
+    rsperr_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic error_room();
     automatic bit seen[int];
+    automatic bit noticed_early[int];
     int noticed;
-    int waited = 0;
-    for (int q = 200; q < 207; q++) rcqn_of[q] = CQ_B;
+    int waiting = -1;
+    for (int q = 200; q < 209; q++) rcqn_of[q] = CQ_B;
     flush_hold = 1'b1;
     for (int q = 200; q < 207; q++) send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'(q));
     repeat (300) @(posedge clk);
     expect_true(qperr_seen.size() == 4,
                 $sformatf("%0d notices with every flush held, expected 4", qperr_seen.size()));
     noticed = int'(qperr_seen[0][`DN_QPERR_QPN]);
+    foreach (qperr_seen[n]) noticed_early[int'(qperr_seen[n][`DN_QPERR_QPN])] = 1'b1;
+    for (int q = 200; q < 207; q++) if (waiting < 0 && !noticed_early.exists(q)) waiting = q;
 
-    rsperr_valid <= 1'b1;
-    rsperr_data  <= '0;
-    rsperr_data[`DN_CPL_QPN]    <= 14'(noticed);
-    rsperr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
-    rsperr_data[`DN_CPL_OPCODE] <= `DN_CQE_OP_RECV;
-    rsperr_data[`DN_CPL_STATUS] <= `DN_CQS_LOC_ACCESS_ERR;
-    rsperr_data[`DN_CPL_INDEX]  <= 16'd3;
-    @(negedge clk);
-    while (!rsperr_ready && waited < 300) begin
-      @(negedge clk);
-      waited++;
-    end
-    expect_true(rsperr_ready, "error CQE of a noticed QP not taken while the error queue is full");
+    offer_rsperr(noticed, 1'b1, `DN_CQS_LOC_ACCESS_ERR, 3, "error CQE of a noticed QP");
+    offer_rsperr(207, 1'b1, `DN_CQS_REM_INV_REQ_ERR, 0, "error CQE of a new QP");
+    offer_rsperr(208, 1'b0, `DN_CQS_REM_ACCESS_ERR, 0, "error of a new QP without a CQE");
+    offer_rsperr(waiting, 1'b0, `DN_CQS_REM_ACCESS_ERR, 0,
+                 "error without a CQE of a QP in the work queue");
+    repeat (50) @(posedge clk);
+    expect_true(known_seen.size() == 0, "answer on rspknown ahead of its QP's notice");
     flush_hold = 1'b0;
-    while (!rsperr_ready) @(negedge clk);
-    @(posedge clk);
-    rsperr_valid <= 1'b0;
 
-    repeat (1500) @(posedge clk);
+    repeat (3000) @(posedge clk);
     check_cqe(BASE_B, LOG_B, 0, noticed, 3, `DN_CQS_LOC_ACCESS_ERR, 1, "error CQE of a noticed QP");
-    expect_true(qpst_seen.size() == 7,
-                $sformatf("%0d state changes for 7 QP errors", qpst_seen.size()));
-    for (int n = 0; n < 7; n++) begin
+    check_cqe(BASE_B, LOG_B, 1, 207, 0, `DN_CQS_REM_INV_REQ_ERR, 1, "error CQE of a new QP");
+    expect_true(qpst_seen.size() == 9,
+                $sformatf("%0d state changes for 9 QP errors", qpst_seen.size()));
+    for (int n = 0; n < 9; n++) begin
       automatic int q = event_number(n);
-      expect_true(q >= 200 && q < 207 && !seen.exists(q), $sformatf("event %0d names %0d", n, q));
+      expect_true(q >= 200 && q < 209 && !seen.exists(q), $sformatf("event %0d names %0d", n, q));
       seen[q] = 1'b1;
     end
+    expect_true(known_seen.size() == 1 && known_seen[0] == waiting,
+                $sformatf("%0d answers on rspknown, expected one for QP %0d", known_seen.size(),
+                          waiting));
+    expect_true(known_cycle.exists(waiting) && qperr_cycle.exists(waiting) &&
+                known_cycle[waiting] > qperr_cycle[waiting],
+                "answer on rspknown not after its QP's notice");
   endtask
 
   // ==========================================================================
