@@ -134,27 +134,6 @@ is kept true: a listed test that passes fails ``make test``.
        status 0 before receive WQEs 1 and 2 are flushed. In case 1, with
        the single READ's answer under way at the error, the ACK leaves after
        its responses and the success is correct.
-   * - Completions stop after responder errors among a burst of requester errors
-     - ``top_error_burst_responder``
-     - ``not quiet after 20000 cycles``,
-       ``A wrote no QP error event for``,
-       ``work left at the end``,
-       ``host memory``,
-       ``top_error_burst_responder: 0 mismatches``
-     - Forty QPs of A (9700 to 9739) each send a WRITE and two SENDs, and
-       the test answers each WRITE at A's receive port with a NAK remote
-       access error. After the 23rd, 29th and 35th NAK, QPs 9780 to 9782 are
-       each sent a 200-byte SEND into 64-byte receive WQEs (specification,
-       section 9.1). A answers all three with a NAK invalid request, but
-       in seed 1 it writes its last CQE 573 cycles after the first WRITE,
-       76 CQEs in all, and none in the 20,000 cycles that follow. Of the forty QPs, 36 lack send CQEs
-       and 26 lack receive flush CQEs. QPs 9780 to 9782 write neither their
-       status-1 CQEs nor their flushes, and 29 of the 43 failed QPs, all
-       three of these among them, write no QP error event. B answers the six
-       WQEs of QP 9790 that follow the burst, which never complete, and A
-       never acknowledges B's four SENDs to it. Seeds 3 and 5 stop the same
-       way after 65 and 77 CQEs, and the same load without the three
-       oversized SENDs completes every WQE.
 
 2. Open cases
 =============
