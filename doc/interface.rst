@@ -791,7 +791,8 @@ RTS. Send doorbells rung for a QP that is not in RTS are kept, and its WQEs are
 fetched when it enters RTS, or flushed when it enters ERROR. A frame for a QP
 in RESET or INIT, or not created, is dropped and counted. A QP in ERROR
 receives nothing and sends nothing new, and flushes every WQE. Packets that
-were already staged when it entered ERROR may still be sent.
+were already staged when it entered ERROR may still be sent, and so may the
+answers that section 8.5 keeps.
 
 8.2 Responder
 -------------
@@ -886,8 +887,15 @@ and a flush CQE (status 4) for every other outstanding send WQE up to the SQ
 producer index, and for every posted receive WQE up to the RQ producer index,
 including WQEs posted after the error. A receive WQE taken by a message that
 the engine has acknowledged is not flushed, and completes with its own status.
-It also writes a QP error event, which can be written before or after the QP's
-CQEs. Other QPs keep running at full rate.
+A message counts as acknowledged once the ACK, NAK, READ response or atomic
+acknowledge that covers it has left the engine. At the error the engine drops
+the QP's READ responses and atomic acknowledges that it has not begun to
+stage, and an ACK that would follow them, and flushes the receive WQEs that
+only those answers would acknowledge. When a receive WQE that they acknowledge
+has already completed, and possibly in other cases, it sends those answers
+after the error instead, and every receive WQE that they acknowledge completes
+with its own status. The engine also writes a QP error event, which can be
+written before or after the QP's CQEs. Other QPs keep running at full rate.
 
 8.6 Protocol rules
 ------------------

@@ -507,12 +507,20 @@ The faults and gaps known in the design are listed in the following table.
        later, and no bound on that delay against the release is shown. A slot
        evicted and filled with another QP in between would have the new QP's
        work dropped or held. No test produces this case.
-   * - Success without an ACK behind a dropped READ answer
-     - A ``qperr`` notice drops the QP's ring entries in the response state,
-       and with them an ACK that waits behind one, because it would pass
-       that READ. A SEND released after such a READ and before the notice
-       still completes its receive WQE with success, though no ACK covers
-       it. No test produces this case.
+   * - READ answers kept on a loose record
+     - The response state's record of the oldest receive completion not yet
+       covered by an issued answer cannot move past a READ whose answer is
+       issued while more ring entries or an ACK wait behind it. A ``qperr``
+       notice that finds ring entries counted and the record loose keeps
+       them, and the QP sends those READ responses and its ACK after the
+       error, even when every completion they acknowledge is still queued
+       and could have been flushed. No test produces this case.
+   * - Success left before the error not checked for its ACK
+     - The board decides a receive success against the engine's ACKs only
+       when its QP enters ERROR with the CQE still expected. A success whose
+       CQE was checked before the error, while its ACK still waited behind
+       a READ answer, is not checked for that ACK afterwards, so a design
+       that then dropped the ACK would pass.
    * - QP error notice behind an error CQE of another QP
      - The responder holds a ``qperr`` notice until every completion queued
        before it has left. An error CQE of another QP among them enters the

@@ -1166,12 +1166,11 @@ of a packet that it drops as of any other, because that CQE takes the
 receive CQ, SRQN and PMTU from the lane and the lane's previous packet may
 belong to another QP. A queued CQE of an SRQ WQE that waited for a failed
 write, and is not the QP's error, leaves as a flush CQE too. A success that
-is still queued when its QP's error notice comes keeps its form, for an RQ
-or an SRQ WQE, because its message was acknowledged. The last packet of
-every message asks for an ACK, the release stage passes it to the response
-state with the success, and the response state keeps a pending ACK at the
-notice. A flush CQE of an SRQ WQE has status 4, opcode 0x80, the SRQ
-flag and SRQN, and ``BYTE_LEN`` and ``IMM`` of zero. The drop entry that a
+is still queued when its QP's error notice comes keeps its form when the
+answer that acknowledges its message leaves, and is flushed otherwise, as
+the response state decides at the notice (below). A flush CQE of an SRQ WQE
+has status 4, opcode 0x80, the SRQ flag and SRQN, and ``BYTE_LEN`` and
+``IMM`` of zero. The drop entry that a
 QP's own error opens keeps the SRQ index of the error CQE when the error came
 before the message's last packet, so that the last packet adds no second CQE.
 
@@ -1226,9 +1225,9 @@ Answers leave the responder's state (``dn_resp_state``) one job per QP at a
 time. Each QP's state word holds its pending ACK or NAK, its count of ring
 entries to answer and a chain of duplicate jobs, and a pending bitmap names
 the QPs with work. An issue answers a QP's duplicate jobs first, then its ring
-entries, then its ACK. A ``qperr`` notice drops the QP's duplicate jobs and
-ring entries and keeps its pending ACK or NAK, except an ACK behind a dropped
-ring entry, which would pass that READ. Duplicate jobs and ACKs go to a job
+entries, then its ACK. A ``qperr`` notice drops the QP's duplicate jobs, and
+its ring entries and pending ACK or NAK as the following paragraphs give.
+Duplicate jobs and ACKs go to a job
 queue of four, and ring entries to a ring queue of four, whose entries are read and turned into
 READ responses or atomic acknowledgements one at a time. Updates from the
 release stage take the state before issues and never wait. An update whose
@@ -1244,6 +1243,45 @@ queue only. A QP whose next answer is a ring entry while the ring queue is
 full keeps its state and is found again on the next pass of the bitmap, so
 duplicate jobs and ACKs of other QPs never wait behind ring answers that wait
 for response staging.
+
+The response state and the release stage decide a QP error from one record.
+Every release that completes a receive WQE sends the state an update with
+the message's last PSN. Each QP's state word holds the last PSN of the oldest
+such message queued since every receive completion of the QP was last
+covered by an issued answer, and a loose flag. An issued ACK or NAK clears
+the record, and so does the QP's last ring entry when it is issued with no
+ACK pending. A ring entry issued with more ring entries or an ACK behind it
+sets the loose flag, because its READ response acknowledges the messages
+before that READ, which the record cannot tell apart.
+
+The release stage hands each ``qperr`` notice to the state through a queue
+of four, once the state has taken every update queued up to the notice's
+cycle, so the state judges every packet of the QP released before the
+notice. The drop names the PSN of the QP's oldest receive completion still
+in the completion queue, which the failure block's shadow of the queue gives.
+A completion already offered to the completion engine counts as gone. From
+the notice until the state's verdict, two cycles after it takes the drop,
+the QP's receive successes wait at the queue head unless offered already,
+and the QP's drop entry stays. The state then acts as the following table
+gives.
+
+=============================================  ===============================  ==============================
+State at the drop                              Ring entries and ACK or NAK      Receive successes queued
+=============================================  ===============================  ==============================
+No ring entry counted, a NAK pending, or no    Ring entries dropped, pending    Complete
+record                                         ACK or NAK kept
+Ring entries counted, the record's message     Ring entries and the ACK         Flushed from the record's PSN
+still queued and the record not loose          behind them dropped              on
+Ring entries counted, and the record's         Kept, and answered after the     Complete
+message gone or the record loose               error
+=============================================  ===============================  ==============================
+
+In the last case a completion that has left may depend on those answers and
+cannot be withdrawn, so they are sent. A flushed RQ success is dropped from
+the completion queue unnamed, so the doorbell manager's range starts at its
+WQE, and a flushed SRQ success leaves as a flush CQE. Ring entries issued
+before the drop are answered in every case, and an ACK pending behind them
+follows.
 
 The figures measured by the responder's own tests are listed in the following
 table (4,096-byte packets arriving at 78.125 frame bytes per cycle, 400-cycle

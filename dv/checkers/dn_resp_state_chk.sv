@@ -10,7 +10,7 @@ module dn_resp_state_chk (
     input logic       run,
     input logic       s_update_valid,
     input logic       s_update_ready,
-    input logic       s_qperr_valid,
+    input logic       s_drop_valid,
     input logic       done_valid,
     input logic       dup_park,
     input logic       dup_drop,
@@ -23,7 +23,7 @@ module dn_resp_state_chk (
   // response staging.
   a_update_taken :
   assert property (@(posedge clk) disable iff (rst)
-    run && s_update_valid && !s_qperr_valid && !done_valid |-> s_update_ready)
+    run && s_update_valid && !s_drop_valid && !done_valid |-> s_update_ready)
   else
     $error("dn_resp_state: update held without a QP error or done notice");
 
@@ -61,7 +61,7 @@ bind dn_resp_state dn_resp_state_chk u_state_chk (
     .run           (run),
     .s_update_valid(s_update_valid),
     .s_update_ready(s_update_ready),
-    .s_qperr_valid (s_qperr_valid),
+    .s_drop_valid  (s_drop_valid),
     .done_valid    (done_valid),
     .dup_park      (dup_park),
     .dup_drop      (dup_drop),

@@ -798,6 +798,15 @@ module dn_resp #(
   wire [   `DN_RJOB_W-1:0] update_job;
   wire                     update_dup;
   wire [  `DN_WRNUM_W-1:0] update_mark;
+  wire                     update_receive;
+  wire                     state_drop_valid;
+  wire [    `DN_QPN_W-1:0] state_drop_qpn;
+  wire                     state_drop_queued_valid;
+  wire [    `DN_PSN_W-1:0] state_drop_queued_psn;
+  wire                     unacked_valid;
+  wire [    `DN_QPN_W-1:0] unacked_qpn;
+  wire                     unacked_flush;
+  wire [    `DN_PSN_W-1:0] unacked_psn;
 
   dn_resp_release #(
       .LANES (LANES),
@@ -849,6 +858,15 @@ module dn_resp #(
       .qp_clear_qpn          (qp_clear_qpn),
       .s_known_valid         (s_rspknown_valid),
       .s_known_qpn           (s_rspknown_data),
+      .drop_run              (state_init),
+      .m_drop_valid          (state_drop_valid),
+      .m_drop_qpn            (state_drop_qpn),
+      .m_drop_queued_valid   (state_drop_queued_valid),
+      .m_drop_queued_psn     (state_drop_queued_psn),
+      .s_unacked_valid       (unacked_valid),
+      .s_unacked_qpn         (unacked_qpn),
+      .s_unacked_flush       (unacked_flush),
+      .s_unacked_psn         (unacked_psn),
       .s_refuse_valid        (s_rrefuse_valid),
       .s_refuse_ready        (rrefuse_ready_out),
       .s_refuse_qpn          (s_rrefuse_data),
@@ -879,7 +897,8 @@ module dn_resp #(
       .m_update_job_valid    (update_job_valid),
       .m_update_job          (update_job),
       .m_update_dup          (update_dup),
-      .m_update_mark         (update_mark)
+      .m_update_mark         (update_mark),
+      .m_update_receive      (update_receive)
   );
 
   // ==========================================================================
@@ -916,6 +935,7 @@ module dn_resp #(
       .s_update_job_valid    (update_job_valid),
       .s_update_job          (update_job),
       .s_update_dup          (update_dup),
+      .s_update_receive      (update_receive),
       .s_dup_valid           (dup_valid),
       .s_dup_qpn             (dup_qpn),
       .flight_room           (dup_room),
@@ -923,8 +943,14 @@ module dn_resp #(
       .s_update_mark         (update_mark),
       .s_rjdone_valid        (s_rjdone_valid),
       .s_rjdone_data         (s_rjdone_data),
-      .s_qperr_valid         (s_qperr_valid),
-      .s_qperr_data          (s_qperr_data),
+      .s_drop_valid          (state_drop_valid),
+      .s_drop_qpn            (state_drop_qpn),
+      .s_drop_queued_valid   (state_drop_queued_valid),
+      .s_drop_queued_psn     (state_drop_queued_psn),
+      .m_unacked_valid       (unacked_valid),
+      .m_unacked_qpn         (unacked_qpn),
+      .m_unacked_flush       (unacked_flush),
+      .m_unacked_psn         (unacked_psn),
       .m_ring_valid          (ring_valid),
       .m_ring_ready          (ring_ready),
       .m_ring_qpn            (ring_qpn),

@@ -44,9 +44,18 @@ module dn_resp_fail #(
     input  wire [`DN_WRNUM_W-1:0] cpl_push_mark,
     input  wire                   cpl_push_receive,
     input  wire                   cpl_push_failure,
+    input  wire [  `DN_PSN_W-1:0] cpl_push_psn,
     input  wire                   cpl_pop,
     output wire                   head_failed,
     output wire                   head_first,
+    output wire                   head_receive,
+    output wire [  `DN_PSN_W-1:0] head_psn,
+
+    // oldest queued receive completion of a QP
+    input  wire [  `DN_QPN_W-1:0] find_qpn,
+    input  wire                   find_skip_head,
+    output wire                   find_valid,
+    output reg  [  `DN_PSN_W-1:0] find_psn,
 
     // NAK and error marker of a failure, pushed together
     input  wire                   fail_room,
@@ -169,6 +178,7 @@ module dn_resp_fail #(
   reg     [    SLOTS-1:0] first_reg;
   reg     [`DN_QPN_W-1:0] slot_qpn_reg [0:SLOTS-1];
   reg     [    SEQ_W-1:0] slot_mark_reg[0:SLOTS-1];
+  reg     [`DN_PSN_W-1:0] slot_psn_reg [0:SLOTS-1];
   reg     [   SLOT_W-1:0] push_slot_reg;
   reg     [   SLOT_W-1:0] pop_slot_reg;
   reg     [    SLOTS-1:0] waited;
@@ -246,11 +256,39 @@ module dn_resp_fail #(
       receive_reg[push_slot_reg]   <= cpl_push_receive;
       slot_qpn_reg[push_slot_reg]  <= cpl_push_qpn;
       slot_mark_reg[push_slot_reg] <= cpl_push_mark;
+      slot_psn_reg[push_slot_reg]  <= cpl_push_psn;
     end
   end
 
-  assign head_failed = failed_reg[pop_slot_reg];
-  assign head_first  = first_reg[pop_slot_reg];
+  assign head_failed  = failed_reg[pop_slot_reg];
+  assign head_first   = first_reg[pop_slot_reg];
+  assign head_receive = receive_reg[pop_slot_reg];
+  assign head_psn     = slot_psn_reg[pop_slot_reg];
+
+  // oldest receive completion of the QP, from the head
+  reg [SLOTS-1:0] found;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      found[slot] = live_reg[slot] & receive_reg[slot] & (slot_qpn_reg[slot] == find_qpn) &
+                    ~(find_skip_head & (slot[SLOT_W-1:0] == pop_slot_reg));
+    end
+  end
+
+  wire [SLOTS-1:0] found_late = found & from_head;
+  wire [SLOTS-1:0] found_order = (|found_late) ? found_late : found;
+  wire [SLOTS-1:0] found_first = found_order & (~found_order + 1'b1);
+
+  assign find_valid = |found;
+
+  always @* begin
+    find_psn = {`DN_PSN_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (found_first[slot]) begin
+        find_psn = slot_psn_reg[slot];
+      end
+    end
+  end
 
   // ==========================================================================
   // Failures waiting for an entry

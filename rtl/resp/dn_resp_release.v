@@ -71,6 +71,18 @@ module dn_resp_release #(
     input  wire                         s_known_valid,
     input  wire [        `DN_QPN_W-1:0] s_known_qpn,
 
+    // QP error drops to the response state, and the receive completions
+    // that each drop leaves without an acknowledgement
+    input  wire                         drop_run,
+    output wire                         m_drop_valid,
+    output wire [        `DN_QPN_W-1:0] m_drop_qpn,
+    output wire                         m_drop_queued_valid,
+    output wire [        `DN_PSN_W-1:0] m_drop_queued_psn,
+    input  wire                         s_unacked_valid,
+    input  wire [        `DN_QPN_W-1:0] s_unacked_qpn,
+    input  wire                         s_unacked_flush,
+    input  wire [        `DN_PSN_W-1:0] s_unacked_psn,
+
     // READs refused by their key at response staging
     input  wire                         s_refuse_valid,
     output wire                         s_refuse_ready,
@@ -110,7 +122,8 @@ module dn_resp_release #(
     output wire                     m_update_job_valid,
     output wire [   `DN_RJOB_W-1:0] m_update_job,
     output wire                     m_update_dup,
-    output wire [  `DN_WRNUM_W-1:0] m_update_mark
+    output wire [  `DN_WRNUM_W-1:0] m_update_mark,
+    output wire                     m_update_receive
 );
 
   // ==========================================================================
@@ -133,7 +146,8 @@ module dn_resp_release #(
   localparam ERROR_INVALID = 3'd4;
 
   localparam UPDATE_W = `DN_QPN_W + `DN_CSLOT_W + 1 + 8 + `DN_PSN_W + `DN_MSN_W + 1 + 1 +
-                        `DN_RRE_IDX_W + 1 + `DN_RJOB_W + 1 + SEQ_W;
+                        `DN_RRE_IDX_W + 1 + `DN_RJOB_W + 1 + SEQ_W + 1;
+  localparam TAG_W = 5;
 
   // ==========================================================================
   // Stage 0: one lane's release a cycle
@@ -242,6 +256,10 @@ module dn_resp_release #(
   reg [DROPS-1:0] err_passed_reg;
   reg [DROPS-1:0] err_fail_valid_reg;
   reg [`DN_PSN_W-1:0] err_fail_psn_reg[0:DROPS-1];
+  reg [DROPS-1:0] err_wait_reg;
+  reg [DROPS-1:0] err_unacked_reg;
+  reg [`DN_PSN_W-1:0] err_unacked_psn_reg[0:DROPS-1];
+  reg [DROPS-1:0] err_verdict_hit;
   wire [COUNT_W-1:0] cpl_pushed;
   wire [COUNT_W-1:0] cpl_popped;
   reg [DROPS-1:0] err_hit;
@@ -284,6 +302,7 @@ module dn_resp_release #(
       err_record_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == record_qpn);
       err_cut_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_qpn);
       err_arrive_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == cut_arrive_qpn);
+      err_verdict_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == s_unacked_qpn);
       err_tail_left[slot] = ~err_passed_reg[slot] & (err_tail_reg[slot] != cpl_popped);
       if (!err_valid_reg[slot] && err_free_found && !err_second_found) begin
         err_free_second[slot] = 1'b1;
@@ -384,15 +403,17 @@ module dn_resp_release #(
   // An entry stays while its QP's slot still holds parked work, and after
   // the QP error notice for as long as the commit stage may still be sending
   // packets of the QP that were committed before the error, until every
-  // completion queued before the notice has left the completion queue, and
-  // while a cut WQE is on its way here. Completions queued after the notice
-  // can move the pop count past the entry's tail while it drains, so the
-  // tail is marked passed once the count reaches it.
+  // completion queued before the notice has left the completion queue, while
+  // a cut WQE is on its way here, and until the response state's verdict on
+  // the notice. Completions queued after the notice can move the pop count
+  // past the entry's tail while it drains, so the tail is marked passed once
+  // the count reaches it.
   always @(posedge clk) begin
     if (rst) begin
       err_valid_reg  <= {DROPS{1'b0}};
       err_local_reg  <= {DROPS{1'b0}};
       err_passed_reg <= {DROPS{1'b0}};
+      err_wait_reg   <= {DROPS{1'b0}};
     end else begin
       for (slot = 0; slot < DROPS; slot = slot + 1) begin
         if (err_tail_reg[slot] == cpl_popped) begin
@@ -402,8 +423,15 @@ module dn_resp_release #(
           err_passed_reg[slot] <= 1'b0;
         end
         if (err_valid_reg[slot] && !err_local_reg[slot] && !drop_active[slot] &&
-            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_keep[slot]) begin
+            err_drain_reg[slot] == {DRAIN_W{1'b0}} && !err_tail_left[slot] && !cut_keep[slot] &&
+            !err_wait_reg[slot]) begin
           err_valid_reg[slot] <= 1'b0;
+        end
+        if (s_unacked_valid && err_verdict_hit[slot]) begin
+          err_wait_reg[slot] <= 1'b0;
+        end
+        if (notice_open[slot]) begin
+          err_wait_reg[slot] <= 1'b1;
         end
         if (local_open[slot] | notice_new[slot]) begin
           err_valid_reg[slot] <= 1'b1;
@@ -449,6 +477,19 @@ module dn_resp_release #(
       if (record_valid & err_record_hit[slot]) begin
         err_fail_valid_reg[slot] <= 1'b1;
         err_fail_psn_reg[slot]   <= record_psn;
+      end
+    end
+  end
+
+  // receive completions of the QP from this PSN on are flushed
+  always @(posedge clk) begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      if (local_open[slot] | notice_new[slot]) begin
+        err_unacked_reg[slot] <= 1'b0;
+      end
+      if (s_unacked_valid & s_unacked_flush & err_verdict_hit[slot]) begin
+        err_unacked_reg[slot]     <= 1'b1;
+        err_unacked_psn_reg[slot] <= s_unacked_psn;
       end
     end
   end
@@ -511,6 +552,9 @@ module dn_resp_release #(
   wire [      `DN_CQS_W-1:0] fail_status;
   wire                       head_failed;
   wire                       head_first;
+  wire                       head_receive;
+  wire [      `DN_PSN_W-1:0] head_psn;
+  wire                       offer_hold;
   wire [                2:0] update_count;
   wire                       cpl_pop;
   wire                       cpl_push;
@@ -556,9 +600,16 @@ module dn_resp_release #(
       .cpl_push_mark   (cpl_entry[`DN_CPL_W+:SEQ_W]),
       .cpl_push_receive(completes),
       .cpl_push_failure(fail_push),
+      .cpl_push_psn    (r1_packet_reg[`DN_RXPKT_PSN]),
       .cpl_pop         (cpl_pop),
       .head_failed     (head_failed),
       .head_first      (head_first),
+      .head_receive    (head_receive),
+      .head_psn        (head_psn),
+      .find_qpn        (m_drop_qpn),
+      .find_skip_head  (offer_hold),
+      .find_valid      (m_drop_queued_valid),
+      .find_psn        (m_drop_queued_psn),
       .fail_room       (fail_room),
       .nak_room        (nak_room),
       .fail_push       (fail_push),
@@ -690,11 +741,32 @@ module dn_resp_release #(
   wire note_room;
   reg offer_hold_reg;
 
-  // A queued success was acknowledged before its QP's error notice, so it
-  // completes as usual. Only a failed RQ CQE of a noticed QP is dropped, and
-  // the doorbell manager flushes its WQE.
+  // A receive success of a QP whose error notice waits for the response
+  // state's verdict is held, unless it was offered already. The verdict
+  // names the first PSN whose acknowledgement the error dropped.
+  reg [DROPS-1:0] head_unacked_hit;
+  // only the sign of the lag is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`DN_PSN_W-1:0] unacked_lag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      unacked_lag = head_psn - err_unacked_psn_reg[slot];
+      head_unacked_hit[slot] = err_head_hit[slot] & err_unacked_reg[slot] &
+                               ~unacked_lag[`DN_PSN_W-1];
+    end
+  end
+
+  wire head_success = head_receive & ~cpl_marker & ~cpl_fail_marker & ~head_failed;
+  wire head_hold = head_success & (|(err_head_hit & err_wait_reg)) & ~offer_hold_reg;
+  wire head_unacked = head_success & (|head_unacked_hit);
+
+  // A queued success whose message its QP acknowledged completes as usual.
+  // A failed RQ CQE of a noticed QP, or a success left without its
+  // acknowledgement, is dropped, and the doorbell manager flushes its WQE.
   wire notice_drop = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & head_noticed & head_rq &
-                     head_failed & ~offer_hold_reg;
+                     (head_failed | head_unacked) & ~offer_hold_reg;
   wire marker_drop = cpl_ripe & cpl_marker & head_noticed & error_rq & ~offer_hold_reg;
 
   // The first completion that waited for a failed write becomes the QP's
@@ -705,7 +777,7 @@ module dn_resp_release #(
   wire fail_report = cpl_ripe & ~cpl_marker & head_first & ~notice_drop & note_room;
   wire fail_flush = head_failed & ~head_first & ~head_rq;
 
-  wire head_flush = fail_flush;
+  wire head_flush = fail_flush | (head_unacked & ~head_rq);
   wire fail_drop = cpl_ripe & ~cpl_marker & head_failed & ~head_first & head_rq;
   reg [`DN_CPL_W-1:0] fail_error;
   reg [`DN_CPL_W-1:0] rcpl_data;
@@ -725,7 +797,7 @@ module dn_resp_release #(
   end
 
   assign rcpl_out = cpl_ripe & ~cpl_marker & ~cpl_fail_marker & (~head_failed | fail_flush) &
-                    ~notice_drop & note_room;
+                    ~notice_drop & ~head_hold & note_room;
   assign m_rcpl_valid = rcpl_out;
   assign m_rcpl_data = rcpl_data;
   assign cpl_pop = (rcpl_out & m_rcpl_ready) | rsperr_pop | fail_drop | notice_drop | marker_drop;
@@ -737,6 +809,8 @@ module dn_resp_release #(
       offer_hold_reg <= (rcpl_out & ~m_rcpl_ready) | (m_rsperr_valid & ~m_rsperr_ready);
     end
   end
+
+  assign offer_hold = offer_hold_reg;
 
   // completion queue positions, to hold a drop entry until the completions
   // queued before its notice have left
@@ -885,6 +959,7 @@ module dn_resp_release #(
   wire [NOTE_W-1:0] done_pushed = done_pushed_reg + {{(NOTE_W - 1) {1'b0}}, done_push};
   wire notice_valid;
   wire notice_pop;
+  wire notice_room;
   wire [1+`DN_IDX_W+`DN_QPN_W-1:0] notice_head;
 
   dn_fifo #(
@@ -894,7 +969,7 @@ module dn_resp_release #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
-      .s_ready(qperr_room),
+      .s_ready(notice_room),
       .s_data ({notice_rwqe_valid, notice_rwqe_index, notice_qpn}),
       .m_valid(notice_valid),
       .m_ready(notice_pop),
@@ -970,8 +1045,9 @@ module dn_resp_release #(
   // Response state update
   // ==========================================================================
   // A merged or lone ACK, NAK or RNR event takes effect once everything
-  // parked before it is placed. A READ or atomic adds its ring entry, and an
-  // error after commit becomes a NAK.
+  // parked before it is placed. A READ or atomic adds its ring entry, an
+  // error after commit becomes a NAK, and a receive success is counted with
+  // its PSN.
   wire [2:0] event_kind = r1_event_reg[`DN_RSPEV_KIND];
   wire event_ack = r1_event_valid_reg & ((event_kind == `DN_RSPK_ACK) |
                                          (event_kind == `DN_RSPK_NAK) |
@@ -979,14 +1055,14 @@ module dn_resp_release #(
   wire ack_valid = local_error | (~dropped & event_ack);
   wire [7:0] ack_syndrome = local_error ? {`DN_AETH_NAK, error_nak}
                                         : r1_event_reg[`DN_RSPEV_SYNDROME];
-  wire [`DN_PSN_W-1:0] ack_psn = local_error ? r1_packet_reg[`DN_RXPKT_PSN]
-                                             : r1_event_reg[`DN_RSPEV_PSN];
+  wire [`DN_PSN_W-1:0] ack_psn = (local_error | ~r1_event_valid_reg) ?
+                                 r1_packet_reg[`DN_RXPKT_PSN] : r1_event_reg[`DN_RSPEV_PSN];
   wire ring_valid = ~r1_event_only_reg & ~dropped & (r1_error_reg == ERROR_NONE) & is_new & op_job;
   wire job_valid = ~dropped & r1_job_valid_reg;
   // a duplicate READ or atomic always reaches the state, found or dropped, so
   // its record of being in flight is cleared
   wire dup_done = ~r1_event_only_reg & (r1_packet_reg[`DN_RXPKT_CLASS] == `DN_RXC_DUP) & op_job;
-  wire update_push = r1_valid_reg & (ack_valid | ring_valid | job_valid | dup_done);
+  wire update_push = r1_valid_reg & (ack_valid | ring_valid | job_valid | dup_done | completes);
 
   wire [UPDATE_W-1:0] update_in = {
     qpn,
@@ -1001,7 +1077,8 @@ module dn_resp_release #(
     job_valid,
     r1_job_reg,
     dup_done,
-    wr_issued
+    wr_issued,
+    completes
   };
   // a placement write error becomes a NAK remote operational error for the
   // packet that issued the write, which keeps the QP's MSN
@@ -1018,7 +1095,8 @@ module dn_resp_release #(
     1'b0,
     {`DN_RJOB_W{1'b0}},
     1'b0,
-    wr_issued
+    wr_issued,
+    1'b0
   };
   wire [UPDATE_W-1:0] update_out;
 
@@ -1045,7 +1123,64 @@ module dn_resp_release #(
   assign {m_update_qpn, m_update_cslot, m_update_ack_valid, m_update_ack_syndrome,
           m_update_ack_psn, m_update_ack_msn, m_update_ack_msn_valid, m_update_ring_valid,
           m_update_ring_index,
-          m_update_job_valid, m_update_job, m_update_dup, m_update_mark} = update_out;
+          m_update_job_valid, m_update_job, m_update_dup, m_update_mark,
+          m_update_receive} = update_out;
+
+  // ==========================================================================
+  // QP error drops to the response state
+  // ==========================================================================
+  // A drop goes to the response state once the state has taken every update
+  // queued up to the notice's cycle, so the drop finds the answers of every
+  // packet of the QP released before the notice. It names the QP's oldest
+  // receive completion still queued, and an offered one counts as gone.
+  reg [TAG_W-1:0] update_pushed_reg;
+  reg [TAG_W-1:0] update_taken_reg;
+  wire [TAG_W-1:0] update_pushed = update_pushed_reg +
+                                   {{(TAG_W - 1) {1'b0}}, update_push | fail_nak};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      update_pushed_reg <= {TAG_W{1'b0}};
+      update_taken_reg  <= {TAG_W{1'b0}};
+    end else begin
+      update_pushed_reg <= update_pushed;
+      if (m_update_valid && m_update_ready) begin
+        update_taken_reg <= update_taken_reg + 1'b1;
+      end
+    end
+  end
+
+  wire drop_room;
+  wire drop_head_valid;
+  wire [TAG_W+`DN_QPN_W-1:0] drop_head;
+
+  dn_fifo #(
+      .WIDTH(TAG_W + `DN_QPN_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_drop_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_qperr_valid),
+      .s_ready(drop_room),
+      .s_data ({update_pushed, notice_qpn}),
+      .m_valid(drop_head_valid),
+      .m_ready(m_drop_valid),
+      .m_data (drop_head),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+  );
+
+  // only the sign of the lag is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_W-1:0] drop_lag = update_taken_reg - drop_head[`DN_QPN_W+:TAG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_drop_valid = drop_head_valid & drop_run & ~drop_lag[TAG_W-1];
+  assign m_drop_qpn   = drop_head[`DN_QPN_W-1:0];
+  assign qperr_room   = notice_room & drop_room;
 
   // Every queue keeps room for the packet in stage 1 and the one taken now.
   // A packet that reports an error needs a free drop entry, and a second one

@@ -25,6 +25,7 @@ module dn_resp_state (
     input  wire [   `DN_RJOB_W-1:0] s_update_job,
     input  wire                     s_update_dup,
     input  wire [  `DN_WRNUM_W-1:0] s_update_mark,
+    input  wire                     s_update_receive,
 
     // duplicate READ or atomic parked, and room for one more
     input  wire                 s_dup_valid,
@@ -34,17 +35,24 @@ module dn_resp_state (
     // duplicate job dropped for want of a slot
     output reg m_dupdrop_valid,
 
-    // job handed to the builder, and QP error
+    // job handed to the builder
     input wire                    s_rjdone_valid,
     // the ring index is known from the state
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DN_RJDONE_W-1:0] s_rjdone_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                    s_qperr_valid,
-    // work is dropped by QPN
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ `DN_QPERR_W-1:0] s_qperr_data,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // QP error drop, with the oldest receive completion of the QP still queued
+    input  wire                 s_drop_valid,
+    input  wire [`DN_QPN_W-1:0] s_drop_qpn,
+    input  wire                 s_drop_queued_valid,
+    input  wire [`DN_PSN_W-1:0] s_drop_queued_psn,
+
+    // receive completions that the drop leaves without an acknowledgement
+    output reg                  m_unacked_valid,
+    output reg  [`DN_QPN_W-1:0] m_unacked_qpn,
+    output reg                  m_unacked_flush,
+    output reg  [`DN_PSN_W-1:0] m_unacked_psn,
 
     // ring entries to answer
     output wire                     m_ring_valid,
@@ -74,7 +82,7 @@ module dn_resp_state (
   localparam SEQ_W = `DN_WRNUM_W;
   localparam COUNT_W = `DN_RRE_IDX_W + 1;
   localparam STATE_W = 1 + 8 + `DN_PSN_W + `DN_MSN_W + `DN_RRE_IDX_W + COUNT_W + 1 + SEQ_W + 1 +
-                       DUP_W + `DN_CSLOT_W;
+                       DUP_W + `DN_CSLOT_W + 2 + `DN_PSN_W;
   localparam JOB_DEPTH = 4;
   localparam [2:0] JOB_FULL = JOB_DEPTH;
   localparam FLIGHTS = 8;
@@ -147,18 +155,18 @@ module dn_resp_state (
   );
 
   wire run = init_done;
-  wire drop_take = run & s_qperr_valid;
-  assign done_take = run & ~s_qperr_valid & done_valid;
+  wire drop_take = run & s_drop_valid;
+  assign done_take = run & ~s_drop_valid & done_valid;
   // Updates never wait. Slots are freed only by issues, which wait for
   // response staging, and staging may wait for a context pin held by a
   // packet behind the commit stage. A duplicate job that finds the four
   // slots full is therefore dropped unanswered, and the requester's timer
   // sends the duplicate again.
-  wire update_take = run & ~s_qperr_valid & ~done_valid & s_update_valid;
-  wire issue_take = run & ~s_qperr_valid & ~done_valid & ~s_update_valid & find_valid & job_room;
+  wire update_take = run & ~s_drop_valid & ~done_valid & s_update_valid;
+  wire issue_take = run & ~s_drop_valid & ~done_valid & ~s_update_valid & find_valid & job_room;
   wire op_valid = drop_take | done_take | update_take | issue_take;
   wire [1:0] op = drop_take ? OP_DROP : done_take ? OP_DONE : update_take ? OP_UPDATE : OP_ISSUE;
-  wire [`DN_QPN_W-1:0] op_qpn = drop_take ? s_qperr_data[`DN_QPERR_QPN] :
+  wire [`DN_QPN_W-1:0] op_qpn = drop_take ? s_drop_qpn :
                                 done_take ? done_qpn :
                                 update_take ? s_update_qpn : find_index;
 
@@ -287,6 +295,9 @@ module dn_resp_state (
   reg                     s1_dup_done_reg;
   reg [        SEQ_W-1:0] s1_mark_reg;
   reg [  `DN_CSLOT_W-1:0] s1_cslot_reg;
+  reg                     s1_receive_reg;
+  reg                     s1_queued_valid_reg;
+  reg [    `DN_PSN_W-1:0] s1_queued_psn_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -311,6 +322,9 @@ module dn_resp_state (
     s1_dup_done_reg      <= update_take & s_update_dup;
     s1_mark_reg          <= s_update_mark;
     s1_cslot_reg         <= s_update_cslot;
+    s1_receive_reg       <= s_update_receive;
+    s1_queued_valid_reg  <= s_drop_queued_valid;
+    s1_queued_psn_reg    <= s_drop_queued_psn;
   end
 
   // the operation one cycle ahead wrote in the cycle of this one's read
@@ -399,6 +413,9 @@ module dn_resp_state (
   // ==========================================================================
   // Stage 1: next state and actions
   // ==========================================================================
+  wire st_open_valid;
+  wire st_open_loose;
+  wire [`DN_PSN_W-1:0] st_open_psn;
   wire [`DN_CSLOT_W-1:0] st_cslot;
   wire [DUP_W-1:0] st_dup_slot;
   wire st_dup_valid;
@@ -411,8 +428,8 @@ module dn_resp_state (
   wire [7:0] st_ack_syndrome;
   wire st_ack_valid;
 
-  assign {st_cslot, st_dup_slot, st_dup_valid, st_mark, st_busy, st_count, st_head, st_ack_msn,
-          st_ack_psn, st_ack_syndrome, st_ack_valid} = state;
+  assign {st_open_valid, st_open_loose, st_open_psn, st_cslot, st_dup_slot, st_dup_valid, st_mark,
+          st_busy, st_count, st_head, st_ack_msn, st_ack_psn, st_ack_syndrome, st_ack_valid} = state;
 
   // the QP's chain of duplicate jobs, at most one entry per slot
   reg [ DUPS-1:0] chain_mask;
@@ -436,6 +453,9 @@ module dn_resp_state (
     end
   end
 
+  reg nx_open_valid;
+  reg nx_open_loose;
+  reg [`DN_PSN_W-1:0] nx_open_psn;
   reg [`DN_CSLOT_W-1:0] nx_cslot;
   reg [DUP_W-1:0] nx_dup_slot;
   reg nx_dup_valid;
@@ -455,14 +475,28 @@ module dn_resp_state (
   reg link_dup;
   reg keep_nak;
 
-  // only the sign of the PSN difference is used
+  // only the sign of the PSN differences is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`DN_PSN_W-1:0] ack_age = s1_ack_psn_reg - st_ack_psn;
+  wire [`DN_PSN_W-1:0] open_lead = st_open_psn - s1_queued_psn_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Receive completions left without an acknowledgement by a QP error. The
+  // open PSN is the last PSN of the oldest message whose completion was
+  // queued after the last point at which every completion of the QP was
+  // covered by an answer already issued. It is loose once a READ answer
+  // issued since may cover some of those messages. A drop that would lose
+  // their answers keeps the QP's ring answers and ACK instead when one of
+  // those completions has left the release stage, or may have.
+  wire nak_pending = st_ack_valid & (st_ack_syndrome[7:5] == `DN_AETH_NAK);
+  wire answers_lost = (st_count != {COUNT_W{1'b0}}) & st_open_valid & ~nak_pending;
+  wire answers_kept = answers_lost & (st_open_loose | ~s1_queued_valid_reg |
+                                      open_lead[`DN_PSN_W-1]);
+  wire unacked_flush = answers_lost & ~answers_kept;
+
   always @* begin
-    {nx_cslot, nx_dup_slot, nx_dup_valid, nx_mark, nx_busy, nx_count, nx_head, nx_ack_msn,
-     nx_ack_psn, nx_ack_syndrome, nx_ack_valid} = state;
+    {nx_open_valid, nx_open_loose, nx_open_psn, nx_cslot, nx_dup_slot, nx_dup_valid, nx_mark,
+     nx_busy, nx_count, nx_head, nx_ack_msn, nx_ack_psn, nx_ack_syndrome, nx_ack_valid} = state;
     emit_dup = 1'b0;
     emit_ring = 1'b0;
     ring_skip = 1'b0;
@@ -474,22 +508,30 @@ module dn_resp_state (
                (s1_ack_syndrome_reg[7:5] == `DN_AETH_ACK) & ack_age[`DN_PSN_W-1];
 
     case (s1_op_reg)
-      // A QP error drops the QP's ring answers and duplicate jobs. A pending
-      // ACK or NAK is kept, because the release stage completes every
-      // message that it acknowledged before the error. An ACK behind a
-      // dropped ring answer would pass that READ, so it goes too.
+      // A QP error drops the QP's duplicate jobs and ring answers. A pending
+      // ACK or NAK is kept, except an ACK behind a dropped ring answer,
+      // which would pass that READ. The release stage flushes the receive
+      // WQEs that the dropped answers would have acknowledged.
       OP_DROP: begin
-        nx_dup_valid  = 1'b0;
-        nx_count      = {COUNT_W{1'b0}};
-        nx_ack_valid  = st_ack_valid & ((st_ack_syndrome[7:5] == `DN_AETH_NAK) |
-                                        (st_count == {COUNT_W{1'b0}}));
-        free_dup      = chain_mask;
+        nx_dup_valid = 1'b0;
+        free_dup     = chain_mask;
+        if (!answers_kept) begin
+          nx_count      = {COUNT_W{1'b0}};
+          nx_ack_valid  = st_ack_valid & (nak_pending | (st_count == {COUNT_W{1'b0}}));
+          nx_open_valid = 1'b0;
+          nx_open_loose = 1'b0;
+        end
       end
       OP_DONE: begin
         nx_busy = 1'b0;
       end
       OP_UPDATE: begin
         nx_cslot = s1_cslot_reg;
+        if (s1_receive_reg && !st_open_valid) begin
+          nx_open_valid = 1'b1;
+          nx_open_loose = 1'b0;
+          nx_open_psn   = s1_ack_psn_reg;
+        end
         if (s1_ring_valid_reg) begin
           if (st_count == {COUNT_W{1'b0}}) begin
             nx_head = s1_ring_index_reg;
@@ -531,17 +573,29 @@ module dn_resp_state (
               nx_head  = st_head + 1'b1;
               nx_count = st_count - 1'b1;
               nx_busy  = 1'b1;
+              // the last answer covers every message when no ACK waits
+              if (st_count == {{(COUNT_W - 1) {1'b0}}, 1'b1} && !st_ack_valid) begin
+                nx_open_valid = 1'b0;
+                nx_open_loose = 1'b0;
+              end else begin
+                nx_open_loose = st_open_valid;
+              end
             end
           end else if (st_ack_valid && !ack_held) begin
-            emit_ack     = 1'b1;
-            nx_ack_valid = 1'b0;
-            nx_busy      = 1'b1;
+            emit_ack      = 1'b1;
+            nx_ack_valid  = 1'b0;
+            nx_busy       = 1'b1;
+            nx_open_valid = 1'b0;
+            nx_open_loose = 1'b0;
           end
         end
       end
     endcase
 
     write_data = {
+      nx_open_valid,
+      nx_open_loose,
+      nx_open_psn,
       nx_cslot,
       nx_dup_slot,
       nx_dup_valid,
@@ -561,6 +615,18 @@ module dn_resp_state (
   assign dup_link = s1_valid_reg & link_dup;
   assign dup_link_tail = chain_tail;
   assign dup_link_slot = s1_dup_slot_reg;
+
+  // verdict of each drop, for the release stage
+  always @(posedge clk) begin
+    if (rst) begin
+      m_unacked_valid <= 1'b0;
+    end else begin
+      m_unacked_valid <= s1_valid_reg & (s1_op_reg == OP_DROP);
+    end
+    m_unacked_qpn   <= s1_qpn_reg;
+    m_unacked_flush <= unacked_flush;
+    m_unacked_psn   <= st_open_psn;
+  end
 
   wire pending = nx_dup_valid | (nx_count != {COUNT_W{1'b0}}) | nx_ack_valid;
   wire set_pending = s1_valid_reg & ((s1_op_reg != OP_ISSUE) | ring_skip) & ~nx_busy & pending;
