@@ -117,23 +117,6 @@ is kept true: a listed test that passes fails ``make test``.
        middle, last or only response lost, with one to three READs or
        atomics behind. A run ends at its tenth error, so the log of
        ``make test`` shows the first two cases.
-   * - Success without an ACK behind a dropped READ answer
-     - ``top_error_read_answer_dropped``
-     - ``but no ACK covering PSN``,
-       ``with success after its error, and no ACK covers it``,
-       ``top_error_read_answer_dropped: 0 mismatches``
-     - A ``qperr`` notice drops the QP's ring entries in the response state,
-       and with them an ACK that waits behind one, because it would pass
-       that READ. A SEND released after such a READ and before the notice
-       still completes its receive WQE with success, though no ACK covers
-       it. In case 0 (seeds 1 and 2) A sends a READ of 16 KB, a READ of
-       2,048 bytes and a SEND of 200 bytes (PSN 069a05), and B's QP goes to
-       ERROR about 300 cycles later. The first READ's responses leave about
-       10,000 cycles after the doorbell, but the second READ's response and
-       the SEND's ACK never leave, and the SEND's receive WQE completes with
-       status 0 before receive WQEs 1 and 2 are flushed. In case 1, with
-       the single READ's answer under way at the error, the ACK leaves after
-       its responses and the success is correct.
 
 2. Open cases
 =============
@@ -552,6 +535,20 @@ The faults and gaps known in the design are listed in the following table.
        later, and no bound on that delay against the release is shown. A slot
        evicted and filled with another QP in between would have the new QP's
        work dropped or held. No test produces this case.
+   * - READ answers kept on a loose record
+     - The response state's record of the oldest receive completion not yet
+       covered by an issued answer cannot move past a READ whose answer is
+       issued while more ring entries or an ACK wait behind it. A ``qperr``
+       notice that finds ring entries counted and the record loose keeps
+       them, and the QP sends those READ responses and its ACK after the
+       error, even when every completion they acknowledge is still queued
+       and could have been flushed. No test produces this case.
+   * - Success left before the error not checked for its ACK
+     - The board decides a receive success against the engine's ACKs only
+       when its QP enters ERROR with the CQE still expected. A success whose
+       CQE was checked before the error, while its ACK still waited behind
+       a READ answer, is not checked for that ACK afterwards, so a design
+       that then dropped the ACK would pass.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices
