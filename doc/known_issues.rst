@@ -401,7 +401,7 @@ The faults and gaps known in the design are listed in the following table.
        every slot in registers (8,192 bits), and the RX buffer's read grant
        now depends on the row that the receive intake offers in the same
        cycle. The completion engine's ``qperr`` notice also waits for the
-       queue room of reliability and the responder.
+       queue room of every unit that queues notices.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) picks a
        class from the ring heads in the cycle of the pop. Synthesized with
@@ -528,3 +528,13 @@ The faults and gaps known in the design are listed in the following table.
        lookup of one after the other waits for a key fill. The translation
        lines are kept in four-way sets by least recent use, and the key
        entries are not.
+   * - Notices held by a cut behind an error CQE
+     - The receive commit stage passes a ``qperr`` notice on only once the
+       cut of the notice ahead of it has entered the responder, which takes
+       a cut only while its completion queue has room. The commit stage's
+       queue of four notices is part of the completion engine's notice room.
+       When an error CQE at the head of a full completion queue waits for
+       the error work queue, and the error entries that would drain the
+       work queue wait to send their notices, the three would wait for each
+       other. A cut waits in this way only for an SRQ SEND in progress at
+       its QP's error. No test produces this case.

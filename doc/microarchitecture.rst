@@ -122,7 +122,8 @@ Channel             Form       From        To              Payload              
 ``qperr``           Broadcast  cqe         db, wqe,        ``DN_QPERR``            QP has entered ERROR, drop its work. At
                                            sched, rxp,                             most one notice in any 16 cycles, its
                                            resp, rel                               slot pinned until rxp has read it.
-                                                                                   rel and resp return queue room
+                                                                                   Every receiver but wqe returns its
+                                                                                   queue room on ``qperr_room``
 ``wqev``            Stream     wqe         sched           ``DN_WQEV``             Fetched WQEs, post order per QP
 ``swrd``            Lookup     sched       wqe             9-bit slot,             WQE body, in order
                                                            ``DN_WQE_W``
@@ -1199,9 +1200,9 @@ CQE to the release stage. Packets of the QP committed before the cut may
 still wait in the intake or a lane, so the cut waits until the QP's drop
 entry finds its slot without parked work or a lane and its drain count has
 run out, and then enters while stage 1 is empty. Releases go on meanwhile.
-The QP's notice waits for the same condition, and the completion engine
-frees the QP's error entry only after the flush that the notice starts, so
-no more notices arrive while cuts wait than the commit stage can queue.
+The QP's notice waits for the same condition. The commit stage's notice
+queue holds four notices, and the completion engine sends a notice only
+while it has room (section 15).
 The cut is dropped there when a drop entry holds the WQE's index as that of
 the QP's error CQE, and a drop entry is kept while a cut of its QP is on its
 way. A drop entry
@@ -1414,7 +1415,8 @@ to ERROR would keep the fetch bit of its old state. The visit then finds the
 QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
-bit.
+bit. The notices wait for the doorbell pipeline in a queue of four, and the
+completion engine sends a notice only while that queue has room.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -1854,6 +1856,11 @@ one a cycle. An empty queue of eight entries passes the first push straight
 on and keeps the others, and the lanes take new operations only while it
 holds two or fewer.
 
+QP errors wait in a queue of two for the command lane, which may be held by
+fills, gathers, the engine lane and ring room for longer than the notice
+spacing. The completion engine therefore sends a notice only while that queue
+has room (section 15).
+
 The context cache has no ready on ``dynfill``, so a fill must be taken in the
 cycle after it is queued. A fill writes its three fields without reading the
 slot's record. It therefore needs neither a read port nor the hazard wait,
@@ -1878,9 +1885,15 @@ waiting in the responder for its receive WQE to be handed on.
 
 A new error takes one of four error entries. It sends the state change on
 ``qpst``, looks up the context on ``cctx`` with a short pin and then sends the
-``qperr`` notice, at most one in any 16 cycles and only while reliability's
-and the responder's notice queues both have room, because either can hold a
-notice for longer than that. The receive commit stage
+``qperr`` notice, at most one in any 16 cycles and only while every unit
+that queues notices has room for one (the doorbell manager, the scheduler's
+per-slot state and rate limiter, the receive commit stage, the responder and
+reliability), because each can hold a notice for longer than that. The
+scheduler's lanes, the rate limiter's events and the doorbell manager's
+pipeline drain their queues without waiting on the completion engine. The
+responder's notices and the commit stage's cuts drain only as the
+responder's completion queue does, so an error CQE there that waits for the
+work queue can hold them (known issues). The receive commit stage
 releases the pin once it has read the notice's slot (section 11). The doorbell manager answers every
 notice, as the responder passes it on, with one receive flush range, which
 may be empty, and sends a further
@@ -1966,6 +1979,8 @@ the stop and, for a held QP, sends a ``REQUEUE`` on the operation port ahead
 of staging's own operations, which puts the QP at the tail of its class's
 second ring. A count that is still not positive puts the QP back on the wheel.
 A QP error releases a held QP at once, so its WQEs are flushed without delay.
+QP errors wait for their turn in a queue of four, and the completion engine
+sends a notice only while that queue has room.
 
 The limiter's events are listed in the following table. They pass one
 three-stage pipeline (record read, refill, write and decision), and an event

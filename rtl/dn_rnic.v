@@ -235,6 +235,10 @@ module dn_rnic #(
   wire [        `DN_QPST_W-1:0] qpst_data;
   wire                          qperr_valid;
   wire [       `DN_QPERR_W-1:0] qperr_data;
+  // room in the notice queue of every unit that queues notices
+  wire                          qperr_room_db;
+  wire                          qperr_room_sched;
+  wire                          qperr_room_rxp;
   wire                          qperr_room_resp;
   wire                          qperr_room_rel;
 
@@ -502,6 +506,7 @@ module dn_rnic #(
       .s_rqnote_data   (rqnote_data),
       .s_qperr_valid   (qperr_valid),
       .s_qperr_data    (qperr_data),
+      .qperr_room      (qperr_room_db),
       .s_cmd_valid     (cmd_valid),
       .s_cmd_data      (cmd_data),
       .cmd_done        (cmd_done[`DN_CMDU_DB]),
@@ -745,6 +750,7 @@ module dn_rnic #(
       .m_gather_data    (gather_sched_data),
       .s_qperr_valid    (qperr_valid),
       .s_qperr_data     (qperr_data),
+      .qperr_room       (qperr_room_sched),
       .m_alloc_valid    (alloc_valid),
       .m_alloc_ready    (alloc_ready),
       .m_alloc_data     (alloc_data),
@@ -951,6 +957,7 @@ module dn_rnic #(
       .write_held           (commit_held),
       .s_qperr_valid        (qperr_valid),
       .s_qperr_data         (qperr_data),
+      .qperr_room           (qperr_room_rxp),
       .m_rxreq_valid        (rxreq_valid),
       .m_rxreq_ready        (rxreq_ready),
       .m_rxreq_data         (rxreq_data),
@@ -1179,7 +1186,8 @@ module dn_rnic #(
       .m_qpst_data      (qpst_data),
       .m_qperr_valid    (qperr_valid),
       .m_qperr_data     (qperr_data),
-      .qperr_room       (qperr_room_resp & qperr_room_rel),
+      .qperr_room       (qperr_room_db & qperr_room_sched & qperr_room_rxp &
+                         qperr_room_resp & qperr_room_rel),
       .m_rspknown_valid (rspknown_valid),
       .m_rspknown_data  (rspknown_data),
       .m_cqewr_valid    (cqewr_valid),

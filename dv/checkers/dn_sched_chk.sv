@@ -246,7 +246,9 @@ module dn_sched_qp_chk (
     input logic [`DN_CSLOT_W-1:0] e1_cslot,
     input logic [`DN_CSLOT_W-1:0] w1_cslot,
     input logic [            3:0] push_count,
-    input logic                   rsp_valid
+    input logic                   rsp_valid,
+    input logic                   qperr_valid,
+    input logic                   qperr_room
 );
 
   // one operation a bank
@@ -273,6 +275,12 @@ module dn_sched_qp_chk (
   assert property (@(posedge clk) disable iff (rst) r1_valid && w1_valid |-> r1_cslot != w1_cslot);
   a_slots_ew :
   assert property (@(posedge clk) disable iff (rst) e1_valid && w1_valid |-> e1_cslot != w1_cslot);
+
+  // A QP error notice has no ready, and the completion engine sends one only
+  // while the error queue has room.
+  a_qperr_room :
+  assert property (@(posedge clk) disable iff (rst) qperr_valid |-> qperr_room)
+  else $error("dn_sched_qp: QP error notice lost on a full queue");
 
   // The ring push queue never overflows.
   a_push_queue :
@@ -305,5 +313,7 @@ bind dn_sched_qp dn_sched_qp_chk u_qp_chk (
     .e1_cslot    (e1_cslot_reg),
     .w1_cslot    (w1_cslot_reg),
     .push_count  (u_push.count_reg),
-    .rsp_valid   (rsp_valid)
+    .rsp_valid   (rsp_valid),
+    .qperr_valid (s_qperr_valid),
+    .qperr_room  (qperr_room)
 );

@@ -449,8 +449,9 @@ module dn_cqe_error (
   // An answered error entry stays allocated until its event goes out, and
   // notices leave at most one every QPERR_GAP cycles. So at most ENTRIES
   // notices wait here, and each qperr receiver sees at most one notice in
-  // any QPERR_GAP cycles. Reliability and the responder may hold notices
-  // longer than that, so a notice also waits for room in both their queues.
+  // any QPERR_GAP cycles. A receiver that queues notices may hold them
+  // longer than that, so a notice also waits for room in every such queue
+  // (doorbell manager, scheduler, receive commit, responder, reliability).
   // The gap is longer than the path to those queues, so their room is
   // current when it is read.
   //

@@ -37,6 +37,9 @@ module dn_db (
     input  wire                    s_qperr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ `DN_QPERR_W-1:0] s_qperr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                    qperr_room,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    s_cmd_valid,
     input  wire [   `DN_CMD_W-1:0] s_cmd_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -213,6 +216,7 @@ module dn_db (
   // both bits as a modify to ERROR does, ahead of a modify's answer, and the
   // visit then finds the QP in ERROR and flushes them. The fetch bit keeps a
   // clear request of a visit that read the old state from undoing the set.
+  // The completion engine sends a notice only while the queue has room.
   wire             sq_init_done;
   wire             rq_init_done;
   wire [QPN_W-1:0] err_set_qpn;
@@ -227,12 +231,7 @@ module dn_db (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid & sq_init_done),
-      // a notice cannot wait; the bound checker asserts the room
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .s_ready(qperr_room),
       .s_data (s_qperr_data[`DN_QPERR_QPN]),
       .m_valid(err_set_valid),
       .m_ready(mode_ready),

@@ -49,8 +49,9 @@ module dn_rxp #(
     output wire [                `DN_CSLOT_W:0] write_held,
 
     // QP error notice
-    input wire                   s_qperr_valid,
-    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                   s_qperr_valid,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                   qperr_room,
 
     // SRQ WQE of a message cut by its QP's error
     output wire                   m_cut_valid,
@@ -390,6 +391,7 @@ module dn_rxp #(
       .m_rahead_data    (m_rahead_data),
       .s_qperr_valid    (s_qperr_valid),
       .s_qperr_data     (s_qperr_data),
+      .qperr_room       (qperr_room),
       .m_cut_valid      (m_cut_valid),
       .m_cut_ready      (m_cut_ready),
       .m_cut_data       (m_cut_data),

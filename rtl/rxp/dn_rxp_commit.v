@@ -95,8 +95,9 @@ module dn_rxp_commit #(
     output reg [`DN_RAHEAD_W-1:0] m_rahead_data,
 
     // QP error notice
-    input wire                   s_qperr_valid,
-    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                   s_qperr_valid,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                   qperr_room,
 
     // SRQ WQE of a message cut by its QP's error
     output reg                   m_cut_valid,
@@ -189,13 +190,13 @@ module dn_rxp_commit #(
   // notice names, so the slot still holds the QP here. The decision releases
   // that pin, and the cut carries the notice's receive CQ, SRQ and PMTU
   // because the slot may hold another QP by the time the responder uses them.
+  //
+  // A cut waits for the responder, so the completion engine sends a notice
+  // only while this queue has room.
   wire                   notice_valid;
   wire                   notice_pop;
   wire [   NOTICE_W-1:0] notice_data;
-  // the bound checker asserts that a notice always finds room
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                   notice_room;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [CONN_FIELDS_W-1:0] notice_conn = notice_data[NOTICE_W-1:`DN_QPN_W+`DN_CSLOT_W];
   wire [    `DN_QPN_W-1:0] notice_qpn = notice_data[`DN_QPN_W+`DN_CSLOT_W-1:`DN_CSLOT_W];
   wire [  `DN_CSLOT_W-1:0] notice_cslot = notice_data[`DN_CSLOT_W-1:0];
@@ -224,6 +225,8 @@ module dn_rxp_commit #(
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
   );
+
+  assign qperr_room = notice_room;
 
   wire cut_hazard = s2_valid_reg & s2_take_reg & (s2_cslot_reg == notice_cslot);
   assign cut_issue = notice_valid & ~cut_busy_reg & ~m_cut_valid & init_done & ~s1_valid_reg &

@@ -69,8 +69,9 @@ module dn_sched #(
     output wire [            511:0] m_gather_data,
 
     // QP errors
-    input wire                   s_qperr_valid,
-    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                   s_qperr_valid,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                   qperr_room,
 
     // response jobs
     input  wire                    s_rjob_valid,
@@ -251,6 +252,7 @@ module dn_sched #(
   wire [                          7:0] charge_opcode;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                 qp_init_done;
+  wire                                 qp_qperr_room;
   // With rate limiters the tokens come from the limiter, not the per-slot copy.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                        511:0] qp_gather_data;
@@ -280,6 +282,7 @@ module dn_sched #(
       .s_rcmd_data      (s_rcmd_data),
       .s_qperr_valid    (s_qperr_valid),
       .s_qperr_data     (s_qperr_data),
+      .qperr_room       (qp_qperr_room),
       .s_dynfill_valid  (s_dynfill_valid),
       .s_dynfill_data   (s_dynfill_data),
       .s_dyngather_valid(s_dyngather_valid),
@@ -436,6 +439,7 @@ module dn_sched #(
       wire [`DN_CSLOT_W-1:0] wake_cslot;
       wire                   rate_init_done;
       wire [           31:0] gather_tokens;
+      wire                   rate_qperr_room;
 
       dn_sched_rate #(
           .CSLOTS(CSLOTS)
@@ -464,6 +468,7 @@ module dn_sched #(
           .m_gather_tokens  (gather_tokens),
           .s_qperr_valid    (s_qperr_valid),
           .s_qperr_data     (s_qperr_data),
+          .qperr_room       (rate_qperr_room),
           .m_wake_valid     (wake_valid),
           .m_wake_ready     (op_ready),
           .m_wake_cslot     (wake_cslot)
@@ -478,6 +483,7 @@ module dn_sched #(
       assign op_front       = !wake_valid && stage_op_front;
 
       assign init_done      = qp_init_done && rate_init_done;
+      assign qperr_room     = qp_qperr_room && rate_qperr_room;
       assign m_gather_data  = {qp_gather_data[511:160],
                                gather_tokens, qp_gather_data[127:0]};
     end else begin : g_no_rate
@@ -491,6 +497,7 @@ module dn_sched #(
       assign op_release       = stage_op_release;
       assign op_front         = stage_op_front;
       assign init_done        = qp_init_done;
+      assign qperr_room       = qp_qperr_room;
       assign m_gather_data    = qp_gather_data;
     end
   endgenerate

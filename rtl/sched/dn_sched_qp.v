@@ -26,8 +26,9 @@ module dn_sched_qp #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // QP errors
-    input wire                   s_qperr_valid,
-    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input  wire                   s_qperr_valid,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
+    output wire                   qperr_room,
 
     // dynamic context fields
     input  wire                     s_dynfill_valid,
@@ -139,8 +140,9 @@ module dn_sched_qp #(
   // ==========================================================================
   // Notices
   // ==========================================================================
-  // is busy.
-  // The queue never fills, which the bound checker asserts on this ready.
+  // The fill queue never fills, which the bound checker asserts on its ready.
+  // The completion engine sends a QP error only while the error queue has
+  // room, because the command lane may take longer than the notice spacing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     fill_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -180,11 +182,7 @@ module dn_sched_qp #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .s_ready(qperr_room),
       .s_data (s_qperr_data),
       .m_valid(qperr_valid),
       .m_ready(qperr_take),

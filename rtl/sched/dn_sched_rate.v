@@ -48,11 +48,12 @@ module dn_sched_rate #(
     output wire [             31:0] m_gather_tokens,
 
     // QP errors
-    input wire                   s_qperr_valid,
+    input  wire                   s_qperr_valid,
     // The slot names the QP, so the QPN is not read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`DN_QPERR_W-1:0] s_qperr_data,
+    input  wire [`DN_QPERR_W-1:0] s_qperr_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    output wire                   qperr_room,
 
     // QPs to put back in their rings
     output wire                   m_wake_valid,
@@ -283,7 +284,8 @@ module dn_sched_rate #(
       // slang lint_on empty-output-connection
   );
 
-  // QP errors release a held QP at once
+  // QP errors release a held QP at once. The completion engine sends one
+  // only while this queue has room.
   wire               qperr_out_valid;
   wire               qperr_take;
   wire [CSLOT_W-1:0] qperr_out;
@@ -295,11 +297,7 @@ module dn_sched_rate #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_qperr_valid),
-      // slang lint_off empty-output-connection
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      // slang lint_on empty-output-connection
+      .s_ready(qperr_room),
       .s_data (s_qperr_data[`DN_QPERR_CSLOT]),
       .m_valid(qperr_out_valid),
       .m_ready(qperr_take),
