@@ -1572,7 +1572,12 @@ so it never waits inside the pipeline. A WQE, resume, credit, rewind or error
 that arrives while the QP is staged finds it queued and does not push it, so
 ``PARK`` and ``CREDIT_PARK`` check again whether the park is still due and
 otherwise put the QP back in its ring. ``CREDIT_PARK`` carries in its offset
-field the READ count that the context saw. A commit that loses to a rewind
+field the READ count that the context saw. A rewind or acknowledge advance
+that moves the QP clears its credit wait (``SQ_CREDIT_WAIT``) and puts it in
+its ring unless it is queued or paused. The wait belongs to a later WQE that
+was never sent, and its credit can come back only once the WQEs sent again
+retire. That WQE meets the credit check again when it is staged, while a
+READ or atomic already sent needs none (rule R10). A commit that loses to a rewind
 returns its cells and requeues the QP. A flushed, failed or skipped WQE
 commits without a packet, and the first two send their range on ``wpsn``. A
 WQE flushed after its first packet was staged is skipped instead, because

@@ -239,8 +239,12 @@ module dn_sched_qp_next (
             end
             qp_next[`DN_SQ_PSN]       = op_psn;
             qp_next[`DN_SQ_ACK_COUNT] = 8'd0;
-            if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && !qp[`DN_SQ_CREDIT_WAIT] &&
-                qp_next[`DN_SQ_CUR_VALID]) begin
+            // A credit wait belongs to a later WQE that was never sent, and
+            // its credit may only come back once the WQEs sent again here
+            // retire. The wait is dropped, and that WQE meets the credit
+            // check again when it is staged.
+            qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
+            if (!qp[`DN_SQ_QUEUED] && !qp[`DN_SQ_PAUSED] && qp_next[`DN_SQ_CUR_VALID]) begin
               qp_next[`DN_SQ_QUEUED] = 1'b1;
               push                   = 1'b1;
             end
