@@ -102,21 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - READ not asked again while a later READ or atomic waits for credit
-     - ``top_read_resend_credit``
-     - ``did not recover from its lost READ response``,
-       ``status 10 index 0``, ``status 4 index``, ``mismatches``
-     - Each case posts a READ with READs or atomics behind it on a QP with
-       one READ/atomic credit (``MAX_RD_ATOM`` 1 or 0), and the link loses
-       one response of the READ once. In all six cases of seeds 1 and 2 the
-       READ is never requested again at the lost PSN, neither after the
-       out-of-sequence responses nor after a timeout, though ``RETRANSMIT``
-       counts 7 rewinds. After 7 or 8 timeouts of 4,096 cycles the READ
-       completes with status 10, about 30,500 cycles after the doorbell, and
-       the WQEs behind it are flushed with status 4. This holds for a first,
-       middle, last or only response lost, with one to three READs or
-       atomics behind. A run ends at its tenth error, so the log of
-       ``make test`` shows the first two cases.
 
 2. Open cases
 =============
@@ -556,13 +541,16 @@ The faults and gaps known in the design are listed in the following table.
        lookup of one after the other waits for a key fill. The translation
        lines are kept in four-way sets by least recent use, and the key
        entries are not.
-   * - Notices held by a cut behind an error CQE
+   * - Notices held by a cut behind a responder error without a CQE
      - The receive commit stage passes a ``qperr`` notice on only once the
        cut of the notice ahead of it has entered the responder, which takes
        a cut only while its completion queue has room. The commit stage's
        queue of four notices is part of the completion engine's notice room.
-       When an error CQE at the head of a full completion queue waits for
-       the error work queue, and the error entries that would drain the
-       work queue wait to send their notices, the three would wait for each
-       other. A cut waits in this way only for an SRQ SEND in progress at
-       its QP's error. No test produces this case.
+       A responder error with a CQE never waits in the completion engine,
+       but one without a CQE for a QP already in ERROR waits while eight
+       ``rspknown`` answers of other QPs wait, and each answer waits for the
+       notices of the errors taken before it. With such an error at the head
+       of a full completion queue and a cut waiting for that queue, the
+       answers, the notices and the cut would wait for each other. A cut
+       waits in this way only for an SRQ SEND in progress at its QP's error.
+       No test produces this case.
