@@ -134,6 +134,29 @@ is kept true: a listed test that passes fails ``make test``.
        status 0 before receive WQEs 1 and 2 are flushed. In case 1, with
        the single READ's answer under way at the error, the ACK leaves after
        its responses and the success is correct.
+   * - ``QP_MODIFY`` to ERROR replaced while it waits
+     - ``top_error_burst_modify``
+     - ``moved to ERROR by QP_MODIFY, owes``,
+       ``which QP_MODIFY moved to ERROR``,
+       ``6 send CQEs not seen, next qp 98``,
+       ``top_error_burst_modify: 0 mismatches``
+     - The completion engine keeps one QP command at a time. A move to
+       ERROR waits for room in the work queue of reliability, host memory
+       and command errors, and a later ``QP_CREATE`` or ``QP_MODIFY`` seen
+       meanwhile replaces it. The first QP then gets no notice, flush or QP
+       error event, although ``CMD_STATUS`` already read not busy. Forty QPs
+       of A are answered with a NAK remote access error within about 170
+       cycles, while A's host accepts write addresses and data in a quarter
+       of the cycles. Software meanwhile issues 46 QP commands back to back,
+       each about 50 cycles after the one before. They move ten QPs with six
+       send and four receive WQEs outstanding to ERROR, create six QPs and
+       take six others from INIT to RTS. In seed 1 the moves of QPs 9803,
+       9805 and 9806, each followed by the move of the next QP, and in seed
+       2 those of 9804 and 9809, followed by a move to ERROR and by a
+       ``QP_CREATE``, write no flush CQE and no QP error event, and the
+       WQEs of those QPs never complete. Every command ends with the status
+       that the model expects, the other moves flush in post order, and the
+       created and moved QPs carry their traffic as the model expects.
 
 2. Open cases
 =============
@@ -193,15 +216,6 @@ The faults and gaps known in the design are listed in the following table.
        notices, the engine, reliability and the waiting error wait for each
        other. It needs a burst of reliability errors of many QPs while 16 or
        more other QPs release WQEs. No test produces this case.
-   * - ``QP_MODIFY`` to ERROR replaced while it waits
-     - The completion engine keeps one QP command at a time. A move to
-       ERROR waits for room in the work queue of reliability, host memory
-       and command errors, and a later ``QP_CREATE`` or ``QP_MODIFY`` seen
-       meanwhile replaces it. The first QP then gets no notice, flush or QP
-       error event. Software that waits for each command's completion
-       still issues the next one long before the work queue drains when
-       many QPs fail at once. No test issues QP commands while that queue is
-       full.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -347,6 +347,12 @@ TOP_TESTS                   += top_error_burst_responder
 top_error_burst_responder.seeds := 1 3 5
 top_error_burst_responder.timeout := 900
 
+# QP_MODIFY to ERROR, QP_CREATE and moves to RTR and RTS issued back to back
+# during a burst of remote access NAKs to 40 QPs
+TOP_TESTS                   += top_error_burst_modify
+top_error_burst_modify.seeds := 1 2
+top_error_burst_modify.timeout := 900
+
 # Host memory errors on the responder's placement writes of a SEND and a WRITE
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2

@@ -298,6 +298,12 @@ module dn_side
   int unsigned     eq_consumer   = 0;
   bit              eq_phase      = 1'b1;
 
+  // With quick_args set, a command writes only the arguments that differ
+  // from those written last, as the argument registers keep their values.
+  bit        quick_args = 1'b0;
+  bit        args_known = 1'b0;
+  bit [31:0] args_written[6];
+
   // Event entries and interrupt messages written on the host port. Vector 0,
   // the event queue's, keeps its reset address of 0, where nothing else is
   // placed. Programming it here would shift the timing of every test.
@@ -326,6 +332,7 @@ module dn_side
   // Forget every engine object after a reset; host memory keeps its bytes.
   function automatic void forget_objects();
     new_model();
+    args_known = 1'b0;
     checked = {};
     cqs.delete();
     rings.delete();
@@ -514,13 +521,16 @@ module dn_side
   task automatic command(bit [3:0] op, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
                          bit [31:0] arg3, bit [31:0] arg4, output bit [7:0] status);
     bit [31:0]   value;
+    bit [31:0]   args[6];
     int unsigned start;
-    reg_write(REG_CMD_ARG0,      arg0);
-    reg_write(REG_CMD_ARG0 + 4,  arg1);
-    reg_write(REG_CMD_ARG0 + 8,  arg2);
-    reg_write(REG_CMD_ARG0 + 12, arg3);
-    reg_write(REG_CMD_ARG0 + 16, arg4);
-    reg_write(REG_CMD_ARG0 + 20, 32'h0);
+    args = '{arg0, arg1, arg2, arg3, arg4, 32'h0};
+    for (int n = 0; n < 6; n++) begin
+      if (!quick_args || !args_known || args[n] != args_written[n]) begin
+        reg_write(REG_CMD_ARG0 + 20'(4 * n), args[n]);
+        args_written[n] = args[n];
+      end
+    end
+    args_known = 1'b1;
     reg_write(REG_CMD_OP,        {28'h0, op});
     start = mem.cycle;
     do begin
@@ -617,8 +627,8 @@ module dn_side
     return region;
   endfunction
 
-  // Writes the context line, creates the QP and takes it to final_state.
-  task automatic create_qp(int unsigned qpn, dn_qp_config cfg, bit [2:0] final_state = QPS_RTS);
+  // Rings, context line and responder ring of a QP about to be created
+  function automatic void write_context(int unsigned qpn, dn_qp_config cfg);
     qp_rings_t ring;
     dn_bytes_t line;
     ring.sq_log      = cfg.sq_log;
@@ -634,6 +644,11 @@ module dn_side
     mem.write_bytes(QPC_BASE + QPC_BYTES * qpn, line);
     connection[qpn]  = line[0:63];
     zero(RRE_BASE + RRE_QP_BYTES * qpn, RRE_QP_BYTES);
+  endfunction
+
+  // Writes the context line, creates the QP and takes it to final_state.
+  task automatic create_qp(int unsigned qpn, dn_qp_config cfg, bit [2:0] final_state = QPS_RTS);
+    write_context(qpn, cfg);
     void'(model.add_qp(qpn, cfg));
 
     command_ok(CMD_QP_CREATE, qpn, 0, 0, 0, 0);
@@ -646,6 +661,18 @@ module dn_side
       return;
     end
     modify_qp(qpn, QPS_RTS, 1'b1, cfg.sq_psn, 1'b0, 0);
+  endtask
+
+  // A QP_CREATE alone, whose status the model predicts. The context line is
+  // written and the model learns of the QP only when it expects success.
+  task automatic create_qp_status(int unsigned qpn, dn_qp_config cfg, output bit [7:0] status,
+                                  output bit [7:0] expected);
+    expected = model.create_qp_status(qpn, 1'b0);
+    if (expected == 0) begin
+      write_context(qpn, cfg);
+      void'(model.add_qp(qpn, cfg));
+    end
+    command(CMD_QP_CREATE, qpn, 0, 0, 0, 0, status);
   endtask
 
   task automatic modify_qp(int unsigned qpn, bit [2:0] state, bit set_sq_psn, bit [23:0] sq_psn,
