@@ -472,8 +472,8 @@ The faults and gaps known in the design are listed in the following table.
        held take would no longer match.
    * - Send index during resends
      - The scheduler's send index (``SQ_SEND``) is set by the commit that
-       ends a WQE and is not moved back by a rewind or a release, because
-       the command lane that takes those does not read the WQE's SQ index.
+       ends a WQE and by a ``RETIRE`` of the current WQE. It is not moved
+       back by a rewind, which carries no SQ index, or by a release.
        A QP destroyed or evicted while it resends writes back the index
        after the newest WQE it has sent. An idle QP writes back its
        producer index.

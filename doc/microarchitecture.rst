@@ -391,9 +391,17 @@ that holds its PSN. When every WQE of the QP has retired, it names the last one
 retired, and reliability sends the command no later than that WQE's
 ``RETIRE``, so the slot is still held when the scheduler reads it. When the PSN
 lies past the named WQE's last PSN, the scheduler moves on to its successor,
-so a slot that is retiring is never read again. A flushed WQE, and one that
-the scheduler fails with a local error, travels on ``wpsn`` with its first and
-last PSN equal to the current send PSN and consumes no PSN.
+so a slot that is retiring is never read again. A ``RETIRE`` of the QP's
+current WQE moves the scheduler on in the same way, because the slot is
+freed once no packet uses it and may then hold another QP's WQE. Such a
+``RETIRE`` comes when an error or a flush ends a WQE whose first packet has
+been staged and whose last has not. The QP goes to the successor at offset
+zero, and its send PSN to the PSN after the WQE's range if it lies below.
+The staging generation is raised, so a context that still holds the retired
+slot loses its commit. A flushed WQE,
+and one that the scheduler fails with a local error, travels on ``wpsn``
+with its first and last PSN equal to the current send PSN and consumes no
+PSN.
 
 9. Memory key and translation cache
 ===================================
@@ -1574,16 +1582,18 @@ field the READ count that the context saw. A commit that loses to a rewind
 returns its cells and requeues the QP. A flushed, failed or skipped WQE
 commits without a packet, and the first two send their range on ``wpsn``. A
 WQE flushed after its first packet was staged is skipped instead, because
-reliability already holds its range and completes it from there. A failed or
-flushed WQE records a first PSN with an empty range as it commits, so a rewind
-that walks it again skips it. A WQE that fails in staging marks its QP failed
+reliability already holds its range and completes it from there. If its
+``RETIRE`` is taken first, the QP has already moved past it (section 8). A
+failed or flushed WQE records a first PSN with an empty range as it commits,
+so a rewind that walks it again skips it. A WQE that fails in staging marks its QP failed
 (``SQ_FAILED``), not in error. Later WQEs that have not started are then
 flushed, but a rewind still sends the earlier WQEs again, because they
 complete before the failed one. A release clears the mark, and the failed WQE
 fails again when it is refetched. A commit that ends a WQE, with or without a
 packet, sets the QP's send index (``SQ_SEND``) to the SQ index after that WQE,
-which it reads from the WQE's slot record. A rewind leaves the send index as
-it was.
+which it reads from the WQE's slot record. A ``RETIRE`` of the current WQE
+sets it from the SQ index that the command carries. A rewind leaves the send
+index as it was.
 
 14.2 Tags and answers
 ---------------------

@@ -3,6 +3,7 @@
 // Handshake and packet table checks of the scheduler
 // ----------------------------------------------------------------------------
 `include "dn_defs.vh"
+`include "dn_sched_defs.vh"
 
 module dn_sched_chk #(
     parameter int PT_ENTRIES = 64
@@ -246,7 +247,17 @@ module dn_sched_qp_chk (
     input logic [`DN_CSLOT_W-1:0] e1_cslot,
     input logic [`DN_CSLOT_W-1:0] w1_cslot,
     input logic [            3:0] push_count,
-    input logic                   rsp_valid
+    input logic                   rsp_valid,
+    input logic                   init_busy,
+    input logic                   r1_write,
+    input logic                   e1_write,
+    input logic                   w1_write,
+    input logic [   `DN_SQ_W-1:0] r_qp_next,
+    input logic [   `DN_SQ_W-1:0] e_qp_next,
+    input logic [   `DN_SQ_W-1:0] w_qp_next,
+    input logic                   free_valid,
+    input logic [`DN_WSLOT_W-1:0] free_slot,
+    input logic [`DN_WSLOT_W-1:0] w1_wslot
 );
 
   // one operation a bank
@@ -284,6 +295,41 @@ module dn_sched_qp_chk (
   a_engine_answer_only :
   assert property (@(posedge clk) disable iff (rst) rsp_valid |-> $past(e_grant, 2));
 
+  // ==========================================================================
+  // Current WQEs of freed slots
+  // ==========================================================================
+  // The current WQE of every slot is mirrored from the record writes, with a
+  // count of the slots naming each WQE slot, so a WQE slot is never some
+  // QP's current WQE as it is freed or while it waits for a new WQE.
+  int cur_of  [`DN_CSLOTS];
+  int holders [`DN_WSLOTS];
+
+  function automatic void track(logic [`DN_CSLOT_W-1:0] cslot, logic [`DN_SQ_W-1:0] qp);
+    int now;
+    if (cslot >= `DN_CSLOTS) return;
+    now = qp[`DN_SQ_CUR_VALID] ? int'(qp[`DN_SQ_CUR]) : -1;
+    if (cur_of[cslot] >= 0) holders[cur_of[cslot]]--;
+    if (now >= 0) holders[now]++;
+    cur_of[cslot] = now;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst || init_busy) begin
+      foreach (cur_of[c]) cur_of[c] = -1;
+      foreach (holders[w]) holders[w] = 0;
+    end else begin
+      if (r1_write) track(r1_cslot, r_qp_next);
+      if (e1_write) track(e1_cslot, e_qp_next);
+      if (w1_write) track(w1_cslot, w_qp_next);
+    end
+  end
+
+  a_free_not_current :
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> holders[free_slot] == 0);
+
+  a_arrival_not_current :
+  assert property (@(posedge clk) disable iff (rst) w1_valid |-> holders[w1_wslot] == 0);
+
 endmodule
 
 bind dn_sched_qp dn_sched_qp_chk u_qp_chk (
@@ -305,5 +351,15 @@ bind dn_sched_qp dn_sched_qp_chk u_qp_chk (
     .e1_cslot    (e1_cslot_reg),
     .w1_cslot    (w1_cslot_reg),
     .push_count  (u_push.count_reg),
-    .rsp_valid   (rsp_valid)
+    .rsp_valid   (rsp_valid),
+    .init_busy   (init_busy_reg),
+    .r1_write    (r1_write),
+    .e1_write    (e1_write),
+    .w1_write    (w1_write),
+    .r_qp_next   (r_qp_next),
+    .e_qp_next   (e_qp_next),
+    .w_qp_next   (w_qp_next),
+    .free_valid  (u_slots.free_valid_reg),
+    .free_slot   (u_slots.free_slot_reg),
+    .w1_wslot    (w1_wslot_reg)
 );

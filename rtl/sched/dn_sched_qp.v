@@ -311,7 +311,7 @@ module dn_sched_qp #(
     input [`DN_SOP_W-1:0] kind;
     begin
       reads_next = (kind == `DN_SOP_COMMIT) || (kind == `DN_SOP_REWIND) ||
-                   (kind == `DN_SOP_ACK_ADVANCE);
+                   (kind == `DN_SOP_ACK_ADVANCE) || (kind == `DN_SOP_RETIRE);
     end
   endfunction
 
@@ -319,14 +319,15 @@ module dn_sched_qp #(
     input [`DN_SOP_W-1:0] kind;
     begin
       reads_slot = (kind == `DN_SOP_LOAD_WQE) || (kind == `DN_SOP_COMMIT) ||
-                   (kind == `DN_SOP_REWIND) || (kind == `DN_SOP_ACK_ADVANCE);
+                   (kind == `DN_SOP_REWIND) || (kind == `DN_SOP_ACK_ADVANCE) ||
+                   (kind == `DN_SOP_RETIRE);
     end
   endfunction
 
   wire e1_range_write = e1_valid_reg && (e1_kind_reg == `DN_SOP_COMMIT);
 
-  wire r_hazard = ((reads_next(r_kind) || r_purge) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
-                  ((reads_slot(r_kind) || r_purge) &&
+  wire r_hazard = (reads_next(r_kind) && w1_valid_reg && (w1_cslot_reg == r_cslot)) ||
+                  (reads_slot(r_kind) &&
                    ((e1_range_write && (e1_wslot_reg == r_wslot)) ||
                     (w1_valid_reg && (w1_wslot_reg == r_wslot))));
   wire e_hazard = (reads_next(op_kind) && w1_valid_reg && (w1_cslot_reg == op_cslot)) ||
@@ -603,6 +604,7 @@ module dn_sched_qp #(
       .r1_refetch    (r1_refetch_reg),
       .r1_fail       (r1_fail_reg),
       .r1_rgen       (r1_rgen_reg),
+      .r1_index      (r1_index_reg),
       .r_qp          (r_qp),
       .r_first_rec   (r_first_rec),
       .r_next_rec    (r_next_rec),

@@ -269,6 +269,30 @@ module dn_sched_qp_next (
           end
         end else if (!(op_purge && first_rec[`DN_SP_VALID])) begin
           retire_set = 1'b1;
+          // A WQE cut short by an error may retire while it is still the
+          // current one, and its slot is freed once no packet uses it, so
+          // the QP moves on to the successor as if the WQE had been sent
+          // whole. The new generation fails a commit that still holds the
+          // old slot. A drop or purge never meets the current WQE, which
+          // the release has cleared.
+          if (!op_drop && !op_purge && qp[`DN_SQ_CUR_VALID] && (qp[`DN_SQ_CUR] == op_wslot)) begin
+            qp_write                    = 1'b1;
+            qp_next[`DN_SQ_GEN]         = qp[`DN_SQ_GEN] + 1'b1;
+            qp_next[`DN_SQ_CUR]         = next_rec[`DN_SN_SLOT];
+            qp_next[`DN_SQ_CUR_VALID]   = next_rec[`DN_SN_VALID];
+            qp_next[`DN_SQ_OFFSET]      = 32'd0;
+            qp_next[`DN_SQ_SEND_INDEX]  = op_sq_index + 1'b1;
+            qp_next[`DN_SQ_CREDIT_WAIT] = 1'b0;
+            if (first_rec[`DN_SP_VALID] &&
+                ($signed(first_rec[`DN_SP_LAST] - qp[`DN_SQ_PSN]) >= 0)) begin
+              qp_next[`DN_SQ_PSN] = first_rec[`DN_SP_LAST] + 1'b1;
+            end
+            if (!qp[`DN_SQ_QUEUED] && qp_next[`DN_SQ_CUR_VALID] &&
+                (!qp[`DN_SQ_PAUSED] || qp[`DN_SQ_ERROR])) begin
+              qp_next[`DN_SQ_QUEUED] = 1'b1;
+              push                   = 1'b1;
+            end
+          end
           // The last WQE of the list retiring empties the list, so a later
           // WQE is never linked behind a slot that is freed and refetched.
           if (qp[`DN_SQ_LIST_VALID] && (qp[`DN_SQ_TAIL] == op_wslot)) begin
