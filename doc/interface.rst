@@ -308,7 +308,9 @@ the CQ for a further interrupt.
 Commands create, change and destroy the objects the engine caches. Software
 writes the arguments, then writes the operation to ``CMD_OP``. ``CMD_STATUS``
 reads busy until the command has taken effect in every unit, then shows its
-status. A write to ``CMD_OP`` while busy is ignored. The commands are listed in
+status. A ``QP_MODIFY`` to ERROR takes effect once the engine has queued the
+QP's flush (section 8.5), which can take longer while many QPs fail at once.
+A write to ``CMD_OP`` while busy is ignored. The commands are listed in
 the following table.
 
 ====  ==================  ============================================================

@@ -193,15 +193,6 @@ The faults and gaps known in the design are listed in the following table.
        notices, the engine, reliability and the waiting error wait for each
        other. It needs a burst of reliability errors of many QPs while 16 or
        more other QPs release WQEs. No test produces this case.
-   * - ``QP_MODIFY`` to ERROR replaced while it waits
-     - The completion engine keeps one QP command at a time. A move to
-       ERROR waits for room in the work queue of reliability, host memory
-       and command errors, and a later ``QP_CREATE`` or ``QP_MODIFY`` seen
-       meanwhile replaces it. The first QP then gets no notice, flush or QP
-       error event. Software that waits for each command's completion
-       still issues the next one long before the work queue drains when
-       many QPs fail at once. No test issues QP commands while that queue is
-       full.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -1911,6 +1911,19 @@ this queue or in the answer queue. Reliability and host memory errors and
 ``QP_MODIFY`` share a queue of three, which takes errors while it holds
 fewer than three with the error in the pipeline counted.
 
+The completion engine is a target of ``QP_CREATE`` and ``QP_MODIFY``. It
+holds one of them at a time, a ``QP_CREATE`` or a move to RESET to clear the
+QP's error bit and a move to ERROR to set it, and answers with status 0 once
+the error bit pipeline has taken the command. A move to ERROR that finds the
+shared queue full therefore keeps the command register busy, and no later
+command can replace it. Other ``QP_MODIFY`` commands and QPNs out of range
+are answered at once, so the context cache's status decides the result.
+Nothing that frees the shared queue waits for a command, because its
+entries leave as the error entries are freed by context lookups, notices,
+flush ranges and the completion intake. While the command waits,
+reliability and host memory errors wait with it, and responder errors are
+still taken.
+
 The states of an error entry are listed in the following table.
 
 =========  ====================================================================

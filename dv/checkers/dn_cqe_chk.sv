@@ -19,6 +19,11 @@ module dn_cqe_chk (
     input logic [   `DN_CPL_W-1:0] s_relerr_data,
     input logic                    s_cmd_valid,
     input logic [   `DN_CMD_W-1:0] s_cmd_data,
+    input logic                    cmd_done,
+    input logic                    table_done,
+    input logic                    reject_done,
+    input logic                    qp_cmd_done,
+    input logic                    qp_cmd_waits,
     input logic                    m_cqewr_valid,
     input logic                    m_cqewr_ready,
     input logic [`DN_WRBEAT_W-1:0] m_cqewr_data,
@@ -174,6 +179,40 @@ module dn_cqe_chk (
   else $error("dn_cqe: write beat not one aligned beat");
 
   // ==========================================================================
+  // Command answers
+  // ==========================================================================
+  // Every command for this unit is answered exactly once, after its
+  // broadcast and before the next one. A QP command that waits for the error
+  // pipeline therefore holds the command register busy.
+  wire cmd_for_unit = s_cmd_valid && (s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_CREATE ||
+      s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY || s_cmd_data[`DN_CMD_OP] == `DN_CMD_CQ_CREATE ||
+      s_cmd_data[`DN_CMD_OP] == `DN_CMD_CQ_DESTROY);
+  logic cmd_open;
+
+  always @(posedge clk) begin
+    if (rst) cmd_open <= 1'b0;
+    else if (cmd_for_unit) cmd_open <= 1'b1;
+    else if (cmd_done) cmd_open <= 1'b0;
+  end
+
+  cmd_answer_asked :
+  assert property (@(posedge clk) disable iff (rst) cmd_done |-> cmd_open)
+  else $error("dn_cqe: command answered twice or unasked");
+
+  cmd_answer_before_next :
+  assert property (@(posedge clk) disable iff (rst) cmd_for_unit |-> !cmd_open)
+  else $error("dn_cqe: command %0d arrived before the last one was answered",
+              s_cmd_data[`DN_CMD_OP]);
+
+  cmd_answer_single :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({table_done, reject_done, qp_cmd_done}))
+  else $error("dn_cqe: two command answers in one cycle");
+
+  qp_cmd_kept :
+  assert property (@(posedge clk) disable iff (rst) s_cmd_valid |-> !qp_cmd_waits)
+  else $error("dn_cqe: command arrived while a QP command still waits for the error pipeline");
+
+  // ==========================================================================
   // Error and flush queues
   // ==========================================================================
   rqflush_held_until_taken :
@@ -305,6 +344,11 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_relerr_data  (s_relerr_data),
     .s_cmd_valid    (s_cmd_valid),
     .s_cmd_data     (s_cmd_data),
+    .cmd_done       (cmd_done),
+    .table_done     (table_done),
+    .reject_done    (reject_reg),
+    .qp_cmd_done    (qp_cmd_done),
+    .qp_cmd_waits   (u_error.cmd_pending_reg),
     .m_cqewr_valid  (m_cqewr_valid),
     .m_cqewr_ready  (m_cqewr_ready),
     .m_cqewr_data   (m_cqewr_data),

@@ -208,7 +208,7 @@ module dn_cqe (
   assign hold_margin = wr_done - hold_head[CPL_W+:NUM_W];
 
   // ==========================================================================
-  // Commands for CQs
+  // Commands
   // ==========================================================================
   reg cmd_pending_reg;
   reg [`DN_CMD_W-1:0] cmd_data_reg;
@@ -216,6 +216,7 @@ module dn_cqe (
   wire cmd_ready;
   wire table_done;
   wire [7:0] table_status;
+  wire qp_cmd_done;
   wire [31:0] cmd_arg0 = s_cmd_data[`DN_CMD_ARG0];
   wire             cmd_mine = s_cmd_valid && (s_cmd_data[`DN_CMD_OP] == `DN_CMD_CQ_CREATE ||
       s_cmd_data[`DN_CMD_OP] == `DN_CMD_CQ_DESTROY);
@@ -240,8 +241,9 @@ module dn_cqe (
     end
   end
 
-  assign cmd_done   = table_done | reject_reg;
-  assign cmd_status = reject_reg ? `DN_CMDS_BAD_ARG : table_status;
+  // QP_CREATE and QP_MODIFY are answered by the error unit with status 0
+  assign cmd_done   = table_done | reject_reg | qp_cmd_done;
+  assign cmd_status = reject_reg ? `DN_CMDS_BAD_ARG : table_done ? table_status : `DN_CMDS_OK;
 
   // ==========================================================================
   // CQ table
@@ -359,6 +361,7 @@ module dn_cqe (
       .s_rqflush_data  (s_rqflush_data),
       .s_cmd_valid     (s_cmd_valid),
       .s_cmd_data      (s_cmd_data),
+      .cmd_done        (qp_cmd_done),
       .s_cqerr_valid   (cqerr_valid),
       .s_cqerr_cqn     (cqerr_cqn),
       .cqerr_room      (cqerr_room),

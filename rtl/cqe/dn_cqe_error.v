@@ -40,6 +40,7 @@ module dn_cqe_error (
     input  wire [   `DN_CMD_W-1:0] s_cmd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-port
+    output reg                     cmd_done,
     input  wire                    s_cqerr_valid,
     input  wire [   `DN_CQN_W-1:0] s_cqerr_cqn,
     output wire                    cqerr_room,
@@ -189,7 +190,8 @@ module dn_cqe_error (
   wire cmd_modify = s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY;
   wire cmd_to_reset = cmd_modify && cmd_arg1[2:0] == `DN_QPS_RESET;
   wire cmd_to_error = cmd_modify && cmd_arg1[2:0] == `DN_QPS_ERROR;
-  wire             cmd_watch = s_cmd_valid && (cmd_create || cmd_to_reset || cmd_to_error) &&
+  wire cmd_qp = s_cmd_valid && (cmd_create || cmd_modify);
+  wire             cmd_watch = cmd_qp && (cmd_create || cmd_to_reset || cmd_to_error) &&
       cmd_arg0 < `DN_NUM_QP;
 
   // ==========================================================================
@@ -237,6 +239,17 @@ module dn_cqe_error (
     if (cmd_watch) begin
       cmd_set_reg <= cmd_to_error;
       cmd_qpn_reg <= cmd_arg0[QPN_W-1:0];
+    end
+  end
+
+  // A watched command is answered only once the pipeline has taken it, so
+  // the command register stays busy and no later QP command can replace one
+  // that waits for room. Other QP commands are answered at once.
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_done <= 1'b0;
+    end else begin
+      cmd_done <= e_cmd_go | (cmd_qp & ~cmd_watch);
     end
   end
 

@@ -374,8 +374,20 @@ module tb;
     end
   endtask
 
-  // a QP command is handled elsewhere, so it is offered for one cycle only
-  task automatic qp_command(input int op, input int qpn, input int state);
+  // A QP command is offered for one cycle, as the command register
+  // broadcasts it, and is answered with status 0 once the error unit has
+  // taken it. The next command waits for the answer, as the register does.
+  int          cmd_answers = 0;
+  logic  [7:0] cmd_last_status;
+
+  always @(posedge clk) begin
+    if (!rst && cmd_done) begin
+      cmd_answers++;
+      cmd_last_status = cmd_status;
+    end
+  end
+
+  task automatic offer_qp_command(input int op, input int qpn, input int state);
     @(posedge clk);
     cmd_valid <= 1'b1;
     cmd_data <= '0;
@@ -384,6 +396,25 @@ module tb;
     cmd_data[`DN_CMD_ARG1] <= state;
     @(posedge clk);
     cmd_valid <= 1'b0;
+  endtask
+
+  task automatic await_answer(input int answers_before, input int limit, input string what);
+    int waited = 0;
+    while (cmd_answers == answers_before && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(posedge clk);
+    if (cmd_answers != answers_before + 1 || cmd_last_status != `DN_CMDS_OK) begin
+      errors++;
+      $error("%s: %0d answers, status %0d", what, cmd_answers - answers_before, cmd_last_status);
+    end
+  endtask
+
+  task automatic qp_command(input int op, input int qpn, input int state, input int limit);
+    int answers_before = cmd_answers;
+    offer_qp_command(op, qpn, state);
+    await_answer(answers_before, limit, $sformatf("command %0d on %0d", op, qpn));
   endtask
 
   task automatic wait_relerr_taken();
@@ -693,8 +724,8 @@ module tb;
     vec_masked[VEC_B] = 0;
 
     // QP commands seen on the command stream leave later errors to pass
-    qp_command(`DN_CMD_QP_CREATE, 77, 0);
-    qp_command(`DN_CMD_QP_MODIFY, 78, `DN_QPS_RESET);
+    qp_command(`DN_CMD_QP_CREATE, 77, 0, 5);
+    qp_command(`DN_CMD_QP_MODIFY, 78, `DN_QPS_RESET, 5);
     repeat (20) @(posedge clk);
 
     // QP error: state change once, broadcast with the slot, then receive
@@ -919,6 +950,44 @@ module tb;
     send_dmaerr(`DN_DMAC_RELWR, 1'b1, `DN_DMAO_CLIENT, 14'd90);
     repeat (200) @(posedge clk);
     expect_true(qpst_seen.size() == 32 && !fatal, "client error notice acted on");
+
+    // A QP_MODIFY to ERROR that finds every error entry waiting for its
+    // flush and the work queue full is answered only once its error is
+    // taken, and the next QP command follows the answer. Commands that start
+    // no error are answered at once.
+    cfg[`DN_CFG_EQ_CI] <= 16'(eq_n);
+    begin
+      automatic bit seen[int];
+      automatic bit changed[int];
+      automatic int answers_before;
+      flush_hold = 1'b1;
+      for (int q = 300; q < 307; q++) send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'(q));
+      repeat (300) @(posedge clk);
+      answers_before = cmd_answers;
+      offer_qp_command(`DN_CMD_QP_MODIFY, 310, `DN_QPS_ERROR);
+      repeat (300) @(posedge clk);
+      expect_true(cmd_answers == answers_before,
+                  "move to ERROR answered while the work queue is full");
+      flush_hold = 1'b0;
+      await_answer(answers_before, 3000, "move to ERROR after the work queue drained");
+      qp_command(`DN_CMD_QP_MODIFY, 311, `DN_QPS_ERROR, 3000);
+      qp_command(`DN_CMD_QP_MODIFY, 312, `DN_QPS_RTS, 3);
+      qp_command(`DN_CMD_QP_MODIFY, `DN_NUM_QP, `DN_QPS_ERROR, 3);
+      qp_command(`DN_CMD_QP_CREATE, 313, 0, 5);
+      repeat (1500) @(posedge clk);
+      expect_true(qpst_seen.size() == 41,
+                  $sformatf("%0d state changes for 9 QP errors", qpst_seen.size() - 32));
+      for (int n = 32; n < qpst_seen.size(); n++) changed[int'(qpst_seen[n][`DN_QPST_QPN])] = 1'b1;
+      expect_true(changed.exists(310) && changed.exists(311),
+                  "move to ERROR by command sent no state change");
+      for (int n = 0; n < 9; n++) begin
+        automatic int q = event_number(eq_n + n);
+        expect_true(((q >= 300 && q < 307) || q == 310 || q == 311) && !seen.exists(q),
+                    $sformatf("event %0d after the full work queue names %0d", n, q));
+        seen[q] = 1'b1;
+      end
+      eq_n += 9;
+    end
 
     // a global table error sets FATAL and writes one fatal event
     send_dmaerr(`DN_DMAC_KEYRD, 1'b0, `DN_DMAO_FATAL, 14'd0);
