@@ -1414,7 +1414,9 @@ to ERROR would keep the fetch bit of its old state. The visit then finds the
 QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
-bit.
+bit. The doorbell manager answers every ``QP_MODIFY`` with status 0, once
+its fetch bit write has been taken or the cache has refused the command, so
+the next ``QP_MODIFY`` cannot replace a write that still waits.
 
 The ``actreq`` operations are listed in the following table.
 
