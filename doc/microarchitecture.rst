@@ -1462,7 +1462,10 @@ QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
 bit. The notices wait for the doorbell pipeline in a queue of four, and the
-completion engine sends a notice only while that queue has room.
+completion engine sends a notice only while that queue has room. The doorbell
+manager answers every ``QP_MODIFY`` with status 0, once its fetch bit write
+has been taken or the cache has refused the command, so the next
+``QP_MODIFY`` cannot replace a write that still waits.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -1976,6 +1979,19 @@ holds 32. The checker asserts that no responder error ever waits for room in
 this queue or in the answer queue. Reliability and host memory errors and
 ``QP_MODIFY`` share a queue of three, which takes errors while it holds
 fewer than three with the error in the pipeline counted.
+
+The completion engine is a target of ``QP_CREATE`` and ``QP_MODIFY``. It
+holds one of them at a time, a ``QP_CREATE`` or a move to RESET to clear the
+QP's error bit and a move to ERROR to set it, and answers with status 0 once
+the error bit pipeline has taken the command. A move to ERROR that finds the
+shared queue full therefore keeps the command register busy, and no later
+command can replace it. Other ``QP_MODIFY`` commands and QPNs out of range
+are answered at once, so the context cache's status decides the result.
+Nothing that frees the shared queue waits for a command, because its
+entries leave as the error entries are freed by context lookups, notices,
+flush ranges and the completion intake. While the command waits,
+reliability and host memory errors wait with it, and responder errors are
+still taken.
 
 The states of an error entry are listed in the following table.
 
