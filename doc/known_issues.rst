@@ -102,29 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - ``QP_MODIFY`` to ERROR replaced while it waits
-     - ``top_error_burst_modify``
-     - ``moved to ERROR by QP_MODIFY, owes``,
-       ``which QP_MODIFY moved to ERROR``,
-       ``6 send CQEs not seen, next qp 98``,
-       ``top_error_burst_modify: 0 mismatches``
-     - The completion engine keeps one QP command at a time. A move to
-       ERROR waits for room in the work queue of reliability, host memory
-       and command errors, and a later ``QP_CREATE`` or ``QP_MODIFY`` seen
-       meanwhile replaces it. The first QP then gets no notice, flush or QP
-       error event, although ``CMD_STATUS`` already read not busy. Forty QPs
-       of A are answered with a NAK remote access error within about 170
-       cycles, while A's host accepts write addresses and data in a quarter
-       of the cycles. Software meanwhile issues 46 QP commands back to back,
-       each about 50 cycles after the one before. They move ten QPs with six
-       send and four receive WQEs outstanding to ERROR, create six QPs and
-       take six others from INIT to RTS. In seed 1 the moves of QPs 9803,
-       9805 and 9806, each followed by the move of the next QP, and in seed
-       2 those of 9804 and 9809, followed by a move to ERROR and by a
-       ``QP_CREATE``, write no flush CQE and no QP error event, and the
-       WQEs of those QPs never complete. Every command ends with the status
-       that the model expects, the other moves flush in post order, and the
-       created and moved QPs carry their traffic as the model expects.
 
 2. Open cases
 =============
@@ -568,3 +545,10 @@ The faults and gaps known in the design are listed in the following table.
        answers, the notices and the cut would wait for each other. A cut
        waits in this way only for an SRQ SEND in progress at its QP's error.
        No test produces this case.
+   * - Error bit changed by a refused QP command
+     - The completion engine acts on the broadcast of a QP command, not on
+       the context cache's answer. A ``QP_CREATE`` refused with status 2, or
+       a refused ``QP_MODIFY`` to RESET, still clears the QP's error bit, and
+       a ``QP_MODIFY`` to ERROR of a QP that was never created still starts
+       an error transition and writes a QP error event. No test issues these
+       commands with an error bit set.
