@@ -45,6 +45,18 @@ module dn_link_channel
     int unsigned     cut;
   } match_rule_t;
 
+  // The first ACK or NAK to dqpn leaves delay cycles late as a NAK with this
+  // syndrome and PSN, and answers to dqpn that arrive before it leaves are
+  // dropped.
+  typedef struct {
+    int unsigned     dqpn;
+    bit [23:0]       psn;
+    bit [7:0]        syndrome;
+    int unsigned     delay;
+    bit              used;
+    longint unsigned due;
+  } nak_rule_t;
+
   // --------------------------------------------------------------------------
   // Settings and counters
   // --------------------------------------------------------------------------
@@ -61,6 +73,7 @@ module dn_link_channel
   bit              keep_delivered    = 0;
   dn_frame         delivered[$];
   match_rule_t     rules[$];
+  nak_rule_t       nak_rules[$];
 
   longint unsigned cycle             = 0;
   longint unsigned frames_in         = 0;
@@ -171,6 +184,14 @@ module dn_link_channel
     end
   endfunction
 
+  // A peer that answers the request at psn of the QP behind dqpn with a NAK,
+  // whatever the engine answered first, and answers nothing else until the
+  // NAK has left
+  function automatic void nak_first(int unsigned dqpn, bit [23:0] psn, bit [7:0] syndrome,
+                                    int unsigned delay = 0);
+    nak_rules.push_back('{dqpn, psn, syndrome, delay, 1'b0, 0});
+  endfunction
+
   // The first frame that matches is sent with the new opcode and cut bytes
   // taken off its payload (rewrite_response in dn_roce_pkg).
   function automatic void rewrite_match(int opcode, int unsigned dqpn, int psn,
@@ -275,6 +296,41 @@ module dn_link_channel
     return 0;
   endfunction
 
+  // What the NAK rules do with a frame: 0 nothing, 1 rewritten as frame to
+  // leave at due, 2 dropped
+  function automatic int unsigned nak_answer(dn_frame arrived, output dn_frame frame,
+                                             output longint unsigned due);
+    dn_roce_packet packet;
+    string         why;
+    frame = null;
+    due   = 0;
+    if (nak_rules.size() == 0) begin
+      return 0;
+    end
+    packet = new();
+    if (!packet.unpack(arrived.data, why) || packet.opcode != OP_ACKNOWLEDGE) begin
+      return 0;
+    end
+    foreach (nak_rules[r]) begin
+      if (packet.dqpn != 24'(nak_rules[r].dqpn)) begin
+        continue;
+      end
+      if (nak_rules[r].used) begin
+        return (cycle <= nak_rules[r].due) ? 2 : 0;
+      end
+      nak_rules[r].used    = 1'b1;
+      nak_rules[r].due     = cycle + latency + nak_rules[r].delay;
+      packet.psn           = nak_rules[r].psn;
+      packet.aeth_syndrome = nak_rules[r].syndrome;
+      packet.icrc_override = 1'b0;
+      frame                = arrived.copy();
+      frame.data           = packet.pack();
+      due                  = nak_rules[r].due;
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void impair(dn_frame arrived);
     dn_frame     frame;
     int unsigned number;
@@ -286,12 +342,27 @@ module dn_link_channel
     int unsigned cut;
     dn_roce_packet packet;
     string         why;
+    longint unsigned due;
 
     number = int'(frames_in);
     frames_in++;
     if (keep_observed) begin
       observed.push_back(arrived);
     end
+    case (nak_answer(arrived, frame, due))
+      1: begin
+        frame.number = number;
+        rule_rewritten++;
+        late_queue.push_back('{frame, due});
+        return;
+      end
+      2: begin
+        dropped++;
+        rule_dropped++;
+        return;
+      end
+      default: ;
+    endcase
     action = apply_rules(arrived, delay, rewrite, cut);
     if (action == 3) begin
       packet = new();

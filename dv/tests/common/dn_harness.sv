@@ -1542,6 +1542,10 @@ module dn_harness
   // ones the model accepted, and every accepted one must have been counted.
   // Once traffic has ended (settled) the counts must agree exactly; while
   // it runs, refusals the model has not seen yet may already be counted.
+  // A side whose QPs' frames are set aside under load refuses requests the
+  // model never sees, and a test marks it in refusals_unseen.
+  bit refusals_unseen[2] = '{1'b0, 1'b0};
+
   task automatic check_refusals(bit settled);
     bit [31:0]   drops[2];
     bit [31:0]   naks[2];
@@ -1567,6 +1571,9 @@ module dn_harness
       return;
     end
     for (int side = 0; side < 2; side++) begin
+      if (refusals_unseen[side]) begin
+        continue;
+      end
       accepted = board.engines[side].refusals();
       frames   = board.engines[side].refusal_frames();
       at_once  = board.engines[side].drops_at_once();
