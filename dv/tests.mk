@@ -749,3 +749,15 @@ top_key_error_soak.timeout  := 600
 TOP_TESTS                   += top_key_page_soak
 top_key_page_soak.seeds     := 1 2
 top_key_page_soak.timeout   := 600
+
+# Twenty-four to forty QPs whose first WRITE draws a NAK remote access error
+# within 1,500 cycles, often between the packets of a WRITE behind it
+TOP_TESTS                   += top_error_burst_slots
+top_error_burst_slots.seeds := 1 2 6 10
+top_error_burst_slots.timeout := 900
+
+# The same burst on forty QPs at once, with a cap of 20 cells on what each
+# QP may have staged when its error comes
+TOP_TESTS                   += top_error_burst_notices
+top_error_burst_notices.seeds := 2 3 4
+top_error_burst_notices.timeout := 900
