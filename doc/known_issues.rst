@@ -102,40 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - QP error between the packets of a WQE, its slot given to another QP
-     - ``top_error_burst_slots-6``, ``top_error_burst_slots-10``
-     - ``is the next it may complete``, ``CQE differs in``,
-       ``send CQEs not seen``, ``top_error_burst_slots: 2 mismatches``
-     - Twenty-four to forty QPs of A each post a WRITE, two SENDs and six
-       WRITEs of four packets, and the link turns the peer's first answer to
-       each QP into a NAK remote access error at the first WRITE's PSN, held
-       up to 1,500 cycles. Every failed QP must complete the first WRITE with
-       status 8 and each later WQE once with status 4 in post order, two
-       WQEs posted after its first flush CQE included (specification,
-       section 8.5). In seed 6 A's QP 9725 took its NAK at cycle 12,044,
-       9 cycles after the first packet of SQ index 3 left. It completed
-       indices 0 to 3, then the two late WQEs (indices 9 and 10), and never
-       indices 4 to 8. QP 9705 of the same run never completed its late
-       WQEs. In seed 10 QP 9707 took its NAK 33 cycles after the second
-       packet of index 3 left and completed 0 to 3, 9 and 10. The design's
-       completion checker reports the skip as well. Seeds 1 and 2 pass.
-   * - QP error notices lost in a burst of requester errors
-     - ``top_error_burst_notices``
-     - ``input dropped or changed before it was taken``,
-       ``more than QP_CELL_CAP``, ``is the next it may complete``,
-       ``repeats or goes back from``, ``CQE differs in``,
-       ``send CQEs not seen``, ``top_error_burst_notices: 0 mismatches``
-     - The input of ``top_error_burst_slots`` on forty QPs whose NAKs are
-       not held, with ``QP_CELL_CAP`` of A at 20 cells. The scheduler's QP
-       error notice queue refuses a notice and its checker reports the input
-       dropped (seeds 2 to 4). The QP whose notice is lost goes on sending.
-       Packets staged before its error may still leave (specification,
-       section 8.1), and a QP stages at most ``QP_CELL_CAP`` cells (section
-       7.4), but in seed 3 QPs 9721 and 9728 each sent 25 frames of at least
-       97 payload cells after their error CQEs, and in seed 2 QP 9723 sent
-       24 frames of 96 cells. Reliability still writes their flush CQEs.
-       Seeds 2 and 4 also skip WQEs in their send CQEs (QP error between the
-       packets of a WQE, above).
 
 2. Open cases
 =============
