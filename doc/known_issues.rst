@@ -542,12 +542,6 @@ The faults and gaps known in the design are listed in the following table.
        them, and the QP sends those READ responses and its ACK after the
        error, even when every completion they acknowledge is still queued
        and could have been flushed. No test produces this case.
-   * - Success left before the error not checked for its ACK
-     - The board decides a receive success against the engine's ACKs only
-       when its QP enters ERROR with the CQE still expected. A success whose
-       CQE was checked before the error, while its ACK still waited behind
-       a READ answer, is not checked for that ACK afterwards, so a design
-       that then dropped the ACK would pass.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

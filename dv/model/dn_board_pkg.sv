@@ -1014,15 +1014,19 @@ package dn_board_pkg;
         return;
       end
       wanted = send ? qp.expected_send_cqes.pop_front() : qp.expected_recv_cqes.pop_front();
-      if (wanted.ack_decides && psn_diff(wanted.last_psn, qp.covered_psn) > 0) begin
-        if (seen.status == CQE_FLUSHED) begin
+
+      // A receive success not yet acknowledged must be by the end of the run,
+      // in any state (specification, section 8.5), and one that the QP's
+      // error left to the engine's ACKs may be a flush instead.
+      if (!send && wanted.status == 8'd0 && psn_diff(wanted.last_psn, qp.covered_psn) > 0) begin
+        if (wanted.ack_decides && seen.status == CQE_FLUSHED) begin
           wanted.status         = CQE_FLUSHED;
           wanted.opcode_free    = 1'b1;
           wanted.check_byte_len = 1'b0;
           wanted.flags[CQEF_IMM] = 1'b0;
           qp.flushed_uncovered  = 1'b1;
           qp.flushed_psn        = wanted.last_psn;
-        end else begin
+        end else if (seen.status == 8'd0) begin
           qp.success_unacked.push_back(wanted.last_psn);
         end
       end

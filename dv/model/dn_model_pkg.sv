@@ -577,8 +577,9 @@ package dn_model_pkg;
     bit              any_ack;
 
     // Highest PSN that an ACK, NAK or response of the engine has covered,
-    // in any state, and the last PSN of the newest receive WQE flushed
-    // while no such frame covered it
+    // in any state, the last PSN of the newest receive WQE flushed while no
+    // such frame covered it, and the last PSNs of receive successes checked
+    // while none covered them
     bit [23:0]       covered_psn;
     bit              flushed_uncovered;
     bit [23:0]       flushed_psn;
@@ -880,6 +881,11 @@ package dn_model_pkg;
         if (state == QPS_ERROR) begin
           qp.error_since = now;
           flush(qp);
+        end
+
+        // A QP in RESET sends nothing, so its ACKs are no longer owed.
+        if (state == QPS_RESET) begin
+          qp.success_unacked = {};
         end
       end
     endfunction
@@ -2709,7 +2715,7 @@ package dn_model_pkg;
                            describe_cqe(qps[q].expected_send_cqes[0]));
         end
         if (qps[q].success_unacked.size() != 0) begin
-          return $sformatf("QP %0d: completed the receive WQE of the message ending at PSN %06x with success after its error, and no ACK covers it",
+          return $sformatf("QP %0d: completed the receive WQE of the message ending at PSN %06x with success, and no ACK covers it",
                            q, qps[q].success_unacked[0]);
         end
         if (qps[q].expected_recv_cqes.size() != 0) begin
