@@ -126,6 +126,31 @@ is kept true: a listed test that passes fails ``make test``.
        that the model expects, the other moves flush in post order, and the
        created and moved QPs carry their traffic as the model expects.
 
+   * - Reliability error held behind refetch notices
+     - ``top_error_burst_rel``
+     - ``stalled: no CQE for``,
+       ``work left at the end: A QP 97``,
+       ``top_error_burst_rel: 0 mismatches``
+     - A reliability error enters the completion engine only while the work
+       queue of reliability, host memory and command errors has room, and
+       that queue drains as error entries send their notices. A notice waits
+       for room in reliability's notice queue of four, which reliability's
+       event stage empties. While a reliability error waits, reliability's
+       hold queue passes nothing behind it, so once 16 refetch notices wait
+       there its retire stage stops, then its event stage, and no notice
+       leaves the notice queue. In the test, 32 QPs of class 0 keep a READ
+       unanswered and class 0 short of WQE slots, and 24 further QPs of
+       class 0 give their slots back. The READs are then answered with a NAK
+       remote access error and the other QPs with an ACK, while 24 QPs of
+       class 1 send to B. In seed 1 the NAKs left over 157 cycles and the
+       ACKs over 431 cycles from 307 cycles later. From 1,660 cycles after
+       the first NAK no CQE was written for 30,016 cycles, and a reliability
+       error then had waited 30,222 cycles with 16 refetch notices queued
+       behind it. All 32 failing QPs, the 24 acknowledged QPs and 22 of the
+       healthy QPs still owed CQEs. Seeds 2, 3 and 4 stop in the same way
+       2,693, 4,067 and 2,993 cycles after the first NAK, and every CQE
+       written before the stop matches the model.
+
 2. Open cases
 =============
 
@@ -171,19 +196,6 @@ The faults and gaps known in the design are listed in the following table.
        queue is full. No top-level test offers one in that state, so the
        case is not seen with the responder and the doorbell manager in the
        loop.
-   * - Reliability error held behind error entries that wait for reliability
-     - A reliability error enters the completion engine only while the work
-       queue of reliability, host memory and command errors has room, and
-       that queue drains as error entries send their notices. A notice waits
-       for room in reliability's notice queue of four, which reliability's
-       event stage empties. While a reliability error waits, reliability's
-       hold queue passes no send completion behind it, so once 16 refetch
-       notices wait there its retire stage stops, then its event stage, and
-       no notice leaves its queue. If four notices fill that queue while the
-       work queue is full and all four error entries wait to send their
-       notices, the engine, reliability and the waiting error wait for each
-       other. It needs a burst of reliability errors of many QPs while 16 or
-       more other QPs release WQEs. No test produces this case.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

@@ -353,6 +353,12 @@ TOP_TESTS                   += top_error_burst_modify
 top_error_burst_modify.seeds := 1 2
 top_error_burst_modify.timeout := 900
 
+# Remote access NAKs to READs of 32 QPs that keep class 0 short of WQE slots,
+# beside ACKs to 24 QPs that gave their slots back and healthy traffic
+TOP_TESTS                   += top_error_burst_rel
+top_error_burst_rel.seeds   := 1 2 3 4
+top_error_burst_rel.timeout := 900
+
 # Host memory errors on the responder's placement writes of a SEND and a WRITE
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2

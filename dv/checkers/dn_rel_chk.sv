@@ -168,6 +168,31 @@ module dn_rel_chk (
   a_notice_bound :
   assert property (@(posedge clk) disable iff (rst) notices <= notice_limit);
 
+  // Peaks for the report. A reliability error that waits for the
+  // completion engine holds every notice queued behind it.
+  int unsigned notices_peak      = 0;
+  int unsigned notices_held_peak = 0;
+  int unsigned relerr_wait       = 0;
+  int unsigned relerr_wait_peak  = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      relerr_wait = 0;
+    end else begin
+      if (int'(notices) > notices_peak) notices_peak = int'(notices);
+      if (m_relerr_valid && !m_relerr_ready) begin
+        relerr_wait++;
+        if (relerr_wait > relerr_wait_peak) relerr_wait_peak = relerr_wait;
+        if (int'(notices) > notices_held_peak) notices_held_peak = int'(notices);
+      end else begin
+        relerr_wait = 0;
+      end
+    end
+  end
+
+  final $display("%m: most refetch notices queued %0d, %0d behind a waiting reliability error, longest wait of a reliability error %0d cycles",
+                 notices_peak, notices_held_peak, relerr_wait_peak);
+
   // ==========================================================================
   // Retirement in post order, PSN ranges contiguous
   // ==========================================================================
