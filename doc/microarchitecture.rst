@@ -1818,6 +1818,11 @@ in the cycle after the pick, in which neither a pick nor a refill reads them.
 The free entry for a new packet and the next discarded entry are each found
 in one cycle by the same search in groups of 16.
 
+Discarded packets and contexts that return their cells share the ``dfree``
+port of the payload buffer, which takes one cell a cycle and only in cycles
+without a ``pbfree`` return. A source whose cell waits keeps the port until
+the cell is taken.
+
 Every other packet with an odd number of rows starts on the second row of its
 first cell, which costs no cell. Even and odd rows are separate payload buffer
 banks, and runs of one-row packets would otherwise write and read one bank

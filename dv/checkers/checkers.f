@@ -24,6 +24,7 @@ dv/checkers/dn_resp_state_chk.sv
 dv/checkers/dn_rnic_chk.sv
 dv/checkers/dn_rr_arb_chk.sv
 dv/checkers/dn_rxp_chk.sv
+dv/checkers/dn_sched_chk.sv
 dv/checkers/dn_sched_class_chk.sv
 dv/checkers/dn_sched_rate_chk.sv
 dv/checkers/dn_skid_chk.sv

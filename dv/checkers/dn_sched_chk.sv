@@ -53,7 +53,7 @@ module dn_sched_chk #(
     input logic [  PT_ENTRIES-1:0] pt_valid,
     input logic [  PT_ENTRIES-1:0] pt_has_prev,
     input logic [  PT_ENTRIES-1:0] pt_next_valid,
-    input logic                    skid_hold,
+    input logic                    dfree_owner,
     input logic                    sent_job_done,
     input logic                    disc_job_done,
     input logic                    disc_done_hold
@@ -152,9 +152,11 @@ module dn_sched_chk #(
     m_alloc_valid && !m_alloc_data[`DN_ALLOC_WITHDRAW] |->
       m_alloc_data[`DN_ALLOC_CELLS] >= 5'd1 && m_alloc_data[`DN_ALLOC_CELLS] <= `DN_PKT_MAX_CELLS);
 
-  // The skid of the discard owner never switches under a waiting cell.
+  // The owner of the discard port never changes under a waiting cell. A cell
+  // taken after a wait may be its packet's last, so no cell need follow it.
   a_dfree_owner :
-  assert property (@(posedge clk) disable iff (rst) skid_hold |=> m_dfree_valid);
+  assert property (@(posedge clk) disable iff (rst)
+    m_dfree_valid && !m_dfree_ready |=> m_dfree_valid && dfree_owner == $past(dfree_owner));
 
   // ==========================================================================
   // Response job ends
@@ -219,7 +221,7 @@ bind dn_sched dn_sched_chk #(
     .pt_valid      (u_send.valid_reg),
     .pt_has_prev   (u_send.has_prev_reg),
     .pt_next_valid (u_send.next_valid_reg),
-    .skid_hold     (owner_send_reg),
+    .dfree_owner   (owner_send),
     .sent_job_done (u_send.sent_job_done),
     .disc_job_done (u_send.disc_job_done),
     .disc_done_hold(u_send.disc_done_reg)
@@ -321,11 +323,13 @@ module dn_sched_qp_chk (
     cur_of[cslot] = now;
   endfunction
 
+  // Cleared only in reset, to keep the loops out of every other cycle. The
+  // record writes of the initialization walk are not tracked.
   always @(posedge clk) begin
-    if (rst || init_busy) begin
+    if (rst) begin
       foreach (cur_of[c]) cur_of[c] = -1;
       foreach (holders[w]) holders[w] = 0;
-    end else begin
+    end else if (!init_busy) begin
       if (r1_write) track(r1_cslot, r_qp_next);
       if (e1_write) track(e1_cslot, e_qp_next);
       if (w1_write) track(w1_cslot, w_qp_next);
