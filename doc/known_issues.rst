@@ -102,6 +102,39 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
+   * - Responder silent after a burst of remote access errors
+     - ``top_error_burst_rkey-1``, ``top_error_burst_rkey-3``,
+       ``top_error_burst_rkey_one_region-1``,
+       ``top_error_burst_rkey_one_region-6``
+     - ``failing QPs wrote no flush CQE within``, ``not quiet after``,
+       ``took no NAK for PSN``, ``sent no remote access NAK for PSN``,
+       ``QP error events for QP``
+     - Between 26 and 40 QPs of A each send B a WRITE whose rkey carries a
+       wrong tag, with two SENDs and six WRITEs of four packets queued
+       behind it, and the first WRITEs reach B within about 300 cycles. A
+       healthy pair exchanges WQEs of every kind beside them, and again once
+       the burst is over. B must answer each bad WRITE with a NAK remote
+       access error at its PSN, move the QP to ERROR with its receive WQEs
+       flushed and write a QP error event with syndrome 8 (specification,
+       sections 5.7, 8.5 and 9.1), and keep answering the healthy QP
+       (section 10.7). In the failing runs B stops answering 280 to 680
+       cycles after its first NAK. In ``top_error_burst_rkey`` seed 1 (28
+       QPs, each writing a region of its own) B sent 16 NAKs from cycle
+       10,331, and its last answer, a READ response to the healthy QP, left
+       at cycle 10,648. Twelve QPs were never answered, seven of the 16
+       answered wrote no QP error event, and the healthy QP's next request
+       (PSN 510005) was never acknowledged. B's receive buffer then filled
+       (233 cells), and of 240 requests refused for room the commit stage
+       chose 13 for an RNR NAK, none of which left. The requests of B's own healthy QP still left in
+       the second round, from cycle 40,130. In seed 3 (39 QPs) B's last NAK
+       left at cycle 14,169, 673 cycles after its first, and 16 QPs were
+       never answered. With the WRITEs of every QP in one region of 2 MB
+       pages, B went silent at cycle 10,585 in seed 1 (11 of 28 QPs never
+       answered) and at cycle 11,003 in seed 6 (12 of 29). Cycles are
+       counted at B's transmit port. Seeds 4 and 8 of both tests pass, and
+       in them B refused no request for room. The cause was not located.
+       ``top_error_burst_slots`` and ``top_error_burst_notices`` have the
+       link stand in for the peer's NAK and do not reach this case.
 
 2. Open cases
 =============
@@ -525,26 +558,6 @@ The faults and gaps known in the design are listed in the following table.
        CQE was checked before the error, while its ACK still waited behind
        a READ answer, is not checked for that ACK afterwards, so a design
        that then dropped the ACK would pass.
-   * - Responder silent after a burst of remote access errors
-     - When 26 to 40 QPs of an engine each receive a WRITE whose rkey carries
-       a wrong tag within about 300 cycles, with WRITEs of four packets
-       queued behind each, the engine answers some of them with a NAK remote
-       access error and then sends nothing more. This was found with the
-       input of ``top_error_burst_slots``, with B's own key check failing
-       the first WRITE of each QP in place of the link's NAK, a variant not
-       kept. In seed 1 (26 QPs, each writing its own region) B sent its last
-       frame at cycle 10,058, 443 cycles after its first NAK. Thirteen QPs
-       were never answered, some that were answered wrote no QP error event,
-       and the requests of the healthy QP beside them were no longer
-       acknowledged. B's receive buffer then filled, and of 260 requests
-       refused for room the commit stage chose 13 for an RNR NAK, none of
-       which left. With the WRITEs of all QPs in one region of 2 MB pages, 11
-       of 26, 11 of 35 and 18 of 40 QPs were never answered. The engines
-       must keep moving (specification, section 10.7). The case above, a
-       QP error notice behind an error CQE of another QP, may be the cause,
-       which was not located. ``top_error_burst_slots`` and
-       ``top_error_burst_notices`` therefore have the link stand in for the
-       peer's NAK.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

@@ -785,3 +785,14 @@ top_error_burst_slots.timeout := 900
 TOP_TESTS                   += top_error_burst_notices
 top_error_burst_notices.seeds := 2 3 4
 top_error_burst_notices.timeout := 900
+
+# Twenty-six to forty QPs whose first WRITE carries an rkey with a wrong tag,
+# each writing a region of its own, with WRITEs of four packets behind
+TOP_TESTS                   += top_error_burst_rkey
+top_error_burst_rkey.seeds  := 1 3 4
+top_error_burst_rkey.timeout := 600
+
+# The same burst with the WRITEs of every QP in one region of 2 MB pages
+TOP_TESTS                   += top_error_burst_rkey_one_region
+top_error_burst_rkey_one_region.seeds := 1 6 8
+top_error_burst_rkey_one_region.timeout := 600

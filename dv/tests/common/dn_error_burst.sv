@@ -12,7 +12,13 @@ module dn_error_burst
   parameter int unsigned FEWEST = 24,
   parameter int unsigned MOST   = 40,
   parameter int unsigned CAP    = 176,
-  parameter int unsigned SPREAD = 0
+  parameter int unsigned SPREAD = 0,
+
+  // B's own key check fails the first WRITE of each failing pair, through an
+  // rkey with a wrong tag, in place of the link's NAK. The WRITEs go to one
+  // region of 2 MB pages, or to a region of each pair's own.
+  parameter bit          BAD_RKEY    = 1'b0,
+  parameter bit          OWN_REGIONS = 1'b0
 ) ();
 
   // ==========================================================================
@@ -48,6 +54,7 @@ module dn_error_burst
   localparam int unsigned     QUIET_LIMIT      = 30_000;
   localparam bit [7:0]        REMOTE_ACCESS    = 8'd8;
   localparam bit [7:0]        NAK_ACCESS       = 8'h62;
+  localparam bit [7:0]        NAK_SEQUENCE     = 8'h60;
   localparam bit [7:0]        EVENT_QP_ERROR   = 8'd2;
   localparam bit [19:0]       REG_QP_CELL_CAP  = 20'h00084;
   localparam int unsigned     CELL_BYTES       = 256;
@@ -74,15 +81,26 @@ module dn_error_burst
   bit [7:0]        event_syndrome[$];
   dn_model_region  source[$];
   dn_model_region  remote;
+  dn_model_region  target[$];
+  bit              peer_nak[$];
+  longint unsigned peer_nak_cycle[$];
+  int unsigned     peer_refusals[$];
+  int unsigned     peer_late[$];
+  int unsigned     peer_events[$];
+  bit [7:0]        peer_syndrome[$];
   int unsigned     pair_of_a[int unsigned];
   int unsigned     pair_of_b[int unsigned];
   bit              polling = 1'b0;
   int unsigned     cqes_scanned = 0;
   bit              trace = 1'b0;
 
-  // B's window of pair p in the one region that every failing pair writes
+  // Offset of pair p's window in the region it writes
+  function automatic longint unsigned offset_of(int unsigned p);
+    return OWN_REGIONS ? 0 : longint'(p) * REGION_BYTES;
+  endfunction
+
   function automatic bit [63:0] window(int unsigned p);
-    return remote.base_va + longint'(p) * REGION_BYTES;
+    return target[p].base_va + offset_of(p);
   endfunction
 
   // SQ index of a request PSN of pair p, or -1 outside every WQE posted
@@ -192,19 +210,73 @@ module dn_error_burst
     end
   end
 
-  // B's own answers to the failing QPs, for the trace
+  // B's own answers to the failing QPs, checked when B's key check fails
+  // them
   always @(posedge h.clk) begin
     dn_roce_packet packet;
+    dn_bytes_t     data;
     string         why;
     while (h.board != null && h.board.aside_frames[1].size() > 0) begin
+      data   = h.board.aside_frames[1].pop_front();
       packet = new();
-      if (packet.unpack(h.board.aside_frames[1].pop_front(), why) && trace) begin
+      if (!packet.unpack(data, why)) begin
+        if (BAD_RKEY) begin
+          h.fail($sformatf("B sent a frame to a failing QP that cannot be read (%s)", why));
+        end
+        continue;
+      end
+      if (trace) begin
         $display("%s: cycle %0d B QP %0d sends %s PSN %06x syndrome %02x", NAME, h.cycle,
                  qp_b[pair_of_a[int'(packet.dqpn)]], opcode_name(packet.opcode), packet.psn,
                  packet.aeth_syndrome);
       end
+      if (BAD_RKEY) begin
+        check_answer(pair_of_a[int'(packet.dqpn)], packet, data);
+      end
     end
   end
+
+  // B's key check must answer the first WRITE of each failing QP with a NAK
+  // remote access error at its PSN. A refusal for room or a drop at once of
+  // that WRITE first draws an RNR NAK or a sequence NAK at the same PSN,
+  // which A's model follows. After its NAK, B may still send what it had
+  // staged within the board's grace.
+  function automatic void check_answer(int unsigned p, dn_roce_packet packet, dn_bytes_t data);
+    dn_model_qp    qp;
+    dn_roce_packet expected;
+    qp = h.b.model.qps[qp_b[p]];
+    if (packet.opcode != OP_ACKNOWLEDGE) begin
+      h.fail($sformatf("B QP %0d sent %s PSN %06x, where only a NAK is expected", qp_b[p],
+                       opcode_name(packet.opcode), packet.psn));
+      return;
+    end
+    if (peer_nak[p]) begin
+      peer_late[p]++;
+      if (h.cycle - peer_nak_cycle[p] > h.board.error_grace) begin
+        h.fail($sformatf("B QP %0d sent ACK PSN %06x syndrome %02x %0d cycles after its remote access NAK",
+                         qp_b[p], packet.psn, packet.aeth_syndrome, h.cycle - peer_nak_cycle[p]));
+      end
+      return;
+    end
+    expected               = h.b.model.make_ack(qp, first_psn[p], 24'd0);
+    expected.aeth_syndrome = packet.aeth_syndrome;
+    expected.msn_free      = 1'b1;
+    if (packet.psn == first_psn[p] && packet.aeth_syndrome == NAK_ACCESS) begin
+      peer_nak[p]       = 1'b1;
+      peer_nak_cycle[p] = h.cycle;
+      void'(h.board.same_frame(1, expected, data));
+    end else if (packet.psn == first_psn[p] &&
+                 (packet.aeth_syndrome == {3'b001, qp.cfg.min_rnr} ||
+                  packet.aeth_syndrome == NAK_SEQUENCE)) begin
+      peer_refusals[p]++;
+      if (h.board.same_frame(1, expected, data)) begin
+        h.a.model.receive(expected);
+      end
+    end else begin
+      h.fail($sformatf("B QP %0d sent ACK PSN %06x syndrome %02x before its remote access NAK at PSN %06x",
+                       qp_b[p], packet.psn, packet.aeth_syndrome, first_psn[p]));
+    end
+  endfunction
 
   // ==========================================================================
   // Completions and events
@@ -241,6 +313,10 @@ module dn_error_burst
         if (entry[7:0] == EVENT_QP_ERROR && side == 0 && pair_of_a.exists(qpn)) begin
           events[pair_of_a[qpn]]++;
           event_syndrome[pair_of_a[qpn]] = entry[15:8];
+        end else if (BAD_RKEY && entry[7:0] == EVENT_QP_ERROR && side == 1 &&
+                     pair_of_b.exists(qpn)) begin
+          peer_events[pair_of_b[qpn]]++;
+          peer_syndrome[pair_of_b[qpn]] = entry[15:8];
         end else begin
           h.fail($sformatf("%s wrote event type %0d syndrome %0d for QP or CQ %0d",
                            side ? "B" : "A", entry[7:0], entry[15:8], qpn));
@@ -259,7 +335,7 @@ module dn_error_burst
     wqe.num_sge     = 8'd1;
     wqe.sge0        = h.sge_of(source[p], longint'(WRITES + 1) * WRITE_BYTES, WRITE_BYTES);
     wqe.raddr       = window(p) + longint'(WRITES + 1) * WRITE_BYTES;
-    wqe.rkey        = remote.key();
+    wqe.rkey        = target[p].key();
     h.a.post_send(qp_a[p], wqe);
     wqe.op          = WOP_SEND;
     wqe.sge0        = h.sge_of(source[p], LATE_SEND_OFFSET, SEND_BYTES);
@@ -269,7 +345,8 @@ module dn_error_burst
     h.a.ring_sq(qp_a[p]);
   endtask
 
-  // B's CQEs of the failing pairs, whose answers the link replaces
+  // B's CQEs of the failing pairs, whose answers the link replaces. When
+  // B's key check fails them, the board checks their flushes instead.
   task automatic take_peer_cqes();
     dn_bytes_t data;
     while (h.b.take_cqe(PEER_CQ, data)) begin
@@ -282,7 +359,9 @@ module dn_error_burst
     while (polling) begin
       repeat (POLL_CYCLES) @(posedge h.clk);
       h.drain_cqs();
-      take_peer_cqes();
+      if (!BAD_RKEY) begin
+        take_peer_cqes();
+      end
       take_events();
       due = {};
       scan_cqes(due);
@@ -309,6 +388,8 @@ module dn_error_burst
     dn_qp_config     cfg_b;
     dn_send_wqe_t    wqe;
     dn_recv_wqe_t    rwqe;
+    dn_model_region  region;
+    bit [31:0]       key;
     int unsigned     receives;
     longint unsigned start;
 
@@ -322,7 +403,9 @@ module dn_error_burst
     h.a.create_cq(CQ, CQ_LOG);
     h.b.create_cq(CQ, CQ_LOG);
     h.b.create_cq(PEER_CQ, CQ_LOG);
-    h.own_cqs[1][PEER_CQ] = 1'b1;
+    if (!BAD_RKEY) begin
+      h.own_cqs[1][PEER_CQ] = 1'b1;
+    end
     h.board.keep_cqes     = 1'b1;
     h.refusals_unseen[1]  = 1'b1;
     h.a.reg_write(REG_QP_CELL_CAP, CAP);
@@ -334,10 +417,14 @@ module dn_error_burst
 
     // Failing pairs, whose B QPs stand in for the peer. Their frames and
     // CQEs are kept from the models, and the WRITEs of every pair land in
-    // one region of B.
-    pairs  = h.random.range(FEWEST, MOST);
-    remote = h.b.create_region(longint'(pairs) * REGION_BYTES, 0, 1'b1, 1'b0, 8'h8f, 16'd1,
-                               1'b0);
+    // one region of B. With BAD_RKEY, B's model holds each of them in ERROR
+    // from the start, so it executes none of their requests and expects
+    // their receive WQEs flushed, and B's memory must stay as it was.
+    pairs = h.random.range(FEWEST, MOST);
+    if (!OWN_REGIONS) begin
+      remote = h.b.create_region(longint'(pairs) * REGION_BYTES, 0, 1'b1, 1'b0, 8'h8f, 16'd1,
+                                 BAD_RKEY);
+    end
     for (int unsigned p = 0; p < pairs; p++) begin
       qp_a.push_back(FIRST_A + p);
       qp_b.push_back(FIRST_B + p);
@@ -351,14 +438,30 @@ module dn_error_burst
       last_frame.push_back(0);
       events.push_back(0);
       event_syndrome.push_back(0);
+      peer_nak.push_back(1'b0);
+      peer_nak_cycle.push_back(0);
+      peer_refusals.push_back(0);
+      peer_late.push_back(0);
+      peer_events.push_back(0);
+      peer_syndrome.push_back(0);
+      if (OWN_REGIONS) begin
+        region = h.b.create_region(REGION_BYTES);
+      end else begin
+        region = remote;
+      end
+      target.push_back(region);
       pair_of_a[qp_a[p]] = p;
       pair_of_b[qp_b[p]] = p;
       cfg_a = h.pair_config(PMTU_1024, 1'b0, first_psn[p], 24'(p * 9001 + 7), CQ);
       cfg_b = h.pair_config(PMTU_1024, 1'b0, 24'(p * 9001 + 7), first_psn[p], PEER_CQ);
       h.connect(qp_a[p], qp_b[p], cfg_a, cfg_b);
       h.board.set_aside(1, qp_b[p]);
-      h.b.model.qps[qp_b[p]].abandoned = 1'b1;
-      h.link.b_to_a.nak_first(qp_a[p], first_psn[p], NAK_ACCESS, h.random.range(0, SPREAD));
+      if (BAD_RKEY) begin
+        h.b.model.set_state(qp_b[p], QPS_ERROR);
+      end else begin
+        h.b.model.qps[qp_b[p]].abandoned = 1'b1;
+        h.link.b_to_a.nak_first(qp_a[p], first_psn[p], NAK_ACCESS, h.random.range(0, SPREAD));
+      end
       source.push_back(h.a.create_region(REGION_BYTES));
       h.fill_region(0, source[p]);
     end
@@ -370,8 +473,8 @@ module dn_error_burst
       receives = h.random.range(RECV_FEWEST, RECV_MOST);
       for (int unsigned n = 0; n < receives; n++) begin
         rwqe      = '{default: 0};
-        rwqe.sge0 = h.sge_of(remote, longint'(p) * REGION_BYTES + RECV_OFFSET + RECV_BYTES * n,
-                              RECV_BYTES);
+        rwqe.sge0 = h.sge_of(target[p], offset_of(p) + RECV_OFFSET + RECV_BYTES * n,
+                             RECV_BYTES);
         h.b.post_recv(qp_b[p], rwqe);
       end
       h.b.ring_rq(qp_b[p]);
@@ -380,13 +483,14 @@ module dn_error_burst
     // A WRITE, two SENDs and six WRITEs of four packets on each failing QP
     for (int unsigned p = 0; p < pairs; p++) begin
       first_length.push_back(h.random.range(FIRST_SHORTEST, FIRST_LONGEST));
+      key          = target[p].key();
       wqe          = '{default: 0};
       wqe.op       = WOP_WRITE;
       wqe.flags    = 8'h01;
       wqe.num_sge  = 8'd1;
       wqe.sge0     = h.sge_of(source[p], 0, first_length[p]);
       wqe.raddr    = window(p);
-      wqe.rkey     = remote.key();
+      wqe.rkey     = BAD_RKEY ? {key[31:8], ~key[7:0]} : key;
       h.a.post_send(qp_a[p], wqe);
       for (int unsigned s = 0; s < SENDS; s++) begin
         wqe.op    = WOP_SEND;
@@ -399,7 +503,7 @@ module dn_error_burst
         wqe.op    = WOP_WRITE;
         wqe.sge0  = h.sge_of(source[p], longint'(w + 1) * WRITE_BYTES, WRITE_BYTES);
         wqe.raddr = window(p) + longint'(w + 1) * WRITE_BYTES;
-        wqe.rkey  = remote.key();
+        wqe.rkey  = key;
         h.a.post_send(qp_a[p], wqe);
       end
     end
@@ -429,6 +533,17 @@ module dn_error_burst
       h.fail($sformatf("%0d of %0d failing QPs wrote no flush CQE within %0d cycles of the doorbells",
                        pairs - late_done(), pairs, FLUSH_LIMIT));
     end
+
+    // the healthy pair again, after B's errors
+    if (BAD_RKEY) begin
+      for (int unsigned w = 0; w < HEALTHY_WQES; w++) begin
+        h.post_random(0, HEALTHY_A, HEALTHY_B, 1'b0, HEALTHY_LONGEST);
+        h.post_random(1, HEALTHY_B, HEALTHY_A, 1'b0, HEALTHY_LONGEST);
+      end
+      h.a.ring_sq(HEALTHY_A);
+      h.b.ring_sq(HEALTHY_B);
+      $display("%s: healthy pair rung again at cycle %0d", NAME, h.cycle);
+    end
     h.wait_quiet(QUIET_LIMIT);
     polling = 1'b0;
     repeat (2 * POLL_CYCLES) @(posedge h.clk);
@@ -444,6 +559,14 @@ module dn_error_burst
         h.fail($sformatf("A wrote %0d QP error events for QP %0d (last syndrome %0d), expected one with syndrome %0d",
                          events[p], qp_a[p], event_syndrome[p], REMOTE_ACCESS));
       end
+      if (BAD_RKEY && !peer_nak[p]) begin
+        h.fail($sformatf("B QP %0d sent no remote access NAK for PSN %06x", qp_b[p],
+                         first_psn[p]));
+      end
+      if (BAD_RKEY && (peer_events[p] != 1 || peer_syndrome[p] != REMOTE_ACCESS)) begin
+        h.fail($sformatf("B wrote %0d QP error events for QP %0d (last syndrome %0d), expected one with syndrome %0d",
+                         peer_events[p], qp_b[p], peer_syndrome[p], REMOTE_ACCESS));
+      end
       if (after_cells[p] > CAP + PLANNED_CELLS) begin
         h.fail($sformatf("A QP %0d sent %0d frames of at least %0d payload cells after its error CQE, more than QP_CELL_CAP (%0d) and one planned packet can have held staged",
                          qp_a[p], after_error[p], after_cells[p], CAP));
@@ -451,6 +574,10 @@ module dn_error_burst
       $display("%s: A QP %0d from PSN %06x, NAK taken at cycle %0d, error CQE seen by cycle %0d, %0d frames (%0d cells) after it, the last at cycle %0d",
                NAME, qp_a[p], first_psn[p], nak_cycle[p], error_cycle[p], after_error[p],
                after_cells[p], last_frame[p]);
+      if (BAD_RKEY) begin
+        $display("%s: B QP %0d sent its NAK at cycle %0d after %0d refusals, and %0d frames after it",
+                 NAME, qp_b[p], peer_nak_cycle[p], peer_refusals[p], peer_late[p]);
+      end
     end
     h.finish();
   end
