@@ -102,40 +102,6 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - Responder silent after a burst of remote access errors
-     - ``top_error_burst_rkey-1``, ``top_error_burst_rkey-3``,
-       ``top_error_burst_rkey_one_region-1``,
-       ``top_error_burst_rkey_one_region-6``
-     - ``failing QPs wrote no flush CQE within``, ``not quiet after``,
-       ``took no NAK for PSN``, ``sent no remote access NAK for PSN``,
-       ``QP error events for QP``
-     - Between 26 and 40 QPs of A each send B a WRITE whose rkey carries a
-       wrong tag, with two SENDs and six WRITEs of four packets queued
-       behind it, and the first WRITEs reach B within about 300 cycles. A
-       healthy pair exchanges WQEs of every kind beside them, and again once
-       the burst is over. B must answer each bad WRITE with a NAK remote
-       access error at its PSN, move the QP to ERROR with its receive WQEs
-       flushed and write a QP error event with syndrome 8 (specification,
-       sections 5.7, 8.5 and 9.1), and keep answering the healthy QP
-       (section 10.7). In the failing runs B stops answering 280 to 680
-       cycles after its first NAK. In ``top_error_burst_rkey`` seed 1 (28
-       QPs, each writing a region of its own) B sent 16 NAKs from cycle
-       10,331, and its last answer, a READ response to the healthy QP, left
-       at cycle 10,648. Twelve QPs were never answered, seven of the 16
-       answered wrote no QP error event, and the healthy QP's next request
-       (PSN 510005) was never acknowledged. B's receive buffer then filled
-       (233 cells), and of 240 requests refused for room the commit stage
-       chose 13 for an RNR NAK, none of which left. The requests of B's own healthy QP still left in
-       the second round, from cycle 40,130. In seed 3 (39 QPs) B's last NAK
-       left at cycle 14,169, 673 cycles after its first, and 16 QPs were
-       never answered. With the WRITEs of every QP in one region of 2 MB
-       pages, B went silent at cycle 10,585 in seed 1 (11 of 28 QPs never
-       answered) and at cycle 11,003 in seed 6 (12 of 29). Cycles are
-       counted at B's transmit port. Seeds 4 and 8 of both tests pass, and
-       in them B refused no request for room. The cause was not located.
-       ``top_error_burst_slots`` and ``top_error_burst_notices`` have the
-       link stand in for the peer's NAK and do not reach this case.
-
    * - Reliability error held behind refetch notices
      - ``top_error_burst_rel``
      - ``stalled: no CQE for``,
@@ -591,3 +557,15 @@ The faults and gaps known in the design are listed in the following table.
        a ``QP_MODIFY`` to ERROR of a QP that was never created still starts
        an error transition and writes a QP error event. No test issues these
        commands with an error bit set.
+   * - Lanes taken before the drop set fills
+     - The intake keeps a lane for QPs in the responder's drop set only while
+       the set holds a QP, and an error of a QP outside the set is released
+       only while two drop entries are free. While the set is empty every
+       lane may take a request of any QP. If all 16 lanes hold such requests
+       that fail their checks, and notices of errors found elsewhere
+       (reliability, host memory, ``QP_MODIFY``) for QPs with parked
+       requests fill the entries before the first of them is released, every
+       lane waits for entries that only a lane can free. The same holds when a lane's later atomic
+       waits for an atomic that has no lane while its QP enters the drop set
+       by such a notice, and a request of that QP takes the kept lane behind
+       it. No test produces this case.

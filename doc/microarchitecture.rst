@@ -1108,7 +1108,8 @@ The head ticket moves past tickets whose atomics lanes have taken, one a
 cycle, and a lane's atomic whose ticket is past the head waits. The intake
 marks each lane whose request was committed after the head atomic, and it
 refuses a list head committed after the head atomic while every other lane is
-marked. The refused head stays in the list, and its turn goes back to the wake
+marked, unless the head's QP is in the drop set, whose requests a lane drops
+without waiting. The refused head stays in the list, and its turn goes back to the wake
 queue, or to the lane ahead as for an empty list. The oldest request in a
 lane is then never later than the head atomic and waits for nothing that
 needs a lane, so the lanes never all wait for an atomic that needs a lane
@@ -1218,7 +1219,17 @@ and marks its tail passed once the count reaches it, so that the cut's own
 CQE and later ones do not hold it. Every notice opens a drop entry or finds
 its QP's entry. A release that reports an error is taken only while two
 entries are free, so a notice that arrives as the error enters takes the
-second one, or joins the error's entry when both name one QP.
+second one, or joins the error's entry when both name one QP. An error of a
+QP that already holds an entry is dropped and needs no free entry.
+
+A drop entry is freed only once its QP's parked work has passed a lane, so
+the lanes must never all wait for entries. The release stage passes the turn
+of a lane whose error waits for entries on to the other lanes. While the drop
+set holds a QP, the intake keeps one lane for the QPs in it. It refuses the
+list head of any other QP while every other lane holds the head of such a QP,
+and the turn goes back to the wake queue as for a head behind an atomic.
+That lane drains the dropped QPs one packet at a time, their entries are
+freed and their notices pass, so the errors that wait get their entries.
 
 Each failure entry keeps the PSN of its QP's latest failed placement write
 and hands it to the QP's drop entry with the ``qperr`` notice. A failure of

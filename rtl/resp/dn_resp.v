@@ -237,7 +237,9 @@ module dn_resp #(
       .oldest_valid        (oldest_valid),
       .oldest_seq          (oldest_seq),
       .query_cslot         (drop_cslot),
-      .query_active        (drop_active)
+      .query_active        (drop_active),
+      .drop_valid          (drop_valid),
+      .drop_qpn            (drop_qpn)
   );
 
   // ==========================================================================

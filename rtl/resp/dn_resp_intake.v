@@ -50,7 +50,11 @@ module dn_resp_intake #(
 
     // whether a slot still has parked work or a lane
     input  wire [DROPS*`DN_CSLOT_W-1:0] query_cslot,
-    output wire [            DROPS-1:0] query_active
+    output wire [            DROPS-1:0] query_active,
+
+    // QPs whose work is dropped
+    input  wire [            DROPS-1:0] drop_valid,
+    input  wire [  DROPS*`DN_QPN_W-1:0] drop_qpn
 );
 
   // ==========================================================================
@@ -440,7 +444,31 @@ module dn_resp_intake #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire head_later = oldest_valid_reg & (head_age != {`DN_RSEQ_W{1'b0}}) & ~head_age[`DN_RSEQ_W-1];
   wire [LANES-1:0] answer_onehot = {{(LANES - 1) {1'b0}}, 1'b1} << answer_lane;
-  wire answer_refuse = head_later & (&(later_reg | answer_onehot));
+
+  // ==========================================================================
+  // Lane kept for QPs in the drop set
+  // ==========================================================================
+  // A drop entry is freed only once its QP's parked work has passed a lane,
+  // while the other lanes may all hold errors that wait for free entries. A
+  // head outside the drop set is therefore refused when every other lane
+  // holds such a head, and the last lane drains the dropped QPs. A lane
+  // drops their requests without waiting for an atomic, so the atomic rule
+  // above leaves them alone.
+  reg [DROPS-1:0] head_drop_hit;
+  reg [LANES-1:0] outside_reg;
+  integer         drop;
+
+  always @* begin
+    for (drop = 0; drop < DROPS; drop = drop + 1) begin
+      head_drop_hit[drop] = drop_valid[drop] &
+                            (drop_qpn[drop*`DN_QPN_W+:`DN_QPN_W] == head_rsp_data[`DN_RXPKT_QPN]);
+    end
+  end
+
+  wire head_outside = ~(|head_drop_hit);
+  wire drop_refuse = (|drop_valid) & head_outside & (&(outside_reg | answer_onehot));
+  wire atomic_refuse = head_later & head_outside & (&(later_reg | answer_onehot));
+  wire answer_refuse = atomic_refuse | drop_refuse;
   wire answer_deliver = answer & ~head_rsp_empty & ~answer_refuse;
   wire answer_refused = answer & ~head_rsp_empty & answer_refuse;
   wire [LANES-1:0] still_later;
@@ -470,6 +498,18 @@ module dn_resp_intake #(
       end
       if (answer_deliver && answer_lane == lane[LANE_W-1:0]) begin
         lane_seq_reg[lane] <= head_seq;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (rst) begin
+        outside_reg[lane] <= 1'b0;
+      end else if (answer_deliver && answer_lane == lane[LANE_W-1:0]) begin
+        outside_reg[lane] <= head_outside;
+      end else if (release_valid && release_lane == lane[LANE_W-1:0]) begin
+        outside_reg[lane] <= 1'b0;
       end
     end
   end

@@ -156,6 +156,7 @@ module dn_resp_release #(
   wire [LANE_W-1:0] lane;
   wire              any;
   wire              room;
+  wire              error_blocked;
 
   dn_rr_arb #(
       .N(LANES)
@@ -163,7 +164,7 @@ module dn_resp_release #(
       .clk        (clk),
       .rst        (rst),
       .request    (s_release_valid),
-      .advance    (room),
+      .advance    (room | error_blocked),
       .grant      (grant),
       .grant_index(lane),
       .grant_valid(any)
@@ -1184,9 +1185,25 @@ module dn_resp_release #(
 
   // Every queue keeps room for the packet in stage 1 and the one taken now.
   // A packet that reports an error needs a free drop entry, and a second one
-  // is kept for a notice that may come as the error enters.
+  // is kept for a notice that may come as the error enters. An error of a
+  // QP that holds an entry already is dropped and needs none.
+  wire [`DN_QPN_W-1:0] lane_qpn = event_only ? event_data[`DN_RSPEV_QPN] : packet[`DN_RXPKT_QPN];
+  reg [DROPS-1:0] err_lane_hit;
+
+  always @* begin
+    for (slot = 0; slot < DROPS; slot = slot + 1) begin
+      err_lane_hit[slot] = err_valid_reg[slot] & (err_qpn_reg[slot] == lane_qpn);
+    end
+  end
+
+  wire error_entry = (error != ERROR_NONE) & ~s_release_dropped[lane] & ~(|err_lane_hit);
+
   assign room = (cpl_count <= CPL_DEPTH - 2) & (error_count <= ERROR_DEPTH - 2) &
                 (update_count <= UPDATE_DEPTH - 2) & ~fail_hold & ~cut_clear &
-                ((error == ERROR_NONE) | (err_second_found & ~r1_valid_reg));
+                (~error_entry | (err_second_found & ~r1_valid_reg));
+
+  // Drop entries are freed only once their QPs' packets have left the lanes,
+  // so an error that waits for entries passes its turn on to the other lanes.
+  assign error_blocked = any & error_entry & ~err_second_found;
 
 endmodule
