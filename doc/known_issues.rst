@@ -171,19 +171,14 @@ The faults and gaps known in the design are listed in the following table.
        queue is full. No top-level test offers one in that state, so the
        case is not seen with the responder and the doorbell manager in the
        loop.
-   * - Reliability error held behind error entries that wait for reliability
-     - A reliability error enters the completion engine only while the work
-       queue of reliability, host memory and command errors has room, and
-       that queue drains as error entries send their notices. A notice waits
-       for room in reliability's notice queue of four, which reliability's
-       event stage empties. While a reliability error waits, reliability's
-       hold queue passes no send completion behind it, so once 16 refetch
-       notices wait there its retire stage stops, then its event stage, and
-       no notice leaves its queue. If four notices fill that queue while the
-       work queue is full and all four error entries wait to send their
-       notices, the engine, reliability and the waiting error wait for each
-       other. It needs a burst of reliability errors of many QPs while 16 or
-       more other QPs release WQEs. No test produces this case.
+   * - Error of a QP still queued at its reset
+     - ``QP_MODIFY`` to RESET and ``QP_CREATE`` clear the QP's error bit in
+       the completion engine, but an error of the QP that still waits in a
+       work queue, in the pending bitmap or parked with an owed status moves
+       the QP to ERROR afterwards all the same. A parked reliability error
+       waits until the work queue has room, which during a burst of errors
+       of many QPs can take as long as several QPs' flushes. No test
+       produces this case.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load

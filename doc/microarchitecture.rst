@@ -845,7 +845,12 @@ staged after taking it, so each QP has at most one notice queued. The queue
 therefore never fills (the checker asserts this and both notice bounds), and
 a slow command channel backs up into the hold queue instead of the retire
 stage. Because the queue drains without the retire stage, a retire stage
-that waits for a notice entry only delays the requests behind it.
+that waits for a notice entry only delays the requests behind it. Send
+completions and reliability errors leave the hold queue through a queue
+each, and only one of the two holds entries at a time, so an error keeps
+its place among its QP's completions. A reliability error that waits
+therefore holds every later completion, and the completion engine takes
+one in any state of its error entries (section 15).
 
 The walker sends pieces in job order, so a piece that found the pool full
 would hold the pieces of every QP behind it. While 24 or fewer of the 64
@@ -1976,6 +1981,26 @@ holds 32. The checker asserts that no responder error ever waits for room in
 this queue or in the answer queue. Reliability and host memory errors and
 ``QP_MODIFY`` share a queue of three, which takes errors while it holds
 fewer than three with the error in the pipeline counted.
+
+Reliability passes no send completion behind an error that waits (section
+10.3), so its hold queue, then its retire and event stages and in the end its
+notice queue would stop behind a reliability error that waited for an
+entry. The intake therefore takes reliability errors without regard to the
+other work queue or a pending ``QP_MODIFY``, and parks one that finds no
+room there. A parked error sets its QP's error bit as usual and keeps its
+status in the owed RAM, which holds four bits for each QP. Its QP then
+waits in the pending bitmap of the host memory errors, which it reaches
+through a park queue of two in a cycle without a host memory notice. Because
+the error bit is set, a ``QP_MODIFY`` to ERROR or a further reliability
+error of the QP meanwhile starts nothing. The bitmap's pop claims the owed status and starts
+the transition, which takes its ticket then, and the QP error event carries
+the parked status. A responder error of a parked QP claims the status in
+the same way, so its transition stays in the responder's work queue and an
+error without a CQE is not answered on ``rspknown`` ahead of the QP's
+notice. Every transition clears the owed status, so a QP moves to ERROR
+once. The checker asserts that a reliability error waits only for a
+``QP_MODIFY`` that enters the pipeline in that cycle or for room in the park
+queue, which never overflows.
 
 The states of an error entry are listed in the following table.
 

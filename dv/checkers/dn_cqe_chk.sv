@@ -48,6 +48,11 @@ module dn_cqe_chk (
     input logic [   `DN_CPL_W-1:0] s_rsperr_data,
     input logic                    rsperr_work_open,
     input logic                    rsperr_known_open,
+    input logic                    relerr_open,
+    input logic                    error_command_go,
+    input logic [             1:0] park_count,
+    input logic                    park_push,
+    input logic                    park_room,
     input logic                    cq_event_push,
     input logic                    cq_event_room,
     input logic                    message_push,
@@ -240,6 +245,28 @@ module dn_cqe_chk (
   else $error("dn_cqe: responder error of QP %0d held for room in the error queues",
               s_rsperr_data[`DN_CPL_QPN]);
 
+  // A parked reliability error keeps its status in a RAM of four bits a QP
+  // and its QP in the pending bitmap, so parking never runs out of room. The
+  // park queue in front of the bitmap waits only for host memory error
+  // notices, and the intake keeps room in it for each error in flight. A
+  // reliability error that waited for the error entries would hold the
+  // hold queue, and in time the notices, that free them.
+  park_room_held :
+  assert property (@(posedge clk) disable iff (rst) park_push |-> park_room)
+  else $error("dn_cqe: reliability error lost, park queue full");
+
+  relerr_never_held :
+  assert property (@(posedge clk) disable iff (rst)
+      s_relerr_valid && init_done && park_count == 2'd0 && !error_command_go |-> relerr_open)
+  else $error("dn_cqe: reliability error of QP %0d held for room in the error queues",
+              s_relerr_data[`DN_CPL_QPN]);
+
+  relerr_status_parks :
+  assert property (@(posedge clk) disable iff (rst)
+      s_relerr_valid |-> s_relerr_data[`DN_CPL_STATUS] < 8'd16)
+  else $error("dn_cqe: reliability error status %0d does not fit the owed RAM",
+              s_relerr_data[`DN_CPL_STATUS]);
+
   cq_event_room_held :
   assert property (@(posedge clk) disable iff (rst) cq_event_push |-> cq_event_room)
   else $error("dn_cqe: CQ error event lost, event queue full");
@@ -334,6 +361,11 @@ bind dn_cqe dn_cqe_chk dn_cqe_chk_inst (
     .s_rsperr_data  (s_rsperr_data),
     .rsperr_work_open(u_error.rsp_room),
     .rsperr_known_open(u_error.known_room),
+    .relerr_open    (u_error.relerr_open),
+    .error_command_go(u_error.e_cmd_go),
+    .park_count     (u_error.park_count),
+    .park_push      (u_error.u_park.s_valid),
+    .park_room      (u_error.u_park.s_ready),
     .cq_event_push  (u_error.u_event.u_cq_events.s_valid),
     .cq_event_room  (u_error.u_event.u_cq_events.s_ready),
     .message_push   (u_write.u_messages.s_valid),

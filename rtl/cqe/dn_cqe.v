@@ -122,7 +122,7 @@ module dn_cqe (
   wire             flush_valid;
   wire             flush_ready;
   wire [CPL_W-1:0] flush_data;
-  wire             error_open;
+  wire             relerr_open;
   wire             rsperr_open;
   wire             relerr_take;
   wire             rsperr_take;
@@ -148,7 +148,7 @@ module dn_cqe (
   assign intake_request = {
     qpev_valid,
     s_rsperr_valid & rsperr_open,
-    s_relerr_valid & error_open,
+    s_relerr_valid & relerr_open,
     flush_valid,
     s_rcpl_valid,
     s_scpl_valid
@@ -344,7 +344,7 @@ module dn_cqe (
       .clk             (clk),
       .rst             (rst),
       .init_done       (error_init_done),
-      .error_open      (error_open),
+      .relerr_open     (relerr_open),
       .rsperr_open     (rsperr_open),
       .relerr_take     (relerr_take),
       .s_relerr_data   (s_relerr_data),

@@ -8,7 +8,7 @@ module dn_cqe_error (
     input  wire                    clk,
     input  wire                    rst,
     output wire                    init_done,
-    output wire                    error_open,
+    output wire                    relerr_open,
     output wire                    rsperr_open,
     input  wire                    relerr_take,
     // slang lint_off unused-port
@@ -83,6 +83,9 @@ module dn_cqe_error (
   localparam WORK_W = TICKET_W + 8 + QPN_W;
   localparam OTHER_DEPTH = 3;
   localparam RSP_DEPTH = 32;
+  localparam PARK_DEPTH = 2;
+  localparam OWED_W = 4;
+  localparam OWED_BITS = 128 * OWED_W;
   localparam KNOWNS = 8;
   localparam FLUSH_W = `DN_RQFL_W;
   localparam ENTRIES = 4;
@@ -135,7 +138,9 @@ module dn_cqe_error (
   // Every notice is taken at once, so taking one never waits on host memory.
   // A notice that names a QP marks it in a pending bitmap, which feeds the
   // error pipeline as it has room. A fatal one latches FATAL, and one that
-  // its client reports itself is only counted by the DMA engine.
+  // its client reports itself is only counted by the DMA engine. Parked
+  // reliability errors mark their QPs in the same bitmap, in cycles without
+  // such a notice.
   wire             pending_set;
   wire             dmaerr_valid;
   wire [QPN_W-1:0] dmaerr_qpn;
@@ -144,12 +149,16 @@ module dn_cqe_error (
   wire             dma_fatal;
   wire [      1:0] dma_owner;
   reg              fatal_reg;
+  wire             park_valid;
+  wire [QPN_W-1:0] park_qpn;
+  wire             park_pop;
 
   assign dma_owner      = s_dmaerr_data[`DN_DMAERR_OWNER];
   assign dma_qp_notice  = s_dmaerr_valid & (dma_owner == `DN_DMAO_QP);
   assign pending_set    = dma_qp_notice & dma_pending_init_done & ~rst;
   assign dma_fatal      = s_dmaerr_valid & (dma_owner == `DN_DMAO_FATAL) & ~rst;
   assign s_dmaerr_ready = s_dmaerr_valid & ~rst & (~dma_qp_notice | dma_pending_init_done);
+  assign park_pop       = park_valid & dma_pending_init_done & ~rst & ~pending_set;
 
   dn_bitmap_find #(
       .N(`DN_NUM_QP)
@@ -157,8 +166,8 @@ module dn_cqe_error (
       .clk        (clk),
       .rst        (rst),
       .init_done  (dma_pending_init_done),
-      .set_valid  (pending_set),
-      .set_index  (s_dmaerr_data[`DN_DMAERR_QPN]),
+      .set_valid  (pending_set | park_pop),
+      .set_index  (pending_set ? s_dmaerr_data[`DN_DMAERR_QPN] : park_qpn),
       .clear_valid(dmaerr_pop),
       .clear_index(dmaerr_qpn),
       .m_valid    (dmaerr_valid),
@@ -198,6 +207,8 @@ module dn_cqe_error (
   wire other_room;
   wire rsp_room;
   wire known_room;
+  wire park_room;
+  wire error_open;
   wire e_cmd_go;
   wire e_rel_go;
   wire e_rsp_go;
@@ -209,13 +220,15 @@ module dn_cqe_error (
   wire open = walk_done_reg & ~rst;
   wire flush_release;
 
-  // Reliability and responder errors are taken by the completion intake. A
-  // responder error never waits for the command or the other work queue,
-  // because notices that free the error entries may wait in the responder
-  // behind it.
+  // Reliability and responder errors are taken by the completion intake.
+  // Neither waits for the command or the other work queue, because notices
+  // that free the error entries may wait behind them, in the responder or
+  // in reliability, whose event stage stops while its hold queue holds an
+  // error. A reliability error that finds no room there is parked (below).
   wire rsperr_bare = s_rsperr_data[`DN_CPL_OPCODE] == 8'd0;
 
   assign error_open  = open & ~cmd_pending_reg & other_room;
+  assign relerr_open = open & ~e_cmd_go & park_room;
   assign rsperr_open = open & ~e_cmd_go & rsp_room & (~rsperr_bare | known_room);
   assign e_cmd_go    = open & cmd_pending_reg & (~cmd_set_reg | other_room);
   assign e_rel_go    = relerr_take;
@@ -261,6 +274,8 @@ module dn_cqe_error (
   reg                  e1_valid_reg;
   reg                  e1_rsp_reg;
   reg                  e1_from_rsp_reg;
+  reg                  e1_park_reg;
+  reg                  e1_pop_reg;
   reg                  e1_set_reg;
   reg  [    QPN_W-1:0] e1_qpn_reg;
   reg  [          7:0] e1_status_reg;
@@ -299,6 +314,8 @@ module dn_cqe_error (
   always @(posedge clk) begin
     e1_rsp_reg      <= e_rsp_go & ~e_cmd_go & rsperr_bare;
     e1_from_rsp_reg <= e_rsp_go & ~e_cmd_go;
+    e1_park_reg     <= e_rel_go & ~error_open;
+    e1_pop_reg      <= e_dma_go;
     e1_set_reg      <= e0_set;
     e1_qpn_reg      <= e0_qpn;
     e1_status_reg   <= e0_status;
@@ -313,13 +330,89 @@ module dn_cqe_error (
   assign bits_next = e1_set_reg ? (bits | bit_mask) : (bits & ~bit_mask);
 
   // ==========================================================================
+  // Parked reliability errors
+  // ==========================================================================
+  // A reliability error that the other work queue has no room for sets its
+  // QP's error bit as usual, keeps its status in the owed RAM and marks the
+  // QP in the pending bitmap, so reliability's hold queue never waits for
+  // the error entries. The bitmap's pop claims the owed status and starts
+  // the transition although the bit is set. So does a responder error of
+  // the QP, which keeps its transition in the responder's own work queue
+  // and is never answered on rspknown ahead of the QP's notice. Every
+  // transition clears the owed status, so a QP moves to ERROR once. The
+  // park queue only waits for a cycle without a host memory error notice,
+  // and the intake keeps room in it for each reliability error in the
+  // pipeline.
+  wire [ OWED_BITS-1:0] ram_owed;
+  reg  [ OWED_BITS-1:0] last_owed_reg;
+  wire [ OWED_BITS-1:0] owed_word;
+  wire [ OWED_BITS-1:0] owed_mask;
+  wire [ OWED_BITS-1:0] owed_word_next;
+  wire [    OWED_W-1:0] owed_status;
+  wire [    OWED_W-1:0] owed_status_next;
+  wire [           8:0] owed_shift = {e1_qpn_reg[6:0], 2'b00};
+  wire                  work_new;
+  wire                  claim;
+  wire                  park;
+  wire [           1:0] park_count;
+
+  dn_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(OWED_BITS)
+  ) u_owed (
+      .clk    (clk),
+      .wr_en  (~walk_done_reg | e1_valid_reg),
+      .wr_addr(walk_done_reg ? e1_qpn_reg[QPN_W-1:7] : walk_word_reg),
+      .wr_data(walk_done_reg ? owed_word_next : {OWED_BITS{1'b0}}),
+      .rd_en  (e0_valid),
+      .rd_addr(e0_qpn[QPN_W-1:7]),
+      .rd_data(ram_owed)
+  );
+
+  always @(posedge clk) begin
+    last_owed_reg <= owed_word_next;
+  end
+
+  assign owed_word   = (last_valid_reg && last_word_reg == e1_qpn_reg[QPN_W-1:7]) ? last_owed_reg :
+      ram_owed;
+  assign owed_status = owed_word[owed_shift+:OWED_W];
+  assign owed_mask   = {{(OWED_BITS - OWED_W) {1'b0}}, {OWED_W{1'b1}}} << owed_shift;
+  assign claim       = (owed_status != {OWED_W{1'b0}}) & (e1_pop_reg | e1_from_rsp_reg);
+  assign park        = work_new & e1_park_reg;
+
+  assign owed_status_next = park ? e1_status_reg[OWED_W-1:0] :
+      work_new ? {OWED_W{1'b0}} : owed_status;
+  assign owed_word_next = (owed_word & ~owed_mask) |
+      ({{(OWED_BITS - OWED_W) {1'b0}}, owed_status_next} << owed_shift);
+
+  dn_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(park),
+      // slang lint_off empty-output-connection
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      // slang lint_on empty-output-connection
+      .s_data (e1_qpn_reg),
+      .m_valid(park_valid),
+      .m_ready(park_pop),
+      .m_data (park_qpn),
+      .count  (park_count)
+  );
+
+  assign park_room = ({1'b0, park_count} + {2'b00, e1_valid_reg & e1_park_reg}) < PARK_DEPTH;
+
+  // ==========================================================================
   // New errors: state change, then context lookup
   // ==========================================================================
   // Responder errors queue apart from the others, so that neither kind waits
   // for room that only the other's notices can free. Every new error takes a
   // ticket in the order the pipeline passes it, and the older of the two
   // queue heads goes first.
-  wire                work_new;
   reg  [TICKET_W-1:0] ticket_reg;
   wire                other_valid;
   wire [  WORK_W-1:0] other_work;
@@ -329,17 +422,19 @@ module dn_cqe_error (
   wire [  WORK_W-1:0] rsp_work;
   wire                rsp_pop;
   wire [         5:0] rsp_count;
-  wire                e1_other = e1_valid_reg & ~e1_from_rsp_reg;
+  wire                e1_other = e1_valid_reg & ~e1_from_rsp_reg & ~e1_park_reg;
   wire                e1_rsp = e1_valid_reg & e1_from_rsp_reg;
+  wire                work_push = work_new & ~e1_park_reg;
+  wire [         7:0] work_status = claim ? {{(8 - OWED_W) {1'b0}}, owed_status} : e1_status_reg;
 
-  assign work_new   = e1_valid_reg & e1_set_reg & ~already;
+  assign work_new   = e1_valid_reg & e1_set_reg & (~already | claim);
   assign other_room = ({1'b0, other_count} + {2'b00, e1_other}) < OTHER_DEPTH;
   assign rsp_room   = ({1'b0, rsp_count} + {6'd0, e1_rsp}) < RSP_DEPTH;
 
   always @(posedge clk) begin
     if (rst) begin
       ticket_reg <= {TICKET_W{1'b0}};
-    end else if (work_new) begin
+    end else if (work_push) begin
       ticket_reg <= ticket_reg + 1'b1;
     end
   end
@@ -350,13 +445,13 @@ module dn_cqe_error (
   ) u_work (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(work_new & ~e1_from_rsp_reg),
+      .s_valid(work_push & ~e1_from_rsp_reg),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({ticket_reg, e1_status_reg, e1_qpn_reg}),
+      .s_data ({ticket_reg, work_status, e1_qpn_reg}),
       .m_valid(other_valid),
       .m_ready(other_pop),
       .m_data (other_work),
@@ -369,13 +464,13 @@ module dn_cqe_error (
   ) u_rsp_work (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(work_new & e1_from_rsp_reg),
+      .s_valid(work_push & e1_from_rsp_reg),
       // slang lint_off empty-output-connection
       /* verilator lint_off PINCONNECTEMPTY */
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       // slang lint_on empty-output-connection
-      .s_data ({ticket_reg, e1_status_reg, e1_qpn_reg}),
+      .s_data ({ticket_reg, work_status, e1_qpn_reg}),
       .m_valid(rsp_valid),
       .m_ready(rsp_pop),
       .m_data (rsp_work),
@@ -828,7 +923,7 @@ module dn_cqe_error (
   reg  [      KNOWNS-1:0] known_hit;
   reg                     known_waits;
   wire [    TICKET_W-1:0] known_mark = known_ticket_reg[known_head_reg];
-  wire                    known_set = e1_valid_reg & e1_rsp_reg & already;
+  wire                    known_set = e1_valid_reg & e1_rsp_reg & already & ~claim;
   wire                    known_go;
   wire                    known_merge;
   wire                    known_push;

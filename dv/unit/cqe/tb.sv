@@ -516,6 +516,12 @@ module tb;
   // and an error without one of two new QPs, and an error without a CQE of a
   // QP still waiting in the work queue. The last is answered on rspknown,
   // and only after that QP's notice.
+  //
+  // Reliability holds its notices behind an error that waits, so two
+  // reliability errors of new QPs must be taken as well and parked. A move
+  // to ERROR of the first adds no second transition, and a responder error
+  // without a CQE of the second takes over its transition with the parked
+  // status, with no answer on rspknown.
   bit error_room_only = 1'b0;
   initial error_room_only = $test$plusargs("error_room_only");
 
@@ -540,12 +546,26 @@ module tb;
     @(posedge clk);
   endtask
 
+  task automatic offer_relerr(input int qpn, input int status, input int idx);
+    relerr_valid <= 1'b1;
+    relerr_data  <= '0;
+    relerr_data[`DN_CPL_QPN]    <= 14'(qpn);
+    relerr_data[`DN_CPL_CQN]    <= 10'(CQ_B);
+    relerr_data[`DN_CPL_OPCODE] <= 8'd2;
+    relerr_data[`DN_CPL_STATUS] <= 8'(status);
+    relerr_data[`DN_CPL_INDEX]  <= 16'(idx);
+    wait_relerr_taken();
+    @(posedge clk);
+    relerr_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic error_room();
     automatic bit seen[int];
     automatic bit noticed_early[int];
     int noticed;
     int waiting = -1;
-    for (int q = 200; q < 209; q++) rcqn_of[q] = CQ_B;
+    for (int q = 200; q < 211; q++) rcqn_of[q] = CQ_B;
     flush_hold = 1'b1;
     for (int q = 200; q < 207; q++) send_dmaerr(`DN_DMAC_CQEWR, 1'b1, `DN_DMAO_QP, 14'(q));
     repeat (300) @(posedge clk);
@@ -560,6 +580,10 @@ module tb;
     offer_rsperr(208, 1'b0, `DN_CQS_REM_ACCESS_ERR, 0, "error of a new QP without a CQE");
     offer_rsperr(waiting, 1'b0, `DN_CQS_REM_ACCESS_ERR, 0,
                  "error without a CQE of a QP in the work queue");
+    offer_relerr(209, `DN_CQS_REM_ACCESS_ERR, 6);
+    offer_relerr(210, `DN_CQS_RETRY_EXC_ERR, 9);
+    qp_command(`DN_CMD_QP_MODIFY, 209, `DN_QPS_ERROR);
+    offer_rsperr(210, 1'b0, `DN_CQS_REM_OP_ERR, 0, "error without a CQE of a parked QP");
     repeat (50) @(posedge clk);
     expect_true(known_seen.size() == 0, "answer on rspknown ahead of its QP's notice");
     flush_hold = 1'b0;
@@ -567,12 +591,16 @@ module tb;
     repeat (3000) @(posedge clk);
     check_cqe(BASE_B, LOG_B, 0, noticed, 3, `DN_CQS_LOC_ACCESS_ERR, 1, "error CQE of a noticed QP");
     check_cqe(BASE_B, LOG_B, 1, 207, 0, `DN_CQS_REM_INV_REQ_ERR, 1, "error CQE of a new QP");
-    expect_true(qpst_seen.size() == 9,
-                $sformatf("%0d state changes for 9 QP errors", qpst_seen.size()));
-    for (int n = 0; n < 9; n++) begin
+    check_cqe(BASE_B, LOG_B, 2, 209, 6, `DN_CQS_REM_ACCESS_ERR, 0, "parked reliability error");
+    check_cqe(BASE_B, LOG_B, 3, 210, 9, `DN_CQS_RETRY_EXC_ERR, 0, "parked reliability error");
+    expect_true(qpst_seen.size() == 11,
+                $sformatf("%0d state changes for 11 QP errors", qpst_seen.size()));
+    for (int n = 0; n < 11; n++) begin
       automatic int q = event_number(n);
-      expect_true(q >= 200 && q < 209 && !seen.exists(q), $sformatf("event %0d names %0d", n, q));
+      expect_true(q >= 200 && q < 211 && !seen.exists(q), $sformatf("event %0d names %0d", n, q));
       seen[q] = 1'b1;
+      if (q == 209) check_eqe(n, `DN_EV_QP_ERROR, `DN_CQS_REM_ACCESS_ERR, 209);
+      if (q == 210) check_eqe(n, `DN_EV_QP_ERROR, `DN_CQS_RETRY_EXC_ERR, 210);
     end
     expect_true(known_seen.size() == 1 && known_seen[0] == waiting,
                 $sformatf("%0d answers on rspknown, expected one for QP %0d", known_seen.size(),
