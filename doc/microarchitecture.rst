@@ -1467,7 +1467,10 @@ QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
 bit. The notices wait for the doorbell pipeline in a queue of four, and the
-completion engine sends a notice only while that queue has room.
+completion engine sends a notice only while that queue has room. The doorbell
+manager answers every ``QP_MODIFY`` with status 0, once its fetch bit write
+has been taken or the cache has refused the command, so the next
+``QP_MODIFY`` cannot replace a write that still waits.
 
 The ``actreq`` operations are listed in the following table.
 
@@ -1982,6 +1985,19 @@ this queue or in the answer queue. Reliability and host memory errors and
 ``QP_MODIFY`` share a queue of three, which takes errors while it holds
 fewer than three with the error in the pipeline counted.
 
+The completion engine is a target of ``QP_CREATE`` and ``QP_MODIFY``. It
+holds one of them at a time, a ``QP_CREATE`` or a move to RESET to clear the
+QP's error bit and a move to ERROR to set it, and answers with status 0 once
+the error bit pipeline has taken the command. A move to ERROR that finds the
+shared queue full therefore keeps the command register busy, and no later
+command can replace it. Other ``QP_MODIFY`` commands and QPNs out of range
+are answered at once, so the context cache's status decides the result.
+Nothing that frees the shared queue waits for a command, because its
+entries leave as the error entries are freed by context lookups, notices,
+flush ranges and the completion intake. While the command waits, host
+memory errors wait with it, and reliability and responder errors are still
+taken.
+
 Reliability passes no send completion behind an error that waits (section
 10.3), so its hold queue, then its retire and event stages and in the end its
 notice queue would stop behind a reliability error that waited for an
@@ -1990,11 +2006,11 @@ other work queue or a pending ``QP_MODIFY``, and parks one that finds no
 room there. A parked error sets its QP's error bit as usual and keeps its
 status in the owed RAM, which holds four bits for each QP. Its QP then
 waits in the pending bitmap of the host memory errors, which it reaches
-through a park queue of two in a cycle without a host memory notice. Because
-the error bit is set, a ``QP_MODIFY`` to ERROR or a further reliability
-error of the QP meanwhile starts nothing. The bitmap's pop claims the owed status and starts
-the transition, which takes its ticket then, and the QP error event carries
-the parked status. A responder error of a parked QP claims the status in
+through a park queue of two in a cycle without a host memory notice.
+Because the error bit is set, a ``QP_MODIFY`` to ERROR or a further
+reliability error of the QP meanwhile starts nothing. The bitmap's pop
+claims the owed status and starts the transition, which takes its ticket
+then, and the QP error event carries the parked status. A responder error of a parked QP claims the status in
 the same way, so its transition stays in the responder's work queue and an
 error without a CQE is not answered on ``rspknown`` ahead of the QP's
 notice. Every transition clears the owed status, so a QP moves to ERROR
