@@ -520,6 +520,26 @@ The faults and gaps known in the design are listed in the following table.
        CQE was checked before the error, while its ACK still waited behind
        a READ answer, is not checked for that ACK afterwards, so a design
        that then dropped the ACK would pass.
+   * - Responder silent after a burst of remote access errors
+     - When 26 to 40 QPs of an engine each receive a WRITE whose rkey carries
+       a wrong tag within about 300 cycles, with WRITEs of four packets
+       queued behind each, the engine answers some of them with a NAK remote
+       access error and then sends nothing more. This was found with the
+       input of ``top_error_burst_slots``, with B's own key check failing
+       the first WRITE of each QP in place of the link's NAK, a variant not
+       kept. In seed 1 (26 QPs, each writing its own region) B sent its last
+       frame at cycle 10,058, 443 cycles after its first NAK. Thirteen QPs
+       were never answered, some that were answered wrote no QP error event,
+       and the requests of the healthy QP beside them were no longer
+       acknowledged. B's receive buffer then filled, and of 260 requests
+       refused for room the commit stage chose 13 for an RNR NAK, none of
+       which left. With the WRITEs of all QPs in one region of 2 MB pages, 11
+       of 26, 11 of 35 and 18 of 40 QPs were never answered. The engines
+       must keep moving (specification, section 10.7). The case above, a
+       QP error notice behind an error CQE of another QP, may be the cause,
+       which was not located. ``top_error_burst_slots`` and
+       ``top_error_burst_notices`` therefore have the link stand in for the
+       peer's NAK.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices
