@@ -394,13 +394,16 @@ The faults and gaps known in the design are listed in the following table.
        design has not been synthesized on this RTL or under these
        constraints.
 
-       The figures above are from the units before three later changes,
+       The figures above are from the units before four later changes,
        which have not been synthesized. The whole-WQE key checks keep one
        job slot for each staging context, with an age matrix and the SGEs of
        every slot in registers (8,192 bits), and the RX buffer's read grant
        now depends on the row that the receive intake offers in the same
        cycle. The completion engine's ``qperr`` notice also waits for the
-       queue room of every unit that queues notices.
+       queue room of every unit that queues notices, and its error bit
+       pipeline reads and writes a RAM of owed statuses (128 words of 512
+       bits) beside the error bits, and a QP's field there decides, with
+       its error bit, whether an error adds work.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) picks a
        class from the ring heads in the cycle of the pop. Synthesized with

@@ -388,8 +388,20 @@ module dn_cqe_error (
 
   assign owed_word   = (last_valid_reg && last_word_reg == e1_qpn_reg[QPN_W-1:7]) ? last_owed_reg :
       ram_owed;
-  assign owed_status = owed_word[owed_shift+:OWED_W];
+  // the QP's field, picked by mask as the error bit is
+  function [OWED_W-1:0] field_or;
+    input [OWED_BITS-1:0] word;
+    integer field;
+    begin
+      field_or = {OWED_W{1'b0}};
+      for (field = 0; field < 128; field = field + 1) begin
+        field_or = field_or | word[field*OWED_W+:OWED_W];
+      end
+    end
+  endfunction
+
   assign owed_mask   = {{(OWED_BITS - OWED_W) {1'b0}}, {OWED_W{1'b1}}} << owed_shift;
+  assign owed_status = field_or(owed_word & owed_mask);
   assign claim       = (owed_status != {OWED_W{1'b0}}) & (e1_pop_reg | e1_from_rsp_reg);
   assign park        = work_new & e1_park_reg;
 
