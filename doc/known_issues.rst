@@ -102,6 +102,59 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
+   * - Responder silent after a burst of remote access errors
+     - ``top_error_burst_rkey-1``, ``top_error_burst_rkey-3``,
+       ``top_error_burst_rkey_one_region-1``,
+       ``top_error_burst_rkey_one_region-6``
+     - ``failing QPs wrote no flush CQE within``, ``not quiet after``,
+       ``took no NAK for PSN``, ``sent no remote access NAK for PSN``,
+       ``QP error events for QP``
+     - Between 26 and 40 QPs of A each send B a WRITE whose rkey carries a
+       wrong tag, with two SENDs and six WRITEs of four packets queued
+       behind it, and the first WRITEs reach B within about 300 cycles. A
+       healthy pair exchanges WQEs of every kind beside them, and again once
+       the burst is over. B must answer each bad WRITE with a NAK remote
+       access error at its PSN, move the QP to ERROR with its receive WQEs
+       flushed and write a QP error event with syndrome 8 (specification,
+       sections 5.7, 8.5 and 9.1), and keep answering the healthy QP
+       (section 10.7). In the failing runs B stops answering 280 to 680
+       cycles after its first NAK. In ``top_error_burst_rkey`` seed 1 (28
+       QPs, each writing a region of its own) B sent 16 NAKs from cycle
+       10,331, and its last answer, a READ response to the healthy QP, left
+       at cycle 10,648. Twelve QPs were never answered, seven of the 16
+       answered wrote no QP error event, and the healthy QP's next request
+       (PSN 510005) was never acknowledged. B's receive buffer then filled
+       (233 cells), and of 240 requests refused for room the commit stage
+       chose 13 for an RNR NAK, none of which left. The requests of B's own healthy QP still left in
+       the second round, from cycle 40,130. In seed 3 (39 QPs) B's last NAK
+       left at cycle 14,169, 673 cycles after its first, and 16 QPs were
+       never answered. With the WRITEs of every QP in one region of 2 MB
+       pages, B went silent at cycle 10,585 in seed 1 (11 of 28 QPs never
+       answered) and at cycle 11,003 in seed 6 (12 of 29). Cycles are
+       counted at B's transmit port. Seeds 4 and 8 of both tests pass, and
+       in them B refused no request for room. The cause was not located.
+       ``top_error_burst_slots`` and ``top_error_burst_notices`` have the
+       link stand in for the peer's NAK and do not reach this case.
+
+   * - Frames of QPs in ERROR after a burst of reliability errors
+     - ``top_error_burst_rel-2``, ``top_error_burst_rel-4``
+     - ``in ERROR sent``
+     - In the test, 32 QPs of class 0 keep a READ unanswered and class 0
+       short of WQE slots, and 24 further QPs of class 0 give their slots
+       back. The READs are then answered with a NAK remote access error and
+       the other QPs with an ACK, while 24 QPs of class 1 send to B. A QP
+       whose READ failed goes on staging its later SENDs and WRITEs until
+       its ``qperr`` notice reaches the scheduler, and the board takes such
+       frames for 4,000 cycles after the error. In seed 2, where A's host
+       takes writes in 42% of cycles, the NAKs arrived from cycle 44,071
+       over 462 cycles. Reliability handed the last of the 32 errors to the
+       completion engine about 2,600 cycles after the first, each behind the
+       retirements queued before it. The four error entries, each held up to
+       about 850 cycles by its QP's flush range and event in the completion
+       intake, then started one transition about every 180 cycles. QPs 9716,
+       9718, 9725 and 9728 to 9730, whose errors came last, sent frames
+       4,025 to 4,212 cycles after their errors. Seed 4 fails in the same
+       way, at 4,077 to 4,512 cycles. Seeds 1 and 3 pass.
 
 2. Open cases
 =============
@@ -517,32 +570,6 @@ The faults and gaps known in the design are listed in the following table.
        them, and the QP sends those READ responses and its ACK after the
        error, even when every completion they acknowledge is still queued
        and could have been flushed. No test produces this case.
-   * - Success left before the error not checked for its ACK
-     - The board decides a receive success against the engine's ACKs only
-       when its QP enters ERROR with the CQE still expected. A success whose
-       CQE was checked before the error, while its ACK still waited behind
-       a READ answer, is not checked for that ACK afterwards, so a design
-       that then dropped the ACK would pass.
-   * - Responder silent after a burst of remote access errors
-     - When 26 to 40 QPs of an engine each receive a WRITE whose rkey carries
-       a wrong tag within about 300 cycles, with WRITEs of four packets
-       queued behind each, the engine answers some of them with a NAK remote
-       access error and then sends nothing more. This was found with the
-       input of ``top_error_burst_slots``, with B's own key check failing
-       the first WRITE of each QP in place of the link's NAK, a variant not
-       kept. In seed 1 (26 QPs, each writing its own region) B sent its last
-       frame at cycle 10,058, 443 cycles after its first NAK. Thirteen QPs
-       were never answered, some that were answered wrote no QP error event,
-       and the requests of the healthy QP beside them were no longer
-       acknowledged. B's receive buffer then filled, and of 260 requests
-       refused for room the commit stage chose 13 for an RNR NAK, none of
-       which left. With the WRITEs of all QPs in one region of 2 MB pages, 11
-       of 26, 11 of 35 and 18 of 40 QPs were never answered. The engines
-       must keep moving (specification, section 10.7). The case above, a
-       QP error notice behind an error CQE of another QP, may be the cause,
-       which was not located. ``top_error_burst_slots`` and
-       ``top_error_burst_notices`` therefore have the link stand in for the
-       peer's NAK.
    * - Key entries placed by index alone
      - The key cache is direct-mapped by key index bits 10:0
        (microarchitecture, section 9), so two keys in use whose indices

@@ -353,6 +353,12 @@ TOP_TESTS                   += top_error_burst_modify
 top_error_burst_modify.seeds := 1 2
 top_error_burst_modify.timeout := 900
 
+# Remote access NAKs to READs of 32 QPs that keep class 0 short of WQE slots,
+# beside ACKs to 24 QPs that gave their slots back and healthy traffic
+TOP_TESTS                   += top_error_burst_rel
+top_error_burst_rel.seeds   := 1 2 3 4
+top_error_burst_rel.timeout := 900
+
 # Host memory errors on the responder's placement writes of a SEND and a WRITE
 TOP_TESTS                   += top_placement_write_error
 top_placement_write_error.seeds := 1 2
@@ -785,3 +791,14 @@ top_error_burst_slots.timeout := 900
 TOP_TESTS                   += top_error_burst_notices
 top_error_burst_notices.seeds := 2 3 4
 top_error_burst_notices.timeout := 900
+
+# Twenty-six to forty QPs whose first WRITE carries an rkey with a wrong tag,
+# each writing a region of its own, with WRITEs of four packets behind
+TOP_TESTS                   += top_error_burst_rkey
+top_error_burst_rkey.seeds  := 1 3 4
+top_error_burst_rkey.timeout := 600
+
+# The same burst with the WRITEs of every QP in one region of 2 MB pages
+TOP_TESTS                   += top_error_burst_rkey_one_region
+top_error_burst_rkey_one_region.seeds := 1 6 8
+top_error_burst_rkey_one_region.timeout := 600
