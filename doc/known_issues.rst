@@ -102,30 +102,25 @@ is kept true: a listed test that passes fails ``make test``.
        behaviour. The board follows sequence NAKs after drops at once but
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
-   * - Reliability error held behind refetch notices
-     - ``top_error_burst_rel``
-     - ``stalled: no CQE for``,
-       ``work left at the end: A QP 97``,
-       ``top_error_burst_rel: 0 mismatches``
-     - A reliability error enters the completion engine only while the work
-       queue of reliability, host memory and command errors has room, and
-       that queue drains as error entries send their notices. A notice waits
-       for room in reliability's notice queue of four, which reliability's
-       event stage empties. While a reliability error waits, reliability's
-       hold queue passes nothing behind it, so once 16 refetch notices wait
-       there its retire stage stops, then its event stage, and no notice
-       leaves the notice queue. In the test, 32 QPs of class 0 keep a READ
-       unanswered and class 0 short of WQE slots, and 24 further QPs of
-       class 0 give their slots back. The READs are then answered with a NAK
-       remote access error and the other QPs with an ACK, while 24 QPs of
-       class 1 send to B. In seed 1 the NAKs left over 157 cycles and the
-       ACKs over 431 cycles from 307 cycles later. From 1,660 cycles after
-       the first NAK no CQE was written for 30,016 cycles, and a reliability
-       error then had waited 30,222 cycles with 16 refetch notices queued
-       behind it. All 32 failing QPs, the 24 acknowledged QPs and 22 of the
-       healthy QPs still owed CQEs. Seeds 2, 3 and 4 stop in the same way
-       2,693, 4,067 and 2,993 cycles after the first NAK, and every CQE
-       written before the stop matches the model.
+   * - Frames of QPs in ERROR after a burst of reliability errors
+     - ``top_error_burst_rel-2``, ``top_error_burst_rel-4``
+     - ``in ERROR sent``
+     - In the test, 32 QPs of class 0 keep a READ unanswered and class 0
+       short of WQE slots, and 24 further QPs of class 0 give their slots
+       back. The READs are then answered with a NAK remote access error and
+       the other QPs with an ACK, while 24 QPs of class 1 send to B. A QP
+       whose READ failed goes on staging its later SENDs and WRITEs until
+       its ``qperr`` notice reaches the scheduler, and the board takes such
+       frames for 4,000 cycles after the error. In seed 2, where A's host
+       takes writes in 42% of cycles, the NAKs arrived from cycle 44,071
+       over 462 cycles. Reliability handed the last of the 32 errors to the
+       completion engine about 2,600 cycles after the first, each behind the
+       retirements queued before it. The four error entries, each held up to
+       about 850 cycles by its QP's flush range and event in the completion
+       intake, then started one transition about every 180 cycles. QPs 9716,
+       9718, 9725 and 9728 to 9730, whose errors came last, sent frames
+       4,025 to 4,212 cycles after their errors. Seed 4 fails in the same
+       way, at 4,077 to 4,512 cycles. Seeds 1 and 3 pass.
 
 2. Open cases
 =============
@@ -172,6 +167,14 @@ The faults and gaps known in the design are listed in the following table.
        queue is full. No top-level test offers one in that state, so the
        case is not seen with the responder and the doorbell manager in the
        loop.
+   * - Error of a QP still queued at its reset
+     - ``QP_MODIFY`` to RESET and ``QP_CREATE`` clear the QP's error bit in
+       the completion engine, but an error of the QP that still waits in a
+       work queue, in the pending bitmap or parked with an owed status moves
+       the QP to ERROR afterwards all the same. A parked reliability error
+       waits until the work queue has room, which during a burst of errors
+       of many QPs can take as long as several QPs' flushes. No test
+       produces this case.
    * - First packet after a context load not rate-limited
      - A QP's rate reaches its limiter with the connection segment that
        staging reads after each context load, so the first packet after a load
@@ -410,13 +413,16 @@ The faults and gaps known in the design are listed in the following table.
        design has not been synthesized on this RTL or under these
        constraints.
 
-       The figures above are from the units before three later changes,
+       The figures above are from the units before four later changes,
        which have not been synthesized. The whole-WQE key checks keep one
        job slot for each staging context, with an age matrix and the SGEs of
        every slot in registers (8,192 bits), and the RX buffer's read grant
        now depends on the row that the receive intake offers in the same
        cycle. The completion engine's ``qperr`` notice also waits for the
-       queue room of every unit that queues notices.
+       queue room of every unit that queues notices, and its error bit
+       pipeline reads and writes a RAM of owed statuses (128 words of 512
+       bits) beside the error bits, and a QP's field there decides, with
+       its error bit, whether an error adds work.
    * - Staging class choice timing
      - The class choice of request staging (``dn_sched_class``) picks a
        class from the ring heads in the cycle of the pop. Synthesized with
