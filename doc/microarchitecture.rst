@@ -1478,10 +1478,7 @@ QP in ERROR and flushes the WQEs rung before the error, and a clear sent by a
 visit that read the old state finds the fetch bit set. A QP with nothing to
 fetch is visited once more, and the producer index compare then clears its
 bit. The notices wait for the doorbell pipeline in a queue of four, and the
-completion engine sends a notice only while that queue has room. The doorbell
-manager answers every ``QP_MODIFY`` with status 0, once its fetch bit write
-has been taken or the cache has refused the command, so the next
-``QP_MODIFY`` cannot replace a write that still waits.
+completion engine sends a notice only while that queue has room.
 
 The ``actreq`` operations are listed in the following table.
 

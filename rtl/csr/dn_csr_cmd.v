@@ -54,7 +54,7 @@ module dn_csr_cmd #(
     cmd_known = 1'b1;
     case (op)
       `DN_CMD_QP_CREATE:      cmd_targets = UNIT_DB | UNIT_QPC | UNIT_CQE;
-      `DN_CMD_QP_MODIFY:      cmd_targets = UNIT_DB | UNIT_QPC | UNIT_CQE;
+      `DN_CMD_QP_MODIFY:      cmd_targets = UNIT_QPC | UNIT_CQE;
       `DN_CMD_QP_DESTROY:     cmd_targets = UNIT_QPC;
       `DN_CMD_KEY_INVALIDATE: cmd_targets = UNIT_KEY;
       `DN_CMD_CQ_CREATE:      cmd_targets = UNIT_CQE;

@@ -58,9 +58,9 @@ module dn_db (
   // Commands
   // ==========================================================================
   // QP_CREATE resets the send and receive indices and clears the active bit,
-  // SRQ_CREATE resets the SRQ's indices, and QP_MODIFY sets the fetch bit
-  // (below). The reset waits for the unit that owns the object, the context
-  // cache or the responder, and is skipped when that unit refuses the create.
+  // SRQ_CREATE resets the SRQ's indices; other commands are not for this unit.
+  // The reset waits for the unit that owns the object, the context cache or
+  // the responder, and is skipped when that unit refuses the create.
   wire             cmd_qp_create;
   wire             cmd_srq_create;
   wire             cmd_in_range;
@@ -133,18 +133,18 @@ module dn_db (
     end
   end
 
+  assign cmd_done   = done_reg;
+  assign cmd_status = status_reg;
+
   // ==========================================================================
   // QP state changes
   // ==========================================================================
-  // A QP_MODIFY's new state reaches the fetch bits only once the context
-  // cache has answered it, because a visit of the QP that is answered after
-  // its fetch bit is set must already see the new state. The cache writes
-  // the state on success and also when the reload met a host memory error,
-  // so both answers set the bits. A QP fetches in RTS, and in ERROR to flush.
-  //
-  // The command is answered here, with status 0, only once its update has
-  // been taken or the cache has refused it. The command register then stays
-  // busy, so the next QP_MODIFY cannot replace an update that still waits.
+  // QP_MODIFY is answered by the context cache alone. Its new state reaches
+  // the fetch bits only once the cache has answered it, because a visit of
+  // the QP that is answered after its fetch bit is set must already see the
+  // new state. The cache writes the state on success and also when the
+  // reload met a host memory error, so both answers set the bits. A QP
+  // fetches in RTS, and in ERROR to flush.
   wire [`DN_QPS_W-1:0] modify_state;
   wire             cmd_qp_modify;
   // only the state bits are read
@@ -155,9 +155,6 @@ module dn_db (
   wire             err_set_valid;
   reg              modify_wait_reg;
   reg              mode_pending_reg;
-  reg              modify_done_reg;
-  wire             modify_outside;
-  wire             mode_update_take;
   reg  [QPN_W-1:0] modify_qpn_reg;
   reg              modify_fetch_reg;
 
@@ -168,9 +165,6 @@ module dn_db (
   assign modify_state  = cmd_arg1[`DN_QPS_W-1:0];
   assign cmd_qp_modify = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY &&
                          cmd_arg0 < `DN_NUM_QP;
-  assign modify_outside = s_cmd_valid && s_cmd_data[`DN_CMD_OP] == `DN_CMD_QP_MODIFY &&
-                          cmd_arg0 >= `DN_NUM_QP;
-  assign mode_update_take = mode_pending_reg & mode_ready & ~err_set_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -184,23 +178,11 @@ module dn_db (
       end
       if (modify_wait_reg && qpc_cmd_done && state_written) begin
         mode_pending_reg <= 1'b1;
-      end else if (mode_update_take) begin
+      end else if (mode_ready && !err_set_valid) begin
         mode_pending_reg <= 1'b0;
       end
     end
   end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      modify_done_reg <= 1'b0;
-    end else begin
-      modify_done_reg <= modify_outside | mode_update_take |
-          (modify_wait_reg & qpc_cmd_done & ~state_written);
-    end
-  end
-
-  assign cmd_done   = done_reg | modify_done_reg;
-  assign cmd_status = done_reg ? status_reg : `DN_CMDS_OK;
 
   always @(posedge clk) begin
     if (cmd_qp_modify) begin

@@ -205,7 +205,8 @@ module tb;
 
   function automatic bit [UNITS-1:0] targets(input int op);
     case (op)
-      1, 2: return 5'b01011;
+      1: return 5'b01011;
+      2: return 5'b01010;
       3: return 5'b00010;
       4: return 5'b00100;
       5, 6: return 5'b01000;
