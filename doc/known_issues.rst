@@ -575,3 +575,15 @@ The faults and gaps known in the design are listed in the following table.
        waits for an atomic that has no lane while its QP enters the drop set
        by such a notice, and a request of that QP takes the kept lane behind
        it. No test produces this case.
+   * - Fetch bit write of a ``QP_MODIFY`` replaced by the next command
+     - The doorbell manager holds the fetch bit write of a ``QP_MODIFY`` in
+       one register after the context cache has answered, until its set
+       queue has room, and the next QP command broadcast replaces the
+       register. The command register does not wait for that write, so a
+       write that waits longer than the next command takes would be lost.
+       The checker asserts that every such write is taken in time, and no
+       test has fired it. A version in which the doorbell manager answers
+       ``QP_MODIFY`` only once its write is taken made a healthy SRQ QP's
+       last SEND of ``top_key_error_soak`` and ``top_key_page_soak`` (seed
+       1) never complete, for a cause not traced, and is not part of the
+       design.
