@@ -585,5 +585,24 @@ The faults and gaps known in the design are listed in the following table.
        test has fired it. A version in which the doorbell manager answers
        ``QP_MODIFY`` only once its write is taken made a healthy SRQ QP's
        last SEND of ``top_key_error_soak`` and ``top_key_page_soak`` (seed
-       1) never complete, for a cause not traced, and is not part of the
-       design.
+       1) never complete, through the stale context answer of the next row,
+       and is not part of the design.
+   * - SRQ WQE taken by a stale context answer after a QP error
+     - The receive commit stage judges a parked packet's QP state from its
+       context answer, which can be older than the QP's move to ERROR. The
+       ``qperr`` notice passes the commit stage to cut an SRQ SEND in
+       progress, but a parked packet picked after the notice still carries
+       the old RTR or RTS answer and can start a new message of several
+       packets, which takes an SRQ WQE. The rest of that message is dropped
+       and the cut has already passed, so the WQE gets neither a receive CQE
+       nor a flush CQE, and the SRQ is one WQE short for later senders. In
+       ``top_key_error_soak`` seed 1, with the doorbell manager answering
+       ``QP_MODIFY`` only once its fetch bit write was taken (a version that
+       is not part of the design), B's QP 3337 took SRQ index 11 five cycles
+       after its notice, and a healthy QP's last SEND was refused with RNR
+       NAKs until the end of the run. The present design passes that test,
+       because the timing differs. A mark set by the notice and cleared
+       only by a context fill would drop every request of a QP brought back
+       through RESET in the same cache slot without a fill, so a mark kept by
+       QPN and cleared by ``QP_CREATE`` and ``QP_MODIFY`` to RESET, or a flush
+       of such a WQE in the responder's drop entry, is needed.
