@@ -103,8 +103,8 @@ is kept true: a listed test that passes fails ``make test``.
        not a rewind by the timer, so it takes the resent WRITE packets as
        new frames with no WQE left to send.
    * - Frames of QPs in ERROR after a burst of reliability errors
-     - ``top_error_burst_rel-2``, ``top_error_burst_rel-4``
-     - ``in ERROR sent``
+     - ``top_error_burst_rel``
+     - ``in ERROR sent``, ``mismatches``
      - In the test, 32 QPs of class 0 keep a READ unanswered and class 0
        short of WQE slots, and 24 further QPs of class 0 give their slots
        back. The READs are then answered with a NAK remote access error and
@@ -120,7 +120,8 @@ is kept true: a listed test that passes fails ``make test``.
        intake, then started one transition about every 180 cycles. QPs 9716,
        9718, 9725 and 9728 to 9730, whose errors came last, sent frames
        4,025 to 4,212 cycles after their errors. Seed 4 fails in the same
-       way, at 4,077 to 4,512 cycles. Seeds 1 and 3 pass.
+       way, at 4,077 to 4,512 cycles, and seeds 1 and 3 at 4,005 to 5,036
+       cycles.
 
 2. Open cases
 =============
